@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_vectors.py
+# fp32 adder vectors with a numpy reference
+# ============================================================================
+
+import argparse
+import os
+
+import numpy as np
+
+SIGN = np.uint32(0x80000000)
+EXP_MASK = np.uint32(0x7F800000)
+FRAC_MASK = np.uint32(0x007FFFFF)
+DEFAULT_NAN = np.uint32(0x7FC00000)
+
+
+def make_bits(sign, exp, frac):
+    sign = np.asarray(sign, dtype=np.uint32) & 1
+    exp = np.asarray(exp, dtype=np.uint32) & 0xFF
+    frac = np.asarray(frac, dtype=np.uint32) & FRAC_MASK
+    return (sign << 31) | (exp << 23) | frac
+
+
+def field_exp(bits):
+    return ((bits >> 23) & 0xFF).astype(np.int64)
+
+
+def reference_add(a, b):
+    a = np.asarray(a, dtype=np.uint32)
+    b = np.asarray(b, dtype=np.uint32)
+
+    # Subnormal operands become zero of the same sign
+    a_in = np.where(field_exp(a) == 0, a & SIGN, a)
+    b_in = np.where(field_exp(b) == 0, b & SIGN, b)
+
+    with np.errstate(all="ignore"):
+        total = a_in.view(np.float32) + b_in.view(np.float32)
+    bits = total.view(np.uint32).copy()
+
+    exp = field_exp(bits)
+    frac = bits & FRAC_MASK
+    bits = np.where((exp == 255) & (frac != 0), DEFAULT_NAN, bits)
+    bits = np.where((exp == 0) & (frac != 0), bits & SIGN, bits)
+    return bits.astype(np.uint32)
+
+
+def random_bits(rng, n):
+    return rng.integers(0, 1 << 32, size=n, dtype=np.uint64).astype(np.uint32)
+
+
+def random_frac(rng, n):
+    return rng.integers(0, 1 << 23, size=n, dtype=np.uint64).astype(np.uint32)
+
+
+def random_sign(rng, n):
+    return rng.integers(0, 2, size=n).astype(np.uint32)
+
+
+def build_stimulus(rng):
+    groups = []
+
+    # Uniform bit patterns
+    n = 60000
+    groups.append((random_bits(rng, n), random_bits(rng, n)))
+
+    # Near-equal magnitudes, opposite signs
+    n = 30000
+    a = make_bits(random_sign(rng, n), rng.integers(1, 255, n), random_frac(rng, n))
+    delta = rng.integers(-300, 301, n).astype(np.int64)
+    mag = (a & np.uint32(0x7FFFFFFF)).astype(np.int64) + delta
+    mag = np.clip(mag, 0, 0x7F7FFFFF).astype(np.uint32)
+    b = mag | ((a & SIGN) ^ SIGN)
+    groups.append((a, b))
+
+    # Exponent differences 0..30
+    n = 62000
+    exp_a = rng.integers(32, 255, n)
+    diff = rng.integers(0, 31, n)
+    a = make_bits(random_sign(rng, n), exp_a, random_frac(rng, n))
+    b = make_bits(random_sign(rng, n), exp_a - diff, random_frac(rng, n))
+    swap = rng.integers(0, 2, n).astype(bool)
+    groups.append((np.where(swap, b, a), np.where(swap, a, b)))
+
+    # Subnormal operands
+    n = 12000
+    a = make_bits(random_sign(rng, n), 0, random_frac(rng, n))
+    b = np.where(
+        rng.integers(0, 2, n).astype(bool),
+        make_bits(random_sign(rng, n), 0, random_frac(rng, n)),
+        make_bits(random_sign(rng, n), rng.integers(1, 8, n), random_frac(rng, n)),
+    )
+    groups.append((a, b))
+
+    # Zeros of both signs
+    n = 6000
+    zero = make_bits(random_sign(rng, n), 0, 0)
+    other = np.where(rng.integers(0, 4, n) == 0, make_bits(random_sign(rng, n), 0, 0), random_bits(rng, n))
+    groups.append((zero, other))
+    groups.append((other, zero))
+
+    # Infinities and NaNs against everything
+    n = 12000
+    special = np.where(
+        rng.integers(0, 2, n).astype(bool),
+        make_bits(random_sign(rng, n), 255, 0),
+        make_bits(random_sign(rng, n), 255, rng.integers(1, 1 << 23, n)),
+    )
+    other = np.where(rng.integers(0, 3, n) == 0, make_bits(random_sign(rng, n), 255, 0), random_bits(rng, n))
+    groups.append((special, other))
+    groups.append((other, special))
+
+    # Ties: the smaller operand is worth half an ulp, or odd multiples of it
+    n = 24000
+    exp_a = rng.integers(30, 255, n)
+    shift = rng.integers(23, 27, n)
+    frac_a = np.where(rng.integers(0, 4, n) == 0, FRAC_MASK, random_frac(rng, n))
+    a = make_bits(random_sign(rng, n), exp_a, frac_a)
+    frac_b = np.where(rng.integers(0, 2, n).astype(bool), 0, rng.integers(0, 8, n).astype(np.uint32) << 20)
+    b = make_bits(random_sign(rng, n), exp_a - shift, frac_b)
+    groups.append((a, b))
+
+    # Near overflow
+    n = 16000
+    a = make_bits(random_sign(rng, n), rng.integers(250, 255, n), random_frac(rng, n))
+    b = make_bits(random_sign(rng, n), rng.integers(250, 255, n), random_frac(rng, n))
+    groups.append((a, b))
+
+    # Results near 2^-126
+    n = 24000
+    a = make_bits(random_sign(rng, n), rng.integers(1, 4, n), random_frac(rng, n))
+    b = make_bits(random_sign(rng, n), rng.integers(1, 4, n), random_frac(rng, n))
+    groups.append((a, b))
+
+    # x plus a zero of either sign
+    n = 6000
+    x = random_bits(rng, n)
+    groups.append((x, make_bits(random_sign(rng, n), 0, 0)))
+
+    a = np.concatenate([g[0] for g in groups]).astype(np.uint32)
+    b = np.concatenate([g[1] for g in groups]).astype(np.uint32)
+    order = rng.permutation(a.size)
+    return a[order], b[order]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    a, b = build_stimulus(rng)
+    expected = reference_add(a, b)
+
+    os.makedirs(args.out, exist_ok=True)
+    path = os.path.join(args.out, "vectors.hex")
+    with open(path, "w") as handle:
+        for x, y, z in zip(a.tolist(), b.tolist(), expected.tolist()):
+            handle.write(f"{x:08x} {y:08x} {z:08x}\n")
+    print(f"{a.size} vectors written to {path}")
+
+
+if __name__ == "__main__":
+    main()

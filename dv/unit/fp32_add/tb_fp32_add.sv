@@ -1,0 +1,140 @@
+// ============================================================================
+// tb_fp32_add.sv
+// Self-checking testbench for kay_fp32_add
+// ============================================================================
+
+module tb_fp32_add;
+
+  localparam int LATENCY = 3;
+  localparam int MAX_REPORTS = 20;
+
+  logic        clk = 1'b0;
+  logic [31:0] a = '0;
+  logic [31:0] b = '0;
+  wire  [31:0] sum;
+
+  always #5 clk = ~clk;
+
+  kay_fp32_add dut (
+      .clk(clk),
+      .a  (a),
+      .b  (b),
+      .sum(sum)
+  );
+
+  bit [31:0] stim_a[$];
+  bit [31:0] stim_b[$];
+  bit [31:0] expect_sum[$];
+  bit        from_file[$];
+  int        errors = 0;
+  int        checked = 0;
+
+  // Directed cases with hand-computed results
+  task automatic add_case(input bit [31:0] x, input bit [31:0] y, input bit [31:0] z);
+    stim_a.push_back(x);
+    stim_b.push_back(y);
+    expect_sum.push_back(z);
+    from_file.push_back(1'b0);
+  endtask
+
+  task automatic load_directed();
+    add_case(32'h0000_0000, 32'h8000_0000, 32'h0000_0000);
+    add_case(32'h8000_0000, 32'h0000_0000, 32'h0000_0000);
+    add_case(32'h8000_0000, 32'h8000_0000, 32'h8000_0000);
+    add_case(32'h0000_0000, 32'h0000_0000, 32'h0000_0000);
+    add_case(32'h3F80_0000, 32'hBF80_0000, 32'h0000_0000);
+    add_case(32'hC2F6_E979, 32'h42F6_E979, 32'h0000_0000);
+    add_case(32'h7F7F_FFFF, 32'hFF7F_FFFF, 32'h0000_0000);
+    add_case(32'h0080_0000, 32'h8080_0000, 32'h0000_0000);
+    add_case(32'h3F80_0000, 32'h8000_0000, 32'h3F80_0000);
+    add_case(32'hBF80_0000, 32'h8000_0000, 32'hBF80_0000);
+    add_case(32'h7F7F_FFFF, 32'h8000_0000, 32'h7F7F_FFFF);
+    add_case(32'h0080_0000, 32'h8000_0000, 32'h0080_0000);
+    add_case(32'h7F80_0000, 32'h8000_0000, 32'h7F80_0000);
+    add_case(32'h8000_0001, 32'h8000_0000, 32'h8000_0000);
+    add_case(32'h0040_0000, 32'h8000_0000, 32'h0000_0000);
+    add_case(32'h8040_0000, 32'h0040_0000, 32'h0000_0000);
+    add_case(32'h3F80_0000, 32'h3F80_0000, 32'h4000_0000);
+    add_case(32'h3F80_0000, 32'h3380_0000, 32'h3F80_0000);
+    add_case(32'h3F80_0001, 32'h3380_0000, 32'h3F80_0002);
+    add_case(32'h3F80_0000, 32'h3380_0001, 32'h3F80_0001);
+    add_case(32'h7F7F_FFFF, 32'h7F7F_FFFF, 32'h7F80_0000);
+    add_case(32'hFF7F_FFFF, 32'hF380_0000, 32'hFF80_0000);
+    add_case(32'h7F7F_FFFF, 32'h72FF_FFFF, 32'h7F7F_FFFF);
+    add_case(32'h7F7F_FFFF, 32'h7300_0000, 32'h7F80_0000);
+    add_case(32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0000);
+    add_case(32'hFF80_0000, 32'hFF80_0000, 32'hFF80_0000);
+    add_case(32'hFF80_0000, 32'h7F7F_FFFF, 32'hFF80_0000);
+    add_case(32'h7FC0_0001, 32'h3F80_0000, 32'h7FC0_0000);
+    add_case(32'h3F80_0000, 32'hFF80_0001, 32'h7FC0_0000);
+    add_case(32'h0080_0001, 32'h8080_0000, 32'h0000_0000);
+    add_case(32'h8080_0001, 32'h0080_0000, 32'h8000_0000);
+    add_case(32'h0100_0000, 32'h8080_0001, 32'h0000_0000);
+    add_case(32'h0100_0001, 32'h8080_0000, 32'h0080_0002);
+  endtask
+
+  task automatic load_file(input string path);
+    int fd;
+    int count;
+    bit [31:0] x, y, z;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s", path);
+      $finish;
+    end
+    while ($fscanf(fd, "%h %h %h\n", x, y, z) == 3) begin
+      stim_a.push_back(x);
+      stim_b.push_back(y);
+      expect_sum.push_back(z);
+      from_file.push_back(1'b1);
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin : main
+    string path;
+    int total;
+    int file_vectors;
+    int index;
+
+    if (!$value$plusargs("vectors=%s", path)) begin
+      $display("TEST FAILED: no +vectors=FILE given");
+      $finish;
+    end
+    load_directed();
+    load_file(path);
+    total = stim_a.size();
+    file_vectors = 0;
+    foreach (from_file[i]) file_vectors += from_file[i];
+    if (file_vectors == 0) begin
+      $display("TEST FAILED: no vectors read from %s", path);
+      $finish;
+    end
+
+    // Drive on the falling edge, compare LATENCY cycles later
+    for (int cycle = 0; cycle < total + LATENCY; cycle++) begin
+      @(negedge clk);
+      if (cycle >= LATENCY) begin
+        index = cycle - LATENCY;
+        checked++;
+        if (sum !== expect_sum[index]) begin
+          errors++;
+          if (errors <= MAX_REPORTS)
+            $error("vector %0d: a=%08h b=%08h expected %08h seen %08h", index, stim_a[index],
+                   stim_b[index], expect_sum[index], sum);
+        end
+      end
+      if (cycle < total) begin
+        a = stim_a[cycle];
+        b = stim_b[cycle];
+      end
+    end
+
+    $display("%0d vectors checked (%0d directed), %0d mismatches", checked, total - file_vectors,
+             errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d of %0d sums differ", errors, checked);
+    $finish;
+  end
+
+endmodule
