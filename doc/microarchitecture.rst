@@ -1,0 +1,346 @@
+==========================
+Kayes-INR Microarchitecture
+==========================
+
+1. Block structure
+==================
+
+The engine is one synchronous block, ``kay_inr``, with one clock (``clk``) and one synchronous active-low reset (``rst_n``).
+Contributions enter on PORTS stream ports, are stored whole in a per-port packet buffer, judged, and classified by one chunk tracker.
+Accepted packets are drained row by row into PORTS accumulator banks through a periodic Latin-square rotation.
+The last contribution to reach a row copies the finished fp32 row into the bank's result-buffer slice.
+Each egress port copies a finished chunk once through a second rotation, converts it, and sends one packet per member from that copy.
+
+The units and their owners in the source tree are listed in the following table.
+
+=====================  ===========================================  ==========
+Module                 Function                                     Instances
+=====================  ===========================================  ==========
+``kay_ingress``        Stream slave, header parse, judgement        PORTS
+``kay_pkt_buffer``     128-beat packet store, 4-way interleaved     PORTS
+``kay_lookup_arb``     Round-robin group-table lookup arbiter       1
+``kay_control``        AXI4-Lite registers, group table, counters   1
+``kay_chunk_tracker``  Slot CAM, group state, decision pipeline     1
+``kay_completion``     Row-done maps, lane counts, timeout scanner  1
+``kay_bank_sched``     Lanes, look-ahead window, upcast, rotator    1
+``kay_acc_bank``       Accumulator SRAM, adders, result slice       PORTS
+``kay_replicator``     Work items per port, slot free               1
+``kay_result_xbar``    Egress rotation over result slices           1
+``kay_egress``         Result queue, downcast, NACK merge, stream   PORTS
+``kay_phase``          Rotation phase counter                       1
+=====================  ===========================================  ==========
+
+Shared primitives sit behind wrappers: ``kay_ram_1r1w`` (every array), ``kay_fifo`` and ``kay_rr_arb``.
+
+2. Conventions
+==============
+
+Per-port and per-bank signals of one unit are flattened into one vector, with element ``p`` at ``name[p*W +: W]``.
+Widths with a fixed value are named in ``rtl/kay_defs.vh`` (``KAY_SLOT_W`` is 6, ``KAY_COUNT_W`` is 12, ``KAY_RANK_W`` is 6 and so on), so that every unit uses the widths of the largest build and the parameters only size arrays.
+``DATA_W`` is LANES times 8.
+``RPB`` (rows per bank and slot) is ceil(16 / PORTS) and ``BANK_ROWS`` is SLOTS times RPB.
+``phase`` counts 0 to PORTS-1 and wraps; in the cycle with phase t, lane p drives bank (p + t) mod PORTS and egress q reads slice (q + t) mod PORTS.
+
+Every handshake is valid/ready, with the transfer in a cycle where both are high.
+Event buses (``*_valid`` without ``*_ready``) are single-cycle pulses that the receiver must take.
+
+3. Primitives
+=============
+
+The primitive wrappers have the following ports.
+
+``kay_ram_1r1w #(DEPTH, WIDTH)``: ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data``.
+The read data is registered and valid one cycle after ``rd_en``.
+A read of the address written in the same cycle returns the old word.
+The contents start undefined.
+
+``kay_fifo #(WIDTH, DEPTH)``: ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``, ``out_valid``, ``out_ready``, ``out_data``, ``count``.
+It is first-word fall-through with registered outputs, and ``count`` has clog2(DEPTH+1) bits.
+
+``kay_rr_arb #(N)``: ``clk``, ``rst_n``, ``request`` [N], ``advance``, ``grant`` [N].
+``grant`` is a combinational one-hot choice among the requests, starting after the last granted one.
+The pointer moves past the granted requester when ``advance`` is high.
+
+4. Ingress and packet buffer
+============================
+
+4.1 Ingress
+-----------
+
+The ingress of port p parses the header beat, sends a lookup for the group, stores the payload in its packet buffer, and judges the packet after ``tlast``.
+A passing packet takes one NACK credit and leaves as a descriptor to the tracker, together with a record for its lane.
+The ingress holds NACK_CREDITS (8) credits.
+One is returned by the tracker for every decision on this port that sends no NACK, and one by the egress of this port for every busy or draining NACK it sends.
+
+A packet that has more payload beats than its header declares is marked as a length fault at the first extra beat.
+Its extra beats are accepted and discarded until ``tlast``, so that a lost ``tlast`` can never hold the buffer.
+
+The ports of ``kay_ingress #(LANES, MAX_MEMBERS, PORT_INDEX)`` are listed in the following table.
+
+=========================  =====  ===============  ==========================================
+Signal                     Dir    Width            Meaning
+=========================  =====  ===============  ==========================================
+``s_axis_tdata``           in     DATA_W           Stream data
+``s_axis_tkeep``           in     LANES            Byte enables
+``s_axis_tlast``           in     1                Last beat of a packet
+``s_axis_tuser``           in     1                Errored beat
+``s_axis_tvalid``          in     1
+``s_axis_tready``          out    1
+``lookup_req_valid``       out    1                Lookup request
+``lookup_req_ready``       in     1
+``lookup_req_group``       out    KAY_GROUP_W
+``lookup_resp_valid``      in     1                Response for this port
+``lk_*``                   in     see 6.1          Shared lookup response fields
+``pb_alloc_avail``         in     1                A free block exists
+``pb_alloc_block``         in     KAY_PB_BLOCK_W   Block taken on ``pb_alloc_en``
+``pb_alloc_en``            out    1
+``pb_wr_en``               out    1                Payload write
+``pb_wr_block``            out    KAY_PB_BLOCK_W
+``pb_wr_beat``             out    KAY_PB_BEAT_W    Beat within the block
+``pb_wr_data``             out    DATA_W
+``pb_free_mask``           out    KAY_PB_BLOCKS    Blocks of a packet dropped here
+``desc_valid``             out    1                Descriptor to the tracker
+``desc_ready``             in     1
+``desc_opcode``            out    4
+``desc_group``             out    KAY_GROUP_W
+``desc_chunk``             out    KAY_CHUNK_W
+``desc_rank``              out    KAY_RANK_W
+``desc_count``             out    KAY_COUNT_W      Elements
+``desc_generation``        out    KAY_GEN_W        Context generation at lookup
+``desc_members``           out    MAX_MEMBERS      Member bitmap
+``desc_quota``             out    KAY_QUOTA_W
+``desc_timeout``           out    KAY_TIMEOUT_W
+``desc_out_fmt``           out    2
+``desc_out_scale``         out    KAY_SCALE_W
+``desc_sat_policy``        out    1
+``rec_valid``              out    1                Lane record, with the descriptor transfer
+``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
+``rec_count``              out    KAY_COUNT_W
+``rec_fmt``                out    2                Input format
+``rec_in_scale``           out    KAY_SCALE_W
+``rec_member_count``       out    KAY_MEMBERS_W
+``rec_out_fmt``            out    2
+``rec_out_scale``          out    KAY_SCALE_W
+``rec_kind``               out    1                ``KAY_OPK_ADD`` or ``KAY_OPK_RESULT``
+``credit_tracker``         in     1                Credit back from a decision
+``credit_egress``          in     1                Credit back from a sent NACK
+``drop_valid``             out    1                Packet dropped at ingress
+``drop_reason``            out    KAY_REASON_W
+``drop_group``             out    KAY_GROUP_W
+``drop_chunk``             out    KAY_CHUNK_W
+``drop_rank``              out    8                Raw header rank
+=========================  =====  ===============  ==========================================
+
+4.2 Packet buffer
+-----------------
+
+The packet buffer holds 8 blocks of 16 beats in four ``kay_ram_1r1w`` arrays of 32 words, so that beat i of a block is in array i mod 4.
+Block b, beat i sits at word 4b + i div 4 of its array.
+A read returns the four beats of the aligned group that holds ``rd_beat``, with beat k of the group at ``rd_data[k*DATA_W +: DATA_W]``, one cycle after ``rd_en``.
+A free list of 8 bits is set by either free mask and cleared by ``alloc_en``.
+
+``kay_pkt_buffer #(LANES)`` has ``clk``, ``rst_n``, ``alloc_avail``, ``alloc_block``, ``alloc_en``, ``wr_en``, ``wr_block``, ``wr_beat``, ``wr_data``, ``free_mask_ingress``, ``free_mask_lane``, ``rd_en``, ``rd_block``, ``rd_beat`` and ``rd_data`` (4 x DATA_W).
+
+4.3 Lookup arbiter
+------------------
+
+``kay_lookup_arb #(PORTS)`` grants one lookup request per cycle in round robin and forwards it to the group table.
+Its ports are ``req_valid`` [PORTS], ``req_ready`` [PORTS], ``req_group`` [PORTS x 8], ``lk_valid``, ``lk_ready``, ``lk_group``, ``lk_port``, ``lk_resp_valid``, ``lk_resp_port`` and ``resp_valid`` [PORTS], the one-hot decode of the response port.
+
+5. Chunk tracker and completion
+===============================
+
+5.1 Tracker
+-----------
+
+The tracker takes one event per cycle.
+Descriptors are chosen round robin over ports, and internal requests (control, abort, free) round robin among themselves.
+When both classes wait, they alternate.
+The decision for a descriptor is broadcast on the ``dec_*`` bus, at most one per cycle.
+The ports of ``kay_chunk_tracker #(PORTS, SLOTS, MAX_MEMBERS)`` are listed in the following table.
+
+======================  =====  ====================  ============================================
+Signal                  Dir    Width                 Meaning
+======================  =====  ====================  ============================================
+``desc_*``              in     PORTS x field         Descriptors, fields as in 4.1
+``desc_valid``          in     PORTS
+``desc_ready``          out    PORTS
+``ctl_valid``           in     1                     Load or teardown from the group table
+``ctl_ready``           out    1
+``ctl_op``              in     1                     ``KAY_CTL_LOAD`` or ``KAY_CTL_TEARDOWN``
+``ctl_group``           in     KAY_GROUP_W
+``ctl_generation``      in     KAY_GEN_W             New generation, for a load
+``ctl_base``            in     KAY_CHUNK_W           First chunk of the window, for a load
+``ctl_done_valid``      out    1                     Control request applied
+``ctl_done_group``      out    KAY_GROUP_W
+``freed_valid``         out    1                     A draining group has no slot left
+``freed_group``         out    KAY_GROUP_W
+``abreq_valid``         in     1                     Abort request from completion
+``abreq_ready``         out    1
+``abreq_slot``          in     KAY_SLOT_W
+``abreq_alloc``         in     KAY_ALLOC_W
+``abreq_force``         in     1                     Poisoned chunk, abort even when full
+``free_valid``          in     1                     Free request from the replicator
+``free_ready``          out    1
+``free_slot``           in     KAY_SLOT_W
+``free_alloc``          in     KAY_ALLOC_W
+``free_completed``      in     1                     Chunk completed, set its done bit
+``dec_valid``           out    1                     Decision
+``dec_port``            out    KAY_PORT_W
+``dec_outcome``         out    KAY_REASON_W          ``KAY_RSN_*``
+``dec_slot``            out    KAY_SLOT_W
+``dec_alloc``           out    KAY_ALLOC_W
+``dec_group``           out    KAY_GROUP_W
+``dec_chunk``           out    KAY_CHUNK_W
+``dec_rank``            out    KAY_RANK_W
+``alloc_valid``         out    1                     Slot allocated
+``alloc_slot``          out    KAY_SLOT_W
+``alloc_alloc``         out    KAY_ALLOC_W           New allocation number
+``alloc_group``         out    KAY_GROUP_W
+``alloc_chunk``         out    KAY_CHUNK_W
+``alloc_count``         out    KAY_COUNT_W
+``alloc_timeout``       out    KAY_TIMEOUT_W
+``alloc_out_fmt``       out    2
+``alloc_out_scale``     out    KAY_SCALE_W
+``alloc_sat_policy``    out    1
+``full_valid``          out    1                     Last member accepted
+``full_slot``           out    KAY_SLOT_W
+``full_alloc``          out    KAY_ALLOC_W
+``abort_valid``         out    1                     Abort applied, slot left the CAM
+``abort_slot``          out    KAY_SLOT_W
+``abort_alloc``         out    KAY_ALLOC_W
+======================  =====  ====================  ============================================
+
+An alloc event is issued in the same cycle as the accepting decision or earlier.
+The banks and the completion unit apply it within two cycles, and no op of the slot reaches a bank earlier than four cycles after the decision.
+
+5.2 Completion
+--------------
+
+``kay_completion #(PORTS, SLOTS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated and poison bits, the full bit and the lane count.
+Its ports are the tracker's ``alloc_*``, ``full_*``, ``abort_*`` and ``dec_*`` outputs as inputs, and those in the following table.
+
+======================  =====  ====================  ============================================
+Signal                  Dir    Width                 Meaning
+======================  =====  ====================  ============================================
+``retire_valid``        in     PORTS                 Lane retired a packet
+``retire_slot``         in     PORTS x 6
+``row_valid``           in     PORTS                 Final op of a row, one per bank
+``row_slot``            in     PORTS x 6
+``row_alloc``           in     PORTS x 4
+``row_index``           in     PORTS x 4             Chunk row
+``row_saturated``       in     PORTS
+``poison_valid``        in     PORTS                 Uncorrectable operand seen
+``poison_slot``         in     PORTS x 6
+``poison_alloc``        in     PORTS x 4
+``abreq_*``             out                          Abort request to the tracker
+``rep_valid``           out    1                     Chunk ready to replicate
+``rep_ready``           in     1
+``rep_slot``            out    KAY_SLOT_W
+``rep_alloc``           out    KAY_ALLOC_W
+``rep_kind``            out    1                     ``KAY_WORK_RESULT`` or ``KAY_WORK_ABORT``
+``rep_group``           out    KAY_GROUP_W
+``rep_chunk``           out    KAY_CHUNK_W
+``rep_count``           out    KAY_COUNT_W
+``rep_out_fmt``         out    2
+``rep_out_scale``       out    KAY_SCALE_W
+``rep_sat_policy``      out    1
+``rep_flags``           out    8                     Result header flags
+======================  =====  ====================  ============================================
+
+A chunk is complete when its row-done map covers its rows.
+A timed-out or poisoned slot is sent to the tracker as an abort request.
+After the tracker's abort event, the slot waits until its lane count is zero and ``BANK_DRAIN`` (12) further cycles have passed, then goes to the replicator as an abort.
+
+6. Control
+==========
+
+6.1 Group table and registers
+-----------------------------
+
+``kay_control #(PORTS, LANES, SLOTS, MAX_MEMBERS)`` holds the AXI4-Lite slave (``s_axil_*``), the staging registers, the group table, the per-port counters and the interrupt.
+The group-table lookup answers ``KAY_LOOKUP_LAT`` (2) cycles after ``lk_valid`` and ``lk_ready`` with ``lk_resp_valid``, ``lk_resp_port`` and the fields in the following table.
+
+======================  ===============  ================================================
+Field                   Width            Meaning
+======================  ===============  ================================================
+``lk_group_valid``      1                Group active or draining
+``lk_draining``         1                Group draining
+``lk_generation``       KAY_GEN_W
+``lk_members``          MAX_MEMBERS      Member bitmap
+``lk_port_members``     MAX_MEMBERS      Members attached to the requesting port
+``lk_children``         MAX_MEMBERS      Members that are child engines
+``lk_role``             2
+``lk_parent_port``      KAY_PORT_W
+``lk_in_fmt``           2
+``lk_out_fmt``          2
+``lk_in_scale``         KAY_SCALE_W
+``lk_out_scale``        KAY_SCALE_W
+``lk_sat_policy``       1
+``lk_quota``            KAY_QUOTA_W
+``lk_member_count``     KAY_MEMBERS_W    Members in the bitmap
+``lk_timeout``          KAY_TIMEOUT_W
+======================  ===============  ================================================
+
+A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
+The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bus, the egress events (``ev_result_sent``, ``ev_abort_sent``, ``ev_nack_sent``, ``ev_ecc_flagged``, each PORTS wide) and the ECC pulses (``ecc_corr`` and ``ecc_uncorr``, each PORTS wide, from banks and egress ports).
+
+7. Bank scheduler, upcast and rotation
+======================================
+
+``kay_bank_sched #(PORTS, LANES, SLOTS)`` holds one lane per port and the rotator.
+A lane keeps a FIFO of 8 records from its ingress and pairs each decision for its port with the oldest record.
+A dropped packet's blocks are returned on ``pb_free_mask``.
+An accepted packet joins the lane's look-ahead window of four packets.
+When connected to bank b, a lane issues the oldest pending row for bank b over all window packets and rows whose accumulator row is not blocked.
+A row is blocked while an op to the same bank row was issued at the bank input in either of the last ``KAY_BLOCK_CYCLES`` - 1 (2) cycles.
+A packet retires when its last row has been issued, which frees its blocks and pulses ``retire_valid``.
+Row r of a chunk goes to bank r mod PORTS at bank row slot x RPB + r div PORTS.
+
+The lane reads the packet buffer (one cycle), upcasts (``KAY_UPCAST_LAT``, one cycle) and registers the op in the rotator, so an op reaches the bank input three cycles after the lane chose it.
+The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale`` and ``op_data`` (LANES x 32).
+Other ports are the ingress ``rec_*`` (PORTS wide), the tracker's ``dec_*``, the buffer read ports ``pb_rd_en``, ``pb_rd_block``, ``pb_rd_beat``, ``pb_rd_data`` and ``pb_free_mask`` (PORTS wide), ``phase``, and ``retire_valid`` and ``retire_slot``.
+
+8. Accumulator bank
+===================
+
+``kay_acc_bank #(PORTS, LANES, SLOTS)`` owns one accumulator array and one result-buffer slice, each ``kay_ram_1r1w`` of BANK_ROWS words of LANES x 39 bits (SECDED per 32-bit lane).
+The pipeline of an op presented at the bank input in cycle t is listed in the following table.
+
+=====  ==================================================================
+Cycle  Step
+=====  ==================================================================
+t      Arrival counter read and incremented, SRAM read issued
+t+1    SRAM word out
+t+2    SECDED correction, registered
+t+3    Operand select, adder stage 1
+t+4    Adder stage 2
+t+5    Adder stage 3, result registered
+t+6    Write stage: accumulator write, or result-slice write for a final op
+=====  ==================================================================
+
+The operand of an op is the result of the youngest older op to the same row whose write the SRAM read did not see, taken from the write stage or a two-entry write history, else the corrected SRAM word.
+An op whose counter read zero adds -0 instead, so its value is written unchanged.
+When the new count equals ``op_member_count``, the op is final: its sum goes to the result slice instead of the accumulator, ``row_valid`` pulses with the slot, allocation number, row and the compare-only saturation flag (``kay_sat_check``), and the accumulator is not written.
+Ops of kind ``KAY_OPK_RESULT`` write their data to the result slice and report the row without adding.
+SECDED is checked only when the SRAM word is the operand.
+A double-bit error pulses ``poison_valid``; a corrected error pulses ``ecc_corr``.
+``alloc_valid`` and ``alloc_slot`` clear the slot's RPB arrival counters.
+The result slice is read through ``rb_rd_en``, ``rb_rd_addr`` and ``rb_rd_data`` (raw code words, one cycle).
+
+9. Replicator, result crossbar and egress
+=========================================
+
+``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of the per-port member and child masks, written by ``rep_wr_valid``, ``rep_wr_group``, ``rep_wr_port_members`` (PORTS x MAX_MEMBERS) and ``rep_wr_children``.
+For each ``rep_*`` request it queues one work item per port that has members, and sends ``free_*`` to the tracker once every such port has reported ``copy_taken_valid`` with the slot.
+A work item carries ``work_slot``, ``work_kind``, ``work_group``, ``work_chunk``, ``work_count``, ``work_out_fmt``, ``work_out_scale``, ``work_sat_policy``, ``work_flags``, ``work_members`` and ``work_children``, each PORTS wide, with ``work_valid`` and ``work_ready`` per port.
+
+``kay_result_xbar #(PORTS, LANES, SLOTS)`` connects egress q to slice (q + phase) mod PORTS.
+An egress request (``rq_en``, ``rq_addr``) in the cycle with phase t reads slice (q + t) mod PORTS, and its raw words return on ``rs_data`` after the crossbar's fixed latency.
+
+``kay_egress #(PORTS, LANES, SLOTS, MAX_MEMBERS, PORT_INDEX)`` takes work items in order.
+For a result it reads the chunk's rows through the crossbar, corrects them, converts them with ``kay_downcast`` and writes one copy into its 128-beat result queue, four beats per cycle at most.
+It reports ``copy_taken_valid`` and ``copy_taken_slot`` when the copy is complete, then sends one packet per member from the copy, with the header rewritten for the member.
+The first packet may start while the copy is still arriving.
+For an abort it sends one abort NACK per member and reports the copy taken at once.
+Busy and draining NACKs from the ``dec_*`` bus for this port wait in an 8-entry queue and go out only between packets; each one sent pulses ``credit_egress`` for the ingress.

@@ -1,0 +1,176 @@
+// ============================================================================
+// kay_defs.vh
+// Shared codes, field positions and fixed widths
+// ============================================================================
+`ifndef KAY_DEFS_VH
+`define KAY_DEFS_VH
+
+// ----------------------------------------------------------------------------
+// Fixed geometry
+// ----------------------------------------------------------------------------
+`define KAY_GROUPS          256
+`define KAY_GROUP_W         8
+`define KAY_CHUNK_W         16
+`define KAY_RANK_W          6
+`define KAY_PORT_W          3
+`define KAY_SLOT_W          6
+`define KAY_ALLOC_W         4
+`define KAY_COUNT_W         12
+`define KAY_ROW_W           4
+`define KAY_ROWS_MAX        16
+`define KAY_MEMBERS_W       7
+`define KAY_GEN_W           8
+`define KAY_SCALE_W         7
+`define KAY_QUOTA_W         7
+`define KAY_TIMEOUT_W       24
+`define KAY_WINDOW          64
+`define KAY_REASON_W        4
+`define KAY_ECC_W           39
+
+// ----------------------------------------------------------------------------
+// Packet buffer
+// ----------------------------------------------------------------------------
+`define KAY_PB_BLOCKS       8
+`define KAY_PB_BLOCK_W      3
+`define KAY_PB_BLOCK_BEATS  16
+`define KAY_PB_BEAT_W       4
+`define KAY_PB_PKT_BLOCKS   4
+`define KAY_PB_WAYS         4
+
+// ----------------------------------------------------------------------------
+// Header beat fields
+// ----------------------------------------------------------------------------
+`define KAY_HDR_OPCODE      3:0
+`define KAY_HDR_FORMAT      7:4
+`define KAY_HDR_GROUP       15:8
+`define KAY_HDR_CHUNK       31:16
+`define KAY_HDR_RANK        39:32
+`define KAY_HDR_COUNT       55:40
+`define KAY_HDR_FLAGS       63:56
+`define KAY_HDR_BITS        128
+`define KAY_HDR_BYTES       16
+
+`define KAY_FLAG_SATURATED  0
+`define KAY_FLAG_ECC_ERROR  1
+
+// ----------------------------------------------------------------------------
+// Opcodes
+// ----------------------------------------------------------------------------
+`define KAY_OP_CONTRIB      4'd0
+`define KAY_OP_RESULT       4'd1
+`define KAY_OP_NACK_BUSY    4'd2
+`define KAY_OP_NACK_ABORT   4'd3
+`define KAY_OP_NACK_DRAIN   4'd4
+
+// ----------------------------------------------------------------------------
+// Element formats
+// ----------------------------------------------------------------------------
+`define KAY_FMT_E4M3        2'd0
+`define KAY_FMT_E5M2        2'd1
+`define KAY_FMT_FP32        2'd2
+`define KAY_FMT_BF16        2'd3
+
+`define KAY_SAT_CLAMP       1'b0
+`define KAY_SAT_NONE        1'b1
+
+// ----------------------------------------------------------------------------
+// Group roles and status
+// ----------------------------------------------------------------------------
+`define KAY_ROLE_ROOT       2'd0
+`define KAY_ROLE_INTER      2'd1
+`define KAY_ROLE_LEAF       2'd2
+
+`define KAY_GSTAT_FREE      2'd0
+`define KAY_GSTAT_ACTIVE    2'd1
+`define KAY_GSTAT_DRAINING  2'd2
+
+// ----------------------------------------------------------------------------
+// Outcomes and per-port counter indices
+// ----------------------------------------------------------------------------
+`define KAY_RSN_ACCEPTED    4'd0
+`define KAY_RSN_ERRORED     4'd1
+`define KAY_RSN_LENGTH      4'd2
+`define KAY_RSN_KEEP        4'd3
+`define KAY_RSN_PROTOCOL    4'd4
+`define KAY_RSN_UNKNOWN     4'd5
+`define KAY_RSN_RANK        4'd6
+`define KAY_RSN_FORMAT      4'd7
+`define KAY_RSN_DUPLICATE   4'd8
+`define KAY_RSN_LATE        4'd9
+`define KAY_RSN_BUSY        4'd10
+`define KAY_RSN_DRAINING    4'd11
+`define KAY_CNT_ABORT_SENT  4'd12
+`define KAY_CNT_RESULT_SENT 4'd13
+`define KAY_CNT_NACK_SENT   4'd14
+`define KAY_CNT_ECC_FLAGGED 4'd15
+`define KAY_PORT_COUNTERS   16
+
+// ----------------------------------------------------------------------------
+// Accumulator ops and pipeline
+// ----------------------------------------------------------------------------
+`define KAY_OPK_ADD         1'b0
+`define KAY_OPK_RESULT      1'b1
+
+`define KAY_ADD_LAT         3
+`define KAY_UPCAST_LAT      1
+`define KAY_DOWNCAST_LAT    2
+`define KAY_SATCHK_LAT      1
+`define KAY_BLOCK_CYCLES    3
+`define KAY_LOOKUP_LAT      2
+
+// ----------------------------------------------------------------------------
+// Work items
+// ----------------------------------------------------------------------------
+`define KAY_WORK_RESULT     1'b0
+`define KAY_WORK_ABORT      1'b1
+
+// ----------------------------------------------------------------------------
+// Control requests to the tracker
+// ----------------------------------------------------------------------------
+`define KAY_CTL_LOAD        1'b0
+`define KAY_CTL_TEARDOWN    1'b1
+
+// ----------------------------------------------------------------------------
+// Register map (byte addresses)
+// ----------------------------------------------------------------------------
+`define KAY_ADDR_W          16
+`define KAY_REG_ID          16'h0000
+`define KAY_REG_BUILD       16'h0004
+`define KAY_REG_STATUS      16'h0008
+`define KAY_REG_INT_STATUS  16'h0010
+`define KAY_REG_INT_ENABLE  16'h0014
+`define KAY_REG_CMD         16'h0018
+`define KAY_REG_CMD_STATUS  16'h001C
+`define KAY_REG_GROUP_SEL   16'h0020
+`define KAY_REG_GROUP_STATE 16'h0024
+`define KAY_REG_COUNTER_CLR 16'h0028
+`define KAY_REG_ECC_CORR    16'h0030
+`define KAY_REG_ECC_UNCORR  16'h0034
+`define KAY_REG_ERR_INFO    16'h0040
+`define KAY_REG_ERR_CHUNK   16'h0044
+`define KAY_REG_MEMBER_LO   16'h0100
+`define KAY_REG_MEMBER_HI   16'h0104
+`define KAY_REG_CHILD_LO    16'h0108
+`define KAY_REG_CHILD_HI    16'h010C
+`define KAY_REG_CFG0        16'h0110
+`define KAY_REG_CFG1        16'h0114
+`define KAY_REG_TIMEOUT     16'h0118
+`define KAY_REG_PTIMEOUT    16'h011C
+`define KAY_REG_BASE_CHUNK  16'h0120
+`define KAY_REG_PORT_MASK   16'h0140
+`define KAY_REG_PORT_CNT    16'h1000
+`define KAY_REG_GROUP_CNT   16'h2000
+
+`define KAY_ID_VALUE        32'h4B41_5931
+
+`define KAY_CMD_LOAD        4'd1
+`define KAY_CMD_READ        4'd2
+`define KAY_CMD_TEARDOWN    4'd3
+
+`define KAY_INT_GROUP_FREED 0
+`define KAY_INT_CMD_REFUSED 1
+`define KAY_INT_ECC_CORR    2
+`define KAY_INT_ECC_UNCORR  3
+`define KAY_INT_FIRST_ERROR 4
+
+`endif
