@@ -1,0 +1,493 @@
+=====================================
+Kayes-INR Interface Specification
+=====================================
+
+1. Design
+=========
+
+Kayes-INR sums fp8 gradient contributions from the members of a reduction group and returns the sum to every member.
+A member sends one packet per chunk.
+A chunk holds up to 16 rows of LANES elements (2,048 elements at the default build).
+The engine accumulates the contributions in fp32 as they arrive, in any order, and when the last member of the chunk has been added it converts the sum to the group's output format and sends one result packet to every member.
+Up to SLOTS chunks are accumulated at a time, from up to 256 groups.
+
+Groups are loaded by the host over AXI4-Lite.
+A group's context names its members, the port each member is attached to, the input and output formats and scales, the saturation policy, a timeout and a slot quota.
+
+Every packet that cannot be added is dropped and counted under exactly one reason.
+A contribution that needs a new slot when none is free within its group's quota is refused at once with a busy NACK, and the member sends it again later.
+
+2. Parameters
+=============
+
+The build parameters are listed in the following table.
+
+=============  ===========  =========  ================================================
+Parameter      Range        Default    Meaning
+=============  ===========  =========  ================================================
+PORTS          2 to 8       8          Stream ports in each direction
+LANES          32 to 128    128        Bytes per beat, and elements per row
+SLOTS          8 to 64      64         Chunks accumulated at a time
+MAX_MEMBERS    8 to 64      64         Members per group, and ranks 0 to MAX_MEMBERS-1
+=============  ===========  =========  ================================================
+
+The number of groups is fixed at 256.
+The beat width DATA_W is LANES times 8 bits.
+
+3. Ports
+========
+
+The top level ``kay_inr`` has the ports listed in the following table.
+Stream ports are flattened, with port p at ``s_axis_tdata[p*DATA_W +: DATA_W]``, ``s_axis_tkeep[p*LANES +: LANES]`` and bit p of the one-bit signals.
+
+====================  =====  ===============  ===============================================
+Signal                Dir    Width            Meaning
+====================  =====  ===============  ===============================================
+``clk``               in     1                Clock, 450 MHz
+``rst_n``             in     1                Synchronous reset, active low
+``s_axis_tdata``      in     PORTS x DATA_W   Ingress data
+``s_axis_tkeep``      in     PORTS x LANES    Ingress byte enables
+``s_axis_tlast``      in     PORTS            Last beat of a packet
+``s_axis_tuser``      in     PORTS            Errored beat
+``s_axis_tvalid``     in     PORTS
+``s_axis_tready``     out    PORTS
+``m_axis_tdata``      out    PORTS x DATA_W   Egress data
+``m_axis_tkeep``      out    PORTS x LANES
+``m_axis_tlast``      out    PORTS
+``m_axis_tuser``      out    PORTS            Result copied with an uncorrectable error
+``m_axis_tvalid``     out    PORTS
+``m_axis_tready``     in     PORTS
+``s_axil_awaddr``     in     16               AXI4-Lite write address (bytes)
+``s_axil_awvalid``    in     1
+``s_axil_awready``    out    1
+``s_axil_wdata``      in     32
+``s_axil_wstrb``      in     4                Ignored, every write is a full word
+``s_axil_wvalid``     in     1
+``s_axil_wready``     out    1
+``s_axil_bresp``      out    2                OKAY, or SLVERR for an unmapped address
+``s_axil_bvalid``     out    1
+``s_axil_bready``     in     1
+``s_axil_araddr``     in     16
+``s_axil_arvalid``    in     1
+``s_axil_arready``    out    1
+``s_axil_rdata``      out    32
+``s_axil_rresp``      out    2
+``s_axil_rvalid``     out    1
+``s_axil_rready``     in     1
+``irq``               out    1                Interrupt, level, active high
+====================  =====  ===============  ===============================================
+
+The stream ports follow AXI4-Stream.
+A sender may hold ``tvalid`` low between beats, and the engine may hold ``tready`` low at any beat.
+The egress holds ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` stable while ``tvalid`` is high and ``tready`` is low.
+
+4. Packets
+==========
+
+4.1 Header beat
+---------------
+
+Every packet starts with one header beat.
+The header occupies the low 128 bits of ``tdata``, so it fits the 256-bit beat of the smallest build, and the rest of the beat is ignored on ingress and zero on egress.
+The header fields are listed in the following table.
+
+==========  =======  ======================================================================
+Bits        Field    Meaning
+==========  =======  ======================================================================
+3:0         opcode   Packet kind (table in 4.2)
+7:4         format   Element format of the payload (table in 4.3)
+15:8        group    Reduction group, 0 to 255
+31:16       chunk    Chunk sequence number, 16-bit serial arithmetic
+39:32       rank     Member rank within the group
+55:40       count    Element count of the chunk, 1 to 16 x LANES
+63:56       flags    Result status (table in 4.4), zero in other packets
+127:64      --       Reserved, zero
+==========  =======  ======================================================================
+
+The header beat's ``tkeep`` bits 15:0 must be set.
+The engine sends header beats with every ``tkeep`` bit set.
+
+4.2 Opcodes
+-----------
+
+The opcodes are listed in the following table.
+
+======  ==============  ==========  =======================================================
+Code    Name            Direction   Meaning
+======  ==============  ==========  =======================================================
+0       contribution    in          One member's data for one chunk
+1       result          out         The sum of a chunk, one packet per member
+2       busy NACK       out         No slot within quota, resend later
+3       abort NACK      out         The chunk was aborted, resend
+4       draining NACK   out         The group is being torn down, do not resend
+======  ==============  ==========  =======================================================
+
+Other codes are reserved.
+A packet with any other opcode than contribution on ingress is dropped as protocol.
+NACKs are header-only packets (``tlast`` on the header beat) with the group, chunk and rank of the packet they answer, format 0, count 0 and flags 0.
+A result packet's rank field holds the rank of the member it is sent to.
+
+4.3 Formats and payload
+-----------------------
+
+The format codes are listed in the following table.
+
+======  ======  =========  ==========================================
+Code    Name    Bytes      Use
+======  ======  =========  ==========================================
+0       E4M3    1          Contributions and results (float8_e4m3fn)
+1       E5M2    1          Contributions and results
+2       FP32    4          Results (and tree partials, not built)
+3       BF16    2          Results
+======  ======  =========  ==========================================
+
+The payload follows the header in ceil(count x bytes / LANES) beats, with element i of the chunk in bytes i x bytes to i x bytes + bytes - 1 of the payload, little endian, and beat k holding payload bytes k x LANES to k x LANES + LANES - 1.
+Every payload beat but the last has all ``tkeep`` bits set.
+The last payload beat has exactly the low count x bytes - (beats - 1) x LANES bits of ``tkeep`` set, and the bytes above them are ignored.
+``tuser`` may be set on any beat and marks the whole packet errored.
+
+4.4 Result flags
+----------------
+
+The result flags are listed in the following table.
+
+=====  ===========  ==================================================================
+Bit    Name         Meaning
+=====  ===========  ==================================================================
+0      saturated    At least one element overflowed the output format (section 6.4)
+1      ecc_error    An uncorrectable error was found while the result was copied
+=====  ===========  ==================================================================
+
+A result sent with ``ecc_error`` also has ``tuser`` set on its last beat.
+
+5. Groups, chunks and slots
+===========================
+
+5.1 Normal operation
+--------------------
+
+A member's contribution is checked at ingress against the packet rules and the group's context, and then decided by the chunk tracker.
+The first accepted contribution to a chunk allocates a slot.
+Later contributions to the same chunk hit that slot and are added.
+When every member in the group's bitmap has been accepted, the slot stops accepting, and when its last row has been added the chunk is complete.
+The engine then sends the result to every member, and frees the slot once every egress port has copied the result.
+Each member's contribution is added exactly once.
+
+5.2 Ingress checks
+------------------
+
+A packet is judged after its last beat.
+The checks are made in the order of the following table, and the first that fails names the reason and counter.
+A dropped packet is counted and nothing else is sent.
+
+=====  ==============  ===================================================================
+Order  Reason          Condition
+=====  ==============  ===================================================================
+1      errored         ``tuser`` on any beat
+2      length          count is 0 or above 16 x LANES, or the number of payload beats differs from section 4.3
+3      keep            a ``tkeep`` pattern differs from sections 4.1 and 4.3
+4      protocol        opcode is not contribution
+5      unknown group   group is neither active nor draining
+6      rank            rank >= MAX_MEMBERS, or not in the member bitmap, or not attached to this port
+7      format          format differs from the group's input format
+=====  ==============  ===================================================================
+
+A packet with more payload beats than its count requires is a length fault from the first extra beat, and its extra beats are accepted and discarded until ``tlast``.
+A lost ``tlast`` therefore costs the packets it merges but never holds a port.
+
+5.3 Tracker decisions
+---------------------
+
+A packet that passes the ingress checks is decided by the tracker.
+The tracker takes one decision per cycle for the whole engine, and the decisions of one port are taken in the port's arrival order.
+Outcomes are checked in the order of the following table, and the first that matches is taken.
+The window and serial arithmetic are defined in section 5.4.
+
+=====  ============================================================  =================  ===========
+Order  Condition                                                     Action             Counter
+=====  ============================================================  =================  ===========
+1      Group loaded again since the ingress lookup, or group free    Drop               unknown
+2      Opcode is result (tree mode, not built)                       Drop               protocol
+3      Chunk before the window base, or done within the window       Drop               late
+4      Hit on a slot that is complete, full or aborted               Drop               late
+5      Hit, rank already accepted in this slot                       Drop               duplicate
+6      Hit, count differs from the slot's count                      Drop               length
+7      Hit                                                           Accept             accepted
+8      Miss, group draining                                          Draining NACK      draining
+9      Miss, slots in use at quota, no free slot, or beyond window   Busy NACK          busy
+10     Miss                                                          Allocate, accept   accepted
+=====  ============================================================  =================  ===========
+
+A hit is a slot holding the same group and chunk.
+An aborted slot leaves the set of hits in the same decision that aborts it, so the members' resends allocate a new slot.
+A NACK is sent on the port the packet came in on.
+NACKs are never dropped: a port whose NACKs cannot leave (egress held) stops taking packets of its own after eight waiting decisions, and no other port is affected.
+
+5.4 Completion window
+---------------------
+
+Each group keeps a window of 64 chunk numbers starting at its base.
+The base is loaded from the BASE_CHUNK register when the group is loaded.
+For a chunk c, the offset is (c - base) mod 2^16.
+An offset of 2^15 or more is before the base (late), an offset below 64 is inside the window, and any other offset is beyond it (busy).
+A chunk is marked done when its slot is freed after completion.
+The base then advances over every done chunk, so it always names the oldest chunk that is not done.
+An aborted chunk is not marked done, so a resend allocates it again.
+
+5.5 Slots and quota
+-------------------
+
+A group may hold at most its quota of slots (1 to SLOTS) at a time.
+A slot is held from allocation until it is freed.
+A completed slot is freed after every egress port that has members of the group has copied the result.
+An aborted slot is freed after its accepted packets have left the accumulator pipeline and its abort NACKs are queued.
+
+5.6 Timeout and abort
+---------------------
+
+A slot that has not received its last member within the group's timeout (in cycles from allocation) is aborted.
+The timeout is checked by a scanner that visits one slot per cycle, so the abort happens between timeout and timeout + SLOTS + 16 cycles after allocation.
+A contribution that was already waiting for the tracker when the abort was raised is decided first, so a last member that reaches the tracker in the same cycle as the timeout completes the chunk.
+An aborted chunk sends one abort NACK to every member of the group, including those that were accepted.
+Members resend on an abort NACK, and because every member sends the same data on every attempt, the result equals that of an attempt without the abort.
+A chunk whose accumulator operand shows an uncorrectable error is aborted in the same way.
+
+5.7 Teardown
+------------
+
+A teardown command moves an active group to draining.
+Chunks that hold a slot keep accepting their members and run to completion or timeout.
+A contribution that misses while the group drains is answered with a draining NACK.
+When the group's last slot is freed, the group becomes free and the group-freed interrupt is raised.
+The generation changes only when a group is loaded, so a member whose packet was looked up before the teardown is still added.
+A packet looked up before a load of the same group is dropped as unknown group.
+
+6. Arithmetic
+=============
+
+6.1 Upcast
+----------
+
+Each E4M3 or E5M2 element is converted exactly to fp32 and multiplied by 2^in_scale, with in_scale from -64 to +63.
+E4M3 follows float8_e4m3fn (no infinity, S.1111.111 is NaN, largest value 448).
+E5M2 follows IEEE conventions (infinity and NaN, largest value 57344).
+Subnormal inputs are converted exactly, and with the scale range every scaled value is a normal fp32 number or zero.
+NaN becomes the default NaN 0x7FC00000.
+Zeros keep their sign.
+
+6.2 Accumulation
+----------------
+
+Contributions are added in fp32 with round-to-nearest-even, in the order the accumulator receives them, which is free.
+The first contribution to reach a row is written unchanged, so a lone -0 stays -0.
+Any NaN operand, or infinities of opposite sign, give the default NaN.
++0 plus -0 is +0, and x plus -x is +0.
+A sum whose magnitude after rounding is below 2^-126 is replaced by zero of the sum's sign.
+With E4M3 inputs and up to 64 members, every partial sum is a multiple of 2^(in_scale-9) of magnitude below 2^(in_scale+15), so every sum is exact and the result does not depend on arrival order.
+With E5M2 inputs each addition rounds once, so the result is within the recursive-summation bound of the exact sum, (members - 1) x 2^-24 x the sum of the magnitudes, and may depend on arrival order.
+
+6.3 Downcast
+------------
+
+The fp32 sum v is converted to the output format as x = v x 2^out_scale, rounded once to nearest even, with subnormal results in the target format and underflow to zero of x's sign.
+out_scale ranges from -64 to +63 and also applies to fp32 output.
+NaN becomes the format's NaN (fp32 0x7FC00000, bf16 0x7FC0, E4M3 0x7F, E5M2 0x7E).
+Infinity stays infinity in fp32, bf16 and E5M2, and becomes NaN of the same sign in E4M3 (0x7F or 0xFF).
+
+6.4 Overflow and saturation
+---------------------------
+
+A finite element overflows when its rounded magnitude exceeds the format's largest finite value.
+The exact thresholds on the magnitude of x are listed in the following table.
+
+=======  ========================  ======================  =================  =================
+Format   Overflow when abs(x)      Largest finite value    Default policy     Non-saturating
+=======  ========================  ======================  =================  =================
+E4M3     > 464                     448 (0x7E)              448                NaN (0x7F/0xFF)
+E5M2     >= 61440                  57344 (0x7B)            57344              infinity
+BF16     >= (2 - 2^-8) x 2^127     0x7F7F                  largest            infinity
+FP32     >= (2 - 2^-24) x 2^127    0x7F7FFFFF              largest            infinity
+=======  ========================  ======================  =================  =================
+
+Under the default policy an overflowed element becomes the largest finite value with its sign.
+Under the non-saturating policy (CFG0.sat_policy = 1) it becomes infinity, or NaN for E4M3, with its sign.
+The saturated flag of a result is set when any element of the chunk overflows, under either policy.
+The expected fp8 values are those of ml_dtypes casts (float8_e4m3fn, float8_e5m2) of x after clamping to the largest finite value under the default policy, and of x itself under the non-saturating policy.
+
+7. Results and NACKs
+====================
+
+A complete chunk is sent to every member of the group, one packet per member, on the port the member is attached to.
+Its header carries opcode result, the output format, the group, the chunk, the member's rank, the count and the flags.
+Result packets of one member leave in completion order, and the packets of one chunk to the members of one port leave in ascending rank order.
+Results of different chunks may complete in any order.
+Busy and draining NACKs leave between packets on the port the refused packet came in on, in decision order.
+Abort NACKs leave in place of the result packets of the aborted chunk.
+A slot's result is read once from the accumulator banks by each port that has members, and every packet on that port is sent from that port's copy.
+Egress backpressure delays only the packets of the held port.
+A held port can delay the free of a slot whose members include that port, and so the allocation of later chunks of that group, but it never stops accumulation.
+
+8. Requests that meet
+=====================
+
+The cases where requests can meet on one resource are listed in the following table with their outcome.
+
+=====================================================  ==================================================================
+Case                                                   Outcome
+=====================================================  ==================================================================
+Several members of one chunk arrive in the same cycle  Decisions are taken one per cycle in a free order; the first allocates, the rest hit; the sum is the same
+Contributions to one row from several ports            Added in a free order; E4M3 sums are exact, E5M2 within the bound
+Timeout in the same cycle as the last member           The last member is decided first and the chunk completes
+Contribution while the slot's result is being copied   Dropped as late (the slot is full)
+Contribution after the slot was freed                  Dropped as late (the chunk is done)
+Teardown against contributions in flight               Hits are added; misses get a draining NACK
+Load or read-back against lookups                      Each lookup sees the whole old or the whole new context
+Host counter read against events                       The read returns the value before or after the event's count
+Busy NACK while the port's egress is held              The NACK waits; the port stops after eight waiting decisions
+=====================================================  ==================================================================
+
+9. Registers
+============
+
+9.1 Map
+-------
+
+The registers are 32 bits wide at byte addresses on the AXI4-Lite port.
+Unmapped addresses answer SLVERR, and reserved registers read as zero and ignore writes.
+The general registers are listed in the following table.
+
+========  ==============  ======  ===============================================================
+Address   Name            Access  Contents
+========  ==============  ======  ===============================================================
+0x0000    ID              RO      0x4B415931
+0x0004    BUILD           RO      [3:0] PORTS, [15:8] LANES, [23:16] SLOTS, [31:24] MAX_MEMBERS
+0x0008    STATUS          RO      [0] ready
+0x0010    INT_STATUS      W1C     Interrupt causes (table in 9.3)
+0x0014    INT_ENABLE      RW      Interrupt enables, same bits
+0x0018    CMD             WO      [31:28] command, [7:0] group
+0x001C    CMD_STATUS      RO      [0] busy, [1] refused, [2] done
+0x0020    GROUP_SEL       RW      [7:0] group shown in GROUP_STATE
+0x0024    GROUP_STATE     RO      [1:0] status (0 free, 1 active, 2 draining), [15:8] generation
+0x0028    COUNTER_CLR     WO      [0] clears every counter
+0x0030    ECC_CORR        RO      Corrected single-bit errors
+0x0034    ECC_UNCORR      RO      Uncorrectable errors
+0x0040    ERR_INFO        RO      Reserved (first-error capture, not built)
+0x0044    ERR_CHUNK       RO      Reserved (first-error capture, not built)
+========  ==============  ======  ===============================================================
+
+9.2 Group context
+-----------------
+
+A context is written into staging registers and loaded with a command, so it changes atomically.
+The staging registers are listed in the following table.
+
+============  ===============  ================================================================
+Address       Name             Contents
+============  ===============  ================================================================
+0x0100        MEMBER_LO        Member bitmap, ranks 0 to 31
+0x0104        MEMBER_HI        Member bitmap, ranks 32 to 63
+0x0108        CHILD_LO         Reserved for tree mode, must be zero
+0x010C        CHILD_HI         Reserved for tree mode, must be zero
+0x0110        CFG0             [1:0] role (must be 0, root), [3:2] in_fmt, [5:4] out_fmt, [6] sat_policy, [14:8] in_scale, [22:16] out_scale, [30:24] quota
+0x0114        CFG1             Reserved for tree mode (parent port, uplink rank, uplink group)
+0x0118        TIMEOUT          [23:0] timeout in cycles
+0x011C        PTIMEOUT         Reserved for tree mode
+0x0120        BASE_CHUNK       [15:0] first chunk of the window
+0x0140 + 8p   PORT_MASK_LO(p)  Members attached to port p, ranks 0 to 31
+0x0144 + 8p   PORT_MASK_HI(p)  Members attached to port p, ranks 32 to 63
+============  ===============  ================================================================
+
+Scales are seven-bit two's complement.
+The commands are listed in the following table.
+
+=====  ==========  ===========================================================================
+Code   Command     Action
+=====  ==========  ===========================================================================
+1      LOAD        Copy the staging registers into the group, increment its generation, make it active
+2      READ        Copy the group's context into the staging registers
+3      TEARDOWN    Move an active group to draining
+=====  ==========  ===========================================================================
+
+LOAD is refused when the group is not free, when in_fmt is not E4M3 or E5M2, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a tree-mode field is not zero.
+TEARDOWN is refused when the group is not active.
+A refused command sets CMD_STATUS.refused and the command-refused interrupt.
+CMD_STATUS.busy is set from the command write until the command has taken effect, and a command written while busy is refused.
+
+9.3 Interrupts
+--------------
+
+The interrupt causes are listed in the following table.
+``irq`` is high while any enabled cause is set.
+
+=====  ===============  ==========================================
+Bit    Cause            Set when
+=====  ===============  ==========================================
+0      group_freed      A draining group became free
+1      cmd_refused      A command was refused
+2      ecc_corr         A single-bit error was corrected
+3      ecc_uncorr       An uncorrectable error was found
+4      first_error      Reserved (first-error capture, not built)
+=====  ===============  ==========================================
+
+9.4 Counters
+------------
+
+Each port has sixteen 32-bit saturating counters at 0x1000 + 0x40 x p + 4 x c, cleared by COUNTER_CLR.
+Every dropped or refused packet lands in exactly one counter of the port it came in on.
+The counters are listed in the following table.
+
+=====  ==============  ================================================================
+c      Name            Counts
+=====  ==============  ================================================================
+0      accepted        Contributions accepted
+1      errored         Dropped for ``tuser``
+2      length          Dropped for length (ingress or tracker)
+3      keep            Dropped for ``tkeep``
+4      protocol        Dropped for opcode
+5      unknown         Dropped for unknown group
+6      rank            Dropped for rank
+7      format          Dropped for format
+8      duplicate       Dropped as duplicate
+9      late            Dropped as late
+10     busy            Refused with a busy NACK
+11     draining        Refused with a draining NACK
+12     abort_sent      Abort NACKs sent on this port
+13     result_sent     Result packets sent on this port
+14     nack_sent       Busy and draining NACKs sent on this port
+15     ecc_flagged     Result packets sent with the ecc_error flag
+=====  ==============  ================================================================
+
+Per-group counters at 0x2000 are reserved.
+
+10. Reset
+=========
+
+The block has one clock domain and one synchronous reset.
+While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid`` and ``irq`` are low.
+A reset frees every group and slot, clears every counter, interrupt status and enable, and drops every packet inside the engine, including a packet partly received; a sender must start a new packet after reset.
+Every port accepts transfers from the first cycle after ``rst_n`` rises, and STATUS.ready reads 1 from then on.
+The array contents are not cleared and need not be, because every slot and group is written before use.
+
+11. Performance
+===============
+
+The targets are measured in test and are listed in the following table.
+
+=============  ======================================================================================  =========
+Target         Condition                                                                               Limit
+=============  ======================================================================================  =========
+Throughput     All eight ports offer back-to-back 2,048-element E4M3 contributions for 32 groups of     >= 97%
+               eight members (one member per port), member skew up to 800 cycles, E4M3 output,
+               egress open, 20,000 cycles; accepted packets over offered packets
+Latency        From the last beat of the final contribution to the first result beat on every          <= 64
+               member's port, egress open; for a lone final contribution, and for all members          cycles
+               arriving in one cycle
+Robustness     Member models corrupt 2% of packets in the faulty groups; no result is wrong, every     >= 95%
+               fault lands in its own counter; goodput of the clean groups against the fault-free run
+=============  ======================================================================================  =========
+
+12. Not built
+=============
+
+Tree mode (leaf and intermediate roles, fp32 partials to a parent engine, results from the parent, parent timeout), per-group counters, first-error capture and the first-error interrupt are reserved in the header, context and register map and are not built.
+Their fields must be zero.
