@@ -1,6 +1,6 @@
-==========================
+===========================
 Kayes-INR Microarchitecture
-==========================
+===========================
 
 1. Block structure
 ==================
