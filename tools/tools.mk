@@ -1,0 +1,37 @@
+# ============================================================================
+# tools.mk
+# Team tool commands for simulation and synthesis
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Simulator
+# ----------------------------------------------------------------------------
+# The test runner fills {filelist} {top} {seed} {random} {args} word by word.
+# {random} becomes SIM_RANDOM_TEMPLATE with {module} and {seed}, or nothing.
+
+SIM_RUN             ?= poppy sim
+SIM_RUN_TEMPLATE    ?= $(SIM_RUN) -f {filelist} --top {top} --seed {seed} {random} {args}
+SIM_RANDOM_TEMPLATE ?= --two-state=random:{seed} --two-state-module {module}
+
+export SIM_RUN
+export SIM_RUN_TEMPLATE
+export SIM_RANDOM_TEMPLATE
+
+# ----------------------------------------------------------------------------
+# Synthesis read check
+# ----------------------------------------------------------------------------
+# $(call SYN_READ_CHECK,top,file list,NAME=VALUE words)
+
+SYN_READ_RULES ?= --rules chip --no-latches
+SYN_READ_CHECK  = gatesyn lint --top $(1) $(SYN_READ_RULES) -f $(2) $(foreach param,$(3),-G $(param))
+
+# ----------------------------------------------------------------------------
+# Versions
+# ----------------------------------------------------------------------------
+
+.PHONY: tool-versions
+tool-versions:
+	@poppy --version
+	@gatesyn --version
+	@laypnr --version
+	@eqcheck --version
