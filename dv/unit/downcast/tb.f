@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/kay_sat_check_elem.v
+rtl/kay_sat_check.v
+rtl/kay_downcast_elem.v
+rtl/kay_downcast.v
+dv/unit/downcast/tb_downcast.sv
