@@ -66,8 +66,16 @@ module tb_downcast;
   task automatic report(input int index, input string what);
     errors++;
     if (errors <= MAX_REPORTS)
-      $error("cycle %0d: fmt=%0d scale=%0d policy=%0d %s", index, stim_fmt[index],
-             $signed(stim_scale[index]), stim_policy[index], what);
+      $error(
+          "cycle %0d: fmt=%0d scale=%0d policy=%0d %s",
+          index,
+          stim_fmt[index],
+          $signed(
+              stim_scale[index]
+          ),
+          stim_policy[index],
+          what
+      );
   endtask
 
   task automatic load_file(input string path);
@@ -110,7 +118,11 @@ module tb_downcast;
       elements_checked++;
       if (seen !== want)
         report(index, $sformatf(
-               "lane %0d: in=%08h expected %0h seen %0h", lane, stim_data[index][32*lane+:32], want, seen
+               "lane %0d: in=%08h expected %0h seen %0h",
+               lane,
+               stim_data[index][32*lane+:32],
+               want,
+               seen
                ));
     end
     if ((out_data >> (bits * LANES)) !== '0)
@@ -123,8 +135,8 @@ module tb_downcast;
 
   task automatic check_sat(input int index);
     if (saturated !== expect_overflow[index])
-      report(index, $sformatf(
-             "saturated expected %0b seen %0b", expect_overflow[index], saturated));
+      report(index, $sformatf("saturated expected %0b seen %0b", expect_overflow[index], saturated
+             ));
   endtask
 
   initial begin : main

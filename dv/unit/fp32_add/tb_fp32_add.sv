@@ -22,10 +22,10 @@ module tb_fp32_add;
       .sum(sum)
   );
 
-  bit [31:0] stim_a[$];
-  bit [31:0] stim_b[$];
-  bit [31:0] expect_sum[$];
-  bit        from_file[$];
+  bit [31:0] stim_a      [$];
+  bit [31:0] stim_b      [$];
+  bit [31:0] expect_sum  [$];
+  bit        from_file   [$];
   int        errors = 0;
   int        checked = 0;
 
@@ -82,7 +82,9 @@ module tb_fp32_add;
       $display("TEST FAILED: cannot open %s", path);
       $finish;
     end
-    while ($fscanf(fd, "%h %h %h\n", x, y, z) == 3) begin
+    while ($fscanf(
+        fd, "%h %h %h\n", x, y, z
+    ) == 3) begin
       stim_a.push_back(x);
       stim_b.push_back(y);
       expect_sum.push_back(z);
@@ -120,8 +122,14 @@ module tb_fp32_add;
         if (sum !== expect_sum[index]) begin
           errors++;
           if (errors <= MAX_REPORTS)
-            $error("vector %0d: a=%08h b=%08h expected %08h seen %08h", index, stim_a[index],
-                   stim_b[index], expect_sum[index], sum);
+            $error(
+                "vector %0d: a=%08h b=%08h expected %08h seen %08h",
+                index,
+                stim_a[index],
+                stim_b[index],
+                expect_sum[index],
+                sum
+            );
         end
       end
       if (cycle < total) begin

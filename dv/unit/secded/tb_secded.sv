@@ -55,7 +55,9 @@ module tb_secded;
       $finish;
     end
 
-    while ($fscanf(fd, "%h %h %h %h %h\n", word, code, mask, want_single, want_double) == 5) begin
+    while ($fscanf(
+        fd, "%h %h %h %h %h\n", word, code, mask, want_single, want_double
+    ) == 5) begin
       enc_data = word;
       #1;
       dec_code = enc_code ^ mask;
@@ -68,7 +70,13 @@ module tb_secded;
       if (single_error !== want_single || double_error !== want_double)
         report($sformatf(
                "data %08h flips %010h: expected single=%0b double=%0b seen single=%0b double=%0b",
-               word, mask, want_single, want_double, single_error, double_error));
+               word,
+               mask,
+               want_single,
+               want_double,
+               single_error,
+               double_error
+               ));
       if (!want_double && dec_data !== word)
         report($sformatf(
                "data %08h flips %010h: expected data %08h seen %08h", word, mask, word, dec_data));

@@ -51,7 +51,9 @@ module tb_upcast;
       $display("TEST FAILED: cannot open %s", path);
       $finish;
     end
-    while ($fscanf(fd, "%h %h %h %h %h\n", fmt, scale, count, data, expected) == 5) begin
+    while ($fscanf(
+        fd, "%h %h %h %h %h\n", fmt, scale, count, data, expected
+    ) == 5) begin
       stim_fmt.push_back(fmt);
       stim_scale.push_back(scale);
       stim_count.push_back(count);
@@ -71,9 +73,19 @@ module tb_upcast;
       if (seen !== want) begin
         errors++;
         if (errors <= MAX_REPORTS)
-          $error("cycle %0d lane %0d: fmt=%0d scale=%0d count=%0d in=%08h expected %08h seen %08h",
-                 index, lane, stim_fmt[index], $signed(stim_scale[index]), stim_count[index],
-                 stim_data[index][32*lane+:32], want, seen);
+          $error(
+              "cycle %0d lane %0d: fmt=%0d scale=%0d count=%0d in=%08h expected %08h seen %08h",
+              index,
+              lane,
+              stim_fmt[index],
+              $signed(
+                  stim_scale[index]
+              ),
+              stim_count[index],
+              stim_data[index][32*lane+:32],
+              want,
+              seen
+          );
       end
     end
   endtask

@@ -1,0 +1,74 @@
+// ============================================================================
+// kay_arith_checker.sv
+// Assertions for kay_fp32_add, bound to every instance
+// ============================================================================
+
+module kay_arith_checker (
+    input logic        clk,
+    input logic [31:0] a,
+    input logic [31:0] b,
+    input logic [31:0] sum
+);
+
+  localparam int LATENCY = 3;
+  localparam logic [31:0] DEFAULT_NAN = 32'h7FC0_0000;
+  localparam logic [31:0] MINUS_ZERO = 32'h8000_0000;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The adder has no reset, so checks wait until the pipeline has filled
+  int unsigned filled = 0;
+
+  always @(posedge clk) begin
+    if (filled < LATENCY) filled <= filled + 1;
+  end
+
+  default disable iff (filled < LATENCY);
+
+  function automatic logic is_nan(input logic [31:0] value);
+    return (value[30:23] == 8'hFF) && (value[22:0] != 23'd0);
+  endfunction
+
+  function automatic logic is_finite_nonzero_or_inf(input logic [31:0] value);
+    return (value[30:23] != 8'd0) && !is_nan(value);
+  endfunction
+
+  // Result encodings
+  a_no_subnormal :
+  assert property (!$isunknown(sum) && sum[30:23] == 8'd0 |-> sum[22:0] == 23'd0)
+  else $error("%m: subnormal result %08h", sum);
+
+  a_default_nan :
+  assert property (!$isunknown(sum) && is_nan(sum) |-> sum == DEFAULT_NAN)
+  else $error("%m: NaN result %08h is not the default NaN", sum);
+
+  // Adding -0 returns the other operand, which the accumulator's empty
+  // slots rely on
+  a_minus_zero_b :
+  assert property (b == MINUS_ZERO && !$isunknown(
+      a
+  ) && is_finite_nonzero_or_inf(
+      a
+  ) |-> ##LATENCY sum == $past(
+      a, LATENCY
+  ))
+  else $error("%m: %08h + -0 gave %08h", $past(a, LATENCY), sum);
+
+  a_minus_zero_a :
+  assert property (a == MINUS_ZERO && !$isunknown(
+      b
+  ) && is_finite_nonzero_or_inf(
+      b
+  ) |-> ##LATENCY sum == $past(
+      b, LATENCY
+  ))
+  else $error("%m: -0 + %08h gave %08h", $past(b, LATENCY), sum);
+
+  a_minus_zero_both :
+  assert property (a == MINUS_ZERO && b == MINUS_ZERO |-> ##LATENCY sum == MINUS_ZERO)
+  else $error("%m: -0 + -0 gave %08h", sum);
+
+endmodule
+
+bind kay_fp32_add kay_arith_checker u_arith_checker (.*);
