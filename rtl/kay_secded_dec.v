@@ -58,8 +58,8 @@ module kay_secded_dec (
   wire parity_error = ^code;
   wire syndrome_zero = (syndrome == {CHECK_W{1'b0}});
 
-  // A parity error with a syndrome past the last position is an even number
-  // of flips that aliased, so it is reported as uncorrectable.
+  // A parity error whose syndrome points past bit 38 needs three or more flips
+  // and is reported as uncorrectable.
   wire syndrome_in_range = (syndrome < CODE_W);
 
   assign single_error = parity_error && syndrome_in_range;
