@@ -31,7 +31,7 @@ module kay_fifo #(
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [PTR_W-1:0] PTR_ONE = 1;
 
-  reg [WIDTH-1:0] store[0:STORE_DEPTH-1];
+  reg [WIDTH-1:0] store_reg[0:STORE_DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [PTR_W-1:0] rd_ptr_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -78,12 +78,29 @@ module kay_fifo #(
   end
 
   // Data
+  // The store is indexed through compares so that a depth that is not a
+  // power of two never reads past the array.
+  reg     [WIDTH-1:0] store_head;
+  integer             entry;
+  integer             place;
+
+  always @(*) begin
+    store_head = store_reg[0];
+    for (entry = 1; entry < STORE_DEPTH; entry = entry + 1) begin
+      if (rd_ptr_reg == entry[PTR_W-1:0]) begin
+        store_head = store_reg[entry];
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    if (write_store) begin
-      store[wr_ptr_reg] <= in_data;
+    for (place = 0; place < STORE_DEPTH; place = place + 1) begin
+      if (write_store && (wr_ptr_reg == place[PTR_W-1:0])) begin
+        store_reg[place] <= in_data;
+      end
     end
     if (load_store) begin
-      out_data_reg <= store[rd_ptr_reg];
+      out_data_reg <= store_head;
     end else if (load_input) begin
       out_data_reg <= in_data;
     end
