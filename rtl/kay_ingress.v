@@ -1,0 +1,541 @@
+// ============================================================================
+// kay_ingress.v
+// Stream slave, header parse, payload store and judgement
+// ============================================================================
+
+`default_nettype none
+
+`include "kay_defs.vh"
+
+module kay_ingress #(
+    parameter LANES       = 128,
+    parameter MAX_MEMBERS = 64,
+    // The port index only names the instance in checker messages.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter PORT_INDEX  = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  wire                                          clk,
+    input  wire                                          rst_n,
+    input  wire [                           LANES*8-1:0] s_axis_tdata,
+    input  wire [                             LANES-1:0] s_axis_tkeep,
+    input  wire                                          s_axis_tlast,
+    input  wire                                          s_axis_tuser,
+    input  wire                                          s_axis_tvalid,
+    output wire                                          s_axis_tready,
+    output wire                                          lookup_req_valid,
+    input  wire                                          lookup_req_ready,
+    output wire [                      `KAY_GROUP_W-1:0] lookup_req_group,
+    input  wire                                          lookup_resp_valid,
+    input  wire                                          lk_group_valid,
+    // Draining, role and parent port matter only to the tracker and to tree
+    // mode, which is not built.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                                          lk_draining,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                        `KAY_GEN_W-1:0] lk_generation,
+    input  wire [                       MAX_MEMBERS-1:0] lk_members,
+    input  wire [                       MAX_MEMBERS-1:0] lk_port_members,
+    input  wire [                       MAX_MEMBERS-1:0] lk_children,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                                   1:0] lk_role,
+    input  wire [                       `KAY_PORT_W-1:0] lk_parent_port,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                                   1:0] lk_in_fmt,
+    input  wire [                                   1:0] lk_out_fmt,
+    input  wire [                      `KAY_SCALE_W-1:0] lk_in_scale,
+    input  wire [                      `KAY_SCALE_W-1:0] lk_out_scale,
+    input  wire                                          lk_sat_policy,
+    input  wire [                      `KAY_QUOTA_W-1:0] lk_quota,
+    input  wire [                    `KAY_MEMBERS_W-1:0] lk_member_count,
+    input  wire [                    `KAY_TIMEOUT_W-1:0] lk_timeout,
+    input  wire                                          pb_alloc_avail,
+    input  wire [                   `KAY_PB_BLOCK_W-1:0] pb_alloc_block,
+    output wire                                          pb_alloc_en,
+    output wire                                          pb_wr_en,
+    output wire [                   `KAY_PB_BLOCK_W-1:0] pb_wr_block,
+    output wire [                    `KAY_PB_BEAT_W-1:0] pb_wr_beat,
+    output wire [                           LANES*8-1:0] pb_wr_data,
+    output wire [                    `KAY_PB_BLOCKS-1:0] pb_free_mask,
+    output wire                                          desc_valid,
+    input  wire                                          desc_ready,
+    output wire [                                   3:0] desc_opcode,
+    output wire [                      `KAY_GROUP_W-1:0] desc_group,
+    output wire [                      `KAY_CHUNK_W-1:0] desc_chunk,
+    output wire [                       `KAY_RANK_W-1:0] desc_rank,
+    output wire [                      `KAY_COUNT_W-1:0] desc_count,
+    output wire [                        `KAY_GEN_W-1:0] desc_generation,
+    output wire [                       MAX_MEMBERS-1:0] desc_members,
+    output wire [                      `KAY_QUOTA_W-1:0] desc_quota,
+    output wire [                    `KAY_TIMEOUT_W-1:0] desc_timeout,
+    output wire [                                   1:0] desc_out_fmt,
+    output wire [                      `KAY_SCALE_W-1:0] desc_out_scale,
+    output wire                                          desc_sat_policy,
+    output wire                                          rec_valid,
+    output wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
+    output wire [                      `KAY_COUNT_W-1:0] rec_count,
+    output wire [                                   1:0] rec_fmt,
+    output wire [                      `KAY_SCALE_W-1:0] rec_in_scale,
+    output wire [                    `KAY_MEMBERS_W-1:0] rec_member_count,
+    output wire [                                   1:0] rec_out_fmt,
+    output wire [                      `KAY_SCALE_W-1:0] rec_out_scale,
+    output wire                                          rec_kind,
+    input  wire                                          credit_tracker,
+    input  wire                                          credit_egress,
+    output wire                                          drop_valid,
+    output wire [                     `KAY_REASON_W-1:0] drop_reason,
+    output wire [                      `KAY_GROUP_W-1:0] drop_group,
+    output wire [                      `KAY_CHUNK_W-1:0] drop_chunk,
+    output wire [                                   7:0] drop_rank
+);
+
+  localparam DATA_W = LANES * 8;
+  localparam BLOCK_W = `KAY_PB_BLOCK_W;
+  localparam BLOCKS = `KAY_PB_BLOCKS;
+  localparam BEAT_W = `KAY_PB_BEAT_W;
+  localparam PKT_BLOCKS = `KAY_PB_PKT_BLOCKS;
+  localparam LIST_INDEX_W = 2;
+  localparam STORED_W = BEAT_W + LIST_INDEX_W;
+  localparam LIST_W = PKT_BLOCKS * BLOCK_W;
+  localparam HDR_COUNT_W = 16;
+  localparam COUNT_LOW_W = $clog2(16 * LANES + 1);
+  localparam BYTES_W = COUNT_LOW_W + 2;
+  localparam LAST_W = $clog2(LANES + 1);
+
+  // Pending packets, from header to descriptor transfer
+  localparam PENDING = 4;
+  localparam PEND_W = 2;
+  localparam PTR_W = PEND_W + 1;
+  localparam RESERVE_W = PEND_W + 1;
+
+  localparam CREDITS = 8;
+  localparam CREDIT_W = 4;
+
+  localparam [31:0] MAX_COUNT_VALUE = 16 * LANES;
+  localparam [31:0] LANES_VALUE = LANES;
+  localparam [HDR_COUNT_W-1:0] MAX_COUNT = MAX_COUNT_VALUE[HDR_COUNT_W-1:0];
+  localparam [BYTES_W-1:0] LANE_BYTES = LANES_VALUE[BYTES_W-1:0];
+  localparam [RESERVE_W-1:0] RESERVE_FULL = PENDING;
+  localparam [RESERVE_W-1:0] RESERVE_ONE = 1;
+  localparam [PTR_W-1:0] PTR_ONE = 1;
+  localparam [CREDIT_W-1:0] CREDIT_FULL = CREDITS;
+  localparam [BEAT_W-1:0] BEAT_ONE = 1;
+  localparam [STORED_W-1:0] STORED_ONE = 1;
+  localparam [15:0] HEADER_KEEP = {`KAY_HDR_BYTES{1'b1}};
+
+  // ==========================================================================
+  // Acceptance
+  // ==========================================================================
+  // Ready depends on registers only. A payload beat that starts a block is
+  // held back while no block is free, and a header while every pending entry
+  // is taken.
+
+  reg expect_header_reg;
+  reg [BEAT_W-1:0] payload_index_reg;
+  reg [RESERVE_W-1:0] reserved_reg;
+
+  reg beat_valid_reg;
+  reg beat_header_reg;
+  reg beat_last_reg;
+  reg beat_user_reg;
+  reg [DATA_W-1:0] beat_data_reg;
+  reg [LANES-1:0] beat_keep_reg;
+
+  reg [BYTES_W-1:0] remaining_reg;
+
+  wire [HDR_COUNT_W-1:0] header_count = beat_data_reg[`KAY_HDR_COUNT];
+  wire [3:0] header_format = beat_data_reg[`KAY_HDR_FORMAT];
+  wire header_count_ok = (header_count != {HDR_COUNT_W{1'b0}}) && (header_count <= MAX_COUNT);
+
+  // Whether the next payload beat is inside the declared length
+  reg next_in_length;
+
+  always @(*) begin
+    if (!beat_valid_reg) begin
+      next_in_length = (remaining_reg != {BYTES_W{1'b0}});
+    end else if (beat_header_reg) begin
+      next_in_length = header_count_ok;
+    end else begin
+      next_in_length = (remaining_reg > LANE_BYTES);
+    end
+  end
+
+  wire block_wait = (payload_index_reg == {BEAT_W{1'b0}}) && next_in_length && !pb_alloc_avail;
+  wire ready_state = expect_header_reg ? (reserved_reg != RESERVE_FULL) : !block_wait;
+
+  assign s_axis_tready = rst_n && ready_state;
+
+  wire accept = s_axis_tvalid && s_axis_tready;
+  wire accept_header = accept && expect_header_reg;
+  wire pop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expect_header_reg <= 1'b1;
+      payload_index_reg <= {BEAT_W{1'b0}};
+      reserved_reg      <= {RESERVE_W{1'b0}};
+      beat_valid_reg    <= 1'b0;
+    end else begin
+      beat_valid_reg <= accept;
+      if (accept) begin
+        expect_header_reg <= s_axis_tlast;
+        payload_index_reg <= expect_header_reg ? {BEAT_W{1'b0}} : payload_index_reg + BEAT_ONE;
+      end
+      if (accept_header && !pop) begin
+        reserved_reg <= reserved_reg + RESERVE_ONE;
+      end else if (pop && !accept_header) begin
+        reserved_reg <= reserved_reg - RESERVE_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      beat_header_reg <= expect_header_reg;
+      beat_last_reg   <= s_axis_tlast;
+      beat_user_reg   <= s_axis_tuser;
+      beat_data_reg   <= s_axis_tdata;
+      beat_keep_reg   <= s_axis_tkeep;
+    end
+  end
+
+  // ==========================================================================
+  // Beat processing
+  // ==========================================================================
+
+  reg [STORED_W-1:0] stored_reg;
+  reg [PEND_W-1:0] current_reg;
+  reg errored_reg;
+  reg length_reg;
+  reg keep_reg;
+  reg [LIST_W-1:0] list_reg;
+  reg [BLOCKS-1:0] mask_reg;
+
+  reg [PTR_W-1:0] tail_ptr_reg;
+
+  // Header decode
+  reg [1:0] header_shift;
+  wire [BYTES_W-1:0] header_bytes = {2'b00, header_count[COUNT_LOW_W-1:0]} << header_shift;
+  wire header_keep_bad = (beat_keep_reg[`KAY_HDR_BYTES-1:0] != HEADER_KEEP);
+
+  always @(*) begin
+    case (header_format)
+      {2'b00, `KAY_FMT_FP32} : header_shift = 2'd2;
+      {2'b00, `KAY_FMT_BF16} : header_shift = 2'd1;
+      default:                 header_shift = 2'd0;
+    endcase
+  end
+
+  // Payload checks
+  wire                 beat_header = beat_valid_reg && beat_header_reg;
+  wire                 beat_payload = beat_valid_reg && !beat_header_reg;
+  wire                 in_length = (remaining_reg != {BYTES_W{1'b0}});
+  wire                 final_beat = (remaining_reg <= LANE_BYTES);
+  wire    [LAST_W-1:0] last_bytes = remaining_reg[LAST_W-1:0];
+  reg     [ LANES-1:0] last_keep;
+  integer              lane;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      last_keep[lane] = (lane < last_bytes);
+    end
+  end
+
+  wire [       LANES-1:0] expected_keep = final_beat ? last_keep : {LANES{1'b1}};
+  wire                    payload_keep_bad = in_length && (beat_keep_reg != expected_keep);
+  wire                    payload_length_bad = !in_length || (beat_last_reg && !final_beat);
+
+  // Block allocation and write
+  wire [LIST_INDEX_W-1:0] list_index = stored_reg[STORED_W-1:BEAT_W];
+  wire [      BEAT_W-1:0] block_beat = stored_reg[BEAT_W-1:0];
+  wire                    store = beat_payload && in_length;
+  wire                    allocate = store && (block_beat == {BEAT_W{1'b0}});
+  wire [     BLOCK_W-1:0] listed_block = list_reg[list_index*BLOCK_W+:BLOCK_W];
+  wire [     BLOCK_W-1:0] store_block = allocate ? pb_alloc_block : listed_block;
+
+  assign pb_alloc_en = allocate;
+  assign pb_wr_en    = store;
+  assign pb_wr_block = store_block;
+  assign pb_wr_beat  = block_beat;
+  assign pb_wr_data  = beat_data_reg;
+
+  // Packet status after this beat
+  reg [LIST_W-1:0] list_next;
+  reg [BLOCKS-1:0] mask_next;
+
+  always @(*) begin
+    list_next = list_reg;
+    mask_next = mask_reg;
+    if (allocate) begin
+      list_next[list_index*BLOCK_W+:BLOCK_W] = pb_alloc_block;
+      mask_next[pb_alloc_block] = 1'b1;
+    end
+  end
+
+  wire errored_next = errored_reg || beat_user_reg;
+  wire length_next = length_reg || payload_length_bad;
+  wire keep_next = keep_reg || payload_keep_bad;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      remaining_reg <= {BYTES_W{1'b0}};
+      stored_reg    <= {STORED_W{1'b0}};
+      current_reg   <= {PEND_W{1'b0}};
+      errored_reg   <= 1'b0;
+      length_reg    <= 1'b0;
+      keep_reg      <= 1'b0;
+      list_reg      <= {LIST_W{1'b0}};
+      mask_reg      <= {BLOCKS{1'b0}};
+      tail_ptr_reg  <= {PTR_W{1'b0}};
+    end else if (beat_header) begin
+      remaining_reg <= header_count_ok ? header_bytes : {BYTES_W{1'b0}};
+      stored_reg    <= {STORED_W{1'b0}};
+      current_reg   <= tail_ptr_reg[PEND_W-1:0];
+      errored_reg   <= beat_user_reg;
+      length_reg    <= 1'b0;
+      keep_reg      <= header_keep_bad;
+      list_reg      <= {LIST_W{1'b0}};
+      mask_reg      <= {BLOCKS{1'b0}};
+      tail_ptr_reg  <= tail_ptr_reg + PTR_ONE;
+    end else if (beat_payload) begin
+      remaining_reg <= (!in_length || final_beat) ? {BYTES_W{1'b0}} : remaining_reg - LANE_BYTES;
+      if (store) begin
+        stored_reg <= stored_reg + STORED_ONE;
+      end
+      errored_reg <= errored_next;
+      length_reg  <= length_next;
+      keep_reg    <= keep_next;
+      list_reg    <= list_next;
+      mask_reg    <= mask_next;
+    end
+  end
+
+  // ==========================================================================
+  // Pending packets
+  // ==========================================================================
+  // Entries are taken in arrival order. The request pointer runs ahead of the
+  // response pointer, which runs ahead of the head, so responses land in
+  // request order.
+
+  reg  [               3:0] entry_opcode_reg                [0:PENDING-1];
+  reg  [               3:0] entry_format_reg                [0:PENDING-1];
+  reg  [  `KAY_GROUP_W-1:0] entry_group_reg                 [0:PENDING-1];
+  reg  [  `KAY_CHUNK_W-1:0] entry_chunk_reg                 [0:PENDING-1];
+  reg  [               7:0] entry_rank_reg                  [0:PENDING-1];
+  reg  [  `KAY_COUNT_W-1:0] entry_count_reg                 [0:PENDING-1];
+
+  reg  [       PENDING-1:0] entry_complete_reg;
+  reg                       entry_errored_reg               [0:PENDING-1];
+  reg                       entry_length_reg                [0:PENDING-1];
+  reg                       entry_keep_reg                  [0:PENDING-1];
+  reg  [        LIST_W-1:0] entry_list_reg                  [0:PENDING-1];
+  reg  [        BLOCKS-1:0] entry_mask_reg                  [0:PENDING-1];
+
+  reg                       entry_known_reg                 [0:PENDING-1];
+  reg                       entry_rank_ok_reg               [0:PENDING-1];
+  reg                       entry_format_ok_reg             [0:PENDING-1];
+  reg  [    `KAY_GEN_W-1:0] entry_generation_reg            [0:PENDING-1];
+  reg  [   MAX_MEMBERS-1:0] entry_members_reg               [0:PENDING-1];
+  reg  [  `KAY_QUOTA_W-1:0] entry_quota_reg                 [0:PENDING-1];
+  reg  [`KAY_TIMEOUT_W-1:0] entry_timeout_reg               [0:PENDING-1];
+  reg  [               1:0] entry_out_fmt_reg               [0:PENDING-1];
+  reg  [  `KAY_SCALE_W-1:0] entry_out_scale_reg             [0:PENDING-1];
+  reg                       entry_sat_policy_reg            [0:PENDING-1];
+  reg  [  `KAY_SCALE_W-1:0] entry_in_scale_reg              [0:PENDING-1];
+  reg  [`KAY_MEMBERS_W-1:0] entry_member_count_reg          [0:PENDING-1];
+
+  reg  [         PTR_W-1:0] req_ptr_reg;
+  reg  [         PTR_W-1:0] resp_ptr_reg;
+  reg  [         PTR_W-1:0] head_ptr_reg;
+
+  wire [        PEND_W-1:0] tail = tail_ptr_reg[PEND_W-1:0];
+  wire [        PEND_W-1:0] req = req_ptr_reg[PEND_W-1:0];
+  wire [        PEND_W-1:0] resp = resp_ptr_reg[PEND_W-1:0];
+  wire [        PEND_W-1:0] head = head_ptr_reg[PEND_W-1:0];
+
+  // Header fields
+  always @(posedge clk) begin
+    if (beat_header) begin
+      entry_opcode_reg[tail] <= beat_data_reg[`KAY_HDR_OPCODE];
+      entry_format_reg[tail] <= header_format;
+      entry_group_reg[tail]  <= beat_data_reg[`KAY_HDR_GROUP];
+      entry_chunk_reg[tail]  <= beat_data_reg[`KAY_HDR_CHUNK];
+      entry_rank_reg[tail]   <= beat_data_reg[`KAY_HDR_RANK];
+      entry_count_reg[tail]  <= header_count[`KAY_COUNT_W-1:0];
+    end
+  end
+
+  // Payload status, written once the packet has ended. A header with tlast
+  // has no payload, which is a length fault for any count.
+  wire finish_header = beat_header && beat_last_reg;
+  wire finish_payload = beat_payload && beat_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_complete_reg <= {PENDING{1'b0}};
+    end else begin
+      if (beat_header) begin
+        entry_complete_reg[tail] <= beat_last_reg;
+      end
+      if (finish_payload) begin
+        entry_complete_reg[current_reg] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (finish_header) begin
+      entry_errored_reg[tail] <= beat_user_reg;
+      entry_length_reg[tail]  <= 1'b1;
+      entry_keep_reg[tail]    <= header_keep_bad;
+      entry_list_reg[tail]    <= {LIST_W{1'b0}};
+      entry_mask_reg[tail]    <= {BLOCKS{1'b0}};
+    end
+    if (finish_payload) begin
+      entry_errored_reg[current_reg] <= errored_next;
+      entry_length_reg[current_reg]  <= length_next;
+      entry_keep_reg[current_reg]    <= keep_next;
+      entry_list_reg[current_reg]    <= list_next;
+      entry_mask_reg[current_reg]    <= mask_next;
+    end
+  end
+
+  // ==========================================================================
+  // Group lookup
+  // ==========================================================================
+
+  assign lookup_req_valid = (req_ptr_reg != tail_ptr_reg);
+  assign lookup_req_group = entry_group_reg[req];
+
+  wire    [            7:0] resp_rank = entry_rank_reg[resp];
+  wire    [            3:0] resp_format = entry_format_reg[resp];
+  reg     [MAX_MEMBERS-1:0] rank_select;
+  integer                   member;
+
+  // A rank at or above MAX_MEMBERS selects no bit
+  always @(*) begin
+    for (member = 0; member < MAX_MEMBERS; member = member + 1) begin
+      rank_select[member] = (resp_rank == member[7:0]);
+    end
+  end
+
+  wire       rank_ok = |(rank_select & lk_members & lk_port_members);
+  wire       rank_child = |(rank_select & lk_children);
+  wire [1:0] expected_format = rank_child ? `KAY_FMT_FP32 : lk_in_fmt;
+  wire       format_ok = (resp_format == {2'b00, expected_format});
+
+  always @(posedge clk) begin
+    if (lookup_resp_valid) begin
+      entry_known_reg[resp]        <= lk_group_valid;
+      entry_rank_ok_reg[resp]      <= rank_ok;
+      entry_format_ok_reg[resp]    <= format_ok;
+      entry_generation_reg[resp]   <= lk_generation;
+      entry_members_reg[resp]      <= lk_members;
+      entry_quota_reg[resp]        <= lk_quota;
+      entry_timeout_reg[resp]      <= lk_timeout;
+      entry_out_fmt_reg[resp]      <= lk_out_fmt;
+      entry_out_scale_reg[resp]    <= lk_out_scale;
+      entry_sat_policy_reg[resp]   <= lk_sat_policy;
+      entry_in_scale_reg[resp]     <= lk_in_scale;
+      entry_member_count_reg[resp] <= lk_member_count;
+    end
+  end
+
+  // ==========================================================================
+  // Judgement
+  // ==========================================================================
+
+  reg [CREDIT_W-1:0] credit_reg;
+  reg [`KAY_REASON_W-1:0] reason;
+
+  wire head_ready = (head_ptr_reg != resp_ptr_reg) && entry_complete_reg[head];
+  wire protocol_bad = (entry_opcode_reg[head] != `KAY_OP_CONTRIB);
+
+  always @(*) begin
+    if (entry_errored_reg[head]) begin
+      reason = `KAY_RSN_ERRORED;
+    end else if (entry_length_reg[head]) begin
+      reason = `KAY_RSN_LENGTH;
+    end else if (entry_keep_reg[head]) begin
+      reason = `KAY_RSN_KEEP;
+    end else if (protocol_bad) begin
+      reason = `KAY_RSN_PROTOCOL;
+    end else if (!entry_known_reg[head]) begin
+      reason = `KAY_RSN_UNKNOWN;
+    end else if (!entry_rank_ok_reg[head]) begin
+      reason = `KAY_RSN_RANK;
+    end else if (!entry_format_ok_reg[head]) begin
+      reason = `KAY_RSN_FORMAT;
+    end else begin
+      reason = `KAY_RSN_ACCEPTED;
+    end
+  end
+
+  wire pass = (reason == `KAY_RSN_ACCEPTED);
+  wire credit_left = (credit_reg != {CREDIT_W{1'b0}});
+  wire transfer = desc_valid && desc_ready;
+
+  assign desc_valid = head_ready && pass && credit_left;
+  assign rec_valid = transfer;
+  assign drop_valid = head_ready && !pass;
+  assign pop = transfer || drop_valid;
+
+  // Descriptor and record
+  assign desc_opcode = entry_opcode_reg[head];
+  assign desc_group = entry_group_reg[head];
+  assign desc_chunk = entry_chunk_reg[head];
+  assign desc_rank = entry_rank_reg[head][`KAY_RANK_W-1:0];
+  assign desc_count = entry_count_reg[head];
+  assign desc_generation = entry_generation_reg[head];
+  assign desc_members = entry_members_reg[head];
+  assign desc_quota = entry_quota_reg[head];
+  assign desc_timeout = entry_timeout_reg[head];
+  assign desc_out_fmt = entry_out_fmt_reg[head];
+  assign desc_out_scale = entry_out_scale_reg[head];
+  assign desc_sat_policy = entry_sat_policy_reg[head];
+
+  assign rec_blocks = entry_list_reg[head];
+  assign rec_count = entry_count_reg[head];
+  assign rec_fmt = entry_format_reg[head][1:0];
+  assign rec_in_scale = entry_in_scale_reg[head];
+  assign rec_member_count = entry_member_count_reg[head];
+  assign rec_out_fmt = entry_out_fmt_reg[head];
+  assign rec_out_scale = entry_out_scale_reg[head];
+  assign rec_kind = `KAY_OPK_ADD;
+
+  // Drop event, which also returns the packet's blocks
+  assign drop_reason = reason;
+  assign drop_group = entry_group_reg[head];
+  assign drop_chunk = entry_chunk_reg[head];
+  assign drop_rank = entry_rank_reg[head];
+  assign pb_free_mask = drop_valid ? entry_mask_reg[head] : {BLOCKS{1'b0}};
+
+  // ==========================================================================
+  // Pointers and credits
+  // ==========================================================================
+
+  wire [1:0] credit_returned = {1'b0, credit_tracker} + {1'b0, credit_egress};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_ptr_reg  <= {PTR_W{1'b0}};
+      resp_ptr_reg <= {PTR_W{1'b0}};
+      head_ptr_reg <= {PTR_W{1'b0}};
+      credit_reg   <= CREDIT_FULL;
+    end else begin
+      if (lookup_req_valid && lookup_req_ready) begin
+        req_ptr_reg <= req_ptr_reg + PTR_ONE;
+      end
+      if (lookup_resp_valid) begin
+        resp_ptr_reg <= resp_ptr_reg + PTR_ONE;
+      end
+      if (pop) begin
+        head_ptr_reg <= head_ptr_reg + PTR_ONE;
+      end
+      credit_reg <= credit_reg + {2'b00, credit_returned} - {{(CREDIT_W - 1) {1'b0}}, transfer};
+    end
+  end
+
+endmodule
+
+`default_nettype wire
