@@ -1,0 +1,3 @@
+dv/checkers/kay_fifo_checker.sv
+dv/checkers/kay_ingress_checker.sv
+dv/checkers/kay_pkt_buffer_checker.sv

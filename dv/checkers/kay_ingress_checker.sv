@@ -1,0 +1,154 @@
+// ============================================================================
+// kay_ingress_checker.sv
+// Assertions for the ingress handshakes and credits
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_ingress_checker #(
+    parameter int LANES       = 128,
+    parameter int MAX_MEMBERS = 64,
+    parameter int PORT_INDEX  = 0
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          s_axis_tvalid,
+    input logic                                          s_axis_tready,
+    input logic                                          expect_header_reg,
+    input logic                                          lookup_req_valid,
+    input logic                                          lookup_req_ready,
+    input logic [                      `KAY_GROUP_W-1:0] lookup_req_group,
+    input logic                                          lookup_resp_valid,
+    input logic                                          pb_alloc_avail,
+    input logic [                   `KAY_PB_BLOCK_W-1:0] pb_alloc_block,
+    input logic                                          pb_alloc_en,
+    input logic                                          pb_wr_en,
+    input logic [                   `KAY_PB_BLOCK_W-1:0] pb_wr_block,
+    input logic [                    `KAY_PB_BLOCKS-1:0] pb_free_mask,
+    input logic                                          desc_valid,
+    input logic                                          desc_ready,
+    input logic [                                   3:0] desc_opcode,
+    input logic [                      `KAY_GROUP_W-1:0] desc_group,
+    input logic [                      `KAY_CHUNK_W-1:0] desc_chunk,
+    input logic [                       `KAY_RANK_W-1:0] desc_rank,
+    input logic [                      `KAY_COUNT_W-1:0] desc_count,
+    input logic [                        `KAY_GEN_W-1:0] desc_generation,
+    input logic [                       MAX_MEMBERS-1:0] desc_members,
+    input logic                                          rec_valid,
+    input logic [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
+    input logic                                          credit_tracker,
+    input logic                                          credit_egress,
+    input logic                                          drop_valid,
+    input logic [                     `KAY_REASON_W-1:0] drop_reason,
+    input logic [                                   3:0] credit_reg,
+    input logic [                                   2:0] reserved_reg,
+    input logic [                                   2:0] req_ptr_reg,
+    input logic [                                   2:0] resp_ptr_reg,
+    input logic [                                   2:0] head_ptr_reg,
+    input logic [                                   2:0] tail_ptr_reg
+);
+
+  localparam int CREDITS = 8;
+  localparam int PENDING = 4;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Reset
+  a_ready_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_axis_tready)
+  else $error("ingress %0d: tready high in reset", PORT_INDEX);
+
+  // Lookup request handshake
+  a_lookup_hold :
+  assert property (rst_n && lookup_req_valid && !lookup_req_ready |=> lookup_req_valid && $stable(
+      lookup_req_group
+  ))
+  else $error("ingress %0d: lookup request withdrawn or changed", PORT_INDEX);
+
+  a_lookup_outstanding :
+  assert property (lookup_resp_valid |-> resp_ptr_reg != req_ptr_reg)
+  else $error("ingress %0d: lookup response with no request outstanding", PORT_INDEX);
+
+  // Descriptor handshake
+  a_desc_hold :
+  assert property (rst_n && desc_valid && !desc_ready |=> desc_valid && $stable(
+      {desc_opcode, desc_group, desc_chunk, desc_rank, desc_count, desc_generation, desc_members}
+  ))
+  else $error("ingress %0d: descriptor withdrawn or changed", PORT_INDEX);
+
+  a_desc_contrib :
+  assert property (desc_valid |-> desc_opcode == `KAY_OP_CONTRIB)
+  else $error("ingress %0d: descriptor with opcode %0d", PORT_INDEX, desc_opcode);
+
+  a_desc_rank :
+  assert property (desc_valid |-> desc_rank < MAX_MEMBERS)
+  else $error("ingress %0d: descriptor rank %0d out of range", PORT_INDEX, desc_rank);
+
+  a_desc_count :
+  assert property (desc_valid |-> desc_count != 0 && desc_count <= 16 * LANES)
+  else $error("ingress %0d: descriptor count %0d out of range", PORT_INDEX, desc_count);
+
+  a_record_with_desc :
+  assert property (rec_valid == (desc_valid && desc_ready))
+  else $error("ingress %0d: lane record apart from the descriptor transfer", PORT_INDEX);
+
+  // Drops
+  a_drop_alone :
+  assert property (!(drop_valid && desc_valid))
+  else $error("ingress %0d: drop and descriptor together", PORT_INDEX);
+
+  a_drop_reason :
+  assert property (drop_valid |-> drop_reason >= `KAY_RSN_ERRORED && drop_reason <= `KAY_RSN_FORMAT)
+  else $error("ingress %0d: drop reason %0d", PORT_INDEX, drop_reason);
+
+  a_free_with_drop :
+  assert property (pb_free_mask != '0 |-> drop_valid)
+  else $error("ingress %0d: blocks freed without a drop", PORT_INDEX);
+
+  // Credits
+  a_credit_range :
+  assert property (credit_reg <= CREDITS)
+  else $error("ingress %0d: %0d credits", PORT_INDEX, credit_reg);
+
+  a_credit_taken :
+  assert property (desc_valid |-> credit_reg != 0)
+  else $error("ingress %0d: descriptor offered with no credit", PORT_INDEX);
+
+  a_credit_return :
+  assert property (credit_tracker || credit_egress |-> credit_reg < CREDITS)
+  else $error("ingress %0d: credit returned while every credit is held", PORT_INDEX);
+
+  // Buffer use
+  a_alloc_avail :
+  assert property (pb_alloc_en |-> pb_alloc_avail)
+  else $error("ingress %0d: block taken with none free", PORT_INDEX);
+
+  a_alloc_write :
+  assert property (pb_alloc_en |-> pb_wr_en && pb_wr_block == pb_alloc_block)
+  else $error("ingress %0d: allocated block not written", PORT_INDEX);
+
+  // Pending entries
+  a_reserved_range :
+  assert property (reserved_reg <= PENDING)
+  else $error("ingress %0d: %0d entries reserved", PORT_INDEX, reserved_reg);
+
+  a_pointer_order :
+  assert property (3'(tail_ptr_reg - req_ptr_reg) <= 3'(tail_ptr_reg - resp_ptr_reg) &&
+                   3'(tail_ptr_reg - resp_ptr_reg) <= 3'(tail_ptr_reg - head_ptr_reg) &&
+                   3'(tail_ptr_reg - head_ptr_reg) <= PENDING)
+  else $error("ingress %0d: pending pointers out of order", PORT_INDEX);
+
+  a_header_entry :
+  assert property (s_axis_tvalid && s_axis_tready && expect_header_reg |-> reserved_reg < PENDING)
+  else $error("ingress %0d: header accepted with every entry taken", PORT_INDEX);
+
+endmodule
+
+bind kay_ingress kay_ingress_checker #(
+    .LANES      (LANES),
+    .MAX_MEMBERS(MAX_MEMBERS),
+    .PORT_INDEX (PORT_INDEX)
+) u_ingress_checker (.*);
