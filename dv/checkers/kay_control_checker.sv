@@ -1,0 +1,260 @@
+// ============================================================================
+// kay_control_checker.sv
+// Assertions for kay_control, bound to every instance
+// ============================================================================
+
+module kay_control_checker #(
+    parameter int PORTS       = 8,
+    parameter int MAX_MEMBERS = 64
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] s_axil_awaddr,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [31:0] s_axil_wdata,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [15:0] s_axil_araddr,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic        irq,
+    input logic        lk_valid,
+    input logic        lk_ready,
+    input logic [ 7:0] lk_group,
+    input logic [ 2:0] lk_port,
+    input logic        lk_resp_valid,
+    input logic [ 2:0] lk_resp_port,
+    input logic        lk_group_valid,
+    input logic        lk_draining,
+    input logic        ctl_valid,
+    input logic        ctl_ready,
+    input logic        ctl_op,
+    input logic [ 7:0] ctl_group,
+    input logic [ 7:0] ctl_generation,
+    input logic [15:0] ctl_base,
+    input logic        ctl_done_valid,
+    input logic [ 7:0] ctl_done_group,
+    input logic        rep_wr_valid,
+    input logic [ 7:0] rep_wr_group,
+    input logic [ 3:0] int_status,
+    input logic [ 3:0] int_enable,
+    input logic [ 3:0] int_set
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  a_quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq)
+  else $error("%m: AXI4-Lite handshake or irq active in reset");
+
+  // ==========================================================================
+  // AXI4-Lite master rules
+  // ==========================================================================
+
+  a_aw_hold :
+  assert property (s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr))
+  else $error("%m: write address dropped or changed before awready");
+
+  a_w_hold :
+  assert property (s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(s_axil_wdata))
+  else $error("%m: write data dropped or changed before wready");
+
+  a_ar_hold :
+  assert property (s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
+  else $error("%m: read address dropped or changed before arready");
+
+  // ==========================================================================
+  // AXI4-Lite slave rules
+  // ==========================================================================
+
+  a_b_hold :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else $error("%m: write response dropped or changed before bready");
+
+  a_r_hold :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("%m: read response dropped or changed before rready");
+
+  a_bresp_code :
+  assert property (s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10)
+  else $error("%m: bresp %b is neither OKAY nor SLVERR", s_axil_bresp);
+
+  a_rresp_code :
+  assert property (s_axil_rvalid |-> s_axil_rresp == 2'b00 || s_axil_rresp == 2'b10)
+  else $error("%m: rresp %b is neither OKAY nor SLVERR", s_axil_rresp);
+
+  // Transfers accepted but not yet answered
+  int aw_open;
+  int w_open;
+  int ar_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open <= 0;
+      w_open  <= 0;
+      ar_open <= 0;
+    end else begin
+      aw_open <= aw_open + int'(s_axil_awvalid && s_axil_awready) -
+          int'(s_axil_bvalid && s_axil_bready);
+      w_open <= w_open + int'(s_axil_wvalid && s_axil_wready) -
+          int'(s_axil_bvalid && s_axil_bready);
+      ar_open <= ar_open + int'(s_axil_arvalid && s_axil_arready) -
+          int'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  a_b_after_write :
+  assert property (s_axil_bvalid |-> aw_open > 0 && w_open > 0)
+  else $error("%m: write response without an accepted address and data");
+
+  a_r_after_read :
+  assert property (s_axil_rvalid |-> ar_open > 0)
+  else $error("%m: read response without an accepted address");
+
+  a_one_write_open :
+  assert property (aw_open <= 2 && w_open <= 2)
+  else $error("%m: %0d addresses and %0d data words open", aw_open, w_open);
+
+  a_one_read_open :
+  assert property (ar_open <= 1)
+  else $error("%m: %0d reads open", ar_open);
+
+  // ==========================================================================
+  // Interrupt
+  // ==========================================================================
+
+  // A cause raised in the cycle of its clear stays set
+  a_int_set_kept :
+  assert property (|int_set |=> (int_status & $past(int_set)) == $past(int_set))
+  else $error("%m: interrupt cause %b lost", $past(int_set));
+
+  a_irq_level :
+  assert property (irq == |(int_status & int_enable))
+  else $error("%m: irq %0b with status %b and enable %b", irq, int_status, int_enable);
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+
+  wire lk_fire = lk_valid && lk_ready;
+
+  a_lk_hold :
+  assert property (lk_valid && !lk_ready |=> lk_valid && $stable(lk_group) && $stable(lk_port))
+  else $error("%m: lookup request dropped or changed before lk_ready");
+
+  a_lk_port_range :
+  assert property (lk_valid |-> lk_port < PORTS)
+  else $error("%m: lookup from port %0d", lk_port);
+
+  a_lk_response :
+  assert property (lk_fire |-> ##2 lk_resp_valid && lk_resp_port == $past(lk_port, 2))
+  else $error("%m: lookup response missing or for the wrong port");
+
+  a_lk_no_stray :
+  assert property (lk_resp_valid |-> $past(lk_fire, 2))
+  else $error("%m: lookup response without a request");
+
+  a_lk_draining_valid :
+  assert property (lk_resp_valid && lk_draining |-> lk_group_valid)
+  else $error("%m: draining group answered as not valid");
+
+  // A host read takes the context port for one cycle only
+  a_lk_not_starved :
+  assert property (!lk_ready |=> lk_ready)
+  else $error("%m: lk_ready low for two cycles");
+
+  // ==========================================================================
+  // Tracker control
+  // ==========================================================================
+
+  a_ctl_hold :
+  assert property (ctl_valid && !ctl_ready |=> ctl_valid && $stable(
+      ctl_op
+  ) && $stable(
+      ctl_group
+  ) && $stable(
+      ctl_generation
+  ) && $stable(
+      ctl_base
+  ))
+  else $error("%m: control request dropped or changed before ctl_ready");
+
+  // One control request at a time
+  logic       ctl_open;
+  logic [7:0] ctl_open_group;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_open <= 1'b0;
+    end else if (ctl_valid && ctl_ready) begin
+      ctl_open       <= 1'b1;
+      ctl_open_group <= ctl_group;
+    end else if (ctl_done_valid && ctl_done_group == ctl_open_group) begin
+      ctl_open <= 1'b0;
+    end
+  end
+
+  a_ctl_single :
+  assert property (ctl_open |-> !ctl_valid)
+  else $error("%m: control request while group %0d is open", ctl_open_group);
+
+  a_ctl_done_expected :
+  assert property (ctl_done_valid |-> ctl_open && ctl_done_group == ctl_open_group)
+  else $error("%m: ctl_done for group %0d with no request open", ctl_done_group);
+
+  // The mask copy is written just before the load request
+  a_rep_then_load :
+  assert property (rep_wr_valid |=> ctl_valid && ctl_op == 1'b0 && ctl_group == $past(rep_wr_group))
+  else $error("%m: replicator write not followed by its load request");
+
+  a_rep_idle :
+  assert property (rep_wr_valid |-> !ctl_open && !ctl_valid)
+  else $error("%m: replicator write while a control request is open");
+
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+
+  c_lk_back_to_back :
+  cover property (lk_fire ##1 lk_fire ##1 lk_fire);
+
+  c_lk_held :
+  cover property (lk_valid && !lk_ready);
+
+  c_ctl_wait :
+  cover property (ctl_valid && !ctl_ready);
+
+  c_write_and_read :
+  cover property (s_axil_bvalid && s_axil_rvalid);
+
+endmodule
+
+bind kay_control kay_control_checker #(
+    .PORTS      (PORTS),
+    .MAX_MEMBERS(MAX_MEMBERS)
+) u_control_checker (
+    .*,
+    .int_status(u_regs.int_status_reg),
+    .int_enable(u_regs.int_enable_reg),
+    .int_set   (u_regs.int_set)
+);

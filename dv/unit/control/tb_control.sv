@@ -1,0 +1,1530 @@
+// ============================================================================
+// tb_control.sv
+// Self-checking testbench for kay_control
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module tb_control;
+
+  parameter int PORTS = 8;
+  parameter int LANES = 128;
+  parameter int SLOTS = 64;
+  parameter int MAX_MEMBERS = 64;
+
+  localparam int MM = MAX_MEMBERS;
+  localparam int GROUPS = 256;
+  localparam int COUNTERS = 16;
+  localparam int MAX_REPORTS = 30;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // AXI4-Lite
+  logic [15:0] awaddr = '0;
+  logic awvalid = 1'b0;
+  wire awready;
+  logic [31:0] wdata = '0;
+  logic wvalid = 1'b0;
+  wire wready;
+  wire [1:0] bresp;
+  wire bvalid;
+  logic bready = 1'b0;
+  logic [15:0] araddr = '0;
+  logic arvalid = 1'b0;
+  wire arready;
+  wire [31:0] rdata;
+  wire [1:0] rresp;
+  wire rvalid;
+  logic rready = 1'b0;
+  wire irq;
+
+  // Lookup
+  logic lk_valid = 1'b0;
+  wire lk_ready;
+  logic [7:0] lk_group = '0;
+  logic [2:0] lk_port = '0;
+  wire lk_resp_valid;
+  wire [2:0] lk_resp_port;
+  wire lk_group_valid;
+  wire lk_draining;
+  wire [7:0] lk_generation;
+  wire [MM-1:0] lk_members;
+  wire [MM-1:0] lk_port_members;
+  wire [MM-1:0] lk_children;
+  wire [1:0] lk_role;
+  wire [2:0] lk_parent_port;
+  wire [1:0] lk_in_fmt;
+  wire [1:0] lk_out_fmt;
+  wire [6:0] lk_in_scale;
+  wire [6:0] lk_out_scale;
+  wire lk_sat_policy;
+  wire [6:0] lk_quota;
+  wire [6:0] lk_member_count;
+  wire [23:0] lk_timeout;
+
+  // Tracker side
+  wire ctl_valid;
+  logic ctl_ready = 1'b0;
+  wire ctl_op;
+  wire [7:0] ctl_group;
+  wire [7:0] ctl_generation;
+  wire [15:0] ctl_base;
+  logic ctl_done_valid = 1'b0;
+  logic [7:0] ctl_done_group = '0;
+  logic freed_valid = 1'b0;
+  logic [7:0] freed_group = '0;
+  wire rep_wr_valid;
+  wire [7:0] rep_wr_group;
+  wire [PORTS*MM-1:0] rep_wr_port_members;
+  wire [MM-1:0] rep_wr_children;
+
+  // Events
+  logic [PORTS-1:0] drop_valid = '0;
+  logic [PORTS*4-1:0] drop_reason = '0;
+  logic dec_valid = 1'b0;
+  logic [2:0] dec_port = '0;
+  logic [3:0] dec_outcome = '0;
+  logic [PORTS-1:0] ev_result_sent = '0;
+  logic [PORTS-1:0] ev_abort_sent = '0;
+  logic [PORTS-1:0] ev_nack_sent = '0;
+  logic [PORTS-1:0] ev_ecc_flagged = '0;
+  logic [2*PORTS-1:0] ecc_corr = '0;
+  logic [2*PORTS-1:0] ecc_uncorr = '0;
+
+  kay_control #(
+      .PORTS      (PORTS),
+      .LANES      (LANES),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MAX_MEMBERS)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axil_awaddr      (awaddr),
+      .s_axil_awvalid     (awvalid),
+      .s_axil_awready     (awready),
+      .s_axil_wdata       (wdata),
+      .s_axil_wstrb       (4'hF),
+      .s_axil_wvalid      (wvalid),
+      .s_axil_wready      (wready),
+      .s_axil_bresp       (bresp),
+      .s_axil_bvalid      (bvalid),
+      .s_axil_bready      (bready),
+      .s_axil_araddr      (araddr),
+      .s_axil_arvalid     (arvalid),
+      .s_axil_arready     (arready),
+      .s_axil_rdata       (rdata),
+      .s_axil_rresp       (rresp),
+      .s_axil_rvalid      (rvalid),
+      .s_axil_rready      (rready),
+      .irq                (irq),
+      .lk_valid           (lk_valid),
+      .lk_ready           (lk_ready),
+      .lk_group           (lk_group),
+      .lk_port            (lk_port),
+      .lk_resp_valid      (lk_resp_valid),
+      .lk_resp_port       (lk_resp_port),
+      .lk_group_valid     (lk_group_valid),
+      .lk_draining        (lk_draining),
+      .lk_generation      (lk_generation),
+      .lk_members         (lk_members),
+      .lk_port_members    (lk_port_members),
+      .lk_children        (lk_children),
+      .lk_role            (lk_role),
+      .lk_parent_port     (lk_parent_port),
+      .lk_in_fmt          (lk_in_fmt),
+      .lk_out_fmt         (lk_out_fmt),
+      .lk_in_scale        (lk_in_scale),
+      .lk_out_scale       (lk_out_scale),
+      .lk_sat_policy      (lk_sat_policy),
+      .lk_quota           (lk_quota),
+      .lk_member_count    (lk_member_count),
+      .lk_timeout         (lk_timeout),
+      .ctl_valid          (ctl_valid),
+      .ctl_ready          (ctl_ready),
+      .ctl_op             (ctl_op),
+      .ctl_group          (ctl_group),
+      .ctl_generation     (ctl_generation),
+      .ctl_base           (ctl_base),
+      .ctl_done_valid     (ctl_done_valid),
+      .ctl_done_group     (ctl_done_group),
+      .freed_valid        (freed_valid),
+      .freed_group        (freed_group),
+      .rep_wr_valid       (rep_wr_valid),
+      .rep_wr_group       (rep_wr_group),
+      .rep_wr_port_members(rep_wr_port_members),
+      .rep_wr_children    (rep_wr_children),
+      .drop_valid         (drop_valid),
+      .drop_reason        (drop_reason),
+      .drop_group         ('0),
+      .drop_chunk         ('0),
+      .drop_rank          ('0),
+      .dec_valid          (dec_valid),
+      .dec_port           (dec_port),
+      .dec_outcome        (dec_outcome),
+      .dec_group          ('0),
+      .dec_chunk          ('0),
+      .dec_rank           ('0),
+      .ev_result_sent     (ev_result_sent),
+      .ev_abort_sent      (ev_abort_sent),
+      .ev_nack_sent       (ev_nack_sent),
+      .ev_ecc_flagged     (ev_ecc_flagged),
+      .ecc_corr           (ecc_corr),
+      .ecc_uncorr         (ecc_uncorr)
+  );
+
+  // ==========================================================================
+  // Error reporting
+  // ==========================================================================
+
+  int errors = 0;
+  int lookups_checked = 0;
+  int reads_done = 0;
+  int writes_done = 0;
+
+  function automatic void fail(input string text);
+    errors++;
+    if (errors <= MAX_REPORTS) $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  task automatic step(input int count = 1);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // AXI4-Lite master
+  // ==========================================================================
+  // Address, data and response channels run on their own with random gaps,
+  // so transfers overlap and reach the slave in any channel order.
+
+  int aw_gap_max = 3;
+  int w_gap_max = 3;
+  int ar_gap_max = 3;
+  int b_stall_pct = 30;
+  int r_stall_pct = 30;
+
+  logic [15:0] aw_queue[$];
+  logic [31:0] w_queue[$];
+  logic [15:0] ar_queue[$];
+  logic [1:0] b_results[$];
+  logic [33:0] r_results[$];
+  int writes_posted = 0;
+  int writes_answered = 0;
+  int reads_posted = 0;
+  int reads_answered = 0;
+
+  function automatic void bfm_flush();
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    b_results.delete();
+    r_results.delete();
+    writes_posted = 0;
+    writes_answered = 0;
+    reads_posted = 0;
+    reads_answered = 0;
+  endfunction
+
+  // Address write channel
+  int aw_wait = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awvalid <= 1'b0;
+      aw_wait = 0;
+    end else if (awvalid && !awready) begin
+      // hold
+    end else begin
+      if (awvalid) void'(aw_queue.pop_front());
+      awvalid <= 1'b0;
+      if (aw_wait > 0) begin
+        aw_wait--;
+      end else if (aw_queue.size() > 0) begin
+        awaddr  <= aw_queue[0];
+        awvalid <= 1'b1;
+        aw_wait = $urandom_range(0, aw_gap_max);
+      end
+    end
+  end
+
+  // Write data channel
+  int w_wait = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wvalid <= 1'b0;
+      w_wait = 0;
+    end else if (wvalid && !wready) begin
+      // hold
+    end else begin
+      if (wvalid) void'(w_queue.pop_front());
+      wvalid <= 1'b0;
+      if (w_wait > 0) begin
+        w_wait--;
+      end else if (w_queue.size() > 0) begin
+        wdata  <= w_queue[0];
+        wvalid <= 1'b1;
+        w_wait = $urandom_range(0, w_gap_max);
+      end
+    end
+  end
+
+  // Read address channel
+  int ar_wait = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arvalid <= 1'b0;
+      ar_wait = 0;
+    end else if (arvalid && !arready) begin
+      // hold
+    end else begin
+      if (arvalid) void'(ar_queue.pop_front());
+      arvalid <= 1'b0;
+      if (ar_wait > 0) begin
+        ar_wait--;
+      end else if (ar_queue.size() > 0) begin
+        araddr  <= ar_queue[0];
+        arvalid <= 1'b1;
+        ar_wait = $urandom_range(0, ar_gap_max);
+      end
+    end
+  end
+
+  // Responses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bready <= 1'b0;
+      rready <= 1'b0;
+    end else begin
+      if (bvalid && bready) begin
+        b_results.push_back(bresp);
+        writes_answered++;
+      end
+      if (rvalid && rready) begin
+        r_results.push_back({rresp, rdata});
+        reads_answered++;
+      end
+      bready <= ($urandom_range(0, 99) >= b_stall_pct);
+      rready <= ($urandom_range(0, 99) >= r_stall_pct);
+    end
+  end
+
+  function automatic void post_write(input logic [15:0] addr, input logic [31:0] data);
+    aw_queue.push_back(addr);
+    w_queue.push_back(data);
+    writes_posted++;
+  endfunction
+
+  function automatic void post_read(input logic [15:0] addr);
+    ar_queue.push_back(addr);
+    reads_posted++;
+  endfunction
+
+  task automatic wait_writes(input int limit = 2000);
+    int waited = 0;
+    while (writes_answered < writes_posted && waited < limit) begin
+      step();
+      waited++;
+    end
+    if (writes_answered < writes_posted) fail("write response timed out");
+  endtask
+
+  task automatic wait_reads(input int limit = 2000);
+    int waited = 0;
+    while (reads_answered < reads_posted && waited < limit) begin
+      step();
+      waited++;
+    end
+    if (reads_answered < reads_posted) fail("read response timed out");
+  endtask
+
+  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [1:0] want = OKAY);
+    logic [1:0] resp;
+    post_write(addr, data);
+    wait_writes();
+    if (b_results.size() == 0) return;
+    resp = b_results.pop_front();
+    writes_done++;
+    if (resp !== want) fail($sformatf("write %04h: bresp %b, expected %b", addr, resp, want));
+  endtask
+
+  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,
+                          input logic [1:0] want = OKAY);
+    logic [33:0] result;
+    post_read(addr);
+    wait_reads();
+    data = 'x;
+    if (r_results.size() == 0) return;
+    result = r_results.pop_front();
+    reads_done++;
+    data = result[31:0];
+    if (result[33:32] !== want)
+      fail($sformatf("read %04h: rresp %b, expected %b", addr, result[33:32], want));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] want,
+                             input string what = "");
+    logic [31:0] data;
+    axi_read(addr, data);
+    if (data !== want) fail($sformatf("read %04h %s: %08h, expected %08h", addr, what, data, want));
+  endtask
+
+  // ==========================================================================
+  // Group model
+  // ==========================================================================
+
+  typedef struct {
+    logic [63:0] members;
+    logic [63:0] masks[8];
+    logic [1:0]  in_fmt;
+    logic [1:0]  out_fmt;
+    logic        sat;
+    logic [6:0]  in_scale;
+    logic [6:0]  out_scale;
+    logic [6:0]  quota;
+    logic [23:0] timeout;
+    logic [15:0] base;
+    logic [1:0]  role;
+    logic [63:0] children;
+    logic [31:0] cfg1;
+    logic [23:0] ptimeout;
+  } context_t;
+
+  typedef struct {
+    logic [1:0] status;
+    logic [7:0] generation;
+    context_t   ctx;
+  } group_view_t;
+
+  group_view_t view_now[GROUPS];
+  group_view_t view_old[GROUPS];
+  longint window_lo[GROUPS];
+  longint window_hi[GROUPS];
+
+  // Context staged for the next load of each group
+  context_t staged;
+
+  function automatic void model_reset();
+    context_t empty;
+    empty.members = '0;
+    for (int p = 0; p < 8; p++) empty.masks[p] = '0;
+    empty.in_fmt = '0;
+    empty.out_fmt = '0;
+    empty.sat = '0;
+    empty.in_scale = '0;
+    empty.out_scale = '0;
+    empty.quota = '0;
+    empty.timeout = '0;
+    empty.base = '0;
+    empty.role = '0;
+    empty.children = '0;
+    empty.cfg1 = '0;
+    empty.ptimeout = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      view_now[g].status = `KAY_GSTAT_FREE;
+      view_now[g].generation = '0;
+      view_now[g].ctx = empty;
+      view_old[g] = view_now[g];
+      window_lo[g] = -10;
+      window_hi[g] = -10;
+    end
+  endfunction
+
+  function automatic void model_change(input int group, input group_view_t next, input int early,
+                                       input int late);
+    view_old[group]  = view_now[group];
+    view_now[group]  = next;
+    window_lo[group] = cycle - early;
+    window_hi[group] = cycle + late;
+  endfunction
+
+  function automatic logic [MM-1:0] narrow(input logic [63:0] value);
+    return value[MM-1:0];
+  endfunction
+
+  function automatic int popcount(input logic [63:0] value);
+    int count = 0;
+    for (int i = 0; i < 64; i++) count += value[i];
+    return count;
+  endfunction
+
+  // Random valid context
+  function automatic context_t random_context();
+    context_t ctx;
+    int port;
+    logic [63:0] range;
+    range = (MM == 64) ? '1 : ((64'd1 << MM) - 1);
+    ctx.members = {$urandom(), $urandom()} & range;
+    if ($urandom_range(0, 3) == 0) ctx.members = range;
+    if (ctx.members == 0) ctx.members = 64'd1 << $urandom_range(0, MM - 1);
+    for (int p = 0; p < 8; p++) ctx.masks[p] = '0;
+    for (int bit_index = 0; bit_index < 64; bit_index++) begin
+      if (ctx.members[bit_index]) begin
+        port = $urandom_range(0, PORTS - 1);
+        ctx.masks[port][bit_index] = 1'b1;
+      end
+    end
+    ctx.in_fmt = $urandom_range(0, 1);
+    ctx.out_fmt = $urandom_range(0, 3);
+    ctx.sat = $urandom_range(0, 1);
+    ctx.in_scale = $urandom();
+    ctx.out_scale = $urandom();
+    ctx.quota = $urandom_range(1, SLOTS);
+    ctx.timeout = $urandom();
+    ctx.base = $urandom();
+    ctx.role = `KAY_ROLE_ROOT;
+    ctx.children = '0;
+    ctx.cfg1 = '0;
+    ctx.ptimeout = '0;
+    return ctx;
+  endfunction
+
+  function automatic logic [31:0] cfg0_word(input context_t ctx);
+    return {
+      1'b0,
+      ctx.quota,
+      1'b0,
+      ctx.out_scale,
+      1'b0,
+      ctx.in_scale,
+      1'b0,
+      ctx.sat,
+      ctx.out_fmt,
+      ctx.in_fmt,
+      ctx.role
+    };
+  endfunction
+
+  // Writes every staging register, back to back
+  task automatic stage_context(input context_t ctx);
+    post_write(`KAY_REG_MEMBER_LO, ctx.members[31:0]);
+    post_write(`KAY_REG_MEMBER_HI, ctx.members[63:32]);
+    post_write(`KAY_REG_CHILD_LO, ctx.children[31:0]);
+    post_write(`KAY_REG_CHILD_HI, ctx.children[63:32]);
+    post_write(`KAY_REG_CFG0, cfg0_word(ctx));
+    post_write(`KAY_REG_CFG1, ctx.cfg1);
+    post_write(`KAY_REG_TIMEOUT, {8'd0, ctx.timeout});
+    post_write(`KAY_REG_PTIMEOUT, {8'd0, ctx.ptimeout});
+    post_write(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base});
+    for (int p = 0; p < PORTS; p++) begin
+      post_write(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0]);
+      post_write(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32]);
+    end
+    wait_writes();
+    while (b_results.size() > 0) begin
+      if (b_results.pop_front() !== OKAY) fail("staging write answered SLVERR");
+      writes_done++;
+    end
+    staged = ctx;
+  endtask
+
+  // Reads every staging register and compares
+  task automatic check_staging(input context_t ctx, input string what);
+    expect_read(`KAY_REG_MEMBER_LO, ctx.members[31:0], {what, " MEMBER_LO"});
+    expect_read(`KAY_REG_MEMBER_HI, ctx.members[63:32], {what, " MEMBER_HI"});
+    expect_read(`KAY_REG_CHILD_LO, ctx.children[31:0], {what, " CHILD_LO"});
+    expect_read(`KAY_REG_CHILD_HI, ctx.children[63:32], {what, " CHILD_HI"});
+    expect_read(`KAY_REG_CFG0, cfg0_word(ctx), {what, " CFG0"});
+    expect_read(`KAY_REG_CFG1, ctx.cfg1 & 32'h00FF_3F07, {what, " CFG1"});
+    expect_read(`KAY_REG_TIMEOUT, {8'd0, ctx.timeout}, {what, " TIMEOUT"});
+    expect_read(`KAY_REG_PTIMEOUT, {8'd0, ctx.ptimeout}, {what, " PTIMEOUT"});
+    expect_read(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base}, {what, " BASE_CHUNK"});
+    for (int p = 0; p < PORTS; p++) begin
+      expect_read(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0], {what, " PORT_MASK_LO"});
+      expect_read(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32], {what, " PORT_MASK_HI"
+                  });
+    end
+  endtask
+
+  // ==========================================================================
+  // Tracker responder
+  // ==========================================================================
+
+  int tracker_ready_max = 4;
+  int tracker_done_min = 1;
+  int tracker_done_max = 12;
+  int slots_held[GROUPS];
+  int ctl_loads = 0;
+  int ctl_teardowns = 0;
+  int rep_writes = 0;
+  logic expect_rep = 1'b0;
+
+  // Pending answer
+  logic pending = 1'b0;
+  logic pending_op;
+  logic [7:0] pending_group;
+  int pending_wait;
+  int ready_wait = 0;
+
+  // Bit 8 tells that the group is expected to become free
+  logic [8:0] freed_requests[$];
+
+  always @(posedge clk) begin
+    group_view_t next;
+    logic [8:0] request;
+    ctl_done_valid <= 1'b0;
+    freed_valid <= 1'b0;
+    if (!rst_n) begin
+      ctl_ready <= 1'b0;
+      pending = 1'b0;
+      ready_wait = 0;
+      freed_requests.delete();
+    end else begin
+      // Request handshake
+      if (ctl_valid && ctl_ready) begin
+        if (pending) fail("second control request before the first was answered");
+        pending = 1'b1;
+        pending_op = ctl_op;
+        pending_group = ctl_group;
+        pending_wait = $urandom_range(tracker_done_min, tracker_done_max);
+        if (ctl_op == `KAY_CTL_LOAD) begin
+          ctl_loads++;
+          if (ctl_generation !== view_now[ctl_group].generation + 8'd1)
+            fail($sformatf(
+                 "load of group %0d with generation %0d, expected %0d",
+                 ctl_group,
+                 ctl_generation,
+                 view_now[ctl_group].generation + 8'd1
+                 ));
+          if (ctl_base !== staged.base)
+            fail($sformatf(
+                 "load of group %0d with base %04h, expected %04h", ctl_group, ctl_base, staged.base
+                 ));
+        end else begin
+          ctl_teardowns++;
+        end
+      end
+      ctl_ready <= 1'b0;
+      if (ctl_valid && !(ctl_ready)) begin
+        if (ready_wait == 0) begin
+          ready_wait = $urandom_range(1, tracker_ready_max + 1);
+          // The teardown is visible from its request on
+          if (ctl_op == `KAY_CTL_TEARDOWN) begin
+            next = view_now[ctl_group];
+            next.status = `KAY_GSTAT_DRAINING;
+            model_change(ctl_group, next, 6, 2);
+          end
+        end
+        ready_wait--;
+        if (ready_wait == 0) ctl_ready <= 1'b1;
+      end
+
+      // Answer
+      if (pending && !(ctl_valid && ctl_ready)) begin
+        if (pending_wait > 0) begin
+          pending_wait--;
+        end else begin
+          pending = 1'b0;
+          ctl_done_valid <= 1'b1;
+          ctl_done_group <= pending_group;
+          if (pending_op == `KAY_CTL_LOAD) begin
+            next.status = `KAY_GSTAT_ACTIVE;
+            next.generation = view_now[pending_group].generation + 8'd1;
+            next.ctx = staged;
+            model_change(pending_group, next, 2, 2);
+          end else if (slots_held[pending_group] == 0) begin
+            freed_requests.push_front({1'b1, pending_group});
+          end
+        end
+      end
+
+      // Frees, one per cycle
+      if (freed_requests.size() > 0) begin
+        request = freed_requests.pop_front();
+        freed_valid <= 1'b1;
+        freed_group <= request[7:0];
+        if (request[8]) begin
+          next = view_now[request[7:0]];
+          next.status = `KAY_GSTAT_FREE;
+          model_change(request[7:0], next, 2, 4);
+        end
+      end
+
+      // Mask copy
+      if (rep_wr_valid) begin
+        rep_writes++;
+        if (!expect_rep) fail("replicator write without an accepted load");
+        for (int p = 0; p < PORTS; p++) begin
+          if (rep_wr_port_members[p*MM+:MM] !== narrow(staged.masks[p]))
+            fail($sformatf(
+                 "replicator mask of port %0d for group %0d: %h, expected %h",
+                 p,
+                 rep_wr_group,
+                 rep_wr_port_members[p*MM+:MM],
+                 narrow(
+                     staged.masks[p]
+                 )
+                 ));
+        end
+        if (rep_wr_children !== '0) fail("replicator child mask not zero");
+      end
+    end
+  end
+
+  // Frees a draining group whose slots have gone
+  task automatic release_group(input int group);
+    slots_held[group] = 0;
+    freed_requests.push_back({1'b1, 8'(group)});
+    step(2);
+  endtask
+
+  // ==========================================================================
+  // Lookup driver and checker
+  // ==========================================================================
+
+  logic lookups_on = 1'b0;
+  int lookup_groups[$];
+  longint lookup_time[$];
+  logic [10:0] lookup_request[$];
+  int lk_ready_low = 0;
+  int lookups_sent = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lk_valid <= 1'b0;
+      lookup_time.delete();
+      lookup_request.delete();
+    end else begin
+      if (!lk_ready) lk_ready_low++;
+      if (lk_valid && lk_ready) begin
+        lookup_time.push_back(cycle);
+        lookup_request.push_back({lk_port, lk_group});
+        lookups_sent++;
+      end
+      if (!(lk_valid && !lk_ready)) begin
+        lk_valid <= lookups_on;
+        lk_port  <= $urandom_range(0, PORTS - 1);
+        if (lookup_groups.size() > 0 && $urandom_range(0, 3) != 0)
+          lk_group <= lookup_groups[$urandom_range(0, lookup_groups.size()-1)];
+        else lk_group <= $urandom();
+      end
+    end
+  end
+
+  function automatic string compare_view(input group_view_t view, input int port);
+    logic valid;
+    valid = (view.status != `KAY_GSTAT_FREE);
+    if (lk_group_valid !== valid) return "group_valid";
+    if (lk_draining !== (view.status == `KAY_GSTAT_DRAINING)) return "draining";
+    if (lk_generation !== view.generation) return "generation";
+    if (lk_children !== '0 || lk_role !== `KAY_ROLE_ROOT || lk_parent_port !== '0)
+      return "tree fields";
+    if (!valid) begin
+      if (lk_members !== '0 || lk_port_members !== '0) return "masks of a free group";
+      return "";
+    end
+    if (lk_members !== narrow(view.ctx.members)) return "members";
+    if (lk_port_members !== narrow(view.ctx.masks[port])) return "port members";
+    if (lk_in_fmt !== view.ctx.in_fmt) return "in_fmt";
+    if (lk_out_fmt !== view.ctx.out_fmt) return "out_fmt";
+    if (lk_in_scale !== view.ctx.in_scale) return "in_scale";
+    if (lk_out_scale !== view.ctx.out_scale) return "out_scale";
+    if (lk_sat_policy !== view.ctx.sat) return "sat_policy";
+    if (lk_quota !== view.ctx.quota) return "quota";
+    if (lk_member_count !== 7'(popcount(view.ctx.members))) return "member_count";
+    if (lk_timeout !== view.ctx.timeout) return "timeout";
+    return "";
+  endfunction
+
+  always @(posedge clk) begin
+    longint sent;
+    logic [10:0] request;
+    int group;
+    int port;
+    string now_diff;
+    string old_diff;
+    if (rst_n && lk_resp_valid) begin
+      if (lookup_time.size() == 0) begin
+        fail("lookup response without a request");
+      end else begin
+        sent = lookup_time.pop_front();
+        request = lookup_request.pop_front();
+        group = request[7:0];
+        port = request[10:8];
+        lookups_checked++;
+        if (cycle - sent != `KAY_LOOKUP_LAT)
+          fail($sformatf("lookup answered after %0d cycles", cycle - sent));
+        if (lk_resp_port !== 3'(port)) fail("lookup answered for the wrong port");
+        now_diff = compare_view(view_now[group], port);
+        old_diff = compare_view(view_old[group], port);
+        if (sent > window_hi[group]) begin
+          if (now_diff != "")
+            fail($sformatf("lookup of group %0d port %0d: %s differs", group, port, now_diff));
+        end else if (sent < window_lo[group]) begin
+          if (old_diff != "")
+            fail($sformatf(
+                 "lookup of group %0d port %0d: %s differs from the old context",
+                 group,
+                 port,
+                 old_diff
+                 ));
+        end else if (now_diff != "" && old_diff != "") begin
+          fail($sformatf(
+               "lookup of group %0d port %0d: neither the old nor the new context (%s)",
+               group,
+               port,
+               now_diff
+               ));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Event drivers
+  // ==========================================================================
+
+  longint expect_count[8][COUNTERS];
+  longint expect_corr = 0;
+  longint expect_uncorr = 0;
+  logic events_on = 1'b0;
+  int collide_pct = 50;
+
+  function automatic void expect_reset();
+    for (int p = 0; p < 8; p++) for (int c = 0; c < COUNTERS; c++) expect_count[p][c] = 0;
+    expect_corr   = 0;
+    expect_uncorr = 0;
+  endfunction
+
+  function automatic int ones(input logic [2*PORTS-1:0] value);
+    int count = 0;
+    for (int i = 0; i < 2 * PORTS; i++) count += value[i];
+    return count;
+  endfunction
+
+  // Drives zeros once when stopped, so that a test can then drive events itself
+  logic events_driving = 1'b0;
+
+  always @(posedge clk) begin
+    logic [3:0] reason;
+    int port;
+    if (!rst_n || !events_on) begin
+      if (events_driving) begin
+        events_driving = 1'b0;
+        drop_valid     <= '0;
+        dec_valid      <= 1'b0;
+        ev_result_sent <= '0;
+        ev_abort_sent  <= '0;
+        ev_nack_sent   <= '0;
+        ev_ecc_flagged <= '0;
+        ecc_corr       <= '0;
+        ecc_uncorr     <= '0;
+      end
+    end else begin
+      logic [PORTS-1:0] drops;
+      logic [PORTS*4-1:0] reasons;
+      logic decide;
+      logic [PORTS-1:0] results;
+      logic [PORTS-1:0] aborts;
+      logic [PORTS-1:0] nacks;
+      logic [PORTS-1:0] flagged;
+      logic [2*PORTS-1:0] corr;
+      logic [2*PORTS-1:0] uncorr;
+      events_driving = 1'b1;
+      for (int p = 0; p < PORTS; p++) begin
+        drops[p] = ($urandom_range(0, 1) == 1);
+        reasons[p*4+:4] = $urandom();
+      end
+      decide = ($urandom_range(0, 3) != 0);
+      port   = $urandom_range(0, PORTS - 1);
+      reason = $urandom();
+      // Often hit the counter of an ingress drop on the same port
+      if ($urandom_range(0, 99) < collide_pct) begin
+        drops[port] = 1'b1;
+        reason = reasons[port*4+:4];
+      end
+      results = $urandom();
+      aborts  = $urandom();
+      nacks   = $urandom();
+      flagged = $urandom();
+      corr    = {$urandom(), $urandom()};
+      uncorr  = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+
+      drop_valid     <= drops;
+      drop_reason    <= reasons;
+      dec_valid      <= decide;
+      dec_port       <= port;
+      dec_outcome    <= reason;
+      ev_result_sent <= results;
+      ev_abort_sent  <= aborts;
+      ev_nack_sent   <= nacks;
+      ev_ecc_flagged <= flagged;
+      ecc_corr       <= corr;
+      ecc_uncorr     <= uncorr;
+
+      for (int p = 0; p < PORTS; p++) begin
+        if (drops[p]) expect_count[p][reasons[p*4+:4]]++;
+        if (results[p]) expect_count[p][13]++;
+        if (aborts[p]) expect_count[p][12]++;
+        if (nacks[p]) expect_count[p][14]++;
+        if (flagged[p]) expect_count[p][15]++;
+      end
+      if (decide) expect_count[port][reason]++;
+      expect_corr += ones(corr);
+      expect_uncorr += ones(uncorr);
+    end
+  end
+
+  function automatic logic [31:0] saturate(input longint value);
+    return (value > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : value[31:0];
+  endfunction
+
+  task automatic check_counters(input string what);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int c = 0; c < COUNTERS; c++) begin
+        expect_read(16'(`KAY_REG_PORT_CNT + 'h40 * p + 4 * c), saturate(expect_count[p][c]),
+                    $sformatf("%s counter %0d of port %0d", what, c, p));
+      end
+    end
+    expect_read(`KAY_REG_ECC_CORR, saturate(expect_corr), {what, " ECC_CORR"});
+    expect_read(`KAY_REG_ECC_UNCORR, saturate(expect_uncorr), {what, " ECC_UNCORR"});
+  endtask
+
+  // ==========================================================================
+  // Commands
+  // ==========================================================================
+
+  // Writes CMD and waits for busy to fall, returns CMD_STATUS
+  task automatic command(input logic [3:0] op, input int group, output logic [31:0] status);
+    int polls = 0;
+    axi_write(`KAY_REG_CMD, {op, 20'd0, 8'(group)});
+    do begin
+      axi_read(`KAY_REG_CMD_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 500);
+    if (status[0]) fail($sformatf("command %0d on group %0d still busy", op, group));
+  endtask
+
+  task automatic expect_state(input int group, input logic [1:0] status,
+                              input logic [7:0] generation, input string what);
+    axi_write(`KAY_REG_GROUP_SEL, group);
+    expect_read(`KAY_REG_GROUP_STATE, {16'd0, generation, 6'd0, status}, $sformatf(
+                "%s GROUP_STATE of %0d", what, group));
+  endtask
+
+  task automatic clear_interrupts();
+    axi_write(`KAY_REG_INT_STATUS, 32'h1F);
+  endtask
+
+  // Loads a context and checks that it took
+  task automatic load_group(input int group, input context_t ctx);
+    logic [31:0] status;
+    int loads_before;
+    stage_context(ctx);
+    loads_before = ctl_loads;
+    expect_rep   = 1'b1;
+    command(`KAY_CMD_LOAD, group, status);
+    expect_rep = 1'b0;
+    if (status !== 32'h4)
+      fail($sformatf("load of group %0d: CMD_STATUS %08h, expected done", group, status));
+    if (ctl_loads != loads_before + 1) fail($sformatf("load of group %0d not sent", group));
+    expect_state(group, `KAY_GSTAT_ACTIVE, view_now[group].generation, "after load");
+  endtask
+
+  // Expects a refusal that changes nothing
+  task automatic expect_refused(input logic [3:0] op, input int group, input string what);
+    logic [31:0] status;
+    int loads_before;
+    int teardowns_before;
+    int reps_before;
+    logic [1:0] state_before;
+    logic [7:0] generation_before;
+    loads_before = ctl_loads;
+    teardowns_before = ctl_teardowns;
+    reps_before = rep_writes;
+    state_before = view_now[group].status;
+    generation_before = view_now[group].generation;
+    clear_interrupts();
+    command(op, group, status);
+    if (status !== 32'h2) fail($sformatf("%s: CMD_STATUS %08h, expected refused", what, status));
+    if (ctl_loads != loads_before || ctl_teardowns != teardowns_before || rep_writes != reps_before)
+      fail($sformatf("%s: a refused command reached the tracker", what));
+    expect_read(`KAY_REG_INT_STATUS, 32'h1 << `KAY_INT_CMD_REFUSED, {what, " INT_STATUS"});
+    expect_state(group, state_before, generation_before, what);
+  endtask
+
+  // ==========================================================================
+  // Test steps
+  // ==========================================================================
+
+  // Reset, then an access on every channel in the first cycle after it
+  task automatic reset_and_first_access(input int cycles);
+    logic [31:0] data;
+    @(negedge clk);
+    rst_n = 1'b0;
+    bfm_flush();
+    model_reset();
+    expect_reset();
+    for (int g = 0; g < GROUPS; g++) slots_held[g] = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (awready || wready || arready || bvalid || rvalid || irq)
+        fail("AXI4-Lite handshake or irq active in reset");
+    end
+    bfm_flush();
+    // Present the first transfers with the reset release, away from the
+    // rising edge so that the channel drivers see them in order
+    @(negedge clk);
+    awaddr  = `KAY_REG_INT_ENABLE;
+    awvalid = 1'b1;
+    wdata   = 32'h0;
+    wvalid  = 1'b1;
+    araddr  = `KAY_REG_STATUS;
+    arvalid = 1'b1;
+    rst_n   = 1'b1;
+    aw_queue.push_back(`KAY_REG_INT_ENABLE);
+    w_queue.push_back(32'h0);
+    ar_queue.push_back(`KAY_REG_STATUS);
+    writes_posted = 1;
+    reads_posted  = 1;
+    #1;
+    if (!(awready && wready && arready)) fail("first cycle after reset: a channel is not ready");
+    wait_writes();
+    wait_reads();
+    if (b_results.size() != 1 || b_results[0] !== OKAY) fail("first write after reset failed");
+    if (r_results.size() != 1 || r_results[0] !== {OKAY, 32'h1})
+      fail("first read after reset did not return STATUS.ready");
+    b_results.delete();
+    r_results.delete();
+    expect_read(`KAY_REG_ID, `KAY_ID_VALUE, "ID");
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] data;
+    logic [31:0] build;
+    context_t ctx;
+    $display("registers");
+    build = {8'(MAX_MEMBERS), 8'(SLOTS), 8'(LANES), 4'd0, 4'(PORTS)};
+    expect_read(`KAY_REG_BUILD, build, "BUILD");
+    expect_read(`KAY_REG_STATUS, 32'h1, "STATUS");
+    expect_read(`KAY_REG_INT_STATUS, 32'h0, "INT_STATUS after reset");
+    expect_read(`KAY_REG_INT_ENABLE, 32'h0, "INT_ENABLE after reset");
+    expect_read(`KAY_REG_CMD_STATUS, 32'h0, "CMD_STATUS after reset");
+
+    // Write-only and reserved registers read zero
+    expect_read(`KAY_REG_CMD, 32'h0, "CMD");
+    expect_read(`KAY_REG_COUNTER_CLR, 32'h0, "COUNTER_CLR");
+    axi_write(`KAY_REG_ERR_INFO, 32'hFFFF_FFFF);
+    expect_read(`KAY_REG_ERR_INFO, 32'h0, "ERR_INFO");
+    expect_read(`KAY_REG_ERR_CHUNK, 32'h0, "ERR_CHUNK");
+    axi_write(`KAY_REG_GROUP_CNT, 32'h1234_5678);
+    expect_read(`KAY_REG_GROUP_CNT, 32'h0, "GROUP_CNT");
+    expect_read(16'h2FFC, 32'h0, "GROUP_CNT end");
+
+    // Read-only registers ignore writes
+    axi_write(`KAY_REG_ID, 32'h0);
+    expect_read(`KAY_REG_ID, `KAY_ID_VALUE, "ID after write");
+    axi_write(`KAY_REG_BUILD, 32'h0);
+    expect_read(`KAY_REG_BUILD, build, "BUILD after write");
+
+    // Unmapped addresses
+    axi_read(16'h000C, data, SLVERR);
+    axi_read(16'h002C, data, SLVERR);
+    axi_read(16'h0048, data, SLVERR);
+    axi_read(16'h0124, data, SLVERR);
+    axi_read(16'h0180, data, SLVERR);
+    axi_read(16'h1200, data, SLVERR);
+    axi_read(16'h3000, data, SLVERR);
+    axi_read(16'hFFFC, data, SLVERR);
+    axi_write(16'h000C, 32'h1, SLVERR);
+    axi_write(16'h4000, 32'h1, SLVERR);
+    if (PORTS < 8) begin
+      axi_read(16'(`KAY_REG_PORT_MASK + 8 * PORTS), data, SLVERR);
+      axi_write(16'(`KAY_REG_PORT_MASK + 8 * PORTS + 4), 32'h1, SLVERR);
+      axi_read(16'(`KAY_REG_PORT_CNT + 'h40 * PORTS), data, SLVERR);
+      axi_read(16'(`KAY_REG_PORT_CNT + 'h40 * 8 - 4), data, SLVERR);
+    end
+
+    // Staging registers hold every field, written and read back to back
+    for (int round = 0; round < 3; round++) begin
+      ctx = random_context();
+      ctx.role = $urandom();
+      ctx.children = {$urandom(), $urandom()};
+      ctx.cfg1 = $urandom();
+      ctx.ptimeout = $urandom();
+      ctx.members = {$urandom(), $urandom()};
+      for (int p = 0; p < 8; p++) ctx.masks[p] = {$urandom(), $urandom()};
+      stage_context(ctx);
+      for (int p = PORTS; p < 8; p++) ctx.masks[p] = '0;
+      ctx.cfg1 &= 32'h00FF_3F07;
+      check_staging(ctx, "staging");
+    end
+
+    // Other read-write registers
+    axi_write(`KAY_REG_GROUP_SEL, 32'hFFFF_FF5A);
+    expect_read(`KAY_REG_GROUP_SEL, 32'h5A, "GROUP_SEL");
+    axi_write(`KAY_REG_INT_ENABLE, 32'hFFFF_FFFF);
+    expect_read(`KAY_REG_INT_ENABLE, 32'hF, "INT_ENABLE");
+    axi_write(`KAY_REG_INT_ENABLE, 32'h0);
+  endtask
+
+  // Many writes and reads in flight with random channel order
+  task automatic test_back_to_back();
+    logic [31:0] values [$];
+    logic [33:0] result;
+    $display("back-to-back accesses");
+    for (int pass = 0; pass < 4; pass++) begin
+      aw_gap_max  = (pass == 0) ? 0 : 3;
+      w_gap_max   = (pass == 0) ? 0 : ((pass == 2) ? 8 : 3);
+      ar_gap_max  = (pass == 0) ? 0 : 3;
+      b_stall_pct = (pass == 0) ? 0 : 40;
+      r_stall_pct = (pass == 0) ? 0 : 40;
+      values.delete();
+      for (int i = 0; i < 16; i++) begin
+        values.push_back($urandom());
+        post_write(`KAY_REG_TIMEOUT, values[i]);
+        post_write(`KAY_REG_BASE_CHUNK, values[i] >> 8);
+      end
+      wait_writes();
+      while (b_results.size() > 0) begin
+        if (b_results.pop_front() !== OKAY) fail("back-to-back write answered SLVERR");
+        writes_done++;
+      end
+      for (int i = 0; i < 12; i++) begin
+        post_read(`KAY_REG_TIMEOUT);
+        post_read(`KAY_REG_ID);
+        post_read(16'h000C);
+      end
+      wait_reads();
+      for (int i = 0; i < 12; i++) begin
+        result = r_results.pop_front();
+        if (result !== {OKAY, 8'd0, values[15][23:0]}) fail("back-to-back read of TIMEOUT");
+        result = r_results.pop_front();
+        if (result !== {OKAY, `KAY_ID_VALUE}) fail("back-to-back read of ID");
+        result = r_results.pop_front();
+        if (result !== {SLVERR, 32'd0}) fail("back-to-back read of an unmapped address");
+        reads_done += 3;
+      end
+      expect_read(`KAY_REG_BASE_CHUNK, {16'd0, 16'(values[15] >> 8)}, "back-to-back BASE_CHUNK");
+
+      // Writes and reads mixed
+      for (int i = 0; i < 8; i++) begin
+        post_write(`KAY_REG_GROUP_SEL, i);
+        post_read(`KAY_REG_ID);
+      end
+      wait_writes();
+      wait_reads();
+      while (b_results.size() > 0) void'(b_results.pop_front());
+      while (r_results.size() > 0) begin
+        if (r_results.pop_front() !== {OKAY, `KAY_ID_VALUE}) fail("mixed read of ID");
+      end
+      expect_read(`KAY_REG_GROUP_SEL, 32'd7, "mixed GROUP_SEL");
+    end
+    aw_gap_max  = 3;
+    w_gap_max   = 3;
+    ar_gap_max  = 3;
+    b_stall_pct = 30;
+    r_stall_pct = 30;
+  endtask
+
+  // Loads, refusals, read-back and teardown while lookups run at full rate
+  task automatic test_groups();
+    context_t ctx;
+    context_t bad;
+    logic [31:0] status;
+    int group_a;
+    int group_b;
+    int group_c;
+    int low_before;
+    int reads;
+    $display("group loads and refusals");
+    group_a = $urandom_range(0, 255);
+    group_b = (group_a + 1 + $urandom_range(0, 253)) % 256;
+    group_c = (group_b + 1) % 256;
+    if (group_c == group_a) group_c = (group_c + 1) % 256;
+    lookup_groups = '{group_a, group_b, group_c};
+    lookups_on = 1'b1;
+
+    // A free group looks invalid
+    step(20);
+
+    // Load, check state and read back
+    ctx = random_context();
+    load_group(group_a, ctx);
+    stage_context(random_context());
+    low_before = lk_ready_low;
+    command(`KAY_CMD_READ, group_a, status);
+    if (status !== 32'h4) fail($sformatf("READ: CMD_STATUS %08h, expected done", status));
+    if (lk_ready_low != low_before + 1)
+      fail($sformatf("READ held lookups for %0d cycles", lk_ready_low - low_before));
+    check_staging(ctx, "read-back");
+
+    // Refusals on the loaded group
+    stage_context(random_context());
+    expect_refused(`KAY_CMD_LOAD, group_a, "load of an active group");
+    expect_refused(`KAY_CMD_READ, group_b, "read of a free group");
+    expect_refused(`KAY_CMD_TEARDOWN, group_b, "teardown of a free group");
+    expect_refused(4'd0, group_b, "command code 0");
+    expect_refused(4'd4, group_b, "command code 4");
+    expect_refused(4'd15, group_b, "command code 15");
+
+    // Refused contexts
+    ctx = random_context();
+    bad = ctx;
+    bad.in_fmt = `KAY_FMT_FP32;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group_b, "in_fmt fp32");
+    bad = ctx;
+    bad.in_fmt = `KAY_FMT_BF16;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group_b, "in_fmt bf16");
+    bad = ctx;
+    bad.quota = 0;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group_b, "quota 0");
+    bad = ctx;
+    bad.quota = SLOTS + 1;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group_b, "quota above SLOTS");
+    bad = ctx;
+    bad.role = `KAY_ROLE_LEAF;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group_b, "leaf role");
+    bad = ctx;
+    bad.children[$urandom_range(0, 63)] = 1'b1;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group_b, "child bit");
+    bad = ctx;
+    bad.cfg1 = 32'h0001_0000;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group_b, "uplink group");
+    bad = ctx;
+    bad.ptimeout = 24'h000100;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group_b, "parent timeout");
+    bad = ctx;
+    bad.members = '0;
+    for (int p = 0; p < 8; p++) bad.masks[p] = '0;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group_b, "empty member bitmap");
+    if (MM < 64) begin
+      bad = ctx;
+      bad.members[MM] = 1'b1;
+      bad.masks[0][MM] = 1'b1;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, group_b, "rank at MAX_MEMBERS");
+      bad = ctx;
+      bad.members[63] = 1'b1;
+      bad.masks[PORTS-1][63] = 1'b1;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, group_b, "rank 63");
+    end
+    begin
+      int rank;
+      int port;
+      // A member on no port
+      bad = ctx;
+      rank = $urandom_range(0, MM - 1);
+      bad.members[rank] = 1'b1;
+      for (int p = 0; p < 8; p++) bad.masks[p][rank] = 1'b0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, group_b, "member on no port");
+      // A port bit outside the bitmap
+      bad = ctx;
+      rank = $urandom_range(0, MM - 1);
+      bad.members[rank] = 1'b0;
+      for (int p = 0; p < 8; p++) bad.masks[p][rank] = 1'b0;
+      bad.masks[$urandom_range(0, PORTS-1)][rank] = 1'b1;
+      if (bad.members == 0) begin
+        bad.members[(rank+1)%MM]  = 1'b1;
+        bad.masks[0][(rank+1)%MM] = 1'b1;
+      end
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, group_b, "port bit outside the bitmap");
+      // Two ports claim one member
+      bad = ctx;
+      rank = $urandom_range(0, MM - 1);
+      bad.members[rank] = 1'b1;
+      for (int p = 0; p < 8; p++) bad.masks[p][rank] = 1'b0;
+      port = $urandom_range(0, PORTS - 2);
+      bad.masks[port][rank] = 1'b1;
+      bad.masks[$urandom_range(port+1, PORTS-1)][rank] = 1'b1;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, group_b, "overlapping port masks");
+      load_group(group_b, ctx);
+    end
+
+    // Boundary contexts
+    bad = random_context();
+    bad.quota = SLOTS;
+    bad.in_fmt = `KAY_FMT_E5M2;
+    load_group(group_c, bad);
+
+    // Many reads against full-rate lookups
+    $display("read-back against lookups");
+    low_before = lk_ready_low;
+    reads = 0;
+    for (int i = 0; i < 6; i++) begin
+      command(`KAY_CMD_READ, (i % 2) ? group_a : group_b, status);
+      reads++;
+      if (status !== 32'h4) fail("repeated READ not done");
+    end
+    if (lk_ready_low != low_before + reads)
+      fail($sformatf("%0d READs held lookups for %0d cycles", reads, lk_ready_low - low_before));
+    check_staging(view_now[group_a].ctx, "second read-back");
+
+    // A command written while busy is refused, and the first one completes
+    $display("command while busy");
+    tracker_done_min = 60;
+    tracker_done_max = 80;
+    ctx = random_context();
+    stage_context(ctx);
+    clear_interrupts();
+    axi_write(`KAY_REG_CMD, {`KAY_CMD_TEARDOWN, 20'd0, 8'(group_c)});
+    expect_read(`KAY_REG_CMD_STATUS, 32'h1, "CMD_STATUS while busy");
+    axi_write(`KAY_REG_CMD, {`KAY_CMD_READ, 20'd0, 8'(group_a)});
+    expect_read(`KAY_REG_CMD_STATUS, 32'h3, "CMD_STATUS after a colliding command");
+    // Staging writes wait for the command
+    axi_write(`KAY_REG_TIMEOUT, 32'h00AB_CDEF);
+    expect_read(`KAY_REG_CMD_STATUS, 32'h6, "CMD_STATUS after the wait");
+    expect_read(`KAY_REG_TIMEOUT, 32'h00AB_CDEF, "TIMEOUT written after the command");
+    expect_read(`KAY_REG_INT_STATUS, 32'h3, "INT_STATUS after collision and teardown");
+    tracker_done_min = 1;
+    tracker_done_max = 12;
+    expect_state(group_c, `KAY_GSTAT_FREE, view_now[group_c].generation, "after quick teardown");
+
+    // Reload after teardown bumps the generation
+    ctx = random_context();
+    load_group(group_c, ctx);
+    if (view_now[group_c].generation != 8'd2) fail("generation after reload is not 2");
+    step(10);
+  endtask
+
+  // Teardown with and without slots, interrupts
+  task automatic test_teardown();
+    logic [31:0] status;
+    int group_a;
+    int group_b;
+    context_t ctx;
+    $display("teardown");
+    group_a = lookup_groups[0];
+    group_b = lookup_groups[1];
+
+    // Without slots
+    clear_interrupts();
+    axi_write(`KAY_REG_INT_ENABLE, 32'h1);
+    command(`KAY_CMD_TEARDOWN, group_a, status);
+    if (status !== 32'h4) fail($sformatf("teardown: CMD_STATUS %08h", status));
+    step(4);
+    expect_state(group_a, `KAY_GSTAT_FREE, view_now[group_a].generation, "teardown without slots");
+    expect_read(`KAY_REG_INT_STATUS, 32'h1, "GROUP_FREED");
+    if (!irq) fail("irq low with GROUP_FREED enabled");
+    axi_write(`KAY_REG_INT_STATUS, 32'h2);
+    if (!irq) fail("irq fell on a clear of another cause");
+    axi_write(`KAY_REG_INT_STATUS, 32'h1);
+    step(1);
+    if (irq) fail("irq high after W1C");
+    expect_read(`KAY_REG_INT_STATUS, 32'h0, "INT_STATUS after W1C");
+
+    // With slots held
+    slots_held[group_b] = 3;
+    command(`KAY_CMD_TEARDOWN, group_b, status);
+    if (status !== 32'h4) fail($sformatf("teardown with slots: CMD_STATUS %08h", status));
+    step(20);
+    expect_state(group_b, `KAY_GSTAT_DRAINING, view_now[group_b].generation, "draining");
+    expect_read(`KAY_REG_INT_STATUS, 32'h0, "no GROUP_FREED while draining");
+    stage_context(random_context());
+    expect_refused(`KAY_CMD_LOAD, group_b, "load of a draining group");
+    expect_refused(`KAY_CMD_TEARDOWN, group_b, "teardown of a draining group");
+    command(`KAY_CMD_READ, group_b, status);
+    if (status !== 32'h4) fail("READ of a draining group refused");
+    check_staging(view_now[group_b].ctx, "read-back while draining");
+    clear_interrupts();
+    step(30);
+    release_group(group_b);
+    step(4);
+    expect_state(group_b, `KAY_GSTAT_FREE, view_now[group_b].generation, "freed");
+    expect_read(`KAY_REG_INT_STATUS, 32'h1, "GROUP_FREED after drain");
+    if (!irq) fail("irq low after drain");
+    axi_write(`KAY_REG_INT_ENABLE, 32'h0);
+    step(1);
+    if (irq) fail("irq high with every cause disabled");
+
+    // A freed pulse for a group that is not draining changes nothing
+    clear_interrupts();
+    ctx = random_context();
+    load_group(group_a, ctx);
+    freed_requests.push_back({1'b0, 8'(group_a)});
+    step(6);
+    expect_state(group_a, `KAY_GSTAT_ACTIVE, view_now[group_a].generation, "stray freed");
+    expect_read(`KAY_REG_INT_STATUS, 32'h0, "no GROUP_FREED for an active group");
+    step(10);
+  endtask
+
+  // Counters under simultaneous events
+  task automatic test_counters();
+    logic [31:0] data;
+    $display("counters");
+    axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+    step(4);
+    expect_reset();
+    check_counters("cleared");
+
+    events_on = 1'b1;
+    step(400);
+    // Reads while events land
+    for (int i = 0; i < 20; i++) begin
+      axi_read(16'(`KAY_REG_PORT_CNT + 'h40 * $urandom_range(0, PORTS - 1) + 4 * $urandom_range(
+               0, 15)), data);
+    end
+    collide_pct = 100;
+    step(300);
+    events_on   = 1'b0;
+    collide_pct = 50;
+    step(4);
+    check_counters("after events");
+
+    // Interrupts from ECC events, set against W1C
+    expect_read(`KAY_REG_INT_STATUS, 32'hC, "ECC causes");
+    axi_write(`KAY_REG_INT_ENABLE, 32'h8);
+    step(1);
+    if (!irq) fail("irq low with ECC_UNCORR enabled");
+    axi_write(`KAY_REG_INT_STATUS, 32'h4);
+    expect_read(`KAY_REG_INT_STATUS, 32'h8, "W1C of ECC_CORR");
+    @(posedge clk);
+    ecc_uncorr <= 1;
+    repeat (40) begin
+      @(posedge clk);
+      ecc_uncorr <= 1;
+      expect_uncorr++;
+    end
+    fork
+      axi_write(`KAY_REG_INT_STATUS, 32'h8);
+    join_none
+    repeat (40) begin
+      @(posedge clk);
+      ecc_uncorr <= 1;
+      expect_uncorr++;
+    end
+    @(posedge clk);
+    ecc_uncorr <= 0;
+    expect_uncorr++;
+    wait fork;
+    step(4);
+    expect_read(`KAY_REG_INT_STATUS, 32'h8, "ECC_UNCORR raised against its clear");
+    axi_write(`KAY_REG_INT_STATUS, 32'h8);
+    step(1);
+    if (irq) fail("irq high after the last clear");
+    axi_write(`KAY_REG_INT_ENABLE, 32'h0);
+    expect_read(`KAY_REG_ECC_UNCORR, saturate(expect_uncorr), "ECC_UNCORR after pulses");
+
+    // Saturation
+    $display("saturation");
+    @(negedge clk);
+    dut.u_stats.g_port[0].u_port.g_counter[5].count_reg = 32'hFFFF_FFFE;
+    dut.u_stats.corr_count_reg = 32'hFFFF_FFFD;
+    expect_count[0][5] = 64'hFFFF_FFFE;
+    expect_corr = 64'hFFFF_FFFD;
+    @(posedge clk);
+    drop_valid[0] <= 1'b1;
+    drop_reason[3:0] <= 4'd5;
+    dec_valid <= 1'b1;
+    dec_port <= 3'd0;
+    dec_outcome <= 4'd5;
+    ecc_corr <= '1;
+    @(posedge clk);
+    drop_valid[0] <= 1'b1;
+    dec_valid <= 1'b0;
+    ecc_corr <= '0;
+    @(posedge clk);
+    drop_valid[0] <= 1'b0;
+    step(4);
+    expect_read(16'(`KAY_REG_PORT_CNT + 4 * 5), 32'hFFFF_FFFF, "saturated counter");
+    expect_read(`KAY_REG_ECC_CORR, 32'hFFFF_FFFF, "saturated ECC_CORR");
+    expect_count[0][5] = 64'h1_0000_0000;
+    expect_corr = 64'h1_0000_0000;
+    check_counters("saturated");
+
+    axi_write(`KAY_REG_COUNTER_CLR, 32'h2);
+    expect_read(`KAY_REG_ECC_CORR, 32'hFFFF_FFFF, "COUNTER_CLR bit 1 only");
+    axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+    step(4);
+    expect_reset();
+    check_counters("cleared again");
+    clear_interrupts();
+  endtask
+
+  // Reset with everything in flight, then a clean start
+  task automatic test_reset_in_traffic();
+    logic [31:0] status;
+    context_t ctx;
+    $display("reset in traffic");
+    ctx = random_context();
+    stage_context(ctx);
+    events_on = 1'b1;
+    tracker_done_min = 200;
+    tracker_done_max = 220;
+    axi_write(`KAY_REG_INT_ENABLE, 32'hF);
+    expect_rep = 1'b1;
+    axi_write(`KAY_REG_CMD, {`KAY_CMD_LOAD, 20'd0, 8'(lookup_groups[2] ^ 8'h80)});
+    for (int i = 0; i < 6; i++) begin
+      post_write(`KAY_REG_GROUP_SEL, i);
+      post_read(`KAY_REG_CMD_STATUS);
+    end
+    step($urandom_range(3, 12));
+    events_on = 1'b0;
+    tracker_done_min = 1;
+    tracker_done_max = 12;
+    reset_and_first_access($urandom_range(1, 4));
+    expect_rep = 1'b0;
+    if (irq) fail("irq high after reset");
+    expect_read(`KAY_REG_INT_STATUS, 32'h0, "INT_STATUS after reset");
+    expect_read(`KAY_REG_CMD_STATUS, 32'h0, "CMD_STATUS after reset");
+    expect_read(`KAY_REG_GROUP_SEL, 32'h0, "GROUP_SEL after reset");
+    for (int i = 0; i < 3; i++)
+      expect_state(lookup_groups[i], `KAY_GSTAT_FREE, 8'd0, "after reset");
+    check_counters("after reset");
+    ctx = random_context();
+    stage_context(ctx);
+    check_staging(ctx, "after reset");
+    load_group(lookup_groups[0], ctx);
+    step(20);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    model_reset();
+    expect_reset();
+    step(3);
+    reset_and_first_access(5);
+    test_registers();
+    test_back_to_back();
+    test_groups();
+    test_teardown();
+    test_counters();
+    test_reset_in_traffic();
+    lookups_on = 1'b0;
+    step(10);
+
+    if (lookups_checked < 1000) fail($sformatf("only %0d lookups checked", lookups_checked));
+    $display("%0d writes, %0d reads, %0d lookups, %0d loads, %0d teardowns checked", writes_done,
+             reads_done, lookups_checked, ctl_loads, ctl_teardowns);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,357 @@
+// ============================================================================
+// kay_control.v
+// Registers, group table and statistics
+// ============================================================================
+
+`default_nettype none
+`include "kay_defs.vh"
+
+module kay_control #(
+    parameter PORTS       = 8,
+    parameter LANES       = 128,
+    parameter SLOTS       = 64,
+    parameter MAX_MEMBERS = 64
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-Lite slave
+    input  wire [`KAY_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                   s_axil_awvalid,
+    output wire                   s_axil_awready,
+    input  wire [           31:0] s_axil_wdata,
+    // verilator lint_off UNUSEDSIGNAL
+    // Every write is a full word, so the strobes are not looked at
+    input  wire [            3:0] s_axil_wstrb,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire                   s_axil_wvalid,
+    output wire                   s_axil_wready,
+    output wire [            1:0] s_axil_bresp,
+    output wire                   s_axil_bvalid,
+    input  wire                   s_axil_bready,
+    input  wire [`KAY_ADDR_W-1:0] s_axil_araddr,
+    input  wire                   s_axil_arvalid,
+    output wire                   s_axil_arready,
+    output wire [           31:0] s_axil_rdata,
+    output wire [            1:0] s_axil_rresp,
+    output wire                   s_axil_rvalid,
+    input  wire                   s_axil_rready,
+    output wire                   irq,
+
+    // Lookup
+    input  wire                      lk_valid,
+    output wire                      lk_ready,
+    input  wire [  `KAY_GROUP_W-1:0] lk_group,
+    input  wire [   `KAY_PORT_W-1:0] lk_port,
+    output wire                      lk_resp_valid,
+    output wire [   `KAY_PORT_W-1:0] lk_resp_port,
+    output wire                      lk_group_valid,
+    output wire                      lk_draining,
+    output wire [    `KAY_GEN_W-1:0] lk_generation,
+    output wire [   MAX_MEMBERS-1:0] lk_members,
+    output wire [   MAX_MEMBERS-1:0] lk_port_members,
+    output wire [   MAX_MEMBERS-1:0] lk_children,
+    output wire [               1:0] lk_role,
+    output wire [   `KAY_PORT_W-1:0] lk_parent_port,
+    output wire [               1:0] lk_in_fmt,
+    output wire [               1:0] lk_out_fmt,
+    output wire [  `KAY_SCALE_W-1:0] lk_in_scale,
+    output wire [  `KAY_SCALE_W-1:0] lk_out_scale,
+    output wire                      lk_sat_policy,
+    output wire [  `KAY_QUOTA_W-1:0] lk_quota,
+    output wire [`KAY_MEMBERS_W-1:0] lk_member_count,
+    output wire [`KAY_TIMEOUT_W-1:0] lk_timeout,
+
+    // Tracker control
+    output wire                    ctl_valid,
+    input  wire                    ctl_ready,
+    output wire                    ctl_op,
+    output wire [`KAY_GROUP_W-1:0] ctl_group,
+    output wire [  `KAY_GEN_W-1:0] ctl_generation,
+    output wire [`KAY_CHUNK_W-1:0] ctl_base,
+    input  wire                    ctl_done_valid,
+    input  wire [`KAY_GROUP_W-1:0] ctl_done_group,
+    input  wire                    freed_valid,
+    input  wire [`KAY_GROUP_W-1:0] freed_group,
+
+    // Replicator mask copy
+    output wire                         rep_wr_valid,
+    output wire [     `KAY_GROUP_W-1:0] rep_wr_group,
+    output wire [PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
+    output wire [      MAX_MEMBERS-1:0] rep_wr_children,
+
+    // Counter events
+    input wire [              PORTS-1:0] drop_valid,
+    input wire [PORTS*`KAY_REASON_W-1:0] drop_reason,
+    // verilator lint_off UNUSEDSIGNAL
+    // Kept for first-error capture, which is not built
+    input wire [ PORTS*`KAY_GROUP_W-1:0] drop_group,
+    input wire [ PORTS*`KAY_CHUNK_W-1:0] drop_chunk,
+    input wire [            PORTS*8-1:0] drop_rank,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire                           dec_valid,
+    input wire [        `KAY_PORT_W-1:0] dec_port,
+    input wire [      `KAY_REASON_W-1:0] dec_outcome,
+    // verilator lint_off UNUSEDSIGNAL
+    // Kept for first-error capture, which is not built
+    input wire [       `KAY_GROUP_W-1:0] dec_group,
+    input wire [       `KAY_CHUNK_W-1:0] dec_chunk,
+    input wire [        `KAY_RANK_W-1:0] dec_rank,
+    // verilator lint_on UNUSEDSIGNAL
+    input wire [              PORTS-1:0] ev_result_sent,
+    input wire [              PORTS-1:0] ev_abort_sent,
+    input wire [              PORTS-1:0] ev_nack_sent,
+    input wire [              PORTS-1:0] ev_ecc_flagged,
+
+    // ECC pulses, banks in the low half and egress ports in the high half
+    input wire [2*PORTS-1:0] ecc_corr,
+    input wire [2*PORTS-1:0] ecc_uncorr
+);
+
+  localparam MM = MAX_MEMBERS;
+
+  // Command
+  wire                      cmd_valid;
+  wire [               3:0] cmd_op;
+  wire [  `KAY_GROUP_W-1:0] cmd_group;
+  wire                      cmd_busy;
+  wire                      cmd_done;
+  wire                      cmd_refused;
+
+  // Staging
+  wire [              63:0] stage_members;
+  wire [              63:0] stage_children;
+  wire [      PORTS*64-1:0] stage_port_masks;
+  wire [               1:0] stage_role;
+  wire [               1:0] stage_in_fmt;
+  wire [               1:0] stage_out_fmt;
+  wire                      stage_sat_policy;
+  wire [  `KAY_SCALE_W-1:0] stage_in_scale;
+  wire [  `KAY_SCALE_W-1:0] stage_out_scale;
+  wire [  `KAY_QUOTA_W-1:0] stage_quota;
+  wire [              31:0] stage_cfg1;
+  wire [`KAY_TIMEOUT_W-1:0] stage_timeout;
+  wire [`KAY_TIMEOUT_W-1:0] stage_ptimeout;
+  wire [  `KAY_CHUNK_W-1:0] stage_base;
+
+  // Read-back
+  wire                      rb_valid;
+  wire [            MM-1:0] rb_members;
+  wire [      PORTS*MM-1:0] rb_port_masks;
+  wire [               1:0] rb_in_fmt;
+  wire [               1:0] rb_out_fmt;
+  wire                      rb_sat_policy;
+  wire [  `KAY_SCALE_W-1:0] rb_in_scale;
+  wire [  `KAY_SCALE_W-1:0] rb_out_scale;
+  wire [  `KAY_QUOTA_W-1:0] rb_quota;
+  wire [`KAY_TIMEOUT_W-1:0] rb_timeout;
+  wire [  `KAY_CHUNK_W-1:0] rb_base;
+
+  // Group view
+  wire [  `KAY_GROUP_W-1:0] sel_group;
+  wire [               1:0] sel_status;
+  wire [    `KAY_GEN_W-1:0] sel_generation;
+  wire                      group_freed;
+
+  // Counters
+  wire                      counter_clear;
+  wire [   `KAY_PORT_W-1:0] cnt_rd_port;
+  wire [ `KAY_REASON_W-1:0] cnt_rd_index;
+  wire [              31:0] cnt_rd_data;
+  wire [              31:0] ecc_corr_count;
+  wire [              31:0] ecc_uncorr_count;
+  wire                      ecc_corr_seen;
+  wire                      ecc_uncorr_seen;
+
+  // ==========================================================================
+  // Register file
+  // ==========================================================================
+
+  kay_regs #(
+      .PORTS      (PORTS),
+      .LANES      (LANES),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MAX_MEMBERS)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .irq             (irq),
+      .cmd_valid       (cmd_valid),
+      .cmd_op          (cmd_op),
+      .cmd_group       (cmd_group),
+      .cmd_busy        (cmd_busy),
+      .cmd_done        (cmd_done),
+      .cmd_refused     (cmd_refused),
+      .stage_members   (stage_members),
+      .stage_children  (stage_children),
+      .stage_port_masks(stage_port_masks),
+      .stage_role      (stage_role),
+      .stage_in_fmt    (stage_in_fmt),
+      .stage_out_fmt   (stage_out_fmt),
+      .stage_sat_policy(stage_sat_policy),
+      .stage_in_scale  (stage_in_scale),
+      .stage_out_scale (stage_out_scale),
+      .stage_quota     (stage_quota),
+      .stage_cfg1      (stage_cfg1),
+      .stage_timeout   (stage_timeout),
+      .stage_ptimeout  (stage_ptimeout),
+      .stage_base      (stage_base),
+      .rb_valid        (rb_valid),
+      .rb_members      (rb_members),
+      .rb_port_masks   (rb_port_masks),
+      .rb_in_fmt       (rb_in_fmt),
+      .rb_out_fmt      (rb_out_fmt),
+      .rb_sat_policy   (rb_sat_policy),
+      .rb_in_scale     (rb_in_scale),
+      .rb_out_scale    (rb_out_scale),
+      .rb_quota        (rb_quota),
+      .rb_timeout      (rb_timeout),
+      .rb_base         (rb_base),
+      .sel_group       (sel_group),
+      .sel_status      (sel_status),
+      .sel_generation  (sel_generation),
+      .group_freed     (group_freed),
+      .counter_clear   (counter_clear),
+      .cnt_rd_port     (cnt_rd_port),
+      .cnt_rd_index    (cnt_rd_index),
+      .cnt_rd_data     (cnt_rd_data),
+      .ecc_corr_count  (ecc_corr_count),
+      .ecc_uncorr_count(ecc_uncorr_count),
+      .ecc_corr_seen   (ecc_corr_seen),
+      .ecc_uncorr_seen (ecc_uncorr_seen)
+  );
+
+  // ==========================================================================
+  // Group table
+  // ==========================================================================
+
+  kay_group_table #(
+      .PORTS      (PORTS),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MAX_MEMBERS)
+  ) u_group_table (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cmd_valid          (cmd_valid),
+      .cmd_op             (cmd_op),
+      .cmd_group          (cmd_group),
+      .cmd_busy           (cmd_busy),
+      .cmd_done           (cmd_done),
+      .cmd_refused        (cmd_refused),
+      .stage_members      (stage_members),
+      .stage_children     (stage_children),
+      .stage_port_masks   (stage_port_masks),
+      .stage_role         (stage_role),
+      .stage_in_fmt       (stage_in_fmt),
+      .stage_out_fmt      (stage_out_fmt),
+      .stage_sat_policy   (stage_sat_policy),
+      .stage_in_scale     (stage_in_scale),
+      .stage_out_scale    (stage_out_scale),
+      .stage_quota        (stage_quota),
+      .stage_cfg1         (stage_cfg1),
+      .stage_timeout      (stage_timeout),
+      .stage_ptimeout     (stage_ptimeout),
+      .stage_base         (stage_base),
+      .rb_valid           (rb_valid),
+      .rb_members         (rb_members),
+      .rb_port_masks      (rb_port_masks),
+      .rb_in_fmt          (rb_in_fmt),
+      .rb_out_fmt         (rb_out_fmt),
+      .rb_sat_policy      (rb_sat_policy),
+      .rb_in_scale        (rb_in_scale),
+      .rb_out_scale       (rb_out_scale),
+      .rb_quota           (rb_quota),
+      .rb_timeout         (rb_timeout),
+      .rb_base            (rb_base),
+      .sel_group          (sel_group),
+      .sel_status         (sel_status),
+      .sel_generation     (sel_generation),
+      .group_freed        (group_freed),
+      .lk_valid           (lk_valid),
+      .lk_ready           (lk_ready),
+      .lk_group           (lk_group),
+      .lk_port            (lk_port),
+      .lk_resp_valid      (lk_resp_valid),
+      .lk_resp_port       (lk_resp_port),
+      .lk_group_valid     (lk_group_valid),
+      .lk_draining        (lk_draining),
+      .lk_generation      (lk_generation),
+      .lk_members         (lk_members),
+      .lk_port_members    (lk_port_members),
+      .lk_children        (lk_children),
+      .lk_role            (lk_role),
+      .lk_parent_port     (lk_parent_port),
+      .lk_in_fmt          (lk_in_fmt),
+      .lk_out_fmt         (lk_out_fmt),
+      .lk_in_scale        (lk_in_scale),
+      .lk_out_scale       (lk_out_scale),
+      .lk_sat_policy      (lk_sat_policy),
+      .lk_quota           (lk_quota),
+      .lk_member_count    (lk_member_count),
+      .lk_timeout         (lk_timeout),
+      .rep_wr_valid       (rep_wr_valid),
+      .rep_wr_group       (rep_wr_group),
+      .rep_wr_port_members(rep_wr_port_members),
+      .rep_wr_children    (rep_wr_children),
+      .ctl_valid          (ctl_valid),
+      .ctl_ready          (ctl_ready),
+      .ctl_op             (ctl_op),
+      .ctl_group          (ctl_group),
+      .ctl_generation     (ctl_generation),
+      .ctl_base           (ctl_base),
+      .ctl_done_valid     (ctl_done_valid),
+      .ctl_done_group     (ctl_done_group),
+      .freed_valid        (freed_valid),
+      .freed_group        (freed_group)
+  );
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+
+  kay_stats #(
+      .PORTS      (PORTS),
+      .ECC_SOURCES(2 * PORTS)
+  ) u_stats (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .drop_valid      (drop_valid),
+      .drop_reason     (drop_reason),
+      .dec_valid       (dec_valid),
+      .dec_port        (dec_port),
+      .dec_outcome     (dec_outcome),
+      .ev_abort_sent   (ev_abort_sent),
+      .ev_result_sent  (ev_result_sent),
+      .ev_nack_sent    (ev_nack_sent),
+      .ev_ecc_flagged  (ev_ecc_flagged),
+      .ecc_corr        (ecc_corr),
+      .ecc_uncorr      (ecc_uncorr),
+      .clear           (counter_clear),
+      .rd_port         (cnt_rd_port),
+      .rd_index        (cnt_rd_index),
+      .rd_data         (cnt_rd_data),
+      .ecc_corr_count  (ecc_corr_count),
+      .ecc_uncorr_count(ecc_uncorr_count),
+      .ecc_corr_seen   (ecc_corr_seen),
+      .ecc_uncorr_seen (ecc_uncorr_seen)
+  );
+
+endmodule
+
+`default_nettype wire
