@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/kay_ram_1r1w.v
+rtl/kay_fifo.v
+rtl/kay_rr_arb.v
+dv/checkers/kay_fifo_checker.sv
+dv/unit/ingress/tb_primitives.sv

@@ -1,0 +1,1437 @@
+// ============================================================================
+// tb_ingress.sv
+// Self-checking testbench for the ingress and packet buffer
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module tb_ingress;
+
+  parameter int LANES = 128;
+  parameter int MAX_MEMBERS = 64;
+
+  localparam int DATA_W = LANES * 8;
+  localparam int ARB_PORTS = 2;
+  localparam int BLOCKS = `KAY_PB_BLOCKS;
+  localparam int BLOCK_BEATS = `KAY_PB_BLOCK_BEATS;
+  localparam int CREDITS = 8;
+  localparam int PENDING = 4;
+  localparam int MAX_COUNT = 16 * LANES;
+  localparam int LOOKUP_LAT = `KAY_LOOKUP_LAT;
+  localparam int MAX_REPORTS = 20;
+
+  // ==========================================================================
+  // Clock, reset and DUT wiring
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic [DATA_W-1:0] tdata = '0;
+  logic [LANES-1:0] tkeep = '0;
+  logic tlast = 1'b0;
+  logic tuser = 1'b0;
+  logic tvalid = 1'b0;
+  wire tready;
+
+  wire [ARB_PORTS-1:0] req_valid;
+  wire [ARB_PORTS-1:0] req_ready;
+  wire [ARB_PORTS*`KAY_GROUP_W-1:0] req_group;
+  wire [ARB_PORTS-1:0] resp_valid;
+  logic other_valid = 1'b0;
+  logic [`KAY_GROUP_W-1:0] other_group = '0;
+
+  wire lk_valid;
+  logic lk_ready = 1'b1;
+  wire [`KAY_GROUP_W-1:0] lk_group;
+  wire [`KAY_PORT_W-1:0] lk_port;
+  logic lk_resp_valid;
+  logic [`KAY_PORT_W-1:0] lk_resp_port;
+  logic lk_group_valid;
+  logic lk_draining;
+  logic [`KAY_GEN_W-1:0] lk_generation;
+  logic [MAX_MEMBERS-1:0] lk_members;
+  logic [MAX_MEMBERS-1:0] lk_port_members;
+  logic [MAX_MEMBERS-1:0] lk_children;
+  logic [1:0] lk_role;
+  logic [`KAY_PORT_W-1:0] lk_parent_port;
+  logic [1:0] lk_in_fmt;
+  logic [1:0] lk_out_fmt;
+  logic [`KAY_SCALE_W-1:0] lk_in_scale;
+  logic [`KAY_SCALE_W-1:0] lk_out_scale;
+  logic lk_sat_policy;
+  logic [`KAY_QUOTA_W-1:0] lk_quota;
+  logic [`KAY_MEMBERS_W-1:0] lk_member_count;
+  logic [`KAY_TIMEOUT_W-1:0] lk_timeout;
+
+  wire pb_alloc_avail;
+  wire [`KAY_PB_BLOCK_W-1:0] pb_alloc_block;
+  wire pb_alloc_en;
+  wire pb_wr_en;
+  wire [`KAY_PB_BLOCK_W-1:0] pb_wr_block;
+  wire [`KAY_PB_BEAT_W-1:0] pb_wr_beat;
+  wire [DATA_W-1:0] pb_wr_data;
+  wire [BLOCKS-1:0] pb_free_mask;
+  logic [BLOCKS-1:0] free_mask_lane = '0;
+  logic rd_en = 1'b0;
+  logic [`KAY_PB_BLOCK_W-1:0] rd_block = '0;
+  logic [`KAY_PB_BEAT_W-1:0] rd_beat = '0;
+  wire [`KAY_PB_WAYS*DATA_W-1:0] rd_data;
+
+  wire desc_valid;
+  logic desc_ready = 1'b0;
+  wire [3:0] desc_opcode;
+  wire [`KAY_GROUP_W-1:0] desc_group;
+  wire [`KAY_CHUNK_W-1:0] desc_chunk;
+  wire [`KAY_RANK_W-1:0] desc_rank;
+  wire [`KAY_COUNT_W-1:0] desc_count;
+  wire [`KAY_GEN_W-1:0] desc_generation;
+  wire [MAX_MEMBERS-1:0] desc_members;
+  wire [`KAY_QUOTA_W-1:0] desc_quota;
+  wire [`KAY_TIMEOUT_W-1:0] desc_timeout;
+  wire [1:0] desc_out_fmt;
+  wire [`KAY_SCALE_W-1:0] desc_out_scale;
+  wire desc_sat_policy;
+  wire rec_valid;
+  wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks;
+  wire [`KAY_COUNT_W-1:0] rec_count;
+  wire [1:0] rec_fmt;
+  wire [`KAY_SCALE_W-1:0] rec_in_scale;
+  wire [`KAY_MEMBERS_W-1:0] rec_member_count;
+  wire [1:0] rec_out_fmt;
+  wire [`KAY_SCALE_W-1:0] rec_out_scale;
+  wire rec_kind;
+  logic credit_tracker = 1'b0;
+  logic credit_egress = 1'b0;
+  wire drop_valid;
+  wire [`KAY_REASON_W-1:0] drop_reason;
+  wire [`KAY_GROUP_W-1:0] drop_group;
+  wire [`KAY_CHUNK_W-1:0] drop_chunk;
+  wire [7:0] drop_rank;
+
+  assign req_valid[1] = other_valid;
+  assign req_group[`KAY_GROUP_W+:`KAY_GROUP_W] = other_group;
+
+  kay_lookup_arb #(
+      .PORTS(ARB_PORTS)
+  ) u_lookup_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req_group    (req_group),
+      .lk_valid     (lk_valid),
+      .lk_ready     (lk_ready),
+      .lk_group     (lk_group),
+      .lk_port      (lk_port),
+      .lk_resp_valid(lk_resp_valid),
+      .lk_resp_port (lk_resp_port),
+      .resp_valid   (resp_valid)
+  );
+
+  kay_ingress #(
+      .LANES      (LANES),
+      .MAX_MEMBERS(MAX_MEMBERS),
+      .PORT_INDEX (0)
+  ) u_ingress (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_tdata     (tdata),
+      .s_axis_tkeep     (tkeep),
+      .s_axis_tlast     (tlast),
+      .s_axis_tuser     (tuser),
+      .s_axis_tvalid    (tvalid),
+      .s_axis_tready    (tready),
+      .lookup_req_valid (req_valid[0]),
+      .lookup_req_ready (req_ready[0]),
+      .lookup_req_group (req_group[0+:`KAY_GROUP_W]),
+      .lookup_resp_valid(resp_valid[0]),
+      .lk_group_valid   (lk_group_valid),
+      .lk_draining      (lk_draining),
+      .lk_generation    (lk_generation),
+      .lk_members       (lk_members),
+      .lk_port_members  (lk_port_members),
+      .lk_children      (lk_children),
+      .lk_role          (lk_role),
+      .lk_parent_port   (lk_parent_port),
+      .lk_in_fmt        (lk_in_fmt),
+      .lk_out_fmt       (lk_out_fmt),
+      .lk_in_scale      (lk_in_scale),
+      .lk_out_scale     (lk_out_scale),
+      .lk_sat_policy    (lk_sat_policy),
+      .lk_quota         (lk_quota),
+      .lk_member_count  (lk_member_count),
+      .lk_timeout       (lk_timeout),
+      .pb_alloc_avail   (pb_alloc_avail),
+      .pb_alloc_block   (pb_alloc_block),
+      .pb_alloc_en      (pb_alloc_en),
+      .pb_wr_en         (pb_wr_en),
+      .pb_wr_block      (pb_wr_block),
+      .pb_wr_beat       (pb_wr_beat),
+      .pb_wr_data       (pb_wr_data),
+      .pb_free_mask     (pb_free_mask),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc_opcode      (desc_opcode),
+      .desc_group       (desc_group),
+      .desc_chunk       (desc_chunk),
+      .desc_rank        (desc_rank),
+      .desc_count       (desc_count),
+      .desc_generation  (desc_generation),
+      .desc_members     (desc_members),
+      .desc_quota       (desc_quota),
+      .desc_timeout     (desc_timeout),
+      .desc_out_fmt     (desc_out_fmt),
+      .desc_out_scale   (desc_out_scale),
+      .desc_sat_policy  (desc_sat_policy),
+      .rec_valid        (rec_valid),
+      .rec_blocks       (rec_blocks),
+      .rec_count        (rec_count),
+      .rec_fmt          (rec_fmt),
+      .rec_in_scale     (rec_in_scale),
+      .rec_member_count (rec_member_count),
+      .rec_out_fmt      (rec_out_fmt),
+      .rec_out_scale    (rec_out_scale),
+      .rec_kind         (rec_kind),
+      .credit_tracker   (credit_tracker),
+      .credit_egress    (credit_egress),
+      .drop_valid       (drop_valid),
+      .drop_reason      (drop_reason),
+      .drop_group       (drop_group),
+      .drop_chunk       (drop_chunk),
+      .drop_rank        (drop_rank)
+  );
+
+  kay_pkt_buffer #(
+      .LANES(LANES)
+  ) u_pkt_buffer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_avail      (pb_alloc_avail),
+      .alloc_block      (pb_alloc_block),
+      .alloc_en         (pb_alloc_en),
+      .wr_en            (pb_wr_en),
+      .wr_block         (pb_wr_block),
+      .wr_beat          (pb_wr_beat),
+      .wr_data          (pb_wr_data),
+      .free_mask_ingress(pb_free_mask),
+      .free_mask_lane   (free_mask_lane),
+      .rd_en            (rd_en),
+      .rd_block         (rd_block),
+      .rd_beat          (rd_beat),
+      .rd_data          (rd_data)
+  );
+
+  // ==========================================================================
+  // Error reporting
+  // ==========================================================================
+
+  int errors = 0;
+
+  function automatic void fail(input string text);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $display("ERROR at %0t: %s", $time, text);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Group table and lookup responder
+  // ==========================================================================
+
+  typedef struct {
+    bit                      valid;
+    bit                      draining;
+    bit [`KAY_GEN_W-1:0]     generation;
+    bit [MAX_MEMBERS-1:0]    members;
+    bit [MAX_MEMBERS-1:0]    port_members[ARB_PORTS];
+    bit [MAX_MEMBERS-1:0]    children;
+    bit [1:0]                in_fmt;
+    bit [1:0]                out_fmt;
+    bit [`KAY_SCALE_W-1:0]   in_scale;
+    bit [`KAY_SCALE_W-1:0]   out_scale;
+    bit                      sat_policy;
+    bit [`KAY_QUOTA_W-1:0]   quota;
+    bit [`KAY_MEMBERS_W-1:0] member_count;
+    bit [`KAY_TIMEOUT_W-1:0] timeout;
+  } context_t;
+
+  context_t contexts[`KAY_GROUPS];
+
+  function automatic bit [MAX_MEMBERS-1:0] random_members();
+    bit [MAX_MEMBERS-1:0] value;
+    for (int index = 0; index < MAX_MEMBERS; index++) begin
+      value[index] = ($urandom_range(3) != 0);
+    end
+    return value;
+  endfunction
+
+  function automatic void build_table();
+    for (int group = 0; group < `KAY_GROUPS; group++) begin
+      context_t entry;
+      bit [MAX_MEMBERS-1:0] split;
+      entry.valid = ($urandom_range(4) != 0);
+      entry.draining = entry.valid && ($urandom_range(5) == 0);
+      entry.generation = $urandom;
+      entry.members = random_members();
+      split = random_members();
+      entry.port_members[0] = entry.members & split;
+      entry.port_members[1] = entry.members & ~split;
+      entry.children = '0;
+      entry.in_fmt = $urandom_range(1);
+      entry.out_fmt = $urandom;
+      entry.in_scale = $urandom;
+      entry.out_scale = $urandom;
+      entry.sat_policy = $urandom;
+      entry.quota = $urandom;
+      entry.member_count = $countones(entry.members);
+      entry.timeout = $urandom;
+      contexts[group] = entry;
+    end
+
+    // Fixed groups for the directed cases
+    contexts[1].valid = 1'b1;
+    contexts[1].draining = 1'b0;
+    contexts[1].in_fmt = `KAY_FMT_E4M3;
+    contexts[1].members[3:0] = 4'b1111;
+    contexts[1].port_members[0][3:0] = 4'b0111;
+    contexts[1].port_members[1][3:0] = 4'b1000;
+    contexts[1].members[4] = 1'b0;
+    contexts[1].port_members[0][4] = 1'b0;
+    contexts[1].port_members[1][4] = 1'b0;
+
+    contexts[2].valid = 1'b1;
+    contexts[2].draining = 1'b1;
+    contexts[2].in_fmt = `KAY_FMT_E5M2;
+    contexts[2].members[0] = 1'b1;
+    contexts[2].port_members[0][0] = 1'b1;
+    contexts[2].port_members[1][0] = 1'b0;
+
+    contexts[3].valid = 1'b0;
+
+    contexts[4] = contexts[1];
+    contexts[4].members[5] = 1'b1;
+    contexts[4].port_members[0][5] = 1'b1;
+    contexts[4].port_members[1][5] = 1'b0;
+    contexts[4].children[5] = 1'b1;
+
+    for (int group = 0; group < 5; group++) begin
+      contexts[group].member_count = $countones(contexts[group].members);
+    end
+  endfunction
+
+  typedef struct {
+    bit [`KAY_GROUP_W-1:0] group;
+    bit [`KAY_PORT_W-1:0]  port;
+    bit                    valid;
+  } lookup_t;
+
+  lookup_t lookup_pipe[LOOKUP_LAT];
+  int lookups_answered[ARB_PORTS];
+  int lookup_ready_percent = 100;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < LOOKUP_LAT; stage++) begin
+        lookup_pipe[stage].valid <= 1'b0;
+      end
+      lk_ready <= 1'b1;
+    end else begin
+      lookup_pipe[0].valid <= lk_valid && lk_ready;
+      lookup_pipe[0].group <= lk_group;
+      lookup_pipe[0].port  <= lk_port;
+      for (int stage = 1; stage < LOOKUP_LAT; stage++) begin
+        lookup_pipe[stage] <= lookup_pipe[stage-1];
+      end
+      lk_ready <= ($urandom_range(99) < lookup_ready_percent);
+    end
+  end
+
+  always @(*) begin
+    lookup_t  answer;
+    context_t entry;
+    answer = lookup_pipe[LOOKUP_LAT-1];
+    entry = contexts[answer.group];
+    lk_resp_valid = answer.valid;
+    lk_resp_port = answer.port;
+    lk_group_valid = entry.valid;
+    lk_draining = entry.draining;
+    lk_generation = entry.generation;
+    lk_members = entry.members;
+    lk_port_members = entry.port_members[answer.port%ARB_PORTS];
+    lk_children = entry.children;
+    lk_role = `KAY_ROLE_ROOT;
+    lk_parent_port = '0;
+    lk_in_fmt = entry.in_fmt;
+    lk_out_fmt = entry.out_fmt;
+    lk_in_scale = entry.in_scale;
+    lk_out_scale = entry.out_scale;
+    lk_sat_policy = entry.sat_policy;
+    lk_quota = entry.quota;
+    lk_member_count = entry.member_count;
+    lk_timeout = entry.timeout;
+  end
+
+  // Second port competing for lookups
+  bit other_enable = 1'b0;
+  int other_requests = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      other_valid <= 1'b0;
+      other_requests = 0;
+      lookups_answered[1] = 0;
+    end else begin
+      if (resp_valid[1]) begin
+        lookups_answered[1]++;
+      end
+      if (other_valid && req_ready[1]) begin
+        other_requests++;
+        other_valid <= 1'b0;
+      end
+      if ((!other_valid || req_ready[1]) && other_enable && ($urandom_range(3) != 0)) begin
+        other_valid <= 1'b1;
+        other_group <= $urandom;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stream driver
+  // ==========================================================================
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic [LANES-1:0]  keep;
+    bit                last;
+    bit                user;
+    int                gap;
+  } beat_t;
+
+  beat_t send_queue[$];
+  bit presenting = 1'b0;
+  bit flush_driver = 1'b0;
+  int gap_left = 0;
+  int stall_cycles = 0;
+
+  always @(posedge clk) begin
+    if (flush_driver) begin
+      tvalid <= 1'b0;
+      presenting = 1'b0;
+      flush_driver = 1'b0;
+      gap_left = 0;
+    end else begin
+      if (presenting && tready) begin
+        void'(send_queue.pop_front());
+        presenting = 1'b0;
+        gap_left   = (send_queue.size() != 0) ? send_queue[0].gap : 0;
+      end else if (presenting) begin
+        stall_cycles++;
+      end
+      if (!presenting) begin
+        if (send_queue.size() == 0) begin
+          tvalid <= 1'b0;
+        end else if (gap_left > 0) begin
+          gap_left--;
+          tvalid <= 1'b0;
+        end else begin
+          presenting = 1'b1;
+          tvalid <= 1'b1;
+          tdata  <= send_queue[0].data;
+          tkeep  <= send_queue[0].keep;
+          tlast  <= send_queue[0].last;
+          tuser  <= send_queue[0].user;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Packet construction
+  // ==========================================================================
+
+  typedef struct {
+    bit [3:0]  opcode;
+    bit [3:0]  format;
+    bit [7:0]  group;
+    bit [15:0] chunk;
+    bit [7:0]  rank;
+    bit [15:0] count;
+    int        beats;
+    bit        header_keep_bad;
+    int        keep_beat;
+    int        user_beat;
+    bit        no_last;
+    int        gap;
+    bit        random_gaps;
+  } packet_t;
+
+  int gap_percent = 30;
+
+  function automatic int format_bytes(input bit [3:0] format);
+    case (format)
+      4'd2: return 4;
+      4'd3: return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int declared_beats(input bit [3:0] format, input int count);
+    return (count * format_bytes(format) + LANES - 1) / LANES;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] random_data();
+    logic [DATA_W-1:0] value;
+    for (int word = 0; word < DATA_W / 32; word++) begin
+      value[word*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic packet_t good_packet(input int group, input int rank, input int count);
+    packet_t packet;
+    packet.opcode = `KAY_OP_CONTRIB;
+    packet.format = {2'b00, contexts[group].in_fmt};
+    packet.group = group;
+    packet.chunk = $urandom;
+    packet.rank = rank;
+    packet.count = count;
+    packet.beats = declared_beats(packet.format, count);
+    packet.header_keep_bad = 1'b0;
+    packet.keep_beat = -1;
+    packet.user_beat = -1;
+    packet.no_last = 1'b0;
+    packet.gap = 0;
+    packet.random_gaps = 1'b0;
+    return packet;
+  endfunction
+
+  function automatic int pick_gap(input packet_t packet);
+    if (packet.random_gaps && ($urandom_range(99) < gap_percent)) begin
+      return $urandom_range(3) + 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void send_packet(input packet_t packet);
+    beat_t beat;
+    int bytes_total;
+    int last_bytes;
+    bytes_total = packet.count * format_bytes(packet.format);
+
+    // Header beat
+    beat.data = random_data();
+    beat.data[127:0] = '0;
+    beat.data[`KAY_HDR_OPCODE] = packet.opcode;
+    beat.data[`KAY_HDR_FORMAT] = packet.format;
+    beat.data[`KAY_HDR_GROUP] = packet.group;
+    beat.data[`KAY_HDR_CHUNK] = packet.chunk;
+    beat.data[`KAY_HDR_RANK] = packet.rank;
+    beat.data[`KAY_HDR_COUNT] = packet.count;
+    beat.keep = '1;
+    if (packet.header_keep_bad) begin
+      beat.keep[$urandom_range(15)] = 1'b0;
+    end
+    beat.user = (packet.user_beat == 0);
+    beat.last = (packet.beats == 0) && !packet.no_last;
+    beat.gap  = packet.gap + pick_gap(packet);
+    send_queue.push_back(beat);
+
+    // Payload beats
+    for (int index = 0; index < packet.beats; index++) begin
+      beat.data  = random_data();
+      last_bytes = bytes_total - index * LANES;
+      if (last_bytes >= LANES || last_bytes <= 0) begin
+        beat.keep = '1;
+      end else begin
+        beat.keep = '0;
+        for (int lane = 0; lane < last_bytes; lane++) begin
+          beat.keep[lane] = 1'b1;
+        end
+      end
+      if (packet.keep_beat == index) begin
+        beat.keep[$urandom_range(LANES-1)] ^= 1'b1;
+      end
+      beat.user = (packet.user_beat == index + 1);
+      beat.last = (index == packet.beats - 1) && !packet.no_last;
+      beat.gap  = pick_gap(packet);
+      send_queue.push_back(beat);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Reference judgement of the accepted beat stream
+  // ==========================================================================
+
+  typedef struct {
+    bit                     accept;
+    bit [`KAY_REASON_W-1:0] reason;
+    bit [3:0]               opcode;
+    bit [3:0]               format;
+    bit [7:0]               group;
+    bit [15:0]              chunk;
+    bit [7:0]               rank;
+    bit [15:0]              count;
+    int                     stored;
+    context_t               entry;
+    logic [DATA_W-1:0]      payload[$];
+  } outcome_t;
+
+  beat_t current_packet[$];
+  outcome_t expected[$];
+  int reason_seen[16];
+  int accepted_total = 0;
+  int beats_accepted = 0;
+
+  function automatic outcome_t judge(input beat_t packet[$]);
+    outcome_t result;
+    logic [127:0] header;
+    int payload_beats;
+    int bytes_total;
+    int beats_needed;
+    bit count_ok;
+    bit errored;
+    bit length_bad;
+    bit keep_bad;
+    bit rank_bad;
+    bit format_bad;
+    bit [3:0] wanted_format;
+    context_t entry;
+
+    header = packet[0].data[127:0];
+    payload_beats = packet.size() - 1;
+    result.opcode = header[`KAY_HDR_OPCODE];
+    result.format = header[`KAY_HDR_FORMAT];
+    result.group = header[`KAY_HDR_GROUP];
+    result.chunk = header[`KAY_HDR_CHUNK];
+    result.rank = header[`KAY_HDR_RANK];
+    result.count = header[`KAY_HDR_COUNT];
+    entry = contexts[result.group];
+    result.entry = entry;
+
+    errored = 1'b0;
+    foreach (packet[index]) begin
+      errored |= packet[index].user;
+    end
+
+    count_ok = (result.count >= 1) && (result.count <= MAX_COUNT);
+    bytes_total = result.count * format_bytes(result.format);
+    beats_needed = count_ok ? declared_beats(result.format, result.count) : 0;
+    length_bad = !count_ok || (payload_beats != beats_needed);
+
+    keep_bad = (packet[0].keep[15:0] != 16'hFFFF);
+    for (int index = 0; index < payload_beats && index < beats_needed; index++) begin
+      logic [LANES-1:0] wanted;
+      int remaining;
+      remaining = bytes_total - index * LANES;
+      wanted = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        wanted[lane] = (lane < remaining);
+      end
+      if (packet[index+1].keep !== wanted) begin
+        keep_bad = 1'b1;
+      end
+    end
+
+    rank_bad = (result.rank >= MAX_MEMBERS);
+    if (!rank_bad) begin
+      rank_bad = !entry.members[result.rank] || !entry.port_members[0][result.rank];
+    end
+    wanted_format = (!rank_bad && entry.children[result.rank]) ? {2'b00, `KAY_FMT_FP32}
+                                                                : {2'b00, entry.in_fmt};
+    format_bad = (result.format != wanted_format);
+
+    if (errored) begin
+      result.reason = `KAY_RSN_ERRORED;
+    end else if (length_bad) begin
+      result.reason = `KAY_RSN_LENGTH;
+    end else if (keep_bad) begin
+      result.reason = `KAY_RSN_KEEP;
+    end else if (result.opcode != `KAY_OP_CONTRIB) begin
+      result.reason = `KAY_RSN_PROTOCOL;
+    end else if (!entry.valid) begin
+      result.reason = `KAY_RSN_UNKNOWN;
+    end else if (rank_bad) begin
+      result.reason = `KAY_RSN_RANK;
+    end else if (format_bad) begin
+      result.reason = `KAY_RSN_FORMAT;
+    end else begin
+      result.reason = `KAY_RSN_ACCEPTED;
+    end
+    result.accept = (result.reason == `KAY_RSN_ACCEPTED);
+
+    result.stored = (payload_beats < beats_needed) ? payload_beats : beats_needed;
+    for (int index = 0; index < result.stored; index++) begin
+      result.payload.push_back(packet[index+1].data);
+    end
+    return result;
+  endfunction
+
+  // Ready falls only for a full pending queue or a block that cannot be had
+  int pending = 0;
+  int ready_checks = 0;
+
+  function automatic bit ready_wanted();
+    logic [127:0] header;
+    int index;
+    int count;
+    int beats_needed;
+    if (current_packet.size() == 0) begin
+      return (pending < PENDING);
+    end
+    header = current_packet[0].data[127:0];
+    index = current_packet.size() - 1;
+    count = header[`KAY_HDR_COUNT];
+    beats_needed = (count >= 1 && count <= MAX_COUNT) ?
+        declared_beats(header[`KAY_HDR_FORMAT], count) : 0;
+    return !((index % BLOCK_BEATS == 0) && (index < beats_needed) && !pb_alloc_avail);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending = 0;
+    end else begin
+      if (tvalid) begin
+        ready_checks++;
+        if (tready !== ready_wanted()) begin
+          fail($sformatf(
+               "tready %b at beat %0d of a packet, expected %b",
+               tready,
+               current_packet.size(),
+               ready_wanted()
+               ));
+        end
+      end
+      if (tvalid && tready && current_packet.size() == 0) begin
+        pending++;
+      end
+      if (drop_valid || (desc_valid && desc_ready)) begin
+        pending--;
+      end
+    end
+  end
+
+  // Beats as the DUT takes them
+  always @(posedge clk) begin
+    if (rst_n && tvalid && tready) begin
+      beat_t beat;
+      beat.data = tdata;
+      beat.keep = tkeep;
+      beat.last = tlast;
+      beat.user = tuser;
+      beat.gap  = 0;
+      beats_accepted++;
+      current_packet.push_back(beat);
+      if (tlast) begin
+        expected.push_back(judge(current_packet));
+        current_packet.delete();
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Tracker sink, lane reader and credit returns
+  // ==========================================================================
+
+  typedef struct {
+    bit [`KAY_PB_BLOCK_W-1:0] blocks[`KAY_PB_PKT_BLOCKS];
+    int                       block_count;
+    logic [DATA_W-1:0]        payload[$];
+  } stored_t;
+
+  typedef struct {
+    bit [BLOCKS-1:0] mask;
+    longint          due;
+  } release_t;
+
+  stored_t read_queue[$];
+  release_t release_queue[$];
+  longint tracker_returns[$];
+  longint egress_returns[$];
+  longint cycle = 0;
+
+  int desc_ready_percent = 70;
+  int desc_ready_period = 0;
+  bit hold_credits = 1'b0;
+  bit hold_releases = 1'b0;
+  int descriptors = 0;
+  int drops = 0;
+  int credits_out = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+  end
+
+  function automatic void check_descriptor();
+    outcome_t want;
+    stored_t  stored;
+    if (expected.size() == 0) begin
+      fail("descriptor with no packet expected");
+      return;
+    end
+    want = expected.pop_front();
+    if (!want.accept) begin
+      fail($sformatf(
+           "descriptor for group %0d chunk %0d, expected drop reason %0d",
+           desc_group,
+           desc_chunk,
+           want.reason
+           ));
+      return;
+    end
+    if (desc_opcode !== want.opcode || desc_group !== want.group || desc_chunk !== want.chunk ||
+        desc_rank !== want.rank[`KAY_RANK_W-1:0] || desc_count !== want.count[`KAY_COUNT_W-1:0]) begin
+      fail($sformatf(
+           "descriptor header fields g%0d c%0d r%0d n%0d, expected g%0d c%0d r%0d n%0d",
+           desc_group,
+           desc_chunk,
+           desc_rank,
+           desc_count,
+           want.group,
+           want.chunk,
+           want.rank,
+           want.count
+           ));
+    end
+    if (desc_generation !== want.entry.generation || desc_members !== want.entry.members ||
+        desc_quota !== want.entry.quota || desc_timeout !== want.entry.timeout ||
+        desc_out_fmt !== want.entry.out_fmt || desc_out_scale !== want.entry.out_scale ||
+        desc_sat_policy !== want.entry.sat_policy) begin
+      fail($sformatf("descriptor context fields differ for group %0d", want.group));
+    end
+    if (rec_count !== want.count[`KAY_COUNT_W-1:0] || rec_fmt !== want.format[1:0] ||
+        rec_in_scale !== want.entry.in_scale || rec_member_count !== want.entry.member_count ||
+        rec_out_fmt !== want.entry.out_fmt || rec_out_scale !== want.entry.out_scale ||
+        rec_kind !== `KAY_OPK_ADD) begin
+      fail($sformatf("lane record fields differ for group %0d chunk %0d", want.group, want.chunk));
+    end
+    stored.block_count = (want.stored + BLOCK_BEATS - 1) / BLOCK_BEATS;
+    for (int index = 0; index < `KAY_PB_PKT_BLOCKS; index++) begin
+      stored.blocks[index] = rec_blocks[index*`KAY_PB_BLOCK_W+:`KAY_PB_BLOCK_W];
+    end
+    stored.payload = want.payload;
+    read_queue.push_back(stored);
+    accepted_total++;
+  endfunction
+
+  function automatic void check_drop();
+    outcome_t want;
+    int freed;
+    if (expected.size() == 0) begin
+      fail("drop with no packet expected");
+      return;
+    end
+    want = expected.pop_front();
+    reason_seen[drop_reason]++;
+    if (want.accept || drop_reason !== want.reason) begin
+      fail($sformatf(
+           "drop reason %0d for group %0d chunk %0d, expected %s %0d",
+           drop_reason,
+           drop_group,
+           drop_chunk,
+           want.accept ? "accept" : "reason",
+           want.reason
+           ));
+    end
+    if (drop_group !== want.group || drop_chunk !== want.chunk || drop_rank !== want.rank) begin
+      fail($sformatf(
+           "drop fields g%0d c%0d r%0d, expected g%0d c%0d r%0d",
+           drop_group,
+           drop_chunk,
+           drop_rank,
+           want.group,
+           want.chunk,
+           want.rank
+           ));
+    end
+    freed = $countones(pb_free_mask);
+    if (freed != (want.stored + BLOCK_BEATS - 1) / BLOCK_BEATS) begin
+      fail($sformatf("drop freed %0d blocks for %0d stored beats", freed, want.stored));
+    end
+  endfunction
+
+  // Decisions and credits
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_ready <= 1'b0;
+      credit_tracker <= 1'b0;
+      credit_egress <= 1'b0;
+    end else begin
+      if (desc_valid && desc_ready) begin
+        descriptors++;
+        credits_out++;
+        check_descriptor();
+        if ($urandom_range(3) != 0) begin
+          tracker_returns.push_back(cycle + $urandom_range(6) + 1);
+        end else begin
+          egress_returns.push_back(cycle + $urandom_range(40) + 5);
+        end
+      end
+      if (drop_valid) begin
+        drops++;
+        check_drop();
+      end else if (pb_free_mask != '0) begin
+        fail("blocks freed without a drop");
+      end
+
+      if (desc_ready_period != 0) begin
+        desc_ready <= ((cycle % desc_ready_period) == 0);
+      end else begin
+        desc_ready <= ($urandom_range(99) < desc_ready_percent);
+      end
+
+      credit_tracker <= 1'b0;
+      credit_egress  <= 1'b0;
+      if (!hold_credits && tracker_returns.size() != 0 && tracker_returns[0] <= cycle) begin
+        void'(tracker_returns.pop_front());
+        credit_tracker <= 1'b1;
+        credits_out--;
+      end
+      if (!hold_credits && egress_returns.size() != 0 && egress_returns[0] <= cycle) begin
+        void'(egress_returns.pop_front());
+        credit_egress <= 1'b1;
+        credits_out--;
+      end
+    end
+  end
+
+  // Lane reader: reads each accepted packet back, then releases its blocks
+  int read_index = 0;
+  int read_stage = 0;
+  int read_group_pending = 0;
+  stored_t reading;
+  bit reading_active = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_en <= 1'b0;
+      free_mask_lane <= '0;
+      read_stage = 0;
+      reading_active = 1'b0;
+    end else begin
+      // Read data is registered, so it is compared two edges after the request
+      if (read_stage == 1) begin
+        for (int way = 0; way < `KAY_PB_WAYS; way++) begin
+          int beat_number;
+          beat_number = read_group_pending * `KAY_PB_WAYS + way;
+          if (beat_number < reading.payload.size()) begin
+            if (rd_data[way*DATA_W+:DATA_W] !== reading.payload[beat_number]) begin
+              fail($sformatf("payload beat %0d read back wrong", beat_number));
+            end
+          end
+        end
+        if ((read_group_pending + 1) * `KAY_PB_WAYS >= reading.payload.size()) begin
+          release_t item;
+          item.mask = '0;
+          for (int index = 0; index < reading.block_count; index++) begin
+            item.mask[reading.blocks[index]] = 1'b1;
+          end
+          item.due = cycle + $urandom_range(4);
+          if (item.mask != '0) begin
+            release_queue.push_back(item);
+          end
+          reading_active = 1'b0;
+        end
+      end
+      if (read_stage > 0) begin
+        read_stage--;
+      end
+
+      // Start the next packet
+      if (!reading_active && read_queue.size() != 0) begin
+        reading = read_queue.pop_front();
+        reading_active = 1'b1;
+        read_index = 0;
+        if (reading.payload.size() == 0) begin
+          fail("accepted packet with no stored payload");
+          reading_active = 1'b0;
+        end
+      end
+
+      // Issue one aligned group read
+      rd_en <= 1'b0;
+      if (reading_active && read_stage == 0) begin
+        rd_en <= 1'b1;
+        rd_block <= reading.blocks[read_index/(BLOCK_BEATS/`KAY_PB_WAYS)];
+        rd_beat <= (read_index % (BLOCK_BEATS / `KAY_PB_WAYS)) * `KAY_PB_WAYS;
+        read_group_pending = read_index;
+        read_stage = 2;
+        read_index++;
+      end
+
+      // Release blocks
+      free_mask_lane <= '0;
+      if (!hold_releases && release_queue.size() != 0 && release_queue[0].due <= cycle) begin
+        free_mask_lane <= release_queue.pop_front().mask;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test steps
+  // ==========================================================================
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Wait until every sent packet is judged, read back and released
+  task automatic drain(input string step, input int limit = 20000);
+    int waited;
+    waited = 0;
+    while ((send_queue.size() != 0 || presenting || expected.size() != 0 ||
+            read_queue.size() != 0 || reading_active || release_queue.size() != 0 ||
+            free_mask_lane != '0 || (!hold_credits && credits_out != 0)) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      fail($sformatf(
+           "%s: no progress after %0d cycles (%0d beats to send, %0d outcomes due)",
+           step,
+           limit,
+           send_queue.size(),
+           expected.size()
+           ));
+    end
+    wait_cycles(4);
+  endtask
+
+  task automatic check_idle(input string step);
+    if (u_pkt_buffer.free_reg !== {BLOCKS{1'b1}}) begin
+      fail($sformatf("%s: blocks still held, free list %b", step, u_pkt_buffer.free_reg));
+    end
+    if (!hold_credits && u_ingress.credit_reg !== CREDITS) begin
+      fail($sformatf("%s: %0d credits after drain", step, u_ingress.credit_reg));
+    end
+    if (u_ingress.reserved_reg !== 0) begin
+      fail($sformatf("%s: %0d entries still reserved", step, u_ingress.reserved_reg));
+    end
+  endtask
+
+  task automatic apply_reset(input int cycles);
+    send_queue.delete();
+    flush_driver = 1'b1;
+    rst_n <= 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (tready !== 1'b0 && !rst_n) begin
+        fail("tready high during reset");
+      end
+    end
+    expected.delete();
+    current_packet.delete();
+    read_queue.delete();
+    release_queue.delete();
+    tracker_returns.delete();
+    egress_returns.delete();
+    credits_out = 0;
+  endtask
+
+  // A packet presented in the first cycle after reset must be taken then
+  task automatic reset_then_packet(input int cycles);
+    packet_t packet;
+    apply_reset(cycles - 1);
+    packet = good_packet(1, 0, LANES * 2);
+    send_packet(packet);
+    @(posedge clk);
+    expected.delete();
+    current_packet.delete();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (tvalid !== 1'b1 || tready !== 1'b1) begin
+      fail($sformatf("first beat after reset not taken (tvalid %b tready %b)", tvalid, tready));
+    end
+  endtask
+
+  // Step 1: directed drop reasons and their order
+  task automatic step_reasons();
+    packet_t packet;
+    int prior[16];
+    prior = reason_seen;
+
+    send_packet(good_packet(1, 0, LANES));
+
+    packet = good_packet(1, 1, LANES * 3);
+    packet.user_beat = 2;
+    send_packet(packet);
+
+    packet = good_packet(1, 1, LANES);
+    packet.user_beat = 0;
+    packet.opcode = `KAY_OP_RESULT;
+    send_packet(packet);
+
+    packet = good_packet(1, 0, LANES);
+    packet.count = 0;
+    packet.beats = 1;
+    send_packet(packet);
+
+    packet = good_packet(1, 0, LANES);
+    packet.count = MAX_COUNT + 1;
+    packet.beats = 16;
+    send_packet(packet);
+
+    packet = good_packet(1, 0, LANES * 4);
+    packet.beats = 3;
+    send_packet(packet);
+
+    packet = good_packet(1, 0, LANES * 2 + 5);
+    packet.beats = 4;
+    packet.keep_beat = 1;
+    send_packet(packet);
+
+    packet = good_packet(1, 0, 7);
+    packet.beats = 0;
+    send_packet(packet);
+
+    packet = good_packet(1, 0, LANES * 2);
+    packet.header_keep_bad = 1'b1;
+    send_packet(packet);
+
+    packet = good_packet(1, 0, LANES * 3);
+    packet.keep_beat = 0;
+    send_packet(packet);
+
+    packet = good_packet(1, 0, LANES * 2 + 9);
+    packet.keep_beat = 2;
+    packet.opcode = `KAY_OP_NACK_BUSY;
+    send_packet(packet);
+
+    packet = good_packet(1, 2, LANES);
+    packet.opcode = `KAY_OP_RESULT;
+    send_packet(packet);
+
+    packet = good_packet(1, 2, LANES);
+    packet.opcode = `KAY_OP_NACK_DRAIN;
+    packet.group = 3;
+    send_packet(packet);
+
+    packet = good_packet(3, 0, LANES);
+    packet.format = `KAY_FMT_E5M2;
+    send_packet(packet);
+
+    packet = good_packet(1, MAX_MEMBERS, LANES);
+    send_packet(packet);
+
+    packet = good_packet(1, 255, LANES);
+    send_packet(packet);
+
+    packet = good_packet(1, 4, LANES);
+    send_packet(packet);
+
+    packet = good_packet(1, 3, LANES);
+    packet.format = `KAY_FMT_E5M2;
+    send_packet(packet);
+
+    packet = good_packet(1, 2, LANES);
+    packet.format = `KAY_FMT_E5M2;
+    send_packet(packet);
+
+    packet = good_packet(2, 0, LANES);
+    packet.format = `KAY_FMT_E4M3;
+    send_packet(packet);
+
+    send_packet(good_packet(2, 0, LANES * 16));
+
+    packet = good_packet(4, 5, LANES * 4);
+    packet.format = `KAY_FMT_FP32;
+    packet.beats = 16;
+    send_packet(packet);
+
+    packet = good_packet(4, 5, LANES);
+    send_packet(packet);
+
+    packet = good_packet(1, 1, LANES * 8);
+    packet.format = `KAY_FMT_BF16;
+    packet.beats = 16;
+    send_packet(packet);
+
+    send_packet(good_packet(1, 2, 1));
+
+    drain("reasons");
+    check_idle("reasons");
+    for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
+      if (reason_seen[reason] == prior[reason]) begin
+        fail($sformatf("reason %0d never seen", reason));
+      end
+    end
+  endtask
+
+  // Step 2: the first packet's tlast is lost, so both merge into one drop
+  task automatic step_lost_last();
+    packet_t packet;
+    int length_before;
+    int accepted_before;
+    length_before = reason_seen[`KAY_RSN_LENGTH];
+    accepted_before = accepted_total;
+
+    packet = good_packet(4, 5, MAX_COUNT);
+    packet.format = `KAY_FMT_FP32;
+    packet.beats = 64;
+    packet.no_last = 1'b1;
+    send_packet(packet);
+    packet.no_last = 1'b0;
+    packet.chunk++;
+    send_packet(packet);
+    send_packet(good_packet(1, 0, LANES * 16));
+
+    drain("lost tlast");
+    check_idle("lost tlast");
+    if (reason_seen[`KAY_RSN_LENGTH] != length_before + 1) begin
+      fail($sformatf(
+           "lost tlast gave %0d length drops", reason_seen[`KAY_RSN_LENGTH] - length_before));
+    end
+    if (accepted_total != accepted_before + 1) begin
+      fail("packet after the lost tlast was not accepted");
+    end
+  endtask
+
+  // Step 3: back-to-back 17-beat packets must stream without a bubble
+  task automatic step_full_rate();
+    int stalls_before;
+    int accepted_before;
+    int packets;
+    packets = 48;
+    accepted_before = accepted_total;
+    desc_ready_period = 8;
+    other_enable = 1'b1;
+    wait_cycles(2);
+    stalls_before = stall_cycles;
+    for (int index = 0; index < packets; index++) begin
+      send_packet(good_packet(1, index % 3, MAX_COUNT));
+    end
+    while (send_queue.size() != 0) begin
+      @(posedge clk);
+    end
+    if (stall_cycles != stalls_before) begin
+      fail($sformatf("full-rate stream stalled %0d cycles", stall_cycles - stalls_before));
+    end
+    drain("full rate");
+    check_idle("full rate");
+    if (accepted_total != accepted_before + packets) begin
+      fail($sformatf("full rate accepted %0d of %0d", accepted_total - accepted_before, packets));
+    end
+    desc_ready_period = 0;
+  endtask
+
+  // Step 4: short packets back to back must not deadlock
+  task automatic step_short();
+    int accepted_before;
+    accepted_before = accepted_total;
+    for (int index = 0; index < 80; index++) begin
+      send_packet(good_packet(1, index % 3, $urandom_range(LANES - 1) + 1));
+    end
+    drain("short packets");
+    check_idle("short packets");
+    if (accepted_total != accepted_before + 80) begin
+      fail("short packets were not all accepted");
+    end
+  endtask
+
+  // Step 5: credits run out, the head waits, then the headers stop
+  task automatic step_credits();
+    int prior;
+    hold_credits = 1'b1;
+    desc_ready_percent = 100;
+    prior = descriptors;
+    for (int index = 0; index < CREDITS + PENDING + 2; index++) begin
+      send_packet(good_packet(1, 0, LANES));
+    end
+    wait_cycles(200);
+    if (descriptors - prior != CREDITS) begin
+      fail($sformatf("%0d descriptors with %0d credits", descriptors - prior, CREDITS));
+    end
+    if (desc_valid) begin
+      fail("descriptor offered with no credit left");
+    end
+    if (!(tvalid && !tready)) begin
+      fail("tready still high with every pending entry taken");
+    end
+    if (u_ingress.reserved_reg != PENDING) begin
+      fail($sformatf("%0d entries reserved while credits are held", u_ingress.reserved_reg));
+    end
+    hold_credits = 1'b0;
+    desc_ready_percent = 70;
+    drain("credits");
+    check_idle("credits");
+    if (descriptors - prior != CREDITS + PENDING + 2) begin
+      fail("packets lost after credits returned");
+    end
+  endtask
+
+  // Step 6: with no free block, ready falls exactly where a block is needed
+  int stall_position = -1;
+
+  task automatic step_blocks();
+    packet_t packet;
+    hold_releases = 1'b1;
+    for (int index = 0; index < BLOCKS - 2; index++) begin
+      send_packet(good_packet(1, 0, MAX_COUNT));
+    end
+    packet = good_packet(4, 5, MAX_COUNT);
+    packet.format = `KAY_FMT_FP32;
+    packet.beats = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+    wait_cycles(300);
+    if (!(tvalid && !tready)) begin
+      fail("tready high with no block for the next beat");
+    end
+    if (current_packet.size() != 1 + 2 * BLOCK_BEATS) begin
+      fail($sformatf(
+           "stalled after %0d beats of the packet, expected %0d",
+           current_packet.size(),
+           1 + 2 * BLOCK_BEATS
+           ));
+    end
+    if (pb_alloc_avail) begin
+      fail("stalled with a free block");
+    end
+    hold_releases = 1'b0;
+    drain("blocks");
+    check_idle("blocks");
+
+    // Beats past the declared length, and payload of a bad count, need no block
+    hold_releases = 1'b1;
+    for (int index = 0; index < BLOCKS; index++) begin
+      send_packet(good_packet(1, 1, MAX_COUNT));
+    end
+    packet = good_packet(1, 1, 0);
+    packet.beats = 3;
+    send_packet(packet);
+    packet = good_packet(1, 1, MAX_COUNT + 1);
+    packet.beats = 17;
+    send_packet(packet);
+    wait_cycles(300);
+    if (send_queue.size() != 0 || presenting) begin
+      fail("beats that need no block were held back");
+    end
+    hold_releases = 1'b0;
+    drain("blocks");
+
+    hold_releases = 1'b1;
+    for (int index = 0; index < BLOCKS - 1; index++) begin
+      send_packet(good_packet(1, 1, MAX_COUNT));
+    end
+    packet = good_packet(1, 1, MAX_COUNT);
+    packet.beats = BLOCK_BEATS + 3;
+    send_packet(packet);
+    packet = good_packet(1, 1, LANES);
+    send_packet(packet);
+    wait_cycles(300);
+    if (send_queue.size() != 0 || presenting) begin
+      fail("extra beats after a full block were held back");
+    end
+    hold_releases = 1'b0;
+    drain("blocks");
+    check_idle("blocks");
+  endtask
+
+  // Step 7: random traffic with faults, gaps and backpressure
+  task automatic step_random(input int packets);
+    for (int index = 0; index < packets; index++) begin
+      packet_t packet;
+      int group;
+      int rank;
+      group = $urandom_range(7);
+      rank = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(MAX_MEMBERS - 1);
+      packet = good_packet(group, rank, $urandom_range(MAX_COUNT - 1) + 1);
+      packet.random_gaps = 1'b1;
+      case ($urandom_range(
+          19
+      ))
+        0: packet.user_beat = $urandom_range(packet.beats);
+        1: packet.header_keep_bad = 1'b1;
+        2: packet.keep_beat = $urandom_range(packet.beats);
+        3: packet.beats = packet.beats + $urandom_range(3) + 1;
+        4: packet.beats = $urandom_range(packet.beats);
+        5: packet.opcode = $urandom_range(15);
+        6: packet.format = $urandom_range(3);
+        7: begin
+          packet.format = `KAY_FMT_FP32;
+          packet.count  = $urandom_range(MAX_COUNT / 4) + 1;
+          packet.beats  = declared_beats(packet.format, packet.count);
+        end
+        8: begin
+          packet.format = `KAY_FMT_BF16;
+          packet.count  = $urandom_range(MAX_COUNT / 2) + 1;
+          packet.beats  = declared_beats(packet.format, packet.count);
+        end
+        9: packet.count = ($urandom_range(1) != 0) ? 0 : MAX_COUNT + $urandom_range(100) + 1;
+        10: packet.no_last = ($urandom_range(3) == 0);
+        default: ;
+      endcase
+      send_packet(packet);
+    end
+    drain("random", 200000);
+    check_idle("random");
+  endtask
+
+  // Step 8: reset in mid-packet, then a packet in the first cycle after it
+  task automatic step_reset();
+    packet_t packet;
+    int accepted_before;
+    packet = good_packet(1, 0, MAX_COUNT);
+    send_packet(packet);
+    send_packet(packet);
+    wait_cycles(25);
+    if (current_packet.size() == 0) begin
+      fail("reset step did not reach mid-packet");
+    end
+    accepted_before = accepted_total;
+    reset_then_packet(3);
+    drain("reset");
+    check_idle("reset");
+    if (accepted_total != accepted_before + 1) begin
+      fail("packet after reset was not accepted");
+    end
+  endtask
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    build_table();
+    reset_then_packet(4);
+    drain("first packet");
+
+    step_reasons();
+    step_lost_last();
+    step_full_rate();
+    step_short();
+    step_credits();
+    step_blocks();
+    lookup_ready_percent = 80;
+    other_enable = 1'b1;
+    step_random(1500);
+    step_reset();
+    other_enable = 1'b0;
+    lookup_ready_percent = 100;
+    step_random(300);
+
+    $display("packets judged %0d, accepted %0d, dropped %0d, beats %0d", descriptors + drops,
+             accepted_total, drops, beats_accepted);
+    for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
+      $display("  reason %0d: %0d drops", reason, reason_seen[reason]);
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("TEST FAILED: watchdog expired");
+    $finish;
+  end
+
+endmodule
