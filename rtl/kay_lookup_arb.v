@@ -27,14 +27,15 @@ module kay_lookup_arb #(
   // ==========================================================================
   // Grant
   // ==========================================================================
-  // A grant the table has not taken is held, so that a request arriving
-  // ahead of it in round-robin order cannot replace it.
+  // A grant the table has not taken is held by offering the arbiter that
+  // requester alone, so that a request arriving ahead of it in round-robin
+  // order cannot replace it and the pointer still moves past it when taken.
 
-  wire [PORTS-1:0] arb_grant;
   reg              hold_reg;
   reg  [PORTS-1:0] hold_grant_reg;
+  wire [PORTS-1:0] grant;
 
-  wire [PORTS-1:0] grant = hold_reg ? hold_grant_reg : arb_grant;
+  wire [PORTS-1:0] arb_request = hold_reg ? hold_grant_reg : req_valid;
   wire             advance = lk_valid && lk_ready;
 
   kay_rr_arb #(
@@ -42,9 +43,9 @@ module kay_lookup_arb #(
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(req_valid),
-      .advance(advance && !hold_reg),
-      .grant  (arb_grant)
+      .request(arb_request),
+      .advance(advance),
+      .grant  (grant)
   );
 
   always @(posedge clk) begin
