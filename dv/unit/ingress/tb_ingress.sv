@@ -331,6 +331,7 @@ module tb_ingress;
   lookup_t lookup_pipe[LOOKUP_LAT];
   int lookups_answered[ARB_PORTS];
   int lookup_ready_percent = 100;
+  int lookup_ready_period = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -345,7 +346,11 @@ module tb_ingress;
       for (int stage = 1; stage < LOOKUP_LAT; stage++) begin
         lookup_pipe[stage] <= lookup_pipe[stage-1];
       end
-      lk_ready <= ($urandom_range(99) < lookup_ready_percent);
+      if (lookup_ready_period != 0) begin
+        lk_ready <= ((cycle % lookup_ready_period) == 0);
+      end else begin
+        lk_ready <= ($urandom_range(99) < lookup_ready_percent);
+      end
     end
   end
 
@@ -1195,7 +1200,9 @@ module tb_ingress;
     int packets;
     packets = 48;
     accepted_before = accepted_total;
+    // One descriptor and one lookup slot in eight cycles, as with eight busy ports
     desc_ready_period = 8;
+    lookup_ready_period = 4;
     other_enable = 1'b1;
     wait_cycles(2);
     stalls_before = stall_cycles;
@@ -1213,7 +1220,8 @@ module tb_ingress;
     if (accepted_total != accepted_before + packets) begin
       fail($sformatf("full rate accepted %0d of %0d", accepted_total - accepted_before, packets));
     end
-    desc_ready_period = 0;
+    desc_ready_period   = 0;
+    lookup_ready_period = 0;
   endtask
 
   // Step 4: short packets back to back must not deadlock
