@@ -1,0 +1,138 @@
+// ============================================================================
+// kay_acc_bank_checker.sv
+// Assertions for kay_acc_bank, bound to every instance
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_acc_bank_checker #(
+    parameter int PORTS  = 8,
+    parameter int LANES  = 128,
+    parameter int SLOTS  = 64,
+    parameter int RPB    = (`KAY_ROWS_MAX + PORTS - 1) / PORTS,
+    parameter int ADDR_W = $clog2(SLOTS * RPB)
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      op_valid,
+    input logic                      op_kind,
+    input logic [   `KAY_SLOT_W-1:0] op_slot,
+    input logic [        ADDR_W-1:0] op_addr,
+    input logic [`KAY_MEMBERS_W-1:0] op_member_count,
+    input logic [`KAY_MEMBERS_W-1:0] arrivals_now,
+    input logic                      alloc_valid,
+    input logic [   `KAY_SLOT_W-1:0] alloc_slot,
+    input logic                      row_valid,
+    input logic                      poison_valid,
+    input logic                      ecc_corr,
+    input logic                      rb_rd_en,
+    input logic [        ADDR_W-1:0] rb_rd_addr
+);
+
+  localparam int BANK_ROWS = SLOTS * RPB;
+
+  // Cycles after an allocation in which no op of the slot may arrive
+  localparam int ALLOC_QUIET = 3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Op geometry
+  a_op_known :
+  assert property (!$isunknown(op_valid))
+  else $error("%m: op_valid unknown");
+
+  a_op_addr_range :
+  assert property (op_valid |-> op_addr < BANK_ROWS)
+  else $error("%m: op to bank row %0d of %0d", op_addr, BANK_ROWS);
+
+  a_op_addr_slot :
+  assert property (op_valid |-> op_addr / RPB == op_slot)
+  else $error("%m: bank row %0d does not belong to slot %0d", op_addr, op_slot);
+
+  a_op_members :
+  assert property (op_valid && op_kind == `KAY_OPK_ADD |-> op_member_count != 0)
+  else $error("%m: add op with no members");
+
+  // Ops to one bank row are at least three cycles apart
+  a_row_spacing_1 :
+  assert property (op_valid && $past(op_valid) |-> op_addr != $past(op_addr))
+  else $error("%m: ops to bank row %0d one cycle apart", op_addr);
+
+  a_row_spacing_2 :
+  assert property (op_valid && $past(op_valid, 2) |-> op_addr != $past(op_addr, 2))
+  else $error("%m: ops to bank row %0d two cycles apart", op_addr);
+
+  // No add op reaches a row whose last member was already added
+  a_after_final :
+  assert property (op_valid && op_kind == `KAY_OPK_ADD |-> arrivals_now < op_member_count)
+  else
+    $error(
+        "%m: add op to bank row %0d with %0d of %0d arrivals",
+        op_addr,
+        arrivals_now,
+        op_member_count
+    );
+
+  // The arrival counters of a slot are cleared before its ops come
+  logic [  ALLOC_QUIET:0] alloc_recent;
+  logic [`KAY_SLOT_W-1:0] alloc_recent_slot[ALLOC_QUIET+1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_recent <= '0;
+    end else begin
+      alloc_recent <= {alloc_recent[ALLOC_QUIET-1:0], alloc_valid};
+    end
+    alloc_recent_slot[0] <= alloc_slot;
+    for (int k = 1; k <= ALLOC_QUIET; k++) alloc_recent_slot[k] <= alloc_recent_slot[k-1];
+  end
+
+  function automatic logic slot_quiet(input logic [`KAY_SLOT_W-1:0] slot);
+    if (alloc_valid && alloc_slot == slot) return 0;
+    for (int k = 0; k < ALLOC_QUIET; k++) begin
+      if (alloc_recent[k] && alloc_recent_slot[k] == slot) return 0;
+    end
+    return 1;
+  endfunction
+
+  a_alloc_before_ops :
+  assert property (op_valid |-> slot_quiet(op_slot))
+  else $error("%m: op of slot %0d within %0d cycles of its allocation", op_slot, ALLOC_QUIET);
+
+  // Events
+  a_events_known :
+  assert property (!$isunknown({row_valid, poison_valid, ecc_corr}))
+  else $error("%m: row or error event unknown");
+
+  a_rb_addr_range :
+  assert property (rb_rd_en |-> rb_rd_addr < BANK_ROWS)
+  else $error("%m: result read of bank row %0d of %0d", rb_rd_addr, BANK_ROWS);
+
+endmodule
+
+bind kay_acc_bank kay_acc_bank_checker #(
+    .PORTS(PORTS),
+    .LANES(LANES),
+    .SLOTS(SLOTS),
+    .RPB(RPB),
+    .ADDR_W(ADDR_W)
+) u_acc_bank_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .op_valid       (op_valid),
+    .op_kind        (op_kind),
+    .op_slot        (op_slot),
+    .op_addr        (op_addr),
+    .op_member_count(op_member_count),
+    .arrivals_now   (arrivals_now),
+    .alloc_valid    (alloc_valid),
+    .alloc_slot     (alloc_slot),
+    .row_valid      (row_valid),
+    .poison_valid   (poison_valid),
+    .ecc_corr       (ecc_corr),
+    .rb_rd_en       (rb_rd_en),
+    .rb_rd_addr     (rb_rd_addr)
+);

@@ -1,0 +1,754 @@
+// ============================================================================
+// tb_acc_bank.sv
+// Self-checking testbench for kay_acc_bank
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module tb_acc_bank #(
+    parameter PORTS = 8,
+    parameter LANES = 128,
+    parameter SLOTS = 64
+);
+
+  localparam int RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
+  localparam int BANK_ROWS = SLOTS * RPB;
+  localparam int ADDR_W = $clog2(BANK_ROWS);
+  localparam int ROW_W = LANES * 32;
+  localparam int CODE_W = LANES * `KAY_ECC_W;
+  localparam int MAX_REPORTS = 20;
+
+  // Cycles from the bank input to each event
+  localparam int EVENT_LAT = 4;
+  localparam int ROW_LAT = 7;
+  localparam int SRAM_GAP = 7;
+
+  // Cycles a slot rests between its last op and the next allocation
+  localparam int SLOT_REST = 40;
+  localparam int ALLOC_LEAD = 4;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic                      op_valid = 1'b0;
+  logic                      op_kind = 1'b0;
+  logic [   `KAY_SLOT_W-1:0] op_slot = '0;
+  logic [  `KAY_ALLOC_W-1:0] op_alloc = '0;
+  logic [    `KAY_ROW_W-1:0] op_row = '0;
+  logic [        ADDR_W-1:0] op_addr = '0;
+  logic [`KAY_MEMBERS_W-1:0] op_member_count = '0;
+  logic [               1:0] op_out_fmt = '0;
+  logic [  `KAY_SCALE_W-1:0] op_out_scale = '0;
+  logic [         ROW_W-1:0] op_data = '0;
+  logic                      alloc_valid = 1'b0;
+  logic [   `KAY_SLOT_W-1:0] alloc_slot = '0;
+  wire                       row_valid;
+  wire  [   `KAY_SLOT_W-1:0] row_slot;
+  wire  [  `KAY_ALLOC_W-1:0] row_alloc;
+  wire  [    `KAY_ROW_W-1:0] row_index;
+  wire                       row_saturated;
+  wire                       poison_valid;
+  wire  [   `KAY_SLOT_W-1:0] poison_slot;
+  wire  [  `KAY_ALLOC_W-1:0] poison_alloc;
+  wire                       ecc_corr;
+  logic                      rb_rd_en = 1'b0;
+  logic [        ADDR_W-1:0] rb_rd_addr = '0;
+  wire  [        CODE_W-1:0] rb_rd_data;
+
+  always #5 clk = ~clk;
+
+  kay_acc_bank #(
+      .PORTS(PORTS),
+      .LANES(LANES),
+      .SLOTS(SLOTS)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .op_valid       (op_valid),
+      .op_kind        (op_kind),
+      .op_slot        (op_slot),
+      .op_alloc       (op_alloc),
+      .op_row         (op_row),
+      .op_addr        (op_addr),
+      .op_member_count(op_member_count),
+      .op_out_fmt     (op_out_fmt),
+      .op_out_scale   (op_out_scale),
+      .op_data        (op_data),
+      .alloc_valid    (alloc_valid),
+      .alloc_slot     (alloc_slot),
+      .row_valid      (row_valid),
+      .row_slot       (row_slot),
+      .row_alloc      (row_alloc),
+      .row_index      (row_index),
+      .row_saturated  (row_saturated),
+      .poison_valid   (poison_valid),
+      .poison_slot    (poison_slot),
+      .poison_alloc   (poison_alloc),
+      .ecc_corr       (ecc_corr),
+      .rb_rd_en       (rb_rd_en),
+      .rb_rd_addr     (rb_rd_addr),
+      .rb_rd_data     (rb_rd_data)
+  );
+
+  // Result words decoded with the design's own decoder
+  wire [ROW_W-1:0] rb_value;
+  wire [LANES-1:0] rb_single;
+  wire [LANES-1:0] rb_double;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_rb_dec
+    kay_secded_dec u_dec (
+        .code        (rb_rd_data[lane*`KAY_ECC_W+:`KAY_ECC_W]),
+        .data        (rb_value[lane*32+:32]),
+        .single_error(rb_single[lane]),
+        .double_error(rb_double[lane])
+    );
+  end
+
+  // ==========================================================================
+  // Reference arithmetic
+  // ==========================================================================
+
+  localparam logic [31:0] DEFAULT_NAN = 32'h7FC0_0000;
+  localparam logic [31:0] NEG_ZERO = 32'h8000_0000;
+
+  // fp32 sum with round to nearest even, subnormals read and written as
+  // signed zero, computed exactly on wide integers and rounded once
+  function automatic logic [31:0] ref_add(input logic [31:0] x, input logic [31:0] y);
+    logic [299:0] ax, ay, total, rest, half;
+    logic [24:0] keep;
+    logic sign;
+    int ex, ey, emin, top, exponent, shift;
+    bit x_nan, y_nan, x_inf, y_inf;
+
+    ex = x[30:23];
+    ey = y[30:23];
+    x_nan = (ex == 255) && (x[22:0] != 0);
+    y_nan = (ey == 255) && (y[22:0] != 0);
+    x_inf = (ex == 255) && (x[22:0] == 0);
+    y_inf = (ey == 255) && (y[22:0] == 0);
+    if (x_nan || y_nan) return DEFAULT_NAN;
+    if (x_inf && y_inf) return (x[31] == y[31]) ? x : DEFAULT_NAN;
+    if (x_inf) return x;
+    if (y_inf) return y;
+    if (ex == 0 && ey == 0) return {x[31] & y[31], 31'h0};
+    if (ex == 0) return y;
+    if (ey == 0) return x;
+
+    emin = (ex < ey) ? ex : ey;
+    ax   = 300'({1'b1, x[22:0]}) << (ex - emin);
+    ay   = 300'({1'b1, y[22:0]}) << (ey - emin);
+    if (x[31] == y[31]) begin
+      total = ax + ay;
+      sign  = x[31];
+    end else if (ax >= ay) begin
+      total = ax - ay;
+      sign  = x[31];
+    end else begin
+      total = ay - ax;
+      sign  = y[31];
+    end
+    if (total == 0) return 32'h0;
+
+    top = 0;
+    for (int i = 299; i >= 0; i--) begin
+      if (total[i]) begin
+        top = i;
+        break;
+      end
+    end
+    exponent = top + emin - 23;
+    if (top > 23) begin
+      shift = top - 23;
+      keep  = 25'(total >> shift);
+      rest  = total & ((300'd1 << shift) - 300'd1);
+      half  = 300'd1 << (shift - 1);
+      if (rest > half || (rest == half && keep[0])) keep = keep + 25'd1;
+      if (keep[24]) begin
+        keep = keep >> 1;
+        exponent++;
+      end
+    end else begin
+      keep = 25'(total << (23 - top));
+    end
+    if (exponent >= 255) return {sign, 8'hFF, 23'h0};
+    if (exponent <= 0) return {sign, 31'h0};
+    return {sign, exponent[7:0], keep[22:0]};
+  endfunction
+
+  function automatic real magnitude(input logic [31:0] value);
+    if (value[30:23] == 0) return 0.0;
+    return (1.0 + real'(value[22:0]) / 8388608.0) * (2.0 ** (int'(value[30:23]) - 127));
+  endfunction
+
+  // A finite lane overflows the output format after scaling
+  function automatic bit ref_saturated(input logic [ROW_W-1:0] row, input logic [1:0] fmt,
+                                       input logic [6:0] scale);
+    real limit, scaled;
+    bit inclusive;
+    case (fmt)
+      `KAY_FMT_E4M3: begin
+        limit = 464.0;
+        inclusive = 0;
+      end
+      `KAY_FMT_E5M2: begin
+        limit = 61440.0;
+        inclusive = 1;
+      end
+      `KAY_FMT_BF16: begin
+        limit = (2.0 - 2.0 ** -8) * (2.0 ** 127);
+        inclusive = 1;
+      end
+      default: begin
+        limit = (2.0 - 2.0 ** -24) * (2.0 ** 127);
+        inclusive = 1;
+      end
+    endcase
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [31:0] value = row[lane*32+:32];
+      if (value[30:23] == 8'hFF) continue;
+      scaled = magnitude(value) * (2.0 ** $signed(scale));
+      if (scaled > limit || (inclusive && scaled == limit)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // Values
+  // ==========================================================================
+
+  typedef enum int {
+    VAL_NORMAL,
+    VAL_FP8,
+    VAL_WIDE,
+    VAL_SPECIAL
+  } value_kind_e;
+
+  function automatic logic [31:0] special_value();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 32'h0000_0000;
+      1: return NEG_ZERO;
+      2: return 32'h7F80_0000;
+      3: return 32'hFF80_0000;
+      4: return {1'b0, 8'hFF, 23'($urandom_range(1, 32'h7F_FFFF))};
+      5: return {1'($urandom), 8'h00, 23'($urandom_range(1, 32'h7F_FFFF))};
+      6: return {1'($urandom), 31'h7F7F_FFFF};
+      7: return {1'($urandom), 31'h0080_0000};
+      8: return {1'($urandom), 8'd254, 23'($urandom)};
+      default: return {1'($urandom), 8'd1, 23'($urandom)};
+    endcase
+  endfunction
+
+  function automatic logic [31:0] random_value(input value_kind_e kind);
+    case (kind)
+      VAL_FP8: return {1'($urandom), 8'($urandom_range(110, 140)), 3'($urandom), 20'h0};
+      VAL_WIDE: return {1'($urandom), 8'($urandom_range(1, 254)), 23'($urandom)};
+      VAL_SPECIAL: return special_value();
+      default: return {1'($urandom), 8'($urandom_range(100, 154)), 23'($urandom)};
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Schedule
+  // ==========================================================================
+
+  typedef struct {
+    int slot;
+    int alloc;
+    int addr;
+    int row;
+    int members;
+    bit kind;
+    logic [1:0] out_fmt;
+    logic [6:0] out_scale;
+    logic [ROW_W-1:0] expected;
+    bit [LANES-1:0] unknown;
+    bit complete;
+    int cycles[$];
+  } job_t;
+
+  typedef struct {
+    int job;
+    logic [ROW_W-1:0] data;
+  } op_t;
+
+  typedef struct {
+    int job;
+    int lane;
+    int bits;
+  } inject_t;
+
+  job_t jobs[$];
+  op_t ops_at[int];
+  int alloc_at[int];
+  inject_t inject_at[int];
+  int slot_ready[SLOTS];
+  int slot_alloc[SLOTS];
+  int last_cycle = 0;
+
+  int exp_corr[int];
+  int exp_poison[int];
+  int exp_row[int];
+
+  int errors = 0;
+  int checked_rows = 0;
+  int checked_events = 0;
+  int injected = 0;
+  int expected_rows = 0;
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR: %s", text);
+  endtask
+
+  function automatic bit cycle_free(input int cycle);
+    return !ops_at.exists(cycle);
+  endfunction
+
+  function automatic int first_free(input int cycle);
+    while (!cycle_free(cycle)) cycle++;
+    return cycle;
+  endfunction
+
+  // Allocation of a slot no earlier than the given cycle, returns its cycle
+  function automatic int allocate(input int slot, input int cycle);
+    cycle = (cycle > slot_ready[slot]) ? cycle : slot_ready[slot];
+    while (alloc_at.exists(cycle)) cycle++;
+    alloc_at[cycle]  = slot;
+    slot_alloc[slot] = (slot_alloc[slot] + 1) % 16;
+    return cycle;
+  endfunction
+
+  // A job's op k in cycle, folding its value into the reference
+  function automatic void place_op(input int job, input int cycle, input logic [ROW_W-1:0] data);
+    op_t op;
+    op.job = job;
+    op.data = data;
+    ops_at[cycle] = op;
+    if (jobs[job].kind == `KAY_OPK_RESULT || jobs[job].cycles.size() == 0) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        jobs[job].expected[lane*32+:32] = ref_add(data[lane*32+:32], NEG_ZERO);
+      end
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        jobs[job].expected[lane*32+:32] =
+            ref_add(data[lane*32+:32], jobs[job].expected[lane*32+:32]);
+      end
+    end
+    jobs[job].cycles.push_back(cycle);
+    if (cycle > last_cycle) last_cycle = cycle;
+  endfunction
+
+  function automatic int new_job(input int slot, input int index, input int members,
+                                 input bit kind);
+    job_t job;
+    job.slot = slot;
+    job.alloc = slot_alloc[slot];
+    job.addr = slot * RPB + index;
+    job.row = index * PORTS;
+    job.members = members;
+    job.kind = kind;
+    job.out_fmt = 2'($urandom_range(0, 3));
+    job.out_scale = 7'($urandom_range(0, 127));
+    job.expected = '0;
+    job.unknown = '0;
+    job.complete = 0;
+    jobs.push_back(job);
+    return jobs.size() - 1;
+  endfunction
+
+  function automatic logic [ROW_W-1:0] random_row(input value_kind_e kind);
+    logic [ROW_W-1:0] row;
+    for (int lane = 0; lane < LANES; lane++) begin
+      row[lane*32+:32] = ($urandom_range(0, 19) == 0) ? special_value() : random_value(kind);
+    end
+    return row;
+  endfunction
+
+  function automatic logic [ROW_W-1:0] same_row(input logic [31:0] value);
+    return {LANES{value}};
+  endfunction
+
+  function automatic void finish_job(input int job, input int ops);
+    if (ops == jobs[job].members || jobs[job].kind == `KAY_OPK_RESULT) begin
+      jobs[job].complete = 1;
+      exp_row[jobs[job].cycles[$]+ROW_LAT] = job;
+    end
+    if (jobs[job].cycles[$] + SLOT_REST > slot_ready[jobs[job].slot]) begin
+      slot_ready[jobs[job].slot] = jobs[job].cycles[$] + SLOT_REST;
+    end
+  endfunction
+
+  // Every row of a chunk gets its members at exactly the given spacing
+  function automatic void plan_even_chunk(input int slot, input int start, input int members,
+                                          input int spacing, input value_kind_e kind);
+    int base;
+    int job;
+    bit fits;
+    int alloc_cycle = allocate(slot, start);
+    base = alloc_cycle + ALLOC_LEAD;
+    for (int index = 0; index < RPB; index++) begin
+      job = new_job(slot, index, members, `KAY_OPK_ADD);
+      forever begin
+        fits = 1;
+        for (int k = 0; k < members; k++) fits &= cycle_free(base + k * spacing);
+        if (fits) break;
+        base++;
+      end
+      for (int k = 0; k < members; k++) place_op(job, base + k * spacing, random_row(kind));
+      finish_job(job, members);
+      base++;
+    end
+  endfunction
+
+  // Rows of a chunk with random spacings of 3 to 12, ops issued may stop
+  // short of the member count
+  function automatic void plan_random_chunk(input int slot, input int start, input int members,
+                                            input int issued);
+    int cycle;
+    int job;
+    int rows = $urandom_range(1, RPB);
+    value_kind_e kind = value_kind_e'($urandom_range(0, 3));
+    int alloc_cycle = allocate(slot, start);
+    for (int index = 0; index < rows; index++) begin
+      job   = new_job(slot, index, members, `KAY_OPK_ADD);
+      cycle = first_free(alloc_cycle + ALLOC_LEAD + $urandom_range(0, 8));
+      for (int k = 0; k < issued; k++) begin
+        place_op(job, cycle, random_row(kind));
+        cycle = first_free(cycle + $urandom_range(3, 12));
+      end
+      finish_job(job, issued);
+    end
+  endfunction
+
+  // Directed rows: lone -0, +0 and -0 in both orders, x and -x
+  function automatic void plan_zero_chunk(input int slot, input int start);
+    int job;
+    int cycle;
+    logic [ROW_W-1:0] row;
+    int alloc_cycle = allocate(slot, start);
+    cycle = alloc_cycle + ALLOC_LEAD;
+    for (int index = 0; index < RPB; index++) begin
+      case (index % 4)
+        0: begin
+          job   = new_job(slot, index, 1, `KAY_OPK_ADD);
+          cycle = first_free(cycle);
+          place_op(job, cycle, same_row(NEG_ZERO));
+          finish_job(job, 1);
+        end
+        1: begin
+          job   = new_job(slot, index, 2, `KAY_OPK_ADD);
+          cycle = first_free(cycle);
+          place_op(job, cycle, same_row(32'h0));
+          cycle = first_free(cycle + 3 + index % 5);
+          place_op(job, cycle, same_row(NEG_ZERO));
+          finish_job(job, 2);
+        end
+        2: begin
+          job   = new_job(slot, index, 2, `KAY_OPK_ADD);
+          cycle = first_free(cycle);
+          place_op(job, cycle, same_row(NEG_ZERO));
+          cycle = first_free(cycle + 3 + index % 7);
+          place_op(job, cycle, same_row(32'h0));
+          finish_job(job, 2);
+        end
+        default: begin
+          job   = new_job(slot, index, 2, `KAY_OPK_ADD);
+          row   = random_row(VAL_WIDE);
+          cycle = first_free(cycle);
+          place_op(job, cycle, row);
+          for (int lane = 0; lane < LANES; lane++) row[lane*32+31] = ~row[lane*32+31];
+          cycle = first_free(cycle + 3 + index % 9);
+          place_op(job, cycle, row);
+          finish_job(job, 2);
+        end
+      endcase
+      cycle++;
+    end
+  endfunction
+
+  // Result writes of a waiting slot
+  function automatic void plan_result_chunk(input int slot, input int start);
+    int job;
+    int cycle;
+    int alloc_cycle = allocate(slot, start);
+    cycle = alloc_cycle + ALLOC_LEAD;
+    for (int index = 0; index < RPB; index++) begin
+      job   = new_job(slot, index, 2, `KAY_OPK_RESULT);
+      cycle = first_free(cycle);
+      place_op(job, cycle, random_row(VAL_NORMAL));
+      finish_job(job, 1);
+      cycle++;
+    end
+  endfunction
+
+  // Errors written into the accumulator array between two ops of a row
+  function automatic void plan_injections();
+    int job;
+    int gap;
+    int lane;
+    int bits;
+    int cycle;
+    for (int k = 0; k < jobs.size(); k++) begin
+      if (jobs[k].kind != `KAY_OPK_ADD || jobs[k].cycles.size() < 2) continue;
+      if ($urandom_range(0, 3) != 0) continue;
+      for (int n = 1; n < jobs[k].cycles.size(); n++) begin
+        gap  = jobs[k].cycles[n] - jobs[k].cycles[n-1];
+        bits = $urandom_range(1, 2);
+        lane = $urandom_range(0, LANES - 1);
+        if (gap >= SRAM_GAP) begin
+          cycle = jobs[k].cycles[n-1] + SRAM_GAP + $urandom_range(0, gap - SRAM_GAP);
+        end else begin
+          // The read misses the write ahead of it, so the word is not used
+          cycle = jobs[k].cycles[n];
+        end
+        if (inject_at.exists(cycle)) continue;
+        inject_at[cycle] = '{job: k, lane: lane, bits: bits};
+        injected++;
+        if (gap >= SRAM_GAP) begin
+          if (bits == 1) begin
+            exp_corr[jobs[k].cycles[n]+EVENT_LAT] = k;
+          end else begin
+            exp_poison[jobs[k].cycles[n]+EVENT_LAT] = k;
+            jobs[k].unknown[lane] = 1'b1;
+          end
+        end
+        break;
+      end
+    end
+  endfunction
+
+  // Never-written rows reached by a first arrival must raise nothing
+  function automatic void plan_first_arrival_errors();
+    int cycle;
+    for (int k = 0; k < jobs.size(); k++) begin
+      if (jobs[k].kind != `KAY_OPK_ADD || $urandom_range(0, 7) != 0) continue;
+      cycle = jobs[k].cycles[0];
+      if (inject_at.exists(cycle)) continue;
+      inject_at[cycle] = '{job: k, lane: $urandom_range(0, LANES - 1), bits: 2};
+      injected++;
+    end
+  endfunction
+
+  task automatic build_schedule();
+    int start;
+    int slot;
+    int members;
+
+    // Directed values
+    plan_zero_chunk(0, 10);
+    plan_result_chunk(1, 10);
+
+    // Same-row spacing sweep
+    start = 20;
+    slot  = 2;
+    for (int spacing = 3; spacing <= 12; spacing++) begin
+      for (int choice = 0; choice < 4; choice++) begin
+        members = (choice == 0) ? 2 : (choice == 1) ? 3 : (choice == 2) ? 5 : 8;
+        plan_even_chunk(slot, start, members, spacing, value_kind_e'(choice));
+        slot = (slot + 1) % SLOTS;
+        start += 4;
+      end
+    end
+
+    // Reallocation of a partly filled slot
+    for (int k = 0; k < 4; k++) begin
+      slot = $urandom_range(0, SLOTS - 1);
+      members = $urandom_range(1, 8);
+      plan_random_chunk(slot, last_cycle / 2, 6, $urandom_range(1, 5));
+      plan_random_chunk(slot, 0, members, members);
+    end
+
+    // Random chunks
+    for (int k = 0; k < 40 + 4 * SLOTS; k++) begin
+      members = $urandom_range(1, 8);
+      slot = $urandom_range(0, SLOTS - 1);
+      plan_random_chunk(slot, $urandom_range(0, last_cycle), members, members);
+    end
+
+    plan_injections();
+    plan_first_arrival_errors();
+  endtask
+
+  // ==========================================================================
+  // Drive
+  // ==========================================================================
+
+  int cycle = 0;
+
+  task automatic apply_cycle();
+    op_valid    <= 1'b0;
+    alloc_valid <= 1'b0;
+    if (ops_at.exists(cycle)) begin
+      op_t  op = ops_at[cycle];
+      job_t job = jobs[op.job];
+      op_valid        <= 1'b1;
+      op_kind         <= job.kind;
+      op_slot         <= `KAY_SLOT_W'(job.slot);
+      op_alloc        <= `KAY_ALLOC_W'(job.alloc);
+      op_row          <= `KAY_ROW_W'(job.row);
+      op_addr         <= ADDR_W'(job.addr);
+      op_member_count <= `KAY_MEMBERS_W'(job.members);
+      op_out_fmt      <= job.out_fmt;
+      op_out_scale    <= job.out_scale;
+      op_data         <= op.data;
+    end
+    if (alloc_at.exists(cycle)) begin
+      alloc_valid <= 1'b1;
+      alloc_slot  <= `KAY_SLOT_W'(alloc_at[cycle]);
+    end
+  endtask
+
+  // Flip bits of one lane of the stored word, between clock edges
+  task automatic inject(input inject_t event_info);
+    int addr = jobs[event_info.job].addr;
+    int first_bit = event_info.lane * `KAY_ECC_W + $urandom_range(0, `KAY_ECC_W - 1);
+    int second_bit = event_info.lane * `KAY_ECC_W +
+        (first_bit - event_info.lane * `KAY_ECC_W + $urandom_range(
+        1, `KAY_ECC_W - 1
+    )) % `KAY_ECC_W;
+    dut.u_acc_ram.mem[addr][first_bit] = ~dut.u_acc_ram.mem[addr][first_bit];
+    if (event_info.bits == 2) begin
+      dut.u_acc_ram.mem[addr][second_bit] = ~dut.u_acc_ram.mem[addr][second_bit];
+    end
+  endtask
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+
+  int read_job[int];
+
+  task automatic check_events();
+    // ECC events
+    if (ecc_corr !== exp_corr.exists(cycle)) begin
+      fail($sformatf("cycle %0d: ecc_corr %b, expected %0d", cycle, ecc_corr, exp_corr.exists(cycle)
+           ));
+    end
+    if (poison_valid !== exp_poison.exists(cycle)) begin
+      fail($sformatf(
+           "cycle %0d: poison_valid %b, expected %0d", cycle, poison_valid, exp_poison.exists(cycle)
+           ));
+    end else if (poison_valid) begin
+      job_t job = jobs[exp_poison[cycle]];
+      if (poison_slot != job.slot || poison_alloc != job.alloc) begin
+        fail($sformatf(
+             "cycle %0d: poison for slot %0d alloc %0d, expected %0d %0d",
+             cycle,
+             poison_slot,
+             poison_alloc,
+             job.slot,
+             job.alloc
+             ));
+      end
+      checked_events++;
+    end
+    if (ecc_corr === 1'b1 && exp_corr.exists(cycle)) checked_events++;
+
+    // Row events
+    if (row_valid !== exp_row.exists(cycle)) begin
+      fail($sformatf(
+           "cycle %0d: row_valid %b, expected %0d", cycle, row_valid, exp_row.exists(cycle)));
+    end else if (row_valid) begin
+      int k = exp_row[cycle];
+      if (row_slot != jobs[k].slot || row_alloc != jobs[k].alloc || row_index != jobs[k].row) begin
+        fail($sformatf(
+             "cycle %0d: row event slot %0d alloc %0d row %0d, expected %0d %0d %0d",
+             cycle,
+             row_slot,
+             row_alloc,
+             row_index,
+             jobs[k].slot,
+             jobs[k].alloc,
+             jobs[k].row
+             ));
+      end
+      if (jobs[k].unknown == '0 && row_saturated !== ref_saturated(
+              jobs[k].expected, jobs[k].out_fmt, jobs[k].out_scale
+          )) begin
+        fail($sformatf("cycle %0d: row of job %0d saturated %b", cycle, k, row_saturated));
+      end
+      read_job[cycle+1] = k;
+    end
+
+    // Result slice read one cycle after the row event
+    rb_rd_en <= 1'b0;
+    if (read_job.exists(cycle)) begin
+      rb_rd_en   <= 1'b1;
+      rb_rd_addr <= ADDR_W'(jobs[read_job[cycle]].addr);
+    end
+    if (read_job.exists(cycle - 1)) check_result(read_job[cycle-1]);
+  endtask
+
+  task automatic check_result(input int k);
+    logic [31:0] got, want;
+    int bad = 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (jobs[k].unknown[lane]) continue;
+      got  = rb_value[lane*32+:32];
+      want = jobs[k].expected[lane*32+:32];
+      if (got !== want || rb_single[lane] || rb_double[lane]) begin
+        bad++;
+        if (bad <= 2) begin
+          fail($sformatf(
+               "job %0d (addr %0d, %0d members, spacings %p) lane %0d: got %h, expected %h",
+               k,
+               jobs[k].addr,
+               jobs[k].members,
+               jobs[k].cycles,
+               lane,
+               got,
+               want
+               ));
+        end
+      end
+    end
+    checked_rows++;
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  initial begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_ready[slot] = 0;
+      slot_alloc[slot] = $urandom_range(0, 15);
+    end
+    build_schedule();
+    $display("schedule: %0d jobs, %0d ops, %0d injections, %0d cycles", jobs.size(), ops_at.size(),
+             injected, last_cycle);
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while (cycle <= last_cycle + ROW_LAT + 4) begin
+      apply_cycle();
+      @(negedge clk);
+      if (inject_at.exists(cycle)) inject(inject_at[cycle]);
+      check_events();
+      @(posedge clk);
+      cycle++;
+    end
+
+    foreach (jobs[k]) begin
+      if (jobs[k].complete) expected_rows++;
+    end
+    if (checked_rows != expected_rows) begin
+      fail($sformatf("%0d result rows read, expected %0d", checked_rows, expected_rows));
+    end
+
+    $display("checked %0d rows and %0d error events", checked_rows, checked_events);
+    if (errors == 0 && checked_rows > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
