@@ -155,20 +155,38 @@ module kay_stats #(
     end
   end
 
+  // Pulse counts and clear, one cycle ahead of the counters
+  reg [ONES_W-1:0] corr_ones_reg;
+  reg [ONES_W-1:0] uncorr_ones_reg;
+  reg              ecc_clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      corr_ones_reg   <= {ONES_W{1'b0}};
+      uncorr_ones_reg <= {ONES_W{1'b0}};
+      ecc_clear_reg   <= 1'b0;
+    end else begin
+      corr_ones_reg   <= corr_ones;
+      uncorr_ones_reg <= uncorr_ones;
+      ecc_clear_reg   <= clear_reg;
+    end
+  end
+
   reg [COUNT_W-1:0] corr_count_reg;
   reg [COUNT_W-1:0] uncorr_count_reg;
 
-  wire [COUNT_W:0] corr_sum = {1'b0, corr_count_reg} + {{(COUNT_W + 1 - ONES_W) {1'b0}}, corr_ones};
+  wire [  COUNT_W:0] corr_sum = {1'b0, corr_count_reg} +
+                                {{(COUNT_W + 1 - ONES_W) {1'b0}}, corr_ones_reg};
   wire [  COUNT_W:0] uncorr_sum = {1'b0, uncorr_count_reg} +
-                                  {{(COUNT_W + 1 - ONES_W) {1'b0}}, uncorr_ones};
+                                  {{(COUNT_W + 1 - ONES_W) {1'b0}}, uncorr_ones_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       corr_count_reg   <= {COUNT_W{1'b0}};
       uncorr_count_reg <= {COUNT_W{1'b0}};
-    end else if (clear_reg) begin
-      corr_count_reg   <= {{(COUNT_W - ONES_W) {1'b0}}, corr_ones};
-      uncorr_count_reg <= {{(COUNT_W - ONES_W) {1'b0}}, uncorr_ones};
+    end else if (ecc_clear_reg) begin
+      corr_count_reg   <= {{(COUNT_W - ONES_W) {1'b0}}, corr_ones_reg};
+      uncorr_count_reg <= {{(COUNT_W - ONES_W) {1'b0}}, uncorr_ones_reg};
     end else begin
       corr_count_reg   <= corr_sum[COUNT_W] ? {COUNT_W{1'b1}} : corr_sum[COUNT_W-1:0];
       uncorr_count_reg <= uncorr_sum[COUNT_W] ? {COUNT_W{1'b1}} : uncorr_sum[COUNT_W-1:0];

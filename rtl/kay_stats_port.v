@@ -34,24 +34,43 @@ module kay_stats_port (
 
   wire [COUNTERS*COUNT_W-1:0] counts;
 
+  // Events and clear, one cycle ahead of the counters
+  reg clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_reg <= 1'b0;
+    end else begin
+      clear_reg <= clear;
+    end
+  end
+
   genvar index;
   generate
     for (index = 0; index < COUNTERS; index = index + 1) begin : g_counter
+      reg [        1:0] increment_reg;
       reg [COUNT_W-1:0] count_reg;
 
       // An ingress drop and a tracker decision can both land here
-      wire [        1:0] increment = {1'b0, drop_hit[index]} + {1'b0, dec_hit[index]} +
-                                     {1'b0, egress_hit[index]};
-      wire [COUNT_W:0] sum = {1'b0, count_reg} + {{(COUNT_W - 1) {1'b0}}, increment};
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          increment_reg <= 2'd0;
+        end else begin
+          increment_reg <= {1'b0, drop_hit[index]} + {1'b0, dec_hit[index]} +
+              {1'b0, egress_hit[index]};
+        end
+      end
+
+      wire [  COUNT_W:0] sum = {1'b0, count_reg} + {{(COUNT_W - 1) {1'b0}}, increment_reg};
       wire [COUNT_W-1:0] count_next = sum[COUNT_W] ? {COUNT_W{1'b1}} : sum[COUNT_W-1:0];
 
       // Events in the clearing cycle count from zero
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg <= {COUNT_W{1'b0}};
-        end else if (clear) begin
-          count_reg <= {{(COUNT_W - 2) {1'b0}}, increment};
-        end else if (|increment) begin
+        end else if (clear_reg) begin
+          count_reg <= {{(COUNT_W - 2) {1'b0}}, increment_reg};
+        end else if (|increment_reg) begin
           count_reg <= count_next;
         end
       end
