@@ -145,6 +145,7 @@ The payload follows the header in ceil(count x bytes / LANES) beats, with elemen
 Every payload beat but the last has all ``tkeep`` bits set.
 The last payload beat has exactly the low count x bytes - (beats - 1) x LANES bits of ``tkeep`` set, and the bytes above them are ignored.
 ``tuser`` may be set on any beat and marks the whole packet errored.
+For the length check a reserved format code (4 to 15) counts one byte per element, and the packet is then dropped for its format.
 
 4.4 Result flags
 ----------------
@@ -411,7 +412,12 @@ Code   Command     Action
 LOAD is refused when the group is not free, when in_fmt is not E4M3 or E5M2, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a tree-mode field is not zero.
 TEARDOWN is refused when the group is not active.
 A refused command sets CMD_STATUS.refused and the command-refused interrupt.
-CMD_STATUS.busy is set from the command write until the command has taken effect, and a command written while busy is refused.
+READ is refused when the group is free, and command codes other than 1, 2 and 3 are refused.
+CMD_STATUS.busy is set from the command write until the command has taken effect.
+An accepted command clears refused and done, and sets done when it completes.
+A command written while busy is refused and the running command goes on.
+A write to a staging register while a command is busy is held, and its response is delayed until the command ends, so LOAD and READ copy a consistent context.
+The tree-mode staging registers (CHILD_LO, CHILD_HI, CFG1, PTIMEOUT) read back what was written, and LOAD refuses a context in which any of them is not zero.
 
 9.3 Interrupts
 --------------
@@ -457,7 +463,9 @@ c      Name            Counts
 15     ecc_flagged     Result packets sent with the ecc_error flag
 =====  ==============  ================================================================
 
-Per-group counters at 0x2000 are reserved.
+Per-group counters at 0x2000 to 0x2FFF are reserved, read as zero and answer OKAY.
+COUNTER_CLR also clears ECC_CORR and ECC_UNCORR, and an event in the cycle of the clear counts from zero.
+An interrupt cause raised in the same cycle as its write-1-to-clear stays set.
 
 10. Reset
 =========
