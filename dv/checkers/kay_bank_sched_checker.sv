@@ -1,0 +1,88 @@
+// ============================================================================
+// kay_bank_sched_checker.sv
+// Assertions for kay_bank_sched at the bank inputs
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_bank_sched_checker #(
+    parameter int PORTS  = 8,
+    parameter int LANES  = 128,
+    parameter int SLOTS  = 64,
+    parameter int RPB    = (`KAY_ROWS_MAX + PORTS - 1) / PORTS,
+    parameter int ADDR_W = $clog2(SLOTS * RPB)
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [         `KAY_PORT_W-1:0] phase,
+    input logic [               PORTS-1:0] pb_rd_en,
+    input logic [PORTS*`KAY_PB_BLOCKS-1:0] pb_free_mask,
+    input logic [               PORTS-1:0] op_valid,
+    input logic [   PORTS*`KAY_SLOT_W-1:0] op_slot,
+    input logic [    PORTS*`KAY_ROW_W-1:0] op_row,
+    input logic [        PORTS*ADDR_W-1:0] op_addr,
+    input logic [               PORTS-1:0] retire_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // The rotation needs a phase that steps by one every cycle
+  a_phase_range :
+  assert property (phase < PORTS)
+  else $error("%m: phase %0d out of range", phase);
+
+  a_phase_step :
+  assert property ($past(rst_n) |-> phase == (($past(phase) == PORTS - 1) ? 0 : $past(phase) + 1))
+  else $error("%m: phase went from %0d to %0d", $past(phase), phase);
+
+  a_control_known :
+  assert property (!$isunknown({pb_rd_en, pb_free_mask, op_valid, retire_valid}))
+  else $error("%m: lane control unknown");
+
+  for (genvar bank = 0; bank < PORTS; bank++) begin : g_bank
+    wire [`KAY_SLOT_W-1:0] slot = op_slot[bank*`KAY_SLOT_W+:`KAY_SLOT_W];
+    wire [ `KAY_ROW_W-1:0] row = op_row[bank*`KAY_ROW_W+:`KAY_ROW_W];
+    wire [     ADDR_W-1:0] addr = op_addr[bank*ADDR_W+:ADDR_W];
+
+    // Row r of a chunk lives in bank r mod PORTS at slot * RPB + r div PORTS
+    a_row_bank :
+    assert property (op_valid[bank] |-> row % PORTS == bank)
+    else $error("%m: row %0d reached bank %0d", row, bank);
+
+    a_row_addr :
+    assert property (op_valid[bank] |-> addr == slot * RPB + row / PORTS)
+    else $error("%m: row %0d of slot %0d at bank row %0d", row, slot, addr);
+
+    // Blocking keeps ops to one bank row at least three cycles apart
+    a_blocked_1 :
+    assert property (op_valid[bank] && $past(op_valid[bank]) |-> addr != $past(addr))
+    else $error("%m: bank row %0d issued one cycle apart", addr);
+
+    a_blocked_2 :
+    assert property (op_valid[bank] && $past(op_valid[bank], 2) |-> addr != $past(addr, 2))
+    else $error("%m: bank row %0d issued two cycles apart", addr);
+  end
+
+endmodule
+
+bind kay_bank_sched kay_bank_sched_checker #(
+    .PORTS (PORTS),
+    .LANES (LANES),
+    .SLOTS (SLOTS),
+    .RPB   (RPB),
+    .ADDR_W(ADDR_W)
+) u_bank_sched_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .phase       (phase),
+    .pb_rd_en    (pb_rd_en),
+    .pb_free_mask(pb_free_mask),
+    .op_valid    (op_valid),
+    .op_slot     (op_slot),
+    .op_row      (op_row),
+    .op_addr     (op_addr),
+    .retire_valid(retire_valid)
+);

@@ -1,0 +1,786 @@
+// ============================================================================
+// tb_bank_sched.sv
+// Self-checking testbench for kay_bank_sched
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module tb_bank_sched #(
+    parameter PORTS = 8,
+    parameter LANES = 128,
+    parameter SLOTS = 64
+);
+
+  localparam int RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
+  localparam int ADDR_W = $clog2(SLOTS * RPB);
+  localparam int DATA_W = LANES * 8;
+  localparam int ROW_W = LANES * 32;
+  localparam int ROWS = `KAY_ROWS_MAX;
+  localparam int BLOCKS = `KAY_PB_BLOCKS;
+  localparam int BLOCK_BEATS = `KAY_PB_BLOCK_BEATS;
+  localparam int BLOCKS_W = `KAY_PB_PKT_BLOCKS * `KAY_PB_BLOCK_W;
+  localparam int WINDOW = 4;
+  localparam int MAX_REPORTS = 20;
+
+  // Cycles from a choice to the bank input, and from a choice to its retire
+  localparam int ISSUE_LEAD = 3;
+  localparam int RETIRE_LEAD = 1;
+
+  // Margins after which a decided packet is surely inside the window
+  localparam int ENTRY_AFTER_DECISION = 4;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic [PORTS-1:0] rec_valid = '0;
+  logic [PORTS*BLOCKS_W-1:0] rec_blocks = '0;
+  logic [PORTS*`KAY_COUNT_W-1:0] rec_count = '0;
+  logic [PORTS*2-1:0] rec_fmt = '0;
+  logic [PORTS*`KAY_SCALE_W-1:0] rec_in_scale = '0;
+  logic [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count = '0;
+  logic [PORTS*2-1:0] rec_out_fmt = '0;
+  logic [PORTS*`KAY_SCALE_W-1:0] rec_out_scale = '0;
+  logic [PORTS-1:0] rec_kind = '0;
+
+  logic dec_valid = 1'b0;
+  logic [`KAY_PORT_W-1:0] dec_port = '0;
+  logic [`KAY_REASON_W-1:0] dec_outcome = '0;
+  logic [`KAY_SLOT_W-1:0] dec_slot = '0;
+  logic [`KAY_ALLOC_W-1:0] dec_alloc = '0;
+
+  wire [PORTS-1:0] pb_rd_en;
+  wire [PORTS*`KAY_PB_BLOCK_W-1:0] pb_rd_block;
+  wire [PORTS*`KAY_PB_BEAT_W-1:0] pb_rd_beat;
+  logic [PORTS*4*DATA_W-1:0] pb_rd_data;
+  wire [PORTS*BLOCKS-1:0] pb_free_mask;
+
+  wire [PORTS-1:0] op_valid;
+  wire [PORTS-1:0] op_kind;
+  wire [PORTS*`KAY_SLOT_W-1:0] op_slot;
+  wire [PORTS*`KAY_ALLOC_W-1:0] op_alloc;
+  wire [PORTS*`KAY_ROW_W-1:0] op_row;
+  wire [PORTS*ADDR_W-1:0] op_addr;
+  wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
+  wire [PORTS*2-1:0] op_out_fmt;
+  wire [PORTS*`KAY_SCALE_W-1:0] op_out_scale;
+  wire [PORTS*ROW_W-1:0] op_data;
+  wire [PORTS-1:0] retire_valid;
+  wire [PORTS*`KAY_SLOT_W-1:0] retire_slot;
+
+  always #5 clk = ~clk;
+
+  // Rotation phase, zero in the first cycle after reset
+  logic [`KAY_PORT_W-1:0] phase = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n || phase == PORTS - 1) phase <= '0;
+    else phase <= phase + 1'b1;
+  end
+
+  kay_bank_sched #(
+      .PORTS(PORTS),
+      .LANES(LANES),
+      .SLOTS(SLOTS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phase           (phase),
+      .rec_valid       (rec_valid),
+      .rec_blocks      (rec_blocks),
+      .rec_count       (rec_count),
+      .rec_fmt         (rec_fmt),
+      .rec_in_scale    (rec_in_scale),
+      .rec_member_count(rec_member_count),
+      .rec_out_fmt     (rec_out_fmt),
+      .rec_out_scale   (rec_out_scale),
+      .rec_kind        (rec_kind),
+      .dec_valid       (dec_valid),
+      .dec_port        (dec_port),
+      .dec_outcome     (dec_outcome),
+      .dec_slot        (dec_slot),
+      .dec_alloc       (dec_alloc),
+      .pb_rd_en        (pb_rd_en),
+      .pb_rd_block     (pb_rd_block),
+      .pb_rd_beat      (pb_rd_beat),
+      .pb_rd_data      (pb_rd_data),
+      .pb_free_mask    (pb_free_mask),
+      .op_valid        (op_valid),
+      .op_kind         (op_kind),
+      .op_slot         (op_slot),
+      .op_alloc        (op_alloc),
+      .op_row          (op_row),
+      .op_addr         (op_addr),
+      .op_member_count (op_member_count),
+      .op_out_fmt      (op_out_fmt),
+      .op_out_scale    (op_out_scale),
+      .op_data         (op_data),
+      .retire_valid    (retire_valid),
+      .retire_slot     (retire_slot)
+  );
+
+  // ==========================================================================
+  // Packet buffer model
+  // ==========================================================================
+
+  logic [DATA_W-1:0] buffer[PORTS][BLOCKS*BLOCK_BEATS];
+
+  always @(posedge clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      if (pb_rd_en[port]) begin
+        automatic int block = pb_rd_block[port*`KAY_PB_BLOCK_W+:`KAY_PB_BLOCK_W];
+        automatic int group = pb_rd_beat[port*`KAY_PB_BEAT_W+:`KAY_PB_BEAT_W] / 4;
+        for (int way = 0; way < 4; way++) begin
+          pb_rd_data[(port*4+way)*DATA_W+:DATA_W] <= buffer[port][block*BLOCK_BEATS+group*4+way];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reference upcast
+  // ==========================================================================
+
+  localparam logic [31:0] DEFAULT_NAN = 32'h7FC0_0000;
+
+  // Exact value m * 2^e as fp32, m below 16 and never zero
+  function automatic logic [31:0] make_fp32(input bit sign, input int mantissa, input int exponent);
+    int top = 0;
+    logic [22:0] fraction;
+    for (int k = 0; k < 5; k++) if (mantissa >> k) top = k;
+    fraction = 23'((mantissa << (23 - top)) & 32'h7F_FFFF);
+    return {sign, 8'(top + exponent + 127), fraction};
+  endfunction
+
+  function automatic logic [31:0] ref_upcast(input logic [7:0] value, input logic [1:0] fmt,
+                                             input logic [6:0] scale);
+    int shift = $signed(scale);
+    bit sign = value[7];
+    if (fmt == `KAY_FMT_E4M3) begin
+      int exp_field = value[6:3];
+      int man_field = value[2:0];
+      if (exp_field == 15 && man_field == 7) return DEFAULT_NAN;
+      if (exp_field == 0 && man_field == 0) return {sign, 31'h0};
+      if (exp_field == 0) return make_fp32(sign, man_field, -9 + shift);
+      return make_fp32(sign, 8 + man_field, exp_field - 10 + shift);
+    end else begin
+      int exp_field = value[6:2];
+      int man_field = value[1:0];
+      if (exp_field == 31) return (man_field == 0) ? {sign, 8'hFF, 23'h0} : DEFAULT_NAN;
+      if (exp_field == 0 && man_field == 0) return {sign, 31'h0};
+      if (exp_field == 0) return make_fp32(sign, man_field, -16 + shift);
+      return make_fp32(sign, 4 + man_field, exp_field - 17 + shift);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Packets, chunks and slots
+  // ==========================================================================
+
+  typedef struct {
+    int port;
+    int slot;
+    int alloc;
+    int chunk;
+    int count;
+    logic [1:0] fmt;
+    logic [6:0] in_scale;
+    int members;
+    logic [1:0] out_fmt;
+    logic [6:0] out_scale;
+    bit kind;
+    int blocks[4];
+    int block_count;
+    int rows;
+    int beats;
+    logic [DATA_W-1:0] payload[$];
+    int record_cycle;
+    bit decided;
+    bit accepted;
+    int decision_cycle;
+    int order;
+    int entry_cycle;
+    bit [ROWS-1:0] issued;
+    int issued_count;
+    bit done;
+  } packet_t;
+
+  typedef struct {
+    int slot;
+    int alloc;
+    int count;
+    logic [1:0] fmt;
+    logic [6:0] in_scale;
+    int members;
+    logic [1:0] out_fmt;
+    logic [6:0] out_scale;
+    bit kind;
+    int open_packets;
+  } chunk_t;
+
+  packet_t packets[$];
+  chunk_t chunks[$];
+
+  int send_queue[PORTS][$];
+  int undecided[PORTS][$];
+  int window_list[PORTS][$];
+  int block_owner[PORTS][BLOCKS];
+  int next_send[PORTS];
+  int slot_free[$];
+  int slot_alloc[SLOTS];
+  int retire_seen[PORTS][$];
+  int retire_slot_seen[PORTS][$];
+
+  int bank_addr_history[PORTS][3];
+  bit bank_valid_history[PORTS][3];
+
+  int cycle = 0;
+  int errors = 0;
+  int ops_seen = 0;
+  int stalls = 0;
+  int offered = 0;
+  int younger_passes = 0;
+  int idle_checks = 0;
+  int lane_bank_ops[PORTS][PORTS];
+  int decision_port = 0;
+  int decided_count[PORTS];
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR: cycle %0d: %s", cycle, text);
+  endtask
+
+  function automatic int rows_of(input int count);
+    return (count + LANES - 1) / LANES;
+  endfunction
+
+  // A chunk on a free slot, with its members queued on the given ports
+  function automatic int new_chunk(input int count, input logic [1:0] fmt, input bit kind,
+                                   input int member_ports[$]);
+    chunk_t chunk;
+    int slot_index;
+    if (slot_free.size() == 0) return -1;
+    slot_index = $urandom_range(0, slot_free.size() - 1);
+    chunk.slot = slot_free[slot_index];
+    slot_free.delete(slot_index);
+    slot_alloc[chunk.slot] = (slot_alloc[chunk.slot] + 1) % 16;
+    chunk.alloc = slot_alloc[chunk.slot];
+    chunk.count = count;
+    chunk.fmt = fmt;
+    chunk.in_scale = 7'($urandom_range(0, 127));
+    chunk.members = member_ports.size();
+    chunk.out_fmt = 2'($urandom_range(0, 3));
+    chunk.out_scale = 7'($urandom_range(0, 127));
+    chunk.kind = kind;
+    chunk.open_packets = member_ports.size();
+    chunks.push_back(chunk);
+    foreach (member_ports[k]) begin
+      packet_t packet;
+      packet.port = member_ports[k];
+      packet.chunk = chunks.size() - 1;
+      packet.slot = chunk.slot;
+      packet.alloc = chunk.alloc;
+      packet.count = count;
+      packet.fmt = fmt;
+      packet.in_scale = chunk.in_scale;
+      packet.members = chunk.members;
+      packet.out_fmt = chunk.out_fmt;
+      packet.out_scale = chunk.out_scale;
+      packet.kind = kind;
+      packet.rows = rows_of(count);
+      packet.beats = (fmt == `KAY_FMT_FP32) ? (count * 4 + LANES - 1) / LANES : packet.rows;
+      packet.block_count = (packet.beats + BLOCK_BEATS - 1) / BLOCK_BEATS;
+      packet.decided = 0;
+      packet.accepted = 0;
+      packet.entry_cycle = 0;
+      packet.issued = '0;
+      packet.issued_count = 0;
+      packet.done = 0;
+      packets.push_back(packet);
+      send_queue[member_ports[k]].push_back(packets.size() - 1);
+    end
+    return chunks.size() - 1;
+  endfunction
+
+  function automatic void close_packet(input int id);
+    int chunk = packets[id].chunk;
+    packets[id].done = 1;
+    chunks[chunk].open_packets--;
+    if (chunks[chunk].open_packets == 0) slot_free.push_back(chunks[chunk].slot);
+  endfunction
+
+  function automatic int free_blocks(input int port);
+    int free = 0;
+    for (int block = 0; block < BLOCKS; block++) if (block_owner[port][block] < 0) free++;
+    return free;
+  endfunction
+
+  // ==========================================================================
+  // Ingress model
+  // ==========================================================================
+
+  // Takes blocks, writes the payload and presents the record. A port sends
+  // at most one packet per payload beat plus the header.
+  task automatic send_records();
+    rec_valid <= '0;
+    for (int port = 0; port < PORTS; port++) begin
+      int id;
+      int taken = 0;
+      if (send_queue[port].size() == 0 || cycle < next_send[port]) continue;
+      id = send_queue[port][0];
+      if (free_blocks(port) < packets[id].block_count) begin
+        stalls++;
+        continue;
+      end
+      void'(send_queue[port].pop_front());
+      for (int block = 0; block < BLOCKS && taken < packets[id].block_count; block++) begin
+        if (block_owner[port][block] < 0) begin
+          block_owner[port][block]  = id;
+          packets[id].blocks[taken] = block;
+          taken++;
+        end
+      end
+      for (int k = taken; k < 4; k++) packets[id].blocks[k] = $urandom_range(0, BLOCKS - 1);
+      for (int beat = 0; beat < packets[id].beats; beat++) begin
+        logic [DATA_W-1:0] data;
+        for (int word = 0; word < DATA_W / 32; word++) data[word*32+:32] = $urandom;
+        packets[id].payload.push_back(data);
+        buffer[port][packets[id].blocks[beat/BLOCK_BEATS]*BLOCK_BEATS+beat%BLOCK_BEATS] = data;
+      end
+      packets[id].record_cycle = cycle;
+      undecided[port].push_back(id);
+      next_send[port] = cycle + packets[id].beats + 1;
+      offered++;
+
+      rec_valid[port] <= 1'b1;
+      for (int k = 0; k < 4; k++) begin
+        rec_blocks[port*BLOCKS_W+k*`KAY_PB_BLOCK_W+:`KAY_PB_BLOCK_W] <= `KAY_PB_BLOCK_W'(packets[id].blocks[k]);
+      end
+      rec_count[port*`KAY_COUNT_W+:`KAY_COUNT_W] <= `KAY_COUNT_W'(packets[id].count);
+      rec_fmt[port*2+:2] <= packets[id].fmt;
+      rec_in_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W] <= packets[id].in_scale;
+      rec_member_count[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W] <= `KAY_MEMBERS_W'(packets[id].members);
+      rec_out_fmt[port*2+:2] <= packets[id].out_fmt;
+      rec_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W] <= packets[id].out_scale;
+      rec_kind[port] <= packets[id].kind;
+    end
+  endtask
+
+  // ==========================================================================
+  // Tracker model
+  // ==========================================================================
+
+  int drop_percent = 20;
+  int decision_delay_max = 6;
+
+  localparam logic [`KAY_REASON_W-1:0] DROP_REASONS[7] = '{
+      `KAY_RSN_DUPLICATE,
+      `KAY_RSN_LATE,
+      `KAY_RSN_LENGTH,
+      `KAY_RSN_UNKNOWN,
+      `KAY_RSN_BUSY,
+      `KAY_RSN_DRAINING,
+      `KAY_RSN_PROTOCOL
+  };
+
+  // One decision per cycle, round robin over ports, each port in order
+  task automatic send_decision();
+    dec_valid <= 1'b0;
+    for (int step = 0; step < PORTS; step++) begin
+      int port = (decision_port + step) % PORTS;
+      int id;
+      if (undecided[port].size() == 0) continue;
+      id = undecided[port][0];
+      if (cycle < packets[id].record_cycle + 2 + $urandom_range(0, decision_delay_max)) continue;
+      void'(undecided[port].pop_front());
+      packets[id].decided = 1;
+      packets[id].decision_cycle = cycle;
+      packets[id].order = decided_count[port]++;
+      packets[id].accepted = ($urandom_range(0, 99) >= drop_percent);
+      dec_valid <= 1'b1;
+      dec_port  <= `KAY_PORT_W'(port);
+      if (packets[id].accepted) dec_outcome <= `KAY_RSN_ACCEPTED;
+      else dec_outcome <= DROP_REASONS[$urandom_range(0, 6)];
+      dec_slot  <= `KAY_SLOT_W'(packets[id].slot);
+      dec_alloc <= `KAY_ALLOC_W'(packets[id].alloc);
+      if (packets[id].accepted) begin
+        window_list[port].push_back(id);
+      end
+      decision_port = (port + 1) % PORTS;
+      break;
+    end
+  endtask
+
+  // ==========================================================================
+  // Window entry estimate
+  // ==========================================================================
+
+  // A packet is surely in the window a few cycles after its decision, one
+  // cycle after the window had room for it, and one cycle per decision
+  // after the accepted packet ahead of it.
+  function automatic void update_entries(input int port);
+    int previous_entry = 0;
+    int previous_order = 0;
+    for (int k = 0; k < window_list[port].size() && k < WINDOW; k++) begin
+      int id = window_list[port][k];
+      if (packets[id].entry_cycle == 0) begin
+        int entry = packets[id].decision_cycle + ENTRY_AFTER_DECISION;
+        if (entry < cycle + 1) entry = cycle + 1;
+        if (k > 0 && entry < previous_entry + packets[id].order - previous_order) begin
+          entry = previous_entry + packets[id].order - previous_order;
+        end
+        packets[id].entry_cycle = entry;
+      end
+      previous_entry = packets[id].entry_cycle;
+      previous_order = packets[id].order;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+
+  function automatic int bank_row(input int slot, input int row);
+    return slot * RPB + row / PORTS;
+  endfunction
+
+  function automatic bit blocked(input int bank, input int addr);
+    return (bank_valid_history[bank][1] && bank_addr_history[bank][1] == addr) ||
+           (bank_valid_history[bank][2] && bank_addr_history[bank][2] == addr);
+  endfunction
+
+  // Lowest pending row of a packet for a bank that was not blocked
+  function automatic int open_row(input int id, input int bank);
+    for (int row = bank; row < packets[id].rows; row += PORTS) begin
+      if (!packets[id].issued[row] && !blocked(bank, bank_row(packets[id].slot, row))) return row;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit any_blocked_row(input int id, input int bank);
+    for (int row = bank; row < packets[id].rows; row += PORTS) begin
+      if (!packets[id].issued[row] && blocked(bank, bank_row(packets[id].slot, row))) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [ROW_W-1:0] expected_row(input int id, input int row);
+    logic [ROW_W-1:0] data = '0;
+    int valid = packets[id].count - row * LANES;
+    if (valid > LANES) valid = LANES;
+    for (int lane = 0; lane < valid; lane++) begin
+      if (packets[id].fmt == `KAY_FMT_FP32) begin
+        int beat = row * 4 + lane / (LANES / 4);
+        data[lane*32+:32] = packets[id].payload[beat][(lane%(LANES/4))*32+:32];
+      end else begin
+        data[lane*32+:32] =
+            ref_upcast(packets[id].payload[row][lane*8+:8], packets[id].fmt, packets[id].in_scale);
+      end
+    end
+    return data;
+  endfunction
+
+  task automatic check_op(input int bank);
+    int lane = (bank - phase + PORTS) % PORTS;
+    int slot = op_slot[bank*`KAY_SLOT_W+:`KAY_SLOT_W];
+    int row = op_row[bank*`KAY_ROW_W+:`KAY_ROW_W];
+    int addr = op_addr[bank*ADDR_W+:ADDR_W];
+    int id = -1;
+    int position = -1;
+    int lowest;
+    logic [ROW_W-1:0] want;
+
+    ops_seen++;
+    lane_bank_ops[lane][bank]++;
+
+    // Oldest window packet of the lane with this row still pending
+    for (int k = 0; k < window_list[lane].size(); k++) begin
+      int candidate = window_list[lane][k];
+      if (packets[candidate].slot == slot && row < packets[candidate].rows &&
+          !packets[candidate].issued[row]) begin
+        id = candidate;
+        position = k;
+        break;
+      end
+    end
+    if (id < 0) begin
+      fail($sformatf(
+           "bank %0d: slot %0d row %0d is no pending row of lane %0d", bank, slot, row, lane));
+      return;
+    end
+
+    // Geometry and fields
+    if (row % PORTS != bank) fail($sformatf("row %0d reached bank %0d", row, bank));
+    if (addr != bank_row(slot, row))
+      fail($sformatf("row %0d of slot %0d at bank row %0d", row, slot, addr));
+    if (blocked(bank, addr)) fail($sformatf("bank %0d row %0d issued within 2 cycles", bank, addr));
+    if (op_kind[bank] !== packets[id].kind ||
+        op_alloc[bank*`KAY_ALLOC_W+:`KAY_ALLOC_W] != packets[id].alloc ||
+        op_member_count[bank*`KAY_MEMBERS_W+:`KAY_MEMBERS_W] != packets[id].members ||
+        op_out_fmt[bank*2+:2] !== packets[id].out_fmt ||
+        op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W] !== packets[id].out_scale) begin
+      fail($sformatf("bank %0d: op fields of packet %0d differ", bank, id));
+    end
+    want = expected_row(id, row);
+    if (op_data[bank*ROW_W+:ROW_W] !== want) begin
+      for (int k = 0; k < LANES; k++) begin
+        logic [31:0] got = op_data[bank*ROW_W+k*32+:32];
+        if (got !== want[k*32+:32]) begin
+          fail($sformatf(
+               "packet %0d row %0d lane %0d: %h, expected %h", id, row, k, got, want[k*32+:32]));
+          break;
+        end
+      end
+    end
+
+    // Oldest packet first, then lowest row
+    for (int k = 0; k < position && k < WINDOW; k++) begin
+      int older = window_list[lane][k];
+      int open = open_row(older, bank);
+      if (open >= 0) begin
+        fail($sformatf(
+             "lane %0d took packet %0d before row %0d of older packet %0d", lane, id, open, older));
+      end
+      if (any_blocked_row(older, bank)) younger_passes++;
+    end
+    lowest = open_row(id, bank);
+    if (lowest != row) begin
+      fail($sformatf("lane %0d took row %0d of packet %0d before row %0d", lane, row, id, lowest));
+    end
+
+    packets[id].issued[row] = 1'b1;
+    packets[id].issued_count++;
+    if (packets[id].issued_count == packets[id].rows) begin
+      bit found = 0;
+      for (int k = 0; k < retire_seen[lane].size(); k++) begin
+        if (retire_seen[lane][k] == cycle - ISSUE_LEAD + RETIRE_LEAD &&
+            retire_slot_seen[lane][k] == slot) begin
+          retire_seen[lane].delete(k);
+          retire_slot_seen[lane].delete(k);
+          found = 1;
+          break;
+        end
+      end
+      if (!found) fail($sformatf("lane %0d: no retire for packet %0d", lane, id));
+      window_list[lane].delete(position);
+      close_packet(id);
+    end
+  endtask
+
+  // A lane with no op must have had no open row for its bank
+  task automatic check_idle(input int lane);
+    int bank = (lane + phase) % PORTS;
+    if (op_valid[bank]) return;
+    for (int k = 0; k < window_list[lane].size() && k < WINDOW; k++) begin
+      int id = window_list[lane][k];
+      if (packets[id].entry_cycle == 0 || packets[id].entry_cycle > cycle - ISSUE_LEAD) break;
+      int open = open_row(id, bank);
+      idle_checks++;
+      if (open >= 0) begin
+        fail($sformatf("lane %0d idle with row %0d of packet %0d open", lane, open, id));
+      end
+    end
+  endtask
+
+  task automatic check_frees();
+    for (int port = 0; port < PORTS; port++) begin
+      if (retire_valid[port]) begin
+        retire_seen[port].push_back(cycle);
+        retire_slot_seen[port].push_back(retire_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]);
+      end
+      for (int block = 0; block < BLOCKS; block++) begin
+        int id;
+        if (!pb_free_mask[port*BLOCKS+block]) continue;
+        id = block_owner[port][block];
+        if (id < 0) begin
+          fail($sformatf("port %0d freed block %0d twice", port, block));
+          continue;
+        end
+        if (!packets[id].decided) begin
+          fail($sformatf("port %0d freed block %0d of undecided packet %0d", port, block, id));
+        end else if (packets[id].accepted && !retire_valid[port]) begin
+          fail($sformatf("port %0d freed block %0d of packet %0d without a retire", port, block, id
+               ));
+        end else if (packets[id].accepted && packets[id].rows - packets[id].issued_count > 2) begin
+          fail($sformatf(
+               "port %0d freed block %0d of packet %0d with rows to issue", port, block, id));
+        end
+        block_owner[port][block] = -1;
+        if (!packets[id].accepted && !packets[id].done) close_packet(id);
+      end
+    end
+  endtask
+
+  task automatic monitor();
+    for (int bank = 0; bank < PORTS; bank++) if (op_valid[bank]) check_op(bank);
+    for (int lane = 0; lane < PORTS; lane++) check_idle(lane);
+    for (int bank = 0; bank < PORTS; bank++) begin
+      bank_valid_history[bank][2] = bank_valid_history[bank][1];
+      bank_addr_history[bank][2]  = bank_addr_history[bank][1];
+      bank_valid_history[bank][1] = op_valid[bank];
+      bank_addr_history[bank][1]  = op_addr[bank*ADDR_W+:ADDR_W];
+    end
+    check_frees();
+    for (int port = 0; port < PORTS; port++) update_entries(port);
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  function automatic int random_count();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return ROWS * LANES;
+      1: return $urandom_range(1, 2 * LANES);
+      default: return $urandom_range(1, ROWS * LANES);
+    endcase
+  endfunction
+
+  // Random chunks, members on any port and several on one port
+  task automatic run_mixed(input int length);
+    int stop = cycle + length;
+    drop_percent = 20;
+    decision_delay_max = 6;
+    while (cycle < stop) begin
+      if ($urandom_range(0, 5) == 0) begin
+        int member_ports[$];
+        int members = $urandom_range(1, 8);
+        bit wide = ($urandom_range(0, 4) == 0);
+        bit kind = wide && ($urandom_range(0, 3) == 0);
+        logic [1:0] fmt = wide ? `KAY_FMT_FP32 : 2'($urandom_range(0, 1));
+        for (int k = 0; k < members; k++) member_ports.push_back($urandom_range(0, PORTS - 1));
+        void'(new_chunk(random_count(), fmt, kind, member_ports));
+      end
+      step();
+    end
+  endtask
+
+  // Full E4M3 chunks with one member per port, sent back to back. With no
+  // skew every member of a chunk reaches its lane in the same cycle.
+  task automatic run_throughput(input int length, input int skew);
+    int stop = cycle + length;
+    drop_percent = 0;
+    decision_delay_max = 2;
+    for (int port = 0; port < PORTS; port++) next_send[port] = cycle + port * skew;
+    while (cycle < stop) begin
+      if (send_queue[PORTS-1].size() < 2) begin
+        int member_ports[$];
+        for (int k = 0; k < PORTS; k++) member_ports.push_back(k);
+        void'(new_chunk(ROWS * LANES, `KAY_FMT_E4M3, `KAY_OPK_ADD, member_ports));
+      end
+      step();
+    end
+  endtask
+
+  function automatic bit all_done();
+    for (int port = 0; port < PORTS; port++) begin
+      if (send_queue[port].size() != 0 || undecided[port].size() != 0 ||
+          window_list[port].size() != 0) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  task automatic drain();
+    int limit = cycle + 4000;
+    while (cycle < limit && !all_done()) step();
+    repeat (8) step();
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  task automatic step();
+    @(negedge clk);
+    monitor();
+    send_records();
+    send_decision();
+    @(posedge clk);
+    cycle++;
+  endtask
+
+  initial begin
+    int throughput_start;
+    int ops_start;
+    int stalls_start;
+    int offered_start;
+
+    for (int port = 0; port < PORTS; port++) begin
+      for (int block = 0; block < BLOCKS; block++) block_owner[port][block] = -1;
+      next_send[port] = 0;
+      decided_count[port] = 0;
+    end
+    for (int bank = 0; bank < PORTS; bank++) begin
+      for (int k = 0; k < 3; k++) begin
+        bank_valid_history[bank][k] = 0;
+        bank_addr_history[bank][k]  = 0;
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_free.push_back(slot);
+      slot_alloc[slot] = $urandom_range(0, 15);
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      for (int beat = 0; beat < BLOCKS * BLOCK_BEATS; beat++) buffer[port][beat] = '0;
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    run_mixed(3000);
+    drain();
+
+    throughput_start = cycle;
+    ops_start = ops_seen;
+    stalls_start = stalls;
+    offered_start = offered;
+    run_throughput(3000, 0);
+    run_throughput(3000, 3);
+    $display("throughput: %0d rows in %0d cycles on %0d banks, %0d records offered, %0d stalls",
+             ops_seen - ops_start, cycle - throughput_start, PORTS, offered - offered_start,
+             stalls - stalls_start);
+
+    // When PORTS divides the chunk rows every bank takes an equal share, and
+    // the lanes must keep up with the offered load
+    if (ROWS % PORTS == 0 && stalls != stalls_start) begin
+      fail($sformatf("ingress stalled %0d times for lack of blocks", stalls - stalls_start));
+    end
+    drain();
+
+    // Everything decided, issued, retired and freed
+    for (int port = 0; port < PORTS; port++) begin
+      if (free_blocks(port) != BLOCKS)
+        fail($sformatf("port %0d holds %0d blocks at the end", port, BLOCKS - free_blocks(port)));
+      if (retire_seen[port].size() != 0)
+        fail($sformatf("port %0d has %0d unmatched retires", port, retire_seen[port].size()));
+      if (window_list[port].size() != 0)
+        fail($sformatf("port %0d has %0d packets left", port, window_list[port].size()));
+      for (int bank = 0; bank < PORTS; bank++) begin
+        if (lane_bank_ops[port][bank] == 0)
+          fail($sformatf("lane %0d never reached bank %0d", port, bank));
+      end
+    end
+    foreach (packets[id]) begin
+      if (!packets[id].done) fail($sformatf("packet %0d never finished", id));
+    end
+    if (younger_passes == 0) fail("no younger packet went past a blocked older one");
+
+    $display("%0d packets, %0d row ops, %0d idle checks, %0d younger packets past blocked rows",
+             packets.size(), ops_seen, idle_checks, younger_passes);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,660 @@
+// ============================================================================
+// kay_lane.v
+// Port lane: decision pairing, look-ahead window, row issue
+// ============================================================================
+
+`default_nettype none
+`include "kay_defs.vh"
+
+module kay_lane #(
+    parameter PORTS      = 8,
+    parameter LANES      = 128,
+    parameter SLOTS      = 64,
+    parameter PORT_INDEX = 0,
+    parameter RPB        = (`KAY_ROWS_MAX + PORTS - 1) / PORTS,
+    parameter INDEX_W    = (RPB > 1) ? $clog2(RPB) : 1,
+    parameter ADDR_W     = $clog2(SLOTS * RPB)
+) (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire [`KAY_PORT_W-1:0] phase,
+
+    // Record from the ingress
+    input wire                                          rec_valid,
+    input wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
+    input wire [                      `KAY_COUNT_W-1:0] rec_count,
+    input wire [                                   1:0] rec_fmt,
+    input wire [                      `KAY_SCALE_W-1:0] rec_in_scale,
+    input wire [                    `KAY_MEMBERS_W-1:0] rec_member_count,
+    input wire [                                   1:0] rec_out_fmt,
+    input wire [                      `KAY_SCALE_W-1:0] rec_out_scale,
+    input wire                                          rec_kind,
+
+    // Decision for this port
+    input wire                     dec_valid,
+    input wire [`KAY_REASON_W-1:0] dec_outcome,
+    input wire [  `KAY_SLOT_W-1:0] dec_slot,
+    input wire [ `KAY_ALLOC_W-1:0] dec_alloc,
+
+    // Issue history of the bank reached next, from the following lane
+    input  wire [                `KAY_BLOCK_CYCLES-2:0] near_valid,
+    input  wire [(`KAY_BLOCK_CYCLES-1)*`KAY_SLOT_W-1:0] near_slot,
+    input  wire [    (`KAY_BLOCK_CYCLES-1)*INDEX_W-1:0] near_index,
+    output wire [                `KAY_BLOCK_CYCLES-2:0] ring_valid,
+    output wire [(`KAY_BLOCK_CYCLES-1)*`KAY_SLOT_W-1:0] ring_slot,
+    output wire [    (`KAY_BLOCK_CYCLES-1)*INDEX_W-1:0] ring_index,
+
+    // Packet buffer
+    output wire                            pb_rd_en,
+    output wire [     `KAY_PB_BLOCK_W-1:0] pb_rd_block,
+    output wire [      `KAY_PB_BEAT_W-1:0] pb_rd_beat,
+    input  wire [`KAY_PB_WAYS*LANES*8-1:0] pb_rd_data,
+    output wire [      `KAY_PB_BLOCKS-1:0] pb_free_mask,
+
+    // Op towards the rotator
+    output wire                      op_valid,
+    output wire                      op_kind,
+    output wire [   `KAY_SLOT_W-1:0] op_slot,
+    output wire [  `KAY_ALLOC_W-1:0] op_alloc,
+    output wire [    `KAY_ROW_W-1:0] op_row,
+    output wire [        ADDR_W-1:0] op_addr,
+    output wire [`KAY_MEMBERS_W-1:0] op_member_count,
+    output wire [               1:0] op_out_fmt,
+    output wire [  `KAY_SCALE_W-1:0] op_out_scale,
+    output wire [      LANES*32-1:0] op_data,
+
+    output wire                   retire_valid,
+    output wire [`KAY_SLOT_W-1:0] retire_slot
+);
+
+  localparam DATA_W = LANES * 8;
+  localparam ROW_W = LANES * 32;
+  localparam HISTORY = `KAY_BLOCK_CYCLES - 1;
+  localparam WINDOW = 4;
+  localparam ROWS = `KAY_ROWS_MAX;
+  localparam PENDING_W = PORTS * RPB;
+  localparam CANDIDATE_W = WINDOW * RPB;
+  localparam BLOCK_W = `KAY_PB_BLOCK_W;
+  localparam BLOCKS_W = `KAY_PB_PKT_BLOCKS * BLOCK_W;
+  localparam ELEM_W = 8;
+  localparam FIFO_DEPTH = 8;
+
+  // Cycles from the choice to the bank input: buffer read, upcast, rotator
+  localparam ISSUE_LEAD = 3;
+
+  localparam REC_W = BLOCKS_W + `KAY_COUNT_W + 2 + `KAY_SCALE_W + `KAY_MEMBERS_W + 2 +
+      `KAY_SCALE_W + 1;
+  localparam DEC_W = 1 + `KAY_SLOT_W + `KAY_ALLOC_W;
+  localparam INFO_W = `KAY_SLOT_W + `KAY_ALLOC_W + 1 + 2 + `KAY_SCALE_W + `KAY_MEMBERS_W + 2 +
+      `KAY_SCALE_W + BLOCKS_W + `KAY_PB_BLOCKS + `KAY_ROW_W + ELEM_W;
+
+  localparam [31:0] PORTS_VALUE = PORTS;
+  localparam [31:0] NEXT_BANK_VALUE = (PORT_INDEX + ISSUE_LEAD + 1) % PORTS;
+  localparam [31:0] FIRST_BANK_VALUE = (PORT_INDEX + ISSUE_LEAD) % PORTS;
+  localparam [31:0] LANES_VALUE = LANES;
+  localparam [31:0] RPB_VALUE = RPB;
+  localparam [`KAY_PORT_W:0] PORT_COUNT = PORTS_VALUE[`KAY_PORT_W:0];
+  localparam [`KAY_PORT_W:0] NEXT_BANK_OFFSET = NEXT_BANK_VALUE[`KAY_PORT_W:0];
+  localparam [`KAY_PORT_W-1:0] FIRST_BANK = FIRST_BANK_VALUE[`KAY_PORT_W-1:0];
+  localparam [`KAY_ROW_W-1:0] ROW_PORTS = PORTS_VALUE[`KAY_ROW_W-1:0];
+  localparam [ELEM_W-1:0] FULL_ROW = LANES_VALUE[ELEM_W-1:0];
+  localparam [ADDR_W-1:0] ADDR_RPB = RPB_VALUE[ADDR_W-1:0];
+  localparam SLOT_BITS = $clog2(SLOTS);
+
+  genvar row;
+  genvar entry;
+  genvar bank;
+  genvar depth;
+  integer                      row_number;
+  integer                      block_number;
+  integer                      entry_number;
+  integer                      bit_number;
+
+  // ==========================================================================
+  // Records and decisions
+  // ==========================================================================
+
+  wire                         rec_in_ready;
+  wire                         rec_head_valid;
+  wire    [         REC_W-1:0] rec_head;
+  wire    [               3:0] rec_fill;
+  wire                         dec_in_ready;
+  wire                         dec_head_valid;
+  wire    [         DEC_W-1:0] dec_head;
+  wire    [               3:0] dec_fill;
+  wire                         pair_take;
+
+  wire    [      BLOCKS_W-1:0] head_blocks;
+  wire    [  `KAY_COUNT_W-1:0] head_count;
+  wire    [               1:0] head_fmt;
+  wire    [  `KAY_SCALE_W-1:0] head_in_scale;
+  wire    [`KAY_MEMBERS_W-1:0] head_member_count;
+  wire    [               1:0] head_out_fmt;
+  wire    [  `KAY_SCALE_W-1:0] head_out_scale;
+  wire                         head_kind;
+  wire                         head_accepted;
+  wire    [   `KAY_SLOT_W-1:0] head_slot;
+  wire    [  `KAY_ALLOC_W-1:0] head_alloc;
+
+  kay_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_rec_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rec_valid),
+      .in_ready(rec_in_ready),
+      .in_data({
+        rec_kind,
+        rec_out_scale,
+        rec_out_fmt,
+        rec_member_count,
+        rec_in_scale,
+        rec_fmt,
+        rec_count,
+        rec_blocks
+      }),
+      .out_valid(rec_head_valid),
+      .out_ready(pair_take),
+      .out_data(rec_head),
+      .count(rec_fill)
+  );
+
+  kay_fifo #(
+      .WIDTH(DEC_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_dec_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dec_valid),
+      .in_ready (dec_in_ready),
+      .in_data  ({dec_outcome == `KAY_RSN_ACCEPTED, dec_slot, dec_alloc}),
+      .out_valid(dec_head_valid),
+      .out_ready(pair_take),
+      .out_data (dec_head),
+      .count    (dec_fill)
+  );
+
+  assign {head_kind, head_out_scale, head_out_fmt, head_member_count, head_in_scale, head_fmt,
+          head_count, head_blocks} = rec_head;
+  assign {head_accepted, head_slot, head_alloc} = dec_head;
+
+  // FIFO status is only watched by the bound checker
+  wire unused_fifo_status = &{1'b0, rec_in_ready, dec_in_ready, rec_fill, dec_fill};
+
+  // ==========================================================================
+  // Head record geometry
+  // ==========================================================================
+
+  wire [ROWS-1:0] head_rows;
+  wire [ROWS-1:0] head_last;
+  wire [ROWS*ELEM_W-1:0] head_remain;
+  wire [PENDING_W-1:0] head_pending;
+  wire head_wide = (head_fmt == `KAY_FMT_FP32);
+  reg [`KAY_ROW_W-1:0] head_last_row;
+  reg [ELEM_W-1:0] head_last_count;
+  reg [`KAY_PB_BLOCKS-1:0] head_used;
+
+  // Row r exists when count > r * LANES
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_head_row
+      localparam [31:0] ROW_BASE_VALUE = row * LANES;
+      localparam [`KAY_COUNT_W-1:0] ROW_BASE = ROW_BASE_VALUE[`KAY_COUNT_W-1:0];
+
+      // The remainder of a last row is below LANES, so its low bits suffice
+      assign head_rows[row] = (head_count > ROW_BASE);
+      assign head_remain[row*ELEM_W+:ELEM_W] = head_count[ELEM_W-1:0] - ROW_BASE[ELEM_W-1:0];
+      if (row == ROWS - 1) begin : g_top
+        assign head_last[row] = head_rows[row];
+      end else begin : g_inner
+        assign head_last[row] = head_rows[row] && !head_rows[row+1];
+      end
+    end
+  endgenerate
+
+  // Last row and its element count
+  always @(*) begin
+    head_last_row   = {`KAY_ROW_W{1'b0}};
+    head_last_count = {ELEM_W{1'b0}};
+    for (row_number = 0; row_number < ROWS; row_number = row_number + 1) begin
+      if (head_last[row_number]) begin
+        head_last_row   = row_number[`KAY_ROW_W-1:0];
+        head_last_count = head_remain[row_number*ELEM_W+:ELEM_W];
+      end
+    end
+  end
+
+  // Blocks held: one for an fp8 packet, one per four rows for fp32
+  always @(*) begin
+    head_used = {`KAY_PB_BLOCKS{1'b0}};
+    for (block_number = 0; block_number < `KAY_PB_PKT_BLOCKS; block_number = block_number + 1) begin
+      if ((block_number == 0) || (head_wide && head_rows[4*block_number])) begin
+        head_used[head_blocks[block_number*BLOCK_W+:BLOCK_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Pending rows grouped by bank, bit bank*RPB + r div PORTS for row r
+  generate
+    for (bank = 0; bank < PORTS; bank = bank + 1) begin : g_head_bank
+      for (row = 0; row < RPB; row = row + 1) begin : g_head_index
+        if (row * PORTS + bank < ROWS) begin : g_present
+          assign head_pending[bank*RPB+row] = head_rows[row*PORTS+bank];
+        end else begin : g_absent
+          assign head_pending[bank*RPB+row] = 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Pairing
+  // ==========================================================================
+
+  reg  [WINDOW-1:0] win_valid_reg;
+  wire              window_room = !win_valid_reg[WINDOW-1];
+  wire              pair_ready = rec_head_valid && dec_head_valid;
+  wire              enter = pair_ready && head_accepted && window_room;
+  wire              drop = pair_ready && !head_accepted;
+
+  assign pair_take = enter || drop;
+
+  wire [INFO_W-1:0] head_info = {
+    head_slot,
+    head_alloc,
+    head_kind,
+    head_fmt,
+    head_in_scale,
+    head_member_count,
+    head_out_fmt,
+    head_out_scale,
+    head_blocks,
+    head_used,
+    head_last_row,
+    head_last_count
+  };
+
+  // ==========================================================================
+  // Bank reached by this cycle's choice
+  // ==========================================================================
+
+  // The choice reaches the bank ISSUE_LEAD cycles later, when this lane
+  // drives bank (PORT_INDEX + phase) mod PORTS.
+  reg [`KAY_PORT_W-1:0] bank_reg;
+  wire [`KAY_PORT_W:0] bank_sum = {1'b0, phase} + NEXT_BANK_OFFSET;
+  wire [`KAY_PORT_W-1:0] bank_next = (bank_sum >= PORT_COUNT)
+                                   ? bank_sum[`KAY_PORT_W-1:0] - PORT_COUNT[`KAY_PORT_W-1:0]
+                                   : bank_sum[`KAY_PORT_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_reg <= FIRST_BANK;
+    end else begin
+      bank_reg <= bank_next;
+    end
+  end
+
+  // ==========================================================================
+  // Row choice
+  // ==========================================================================
+
+  reg [WINDOW*PENDING_W-1:0] win_pending_reg;
+  reg [WINDOW*INFO_W-1:0] win_info_reg;
+
+  wire [CANDIDATE_W-1:0] candidates;
+  wire [CANDIDATE_W-1:0] pick = candidates & (~candidates + {{(CANDIDATE_W - 1) {1'b0}}, 1'b1});
+  wire issue = |candidates;
+  wire [WINDOW-1:0] pick_entry;
+  reg [RPB-1:0] pick_local;
+  reg [INDEX_W-1:0] pick_index;
+  reg [INFO_W-1:0] sel_info;
+
+  generate
+    for (entry = 0; entry < WINDOW; entry = entry + 1) begin : g_choice
+      wire [PENDING_W-1:0] pending = win_pending_reg[entry*PENDING_W+:PENDING_W];
+      wire [`KAY_SLOT_W-1:0] slot = win_info_reg[entry*INFO_W+INFO_W-1-:`KAY_SLOT_W];
+      reg [RPB-1:0] pending_here;
+      reg [RPB-1:0] blocked;
+      integer bank_number;
+      integer recent;
+      integer position;
+
+      // Rows of this entry for the connected bank
+      always @(*) begin
+        pending_here = {RPB{1'b0}};
+        for (bank_number = 0; bank_number < PORTS; bank_number = bank_number + 1) begin
+          if (bank_reg == bank_number[`KAY_PORT_W-1:0]) begin
+            pending_here = pending[bank_number*RPB+:RPB];
+          end
+        end
+      end
+
+      // Bank rows issued to this bank in the last HISTORY cycles
+      always @(*) begin
+        blocked = {RPB{1'b0}};
+        for (recent = 0; recent < HISTORY; recent = recent + 1) begin
+          for (position = 0; position < RPB; position = position + 1) begin
+            if (near_valid[recent] && (near_slot[recent*`KAY_SLOT_W+:`KAY_SLOT_W] == slot) &&
+                (near_index[recent*INDEX_W+:INDEX_W] == position[INDEX_W-1:0])) begin
+              blocked[position] = 1'b1;
+            end
+          end
+        end
+      end
+
+      assign candidates[entry*RPB+:RPB] = win_valid_reg[entry] ? (pending_here & ~blocked)
+                                                               : {RPB{1'b0}};
+      assign pick_entry[entry] = |pick[entry*RPB+:RPB];
+    end
+  endgenerate
+
+  // Chosen index and entry fields
+  always @(*) begin
+    pick_local = {RPB{1'b0}};
+    sel_info   = {INFO_W{1'b0}};
+    for (entry_number = 0; entry_number < WINDOW; entry_number = entry_number + 1) begin
+      pick_local = pick_local | pick[entry_number*RPB+:RPB];
+      if (pick_entry[entry_number]) begin
+        sel_info = sel_info | win_info_reg[entry_number*INFO_W+:INFO_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    pick_index = {INDEX_W{1'b0}};
+    for (bit_number = 0; bit_number < RPB; bit_number = bit_number + 1) begin
+      if (pick_local[bit_number]) begin
+        pick_index = pick_index | bit_number[INDEX_W-1:0];
+      end
+    end
+  end
+
+  wire [   `KAY_SLOT_W-1:0] sel_slot;
+  wire [  `KAY_ALLOC_W-1:0] sel_alloc;
+  wire                      sel_kind;
+  wire [               1:0] sel_fmt;
+  wire [  `KAY_SCALE_W-1:0] sel_in_scale;
+  wire [`KAY_MEMBERS_W-1:0] sel_member_count;
+  wire [               1:0] sel_out_fmt;
+  wire [  `KAY_SCALE_W-1:0] sel_out_scale;
+  wire [      BLOCKS_W-1:0] sel_blocks;
+  wire [`KAY_PB_BLOCKS-1:0] sel_used;
+  wire [    `KAY_ROW_W-1:0] sel_last_row;
+  wire [        ELEM_W-1:0] sel_last_count;
+
+  assign {sel_slot, sel_alloc, sel_kind, sel_fmt, sel_in_scale, sel_member_count, sel_out_fmt,
+          sel_out_scale, sel_blocks, sel_used, sel_last_row, sel_last_count} = sel_info;
+
+  // Row r = index * PORTS + bank
+  wire [`KAY_ROW_W-1:0] index_wide = {{(`KAY_ROW_W - INDEX_W) {1'b0}}, pick_index};
+  wire [`KAY_ROW_W-1:0] sel_row = index_wide * ROW_PORTS + {1'b0, bank_reg};
+  wire sel_wide = (sel_fmt == `KAY_FMT_FP32);
+  wire [ELEM_W-1:0] sel_in_count = (sel_row == sel_last_row) ? sel_last_count : FULL_ROW;
+
+  // An fp32 row is the aligned group of four beats, an fp8 row one beat
+  assign pb_rd_en = issue;
+  assign pb_rd_block = sel_wide ? sel_blocks[sel_row[3:2]*BLOCK_W+:BLOCK_W] : sel_blocks[BLOCK_W-1:0];
+  assign pb_rd_beat = sel_wide ? {sel_row[1:0], 2'b00} : sel_row;
+
+  // ==========================================================================
+  // Window update
+  // ==========================================================================
+
+  // Clear the issued row, drop the entry whose last row went, close the gap,
+  // and append the entering packet behind the remaining entries.
+  wire [WINDOW*PENDING_W-1:0] pending_after;
+  wire [          WINDOW-1:0] last_here;
+  wire [          WINDOW-1:0] shift;
+  wire [          WINDOW-2:0] valid_packed;
+  wire                        remove = |last_here;
+
+  generate
+    for (entry = 0; entry < WINDOW; entry = entry + 1) begin : g_clear
+      wire [PENDING_W-1:0] clear;
+
+      for (bank = 0; bank < PORTS; bank = bank + 1) begin : g_bank
+        assign clear[bank*RPB+:RPB] = (pick_entry[entry] && (bank_reg == bank)) ? pick_local
+                                                                                 : {RPB{1'b0}};
+      end
+
+      assign pending_after[entry*PENDING_W+:PENDING_W] =
+          win_pending_reg[entry*PENDING_W+:PENDING_W] & ~clear;
+      assign last_here[entry] = pick_entry[entry] &&
+          (pending_after[entry*PENDING_W+:PENDING_W] == {PENDING_W{1'b0}});
+
+      if (entry == 0) begin : g_first
+        assign shift[entry] = remove && pick_entry[entry];
+      end else begin : g_later
+        assign shift[entry] = remove && (shift[entry-1] || pick_entry[entry]);
+      end
+    end
+
+    for (entry = 0; entry < WINDOW; entry = entry + 1) begin : g_next
+      wire [PENDING_W-1:0] pending_moved;
+      wire [INFO_W-1:0] info_moved;
+      wire valid_moved;
+      wire insert;
+
+      if (entry == WINDOW - 1) begin : g_top
+        assign pending_moved = shift[entry] ? {PENDING_W{1'b0}}
+                                            : pending_after[entry*PENDING_W+:PENDING_W];
+        assign info_moved = win_info_reg[entry*INFO_W+:INFO_W];
+        assign valid_moved = shift[entry] ? 1'b0 : win_valid_reg[entry];
+      end else begin : g_inner
+        assign pending_moved = shift[entry] ? pending_after[(entry+1)*PENDING_W+:PENDING_W]
+                                            : pending_after[entry*PENDING_W+:PENDING_W];
+        assign info_moved = shift[entry] ? win_info_reg[(entry+1)*INFO_W+:INFO_W]
+                                         : win_info_reg[entry*INFO_W+:INFO_W];
+        assign valid_moved = shift[entry] ? win_valid_reg[entry+1] : win_valid_reg[entry];
+      end
+
+      if (entry < WINDOW - 1) begin : g_packed
+        assign valid_packed[entry] = valid_moved;
+      end
+
+      if (entry == 0) begin : g_head
+        assign insert = enter && !valid_moved;
+      end else begin : g_tail
+        assign insert = enter && valid_packed[entry-1] && !valid_moved;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          win_valid_reg[entry] <= 1'b0;
+        end else begin
+          win_valid_reg[entry] <= valid_moved || insert;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          win_pending_reg[entry*PENDING_W+:PENDING_W] <= {PENDING_W{1'b0}};
+        end else begin
+          win_pending_reg[entry*PENDING_W+:PENDING_W] <= insert ? head_pending : pending_moved;
+        end
+      end
+
+      always @(posedge clk) begin
+        win_info_reg[entry*INFO_W+:INFO_W] <= insert ? head_info : info_moved;
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Issue history ring
+  // ==========================================================================
+
+  // Entry 0 is this lane's own last choice. Entry k is the choice that the
+  // k-th following lane made k+1 cycles ago, which went to the same bank as
+  // the choice the previous lane makes now.
+  reg [            HISTORY-1:0] ring_valid_reg;
+  reg [HISTORY*`KAY_SLOT_W-1:0] ring_slot_reg;
+  reg [    HISTORY*INDEX_W-1:0] ring_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_valid_reg[0] <= 1'b0;
+    end else begin
+      ring_valid_reg[0] <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    ring_slot_reg[`KAY_SLOT_W-1:0] <= sel_slot;
+    ring_index_reg[INDEX_W-1:0]    <= pick_index;
+  end
+
+  generate
+    for (depth = 1; depth < HISTORY; depth = depth + 1) begin : g_ring
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ring_valid_reg[depth] <= 1'b0;
+        end else begin
+          ring_valid_reg[depth] <= near_valid[depth-1];
+        end
+      end
+
+      always @(posedge clk) begin
+        ring_slot_reg[depth*`KAY_SLOT_W+:`KAY_SLOT_W] <= near_slot[(depth-1)*`KAY_SLOT_W+:`KAY_SLOT_W];
+        ring_index_reg[depth*INDEX_W+:INDEX_W] <= near_index[(depth-1)*INDEX_W+:INDEX_W];
+      end
+    end
+  endgenerate
+
+  assign ring_valid = ring_valid_reg;
+  assign ring_slot  = ring_slot_reg;
+  assign ring_index = ring_index_reg;
+
+  // ==========================================================================
+  // Retire and free
+  // ==========================================================================
+
+  reg                      retire_valid_reg;
+  reg [   `KAY_SLOT_W-1:0] retire_slot_reg;
+  reg [`KAY_PB_BLOCKS-1:0] free_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid_reg <= 1'b0;
+      free_mask_reg    <= {`KAY_PB_BLOCKS{1'b0}};
+    end else begin
+      retire_valid_reg <= remove;
+      free_mask_reg    <= (remove ? sel_used : {`KAY_PB_BLOCKS{1'b0}}) |
+                          (drop ? head_used : {`KAY_PB_BLOCKS{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    retire_slot_reg <= sel_slot;
+  end
+
+  assign retire_valid = retire_valid_reg;
+  assign retire_slot  = retire_slot_reg;
+  assign pb_free_mask = free_mask_reg;
+
+  // ==========================================================================
+  // Buffer read stage
+  // ==========================================================================
+
+  reg                      s1_valid_reg;
+  reg                      s1_kind_reg;
+  reg [   `KAY_SLOT_W-1:0] s1_slot_reg;
+  reg [  `KAY_ALLOC_W-1:0] s1_alloc_reg;
+  reg [    `KAY_ROW_W-1:0] s1_row_reg;
+  reg [       INDEX_W-1:0] s1_index_reg;
+  reg [`KAY_MEMBERS_W-1:0] s1_member_count_reg;
+  reg [               1:0] s1_out_fmt_reg;
+  reg [  `KAY_SCALE_W-1:0] s1_out_scale_reg;
+  reg [               1:0] s1_fmt_reg;
+  reg [  `KAY_SCALE_W-1:0] s1_in_scale_reg;
+  reg [        ELEM_W-1:0] s1_in_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_kind_reg         <= sel_kind;
+    s1_slot_reg         <= sel_slot;
+    s1_alloc_reg        <= sel_alloc;
+    s1_row_reg          <= sel_row;
+    s1_index_reg        <= pick_index;
+    s1_member_count_reg <= sel_member_count;
+    s1_out_fmt_reg      <= sel_out_fmt;
+    s1_out_scale_reg    <= sel_out_scale;
+    s1_fmt_reg          <= sel_fmt;
+    s1_in_scale_reg     <= sel_in_scale;
+    s1_in_count_reg     <= sel_in_count;
+  end
+
+  // fp8 beat in the low bytes, fp32 row across all four beats
+  wire              s1_wide = (s1_fmt_reg == `KAY_FMT_FP32);
+  wire [DATA_W-1:0] s1_beat = pb_rd_data[s1_row_reg[1:0]*DATA_W+:DATA_W];
+  wire [ ROW_W-1:0] upcast_in = s1_wide ? pb_rd_data : {{(ROW_W - DATA_W) {1'b0}}, s1_beat};
+
+  // Bank row slot * RPB + r div PORTS
+  wire [ADDR_W-1:0] s1_slot_wide = {{(ADDR_W - SLOT_BITS) {1'b0}}, s1_slot_reg[SLOT_BITS-1:0]};
+  wire [ADDR_W-1:0] s1_index_wide = {{(ADDR_W - INDEX_W) {1'b0}}, s1_index_reg};
+  wire [ADDR_W-1:0] s1_addr = s1_slot_wide * ADDR_RPB + s1_index_wide;
+
+  kay_upcast #(
+      .LANES(LANES)
+  ) u_upcast (
+      .clk     (clk),
+      .in_data (upcast_in),
+      .in_fmt  (s1_fmt_reg),
+      .in_scale(s1_in_scale_reg),
+      .in_count(s1_in_count_reg),
+      .out_data(op_data)
+  );
+
+  // ==========================================================================
+  // Upcast stage
+  // ==========================================================================
+
+  reg                      s2_valid_reg;
+  reg                      s2_kind_reg;
+  reg [   `KAY_SLOT_W-1:0] s2_slot_reg;
+  reg [  `KAY_ALLOC_W-1:0] s2_alloc_reg;
+  reg [    `KAY_ROW_W-1:0] s2_row_reg;
+  reg [        ADDR_W-1:0] s2_addr_reg;
+  reg [`KAY_MEMBERS_W-1:0] s2_member_count_reg;
+  reg [               1:0] s2_out_fmt_reg;
+  reg [  `KAY_SCALE_W-1:0] s2_out_scale_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_kind_reg         <= s1_kind_reg;
+    s2_slot_reg         <= s1_slot_reg;
+    s2_alloc_reg        <= s1_alloc_reg;
+    s2_row_reg          <= s1_row_reg;
+    s2_addr_reg         <= s1_addr;
+    s2_member_count_reg <= s1_member_count_reg;
+    s2_out_fmt_reg      <= s1_out_fmt_reg;
+    s2_out_scale_reg    <= s1_out_scale_reg;
+  end
+
+  assign op_valid        = s2_valid_reg;
+  assign op_kind         = s2_kind_reg;
+  assign op_slot         = s2_slot_reg;
+  assign op_alloc        = s2_alloc_reg;
+  assign op_row          = s2_row_reg;
+  assign op_addr         = s2_addr_reg;
+  assign op_member_count = s2_member_count_reg;
+  assign op_out_fmt      = s2_out_fmt_reg;
+  assign op_out_scale    = s2_out_scale_reg;
+
+endmodule
+
+`default_nettype wire
