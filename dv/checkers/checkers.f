@@ -1,4 +1,7 @@
+dv/checkers/kay_acc_bank_checker.sv
+dv/checkers/kay_bank_sched_checker.sv
 dv/checkers/kay_control_checker.sv
 dv/checkers/kay_fifo_checker.sv
 dv/checkers/kay_ingress_checker.sv
+dv/checkers/kay_lane_checker.sv
 dv/checkers/kay_pkt_buffer_checker.sv
