@@ -1,0 +1,699 @@
+// ============================================================================
+// kay_model_pkg.sv
+// Transaction-level model of groups, slots and completion
+// ============================================================================
+
+package kay_model_pkg;
+
+`include "kay_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+
+  localparam int MAX_PORTS = 8;
+  localparam int MAX_LANES = 128;
+  localparam int MAX_DATA_W = 8 * MAX_LANES;
+  localparam int COUNTERS = 16;
+  localparam int GROUPS = 256;
+  localparam int WINDOW = 64;
+  localparam int ROWS_MAX = 16;
+
+  localparam int STATUS_FREE = 0;
+  localparam int STATUS_ACTIVE = 1;
+  localparam int STATUS_DRAINING = 2;
+
+  // Time after the last result of a chunk by which its slot is surely free
+  localparam longint FREE_MARGIN = 64;
+
+  // Cycle count, advanced by the testbench on every falling edge
+  longint now = 0;
+
+  function automatic string counter_name(int index);
+    case (index)
+      0: return "accepted";
+      1: return "errored";
+      2: return "length";
+      3: return "keep";
+      4: return "protocol";
+      5: return "unknown";
+      6: return "rank";
+      7: return "format";
+      8: return "duplicate";
+      9: return "late";
+      10: return "busy";
+      11: return "draining";
+      12: return "abort_sent";
+      13: return "result_sent";
+      14: return "nack_sent";
+      15: return "ecc_flagged";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic int format_bytes(int format);
+    case (format)
+      2: return 4;
+      3: return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int popcount64(bit [63:0] value);
+    int total = 0;
+    for (int index = 0; index < 64; index++) total += value[index];
+    return total;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Group context
+  // --------------------------------------------------------------------------
+
+  class kay_model_context;
+    bit [63:0] members;
+    bit [63:0] port_mask[MAX_PORTS];
+    int        in_fmt;
+    int        out_fmt;
+    int        sat_policy;
+    int        in_scale;
+    int        out_scale;
+    int        quota;
+    int        timeout;
+    int        base;
+
+    // Element count the test sends; not part of the loaded context
+    int        count;
+
+    function int port_of(int rank);
+      for (int port = 0; port < MAX_PORTS; port++) if (rank < 64 && port_mask[port][rank]) return port;
+      return -1;
+    endfunction
+
+    function int members_on(int port);
+      return popcount64(members & port_mask[port]);
+    endfunction
+
+    function int member_count();
+      return popcount64(members);
+    endfunction
+  endclass
+
+  // Status change whose exact cycle is not seen from outside
+  class kay_model_event;
+    longint from_time;
+    longint to_time;
+    int     old_status;
+    int     new_status;
+  endclass
+
+  class kay_model_group;
+    int               id;
+    int               status = STATUS_FREE;
+    kay_model_context ctx;
+    kay_model_event   events[$];
+    longint           teardown_time = -1;
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Packets that passed the ingress checks
+  // --------------------------------------------------------------------------
+
+  class kay_model_copy;
+    int     port;
+    int     group;
+    int     chunk;
+    int     rank;
+    longint last_time;
+    bit     refused;
+    bit     odd_count;
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Chunk record, over every attempt
+  // --------------------------------------------------------------------------
+
+  class kay_model_chunk;
+    int             group;
+    int             chunk;
+    kay_model_copy  copies[$];
+    int             results[int];
+    int             aborts[int];
+    int             last_rank[int];
+    longint         first_result_time = -1;
+    longint         last_result_time = -1;
+    int             results_total;
+    int             result_target;
+    longint         attempt_start[$];
+    longint         round_time[int];
+    bit             counted;
+
+    function bit complete_seen();
+      return result_target > 0 && results_total == result_target;
+    endfunction
+
+    function bit surely_done(longint at_time);
+      return complete_seen() && last_result_time + FREE_MARGIN <= at_time;
+    endfunction
+
+    function bit holds_copy();
+      foreach (copies[index]) if (!copies[index].refused) return 1;
+      return 0;
+    endfunction
+
+    function longint first_copy_time();
+      longint first = -1;
+      foreach (copies[index])
+        if (first < 0 || copies[index].last_time < first) first = copies[index].last_time;
+      return first;
+    endfunction
+
+    function int abort_rounds();
+      int rounds = 0;
+      foreach (aborts[rank]) if (aborts[rank] > rounds) rounds = aborts[rank];
+      return rounds;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Model
+  // --------------------------------------------------------------------------
+
+  class kay_model;
+    int             ports;
+    int             lanes;
+    int             slots;
+    int             max_members;
+
+    // Cycles between a packet's last beat and its decision that load, teardown
+    // and free events are allowed to fall into
+    longint         decision_slack = 3000;
+
+    kay_model_group groups[GROUPS];
+    kay_model_chunk chunks[int];
+    kay_model_copy  port_copies[MAX_PORTS][$];
+    int             nack_index[MAX_PORTS];
+
+    // Counter bookkeeping, per port
+    int             sent[MAX_PORTS];
+    int             sure[MAX_PORTS][COUNTERS];
+    int             maybe[MAX_PORTS][COUNTERS];
+    int             tracked[MAX_PORTS];
+    int             seen[MAX_PORTS][COUNTERS];
+    int             completed_members[MAX_PORTS];
+    int             aborted_rounds;
+
+    string          errors[$];
+    int             error_count;
+
+    function new(int ports, int lanes, int slots, int max_members);
+      this.ports = ports;
+      this.lanes = lanes;
+      this.slots = slots;
+      this.max_members = max_members;
+      for (int group = 0; group < GROUPS; group++) begin
+        groups[group] = new();
+        groups[group].id = group;
+      end
+      clear_counts();
+    endfunction
+
+    function void fail(string text);
+      error_count++;
+      if (errors.size() < 50) errors.push_back($sformatf("[%0d] %s", now, text));
+      $display("model error at cycle %0d: %s", now, text);
+    endfunction
+
+    function void clear_counts();
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        sent[port] = 0;
+        tracked[port] = 0;
+        completed_members[port] = 0;
+        for (int index = 0; index < COUNTERS; index++) begin
+          sure[port][index] = 0;
+          maybe[port][index] = 0;
+          seen[port][index] = 0;
+        end
+      end
+      aborted_rounds = 0;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Host side
+    // ------------------------------------------------------------------------
+
+    function void reset();
+      for (int group = 0; group < GROUPS; group++) begin
+        groups[group].status = STATUS_FREE;
+        groups[group].ctx = null;
+        groups[group].events.delete();
+        groups[group].teardown_time = -1;
+      end
+      chunks.delete();
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        port_copies[port].delete();
+        nack_index[port] = 0;
+      end
+      clear_counts();
+    endfunction
+
+    // Counters are cleared only when nothing is in flight
+    function void counters_cleared();
+      clear_counts();
+      foreach (chunks[key]) chunks[key].counted = 1;
+    endfunction
+
+    function void load(int group, kay_model_context ctx, longint write_time);
+      kay_model_event change = new();
+      kay_model_group record = groups[group];
+      change.from_time = write_time;
+      change.to_time = now;
+      change.old_status = record.status;
+      change.new_status = STATUS_ACTIVE;
+      record.events.push_back(change);
+      record.status = STATUS_ACTIVE;
+      record.ctx = ctx;
+      record.teardown_time = -1;
+
+      // Chunks of an older load are forgotten
+      forget(group);
+    endfunction
+
+    function void forget(int group);
+      int keys[$];
+      foreach (chunks[key]) if (chunks[key].group == group) keys.push_back(key);
+      foreach (keys[index]) chunks.delete(keys[index]);
+    endfunction
+
+    function void teardown(int group, longint write_time);
+      kay_model_event change = new();
+      kay_model_group record = groups[group];
+      change.from_time = write_time;
+      change.to_time = now;
+      change.old_status = record.status;
+      change.new_status = STATUS_DRAINING;
+      record.events.push_back(change);
+      record.status = STATUS_DRAINING;
+      record.teardown_time = write_time;
+    endfunction
+
+    // A draining group was seen free; it became free at some cycle since teardown
+    function void freed(int group);
+      kay_model_event change = new();
+      kay_model_group record = groups[group];
+      if (record.status != STATUS_DRAINING) begin
+        fail($sformatf("group %0d reported free while not draining", group));
+        return;
+      end
+      change.from_time = record.teardown_time;
+      change.to_time = now;
+      change.old_status = STATUS_DRAINING;
+      change.new_status = STATUS_FREE;
+      record.events.push_back(change);
+      record.status = STATUS_FREE;
+    endfunction
+
+    // Statuses a lookup may see for a packet whose last beat was at last_time
+    function bit [2:0] possible_status(int group, longint last_time);
+      kay_model_group record = groups[group];
+      bit [2:0] result = 0;
+      int current = STATUS_FREE;
+      foreach (record.events[index]) begin
+        kay_model_event change = record.events[index];
+        if (change.to_time < last_time) current = change.new_status;
+        else if (change.from_time <= last_time + decision_slack) begin
+          result[change.old_status] = 1;
+          result[change.new_status] = 1;
+        end
+      end
+      result[current] = 1;
+      return result;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Ingress
+    // ------------------------------------------------------------------------
+
+    // Judge one received packet. Returns the ingress reason when it is sure,
+    // 0 when the packet goes to the tracker, and -1 when the group's status
+    // was changing.
+    function int ingress(int port, bit [MAX_DATA_W-1:0] beats[$], bit [MAX_LANES-1:0] keeps[$], bit users[$],
+                         longint last_time);
+      bit [127:0] header = beats[0][127:0];
+      int opcode = header[3:0];
+      int format = header[7:4];
+      int group = header[15:8];
+      int chunk = header[31:16];
+      int rank = header[39:32];
+      int count = header[55:40];
+      int payload = beats.size() - 1;
+      int bytes = format_bytes(format);
+      int need;
+      int tail;
+      bit [MAX_LANES-1:0] full_keep;
+      bit [MAX_LANES-1:0] tail_keep;
+      bit [2:0] status;
+      kay_model_context ctx;
+      int reason = -2;
+
+      sent[port]++;
+      full_keep = '0;
+      for (int lane = 0; lane < lanes; lane++) full_keep[lane] = 1'b1;
+
+      // errored
+      foreach (users[index]) if (users[index]) reason = `KAY_RSN_ERRORED;
+
+      // length
+      if (reason == -2) begin
+        if (count == 0 || count > ROWS_MAX * lanes) reason = `KAY_RSN_LENGTH;
+        else begin
+          need = (count * bytes + lanes - 1) / lanes;
+          if (payload != need) reason = `KAY_RSN_LENGTH;
+        end
+      end
+
+      // keep
+      if (reason == -2) begin
+        tail = count * bytes - (payload - 1) * lanes;
+        tail_keep = '0;
+        for (int lane = 0; lane < tail; lane++) tail_keep[lane] = 1'b1;
+        if (keeps[0][15:0] != 16'hFFFF) reason = `KAY_RSN_KEEP;
+        for (int index = 1; index < payload; index++)
+          if ((keeps[index] & full_keep) != full_keep) reason = `KAY_RSN_KEEP;
+        if ((keeps[payload] & full_keep) != tail_keep) reason = `KAY_RSN_KEEP;
+      end
+
+      // protocol
+      if (reason == -2 && opcode != 0) reason = `KAY_RSN_PROTOCOL;
+
+      if (reason != -2) begin
+        sure[port][reason]++;
+        return reason;
+      end
+
+      // unknown group, then rank and format against the context
+      status = possible_status(group, last_time);
+      ctx = groups[group].ctx;
+      if (status == 3'b001 || ctx == null) begin
+        sure[port][`KAY_RSN_UNKNOWN]++;
+        return `KAY_RSN_UNKNOWN;
+      end
+      if (rank >= max_members || !ctx.members[rank] || ctx.port_of(rank) != port) reason = `KAY_RSN_RANK;
+      else if (format != ctx.in_fmt) reason = `KAY_RSN_FORMAT;
+
+      if (status[STATUS_FREE]) begin
+        // The lookup may fall on either side of a status change
+        maybe[port][`KAY_RSN_UNKNOWN]++;
+        if (reason != -2) maybe[port][reason]++;
+        else track(port, group, chunk, rank, count, last_time);
+        return -1;
+      end
+
+      if (reason != -2) begin
+        sure[port][reason]++;
+        return reason;
+      end
+      track(port, group, chunk, rank, count, last_time);
+      return 0;
+    endfunction
+
+    function kay_model_chunk chunk_record(int group, int chunk);
+      int key = group * 65536 + chunk;
+      if (!chunks.exists(key)) begin
+        chunks[key] = new();
+        chunks[key].group = group;
+        chunks[key].chunk = chunk;
+        if (groups[group].ctx != null) chunks[key].result_target = groups[group].ctx.member_count();
+      end
+      return chunks[key];
+    endfunction
+
+    function void track(int port, int group, int chunk, int rank, int count, longint last_time);
+      kay_model_copy copy = new();
+      kay_model_chunk record = chunk_record(group, chunk);
+      copy.port = port;
+      copy.group = group;
+      copy.chunk = chunk;
+      copy.rank = rank;
+      copy.last_time = last_time;
+      copy.odd_count = groups[group].ctx != null && count != groups[group].ctx.count;
+      record.copies.push_back(copy);
+      port_copies[port].push_back(copy);
+      if (record.attempt_start.size() == 0) record.attempt_start.push_back(last_time);
+      tracked[port]++;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Slot estimates
+    // ------------------------------------------------------------------------
+
+    // Oldest chunk of the group that may not be done at the given time
+    function int base_floor(int group, longint at_time);
+      kay_model_context ctx = groups[group].ctx;
+      int chunk = ctx.base;
+      for (int step = 0; step < 65536; step++) begin
+        int key = group * 65536 + chunk;
+        if (!chunks.exists(key) || !chunks[key].surely_done(at_time)) return chunk;
+        chunk = (chunk + 1) & 16'hFFFF;
+      end
+      return chunk;
+    endfunction
+
+    // Chunks that may hold a slot at some time from at_time to now
+    function void holders(int group, longint at_time, output int in_group, output int in_all);
+      in_group = 0;
+      in_all = 0;
+      foreach (chunks[key]) begin
+        kay_model_chunk record = chunks[key];
+        if (record.holds_copy() && !record.surely_done(at_time)) begin
+          in_all++;
+          if (record.group == group) in_group++;
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Egress
+    // ------------------------------------------------------------------------
+
+    // Busy or draining NACK on a port; answers the oldest open copy that matches
+    function void nack(int port, int opcode, int group, int chunk, int rank);
+      kay_model_copy copy;
+      int found = -1;
+      int offset;
+      int in_group;
+      int in_all;
+      int base;
+      kay_model_context ctx = groups[group].ctx;
+      string kind = opcode == `KAY_OP_NACK_BUSY ? "busy" : "draining";
+
+      for (int index = nack_index[port]; index < port_copies[port].size(); index++) begin
+        copy = port_copies[port][index];
+        if (!copy.refused && copy.group == group && copy.chunk == chunk && copy.rank == rank) begin
+          found = index;
+          break;
+        end
+      end
+      if (opcode == `KAY_OP_NACK_BUSY) seen[port][`KAY_RSN_BUSY]++;
+      else seen[port][`KAY_RSN_DRAINING]++;
+      seen[port][`KAY_CNT_NACK_SENT]++;
+      if (found < 0) begin
+        fail($sformatf("%s NACK on port %0d for group %0d chunk %0d rank %0d answers no open contribution",
+                       kind, port, group, chunk, rank));
+        return;
+      end
+      copy = port_copies[port][found];
+      copy.refused = 1;
+      nack_index[port] = found + 1;
+      if (ctx == null) return;
+
+      if (opcode == `KAY_OP_NACK_DRAIN) begin
+        if (groups[group].teardown_time < 0 || groups[group].teardown_time > now)
+          fail($sformatf("draining NACK for group %0d chunk %0d before any teardown", group, chunk));
+        return;
+      end
+
+      // A busy NACK needs the quota, the slots or the window to be exhausted
+      if (groups[group].teardown_time >= 0 && groups[group].teardown_time + decision_slack < copy.last_time) begin
+        fail($sformatf("busy NACK for group %0d chunk %0d while the group was draining", group, chunk));
+        return;
+      end
+      base = base_floor(group, copy.last_time);
+      offset = (chunk - base) & 16'hFFFF;
+      if (offset >= 32768) begin
+        fail($sformatf("busy NACK for group %0d chunk %0d before the window base %0d", group, chunk, base));
+        return;
+      end
+      if (offset >= WINDOW) return;
+      holders(group, copy.last_time, in_group, in_all);
+      if (in_group < ctx.quota && in_all < slots)
+        fail($sformatf(
+             "busy NACK for group %0d chunk %0d rank %0d with at most %0d of quota %0d and %0d of %0d slots held",
+             group, chunk, rank, in_group, ctx.quota, in_all, slots));
+    endfunction
+
+    function void abort(int port, int group, int chunk, int rank);
+      kay_model_chunk record;
+      kay_model_context ctx = groups[group].ctx;
+      int round;
+      longint start;
+      seen[port][`KAY_CNT_ABORT_SENT]++;
+      if (ctx == null) begin
+        fail($sformatf("abort NACK for group %0d, which is not loaded", group));
+        return;
+      end
+      record = chunk_record(group, chunk);
+      if (rank >= 64 || !ctx.members[rank] || ctx.port_of(rank) != port) begin
+        fail($sformatf("abort NACK for group %0d chunk %0d to rank %0d on port %0d, not a member there",
+                       group, chunk, rank, port));
+        return;
+      end
+      if (record.copies.size() == 0) begin
+        fail($sformatf("abort NACK for group %0d chunk %0d, which was never sent", group, chunk));
+        return;
+      end
+      if (record.results.exists(rank)) begin
+        fail($sformatf("abort NACK for group %0d chunk %0d to rank %0d after its result", group, chunk, rank));
+        return;
+      end
+      round = record.aborts.exists(rank) ? record.aborts[rank] : 0;
+      record.aborts[rank] = round + 1;
+      if (!record.round_time.exists(round)) begin
+        record.round_time[round] = now;
+        aborted_rounds++;
+        while (record.attempt_start.size() <= round + 1)
+          record.attempt_start.push_back(record.attempt_start[record.attempt_start.size() - 1] + ctx.timeout);
+        start = record.attempt_start[round];
+        if (now - start < ctx.timeout)
+          fail($sformatf("abort of group %0d chunk %0d after %0d cycles, timeout is %0d", group, chunk,
+                         now - start, ctx.timeout));
+      end
+    endfunction
+
+    // One result packet; the payload is checked by the scoreboard
+    function void result(int port, int group, int chunk, int rank, longint first_time, bit ecc);
+      kay_model_chunk record;
+      kay_model_context ctx = groups[group].ctx;
+      seen[port][`KAY_CNT_RESULT_SENT]++;
+      if (ecc) seen[port][`KAY_CNT_ECC_FLAGGED]++;
+      if (ctx == null) begin
+        fail($sformatf("result for group %0d, which is not loaded", group));
+        return;
+      end
+      if (rank >= 64 || !ctx.members[rank] || ctx.port_of(rank) != port) begin
+        fail($sformatf("result of group %0d chunk %0d to rank %0d on port %0d, not a member there", group, chunk,
+                       rank, port));
+        return;
+      end
+      record = chunk_record(group, chunk);
+      if (record.results.exists(rank)) begin
+        fail($sformatf("second result of group %0d chunk %0d to rank %0d", group, chunk, rank));
+        return;
+      end
+      if (record.last_rank.exists(port) && record.last_rank[port] > rank)
+        fail($sformatf("results of group %0d chunk %0d on port %0d out of rank order (%0d after %0d)", group, chunk,
+                       port, rank, record.last_rank[port]));
+      record.last_rank[port] = rank;
+      record.results[rank] = 1;
+      record.results_total++;
+      record.result_target = ctx.member_count();
+      if (record.first_result_time < 0) record.first_result_time = first_time;
+      record.last_result_time = now;
+      if (!record.counted) completed_members[port]++;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // End of test
+    // ------------------------------------------------------------------------
+
+    function void check_chunks();
+      foreach (chunks[key]) begin
+        kay_model_chunk record = chunks[key];
+        kay_model_context ctx = groups[record.group].ctx;
+        int rounds = record.abort_rounds();
+        if (ctx == null) continue;
+        if (record.results_total > 0 && !record.complete_seen())
+          fail($sformatf("group %0d chunk %0d reached %0d of %0d members", record.group, record.chunk,
+                         record.results_total, record.result_target));
+        for (int rank = 0; rank < 64; rank++) begin
+          int sent_before = 0;
+          if (!ctx.members[rank]) continue;
+          if (rounds > 0 && (!record.aborts.exists(rank) || record.aborts[rank] != rounds))
+            fail($sformatf("group %0d chunk %0d rank %0d got %0d abort NACKs, another member %0d", record.group,
+                           record.chunk, rank, record.aborts.exists(rank) ? record.aborts[rank] : 0, rounds));
+          if (record.results_total == 0) continue;
+          foreach (record.copies[index])
+            if (record.copies[index].rank == rank && !record.copies[index].refused &&
+                record.copies[index].last_time < record.first_result_time)
+              sent_before++;
+          if (sent_before == 0)
+            fail($sformatf("group %0d chunk %0d completed without a contribution from rank %0d", record.group,
+                           record.chunk, rank));
+        end
+      end
+    endfunction
+
+    // Compare the per-port counters read at the end with what was seen
+    function void check_counters(int port, int counters[COUNTERS], bit calm);
+      int total = 0;
+      int extra;
+      for (int index = 0; index <= `KAY_RSN_DRAINING; index++) total += counters[index];
+      if (total != sent[port])
+        fail($sformatf("port %0d: counters 0 to 11 add up to %0d, %0d packets were sent", port, total, sent[port]));
+
+      for (int index = `KAY_RSN_ERRORED; index <= `KAY_RSN_FORMAT; index++) begin
+        int low = sure[port][index];
+        int high = sure[port][index] + maybe[port][index];
+        if (index == `KAY_RSN_LENGTH) high += odd_copies(port);
+        if (counters[index] < low || counters[index] > high)
+          fail($sformatf("port %0d: %s counter %0d, expected %0d to %0d", port, counter_name(index),
+                         counters[index], low, high));
+      end
+
+      for (int index = `KAY_RSN_BUSY; index < COUNTERS; index++)
+        if (counters[index] != seen[port][index])
+          fail($sformatf("port %0d: %s counter %0d, %0d seen at the egress", port, counter_name(index),
+                         counters[index], seen[port][index]));
+
+      extra = counters[`KAY_RSN_ACCEPTED] - completed_members[port];
+      if (extra < 0 || extra > seen[port][`KAY_CNT_ABORT_SENT] + unfinished_members(port))
+        fail($sformatf("port %0d: accepted %0d, %0d members completed, %0d abort NACKs", port,
+                       counters[`KAY_RSN_ACCEPTED], completed_members[port], seen[port][`KAY_CNT_ABORT_SENT]));
+      if (calm && counters[`KAY_RSN_DUPLICATE] + counters[`KAY_RSN_LATE] != 0)
+        fail($sformatf("port %0d: %0d duplicate and %0d late drops in a run without repeats", port,
+                       counters[`KAY_RSN_DUPLICATE], counters[`KAY_RSN_LATE]));
+    endfunction
+
+    // Copies on a port that share a chunk with a copy of another count
+    function int odd_copies(int port);
+      int total = 0;
+      foreach (chunks[key]) begin
+        kay_model_chunk record = chunks[key];
+        bit odd = 0;
+        foreach (record.copies[index]) odd |= record.copies[index].odd_count;
+        if (odd) foreach (record.copies[index]) total += record.copies[index].port == port;
+      end
+      return total;
+    endfunction
+
+    // Members of chunks left without a result that may hold an acceptance
+    function int unfinished_members(int port);
+      int total = 0;
+      foreach (chunks[key]) begin
+        kay_model_chunk record = chunks[key];
+        kay_model_context ctx = groups[record.group].ctx;
+        if (ctx != null && record.results_total == 0 && record.holds_copy() && !record.counted)
+          total += ctx.members_on(port);
+      end
+      return total;
+    endfunction
+
+    function void check_totals(int accepted_all);
+      int completed = 0;
+      for (int port = 0; port < ports; port++) completed += completed_members[port];
+      if (accepted_all < completed + aborted_rounds)
+        fail($sformatf("%0d contributions accepted, fewer than %0d completed members plus %0d aborted attempts",
+                       accepted_all, completed, aborted_rounds));
+    endfunction
+  endclass
+
+endpackage

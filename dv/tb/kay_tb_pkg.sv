@@ -1,0 +1,29 @@
+// ============================================================================
+// kay_tb_pkg.sv
+// Top-level verification environment
+// ============================================================================
+
+package kay_tb_pkg;
+
+`include "kay_defs.vh"
+
+  import kay_model_pkg::*;
+
+  typedef class kay_env;
+  typedef class kay_member;
+
+  virtual kay_axis_if ingress_ports[MAX_PORTS];
+  virtual kay_axis_if egress_ports[MAX_PORTS];
+
+`include "kay_tb_packet.svh"
+`include "kay_tb_scenario.svh"
+`include "kay_tb_member.svh"
+`include "kay_tb_ingress.svh"
+`include "kay_tb_egress.svh"
+`include "kay_tb_host.svh"
+`include "kay_tb_parent.svh"
+`include "kay_tb_scoreboard.svh"
+`include "kay_tb_env.svh"
+`include "kay_tb_tests.svh"
+
+endpackage

@@ -1,0 +1,267 @@
+// ============================================================================
+// kay_tb_scoreboard.svh
+// Checks every packet that leaves the engine
+// ============================================================================
+
+class kay_scoreboard;
+  kay_env      env;
+  kay_scenario scenario;
+  kay_model    model;
+
+  int          injected[MAX_PORTS][FAULT_KINDS];
+  int          results;
+  int          wrong_results;
+  int          nacks[8];
+
+  // Latency from the last beat of a chunk's final contribution to the first
+  // result beat on each member port
+  longint      final_in[int];
+  longint      first_out[int][int];
+  longint      latency_max;
+  longint      latency_sum;
+  int          latency_samples;
+  bit          latency_on = 1;
+
+  // Last beats of the good copies of each chunk, and packets right after reset
+  longint      arrivals[int][$];
+  bit          watch_first;
+  kay_packet   first_packets[$];
+
+  // Completions per group with their cycles, for goodput
+  int          completed[int];
+  longint      completion_times[int][$];
+
+  function new(kay_env env);
+    this.env = env;
+    this.scenario = env.scenario;
+    this.model = env.model;
+  endfunction
+
+  function void reset();
+    for (int port = 0; port < MAX_PORTS; port++)
+      for (int kind = 0; kind < FAULT_KINDS; kind++) injected[port][kind] = 0;
+    final_in.delete();
+    first_out.delete();
+    arrivals.delete();
+    completed.delete();
+    completion_times.delete();
+  endfunction
+
+  function void clear_latency();
+    latency_max = 0;
+    latency_sum = 0;
+    latency_samples = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Ingress
+  // --------------------------------------------------------------------------
+
+  function void on_ingress(kay_packet packet);
+    int reason = model.ingress(packet.port, packet.beats, packet.keeps, packet.users, packet.last_time);
+    int wanted = fault_reason(packet.fault);
+    int key;
+
+    injected[packet.port][packet.fault]++;
+    if (watch_first) first_packets.push_back(packet);
+    if (wanted >= 0 && reason != wanted && !(reason == -1 && wanted >= `KAY_RSN_UNKNOWN))
+      env.fail($sformatf("testbench fault %s judged %0d by the model: %s", packet.fault.name(), reason,
+                         packet.describe()));
+    if (wanted < 0 && reason > 0)
+      env.fail($sformatf("testbench packet with fault %s judged %s by the model: %s", packet.fault.name(),
+                         counter_name(reason), packet.describe()));
+
+    if (reason == 0 && packet.fault == FAULT_NONE) begin
+      key = packet.group() * 65536 + packet.chunk_field();
+      if (!completed_chunk(key)) final_in[key] = packet.last_time;
+      arrivals[key].push_back(packet.last_time);
+    end
+  endfunction
+
+  // Every member's last beat in one cycle
+  function bit same_arrival(int key);
+    longint times[$];
+    if (!arrivals.exists(key) || arrivals[key].size() < 2) return 0;
+    times = arrivals[key];
+    foreach (times[index]) if (times[index] != times[0]) return 0;
+    return 1;
+  endfunction
+
+  function bit completed_chunk(int key);
+    return first_out.exists(key);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Egress
+  // --------------------------------------------------------------------------
+
+  function void on_egress(kay_packet packet);
+    int lanes = scenario.lanes;
+    bit [MAX_DATA_W-1:0] upper = packet.beats[0];
+    upper[127:0] = '0;
+
+    if (packet.beats[0][127:64] != 0) env.fail({"reserved header bits set: ", packet.describe()});
+    if (upper != 0) env.fail({"header beat not zero above bit 127: ", packet.describe()});
+    if (packet.keeps[0] != low_mask(lanes)) env.fail({"header beat tkeep not all set: ", packet.describe()});
+
+    case (packet.opcode())
+      `KAY_OP_RESULT: on_result(packet);
+      `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN: on_nack(packet);
+      default: env.fail({"egress packet with an unexpected opcode: ", packet.describe()});
+    endcase
+  endfunction
+
+  function void on_nack(kay_packet packet);
+    int group = packet.group();
+    int chunk = packet.chunk_field();
+    int rank = packet.rank();
+    kay_member member;
+
+    nacks[packet.opcode()]++;
+    if (packet.beats.size() != 1 || packet.format() != 0 || packet.count() != 0 || packet.flags() != 0)
+      env.fail({"malformed NACK: ", packet.describe()});
+    foreach (packet.users[index]) if (packet.users[index]) env.fail({"NACK with tuser: ", packet.describe()});
+
+    if (packet.opcode() == `KAY_OP_NACK_ABORT) model.abort(packet.port, group, chunk, rank);
+    else model.nack(packet.port, packet.opcode(), group, chunk, rank);
+
+    if (!env.member_of.exists(group * 256 + rank)) begin
+      env.fail({"NACK for no member of the test: ", packet.describe()});
+      return;
+    end
+    member = env.member_of[group*256+rank];
+    case (packet.opcode())
+      `KAY_OP_NACK_BUSY: member.on_busy(chunk);
+      `KAY_OP_NACK_ABORT: member.on_abort(chunk);
+      default: member.on_draining(chunk);
+    endcase
+  endfunction
+
+  function void on_result(kay_packet packet);
+    int group = packet.group();
+    int chunk = packet.chunk_field();
+    int rank = packet.rank();
+    int key = group * 65536 + chunk;
+    kay_group_cfg cfg;
+    int out_beats;
+    int flag;
+    bit ecc;
+    bit wrong;
+
+    results++;
+    if (!scenario.by_id.exists(group) || !env.member_of.exists(group * 256 + rank)) begin
+      env.fail({"result for no member of the test: ", packet.describe()});
+      return;
+    end
+    cfg = scenario.by_id[group];
+    ecc = packet.flags() >> 1 & 1;
+    model.result(packet.port, group, chunk, rank, packet.first_time, ecc);
+
+    // Header and shape
+    out_beats = cfg.out_beats();
+    if (packet.format() != cfg.out_fmt || packet.count() != cfg.count || packet.flags() > 3 ||
+        packet.beats.size() != out_beats + 1) begin
+      env.fail($sformatf("result header or length wrong, expected format %0d count %0d and %0d beats: %s",
+                         cfg.out_fmt, cfg.count, out_beats + 1, packet.describe()));
+      wrong = 1;
+    end
+    flag = cfg.sat_flag[cfg.entry_of(chunk)];
+    if (flag != 2 && (packet.flags() & 1) != flag) begin
+      env.fail($sformatf("saturated flag %0d, expected %0d: %s", packet.flags() & 1, flag, packet.describe()));
+      wrong = 1;
+    end
+    if (ecc) env.fail({"result with ecc_error in a run without injected errors: ", packet.describe()});
+    foreach (packet.users[index])
+      if (packet.users[index] && !(ecc && index == packet.users.size() - 1))
+        env.fail({"result with tuser on a beat: ", packet.describe()});
+    if (!wrong && !payload_matches(packet, cfg, chunk)) wrong = 1;
+    if (wrong) wrong_results++;
+
+    env.member_of[group*256+rank].on_result(chunk);
+
+    // Completion and latency
+    if (!first_out.exists(key)) begin
+      completed[group] = (completed.exists(group) ? completed[group] : 0) + 1;
+      completion_times[group].push_back(now);
+    end
+    if (!first_out.exists(key) || !first_out[key].exists(packet.port)) begin
+      first_out[key][packet.port] = packet.first_time;
+      if (latency_on && final_in.exists(key)) begin
+        longint latency = packet.first_time - final_in[key];
+        if (latency > latency_max) latency_max = latency;
+        latency_sum += latency;
+        latency_samples++;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Payload
+  // --------------------------------------------------------------------------
+
+  function longint order_key(bit [31:0] code, int bytes);
+    int width = 8 * bytes;
+    bit sign = code[width-1];
+    longint magnitude = code & ((64'd1 << (width - 1)) - 1);
+    return sign ? -(magnitude + 1) : magnitude;
+  endfunction
+
+  function bit payload_matches(kay_packet packet, kay_group_cfg cfg, int chunk);
+    int lanes = scenario.lanes;
+    int bytes = format_bytes(cfg.out_fmt);
+    int out_beats = cfg.out_beats();
+    int tail = cfg.count * bytes - (out_beats - 1) * lanes;
+    int reported = 0;
+    bit good = 1;
+
+    for (int beat = 0; beat < out_beats; beat++) begin
+      int used = beat == out_beats - 1 ? tail : lanes;
+      bit [MAX_DATA_W-1:0] seen = packet.beats[beat+1];
+      bit [MAX_DATA_W-1:0] low = scenario.expect_low[scenario.expect_index(cfg, chunk, beat)];
+      bit [MAX_DATA_W-1:0] high = scenario.expect_high[scenario.expect_index(cfg, chunk, beat)];
+      bit [MAX_DATA_W-1:0] mask = '0;
+      for (int bit_index = 0; bit_index < used * 8; bit_index++) mask[bit_index] = 1'b1;
+
+      if (packet.keeps[beat+1] != low_mask(used)) begin
+        env.fail($sformatf("result beat %0d tkeep %0h, expected %0d bytes: %s", beat, packet.keeps[beat+1], used,
+                           packet.describe()));
+        good = 0;
+      end
+      if ((seen & mask) == (low & mask)) continue;
+
+      // Outside the exact value: each element must lie within its bounds
+      for (int offset = 0; offset < used; offset += bytes) begin
+        bit [31:0] code = '0;
+        bit [31:0] code_low = '0;
+        bit [31:0] code_high = '0;
+        for (int byte_index = 0; byte_index < bytes; byte_index++) begin
+          code[byte_index*8+:8] = seen[(offset+byte_index)*8+:8];
+          code_low[byte_index*8+:8] = low[(offset+byte_index)*8+:8];
+          code_high[byte_index*8+:8] = high[(offset+byte_index)*8+:8];
+        end
+        if (code == code_low) continue;
+        if (code_low != code_high && order_key(code, bytes) >= order_key(code_low, bytes) &&
+            order_key(code, bytes) <= order_key(code_high, bytes))
+          continue;
+        good = 0;
+        if (reported++ < 4)
+          env.fail($sformatf("group %0d chunk %0d rank %0d element %0d: %0h, expected %0h%s", cfg.gid, chunk,
+                             packet.rank(), (beat * lanes + offset) / bytes, code, code_low,
+                             code_low == code_high ? "" : $sformatf(" to %0h", code_high)));
+      end
+    end
+    return good;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Summary
+  // --------------------------------------------------------------------------
+
+  function void report();
+    $display("scoreboard: %0d results (%0d wrong), %0d busy, %0d abort and %0d draining NACKs", results,
+             wrong_results, nacks[`KAY_OP_NACK_BUSY], nacks[`KAY_OP_NACK_ABORT], nacks[`KAY_OP_NACK_DRAIN]);
+    if (latency_samples > 0)
+      $display("latency: %0d samples, mean %0d, max %0d cycles", latency_samples, latency_sum / latency_samples,
+               latency_max);
+  endfunction
+endclass

@@ -1,0 +1,988 @@
+// ============================================================================
+// kay_tb_tests.svh
+// Top-level tests
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Base test
+// ----------------------------------------------------------------------------
+
+class kay_test;
+  kay_env env;
+  int     reset_cycles = 16;
+
+  function new(kay_env env);
+    this.env = env;
+  endfunction
+
+  virtual task body();
+  endtask
+
+  task main();
+    env.start();
+    env.reset(reset_cycles);
+    cycles(2);
+    if (env.errors == 0) body();
+    env.finish();
+  endtask
+
+  task cycles(int count);
+    repeat (count) @(posedge env.axil.clk);
+  endtask
+
+  function int plusarg(string name, int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // Common end: wait for the members, let the egress drain, check counters
+  task finish_traffic(longint limit);
+    env.wait_members(limit);
+    env.drain();
+    env.check_end();
+  endtask
+
+  task read_counter(int port, int index, output int value);
+    bit [31:0] word;
+    env.host.read_ok(`KAY_REG_PORT_CNT + 16'h40 * port + 4 * index, word);
+    value = word;
+  endtask
+
+  task expect_counter(int port, int index, int value, string what);
+    int seen;
+    read_counter(port, index, seen);
+    if (seen != value)
+      env.fail($sformatf("%s: port %0d %s counter %0d, expected %0d", what, port, counter_name(index), seen, value));
+  endtask
+
+  task expect_register(bit [15:0] address, bit [31:0] value, bit [31:0] mask, string what);
+    bit [31:0] seen;
+    env.host.read_ok(address, seen);
+    if ((seen & mask) != (value & mask))
+      env.fail($sformatf("%s: register %04h reads %08h, expected %08h under mask %08h", what, address, seen, value,
+                         mask));
+  endtask
+
+  // Wait until a member has settled a chunk
+  task wait_chunk(kay_member member, int chunk, int limit);
+    longint start = now;
+    while (member.waiting(chunk)) begin
+      cycles(1);
+      if (now - start > limit) begin
+        env.fail($sformatf("group %0d rank %0d chunk %0d not settled after %0d cycles", member.cfg.gid,
+                           member.rank, chunk, limit));
+        return;
+      end
+    end
+  endtask
+
+  task wait_group_chunk(kay_group_cfg cfg, int chunk, int limit);
+    foreach (cfg.ranks[index]) wait_chunk(env.member(cfg.gid, cfg.ranks[index]), chunk, limit);
+  endtask
+
+  // Move a member's queued first send of a chunk to a later cycle
+  function void delay_send(kay_member member, int chunk, longint ready_time);
+    foreach (member.driver.requests[index])
+      if (member.driver.requests[index].member == member && member.driver.requests[index].chunk == chunk)
+        member.driver.requests[index].ready_time = ready_time;
+  endfunction
+
+  function void set_ready(kay_ready_e mode);
+    for (int port = 0; port < env.ports; port++) env.sinks[port].mode = mode;
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Traffic: every group's chunks with skew, faults and backpressure by plusarg
+// ----------------------------------------------------------------------------
+
+class kay_test_traffic extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    string ready;
+    int skew = plusarg("SKEW", 100);
+    int inject = plusarg("INJECT", 0);
+    int late = plusarg("LATE", 0);
+    int corrupt = plusarg("CORRUPT", 0);
+    int expect_busy = plusarg("EXPECT_BUSY", 0);
+    int expect_abort = plusarg("EXPECT_ABORT", 0);
+
+    if (!$value$plusargs("READY=%s", ready)) ready = "open";
+    for (int port = 0; port < env.ports; port++) begin
+      kay_egress_sink sink = env.sinks[port];
+      if (ready == "random") sink.mode = READY_RANDOM;
+      else if (ready == "long") sink.mode = READY_LONG;
+      else if (ready == "mixed") sink.mode = kay_ready_e'(port % 3);
+      env.drivers[port].beat_gap_permille = plusarg("GAPS", 0);
+      env.drivers[port].packet_gap_max = plusarg("PACKET_GAP", 0);
+      env.drivers[port].max_ahead = plusarg("AHEAD", 0);
+      env.drivers[port].inject_permille = inject;
+      env.drivers[port].corrupt_permille = corrupt;
+    end
+    foreach (env.members[index]) env.members[index].late_permille = late;
+    if (late > 0 || corrupt > 0 || plusarg("DUPLICATES", 0) > 0) env.calm = 0;
+    if (plusarg("DUPLICATES", 0) > 0)
+      for (int port = 0; port < env.ports; port++) env.drivers[port].fault_mask |= 1 << FAULT_DUPLICATE;
+
+    env.load_all();
+    env.plan_all(skew);
+    finish_traffic(plusarg("LIMIT", 200000));
+
+    if (expect_busy && env.sb.nacks[`KAY_OP_NACK_BUSY] == 0) env.fail("the run produced no busy NACK");
+    if (expect_abort && env.sb.nacks[`KAY_OP_NACK_ABORT] == 0) env.fail("the run produced no abort NACK");
+    if (env.sb.wrong_results > 0) env.fail($sformatf("%0d wrong results", env.sb.wrong_results));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// All members of a chunk in the same cycle
+// ----------------------------------------------------------------------------
+
+class kay_test_same_cycle extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    int together = 0;
+    int total = 0;
+    env.load_all();
+    foreach (env.scenario.groups[group_index]) begin
+      kay_group_cfg cfg = env.scenario.groups[group_index];
+      for (int index = 0; index < cfg.chunks; index++) begin
+        int chunk = cfg.chunk_at(index);
+        longint start = now + 4;
+        foreach (cfg.ranks[slot]) env.member(cfg.gid, cfg.ranks[slot]).plan(chunk, start);
+        wait_group_chunk(cfg, chunk, 5000);
+        total++;
+        if (env.sb.same_arrival(cfg.gid * 65536 + chunk)) together++;
+        cycles(8);
+      end
+    end
+    $display("same cycle: %0d of %0d chunks had every member's last beat in one cycle", together, total);
+    if (together == 0) env.fail("no chunk had its members arrive in one cycle");
+    env.drain();
+    env.check_end();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Every drop reason and tracker outcome in its own counter
+// ----------------------------------------------------------------------------
+
+class kay_test_drop_reasons extends kay_test;
+  int counts[MAX_PORTS][COUNTERS];
+
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  task snapshot();
+    int values[COUNTERS];
+    for (int port = 0; port < env.ports; port++) begin
+      env.host.read_counters(port, values);
+      for (int index = 0; index < COUNTERS; index++) counts[port][index] = values[index];
+    end
+  endtask
+
+  // Compare every drop counter with the last snapshot plus the given changes
+  task expect_changes(string step, int port, int changes[COUNTERS]);
+    int values[COUNTERS];
+    env.host.read_counters(port, values);
+    for (int index = `KAY_RSN_ERRORED; index <= `KAY_RSN_DRAINING; index++)
+      if (values[index] != counts[port][index] + changes[index])
+        env.fail($sformatf("%s: port %0d %s counter went from %0d to %0d, expected +%0d", step, port,
+                           counter_name(index), counts[port][index], values[index], changes[index]));
+  endtask
+
+  task send_extra(kay_member member, int chunk, kay_fault_e fault);
+    kay_request request = member.queue(chunk, now, fault, 0, 1);
+    while (member.driver.requests.size() > 0) cycles(1);
+    cycles(40);
+  endtask
+
+  virtual task body();
+    kay_group_cfg all = env.scenario.groups[0];
+    kay_group_cfg pair = env.scenario.groups[1];
+    kay_group_cfg spare = env.scenario.groups[2];
+    kay_member first = env.member(pair.gid, pair.ranks[0]);
+    kay_member second = env.member(pair.gid, pair.ranks[1]);
+    kay_member opener;
+    kay_member closer;
+    int changes[COUNTERS];
+    int chunk;
+
+    env.calm = 0;
+    env.load_all();
+
+    // Ingress faults on every port
+    snapshot();
+    for (int port = 0; port < env.ports; port++) begin
+      kay_member member = null;
+      foreach (all.ranks[slot]) if (all.port_of[all.ranks[slot]] == port) member = env.member(all.gid, all.ranks[slot]);
+      if (member == null) continue;
+      for (int fault = FAULT_ERRORED; fault <= FAULT_FORMAT; fault++)
+        send_extra(member, all.chunk_at(0), kay_fault_e'(fault));
+      foreach (changes[index]) changes[index] = 0;
+      changes[`KAY_RSN_ERRORED] = 1;
+      changes[`KAY_RSN_LENGTH] = 4;
+      changes[`KAY_RSN_KEEP] = 3;
+      changes[`KAY_RSN_PROTOCOL] = 1;
+      changes[`KAY_RSN_UNKNOWN] = 1;
+      changes[`KAY_RSN_RANK] = 3;
+      changes[`KAY_RSN_FORMAT] = 1;
+      expect_changes("ingress faults", port, changes);
+    end
+
+    // Duplicate while the slot accepts, then late after completion
+    chunk = pair.chunk_at(0);
+    snapshot();
+    first.plan(chunk, now);
+    cycles(200);
+    send_extra(first, chunk, FAULT_DUPLICATE);
+    second.plan(chunk, now);
+    wait_group_chunk(pair, chunk, 3000);
+    cycles(100);
+    send_extra(first, chunk, FAULT_LATE);
+    foreach (changes[index]) changes[index] = 0;
+    changes[`KAY_RSN_DUPLICATE] = 1;
+    changes[`KAY_RSN_LATE] = 1;
+    expect_changes("duplicate and late", first.port, changes);
+
+    // Count that differs from the slot's count
+    chunk = pair.chunk_at(1);
+    snapshot();
+    first.plan(chunk, now);
+    cycles(200);
+    send_extra(second, chunk, FAULT_COUNT);
+    foreach (changes[index]) changes[index] = 0;
+    changes[`KAY_RSN_LENGTH] = 1;
+    expect_changes("count mismatch", second.port, changes);
+    second.plan(chunk, now);
+    wait_group_chunk(pair, chunk, 3000);
+
+    // Before the window base, and beyond the window
+    snapshot();
+    send_extra(first, (pair.base - 1) & 16'hFFFF, FAULT_LATE);
+    foreach (changes[index]) changes[index] = 0;
+    changes[`KAY_RSN_LATE] = 1;
+    expect_changes("before the window", first.port, changes);
+    snapshot();
+    send_extra(first, pair.chunk_at(2 + WINDOW), FAULT_NONE);
+    cycles(100);
+    foreach (changes[index]) changes[index] = 0;
+    changes[`KAY_RSN_BUSY] = 1;
+    expect_changes("beyond the window", first.port, changes);
+
+    // Quota: the second open chunk of a one-slot group is refused
+    snapshot();
+    first.busy_delay_min = 1500;
+    first.busy_delay_max = 2000;
+    first.plan(pair.chunk_at(2), now);
+    first.plan(pair.chunk_at(3), now);
+    cycles(300);
+    foreach (changes[index]) changes[index] = 0;
+    changes[`KAY_RSN_BUSY] = 1;
+    expect_changes("quota", first.port, changes);
+    second.plan(pair.chunk_at(2), now);
+    second.plan(pair.chunk_at(3), now);
+    wait_group_chunk(pair, pair.chunk_at(3), 5000);
+
+    // Draining while a chunk holds a slot, then unknown once the group is free
+    env.host.write_ok(`KAY_REG_INT_ENABLE, 32'h1);
+    opener = env.member(spare.gid, spare.ranks[0]);
+    closer = env.member(spare.gid, spare.ranks[1]);
+    opener.plan(spare.chunk_at(0), now);
+    cycles(200);
+    env.host.teardown(spare.gid);
+    snapshot();
+    closer.plan(spare.chunk_at(1), now);
+    wait_chunk(closer, spare.chunk_at(1), 3000);
+    foreach (changes[index]) changes[index] = 0;
+    changes[`KAY_RSN_DRAINING] = 1;
+    expect_changes("draining", closer.port, changes);
+    closer.plan(spare.chunk_at(0), now);
+    wait_group_chunk(spare, spare.chunk_at(0), 3000);
+    env.host.wait_free(spare.gid, 5000);
+    cycles(4);
+    if (!env.axil.irq) env.fail("irq low after a group was freed with the interrupt enabled");
+    expect_register(`KAY_REG_INT_STATUS, 32'h1, 32'h1, "group_freed cause");
+    env.host.write_ok(`KAY_REG_INT_STATUS, 32'h1);
+    cycles(4);
+    if (env.axil.irq) env.fail("irq still high after the cause was cleared");
+    snapshot();
+    send_extra(opener, spare.chunk_at(1), FAULT_NONE);
+    foreach (changes[index]) changes[index] = 0;
+    changes[`KAY_RSN_UNKNOWN] = 1;
+    expect_changes("freed group", opener.port, changes);
+
+    // The remaining chunks run to the end
+    foreach (env.members[index]) if (env.members[index].cfg.gid == spare.gid) env.members[index].abandon_all();
+    first.busy_delay_min = 40;
+    first.busy_delay_max = 300;
+    env.plan_all(50);
+    finish_traffic(100000);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Timeout with retries
+// ----------------------------------------------------------------------------
+
+class kay_test_timeout extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    int late_sends = 0;
+    env.calm = 0;
+    env.load_all();
+    env.plan_all(100);
+
+    // Hold back one member of every third chunk until past its timeout
+    foreach (env.scenario.groups[group_index]) begin
+      kay_group_cfg cfg = env.scenario.groups[group_index];
+      for (int index = 1; index < cfg.chunks; index += 3) begin
+        kay_member member = env.member(cfg.gid, cfg.ranks[$urandom_range(cfg.ranks.size() - 1, 0)]);
+        delay_send(member, cfg.chunk_at(index), now + cfg.timeout + 600 + 400 * index);
+        late_sends++;
+      end
+    end
+    finish_traffic(400000);
+    $display("timeout: %0d held-back sends, %0d abort NACKs", late_sends, env.sb.nacks[`KAY_OP_NACK_ABORT]);
+    if (env.sb.nacks[`KAY_OP_NACK_ABORT] == 0) env.fail("no chunk was aborted");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Last member arriving at the timeout
+// ----------------------------------------------------------------------------
+
+class kay_test_timeout_race extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kay_group_cfg cfg = env.scenario.groups[0];
+    int completed_first = 0;
+    int aborted = 0;
+    int offset = cfg.timeout - 24;
+    env.calm = 0;
+    env.load_all();
+    for (int index = 0; index < cfg.chunks; index++) begin
+      int chunk = cfg.chunk_at(index);
+      int aborts_before = env.sb.nacks[`KAY_OP_NACK_ABORT];
+      longint start = now + 2;
+      kay_member last = env.member(cfg.gid, cfg.ranks[cfg.ranks.size()-1]);
+      foreach (cfg.ranks[slot]) if (cfg.ranks[slot] != last.rank) env.member(cfg.gid, cfg.ranks[slot]).plan(chunk, start);
+      last.plan(chunk, start + offset);
+      wait_group_chunk(cfg, chunk, cfg.timeout * 4 + 4000);
+      if (env.sb.nacks[`KAY_OP_NACK_ABORT] == aborts_before) completed_first++;
+      else aborted++;
+      offset += 2;
+      if (offset > cfg.timeout + env.slots + 40) offset = cfg.timeout - 24;
+      cycles(60);
+    end
+    $display("timeout race: %0d chunks completed at the first attempt, %0d aborted and resent", completed_first,
+             aborted);
+    env.drain();
+    env.check_end();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// A copy arriving while the slot's result is read
+// ----------------------------------------------------------------------------
+
+class kay_test_copy_race extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kay_group_cfg cfg = env.scenario.groups[0];
+    int spacing = cfg.in_beats() + 1;
+    int counters[MAX_PORTS][COUNTERS];
+    int repeats = 0;
+    int duplicate = 0;
+    int late = 0;
+    env.calm = 0;
+    env.load_all();
+    for (int index = 0; index < cfg.chunks; index++) begin
+      int chunk = cfg.chunk_at(index);
+      longint start = now + 2;
+      kay_member echo = env.member(cfg.gid, cfg.ranks[index % cfg.ranks.size()]);
+      foreach (cfg.ranks[slot]) env.member(cfg.gid, cfg.ranks[slot]).plan(chunk, start);
+      void'(echo.queue(chunk, start + index % (spacing * 3), FAULT_DUPLICATE, 0, 1));
+      repeats++;
+      wait_group_chunk(cfg, chunk, 5000);
+      cycles(50);
+    end
+    env.drain();
+    env.read_all_counters(counters);
+    for (int port = 0; port < env.ports; port++) begin
+      duplicate += counters[port][`KAY_RSN_DUPLICATE];
+      late += counters[port][`KAY_RSN_LATE];
+    end
+    $display("copy race: %0d repeated copies, %0d dropped as duplicate, %0d as late", repeats, duplicate, late);
+    if (duplicate + late != repeats)
+      env.fail($sformatf("%0d repeated copies but %0d duplicate and late drops", repeats, duplicate + late));
+    env.check_end();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Teardown with chunks in flight, then a new load of the group
+// ----------------------------------------------------------------------------
+
+class kay_test_teardown extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kay_group_cfg torn[$];
+    int status;
+    int generation[2];
+    int total_chunks = 0;
+    env.calm = 0;
+    env.model.decision_slack = 4000;
+    env.host.write_ok(`KAY_REG_INT_ENABLE, 32'h1);
+    env.load_all();
+    foreach (env.scenario.groups[index]) total_chunks += env.scenario.groups[index].chunks;
+    env.plan_all(200);
+
+    // Tear down two groups with chunks open
+    while (env.sb.results < total_chunks) cycles(10);
+    torn.push_back(env.scenario.groups[0]);
+    torn.push_back(env.scenario.groups[1]);
+    foreach (torn[index]) begin
+      env.host.group_state(torn[index].gid, status, generation[index]);
+      env.host.teardown(torn[index].gid);
+    end
+    foreach (torn[index]) begin
+      env.host.wait_free(torn[index].gid, torn[index].timeout * 4 + 20000);
+      foreach (env.members[slot]) if (env.members[slot].cfg == torn[index]) env.members[slot].abandon_all();
+    end
+    expect_register(`KAY_REG_INT_STATUS, 32'h1, 32'h1, "group_freed after teardown");
+    if (!env.axil.irq) env.fail("irq low with group_freed set and enabled");
+    env.host.write_ok(`KAY_REG_INT_STATUS, 32'h1);
+    env.wait_members(200000);
+
+    // Load the first group again at a new base and run it
+    torn[0].base = (torn[0].base + 4000) & 16'hFFFF;
+    env.host.load(torn[0]);
+    env.host.group_state(torn[0].gid, status, generation[1]);
+    if (status != STATUS_ACTIVE || generation[1] != ((generation[0] + 1) & 8'hFF))
+      env.fail($sformatf("group %0d after its second load: status %0d generation %0d, first generation %0d",
+                         torn[0].gid, status, generation[1], generation[0]));
+    foreach (env.members[slot])
+      if (env.members[slot].cfg == torn[0]) begin
+        env.members[slot].reset();
+        for (int index = 0; index < torn[0].chunks; index++) env.members[slot].plan(torn[0].chunk_at(index), now);
+      end
+    finish_traffic(200000);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// One egress port held while its members are refused busy
+// ----------------------------------------------------------------------------
+
+class kay_test_held_port extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kay_group_cfg held = env.scenario.groups[0];
+    kay_group_cfg free_running = env.scenario.groups[1];
+    int hold = plusarg("HOLD", 6000);
+    int completed_before;
+    int during;
+    int stalled = 0;
+    int worst_other = 0;
+    int run[MAX_PORTS];
+
+    env.load_all();
+    env.sinks[0].mode = READY_HELD;
+    env.plan_all(20);
+    completed_before = env.sb.completed.exists(free_running.gid) ? env.sb.completed[free_running.gid] : 0;
+    for (int port = 0; port < MAX_PORTS; port++) run[port] = 0;
+    repeat (hold) begin
+      cycles(1);
+      for (int port = 0; port < env.ports; port++) begin
+        virtual kay_axis_if vif = ingress_ports[port];
+        run[port] = vif.tvalid && !vif.tready ? run[port] + 1 : 0;
+        if (port == 0 && run[port] > stalled) stalled = run[port];
+        if (port != 0 && run[port] > worst_other) worst_other = run[port];
+      end
+    end
+    during = (env.sb.completed.exists(free_running.gid) ? env.sb.completed[free_running.gid] : 0) - completed_before;
+    $display("held port: port 0 ingress stalled up to %0d cycles, other ports up to %0d; group %0d completed %0d chunks during the hold",
+             stalled, worst_other, free_running.gid, during);
+    if (during == 0) env.fail("a group without members on the held port made no progress");
+    if (env.sb.nacks[`KAY_OP_NACK_BUSY] == 0) env.fail("no busy NACK while the port was held");
+    env.sinks[0].mode = READY_OPEN;
+    finish_traffic(200000);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Reset in mid-traffic, with accesses in the first cycle after it
+// ----------------------------------------------------------------------------
+
+class kay_test_reset extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    int rounds = plusarg("ROUNDS", 3);
+    for (int round = 0; round < rounds; round++) begin
+      longint release_time;
+      bit [31:0] status;
+      bit [ 1:0] response;
+      kay_packet first_packets[$];
+
+      env.host.write_ok(`KAY_REG_INT_ENABLE, 32'hF);
+      env.load_all();
+      env.plan_all(100);
+      cycles($urandom_range(3000, 300));
+
+      // Reset while packets are on the wires
+      env.axil.rst_n <= 1'b0;
+      env.host.idle();
+      for (int port = 0; port < env.ports; port++) env.drivers[port].flush();
+      foreach (env.members[index]) env.members[index].reset();
+      env.model.reset();
+      env.sb.reset();
+      cycles($urandom_range(20, 1));
+
+      // One contribution per port waits for the first cycle after reset; every
+      // group is free by then, so each lands in the unknown counter
+      for (int port = 0; port < env.ports; port++)
+        foreach (env.members[index])
+          if (env.members[index].port == port) begin
+            void'(env.members[index].queue(env.members[index].cfg.chunk_at(0), 0, FAULT_NONE, 0, 1));
+            break;
+          end
+      env.sb.watch_first = 1;
+      env.sb.first_packets.delete();
+      env.axil.rst_n <= 1'b1;
+      release_time = now + 1;
+      env.host.read(`KAY_REG_STATUS, status, response);
+      if (response != 0 || status[0] != 1'b1)
+        env.fail($sformatf("STATUS read in the first cycle after reset: %08h response %0d", status, response));
+      while (env.sb.first_packets.size() < env.ports && now < release_time + 200) cycles(1);
+      env.sb.watch_first = 0;
+      foreach (env.sb.first_packets[index])
+        if (env.sb.first_packets[index].first_time != release_time)
+          env.fail($sformatf("port %0d took its first beat at cycle %0d, reset ended at %0d",
+                             env.sb.first_packets[index].port, env.sb.first_packets[index].first_time,
+                             release_time));
+      if (env.sb.first_packets.size() != env.ports)
+        env.fail($sformatf("%0d of %0d ports took a packet after reset", env.sb.first_packets.size(), env.ports));
+      cycles(100);
+      for (int port = 0; port < env.ports; port++) expect_counter(port, `KAY_RSN_UNKNOWN, 1, "first packet");
+      expect_register(`KAY_REG_INT_ENABLE, 0, 32'hFFFF_FFFF, "INT_ENABLE after reset");
+    end
+
+    // A full run after the last reset
+    env.load_all();
+    env.plan_all(100);
+    finish_traffic(200000);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Lost tlast on every port
+// ----------------------------------------------------------------------------
+
+class kay_test_lost_tlast extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kay_group_cfg cfg = env.scenario.groups[0];
+    int index = 0;
+    env.load_all();
+    for (int port = 0; port < env.ports; port++) begin
+      kay_member member = null;
+      foreach (cfg.ranks[slot]) if (cfg.port_of[cfg.ranks[slot]] == port) member = env.member(cfg.gid, cfg.ranks[slot]);
+      if (member == null || index + 1 >= cfg.chunks) continue;
+
+      // The member's packet loses tlast and swallows its next packet
+      foreach (cfg.ranks[slot])
+        if (cfg.ranks[slot] != member.rank) begin
+          env.member(cfg.gid, cfg.ranks[slot]).plan(cfg.chunk_at(index), now);
+          env.member(cfg.gid, cfg.ranks[slot]).plan(cfg.chunk_at(index + 1), now);
+        end
+      member.state[index] = kay_member::PENDING;
+      member.state[index + 1] = kay_member::PENDING;
+      member.planned += 2;
+      void'(member.queue(cfg.chunk_at(index), now, FAULT_LOST_TLAST, 0, 0));
+      void'(member.queue(cfg.chunk_at(index + 1), now, FAULT_NONE, 0, 0));
+      cycles(400);
+      expect_counter(port, `KAY_RSN_LENGTH, 1, "lost tlast");
+
+      // Both are sent again and the port carries on
+      void'(member.queue(cfg.chunk_at(index), now, FAULT_NONE, 1, 0));
+      void'(member.queue(cfg.chunk_at(index + 1), now, FAULT_NONE, 1, 0));
+      wait_group_chunk(cfg, cfg.chunk_at(index + 1), 5000);
+      index += 2;
+    end
+    env.drain();
+    env.check_end();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Registers, commands and interrupts
+// ----------------------------------------------------------------------------
+
+class kay_test_registers extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  task expect_refused(kay_group_cfg cfg, string why);
+    bit [31:0] status;
+    env.host.stage(cfg);
+    env.host.command(`KAY_CMD_LOAD, cfg.gid, status);
+    if (!status[1]) env.fail($sformatf("LOAD with %s was not refused (CMD_STATUS %08h)", why, status));
+    expect_register(`KAY_REG_INT_STATUS, 32'h2, 32'h2, {"cmd_refused after ", why});
+    env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
+  endtask
+
+  virtual task body();
+    bit [31:0] value;
+    bit [ 1:0] response;
+    bit [31:0] build_word;
+    kay_group_cfg cfg = env.scenario.groups[0];
+    kay_group_cfg bad;
+    int status;
+    int generation;
+
+    // Identity and build
+    build_word = {8'(env.max_members), 8'(env.slots), 8'(env.lanes), 4'd0, 4'(env.ports)};
+    expect_register(`KAY_REG_ID, `KAY_ID_VALUE, 32'hFFFF_FFFF, "ID");
+    expect_register(`KAY_REG_BUILD, build_word, 32'hFFFF_FF0F, "BUILD");
+    expect_register(`KAY_REG_STATUS, 1, 1, "STATUS.ready");
+    expect_register(`KAY_REG_ERR_INFO, 0, 32'hFFFF_FFFF, "ERR_INFO");
+    expect_register(`KAY_REG_ERR_CHUNK, 0, 32'hFFFF_FFFF, "ERR_CHUNK");
+
+    // Unmapped addresses
+    env.host.read(16'h0F00, value, response);
+    if (response != 2'b10) env.fail($sformatf("read of unmapped 0F00 answered %0d", response));
+    env.host.write(16'h0F04, 32'h1234, response);
+    if (response != 2'b10) env.fail($sformatf("write to unmapped 0F04 answered %0d", response));
+
+    // Enables hold their value; strobes are ignored
+    env.host.random_strobe = 1;
+    env.host.write_ok(`KAY_REG_INT_ENABLE, 32'hA);
+    expect_register(`KAY_REG_INT_ENABLE, 32'hA, 32'hF, "INT_ENABLE with random strobes");
+    env.host.random_strobe = 0;
+    env.host.write_ok(`KAY_REG_INT_ENABLE, 32'h3);
+
+    // Refused loads
+    bad = new();
+    bad.copy_from(cfg);
+    bad.in_fmt = 2;
+    expect_refused(bad, "an fp32 input format");
+    bad.copy_from(cfg);
+    bad.members = 0;
+    for (int port = 0; port < MAX_PORTS; port++) bad.port_mask[port] = 0;
+    expect_refused(bad, "an empty bitmap");
+    if (env.max_members < 64) begin
+      bad.copy_from(cfg);
+      bad.members[env.max_members] = 1;
+      bad.port_mask[0][env.max_members] = 1;
+      expect_refused(bad, "a rank above MAX_MEMBERS");
+    end
+    bad.copy_from(cfg);
+    bad.port_mask[(cfg.port_of[cfg.ranks[0]] + 1) % env.ports][cfg.ranks[0]] = 1;
+    expect_refused(bad, "overlapping port masks");
+    bad.copy_from(cfg);
+    bad.port_mask[cfg.port_of[cfg.ranks[0]]][cfg.ranks[0]] = 0;
+    expect_refused(bad, "port masks short of the bitmap");
+    bad.copy_from(cfg);
+    bad.quota = 0;
+    expect_refused(bad, "quota 0");
+    bad.copy_from(cfg);
+    bad.quota = env.slots + 1;
+    expect_refused(bad, "quota above SLOTS");
+    if (!env.axil.irq) env.fail("irq low with cmd_refused enabled");
+    env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
+    cycles(4);
+
+    // Tree-mode fields must be zero
+    bad.copy_from(cfg);
+    env.host.stage(bad);
+    env.host.write_ok(`KAY_REG_CHILD_LO, 1);
+    env.host.command(`KAY_CMD_LOAD, bad.gid, value);
+    if (!value[1]) env.fail("LOAD with CHILD_LO set was not refused");
+    env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
+
+    // Teardown of a free group is refused
+    env.host.command(`KAY_CMD_TEARDOWN, cfg.gid, value);
+    if (!value[1]) env.fail("TEARDOWN of a free group was not refused");
+    env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
+
+    // Good load, read-back through READ, second load refused
+    env.host.load(cfg);
+    env.host.group_state(cfg.gid, status, generation);
+    if (status != STATUS_ACTIVE) env.fail($sformatf("group %0d status %0d after LOAD", cfg.gid, status));
+    env.host.stage(env.scenario.groups[env.scenario.groups.size() - 1]);
+    env.host.command(`KAY_CMD_READ, cfg.gid, value);
+    if (value[1]) env.fail("READ of an active group was refused");
+    expect_register(`KAY_REG_MEMBER_LO, cfg.members[31:0], 32'hFFFF_FFFF, "read-back MEMBER_LO");
+    expect_register(`KAY_REG_MEMBER_HI, cfg.members[63:32], 32'hFFFF_FFFF, "read-back MEMBER_HI");
+    expect_register(`KAY_REG_CFG0, cfg.cfg0(), 32'h7F7F_7F7F, "read-back CFG0");
+    expect_register(`KAY_REG_TIMEOUT, cfg.timeout, 32'hFF_FFFF, "read-back TIMEOUT");
+    expect_register(`KAY_REG_BASE_CHUNK, cfg.base, 32'hFFFF, "read-back BASE_CHUNK");
+    for (int port = 0; port < env.ports; port++) begin
+      expect_register(`KAY_REG_PORT_MASK + 8 * port, cfg.port_mask[port][31:0], 32'hFFFF_FFFF, "read-back PORT_MASK_LO");
+      expect_register(`KAY_REG_PORT_MASK + 8 * port + 4, cfg.port_mask[port][63:32], 32'hFFFF_FFFF,
+                      "read-back PORT_MASK_HI");
+    end
+    env.host.stage(cfg);
+    env.host.command(`KAY_CMD_LOAD, cfg.gid, value);
+    if (!value[1]) env.fail("LOAD of an active group was not refused");
+    env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
+
+    // Traffic on the loaded group, then counters cleared
+    foreach (env.scenario.groups[index]) if (index > 0) env.host.load(env.scenario.groups[index]);
+    env.plan_all(50);
+    finish_traffic(100000);
+    env.host.write_ok(`KAY_REG_COUNTER_CLR, 1);
+    env.model.counters_cleared();
+    cycles(4);
+    for (int port = 0; port < env.ports; port++)
+      for (int index = 0; index < COUNTERS; index++) expect_counter(port, index, 0, "after COUNTER_CLR");
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Targets
+// ----------------------------------------------------------------------------
+
+class kay_test_throughput extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    int window = plusarg("WINDOW", 20000);
+    int offered = 0;
+    int accepted = 0;
+    int value;
+    longint start;
+    real ratio;
+
+    env.load_all();
+    start = now;
+    env.plan_all(plusarg("SKEW", 800));
+    cycles(window);
+    for (int port = 0; port < env.ports; port++) env.drivers[port].paused = 1;
+
+    // Packets on the wires finish, then every decision is counted
+    while (env.ports_sending()) cycles(1);
+    for (int port = 0; port < env.ports; port++) offered += env.drivers[port].packets_sent;
+    cycles(300);
+    for (int port = 0; port < env.ports; port++) begin
+      read_counter(port, `KAY_RSN_ACCEPTED, value);
+      accepted += value;
+    end
+    ratio = offered == 0 ? 0.0 : 100.0 * accepted / offered;
+    $display("throughput: %0d of %0d offered packets accepted in %0d cycles (%.2f%%), target 97%%", accepted,
+             offered, now - start, ratio);
+    if (ratio < 97.0) env.fail($sformatf("throughput target missed: %.2f%% accepted", ratio));
+
+    for (int port = 0; port < env.ports; port++) env.drivers[port].paused = 0;
+    finish_traffic(400000);
+  endtask
+endclass
+
+class kay_test_latency extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  task run_chunk(kay_group_cfg cfg, int chunk, int lag);
+    longint start = now + 2;
+    foreach (cfg.ranks[slot])
+      env.member(cfg.gid, cfg.ranks[slot]).plan(chunk, slot == cfg.ranks.size() - 1 ? start + lag : start);
+    wait_group_chunk(cfg, chunk, 5000);
+    cycles(30);
+  endtask
+
+  virtual task body();
+    longint lone;
+    longint together;
+    env.load_all();
+
+    // A lone final contribution
+    env.sb.clear_latency();
+    foreach (env.scenario.groups[group_index]) begin
+      kay_group_cfg cfg = env.scenario.groups[group_index];
+      for (int index = 0; index < cfg.chunks / 2; index++) run_chunk(cfg, cfg.chunk_at(index), 200);
+    end
+    lone = env.sb.latency_max;
+    $display("latency, lone final contribution: max %0d cycles over %0d port samples, target 64", lone,
+             env.sb.latency_samples);
+
+    // Every member in one cycle
+    env.sb.clear_latency();
+    foreach (env.scenario.groups[group_index]) begin
+      kay_group_cfg cfg = env.scenario.groups[group_index];
+      for (int index = cfg.chunks / 2; index < cfg.chunks; index++) run_chunk(cfg, cfg.chunk_at(index), 0);
+    end
+    together = env.sb.latency_max;
+    $display("latency, all members in one cycle: max %0d cycles over %0d port samples, target 64", together,
+             env.sb.latency_samples);
+
+    if (lone > 64 || together > 64)
+      env.fail($sformatf("latency target missed: %0d and %0d cycles", lone, together));
+    env.drain();
+    env.check_end();
+  endtask
+endclass
+
+class kay_test_robustness extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  // Completions within the window, for clean and for faulty groups
+  task phase(int corrupt, int window, output int clean, output int faulty);
+    longint start;
+    env.load_all();
+    for (int port = 0; port < env.ports; port++) env.drivers[port].corrupt_permille = corrupt;
+    start = now;
+    env.plan_all(100);
+    cycles(window);
+    clean = 0;
+    faulty = 0;
+    foreach (env.scenario.groups[index]) begin
+      kay_group_cfg cfg = env.scenario.groups[index];
+      int done = 0;
+      longint times[$];
+      if (env.sb.completion_times.exists(cfg.gid)) times = env.sb.completion_times[cfg.gid];
+      foreach (times[slot]) done += times[slot] <= start + window;
+      if (cfg.faulty) faulty += done;
+      else clean += done;
+    end
+    finish_traffic(400000);
+  endtask
+
+  virtual task body();
+    int window = plusarg("WINDOW", 8000);
+    int clean[2];
+    int faulty[2];
+    real clean_ratio;
+    real faulty_ratio;
+
+    phase(0, window, clean[0], faulty[0]);
+    if (env.errors + env.model.error_count > 0) return;
+
+    // Same offered traffic with corrupted packets in the faulty groups
+    env.reset(reset_cycles);
+    cycles(2);
+    env.calm = 0;
+    phase(plusarg("CORRUPT", 20), window, clean[1], faulty[1]);
+
+    clean_ratio = clean[0] == 0 ? 0.0 : 100.0 * clean[1] / clean[0];
+    faulty_ratio = faulty[0] == 0 ? 0.0 : 100.0 * faulty[1] / faulty[0];
+    $display("robustness: clean groups %0d of %0d chunks (%.1f%%), faulty groups %0d of %0d (%.1f%%) in %0d cycles, target 95%%",
+             clean[1], clean[0], clean_ratio, faulty[1], faulty[0], faulty_ratio, window);
+    if (clean_ratio < 95.0) env.fail($sformatf("robustness target missed: %.1f%% clean goodput", clean_ratio));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Test by name
+// ----------------------------------------------------------------------------
+
+function automatic kay_test kay_test_create(string name, kay_env env);
+  kay_test_traffic traffic;
+  kay_test_same_cycle same_cycle;
+  kay_test_drop_reasons drop_reasons;
+  kay_test_timeout timeout;
+  kay_test_timeout_race timeout_race;
+  kay_test_copy_race copy_race;
+  kay_test_teardown teardown;
+  kay_test_held_port held_port;
+  kay_test_reset reset;
+  kay_test_lost_tlast lost_tlast;
+  kay_test_registers registers;
+  kay_test_throughput throughput;
+  kay_test_latency latency;
+  kay_test_robustness robustness;
+  case (name)
+    "traffic": begin
+      traffic = new(env);
+      return traffic;
+    end
+    "same_cycle": begin
+      same_cycle = new(env);
+      return same_cycle;
+    end
+    "drop_reasons": begin
+      drop_reasons = new(env);
+      return drop_reasons;
+    end
+    "timeout": begin
+      timeout = new(env);
+      return timeout;
+    end
+    "timeout_race": begin
+      timeout_race = new(env);
+      return timeout_race;
+    end
+    "copy_race": begin
+      copy_race = new(env);
+      return copy_race;
+    end
+    "teardown": begin
+      teardown = new(env);
+      return teardown;
+    end
+    "held_port": begin
+      held_port = new(env);
+      return held_port;
+    end
+    "reset": begin
+      reset = new(env);
+      return reset;
+    end
+    "lost_tlast": begin
+      lost_tlast = new(env);
+      return lost_tlast;
+    end
+    "registers": begin
+      registers = new(env);
+      return registers;
+    end
+    "throughput": begin
+      throughput = new(env);
+      return throughput;
+    end
+    "latency": begin
+      latency = new(env);
+      return latency;
+    end
+    "robustness": begin
+      robustness = new(env);
+      return robustness;
+    end
+    default: return null;
+  endcase
+endfunction
