@@ -1,0 +1,562 @@
+// ============================================================================
+// kay_tracker_decide.v
+// Tracker decision stage, state commit and event outputs
+// ============================================================================
+
+`default_nettype none
+`include "kay_defs.vh"
+
+module kay_tracker_decide #(
+    parameter MAX_MEMBERS = 64
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    // Event
+    input  wire                      ev_valid,
+    input  wire [               1:0] ev_kind,
+    input  wire [   `KAY_PORT_W-1:0] ev_port,
+    input  wire [               3:0] ev_opcode,
+    input  wire [  `KAY_GROUP_W-1:0] ev_group,
+    input  wire [  `KAY_CHUNK_W-1:0] ev_chunk,
+    input  wire [   `KAY_RANK_W-1:0] ev_rank,
+    input  wire [  `KAY_COUNT_W-1:0] ev_count,
+    input  wire [    `KAY_GEN_W-1:0] ev_generation,
+    input  wire [   MAX_MEMBERS-1:0] ev_members,
+    input  wire [  `KAY_QUOTA_W-1:0] ev_quota,
+    input  wire [`KAY_TIMEOUT_W-1:0] ev_timeout,
+    input  wire [               1:0] ev_out_fmt,
+    input  wire [  `KAY_SCALE_W-1:0] ev_out_scale,
+    input  wire                      ev_sat_policy,
+    input  wire [   `KAY_SLOT_W-1:0] ev_slot,
+    input  wire [  `KAY_ALLOC_W-1:0] ev_alloc,
+    input  wire                      ev_force,
+    input  wire                      ev_completed,
+    input  wire                      ev_ctl_op,
+    // Slot view
+    input  wire                      slot_hit,
+    input  wire [   `KAY_SLOT_W-1:0] slot_hit_slot,
+    input  wire                      slot_in_use,
+    input  wire [               1:0] slot_state,
+    input  wire [  `KAY_ALLOC_W-1:0] slot_alloc,
+    input  wire [  `KAY_COUNT_W-1:0] slot_count,
+    input  wire [   MAX_MEMBERS-1:0] slot_bitmap,
+    input  wire                      slot_first_valid,
+    input  wire [   `KAY_SLOT_W-1:0] slot_first_slot,
+    input  wire [  `KAY_ALLOC_W-1:0] slot_first_alloc,
+    input  wire                      slot_second_valid,
+    input  wire [   `KAY_SLOT_W-1:0] slot_second_slot,
+    input  wire [  `KAY_ALLOC_W-1:0] slot_second_alloc,
+    // Group view
+    input  wire [               1:0] group_status,
+    input  wire [    `KAY_GEN_W-1:0] group_generation,
+    input  wire [  `KAY_CHUNK_W-1:0] group_base,
+    input  wire [   `KAY_WINDOW-1:0] group_done,
+    input  wire [`KAY_MEMBERS_W-1:0] group_slots,
+    input  wire [  `KAY_CHUNK_W-1:0] group_offset,
+    // Slot commit
+    output wire                      slot_wr_en,
+    output wire [   `KAY_SLOT_W-1:0] slot_wr_slot,
+    output wire                      slot_wr_cam_valid,
+    output wire                      slot_wr_in_use,
+    output wire [               1:0] slot_wr_state,
+    output wire [  `KAY_ALLOC_W-1:0] slot_wr_alloc,
+    output wire [  `KAY_GROUP_W-1:0] slot_wr_group,
+    output wire [  `KAY_CHUNK_W-1:0] slot_wr_chunk,
+    output wire [  `KAY_COUNT_W-1:0] slot_wr_count,
+    output wire [   MAX_MEMBERS-1:0] slot_wr_bitmap,
+    // Group commit
+    output wire                      group_wr_en,
+    output wire [  `KAY_GROUP_W-1:0] group_wr_group,
+    output wire [               1:0] group_wr_status,
+    output wire [    `KAY_GEN_W-1:0] group_wr_generation,
+    output wire [  `KAY_CHUNK_W-1:0] group_wr_base,
+    output wire [   `KAY_WINDOW-1:0] group_wr_done,
+    output wire [`KAY_MEMBERS_W-1:0] group_wr_slots,
+    // Previous commit, for the earlier stages
+    output wire                      last_slot_write,
+    output wire [   `KAY_SLOT_W-1:0] last_slot_index,
+    output wire                      last_slot_cam_valid,
+    output wire [  `KAY_GROUP_W-1:0] last_slot_group,
+    output wire [  `KAY_CHUNK_W-1:0] last_slot_chunk,
+    output wire                      last_group_write,
+    output wire [  `KAY_GROUP_W-1:0] last_group_index,
+    output wire [    `KAY_GEN_W-1:0] last_group_generation,
+    output wire [  `KAY_CHUNK_W-1:0] last_group_base,
+    output wire [   `KAY_WINDOW-1:0] last_group_done,
+    output wire [`KAY_MEMBERS_W-1:0] last_group_slots,
+    // Control results
+    output wire                      ctl_done_valid,
+    output wire [  `KAY_GROUP_W-1:0] ctl_done_group,
+    output wire                      freed_valid,
+    output wire [  `KAY_GROUP_W-1:0] freed_group,
+    // Decision
+    output wire                      dec_valid,
+    output wire [   `KAY_PORT_W-1:0] dec_port,
+    output wire [ `KAY_REASON_W-1:0] dec_outcome,
+    output wire [   `KAY_SLOT_W-1:0] dec_slot,
+    output wire [  `KAY_ALLOC_W-1:0] dec_alloc,
+    output wire [  `KAY_GROUP_W-1:0] dec_group,
+    output wire [  `KAY_CHUNK_W-1:0] dec_chunk,
+    output wire [   `KAY_RANK_W-1:0] dec_rank,
+    // Allocation
+    output wire                      alloc_valid,
+    output wire [   `KAY_SLOT_W-1:0] alloc_slot,
+    output wire [  `KAY_ALLOC_W-1:0] alloc_alloc,
+    output wire [  `KAY_GROUP_W-1:0] alloc_group,
+    output wire [  `KAY_CHUNK_W-1:0] alloc_chunk,
+    output wire [  `KAY_COUNT_W-1:0] alloc_count,
+    output wire [`KAY_TIMEOUT_W-1:0] alloc_timeout,
+    output wire [               1:0] alloc_out_fmt,
+    output wire [  `KAY_SCALE_W-1:0] alloc_out_scale,
+    output wire                      alloc_sat_policy,
+    // Last member
+    output wire                      full_valid,
+    output wire [   `KAY_SLOT_W-1:0] full_slot,
+    output wire [  `KAY_ALLOC_W-1:0] full_alloc,
+    // Abort
+    output wire                      abort_valid,
+    output wire [   `KAY_SLOT_W-1:0] abort_slot,
+    output wire [  `KAY_ALLOC_W-1:0] abort_alloc
+);
+
+  localparam SLOT_W = `KAY_SLOT_W;
+  localparam GROUP_W = `KAY_GROUP_W;
+  localparam CHUNK_W = `KAY_CHUNK_W;
+  localparam ALLOC_W = `KAY_ALLOC_W;
+  localparam COUNT_W = `KAY_COUNT_W;
+  localparam GEN_W = `KAY_GEN_W;
+  localparam WINDOW = `KAY_WINDOW;
+  localparam WINDOW_W = 6;
+  localparam SLOTS_W = `KAY_MEMBERS_W;
+  localparam REASON_W = `KAY_REASON_W;
+
+  // Event kinds
+  localparam [1:0] EV_DESC = 2'd0;
+  localparam [1:0] EV_CTL = 2'd1;
+  localparam [1:0] EV_ABORT = 2'd2;
+  localparam [1:0] EV_FREE = 2'd3;
+
+  // Slot states
+  localparam [1:0] SLOT_ACCEPTING = 2'd0;
+  localparam [1:0] SLOT_FULL = 2'd1;
+  localparam [1:0] SLOT_ABORTING = 2'd2;
+
+  localparam [SLOTS_W-1:0] SLOTS_ONE = 1;
+  localparam [ALLOC_W-1:0] ALLOC_ONE = 1;
+  localparam [WINDOW-1:0] WINDOW_ONES = {WINDOW{1'b1}};
+
+  integer k;
+
+  wire is_desc = ev_valid && (ev_kind == EV_DESC);
+  wire is_ctl = ev_valid && (ev_kind == EV_CTL);
+  wire is_abort = ev_valid && (ev_kind == EV_ABORT);
+  wire is_free = ev_valid && (ev_kind == EV_FREE);
+
+  // ==========================================================================
+  // Bypass of the previous commit
+  // ==========================================================================
+
+  reg last_slot_write_reg;
+  reg [SLOT_W-1:0] last_slot_index_reg;
+  reg last_slot_cam_valid_reg;
+  reg last_slot_in_use_reg;
+  reg [1:0] last_slot_state_reg;
+  reg [ALLOC_W-1:0] last_slot_alloc_reg;
+  reg [GROUP_W-1:0] last_slot_group_reg;
+  reg [CHUNK_W-1:0] last_slot_chunk_reg;
+  reg [COUNT_W-1:0] last_slot_count_reg;
+  reg [MAX_MEMBERS-1:0] last_slot_bitmap_reg;
+  reg last_group_write_reg;
+  reg [GROUP_W-1:0] last_group_index_reg;
+  reg [1:0] last_group_status_reg;
+  reg [GEN_W-1:0] last_group_generation_reg;
+  reg [CHUNK_W-1:0] last_group_base_reg;
+  reg [WINDOW-1:0] last_group_done_reg;
+  reg [SLOTS_W-1:0] last_group_slots_reg;
+
+  // Slot: a descriptor takes the previous record when it now holds the key,
+  // and loses its hit when the previous commit took the key away
+  wire last_holds_key = last_slot_write_reg && last_slot_cam_valid_reg &&
+                        (last_slot_group_reg == ev_group) && (last_slot_chunk_reg == ev_chunk);
+  wire last_on_hit = last_slot_write_reg && (last_slot_index_reg == slot_hit_slot);
+  wire last_on_event_slot = last_slot_write_reg && (last_slot_index_reg == ev_slot);
+
+  wire hit = last_holds_key || (slot_hit && !last_on_hit);
+  wire [SLOT_W-1:0] hit_slot = last_holds_key ? last_slot_index_reg : slot_hit_slot;
+  wire take_last_slot = (ev_kind == EV_DESC) ? last_holds_key : last_on_event_slot;
+
+  wire cur_in_use = take_last_slot ? last_slot_in_use_reg : slot_in_use;
+  wire [1:0] cur_state = take_last_slot ? last_slot_state_reg : slot_state;
+  wire [ALLOC_W-1:0] cur_alloc = take_last_slot ? last_slot_alloc_reg : slot_alloc;
+  wire [COUNT_W-1:0] cur_count = take_last_slot ? last_slot_count_reg : slot_count;
+  wire [MAX_MEMBERS-1:0] cur_bitmap = take_last_slot ? last_slot_bitmap_reg : slot_bitmap;
+
+  // Free slot candidates after the previous commit
+  wire last_took_slot = last_slot_write_reg && last_slot_in_use_reg;
+  wire last_gave_slot = last_slot_write_reg && !last_slot_in_use_reg;
+  wire first_open = slot_first_valid &&
+                    !(last_took_slot && (last_slot_index_reg == slot_first_slot));
+  wire second_open = slot_second_valid &&
+                     !(last_took_slot && (last_slot_index_reg == slot_second_slot));
+  wire free_open = first_open || second_open || last_gave_slot;
+  wire [SLOT_W-1:0] free_slot = first_open ? slot_first_slot :
+                                second_open ? slot_second_slot : last_slot_index_reg;
+  wire [ALLOC_W-1:0] free_slot_alloc = first_open ? slot_first_alloc :
+                                       second_open ? slot_second_alloc : last_slot_alloc_reg;
+
+  // Group
+  wire take_last_group = last_group_write_reg && (last_group_index_reg == ev_group);
+  wire [1:0] cur_status = take_last_group ? last_group_status_reg : group_status;
+  wire [GEN_W-1:0] cur_generation = take_last_group ? last_group_generation_reg : group_generation;
+  wire [CHUNK_W-1:0] cur_base = take_last_group ? last_group_base_reg : group_base;
+  wire [WINDOW-1:0] cur_done = take_last_group ? last_group_done_reg : group_done;
+  wire [SLOTS_W-1:0] cur_slots = take_last_group ? last_group_slots_reg : group_slots;
+  wire [CHUNK_W-1:0] last_offset = ev_chunk - last_group_base_reg;
+  wire [CHUNK_W-1:0] cur_offset = take_last_group ? last_offset : group_offset;
+
+  // ==========================================================================
+  // Descriptor decision
+  // ==========================================================================
+
+  reg [MAX_MEMBERS-1:0] rank_bit;
+  reg [WINDOW-1:0] chunk_bit;
+
+  always @* begin
+    for (k = 0; k < MAX_MEMBERS; k = k + 1) begin
+      rank_bit[k] = (ev_rank == k[`KAY_RANK_W-1:0]);
+    end
+    for (k = 0; k < WINDOW; k = k + 1) begin
+      chunk_bit[k] = (ev_chunk[WINDOW_W-1:0] == k[WINDOW_W-1:0]);
+    end
+  end
+
+  wire before_base = cur_offset[CHUNK_W-1];
+  wire in_window = (cur_offset[CHUNK_W-1:WINDOW_W] == {(CHUNK_W - WINDOW_W) {1'b0}});
+  wire chunk_done = |(cur_done & chunk_bit);
+  wire rank_seen = |(cur_bitmap & rank_bit);
+  wire [MAX_MEMBERS-1:0] merged_bitmap = cur_bitmap | rank_bit;
+
+  wire group_unknown = (cur_status == `KAY_GSTAT_FREE) || (ev_generation != cur_generation);
+  wire group_draining = (cur_status == `KAY_GSTAT_DRAINING);
+  wire quota_reached = ({1'b0, cur_slots} >= {1'b0, ev_quota});
+
+  reg [REASON_W-1:0] outcome;
+  reg take_hit;
+  reg take_alloc;
+
+  always @* begin
+    outcome    = `KAY_RSN_ACCEPTED;
+    take_hit   = 1'b0;
+    take_alloc = 1'b0;
+    if (group_unknown) begin
+      outcome = `KAY_RSN_UNKNOWN;
+    end else if (ev_opcode == `KAY_OP_RESULT) begin
+      outcome = `KAY_RSN_PROTOCOL;
+    end else if (before_base || (in_window && chunk_done)) begin
+      outcome = `KAY_RSN_LATE;
+    end else if (hit && (cur_state != SLOT_ACCEPTING)) begin
+      outcome = `KAY_RSN_LATE;
+    end else if (hit && rank_seen) begin
+      outcome = `KAY_RSN_DUPLICATE;
+    end else if (hit && (ev_count != cur_count)) begin
+      outcome = `KAY_RSN_LENGTH;
+    end else if (hit) begin
+      take_hit = 1'b1;
+    end else if (group_draining) begin
+      outcome = `KAY_RSN_DRAINING;
+    end else if (quota_reached || !free_open || !in_window) begin
+      outcome = `KAY_RSN_BUSY;
+    end else begin
+      take_alloc = 1'b1;
+    end
+  end
+
+  wire accept_hit = is_desc && take_hit;
+  wire accept_alloc = is_desc && take_alloc;
+  wire hit_full = (merged_bitmap == ev_members);
+  wire alloc_full = (rank_bit == ev_members);
+  wire [ALLOC_W-1:0] new_alloc = free_slot_alloc + ALLOC_ONE;
+
+  // ==========================================================================
+  // Internal requests
+  // ==========================================================================
+
+  wire slot_current = cur_in_use && (cur_alloc == ev_alloc);
+  wire free_apply = is_free && slot_current;
+  wire abort_apply = is_abort && slot_current &&
+                     ((cur_state == SLOT_ACCEPTING) || (ev_force && (cur_state == SLOT_FULL)));
+
+  wire load_apply = is_ctl && (ev_ctl_op == `KAY_CTL_LOAD) && (cur_status == `KAY_GSTAT_FREE);
+  wire teardown_apply = is_ctl && (ev_ctl_op == `KAY_CTL_TEARDOWN) &&
+                        (cur_status == `KAY_GSTAT_ACTIVE);
+
+  // Window after a completed free. The base advances to the first chunk at or
+  // after it that is not done, and the bits it passes are cleared.
+  wire [WINDOW-1:0] done_set = cur_done | ((ev_completed && in_window) ? chunk_bit : {WINDOW{1'b0}});
+  wire [WINDOW_W-1:0] base_index = cur_base[WINDOW_W-1:0];
+  wire [WINDOW-1:0] from_base = WINDOW_ONES << base_index;
+  wire [WINDOW-1:0] open_bits = ~done_set;
+  wire [WINDOW-1:0] open_above = open_bits & from_base;
+  wire wrap_search = ~|open_above;
+  wire [WINDOW-1:0] search = wrap_search ? open_bits : open_above;
+  wire [WINDOW-1:0] search_first = search & (~search + {{(WINDOW - 1) {1'b0}}, 1'b1});
+  wire window_all_done = ~|open_bits;
+
+  reg [WINDOW_W-1:0] open_index;
+
+  always @* begin
+    open_index = {WINDOW_W{1'b0}};
+    for (k = 0; k < WINDOW; k = k + 1) begin
+      open_index = open_index | ({WINDOW_W{search_first[k]}} & k[WINDOW_W-1:0]);
+    end
+  end
+
+  wire [WINDOW_W-1:0] advance_low = open_index - base_index;
+  wire [WINDOW_W:0] advance = window_all_done ? 7'd64 : {1'b0, advance_low};
+  wire [WINDOW-1:0] below_open = ~(WINDOW_ONES << open_index);
+  wire [WINDOW-1:0] passed = window_all_done ? WINDOW_ONES :
+                             wrap_search ? (from_base | below_open) : (from_base & below_open);
+  wire [CHUNK_W-1:0] freed_base = cur_base + {{(CHUNK_W - WINDOW_W - 1) {1'b0}}, advance};
+  wire [WINDOW-1:0] freed_done = done_set & ~passed;
+  wire [SLOTS_W-1:0] freed_slots = cur_slots - SLOTS_ONE;
+  wire group_empties = group_draining && (freed_slots == {SLOTS_W{1'b0}});
+
+  // ==========================================================================
+  // Commit
+  // ==========================================================================
+
+  reg s_wr_en;
+  reg [SLOT_W-1:0] s_wr_slot;
+  reg s_wr_cam_valid;
+  reg s_wr_in_use;
+  reg [1:0] s_wr_state;
+  reg [ALLOC_W-1:0] s_wr_alloc;
+  reg [COUNT_W-1:0] s_wr_count;
+  reg [MAX_MEMBERS-1:0] s_wr_bitmap;
+
+  always @* begin
+    s_wr_en        = accept_hit || accept_alloc || free_apply || abort_apply;
+    s_wr_slot      = ev_slot;
+    s_wr_cam_valid = 1'b0;
+    s_wr_in_use    = cur_in_use;
+    s_wr_state     = cur_state;
+    s_wr_alloc     = cur_alloc;
+    s_wr_count     = cur_count;
+    s_wr_bitmap    = cur_bitmap;
+    if (accept_alloc) begin
+      s_wr_slot      = free_slot;
+      s_wr_cam_valid = 1'b1;
+      s_wr_in_use    = 1'b1;
+      s_wr_state     = alloc_full ? SLOT_FULL : SLOT_ACCEPTING;
+      s_wr_alloc     = new_alloc;
+      s_wr_count     = ev_count;
+      s_wr_bitmap    = rank_bit;
+    end else if (accept_hit) begin
+      s_wr_slot      = hit_slot;
+      s_wr_cam_valid = 1'b1;
+      s_wr_state     = hit_full ? SLOT_FULL : SLOT_ACCEPTING;
+      s_wr_bitmap    = merged_bitmap;
+    end else if (free_apply) begin
+      s_wr_in_use = 1'b0;
+    end else if (abort_apply) begin
+      s_wr_state = SLOT_ABORTING;
+    end
+  end
+
+  reg g_wr_en;
+  reg [1:0] g_wr_status;
+  reg [GEN_W-1:0] g_wr_generation;
+  reg [CHUNK_W-1:0] g_wr_base;
+  reg [WINDOW-1:0] g_wr_done;
+  reg [SLOTS_W-1:0] g_wr_slots;
+  reg group_freed;
+
+  always @* begin
+    g_wr_en         = accept_alloc || free_apply || load_apply || teardown_apply;
+    g_wr_status     = cur_status;
+    g_wr_generation = cur_generation;
+    g_wr_base       = cur_base;
+    g_wr_done       = cur_done;
+    g_wr_slots      = cur_slots;
+    group_freed     = 1'b0;
+    if (accept_alloc) begin
+      g_wr_slots = cur_slots + SLOTS_ONE;
+    end else if (free_apply) begin
+      g_wr_slots = freed_slots;
+      g_wr_base  = freed_base;
+      g_wr_done  = freed_done;
+      if (group_empties) begin
+        g_wr_status = `KAY_GSTAT_FREE;
+        group_freed = 1'b1;
+      end
+    end else if (load_apply) begin
+      g_wr_status     = `KAY_GSTAT_ACTIVE;
+      g_wr_generation = ev_generation;
+      g_wr_base       = ev_chunk;
+      g_wr_done       = {WINDOW{1'b0}};
+      g_wr_slots      = {SLOTS_W{1'b0}};
+    end else if (teardown_apply) begin
+      if (cur_slots == {SLOTS_W{1'b0}}) begin
+        g_wr_status = `KAY_GSTAT_FREE;
+        group_freed = 1'b1;
+      end else begin
+        g_wr_status = `KAY_GSTAT_DRAINING;
+      end
+    end
+  end
+
+  assign slot_wr_en          = s_wr_en;
+  assign slot_wr_slot        = s_wr_slot;
+  assign slot_wr_cam_valid   = s_wr_cam_valid;
+  assign slot_wr_in_use      = s_wr_in_use;
+  assign slot_wr_state       = s_wr_state;
+  assign slot_wr_alloc       = s_wr_alloc;
+  assign slot_wr_group       = ev_group;
+  assign slot_wr_chunk       = ev_chunk;
+  assign slot_wr_count       = s_wr_count;
+  assign slot_wr_bitmap      = s_wr_bitmap;
+
+  assign group_wr_en         = g_wr_en;
+  assign group_wr_group      = ev_group;
+  assign group_wr_status     = g_wr_status;
+  assign group_wr_generation = g_wr_generation;
+  assign group_wr_base       = g_wr_base;
+  assign group_wr_done       = g_wr_done;
+  assign group_wr_slots      = g_wr_slots;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_slot_write_reg  <= 1'b0;
+      last_group_write_reg <= 1'b0;
+    end else begin
+      last_slot_write_reg  <= s_wr_en;
+      last_group_write_reg <= g_wr_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    last_slot_index_reg       <= s_wr_slot;
+    last_slot_cam_valid_reg   <= s_wr_cam_valid;
+    last_slot_in_use_reg      <= s_wr_in_use;
+    last_slot_state_reg       <= s_wr_state;
+    last_slot_alloc_reg       <= s_wr_alloc;
+    last_slot_group_reg       <= ev_group;
+    last_slot_chunk_reg       <= ev_chunk;
+    last_slot_count_reg       <= s_wr_count;
+    last_slot_bitmap_reg      <= s_wr_bitmap;
+    last_group_index_reg      <= ev_group;
+    last_group_status_reg     <= g_wr_status;
+    last_group_generation_reg <= g_wr_generation;
+    last_group_base_reg       <= g_wr_base;
+    last_group_done_reg       <= g_wr_done;
+    last_group_slots_reg      <= g_wr_slots;
+  end
+
+  assign last_slot_write       = last_slot_write_reg;
+  assign last_slot_index       = last_slot_index_reg;
+  assign last_slot_cam_valid   = last_slot_cam_valid_reg;
+  assign last_slot_group       = last_slot_group_reg;
+  assign last_slot_chunk       = last_slot_chunk_reg;
+  assign last_group_write      = last_group_write_reg;
+  assign last_group_index      = last_group_index_reg;
+  assign last_group_generation = last_group_generation_reg;
+  assign last_group_base       = last_group_base_reg;
+  assign last_group_done       = last_group_done_reg;
+  assign last_group_slots      = last_group_slots_reg;
+
+  // ==========================================================================
+  // Event outputs
+  // ==========================================================================
+
+  reg ctl_done_valid_reg;
+  reg freed_valid_reg;
+  reg dec_valid_reg;
+  reg alloc_valid_reg;
+  reg full_valid_reg;
+  reg abort_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_done_valid_reg <= 1'b0;
+      freed_valid_reg    <= 1'b0;
+      dec_valid_reg      <= 1'b0;
+      alloc_valid_reg    <= 1'b0;
+      full_valid_reg     <= 1'b0;
+      abort_valid_reg    <= 1'b0;
+    end else begin
+      ctl_done_valid_reg <= is_ctl;
+      freed_valid_reg    <= group_freed && (free_apply || teardown_apply);
+      dec_valid_reg      <= is_desc;
+      alloc_valid_reg    <= accept_alloc;
+      full_valid_reg     <= (accept_alloc && alloc_full) || (accept_hit && hit_full);
+      abort_valid_reg    <= abort_apply;
+    end
+  end
+
+  reg [GROUP_W-1:0] out_group_reg;
+  reg [`KAY_PORT_W-1:0] dec_port_reg;
+  reg [REASON_W-1:0] dec_outcome_reg;
+  reg [SLOT_W-1:0] out_slot_reg;
+  reg [ALLOC_W-1:0] out_alloc_reg;
+  reg [CHUNK_W-1:0] out_chunk_reg;
+  reg [`KAY_RANK_W-1:0] dec_rank_reg;
+  reg [COUNT_W-1:0] alloc_count_reg;
+  reg [`KAY_TIMEOUT_W-1:0] alloc_timeout_reg;
+  reg [1:0] alloc_out_fmt_reg;
+  reg [`KAY_SCALE_W-1:0] alloc_out_scale_reg;
+  reg alloc_sat_policy_reg;
+
+  // A dropped descriptor names the slot it hit, if any
+  always @(posedge clk) begin
+    out_group_reg <= ev_group;
+    dec_port_reg <= ev_port;
+    dec_outcome_reg <= outcome;
+    out_slot_reg         <= is_desc ? (take_alloc ? free_slot : (hit ? hit_slot : {SLOT_W{1'b0}})) :
+                            ev_slot;
+    out_alloc_reg        <= is_desc ? (take_alloc ? new_alloc : (hit ? cur_alloc : {ALLOC_W{1'b0}})) :
+                            ev_alloc;
+    out_chunk_reg <= ev_chunk;
+    dec_rank_reg <= ev_rank;
+    alloc_count_reg <= ev_count;
+    alloc_timeout_reg <= ev_timeout;
+    alloc_out_fmt_reg <= ev_out_fmt;
+    alloc_out_scale_reg <= ev_out_scale;
+    alloc_sat_policy_reg <= ev_sat_policy;
+  end
+
+  assign ctl_done_valid   = ctl_done_valid_reg;
+  assign ctl_done_group   = out_group_reg;
+  assign freed_valid      = freed_valid_reg;
+  assign freed_group      = out_group_reg;
+
+  assign dec_valid        = dec_valid_reg;
+  assign dec_port         = dec_port_reg;
+  assign dec_outcome      = dec_outcome_reg;
+  assign dec_slot         = out_slot_reg;
+  assign dec_alloc        = out_alloc_reg;
+  assign dec_group        = out_group_reg;
+  assign dec_chunk        = out_chunk_reg;
+  assign dec_rank         = dec_rank_reg;
+
+  assign alloc_valid      = alloc_valid_reg;
+  assign alloc_slot       = out_slot_reg;
+  assign alloc_alloc      = out_alloc_reg;
+  assign alloc_group      = out_group_reg;
+  assign alloc_chunk      = out_chunk_reg;
+  assign alloc_count      = alloc_count_reg;
+  assign alloc_timeout    = alloc_timeout_reg;
+  assign alloc_out_fmt    = alloc_out_fmt_reg;
+  assign alloc_out_scale  = alloc_out_scale_reg;
+  assign alloc_sat_policy = alloc_sat_policy_reg;
+
+  assign full_valid       = full_valid_reg;
+  assign full_slot        = out_slot_reg;
+  assign full_alloc       = out_alloc_reg;
+
+  assign abort_valid      = abort_valid_reg;
+  assign abort_slot       = out_slot_reg;
+  assign abort_alloc      = out_alloc_reg;
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,307 @@
+// ============================================================================
+// kay_tracker_slots.v
+// Tracker slot records, CAM search and record read
+// ============================================================================
+
+`default_nettype none
+`include "kay_defs.vh"
+
+module kay_tracker_slots #(
+    parameter SLOTS       = 64,
+    parameter MAX_MEMBERS = 64
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // Key of a slot named by an internal request
+    input  wire [ `KAY_SLOT_W-1:0] lookup_slot,
+    output wire [`KAY_GROUP_W-1:0] lookup_group,
+    output wire [`KAY_CHUNK_W-1:0] lookup_chunk,
+    // Key of the slot named by a waiting abort request
+    input  wire [ `KAY_SLOT_W-1:0] abort_slot,
+    output wire [`KAY_GROUP_W-1:0] abort_group,
+    output wire [`KAY_CHUNK_W-1:0] abort_chunk,
+    // Search stage
+    input  wire                    s1_valid,
+    input  wire                    s1_is_desc,
+    input  wire [`KAY_GROUP_W-1:0] s1_group,
+    input  wire [`KAY_CHUNK_W-1:0] s1_chunk,
+    input  wire [ `KAY_SLOT_W-1:0] s1_slot,
+    // Read stage
+    input  wire                    s2_is_desc,
+    input  wire [`KAY_GROUP_W-1:0] s2_group,
+    input  wire [`KAY_CHUNK_W-1:0] s2_chunk,
+    // Slot written by the previous decision
+    input  wire                    last_slot_write,
+    input  wire [ `KAY_SLOT_W-1:0] last_slot_index,
+    input  wire                    last_slot_cam_valid,
+    input  wire [`KAY_GROUP_W-1:0] last_slot_group,
+    input  wire [`KAY_CHUNK_W-1:0] last_slot_chunk,
+    // Decision stage view
+    output wire                    s3_hit,
+    output wire [ `KAY_SLOT_W-1:0] s3_hit_slot,
+    output wire                    s3_in_use,
+    output wire [             1:0] s3_state,
+    output wire [`KAY_ALLOC_W-1:0] s3_alloc,
+    output wire [`KAY_COUNT_W-1:0] s3_count,
+    output wire [ MAX_MEMBERS-1:0] s3_bitmap,
+    output wire                    s3_first_valid,
+    output wire [ `KAY_SLOT_W-1:0] s3_first_slot,
+    output wire [`KAY_ALLOC_W-1:0] s3_first_alloc,
+    output wire                    s3_second_valid,
+    output wire [ `KAY_SLOT_W-1:0] s3_second_slot,
+    output wire [`KAY_ALLOC_W-1:0] s3_second_alloc,
+    // Commit
+    input  wire                    wr_en,
+    input  wire [ `KAY_SLOT_W-1:0] wr_slot,
+    input  wire                    wr_cam_valid,
+    input  wire                    wr_in_use,
+    input  wire [             1:0] wr_state,
+    input  wire [`KAY_ALLOC_W-1:0] wr_alloc,
+    input  wire [`KAY_GROUP_W-1:0] wr_group,
+    input  wire [`KAY_CHUNK_W-1:0] wr_chunk,
+    input  wire [`KAY_COUNT_W-1:0] wr_count,
+    input  wire [ MAX_MEMBERS-1:0] wr_bitmap
+);
+
+  localparam SLOT_W = `KAY_SLOT_W;
+  localparam GROUP_W = `KAY_GROUP_W;
+  localparam CHUNK_W = `KAY_CHUNK_W;
+  localparam ALLOC_W = `KAY_ALLOC_W;
+  localparam COUNT_W = `KAY_COUNT_W;
+  localparam STATE_W = 2;
+
+  integer                   k;
+
+  // ==========================================================================
+  // Slot records
+  // ==========================================================================
+
+  reg     [      SLOTS-1:0] cam_valid_reg;
+  reg     [      SLOTS-1:0] in_use_reg;
+  reg     [    STATE_W-1:0] state_reg         [0:SLOTS-1];
+  reg     [    ALLOC_W-1:0] alloc_reg         [0:SLOTS-1];
+  reg     [    GROUP_W-1:0] group_reg         [0:SLOTS-1];
+  reg     [    CHUNK_W-1:0] chunk_reg         [0:SLOTS-1];
+  reg     [    COUNT_W-1:0] count_reg         [0:SLOTS-1];
+  reg     [MAX_MEMBERS-1:0] bitmap_reg        [0:SLOTS-1];
+
+  wire    [      SLOTS-1:0] wr_select;
+  wire    [      SLOTS-1:0] s1_slot_select;
+  wire    [      SLOTS-1:0] lookup_select;
+  wire    [      SLOTS-1:0] abort_select;
+  wire    [      SLOTS-1:0] last_write_select;
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_decode
+      localparam [SLOT_W-1:0] INDEX = g;
+      assign wr_select[g]         = wr_en && (wr_slot == INDEX);
+      assign s1_slot_select[g]    = (s1_slot == INDEX);
+      assign lookup_select[g]     = (lookup_slot == INDEX);
+      assign abort_select[g]      = (abort_slot == INDEX);
+      assign last_write_select[g] = last_slot_write && (last_slot_index == INDEX);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cam_valid_reg <= {SLOTS{1'b0}};
+      in_use_reg    <= {SLOTS{1'b0}};
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        state_reg[k] <= {STATE_W{1'b0}};
+        alloc_reg[k] <= {ALLOC_W{1'b0}};
+      end
+    end else begin
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (wr_select[k]) begin
+          cam_valid_reg[k] <= wr_cam_valid;
+          in_use_reg[k]    <= wr_in_use;
+          state_reg[k]     <= wr_state;
+          alloc_reg[k]     <= wr_alloc;
+        end
+      end
+    end
+  end
+
+  // Key, count and bitmap are only read while the slot is in use
+  always @(posedge clk) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (wr_select[k]) begin
+        group_reg[k]  <= wr_group;
+        chunk_reg[k]  <= wr_chunk;
+        count_reg[k]  <= wr_count;
+        bitmap_reg[k] <= wr_bitmap;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Key lookup for internal requests
+  // ==========================================================================
+
+  reg [GROUP_W-1:0] lookup_group_mux;
+  reg [CHUNK_W-1:0] lookup_chunk_mux;
+  reg [GROUP_W-1:0] abort_group_mux;
+  reg [CHUNK_W-1:0] abort_chunk_mux;
+
+  always @* begin
+    lookup_group_mux = {GROUP_W{1'b0}};
+    lookup_chunk_mux = {CHUNK_W{1'b0}};
+    abort_group_mux  = {GROUP_W{1'b0}};
+    abort_chunk_mux  = {CHUNK_W{1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      lookup_group_mux = lookup_group_mux | ({GROUP_W{lookup_select[k]}} & group_reg[k]);
+      lookup_chunk_mux = lookup_chunk_mux | ({CHUNK_W{lookup_select[k]}} & chunk_reg[k]);
+      abort_group_mux  = abort_group_mux | ({GROUP_W{abort_select[k]}} & group_reg[k]);
+      abort_chunk_mux  = abort_chunk_mux | ({CHUNK_W{abort_select[k]}} & chunk_reg[k]);
+    end
+  end
+
+  assign lookup_group = lookup_group_mux;
+  assign lookup_chunk = lookup_chunk_mux;
+  assign abort_group  = abort_group_mux;
+  assign abort_chunk  = abort_chunk_mux;
+
+  // ==========================================================================
+  // Stage 1: CAM search
+  // ==========================================================================
+  // An internal request carries its slot, so its one-hot slot takes the place
+  // of the search result.
+
+  reg [SLOTS-1:0] search_match;
+  reg [SLOTS-1:0] s2_select_reg;
+
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      search_match[k] = cam_valid_reg[k] && (group_reg[k] == s1_group) &&
+                        (chunk_reg[k] == s1_chunk);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid) begin
+      s2_select_reg <= s1_is_desc ? search_match : s1_slot_select;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: correct the search and read the record
+  // ==========================================================================
+
+  // The previous decision's slot write landed after the search
+  wire last_key_match = last_slot_cam_valid && (last_slot_group == s2_group) &&
+                        (last_slot_chunk == s2_chunk);
+  wire [SLOTS-1:0] hit_vector = (s2_select_reg & ~last_write_select) |
+                                (last_write_select & {SLOTS{last_key_match}});
+  wire [SLOTS-1:0] read_select = s2_is_desc ? hit_vector : s2_select_reg;
+
+  reg [SLOT_W-1:0] read_index;
+  reg read_in_use;
+  reg [STATE_W-1:0] read_state;
+  reg [ALLOC_W-1:0] read_alloc;
+  reg [COUNT_W-1:0] read_count;
+  reg [MAX_MEMBERS-1:0] read_bitmap;
+
+  always @* begin
+    read_index  = {SLOT_W{1'b0}};
+    read_in_use = 1'b0;
+    read_state  = {STATE_W{1'b0}};
+    read_alloc  = {ALLOC_W{1'b0}};
+    read_count  = {COUNT_W{1'b0}};
+    read_bitmap = {MAX_MEMBERS{1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      read_index  = read_index | ({SLOT_W{hit_vector[k]}} & k[SLOT_W-1:0]);
+      read_in_use = read_in_use | (read_select[k] & in_use_reg[k]);
+      read_state  = read_state | ({STATE_W{read_select[k]}} & state_reg[k]);
+      read_alloc  = read_alloc | ({ALLOC_W{read_select[k]}} & alloc_reg[k]);
+      read_count  = read_count | ({COUNT_W{read_select[k]}} & count_reg[k]);
+      read_bitmap = read_bitmap | ({MAX_MEMBERS{read_select[k]}} & bitmap_reg[k]);
+    end
+  end
+
+  // Lowest and highest free slots, so that one allocation in the next stage
+  // still leaves a candidate
+  wire [SLOTS-1:0] free_vector = ~in_use_reg;
+  wire [SLOTS-1:0] first_free_select = free_vector & (~free_vector + {{(SLOTS - 1) {1'b0}}, 1'b1});
+  reg  [SLOTS-1:0] free_reversed;
+  reg  [SLOTS-1:0] last_free_select;
+  wire [SLOTS-1:0] last_reversed = free_reversed & (~free_reversed + {{(SLOTS - 1) {1'b0}}, 1'b1});
+
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      free_reversed[k] = free_vector[SLOTS-1-k];
+      last_free_select[k] = last_reversed[SLOTS-1-k];
+    end
+  end
+
+  reg [ SLOT_W-1:0] first_free;
+  reg [ SLOT_W-1:0] last_free;
+  reg [ALLOC_W-1:0] first_free_alloc;
+  reg [ALLOC_W-1:0] last_free_alloc;
+
+  always @* begin
+    first_free       = {SLOT_W{1'b0}};
+    last_free        = {SLOT_W{1'b0}};
+    first_free_alloc = {ALLOC_W{1'b0}};
+    last_free_alloc  = {ALLOC_W{1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      first_free       = first_free | ({SLOT_W{first_free_select[k]}} & k[SLOT_W-1:0]);
+      last_free        = last_free | ({SLOT_W{last_free_select[k]}} & k[SLOT_W-1:0]);
+      first_free_alloc = first_free_alloc | ({ALLOC_W{first_free_select[k]}} & alloc_reg[k]);
+      last_free_alloc  = last_free_alloc | ({ALLOC_W{last_free_select[k]}} & alloc_reg[k]);
+    end
+  end
+
+  wire any_free = |free_vector;
+
+  // ==========================================================================
+  // Stage 3 registers
+  // ==========================================================================
+
+  reg s3_hit_reg;
+  reg [SLOT_W-1:0] s3_hit_slot_reg;
+  reg s3_in_use_reg;
+  reg [STATE_W-1:0] s3_state_reg;
+  reg [ALLOC_W-1:0] s3_alloc_reg;
+  reg [COUNT_W-1:0] s3_count_reg;
+  reg [MAX_MEMBERS-1:0] s3_bitmap_reg;
+  reg s3_first_valid_reg;
+  reg [SLOT_W-1:0] s3_first_slot_reg;
+  reg [ALLOC_W-1:0] s3_first_alloc_reg;
+  reg s3_second_valid_reg;
+  reg [SLOT_W-1:0] s3_second_slot_reg;
+  reg [ALLOC_W-1:0] s3_second_alloc_reg;
+
+  always @(posedge clk) begin
+    s3_hit_reg          <= s2_is_desc && (|hit_vector);
+    s3_hit_slot_reg     <= read_index;
+    s3_in_use_reg       <= read_in_use;
+    s3_state_reg        <= read_state;
+    s3_alloc_reg        <= read_alloc;
+    s3_count_reg        <= read_count;
+    s3_bitmap_reg       <= read_bitmap;
+    s3_first_valid_reg  <= any_free;
+    s3_first_slot_reg   <= first_free;
+    s3_first_alloc_reg  <= first_free_alloc;
+    s3_second_valid_reg <= any_free && (first_free != last_free);
+    s3_second_slot_reg  <= last_free;
+    s3_second_alloc_reg <= last_free_alloc;
+  end
+
+  assign s3_hit          = s3_hit_reg;
+  assign s3_hit_slot     = s3_hit_slot_reg;
+  assign s3_in_use       = s3_in_use_reg;
+  assign s3_state        = s3_state_reg;
+  assign s3_alloc        = s3_alloc_reg;
+  assign s3_count        = s3_count_reg;
+  assign s3_bitmap       = s3_bitmap_reg;
+  assign s3_first_valid  = s3_first_valid_reg;
+  assign s3_first_slot   = s3_first_slot_reg;
+  assign s3_first_alloc  = s3_first_alloc_reg;
+  assign s3_second_valid = s3_second_valid_reg;
+  assign s3_second_slot  = s3_second_slot_reg;
+  assign s3_second_alloc = s3_second_alloc_reg;
+
+endmodule
+
+`default_nettype wire
