@@ -1,0 +1,110 @@
+// ============================================================================
+// kay_completion_timer.v
+// Slot deadlines and the one-slot-per-cycle timeout scanner
+// ============================================================================
+
+`default_nettype none
+`include "kay_defs.vh"
+
+module kay_completion_timer #(
+    parameter SLOTS = 64
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    // Deadline write at allocation
+    input  wire                      wr_en,
+    input  wire [   `KAY_SLOT_W-1:0] wr_slot,
+    input  wire [`KAY_TIMEOUT_W-1:0] wr_timeout,
+    // Slots that may still time out
+    input  wire [         SLOTS-1:0] watch,
+    // One expired slot per cycle
+    output wire                      expire_valid,
+    output wire [   `KAY_SLOT_W-1:0] expire_slot
+);
+
+  localparam SLOT_W = `KAY_SLOT_W;
+  localparam TIMEOUT_W = `KAY_TIMEOUT_W;
+  localparam ADDR_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+
+  // One bit above the timeout keeps the deadline compare in serial arithmetic,
+  // because a watched slot is checked at least once every SLOTS cycles.
+  localparam TIME_W = TIMEOUT_W + 1;
+
+  localparam [31:0] LAST_INDEX = SLOTS - 1;
+  localparam [SLOT_W-1:0] SCAN_LAST = LAST_INDEX[SLOT_W-1:0];
+  localparam [SLOT_W-1:0] SCAN_ONE = 1;
+  localparam [TIME_W-1:0] TIME_ONE = 1;
+
+  // An expired slot reaches the tracker's abort output no sooner than 7 cycles
+  // later (want and request registers, the tracker's snapshot cycle and its
+  // four stages), so the scanner runs 7 cycles ahead of the deadline. This
+  // keeps the abort inside its window of timeout to timeout + SLOTS + 16.
+  localparam [TIME_W-1:0] LEAD = 7;
+
+  // ==========================================================================
+  // Cycle counter and deadlines
+  // ==========================================================================
+  // The write lands one cycle after the tracker's allocation, so the deadline
+  // is one cycle short of now + timeout, which counts from the allocation.
+  // Deadlines in the past expire at the first visit.
+
+  reg [TIME_W-1:0] now_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now_reg <= {TIME_W{1'b0}};
+    end else begin
+      now_reg <= now_reg + TIME_ONE;
+    end
+  end
+
+  wire [TIME_W-1:0] deadline = now_reg + {1'b0, wr_timeout} - TIME_ONE - LEAD;
+  wire [TIME_W-1:0] rd_deadline;
+
+  reg  [SLOT_W-1:0] scan_reg;
+
+  kay_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(TIME_W)
+  ) u_deadline_ram (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_slot[ADDR_W-1:0]),
+      .wr_data(deadline),
+      .rd_en  (1'b1),
+      .rd_addr(scan_reg[ADDR_W-1:0]),
+      .rd_data(rd_deadline)
+  );
+
+  // ==========================================================================
+  // Scanner
+  // ==========================================================================
+  // A read that meets a write of the same slot returns the old deadline, so
+  // that visit is dropped and the slot is seen on the next round.
+
+  reg check_valid_reg;
+  reg [SLOT_W-1:0] check_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_reg        <= {SLOT_W{1'b0}};
+      check_valid_reg <= 1'b0;
+    end else begin
+      scan_reg        <= (scan_reg == SCAN_LAST) ? {SLOT_W{1'b0}} : scan_reg + SCAN_ONE;
+      check_valid_reg <= !(wr_en && (wr_slot == scan_reg));
+    end
+  end
+
+  always @(posedge clk) begin
+    check_slot_reg <= scan_reg;
+  end
+
+  wire [TIME_W-1:0] past_deadline = now_reg - rd_deadline;
+  wire expired = !past_deadline[TIME_W-1];
+
+  assign expire_valid = check_valid_reg && expired && watch[check_slot_reg[ADDR_W-1:0]];
+  assign expire_slot  = check_slot_reg;
+
+endmodule
+
+`default_nettype wire
