@@ -1,5 +1,7 @@
 dv/checkers/kay_acc_bank_checker.sv
 dv/checkers/kay_bank_sched_checker.sv
+dv/checkers/kay_chunk_tracker_checker.sv
+dv/checkers/kay_completion_checker.sv
 dv/checkers/kay_control_checker.sv
 dv/checkers/kay_fifo_checker.sv
 dv/checkers/kay_ingress_checker.sv

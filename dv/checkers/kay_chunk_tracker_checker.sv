@@ -1,0 +1,273 @@
+// ============================================================================
+// kay_chunk_tracker_checker.sv
+// Assertions for tracker handshakes, slots and group counts
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_chunk_tracker_checker #(
+    parameter int PORTS       = 8,
+    parameter int SLOTS       = 64,
+    parameter int MAX_MEMBERS = 64
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    // Requests
+    input logic [             PORTS-1:0] desc_valid,
+    input logic [             PORTS-1:0] desc_ready,
+    input logic [           PORTS*4-1:0] desc_opcode,
+    input logic [PORTS*`KAY_GROUP_W-1:0] desc_group,
+    input logic [PORTS*`KAY_CHUNK_W-1:0] desc_chunk,
+    input logic [ PORTS*`KAY_RANK_W-1:0] desc_rank,
+    input logic [PORTS*`KAY_COUNT_W-1:0] desc_count,
+    input logic [  PORTS*`KAY_GEN_W-1:0] desc_generation,
+    input logic [ PORTS*MAX_MEMBERS-1:0] desc_members,
+    input logic [PORTS*`KAY_QUOTA_W-1:0] desc_quota,
+    input logic                          ctl_valid,
+    input logic                          ctl_ready,
+    input logic                          ctl_op,
+    input logic [      `KAY_GROUP_W-1:0] ctl_group,
+    input logic [        `KAY_GEN_W-1:0] ctl_generation,
+    input logic [      `KAY_CHUNK_W-1:0] ctl_base,
+    input logic                          abreq_valid,
+    input logic                          abreq_ready,
+    input logic [       `KAY_SLOT_W-1:0] abreq_slot,
+    input logic [      `KAY_ALLOC_W-1:0] abreq_alloc,
+    input logic                          abreq_force,
+    input logic                          free_valid,
+    input logic                          free_ready,
+    input logic [       `KAY_SLOT_W-1:0] free_slot,
+    input logic [      `KAY_ALLOC_W-1:0] free_alloc,
+    input logic                          free_completed,
+    // Events
+    input logic                          dec_valid,
+    input logic [     `KAY_REASON_W-1:0] dec_outcome,
+    input logic [       `KAY_SLOT_W-1:0] dec_slot,
+    input logic [      `KAY_ALLOC_W-1:0] dec_alloc,
+    input logic [       `KAY_RANK_W-1:0] dec_rank,
+    input logic                          alloc_valid,
+    input logic [       `KAY_SLOT_W-1:0] alloc_slot,
+    input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
+    input logic                          full_valid,
+    input logic [       `KAY_SLOT_W-1:0] full_slot,
+    input logic [      `KAY_ALLOC_W-1:0] full_alloc,
+    input logic                          abort_valid,
+    input logic [       `KAY_SLOT_W-1:0] abort_slot,
+    // Internal state
+    input logic                          abreq_seen_reg,
+    input logic [             PORTS-1:0] abreq_wait_reg,
+    input logic [      `KAY_QUOTA_W-1:0] s3_quota_reg,
+    input logic                          slot_wr_en,
+    input logic [       `KAY_SLOT_W-1:0] slot_wr_slot,
+    input logic                          slot_wr_cam_valid,
+    input logic                          slot_wr_in_use,
+    input logic [      `KAY_GROUP_W-1:0] slot_wr_group,
+    input logic [      `KAY_CHUNK_W-1:0] slot_wr_chunk,
+    input logic                          group_wr_en,
+    input logic [      `KAY_GROUP_W-1:0] group_wr_group,
+    input logic [    `KAY_MEMBERS_W-1:0] group_wr_slots
+);
+
+  localparam int DESC_W = 4 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W + `KAY_COUNT_W +
+                          `KAY_GEN_W + MAX_MEMBERS + `KAY_QUOTA_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  // Each port's fields, and a copy of those left waiting at the last edge
+  logic [DESC_W-1:0] port_fields[PORTS];
+  logic [DESC_W-1:0] held_fields[PORTS];
+  logic [ PORTS-1:0] held;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      port_fields[p] = {
+        desc_opcode[p*4+:4],
+        desc_group[p*`KAY_GROUP_W+:`KAY_GROUP_W],
+        desc_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W],
+        desc_rank[p*`KAY_RANK_W+:`KAY_RANK_W],
+        desc_count[p*`KAY_COUNT_W+:`KAY_COUNT_W],
+        desc_generation[p*`KAY_GEN_W+:`KAY_GEN_W],
+        desc_members[p*MAX_MEMBERS+:MAX_MEMBERS],
+        desc_quota[p*`KAY_QUOTA_W+:`KAY_QUOTA_W]
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    held <= rst_n ? (desc_valid & ~desc_ready) : '0;
+    for (int p = 0; p < PORTS; p++) held_fields[p] <= port_fields[p];
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    a_desc_hold :
+    assert property (held[p] |-> desc_valid[p] && port_fields[p] == held_fields[p])
+    else $error("tracker: descriptor on port %0d withdrawn or changed", p);
+
+    a_desc_ready :
+    assert property (desc_ready[p] |-> desc_valid[p])
+    else $error("tracker: ready on idle port %0d", p);
+  end
+
+  a_ctl_hold :
+  assert property (ctl_valid && !ctl_ready |=> ctl_valid && $stable(
+      {ctl_op, ctl_group, ctl_generation, ctl_base}
+  ))
+  else $error("tracker: control request withdrawn or changed");
+
+  a_abreq_hold :
+  assert property (abreq_valid && !abreq_ready |=> abreq_valid && $stable(
+      {abreq_slot, abreq_alloc, abreq_force}
+  ))
+  else $error("tracker: abort request withdrawn or changed");
+
+  a_free_hold :
+  assert property (free_valid && !free_ready |=> free_valid && $stable(
+      {free_slot, free_alloc, free_completed}
+  ))
+  else $error("tracker: free request withdrawn or changed");
+
+  a_internal_ready :
+  assert property ((!ctl_ready || ctl_valid) && (!abreq_ready || abreq_valid) &&
+                   (!free_ready || free_valid))
+  else $error("tracker: ready without a request");
+
+  a_one_event :
+  assert property ($onehot0({desc_ready, ctl_ready, abreq_ready, free_ready}))
+  else $error("tracker: more than one event taken in a cycle");
+
+  // An abort is taken only after its snapshot ports have been served
+  a_abort_order :
+  assert property (abreq_ready |-> abreq_seen_reg && (abreq_wait_reg == '0))
+  else $error("tracker: abort taken before the descriptors it waits for");
+
+  // ==========================================================================
+  // Event consistency
+  // ==========================================================================
+
+  a_alloc_decision :
+  assert property (alloc_valid |-> dec_valid && dec_outcome == `KAY_RSN_ACCEPTED &&
+                   dec_slot == alloc_slot && dec_alloc == alloc_alloc)
+  else $error("tracker: allocation without its accepting decision");
+
+  a_full_decision :
+  assert property (full_valid |-> dec_valid && dec_outcome == `KAY_RSN_ACCEPTED &&
+                   dec_slot == full_slot && dec_alloc == full_alloc)
+  else $error("tracker: last member without an accepting decision");
+
+  a_abort_alone :
+  assert property (abort_valid |-> !dec_valid)
+  else $error("tracker: abort and decision in one cycle");
+
+  a_slot_range :
+  assert property (slot_wr_en |-> slot_wr_slot < SLOTS)
+  else $error("tracker: slot %0d written, SLOTS is %0d", slot_wr_slot, SLOTS);
+
+  // ==========================================================================
+  // Shadow of the slot table
+  // ==========================================================================
+
+  logic [SLOTS-1:0] shadow_in_use;
+  logic [SLOTS-1:0] shadow_cam;
+  logic [`KAY_GROUP_W-1:0] shadow_group[SLOTS];
+  logic [`KAY_CHUNK_W-1:0] shadow_chunk[SLOTS];
+  logic [MAX_MEMBERS-1:0] shadow_ranks[SLOTS];
+
+  wire slot_taken = slot_wr_en && slot_wr_in_use && !shadow_in_use[slot_wr_slot];
+  wire slot_released = slot_wr_en && !slot_wr_in_use;
+
+  function automatic int key_entries(input logic [`KAY_GROUP_W-1:0] group,
+                                     input logic [`KAY_CHUNK_W-1:0] chunk, input int skip);
+    int total = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (s != skip && shadow_cam[s] && shadow_group[s] == group && shadow_chunk[s] == chunk)
+        total++;
+    end
+    return total;
+  endfunction
+
+  function automatic int group_held(input logic [`KAY_GROUP_W-1:0] group);
+    int total = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (shadow_in_use[s] && shadow_group[s] == group) total++;
+    end
+    if (slot_wr_en && shadow_in_use[slot_wr_slot] && shadow_group[slot_wr_slot] == group) total--;
+    if (slot_wr_en && slot_wr_in_use && slot_wr_group == group) total++;
+    return total;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_in_use <= '0;
+      shadow_cam <= '0;
+    end else if (slot_wr_en) begin
+      shadow_in_use[slot_wr_slot] <= slot_wr_in_use;
+      shadow_cam[slot_wr_slot] <= slot_wr_cam_valid;
+      shadow_group[slot_wr_slot] <= slot_wr_group;
+      shadow_chunk[slot_wr_slot] <= slot_wr_chunk;
+    end
+  end
+
+  // Ranks accepted in the current allocation of each slot
+  always @(posedge clk) begin
+    if (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED) begin
+      if (alloc_valid) shadow_ranks[dec_slot] <= MAX_MEMBERS'(1) << dec_rank;
+      else shadow_ranks[dec_slot] <= shadow_ranks[dec_slot] | (MAX_MEMBERS'(1) << dec_rank);
+    end
+  end
+
+  // Counts over the shadow, taken before the clock edge
+  int same_key_entries;
+  int held_slots;
+
+  always_comb begin
+    same_key_entries = key_entries(slot_wr_group, slot_wr_chunk, slot_wr_slot);
+    held_slots = group_held(group_wr_group);
+  end
+
+  a_rank_once :
+  assert property (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && !alloc_valid |->
+                   !shadow_ranks[dec_slot][dec_rank])
+  else $error("tracker: rank %0d counted twice in slot %0d", dec_rank, dec_slot);
+
+  a_cam_unique :
+  assert property (slot_wr_en && slot_wr_cam_valid |-> same_key_entries == 0)
+  else $error("tracker: group %0d chunk %0d in two CAM entries", slot_wr_group, slot_wr_chunk);
+
+  a_alloc_free_slot :
+  assert property (alloc_valid |-> $past(slot_taken))
+  else $error("tracker: slot %0d allocated while in use", alloc_slot);
+
+  a_free_once :
+  assert property (slot_released |-> shadow_in_use[slot_wr_slot])
+  else $error("tracker: slot %0d freed twice", slot_wr_slot);
+
+  a_cam_in_use :
+  assert property (slot_wr_en && slot_wr_cam_valid |-> slot_wr_in_use)
+  else $error("tracker: slot %0d searched while not in use", slot_wr_slot);
+
+  // The group count matches the slots it holds, and allocation keeps the quota
+  a_group_slots :
+  assert property (group_wr_en |-> group_wr_slots == held_slots)
+  else
+    $error(
+        "tracker: group %0d counts %0d slots, holds %0d", group_wr_group, group_wr_slots, held_slots
+    );
+
+  a_quota :
+  assert property (slot_taken |-> group_wr_en && group_wr_slots <= s3_quota_reg)
+  else $error("tracker: group %0d above its quota", group_wr_group);
+
+endmodule
+
+bind kay_chunk_tracker kay_chunk_tracker_checker #(
+    .PORTS      (PORTS),
+    .SLOTS      (SLOTS),
+    .MAX_MEMBERS(MAX_MEMBERS)
+) u_chunk_tracker_checker (.*);

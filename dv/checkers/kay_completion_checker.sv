@@ -1,0 +1,223 @@
+// ============================================================================
+// kay_completion_checker.sv
+// Assertions for completion requests, lane counts and slot states
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_completion_checker #(
+    parameter int PORTS = 8,
+    parameter int LANES = 128,
+    parameter int SLOTS = 64
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         alloc_valid,
+    input logic [      `KAY_SLOT_W-1:0] alloc_slot,
+    input logic [     `KAY_ALLOC_W-1:0] alloc_alloc,
+    input logic                         full_valid,
+    input logic [      `KAY_SLOT_W-1:0] full_slot,
+    input logic [     `KAY_ALLOC_W-1:0] full_alloc,
+    input logic                         abort_valid,
+    input logic [      `KAY_SLOT_W-1:0] abort_slot,
+    input logic [     `KAY_ALLOC_W-1:0] abort_alloc,
+    input logic                         dec_valid,
+    input logic [    `KAY_REASON_W-1:0] dec_outcome,
+    input logic [      `KAY_SLOT_W-1:0] dec_slot,
+    input logic [     `KAY_ALLOC_W-1:0] dec_alloc,
+    input logic [            PORTS-1:0] retire_valid,
+    input logic [PORTS*`KAY_SLOT_W-1:0] retire_slot,
+    input logic [            PORTS-1:0] row_valid,
+    input logic [PORTS*`KAY_SLOT_W-1:0] row_slot,
+    input logic [            PORTS-1:0] poison_valid,
+    input logic                         abreq_valid,
+    input logic                         abreq_ready,
+    input logic [      `KAY_SLOT_W-1:0] abreq_slot,
+    input logic [     `KAY_ALLOC_W-1:0] abreq_alloc,
+    input logic                         abreq_force,
+    input logic                         rep_valid,
+    input logic                         rep_ready,
+    input logic [      `KAY_SLOT_W-1:0] rep_slot,
+    input logic [     `KAY_ALLOC_W-1:0] rep_alloc,
+    input logic                         rep_kind,
+    input logic [     `KAY_GROUP_W-1:0] rep_group,
+    input logic [     `KAY_CHUNK_W-1:0] rep_chunk,
+    input logic [     `KAY_COUNT_W-1:0] rep_count,
+    input logic [                  1:0] rep_out_fmt,
+    input logic [     `KAY_SCALE_W-1:0] rep_out_scale,
+    input logic                         rep_sat_policy,
+    input logic [                  7:0] rep_flags,
+    input logic [            SLOTS-1:0] want_reg,
+    input logic [            SLOTS-1:0] force_reg,
+    input logic [            SLOTS-1:0] full_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Handshakes
+  // ==========================================================================
+
+  a_abreq_hold :
+  assert property (abreq_valid && !abreq_ready |=> abreq_valid && $stable(
+      {abreq_slot, abreq_alloc, abreq_force}
+  ))
+  else $error("completion: abort request withdrawn or changed");
+
+  a_rep_hold :
+  assert property (rep_valid && !rep_ready |=> rep_valid && $stable(
+      {
+      rep_slot,
+      rep_alloc,
+      rep_kind,
+      rep_group,
+      rep_chunk,
+      rep_count,
+      rep_out_fmt,
+      rep_out_scale,
+      rep_sat_policy,
+      rep_flags
+  }
+  ))
+  else $error("completion: replication request withdrawn or changed");
+
+  a_abreq_slot :
+  assert property (abreq_valid |-> abreq_slot < SLOTS)
+  else $error("completion: abort request for slot %0d", abreq_slot);
+
+  a_rep_slot :
+  assert property (rep_valid |-> rep_slot < SLOTS)
+  else $error("completion: replication request for slot %0d", rep_slot);
+
+  a_flags :
+  assert property (rep_valid |-> rep_flags[7:1] == '0 &&
+                   (rep_kind == `KAY_WORK_RESULT || rep_flags == '0))
+  else $error("completion: flags %h with kind %0d", rep_flags, rep_kind);
+
+  // A timeout request waits only while its slot may still time out
+  a_want_force :
+  assert property (1'b1 |-> (want_reg & ~force_reg & full_reg) == '0)
+  else $error("completion: timeout request kept for a full slot");
+
+  // ==========================================================================
+  // Shadow of each allocation
+  // ==========================================================================
+
+  logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] full;
+  logic [SLOTS-1:0] aborted;
+  logic [SLOTS-1:0] replicated;
+  logic [`KAY_ALLOC_W-1:0] number[SLOTS];
+  int lanes[SLOTS];
+
+  wire accepted = dec_valid && dec_outcome == `KAY_RSN_ACCEPTED;
+
+  function automatic int retired_here(input int s);
+    int total = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (retire_valid[p] && retire_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] == s) total++;
+    end
+    return total;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+      full <= '0;
+      aborted <= '0;
+      replicated <= '0;
+      for (int s = 0; s < SLOTS; s++) lanes[s] <= 0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        automatic int count = (alloc_valid && alloc_slot == s) ? 0 : lanes[s];
+        if (accepted && dec_slot == s) count++;
+        count -= retired_here(s);
+        lanes[s] <= count;
+      end
+      if (alloc_valid) begin
+        live[alloc_slot] <= 1'b1;
+        full[alloc_slot] <= full_valid;
+        aborted[alloc_slot] <= 1'b0;
+        replicated[alloc_slot] <= 1'b0;
+        number[alloc_slot] <= alloc_alloc;
+      end else if (full_valid) begin
+        full[full_slot] <= 1'b1;
+      end
+      if (abort_valid) aborted[abort_slot] <= 1'b1;
+      if (rep_valid && rep_ready) replicated[rep_slot] <= 1'b1;
+    end
+  end
+
+  // Lookups into the shadow, taken before the clock edge
+  logic [PORTS-1:0] retire_counted;
+  logic accept_current;
+  logic abort_current;
+  logic rep_current;
+  logic rep_drained;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      automatic int s = retire_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W];
+      retire_counted[p] = (s < SLOTS) && (lanes[s] >= retired_here(s));
+    end
+    accept_current = (dec_slot < SLOTS) && live[dec_slot] && (number[dec_slot] == dec_alloc);
+    abort_current = (abort_slot < SLOTS) && live[abort_slot] &&
+                    (number[abort_slot] == abort_alloc) && !aborted[abort_slot];
+    rep_current = (rep_slot < SLOTS) && live[rep_slot] && (number[rep_slot] == rep_alloc) &&
+                  !replicated[rep_slot];
+    rep_drained = (rep_slot < SLOTS) && (lanes[rep_slot] == 0);
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    a_retire_counted :
+    assert property (retire_valid[p] |-> retire_counted[p])
+    else $error("completion: lane %0d retired more packets than were accepted", p);
+
+    a_row_live :
+    assert property (row_valid[p] |-> live[row_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]])
+    else $error("completion: row event for a slot never allocated");
+  end
+
+  a_alloc_replicated :
+  assert property (alloc_valid |-> !live[alloc_slot] || replicated[alloc_slot])
+  else $error("completion: slot %0d allocated again before replication", alloc_slot);
+
+  a_accept_live :
+  assert property (accepted |-> alloc_valid || accept_current)
+  else $error("completion: accept for slot %0d of an old allocation", dec_slot);
+
+  a_abort_live :
+  assert property (abort_valid |-> abort_current)
+  else $error("completion: abort of slot %0d not live", abort_slot);
+
+  a_rep_once :
+  assert property (rep_valid |-> rep_current)
+  else $error("completion: slot %0d replicated twice or not live", rep_slot);
+
+  a_rep_result :
+  assert property (rep_valid && rep_kind == `KAY_WORK_RESULT |-> full[rep_slot] &&
+                   !aborted[rep_slot])
+  else $error("completion: slot %0d completed without its last member", rep_slot);
+
+  a_rep_abort :
+  assert property (rep_valid && rep_kind == `KAY_WORK_ABORT |-> aborted[rep_slot] && rep_drained)
+  else $error("completion: slot %0d aborted with packets in the lanes", rep_slot);
+
+  a_abreq_live :
+  assert property (abreq_valid |-> live[abreq_slot])
+  else $error("completion: abort request for a slot never allocated");
+
+  a_force_full :
+  assert property (abreq_valid && abreq_force |-> full[abreq_slot])
+  else $error("completion: forced abort of slot %0d before its last member", abreq_slot);
+
+endmodule
+
+bind kay_completion kay_completion_checker #(
+    .PORTS(PORTS),
+    .LANES(LANES),
+    .SLOTS(SLOTS)
+) u_completion_checker (.*);
