@@ -1,0 +1,2104 @@
+// ============================================================================
+// tb_tracker.sv
+// Unit testbench for the chunk tracker and completion unit
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module tb_tracker #(
+    parameter int PORTS       = 8,
+    parameter int LANES       = 128,
+    parameter int SLOTS       = 64,
+    parameter int MAX_MEMBERS = 64
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int LATENCY = 4;
+  localparam int BANK_DRAIN = 12;
+  localparam int WINDOW = 64;
+  localparam int ROWS_MAX = 16;
+  localparam int ABORT_LIMIT = SLOTS + 16;
+  localparam int MAX_REPORTS = 40;
+
+  localparam int ST_ACCEPTING = 0;
+  localparam int ST_FULL = 1;
+  localparam int ST_ABORTING = 2;
+
+  localparam int EV_DESC = 0;
+  localparam int EV_CTL = 1;
+  localparam int EV_ABORT = 2;
+  localparam int EV_FREE = 3;
+
+  localparam int JOB_ACTIVE = 0;
+  localparam int JOB_DONE = 1;
+  localparam int JOB_CANCELED = 2;
+
+  localparam int ANY = -1;
+
+  // Coverage points
+  localparam int CP_RULE = 0;  // 1 to 10, decision rows
+  localparam int CP_LATE_BEFORE = 11;
+  localparam int CP_LATE_DONE = 12;
+  localparam int CP_BUSY_WINDOW = 13;
+  localparam int CP_BUSY_QUOTA = 14;
+  localparam int CP_BUSY_SLOTS = 15;
+  localparam int CP_BASE_ADVANCE = 16;
+  localparam int CP_BASE_WRAP = 17;
+  localparam int CP_FREED_DRAIN = 18;
+  localparam int CP_FREED_TEARDOWN = 19;
+  localparam int CP_STALE_FREE = 20;
+  localparam int CP_STALE_ABORT = 21;
+  localparam int CP_IGNORED_FULL = 22;
+  localparam int CP_TIMEOUT_ABORT = 23;
+  localparam int CP_POISON_ABORT = 24;
+  localparam int CP_RETRY_ALLOC = 25;
+  localparam int CP_REUSED_SLOT = 26;
+  localparam int CP_SAME_CYCLE = 27;
+  localparam int CP_STALE_ROW = 28;
+  localparam int CP_STALE_POISON = 29;
+  localparam int CP_ABORT_IN_LANES = 30;
+  localparam int CP_ALL_PORTS = 31;
+  localparam int CP_STRESS_FREE = 32;
+  localparam int CP_STRESS_TIMEOUT = 33;
+  localparam int CP_ONE_MEMBER = 34;
+  localparam int CP_SATURATED = 35;
+  localparam int CP_COUNT = 36;
+
+  // ==========================================================================
+  // Clock, reset and DUT connections
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic [PORTS-1:0] desc_valid = '0;
+  wire [PORTS-1:0] desc_ready;
+  logic [PORTS*4-1:0] desc_opcode = '0;
+  logic [PORTS*`KAY_GROUP_W-1:0] desc_group = '0;
+  logic [PORTS*`KAY_CHUNK_W-1:0] desc_chunk = '0;
+  logic [PORTS*`KAY_RANK_W-1:0] desc_rank = '0;
+  logic [PORTS*`KAY_COUNT_W-1:0] desc_count = '0;
+  logic [PORTS*`KAY_GEN_W-1:0] desc_generation = '0;
+  logic [PORTS*MAX_MEMBERS-1:0] desc_members = '0;
+  logic [PORTS*`KAY_QUOTA_W-1:0] desc_quota = '0;
+  logic [PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout = '0;
+  logic [PORTS*2-1:0] desc_out_fmt = '0;
+  logic [PORTS*`KAY_SCALE_W-1:0] desc_out_scale = '0;
+  logic [PORTS-1:0] desc_sat_policy = '0;
+
+  logic ctl_valid = 1'b0;
+  wire ctl_ready;
+  logic ctl_op = 1'b0;
+  logic [`KAY_GROUP_W-1:0] ctl_group = '0;
+  logic [`KAY_GEN_W-1:0] ctl_generation = '0;
+  logic [`KAY_CHUNK_W-1:0] ctl_base = '0;
+  wire ctl_done_valid;
+  wire [`KAY_GROUP_W-1:0] ctl_done_group;
+  wire freed_valid;
+  wire [`KAY_GROUP_W-1:0] freed_group;
+
+  // Abort requests pass through an injection point for stale requests
+  wire cmp_abreq_valid;
+  wire cmp_abreq_ready;
+  wire [`KAY_SLOT_W-1:0] cmp_abreq_slot;
+  wire [`KAY_ALLOC_W-1:0] cmp_abreq_alloc;
+  wire cmp_abreq_force;
+  logic inj_valid = 1'b0;
+  logic [`KAY_SLOT_W-1:0] inj_slot = '0;
+  logic [`KAY_ALLOC_W-1:0] inj_alloc = '0;
+  logic inj_force = 1'b0;
+  wire abreq_valid = inj_valid || cmp_abreq_valid;
+  wire abreq_ready;
+  wire [`KAY_SLOT_W-1:0] abreq_slot = inj_valid ? inj_slot : cmp_abreq_slot;
+  wire [`KAY_ALLOC_W-1:0] abreq_alloc = inj_valid ? inj_alloc : cmp_abreq_alloc;
+  wire abreq_force = inj_valid ? inj_force : cmp_abreq_force;
+  assign cmp_abreq_ready = abreq_ready && !inj_valid;
+
+  logic free_valid = 1'b0;
+  wire free_ready;
+  logic [`KAY_SLOT_W-1:0] free_slot = '0;
+  logic [`KAY_ALLOC_W-1:0] free_alloc = '0;
+  logic free_completed = 1'b0;
+
+  wire dec_valid;
+  wire [`KAY_PORT_W-1:0] dec_port;
+  wire [`KAY_REASON_W-1:0] dec_outcome;
+  wire [`KAY_SLOT_W-1:0] dec_slot;
+  wire [`KAY_ALLOC_W-1:0] dec_alloc;
+  wire [`KAY_GROUP_W-1:0] dec_group;
+  wire [`KAY_CHUNK_W-1:0] dec_chunk;
+  wire [`KAY_RANK_W-1:0] dec_rank;
+  wire alloc_valid;
+  wire [`KAY_SLOT_W-1:0] alloc_slot;
+  wire [`KAY_ALLOC_W-1:0] alloc_alloc;
+  wire [`KAY_GROUP_W-1:0] alloc_group;
+  wire [`KAY_CHUNK_W-1:0] alloc_chunk;
+  wire [`KAY_COUNT_W-1:0] alloc_count;
+  wire [`KAY_TIMEOUT_W-1:0] alloc_timeout;
+  wire [1:0] alloc_out_fmt;
+  wire [`KAY_SCALE_W-1:0] alloc_out_scale;
+  wire alloc_sat_policy;
+  wire full_valid;
+  wire [`KAY_SLOT_W-1:0] full_slot;
+  wire [`KAY_ALLOC_W-1:0] full_alloc;
+  wire abort_valid;
+  wire [`KAY_SLOT_W-1:0] abort_slot;
+  wire [`KAY_ALLOC_W-1:0] abort_alloc;
+
+  logic [PORTS-1:0] retire_valid = '0;
+  logic [PORTS*`KAY_SLOT_W-1:0] retire_slot = '0;
+  logic [PORTS-1:0] row_valid = '0;
+  logic [PORTS*`KAY_SLOT_W-1:0] row_slot = '0;
+  logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc = '0;
+  logic [PORTS*`KAY_ROW_W-1:0] row_index = '0;
+  logic [PORTS-1:0] row_saturated = '0;
+  logic [PORTS-1:0] poison_valid = '0;
+  logic [PORTS*`KAY_SLOT_W-1:0] poison_slot = '0;
+  logic [PORTS*`KAY_ALLOC_W-1:0] poison_alloc = '0;
+
+  wire rep_valid;
+  logic rep_ready = 1'b0;
+  wire [`KAY_SLOT_W-1:0] rep_slot;
+  wire [`KAY_ALLOC_W-1:0] rep_alloc;
+  wire rep_kind;
+  wire [`KAY_GROUP_W-1:0] rep_group;
+  wire [`KAY_CHUNK_W-1:0] rep_chunk;
+  wire [`KAY_COUNT_W-1:0] rep_count;
+  wire [1:0] rep_out_fmt;
+  wire [`KAY_SCALE_W-1:0] rep_out_scale;
+  wire rep_sat_policy;
+  wire [7:0] rep_flags;
+
+  kay_chunk_tracker #(
+      .PORTS      (PORTS),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MAX_MEMBERS)
+  ) u_tracker (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .desc_valid      (desc_valid),
+      .desc_ready      (desc_ready),
+      .desc_opcode     (desc_opcode),
+      .desc_group      (desc_group),
+      .desc_chunk      (desc_chunk),
+      .desc_rank       (desc_rank),
+      .desc_count      (desc_count),
+      .desc_generation (desc_generation),
+      .desc_members    (desc_members),
+      .desc_quota      (desc_quota),
+      .desc_timeout    (desc_timeout),
+      .desc_out_fmt    (desc_out_fmt),
+      .desc_out_scale  (desc_out_scale),
+      .desc_sat_policy (desc_sat_policy),
+      .ctl_valid       (ctl_valid),
+      .ctl_ready       (ctl_ready),
+      .ctl_op          (ctl_op),
+      .ctl_group       (ctl_group),
+      .ctl_generation  (ctl_generation),
+      .ctl_base        (ctl_base),
+      .ctl_done_valid  (ctl_done_valid),
+      .ctl_done_group  (ctl_done_group),
+      .freed_valid     (freed_valid),
+      .freed_group     (freed_group),
+      .abreq_valid     (abreq_valid),
+      .abreq_ready     (abreq_ready),
+      .abreq_slot      (abreq_slot),
+      .abreq_alloc     (abreq_alloc),
+      .abreq_force     (abreq_force),
+      .free_valid      (free_valid),
+      .free_ready      (free_ready),
+      .free_slot       (free_slot),
+      .free_alloc      (free_alloc),
+      .free_completed  (free_completed),
+      .dec_valid       (dec_valid),
+      .dec_port        (dec_port),
+      .dec_outcome     (dec_outcome),
+      .dec_slot        (dec_slot),
+      .dec_alloc       (dec_alloc),
+      .dec_group       (dec_group),
+      .dec_chunk       (dec_chunk),
+      .dec_rank        (dec_rank),
+      .alloc_valid     (alloc_valid),
+      .alloc_slot      (alloc_slot),
+      .alloc_alloc     (alloc_alloc),
+      .alloc_group     (alloc_group),
+      .alloc_chunk     (alloc_chunk),
+      .alloc_count     (alloc_count),
+      .alloc_timeout   (alloc_timeout),
+      .alloc_out_fmt   (alloc_out_fmt),
+      .alloc_out_scale (alloc_out_scale),
+      .alloc_sat_policy(alloc_sat_policy),
+      .full_valid      (full_valid),
+      .full_slot       (full_slot),
+      .full_alloc      (full_alloc),
+      .abort_valid     (abort_valid),
+      .abort_slot      (abort_slot),
+      .abort_alloc     (abort_alloc)
+  );
+
+  kay_completion #(
+      .PORTS(PORTS),
+      .LANES(LANES),
+      .SLOTS(SLOTS)
+  ) u_completion (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (alloc_valid),
+      .alloc_slot      (alloc_slot),
+      .alloc_alloc     (alloc_alloc),
+      .alloc_group     (alloc_group),
+      .alloc_chunk     (alloc_chunk),
+      .alloc_count     (alloc_count),
+      .alloc_timeout   (alloc_timeout),
+      .alloc_out_fmt   (alloc_out_fmt),
+      .alloc_out_scale (alloc_out_scale),
+      .alloc_sat_policy(alloc_sat_policy),
+      .full_valid      (full_valid),
+      .full_slot       (full_slot),
+      .full_alloc      (full_alloc),
+      .abort_valid     (abort_valid),
+      .abort_slot      (abort_slot),
+      .abort_alloc     (abort_alloc),
+      .dec_valid       (dec_valid),
+      .dec_outcome     (dec_outcome),
+      .dec_slot        (dec_slot),
+      .dec_alloc       (dec_alloc),
+      .retire_valid    (retire_valid),
+      .retire_slot     (retire_slot),
+      .row_valid       (row_valid),
+      .row_slot        (row_slot),
+      .row_alloc       (row_alloc),
+      .row_index       (row_index),
+      .row_saturated   (row_saturated),
+      .poison_valid    (poison_valid),
+      .poison_slot     (poison_slot),
+      .poison_alloc    (poison_alloc),
+      .abreq_valid     (cmp_abreq_valid),
+      .abreq_ready     (cmp_abreq_ready),
+      .abreq_slot      (cmp_abreq_slot),
+      .abreq_alloc     (cmp_abreq_alloc),
+      .abreq_force     (cmp_abreq_force),
+      .rep_valid       (rep_valid),
+      .rep_ready       (rep_ready),
+      .rep_slot        (rep_slot),
+      .rep_alloc       (rep_alloc),
+      .rep_kind        (rep_kind),
+      .rep_group       (rep_group),
+      .rep_chunk       (rep_chunk),
+      .rep_count       (rep_count),
+      .rep_out_fmt     (rep_out_fmt),
+      .rep_out_scale   (rep_out_scale),
+      .rep_sat_policy  (rep_sat_policy),
+      .rep_flags       (rep_flags)
+  );
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+
+  typedef struct {
+    bit [3:0]  opcode;
+    bit [7:0]  group;
+    bit [15:0] chunk;
+    bit [5:0]  rank;
+    bit [11:0] count;
+    bit [7:0]  generation;
+    bit [63:0] members;
+    bit [6:0]  quota;
+    bit [23:0] timeout;
+    bit [1:0]  out_fmt;
+    bit [6:0]  out_scale;
+    bit        sat_policy;
+    int        expect_outcome;
+    int        job;
+  } desc_t;
+
+  typedef struct {
+    int    due;
+    int    port;
+    desc_t d;
+  } send_t;
+
+  typedef struct {
+    int        cycle;
+    int        kind;
+    int        port;
+    desc_t     d;
+    bit        ctl_op;
+    bit [7:0]  group;
+    bit [7:0]  generation;
+    bit [15:0] base;
+    int        slot;
+    bit [3:0]  alloc;
+    bit        force_abort;
+    bit        completed;
+  } event_t;
+
+  // Host view of a group
+  typedef struct {
+    bit [7:0]  generation;
+    bit [63:0] members;
+    int        quota;
+    int        timeout;
+    bit [1:0]  out_fmt;
+    bit [6:0]  out_scale;
+    bit        sat_policy;
+  } host_group_t;
+
+  // Reference model of the tracker state
+  typedef struct {
+    int        status;
+    bit [7:0]  generation;
+    bit [15:0] base;
+    bit [63:0] done;
+    int        slots;
+  } model_group_t;
+
+  typedef struct {
+    bit        in_use;
+    bit        cam;
+    int        state;
+    bit [3:0]  alloc;
+    bit [7:0]  group;
+    bit [15:0] chunk;
+    bit [11:0] count;
+    bit [63:0] bitmap;
+    int        job;
+    int        uses;
+  } model_slot_t;
+
+  // One allocation as seen by the completion checks
+  typedef struct {
+    bit        live;
+    bit [3:0]  alloc;
+    bit [7:0]  group;
+    bit [15:0] chunk;
+    bit [11:0] count;
+    bit [1:0]  out_fmt;
+    bit [6:0]  out_scale;
+    bit        sat_policy;
+    int        timeout;
+    int        alloc_cycle;
+    int        members;
+    bit        full;
+    bit        aborted;
+    int        abort_cycle;
+    bit        poisoned;
+    bit [15:0] rows_need;
+    bit [15:0] rows_done;
+    bit        saturated;
+    int        lanes;
+    int        last_retire;
+    bit        replicated;
+    int        job;
+  } allocation_t;
+
+  typedef struct {
+    int        slot;
+    bit [3:0]  alloc;
+    bit [15:0] rows_left;
+    int        members;
+  } packet_t;
+
+  typedef struct {
+    int       arrive;
+    int       bank;
+    int       slot;
+    bit [3:0] alloc;
+    int       row;
+    int       members;
+  } op_t;
+
+  typedef struct {
+    int       visible;
+    int       bank;
+    int       slot;
+    bit [3:0] alloc;
+    int       row;
+    bit       saturated;
+  } pulse_t;
+
+  typedef struct {
+    int       due;
+    int       slot;
+    bit [3:0] alloc;
+    bit       completed;
+  } free_t;
+
+  typedef struct {
+    bit        op;
+    bit [7:0]  group;
+    bit [7:0]  generation;
+    bit [15:0] base;
+  } ctl_t;
+
+  typedef struct {
+    int        group;
+    bit [15:0] chunk;
+    int        count;
+    int        state;
+    int        attempts;
+    int        results;
+    int        aborts;
+    int        slow_rank;
+    int        slow_delay;
+    int        skew;
+    bit        resend;
+    bit        poison;
+    bit        lane_hold;
+  } job_t;
+
+  // ==========================================================================
+  // Testbench state
+  // ==========================================================================
+
+  int cycle = 0;
+  int errors = 0;
+  int coverage[CP_COUNT];
+
+  host_group_t host[256];
+  model_group_t mgroup[256];
+  model_slot_t mslot[SLOTS];
+  allocation_t track[SLOTS];
+
+  desc_t port_queue[PORTS][$];
+  bit port_busy[PORTS];
+  send_t pending_sends[$];
+  event_t event_log[$];
+  ctl_t ctl_queue[$];
+  bit ctl_busy = 0;
+  int ctl_done_count[256];
+  int freed_count[256];
+
+  packet_t lane_queue[PORTS][$];
+  int lane_stall[PORTS];
+  op_t ops[$];
+  pulse_t row_pulses[$];
+  pulse_t poison_pulses[$];
+  int bank_count[SLOTS][ROWS_MAX];
+  bit [3:0] bank_alloc[SLOTS];
+
+  free_t free_queue[$];
+  bit free_busy = 0;
+  int rep_ready_percent = 80;
+  int free_delay_max = 20;
+  int double_free_percent = 0;
+
+  job_t jobs[$];
+  int active_job[bit [23:0]];
+  int decisions = 0;
+  int stress_mode = 0;
+  int junk_group = 255;
+  int sat_percent = 20;
+
+  // Same-cycle timeout arming
+  bit armed = 0;
+  int armed_delay = 0;
+  int armed_countdown = -1;
+  int armed_slot;
+  int armed_port;
+  desc_t armed_desc;
+  int armed_fire_cycle = -1;
+  bit abreq_held = 0;
+
+  // Stale injections
+  int stale_abort_percent = 0;
+  int stale_free_percent = 0;
+  int stale_row_percent = 0;
+
+  // ==========================================================================
+  // Reporting
+  // ==========================================================================
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= MAX_REPORTS) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic string outcome_name(input int outcome);
+    case (outcome)
+      `KAY_RSN_ACCEPTED:  return "accepted";
+      `KAY_RSN_LENGTH:    return "length";
+      `KAY_RSN_PROTOCOL:  return "protocol";
+      `KAY_RSN_UNKNOWN:   return "unknown";
+      `KAY_RSN_DUPLICATE: return "duplicate";
+      `KAY_RSN_LATE:      return "late";
+      `KAY_RSN_BUSY:      return "busy";
+      `KAY_RSN_DRAINING:  return "draining";
+      default:            return $sformatf("code %0d", outcome);
+    endcase
+  endfunction
+
+  function automatic int random_below(input int limit);
+    if (limit <= 1) return 0;
+    return $urandom_range(limit - 1, 0);
+  endfunction
+
+  function automatic int popcount(input bit [63:0] value);
+    int total = 0;
+    for (int i = 0; i < 64; i++) total += value[i];
+    return total;
+  endfunction
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+
+  function automatic int member_port(input int group, input int rank);
+    return (rank + group) % PORTS;
+  endfunction
+
+  function automatic desc_t make_desc(input int group, input bit [15:0] chunk, input int rank,
+                                      input int count);
+    desc_t d;
+    d.opcode         = `KAY_OP_CONTRIB;
+    d.group          = group[7:0];
+    d.chunk          = chunk;
+    d.rank           = rank[5:0];
+    d.count          = count[11:0];
+    d.generation     = host[group].generation;
+    d.members        = host[group].members;
+    d.quota          = host[group].quota[6:0];
+    d.timeout        = host[group].timeout[23:0];
+    d.out_fmt        = host[group].out_fmt;
+    d.out_scale      = host[group].out_scale;
+    d.sat_policy     = host[group].sat_policy;
+    d.expect_outcome = ANY;
+    d.job            = -1;
+    return d;
+  endfunction
+
+  function automatic void send_at(input int port, input desc_t d, input int delay);
+    send_t s;
+    s.due  = cycle + delay;
+    s.port = port;
+    s.d    = d;
+    pending_sends.push_back(s);
+  endfunction
+
+  function automatic void send(input desc_t d, input int expect_outcome);
+    d.expect_outcome = expect_outcome;
+    send_at(member_port(d.group, d.rank), d, 0);
+  endfunction
+
+  function automatic void member_send(input int job, input int rank, input int delay);
+    desc_t d;
+    d = make_desc(jobs[job].group, jobs[job].chunk, rank, jobs[job].count);
+    d.job = job;
+    send_at(member_port(jobs[job].group, rank), d, delay);
+  endfunction
+
+  function automatic int new_job(input int group, input bit [15:0] chunk, input int count);
+    job_t j;
+    j.group      = group;
+    j.chunk      = chunk;
+    j.count      = count;
+    j.state      = JOB_ACTIVE;
+    j.attempts   = 1;
+    j.results    = 0;
+    j.aborts     = 0;
+    j.slow_rank  = -1;
+    j.slow_delay = 0;
+    j.skew       = 4;
+    j.resend     = 1;
+    j.poison     = 0;
+    j.lane_hold  = 0;
+    jobs.push_back(j);
+    active_job[{group[7:0], chunk}] = jobs.size() - 1;
+    return jobs.size() - 1;
+  endfunction
+
+  // Every member of the job sends, each after its own skew
+  function automatic void job_send_all(input int job);
+    bit [63:0] members = host[jobs[job].group].members;
+    for (int rank = 0; rank < MAX_MEMBERS; rank++) begin
+      if (members[rank]) begin
+        int delay = random_below(jobs[job].skew + 1);
+        if (rank == jobs[job].slow_rank) delay += random_below(jobs[job].slow_delay + 1);
+        member_send(job, rank, delay);
+      end
+    end
+  endfunction
+
+  function automatic void ctl_request(input bit op, input int group, input bit [15:0] base);
+    ctl_t c;
+    c.op         = op;
+    c.group      = group[7:0];
+    c.generation = host[group].generation;
+    c.base       = base;
+    ctl_queue.push_back(c);
+  endfunction
+
+  // ==========================================================================
+  // Reference model
+  // ==========================================================================
+
+  function automatic int model_find(input bit [7:0] group, input bit [15:0] chunk);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (mslot[s].cam && mslot[s].group == group && mslot[s].chunk == chunk) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic int random_used_slot();
+    int used[$];
+    for (int s = 0; s < SLOTS; s++) begin
+      if (mslot[s].in_use) used.push_back(s);
+    end
+    if (used.size() == 0) return -1;
+    return used[random_below(used.size())];
+  endfunction
+
+  function automatic int model_free_slots();
+    int total = 0;
+    for (int s = 0; s < SLOTS; s++) total += !mslot[s].in_use;
+    return total;
+  endfunction
+
+  function automatic void model_complete_chunk(input bit [7:0] group, input bit [15:0] chunk);
+    bit [15:0] offset = chunk - mgroup[group].base;
+    bit [15:0] previous = mgroup[group].base;
+    if (offset >= WINDOW) begin
+      fail($sformatf("completed chunk %0d of group %0d outside the window", chunk, group));
+      return;
+    end
+    mgroup[group].done[chunk[5:0]] = 1'b1;
+    while (mgroup[group].done[mgroup[group].base[5:0]]) begin
+      mgroup[group].done[mgroup[group].base[5:0]] = 1'b0;
+      mgroup[group].base++;
+    end
+    if (mgroup[group].base != previous) coverage[CP_BASE_ADVANCE]++;
+    if (mgroup[group].base < previous) coverage[CP_BASE_WRAP]++;
+  endfunction
+
+  // Expected outputs of one event, compared with the DUT in the same cycle
+  bit exp_dec;
+  bit exp_alloc;
+  bit exp_full;
+  bit exp_abort;
+  bit exp_ctl_done;
+  bit exp_freed;
+  int exp_slot;
+  bit [3:0] exp_alloc_number;
+  bit [7:0] exp_group;
+
+  function automatic void model_descriptor(input event_t e);
+    desc_t d = e.d;
+    model_group_t g = mgroup[d.group];
+    bit [15:0] offset = d.chunk - g.base;
+    bit in_window = (offset < WINDOW);
+    int hit = model_find(d.group, d.chunk);
+    bit [63:0] rank_bit = 64'd1 << d.rank;
+    int outcome;
+    int rule;
+    int slot = 0;
+    bit [3:0] alloc_number = 0;
+
+    if (g.status == `KAY_GSTAT_FREE || d.generation != g.generation) begin
+      outcome = `KAY_RSN_UNKNOWN;
+      rule = 1;
+    end else if (d.opcode == `KAY_OP_RESULT) begin
+      outcome = `KAY_RSN_PROTOCOL;
+      rule = 2;
+    end else if (offset[15] || (in_window && g.done[d.chunk[5:0]])) begin
+      outcome = `KAY_RSN_LATE;
+      rule = 3;
+      if (offset[15]) coverage[CP_LATE_BEFORE]++;
+      else coverage[CP_LATE_DONE]++;
+    end else if (hit >= 0 && mslot[hit].state != ST_ACCEPTING) begin
+      outcome = `KAY_RSN_LATE;
+      rule = 4;
+    end else if (hit >= 0 && (mslot[hit].bitmap & rank_bit) != 0) begin
+      outcome = `KAY_RSN_DUPLICATE;
+      rule = 5;
+    end else if (hit >= 0 && mslot[hit].count != d.count) begin
+      outcome = `KAY_RSN_LENGTH;
+      rule = 6;
+    end else if (hit >= 0) begin
+      outcome = `KAY_RSN_ACCEPTED;
+      rule = 7;
+    end else if (g.status == `KAY_GSTAT_DRAINING) begin
+      outcome = `KAY_RSN_DRAINING;
+      rule = 8;
+    end else if (g.slots >= d.quota || model_free_slots() == 0 || !in_window) begin
+      outcome = `KAY_RSN_BUSY;
+      rule = 9;
+      if (!in_window) coverage[CP_BUSY_WINDOW]++;
+      else if (g.slots >= d.quota) coverage[CP_BUSY_QUOTA]++;
+      else coverage[CP_BUSY_SLOTS]++;
+    end else begin
+      outcome = `KAY_RSN_ACCEPTED;
+      rule = 10;
+    end
+    coverage[CP_RULE+rule]++;
+    decisions++;
+
+    if (d.expect_outcome != ANY && d.expect_outcome != outcome) begin
+      fail($sformatf(
+           "scenario expected %s for group %0d chunk %0d rank %0d, model gives %s",
+           outcome_name(
+               d.expect_outcome
+           ),
+           d.group,
+           d.chunk,
+           d.rank,
+           outcome_name(
+               outcome
+           )
+           ));
+    end
+
+    // Decision bus
+    if (!dec_valid) begin
+      fail($sformatf(
+           "no decision for port %0d group %0d chunk %0d rank %0d", e.port, d.group, d.chunk, d.rank
+           ));
+      return;
+    end
+    if (dec_port != e.port || dec_group != d.group || dec_chunk != d.chunk || dec_rank != d.rank)
+      fail($sformatf(
+           "decision names port %0d group %0d chunk %0d rank %0d, expected %0d %0d %0d %0d",
+           dec_port,
+           dec_group,
+           dec_chunk,
+           dec_rank,
+           e.port,
+           d.group,
+           d.chunk,
+           d.rank
+           ));
+    if (dec_outcome != outcome)
+      fail($sformatf(
+           "group %0d chunk %0d rank %0d port %0d: outcome %s, expected %s (rule %0d)",
+           d.group,
+           d.chunk,
+           d.rank,
+           e.port,
+           outcome_name(
+               dec_outcome
+           ),
+           outcome_name(
+               outcome
+           ),
+           rule
+           ));
+
+    // State update
+    if (rule == 7) begin
+      slot = hit;
+      alloc_number = mslot[hit].alloc;
+      mslot[hit].bitmap |= rank_bit;
+      if (mslot[hit].bitmap == d.members) mslot[hit].state = ST_FULL;
+      exp_full = (mslot[hit].state == ST_FULL);
+    end else if (rule == 10) begin
+      exp_alloc = 1;
+      if (!alloc_valid) begin
+        fail("allocation expected, alloc_valid low");
+        return;
+      end
+      slot = alloc_slot;
+      if (slot >= SLOTS || mslot[slot].in_use) begin
+        fail($sformatf("allocated slot %0d is not free", slot));
+        return;
+      end
+      alloc_number = mslot[slot].alloc + 4'd1;
+      if (mslot[slot].uses > 0) coverage[CP_REUSED_SLOT]++;
+      mslot[slot].in_use = 1;
+      mslot[slot].cam = 1;
+      mslot[slot].alloc = alloc_number;
+      mslot[slot].group = d.group;
+      mslot[slot].chunk = d.chunk;
+      mslot[slot].count = d.count;
+      mslot[slot].bitmap = rank_bit;
+      mslot[slot].state = (rank_bit == d.members) ? ST_FULL : ST_ACCEPTING;
+      mslot[slot].job = d.job;
+      mslot[slot].uses++;
+      mgroup[d.group].slots++;
+      exp_full = (mslot[slot].state == ST_FULL);
+      if (exp_full) coverage[CP_ONE_MEMBER]++;
+      if (alloc_group != d.group || alloc_chunk != d.chunk || alloc_count != d.count ||
+          alloc_timeout != d.timeout || alloc_out_fmt != d.out_fmt ||
+          alloc_out_scale != d.out_scale || alloc_sat_policy != d.sat_policy)
+        fail($sformatf("allocation fields of group %0d chunk %0d differ", d.group, d.chunk));
+      if (d.job >= 0 && jobs[d.job].attempts > 1) coverage[CP_RETRY_ALLOC]++;
+    end else if (hit >= 0) begin
+      slot = hit;
+      alloc_number = mslot[hit].alloc;
+    end
+
+    if (rule == 7 || rule == 10) begin
+      if (dec_slot != slot || dec_alloc != alloc_number)
+        fail($sformatf(
+             "accepted into slot %0d allocation %0d, expected %0d %0d",
+             dec_slot,
+             dec_alloc,
+             slot,
+             alloc_number
+             ));
+      if (alloc_valid && (alloc_slot != slot || alloc_alloc != alloc_number))
+        fail("allocation event names another slot");
+      if (full_valid && (full_slot != slot || full_alloc != alloc_number))
+        fail("last-member event names another slot");
+      if (exp_full) coverage[CP_RULE+0]++;
+      accept_packet(e.port, slot, alloc_number, d);
+    end
+
+    // Member reaction
+    if (d.job >= 0) begin
+      if (outcome == `KAY_RSN_BUSY) begin
+        member_send(d.job, d.rank, 2 + random_below(stress_mode ? 60 : 12));
+      end else if (outcome == `KAY_RSN_DRAINING) begin
+        jobs[d.job].state = JOB_CANCELED;
+      end
+    end
+  endfunction
+
+  function automatic void model_control(input event_t e);
+    exp_ctl_done = 1;
+    exp_group = e.group;
+    if (e.ctl_op == `KAY_CTL_LOAD) begin
+      if (mgroup[e.group].status != `KAY_GSTAT_FREE) begin
+        fail($sformatf("load of group %0d that is not free", e.group));
+      end else begin
+        mgroup[e.group].status = `KAY_GSTAT_ACTIVE;
+        mgroup[e.group].generation = e.generation;
+        mgroup[e.group].base = e.base;
+        mgroup[e.group].done = '0;
+        mgroup[e.group].slots = 0;
+      end
+    end else if (mgroup[e.group].status == `KAY_GSTAT_ACTIVE) begin
+      if (mgroup[e.group].slots == 0) begin
+        mgroup[e.group].status = `KAY_GSTAT_FREE;
+        exp_freed = 1;
+        coverage[CP_FREED_TEARDOWN]++;
+      end else begin
+        mgroup[e.group].status = `KAY_GSTAT_DRAINING;
+      end
+    end
+  endfunction
+
+  function automatic void model_abort(input event_t e);
+    int s = e.slot;
+    if (s < SLOTS && mslot[s].in_use && mslot[s].alloc == e.alloc &&
+        (mslot[s].state == ST_ACCEPTING || (e.force_abort && mslot[s].state == ST_FULL))) begin
+      mslot[s].cam = 0;
+      mslot[s].state = ST_ABORTING;
+      exp_abort = 1;
+      exp_slot = s;
+      exp_alloc_number = e.alloc;
+    end else if (s < SLOTS && mslot[s].in_use && mslot[s].alloc == e.alloc) begin
+      coverage[CP_IGNORED_FULL]++;
+    end else begin
+      coverage[CP_STALE_ABORT]++;
+    end
+  endfunction
+
+  function automatic void model_free(input event_t e);
+    int s = e.slot;
+    bit [7:0] group;
+    if (s < SLOTS && mslot[s].in_use && mslot[s].alloc == e.alloc) begin
+      group = mslot[s].group;
+      mslot[s].in_use = 0;
+      mslot[s].cam = 0;
+      mgroup[group].slots--;
+      if (e.completed) model_complete_chunk(group, mslot[s].chunk);
+      if (mgroup[group].status == `KAY_GSTAT_DRAINING && mgroup[group].slots == 0) begin
+        mgroup[group].status = `KAY_GSTAT_FREE;
+        exp_freed = 1;
+        exp_group = group;
+        coverage[CP_FREED_DRAIN]++;
+      end
+      if (stress_mode) coverage[CP_STRESS_FREE]++;
+    end else begin
+      coverage[CP_STALE_FREE]++;
+    end
+  endfunction
+
+  // Take the event decided in this cycle and compare every tracker output
+  task automatic model_step();
+    event_t e;
+    bit have = 0;
+    exp_dec = 0;
+    exp_alloc = 0;
+    exp_full = 0;
+    exp_abort = 0;
+    exp_ctl_done = 0;
+    exp_freed = 0;
+    exp_group = 0;
+    if (event_log.size() != 0 && event_log[0].cycle == cycle - LATENCY) begin
+      e = event_log.pop_front();
+      have = 1;
+    end else if (event_log.size() != 0 && event_log[0].cycle < cycle - LATENCY) begin
+      fail("event log out of step");
+      void'(event_log.pop_front());
+    end
+    if (have) begin
+      case (e.kind)
+        EV_DESC: begin
+          exp_dec = 1;
+          model_descriptor(e);
+        end
+        EV_CTL:   model_control(e);
+        EV_ABORT: model_abort(e);
+        default:  model_free(e);
+      endcase
+    end
+
+    if (dec_valid != exp_dec) fail($sformatf("dec_valid %0d, expected %0d", dec_valid, exp_dec));
+    if (alloc_valid != exp_alloc)
+      fail($sformatf("alloc_valid %0d, expected %0d", alloc_valid, exp_alloc));
+    if (full_valid != exp_full)
+      fail($sformatf("full_valid %0d, expected %0d", full_valid, exp_full));
+    if (abort_valid != exp_abort) begin
+      fail($sformatf("abort_valid %0d, expected %0d", abort_valid, exp_abort));
+    end else if (abort_valid && (abort_slot != exp_slot || abort_alloc != exp_alloc_number)) begin
+      fail("abort event names another slot");
+    end
+    if (ctl_done_valid != exp_ctl_done) begin
+      fail($sformatf("ctl_done_valid %0d, expected %0d", ctl_done_valid, exp_ctl_done));
+    end else if (ctl_done_valid && ctl_done_group != exp_group) begin
+      fail("control done names another group");
+    end
+    if (freed_valid != exp_freed) begin
+      fail($sformatf("freed_valid %0d, expected %0d", freed_valid, exp_freed));
+    end else if (freed_valid && freed_group != exp_group) begin
+      fail("freed event names another group");
+    end
+  endtask
+
+  // ==========================================================================
+  // Completion checks
+  // ==========================================================================
+
+  function automatic bit [15:0] rows_of(input int count);
+    bit [15:0] mask = '0;
+    for (int r = 0; r < ROWS_MAX; r++) mask[r] = (count > r * LANES);
+    return mask;
+  endfunction
+
+  function automatic void track_allocation();
+    int s = alloc_slot;
+    allocation_t a;
+    if (track[s].live && !track[s].replicated)
+      fail($sformatf("slot %0d allocated again before its replication", s));
+    a = '{default: 0};
+    a.live = 1;
+    a.alloc = alloc_alloc;
+    a.group = alloc_group;
+    a.chunk = alloc_chunk;
+    a.count = alloc_count;
+    a.out_fmt = alloc_out_fmt;
+    a.out_scale = alloc_out_scale;
+    a.sat_policy = alloc_sat_policy;
+    a.timeout = alloc_timeout;
+    a.alloc_cycle = cycle;
+    a.members = popcount(host[alloc_group].members);
+    a.rows_need = rows_of(alloc_count);
+    a.job = mslot[s].job;
+    a.last_retire = -1;
+    track[s] = a;
+    bank_alloc[s] = alloc_alloc;
+    for (int r = 0; r < ROWS_MAX; r++) bank_count[s][r] = 0;
+  endfunction
+
+  function automatic void accept_packet(input int port, input int slot, input bit [3:0] alloc,
+                                        input desc_t d);
+    packet_t p;
+    p.slot = slot;
+    p.alloc = alloc;
+    p.rows_left = rows_of(d.count);
+    p.members = popcount(d.members);
+    lane_queue[port].push_back(p);
+  endfunction
+
+  function automatic void check_abort_event();
+    int s = abort_slot;
+    int age = cycle - track[s].alloc_cycle;
+    if (!track[s].live || track[s].alloc != abort_alloc) begin
+      fail("abort of an allocation the testbench does not hold");
+      return;
+    end
+    track[s].aborted = 1;
+    track[s].abort_cycle = cycle;
+    if (track[s].full) begin
+      if (!(track[s].poisoned && track[s].rows_done == track[s].rows_need))
+        fail($sformatf("slot %0d aborted after its last member without poison", s));
+      coverage[CP_POISON_ABORT]++;
+    end else begin
+      if (age < track[s].timeout)
+        fail($sformatf(
+             "slot %0d aborted %0d cycles after allocation, timeout %0d", s, age, track[s].timeout
+             ));
+      if (age > track[s].timeout + ABORT_LIMIT)
+        fail($sformatf(
+             "slot %0d aborted %0d cycles after allocation, timeout %0d, limit %0d",
+             s,
+             age,
+             track[s].timeout,
+             ABORT_LIMIT
+             ));
+      coverage[CP_TIMEOUT_ABORT]++;
+      if (stress_mode) coverage[CP_STRESS_TIMEOUT]++;
+      if (track[s].lanes > 0) coverage[CP_ABORT_IN_LANES]++;
+    end
+  endfunction
+
+  function automatic void check_replication();
+    int s = rep_slot;
+    allocation_t a = track[s];
+    bit [23:0] key;
+    int job;
+    if (!a.live || a.alloc != rep_alloc || a.replicated) begin
+      fail($sformatf("replication of slot %0d allocation %0d not expected", s, rep_alloc));
+      return;
+    end
+    track[s].replicated = 1;
+    if (rep_group != a.group || rep_chunk != a.chunk || rep_count != a.count ||
+        rep_out_fmt != a.out_fmt || rep_out_scale != a.out_scale ||
+        rep_sat_policy != a.sat_policy)
+      fail($sformatf("replication fields of slot %0d differ", s));
+    if (rep_kind == `KAY_WORK_RESULT) begin
+      if (!a.full || a.aborted || a.poisoned || a.rows_done != a.rows_need)
+        fail($sformatf(
+             "slot %0d completed early (full %0d aborted %0d poisoned %0d rows %h/%h)",
+             s,
+             a.full,
+             a.aborted,
+             a.poisoned,
+             a.rows_done,
+             a.rows_need
+             ));
+      if (rep_flags != {7'd0, a.saturated})
+        fail($sformatf("slot %0d flags %h, expected saturated %0d", s, rep_flags, a.saturated));
+      if (a.saturated) coverage[CP_SATURATED]++;
+    end else begin
+      if (!a.aborted) fail($sformatf("slot %0d replicated as abort without an abort", s));
+      if (a.lanes != 0)
+        fail($sformatf("slot %0d replicated with %0d packets in lanes", s, a.lanes));
+      // The lane count reads zero two cycles after the retire pulse, because
+      // the unit registers its inputs, and the drain time starts there
+      if (a.last_retire >= 0 && cycle - a.last_retire < BANK_DRAIN + 2)
+        fail($sformatf(
+             "slot %0d replicated %0d cycles after its last retirement", s, cycle - a.last_retire));
+    end
+
+    // Release the slot later and tell the members
+    begin
+      free_t f;
+      f.due = cycle + 1 + random_below(free_delay_max);
+      f.slot = s;
+      f.alloc = rep_alloc;
+      f.completed = (rep_kind == `KAY_WORK_RESULT);
+      free_queue.push_back(f);
+      if (random_below(100) < double_free_percent) begin
+        f.due += 2;
+        free_queue.push_back(f);
+      end
+    end
+
+    key = {a.group, a.chunk};
+    if (!active_job.exists(key)) return;
+    job = active_job[key];
+    if (rep_kind == `KAY_WORK_RESULT) begin
+      jobs[job].results++;
+      if (jobs[job].state == JOB_ACTIVE) jobs[job].state = JOB_DONE;
+    end else begin
+      jobs[job].aborts++;
+      if (jobs[job].resend && jobs[job].state == JOB_ACTIVE) begin
+        jobs[job].attempts++;
+        jobs[job].poison = 0;
+        job_send_all(job);
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Lanes and banks
+  // ==========================================================================
+
+  bit [PORTS-1:0] retire_next;
+  bit [PORTS*`KAY_SLOT_W-1:0] retire_slot_next;
+
+  task automatic lane_step();
+    retire_next = '0;
+    retire_slot_next = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      int bank;
+      int row;
+      packet_t head;
+      if (lane_queue[p].size() == 0) continue;
+      if (random_below(100) < lane_stall[p]) continue;
+      head = lane_queue[p][0];
+      if (track[head.slot].job >= 0 && jobs[track[head.slot].job].lane_hold) continue;
+      bank = (p + cycle + 1) % PORTS;
+      row  = -1;
+      for (int r = 0; r < ROWS_MAX; r++) begin
+        if (head.rows_left[r] && (r % PORTS) == bank) begin
+          row = r;
+          break;
+        end
+      end
+      if (row < 0) continue;
+      begin
+        op_t op;
+        op.arrive = cycle + 4;
+        op.bank = bank;
+        op.slot = head.slot;
+        op.alloc = head.alloc;
+        op.row = row;
+        op.members = head.members;
+        ops.push_back(op);
+      end
+      head.rows_left[row] = 1'b0;
+      lane_queue[p][0] = head;
+      if (head.rows_left == 0) begin
+        void'(lane_queue[p].pop_front());
+        retire_next[p] = 1'b1;
+        retire_slot_next[p*`KAY_SLOT_W+:`KAY_SLOT_W] = head.slot[`KAY_SLOT_W-1:0];
+        if (track[head.slot].live && track[head.slot].alloc == head.alloc) begin
+          track[head.slot].lanes--;
+          track[head.slot].last_retire = cycle + 1;
+        end
+      end
+    end
+  endtask
+
+  function automatic void bank_step();
+    int keep = 0;
+    for (int i = 0; i < ops.size(); i++) begin
+      op_t op = ops[i];
+      if (op.arrive != cycle) begin
+        ops[keep++] = op;
+        continue;
+      end
+      if (bank_alloc[op.slot] != op.alloc) begin
+        fail($sformatf(
+             "op of slot %0d allocation %0d reached bank %0d after reallocation",
+             op.slot,
+             op.alloc,
+             op.bank
+             ));
+        continue;
+      end
+      bank_count[op.slot][op.row]++;
+      if (bank_count[op.slot][op.row] > 1 && track[op.slot].job >= 0 &&
+          jobs[track[op.slot].job].poison) begin
+        pulse_t poison;
+        poison.visible = cycle + 2;
+        poison.bank = op.bank;
+        poison.slot = op.slot;
+        poison.alloc = op.alloc;
+        poison.row = op.row;
+        poison.saturated = 0;
+        poison_pulses.push_back(poison);
+        track[op.slot].poisoned = 1;
+        jobs[track[op.slot].job].poison = 0;
+      end
+      if (bank_count[op.slot][op.row] > op.members)
+        fail($sformatf(
+             "row %0d of slot %0d counted %0d times for %0d members",
+             op.row,
+             op.slot,
+             bank_count[op.slot][op.row],
+             op.members
+             ));
+      if (bank_count[op.slot][op.row] == op.members) begin
+        pulse_t row;
+        row.visible = cycle + 6;
+        row.bank = op.bank;
+        row.slot = op.slot;
+        row.alloc = op.alloc;
+        row.row = op.row;
+        row.saturated = (random_below(100) < sat_percent);
+        row_pulses.push_back(row);
+      end
+    end
+    while (ops.size() > keep) void'(ops.pop_back());
+  endfunction
+
+  // Drive the pulses due in the next cycle and note what they report
+  task automatic drive_pulses();
+    bit [PORTS-1:0] valid = '0;
+    bit [PORTS*`KAY_SLOT_W-1:0] slot = '0;
+    bit [PORTS*`KAY_ALLOC_W-1:0] alloc = '0;
+    bit [PORTS*`KAY_ROW_W-1:0] index = '0;
+    bit [PORTS-1:0] saturated = '0;
+    bit [PORTS-1:0] pvalid = '0;
+    bit [PORTS*`KAY_SLOT_W-1:0] pslot = '0;
+    bit [PORTS*`KAY_ALLOC_W-1:0] palloc = '0;
+    int keep = 0;
+
+    for (int i = 0; i < row_pulses.size(); i++) begin
+      pulse_t r = row_pulses[i];
+      if (r.visible != cycle + 1) begin
+        row_pulses[keep++] = r;
+        continue;
+      end
+      if (valid[r.bank]) fail("two row events on one bank in one cycle");
+      valid[r.bank] = 1'b1;
+      slot[r.bank*`KAY_SLOT_W+:`KAY_SLOT_W] = r.slot[`KAY_SLOT_W-1:0];
+      alloc[r.bank*`KAY_ALLOC_W+:`KAY_ALLOC_W] = r.alloc;
+      index[r.bank*`KAY_ROW_W+:`KAY_ROW_W] = r.row[`KAY_ROW_W-1:0];
+      saturated[r.bank] = r.saturated;
+      if (track[r.slot].live && track[r.slot].alloc == r.alloc && !track[r.slot].aborted) begin
+        track[r.slot].rows_done[r.row] = 1'b1;
+        track[r.slot].saturated |= r.saturated;
+      end
+    end
+    while (row_pulses.size() > keep) void'(row_pulses.pop_back());
+
+    keep = 0;
+    for (int i = 0; i < poison_pulses.size(); i++) begin
+      pulse_t r = poison_pulses[i];
+      if (r.visible != cycle + 1) begin
+        poison_pulses[keep++] = r;
+        continue;
+      end
+      pvalid[r.bank] = 1'b1;
+      pslot[r.bank*`KAY_SLOT_W+:`KAY_SLOT_W] = r.slot[`KAY_SLOT_W-1:0];
+      palloc[r.bank*`KAY_ALLOC_W+:`KAY_ALLOC_W] = r.alloc;
+    end
+    while (poison_pulses.size() > keep) void'(poison_pulses.pop_back());
+
+    // Stale row and poison events on banks that are idle in the next cycle
+    if (random_below(100) < stale_row_percent) begin
+      int open[$];
+      int s;
+      int b = random_below(PORTS);
+      for (int i = 0; i < SLOTS; i++) begin
+        if (track[i].live && !track[i].replicated) open.push_back(i);
+      end
+      s = (open.size() != 0) ? open[random_below(open.size())] : 0;
+      if (open.size() != 0 && !valid[b] && !pvalid[b]) begin
+        int row = -1;
+        for (int r = 0; r < ROWS_MAX; r++) begin
+          if (track[s].rows_need[r] && !track[s].rows_done[r]) row = r;
+        end
+        if (row >= 0 && random_below(2) == 0) begin
+          valid[b] = 1'b1;
+          slot[b*`KAY_SLOT_W+:`KAY_SLOT_W] = s[`KAY_SLOT_W-1:0];
+          alloc[b*`KAY_ALLOC_W+:`KAY_ALLOC_W] = track[s].alloc - 4'd1;
+          index[b*`KAY_ROW_W+:`KAY_ROW_W] = row[`KAY_ROW_W-1:0];
+          coverage[CP_STALE_ROW]++;
+        end else if (!track[s].aborted) begin
+          pvalid[b] = 1'b1;
+          pslot[b*`KAY_SLOT_W+:`KAY_SLOT_W] = s[`KAY_SLOT_W-1:0];
+          palloc[b*`KAY_ALLOC_W+:`KAY_ALLOC_W] = track[s].alloc + 4'd1;
+          coverage[CP_STALE_POISON]++;
+        end
+      end
+    end
+
+    row_valid <= valid;
+    row_slot <= slot;
+    row_alloc <= alloc;
+    row_index <= index;
+    row_saturated <= saturated;
+    poison_valid <= pvalid;
+    poison_slot <= pslot;
+    poison_alloc <= palloc;
+  endtask
+
+  // ==========================================================================
+  // Per-cycle machinery
+  // ==========================================================================
+
+  task automatic cycle_step();
+    int handshakes = 0;
+    bit fire_now;
+    event_t e;
+    begin
+
+      // Handshakes seen in this cycle
+      for (int p = 0; p < PORTS; p++) begin
+        if (desc_valid[p] && desc_ready[p]) begin
+          desc_t d = port_queue[p].pop_front();
+          e = '{default: 0};
+          e.cycle = cycle;
+          e.kind = EV_DESC;
+          e.port = p;
+          e.d = d;
+          if ($test$plusargs("trace"))
+            $display("trace %0d desc port %0d chunk %0d", cycle, p, d.chunk);
+          event_log.push_back(e);
+          port_busy[p] = 0;
+          handshakes++;
+        end
+      end
+      if (ctl_valid && ctl_ready) begin
+        ctl_t c = ctl_queue.pop_front();
+        e = '{default: 0};
+        e.cycle = cycle;
+        e.kind = EV_CTL;
+        e.ctl_op = c.op;
+        e.group = c.group;
+        e.generation = c.generation;
+        e.base = c.base;
+        event_log.push_back(e);
+        ctl_busy = 0;
+        handshakes++;
+      end
+      if (abreq_valid && abreq_ready) begin
+        e = '{default: 0};
+        e.cycle = cycle;
+        e.kind = EV_ABORT;
+        e.slot = abreq_slot;
+        e.alloc = abreq_alloc;
+        e.force_abort = abreq_force;
+        if ($test$plusargs("trace")) $display("trace %0d abort slot %0d", cycle, abreq_slot);
+        event_log.push_back(e);
+        handshakes++;
+      end
+      if (free_valid && free_ready) begin
+        free_t f = free_queue.pop_front();
+        e = '{default: 0};
+        e.cycle = cycle;
+        e.kind = EV_FREE;
+        e.slot = f.slot;
+        e.alloc = f.alloc;
+        e.completed = f.completed;
+        event_log.push_back(e);
+        free_busy = 0;
+        handshakes++;
+      end
+      if (handshakes > 1) fail($sformatf("%0d tracker events in one cycle", handshakes));
+      // An abort request spends its first cycle taking its snapshot
+      if (handshakes == 0 && (|desc_valid || ctl_valid || free_valid ||
+                              (abreq_valid && abreq_held)))
+        fail("requests waiting and no tracker event taken");
+      abreq_held = abreq_valid && !abreq_ready;
+      if (&desc_valid) coverage[CP_ALL_PORTS]++;
+
+      // Same-cycle check for the armed last member
+      if (armed_fire_cycle >= 0 && armed_fire_cycle == cycle - 1) begin
+        if (!(abreq_valid && desc_valid[armed_port]))
+          fail("armed member and abort request were not raised together");
+        else coverage[CP_SAME_CYCLE]++;
+        armed_fire_cycle = -1;
+      end
+
+      // Tracker outputs against the model
+      model_step();
+
+      // Completion-side events
+      if (alloc_valid) track_allocation();
+      if (full_valid && track[full_slot].live && track[full_slot].alloc == full_alloc)
+        track[full_slot].full = 1;
+      if (abort_valid) check_abort_event();
+      if (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && track[dec_slot].alloc == dec_alloc)
+        track[dec_slot].lanes++;
+      if (rep_valid && rep_ready) check_replication();
+
+      // Lanes and banks
+      lane_step();
+      retire_valid <= retire_next;
+      retire_slot  <= retire_slot_next;
+      bank_step();
+      drive_pulses();
+
+      // Watch for a timeout the testbench misses
+      for (int s = 0; s < SLOTS; s++) begin
+        if (track[s].live && !track[s].full && !track[s].aborted && !track[s].replicated &&
+            cycle - track[s].alloc_cycle > track[s].timeout + ABORT_LIMIT) begin
+          fail($sformatf(
+               "slot %0d not aborted %0d cycles after allocation (timeout %0d)",
+               s,
+               cycle - track[s].alloc_cycle,
+               track[s].timeout
+               ));
+          track[s].aborted = 1;
+        end
+      end
+
+      // Scheduled sends
+      begin
+        int keep = 0;
+        for (int i = 0; i < pending_sends.size(); i++) begin
+          send_t s = pending_sends[i];
+          if (s.due <= cycle) port_queue[s.port].push_back(s.d);
+          else pending_sends[keep++] = s;
+        end
+        while (pending_sends.size() > keep) void'(pending_sends.pop_back());
+      end
+
+      // Junk keeps every port busy in the stress phase
+      if (stress_mode) begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (port_queue[p].size() == 0) begin
+            desc_t d = make_desc(junk_group, 16'(random_below(65536)), 0, LANES);
+            d.generation = 8'(random_below(256));
+            if (random_below(4) == 0) d.opcode = `KAY_OP_RESULT;
+            port_queue[p].push_back(d);
+          end
+        end
+      end
+
+      // Armed member: raised together with the abort request, or a few cycles
+      // after it
+      if (armed && armed_countdown < 0 && u_completion.abort_load &&
+          u_completion.abort_grant[armed_slot]) begin
+        armed_countdown = armed_delay;
+      end
+      fire_now = armed && armed_countdown == 0 && !port_busy[armed_port];
+      if (armed_countdown > 0) armed_countdown--;
+
+      // Descriptor drivers
+      for (int p = 0; p < PORTS; p++) begin
+        bit go;
+        desc_t d;
+        if (fire_now && p == armed_port) begin
+          port_queue[p].push_front(armed_desc);
+          armed = 0;
+          armed_countdown = -1;
+          if (armed_delay == 0) armed_fire_cycle = cycle;
+          go = 1;
+        end else begin
+          go = !port_busy[p] && port_queue[p].size() != 0 &&
+              (stress_mode || random_below(100) < 70);
+        end
+        if (port_busy[p] || go) begin
+          d = port_queue[p][0];
+          port_busy[p] = 1;
+          desc_valid[p] <= 1'b1;
+          desc_opcode[p*4+:4] <= d.opcode;
+          desc_group[p*`KAY_GROUP_W+:`KAY_GROUP_W] <= d.group;
+          desc_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W] <= d.chunk;
+          desc_rank[p*`KAY_RANK_W+:`KAY_RANK_W] <= d.rank;
+          desc_count[p*`KAY_COUNT_W+:`KAY_COUNT_W] <= d.count;
+          desc_generation[p*`KAY_GEN_W+:`KAY_GEN_W] <= d.generation;
+          desc_members[p*MAX_MEMBERS+:MAX_MEMBERS] <= d.members[MAX_MEMBERS-1:0];
+          desc_quota[p*`KAY_QUOTA_W+:`KAY_QUOTA_W] <= d.quota;
+          desc_timeout[p*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W] <= d.timeout;
+          desc_out_fmt[p*2+:2] <= d.out_fmt;
+          desc_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W] <= d.out_scale;
+          desc_sat_policy[p] <= d.sat_policy;
+        end else begin
+          desc_valid[p] <= 1'b0;
+        end
+      end
+
+      // Control driver
+      if (!ctl_busy && ctl_queue.size() != 0) begin
+        ctl_busy = 1;
+        ctl_valid <= 1'b1;
+        ctl_op <= ctl_queue[0].op;
+        ctl_group <= ctl_queue[0].group;
+        ctl_generation <= ctl_queue[0].generation;
+        ctl_base <= ctl_queue[0].base;
+      end else if (!ctl_busy) begin
+        ctl_valid <= 1'b0;
+      end
+      if (ctl_done_valid) ctl_done_count[ctl_done_group]++;
+      if (freed_valid) freed_count[freed_group]++;
+
+      // Replicator: frees in order, with stale copies now and then
+      if (!free_busy && free_queue.size() != 0 && free_queue[0].due <= cycle && random_below(
+              100
+          ) < 80) begin
+        free_busy = 1;
+        free_valid <= 1'b1;
+        free_slot <= free_queue[0].slot[`KAY_SLOT_W-1:0];
+        free_alloc <= free_queue[0].alloc;
+        free_completed <= free_queue[0].completed;
+      end else if (!free_busy) begin
+        if (random_below(100) < stale_free_percent) begin
+          int s = random_used_slot();
+          if (s >= 0) begin
+            free_t f;
+            f.due = cycle;
+            f.slot = s;
+            f.alloc = mslot[s].alloc - 4'd1;
+            f.completed = random_below(2);
+            free_queue.push_front(f);
+            free_busy = 1;
+            free_valid <= 1'b1;
+            free_slot <= f.slot[`KAY_SLOT_W-1:0];
+            free_alloc <= f.alloc;
+            free_completed <= f.completed;
+          end else begin
+            free_valid <= 1'b0;
+          end
+        end else begin
+          free_valid <= 1'b0;
+        end
+      end
+      rep_ready <= (random_below(100) < rep_ready_percent);
+
+      // Stale abort requests, only between requests of the completion unit
+      if (inj_valid && abreq_ready) begin
+        inj_valid <= 1'b0;
+      end else if (!inj_valid && !cmp_abreq_valid && !u_completion.abort_load && !armed &&
+                   random_below(
+              100
+          ) < stale_abort_percent) begin
+        int s = random_used_slot();
+        if (s >= 0) begin
+          inj_valid <= 1'b1;
+          inj_slot  <= s[`KAY_SLOT_W-1:0];
+          inj_alloc <= mslot[s].alloc - 4'd1;
+          inj_force <= random_below(2);
+        end
+      end
+
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) cycle_step();
+    cycle <= cycle + 1;
+  end
+
+  // ==========================================================================
+  // Scenario helpers
+  // ==========================================================================
+
+  task automatic step(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic bit quiet();
+    if (pending_sends.size() != 0 || event_log.size() != 0 || ctl_queue.size() != 0) return 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_queue[p].size() != 0 || port_busy[p]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit idle();
+    if (!quiet() || ops.size() != 0 || row_pulses.size() != 0 || free_queue.size() != 0) return 0;
+    if (free_busy || inj_valid || rep_valid || abreq_valid) return 0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (lane_queue[p].size() != 0) return 0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (mslot[s].in_use) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic wait_quiet(input string name);
+    int limit = 20000;
+    step(2);
+    while (!quiet() && limit > 0) begin
+      step(1);
+      limit--;
+    end
+    if (limit == 0) fail($sformatf("%s: descriptors still waiting", name));
+    step(LATENCY + 2);
+  endtask
+
+  task automatic wait_idle(input string name, input int limit);
+    step(2);
+    while (!idle() && limit > 0) begin
+      step(1);
+      limit--;
+    end
+    if (limit == 0) begin
+      fail($sformatf("%s: engine not idle (slots in use %0d)", name, SLOTS - model_free_slots()));
+    end
+  endtask
+
+  task automatic load_group(input int group, input bit [63:0] members, input bit [15:0] base,
+                            input int quota, input int timeout);
+    int previous = ctl_done_count[group];
+    host[group].generation = host[group].generation + 8'd1;
+    host[group].members = members;
+    host[group].quota = quota;
+    host[group].timeout = timeout;
+    host[group].out_fmt = 2'(random_below(4));
+    host[group].out_scale = 7'(random_below(128));
+    host[group].sat_policy = random_below(2);
+    ctl_request(`KAY_CTL_LOAD, group, base);
+    while (ctl_done_count[group] == previous) step(1);
+  endtask
+
+  task automatic teardown_group(input int group);
+    int previous = ctl_done_count[group];
+    ctl_request(`KAY_CTL_TEARDOWN, group, 16'd0);
+    while (ctl_done_count[group] == previous) step(1);
+  endtask
+
+  function automatic bit [63:0] first_ranks(input int count);
+    bit [63:0] members = '0;
+    for (int r = 0; r < count && r < MAX_MEMBERS; r++) members[r] = 1'b1;
+    return members;
+  endfunction
+
+  task automatic wait_job(input int job, input string name, input int limit);
+    while (jobs[job].state == JOB_ACTIVE && limit > 0) begin
+      step(1);
+      limit--;
+    end
+    if (jobs[job].state == JOB_ACTIVE) fail($sformatf("%s: job %0d did not finish", name, job));
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  // Every row of the decision order once
+  task automatic scenario_rules();
+    int g = 1;
+    int job;
+    desc_t d;
+    load_group(g, first_ranks(3), 16'd100, 4, 100000);
+
+    // Unknown: old generation, then a group that is not loaded
+    d = make_desc(g, 16'd100, 0, LANES);
+    d.generation = host[g].generation - 8'd1;
+    send(d, `KAY_RSN_UNKNOWN);
+    send(make_desc(7, 16'd100, 0, LANES), `KAY_RSN_UNKNOWN);
+
+    // Protocol
+    d = make_desc(g, 16'd100, 0, LANES);
+    d.opcode = `KAY_OP_RESULT;
+    send(d, `KAY_RSN_PROTOCOL);
+    wait_quiet("rules start");
+
+    // Allocate, hit, duplicate, length, last member, late on full
+    job = new_job(g, 16'd100, 2 * LANES + 5);
+    jobs[job].lane_hold = 1;
+    d = make_desc(g, 16'd100, 0, 2 * LANES + 5);
+    d.job = job;
+    send(d, `KAY_RSN_ACCEPTED);
+    wait_quiet("rules allocate");
+    d.rank = 1;
+    send(d, `KAY_RSN_ACCEPTED);
+    wait_quiet("rules hit");
+    send(d, `KAY_RSN_DUPLICATE);
+    d.rank  = 2;
+    d.count = LANES;
+    send(d, `KAY_RSN_LENGTH);
+    wait_quiet("rules length");
+    d.count = 2 * LANES + 5;
+    send(d, `KAY_RSN_ACCEPTED);
+    wait_quiet("rules last");
+    d.rank = 0;
+    send(d, `KAY_RSN_LATE);
+    wait_quiet("rules late");
+    jobs[job].lane_hold = 0;
+    wait_job(job, "rules", 2000);
+    wait_idle("rules", 2000);
+
+    // The chunk is done and behind the base now
+    send(make_desc(g, 16'd100, 1, 2 * LANES + 5), `KAY_RSN_LATE);
+    wait_quiet("rules done");
+
+    // A one-member group is full at allocation
+    load_group(12, first_ranks(1), 16'd0, 2, 100000);
+    job = new_job(12, 16'd0, 5 * LANES);
+    job_send_all(job);
+    wait_job(job, "one member", 2000);
+    wait_idle("one member", 2000);
+  endtask
+
+  // Window: before the base, done inside, beyond the end, base advance
+  task automatic scenario_window();
+    int g = 2;
+    int first;
+    int second;
+    load_group(g, first_ranks(2), 16'd1000, 8, 100000);
+
+    send(make_desc(g, 16'd999, 0, LANES), `KAY_RSN_LATE);
+    send(make_desc(g, 16'd1000 + 64, 0, LANES), `KAY_RSN_BUSY);
+    send(make_desc(g, 16'd1000 + 32768, 0, LANES), `KAY_RSN_LATE);
+    send(make_desc(g, 16'd1000 + 32767, 0, LANES), `KAY_RSN_BUSY);
+    wait_quiet("window edges");
+
+    // Complete 1001 before 1000, so the base stays and 1001 is done in the window
+    second = new_job(g, 16'd1001, LANES);
+    job_send_all(second);
+    wait_job(second, "window second", 3000);
+    wait_idle("window second", 3000);
+    send(make_desc(g, 16'd1001, 1, LANES), `KAY_RSN_LATE);
+    send(make_desc(g, 16'd1000 + 63, 0, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("window done bit");
+    send(make_desc(g, 16'd1000 + 63, 1, LANES), `KAY_RSN_ACCEPTED);
+    wait_idle("window end", 3000);
+
+    // Completing 1000 moves the base past 1001 to 1002
+    first = new_job(g, 16'd1000, LANES);
+    job_send_all(first);
+    wait_job(first, "window first", 3000);
+    wait_idle("window first", 3000);
+    send(make_desc(g, 16'd1001, 0, LANES), `KAY_RSN_LATE);
+    send(make_desc(g, 16'd1002 + 64, 0, LANES), `KAY_RSN_BUSY);
+    send(make_desc(g, 16'd1000 + 63, 0, LANES), `KAY_RSN_LATE);
+    wait_quiet("window advanced");
+  endtask
+
+  // Serial arithmetic across the 16-bit wrap
+  task automatic scenario_wrap();
+    int g = 3;
+    int job;
+    load_group(g, first_ranks(2), 16'd65530, 16, 100000);
+    for (int c = 0; c < 12; c++) begin
+      job = new_job(g, 16'(65530 + c), LANES + c);
+      job_send_all(job);
+    end
+    wait_idle("wrap", 6000);
+    send(make_desc(g, 16'd65535, 0, LANES), `KAY_RSN_LATE);
+    send(make_desc(g, 16'd5, 0, LANES + 11), `KAY_RSN_LATE);
+    send(make_desc(g, 16'd6 + 64, 0, LANES), `KAY_RSN_BUSY);
+    send(make_desc(g, 16'd6 + 63, 0, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("wrap edges");
+    send(make_desc(g, 16'd6 + 63, 1, LANES), `KAY_RSN_ACCEPTED);
+    wait_idle("wrap end", 3000);
+  endtask
+
+  // Quota, then every slot taken: busy at once, nobody waits
+  task automatic scenario_slots();
+    int g = 4;
+    int h = 5;
+    load_group(g, first_ranks(2), 16'd0, 2, 100000);
+    load_group(h, first_ranks(2), 16'd0, SLOTS, 100000);
+
+    send(make_desc(g, 16'd0, 0, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(g, 16'd1, 0, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("quota fill");
+    send(make_desc(g, 16'd2, 0, LANES), `KAY_RSN_BUSY);
+    wait_quiet("quota busy");
+
+    // Group h takes every other slot
+    for (int c = 0; c < SLOTS - 2; c++) begin
+      send(make_desc(h, 16'(c), 0, LANES), `KAY_RSN_ACCEPTED);
+      step(1);
+    end
+    wait_quiet("slots fill");
+    send(make_desc(h, 16'(SLOTS - 2), 0, LANES), `KAY_RSN_BUSY);
+    send(make_desc(g, 16'd2, 1, LANES), `KAY_RSN_BUSY);
+    send(make_desc(h, 16'd0, 1, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("slots busy");
+
+    // Finish everything
+    send(make_desc(g, 16'd0, 1, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(g, 16'd1, 1, LANES), `KAY_RSN_ACCEPTED);
+    for (int c = 1; c < SLOTS - 2; c++) begin
+      send(make_desc(h, 16'(c), 1, LANES), `KAY_RSN_ACCEPTED);
+      step(1);
+    end
+    wait_idle("slots", 20000);
+  endtask
+
+  // Teardown with chunks in flight
+  task automatic scenario_teardown();
+    int g = 6;
+    int freed_before;
+    desc_t d;
+    load_group(g, first_ranks(3), 16'd50, 8, 100000);
+    send(make_desc(g, 16'd50, 0, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(g, 16'd51, 0, 3 * LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("teardown fill");
+
+    freed_before = freed_count[g];
+    teardown_group(g);
+    send(make_desc(g, 16'd52, 0, LANES), `KAY_RSN_DRAINING);
+    send(make_desc(g, 16'd50, 1, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("teardown hits");
+    send(make_desc(g, 16'd50, 2, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(g, 16'd51, 1, 3 * LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(g, 16'd51, 2, 3 * LANES), `KAY_RSN_ACCEPTED);
+    wait_idle("teardown", 4000);
+    if (freed_count[g] != freed_before + 1) fail("teardown: group not freed once");
+    send(make_desc(g, 16'd53, 0, LANES), `KAY_RSN_UNKNOWN);
+    wait_quiet("teardown free");
+
+    // Teardown of an empty group frees it at once, and a new load starts over
+    load_group(g, first_ranks(2), 16'd7, 8, 100000);
+    d = make_desc(g, 16'd7, 0, LANES);
+    d.generation = host[g].generation - 8'd1;
+    send(d, `KAY_RSN_UNKNOWN);
+    wait_quiet("reload");
+    freed_before = freed_count[g];
+    teardown_group(g);
+    step(2);
+    if (freed_count[g] != freed_before + 1) fail("teardown of an empty group did not free it");
+  endtask
+
+  // Timeout with accepted packets in the lanes, then resends
+  task automatic scenario_abort();
+    int g = 8;
+    int job;
+    load_group(g, first_ranks(4), 16'd300, 8, 150);
+    job = new_job(g, 16'd300, 3 * LANES);
+    jobs[job].lane_hold = 1;
+    member_send(job, 0, 0);
+    member_send(job, 1, 0);
+    begin
+      int previous = coverage[CP_TIMEOUT_ABORT];
+      int limit = 1000;
+      while (coverage[CP_TIMEOUT_ABORT] == previous && limit > 0) begin
+        step(1);
+        limit--;
+      end
+    end
+    jobs[job].lane_hold = 0;
+    for (int p = 0; p < PORTS; p++) lane_stall[p] = 50;
+    wait_job(job, "abort", 4000);
+    for (int p = 0; p < PORTS; p++) lane_stall[p] = 0;
+    if (jobs[job].aborts == 0) fail("abort: no abort happened");
+    wait_idle("abort", 4000);
+
+    // A slow member makes every attempt but the last time out
+    job = new_job(g, 16'd301, LANES);
+    jobs[job].slow_rank = 3;
+    jobs[job].slow_delay = 300;
+    job_send_all(job);
+    wait_job(job, "abort slow", 20000);
+    wait_idle("abort slow", 4000);
+  endtask
+
+  // The last member reaches the tracker in the cycle the timeout is raised
+  task automatic scenario_same_cycle();
+    int g = 9;
+    int job;
+    int s;
+    load_group(g, first_ranks(2), 16'd400, 8, 120);
+    for (int round = 0; round < 3; round++) begin
+      job = new_job(g, 16'(400 + round), 2 * LANES);
+      member_send(job, 0, 0);
+      wait_quiet("same cycle first");
+      s = model_find(8'(g), 16'(400 + round));
+      if (s < 0) begin
+        fail("same cycle: first member did not allocate");
+        return;
+      end
+      armed_desc = make_desc(g, 16'(400 + round), 1, 2 * LANES);
+      armed_desc.job = job;
+      armed_desc.expect_outcome = `KAY_RSN_ACCEPTED;
+      armed_port = member_port(g, 1);
+      armed_slot = s;
+      armed = 1;
+      jobs[job].resend = 0;
+      wait_job(job, "same cycle", 2000);
+      if (jobs[job].results != 1 || jobs[job].aborts != 0)
+        fail("same cycle: chunk did not complete");
+      wait_idle("same cycle", 2000);
+    end
+  endtask
+
+  // A member that arrives just after the abort misses and allocates again
+  task automatic scenario_after_abort();
+    int g = 13;
+    int job;
+    int s;
+    load_group(g, first_ranks(3), 16'd700, 8, 100);
+    for (int delay = 1; delay <= 4; delay++) begin
+      job = new_job(g, 16'(700 + delay), LANES);
+      member_send(job, 0, 0);
+      wait_quiet("after abort first");
+      s = model_find(8'(g), 16'(700 + delay));
+      if (s < 0) begin
+        fail("after abort: first member did not allocate");
+        return;
+      end
+      armed_desc = make_desc(g, 16'(700 + delay), 1, LANES);
+      armed_desc.job = job;
+      armed_desc.expect_outcome = `KAY_RSN_ACCEPTED;
+      armed_port = member_port(g, 1);
+      armed_slot = s;
+      armed_delay = delay;
+      armed = 1;
+      while (armed) step(1);
+      step(LATENCY + 4);
+      if (model_find(8'(g), 16'(700 + delay)) == s)
+        fail("after abort: the late member found the aborted slot");
+      wait_job(job, "after abort", 4000);
+      wait_idle("after abort", 4000);
+    end
+    armed_delay = 0;
+  endtask
+
+  // An uncorrectable operand turns completion into an abort
+  task automatic scenario_poison();
+    int g = 10;
+    int job;
+    load_group(g, first_ranks(3), 16'd500, 8, 100000);
+    job = new_job(g, 16'd500, 4 * LANES);
+    jobs[job].poison = 1;
+    job_send_all(job);
+    wait_job(job, "poison", 4000);
+    if (jobs[job].aborts != 1 || jobs[job].results != 1) fail("poison: expected one abort");
+    wait_idle("poison", 4000);
+  endtask
+
+  // Stale frees, aborts, rows and poison are ignored
+  task automatic scenario_stale();
+    int g = 11;
+    int job[$];
+    load_group(g, first_ranks(3), 16'd600, 16, 100000);
+    stale_abort_percent = 20;
+    stale_free_percent  = 20;
+    stale_row_percent   = 30;
+    double_free_percent = 50;
+    for (int c = 0; c < 12; c++) begin
+      job.push_back(new_job(g, 16'(600 + c), (1 + c % 4) * LANES));
+      jobs[job[c]].skew = 40;
+      job_send_all(job[c]);
+    end
+    foreach (job[i]) wait_job(job[i], "stale", 6000);
+    stale_abort_percent = 0;
+    stale_free_percent  = 0;
+    stale_row_percent   = 0;
+    double_free_percent = 0;
+    wait_idle("stale", 4000);
+    foreach (job[i]) begin
+      if (jobs[job[i]].aborts != 0) fail("stale: a stale event aborted a chunk");
+    end
+  endtask
+
+  // Descriptors on every port every cycle, with frees and timeouts going on
+  task automatic scenario_stress(input int rounds);
+    int groups = (PORTS > 4) ? 6 : 4;
+    int next_chunk[256];
+    int started = 0;
+    int limit = 200000;
+    int members = (MAX_MEMBERS < PORTS) ? MAX_MEMBERS : PORTS;
+    stress_mode = 1;
+    rep_ready_percent = 90;
+    for (int i = 0; i < groups; i++) begin
+      load_group(20 + i, first_ranks(2 + i % (members - 1)), 16'(i * 1000), 1 + SLOTS / groups,
+                 300 + 40 * i);
+      next_chunk[20+i] = i * 1000;
+    end
+    while (started < rounds && limit > 0) begin
+      int active = 0;
+      foreach (jobs[j]) active += (jobs[j].state == JOB_ACTIVE);
+      if (active < SLOTS + 8) begin
+        int g = 20 + random_below(groups);
+        int job = new_job(g, 16'(next_chunk[g]), 1 + random_below(LANES));
+        next_chunk[g]++;
+        jobs[job].skew = 30;
+        if (random_below(6) == 0) begin
+          jobs[job].slow_rank  = 0;
+          jobs[job].slow_delay = host[g].timeout + 200;
+        end
+        job_send_all(job);
+        started++;
+      end
+      step(1);
+      limit--;
+    end
+    limit = 100000;
+    while (limit > 0) begin
+      int active = 0;
+      foreach (jobs[j]) active += (jobs[j].state == JOB_ACTIVE);
+      if (active == 0) break;
+      step(1);
+      limit--;
+    end
+    stress_mode = 0;
+    if (limit == 0) fail("stress: jobs did not finish");
+    wait_idle("stress", 20000);
+  endtask
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+
+  initial begin
+    int rounds;
+    rounds = 400;
+    if ($value$plusargs("rounds=%d", rounds)) begin
+    end
+    for (int i = 0; i < CP_COUNT; i++) coverage[i] = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      lane_stall[p] = 0;
+      port_busy[p]  = 0;
+    end
+    for (int g = 0; g < 256; g++) begin
+      host[g] = '{default: 0};
+      mgroup[g] = '{default: 0};
+      ctl_done_count[g] = 0;
+      freed_count[g] = 0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      mslot[s] = '{default: 0};
+      track[s] = '{default: 0};
+      bank_alloc[s] = 0;
+    end
+
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    step(2);
+
+    scenario_rules();
+    scenario_window();
+    scenario_wrap();
+    scenario_slots();
+    scenario_teardown();
+    scenario_abort();
+    scenario_same_cycle();
+    scenario_after_abort();
+    scenario_poison();
+    scenario_stale();
+    scenario_stress(rounds);
+    step(20);
+
+    // Every planned case must have happened
+    for (int rule = 1; rule <= 10; rule++) begin
+      if (coverage[CP_RULE+rule] == 0) fail($sformatf("decision row %0d never taken", rule));
+    end
+    if (coverage[CP_RULE+0] == 0) fail("no chunk became full");
+    check_covered(CP_LATE_BEFORE, "late previous the base");
+    check_covered(CP_LATE_DONE, "late on a done bit");
+    check_covered(CP_BUSY_WINDOW, "busy beyond the window");
+    check_covered(CP_BUSY_QUOTA, "busy at quota");
+    check_covered(CP_BUSY_SLOTS, "busy with no free slot");
+    check_covered(CP_BASE_ADVANCE, "base advance");
+    check_covered(CP_BASE_WRAP, "base wrap");
+    check_covered(CP_FREED_DRAIN, "group freed by its last slot");
+    check_covered(CP_FREED_TEARDOWN, "group freed at teardown");
+    check_covered(CP_STALE_FREE, "stale free");
+    check_covered(CP_STALE_ABORT, "stale abort request");
+    check_covered(CP_IGNORED_FULL, "abort request on a full slot");
+    check_covered(CP_TIMEOUT_ABORT, "timeout abort");
+    check_covered(CP_POISON_ABORT, "poison abort");
+    check_covered(CP_RETRY_ALLOC, "retry allocating again");
+    check_covered(CP_REUSED_SLOT, "slot reused with a new allocation number");
+    check_covered(CP_SAME_CYCLE, "timeout in the cycle of the last member");
+    check_covered(CP_STALE_ROW, "stale row event");
+    check_covered(CP_STALE_POISON, "stale poison event");
+    check_covered(CP_ABORT_IN_LANES, "abort with packets in the lanes");
+    check_covered(CP_ALL_PORTS, "descriptors on every port");
+    check_covered(CP_STRESS_FREE, "frees under full descriptor load");
+    check_covered(CP_STRESS_TIMEOUT, "timeouts under full descriptor load");
+    check_covered(CP_ONE_MEMBER, "full at allocation");
+    check_covered(CP_SATURATED, "saturated flag");
+
+    $display("decisions %0d, rows %0d..%0d taken %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+             decisions, 1, 10, coverage[1], coverage[2], coverage[3], coverage[4], coverage[5],
+             coverage[6], coverage[7], coverage[8], coverage[9], coverage[10]);
+    $display(
+        "timeouts %0d, poison aborts %0d, stale frees %0d, stale aborts %0d, all-port cycles %0d",
+        coverage[CP_TIMEOUT_ABORT], coverage[CP_POISON_ABORT], coverage[CP_STALE_FREE],
+        coverage[CP_STALE_ABORT], coverage[CP_ALL_PORTS]);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  function automatic void check_covered(input int point, input string name);
+    if (coverage[point] == 0) fail($sformatf("case not reached: %s", name));
+  endfunction
+
+  // Hang guard
+  initial begin
+    int limit;
+    limit = 2000000;
+    if ($value$plusargs("max_cycles=%d", limit)) begin
+    end
+    wait (cycle >= limit);
+    $display("TEST FAILED: no end after %0d cycles", limit);
+    $finish;
+  end
+
+endmodule
