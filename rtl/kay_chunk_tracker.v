@@ -183,6 +183,7 @@ module kay_chunk_tracker #(
     if (!rst_n) begin
       prefer_int_reg <= 1'b0;
       abreq_seen_reg <= 1'b0;
+      abreq_wait_reg <= {PORTS{1'b0}};
     end else begin
       if (take_desc) begin
         prefer_int_reg <= 1'b1;
@@ -190,12 +191,10 @@ module kay_chunk_tracker #(
         prefer_int_reg <= 1'b0;
       end
       abreq_seen_reg <= abreq_valid && !abreq_ready;
+      abreq_wait_reg <= abreq_wait & ~desc_taken;
     end
   end
 
-  always @(posedge clk) begin
-    abreq_wait_reg <= abreq_wait & ~desc_taken;
-  end
 
   assign desc_ready  = desc_taken;
   assign ctl_ready   = take_int && int_grant[REQ_CTL];
