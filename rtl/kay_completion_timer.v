@@ -35,18 +35,15 @@ module kay_completion_timer #(
   localparam [SLOT_W-1:0] SCAN_ONE = 1;
   localparam [TIME_W-1:0] TIME_ONE = 1;
 
-  // An expired slot reaches the tracker's abort output no sooner than 7 cycles
-  // later (want and request registers, the tracker's snapshot cycle and its
-  // four stages), so the scanner runs 7 cycles ahead of the deadline. This
-  // keeps the abort inside its window of timeout to timeout + SLOTS + 16.
+  // An expired slot reaches the tracker's abort output 7 cycles later at the
+  // soonest, so the scanner looks 7 cycles ahead to keep the abort close to
+  // its deadline.
   localparam [TIME_W-1:0] LEAD = 7;
 
   // ==========================================================================
   // Cycle counter and deadlines
   // ==========================================================================
-  // The write lands one cycle after the tracker's allocation, so the deadline
-  // is one cycle short of now + timeout, which counts from the allocation.
-  // Deadlines in the past expire at the first visit.
+  // The write lands one cycle after the allocation, hence one cycle less
 
   reg [TIME_W-1:0] now_reg;
 
