@@ -247,7 +247,9 @@ An aborted slot is freed after its accepted packets have left the accumulator pi
 ---------------------
 
 A slot that has not received its last member within the group's timeout (in cycles from allocation) is aborted.
-The timeout is checked by a scanner that visits one slot per cycle, so the abort happens between timeout and timeout + SLOTS + 16 cycles after allocation.
+The timeout is checked by a scanner that visits one slot per cycle.
+A slot is never aborted before its timeout, and an abort that does not meet others in the tracker lands within timeout + SLOTS + 16 cycles of allocation.
+When many slots expire together, their aborts are applied one per tracker event and the last of them may land later.
 A contribution that was already waiting for the tracker when the abort was raised is decided first, so a last member that reaches the tracker in the same cycle as the timeout completes the chunk.
 An aborted chunk sends one abort NACK to every member of the group, including those that were accepted.
 Members resend on an abort NACK, and because every member sends the same data on every attempt, the result equals that of an attempt without the abort.

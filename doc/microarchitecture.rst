@@ -217,7 +217,7 @@ The banks and the completion unit apply it within two cycles, and no op of the s
 5.2 Completion
 --------------
 
-``kay_completion #(PORTS, SLOTS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated and poison bits, the full bit and the lane count.
+``kay_completion #(PORTS, LANES, SLOTS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated and poison bits, the full bit and the lane count.
 Its ports are the tracker's ``alloc_*``, ``full_*``, ``abort_*`` and ``dec_*`` outputs as inputs, and those in the following table.
 
 ======================  =====  ====================  ============================================
@@ -292,6 +292,7 @@ The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bu
 A lane keeps a FIFO of 8 records from its ingress and pairs each decision for its port with the oldest record.
 A dropped packet's blocks are returned on ``pb_free_mask``.
 An accepted packet joins the lane's look-ahead window of four packets.
+The rotator routes with the phase of its output cycle, so the mapping holds at the bank input.
 When connected to bank b, a lane issues the oldest pending row for bank b over all window packets and rows whose accumulator row is not blocked.
 A row is blocked while an op to the same bank row was issued at the bank input in either of the last ``KAY_BLOCK_CYCLES`` - 1 (2) cycles.
 A packet retires when its last row has been issued, which frees its blocks and pulses ``retire_valid``.
@@ -319,7 +320,9 @@ t+5    Adder stage 3, result registered
 t+6    Write stage: accumulator write, or result-slice write for a final op
 =====  ==================================================================
 
-The operand of an op is the result of the youngest older op to the same row whose write the SRAM read did not see, taken from the write stage or a two-entry write history, else the corrected SRAM word.
+The operand of an op is the result of the youngest older op to the same row whose write the SRAM read did not see, else the corrected SRAM word.
+Ops spaced 3 to 6 cycles apart need forwarding, because an op 6 cycles ahead writes in the cycle of the read.
+The write stage feeds the operand select (spacing 3), the correction stage (spacing 4) and the raw word register (spacing 5), and one code-word history register covers spacing 6.
 An op whose counter read zero adds -0 instead, so its value is written unchanged.
 When the new count equals ``op_member_count``, the op is final: its sum goes to the result slice instead of the accumulator, ``row_valid`` pulses with the slot, allocation number, row and the compare-only saturation flag (``kay_sat_check``), and the accumulator is not written.
 Ops of kind ``KAY_OPK_RESULT`` write their data to the result slice and report the row without adding.
