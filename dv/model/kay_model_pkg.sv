@@ -124,6 +124,7 @@ package kay_model_pkg;
     int     chunk;
     int     rank;
     longint last_time;
+    longint answer_time;
     bit     refused;
     bit     odd_count;
   endclass
@@ -294,6 +295,12 @@ package kay_model_pkg;
       record.events.push_back(change);
       record.status = STATUS_DRAINING;
       record.teardown_time = write_time;
+    endfunction
+
+    // The last status change has taken effect
+    function void settled(int group);
+      kay_model_group record = groups[group];
+      if (record.events.size() > 0) record.events[record.events.size()-1].to_time = now;
     endfunction
 
     // A draining group was seen free; it became free at some cycle since teardown
@@ -503,6 +510,7 @@ package kay_model_pkg;
       end
       copy = port_copies[port][found];
       copy.refused = 1;
+      copy.answer_time = now;
       nack_index[port] = found + 1;
       if (ctx == null) return;
 

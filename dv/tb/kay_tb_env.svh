@@ -91,6 +91,7 @@ class kay_env;
         fail($sformatf("watchdog: still running after %0d cycles", cycle_limit));
         finish();
       end
+      if (now % 64 == 0) foreach (members[index]) members[index].poll();
       if (!members_done() && now - last_activity() > stall_limit) begin
         fail($sformatf("watchdog: no transfer for %0d cycles while members wait", stall_limit));
         finish();
@@ -217,6 +218,7 @@ class kay_env;
     for (int port = 0; port < ports; port++) begin
       for (int index = 0; index < COUNTERS; index++) values[index] = counters[port][index];
       model.check_counters(port, values, calm);
+      for (int index = 0; index < COUNTERS; index++) if (values[index] > 0) sb.cover_counters.sample(index);
       accepted += values[`KAY_RSN_ACCEPTED];
       $display("port %0d counters: %0d accepted, %0d err %0d len %0d keep %0d prot %0d unk %0d rank %0d fmt, %0d dup %0d late %0d busy %0d drain, sent %0d abort %0d result %0d nack",
                port, values[0], values[1], values[2], values[3], values[4], values[5], values[6], values[7],

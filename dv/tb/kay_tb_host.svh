@@ -157,13 +157,15 @@ class kay_host;
     else env.model.load(cfg.gid, cfg.model_context(), write_time);
   endtask
 
+  // The model learns of the teardown at the command write, since draining
+  // NACKs can leave before CMD_STATUS is read back
   task automatic teardown(int group);
     bit [31:0] status;
-    longint write_time = now;
+    env.model.teardown(group, now);
     command(`KAY_CMD_TEARDOWN, group, status);
+    env.model.settled(group);
     if (status[1] || !status[2])
       env.fail($sformatf("TEARDOWN of group %0d ended with CMD_STATUS %0h", group, status));
-    else env.model.teardown(group, write_time);
   endtask
 
   task automatic group_state(int group, output int status, output int generation);

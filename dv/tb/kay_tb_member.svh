@@ -21,6 +21,11 @@ class kay_member;
 
   // Retry behaviour
   int             late_permille;
+
+  // A dropped packet gets no answer, so a member sends a chunk again when
+  // nothing has come back for this many cycles (0 leaves it waiting)
+  int             resend_after;
+  longint         last_touch[int];
   int             busy_delay_min = 40;
   int             busy_delay_max = 300;
   int             abort_delay_min = 2;
@@ -53,6 +58,7 @@ class kay_member;
     state.delete();
     queued.delete();
     started.delete();
+    last_touch.delete();
     planned = 0;
     resolved = 0;
     outstanding = 0;
@@ -85,6 +91,7 @@ class kay_member;
     int index = cfg.index_of(request.chunk);
     if (request.extra) return;
     queued[index]--;
+    last_touch[index] = now;
     if (!started.exists(index)) begin
       started[index] = 1;
       outstanding++;
@@ -105,13 +112,29 @@ class kay_member;
   // Answers from the engine
   // --------------------------------------------------------------------------
 
+  function void touch(int chunk);
+    last_touch[cfg.index_of(chunk)] = now;
+  endfunction
+
+  function void poll();
+    if (resend_after == 0) return;
+    foreach (state[index])
+      if (state[index] == PENDING && started.exists(index) && !(queued.exists(index) && queued[index] > 0) &&
+          now - last_touch[index] > resend_after) begin
+        last_touch[index] = now;
+        void'(queue(cfg.chunk_at(index), now, FAULT_NONE, 1, 0));
+      end
+  endfunction
+
   function void on_busy(int chunk);
+    touch(chunk);
     busy_seen++;
     if (waiting(chunk) && !has_queued(chunk))
       void'(queue(chunk, now + $urandom_range(busy_delay_max, busy_delay_min), FAULT_NONE, 1, 0));
   endfunction
 
   function void on_abort(int chunk);
+    touch(chunk);
     abort_seen++;
     if (waiting(chunk) && !has_queued(chunk))
       void'(queue(chunk, now + $urandom_range(abort_delay_max, abort_delay_min), FAULT_NONE, 1, 0));

@@ -15,6 +15,7 @@ package kay_tb_pkg;
   virtual kay_axis_if ingress_ports[MAX_PORTS];
   virtual kay_axis_if egress_ports[MAX_PORTS];
 
+`include "kay_tb_cover.svh"
 `include "kay_tb_packet.svh"
 `include "kay_tb_scenario.svh"
 `include "kay_tb_member.svh"

@@ -45,14 +45,14 @@ module kay_tb_protocol #(
   else
     $error(
         "output active in reset: tready %b tvalid %b awready %b wready %b arready %b bvalid %b rvalid %b irq %b",
-        s_axis_tready,
-        m_axis_tvalid,
-        awready,
-        wready,
-        arready,
-        bvalid,
-        rvalid,
-        irq
+        $sampled(s_axis_tready),
+        $sampled(m_axis_tvalid),
+        $sampled(awready),
+        $sampled(wready),
+        $sampled(arready),
+        $sampled(bvalid),
+        $sampled(rvalid),
+        $sampled(irq)
     );
 
   a_no_unknown :

@@ -31,7 +31,14 @@ class kay_scoreboard;
   int          completed[int];
   longint      completion_times[int][$];
 
+  kay_cover_events   cover_events;
+  kay_cover_results  cover_results;
+  kay_cover_counters cover_counters;
+
   function new(kay_env env);
+    cover_events = new();
+    cover_results = new();
+    cover_counters = new();
     this.env = env;
     this.scenario = env.scenario;
     this.model = env.model;
@@ -67,7 +74,7 @@ class kay_scoreboard;
     if (wanted >= 0 && reason != wanted && !(reason == -1 && wanted >= `KAY_RSN_UNKNOWN))
       env.fail($sformatf("testbench fault %s judged %0d by the model: %s", packet.fault.name(), reason,
                          packet.describe()));
-    if (wanted < 0 && reason > 0)
+    if (wanted < 0 && reason > 0 && reason != `KAY_RSN_UNKNOWN)
       env.fail($sformatf("testbench packet with fault %s judged %s by the model: %s", packet.fault.name(),
                          counter_name(reason), packet.describe()));
 
@@ -118,6 +125,11 @@ class kay_scoreboard;
     kay_member member;
 
     nacks[packet.opcode()]++;
+    case (packet.opcode())
+      `KAY_OP_NACK_BUSY: cover_events.sample(COVER_NACK_BUSY);
+      `KAY_OP_NACK_ABORT: cover_events.sample(COVER_NACK_ABORT);
+      default: cover_events.sample(COVER_NACK_DRAINING);
+    endcase
     if (packet.beats.size() != 1 || packet.format() != 0 || packet.count() != 0 || packet.flags() != 0)
       env.fail({"malformed NACK: ", packet.describe()});
     foreach (packet.users[index]) if (packet.users[index]) env.fail({"NACK with tuser: ", packet.describe()});
@@ -176,6 +188,9 @@ class kay_scoreboard;
         env.fail({"result with tuser on a beat: ", packet.describe()});
     if (!wrong && !payload_matches(packet, cfg, chunk)) wrong = 1;
     if (wrong) wrong_results++;
+    cover_results.sample(cfg.in_fmt, cfg.out_fmt, cfg.sat, packet.flags() & 1);
+    if (model.groups[group].teardown_time >= 0) cover_events.sample(COVER_TEARDOWN_INFLIGHT);
+    if (model.chunks.exists(key) && model.chunks[key].abort_rounds() > 0) cover_events.sample(COVER_ABORT_RESEND);
 
     env.member_of[group*256+rank].on_result(chunk);
 

@@ -123,7 +123,10 @@ class kay_test_traffic extends kay_test;
       env.drivers[port].inject_permille = inject;
       env.drivers[port].corrupt_permille = corrupt;
     end
-    foreach (env.members[index]) env.members[index].late_permille = late;
+    foreach (env.members[index]) begin
+      env.members[index].late_permille = late;
+      if (corrupt > 0) env.members[index].resend_after = 2 * env.members[index].cfg.timeout + 2000;
+    end
     if (late > 0 || corrupt > 0 || plusarg("DUPLICATES", 0) > 0) env.calm = 0;
     if (plusarg("DUPLICATES", 0) > 0)
       for (int port = 0; port < env.ports; port++) env.drivers[port].fault_mask |= 1 << FAULT_DUPLICATE;
@@ -159,7 +162,10 @@ class kay_test_same_cycle extends kay_test;
         foreach (cfg.ranks[slot]) env.member(cfg.gid, cfg.ranks[slot]).plan(chunk, start);
         wait_group_chunk(cfg, chunk, 5000);
         total++;
-        if (env.sb.same_arrival(cfg.gid * 65536 + chunk)) together++;
+        if (env.sb.same_arrival(cfg.gid * 65536 + chunk)) begin
+          together++;
+          env.sb.cover_events.sample(COVER_SAME_CYCLE);
+        end
         cycles(8);
       end
     end
@@ -277,6 +283,7 @@ class kay_test_drop_reasons extends kay_test;
     foreach (changes[index]) changes[index] = 0;
     changes[`KAY_RSN_BUSY] = 1;
     expect_changes("beyond the window", first.port, changes);
+    env.sb.cover_events.sample(COVER_BUSY_WINDOW);
 
     // Quota: the second open chunk of a one-slot group is refused
     snapshot();
@@ -288,6 +295,7 @@ class kay_test_drop_reasons extends kay_test;
     foreach (changes[index]) changes[index] = 0;
     changes[`KAY_RSN_BUSY] = 1;
     expect_changes("quota", first.port, changes);
+    env.sb.cover_events.sample(COVER_BUSY_QUOTA);
     second.plan(pair.chunk_at(2), now);
     second.plan(pair.chunk_at(3), now);
     wait_group_chunk(pair, pair.chunk_at(3), 5000);
@@ -383,8 +391,13 @@ class kay_test_timeout_race extends kay_test;
       foreach (cfg.ranks[slot]) if (cfg.ranks[slot] != last.rank) env.member(cfg.gid, cfg.ranks[slot]).plan(chunk, start);
       last.plan(chunk, start + offset);
       wait_group_chunk(cfg, chunk, cfg.timeout * 4 + 4000);
-      if (env.sb.nacks[`KAY_OP_NACK_ABORT] == aborts_before) completed_first++;
-      else aborted++;
+      if (env.sb.nacks[`KAY_OP_NACK_ABORT] == aborts_before) begin
+        completed_first++;
+        env.sb.cover_events.sample(COVER_RACE_COMPLETED);
+      end else begin
+        aborted++;
+        env.sb.cover_events.sample(COVER_RACE_ABORTED);
+      end
       offset += 2;
       if (offset > cfg.timeout + env.slots + 40) offset = cfg.timeout - 24;
       cycles(60);
@@ -431,6 +444,8 @@ class kay_test_copy_race extends kay_test;
       late += counters[port][`KAY_RSN_LATE];
     end
     $display("copy race: %0d repeated copies, %0d dropped as duplicate, %0d as late", repeats, duplicate, late);
+    if (duplicate > 0) env.sb.cover_events.sample(COVER_COPY_DUPLICATE);
+    if (late > 0) env.sb.cover_events.sample(COVER_COPY_LATE);
     if (duplicate + late != repeats)
       env.fail($sformatf("%0d repeated copies but %0d duplicate and late drops", repeats, duplicate + late));
     env.check_end();
@@ -471,6 +486,7 @@ class kay_test_teardown extends kay_test;
       foreach (env.members[slot]) if (env.members[slot].cfg == torn[index]) env.members[slot].abandon_all();
     end
     expect_register(`KAY_REG_INT_STATUS, 32'h1, 32'h1, "group_freed after teardown");
+    env.sb.cover_events.sample(COVER_GROUP_FREED);
     if (!env.axil.irq) env.fail("irq low with group_freed set and enabled");
     env.host.write_ok(`KAY_REG_INT_STATUS, 32'h1);
     env.wait_members(200000);
@@ -510,9 +526,14 @@ class kay_test_held_port extends kay_test;
     int worst_other = 0;
     int run[MAX_PORTS];
 
+    int taken;
+    int nacked_after;
+    longint release_time;
+    kay_model_copy copies[$];
     env.load_all();
     env.sinks[0].mode = READY_HELD;
     env.plan_all(20);
+    taken = env.drivers[0].packets_sent;
     completed_before = env.sb.completed.exists(free_running.gid) ? env.sb.completed[free_running.gid] : 0;
     for (int port = 0; port < MAX_PORTS; port++) run[port] = 0;
     repeat (hold) begin
@@ -525,12 +546,31 @@ class kay_test_held_port extends kay_test;
       end
     end
     during = (env.sb.completed.exists(free_running.gid) ? env.sb.completed[free_running.gid] : 0) - completed_before;
-    $display("held port: port 0 ingress stalled up to %0d cycles, other ports up to %0d; group %0d completed %0d chunks during the hold",
-             stalled, worst_other, free_running.gid, during);
+    taken = env.drivers[0].packets_sent - taken;
+    $display("held port: port 0 took %0d packets and stalled up to %0d cycles, other ports up to %0d; group %0d completed %0d chunks during the hold",
+             taken, stalled, worst_other, free_running.gid, during);
+
+    release_time = now;
     if (during == 0) env.fail("a group without members on the held port made no progress");
+    else env.sb.cover_events.sample(COVER_HELD_PROGRESS);
+    if (stalled >= hold / 2) env.sb.cover_events.sample(COVER_HELD_STOP);
     if (env.sb.nacks[`KAY_OP_NACK_BUSY] == 0) env.fail("no busy NACK while the port was held");
     env.sinks[0].mode = READY_OPEN;
     finish_traffic(200000);
+
+    // Refusals decided during the hold wait for the port; at most eight may
+    nacked_after = 0;
+    copies = env.model.port_copies[0];
+    foreach (copies[index]) begin
+      kay_model_copy copy = copies[index];
+      if (copy.refused && copy.last_time < release_time && copy.answer_time >= release_time) nacked_after++;
+    end
+    $display("held port: %0d refusals of port 0 waited for the release", nacked_after);
+    if (nacked_after < 8) env.fail($sformatf("only %0d refusals waited on the held port", nacked_after));
+    if (stalled < hold / 2) env.fail($sformatf("port 0 kept taking packets with its NACKs held (longest stall %0d cycles)",
+                                               stalled));
+    if (worst_other > plusarg("OTHER_STALL", 200))
+      env.fail($sformatf("another port stalled %0d cycles while port 0 was held", worst_other));
   endtask
 endclass
 
@@ -567,12 +607,13 @@ class kay_test_reset extends kay_test;
 
       // One contribution per port waits for the first cycle after reset; every
       // group is free by then, so each lands in the unknown counter
-      for (int port = 0; port < env.ports; port++)
-        foreach (env.members[index])
-          if (env.members[index].port == port) begin
-            void'(env.members[index].queue(env.members[index].cfg.chunk_at(0), 0, FAULT_NONE, 0, 1));
-            break;
-          end
+      for (int port = 0; port < env.ports; port++) begin
+        kay_request request = new();
+        request.member = env.members[port % env.members.size()];
+        request.chunk = request.member.cfg.chunk_at(0);
+        request.extra = 1;
+        env.drivers[port].push(request);
+      end
       env.sb.watch_first = 1;
       env.sb.first_packets.delete();
       env.axil.rst_n <= 1'b1;
@@ -580,10 +621,13 @@ class kay_test_reset extends kay_test;
       env.host.read(`KAY_REG_STATUS, status, response);
       if (response != 0 || status[0] != 1'b1)
         env.fail($sformatf("STATUS read in the first cycle after reset: %08h response %0d", status, response));
+      else env.sb.cover_events.sample(COVER_RESET_FIRST_ACCESS);
       while (env.sb.first_packets.size() < env.ports && now < release_time + 200) cycles(1);
       env.sb.watch_first = 0;
       foreach (env.sb.first_packets[index])
-        if (env.sb.first_packets[index].first_time != release_time)
+        if (env.sb.first_packets[index].first_time == release_time)
+          env.sb.cover_events.sample(COVER_RESET_FIRST_PACKET);
+        else
           env.fail($sformatf("port %0d took its first beat at cycle %0d, reset ended at %0d",
                              env.sb.first_packets[index].port, env.sb.first_packets[index].first_time,
                              release_time));
@@ -632,6 +676,7 @@ class kay_test_lost_tlast extends kay_test;
       void'(member.queue(cfg.chunk_at(index + 1), now, FAULT_NONE, 0, 0));
       cycles(400);
       expect_counter(port, `KAY_RSN_LENGTH, 1, "lost tlast");
+      env.sb.cover_events.sample(COVER_LOST_TLAST);
 
       // Both are sent again and the port carries on
       void'(member.queue(cfg.chunk_at(index), now, FAULT_NONE, 1, 0));
@@ -659,7 +704,10 @@ class kay_test_registers extends kay_test;
     env.host.command(`KAY_CMD_LOAD, cfg.gid, status);
     if (!status[1]) env.fail($sformatf("LOAD with %s was not refused (CMD_STATUS %08h)", why, status));
     expect_register(`KAY_REG_INT_STATUS, 32'h2, 32'h2, {"cmd_refused after ", why});
+    if (!env.axil.irq) env.fail({"irq low with cmd_refused enabled, after ", why});
     env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
+    cycles(4);
+    if (env.axil.irq) env.fail({"irq still high after cmd_refused was cleared, after ", why});
   endtask
 
   virtual task body();
@@ -719,9 +767,6 @@ class kay_test_registers extends kay_test;
     bad.copy_from(cfg);
     bad.quota = env.slots + 1;
     expect_refused(bad, "quota above SLOTS");
-    if (!env.axil.irq) env.fail("irq low with cmd_refused enabled");
-    env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
-    cycles(4);
 
     // Tree-mode fields must be zero
     bad.copy_from(cfg);
@@ -731,10 +776,19 @@ class kay_test_registers extends kay_test;
     if (!value[1]) env.fail("LOAD with CHILD_LO set was not refused");
     env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
 
-    // Teardown of a free group is refused
+    // Teardown and read-back of a free group, and unknown commands, are refused
     env.host.command(`KAY_CMD_TEARDOWN, cfg.gid, value);
     if (!value[1]) env.fail("TEARDOWN of a free group was not refused");
+    env.host.command(`KAY_CMD_READ, cfg.gid, value);
+    if (!value[1]) env.fail("READ of a free group was not refused");
+    env.host.command(5, cfg.gid, value);
+    if (!value[1]) env.fail("command code 5 was not refused");
     env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
+
+    // Per-group counters are reserved and read as zero
+    env.host.read(`KAY_REG_GROUP_CNT + 16'h0124, value, response);
+    if (response != 2'b00 || value != 0)
+      env.fail($sformatf("reserved per-group counter reads %08h with response %0d", value, response));
 
     // Good load, read-back through READ, second load refused
     env.host.load(cfg);
@@ -866,6 +920,8 @@ class kay_test_robustness extends kay_test;
     longint start;
     env.load_all();
     for (int port = 0; port < env.ports; port++) env.drivers[port].corrupt_permille = corrupt;
+    foreach (env.members[index])
+      env.members[index].resend_after = corrupt > 0 ? 2 * env.members[index].cfg.timeout + 2000 : 0;
     start = now;
     env.plan_all(100);
     cycles(window);
