@@ -1,0 +1,107 @@
+// ============================================================================
+// kay_replicator_checker.sv
+// Assertions for the replicator handshakes and slot tracking
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_replicator_checker #(
+    parameter int PORTS       = 8,
+    parameter int SLOTS       = 64,
+    parameter int MAX_MEMBERS = 64
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         rep_valid,
+    input logic                         rep_ready,
+    input logic [      `KAY_SLOT_W-1:0] rep_slot,
+    input logic [     `KAY_ALLOC_W-1:0] rep_alloc,
+    input logic                         rep_kind,
+    input logic [     `KAY_GROUP_W-1:0] rep_group,
+    input logic [     `KAY_CHUNK_W-1:0] rep_chunk,
+    input logic [     `KAY_COUNT_W-1:0] rep_count,
+    input logic                         stage_valid_reg,
+    input logic [      `KAY_SLOT_W-1:0] stage_slot_reg,
+    input logic [            PORTS-1:0] has_members,
+    input logic [            PORTS-1:0] push_ready,
+    input logic [            SLOTS-1:0] busy_reg,
+    input logic [      SLOTS*PORTS-1:0] pending_reg,
+    input logic [            PORTS-1:0] copy_taken_valid,
+    input logic [PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
+    input logic                         free_valid,
+    input logic                         free_ready,
+    input logic [      `KAY_SLOT_W-1:0] free_slot,
+    input logic [     `KAY_ALLOC_W-1:0] free_alloc,
+    input logic                         free_completed
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Completion requests
+  // ==========================================================================
+
+  a_rep_hold :
+  assert property (rep_valid && !rep_ready |=> rep_valid && $stable(
+      {rep_slot, rep_alloc, rep_kind, rep_group, rep_chunk, rep_count}
+  ))
+  else $error("%m: completion request changed before it was taken");
+
+  a_rep_slot_range :
+  assert property (rep_valid |-> rep_slot < SLOTS)
+  else $error("%m: completion request for slot %0d", rep_slot);
+
+  // A slot comes back only after it was freed
+  a_rep_slot_idle :
+  assert property (rep_valid && rep_ready |-> !busy_reg[rep_slot]
+      && !(stage_valid_reg && stage_slot_reg == rep_slot))
+  else $error("%m: slot %0d replicated again before its free", rep_slot);
+
+  a_rep_count :
+  assert property (rep_valid && rep_kind == `KAY_WORK_RESULT |-> rep_count != 0)
+  else $error("%m: result with count 0");
+
+  // ==========================================================================
+  // Work queues
+  // ==========================================================================
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    a_push_room :
+    assert property (stage_valid_reg && has_members[p] |-> push_ready[p])
+    else $error("%m: work item for port %0d dropped on a full queue", p);
+
+    a_taken_owed :
+    assert property (copy_taken_valid[p] |->
+        pending_reg[copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]*PORTS+p])
+    else
+      $error(
+          "%m: port %0d reported slot %0d, which owed it no copy",
+          p,
+          copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]
+      );
+  end
+
+  // ==========================================================================
+  // Free requests
+  // ==========================================================================
+
+  a_free_hold :
+  assert property (free_valid && !free_ready |=> free_valid && $stable(
+      {free_slot, free_alloc, free_completed}
+  ))
+  else $error("%m: free request changed before it was taken");
+
+  a_free_done :
+  assert property (free_valid |-> pending_reg[free_slot*PORTS+:PORTS] == '0 && !busy_reg[free_slot])
+  else $error("%m: slot %0d freed while a copy is owed", free_slot);
+
+endmodule
+
+bind kay_replicator kay_replicator_checker #(
+    .PORTS      (PORTS),
+    .SLOTS      (SLOTS),
+    .MAX_MEMBERS(MAX_MEMBERS)
+) u_replicator_checker (.*);

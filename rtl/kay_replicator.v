@@ -1,0 +1,327 @@
+// ============================================================================
+// kay_replicator.v
+// Per-port work items and slot free after every copy
+// ============================================================================
+
+`default_nettype none
+
+`include "kay_defs.vh"
+
+module kay_replicator #(
+    parameter PORTS       = 8,
+    parameter SLOTS       = 64,
+    parameter MAX_MEMBERS = 64
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          rep_valid,
+    output wire                          rep_ready,
+    input  wire [       `KAY_SLOT_W-1:0] rep_slot,
+    input  wire [      `KAY_ALLOC_W-1:0] rep_alloc,
+    input  wire                          rep_kind,
+    input  wire [      `KAY_GROUP_W-1:0] rep_group,
+    input  wire [      `KAY_CHUNK_W-1:0] rep_chunk,
+    input  wire [      `KAY_COUNT_W-1:0] rep_count,
+    input  wire [                   1:0] rep_out_fmt,
+    input  wire [      `KAY_SCALE_W-1:0] rep_out_scale,
+    input  wire                          rep_sat_policy,
+    input  wire [                   7:0] rep_flags,
+    input  wire                          rep_wr_valid,
+    input  wire [      `KAY_GROUP_W-1:0] rep_wr_group,
+    input  wire [ PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
+    input  wire [       MAX_MEMBERS-1:0] rep_wr_children,
+    output wire [             PORTS-1:0] work_valid,
+    input  wire [             PORTS-1:0] work_ready,
+    output wire [ PORTS*`KAY_SLOT_W-1:0] work_slot,
+    output wire [             PORTS-1:0] work_kind,
+    output wire [PORTS*`KAY_GROUP_W-1:0] work_group,
+    output wire [PORTS*`KAY_CHUNK_W-1:0] work_chunk,
+    output wire [PORTS*`KAY_COUNT_W-1:0] work_count,
+    output wire [           PORTS*2-1:0] work_out_fmt,
+    output wire [PORTS*`KAY_SCALE_W-1:0] work_out_scale,
+    output wire [             PORTS-1:0] work_sat_policy,
+    output wire [           PORTS*8-1:0] work_flags,
+    output wire [ PORTS*MAX_MEMBERS-1:0] work_members,
+    output wire [ PORTS*MAX_MEMBERS-1:0] work_children,
+    input  wire [             PORTS-1:0] copy_taken_valid,
+    input  wire [ PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
+    output wire                          free_valid,
+    input  wire                          free_ready,
+    output wire [       `KAY_SLOT_W-1:0] free_slot,
+    output wire [      `KAY_ALLOC_W-1:0] free_alloc,
+    output wire                          free_completed
+);
+
+  localparam MM = MAX_MEMBERS;
+  localparam MASK_W = PORTS * MM + MM;
+  localparam WORK_DEPTH = 4;
+  localparam COUNT_W = $clog2(WORK_DEPTH + 1);
+  localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+
+  // A push lands one cycle after the request is taken, so the request waits
+  // until every work queue has room for two.
+  localparam [COUNT_W-1:0] ROOM_LIMIT = WORK_DEPTH - 2;
+
+  // Work item fields shared by every port, then members and children
+  localparam COMMON_W = `KAY_SLOT_W + 1 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2
+      + `KAY_SCALE_W + 1 + 8;
+  localparam ITEM_W = COMMON_W + 2 * MM;
+
+  // ==========================================================================
+  // Member mask copy
+  // ==========================================================================
+
+  wire              take = rep_valid && rep_ready;
+  wire [MASK_W-1:0] mask_word;
+
+  kay_ram_1r1w #(
+      .DEPTH(`KAY_GROUPS),
+      .WIDTH(MASK_W)
+  ) u_masks (
+      .clk    (clk),
+      .wr_en  (rep_wr_valid),
+      .wr_addr(rep_wr_group),
+      .wr_data({rep_wr_children, rep_wr_port_members}),
+      .rd_en  (take),
+      .rd_addr(rep_group),
+      .rd_data(mask_word)
+  );
+
+  // ==========================================================================
+  // Request stage, held while the masks are read
+  // ==========================================================================
+
+  reg                    stage_valid_reg;
+  reg [ `KAY_SLOT_W-1:0] stage_slot_reg;
+  reg [`KAY_ALLOC_W-1:0] stage_alloc_reg;
+  reg                    stage_kind_reg;
+  reg [`KAY_GROUP_W-1:0] stage_group_reg;
+  reg [`KAY_CHUNK_W-1:0] stage_chunk_reg;
+  reg [`KAY_COUNT_W-1:0] stage_count_reg;
+  reg [             1:0] stage_out_fmt_reg;
+  reg [`KAY_SCALE_W-1:0] stage_out_scale_reg;
+  reg                    stage_sat_policy_reg;
+  reg [             7:0] stage_flags_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= 1'b0;
+    end else begin
+      stage_valid_reg <= take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      stage_slot_reg       <= rep_slot;
+      stage_alloc_reg      <= rep_alloc;
+      stage_kind_reg       <= rep_kind;
+      stage_group_reg      <= rep_group;
+      stage_chunk_reg      <= rep_chunk;
+      stage_count_reg      <= rep_count;
+      stage_out_fmt_reg    <= rep_out_fmt;
+      stage_out_scale_reg  <= rep_out_scale;
+      stage_sat_policy_reg <= rep_sat_policy;
+      stage_flags_reg      <= rep_flags;
+    end
+  end
+
+  wire [COMMON_W-1:0] stage_common = {
+    stage_slot_reg,
+    stage_kind_reg,
+    stage_group_reg,
+    stage_chunk_reg,
+    stage_count_reg,
+    stage_out_fmt_reg,
+    stage_out_scale_reg,
+    stage_sat_policy_reg,
+    stage_flags_reg
+  };
+
+  wire [MM-1:0] stage_children = mask_word[PORTS*MM+:MM];
+
+  // ==========================================================================
+  // Work queues, one per port
+  // ==========================================================================
+
+  wire [PORTS-1:0] has_members;
+  wire [PORTS-1:0] queue_room;
+
+  // Always high because of the room rule, checked by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PORTS-1:0] push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar p;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      wire [     MM-1:0] port_members = mask_word[p*MM+:MM];
+      wire [ ITEM_W-1:0] item;
+      wire [COUNT_W-1:0] count;
+
+      assign has_members[p] = |port_members;
+
+      kay_fifo #(
+          .WIDTH(ITEM_W),
+          .DEPTH(WORK_DEPTH)
+      ) u_work (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (stage_valid_reg && has_members[p]),
+          .in_ready (push_ready[p]),
+          .in_data  ({stage_common, port_members, stage_children & port_members}),
+          .out_valid(work_valid[p]),
+          .out_ready(work_ready[p]),
+          .out_data (item),
+          .count    (count)
+      );
+
+      assign queue_room[p] = (count <= ROOM_LIMIT);
+
+      assign {
+        work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W],
+        work_kind[p],
+        work_group[p*`KAY_GROUP_W+:`KAY_GROUP_W],
+        work_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W],
+        work_count[p*`KAY_COUNT_W+:`KAY_COUNT_W],
+        work_out_fmt[p*2+:2],
+        work_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W],
+        work_sat_policy[p],
+        work_flags[p*8+:8],
+        work_members[p*MM+:MM],
+        work_children[p*MM+:MM]
+      } = item;
+
+    end
+  endgenerate
+
+  assign rep_ready = &queue_room;
+
+  // ==========================================================================
+  // Per-slot copy tracking
+  // ==========================================================================
+  // pending holds, per slot, the ports that still owe a copy_taken. A slot
+  // whose ports have all reported asks to be freed.
+
+  reg     [       SLOTS-1:0] busy_reg;
+  reg     [       SLOTS-1:0] busy_next;
+  reg     [ SLOTS*PORTS-1:0] pending_reg;
+  reg     [ SLOTS*PORTS-1:0] pending_next;
+  reg     [`KAY_ALLOC_W-1:0] alloc_reg                                    [0:SLOTS-1];
+  reg     [       SLOTS-1:0] completed_reg;
+  reg     [ SLOTS*PORTS-1:0] taken;
+  wire    [  SLOT_IDX_W-1:0] stage_index = stage_slot_reg[SLOT_IDX_W-1:0];
+  wire    [       SLOTS-1:0] free_request;
+  wire    [       SLOTS-1:0] free_grant;
+  wire                       free_load;
+  integer                    slot;
+  integer                    port;
+
+  // Copy reports, decoded per slot
+  always @(*) begin
+    taken = {(SLOTS * PORTS) {1'b0}};
+    for (port = 0; port < PORTS; port = port + 1) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        taken[slot*PORTS+port] = copy_taken_valid[port]
+            && (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W] == slot[`KAY_SLOT_W-1:0]);
+      end
+    end
+  end
+
+  always @(*) begin
+    pending_next = pending_reg & ~taken;
+    busy_next    = busy_reg & ~(free_load ? free_grant : {SLOTS{1'b0}});
+    if (stage_valid_reg) begin
+      pending_next[stage_index*PORTS+:PORTS] = has_members;
+      busy_next[stage_index]                 = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg    <= {SLOTS{1'b0}};
+      pending_reg <= {(SLOTS * PORTS) {1'b0}};
+    end else begin
+      busy_reg    <= busy_next;
+      pending_reg <= pending_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_valid_reg) begin
+      alloc_reg[stage_index]     <= stage_alloc_reg;
+      completed_reg[stage_index] <= (stage_kind_reg == `KAY_WORK_RESULT);
+    end
+  end
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      assign free_request[s] = busy_reg[s] && !(|pending_reg[s*PORTS+:PORTS]);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Free request to the tracker
+  // ==========================================================================
+
+  reg                    free_valid_reg;
+  reg [ `KAY_SLOT_W-1:0] free_slot_reg;
+  reg [ `KAY_SLOT_W-1:0] free_slot_next;
+  reg [`KAY_ALLOC_W-1:0] free_alloc_reg;
+  reg [`KAY_ALLOC_W-1:0] free_alloc_next;
+  reg                    free_completed_reg;
+  reg                    free_completed_next;
+
+  kay_rr_arb #(
+      .N(SLOTS)
+  ) u_free_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(free_request),
+      .advance(free_load),
+      .grant  (free_grant)
+  );
+
+  assign free_load = (!free_valid_reg || free_ready) && (|free_request);
+
+  // One-hot grant to slot fields
+  always @(*) begin
+    free_slot_next      = {`KAY_SLOT_W{1'b0}};
+    free_alloc_next     = {`KAY_ALLOC_W{1'b0}};
+    free_completed_next = 1'b0;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (free_grant[slot]) begin
+        free_slot_next      = free_slot_next | slot[`KAY_SLOT_W-1:0];
+        free_alloc_next     = free_alloc_next | alloc_reg[slot];
+        free_completed_next = free_completed_next | completed_reg[slot];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= 1'b0;
+    end else if (free_load) begin
+      free_valid_reg <= 1'b1;
+    end else if (free_ready) begin
+      free_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (free_load) begin
+      free_slot_reg      <= free_slot_next;
+      free_alloc_reg     <= free_alloc_next;
+      free_completed_reg <= free_completed_next;
+    end
+  end
+
+  assign free_valid     = free_valid_reg;
+  assign free_slot      = free_slot_reg;
+  assign free_alloc     = free_alloc_reg;
+  assign free_completed = free_completed_reg;
+
+endmodule
+
+`default_nettype wire
