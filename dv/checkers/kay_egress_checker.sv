@@ -1,0 +1,262 @@
+// ============================================================================
+// kay_egress_checker.sv
+// Assertions for the egress port, its copy path and sender
+// ============================================================================
+
+`include "kay_defs.vh"
+
+// ----------------------------------------------------------------------------
+// Port: work intake, NACK queue and the output stream
+// ----------------------------------------------------------------------------
+
+module kay_egress_checker #(
+    parameter int LANES       = 128,
+    parameter int MAX_MEMBERS = 64,
+    parameter int DATA_W      = LANES * 8
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    work_valid,
+    input logic                    work_ready,
+    input logic [ `KAY_SLOT_W-1:0] work_slot,
+    input logic                    work_kind,
+    input logic [`KAY_GROUP_W-1:0] work_group,
+    input logic [`KAY_CHUNK_W-1:0] work_chunk,
+    input logic [`KAY_COUNT_W-1:0] work_count,
+    input logic [ MAX_MEMBERS-1:0] work_members,
+    input logic                    nack_push,
+    input logic                    nack_in_ready,
+    input logic [             2:0] job_level,
+    input logic [             2:0] copy_level,
+    input logic [             3:0] nack_level,
+    input logic [      DATA_W-1:0] m_axis_tdata,
+    input logic [       LANES-1:0] m_axis_tkeep,
+    input logic                    m_axis_tlast,
+    input logic                    m_axis_tuser,
+    input logic                    m_axis_tvalid,
+    input logic                    m_axis_tready,
+    input logic                    ev_result_sent,
+    input logic                    ev_abort_sent,
+    input logic                    ev_nack_sent,
+    input logic                    ev_ecc_flagged
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire [3:0] opcode = m_axis_tdata[`KAY_HDR_OPCODE];
+  wire       beat = m_axis_tvalid && m_axis_tready;
+
+  // ==========================================================================
+  // Work items
+  // ==========================================================================
+
+  a_work_hold :
+  assert property (work_valid && !work_ready |=> work_valid && $stable(
+      {work_slot, work_kind, work_group, work_chunk, work_count, work_members}
+  ))
+  else $error("%m: work item changed before it was taken");
+
+  a_work_members :
+  assert property (work_valid |-> work_members != '0)
+  else $error("%m: work item with no member on this port");
+
+  a_work_count :
+  assert property (work_valid && work_kind ==
+  `KAY_WORK_RESULT
+  |-> work_count != 0 && work_count <= `KAY_ROWS_MAX * LANES)
+  else $error("%m: result work item with count %0d", work_count);
+
+  // ==========================================================================
+  // NACK queue
+  // ==========================================================================
+  // The ingress holds one credit per entry, so the queue never overflows.
+
+  a_nack_room :
+  assert property (nack_push |-> nack_in_ready)
+  else $error("%m: busy or draining NACK dropped on a full queue");
+
+  a_nack_credits :
+  assert property (nack_level <= 8)
+  else $error("%m: %0d NACKs waiting, more than the ingress credits", nack_level);
+
+  // A result enters both queues and leaves the job queue only after its copy
+  a_copy_behind_jobs :
+  assert property (copy_level <= job_level)
+  else $error("%m: %0d copies waiting behind %0d jobs", copy_level, job_level);
+
+  // ==========================================================================
+  // Output stream
+  // ==========================================================================
+
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |=> !m_axis_tvalid)
+  else $error("%m: m_axis_tvalid high in reset");
+
+  a_stream_hold :
+  assert property (m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser}
+  ))
+  else $error("%m: beat changed before it was taken");
+
+  // Header tracking: the first beat after reset or tlast is a header
+  logic header_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      header_next <= 1'b1;
+    end else if (beat) begin
+      header_next <= m_axis_tlast;
+    end
+  end
+
+  a_header_keep :
+  assert property (m_axis_tvalid && header_next |-> m_axis_tkeep == '1 && !m_axis_tuser)
+  else $error("%m: header beat with tkeep %h tuser %0d", m_axis_tkeep, m_axis_tuser);
+
+  a_header_zero :
+  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:64] == '0)
+  else $error("%m: header beat with reserved bits set");
+
+  a_header_opcode :
+  assert property (m_axis_tvalid && header_next |-> opcode inside {`KAY_OP_RESULT,
+      `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN})
+  else $error("%m: header with opcode %0d", opcode);
+
+  a_nack_single :
+  assert property (m_axis_tvalid && header_next && opcode != `KAY_OP_RESULT |-> m_axis_tlast)
+  else $error("%m: NACK longer than its header");
+
+  a_result_payload :
+  assert property (m_axis_tvalid && header_next && opcode == `KAY_OP_RESULT |-> !m_axis_tlast)
+  else $error("%m: result without payload");
+
+  a_payload_keep :
+  assert property (m_axis_tvalid && !header_next && !m_axis_tlast
+      |-> m_axis_tkeep == '1 && !m_axis_tuser)
+  else
+    $error("%m: payload beat before the last with tkeep %h tuser %0d", m_axis_tkeep, m_axis_tuser);
+
+  a_last_keep :
+  assert property (m_axis_tvalid && !header_next && m_axis_tlast
+      |-> m_axis_tkeep[0] && ((m_axis_tkeep & (m_axis_tkeep + 1'b1)) == '0))
+  else $error("%m: last beat tkeep %h is not a run of low bytes", m_axis_tkeep);
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  a_event_one :
+  assert property ($onehot0({ev_result_sent, ev_abort_sent, ev_nack_sent}))
+  else $error("%m: two packet events in one cycle");
+
+  a_event_ecc :
+  assert property (ev_ecc_flagged |-> ev_result_sent)
+  else $error("%m: ecc event without a result");
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Copy path: queue space, reader and overflow agreement
+// ----------------------------------------------------------------------------
+
+module kay_egress_copy_checker #(
+    parameter int QUAD_W  = 5,
+    parameter int TOKEN_W = 27
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [   QUAD_W:0] alloc_ptr_reg,
+    input logic [   QUAD_W:0] free_ptr,
+    input logic               copy_valid,
+    input logic               copy_ready,
+    input logic               issue,
+    input logic               rd_loaded_reg,
+    input logic               write_valid,
+    input logic               write_double,
+    input logic               converted_overflow,
+    input logic [TOKEN_W-1:0] write_token
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  localparam int QUADS = 1 << QUAD_W;
+
+  // The saturated bit sits just above the queue word and ways
+  wire saturated = write_token[QUAD_W+4];
+
+  a_queue_space :
+  assert property (((alloc_ptr_reg - free_ptr) & {(QUAD_W + 1) {1'b1}}) <= QUADS)
+  else $error("%m: result queue holds more than %0d quads", QUADS);
+
+  a_issue_loaded :
+  assert property (issue |-> rd_loaded_reg)
+  else $error("%m: row read without a copy");
+
+  a_copy_ready :
+  assert property (copy_ready |-> copy_valid)
+  else $error("%m: copy taken with none offered");
+
+  // The compare-only check in the banks and the downcast make the same call
+  a_overflow_flag :
+  assert property (write_valid && converted_overflow && !write_double |-> saturated)
+  else $error("%m: row overflowed the output format, the saturated flag is clear");
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Sender: output queue credits and job order
+// ----------------------------------------------------------------------------
+
+module kay_egress_sender_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic stage_valid_reg,
+    input logic out_in_ready,
+    input logic job_valid,
+    input logic job_ready,
+    input logic nack_valid,
+    input logic nack_ready,
+    input logic packet_active_reg,
+    input logic send_payload,
+    input logic beat_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_out_room :
+  assert property (stage_valid_reg |-> out_in_ready)
+  else $error("%m: beat dropped on a full output queue");
+
+  a_job_pop :
+  assert property (job_ready |-> job_valid)
+  else $error("%m: job finished with none at the head");
+
+  a_nack_pop :
+  assert property (nack_ready |-> nack_valid && !packet_active_reg)
+  else $error("%m: NACK sent inside a packet");
+
+  a_payload_written :
+  assert property (send_payload |-> beat_ready)
+  else $error("%m: payload beat read before its row was written");
+
+endmodule
+
+bind kay_egress kay_egress_checker #(
+    .LANES      (LANES),
+    .MAX_MEMBERS(MAX_MEMBERS),
+    .DATA_W     (DATA_W)
+) u_egress_checker (.*);
+
+bind kay_egress_copy kay_egress_copy_checker #(
+    .QUAD_W (QUAD_W),
+    .TOKEN_W(TOKEN_W)
+) u_copy_checker (.*);
+
+bind kay_egress_sender kay_egress_sender_checker u_sender_checker (.*);
