@@ -3,7 +3,9 @@ dv/checkers/kay_bank_sched_checker.sv
 dv/checkers/kay_chunk_tracker_checker.sv
 dv/checkers/kay_completion_checker.sv
 dv/checkers/kay_control_checker.sv
+dv/checkers/kay_egress_checker.sv
 dv/checkers/kay_fifo_checker.sv
 dv/checkers/kay_ingress_checker.sv
 dv/checkers/kay_lane_checker.sv
 dv/checkers/kay_pkt_buffer_checker.sv
+dv/checkers/kay_replicator_checker.sv
