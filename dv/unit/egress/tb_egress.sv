@@ -1,0 +1,1210 @@
+// ============================================================================
+// tb_egress.sv
+// Replicator, result crossbar and egress ports against a reference
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module tb_egress;
+
+  parameter int PORTS = 8;
+  parameter int LANES = 128;
+  parameter int SLOTS = 64;
+  parameter int MAX_MEMBERS = 64;
+
+  localparam int MM = MAX_MEMBERS;
+  localparam int DATA_W = LANES * 8;
+  localparam int CODE_W = LANES * `KAY_ECC_W;
+  localparam int RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
+  localparam int BANK_ROWS = SLOTS * RPB;
+  localparam int ADDR_W = $clog2(BANK_ROWS);
+  localparam int GROUPS_USED = 6;
+  localparam int MAX_REPORTS = 20;
+  localparam int HEADER_LATENCY_LIMIT = 6;
+  localparam int LINE_RATE_CHUNKS = 12;
+  localparam int RANDOM_CHUNKS = 60;
+  localparam int DRAIN_LIMIT = 200000;
+
+  // Group roles in the tables below
+  localparam int G_ALL = 0;
+  localparam int G_PORT0 = 1;
+  localparam int G_LINE = 2;
+  localparam int G_NOT0 = 3;
+  localparam int G_RAND1 = 4;
+  localparam int G_RAND2 = 5;
+
+  // ==========================================================================
+  // Clock, reset and design
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic [       `KAY_PORT_W-1:0] phase;
+
+  logic                          rep_valid = 1'b0;
+  wire                           rep_ready;
+  logic [       `KAY_SLOT_W-1:0] rep_slot = '0;
+  logic [      `KAY_ALLOC_W-1:0] rep_alloc = '0;
+  logic                          rep_kind = 1'b0;
+  logic [      `KAY_GROUP_W-1:0] rep_group = '0;
+  logic [      `KAY_CHUNK_W-1:0] rep_chunk = '0;
+  logic [      `KAY_COUNT_W-1:0] rep_count = '0;
+  logic [                   1:0] rep_out_fmt = '0;
+  logic [      `KAY_SCALE_W-1:0] rep_out_scale = '0;
+  logic                          rep_sat_policy = 1'b0;
+  logic [                   7:0] rep_flags = '0;
+  logic                          rep_wr_valid = 1'b0;
+  logic [      `KAY_GROUP_W-1:0] rep_wr_group = '0;
+  logic [          PORTS*MM-1:0] rep_wr_port_members = '0;
+  logic [                MM-1:0] rep_wr_children = '0;
+
+  wire  [             PORTS-1:0] work_valid;
+  wire  [             PORTS-1:0] work_ready;
+  wire  [ PORTS*`KAY_SLOT_W-1:0] work_slot;
+  wire  [             PORTS-1:0] work_kind;
+  wire  [PORTS*`KAY_GROUP_W-1:0] work_group;
+  wire  [PORTS*`KAY_CHUNK_W-1:0] work_chunk;
+  wire  [PORTS*`KAY_COUNT_W-1:0] work_count;
+  wire  [           PORTS*2-1:0] work_out_fmt;
+  wire  [PORTS*`KAY_SCALE_W-1:0] work_out_scale;
+  wire  [             PORTS-1:0] work_sat_policy;
+  wire  [           PORTS*8-1:0] work_flags;
+  wire  [          PORTS*MM-1:0] work_members;
+  wire  [          PORTS*MM-1:0] work_children;
+  wire  [             PORTS-1:0] copy_taken_valid;
+  wire  [ PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
+
+  wire                           free_valid;
+  logic                          free_ready = 1'b0;
+  wire  [       `KAY_SLOT_W-1:0] free_slot;
+  wire  [      `KAY_ALLOC_W-1:0] free_alloc;
+  wire                           free_completed;
+
+  wire  [             PORTS-1:0] rq_en;
+  wire  [      PORTS*ADDR_W-1:0] rq_addr;
+  wire  [      PORTS*CODE_W-1:0] rs_data;
+  wire  [             PORTS-1:0] rb_rd_en;
+  wire  [      PORTS*ADDR_W-1:0] rb_rd_addr;
+  logic [      PORTS*CODE_W-1:0] rb_rd_data;
+
+  logic                          dec_valid = 1'b0;
+  logic [       `KAY_PORT_W-1:0] dec_port = '0;
+  logic [     `KAY_REASON_W-1:0] dec_outcome = '0;
+  logic [      `KAY_GROUP_W-1:0] dec_group = '0;
+  logic [      `KAY_CHUNK_W-1:0] dec_chunk = '0;
+  logic [       `KAY_RANK_W-1:0] dec_rank = '0;
+  wire  [             PORTS-1:0] credit_egress;
+
+  wire  [      PORTS*DATA_W-1:0] m_axis_tdata;
+  wire  [       PORTS*LANES-1:0] m_axis_tkeep;
+  wire  [             PORTS-1:0] m_axis_tlast;
+  wire  [             PORTS-1:0] m_axis_tuser;
+  wire  [             PORTS-1:0] m_axis_tvalid;
+  logic [             PORTS-1:0] m_axis_tready = '0;
+  wire  [             PORTS-1:0] ev_result_sent;
+  wire  [             PORTS-1:0] ev_abort_sent;
+  wire  [             PORTS-1:0] ev_nack_sent;
+  wire  [             PORTS-1:0] ev_ecc_flagged;
+  wire  [             PORTS-1:0] ecc_corr;
+  wire  [             PORTS-1:0] ecc_uncorr;
+
+  // Rotation phase, 0 to PORTS-1 and round again
+  always @(posedge clk) begin
+    if (!rst_n || phase == PORTS - 1) phase <= '0;
+    else phase <= phase + 1'b1;
+  end
+
+  kay_replicator #(
+      .PORTS      (PORTS),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MAX_MEMBERS)
+  ) u_replicator (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rep_valid          (rep_valid),
+      .rep_ready          (rep_ready),
+      .rep_slot           (rep_slot),
+      .rep_alloc          (rep_alloc),
+      .rep_kind           (rep_kind),
+      .rep_group          (rep_group),
+      .rep_chunk          (rep_chunk),
+      .rep_count          (rep_count),
+      .rep_out_fmt        (rep_out_fmt),
+      .rep_out_scale      (rep_out_scale),
+      .rep_sat_policy     (rep_sat_policy),
+      .rep_flags          (rep_flags),
+      .rep_wr_valid       (rep_wr_valid),
+      .rep_wr_group       (rep_wr_group),
+      .rep_wr_port_members(rep_wr_port_members),
+      .rep_wr_children    (rep_wr_children),
+      .work_valid         (work_valid),
+      .work_ready         (work_ready),
+      .work_slot          (work_slot),
+      .work_kind          (work_kind),
+      .work_group         (work_group),
+      .work_chunk         (work_chunk),
+      .work_count         (work_count),
+      .work_out_fmt       (work_out_fmt),
+      .work_out_scale     (work_out_scale),
+      .work_sat_policy    (work_sat_policy),
+      .work_flags         (work_flags),
+      .work_members       (work_members),
+      .work_children      (work_children),
+      .copy_taken_valid   (copy_taken_valid),
+      .copy_taken_slot    (copy_taken_slot),
+      .free_valid         (free_valid),
+      .free_ready         (free_ready),
+      .free_slot          (free_slot),
+      .free_alloc         (free_alloc),
+      .free_completed     (free_completed)
+  );
+
+  kay_result_xbar #(
+      .PORTS(PORTS),
+      .LANES(LANES),
+      .SLOTS(SLOTS)
+  ) u_result_xbar (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .phase     (phase),
+      .rq_en     (rq_en),
+      .rq_addr   (rq_addr),
+      .rs_data   (rs_data),
+      .rb_rd_en  (rb_rd_en),
+      .rb_rd_addr(rb_rd_addr),
+      .rb_rd_data(rb_rd_data)
+  );
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    kay_egress #(
+        .PORTS      (PORTS),
+        .LANES      (LANES),
+        .SLOTS      (SLOTS),
+        .MAX_MEMBERS(MAX_MEMBERS),
+        .PORT_INDEX (port)
+    ) u_egress (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .phase           (phase),
+        .work_valid      (work_valid[port]),
+        .work_ready      (work_ready[port]),
+        .work_slot       (work_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
+        .work_kind       (work_kind[port]),
+        .work_group      (work_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
+        .work_chunk      (work_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
+        .work_count      (work_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
+        .work_out_fmt    (work_out_fmt[port*2+:2]),
+        .work_out_scale  (work_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
+        .work_sat_policy (work_sat_policy[port]),
+        .work_flags      (work_flags[port*8+:8]),
+        .work_members    (work_members[port*MM+:MM]),
+        .work_children   (work_children[port*MM+:MM]),
+        .copy_taken_valid(copy_taken_valid[port]),
+        .copy_taken_slot (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
+        .rq_en           (rq_en[port]),
+        .rq_addr         (rq_addr[port*ADDR_W+:ADDR_W]),
+        .rs_data         (rs_data[port*CODE_W+:CODE_W]),
+        .dec_valid       (dec_valid),
+        .dec_port        (dec_port),
+        .dec_outcome     (dec_outcome),
+        .dec_group       (dec_group),
+        .dec_chunk       (dec_chunk),
+        .dec_rank        (dec_rank),
+        .credit_egress   (credit_egress[port]),
+        .m_axis_tdata    (m_axis_tdata[port*DATA_W+:DATA_W]),
+        .m_axis_tkeep    (m_axis_tkeep[port*LANES+:LANES]),
+        .m_axis_tlast    (m_axis_tlast[port]),
+        .m_axis_tuser    (m_axis_tuser[port]),
+        .m_axis_tvalid   (m_axis_tvalid[port]),
+        .m_axis_tready   (m_axis_tready[port]),
+        .ev_result_sent  (ev_result_sent[port]),
+        .ev_abort_sent   (ev_abort_sent[port]),
+        .ev_nack_sent    (ev_nack_sent[port]),
+        .ev_ecc_flagged  (ev_ecc_flagged[port]),
+        .ecc_corr        (ecc_corr[port]),
+        .ecc_uncorr      (ecc_uncorr[port])
+    );
+  end
+
+  // ==========================================================================
+  // Errors
+  // ==========================================================================
+
+  int errors = 0;
+
+  function automatic void fail(input string text);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  // ==========================================================================
+  // Chunk data from the generator
+  // ==========================================================================
+
+  int        ds_fmt    [$];
+  int        ds_scale  [$];
+  int        ds_policy [$];
+  int        ds_count  [$];
+  bit        ds_sat    [$];
+  int        ds_base   [$];
+  bit [31:0] all_values[$];
+  bit [31:0] all_codes [$];
+
+  task automatic load_chunks(input string path);
+    int fd;
+    int total;
+    int fmt, scale, policy, count, sat;
+    bit [31:0] value, code;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED: cannot open %s", path);
+      $finish;
+    end
+    void'($fscanf(fd, "%h\n", total));
+    for (int chunk = 0; chunk < total; chunk++) begin
+      if ($fscanf(fd, "%h %h %h %h %h\n", fmt, scale, policy, count, sat) != 5) begin
+        $display("TEST FAILED: %s is short at chunk %0d", path, chunk);
+        $finish;
+      end
+      ds_fmt.push_back(fmt);
+      ds_scale.push_back(scale);
+      ds_policy.push_back(policy);
+      ds_count.push_back(count);
+      ds_sat.push_back(sat != 0);
+      ds_base.push_back(all_values.size());
+      for (int element = 0; element < count; element++) begin
+        void'($fscanf(fd, "%h %h\n", value, code));
+        all_values.push_back(value);
+        all_codes.push_back(code);
+      end
+    end
+    $fclose(fd);
+    if (ds_count[0] != `KAY_ROWS_MAX * LANES) begin
+      $display("TEST FAILED: chunk file made for another LANES (first count %0d)", ds_count[0]);
+      $finish;
+    end
+  endtask
+
+  // ==========================================================================
+  // SECDED code words, same layout as the encoder
+  // ==========================================================================
+
+  function automatic bit [38:0] secded_encode(input bit [31:0] data);
+    bit [38:0] code;
+    int index;
+    code  = '0;
+    index = 0;
+    for (int position = 1; position < 39; position++) begin
+      if ((position & (position - 1)) != 0) begin
+        code[position] = data[index];
+        index++;
+      end
+    end
+    for (int k = 0; k < 6; k++) begin
+      bit parity = 1'b0;
+      for (int position = 1; position < 39; position++) begin
+        if ((position >> k) & 1) parity ^= code[position];
+      end
+      code[1<<k] = parity;
+    end
+    code[0] = ^code[38:1];
+    return code;
+  endfunction
+
+  // ==========================================================================
+  // Result slices
+  // ==========================================================================
+
+  logic [CODE_W-1:0] slice_mem[PORTS] [BANK_ROWS];
+  bit                slot_busy[SLOTS];
+
+  always @(posedge clk) begin
+    for (int bank = 0; bank < PORTS; bank++) begin
+      if (rst_n && rb_rd_en[bank]) begin
+        int address;
+        address = rb_rd_addr[bank*ADDR_W+:ADDR_W];
+        rb_rd_data[bank*CODE_W+:CODE_W] <= slice_mem[bank][address];
+        if (address >= BANK_ROWS || !slot_busy[address/RPB]) begin
+          fail($sformatf("slice %0d read at row %0d of a slot not in use", bank, address));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Groups
+  // ==========================================================================
+
+  int          group_id  [GROUPS_USED] = '{17, 3, 42, 100, 200, 255};
+  bit [MM-1:0] group_mask[GROUPS_USED]                               [PORTS];
+
+  function automatic void make_groups();
+    for (int g = 0; g < GROUPS_USED; g++) begin
+      for (int p = 0; p < PORTS; p++) group_mask[g][p] = '0;
+    end
+    for (int rank = 0; rank < MM; rank++) begin
+      // Every third rank, spread over the ports
+      if (rank % 3 == 0) group_mask[G_ALL][rank%PORTS][rank] = 1'b1;
+    end
+    group_mask[G_PORT0][0][1]    = 1'b1;
+    group_mask[G_PORT0][0][5]    = 1'b1;
+    group_mask[G_PORT0][0][MM-1] = 1'b1;
+    for (int p = 0; p < PORTS; p++) group_mask[G_LINE][p][PORTS-1-p] = 1'b1;
+    for (int rank = 0; rank < MM; rank += 2) begin
+      group_mask[G_NOT0][1+(rank/2)%(PORTS-1)][rank] = 1'b1;
+    end
+    for (int g = G_RAND1; g <= G_RAND2; g++) begin
+      for (int rank = 0; rank < MM; rank++) begin
+        if ($urandom_range(3) == 0) group_mask[g][$urandom_range(PORTS-1)][rank] = 1'b1;
+      end
+      group_mask[g][$urandom_range(PORTS-1)][$urandom_range(MM-1)] = 1'b1;
+    end
+  endfunction
+
+  task automatic load_groups();
+    for (int g = 0; g < GROUPS_USED; g++) begin
+      @(posedge clk);
+      rep_wr_valid <= 1'b1;
+      rep_wr_group <= group_id[g];
+      for (int p = 0; p < PORTS; p++) rep_wr_port_members[p*MM+:MM] <= group_mask[g][p];
+      rep_wr_children <= '0;
+    end
+    @(posedge clk);
+    rep_wr_valid <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Expected traffic
+  // ==========================================================================
+
+  typedef struct {
+    bit [3:0]  opcode;
+    bit [7:0]  group;
+    bit [15:0] chunk;
+    bit [5:0]  rank;
+    bit [1:0]  fmt;
+    bit [11:0] count;
+    bit        sat;
+    bit        ecc;
+    bit        first;
+    int        ds;
+    int        skip;
+  } packet_t;
+
+  packet_t                    expect_q              [PORTS] [$];
+  packet_t                    nack_q                [PORTS] [$];
+
+  int                         expect_result         [PORTS];
+  int                         expect_abort          [PORTS];
+  int                         expect_nack           [PORTS];
+  int                         expect_flagged        [PORTS];
+  int                         expect_corr           [PORTS];
+  int                         expect_uncorr         [PORTS];
+  int                         seen_result           [PORTS];
+  int                         seen_abort            [PORTS];
+  int                         seen_nack             [PORTS];
+  int                         seen_flagged          [PORTS];
+  int                         seen_corr             [PORTS];
+  int                         seen_uncorr           [PORTS];
+  int                         seen_credit           [PORTS];
+  int                         packets_done          [PORTS];
+
+  bit      [`KAY_ALLOC_W-1:0] slot_alloc            [SLOTS];
+  bit                         slot_result           [SLOTS];
+  bit      [       PORTS-1:0] slot_pending          [SLOTS];
+  int                         slots_in_use = 0;
+  int                         frees_seen = 0;
+  int                         reps_sent = 0;
+  bit      [            15:0] next_chunk = 16'hFFF0;
+
+  // Beats of a payload of count elements of the given format
+  function automatic int element_bytes(input int fmt);
+    case (fmt)
+      `KAY_FMT_FP32: return 4;
+      `KAY_FMT_BF16: return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Work driver
+  // ==========================================================================
+
+  localparam int ERR_NONE = 0;
+  localparam int ERR_SINGLE = 1;
+  localparam int ERR_DOUBLE = 2;
+  localparam int ERR_BOTH = 3;
+
+  typedef struct {
+    bit [`KAY_SLOT_W-1:0]  slot;
+    bit [`KAY_ALLOC_W-1:0] alloc;
+    bit                    kind;
+    bit [`KAY_GROUP_W-1:0] group;
+    bit [`KAY_CHUNK_W-1:0] chunk;
+    bit [`KAY_COUNT_W-1:0] count;
+    bit [1:0]              fmt;
+    bit [`KAY_SCALE_W-1:0] scale;
+    bit                    policy;
+    bit [7:0]              flags;
+  } request_t;
+
+  request_t rep_q         [$];
+  int       rep_cycle = 0;
+
+  // One request per cycle at most, the next one right after a transfer
+  always @(posedge clk) begin
+    if (rep_valid && rep_ready) begin
+      void'(rep_q.pop_front());
+      rep_cycle <= cycle;
+    end
+    if (rep_q.size() != 0) begin
+      rep_valid      <= 1'b1;
+      rep_slot       <= rep_q[0].slot;
+      rep_alloc      <= rep_q[0].alloc;
+      rep_kind       <= rep_q[0].kind;
+      rep_group      <= rep_q[0].group;
+      rep_chunk      <= rep_q[0].chunk;
+      rep_count      <= rep_q[0].count;
+      rep_out_fmt    <= rep_q[0].fmt;
+      rep_out_scale  <= rep_q[0].scale;
+      rep_sat_policy <= rep_q[0].policy;
+      rep_flags      <= rep_q[0].flags;
+    end else begin
+      rep_valid <= 1'b0;
+    end
+  end
+
+  task automatic wait_slot(output int slot);
+    slot = -1;
+    while (slot < 0) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!slot_busy[s]) begin
+          slot = s;
+          break;
+        end
+      end
+      if (slot < 0) @(posedge clk);
+    end
+  endtask
+
+  task automatic send_chunk(input bit kind, input int g, input int ds, input int err_mode);
+    int slot;
+    int count;
+    int rows;
+    int single_row;
+    int double_row;
+    int double_lane;
+    int skip;
+    bit ecc;
+    packet_t packet;
+    request_t request;
+
+    wait_slot(slot);
+    slot_busy[slot] = 1'b1;
+    slots_in_use++;
+    slot_alloc[slot]++;
+    slot_result[slot] = (kind == `KAY_WORK_RESULT);
+    next_chunk++;
+    count       = ds_count[ds];
+    rows        = (count + LANES - 1) / LANES;
+
+    // Rows into the slices, with injected errors
+    single_row  = -1;
+    double_row  = -1;
+    double_lane = -1;
+    skip        = -1;
+    if (kind == `KAY_WORK_RESULT) begin
+      if (err_mode == ERR_SINGLE || err_mode == ERR_BOTH) single_row = $urandom_range(rows - 1);
+      if (err_mode == ERR_DOUBLE || err_mode == ERR_BOTH) begin
+        double_row = $urandom_range(rows - 1);
+        if (double_row == single_row) double_row = -1;
+      end
+      for (int row = 0; row < rows; row++) begin
+        logic [CODE_W-1:0] word;
+        int lanes_here;
+        lanes_here = (row == rows - 1) ? count - row * LANES : LANES;
+        for (int lane = 0; lane < LANES; lane++) begin
+          bit [31:0] value;
+          value = (lane < lanes_here) ? all_values[ds_base[ds]+row*LANES+lane] : 32'h0;
+          word[lane*`KAY_ECC_W+:`KAY_ECC_W] = secded_encode(value);
+        end
+        if (row == single_row) begin
+          word[$urandom_range(LANES-1)*`KAY_ECC_W+$urandom_range(38)] ^= 1'b1;
+        end
+        if (row == double_row) begin
+          int first_bit, second_bit;
+          double_lane = $urandom_range(lanes_here - 1);
+          first_bit   = $urandom_range(38);
+          second_bit  = (first_bit + 1 + $urandom_range(37)) % 39;
+          word[double_lane*`KAY_ECC_W+first_bit] ^= 1'b1;
+          word[double_lane*`KAY_ECC_W+second_bit] ^= 1'b1;
+          skip = row * LANES + double_lane;
+        end
+        slice_mem[row%PORTS][slot*RPB+row/PORTS] = word;
+      end
+    end
+    ecc = (double_row >= 0);
+
+    // Expected packets, ascending rank on every port with members
+    slot_pending[slot] = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      bit first;
+      if (group_mask[g][p] == '0) continue;
+      slot_pending[slot][p] = 1'b1;
+      first = 1'b1;
+      for (int rank = 0; rank < MM; rank++) begin
+        if (!group_mask[g][p][rank]) continue;
+        packet.opcode = (kind == `KAY_WORK_RESULT) ? `KAY_OP_RESULT : `KAY_OP_NACK_ABORT;
+        packet.group  = group_id[g];
+        packet.chunk  = next_chunk;
+        packet.rank   = rank;
+        packet.fmt    = ds_fmt[ds];
+        packet.count  = count;
+        packet.sat    = ds_sat[ds];
+        packet.ecc    = ecc;
+        packet.first  = first;
+        packet.ds     = ds;
+        packet.skip   = skip;
+        expect_q[p].push_back(packet);
+        first = 1'b0;
+        if (kind == `KAY_WORK_RESULT) begin
+          expect_result[p]++;
+          if (ecc) expect_flagged[p]++;
+        end else begin
+          expect_abort[p]++;
+        end
+      end
+      if (kind == `KAY_WORK_RESULT) begin
+        if (single_row >= 0) expect_corr[p]++;
+        if (double_row >= 0) expect_uncorr[p]++;
+      end
+    end
+
+    // Completion request, driven by the clocked driver below
+    request.slot   = slot;
+    request.alloc  = slot_alloc[slot];
+    request.kind   = kind;
+    request.group  = group_id[g];
+    request.chunk  = next_chunk;
+    request.count  = (kind == `KAY_WORK_RESULT) ? count : $urandom;
+    request.fmt    = ds_fmt[ds];
+    request.scale  = ds_scale[ds];
+    request.policy = ds_policy[ds];
+    request.flags  = {7'b0, (kind == `KAY_WORK_RESULT) && ds_sat[ds]};
+    rep_q.push_back(request);
+    reps_sent++;
+    while (rep_q.size() > 1) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Decision bus: busy and draining NACKs within the ingress credits
+  // ==========================================================================
+
+  int      credits          [PORTS];
+  int      nack_rate = 0;
+  bit      nack_hold = 1'b0;
+
+  packet_t dec_q            [    $];
+  int      dec_port_q       [    $];
+  int      dec_outcome_q    [    $];
+
+  task automatic decide(input int p, input int outcome);
+    packet_t packet;
+    packet       = '{default: 0};
+    packet.group = $urandom;
+    packet.chunk = $urandom;
+    packet.rank  = $urandom;
+    dec_q.push_back(packet);
+    dec_port_q.push_back(p);
+    dec_outcome_q.push_back(outcome);
+    if (outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) begin
+      packet.opcode = (outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY : `KAY_OP_NACK_DRAIN;
+      nack_q[p].push_back(packet);
+      expect_nack[p]++;
+      credits[p]--;
+    end
+  endtask
+
+  // One decision per cycle
+  always @(posedge clk) begin
+    if (dec_q.size() != 0) begin
+      dec_valid   <= 1'b1;
+      dec_port    <= dec_port_q.pop_front();
+      dec_outcome <= dec_outcome_q.pop_front();
+      dec_group   <= dec_q[0].group;
+      dec_chunk   <= dec_q[0].chunk;
+      dec_rank    <= dec_q[0].rank;
+      void'(dec_q.pop_front());
+    end else begin
+      dec_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (rst_n && credit_egress[p]) begin
+        credits[p]++;
+        seen_credit[p]++;
+      end
+    end
+  end
+
+  initial begin : nack_driver
+    for (int p = 0; p < PORTS; p++) credits[p] = 8;
+    @(posedge rst_n);
+    forever begin
+      @(posedge clk);
+      if (!nack_hold && $urandom_range(99) < nack_rate) begin
+        int p;
+        int outcome;
+        p = $urandom_range(PORTS - 1);
+        case ($urandom_range(
+            3
+        ))
+          0: outcome = `KAY_RSN_BUSY;
+          1: outcome = `KAY_RSN_DRAINING;
+          2: outcome = `KAY_RSN_ACCEPTED;
+          default: outcome = `KAY_RSN_LATE;
+        endcase
+        if ((outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) && credits[p] == 0) begin
+          outcome = `KAY_RSN_DUPLICATE;
+        end
+        decide(p, outcome);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stream sinks and packet checks
+  // ==========================================================================
+
+  int ready_pct[PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      m_axis_tready[p] <= ($urandom_range(99) < ready_pct[p]);
+    end
+  end
+
+  bit [     63:0] mon_header       [PORTS];
+  bit             mon_inside       [PORTS];
+  int             mon_beats        [PORTS];
+  bit [      7:0] mon_bytes        [PORTS] [$];
+  bit [LANES-1:0] mon_last_keep    [PORTS];
+  bit             mon_user         [PORTS];
+  int             mon_first_header [PORTS];
+  int             mon_first_payload[PORTS];
+
+  function automatic void check_packet(input int p);
+    bit [3:0] opcode;
+    bit [3:0] fmt;
+    bit [7:0] flags;
+    bit [15:0] count;
+    packet_t want;
+    string where;
+    opcode = mon_header[p][`KAY_HDR_OPCODE];
+    fmt = mon_header[p][`KAY_HDR_FORMAT];
+    flags = mon_header[p][`KAY_HDR_FLAGS];
+    count = mon_header[p][`KAY_HDR_COUNT];
+    where = $sformatf(
+        "port %0d group %0d chunk %04h rank %0d opcode %0d",
+        p,
+        mon_header[p][`KAY_HDR_GROUP],
+        mon_header[p][`KAY_HDR_CHUNK],
+        mon_header[p][`KAY_HDR_RANK],
+        opcode
+    );
+    packets_done[p]++;
+
+    // Busy and draining NACKs, in decision order
+    if (opcode == `KAY_OP_NACK_BUSY || opcode == `KAY_OP_NACK_DRAIN) begin
+      seen_nack[p]++;
+      if (nack_q[p].size() == 0) begin
+        fail({where, ": NACK not expected"});
+        return;
+      end
+      want = nack_q[p].pop_front();
+      if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
+          || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
+          || mon_header[p][`KAY_HDR_RANK] != want.rank) begin
+        fail($sformatf(
+             "%s: expected NACK opcode %0d group %0d chunk %04h rank %0d",
+             where,
+             want.opcode,
+             want.group,
+             want.chunk,
+             want.rank
+             ));
+      end
+      if (fmt != 0 || count != 0 || flags != 0 || mon_beats[p] != 0) begin
+        fail({where, ": NACK with format, count, flags or payload"});
+      end
+      return;
+    end
+
+    // Results and abort NACKs, in work order and ascending rank
+    if (expect_q[p].size() == 0) begin
+      fail({where, ": packet not expected"});
+      return;
+    end
+    want = expect_q[p].pop_front();
+    if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
+        || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
+        || mon_header[p][`KAY_HDR_RANK] != want.rank) begin
+      fail($sformatf(
+           "%s: expected opcode %0d group %0d chunk %04h rank %0d",
+           where,
+           want.opcode,
+           want.group,
+           want.chunk,
+           want.rank
+           ));
+      return;
+    end
+
+    if (opcode == `KAY_OP_NACK_ABORT) begin
+      seen_abort[p]++;
+      if (fmt != 0 || count != 0 || flags != 0 || mon_beats[p] != 0) begin
+        fail({where, ": abort NACK with format, count, flags or payload"});
+      end
+      return;
+    end
+
+    seen_result[p]++;
+    if (mon_user[p]) seen_flagged[p]++;
+    if (fmt != want.fmt || count != want.count) begin
+      fail($sformatf(
+           "%s: format %0d count %0d, expected %0d and %0d", where, fmt, count, want.fmt, want.count
+           ));
+      return;
+    end
+    if (flags[0] != want.sat || flags[7:2] != 0) begin
+      fail($sformatf("%s: flags %02h, saturated expected %0d", where, flags, want.sat));
+    end
+
+    // The first packet of a copy may leave before the error is found, its
+    // last beat still carries tuser.
+    if (want.ecc ? (!flags[1] && !want.first) : flags[1]) begin
+      fail($sformatf("%s: ecc flag %0d, expected %0d", where, flags[1], want.ecc));
+    end
+    if (mon_user[p] != want.ecc) begin
+      fail($sformatf("%s: tuser on the last beat %0d, expected %0d", where, mon_user[p], want.ecc));
+    end
+
+    // Payload beats, last keep and elements
+    begin
+      int bytes;
+      int beats;
+      int last_bytes;
+      bit [LANES-1:0] keep;
+      bytes      = element_bytes(want.fmt);
+      beats      = (want.count * bytes + LANES - 1) / LANES;
+      last_bytes = want.count * bytes - (beats - 1) * LANES;
+      keep       = '0;
+      for (int i = 0; i < last_bytes; i++) keep[i] = 1'b1;
+      if (mon_beats[p] != beats) begin
+        fail($sformatf("%s: %0d payload beats, expected %0d", where, mon_beats[p], beats));
+        return;
+      end
+      if (mon_last_keep[p] != keep) begin
+        fail($sformatf("%s: last tkeep %h, expected %h", where, mon_last_keep[p], keep));
+      end
+      for (int element = 0; element < want.count; element++) begin
+        bit [31:0] got;
+        bit [31:0] code;
+        if (element == want.skip) continue;
+        got = '0;
+        for (int b = 0; b < bytes; b++) got[8*b+:8] = mon_bytes[p][element*bytes+b];
+        code = all_codes[ds_base[want.ds]+element];
+        if (got != code) begin
+          fail($sformatf(
+               "%s: element %0d is %h, expected %h (fp32 %h, format %0d scale %0d)",
+               where,
+               element,
+               got,
+               code,
+               all_values[ds_base[want.ds]+element],
+               want.fmt,
+               ds_scale[want.ds]
+               ));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (m_axis_tvalid[p] && m_axis_tready[p]) begin
+          bit [DATA_W-1:0] data;
+          bit [ LANES-1:0] keep;
+          data = m_axis_tdata[p*DATA_W+:DATA_W];
+          keep = m_axis_tkeep[p*LANES+:LANES];
+          if (!mon_inside[p]) begin
+            // Header beat
+            if (mon_first_header[p] < 0) mon_first_header[p] = cycle;
+            if (keep != '1) fail($sformatf("port %0d: header tkeep %h", p, keep));
+            if (data[DATA_W-1:64] != '0) fail($sformatf("port %0d: header upper bits set", p));
+            mon_header[p] = data[63:0];
+            mon_beats[p]  = 0;
+            mon_user[p]   = 1'b0;
+            mon_bytes[p].delete();
+            if (m_axis_tuser[p]) fail($sformatf("port %0d: tuser on a header beat", p));
+            mon_inside[p] = !m_axis_tlast[p];
+          end else begin
+            if (mon_first_payload[p] < 0) mon_first_payload[p] = cycle;
+            mon_beats[p]++;
+            for (int b = 0; b < LANES; b++) mon_bytes[p].push_back(data[8*b+:8]);
+            if (!m_axis_tlast[p] && keep != '1)
+              fail($sformatf("port %0d: partial tkeep mid-packet", p));
+            if (!m_axis_tlast[p] && m_axis_tuser[p])
+              fail($sformatf("port %0d: tuser mid-packet", p));
+            mon_last_keep[p] = keep;
+            mon_user[p]      = m_axis_tuser[p];
+            mon_inside[p]    = !m_axis_tlast[p];
+          end
+          if (m_axis_tlast[p]) check_packet(p);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Events, copies and frees
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (ev_result_sent[p] + ev_abort_sent[p] + ev_nack_sent[p] > 1) begin
+          fail($sformatf("port %0d: two send events in one cycle", p));
+        end
+        if (ev_ecc_flagged[p] && !ev_result_sent[p])
+          fail($sformatf("port %0d: ecc event alone", p));
+        if (ecc_corr[p]) seen_corr[p]++;
+        if (ecc_uncorr[p]) seen_uncorr[p]++;
+        if (copy_taken_valid[p]) begin
+          int s;
+          s = copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W];
+          if (s >= SLOTS || !slot_busy[s] || !slot_pending[s][p]) begin
+            fail($sformatf("port %0d: copy taken for slot %0d that owes none", p, s));
+          end else begin
+            slot_pending[s][p] = 1'b0;
+          end
+        end
+      end
+      if (free_valid && free_ready) begin
+        int s;
+        s = free_slot;
+        frees_seen++;
+        if (s >= SLOTS || !slot_busy[s]) begin
+          fail($sformatf("free of slot %0d not in use", s));
+        end else begin
+          if (slot_pending[s] != '0) begin
+            fail($sformatf("free of slot %0d before ports %b took their copy", s, slot_pending[s]));
+          end
+          if (free_alloc != slot_alloc[s]) begin
+            fail($sformatf(
+                 "free of slot %0d with allocation %0d, expected %0d", s, free_alloc, slot_alloc[s]
+                 ));
+          end
+          if (free_completed != slot_result[s]) begin
+            fail($sformatf("free of slot %0d with completed %0d", s, free_completed));
+          end
+          slot_busy[s] = 1'b0;
+          slots_in_use--;
+        end
+      end
+    end
+  end
+
+  int ev_result_count[PORTS];
+  int ev_abort_count [PORTS];
+  int ev_nack_count  [PORTS];
+  int ev_ecc_count   [PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (!rst_n) continue;
+      ev_result_count[p] += ev_result_sent[p];
+      ev_abort_count[p] += ev_abort_sent[p];
+      ev_nack_count[p] += ev_nack_sent[p];
+      ev_ecc_count[p] += ev_ecc_flagged[p];
+    end
+  end
+
+  int free_ready_pct = 100;
+
+  always @(posedge clk) free_ready <= ($urandom_range(99) < free_ready_pct);
+
+  // ==========================================================================
+  // Line-rate run
+  // ==========================================================================
+
+  bit line_run = 1'b0;
+  int line_bubbles[PORTS];
+  int line_target[PORTS];
+  int line_start[PORTS];
+
+  always @(posedge clk) begin
+    if (line_run) begin
+      for (int p = 0; p < PORTS; p++) begin
+        int done;
+        done = packets_done[p] - line_start[p];
+        if (done >= 1 && done < line_target[p] && !m_axis_tvalid[p]) line_bubbles[p]++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+
+  function automatic bit traffic_left();
+    for (int p = 0; p < PORTS; p++) begin
+      if (expect_q[p].size() != 0 || nack_q[p].size() != 0 || mon_inside[p]) return 1'b1;
+    end
+    return slots_in_use != 0;
+  endfunction
+
+  task automatic drain(input string step);
+    int waited;
+    waited = 0;
+    while (traffic_left() && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (traffic_left()) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (expect_q[p].size() != 0 || nack_q[p].size() != 0) begin
+          fail($sformatf(
+               "%s: port %0d still owes %0d packets and %0d NACKs",
+               step,
+               p,
+               expect_q[p].size(),
+               nack_q[p].size()
+               ));
+        end
+      end
+      fail($sformatf("%s: %0d slots never freed", step, slots_in_use));
+    end
+  endtask
+
+  task automatic set_ready(input int pct);
+    for (int p = 0; p < PORTS; p++) ready_pct[p] = pct;
+  endtask
+
+  int line_first_ds[$];
+
+  initial begin : main
+    string path;
+    int start_cycle;
+
+    if (!$value$plusargs("chunks=%s", path)) begin
+      $display("TEST FAILED: no +chunks=FILE");
+      $finish;
+    end
+    load_chunks(path);
+    $display("%0d chunks loaded, PORTS=%0d LANES=%0d SLOTS=%0d MAX_MEMBERS=%0d", ds_count.size(),
+             PORTS, LANES, SLOTS, MAX_MEMBERS);
+    make_groups();
+    for (int p = 0; p < PORTS; p++) begin
+      mon_first_header[p]  = -1;
+      mon_first_payload[p] = -1;
+    end
+    set_ready(100);
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    load_groups();
+    repeat (4) @(posedge clk);
+
+    // Latency of a lone chunk
+    begin
+      send_chunk(`KAY_WORK_RESULT, G_ALL, 0, ERR_NONE);
+      drain("latency");
+      start_cycle = rep_cycle;
+      for (int p = 0; p < PORTS; p++) begin
+        if (group_mask[G_ALL][p] == '0) continue;
+        $display(
+            "port %0d: first header %0d cycles, first payload beat %0d cycles after the request",
+            p, mon_first_header[p] - start_cycle, mon_first_payload[p] - start_cycle);
+        if (mon_first_header[p] - start_cycle > HEADER_LATENCY_LIMIT) begin
+          fail($sformatf(
+               "port %0d: first header after %0d cycles, limit %0d",
+               p,
+               mon_first_header[p] - start_cycle,
+               HEADER_LATENCY_LIMIT
+               ));
+        end
+      end
+    end
+
+    // Line rate: one member per port, full E4M3 chunks, stream always ready
+    begin
+      int line_cycles;
+      for (int p = 0; p < PORTS; p++) begin
+        line_start[p]   = packets_done[p];
+        line_target[p]  = LINE_RATE_CHUNKS;
+        line_bubbles[p] = 0;
+      end
+      start_cycle = cycle;
+      line_run = 1'b1;
+      for (int chunk = 0; chunk < LINE_RATE_CHUNKS; chunk++) begin
+        send_chunk(`KAY_WORK_RESULT, G_LINE, chunk % 4, ERR_NONE);
+      end
+      drain("line rate");
+      line_run = 1'b0;
+      line_cycles = cycle - start_cycle;
+      for (int p = 0; p < PORTS; p++) begin
+        if (`KAY_ROWS_MAX % PORTS == 0 && line_bubbles[p] != 0) begin
+          fail($sformatf(
+               "port %0d: %0d idle cycles between back-to-back packets", p, line_bubbles[p]));
+        end
+      end
+      $display("line rate: %0d packets of %0d beats per port in %0d cycles, idle cycles %0d",
+               LINE_RATE_CHUNKS, `KAY_ROWS_MAX + 1, line_cycles, line_bubbles[0]);
+    end
+
+    // Random traffic with backpressure, NACKs, aborts and ECC errors
+    begin
+      nack_rate      = 6;
+      free_ready_pct = 70;
+      for (int p = 0; p < PORTS; p++) ready_pct[p] = 40 + $urandom_range(60);
+      for (int chunk = 0; chunk < RANDOM_CHUNKS; chunk++) begin
+        int g;
+        int ds;
+        int err_mode;
+        bit kind;
+        g    = $urandom_range(GROUPS_USED - 1);
+        ds   = $urandom_range(ds_count.size() - 1);
+        kind = ($urandom_range(9) == 0) ? `KAY_WORK_ABORT : `KAY_WORK_RESULT;
+        case ($urandom_range(
+            9
+        ))
+          0: err_mode = ERR_SINGLE;
+          1: err_mode = ERR_DOUBLE;
+          2: err_mode = ERR_BOTH;
+          default: err_mode = ERR_NONE;
+        endcase
+        send_chunk(kind, g, ds, err_mode);
+        if ($urandom_range(3) == 0) repeat ($urandom_range(40)) @(posedge clk);
+      end
+      drain("random");
+      nack_rate = 0;
+    end
+
+    // Port 0 held: its NACKs wait, other ports keep going
+    begin
+      int held;
+      bit others_done;
+      set_ready(100);
+      ready_pct[0] = 0;
+      repeat (4) @(posedge clk);
+      nack_hold = 1'b1;
+      held = packets_done[0];
+      for (int n = 0; n < 8; n++) begin
+        decide(0, (n % 3 == 0) ? `KAY_RSN_DRAINING : `KAY_RSN_BUSY);
+      end
+      send_chunk(`KAY_WORK_RESULT, G_PORT0, 5, ERR_NONE);
+      send_chunk(`KAY_WORK_ABORT, G_PORT0, 6, ERR_NONE);
+      for (int chunk = 0; chunk < 4; chunk++) begin
+        send_chunk(`KAY_WORK_RESULT, G_NOT0, 7 + chunk, ERR_NONE);
+      end
+      // The other ports finish while port 0 stays held
+      for (int waited = 0; waited < DRAIN_LIMIT; waited++) begin
+        others_done = 1'b1;
+        for (int p = 1; p < PORTS; p++) begin
+          if (expect_q[p].size() != 0 || mon_inside[p]) others_done = 1'b0;
+        end
+        if (others_done) break;
+        @(posedge clk);
+      end
+      repeat (50) @(posedge clk);
+      if (packets_done[0] != held) fail("port 0 sent while held");
+      for (int p = 1; p < PORTS; p++) begin
+        if (expect_q[p].size() != 0) begin
+          fail($sformatf("port %0d: %0d packets stuck behind the held port 0", p, expect_q[p].size()
+               ));
+        end
+      end
+      ready_pct[0] = 100;
+      drain("held port");
+      nack_hold = 1'b0;
+      $display("held port: %0d packets sent after release", packets_done[0] - held);
+    end
+
+    // Totals
+    repeat (10) @(posedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      if (seen_result[p] != expect_result[p] || ev_result_count[p] != expect_result[p]) begin
+        fail($sformatf(
+             "port %0d: %0d results seen, %0d events, %0d expected",
+             p,
+             seen_result[p],
+             ev_result_count[p],
+             expect_result[p]
+             ));
+      end
+      if (seen_abort[p] != expect_abort[p] || ev_abort_count[p] != expect_abort[p]) begin
+        fail($sformatf(
+             "port %0d: %0d abort NACKs seen, %0d events, %0d expected",
+             p,
+             seen_abort[p],
+             ev_abort_count[p],
+             expect_abort[p]
+             ));
+      end
+      if (seen_nack[p] != expect_nack[p] || ev_nack_count[p] != expect_nack[p]
+          || seen_credit[p] != expect_nack[p]) begin
+        fail($sformatf(
+             "port %0d: %0d NACKs seen, %0d events, %0d credits, %0d expected",
+             p,
+             seen_nack[p],
+             ev_nack_count[p],
+             seen_credit[p],
+             expect_nack[p]
+             ));
+      end
+      if (seen_flagged[p] != expect_flagged[p] || ev_ecc_count[p] != expect_flagged[p]) begin
+        fail($sformatf(
+             "port %0d: %0d flagged results seen, %0d events, %0d expected",
+             p,
+             seen_flagged[p],
+             ev_ecc_count[p],
+             expect_flagged[p]
+             ));
+      end
+      if (seen_corr[p] != expect_corr[p] || seen_uncorr[p] != expect_uncorr[p]) begin
+        fail($sformatf(
+             "port %0d: ecc pulses %0d corrected %0d uncorrectable, expected %0d and %0d",
+             p,
+             seen_corr[p],
+             seen_uncorr[p],
+             expect_corr[p],
+             expect_uncorr[p]
+             ));
+      end
+    end
+    if (frees_seen != reps_sent) fail($sformatf("%0d frees for %0d chunks", frees_seen, reps_sent));
+
+    $display("%0d chunks, %0d frees, results per port %p", reps_sent, frees_seen, seen_result);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin : watchdog
+    #(64'd20_000_000 * 10);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule
