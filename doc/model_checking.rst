@@ -1,0 +1,251 @@
+==========================
+Kayes-INR Model Checking
+==========================
+
+1. Models
+=========
+
+Two Murphi models check the rules of the chunk tracker and of the accumulator bank pipeline at the smallest sizes at which requests collide.
+They are checked with Rumur, and ``make model`` builds and runs every configuration under ``build/murphi/``.
+A configuration fails when its verifier reports an error, or when it runs for more than five minutes.
+The models are listed in the following table.
+
+=============================  ==========================================================
+File                           Subject
+=============================  ==========================================================
+``kay_chunk_protocol.m``       Members, network, ingress, tracker, replicator and egress
+``kay_acc_pipeline.m``         One bank, cycle by cycle, with counters and forwarding
+=============================  ==========================================================
+
+Each model has a constant block at its top.
+A configuration is the model with some of those constants replaced, as ``dv/murphi/model.mk`` lists them.
+
+2. Chunk protocol model
+=======================
+
+2.1 Scope
+---------
+
+The model has one group of two members, rank r on port r, two slots, a quota of one, and a completion window over a few chunk numbers.
+Each member sends every chunk, in any order, and resends after a busy or abort NACK.
+After a draining NACK the member stops sending that chunk, as the interface specification requires.
+The network holds a bounded multiset of messages in each direction, so copies are delayed and reordered, and it may duplicate one message in a run.
+
+The tracker keeps, per slot, the state (accepting, full, aborting, replicating), the chunk, the rank bitmap and a CAM valid bit.
+Per group it keeps the status (active, draining, free), the window base, a ring of done bits and the count of slots in use.
+Every accepted packet stays in the lanes until a retire step adds it to the slot, and a slot is freed only when its lanes are empty and every port has taken its copy.
+Each port has one NACK entry, reserved before its descriptor is queued for the tracker, so a port whose NACK waits stops taking packets.
+A timeout may fire once per run on an accepting slot, and the abort is applied only after every descriptor queued at the tracker when it fired has been decided.
+There are two start states, one that allows a host teardown at any time and one without it.
+
+A reply that a member cannot expect in its state is an error, and so is a tracker step that the protocol does not allow.
+The checked properties are listed in the following table.
+
+==================================================  ===========================================================
+Property                                            Meaning
+==================================================  ===========================================================
+member not counted exactly once                     A completed chunk holds every rank exactly once
+chunk completed twice                               No chunk completes in two attempts
+result for a chunk that did not complete            No result leaves for an incomplete chunk
+slots in use equals occupied slots                  No slot leaks, in either direction
+quota respected                                     The group never holds more than its quota
+free group holds no slot                            A group becomes free only with no slot
+chunk below the base is complete                    The base never passes a chunk that is not done
+result after a draining NACK                        A refused member never gets a result for that chunk
+every chunk completes or the group is torn down     Liveness: from every reachable state, a state is reachable
+                                                    where every member has every result, or the group is free
+==================================================  ===========================================================
+
+The liveness property is checked with the timeout and duplicate budgets in force, so it also shows that after the one timeout of a run, every chunk can complete without a second one.
+
+2.2 Configurations
+------------------
+
+Three members, or three chunks with timeouts and duplicates together, did not finish within the limit, so the model is run in the three configurations in the following table.
+The times are those of ``make model`` on the eight-thread build machine.
+
+=====================  ==========================================================  ==========  ======
+Configuration          Constants                                                   States      Time
+=====================  ==========================================================  ==========  ======
+``protocol_faults``    2 chunks, window 2, 1 message each way, 1 timeout, 1 copy   292,969     19 s
+``protocol_window``    3 chunks, window 2, 1 message each way, no timeout or copy  303,460     22 s
+``protocol_channels``  2 chunks, window 1, 2 messages each way, 1 timeout, 1 copy  1,899,636   89 s
+=====================  ==========================================================  ==========  ======
+
+Every configuration passes.
+A fourth run, ``protocol_abort_hit``, leaves an aborted slot in the CAM and must fail (section 4).
+
+2.3 Left out
+------------
+
+The following are not modeled:
+
+- tree mode, result packets and the parent timeout;
+- group loads, the context generation and the unknown-group drop of a reloaded group;
+- the length, format, rank and ``tuser`` checks of ingress, which drop a packet before the tracker;
+- more than one group, and quotas above one;
+- the 16-bit serial arithmetic of chunk numbers and a 64-chunk window (chunk numbers do not wrap);
+- NACK queues deeper than one entry;
+- poisoned completions, which take the same path as a timeout abort;
+- a second timeout or a second duplicated message in one run;
+- three members, and three chunks together with timeouts and duplicates.
+
+3. Bank pipeline model
+======================
+
+3.1 Scope
+---------
+
+The model is one accumulator bank with two accumulator rows, three contributions per row and two lanes.
+Member m sends one packet with one op per row on lane m mod 2, and lane p reaches the bank in the cycles where (p + t) mod 2 is 0.
+Packets arrive at any time, and a lane may skip a turn, so every spacing and order of the ops is reached.
+When connected, a lane issues the oldest pending op of its window whose row is not blocked.
+
+The pipeline of an op issued in cycle t is listed in the following table.
+
+=====  ===============================================================
+Cycle  Step
+=====  ===============================================================
+t      Arrival counter read and incremented, SRAM read of the old word
+t+1    SRAM word out
+t+2    SECDED correction (identity in the model)
+t+3    Adder stage 1
+t+4    Adder stage 2
+t+5    Adder stage 3
+t+6    Write stage: accumulator write, or result write for a final op
+=====  ===============================================================
+
+A read in the cycle of a write to the same row returns the old word, and the SRAM starts with a junk value in every row.
+A row value is the set of contributions it holds, and an addition that would add one twice is an error.
+An op whose counter read zero adds to the empty set, and an op whose new count equals the member count is final.
+Idle pipeline fields are undefined.
+
+Two operand select points are modeled.
+With the early select, the operand mux sits in front of adder stage 1 in cycle t+2 and takes the third adder stage's output, the write stage and two history entries.
+With the late select, the mux sits inside adder stage 1 in cycle t+3 and takes the write stage and the history entries only.
+In both, the operand is the youngest of those sources that holds the op's row, else the SRAM word.
+Every source that the mux reaches holds a write that the op's SRAM read did not see.
+
+The checked properties are listed in the following table.
+
+============================================  ==========================================================
+Property                                      Meaning
+============================================  ==========================================================
+contribution added twice                      No contribution is counted twice in a row
+final row misses a contribution               The final op writes every contribution, and no junk
+arrival counter counts issued ops             The counter equals the ops issued to the row
+lane starved by row blocking                  A lane with pending ops loses at most one turn in a row
+every row finishes                            Liveness: every row can still reach its final op
+============================================  ==========================================================
+
+3.2 Configurations
+------------------
+
+The configurations and their outcomes are listed in the following table.
+
+===========================  =====================================  ======  =====================  =======
+Configuration                Select, history, blocking window       States  Result                 Time
+===========================  =====================================  ======  =====================  =======
+``pipeline_select_early``    early, 2 entries, 2 cycles             5,592   passes                 < 1 s
+``pipeline_select_late``     late, 3 entries, 2 cycles              7,728   passes                 < 1 s
+``pipeline_no_bubbles``      early, 2 entries, 2 cycles, no skips   844     passes                 < 1 s
+``pipeline_block_1``         early, 2 entries, 1 cycle              n/a     fails (CE-2)           < 1 s
+``pipeline_block_0``         early, 2 entries, 0 cycles             --      fails (CE-1)           < 1 s
+``pipeline_late_history2``   late, 2 entries, 2 cycles              n/a     fails (CE-3)           < 1 s
+===========================  =====================================  ======  =====================  =======
+
+A failing run stops at its first error, so its state count is not given.
+The smallest blocking window for which the row sum is correct is 2 cycles (adder depth minus one), with either select point.
+The late select needs a third history entry, because an op issued 6 cycles after another reads the row in the cycle of the other's write, and the late mux looks one cycle further back than the early one.
+The failing configurations are kept in ``make model`` as expected counterexamples, so a model that no longer finds them fails.
+
+3.3 Left out
+------------
+
+The following are not modeled:
+
+- SECDED errors and the poison bit;
+- more than one bank, and the rows a lane sends to other banks in the turns between;
+- reuse of a row by a later chunk, and the counter clearing at allocation (the protocol model covers the clearing);
+- result-write ops of tree mode;
+- a full look-ahead window (a lane here holds at most two packets);
+- arithmetic, so the order of additions is not checked, only that each contribution is added once.
+
+4. Counterexamples
+==================
+
+Every counterexample found is listed in the following table.
+
+=====  ============================  ==========================================  ==============  ==========================
+Id     Configuration                 Stimulus                                    Expected        Seen
+=====  ============================  ==========================================  ==============  ==========================
+CE-1   ``pipeline_block_0``          Three ops to one row, two of them issued    All three       The row misses the older
+                                     1 cycle apart                               contributions   op of the close pair
+CE-2   ``pipeline_block_1``          Three ops to one row, two of them issued    All three       The row misses the older
+                                     2 cycles apart                              contributions   op of the close pair
+CE-3   ``pipeline_late_history2``    Three ops to one row, two of them issued    All three       The row misses the older
+                                     6 cycles apart                              contributions   op of the pair, and may
+                                                                                                 hold the unwritten word
+CE-4   ``protocol_abort_hit``        Timeout abort while member 1's copy is      The copy        Copy dropped as late, and
+                                     in flight, copy arrives before the free     misses, and is  the member waits for a
+                                                                                 NACKed busy     second timeout
+=====  ============================  ==========================================  ==============  ==========================
+
+The shortest traces differ between runs, because the verifier searches with several threads.
+One trace of CE-2 issues row 0 at cycles 1, 4 and 6, with the last op final, and the final row lacks the op of cycle 4.
+One trace of CE-3 issues row 0 at cycles 1, 4 and 10, and the final op, which read the row in the cycle of the write of cycle 4's op, lacks that op.
+
+Each counterexample is to become the directed test in the following table.
+
+=====  ======================================================================================================
+Id     Directed test
+=====  ======================================================================================================
+CE-1   Bank unit test: two members on different ports offer the same row in consecutive cycles; the second
+       must wait, the checker asserts no same-row issue within two cycles, and the sum is exact
+CE-2   Bank unit test: one lane offers the same row on two consecutive turns (2 cycles) behind a blocked row;
+       the second must wait, and the final row must hold all three
+CE-3   Bank unit test: same-row ops 6 cycles apart, the second one final, from random RAM contents; the
+       final row must hold every contribution (part of the spacing sweep 1 to 12)
+CE-4   Top-level test: timeout abort with a resend reaching the tracker before the aborted slot is freed; the
+       resend must be answered (busy NACK at quota, or a new slot), and the chunk completes with no second timeout
+=====  ======================================================================================================
+
+5. Decisions
+============
+
+The model writer had to decide the points in the following table, and the specification must state each one.
+
+=====  ====================================================================================================
+Id     Decision
+=====  ====================================================================================================
+D-1    A pending abort is dropped when its slot fills before the abort is applied, so the chunk completes.
+D-2    A descriptor that waits at ingress for a NACK entry is not yet waiting for the tracker, so it does not
+       hold back an abort, and its chunk can be aborted although its last member has arrived.
+D-3    A stale abort or free request is ignored once the slot has been freed or reallocated. The model
+       discards it exactly, so the allocation number must be wide enough that no slot is reallocated through
+       all its values while a request for it waits.
+D-4    Abort NACKs go to every member, so a member must ignore an abort NACK for a chunk that it has not sent.
+D-5    A member must ignore a busy, abort or draining NACK that arrives after its result, and must accept a
+       result while it is about to resend, because an older copy of its contribution may have been added to a
+       later attempt.
+D-6    An aborting or replicating slot counts against the quota until it is freed, so a resend that arrives
+       before the free is NACKed busy.
+D-7    A member never gets a result for a chunk after a draining NACK for it, because a draining group allocates
+       no slot. The check holds in every configuration.
+D-8    The operand select point and the history depth go together: the mux in front of adder stage 1 with the
+       third adder stage's output and two history entries, or the mux in adder stage 1 with the write stage and
+       three entries (spacings 3 to 6). The blocking window is 2 cycles in both.
+D-9    A hit on an aborted slot cannot happen, because the abort removes the slot from the CAM, so the row of
+       the tracker decision table for late hits should name complete and full slots only.
+=====  ====================================================================================================
+
+The model differs from the architecture plan in one rule.
+The plan answers a miss in a draining group with an abort NACK, which members resend, while the interface specification sends a draining NACK that members do not resend.
+The model follows the specification. Both rules are live, because a draining group becomes free once its last slot is freed.
+
+6. Running
+==========
+
+``make model`` runs every configuration in sections 2.2 and 3.2 with a five-minute limit each, and takes about four minutes in total.
+It needs the Rumur model checker and a C compiler, and it is not part of CI.
+The verifier's log and counterexample trace of each configuration are left in ``build/murphi/<configuration>.log``.
