@@ -210,7 +210,7 @@ Order  Condition                                                     Action     
 1      Group loaded again since the ingress lookup, or group free    Drop               unknown
 2      Opcode is result (tree mode, not built)                       Drop               protocol
 3      Chunk before the window base, or done within the window       Drop               late
-4      Hit on a slot that is complete, full or aborted               Drop               late
+4      Hit on a slot whose last member was accepted                  Drop               late
 5      Hit, rank already accepted in this slot                       Drop               duplicate
 6      Hit, count differs from the slot's count                      Drop               length
 7      Hit                                                           Accept             accepted
@@ -250,9 +250,11 @@ A slot that has not received its last member within the group's timeout (in cycl
 The timeout is checked by a scanner that visits one slot per cycle.
 A slot is never aborted before its timeout, and an abort that does not meet others in the tracker lands within timeout + SLOTS + 16 cycles of allocation.
 When many slots expire together, their aborts are applied one per tracker event and the last of them may land later.
-A contribution that was already waiting for the tracker when the abort was raised is decided first, so a last member that reaches the tracker in the same cycle as the timeout completes the chunk.
+A contribution of the same chunk that was already waiting for the tracker when the abort was raised is decided first, so a last member that reaches the tracker in the same cycle as the timeout completes the chunk, and the abort is then dropped.
+A packet still waiting at ingress for a NACK credit is not yet waiting for the tracker.
 An aborted chunk sends one abort NACK to every member of the group, including those that were accepted.
 Members resend on an abort NACK, and because every member sends the same data on every attempt, the result equals that of an attempt without the abort.
+An aborted slot counts against its group's quota until it is freed, so a resend that arrives before the free gets a busy NACK.
 A chunk whose accumulator operand shows an uncorrectable error is aborted in the same way.
 
 5.7 Teardown
@@ -329,6 +331,12 @@ Abort NACKs leave in place of the result packets of the aborted chunk.
 A slot's result is read once from the accumulator banks by each port that has members, and every packet on that port is sent from that port's copy.
 Egress backpressure delays only the packets of the held port.
 A held port can delay the free of a slot whose members include that port, and so the allocation of later chunks of that group, but it never stops accumulation.
+
+A member must expect the following, because NACKs and results of different attempts can cross:
+
+* an abort NACK for a chunk it has not sent, which it ignores;
+* a busy, abort or draining NACK for a chunk whose result it already has, which it ignores;
+* a result for a chunk it is about to resend, which it accepts, because an earlier copy of its contribution may have been added.
 
 8. Requests that meet
 =====================
