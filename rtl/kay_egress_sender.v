@@ -328,6 +328,7 @@ module kay_egress_sender #(
 
   wire [OUT_W-1:0] out_data;
   wire [      1:0] out_event;
+  wire             out_valid;
 
   // Always high by the credit rule, checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -343,13 +344,17 @@ module kay_egress_sender #(
       .in_valid (stage_valid_reg),
       .in_ready (out_in_ready),
       .in_data  ({stage_event_reg, stage_user_reg, stage_last_reg, stage_keep, stage_data}),
-      .out_valid(m_axis_tvalid),
+      .out_valid(out_valid),
       .out_ready(m_axis_tready),
       .out_data (out_data),
       .count    (out_count)
   );
 
   assign {out_event, m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata} = out_data;
+
+  // The queue clears on the first edge in reset, and tvalid must already be
+  // low in the cycle before it, so reset also gates it directly.
+  assign m_axis_tvalid = out_valid && rst_n;
 
   // ==========================================================================
   // Events

@@ -54,7 +54,7 @@ module kay_egress_checker #(
   // ==========================================================================
 
   a_work_hold :
-  assert property (work_valid && !work_ready |=> work_valid && $stable(
+  assert property (rst_n && work_valid && !work_ready |=> work_valid && $stable(
       {work_slot, work_kind, work_group, work_chunk, work_count, work_members}
   ))
   else $error("%m: work item changed before it was taken");
@@ -92,11 +92,12 @@ module kay_egress_checker #(
   // ==========================================================================
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |=> !m_axis_tvalid)
+  assert property (disable iff (1'b0) !rst_n |-> !m_axis_tvalid)
   else $error("%m: m_axis_tvalid high in reset");
 
+  // The sampled rst_n keeps the cycle that leaves reset out of the holds
   a_stream_hold :
-  assert property (m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+  assert property (rst_n && m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tuser}
   ))
   else $error("%m: beat changed before it was taken");

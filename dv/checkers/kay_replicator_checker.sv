@@ -44,8 +44,9 @@ module kay_replicator_checker #(
   // Completion requests
   // ==========================================================================
 
+  // The sampled rst_n keeps the cycle that leaves reset out of the holds
   a_rep_hold :
-  assert property (rep_valid && !rep_ready |=> rep_valid && $stable(
+  assert property (rst_n && rep_valid && !rep_ready |=> rep_valid && $stable(
       {rep_slot, rep_alloc, rep_kind, rep_group, rep_chunk, rep_count}
   ))
   else $error("%m: completion request changed before it was taken");
@@ -89,7 +90,7 @@ module kay_replicator_checker #(
   // ==========================================================================
 
   a_free_hold :
-  assert property (free_valid && !free_ready |=> free_valid && $stable(
+  assert property (rst_n && free_valid && !free_ready |=> free_valid && $stable(
       {free_slot, free_alloc, free_completed}
   ))
   else $error("%m: free request changed before it was taken");
