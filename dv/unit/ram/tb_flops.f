@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/kay_ram_1r1w.v
+dv/unit/ram/tb_ram.sv
