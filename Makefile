@@ -128,3 +128,4 @@ FORCE:
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 -include syn/syn.mk
+-include tools/flow.mk
