@@ -279,10 +279,16 @@ class kay_test_drop_reasons extends kay_test;
     expect_changes("before the window", first.port, changes);
     snapshot();
     send_extra(first, pair.chunk_at(2 + WINDOW), FAULT_NONE);
+    send_extra(first, pair.chunk_at(2 + 32767), FAULT_NONE);
     cycles(100);
     foreach (changes[index]) changes[index] = 0;
-    changes[`KAY_RSN_BUSY] = 1;
+    changes[`KAY_RSN_BUSY] = 2;
     expect_changes("beyond the window", first.port, changes);
+    snapshot();
+    send_extra(first, pair.chunk_at(2 + 32768), FAULT_NONE);
+    foreach (changes[index]) changes[index] = 0;
+    changes[`KAY_RSN_LATE] = 1;
+    expect_changes("half the chunk space ahead", first.port, changes);
     env.sb.cover_events.sample(COVER_BUSY_WINDOW);
 
     // Quota: the second open chunk of a one-slot group is refused
@@ -431,8 +437,13 @@ class kay_test_copy_race extends kay_test;
       int chunk = cfg.chunk_at(index);
       longint start = now + 2;
       kay_member echo = env.member(cfg.gid, cfg.ranks[index % cfg.ranks.size()]);
-      foreach (cfg.ranks[slot]) env.member(cfg.gid, cfg.ranks[slot]).plan(chunk, start);
-      void'(echo.queue(chunk, start + index % (spacing * 3), FAULT_DUPLICATE, 0, 1));
+      int lag = (index * spacing / 3) % (spacing * 3);
+
+      // The repeat follows the echo's own packet; the others trail by a lag
+      // that moves it from after the last member to before it
+      foreach (cfg.ranks[slot])
+        env.member(cfg.gid, cfg.ranks[slot]).plan(chunk, cfg.ranks[slot] == echo.rank ? start : start + lag);
+      void'(echo.queue(chunk, start, FAULT_DUPLICATE, 0, 1));
       repeats++;
       wait_group_chunk(cfg, chunk, 5000);
       cycles(50);
@@ -811,6 +822,30 @@ class kay_test_registers extends kay_test;
     env.host.command(`KAY_CMD_LOAD, cfg.gid, value);
     if (!value[1]) env.fail("LOAD of an active group was not refused");
     env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
+
+    // Staging writes behind a LOAD wait for it, so the group gets the first context
+    env.host.teardown(cfg.gid);
+    env.host.wait_free(cfg.gid, 5000);
+    env.host.stage(cfg);
+    env.host.write_ok(`KAY_REG_CMD, {4'(`KAY_CMD_LOAD), 20'd0, 8'(cfg.gid)});
+    env.host.write_ok(`KAY_REG_BASE_CHUNK, (cfg.base + 77) & 16'hFFFF);
+    env.host.write_ok(`KAY_REG_TIMEOUT, cfg.timeout + 5);
+    do env.host.read_ok(`KAY_REG_CMD_STATUS, value); while (value[0]);
+    if (value[1] || !value[2]) env.fail($sformatf("LOAD followed by staging writes ended with CMD_STATUS %08h", value));
+    env.model.load(cfg.gid, cfg.model_context(), now);
+    env.host.command(`KAY_CMD_READ, cfg.gid, value);
+    expect_register(`KAY_REG_BASE_CHUNK, cfg.base, 32'hFFFF, "BASE_CHUNK loaded ahead of a later staging write");
+    expect_register(`KAY_REG_TIMEOUT, cfg.timeout, 32'hFF_FFFF, "TIMEOUT loaded ahead of a later staging write");
+
+    // A command written while one is busy is refused and the first goes on
+    env.host.write_ok(`KAY_REG_CMD, {4'(`KAY_CMD_TEARDOWN), 20'd0, 8'(cfg.gid)});
+    env.host.write_ok(`KAY_REG_CMD, {4'(`KAY_CMD_READ), 20'd0, 8'(cfg.gid)});
+    do env.host.read_ok(`KAY_REG_CMD_STATUS, value); while (value[0]);
+    env.model.teardown(cfg.gid, now);
+    env.host.wait_free(cfg.gid, 5000);
+    $display("registers: command behind a busy one %s", value[1] ? "refused" : "taken after it");
+    env.host.write_ok(`KAY_REG_INT_STATUS, 32'h2);
+    env.host.load(cfg);
 
     // Traffic on the loaded group, then counters cleared
     foreach (env.scenario.groups[index]) if (index > 0) env.host.load(env.scenario.groups[index]);
