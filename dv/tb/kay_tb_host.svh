@@ -6,7 +6,7 @@
 class kay_host;
   virtual kay_axil_if vif;
   kay_env             env;
-  semaphore           lock;
+  bit                 locked;
 
   // Random write strobes and response stalls
   bit                 random_strobe;
@@ -16,8 +16,13 @@ class kay_host;
   function new(virtual kay_axil_if vif, kay_env env);
     this.vif = vif;
     this.env = env;
-    lock = new(1);
   endfunction
+
+  // One access at a time on the port
+  task automatic acquire();
+    while (locked) @(posedge vif.clk);
+    locked = 1;
+  endtask
 
   function void idle();
     vif.awvalid <= 1'b0;
@@ -36,7 +41,7 @@ class kay_host;
     bit address_done = 0;
     bit data_done = 0;
     int cycles = 0;
-    lock.get();
+    acquire();
     vif.awaddr  <= address;
     vif.awvalid <= 1'b1;
     vif.wdata   <= data;
@@ -69,12 +74,12 @@ class kay_host;
     end while (!vif.bvalid);
     response = vif.bresp;
     vif.bready <= 1'b0;
-    lock.put();
+    locked = 0;
   endtask
 
   task automatic read(bit [15:0] address, output bit [31:0] data, output bit [1:0] response);
     int cycles = 0;
-    lock.get();
+    acquire();
     vif.araddr  <= address;
     vif.arvalid <= 1'b1;
     do begin
@@ -98,7 +103,7 @@ class kay_host;
     data = vif.rdata;
     response = vif.rresp;
     vif.rready <= 1'b0;
-    lock.put();
+    locked = 0;
   endtask
 
   task automatic write_ok(bit [15:0] address, bit [31:0] data);

@@ -1,0 +1,293 @@
+=====================================
+Kayes-INR Top-Level Verification Plan
+=====================================
+
+1. Environment
+==============
+
+The top-level testbench drives ``kay_inr`` through its ports alone, with models of the devices around it, and checks every packet that leaves the engine against a transaction-level model and against expected values from a NumPy generator.
+It was written from the interface specification without reference to the RTL bodies, and every expected value comes from the model or the generator.
+
+The testbench module ``tb`` takes the build parameters PORTS, LANES, SLOTS and MAX_MEMBERS and passes them to the design.
+Each stream port is connected through an interface at the widest build (1,024 data bits), so the classes do not depend on the parameters.
+The design starts from a random state and runs with its bound checkers and the testbench assertions enabled.
+
+The parts of the environment are listed in the following table.
+
+==========================  =================================  ===========================================================
+Part                        Files                              Role
+==========================  =================================  ===========================================================
+Testbench top               ``dv/tb/tb.sv``                    Clock, cycle count, design instance, port mapping
+Port assertions             ``dv/tb/kay_tb_protocol.sv``       Outputs low in reset, stalled beats and responses stable
+Member endpoints            ``dv/tb/kay_tb_member.svh``        One per member, with skew, retries and resends
+Ingress drivers             ``dv/tb/kay_tb_ingress.svh``       One per port, with gaps, faults and lost tlast
+Switch-core model           ``dv/tb/kay_tb_egress.svh``        One per egress port, open, random, in holds or held
+Host model                  ``dv/tb/kay_tb_host.svh``          AXI4-Lite accesses, LOAD, READ, TEARDOWN, counters
+Parent engine               ``dv/tb/kay_tb_parent.svh``        Interface class only, tree mode is not built
+Scenario                    ``dv/tb/kay_tb_scenario.svh``      Groups, payload pool and expected results from files
+Scoreboard                  ``dv/tb/kay_tb_scoreboard.svh``    Headers, payloads, flags, latency, completions
+Environment                 ``dv/tb/kay_tb_env.svh``           Start, reset, traffic plans, watchdogs, end checks
+Tests and cover points      ``dv/tb/kay_tb_tests.svh``         One class per directed test, traffic test by plusargs
+Reference model             ``dv/model/kay_model_pkg.sv``      Groups, chunks, slots, NACKs and counters
+Numeric generator           ``dv/gen/kay_gen.py``              Scenarios, member payloads, expected results
+==========================  =================================  ===========================================================
+
+1.1 Members and ports
+---------------------
+
+Every member of every group has its own endpoint object, attached to the ingress driver of its port.
+A member queues the first send of each chunk at its start cycle (its skew) and may be limited to a number of open chunks.
+It sends a chunk again after a busy NACK (after 40 to 300 cycles) and after an abort NACK (after 2 to 40 cycles), and gives a chunk up after a draining NACK.
+Because a dropped packet gets no answer, a member in a test with corrupted packets also sends a chunk again when nothing has come back for twice the group's timeout plus 2,000 cycles.
+Every attempt of a chunk carries the same data.
+
+The ingress driver of a port serves its members' queued sends in order, back to back unless gaps are asked for, and can add a faulty copy after a good packet or corrupt a good packet of a faulty group.
+Header beats carry random bits above bit 127 and the last payload beat carries random bytes above its tkeep, both of which ingress must ignore.
+A reset cuts the packet on the wires, and a send queued during reset is presented so that it is taken in the first cycle after reset.
+
+The faults and the counter each must reach are listed in the following table.
+
+==========  ========================================================================  =================
+Fault       Packet                                                                    Counter
+==========  ========================================================================  =================
+errored     tuser on one beat                                                         errored
+length      One payload beat too many or too few, count 0, or count above 16 x LANES  length
+lost tlast  tlast missing, so the next packet is merged into it                       length
+keep        A header keep bit clear, a payload keep bit clear, or a wrong tail        keep
+protocol    Opcode 1 to 15                                                            protocol
+unknown     A group that is never loaded                                              unknown
+rank        Rank at or above MAX_MEMBERS, outside the bitmap, or on another port      rank
+format      The other fp8 format                                                      format
+duplicate   A second copy while the slot accepts, or after it is full                 duplicate or late
+late        A copy after the member's result, or half the chunk space behind          late
+count       A count that differs from the slot's, with the same beat count            length
+==========  ========================================================================  =================
+
+1.2 Host and switch core
+------------------------
+
+The host model writes the staging registers, issues a command and polls CMD_STATUS until busy clears, then checks refused and done.
+It tells the model of a teardown at the command write, since draining NACKs can leave before the status is read back.
+The switch-core model of each egress port keeps tready open, random (60% ready), in long holds (100 to 1,500 cycles held, 50 to 600 open) or held until released.
+
+1.3 Watchdogs
+-------------
+
+A test fails when it runs past its cycle limit (400,000 by default), when no beat moves on any port for 20,000 cycles while a member still waits, when a register access is not answered in 2,000 cycles, or when its members have not finished within the test's own limit.
+
+2. Reference model
+==================
+
+The model is told of every packet the ingress drivers complete, of every load, teardown and free the host sees, of resets and counter clears, and of every packet that leaves the engine.
+It judges each packet with the ingress checks in the specified order.
+A packet that passes goes to the tracker, whose outcome the model does not predict, because the order of decisions across ports and the cycle of each free are not visible.
+Instead the model checks each answer for legality when it appears and checks the totals at the end.
+
+The model's checks are listed in the following table.
+
+=============================  ===============================================================================
+Event                          Check
+=============================  ===============================================================================
+Result                         Sent to a member of the group on its own port, once per member and chunk, in ascending rank order per port for one chunk
+Busy NACK                      Answers the oldest open copy of its port in arrival order, and the group was at quota, the engine out of slots or the chunk beyond the window (by the model's upper bound on held slots and lower bound on the base)
+Draining NACK                  Answers an open copy in arrival order, after the teardown was written
+Abort NACK                     Sent to a member on its own port, no earlier than the timeout after the attempt's first copy, never after that member's result
+Chunk at the end               A chunk with one result has all of them, every member sent a copy that was not refused before the first result, every member got the same number of abort NACKs
+Counters 0 to 11               Add up to the packets sent on the port
+Ingress counters 1 to 7        Equal the packets the model judged there, within the packets whose group was changing state
+Counters 10 to 15              Equal the busy, draining, abort, result and NACK packets seen, and the results with ecc_error
+Accepted                       At least the completed members of the port, at most that plus its abort NACKs and open chunks
+Duplicate and late             Zero in tests that never repeat a packet
+=============================  ===============================================================================
+
+A group whose status changed near a packet (a load, a teardown or a free within 3,000 cycles after its last beat, 4,000 in the teardown test) may see either status, and its packets may land in the unknown counter.
+A chunk whose last result left at least 64 cycles earlier is taken as freed.
+
+3. Numeric expectations
+=======================
+
+The generator writes one scenario per test into the test's build folder: the groups and their members, a pool of member payloads and the expected results.
+Payloads are drawn from the pool by group and chunk, so every member sends the same data on every attempt of a chunk, and expected results are computed for each pool entry a group uses.
+The expected value of an element is computed from the float64 sum of the scaled inputs, which is exact for both input formats.
+E4M3 and E5M2 outputs are ml_dtypes casts of the sum times 2^out_scale, clamped to the largest finite value under the default policy, and bf16 and fp32 outputs are rounded once to nearest even with subnormals.
+The generator also rounds the fp8 outputs itself and stops if ml_dtypes disagrees.
+
+E4M3 inputs give exact sums, so their results are compared bit for bit.
+E5M2 inputs are compared element by element within the outputs of the sum minus and plus the recursive-summation bound, and their saturated flag is left open when the bound crosses a threshold.
+NaN and infinity results are exact in both cases.
+
+The scenarios are listed in the following table.
+
+=============  ==================================================================================
+Scenario       Groups
+=============  ==================================================================================
+basic          One group of eight members, one per port, base near the 16-bit wrap
+many           Random groups of one to eight members on random ports, every format, counts from 1 to 16 x LANES
+same_cycle     Two groups with one member per port, E4M3 and E5M2
+shared_port    All members on one port, two ports, and sixteen members on three ports
+zeros          +0, -0, mixed zeros, x and -x, one-member and two-member groups
+special        NaN inputs, infinities of one and of opposite signs, infinity with NaN
+saturate       Sums just below, at and above each output format's threshold, both policies
+formats        Every input and output format with scales from -64 to +63
+traffic        General groups for backpressure, faults, reset and teardown, optionally faulty
+reasons        One member per port, a pair with quota 1, a pair for teardown
+held           One group on every port and one that avoids port 0
+wide_group     Every rank of the build in one group, and a one-member group
+perf           Groups of eight members, one per port, 2,048-element chunks
+=============  ==================================================================================
+
+4. Running
+==========
+
+The tests are lines of ``dv/tb/top.list``, which ``make test`` runs, and ``dv/tb/long.lst``, which holds the target measurements on the default build and is run on its own with ``python3 scripts/run_tests.py --from dv/tb/long.lst``.
+Each line runs the generator into the test's build folder and then the simulator with the build parameters, the test name (``+TEST``) and its plusargs, from a random start of ``kay_inr`` on a fixed seed.
+The testbench also builds under Verilator with ``--binary --timing --assert`` for coverage, and its properties avoid the sequence operators that Verilator does not check.
+
+The plusargs of the traffic test are listed in the following table.
+
+==============  =================================================================
+Plusarg         Effect
+==============  =================================================================
+SKEW            Largest start skew of a member, in cycles (100)
+READY           Egress mode (open, random, long or mixed)
+GAPS            Idle chance before an ingress beat, per thousand
+AHEAD           Open chunks a member may have before its next first send
+INJECT          Faulty copies after good packets, per thousand
+CORRUPT         Good packets of faulty groups sent with a fault, per thousand
+LATE            Late copies after results, per thousand
+DUPLICATES      Adds duplicates to the injected kinds
+EXPECT_BUSY     Fails the test if no busy NACK was seen
+EXPECT_ABORT    Fails the test if no abort NACK was seen
+==============  =================================================================
+
+5. Tests
+========
+
+Unless noted, a test uses PORTS 8, LANES 32, SLOTS 16 and MAX_MEMBERS 8, and ends with the model's counter and chunk checks.
+The tests of ``dv/tb/top.list`` are listed in the following table.
+
+========================  =======================================================================================
+Test                      Checks
+========================  =======================================================================================
+top_one_group             One group end to end, 24 chunks across the chunk-number wrap, three open chunks per member
+top_many_groups           Twelve random groups interleaved with skew up to 300 cycles
+top_same_cycle            Every member of a chunk with its last beat in one cycle, E4M3 and E5M2
+top_shared_port           Several members of one chunk on one port, results in ascending rank order
+top_zeros                 +0 plus -0, x plus -x, a lone -0, in every output format
+top_nan_inf               NaN and infinities, opposite infinities giving NaN, in every output format
+top_saturate              Saturation flag and values at each threshold, under both policies
+top_formats               Every input and output format with scales from -64 to +63
+top_backpressure_random   Random tready on every egress port and idle ingress beats
+top_backpressure_long     Long holds on every egress port
+top_drop_reasons          Each ingress fault on every port, duplicate, late, count mismatch, before and beyond the window, quota, draining, unknown after free, the group_freed interrupt
+top_busy_quota            Busy NACKs from flooding members with SLOTS 8 and quota 2, after which every chunk completes
+top_timeout_abort         One member of every third chunk held past the timeout, so the chunk is aborted, resent and counted once
+top_timeout_race          The last member swept across the timeout (2-cycle steps over timeout - 24 to timeout + SLOTS + 40)
+top_copy_race             A repeated copy swept from before the last member to during the result copy
+top_teardown              Teardown of two groups with chunks open, free and interrupt, a new load with the next generation
+top_held_port             Port 0 held for 6,000 cycles while its members are refused, so port 0 stops while other ports and groups go on
+top_short_packets         One-element packets on every port, random egress, 3% corruption in two groups with timeout 400
+top_faults_random         Random faulty copies, duplicates and late copies with random egress and ingress gaps
+top_lost_tlast            A lost tlast on every port, counted once as length, the port carries on
+top_reset                 Reset three times in mid-traffic, outputs low in reset, a packet on every port and a register read in the first cycle after it, INT_ENABLE cleared
+top_registers             ID, BUILD, STATUS, unmapped SLVERR, ignored strobes, every LOAD refusal, READ back, reserved registers, COUNTER_CLR
+top_param_reduced         PORTS 2, LANES 32, SLOTS 8, MAX_MEMBERS 8
+top_param_ports2          PORTS 2 with random egress
+top_param_slots64         SLOTS 64, quota 16, skew up to 600 cycles
+top_param_members64       MAX_MEMBERS 64, one group of all 64 ranks
+top_param_lanes128        LANES 128 with PORTS 2, SLOTS 8, MAX_MEMBERS 8
+top_param_default         The default build (8, 128, 64, 64)
+========================  =======================================================================================
+
+The target tests of ``dv/tb/long.lst`` run the default build and are listed in the following table.
+
+======================  ========================================================================================
+Test                    Measurement
+======================  ========================================================================================
+top_perf_throughput     Accepted over offered packets in 20,000 cycles, for 32 groups of eight with one member per port, 2,048-element E4M3 chunks back to back, skew up to 800 cycles and the egress open
+top_perf_latency        Cycles from the last beat of the final contribution to the first result beat on every member port, for a lone final contribution 200 cycles after the others and for all members in one cycle
+top_perf_robustness     Clean-group completions in 6,000 cycles with 2% of the faulty groups' packets corrupted, against the same run without faults before a reset, for 16 groups of eight of which four are faulty
+======================  ========================================================================================
+
+6. Cover points
+===============
+
+The cover points are covergroups of the testbench, sampled by the scoreboard and the tests, and are listed in the following table.
+
+===============================  ======================================================  =====================
+Cover point                      Meaning                                                 Test
+===============================  ======================================================  =====================
+Result formats                   Every input format crossed with every output format     top_formats
+Saturation                       Output format x policy x flag                           top_saturate
+Counters                         Each counter 0 to 14 above zero at the end of a test    several
+Busy, abort, draining NACK       Each NACK kind seen                                     several
+Same cycle                       Every member's last beat in one cycle                   top_same_cycle
+Race completed, race aborted     Both outcomes of a last member at the timeout           top_timeout_race
+Copy duplicate, copy late        Both outcomes of a repeated copy                        top_copy_race
+Held stop, held progress         Held port stops, another group completes                top_held_port
+Reset first packet and access    Taken in the first cycle after reset                    top_reset
+Lost tlast                       Merged packet counted once                              top_lost_tlast
+Teardown in flight, freed        Result after teardown, group freed with interrupt       top_teardown
+Abort then resend                Result of a chunk that was aborted                      top_timeout_abort
+Busy by window, busy by quota    Each busy cause                                         top_drop_reasons
+===============================  ======================================================  =====================
+
+The ecc_flagged counter and the ecc_error flag need an injected memory error and are covered by the accumulator bank's own tests.
+
+7. Results
+==========
+
+The results of the top-level tests, run with ``make test``, are listed in the following table.
+
+=======================  ======  ===============================================================
+Test                     Result  Notes
+=======================  ======  ===============================================================
+top_one_group            passed
+top_many_groups          passed
+top_same_cycle           passed
+top_shared_port          passed
+top_zeros                passed
+top_nan_inf              passed
+top_saturate             passed
+top_formats              passed
+top_backpressure_random  passed
+top_backpressure_long    passed
+top_drop_reasons         passed
+top_busy_quota           passed
+top_timeout_abort        passed
+top_timeout_race         passed
+top_copy_race            passed
+top_teardown             passed
+top_held_port            passed
+top_short_packets        passed
+top_faults_random        passed
+top_lost_tlast           passed
+top_reset                failed  m_axis_tvalid high at the first edge with rst_n low (section 8)
+top_registers            passed
+top_param_reduced        passed
+top_param_ports2         passed
+top_param_slots64        passed
+top_param_members64      passed
+top_param_lanes128       passed
+top_param_default        passed
+=======================  ======  ===============================================================
+
+The targets, measured with ``python3 scripts/run_tests.py --from dv/tb/long.lst``, are listed in the following table.
+
+==========  =========================================================================  ======  ===
+Target      Measured                                                                   Limit   Met
+==========  =========================================================================  ======  ===
+Throughput  9,397 of 9,400 offered packets accepted in 20,353 cycles (99.97%)          >= 97%  yes
+Latency     43 cycles for a lone final contribution, 62 with all members in one cycle  <= 64   yes
+Robustness  Clean groups 258 chunks against 255 fault-free (101.2%)                    >= 95%  yes
+            Faulty groups 75 chunks against 88 fault-free (85.2%)
+==========  =========================================================================  ======  ===
+
+8. Open cases
+=============
+
+One failure is open against the design.
+In ``top_reset`` the testbench drives ``rst_n`` low at a clock edge while a result packet is leaving port 0.
+Section 10 of the interface specification requires ``m_axis_tvalid`` to be low while ``rst_n`` is low, but ``m_axis_tvalid[0]`` is still high at the first rising edge that samples ``rst_n`` low.
+A beat is therefore transferred to the switch core while the engine is in reset, and the packet is cut without ``tlast``.
+The assertion ``a_reset_quiet`` of the port assertions reports it.
