@@ -66,7 +66,7 @@ count       A count that differs from the slot's, with the same beat count      
 1.2 Host and switch core
 ------------------------
 
-The host model writes the staging registers, issues a command and polls CMD_STATUS until busy clears, then checks refused and done.
+The host model writes the staging registers, writes a command and polls CMD_STATUS until busy clears, then checks refused and done.
 It tells the model of a teardown at the command write, since draining NACKs can leave before the status is read back.
 The switch-core model of each egress port keeps tready open, random (60% ready), in long holds (100 to 1,500 cycles held, 50 to 600 open) or held until released.
 
