@@ -1,0 +1,25 @@
+=======================
+Kayes-INR Known Issues
+=======================
+
+1. Open items
+=============
+
+Every failing test, missed target, unmet check and feature not yet built is listed in the following table with its reason.
+
+=====  ======================================  ==================================================================
+Id     Item                                    Reason
+=====  ======================================  ==================================================================
+KI-1   Tree mode not built                     Leaf and intermediate roles, fp32 partials to a parent, results
+                                               from a parent and the parent timeout are reserved in the header,
+                                               context and registers; LOAD refuses a tree context
+KI-2   Per-group counters and first-error      Registers reserved and read as zero
+       capture not built
+KI-3   Held egress delays hits on its port     The ingress takes a NACK credit before the tracker decides, so a
+       (second-set case SR-5)                  port whose egress is held stops after eight waiting decisions,
+                                               including hits that need no NACK
+KI-4   Uneven bank load when PORTS does not    Row r goes to bank r mod PORTS, so with 3, 5, 6 or 7 ports the
+       divide 16                               first banks receive one more row per chunk and saturate first
+KI-5   Abort timing under bursts               Aborts are applied one per tracker event, so when many slots
+                                               expire together the last abort may land after timeout + SLOTS + 16
+=====  ======================================  ==================================================================
