@@ -190,7 +190,8 @@ top_short_packets         One-element packets on every port, random egress, 3% c
 top_faults_random         Random faulty copies, duplicates and late copies with random egress and ingress gaps
 top_lost_tlast            A lost tlast on every port, counted once as length, the port carries on
 top_reset                 Reset three times in mid-traffic, outputs low in reset, a packet on every port and a register read in the first cycle after it, INT_ENABLE cleared
-top_registers             ID, BUILD, STATUS, unmapped SLVERR, ignored strobes, every LOAD refusal, READ back, reserved registers, COUNTER_CLR
+top_registers             ID, BUILD, STATUS, unmapped SLVERR, ignored strobes, every LOAD refusal, READ back, reserved registers, staging writes behind a command, COUNTER_CLR
+top_control_churn         A spare group loaded, read back and torn down over and over, with read-back of busy groups and counter reads, all under traffic
 top_param_reduced         PORTS 2, LANES 32, SLOTS 8, MAX_MEMBERS 8
 top_param_ports2          PORTS 2 with random egress
 top_param_slots64         SLOTS 64, quota 16, skew up to 600 cycles
@@ -264,6 +265,7 @@ top_faults_random        passed
 top_lost_tlast           passed
 top_reset                failed  m_axis_tvalid high at the first edge with rst_n low (section 8)
 top_registers            passed
+top_control_churn        passed
 top_param_reduced        passed
 top_param_ports2         passed
 top_param_slots64        passed

@@ -860,6 +860,50 @@ class kay_test_registers extends kay_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Control traffic against data traffic
+// ----------------------------------------------------------------------------
+
+class kay_test_churn extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  task check_read_back(kay_group_cfg cfg);
+    bit [31:0] status;
+    env.host.command(`KAY_CMD_READ, cfg.gid, status);
+    if (status[1]) env.fail($sformatf("READ of active group %0d refused", cfg.gid));
+    expect_register(`KAY_REG_MEMBER_LO, cfg.members[31:0], 32'hFFFF_FFFF, "read-back under traffic");
+    expect_register(`KAY_REG_MEMBER_HI, cfg.members[63:32], 32'hFFFF_FFFF, "read-back under traffic");
+    expect_register(`KAY_REG_CFG0, cfg.cfg0(), 32'h7F7F_7F7F, "read-back under traffic");
+    expect_register(`KAY_REG_TIMEOUT, cfg.timeout, 32'hFF_FFFF, "read-back under traffic");
+  endtask
+
+  // The spare group is loaded, read back and torn down again and again while
+  // the other groups carry traffic; counters are read on the way
+  virtual task body();
+    kay_group_cfg spare = env.scenario.groups[env.scenario.groups.size() - 1];
+    int rounds = 0;
+    int value;
+    foreach (env.scenario.groups[index]) if (env.scenario.groups[index] != spare) env.host.load(env.scenario.groups[index]);
+    foreach (env.members[index]) if (env.members[index].cfg == spare) env.members[index].abandon_all();
+    env.plan_all(200);
+    while (!env.members_done()) begin
+      kay_group_cfg busy_group = env.scenario.groups[rounds % (env.scenario.groups.size() - 1)];
+      spare.base = $urandom_range(16'hFFFF, 0);
+      env.host.load(spare);
+      check_read_back(busy_group);
+      check_read_back(spare);
+      read_counter(rounds % env.ports, `KAY_RSN_ACCEPTED, value);
+      env.host.teardown(spare.gid);
+      env.host.wait_free(spare.gid, 2000);
+      rounds++;
+    end
+    $display("churn: %0d load, read-back and teardown rounds under traffic", rounds);
+    finish_traffic(100000);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Targets
 // ----------------------------------------------------------------------------
 
@@ -1014,6 +1058,7 @@ function automatic kay_test kay_test_create(string name, kay_env env);
   kay_test_reset reset;
   kay_test_lost_tlast lost_tlast;
   kay_test_registers registers;
+  kay_test_churn churn;
   kay_test_throughput throughput;
   kay_test_latency latency;
   kay_test_robustness robustness;
@@ -1061,6 +1106,10 @@ function automatic kay_test kay_test_create(string name, kay_env env);
     "registers": begin
       registers = new(env);
       return registers;
+    end
+    "churn": begin
+      churn = new(env);
+      return churn;
     end
     "throughput": begin
       throughput = new(env);
