@@ -725,6 +725,7 @@ class kay_test_registers extends kay_test;
     bit [31:0] value;
     bit [ 1:0] response;
     bit [31:0] build_word;
+    bit [15:0] unmapped[] = '{16'h000C, 16'h002C, 16'h0038, 16'h0048, 16'h0124, 16'h0F00, 16'h3000, 16'hFFFC};
     kay_group_cfg cfg = env.scenario.groups[0];
     kay_group_cfg bad;
     int status;
@@ -738,11 +739,17 @@ class kay_test_registers extends kay_test;
     expect_register(`KAY_REG_ERR_INFO, 0, 32'hFFFF_FFFF, "ERR_INFO");
     expect_register(`KAY_REG_ERR_CHUNK, 0, 32'hFFFF_FFFF, "ERR_CHUNK");
 
-    // Unmapped addresses
-    env.host.read(16'h0F00, value, response);
-    if (response != 2'b10) env.fail($sformatf("read of unmapped 0F00 answered %0d", response));
+    // Unmapped addresses, including the gaps of the general and staging maps
+    foreach (unmapped[index]) begin
+      env.host.read(unmapped[index], value, response);
+      if (response != 2'b10) env.fail($sformatf("read of unmapped %04h answered %0d", unmapped[index], response));
+    end
     env.host.write(16'h0F04, 32'h1234, response);
     if (response != 2'b10) env.fail($sformatf("write to unmapped 0F04 answered %0d", response));
+
+    // Group select holds its value
+    env.host.write_ok(`KAY_REG_GROUP_SEL, 32'hA5);
+    expect_register(`KAY_REG_GROUP_SEL, 32'hA5, 32'hFF, "GROUP_SEL");
 
     // Enables hold their value; strobes are ignored
     env.host.random_strobe = 1;
