@@ -42,7 +42,7 @@ Because a dropped packet gets no answer, a member in a test with corrupted packe
 Every attempt of a chunk carries the same data.
 
 The ingress driver of a port serves its members' queued sends in order, back to back unless gaps are asked for, and can add a faulty copy after a good packet or corrupt a good packet of a faulty group.
-Header beats carry random bits above bit 127 and the last payload beat carries random bytes above its tkeep, both of which ingress must ignore.
+Header beats carry random bits above bit 127, some of them with only tkeep bits 15:0 set, and the last payload beat carries random bytes above its tkeep, all of which ingress must accept.
 A reset cuts the packet on the wires, and a send queued during reset is presented so that it is taken in the first cycle after reset.
 
 The faults and the counter each must reach are listed in the following table.
@@ -156,6 +156,7 @@ INJECT          Faulty copies after good packets, per thousand
 CORRUPT         Good packets of faulty groups sent with a fault, per thousand
 LATE            Late copies after results, per thousand
 DUPLICATES      Adds duplicates to the injected kinds
+SHORT_HEADER    Header beats with only tkeep bits 15:0 set, per thousand
 EXPECT_BUSY     Fails the test if no busy NACK was seen
 EXPECT_ABORT    Fails the test if no abort NACK was seen
 ==============  =================================================================

@@ -110,6 +110,9 @@ class kay_scenario;
   bit [MAX_DATA_W-1:0] expect_low[$];
   bit [MAX_DATA_W-1:0] expect_high[$];
 
+  // Share of header beats sent with only the sixteen header bytes kept
+  int                  short_header_permille;
+
   function new(int ports, int lanes, int slots, int max_members);
     this.ports = ports;
     this.lanes = lanes;
@@ -211,7 +214,7 @@ class kay_scenario;
     beat = random_beat();
     beat[127:0] = make_header(`KAY_OP_CONTRIB, cfg.in_fmt, cfg.gid, chunk, rank, cfg.count, 0);
     packet.beats.push_back(beat);
-    packet.keeps.push_back(low_mask(lanes));
+    packet.keeps.push_back($urandom_range(999, 0) < short_header_permille ? low_mask(16) : low_mask(lanes));
     packet.users.push_back(1'b0);
 
     // Payload, with noise above the last element

@@ -112,6 +112,7 @@ class kay_test_traffic extends kay_test;
     int expect_abort = plusarg("EXPECT_ABORT", 0);
 
     if (!$value$plusargs("READY=%s", ready)) ready = "open";
+    env.scenario.short_header_permille = plusarg("SHORT_HEADER", 0);
     for (int port = 0; port < env.ports; port++) begin
       kay_egress_sink sink = env.sinks[port];
       if (ready == "random") sink.mode = READY_RANDOM;
