@@ -25,6 +25,7 @@ KNOWN_FAILING = Path("dv/known_failing.txt")
 TESTBENCH_DIR = Path("dv/tb")
 FIELDS = ("name", "filelist", "top", "seed", "generator", "args", "random")
 DEFAULT_TIMEOUT = 600
+TEST_AREA = "build/test"
 
 PASS_LINE = "TEST PASSED"
 FAIL_LINE = "TEST FAILED"
@@ -253,6 +254,47 @@ def judge_log(log_path):
     return None
 
 
+# ----------------------------------------------------------------------------
+# Design copy
+# ----------------------------------------------------------------------------
+# A design copy replaces rtl/ in the test's file lists. The lists are written
+# again into the test folder, nested -f lists included, and the originals stay.
+
+RTL_COPY = None
+LIST_OPTION = "-f"
+
+
+def redirect_path(word):
+    if word == "rtl" or word.startswith("rtl/"):
+        return RTL_COPY + word[3:]
+    if word.startswith("+incdir+"):
+        parts = [redirect_path(part) for part in word[len("+incdir+") :].split("+")]
+        return "+incdir+" + "+".join(parts)
+    return word
+
+
+def redirect_filelist(filelist, folder, written=None):
+    written = {} if written is None else written
+    if filelist in written:
+        return written[filelist]
+    target = folder / f"design_{len(written)}.f"
+    written[filelist] = str(target.relative_to(ROOT))
+    lines = []
+    for raw in (ROOT / filelist).read_text().splitlines():
+        words = raw.split("//", 1)[0].split()
+        out = []
+        while words:
+            word = words.pop(0)
+            if word == LIST_OPTION and words:
+                nested = redirect_path(words.pop(0))
+                out += [word, redirect_filelist(nested, folder, written)]
+            else:
+                out.append(redirect_path(word))
+        lines.append(" ".join(out))
+    target.write_text("\n".join(lines) + "\n")
+    return written[filelist]
+
+
 def prepare(test, area):
     folder = ROOT / area / test.name
     if folder.exists():
@@ -280,7 +322,7 @@ def generate(test, values, folder, deadline):
 
 def run_test(test):
     start = time.monotonic()
-    folder = prepare(test, "build/test")
+    folder = prepare(test, TEST_AREA)
     log = folder / "sim.log"
     try:
         if test.problem:
@@ -289,6 +331,8 @@ def run_test(test):
         deadline = start + test.timeout
         if not (ROOT / values["filelist"]).is_file():
             return f"file list {values['filelist']} is missing", start
+        if RTL_COPY:
+            values["filelist"] = redirect_filelist(values["filelist"], folder)
 
         problem = generate(test, values, folder, deadline)
         if problem:
@@ -521,6 +565,7 @@ def coverage(tests, jobs, known, bench_folder):
 
 
 def main():
+    global TEST_AREA, RTL_COPY
     parser = argparse.ArgumentParser(description="Run the tests of dv/tests.list and dv/**/*.list.")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("-t", "--tests", default="", help="name patterns (substring or glob)")
@@ -528,8 +573,13 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
     parser.add_argument("--coverage", action="store_true", help="run testbench tests under Verilator")
     parser.add_argument("--bench-dir", default=str(TESTBENCH_DIR), help="folder of top-level testbenches")
+    parser.add_argument("--test-dir", default=TEST_AREA, help="folder of the test folders")
+    parser.add_argument("--rtl", help="copy of rtl/ that the file lists read instead")
     options = parser.parse_args()
     lists = [str(Path(name).resolve()) for name in options.lists or []]
+    TEST_AREA = os.path.relpath(Path(options.test_dir).resolve(), ROOT)
+    if options.rtl:
+        RTL_COPY = os.path.relpath(Path(options.rtl).resolve(), ROOT)
     os.chdir(ROOT)
 
     tests, problems = parse_lists(lists)
@@ -570,7 +620,7 @@ def main():
                 say(f"KNOWN  {test.name}  {problem}  {elapsed}")
             else:
                 failed += 1
-                say(f"FAIL   {test.name}  {problem}  {elapsed}  build/test/{test.name}")
+                say(f"FAIL   {test.name}  {problem}  {elapsed}  {TEST_AREA}/{test.name}")
 
     failed += len(problems)
     if not tests:
