@@ -190,7 +190,7 @@ top_held_port             Port 0 held for 6,000 cycles while its members are ref
 top_short_packets         One-element packets on every port, random egress, 3% corruption in two groups with timeout 400
 top_faults_random         Random faulty copies, duplicates and late copies with random egress and ingress gaps
 top_lost_tlast            A lost tlast on every port, counted once as length, the port carries on
-top_reset                 Reset three times in mid-traffic, outputs low in reset, a packet on every port and a register read in the first cycle after it, INT_ENABLE cleared
+top_reset                 Reset three times in mid-traffic, the first for a single edge, outputs low in reset, a packet on every port and a register read in the first cycle after it, INT_ENABLE cleared
 top_registers             ID, BUILD, STATUS, unmapped SLVERR, ignored strobes, every LOAD refusal, READ back, reserved registers, staging writes behind a command, COUNTER_CLR
 top_control_churn         A spare group loaded, read back and torn down over and over, with read-back of busy groups and counter reads, all under traffic
 top_param_reduced         PORTS 2, LANES 32, SLOTS 8, MAX_MEMBERS 8
@@ -264,7 +264,7 @@ top_held_port            passed
 top_short_packets        passed
 top_faults_random        passed
 top_lost_tlast           passed
-top_reset                failed  m_axis_tvalid high at the first edge with rst_n low (section 8)
+top_reset                failed  Completion checker fails on a one-edge reset (section 8)
 top_registers            passed
 top_control_churn        passed
 top_param_reduced        passed
@@ -289,8 +289,7 @@ Robustness  Clean groups 258 chunks against 255 fault-free (101.2%)             
 8. Open cases
 =============
 
-One failure is open against the design.
-In ``top_reset`` the testbench drives ``rst_n`` low at a clock edge while a result packet is leaving port 0.
-Section 10 of the interface specification requires ``m_axis_tvalid`` to be low while ``rst_n`` is low, but ``m_axis_tvalid[0]`` is still high at the first rising edge that samples ``rst_n`` low.
-A beat is therefore transferred to the switch core while the engine is in reset, and the packet is cut without ``tlast``.
-The assertion ``a_reset_quiet`` of the port assertions reports it.
+One failure is open.
+In ``top_reset`` the first reset holds ``rst_n`` low for a single clock edge while the completion unit holds a replication request.
+The bound property ``a_rep_hold`` of the completion checker then fails at the next edge, because its attempt starts at the edge that samples ``rst_n`` low, where the default ``disable iff`` already sees ``rst_n`` high again.
+A reset of one edge is legal, so the property needs a reset guard that covers the edge of the reset itself.

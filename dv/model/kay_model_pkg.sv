@@ -584,7 +584,8 @@ package kay_model_pkg;
       seen[port][`KAY_CNT_RESULT_SENT]++;
       if (ecc) seen[port][`KAY_CNT_ECC_FLAGGED]++;
       if (ctx == null) begin
-        fail($sformatf("result for group %0d, which is not loaded", group));
+        fail($sformatf("result for group %0d chunk %0d rank %0d on port %0d, group not loaded", group, chunk, rank,
+                       port));
         return;
       end
       if (rank >= 64 || !ctx.members[rank] || ctx.port_of(rank) != port) begin

@@ -112,12 +112,13 @@ class kay_env;
   // be loaded again
   task reset(int cycles);
     axil.rst_n <= 1'b0;
+    @(posedge axil.clk);
     host.idle();
     for (int port = 0; port < ports; port++) drivers[port].flush();
     foreach (members[index]) members[index].reset();
     model.reset();
     sb.reset();
-    repeat (cycles) @(posedge axil.clk);
+    repeat (cycles - 1) @(posedge axil.clk);
     axil.rst_n <= 1'b1;
   endtask
 

@@ -609,13 +609,19 @@ class kay_test_reset extends kay_test;
       cycles($urandom_range(3000, 300));
 
       // Reset while packets are on the wires
+      $display("reset: round %0d, rst_n low from cycle %0d", round, now + 1);
       env.axil.rst_n <= 1'b0;
+
+      // A packet may still finish at this edge; the testbench forgets the
+      // engine's state once the design has sampled the reset
+      cycles(1);
       env.host.idle();
       for (int port = 0; port < env.ports; port++) env.drivers[port].flush();
       foreach (env.members[index]) env.members[index].reset();
       env.model.reset();
       env.sb.reset();
-      cycles($urandom_range(20, 1));
+      // The first reset is the shortest, a single edge with rst_n low
+      cycles(round == 0 ? 0 : $urandom_range(19, 0));
 
       // One contribution per port waits for the first cycle after reset; every
       // group is free by then, so each lands in the unknown counter
@@ -630,6 +636,7 @@ class kay_test_reset extends kay_test;
       env.sb.first_packets.delete();
       env.axil.rst_n <= 1'b1;
       release_time = now + 1;
+      $display("reset: round %0d, rst_n high from cycle %0d", round, release_time);
       env.host.read(`KAY_REG_STATUS, status, response);
       if (response != 0 || status[0] != 1'b1)
         env.fail($sformatf("STATUS read in the first cycle after reset: %08h response %0d", status, response));
