@@ -85,6 +85,18 @@ def encode(value, fmt):
     return int(np.array([value]).astype(FP8_TYPES[fmt]).view(np.uint8)[0])
 
 
+def overflows_by_table(x, fmt):
+    """Overflow thresholds on abs(x) as the specification lists them."""
+    magnitude = abs(x)
+    if fmt == E4M3:
+        return magnitude > 464.0
+    if fmt == E5M2:
+        return magnitude >= 61440.0
+    if fmt == BF16:
+        return magnitude >= math.ldexp(2.0 - 2.0**-8, 127)
+    return magnitude >= math.ldexp(2.0 - 2.0**-24, 127)
+
+
 def downcast(x, fmt, non_saturating):
     """Expected code and overflow of x = sum * 2^out_scale."""
     if math.isnan(x):
@@ -97,10 +109,13 @@ def downcast(x, fmt, non_saturating):
     largest = FORMAT_SHAPE[fmt][2]
     rounded = round_format(x, fmt)
     overflow = abs(rounded) > largest
+    if overflow != overflows_by_table(x, fmt):
+        raise ValueError(f"rounding and the threshold table disagree on {x!r} in format {fmt}")
 
     if fmt in FP8_TYPES:
         source = x if non_saturating else max(-largest, min(largest, x))
-        code = int(np.array([source]).astype(FP8_TYPES[fmt]).view(np.uint8)[0])
+        with np.errstate(over="ignore"):
+            code = int(np.array([source]).astype(FP8_TYPES[fmt]).view(np.uint8)[0])
         if overflow and non_saturating and fmt == E4M3:
             own = 0xFF if x < 0 else 0x7F
         elif overflow:
