@@ -260,6 +260,9 @@ module kay_egress_sender #(
   // ==========================================================================
   // Beat stage, while the queue read is under way
   // ==========================================================================
+  // A header or NACK beat needs no queue read. With the stage empty it goes
+  // straight into the output queue, a cycle ahead of the stage. Behind a
+  // payload beat it takes the stage to keep the order.
 
   reg              stage_header_reg;
   reg  [HDR_W-1:0] stage_hdr_reg;
@@ -271,13 +274,26 @@ module kay_egress_sender #(
   reg              credit_reg;
 
   wire             send_any = send_payload || send_nack || send_header;
+  wire             send_direct = (send_nack || send_header) && !stage_valid_reg;
+  wire             header_last = send_nack || (send_header && job_abort);
+  reg  [      1:0] header_event;
+
+  always @(*) begin
+    if (send_nack) begin
+      header_event = EVENT_NACK;
+    end else if (send_header && job_abort) begin
+      header_event = EVENT_ABORT;
+    end else begin
+      header_event = EVENT_NONE;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_reg <= 1'b0;
       credit_reg      <= 1'b0;
     end else begin
-      stage_valid_reg <= send_any;
+      stage_valid_reg <= send_any && !send_direct;
       credit_reg      <= send_nack;
     end
   end
@@ -287,18 +303,10 @@ module kay_egress_sender #(
       stage_header_reg <= !send_payload;
       stage_hdr_reg    <= header;
       stage_way_reg    <= beat_reg[1:0];
-      stage_last_reg   <= payload_last || send_nack || (send_header && job_abort);
+      stage_last_reg   <= payload_last || header_last;
       stage_user_reg   <= payload_last && ecc_final;
       stage_keep_reg   <= payload_last ? last_bytes_reg : FULL_KEEP;
-      if (payload_last) begin
-        stage_event_reg <= EVENT_RESULT;
-      end else if (send_nack) begin
-        stage_event_reg <= EVENT_NACK;
-      end else if (send_header && job_abort) begin
-        stage_event_reg <= EVENT_ABORT;
-      end else begin
-        stage_event_reg <= EVENT_NONE;
-      end
+      stage_event_reg  <= payload_last ? EVENT_RESULT : header_event;
     end
   end
 
@@ -307,6 +315,7 @@ module kay_egress_sender #(
   // Beat assembly
   reg     [DATA_W-1:0] stage_data;
   reg     [ LANES-1:0] stage_keep;
+  reg     [ OUT_W-1:0] out_beat;
   integer              byte_index;
 
   always @(*) begin
@@ -317,6 +326,13 @@ module kay_egress_sender #(
     end
     for (byte_index = 0; byte_index < LANES; byte_index = byte_index + 1) begin
       stage_keep[byte_index] = (byte_index < stage_keep_reg);
+    end
+    if (stage_valid_reg) begin
+      out_beat = {stage_event_reg, stage_user_reg, stage_last_reg, stage_keep, stage_data};
+    end else begin
+      out_beat = {
+        header_event, 1'b0, header_last, {LANES{1'b1}}, {(DATA_W - HDR_W) {1'b0}}, header
+      };
     end
   end
 
@@ -341,9 +357,9 @@ module kay_egress_sender #(
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (stage_valid_reg),
+      .in_valid (stage_valid_reg || send_direct),
       .in_ready (out_in_ready),
-      .in_data  ({stage_event_reg, stage_user_reg, stage_last_reg, stage_keep, stage_data}),
+      .in_data  (out_beat),
       .out_valid(out_valid),
       .out_ready(m_axis_tready),
       .out_data (out_data),

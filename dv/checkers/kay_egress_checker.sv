@@ -218,6 +218,7 @@ module kay_egress_sender_checker (
     input logic clk,
     input logic rst_n,
     input logic stage_valid_reg,
+    input logic send_direct,
     input logic out_in_ready,
     input logic job_valid,
     input logic job_ready,
@@ -232,7 +233,7 @@ module kay_egress_sender_checker (
   endclocking
 
   default disable iff (!rst_n); a_out_room :
-  assert property (stage_valid_reg |-> out_in_ready)
+  assert property (stage_valid_reg || send_direct |-> out_in_ready)
   else $error("%m: beat dropped on a full output queue");
 
   a_job_pop :
@@ -242,6 +243,10 @@ module kay_egress_sender_checker (
   a_nack_pop :
   assert property (nack_ready |-> nack_valid && !packet_active_reg)
   else $error("%m: NACK sent inside a packet");
+
+  a_direct_alone :
+  assert property (send_direct |-> !stage_valid_reg && !send_payload)
+  else $error("%m: header pushed past a beat in the stage");
 
   a_payload_written :
   assert property (send_payload |-> beat_ready)

@@ -20,7 +20,7 @@ module tb_egress;
   localparam int ADDR_W = $clog2(BANK_ROWS);
   localparam int GROUPS_USED = 6;
   localparam int MAX_REPORTS = 20;
-  localparam int HEADER_LATENCY_LIMIT = 6;
+  localparam int HEADER_LATENCY_LIMIT = 4;
   localparam int LINE_RATE_CHUNKS = 12;
   localparam int RANDOM_CHUNKS = 60;
   localparam int DRAIN_LIMIT = 200000;
