@@ -116,19 +116,19 @@ module kay_chunk_tracker_checker #(
   end
 
   a_ctl_hold :
-  assert property (ctl_valid && !ctl_ready |=> ctl_valid && $stable(
+  assert property (rst_n && ctl_valid && !ctl_ready |=> ctl_valid && $stable(
       {ctl_op, ctl_group, ctl_generation, ctl_base}
   ))
   else $error("tracker: control request withdrawn or changed");
 
   a_abreq_hold :
-  assert property (abreq_valid && !abreq_ready |=> abreq_valid && $stable(
+  assert property (rst_n && abreq_valid && !abreq_ready |=> abreq_valid && $stable(
       {abreq_slot, abreq_alloc, abreq_force}
   ))
   else $error("tracker: abort request withdrawn or changed");
 
   a_free_hold :
-  assert property (free_valid && !free_ready |=> free_valid && $stable(
+  assert property (rst_n && free_valid && !free_ready |=> free_valid && $stable(
       {free_slot, free_alloc, free_completed}
   ))
   else $error("tracker: free request withdrawn or changed");

@@ -62,13 +62,13 @@ module kay_completion_checker #(
   // ==========================================================================
 
   a_abreq_hold :
-  assert property (abreq_valid && !abreq_ready |=> abreq_valid && $stable(
+  assert property (rst_n && abreq_valid && !abreq_ready |=> abreq_valid && $stable(
       {abreq_slot, abreq_alloc, abreq_force}
   ))
   else $error("completion: abort request withdrawn or changed");
 
   a_rep_hold :
-  assert property (rep_valid && !rep_ready |=> rep_valid && $stable(
+  assert property (rst_n && rep_valid && !rep_ready |=> rep_valid && $stable(
       {
       rep_slot,
       rep_alloc,

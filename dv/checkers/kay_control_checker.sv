@@ -159,7 +159,7 @@ module kay_control_checker #(
   wire lk_fire = lk_valid && lk_ready;
 
   a_lk_hold :
-  assert property (lk_valid && !lk_ready |=> lk_valid && $stable(lk_group) && $stable(lk_port))
+  assert property (rst_n && lk_valid && !lk_ready |=> lk_valid && $stable(lk_group) && $stable(lk_port))
   else $error("%m: lookup request dropped or changed before lk_ready");
 
   a_lk_port_range :
@@ -188,7 +188,7 @@ module kay_control_checker #(
   // ==========================================================================
 
   a_ctl_hold :
-  assert property (ctl_valid && !ctl_ready |=> ctl_valid && $stable(
+  assert property (rst_n && ctl_valid && !ctl_ready |=> ctl_valid && $stable(
       ctl_op
   ) && $stable(
       ctl_group
