@@ -159,7 +159,8 @@ Bit    Name         Meaning
 1      ecc_error    An uncorrectable error was found while the result was copied
 =====  ===========  ==================================================================
 
-A result sent with ``ecc_error`` also has ``tuser`` set on its last beat.
+Every packet sent from a copy in which an uncorrectable error was found has ``tuser`` set on its last beat.
+The ``ecc_error`` flag is set in every such packet whose header left after the error was found, so the first packet of a copy may carry ``tuser`` alone, because its header can leave before the whole chunk is read.
 
 5. Groups, chunks and slots
 ===========================
