@@ -125,6 +125,8 @@ Code    Name            Direction   Meaning
 Other codes are reserved.
 A packet with any other opcode than contribution on ingress is dropped as protocol.
 NACKs are header-only packets (``tlast`` on the header beat) with the group, chunk and rank of the packet they answer, format 0, count 0 and flags 0.
+A busy NACK with the all-chunks flag (flags bit 2) answers no single packet.
+It carries chunk 0 and the rank of the member it is sent to, and asks that member to resend every chunk of the group that it has sent and holds no result for (section 5.3).
 A result packet's rank field holds the rank of the member it is sent to.
 
 4.3 Formats and payload
@@ -157,6 +159,7 @@ Bit    Name         Meaning
 =====  ===========  ==================================================================
 0      saturated    At least one element overflowed the output format (section 6.4)
 1      ecc_error    An uncorrectable error was found while the result was copied
+2      all_chunks   Busy NACK only: resend every unfinished chunk of the group
 =====  ===========  ==================================================================
 
 Every packet sent from a copy in which an uncorrectable error was found has ``tuser`` set on its last beat.
@@ -223,7 +226,11 @@ Order  Condition                                                     Action     
 A hit is a slot holding the same group and chunk.
 An aborted slot leaves the set of hits in the same decision that aborts it, so the members' resends allocate a new slot.
 A NACK is sent on the port the packet came in on.
-NACKs are never dropped: a port whose NACKs cannot leave (egress held) stops taking packets of its own after eight waiting decisions, and no other port is affected.
+Each port holds eight NACK credits, one for every NACK that may wait at its egress.
+A packet takes a credit, when one is left, before it goes to the tracker, and no packet ever waits for a credit.
+A packet refused while it holds no credit (because its port's egress is held) gets no NACK of its own.
+Instead its group is marked on that port, and when the port can send again every member of the group attached to that port receives one busy NACK with the all-chunks flag.
+Hits and allocations therefore go ahead on a port whose egress is held, and no refusal is ever left without an answer.
 
 5.4 Completion window
 ---------------------
@@ -328,6 +335,7 @@ Its header carries opcode result, the output format, the group, the chunk, the m
 Result packets of one member leave in completion order, and the packets of one chunk to the members of one port leave in ascending rank order.
 Results of different chunks may complete in any order.
 Busy and draining NACKs leave between packets on the port the refused packet came in on, in decision order.
+All-chunks busy NACKs leave in the order of the replicator's work items for that port, one per member of the group on the port.
 Abort NACKs leave in place of the result packets of the aborted chunk.
 A slot's result is read once from the accumulator banks by each port that has members, and every packet on that port is sent from that port's copy.
 Egress backpressure delays only the packets of the held port.
@@ -337,7 +345,8 @@ A member must expect the following, because NACKs and results of different attem
 
 * an abort NACK for a chunk it has not sent, which it ignores;
 * a busy, abort or draining NACK for a chunk whose result it already has, which it ignores;
-* a result for a chunk it is about to resend, which it accepts, because an earlier copy of its contribution may have been added.
+* a result for a chunk it is about to resend, which it accepts, because an earlier copy of its contribution may have been added;
+* an all-chunks busy NACK, after which it resends every chunk of the group it has sent without a result, and the copies of chunks that were already accepted are dropped as duplicate or late.
 
 8. Requests that meet
 =====================
@@ -355,7 +364,7 @@ Contribution after the slot was freed                  Dropped as late (the chun
 Teardown against contributions in flight               Hits are added; misses get a draining NACK
 Load or read-back against lookups                      Each lookup sees the whole old or the whole new context
 Host counter read against events                       The read returns the value before or after the event's count
-Busy NACK while the port's egress is held              The NACK waits; the port stops after eight waiting decisions
+Refusal while the port's egress is held                Eight NACKs wait; later refusals mark the group for an all-chunks busy NACK
 =====================================================  ==================================================================
 
 9. Registers
@@ -470,7 +479,7 @@ c      Name            Counts
 11     draining        Refused with a draining NACK
 12     abort_sent      Abort NACKs sent on this port
 13     result_sent     Result packets sent on this port
-14     nack_sent       Busy and draining NACKs sent on this port
+14     nack_sent       Busy (including all-chunks) and draining NACKs sent on this port
 15     ecc_flagged     Result packets sent with the ecc_error flag
 =====  ==============  ================================================================
 
