@@ -40,7 +40,7 @@ PARAMS_members64 := PORTS=2 LANES=32 SLOTS=8 MAX_MEMBERS=64
 LINT_BUILDS := default reduced ports2 lanes32 slots8 members8 ports8 lanes128 slots64 members64
 ELAB_BUILDS := default reduced
 
-.PHONY: all lint test elab coverage format clean FORCE
+.PHONY: all lint test test-long elab coverage format clean FORCE
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -97,6 +97,11 @@ $(BUILD_DIR)/elab/%.log: FORCE | rtl-list
 
 test: | $(filter lint elab,$(MAKECMDGOALS))
 	@$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+
+# The target runs take several minutes each at the default build, so they
+# sit outside make test.
+test-long:
+	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --from dv/tb/long.lst $(if $(TESTS),--tests '$(TESTS)')
 
 coverage:
 	@$(PYTHON) scripts/run_tests.py --coverage -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
