@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/kay_ram_1r1w.v
+rtl/kay_rr_arb.v
+rtl/kay_completion_timer.v
+rtl/kay_completion.v
+dv/checkers/kay_completion_checker.sv
+dv/unit/tracker/tb_completion_drain.sv
