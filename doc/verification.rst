@@ -38,6 +38,8 @@ Numeric generator           ``dv/gen/kay_gen.py``              Scenarios, member
 Every member of every group has its own endpoint object, attached to the ingress driver of its port.
 A member queues the first send of each chunk at its start cycle (its skew) and may be limited to a number of open chunks.
 It sends a chunk again after a busy NACK (after 40 to 300 cycles) and after an abort NACK (after 2 to 40 cycles), and gives a chunk up after a draining NACK.
+After a busy NACK with the all-chunks flag it sends again every chunk of the group that it has sent and holds no result for.
+NACKs for chunks it has not sent or already holds a result for are ignored.
 Because a dropped packet gets no answer, a member in a test with corrupted packets also sends a chunk again when nothing has come back for twice the group's timeout plus 2,000 cycles.
 Every attempt of a chunk carries the same data.
 
@@ -89,13 +91,15 @@ The model's checks are listed in the following table.
 Event                          Check
 =============================  ===============================================================================
 Result                         Sent to a member of the group on its own port, once per member and chunk, in ascending rank order per port for one chunk
+All-chunks busy NACK           Carries chunk 0 and goes to a member of the group on its own port
 Busy NACK                      Answers the oldest open copy of its port in arrival order, and the group was at quota, the engine out of slots or the chunk beyond the window (by the model's upper bound on held slots and lower bound on the base)
 Draining NACK                  Answers an open copy in arrival order, after the teardown was written
 Abort NACK                     Sent to a member on its own port, no earlier than the timeout after the attempt's first copy, never after that member's result
 Chunk at the end               A chunk with one result has all of them, every member sent a copy that was not refused before the first result, every member got the same number of abort NACKs
 Counters 0 to 11               Add up to the packets sent on the port
 Ingress counters 1 to 7        Equal the packets the model judged there, within the packets whose group was changing state
-Counters 10 to 15              Equal the busy, draining, abort, result and NACK packets seen, and the results with ecc_error
+Counters 10 and 11             At least the busy and draining NACKs seen, and more only on a port that also sent an all-chunks busy NACK
+Counters 12 to 15              Equal the abort, result and NACK packets seen (all-chunks NACKs included), and the results with ecc_error
 Accepted                       At least the completed members of the port, at most that plus its abort NACKs and open chunks
 Duplicate and late             Zero in tests that never repeat a packet
 =============================  ===============================================================================
@@ -186,7 +190,7 @@ top_timeout_abort         One member of every third chunk held past the timeout,
 top_timeout_race          The last member swept across the timeout (2-cycle steps over timeout - 24 to timeout + SLOTS + 40)
 top_copy_race             A repeated copy swept from before the last member to during the result copy
 top_teardown              Teardown of two groups with chunks open, free and interrupt, a new load with the next generation
-top_held_port             Port 0 held for 6,000 cycles while its members are refused, so port 0 stops while other ports and groups go on
+top_held_port             Port 0 held for 6,000 cycles while its members are refused, with at most eight NACKs waiting, no ingress port stalled, an all-chunks busy NACK after the release, and other groups going on
 top_short_packets         One-element packets on every port, random egress, 3% corruption in two groups with timeout 400
 top_faults_random         Random faulty copies, duplicates and late copies with random egress and ingress gaps
 top_lost_tlast            A lost tlast on every port, counted once as length, the port carries on
@@ -222,11 +226,11 @@ Cover point                      Meaning                                        
 Result formats                   Every input format crossed with every output format     top_formats
 Saturation                       Output format x policy x flag                           top_saturate
 Counters                         Each counter 0 to 14 above zero at the end of a test    several
-Busy, abort, draining NACK       Each NACK kind seen                                     several
+Busy, all-chunks, abort, drain   Each NACK kind seen                                     several
 Same cycle                       Every member's last beat in one cycle                   top_same_cycle
 Race completed, race aborted     Both outcomes of a last member at the timeout           top_timeout_race
 Copy duplicate, copy late        Both outcomes of a repeated copy                        top_copy_race
-Held stop, held progress         Held port stops, another group completes                top_held_port
+Held credits, held progress      All-chunks NACK after release, another group completes  top_held_port
 Reset first packet and access    Taken in the first cycle after reset                    top_reset
 Lost tlast                       Merged packet counted once                              top_lost_tlast
 Teardown in flight, freed        Result after teardown, group freed with interrupt       top_teardown
@@ -239,7 +243,7 @@ The ecc_flagged counter and the ecc_error flag need an injected memory error and
 7. Results
 ==========
 
-The results of the top-level tests, run with ``make test``, are listed in the following table.
+The results of the top-level tests, run with ``make test TESTS=top_`` in 3 minutes 24 seconds of wall time on 8 cores, are listed in the following table.
 
 =======================  ======  ===============================================================
 Test                     Result  Notes
@@ -260,11 +264,11 @@ top_timeout_abort        passed
 top_timeout_race         passed
 top_copy_race            passed
 top_teardown             passed
-top_held_port            passed
+top_held_port            failed  The port stops instead of using NACK credits (section 8)
 top_short_packets        passed
 top_faults_random        passed
 top_lost_tlast           passed
-top_reset                failed  Completion checker fails on a one-edge reset (section 8)
+top_reset                passed
 top_registers            passed
 top_control_churn        passed
 top_param_reduced        passed
@@ -281,15 +285,14 @@ The targets, measured with ``python3 scripts/run_tests.py --from dv/tb/long.lst`
 Target      Measured                                                                   Limit   Met
 ==========  =========================================================================  ======  ===
 Throughput  9,397 of 9,400 offered packets accepted in 20,353 cycles (99.97%)          >= 97%  yes
-Latency     43 cycles for a lone final contribution, 62 with all members in one cycle  <= 64   yes
+Latency     42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
 Robustness  Clean groups 258 chunks against 255 fault-free (101.2%)                    >= 95%  yes
-            Faulty groups 75 chunks against 88 fault-free (85.2%)
+            Faulty groups 73 chunks against 88 fault-free (83.0%)
 ==========  =========================================================================  ======  ===
 
 8. Open cases
 =============
 
 One failure is open.
-In ``top_reset`` the first reset holds ``rst_n`` low for a single clock edge while the completion unit holds a replication request.
-The bound property ``a_rep_hold`` of the completion checker then fails at the next edge, because its attempt starts at the edge that samples ``rst_n`` low, where the default ``disable iff`` already sees ``rst_n`` high again.
-A reset of one edge is legal, so the property needs a reset guard that covers the edge of the reset itself.
+Section 5.3 of the interface specification now gives every port eight NACK credits, so that no packet waits for a credit, and answers later refusals with one all-chunks busy NACK per member of the group on the port.
+In ``top_held_port`` the design still stops port 0 while its egress is held (its ingress stalls for 5,845 cycles), 16 refusals of port 0 wait for the release, and no all-chunks busy NACK is sent.

@@ -201,6 +201,7 @@ package kay_model_pkg;
     int             tracked[MAX_PORTS];
     int             seen[MAX_PORTS][COUNTERS];
     int             completed_members[MAX_PORTS];
+    int             all_chunks[MAX_PORTS];
     int             aborted_rounds;
 
     string          errors[$];
@@ -229,6 +230,7 @@ package kay_model_pkg;
         sent[port] = 0;
         tracked[port] = 0;
         completed_members[port] = 0;
+        all_chunks[port] = 0;
         for (int index = 0; index < COUNTERS; index++) begin
           sure[port][index] = 0;
           maybe[port][index] = 0;
@@ -471,10 +473,13 @@ package kay_model_pkg;
       in_all = 0;
       foreach (chunks[key]) begin
         kay_model_chunk record = chunks[key];
-        if (record.holds_copy() && !record.surely_done(at_time)) begin
-          in_all++;
-          if (record.group == group) in_group++;
-        end
+        int held = 0;
+        if (record.holds_copy() && !record.surely_done(at_time)) held++;
+
+        // An aborted slot counts until it is freed, shortly after its abort NACKs
+        foreach (record.round_time[round]) if (record.round_time[round] + FREE_MARGIN > at_time) held++;
+        in_all += held;
+        if (record.group == group) in_group += held;
       end
     endfunction
 
@@ -537,6 +542,22 @@ package kay_model_pkg;
         fail($sformatf(
              "busy NACK for group %0d chunk %0d rank %0d with at most %0d of quota %0d and %0d of %0d slots held",
              group, chunk, rank, in_group, ctx.quota, in_all, slots));
+    endfunction
+
+    // Busy NACK with the all-chunks flag: answers refusals that held no NACK
+    // credit, so it matches no single packet
+    function void busy_all(int port, int group, int chunk, int rank);
+      kay_model_context ctx = groups[group].ctx;
+      seen[port][`KAY_CNT_NACK_SENT]++;
+      all_chunks[port]++;
+      if (chunk != 0) fail($sformatf("all-chunks busy NACK for group %0d carries chunk %0d", group, chunk));
+      if (ctx == null) begin
+        fail($sformatf("all-chunks busy NACK for group %0d, which is not loaded", group));
+        return;
+      end
+      if (rank >= 64 || !ctx.members[rank] || ctx.port_of(rank) != port)
+        fail($sformatf("all-chunks busy NACK for group %0d to rank %0d on port %0d, not a member there", group,
+                       rank, port));
     endfunction
 
     function void abort(int port, int group, int chunk, int rank);
@@ -658,10 +679,24 @@ package kay_model_pkg;
                          counters[index], low, high));
       end
 
-      for (int index = `KAY_RSN_BUSY; index < COUNTERS; index++)
+      for (int index = `KAY_CNT_ABORT_SENT; index < COUNTERS; index++)
         if (counters[index] != seen[port][index])
           fail($sformatf("port %0d: %s counter %0d, %0d seen at the egress", port, counter_name(index),
                          counters[index], seen[port][index]));
+
+      // Refusals without a NACK credit are counted but answered only by an
+      // all-chunks busy NACK to the group's members on the port
+      for (int index = `KAY_RSN_BUSY; index <= `KAY_RSN_DRAINING; index++)
+        if (counters[index] < seen[port][index])
+          fail($sformatf("port %0d: %s counter %0d, below the %0d NACKs seen", port, counter_name(index),
+                         counters[index], seen[port][index]));
+      extra = counters[`KAY_RSN_BUSY] + counters[`KAY_RSN_DRAINING] - seen[port][`KAY_RSN_BUSY] -
+          seen[port][`KAY_RSN_DRAINING];
+      if (extra > 0 && all_chunks[port] == 0)
+        fail($sformatf("port %0d: %0d refusals without a NACK and no all-chunks busy NACK", port, extra));
+      if (extra == 0 && all_chunks[port] > 0)
+        fail($sformatf("port %0d: %0d all-chunks busy NACKs without a refusal that lacked a NACK", port,
+                       all_chunks[port]));
 
       extra = counters[`KAY_RSN_ACCEPTED] - completed_members[port];
       if (extra < 0 || extra > seen[port][`KAY_CNT_ABORT_SENT] + unfinished_members(port))

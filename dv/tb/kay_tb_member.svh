@@ -133,6 +133,16 @@ class kay_member;
       void'(queue(chunk, now + $urandom_range(busy_delay_max, busy_delay_min), FAULT_NONE, 1, 0));
   endfunction
 
+  // Every chunk sent and still without a result goes again
+  function void on_busy_all();
+    busy_seen++;
+    foreach (state[index])
+      if (state[index] == PENDING && started.exists(index) && !(queued.exists(index) && queued[index] > 0)) begin
+        last_touch[index] = now;
+        void'(queue(cfg.chunk_at(index), now + $urandom_range(busy_delay_max, busy_delay_min), FAULT_NONE, 1, 0));
+      end
+  endfunction
+
   function void on_abort(int chunk);
     touch(chunk);
     abort_seen++;

@@ -30,6 +30,9 @@ typedef enum int {
   FAULT_KINDS
 } kay_fault_e;
 
+// Result flags field of a busy NACK that answers every open chunk
+localparam int FLAG_ALL_CHUNKS = 4;
+
 // Faults judged at ingress alone, as a mask over the kinds
 localparam int INGRESS_FAULTS = (1 << (FAULT_FORMAT + 1)) - (1 << FAULT_ERRORED);
 

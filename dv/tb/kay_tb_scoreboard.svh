@@ -12,6 +12,7 @@ class kay_scoreboard;
   int          results;
   int          wrong_results;
   int          nacks[8];
+  int          all_chunk_nacks;
 
   // Latency from the last beat of a chunk's final contribution to the first
   // result beat on each member port
@@ -124,17 +125,22 @@ class kay_scoreboard;
     int rank = packet.rank();
     kay_member member;
 
+    bit all_chunks = packet.opcode() == `KAY_OP_NACK_BUSY && packet.flags() == FLAG_ALL_CHUNKS;
+
     nacks[packet.opcode()]++;
     case (packet.opcode())
-      `KAY_OP_NACK_BUSY: cover_events.sample(COVER_NACK_BUSY);
+      `KAY_OP_NACK_BUSY: cover_events.sample(all_chunks ? COVER_NACK_ALL_CHUNKS : COVER_NACK_BUSY);
       `KAY_OP_NACK_ABORT: cover_events.sample(COVER_NACK_ABORT);
       default: cover_events.sample(COVER_NACK_DRAINING);
     endcase
-    if (packet.beats.size() != 1 || packet.format() != 0 || packet.count() != 0 || packet.flags() != 0)
+    if (all_chunks) all_chunk_nacks++;
+    if (packet.beats.size() != 1 || packet.format() != 0 || packet.count() != 0 ||
+        (packet.flags() != 0 && !all_chunks))
       env.fail({"malformed NACK: ", packet.describe()});
     foreach (packet.users[index]) if (packet.users[index]) env.fail({"NACK with tuser: ", packet.describe()});
 
-    if (packet.opcode() == `KAY_OP_NACK_ABORT) model.abort(packet.port, group, chunk, rank);
+    if (all_chunks) model.busy_all(packet.port, group, chunk, rank);
+    else if (packet.opcode() == `KAY_OP_NACK_ABORT) model.abort(packet.port, group, chunk, rank);
     else model.nack(packet.port, packet.opcode(), group, chunk, rank);
 
     if (!env.member_of.exists(group * 256 + rank)) begin
@@ -143,7 +149,7 @@ class kay_scoreboard;
     end
     member = env.member_of[group*256+rank];
     case (packet.opcode())
-      `KAY_OP_NACK_BUSY: member.on_busy(chunk);
+      `KAY_OP_NACK_BUSY: if (all_chunks) member.on_busy_all(); else member.on_busy(chunk);
       `KAY_OP_NACK_ABORT: member.on_abort(chunk);
       default: member.on_draining(chunk);
     endcase
@@ -273,8 +279,9 @@ class kay_scoreboard;
   // --------------------------------------------------------------------------
 
   function void report();
-    $display("scoreboard: %0d results (%0d wrong), %0d busy, %0d abort and %0d draining NACKs", results,
-             wrong_results, nacks[`KAY_OP_NACK_BUSY], nacks[`KAY_OP_NACK_ABORT], nacks[`KAY_OP_NACK_DRAIN]);
+    $display("scoreboard: %0d results (%0d wrong), %0d busy (%0d all-chunks), %0d abort and %0d draining NACKs",
+             results, wrong_results, nacks[`KAY_OP_NACK_BUSY], all_chunk_nacks, nacks[`KAY_OP_NACK_ABORT],
+             nacks[`KAY_OP_NACK_DRAIN]);
     if (latency_samples > 0)
       $display("latency: %0d samples, mean %0d, max %0d cycles", latency_samples, latency_sum / latency_samples,
                latency_max);

@@ -540,6 +540,7 @@ class kay_test_held_port extends kay_test;
 
     int taken;
     int nacked_after;
+    int all_chunks;
     longint release_time;
     kay_model_copy copies[$];
     env.load_all();
@@ -565,7 +566,7 @@ class kay_test_held_port extends kay_test;
     release_time = now;
     if (during == 0) env.fail("a group without members on the held port made no progress");
     else env.sb.cover_events.sample(COVER_HELD_PROGRESS);
-    if (stalled >= hold / 2) env.sb.cover_events.sample(COVER_HELD_STOP);
+    all_chunks = env.model.all_chunks[0];
     if (env.sb.nacks[`KAY_OP_NACK_BUSY] == 0) env.fail("no busy NACK while the port was held");
     env.sinks[0].mode = READY_OPEN;
     finish_traffic(200000);
@@ -577,10 +578,18 @@ class kay_test_held_port extends kay_test;
       kay_model_copy copy = copies[index];
       if (copy.refused && copy.last_time < release_time && copy.answer_time >= release_time) nacked_after++;
     end
-    $display("held port: %0d refusals of port 0 waited for the release", nacked_after);
-    if (nacked_after < 8) env.fail($sformatf("only %0d refusals waited on the held port", nacked_after));
-    if (stalled < hold / 2) env.fail($sformatf("port 0 kept taking packets with its NACKs held (longest stall %0d cycles)",
-                                               stalled));
+    all_chunks = env.model.all_chunks[0] - all_chunks;
+    $display("held port: %0d refusals of port 0 waited for the release, %0d all-chunks busy NACKs after it",
+             nacked_after, all_chunks);
+
+    // Eight NACK credits per port; later refusals are answered together, and
+    // no packet waits for a credit
+    if (nacked_after > 8)
+      env.fail($sformatf("%0d refusals waited on the held port, more than its eight NACK credits", nacked_after));
+    if (all_chunks == 0) env.fail("no all-chunks busy NACK after the held port was released");
+    else env.sb.cover_events.sample(COVER_HELD_ALL_CHUNKS);
+    if (stalled > plusarg("OTHER_STALL", 200))
+      env.fail($sformatf("port 0 stalled %0d cycles with its egress held", stalled));
     if (worst_other > plusarg("OTHER_STALL", 200))
       env.fail($sformatf("another port stalled %0d cycles while port 0 was held", worst_other));
   endtask
