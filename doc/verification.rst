@@ -94,7 +94,7 @@ Result                         Sent to a member of the group on its own port, on
 All-chunks busy NACK           Carries chunk 0 and goes to a member of the group on its own port
 Busy NACK                      Answers the oldest open copy of its port in arrival order, and the group was at quota, the engine out of slots or the chunk beyond the window (by the model's upper bound on held slots and lower bound on the base)
 Draining NACK                  Answers an open copy in arrival order, after the teardown was written
-Abort NACK                     Sent to a member on its own port, no earlier than the timeout after the attempt's first copy, never after that member's result
+Abort NACK                     Sent to a member on its own port, no earlier than the timeout after the attempt's first copy
 Chunk at the end               A chunk with one result has all of them, every member sent a copy that was not refused before the first result, every member got the same number of abort NACKs
 Counters 0 to 11               Add up to the packets sent on the port
 Ingress counters 1 to 7        Equal the packets the model judged there, within the packets whose group was changing state

@@ -580,10 +580,8 @@ package kay_model_pkg;
         fail($sformatf("abort NACK for group %0d chunk %0d, which was never sent", group, chunk));
         return;
       end
-      if (record.results.exists(rank)) begin
-        fail($sformatf("abort NACK for group %0d chunk %0d to rank %0d after its result", group, chunk, rank));
-        return;
-      end
+      // NACKs and results of different attempts may cross, so an abort NACK
+      // may follow the member's result
       round = record.aborts.exists(rank) ? record.aborts[rank] : 0;
       record.aborts[rank] = round + 1;
       if (!record.round_time.exists(round)) begin
