@@ -794,12 +794,12 @@ def draw(options):
 # ----------------------------------------------------------------------------
 
 
-def copy_design(folder):
+def copy_design(folder, source=Path("rtl")):
     target = ROOT / folder / "rtl"
     if target.exists():
         shutil.rmtree(target)
     target.parent.mkdir(parents=True, exist_ok=True)
-    shutil.copytree(ROOT / "rtl", target)
+    shutil.copytree(ROOT / source, target)
     return target
 
 
@@ -885,34 +885,37 @@ def run_one(test, source, folder, design, jobs=1):
     return verdict, detail, elapsed
 
 
-def run_mutant(row, sources):
-    folder = AREA / row["id"]
+def run_mutant(row, test, sources, snapshot):
+    folder = AREA / (row["id"] if test == row["test"] else f"{row['id']}-{test}")
     if (ROOT / folder).exists():
         shutil.rmtree(ROOT / folder)
-    design = copy_design(folder)
+    design = copy_design(folder, snapshot)
     place, problem = apply(row, design)
     if problem:
         return row["id"], problem, "", 0.0, place
     module = Path(row["file"]).stem
     if not builds(design, module):
         return row["id"], "no build", f"see {folder}/build.log", 0.0, place
-    if row["test"] not in sources:
-        return row["id"], "no test", f"{row['test']} is in no list", 0.0, place
-    verdict, detail, elapsed = run_one(row["test"], sources[row["test"]], folder, design)
+    if test not in sources:
+        return row["id"], "no test", f"{test} is in no list", 0.0, place
+    verdict, detail, elapsed = run_one(test, sources[test], folder, design)
     if verdict == "PASS":
         return row["id"], "survived", "", elapsed, place
     if verdict == "FAIL" and "timed out" in detail:
         return row["id"], "timeout", detail, elapsed, place
-    if verdict in ("FAIL", "KNOWN"):
+
+    # Only a failed check counts. A log without a verdict line may be a
+    # testbench that did not compile.
+    if verdict in ("FAIL", "KNOWN") and "log has" in detail:
         return row["id"], "killed", detail, elapsed, place
-    return row["id"], verdict, str(detail), elapsed, place
+    return row["id"], "no verdict", str(detail), elapsed, place
 
 
-def run_baseline(test, sources):
+def run_baseline(test, sources, snapshot):
     folder = AREA / "baseline" / test
     if (ROOT / folder).exists():
         shutil.rmtree(ROOT / folder)
-    design = copy_design(folder)
+    design = copy_design(folder, snapshot)
     verdict, detail, elapsed = run_one(test, sources[test], folder, design)
     return test, verdict, detail, elapsed
 
@@ -930,17 +933,23 @@ def run(options):
         if not os.environ.get(name):
             os.environ[name] = run_tests.make_variable(name)
 
+    # Every copy is taken from one snapshot, so that a commit landing during
+    # the run cannot mix two versions of the design
     (ROOT / AREA).mkdir(parents=True, exist_ok=True)
+    snapshot = copy_design(AREA / (f"snapshot-{options.test}" if options.test else "snapshot"))
+
+    for row in rows:
+        row["run_test"] = options.test or row["test"]
     baselines = {}
     results = {}
-    tests = sorted({row["test"] for row in rows if row["test"] in sources})
+    tests = sorted({row["run_test"] for row in rows if row["run_test"] in sources})
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = {}
         # Baselines go first, so that a failing test shows before its mutants
         for test in tests:
-            futures[pool.submit(run_baseline, test, sources)] = ("baseline", test)
+            futures[pool.submit(run_baseline, test, sources, snapshot)] = ("baseline", test)
         for row in rows:
-            futures[pool.submit(run_mutant, row, sources)] = ("mutant", row["id"])
+            futures[pool.submit(run_mutant, row, row["run_test"], sources, snapshot)] = ("mutant", row["id"])
         for future in as_completed(futures):
             kind, key = futures[future]
             if kind == "baseline":
@@ -959,8 +968,8 @@ def run(options):
     failures = 0
     for row in rows:
         result, detail, elapsed, place = results[row["id"]]
-        if result in ("killed", "survived") and not baselines.get(row["test"], False):
-            result, detail = "baseline fails", f"{row['test']} fails on the unchanged design"
+        if result in ("killed", "survived") and not baselines.get(row["run_test"], False):
+            result, detail = "baseline fails", f"{row['run_test']} fails on the unchanged design"
         final = result
         if result != "killed" and row["waiver"]:
             final = "waived"
@@ -973,11 +982,14 @@ def run(options):
     lines = ["\t".join(("id", "file", "line", "test", "result", "counted", "seconds", "detail"))]
     for row, result, final, detail, elapsed, moved in report:
         lines.append(
-            "\t".join((row["id"], row["file"], moved or row["line"], row["test"], result, final, f"{elapsed:.1f}", detail))
+            "\t".join(
+                (row["id"], row["file"], moved or row["line"], row["run_test"], result, final, f"{elapsed:.1f}", detail)
+            )
         )
-    (ROOT / AREA / "results.tsv").write_text("\n".join(lines) + "\n")
+    results_path = AREA / (f"results-{options.test}.tsv" if options.test else "results.tsv")
+    (ROOT / results_path).write_text("\n".join(lines) + "\n")
 
-    if options.record:
+    if options.record and not options.test:
         heading, all_rows = read_table()
         recorded = {row["id"]: result for row, result, _, _, _, _ in report}
         for row in all_rows:
@@ -987,7 +999,7 @@ def run(options):
 
     summary = ", ".join(f"{counts[key]} {key}" for key in sorted(counts))
     print(f"{len(rows)} mutants: {summary}")
-    print(f"results in {AREA}/results.tsv, {time.monotonic() - start:.0f} s")
+    print(f"results in {results_path}, {time.monotonic() - start:.0f} s")
     return 1 if failures or not rows else 0
 
 
@@ -1023,6 +1035,7 @@ def main():
     run_parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--ids", default="", help="run only these row ids")
     run_parser.add_argument("--record", action="store_true", help="write the results into the table")
+    run_parser.add_argument("--test", default="", help="run the rows against this test instead of their own")
 
     show_parser = commands.add_parser("show", help="list the eligible lines of one file")
     show_parser.add_argument("file")
