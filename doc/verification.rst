@@ -160,6 +160,7 @@ INJECT          Faulty copies after good packets, per thousand
 CORRUPT         Good packets of faulty groups sent with a fault, per thousand
 LATE            Late copies after results, per thousand
 DUPLICATES      Adds duplicates to the injected kinds
+COUNT_FAULTS    Injects only copies with another count, with member resends
 SHORT_HEADER    Header beats with only tkeep bits 15:0 set, per thousand
 EXPECT_BUSY     Fails the test if no busy NACK was seen
 EXPECT_ABORT    Fails the test if no abort NACK was seen
@@ -193,6 +194,7 @@ top_teardown              Teardown of two groups with chunks open, free and inte
 top_held_port             Port 0 held for 6,000 cycles while its members are refused, with at most eight NACKs waiting, no ingress port stalled, an all-chunks busy NACK after the release, and other groups going on
 top_short_packets         One-element packets on every port, random egress, 3% corruption in two groups with timeout 400
 top_faults_random         Random faulty copies, duplicates and late copies with random egress and ingress gaps
+top_count_faults          Copies with another count, which are dropped as length on a hit and otherwise take the slot, so the chunk recovers through its timeout
 top_lost_tlast            A lost tlast on every port, counted once as length, the port carries on
 top_reset                 Reset three times in mid-traffic, the first for a single edge, outputs low in reset, a packet on every port and a register read in the first cycle after it, INT_ENABLE cleared
 top_registers             ID, BUILD, STATUS, unmapped SLVERR, ignored strobes, every LOAD refusal, READ back, reserved registers, staging writes behind a command, COUNTER_CLR
@@ -267,6 +269,7 @@ top_teardown             passed
 top_held_port            failed  The port stops instead of using NACK credits (section 8)
 top_short_packets        passed
 top_faults_random        passed
+top_count_faults         passed
 top_lost_tlast           passed
 top_reset                passed
 top_registers            passed

@@ -126,11 +126,17 @@ class kay_test_traffic extends kay_test;
     end
     foreach (env.members[index]) begin
       env.members[index].late_permille = late;
-      if (corrupt > 0) env.members[index].resend_after = 2 * env.members[index].cfg.timeout + 2000;
+      if (corrupt > 0 || plusarg("COUNT_FAULTS", 0) > 0)
+        env.members[index].resend_after = 2 * env.members[index].cfg.timeout + 2000;
     end
-    if (late > 0 || corrupt > 0 || plusarg("DUPLICATES", 0) > 0) env.calm = 0;
+    if (late > 0 || corrupt > 0 || plusarg("DUPLICATES", 0) > 0 || plusarg("COUNT_FAULTS", 0) > 0) env.calm = 0;
     if (plusarg("DUPLICATES", 0) > 0)
       for (int port = 0; port < env.ports; port++) env.drivers[port].fault_mask |= 1 << FAULT_DUPLICATE;
+
+    // A copy with another count can take the slot first, and the chunk then
+    // recovers through its timeout
+    if (plusarg("COUNT_FAULTS", 0) > 0)
+      for (int port = 0; port < env.ports; port++) env.drivers[port].fault_mask = 1 << FAULT_COUNT;
 
     env.load_all();
     env.plan_all(skew);
