@@ -40,7 +40,7 @@ A member queues the first send of each chunk at its start cycle (its skew) and m
 It sends a chunk again after a busy NACK (after 40 to 300 cycles) and after an abort NACK (after 2 to 40 cycles), and gives a chunk up after a draining NACK.
 After a busy NACK with the all-chunks flag it sends again every chunk of the group that it has sent and holds no result for.
 NACKs for chunks it has not sent or already holds a result for are ignored.
-Because a dropped packet gets no answer, a member in a test with corrupted packets also sends a chunk again when nothing has come back for twice the group's timeout plus 2,000 cycles.
+Because a dropped packet gets no answer, a member in a test with corrupted packets or count faults also sends a chunk again when nothing has come back for twice the group's timeout plus 2,000 cycles.
 Every attempt of a chunk carries the same data.
 
 The ingress driver of a port serves its members' queued sends in order, back to back unless gaps are asked for, and can add a faulty copy after a good packet or corrupt a good packet of a faulty group.
@@ -114,7 +114,7 @@ The generator writes one scenario per test into the test's build folder: the gro
 Payloads are drawn from the pool by group and chunk, so every member sends the same data on every attempt of a chunk, and expected results are computed for each pool entry a group uses.
 The expected value of an element is computed from the float64 sum of the scaled inputs, which is exact for both input formats.
 E4M3 and E5M2 outputs are ml_dtypes casts of the sum times 2^out_scale, clamped to the largest finite value under the default policy, and bf16 and fp32 outputs are rounded once to nearest even with subnormals.
-The generator also rounds the fp8 outputs itself and stops if ml_dtypes disagrees.
+The generator also rounds the fp8 outputs itself and stops if ml_dtypes disagrees, and it stops if its overflow decision differs from the threshold table of section 6.4 of the interface specification.
 
 E4M3 inputs give exact sums, so their results are compared bit for bit.
 E5M2 inputs are compared element by element within the outputs of the sum minus and plus the recursive-summation bound, and their saturated flag is left open when the bound crosses a threshold.
