@@ -968,7 +968,8 @@ def run(options):
     failures = 0
     for row in rows:
         result, detail, elapsed, place = results[row["id"]]
-        if result in ("killed", "survived") and not baselines.get(row["run_test"], False):
+        runs = ("killed", "survived", "timeout", "no verdict")
+        if result in runs and not baselines.get(row["run_test"], False):
             result, detail = "baseline fails", f"{row['run_test']} fails on the unchanged design"
         final = result
         if result != "killed" and row["waiver"]:
