@@ -1,0 +1,284 @@
+// ============================================================================
+// kay_completion_formal.sv
+// Proof harness for the completion unit
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_completion_formal #(
+    parameter int PORTS = 2,
+    parameter int LANES = 32,
+    parameter int SLOTS = 2,
+    parameter int ROWS_USED = `KAY_ROWS_MAX
+) (
+    input logic                          clk,
+    input logic                          alloc_valid,
+    input logic [       `KAY_SLOT_W-1:0] alloc_slot,
+    input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
+    input logic [      `KAY_GROUP_W-1:0] alloc_group,
+    input logic [      `KAY_CHUNK_W-1:0] alloc_chunk,
+    input logic [      `KAY_COUNT_W-1:0] alloc_count,
+    input logic [    `KAY_TIMEOUT_W-1:0] alloc_timeout,
+    input logic [                   1:0] alloc_out_fmt,
+    input logic [      `KAY_SCALE_W-1:0] alloc_out_scale,
+    input logic                          alloc_sat_policy,
+    input logic                          full_valid,
+    input logic [       `KAY_SLOT_W-1:0] full_slot,
+    input logic [      `KAY_ALLOC_W-1:0] full_alloc,
+    input logic                          abort_valid,
+    input logic [       `KAY_SLOT_W-1:0] abort_slot,
+    input logic [      `KAY_ALLOC_W-1:0] abort_alloc,
+    input logic                          dec_valid,
+    input logic [     `KAY_REASON_W-1:0] dec_outcome,
+    input logic [       `KAY_SLOT_W-1:0] dec_slot,
+    input logic [      `KAY_ALLOC_W-1:0] dec_alloc,
+    input logic [             PORTS-1:0] retire_valid,
+    input logic [ PORTS*`KAY_SLOT_W-1:0] retire_slot,
+    input logic [             PORTS-1:0] row_valid,
+    input logic [ PORTS*`KAY_SLOT_W-1:0] row_slot,
+    input logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc,
+    input logic [  PORTS*`KAY_ROW_W-1:0] row_index,
+    input logic [             PORTS-1:0] row_saturated,
+    input logic [             PORTS-1:0] poison_valid,
+    input logic [ PORTS*`KAY_SLOT_W-1:0] poison_slot,
+    input logic [PORTS*`KAY_ALLOC_W-1:0] poison_alloc,
+    input logic                          abreq_ready,
+    input logic                          rep_ready
+);
+
+  localparam int SLOT_W = `KAY_SLOT_W;
+  localparam int ALLOC_W = `KAY_ALLOC_W;
+  localparam int ROW_W = `KAY_ROW_W;
+  localparam int ROWS = `KAY_ROWS_MAX;
+  localparam int LANE_W = `KAY_MEMBERS_W;
+
+  logic                    rst_n = 1'b0;
+
+  logic                    abreq_valid;
+  logic [      SLOT_W-1:0] abreq_slot;
+  logic [     ALLOC_W-1:0] abreq_alloc;
+  logic                    abreq_force;
+  logic                    rep_valid;
+  logic [      SLOT_W-1:0] rep_slot;
+  logic [     ALLOC_W-1:0] rep_alloc;
+  logic                    rep_kind;
+  logic [`KAY_GROUP_W-1:0] rep_group;
+  logic [`KAY_CHUNK_W-1:0] rep_chunk;
+  logic [`KAY_COUNT_W-1:0] rep_count;
+  logic [             1:0] rep_out_fmt;
+  logic [`KAY_SCALE_W-1:0] rep_out_scale;
+  logic                    rep_sat_policy;
+  logic [             7:0] rep_flags;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  kay_completion #(
+      .PORTS(PORTS),
+      .LANES(LANES),
+      .SLOTS(SLOTS)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (alloc_valid),
+      .alloc_slot      (alloc_slot),
+      .alloc_alloc     (alloc_alloc),
+      .alloc_group     (alloc_group),
+      .alloc_chunk     (alloc_chunk),
+      .alloc_count     (alloc_count),
+      .alloc_timeout   (alloc_timeout),
+      .alloc_out_fmt   (alloc_out_fmt),
+      .alloc_out_scale (alloc_out_scale),
+      .alloc_sat_policy(alloc_sat_policy),
+      .full_valid      (full_valid),
+      .full_slot       (full_slot),
+      .full_alloc      (full_alloc),
+      .abort_valid     (abort_valid),
+      .abort_slot      (abort_slot),
+      .abort_alloc     (abort_alloc),
+      .dec_valid       (dec_valid),
+      .dec_outcome     (dec_outcome),
+      .dec_slot        (dec_slot),
+      .dec_alloc       (dec_alloc),
+      .retire_valid    (retire_valid),
+      .retire_slot     (retire_slot),
+      .row_valid       (row_valid),
+      .row_slot        (row_slot),
+      .row_alloc       (row_alloc),
+      .row_index       (row_index),
+      .row_saturated   (row_saturated),
+      .poison_valid    (poison_valid),
+      .poison_slot     (poison_slot),
+      .poison_alloc    (poison_alloc),
+      .abreq_valid     (abreq_valid),
+      .abreq_ready     (abreq_ready),
+      .abreq_slot      (abreq_slot),
+      .abreq_alloc     (abreq_alloc),
+      .abreq_force     (abreq_force),
+      .rep_valid       (rep_valid),
+      .rep_ready       (rep_ready),
+      .rep_slot        (rep_slot),
+      .rep_alloc       (rep_alloc),
+      .rep_kind        (rep_kind),
+      .rep_group       (rep_group),
+      .rep_chunk       (rep_chunk),
+      .rep_count       (rep_count),
+      .rep_out_fmt     (rep_out_fmt),
+      .rep_out_scale   (rep_out_scale),
+      .rep_sat_policy  (rep_sat_policy),
+      .rep_flags       (rep_flags)
+  );
+
+  // ==========================================================================
+  // Tracker, lanes and banks
+  // ==========================================================================
+  // The environment follows the allocation shadow of the bound properties.
+  // Aborts answer the unit's own requests, as the tracker does.
+
+  wire accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED);
+  wire abreq_taken = abreq_valid && abreq_ready;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      localparam logic [SLOT_W-1:0] INDEX = SLOT_W'(slot);
+
+      wire                live = u_dut.u_completion_props.g_slot[slot].live_reg;
+      wire                full = u_dut.u_completion_props.g_slot[slot].full_reg;
+      wire                aborted = u_dut.u_completion_props.g_slot[slot].aborted_reg;
+      wire                sent = u_dut.u_completion_props.g_slot[slot].sent_reg;
+      wire  [ALLOC_W-1:0] number = u_dut.u_completion_props.g_slot[slot].number_reg;
+      wire  [   ROWS-1:0] rows = u_dut.u_completion_props.g_slot[slot].rows_reg;
+      wire  [   ROWS-1:0] done = u_dut.u_completion_props.g_slot[slot].done_reg;
+      wire  [ LANE_W-1:0] lanes = u_dut.u_completion_props.g_slot[slot].lanes_reg;
+      wire  [ LANE_W-1:0] retired = u_dut.u_completion_props.g_slot[slot].retired;
+
+      // Abort request taken by the tracker and not yet answered
+      logic               asked_reg;
+      logic               forced_reg;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || (alloc_valid && (alloc_slot == INDEX)) ||
+            (abort_valid && (abort_slot == INDEX))) begin
+          asked_reg  <= 1'b0;
+          forced_reg <= 1'b0;
+        end else if (abreq_taken && (abreq_slot == INDEX) && (abreq_alloc == number)) begin
+          asked_reg  <= 1'b1;
+          forced_reg <= abreq_force;
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          // A slot is allocated again only after its replication was taken
+          if (alloc_valid && (alloc_slot == INDEX)) begin
+            assume (!live || sent);
+            assume (alloc_alloc == number + 1'b1);
+          end
+
+          // Members join an open allocation until the last one
+          if (accepted && (dec_slot == INDEX) && !(alloc_valid && (alloc_slot == INDEX))) begin
+            assume (live && !sent && !full && !aborted && (dec_alloc == number));
+          end
+
+          // Aborts follow a request, and a full slot only when forced
+          if (abort_valid && (abort_slot == INDEX)) begin
+            assume (live && !sent && !aborted && (abort_alloc == number) && asked_reg);
+            assume (!full || forced_reg);
+          end
+
+          // A lane retires only packets it was given
+          assume (retired <= lanes);
+        end
+      end
+    end
+  endgenerate
+
+  always_comb begin
+    if (rst_n) begin
+      if (alloc_valid) begin
+        assume (alloc_slot < SLOTS);
+        assume (accepted && (dec_slot == alloc_slot) && (dec_alloc == alloc_alloc));
+        assume ((alloc_count != '0) && (alloc_count <= `KAY_COUNT_W'(ROWS_USED * LANES)));
+      end
+      if (accepted) begin
+        assume (dec_slot < SLOTS);
+      end
+      if (full_valid) begin
+        assume (accepted && (full_slot == dec_slot) && (full_alloc == dec_alloc));
+      end
+      if (abort_valid) begin
+        assume (!dec_valid && (abort_slot < SLOTS));
+      end
+    end
+  end
+
+  // Rows end in the bank that holds them, once, after the last member
+  genvar port;
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_port
+      wire  [ SLOT_W-1:0] row_slot_here = row_slot[port*SLOT_W+:SLOT_W];
+      wire  [ALLOC_W-1:0] row_alloc_here = row_alloc[port*ALLOC_W+:ALLOC_W];
+      wire  [  ROW_W-1:0] row_here = row_index[port*ROW_W+:ROW_W];
+      wire  [ SLOT_W-1:0] poison_slot_here = poison_slot[port*SLOT_W+:SLOT_W];
+      wire  [ALLOC_W-1:0] poison_alloc_here = poison_alloc[port*ALLOC_W+:ALLOC_W];
+
+      logic               row_open;
+      logic               poison_open;
+
+      always_comb begin
+        row_open    = 1'b0;
+        poison_open = 1'b0;
+        for (int index = 0; index < SLOTS; index++) begin
+          if (row_slot_here == SLOT_W'(index)) begin
+            row_open = u_dut.u_completion_props.live[index] &&
+                       !u_dut.u_completion_props.sent[index] &&
+                       u_dut.u_completion_props.full[index] &&
+                       (u_dut.u_completion_props.number[index*ALLOC_W+:ALLOC_W] == row_alloc_here);
+          end
+          if (poison_slot_here == SLOT_W'(index)) begin
+            poison_open = u_dut.u_completion_props.live[index] &&
+                          !u_dut.u_completion_props.sent[index] &&
+                          (u_dut.u_completion_props.number[index*ALLOC_W+:ALLOC_W] ==
+                           poison_alloc_here);
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          if (retire_valid[port]) begin
+            assume (retire_slot[port*SLOT_W+:SLOT_W] < SLOTS);
+          end
+          if (row_valid[port]) begin
+            assume ((row_slot_here < SLOTS) && row_open);
+            assume ((32'(row_here) % PORTS) == port);
+            assume (!(alloc_valid && (alloc_slot == row_slot_here)));
+          end
+          if (poison_valid[port]) begin
+            assume ((poison_slot_here < SLOTS) && poison_open);
+            assume (!(alloc_valid && (alloc_slot == poison_slot_here)));
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // A row ends once, within the chunk
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_rows
+      always_comb begin
+        if (rst_n) begin
+          for (int bank = 0; bank < PORTS; bank++) begin
+            if (row_valid[bank] && (row_slot[bank*SLOT_W+:SLOT_W] == SLOT_W'(slot))) begin
+              assume (g_slot[slot].rows[row_index[bank*ROW_W+:ROW_W]]);
+              assume (!g_slot[slot].done[row_index[bank*ROW_W+:ROW_W]]);
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule

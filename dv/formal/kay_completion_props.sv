@@ -1,0 +1,236 @@
+// ============================================================================
+// kay_completion_props.sv
+// Completion coverage and abort drain properties
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_completion_props #(
+    parameter int PORTS = 8,
+    parameter int LANES = 128,
+    parameter int SLOTS = 64
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          alloc_valid,
+    input logic [       `KAY_SLOT_W-1:0] alloc_slot,
+    input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
+    input logic [      `KAY_COUNT_W-1:0] alloc_count,
+    input logic                          full_valid,
+    input logic [       `KAY_SLOT_W-1:0] full_slot,
+    input logic [      `KAY_ALLOC_W-1:0] full_alloc,
+    input logic                          abort_valid,
+    input logic [       `KAY_SLOT_W-1:0] abort_slot,
+    input logic [      `KAY_ALLOC_W-1:0] abort_alloc,
+    input logic                          dec_valid,
+    input logic [     `KAY_REASON_W-1:0] dec_outcome,
+    input logic [       `KAY_SLOT_W-1:0] dec_slot,
+    input logic [      `KAY_ALLOC_W-1:0] dec_alloc,
+    input logic [             PORTS-1:0] retire_valid,
+    input logic [ PORTS*`KAY_SLOT_W-1:0] retire_slot,
+    input logic [             PORTS-1:0] row_valid,
+    input logic [ PORTS*`KAY_SLOT_W-1:0] row_slot,
+    input logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc,
+    input logic [  PORTS*`KAY_ROW_W-1:0] row_index,
+    input logic                          rep_valid,
+    input logic                          rep_ready,
+    input logic [       `KAY_SLOT_W-1:0] rep_slot,
+    input logic [      `KAY_ALLOC_W-1:0] rep_alloc,
+    input logic                          rep_kind
+);
+
+  localparam int SLOT_W = `KAY_SLOT_W;
+  localparam int ALLOC_W = `KAY_ALLOC_W;
+  localparam int ROW_W = `KAY_ROW_W;
+  localparam int ROWS = `KAY_ROWS_MAX;
+  localparam int LANE_W = `KAY_MEMBERS_W;
+  localparam int QUIET_W = 5;
+  localparam int BANK_DRAIN = 12;
+
+  localparam logic [QUIET_W-1:0] QUIET_MAX = '1;
+  localparam logic [QUIET_W-1:0] QUIET_DRAINED = QUIET_W'(BANK_DRAIN);
+
+  wire accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED);
+
+  // Rows of a new chunk
+  logic [ROWS-1:0] alloc_rows;
+
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
+      alloc_rows[row] = ({20'd0, alloc_count} > 32'(row * LANES));
+    end
+  end
+
+  // ==========================================================================
+  // Shadow of each allocation
+  // ==========================================================================
+  // Lane count, rows done and the cycles since the slot last had a packet in
+  // a lane or was aborted, all taken from the unit's inputs.
+
+  logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] full;
+  logic [SLOTS-1:0] aborted;
+  logic [SLOTS-1:0] sent;
+  logic [SLOTS-1:0] covered;
+  logic [SLOTS-1:0] drained;
+  logic [SLOTS*ALLOC_W-1:0] number;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      localparam logic [SLOT_W-1:0] INDEX = SLOT_W'(slot);
+
+      logic live_reg;
+      logic [ALLOC_W-1:0] number_reg;
+      logic [ROWS-1:0] rows_reg;
+      logic [ROWS-1:0] done_reg;
+      logic full_reg;
+      logic aborted_reg;
+      logic sent_reg;
+      logic [LANE_W-1:0] lanes_reg;
+      logic [QUIET_W-1:0] quiet_reg;
+
+      wire alloc_here = alloc_valid && (alloc_slot == INDEX);
+      wire [ALLOC_W-1:0] current = alloc_here ? alloc_alloc : number_reg;
+      wire accept_here = accepted && (dec_slot == INDEX) && (dec_alloc == current);
+      wire full_here = full_valid && (full_slot == INDEX) && (full_alloc == current);
+      wire                abort_here = abort_valid && (abort_slot == INDEX) &&
+                                       (abort_alloc == number_reg) && !alloc_here;
+      wire sent_here = rep_valid && rep_ready && (rep_slot == INDEX);
+
+      logic [LANE_W-1:0] retired;
+      logic [ROWS-1:0] rows_here;
+
+      always_comb begin
+        retired   = '0;
+        rows_here = '0;
+        for (int port = 0; port < PORTS; port++) begin
+          if (retire_valid[port] && (retire_slot[port*SLOT_W+:SLOT_W] == INDEX)) begin
+            retired = retired + 1'b1;
+          end
+          if (row_valid[port] && (row_slot[port*SLOT_W+:SLOT_W] == INDEX) &&
+              (row_alloc[port*ALLOC_W+:ALLOC_W] == number_reg) && !alloc_here) begin
+            rows_here[row_index[port*ROW_W+:ROW_W]] = 1'b1;
+          end
+        end
+      end
+
+      wire [LANE_W-1:0] lanes_next = (alloc_here ? '0 : lanes_reg) + LANE_W'(accept_here) - retired;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          live_reg    <= 1'b0;
+          number_reg  <= '0;
+          rows_reg    <= '0;
+          done_reg    <= '0;
+          full_reg    <= 1'b0;
+          aborted_reg <= 1'b0;
+          sent_reg    <= 1'b0;
+          lanes_reg   <= '0;
+          quiet_reg   <= '0;
+        end else begin
+          lanes_reg <= lanes_next;
+          if (alloc_here || abort_here || (retired != '0) || (lanes_next != '0)) begin
+            quiet_reg <= '0;
+          end else if (quiet_reg != QUIET_MAX) begin
+            quiet_reg <= quiet_reg + 1'b1;
+          end
+          if (alloc_here) begin
+            live_reg    <= 1'b1;
+            number_reg  <= alloc_alloc;
+            rows_reg    <= alloc_rows;
+            done_reg    <= '0;
+            full_reg    <= full_here;
+            aborted_reg <= 1'b0;
+            sent_reg    <= 1'b0;
+          end else begin
+            done_reg    <= done_reg | rows_here;
+            full_reg    <= full_reg || full_here;
+            aborted_reg <= aborted_reg || abort_here;
+            sent_reg    <= sent_reg || sent_here;
+          end
+        end
+      end
+
+      assign live[slot]                    = live_reg;
+      assign full[slot]                    = full_reg;
+      assign aborted[slot]                 = aborted_reg;
+      assign sent[slot]                    = sent_reg;
+      assign covered[slot]                 = ((done_reg & rows_reg) == rows_reg);
+      assign drained[slot]                 = (lanes_reg == '0) && (quiet_reg >= QUIET_DRAINED);
+      assign number[slot*ALLOC_W+:ALLOC_W] = number_reg;
+    end
+  endgenerate
+
+  // Shadow of the slot named by the replication request
+  logic               rep_live;
+  logic               rep_full;
+  logic               rep_aborted;
+  logic               rep_sent;
+  logic               rep_covered;
+  logic               rep_drained;
+  logic [ALLOC_W-1:0] rep_number;
+
+  always_comb begin
+    rep_live    = 1'b0;
+    rep_full    = 1'b0;
+    rep_aborted = 1'b0;
+    rep_sent    = 1'b0;
+    rep_covered = 1'b0;
+    rep_drained = 1'b0;
+    rep_number  = '0;
+    for (int index = 0; index < SLOTS; index++) begin
+      if (rep_slot == SLOT_W'(index)) begin
+        rep_live    = live[index];
+        rep_full    = full[index];
+        rep_aborted = aborted[index];
+        rep_sent    = sent[index];
+        rep_covered = covered[index];
+        rep_drained = drained[index];
+        rep_number  = number[index*ALLOC_W+:ALLOC_W];
+      end
+    end
+  end
+
+  wire rep_current = rep_live && (rep_number == rep_alloc) && !rep_sent;
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  a_rep_current :
+  assert property (@(posedge clk) disable iff (!rst_n) !rep_valid || rep_current)
+  else $error("%m: slot %0d allocation %0d replicated twice or not live", rep_slot, rep_alloc);
+
+  a_complete_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rep_valid && (rep_kind == `KAY_WORK_RESULT)) || (rep_full && !rep_aborted && rep_covered))
+  else $error("%m: slot %0d complete before its rows were done", rep_slot);
+
+  a_abort_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rep_valid && (rep_kind == `KAY_WORK_ABORT)) || (rep_aborted && rep_drained))
+  else $error("%m: slot %0d aborted before its lanes drained", rep_slot);
+
+`ifndef FORMAL
+  // No abort request leaves within the drain time of a lane retirement
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_drain
+      wire retired_any = (g_slot[slot].retired != '0);
+      wire abort_out = rep_valid && (rep_kind == `KAY_WORK_ABORT) && (rep_slot == SLOT_W'(slot));
+
+      a_abort_drain_sequence :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          retired_any |=> !abort_out [* BANK_DRAIN])
+      else $error("%m: slot %0d abort request within %0d cycles of a retirement", slot, BANK_DRAIN);
+    end
+  endgenerate
+`endif
+
+endmodule
+
+bind kay_completion kay_completion_props #(
+    .PORTS(PORTS),
+    .LANES(LANES),
+    .SLOTS(SLOTS)
+) u_completion_props (.*);
