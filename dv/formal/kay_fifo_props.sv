@@ -21,8 +21,8 @@ module kay_fifo_props #(
 
   localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(DEPTH);
 
-  wire push = in_valid && in_ready;
-  wire pop = out_valid && out_ready;
+  wire  push = in_valid && in_ready;
+  wire  pop = out_valid && out_ready;
 
   // ==========================================================================
   // Tracked word

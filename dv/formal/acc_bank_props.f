@@ -1,0 +1,11 @@
++incdir+rtl
+rtl/kay_ram_1r1w.v
+rtl/kay_fp32_add.v
+rtl/kay_secded_enc.v
+rtl/kay_secded_dec.v
+rtl/kay_sat_check_elem.v
+rtl/kay_sat_check.v
+rtl/kay_acc_bank.v
+dv/checkers/kay_acc_bank_checker.sv
+dv/formal/kay_acc_bank_props.sv
+dv/unit/acc_bank/tb_acc_bank.sv

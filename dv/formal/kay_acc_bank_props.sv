@@ -1,0 +1,135 @@
+// ============================================================================
+// kay_acc_bank_props.sv
+// Accumulator operand chain: each op adds to the previous one
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_acc_bank_props #(
+    parameter int PORTS  = 8,
+    parameter int LANES  = 128,
+    parameter int SLOTS  = 64,
+    parameter int RPB    = (`KAY_ROWS_MAX + PORTS - 1) / PORTS,
+    parameter int ADDR_W = $clog2(SLOTS * RPB)
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      op_valid,
+    input logic                      op_kind,
+    input logic [        ADDR_W-1:0] op_addr,
+    input logic [`KAY_MEMBERS_W-1:0] op_member_count,
+    input logic                      alloc_valid,
+    input logic [   `KAY_SLOT_W-1:0] alloc_slot,
+    input logic [      LANES*32-1:0] operand,
+    input logic [      LANES*32-1:0] write_sum,
+    input logic                      sram_used,
+    input logic                      double_any_reg
+);
+
+  localparam int BANK_ROWS = SLOTS * RPB;
+  localparam int ROW_W = LANES * 32;
+  localparam int COUNT_W = `KAY_MEMBERS_W;
+  localparam int OPERAND_STAGE = 3;
+  localparam int WRITE_STAGE = 6;
+
+  localparam logic [ROW_W-1:0] NEGATIVE_ZEROS = {LANES{32'h8000_0000}};
+
+  // ==========================================================================
+  // Op stages
+  // ==========================================================================
+  // Each add op carries its row and whether it is the row's first arrival
+  // since the slot was allocated, taken from an arrival count of its own.
+
+  logic [BANK_ROWS*COUNT_W-1:0] arrivals_reg;
+
+  wire add_in = op_valid && (op_kind == `KAY_OPK_ADD);
+  wire [COUNT_W-1:0] arrivals_now = arrivals_reg[op_addr*COUNT_W+:COUNT_W];
+  wire first_in = (arrivals_now == '0);
+
+  genvar row;
+  generate
+    for (row = 0; row < BANK_ROWS; row = row + 1) begin : g_row
+      localparam logic [`KAY_SLOT_W-1:0] ROW_SLOT = `KAY_SLOT_W'(row / RPB);
+      localparam logic [ADDR_W-1:0] ROW_ADDR = ADDR_W'(row);
+
+      wire [COUNT_W-1:0] count = arrivals_reg[row*COUNT_W+:COUNT_W];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || (alloc_valid && (alloc_slot == ROW_SLOT))) begin
+          arrivals_reg[row*COUNT_W+:COUNT_W] <= '0;
+        end else if (add_in && (op_addr == ROW_ADDR)) begin
+          arrivals_reg[row*COUNT_W+:COUNT_W] <=
+              (count + 1'b1 == op_member_count) ? '0 : count + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  logic [WRITE_STAGE:1] stage_add_reg;
+  logic [WRITE_STAGE:1] stage_first_reg;
+  logic [WRITE_STAGE:1][ADDR_W-1:0] stage_addr_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_add_reg <= '0;
+    end else begin
+      stage_add_reg <= {stage_add_reg[WRITE_STAGE-1:1], add_in};
+    end
+    stage_first_reg <= {stage_first_reg[WRITE_STAGE-1:1], first_in};
+    stage_addr_reg  <= {stage_addr_reg[WRITE_STAGE-1:1], op_addr};
+  end
+
+  // ==========================================================================
+  // Row sums
+  // ==========================================================================
+  // The sum of the last add op of each row, taken at its write stage
+
+  logic [BANK_ROWS-1:0][ROW_W-1:0] last_sum_reg;
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < BANK_ROWS; index++) begin
+      if (stage_add_reg[WRITE_STAGE] && (stage_addr_reg[WRITE_STAGE] == ADDR_W'(index))) begin
+        last_sum_reg[index] <= write_sum;
+      end
+    end
+  end
+
+  wire operand_add = stage_add_reg[OPERAND_STAGE];
+  wire [ADDR_W-1:0] operand_addr = stage_addr_reg[OPERAND_STAGE];
+  wire previous_writing = stage_add_reg[WRITE_STAGE] &&
+                          (stage_addr_reg[WRITE_STAGE] == operand_addr);
+  wire [ROW_W-1:0] previous_sum = previous_writing ? write_sum : last_sum_reg[operand_addr];
+
+  // An uncorrectable SRAM word poisons the chunk and its operand is not used
+  wire operand_poisoned = sram_used && double_any_reg;
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  a_operand_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(operand_add && stage_first_reg[OPERAND_STAGE]) || (operand == NEGATIVE_ZEROS))
+  else $error("%m: first op of row %0d adds %h instead of -0", operand_addr, operand);
+
+  a_operand_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(operand_add && !stage_first_reg[OPERAND_STAGE] && !operand_poisoned) ||
+      (operand == previous_sum))
+  else
+    $error(
+        "%m: op of row %0d adds %h, the previous op of the row made %h",
+        operand_addr,
+        operand,
+        previous_sum
+    );
+
+endmodule
+
+bind kay_acc_bank kay_acc_bank_props #(
+    .PORTS (PORTS),
+    .LANES (LANES),
+    .SLOTS (SLOTS),
+    .RPB   (RPB),
+    .ADDR_W(ADDR_W)
+) u_acc_bank_props (.*);
