@@ -9,9 +9,15 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 # ----------------------------------------------------------------------------
 # Jobs
 # ----------------------------------------------------------------------------
-# unit.task, where dv/formal/unit.sby holds the task
+# unit.task, where dv/formal/unit.sby holds the task. The long bounded
+# proofs come first so that they start first.
 
 FORMAL_JOBS := \
+  kay_acc_bank.lanes1 \
+  kay_chunk_tracker.slots2 \
+  kay_chunk_tracker.slots4 \
+  kay_completion.slots2 \
+  kay_completion.slots4 \
   kay_rr_arb.n2 \
   kay_rr_arb.n3 \
   kay_rr_arb.n4 \
