@@ -1,0 +1,208 @@
+# ============================================================================
+# flow.mk
+# Synthesis, layout, equivalence and netlist simulation targets
+# ============================================================================
+
+# make synth   gatesyn on the default build, summary in build/syn/summary.txt
+# make pnr     gatesyn, laypnr under OpenROAD-flow-scripts, eqcheck and two
+#              netlist runs in poppy on the reduced build, summary in
+#              build/pnr/summary.txt
+
+.PHONY: synth pnr pnr-synth pnr-layout pnr-eqcheck pnr-gate-test pnr-gate-reset
+
+FLOW_HOME     ?= /opt/orfs/flow
+FLOW_PLATFORM := $(FLOW_HOME)/platforms/asap7
+FLOW_LIB_DIR  := $(FLOW_PLATFORM)/lib/NLDM
+FLOW_THREADS  ?= $(JOBS)
+FLOW_LAYPNR   ?= $(shell command -v laypnr)
+FLOW_TEST     ?= top_param_reduced
+FLOW_SEED     ?= 1
+
+# ----------------------------------------------------------------------------
+# Libraries
+# ----------------------------------------------------------------------------
+# Slow-corner cells come first, so that their picoseconds set the unit of a
+# gatesyn run. The register files have one typical library.
+
+FLOW_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+FLOW_SLOW_LIBS := \
+  $(FLOW_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(FLOW_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(FLOW_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(FLOW_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(FLOW_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+FLOW_MACRO_LIBS := $(foreach macro,$(FLOW_MACROS),$(FLOW_LIB_DIR)/$(macro).lib)
+FLOW_LIBS       := $(FLOW_SLOW_LIBS) $(FLOW_MACRO_LIBS)
+
+FLOW_LEFS := \
+  $(FLOW_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+  $(FLOW_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(foreach macro,$(FLOW_MACROS),$(FLOW_PLATFORM)/lef/$(macro).lef)
+
+# The platform's own list of cells that layout refuses
+FLOW_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Cell models for the netlist runs
+FLOW_CELL_MODELS := $(wildcard $(FLOW_PLATFORM)/verilog/stdcell/*RVT*.v) \
+                    $(FLOW_PLATFORM)/verilog/stdcell/empty.v
+FLOW_MACRO_MODELS := $(foreach macro,$(FLOW_MACROS),dv/models/$(macro).v)
+
+FLOW_RTL := $(wildcard rtl/*.v rtl/*.vh) $(RTL_LIST) syn/kay_inr.sdc tools/kay_syn.tcl
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# $(call flow_synth,output folder,NAME=VALUE parameters,reference 0 or 1,
+#        top,black boxes)
+
+define flow_synth
+	@rm -rf $(1) && mkdir -p $(1)
+	@echo "synthesis  $(4)  $(if $(2),$(2),default build)  $(1)"
+	@start=$$(date +%s); \
+	SYN_TOP=$(4) SYN_BLACKBOX='$(5)' SYN_FILELIST=$(RTL_LIST) SYN_PARAMS='$(2)' \
+	SYN_DEFINES=KAY_RAM_MACROS SYN_SDC=syn/kay_inr.sdc SYN_OUT=$(1) \
+	SYN_LIBS='$(FLOW_LIBS)' SYN_LEFS='$(FLOW_LEFS)' SYN_DONT_USE='$(FLOW_DONT_USE)' \
+	SYN_THREADS=$(FLOW_THREADS) SYN_REFERENCE=$(3) \
+	gatesyn --run-record $(1)/run.json tools/kay_syn.tcl > $(1)/synth.log 2>&1; \
+	status=$$?; echo $$(( $$(date +%s) - start )) > $(1)/seconds; \
+	if [ $$status -ne 0 ]; then tail -20 $(1)/synth.log; echo "synthesis FAILED ($(1)/synth.log)"; exit 1; fi
+endef
+
+SYN_DIR := $(BUILD_DIR)/syn
+
+# The default build is synthesized in two runs, because one run of the whole
+# needs more memory than the 24 GB machines have: the accumulator bank alone,
+# then the top level with the bank as a black box. The summary counts the
+# bank once for each of its PORTS instances.
+SYN_UNIT       := kay_acc_bank
+SYN_UNIT_COUNT := 8
+
+synth: $(SYN_DIR)/summary.txt
+	@cat $<
+
+$(SYN_DIR)/summary.txt: $(SYN_DIR)/top/$(RTL_TOP).v $(SYN_DIR)/$(SYN_UNIT)/$(SYN_UNIT).v tools/flow_summary.py
+	@$(PYTHON) tools/flow_summary.py synth $(SYN_DIR)/top --build default \
+	  --unit $(SYN_DIR)/$(SYN_UNIT) --unit-count $(SYN_UNIT_COUNT) > $@
+
+$(SYN_DIR)/$(SYN_UNIT)/$(SYN_UNIT).v: $(FLOW_RTL)
+	$(call flow_synth,$(SYN_DIR)/$(SYN_UNIT),,0,$(SYN_UNIT),)
+
+# Runs one after the other, to keep the peak memory of one
+$(SYN_DIR)/top/$(RTL_TOP).v: $(FLOW_RTL) | $(SYN_DIR)/$(SYN_UNIT)/$(SYN_UNIT).v
+	$(call flow_synth,$(SYN_DIR)/top,,0,$(RTL_TOP),$(SYN_UNIT))
+
+# ----------------------------------------------------------------------------
+# Layout of the reduced build
+# ----------------------------------------------------------------------------
+
+PNR_DIR      := $(BUILD_DIR)/pnr
+PNR_SYN_DIR  := $(PNR_DIR)/syn
+PNR_WORK     := $(abspath $(PNR_DIR)/orfs)
+PNR_RESULTS  := $(PNR_WORK)/results/asap7/$(RTL_TOP)/base
+PNR_REPORTS  := $(PNR_WORK)/reports/asap7/$(RTL_TOP)/base
+PNR_LOGS     := $(PNR_WORK)/logs/asap7/$(RTL_TOP)/base
+PNR_NETLIST  := $(PNR_SYN_DIR)/$(RTL_TOP).v
+PNR_ROUTED   := $(PNR_RESULTS)/6_final.v
+
+pnr: $(PNR_DIR)/summary.txt
+	@cat $<
+
+pnr-synth: $(PNR_NETLIST)
+pnr-layout: $(PNR_ROUTED)
+pnr-eqcheck: $(PNR_DIR)/eqcheck/exit_code
+pnr-gate-test: $(PNR_DIR)/gate_test/exit_code
+pnr-gate-reset: $(PNR_DIR)/gate_reset/exit_code
+
+$(PNR_DIR)/summary.txt: $(PNR_ROUTED) $(PNR_DIR)/eqcheck/exit_code \
+                        $(PNR_DIR)/gate_test/exit_code $(PNR_DIR)/gate_reset/exit_code \
+                        tools/flow_summary.py
+	@$(PYTHON) tools/flow_summary.py pnr $(PNR_DIR) --build reduced \
+	  --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --results $(PNR_RESULTS) > $@
+
+$(PNR_NETLIST): $(FLOW_RTL)
+	$(call flow_synth,$(PNR_SYN_DIR),$(REDUCED_PARAMS),1,$(RTL_TOP),)
+
+# The stock flow, with laypnr in place of openroad and the netlist above in
+# place of its own synthesis. It is started as a plain make, with MAKEFLAGS
+# cleared, so that none of this Makefile's settings reach it and a dry run
+# of this Makefile does not start it.
+$(PNR_ROUTED): $(PNR_NETLIST) syn/config.mk syn/kay_inr.sdc syn/report_corners.tcl
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	@echo "layout     $(PNR_WORK)"
+	@start=$$(date +%s); \
+	MAKEFLAGS= make --no-print-directory -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
+	  OPENROAD_EXE=$(FLOW_LAYPNR) NUM_CORES=$(FLOW_THREADS) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+	  finish > $(PNR_DIR)/layout.log 2>&1; \
+	status=$$?; echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/layout_seconds; \
+	if [ $$status -ne 0 ]; then rm -f $@; tail -30 $(PNR_DIR)/layout.log; echo "layout FAILED ($(PNR_DIR)/layout.log)"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Equivalence of the routed netlist
+# ----------------------------------------------------------------------------
+# eqcheck refuses inputs in its working folder and paths through links, so
+# the inputs are copied one folder below it.
+
+PNR_EQ_DIR := $(PNR_DIR)/eqcheck
+
+$(PNR_EQ_DIR)/exit_code: $(PNR_ROUTED) tools/kay_eqcheck.yaml
+	@rm -rf $(PNR_EQ_DIR) && mkdir -p $(PNR_EQ_DIR)/in
+	@cp $(PNR_SYN_DIR)/reference.v $(PNR_SYN_DIR)/reference.v.boxes $(PNR_EQ_DIR)/in/
+	@cp $(PNR_ROUTED) $(PNR_EQ_DIR)/in/routed.v
+	@cp -r $(PNR_SYN_DIR)/stages $(PNR_EQ_DIR)/in/stages
+	@sed -e "s|@TOP@|$(RTL_TOP)|g" \
+	     -e "s|@LIBS@|$(foreach lib,$(FLOW_LIBS),'$(lib)',)|" \
+	     -e "s|,]|]|" tools/kay_eqcheck.yaml > $(PNR_EQ_DIR)/job.yaml
+	@echo "eqcheck    $(PNR_EQ_DIR)"
+	@cd $(PNR_EQ_DIR) && start=$$(date +%s); \
+	eqcheck --config job.yaml > eqcheck.log 2>&1; \
+	status=$$?; echo $$status > exit_code; echo $$(( $$(date +%s) - start )) > seconds; \
+	tail -3 eqcheck.log
+	@test "$$(cat $@)" = 0 || { echo "eqcheck FAILED ($(PNR_EQ_DIR)/eqcheck.log)"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Netlist simulation
+# ----------------------------------------------------------------------------
+# The testbench sets the top's parameters, which a netlist lacks, so the
+# simulated copy gets them back as declarations with the reduced values.
+
+PNR_GATE_NETLIST := $(PNR_DIR)/gate_netlist.v
+PNR_PARAM_DECL   := $(shell echo '$(REDUCED_PARAMS)' | \
+                      sed -e 's/\([A-Z_]*\)=\([0-9]*\)/parameter \1 = \2/g' -e 's/ parameter/, parameter/g')
+
+$(PNR_GATE_NETLIST): $(PNR_NETLIST)
+	@sed -e '0,/^module $(RTL_TOP)(/s//module $(RTL_TOP) #($(PNR_PARAM_DECL)) (/' $< > $@
+
+# One top-level test of dv/tb/top.list, run on the synthesized netlist with
+# its own generator, seed and arguments. Checkers bind into RTL modules that a
+# flat netlist no longer has, so the bench is read without them.
+$(PNR_DIR)/gate_test/exit_code: $(PNR_GATE_NETLIST) $(FLOW_MACRO_MODELS) dv/tb/top.list
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@grep -v -e 'rtl/kay_inr.f' -e 'checkers.f' dv/tb/tb.f > $(@D)/tb_gate.f
+	@echo "gate test  $(FLOW_TEST)  $(@D)"
+	@line=$$(grep '^$(FLOW_TEST) *|' dv/tb/top.list); \
+	test -n "$$line" || { echo "no test $(FLOW_TEST) in dv/tb/top.list"; exit 1; }; \
+	field() { echo "$$line" | awk -F'|' -v n=$$1 '{print $$n}' | \
+	  sed -e 's|\$$BUILD|$(@D)|g' -e 's/timeout=[0-9]*//' -e 's/^ *//' -e 's/ *$$//'; }; \
+	generator=$$(field 5); \
+	if [ "$$generator" != "-" ]; then $$generator > $(@D)/generator.log 2>&1 || \
+	  { cat $(@D)/generator.log; echo "generator FAILED"; exit 1; }; fi; \
+	start=$$(date +%s); \
+	poppy sim -f $(@D)/tb_gate.f $(PNR_GATE_NETLIST) $(FLOW_MACRO_MODELS) \
+	  $(addprefix -v ,$(FLOW_CELL_MODELS)) -nospecify --top tb --seed $$(field 4) \
+	  $$(field 6) > $(@D)/sim.log 2>&1; echo $$? > $@; \
+	echo $$(( $$(date +%s) - start )) > $(@D)/seconds; tail -3 $(@D)/sim.log
+	@test "$$(cat $@)" = 0 && grep -q "TEST PASSED" $(@D)/sim.log || \
+	  { echo "gate test FAILED ($(@D)/sim.log)"; exit 1; }
+
+# Reset from unknown state, every control output known afterwards
+$(PNR_DIR)/gate_reset/exit_code: $(PNR_NETLIST) $(FLOW_MACRO_MODELS) dv/unit/gate_reset/tb_gate_reset.sv
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "gate reset $(@D)"
+	@poppy sim dv/unit/gate_reset/tb_gate_reset.sv $(PNR_NETLIST) $(FLOW_MACRO_MODELS) \
+	  $(addprefix -v ,$(FLOW_CELL_MODELS)) -nospecify --top tb_gate_reset --seed $(FLOW_SEED) \
+	  $(addprefix -G ,$(REDUCED_PARAMS)) > $(@D)/sim.log 2>&1; echo $$? > $@; tail -3 $(@D)/sim.log
+	@test "$$(cat $@)" = 0 && grep -q "TEST PASSED" $(@D)/sim.log || \
+	  { echo "gate reset FAILED ($(@D)/sim.log)"; exit 1; }
