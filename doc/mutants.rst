@@ -1,0 +1,198 @@
+==========================
+Kayes-INR Mutation Testing
+==========================
+
+1. Method
+=========
+
+Thirty one-line faults are put into copies of the RTL, one per copy, to show that the tests fail when the design is wrong.
+These are deliberate test bugs and never enter the product.
+Half of them sit in control logic and half in the datapath.
+Each fault is run against one named test, and a fault is killed when that test fails.
+
+``scripts/mutants.py`` draws the lines, applies each fault to a copy and runs the named test through the test runner.
+The table of faults is ``dv/mutants/mutants.tsv``, which was committed with empty results before any fault was run.
+
+1.1 Units
+---------
+
+Every file in ``rtl/`` is a unit except ``kay_defs.vh``, the top-level wiring ``kay_inr.v`` and the RAM wrapper ``kay_ram_1r1w.v``.
+Each file belongs to one kind and has one test that should catch a fault in it, as listed in the following table.
+The test is the unit's own test where the unit has one, and a top-level test otherwise.
+
+====================================================  =================  ========  ==================
+Files                                                 Unit               Kind      Test
+====================================================  =================  ========  ==================
+``kay_ingress``                                       ingress judgement  control   ``ingress``
+``kay_lookup_arb``                                    lookup arbiter     control   ``ingress``
+``kay_rr_arb``                                        arbiter            control   ``primitives``
+``kay_fifo``                                          FIFO               control   ``primitives``
+``kay_chunk_tracker``, ``kay_tracker_*``              tracker            control   ``tracker_default``
+``kay_completion``, ``kay_completion_timer``          completion         control   ``tracker_default``
+``kay_replicator``                                    replicator         control   ``egress_default``
+``kay_control``, ``kay_group_table``                  control            control   ``control``
+``kay_regs``                                          registers          control   ``control``
+``kay_stats``, ``kay_stats_port``                     statistics         control   ``control``
+``kay_bank_sched``, ``kay_lane``                      lane scheduling    control   ``bank_sched``
+``kay_phase``                                         lane scheduling    control   ``top_one_group``
+``kay_egress``, ``kay_egress_sender``                 egress sequencing  control   ``egress_default``
+``kay_fp32_add``                                      adder              datapath  ``fp32_add``
+``kay_upcast``, ``kay_upcast_elem``                   upcast             datapath  ``upcast``
+``kay_downcast``, ``kay_downcast_elem``               downcast           datapath  ``downcast``
+``kay_sat_check``, ``kay_sat_check_elem``             sat check          datapath  ``downcast``
+``kay_secded_enc``, ``kay_secded_dec``                SECDED             datapath  ``secded``
+``kay_acc_bank``                                      bank forwarding    datapath  ``acc_bank``
+``kay_pkt_buffer``                                    packet buffer      datapath  ``ingress``
+``kay_egress_copy``, ``kay_result_xbar``              result copy        datapath  ``egress_default``
+``kay_rotator``                                       rotator            datapath  ``bank_sched``
+====================================================  =================  ========  ==================
+
+1.2 Eligible lines
+------------------
+
+A line is eligible when it holds logic and at least one operator of section 2 applies to it.
+Logic means a continuous or procedural assignment, a net declaration with an assignment, an ``if`` condition, or a continuation line of one of these.
+Comments, declarations without an assignment, parameters, module headers, instance connections, ``for`` and ``case`` headers, case labels standing alone, ``begin`` and ``end`` lines and nets named ``unused`` are never eligible.
+Conditions of generate blocks are left out too, because they choose the structure of a build rather than its behaviour.
+``scripts/mutants.py show FILE`` lists the eligible lines of one file with the operators that apply.
+
+1.3 Draw
+--------
+
+The draw reads the files of one commit, builds one list of eligible lines per kind (``rtl/FILE:LINE``, sorted), and shuffles each list once with GNU ``shuf``.
+The random source of ``shuf`` is 1 MiB of SHA-256 output over the text ``SEED-KIND:N`` for N counting from 0, so the same seed, commit and ``shuf`` give the same order.
+The first 15 lines of each order become rows 01 to 15 (control) and 16 to 30 (datapath).
+
+The recorded draw is listed in the following table.
+
+==================  ============================================
+Item                Value
+==================  ============================================
+Commit              ``8849b1ab8c3648cc7b5a9315cfa4c76aa6c98d6f``
+Seed                ``kay-mutants-1``
+Eligible lines      1,777 control, 547 datapath
+``shuf``            GNU coreutils 9.7
+==================  ============================================
+
+A row leaves the table only when its fault does not build or its line is gone from the RTL.
+A later draw only adds rows (``scripts/mutants.py draw --add N --kind KIND``), taking the next unused lines of the same order, so that earlier rows keep their place.
+All 30 drawn faults elaborated, so no row has left the table.
+
+2. Operators
+============
+
+Each row gets one operator from the fixed list in the following table.
+Row N tries the operators in list order starting at entry (N - 1) mod 12, wrapping round, and takes the first one that applies to its line.
+The operator changes the leftmost place on the line where it applies.
+
+===  ====================  =====================================================  =================================
+#    Operator              Change                                                 Example
+===  ====================  =====================================================  =================================
+0    ``invert-condition``  Negate the condition of an ``if``                      ``if (x)`` to ``if (!(x))``
+1    ``eq-to-ne``          Swap ``==`` and ``!=``                                 ``a == b`` to ``a != b``
+2    ``lt-to-le``          Swap ``<`` and ``<=``, or ``>`` and ``>=``             ``a < b`` to ``a <= b``
+3    ``and-to-or``         Swap ``&&`` and ``||``                                 ``a && b`` to ``a || b``
+4    ``add-to-sub``        Swap binary ``+`` and ``-`` outside an index           ``a - b`` to ``a + b``
+5    ``constant-bit``      Flip bit 0 of a sized constant                         ``1'b0`` to ``1'b1``
+6    ``drop-or-term``      Drop one term of an ``|`` or ``||`` chain              ``a | b | c`` to ``a | c``
+7    ``reset-value``       Replace a register's next value by its reset value     ``q_reg <= d`` to ``q_reg <= 0``
+8    ``off-by-one``        Add one to a constant, or one off a constant index     ``x[3]`` to ``x[2]``
+9    ``stuck-select``      Hold the condition of a ``?:`` select at zero          ``s ? a : b`` to ``1'b0 ? a : b``
+10   ``drop-not``          Remove a unary ``!`` or ``~``                          ``!x`` to ``x``
+11   ``invert-value``      Invert the whole value of a one-line assignment        ``y = e`` to ``y = ~(e)``
+===  ====================  =====================================================  =================================
+
+Replication counts are never changed, because a wider zero fill gives the same value.
+
+3. Running
+==========
+
+``make mutants`` runs every row with ``scripts/mutants.py run`` and fails unless every row is killed or waived.
+``MUTANTS=01,04`` runs only the listed rows, and ``MUTANT_JOBS`` sets the number of parallel runs (the make job count by default).
+Everything is written under ``build/mutants``.
+
+A run first copies ``rtl/`` to a snapshot, so that a commit landing during the run cannot mix two versions of the design.
+Each row then gets its own copy in ``build/mutants/ID/rtl``, where the row's old text is replaced by its new text.
+The old text is looked up at the recorded line and, if the line has moved, at the nearest line with the same text.
+The copy must elaborate in slang with the mutated module on top, or the row is reported as not building.
+The named test then runs through ``scripts/run_tests.py`` with ``--rtl``, which rewrites the test's file lists into the test folder with ``rtl/`` pointing at the copy, and ``--test-dir``, which keeps the test folders under ``build/mutants``.
+
+Every named test also runs once on an unchanged copy.
+A row counts as killed only when that baseline passes and the runner reports a failed check for the mutant, which is a ``TEST FAILED`` line, an error line of a check or assertion, or a testbench watchdog.
+A wall-clock time-out, a log without a verdict and a design that does not elaborate are not kills.
+The results of a run are written to ``build/mutants/results.tsv``.
+
+``scripts/mutants.py run --test NAME`` runs rows against another test without touching the table, which is how the tests for the survivors of section 5 were found.
+
+4. Table
+========
+
+``dv/mutants/mutants.tsv`` holds one row per fault, with the columns listed in the following table.
+
+============  ================================================================
+Column        Content
+============  ================================================================
+``id``        Row number, two digits
+``file``      RTL file
+``line``      Line number at the drawn commit
+``unit``      Unit of section 1.1
+``kind``      ``control`` or ``datapath``
+``operator``  Operator of section 2
+``old``       Line text at the drawn commit, without indentation
+``new``       Line text with the fault
+``test``      Test that catches the fault
+``result``    Result of the last recorded run
+``waiver``    Reason, for a waived row only
+============  ================================================================
+
+5. Results
+==========
+
+The results were measured with ``make mutants`` on the committed tree at ``499e7d9`` on 8 cores, and took 7 min 47 s.
+They are listed in the following table.
+
+======================================  =====
+Result                                  Rows
+======================================  =====
+Killed                                  28
+Survived                                0
+Waived                                  0
+Named test fails on the unchanged RTL   2
+======================================  =====
+
+The longest run is row 29 on ``egress_default`` (about 400 s against the test's 600 s limit), because the egress testbench goes on through its later phases after the first mismatch.
+
+5.1 Survivors
+-------------
+
+Two rows were not killed by their first test, and the action taken for each is listed in the following table.
+
+===  =====================  =======================================================  ====================
+Id   First test             Finding                                                  Test now
+===  =====================  =======================================================  ====================
+01   ``tracker_default``    Survived                                                 ``completion_drain``
+04   ``egress_default``     Wall-clock time-out                                      ``top_one_group``
+===  =====================  =======================================================  ====================
+
+Row 01 starts the per-slot retirement sum at all ones, so the lane count of every slot drifts by 15 each cycle (by 3 with two ports).
+The count then passes zero only once every 128 cycles, which delays the abort of a slot by about 1,500 cycles but never lets it leave early.
+No test bounded the time from an abort to its replication, so every test of ``tracker.list`` and the top-level tests ``top_one_group``, ``top_timeout_abort``, ``top_faults_random``, ``top_teardown`` and ``top_short_packets`` passed with it.
+The new test ``completion_drain`` (``dv/unit/tracker/tb_completion_drain.sv``, list ``dv/unit/tracker/completion.list``) drives the completion unit alone through 400 aborts with and without packets in the lanes, with retirements on several lanes in one cycle, and requires each abort to be replicated between 12 and 20 cycles after the later of the abort and the last retirement.
+The unchanged design replicates every abort after 16 cycles, and row 01 fails the test at its first abort.
+
+Row 04 inverts the grant test of the replicator's slot-free fields.
+``egress_default`` reported the fault at cycle 52 (a free of a slot not in use) but kept running, because its error lines carry no ``error:`` prefix that the runner recognizes and its watchdog is 20,000,000 cycles, so the run reached the 600 s limit.
+``top_one_group`` fails with it in under three minutes, and the table names that test.
+
+5.2 Rows not measured
+---------------------
+
+Rows 23 and 28 (``kay_acc_bank``) are named to ``acc_bank``, which does not compile at the measured commit.
+Its error injection writes ``dut.u_acc_ram.mem``, and the RAM wrapper now holds that array inside the generate block ``g_flops``.
+With only that path changed in a local copy of the testbench, ``acc_bank`` fails with both faults (``poison_valid 1, expected 0`` for row 23, ``ecc_corr 1, expected 0`` for row 28).
+Until the testbench compiles, both rows count as failures of ``make mutants``.
+
+5.3 Waivers
+-----------
+
+No row is waived.
