@@ -611,9 +611,9 @@ module tb_acc_bank #(
         (first_bit - event_info.lane * `KAY_ECC_W + $urandom_range(
         1, `KAY_ECC_W - 1
     )) % `KAY_ECC_W;
-    dut.u_acc_ram.mem[addr][first_bit] = ~dut.u_acc_ram.mem[addr][first_bit];
+    dut.u_acc_ram.g_flops.mem[addr][first_bit] = ~dut.u_acc_ram.g_flops.mem[addr][first_bit];
     if (event_info.bits == 2) begin
-      dut.u_acc_ram.mem[addr][second_bit] = ~dut.u_acc_ram.mem[addr][second_bit];
+      dut.u_acc_ram.g_flops.mem[addr][second_bit] = ~dut.u_acc_ram.g_flops.mem[addr][second_bit];
     end
   endtask
 
