@@ -52,6 +52,7 @@
 
 `define KAY_FLAG_SATURATED  0
 `define KAY_FLAG_ECC_ERROR  1
+`define KAY_FLAG_ALL_CHUNKS 2
 
 // ----------------------------------------------------------------------------
 // Opcodes
@@ -121,8 +122,12 @@
 // ----------------------------------------------------------------------------
 // Work items
 // ----------------------------------------------------------------------------
+// Completion requests carry the one-bit kinds. A work item's kind is
+// KAY_WORK_W bits wide, with the request kind in its low bit.
 `define KAY_WORK_RESULT     1'b0
 `define KAY_WORK_ABORT      1'b1
+`define KAY_WORK_W          2
+`define KAY_WORK_GROUP_BUSY 2'd2
 
 // ----------------------------------------------------------------------------
 // Control requests to the tracker
