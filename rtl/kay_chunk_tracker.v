@@ -28,6 +28,7 @@ module kay_chunk_tracker #(
     input  wire [             PORTS*2-1:0] desc_out_fmt,
     input  wire [  PORTS*`KAY_SCALE_W-1:0] desc_out_scale,
     input  wire [               PORTS-1:0] desc_sat_policy,
+    input  wire [               PORTS-1:0] desc_credited,
     // Control requests
     input  wire                            ctl_valid,
     output wire                            ctl_ready,
@@ -60,6 +61,7 @@ module kay_chunk_tracker #(
     output wire [        `KAY_GROUP_W-1:0] dec_group,
     output wire [        `KAY_CHUNK_W-1:0] dec_chunk,
     output wire [         `KAY_RANK_W-1:0] dec_rank,
+    output wire                            dec_credited,
     // Allocations
     output wire                            alloc_valid,
     output wire [         `KAY_SLOT_W-1:0] alloc_slot,
@@ -215,6 +217,7 @@ module kay_chunk_tracker #(
   reg [1:0] pick_out_fmt;
   reg [SCALE_W-1:0] pick_out_scale;
   reg pick_sat_policy;
+  reg pick_credited;
 
   always @* begin
     pick_port       = {PORT_W{1'b0}};
@@ -230,6 +233,7 @@ module kay_chunk_tracker #(
     pick_out_fmt    = 2'd0;
     pick_out_scale  = {SCALE_W{1'b0}};
     pick_sat_policy = 1'b0;
+    pick_credited   = 1'b0;
     for (p = 0; p < PORTS; p = p + 1) begin
       pick_port = pick_port | ({PORT_W{desc_grant[p]}} & p[PORT_W-1:0]);
       pick_opcode = pick_opcode | ({4{desc_grant[p]}} & desc_opcode[p*4+:4]);
@@ -248,6 +252,7 @@ module kay_chunk_tracker #(
       pick_out_scale  = pick_out_scale |
                         ({SCALE_W{desc_grant[p]}} & desc_out_scale[p*SCALE_W+:SCALE_W]);
       pick_sat_policy = pick_sat_policy | (desc_grant[p] & desc_sat_policy[p]);
+      pick_credited = pick_credited | (desc_grant[p] & desc_credited[p]);
     end
   end
 
@@ -281,6 +286,7 @@ module kay_chunk_tracker #(
   reg [1:0] s1_out_fmt_reg;
   reg [SCALE_W-1:0] s1_out_scale_reg;
   reg s1_sat_policy_reg;
+  reg s1_credited_reg;
   reg [SLOT_W-1:0] s1_slot_reg;
   reg [ALLOC_W-1:0] s1_alloc_reg;
   reg s1_force_reg;
@@ -302,6 +308,7 @@ module kay_chunk_tracker #(
   reg [1:0] s2_out_fmt_reg;
   reg [SCALE_W-1:0] s2_out_scale_reg;
   reg s2_sat_policy_reg;
+  reg s2_credited_reg;
   reg [SLOT_W-1:0] s2_slot_reg;
   reg [ALLOC_W-1:0] s2_alloc_reg;
   reg s2_force_reg;
@@ -323,6 +330,7 @@ module kay_chunk_tracker #(
   reg [1:0] s3_out_fmt_reg;
   reg [SCALE_W-1:0] s3_out_scale_reg;
   reg s3_sat_policy_reg;
+  reg s3_credited_reg;
   reg [SLOT_W-1:0] s3_slot_reg;
   reg [ALLOC_W-1:0] s3_alloc_reg;
   reg s3_force_reg;
@@ -357,6 +365,7 @@ module kay_chunk_tracker #(
     s1_out_fmt_reg    <= pick_out_fmt;
     s1_out_scale_reg  <= pick_out_scale;
     s1_sat_policy_reg <= pick_sat_policy;
+    s1_credited_reg   <= pick_credited;
     s1_slot_reg       <= int_slot;
     s1_alloc_reg      <= int_alloc;
     s1_force_reg      <= abreq_force;
@@ -380,6 +389,7 @@ module kay_chunk_tracker #(
     s2_out_fmt_reg    <= s1_out_fmt_reg;
     s2_out_scale_reg  <= s1_out_scale_reg;
     s2_sat_policy_reg <= s1_sat_policy_reg;
+    s2_credited_reg   <= s1_credited_reg;
     s2_slot_reg       <= s1_slot_reg;
     s2_alloc_reg      <= s1_alloc_reg;
     s2_force_reg      <= s1_force_reg;
@@ -400,6 +410,7 @@ module kay_chunk_tracker #(
     s3_out_fmt_reg    <= s2_out_fmt_reg;
     s3_out_scale_reg  <= s2_out_scale_reg;
     s3_sat_policy_reg <= s2_sat_policy_reg;
+    s3_credited_reg   <= s2_credited_reg;
     s3_slot_reg       <= s2_slot_reg;
     s3_alloc_reg      <= s2_alloc_reg;
     s3_force_reg      <= s2_force_reg;
@@ -559,6 +570,7 @@ module kay_chunk_tracker #(
       .ev_out_fmt           (s3_out_fmt_reg),
       .ev_out_scale         (s3_out_scale_reg),
       .ev_sat_policy        (s3_sat_policy_reg),
+      .ev_credited          (s3_credited_reg),
       .ev_slot              (s3_slot_reg),
       .ev_alloc             (s3_alloc_reg),
       .ev_force             (s3_force_reg),
@@ -623,6 +635,7 @@ module kay_chunk_tracker #(
       .dec_group            (dec_group),
       .dec_chunk            (dec_chunk),
       .dec_rank             (dec_rank),
+      .dec_credited         (dec_credited),
       .alloc_valid          (alloc_valid),
       .alloc_slot           (alloc_slot),
       .alloc_alloc          (alloc_alloc),

@@ -25,7 +25,7 @@ module kay_egress #(
     input  wire                     work_valid,
     output wire                     work_ready,
     input  wire [  `KAY_SLOT_W-1:0] work_slot,
-    input  wire                     work_kind,
+    input  wire [  `KAY_WORK_W-1:0] work_kind,
     input  wire [ `KAY_GROUP_W-1:0] work_group,
     input  wire [ `KAY_CHUNK_W-1:0] work_chunk,
     input  wire [ `KAY_COUNT_W-1:0] work_count,
@@ -54,6 +54,7 @@ module kay_egress #(
     input  wire [ `KAY_GROUP_W-1:0] dec_group,
     input  wire [ `KAY_CHUNK_W-1:0] dec_chunk,
     input  wire [  `KAY_RANK_W-1:0] dec_rank,
+    input  wire                     dec_credited,
     output wire                     credit_egress,
     // Stream
     output wire [       DATA_W-1:0] m_axis_tdata,
@@ -80,6 +81,9 @@ module kay_egress #(
   localparam NACK_DEPTH = 8;
   localparam [31:0] PORT_VALUE = PORT_INDEX;
   localparam [`KAY_PORT_W-1:0] THIS_PORT = PORT_VALUE[`KAY_PORT_W-1:0];
+  localparam KIND_W = `KAY_WORK_W;
+  localparam [KIND_W-1:0] KIND_RESULT = {{(KIND_W - 1) {1'b0}}, `KAY_WORK_RESULT};
+  localparam [KIND_W-1:0] KIND_ABORT = {{(KIND_W - 1) {1'b0}}, `KAY_WORK_ABORT};
 
   // Queue levels for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,17 +135,19 @@ module kay_egress #(
   wire job_in_ready;
   wire copy_in_ready;
   reg  abort_wait_reg;
-  wire work_abort = (work_kind == `KAY_WORK_ABORT);
+  wire work_result = (work_kind == KIND_RESULT);
+  wire work_abort = (work_kind == KIND_ABORT);
   wire take = work_valid && work_ready;
 
   assign work_ready = job_in_ready && copy_in_ready && !abort_wait_reg;
 
   // Job queue for the sender
-  localparam JOB_W = 1 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2 + 1 + MM + `KAY_ROW_W + 8;
+  localparam JOB_W = KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2 + 1 + MM
+      + `KAY_ROW_W + 8;
 
   wire                    job_valid;
   wire                    job_ready;
-  wire                    job_kind;
+  wire [      KIND_W-1:0] job_kind;
   wire [`KAY_GROUP_W-1:0] job_group;
   wire [`KAY_CHUNK_W-1:0] job_chunk;
   wire [`KAY_COUNT_W-1:0] job_count;
@@ -204,7 +210,7 @@ module kay_egress #(
   ) u_copies (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(take && !work_abort),
+      .in_valid(take && work_result),
       .in_ready(copy_in_ready),
       .in_data({
         work_slot,
@@ -281,7 +287,8 @@ module kay_egress #(
   // Copy reports
   // ==========================================================================
   // An abort is reported as it is taken. When a copy completes in the same
-  // cycle, the abort waits one cycle and the intake stops meanwhile.
+  // cycle, the abort waits one cycle and the intake stops meanwhile. A group
+  // busy item belongs to no slot and is not reported.
 
   reg                    taken_valid_reg;
   reg  [`KAY_SLOT_W-1:0] taken_slot_reg;
@@ -349,7 +356,9 @@ module kay_egress #(
 
   localparam NACK_W = 1 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W;
 
-  wire                    nack_push = dec_valid && (dec_port == THIS_PORT)
+  // Only refusals that hold a credit wait here. The others come back as
+  // group busy work items.
+  wire                    nack_push = dec_valid && dec_credited && (dec_port == THIS_PORT)
       && ((dec_outcome == `KAY_RSN_BUSY) || (dec_outcome == `KAY_RSN_DRAINING));
   wire nack_valid;
   wire nack_ready;

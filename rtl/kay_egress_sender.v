@@ -19,7 +19,7 @@ module kay_egress_sender #(
     // Jobs in work order
     input  wire                    job_valid,
     output wire                    job_ready,
-    input  wire                    job_kind,
+    input  wire [ `KAY_WORK_W-1:0] job_kind,
     input  wire [`KAY_GROUP_W-1:0] job_group,
     input  wire [`KAY_CHUNK_W-1:0] job_chunk,
     input  wire [`KAY_COUNT_W-1:0] job_count,
@@ -80,6 +80,10 @@ module kay_egress_sender #(
 
   localparam OUT_W = DATA_W + LANES + 1 + 1 + 2;
 
+  localparam KIND_W = `KAY_WORK_W;
+  localparam [KIND_W-1:0] KIND_RESULT = {{(KIND_W - 1) {1'b0}}, `KAY_WORK_RESULT};
+  localparam [KIND_W-1:0] KIND_ABORT = {{(KIND_W - 1) {1'b0}}, `KAY_WORK_ABORT};
+
   // ==========================================================================
   // Current job
   // ==========================================================================
@@ -94,7 +98,10 @@ module kay_egress_sender #(
   reg     [      SEQ_W-1:0] send_seq_reg;
   reg     [       QUAD_W:0] free_ptr_reg;
 
-  wire                      job_abort = (job_kind == `KAY_WORK_ABORT);
+  // Abort and group busy jobs send one header-only packet per member
+  wire                      job_abort = (job_kind == KIND_ABORT);
+  wire                      job_group_busy = (job_kind == `KAY_WORK_GROUP_BUSY);
+  wire                      job_header_only = (job_kind != KIND_RESULT);
   wire    [         MM-1:0] members = job_active_reg ? members_left_reg : job_members;
   wire    [         MM-1:0] member_pick = members & (~members + {{(MM - 1) {1'b0}}, 1'b1});
   wire    [         MM-1:0] members_rest = members & ~member_pick;
@@ -167,11 +174,12 @@ module kay_egress_sender #(
   wire send_nack = credit_ok && between && nack_valid;
   wire has_member = |members;
   wire send_header = credit_ok && between && !nack_valid && job_valid && has_member;
-  wire skip_job = between && !nack_valid && job_valid && !has_member && (job_abort || copy_done);
+  wire skip_job = between && !nack_valid && job_valid && !has_member
+      && (job_header_only || copy_done);
   wire last_packet = payload_last && !(|members_left_reg);
-  wire abort_done = send_header && job_abort && !(|members_rest);
-  wire result_done = last_packet || (skip_job && !job_abort);
-  wire job_done = last_packet || abort_done || skip_job;
+  wire header_job_done = send_header && job_header_only && !(|members_rest);
+  wire result_done = last_packet || (skip_job && !job_header_only);
+  wire job_done = last_packet || header_job_done || skip_job;
 
   assign job_ready  = job_done;
   assign nack_ready = send_nack;
@@ -190,7 +198,7 @@ module kay_egress_sender #(
         job_active_reg <= 1'b1;
       end
 
-      if (send_header && !job_abort) begin
+      if (send_header && !job_header_only) begin
         packet_active_reg <= 1'b1;
         beat_reg          <= {BEAT_W{1'b0}};
       end else if (payload_last) begin
@@ -243,6 +251,11 @@ module kay_egress_sender #(
       header[`KAY_HDR_GROUP]  = nack_group;
       header[`KAY_HDR_CHUNK]  = nack_chunk;
       header[`KAY_HDR_RANK]   = {{(8 - `KAY_RANK_W) {1'b0}}, nack_rank};
+    end else if (job_group_busy) begin
+      header[`KAY_HDR_OPCODE]         = `KAY_OP_NACK_BUSY;
+      header[`KAY_HDR_GROUP]          = job_group;
+      header[`KAY_HDR_RANK]           = {{(8 - `KAY_RANK_W) {1'b0}}, member_rank};
+      header[56+`KAY_FLAG_ALL_CHUNKS] = 1'b1;
     end else begin
       header[`KAY_HDR_OPCODE] = job_abort ? `KAY_OP_NACK_ABORT : `KAY_OP_RESULT;
       header[`KAY_HDR_GROUP]  = job_group;
@@ -275,11 +288,12 @@ module kay_egress_sender #(
 
   wire             send_any = send_payload || send_nack || send_header;
   wire             send_direct = (send_nack || send_header) && !stage_valid_reg;
-  wire             header_last = send_nack || (send_header && job_abort);
+  wire             header_last = send_nack || (send_header && job_header_only);
   reg  [      1:0] header_event;
 
+  // A group busy NACK counts with the busy and draining NACKs
   always @(*) begin
-    if (send_nack) begin
+    if (send_nack || (send_header && job_group_busy)) begin
       header_event = EVENT_NACK;
     end else if (send_header && job_abort) begin
       header_event = EVENT_ABORT;

@@ -71,6 +71,7 @@ module kay_ingress #(
     output wire [                                   1:0] desc_out_fmt,
     output wire [                      `KAY_SCALE_W-1:0] desc_out_scale,
     output wire                                          desc_sat_policy,
+    output wire                                          desc_credited,
     output wire                                          rec_valid,
     output wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     output wire [                      `KAY_COUNT_W-1:0] rec_count,
@@ -471,11 +472,15 @@ module kay_ingress #(
     end
   end
 
+  // A packet takes a credit when one is left and never waits for one. A
+  // refusal without a credit is answered later through the replicator.
   wire pass = (reason == `KAY_RSN_ACCEPTED);
   wire credit_left = (credit_reg != {CREDIT_W{1'b0}});
   wire transfer = desc_valid && desc_ready;
+  wire credit_taken = transfer && credit_left;
 
-  assign desc_valid = head_ready && pass && credit_left;
+  assign desc_valid = head_ready && pass;
+  assign desc_credited = credit_left;
   assign rec_valid = transfer;
   assign drop_valid = head_ready && !pass;
   assign pop = transfer || drop_valid;
@@ -532,7 +537,7 @@ module kay_ingress #(
       if (pop) begin
         head_ptr_reg <= head_ptr_reg + PTR_ONE;
       end
-      credit_reg <= credit_reg + {2'b00, credit_returned} - {{(CREDIT_W - 1) {1'b0}}, transfer};
+      credit_reg <= credit_reg + {2'b00, credit_returned} - {{(CREDIT_W - 1) {1'b0}}, credit_taken};
     end
   end
 

@@ -141,6 +141,7 @@ module kay_inr #(
   wire [                  PORTS*2-1:0] desc_out_fmt;
   wire [     PORTS*`KAY_SCALE_W-1:0]   desc_out_scale;
   wire [                    PORTS-1:0] desc_sat_policy;
+  wire [                    PORTS-1:0] desc_credited;
 
   wire [                    PORTS-1:0] rec_valid;
   wire [          PORTS*PKT_BLK_W-1:0] rec_blocks;
@@ -189,6 +190,7 @@ module kay_inr #(
   wire [  `KAY_GROUP_W-1:0]   dec_group;
   wire [  `KAY_CHUNK_W-1:0]   dec_chunk;
   wire [   `KAY_RANK_W-1:0]   dec_rank;
+  wire                        dec_credited;
 
   wire                        alloc_valid;
   wire [   `KAY_SLOT_W-1:0]   alloc_slot;
@@ -286,7 +288,7 @@ module kay_inr #(
   wire [                   PORTS-1:0] work_valid;
   wire [                   PORTS-1:0] work_ready;
   wire [     PORTS*`KAY_SLOT_W-1:0]   work_slot;
-  wire [                   PORTS-1:0] work_kind;
+  wire [     PORTS*`KAY_WORK_W-1:0]   work_kind;
   wire [    PORTS*`KAY_GROUP_W-1:0]   work_group;
   wire [    PORTS*`KAY_CHUNK_W-1:0]   work_chunk;
   wire [    PORTS*`KAY_COUNT_W-1:0]   work_count;
@@ -318,8 +320,8 @@ module kay_inr #(
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_port
 
-      // Credit back for every decision that sends no NACK
-      assign credit_tracker[port] = dec_valid && (dec_port == port) &&
+      // Credit back for every credited decision that sends no NACK
+      assign credit_tracker[port] = dec_valid && (dec_port == port) && dec_credited &&
                                     (dec_outcome != `KAY_RSN_BUSY) &&
                                     (dec_outcome != `KAY_RSN_DRAINING);
 
@@ -378,6 +380,7 @@ module kay_inr #(
           .desc_out_fmt     (desc_out_fmt[port*2+:2]),
           .desc_out_scale   (desc_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .desc_sat_policy  (desc_sat_policy[port]),
+          .desc_credited    (desc_credited[port]),
           .rec_valid        (rec_valid[port]),
           .rec_blocks       (rec_blocks[port*PKT_BLK_W+:PKT_BLK_W]),
           .rec_count        (rec_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
@@ -429,7 +432,7 @@ module kay_inr #(
           .work_valid      (work_valid[port]),
           .work_ready      (work_ready[port]),
           .work_slot       (work_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
-          .work_kind       (work_kind[port]),
+          .work_kind       (work_kind[port*`KAY_WORK_W+:`KAY_WORK_W]),
           .work_group      (work_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .work_chunk      (work_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
           .work_count      (work_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
@@ -450,6 +453,7 @@ module kay_inr #(
           .dec_group       (dec_group),
           .dec_chunk       (dec_chunk),
           .dec_rank        (dec_rank),
+          .dec_credited    (dec_credited),
           .credit_egress   (credit_egress[port]),
           .m_axis_tdata    (m_axis_tdata[port*DATA_W+:DATA_W]),
           .m_axis_tkeep    (m_axis_tkeep[port*LANES+:LANES]),
@@ -576,6 +580,7 @@ module kay_inr #(
       .desc_out_fmt    (desc_out_fmt),
       .desc_out_scale  (desc_out_scale),
       .desc_sat_policy (desc_sat_policy),
+      .desc_credited   (desc_credited),
       .ctl_valid       (ctl_valid),
       .ctl_ready       (ctl_ready),
       .ctl_op          (ctl_op),
@@ -604,6 +609,7 @@ module kay_inr #(
       .dec_group       (dec_group),
       .dec_chunk       (dec_chunk),
       .dec_rank        (dec_rank),
+      .dec_credited    (dec_credited),
       .alloc_valid     (alloc_valid),
       .alloc_slot      (alloc_slot),
       .alloc_alloc     (alloc_alloc),
@@ -792,6 +798,11 @@ module kay_inr #(
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
+      .dec_valid          (dec_valid),
+      .dec_port           (dec_port),
+      .dec_outcome        (dec_outcome),
+      .dec_group          (dec_group),
+      .dec_credited       (dec_credited),
       .work_valid         (work_valid),
       .work_ready         (work_ready),
       .work_slot          (work_slot),

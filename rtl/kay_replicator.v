@@ -30,10 +30,15 @@ module kay_replicator #(
     input  wire [      `KAY_GROUP_W-1:0] rep_wr_group,
     input  wire [ PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
     input  wire [       MAX_MEMBERS-1:0] rep_wr_children,
+    input  wire                          dec_valid,
+    input  wire [       `KAY_PORT_W-1:0] dec_port,
+    input  wire [     `KAY_REASON_W-1:0] dec_outcome,
+    input  wire [      `KAY_GROUP_W-1:0] dec_group,
+    input  wire                          dec_credited,
     output wire [             PORTS-1:0] work_valid,
     input  wire [             PORTS-1:0] work_ready,
     output wire [ PORTS*`KAY_SLOT_W-1:0] work_slot,
-    output wire [             PORTS-1:0] work_kind,
+    output wire [ PORTS*`KAY_WORK_W-1:0] work_kind,
     output wire [PORTS*`KAY_GROUP_W-1:0] work_group,
     output wire [PORTS*`KAY_CHUNK_W-1:0] work_chunk,
     output wire [PORTS*`KAY_COUNT_W-1:0] work_count,
@@ -54,36 +59,49 @@ module kay_replicator #(
 
   localparam MM = MAX_MEMBERS;
   localparam MASK_W = PORTS * MM + MM;
+  localparam KIND_W = `KAY_WORK_W;
+  localparam GROUPS = `KAY_GROUPS;
+  localparam GROUP_W = `KAY_GROUP_W;
   localparam WORK_DEPTH = 4;
   localparam COUNT_W = $clog2(WORK_DEPTH + 1);
   localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
   // A push lands one cycle after the request is taken, so the request waits
-  // until every work queue has room for two.
+  // until every work queue has room for two. A group busy item leaves room
+  // for a completion request after it, so it never holds one back.
   localparam [COUNT_W-1:0] ROOM_LIMIT = WORK_DEPTH - 2;
+  localparam [COUNT_W-1:0] BUSY_LIMIT = WORK_DEPTH - 3;
 
   // Work item fields shared by every port, then members and children
-  localparam COMMON_W = `KAY_SLOT_W + 1 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2
+  localparam COMMON_W = `KAY_SLOT_W + KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2
       + `KAY_SCALE_W + 1 + 8;
   localparam ITEM_W = COMMON_W + 2 * MM;
+  localparam AFTER_GROUP_W = COMMON_W - `KAY_SLOT_W - KIND_W - GROUP_W;
+
+  // Group marks are searched in blocks of 16
+  localparam BLOCK = 16;
+  localparam BLOCKS = GROUPS / BLOCK;
 
   // ==========================================================================
   // Member mask copy
   // ==========================================================================
 
-  wire              take = rep_valid && rep_ready;
-  wire [MASK_W-1:0] mask_word;
+  // The completion requests and the group busy items share the read port
+  wire               take;
+  wire               busy_go;
+  wire [GROUP_W-1:0] busy_group;
+  wire [ MASK_W-1:0] mask_word;
 
   kay_ram_1r1w #(
-      .DEPTH(`KAY_GROUPS),
+      .DEPTH(GROUPS),
       .WIDTH(MASK_W)
   ) u_masks (
       .clk    (clk),
       .wr_en  (rep_wr_valid),
       .wr_addr(rep_wr_group),
       .wr_data({rep_wr_children, rep_wr_port_members}),
-      .rd_en  (take),
-      .rd_addr(rep_group),
+      .rd_en  (take || busy_go),
+      .rd_addr(busy_go ? busy_group : rep_group),
       .rd_data(mask_word)
   );
 
@@ -128,7 +146,7 @@ module kay_replicator #(
 
   wire [COMMON_W-1:0] stage_common = {
     stage_slot_reg,
-    stage_kind_reg,
+    {{(KIND_W - 1) {1'b0}}, stage_kind_reg},
     stage_group_reg,
     stage_chunk_reg,
     stage_count_reg,
@@ -141,11 +159,189 @@ module kay_replicator #(
   wire [MM-1:0] stage_children = mask_word[PORTS*MM+:MM];
 
   // ==========================================================================
+  // Group busy marks
+  // ==========================================================================
+  // A refusal that held no NACK credit marks its group on its port. A mark set
+  // in the cycle it is served stays set, so the refusal gets a later NACK.
+
+  wire                      defer = dec_valid && !dec_credited
+      && ((dec_outcome == `KAY_RSN_BUSY) || (dec_outcome == `KAY_RSN_DRAINING));
+
+  reg [PORTS*GROUPS-1:0] mark_reg;
+  reg [PORTS-1:0] cand_valid_reg;
+  reg [PORTS*GROUP_W-1:0] cand_group_reg;
+  reg [PORTS*GROUP_W-1:0] pointer_reg;
+  reg [PORTS-1:0] served_reg;
+
+  wire [PORTS-1:0] busy_grant;
+  wire [PORTS-1:0] served = busy_grant & {PORTS{busy_go}};
+  wire [GROUPS-1:0] defer_group_hot;
+  wire [PORTS*GROUPS-1:0] mark_set;
+  wire [PORTS*GROUPS-1:0] mark_clear;
+  wire [PORTS-1:0] cand_found;
+  wire [PORTS*GROUP_W-1:0] cand_index;
+
+  // Lowest set bit of a 16-bit block
+  function [3:0] first_set;
+    input [BLOCK-1:0] bits;
+    integer k;
+    begin
+      first_set = 4'd0;
+      for (k = BLOCK - 1; k >= 0; k = k - 1) begin
+        if (bits[k]) begin
+          first_set = k[3:0];
+        end
+      end
+    end
+  endfunction
+
+  genvar g;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_defer
+      localparam [31:0] GROUP_VALUE = g;
+      assign defer_group_hot[g] = (dec_group == GROUP_VALUE[GROUP_W-1:0]);
+    end
+  endgenerate
+
+  genvar m;
+  generate
+    for (m = 0; m < PORTS; m = m + 1) begin : g_mark
+      localparam [31:0] PORT_VALUE = m;
+
+      wire [ GROUPS-1:0] marks = mark_reg[m*GROUPS+:GROUPS];
+      wire [GROUP_W-1:0] pointer = pointer_reg[m*GROUP_W+:GROUP_W];
+      wire [GROUP_W-1:0] cand_group = cand_group_reg[m*GROUP_W+:GROUP_W];
+      wire               defer_here = defer && (dec_port == PORT_VALUE[`KAY_PORT_W-1:0]);
+
+      // Set from the decision bus, cleared when the candidate is served
+      genvar b;
+      for (b = 0; b < GROUPS; b = b + 1) begin : g_bit
+        localparam [31:0] BIT_VALUE = b;
+        assign mark_set[m*GROUPS+b]   = defer_here && defer_group_hot[b];
+        assign mark_clear[m*GROUPS+b] = served[m] && (cand_group == BIT_VALUE[GROUP_W-1:0]);
+      end
+
+      // First mark at or after the pointer, two-level search
+      wire [  GROUPS-1:0] ahead = marks & ({GROUPS{1'b1}} << pointer);
+      wire [  BLOCKS-1:0] block_any;
+      wire [BLOCKS*4-1:0] block_first;
+
+      for (b = 0; b < BLOCKS; b = b + 1) begin : g_block
+        assign block_any[b] = |ahead[b*BLOCK+:BLOCK];
+        assign block_first[b*4+:4] = first_set(ahead[b*BLOCK+:BLOCK]);
+      end
+
+      wire [3:0] high = first_set(block_any);
+
+      assign cand_found[m] = |block_any;
+      assign cand_index[m*GROUP_W+:GROUP_W] = {high, block_first[high*4+:4]};
+    end
+  endgenerate
+
+  // The candidate lags the marks by one cycle, so a port just served sits
+  // out the next cycle. A search that finds nothing ahead restarts at zero.
+  integer mark_port;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_reg       <= {(PORTS * GROUPS) {1'b0}};
+      cand_valid_reg <= {PORTS{1'b0}};
+      pointer_reg    <= {(PORTS * GROUP_W) {1'b0}};
+      served_reg     <= {PORTS{1'b0}};
+    end else begin
+      mark_reg       <= (mark_reg & ~mark_clear) | mark_set;
+      cand_valid_reg <= cand_found;
+      served_reg     <= served;
+      for (mark_port = 0; mark_port < PORTS; mark_port = mark_port + 1) begin
+        if (served[mark_port]) begin
+          pointer_reg[mark_port*GROUP_W+:GROUP_W] <=
+              cand_group_reg[mark_port*GROUP_W+:GROUP_W] + 1'b1;
+        end else if (!cand_found[mark_port]) begin
+          pointer_reg[mark_port*GROUP_W+:GROUP_W] <= {GROUP_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cand_group_reg <= cand_index;
+  end
+
+  // ==========================================================================
+  // Read port turns
+  // ==========================================================================
+  // Completion requests and group busy items take turns on the mask read
+  // while both wait. A busy item also waits out a completion push, which the
+  // queue count does not show yet.
+
+  wire [PORTS-1:0] queue_room;
+  wire [PORTS-1:0] busy_room;
+  wire [PORTS-1:0] busy_request = cand_valid_reg & ~served_reg & busy_room
+      & {PORTS{!stage_valid_reg}};
+  wire busy_want = |busy_request;
+  reg busy_turn_reg;
+  reg [GROUP_W-1:0] busy_pick;
+  integer pick_port;
+
+  kay_rr_arb #(
+      .N(PORTS)
+  ) u_busy_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(busy_request),
+      .advance(busy_go),
+      .grant  (busy_grant)
+  );
+
+  always @(*) begin
+    busy_pick = {GROUP_W{1'b0}};
+    for (pick_port = 0; pick_port < PORTS; pick_port = pick_port + 1) begin
+      busy_pick = busy_pick
+          | ({GROUP_W{busy_grant[pick_port]}} & cand_group_reg[pick_port*GROUP_W+:GROUP_W]);
+    end
+  end
+
+  assign busy_group = busy_pick;
+  assign rep_ready  = (&queue_room) && !(busy_want && busy_turn_reg);
+  assign take       = rep_valid && rep_ready;
+  assign busy_go    = busy_want && !(rep_valid && !busy_turn_reg);
+
+  reg               busy_stage_valid_reg;
+  reg [  PORTS-1:0] busy_stage_port_reg;
+  reg [GROUP_W-1:0] busy_stage_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_turn_reg        <= 1'b0;
+      busy_stage_valid_reg <= 1'b0;
+    end else begin
+      if (take) begin
+        busy_turn_reg <= 1'b1;
+      end else if (busy_go) begin
+        busy_turn_reg <= 1'b0;
+      end
+      busy_stage_valid_reg <= busy_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (busy_go) begin
+      busy_stage_port_reg  <= busy_grant;
+      busy_stage_group_reg <= busy_group;
+    end
+  end
+
+  // A group busy item names only its group and members
+  wire [COMMON_W-1:0] busy_common = {
+    {`KAY_SLOT_W{1'b0}}, `KAY_WORK_GROUP_BUSY, busy_stage_group_reg, {AFTER_GROUP_W{1'b0}}
+  };
+
+  // ==========================================================================
   // Work queues, one per port
   // ==========================================================================
 
   wire [PORTS-1:0] has_members;
-  wire [PORTS-1:0] queue_room;
+  wire [PORTS-1:0] push_valid;
 
   // Always high because of the room rule, checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -160,27 +356,31 @@ module kay_replicator #(
       wire [COUNT_W-1:0] count;
 
       assign has_members[p] = |port_members;
+      assign push_valid[p] = (stage_valid_reg || (busy_stage_valid_reg && busy_stage_port_reg[p]))
+          && has_members[p];
 
       kay_fifo #(
           .WIDTH(ITEM_W),
           .DEPTH(WORK_DEPTH)
       ) u_work (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (stage_valid_reg && has_members[p]),
-          .in_ready (push_ready[p]),
-          .in_data  ({stage_common, port_members, stage_children & port_members}),
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(push_valid[p]),
+          .in_ready(push_ready[p]),
+          .in_data  (busy_stage_valid_reg ? {busy_common, port_members, {MM{1'b0}}} :
+              {stage_common, port_members, stage_children & port_members}),
           .out_valid(work_valid[p]),
           .out_ready(work_ready[p]),
-          .out_data (item),
-          .count    (count)
+          .out_data(item),
+          .count(count)
       );
 
       assign queue_room[p] = (count <= ROOM_LIMIT);
+      assign busy_room[p] = (count <= BUSY_LIMIT);
 
       assign {
         work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W],
-        work_kind[p],
+        work_kind[p*KIND_W+:KIND_W],
         work_group[p*`KAY_GROUP_W+:`KAY_GROUP_W],
         work_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W],
         work_count[p*`KAY_COUNT_W+:`KAY_COUNT_W],
@@ -194,8 +394,6 @@ module kay_replicator #(
 
     end
   endgenerate
-
-  assign rep_ready = &queue_room;
 
   // ==========================================================================
   // Per-slot copy tracking

@@ -27,6 +27,7 @@ module kay_tracker_decide #(
     input  wire [               1:0] ev_out_fmt,
     input  wire [  `KAY_SCALE_W-1:0] ev_out_scale,
     input  wire                      ev_sat_policy,
+    input  wire                      ev_credited,
     input  wire [   `KAY_SLOT_W-1:0] ev_slot,
     input  wire [  `KAY_ALLOC_W-1:0] ev_alloc,
     input  wire                      ev_force,
@@ -98,6 +99,7 @@ module kay_tracker_decide #(
     output wire [  `KAY_GROUP_W-1:0] dec_group,
     output wire [  `KAY_CHUNK_W-1:0] dec_chunk,
     output wire [   `KAY_RANK_W-1:0] dec_rank,
+    output wire                      dec_credited,
     // Allocation
     output wire                      alloc_valid,
     output wire [   `KAY_SLOT_W-1:0] alloc_slot,
@@ -500,6 +502,7 @@ module kay_tracker_decide #(
   reg [ALLOC_W-1:0] out_alloc_reg;
   reg [CHUNK_W-1:0] out_chunk_reg;
   reg [`KAY_RANK_W-1:0] dec_rank_reg;
+  reg dec_credited_reg;
   reg [COUNT_W-1:0] alloc_count_reg;
   reg [`KAY_TIMEOUT_W-1:0] alloc_timeout_reg;
   reg [1:0] alloc_out_fmt_reg;
@@ -517,6 +520,7 @@ module kay_tracker_decide #(
                             ev_alloc;
     out_chunk_reg <= ev_chunk;
     dec_rank_reg <= ev_rank;
+    dec_credited_reg <= ev_credited;
     alloc_count_reg <= ev_count;
     alloc_timeout_reg <= ev_timeout;
     alloc_out_fmt_reg <= ev_out_fmt;
@@ -537,6 +541,7 @@ module kay_tracker_decide #(
   assign dec_group        = out_group_reg;
   assign dec_chunk        = out_chunk_reg;
   assign dec_rank         = dec_rank_reg;
+  assign dec_credited     = dec_credited_reg;
 
   assign alloc_valid      = alloc_valid_reg;
   assign alloc_slot       = out_slot_reg;

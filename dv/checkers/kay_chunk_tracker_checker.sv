@@ -23,6 +23,7 @@ module kay_chunk_tracker_checker #(
     input logic [  PORTS*`KAY_GEN_W-1:0] desc_generation,
     input logic [ PORTS*MAX_MEMBERS-1:0] desc_members,
     input logic [PORTS*`KAY_QUOTA_W-1:0] desc_quota,
+    input logic [             PORTS-1:0] desc_credited,
     input logic                          ctl_valid,
     input logic                          ctl_ready,
     input logic                          ctl_op,
@@ -45,6 +46,7 @@ module kay_chunk_tracker_checker #(
     input logic [       `KAY_SLOT_W-1:0] dec_slot,
     input logic [      `KAY_ALLOC_W-1:0] dec_alloc,
     input logic [       `KAY_RANK_W-1:0] dec_rank,
+    input logic                          dec_credited,
     input logic                          alloc_valid,
     input logic [       `KAY_SLOT_W-1:0] alloc_slot,
     input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
@@ -100,8 +102,13 @@ module kay_chunk_tracker_checker #(
     end
   end
 
+  // The credit is left out of the held fields, because it may arrive while
+  // the descriptor waits
+  logic [PORTS-1:0] held_credited;
+
   always @(posedge clk) begin
     held <= rst_n ? (desc_valid & ~desc_ready) : '0;
+    held_credited <= desc_credited;
     for (int p = 0; p < PORTS; p++) held_fields[p] <= port_fields[p];
   end
 
@@ -109,6 +116,10 @@ module kay_chunk_tracker_checker #(
     a_desc_hold :
     assert property (held[p] |-> desc_valid[p] && port_fields[p] == held_fields[p])
     else $error("tracker: descriptor on port %0d withdrawn or changed", p);
+
+    a_desc_credit_kept :
+    assert property (held[p] && held_credited[p] |-> desc_credited[p])
+    else $error("tracker: descriptor on port %0d lost its credit while waiting", p);
 
     a_desc_ready :
     assert property (desc_ready[p] |-> desc_valid[p])
@@ -160,6 +171,13 @@ module kay_chunk_tracker_checker #(
   assert property (full_valid |-> dec_valid && dec_outcome == `KAY_RSN_ACCEPTED &&
                    dec_slot == full_slot && dec_alloc == full_alloc)
   else $error("tracker: last member without an accepting decision");
+
+  // A descriptor is decided four cycles after it is taken, with its credit
+  a_dec_credited :
+  assert property (|desc_ready |-> ##4 dec_valid && dec_credited == $past(
+      |(desc_ready & desc_credited), 4
+  ))
+  else $error("tracker: decision credited %0d against its descriptor", dec_credited);
 
   a_abort_alone :
   assert property (abort_valid |-> !dec_valid)

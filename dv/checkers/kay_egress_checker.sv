@@ -19,7 +19,7 @@ module kay_egress_checker #(
     input logic                    work_valid,
     input logic                    work_ready,
     input logic [ `KAY_SLOT_W-1:0] work_slot,
-    input logic                    work_kind,
+    input logic [ `KAY_WORK_W-1:0] work_kind,
     input logic [`KAY_GROUP_W-1:0] work_group,
     input logic [`KAY_CHUNK_W-1:0] work_chunk,
     input logic [`KAY_COUNT_W-1:0] work_count,
@@ -47,6 +47,7 @@ module kay_egress_checker #(
   default disable iff (!rst_n);
 
   wire [3:0] opcode = m_axis_tdata[`KAY_HDR_OPCODE];
+  wire [7:0] flags = m_axis_tdata[`KAY_HDR_FLAGS];
   wire       beat = m_axis_tvalid && m_axis_tready;
 
   // ==========================================================================
@@ -62,6 +63,11 @@ module kay_egress_checker #(
   a_work_members :
   assert property (work_valid |-> work_members != '0)
   else $error("%m: work item with no member on this port");
+
+  a_work_kind :
+  assert property (work_valid |-> work_kind inside {`KAY_WORK_RESULT, `KAY_WORK_ABORT,
+      `KAY_WORK_GROUP_BUSY})
+  else $error("%m: work item of kind %0d", work_kind);
 
   a_work_count :
   assert property (work_valid && work_kind ==
@@ -125,6 +131,13 @@ module kay_egress_checker #(
   assert property (m_axis_tvalid && header_next |-> opcode inside {`KAY_OP_RESULT,
       `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN})
   else $error("%m: header with opcode %0d", opcode);
+
+  a_all_chunks :
+  assert property (m_axis_tvalid && header_next && flags[`KAY_FLAG_ALL_CHUNKS] |->
+      opcode == `KAY_OP_NACK_BUSY && m_axis_tdata[`KAY_HDR_CHUNK] == '0 &&
+      m_axis_tdata[`KAY_HDR_COUNT] == '0 && m_axis_tdata[`KAY_HDR_FORMAT] == '0 &&
+      flags == 8'd1 << `KAY_FLAG_ALL_CHUNKS)
+  else $error("%m: all-chunks flag in header %h", m_axis_tdata[63:0]);
 
   a_nack_single :
   assert property (m_axis_tvalid && header_next && opcode != `KAY_OP_RESULT |-> m_axis_tlast)

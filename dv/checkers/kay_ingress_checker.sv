@@ -34,6 +34,7 @@ module kay_ingress_checker #(
     input logic [                      `KAY_COUNT_W-1:0] desc_count,
     input logic [                        `KAY_GEN_W-1:0] desc_generation,
     input logic [                       MAX_MEMBERS-1:0] desc_members,
+    input logic                                          desc_credited,
     input logic                                          rec_valid,
     input logic [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     input logic                                          credit_tracker,
@@ -113,9 +114,20 @@ module kay_ingress_checker #(
   assert property (credit_reg <= CREDITS)
   else $error("ingress %0d: %0d credits", PORT_INDEX, credit_reg);
 
-  a_credit_taken :
-  assert property (desc_valid |-> credit_reg != 0)
-  else $error("ingress %0d: descriptor offered with no credit", PORT_INDEX);
+  a_credited :
+  assert property (desc_valid |-> desc_credited == (credit_reg != 0))
+  else
+    $error(
+        "ingress %0d: descriptor credited %0d with %0d credits",
+        PORT_INDEX,
+        desc_credited,
+        credit_reg
+    );
+
+  // A waiting descriptor may gain a credit, never lose it
+  a_credit_kept :
+  assert property (rst_n && desc_valid && !desc_ready && desc_credited |=> desc_credited)
+  else $error("ingress %0d: waiting descriptor lost its credit", PORT_INDEX);
 
   a_credit_return :
   assert property (credit_tracker || credit_egress |-> credit_reg < CREDITS)

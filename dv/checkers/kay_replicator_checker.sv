@@ -10,29 +10,48 @@ module kay_replicator_checker #(
     parameter int SLOTS       = 64,
     parameter int MAX_MEMBERS = 64
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         rep_valid,
-    input logic                         rep_ready,
-    input logic [      `KAY_SLOT_W-1:0] rep_slot,
-    input logic [     `KAY_ALLOC_W-1:0] rep_alloc,
-    input logic                         rep_kind,
-    input logic [     `KAY_GROUP_W-1:0] rep_group,
-    input logic [     `KAY_CHUNK_W-1:0] rep_chunk,
-    input logic [     `KAY_COUNT_W-1:0] rep_count,
-    input logic                         stage_valid_reg,
-    input logic [      `KAY_SLOT_W-1:0] stage_slot_reg,
-    input logic [            PORTS-1:0] has_members,
-    input logic [            PORTS-1:0] push_ready,
-    input logic [            SLOTS-1:0] busy_reg,
-    input logic [      SLOTS*PORTS-1:0] pending_reg,
-    input logic [            PORTS-1:0] copy_taken_valid,
-    input logic [PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
-    input logic                         free_valid,
-    input logic                         free_ready,
-    input logic [      `KAY_SLOT_W-1:0] free_slot,
-    input logic [     `KAY_ALLOC_W-1:0] free_alloc,
-    input logic                         free_completed
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          rep_valid,
+    input logic                          rep_ready,
+    input logic [       `KAY_SLOT_W-1:0] rep_slot,
+    input logic [      `KAY_ALLOC_W-1:0] rep_alloc,
+    input logic                          rep_kind,
+    input logic [      `KAY_GROUP_W-1:0] rep_group,
+    input logic [      `KAY_CHUNK_W-1:0] rep_chunk,
+    input logic [      `KAY_COUNT_W-1:0] rep_count,
+    input logic                          dec_valid,
+    input logic [       `KAY_PORT_W-1:0] dec_port,
+    input logic [      `KAY_GROUP_W-1:0] dec_group,
+    input logic                          defer,
+    input logic                          take,
+    input logic                          busy_go,
+    input logic [             PORTS-1:0] busy_grant,
+    input logic [ PORTS*`KAY_GROUPS-1:0] mark_reg,
+    input logic [             PORTS-1:0] cand_valid_reg,
+    input logic [PORTS*`KAY_GROUP_W-1:0] cand_group_reg,
+    input logic [             PORTS-1:0] served_reg,
+    input logic                          stage_valid_reg,
+    input logic [       `KAY_SLOT_W-1:0] stage_slot_reg,
+    input logic                          busy_stage_valid_reg,
+    input logic [             PORTS-1:0] push_valid,
+    input logic [             PORTS-1:0] push_ready,
+    input logic [             PORTS-1:0] work_valid,
+    input logic [ PORTS*`KAY_WORK_W-1:0] work_kind,
+    input logic [ PORTS*`KAY_SLOT_W-1:0] work_slot,
+    input logic [PORTS*`KAY_CHUNK_W-1:0] work_chunk,
+    input logic [PORTS*`KAY_COUNT_W-1:0] work_count,
+    input logic [           PORTS*8-1:0] work_flags,
+    input logic [ PORTS*MAX_MEMBERS-1:0] work_children,
+    input logic [             SLOTS-1:0] busy_reg,
+    input logic [       SLOTS*PORTS-1:0] pending_reg,
+    input logic [             PORTS-1:0] copy_taken_valid,
+    input logic [ PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
+    input logic                          free_valid,
+    input logic                          free_ready,
+    input logic [       `KAY_SLOT_W-1:0] free_slot,
+    input logic [      `KAY_ALLOC_W-1:0] free_alloc,
+    input logic                          free_completed
 );
 
   default clocking cb @(posedge clk);
@@ -66,13 +85,61 @@ module kay_replicator_checker #(
   else $error("%m: result with count 0");
 
   // ==========================================================================
+  // Group busy marks and the shared mask read
+  // ==========================================================================
+
+  localparam int GROUPS = `KAY_GROUPS;
+
+  a_defer_port :
+  assert property (defer |-> dec_valid && dec_port < PORTS)
+  else $error("%m: refusal without a credit on port %0d", dec_port);
+
+  // A mark set in the cycle it is served stays set
+  a_mark_set :
+  assert property (defer |=> mark_reg[$past(dec_port)*GROUPS+$past(dec_group)])
+  else $error("%m: group %0d not marked on port %0d", $past(dec_group), $past(dec_port));
+
+  a_read_once :
+  assert property (!(take && busy_go))
+  else $error("%m: completion request and group busy item read the masks together");
+
+  a_busy_grant :
+  assert property (busy_go |-> $onehot(busy_grant))
+  else $error("%m: group busy grant %b", busy_grant);
+
+  a_stage_once :
+  assert property (!(stage_valid_reg && busy_stage_valid_reg))
+  else $error("%m: two work items staged together");
+
+  // A waiting completion request gets the next turn
+  a_turns :
+  assert property (rep_valid && busy_go |=> !(rep_valid && busy_go))
+  else $error("%m: two group busy items passed a waiting completion request");
+
+  // ==========================================================================
   // Work queues
   // ==========================================================================
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
+    wire [`KAY_WORK_W-1:0] kind = work_kind[p*`KAY_WORK_W+:`KAY_WORK_W];
+
+    // The candidate names a marked group, but for the cycle after it is served
+    a_cand_marked :
+    assert property (cand_valid_reg[p] && !served_reg[p] |->
+        mark_reg[p*GROUPS+cand_group_reg[p*`KAY_GROUP_W+:`KAY_GROUP_W]])
+    else $error("%m: port %0d candidate names an unmarked group", p);
+
     a_push_room :
-    assert property (stage_valid_reg && has_members[p] |-> push_ready[p])
+    assert property (push_valid[p] |-> push_ready[p])
     else $error("%m: work item for port %0d dropped on a full queue", p);
+
+    a_busy_fields :
+    assert property (work_valid[p] && kind == `KAY_WORK_GROUP_BUSY |->
+        work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] == '0 &&
+        work_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W] == '0 &&
+        work_count[p*`KAY_COUNT_W+:`KAY_COUNT_W] == '0 && work_flags[p*8+:8] == '0 &&
+        work_children[p*MAX_MEMBERS+:MAX_MEMBERS] == '0)
+    else $error("%m: group busy item for port %0d with slot, chunk, count or flags", p);
 
     a_taken_owed :
     assert property (copy_taken_valid[p] |->
