@@ -24,6 +24,7 @@ module tb_egress;
   localparam int LINE_RATE_CHUNKS = 12;
   localparam int RANDOM_CHUNKS = 60;
   localparam int DRAIN_LIMIT = 200000;
+  localparam int GROUPS = `KAY_GROUPS;
 
   // Group roles in the tables below
   localparam int G_ALL = 0;
@@ -67,7 +68,7 @@ module tb_egress;
   wire  [             PORTS-1:0] work_valid;
   wire  [             PORTS-1:0] work_ready;
   wire  [ PORTS*`KAY_SLOT_W-1:0] work_slot;
-  wire  [             PORTS-1:0] work_kind;
+  wire  [ PORTS*`KAY_WORK_W-1:0] work_kind;
   wire  [PORTS*`KAY_GROUP_W-1:0] work_group;
   wire  [PORTS*`KAY_CHUNK_W-1:0] work_chunk;
   wire  [PORTS*`KAY_COUNT_W-1:0] work_count;
@@ -99,6 +100,7 @@ module tb_egress;
   logic [      `KAY_GROUP_W-1:0] dec_group = '0;
   logic [      `KAY_CHUNK_W-1:0] dec_chunk = '0;
   logic [       `KAY_RANK_W-1:0] dec_rank = '0;
+  logic                          dec_credited = 1'b0;
   wire  [             PORTS-1:0] credit_egress;
 
   wire  [      PORTS*DATA_W-1:0] m_axis_tdata;
@@ -143,6 +145,11 @@ module tb_egress;
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
+      .dec_valid          (dec_valid),
+      .dec_port           (dec_port),
+      .dec_outcome        (dec_outcome),
+      .dec_group          (dec_group),
+      .dec_credited       (dec_credited),
       .work_valid         (work_valid),
       .work_ready         (work_ready),
       .work_slot          (work_slot),
@@ -195,7 +202,7 @@ module tb_egress;
         .work_valid      (work_valid[port]),
         .work_ready      (work_ready[port]),
         .work_slot       (work_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
-        .work_kind       (work_kind[port]),
+        .work_kind       (work_kind[port*`KAY_WORK_W+:`KAY_WORK_W]),
         .work_group      (work_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
         .work_chunk      (work_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
         .work_count      (work_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
@@ -216,6 +223,7 @@ module tb_egress;
         .dec_group       (dec_group),
         .dec_chunk       (dec_chunk),
         .dec_rank        (dec_rank),
+        .dec_credited    (dec_credited),
         .credit_egress   (credit_egress[port]),
         .m_axis_tdata    (m_axis_tdata[port*DATA_W+:DATA_W]),
         .m_axis_tkeep    (m_axis_tkeep[port*LANES+:LANES]),
@@ -413,6 +421,8 @@ module tb_egress;
   int                         seen_corr             [PORTS];
   int                         seen_uncorr           [PORTS];
   int                         seen_credit           [PORTS];
+  int                         expect_copies         [PORTS];
+  int                         seen_copies           [PORTS];
   int                         packets_done          [PORTS];
 
   bit      [`KAY_ALLOC_W-1:0] slot_alloc            [SLOTS];
@@ -557,6 +567,7 @@ module tb_egress;
       bit first;
       if (group_mask[g][p] == '0) continue;
       slot_pending[slot][p] = 1'b1;
+      expect_copies[p]++;
       first = 1'b1;
       for (int rank = 0; rank < MM; rank++) begin
         if (!group_mask[g][p][rank]) continue;
@@ -603,18 +614,22 @@ module tb_egress;
   endtask
 
   // ==========================================================================
-  // Decision bus: busy and draining NACKs within the ingress credits
+  // Decision bus: busy and draining NACKs within the ingress credits, and
+  // refusals without a credit, which mark their group on the port
   // ==========================================================================
 
   int      credits          [PORTS];
   int      nack_rate = 0;
+  int      defer_pct = 0;
   bit      nack_hold = 1'b0;
+  int      defers_sent = 0;
 
   packet_t dec_q            [    $];
   int      dec_port_q       [    $];
   int      dec_outcome_q    [    $];
+  bit      dec_credited_q   [    $];
 
-  task automatic decide(input int p, input int outcome);
+  task automatic decide(input int p, input int outcome, input bit credited = 1'b1);
     packet_t packet;
     packet       = '{default: 0};
     packet.group = $urandom;
@@ -623,6 +638,7 @@ module tb_egress;
     dec_q.push_back(packet);
     dec_port_q.push_back(p);
     dec_outcome_q.push_back(outcome);
+    dec_credited_q.push_back(credited);
     if (outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) begin
       packet.opcode = (outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY : `KAY_OP_NACK_DRAIN;
       nack_q[p].push_back(packet);
@@ -631,15 +647,30 @@ module tb_egress;
     end
   endtask
 
+  // A refusal without a credit names one of the loaded groups
+  task automatic defer(input int p, input int g, input int outcome);
+    packet_t packet;
+    packet       = '{default: 0};
+    packet.group = group_id[g];
+    packet.chunk = $urandom;
+    packet.rank  = $urandom;
+    dec_q.push_back(packet);
+    dec_port_q.push_back(p);
+    dec_outcome_q.push_back(outcome);
+    dec_credited_q.push_back(1'b0);
+    defers_sent++;
+  endtask
+
   // One decision per cycle
   always @(posedge clk) begin
     if (dec_q.size() != 0) begin
-      dec_valid   <= 1'b1;
-      dec_port    <= dec_port_q.pop_front();
-      dec_outcome <= dec_outcome_q.pop_front();
-      dec_group   <= dec_q[0].group;
-      dec_chunk   <= dec_q[0].chunk;
-      dec_rank    <= dec_q[0].rank;
+      dec_valid    <= 1'b1;
+      dec_port     <= dec_port_q.pop_front();
+      dec_outcome  <= dec_outcome_q.pop_front();
+      dec_credited <= dec_credited_q.pop_front();
+      dec_group    <= dec_q[0].group;
+      dec_chunk    <= dec_q[0].chunk;
+      dec_rank     <= dec_q[0].rank;
       void'(dec_q.pop_front());
     end else begin
       dec_valid <= 1'b0;
@@ -672,10 +703,87 @@ module tb_egress;
           2: outcome = `KAY_RSN_ACCEPTED;
           default: outcome = `KAY_RSN_LATE;
         endcase
-        if ((outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) && credits[p] == 0) begin
-          outcome = `KAY_RSN_DUPLICATE;
+        if ((outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) &&
+            (credits[p] == 0 || $urandom_range(
+                99
+            ) < defer_pct)) begin
+          defer(p, $urandom_range(GROUPS_USED - 1), outcome);
+        end else if (outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) begin
+          decide(p, outcome);
+        end else begin
+          // Other outcomes may come with or without a credit
+          decide(p, outcome, $urandom_range(1));
         end
-        decide(p, outcome);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Group busy marks, against the replicator's own
+  // ==========================================================================
+  // The model applies every refusal without a credit and every serve seen in
+  // the replicator, the refusal winning, and must equal the marks in every
+  // cycle. A serve owes one all-chunks busy NACK to each member of the group
+  // on the port, in ascending rank.
+
+  bit      [PORTS*GROUPS-1:0] model_mark = '0;
+  packet_t                    busy_q               [PORTS] [$];
+  int                         expect_all_chunks    [PORTS];
+  int                         seen_all_chunks      [PORTS];
+  int                         serves = 0;
+  int                         empty_serves = 0;
+  int                         collisions = 0;
+  bit                         mark_mismatch = 1'b0;
+
+  function automatic int group_index(input int id);
+    for (int g = 0; g < GROUPS_USED; g++) begin
+      if (group_id[g] == id) return g;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_mark = '0;
+    end else begin
+      if (u_replicator.mark_reg !== model_mark && !mark_mismatch) begin
+        fail("replicator group marks differ from the model");
+        mark_mismatch = 1'b1;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (u_replicator.served[p]) begin
+          int id;
+          int g;
+          int members;
+          packet_t packet;
+          id = u_replicator.cand_group_reg[p*`KAY_GROUP_W+:`KAY_GROUP_W];
+          g  = group_index(id);
+          if (!model_mark[p*GROUPS+id] || g < 0) begin
+            fail($sformatf("port %0d: group %0d served without a mark", p, id));
+          end
+          model_mark[p*GROUPS+id] = 1'b0;
+          serves++;
+          members = 0;
+          for (int rank = 0; rank < MM && g >= 0; rank++) begin
+            if (!group_mask[g][p][rank]) continue;
+            packet        = '{default: 0};
+            packet.opcode = `KAY_OP_NACK_BUSY;
+            packet.group  = id;
+            packet.rank   = rank;
+            busy_q[p].push_back(packet);
+            expect_all_chunks[p]++;
+            members++;
+          end
+          if (members == 0) empty_serves++;
+        end
+      end
+      if (dec_valid && !dec_credited &&
+          (dec_outcome == `KAY_RSN_BUSY || dec_outcome == `KAY_RSN_DRAINING)) begin
+        if (u_replicator.served[dec_port] &&
+            u_replicator.cand_group_reg[dec_port*`KAY_GROUP_W+:`KAY_GROUP_W] == dec_group) begin
+          collisions++;
+        end
+        model_mark[dec_port*GROUPS+dec_group] = 1'b1;
       end
     end
   end
@@ -721,6 +829,26 @@ module tb_egress;
         opcode
     );
     packets_done[p]++;
+
+    // All-chunks busy NACKs, in serve order and ascending rank
+    if (opcode == `KAY_OP_NACK_BUSY && flags[`KAY_FLAG_ALL_CHUNKS]) begin
+      seen_all_chunks[p]++;
+      if (busy_q[p].size() == 0) begin
+        fail({where, ": all-chunks NACK not expected"});
+        return;
+      end
+      want = busy_q[p].pop_front();
+      if (mon_header[p][`KAY_HDR_GROUP] != want.group || mon_header[p][`KAY_HDR_RANK] != want.rank)
+      begin
+        fail($sformatf(
+             "%s: expected all-chunks NACK group %0d rank %0d", where, want.group, want.rank));
+      end
+      if (mon_header[p][`KAY_HDR_CHUNK] != 0 || fmt != 0 || count != 0 ||
+          flags != (8'd1 << `KAY_FLAG_ALL_CHUNKS) || mon_beats[p] != 0) begin
+        fail({where, ": all-chunks NACK with chunk, format, count, other flags or payload"});
+      end
+      return;
+    end
 
     // Busy and draining NACKs, in decision order
     if (opcode == `KAY_OP_NACK_BUSY || opcode == `KAY_OP_NACK_DRAIN) begin
@@ -892,6 +1020,7 @@ module tb_egress;
         if (ecc_uncorr[p]) seen_uncorr[p]++;
         if (copy_taken_valid[p]) begin
           int s;
+          seen_copies[p]++;
           s = copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W];
           if (s >= SLOTS || !slot_busy[s] || !slot_pending[s][p]) begin
             fail($sformatf("port %0d: copy taken for slot %0d that owes none", p, s));
@@ -969,9 +1098,11 @@ module tb_egress;
 
   function automatic bit traffic_left();
     for (int p = 0; p < PORTS; p++) begin
-      if (expect_q[p].size() != 0 || nack_q[p].size() != 0 || mon_inside[p]) return 1'b1;
+      if (expect_q[p].size() != 0 || nack_q[p].size() != 0 || busy_q[p].size() != 0 ||
+          mon_inside[p])
+        return 1'b1;
     end
-    return slots_in_use != 0;
+    return slots_in_use != 0 || model_mark != '0 || dec_q.size() != 0;
   endfunction
 
   task automatic drain(input string step);
@@ -983,16 +1114,18 @@ module tb_egress;
     end
     if (traffic_left()) begin
       for (int p = 0; p < PORTS; p++) begin
-        if (expect_q[p].size() != 0 || nack_q[p].size() != 0) begin
+        if (expect_q[p].size() != 0 || nack_q[p].size() != 0 || busy_q[p].size() != 0) begin
           fail($sformatf(
-               "%s: port %0d still owes %0d packets and %0d NACKs",
+               "%s: port %0d still owes %0d packets, %0d NACKs and %0d all-chunks NACKs",
                step,
                p,
                expect_q[p].size(),
-               nack_q[p].size()
+               nack_q[p].size(),
+               busy_q[p].size()
                ));
         end
       end
+      if (model_mark != '0) fail($sformatf("%s: group marks never served", step));
       fail($sformatf("%s: %0d slots never freed", step, slots_in_use));
     end
   endtask
@@ -1076,6 +1209,7 @@ module tb_egress;
     // Random traffic with backpressure, NACKs, aborts and ECC errors
     begin
       nack_rate      = 6;
+      defer_pct      = 20;
       free_ready_pct = 70;
       for (int p = 0; p < PORTS; p++) ready_pct[p] = 40 + $urandom_range(60);
       for (int chunk = 0; chunk < RANDOM_CHUNKS; chunk++) begin
@@ -1099,6 +1233,7 @@ module tb_egress;
       end
       drain("random");
       nack_rate = 0;
+      defer_pct = 0;
     end
 
     // Port 0 held: its NACKs wait, other ports keep going
@@ -1113,8 +1248,24 @@ module tb_egress;
       for (int n = 0; n < 8; n++) begin
         decide(0, (n % 3 == 0) ? `KAY_RSN_DRAINING : `KAY_RSN_BUSY);
       end
+
       send_chunk(`KAY_WORK_RESULT, G_PORT0, 5, ERR_NONE);
       send_chunk(`KAY_WORK_ABORT, G_PORT0, 6, ERR_NONE);
+
+      // With the credits out, refusals mark their groups, once each however
+      // often they are refused. G_NOT0 has no member on port 0. Marks set
+      // again after their serve fill the port's queues with group busy items,
+      // which must leave room for the completions of the other ports.
+      for (int n = 0; n < 3; n++) defer(0, G_PORT0, `KAY_RSN_BUSY);
+      defer(0, G_ALL, `KAY_RSN_DRAINING);
+      defer(0, G_NOT0, `KAY_RSN_BUSY);
+      defer(0, G_RAND1, `KAY_RSN_BUSY);
+      defer(0, G_PORT0, `KAY_RSN_DRAINING);
+      for (int n = 0; n < 12; n++) begin
+        repeat (8) @(posedge clk);
+        defer(0, (n % 2 == 0) ? G_PORT0 : G_LINE, `KAY_RSN_BUSY);
+      end
+      repeat (20) @(posedge clk);
       for (int chunk = 0; chunk < 4; chunk++) begin
         send_chunk(`KAY_WORK_RESULT, G_NOT0, 7 + chunk, ERR_NONE);
       end
@@ -1129,6 +1280,10 @@ module tb_egress;
       end
       repeat (50) @(posedge clk);
       if (packets_done[0] != held) fail("port 0 sent while held");
+      // A mark may already be served into the work queue, but nothing leaves
+      if (model_mark[group_id[G_PORT0]] != 1'b1 && busy_q[0].size() == 0) begin
+        fail("port 0 owes no all-chunks NACK while it is held");
+      end
       for (int p = 1; p < PORTS; p++) begin
         if (expect_q[p].size() != 0) begin
           fail($sformatf("port %0d: %0d packets stuck behind the held port 0", p, expect_q[p].size()
@@ -1139,6 +1294,26 @@ module tb_egress;
       drain("held port");
       nack_hold = 1'b0;
       $display("held port: %0d packets sent after release", packets_done[0] - held);
+    end
+
+    // Refusals without a credit in every cycle, against serves of the same
+    // mark, with results going out on the same ports
+    begin
+      int port;
+      int prior;
+      port  = 1;
+      prior = collisions;
+      set_ready(100);
+      for (int n = 0; n < 300; n++) begin
+        defer(port, G_LINE, (n % 2 == 0) ? `KAY_RSN_BUSY : `KAY_RSN_DRAINING);
+        if (n % 40 == 0) defer((port + 1) % PORTS, G_RAND2, `KAY_RSN_BUSY);
+      end
+      for (int chunk = 0; chunk < 6; chunk++) begin
+        send_chunk(`KAY_WORK_RESULT, G_LINE, chunk % 4, ERR_NONE);
+      end
+      drain("collisions");
+      if (collisions == prior) fail("no refusal met the serve of its own mark");
+      $display("collisions: %0d refusals met a serve of their mark", collisions - prior);
     end
 
     // Totals
@@ -1162,16 +1337,23 @@ module tb_egress;
              expect_abort[p]
              ));
       end
-      if (seen_nack[p] != expect_nack[p] || ev_nack_count[p] != expect_nack[p]
+      if (seen_nack[p] != expect_nack[p] || seen_all_chunks[p] != expect_all_chunks[p]
+          || ev_nack_count[p] != expect_nack[p] + expect_all_chunks[p]
           || seen_credit[p] != expect_nack[p]) begin
         fail($sformatf(
-             "port %0d: %0d NACKs seen, %0d events, %0d credits, %0d expected",
+             "port %0d: %0d+%0d NACKs seen, %0d events, %0d credits, %0d+%0d expected",
              p,
              seen_nack[p],
+             seen_all_chunks[p],
              ev_nack_count[p],
              seen_credit[p],
-             expect_nack[p]
+             expect_nack[p],
+             expect_all_chunks[p]
              ));
+      end
+      if (seen_copies[p] != expect_copies[p]) begin
+        fail($sformatf(
+             "port %0d: %0d copies reported, %0d expected", p, seen_copies[p], expect_copies[p]));
       end
       if (seen_flagged[p] != expect_flagged[p] || ev_ecc_count[p] != expect_flagged[p]) begin
         fail($sformatf(
@@ -1194,6 +1376,9 @@ module tb_egress;
       end
     end
     if (frees_seen != reps_sent) fail($sformatf("%0d frees for %0d chunks", frees_seen, reps_sent));
+    if (empty_serves == 0) fail("no group mark was served on a port without members");
+    $display("%0d refusals without a credit, %0d marks served, %0d on a port without members",
+             defers_sent, serves, empty_serves);
 
     $display("%0d chunks, %0d frees, results per port %p", reps_sent, frees_seen, seen_result);
     if (errors == 0) $display("TEST PASSED");

@@ -94,6 +94,7 @@ module tb_ingress;
   wire [1:0] desc_out_fmt;
   wire [`KAY_SCALE_W-1:0] desc_out_scale;
   wire desc_sat_policy;
+  wire desc_credited;
   wire rec_valid;
   wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks;
   wire [`KAY_COUNT_W-1:0] rec_count;
@@ -186,6 +187,7 @@ module tb_ingress;
       .desc_out_fmt     (desc_out_fmt),
       .desc_out_scale   (desc_out_scale),
       .desc_sat_policy  (desc_sat_policy),
+      .desc_credited    (desc_credited),
       .rec_valid        (rec_valid),
       .rec_blocks       (rec_blocks),
       .rec_count        (rec_count),
@@ -764,6 +766,8 @@ module tb_ingress;
   int descriptors = 0;
   int drops = 0;
   int credits_out = 0;
+  int credits_held = 0;
+  int uncredited = 0;
 
   always @(posedge clk) begin
     cycle++;
@@ -857,23 +861,36 @@ module tb_ingress;
     end
   endfunction
 
-  // Decisions and credits
+  // Decisions and credits. credits_held follows the credits the design has
+  // counted out, and credits_out those whose return is still to be driven.
+  // A descriptor without a credit gets no return.
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_ready <= 1'b0;
       credit_tracker <= 1'b0;
       credit_egress <= 1'b0;
+      credits_held = 0;
     end else begin
+      if (desc_valid && desc_credited !== (credits_held < CREDITS)) begin
+        fail($sformatf("descriptor credited %b with %0d credits held", desc_credited, credits_held
+             ));
+      end
       if (desc_valid && desc_ready) begin
         descriptors++;
-        credits_out++;
         check_descriptor();
-        if ($urandom_range(3) != 0) begin
-          tracker_returns.push_back(cycle + $urandom_range(6) + 1);
+        if (desc_credited) begin
+          credits_out++;
+          credits_held++;
+          if ($urandom_range(3) != 0) begin
+            tracker_returns.push_back(cycle + $urandom_range(6) + 1);
+          end else begin
+            egress_returns.push_back(cycle + $urandom_range(40) + 5);
+          end
         end else begin
-          egress_returns.push_back(cycle + $urandom_range(40) + 5);
+          uncredited++;
         end
       end
+      credits_held = credits_held - credit_tracker - credit_egress;
       if (drop_valid) begin
         drops++;
         check_drop();
@@ -1032,7 +1049,8 @@ module tb_ingress;
     release_queue.delete();
     tracker_returns.delete();
     egress_returns.delete();
-    credits_out = 0;
+    credits_out  = 0;
+    credits_held = 0;
   endtask
 
   // A packet presented in the first cycle after reset must be taken then
@@ -1238,35 +1256,53 @@ module tb_ingress;
     end
   endtask
 
-  // Step 5: credits run out, the head waits, then the headers stop
+  // Step 5: credits run out and the descriptors keep flowing without one
   task automatic step_credits();
     int prior;
+    int prior_uncredited;
+    int total;
+    total = 2 * CREDITS + PENDING + 2;
     hold_credits = 1'b1;
     desc_ready_percent = 100;
     prior = descriptors;
-    for (int index = 0; index < CREDITS + PENDING + 2; index++) begin
+    prior_uncredited = uncredited;
+    for (int index = 0; index < total; index++) begin
       send_packet(good_packet(1, 0, LANES));
     end
     wait_cycles(200);
-    if (descriptors - prior != CREDITS) begin
-      fail($sformatf("%0d descriptors with %0d credits", descriptors - prior, CREDITS));
+    if (descriptors - prior != total) begin
+      fail($sformatf(
+           "%0d of %0d descriptors passed with the credits held", descriptors - prior, total));
     end
-    if (desc_valid) begin
-      fail("descriptor offered with no credit left");
+    if (uncredited - prior_uncredited != total - CREDITS) begin
+      fail($sformatf(
+           "%0d descriptors without a credit, expected %0d",
+           uncredited - prior_uncredited,
+           total - CREDITS
+           ));
     end
-    if (!(tvalid && !tready)) begin
-      fail("tready still high with every pending entry taken");
+    if (u_ingress.credit_reg != 0 || desc_valid) begin
+      fail($sformatf("%0d credits left, descriptor valid %b", u_ingress.credit_reg, desc_valid));
     end
-    if (u_ingress.reserved_reg != PENDING) begin
-      fail($sformatf("%0d entries reserved while credits are held", u_ingress.reserved_reg));
+    if (send_queue.size() != 0 || presenting) begin
+      fail("tready held low while the credits are out");
     end
+
+    // Without a credit the tracker side still takes its time
+    desc_ready_percent = 30;
+    prior = descriptors;
+    for (int index = 0; index < CREDITS; index++) begin
+      send_packet(good_packet(1, 1, LANES));
+    end
+    drain("uncredited");
+    if (descriptors - prior != CREDITS || u_ingress.credit_reg != 0) begin
+      fail("descriptors without a credit were lost or took one");
+    end
+
     hold_credits = 1'b0;
     desc_ready_percent = 70;
     drain("credits");
     check_idle("credits");
-    if (descriptors - prior != CREDITS + PENDING + 2) begin
-      fail("packets lost after credits returned");
-    end
   endtask
 
   // Step 6: with no free block, ready falls exactly where a block is needed

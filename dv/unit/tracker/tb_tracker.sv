@@ -90,6 +90,7 @@ module tb_tracker #(
   logic [PORTS*2-1:0] desc_out_fmt = '0;
   logic [PORTS*`KAY_SCALE_W-1:0] desc_out_scale = '0;
   logic [PORTS-1:0] desc_sat_policy = '0;
+  logic [PORTS-1:0] desc_credited = '0;
 
   logic ctl_valid = 1'b0;
   wire ctl_ready;
@@ -133,6 +134,7 @@ module tb_tracker #(
   wire [`KAY_GROUP_W-1:0] dec_group;
   wire [`KAY_CHUNK_W-1:0] dec_chunk;
   wire [`KAY_RANK_W-1:0] dec_rank;
+  wire dec_credited;
   wire alloc_valid;
   wire [`KAY_SLOT_W-1:0] alloc_slot;
   wire [`KAY_ALLOC_W-1:0] alloc_alloc;
@@ -195,6 +197,7 @@ module tb_tracker #(
       .desc_out_fmt    (desc_out_fmt),
       .desc_out_scale  (desc_out_scale),
       .desc_sat_policy (desc_sat_policy),
+      .desc_credited   (desc_credited),
       .ctl_valid       (ctl_valid),
       .ctl_ready       (ctl_ready),
       .ctl_op          (ctl_op),
@@ -223,6 +226,7 @@ module tb_tracker #(
       .dec_group       (dec_group),
       .dec_chunk       (dec_chunk),
       .dec_rank        (dec_rank),
+      .dec_credited    (dec_credited),
       .alloc_valid     (alloc_valid),
       .alloc_slot      (alloc_slot),
       .alloc_alloc     (alloc_alloc),
@@ -314,6 +318,7 @@ module tb_tracker #(
     bit [1:0]  out_fmt;
     bit [6:0]  out_scale;
     bit        sat_policy;
+    bit        credited;
     int        expect_outcome;
     int        job;
   } desc_t;
@@ -555,21 +560,27 @@ module tb_tracker #(
     return (rank + group) % PORTS;
   endfunction
 
+  // Every fourth descriptor comes without a NACK credit, which the tracker
+  // only carries to the decision. A counter keeps the random stream as it was.
+  int desc_serial = 0;
+
   function automatic desc_t make_desc(input int group, input bit [15:0] chunk, input int rank,
                                       input int count);
     desc_t d;
-    d.opcode         = `KAY_OP_CONTRIB;
-    d.group          = group[7:0];
-    d.chunk          = chunk;
-    d.rank           = rank[5:0];
-    d.count          = count[11:0];
-    d.generation     = host[group].generation;
-    d.members        = host[group].members;
-    d.quota          = host[group].quota[6:0];
-    d.timeout        = host[group].timeout[23:0];
-    d.out_fmt        = host[group].out_fmt;
-    d.out_scale      = host[group].out_scale;
-    d.sat_policy     = host[group].sat_policy;
+    d.opcode     = `KAY_OP_CONTRIB;
+    d.group      = group[7:0];
+    d.chunk      = chunk;
+    d.rank       = rank[5:0];
+    d.count      = count[11:0];
+    d.generation = host[group].generation;
+    d.members    = host[group].members;
+    d.quota      = host[group].quota[6:0];
+    d.timeout    = host[group].timeout[23:0];
+    d.out_fmt    = host[group].out_fmt;
+    d.out_scale  = host[group].out_scale;
+    d.sat_policy = host[group].sat_policy;
+    d.credited   = (desc_serial % 4 != 3);
+    desc_serial++;
     d.expect_outcome = ANY;
     d.job            = -1;
     return d;
@@ -773,6 +784,16 @@ module tb_tracker #(
            d.group,
            d.chunk,
            d.rank
+           ));
+    if (dec_credited != d.credited)
+      fail($sformatf(
+           "group %0d chunk %0d rank %0d port %0d: decision credited %0d, descriptor %0d",
+           d.group,
+           d.chunk,
+           d.rank,
+           e.port,
+           dec_credited,
+           d.credited
            ));
     if (dec_outcome != outcome)
       fail($sformatf(
@@ -1479,6 +1500,7 @@ module tb_tracker #(
           desc_out_fmt[p*2+:2] <= d.out_fmt;
           desc_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W] <= d.out_scale;
           desc_sat_policy[p] <= d.sat_policy;
+          desc_credited[p] <= d.credited;
         end else begin
           desc_valid[p] <= 1'b0;
         end
