@@ -68,9 +68,12 @@ The pointer moves past the granted requester when ``advance`` is high.
 -----------
 
 The ingress of port p parses the header beat, sends a lookup for the group, stores the payload in its packet buffer, and judges the packet after ``tlast``.
-A passing packet takes one NACK credit and leaves as a descriptor to the tracker, together with a record for its lane.
-The ingress holds NACK_CREDITS (8) credits.
-One is returned by the tracker for every decision on this port that sends no NACK, and one by the egress of this port for every busy or draining NACK it sends.
+A passing packet leaves as a descriptor to the tracker, together with a record for its lane.
+The ingress holds NACK_CREDITS (8) credits, one for every entry of its egress NACK queue.
+A descriptor takes a credit when one is left and is marked with ``desc_credited``, and it never waits for one.
+``desc_credited`` can rise while the descriptor waits for the tracker, because a credit may come back meanwhile, and it is taken with the transfer.
+A credit is returned by the top level for every credited decision on this port that sends no NACK, and by the egress of this port for every busy or draining NACK it sends from its queue.
+A refusal without a credit is answered through the replicator (section 9).
 
 A packet that has more payload beats than its header declares is marked as a length fault at the first extra beat.
 Its extra beats are accepted and discarded until ``tlast``, so that a lost ``tlast`` can never hold the buffer.
@@ -113,6 +116,7 @@ Signal                     Dir    Width            Meaning
 ``desc_out_fmt``           out    2
 ``desc_out_scale``         out    KAY_SCALE_W
 ``desc_sat_policy``        out    1
+``desc_credited``          out    1                The descriptor holds a NACK credit
 ``rec_valid``              out    1                Lane record, with the descriptor transfer
 ``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
 ``rec_count``              out    KAY_COUNT_W
@@ -156,7 +160,8 @@ Its ports are ``req_valid`` [PORTS], ``req_ready`` [PORTS], ``req_group`` [PORTS
 The tracker takes one event per cycle.
 Descriptors are chosen round robin over ports, and internal requests (control, abort, free) round robin among themselves.
 When both classes wait, they alternate.
-The decision for a descriptor is broadcast on the ``dec_*`` bus, at most one per cycle.
+The decision for a descriptor is broadcast on the ``dec_*`` bus, at most one per cycle, four cycles after the descriptor was taken.
+The tracker only carries ``desc_credited`` to ``dec_credited`` and decides the same way with or without a credit.
 The ports of ``kay_chunk_tracker #(PORTS, SLOTS, MAX_MEMBERS)`` are listed in the following table.
 
 ======================  =====  ====================  ============================================
@@ -193,6 +198,7 @@ Signal                  Dir    Width                 Meaning
 ``dec_group``           out    KAY_GROUP_W
 ``dec_chunk``           out    KAY_CHUNK_W
 ``dec_rank``            out    KAY_RANK_W
+``dec_credited``        out    1                     The descriptor held a NACK credit
 ``alloc_valid``         out    1                     Slot allocated
 ``alloc_slot``          out    KAY_SLOT_W
 ``alloc_alloc``         out    KAY_ALLOC_W           New allocation number
@@ -336,7 +342,31 @@ The result slice is read through ``rb_rd_en``, ``rb_rd_addr`` and ``rb_rd_data``
 
 ``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of the per-port member and child masks, written by ``rep_wr_valid``, ``rep_wr_group``, ``rep_wr_port_members`` (PORTS x MAX_MEMBERS) and ``rep_wr_children``.
 For each ``rep_*`` request it queues one work item per port that has members, and sends ``free_*`` to the tracker once every such port has reported ``copy_taken_valid`` with the slot.
-A work item carries ``work_slot``, ``work_kind``, ``work_group``, ``work_chunk``, ``work_count``, ``work_out_fmt``, ``work_out_scale``, ``work_sat_policy``, ``work_flags``, ``work_members`` and ``work_children``, each PORTS wide, with ``work_valid`` and ``work_ready`` per port.
+A work item carries ``work_slot``, ``work_kind`` (``KAY_WORK_W`` bits), ``work_group``, ``work_chunk``, ``work_count``, ``work_out_fmt``, ``work_out_scale``, ``work_sat_policy``, ``work_flags``, ``work_members`` and ``work_children``, each PORTS wide, with ``work_valid`` and ``work_ready`` per port.
+The work kinds are listed in the following table.
+``rep_kind`` stays one bit wide and gives the low bit of the work kind.
+
+=========================  =====  ==========================================================
+Kind                       Code   Work
+=========================  =====  ==========================================================
+``KAY_WORK_RESULT``        0      Copy the chunk and send one result packet per member
+``KAY_WORK_ABORT``         1      Send one abort NACK per member
+``KAY_WORK_GROUP_BUSY``    2      Send one all-chunks busy NACK per member
+=========================  =====  ==========================================================
+
+The replicator also watches the decision bus through ``dec_valid``, ``dec_port``, ``dec_outcome``, ``dec_group`` and ``dec_credited``.
+A busy or draining decision without a credit sets the mark of its group on its port, one flop for each of the PORTS x 256 pairs.
+Each port keeps a candidate, the first marked group at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
+A candidate becomes a group busy item when its port's work queue holds at most one item and no completion push is under way, and the mark is cleared at the same time.
+A mark set in the cycle it is cleared stays set, so that refusal is answered again.
+The candidate lags the marks by one cycle, so a port waits one cycle after each group busy item.
+A group busy item carries the group and the port's members from the mask copy, and its slot, chunk, count, format, scale, flags and children are zero.
+No item is queued for a port that has no member of the group.
+Group busy items take no part in the slot free bookkeeping.
+
+Completion requests and group busy items share the read port of the mask copy.
+They take turns while both wait, so neither can hold the other back for more than one item.
+Because a group busy item leaves room for two items in its queue, it never holds back a completion request either.
 
 ``kay_result_xbar #(PORTS, LANES, SLOTS)`` connects egress q to slice (q + phase) mod PORTS.
 An egress request (``rq_en``, ``rq_addr``) in the cycle with phase t reads slice (q + t) mod PORTS, and its raw words return on ``rs_data`` after the crossbar's fixed latency.
@@ -346,4 +376,8 @@ For a result it reads the chunk's rows through the crossbar, corrects them, conv
 It reports ``copy_taken_valid`` and ``copy_taken_slot`` when the copy is complete, then sends one packet per member from the copy, with the header rewritten for the member.
 The first packet may start while the copy is still arriving.
 For an abort it sends one abort NACK per member and reports the copy taken at once.
-Busy and draining NACKs from the ``dec_*`` bus for this port wait in an 8-entry queue and go out only between packets; each one sent pulses ``credit_egress`` for the ingress.
+For a group busy item it sends one header-only busy NACK per member in ascending rank, with the all-chunks flag (``KAY_FLAG_ALL_CHUNKS``) set and chunk, count and format zero, and reports nothing.
+Each of these NACKs pulses ``ev_nack_sent``.
+Busy and draining decisions for this port with ``dec_credited`` set wait in an 8-entry queue and go out only between packets.
+Each one sent pulses ``credit_egress`` for the ingress, so the queue never overflows.
+Decisions without a credit never enter the queue.
