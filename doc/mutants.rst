@@ -149,15 +149,15 @@ Column        Content
 ==========
 
 The results were measured with ``make mutants`` on the committed tree at ``499e7d9`` on 8 cores, and took 7 min 47 s.
+Rows 23 and 28 were measured again with ``make mutants MUTANTS=23,28`` after their test was repaired (section 5.2).
 They are listed in the following table.
 
 ======================================  =====
 Result                                  Rows
 ======================================  =====
-Killed                                  28
+Killed                                  30
 Survived                                0
 Waived                                  0
-Named test fails on the unchanged RTL   2
 ======================================  =====
 
 The longest run is row 29 on ``egress_default`` (about 400 s against the test's 600 s limit), because the egress testbench goes on through its later phases after the first mismatch.
@@ -184,13 +184,12 @@ Row 04 inverts the grant test of the replicator's slot-free fields.
 ``egress_default`` reported the fault at cycle 52 (a free of a slot not in use) but kept running, because its error lines carry no ``error:`` prefix that the runner recognizes and its watchdog is 20,000,000 cycles, so the run reached the 600 s limit.
 ``top_one_group`` fails with it in under three minutes, and the table names that test.
 
-5.2 Rows not measured
----------------------
+5.2 Rows measured again
+-----------------------
 
-Rows 23 and 28 (``kay_acc_bank``) are named to ``acc_bank``, which does not compile at the measured commit.
-Its error injection writes ``dut.u_acc_ram.mem``, and the RAM wrapper now holds that array inside the generate block ``g_flops``.
-With only that path changed in a local copy of the testbench, ``acc_bank`` fails with both faults (``poison_valid 1, expected 0`` for row 23, ``ecc_corr 1, expected 0`` for row 28).
-Until the testbench compiles, both rows count as failures of ``make mutants``.
+Rows 23 and 28 (``kay_acc_bank``) are named to ``acc_bank``, which did not compile at the first run.
+Its error injection wrote ``dut.u_acc_ram.mem``, while the RAM wrapper now holds that array inside the generate block ``g_flops``.
+After the path was corrected, ``acc_bank`` passes on the unchanged RTL and fails with both faults (``poison_valid 1, expected 0`` for row 23, ``ecc_corr 1, expected 0`` for row 28).
 
 5.3 Waivers
 -----------
