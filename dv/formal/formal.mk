@@ -18,6 +18,9 @@ FORMAL_JOBS := \
   kay_chunk_tracker.slots4 \
   kay_completion.slots2 \
   kay_completion.slots4 \
+  kay_completion.reach \
+  kay_chunk_tracker.reach \
+  kay_acc_bank.reach \
   kay_rr_arb.n2 \
   kay_rr_arb.n3 \
   kay_rr_arb.n4 \

@@ -5,14 +5,17 @@
 
 [tasks]
 lanes1
+reach
 
 [options]
-mode bmc
+lanes1: mode bmc
+reach: mode cover
 depth 18
 timeout 840
 
 [engines]
-abc bmc3
+lanes1: abc bmc3
+reach: smtbmc yices
 
 [script]
 read_slang -D FORMAL --top kay_acc_bank_formal kay_ram_1r1w.v kay_fp32_add_sum.sv kay_secded_enc.v kay_secded_dec.v kay_sat_check_elem.v kay_sat_check.v kay_acc_bank.v kay_acc_bank_props.sv kay_acc_bank_formal.sv

@@ -237,4 +237,28 @@ module kay_acc_bank_formal #(
       !stage_add_reg[WRITE_STAGE] || (written_sum == expected_sum))
   else $error("%m: row sum %h, expected %h", written_sum, expected_sum);
 
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  // Checked by the cover task: a later op of a row takes its operand from
+  // each forwarding source.
+
+  wire [WRITE_STAGE:1] stage_add = u_dut.u_acc_bank_props.stage_add_reg;
+  wire [WRITE_STAGE:1] stage_first = u_dut.u_acc_bank_props.stage_first_reg;
+
+  c_spacing_three :
+  cover property (@(posedge clk) rst_n && stage_add[3] && !stage_first[3] && u_dut.s3_ahead3_reg);
+
+  c_spacing_four :
+  cover property (@(posedge clk) rst_n && stage_add[2] && !stage_first[2] && u_dut.s2_ahead4_reg);
+
+  c_spacing_five :
+  cover property (@(posedge clk) rst_n && stage_add[1] && !stage_first[1] && u_dut.s1_ahead5_reg);
+
+  c_spacing_six :
+  cover property (@(posedge clk) rst_n && stage_add[1] && !stage_first[1] && u_dut.s1_ahead6_reg);
+
+  c_from_array :
+  cover property (@(posedge clk) rst_n && stage_add[3] && !stage_first[3] && u_dut.sram_used);
+
 endmodule

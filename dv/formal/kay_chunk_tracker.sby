@@ -4,20 +4,25 @@
 # ============================================================================
 
 [tasks]
-slots2
-slots4
+slots2 proofs
+slots4 proofs
+reach
 
 [options]
-mode bmc
+proofs: mode bmc
+reach: mode cover
+reach: depth 16
 slots2: depth 20
 slots4: depth 16
 timeout 840
 
 [engines]
-abc bmc3
+proofs: abc bmc3
+reach: smtbmc yices
 
 [script]
 slots2: read_slang -D FORMAL -G SLOTS=2 --single-unit --top kay_chunk_tracker_formal kay_formal_groups.svh kay_rr_arb.v kay_ram_1r1w.v kay_tracker_slots.v kay_tracker_groups.v kay_tracker_decide.v kay_chunk_tracker.v kay_tracker_slots_props.sv kay_chunk_tracker_props.sv kay_chunk_tracker_formal.sv
+reach: read_slang -D FORMAL -G SLOTS=2 --single-unit --top kay_chunk_tracker_formal kay_formal_groups.svh kay_rr_arb.v kay_ram_1r1w.v kay_tracker_slots.v kay_tracker_groups.v kay_tracker_decide.v kay_chunk_tracker.v kay_tracker_slots_props.sv kay_chunk_tracker_props.sv kay_chunk_tracker_formal.sv
 slots4: read_slang -D FORMAL -G SLOTS=4 --single-unit --top kay_chunk_tracker_formal kay_formal_groups.svh kay_rr_arb.v kay_ram_1r1w.v kay_tracker_slots.v kay_tracker_groups.v kay_tracker_decide.v kay_chunk_tracker.v kay_tracker_slots_props.sv kay_chunk_tracker_props.sv kay_chunk_tracker_formal.sv
 prep -top kay_chunk_tracker_formal
 

@@ -342,4 +342,22 @@ module kay_chunk_tracker_formal #(
     end
   endgenerate
 
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  // Checked by the cover task, so that the bounded proof is known to reach a
+  // second allocation of a slot, a duplicate, an abort and a freed group.
+
+  c_slot_reused :
+  cover property (@(posedge clk) rst_n && alloc_valid && (alloc_slot == '0) && used_reg[0]);
+
+  c_duplicate :
+  cover property (@(posedge clk) rst_n && dec_valid && (dec_outcome == `KAY_RSN_DUPLICATE));
+
+  c_abort :
+  cover property (@(posedge clk) rst_n && abort_valid);
+
+  c_group_freed :
+  cover property (@(posedge clk) rst_n && freed_valid);
+
 endmodule

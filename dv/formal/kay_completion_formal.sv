@@ -281,4 +281,16 @@ module kay_completion_formal #(
     end
   endgenerate
 
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  // Checked by the cover task. The first abort reaches the replicator 23
+  // cycles after reset.
+
+  c_result_out :
+  cover property (@(posedge clk) rst_n && rep_valid && (rep_kind == `KAY_WORK_RESULT));
+
+  c_abort_out :
+  cover property (@(posedge clk) rst_n && rep_valid && (rep_kind == `KAY_WORK_ABORT));
+
 endmodule
