@@ -1,0 +1,237 @@
+=========================
+Kayes-INR Formal Proofs
+=========================
+
+1. Method
+=========
+
+The properties that random simulation reaches least often are proved with SymbiYosys at small sizes.
+Each proof has a harness in ``dv/formal`` that instantiates one unit, drives its inputs freely within the assumptions of section 3, and binds the unit's property checker.
+The same checker is bound in simulation, so every property is also a concurrent assertion that runs in the simulator (section 5).
+In the proof a property is one expression checked every cycle after reset, and helper registers in the checker carry the history that a multi-cycle sequence would express.
+Sequences over several cycles are kept for simulation only, next to the single-cycle form of the same rule.
+
+Designs are read with the ``read_slang`` front end of Yosys.
+``make formal`` runs every job of ``dv/formal/formal.mk`` in parallel under ``build/formal``, one SymbiYosys task per unit and size.
+A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (840 s for the bounded jobs, 600 s for the others) or an unknown result fails the target.
+
+Two engines are used.
+Unbounded proofs use ``abc pdr``.
+Bounded proofs use ``abc bmc3``, which reached the stated depths several times faster than ``smtbmc`` with Yices, Bitwuzla or Boolector on these harnesses.
+A bounded proof of depth N shows that no assertion fails in the first N cycles after reset, reset included, for every input sequence that meets the assumptions.
+Each bounded harness also has a cover task, run with ``smtbmc`` and Yices, that must reach named events within the proof depth, so that the assumptions are known not to exclude them.
+
+2. Properties and results
+=========================
+
+2.1 Round-robin arbiter
+-----------------------
+
+``kay_rr_arb`` is proved unbounded with ``abc pdr`` at N = 2, 3, 4 and 8, with reset free to return in any cycle.
+Its properties are listed in the following table.
+
+======================  ===========================================================================
+Property                Statement
+======================  ===========================================================================
+``a_grant_onehot``      At most one grant bit is set
+``a_grant_requested``   Only a requester is granted
+``a_grant_any``         A grant is given whenever some requester asks
+``a_progress``          A requester held high is granted by its N-th cycle of ``advance``
+======================  ===========================================================================
+
+The progress bound is tight: the same proof with N - 1 in place of N fails.
+
+2.2 FIFO
+--------
+
+``kay_fifo`` is proved unbounded with ``abc pdr`` at WIDTH = 4 and DEPTH = 1 to 5, with reset free to return in any cycle.
+One pushed word, chosen freely by the solver, is followed with the number of words ahead of it.
+The properties are listed in the following table.
+
+======================  ===========================================================================
+Property                Statement
+======================  ===========================================================================
+``a_count_matches``     ``count`` equals pushes minus pops
+``a_ready_matches``     ``in_ready`` is low exactly when DEPTH words are held
+``a_valid_matches``     ``out_valid`` is high exactly when a word is held
+``a_tracked_inside``    The followed word stays inside the FIFO until it is popped
+``a_tracked_order``     The followed word leaves with its own data when every older word has left
+``a_head_held``         A head that is not taken stays valid and unchanged
+======================  ===========================================================================
+
+Because the followed word is any word, the last two properties prove order and the absence of loss and duplication.
+
+2.3 Chunk tracker
+-----------------
+
+``kay_chunk_tracker`` with ``kay_tracker_slots``, ``kay_tracker_groups`` and ``kay_tracker_decide`` is proved bounded with ``abc bmc3`` at PORTS = 2, MAX_MEMBERS = 8 and SLOTS = 2 (depth 20) and SLOTS = 4 (depth 16).
+The decision pipeline is four cycles deep, so these depths cover an allocation, its last member, its free and the next allocation of the same slot, with events in flight at every stage.
+The properties are listed in the following table.
+
+=========================  ==================================================================================
+Property                   Statement
+=========================  ==================================================================================
+``a_cam_exclusive``        No two valid CAM entries hold the same group and chunk
+``a_cam_held``             A valid CAM entry is on a slot in use
+``a_alloc_with_accept``    An allocation comes with the accepting decision of the same slot and number
+``a_accept_once``          A hit is accepted only for the slot's current allocation, and a rank at most once
+``a_accept_key``           A hit is accepted only for the group and chunk that the slot holds
+``a_release_once``         A slot is released only by a free of its current allocation, once
+``a_slots_match``          The slots in use are those allocated and not yet released
+``a_group_count``          Each group's slot count equals its slots in use, and a free group holds none
+``a_quota``                An allocation never takes a group past the quota of the allocating descriptor
+``a_within_quota``         A group never holds more slots than its quota
+``a_decision_taken``       A decision for a port follows a descriptor taken from it
+``a_decision_order``       The decisions of one port follow the port's arrival order
+``a_decision_latency``     Every taken descriptor is decided within four cycles
+=========================  ==================================================================================
+
+``a_within_quota`` is stated in the harness, where the quota of each group is fixed.
+The others are in the bound checkers.
+The cover task reaches a freed group in cycle 7, a duplicate in cycle 8, an applied abort in cycle 13 and a second allocation of one slot in cycle 13.
+The same proof without the bypass that lets a descriptor hit the slot written by the previous decision fails on ``a_cam_exclusive``.
+
+2.4 Completion
+--------------
+
+``kay_completion`` is proved bounded with ``abc bmc3`` at PORTS = 2, LANES = 32 and SLOTS = 2 (depth 28, chunks of up to four rows) and SLOTS = 4 (depth 24, chunks of up to two rows).
+The cover task reaches a complete chunk at the replicator in cycle 8 and the first abort in cycle 23, so both depths include an abort.
+The properties are listed in the following table.
+
+========================  ================================================================================
+Property                  Statement
+========================  ================================================================================
+``a_rep_current``         A replication request names a live allocation and is taken at most once
+``a_complete_covered``    A chunk is reported complete only after its last member and when the row-done
+                          map covers its rows
+``a_abort_drained``       An abort goes to the replicator only when the slot's lane count is zero and
+                          ``BANK_DRAIN`` (12) cycles have passed since the abort and the last retirement
+========================  ================================================================================
+
+The same proof with a drain of eight cycles fails on ``a_abort_drained``.
+
+2.5 Accumulator bank
+--------------------
+
+``kay_acc_bank`` is proved bounded with ``abc bmc3`` at PORTS = 2, LANES = 1 and SLOTS = 2 (16 bank rows), with up to four members, to depth 20.
+The adder is replaced by the integer stand-in of section 4, so that a row's sum can be written down.
+The properties are listed in the following table.
+
+=====================  ==============================================================================
+Property               Statement
+=====================  ==============================================================================
+``a_operand_first``    The first op of a row after its allocation adds -0
+``a_operand_chain``    Every later op adds the sum of the previous op to the same row, whether it is
+                       forwarded from the write, correction or raw-word stage, the history register,
+                       or read from the array
+``a_running_sum``      Every op writes the sum of all ops to its row since the allocation, its own
+                       included, so each older op is in its operand exactly once
+=====================  ==============================================================================
+
+``a_running_sum`` is stated in the harness, because it holds only with the stand-in adder.
+The cover task reaches, by cycle 12, later ops that take their operand from each forwarding source and from the array.
+The same proof without the history register fails on ``a_operand_chain``.
+
+2.6 Results
+-----------
+
+The results of the last ``make formal`` run are listed in the following table.
+Run times are wall-clock seconds on a shared eight-core machine, with all jobs running at once, and the whole target took 4 minutes 24 seconds.
+
+============================  ==========  ==========  =======  ========
+Job                           Engine      Kind        Result   Time (s)
+============================  ==========  ==========  =======  ========
+``kay_rr_arb.n2``             abc pdr     unbounded   PASS            6
+``kay_rr_arb.n3``             abc pdr     unbounded   PASS            5
+``kay_rr_arb.n4``             abc pdr     unbounded   PASS            5
+``kay_rr_arb.n8``             abc pdr     unbounded   PASS            7
+``kay_fifo.d1``               abc pdr     unbounded   PASS            3
+``kay_fifo.d2``               abc pdr     unbounded   PASS            6
+``kay_fifo.d3``               abc pdr     unbounded   PASS            7
+``kay_fifo.d4``               abc pdr     unbounded   PASS           13
+``kay_fifo.d5``               abc pdr     unbounded   PASS           15
+``kay_chunk_tracker.slots2``  abc bmc3    depth 20    PASS          210
+``kay_chunk_tracker.slots4``  abc bmc3    depth 16    PASS          233
+``kay_chunk_tracker.reach``   smtbmc      cover 16    PASS          192
+``kay_completion.slots2``     abc bmc3    depth 28    PASS          241
+``kay_completion.slots4``     abc bmc3    depth 24    PASS          207
+``kay_completion.reach``      smtbmc      cover 26    PASS          247
+``kay_acc_bank.lanes1``       abc bmc3    depth 18    PASS          264
+``kay_acc_bank.reach``        smtbmc      cover 18    PASS           91
+============================  ==========  ==========  =======  ========
+
+No proof found a fault in the RTL.
+
+3. Assumptions
+==============
+
+Every harness holds reset in the first cycle.
+The arbiter and FIFO harnesses leave every input free after it.
+The other harnesses constrain the inputs to what the neighbouring units can send, as listed in the following table.
+
+==================  ================================================================================
+Harness             Assumptions
+==================  ================================================================================
+Chunk tracker       Every valid is held with its fields until ready.
+                    Groups 0 and 1 only, each with a fixed non-empty member bitmap and a quota of
+                    1 to SLOTS. Chunks, counts, generations and window bases 0 to 3. Opcode
+                    contribution, and ranks inside the member bitmap. A free names the current
+                    allocation of a slot whose last member arrived or that was aborted, or the
+                    allocation before it. An abort request names either of those two allocations.
+                    Repeated frees and aborts are allowed.
+Completion          Allocations, accepts, last members and aborts follow the tracker. A slot is
+                    allocated again only after its replication was taken, with the next allocation
+                    number. Accepts and the last member come with a decision. An abort answers an
+                    abort request of the unit, and reaches a full slot only when that request was
+                    forced.
+                    A lane retires no more packets than were accepted. A row ends once, in the bank
+                    that holds it, after the last member. Poison names a live allocation.
+Accumulator bank    Ops of one row are at least three cycles apart and stop at the member count
+                    (1 to 4) of their slot. A slot is allocated only eight cycles after its last op,
+                    and its first op comes four cycles after the allocation. Op data is limited to
+                    its low eight bits.
+==================  ================================================================================
+
+4. Abstractions
+===============
+
+The following abstractions keep the proofs small.
+Each one allows every behaviour of the part it replaces, except where noted.
+
+The tracker's 256-entry group memory and status flops are cut to two entries by setting ``KAY_GROUPS`` to 2 in ``dv/formal/kay_formal_groups.svh``, together with the restriction to groups 0 and 1.
+
+The completion unit's timeout scanner is replaced by ``dv/formal/kay_completion_timer_free.sv``, in which any watched slot may expire in any cycle.
+
+The accumulator bank's fp32 adder is replaced by ``dv/formal/kay_fp32_add_sum.sv``, a three-stage integer adder on bits 30 to 0.
+It makes -0 add nothing, so a row's sum is the sum of its ops.
+The forwarding and counting logic under proof is unchanged, but rounding is not covered.
+
+5. Simulation runs
+==================
+
+The checkers are bound in the unit testbenches through the file lists in ``dv/formal``, and the test runner picks up the runs listed in the following table from ``dv/formal/formal.list``.
+
+=========================  =================  ============================================================
+Test                       Testbench          Checkers
+=========================  =================  ============================================================
+``props_primitives``       ``tb_primitives``  FIFO and arbiter
+``props_tracker``          ``tb_tracker``     Arbiter, tracker slots, tracker and completion, default build
+``props_tracker_reduced``  ``tb_tracker``     The same at PORTS = 2, LANES = 32, SLOTS = 8, MAX_MEMBERS = 8
+``props_acc_bank``         ``tb_acc_bank``    Accumulator bank, default build
+``props_acc_bank_small``   ``tb_acc_bank``    Accumulator bank at PORTS = 2, LANES = 32, SLOTS = 8
+=========================  =================  ============================================================
+
+In simulation the followed FIFO word and tracker descriptor are picked at random, and the accumulator checker skips the operand of an op whose array word had an uncorrectable error, since that chunk is aborted.
+
+6. Not proved
+=============
+
+The following are not proved and rest on simulation.
+
+* Every tracker, completion and accumulator bank property holds only to the stated depth.
+  Unbounded ``abc pdr`` runs on the tracker and on the completion unit did not converge within 25 and 10 minutes.
+* The tracker is proved at two groups, chunk numbers 0 to 3 and PORTS = 2, so window wrap-around beyond those chunks and eight-port arbitration are not covered.
+* The timeout scanner's deadlines, and the abort timing of section 5.6 of the interface specification.
+* fp32 rounding, SECDED correction of injected errors and the saturation check in the accumulator bank.
+* The accumulator bank at LANES above 1 and ops of kind ``KAY_OPK_RESULT`` beyond their spacing.
+* Units other than those of section 2.
