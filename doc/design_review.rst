@@ -27,8 +27,9 @@ DR-2   An op issued 3 to 6 cycles after another to the same   Data            Fo
 DR-3   A double-bit error on a non-final op is written back   Data            Per-slot poison bit turns completion into an abort; SECDED  ``acc_bank_*`` (injected errors, never-written
        with fresh check bits; unwritten rows raise errors     corruption      is checked only where the word is the operand; result       rows), ``egress_*``
                                                                               copies with a double error are flagged
-DR-4   A held egress port drops NACKs, so members never       Hang            Ingress takes a NACK credit before the tracker decides;     ``top_held_port``
-       resend                                                                 NACKs are never dropped
+DR-4   A held egress port drops NACKs, so members never       Hang            NACKs are never dropped: a refusal with a NACK credit       ``top_held_port``, ``egress_*``
+       resend                                                                 waits in the port's queue, one without a credit marks its
+                                                                              group for an all-chunks busy NACK
 DR-5   Teardown changed the generation, so in-flight members  Specification   Generation changes only at load; a draining group accepts   ``top_teardown``, ``tracker_*``
        were dropped as unknown group                          violation       hits and answers misses with a draining NACK
 DR-6   A tree child times out while waiting for its parent    Hang            Not built (tree mode); the rule is kept for tree mode       Not built
@@ -65,8 +66,8 @@ SR-3   One errored result from the parent blocks a child's    Hang            No
        group for ever                                                         until every child acknowledges a good copy
 SR-4   The parent timeout runs from allocation and gives up   Hang            Not built (tree mode); the parent timeout must run from     Not built
        before the parent can answer                                           the sending of the partial
-SR-5   A held egress port stops a hit that needs no NACK,     Specification   Open: the credit is still taken before the decision         ``top_held_port`` (shows the stall of the held
-       and the chunk times out for the other ports            violation                                                                   port only)
+SR-5   A held egress port stops a hit that needs no NACK,     Specification   Fixed: no packet waits for a NACK credit, and a refusal     ``top_held_port``, ``ingress_*``, ``egress_*``
+       and the chunk times out for the other ports            violation       without one is answered by an all-chunks busy NACK
 SR-6   A leaf reports saturation of its partial instead of    Wrong flag      Not built (tree mode); partials must skip the check and     Not built
        its final result                                                       result-write ops must make it
 =====  =====================================================  ==============  ==========================================================  ==============================================

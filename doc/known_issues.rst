@@ -15,9 +15,10 @@ KI-1   Tree mode not built                     Leaf and intermediate roles, fp32
                                                context and registers; LOAD refuses a tree context
 KI-2   Per-group counters and first-error      Registers reserved and read as zero
        capture not built
-KI-3   Held egress delays hits on its port     The ingress takes a NACK credit before the tracker decides, so a
-       (second-set case SR-5)                  port whose egress is held stops after eight waiting decisions,
-                                               including hits that need no NACK
+KI-3   Held egress port delays every           The replicator takes a completed chunk only when every port's
+       group's results                         work queue (four items) has room, so once a held port's queue is
+                                               full, results of groups without members on that port wait too;
+                                               accumulation and decisions go on, but slots stay held longer
 KI-4   Uneven bank load when PORTS does not    Row r goes to bank r mod PORTS, so with 3, 5, 6 or 7 ports the
        divide 16                               first banks receive one more row per chunk and saturate first
 KI-5   Abort timing under bursts               Aborts are applied one per tracker event, so when many slots
