@@ -18,6 +18,7 @@ FORMAL_JOBS := \
   kay_chunk_tracker.slots4 \
   kay_completion.slots2 \
   kay_completion.slots4 \
+  kay_completion.slots8 \
   kay_completion.reach \
   kay_chunk_tracker.reach \
   kay_acc_bank.reach \

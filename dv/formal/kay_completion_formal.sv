@@ -8,8 +8,7 @@
 module kay_completion_formal #(
     parameter int PORTS = 2,
     parameter int LANES = 32,
-    parameter int SLOTS = 2,
-    parameter int ROWS_USED = `KAY_ROWS_MAX
+    parameter int SLOTS = 2
 ) (
     input logic                          clk,
     input logic                          alloc_valid,
@@ -200,7 +199,7 @@ module kay_completion_formal #(
       if (alloc_valid) begin
         assume (alloc_slot < SLOTS);
         assume (accepted && (dec_slot == alloc_slot) && (dec_alloc == alloc_alloc));
-        assume ((alloc_count != '0) && (alloc_count <= `KAY_COUNT_W'(ROWS_USED * LANES)));
+        assume ((alloc_count != '0) && (alloc_count <= `KAY_COUNT_W'(ROWS * LANES)));
       end
       if (accepted) begin
         assume (dec_slot < SLOTS);
@@ -210,6 +209,12 @@ module kay_completion_formal #(
       end
       if (abort_valid) begin
         assume (!dec_valid && (abort_slot < SLOTS));
+      end
+
+      // The tracker takes an abort request long before the slot can be
+      // allocated again
+      if (alloc_valid && abreq_valid) begin
+        assume (abreq_slot != alloc_slot);
       end
     end
   end
@@ -275,6 +280,147 @@ module kay_completion_formal #(
               assume (g_slot[slot].rows[row_index[bank*ROW_W+:ROW_W]]);
               assume (!g_slot[slot].done[row_index[bank*ROW_W+:ROW_W]]);
             end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+  // Helper assertions that make the proof inductive. They tie each slot's
+  // state to the allocation shadow one cycle earlier, because the unit
+  // registers its inputs before it applies them.
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_OPEN = 3'd1;
+  localparam logic [2:0] ST_ABORTED = 3'd2;
+  localparam logic [2:0] ST_READY = 3'd3;
+  localparam logic [2:0] ST_SENT = 3'd4;
+  localparam logic [4:0] QUIET_DRAINED = 5'd12;
+  localparam logic [3:0] DRAIN_LAST = 4'd11;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_invariant
+      localparam logic [SLOT_W-1:0] INDEX = SLOT_W'(slot);
+
+      // Shadow now
+      wire                live = u_dut.u_completion_props.g_slot[slot].live_reg;
+      wire  [ALLOC_W-1:0] number = u_dut.u_completion_props.g_slot[slot].number_reg;
+      wire  [   ROWS-1:0] rows = u_dut.u_completion_props.g_slot[slot].rows_reg;
+      wire  [   ROWS-1:0] done = u_dut.u_completion_props.g_slot[slot].done_reg;
+      wire                full = u_dut.u_completion_props.g_slot[slot].full_reg;
+      wire                aborted = u_dut.u_completion_props.g_slot[slot].aborted_reg;
+      wire                sent = u_dut.u_completion_props.g_slot[slot].sent_reg;
+      wire  [ LANE_W-1:0] lanes = u_dut.u_completion_props.g_slot[slot].lanes_reg;
+      wire  [        4:0] quiet = u_dut.u_completion_props.g_slot[slot].quiet_reg;
+
+      // Shadow one cycle earlier
+      logic               live_reg;
+      logic [ALLOC_W-1:0] number_reg;
+      logic [   ROWS-1:0] rows_reg;
+      logic [   ROWS-1:0] done_reg;
+      logic               full_reg;
+      logic               aborted_reg;
+      logic               sent_reg;
+      logic [ LANE_W-1:0] lanes_reg;
+      logic [        4:0] quiet_reg;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          live_reg    <= 1'b0;
+          number_reg  <= '0;
+          rows_reg    <= '0;
+          done_reg    <= '0;
+          full_reg    <= 1'b0;
+          aborted_reg <= 1'b0;
+          sent_reg    <= 1'b0;
+          lanes_reg   <= '0;
+          quiet_reg   <= '0;
+        end else begin
+          live_reg    <= live;
+          number_reg  <= number;
+          rows_reg    <= rows;
+          done_reg    <= done;
+          full_reg    <= full;
+          aborted_reg <= aborted;
+          sent_reg    <= sent;
+          lanes_reg   <= lanes;
+          quiet_reg   <= quiet;
+        end
+      end
+
+      // Unit state
+      wire [2:0] unit_state = u_dut.state_reg[slot];
+      wire [ALLOC_W-1:0] unit_alloc = u_dut.alloc_reg[slot];
+      wire [ROWS-1:0] unit_rows = u_dut.row_mask_reg[slot];
+      wire [ROWS-1:0] unit_done = u_dut.row_done_reg[slot];
+      wire [LANE_W-1:0] unit_lanes = u_dut.lanes_reg[slot];
+      wire [3:0] unit_drain = u_dut.drain_reg[slot];
+      wire unit_full = u_dut.full_reg[slot];
+      wire unit_poison = u_dut.poison_reg[slot];
+      wire unit_kind = u_dut.kind_reg[slot];
+      wire unit_force = u_dut.force_reg[slot];
+      wire unit_want = u_dut.want_reg[slot];
+
+      wire picked = u_dut.pick_valid_reg && (u_dut.pick_slot_reg == INDEX);
+      wire offered = u_dut.rep_valid_reg && (u_dut.rep_slot_reg == INDEX);
+      wire asked = u_dut.abreq_valid_reg && (u_dut.abreq_slot_reg == INDEX);
+      wire finished = (unit_state == ST_READY) || (unit_state == ST_SENT);
+      wire               result_ready = full_reg && !aborted_reg && !unit_force &&
+                                        !g_slot[slot].forced_reg && ((done_reg & rows_reg) == rows_reg);
+      wire abort_ready = aborted_reg && (lanes_reg == '0) && (quiet_reg >= QUIET_DRAINED);
+
+      always_comb begin
+        if (rst_n) begin
+          assert (unit_state <= ST_SENT);
+          assert ((unit_state == ST_IDLE) == !live_reg);
+          assert ((unit_alloc == number_reg) && (unit_lanes == lanes_reg));
+
+          if (unit_state == ST_OPEN) begin
+            assert ((unit_rows == rows_reg) && (unit_done == done_reg) && (unit_full == full_reg));
+            assert (!aborted_reg && !sent_reg && (unit_drain == '0));
+          end
+          if (unit_state == ST_ABORTED) begin
+            assert (aborted_reg && !sent_reg && (unit_drain <= DRAIN_LAST));
+            assert ({1'b0, unit_drain} <= quiet_reg);
+          end
+          if (finished) begin
+            assert ((unit_kind == `KAY_WORK_RESULT) ? result_ready : abort_ready);
+          end
+          if (unit_state == ST_READY) begin
+            assert (!sent_reg && !sent && !picked && !offered);
+          end
+          if (unit_state == ST_SENT) begin
+            assert ((picked || offered || sent || sent_reg) && !(picked && offered));
+          end
+          if (sent) begin
+            assert (unit_state == ST_SENT);
+          end
+
+          // Requests in flight match the slot
+          if (picked) begin
+            assert ((unit_state == ST_SENT) && !sent && (u_dut.pick_alloc_reg == unit_alloc) &&
+                    (u_dut.pick_kind_reg == unit_kind));
+          end
+          if (offered) begin
+            assert ((unit_state == ST_SENT) && !sent && (u_dut.rep_alloc_reg == unit_alloc) &&
+                    (u_dut.rep_kind_reg == unit_kind));
+          end
+          if (asked) begin
+            assert ((u_dut.abreq_alloc_reg == unit_alloc) && (!u_dut.abreq_force_reg || unit_force));
+          end
+
+          // Timeout and poison requests
+          if (unit_want) begin
+            assert ((unit_state == ST_OPEN) && (unit_force || !unit_full));
+          end
+          if (unit_force) begin
+            assert (unit_poison && ((unit_state != ST_OPEN) || unit_full));
+          end
+          if (g_slot[slot].forced_reg) begin
+            assert (unit_force);
           end
         end
       end
