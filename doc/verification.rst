@@ -143,7 +143,7 @@ perf           Groups of eight members, one per port, 2,048-element chunks
 4. Running
 ==========
 
-The tests are lines of ``dv/tb/top.list``, which ``make test`` runs, and ``dv/tb/long.lst``, which holds the target measurements on the default build and is run on its own with ``python3 scripts/run_tests.py --from dv/tb/long.lst``.
+The tests are lines of ``dv/tb/top.list``, which ``make test`` runs, and ``dv/tb/long.lst``, which holds the target measurements on the default build and a long soak and is run on its own with ``make test-long``.
 Each line runs the generator into the test's build folder and then the simulator with the build parameters, the test name (``+TEST``) and its plusargs, from a random start of ``kay_inr`` on a fixed seed.
 The testbench also builds under Verilator with ``--binary --timing --assert`` for coverage, and its properties avoid the sequence operators that Verilator does not check.
 
@@ -207,7 +207,7 @@ top_param_lanes128        LANES 128 with PORTS 2, SLOTS 8, MAX_MEMBERS 8
 top_param_default         The default build (8, 128, 64, 64)
 ========================  =======================================================================================
 
-The target tests of ``dv/tb/long.lst`` run the default build and are listed in the following table.
+The tests of ``dv/tb/long.lst`` are listed in the following table, and the three target tests run the default build.
 
 ======================  ========================================================================================
 Test                    Measurement
@@ -215,6 +215,7 @@ Test                    Measurement
 top_perf_throughput     Accepted over offered packets in 20,000 cycles, for 32 groups of eight with one member per port, 2,048-element E4M3 chunks back to back, skew up to 800 cycles and the egress open
 top_perf_latency        Cycles from the last beat of the final contribution to the first result beat on every member port, for a lone final contribution 200 cycles after the others and for all members in one cycle
 top_perf_robustness     Clean-group completions in 6,000 cycles with 2% of the faulty groups' packets corrupted, against the same run without faults before a reset, for 16 groups of eight of which four are faulty
+top_soak_mixed          A soak of 16 random groups with 40 chunks each at LANES 32, faulty copies, late copies and duplicates, mixed egress modes, ingress gaps and short header keeps
 ======================  ========================================================================================
 
 6. Cover points
@@ -282,7 +283,8 @@ top_param_lanes128       passed
 top_param_default        passed
 =======================  ======  ===============================================================
 
-The targets, measured with ``python3 scripts/run_tests.py --from dv/tb/long.lst``, are listed in the following table.
+The soak passed in 56,973 cycles with 2,440 results, none wrong, and 41,835 busy NACKs.
+The targets, measured with ``make test-long``, are listed in the following table.
 
 ==========  =========================================================================  ======  ===
 Target      Measured                                                                   Limit   Met
