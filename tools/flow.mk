@@ -71,26 +71,33 @@ endef
 
 SYN_DIR := $(BUILD_DIR)/syn
 
-# The default build is synthesized in two runs, because one run of the whole
-# needs more memory than the 24 GB machines have: the accumulator bank alone,
-# then the top level with the bank as a black box. The summary counts the
-# bank once for each of its PORTS instances.
-SYN_UNIT       := kay_acc_bank
-SYN_UNIT_COUNT := 8
+# One run of the whole default build needs more memory than the 24 GB
+# machines have. The repeated units are therefore synthesized alone, one run
+# after another, and then the top level with them as black boxes. Each unit
+# is counted as many times as the default build holds it; the ports differ
+# only in constants that select their rotation phase.
+SYN_UNITS      := kay_acc_bank:8 kay_bank_sched:1 kay_ingress:8 kay_egress:8
+SYN_UNIT_NAMES := $(foreach unit,$(SYN_UNITS),$(firstword $(subst :, ,$(unit))))
+SYN_UNIT_DONE  := $(foreach name,$(SYN_UNIT_NAMES),$(SYN_DIR)/$(name)/results.txt)
+SYN_TOP_DONE   := $(SYN_DIR)/$(RTL_TOP)/results.txt
 
 synth: $(SYN_DIR)/summary.txt
 	@cat $<
 
-$(SYN_DIR)/summary.txt: $(SYN_DIR)/top/$(RTL_TOP).v $(SYN_DIR)/$(SYN_UNIT)/$(SYN_UNIT).v tools/flow_summary.py
-	@$(PYTHON) tools/flow_summary.py synth $(SYN_DIR)/top --build default \
-	  --unit $(SYN_DIR)/$(SYN_UNIT) --unit-count $(SYN_UNIT_COUNT) > $@
+$(SYN_DIR)/summary.txt: $(SYN_TOP_DONE) $(SYN_UNIT_DONE) tools/flow_summary.py
+	@$(PYTHON) tools/flow_summary.py synth $(SYN_DIR)/$(RTL_TOP) --build default \
+	  $(foreach unit,$(SYN_UNITS),--unit $(SYN_DIR)/$(unit)) > $@
 
-$(SYN_DIR)/$(SYN_UNIT)/$(SYN_UNIT).v: $(FLOW_RTL)
-	$(call flow_synth,$(SYN_DIR)/$(SYN_UNIT),,0,$(SYN_UNIT),)
+$(SYN_TOP_DONE): $(FLOW_RTL)
+	$(call flow_synth,$(SYN_DIR)/$(RTL_TOP),,0,$(RTL_TOP),$(SYN_UNIT_NAMES))
 
-# Runs one after the other, to keep the peak memory of one
-$(SYN_DIR)/top/$(RTL_TOP).v: $(FLOW_RTL) | $(SYN_DIR)/$(SYN_UNIT)/$(SYN_UNIT).v
-	$(call flow_synth,$(SYN_DIR)/top,,0,$(RTL_TOP),$(SYN_UNIT))
+$(SYN_DIR)/%/results.txt: $(FLOW_RTL)
+	$(call flow_synth,$(SYN_DIR)/$*,,0,$*,)
+
+# One run at a time, to keep the peak memory of one
+SYN_ORDER := $(SYN_UNIT_DONE) $(SYN_TOP_DONE)
+$(foreach index,$(wordlist 2,$(words $(SYN_ORDER)),$(shell seq $(words $(SYN_ORDER)))),\
+  $(eval $(word $(index),$(SYN_ORDER)): | $(word $(shell expr $(index) - 1),$(SYN_ORDER))))
 
 # ----------------------------------------------------------------------------
 # Layout of the reduced build

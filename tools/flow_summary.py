@@ -29,7 +29,7 @@ def seconds(path):
 
 
 def row(name, value):
-    return f"{name:<28}{value}"
+    return f"{name:<40}{value}"
 
 
 # ----------------------------------------------------------------------------
@@ -90,20 +90,24 @@ def synthesis_rows(folder, label=""):
     return rows
 
 
-def split_rows(top, unit, count):
-    top_figures = synthesis_figures(top)
-    unit_figures = synthesis_figures(unit)
-    name = Path(unit).name
+def split_rows(top, units):
+    parts = [(Path(top), 1)]
+    for unit in units:
+        folder, count = unit.rsplit(":", 1)
+        parts.append((Path(folder), int(count)))
+    figures = [(folder, count, synthesis_figures(folder)) for folder, count in parts]
+
     rows = []
-    if "cells" in top_figures and "cells" in unit_figures:
+    if all("cells" in part for _, _, part in figures):
         for key, label in (("cells", "Cells"), ("registers", "Registers"), ("macros", "Register-file macros")):
-            total = top_figures[key] + count * unit_figures[key]
+            total = sum(count * part[key] for _, count, part in figures)
             rows.append(row(f"{label}, whole", str(total)))
-        area = top_figures["area"] + count * unit_figures["area"]
+        area = sum(count * part["area"] for _, count, part in figures)
         rows.append(row("Area, whole (um2)", f"{area:.1f}"))
-        rows.append(row("Counted as", f"top level + {count} x {name}"))
-    rows += synthesis_rows(top, ", top level")
-    rows += synthesis_rows(unit, f", {name}")
+        counted = " + ".join(f"{count} x {folder.name}" for folder, count, _ in figures)
+        rows.append(row("Counted as", counted))
+    for folder, _, _ in figures:
+        rows += synthesis_rows(folder, f", {folder.name}")
     return rows
 
 
@@ -174,13 +178,12 @@ def main():
     parser.add_argument("--reports")
     parser.add_argument("--logs")
     parser.add_argument("--results")
-    parser.add_argument("--unit")
-    parser.add_argument("--unit-count", type=int, default=1)
+    parser.add_argument("--unit", action="append", default=[], help="folder:count")
     args = parser.parse_args()
 
     lines = [row("Build", f"{args.build} ({BUILDS[args.build]})"), row("Clock", "2222 ps (450 MHz)")]
     if args.kind == "synth" and args.unit:
-        lines += split_rows(args.folder, args.unit, args.unit_count)
+        lines += split_rows(args.folder, args.unit)
     elif args.kind == "synth":
         lines += synthesis_rows(args.folder)
     else:
