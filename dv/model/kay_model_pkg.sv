@@ -26,6 +26,9 @@ package kay_model_pkg;
   // Time after the last result of a chunk by which its slot is surely free
   localparam longint FREE_MARGIN = 64;
 
+  // Time after its last beat by which a packet has surely been decided
+  localparam longint SWEEP_MARGIN = 200;
+
   // Cycle count, advanced by the testbench on every falling edge
   longint now = 0;
 
@@ -126,6 +129,7 @@ package kay_model_pkg;
     longint last_time;
     longint answer_time;
     bit     refused;
+    bit     swept;
     bit     odd_count;
   endclass
 
@@ -202,6 +206,10 @@ package kay_model_pkg;
     int             seen[MAX_PORTS][COUNTERS];
     int             completed_members[MAX_PORTS];
     int             all_chunks[MAX_PORTS];
+
+    // Copies sent again after all-chunks busy NACKs, which may be dropped as
+    // duplicate or late even in a run that repeats nothing of its own
+    int             repeats[MAX_PORTS];
     int             aborted_rounds;
 
     string          errors[$];
@@ -231,6 +239,7 @@ package kay_model_pkg;
         tracked[port] = 0;
         completed_members[port] = 0;
         all_chunks[port] = 0;
+        repeats[port] = 0;
         for (int index = 0; index < COUNTERS; index++) begin
           sure[port][index] = 0;
           maybe[port][index] = 0;
@@ -500,7 +509,7 @@ package kay_model_pkg;
 
       for (int index = nack_index[port]; index < port_copies[port].size(); index++) begin
         copy = port_copies[port][index];
-        if (!copy.refused && copy.group == group && copy.chunk == chunk && copy.rank == rank) begin
+        if (!copy.refused && !copy.swept && copy.group == group && copy.chunk == chunk && copy.rank == rank) begin
           found = index;
           break;
         end
@@ -558,6 +567,14 @@ package kay_model_pkg;
       if (rank >= 64 || !ctx.members[rank] || ctx.port_of(rank) != port)
         fail($sformatf("all-chunks busy NACK for group %0d to rank %0d on port %0d, not a member there", group,
                        rank, port));
+
+      // Older open copies of the member may be the refusals it answers; they
+      // are no longer matched by single NACKs
+      for (int index = 0; index < port_copies[port].size(); index++) begin
+        kay_model_copy copy = port_copies[port][index];
+        if (!copy.refused && copy.group == group && copy.rank == rank && copy.last_time + SWEEP_MARGIN < now)
+          copy.swept = 1;
+      end
     endfunction
 
     function void abort(int port, int group, int chunk, int rank);
@@ -700,9 +717,9 @@ package kay_model_pkg;
       if (extra < 0 || extra > seen[port][`KAY_CNT_ABORT_SENT] + unfinished_members(port))
         fail($sformatf("port %0d: accepted %0d, %0d members completed, %0d abort NACKs", port,
                        counters[`KAY_RSN_ACCEPTED], completed_members[port], seen[port][`KAY_CNT_ABORT_SENT]));
-      if (calm && counters[`KAY_RSN_DUPLICATE] + counters[`KAY_RSN_LATE] != 0)
-        fail($sformatf("port %0d: %0d duplicate and %0d late drops in a run without repeats", port,
-                       counters[`KAY_RSN_DUPLICATE], counters[`KAY_RSN_LATE]));
+      if (calm && counters[`KAY_RSN_DUPLICATE] + counters[`KAY_RSN_LATE] > repeats[port])
+        fail($sformatf("port %0d: %0d duplicate and %0d late drops in a run without repeats, %0d copies resent after all-chunks NACKs",
+                       port, counters[`KAY_RSN_DUPLICATE], counters[`KAY_RSN_LATE], repeats[port]));
     endfunction
 
     // Copies on a port that share a chunk with a copy of another count

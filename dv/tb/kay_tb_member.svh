@@ -133,14 +133,18 @@ class kay_member;
       void'(queue(chunk, now + $urandom_range(busy_delay_max, busy_delay_min), FAULT_NONE, 1, 0));
   endfunction
 
-  // Every chunk sent and still without a result goes again
-  function void on_busy_all();
+  // Every chunk sent and still without a result goes again; returns the
+  // number of copies queued
+  function int on_busy_all();
+    int resent = 0;
     busy_seen++;
     foreach (state[index])
       if (state[index] == PENDING && started.exists(index) && !(queued.exists(index) && queued[index] > 0)) begin
         last_touch[index] = now;
         void'(queue(cfg.chunk_at(index), now + $urandom_range(busy_delay_max, busy_delay_min), FAULT_NONE, 1, 0));
+        resent++;
       end
+    return resent;
   endfunction
 
   function void on_abort(int chunk);

@@ -149,7 +149,9 @@ class kay_scoreboard;
     end
     member = env.member_of[group*256+rank];
     case (packet.opcode())
-      `KAY_OP_NACK_BUSY: if (all_chunks) member.on_busy_all(); else member.on_busy(chunk);
+      `KAY_OP_NACK_BUSY:
+      if (all_chunks) model.repeats[packet.port] += member.on_busy_all();
+      else member.on_busy(chunk);
       `KAY_OP_NACK_ABORT: member.on_abort(chunk);
       default: member.on_draining(chunk);
     endcase
