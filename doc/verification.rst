@@ -267,7 +267,7 @@ top_timeout_abort        passed
 top_timeout_race         passed
 top_copy_race            passed
 top_teardown             passed
-top_held_port            failed  The port stops instead of using NACK credits (section 8)
+top_held_port            failed  Twelve NACKs wait at the held port, above eight credits (section 8)
 top_short_packets        passed
 top_faults_random        passed
 top_count_faults         passed
@@ -299,5 +299,6 @@ Robustness  Clean groups 258 chunks against 255 fault-free (101.2%)             
 =============
 
 One failure is open.
-Section 5.3 of the interface specification now gives every port eight NACK credits, so that no packet waits for a credit, and answers later refusals with one all-chunks busy NACK per member of the group on the port.
-In ``top_held_port`` the design still stops port 0 while its egress is held (its ingress stalls for 5,845 cycles), 16 refusals of port 0 wait for the release, and no all-chunks busy NACK is sent.
+In ``top_held_port`` egress port 0 is held from the start of traffic for 6,000 cycles while its members keep sending.
+Section 5.3 of the interface specification gives every port eight NACK credits, one for every NACK that may wait at its egress.
+Port 0 keeps taking packets and sends four all-chunks busy NACKs after the release, as specified, but twelve single busy NACKs for packets decided during the hold leave back to back right after the release, so twelve NACKs waited at the egress.
