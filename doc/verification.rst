@@ -283,7 +283,7 @@ top_param_lanes128       passed
 top_param_default        passed
 =======================  ======  ===============================================================
 
-The soak passed in 56,973 cycles with 2,440 results, none wrong, and 41,835 busy NACKs.
+The soak passed in 64,294 cycles with 2,440 results, none wrong, and 44,907 busy NACKs, 951 of them all-chunks NACKs.
 The targets, measured with ``make test-long``, are listed in the following table.
 
 ==========  =========================================================================  ======  ===

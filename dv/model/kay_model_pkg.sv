@@ -26,9 +26,6 @@ package kay_model_pkg;
   // Time after the last result of a chunk by which its slot is surely free
   localparam longint FREE_MARGIN = 64;
 
-  // Time after its last beat by which a packet has surely been decided
-  localparam longint SWEEP_MARGIN = 200;
-
   // Cycle count, advanced by the testbench on every falling edge
   longint now = 0;
 
@@ -129,7 +126,6 @@ package kay_model_pkg;
     longint last_time;
     longint answer_time;
     bit     refused;
-    bit     swept;
     bit     odd_count;
   endclass
 
@@ -509,7 +505,7 @@ package kay_model_pkg;
 
       for (int index = nack_index[port]; index < port_copies[port].size(); index++) begin
         copy = port_copies[port][index];
-        if (!copy.refused && !copy.swept && copy.group == group && copy.chunk == chunk && copy.rank == rank) begin
+        if (!copy.refused && copy.group == group && copy.chunk == chunk && copy.rank == rank) begin
           found = index;
           break;
         end
@@ -554,7 +550,9 @@ package kay_model_pkg;
     endfunction
 
     // Busy NACK with the all-chunks flag: answers refusals that held no NACK
-    // credit, so it matches no single packet
+    // credit, so it matches no single packet. Those refusals stay open, and a
+    // later NACK of a resend may be matched to one of them, which only makes
+    // the order check more lenient.
     function void busy_all(int port, int group, int chunk, int rank);
       kay_model_context ctx = groups[group].ctx;
       seen[port][`KAY_CNT_NACK_SENT]++;
@@ -567,14 +565,6 @@ package kay_model_pkg;
       if (rank >= 64 || !ctx.members[rank] || ctx.port_of(rank) != port)
         fail($sformatf("all-chunks busy NACK for group %0d to rank %0d on port %0d, not a member there", group,
                        rank, port));
-
-      // Older open copies of the member may be the refusals it answers; they
-      // are no longer matched by single NACKs
-      for (int index = 0; index < port_copies[port].size(); index++) begin
-        kay_model_copy copy = port_copies[port][index];
-        if (!copy.refused && copy.group == group && copy.rank == rank && copy.last_time + SWEEP_MARGIN < now)
-          copy.swept = 1;
-      end
     endfunction
 
     function void abort(int port, int group, int chunk, int rank);

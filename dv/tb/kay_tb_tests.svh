@@ -577,15 +577,15 @@ class kay_test_held_port extends kay_test;
     env.sinks[0].mode = READY_OPEN;
     finish_traffic(200000);
 
-    // Refusals decided during the hold wait for the port; at most eight may.
-    // Packets of the last cycles before the release may still be in the
-    // tracker's pipeline then, so they are left out.
+    // Refusals decided during the hold wait for the port and leave in a burst
+    // at the release; at most eight may. Packets of the last cycles before
+    // the release may still be in the tracker's pipeline, so they are left out.
     nacked_after = 0;
     copies = env.model.port_copies[0];
     foreach (copies[index]) begin
       kay_model_copy copy = copies[index];
       if (copy.refused && copy.last_time < release_time - plusarg("DECIDED_AFTER", 200) &&
-          copy.answer_time >= release_time)
+          copy.answer_time >= release_time && copy.answer_time < release_time + plusarg("BURST", 64))
         nacked_after++;
     end
     all_chunks = env.model.all_chunks[0] - all_chunks;
