@@ -246,7 +246,7 @@ The ecc_flagged counter and the ecc_error flag need an injected memory error and
 7. Results
 ==========
 
-The results of the top-level tests, run with ``make test TESTS=top_`` in 3 minutes 24 seconds of wall time on 8 cores, are listed in the following table.
+The results of the top-level tests, the set that ``make test TESTS=top_`` selects, took 2 minutes 40 seconds of wall time on 8 cores and are listed in the following table.
 
 =======================  ======  ===============================================================
 Test                     Result  Notes
