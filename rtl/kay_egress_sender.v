@@ -78,7 +78,7 @@ module kay_egress_sender #(
   localparam [1:0] EVENT_ABORT = 2'd2;
   localparam [1:0] EVENT_NACK = 2'd3;
 
-  localparam OUT_W = DATA_W + LANES + 1 + 1 + 2;
+  localparam OUT_W = DATA_W + LANES + 1 + 1 + 2 + 1;
 
   localparam KIND_W = `KAY_WORK_W;
   localparam [KIND_W-1:0] KIND_RESULT = {{(KIND_W - 1) {1'b0}}, `KAY_WORK_RESULT};
@@ -284,7 +284,7 @@ module kay_egress_sender #(
   reg              stage_user_reg;
   reg  [      7:0] stage_keep_reg;
   reg  [      1:0] stage_event_reg;
-  reg              credit_reg;
+  reg              stage_credit_reg;
 
   wire             send_any = send_payload || send_nack || send_header;
   wire             send_direct = (send_nack || send_header) && !stage_valid_reg;
@@ -305,10 +305,8 @@ module kay_egress_sender #(
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_reg <= 1'b0;
-      credit_reg      <= 1'b0;
     end else begin
       stage_valid_reg <= send_any && !send_direct;
-      credit_reg      <= send_nack;
     end
   end
 
@@ -321,10 +319,10 @@ module kay_egress_sender #(
       stage_user_reg   <= payload_last && ecc_final;
       stage_keep_reg   <= payload_last ? last_bytes_reg : FULL_KEEP;
       stage_event_reg  <= payload_last ? EVENT_RESULT : header_event;
+      stage_credit_reg <= send_nack;
     end
   end
 
-  assign credit_egress = credit_reg;
 
   // Beat assembly
   reg     [DATA_W-1:0] stage_data;
@@ -342,10 +340,12 @@ module kay_egress_sender #(
       stage_keep[byte_index] = (byte_index < stage_keep_reg);
     end
     if (stage_valid_reg) begin
-      out_beat = {stage_event_reg, stage_user_reg, stage_last_reg, stage_keep, stage_data};
+      out_beat = {
+        stage_credit_reg, stage_event_reg, stage_user_reg, stage_last_reg, stage_keep, stage_data
+      };
     end else begin
       out_beat = {
-        header_event, 1'b0, header_last, {LANES{1'b1}}, {(DATA_W - HDR_W) {1'b0}}, header
+        send_nack, header_event, 1'b0, header_last, {LANES{1'b1}}, {(DATA_W - HDR_W) {1'b0}}, header
       };
     end
   end
@@ -358,6 +358,7 @@ module kay_egress_sender #(
 
   wire [OUT_W-1:0] out_data;
   wire [      1:0] out_event;
+  wire             out_credit;
   wire             out_valid;
 
   // Always high by the credit rule, checked by the bound checker
@@ -380,7 +381,7 @@ module kay_egress_sender #(
       .count    (out_count)
   );
 
-  assign {out_event, m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata} = out_data;
+  assign {out_credit, out_event, m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata} = out_data;
 
   // The queue clears on the first edge in reset, and tvalid must already be
   // low in the cycle before it, so reset also gates it directly.
@@ -394,6 +395,7 @@ module kay_egress_sender #(
   reg  ev_abort_reg;
   reg  ev_nack_reg;
   reg  ev_ecc_reg;
+  reg  credit_reg;
 
   wire sent = m_axis_tvalid && m_axis_tready;
 
@@ -403,11 +405,13 @@ module kay_egress_sender #(
       ev_abort_reg  <= 1'b0;
       ev_nack_reg   <= 1'b0;
       ev_ecc_reg    <= 1'b0;
+      credit_reg    <= 1'b0;
     end else begin
       ev_result_reg <= sent && (out_event == EVENT_RESULT);
       ev_abort_reg  <= sent && (out_event == EVENT_ABORT);
       ev_nack_reg   <= sent && (out_event == EVENT_NACK);
       ev_ecc_reg    <= sent && (out_event == EVENT_RESULT) && m_axis_tuser;
+      credit_reg    <= sent && out_credit;
     end
   end
 
@@ -415,6 +419,9 @@ module kay_egress_sender #(
   assign ev_abort_sent  = ev_abort_reg;
   assign ev_nack_sent   = ev_nack_reg;
   assign ev_ecc_flagged = ev_ecc_reg;
+
+  // A NACK credit comes back only when its NACK has left on the stream
+  assign credit_egress  = credit_reg;
 
 endmodule
 
