@@ -92,10 +92,10 @@ $(BUILD_DIR)/elab/%.log: FORCE | rtl-list
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# Tests start after lint and elab when these are asked for in the same run,
-# so that the runner's count is the last line.
+# Tests start after the other checks when these are asked for in the same
+# run, so that the runner's count is the last line.
 
-test: | $(filter lint elab,$(MAKECMDGOALS))
+test: | $(filter lint elab formal mutants,$(MAKECMDGOALS))
 	@$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
 
 # The target runs take several minutes each at the default build, so they

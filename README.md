@@ -50,11 +50,12 @@ The following figures were measured by the make target named in each row.
 The test command is:
 
 ```
-make lint test elab
+make lint elab formal mutants test
 ```
 
-`make lint` runs Verilator and slang on the shipped builds, `make test` runs the unit and top-level tests, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
-Other targets are `make test-long` (performance targets), `make coverage`, `make model` (Murphi models), `make formal`, `make mutants`, `make synth` and `make pnr`.
+`make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
+`make formal` runs the SymbiYosys proofs, `make mutants` runs the 30 planted RTL faults against their tests, and `make test` runs the unit and top-level tests.
+Other targets are `make test-long` (performance targets), `make coverage`, `make model` (Murphi models), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
 Python 3 with NumPy and ml_dtypes generates the test data.
 
