@@ -32,8 +32,10 @@ module kay_ram_1r1w #(
   localparam USE_MACRO = 0;
 `endif
 
-  // Tile shape: the smallest macro that holds the whole depth, else 128 rows
-  localparam MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+  // Tile shape: 32x46 up to 32 words, else banks of 64x64. The 128x64 file
+  // is not used, because the router cannot reach its pins without end-of-line
+  // faults against its own M4 straps.
+  localparam MACRO_DEPTH = (DEPTH <= 32) ? 32 : 64;
   localparam MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
   localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -127,20 +129,8 @@ module kay_ram_1r1w #(
                 .wdata_in (wr_data_padded[LOW+:MACRO_WIDTH]),
                 .wmask_in (tile_mask[LOW+:MACRO_WIDTH])
             );
-          end else if (MACRO_DEPTH == 64) begin : g_64x64
+          end else begin : g_64x64
             fakeregfile_64x64 u_tile (
-                .rclk     (clk),
-                .ren_in   (bank_rd_en),
-                .raddr_in (rd_row),
-                .rdata_out(bank_data[OUT_LOW+:MACRO_WIDTH]),
-                .wclk     (clk),
-                .wen_in   (bank_wr_en),
-                .waddr_in (wr_row),
-                .wdata_in (wr_data_padded[LOW+:MACRO_WIDTH]),
-                .wmask_in (tile_mask[LOW+:MACRO_WIDTH])
-            );
-          end else begin : g_128x64
-            fakeregfile_128x64 u_tile (
                 .rclk     (clk),
                 .ren_in   (bank_rd_en),
                 .raddr_in (rd_row),
