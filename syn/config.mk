@@ -14,7 +14,7 @@ export SDC_FILE    = $(DESIGN_DIR)/kay_inr.sdc
 # Register-file macros
 # ----------------------------------------------------------------------------
 
-REGFILE_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+REGFILE_MACROS = fakeregfile_64x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS = $(foreach macro,$(REGFILE_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(REGFILE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -22,7 +22,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(REGFILE_MACROS),$(PLATFORM_DIR)/lib/N
 # The macros have abstracts only, so the merged GDS leaves them empty.
 export GDS_ALLOW_EMPTY = fake.*
 
-export MACRO_PLACE_HALO = 2 2
+# Tile pins sit on M4 along the left and right edges. Facing tiles 2 um apart
+# left the router with spacing faults and shorts between their pins, so the
+# tiles are kept 6 um apart side by side. Std cells keep 2 um away.
+export MACRO_PLACE_HALO    = 6 1
+export MACRO_BLOCKAGE_HALO = 2
 
 # ----------------------------------------------------------------------------
 # Corners
@@ -38,9 +42,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 
-# The core is about 40% full with the reduced build.
-export DIE_AREA      = 0 0 420 420
-export CORE_AREA     = 2 2 418 418
+# The core is about a third full with the reduced build.
+export DIE_AREA      = 0 0 470 470
+export CORE_AREA     = 2 2 468 468
 export PLACE_DENSITY = 0.55
 
 # Register files are kept 15 um inside the core. Their power straps and pins
@@ -48,8 +52,8 @@ export PLACE_DENSITY = 0.55
 # tile at the edge left the router with spacing faults and shorts there.
 export RTLMP_FENCE_LX = 17
 export RTLMP_FENCE_LY = 17
-export RTLMP_FENCE_UX = 403
-export RTLMP_FENCE_UY = 403
+export RTLMP_FENCE_UX = 453
+export RTLMP_FENCE_UY = 453
 
 # ----------------------------------------------------------------------------
 # Reports

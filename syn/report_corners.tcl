@@ -27,3 +27,33 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay max -scenes $corner -group_path_count 5 >> $paths
   report_checks -path_delay min -scenes $corner -group_path_count 5 >> $paths
 }
+
+# Register-file write enables, whose checks come from the macro library that
+# both corners share
+set tile_enables [get_pins -quiet *u_tile/wen_in]
+if {[llength $tile_enables] > 0} {
+  foreach corner $::env(CORNERS) {
+    report_checks -path_delay min_max -to $tile_enables -scenes $corner >> $paths
+  }
+}
+
+# Signal nets without wires
+set open_nets 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  set type [$net getSigType]
+  if {$type eq "POWER" || $type eq "GROUND"} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr open_nets
+  }
+}
+set channel [open [file join $::env(REPORTS_DIR) open_nets.rpt] w]
+puts $channel "signal_nets $signal_nets"
+puts $channel "open_nets $open_nets"
+close $channel
