@@ -24,7 +24,7 @@ FLOW_SEED     ?= 1
 # Slow-corner cells come first, so that their picoseconds set the unit of a
 # gatesyn run. The register files have one typical library.
 
-FLOW_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+FLOW_MACROS := fakeregfile_64x64 fakeregfile_32x46
 
 FLOW_SLOW_LIBS := \
   $(FLOW_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \

@@ -126,7 +126,7 @@ def metric(metrics, *names):
 def layout_rows(folder, reports, logs, results):
     rows = []
     metrics = {}
-    for path in sorted(Path(logs).glob("6_report.json")):
+    for path in sorted(Path(logs).glob("*.json")):
         metrics.update(json.loads(read(path) or "{}"))
 
     corners = read(Path(reports) / "corners.rpt").splitlines()
@@ -141,8 +141,11 @@ def layout_rows(folder, reports, logs, results):
 
     drc = metric(metrics, "detailedroute__route__drc_errors", "finish__route__drc_errors")
     rows.append(row("Router DRC violations", "not known" if drc is None else str(drc)))
-    unrouted = metric(metrics, "detailedroute__route__net__open", "globalroute__route__net__open")
-    rows.append(row("Open nets", "not known" if unrouted is None else str(unrouted)))
+    nets = dict(line.split() for line in read(Path(reports) / "open_nets.rpt").splitlines() if line.strip())
+    if nets:
+        rows.append(row("Signal nets without wires", f"{nets['open_nets']} of {nets['signal_nets']}"))
+    else:
+        rows.append(row("Signal nets without wires", "not known"))
     cells = metric(metrics, "finish__design__instance__count__stdcell")
     if cells is not None:
         rows.append(row("Cells after layout", str(cells)))
