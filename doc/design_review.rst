@@ -71,3 +71,23 @@ SR-5   A held egress port stops a hit that needs no NACK,     Specification   Fi
 SR-6   A leaf reports saturation of its partial instead of    Wrong flag      Not built (tree mode); partials must skip the check and     Not built
        its final result                                                       result-write ops must make it
 =====  =====================================================  ==============  ==========================================================  ==============================================
+
+4. Model-checking counterexamples
+=================================
+
+The counterexamples of ``make model`` (section 4 of the model-checking document) are listed in the following table.
+Each comes from a deliberately weakened setting of the models, and the built design uses the setting that passes.
+
+=====  =====================================================  ==============  ==========================================================  ==============================================
+Id     Failing case                                           Severity        Fix                                                         Test or run
+=====  =====================================================  ==============  ==========================================================  ==============================================
+MC-1   No blocking: two ops to one row one cycle apart, the   Data            Lanes block ops to a bank row issued in the last two        ``acc_bank_*``, ``bank_sched_*`` (blocking),
+       older contribution is lost                             corruption      cycles                                                      ``kay_acc_pipeline`` (block 0)
+MC-2   Blocking of one cycle: ops two cycles apart lose the   Data            As MC-1                                                     ``acc_bank_*``, ``kay_acc_pipeline`` (block 1)
+       older contribution                                     corruption
+MC-3   Operand select inside the first adder stage with a     Data            Forwarding covers spacings 3 to 6, with a code-word         ``acc_bank_*`` (spacing sweep),
+       two-entry history: ops six cycles apart read the old   corruption      history register for spacing 6                              ``kay_acc_pipeline`` (late history 2)
+       word
+MC-4   An aborted slot left in the CAM drops the resends as   Hang until a    The abort removes the slot from the CAM in the same         ``top_timeout_abort``, ``tracker_*``,
+       late                                                   second timeout  tracker event (DR-7)                                        ``kay_chunk_protocol`` (abort hit)
+=====  =====================================================  ==============  ==========================================================  ==============================================

@@ -23,4 +23,10 @@ KI-4   Uneven bank load when PORTS does not    Row r goes to bank r mod PORTS, s
        divide 16                               first banks receive one more row per chunk and saturate first
 KI-5   Abort timing under bursts               Aborts are applied one per tracker event, so when many slots
                                                expire together the last abort may land after timeout + SLOTS + 16
+KI-6   Line and branch coverage not            ``make coverage`` builds the top-level testbench with Verilator,
+       measured                                and that build did not finish (its compiler was stopped at about
+                                               10 GB per process, and a run on the loaded machine was stopped
+                                               after 80 minutes), so the 90% coverage check is not in CI
+KI-7   Egress idle cycles with PORTS 3, 5,     Each 16-row copy waits up to PORTS-1 cycles for its first slice,
+       6 or 7                                  leaving 1 to 4 idle cycles per 17-beat packet at egress
 =====  ======================================  ==================================================================
