@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_acc_bank_props.sv
-// Accumulator operand chain: each op adds to the previous one
+// Accumulator operand chain and first-arrival properties
 // ============================================================================
 
 `include "kay_defs.vh"

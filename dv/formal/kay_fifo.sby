@@ -1,6 +1,6 @@
 # ============================================================================
 # kay_fifo.sby
-# FIFO order and occupancy proofs at depths one to five
+# FIFO order and occupancy proofs at five depths
 # ============================================================================
 
 [tasks]

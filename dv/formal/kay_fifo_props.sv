@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_fifo_props.sv
-// FIFO order, loss and duplication properties with a tracked word
+// FIFO order, loss and duplication properties
 // ============================================================================
 
 module kay_fifo_props #(

@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_formal_groups.svh
-// Group memory cut to two entries for the tracker proofs
+// Group memory cut to two entries for tracker proofs
 // ============================================================================
 
 `include "kay_defs.vh"
