@@ -15,8 +15,9 @@ Designs are read with the ``read_slang`` front end of Yosys.
 ``make formal`` runs every job of ``dv/formal/formal.mk`` in parallel under ``build/formal``, one SymbiYosys task per unit and size.
 A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (840 s for the bounded jobs, 600 s for the others) or an unknown result fails the target.
 
-Two engines are used.
-Unbounded proofs use ``abc pdr``.
+Three engines are used.
+Unbounded proofs of small units use ``abc pdr``.
+The completion unit is proved unbounded by k-induction with ``smtbmc`` and Yices, with helper invariants in its harness (section 2.4).
 Bounded proofs use ``abc bmc3``, which reached the stated depths several times faster than ``smtbmc`` with Yices, Bitwuzla or Boolector on these harnesses.
 A bounded proof of depth N shows that no assertion fails in the first N cycles after reset, reset included, for every input sequence that meets the assumptions.
 Each bounded harness also has a cover task, run with ``smtbmc`` and Yices, that must reach named events within the proof depth, so that the assumptions are known not to exclude them.
@@ -94,8 +95,11 @@ The same proof without the bypass that lets a descriptor hit the slot written by
 2.4 Completion
 --------------
 
-``kay_completion`` is proved bounded with ``abc bmc3`` at PORTS = 2, LANES = 32 and SLOTS = 2 (depth 28, chunks of up to four rows) and SLOTS = 4 (depth 24, chunks of up to two rows).
-The cover task reaches a complete chunk at the replicator in cycle 8 and the first abort in cycle 23, so both depths include an abort.
+``kay_completion`` is proved unbounded at PORTS = 2, LANES = 32 and SLOTS = 2, 4 and 8, with chunks of up to 16 rows, by k-induction of depth 4.
+The harness keeps the allocation shadow of the checker one cycle late, because the unit registers its inputs, and asserts that each slot's state, allocation number, lane count, row maps and drain counter match it.
+It also asserts that a slot waiting for or sent to the replicator meets the condition of its request kind, that the requests in flight match their slots, and that a forced abort request comes only from a poisoned full slot.
+These helper assertions are proved together with the properties.
+The cover task reaches a complete chunk at the replicator in cycle 8 and the first abort in cycle 23.
 The properties are listed in the following table.
 
 ========================  ================================================================================
@@ -108,7 +112,7 @@ Property                  Statement
                           ``BANK_DRAIN`` (12) cycles have passed since the abort and the last retirement
 ========================  ================================================================================
 
-The same proof with a drain of eight cycles fails on ``a_abort_drained``.
+The same harness with a drain of eight cycles fails a bounded run on ``a_abort_drained`` in cycle 19, and its induction does not pass.
 
 2.5 Accumulator bank
 --------------------
@@ -136,28 +140,29 @@ The same proof without the history register fails on ``a_operand_chain``.
 -----------
 
 The results of the last ``make formal`` run are listed in the following table.
-Run times are wall-clock seconds on a shared eight-core machine, with all jobs running at once, and the whole target took 4 minutes 24 seconds.
+Run times are wall-clock seconds on a shared eight-core machine, with all jobs running at once, and the whole target took 2 minutes 22 seconds.
 
 ============================  ==========  ==========  =======  ========
 Job                           Engine      Kind        Result   Time (s)
 ============================  ==========  ==========  =======  ========
-``kay_rr_arb.n2``             abc pdr     unbounded   PASS            6
-``kay_rr_arb.n3``             abc pdr     unbounded   PASS            5
-``kay_rr_arb.n4``             abc pdr     unbounded   PASS            5
-``kay_rr_arb.n8``             abc pdr     unbounded   PASS            7
-``kay_fifo.d1``               abc pdr     unbounded   PASS            3
-``kay_fifo.d2``               abc pdr     unbounded   PASS            6
-``kay_fifo.d3``               abc pdr     unbounded   PASS            7
-``kay_fifo.d4``               abc pdr     unbounded   PASS           13
-``kay_fifo.d5``               abc pdr     unbounded   PASS           15
-``kay_chunk_tracker.slots2``  abc bmc3    depth 20    PASS          210
-``kay_chunk_tracker.slots4``  abc bmc3    depth 16    PASS          233
-``kay_chunk_tracker.reach``   smtbmc      cover 16    PASS          192
-``kay_completion.slots2``     abc bmc3    depth 28    PASS          241
-``kay_completion.slots4``     abc bmc3    depth 24    PASS          207
-``kay_completion.reach``      smtbmc      cover 26    PASS          247
-``kay_acc_bank.lanes1``       abc bmc3    depth 18    PASS          264
-``kay_acc_bank.reach``        smtbmc      cover 18    PASS           91
+``kay_rr_arb.n2``             abc pdr     unbounded   PASS            2
+``kay_rr_arb.n3``             abc pdr     unbounded   PASS            2
+``kay_rr_arb.n4``             abc pdr     unbounded   PASS            2
+``kay_rr_arb.n8``             abc pdr     unbounded   PASS            3
+``kay_fifo.d1``               abc pdr     unbounded   PASS            2
+``kay_fifo.d2``               abc pdr     unbounded   PASS            2
+``kay_fifo.d3``               abc pdr     unbounded   PASS            3
+``kay_fifo.d4``               abc pdr     unbounded   PASS            4
+``kay_fifo.d5``               abc pdr     unbounded   PASS            7
+``kay_completion.slots2``     smtbmc      unbounded   PASS            9
+``kay_completion.slots4``     smtbmc      unbounded   PASS           39
+``kay_completion.slots8``     smtbmc      unbounded   PASS          119
+``kay_completion.reach``      smtbmc      cover 26    PASS          142
+``kay_chunk_tracker.slots2``  abc bmc3    depth 20    PASS           80
+``kay_chunk_tracker.slots4``  abc bmc3    depth 16    PASS           95
+``kay_chunk_tracker.reach``   smtbmc      cover 16    PASS           69
+``kay_acc_bank.lanes1``       abc bmc3    depth 18    PASS          133
+``kay_acc_bank.reach``        smtbmc      cover 18    PASS           17
 ============================  ==========  ==========  =======  ========
 
 No proof found a fault in the RTL.
@@ -183,8 +188,9 @@ Completion          Allocations, accepts, last members and aborts follow the tra
                     allocated again only after its replication was taken, with the next allocation
                     number. Accepts and the last member come with a decision. An abort answers an
                     abort request of the unit, and reaches a full slot only when that request was
-                    forced.
-                    A lane retires no more packets than were accepted. A row ends once, in the bank
+                    forced. No slot is allocated while an abort request for it waits, since the
+                    tracker takes one within a few cycles. A lane retires no more packets than
+                    were accepted. A row ends once, in the bank
                     that holds it, after the last member. Poison names a live allocation.
 Accumulator bank    Ops of one row are at least three cycles apart and stop at the member count
                     (1 to 4) of their slot. A slot is allocated only eight cycles after its last op,
@@ -228,8 +234,8 @@ In simulation the followed FIFO word and tracker descriptor are picked at random
 
 The following are not proved and rest on simulation.
 
-* Every tracker, completion and accumulator bank property holds only to the stated depth.
-  Unbounded ``abc pdr`` runs on the tracker and on the completion unit did not converge within 25 and 10 minutes.
+* Every tracker and accumulator bank property holds only to the stated depth.
+  Unbounded ``abc pdr`` on the tracker did not converge within 25 minutes, and k-induction on the accumulator bank needed more helper invariants than were written.
 * The tracker is proved at two groups, chunk numbers 0 to 3 and PORTS = 2, so window wrap-around beyond those chunks and eight-port arbitration are not covered.
 * The timeout scanner's deadlines, and the abort timing of section 5.6 of the interface specification.
 * fp32 rounding, SECDED correction of injected errors and the saturation check in the accumulator bank.
