@@ -519,3 +519,19 @@ Robustness     Member models corrupt 2% of packets in the faulty groups; no resu
 
 Tree mode (leaf and intermediate roles, fp32 partials to a parent engine, results from the parent, parent timeout), per-group counters, first-error capture and the first-error interrupt are reserved in the header, context and register map and are not built.
 Their fields must be zero.
+
+The rules that tree mode must follow when it is built are listed in the following table, each with the case that requires it.
+
+=====================================================  =====================================================================
+Rule                                                   Case that requires it
+=====================================================  =====================================================================
+A parent abort keeps the child's slot waiting,         A child aborting on a parent abort that crossed its partial is left
+restarts its parent timeout and resends the partial    accepting when the parent's result arrives, and drops it
+The parent keeps a tree chunk's slot and result until  An errored result to one child cannot be sent again once the parent
+every child has a good copy, and replays the result    marked the chunk done, and the child's resends are dropped as late
+to a child that resends its partial
+The parent timeout runs from the sending of the        Measured from allocation, a correctly programmed child gives up
+partial and restarts at each resend                    before the parent can answer
+Partials sent to the parent skip the saturation        A leaf would flag overflow of its partial sum, which is not the
+check, and result-write ops make it                    value converted at its egress
+=====================================================  =====================================================================

@@ -298,7 +298,20 @@ Robustness  Clean groups 258 chunks against 255 fault-free (101.2%)             
 8. Open cases
 =============
 
-One failure is open.
-In ``top_held_port`` egress port 0 is held from the start of traffic for 6,000 cycles while its members keep sending.
-Section 5.3 of the interface specification gives every port eight NACK credits, one for every NACK that may wait at its egress.
-Port 0 keeps taking packets and sends four all-chunks busy NACKs after the release, as specified, but twelve single busy NACKs for packets decided during the hold leave back to back right after the release, so twelve NACKs waited at the egress.
+No case is open.
+``top_held_port`` showed twelve single busy NACKs waiting at a held egress port, above the eight of section 5.3 of the interface specification, because the egress returned a NACK credit when the NACK left its queue rather than when it left on the stream.
+The egress now returns the credit when the NACK beat is taken, and the test passes.
+
+9. Planned tests for tree mode
+==============================
+
+Tree mode is not built, and the tests it will need are listed in the following table with the rule each checks (section 12 of the interface specification).
+
+==========================  ===========================================================================================
+Test                        Checks
+==========================  ===========================================================================================
+tree_parent_abort_cross     Leaves A and B feed a root; the root aborts after A's partial and before B's; both children resend and both receive the result
+tree_errored_result         The root's result to one leaf arrives with tuser; the leaf resends its partial and the root replays the kept result without adding it
+tree_parent_timeout         Leaf and root timeouts of 2,000 cycles, round trip 200, parent timeout 2,300; a partial sent late in the leaf's window still gets the root's result
+tree_leaf_saturation        Leaf partials of 500 and -400 with E4M3 output give no saturated flag; partials of 300 and 300 give the flag at the leaves
+==========================  ===========================================================================================
