@@ -1,0 +1,233 @@
+==============================
+Kayes-INR Implementation Flow
+==============================
+
+1. Design
+=========
+
+``kay_inr`` is taken from RTL to a routed layout in ASAP7 at one clock of 450 MHz (2,222 ps).
+Synthesis maps the RTL onto the RVT standard cells of the slow corner and onto the platform's 1R1W register-file macros.
+The layout runs the stock OpenROAD-flow-scripts on the synthesized netlist, with the slow (WC) and fast (BC) corners.
+The routed netlist is then proved equivalent to the RTL, and the synthesized netlist is simulated with the top-level testbench and from an unknown start state.
+The tools that run each step, and their versions, are listed in ``tools/README.rst``.
+
+The flow has two make targets, listed in the following table.
+Neither runs in CI.
+
+=============  ===========================================  ==========================
+Target         Steps                                        Results
+=============  ===========================================  ==========================
+``synth``      Synthesis of the default build               ``build/syn/summary.txt``
+``pnr``        Synthesis, layout, equivalence and netlist   ``build/pnr/summary.txt``
+               simulation of the reduced build
+=============  ===========================================  ==========================
+
+The files of the flow are listed in the following table.
+
+===========================  ========================================================
+File                         Content
+===========================  ========================================================
+``syn/kay_inr.sdc``          Clock and port delays, read by synthesis and layout
+``syn/config.mk``            OpenROAD-flow-scripts settings for ASAP7
+``syn/report_corners.tcl``   Slack per corner and nets without wires, after routing
+``rtl/kay_ram_1r1w.v``       RAM wrapper, macro tiles for synthesis
+``dv/models/*.v``            Simulation models of the register-file macros
+``dv/unit/ram/``             Random test of the wrapper in every tile shape
+``dv/unit/gate_reset/``      Reset check of the netlist from an unknown state
+``tools/flow.mk``            Make targets and tool commands
+===========================  ========================================================
+
+2. Constraints
+==============
+
+The clock ``clk`` has a period of 2,222 ps with no uncertainty.
+Every other port has a minimum and a maximum delay against ``clk``, as listed in the following table.
+The neighbouring logic is taken to run on the same clock and to use a quarter of the period on its side of each port.
+
+========  ===========  ===========  ==============================================================
+Ports     Min (ps)     Max (ps)     Reason
+========  ===========  ===========  ==============================================================
+Inputs    50           555.5        Fast clock-to-output of a neighbouring register, quarter period
+Outputs   -40          555.5        Receiver hold time of 40 ps, quarter period
+========  ===========  ===========  ==============================================================
+
+There are no false paths, multicycle paths or other exceptions.
+Times are in picoseconds, the unit of the ASAP7 standard-cell libraries.
+
+3. Memories
+===========
+
+Every array sits behind ``kay_ram_1r1w``.
+When the macro ``KAY_RAM_MACROS`` is defined, which only the synthesis flow does, an array of more than 4,096 bits is built from the ASAP7 register files ``fakeregfile_*``, and a smaller one stays in flops.
+Without the macro every array is the behavioural model, which the lint, test and coverage runs use.
+The ports and timing are the same in both forms: the read is registered, and a read of the address written in the same cycle returns the old word.
+
+The tile is chosen from the depth as listed in the following table.
+Columns of tiles cover the width, and the spare bits of the last column are written with zero and never read.
+Banks of tiles cover a depth above 64 words, and a registered bank select, loaded with the read, picks the output word.
+The write mask of every tile is tied high.
+
+============  ===============  ==========================
+Depth         Tile             Tile area (um x um)
+============  ===============  ==========================
+1 to 32       32 x 46          6.08 x 16.80
+above 32      64 x 64          8.36 x 28.00
+============  ===============  ==========================
+
+The platform's 128 x 64 register file is not used.
+In the first three layouts the router left 684, 468 and 723 faults on M4, all in the corner where these tiles were placed and none near the smaller tiles, although the tiles were moved off the core edge and spaced further apart each time.
+Their M4 straps end 24 nm from the pins on the tile edge, where those of the smaller files end 72 nm away, and the wires into the pins broke the end-of-line and spacing rules of M4.
+
+The register files have abstracts and a typical library only.
+The same library is used at both corners, and the merged GDS leaves them empty.
+Their behaviour on a read of the address written in the same cycle is not given by the platform.
+The simulation models return the old word, and the wrapper relies on it.
+
+The arrays of the two builds and their tiles are listed in the following table.
+
+============================  ==========  ===================  =========  ====================  =========
+Array                         Instances   Default build        Tiles      Reduced build         Tiles
+============================  ==========  ===================  =========  ====================  =========
+Accumulator                   PORTS       128 x 4,992          156        64 x 1,248            20
+Result-buffer slice           PORTS       128 x 4,992          156        64 x 1,248            20
+Packet buffer way             4 PORTS     32 x 1,024           23         32 x 256              6
+Egress result queue way       4 PORTS     32 x 1,024           23         32 x 256              6
+Group context                 1           256 x 649            44         256 x 97              8
+Tracker group state           1           256 x 95             8          256 x 95              8
+Replicator member masks       1           256 x 576            36         256 x 24              4
+Completion records            1           64 x 46              flops      8 x 46                flops
+Completion deadlines          1           64 x 25              flops      8 x 25                flops
+============================  ==========  ===================  =========  ====================  =========
+
+4. Synthesis
+============
+
+Synthesis reads ``rtl/kay_inr.f`` with ``KAY_RAM_MACROS`` defined and the build's parameters, the RVT libraries of the slow corner (SS, 0.63 V, 100 C), the register-file libraries, and the technology, cell and macro LEF for its wire estimate.
+The platform's cells that layout refuses (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) are not used.
+Registers keep the polarity of the RTL, so that the equivalence check can pair them.
+The netlist is flat.
+
+On the 24 GB machine, which other jobs shared, one run of the whole default build was ended by the kernel for lack of memory twice, at about 11 GB, and so was a run of the top level with only the banks cut out, at 9 GB.
+``make synth`` therefore synthesizes the repeated units alone, one run after another, and then ``kay_inr`` with those units as black boxes, all with the same constraints.
+The whole is counted as the top level plus each unit as many times as the default build holds it.
+The ports of one kind differ only in constants that select their rotation phase, so the units of port 0 are counted for all eight.
+The reduced build of ``make pnr`` is synthesized whole.
+
+Two slack figures are reported.
+The layout estimate times the netlist with estimated wires, clock tree and port buffers, and is the figure that synthesis builds for.
+The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
+Layout gives the slacks that count, and is run on the reduced build only.
+
+The results of ``make synth`` are listed in the following table.
+
+======================  ==========  ==========  ===========  ======  ===============  ==========
+Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
+======================  ==========  ==========  ===========  ======  ===============  ==========
+``kay_acc_bank``        8           222,895     45,805       312     103,402          -4
+``kay_bank_sched``      1           385,869     73,268       0       56,645           +7
+``kay_ingress``         8           7,569       2,049        0       1,085            +460
+``kay_egress``          8           117,575     18,903       92      23,507           +2
+``kay_inr`` (the rest)  1           420,776     75,449       824     140,767          +1
+Whole                               3,590,957   682,773      4,056   1,221,359        -4
+======================  ==========  ==========  ===========  ======  ===============  ==========
+
+The slack is that of the layout estimate.
+The five runs took 294 s together, on 4 threads of an 8-core machine that other jobs shared.
+The paths with the least slack are listed in the following table, for the designers of the units.
+
+======================  ==================================================================  ==========
+Run                     Path                                                                Slack (ps)
+======================  ==================================================================  ==========
+``kay_acc_bank``        ``kay_fp32_add`` stage 1 to stage 2, ``s1_subtract_reg`` to         -4
+                        ``s2_lzc_reg``, through the mantissa adder
+``kay_inr``             ``lookup_req_valid`` of one ingress to ``lookup_req_ready`` of      +1
+                        another, through the lookup arbiter
+``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +2
+``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_beat``                      +7
+======================  ==================================================================  ==========
+
+The path in ``kay_inr`` passes the ports of two black boxes, whose times are guesses of the synthesis tool, and the path in ``kay_bank_sched`` ends at a port of the unit, which the constraints give a quarter of the period.
+The same adder path meets the clock by 15 ps in the estimate of the whole reduced build, and that build keeps 152 ps of setup slack at WC after layout.
+In the ideal-clock timing the worst path of ``kay_inr`` ends at ``u_tracker.u_decide.last_group_base_reg``, at -298 ps before buffering.
+
+5. Layout
+=========
+
+The reduced build (PORTS=2, LANES=32, SLOTS=8, MAX_MEMBERS=8) is laid out whole.
+It has about 250,000 cells, well above the 40,000 cells up to which a block is laid out at its full size.
+The parameters are already at the bottom of their ranges, and the 256 group contexts are fixed, so the reduced build is the smallest build of the whole block, and the layout is not split into units.
+The netlist of ``make pnr``'s own synthesis replaces the flow's synthesis (``SYNTH_NETLIST_FILES``), and every later stage of OpenROAD-flow-scripts runs unchanged, up to the final report.
+
+The settings of ``syn/config.mk`` are listed in the following table.
+
+===========================  ==============================  ============================================
+Variable                     Value                           Reason
+===========================  ==============================  ============================================
+``CORNERS``                  WC BC                           Slow (SS, 0.63 V) and fast (FF, 0.77 V)
+``WC_LIB_FILES``             SS cells and register files     Register files have a typical library only
+``BC_LIB_FILES``             FF cells and register files
+``DIE_AREA``                 470 x 470 um                    Core about a third full
+``PLACE_DENSITY``            0.55
+``MACRO_PLACE_HALO``         6 um by 1 um                    Room for the M4 pins on the tile sides
+``MACRO_BLOCKAGE_HALO``      2 um                            Std cells close to the 186 small tiles
+``RTLMP_FENCE_*``            15 um inside the core           Tile straps and pins clear of edge pins
+``GDS_ALLOW_EMPTY``          ``fake.*``                      Tiles have no GDS
+``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner
+===========================  ==============================  ============================================
+
+The results of ``make pnr`` are listed in the following table.
+
+===========================================  ==================================================
+Result                                       Value
+===========================================  ==================================================
+Synthesized cells, registers, tiles          250,414, 53,563, 196
+Synthesized area                             66,675 um2
+Setup slack by the synthesis estimate        +15 ps, on a ``kay_fp32_add`` stage 1 to 2 path
+Die, core utilization                        470 x 470 um, 34.5%
+Std cells after layout, without fill          350,957, of which 45,942 taps and 11,718 ties
+Cell area after layout                       41,691 um2 std cells, 33,214 um2 tiles
+Router DRC violations                        0
+Signal nets without wires                    0 of 319,811
+Setup WNS, TNS at WC                         +151.8 ps, 0
+Hold WNS, TNS at WC                          +39.3 ps, 0
+Setup WNS, TNS at BC                         +709.5 ps, 0
+Hold WNS, TNS at BC                          +11.1 ps, 0
+Equivalence of the routed netlist            Equivalent, 196 tiles compared at their pins
+Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
+Netlist reset from an unknown state          Passed
+Layout time, peak memory                     637 s, 4.3 GB, 8 threads
+Equivalence time                             161 s
+===========================================  ==================================================
+
+The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
+The RTL of this run is that of the commit which moved the deep arrays onto 64 x 64 tiles, without the later change to ``kay_egress_sender.v`` that arrived while the layout ran.
+The final report of the run stopped once when the disk filled up, and was run again on its own (``do-6_report``) from the filled layout.
+
+6. Equivalence and netlist simulation
+=====================================
+
+The routed netlist (``6_final.v``, without fill and tap cells) is proved equal to the RTL of the reduced build.
+The reference is the RTL as synthesis reads it, written as word-level cells, and the register files are compared at their pins.
+The job runs in mode ``replace`` with registers free, the clock ``clk``, the synthesis stages as hints, and ``golden_x: dont_care``, because the reference holds one constant x where the RTL leaves a value open.
+
+The synthesized netlist of the reduced build runs the top-level test ``top_param_reduced`` of ``dv/tb/top.list`` with its own generator, seed and arguments.
+It is simulated with the ASAP7 cell models without timing and the register-file models of ``dv/models``, and without the bound checkers, whose modules a flat netlist no longer has.
+
+The same netlist is started from an unknown state in ``dv/unit/gate_reset``.
+Every input but the clock and the reset is unknown during 16 cycles of reset, and the inputs are idle afterwards.
+From the second edge of the reset, ``s_axis_tready``, ``m_axis_tvalid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid`` and ``irq`` must be low, and for 64 cycles after the reset they must be known.
+
+The results are listed in the table of section 5.
+
+7. Not run
+==========
+
+The following checks were not run.
+
+* The default build is not laid out. Its timing is the synthesis estimate alone.
+* The default build is not synthesized as one netlist, so it has no equivalence check and no netlist simulation.
+* The merged GDS gets no KLayout DRC and no LVS. The router's own DRC is the layout check.
+* No netlist is simulated with delays. The runs use the cell models without timing.
+* The routed netlist is not simulated. It is proved equivalent to the RTL instead.
+* Power and IR drop are not analysed (``PWR_NETS_VOLTAGES`` is not set).
+* The register files are timed with their typical library at both corners, and their read of an address written in the same cycle is taken from the simulation models, not from the platform.
