@@ -3,11 +3,6 @@
 # Synthesis, layout, equivalence and netlist simulation targets
 # ============================================================================
 
-# make synth   gatesyn on the default build, summary in build/syn/summary.txt
-# make pnr     gatesyn, laypnr under OpenROAD-flow-scripts, eqcheck and two
-#              netlist runs in poppy on the reduced build, summary in
-#              build/pnr/summary.txt
-
 .PHONY: synth pnr pnr-synth pnr-layout pnr-eqcheck pnr-gate-test pnr-gate-reset
 
 FLOW_HOME     ?= /opt/orfs/flow
