@@ -19,7 +19,6 @@ module tb_egress;
   localparam int BANK_ROWS = SLOTS * RPB;
   localparam int ADDR_W = $clog2(BANK_ROWS);
   localparam int GROUPS_USED = 6;
-  localparam int MAX_REPORTS = 20;
   localparam int HEADER_LATENCY_LIMIT = 4;
   localparam int LINE_RATE_CHUNKS = 12;
   localparam int RANDOM_CHUNKS = 60;
@@ -248,7 +247,12 @@ module tb_egress;
 
   function automatic void fail(input string text);
     errors++;
-    if (errors <= MAX_REPORTS) $display("ERROR at cycle %0d: %s", cycle, text);
+    $display("ERROR at cycle %0d: %s", cycle, text);
+    // Stop at the first error, so a stalled mutant does not run to the watchdog
+    if (errors == 1) begin
+      $display("TEST FAILED: first error at cycle %0d", cycle);
+      $finish;
+    end
   endfunction
 
   // ==========================================================================
