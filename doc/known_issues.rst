@@ -29,4 +29,8 @@ KI-6   Line and branch coverage not            ``make coverage`` builds the top-
                                                after 80 minutes), so the 90% coverage check is not in CI
 KI-7   Egress idle cycles with PORTS 3, 5,     Each 16-row copy waits up to PORTS-1 cycles for its first slice,
        6 or 7                                  leaving 1 to 4 idle cycles per 17-beat packet at egress
+KI-8   Default build misses 450 MHz by         ``make synth`` estimates -4 ps on the ``kay_fp32_add`` path from
+       4 ps in the synthesis estimate          stage 1 to stage 2 in the accumulator banks; the reduced build
+                                               meets it after layout (+151.8 ps at WC), and the default build
+                                               is not laid out
 =====  ======================================  ==================================================================

@@ -44,6 +44,15 @@ The following figures were measured by the make target named in each row.
 | Latency, lone final contribution | <= 64 cycles | 42 cycles | `make test-long` |
 | Latency, all members in one cycle | <= 64 cycles | 61 cycles | `make test-long` |
 | Robustness, 2% corrupted packets in faulty groups | >= 95% clean goodput | 101.2% of the fault-free run, no wrong result | `make test-long` |
+| Unit and top-level tests | all pass | 83 passed, 0 failed | `make test` |
+| Planted RTL faults (deliberate test bugs) | killed or waived | 30 of 30 killed | `make mutants` |
+| Proofs at small sizes | all pass | 18 of 18 (bounded depths in doc/formal.rst) | `make formal` |
+| Murphi models of the chunk protocol and bank pipeline | all pass | 10 runs pass | `make model` |
+| Default build at 450 MHz, slow corner, synthesis estimate | >= 0 ps | -4 ps (fp32 adder stage 1 to 2), 3.59 M cells | `make synth` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +151.8 ps WC, hold +11.1 ps BC, 0 DRC, routed netlist equivalent | `make pnr` |
+| Line and branch coverage | 90% | not measured (doc/known_issues.rst) | `make coverage` |
+
+The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
 
 ## Building and testing
 
