@@ -235,7 +235,7 @@ In simulation the followed FIFO word and tracker descriptor are picked at random
 The following are not proved and rest on simulation.
 
 * Every tracker and accumulator bank property holds only to the stated depth.
-  Unbounded ``abc pdr`` on the tracker did not converge within 25 minutes, and k-induction on the accumulator bank needed more helper invariants than were written.
+  Unbounded ``abc pdr`` on the tracker did not converge within 25 minutes, and k-induction on the accumulator bank with helper invariants did not finish within 15 minutes.
 * The tracker is proved at two groups, chunk numbers 0 to 3 and PORTS = 2, so window wrap-around beyond those chunks and eight-port arbitration are not covered.
 * The timeout scanner's deadlines, and the abort timing of section 5.6 of the interface specification.
 * fp32 rounding, SECDED correction of injected errors and the saturation check in the accumulator bank.
