@@ -147,7 +147,7 @@ Run                     Path                                                    
 ======================  ==================================================================  ==========
 
 The path in ``kay_inr`` passes the ports of two black boxes, whose times are guesses of the synthesis tool, and the path in ``kay_bank_sched`` ends at a port of the unit, which the constraints give a quarter of the period.
-The same adder path meets the clock by 15 ps in the estimate of the whole reduced build, and that build keeps 152 ps of setup slack at WC after layout.
+The same adder path misses by 6 ps in the estimate of the whole reduced build, which keeps 93 ps of setup slack at WC after layout.
 In the ideal-clock timing the worst path of ``kay_inr`` ends at ``u_tracker.u_decide.last_group_base_reg``, at -298 ps before buffering.
 
 5. Layout
@@ -156,7 +156,7 @@ In the ideal-clock timing the worst path of ``kay_inr`` ends at ``u_tracker.u_de
 The reduced build (PORTS=2, LANES=32, SLOTS=8, MAX_MEMBERS=8) is laid out whole.
 It has about 250,000 cells, well above the 40,000 cells up to which a block is laid out at its full size.
 The parameters are already at the bottom of their ranges, and the 256 group contexts are fixed, so the reduced build is the smallest build of the whole block, and the layout is not split into units.
-The netlist of ``make pnr``'s own synthesis replaces the flow's synthesis (``SYNTH_NETLIST_FILES``), and every later stage of OpenROAD-flow-scripts runs unchanged, up to the final report.
+The netlist of ``make pnr``'s own synthesis replaces the flow's synthesis (``SYNTH_NETLIST_FILES``), and every later stage of OpenROAD-flow-scripts runs unchanged, up to the GDS merge.
 
 The settings of ``syn/config.mk`` are listed in the following table.
 
@@ -169,10 +169,10 @@ Variable                     Value                           Reason
 ``DIE_AREA``                 470 x 470 um                    Core about a third full
 ``PLACE_DENSITY``            0.55
 ``MACRO_PLACE_HALO``         6 um by 1 um                    Room for the M4 pins on the tile sides
-``MACRO_BLOCKAGE_HALO``      2 um                            Std cells close to the 186 small tiles
+``MACRO_BLOCKAGE_HALO``      2 um                            Std cells close to the 196 small tiles
 ``RTLMP_FENCE_*``            15 um inside the core           Tile straps and pins clear of edge pins
 ``GDS_ALLOW_EMPTY``          ``fake.*``                      Tiles have no GDS
-``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner
+``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
 
 The results of ``make pnr`` are listed in the following table.
@@ -180,28 +180,28 @@ The results of ``make pnr`` are listed in the following table.
 ===========================================  ==================================================
 Result                                       Value
 ===========================================  ==================================================
-Synthesized cells, registers, tiles          250,414, 53,563, 196
-Synthesized area                             66,675 um2
-Setup slack by the synthesis estimate        +15 ps, on a ``kay_fp32_add`` stage 1 to 2 path
+Synthesized cells, registers, tiles          250,260, 53,573, 196
+Synthesized area                             66,642 um2
+Setup slack by the synthesis estimate        -6 ps, on a ``kay_fp32_add`` stage 1 to 2 path
 Die, core utilization                        470 x 470 um, 34.5%
-Std cells after layout, without fill          350,957, of which 45,942 taps and 11,718 ties
-Cell area after layout                       41,691 um2 std cells, 33,214 um2 tiles
+Std cells after layout, without fill         351,923, of which 46,356 taps and 11,718 ties
+Cell area after layout                       41,697 um2 std cells, 33,214 um2 tiles
 Router DRC violations                        0
-Signal nets without wires                    0 of 319,811
-Setup WNS, TNS at WC                         +151.8 ps, 0
-Hold WNS, TNS at WC                          +39.3 ps, 0
-Setup WNS, TNS at BC                         +709.5 ps, 0
-Hold WNS, TNS at BC                          +11.1 ps, 0
+Signal nets without wires                    0 of 320,378
+Setup WNS, TNS at WC                         +92.6 ps, 0
+Hold WNS, TNS at WC                          +45.2 ps, 0
+Setup WNS, TNS at BC                         +679.6 ps, 0
+Hold WNS, TNS at BC                          +10.3 ps, 0
 Equivalence of the routed netlist            Equivalent, 196 tiles compared at their pins
 Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
 Netlist reset from an unknown state          Passed
-Layout time, peak memory                     637 s, 4.3 GB, 8 threads
-Equivalence time                             161 s
+Synthesis time                               61 s, 8 threads
+Layout time, peak memory                     890 s with the GDS merge, 4.2 GB, 8 threads
+Equivalence time                             152 s
 ===========================================  ==================================================
 
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
-The RTL of this run is that of the commit which moved the deep arrays onto 64 x 64 tiles, without the later change to ``kay_egress_sender.v`` that arrived while the layout ran.
-The final report of the run stopped once when the disk filled up, and was run again on its own (``do-6_report``) from the filled layout.
+All figures are from one run of ``make pnr`` from an empty ``build/pnr``, on an 8-core machine that other jobs shared.
 
 6. Equivalence and netlist simulation
 =====================================
