@@ -31,6 +31,6 @@ KI-7   Egress idle cycles with PORTS 3, 5,     Each 16-row copy waits up to PORT
        6 or 7                                  leaving 1 to 4 idle cycles per 17-beat packet at egress
 KI-8   Default build misses 450 MHz by         ``make synth`` estimates -4 ps on the ``kay_fp32_add`` path from
        4 ps in the synthesis estimate          stage 1 to stage 2 in the accumulator banks; the reduced build
-                                               meets it after layout (+151.8 ps at WC), and the default build
+                                               meets it after layout (+92.6 ps at WC), and the default build
                                                is not laid out
 =====  ======================================  ==================================================================

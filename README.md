@@ -49,7 +49,7 @@ The following figures were measured by the make target named in each row.
 | Proofs at small sizes | all pass | 18 of 18 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol and bank pipeline | all pass | 10 runs pass | `make model` |
 | Default build at 450 MHz, slow corner, synthesis estimate | >= 0 ps | -4 ps (fp32 adder stage 1 to 2), 3.59 M cells | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +151.8 ps WC, hold +11.1 ps BC, 0 DRC, routed netlist equivalent | `make pnr` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +92.6 ps WC, hold +10.3 ps BC, 0 DRC, routed netlist equivalent | `make pnr` |
 | Line and branch coverage | 90% | not measured (doc/known_issues.rst) | `make coverage` |
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
