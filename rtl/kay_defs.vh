@@ -47,6 +47,7 @@
 `define KAY_HDR_RANK        39:32
 `define KAY_HDR_COUNT       55:40
 `define KAY_HDR_FLAGS       63:56
+`define KAY_HDR_FLAGS_LSB   56
 `define KAY_HDR_BITS        128
 `define KAY_HDR_BYTES       16
 

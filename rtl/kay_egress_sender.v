@@ -252,20 +252,20 @@ module kay_egress_sender #(
       header[`KAY_HDR_CHUNK]  = nack_chunk;
       header[`KAY_HDR_RANK]   = {{(8 - `KAY_RANK_W) {1'b0}}, nack_rank};
     end else if (job_group_busy) begin
-      header[`KAY_HDR_OPCODE]         = `KAY_OP_NACK_BUSY;
-      header[`KAY_HDR_GROUP]          = job_group;
-      header[`KAY_HDR_RANK]           = {{(8 - `KAY_RANK_W) {1'b0}}, member_rank};
-      header[56+`KAY_FLAG_ALL_CHUNKS] = 1'b1;
+      header[`KAY_HDR_OPCODE]                         = `KAY_OP_NACK_BUSY;
+      header[`KAY_HDR_GROUP]                          = job_group;
+      header[`KAY_HDR_RANK]                           = {{(8 - `KAY_RANK_W) {1'b0}}, member_rank};
+      header[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_ALL_CHUNKS] = 1'b1;
     end else begin
       header[`KAY_HDR_OPCODE] = job_abort ? `KAY_OP_NACK_ABORT : `KAY_OP_RESULT;
       header[`KAY_HDR_GROUP]  = job_group;
       header[`KAY_HDR_CHUNK]  = job_chunk;
       header[`KAY_HDR_RANK]   = {{(8 - `KAY_RANK_W) {1'b0}}, member_rank};
       if (!job_abort) begin
-        header[`KAY_HDR_FORMAT]        = {2'b00, job_out_fmt};
-        header[`KAY_HDR_COUNT]         = {{(16 - `KAY_COUNT_W) {1'b0}}, job_count};
-        header[56+`KAY_FLAG_SATURATED] = job_saturated;
-        header[56+`KAY_FLAG_ECC_ERROR] = ecc_known;
+        header[`KAY_HDR_FORMAT]                        = {2'b00, job_out_fmt};
+        header[`KAY_HDR_COUNT]                         = {{(16 - `KAY_COUNT_W) {1'b0}}, job_count};
+        header[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_SATURATED] = job_saturated;
+        header[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_ECC_ERROR] = ecc_known;
       end
     end
   end

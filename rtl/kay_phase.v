@@ -8,9 +8,9 @@
 module kay_phase #(
     parameter PORTS = 8
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    output wire [`KAY_PORT_W-1:0]     phase
+    input  wire                   clk,
+    input  wire                   rst_n,
+    output wire [`KAY_PORT_W-1:0] phase
 );
 
   localparam [31:0] LAST_PHASE_WIDE = PORTS - 1;
