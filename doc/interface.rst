@@ -14,6 +14,9 @@ Up to SLOTS chunks are accumulated at a time, from up to 256 groups.
 Groups are loaded by the host over AXI4-Lite.
 A group's context names its members, the port each member is attached to, the input and output formats and scales, the saturation policy, a timeout and a slot quota.
 
+Engines can be joined into a reduction tree.
+A leaf or intermediate engine sends its fp32 partial sum up to a parent engine and later returns the parent's result to its own members, and a root returns the sum of its members and child engines (section 5.8).
+
 Every packet that cannot be added is dropped and counted under exactly one reason.
 A contribution that needs a new slot when none is free within its group's quota is refused at once with a busy NACK, and the member sends it again later.
 
@@ -100,8 +103,9 @@ Bits        Field    Meaning
 31:16       chunk    Chunk sequence number, 16-bit serial arithmetic
 39:32       rank     Member rank within the group
 55:40       count    Element count of the chunk, 1 to 16 x LANES
-63:56       flags    Result status (table in 4.4), zero in other packets
-127:64      --       Reserved, zero
+63:56       flags    Result and status flags (table in 4.4), zero in other packets
+71:64       epoch    Tree epoch of the group (section 5.8)
+127:72      --       Reserved, zero
 ==========  =======  ======================================================================
 
 The header beat's ``tkeep`` bits 15:0 must be set.
@@ -115,19 +119,25 @@ The opcodes are listed in the following table.
 ======  ==============  ==========  =======================================================
 Code    Name            Direction   Meaning
 ======  ==============  ==========  =======================================================
-0       contribution    in          One member's data for one chunk
-1       result          out         The sum of a chunk, one packet per member
-2       busy NACK       out         No slot within quota, resend later
-3       abort NACK      out         The chunk was aborted, resend
-4       draining NACK   out         The group is being torn down, do not resend
+0       contribution    in, out     One member's data for one chunk, or a child engine's
+                                    fp32 partial sum (out on the parent port)
+1       result          out, in     The sum of a chunk, one packet per member (in from the
+                                    parent on the parent port)
+2       busy NACK       out, in     No slot within quota, resend later
+3       abort NACK      out, in     The chunk was aborted, resend
+4       draining NACK   out, in     The group is being torn down, do not resend
+5       acknowledge     out, in     A child engine holds a good copy of the chunk's result
+6       status          out         The group's teardown has ended (completion record)
 ======  ==============  ==========  =======================================================
 
 Other codes are reserved.
-A packet with any other opcode than contribution on ingress is dropped as protocol.
-NACKs are header-only packets (``tlast`` on the header beat) with the group, chunk and rank of the packet they answer, format 0, count 0 and flags 0.
+On ingress, a member may send only contributions, a child engine contributions and acknowledgements, and the parent results and NACKs (section 5.2); any other packet is dropped as protocol.
+NACKs, acknowledgements and status packets are header-only packets (``tlast`` on the header beat) with format 0 and count 0.
+A NACK carries the group, chunk and rank of the packet it answers and flags 0.
 A busy NACK with the all-chunks flag (flags bit 2) answers no single packet.
 It carries chunk 0 and the rank of the member it is sent to, and asks that member to resend every chunk of the group that it has sent and holds no result for (section 5.3).
 A result packet's rank field holds the rank of the member it is sent to.
+Every packet the engine sends for a group carries the group's epoch, and members may ignore it.
 
 4.3 Formats and payload
 -----------------------
@@ -139,7 +149,7 @@ Code    Name    Bytes      Use
 ======  ======  =========  ==========================================
 0       E4M3    1          Contributions and results (float8_e4m3fn)
 1       E5M2    1          Contributions and results
-2       FP32    4          Results (and tree partials, not built)
+2       FP32    4          Results, partials and results between engines
 3       BF16    2          Results
 ======  ======  =========  ==========================================
 
@@ -160,7 +170,11 @@ Bit    Name         Meaning
 0      saturated    At least one element overflowed the output format (section 6.4)
 1      ecc_error    An uncorrectable error was found while the result was copied
 2      all_chunks   Busy NACK only: resend every unfinished chunk of the group
+3      aborted      Status only: at least one chunk of the group was aborted
+4      tree_error   Status only: a tree exchange of the group reached its retry limit
 =====  ===========  ==================================================================
+
+In a status packet, saturated and ecc_error are the sticky flags of the group's completion record (section 9.5).
 
 Every packet sent from a copy in which an uncorrectable error was found has ``tuser`` set on its last beat.
 The ``ecc_error`` flag is set in every such packet whose header left after the error was found, so the first packet of a copy may carry ``tuser`` alone, because its header can leave before the whole chunk is read.
@@ -189,13 +203,26 @@ A dropped packet is counted and nothing else is sent.
 Order  Reason          Condition
 =====  ==============  ===================================================================
 1      errored         ``tuser`` on any beat
-2      length          count is 0 or above 16 x LANES, or the number of payload beats differs from section 4.3
+2      length          a header-only opcode (2 to 6) with payload beats; or for opcodes 0 and 1,
+                       count is 0 or above 16 x LANES, or the number of payload beats differs
+                       from section 4.3
 3      keep            a ``tkeep`` pattern differs from sections 4.1 and 4.3
-4      protocol        opcode is not contribution
-5      unknown group   group is neither active nor draining
-6      rank            rank >= MAX_MEMBERS, or not in the member bitmap, or not attached to this port
-7      format          format differs from the group's input format
+4      protocol        opcode is reserved or status; or the sender may not send it: a member
+                       other than contribution, a child engine other than contribution or
+                       acknowledgement, a packet from the parent other than result or NACK
+5      unknown group   group is neither active nor draining; for a packet from the parent, no
+                       active or draining group has it as uplink group; for a packet from or to
+                       a child engine or the parent, epoch differs from the group's epoch
+6      rank            rank >= MAX_MEMBERS, or not in the member bitmap, or not attached to this
+                       port; for a packet from the parent, rank differs from the uplink rank or
+                       the port is not the parent port
+7      format          format differs from the group's input format (contribution from a
+                       member), or is not FP32 (contribution from a child engine, result)
 =====  ==============  ===================================================================
+
+A packet from the parent is one with opcode result or a NACK opcode.
+Its group field names the group in the parent engine, which is looked up as the uplink group of a local leaf or intermediate group (the group table keeps the reverse map).
+A packet from a child engine is one whose rank is in the group's children bitmap.
 
 A packet with more payload beats than its count requires is a length fault from the first extra beat, and its extra beats are accepted and discarded until ``tlast``.
 A lost ``tlast`` therefore costs the packets it merges but never holds a port.
@@ -208,29 +235,44 @@ The tracker takes one decision per cycle for the whole engine, and the decisions
 Outcomes are checked in the order of the following table, and the first that matches is taken.
 The window and serial arithmetic are defined in section 5.4.
 
-=====  ============================================================  =================  ===========
-Order  Condition                                                     Action             Counter
-=====  ============================================================  =================  ===========
-1      Group loaded again since the ingress lookup, or group free    Drop               unknown
-2      Opcode is result (tree mode, not built)                       Drop               protocol
-3      Chunk before the window base, or done within the window       Drop               late
-4      Hit on a slot whose last member was accepted                  Drop               late
-5      Hit, rank already accepted in this slot                       Drop               duplicate
-6      Hit, count differs from the slot's count                      Drop               length
-7      Hit                                                           Accept             accepted
-8      Miss, group draining                                          Draining NACK      draining
-9      Miss, slots in use at quota, no free slot, or beyond window   Busy NACK          busy
-10     Miss                                                          Allocate, accept   accepted
-=====  ============================================================  =================  ===========
+=====  ============================================================  =================  ===========  =========
+Order  Condition                                                     Action             Counter      Outcome
+=====  ============================================================  =================  ===========  =========
+1      Group loaded again since the ingress lookup, or group free    Drop               unknown      5
+2      Result hitting a waiting slot                                 Accept, acknowl-   accepted     0
+                                                                     edge to parent
+3      Result hitting a slot that holds the parent's result or is    Acknowledge again  late         13
+       retained, or missing
+4      Other result                                                  Drop               protocol     4
+5      NACK from the parent hitting a waiting slot                   Apply (5.8)        parent_nack  14
+6      Other NACK from the parent                                    Drop               late         9
+7      Acknowledgement hitting a retained slot                       Record             accepted     0
+8      Other acknowledgement                                         Drop               late         9
+9      Contribution from a child engine hitting a retained slot      Replay result      late         12
+10     Chunk before the window base, or done within the window       Drop               late         9
+11     Hit on a slot whose last member was accepted                  Drop               late         9
+12     Hit, rank already accepted in this slot                       Drop               duplicate    8
+13     Hit, count differs from the slot's count                      Drop               length       2
+14     Hit                                                           Accept             accepted     0
+15     Miss, group draining                                          Draining NACK      draining     11
+16     Miss, slots in use at quota (except the window's base chunk   Busy NACK          busy         10
+       in a tree group), no free slot, or beyond window
+17     Miss                                                          Allocate, accept   accepted     0
+=====  ============================================================  =================  ===========  =========
+
+The outcome column gives the code on the decision bus and in the first-error capture.
+A tree group is one whose role is not root or whose children bitmap is not empty.
 
 A hit is a slot holding the same group and chunk.
 An aborted slot leaves the set of hits in the same decision that aborts it, so the members' resends allocate a new slot.
-A NACK is sent on the port the packet came in on.
+A NACK or acknowledgement is sent on the port the packet came in on.
 Each port holds eight NACK credits, one for every NACK that may wait at its egress.
 A packet takes a credit, when one is left, before it goes to the tracker, and no packet ever waits for a credit.
+Acknowledgements use the same credits.
 A packet refused while it holds no credit (because its port's egress is held) gets no NACK of its own.
 Instead its group is marked on that port, and when the port can send again every member of the group attached to that port receives one busy NACK with the all-chunks flag.
 Hits and allocations therefore go ahead on a port whose egress is held, and no refusal is ever left without an answer.
+A result accepted without a credit is acknowledged when the parent sends it again (5.8).
 
 5.4 Completion window
 ---------------------
@@ -274,6 +316,57 @@ A contribution that misses while the group drains is answered with a draining NA
 When the group's last slot is freed, the group becomes free and the group-freed interrupt is raised.
 The generation changes only when a group is loaded, so a member whose packet was looked up before the teardown is still added.
 A packet looked up before a load of the same group is dropped as unknown group.
+When the drain ends, every member of the group that is not a child engine receives one status packet on its port (section 7.1).
+
+5.8 Tree mode
+-------------
+
+A group's role is root, intermediate or leaf.
+A root returns the sum to its members.
+A leaf or intermediate engine is itself a member of a group in a parent engine, named by its uplink group and uplink rank, and reached through its parent port.
+A root or intermediate engine may have child engines, which are the ranks of its children bitmap.
+A child engine sends its fp32 partial sum as a contribution of format FP32, and the parent adds it like any other member's contribution, without scale.
+Packets between engines carry the tree epoch that the host loads into every engine of the tree, and a packet from another epoch is dropped as unknown group.
+
+The exchange for one chunk of a leaf or intermediate group runs as follows.
+
+1. When every member has been accepted and every row added, the engine sends its partial sum to the parent on the parent port: opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, and the epoch, with no scale and no saturation check.
+   The slot then waits, and the partial stays in the result buffer.
+2. The parent's result arrives as a result packet (format FP32) on the parent port.
+   When it hits the waiting slot it is accepted, an acknowledgement (opcode 5, the uplink group, chunk and uplink rank) is sent on the parent port, and the result is written into the slot's result buffer unchanged.
+3. The engine then sends the result to its own members in their output format with the output scale, and to its own children in fp32 without scale.
+   The saturation flag of these packets describes the engine's own conversion, and the ecc_error flag of the parent's result is passed on.
+
+A waiting slot reacts to the parent as listed in the following table.
+Each resend, whatever its cause, counts against the group's retry limit (PTIMEOUT.retries); an event that would resend beyond the limit aborts the chunk locally instead.
+
+==========================================  ==================================================================
+Event at a waiting slot                     Action
+==========================================  ==================================================================
+Busy NACK from the parent                   Resend the partial RETRY.delay cycles later
+Abort NACK from the parent                  Resend the partial at once and restart the parent timeout
+Draining NACK from the parent               Abort the chunk locally
+Parent timeout (PTIMEOUT.timeout cycles     Resend the partial and restart the parent timeout
+since the partial was last sent)
+An uncorrectable error in the partial       Abort the chunk locally (the partial leaves with ``tuser``)
+==========================================  ==================================================================
+
+A local abort sends an abort NACK to every member and child and frees the slot without marking the chunk done, so the members' resends start a new attempt, and counts a tree error for the group.
+The parent timeout must exceed the parent's own timeout plus the round trip, so that the parent's result or abort normally arrives first.
+
+A root or intermediate engine with children keeps the slot and its result after sending the result (the slot is retained) until every child has acknowledged it.
+Acknowledgements are recorded per child, and the slot is freed and the chunk marked done when the last child has acknowledged.
+A contribution from a child that hits the retained slot (because it lost the result, or its acknowledgement was lost) is dropped as late and the result is sent again to every child that has not acknowledged.
+The retained result also has an acknowledgement timer of TIMEOUT cycles, started when the result is handed to the egress and restarted at each resend.
+On expiry the result is sent again to every child that has not acknowledged.
+Replays of one slot merge, so at most one replay per slot is pending at a time.
+When a resend would exceed the retry limit, the slot is freed, the chunk is marked done, and a tree error is counted.
+A child acknowledges every result for a chunk it has completed or no longer tracks, so a lost acknowledgement is recovered by the next resend.
+
+A result found with an uncorrectable error while the parent copies it to a child is sent with the ecc_error flag and without ``tuser`` when the error is known before the header leaves, and with ``tuser`` otherwise (the child drops it and the acknowledgement timer resends it).
+The child accepts a flagged result, acknowledges it, and sets the ecc_error flag in its own result packets and completion record.
+
+In a tree group the window's base chunk may take a free slot beyond the group's quota, so that children that hold their quotas in waiting slots can still complete the oldest chunk.
 
 6. Arithmetic
 =============
@@ -339,6 +432,7 @@ All-chunks busy NACKs leave in the order of the replicator's work items for that
 Abort NACKs leave in place of the result packets of the aborted chunk.
 A slot's result is read once from the accumulator banks by each port that has members, and every packet on that port is sent from that port's copy.
 Egress backpressure delays only the packets of the held port.
+Each port's work queue holds one entry for every slot and one mark for every group, so a completion or abort is taken at once whatever the state of the ports, and results to open ports are never delayed by a held one.
 A held port can delay the free of a slot whose members include that port, and so the allocation of later chunks of that group, but it never stops accumulation.
 
 A member must expect the following, because NACKs and results of different attempts can cross:
@@ -347,6 +441,13 @@ A member must expect the following, because NACKs and results of different attem
 * a busy, abort or draining NACK for a chunk whose result it already has, which it ignores;
 * a result for a chunk it is about to resend, which it accepts, because an earlier copy of its contribution may have been added;
 * an all-chunks busy NACK, after which it resends every chunk of the group it has sent without a result, and the copies of chunks that were already accepted are dropped as duplicate or late.
+
+7.1 Status packets
+------------------
+
+When a group's drain after teardown ends, every member that is not a child engine receives one status packet on its port: opcode status, the group, chunk 0, the member's rank, count 0, format 0, the epoch, and the flags saturated, ecc_error, aborted and tree_error of the group's completion record as it stood when the drain ended.
+Status packets leave between packets like NACKs and are never dropped.
+A LOAD of the group is refused while one of its status packets still waits at an egress port.
 
 8. Requests that meet
 =====================
@@ -365,6 +466,16 @@ Teardown against contributions in flight               Hits are added; misses ge
 Load or read-back against lookups                      Each lookup sees the whole old or the whole new context
 Host counter read against events                       The read returns the value before or after the event's count
 Refusal while the port's egress is held                Eight NACKs wait; later refusals mark the group for an all-chunks busy NACK
+Acknowledgement from a child against the ack timer     Whichever the tracker sees first; a resend after the last
+                                                       acknowledgement is answered by the child with another acknowledgement
+Parent result against the parent timeout               A result decided before the resend is accepted; a resend that
+                                                       crosses the result reaches the retained or freed slot and is dropped
+Parent abort NACK against the partial it crossed       The child resends; the parent's new attempt adds it once
+Counter events of several ports for one group          Every event is counted; see 9.4 for the rate at which drops are taken
+Counter read against counter events                    The read returns the value before or after each event's count
+COUNTER_CLR against counter events                     An event in the cycle of the clear counts from zero
+First errors of several sources in one cycle           The lowest port's ingress drop, else the tracker decision, else the
+                                                       uncorrectable error, else the tree error is captured
 =====================================================  ==================================================================
 
 9. Registers
@@ -392,8 +503,12 @@ Address   Name            Access  Contents
 0x0028    COUNTER_CLR     WO      [0] clears every counter
 0x0030    ECC_CORR        RO      Corrected single-bit errors
 0x0034    ECC_UNCORR      RO      Uncorrectable errors
-0x0040    ERR_INFO        RO      Reserved (first-error capture, not built)
-0x0044    ERR_CHUNK       RO      Reserved (first-error capture, not built)
+0x0040    ERR_INFO        RO      First-error capture (9.6)
+0x0044    ERR_CHUNK       RO      [15:0] chunk of the captured error
+0x0048    ERR_CLR         WO      [0] clears the capture and re-arms it
+0x0050    GROUP_REC       RO      Completion record flags of the group in GROUP_SEL (9.5)
+0x0054    GROUP_DONE      RO      Chunks completed since the group's LOAD
+0x0058    GROUP_ABRT      RO      Chunks aborted since the group's LOAD
 ========  ==============  ======  ===============================================================
 
 9.2 Group context
@@ -407,13 +522,14 @@ Address       Name             Contents
 ============  ===============  ================================================================
 0x0100        MEMBER_LO        Member bitmap, ranks 0 to 31
 0x0104        MEMBER_HI        Member bitmap, ranks 32 to 63
-0x0108        CHILD_LO         Reserved for tree mode, must be zero
-0x010C        CHILD_HI         Reserved for tree mode, must be zero
-0x0110        CFG0             [1:0] role (must be 0, root), [3:2] in_fmt, [5:4] out_fmt, [6] sat_policy, [14:8] in_scale, [22:16] out_scale, [30:24] quota
-0x0114        CFG1             Reserved for tree mode (parent port, uplink rank, uplink group)
-0x0118        TIMEOUT          [23:0] timeout in cycles
-0x011C        PTIMEOUT         Reserved for tree mode
+0x0108        CHILD_LO         Children bitmap (ranks that are child engines), ranks 0 to 31
+0x010C        CHILD_HI         Children bitmap, ranks 32 to 63
+0x0110        CFG0             [1:0] role (0 root, 1 intermediate, 2 leaf), [3:2] in_fmt, [5:4] out_fmt, [6] sat_policy, [14:8] in_scale, [22:16] out_scale, [30:24] quota
+0x0114        CFG1             [2:0] parent port, [13:8] uplink rank, [23:16] uplink group, [31:24] epoch
+0x0118        TIMEOUT          [23:0] timeout in cycles (also the acknowledgement timer of retained results)
+0x011C        PTIMEOUT         [23:0] parent timeout in cycles, [27:24] retries (retry limit)
 0x0120        BASE_CHUNK       [15:0] first chunk of the window
+0x0124        RETRY            [15:0] delay in cycles before a partial is resent after a busy NACK
 0x0140 + 8p   PORT_MASK_LO(p)  Members attached to port p, ranks 0 to 31
 0x0144 + 8p   PORT_MASK_HI(p)  Members attached to port p, ranks 32 to 63
 ============  ===============  ================================================================
@@ -429,7 +545,10 @@ Code   Command     Action
 3      TEARDOWN    Move an active group to draining
 =====  ==========  ===========================================================================
 
-LOAD is refused when the group is not free, when in_fmt is not E4M3 or E5M2, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a tree-mode field is not zero.
+LOAD is refused when the group is not free, when in_fmt is not E4M3 or E5M2, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a status packet of the group still waits (7.1).
+The tree fields are checked as well, and LOAD is refused when the role is 3, when the children bitmap is not inside the member bitmap, when a leaf has children or an intermediate has none, or, for a leaf or intermediate, when the parent port is at or above PORTS, the parent port carries members of the group, PTIMEOUT.timeout or PTIMEOUT.retries is 0, or another active or draining leaf or intermediate group has the same uplink group.
+A root with children needs PTIMEOUT.retries above 0 and TIMEOUT above 0.
+For a root, CFG1 bits 23:0 and PTIMEOUT.timeout are ignored.
 TEARDOWN is refused when the group is not active.
 A refused command sets CMD_STATUS.refused and the command-refused interrupt.
 READ is refused when the group is free, and command codes other than 1, 2 and 3 are refused.
@@ -437,7 +556,6 @@ CMD_STATUS.busy is set from the command write until the command has taken effect
 An accepted command clears refused and done, and sets done when it completes.
 A command written while busy is refused and the running command goes on.
 A write to a staging register while a command is busy is held, and its response is delayed until the command ends, so LOAD and READ copy a consistent context.
-The tree-mode staging registers (CHILD_LO, CHILD_HI, CFG1, PTIMEOUT) read back what was written, and LOAD refuses a context in which any of them is not zero.
 
 9.3 Interrupts
 --------------
@@ -452,7 +570,8 @@ Bit    Cause            Set when
 1      cmd_refused      A command was refused
 2      ecc_corr         A single-bit error was corrected
 3      ecc_uncorr       An uncorrectable error was found
-4      first_error      Reserved (first-error capture, not built)
+4      first_error      An error was captured (9.6)
+5      tree_error       A tree exchange reached its retry limit
 =====  ===============  ==========================================
 
 9.4 Counters
@@ -483,8 +602,58 @@ c      Name            Counts
 15     ecc_flagged     Result packets sent with the ecc_error flag
 =====  ==============  ================================================================
 
-Per-group counters at 0x2000 to 0x2FFF are reserved, read as zero and answer OKAY.
-COUNTER_CLR also clears ECC_CORR and ECC_UNCORR, and an event in the cycle of the clear counts from zero.
+Each port has a second set of sixteen counters at 0x1200 + 0x40 x p + 4 x c, listed in the following table; counters 5 to 15 read as zero.
+
+=====  ==============  ================================================================
+c      Name            Counts
+=====  ==============  ================================================================
+0      partial_sent    Partials sent to the parent on this port
+1      ack_sent        Acknowledgements sent on this port
+2      status_sent     Status packets sent on this port
+3      replay_sent     Results sent again to a child engine on this port
+4      parent_nack     NACKs from the parent applied to a waiting slot (outcome 14)
+=====  ==============  ================================================================
+
+Each group has eight 32-bit saturating counters at 0x2000 + 0x20 x g + 4 x c, listed in the following table.
+
+=====  ==============  ================================================================
+c      Name            Counts
+=====  ==============  ================================================================
+0      accepted        Contributions, results and acknowledgements accepted
+1      fault           Packets dropped for errored, length, keep, protocol, unknown,
+                       rank or format, by the group in their header
+2      redundant       Packets dropped as duplicate or late (outcomes 8, 9, 12, 13)
+3      nacked          Busy and draining NACK decisions
+4      completed       Chunks completed (results handed to the egress)
+5      aborted         Chunks aborted, locally or by timeout or error
+6      saturated       Completed chunks with the saturated flag
+7      tree_error      Tree exchanges that reached their retry limit
+=====  ==============  ================================================================
+
+A packet from the parent whose uplink group is not found is counted under the group in its header.
+The per-group counters are kept in memory and updated at one event per counter per cycle.
+The ingress drops of all ports share the fault counter and are taken one per cycle in round robin.
+Each port holds up to four drops that are not yet counted, and its ingress stops accepting beats while four wait, so a port that drops a packet on every cycle is slowed to its share of that rate, and no event is ever lost.
+A read of a per-group counter returns its value with every event counted that was decided before the read was taken.
+COUNTER_CLR clears every per-port, per-group and ECC counter, and an event in the cycle of the clear counts from zero.
+
+9.5 Completion record
+---------------------
+
+Each group keeps a completion record, cleared by LOAD and read through GROUP_SEL.
+GROUP_REC holds [0] saturated (a completed chunk of the group overflowed its output format), [1] ecc_error (an uncorrectable error aborted a chunk of the group or was found in one of its results, or the parent's result carried the flag), [2] aborted (a chunk was aborted) and [3] tree_error (a tree exchange reached its retry limit).
+GROUP_DONE and GROUP_ABRT count completed and aborted chunks since the LOAD and saturate at 2^32 - 1.
+The status packet of section 7.1 carries the flags as they stand when the drain ends.
+
+9.6 First-error capture
+-----------------------
+
+The capture holds the first error after it was last cleared, and sets the first_error interrupt cause.
+An error is a packet dropped at ingress or by the tracker (every outcome other than 0, 10, 11 and 14), an uncorrectable error in a bank or an egress copy, or a tree error.
+ERR_INFO holds [3:0] the outcome or drop reason, [5:4] the kind (0 drop, 1 uncorrectable error, 2 tree error), [6] more (another error followed), [7] valid, [10:8] the port (for an uncorrectable error, the bank or egress port), [23:16] the group and [31:24] the rank as received; ERR_CHUNK holds the chunk.
+Fields that do not apply to the kind read as zero.
+When several errors happen in one cycle, the ingress drop of the lowest port is captured, else the tracker decision, else the uncorrectable error, else the tree error, and more is set.
+ERR_CLR clears valid and more; an error in the cycle of the clear is captured.
 An interrupt cause raised in the same cycle as its write-1-to-clear stays set.
 
 10. Reset
@@ -510,28 +679,7 @@ Throughput     All eight ports offer back-to-back 2,048-element E4M3 contributio
 Latency        From the last beat of the final contribution to the first result beat on every          <= 64
                member's port, egress open; for a lone final contribution, and for all members          cycles
                arriving in one cycle
-Robustness     Member models corrupt 2% of packets in the faulty groups; no result is wrong, every     >= 95%
-               fault lands in its own counter; goodput of the clean groups against the fault-free run
+Robustness     Member models corrupt 2% of all offered packets, carried by the faulty groups; no       >= 95%
+               result is wrong, every fault lands in its own counter; goodput of the clean groups
+               against the fault-free run
 =============  ======================================================================================  =========
-
-12. Not built
-=============
-
-Tree mode (leaf and intermediate roles, fp32 partials to a parent engine, results from the parent, parent timeout), per-group counters, first-error capture and the first-error interrupt are reserved in the header, context and register map and are not built.
-Their fields must be zero.
-
-The rules that tree mode must follow when it is built are listed in the following table, each with the case that requires it.
-
-=====================================================  =====================================================================
-Rule                                                   Case that requires it
-=====================================================  =====================================================================
-A parent abort keeps the child's slot waiting,         A child aborting on a parent abort that crossed its partial is left
-restarts its parent timeout and resends the partial    accepting when the parent's result arrives, and drops it
-The parent keeps a tree chunk's slot and result until  An errored result to one child cannot be sent again once the parent
-every child has a good copy, and replays the result    marked the chunk done, and the child's resends are dropped as late
-to a child that resends its partial
-The parent timeout runs from the sending of the        Measured from allocation, a correctly programmed child gives up
-partial and restarts at each resend                    before the parent can answer
-Partials sent to the parent skip the saturation        A leaf would flag overflow of its partial sum, which is not the
-check, and result-write ops make it                    value converted at its egress
-=====================================================  =====================================================================

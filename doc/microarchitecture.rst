@@ -381,3 +381,119 @@ Each of these NACKs pulses ``ev_nack_sent``.
 Busy and draining decisions for this port with ``dec_credited`` set wait in an 8-entry queue and go out only between packets.
 Each one sent pulses ``credit_egress`` for the ingress, so the queue never overflows.
 Decisions without a credit never enter the queue.
+
+10. Tree mode, statistics and work queues
+=========================================
+
+This section lists the signals that tree mode, the per-group statistics and the work queues add to the units above, and the signals whose meaning changes.
+Every added field travels with the handshake or event of the bus it is listed under.
+
+10.1 Lookup
+-----------
+
+Each ingress sends ``lookup_req_down`` with its request, set for a packet from the parent (opcode result or a NACK opcode).
+The lookup arbiter forwards it as ``lk_down``.
+For a down lookup the group table first maps the header group through its reverse map of uplink groups (256 entries of a valid bit and a local group, in flops, written at LOAD and cleared when the group becomes free) and then reads the context of the local group.
+The response keeps ``KAY_LOOKUP_LAT`` and adds the fields in the following table.
+
+======================  ===============  ================================================
+Field                   Width            Meaning
+======================  ===============  ================================================
+``lk_local_group``      KAY_GROUP_W      Local group (the looked-up group when not down)
+``lk_epoch``            KAY_EPOCH_W      Tree epoch
+``lk_uplink_rank``      KAY_RANK_W       Own rank in the parent group
+``lk_ptimeout``         KAY_TIMEOUT_W    Parent timeout
+``lk_retry_limit``      KAY_RETRY_W      Retry limit
+``lk_retry_delay``      KAY_DELAY_W      Busy retry delay
+======================  ===============  ================================================
+
+For a down lookup whose header group is not mapped, ``lk_group_valid`` is low.
+``lk_children``, ``lk_role`` and ``lk_parent_port`` carry the loaded values.
+
+10.2 Descriptors and decisions
+------------------------------
+
+The descriptor from ingress to tracker adds the fields in the following table.
+``desc_group`` carries the local group.
+
+========================  ===============  ================================================
+Field                     Width            Meaning
+========================  ===============  ================================================
+``desc_wire_group``       KAY_GROUP_W      Group field as received
+``desc_epoch``            KAY_EPOCH_W      Group's epoch (from the context)
+``desc_child``            1                Sender is a child engine
+``desc_ecc_flag``         1                Result with the ecc_error flag
+``desc_role``             2                Group's role
+``desc_children``         MAX_MEMBERS      Children bitmap
+``desc_ptimeout``         KAY_TIMEOUT_W
+``desc_retry_limit``      KAY_RETRY_W
+``desc_retry_delay``      KAY_DELAY_W
+========================  ===============  ================================================
+
+Header-only packets (acknowledgements and NACKs from the parent) also go to the tracker as descriptors, with count 0, and send a lane record with ``rec_count`` 0 and no blocks.
+A lane pops such a record at its decision and issues nothing.
+A result from the parent sends a record with ``rec_kind`` ``KAY_OPK_RESULT`` and ``rec_fmt`` FP32, and an accepted result issues result-write ops.
+
+The decision bus adds ``dec_opcode`` (4), ``dec_wire_group``, ``dec_epoch`` and ``dec_ecc_flag``, and ``dec_outcome`` takes the codes 12 (replay), 13 (acknowledge again) and 14 (parent NACK) of the interface specification.
+A decision is answered on its port's egress when ``KAY_DEC_REPLIES(dec_outcome, dec_opcode)`` holds and ``dec_credited`` is set; the egress queues it, and the top level returns the credit of every other credited decision.
+A queued reply is a busy NACK, a draining NACK or an acknowledgement (for outcomes 0 and 13 with opcode result), with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank`` and epoch ``dec_epoch``.
+
+The tracker's allocation event adds ``alloc_role``, ``alloc_children``, ``alloc_ptimeout``, ``alloc_retry_limit`` and ``alloc_retry_delay``.
+
+10.3 Slot phases
+----------------
+
+The tracker keeps a phase per slot: accepting, full, waiting, holding and retained.
+Completion reports a phase change with ``phase_valid``, ``phase_slot``, ``phase_alloc`` and ``phase_state`` (``KAY_PHASE_WAITING`` or ``KAY_PHASE_RETAINED``), an event the tracker must take, ignored when the allocation number differs.
+Completion sends waiting in the cycle it hands the first partial request of the slot to the replicator, and retained in the cycle it hands a result request of a slot with children.
+The tracker moves a waiting slot to holding itself when it accepts the parent's result.
+
+10.4 Completion
+---------------
+
+Completion adds the inputs ``dec_opcode``, ``dec_rank`` and ``dec_ecc_flag`` and the allocation fields of 10.2.
+It frees slots itself: the replicator reports ``copied_valid``, ``copied_slot`` and ``copied_ecc`` (an uncorrectable error in any port's copy) when every port has taken its copy of a request, and completion sends ``free_valid``, ``free_ready``, ``free_slot``, ``free_alloc`` and ``free_completed`` to the tracker.
+It hands at most one request per slot to the replicator at a time, and the next only after the copies of the previous one are taken.
+``rep_kind`` is ``KAY_WORK_W`` bits wide, and ``rep_members`` (MAX_MEMBERS) names the children to replay for ``KAY_WORK_REPLAY`` and is zero otherwise.
+``rep_flags`` carries the saturated and ecc_error flags of a result.
+
+Completion reports group events to the statistics with ``gev_valid``, ``gev_group``, ``gev_chunk``, ``gev_completed``, ``gev_aborted``, ``gev_saturated``, ``gev_ecc`` and ``gev_tree_error``, at most one per cycle, which the statistics must take.
+
+10.5 Replicator and work queues
+-------------------------------
+
+The replicator's requests are never refused for lack of room.
+Each port keeps a queue of slot references, one entry per slot, with the request's fields held once per slot, and the group items (all-chunks busy and status) as marks, one per group.
+``rep_ready`` may be low for at most two cycles in a row.
+The mask copy (``rep_wr_*``) adds ``rep_wr_parent_port``, ``rep_wr_role``, ``rep_wr_uplink_group``, ``rep_wr_uplink_rank`` and ``rep_wr_epoch``.
+A write to the mask copy (a LOAD) clears the group's all-chunks marks on every port.
+A status request (``status_valid``, ``status_group``, ``status_flags`` of 8 bits) from the statistics, sent when a group's drain ends, marks the group on every port that has a member of it that is not a child.
+``status_pending`` (256 bits) shows the groups that are marked on any port.
+Work items add ``work_epoch``, ``work_uplink_group`` and ``work_uplink_rank``, and ``work_members`` and ``work_children`` name, for each kind, the members and the children that receive a packet on that port.
+``copy_taken_valid`` and ``copy_taken_slot`` add ``copy_taken_ecc`` per port.
+
+The work kinds are listed in the following table.
+
+=========================  =====  ==========================================================
+Kind                       Code   Work on the port
+=========================  =====  ==========================================================
+``KAY_WORK_RESULT``        0      Copy the chunk, send a result packet to every member in the output format and to every child in fp32
+``KAY_WORK_ABORT``         1      Send an abort NACK to every member and child
+``KAY_WORK_GROUP_BUSY``    2      Send an all-chunks busy NACK to every member
+``KAY_WORK_PARTIAL``       3      Copy the chunk in fp32 and send the partial to the parent (parent port only)
+``KAY_WORK_REPLAY``        4      Copy the chunk in fp32 and send a result packet to every child in ``work_children``
+``KAY_WORK_STATUS``        5      Send a status packet with ``work_flags`` to every member in ``work_members``
+=========================  =====  ==========================================================
+
+10.6 Egress
+-----------
+
+The egress adds the events ``ev_partial_sent``, ``ev_ack_sent``, ``ev_status_sent`` and ``ev_replay_sent`` and the output ``copy_taken_ecc``.
+Its reply queue takes the decisions of 10.2 and holds the opcode with each entry.
+
+10.7 Statistics
+---------------
+
+``kay_stats`` adds the per-group counters, the completion records, the first-error capture and the second set of per-port counters.
+Its inputs are the ingress drops (``drop_valid`` with ``drop_ready`` back to each ingress, which holds its next drop while ``drop_ready`` is low), the decision bus, the group events of 10.4, the egress events, the ECC pulses, ``freed_valid`` and ``freed_group``, and the load events.
+It sends the status request of 10.5 for every freed group.

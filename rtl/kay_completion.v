@@ -91,6 +91,10 @@ module kay_completion #(
   localparam [DRAIN_W-1:0] DRAIN_LAST = BANK_DRAIN - 1;
   localparam [DRAIN_W-1:0] DRAIN_ONE = 1;
 
+  // Request kinds
+  localparam REQ_RESULT = 1'b0;
+  localparam REQ_ABORT = 1'b1;
+
   // Slot states
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -312,7 +316,7 @@ module kay_completion #(
         full_next[k] = full_here;
         poison_next[k] = 1'b0;
         saturated_next[k] = 1'b0;
-        kind_next[k] = `KAY_WORK_RESULT;
+        kind_next[k] = REQ_RESULT;
         want_next[k] = 1'b0;
         force_next[k] = 1'b0;
         timeout_asked_next[k] = 1'b0;
@@ -341,7 +345,7 @@ module kay_completion #(
             end else if (full_reg[k] && covered) begin
               if (!poison_reg[k]) begin
                 state_next[k] = ST_READY;
-                kind_next[k]  = `KAY_WORK_RESULT;
+                kind_next[k]  = REQ_RESULT;
               end else if (!poison_asked_reg[k]) begin
                 want_next[k] = 1'b1;
                 force_next[k] = 1'b1;
@@ -355,7 +359,7 @@ module kay_completion #(
               drain_next[k] = drain_reg[k] + DRAIN_ONE;
               if (drain_reg[k] == DRAIN_LAST) begin
                 state_next[k] = ST_READY;
-                kind_next[k]  = `KAY_WORK_ABORT;
+                kind_next[k]  = REQ_ABORT;
               end
             end
           end
@@ -587,7 +591,7 @@ module kay_completion #(
       rep_alloc_reg     <= pick_alloc_reg;
       rep_kind_reg      <= pick_kind_reg;
       rep_record_reg    <= record_word;
-      rep_saturated_reg <= pick_saturated_reg && (pick_kind_reg == `KAY_WORK_RESULT);
+      rep_saturated_reg <= pick_saturated_reg && (pick_kind_reg == REQ_RESULT);
     end
   end
 

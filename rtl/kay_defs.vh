@@ -26,6 +26,9 @@
 `define KAY_WINDOW          64
 `define KAY_REASON_W        4
 `define KAY_ECC_W           39
+`define KAY_EPOCH_W         8
+`define KAY_RETRY_W         4
+`define KAY_DELAY_W         16
 
 // ----------------------------------------------------------------------------
 // Packet buffer
@@ -48,12 +51,15 @@
 `define KAY_HDR_COUNT       55:40
 `define KAY_HDR_FLAGS       63:56
 `define KAY_HDR_FLAGS_LSB   56
+`define KAY_HDR_EPOCH       71:64
 `define KAY_HDR_BITS        128
 `define KAY_HDR_BYTES       16
 
 `define KAY_FLAG_SATURATED  0
 `define KAY_FLAG_ECC_ERROR  1
 `define KAY_FLAG_ALL_CHUNKS 2
+`define KAY_FLAG_ABORTED    3
+`define KAY_FLAG_TREE_ERROR 4
 
 // ----------------------------------------------------------------------------
 // Opcodes
@@ -63,6 +69,8 @@
 `define KAY_OP_NACK_BUSY    4'd2
 `define KAY_OP_NACK_ABORT   4'd3
 `define KAY_OP_NACK_DRAIN   4'd4
+`define KAY_OP_ACK          4'd5
+`define KAY_OP_STATUS       4'd6
 
 // ----------------------------------------------------------------------------
 // Element formats
@@ -101,11 +109,39 @@
 `define KAY_RSN_LATE        4'd9
 `define KAY_RSN_BUSY        4'd10
 `define KAY_RSN_DRAINING    4'd11
+`define KAY_RSN_REPLAY      4'd12
+`define KAY_RSN_REACK       4'd13
+`define KAY_RSN_PARENT_NACK 4'd14
 `define KAY_CNT_ABORT_SENT  4'd12
 `define KAY_CNT_RESULT_SENT 4'd13
 `define KAY_CNT_NACK_SENT   4'd14
 `define KAY_CNT_ECC_FLAGGED 4'd15
 `define KAY_PORT_COUNTERS   16
+
+// Second set of per-port counters
+`define KAY_CNT2_PARTIAL_SENT 4'd0
+`define KAY_CNT2_ACK_SENT     4'd1
+`define KAY_CNT2_STATUS_SENT  4'd2
+`define KAY_CNT2_REPLAY_SENT  4'd3
+`define KAY_CNT2_PARENT_NACK  4'd4
+`define KAY_PORT_COUNTERS2    5
+
+// Per-group counters
+`define KAY_GCNT_ACCEPTED   3'd0
+`define KAY_GCNT_FAULT      3'd1
+`define KAY_GCNT_REDUNDANT  3'd2
+`define KAY_GCNT_NACKED     3'd3
+`define KAY_GCNT_COMPLETED  3'd4
+`define KAY_GCNT_ABORTED    3'd5
+`define KAY_GCNT_SATURATED  3'd6
+`define KAY_GCNT_TREE_ERROR 3'd7
+`define KAY_GROUP_COUNTERS  8
+
+// Decisions answered on the port's own egress (NACK or acknowledgement)
+`define KAY_DEC_REPLIES(outcome, opcode) \
+  (((outcome) == `KAY_RSN_BUSY) || ((outcome) == `KAY_RSN_DRAINING) || \
+   ((outcome) == `KAY_RSN_REACK) || \
+   (((outcome) == `KAY_RSN_ACCEPTED) && ((opcode) == `KAY_OP_RESULT)))
 
 // ----------------------------------------------------------------------------
 // Accumulator ops and pipeline
@@ -123,12 +159,17 @@
 // ----------------------------------------------------------------------------
 // Work items
 // ----------------------------------------------------------------------------
-// Completion requests carry the one-bit kinds. A work item's kind is
-// KAY_WORK_W bits wide, with the request kind in its low bit.
-`define KAY_WORK_RESULT     1'b0
-`define KAY_WORK_ABORT      1'b1
-`define KAY_WORK_W          2
-`define KAY_WORK_GROUP_BUSY 2'd2
+`define KAY_WORK_W          3
+`define KAY_WORK_RESULT     3'd0
+`define KAY_WORK_ABORT      3'd1
+`define KAY_WORK_GROUP_BUSY 3'd2
+`define KAY_WORK_PARTIAL    3'd3
+`define KAY_WORK_REPLAY     3'd4
+`define KAY_WORK_STATUS     3'd5
+
+// Slot phases reported by completion to the tracker
+`define KAY_PHASE_WAITING   2'd1
+`define KAY_PHASE_RETAINED  2'd2
 
 // ----------------------------------------------------------------------------
 // Control requests to the tracker
@@ -154,6 +195,10 @@
 `define KAY_REG_ECC_UNCORR  16'h0034
 `define KAY_REG_ERR_INFO    16'h0040
 `define KAY_REG_ERR_CHUNK   16'h0044
+`define KAY_REG_ERR_CLR     16'h0048
+`define KAY_REG_GROUP_REC   16'h0050
+`define KAY_REG_GROUP_DONE  16'h0054
+`define KAY_REG_GROUP_ABRT  16'h0058
 `define KAY_REG_MEMBER_LO   16'h0100
 `define KAY_REG_MEMBER_HI   16'h0104
 `define KAY_REG_CHILD_LO    16'h0108
@@ -163,8 +208,10 @@
 `define KAY_REG_TIMEOUT     16'h0118
 `define KAY_REG_PTIMEOUT    16'h011C
 `define KAY_REG_BASE_CHUNK  16'h0120
+`define KAY_REG_RETRY       16'h0124
 `define KAY_REG_PORT_MASK   16'h0140
 `define KAY_REG_PORT_CNT    16'h1000
+`define KAY_REG_PORT_CNT2   16'h1200
 `define KAY_REG_GROUP_CNT   16'h2000
 
 `define KAY_ID_VALUE        32'h4B41_5931
@@ -178,5 +225,6 @@
 `define KAY_INT_ECC_CORR    2
 `define KAY_INT_ECC_UNCORR  3
 `define KAY_INT_FIRST_ERROR 4
+`define KAY_INT_TREE_ERROR  5
 
 `endif

@@ -82,8 +82,8 @@ module kay_egress #(
   localparam [31:0] PORT_VALUE = PORT_INDEX;
   localparam [`KAY_PORT_W-1:0] THIS_PORT = PORT_VALUE[`KAY_PORT_W-1:0];
   localparam KIND_W = `KAY_WORK_W;
-  localparam [KIND_W-1:0] KIND_RESULT = {{(KIND_W - 1) {1'b0}}, `KAY_WORK_RESULT};
-  localparam [KIND_W-1:0] KIND_ABORT = {{(KIND_W - 1) {1'b0}}, `KAY_WORK_ABORT};
+  localparam [KIND_W-1:0] KIND_RESULT = `KAY_WORK_RESULT;
+  localparam [KIND_W-1:0] KIND_ABORT = `KAY_WORK_ABORT;
 
   // Queue levels for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */

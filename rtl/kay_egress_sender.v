@@ -81,8 +81,8 @@ module kay_egress_sender #(
   localparam OUT_W = DATA_W + LANES + 1 + 1 + 2 + 1;
 
   localparam KIND_W = `KAY_WORK_W;
-  localparam [KIND_W-1:0] KIND_RESULT = {{(KIND_W - 1) {1'b0}}, `KAY_WORK_RESULT};
-  localparam [KIND_W-1:0] KIND_ABORT = {{(KIND_W - 1) {1'b0}}, `KAY_WORK_ABORT};
+  localparam [KIND_W-1:0] KIND_RESULT = `KAY_WORK_RESULT;
+  localparam [KIND_W-1:0] KIND_ABORT = `KAY_WORK_ABORT;
 
   // ==========================================================================
   // Current job

@@ -448,7 +448,7 @@ module kay_replicator #(
   always @(posedge clk) begin
     if (stage_valid_reg) begin
       alloc_reg[stage_index]     <= stage_alloc_reg;
-      completed_reg[stage_index] <= (stage_kind_reg == `KAY_WORK_RESULT);
+      completed_reg[stage_index] <= !stage_kind_reg;
     end
   end
 
