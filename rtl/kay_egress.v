@@ -40,9 +40,13 @@ module kay_egress #(
     // Child engines belong to tree mode, which is not built.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  MAX_MEMBERS-1:0] work_children,
+    input  wire [ `KAY_EPOCH_W-1:0] work_epoch,
+    input  wire [ `KAY_GROUP_W-1:0] work_uplink_group,
+    input  wire [  `KAY_RANK_W-1:0] work_uplink_rank,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                     copy_taken_valid,
     output wire [  `KAY_SLOT_W-1:0] copy_taken_slot,
+    output wire                     copy_taken_ecc,
     // Result crossbar
     output wire                     rq_en,
     output wire [       ADDR_W-1:0] rq_addr,
@@ -51,7 +55,11 @@ module kay_egress #(
     input  wire                     dec_valid,
     input  wire [  `KAY_PORT_W-1:0] dec_port,
     input  wire [`KAY_REASON_W-1:0] dec_outcome,
-    input  wire [ `KAY_GROUP_W-1:0] dec_group,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [              3:0] dec_opcode,
+    input  wire [ `KAY_EPOCH_W-1:0] dec_epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ `KAY_GROUP_W-1:0] dec_wire_group,
     input  wire [ `KAY_CHUNK_W-1:0] dec_chunk,
     input  wire [  `KAY_RANK_W-1:0] dec_rank,
     input  wire                     dec_credited,
@@ -68,6 +76,10 @@ module kay_egress #(
     output wire                     ev_abort_sent,
     output wire                     ev_nack_sent,
     output wire                     ev_ecc_flagged,
+    output wire                     ev_partial_sent,
+    output wire                     ev_ack_sent,
+    output wire                     ev_status_sent,
+    output wire                     ev_replay_sent,
     output wire                     ecc_corr,
     output wire                     ecc_uncorr
 );
@@ -320,6 +332,11 @@ module kay_egress #(
   end
 
   assign copy_taken_valid = taken_valid_reg;
+  assign copy_taken_ecc   = 1'b0;
+  assign ev_partial_sent  = 1'b0;
+  assign ev_ack_sent      = 1'b0;
+  assign ev_status_sent   = 1'b0;
+  assign ev_replay_sent   = 1'b0;
   assign copy_taken_slot  = taken_slot_reg;
 
   // ==========================================================================
@@ -380,7 +397,7 @@ module kay_egress #(
       .rst_n    (rst_n),
       .in_valid (nack_push),
       .in_ready (nack_in_ready),
-      .in_data  ({dec_outcome == `KAY_RSN_DRAINING, dec_group, dec_chunk, dec_rank}),
+      .in_data  ({dec_outcome == `KAY_RSN_DRAINING, dec_wire_group, dec_chunk, dec_rank}),
       .out_valid(nack_valid),
       .out_ready(nack_ready),
       .out_data ({nack_drain, nack_group, nack_chunk, nack_rank}),

@@ -18,7 +18,7 @@ module kay_replicator #(
     output wire                          rep_ready,
     input  wire [       `KAY_SLOT_W-1:0] rep_slot,
     input  wire [      `KAY_ALLOC_W-1:0] rep_alloc,
-    input  wire                          rep_kind,
+    input  wire [       `KAY_WORK_W-1:0] rep_kind,
     input  wire [      `KAY_GROUP_W-1:0] rep_group,
     input  wire [      `KAY_CHUNK_W-1:0] rep_chunk,
     input  wire [      `KAY_COUNT_W-1:0] rep_count,
@@ -26,10 +26,20 @@ module kay_replicator #(
     input  wire [      `KAY_SCALE_W-1:0] rep_out_scale,
     input  wire                          rep_sat_policy,
     input  wire [                   7:0] rep_flags,
+    input  wire [       MAX_MEMBERS-1:0] rep_members,
     input  wire                          rep_wr_valid,
     input  wire [      `KAY_GROUP_W-1:0] rep_wr_group,
     input  wire [ PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
     input  wire [       MAX_MEMBERS-1:0] rep_wr_children,
+    input  wire [       `KAY_PORT_W-1:0] rep_wr_parent_port,
+    input  wire [                   1:0] rep_wr_role,
+    input  wire [      `KAY_GROUP_W-1:0] rep_wr_uplink_group,
+    input  wire [       `KAY_RANK_W-1:0] rep_wr_uplink_rank,
+    input  wire [      `KAY_EPOCH_W-1:0] rep_wr_epoch,
+    input  wire                          status_valid,
+    input  wire [      `KAY_GROUP_W-1:0] status_group,
+    input  wire [                   7:0] status_flags,
+    output wire [       `KAY_GROUPS-1:0] status_pending,
     input  wire                          dec_valid,
     input  wire [       `KAY_PORT_W-1:0] dec_port,
     input  wire [     `KAY_REASON_W-1:0] dec_outcome,
@@ -48,17 +58,20 @@ module kay_replicator #(
     output wire [           PORTS*8-1:0] work_flags,
     output wire [ PORTS*MAX_MEMBERS-1:0] work_members,
     output wire [ PORTS*MAX_MEMBERS-1:0] work_children,
+    output wire [PORTS*`KAY_EPOCH_W-1:0] work_epoch,
+    output wire [PORTS*`KAY_GROUP_W-1:0] work_uplink_group,
+    output wire [ PORTS*`KAY_RANK_W-1:0] work_uplink_rank,
     input  wire [             PORTS-1:0] copy_taken_valid,
     input  wire [ PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
-    output wire                          free_valid,
-    input  wire                          free_ready,
-    output wire [       `KAY_SLOT_W-1:0] free_slot,
-    output wire [      `KAY_ALLOC_W-1:0] free_alloc,
-    output wire                          free_completed
+    input  wire [             PORTS-1:0] copy_taken_ecc,
+    output wire                          copied_valid,
+    output wire [       `KAY_SLOT_W-1:0] copied_slot,
+    output wire                          copied_ecc
 );
 
   localparam MM = MAX_MEMBERS;
-  localparam MASK_W = PORTS * MM + MM;
+  localparam TREE_W = `KAY_EPOCH_W + `KAY_GROUP_W + `KAY_RANK_W;
+  localparam MASK_W = TREE_W + PORTS * MM + MM;
   localparam KIND_W = `KAY_WORK_W;
   localparam GROUPS = `KAY_GROUPS;
   localparam GROUP_W = `KAY_GROUP_W;
@@ -75,12 +88,20 @@ module kay_replicator #(
   // Work item fields shared by every port, then members and children
   localparam COMMON_W = `KAY_SLOT_W + KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2
       + `KAY_SCALE_W + 1 + 8;
-  localparam ITEM_W = COMMON_W + 2 * MM;
+  localparam ITEM_W = COMMON_W + TREE_W + 2 * MM;
   localparam AFTER_GROUP_W = COMMON_W - `KAY_SLOT_W - KIND_W - GROUP_W;
 
   // Group marks are searched in blocks of 16
   localparam BLOCK = 16;
   localparam BLOCKS = GROUPS / BLOCK;
+
+  // Interim: tree fields and status items are taken but not yet used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_inputs = &{1'b0, rep_alloc, rep_members, rep_wr_parent_port, rep_wr_role,
+      status_valid, status_group, status_flags};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign status_pending = {GROUPS{1'b0}};
 
   // ==========================================================================
   // Member mask copy
@@ -96,11 +117,13 @@ module kay_replicator #(
       .DEPTH(GROUPS),
       .WIDTH(MASK_W)
   ) u_masks (
-      .clk    (clk),
-      .wr_en  (rep_wr_valid),
+      .clk(clk),
+      .wr_en(rep_wr_valid),
       .wr_addr(rep_wr_group),
-      .wr_data({rep_wr_children, rep_wr_port_members}),
-      .rd_en  (take || busy_go),
+      .wr_data({
+        rep_wr_epoch, rep_wr_uplink_group, rep_wr_uplink_rank, rep_wr_children, rep_wr_port_members
+      }),
+      .rd_en(take || busy_go),
       .rd_addr(busy_go ? busy_group : rep_group),
       .rd_data(mask_word)
   );
@@ -111,8 +134,7 @@ module kay_replicator #(
 
   reg                    stage_valid_reg;
   reg [ `KAY_SLOT_W-1:0] stage_slot_reg;
-  reg [`KAY_ALLOC_W-1:0] stage_alloc_reg;
-  reg                    stage_kind_reg;
+  reg [ `KAY_WORK_W-1:0] stage_kind_reg;
   reg [`KAY_GROUP_W-1:0] stage_group_reg;
   reg [`KAY_CHUNK_W-1:0] stage_chunk_reg;
   reg [`KAY_COUNT_W-1:0] stage_count_reg;
@@ -132,7 +154,6 @@ module kay_replicator #(
   always @(posedge clk) begin
     if (take) begin
       stage_slot_reg       <= rep_slot;
-      stage_alloc_reg      <= rep_alloc;
       stage_kind_reg       <= rep_kind;
       stage_group_reg      <= rep_group;
       stage_chunk_reg      <= rep_chunk;
@@ -146,7 +167,7 @@ module kay_replicator #(
 
   wire [COMMON_W-1:0] stage_common = {
     stage_slot_reg,
-    {{(KIND_W - 1) {1'b0}}, stage_kind_reg},
+    stage_kind_reg,
     stage_group_reg,
     stage_chunk_reg,
     stage_count_reg,
@@ -157,6 +178,7 @@ module kay_replicator #(
   };
 
   wire [MM-1:0] stage_children = mask_word[PORTS*MM+:MM];
+  wire [TREE_W-1:0] stage_tree = mask_word[PORTS*MM+MM+:TREE_W];
 
   // ==========================================================================
   // Group busy marks
@@ -367,8 +389,8 @@ module kay_replicator #(
           .rst_n(rst_n),
           .in_valid(push_valid[p]),
           .in_ready(push_ready[p]),
-          .in_data  (busy_stage_valid_reg ? {busy_common, port_members, {MM{1'b0}}} :
-              {stage_common, port_members, stage_children & port_members}),
+          .in_data  (busy_stage_valid_reg ? {busy_common, stage_tree, port_members, {MM{1'b0}}} :
+              {stage_common, stage_tree, port_members, stage_children & port_members}),
           .out_valid(work_valid[p]),
           .out_ready(work_ready[p]),
           .out_data(item),
@@ -388,6 +410,9 @@ module kay_replicator #(
         work_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W],
         work_sat_policy[p],
         work_flags[p*8+:8],
+        work_epoch[p*`KAY_EPOCH_W+:`KAY_EPOCH_W],
+        work_uplink_group[p*`KAY_GROUP_W+:`KAY_GROUP_W],
+        work_uplink_rank[p*`KAY_RANK_W+:`KAY_RANK_W],
         work_members[p*MM+:MM],
         work_children[p*MM+:MM]
       } = item;
@@ -399,39 +424,47 @@ module kay_replicator #(
   // Per-slot copy tracking
   // ==========================================================================
   // pending holds, per slot, the ports that still owe a copy_taken. A slot
-  // whose ports have all reported asks to be freed.
+  // whose ports have all reported is announced as copied.
 
-  reg     [       SLOTS-1:0] busy_reg;
-  reg     [       SLOTS-1:0] busy_next;
-  reg     [ SLOTS*PORTS-1:0] pending_reg;
-  reg     [ SLOTS*PORTS-1:0] pending_next;
-  reg     [`KAY_ALLOC_W-1:0] alloc_reg                                    [0:SLOTS-1];
-  reg     [       SLOTS-1:0] completed_reg;
-  reg     [ SLOTS*PORTS-1:0] taken;
-  wire    [  SLOT_IDX_W-1:0] stage_index = stage_slot_reg[SLOT_IDX_W-1:0];
-  wire    [       SLOTS-1:0] free_request;
-  wire    [       SLOTS-1:0] free_grant;
-  wire                       free_load;
-  integer                    slot;
-  integer                    port;
+  reg     [      SLOTS-1:0] busy_reg;
+  reg     [      SLOTS-1:0] busy_next;
+  reg     [SLOTS*PORTS-1:0] pending_reg;
+  reg     [SLOTS*PORTS-1:0] pending_next;
+  reg     [      SLOTS-1:0] ecc_reg;
+  reg     [      SLOTS-1:0] ecc_next;
+  reg     [SLOTS*PORTS-1:0] taken;
+  reg     [SLOTS*PORTS-1:0] taken_ecc;
+  wire    [ SLOT_IDX_W-1:0] stage_index = stage_slot_reg[SLOT_IDX_W-1:0];
+  wire    [      SLOTS-1:0] copied_request;
+  wire    [      SLOTS-1:0] copied_grant;
+  wire                      copied_load = |copied_request;
+  integer                   slot;
+  integer                   port;
 
   // Copy reports, decoded per slot
   always @(*) begin
-    taken = {(SLOTS * PORTS) {1'b0}};
+    taken     = {(SLOTS * PORTS) {1'b0}};
+    taken_ecc = {(SLOTS * PORTS) {1'b0}};
     for (port = 0; port < PORTS; port = port + 1) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         taken[slot*PORTS+port] = copy_taken_valid[port]
             && (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W] == slot[`KAY_SLOT_W-1:0]);
+        taken_ecc[slot*PORTS+port] = taken[slot*PORTS+port] && copy_taken_ecc[port];
       end
     end
   end
 
   always @(*) begin
     pending_next = pending_reg & ~taken;
-    busy_next    = busy_reg & ~(free_load ? free_grant : {SLOTS{1'b0}});
+    busy_next    = busy_reg & ~copied_grant;
+    ecc_next     = ecc_reg;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      ecc_next[slot] = ecc_reg[slot] | (|taken_ecc[slot*PORTS+:PORTS]);
+    end
     if (stage_valid_reg) begin
       pending_next[stage_index*PORTS+:PORTS] = has_members;
       busy_next[stage_index]                 = 1'b1;
+      ecc_next[stage_index]                  = 1'b0;
     end
   end
 
@@ -446,79 +479,66 @@ module kay_replicator #(
   end
 
   always @(posedge clk) begin
-    if (stage_valid_reg) begin
-      alloc_reg[stage_index]     <= stage_alloc_reg;
-      completed_reg[stage_index] <= !stage_kind_reg;
-    end
+    ecc_reg <= ecc_next;
   end
 
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
-      assign free_request[s] = busy_reg[s] && !(|pending_reg[s*PORTS+:PORTS]);
+      assign copied_request[s] = busy_reg[s] && !(|pending_reg[s*PORTS+:PORTS]);
     end
   endgenerate
 
   // ==========================================================================
-  // Free request to the tracker
+  // Copied report to completion
   // ==========================================================================
 
-  reg                    free_valid_reg;
-  reg [ `KAY_SLOT_W-1:0] free_slot_reg;
-  reg [ `KAY_SLOT_W-1:0] free_slot_next;
-  reg [`KAY_ALLOC_W-1:0] free_alloc_reg;
-  reg [`KAY_ALLOC_W-1:0] free_alloc_next;
-  reg                    free_completed_reg;
-  reg                    free_completed_next;
+  reg                   copied_valid_reg;
+  reg [`KAY_SLOT_W-1:0] copied_slot_reg;
+  reg [`KAY_SLOT_W-1:0] copied_slot_next;
+  reg                   copied_ecc_reg;
+  reg                   copied_ecc_next;
 
   kay_rr_arb #(
       .N(SLOTS)
-  ) u_free_arb (
+  ) u_copied_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(free_request),
-      .advance(free_load),
-      .grant  (free_grant)
+      .request(copied_request),
+      .advance(copied_load),
+      .grant  (copied_grant)
   );
-
-  assign free_load = (!free_valid_reg || free_ready) && (|free_request);
 
   // One-hot grant to slot fields
   always @(*) begin
-    free_slot_next      = {`KAY_SLOT_W{1'b0}};
-    free_alloc_next     = {`KAY_ALLOC_W{1'b0}};
-    free_completed_next = 1'b0;
+    copied_slot_next = {`KAY_SLOT_W{1'b0}};
+    copied_ecc_next  = 1'b0;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (free_grant[slot]) begin
-        free_slot_next      = free_slot_next | slot[`KAY_SLOT_W-1:0];
-        free_alloc_next     = free_alloc_next | alloc_reg[slot];
-        free_completed_next = free_completed_next | completed_reg[slot];
+      if (copied_grant[slot]) begin
+        copied_slot_next = copied_slot_next | slot[`KAY_SLOT_W-1:0];
+        copied_ecc_next  = copied_ecc_next | ecc_reg[slot];
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      free_valid_reg <= 1'b0;
-    end else if (free_load) begin
-      free_valid_reg <= 1'b1;
-    end else if (free_ready) begin
-      free_valid_reg <= 1'b0;
+      copied_valid_reg <= 1'b0;
+    end else begin
+      copied_valid_reg <= copied_load;
     end
   end
 
   always @(posedge clk) begin
-    if (free_load) begin
-      free_slot_reg      <= free_slot_next;
-      free_alloc_reg     <= free_alloc_next;
-      free_completed_reg <= free_completed_next;
+    if (copied_load) begin
+      copied_slot_reg <= copied_slot_next;
+      copied_ecc_reg  <= copied_ecc_next;
     end
   end
 
-  assign free_valid     = free_valid_reg;
-  assign free_slot      = free_slot_reg;
-  assign free_alloc     = free_alloc_reg;
-  assign free_completed = free_completed_reg;
+  assign copied_valid = copied_valid_reg;
+  assign copied_slot  = copied_slot_reg;
+  assign copied_ecc   = copied_ecc_reg;
 
 endmodule
 

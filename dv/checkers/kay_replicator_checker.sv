@@ -16,7 +16,7 @@ module kay_replicator_checker #(
     input logic                          rep_ready,
     input logic [       `KAY_SLOT_W-1:0] rep_slot,
     input logic [      `KAY_ALLOC_W-1:0] rep_alloc,
-    input logic                          rep_kind,
+    input logic [       `KAY_WORK_W-1:0] rep_kind,
     input logic [      `KAY_GROUP_W-1:0] rep_group,
     input logic [      `KAY_CHUNK_W-1:0] rep_chunk,
     input logic [      `KAY_COUNT_W-1:0] rep_count,
@@ -47,11 +47,8 @@ module kay_replicator_checker #(
     input logic [       SLOTS*PORTS-1:0] pending_reg,
     input logic [             PORTS-1:0] copy_taken_valid,
     input logic [ PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
-    input logic                          free_valid,
-    input logic                          free_ready,
-    input logic [       `KAY_SLOT_W-1:0] free_slot,
-    input logic [      `KAY_ALLOC_W-1:0] free_alloc,
-    input logic                          free_completed
+    input logic                          copied_valid,
+    input logic [       `KAY_SLOT_W-1:0] copied_slot
 );
 
   default clocking cb @(posedge clk);
@@ -153,18 +150,13 @@ module kay_replicator_checker #(
   end
 
   // ==========================================================================
-  // Free requests
+  // Copied reports
   // ==========================================================================
 
-  a_free_hold :
-  assert property (rst_n && free_valid && !free_ready |=> free_valid && $stable(
-      {free_slot, free_alloc, free_completed}
-  ))
-  else $error("%m: free request changed before it was taken");
-
-  a_free_done :
-  assert property (free_valid |-> pending_reg[free_slot*PORTS+:PORTS] == '0 && !busy_reg[free_slot])
-  else $error("%m: slot %0d freed while a copy is owed", free_slot);
+  a_copied_done :
+  assert property (copied_valid |-> pending_reg[copied_slot*PORTS+:PORTS] == '0
+      && !busy_reg[copied_slot])
+  else $error("%m: slot %0d reported copied while a copy is owed", copied_slot);
 
 endmodule
 

@@ -51,7 +51,7 @@ module tb_egress;
   wire                           rep_ready;
   logic [       `KAY_SLOT_W-1:0] rep_slot = '0;
   logic [      `KAY_ALLOC_W-1:0] rep_alloc = '0;
-  logic                          rep_kind = 1'b0;
+  logic [       `KAY_WORK_W-1:0] rep_kind = '0;
   logic [      `KAY_GROUP_W-1:0] rep_group = '0;
   logic [      `KAY_CHUNK_W-1:0] rep_chunk = '0;
   logic [      `KAY_COUNT_W-1:0] rep_count = '0;
@@ -59,10 +59,20 @@ module tb_egress;
   logic [      `KAY_SCALE_W-1:0] rep_out_scale = '0;
   logic                          rep_sat_policy = 1'b0;
   logic [                   7:0] rep_flags = '0;
+  logic [                MM-1:0] rep_members = '0;
   logic                          rep_wr_valid = 1'b0;
   logic [      `KAY_GROUP_W-1:0] rep_wr_group = '0;
   logic [          PORTS*MM-1:0] rep_wr_port_members = '0;
   logic [                MM-1:0] rep_wr_children = '0;
+  logic [       `KAY_PORT_W-1:0] rep_wr_parent_port = '0;
+  logic [                   1:0] rep_wr_role = '0;
+  logic [      `KAY_GROUP_W-1:0] rep_wr_uplink_group = '0;
+  logic [       `KAY_RANK_W-1:0] rep_wr_uplink_rank = '0;
+  logic [      `KAY_EPOCH_W-1:0] rep_wr_epoch = '0;
+  logic                          status_valid = 1'b0;
+  logic [      `KAY_GROUP_W-1:0] status_group = '0;
+  logic [                   7:0] status_flags = '0;
+  wire  [       `KAY_GROUPS-1:0] status_pending;
 
   wire  [             PORTS-1:0] work_valid;
   wire  [             PORTS-1:0] work_ready;
@@ -77,14 +87,16 @@ module tb_egress;
   wire  [           PORTS*8-1:0] work_flags;
   wire  [          PORTS*MM-1:0] work_members;
   wire  [          PORTS*MM-1:0] work_children;
+  wire  [PORTS*`KAY_EPOCH_W-1:0] work_epoch;
+  wire  [PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
+  wire  [ PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
   wire  [             PORTS-1:0] copy_taken_valid;
   wire  [ PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
+  wire  [             PORTS-1:0] copy_taken_ecc;
 
-  wire                           free_valid;
-  logic                          free_ready = 1'b0;
-  wire  [       `KAY_SLOT_W-1:0] free_slot;
-  wire  [      `KAY_ALLOC_W-1:0] free_alloc;
-  wire                           free_completed;
+  wire                           copied_valid;
+  wire  [       `KAY_SLOT_W-1:0] copied_slot;
+  wire                           copied_ecc;
 
   wire  [             PORTS-1:0] rq_en;
   wire  [      PORTS*ADDR_W-1:0] rq_addr;
@@ -97,6 +109,8 @@ module tb_egress;
   logic [       `KAY_PORT_W-1:0] dec_port = '0;
   logic [     `KAY_REASON_W-1:0] dec_outcome = '0;
   logic [      `KAY_GROUP_W-1:0] dec_group = '0;
+  logic [                   3:0] dec_opcode = '0;
+  logic [      `KAY_EPOCH_W-1:0] dec_epoch = '0;
   logic [      `KAY_CHUNK_W-1:0] dec_chunk = '0;
   logic [       `KAY_RANK_W-1:0] dec_rank = '0;
   logic                          dec_credited = 1'b0;
@@ -112,6 +126,10 @@ module tb_egress;
   wire  [             PORTS-1:0] ev_abort_sent;
   wire  [             PORTS-1:0] ev_nack_sent;
   wire  [             PORTS-1:0] ev_ecc_flagged;
+  wire  [             PORTS-1:0] ev_partial_sent;
+  wire  [             PORTS-1:0] ev_ack_sent;
+  wire  [             PORTS-1:0] ev_status_sent;
+  wire  [             PORTS-1:0] ev_replay_sent;
   wire  [             PORTS-1:0] ecc_corr;
   wire  [             PORTS-1:0] ecc_uncorr;
 
@@ -140,10 +158,20 @@ module tb_egress;
       .rep_out_scale      (rep_out_scale),
       .rep_sat_policy     (rep_sat_policy),
       .rep_flags          (rep_flags),
+      .rep_members        (rep_members),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
+      .rep_wr_parent_port (rep_wr_parent_port),
+      .rep_wr_role        (rep_wr_role),
+      .rep_wr_uplink_group(rep_wr_uplink_group),
+      .rep_wr_uplink_rank (rep_wr_uplink_rank),
+      .rep_wr_epoch       (rep_wr_epoch),
+      .status_valid       (status_valid),
+      .status_group       (status_group),
+      .status_flags       (status_flags),
+      .status_pending     (status_pending),
       .dec_valid          (dec_valid),
       .dec_port           (dec_port),
       .dec_outcome        (dec_outcome),
@@ -162,13 +190,15 @@ module tb_egress;
       .work_flags         (work_flags),
       .work_members       (work_members),
       .work_children      (work_children),
+      .work_epoch         (work_epoch),
+      .work_uplink_group  (work_uplink_group),
+      .work_uplink_rank   (work_uplink_rank),
       .copy_taken_valid   (copy_taken_valid),
       .copy_taken_slot    (copy_taken_slot),
-      .free_valid         (free_valid),
-      .free_ready         (free_ready),
-      .free_slot          (free_slot),
-      .free_alloc         (free_alloc),
-      .free_completed     (free_completed)
+      .copy_taken_ecc     (copy_taken_ecc),
+      .copied_valid       (copied_valid),
+      .copied_slot        (copied_slot),
+      .copied_ecc         (copied_ecc)
   );
 
   kay_result_xbar #(
@@ -211,15 +241,21 @@ module tb_egress;
         .work_flags      (work_flags[port*8+:8]),
         .work_members    (work_members[port*MM+:MM]),
         .work_children   (work_children[port*MM+:MM]),
+        .work_epoch      (work_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
+        .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
+        .work_uplink_rank(work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
         .copy_taken_valid(copy_taken_valid[port]),
         .copy_taken_slot (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
+        .copy_taken_ecc  (copy_taken_ecc[port]),
         .rq_en           (rq_en[port]),
         .rq_addr         (rq_addr[port*ADDR_W+:ADDR_W]),
         .rs_data         (rs_data[port*CODE_W+:CODE_W]),
         .dec_valid       (dec_valid),
         .dec_port        (dec_port),
         .dec_outcome     (dec_outcome),
-        .dec_group       (dec_group),
+        .dec_opcode      (dec_opcode),
+        .dec_epoch       (dec_epoch),
+        .dec_wire_group  (dec_group),
         .dec_chunk       (dec_chunk),
         .dec_rank        (dec_rank),
         .dec_credited    (dec_credited),
@@ -234,6 +270,10 @@ module tb_egress;
         .ev_abort_sent   (ev_abort_sent[port]),
         .ev_nack_sent    (ev_nack_sent[port]),
         .ev_ecc_flagged  (ev_ecc_flagged[port]),
+        .ev_partial_sent (ev_partial_sent[port]),
+        .ev_ack_sent     (ev_ack_sent[port]),
+        .ev_status_sent  (ev_status_sent[port]),
+        .ev_replay_sent  (ev_replay_sent[port]),
         .ecc_corr        (ecc_corr[port]),
         .ecc_uncorr      (ecc_uncorr[port])
     );
@@ -458,7 +498,7 @@ module tb_egress;
   typedef struct {
     bit [`KAY_SLOT_W-1:0]  slot;
     bit [`KAY_ALLOC_W-1:0] alloc;
-    bit                    kind;
+    bit [`KAY_WORK_W-1:0]  kind;
     bit [`KAY_GROUP_W-1:0] group;
     bit [`KAY_CHUNK_W-1:0] chunk;
     bit [`KAY_COUNT_W-1:0] count;
@@ -1033,23 +1073,16 @@ module tb_egress;
           end
         end
       end
-      if (free_valid && free_ready) begin
+      if (copied_valid) begin
         int s;
-        s = free_slot;
+        s = copied_slot;
         frees_seen++;
         if (s >= SLOTS || !slot_busy[s]) begin
-          fail($sformatf("free of slot %0d not in use", s));
+          fail($sformatf("copied report for slot %0d not in use", s));
         end else begin
           if (slot_pending[s] != '0) begin
-            fail($sformatf("free of slot %0d before ports %b took their copy", s, slot_pending[s]));
-          end
-          if (free_alloc != slot_alloc[s]) begin
-            fail($sformatf(
-                 "free of slot %0d with allocation %0d, expected %0d", s, free_alloc, slot_alloc[s]
-                 ));
-          end
-          if (free_completed != slot_result[s]) begin
-            fail($sformatf("free of slot %0d with completed %0d", s, free_completed));
+            fail($sformatf("slot %0d reported copied before ports %b took their copy", s,
+                           slot_pending[s]));
           end
           slot_busy[s] = 1'b0;
           slots_in_use--;
@@ -1073,9 +1106,6 @@ module tb_egress;
     end
   end
 
-  int free_ready_pct = 100;
-
-  always @(posedge clk) free_ready <= ($urandom_range(99) < free_ready_pct);
 
   // ==========================================================================
   // Line-rate run
@@ -1214,7 +1244,6 @@ module tb_egress;
     begin
       nack_rate      = 6;
       defer_pct      = 20;
-      free_ready_pct = 70;
       for (int p = 0; p < PORTS; p++) ready_pct[p] = 40 + $urandom_range(60);
       for (int chunk = 0; chunk < RANDOM_CHUNKS; chunk++) begin
         int g;
