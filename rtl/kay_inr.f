@@ -30,6 +30,8 @@ rtl/kay_rotator.v
 rtl/kay_lane.v
 rtl/kay_bank_sched.v
 rtl/kay_acc_bank.v
+rtl/kay_work_marks.v
+rtl/kay_work_port.v
 rtl/kay_replicator.v
 rtl/kay_result_xbar.v
 rtl/kay_egress_copy.v

@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_replicator.v
-// Per-port work items and slot free after every copy
+// Per-port work queues, group marks and copied reports
 // ============================================================================
 
 `default_nettype none
@@ -17,7 +17,10 @@ module kay_replicator #(
     input  wire                          rep_valid,
     output wire                          rep_ready,
     input  wire [       `KAY_SLOT_W-1:0] rep_slot,
+    // Completion frees by slot and keeps the allocation number itself
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `KAY_ALLOC_W-1:0] rep_alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [       `KAY_WORK_W-1:0] rep_kind,
     input  wire [      `KAY_GROUP_W-1:0] rep_group,
     input  wire [      `KAY_CHUNK_W-1:0] rep_chunk,
@@ -32,7 +35,10 @@ module kay_replicator #(
     input  wire [ PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
     input  wire [       MAX_MEMBERS-1:0] rep_wr_children,
     input  wire [       `KAY_PORT_W-1:0] rep_wr_parent_port,
+    // The parent port alone decides where a partial goes
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                   1:0] rep_wr_role,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [      `KAY_GROUP_W-1:0] rep_wr_uplink_group,
     input  wire [       `KAY_RANK_W-1:0] rep_wr_uplink_rank,
     input  wire [      `KAY_EPOCH_W-1:0] rep_wr_epoch,
@@ -70,48 +76,38 @@ module kay_replicator #(
 );
 
   localparam MM = MAX_MEMBERS;
-  localparam TREE_W = `KAY_EPOCH_W + `KAY_GROUP_W + `KAY_RANK_W;
-  localparam MASK_W = TREE_W + PORTS * MM + MM;
   localparam KIND_W = `KAY_WORK_W;
   localparam GROUPS = `KAY_GROUPS;
   localparam GROUP_W = `KAY_GROUP_W;
-  localparam WORK_DEPTH = 4;
-  localparam COUNT_W = $clog2(WORK_DEPTH + 1);
   localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam LEVEL_W = $clog2(SLOTS + 1);
+  localparam TREE_W = `KAY_EPOCH_W + `KAY_GROUP_W + `KAY_RANK_W;
+  localparam MASK_W = `KAY_PORT_W + TREE_W + MM + PORTS * MM;
 
-  // A push lands one cycle after the request is taken, so the request waits
-  // until every work queue has room for two. A group busy item leaves room
-  // for a completion request after it, so it never holds one back.
-  localparam [COUNT_W-1:0] ROOM_LIMIT = WORK_DEPTH - 2;
-  localparam [COUNT_W-1:0] BUSY_LIMIT = WORK_DEPTH - 3;
+  // Item fields shared by every port, kind first and tree fields last
+  localparam COMMON_W = KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2 +
+  `KAY_SCALE_W
+  + 1 + 8 + TREE_W;
+  localparam KIND_LSB = COMMON_W - KIND_W;
+  localparam GROUP_LSB = KIND_LSB - GROUP_W;
 
-  // Work item fields shared by every port, then members and children
-  localparam COMMON_W = `KAY_SLOT_W + KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2
-      + `KAY_SCALE_W + 1 + 8;
-  localparam ITEM_W = COMMON_W + TREE_W + 2 * MM;
-  localparam AFTER_GROUP_W = COMMON_W - `KAY_SLOT_W - KIND_W - GROUP_W;
-
-  // Group marks are searched in blocks of 16
-  localparam BLOCK = 16;
-  localparam BLOCKS = GROUPS / BLOCK;
-
-  // Interim: tree fields and status items are taken but not yet used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, rep_alloc, rep_members, rep_wr_parent_port, rep_wr_role,
-      status_valid, status_group, status_flags};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign status_pending = {GROUPS{1'b0}};
+  localparam [KIND_W-1:0] KIND_RESULT = `KAY_WORK_RESULT;
+  localparam [KIND_W-1:0] KIND_ABORT = `KAY_WORK_ABORT;
+  localparam [KIND_W-1:0] KIND_GROUP_BUSY = `KAY_WORK_GROUP_BUSY;
+  localparam [KIND_W-1:0] KIND_PARTIAL = `KAY_WORK_PARTIAL;
+  localparam [KIND_W-1:0] KIND_REPLAY = `KAY_WORK_REPLAY;
+  localparam [KIND_W-1:0] KIND_STATUS = `KAY_WORK_STATUS;
 
   // ==========================================================================
-  // Member mask copy
+  // Mask copy and status flags
   // ==========================================================================
+  // Completion requests and served marks share the read port.
 
-  // The completion requests and the group busy items share the read port
   wire               take;
-  wire               busy_go;
-  wire [GROUP_W-1:0] busy_group;
+  wire               group_go;
+  wire [GROUP_W-1:0] group_pick;
   wire [ MASK_W-1:0] mask_word;
+  wire [        7:0] flags_word;
 
   kay_ram_1r1w #(
       .DEPTH(GROUPS),
@@ -121,12 +117,61 @@ module kay_replicator #(
       .wr_en(rep_wr_valid),
       .wr_addr(rep_wr_group),
       .wr_data({
-        rep_wr_epoch, rep_wr_uplink_group, rep_wr_uplink_rank, rep_wr_children, rep_wr_port_members
+        rep_wr_parent_port,
+        rep_wr_epoch,
+        rep_wr_uplink_group,
+        rep_wr_uplink_rank,
+        rep_wr_children,
+        rep_wr_port_members
       }),
-      .rd_en(take || busy_go),
-      .rd_addr(busy_go ? busy_group : rep_group),
+      .rd_en(take || group_go),
+      .rd_addr(group_go ? group_pick : rep_group),
       .rd_data(mask_word)
   );
+
+  kay_ram_1r1w #(
+      .DEPTH(GROUPS),
+      .WIDTH(8)
+  ) u_status_flags (
+      .clk    (clk),
+      .wr_en  (status_valid),
+      .wr_addr(status_group),
+      .wr_data(status_flags),
+      .rd_en  (group_go),
+      .rd_addr(group_pick),
+      .rd_data(flags_word)
+  );
+
+  wire    [ `KAY_PORT_W-1:0] mask_parent = mask_word[MASK_W-1-:`KAY_PORT_W];
+  wire    [      TREE_W-1:0] mask_tree = mask_word[MM+PORTS*MM+:TREE_W];
+  wire    [          MM-1:0] mask_children = mask_word[PORTS*MM+:MM];
+
+  // Ports with a member that is not a child, for the status marks
+  reg     [PORTS*GROUPS-1:0] status_ports_reg;
+  reg     [       PORTS-1:0] status_ports_next;
+  reg     [       PORTS-1:0] status_targets;
+  integer                    port;
+  integer                    group;
+
+  always @(*) begin
+    for (port = 0; port < PORTS; port = port + 1) begin
+      status_ports_next[port] = |(rep_wr_port_members[port*MM+:MM] & ~rep_wr_children);
+    end
+    status_targets = {PORTS{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if (status_group == group[GROUP_W-1:0]) begin
+        status_targets = status_ports_reg[group*PORTS+:PORTS];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if (rep_wr_valid && (rep_wr_group == group[GROUP_W-1:0])) begin
+        status_ports_reg[group*PORTS+:PORTS] <= status_ports_next;
+      end
+    end
+  end
 
   // ==========================================================================
   // Request stage, held while the masks are read
@@ -134,7 +179,7 @@ module kay_replicator #(
 
   reg                    stage_valid_reg;
   reg [ `KAY_SLOT_W-1:0] stage_slot_reg;
-  reg [ `KAY_WORK_W-1:0] stage_kind_reg;
+  reg [      KIND_W-1:0] stage_kind_reg;
   reg [`KAY_GROUP_W-1:0] stage_group_reg;
   reg [`KAY_CHUNK_W-1:0] stage_chunk_reg;
   reg [`KAY_COUNT_W-1:0] stage_count_reg;
@@ -142,6 +187,7 @@ module kay_replicator #(
   reg [`KAY_SCALE_W-1:0] stage_out_scale_reg;
   reg                    stage_sat_policy_reg;
   reg [             7:0] stage_flags_reg;
+  reg [          MM-1:0] stage_members_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -162,11 +208,11 @@ module kay_replicator #(
       stage_out_scale_reg  <= rep_out_scale;
       stage_sat_policy_reg <= rep_sat_policy;
       stage_flags_reg      <= rep_flags;
+      stage_members_reg    <= rep_members;
     end
   end
 
   wire [COMMON_W-1:0] stage_common = {
-    stage_slot_reg,
     stage_kind_reg,
     stage_group_reg,
     stage_chunk_reg,
@@ -174,234 +220,258 @@ module kay_replicator #(
     stage_out_fmt_reg,
     stage_out_scale_reg,
     stage_sat_policy_reg,
-    stage_flags_reg
+    stage_flags_reg,
+    mask_tree
   };
 
-  wire [MM-1:0] stage_children = mask_word[PORTS*MM+:MM];
-  wire [TREE_W-1:0] stage_tree = mask_word[PORTS*MM+MM+:TREE_W];
+  // Receivers of the staged request on each port, by kind
+  reg [PORTS-1:0] push_valid;
+  reg [PORTS*MM-1:0] push_members;
+  reg [PORTS*MM-1:0] push_children;
+
+  always @(*) begin
+    for (port = 0; port < PORTS; port = port + 1) begin
+      push_members[port*MM+:MM]  = {MM{1'b0}};
+      push_children[port*MM+:MM] = {MM{1'b0}};
+      case (stage_kind_reg)
+        KIND_RESULT, KIND_ABORT: begin
+          push_members[port*MM+:MM]  = mask_word[port*MM+:MM] & ~mask_children;
+          push_children[port*MM+:MM] = mask_word[port*MM+:MM] & mask_children;
+          push_valid[port]           = |mask_word[port*MM+:MM];
+        end
+        KIND_PARTIAL: begin
+          push_valid[port] = (mask_parent == port[`KAY_PORT_W-1:0]);
+        end
+        KIND_REPLAY: begin
+          push_children[port*MM+:MM] = mask_word[port*MM+:MM] & mask_children & stage_members_reg;
+          push_valid[port]           = |push_children[port*MM+:MM];
+        end
+        default: begin
+          push_valid[port] = 1'b0;
+        end
+      endcase
+      push_valid[port] = push_valid[port] && stage_valid_reg;
+    end
+  end
+
+  // Request fields, once per slot
+  reg [COMMON_W-1:0] table_reg[0:SLOTS-1];
+
+  always @(posedge clk) begin
+    if (stage_valid_reg) begin
+      table_reg[stage_slot_reg[SLOT_IDX_W-1:0]] <= stage_common;
+    end
+  end
 
   // ==========================================================================
-  // Group busy marks
+  // Group marks
   // ==========================================================================
-  // A refusal that held no NACK credit marks its group on its port. A mark set
-  // in the cycle it is served stays set, so the refusal gets a later NACK.
+  // A refusal that held no NACK credit marks its group on its port, and a
+  // LOAD clears the group's marks. A status request marks the group on every
+  // port with a member that is not a child.
 
-  wire                      defer = dec_valid && !dec_credited
+  wire defer = dec_valid && !dec_credited
       && ((dec_outcome == `KAY_RSN_BUSY) || (dec_outcome == `KAY_RSN_DRAINING));
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
 
-  reg [PORTS*GROUPS-1:0] mark_reg;
-  reg [PORTS-1:0] cand_valid_reg;
-  reg [PORTS*GROUP_W-1:0] cand_group_reg;
-  reg [PORTS*GROUP_W-1:0] pointer_reg;
-  reg [PORTS-1:0] served_reg;
+  wire [PORTS*GROUPS-1:0] busy_marks;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PORTS*GROUPS-1:0] status_marks;
+  wire [PORTS-1:0] busy_cand;
+  wire [PORTS-1:0] status_cand;
+  wire [PORTS*GROUP_W-1:0] busy_cand_group;
+  wire [PORTS*GROUP_W-1:0] status_cand_group;
+  wire [PORTS-1:0] serve_busy;
+  wire [PORTS-1:0] serve_status;
+  reg [PORTS-1:0] defer_port;
 
-  wire [PORTS-1:0] busy_grant;
-  wire [PORTS-1:0] served = busy_grant & {PORTS{busy_go}};
-  wire [GROUPS-1:0] defer_group_hot;
-  wire [PORTS*GROUPS-1:0] mark_set;
-  wire [PORTS*GROUPS-1:0] mark_clear;
-  wire [PORTS-1:0] cand_found;
-  wire [PORTS*GROUP_W-1:0] cand_index;
-
-  // Lowest set bit of a 16-bit block
-  function [3:0] first_set;
-    input [BLOCK-1:0] bits;
-    integer k;
-    begin
-      first_set = 4'd0;
-      for (k = BLOCK - 1; k >= 0; k = k - 1) begin
-        if (bits[k]) begin
-          first_set = k[3:0];
-        end
-      end
-    end
-  endfunction
-
-  genvar g;
-  generate
-    for (g = 0; g < GROUPS; g = g + 1) begin : g_defer
-      localparam [31:0] GROUP_VALUE = g;
-      assign defer_group_hot[g] = (dec_group == GROUP_VALUE[GROUP_W-1:0]);
-    end
-  endgenerate
-
-  genvar m;
-  generate
-    for (m = 0; m < PORTS; m = m + 1) begin : g_mark
-      localparam [31:0] PORT_VALUE = m;
-
-      wire [ GROUPS-1:0] marks = mark_reg[m*GROUPS+:GROUPS];
-      wire [GROUP_W-1:0] pointer = pointer_reg[m*GROUP_W+:GROUP_W];
-      wire [GROUP_W-1:0] cand_group = cand_group_reg[m*GROUP_W+:GROUP_W];
-      wire               defer_here = defer && (dec_port == PORT_VALUE[`KAY_PORT_W-1:0]);
-
-      // Set from the decision bus, cleared when the candidate is served
-      genvar b;
-      for (b = 0; b < GROUPS; b = b + 1) begin : g_bit
-        localparam [31:0] BIT_VALUE = b;
-        assign mark_set[m*GROUPS+b]   = defer_here && defer_group_hot[b];
-        assign mark_clear[m*GROUPS+b] = served[m] && (cand_group == BIT_VALUE[GROUP_W-1:0]);
-      end
-
-      // First mark at or after the pointer, two-level search
-      wire [  GROUPS-1:0] ahead = marks & ({GROUPS{1'b1}} << pointer);
-      wire [  BLOCKS-1:0] block_any;
-      wire [BLOCKS*4-1:0] block_first;
-
-      for (b = 0; b < BLOCKS; b = b + 1) begin : g_block
-        assign block_any[b] = |ahead[b*BLOCK+:BLOCK];
-        assign block_first[b*4+:4] = first_set(ahead[b*BLOCK+:BLOCK]);
-      end
-
-      wire [3:0] high = first_set(block_any);
-
-      assign cand_found[m] = |block_any;
-      assign cand_index[m*GROUP_W+:GROUP_W] = {high, block_first[high*4+:4]};
-    end
-  endgenerate
-
-  // The candidate lags the marks by one cycle, so a port just served sits
-  // out the next cycle. A search that finds nothing ahead restarts at zero.
-  integer mark_port;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mark_reg       <= {(PORTS * GROUPS) {1'b0}};
-      cand_valid_reg <= {PORTS{1'b0}};
-      pointer_reg    <= {(PORTS * GROUP_W) {1'b0}};
-      served_reg     <= {PORTS{1'b0}};
-    end else begin
-      mark_reg       <= (mark_reg & ~mark_clear) | mark_set;
-      cand_valid_reg <= cand_found;
-      served_reg     <= served;
-      for (mark_port = 0; mark_port < PORTS; mark_port = mark_port + 1) begin
-        if (served[mark_port]) begin
-          pointer_reg[mark_port*GROUP_W+:GROUP_W] <=
-              cand_group_reg[mark_port*GROUP_W+:GROUP_W] + 1'b1;
-        end else if (!cand_found[mark_port]) begin
-          pointer_reg[mark_port*GROUP_W+:GROUP_W] <= {GROUP_W{1'b0}};
-        end
-      end
+  always @(*) begin
+    for (port = 0; port < PORTS; port = port + 1) begin
+      defer_port[port] = defer && (dec_port == port[`KAY_PORT_W-1:0]);
     end
   end
 
-  always @(posedge clk) begin
-    cand_group_reg <= cand_index;
-  end
+  kay_work_marks #(
+      .PORTS(PORTS)
+  ) u_busy_marks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .set_valid  (defer_port),
+      .set_group  (dec_group),
+      .clear_valid(rep_wr_valid),
+      .clear_group(rep_wr_group),
+      .serve      (serve_busy),
+      .marks      (busy_marks),
+      .cand_ready (busy_cand),
+      .cand_group (busy_cand_group)
+  );
+
+  kay_work_marks #(
+      .PORTS(PORTS)
+  ) u_status_marks (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .set_valid  (status_targets & {PORTS{status_valid}}),
+      .set_group  (status_group),
+      .clear_valid(1'b0),
+      .clear_group({GROUP_W{1'b0}}),
+      .serve      (serve_status),
+      .marks      (status_marks),
+      .cand_ready (status_cand),
+      .cand_group (status_cand_group)
+  );
 
   // ==========================================================================
-  // Read port turns
+  // Mark serving
   // ==========================================================================
-  // Completion requests and group busy items take turns on the mask read
-  // while both wait. A busy item also waits out a completion push, which the
-  // queue count does not show yet.
+  // One port per cycle is served, and only while its group item register is
+  // free. Completion requests and serves take turns on the mask read while
+  // both wait, so rep_ready is never low for two cycles in a row. On a port
+  // with both kinds of mark waiting, busy and status serves alternate.
 
-  wire [PORTS-1:0] queue_room;
-  wire [PORTS-1:0] busy_room;
-  wire [PORTS-1:0] busy_request = cand_valid_reg & ~served_reg & busy_room
-      & {PORTS{!stage_valid_reg}};
-  wire busy_want = |busy_request;
-  reg busy_turn_reg;
-  reg [GROUP_W-1:0] busy_pick;
-  integer pick_port;
+  wire [PORTS-1:0] group_held;
+  wire [PORTS*COMMON_W-1:0] group_held_common;
+  reg group_turn_reg;
+  reg [PORTS-1:0] prefer_status_reg;
+  reg serve_valid_reg;
+  reg [PORTS-1:0] serve_port_reg;
+  reg [GROUP_W-1:0] serve_group_reg;
+  reg serve_status_reg;
+
+  wire [PORTS-1:0] port_free = ~group_held & ~({PORTS{serve_valid_reg}} & serve_port_reg);
+  wire [PORTS-1:0] pick_status = status_cand & (~busy_cand | prefer_status_reg);
+  wire [PORTS-1:0] group_request = (busy_cand | status_cand) & port_free;
+  wire [PORTS-1:0] group_grant;
+  wire group_want = |group_request;
+  reg [GROUP_W-1:0] group_pick_mux;
+  reg pick_status_mux;
 
   kay_rr_arb #(
       .N(PORTS)
-  ) u_busy_arb (
+  ) u_group_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(busy_request),
-      .advance(busy_go),
-      .grant  (busy_grant)
+      .request(group_request),
+      .advance(group_go),
+      .grant  (group_grant)
   );
 
   always @(*) begin
-    busy_pick = {GROUP_W{1'b0}};
-    for (pick_port = 0; pick_port < PORTS; pick_port = pick_port + 1) begin
-      busy_pick = busy_pick
-          | ({GROUP_W{busy_grant[pick_port]}} & cand_group_reg[pick_port*GROUP_W+:GROUP_W]);
+    group_pick_mux  = {GROUP_W{1'b0}};
+    pick_status_mux = 1'b0;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      if (group_grant[port]) begin
+        group_pick_mux = group_pick_mux | (pick_status[port] ?
+            status_cand_group[port*GROUP_W+:GROUP_W] : busy_cand_group[port*GROUP_W+:GROUP_W]);
+        pick_status_mux = pick_status_mux | pick_status[port];
+      end
     end
   end
 
-  assign busy_group = busy_pick;
-  assign rep_ready  = (&queue_room) && !(busy_want && busy_turn_reg);
-  assign take       = rep_valid && rep_ready;
-  assign busy_go    = busy_want && !(rep_valid && !busy_turn_reg);
-
-  reg               busy_stage_valid_reg;
-  reg [  PORTS-1:0] busy_stage_port_reg;
-  reg [GROUP_W-1:0] busy_stage_group_reg;
+  assign group_pick   = group_pick_mux;
+  assign rep_ready    = !(group_want && group_turn_reg);
+  assign take         = rep_valid && rep_ready;
+  assign group_go     = group_want && !(rep_valid && !group_turn_reg);
+  assign serve_busy   = group_grant & ~pick_status & {PORTS{group_go}};
+  assign serve_status = group_grant & pick_status & {PORTS{group_go}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_turn_reg        <= 1'b0;
-      busy_stage_valid_reg <= 1'b0;
+      group_turn_reg    <= 1'b0;
+      prefer_status_reg <= {PORTS{1'b0}};
+      serve_valid_reg   <= 1'b0;
     end else begin
       if (take) begin
-        busy_turn_reg <= 1'b1;
-      end else if (busy_go) begin
-        busy_turn_reg <= 1'b0;
+        group_turn_reg <= 1'b1;
+      end else if (group_go) begin
+        group_turn_reg <= 1'b0;
       end
-      busy_stage_valid_reg <= busy_go;
+      for (port = 0; port < PORTS; port = port + 1) begin
+        if (group_go && group_grant[port] && busy_cand[port] && status_cand[port]) begin
+          prefer_status_reg[port] <= !pick_status[port];
+        end
+      end
+      serve_valid_reg <= group_go;
     end
   end
 
   always @(posedge clk) begin
-    if (busy_go) begin
-      busy_stage_port_reg  <= busy_grant;
-      busy_stage_group_reg <= busy_group;
+    if (group_go) begin
+      serve_port_reg   <= group_grant;
+      serve_group_reg  <= group_pick;
+      serve_status_reg <= pick_status_mux;
     end
   end
 
-  // A group busy item names only its group and members
-  wire [COMMON_W-1:0] busy_common = {
-    {`KAY_SLOT_W{1'b0}}, `KAY_WORK_GROUP_BUSY, busy_stage_group_reg, {AFTER_GROUP_W{1'b0}}
+  // A busy item goes to every member on the port, a status item to every
+  // member that is not a child. Neither has a slot, chunk, count or format.
+  wire [COMMON_W-1:0] serve_common = {
+    serve_status_reg ? KIND_STATUS : KIND_GROUP_BUSY,
+    serve_group_reg,
+    {(COMMON_W - KIND_W - GROUP_W - 8 - TREE_W) {1'b0}},
+    serve_status_reg ? flags_word : 8'd0,
+    mask_tree[TREE_W-1-:`KAY_EPOCH_W],
+    {(TREE_W - `KAY_EPOCH_W) {1'b0}}
   };
 
+  reg [PORTS-1:0] group_load;
+  reg [PORTS*MM-1:0] group_members;
+
+  always @(*) begin
+    for (port = 0; port < PORTS; port = port + 1) begin
+      group_members[port*MM+:MM] = mask_word[port*MM+:MM]
+          & ~({MM{serve_status_reg}} & mask_children);
+      group_load[port] = serve_valid_reg && serve_port_reg[port] && (|group_members[port*MM+:MM]);
+    end
+  end
+
   // ==========================================================================
-  // Work queues, one per port
+  // Work queues
   // ==========================================================================
 
-  wire [PORTS-1:0] has_members;
-  wire [PORTS-1:0] push_valid;
-
-  // Always high because of the room rule, checked by the bound checker
+  wire [PORTS*`KAY_SLOT_W-1:0] fetch_slot;
+  wire [PORTS*COMMON_W-1:0] fetch_common;
+  wire [PORTS*COMMON_W-1:0] work_common;
+  // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PORTS-1:0] push_ready;
+  wire [PORTS*LEVEL_W-1:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      wire [     MM-1:0] port_members = mask_word[p*MM+:MM];
-      wire [ ITEM_W-1:0] item;
-      wire [COUNT_W-1:0] count;
+      assign fetch_common[p*COMMON_W+:COMMON_W] = table_reg[fetch_slot[p*`KAY_SLOT_W+:SLOT_IDX_W]];
 
-      assign has_members[p] = |port_members;
-      assign push_valid[p] = (stage_valid_reg || (busy_stage_valid_reg && busy_stage_port_reg[p]))
-          && has_members[p];
-
-      kay_fifo #(
-          .WIDTH(ITEM_W),
-          .DEPTH(WORK_DEPTH)
-      ) u_work (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(push_valid[p]),
-          .in_ready(push_ready[p]),
-          .in_data  (busy_stage_valid_reg ? {busy_common, stage_tree, port_members, {MM{1'b0}}} :
-              {stage_common, stage_tree, port_members, stage_children & port_members}),
-          .out_valid(work_valid[p]),
-          .out_ready(work_ready[p]),
-          .out_data(item),
-          .count(count)
+      kay_work_port #(
+          .SLOTS      (SLOTS),
+          .MAX_MEMBERS(MAX_MEMBERS),
+          .COMMON_W   (COMMON_W)
+      ) u_port (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .push_valid       (push_valid[p]),
+          .push_slot        (stage_slot_reg),
+          .push_common      (stage_common),
+          .push_members     (push_members[p*MM+:MM]),
+          .push_children    (push_children[p*MM+:MM]),
+          .fetch_slot       (fetch_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
+          .fetch_common     (fetch_common[p*COMMON_W+:COMMON_W]),
+          .group_load       (group_load[p]),
+          .group_common     (serve_common),
+          .group_members    (group_members[p*MM+:MM]),
+          .group_held       (group_held[p]),
+          .group_held_common(group_held_common[p*COMMON_W+:COMMON_W]),
+          .work_valid       (work_valid[p]),
+          .work_ready       (work_ready[p]),
+          .work_slot        (work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
+          .work_common      (work_common[p*COMMON_W+:COMMON_W]),
+          .work_members     (work_members[p*MM+:MM]),
+          .work_children    (work_children[p*MM+:MM]),
+          .queue_level      (queue_level[p*LEVEL_W+:LEVEL_W])
       );
 
-      assign queue_room[p] = (count <= ROOM_LIMIT);
-      assign busy_room[p] = (count <= BUSY_LIMIT);
-
       assign {
-        work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W],
         work_kind[p*KIND_W+:KIND_W],
         work_group[p*`KAY_GROUP_W+:`KAY_GROUP_W],
         work_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W],
@@ -412,13 +482,48 @@ module kay_replicator #(
         work_flags[p*8+:8],
         work_epoch[p*`KAY_EPOCH_W+:`KAY_EPOCH_W],
         work_uplink_group[p*`KAY_GROUP_W+:`KAY_GROUP_W],
-        work_uplink_rank[p*`KAY_RANK_W+:`KAY_RANK_W],
-        work_members[p*MM+:MM],
-        work_children[p*MM+:MM]
-      } = item;
-
+        work_uplink_rank[p*`KAY_RANK_W+:`KAY_RANK_W]
+      } = work_common[p*COMMON_W+:COMMON_W];
     end
   endgenerate
+
+  // ==========================================================================
+  // Status pending
+  // ==========================================================================
+  // A served status item shows as pending until the egress takes it.
+
+  reg [GROUPS-1:0] status_flight;
+
+  always @(*) begin
+    status_flight = {GROUPS{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if (serve_valid_reg && serve_status_reg && (serve_group_reg == group[GROUP_W-1:0])) begin
+        status_flight[group] = 1'b1;
+      end
+      for (port = 0; port < PORTS; port = port + 1) begin
+        if (group_held[port]
+            && (group_held_common[port*COMMON_W+KIND_LSB+:KIND_W] == KIND_STATUS)
+            && (group_held_common[port*COMMON_W+GROUP_LSB+:GROUP_W] == group[GROUP_W-1:0])) begin
+          status_flight[group] = 1'b1;
+        end
+        if (work_valid[port] && (work_kind[port*KIND_W+:KIND_W] == KIND_STATUS)
+            && (work_group[port*GROUP_W+:GROUP_W] == group[GROUP_W-1:0])) begin
+          status_flight[group] = 1'b1;
+        end
+      end
+    end
+  end
+
+  reg [GROUPS-1:0] status_marked;
+
+  always @(*) begin
+    status_marked = {GROUPS{1'b0}};
+    for (port = 0; port < PORTS; port = port + 1) begin
+      status_marked = status_marked | status_marks[port*GROUPS+:GROUPS];
+    end
+  end
+
+  assign status_pending = status_marked | status_flight;
 
   // ==========================================================================
   // Per-slot copy tracking
@@ -439,7 +544,6 @@ module kay_replicator #(
   wire    [      SLOTS-1:0] copied_grant;
   wire                      copied_load = |copied_request;
   integer                   slot;
-  integer                   port;
 
   // Copy reports, decoded per slot
   always @(*) begin
@@ -457,12 +561,11 @@ module kay_replicator #(
   always @(*) begin
     pending_next = pending_reg & ~taken;
     busy_next    = busy_reg & ~copied_grant;
-    ecc_next     = ecc_reg;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       ecc_next[slot] = ecc_reg[slot] | (|taken_ecc[slot*PORTS+:PORTS]);
     end
     if (stage_valid_reg) begin
-      pending_next[stage_index*PORTS+:PORTS] = has_members;
+      pending_next[stage_index*PORTS+:PORTS] = push_valid;
       busy_next[stage_index]                 = 1'b1;
       ecc_next[stage_index]                  = 1'b0;
     end

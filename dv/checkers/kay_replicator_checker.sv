@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_replicator_checker.sv
-// Assertions for the replicator handshakes and slot tracking
+// Assertions for the replicator handshakes, marks and slot tracking
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -20,28 +20,34 @@ module kay_replicator_checker #(
     input logic [      `KAY_GROUP_W-1:0] rep_group,
     input logic [      `KAY_CHUNK_W-1:0] rep_chunk,
     input logic [      `KAY_COUNT_W-1:0] rep_count,
+    input logic [       MAX_MEMBERS-1:0] rep_members,
+    input logic                          rep_wr_valid,
+    input logic [      `KAY_GROUP_W-1:0] rep_wr_group,
+    input logic                          status_valid,
+    input logic [      `KAY_GROUP_W-1:0] status_group,
+    input logic [       `KAY_GROUPS-1:0] status_pending,
+    input logic [             PORTS-1:0] status_targets,
     input logic                          dec_valid,
     input logic [       `KAY_PORT_W-1:0] dec_port,
     input logic [      `KAY_GROUP_W-1:0] dec_group,
     input logic                          defer,
     input logic                          take,
-    input logic                          busy_go,
-    input logic [             PORTS-1:0] busy_grant,
-    input logic [ PORTS*`KAY_GROUPS-1:0] mark_reg,
-    input logic [             PORTS-1:0] cand_valid_reg,
-    input logic [PORTS*`KAY_GROUP_W-1:0] cand_group_reg,
-    input logic [             PORTS-1:0] served_reg,
+    input logic                          group_go,
+    input logic [             PORTS-1:0] group_grant,
+    input logic [             PORTS-1:0] group_held,
+    input logic [             PORTS-1:0] group_load,
+    input logic [ PORTS*`KAY_GROUPS-1:0] busy_marks,
     input logic                          stage_valid_reg,
     input logic [       `KAY_SLOT_W-1:0] stage_slot_reg,
-    input logic                          busy_stage_valid_reg,
     input logic [             PORTS-1:0] push_valid,
-    input logic [             PORTS-1:0] push_ready,
     input logic [             PORTS-1:0] work_valid,
+    input logic [             PORTS-1:0] work_ready,
     input logic [ PORTS*`KAY_WORK_W-1:0] work_kind,
     input logic [ PORTS*`KAY_SLOT_W-1:0] work_slot,
     input logic [PORTS*`KAY_CHUNK_W-1:0] work_chunk,
     input logic [PORTS*`KAY_COUNT_W-1:0] work_count,
     input logic [           PORTS*8-1:0] work_flags,
+    input logic [ PORTS*MAX_MEMBERS-1:0] work_members,
     input logic [ PORTS*MAX_MEMBERS-1:0] work_children,
     input logic [             SLOTS-1:0] busy_reg,
     input logic [       SLOTS*PORTS-1:0] pending_reg,
@@ -56,6 +62,9 @@ module kay_replicator_checker #(
 
   default disable iff (!rst_n);
 
+  localparam int GROUPS = `KAY_GROUPS;
+  localparam int MM = MAX_MEMBERS;
+
   // ==========================================================================
   // Completion requests
   // ==========================================================================
@@ -63,7 +72,7 @@ module kay_replicator_checker #(
   // The sampled rst_n keeps the cycle that leaves reset out of the holds
   a_rep_hold :
   assert property (rst_n && rep_valid && !rep_ready |=> rep_valid && $stable(
-      {rep_slot, rep_alloc, rep_kind, rep_group, rep_chunk, rep_count}
+      {rep_slot, rep_alloc, rep_kind, rep_group, rep_chunk, rep_count, rep_members}
   ))
   else $error("%m: completion request changed before it was taken");
 
@@ -71,47 +80,62 @@ module kay_replicator_checker #(
   assert property (rep_valid |-> rep_slot < SLOTS)
   else $error("%m: completion request for slot %0d", rep_slot);
 
-  // A slot comes back only after it was freed
+  a_rep_kind :
+  assert property (rep_valid |-> rep_kind inside {`KAY_WORK_RESULT, `KAY_WORK_ABORT,
+      `KAY_WORK_PARTIAL, `KAY_WORK_REPLAY})
+  else $error("%m: completion request of kind %0d", rep_kind);
+
+  // A slot comes back only after its copies were taken
   a_rep_slot_idle :
   assert property (rep_valid && rep_ready |-> !busy_reg[rep_slot]
       && !(stage_valid_reg && stage_slot_reg == rep_slot))
-  else $error("%m: slot %0d replicated again before its free", rep_slot);
+  else $error("%m: slot %0d replicated again before its copies were taken", rep_slot);
 
   a_rep_count :
-  assert property (rep_valid && rep_kind == `KAY_WORK_RESULT |-> rep_count != 0)
-  else $error("%m: result with count 0");
+  assert property (rep_valid && rep_kind != `KAY_WORK_ABORT |-> rep_count != 0)
+  else $error("%m: copy request with count 0");
+
+  // Requests are never refused for lack of room
+  a_rep_ready_gap :
+  assert property (!rep_ready ##1 !rep_ready |=> rep_ready)
+  else $error("%m: rep_ready low for three cycles in a row");
 
   // ==========================================================================
-  // Group busy marks and the shared mask read
+  // Marks and the shared mask read
   // ==========================================================================
-
-  localparam int GROUPS = `KAY_GROUPS;
 
   a_defer_port :
   assert property (defer |-> dec_valid && dec_port < PORTS)
   else $error("%m: refusal without a credit on port %0d", dec_port);
 
-  // A mark set in the cycle it is served stays set
+  // A mark set in the cycle it is served stays set, unless a LOAD clears it
   a_mark_set :
-  assert property (defer |=> mark_reg[$past(dec_port)*GROUPS+$past(dec_group)])
+  assert property (defer && !(rep_wr_valid && rep_wr_group == dec_group) |=>
+      busy_marks[$past(dec_port)*GROUPS+$past(dec_group)])
   else $error("%m: group %0d not marked on port %0d", $past(dec_group), $past(dec_port));
 
+  for (genvar p = 0; p < PORTS; p++) begin : g_clear
+    a_load_clears :
+    assert property (rep_wr_valid |=> !busy_marks[p*GROUPS+$past(rep_wr_group)])
+    else $error("%m: port %0d keeps the busy mark of reloaded group %0d", p, $past(rep_wr_group));
+  end
+
+  a_status_marked :
+  assert property (status_valid && status_targets != '0 |=> status_pending[$past(status_group)])
+  else $error("%m: status request for group %0d not pending", $past(status_group));
+
   a_read_once :
-  assert property (!(take && busy_go))
-  else $error("%m: completion request and group busy item read the masks together");
+  assert property (!(take && group_go))
+  else $error("%m: completion request and served mark read the masks together");
 
-  a_busy_grant :
-  assert property (busy_go |-> $onehot(busy_grant))
-  else $error("%m: group busy grant %b", busy_grant);
-
-  a_stage_once :
-  assert property (!(stage_valid_reg && busy_stage_valid_reg))
-  else $error("%m: two work items staged together");
+  a_group_grant :
+  assert property (group_go |-> $onehot(group_grant) && (group_grant & group_held) == '0)
+  else $error("%m: group grant %b with held items %b", group_grant, group_held);
 
   // A waiting completion request gets the next turn
   a_turns :
-  assert property (rep_valid && busy_go |=> !(rep_valid && busy_go))
-  else $error("%m: two group busy items passed a waiting completion request");
+  assert property (rep_valid && group_go |=> !(rep_valid && group_go))
+  else $error("%m: two served marks passed a waiting completion request");
 
   // ==========================================================================
   // Work queues
@@ -120,23 +144,33 @@ module kay_replicator_checker #(
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     wire [`KAY_WORK_W-1:0] kind = work_kind[p*`KAY_WORK_W+:`KAY_WORK_W];
 
-    // The candidate names a marked group, but for the cycle after it is served
-    a_cand_marked :
-    assert property (cand_valid_reg[p] && !served_reg[p] |->
-        mark_reg[p*GROUPS+cand_group_reg[p*`KAY_GROUP_W+:`KAY_GROUP_W]])
-    else $error("%m: port %0d candidate names an unmarked group", p);
+    a_group_load_free :
+    assert property (group_load[p] |-> !group_held[p])
+    else $error("%m: port %0d group item loaded over a held one", p);
 
-    a_push_room :
-    assert property (push_valid[p] |-> push_ready[p])
-    else $error("%m: work item for port %0d dropped on a full queue", p);
-
-    a_busy_fields :
-    assert property (work_valid[p] && kind == `KAY_WORK_GROUP_BUSY |->
+    a_group_fields :
+    assert property (work_valid[p] && kind inside {`KAY_WORK_GROUP_BUSY, `KAY_WORK_STATUS} |->
         work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] == '0 &&
         work_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W] == '0 &&
-        work_count[p*`KAY_COUNT_W+:`KAY_COUNT_W] == '0 && work_flags[p*8+:8] == '0 &&
-        work_children[p*MAX_MEMBERS+:MAX_MEMBERS] == '0)
-    else $error("%m: group busy item for port %0d with slot, chunk, count or flags", p);
+        work_count[p*`KAY_COUNT_W+:`KAY_COUNT_W] == '0 &&
+        work_children[p*MM+:MM] == '0 && work_members[p*MM+:MM] != '0)
+    else $error("%m: group item for port %0d with slot, chunk, count or children", p);
+
+    a_busy_flags :
+    assert property (work_valid[p] && kind == `KAY_WORK_GROUP_BUSY |-> work_flags[p*8+:8] == '0)
+    else $error("%m: group busy item for port %0d with flags", p);
+
+    a_receivers :
+    assert property (work_valid[p] && kind != `KAY_WORK_PARTIAL |->
+        (work_members[p*MM+:MM] | work_children[p*MM+:MM]) != '0 &&
+        (work_members[p*MM+:MM] & work_children[p*MM+:MM]) == '0)
+    else $error("%m: port %0d item without receivers, or a rank in both sets", p);
+
+    a_hold :
+    assert property (rst_n && work_valid[p] && !work_ready[p] |=> work_valid[p] && $stable(
+        {kind, work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W], work_members[p*MM+:MM]}
+    ))
+    else $error("%m: port %0d work item changed before it was taken", p);
 
     a_taken_owed :
     assert property (copy_taken_valid[p] |->
@@ -160,8 +194,51 @@ module kay_replicator_checker #(
 
 endmodule
 
+// ----------------------------------------------------------------------------
+// Work port: slot queue bound and source choice
+// ----------------------------------------------------------------------------
+
+module kay_work_port_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic push_valid,
+    input logic bypass,
+    input logic queue_in_ready,
+    input logic group_load,
+    input logic group_valid_reg,
+    input logic pick_group,
+    input logic take_fetch,
+    input logic out_open
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // One entry per slot, so the queue never refuses
+  a_queue_room :
+  assert property (push_valid && !bypass |-> queue_in_ready)
+  else $error("%m: slot item dropped on a full queue");
+
+  a_group_free :
+  assert property (group_load |-> !group_valid_reg)
+  else $error("%m: group item loaded over a held one");
+
+  a_one_source :
+  assert property ($onehot0({pick_group, take_fetch, bypass}))
+  else $error("%m: two sources loaded the work item");
+
+  a_load_open :
+  assert property (pick_group || take_fetch || bypass |-> out_open)
+  else $error("%m: work item loaded while the held one waits");
+
+endmodule
+
 bind kay_replicator kay_replicator_checker #(
     .PORTS      (PORTS),
     .SLOTS      (SLOTS),
     .MAX_MEMBERS(MAX_MEMBERS)
 ) u_replicator_checker (.*);
+
+bind kay_work_port kay_work_port_checker u_work_port_checker (.*);

@@ -6,6 +6,8 @@ rtl/kay_secded_dec.v
 rtl/kay_sat_check_elem.v
 rtl/kay_downcast_elem.v
 rtl/kay_downcast.v
+rtl/kay_work_marks.v
+rtl/kay_work_port.v
 rtl/kay_replicator.v
 rtl/kay_result_xbar.v
 rtl/kay_egress_copy.v

@@ -790,17 +790,17 @@ module tb_egress;
     if (!rst_n) begin
       model_mark = '0;
     end else begin
-      if (u_replicator.mark_reg !== model_mark && !mark_mismatch) begin
+      if (u_replicator.busy_marks !== model_mark && !mark_mismatch) begin
         fail("replicator group marks differ from the model");
         mark_mismatch = 1'b1;
       end
       for (int p = 0; p < PORTS; p++) begin
-        if (u_replicator.served[p]) begin
+        if (u_replicator.serve_busy[p]) begin
           int id;
           int g;
           int members;
           packet_t packet;
-          id = u_replicator.cand_group_reg[p*`KAY_GROUP_W+:`KAY_GROUP_W];
+          id = u_replicator.busy_cand_group[p*`KAY_GROUP_W+:`KAY_GROUP_W];
           g  = group_index(id);
           if (!model_mark[p*GROUPS+id] || g < 0) begin
             fail($sformatf("port %0d: group %0d served without a mark", p, id));
@@ -823,8 +823,8 @@ module tb_egress;
       end
       if (dec_valid && !dec_credited &&
           (dec_outcome == `KAY_RSN_BUSY || dec_outcome == `KAY_RSN_DRAINING)) begin
-        if (u_replicator.served[dec_port] &&
-            u_replicator.cand_group_reg[dec_port*`KAY_GROUP_W+:`KAY_GROUP_W] == dec_group) begin
+        if (u_replicator.serve_busy[dec_port] &&
+            u_replicator.busy_cand_group[dec_port*`KAY_GROUP_W+:`KAY_GROUP_W] == dec_group) begin
           collisions++;
         end
         model_mark[dec_port*GROUPS+dec_group] = 1'b1;

@@ -1,0 +1,201 @@
+// ============================================================================
+// kay_work_port.v
+// One port's slot queue, group item and work output
+// ============================================================================
+
+`default_nettype none
+
+`include "kay_defs.vh"
+
+module kay_work_port #(
+    parameter SLOTS       = 64,
+    parameter MAX_MEMBERS = 64,
+    parameter COMMON_W    = 79,
+    parameter LEVEL_W     = $clog2(SLOTS + 1)
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    // Slot item from the request stage
+    input  wire                   push_valid,
+    input  wire [`KAY_SLOT_W-1:0] push_slot,
+    input  wire [   COMMON_W-1:0] push_common,
+    input  wire [MAX_MEMBERS-1:0] push_members,
+    input  wire [MAX_MEMBERS-1:0] push_children,
+    // Slot table read for the queue head
+    output wire [`KAY_SLOT_W-1:0] fetch_slot,
+    input  wire [   COMMON_W-1:0] fetch_common,
+    // Group item from a served mark
+    input  wire                   group_load,
+    input  wire [   COMMON_W-1:0] group_common,
+    input  wire [MAX_MEMBERS-1:0] group_members,
+    output wire                   group_held,
+    output wire [   COMMON_W-1:0] group_held_common,
+    // Work item to the egress
+    output wire                   work_valid,
+    input  wire                   work_ready,
+    output wire [`KAY_SLOT_W-1:0] work_slot,
+    output wire [   COMMON_W-1:0] work_common,
+    output wire [MAX_MEMBERS-1:0] work_members,
+    output wire [MAX_MEMBERS-1:0] work_children,
+    output wire [    LEVEL_W-1:0] queue_level
+);
+
+  localparam MM = MAX_MEMBERS;
+  localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+
+  // ==========================================================================
+  // Slot queue and per-slot member masks
+  // ==========================================================================
+  // A slot is in the queue at most once, because completion hands the next
+  // request of a slot over only after every copy of the last one is taken,
+  // so SLOTS entries never fill.
+
+  wire                   queue_valid;
+  wire                   queue_pop;
+  wire [`KAY_SLOT_W-1:0] queue_slot;
+  wire                   bypass;
+  wire [       2*MM-1:0] fetch_masks;
+
+  // Always high by the bound above, checked by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   queue_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  kay_fifo #(
+      .WIDTH(`KAY_SLOT_W),
+      .DEPTH(SLOTS)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_valid && !bypass),
+      .in_ready (queue_in_ready),
+      .in_data  (push_slot),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_slot),
+      .count    (queue_level)
+  );
+
+  kay_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(2 * MM)
+  ) u_masks (
+      .clk    (clk),
+      .wr_en  (push_valid),
+      .wr_addr(push_slot[SLOT_IDX_W-1:0]),
+      .wr_data({push_members, push_children}),
+      .rd_en  (queue_pop),
+      .rd_addr(queue_slot[SLOT_IDX_W-1:0]),
+      .rd_data(fetch_masks)
+  );
+
+  // ==========================================================================
+  // Head fetch and source choice
+  // ==========================================================================
+  // The head slot is fetched in one cycle: its masks from the RAM and its
+  // fields from the slot table. A push that finds the queue and the fetch
+  // empty goes straight to the output. Slot and group items alternate while
+  // both wait.
+
+  reg fetch_valid_reg;
+  reg [`KAY_SLOT_W-1:0] fetch_slot_reg;
+  reg group_valid_reg;
+  reg [COMMON_W-1:0] group_common_reg;
+  reg [MM-1:0] group_members_reg;
+  reg prefer_group_reg;
+  reg work_valid_reg;
+
+  wire out_open = !work_valid_reg || work_ready;
+  wire bypass_possible = push_valid && !queue_valid && !fetch_valid_reg;
+  wire slot_side = fetch_valid_reg || bypass_possible;
+  wire pick_group = out_open && group_valid_reg && (!slot_side || prefer_group_reg);
+  wire take_fetch = out_open && !pick_group && fetch_valid_reg;
+
+  assign bypass    = out_open && !pick_group && bypass_possible;
+  assign queue_pop = queue_valid && (!fetch_valid_reg || take_fetch);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid_reg  <= 1'b0;
+      group_valid_reg  <= 1'b0;
+      prefer_group_reg <= 1'b0;
+    end else begin
+      if (queue_pop) begin
+        fetch_valid_reg <= 1'b1;
+      end else if (take_fetch) begin
+        fetch_valid_reg <= 1'b0;
+      end
+
+      if (group_load) begin
+        group_valid_reg <= 1'b1;
+      end else if (pick_group) begin
+        group_valid_reg <= 1'b0;
+      end
+
+      if (pick_group && slot_side) begin
+        prefer_group_reg <= 1'b0;
+      end else if ((take_fetch || bypass) && group_valid_reg) begin
+        prefer_group_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_pop) begin
+      fetch_slot_reg <= queue_slot;
+    end
+    if (group_load) begin
+      group_common_reg  <= group_common;
+      group_members_reg <= group_members;
+    end
+  end
+
+  assign fetch_slot        = fetch_slot_reg;
+  assign group_held        = group_valid_reg;
+  assign group_held_common = group_common_reg;
+
+  // ==========================================================================
+  // Work item register
+  // ==========================================================================
+
+  reg [`KAY_SLOT_W-1:0] work_slot_reg;
+  reg [   COMMON_W-1:0] work_common_reg;
+  reg [         MM-1:0] work_members_reg;
+  reg [         MM-1:0] work_children_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      work_valid_reg <= 1'b0;
+    end else if (out_open) begin
+      work_valid_reg <= pick_group || take_fetch || bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_group) begin
+      work_slot_reg     <= {`KAY_SLOT_W{1'b0}};
+      work_common_reg   <= group_common_reg;
+      work_members_reg  <= group_members_reg;
+      work_children_reg <= {MM{1'b0}};
+    end else if (take_fetch) begin
+      work_slot_reg     <= fetch_slot_reg;
+      work_common_reg   <= fetch_common;
+      work_members_reg  <= fetch_masks[MM+:MM];
+      work_children_reg <= fetch_masks[0+:MM];
+    end else if (bypass) begin
+      work_slot_reg     <= push_slot;
+      work_common_reg   <= push_common;
+      work_members_reg  <= push_members;
+      work_children_reg <= push_children;
+    end
+  end
+
+  assign work_valid    = work_valid_reg;
+  assign work_slot     = work_slot_reg;
+  assign work_common   = work_common_reg;
+  assign work_members  = work_members_reg;
+  assign work_children = work_children_reg;
+
+endmodule
+
+`default_nettype wire
