@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_egress.v
-// Egress port: work intake, result queue, NACK queue
+// Egress port: work intake, result queue, reply queue
 // ============================================================================
 
 `default_nettype none
@@ -32,18 +32,12 @@ module kay_egress #(
     input  wire [              1:0] work_out_fmt,
     input  wire [ `KAY_SCALE_W-1:0] work_out_scale,
     input  wire                     work_sat_policy,
-    // Only the saturated bit is taken; the ecc bit is made here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [              7:0] work_flags,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  MAX_MEMBERS-1:0] work_members,
-    // Child engines belong to tree mode, which is not built.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  MAX_MEMBERS-1:0] work_children,
     input  wire [ `KAY_EPOCH_W-1:0] work_epoch,
     input  wire [ `KAY_GROUP_W-1:0] work_uplink_group,
     input  wire [  `KAY_RANK_W-1:0] work_uplink_rank,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                     copy_taken_valid,
     output wire [  `KAY_SLOT_W-1:0] copy_taken_slot,
     output wire                     copy_taken_ecc,
@@ -55,10 +49,8 @@ module kay_egress #(
     input  wire                     dec_valid,
     input  wire [  `KAY_PORT_W-1:0] dec_port,
     input  wire [`KAY_REASON_W-1:0] dec_outcome,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [              3:0] dec_opcode,
     input  wire [ `KAY_EPOCH_W-1:0] dec_epoch,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ `KAY_GROUP_W-1:0] dec_wire_group,
     input  wire [ `KAY_CHUNK_W-1:0] dec_chunk,
     input  wire [  `KAY_RANK_W-1:0] dec_rank,
@@ -91,11 +83,24 @@ module kay_egress #(
   localparam JOB_DEPTH = 4;
   localparam COPY_DEPTH = 4;
   localparam NACK_DEPTH = 8;
+  localparam EVENT_W = 3;
   localparam [31:0] PORT_VALUE = PORT_INDEX;
   localparam [`KAY_PORT_W-1:0] THIS_PORT = PORT_VALUE[`KAY_PORT_W-1:0];
   localparam KIND_W = `KAY_WORK_W;
   localparam [KIND_W-1:0] KIND_RESULT = `KAY_WORK_RESULT;
   localparam [KIND_W-1:0] KIND_ABORT = `KAY_WORK_ABORT;
+  localparam [KIND_W-1:0] KIND_GROUP_BUSY = `KAY_WORK_GROUP_BUSY;
+  localparam [KIND_W-1:0] KIND_PARTIAL = `KAY_WORK_PARTIAL;
+  localparam [KIND_W-1:0] KIND_REPLAY = `KAY_WORK_REPLAY;
+  localparam [KIND_W-1:0] KIND_STATUS = `KAY_WORK_STATUS;
+
+  // Packet events, carried with the last beat of a packet
+  localparam [EVENT_W-1:0] EVENT_RESULT = 3'd1;
+  localparam [EVENT_W-1:0] EVENT_ABORT = 3'd2;
+  localparam [EVENT_W-1:0] EVENT_NACK = 3'd3;
+  localparam [EVENT_W-1:0] EVENT_PARTIAL = 3'd4;
+  localparam [EVENT_W-1:0] EVENT_STATUS = 3'd6;
+  localparam [EVENT_W-1:0] EVENT_REPLAY = 3'd7;
 
   // Queue levels for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -144,27 +149,107 @@ module kay_egress #(
     end
   end
 
+
+  // ==========================================================================
+  // Jobs and copies
+  // ==========================================================================
+  // A result for a port with both members and children takes two intake
+  // cycles: the members' job and copy in the output format first, then the
+  // children's in fp32 without scale. The item is taken with the second.
+
   wire job_in_ready;
   wire copy_in_ready;
   reg  abort_wait_reg;
-  wire work_result = (work_kind == KIND_RESULT);
-  wire work_abort = (work_kind == KIND_ABORT);
-  wire take = work_valid && work_ready;
+  reg  split_reg;
 
-  assign work_ready = job_in_ready && copy_in_ready && !abort_wait_reg;
+  wire has_members = |work_members;
+  wire has_children = |work_children;
+  wire kind_result = (work_kind == KIND_RESULT);
+  wire kind_abort = (work_kind == KIND_ABORT);
+  wire kind_busy = (work_kind == KIND_GROUP_BUSY);
+  wire kind_partial = (work_kind == KIND_PARTIAL);
+  wire kind_replay = (work_kind == KIND_REPLAY);
+  wire kind_status = (work_kind == KIND_STATUS);
+  wire both = kind_result && has_members && has_children;
+  wire to_children = (kind_result && (split_reg || !has_members)) || kind_replay;
+  wire unscaled = to_children || kind_partial;
+  wire has_copy = kind_result || kind_partial || kind_replay;
+  wire intake_room = job_in_ready && copy_in_ready && !abort_wait_reg;
+  wire push = work_valid && intake_room;
+  wire take = push && (!both || split_reg);
+
+  assign work_ready = intake_room && (!both || split_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      split_reg <= 1'b0;
+    end else if (push) begin
+      split_reg <= both && !split_reg;
+    end
+  end
+
+  // Header fields of the job
+  reg [        3:0] push_opcode;
+  reg [EVENT_W-1:0] push_event;
+  reg [        7:0] push_flags;
+  reg [     MM-1:0] push_ranks;
+
+  always @(*) begin
+    push_opcode = `KAY_OP_RESULT;
+    push_event  = EVENT_RESULT;
+    push_flags  = 8'd0;
+    push_ranks  = work_members;
+    if (kind_result || kind_replay) begin
+      push_event = kind_replay ? EVENT_REPLAY : EVENT_RESULT;
+      push_flags[`KAY_FLAG_ECC_ERROR] = work_flags[`KAY_FLAG_ECC_ERROR];
+      push_flags[`KAY_FLAG_SATURATED] = !to_children && work_flags[`KAY_FLAG_SATURATED];
+      push_ranks = to_children ? work_children : work_members;
+    end
+    if (kind_abort) begin
+      push_opcode = `KAY_OP_NACK_ABORT;
+      push_event  = EVENT_ABORT;
+      push_ranks  = work_members | work_children;
+    end
+    if (kind_busy) begin
+      push_opcode                      = `KAY_OP_NACK_BUSY;
+      push_event                       = EVENT_NACK;
+      push_flags[`KAY_FLAG_ALL_CHUNKS] = 1'b1;
+    end
+    if (kind_partial) begin
+      push_opcode = `KAY_OP_CONTRIB;
+      push_event  = EVENT_PARTIAL;
+      push_ranks  = {{(MM - 1) {1'b0}}, 1'b1};
+    end
+    if (kind_status) begin
+      push_opcode = `KAY_OP_STATUS;
+      push_event  = EVENT_STATUS;
+      push_flags  = work_flags;
+    end
+  end
+
+  wire [1:0] push_fmt = unscaled ? `KAY_FMT_FP32 : work_out_fmt;
+  wire [`KAY_GROUP_W-1:0] push_group = kind_partial ? work_uplink_group : work_group;
+  wire [`KAY_CHUNK_W-1:0] push_chunk = (kind_busy || kind_status) ? {`KAY_CHUNK_W{1'b0}} :
+      work_chunk;
 
   // Job queue for the sender
-  localparam JOB_W = KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2 + 1 + MM
-      + `KAY_ROW_W + 8;
+  localparam JOB_W = 1 + 1 + 4 + 2 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 8 + EVENT_W
+      + 1 + `KAY_RANK_W + `KAY_EPOCH_W + MM + `KAY_ROW_W + 8;
 
   wire                    job_valid;
   wire                    job_ready;
-  wire [      KIND_W-1:0] job_kind;
+  wire                    job_copy;
+  wire                    job_child;
+  wire [             3:0] job_opcode;
+  wire [             1:0] job_fmt;
   wire [`KAY_GROUP_W-1:0] job_group;
   wire [`KAY_CHUNK_W-1:0] job_chunk;
   wire [`KAY_COUNT_W-1:0] job_count;
-  wire [             1:0] job_out_fmt;
-  wire                    job_saturated;
+  wire [             7:0] job_flags;
+  wire [     EVENT_W-1:0] job_event;
+  wire                    job_fixed_rank;
+  wire [ `KAY_RANK_W-1:0] job_rank;
+  wire [`KAY_EPOCH_W-1:0] job_epoch;
   wire [          MM-1:0] job_members;
   wire [  `KAY_ROW_W-1:0] job_rows_m1;
   wire [             7:0] job_last_elems;
@@ -175,28 +260,40 @@ module kay_egress #(
   ) u_jobs (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(take),
+      .in_valid(push),
       .in_ready(job_in_ready),
       .in_data({
-        work_kind,
-        work_group,
-        work_chunk,
+        has_copy,
+        to_children,
+        push_opcode,
+        push_fmt,
+        push_group,
+        push_chunk,
         work_count,
-        work_out_fmt,
-        work_flags[`KAY_FLAG_SATURATED],
-        work_members,
+        push_flags,
+        push_event,
+        kind_partial,
+        work_uplink_rank,
+        work_epoch,
+        push_ranks,
         work_rows_m1,
         work_last_elems
       }),
       .out_valid(job_valid),
       .out_ready(job_ready),
       .out_data({
-        job_kind,
+        job_copy,
+        job_child,
+        job_opcode,
+        job_fmt,
         job_group,
         job_chunk,
         job_count,
-        job_out_fmt,
-        job_saturated,
+        job_flags,
+        job_event,
+        job_fixed_rank,
+        job_rank,
+        job_epoch,
         job_members,
         job_rows_m1,
         job_last_elems
@@ -204,11 +301,12 @@ module kay_egress #(
       .count(job_level)
   );
 
-  // Copy queue for the row reader, results only
-  localparam COPY_W = `KAY_SLOT_W + `KAY_ROW_W + 2 + `KAY_SCALE_W + 1 + 1;
+  // Copy queue for the row reader. Only the last copy of an item reports.
+  localparam COPY_W = 1 + `KAY_SLOT_W + `KAY_ROW_W + 2 + `KAY_SCALE_W + 1 + 1;
 
   wire                    copy_valid;
   wire                    copy_ready;
+  wire                    copy_report;
   wire [ `KAY_SLOT_W-1:0] copy_slot;
   wire [  `KAY_ROW_W-1:0] copy_rows_m1;
   wire [             1:0] copy_out_fmt;
@@ -222,20 +320,27 @@ module kay_egress #(
   ) u_copies (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(take && work_result),
+      .in_valid(push && has_copy),
       .in_ready(copy_in_ready),
       .in_data({
+        !(both && !split_reg),
         work_slot,
         work_rows_m1,
-        work_out_fmt,
-        work_out_scale,
-        work_sat_policy,
-        work_flags[`KAY_FLAG_SATURATED]
+        push_fmt,
+        unscaled ? {`KAY_SCALE_W{1'b0}} : work_out_scale,
+        !unscaled && work_sat_policy,
+        !unscaled && work_flags[`KAY_FLAG_SATURATED]
       }),
       .out_valid(copy_valid),
       .out_ready(copy_ready),
       .out_data({
-        copy_slot, copy_rows_m1, copy_out_fmt, copy_out_scale, copy_sat_policy, copy_saturated
+        copy_report,
+        copy_slot,
+        copy_rows_m1,
+        copy_out_fmt,
+        copy_out_scale,
+        copy_sat_policy,
+        copy_saturated
       }),
       .count(copy_level)
   );
@@ -253,6 +358,8 @@ module kay_egress #(
   wire [ (1<<SEQ_W)-1:0] ecc_done;
   wire [       QUAD_W:0] free_ptr;
   wire                   done_valid;
+  wire                   done_report;
+  wire                   done_ecc;
   wire [`KAY_SLOT_W-1:0] done_slot;
 
   kay_egress_copy #(
@@ -272,6 +379,7 @@ module kay_egress #(
       .phase          (phase),
       .copy_valid     (copy_valid),
       .copy_ready     (copy_ready),
+      .copy_report    (copy_report),
       .copy_slot      (copy_slot),
       .copy_rows_m1   (copy_rows_m1),
       .copy_out_fmt   (copy_out_fmt),
@@ -290,6 +398,8 @@ module kay_egress #(
       .ecc_running    (ecc_running),
       .ecc_done       (ecc_done),
       .done_valid     (done_valid),
+      .done_report    (done_report),
+      .done_ecc       (done_ecc),
       .done_slot      (done_slot),
       .ecc_corr       (ecc_corr),
       .ecc_uncorr     (ecc_uncorr)
@@ -299,27 +409,36 @@ module kay_egress #(
   // Copy reports
   // ==========================================================================
   // An abort is reported as it is taken. When a copy completes in the same
-  // cycle, the abort waits one cycle and the intake stops meanwhile. A group
-  // busy item belongs to no slot and is not reported.
+  // cycle, the abort waits one cycle and the intake stops meanwhile. Group
+  // items belong to no slot and are not reported. The error of the first
+  // copy of a split result is kept for the report of the second.
 
   reg                    taken_valid_reg;
   reg  [`KAY_SLOT_W-1:0] taken_slot_reg;
+  reg                    taken_ecc_reg;
   reg  [`KAY_SLOT_W-1:0] abort_slot_reg;
+  reg                    split_ecc_reg;
 
-  wire                   abort_take = take && work_abort;
+  wire                   abort_take = take && kind_abort;
+  wire                   report_done = done_valid && done_report;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       taken_valid_reg <= 1'b0;
       abort_wait_reg  <= 1'b0;
+      split_ecc_reg   <= 1'b0;
     end else begin
-      taken_valid_reg <= done_valid || abort_wait_reg || abort_take;
-      abort_wait_reg  <= done_valid && (abort_take || abort_wait_reg);
+      taken_valid_reg <= report_done || abort_wait_reg || abort_take;
+      abort_wait_reg  <= report_done && (abort_take || abort_wait_reg);
+      if (done_valid) begin
+        split_ecc_reg <= !done_report && done_ecc;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (done_valid) begin
+    taken_ecc_reg <= report_done && (done_ecc || split_ecc_reg);
+    if (report_done) begin
       taken_slot_reg <= done_slot;
     end else if (abort_wait_reg) begin
       taken_slot_reg <= abort_slot_reg;
@@ -332,12 +451,8 @@ module kay_egress #(
   end
 
   assign copy_taken_valid = taken_valid_reg;
-  assign copy_taken_ecc   = 1'b0;
-  assign ev_partial_sent  = 1'b0;
-  assign ev_ack_sent      = 1'b0;
-  assign ev_status_sent   = 1'b0;
-  assign ev_replay_sent   = 1'b0;
   assign copy_taken_slot  = taken_slot_reg;
+  assign copy_taken_ecc   = taken_ecc_reg;
 
   // ==========================================================================
   // Result queue
@@ -368,21 +483,25 @@ module kay_egress #(
   endgenerate
 
   // ==========================================================================
-  // Busy and draining NACKs
+  // Reply queue
   // ==========================================================================
+  // Credited busy and draining refusals and acknowledgements wait here. The
+  // other refusals come back as group busy work items.
 
-  localparam NACK_W = 1 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W;
+  localparam NACK_W = 4 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W + `KAY_EPOCH_W;
 
-  // Only refusals that hold a credit wait here. The others come back as
-  // group busy work items.
-  wire                    nack_push = dec_valid && dec_credited && (dec_port == THIS_PORT)
-      && ((dec_outcome == `KAY_RSN_BUSY) || (dec_outcome == `KAY_RSN_DRAINING));
+  wire nack_push = dec_valid && dec_credited && (dec_port == THIS_PORT) &&
+  `KAY_DEC_REPLIES(dec_outcome, dec_opcode)
+  ;
+  wire [3:0] push_reply = (dec_outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY :
+      (dec_outcome == `KAY_RSN_DRAINING) ? `KAY_OP_NACK_DRAIN : `KAY_OP_ACK;
   wire nack_valid;
   wire nack_ready;
-  wire nack_drain;
+  wire [3:0] nack_opcode;
   wire [`KAY_GROUP_W-1:0] nack_group;
   wire [`KAY_CHUNK_W-1:0] nack_chunk;
   wire [`KAY_RANK_W-1:0] nack_rank;
+  wire [`KAY_EPOCH_W-1:0] nack_epoch;
 
   // Never full, because the ingress holds one credit per entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -397,10 +516,10 @@ module kay_egress #(
       .rst_n    (rst_n),
       .in_valid (nack_push),
       .in_ready (nack_in_ready),
-      .in_data  ({dec_outcome == `KAY_RSN_DRAINING, dec_wire_group, dec_chunk, dec_rank}),
+      .in_data  ({push_reply, dec_wire_group, dec_chunk, dec_rank, dec_epoch}),
       .out_valid(nack_valid),
       .out_ready(nack_ready),
-      .out_data ({nack_drain, nack_group, nack_chunk, nack_rank}),
+      .out_data ({nack_opcode, nack_group, nack_chunk, nack_rank, nack_epoch}),
       .count    (nack_level)
   );
 
@@ -415,44 +534,55 @@ module kay_egress #(
       .QUAD_W     (QUAD_W),
       .SEQ_W      (SEQ_W)
   ) u_sender (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .job_valid     (job_valid),
-      .job_ready     (job_ready),
-      .job_kind      (job_kind),
-      .job_group     (job_group),
-      .job_chunk     (job_chunk),
-      .job_count     (job_count),
-      .job_out_fmt   (job_out_fmt),
-      .job_saturated (job_saturated),
-      .job_members   (job_members),
-      .job_rows_m1   (job_rows_m1),
-      .job_last_elems(job_last_elems),
-      .nack_valid    (nack_valid),
-      .nack_ready    (nack_ready),
-      .nack_drain    (nack_drain),
-      .nack_group    (nack_group),
-      .nack_chunk    (nack_chunk),
-      .nack_rank     (nack_rank),
-      .write_seq     (write_seq),
-      .rows_written  (rows_written),
-      .ecc_running   (ecc_running),
-      .ecc_done      (ecc_done),
-      .free_ptr      (free_ptr),
-      .qr_en         (qr_en),
-      .qr_word       (qr_word),
-      .qr_data       (qr_data),
-      .credit_egress (credit_egress),
-      .m_axis_tdata  (m_axis_tdata),
-      .m_axis_tkeep  (m_axis_tkeep),
-      .m_axis_tlast  (m_axis_tlast),
-      .m_axis_tuser  (m_axis_tuser),
-      .m_axis_tvalid (m_axis_tvalid),
-      .m_axis_tready (m_axis_tready),
-      .ev_result_sent(ev_result_sent),
-      .ev_abort_sent (ev_abort_sent),
-      .ev_nack_sent  (ev_nack_sent),
-      .ev_ecc_flagged(ev_ecc_flagged)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .job_valid      (job_valid),
+      .job_ready      (job_ready),
+      .job_copy       (job_copy),
+      .job_child      (job_child),
+      .job_opcode     (job_opcode),
+      .job_fmt        (job_fmt),
+      .job_group      (job_group),
+      .job_chunk      (job_chunk),
+      .job_count      (job_count),
+      .job_flags      (job_flags),
+      .job_event      (job_event),
+      .job_fixed_rank (job_fixed_rank),
+      .job_rank       (job_rank),
+      .job_epoch      (job_epoch),
+      .job_members    (job_members),
+      .job_rows_m1    (job_rows_m1),
+      .job_last_elems (job_last_elems),
+      .nack_valid     (nack_valid),
+      .nack_ready     (nack_ready),
+      .nack_opcode    (nack_opcode),
+      .nack_group     (nack_group),
+      .nack_chunk     (nack_chunk),
+      .nack_rank      (nack_rank),
+      .nack_epoch     (nack_epoch),
+      .write_seq      (write_seq),
+      .rows_written   (rows_written),
+      .ecc_running    (ecc_running),
+      .ecc_done       (ecc_done),
+      .free_ptr       (free_ptr),
+      .qr_en          (qr_en),
+      .qr_word        (qr_word),
+      .qr_data        (qr_data),
+      .credit_egress  (credit_egress),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .ev_result_sent (ev_result_sent),
+      .ev_abort_sent  (ev_abort_sent),
+      .ev_nack_sent   (ev_nack_sent),
+      .ev_ecc_flagged (ev_ecc_flagged),
+      .ev_partial_sent(ev_partial_sent),
+      .ev_ack_sent    (ev_ack_sent),
+      .ev_status_sent (ev_status_sent),
+      .ev_replay_sent (ev_replay_sent)
   );
 
 endmodule

@@ -25,6 +25,7 @@ module kay_egress_copy #(
     // Copy requests in work order
     input  wire                    copy_valid,
     output wire                    copy_ready,
+    input  wire                    copy_report,
     input  wire [ `KAY_SLOT_W-1:0] copy_slot,
     input  wire [  `KAY_ROW_W-1:0] copy_rows_m1,
     input  wire [             1:0] copy_out_fmt,
@@ -48,6 +49,8 @@ module kay_egress_copy #(
     output wire [  (1<<SEQ_W)-1:0] ecc_done,
     // Copy complete
     output wire                    done_valid,
+    output wire                    done_report,
+    output wire                    done_ecc,
     output wire [ `KAY_SLOT_W-1:0] done_slot,
     output wire                    ecc_corr,
     output wire                    ecc_uncorr
@@ -113,6 +116,7 @@ module kay_egress_copy #(
   reg  [`KAY_SCALE_W-1:0] rd_scale_reg;
   reg                     rd_sat_policy_reg;
   reg                     rd_saturated_reg;
+  reg                     rd_report_reg;
 
   wire                    issue = rd_loaded_reg && (rd_streaming_reg || (phase == START_PHASE));
   wire                    issue_last = issue && (rd_row_reg == rd_rows_m1_reg);
@@ -163,6 +167,7 @@ module kay_egress_copy #(
       rd_scale_reg      <= copy_out_scale;
       rd_sat_policy_reg <= copy_sat_policy;
       rd_saturated_reg  <= copy_saturated;
+      rd_report_reg     <= copy_report;
     end
   end
 
@@ -192,10 +197,11 @@ module kay_egress_copy #(
     endcase
   end
 
-  // Token fields, last first
-  localparam TOKEN_W = 1 + `KAY_SLOT_W + 2 + `KAY_SCALE_W + 1 + 1 + QUAD_W + 4;
+  // Token fields, report and last first
+  localparam TOKEN_W = 2 + `KAY_SLOT_W + 2 + `KAY_SCALE_W + 1 + 1 + QUAD_W + 4;
 
   wire [TOKEN_W-1:0] issue_token = {
+    rd_report_reg,
     issue_last,
     rd_slot_reg,
     rd_fmt_reg,
@@ -314,8 +320,9 @@ module kay_egress_copy #(
   // ==========================================================================
 
   wire                   write_valid = token_valid_reg[WRITE_STAGE];
-  wire                   write_last = write_token[TOKEN_W-1];
-  wire [`KAY_SLOT_W-1:0] write_slot = write_token[TOKEN_W-2-:`KAY_SLOT_W];
+  wire                   write_report = write_token[TOKEN_W-1];
+  wire                   write_last = write_token[TOKEN_W-2];
+  wire [`KAY_SLOT_W-1:0] write_slot = write_token[TOKEN_W-3-:`KAY_SLOT_W];
   wire [            1:0] write_fmt = write_token[QUAD_W+4+2+`KAY_SCALE_W+:2];
   wire [     QUAD_W-1:0] write_word = write_token[4+:QUAD_W];
   wire [            3:0] write_ways = write_token[3:0];
@@ -367,6 +374,8 @@ module kay_egress_copy #(
   assign ecc_running  = ecc_running_reg;
   assign ecc_done     = ecc_done_reg;
   assign done_valid   = write_valid && write_last;
+  assign done_report  = write_report;
+  assign done_ecc     = ecc_running_reg || write_double;
   assign done_slot    = write_slot;
 
 endmodule

@@ -19,22 +19,29 @@ module kay_egress_sender #(
     // Jobs in work order
     input  wire                    job_valid,
     output wire                    job_ready,
-    input  wire [ `KAY_WORK_W-1:0] job_kind,
+    input  wire                    job_copy,
+    input  wire                    job_child,
+    input  wire [             3:0] job_opcode,
+    input  wire [             1:0] job_fmt,
     input  wire [`KAY_GROUP_W-1:0] job_group,
     input  wire [`KAY_CHUNK_W-1:0] job_chunk,
     input  wire [`KAY_COUNT_W-1:0] job_count,
-    input  wire [             1:0] job_out_fmt,
-    input  wire                    job_saturated,
+    input  wire [             7:0] job_flags,
+    input  wire [             2:0] job_event,
+    input  wire                    job_fixed_rank,
+    input  wire [ `KAY_RANK_W-1:0] job_rank,
+    input  wire [`KAY_EPOCH_W-1:0] job_epoch,
     input  wire [ MAX_MEMBERS-1:0] job_members,
     input  wire [  `KAY_ROW_W-1:0] job_rows_m1,
     input  wire [             7:0] job_last_elems,
-    // Busy and draining NACKs
+    // Busy and draining NACKs and acknowledgements
     input  wire                    nack_valid,
     output wire                    nack_ready,
-    input  wire                    nack_drain,
+    input  wire [             3:0] nack_opcode,
     input  wire [`KAY_GROUP_W-1:0] nack_group,
     input  wire [`KAY_CHUNK_W-1:0] nack_chunk,
     input  wire [ `KAY_RANK_W-1:0] nack_rank,
+    input  wire [`KAY_EPOCH_W-1:0] nack_epoch,
     // Copy progress
     input  wire [       SEQ_W-1:0] write_seq,
     input  wire [    `KAY_ROW_W:0] rows_written,
@@ -56,12 +63,17 @@ module kay_egress_sender #(
     output wire                    ev_result_sent,
     output wire                    ev_abort_sent,
     output wire                    ev_nack_sent,
-    output wire                    ev_ecc_flagged
+    output wire                    ev_ecc_flagged,
+    output wire                    ev_partial_sent,
+    output wire                    ev_ack_sent,
+    output wire                    ev_status_sent,
+    output wire                    ev_replay_sent
 );
 
   localparam MM = MAX_MEMBERS;
   localparam BEAT_W = `KAY_ROW_W + 2;
-  localparam HDR_W = 64;
+  localparam HDR_W = 72;
+  localparam EVENT_W = 3;
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam [31:0] LANES_VALUE = LANES;
@@ -72,17 +84,18 @@ module kay_egress_sender #(
   localparam [9:0] TWO_BEATS = 2 * ONE_BEAT;
   localparam [9:0] THREE_BEATS = 3 * ONE_BEAT;
 
-  // Event codes carried with the last beat of a packet
-  localparam [1:0] EVENT_NONE = 2'd0;
-  localparam [1:0] EVENT_RESULT = 2'd1;
-  localparam [1:0] EVENT_ABORT = 2'd2;
-  localparam [1:0] EVENT_NACK = 2'd3;
+  // Event codes carried with the last beat of a packet, as in the egress
+  localparam [EVENT_W-1:0] EVENT_NONE = 3'd0;
+  localparam [EVENT_W-1:0] EVENT_RESULT = 3'd1;
+  localparam [EVENT_W-1:0] EVENT_ABORT = 3'd2;
+  localparam [EVENT_W-1:0] EVENT_NACK = 3'd3;
+  localparam [EVENT_W-1:0] EVENT_PARTIAL = 3'd4;
+  localparam [EVENT_W-1:0] EVENT_ACK = 3'd5;
+  localparam [EVENT_W-1:0] EVENT_STATUS = 3'd6;
+  localparam [EVENT_W-1:0] EVENT_REPLAY = 3'd7;
 
-  localparam OUT_W = DATA_W + LANES + 1 + 1 + 2 + 1;
-
-  localparam KIND_W = `KAY_WORK_W;
-  localparam [KIND_W-1:0] KIND_RESULT = `KAY_WORK_RESULT;
-  localparam [KIND_W-1:0] KIND_ABORT = `KAY_WORK_ABORT;
+  // Beat, keep, last, user, event, flagged event and credit
+  localparam OUT_W = DATA_W + LANES + 1 + 1 + EVENT_W + 1 + 1;
 
   // ==========================================================================
   // Current job
@@ -98,10 +111,8 @@ module kay_egress_sender #(
   reg     [      SEQ_W-1:0] send_seq_reg;
   reg     [       QUAD_W:0] free_ptr_reg;
 
-  // Abort and group busy jobs send one header-only packet per member
-  wire                      job_abort = (job_kind == KIND_ABORT);
-  wire                      job_group_busy = (job_kind == `KAY_WORK_GROUP_BUSY);
-  wire                      job_header_only = (job_kind != KIND_RESULT);
+  // Jobs without a copy send one header-only packet per member
+  wire                      job_header_only = !job_copy;
   wire    [         MM-1:0] members = job_active_reg ? members_left_reg : job_members;
   wire    [         MM-1:0] member_pick = members & (~members + {{(MM - 1) {1'b0}}, 1'b1});
   wire    [         MM-1:0] members_rest = members & ~member_pick;
@@ -134,7 +145,7 @@ module kay_egress_sender #(
       + {{QUAD_W{1'b0}}, 1'b1};
 
   always @(*) begin
-    case (job_out_fmt)
+    case (job_fmt)
       `KAY_FMT_FP32: job_shift = 2'd2;
       `KAY_FMT_BF16: job_shift = 2'd1;
       default:       job_shift = 2'd0;
@@ -241,34 +252,50 @@ module kay_egress_sender #(
   // ==========================================================================
   // Header
   // ==========================================================================
+  // Only packets with a copy show the format and count. A result shows the
+  // ecc_error flag once the copy's error is known.
 
   reg [HDR_W-1:0] header;
+  wire header_ecc = job_flags[`KAY_FLAG_ECC_ERROR] || ((job_opcode == `KAY_OP_RESULT) && ecc_known);
 
   always @(*) begin
     header = {HDR_W{1'b0}};
     if (send_nack) begin
-      header[`KAY_HDR_OPCODE] = nack_drain ? `KAY_OP_NACK_DRAIN : `KAY_OP_NACK_BUSY;
+      header[`KAY_HDR_OPCODE] = nack_opcode;
       header[`KAY_HDR_GROUP]  = nack_group;
       header[`KAY_HDR_CHUNK]  = nack_chunk;
       header[`KAY_HDR_RANK]   = {{(8 - `KAY_RANK_W) {1'b0}}, nack_rank};
-    end else if (job_group_busy) begin
-      header[`KAY_HDR_OPCODE]                         = `KAY_OP_NACK_BUSY;
-      header[`KAY_HDR_GROUP]                          = job_group;
-      header[`KAY_HDR_RANK]                           = {{(8 - `KAY_RANK_W) {1'b0}}, member_rank};
-      header[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_ALL_CHUNKS] = 1'b1;
+      header[`KAY_HDR_EPOCH]  = nack_epoch;
     end else begin
-      header[`KAY_HDR_OPCODE] = job_abort ? `KAY_OP_NACK_ABORT : `KAY_OP_RESULT;
-      header[`KAY_HDR_GROUP]  = job_group;
-      header[`KAY_HDR_CHUNK]  = job_chunk;
-      header[`KAY_HDR_RANK]   = {{(8 - `KAY_RANK_W) {1'b0}}, member_rank};
-      if (!job_abort) begin
-        header[`KAY_HDR_FORMAT]                        = {2'b00, job_out_fmt};
-        header[`KAY_HDR_COUNT]                         = {{(16 - `KAY_COUNT_W) {1'b0}}, job_count};
-        header[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_SATURATED] = job_saturated;
-        header[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_ECC_ERROR] = ecc_known;
+      header[`KAY_HDR_OPCODE] = job_opcode;
+      header[`KAY_HDR_GROUP] = job_group;
+      header[`KAY_HDR_CHUNK] = job_chunk;
+      header[`KAY_HDR_RANK] = {{(8 - `KAY_RANK_W) {1'b0}}, job_fixed_rank ? job_rank : member_rank};
+      header[`KAY_HDR_FLAGS] = job_flags;
+      header[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_ECC_ERROR] = header_ecc;
+      header[`KAY_HDR_EPOCH] = job_epoch;
+      if (job_copy) begin
+        header[`KAY_HDR_FORMAT] = {2'b00, job_fmt};
+        header[`KAY_HDR_COUNT]  = {{(16 - `KAY_COUNT_W) {1'b0}}, job_count};
       end
     end
   end
+
+  // A packet to a child whose header already carried the copy's error leaves
+  // without tuser, so that the child keeps the flagged result.
+  reg hdr_flag_reg;
+  reg hdr_known_reg;
+
+  always @(posedge clk) begin
+    if (send_header) begin
+      hdr_flag_reg  <= header_ecc;
+      hdr_known_reg <= ecc_known;
+    end
+  end
+
+  wire last_user = ecc_final && !(job_child && hdr_known_reg);
+  wire last_flagged = ((job_event == EVENT_RESULT) || (job_event == EVENT_REPLAY))
+      && (hdr_flag_reg || last_user);
 
   // ==========================================================================
   // Beat stage, while the queue read is under way
@@ -277,26 +304,26 @@ module kay_egress_sender #(
   // straight into the output queue, a cycle ahead of the stage. Behind a
   // payload beat it takes the stage to keep the order.
 
-  reg              stage_header_reg;
-  reg  [HDR_W-1:0] stage_hdr_reg;
-  reg  [      1:0] stage_way_reg;
-  reg              stage_last_reg;
-  reg              stage_user_reg;
-  reg  [      7:0] stage_keep_reg;
-  reg  [      1:0] stage_event_reg;
-  reg              stage_credit_reg;
+  reg stage_header_reg;
+  reg [HDR_W-1:0] stage_hdr_reg;
+  reg [1:0] stage_way_reg;
+  reg stage_last_reg;
+  reg stage_user_reg;
+  reg [7:0] stage_keep_reg;
+  reg [EVENT_W-1:0] stage_event_reg;
+  reg stage_flagged_reg;
+  reg stage_credit_reg;
 
-  wire             send_any = send_payload || send_nack || send_header;
-  wire             send_direct = (send_nack || send_header) && !stage_valid_reg;
-  wire             header_last = send_nack || (send_header && job_header_only);
-  reg  [      1:0] header_event;
+  wire send_any = send_payload || send_nack || send_header;
+  wire send_direct = (send_nack || send_header) && !stage_valid_reg;
+  wire header_last = send_nack || (send_header && job_header_only);
+  reg [EVENT_W-1:0] header_event;
 
-  // A group busy NACK counts with the busy and draining NACKs
   always @(*) begin
-    if (send_nack || (send_header && job_group_busy)) begin
-      header_event = EVENT_NACK;
-    end else if (send_header && job_abort) begin
-      header_event = EVENT_ABORT;
+    if (send_nack) begin
+      header_event = (nack_opcode == `KAY_OP_ACK) ? EVENT_ACK : EVENT_NACK;
+    end else if (send_header && job_header_only) begin
+      header_event = job_event;
     end else begin
       header_event = EVENT_NONE;
     end
@@ -312,17 +339,17 @@ module kay_egress_sender #(
 
   always @(posedge clk) begin
     if (send_any) begin
-      stage_header_reg <= !send_payload;
-      stage_hdr_reg    <= header;
-      stage_way_reg    <= beat_reg[1:0];
-      stage_last_reg   <= payload_last || header_last;
-      stage_user_reg   <= payload_last && ecc_final;
-      stage_keep_reg   <= payload_last ? last_bytes_reg : FULL_KEEP;
-      stage_event_reg  <= payload_last ? EVENT_RESULT : header_event;
-      stage_credit_reg <= send_nack;
+      stage_header_reg  <= !send_payload;
+      stage_hdr_reg     <= header;
+      stage_way_reg     <= beat_reg[1:0];
+      stage_last_reg    <= payload_last || header_last;
+      stage_user_reg    <= payload_last && last_user;
+      stage_keep_reg    <= payload_last ? last_bytes_reg : FULL_KEEP;
+      stage_event_reg   <= payload_last ? job_event : header_event;
+      stage_flagged_reg <= payload_last && last_flagged;
+      stage_credit_reg  <= send_nack;
     end
   end
-
 
   // Beat assembly
   reg     [DATA_W-1:0] stage_data;
@@ -341,11 +368,24 @@ module kay_egress_sender #(
     end
     if (stage_valid_reg) begin
       out_beat = {
-        stage_credit_reg, stage_event_reg, stage_user_reg, stage_last_reg, stage_keep, stage_data
+        stage_credit_reg,
+        stage_flagged_reg,
+        stage_event_reg,
+        stage_user_reg,
+        stage_last_reg,
+        stage_keep,
+        stage_data
       };
     end else begin
       out_beat = {
-        send_nack, header_event, 1'b0, header_last, {LANES{1'b1}}, {(DATA_W - HDR_W) {1'b0}}, header
+        send_nack,
+        1'b0,
+        header_event,
+        1'b0,
+        header_last,
+        {LANES{1'b1}},
+        {(DATA_W - HDR_W) {1'b0}},
+        header
       };
     end
   end
@@ -356,14 +396,15 @@ module kay_egress_sender #(
   // The beat choice counts the queue's entries and the beat in the stage, so
   // m_axis_tready never reaches the queue read.
 
-  wire [OUT_W-1:0] out_data;
-  wire [      1:0] out_event;
-  wire             out_credit;
-  wire             out_valid;
+  wire [  OUT_W-1:0] out_data;
+  wire [EVENT_W-1:0] out_event;
+  wire               out_flagged;
+  wire               out_credit;
+  wire               out_valid;
 
   // Always high by the credit rule, checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             out_in_ready;
+  wire               out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   kay_fifo #(
@@ -381,7 +422,9 @@ module kay_egress_sender #(
       .count    (out_count)
   );
 
-  assign {out_credit, out_event, m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata} = out_data;
+  assign {
+    out_credit, out_flagged, out_event, m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata
+  } = out_data;
 
   // The queue clears on the first edge in reset, and tvalid must already be
   // low in the cycle before it, so reset also gates it directly.
@@ -391,37 +434,35 @@ module kay_egress_sender #(
   // Events
   // ==========================================================================
 
-  reg  ev_result_reg;
-  reg  ev_abort_reg;
-  reg  ev_nack_reg;
-  reg  ev_ecc_reg;
-  reg  credit_reg;
+  reg  [EVENT_W-1:0] event_reg;
+  reg                ev_ecc_reg;
+  reg                credit_reg;
 
-  wire sent = m_axis_tvalid && m_axis_tready;
+  wire               sent = m_axis_tvalid && m_axis_tready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ev_result_reg <= 1'b0;
-      ev_abort_reg  <= 1'b0;
-      ev_nack_reg   <= 1'b0;
-      ev_ecc_reg    <= 1'b0;
-      credit_reg    <= 1'b0;
+      event_reg  <= EVENT_NONE;
+      ev_ecc_reg <= 1'b0;
+      credit_reg <= 1'b0;
     end else begin
-      ev_result_reg <= sent && (out_event == EVENT_RESULT);
-      ev_abort_reg  <= sent && (out_event == EVENT_ABORT);
-      ev_nack_reg   <= sent && (out_event == EVENT_NACK);
-      ev_ecc_reg    <= sent && (out_event == EVENT_RESULT) && m_axis_tuser;
-      credit_reg    <= sent && out_credit;
+      event_reg  <= sent ? out_event : EVENT_NONE;
+      ev_ecc_reg <= sent && out_flagged;
+      credit_reg <= sent && out_credit;
     end
   end
 
-  assign ev_result_sent = ev_result_reg;
-  assign ev_abort_sent  = ev_abort_reg;
-  assign ev_nack_sent   = ev_nack_reg;
-  assign ev_ecc_flagged = ev_ecc_reg;
+  assign ev_result_sent  = (event_reg == EVENT_RESULT);
+  assign ev_abort_sent   = (event_reg == EVENT_ABORT);
+  assign ev_nack_sent    = (event_reg == EVENT_NACK);
+  assign ev_partial_sent = (event_reg == EVENT_PARTIAL);
+  assign ev_ack_sent     = (event_reg == EVENT_ACK);
+  assign ev_status_sent  = (event_reg == EVENT_STATUS);
+  assign ev_replay_sent  = (event_reg == EVENT_REPLAY);
+  assign ev_ecc_flagged  = ev_ecc_reg;
 
-  // A NACK credit comes back only when its NACK has left on the stream
-  assign credit_egress  = credit_reg;
+  // A NACK credit comes back only when its reply has left on the stream
+  assign credit_egress   = credit_reg;
 
 endmodule
 

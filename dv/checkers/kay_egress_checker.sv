@@ -24,6 +24,7 @@ module kay_egress_checker #(
     input logic [`KAY_CHUNK_W-1:0] work_chunk,
     input logic [`KAY_COUNT_W-1:0] work_count,
     input logic [ MAX_MEMBERS-1:0] work_members,
+    input logic [ MAX_MEMBERS-1:0] work_children,
     input logic                    nack_push,
     input logic                    nack_in_ready,
     input logic [             2:0] job_level,
@@ -38,7 +39,11 @@ module kay_egress_checker #(
     input logic                    ev_result_sent,
     input logic                    ev_abort_sent,
     input logic                    ev_nack_sent,
-    input logic                    ev_ecc_flagged
+    input logic                    ev_ecc_flagged,
+    input logic                    ev_partial_sent,
+    input logic                    ev_ack_sent,
+    input logic                    ev_status_sent,
+    input logic                    ev_replay_sent
 );
 
   default clocking cb @(posedge clk);
@@ -61,19 +66,23 @@ module kay_egress_checker #(
   else $error("%m: work item changed before it was taken");
 
   a_work_members :
-  assert property (work_valid |-> work_members != '0)
-  else $error("%m: work item with no member on this port");
+  assert property (work_valid && work_kind != `KAY_WORK_PARTIAL |->
+      (work_members | work_children) != '0)
+  else $error("%m: work item with no receiver on this port");
 
   a_work_kind :
   assert property (work_valid |-> work_kind inside {`KAY_WORK_RESULT, `KAY_WORK_ABORT,
-      `KAY_WORK_GROUP_BUSY})
+      `KAY_WORK_GROUP_BUSY, `KAY_WORK_PARTIAL, `KAY_WORK_REPLAY, `KAY_WORK_STATUS})
   else $error("%m: work item of kind %0d", work_kind);
 
   a_work_count :
-  assert property (work_valid && work_kind ==
-  `KAY_WORK_RESULT
-  |-> work_count != 0 && work_count <= `KAY_ROWS_MAX * LANES)
-  else $error("%m: result work item with count %0d", work_count);
+  assert property (work_valid && work_kind inside {`KAY_WORK_RESULT, `KAY_WORK_PARTIAL,
+      `KAY_WORK_REPLAY} |-> work_count != 0 && work_count <= `KAY_ROWS_MAX * LANES)
+  else $error("%m: copy work item with count %0d", work_count);
+
+  a_replay_children :
+  assert property (work_valid && work_kind == `KAY_WORK_REPLAY |-> work_members == '0)
+  else $error("%m: replay item names members that are not children");
 
   // ==========================================================================
   // NACK queue
@@ -82,7 +91,7 @@ module kay_egress_checker #(
 
   a_nack_room :
   assert property (nack_push |-> nack_in_ready)
-  else $error("%m: busy or draining NACK dropped on a full queue");
+  else $error("%m: reply dropped on a full queue");
 
   a_nack_credits :
   assert property (nack_level <= 8)
@@ -124,13 +133,26 @@ module kay_egress_checker #(
   else $error("%m: header beat with tkeep %h tuser %0d", m_axis_tkeep, m_axis_tuser);
 
   a_header_zero :
-  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:64] == '0)
+  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:72] == '0)
   else $error("%m: header beat with reserved bits set");
 
   a_header_opcode :
-  assert property (m_axis_tvalid && header_next |-> opcode inside {`KAY_OP_RESULT,
-      `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN})
+  assert property (m_axis_tvalid && header_next |-> opcode inside {`KAY_OP_CONTRIB,
+      `KAY_OP_RESULT, `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN, `KAY_OP_ACK,
+      `KAY_OP_STATUS})
   else $error("%m: header with opcode %0d", opcode);
+
+  // A partial goes out in fp32 with no flags
+  a_partial_header :
+  assert property (m_axis_tvalid && header_next && opcode == `KAY_OP_CONTRIB |->
+      m_axis_tdata[`KAY_HDR_FORMAT] == `KAY_FMT_FP32 && flags == '0)
+  else $error("%m: partial header %h", m_axis_tdata[71:0]);
+
+  a_header_only_fields :
+  assert property (m_axis_tvalid && header_next && !(opcode inside {`KAY_OP_CONTRIB,
+      `KAY_OP_RESULT}) |-> m_axis_tdata[`KAY_HDR_FORMAT] == '0
+      && m_axis_tdata[`KAY_HDR_COUNT] == '0)
+  else $error("%m: header-only packet with format or count, header %h", m_axis_tdata[71:0]);
 
   a_all_chunks :
   assert property (m_axis_tvalid && header_next && flags[`KAY_FLAG_ALL_CHUNKS] |->
@@ -140,12 +162,14 @@ module kay_egress_checker #(
   else $error("%m: all-chunks flag in header %h", m_axis_tdata[63:0]);
 
   a_nack_single :
-  assert property (m_axis_tvalid && header_next && opcode != `KAY_OP_RESULT |-> m_axis_tlast)
-  else $error("%m: NACK longer than its header");
+  assert property (m_axis_tvalid && header_next && !(opcode inside {`KAY_OP_CONTRIB,
+      `KAY_OP_RESULT}) |-> m_axis_tlast)
+  else $error("%m: header-only packet longer than its header");
 
   a_result_payload :
-  assert property (m_axis_tvalid && header_next && opcode == `KAY_OP_RESULT |-> !m_axis_tlast)
-  else $error("%m: result without payload");
+  assert property (m_axis_tvalid && header_next && opcode inside {`KAY_OP_CONTRIB,
+      `KAY_OP_RESULT} |-> !m_axis_tlast)
+  else $error("%m: result or partial without payload");
 
   a_payload_keep :
   assert property (m_axis_tvalid && !header_next && !m_axis_tlast
@@ -163,11 +187,12 @@ module kay_egress_checker #(
   // ==========================================================================
 
   a_event_one :
-  assert property ($onehot0({ev_result_sent, ev_abort_sent, ev_nack_sent}))
+  assert property ($onehot0({ev_result_sent, ev_abort_sent, ev_nack_sent, ev_partial_sent,
+      ev_ack_sent, ev_status_sent, ev_replay_sent}))
   else $error("%m: two packet events in one cycle");
 
   a_event_ecc :
-  assert property (ev_ecc_flagged |-> ev_result_sent)
+  assert property (ev_ecc_flagged |-> ev_result_sent || ev_replay_sent)
   else $error("%m: ecc event without a result");
 
 endmodule
