@@ -161,6 +161,11 @@ module kay_egress_checker #(
       flags == 8'd1 << `KAY_FLAG_ALL_CHUNKS)
   else $error("%m: all-chunks flag in header %h", m_axis_tdata[63:0]);
 
+  a_status_flags :
+  assert property (m_axis_tvalid && header_next && opcode == `KAY_OP_STATUS |->
+      (flags & ~8'h1B) == '0)
+  else $error("%m: status packet with flags %02h", flags);
+
   a_nack_single :
   assert property (m_axis_tvalid && header_next && !(opcode inside {`KAY_OP_CONTRIB,
       `KAY_OP_RESULT}) |-> m_axis_tlast)
@@ -187,8 +192,17 @@ module kay_egress_checker #(
   // ==========================================================================
 
   a_event_one :
-  assert property ($onehot0({ev_result_sent, ev_abort_sent, ev_nack_sent, ev_partial_sent,
-      ev_ack_sent, ev_status_sent, ev_replay_sent}))
+  assert property ($onehot0(
+      {
+        ev_result_sent,
+        ev_abort_sent,
+        ev_nack_sent,
+        ev_partial_sent,
+        ev_ack_sent,
+        ev_status_sent,
+        ev_replay_sent
+      }
+  ))
   else $error("%m: two packet events in one cycle");
 
   a_event_ecc :

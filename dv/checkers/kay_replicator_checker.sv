@@ -110,8 +110,11 @@ module kay_replicator_checker #(
 
   // A mark set in the cycle it is served stays set, unless a LOAD clears it
   a_mark_set :
-  assert property (defer && !(rep_wr_valid && rep_wr_group == dec_group) |=>
-      busy_marks[$past(dec_port)*GROUPS+$past(dec_group)])
+  assert property (defer && !(rep_wr_valid && rep_wr_group == dec_group) |=> busy_marks[$past(
+      dec_port
+  )*GROUPS+$past(
+      dec_group
+  )])
   else $error("%m: group %0d not marked on port %0d", $past(dec_group), $past(dec_port));
 
   for (genvar p = 0; p < PORTS; p++) begin : g_clear

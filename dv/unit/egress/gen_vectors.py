@@ -140,9 +140,11 @@ def main():
         for fmt, scale, policy, count, wide in chunks:
             values = random_values(fmt, scale, count, rng, wide)
             codes, overflow = expected_codes(values, fmt, scale, policy)
+            # Child engines and the parent receive fp32 without scale
+            wide_codes, _ = expected_codes(values, FMT_FP32, 0, SAT_CLAMP)
             handle.write(f"{fmt:x} {scale & 0x7F:02x} {policy:x} {count:x} {int(overflow.any()):x}\n")
-            for value, code in zip(values, codes):
-                handle.write(f"{int(value):08x} {int(code):08x}\n")
+            for value, code, wide_code in zip(values, codes, wide_codes):
+                handle.write(f"{int(value):08x} {int(code):08x} {int(wide_code):08x}\n")
 
     print(f"{len(chunks)} chunks written to {path}")
 

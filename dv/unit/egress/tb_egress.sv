@@ -18,7 +18,7 @@ module tb_egress;
   localparam int RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
   localparam int BANK_ROWS = SLOTS * RPB;
   localparam int ADDR_W = $clog2(BANK_ROWS);
-  localparam int GROUPS_USED = 6;
+  localparam int GROUPS_USED = 8;
   localparam int HEADER_LATENCY_LIMIT = 4;
   localparam int LINE_RATE_CHUNKS = 12;
   localparam int RANDOM_CHUNKS = 60;
@@ -32,6 +32,8 @@ module tb_egress;
   localparam int G_NOT0 = 3;
   localparam int G_RAND1 = 4;
   localparam int G_RAND2 = 5;
+  localparam int G_TREE = 6;
+  localparam int G_LEAF = 7;
 
   // ==========================================================================
   // Clock, reset and design
@@ -109,6 +111,7 @@ module tb_egress;
   logic [       `KAY_PORT_W-1:0] dec_port = '0;
   logic [     `KAY_REASON_W-1:0] dec_outcome = '0;
   logic [      `KAY_GROUP_W-1:0] dec_group = '0;
+  logic [      `KAY_GROUP_W-1:0] dec_wire_group = '0;
   logic [                   3:0] dec_opcode = '0;
   logic [      `KAY_EPOCH_W-1:0] dec_epoch = '0;
   logic [      `KAY_CHUNK_W-1:0] dec_chunk = '0;
@@ -225,57 +228,57 @@ module tb_egress;
         .MAX_MEMBERS(MAX_MEMBERS),
         .PORT_INDEX (port)
     ) u_egress (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .phase           (phase),
-        .work_valid      (work_valid[port]),
-        .work_ready      (work_ready[port]),
-        .work_slot       (work_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
-        .work_kind       (work_kind[port*`KAY_WORK_W+:`KAY_WORK_W]),
-        .work_group      (work_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
-        .work_chunk      (work_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
-        .work_count      (work_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
-        .work_out_fmt    (work_out_fmt[port*2+:2]),
-        .work_out_scale  (work_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
-        .work_sat_policy (work_sat_policy[port]),
-        .work_flags      (work_flags[port*8+:8]),
-        .work_members    (work_members[port*MM+:MM]),
-        .work_children   (work_children[port*MM+:MM]),
-        .work_epoch      (work_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .phase            (phase),
+        .work_valid       (work_valid[port]),
+        .work_ready       (work_ready[port]),
+        .work_slot        (work_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
+        .work_kind        (work_kind[port*`KAY_WORK_W+:`KAY_WORK_W]),
+        .work_group       (work_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
+        .work_chunk       (work_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
+        .work_count       (work_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
+        .work_out_fmt     (work_out_fmt[port*2+:2]),
+        .work_out_scale   (work_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
+        .work_sat_policy  (work_sat_policy[port]),
+        .work_flags       (work_flags[port*8+:8]),
+        .work_members     (work_members[port*MM+:MM]),
+        .work_children    (work_children[port*MM+:MM]),
+        .work_epoch       (work_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
         .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
-        .work_uplink_rank(work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
-        .copy_taken_valid(copy_taken_valid[port]),
-        .copy_taken_slot (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
-        .copy_taken_ecc  (copy_taken_ecc[port]),
-        .rq_en           (rq_en[port]),
-        .rq_addr         (rq_addr[port*ADDR_W+:ADDR_W]),
-        .rs_data         (rs_data[port*CODE_W+:CODE_W]),
-        .dec_valid       (dec_valid),
-        .dec_port        (dec_port),
-        .dec_outcome     (dec_outcome),
-        .dec_opcode      (dec_opcode),
-        .dec_epoch       (dec_epoch),
-        .dec_wire_group  (dec_group),
-        .dec_chunk       (dec_chunk),
-        .dec_rank        (dec_rank),
-        .dec_credited    (dec_credited),
-        .credit_egress   (credit_egress[port]),
-        .m_axis_tdata    (m_axis_tdata[port*DATA_W+:DATA_W]),
-        .m_axis_tkeep    (m_axis_tkeep[port*LANES+:LANES]),
-        .m_axis_tlast    (m_axis_tlast[port]),
-        .m_axis_tuser    (m_axis_tuser[port]),
-        .m_axis_tvalid   (m_axis_tvalid[port]),
-        .m_axis_tready   (m_axis_tready[port]),
-        .ev_result_sent  (ev_result_sent[port]),
-        .ev_abort_sent   (ev_abort_sent[port]),
-        .ev_nack_sent    (ev_nack_sent[port]),
-        .ev_ecc_flagged  (ev_ecc_flagged[port]),
-        .ev_partial_sent (ev_partial_sent[port]),
-        .ev_ack_sent     (ev_ack_sent[port]),
-        .ev_status_sent  (ev_status_sent[port]),
-        .ev_replay_sent  (ev_replay_sent[port]),
-        .ecc_corr        (ecc_corr[port]),
-        .ecc_uncorr      (ecc_uncorr[port])
+        .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
+        .copy_taken_valid (copy_taken_valid[port]),
+        .copy_taken_slot  (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
+        .copy_taken_ecc   (copy_taken_ecc[port]),
+        .rq_en            (rq_en[port]),
+        .rq_addr          (rq_addr[port*ADDR_W+:ADDR_W]),
+        .rs_data          (rs_data[port*CODE_W+:CODE_W]),
+        .dec_valid        (dec_valid),
+        .dec_port         (dec_port),
+        .dec_outcome      (dec_outcome),
+        .dec_opcode       (dec_opcode),
+        .dec_epoch        (dec_epoch),
+        .dec_wire_group   (dec_wire_group),
+        .dec_chunk        (dec_chunk),
+        .dec_rank         (dec_rank),
+        .dec_credited     (dec_credited),
+        .credit_egress    (credit_egress[port]),
+        .m_axis_tdata     (m_axis_tdata[port*DATA_W+:DATA_W]),
+        .m_axis_tkeep     (m_axis_tkeep[port*LANES+:LANES]),
+        .m_axis_tlast     (m_axis_tlast[port]),
+        .m_axis_tuser     (m_axis_tuser[port]),
+        .m_axis_tvalid    (m_axis_tvalid[port]),
+        .m_axis_tready    (m_axis_tready[port]),
+        .ev_result_sent   (ev_result_sent[port]),
+        .ev_abort_sent    (ev_abort_sent[port]),
+        .ev_nack_sent     (ev_nack_sent[port]),
+        .ev_ecc_flagged   (ev_ecc_flagged[port]),
+        .ev_partial_sent  (ev_partial_sent[port]),
+        .ev_ack_sent      (ev_ack_sent[port]),
+        .ev_status_sent   (ev_status_sent[port]),
+        .ev_replay_sent   (ev_replay_sent[port]),
+        .ecc_corr         (ecc_corr[port]),
+        .ecc_uncorr       (ecc_uncorr[port])
     );
   end
 
@@ -307,12 +310,13 @@ module tb_egress;
   int        ds_base   [$];
   bit [31:0] all_values[$];
   bit [31:0] all_codes [$];
+  bit [31:0] all_wide  [$];
 
   task automatic load_chunks(input string path);
     int fd;
     int total;
     int fmt, scale, policy, count, sat;
-    bit [31:0] value, code;
+    bit [31:0] value, code, wide;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("TEST FAILED: cannot open %s", path);
@@ -331,9 +335,10 @@ module tb_egress;
       ds_sat.push_back(sat != 0);
       ds_base.push_back(all_values.size());
       for (int element = 0; element < count; element++) begin
-        void'($fscanf(fd, "%h %h\n", value, code));
+        void'($fscanf(fd, "%h %h %h\n", value, code, wide));
         all_values.push_back(value);
         all_codes.push_back(code);
+        all_wide.push_back(wide);
       end
     end
     $fclose(fd);
@@ -393,12 +398,24 @@ module tb_egress;
   // Groups
   // ==========================================================================
 
-  int          group_id  [GROUPS_USED] = '{17, 3, 42, 100, 200, 255};
-  bit [MM-1:0] group_mask[GROUPS_USED]                               [PORTS];
+  int          group_id          [GROUPS_USED] = '{17, 3, 42, 100, 200, 255, 77, 150};
+  bit [MM-1:0] group_mask        [GROUPS_USED]                                        [PORTS];
+  bit [MM-1:0] group_children    [GROUPS_USED];
+  int          group_parent      [GROUPS_USED];
+  int          group_role        [GROUPS_USED];
+  bit [   7:0] group_epoch       [GROUPS_USED];
+  bit [   7:0] group_uplink_group[GROUPS_USED];
+  bit [   5:0] group_uplink_rank [GROUPS_USED];
 
   function automatic void make_groups();
     for (int g = 0; g < GROUPS_USED; g++) begin
       for (int p = 0; p < PORTS; p++) group_mask[g][p] = '0;
+      group_children[g]     = '0;
+      group_parent[g]       = 0;
+      group_role[g]         = `KAY_ROLE_ROOT;
+      group_epoch[g]        = $urandom;
+      group_uplink_group[g] = $urandom;
+      group_uplink_rank[g]  = $urandom;
     end
     for (int rank = 0; rank < MM; rank++) begin
       // Every third rank, spread over the ports
@@ -417,18 +434,44 @@ module tb_egress;
       end
       group_mask[g][$urandom_range(PORTS-1)][$urandom_range(MM-1)] = 1'b1;
     end
+
+    // Root with children: a child alone on port 0, a member and a child on
+    // port 1, and more ranks of either kind spread over the ports
+    group_mask[G_TREE][0][1]  = 1'b1;
+    group_mask[G_TREE][1][2]  = 1'b1;
+    group_mask[G_TREE][1][3]  = 1'b1;
+    group_children[G_TREE][1] = 1'b1;
+    group_children[G_TREE][3] = 1'b1;
+    for (int rank = 6; rank < MM; rank += 3) begin
+      group_mask[G_TREE][(rank/3)%PORTS][rank] = 1'b1;
+      if (rank % 2 == 0) group_children[G_TREE][rank] = 1'b1;
+    end
+
+    // Leaf: members on every port but the parent port
+    group_role[G_LEAF]   = `KAY_ROLE_LEAF;
+    group_parent[G_LEAF] = PORTS - 1;
+    for (int rank = 0; rank < MM; rank++) begin
+      if (rank % 3 == 1 || rank == 0) group_mask[G_LEAF][rank%(PORTS-1)][rank] = 1'b1;
+    end
   endfunction
 
-  task automatic load_groups();
-    for (int g = 0; g < GROUPS_USED; g++) begin
-      @(posedge clk);
-      rep_wr_valid <= 1'b1;
-      rep_wr_group <= group_id[g];
-      for (int p = 0; p < PORTS; p++) rep_wr_port_members[p*MM+:MM] <= group_mask[g][p];
-      rep_wr_children <= '0;
-    end
+  task automatic load_group(input int g);
+    @(posedge clk);
+    rep_wr_valid <= 1'b1;
+    rep_wr_group <= group_id[g];
+    for (int p = 0; p < PORTS; p++) rep_wr_port_members[p*MM+:MM] <= group_mask[g][p];
+    rep_wr_children     <= group_children[g];
+    rep_wr_parent_port  <= group_parent[g];
+    rep_wr_role         <= group_role[g];
+    rep_wr_uplink_group <= group_uplink_group[g];
+    rep_wr_uplink_rank  <= group_uplink_rank[g];
+    rep_wr_epoch        <= group_epoch[g];
     @(posedge clk);
     rep_wr_valid <= 1'b0;
+  endtask
+
+  task automatic load_groups();
+    for (int g = 0; g < GROUPS_USED; g++) load_group(g);
   endtask
 
   // ==========================================================================
@@ -442,23 +485,39 @@ module tb_egress;
     bit [5:0]  rank;
     bit [1:0]  fmt;
     bit [11:0] count;
-    bit        sat;
+    bit [7:0]  flags;
+    bit [7:0]  epoch;
     bit        ecc;
     bit        first;
+    bit        child;
+    bit        wide;
+    bit        replay;
     int        ds;
     int        skip;
   } packet_t;
 
+  // Member results and aborts, results to children, partials, status
   packet_t                    expect_q              [PORTS] [$];
+  packet_t                    child_q               [PORTS] [$];
+  packet_t                    partial_q             [PORTS] [$];
+  packet_t                    status_q              [PORTS] [$];
   packet_t                    nack_q                [PORTS] [$];
 
   int                         expect_result         [PORTS];
+  int                         expect_replay         [PORTS];
+  int                         expect_partial        [PORTS];
+  int                         expect_status         [PORTS];
+  int                         expect_ack            [PORTS];
   int                         expect_abort          [PORTS];
   int                         expect_nack           [PORTS];
   int                         expect_flagged        [PORTS];
   int                         expect_corr           [PORTS];
   int                         expect_uncorr         [PORTS];
   int                         seen_result           [PORTS];
+  int                         seen_replay           [PORTS];
+  int                         seen_partial          [PORTS];
+  int                         seen_status           [PORTS];
+  int                         seen_ack              [PORTS];
   int                         seen_abort            [PORTS];
   int                         seen_nack             [PORTS];
   int                         seen_flagged          [PORTS];
@@ -470,11 +529,12 @@ module tb_egress;
   int                         packets_done          [PORTS];
 
   bit      [`KAY_ALLOC_W-1:0] slot_alloc            [SLOTS];
-  bit                         slot_result           [SLOTS];
   bit      [       PORTS-1:0] slot_pending          [SLOTS];
+  bit                         slot_ecc              [SLOTS];
   int                         slots_in_use = 0;
   int                         frees_seen = 0;
   int                         reps_sent = 0;
+  int                         copied_ecc_seen = 0;
   bit      [            15:0] next_chunk = 16'hFFF0;
 
   // Beats of a payload of count elements of the given format
@@ -484,6 +544,13 @@ module tb_egress;
       `KAY_FMT_BF16: return 2;
       default: return 1;
     endcase
+  endfunction
+
+  function automatic bit is_child(input int id, input int rank);
+    for (int g = 0; g < GROUPS_USED; g++) begin
+      if (group_id[g] == id) return group_children[g][rank];
+    end
+    return 1'b0;
   endfunction
 
   // ==========================================================================
@@ -506,16 +573,25 @@ module tb_egress;
     bit [`KAY_SCALE_W-1:0] scale;
     bit                    policy;
     bit [7:0]              flags;
+    bit [MM-1:0]           members;
   } request_t;
 
-  request_t rep_q         [$];
+  request_t rep_q                [$];
   int       rep_cycle = 0;
+  int       rep_wait_run = 0;
+  int       rep_wait_longest = 0;
 
   // One request per cycle at most, the next one right after a transfer
   always @(posedge clk) begin
     if (rep_valid && rep_ready) begin
       void'(rep_q.pop_front());
       rep_cycle <= cycle;
+    end
+    if (rep_valid && !rep_ready) begin
+      rep_wait_run++;
+      if (rep_wait_run > rep_wait_longest) rep_wait_longest = rep_wait_run;
+    end else begin
+      rep_wait_run = 0;
     end
     if (rep_q.size() != 0) begin
       rep_valid      <= 1'b1;
@@ -529,6 +605,7 @@ module tb_egress;
       rep_out_scale  <= rep_q[0].scale;
       rep_sat_policy <= rep_q[0].policy;
       rep_flags      <= rep_q[0].flags;
+      rep_members    <= rep_q[0].members;
     end else begin
       rep_valid <= 1'b0;
     end
@@ -547,7 +624,32 @@ module tb_egress;
     end
   endtask
 
-  task automatic send_chunk(input bit kind, input int g, input int ds, input int err_mode);
+  // Packets of one copy to the given ranks, in ascending rank
+  task automatic expect_copy(input int p, input packet_t base, input bit [MM-1:0] ranks,
+                             input bit to_child);
+    packet_t packet;
+    bit first;
+    first = 1'b1;
+    for (int rank = 0; rank < MM; rank++) begin
+      if (!ranks[rank]) continue;
+      packet       = base;
+      packet.rank  = rank;
+      packet.first = first;
+      first        = 1'b0;
+      if (to_child) child_q[p].push_back(packet);
+      else expect_q[p].push_back(packet);
+      if (base.replay) expect_replay[p]++;
+      else expect_result[p]++;
+      if (base.ecc || base.flags[`KAY_FLAG_ECC_ERROR]) expect_flagged[p]++;
+    end
+  endtask
+
+  // A completion request and the packets the specification asks for: a
+  // result to members in the output format and to children in fp32 without
+  // scale, an abort NACK to members and children, a partial to the parent on
+  // the parent port, a replay to the named children.
+  task automatic send_chunk(input int kind, input int g, input int ds, input int err_mode,
+                            input bit [MM-1:0] replay_set = '1, input bit passed_ecc = 1'b0);
     int slot;
     int count;
     int rows;
@@ -556,6 +658,7 @@ module tb_egress;
     int double_lane;
     int skip;
     bit ecc;
+    bit has_copy;
     packet_t packet;
     request_t request;
 
@@ -563,17 +666,17 @@ module tb_egress;
     slot_busy[slot] = 1'b1;
     slots_in_use++;
     slot_alloc[slot]++;
-    slot_result[slot] = (kind == `KAY_WORK_RESULT);
     next_chunk++;
     count       = ds_count[ds];
     rows        = (count + LANES - 1) / LANES;
+    has_copy    = (kind != `KAY_WORK_ABORT);
 
     // Rows into the slices, with injected errors
     single_row  = -1;
     double_row  = -1;
     double_lane = -1;
     skip        = -1;
-    if (kind == `KAY_WORK_RESULT) begin
+    if (has_copy) begin
       if (err_mode == ERR_SINGLE || err_mode == ERR_BOTH) single_row = $urandom_range(rows - 1);
       if (err_mode == ERR_DOUBLE || err_mode == ERR_BOTH) begin
         double_row = $urandom_range(rows - 1);
@@ -603,118 +706,193 @@ module tb_egress;
         slice_mem[row%PORTS][slot*RPB+row/PORTS] = word;
       end
     end
-    ecc = (double_row >= 0);
+    ecc                = (double_row >= 0);
 
-    // Expected packets, ascending rank on every port with members
+    // Expected packets on every port that receives the request
     slot_pending[slot] = '0;
+    slot_ecc[slot]     = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
-      bit first;
-      if (group_mask[g][p] == '0) continue;
+      bit [MM-1:0] members;
+      bit [MM-1:0] kids;
+      int copies;
+      members = group_mask[g][p] & ~group_children[g];
+      kids    = group_mask[g][p] & group_children[g];
+      if (kind == `KAY_WORK_PARTIAL) begin
+        members = '0;
+        kids    = '0;
+        if (p != group_parent[g]) continue;
+      end else if (kind == `KAY_WORK_REPLAY) begin
+        members = '0;
+        kids    = kids & replay_set;
+        if (kids == '0) continue;
+      end else if ((members | kids) == '0) begin
+        continue;
+      end
       slot_pending[slot][p] = 1'b1;
       expect_copies[p]++;
-      first = 1'b1;
-      for (int rank = 0; rank < MM; rank++) begin
-        if (!group_mask[g][p][rank]) continue;
-        packet.opcode = (kind == `KAY_WORK_RESULT) ? `KAY_OP_RESULT : `KAY_OP_NACK_ABORT;
-        packet.group  = group_id[g];
-        packet.chunk  = next_chunk;
-        packet.rank   = rank;
-        packet.fmt    = ds_fmt[ds];
-        packet.count  = count;
-        packet.sat    = ds_sat[ds];
-        packet.ecc    = ecc;
-        packet.first  = first;
-        packet.ds     = ds;
-        packet.skip   = skip;
-        expect_q[p].push_back(packet);
-        first = 1'b0;
-        if (kind == `KAY_WORK_RESULT) begin
-          expect_result[p]++;
-          if (ecc) expect_flagged[p]++;
-        end else begin
-          expect_abort[p]++;
+      if (has_copy && ecc) slot_ecc[slot] = 1'b1;
+
+      packet       = '{default: 0};
+      packet.group = group_id[g];
+      packet.chunk = next_chunk;
+      packet.count = count;
+      packet.epoch = group_epoch[g];
+      packet.ecc   = ecc;
+      packet.ds    = ds;
+      packet.skip  = skip;
+      copies       = 0;
+      case (kind)
+        `KAY_WORK_ABORT: begin
+          packet.opcode = `KAY_OP_NACK_ABORT;
+          for (int rank = 0; rank < MM; rank++) begin
+            if (!(members[rank] || kids[rank])) continue;
+            packet.rank = rank;
+            expect_q[p].push_back(packet);
+            expect_abort[p]++;
+          end
         end
-      end
-      if (kind == `KAY_WORK_RESULT) begin
-        if (single_row >= 0) expect_corr[p]++;
-        if (double_row >= 0) expect_uncorr[p]++;
-      end
+        `KAY_WORK_PARTIAL: begin
+          packet.opcode = `KAY_OP_CONTRIB;
+          packet.fmt    = `KAY_FMT_FP32;
+          packet.group  = group_uplink_group[g];
+          packet.rank   = group_uplink_rank[g];
+          packet.wide   = 1'b1;
+          packet.first  = 1'b1;
+          partial_q[p].push_back(packet);
+          expect_partial[p]++;
+          copies = 1;
+        end
+        default: begin
+          packet.opcode = `KAY_OP_RESULT;
+          packet.replay = (kind == `KAY_WORK_REPLAY);
+          packet.flags[`KAY_FLAG_ECC_ERROR] = passed_ecc;
+          if (members != '0) begin
+            packet.fmt = ds_fmt[ds];
+            packet.flags[`KAY_FLAG_SATURATED] = ds_sat[ds];
+            expect_copy(p, packet, members, 1'b0);
+            copies++;
+          end
+          if (kids != '0) begin
+            packet.fmt = `KAY_FMT_FP32;
+            packet.flags[`KAY_FLAG_SATURATED] = 1'b0;
+            packet.wide = 1'b1;
+            packet.child = 1'b1;
+            expect_copy(p, packet, kids, 1'b1);
+            copies++;
+          end
+        end
+      endcase
+      if (single_row >= 0) expect_corr[p] += copies;
+      if (double_row >= 0) expect_uncorr[p] += copies;
     end
 
-    // Completion request, driven by the clocked driver below
-    request.slot   = slot;
-    request.alloc  = slot_alloc[slot];
-    request.kind   = kind;
-    request.group  = group_id[g];
-    request.chunk  = next_chunk;
-    request.count  = (kind == `KAY_WORK_RESULT) ? count : $urandom;
-    request.fmt    = ds_fmt[ds];
-    request.scale  = ds_scale[ds];
-    request.policy = ds_policy[ds];
-    request.flags  = {7'b0, (kind == `KAY_WORK_RESULT) && ds_sat[ds]};
+    // Completion request, driven by the clocked driver above
+    request.slot    = slot;
+    request.alloc   = slot_alloc[slot];
+    request.kind    = kind;
+    request.group   = group_id[g];
+    request.chunk   = next_chunk;
+    request.count   = has_copy ? count : $urandom;
+    request.fmt     = ds_fmt[ds];
+    request.scale   = ds_scale[ds];
+    request.policy  = ds_policy[ds];
+    request.flags   = {6'b0, passed_ecc, ds_sat[ds]};
+    request.members = (kind == `KAY_WORK_REPLAY) ? replay_set & group_children[g] : '0;
     rep_q.push_back(request);
     reps_sent++;
     while (rep_q.size() > 1) @(posedge clk);
   endtask
 
   // ==========================================================================
-  // Decision bus: busy and draining NACKs within the ingress credits, and
-  // refusals without a credit, which mark their group on the port
+  // Decision bus: busy and draining NACKs and acknowledgements within the
+  // ingress credits, and refusals without a credit, which mark their group on
+  // the port
   // ==========================================================================
 
-  int      credits          [PORTS];
-  int      nack_rate = 0;
-  int      defer_pct = 0;
-  bit      nack_hold = 1'b0;
-  int      defers_sent = 0;
+  typedef struct {
+    int        port;
+    int        outcome;
+    bit [3:0]  opcode;
+    bit        credited;
+    bit [7:0]  group;
+    bit [7:0]  wire_group;
+    bit [15:0] chunk;
+    bit [5:0]  rank;
+    bit [7:0]  epoch;
+  } decision_t;
 
-  packet_t dec_q            [    $];
-  int      dec_port_q       [    $];
-  int      dec_outcome_q    [    $];
-  bit      dec_credited_q   [    $];
+  int        credits          [PORTS];
+  int        nack_rate = 0;
+  int        defer_pct = 0;
+  bit        nack_hold = 1'b0;
+  int        defers_sent = 0;
+  decision_t dec_q            [    $];
 
-  task automatic decide(input int p, input int outcome, input bit credited = 1'b1);
-    packet_t packet;
-    packet       = '{default: 0};
-    packet.group = $urandom;
-    packet.chunk = $urandom;
-    packet.rank  = $urandom;
-    dec_q.push_back(packet);
-    dec_port_q.push_back(p);
-    dec_outcome_q.push_back(outcome);
-    dec_credited_q.push_back(credited);
-    if (outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) begin
-      packet.opcode = (outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY : `KAY_OP_NACK_DRAIN;
+  // The egress answers a credited decision when it is a busy or draining
+  // refusal, an acknowledgement again, or an accepted result from the parent
+  function automatic bit replies(input int outcome, input bit [3:0] opcode);
+    return outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING ||
+        outcome == `KAY_RSN_REACK || (outcome == `KAY_RSN_ACCEPTED && opcode == `KAY_OP_RESULT);
+  endfunction
+
+  task automatic decide(input int p, input int outcome, input bit credited = 1'b1,
+                        input bit [3:0] opcode = `KAY_OP_CONTRIB);
+    decision_t decision;
+    packet_t   packet;
+    decision.port       = p;
+    decision.outcome    = outcome;
+    decision.opcode     = opcode;
+    decision.credited   = credited;
+    decision.group      = $urandom;
+    decision.wire_group = $urandom;
+    decision.chunk      = $urandom;
+    decision.rank       = $urandom;
+    decision.epoch      = $urandom;
+    dec_q.push_back(decision);
+    if (credited && replies(outcome, opcode)) begin
+      packet = '{default: 0};
+      packet.group = decision.wire_group;
+      packet.chunk = decision.chunk;
+      packet.rank = decision.rank;
+      packet.epoch = decision.epoch;
+      packet.opcode = (outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY :
+          (outcome == `KAY_RSN_DRAINING) ? `KAY_OP_NACK_DRAIN : `KAY_OP_ACK;
       nack_q[p].push_back(packet);
-      expect_nack[p]++;
+      if (packet.opcode == `KAY_OP_ACK) expect_ack[p]++;
+      else expect_nack[p]++;
       credits[p]--;
     end
   endtask
 
   // A refusal without a credit names one of the loaded groups
   task automatic defer(input int p, input int g, input int outcome);
-    packet_t packet;
-    packet       = '{default: 0};
-    packet.group = group_id[g];
-    packet.chunk = $urandom;
-    packet.rank  = $urandom;
-    dec_q.push_back(packet);
-    dec_port_q.push_back(p);
-    dec_outcome_q.push_back(outcome);
-    dec_credited_q.push_back(1'b0);
+    decision_t decision;
+    decision.port       = p;
+    decision.outcome    = outcome;
+    decision.opcode     = `KAY_OP_CONTRIB;
+    decision.credited   = 1'b0;
+    decision.group      = group_id[g];
+    decision.wire_group = group_id[g];
+    decision.chunk      = $urandom;
+    decision.rank       = $urandom;
+    decision.epoch      = $urandom;
+    dec_q.push_back(decision);
     defers_sent++;
   endtask
 
   // One decision per cycle
   always @(posedge clk) begin
     if (dec_q.size() != 0) begin
-      dec_valid    <= 1'b1;
-      dec_port     <= dec_port_q.pop_front();
-      dec_outcome  <= dec_outcome_q.pop_front();
-      dec_credited <= dec_credited_q.pop_front();
-      dec_group    <= dec_q[0].group;
-      dec_chunk    <= dec_q[0].chunk;
-      dec_rank     <= dec_q[0].rank;
+      dec_valid      <= 1'b1;
+      dec_port       <= dec_q[0].port;
+      dec_outcome    <= dec_q[0].outcome;
+      dec_opcode     <= dec_q[0].opcode;
+      dec_credited   <= dec_q[0].credited;
+      dec_group      <= dec_q[0].group;
+      dec_wire_group <= dec_q[0].wire_group;
+      dec_chunk      <= dec_q[0].chunk;
+      dec_rank       <= dec_q[0].rank;
+      dec_epoch      <= dec_q[0].epoch;
       void'(dec_q.pop_front());
     end else begin
       dec_valid <= 1'b0;
@@ -738,15 +916,21 @@ module tb_egress;
       if (!nack_hold && $urandom_range(99) < nack_rate) begin
         int p;
         int outcome;
-        p = $urandom_range(PORTS - 1);
+        bit [3:0] opcode;
+        p      = $urandom_range(PORTS - 1);
+        opcode = `KAY_OP_CONTRIB;
         case ($urandom_range(
-            3
+            5
         ))
           0: outcome = `KAY_RSN_BUSY;
           1: outcome = `KAY_RSN_DRAINING;
           2: outcome = `KAY_RSN_ACCEPTED;
+          3: outcome = `KAY_RSN_REACK;
           default: outcome = `KAY_RSN_LATE;
         endcase
+        if (outcome != `KAY_RSN_BUSY && outcome != `KAY_RSN_DRAINING) begin
+          opcode = ($urandom_range(1) == 0) ? `KAY_OP_RESULT : $urandom_range(5);
+        end
         if ((outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) &&
             (credits[p] == 0 || $urandom_range(
                 99
@@ -755,8 +939,8 @@ module tb_egress;
         end else if (outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) begin
           decide(p, outcome);
         end else begin
-          // Other outcomes may come with or without a credit
-          decide(p, outcome, $urandom_range(1));
+          // Other outcomes come with a credit while one is left
+          decide(p, outcome, credits[p] > 0 && $urandom_range(1), opcode);
         end
       end
     end
@@ -777,6 +961,7 @@ module tb_egress;
   int                         serves = 0;
   int                         empty_serves = 0;
   int                         collisions = 0;
+  int                         load_clears = 0;
   bit                         mark_mismatch = 1'b0;
 
   function automatic int group_index(input int id);
@@ -814,6 +999,7 @@ module tb_egress;
             packet.opcode = `KAY_OP_NACK_BUSY;
             packet.group  = id;
             packet.rank   = rank;
+            packet.epoch  = group_epoch[g];
             busy_q[p].push_back(packet);
             expect_all_chunks[p]++;
             members++;
@@ -829,7 +1015,67 @@ module tb_egress;
         end
         model_mark[dec_port*GROUPS+dec_group] = 1'b1;
       end
+      // A LOAD clears the group's marks on every port
+      if (rep_wr_valid) begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (model_mark[p*GROUPS+rep_wr_group]) load_clears++;
+          model_mark[p*GROUPS+rep_wr_group] = 1'b0;
+        end
+      end
     end
+  end
+
+  // ==========================================================================
+  // Status requests
+  // ==========================================================================
+  // Every member of the group that is not a child receives one status packet
+  // on its port, in ascending rank. status_pending shows the group from the
+  // cycle after the request until its items have left the replicator.
+
+  int status_left[GROUPS];
+  int status_sent_total = 0;
+
+  task automatic send_status(input int g, input bit [7:0] flags);
+    packet_t packet;
+    @(posedge clk);
+    for (int p = 0; p < PORTS; p++) begin
+      for (int rank = 0; rank < MM; rank++) begin
+        if (!group_mask[g][p][rank] || group_children[g][rank]) continue;
+        packet        = '{default: 0};
+        packet.opcode = `KAY_OP_STATUS;
+        packet.group  = group_id[g];
+        packet.rank   = rank;
+        packet.flags  = flags;
+        packet.epoch  = group_epoch[g];
+        status_q[p].push_back(packet);
+        expect_status[p]++;
+        status_left[group_id[g]]++;
+      end
+    end
+    status_valid <= 1'b1;
+    status_group <= group_id[g];
+    status_flags <= flags;
+    @(posedge clk);
+    status_valid <= 1'b0;
+  endtask
+
+  bit status_valid_seen = 1'b0;
+  bit [7:0] status_group_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (status_valid_seen && status_left[status_group_seen] != 0 &&
+          !status_pending[status_group_seen]) begin
+        fail($sformatf("status request of group %0d not pending", status_group_seen));
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        if (status_pending[group] && status_left[group] == 0) begin
+          fail($sformatf("group %0d pending with no status packet owed", group));
+        end
+      end
+    end
+    status_valid_seen <= status_valid;
+    status_group_seen <= status_group;
   end
 
   // ==========================================================================
@@ -844,7 +1090,7 @@ module tb_egress;
     end
   end
 
-  bit [     63:0] mon_header       [PORTS];
+  bit [     71:0] mon_header       [PORTS];
   bit             mon_inside       [PORTS];
   int             mon_beats        [PORTS];
   bit [      7:0] mon_bytes        [PORTS] [$];
@@ -858,12 +1104,14 @@ module tb_egress;
     bit [3:0] fmt;
     bit [7:0] flags;
     bit [15:0] count;
+    bit [7:0] epoch;
     packet_t want;
     string where;
     opcode = mon_header[p][`KAY_HDR_OPCODE];
     fmt = mon_header[p][`KAY_HDR_FORMAT];
     flags = mon_header[p][`KAY_HDR_FLAGS];
     count = mon_header[p][`KAY_HDR_COUNT];
+    epoch = mon_header[p][`KAY_HDR_EPOCH];
     where = $sformatf(
         "port %0d group %0d chunk %04h rank %0d opcode %0d",
         p,
@@ -888,54 +1136,119 @@ module tb_egress;
              "%s: expected all-chunks NACK group %0d rank %0d", where, want.group, want.rank));
       end
       if (mon_header[p][`KAY_HDR_CHUNK] != 0 || fmt != 0 || count != 0 ||
-          flags != (8'd1 << `KAY_FLAG_ALL_CHUNKS) || mon_beats[p] != 0) begin
-        fail({where, ": all-chunks NACK with chunk, format, count, other flags or payload"});
+          flags != (8'd1 << `KAY_FLAG_ALL_CHUNKS) || mon_beats[p] != 0 || epoch != want.epoch) begin
+        fail({where, ": all-chunks NACK with chunk, format, count, other flags, epoch or payload"});
       end
       return;
     end
 
-    // Busy and draining NACKs, in decision order
-    if (opcode == `KAY_OP_NACK_BUSY || opcode == `KAY_OP_NACK_DRAIN) begin
-      seen_nack[p]++;
+    // Busy and draining NACKs and acknowledgements, in decision order
+    if (opcode inside {`KAY_OP_NACK_BUSY, `KAY_OP_NACK_DRAIN, `KAY_OP_ACK}) begin
+      if (opcode == `KAY_OP_ACK) seen_ack[p]++;
+      else seen_nack[p]++;
       if (nack_q[p].size() == 0) begin
-        fail({where, ": NACK not expected"});
+        fail({where, ": reply not expected"});
         return;
       end
       want = nack_q[p].pop_front();
       if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
           || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
-          || mon_header[p][`KAY_HDR_RANK] != want.rank) begin
+          || mon_header[p][`KAY_HDR_RANK] != want.rank || epoch != want.epoch) begin
         fail($sformatf(
-             "%s: expected NACK opcode %0d group %0d chunk %04h rank %0d",
+             "%s epoch %0d: expected reply opcode %0d group %0d chunk %04h rank %0d epoch %0d",
              where,
+             epoch,
              want.opcode,
              want.group,
              want.chunk,
-             want.rank
+             want.rank,
+             want.epoch
              ));
       end
-      if (fmt != 0 || count != 0 || flags != 0 || mon_beats[p] != 0) begin
-        fail({where, ": NACK with format, count, flags or payload"});
+      if (fmt != 0 || count != 0 || flags != 0 || mon_beats[p] != 0 || mon_user[p]) begin
+        fail({where, ": reply with format, count, flags, tuser or payload"});
       end
       return;
     end
 
-    // Results and abort NACKs, in work order and ascending rank
-    if (expect_q[p].size() == 0) begin
-      fail({where, ": packet not expected"});
+    // Status packets, ascending rank within each group
+    if (opcode == `KAY_OP_STATUS) begin
+      int index;
+      seen_status[p]++;
+      index = -1;
+      for (int i = 0; i < status_q[p].size(); i++) begin
+        if (status_q[p][i].group == mon_header[p][`KAY_HDR_GROUP]) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) begin
+        fail({where, ": status packet not expected"});
+        return;
+      end
+      want = status_q[p][index];
+      status_q[p].delete(index);
+      status_left[want.group]--;
+      status_sent_total++;
+      if (mon_header[p][`KAY_HDR_RANK] != want.rank || flags != want.flags || epoch != want.epoch)
+      begin
+        fail($sformatf(
+             "%s flags %02h epoch %0d: expected rank %0d flags %02h epoch %0d",
+             where,
+             flags,
+             epoch,
+             want.rank,
+             want.flags,
+             want.epoch
+             ));
+      end
+      if (mon_header[p][`KAY_HDR_CHUNK] != 0 || fmt != 0 || count != 0 || mon_beats[p] != 0 ||
+          mon_user[p]) begin
+        fail({where, ": status packet with chunk, format, count, tuser or payload"});
+      end
       return;
     end
-    want = expect_q[p].pop_front();
+
+    // Partials to the parent, in work order
+    if (opcode == `KAY_OP_CONTRIB) begin
+      seen_partial[p]++;
+      if (partial_q[p].size() == 0) begin
+        fail({where, ": partial not expected"});
+        return;
+      end
+      want = partial_q[p].pop_front();
+    end else if (opcode == `KAY_OP_RESULT && is_child(
+            mon_header[p][`KAY_HDR_GROUP], mon_header[p][`KAY_HDR_RANK]
+        )) begin
+      // Results and replays to children, in work order and ascending rank
+      if (child_q[p].size() == 0) begin
+        fail({where, ": result to a child not expected"});
+        return;
+      end
+      want = child_q[p].pop_front();
+      if (want.replay) seen_replay[p]++;
+      else seen_result[p]++;
+    end else begin
+      // Member results and abort NACKs, in work order and ascending rank
+      if (expect_q[p].size() == 0) begin
+        fail({where, ": packet not expected"});
+        return;
+      end
+      want = expect_q[p].pop_front();
+      if (opcode == `KAY_OP_RESULT) seen_result[p]++;
+    end
     if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
         || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
-        || mon_header[p][`KAY_HDR_RANK] != want.rank) begin
+        || mon_header[p][`KAY_HDR_RANK] != want.rank || epoch != want.epoch) begin
       fail($sformatf(
-           "%s: expected opcode %0d group %0d chunk %04h rank %0d",
+           "%s epoch %0d: expected opcode %0d group %0d chunk %04h rank %0d epoch %0d",
            where,
+           epoch,
            want.opcode,
            want.group,
            want.chunk,
-           want.rank
+           want.rank,
+           want.epoch
            ));
       return;
     end
@@ -948,25 +1261,62 @@ module tb_egress;
       return;
     end
 
-    seen_result[p]++;
-    if (mon_user[p]) seen_flagged[p]++;
+    if (opcode == `KAY_OP_RESULT && (flags[`KAY_FLAG_ECC_ERROR] || mon_user[p])) begin
+      seen_flagged[p]++;
+    end
     if (fmt != want.fmt || count != want.count) begin
       fail($sformatf(
            "%s: format %0d count %0d, expected %0d and %0d", where, fmt, count, want.fmt, want.count
            ));
       return;
     end
-    if (flags[0] != want.sat || flags[7:2] != 0) begin
-      fail($sformatf("%s: flags %02h, saturated expected %0d", where, flags, want.sat));
-    end
 
-    // The first packet of a copy may leave before the error is found, its
-    // last beat still carries tuser.
-    if (want.ecc ? (!flags[1] && !want.first) : flags[1]) begin
-      fail($sformatf("%s: ecc flag %0d, expected %0d", where, flags[1], want.ecc));
-    end
-    if (mon_user[p] != want.ecc) begin
-      fail($sformatf("%s: tuser on the last beat %0d, expected %0d", where, mon_user[p], want.ecc));
+    // Flags other than the copy's error are fixed. A copy's error shows as
+    // follows. To a member: tuser on the last beat, and the flag unless the
+    // header of the copy's first packet left before the error was found. To
+    // a child: the flag without tuser, or for the copy's first packet tuser
+    // without the flag. To the parent: tuser, and no flag.
+    begin
+      bit [7:0] fixed;
+      bit flag;
+      fixed = flags;
+      fixed[`KAY_FLAG_ECC_ERROR] = want.flags[`KAY_FLAG_ECC_ERROR];
+      flag = flags[`KAY_FLAG_ECC_ERROR];
+      if (fixed != want.flags) begin
+        fail($sformatf("%s: flags %02h, expected %02h besides ecc_error", where, flags, want.flags
+             ));
+      end
+      if (!want.ecc) begin
+        if (flag != want.flags[`KAY_FLAG_ECC_ERROR] || mon_user[p]) begin
+          fail($sformatf("%s: ecc flag %0d tuser %0d without a copy error", where, flag, mon_user[p]
+               ));
+        end
+      end else if (opcode == `KAY_OP_CONTRIB) begin
+        if (flag || !mon_user[p]) begin
+          fail($sformatf("%s: partial with ecc flag %0d tuser %0d", where, flag, mon_user[p]));
+        end
+      end else if (want.child) begin
+        if (want.first ? !(flag || mon_user[p]) || (mon_user[p] && !want.flags[1] && flag) :
+            !flag || mon_user[p]) begin
+          fail($sformatf(
+               "%s: child result with ecc flag %0d tuser %0d, first %0d",
+               where,
+               flag,
+               mon_user[p],
+               want.first
+               ));
+        end
+      end else begin
+        if (!mon_user[p] || (!flag && !want.first)) begin
+          fail($sformatf(
+               "%s: member result with ecc flag %0d tuser %0d, first %0d",
+               where,
+               flag,
+               mon_user[p],
+               want.first
+               ));
+        end
+      end
     end
 
     // Payload beats, last keep and elements
@@ -993,7 +1343,7 @@ module tb_egress;
         if (element == want.skip) continue;
         got = '0;
         for (int b = 0; b < bytes; b++) got[8*b+:8] = mon_bytes[p][element*bytes+b];
-        code = all_codes[ds_base[want.ds]+element];
+        code = want.wide ? all_wide[ds_base[want.ds]+element] : all_codes[ds_base[want.ds]+element];
         if (got != code) begin
           fail($sformatf(
                "%s: element %0d is %h, expected %h (fp32 %h, format %0d scale %0d)",
@@ -1003,7 +1353,7 @@ module tb_egress;
                code,
                all_values[ds_base[want.ds]+element],
                want.fmt,
-               ds_scale[want.ds]
+               want.wide ? 0 : ds_scale[want.ds]
                ));
           return;
         end
@@ -1023,8 +1373,8 @@ module tb_egress;
             // Header beat
             if (mon_first_header[p] < 0) mon_first_header[p] = cycle;
             if (keep != '1) fail($sformatf("port %0d: header tkeep %h", p, keep));
-            if (data[DATA_W-1:64] != '0) fail($sformatf("port %0d: header upper bits set", p));
-            mon_header[p] = data[63:0];
+            if (data[DATA_W-1:72] != '0) fail($sformatf("port %0d: header upper bits set", p));
+            mon_header[p] = data[71:0];
             mon_beats[p]  = 0;
             mon_user[p]   = 1'b0;
             mon_bytes[p].delete();
@@ -1055,10 +1405,11 @@ module tb_egress;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < PORTS; p++) begin
-        if (ev_result_sent[p] + ev_abort_sent[p] + ev_nack_sent[p] > 1) begin
+        if (ev_result_sent[p] + ev_abort_sent[p] + ev_nack_sent[p] + ev_partial_sent[p] +
+            ev_ack_sent[p] + ev_status_sent[p] + ev_replay_sent[p] > 1) begin
           fail($sformatf("port %0d: two send events in one cycle", p));
         end
-        if (ev_ecc_flagged[p] && !ev_result_sent[p])
+        if (ev_ecc_flagged[p] && !ev_result_sent[p] && !ev_replay_sent[p])
           fail($sformatf("port %0d: ecc event alone", p));
         if (ecc_corr[p]) seen_corr[p]++;
         if (ecc_uncorr[p]) seen_uncorr[p]++;
@@ -1070,6 +1421,15 @@ module tb_egress;
             fail($sformatf("port %0d: copy taken for slot %0d that owes none", p, s));
           end else begin
             slot_pending[s][p] = 1'b0;
+            if (copy_taken_ecc[p] != slot_ecc[s]) begin
+              fail($sformatf(
+                   "port %0d: copy of slot %0d taken with ecc %0d, expected %0d",
+                   p,
+                   s,
+                   copy_taken_ecc[p],
+                   slot_ecc[s]
+                   ));
+            end
           end
         end
       end
@@ -1081,9 +1441,15 @@ module tb_egress;
           fail($sformatf("copied report for slot %0d not in use", s));
         end else begin
           if (slot_pending[s] != '0) begin
-            fail($sformatf("slot %0d reported copied before ports %b took their copy", s,
-                           slot_pending[s]));
+            fail($sformatf(
+                 "slot %0d reported copied before ports %b took their copy", s, slot_pending[s]));
           end
+          if (copied_ecc != slot_ecc[s]) begin
+            fail($sformatf(
+                 "slot %0d reported copied with ecc %0d, expected %0d", s, copied_ecc, slot_ecc[s]
+                 ));
+          end
+          if (copied_ecc) copied_ecc_seen++;
           slot_busy[s] = 1'b0;
           slots_in_use--;
         end
@@ -1091,14 +1457,22 @@ module tb_egress;
     end
   end
 
-  int ev_result_count[PORTS];
-  int ev_abort_count [PORTS];
-  int ev_nack_count  [PORTS];
-  int ev_ecc_count   [PORTS];
+  int ev_result_count [PORTS];
+  int ev_abort_count  [PORTS];
+  int ev_nack_count   [PORTS];
+  int ev_ecc_count    [PORTS];
+  int ev_partial_count[PORTS];
+  int ev_ack_count    [PORTS];
+  int ev_status_count [PORTS];
+  int ev_replay_count [PORTS];
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
       if (!rst_n) continue;
+      ev_partial_count[p] += ev_partial_sent[p];
+      ev_ack_count[p] += ev_ack_sent[p];
+      ev_status_count[p] += ev_status_sent[p];
+      ev_replay_count[p] += ev_replay_sent[p];
       ev_result_count[p] += ev_result_sent[p];
       ev_abort_count[p] += ev_abort_sent[p];
       ev_nack_count[p] += ev_nack_sent[p];
@@ -1133,6 +1507,7 @@ module tb_egress;
   function automatic bit traffic_left();
     for (int p = 0; p < PORTS; p++) begin
       if (expect_q[p].size() != 0 || nack_q[p].size() != 0 || busy_q[p].size() != 0 ||
+          child_q[p].size() != 0 || partial_q[p].size() != 0 || status_q[p].size() != 0 ||
           mon_inside[p])
         return 1'b1;
     end
@@ -1148,14 +1523,18 @@ module tb_egress;
     end
     if (traffic_left()) begin
       for (int p = 0; p < PORTS; p++) begin
-        if (expect_q[p].size() != 0 || nack_q[p].size() != 0 || busy_q[p].size() != 0) begin
+        if (expect_q[p].size() != 0 || nack_q[p].size() != 0 || busy_q[p].size() != 0 ||
+            child_q[p].size() != 0 || partial_q[p].size() != 0 || status_q[p].size() != 0) begin
           fail($sformatf(
-               "%s: port %0d still owes %0d packets, %0d NACKs and %0d all-chunks NACKs",
+               "%s: port %0d still owes %0d+%0d+%0d packets, %0d replies, %0d all-chunks, %0d status",
                step,
                p,
                expect_q[p].size(),
+               child_q[p].size(),
+               partial_q[p].size(),
                nack_q[p].size(),
-               busy_q[p].size()
+               busy_q[p].size(),
+               status_q[p].size()
                ));
         end
       end
@@ -1242,17 +1621,19 @@ module tb_egress;
 
     // Random traffic with backpressure, NACKs, aborts and ECC errors
     begin
-      nack_rate      = 6;
-      defer_pct      = 20;
+      nack_rate = 6;
+      defer_pct = 20;
       for (int p = 0; p < PORTS; p++) ready_pct[p] = 40 + $urandom_range(60);
       for (int chunk = 0; chunk < RANDOM_CHUNKS; chunk++) begin
         int g;
         int ds;
         int err_mode;
-        bit kind;
+        int kind;
         g    = $urandom_range(GROUPS_USED - 1);
         ds   = $urandom_range(ds_count.size() - 1);
         kind = ($urandom_range(9) == 0) ? `KAY_WORK_ABORT : `KAY_WORK_RESULT;
+        if (g == G_LEAF && $urandom_range(1)) kind = `KAY_WORK_PARTIAL;
+        if (g == G_TREE && $urandom_range(2) == 0) kind = `KAY_WORK_REPLAY;
         case ($urandom_range(
             9
         ))
@@ -1261,7 +1642,7 @@ module tb_egress;
           2: err_mode = ERR_BOTH;
           default: err_mode = ERR_NONE;
         endcase
-        send_chunk(kind, g, ds, err_mode);
+        send_chunk(kind, g, ds, err_mode, $urandom, (g >= G_TREE) && $urandom_range(7) == 0);
         if ($urandom_range(3) == 0) repeat ($urandom_range(40)) @(posedge clk);
       end
       drain("random");
@@ -1349,6 +1730,144 @@ module tb_egress;
       $display("collisions: %0d refusals met a serve of their mark", collisions - prior);
     end
 
+    // Every new kind once without and once with an uncorrectable error, on a
+    // root with children (a port with a child alone, a port with a member
+    // and a child) and on a leaf; then status packets and acknowledgements
+    begin
+      bit [MM-1:0] some_children;
+      set_ready(100);
+      for (int err = 0; err < 2; err++) begin
+        int mode;
+        mode = err ? ERR_DOUBLE : ERR_NONE;
+        send_chunk(`KAY_WORK_RESULT, G_TREE, 4 + err, mode);
+        send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 6 + err, mode);
+        send_chunk(`KAY_WORK_REPLAY, G_TREE, 8 + err, mode);
+        send_chunk(`KAY_WORK_RESULT, G_LEAF, 10 + err, mode, '1, 1'b1);
+        send_chunk(`KAY_WORK_ABORT, G_TREE, 0, ERR_NONE);
+        drain("new kinds");
+      end
+
+      // A replay to one child only, and to none on any port
+      some_children = '0;
+      some_children[3] = 1'b1;
+      send_chunk(`KAY_WORK_REPLAY, G_TREE, 12, ERR_NONE, some_children);
+      send_chunk(`KAY_WORK_REPLAY, G_TREE, 13, ERR_NONE, '0);
+      drain("replay subsets");
+
+      send_status(G_TREE, 8'h1B);
+      send_status(G_ALL, 8'h08);
+      drain("status");
+
+      // Acknowledgements of accepted results and again, beside NACKs; an
+      // accepted contribution and an uncredited result get no reply
+      for (int n = 0; n < 4; n++) begin
+        decide(n % PORTS, `KAY_RSN_ACCEPTED, 1'b1, `KAY_OP_RESULT);
+        decide(n % PORTS, `KAY_RSN_REACK, 1'b1, `KAY_OP_RESULT);
+        decide(n % PORTS, `KAY_RSN_BUSY);
+        decide(n % PORTS, `KAY_RSN_ACCEPTED, 1'b1, `KAY_OP_CONTRIB);
+        decide(n % PORTS, `KAY_RSN_ACCEPTED, 1'b0, `KAY_OP_RESULT);
+        decide(n % PORTS, `KAY_RSN_REACK, 1'b0, `KAY_OP_RESULT);
+      end
+      drain("acknowledgements");
+      $display("new kinds: %0d copied reports with an error", copied_ecc_seen);
+      if (copied_ecc_seen == 0) fail("no copied report carried an error");
+    end
+
+    // Port 0 held with results of its own waiting beyond the depth of the
+    // egress queues. Results of a group without members on port 0 go on at
+    // full rate on the other ports, refusals mark their groups, a LOAD clears
+    // its group's marks, and status packets wait on port 0 only.
+    begin
+      int stuck;
+      int open_first[PORTS];
+      int open_last[PORTS];
+      int open_beats[PORTS];
+      int held;
+      int open_chunks;
+      int prior_clears;
+      set_ready(100);
+      ready_pct[0] = 0;
+      repeat (4) @(posedge clk);
+      held  = packets_done[0];
+      stuck = (SLOTS / 2 < 12) ? SLOTS / 2 : 12;
+      for (int n = 0; n < stuck; n++) send_chunk(`KAY_WORK_RESULT, G_PORT0, n % 4, ERR_NONE);
+
+      // Other ports at line rate
+      open_chunks = 24;
+      for (int p = 0; p < PORTS; p++) begin
+        open_first[p] = -1;
+        open_beats[p] = 0;
+      end
+      fork
+        begin
+          for (int n = 0; n < open_chunks; n++)
+          send_chunk(`KAY_WORK_RESULT, G_NOT0, n % 4, ERR_NONE);
+        end
+        begin
+          bit busy;
+          busy = 1'b1;
+          while (busy) begin
+            @(posedge clk);
+            busy = 1'b0;
+            for (int p = 1; p < PORTS; p++) begin
+              if (m_axis_tvalid[p] && m_axis_tready[p]) begin
+                if (open_first[p] < 0) open_first[p] = cycle;
+                open_last[p] = cycle;
+                open_beats[p]++;
+              end
+              if (expect_q[p].size() != 0 || mon_inside[p]) busy = 1'b1;
+            end
+            if (rep_q.size() != 0) busy = 1'b1;
+          end
+        end
+      join
+      for (int p = 1; p < PORTS; p++) begin
+        real rate;
+        if (open_first[p] < 0) continue;
+        rate = real'(open_beats[p]) / real'(open_last[p] - open_first[p] + 1);
+        $display("held port 0: port %0d sent %0d beats at %0.3f beats per cycle", p, open_beats[p],
+                 rate);
+        if (`KAY_ROWS_MAX % PORTS == 0 && rate < 0.95) begin
+          fail($sformatf("port %0d: %0.3f beats per cycle while port 0 is held", p, rate));
+        end
+      end
+      $display("held port 0: longest completion request wait %0d cycles", rep_wait_longest);
+      if (rep_wait_longest > 2) begin
+        fail($sformatf("completion request waited %0d cycles", rep_wait_longest));
+      end
+
+      // Marks on the held port, then a LOAD of one marked group
+      prior_clears = load_clears;
+      defer(0, G_ALL, `KAY_RSN_BUSY);
+      defer(0, G_RAND1, `KAY_RSN_DRAINING);
+      defer(0, G_TREE, `KAY_RSN_BUSY);
+      defer(0, G_LEAF, `KAY_RSN_BUSY);
+      repeat (20) @(posedge clk);
+      load_group(G_TREE);
+      load_group(G_LEAF);
+      repeat (4) @(posedge clk);
+      if (load_clears == prior_clears) fail("no mark was pending at the LOAD");
+      $display("held port 0: %0d marks cleared by LOAD", load_clears - prior_clears);
+
+      // Status packets leave on the open ports and wait on port 0
+      send_status(G_ALL, 8'h09);
+      send_status(G_RAND2, 8'h12);
+      repeat (200) @(posedge clk);
+      for (int p = 1; p < PORTS; p++) begin
+        if (status_q[p].size() != 0) fail($sformatf("port %0d: status packets held back", p));
+      end
+      if (status_q[0].size() == 0) fail("port 0 owes no status packet while held");
+      if (!status_pending[group_id[G_ALL]] && status_q[0].size() != 0) begin
+        // The item may sit in the egress, but it must not be sent
+        $display("held port 0: status item of group %0d handed to the egress", group_id[G_ALL]);
+      end
+      if (packets_done[0] != held) fail("port 0 sent while held");
+
+      ready_pct[0] = 100;
+      drain("held port at full rate");
+      if (status_pending != '0) fail("status still pending after every status packet left");
+    end
+
     // Totals
     repeat (10) @(posedge clk);
     for (int p = 0; p < PORTS; p++) begin
@@ -1372,7 +1891,7 @@ module tb_egress;
       end
       if (seen_nack[p] != expect_nack[p] || seen_all_chunks[p] != expect_all_chunks[p]
           || ev_nack_count[p] != expect_nack[p] + expect_all_chunks[p]
-          || seen_credit[p] != expect_nack[p]) begin
+          || seen_credit[p] != expect_nack[p] + expect_ack[p]) begin
         fail($sformatf(
              "port %0d: %0d+%0d NACKs seen, %0d events, %0d credits, %0d+%0d expected",
              p,
@@ -1382,6 +1901,30 @@ module tb_egress;
              seen_credit[p],
              expect_nack[p],
              expect_all_chunks[p]
+             ));
+      end
+      if (seen_ack[p] != expect_ack[p] || ev_ack_count[p] != expect_ack[p] ||
+          seen_replay[p] != expect_replay[p] || ev_replay_count[p] != expect_replay[p] ||
+          seen_partial[p] != expect_partial[p] || ev_partial_count[p] != expect_partial[p] ||
+          seen_status[p] != expect_status[p] || ev_status_count[p] != expect_status[p]) begin
+        fail($sformatf(
+             {
+               "port %0d: seen, events and expected: acknowledgements %0d %0d %0d, ",
+               "replays %0d %0d %0d, partials %0d %0d %0d, status %0d %0d %0d"
+             },
+             p,
+             seen_ack[p],
+             ev_ack_count[p],
+             expect_ack[p],
+             seen_replay[p],
+             ev_replay_count[p],
+             expect_replay[p],
+             seen_partial[p],
+             ev_partial_count[p],
+             expect_partial[p],
+             seen_status[p],
+             ev_status_count[p],
+             expect_status[p]
              ));
       end
       if (seen_copies[p] != expect_copies[p]) begin
@@ -1413,7 +1956,10 @@ module tb_egress;
     $display("%0d refusals without a credit, %0d marks served, %0d on a port without members",
              defers_sent, serves, empty_serves);
 
-    $display("%0d chunks, %0d frees, results per port %p", reps_sent, frees_seen, seen_result);
+    $display("%0d chunks, %0d copied reports, results per port %p", reps_sent, frees_seen,
+             seen_result);
+    $display("replays %p, partials %p, status %p, acknowledgements %p", seen_replay, seen_partial,
+             seen_status, seen_ack);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
