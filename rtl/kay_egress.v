@@ -72,6 +72,7 @@ module kay_egress #(
     output wire                     ev_ack_sent,
     output wire                     ev_status_sent,
     output wire                     ev_replay_sent,
+    output wire                     status_done,
     output wire                     ecc_corr,
     output wire                     ecc_uncorr
 );
@@ -582,7 +583,8 @@ module kay_egress #(
       .ev_partial_sent(ev_partial_sent),
       .ev_ack_sent    (ev_ack_sent),
       .ev_status_sent (ev_status_sent),
-      .ev_replay_sent (ev_replay_sent)
+      .ev_replay_sent (ev_replay_sent),
+      .status_done    (status_done)
   );
 
 endmodule

@@ -67,7 +67,8 @@ module kay_egress_sender #(
     output wire                    ev_partial_sent,
     output wire                    ev_ack_sent,
     output wire                    ev_status_sent,
-    output wire                    ev_replay_sent
+    output wire                    ev_replay_sent,
+    output wire                    status_done
 );
 
   localparam MM = MAX_MEMBERS;
@@ -94,7 +95,8 @@ module kay_egress_sender #(
   localparam [EVENT_W-1:0] EVENT_STATUS = 3'd6;
   localparam [EVENT_W-1:0] EVENT_REPLAY = 3'd7;
 
-  // Beat, keep, last, user, event, flagged event and credit
+  // Beat, keep, last, user, event, mark and credit. The mark flags a result
+  // with the ecc_error flag or tuser, or the last packet of a status job.
   localparam OUT_W = DATA_W + LANES + 1 + 1 + EVENT_W + 1 + 1;
 
   // ==========================================================================
@@ -317,6 +319,7 @@ module kay_egress_sender #(
   wire send_any = send_payload || send_nack || send_header;
   wire send_direct = (send_nack || send_header) && !stage_valid_reg;
   wire header_last = send_nack || (send_header && job_header_only);
+  wire status_last = header_job_done && (job_event == EVENT_STATUS);
   reg [EVENT_W-1:0] header_event;
 
   always @(*) begin
@@ -346,7 +349,7 @@ module kay_egress_sender #(
       stage_user_reg    <= payload_last && last_user;
       stage_keep_reg    <= payload_last ? last_bytes_reg : FULL_KEEP;
       stage_event_reg   <= payload_last ? job_event : header_event;
-      stage_flagged_reg <= payload_last && last_flagged;
+      stage_flagged_reg <= (payload_last && last_flagged) || status_last;
       stage_credit_reg  <= send_nack;
     end
   end
@@ -379,7 +382,7 @@ module kay_egress_sender #(
     end else begin
       out_beat = {
         send_nack,
-        1'b0,
+        status_last,
         header_event,
         1'b0,
         header_last,
@@ -436,19 +439,22 @@ module kay_egress_sender #(
 
   reg  [EVENT_W-1:0] event_reg;
   reg                ev_ecc_reg;
+  reg                status_done_reg;
   reg                credit_reg;
 
   wire               sent = m_axis_tvalid && m_axis_tready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      event_reg  <= EVENT_NONE;
-      ev_ecc_reg <= 1'b0;
-      credit_reg <= 1'b0;
+      event_reg       <= EVENT_NONE;
+      ev_ecc_reg      <= 1'b0;
+      status_done_reg <= 1'b0;
+      credit_reg      <= 1'b0;
     end else begin
-      event_reg  <= sent ? out_event : EVENT_NONE;
-      ev_ecc_reg <= sent && out_flagged;
-      credit_reg <= sent && out_credit;
+      event_reg       <= sent ? out_event : EVENT_NONE;
+      ev_ecc_reg      <= sent && out_flagged && (out_event != EVENT_STATUS);
+      status_done_reg <= sent && out_flagged && (out_event == EVENT_STATUS);
+      credit_reg      <= sent && out_credit;
     end
   end
 
@@ -460,6 +466,7 @@ module kay_egress_sender #(
   assign ev_status_sent  = (event_reg == EVENT_STATUS);
   assign ev_replay_sent  = (event_reg == EVENT_REPLAY);
   assign ev_ecc_flagged  = ev_ecc_reg;
+  assign status_done     = status_done_reg;
 
   // A NACK credit comes back only when its reply has left on the stream
   assign credit_egress   = credit_reg;

@@ -46,6 +46,7 @@ module kay_replicator #(
     input  wire [      `KAY_GROUP_W-1:0] status_group,
     input  wire [                   7:0] status_flags,
     output wire [       `KAY_GROUPS-1:0] status_pending,
+    input  wire [             PORTS-1:0] status_done,
     input  wire                          dec_valid,
     input  wire [       `KAY_PORT_W-1:0] dec_port,
     input  wire [     `KAY_REASON_W-1:0] dec_outcome,
@@ -88,8 +89,6 @@ module kay_replicator #(
   localparam COMMON_W = KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2 +
   `KAY_SCALE_W
   + 1 + 8 + TREE_W;
-  localparam KIND_LSB = COMMON_W - KIND_W;
-  localparam GROUP_LSB = KIND_LSB - GROUP_W;
 
   localparam [KIND_W-1:0] KIND_RESULT = `KAY_WORK_RESULT;
   localparam [KIND_W-1:0] KIND_ABORT = `KAY_WORK_ABORT;
@@ -293,34 +292,50 @@ module kay_replicator #(
   end
 
   kay_work_marks #(
-      .PORTS(PORTS)
+      .PORTS         (PORTS),
+      .CLEAR_ON_SERVE(1)
   ) u_busy_marks (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .set_valid  (defer_port),
-      .set_group  (dec_group),
-      .clear_valid(rep_wr_valid),
-      .clear_group(rep_wr_group),
-      .serve      (serve_busy),
-      .marks      (busy_marks),
-      .cand_ready (busy_cand),
-      .cand_group (busy_cand_group)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .set_valid    (defer_port),
+      .set_group    (dec_group),
+      .clear_valid  (rep_wr_valid),
+      .clear_group  (rep_wr_group),
+      .serve        (serve_busy),
+      .release_valid({PORTS{1'b0}}),
+      .release_group({(PORTS * GROUP_W) {1'b0}}),
+      .marks        (busy_marks),
+      .cand_ready   (busy_cand),
+      .cand_group   (busy_cand_group)
   );
 
+  // A status mark stays set until the egress reports its last packet sent,
+  // so status_pending covers packets still waiting in the egress. Each port
+  // has one status item in flight at a time.
+  reg  [        PORTS-1:0] status_lock_reg;
+  reg  [PORTS*GROUP_W-1:0] status_lock_group_reg;
+  wire [        PORTS-1:0] status_release;
+  wire [        PORTS-1:0] status_cand_open;
+
   kay_work_marks #(
-      .PORTS(PORTS)
+      .PORTS         (PORTS),
+      .CLEAR_ON_SERVE(0)
   ) u_status_marks (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .set_valid  (status_targets & {PORTS{status_valid}}),
-      .set_group  (status_group),
-      .clear_valid(1'b0),
-      .clear_group({GROUP_W{1'b0}}),
-      .serve      (serve_status),
-      .marks      (status_marks),
-      .cand_ready (status_cand),
-      .cand_group (status_cand_group)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .set_valid    (status_targets & {PORTS{status_valid}}),
+      .set_group    (status_group),
+      .clear_valid  (1'b0),
+      .clear_group  ({GROUP_W{1'b0}}),
+      .serve        (serve_status),
+      .release_valid(status_release),
+      .release_group(status_lock_group_reg),
+      .marks        (status_marks),
+      .cand_ready   (status_cand_open),
+      .cand_group   (status_cand_group)
   );
+
+  assign status_cand = status_cand_open & ~status_lock_reg;
 
   // ==========================================================================
   // Mark serving
@@ -331,7 +346,6 @@ module kay_replicator #(
   // with both kinds of mark waiting, busy and status serves alternate.
 
   wire [PORTS-1:0] group_held;
-  wire [PORTS*COMMON_W-1:0] group_held_common;
   reg group_turn_reg;
   reg [PORTS-1:0] prefer_status_reg;
   reg serve_valid_reg;
@@ -426,6 +440,26 @@ module kay_replicator #(
     end
   end
 
+  // A status serve that finds no member on its port releases at once
+  assign status_release = status_done
+      | ({PORTS{serve_valid_reg && serve_status_reg}} & serve_port_reg & ~group_load);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_lock_reg <= {PORTS{1'b0}};
+    end else begin
+      status_lock_reg <= (status_lock_reg | serve_status) & ~status_release;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (port = 0; port < PORTS; port = port + 1) begin
+      if (serve_status[port]) begin
+        status_lock_group_reg[port*GROUP_W+:GROUP_W] <= group_pick;
+      end
+    end
+  end
+
   // ==========================================================================
   // Work queues
   // ==========================================================================
@@ -448,27 +482,26 @@ module kay_replicator #(
           .MAX_MEMBERS(MAX_MEMBERS),
           .COMMON_W   (COMMON_W)
       ) u_port (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .push_valid       (push_valid[p]),
-          .push_slot        (stage_slot_reg),
-          .push_common      (stage_common),
-          .push_members     (push_members[p*MM+:MM]),
-          .push_children    (push_children[p*MM+:MM]),
-          .fetch_slot       (fetch_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
-          .fetch_common     (fetch_common[p*COMMON_W+:COMMON_W]),
-          .group_load       (group_load[p]),
-          .group_common     (serve_common),
-          .group_members    (group_members[p*MM+:MM]),
-          .group_held       (group_held[p]),
-          .group_held_common(group_held_common[p*COMMON_W+:COMMON_W]),
-          .work_valid       (work_valid[p]),
-          .work_ready       (work_ready[p]),
-          .work_slot        (work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
-          .work_common      (work_common[p*COMMON_W+:COMMON_W]),
-          .work_members     (work_members[p*MM+:MM]),
-          .work_children    (work_children[p*MM+:MM]),
-          .queue_level      (queue_level[p*LEVEL_W+:LEVEL_W])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .push_valid   (push_valid[p]),
+          .push_slot    (stage_slot_reg),
+          .push_common  (stage_common),
+          .push_members (push_members[p*MM+:MM]),
+          .push_children(push_children[p*MM+:MM]),
+          .fetch_slot   (fetch_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
+          .fetch_common (fetch_common[p*COMMON_W+:COMMON_W]),
+          .group_load   (group_load[p]),
+          .group_common (serve_common),
+          .group_members(group_members[p*MM+:MM]),
+          .group_held   (group_held[p]),
+          .work_valid   (work_valid[p]),
+          .work_ready   (work_ready[p]),
+          .work_slot    (work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
+          .work_common  (work_common[p*COMMON_W+:COMMON_W]),
+          .work_members (work_members[p*MM+:MM]),
+          .work_children(work_children[p*MM+:MM]),
+          .queue_level  (queue_level[p*LEVEL_W+:LEVEL_W])
       );
 
       assign {
@@ -490,29 +523,6 @@ module kay_replicator #(
   // ==========================================================================
   // Status pending
   // ==========================================================================
-  // A served status item shows as pending until the egress takes it.
-
-  reg [GROUPS-1:0] status_flight;
-
-  always @(*) begin
-    status_flight = {GROUPS{1'b0}};
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      if (serve_valid_reg && serve_status_reg && (serve_group_reg == group[GROUP_W-1:0])) begin
-        status_flight[group] = 1'b1;
-      end
-      for (port = 0; port < PORTS; port = port + 1) begin
-        if (group_held[port]
-            && (group_held_common[port*COMMON_W+KIND_LSB+:KIND_W] == KIND_STATUS)
-            && (group_held_common[port*COMMON_W+GROUP_LSB+:GROUP_W] == group[GROUP_W-1:0])) begin
-          status_flight[group] = 1'b1;
-        end
-        if (work_valid[port] && (work_kind[port*KIND_W+:KIND_W] == KIND_STATUS)
-            && (work_group[port*GROUP_W+:GROUP_W] == group[GROUP_W-1:0])) begin
-          status_flight[group] = 1'b1;
-        end
-      end
-    end
-  end
 
   reg [GROUPS-1:0] status_marked;
 
@@ -523,7 +533,7 @@ module kay_replicator #(
     end
   end
 
-  assign status_pending = status_marked | status_flight;
+  assign status_pending = status_marked;
 
   // ==========================================================================
   // Per-slot copy tracking

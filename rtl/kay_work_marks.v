@@ -8,7 +8,8 @@
 `include "kay_defs.vh"
 
 module kay_work_marks #(
-    parameter PORTS = 8
+    parameter PORTS          = 8,
+    parameter CLEAR_ON_SERVE = 1
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -17,6 +18,11 @@ module kay_work_marks #(
     input  wire                          clear_valid,
     input  wire [      `KAY_GROUP_W-1:0] clear_group,
     input  wire [             PORTS-1:0] serve,
+    // Unused where marks clear on serve
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             PORTS-1:0] release_valid,
+    input  wire [PORTS*`KAY_GROUP_W-1:0] release_group,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [ PORTS*`KAY_GROUPS-1:0] marks,
     output wire [             PORTS-1:0] cand_ready,
     output wire [PORTS*`KAY_GROUP_W-1:0] cand_group
@@ -77,8 +83,13 @@ module kay_work_marks #(
       genvar b;
       for (b = 0; b < GROUPS; b = b + 1) begin : g_bit
         localparam [31:0] BIT_VALUE = b;
-        assign mark_set[m*GROUPS+b]   = set_valid[m] && set_hot[b];
-        assign mark_clear[m*GROUPS+b] = serve[m] && (group_now == BIT_VALUE[GROUP_W-1:0]);
+        assign mark_set[m*GROUPS+b] = set_valid[m] && set_hot[b];
+        if (CLEAR_ON_SERVE != 0) begin : g_serve
+          assign mark_clear[m*GROUPS+b] = serve[m] && (group_now == BIT_VALUE[GROUP_W-1:0]);
+        end else begin : g_release
+          assign mark_clear[m*GROUPS+b] = release_valid[m]
+              && (release_group[m*GROUP_W+:GROUP_W] == BIT_VALUE[GROUP_W-1:0]);
+        end
       end
 
       // First mark at or after the pointer, two-level search

@@ -29,7 +29,6 @@ module kay_work_port #(
     input  wire [   COMMON_W-1:0] group_common,
     input  wire [MAX_MEMBERS-1:0] group_members,
     output wire                   group_held,
-    output wire [   COMMON_W-1:0] group_held_common,
     // Work item to the egress
     output wire                   work_valid,
     input  wire                   work_ready,
@@ -150,9 +149,8 @@ module kay_work_port #(
     end
   end
 
-  assign fetch_slot        = fetch_slot_reg;
-  assign group_held        = group_valid_reg;
-  assign group_held_common = group_common_reg;
+  assign fetch_slot = fetch_slot_reg;
+  assign group_held = group_valid_reg;
 
   // ==========================================================================
   // Work item register

@@ -27,6 +27,8 @@ module kay_replicator_checker #(
     input logic [      `KAY_GROUP_W-1:0] status_group,
     input logic [       `KAY_GROUPS-1:0] status_pending,
     input logic [             PORTS-1:0] status_targets,
+    input logic [             PORTS-1:0] status_done,
+    input logic [             PORTS-1:0] status_lock_reg,
     input logic                          dec_valid,
     input logic [       `KAY_PORT_W-1:0] dec_port,
     input logic [      `KAY_GROUP_W-1:0] dec_group,
@@ -146,6 +148,11 @@ module kay_replicator_checker #(
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     wire [`KAY_WORK_W-1:0] kind = work_kind[p*`KAY_WORK_W+:`KAY_WORK_W];
+
+    // A status item is released once, after its serve
+    a_status_done_locked :
+    assert property (status_done[p] |-> status_lock_reg[p])
+    else $error("%m: port %0d reported a status item it was not given", p);
 
     a_group_load_free :
     assert property (group_load[p] |-> !group_held[p])

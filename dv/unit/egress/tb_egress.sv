@@ -133,6 +133,7 @@ module tb_egress;
   wire  [             PORTS-1:0] ev_ack_sent;
   wire  [             PORTS-1:0] ev_status_sent;
   wire  [             PORTS-1:0] ev_replay_sent;
+  wire  [             PORTS-1:0] status_done;
   wire  [             PORTS-1:0] ecc_corr;
   wire  [             PORTS-1:0] ecc_uncorr;
 
@@ -175,6 +176,7 @@ module tb_egress;
       .status_group       (status_group),
       .status_flags       (status_flags),
       .status_pending     (status_pending),
+      .status_done        (status_done),
       .dec_valid          (dec_valid),
       .dec_port           (dec_port),
       .dec_outcome        (dec_outcome),
@@ -277,6 +279,7 @@ module tb_egress;
         .ev_ack_sent      (ev_ack_sent[port]),
         .ev_status_sent   (ev_status_sent[port]),
         .ev_replay_sent   (ev_replay_sent[port]),
+        .status_done      (status_done[port]),
         .ecc_corr         (ecc_corr[port]),
         .ecc_uncorr       (ecc_uncorr[port])
     );
@@ -1050,6 +1053,7 @@ module tb_egress;
         status_q[p].push_back(packet);
         expect_status[p]++;
         status_left[group_id[g]]++;
+        status_request_cycle[group_id[g]] = cycle;
       end
     end
     status_valid <= 1'b1;
@@ -1059,23 +1063,25 @@ module tb_egress;
     status_valid <= 1'b0;
   endtask
 
-  bit status_valid_seen = 1'b0;
-  bit [7:0] status_group_seen;
+  // status_pending follows the packets owed, one cycle after the request
+  // and up to two cycles after the last packet left
+  int status_request_cycle[GROUPS];
+  int status_idle[GROUPS];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (status_valid_seen && status_left[status_group_seen] != 0 &&
-          !status_pending[status_group_seen]) begin
-        fail($sformatf("status request of group %0d not pending", status_group_seen));
-      end
       for (int group = 0; group < GROUPS; group++) begin
-        if (status_pending[group] && status_left[group] == 0) begin
+        if (status_left[group] != 0 && cycle >= status_request_cycle[group] + 2 &&
+            !status_pending[group]) begin
+          fail($sformatf("group %0d owes status packets and is not pending", group));
+        end
+        status_idle[group] = (status_pending[group] && status_left[group] == 0) ?
+            status_idle[group] + 1 : 0;
+        if (status_idle[group] > 2) begin
           fail($sformatf("group %0d pending with no status packet owed", group));
         end
       end
     end
-    status_valid_seen <= status_valid;
-    status_group_seen <= status_group;
   end
 
   // ==========================================================================
@@ -1857,14 +1863,14 @@ module tb_egress;
         if (status_q[p].size() != 0) fail($sformatf("port %0d: status packets held back", p));
       end
       if (status_q[0].size() == 0) fail("port 0 owes no status packet while held");
-      if (!status_pending[group_id[G_ALL]] && status_q[0].size() != 0) begin
-        // The item may sit in the egress, but it must not be sent
-        $display("held port 0: status item of group %0d handed to the egress", group_id[G_ALL]);
+      if (!status_pending[group_id[G_ALL]]) begin
+        fail("status of a group still owed on the held port is not pending");
       end
       if (packets_done[0] != held) fail("port 0 sent while held");
 
       ready_pct[0] = 100;
       drain("held port at full rate");
+      repeat (3) @(posedge clk);
       if (status_pending != '0) fail("status still pending after every status packet left");
     end
 
