@@ -475,7 +475,20 @@ module kay_replicator #(
   genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      assign fetch_common[p*COMMON_W+:COMMON_W] = table_reg[fetch_slot[p*`KAY_SLOT_W+:SLOT_IDX_W]];
+      // Table read through compares, so no slot index reads past SLOTS
+      reg [COMMON_W-1:0] table_word;
+      integer entry;
+
+      always @(*) begin
+        table_word = {COMMON_W{1'b0}};
+        for (entry = 0; entry < SLOTS; entry = entry + 1) begin
+          if (fetch_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] == entry[`KAY_SLOT_W-1:0]) begin
+            table_word = table_word | table_reg[entry];
+          end
+        end
+      end
+
+      assign fetch_common[p*COMMON_W+:COMMON_W] = table_word;
 
       kay_work_port #(
           .SLOTS      (SLOTS),

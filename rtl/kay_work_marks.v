@@ -18,11 +18,8 @@ module kay_work_marks #(
     input  wire                          clear_valid,
     input  wire [      `KAY_GROUP_W-1:0] clear_group,
     input  wire [             PORTS-1:0] serve,
-    // Unused where marks clear on serve
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [             PORTS-1:0] release_valid,
     input  wire [PORTS*`KAY_GROUP_W-1:0] release_group,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [ PORTS*`KAY_GROUPS-1:0] marks,
     output wire [             PORTS-1:0] cand_ready,
     output wire [PORTS*`KAY_GROUP_W-1:0] cand_group
@@ -38,6 +35,8 @@ module kay_work_marks #(
   reg  [PORTS*GROUP_W-1:0] cand_group_reg;
   reg  [PORTS*GROUP_W-1:0] pointer_reg;
   reg  [        PORTS-1:0] served_reg;
+  reg  [        PORTS-1:0] dropped_reg;
+  wire [        PORTS-1:0] dropped;
 
   wire [       GROUPS-1:0] set_hot;
   wire [       GROUPS-1:0] clear_hot;
@@ -78,14 +77,14 @@ module kay_work_marks #(
     for (m = 0; m < PORTS; m = m + 1) begin : g_port
       wire [ GROUPS-1:0] port_marks = mark_reg[m*GROUPS+:GROUPS];
       wire [GROUP_W-1:0] pointer = pointer_reg[m*GROUP_W+:GROUP_W];
-      wire [GROUP_W-1:0] group_now = cand_group_reg[m*GROUP_W+:GROUP_W];
 
       genvar b;
       for (b = 0; b < GROUPS; b = b + 1) begin : g_bit
         localparam [31:0] BIT_VALUE = b;
         assign mark_set[m*GROUPS+b] = set_valid[m] && set_hot[b];
         if (CLEAR_ON_SERVE != 0) begin : g_serve
-          assign mark_clear[m*GROUPS+b] = serve[m] && (group_now == BIT_VALUE[GROUP_W-1:0]);
+          assign mark_clear[m*GROUPS+b] = serve[m]
+              && (cand_group_reg[m*GROUP_W+:GROUP_W] == BIT_VALUE[GROUP_W-1:0]);
         end else begin : g_release
           assign mark_clear[m*GROUPS+b] = release_valid[m]
               && (release_group[m*GROUP_W+:GROUP_W] == BIT_VALUE[GROUP_W-1:0]);
@@ -107,9 +106,12 @@ module kay_work_marks #(
       assign cand_found[m] = |block_any;
       assign cand_index[m*GROUP_W+:GROUP_W] = {high, block_first[high*4+:4]};
 
-      // The candidate lags the marks by a cycle, so it is offered only while
-      // its mark is still set and not in the cycle after its serve.
-      assign cand_ready[m] = cand_valid_reg[m] && !served_reg[m] && port_marks[group_now];
+      // The candidate lags the marks by a cycle, so it is not offered in the
+      // cycle after its serve, or after a clear or release of its group.
+      assign dropped[m] = (clear_valid && (clear_group == cand_index[m*GROUP_W+:GROUP_W]))
+          || (release_valid[m] && (release_group[m*GROUP_W+:GROUP_W]
+          == cand_index[m*GROUP_W+:GROUP_W]));
+      assign cand_ready[m] = cand_valid_reg[m] && !served_reg[m] && !dropped_reg[m];
     end
   endgenerate
 
@@ -124,10 +126,12 @@ module kay_work_marks #(
       cand_valid_reg <= {PORTS{1'b0}};
       pointer_reg    <= {(PORTS * GROUP_W) {1'b0}};
       served_reg     <= {PORTS{1'b0}};
+      dropped_reg    <= {PORTS{1'b0}};
     end else begin
       mark_reg       <= ((mark_reg & ~mark_clear) | mark_set) & ~{PORTS{clear_hot}};
       cand_valid_reg <= cand_found;
       served_reg     <= serve;
+      dropped_reg    <= dropped;
       for (mark_port = 0; mark_port < PORTS; mark_port = mark_port + 1) begin
         if (serve[mark_port]) begin
           pointer_reg[mark_port*GROUP_W+:GROUP_W] <=
