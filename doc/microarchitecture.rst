@@ -340,47 +340,112 @@ The result slice is read through ``rb_rd_en``, ``rb_rd_addr`` and ``rb_rd_data``
 9. Replicator, result crossbar and egress
 =========================================
 
-``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of the per-port member and child masks, written by ``rep_wr_valid``, ``rep_wr_group``, ``rep_wr_port_members`` (PORTS x MAX_MEMBERS) and ``rep_wr_children``.
-For each ``rep_*`` request it queues one work item per port that has members, and sends ``free_*`` to the tracker once every such port has reported ``copy_taken_valid`` with the slot.
-A work item carries ``work_slot``, ``work_kind`` (``KAY_WORK_W`` bits), ``work_group``, ``work_chunk``, ``work_count``, ``work_out_fmt``, ``work_out_scale``, ``work_sat_policy``, ``work_flags``, ``work_members`` and ``work_children``, each PORTS wide, with ``work_valid`` and ``work_ready`` per port.
-The work kinds are listed in the following table.
-``rep_kind`` stays one bit wide and gives the low bit of the work kind.
+9.1 Replicator
+--------------
 
-=========================  =====  ==========================================================
-Kind                       Code   Work
-=========================  =====  ==========================================================
-``KAY_WORK_RESULT``        0      Copy the chunk and send one result packet per member
-``KAY_WORK_ABORT``         1      Send one abort NACK per member
-``KAY_WORK_GROUP_BUSY``    2      Send one all-chunks busy NACK per member
-=========================  =====  ==========================================================
+``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of each group's per-port members, children, parent port, uplink group, uplink rank and epoch, written by ``rep_wr_*`` (``rep_wr_role`` is not needed and is ignored).
+For each ``rep_*`` request it reads the copy once and hands a slot reference to every port that receives the request, as listed in the following table.
 
-The replicator also watches the decision bus through ``dec_valid``, ``dec_port``, ``dec_outcome``, ``dec_group`` and ``dec_credited``.
-A busy or draining decision without a credit sets the mark of its group on its port, one flop for each of the PORTS x 256 pairs.
-Each port keeps a candidate, the first marked group at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
-A candidate becomes a group busy item when its port's work queue holds at most one item and no completion push is under way, and the mark is cleared at the same time.
-A mark set in the cycle it is cleared stays set, so that refusal is answered again.
-The candidate lags the marks by one cycle, so a port waits one cycle after each group busy item.
-A group busy item carries the group and the port's members from the mask copy, and its slot, chunk, count, format, scale, flags and children are zero.
-No item is queued for a port that has no member of the group.
-Group busy items take no part in the slot free bookkeeping.
+=========================  ===========================================  =====================================  =====================================
+Kind                       Ports                                        ``work_members``                       ``work_children``
+=========================  ===========================================  =====================================  =====================================
+``KAY_WORK_RESULT``        Ports with members or children               Members that are not children          Children
+``KAY_WORK_ABORT``         Ports with members or children               Members that are not children          Children
+``KAY_WORK_PARTIAL``       The parent port                              None                                   None
+``KAY_WORK_REPLAY``        Ports with a child in ``rep_members``        None                                   Children in ``rep_members``
+``KAY_WORK_GROUP_BUSY``    Port of the mark                             Every member on the port               None
+``KAY_WORK_STATUS``        Ports with a member that is not a child      Members that are not children          None
+=========================  ===========================================  =====================================  =====================================
 
-Completion requests and group busy items share the read port of the mask copy.
-They take turns while both wait, so neither can hold the other back for more than one item.
-Because a group busy item leaves room for two items in its queue, it never holds back a completion request either.
+The request fields are written once per slot into a slot table, and each port (``kay_work_port``) keeps a queue of SLOTS slot indices and a RAM of SLOTS member and child masks.
+A slot is in a port's queue at most once, because completion hands over the next request of a slot only after every copy of the previous one is taken, and a port takes its copy only after the egress has taken the item.
+The queue therefore never fills, and ``rep_ready`` is low only while a served mark takes the read port of the mask copy, for at most one cycle in a row.
+A port holds one work item in its output register.
+An item for a port whose queue is empty goes straight to that register in the cycle after the read, so the first header leaves four cycles after the request.
+Otherwise the head slot is fetched in one cycle from the mask RAM and the slot table.
+Slot items and group items take turns at the output register while both wait.
+
+Group items are kept as marks, one flop per port and group for each of the two kinds.
+A busy or draining decision without a credit sets the busy mark of its group on its port, and a write to the mask copy (a LOAD) clears the group's busy marks on every port.
+A mark set in the cycle it is served stays set, so that refusal is answered again, but a LOAD wins over a refusal in the same cycle, which can only belong to the old context.
+A status request sets the status mark of its group on every port with a member that is not a child, and its flags are held in a 256-entry array until they are read at the serve.
+Each port keeps a candidate for each kind, the first mark at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
+A candidate is not offered in the cycle after its serve or after its mark was cleared, and on a port with both kinds waiting, busy and status serves alternate.
+One port per cycle is served, round robin, when its group item register is free, and serves and completion requests take turns on the read port while both wait.
+A serve reads the group's members, epoch and flags, and a port without a receiver for it gets no item.
+A busy mark is cleared at its serve.
+A status mark stays set until the egress reports ``status_done``, when the last packet of the item has left, and each port has one status item in flight at a time.
+``status_pending`` is the OR over ports of the status marks, so it covers status packets that wait at a held egress port.
+
+Each slot keeps the ports that still owe a ``copy_taken_valid`` and the OR of their ``copy_taken_ecc``.
+When no port owes one, the slot is reported on ``copied_valid``, ``copied_slot`` and ``copied_ecc``, one slot per cycle in round robin.
+A request that no port receives, such as a replay that names no child, is reported copied without an error in the cycles after it is taken.
+Group items take no part in this bookkeeping.
+
+9.2 Result crossbar
+-------------------
 
 ``kay_result_xbar #(PORTS, LANES, SLOTS)`` connects egress q to slice (q + phase) mod PORTS.
 An egress request (``rq_en``, ``rq_addr``) in the cycle with phase t reads slice (q + t) mod PORTS, and its raw words return on ``rs_data`` after the crossbar's fixed latency.
 
-``kay_egress #(PORTS, LANES, SLOTS, MAX_MEMBERS, PORT_INDEX)`` takes work items in order.
-For a result it reads the chunk's rows through the crossbar, corrects them, converts them with ``kay_downcast`` and writes one copy into its 128-beat result queue, four beats per cycle at most.
-It reports ``copy_taken_valid`` and ``copy_taken_slot`` when the copy is complete, then sends one packet per member from the copy, with the header rewritten for the member.
-The first packet may start while the copy is still arriving.
-For an abort it sends one abort NACK per member and reports the copy taken at once.
-For a group busy item it sends one header-only busy NACK per member in ascending rank, with the all-chunks flag (``KAY_FLAG_ALL_CHUNKS``) set and chunk, count and format zero, and reports nothing.
-Each of these NACKs pulses ``ev_nack_sent``.
-Busy and draining decisions for this port with ``dec_credited`` set wait in an 8-entry queue and go out only between packets.
-Each one sent pulses ``credit_egress`` for the ingress, so the queue never overflows.
-Decisions without a credit never enter the queue.
+9.3 Egress
+----------
+
+``kay_egress #(PORTS, LANES, SLOTS, MAX_MEMBERS, PORT_INDEX)`` takes work items in order and turns each into a job for the sender and, for kinds with data, a copy.
+A copy reads the chunk's rows through the crossbar, corrects them, converts them with ``kay_downcast`` and writes them into the 128-beat result queue, four beats per cycle at most, and the first packet of a copy may start while the copy is still arriving.
+The jobs are listed in the following table.
+
+=========================  ====================================================  =================================================
+Kind                       Copy                                                  Packets, one per receiver in ascending rank
+=========================  ====================================================  =================================================
+``KAY_WORK_RESULT``        Output format and scale for members, then fp32        Result to each member, then to each child
+                           without scale for children
+``KAY_WORK_ABORT``         None                                                  Abort NACK to each member and child
+``KAY_WORK_PARTIAL``       fp32 without scale                                    One contribution to the parent
+``KAY_WORK_REPLAY``        fp32 without scale                                    Result to each child in ``work_children``
+``KAY_WORK_GROUP_BUSY``    None                                                  All-chunks busy NACK to each member
+``KAY_WORK_STATUS``        None                                                  Status packet to each member
+=========================  ====================================================  =================================================
+
+A result for a port with both members and children takes two intake cycles and two copies in turn, so on such a port the chunk's member packets leave before its child packets, each set in ascending rank.
+A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch and flags 0.
+Every packet carries ``work_epoch`` in header bits 71:64, and header-only packets carry format 0 and count 0.
+A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.
+Every result carries the ecc_error flag of ``work_flags`` (passed on from the parent's result).
+
+An uncorrectable error in a copy is marked as listed in the following table.
+
+=====================  ============================================================================
+Receiver               Marking
+=====================  ============================================================================
+Member                 ``tuser`` on the last beat, and the ecc_error flag if the header left after the error was found
+Child                  The ecc_error flag without ``tuser`` if the error was found before the header left, else ``tuser``
+Parent (partial)       ``tuser`` on the last beat, flags 0
+=====================  ============================================================================
+
+``copy_taken_valid`` and ``copy_taken_slot`` are reported when the last copy of an item is complete, with ``copy_taken_ecc`` set when either copy found an uncorrectable error.
+An abort is reported as it is taken, and group items are not reported.
+
+Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode)`` holds wait in an 8-entry reply queue and go out only between packets.
+A busy decision sends a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank`` and epoch ``dec_epoch``.
+Each reply sent pulses ``credit_egress`` for the ingress, so the queue never overflows.
+
+The events pulse in the cycle after the last beat of a packet leaves, one per packet, as listed in the following table.
+
+=============================================  ======================  ==================================
+Packet                                         Event                   Does not pulse
+=============================================  ======================  ==================================
+Result to a member or a child                  ``ev_result_sent``
+Replay to a child                              ``ev_replay_sent``      ``ev_result_sent``
+Partial to the parent                          ``ev_partial_sent``     ``ev_result_sent``
+Abort NACK                                     ``ev_abort_sent``
+Busy, draining or all-chunks busy NACK         ``ev_nack_sent``
+Acknowledgement                                ``ev_ack_sent``         ``ev_nack_sent``
+Status packet                                  ``ev_status_sent``      ``ev_nack_sent``
+=============================================  ======================  ==================================
+
+``ev_ecc_flagged`` pulses with ``ev_result_sent`` or ``ev_replay_sent`` for a result with the ecc_error flag or ``tuser``.
+``status_done`` pulses with ``ev_status_sent`` for the last status packet of an item.
 
 10. Tree mode, statistics and work queues
 =========================================
@@ -468,7 +533,7 @@ Each port keeps a queue of slot references, one entry per slot, with the request
 The mask copy (``rep_wr_*``) adds ``rep_wr_parent_port``, ``rep_wr_role``, ``rep_wr_uplink_group``, ``rep_wr_uplink_rank`` and ``rep_wr_epoch``.
 A write to the mask copy (a LOAD) clears the group's all-chunks marks on every port.
 A status request (``status_valid``, ``status_group``, ``status_flags`` of 8 bits) from the statistics, sent when a group's drain ends, marks the group on every port that has a member of it that is not a child.
-``status_pending`` (256 bits) shows the groups that are marked on any port.
+``status_pending`` (256 bits) shows the groups that are marked on any port, and a mark stays set until the egress of its port reports ``status_done`` (one bit per port) for the last packet of the status item.
 Work items add ``work_epoch``, ``work_uplink_group`` and ``work_uplink_rank``, and ``work_members`` and ``work_children`` name, for each kind, the members and the children that receive a packet on that port.
 ``copy_taken_valid`` and ``copy_taken_slot`` add ``copy_taken_ecc`` per port.
 
@@ -488,7 +553,8 @@ Kind                       Code   Work on the port
 10.6 Egress
 -----------
 
-The egress adds the events ``ev_partial_sent``, ``ev_ack_sent``, ``ev_status_sent`` and ``ev_replay_sent`` and the output ``copy_taken_ecc``.
+The egress adds the events ``ev_partial_sent``, ``ev_ack_sent``, ``ev_status_sent`` and ``ev_replay_sent`` and the outputs ``copy_taken_ecc`` and ``status_done``.
+Its decision inputs add ``dec_opcode``, ``dec_wire_group`` (in place of ``dec_group``) and ``dec_epoch``.
 Its reply queue takes the decisions of 10.2 and holds the opcode with each entry.
 
 10.7 Statistics
