@@ -497,3 +497,37 @@ Its reply queue takes the decisions of 10.2 and holds the opcode with each entry
 ``kay_stats`` adds the per-group counters, the completion records, the first-error capture and the second set of per-port counters.
 Its inputs are the ingress drops (``drop_valid`` with ``drop_ready`` back to each ingress, which holds its next drop while ``drop_ready`` is low), the decision bus, the group events of 10.4, the egress events, the ECC pulses, ``freed_valid`` and ``freed_group``, and the load events.
 It sends the status request of 10.5 for every freed group.
+
+11. Egress queue sizing
+=======================
+
+The egress result queue and NACK queue are sized with the finite-buffer discrete-time queue model of the reference thesis on the multicast cross-path switch (section 4.4.2, Output Stage Delay, and section 4.5.1, Cell Loss due to Buffer Overflow).
+The model follows one output queue of b places through time slots of one packet.
+The slot's arrivals take the free places and the rest are blocked, then one packet leaves, and the queue is solved as a finite Markov chain.
+Blocking is the share of the offered load that finds no place.
+``dv/model/kay_queue_model.py`` computes it, and reproduces the thesis's own figures for its switch (2.3 x 10^-2 at 8 places and 3.5 x 10^-3 at 16, load 0.9, 32 sources).
+
+For the result queue a place is one copy of a chunk.
+The 128-beat queue holds eight E4M3 or E5M2 copies of 16 beats, four bf16 copies or two fp32 copies.
+In the throughput scenario each egress port receives one copy for every completed chunk of 32 groups, so the arrivals of a slot of 17 cycles are binomial over 32 sources, and the port's load equals the accepted share of the offered load.
+A port with k members of a group receives one copy per chunk and sends k packets from it, so its slot is k packet times long and the same table applies to it with the same load.
+The blocking figures for 32 sources are listed in the following table (``python3 dv/model/kay_queue_model.py --sizes 2,4,8,16``).
+
+======  ==========  ==========  ==========  ==========
+Places  Load 0.90   Load 0.94   Load 0.97   Load 1.00
+======  ==========  ==========  ==========  ==========
+2       1.7e-01     1.9e-01     2.0e-01     2.1e-01
+4       7.4e-02     8.8e-02     1.0e-01     1.1e-01
+8       2.3e-02     3.4e-02     4.5e-02     5.8e-02
+16      3.5e-03     9.3e-03     1.7e-02     3.0e-02
+======  ==========  ==========  ==========  ==========
+
+A blocked copy is not lost in this engine.
+Its work item waits in the port's work queue, which has an entry for every slot, so blocking only delays the free of the slot by the time the queue needs to make room.
+At eight places and the throughput scenario's load about 4.5% of copies wait, each for at most one packet time per copy ahead of it, which adds well under one slot to the occupancy of 51 estimated in the architecture's budget.
+Sixteen places would halve that share at the cost of 128 more beats of 1,024 bits per port, so the result queue stays at 128 beats.
+The two places for fp32 copies give about 20% blocking, but fp32 copies only carry tree traffic, whose parent link is the limit (section 10).
+
+For the NACK queue a place is one NACK.
+A port refuses at most one packet per packet time of its ingress, and the egress sends a waiting NACK between every two packets, so at most one NACK arrives and at least one leaves in every slot, and the model gives no blocking for any size of one place or more.
+The eight places serve the held port instead, whose refusals wait there until it is released (section 9), and NACK credits keep the queue from overflowing.
