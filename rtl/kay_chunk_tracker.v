@@ -29,6 +29,15 @@ module kay_chunk_tracker #(
     input  wire [  PORTS*`KAY_SCALE_W-1:0] desc_out_scale,
     input  wire [               PORTS-1:0] desc_sat_policy,
     input  wire [               PORTS-1:0] desc_credited,
+    input  wire [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group,
+    input  wire [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch,
+    input  wire [               PORTS-1:0] desc_child,
+    input  wire [               PORTS-1:0] desc_ecc_flag,
+    input  wire [             PORTS*2-1:0] desc_role,
+    input  wire [   PORTS*MAX_MEMBERS-1:0] desc_children,
+    input  wire [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout,
+    input  wire [  PORTS*`KAY_RETRY_W-1:0] desc_retry_limit,
+    input  wire [  PORTS*`KAY_DELAY_W-1:0] desc_retry_delay,
     // Control requests
     input  wire                            ctl_valid,
     output wire                            ctl_ready,
@@ -52,6 +61,11 @@ module kay_chunk_tracker #(
     input  wire [         `KAY_SLOT_W-1:0] free_slot,
     input  wire [        `KAY_ALLOC_W-1:0] free_alloc,
     input  wire                            free_completed,
+    // Slot phases from completion
+    input  wire                            phase_valid,
+    input  wire [         `KAY_SLOT_W-1:0] phase_slot,
+    input  wire [        `KAY_ALLOC_W-1:0] phase_alloc,
+    input  wire [                     1:0] phase_state,
     // Decisions
     output wire                            dec_valid,
     output wire [         `KAY_PORT_W-1:0] dec_port,
@@ -62,6 +76,10 @@ module kay_chunk_tracker #(
     output wire [        `KAY_CHUNK_W-1:0] dec_chunk,
     output wire [         `KAY_RANK_W-1:0] dec_rank,
     output wire                            dec_credited,
+    output wire [                     3:0] dec_opcode,
+    output wire [        `KAY_GROUP_W-1:0] dec_wire_group,
+    output wire [        `KAY_EPOCH_W-1:0] dec_epoch,
+    output wire                            dec_ecc_flag,
     // Allocations
     output wire                            alloc_valid,
     output wire [         `KAY_SLOT_W-1:0] alloc_slot,
@@ -73,6 +91,11 @@ module kay_chunk_tracker #(
     output wire [                     1:0] alloc_out_fmt,
     output wire [        `KAY_SCALE_W-1:0] alloc_out_scale,
     output wire                            alloc_sat_policy,
+    output wire [                     1:0] alloc_role,
+    output wire [         MAX_MEMBERS-1:0] alloc_children,
+    output wire [      `KAY_TIMEOUT_W-1:0] alloc_ptimeout,
+    output wire [        `KAY_RETRY_W-1:0] alloc_retry_limit,
+    output wire [        `KAY_DELAY_W-1:0] alloc_retry_delay,
     // Last member accepted
     output wire                            full_valid,
     output wire [         `KAY_SLOT_W-1:0] full_slot,
@@ -96,6 +119,22 @@ module kay_chunk_tracker #(
   localparam ALLOC_W = `KAY_ALLOC_W;
   localparam WINDOW = `KAY_WINDOW;
   localparam SLOTS_W = `KAY_MEMBERS_W;
+  localparam EPOCH_W = `KAY_EPOCH_W;
+  localparam RETRY_W = `KAY_RETRY_W;
+  localparam DELAY_W = `KAY_DELAY_W;
+
+  // Tree fields, carried as one word from the pick to the outputs
+  localparam TREE_DELAY_LSB = 0;
+  localparam TREE_RETRY_LSB = TREE_DELAY_LSB + DELAY_W;
+  localparam TREE_PTIMEOUT_LSB = TREE_RETRY_LSB + RETRY_W;
+  localparam TREE_CHILDREN_LSB = TREE_PTIMEOUT_LSB + TIMEOUT_W;
+  localparam TREE_ROLE_LSB = TREE_CHILDREN_LSB + MAX_MEMBERS;
+  localparam TREE_ECC_LSB = TREE_ROLE_LSB + 2;
+  localparam TREE_CHILD_LSB = TREE_ECC_LSB + 1;
+  localparam TREE_EPOCH_LSB = TREE_CHILD_LSB + 1;
+  localparam TREE_WIRE_LSB = TREE_EPOCH_LSB + EPOCH_W;
+  localparam TREE_FLAG_LSB = TREE_WIRE_LSB + GROUP_W;
+  localparam TREE_W = TREE_FLAG_LSB + 1;
 
   // Event kinds
   localparam [1:0] EV_DESC = 2'd0;
@@ -253,6 +292,30 @@ module kay_chunk_tracker #(
                         ({SCALE_W{desc_grant[p]}} & desc_out_scale[p*SCALE_W+:SCALE_W]);
       pick_sat_policy = pick_sat_policy | (desc_grant[p] & desc_sat_policy[p]);
       pick_credited = pick_credited | (desc_grant[p] & desc_credited[p]);
+    end
+  end
+
+  // Tree fields of the granted port. The tree flag (role other than root, or
+  // children) is formed per port ahead of the grant.
+  reg [TREE_W-1:0] port_tree;
+  reg [TREE_W-1:0] pick_tree;
+
+  always @* begin
+    pick_tree = {TREE_W{1'b0}};
+    for (p = 0; p < PORTS; p = p + 1) begin
+      port_tree = {
+        (desc_role[p*2+:2] != `KAY_ROLE_ROOT) || (|desc_children[p*MAX_MEMBERS+:MAX_MEMBERS]),
+        desc_wire_group[p*GROUP_W+:GROUP_W],
+        desc_epoch[p*EPOCH_W+:EPOCH_W],
+        desc_child[p],
+        desc_ecc_flag[p],
+        desc_role[p*2+:2],
+        desc_children[p*MAX_MEMBERS+:MAX_MEMBERS],
+        desc_ptimeout[p*TIMEOUT_W+:TIMEOUT_W],
+        desc_retry_limit[p*RETRY_W+:RETRY_W],
+        desc_retry_delay[p*DELAY_W+:DELAY_W]
+      };
+      pick_tree = pick_tree | ({TREE_W{desc_grant[p]}} & port_tree);
     end
   end
 
@@ -418,6 +481,20 @@ module kay_chunk_tracker #(
     s3_ctl_op_reg     <= s2_ctl_op_reg;
   end
 
+  reg [TREE_W-1:0] s1_tree_reg;
+  reg [TREE_W-1:0] s2_tree_reg;
+  reg [TREE_W-1:0] s3_tree_reg;
+  reg [TREE_W-1:0] out_tree_reg;
+  reg [3:0] out_opcode_reg;
+
+  always @(posedge clk) begin
+    s1_tree_reg    <= pick_tree;
+    s2_tree_reg    <= s1_tree_reg;
+    s3_tree_reg    <= s2_tree_reg;
+    out_tree_reg   <= s3_tree_reg;
+    out_opcode_reg <= s3_opcode_reg;
+  end
+
   // ==========================================================================
   // Slot records, group state and decision
   // ==========================================================================
@@ -437,7 +514,7 @@ module kay_chunk_tracker #(
   wire view_hit;
   wire [SLOT_W-1:0] view_hit_slot;
   wire view_in_use;
-  wire [1:0] view_state;
+  wire [2:0] view_state;
   wire [ALLOC_W-1:0] view_alloc;
   wire [COUNT_W-1:0] view_count;
   wire [MAX_MEMBERS-1:0] view_bitmap;
@@ -458,7 +535,7 @@ module kay_chunk_tracker #(
   wire [SLOT_W-1:0] slot_wr_slot;
   wire slot_wr_cam_valid;
   wire slot_wr_in_use;
-  wire [1:0] slot_wr_state;
+  wire [2:0] slot_wr_state;
   wire [ALLOC_W-1:0] slot_wr_alloc;
   wire [GROUP_W-1:0] slot_wr_group;
   wire [CHUNK_W-1:0] slot_wr_chunk;
@@ -471,6 +548,9 @@ module kay_chunk_tracker #(
   wire [CHUNK_W-1:0] group_wr_base;
   wire [WINDOW-1:0] group_wr_done;
   wire [SLOTS_W-1:0] group_wr_slots;
+  wire phase_write;
+  wire [SLOT_W-1:0] phase_write_slot;
+  wire [2:0] phase_write_state;
 
   kay_tracker_slots #(
       .SLOTS      (SLOTS),
@@ -489,6 +569,10 @@ module kay_chunk_tracker #(
       .s1_group           (s1_group_reg),
       .s1_chunk           (s1_chunk_reg),
       .s1_slot            (s1_slot_reg),
+      .phase_valid        (phase_valid),
+      .phase_slot         (phase_slot),
+      .phase_alloc        (phase_alloc),
+      .phase_state        (phase_state),
       .s2_is_desc         (s2_kind_reg == EV_DESC),
       .s2_group           (s2_group_reg),
       .s2_chunk           (s2_chunk_reg),
@@ -510,6 +594,9 @@ module kay_chunk_tracker #(
       .s3_second_valid    (view_second_valid),
       .s3_second_slot     (view_second_slot),
       .s3_second_alloc    (view_second_alloc),
+      .phase_write        (phase_write),
+      .phase_write_slot   (phase_write_slot),
+      .phase_write_state  (phase_write_state),
       .wr_en              (slot_wr_en),
       .wr_slot            (slot_wr_slot),
       .wr_cam_valid       (slot_wr_cam_valid),
@@ -576,6 +663,9 @@ module kay_chunk_tracker #(
       .ev_force             (s3_force_reg),
       .ev_completed         (s3_completed_reg),
       .ev_ctl_op            (s3_ctl_op_reg),
+      .ev_role              (s3_tree_reg[TREE_ROLE_LSB+:2]),
+      .ev_tree              (s3_tree_reg[TREE_FLAG_LSB]),
+      .ev_child             (s3_tree_reg[TREE_CHILD_LSB]),
       .slot_hit             (view_hit),
       .slot_hit_slot        (view_hit_slot),
       .slot_in_use          (view_in_use),
@@ -589,6 +679,9 @@ module kay_chunk_tracker #(
       .slot_second_valid    (view_second_valid),
       .slot_second_slot     (view_second_slot),
       .slot_second_alloc    (view_second_alloc),
+      .phase_write          (phase_write),
+      .phase_write_slot     (phase_write_slot),
+      .phase_write_state    (phase_write_state),
       .group_status         (view_status),
       .group_generation     (view_generation),
       .group_base           (view_base),
@@ -653,6 +746,20 @@ module kay_chunk_tracker #(
       .abort_slot           (abort_slot),
       .abort_alloc          (abort_alloc)
   );
+
+  // ==========================================================================
+  // Tree fields of decisions and allocations
+  // ==========================================================================
+
+  assign dec_opcode        = out_opcode_reg;
+  assign dec_wire_group    = out_tree_reg[TREE_WIRE_LSB+:GROUP_W];
+  assign dec_epoch         = out_tree_reg[TREE_EPOCH_LSB+:EPOCH_W];
+  assign dec_ecc_flag      = out_tree_reg[TREE_ECC_LSB];
+  assign alloc_role        = out_tree_reg[TREE_ROLE_LSB+:2];
+  assign alloc_children    = out_tree_reg[TREE_CHILDREN_LSB+:MAX_MEMBERS];
+  assign alloc_ptimeout    = out_tree_reg[TREE_PTIMEOUT_LSB+:TIMEOUT_W];
+  assign alloc_retry_limit = out_tree_reg[TREE_RETRY_LSB+:RETRY_W];
+  assign alloc_retry_delay = out_tree_reg[TREE_DELAY_LSB+:DELAY_W];
 
 endmodule
 

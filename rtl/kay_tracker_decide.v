@@ -33,11 +33,14 @@ module kay_tracker_decide #(
     input  wire                      ev_force,
     input  wire                      ev_completed,
     input  wire                      ev_ctl_op,
+    input  wire [               1:0] ev_role,
+    input  wire                      ev_tree,
+    input  wire                      ev_child,
     // Slot view
     input  wire                      slot_hit,
     input  wire [   `KAY_SLOT_W-1:0] slot_hit_slot,
     input  wire                      slot_in_use,
-    input  wire [               1:0] slot_state,
+    input  wire [               2:0] slot_state,
     input  wire [  `KAY_ALLOC_W-1:0] slot_alloc,
     input  wire [  `KAY_COUNT_W-1:0] slot_count,
     input  wire [   MAX_MEMBERS-1:0] slot_bitmap,
@@ -47,6 +50,9 @@ module kay_tracker_decide #(
     input  wire                      slot_second_valid,
     input  wire [   `KAY_SLOT_W-1:0] slot_second_slot,
     input  wire [  `KAY_ALLOC_W-1:0] slot_second_alloc,
+    input  wire                      phase_write,
+    input  wire [   `KAY_SLOT_W-1:0] phase_write_slot,
+    input  wire [               2:0] phase_write_state,
     // Group view
     input  wire [               1:0] group_status,
     input  wire [    `KAY_GEN_W-1:0] group_generation,
@@ -59,7 +65,7 @@ module kay_tracker_decide #(
     output wire [   `KAY_SLOT_W-1:0] slot_wr_slot,
     output wire                      slot_wr_cam_valid,
     output wire                      slot_wr_in_use,
-    output wire [               1:0] slot_wr_state,
+    output wire [               2:0] slot_wr_state,
     output wire [  `KAY_ALLOC_W-1:0] slot_wr_alloc,
     output wire [  `KAY_GROUP_W-1:0] slot_wr_group,
     output wire [  `KAY_CHUNK_W-1:0] slot_wr_chunk,
@@ -139,9 +145,13 @@ module kay_tracker_decide #(
   localparam [1:0] EV_FREE = 2'd3;
 
   // Slot states
-  localparam [1:0] SLOT_ACCEPTING = 2'd0;
-  localparam [1:0] SLOT_FULL = 2'd1;
-  localparam [1:0] SLOT_ABORTING = 2'd2;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] SLOT_ACCEPTING = 3'd0;
+  localparam [STATE_W-1:0] SLOT_FULL = 3'd1;
+  localparam [STATE_W-1:0] SLOT_ABORTING = 3'd2;
+  localparam [STATE_W-1:0] SLOT_WAITING = 3'd3;
+  localparam [STATE_W-1:0] SLOT_HOLDING = 3'd4;
+  localparam [STATE_W-1:0] SLOT_RETAINED = 3'd5;
 
   localparam [SLOTS_W-1:0] SLOTS_ONE = 1;
   localparam [ALLOC_W-1:0] ALLOC_ONE = 1;
@@ -162,7 +172,7 @@ module kay_tracker_decide #(
   reg [SLOT_W-1:0] last_slot_index_reg;
   reg last_slot_cam_valid_reg;
   reg last_slot_in_use_reg;
-  reg [1:0] last_slot_state_reg;
+  reg [STATE_W-1:0] last_slot_state_reg;
   reg [ALLOC_W-1:0] last_slot_alloc_reg;
   reg [GROUP_W-1:0] last_slot_group_reg;
   reg [CHUNK_W-1:0] last_slot_chunk_reg;
@@ -188,7 +198,11 @@ module kay_tracker_decide #(
   wire take_last_slot = (ev_kind == EV_DESC) ? last_holds_key : last_on_event_slot;
 
   wire cur_in_use = take_last_slot ? last_slot_in_use_reg : slot_in_use;
-  wire [1:0] cur_state = take_last_slot ? last_slot_state_reg : slot_state;
+  // A phase written in this cycle reaches the decision through the merge
+  wire [SLOT_W-1:0] event_slot = (ev_kind == EV_DESC) ? hit_slot : ev_slot;
+  wire phase_here = phase_write && (phase_write_slot == event_slot);
+  wire [STATE_W-1:0] view_state = take_last_slot ? last_slot_state_reg : slot_state;
+  wire [STATE_W-1:0] cur_state = phase_here ? phase_write_state : view_state;
   wire [ALLOC_W-1:0] cur_alloc = take_last_slot ? last_slot_alloc_reg : slot_alloc;
   wire [COUNT_W-1:0] cur_count = take_last_slot ? last_slot_count_reg : slot_count;
   wire [MAX_MEMBERS-1:0] cur_bitmap = take_last_slot ? last_slot_bitmap_reg : slot_bitmap;
@@ -242,18 +256,51 @@ module kay_tracker_decide #(
   wire group_draining = (cur_status == `KAY_GSTAT_DRAINING);
   wire quota_reached = ({1'b0, cur_slots} >= {1'b0, ev_quota});
 
+  // A tree group's base chunk may take a slot beyond the quota
+  wire at_base = (cur_offset == {CHUNK_W{1'b0}});
+  wire quota_blocks = quota_reached && !(ev_tree && at_base);
+
+  // Packets from the parent and acknowledgements. A root has no parent, so
+  // results and NACKs sent to one stay protocol drops.
+  wire has_parent = (ev_role != `KAY_ROLE_ROOT);
+  wire is_result = (ev_opcode == `KAY_OP_RESULT);
+  wire is_parent_nack = (ev_opcode == `KAY_OP_NACK_BUSY) || (ev_opcode == `KAY_OP_NACK_ABORT) ||
+                        (ev_opcode == `KAY_OP_NACK_DRAIN);
+  wire is_ack = (ev_opcode == `KAY_OP_ACK);
+  wire hit_waiting = hit && (cur_state == SLOT_WAITING);
+  wire hit_holding = hit && (cur_state == SLOT_HOLDING);
+  wire hit_retained = hit && (cur_state == SLOT_RETAINED);
+
   reg [REASON_W-1:0] outcome;
   reg take_hit;
   reg take_alloc;
+  reg take_result;
 
   always @* begin
-    outcome    = `KAY_RSN_ACCEPTED;
-    take_hit   = 1'b0;
-    take_alloc = 1'b0;
+    outcome     = `KAY_RSN_ACCEPTED;
+    take_hit    = 1'b0;
+    take_alloc  = 1'b0;
+    take_result = 1'b0;
     if (group_unknown) begin
       outcome = `KAY_RSN_UNKNOWN;
-    end else if (ev_opcode == `KAY_OP_RESULT) begin
+    end else if ((is_result || is_parent_nack) && !has_parent) begin
       outcome = `KAY_RSN_PROTOCOL;
+    end else if (is_result && hit_waiting) begin
+      take_result = 1'b1;
+    end else if (is_result && (!hit || hit_holding || hit_retained)) begin
+      outcome = `KAY_RSN_REACK;
+    end else if (is_result) begin
+      outcome = `KAY_RSN_PROTOCOL;
+    end else if (is_parent_nack && hit_waiting) begin
+      outcome = `KAY_RSN_PARENT_NACK;
+    end else if (is_parent_nack) begin
+      outcome = `KAY_RSN_LATE;
+    end else if (is_ack && hit_retained) begin
+      outcome = `KAY_RSN_ACCEPTED;
+    end else if (is_ack) begin
+      outcome = `KAY_RSN_LATE;
+    end else if (ev_child && hit_retained) begin
+      outcome = `KAY_RSN_REPLAY;
     end else if (before_base || (in_window && chunk_done)) begin
       outcome = `KAY_RSN_LATE;
     end else if (hit && (cur_state != SLOT_ACCEPTING)) begin
@@ -266,7 +313,7 @@ module kay_tracker_decide #(
       take_hit = 1'b1;
     end else if (group_draining) begin
       outcome = `KAY_RSN_DRAINING;
-    end else if (quota_reached || !free_open || !in_window) begin
+    end else if (quota_blocks || !free_open || !in_window) begin
       outcome = `KAY_RSN_BUSY;
     end else begin
       take_alloc = 1'b1;
@@ -275,6 +322,7 @@ module kay_tracker_decide #(
 
   wire accept_hit = is_desc && take_hit;
   wire accept_alloc = is_desc && take_alloc;
+  wire accept_result = is_desc && take_result;
   wire hit_full = (merged_bitmap == ev_members);
   wire alloc_full = (rank_bit == ev_members);
   wire [ALLOC_W-1:0] new_alloc = free_slot_alloc + ALLOC_ONE;
@@ -285,8 +333,12 @@ module kay_tracker_decide #(
 
   wire slot_current = cur_in_use && (cur_alloc == ev_alloc);
   wire free_apply = is_free && slot_current;
+  // A forced abort (poison or a tree error) also takes a slot that is full,
+  // waiting for its parent or holding the parent's result
+  wire force_state = (cur_state == SLOT_FULL) || (cur_state == SLOT_WAITING) ||
+                     (cur_state == SLOT_HOLDING);
   wire abort_apply = is_abort && slot_current &&
-                     ((cur_state == SLOT_ACCEPTING) || (ev_force && (cur_state == SLOT_FULL)));
+                     ((cur_state == SLOT_ACCEPTING) || (ev_force && force_state));
 
   wire load_apply = is_ctl && (ev_ctl_op == `KAY_CTL_LOAD) && (cur_status == `KAY_GSTAT_FREE);
   wire teardown_apply = is_ctl && (ev_ctl_op == `KAY_CTL_TEARDOWN) &&
@@ -331,13 +383,13 @@ module kay_tracker_decide #(
   reg [SLOT_W-1:0] s_wr_slot;
   reg s_wr_cam_valid;
   reg s_wr_in_use;
-  reg [1:0] s_wr_state;
+  reg [STATE_W-1:0] s_wr_state;
   reg [ALLOC_W-1:0] s_wr_alloc;
   reg [COUNT_W-1:0] s_wr_count;
   reg [MAX_MEMBERS-1:0] s_wr_bitmap;
 
   always @* begin
-    s_wr_en        = accept_hit || accept_alloc || free_apply || abort_apply;
+    s_wr_en        = accept_hit || accept_alloc || accept_result || free_apply || abort_apply;
     s_wr_slot      = ev_slot;
     s_wr_cam_valid = 1'b0;
     s_wr_in_use    = cur_in_use;
@@ -358,6 +410,10 @@ module kay_tracker_decide #(
       s_wr_cam_valid = 1'b1;
       s_wr_state     = hit_full ? SLOT_FULL : SLOT_ACCEPTING;
       s_wr_bitmap    = merged_bitmap;
+    end else if (accept_result) begin
+      s_wr_slot      = hit_slot;
+      s_wr_cam_valid = 1'b1;
+      s_wr_state     = SLOT_HOLDING;
     end else if (free_apply) begin
       s_wr_in_use = 1'b0;
     end else if (abort_apply) begin

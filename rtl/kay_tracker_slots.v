@@ -26,6 +26,11 @@ module kay_tracker_slots #(
     input  wire [`KAY_GROUP_W-1:0] s1_group,
     input  wire [`KAY_CHUNK_W-1:0] s1_chunk,
     input  wire [ `KAY_SLOT_W-1:0] s1_slot,
+    // Phase reported by completion
+    input  wire                    phase_valid,
+    input  wire [ `KAY_SLOT_W-1:0] phase_slot,
+    input  wire [`KAY_ALLOC_W-1:0] phase_alloc,
+    input  wire [             1:0] phase_state,
     // Read stage
     input  wire                    s2_is_desc,
     input  wire [`KAY_GROUP_W-1:0] s2_group,
@@ -40,7 +45,7 @@ module kay_tracker_slots #(
     output wire                    s3_hit,
     output wire [ `KAY_SLOT_W-1:0] s3_hit_slot,
     output wire                    s3_in_use,
-    output wire [             1:0] s3_state,
+    output wire [             2:0] s3_state,
     output wire [`KAY_ALLOC_W-1:0] s3_alloc,
     output wire [`KAY_COUNT_W-1:0] s3_count,
     output wire [ MAX_MEMBERS-1:0] s3_bitmap,
@@ -50,12 +55,16 @@ module kay_tracker_slots #(
     output wire                    s3_second_valid,
     output wire [ `KAY_SLOT_W-1:0] s3_second_slot,
     output wire [`KAY_ALLOC_W-1:0] s3_second_alloc,
+    // Phase written in this cycle, for the decision stage
+    output wire                    phase_write,
+    output wire [ `KAY_SLOT_W-1:0] phase_write_slot,
+    output wire [             2:0] phase_write_state,
     // Commit
     input  wire                    wr_en,
     input  wire [ `KAY_SLOT_W-1:0] wr_slot,
     input  wire                    wr_cam_valid,
     input  wire                    wr_in_use,
-    input  wire [             1:0] wr_state,
+    input  wire [             2:0] wr_state,
     input  wire [`KAY_ALLOC_W-1:0] wr_alloc,
     input  wire [`KAY_GROUP_W-1:0] wr_group,
     input  wire [`KAY_CHUNK_W-1:0] wr_chunk,
@@ -68,7 +77,13 @@ module kay_tracker_slots #(
   localparam CHUNK_W = `KAY_CHUNK_W;
   localparam ALLOC_W = `KAY_ALLOC_W;
   localparam COUNT_W = `KAY_COUNT_W;
-  localparam STATE_W = 2;
+  localparam STATE_W = 3;
+
+  // Slot states
+  localparam [STATE_W-1:0] SLOT_ACCEPTING = 3'd0;
+  localparam [STATE_W-1:0] SLOT_ABORTING = 3'd2;
+  localparam [STATE_W-1:0] SLOT_WAITING = 3'd3;
+  localparam [STATE_W-1:0] SLOT_RETAINED = 3'd5;
 
   integer                   k;
 
@@ -90,6 +105,13 @@ module kay_tracker_slots #(
   wire    [      SLOTS-1:0] lookup_select;
   wire    [      SLOTS-1:0] abort_select;
   wire    [      SLOTS-1:0] last_write_select;
+  wire    [      SLOTS-1:0] phase_select;
+
+  reg                       phase_valid_reg;
+  reg     [     SLOT_W-1:0] phase_slot_reg;
+  reg     [    ALLOC_W-1:0] phase_alloc_reg;
+  reg     [    STATE_W-1:0] phase_state_reg;
+  wire                      phase_apply;
 
   genvar g;
   generate
@@ -100,6 +122,7 @@ module kay_tracker_slots #(
       assign lookup_select[g]     = (lookup_slot == INDEX);
       assign abort_select[g]      = (abort_slot == INDEX);
       assign last_write_select[g] = last_slot_write && (last_slot_index == INDEX);
+      assign phase_select[g]      = (phase_slot_reg == INDEX);
     end
   endgenerate
 
@@ -118,10 +141,56 @@ module kay_tracker_slots #(
           in_use_reg[k]    <= wr_in_use;
           state_reg[k]     <= wr_state;
           alloc_reg[k]     <= wr_alloc;
+        end else if (phase_apply && phase_select[k]) begin
+          state_reg[k] <= phase_state_reg;
         end
       end
     end
   end
+
+  // ==========================================================================
+  // Phase events
+  // ==========================================================================
+  // A phase event is registered, then written in the next cycle unless the
+  // decision stage commits the same slot. The decision stage merges it then.
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_valid_reg <= 1'b0;
+    end else begin
+      phase_valid_reg <= phase_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    phase_slot_reg  <= phase_slot;
+    phase_alloc_reg <= phase_alloc;
+    phase_state_reg <= (phase_state == `KAY_PHASE_RETAINED) ? SLOT_RETAINED : SLOT_WAITING;
+  end
+
+  reg phase_in_use;
+  reg [ALLOC_W-1:0] phase_current_alloc;
+  reg [STATE_W-1:0] phase_current_state;
+
+  always @* begin
+    phase_in_use        = 1'b0;
+    phase_current_alloc = {ALLOC_W{1'b0}};
+    phase_current_state = {STATE_W{1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      phase_in_use        = phase_in_use | (phase_select[k] & in_use_reg[k]);
+      phase_current_alloc = phase_current_alloc | ({ALLOC_W{phase_select[k]}} & alloc_reg[k]);
+      phase_current_state = phase_current_state | ({STATE_W{phase_select[k]}} & state_reg[k]);
+    end
+  end
+
+  // Stale events and events for an aborted or still accepting slot are dropped
+  assign phase_apply = phase_valid_reg && phase_in_use && (phase_current_alloc == phase_alloc_reg) &&
+                       (phase_current_state != SLOT_ACCEPTING) &&
+                       (phase_current_state != SLOT_ABORTING);
+
+  assign phase_write = phase_apply;
+  assign phase_write_slot = phase_slot_reg;
+  assign phase_write_state = phase_state_reg;
 
   // Key, count and bitmap are only read while the slot is in use
   always @(posedge clk) begin
@@ -194,6 +263,8 @@ module kay_tracker_slots #(
   wire [SLOTS-1:0] hit_vector = (s2_select_reg & ~last_write_select) |
                                 (last_write_select & {SLOTS{last_key_match}});
   wire [SLOTS-1:0] read_select = s2_is_desc ? hit_vector : s2_select_reg;
+
+  wire phase_on_read = phase_apply && (|(read_select & phase_select));
 
   reg [SLOT_W-1:0] read_index;
   reg read_in_use;
@@ -276,7 +347,7 @@ module kay_tracker_slots #(
     s3_hit_reg          <= s2_is_desc && (|hit_vector);
     s3_hit_slot_reg     <= read_index;
     s3_in_use_reg       <= read_in_use;
-    s3_state_reg        <= read_state;
+    s3_state_reg        <= phase_on_read ? phase_state_reg : read_state;
     s3_alloc_reg        <= read_alloc;
     s3_count_reg        <= read_count;
     s3_bitmap_reg       <= read_bitmap;

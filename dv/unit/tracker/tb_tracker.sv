@@ -91,6 +91,21 @@ module tb_tracker #(
   logic [PORTS*`KAY_SCALE_W-1:0] desc_out_scale = '0;
   logic [PORTS-1:0] desc_sat_policy = '0;
   logic [PORTS-1:0] desc_credited = '0;
+  logic [PORTS*`KAY_GROUP_W-1:0] desc_wire_group = '0;
+  logic [PORTS*`KAY_EPOCH_W-1:0] desc_epoch = '0;
+  logic [PORTS-1:0] desc_child = '0;
+  logic [PORTS-1:0] desc_ecc_flag = '0;
+  logic [PORTS*2-1:0] desc_role = '0;
+  logic [PORTS*MAX_MEMBERS-1:0] desc_children = '0;
+  logic [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout = '0;
+  logic [PORTS*`KAY_RETRY_W-1:0] desc_retry_limit = '0;
+  logic [PORTS*`KAY_DELAY_W-1:0] desc_retry_delay = '0;
+
+  // Slot phases, driven by the testbench in place of completion
+  logic phase_valid = 1'b0;
+  logic [`KAY_SLOT_W-1:0] phase_slot = '0;
+  logic [`KAY_ALLOC_W-1:0] phase_alloc = '0;
+  logic [1:0] phase_state = '0;
 
   logic ctl_valid = 1'b0;
   wire ctl_ready;
@@ -135,6 +150,10 @@ module tb_tracker #(
   wire [`KAY_CHUNK_W-1:0] dec_chunk;
   wire [`KAY_RANK_W-1:0] dec_rank;
   wire dec_credited;
+  wire [3:0] dec_opcode;
+  wire [`KAY_GROUP_W-1:0] dec_wire_group;
+  wire [`KAY_EPOCH_W-1:0] dec_epoch;
+  wire dec_ecc_flag;
   wire alloc_valid;
   wire [`KAY_SLOT_W-1:0] alloc_slot;
   wire [`KAY_ALLOC_W-1:0] alloc_alloc;
@@ -145,6 +164,15 @@ module tb_tracker #(
   wire [1:0] alloc_out_fmt;
   wire [`KAY_SCALE_W-1:0] alloc_out_scale;
   wire alloc_sat_policy;
+  wire [1:0] alloc_role;
+  wire [MAX_MEMBERS-1:0] alloc_children;
+  wire [`KAY_TIMEOUT_W-1:0] alloc_ptimeout;
+  wire [`KAY_RETRY_W-1:0] alloc_retry_limit;
+  wire [`KAY_DELAY_W-1:0] alloc_retry_delay;
+
+  // Completion sees contributions only, so that it keeps flat-mode slots and
+  // the testbench stands in for its tree phases
+  wire cmp_dec_valid = dec_valid && (dec_opcode == `KAY_OP_CONTRIB);
   wire full_valid;
   wire [`KAY_SLOT_W-1:0] full_slot;
   wire [`KAY_ALLOC_W-1:0] full_alloc;
@@ -181,68 +209,90 @@ module tb_tracker #(
       .SLOTS      (SLOTS),
       .MAX_MEMBERS(MAX_MEMBERS)
   ) u_tracker (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .desc_valid      (desc_valid),
-      .desc_ready      (desc_ready),
-      .desc_opcode     (desc_opcode),
-      .desc_group      (desc_group),
-      .desc_chunk      (desc_chunk),
-      .desc_rank       (desc_rank),
-      .desc_count      (desc_count),
-      .desc_generation (desc_generation),
-      .desc_members    (desc_members),
-      .desc_quota      (desc_quota),
-      .desc_timeout    (desc_timeout),
-      .desc_out_fmt    (desc_out_fmt),
-      .desc_out_scale  (desc_out_scale),
-      .desc_sat_policy (desc_sat_policy),
-      .desc_credited   (desc_credited),
-      .ctl_valid       (ctl_valid),
-      .ctl_ready       (ctl_ready),
-      .ctl_op          (ctl_op),
-      .ctl_group       (ctl_group),
-      .ctl_generation  (ctl_generation),
-      .ctl_base        (ctl_base),
-      .ctl_done_valid  (ctl_done_valid),
-      .ctl_done_group  (ctl_done_group),
-      .freed_valid     (freed_valid),
-      .freed_group     (freed_group),
-      .abreq_valid     (abreq_valid),
-      .abreq_ready     (abreq_ready),
-      .abreq_slot      (abreq_slot),
-      .abreq_alloc     (abreq_alloc),
-      .abreq_force     (abreq_force),
-      .free_valid      (free_valid),
-      .free_ready      (free_ready),
-      .free_slot       (free_slot),
-      .free_alloc      (free_alloc),
-      .free_completed  (free_completed),
-      .dec_valid       (dec_valid),
-      .dec_port        (dec_port),
-      .dec_outcome     (dec_outcome),
-      .dec_slot        (dec_slot),
-      .dec_alloc       (dec_alloc),
-      .dec_group       (dec_group),
-      .dec_chunk       (dec_chunk),
-      .dec_rank        (dec_rank),
-      .dec_credited    (dec_credited),
-      .alloc_valid     (alloc_valid),
-      .alloc_slot      (alloc_slot),
-      .alloc_alloc     (alloc_alloc),
-      .alloc_group     (alloc_group),
-      .alloc_chunk     (alloc_chunk),
-      .alloc_count     (alloc_count),
-      .alloc_timeout   (alloc_timeout),
-      .alloc_out_fmt   (alloc_out_fmt),
-      .alloc_out_scale (alloc_out_scale),
-      .alloc_sat_policy(alloc_sat_policy),
-      .full_valid      (full_valid),
-      .full_slot       (full_slot),
-      .full_alloc      (full_alloc),
-      .abort_valid     (abort_valid),
-      .abort_slot      (abort_slot),
-      .abort_alloc     (abort_alloc)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc_opcode      (desc_opcode),
+      .desc_group       (desc_group),
+      .desc_chunk       (desc_chunk),
+      .desc_rank        (desc_rank),
+      .desc_count       (desc_count),
+      .desc_generation  (desc_generation),
+      .desc_members     (desc_members),
+      .desc_quota       (desc_quota),
+      .desc_timeout     (desc_timeout),
+      .desc_out_fmt     (desc_out_fmt),
+      .desc_out_scale   (desc_out_scale),
+      .desc_sat_policy  (desc_sat_policy),
+      .desc_credited    (desc_credited),
+      .desc_wire_group  (desc_wire_group),
+      .desc_epoch       (desc_epoch),
+      .desc_child       (desc_child),
+      .desc_ecc_flag    (desc_ecc_flag),
+      .desc_role        (desc_role),
+      .desc_children    (desc_children),
+      .desc_ptimeout    (desc_ptimeout),
+      .desc_retry_limit (desc_retry_limit),
+      .desc_retry_delay (desc_retry_delay),
+      .ctl_valid        (ctl_valid),
+      .ctl_ready        (ctl_ready),
+      .ctl_op           (ctl_op),
+      .ctl_group        (ctl_group),
+      .ctl_generation   (ctl_generation),
+      .ctl_base         (ctl_base),
+      .ctl_done_valid   (ctl_done_valid),
+      .ctl_done_group   (ctl_done_group),
+      .freed_valid      (freed_valid),
+      .freed_group      (freed_group),
+      .abreq_valid      (abreq_valid),
+      .abreq_ready      (abreq_ready),
+      .abreq_slot       (abreq_slot),
+      .abreq_alloc      (abreq_alloc),
+      .abreq_force      (abreq_force),
+      .free_valid       (free_valid),
+      .free_ready       (free_ready),
+      .free_slot        (free_slot),
+      .free_alloc       (free_alloc),
+      .free_completed   (free_completed),
+      .phase_valid      (phase_valid),
+      .phase_slot       (phase_slot),
+      .phase_alloc      (phase_alloc),
+      .phase_state      (phase_state),
+      .dec_valid        (dec_valid),
+      .dec_port         (dec_port),
+      .dec_outcome      (dec_outcome),
+      .dec_slot         (dec_slot),
+      .dec_alloc        (dec_alloc),
+      .dec_group        (dec_group),
+      .dec_chunk        (dec_chunk),
+      .dec_rank         (dec_rank),
+      .dec_credited     (dec_credited),
+      .dec_opcode       (dec_opcode),
+      .dec_wire_group   (dec_wire_group),
+      .dec_epoch        (dec_epoch),
+      .dec_ecc_flag     (dec_ecc_flag),
+      .alloc_valid      (alloc_valid),
+      .alloc_slot       (alloc_slot),
+      .alloc_alloc      (alloc_alloc),
+      .alloc_group      (alloc_group),
+      .alloc_chunk      (alloc_chunk),
+      .alloc_count      (alloc_count),
+      .alloc_timeout    (alloc_timeout),
+      .alloc_out_fmt    (alloc_out_fmt),
+      .alloc_out_scale  (alloc_out_scale),
+      .alloc_sat_policy (alloc_sat_policy),
+      .alloc_role       (alloc_role),
+      .alloc_children   (alloc_children),
+      .alloc_ptimeout   (alloc_ptimeout),
+      .alloc_retry_limit(alloc_retry_limit),
+      .alloc_retry_delay(alloc_retry_delay),
+      .full_valid       (full_valid),
+      .full_slot        (full_slot),
+      .full_alloc       (full_alloc),
+      .abort_valid      (abort_valid),
+      .abort_slot       (abort_slot),
+      .abort_alloc      (abort_alloc)
   );
 
   kay_completion #(
@@ -268,7 +318,7 @@ module tb_tracker #(
       .abort_valid     (abort_valid),
       .abort_slot      (abort_slot),
       .abort_alloc     (abort_alloc),
-      .dec_valid       (dec_valid),
+      .dec_valid       (cmp_dec_valid),
       .dec_outcome     (dec_outcome),
       .dec_slot        (dec_slot),
       .dec_alloc       (dec_alloc),
