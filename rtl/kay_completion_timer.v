@@ -15,8 +15,17 @@ module kay_completion_timer #(
     input  wire                      wr_en,
     input  wire [   `KAY_SLOT_W-1:0] wr_slot,
     input  wire [`KAY_TIMEOUT_W-1:0] wr_timeout,
-    // Slots that may still time out
+    // Tree timer start at a hand-off
+    input  wire                      tree_wr_en,
+    input  wire [   `KAY_SLOT_W-1:0] tree_wr_slot,
+    input  wire [`KAY_TIMEOUT_W-1:0] tree_wr_timeout,
+    // Busy retry delay start
+    input  wire                      delay_wr_en,
+    input  wire [   `KAY_SLOT_W-1:0] delay_wr_slot,
+    input  wire [  `KAY_DELAY_W-1:0] delay_wr_timeout,
+    // Slots that may still time out, and slots with a tree timer running
     input  wire [         SLOTS-1:0] watch,
+    input  wire [         SLOTS-1:0] tree_watch,
     // One expired slot per cycle
     output wire                      expire_valid,
     output wire [   `KAY_SLOT_W-1:0] expire_slot
@@ -24,6 +33,7 @@ module kay_completion_timer #(
 
   localparam SLOT_W = `KAY_SLOT_W;
   localparam TIMEOUT_W = `KAY_TIMEOUT_W;
+  localparam DELAY_W = `KAY_DELAY_W;
   localparam ADDR_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
   // One bit above the timeout keeps the deadline compare in serial arithmetic,
@@ -56,7 +66,11 @@ module kay_completion_timer #(
   end
 
   wire [TIME_W-1:0] deadline = now_reg + {1'b0, wr_timeout} - TIME_ONE - LEAD;
+  wire [TIME_W-1:0] tree_deadline = now_reg + {1'b0, tree_wr_timeout};
+  wire [TIME_W-1:0] delay_deadline = now_reg + {{(TIME_W - DELAY_W) {1'b0}}, delay_wr_timeout};
   wire [TIME_W-1:0] rd_deadline;
+  wire [TIME_W-1:0] rd_tree_deadline;
+  wire [TIME_W-1:0] rd_delay_deadline;
 
   reg  [SLOT_W-1:0] scan_reg;
 
@@ -73,6 +87,49 @@ module kay_completion_timer #(
       .rd_data(rd_deadline)
   );
 
+  kay_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(TIME_W)
+  ) u_tree_ram (
+      .clk    (clk),
+      .wr_en  (tree_wr_en),
+      .wr_addr(tree_wr_slot[ADDR_W-1:0]),
+      .wr_data(tree_deadline),
+      .rd_en  (1'b1),
+      .rd_addr(scan_reg[ADDR_W-1:0]),
+      .rd_data(rd_tree_deadline)
+  );
+
+  kay_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(TIME_W)
+  ) u_delay_ram (
+      .clk    (clk),
+      .wr_en  (delay_wr_en),
+      .wr_addr(delay_wr_slot[ADDR_W-1:0]),
+      .wr_data(delay_deadline),
+      .rd_en  (1'b1),
+      .rd_addr(scan_reg[ADDR_W-1:0]),
+      .rd_data(rd_delay_deadline)
+  );
+
+  // Which tree deadline is live, the hand-off timer or the busy delay. A
+  // hand-off in the cycle of a delay write of the same slot wins.
+  reg [SLOTS-1:0] delay_live_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delay_live_reg <= {SLOTS{1'b0}};
+    end else begin
+      if (delay_wr_en) begin
+        delay_live_reg[delay_wr_slot[ADDR_W-1:0]] <= 1'b1;
+      end
+      if (tree_wr_en) begin
+        delay_live_reg[tree_wr_slot[ADDR_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
   // ==========================================================================
   // Scanner
   // ==========================================================================
@@ -82,13 +139,16 @@ module kay_completion_timer #(
   reg check_valid_reg;
   reg [SLOT_W-1:0] check_slot_reg;
 
+  wire scan_written = (wr_en && (wr_slot == scan_reg)) ||
+      (tree_wr_en && (tree_wr_slot == scan_reg)) || (delay_wr_en && (delay_wr_slot == scan_reg));
+
   always @(posedge clk) begin
     if (!rst_n) begin
       scan_reg        <= {SLOT_W{1'b0}};
       check_valid_reg <= 1'b0;
     end else begin
       scan_reg        <= (scan_reg == SCAN_LAST) ? {SLOT_W{1'b0}} : scan_reg + SCAN_ONE;
-      check_valid_reg <= !(wr_en && (wr_slot == scan_reg));
+      check_valid_reg <= !scan_written;
     end
   end
 
@@ -96,11 +156,16 @@ module kay_completion_timer #(
     check_slot_reg <= scan_reg;
   end
 
+  wire [ADDR_W-1:0] check_index = check_slot_reg[ADDR_W-1:0];
+  wire [TIME_W-1:0] tree_read = delay_live_reg[check_index] ? rd_delay_deadline : rd_tree_deadline;
   wire [TIME_W-1:0] past_deadline = now_reg - rd_deadline;
+  wire [TIME_W-1:0] past_tree = now_reg - tree_read;
   wire expired = !past_deadline[TIME_W-1];
+  wire tree_expired = !past_tree[TIME_W-1];
 
-  assign expire_valid = check_valid_reg && expired && watch[check_slot_reg[ADDR_W-1:0]];
-  assign expire_slot  = check_slot_reg;
+  assign expire_valid = check_valid_reg &&
+      ((expired && watch[check_index]) || (tree_expired && tree_watch[check_index]));
+  assign expire_slot = check_slot_reg;
 
 endmodule
 

@@ -39,7 +39,7 @@ module kay_completion_checker #(
     input logic                         rep_ready,
     input logic [      `KAY_SLOT_W-1:0] rep_slot,
     input logic [     `KAY_ALLOC_W-1:0] rep_alloc,
-    input logic                         rep_kind,
+    input logic [      `KAY_WORK_W-1:0] rep_kind,
     input logic [     `KAY_GROUP_W-1:0] rep_group,
     input logic [     `KAY_CHUNK_W-1:0] rep_chunk,
     input logic [     `KAY_COUNT_W-1:0] rep_count,
@@ -93,8 +93,8 @@ module kay_completion_checker #(
   else $error("completion: replication request for slot %0d", rep_slot);
 
   a_flags :
-  assert property (rep_valid |-> rep_flags[7:1] == '0 &&
-                   (rep_kind == `KAY_WORK_RESULT || rep_flags == '0))
+  assert property (rep_valid |-> rep_flags[7:2] == '0 &&
+                   (rep_kind == `KAY_WORK_RESULT || rep_kind == `KAY_WORK_REPLAY || rep_flags == '0))
   else $error("completion: flags %h with kind %0d", rep_flags, rep_kind);
 
   // A timeout request waits only while its slot may still time out

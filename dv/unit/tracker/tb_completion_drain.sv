@@ -56,7 +56,7 @@ module tb_completion_drain #(
   wire                          rep_valid;
   wire  [      `KAY_SLOT_W-1:0] rep_slot;
   wire  [     `KAY_ALLOC_W-1:0] rep_alloc;
-  wire                          rep_kind;
+  wire  [      `KAY_WORK_W-1:0] rep_kind;
   wire  [     `KAY_GROUP_W-1:0] rep_group;
   wire  [     `KAY_CHUNK_W-1:0] rep_chunk;
   wire  [     `KAY_COUNT_W-1:0] rep_count;
@@ -64,6 +64,23 @@ module tb_completion_drain #(
   wire  [     `KAY_SCALE_W-1:0] rep_out_scale;
   wire                          rep_sat_policy;
   wire  [                  7:0] rep_flags;
+  wire  [                 63:0] rep_members;
+  wire                          phase_valid;
+  wire  [      `KAY_SLOT_W-1:0] phase_slot;
+  wire  [     `KAY_ALLOC_W-1:0] phase_alloc;
+  wire  [                  1:0] phase_state;
+  wire                          free_valid;
+  wire  [      `KAY_SLOT_W-1:0] free_slot;
+  wire  [     `KAY_ALLOC_W-1:0] free_alloc;
+  wire                          free_completed;
+  wire                          gev_valid;
+  wire  [     `KAY_GROUP_W-1:0] gev_group;
+  wire  [     `KAY_CHUNK_W-1:0] gev_chunk;
+  wire                          gev_completed;
+  wire                          gev_aborted;
+  wire                          gev_saturated;
+  wire                          gev_ecc;
+  wire                          gev_tree_error;
 
   kay_completion #(
       .PORTS(PORTS),
@@ -82,6 +99,11 @@ module tb_completion_drain #(
       .alloc_out_fmt   (2'd0),
       .alloc_out_scale ('0),
       .alloc_sat_policy(1'b0),
+      .alloc_role       (`KAY_ROLE_ROOT),
+      .alloc_children   ('0),
+      .alloc_ptimeout   ('0),
+      .alloc_retry_limit('0),
+      .alloc_retry_delay('0),
       .full_valid      (1'b0),
       .full_slot       ('0),
       .full_alloc      ('0),
@@ -90,8 +112,11 @@ module tb_completion_drain #(
       .abort_alloc     (abort_alloc),
       .dec_valid       (dec_valid),
       .dec_outcome     (dec_outcome),
+      .dec_opcode      (`KAY_OP_CONTRIB),
       .dec_slot        (dec_slot),
       .dec_alloc       (dec_alloc),
+      .dec_rank        ('0),
+      .dec_ecc_flag    (1'b0),
       .retire_valid    (retire_valid),
       .retire_slot     (retire_slot),
       .row_valid       ('0),
@@ -118,7 +143,28 @@ module tb_completion_drain #(
       .rep_out_fmt     (rep_out_fmt),
       .rep_out_scale   (rep_out_scale),
       .rep_sat_policy  (rep_sat_policy),
-      .rep_flags       (rep_flags)
+      .rep_flags       (rep_flags),
+      .rep_members     (rep_members),
+      .copied_valid    (rep_valid),
+      .copied_slot     (rep_slot),
+      .copied_ecc      (1'b0),
+      .phase_valid     (phase_valid),
+      .phase_slot      (phase_slot),
+      .phase_alloc     (phase_alloc),
+      .phase_state     (phase_state),
+      .free_valid      (free_valid),
+      .free_ready      (1'b1),
+      .free_slot       (free_slot),
+      .free_alloc      (free_alloc),
+      .free_completed  (free_completed),
+      .gev_valid       (gev_valid),
+      .gev_group       (gev_group),
+      .gev_chunk       (gev_chunk),
+      .gev_completed   (gev_completed),
+      .gev_aborted     (gev_aborted),
+      .gev_saturated   (gev_saturated),
+      .gev_ecc         (gev_ecc),
+      .gev_tree_error  (gev_tree_error)
   );
 
   // ==========================================================================

@@ -1,0 +1,241 @@
+// ============================================================================
+// kay_completion_request.v
+// Replication request pick, record read and hand-off
+// ============================================================================
+
+`default_nettype none
+`include "kay_defs.vh"
+
+module kay_completion_request #(
+    parameter SLOTS       = 64,
+    parameter MAX_MEMBERS = 64
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    // Record of each allocation
+    input  wire                          wr_en,
+    input  wire [     $clog2(SLOTS)-1:0] wr_index,
+    input  wire [    `KAY_TIMEOUT_W-1:0] wr_ptimeout,
+    input  wire [    `KAY_TIMEOUT_W-1:0] wr_timeout,
+    input  wire [      `KAY_GROUP_W-1:0] wr_group,
+    input  wire [      `KAY_CHUNK_W-1:0] wr_chunk,
+    input  wire [      `KAY_COUNT_W-1:0] wr_count,
+    input  wire [                   1:0] wr_out_fmt,
+    input  wire [      `KAY_SCALE_W-1:0] wr_out_scale,
+    input  wire                          wr_sat_policy,
+    // Slots waiting for the replicator
+    input  wire [             SLOTS-1:0] ready,
+    input  wire [ SLOTS*`KAY_WORK_W-1:0] slot_kind,
+    input  wire [             SLOTS-1:0] slot_first,
+    input  wire [             SLOTS-1:0] slot_children,
+    input  wire [             SLOTS-1:0] slot_saturated,
+    input  wire [             SLOTS-1:0] slot_ecc,
+    input  wire [SLOTS*`KAY_ALLOC_W-1:0] slot_alloc,
+    input  wire [ SLOTS*MAX_MEMBERS-1:0] slot_pending,
+    output wire [             SLOTS-1:0] grant,
+    output wire                          pick,
+    // Hand-off, with the tree timer to start
+    output wire                          handoff,
+    output wire [       `KAY_SLOT_W-1:0] handoff_slot,
+    output wire                          handoff_timed,
+    output wire [    `KAY_TIMEOUT_W-1:0] handoff_timeout,
+    // Replication request
+    output wire                          rep_valid,
+    input  wire                          rep_ready,
+    output wire [       `KAY_SLOT_W-1:0] rep_slot,
+    output wire [      `KAY_ALLOC_W-1:0] rep_alloc,
+    output wire [       `KAY_WORK_W-1:0] rep_kind,
+    output wire [      `KAY_GROUP_W-1:0] rep_group,
+    output wire [      `KAY_CHUNK_W-1:0] rep_chunk,
+    output wire [      `KAY_COUNT_W-1:0] rep_count,
+    output wire [                   1:0] rep_out_fmt,
+    output wire [      `KAY_SCALE_W-1:0] rep_out_scale,
+    output wire                          rep_sat_policy,
+    output wire [                   7:0] rep_flags,
+    output wire [       MAX_MEMBERS-1:0] rep_members,
+    // Phase change, with the hand-off
+    output wire                          phase_valid,
+    output wire [       `KAY_SLOT_W-1:0] phase_slot,
+    output wire [      `KAY_ALLOC_W-1:0] phase_alloc,
+    output wire [                   1:0] phase_state
+);
+
+  localparam SLOT_W = `KAY_SLOT_W;
+  localparam ALLOC_W = `KAY_ALLOC_W;
+  localparam GROUP_W = `KAY_GROUP_W;
+  localparam CHUNK_W = `KAY_CHUNK_W;
+  localparam COUNT_W = `KAY_COUNT_W;
+  localparam TIMEOUT_W = `KAY_TIMEOUT_W;
+  localparam SCALE_W = `KAY_SCALE_W;
+  localparam KIND_W = `KAY_WORK_W;
+  localparam MM = MAX_MEMBERS;
+  localparam ADDR_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+
+  localparam [1:0] PHASE_NONE = 2'd0;
+
+  // Record fields
+  localparam SAT_LSB = 0;
+  localparam SCALE_LSB = SAT_LSB + 1;
+  localparam FMT_LSB = SCALE_LSB + SCALE_W;
+  localparam COUNT_LSB = FMT_LSB + 2;
+  localparam CHUNK_LSB = COUNT_LSB + COUNT_W;
+  localparam GROUP_LSB = CHUNK_LSB + CHUNK_W;
+  localparam TIMEOUT_LSB = GROUP_LSB + GROUP_W;
+  localparam PTIMEOUT_LSB = TIMEOUT_LSB + TIMEOUT_W;
+  localparam RECORD_W = PTIMEOUT_LSB + TIMEOUT_W;
+
+  integer k;
+
+  // A slot is picked only when the output register will be free one cycle
+  // later, so the record read never has to wait.
+
+  reg pick_valid_reg;
+  reg [SLOT_W-1:0] pick_slot_reg;
+  reg [ALLOC_W-1:0] pick_alloc_reg;
+  reg [KIND_W-1:0] pick_kind_reg;
+  reg [1:0] pick_phase_reg;
+  reg pick_saturated_reg;
+  reg pick_ecc_reg;
+  reg pick_retained_reg;
+
+  reg rep_valid_reg;
+  reg [SLOT_W-1:0] rep_slot_reg;
+  reg [ALLOC_W-1:0] rep_alloc_reg;
+  reg [KIND_W-1:0] rep_kind_reg;
+  reg [RECORD_W-1:0] rep_record_reg;
+  reg [1:0] rep_flags_reg;
+  reg [MM-1:0] rep_members_reg;
+  reg [1:0] rep_phase_reg;
+  reg rep_timed_reg;
+
+  assign pick = (|ready) && !pick_valid_reg && (!rep_valid_reg || rep_ready);
+
+  kay_rr_arb #(
+      .N(SLOTS)
+  ) u_rep_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(ready),
+      .advance(pick),
+      .grant  (grant)
+  );
+
+  reg [ SLOT_W-1:0] pick_slot;
+  reg [ALLOC_W-1:0] pick_alloc;
+  reg [ KIND_W-1:0] pick_kind;
+  reg               pick_first;
+
+  always @* begin
+    pick_slot  = {SLOT_W{1'b0}};
+    pick_alloc = {ALLOC_W{1'b0}};
+    pick_kind  = {KIND_W{1'b0}};
+    pick_first = 1'b0;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      pick_slot  = pick_slot | ({SLOT_W{grant[k]}} & k[SLOT_W-1:0]);
+      pick_alloc = pick_alloc | ({ALLOC_W{grant[k]}} & slot_alloc[k*ALLOC_W+:ALLOC_W]);
+      pick_kind  = pick_kind | ({KIND_W{grant[k]}} & slot_kind[k*KIND_W+:KIND_W]);
+      pick_first = pick_first | (grant[k] && slot_first[k]);
+    end
+  end
+
+  wire [RECORD_W-1:0] record_word;
+
+  kay_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(RECORD_W)
+  ) u_record_ram (
+      .clk(clk),
+      .wr_en(wr_en),
+      .wr_addr(wr_index),
+      .wr_data({
+        wr_ptimeout,
+        wr_timeout,
+        wr_group,
+        wr_chunk,
+        wr_count,
+        wr_out_fmt,
+        wr_out_scale,
+        wr_sat_policy
+      }),
+      .rd_en(pick),
+      .rd_addr(pick_slot[ADDR_W-1:0]),
+      .rd_data(record_word)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_reg <= 1'b0;
+      rep_valid_reg  <= 1'b0;
+    end else begin
+      pick_valid_reg <= pick;
+      if (pick_valid_reg) begin
+        rep_valid_reg <= 1'b1;
+      end else if (rep_ready) begin
+        rep_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // The first partial reports waiting, and a result with children retained
+  wire pick_is_result = (pick_kind == `KAY_WORK_RESULT);
+  wire pick_children = |(grant & slot_children);
+
+  always @(posedge clk) begin
+    if (pick) begin
+      pick_slot_reg      <= pick_slot;
+      pick_alloc_reg     <= pick_alloc;
+      pick_kind_reg      <= pick_kind;
+      pick_saturated_reg <= |(grant & slot_saturated);
+      pick_ecc_reg       <= |(grant & slot_ecc);
+      pick_retained_reg  <= pick_is_result && pick_children;
+      if (pick_first && (pick_kind == `KAY_WORK_PARTIAL)) begin
+        pick_phase_reg <= `KAY_PHASE_WAITING;
+      end else if (pick_is_result && pick_children) begin
+        pick_phase_reg <= `KAY_PHASE_RETAINED;
+      end else begin
+        pick_phase_reg <= PHASE_NONE;
+      end
+    end
+    if (pick_valid_reg) begin
+      rep_slot_reg <= pick_slot_reg;
+      rep_alloc_reg <= pick_alloc_reg;
+      rep_kind_reg <= pick_kind_reg;
+      rep_record_reg <= record_word;
+      rep_phase_reg <= pick_phase_reg;
+      rep_timed_reg   <= (pick_kind_reg == `KAY_WORK_PARTIAL) ||
+          (pick_kind_reg == `KAY_WORK_REPLAY) || pick_retained_reg;
+      rep_flags_reg   <= ((pick_kind_reg == `KAY_WORK_RESULT) ||
+                          (pick_kind_reg == `KAY_WORK_REPLAY)) ?
+          {pick_ecc_reg, pick_saturated_reg} : 2'b00;
+      rep_members_reg <= (pick_kind_reg == `KAY_WORK_REPLAY) ?
+          slot_pending[pick_slot_reg[ADDR_W-1:0]*MM+:MM] : {MM{1'b0}};
+    end
+  end
+
+  assign handoff = rep_valid_reg && rep_ready;
+  assign handoff_slot = rep_slot_reg;
+  assign handoff_timed = rep_timed_reg;
+  assign handoff_timeout = (rep_kind_reg == `KAY_WORK_PARTIAL) ?
+      rep_record_reg[PTIMEOUT_LSB+:TIMEOUT_W] : rep_record_reg[TIMEOUT_LSB+:TIMEOUT_W];
+
+  assign rep_valid = rep_valid_reg;
+  assign rep_slot = rep_slot_reg;
+  assign rep_alloc = rep_alloc_reg;
+  assign rep_kind = rep_kind_reg;
+  assign rep_group = rep_record_reg[GROUP_LSB+:GROUP_W];
+  assign rep_chunk = rep_record_reg[CHUNK_LSB+:CHUNK_W];
+  assign rep_count = rep_record_reg[COUNT_LSB+:COUNT_W];
+  assign rep_out_fmt = rep_record_reg[FMT_LSB+:2];
+  assign rep_out_scale = rep_record_reg[SCALE_LSB+:SCALE_W];
+  assign rep_sat_policy = rep_record_reg[SAT_LSB];
+  assign rep_flags = {6'd0, rep_flags_reg};
+  assign rep_members = rep_members_reg;
+
+  assign phase_valid = handoff && (rep_phase_reg != PHASE_NONE);
+  assign phase_slot = rep_slot_reg;
+  assign phase_alloc = rep_alloc_reg;
+  assign phase_state = rep_phase_reg;
+
+endmodule
+
+`default_nettype wire
