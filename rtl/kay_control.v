@@ -43,6 +43,9 @@ module kay_control #(
     output wire                      lk_ready,
     input  wire [  `KAY_GROUP_W-1:0] lk_group,
     input  wire [   `KAY_PORT_W-1:0] lk_port,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire                      lk_down,
+    // verilator lint_on UNUSEDSIGNAL
     output wire                      lk_resp_valid,
     output wire [   `KAY_PORT_W-1:0] lk_resp_port,
     output wire                      lk_group_valid,
@@ -61,6 +64,12 @@ module kay_control #(
     output wire [  `KAY_QUOTA_W-1:0] lk_quota,
     output wire [`KAY_MEMBERS_W-1:0] lk_member_count,
     output wire [`KAY_TIMEOUT_W-1:0] lk_timeout,
+    output wire [  `KAY_GROUP_W-1:0] lk_local_group,
+    output wire [  `KAY_EPOCH_W-1:0] lk_epoch,
+    output wire [   `KAY_RANK_W-1:0] lk_uplink_rank,
+    output wire [`KAY_TIMEOUT_W-1:0] lk_ptimeout,
+    output wire [  `KAY_RETRY_W-1:0] lk_retry_limit,
+    output wire [  `KAY_DELAY_W-1:0] lk_retry_delay,
 
     // Tracker control
     output wire                    ctl_valid,
@@ -79,29 +88,60 @@ module kay_control #(
     output wire [     `KAY_GROUP_W-1:0] rep_wr_group,
     output wire [PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
     output wire [      MAX_MEMBERS-1:0] rep_wr_children,
+    output wire [      `KAY_PORT_W-1:0] rep_wr_parent_port,
+    output wire [                  1:0] rep_wr_role,
+    output wire [     `KAY_GROUP_W-1:0] rep_wr_uplink_group,
+    output wire [      `KAY_RANK_W-1:0] rep_wr_uplink_rank,
+    output wire [     `KAY_EPOCH_W-1:0] rep_wr_epoch,
+
+    // Status requests to the replicator
+    output wire                    status_valid,
+    output wire [`KAY_GROUP_W-1:0] status_group,
+    output wire [             7:0] status_flags,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [ `KAY_GROUPS-1:0] status_pending,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Counter events
-    input wire [              PORTS-1:0] drop_valid,
-    input wire [PORTS*`KAY_REASON_W-1:0] drop_reason,
+    input  wire [              PORTS-1:0] drop_valid,
+    output wire [              PORTS-1:0] drop_ready,
+    input  wire [PORTS*`KAY_REASON_W-1:0] drop_reason,
     // verilator lint_off UNUSEDSIGNAL
     // Kept for first-error capture, which is not built
-    input wire [ PORTS*`KAY_GROUP_W-1:0] drop_group,
-    input wire [ PORTS*`KAY_CHUNK_W-1:0] drop_chunk,
-    input wire [            PORTS*8-1:0] drop_rank,
+    input  wire [ PORTS*`KAY_GROUP_W-1:0] drop_group,
+    input  wire [ PORTS*`KAY_CHUNK_W-1:0] drop_chunk,
+    input  wire [            PORTS*8-1:0] drop_rank,
     // verilator lint_on UNUSEDSIGNAL
-    input wire                           dec_valid,
-    input wire [        `KAY_PORT_W-1:0] dec_port,
-    input wire [      `KAY_REASON_W-1:0] dec_outcome,
+    input  wire                           dec_valid,
+    input  wire [        `KAY_PORT_W-1:0] dec_port,
+    input  wire [      `KAY_REASON_W-1:0] dec_outcome,
     // verilator lint_off UNUSEDSIGNAL
     // Kept for first-error capture, which is not built
-    input wire [       `KAY_GROUP_W-1:0] dec_group,
-    input wire [       `KAY_CHUNK_W-1:0] dec_chunk,
-    input wire [        `KAY_RANK_W-1:0] dec_rank,
+    input  wire [       `KAY_GROUP_W-1:0] dec_group,
+    input  wire [       `KAY_CHUNK_W-1:0] dec_chunk,
+    input  wire [        `KAY_RANK_W-1:0] dec_rank,
+    input  wire [                    3:0] dec_opcode,
+    input  wire [       `KAY_GROUP_W-1:0] dec_wire_group,
+    input  wire                           dec_ecc_flag,
+
+    // Group events from completion
+    input wire                    gev_valid,
+    input wire [`KAY_GROUP_W-1:0] gev_group,
+    input wire [`KAY_CHUNK_W-1:0] gev_chunk,
+    input wire                    gev_completed,
+    input wire                    gev_aborted,
+    input wire                    gev_saturated,
+    input wire                    gev_ecc,
+    input wire                    gev_tree_error,
+    input wire [       PORTS-1:0] ev_partial_sent,
+    input wire [       PORTS-1:0] ev_ack_sent,
+    input wire [       PORTS-1:0] ev_status_sent,
+    input wire [       PORTS-1:0] ev_replay_sent,
     // verilator lint_on UNUSEDSIGNAL
-    input wire [              PORTS-1:0] ev_result_sent,
-    input wire [              PORTS-1:0] ev_abort_sent,
-    input wire [              PORTS-1:0] ev_nack_sent,
-    input wire [              PORTS-1:0] ev_ecc_flagged,
+    input wire [       PORTS-1:0] ev_result_sent,
+    input wire [       PORTS-1:0] ev_abort_sent,
+    input wire [       PORTS-1:0] ev_nack_sent,
+    input wire [       PORTS-1:0] ev_ecc_flagged,
 
     // ECC pulses, banks in the low half and egress ports in the high half
     input wire [2*PORTS-1:0] ecc_corr,
@@ -351,6 +391,34 @@ module kay_control #(
       .ecc_corr_seen   (ecc_corr_seen),
       .ecc_uncorr_seen (ecc_uncorr_seen)
   );
+
+  // ==========================================================================
+  // Tree and statistics ports, flat behaviour
+  // ==========================================================================
+
+  reg [`KAY_GROUP_W-1:0] lk_group_d1_reg;
+  reg [`KAY_GROUP_W-1:0] lk_group_d2_reg;
+
+  always @(posedge clk) begin
+    lk_group_d1_reg <= lk_group;
+    lk_group_d2_reg <= lk_group_d1_reg;
+  end
+
+  assign lk_local_group      = lk_group_d2_reg;
+  assign lk_epoch            = {`KAY_EPOCH_W{1'b0}};
+  assign lk_uplink_rank      = {`KAY_RANK_W{1'b0}};
+  assign lk_ptimeout         = {`KAY_TIMEOUT_W{1'b0}};
+  assign lk_retry_limit      = {`KAY_RETRY_W{1'b0}};
+  assign lk_retry_delay      = {`KAY_DELAY_W{1'b0}};
+  assign rep_wr_parent_port  = {`KAY_PORT_W{1'b0}};
+  assign rep_wr_role         = `KAY_ROLE_ROOT;
+  assign rep_wr_uplink_group = {`KAY_GROUP_W{1'b0}};
+  assign rep_wr_uplink_rank  = {`KAY_RANK_W{1'b0}};
+  assign rep_wr_epoch        = {`KAY_EPOCH_W{1'b0}};
+  assign status_valid        = 1'b0;
+  assign status_group        = {`KAY_GROUP_W{1'b0}};
+  assign status_flags        = 8'd0;
+  assign drop_ready          = {PORTS{1'b1}};
 
 endmodule
 

@@ -15,10 +15,12 @@ module kay_lookup_arb #(
     input  wire [             PORTS-1:0] req_valid,
     output wire [             PORTS-1:0] req_ready,
     input  wire [PORTS*`KAY_GROUP_W-1:0] req_group,
+    input  wire [             PORTS-1:0] req_down,
     output wire                          lk_valid,
     input  wire                          lk_ready,
     output reg  [      `KAY_GROUP_W-1:0] lk_group,
     output reg  [       `KAY_PORT_W-1:0] lk_port,
+    output reg                           lk_down,
     input  wire                          lk_resp_valid,
     input  wire [       `KAY_PORT_W-1:0] lk_resp_port,
     output reg  [             PORTS-1:0] resp_valid
@@ -70,10 +72,12 @@ module kay_lookup_arb #(
   always @(*) begin
     lk_group = {`KAY_GROUP_W{1'b0}};
     lk_port  = {`KAY_PORT_W{1'b0}};
+    lk_down  = 1'b0;
     for (port = 0; port < PORTS; port = port + 1) begin
       if (grant[port]) begin
         lk_group = lk_group | req_group[port*`KAY_GROUP_W+:`KAY_GROUP_W];
         lk_port  = lk_port | port[`KAY_PORT_W-1:0];
+        lk_down  = lk_down | req_down[port];
       end
     end
   end
