@@ -10,10 +10,7 @@
 module kay_ingress #(
     parameter LANES       = 128,
     parameter MAX_MEMBERS = 64,
-    // The port index only names the instance in checker messages.
-    /* verilator lint_off UNUSEDPARAM */
     parameter PORT_INDEX  = 0
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire                                          clk,
     input  wire                                          rst_n,
@@ -26,10 +23,10 @@ module kay_ingress #(
     output wire                                          lookup_req_valid,
     input  wire                                          lookup_req_ready,
     output wire [                      `KAY_GROUP_W-1:0] lookup_req_group,
+    output wire                                          lookup_req_down,
     input  wire                                          lookup_resp_valid,
     input  wire                                          lk_group_valid,
-    // Draining, role and parent port matter only to the tracker and to tree
-    // mode, which is not built.
+    // Draining matters only to the tracker
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                                          lk_draining,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -37,10 +34,14 @@ module kay_ingress #(
     input  wire [                       MAX_MEMBERS-1:0] lk_members,
     input  wire [                       MAX_MEMBERS-1:0] lk_port_members,
     input  wire [                       MAX_MEMBERS-1:0] lk_children,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                                   1:0] lk_role,
     input  wire [                       `KAY_PORT_W-1:0] lk_parent_port,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                      `KAY_GROUP_W-1:0] lk_local_group,
+    input  wire [                      `KAY_EPOCH_W-1:0] lk_epoch,
+    input  wire [                       `KAY_RANK_W-1:0] lk_uplink_rank,
+    input  wire [                    `KAY_TIMEOUT_W-1:0] lk_ptimeout,
+    input  wire [                      `KAY_RETRY_W-1:0] lk_retry_limit,
+    input  wire [                      `KAY_DELAY_W-1:0] lk_retry_delay,
     input  wire [                                   1:0] lk_in_fmt,
     input  wire [                                   1:0] lk_out_fmt,
     input  wire [                      `KAY_SCALE_W-1:0] lk_in_scale,
@@ -72,6 +73,15 @@ module kay_ingress #(
     output wire [                      `KAY_SCALE_W-1:0] desc_out_scale,
     output wire                                          desc_sat_policy,
     output wire                                          desc_credited,
+    output wire [                      `KAY_GROUP_W-1:0] desc_wire_group,
+    output wire [                      `KAY_EPOCH_W-1:0] desc_epoch,
+    output wire                                          desc_child,
+    output wire                                          desc_ecc_flag,
+    output wire [                                   1:0] desc_role,
+    output wire [                       MAX_MEMBERS-1:0] desc_children,
+    output wire [                    `KAY_TIMEOUT_W-1:0] desc_ptimeout,
+    output wire [                      `KAY_RETRY_W-1:0] desc_retry_limit,
+    output wire [                      `KAY_DELAY_W-1:0] desc_retry_delay,
     output wire                                          rec_valid,
     output wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     output wire [                      `KAY_COUNT_W-1:0] rec_count,
@@ -84,6 +94,7 @@ module kay_ingress #(
     input  wire                                          credit_tracker,
     input  wire                                          credit_egress,
     output wire                                          drop_valid,
+    input  wire                                          drop_ready,
     output wire [                     `KAY_REASON_W-1:0] drop_reason,
     output wire [                      `KAY_GROUP_W-1:0] drop_group,
     output wire [                      `KAY_CHUNK_W-1:0] drop_chunk,
@@ -123,6 +134,8 @@ module kay_ingress #(
   localparam [BEAT_W-1:0] BEAT_ONE = 1;
   localparam [STORED_W-1:0] STORED_ONE = 1;
   localparam [15:0] HEADER_KEEP = {`KAY_HDR_BYTES{1'b1}};
+  localparam [31:0] PORT_VALUE = PORT_INDEX;
+  localparam [`KAY_PORT_W-1:0] THIS_PORT = PORT_VALUE[`KAY_PORT_W-1:0];
 
   // ==========================================================================
   // Acceptance
@@ -146,7 +159,13 @@ module kay_ingress #(
 
   wire [HDR_COUNT_W-1:0] header_count = beat_data_reg[`KAY_HDR_COUNT];
   wire [3:0] header_format = beat_data_reg[`KAY_HDR_FORMAT];
+  wire [3:0] header_opcode = beat_data_reg[`KAY_HDR_OPCODE];
   wire header_count_ok = (header_count != {HDR_COUNT_W{1'b0}}) && (header_count <= MAX_COUNT);
+
+  // NACKs, acknowledgements and status packets carry no payload whatever
+  // their count field says
+  wire header_only = (header_opcode >= `KAY_OP_NACK_BUSY) && (header_opcode <= `KAY_OP_STATUS);
+  wire header_payload = header_count_ok && !header_only;
 
   // Whether the next payload beat is inside the declared length
   reg next_in_length;
@@ -155,7 +174,7 @@ module kay_ingress #(
     if (!beat_valid_reg) begin
       next_in_length = (remaining_reg != {BYTES_W{1'b0}});
     end else if (beat_header_reg) begin
-      next_in_length = header_count_ok;
+      next_in_length = header_payload;
     end else begin
       next_in_length = (remaining_reg > LANE_BYTES);
     end
@@ -289,7 +308,7 @@ module kay_ingress #(
       mask_reg      <= {BLOCKS{1'b0}};
       tail_ptr_reg  <= {PTR_W{1'b0}};
     end else if (beat_header) begin
-      remaining_reg <= header_count_ok ? header_bytes : {BYTES_W{1'b0}};
+      remaining_reg <= header_payload ? header_bytes : {BYTES_W{1'b0}};
       stored_reg    <= {STORED_W{1'b0}};
       current_reg   <= tail_ptr_reg[PEND_W-1:0];
       errored_reg   <= beat_user_reg;
@@ -318,56 +337,77 @@ module kay_ingress #(
   // response pointer, which runs ahead of the head, so responses land in
   // request order.
 
-  reg  [               3:0] entry_opcode_reg                [0:PENDING-1];
-  reg  [               3:0] entry_format_reg                [0:PENDING-1];
-  reg  [  `KAY_GROUP_W-1:0] entry_group_reg                 [0:PENDING-1];
-  reg  [  `KAY_CHUNK_W-1:0] entry_chunk_reg                 [0:PENDING-1];
-  reg  [               7:0] entry_rank_reg                  [0:PENDING-1];
-  reg  [  `KAY_COUNT_W-1:0] entry_count_reg                 [0:PENDING-1];
+  reg [3:0] entry_opcode_reg[0:PENDING-1];
+  reg [3:0] entry_format_reg[0:PENDING-1];
+  reg [`KAY_GROUP_W-1:0] entry_group_reg[0:PENDING-1];
+  reg [`KAY_CHUNK_W-1:0] entry_chunk_reg[0:PENDING-1];
+  reg [7:0] entry_rank_reg[0:PENDING-1];
+  reg [`KAY_COUNT_W-1:0] entry_count_reg[0:PENDING-1];
+  reg [`KAY_EPOCH_W-1:0] entry_wire_epoch_reg[0:PENDING-1];
+  reg entry_down_reg[0:PENDING-1];
+  reg entry_ecc_flag_reg[0:PENDING-1];
 
-  reg  [       PENDING-1:0] entry_complete_reg;
-  reg                       entry_errored_reg               [0:PENDING-1];
-  reg                       entry_length_reg                [0:PENDING-1];
-  reg                       entry_keep_reg                  [0:PENDING-1];
-  reg  [        LIST_W-1:0] entry_list_reg                  [0:PENDING-1];
-  reg  [        BLOCKS-1:0] entry_mask_reg                  [0:PENDING-1];
+  reg [PENDING-1:0] entry_complete_reg;
+  reg entry_errored_reg[0:PENDING-1];
+  reg entry_length_reg[0:PENDING-1];
+  reg entry_keep_reg[0:PENDING-1];
+  reg [LIST_W-1:0] entry_list_reg[0:PENDING-1];
+  reg [BLOCKS-1:0] entry_mask_reg[0:PENDING-1];
 
-  reg                       entry_known_reg                 [0:PENDING-1];
-  reg                       entry_rank_ok_reg               [0:PENDING-1];
-  reg                       entry_format_ok_reg             [0:PENDING-1];
-  reg  [    `KAY_GEN_W-1:0] entry_generation_reg            [0:PENDING-1];
-  reg  [   MAX_MEMBERS-1:0] entry_members_reg               [0:PENDING-1];
-  reg  [  `KAY_QUOTA_W-1:0] entry_quota_reg                 [0:PENDING-1];
-  reg  [`KAY_TIMEOUT_W-1:0] entry_timeout_reg               [0:PENDING-1];
-  reg  [               1:0] entry_out_fmt_reg               [0:PENDING-1];
-  reg  [  `KAY_SCALE_W-1:0] entry_out_scale_reg             [0:PENDING-1];
-  reg                       entry_sat_policy_reg            [0:PENDING-1];
-  reg  [  `KAY_SCALE_W-1:0] entry_in_scale_reg              [0:PENDING-1];
-  reg  [`KAY_MEMBERS_W-1:0] entry_member_count_reg          [0:PENDING-1];
+  reg entry_known_reg[0:PENDING-1];
+  reg entry_rank_ok_reg[0:PENDING-1];
+  reg entry_format_ok_reg[0:PENDING-1];
+  reg [`KAY_GEN_W-1:0] entry_generation_reg[0:PENDING-1];
+  reg [MAX_MEMBERS-1:0] entry_members_reg[0:PENDING-1];
+  reg [`KAY_QUOTA_W-1:0] entry_quota_reg[0:PENDING-1];
+  reg [`KAY_TIMEOUT_W-1:0] entry_timeout_reg[0:PENDING-1];
+  reg [1:0] entry_out_fmt_reg[0:PENDING-1];
+  reg [`KAY_SCALE_W-1:0] entry_out_scale_reg[0:PENDING-1];
+  reg entry_sat_policy_reg[0:PENDING-1];
+  reg [`KAY_SCALE_W-1:0] entry_in_scale_reg[0:PENDING-1];
+  reg [`KAY_MEMBERS_W-1:0] entry_member_count_reg[0:PENDING-1];
+  reg entry_protocol_bad_reg[0:PENDING-1];
+  reg entry_child_reg[0:PENDING-1];
+  reg [`KAY_GROUP_W-1:0] entry_local_group_reg[0:PENDING-1];
+  reg [`KAY_EPOCH_W-1:0] entry_epoch_reg[0:PENDING-1];
+  reg [1:0] entry_role_reg[0:PENDING-1];
+  reg [MAX_MEMBERS-1:0] entry_children_reg[0:PENDING-1];
+  reg [`KAY_TIMEOUT_W-1:0] entry_ptimeout_reg[0:PENDING-1];
+  reg [`KAY_RETRY_W-1:0] entry_retry_limit_reg[0:PENDING-1];
+  reg [`KAY_DELAY_W-1:0] entry_retry_delay_reg[0:PENDING-1];
 
-  reg  [         PTR_W-1:0] req_ptr_reg;
-  reg  [         PTR_W-1:0] resp_ptr_reg;
-  reg  [         PTR_W-1:0] head_ptr_reg;
+  reg [PTR_W-1:0] req_ptr_reg;
+  reg [PTR_W-1:0] resp_ptr_reg;
+  reg [PTR_W-1:0] head_ptr_reg;
 
-  wire [        PEND_W-1:0] tail = tail_ptr_reg[PEND_W-1:0];
-  wire [        PEND_W-1:0] req = req_ptr_reg[PEND_W-1:0];
-  wire [        PEND_W-1:0] resp = resp_ptr_reg[PEND_W-1:0];
-  wire [        PEND_W-1:0] head = head_ptr_reg[PEND_W-1:0];
+  wire [PEND_W-1:0] tail = tail_ptr_reg[PEND_W-1:0];
+  wire [PEND_W-1:0] req = req_ptr_reg[PEND_W-1:0];
+  wire [PEND_W-1:0] resp = resp_ptr_reg[PEND_W-1:0];
+  wire [PEND_W-1:0] head = head_ptr_reg[PEND_W-1:0];
 
-  // Header fields
+  // Header fields. Results and NACKs come from the parent and are looked up
+  // through the uplink map.
+  wire header_result = (header_opcode == `KAY_OP_RESULT);
+  wire header_down = header_result || (header_opcode == `KAY_OP_NACK_BUSY) ||
+      (header_opcode == `KAY_OP_NACK_ABORT) || (header_opcode == `KAY_OP_NACK_DRAIN);
+  wire header_ecc_flag = header_result && beat_data_reg[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_ECC_ERROR];
+
   always @(posedge clk) begin
     if (beat_header) begin
-      entry_opcode_reg[tail] <= beat_data_reg[`KAY_HDR_OPCODE];
+      entry_opcode_reg[tail] <= header_opcode;
       entry_format_reg[tail] <= header_format;
-      entry_group_reg[tail]  <= beat_data_reg[`KAY_HDR_GROUP];
-      entry_chunk_reg[tail]  <= beat_data_reg[`KAY_HDR_CHUNK];
-      entry_rank_reg[tail]   <= beat_data_reg[`KAY_HDR_RANK];
-      entry_count_reg[tail]  <= header_count[`KAY_COUNT_W-1:0];
+      entry_group_reg[tail] <= beat_data_reg[`KAY_HDR_GROUP];
+      entry_chunk_reg[tail] <= beat_data_reg[`KAY_HDR_CHUNK];
+      entry_rank_reg[tail] <= beat_data_reg[`KAY_HDR_RANK];
+      entry_count_reg[tail] <= header_only ? {`KAY_COUNT_W{1'b0}} : header_count[`KAY_COUNT_W-1:0];
+      entry_wire_epoch_reg[tail] <= beat_data_reg[`KAY_HDR_EPOCH];
+      entry_down_reg[tail] <= header_down;
+      entry_ecc_flag_reg[tail] <= header_ecc_flag;
     end
   end
 
   // Payload status, written once the packet has ended. A header with tlast
-  // has no payload, which is a length fault for any count.
+  // is a length fault for any count unless the opcode is header-only.
   wire finish_header = beat_header && beat_last_reg;
   wire finish_payload = beat_payload && beat_last_reg;
 
@@ -387,7 +427,7 @@ module kay_ingress #(
   always @(posedge clk) begin
     if (finish_header) begin
       entry_errored_reg[tail] <= beat_user_reg;
-      entry_length_reg[tail]  <= 1'b1;
+      entry_length_reg[tail]  <= !header_only;
       entry_keep_reg[tail]    <= header_keep_bad;
       entry_list_reg[tail]    <= {LIST_W{1'b0}};
       entry_mask_reg[tail]    <= {BLOCKS{1'b0}};
@@ -407,6 +447,7 @@ module kay_ingress #(
 
   assign lookup_req_valid = (req_ptr_reg != tail_ptr_reg);
   assign lookup_req_group = entry_group_reg[req];
+  assign lookup_req_down  = entry_down_reg[req];
 
   wire    [            7:0] resp_rank = entry_rank_reg[resp];
   wire    [            3:0] resp_format = entry_format_reg[resp];
@@ -420,14 +461,51 @@ module kay_ingress #(
     end
   end
 
-  wire       rank_ok = |(rank_select & lk_members & lk_port_members);
-  wire       rank_child = |(rank_select & lk_children);
-  wire [1:0] expected_format = rank_child ? `KAY_FMT_FP32 : lk_in_fmt;
-  wire       format_ok = (resp_format == {2'b00, expected_format});
+  wire [3:0] resp_opcode = entry_opcode_reg[resp];
+  wire       resp_down = entry_down_reg[resp];
+  wire       rank_child = lk_group_valid && !resp_down && |(rank_select & lk_children);
+  wire       resp_tree = resp_down || rank_child;
+  wire       epoch_ok = (entry_wire_epoch_reg[resp] == lk_epoch);
+  wire       known = lk_group_valid && (!resp_tree || epoch_ok);
+
+  // The parent answers for the engine's own rank in its group, on the parent
+  // port only
+  wire       member_ok = |(rank_select & lk_members & lk_port_members);
+  wire       uplink_ok = (resp_rank == {2'b00, lk_uplink_rank}) && (lk_parent_port == THIS_PORT);
+  wire       rank_ok = resp_down ? uplink_ok : member_ok;
+
+  // Members send contributions only, child engines contributions and
+  // acknowledgements, the parent results and NACKs
+  reg        protocol_bad_now;
+
+  always @(*) begin
+    case (resp_opcode)
+      `KAY_OP_CONTRIB, `KAY_OP_RESULT, `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN:
+      protocol_bad_now = 1'b0;
+      `KAY_OP_ACK: protocol_bad_now = !rank_child;
+      default: protocol_bad_now = 1'b1;
+    endcase
+  end
+
+  wire [1:0] expected_format = (rank_child || resp_down) ? `KAY_FMT_FP32 : lk_in_fmt;
+  wire format_checked = (resp_opcode == `KAY_OP_CONTRIB) || (resp_opcode == `KAY_OP_RESULT);
+  wire format_ok = !format_checked || (resp_format == {2'b00, expected_format});
+
+  // A parent packet whose uplink group is not mapped keeps its header group
+  wire [`KAY_GROUP_W-1:0] local_group = lk_group_valid ? lk_local_group : entry_group_reg[resp];
 
   always @(posedge clk) begin
     if (lookup_resp_valid) begin
-      entry_known_reg[resp]        <= lk_group_valid;
+      entry_protocol_bad_reg[resp] <= protocol_bad_now;
+      entry_child_reg[resp]        <= rank_child;
+      entry_local_group_reg[resp]  <= local_group;
+      entry_epoch_reg[resp]        <= lk_epoch;
+      entry_role_reg[resp]         <= lk_role;
+      entry_children_reg[resp]     <= lk_children;
+      entry_ptimeout_reg[resp]     <= lk_ptimeout;
+      entry_retry_limit_reg[resp]  <= lk_retry_limit;
+      entry_retry_delay_reg[resp]  <= lk_retry_delay;
+      entry_known_reg[resp]        <= known;
       entry_rank_ok_reg[resp]      <= rank_ok;
       entry_format_ok_reg[resp]    <= format_ok;
       entry_generation_reg[resp]   <= lk_generation;
@@ -450,7 +528,7 @@ module kay_ingress #(
   reg [`KAY_REASON_W-1:0] reason;
 
   wire head_ready = (head_ptr_reg != resp_ptr_reg) && entry_complete_reg[head];
-  wire protocol_bad = (entry_opcode_reg[head] != `KAY_OP_CONTRIB);
+  wire protocol_bad = entry_protocol_bad_reg[head];
 
   always @(*) begin
     if (entry_errored_reg[head]) begin
@@ -479,15 +557,18 @@ module kay_ingress #(
   wire transfer = desc_valid && desc_ready;
   wire credit_taken = transfer && credit_left;
 
+  // A drop waits for the statistics, and the packets behind it wait too
+  wire drop_taken = drop_valid && drop_ready;
+
   assign desc_valid = head_ready && pass;
   assign desc_credited = credit_left;
   assign rec_valid = transfer;
   assign drop_valid = head_ready && !pass;
-  assign pop = transfer || drop_valid;
+  assign pop = transfer || drop_taken;
 
   // Descriptor and record
   assign desc_opcode = entry_opcode_reg[head];
-  assign desc_group = entry_group_reg[head];
+  assign desc_group = entry_local_group_reg[head];
   assign desc_chunk = entry_chunk_reg[head];
   assign desc_rank = entry_rank_reg[head][`KAY_RANK_W-1:0];
   assign desc_count = entry_count_reg[head];
@@ -498,22 +579,37 @@ module kay_ingress #(
   assign desc_out_fmt = entry_out_fmt_reg[head];
   assign desc_out_scale = entry_out_scale_reg[head];
   assign desc_sat_policy = entry_sat_policy_reg[head];
+  assign desc_wire_group = entry_group_reg[head];
+  assign desc_epoch = entry_epoch_reg[head];
+  assign desc_child = entry_child_reg[head];
+  assign desc_ecc_flag = entry_ecc_flag_reg[head];
+  assign desc_role = entry_role_reg[head];
+  assign desc_children = entry_children_reg[head];
+  assign desc_ptimeout = entry_ptimeout_reg[head];
+  assign desc_retry_limit = entry_retry_limit_reg[head];
+  assign desc_retry_delay = entry_retry_delay_reg[head];
+
+  // A partial for the parent is neither scaled nor checked for overflow
+  // here. The parent's result is checked when it is written.
+  wire head_result = (entry_opcode_reg[head] == `KAY_OP_RESULT);
+  wire head_partial = (entry_opcode_reg[head] == `KAY_OP_CONTRIB) &&
+      (entry_role_reg[head] != `KAY_ROLE_ROOT);
 
   assign rec_blocks = entry_list_reg[head];
   assign rec_count = entry_count_reg[head];
   assign rec_fmt = entry_format_reg[head][1:0];
   assign rec_in_scale = entry_in_scale_reg[head];
   assign rec_member_count = entry_member_count_reg[head];
-  assign rec_out_fmt = entry_out_fmt_reg[head];
-  assign rec_out_scale = entry_out_scale_reg[head];
-  assign rec_kind = `KAY_OPK_ADD;
+  assign rec_out_fmt = head_partial ? `KAY_FMT_FP32 : entry_out_fmt_reg[head];
+  assign rec_out_scale = head_partial ? {`KAY_SCALE_W{1'b0}} : entry_out_scale_reg[head];
+  assign rec_kind = head_result ? `KAY_OPK_RESULT : `KAY_OPK_ADD;
 
   // Drop event, which also returns the packet's blocks
   assign drop_reason = reason;
-  assign drop_group = entry_group_reg[head];
+  assign drop_group = entry_local_group_reg[head];
   assign drop_chunk = entry_chunk_reg[head];
   assign drop_rank = entry_rank_reg[head];
-  assign pb_free_mask = drop_valid ? entry_mask_reg[head] : {BLOCKS{1'b0}};
+  assign pb_free_mask = drop_taken ? entry_mask_reg[head] : {BLOCKS{1'b0}};
 
   // ==========================================================================
   // Pointers and credits

@@ -224,11 +224,12 @@ module kay_lane #(
     end
   end
 
-  // Blocks held: one for an fp8 packet, one per four rows for fp32
+  // Blocks held: one for an fp8 packet, one per four rows for fp32, and none
+  // for a header-only packet
   always @(*) begin
     head_used = {`KAY_PB_BLOCKS{1'b0}};
     for (block_number = 0; block_number < `KAY_PB_PKT_BLOCKS; block_number = block_number + 1) begin
-      if ((block_number == 0) || (head_wide && head_rows[4*block_number])) begin
+      if (head_rows[4*block_number] && ((block_number == 0) || head_wide)) begin
         head_used[head_blocks[block_number*BLOCK_W+:BLOCK_W]] = 1'b1;
       end
     end
@@ -254,8 +255,11 @@ module kay_lane #(
   reg  [WINDOW-1:0] win_valid_reg;
   wire              window_room = !win_valid_reg[WINDOW-1];
   wire              pair_ready = rec_head_valid && dec_head_valid;
-  wire              enter = pair_ready && head_accepted && window_room;
-  wire              drop = pair_ready && !head_accepted;
+  wire              head_empty = !head_rows[0];
+
+  // A header-only record leaves at its decision like a drop, and issues nothing
+  wire              enter = pair_ready && head_accepted && !head_empty && window_room;
+  wire              drop = pair_ready && (!head_accepted || head_empty);
 
   assign pair_take = enter || drop;
 

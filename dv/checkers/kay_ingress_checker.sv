@@ -40,6 +40,13 @@ module kay_ingress_checker #(
     input logic                                          credit_tracker,
     input logic                                          credit_egress,
     input logic                                          drop_valid,
+    input logic                                          drop_ready,
+    input logic [                      `KAY_GROUP_W-1:0] drop_group,
+    input logic [                      `KAY_CHUNK_W-1:0] drop_chunk,
+    input logic [                                   7:0] drop_rank,
+    input logic                                          desc_child,
+    input logic                                          rec_kind,
+    input logic [                      `KAY_COUNT_W-1:0] rec_count,
     input logic [                     `KAY_REASON_W-1:0] drop_reason,
     input logic [                                   3:0] credit_reg,
     input logic [                                   2:0] reserved_reg,
@@ -80,17 +87,35 @@ module kay_ingress_checker #(
   ))
   else $error("ingress %0d: descriptor withdrawn or changed", PORT_INDEX);
 
-  a_desc_contrib :
-  assert property (desc_valid |-> desc_opcode == `KAY_OP_CONTRIB)
+  a_desc_opcode :
+  assert property (desc_valid |-> desc_opcode <= `KAY_OP_ACK)
   else $error("ingress %0d: descriptor with opcode %0d", PORT_INDEX, desc_opcode);
+
+  a_desc_ack_child :
+  assert property (desc_valid && desc_opcode == `KAY_OP_ACK |-> desc_child)
+  else $error("ingress %0d: acknowledgement from a member that is not a child", PORT_INDEX);
+
+  a_record_kind :
+  assert property (rec_valid |-> rec_kind == (desc_opcode == `KAY_OP_RESULT))
+  else $error("ingress %0d: record kind %0d for opcode %0d", PORT_INDEX, rec_kind, desc_opcode);
+
+  a_record_count :
+  assert property (rec_valid |-> rec_count == desc_count)
+  else $error("ingress %0d: record count differs from the descriptor", PORT_INDEX);
 
   a_desc_rank :
   assert property (desc_valid |-> desc_rank < MAX_MEMBERS)
   else $error("ingress %0d: descriptor rank %0d out of range", PORT_INDEX, desc_rank);
 
   a_desc_count :
-  assert property (desc_valid |-> desc_count != 0 && desc_count <= 16 * LANES)
+  assert property (desc_valid && desc_opcode <= `KAY_OP_RESULT |-> desc_count != 0 &&
+                   desc_count <= 16 * LANES)
   else $error("ingress %0d: descriptor count %0d out of range", PORT_INDEX, desc_count);
+
+  a_desc_header_only :
+  assert property (desc_valid && desc_opcode > `KAY_OP_RESULT |-> desc_count == 0 &&
+                   rec_blocks == '0)
+  else $error("ingress %0d: header-only descriptor with count %0d", PORT_INDEX, desc_count);
 
   a_record_with_desc :
   assert property (rec_valid == (desc_valid && desc_ready))
@@ -106,8 +131,14 @@ module kay_ingress_checker #(
   else $error("ingress %0d: drop reason %0d", PORT_INDEX, drop_reason);
 
   a_free_with_drop :
-  assert property (pb_free_mask != '0 |-> drop_valid)
+  assert property (pb_free_mask != '0 |-> drop_valid && drop_ready)
   else $error("ingress %0d: blocks freed without a drop", PORT_INDEX);
+
+  a_drop_hold :
+  assert property (rst_n && drop_valid && !drop_ready |=> drop_valid && $stable(
+      {drop_reason, drop_group, drop_chunk, drop_rank}
+  ))
+  else $error("ingress %0d: drop withdrawn or changed while held", PORT_INDEX);
 
   // Credits
   a_credit_range :

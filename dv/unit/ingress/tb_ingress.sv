@@ -65,6 +65,13 @@ module tb_ingress;
   logic [`KAY_QUOTA_W-1:0] lk_quota;
   logic [`KAY_MEMBERS_W-1:0] lk_member_count;
   logic [`KAY_TIMEOUT_W-1:0] lk_timeout;
+  logic [`KAY_GROUP_W-1:0] lk_local_group;
+  logic [`KAY_EPOCH_W-1:0] lk_epoch;
+  logic [`KAY_RANK_W-1:0] lk_uplink_rank;
+  logic [`KAY_TIMEOUT_W-1:0] lk_ptimeout;
+  logic [`KAY_RETRY_W-1:0] lk_retry_limit;
+  logic [`KAY_DELAY_W-1:0] lk_retry_delay;
+  wire req_down;
 
   wire pb_alloc_avail;
   wire [`KAY_PB_BLOCK_W-1:0] pb_alloc_block;
@@ -95,6 +102,15 @@ module tb_ingress;
   wire [`KAY_SCALE_W-1:0] desc_out_scale;
   wire desc_sat_policy;
   wire desc_credited;
+  wire [`KAY_GROUP_W-1:0] desc_wire_group;
+  wire [`KAY_EPOCH_W-1:0] desc_epoch;
+  wire desc_child;
+  wire desc_ecc_flag;
+  wire [1:0] desc_role;
+  wire [MAX_MEMBERS-1:0] desc_children;
+  wire [`KAY_TIMEOUT_W-1:0] desc_ptimeout;
+  wire [`KAY_RETRY_W-1:0] desc_retry_limit;
+  wire [`KAY_DELAY_W-1:0] desc_retry_delay;
   wire rec_valid;
   wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks;
   wire [`KAY_COUNT_W-1:0] rec_count;
@@ -107,6 +123,7 @@ module tb_ingress;
   logic credit_tracker = 1'b0;
   logic credit_egress = 1'b0;
   wire drop_valid;
+  logic drop_ready = 1'b1;
   wire [`KAY_REASON_W-1:0] drop_reason;
   wire [`KAY_GROUP_W-1:0] drop_group;
   wire [`KAY_CHUNK_W-1:0] drop_chunk;
@@ -148,6 +165,7 @@ module tb_ingress;
       .lookup_req_valid (req_valid[0]),
       .lookup_req_ready (req_ready[0]),
       .lookup_req_group (req_group[0+:`KAY_GROUP_W]),
+      .lookup_req_down  (req_down),
       .lookup_resp_valid(resp_valid[0]),
       .lk_group_valid   (lk_group_valid),
       .lk_draining      (lk_draining),
@@ -165,6 +183,12 @@ module tb_ingress;
       .lk_quota         (lk_quota),
       .lk_member_count  (lk_member_count),
       .lk_timeout       (lk_timeout),
+      .lk_local_group   (lk_local_group),
+      .lk_epoch         (lk_epoch),
+      .lk_uplink_rank   (lk_uplink_rank),
+      .lk_ptimeout      (lk_ptimeout),
+      .lk_retry_limit   (lk_retry_limit),
+      .lk_retry_delay   (lk_retry_delay),
       .pb_alloc_avail   (pb_alloc_avail),
       .pb_alloc_block   (pb_alloc_block),
       .pb_alloc_en      (pb_alloc_en),
@@ -188,6 +212,15 @@ module tb_ingress;
       .desc_out_scale   (desc_out_scale),
       .desc_sat_policy  (desc_sat_policy),
       .desc_credited    (desc_credited),
+      .desc_wire_group  (desc_wire_group),
+      .desc_epoch       (desc_epoch),
+      .desc_child       (desc_child),
+      .desc_ecc_flag    (desc_ecc_flag),
+      .desc_role        (desc_role),
+      .desc_children    (desc_children),
+      .desc_ptimeout    (desc_ptimeout),
+      .desc_retry_limit (desc_retry_limit),
+      .desc_retry_delay (desc_retry_delay),
       .rec_valid        (rec_valid),
       .rec_blocks       (rec_blocks),
       .rec_count        (rec_count),
@@ -200,6 +233,7 @@ module tb_ingress;
       .credit_tracker   (credit_tracker),
       .credit_egress    (credit_egress),
       .drop_valid       (drop_valid),
+      .drop_ready       (drop_ready),
       .drop_reason      (drop_reason),
       .drop_group       (drop_group),
       .drop_chunk       (drop_chunk),
@@ -258,9 +292,33 @@ module tb_ingress;
     bit [`KAY_QUOTA_W-1:0]   quota;
     bit [`KAY_MEMBERS_W-1:0] member_count;
     bit [`KAY_TIMEOUT_W-1:0] timeout;
+    bit [1:0]                role;
+    bit [`KAY_PORT_W-1:0]    parent_port;
+    bit [`KAY_GROUP_W-1:0]   uplink_group;
+    bit [`KAY_RANK_W-1:0]    uplink_rank;
+    bit [`KAY_EPOCH_W-1:0]   epoch;
+    bit [`KAY_TIMEOUT_W-1:0] ptimeout;
+    bit [`KAY_RETRY_W-1:0]   retry_limit;
+    bit [`KAY_DELAY_W-1:0]   retry_delay;
   } context_t;
 
   context_t contexts[`KAY_GROUPS];
+
+  // Reverse map of uplink groups, as the group table keeps it
+  bit uplink_valid[`KAY_GROUPS];
+  bit [`KAY_GROUP_W-1:0] uplink_local[`KAY_GROUPS];
+
+  // Tree groups of the directed cases
+  localparam int LEAF_GROUP = 5;
+  localparam int INTER_GROUP = 6;
+  localparam int ROOT_GROUP = 7;
+  localparam int DRAIN_LEAF_GROUP = 8;
+  localparam int FREE_LEAF_GROUP = 9;
+  localparam int LEAF_UPLINK = 200;
+  localparam int INTER_UPLINK = 201;
+  localparam int DRAIN_UPLINK = 202;
+  localparam int FREE_UPLINK = 203;
+  localparam int UNMAPPED_UPLINK = 204;
 
   function automatic bit [MAX_MEMBERS-1:0] random_members();
     bit [MAX_MEMBERS-1:0] value;
@@ -290,7 +348,17 @@ module tb_ingress;
       entry.quota = $urandom;
       entry.member_count = $countones(entry.members);
       entry.timeout = $urandom;
+      entry.role = `KAY_ROLE_ROOT;
+      entry.parent_port = $urandom;
+      entry.uplink_group = $urandom;
+      entry.uplink_rank = $urandom;
+      entry.epoch = $urandom;
+      entry.ptimeout = $urandom;
+      entry.retry_limit = $urandom;
+      entry.retry_delay = $urandom;
       contexts[group] = entry;
+      uplink_valid[group] = 1'b0;
+      uplink_local[group] = '0;
     end
 
     // Fixed groups for the directed cases
@@ -319,14 +387,91 @@ module tb_ingress;
     contexts[4].port_members[1][5] = 1'b0;
     contexts[4].children[5] = 1'b1;
 
-    for (int group = 0; group < 5; group++) begin
+    // Leaf whose parent is on this port, ranks 0 and 1 here and 2 and 3 on
+    // the other port
+    contexts[LEAF_GROUP].valid = 1'b1;
+    contexts[LEAF_GROUP].draining = 1'b0;
+    contexts[LEAF_GROUP].role = `KAY_ROLE_LEAF;
+    contexts[LEAF_GROUP].in_fmt = `KAY_FMT_E4M3;
+    contexts[LEAF_GROUP].members = '0;
+    contexts[LEAF_GROUP].members[3:0] = 4'b1111;
+    contexts[LEAF_GROUP].port_members[0] = '0;
+    contexts[LEAF_GROUP].port_members[0][1:0] = 2'b11;
+    contexts[LEAF_GROUP].port_members[1] = '0;
+    contexts[LEAF_GROUP].port_members[1][3:2] = 2'b11;
+    contexts[LEAF_GROUP].children = '0;
+    contexts[LEAF_GROUP].parent_port = 0;
+    contexts[LEAF_GROUP].uplink_group = LEAF_UPLINK;
+    contexts[LEAF_GROUP].uplink_rank = 3;
+    contexts[LEAF_GROUP].epoch = 7;
+
+    // Intermediate whose parent is on the other port, children 4 and 5 here
+    contexts[INTER_GROUP] = contexts[LEAF_GROUP];
+    contexts[INTER_GROUP].role = `KAY_ROLE_INTER;
+    contexts[INTER_GROUP].in_fmt = `KAY_FMT_E5M2;
+    contexts[INTER_GROUP].members[5:4] = 2'b11;
+    contexts[INTER_GROUP].port_members[0][5:4] = 2'b11;
+    contexts[INTER_GROUP].children[5:4] = 2'b11;
+    contexts[INTER_GROUP].parent_port = 1;
+    contexts[INTER_GROUP].uplink_group = INTER_UPLINK;
+    contexts[INTER_GROUP].uplink_rank = 1;
+    contexts[INTER_GROUP].epoch = 9;
+
+    // Root with one child engine on this port
+    contexts[ROOT_GROUP] = contexts[LEAF_GROUP];
+    contexts[ROOT_GROUP].role = `KAY_ROLE_ROOT;
+    contexts[ROOT_GROUP].children[1] = 1'b1;
+    contexts[ROOT_GROUP].epoch = 3;
+
+    contexts[DRAIN_LEAF_GROUP] = contexts[LEAF_GROUP];
+    contexts[DRAIN_LEAF_GROUP].draining = 1'b1;
+    contexts[DRAIN_LEAF_GROUP].uplink_group = DRAIN_UPLINK;
+    contexts[DRAIN_LEAF_GROUP].uplink_rank = 0;
+    contexts[DRAIN_LEAF_GROUP].epoch = 1;
+
+    contexts[FREE_LEAF_GROUP] = contexts[LEAF_GROUP];
+    contexts[FREE_LEAF_GROUP].valid = 1'b0;
+    contexts[FREE_LEAF_GROUP].uplink_group = FREE_UPLINK;
+
+    uplink_valid[LEAF_UPLINK] = 1'b1;
+    uplink_local[LEAF_UPLINK] = LEAF_GROUP;
+    uplink_valid[INTER_UPLINK] = 1'b1;
+    uplink_local[INTER_UPLINK] = INTER_GROUP;
+    uplink_valid[DRAIN_UPLINK] = 1'b1;
+    uplink_local[DRAIN_UPLINK] = DRAIN_LEAF_GROUP;
+    uplink_valid[FREE_UPLINK] = 1'b1;
+    uplink_local[FREE_UPLINK] = FREE_LEAF_GROUP;
+    uplink_valid[UNMAPPED_UPLINK] = 1'b0;
+
+    for (int group = 0; group <= FREE_LEAF_GROUP; group++) begin
       contexts[group].member_count = $countones(contexts[group].members);
     end
+  endfunction
+
+  // The local group that a lookup reaches, or -1
+  function automatic int lookup_local(input bit down, input int group);
+    if (!down) begin
+      return contexts[group].valid ? group : -1;
+    end
+    if (!uplink_valid[group] || !contexts[uplink_local[group]].valid) begin
+      return -1;
+    end
+    return uplink_local[group];
+  endfunction
+
+  function automatic bit opcode_down(input bit [3:0] opcode);
+    return (opcode == `KAY_OP_RESULT) || (opcode == `KAY_OP_NACK_BUSY) ||
+        (opcode == `KAY_OP_NACK_ABORT) || (opcode == `KAY_OP_NACK_DRAIN);
+  endfunction
+
+  function automatic bit opcode_header_only(input bit [3:0] opcode);
+    return (opcode >= `KAY_OP_NACK_BUSY) && (opcode <= `KAY_OP_STATUS);
   endfunction
 
   typedef struct {
     bit [`KAY_GROUP_W-1:0] group;
     bit [`KAY_PORT_W-1:0]  port;
+    bit                    down;
     bit                    valid;
   } lookup_t;
 
@@ -345,6 +490,7 @@ module tb_ingress;
       lookup_pipe[0].valid <= lk_valid && lk_ready;
       lookup_pipe[0].group <= lk_group;
       lookup_pipe[0].port  <= lk_port;
+      lookup_pipe[0].down  <= (lk_port == 0) ? req_down : other_down;
       for (int stage = 1; stage < LOOKUP_LAT; stage++) begin
         lookup_pipe[stage] <= lookup_pipe[stage-1];
       end
@@ -359,18 +505,27 @@ module tb_ingress;
   always @(*) begin
     lookup_t  answer;
     context_t entry;
+    int local_group;
     answer = lookup_pipe[LOOKUP_LAT-1];
-    entry = contexts[answer.group];
+    local_group = lookup_local(answer.down, answer.group);
+    entry = contexts[(local_group < 0) ? (answer.down ? uplink_local[answer.group] : answer.group)
+                     : local_group];
     lk_resp_valid = answer.valid;
     lk_resp_port = answer.port;
-    lk_group_valid = entry.valid;
+    lk_group_valid = (local_group >= 0);
+    lk_local_group = (local_group >= 0) ? local_group : ~answer.group;
+    lk_epoch = entry.epoch;
+    lk_uplink_rank = entry.uplink_rank;
+    lk_ptimeout = entry.ptimeout;
+    lk_retry_limit = entry.retry_limit;
+    lk_retry_delay = entry.retry_delay;
     lk_draining = entry.draining;
     lk_generation = entry.generation;
     lk_members = entry.members;
     lk_port_members = entry.port_members[answer.port%ARB_PORTS];
     lk_children = entry.children;
-    lk_role = `KAY_ROLE_ROOT;
-    lk_parent_port = '0;
+    lk_role = entry.role;
+    lk_parent_port = entry.parent_port;
     lk_in_fmt = entry.in_fmt;
     lk_out_fmt = entry.out_fmt;
     lk_in_scale = entry.in_scale;
@@ -384,6 +539,7 @@ module tb_ingress;
   // Second port competing for lookups
   bit other_enable = 1'b0;
   int other_requests = 0;
+  bit other_down = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -401,6 +557,7 @@ module tb_ingress;
       if ((!other_valid || req_ready[1]) && other_enable && ($urandom_range(3) != 0)) begin
         other_valid <= 1'b1;
         other_group <= $urandom;
+        other_down  <= $urandom;
       end
     end
   end
@@ -466,6 +623,8 @@ module tb_ingress;
     bit [15:0] chunk;
     bit [7:0]  rank;
     bit [15:0] count;
+    bit [7:0]  flags;
+    bit [7:0]  epoch;
     int        beats;
     bit        header_keep_bad;
     int        keep_beat;
@@ -505,6 +664,8 @@ module tb_ingress;
     packet.chunk = $urandom;
     packet.rank = rank;
     packet.count = count;
+    packet.flags = 8'h00;
+    packet.epoch = contexts[group].epoch;
     packet.beats = declared_beats(packet.format, count);
     packet.header_keep_bad = 1'b0;
     packet.keep_beat = -1;
@@ -512,6 +673,41 @@ module tb_ingress;
     packet.no_last = 1'b0;
     packet.gap = 0;
     packet.random_gaps = 1'b0;
+    return packet;
+  endfunction
+
+  // A packet from the parent for a local leaf or intermediate group
+  function automatic packet_t parent_packet(input int local_group, input bit [3:0] opcode,
+                                            input int count);
+    packet_t packet;
+    packet = good_packet(local_group, contexts[local_group].uplink_rank, count);
+    packet.opcode = opcode;
+    packet.group = contexts[local_group].uplink_group;
+    if (opcode == `KAY_OP_RESULT) begin
+      packet.format = `KAY_FMT_FP32;
+      packet.beats  = declared_beats(packet.format, count);
+    end else begin
+      packet.format = 4'd0;
+      packet.count  = 0;
+      packet.beats  = 0;
+    end
+    return packet;
+  endfunction
+
+  // A contribution or acknowledgement from a child engine
+  function automatic packet_t child_packet(input int group, input int rank, input bit [3:0] opcode,
+                                           input int count);
+    packet_t packet;
+    packet = good_packet(group, rank, count);
+    packet.opcode = opcode;
+    if (opcode == `KAY_OP_CONTRIB) begin
+      packet.format = `KAY_FMT_FP32;
+      packet.beats  = declared_beats(packet.format, count);
+    end else begin
+      packet.format = 4'd0;
+      packet.count  = 0;
+      packet.beats  = 0;
+    end
     return packet;
   endfunction
 
@@ -537,6 +733,8 @@ module tb_ingress;
     beat.data[`KAY_HDR_CHUNK] = packet.chunk;
     beat.data[`KAY_HDR_RANK] = packet.rank;
     beat.data[`KAY_HDR_COUNT] = packet.count;
+    beat.data[`KAY_HDR_FLAGS] = packet.flags;
+    beat.data[`KAY_HDR_EPOCH] = packet.epoch;
     beat.keep = '1;
     if (packet.header_keep_bad) begin
       beat.keep[$urandom_range(15)] = 1'b0;
@@ -581,6 +779,9 @@ module tb_ingress;
     bit [15:0]              chunk;
     bit [7:0]               rank;
     bit [15:0]              count;
+    bit [7:0]               flags;
+    bit                     child;
+    int                     local_group;
     int                     stored;
     context_t               entry;
     logic [DATA_W-1:0]      payload[$];
@@ -592,19 +793,26 @@ module tb_ingress;
   int accepted_total = 0;
   int beats_accepted = 0;
 
+  // Judgement of interface section 5.2, in its order
   function automatic outcome_t judge(input beat_t packet[$]);
     outcome_t result;
     logic [127:0] header;
     int payload_beats;
     int bytes_total;
     int beats_needed;
+    bit header_only;
+    bit down;
     bit count_ok;
     bit errored;
     bit length_bad;
     bit keep_bad;
+    bit protocol_bad;
+    bit unknown;
     bit rank_bad;
     bit format_bad;
     bit [3:0] wanted_format;
+    bit [7:0] epoch;
+    int local_group;
     context_t entry;
 
     header = packet[0].data[127:0];
@@ -615,7 +823,13 @@ module tb_ingress;
     result.chunk = header[`KAY_HDR_CHUNK];
     result.rank = header[`KAY_HDR_RANK];
     result.count = header[`KAY_HDR_COUNT];
-    entry = contexts[result.group];
+    result.flags = header[`KAY_HDR_FLAGS];
+    epoch = header[`KAY_HDR_EPOCH];
+    header_only = opcode_header_only(result.opcode);
+    down = opcode_down(result.opcode);
+    local_group = lookup_local(down, result.group);
+    result.local_group = (local_group >= 0) ? local_group : result.group;
+    entry = contexts[result.local_group];
     result.entry = entry;
 
     errored = 1'b0;
@@ -623,10 +837,15 @@ module tb_ingress;
       errored |= packet[index].user;
     end
 
+    // Header-only opcodes need no payload; the others keep the count rule
     count_ok = (result.count >= 1) && (result.count <= MAX_COUNT);
     bytes_total = result.count * format_bytes(result.format);
-    beats_needed = count_ok ? declared_beats(result.format, result.count) : 0;
-    length_bad = !count_ok || (payload_beats != beats_needed);
+    beats_needed = (count_ok && !header_only) ? declared_beats(result.format, result.count) : 0;
+    if (header_only) begin
+      length_bad = (payload_beats != 0);
+    end else begin
+      length_bad = !count_ok || (payload_beats != beats_needed);
+    end
 
     keep_bad = (packet[0].keep[15:0] != 16'hFFFF);
     for (int index = 0; index < payload_beats && index < beats_needed; index++) begin
@@ -642,13 +861,28 @@ module tb_ingress;
       end
     end
 
-    rank_bad = (result.rank >= MAX_MEMBERS);
-    if (!rank_bad) begin
-      rank_bad = !entry.members[result.rank] || !entry.port_members[0][result.rank];
+    // A child engine is a rank of the found group's children bitmap
+    result.child = (local_group >= 0) && !down && (result.rank < MAX_MEMBERS) &&
+        entry.children[result.rank];
+    case (result.opcode)
+      `KAY_OP_CONTRIB: protocol_bad = 1'b0;
+      `KAY_OP_ACK: protocol_bad = !result.child;
+      default: protocol_bad = !down;
+    endcase
+
+    unknown = (local_group < 0) || ((down || result.child) && (epoch != entry.epoch));
+
+    if (down) begin
+      rank_bad = (result.rank != entry.uplink_rank) || (entry.parent_port != 0);
+    end else begin
+      rank_bad = (result.rank >= MAX_MEMBERS);
+      if (!rank_bad) begin
+        rank_bad = !entry.members[result.rank] || !entry.port_members[0][result.rank];
+      end
     end
-    wanted_format = (!rank_bad && entry.children[result.rank]) ? {2'b00, `KAY_FMT_FP32}
-                                                                : {2'b00, entry.in_fmt};
-    format_bad = (result.format != wanted_format);
+    wanted_format = (result.child || down) ? {2'b00, `KAY_FMT_FP32} : {2'b00, entry.in_fmt};
+    format_bad = ((result.opcode == `KAY_OP_CONTRIB) || (result.opcode == `KAY_OP_RESULT)) &&
+        (result.format != wanted_format);
 
     if (errored) begin
       result.reason = `KAY_RSN_ERRORED;
@@ -656,9 +890,9 @@ module tb_ingress;
       result.reason = `KAY_RSN_LENGTH;
     end else if (keep_bad) begin
       result.reason = `KAY_RSN_KEEP;
-    end else if (result.opcode != `KAY_OP_CONTRIB) begin
+    end else if (protocol_bad) begin
       result.reason = `KAY_RSN_PROTOCOL;
-    end else if (!entry.valid) begin
+    end else if (unknown) begin
       result.reason = `KAY_RSN_UNKNOWN;
     end else if (rank_bad) begin
       result.reason = `KAY_RSN_RANK;
@@ -691,8 +925,8 @@ module tb_ingress;
     header = current_packet[0].data[127:0];
     index = current_packet.size() - 1;
     count = header[`KAY_HDR_COUNT];
-    beats_needed = (count >= 1 && count <= MAX_COUNT) ?
-        declared_beats(header[`KAY_HDR_FORMAT], count) : 0;
+    beats_needed = (count >= 1 && count <= MAX_COUNT && !opcode_header_only(header[`KAY_HDR_OPCODE]))
+        ? declared_beats(header[`KAY_HDR_FORMAT], count) : 0;
     return !((index % BLOCK_BEATS == 0) && (index < beats_needed) && !pb_alloc_avail);
   endfunction
 
@@ -714,7 +948,7 @@ module tb_ingress;
       if (tvalid && tready && current_packet.size() == 0) begin
         pending++;
       end
-      if (drop_valid || (desc_valid && desc_ready)) begin
+      if ((drop_valid && drop_ready) || (desc_valid && desc_ready)) begin
         pending--;
       end
     end
@@ -768,6 +1002,10 @@ module tb_ingress;
   int credits_out = 0;
   int credits_held = 0;
   int uncredited = 0;
+  int header_only_accepted = 0;
+  int accepted_opcode[16];
+  int drop_ready_percent = 100;
+  int drop_stall_cycles = 0;
 
   always @(posedge clk) begin
     cycle++;
@@ -776,6 +1014,8 @@ module tb_ingress;
   function automatic void check_descriptor();
     outcome_t want;
     stored_t  stored;
+    int       want_count;
+    bit       partial;
     if (expected.size() == 0) begin
       fail("descriptor with no packet expected");
       return;
@@ -790,19 +1030,31 @@ module tb_ingress;
            ));
       return;
     end
-    if (desc_opcode !== want.opcode || desc_group !== want.group || desc_chunk !== want.chunk ||
-        desc_rank !== want.rank[`KAY_RANK_W-1:0] || desc_count !== want.count[`KAY_COUNT_W-1:0]) begin
+    want_count = opcode_header_only(want.opcode) ? 0 : want.count;
+    if (desc_opcode !== want.opcode || desc_group !== want.local_group ||
+        desc_wire_group !== want.group || desc_chunk !== want.chunk ||
+        desc_rank !== want.rank[`KAY_RANK_W-1:0] || desc_count !== want_count[`KAY_COUNT_W-1:0]) begin
       fail($sformatf(
-           "descriptor header fields g%0d c%0d r%0d n%0d, expected g%0d c%0d r%0d n%0d",
+           "descriptor header fields g%0d/%0d c%0d r%0d n%0d, expected g%0d/%0d c%0d r%0d n%0d",
            desc_group,
+           desc_wire_group,
            desc_chunk,
            desc_rank,
            desc_count,
+           want.local_group,
            want.group,
            want.chunk,
            want.rank,
-           want.count
+           want_count
            ));
+    end
+    if (desc_epoch !== want.entry.epoch || desc_child !== want.child ||
+        desc_ecc_flag !== ((want.opcode == `KAY_OP_RESULT) && want.flags[`KAY_FLAG_ECC_ERROR]) ||
+        desc_role !== want.entry.role || desc_children !== want.entry.children ||
+        desc_ptimeout !== want.entry.ptimeout || desc_retry_limit !== want.entry.retry_limit ||
+        desc_retry_delay !== want.entry.retry_delay) begin
+      fail($sformatf("descriptor tree fields differ for group %0d opcode %0d", want.local_group,
+                     want.opcode));
     end
     if (desc_generation !== want.entry.generation || desc_members !== want.entry.members ||
         desc_quota !== want.entry.quota || desc_timeout !== want.entry.timeout ||
@@ -810,10 +1062,14 @@ module tb_ingress;
         desc_sat_policy !== want.entry.sat_policy) begin
       fail($sformatf("descriptor context fields differ for group %0d", want.group));
     end
-    if (rec_count !== want.count[`KAY_COUNT_W-1:0] || rec_fmt !== want.format[1:0] ||
+    // Partials skip the overflow check, which the parent's result makes
+    partial = (want.opcode == `KAY_OP_CONTRIB) && (want.entry.role != `KAY_ROLE_ROOT);
+    if (rec_count !== want_count[`KAY_COUNT_W-1:0] ||
+        (want_count != 0 && rec_fmt !== want.format[1:0]) ||
         rec_in_scale !== want.entry.in_scale || rec_member_count !== want.entry.member_count ||
-        rec_out_fmt !== want.entry.out_fmt || rec_out_scale !== want.entry.out_scale ||
-        rec_kind !== `KAY_OPK_ADD) begin
+        rec_out_fmt !== (partial ? `KAY_FMT_FP32 : want.entry.out_fmt) ||
+        rec_out_scale !== (partial ? '0 : want.entry.out_scale) ||
+        rec_kind !== ((want.opcode == `KAY_OP_RESULT) ? `KAY_OPK_RESULT : `KAY_OPK_ADD)) begin
       fail($sformatf("lane record fields differ for group %0d chunk %0d", want.group, want.chunk));
     end
     stored.block_count = (want.stored + BLOCK_BEATS - 1) / BLOCK_BEATS;
@@ -821,8 +1077,16 @@ module tb_ingress;
       stored.blocks[index] = rec_blocks[index*`KAY_PB_BLOCK_W+:`KAY_PB_BLOCK_W];
     end
     stored.payload = want.payload;
-    read_queue.push_back(stored);
+    if (want_count == 0) begin
+      header_only_accepted++;
+      if (rec_blocks !== '0) begin
+        fail("header-only record with blocks");
+      end
+    end else begin
+      read_queue.push_back(stored);
+    end
     accepted_total++;
+    accepted_opcode[want.opcode]++;
   endfunction
 
   function automatic void check_drop();
@@ -844,13 +1108,13 @@ module tb_ingress;
            want.reason
            ));
     end
-    if (drop_group !== want.group || drop_chunk !== want.chunk || drop_rank !== want.rank) begin
+    if (drop_group !== want.local_group || drop_chunk !== want.chunk || drop_rank !== want.rank) begin
       fail($sformatf(
            "drop fields g%0d c%0d r%0d, expected g%0d c%0d r%0d",
            drop_group,
            drop_chunk,
            drop_rank,
-           want.group,
+           want.local_group,
            want.chunk,
            want.rank
            ));
@@ -867,6 +1131,7 @@ module tb_ingress;
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_ready <= 1'b0;
+      drop_ready <= 1'b1;
       credit_tracker <= 1'b0;
       credit_egress <= 1'b0;
       credits_held = 0;
@@ -891,12 +1156,16 @@ module tb_ingress;
         end
       end
       credits_held = credits_held - credit_tracker - credit_egress;
-      if (drop_valid) begin
+      if (drop_valid && drop_ready) begin
         drops++;
         check_drop();
       end else if (pb_free_mask != '0) begin
         fail("blocks freed without a drop");
       end
+      if (drop_valid && !drop_ready) begin
+        drop_stall_cycles++;
+      end
+      drop_ready <= ($urandom_range(99) < drop_ready_percent);
 
       if (desc_ready_period != 0) begin
         desc_ready <= ((cycle % desc_ready_period) == 0);
@@ -1173,6 +1442,10 @@ module tb_ingress;
 
     send_packet(good_packet(1, 2, 1));
 
+    packet = good_packet(1, 0, LANES);
+    packet.opcode = 4'd9;
+    send_packet(packet);
+
     drain("reasons");
     check_idle("reasons");
     for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
@@ -1406,6 +1679,10 @@ module tb_ingress;
         10: packet.no_last = ($urandom_range(3) == 0);
         default: ;
       endcase
+      // The last packet must end, or the drain waits on a packet still open
+      if (index == packets - 1) begin
+        packet.no_last = 1'b0;
+      end
       send_packet(packet);
     end
     drain("random", 200000);
