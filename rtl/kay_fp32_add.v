@@ -96,7 +96,7 @@ module kay_fp32_add (
   end
 
   // ==========================================================================
-  // Stage 2: add or subtract, count leading zeros
+  // Stage 2: add or subtract, first two levels of the zero count
   // ==========================================================================
 
   wire [SUM_W-1:0] big_term = {1'b0, s1_big_reg, 3'b000};
@@ -109,11 +109,6 @@ module kay_fp32_add (
   wire [     15:1] lzc_in16 = lzc_16 ? lzc_in[15:1] : lzc_in[31:17];
   wire             lzc_8 = (lzc_in16[15:8] == 8'd0);
   wire [      7:1] lzc_in8 = lzc_8 ? lzc_in16[7:1] : lzc_in16[15:9];
-  wire             lzc_4 = (lzc_in8[7:4] == 4'd0);
-  wire [      3:1] lzc_in4 = lzc_4 ? lzc_in8[3:1] : lzc_in8[7:5];
-  wire             lzc_2 = (lzc_in4[3:2] == 2'd0);
-  wire             lzc_1 = lzc_2 ? ~lzc_in4[1] : ~lzc_in4[3];
-  wire [LZC_W-1:0] lzc = {lzc_16, lzc_8, lzc_4, lzc_2, lzc_1};
 
   reg              s2_special_reg;
   reg  [     31:0] s2_special_value_reg;
@@ -121,7 +116,8 @@ module kay_fp32_add (
   reg              s2_zero_sign_reg;
   reg  [EXP_W-1:0] s2_exp_reg;
   reg  [SUM_W-1:0] s2_sum_reg;
-  reg  [LZC_W-1:0] s2_lzc_reg;
+  reg  [      1:0] s2_lzc_high_reg;
+  reg  [      7:1] s2_lzc_rest_reg;
 
   always @(posedge clk) begin
     s2_special_reg       <= s1_special_reg;
@@ -130,14 +126,24 @@ module kay_fp32_add (
     s2_zero_sign_reg     <= s1_zero_sign_reg;
     s2_exp_reg           <= s1_exp_reg;
     s2_sum_reg           <= mant_sum;
-    s2_lzc_reg           <= lzc;
+    s2_lzc_high_reg      <= {lzc_16, lzc_8};
+    s2_lzc_rest_reg      <= lzc_in8;
   end
 
   // ==========================================================================
-  // Stage 3: normalize, round, pack
+  // Stage 3: finish the count, normalize, round, pack
   // ==========================================================================
 
-  wire [SUM_W-1:0] norm = s2_sum_reg << s2_lzc_reg;
+  // The low count bits are found here, while the sum is shifted by the two
+  // high ones, so that they are ready for the last three shift levels.
+  wire lzc_4 = (s2_lzc_rest_reg[7:4] == 4'd0);
+  wire [3:1] lzc_in4 = lzc_4 ? s2_lzc_rest_reg[3:1] : s2_lzc_rest_reg[7:5];
+  wire lzc_2 = (lzc_in4[3:2] == 2'd0);
+  wire lzc_1 = lzc_2 ? ~lzc_in4[1] : ~lzc_in4[3];
+  wire [LZC_W-1:0] lzc = {s2_lzc_high_reg, lzc_4, lzc_2, lzc_1};
+
+  wire [SUM_W-1:0] norm_high = s2_sum_reg << {s2_lzc_high_reg, 3'b000};
+  wire [SUM_W-1:0] norm = norm_high << lzc[2:0];
   wire [MANT_W-1:0] norm_mant = norm[SUM_W-1:4];
   wire guard = norm[3];
   wire sticky = |norm[2:0];
@@ -148,11 +154,11 @@ module kay_fp32_add (
   wire signed [NORM_EXP_W-1:0] norm_exp = $signed(
       {2'b00, s2_exp_reg}
   ) + 10'sd1 - $signed(
-      {5'd0, s2_lzc_reg}
+      {5'd0, lzc}
   );
   wire signed [NORM_EXP_W-1:0] round_exp = norm_exp + $signed({9'd0, round_mant[MANT_W]});
 
-  wire zero_sum = (s2_lzc_reg == LZC_ZERO_SUM);
+  wire zero_sum = (lzc == LZC_ZERO_SUM);
   wire underflow = (round_exp <= 10'sd0);
   wire overflow = (round_exp >= EXP_INF);
 
