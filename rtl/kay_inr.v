@@ -11,8 +11,8 @@ module kay_inr #(
     parameter SLOTS       = 64,
     parameter MAX_MEMBERS = 64
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input wire clk,
+    input wire rst_n,
 
     input  wire [PORTS*LANES*8-1:0] s_axis_tdata,
     input  wire [  PORTS*LANES-1:0] s_axis_tkeep,
@@ -28,40 +28,40 @@ module kay_inr #(
     output wire [        PORTS-1:0] m_axis_tvalid,
     input  wire [        PORTS-1:0] m_axis_tready,
 
-    input  wire [  `KAY_ADDR_W-1:0] s_axil_awaddr,
-    input  wire                     s_axil_awvalid,
-    output wire                     s_axil_awready,
-    input  wire [             31:0] s_axil_wdata,
-    input  wire [              3:0] s_axil_wstrb,
-    input  wire                     s_axil_wvalid,
-    output wire                     s_axil_wready,
-    output wire [              1:0] s_axil_bresp,
-    output wire                     s_axil_bvalid,
-    input  wire                     s_axil_bready,
-    input  wire [  `KAY_ADDR_W-1:0] s_axil_araddr,
-    input  wire                     s_axil_arvalid,
-    output wire                     s_axil_arready,
-    output wire [             31:0] s_axil_rdata,
-    output wire [              1:0] s_axil_rresp,
-    output wire                     s_axil_rvalid,
-    input  wire                     s_axil_rready,
+    input  wire [`KAY_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                   s_axil_awvalid,
+    output wire                   s_axil_awready,
+    input  wire [           31:0] s_axil_wdata,
+    input  wire [            3:0] s_axil_wstrb,
+    input  wire                   s_axil_wvalid,
+    output wire                   s_axil_wready,
+    output wire [            1:0] s_axil_bresp,
+    output wire                   s_axil_bvalid,
+    input  wire                   s_axil_bready,
+    input  wire [`KAY_ADDR_W-1:0] s_axil_araddr,
+    input  wire                   s_axil_arvalid,
+    output wire                   s_axil_arready,
+    output wire [           31:0] s_axil_rdata,
+    output wire [            1:0] s_axil_rresp,
+    output wire                   s_axil_rvalid,
+    input  wire                   s_axil_rready,
 
-    output wire                     irq
+    output wire irq
 );
 
   // --------------------------------------------------------------------------
   // Geometry
   // --------------------------------------------------------------------------
-  localparam DATA_W      = LANES * 8;
-  localparam ROW_W       = LANES * 32;
-  localparam CODE_W      = LANES * `KAY_ECC_W;
-  localparam RPB         = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
-  localparam BANK_ROWS   = SLOTS * RPB;
+  localparam DATA_W = LANES * 8;
+  localparam ROW_W = LANES * 32;
+  localparam CODE_W = LANES * `KAY_ECC_W;
+  localparam RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
+  localparam BANK_ROWS = SLOTS * RPB;
   localparam BANK_ADDR_W = (BANK_ROWS > 1) ? $clog2(BANK_ROWS) : 1;
-  localparam MM          = MAX_MEMBERS;
-  localparam BLK_W       = `KAY_PB_BLOCK_W;
-  localparam BLKS        = `KAY_PB_BLOCKS;
-  localparam PKT_BLK_W   = `KAY_PB_PKT_BLOCKS * `KAY_PB_BLOCK_W;
+  localparam MM = MAX_MEMBERS;
+  localparam BLK_W = `KAY_PB_BLOCK_W;
+  localparam BLKS = `KAY_PB_BLOCKS;
+  localparam PKT_BLK_W = `KAY_PB_PKT_BLOCKS * `KAY_PB_BLOCK_W;
 
   // --------------------------------------------------------------------------
   // Rotation phase
@@ -79,33 +79,41 @@ module kay_inr #(
   // --------------------------------------------------------------------------
   // Group-table lookup
   // --------------------------------------------------------------------------
-  wire [                PORTS-1:0] lookup_req_valid;
-  wire [                PORTS-1:0] lookup_req_ready;
-  wire [PORTS*`KAY_GROUP_W-1:0]    lookup_req_group;
-  wire [                PORTS-1:0] lookup_resp_valid;
+  wire [             PORTS-1:0] lookup_req_valid;
+  wire [             PORTS-1:0] lookup_req_ready;
+  wire [PORTS*`KAY_GROUP_W-1:0] lookup_req_group;
+  wire [             PORTS-1:0] lookup_req_down;
+  wire [             PORTS-1:0] lookup_resp_valid;
 
-  wire                             lk_valid;
-  wire                             lk_ready;
-  wire [     `KAY_GROUP_W-1:0]     lk_group;
-  wire [      `KAY_PORT_W-1:0]     lk_port;
-  wire                             lk_resp_valid;
-  wire [      `KAY_PORT_W-1:0]     lk_resp_port;
-  wire                             lk_group_valid;
-  wire                             lk_draining;
-  wire [       `KAY_GEN_W-1:0]     lk_generation;
-  wire [                   MM-1:0] lk_members;
-  wire [                   MM-1:0] lk_port_members;
-  wire [                   MM-1:0] lk_children;
-  wire [                      1:0] lk_role;
-  wire [      `KAY_PORT_W-1:0]     lk_parent_port;
-  wire [                      1:0] lk_in_fmt;
-  wire [                      1:0] lk_out_fmt;
-  wire [     `KAY_SCALE_W-1:0]     lk_in_scale;
-  wire [     `KAY_SCALE_W-1:0]     lk_out_scale;
-  wire                             lk_sat_policy;
-  wire [     `KAY_QUOTA_W-1:0]     lk_quota;
-  wire [   `KAY_MEMBERS_W-1:0]     lk_member_count;
-  wire [   `KAY_TIMEOUT_W-1:0]     lk_timeout;
+  wire                          lk_valid;
+  wire                          lk_ready;
+  wire [      `KAY_GROUP_W-1:0] lk_group;
+  wire [       `KAY_PORT_W-1:0] lk_port;
+  wire                          lk_resp_valid;
+  wire [       `KAY_PORT_W-1:0] lk_resp_port;
+  wire                          lk_group_valid;
+  wire                          lk_draining;
+  wire [        `KAY_GEN_W-1:0] lk_generation;
+  wire [                MM-1:0] lk_members;
+  wire [                MM-1:0] lk_port_members;
+  wire [                MM-1:0] lk_children;
+  wire [                   1:0] lk_role;
+  wire [       `KAY_PORT_W-1:0] lk_parent_port;
+  wire [                   1:0] lk_in_fmt;
+  wire [                   1:0] lk_out_fmt;
+  wire [      `KAY_SCALE_W-1:0] lk_in_scale;
+  wire [      `KAY_SCALE_W-1:0] lk_out_scale;
+  wire                          lk_sat_policy;
+  wire [      `KAY_QUOTA_W-1:0] lk_quota;
+  wire [    `KAY_MEMBERS_W-1:0] lk_member_count;
+  wire [    `KAY_TIMEOUT_W-1:0] lk_timeout;
+  wire                          lk_down;
+  wire [      `KAY_GROUP_W-1:0] lk_local_group;
+  wire [      `KAY_EPOCH_W-1:0] lk_epoch;
+  wire [       `KAY_RANK_W-1:0] lk_uplink_rank;
+  wire [    `KAY_TIMEOUT_W-1:0] lk_ptimeout;
+  wire [      `KAY_RETRY_W-1:0] lk_retry_limit;
+  wire [      `KAY_DELAY_W-1:0] lk_retry_delay;
 
   kay_lookup_arb #(
       .PORTS(PORTS)
@@ -115,10 +123,12 @@ module kay_inr #(
       .req_valid    (lookup_req_valid),
       .req_ready    (lookup_req_ready),
       .req_group    (lookup_req_group),
+      .req_down     (lookup_req_down),
       .lk_valid     (lk_valid),
       .lk_ready     (lk_ready),
       .lk_group     (lk_group),
       .lk_port      (lk_port),
+      .lk_down      (lk_down),
       .lk_resp_valid(lk_resp_valid),
       .lk_resp_port (lk_resp_port),
       .resp_valid   (lookup_resp_valid)
@@ -127,191 +137,247 @@ module kay_inr #(
   // --------------------------------------------------------------------------
   // Ingress to tracker and lanes
   // --------------------------------------------------------------------------
-  wire [                    PORTS-1:0] desc_valid;
-  wire [                    PORTS-1:0] desc_ready;
-  wire [                  PORTS*4-1:0] desc_opcode;
-  wire [     PORTS*`KAY_GROUP_W-1:0]   desc_group;
-  wire [     PORTS*`KAY_CHUNK_W-1:0]   desc_chunk;
-  wire [      PORTS*`KAY_RANK_W-1:0]   desc_rank;
-  wire [     PORTS*`KAY_COUNT_W-1:0]   desc_count;
-  wire [       PORTS*`KAY_GEN_W-1:0]   desc_generation;
-  wire [                 PORTS*MM-1:0] desc_members;
-  wire [     PORTS*`KAY_QUOTA_W-1:0]   desc_quota;
-  wire [   PORTS*`KAY_TIMEOUT_W-1:0]   desc_timeout;
-  wire [                  PORTS*2-1:0] desc_out_fmt;
-  wire [     PORTS*`KAY_SCALE_W-1:0]   desc_out_scale;
-  wire [                    PORTS-1:0] desc_sat_policy;
-  wire [                    PORTS-1:0] desc_credited;
+  wire [               PORTS-1:0] desc_valid;
+  wire [               PORTS-1:0] desc_ready;
+  wire [             PORTS*4-1:0] desc_opcode;
+  wire [  PORTS*`KAY_GROUP_W-1:0] desc_group;
+  wire [  PORTS*`KAY_CHUNK_W-1:0] desc_chunk;
+  wire [   PORTS*`KAY_RANK_W-1:0] desc_rank;
+  wire [  PORTS*`KAY_COUNT_W-1:0] desc_count;
+  wire [    PORTS*`KAY_GEN_W-1:0] desc_generation;
+  wire [            PORTS*MM-1:0] desc_members;
+  wire [  PORTS*`KAY_QUOTA_W-1:0] desc_quota;
+  wire [PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout;
+  wire [             PORTS*2-1:0] desc_out_fmt;
+  wire [  PORTS*`KAY_SCALE_W-1:0] desc_out_scale;
+  wire [               PORTS-1:0] desc_sat_policy;
+  wire [               PORTS-1:0] desc_credited;
+  wire [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group;
+  wire [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch;
+  wire [               PORTS-1:0] desc_child;
+  wire [               PORTS-1:0] desc_ecc_flag;
+  wire [             PORTS*2-1:0] desc_role;
+  wire [            PORTS*MM-1:0] desc_children;
+  wire [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout;
+  wire [  PORTS*`KAY_RETRY_W-1:0] desc_retry_limit;
+  wire [  PORTS*`KAY_DELAY_W-1:0] desc_retry_delay;
 
-  wire [                    PORTS-1:0] rec_valid;
-  wire [          PORTS*PKT_BLK_W-1:0] rec_blocks;
-  wire [     PORTS*`KAY_COUNT_W-1:0]   rec_count;
-  wire [                  PORTS*2-1:0] rec_fmt;
-  wire [     PORTS*`KAY_SCALE_W-1:0]   rec_in_scale;
-  wire [   PORTS*`KAY_MEMBERS_W-1:0]   rec_member_count;
-  wire [                  PORTS*2-1:0] rec_out_fmt;
-  wire [     PORTS*`KAY_SCALE_W-1:0]   rec_out_scale;
-  wire [                    PORTS-1:0] rec_kind;
+  wire [               PORTS-1:0] rec_valid;
+  wire [     PORTS*PKT_BLK_W-1:0] rec_blocks;
+  wire [  PORTS*`KAY_COUNT_W-1:0] rec_count;
+  wire [             PORTS*2-1:0] rec_fmt;
+  wire [  PORTS*`KAY_SCALE_W-1:0] rec_in_scale;
+  wire [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count;
+  wire [             PORTS*2-1:0] rec_out_fmt;
+  wire [  PORTS*`KAY_SCALE_W-1:0] rec_out_scale;
+  wire [               PORTS-1:0] rec_kind;
 
-  wire [                    PORTS-1:0] credit_tracker;
-  wire [                    PORTS-1:0] credit_egress;
+  wire [               PORTS-1:0] credit_tracker;
+  wire [               PORTS-1:0] credit_egress;
 
-  wire [                    PORTS-1:0] drop_valid;
-  wire [    PORTS*`KAY_REASON_W-1:0]   drop_reason;
-  wire [     PORTS*`KAY_GROUP_W-1:0]   drop_group;
-  wire [     PORTS*`KAY_CHUNK_W-1:0]   drop_chunk;
-  wire [                  PORTS*8-1:0] drop_rank;
+  wire [               PORTS-1:0] drop_valid;
+  wire [ PORTS*`KAY_REASON_W-1:0] drop_reason;
+  wire [  PORTS*`KAY_GROUP_W-1:0] drop_group;
+  wire [  PORTS*`KAY_CHUNK_W-1:0] drop_chunk;
+  wire [             PORTS*8-1:0] drop_rank;
+  wire [               PORTS-1:0] drop_ready;
 
   // --------------------------------------------------------------------------
   // Packet buffers
   // --------------------------------------------------------------------------
-  wire [                    PORTS-1:0] pb_alloc_avail;
-  wire [              PORTS*BLK_W-1:0] pb_alloc_block;
-  wire [                    PORTS-1:0] pb_alloc_en;
-  wire [                    PORTS-1:0] pb_wr_en;
-  wire [              PORTS*BLK_W-1:0] pb_wr_block;
-  wire [    PORTS*`KAY_PB_BEAT_W-1:0]  pb_wr_beat;
-  wire [             PORTS*DATA_W-1:0] pb_wr_data;
-  wire [               PORTS*BLKS-1:0] pb_free_ingress;
-  wire [               PORTS*BLKS-1:0] pb_free_lane;
-  wire [                    PORTS-1:0] pb_rd_en;
-  wire [              PORTS*BLK_W-1:0] pb_rd_block;
-  wire [    PORTS*`KAY_PB_BEAT_W-1:0]  pb_rd_beat;
-  wire [           PORTS*4*DATA_W-1:0] pb_rd_data;
+  wire [               PORTS-1:0] pb_alloc_avail;
+  wire [         PORTS*BLK_W-1:0] pb_alloc_block;
+  wire [               PORTS-1:0] pb_alloc_en;
+  wire [               PORTS-1:0] pb_wr_en;
+  wire [         PORTS*BLK_W-1:0] pb_wr_block;
+  wire [PORTS*`KAY_PB_BEAT_W-1:0] pb_wr_beat;
+  wire [        PORTS*DATA_W-1:0] pb_wr_data;
+  wire [          PORTS*BLKS-1:0] pb_free_ingress;
+  wire [          PORTS*BLKS-1:0] pb_free_lane;
+  wire [               PORTS-1:0] pb_rd_en;
+  wire [         PORTS*BLK_W-1:0] pb_rd_block;
+  wire [PORTS*`KAY_PB_BEAT_W-1:0] pb_rd_beat;
+  wire [      PORTS*4*DATA_W-1:0] pb_rd_data;
 
   // --------------------------------------------------------------------------
   // Tracker events
   // --------------------------------------------------------------------------
-  wire                        dec_valid;
-  wire [   `KAY_PORT_W-1:0]   dec_port;
-  wire [ `KAY_REASON_W-1:0]   dec_outcome;
-  wire [   `KAY_SLOT_W-1:0]   dec_slot;
-  wire [  `KAY_ALLOC_W-1:0]   dec_alloc;
-  wire [  `KAY_GROUP_W-1:0]   dec_group;
-  wire [  `KAY_CHUNK_W-1:0]   dec_chunk;
-  wire [   `KAY_RANK_W-1:0]   dec_rank;
-  wire                        dec_credited;
+  wire                            dec_valid;
+  wire [         `KAY_PORT_W-1:0] dec_port;
+  wire [       `KAY_REASON_W-1:0] dec_outcome;
+  wire [         `KAY_SLOT_W-1:0] dec_slot;
+  wire [        `KAY_ALLOC_W-1:0] dec_alloc;
+  wire [        `KAY_GROUP_W-1:0] dec_group;
+  wire [        `KAY_CHUNK_W-1:0] dec_chunk;
+  wire [         `KAY_RANK_W-1:0] dec_rank;
+  wire                            dec_credited;
+  wire [                     3:0] dec_opcode;
+  wire [        `KAY_GROUP_W-1:0] dec_wire_group;
+  wire [        `KAY_EPOCH_W-1:0] dec_epoch;
+  wire                            dec_ecc_flag;
 
-  wire                        alloc_valid;
-  wire [   `KAY_SLOT_W-1:0]   alloc_slot;
-  wire [  `KAY_ALLOC_W-1:0]   alloc_alloc;
-  wire [  `KAY_GROUP_W-1:0]   alloc_group;
-  wire [  `KAY_CHUNK_W-1:0]   alloc_chunk;
-  wire [  `KAY_COUNT_W-1:0]   alloc_count;
-  wire [`KAY_TIMEOUT_W-1:0]   alloc_timeout;
-  wire [                1:0]  alloc_out_fmt;
-  wire [  `KAY_SCALE_W-1:0]   alloc_out_scale;
-  wire                        alloc_sat_policy;
+  wire                            alloc_valid;
+  wire [         `KAY_SLOT_W-1:0] alloc_slot;
+  wire [        `KAY_ALLOC_W-1:0] alloc_alloc;
+  wire [        `KAY_GROUP_W-1:0] alloc_group;
+  wire [        `KAY_CHUNK_W-1:0] alloc_chunk;
+  wire [        `KAY_COUNT_W-1:0] alloc_count;
+  wire [      `KAY_TIMEOUT_W-1:0] alloc_timeout;
+  wire [                     1:0] alloc_out_fmt;
+  wire [        `KAY_SCALE_W-1:0] alloc_out_scale;
+  wire                            alloc_sat_policy;
+  wire [                     1:0] alloc_role;
+  wire [                  MM-1:0] alloc_children;
+  wire [      `KAY_TIMEOUT_W-1:0] alloc_ptimeout;
+  wire [        `KAY_RETRY_W-1:0] alloc_retry_limit;
+  wire [        `KAY_DELAY_W-1:0] alloc_retry_delay;
 
-  wire                        full_valid;
-  wire [   `KAY_SLOT_W-1:0]   full_slot;
-  wire [  `KAY_ALLOC_W-1:0]   full_alloc;
-  wire                        abort_valid;
-  wire [   `KAY_SLOT_W-1:0]   abort_slot;
-  wire [  `KAY_ALLOC_W-1:0]   abort_alloc;
+  wire                            full_valid;
+  wire [         `KAY_SLOT_W-1:0] full_slot;
+  wire [        `KAY_ALLOC_W-1:0] full_alloc;
+  wire                            abort_valid;
+  wire [         `KAY_SLOT_W-1:0] abort_slot;
+  wire [        `KAY_ALLOC_W-1:0] abort_alloc;
 
-  wire                        ctl_valid;
-  wire                        ctl_ready;
-  wire                        ctl_op;
-  wire [  `KAY_GROUP_W-1:0]   ctl_group;
-  wire [    `KAY_GEN_W-1:0]   ctl_generation;
-  wire [  `KAY_CHUNK_W-1:0]   ctl_base;
-  wire                        ctl_done_valid;
-  wire [  `KAY_GROUP_W-1:0]   ctl_done_group;
-  wire                        freed_valid;
-  wire [  `KAY_GROUP_W-1:0]   freed_group;
+  wire                            ctl_valid;
+  wire                            ctl_ready;
+  wire                            ctl_op;
+  wire [        `KAY_GROUP_W-1:0] ctl_group;
+  wire [          `KAY_GEN_W-1:0] ctl_generation;
+  wire [        `KAY_CHUNK_W-1:0] ctl_base;
+  wire                            ctl_done_valid;
+  wire [        `KAY_GROUP_W-1:0] ctl_done_group;
+  wire                            freed_valid;
+  wire [        `KAY_GROUP_W-1:0] freed_group;
 
-  wire                        abreq_valid;
-  wire                        abreq_ready;
-  wire [   `KAY_SLOT_W-1:0]   abreq_slot;
-  wire [  `KAY_ALLOC_W-1:0]   abreq_alloc;
-  wire                        abreq_force;
+  wire                            abreq_valid;
+  wire                            abreq_ready;
+  wire [         `KAY_SLOT_W-1:0] abreq_slot;
+  wire [        `KAY_ALLOC_W-1:0] abreq_alloc;
+  wire                            abreq_force;
 
-  wire                        free_valid;
-  wire                        free_ready;
-  wire [   `KAY_SLOT_W-1:0]   free_slot;
-  wire [  `KAY_ALLOC_W-1:0]   free_alloc;
-  wire                        free_completed;
+  wire                            free_valid;
+  wire                            free_ready;
+  wire [         `KAY_SLOT_W-1:0] free_slot;
+  wire [        `KAY_ALLOC_W-1:0] free_alloc;
+  wire                            free_completed;
+
+  wire                            phase_valid;
+  wire [         `KAY_SLOT_W-1:0] phase_slot;
+  wire [        `KAY_ALLOC_W-1:0] phase_alloc;
+  wire [                     1:0] phase_state;
+
+  wire                            copied_valid;
+  wire [         `KAY_SLOT_W-1:0] copied_slot;
+  wire                            copied_ecc;
+
+  wire                            gev_valid;
+  wire [        `KAY_GROUP_W-1:0] gev_group;
+  wire [        `KAY_CHUNK_W-1:0] gev_chunk;
+  wire                            gev_completed;
+  wire                            gev_aborted;
+  wire                            gev_saturated;
+  wire                            gev_ecc;
+  wire                            gev_tree_error;
 
   // --------------------------------------------------------------------------
   // Lanes to banks
   // --------------------------------------------------------------------------
-  wire [                   PORTS-1:0] op_valid;
-  wire [                   PORTS-1:0] op_kind;
-  wire [     PORTS*`KAY_SLOT_W-1:0]   op_slot;
-  wire [    PORTS*`KAY_ALLOC_W-1:0]   op_alloc;
-  wire [      PORTS*`KAY_ROW_W-1:0]   op_row;
-  wire [       PORTS*BANK_ADDR_W-1:0] op_addr;
-  wire [  PORTS*`KAY_MEMBERS_W-1:0]   op_member_count;
-  wire [                 PORTS*2-1:0] op_out_fmt;
-  wire [    PORTS*`KAY_SCALE_W-1:0]   op_out_scale;
-  wire [             PORTS*ROW_W-1:0] op_data;
+  wire [               PORTS-1:0] op_valid;
+  wire [               PORTS-1:0] op_kind;
+  wire [   PORTS*`KAY_SLOT_W-1:0] op_slot;
+  wire [  PORTS*`KAY_ALLOC_W-1:0] op_alloc;
+  wire [    PORTS*`KAY_ROW_W-1:0] op_row;
+  wire [   PORTS*BANK_ADDR_W-1:0] op_addr;
+  wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
+  wire [             PORTS*2-1:0] op_out_fmt;
+  wire [  PORTS*`KAY_SCALE_W-1:0] op_out_scale;
+  wire [         PORTS*ROW_W-1:0] op_data;
 
-  wire [                   PORTS-1:0] retire_valid;
-  wire [     PORTS*`KAY_SLOT_W-1:0]   retire_slot;
+  wire [               PORTS-1:0] retire_valid;
+  wire [   PORTS*`KAY_SLOT_W-1:0] retire_slot;
 
-  wire [                   PORTS-1:0] row_valid;
-  wire [     PORTS*`KAY_SLOT_W-1:0]   row_slot;
-  wire [    PORTS*`KAY_ALLOC_W-1:0]   row_alloc;
-  wire [      PORTS*`KAY_ROW_W-1:0]   row_index;
-  wire [                   PORTS-1:0] row_saturated;
-  wire [                   PORTS-1:0] poison_valid;
-  wire [     PORTS*`KAY_SLOT_W-1:0]   poison_slot;
-  wire [    PORTS*`KAY_ALLOC_W-1:0]   poison_alloc;
-  wire [                   PORTS-1:0] bank_ecc_corr;
+  wire [               PORTS-1:0] row_valid;
+  wire [   PORTS*`KAY_SLOT_W-1:0] row_slot;
+  wire [  PORTS*`KAY_ALLOC_W-1:0] row_alloc;
+  wire [    PORTS*`KAY_ROW_W-1:0] row_index;
+  wire [               PORTS-1:0] row_saturated;
+  wire [               PORTS-1:0] poison_valid;
+  wire [   PORTS*`KAY_SLOT_W-1:0] poison_slot;
+  wire [  PORTS*`KAY_ALLOC_W-1:0] poison_alloc;
+  wire [               PORTS-1:0] bank_ecc_corr;
 
-  wire [                   PORTS-1:0] rb_rd_en;
-  wire [       PORTS*BANK_ADDR_W-1:0] rb_rd_addr;
-  wire [            PORTS*CODE_W-1:0] rb_rd_data;
+  wire [               PORTS-1:0] rb_rd_en;
+  wire [   PORTS*BANK_ADDR_W-1:0] rb_rd_addr;
+  wire [        PORTS*CODE_W-1:0] rb_rd_data;
 
   // --------------------------------------------------------------------------
   // Replication and egress
   // --------------------------------------------------------------------------
-  wire                        rep_valid;
-  wire                        rep_ready;
-  wire [   `KAY_SLOT_W-1:0]   rep_slot;
-  wire [  `KAY_ALLOC_W-1:0]   rep_alloc;
-  wire                        rep_kind;
-  wire [  `KAY_GROUP_W-1:0]   rep_group;
-  wire [  `KAY_CHUNK_W-1:0]   rep_chunk;
-  wire [  `KAY_COUNT_W-1:0]   rep_count;
-  wire [                1:0]  rep_out_fmt;
-  wire [  `KAY_SCALE_W-1:0]   rep_out_scale;
-  wire                        rep_sat_policy;
-  wire [                7:0]  rep_flags;
+  wire                            rep_valid;
+  wire                            rep_ready;
+  wire [         `KAY_SLOT_W-1:0] rep_slot;
+  wire [        `KAY_ALLOC_W-1:0] rep_alloc;
+  wire [         `KAY_WORK_W-1:0] rep_kind;
+  wire [                  MM-1:0] rep_members;
+  wire [        `KAY_GROUP_W-1:0] rep_group;
+  wire [        `KAY_CHUNK_W-1:0] rep_chunk;
+  wire [        `KAY_COUNT_W-1:0] rep_count;
+  wire [                     1:0] rep_out_fmt;
+  wire [        `KAY_SCALE_W-1:0] rep_out_scale;
+  wire                            rep_sat_policy;
+  wire [                     7:0] rep_flags;
 
-  wire                        rep_wr_valid;
-  wire [  `KAY_GROUP_W-1:0]   rep_wr_group;
-  wire [        PORTS*MM-1:0] rep_wr_port_members;
-  wire [              MM-1:0] rep_wr_children;
+  wire                            rep_wr_valid;
+  wire [        `KAY_GROUP_W-1:0] rep_wr_group;
+  wire [            PORTS*MM-1:0] rep_wr_port_members;
+  wire [                  MM-1:0] rep_wr_children;
+  wire [         `KAY_PORT_W-1:0] rep_wr_parent_port;
+  wire [                     1:0] rep_wr_role;
+  wire [        `KAY_GROUP_W-1:0] rep_wr_uplink_group;
+  wire [         `KAY_RANK_W-1:0] rep_wr_uplink_rank;
+  wire [        `KAY_EPOCH_W-1:0] rep_wr_epoch;
 
-  wire [                   PORTS-1:0] work_valid;
-  wire [                   PORTS-1:0] work_ready;
-  wire [     PORTS*`KAY_SLOT_W-1:0]   work_slot;
-  wire [     PORTS*`KAY_WORK_W-1:0]   work_kind;
-  wire [    PORTS*`KAY_GROUP_W-1:0]   work_group;
-  wire [    PORTS*`KAY_CHUNK_W-1:0]   work_chunk;
-  wire [    PORTS*`KAY_COUNT_W-1:0]   work_count;
-  wire [                 PORTS*2-1:0] work_out_fmt;
-  wire [    PORTS*`KAY_SCALE_W-1:0]   work_out_scale;
-  wire [                   PORTS-1:0] work_sat_policy;
-  wire [                 PORTS*8-1:0] work_flags;
-  wire [                PORTS*MM-1:0] work_members;
-  wire [                PORTS*MM-1:0] work_children;
+  wire                            status_valid;
+  wire [        `KAY_GROUP_W-1:0] status_group;
+  wire [                     7:0] status_flags;
+  wire [         `KAY_GROUPS-1:0] status_pending;
 
-  wire [                   PORTS-1:0] copy_taken_valid;
-  wire [     PORTS*`KAY_SLOT_W-1:0]   copy_taken_slot;
+  wire [               PORTS-1:0] work_valid;
+  wire [               PORTS-1:0] work_ready;
+  wire [   PORTS*`KAY_SLOT_W-1:0] work_slot;
+  wire [   PORTS*`KAY_WORK_W-1:0] work_kind;
+  wire [  PORTS*`KAY_GROUP_W-1:0] work_group;
+  wire [  PORTS*`KAY_CHUNK_W-1:0] work_chunk;
+  wire [  PORTS*`KAY_COUNT_W-1:0] work_count;
+  wire [             PORTS*2-1:0] work_out_fmt;
+  wire [  PORTS*`KAY_SCALE_W-1:0] work_out_scale;
+  wire [               PORTS-1:0] work_sat_policy;
+  wire [             PORTS*8-1:0] work_flags;
+  wire [            PORTS*MM-1:0] work_members;
+  wire [            PORTS*MM-1:0] work_children;
+  wire [  PORTS*`KAY_EPOCH_W-1:0] work_epoch;
+  wire [  PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
+  wire [   PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
 
-  wire [                   PORTS-1:0] rq_en;
-  wire [       PORTS*BANK_ADDR_W-1:0] rq_addr;
-  wire [            PORTS*CODE_W-1:0] rs_data;
+  wire [               PORTS-1:0] copy_taken_valid;
+  wire [   PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
+  wire [               PORTS-1:0] copy_taken_ecc;
 
-  wire [                   PORTS-1:0] ev_result_sent;
-  wire [                   PORTS-1:0] ev_abort_sent;
-  wire [                   PORTS-1:0] ev_nack_sent;
-  wire [                   PORTS-1:0] ev_ecc_flagged;
-  wire [                   PORTS-1:0] egress_ecc_corr;
-  wire [                   PORTS-1:0] egress_ecc_uncorr;
+  wire [               PORTS-1:0] rq_en;
+  wire [   PORTS*BANK_ADDR_W-1:0] rq_addr;
+  wire [        PORTS*CODE_W-1:0] rs_data;
+
+  wire [               PORTS-1:0] ev_result_sent;
+  wire [               PORTS-1:0] ev_partial_sent;
+  wire [               PORTS-1:0] ev_ack_sent;
+  wire [               PORTS-1:0] ev_status_sent;
+  wire [               PORTS-1:0] ev_replay_sent;
+  wire [               PORTS-1:0] ev_abort_sent;
+  wire [               PORTS-1:0] ev_nack_sent;
+  wire [               PORTS-1:0] ev_ecc_flagged;
+  wire [               PORTS-1:0] egress_ecc_corr;
+  wire [               PORTS-1:0] egress_ecc_uncorr;
 
   // --------------------------------------------------------------------------
   // Per-port ingress, packet buffer and egress
@@ -320,10 +386,10 @@ module kay_inr #(
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_port
 
-      // Credit back for every credited decision that sends no NACK
-      assign credit_tracker[port] = dec_valid && (dec_port == port) && dec_credited &&
-                                    (dec_outcome != `KAY_RSN_BUSY) &&
-                                    (dec_outcome != `KAY_RSN_DRAINING);
+      // Credit back for every credited decision that sends no reply
+      assign credit_tracker[port] = dec_valid && (dec_port == port) && dec_credited && !(
+      `KAY_DEC_REPLIES(dec_outcome, dec_opcode)
+      );
 
       kay_ingress #(
           .LANES      (LANES),
@@ -341,6 +407,7 @@ module kay_inr #(
           .lookup_req_valid (lookup_req_valid[port]),
           .lookup_req_ready (lookup_req_ready[port]),
           .lookup_req_group (lookup_req_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
+          .lookup_req_down  (lookup_req_down[port]),
           .lookup_resp_valid(lookup_resp_valid[port]),
           .lk_group_valid   (lk_group_valid),
           .lk_draining      (lk_draining),
@@ -358,6 +425,12 @@ module kay_inr #(
           .lk_quota         (lk_quota),
           .lk_member_count  (lk_member_count),
           .lk_timeout       (lk_timeout),
+          .lk_local_group   (lk_local_group),
+          .lk_epoch         (lk_epoch),
+          .lk_uplink_rank   (lk_uplink_rank),
+          .lk_ptimeout      (lk_ptimeout),
+          .lk_retry_limit   (lk_retry_limit),
+          .lk_retry_delay   (lk_retry_delay),
           .pb_alloc_avail   (pb_alloc_avail[port]),
           .pb_alloc_block   (pb_alloc_block[port*BLK_W+:BLK_W]),
           .pb_alloc_en      (pb_alloc_en[port]),
@@ -381,6 +454,15 @@ module kay_inr #(
           .desc_out_scale   (desc_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .desc_sat_policy  (desc_sat_policy[port]),
           .desc_credited    (desc_credited[port]),
+          .desc_wire_group  (desc_wire_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
+          .desc_epoch       (desc_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
+          .desc_child       (desc_child[port]),
+          .desc_ecc_flag    (desc_ecc_flag[port]),
+          .desc_role        (desc_role[port*2+:2]),
+          .desc_children    (desc_children[port*MM+:MM]),
+          .desc_ptimeout    (desc_ptimeout[port*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W]),
+          .desc_retry_limit (desc_retry_limit[port*`KAY_RETRY_W+:`KAY_RETRY_W]),
+          .desc_retry_delay (desc_retry_delay[port*`KAY_DELAY_W+:`KAY_DELAY_W]),
           .rec_valid        (rec_valid[port]),
           .rec_blocks       (rec_blocks[port*PKT_BLK_W+:PKT_BLK_W]),
           .rec_count        (rec_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
@@ -393,6 +475,7 @@ module kay_inr #(
           .credit_tracker   (credit_tracker[port]),
           .credit_egress    (credit_egress[port]),
           .drop_valid       (drop_valid[port]),
+          .drop_ready       (drop_ready[port]),
           .drop_reason      (drop_reason[port*`KAY_REASON_W+:`KAY_REASON_W]),
           .drop_group       (drop_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .drop_chunk       (drop_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
@@ -426,47 +509,57 @@ module kay_inr #(
           .MAX_MEMBERS(MAX_MEMBERS),
           .PORT_INDEX (port)
       ) u_egress (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .phase           (phase),
-          .work_valid      (work_valid[port]),
-          .work_ready      (work_ready[port]),
-          .work_slot       (work_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
-          .work_kind       (work_kind[port*`KAY_WORK_W+:`KAY_WORK_W]),
-          .work_group      (work_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
-          .work_chunk      (work_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
-          .work_count      (work_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
-          .work_out_fmt    (work_out_fmt[port*2+:2]),
-          .work_out_scale  (work_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
-          .work_sat_policy (work_sat_policy[port]),
-          .work_flags      (work_flags[port*8+:8]),
-          .work_members    (work_members[port*MM+:MM]),
-          .work_children   (work_children[port*MM+:MM]),
-          .copy_taken_valid(copy_taken_valid[port]),
-          .copy_taken_slot (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
-          .rq_en           (rq_en[port]),
-          .rq_addr         (rq_addr[port*BANK_ADDR_W+:BANK_ADDR_W]),
-          .rs_data         (rs_data[port*CODE_W+:CODE_W]),
-          .dec_valid       (dec_valid),
-          .dec_port        (dec_port),
-          .dec_outcome     (dec_outcome),
-          .dec_group       (dec_group),
-          .dec_chunk       (dec_chunk),
-          .dec_rank        (dec_rank),
-          .dec_credited    (dec_credited),
-          .credit_egress   (credit_egress[port]),
-          .m_axis_tdata    (m_axis_tdata[port*DATA_W+:DATA_W]),
-          .m_axis_tkeep    (m_axis_tkeep[port*LANES+:LANES]),
-          .m_axis_tlast    (m_axis_tlast[port]),
-          .m_axis_tuser    (m_axis_tuser[port]),
-          .m_axis_tvalid   (m_axis_tvalid[port]),
-          .m_axis_tready   (m_axis_tready[port]),
-          .ev_result_sent  (ev_result_sent[port]),
-          .ev_abort_sent   (ev_abort_sent[port]),
-          .ev_nack_sent    (ev_nack_sent[port]),
-          .ev_ecc_flagged  (ev_ecc_flagged[port]),
-          .ecc_corr        (egress_ecc_corr[port]),
-          .ecc_uncorr      (egress_ecc_uncorr[port])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .phase            (phase),
+          .work_valid       (work_valid[port]),
+          .work_ready       (work_ready[port]),
+          .work_slot        (work_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
+          .work_kind        (work_kind[port*`KAY_WORK_W+:`KAY_WORK_W]),
+          .work_group       (work_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
+          .work_chunk       (work_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
+          .work_count       (work_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
+          .work_out_fmt     (work_out_fmt[port*2+:2]),
+          .work_out_scale   (work_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
+          .work_sat_policy  (work_sat_policy[port]),
+          .work_flags       (work_flags[port*8+:8]),
+          .work_members     (work_members[port*MM+:MM]),
+          .work_children    (work_children[port*MM+:MM]),
+          .work_epoch       (work_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
+          .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
+          .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
+          .copy_taken_valid (copy_taken_valid[port]),
+          .copy_taken_slot  (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
+          .copy_taken_ecc   (copy_taken_ecc[port]),
+          .rq_en            (rq_en[port]),
+          .rq_addr          (rq_addr[port*BANK_ADDR_W+:BANK_ADDR_W]),
+          .rs_data          (rs_data[port*CODE_W+:CODE_W]),
+          .dec_valid        (dec_valid),
+          .dec_port         (dec_port),
+          .dec_outcome      (dec_outcome),
+          .dec_opcode       (dec_opcode),
+          .dec_wire_group   (dec_wire_group),
+          .dec_epoch        (dec_epoch),
+          .dec_chunk        (dec_chunk),
+          .dec_rank         (dec_rank),
+          .dec_credited     (dec_credited),
+          .credit_egress    (credit_egress[port]),
+          .m_axis_tdata     (m_axis_tdata[port*DATA_W+:DATA_W]),
+          .m_axis_tkeep     (m_axis_tkeep[port*LANES+:LANES]),
+          .m_axis_tlast     (m_axis_tlast[port]),
+          .m_axis_tuser     (m_axis_tuser[port]),
+          .m_axis_tvalid    (m_axis_tvalid[port]),
+          .m_axis_tready    (m_axis_tready[port]),
+          .ev_result_sent   (ev_result_sent[port]),
+          .ev_abort_sent    (ev_abort_sent[port]),
+          .ev_nack_sent     (ev_nack_sent[port]),
+          .ev_ecc_flagged   (ev_ecc_flagged[port]),
+          .ev_partial_sent  (ev_partial_sent[port]),
+          .ev_ack_sent      (ev_ack_sent[port]),
+          .ev_status_sent   (ev_status_sent[port]),
+          .ev_replay_sent   (ev_replay_sent[port]),
+          .ecc_corr         (egress_ecc_corr[port]),
+          .ecc_uncorr       (egress_ecc_uncorr[port])
       );
 
     end
@@ -505,6 +598,7 @@ module kay_inr #(
       .lk_ready           (lk_ready),
       .lk_group           (lk_group),
       .lk_port            (lk_port),
+      .lk_down            (lk_down),
       .lk_resp_valid      (lk_resp_valid),
       .lk_resp_port       (lk_resp_port),
       .lk_group_valid     (lk_group_valid),
@@ -523,6 +617,12 @@ module kay_inr #(
       .lk_quota           (lk_quota),
       .lk_member_count    (lk_member_count),
       .lk_timeout         (lk_timeout),
+      .lk_local_group     (lk_local_group),
+      .lk_epoch           (lk_epoch),
+      .lk_uplink_rank     (lk_uplink_rank),
+      .lk_ptimeout        (lk_ptimeout),
+      .lk_retry_limit     (lk_retry_limit),
+      .lk_retry_delay     (lk_retry_delay),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),
@@ -537,17 +637,42 @@ module kay_inr #(
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
+      .rep_wr_parent_port (rep_wr_parent_port),
+      .rep_wr_role        (rep_wr_role),
+      .rep_wr_uplink_group(rep_wr_uplink_group),
+      .rep_wr_uplink_rank (rep_wr_uplink_rank),
+      .rep_wr_epoch       (rep_wr_epoch),
+      .status_valid       (status_valid),
+      .status_group       (status_group),
+      .status_flags       (status_flags),
+      .status_pending     (status_pending),
       .drop_valid         (drop_valid),
       .drop_reason        (drop_reason),
       .drop_group         (drop_group),
       .drop_chunk         (drop_chunk),
       .drop_rank          (drop_rank),
+      .drop_ready         (drop_ready),
       .dec_valid          (dec_valid),
       .dec_port           (dec_port),
       .dec_outcome        (dec_outcome),
       .dec_group          (dec_group),
       .dec_chunk          (dec_chunk),
       .dec_rank           (dec_rank),
+      .dec_opcode         (dec_opcode),
+      .dec_wire_group     (dec_wire_group),
+      .dec_ecc_flag       (dec_ecc_flag),
+      .gev_valid          (gev_valid),
+      .gev_group          (gev_group),
+      .gev_chunk          (gev_chunk),
+      .gev_completed      (gev_completed),
+      .gev_aborted        (gev_aborted),
+      .gev_saturated      (gev_saturated),
+      .gev_ecc            (gev_ecc),
+      .gev_tree_error     (gev_tree_error),
+      .ev_partial_sent    (ev_partial_sent),
+      .ev_ack_sent        (ev_ack_sent),
+      .ev_status_sent     (ev_status_sent),
+      .ev_replay_sent     (ev_replay_sent),
       .ev_result_sent     (ev_result_sent),
       .ev_abort_sent      (ev_abort_sent),
       .ev_nack_sent       (ev_nack_sent),
@@ -564,68 +689,90 @@ module kay_inr #(
       .SLOTS      (SLOTS),
       .MAX_MEMBERS(MAX_MEMBERS)
   ) u_tracker (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .desc_valid      (desc_valid),
-      .desc_ready      (desc_ready),
-      .desc_opcode     (desc_opcode),
-      .desc_group      (desc_group),
-      .desc_chunk      (desc_chunk),
-      .desc_rank       (desc_rank),
-      .desc_count      (desc_count),
-      .desc_generation (desc_generation),
-      .desc_members    (desc_members),
-      .desc_quota      (desc_quota),
-      .desc_timeout    (desc_timeout),
-      .desc_out_fmt    (desc_out_fmt),
-      .desc_out_scale  (desc_out_scale),
-      .desc_sat_policy (desc_sat_policy),
-      .desc_credited   (desc_credited),
-      .ctl_valid       (ctl_valid),
-      .ctl_ready       (ctl_ready),
-      .ctl_op          (ctl_op),
-      .ctl_group       (ctl_group),
-      .ctl_generation  (ctl_generation),
-      .ctl_base        (ctl_base),
-      .ctl_done_valid  (ctl_done_valid),
-      .ctl_done_group  (ctl_done_group),
-      .freed_valid     (freed_valid),
-      .freed_group     (freed_group),
-      .abreq_valid     (abreq_valid),
-      .abreq_ready     (abreq_ready),
-      .abreq_slot      (abreq_slot),
-      .abreq_alloc     (abreq_alloc),
-      .abreq_force     (abreq_force),
-      .free_valid      (free_valid),
-      .free_ready      (free_ready),
-      .free_slot       (free_slot),
-      .free_alloc      (free_alloc),
-      .free_completed  (free_completed),
-      .dec_valid       (dec_valid),
-      .dec_port        (dec_port),
-      .dec_outcome     (dec_outcome),
-      .dec_slot        (dec_slot),
-      .dec_alloc       (dec_alloc),
-      .dec_group       (dec_group),
-      .dec_chunk       (dec_chunk),
-      .dec_rank        (dec_rank),
-      .dec_credited    (dec_credited),
-      .alloc_valid     (alloc_valid),
-      .alloc_slot      (alloc_slot),
-      .alloc_alloc     (alloc_alloc),
-      .alloc_group     (alloc_group),
-      .alloc_chunk     (alloc_chunk),
-      .alloc_count     (alloc_count),
-      .alloc_timeout   (alloc_timeout),
-      .alloc_out_fmt   (alloc_out_fmt),
-      .alloc_out_scale (alloc_out_scale),
-      .alloc_sat_policy(alloc_sat_policy),
-      .full_valid      (full_valid),
-      .full_slot       (full_slot),
-      .full_alloc      (full_alloc),
-      .abort_valid     (abort_valid),
-      .abort_slot      (abort_slot),
-      .abort_alloc     (abort_alloc)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc_opcode      (desc_opcode),
+      .desc_group       (desc_group),
+      .desc_chunk       (desc_chunk),
+      .desc_rank        (desc_rank),
+      .desc_count       (desc_count),
+      .desc_generation  (desc_generation),
+      .desc_members     (desc_members),
+      .desc_quota       (desc_quota),
+      .desc_timeout     (desc_timeout),
+      .desc_out_fmt     (desc_out_fmt),
+      .desc_out_scale   (desc_out_scale),
+      .desc_sat_policy  (desc_sat_policy),
+      .desc_credited    (desc_credited),
+      .desc_wire_group  (desc_wire_group),
+      .desc_epoch       (desc_epoch),
+      .desc_child       (desc_child),
+      .desc_ecc_flag    (desc_ecc_flag),
+      .desc_role        (desc_role),
+      .desc_children    (desc_children),
+      .desc_ptimeout    (desc_ptimeout),
+      .desc_retry_limit (desc_retry_limit),
+      .desc_retry_delay (desc_retry_delay),
+      .ctl_valid        (ctl_valid),
+      .ctl_ready        (ctl_ready),
+      .ctl_op           (ctl_op),
+      .ctl_group        (ctl_group),
+      .ctl_generation   (ctl_generation),
+      .ctl_base         (ctl_base),
+      .ctl_done_valid   (ctl_done_valid),
+      .ctl_done_group   (ctl_done_group),
+      .freed_valid      (freed_valid),
+      .freed_group      (freed_group),
+      .abreq_valid      (abreq_valid),
+      .abreq_ready      (abreq_ready),
+      .abreq_slot       (abreq_slot),
+      .abreq_alloc      (abreq_alloc),
+      .abreq_force      (abreq_force),
+      .free_valid       (free_valid),
+      .free_ready       (free_ready),
+      .free_slot        (free_slot),
+      .free_alloc       (free_alloc),
+      .free_completed   (free_completed),
+      .phase_valid      (phase_valid),
+      .phase_slot       (phase_slot),
+      .phase_alloc      (phase_alloc),
+      .phase_state      (phase_state),
+      .dec_valid        (dec_valid),
+      .dec_port         (dec_port),
+      .dec_outcome      (dec_outcome),
+      .dec_slot         (dec_slot),
+      .dec_alloc        (dec_alloc),
+      .dec_group        (dec_group),
+      .dec_chunk        (dec_chunk),
+      .dec_rank         (dec_rank),
+      .dec_credited     (dec_credited),
+      .dec_opcode       (dec_opcode),
+      .dec_wire_group   (dec_wire_group),
+      .dec_epoch        (dec_epoch),
+      .dec_ecc_flag     (dec_ecc_flag),
+      .alloc_valid      (alloc_valid),
+      .alloc_slot       (alloc_slot),
+      .alloc_alloc      (alloc_alloc),
+      .alloc_group      (alloc_group),
+      .alloc_chunk      (alloc_chunk),
+      .alloc_count      (alloc_count),
+      .alloc_timeout    (alloc_timeout),
+      .alloc_out_fmt    (alloc_out_fmt),
+      .alloc_out_scale  (alloc_out_scale),
+      .alloc_sat_policy (alloc_sat_policy),
+      .alloc_role       (alloc_role),
+      .alloc_children   (alloc_children),
+      .alloc_ptimeout   (alloc_ptimeout),
+      .alloc_retry_limit(alloc_retry_limit),
+      .alloc_retry_delay(alloc_retry_delay),
+      .full_valid       (full_valid),
+      .full_slot        (full_slot),
+      .full_alloc       (full_alloc),
+      .abort_valid      (abort_valid),
+      .abort_slot       (abort_slot),
+      .abort_alloc      (abort_alloc)
   );
 
   // --------------------------------------------------------------------------
@@ -636,55 +783,84 @@ module kay_inr #(
       .LANES(LANES),
       .SLOTS(SLOTS)
   ) u_completion (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alloc_valid     (alloc_valid),
-      .alloc_slot      (alloc_slot),
-      .alloc_alloc     (alloc_alloc),
-      .alloc_group     (alloc_group),
-      .alloc_chunk     (alloc_chunk),
-      .alloc_count     (alloc_count),
-      .alloc_timeout   (alloc_timeout),
-      .alloc_out_fmt   (alloc_out_fmt),
-      .alloc_out_scale (alloc_out_scale),
-      .alloc_sat_policy(alloc_sat_policy),
-      .full_valid      (full_valid),
-      .full_slot       (full_slot),
-      .full_alloc      (full_alloc),
-      .abort_valid     (abort_valid),
-      .abort_slot      (abort_slot),
-      .abort_alloc     (abort_alloc),
-      .dec_valid       (dec_valid),
-      .dec_outcome     (dec_outcome),
-      .dec_slot        (dec_slot),
-      .dec_alloc       (dec_alloc),
-      .retire_valid    (retire_valid),
-      .retire_slot     (retire_slot),
-      .row_valid       (row_valid),
-      .row_slot        (row_slot),
-      .row_alloc       (row_alloc),
-      .row_index       (row_index),
-      .row_saturated   (row_saturated),
-      .poison_valid    (poison_valid),
-      .poison_slot     (poison_slot),
-      .poison_alloc    (poison_alloc),
-      .abreq_valid     (abreq_valid),
-      .abreq_ready     (abreq_ready),
-      .abreq_slot      (abreq_slot),
-      .abreq_alloc     (abreq_alloc),
-      .abreq_force     (abreq_force),
-      .rep_valid       (rep_valid),
-      .rep_ready       (rep_ready),
-      .rep_slot        (rep_slot),
-      .rep_alloc       (rep_alloc),
-      .rep_kind        (rep_kind),
-      .rep_group       (rep_group),
-      .rep_chunk       (rep_chunk),
-      .rep_count       (rep_count),
-      .rep_out_fmt     (rep_out_fmt),
-      .rep_out_scale   (rep_out_scale),
-      .rep_sat_policy  (rep_sat_policy),
-      .rep_flags       (rep_flags)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (alloc_valid),
+      .alloc_slot       (alloc_slot),
+      .alloc_alloc      (alloc_alloc),
+      .alloc_group      (alloc_group),
+      .alloc_chunk      (alloc_chunk),
+      .alloc_count      (alloc_count),
+      .alloc_timeout    (alloc_timeout),
+      .alloc_out_fmt    (alloc_out_fmt),
+      .alloc_out_scale  (alloc_out_scale),
+      .alloc_sat_policy (alloc_sat_policy),
+      .alloc_role       (alloc_role),
+      .alloc_children   (alloc_children),
+      .alloc_ptimeout   (alloc_ptimeout),
+      .alloc_retry_limit(alloc_retry_limit),
+      .alloc_retry_delay(alloc_retry_delay),
+      .full_valid       (full_valid),
+      .full_slot        (full_slot),
+      .full_alloc       (full_alloc),
+      .abort_valid      (abort_valid),
+      .abort_slot       (abort_slot),
+      .abort_alloc      (abort_alloc),
+      .dec_valid        (dec_valid),
+      .dec_outcome      (dec_outcome),
+      .dec_opcode       (dec_opcode),
+      .dec_slot         (dec_slot),
+      .dec_alloc        (dec_alloc),
+      .dec_rank         (dec_rank),
+      .dec_ecc_flag     (dec_ecc_flag),
+      .retire_valid     (retire_valid),
+      .retire_slot      (retire_slot),
+      .row_valid        (row_valid),
+      .row_slot         (row_slot),
+      .row_alloc        (row_alloc),
+      .row_index        (row_index),
+      .row_saturated    (row_saturated),
+      .poison_valid     (poison_valid),
+      .poison_slot      (poison_slot),
+      .poison_alloc     (poison_alloc),
+      .abreq_valid      (abreq_valid),
+      .abreq_ready      (abreq_ready),
+      .abreq_slot       (abreq_slot),
+      .abreq_alloc      (abreq_alloc),
+      .abreq_force      (abreq_force),
+      .rep_valid        (rep_valid),
+      .rep_ready        (rep_ready),
+      .rep_slot         (rep_slot),
+      .rep_alloc        (rep_alloc),
+      .rep_kind         (rep_kind),
+      .rep_group        (rep_group),
+      .rep_chunk        (rep_chunk),
+      .rep_count        (rep_count),
+      .rep_out_fmt      (rep_out_fmt),
+      .rep_out_scale    (rep_out_scale),
+      .rep_sat_policy   (rep_sat_policy),
+      .rep_flags        (rep_flags),
+      .rep_members      (rep_members),
+      .copied_valid     (copied_valid),
+      .copied_slot      (copied_slot),
+      .copied_ecc       (copied_ecc),
+      .phase_valid      (phase_valid),
+      .phase_slot       (phase_slot),
+      .phase_alloc      (phase_alloc),
+      .phase_state      (phase_state),
+      .free_valid       (free_valid),
+      .free_ready       (free_ready),
+      .free_slot        (free_slot),
+      .free_alloc       (free_alloc),
+      .free_completed   (free_completed),
+      .gev_valid        (gev_valid),
+      .gev_group        (gev_group),
+      .gev_chunk        (gev_chunk),
+      .gev_completed    (gev_completed),
+      .gev_aborted      (gev_aborted),
+      .gev_saturated    (gev_saturated),
+      .gev_ecc          (gev_ecc),
+      .gev_tree_error   (gev_tree_error)
   );
 
   // --------------------------------------------------------------------------
@@ -794,10 +970,20 @@ module kay_inr #(
       .rep_out_scale      (rep_out_scale),
       .rep_sat_policy     (rep_sat_policy),
       .rep_flags          (rep_flags),
+      .rep_members        (rep_members),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
+      .rep_wr_parent_port (rep_wr_parent_port),
+      .rep_wr_role        (rep_wr_role),
+      .rep_wr_uplink_group(rep_wr_uplink_group),
+      .rep_wr_uplink_rank (rep_wr_uplink_rank),
+      .rep_wr_epoch       (rep_wr_epoch),
+      .status_valid       (status_valid),
+      .status_group       (status_group),
+      .status_flags       (status_flags),
+      .status_pending     (status_pending),
       .dec_valid          (dec_valid),
       .dec_port           (dec_port),
       .dec_outcome        (dec_outcome),
@@ -816,13 +1002,15 @@ module kay_inr #(
       .work_flags         (work_flags),
       .work_members       (work_members),
       .work_children      (work_children),
+      .work_epoch         (work_epoch),
+      .work_uplink_group  (work_uplink_group),
+      .work_uplink_rank   (work_uplink_rank),
       .copy_taken_valid   (copy_taken_valid),
       .copy_taken_slot    (copy_taken_slot),
-      .free_valid         (free_valid),
-      .free_ready         (free_ready),
-      .free_slot          (free_slot),
-      .free_alloc         (free_alloc),
-      .free_completed     (free_completed)
+      .copy_taken_ecc     (copy_taken_ecc),
+      .copied_valid       (copied_valid),
+      .copied_slot        (copied_slot),
+      .copied_ecc         (copied_ecc)
   );
 
   kay_result_xbar #(
