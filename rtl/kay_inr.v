@@ -779,9 +779,10 @@ module kay_inr #(
   // Completion and timeout
   // --------------------------------------------------------------------------
   kay_completion #(
-      .PORTS(PORTS),
-      .LANES(LANES),
-      .SLOTS(SLOTS)
+      .PORTS      (PORTS),
+      .LANES      (LANES),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MAX_MEMBERS)
   ) u_completion (
       .clk              (clk),
       .rst_n            (rst_n),
