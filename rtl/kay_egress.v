@@ -175,7 +175,7 @@ module kay_egress #(
   wire to_children = (kind_result && (split_reg || !has_members)) || kind_replay;
   wire unscaled = to_children || kind_partial;
   wire has_copy = kind_result || kind_partial || kind_replay;
-  wire intake_room = job_in_ready && copy_in_ready && !abort_wait_reg;
+  wire intake_room = rst_n && job_in_ready && copy_in_ready && !abort_wait_reg;
   wire push = work_valid && intake_room;
   wire take = push && (!both || split_reg);
 

@@ -384,7 +384,9 @@ module kay_replicator #(
   end
 
   assign group_pick   = group_pick_mux;
-  assign rep_ready    = !(group_want && group_turn_reg);
+  // No request is taken in reset, including its first cycle, before the
+  // first edge has cleared the turn and the marks.
+  assign rep_ready    = rst_n && !(group_want && group_turn_reg);
   assign take         = rep_valid && rep_ready;
   assign group_go     = group_want && !(rep_valid && !group_turn_reg);
   assign serve_busy   = group_grant & ~pick_status & {PORTS{group_go}};

@@ -579,6 +579,7 @@ module tb_egress;
     bit [MM-1:0]           members;
   } request_t;
 
+  bit       hold_requests = 1'b0;
   request_t rep_q                [$];
   int       rep_cycle = 0;
   int       rep_wait_run = 0;
@@ -596,7 +597,7 @@ module tb_egress;
     end else begin
       rep_wait_run = 0;
     end
-    if (rep_q.size() != 0) begin
+    if (rep_q.size() != 0 && !hold_requests) begin
       rep_valid      <= 1'b1;
       rep_slot       <= rep_q[0].slot;
       rep_alloc      <= rep_q[0].alloc;
@@ -885,7 +886,7 @@ module tb_egress;
 
   // One decision per cycle
   always @(posedge clk) begin
-    if (dec_q.size() != 0) begin
+    if (dec_q.size() != 0 && !hold_requests) begin
       dec_valid      <= 1'b1;
       dec_port       <= dec_q[0].port;
       dec_outcome    <= dec_q[0].outcome;
@@ -1553,6 +1554,162 @@ module tb_egress;
     for (int p = 0; p < PORTS; p++) ready_pct[p] = pct;
   endtask
 
+  // Packet, event, copy and credit totals against the model
+  task automatic check_totals(input string step);
+    for (int p = 0; p < PORTS; p++) begin
+      if (seen_result[p] != expect_result[p] || ev_result_count[p] != expect_result[p]) begin
+        fail($sformatf(
+             "%s: port %0d: %0d results seen, %0d events, %0d expected",
+             step,
+             p,
+             seen_result[p],
+             ev_result_count[p],
+             expect_result[p]
+             ));
+      end
+      if (seen_abort[p] != expect_abort[p] || ev_abort_count[p] != expect_abort[p]) begin
+        fail($sformatf(
+             "%s: port %0d: %0d abort NACKs seen, %0d events, %0d expected",
+             step,
+             p,
+             seen_abort[p],
+             ev_abort_count[p],
+             expect_abort[p]
+             ));
+      end
+      if (seen_nack[p] != expect_nack[p] || seen_all_chunks[p] != expect_all_chunks[p]
+          || ev_nack_count[p] != expect_nack[p] + expect_all_chunks[p]
+          || seen_credit[p] != expect_nack[p] + expect_ack[p]) begin
+        fail($sformatf(
+             "%s: port %0d: %0d+%0d NACKs seen, %0d events, %0d credits, %0d+%0d expected",
+             step,
+             p,
+             seen_nack[p],
+             seen_all_chunks[p],
+             ev_nack_count[p],
+             seen_credit[p],
+             expect_nack[p],
+             expect_all_chunks[p]
+             ));
+      end
+      if (seen_ack[p] != expect_ack[p] || ev_ack_count[p] != expect_ack[p] ||
+          seen_replay[p] != expect_replay[p] || ev_replay_count[p] != expect_replay[p] ||
+          seen_partial[p] != expect_partial[p] || ev_partial_count[p] != expect_partial[p] ||
+          seen_status[p] != expect_status[p] || ev_status_count[p] != expect_status[p]) begin
+        fail($sformatf(
+             {
+               "%s: port %0d: seen, events and expected: acknowledgements %0d %0d %0d, ",
+               "replays %0d %0d %0d, partials %0d %0d %0d, status %0d %0d %0d"
+             },
+             step,
+             p,
+             seen_ack[p],
+             ev_ack_count[p],
+             expect_ack[p],
+             seen_replay[p],
+             ev_replay_count[p],
+             expect_replay[p],
+             seen_partial[p],
+             ev_partial_count[p],
+             expect_partial[p],
+             seen_status[p],
+             ev_status_count[p],
+             expect_status[p]
+             ));
+      end
+      if (seen_copies[p] != expect_copies[p]) begin
+        fail($sformatf(
+             "%s: port %0d: %0d copies reported, %0d expected",
+             step,
+             p,
+             seen_copies[p],
+             expect_copies[p]
+             ));
+      end
+      if (seen_flagged[p] != expect_flagged[p] || ev_ecc_count[p] != expect_flagged[p]) begin
+        fail($sformatf(
+             "%s: port %0d: %0d flagged results seen, %0d events, %0d expected",
+             step,
+             p,
+             seen_flagged[p],
+             ev_ecc_count[p],
+             expect_flagged[p]
+             ));
+      end
+      if (seen_corr[p] != expect_corr[p] || seen_uncorr[p] != expect_uncorr[p]) begin
+        fail($sformatf(
+             "%s: port %0d: ecc pulses %0d corrected %0d uncorrectable, expected %0d and %0d",
+             step,
+             p,
+             seen_corr[p],
+             seen_uncorr[p],
+             expect_corr[p],
+             expect_uncorr[p]
+             ));
+      end
+    end
+    if (frees_seen != reps_sent) begin
+      fail($sformatf("%s: %0d copied reports for %0d requests", step, frees_seen, reps_sent));
+    end
+  endtask
+
+  // Everything in flight is lost in a reset
+  task automatic clear_model();
+    for (int p = 0; p < PORTS; p++) begin
+      expect_q[p].delete();
+      child_q[p].delete();
+      partial_q[p].delete();
+      status_q[p].delete();
+      nack_q[p].delete();
+      busy_q[p].delete();
+      mon_inside[p]        = 1'b0;
+      credits[p]           = 8;
+      expect_result[p]     = 0;
+      expect_replay[p]     = 0;
+      expect_partial[p]    = 0;
+      expect_status[p]     = 0;
+      expect_ack[p]        = 0;
+      expect_abort[p]      = 0;
+      expect_nack[p]       = 0;
+      expect_flagged[p]    = 0;
+      expect_corr[p]       = 0;
+      expect_uncorr[p]     = 0;
+      expect_copies[p]     = 0;
+      expect_all_chunks[p] = 0;
+      seen_result[p]       = 0;
+      seen_replay[p]       = 0;
+      seen_partial[p]      = 0;
+      seen_status[p]       = 0;
+      seen_ack[p]          = 0;
+      seen_abort[p]        = 0;
+      seen_nack[p]         = 0;
+      seen_flagged[p]      = 0;
+      seen_corr[p]         = 0;
+      seen_uncorr[p]       = 0;
+      seen_credit[p]       = 0;
+      seen_copies[p]       = 0;
+      seen_all_chunks[p]   = 0;
+      ev_result_count[p]   = 0;
+      ev_abort_count[p]    = 0;
+      ev_nack_count[p]     = 0;
+      ev_ecc_count[p]      = 0;
+      ev_partial_count[p]  = 0;
+      ev_ack_count[p]      = 0;
+      ev_status_count[p]   = 0;
+      ev_replay_count[p]   = 0;
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_busy[slot]    = 1'b0;
+      slot_pending[slot] = '0;
+    end
+    for (int group = 0; group < GROUPS; group++) status_left[group] = 0;
+    slots_in_use = 0;
+    frees_seen   = 0;
+    reps_sent    = 0;
+    rep_q.delete();
+    dec_q.delete();
+  endtask
+
   int line_first_ds[$];
 
   initial begin : main
@@ -1874,90 +2031,74 @@ module tb_egress;
       if (status_pending != '0) fail("status still pending after every status packet left");
     end
 
+    // Reset in mid-traffic, quiet outputs while it lasts, then a LOAD, a
+    // completion request, an acknowledgement and a refusal in the first
+    // cycle after it
+    begin
+      check_totals("before reset");
+      for (int p = 0; p < PORTS; p++) ready_pct[p] = 50 + $urandom_range(50);
+      nack_rate = 10;
+      defer_pct = 20;
+      fork
+        begin
+          for (int n = 0; n < 40; n++) begin
+            int g;
+            int kind;
+            g    = $urandom_range(GROUPS_USED - 1);
+            kind = (g == G_LEAF) ? `KAY_WORK_PARTIAL : `KAY_WORK_RESULT;
+            send_chunk(kind, g, $urandom_range(ds_count.size() - 1), ERR_NONE);
+          end
+        end
+      join_none
+      repeat (400) @(posedge clk);
+      disable fork;
+      nack_rate     = 0;
+      defer_pct     = 0;
+      hold_requests = 1'b1;
+      rst_n <= 1'b0;
+      @(posedge clk);
+      begin
+        int owed;
+        owed = 0;
+        for (int p = 0; p < PORTS; p++) begin
+          owed += expect_q[p].size() + child_q[p].size() + partial_q[p].size() + nack_q[p].size();
+        end
+        $display("reset: %0d packets and %0d slots in flight", owed, slots_in_use);
+        if (owed == 0) fail("no traffic in flight at the reset");
+      end
+      clear_model();
+      for (int n = 0; n < 4; n++) begin
+        @(posedge clk);
+        if (rep_ready || copied_valid || copy_taken_valid != '0 || credit_egress != '0 ||
+            m_axis_tvalid != '0 || status_pending != '0 || work_valid != '0) begin
+          fail("replicator or egress active in reset");
+        end
+      end
+      set_ready(100);
+      @(negedge clk);
+      send_chunk(`KAY_WORK_RESULT, G_LINE, 1, ERR_NONE);
+      decide(1 % PORTS, `KAY_RSN_REACK, 1'b1, `KAY_OP_RESULT);
+      defer(2 % PORTS, G_LINE, `KAY_RSN_BUSY);
+      hold_requests = 1'b0;
+      fork
+        load_group(G_TREE);
+      join_none
+      @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+      if (!rep_ready || !rep_valid || !dec_valid || !rep_wr_valid) begin
+        fail("requests not offered or not taken in the first cycle after reset");
+      end
+      drain("after reset");
+      send_chunk(`KAY_WORK_RESULT, G_TREE, 2, ERR_NONE);
+      drain("after reset, reloaded group");
+      repeat (4) @(posedge clk);
+      check_totals("after reset");
+    end
+
     // Totals
     repeat (10) @(posedge clk);
-    for (int p = 0; p < PORTS; p++) begin
-      if (seen_result[p] != expect_result[p] || ev_result_count[p] != expect_result[p]) begin
-        fail($sformatf(
-             "port %0d: %0d results seen, %0d events, %0d expected",
-             p,
-             seen_result[p],
-             ev_result_count[p],
-             expect_result[p]
-             ));
-      end
-      if (seen_abort[p] != expect_abort[p] || ev_abort_count[p] != expect_abort[p]) begin
-        fail($sformatf(
-             "port %0d: %0d abort NACKs seen, %0d events, %0d expected",
-             p,
-             seen_abort[p],
-             ev_abort_count[p],
-             expect_abort[p]
-             ));
-      end
-      if (seen_nack[p] != expect_nack[p] || seen_all_chunks[p] != expect_all_chunks[p]
-          || ev_nack_count[p] != expect_nack[p] + expect_all_chunks[p]
-          || seen_credit[p] != expect_nack[p] + expect_ack[p]) begin
-        fail($sformatf(
-             "port %0d: %0d+%0d NACKs seen, %0d events, %0d credits, %0d+%0d expected",
-             p,
-             seen_nack[p],
-             seen_all_chunks[p],
-             ev_nack_count[p],
-             seen_credit[p],
-             expect_nack[p],
-             expect_all_chunks[p]
-             ));
-      end
-      if (seen_ack[p] != expect_ack[p] || ev_ack_count[p] != expect_ack[p] ||
-          seen_replay[p] != expect_replay[p] || ev_replay_count[p] != expect_replay[p] ||
-          seen_partial[p] != expect_partial[p] || ev_partial_count[p] != expect_partial[p] ||
-          seen_status[p] != expect_status[p] || ev_status_count[p] != expect_status[p]) begin
-        fail($sformatf(
-             {
-               "port %0d: seen, events and expected: acknowledgements %0d %0d %0d, ",
-               "replays %0d %0d %0d, partials %0d %0d %0d, status %0d %0d %0d"
-             },
-             p,
-             seen_ack[p],
-             ev_ack_count[p],
-             expect_ack[p],
-             seen_replay[p],
-             ev_replay_count[p],
-             expect_replay[p],
-             seen_partial[p],
-             ev_partial_count[p],
-             expect_partial[p],
-             seen_status[p],
-             ev_status_count[p],
-             expect_status[p]
-             ));
-      end
-      if (seen_copies[p] != expect_copies[p]) begin
-        fail($sformatf(
-             "port %0d: %0d copies reported, %0d expected", p, seen_copies[p], expect_copies[p]));
-      end
-      if (seen_flagged[p] != expect_flagged[p] || ev_ecc_count[p] != expect_flagged[p]) begin
-        fail($sformatf(
-             "port %0d: %0d flagged results seen, %0d events, %0d expected",
-             p,
-             seen_flagged[p],
-             ev_ecc_count[p],
-             expect_flagged[p]
-             ));
-      end
-      if (seen_corr[p] != expect_corr[p] || seen_uncorr[p] != expect_uncorr[p]) begin
-        fail($sformatf(
-             "port %0d: ecc pulses %0d corrected %0d uncorrectable, expected %0d and %0d",
-             p,
-             seen_corr[p],
-             seen_uncorr[p],
-             expect_corr[p],
-             expect_uncorr[p]
-             ));
-      end
-    end
-    if (frees_seen != reps_sent) fail($sformatf("%0d frees for %0d chunks", frees_seen, reps_sent));
+    check_totals("end");
     if (empty_serves == 0) fail("no group mark was served on a port without members");
     $display("%0d refusals without a credit, %0d marks served, %0d on a port without members",
              defers_sent, serves, empty_serves);
