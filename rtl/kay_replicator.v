@@ -253,14 +253,44 @@ module kay_replicator #(
     end
   end
 
-  // Request fields, once per slot
-  reg [COMMON_W-1:0] table_reg[0:SLOTS-1];
+  // Request fields, once per slot. The ports read the table one at a time,
+  // round robin, which only a port with a queue behind it needs.
+  wire [            PORTS-1:0] fetch_request;
+  wire [PORTS*`KAY_SLOT_W-1:0] fetch_request_slot;
+  wire [            PORTS-1:0] fetch_grant;
+  wire [         COMMON_W-1:0] table_data;
+  reg  [      `KAY_SLOT_W-1:0] fetch_pick;
 
-  always @(posedge clk) begin
-    if (stage_valid_reg) begin
-      table_reg[stage_slot_reg[SLOT_IDX_W-1:0]] <= stage_common;
+  kay_rr_arb #(
+      .N(PORTS)
+  ) u_fetch_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(fetch_request),
+      .advance(1'b1),
+      .grant  (fetch_grant)
+  );
+
+  always @(*) begin
+    fetch_pick = {`KAY_SLOT_W{1'b0}};
+    for (port = 0; port < PORTS; port = port + 1) begin
+      fetch_pick = fetch_pick
+          | ({`KAY_SLOT_W{fetch_grant[port]}} & fetch_request_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]);
     end
   end
+
+  kay_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(COMMON_W)
+  ) u_table (
+      .clk    (clk),
+      .wr_en  (stage_valid_reg),
+      .wr_addr(stage_slot_reg[SLOT_IDX_W-1:0]),
+      .wr_data(stage_common),
+      .rd_en  (|fetch_grant),
+      .rd_addr(fetch_pick[SLOT_IDX_W-1:0]),
+      .rd_data(table_data)
+  );
 
   // ==========================================================================
   // Group marks
@@ -465,58 +495,42 @@ module kay_replicator #(
   // ==========================================================================
   // Work queues
   // ==========================================================================
-
-  wire [PORTS*`KAY_SLOT_W-1:0] fetch_slot;
-  wire [PORTS*COMMON_W-1:0] fetch_common;
   wire [PORTS*COMMON_W-1:0] work_common;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PORTS*LEVEL_W-1:0] queue_level;
+  wire [ PORTS*LEVEL_W-1:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar p;
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_port
-      // Table read through compares, so no slot index reads past SLOTS
-      reg [COMMON_W-1:0] table_word;
-      integer entry;
-
-      always @(*) begin
-        table_word = {COMMON_W{1'b0}};
-        for (entry = 0; entry < SLOTS; entry = entry + 1) begin
-          if (fetch_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] == entry[`KAY_SLOT_W-1:0]) begin
-            table_word = table_word | table_reg[entry];
-          end
-        end
-      end
-
-      assign fetch_common[p*COMMON_W+:COMMON_W] = table_word;
-
       kay_work_port #(
           .SLOTS      (SLOTS),
           .MAX_MEMBERS(MAX_MEMBERS),
           .COMMON_W   (COMMON_W)
       ) u_port (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .push_valid   (push_valid[p]),
-          .push_slot    (stage_slot_reg),
-          .push_common  (stage_common),
-          .push_members (push_members[p*MM+:MM]),
-          .push_children(push_children[p*MM+:MM]),
-          .fetch_slot   (fetch_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
-          .fetch_common (fetch_common[p*COMMON_W+:COMMON_W]),
-          .group_load   (group_load[p]),
-          .group_common (serve_common),
-          .group_members(group_members[p*MM+:MM]),
-          .group_held   (group_held[p]),
-          .work_valid   (work_valid[p]),
-          .work_ready   (work_ready[p]),
-          .work_slot    (work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
-          .work_common  (work_common[p*COMMON_W+:COMMON_W]),
-          .work_members (work_members[p*MM+:MM]),
-          .work_children(work_children[p*MM+:MM]),
-          .queue_level  (queue_level[p*LEVEL_W+:LEVEL_W])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .push_valid        (push_valid[p]),
+          .push_slot         (stage_slot_reg),
+          .push_common       (stage_common),
+          .push_members      (push_members[p*MM+:MM]),
+          .push_children     (push_children[p*MM+:MM]),
+          .fetch_request     (fetch_request[p]),
+          .fetch_request_slot(fetch_request_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
+          .fetch_grant       (fetch_grant[p]),
+          .table_data        (table_data),
+          .group_load        (group_load[p]),
+          .group_common      (serve_common),
+          .group_members     (group_members[p*MM+:MM]),
+          .group_held        (group_held[p]),
+          .work_valid        (work_valid[p]),
+          .work_ready        (work_ready[p]),
+          .work_slot         (work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
+          .work_common       (work_common[p*COMMON_W+:COMMON_W]),
+          .work_members      (work_members[p*MM+:MM]),
+          .work_children     (work_children[p*MM+:MM]),
+          .queue_level       (queue_level[p*LEVEL_W+:LEVEL_W])
       );
 
       assign {

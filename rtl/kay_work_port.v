@@ -21,9 +21,11 @@ module kay_work_port #(
     input  wire [   COMMON_W-1:0] push_common,
     input  wire [MAX_MEMBERS-1:0] push_members,
     input  wire [MAX_MEMBERS-1:0] push_children,
-    // Slot table read for the queue head
-    output wire [`KAY_SLOT_W-1:0] fetch_slot,
-    input  wire [   COMMON_W-1:0] fetch_common,
+    // Slot table read for the queue head, data in the cycle after the grant
+    output wire                   fetch_request,
+    output wire [`KAY_SLOT_W-1:0] fetch_request_slot,
+    input  wire                   fetch_grant,
+    input  wire [   COMMON_W-1:0] table_data,
     // Group item from a served mark
     input  wire                   group_load,
     input  wire [   COMMON_W-1:0] group_common,
@@ -91,12 +93,15 @@ module kay_work_port #(
   // ==========================================================================
   // Head fetch and source choice
   // ==========================================================================
-  // The head slot is fetched in one cycle: its masks from the RAM and its
-  // fields from the slot table. A push that finds the queue and the fetch
+  // The head slot is fetched when the shared slot table grants a read: its
+  // masks come from the RAM and its fields from the table in the next cycle,
+  // and the fields are kept for as long as the fetch waits. A push that finds the queue and the fetch
   // empty goes straight to the output. Slot and group items alternate while
   // both wait.
 
   reg fetch_valid_reg;
+  reg fetch_fresh_reg;
+  reg [COMMON_W-1:0] fetch_common_reg;
   reg [`KAY_SLOT_W-1:0] fetch_slot_reg;
   reg group_valid_reg;
   reg [COMMON_W-1:0] group_common_reg;
@@ -110,15 +115,21 @@ module kay_work_port #(
   wire pick_group = out_open && group_valid_reg && (!slot_side || prefer_group_reg);
   wire take_fetch = out_open && !pick_group && fetch_valid_reg;
 
-  assign bypass    = out_open && !pick_group && bypass_possible;
-  assign queue_pop = queue_valid && (!fetch_valid_reg || take_fetch);
+  assign bypass = out_open && !pick_group && bypass_possible;
+  wire [COMMON_W-1:0] fetch_common = fetch_fresh_reg ? table_data : fetch_common_reg;
+
+  assign fetch_request      = queue_valid && !fetch_valid_reg;
+  assign fetch_request_slot = queue_slot;
+  assign queue_pop          = fetch_grant;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_valid_reg  <= 1'b0;
+      fetch_fresh_reg  <= 1'b0;
       group_valid_reg  <= 1'b0;
       prefer_group_reg <= 1'b0;
     end else begin
+      fetch_fresh_reg <= queue_pop;
       if (queue_pop) begin
         fetch_valid_reg <= 1'b1;
       end else if (take_fetch) begin
@@ -143,13 +154,15 @@ module kay_work_port #(
     if (queue_pop) begin
       fetch_slot_reg <= queue_slot;
     end
+    if (fetch_fresh_reg) begin
+      fetch_common_reg <= table_data;
+    end
     if (group_load) begin
       group_common_reg  <= group_common;
       group_members_reg <= group_members;
     end
   end
 
-  assign fetch_slot = fetch_slot_reg;
   assign group_held = group_valid_reg;
 
   // ==========================================================================

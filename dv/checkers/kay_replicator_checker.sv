@@ -38,6 +38,8 @@ module kay_replicator_checker #(
     input logic [             PORTS-1:0] group_grant,
     input logic [             PORTS-1:0] group_held,
     input logic [             PORTS-1:0] group_load,
+    input logic [             PORTS-1:0] fetch_request,
+    input logic [             PORTS-1:0] fetch_grant,
     input logic [ PORTS*`KAY_GROUPS-1:0] busy_marks,
     input logic                          stage_valid_reg,
     input logic [       `KAY_SLOT_W-1:0] stage_slot_reg,
@@ -136,6 +138,10 @@ module kay_replicator_checker #(
   a_group_grant :
   assert property (group_go |-> $onehot(group_grant) && (group_grant & group_held) == '0)
   else $error("%m: group grant %b with held items %b", group_grant, group_held);
+
+  a_fetch_grant :
+  assert property ($onehot0(fetch_grant) && (fetch_grant & ~fetch_request) == '0)
+  else $error("%m: slot table grant %b for requests %b", fetch_grant, fetch_request);
 
   // A waiting completion request gets the next turn
   a_turns :
