@@ -362,7 +362,7 @@ A slot is in a port's queue at most once, because completion hands over the next
 The queue therefore never fills, and ``rep_ready`` is low only while a served mark takes the read port of the mask copy, for at most one cycle in a row.
 A port holds one work item in its output register.
 An item for a port whose queue is empty goes straight to that register in the cycle after the read, so the first header leaves four cycles after the request.
-Otherwise the head slot is fetched in one cycle from the mask RAM and the slot table.
+Otherwise the head slot is fetched from the mask RAM and from the slot table, a ``kay_ram_1r1w`` whose one read port the ports with a waiting queue share in round robin.
 Slot items and group items take turns at the output register while both wait.
 
 Group items are kept as marks, one flop per port and group for each of the two kinds.
