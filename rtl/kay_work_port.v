@@ -49,17 +49,32 @@ module kay_work_port #(
   // ==========================================================================
   // A slot is in the queue at most once, because completion hands the next
   // request of a slot over only after every copy of the last one is taken,
-  // so SLOTS entries never fill.
+  // so SLOTS entries never fill. A queued push is registered first, to keep
+  // the counter of the queue off the path from the mask read.
 
   wire                   queue_valid;
   wire                   queue_pop;
   wire [`KAY_SLOT_W-1:0] queue_slot;
   wire                   bypass;
   wire [       2*MM-1:0] fetch_masks;
+  reg                    late_valid_reg;
+  reg  [`KAY_SLOT_W-1:0] late_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid_reg <= 1'b0;
+    end else begin
+      late_valid_reg <= push_valid && !bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    late_slot_reg <= push_slot;
+  end
 
   // Always high by the bound above, checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   queue_in_ready;
+  wire queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   kay_fifo #(
@@ -68,9 +83,9 @@ module kay_work_port #(
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push_valid && !bypass),
+      .in_valid (late_valid_reg),
       .in_ready (queue_in_ready),
-      .in_data  (push_slot),
+      .in_data  (late_slot_reg),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
       .out_data (queue_slot),
@@ -110,7 +125,7 @@ module kay_work_port #(
   reg work_valid_reg;
 
   wire out_open = !work_valid_reg || work_ready;
-  wire bypass_possible = push_valid && !queue_valid && !fetch_valid_reg;
+  wire bypass_possible = push_valid && !late_valid_reg && !queue_valid && !fetch_valid_reg;
   wire slot_side = fetch_valid_reg || bypass_possible;
   wire pick_group = out_open && group_valid_reg && (!slot_side || prefer_group_reg);
   wire take_fetch = out_open && !pick_group && fetch_valid_reg;

@@ -218,6 +218,7 @@ module kay_work_port_checker (
     input logic clk,
     input logic rst_n,
     input logic push_valid,
+    input logic late_valid_reg,
     input logic bypass,
     input logic queue_in_ready,
     input logic group_load,
@@ -234,7 +235,7 @@ module kay_work_port_checker (
 
   // One entry per slot, so the queue never refuses
   a_queue_room :
-  assert property (push_valid && !bypass |-> queue_in_ready)
+  assert property (late_valid_reg |-> queue_in_ready)
   else $error("%m: slot item dropped on a full queue");
 
   a_group_free :
