@@ -484,7 +484,8 @@ module kay_completion #(
       resend_due = (nack_abort && dec_here) ||
           (expire_here && armed_reg[k] && !(handoff_here && handoff_timed));
       local_abort = (nack_drain && dec_here) || (copied_here && copied_ecc && !parent_reg[k]) ||
-          (resend_due && !again_reg[k] && (retries_reg[k] == limit_reg[k]));
+          ((resend_due || (nack_busy && dec_here)) && !again_reg[k] &&
+           (retries_reg[k] == limit_reg[k]));
       replay_due = (dec_replay && dec_here) ||
           (expire_here && armed_reg[k] && !(handoff_here && handoff_timed));
 

@@ -8,7 +8,8 @@
 module kay_completion_checker #(
     parameter int PORTS = 8,
     parameter int LANES = 128,
-    parameter int SLOTS = 64
+    parameter int SLOTS = 64,
+    parameter int MAX_MEMBERS = 64
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -23,6 +24,7 @@ module kay_completion_checker #(
     input logic [     `KAY_ALLOC_W-1:0] abort_alloc,
     input logic                         dec_valid,
     input logic [    `KAY_REASON_W-1:0] dec_outcome,
+    input logic [                  3:0] dec_opcode,
     input logic [      `KAY_SLOT_W-1:0] dec_slot,
     input logic [     `KAY_ALLOC_W-1:0] dec_alloc,
     input logic [            PORTS-1:0] retire_valid,
@@ -47,6 +49,22 @@ module kay_completion_checker #(
     input logic [     `KAY_SCALE_W-1:0] rep_out_scale,
     input logic                         rep_sat_policy,
     input logic [                  7:0] rep_flags,
+    input logic [      MAX_MEMBERS-1:0] rep_members,
+    input logic                         copied_valid,
+    input logic [      `KAY_SLOT_W-1:0] copied_slot,
+    input logic                         phase_valid,
+    input logic [      `KAY_SLOT_W-1:0] phase_slot,
+    input logic [     `KAY_ALLOC_W-1:0] phase_alloc,
+    input logic [                  1:0] phase_state,
+    input logic                         free_valid,
+    input logic                         free_ready,
+    input logic [      `KAY_SLOT_W-1:0] free_slot,
+    input logic [     `KAY_ALLOC_W-1:0] free_alloc,
+    input logic                         free_completed,
+    input logic                         gev_valid,
+    input logic                         gev_completed,
+    input logic                         gev_aborted,
+    input logic                         gev_saturated,
     input logic [            SLOTS-1:0] want_reg,
     input logic [            SLOTS-1:0] force_reg,
     input logic [            SLOTS-1:0] full_reg
@@ -84,6 +102,28 @@ module kay_completion_checker #(
   ))
   else $error("completion: replication request withdrawn or changed");
 
+  a_free_hold :
+  assert property (rst_n && free_valid && !free_ready |=> free_valid && $stable(
+      {free_slot, free_alloc, free_completed}
+  ))
+  else $error("completion: free request withdrawn or changed");
+
+  a_phase_handoff :
+  assert property (phase_valid |-> rep_valid && rep_ready && phase_slot == rep_slot &&
+                   phase_alloc == rep_alloc &&
+                   ((phase_state == `KAY_PHASE_WAITING && rep_kind == `KAY_WORK_PARTIAL) ||
+                    (phase_state == `KAY_PHASE_RETAINED && rep_kind == `KAY_WORK_RESULT)))
+  else $error("completion: phase %0d of slot %0d without its hand-off", phase_state, phase_slot);
+
+  a_members_replay :
+  assert property (rep_valid && rep_kind != `KAY_WORK_REPLAY |-> rep_members == '0)
+  else $error("completion: members %h named for kind %0d", rep_members, rep_kind);
+
+  a_event_kind :
+  assert property (gev_valid |-> !(gev_completed && gev_aborted) &&
+                   !(gev_saturated && !gev_completed))
+  else $error("completion: event both completed and aborted, or saturated without completion");
+
   a_abreq_slot :
   assert property (abreq_valid |-> abreq_slot < SLOTS)
   else $error("completion: abort request for slot %0d", abreq_slot);
@@ -93,7 +133,8 @@ module kay_completion_checker #(
   else $error("completion: replication request for slot %0d", rep_slot);
 
   a_flags :
-  assert property (rep_valid |-> rep_flags[7:2] == '0 &&
+  assert property (rep_valid |-> rep_flags[7:2] == '0 && rep_kind <= `KAY_WORK_REPLAY &&
+                   rep_kind != `KAY_WORK_GROUP_BUSY &&
                    (rep_kind == `KAY_WORK_RESULT || rep_kind == `KAY_WORK_REPLAY || rep_flags == '0))
   else $error("completion: flags %h with kind %0d", rep_flags, rep_kind);
 
@@ -110,10 +151,15 @@ module kay_completion_checker #(
   logic [SLOTS-1:0] full;
   logic [SLOTS-1:0] aborted;
   logic [SLOTS-1:0] replicated;
+  logic [SLOTS-1:0] outstanding;
+  logic [SLOTS-1:0] resulted;
+  logic [SLOTS-1:0] closed;
+  logic [SLOTS-1:0] freed;
   logic [`KAY_ALLOC_W-1:0] number[SLOTS];
   int lanes[SLOTS];
 
-  wire accepted = dec_valid && dec_outcome == `KAY_RSN_ACCEPTED;
+  // Acknowledgements carry no payload and take no lane
+  wire accepted = dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode != `KAY_OP_ACK;
 
   function automatic int retired_here(input int s);
     int total = 0;
@@ -129,6 +175,10 @@ module kay_completion_checker #(
       full <= '0;
       aborted <= '0;
       replicated <= '0;
+      outstanding <= '0;
+      resulted <= '0;
+      closed <= '0;
+      freed <= '0;
       for (int s = 0; s < SLOTS; s++) lanes[s] <= 0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -142,12 +192,22 @@ module kay_completion_checker #(
         full[alloc_slot] <= full_valid;
         aborted[alloc_slot] <= 1'b0;
         replicated[alloc_slot] <= 1'b0;
+        freed[alloc_slot] <= 1'b0;
+        resulted[alloc_slot] <= 1'b0;
+        closed[alloc_slot] <= 1'b0;
         number[alloc_slot] <= alloc_alloc;
       end else if (full_valid) begin
         full[full_slot] <= 1'b1;
       end
       if (abort_valid) aborted[abort_slot] <= 1'b1;
       if (rep_valid && rep_ready) replicated[rep_slot] <= 1'b1;
+      if (free_valid && free_ready) freed[free_slot] <= 1'b1;
+      if (rep_valid && rep_ready && rep_kind == `KAY_WORK_RESULT) resulted[rep_slot] <= 1'b1;
+      if (rep_valid && rep_ready && rep_kind == `KAY_WORK_ABORT) closed[rep_slot] <= 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (rep_valid && rep_ready && rep_slot == s) outstanding[s] <= 1'b1;
+        else if (copied_valid && copied_slot == s) outstanding[s] <= 1'b0;
+      end
     end
   end
 
@@ -157,6 +217,7 @@ module kay_completion_checker #(
   logic abort_current;
   logic rep_current;
   logic rep_drained;
+  logic free_current;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
@@ -167,7 +228,10 @@ module kay_completion_checker #(
     abort_current = (abort_slot < SLOTS) && live[abort_slot] &&
                     (number[abort_slot] == abort_alloc) && !aborted[abort_slot];
     rep_current = (rep_slot < SLOTS) && live[rep_slot] && (number[rep_slot] == rep_alloc) &&
-                  !replicated[rep_slot];
+                  !outstanding[rep_slot] && !freed[rep_slot] && !closed[rep_slot] &&
+                  (!resulted[rep_slot] || rep_kind == `KAY_WORK_REPLAY);
+    free_current = (free_slot < SLOTS) && live[free_slot] && (number[free_slot] == free_alloc) &&
+                   replicated[free_slot] && !outstanding[free_slot] && !freed[free_slot];
     rep_drained = (rep_slot < SLOTS) && (lanes[rep_slot] == 0);
   end
 
@@ -181,9 +245,9 @@ module kay_completion_checker #(
     else $error("completion: row event for a slot never allocated");
   end
 
-  a_alloc_replicated :
-  assert property (alloc_valid |-> !live[alloc_slot] || replicated[alloc_slot])
-  else $error("completion: slot %0d allocated again before replication", alloc_slot);
+  a_alloc_freed :
+  assert property (alloc_valid |-> !live[alloc_slot] || freed[alloc_slot])
+  else $error("completion: slot %0d allocated again before its free", alloc_slot);
 
   a_accept_live :
   assert property (accepted |-> alloc_valid || accept_current)
@@ -193,9 +257,20 @@ module kay_completion_checker #(
   assert property (abort_valid |-> abort_current)
   else $error("completion: abort of slot %0d not live", abort_slot);
 
+  // One request of a slot at the replicator at a time, one result or abort,
+  // only replays after the result and nothing after the free
   a_rep_once :
   assert property (rep_valid |-> rep_current)
-  else $error("completion: slot %0d replicated twice or not live", rep_slot);
+  else $error("completion: slot %0d replicated while its copies are taken, or not live", rep_slot);
+
+  // A free follows the copies of the slot's last request, once
+  a_free_once :
+  assert property (free_valid && free_ready |-> free_current)
+  else $error("completion: slot %0d freed twice, before its copies, or not live", free_slot);
+
+  a_free_completed :
+  assert property (free_valid && free_ready |-> free_completed == !aborted[free_slot])
+  else $error("completion: slot %0d freed with completed %0d", free_slot, free_completed);
 
   a_rep_result :
   assert property (rep_valid && rep_kind == `KAY_WORK_RESULT |-> full[rep_slot] &&
@@ -219,5 +294,6 @@ endmodule
 bind kay_completion kay_completion_checker #(
     .PORTS(PORTS),
     .LANES(LANES),
-    .SLOTS(SLOTS)
+    .SLOTS(SLOTS),
+    .MAX_MEMBERS(MAX_MEMBERS)
 ) u_completion_checker (.*);

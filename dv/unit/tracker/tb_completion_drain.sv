@@ -25,6 +25,8 @@ module tb_completion_drain #(
   // is the later of the abort and the last retirement, both as sampled.
   localparam int REP_SLACK = 8;
 
+  localparam int FREE_LIMIT = 8;
+
   localparam int CYCLE_LIMIT = ROUNDS * (MAX_PACKETS + 80) + 1000;
 
   // ==========================================================================
@@ -54,6 +56,8 @@ module tb_completion_drain #(
   wire  [     `KAY_ALLOC_W-1:0] abreq_alloc;
   wire                          abreq_force;
   wire                          rep_valid;
+  logic                         copied_valid = 1'b0;
+  logic [      `KAY_SLOT_W-1:0] copied_slot = '0;
   wire  [      `KAY_SLOT_W-1:0] rep_slot;
   wire  [     `KAY_ALLOC_W-1:0] rep_alloc;
   wire  [      `KAY_WORK_W-1:0] rep_kind;
@@ -145,8 +149,8 @@ module tb_completion_drain #(
       .rep_sat_policy  (rep_sat_policy),
       .rep_flags       (rep_flags),
       .rep_members     (rep_members),
-      .copied_valid    (rep_valid),
-      .copied_slot     (rep_slot),
+      .copied_valid    (copied_valid),
+      .copied_slot     (copied_slot),
       .copied_ecc      (1'b0),
       .phase_valid     (phase_valid),
       .phase_slot      (phase_slot),
@@ -166,6 +170,12 @@ module tb_completion_drain #(
       .gev_ecc         (gev_ecc),
       .gev_tree_error  (gev_tree_error)
   );
+
+  // Every request is copied in the cycle after its hand-off
+  always @(posedge clk) begin
+    copied_valid <= rst_n && rep_valid;
+    copied_slot  <= rep_slot;
+  end
 
   // ==========================================================================
   // Reporting
@@ -194,6 +204,14 @@ module tb_completion_drain #(
   int latency_min = 1 << 30;
   int latency_max = 0;
   int reference = 0;
+  bit freed = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && free_valid) begin
+      if (free_completed) fail($sformatf("aborted slot %0d freed as completed", free_slot));
+      freed = 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && rep_valid) begin
@@ -337,6 +355,11 @@ module tb_completion_drain #(
            BANK_DRAIN + REP_SLACK
            ));
     expect_slot = -1;
+
+    // The slot is allocated again only after its free
+    freed = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < FREE_LIMIT && !freed; wait_cycles++) @(posedge clk);
+    if (!freed) fail($sformatf("slot %0d not freed within %0d cycles of its abort", slot, FREE_LIMIT));
     repeat ($urandom_range(3)) @(posedge clk);
   endtask
 

@@ -1,0 +1,1043 @@
+// ============================================================================
+// tb_completion.sv
+// Completion unit: tree exchanges, frees, events and abort bursts
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module tb_completion #(
+    parameter int PORTS = 2,
+    parameter int LANES = 32,
+    parameter int SLOTS = 8,
+    parameter int MAX_MEMBERS = 8
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam int MM = MAX_MEMBERS;
+  localparam int BANK_DRAIN = 12;
+  localparam int MAX_REPORTS = 30;
+
+  // Tracker model: cycles from taking an abort request to its abort event
+  localparam int TRACKER_LAT = 4;
+
+  // Worst tracker service of one abort request: seen one cycle after it is
+  // offered, PORTS descriptors of the same chunk first, then a free and a
+  // control request, each after a descriptor
+  localparam int ABORT_SERVICE = PORTS + 7;
+
+  // Reaction margin of the unit after an event: input register, state,
+  // pick, record read and output register, plus a busy replicator
+  localparam int MARGIN = 12;
+
+  // Tree timers are checked once per scan of SLOTS cycles
+  localparam int SCAN = SLOTS;
+
+  localparam int CYCLE_LIMIT = 400000;
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic                         alloc_valid = 1'b0;
+  logic [      `KAY_SLOT_W-1:0] alloc_slot = '0;
+  logic [     `KAY_ALLOC_W-1:0] alloc_alloc = '0;
+  logic [     `KAY_GROUP_W-1:0] alloc_group = '0;
+  logic [     `KAY_CHUNK_W-1:0] alloc_chunk = '0;
+  logic [     `KAY_COUNT_W-1:0] alloc_count = '0;
+  logic [   `KAY_TIMEOUT_W-1:0] alloc_timeout = '0;
+  logic [                  1:0] alloc_out_fmt = '0;
+  logic [     `KAY_SCALE_W-1:0] alloc_out_scale = '0;
+  logic                         alloc_sat_policy = 1'b0;
+  logic [                  1:0] alloc_role = '0;
+  logic [               MM-1:0] alloc_children = '0;
+  logic [   `KAY_TIMEOUT_W-1:0] alloc_ptimeout = '0;
+  logic [     `KAY_RETRY_W-1:0] alloc_retry_limit = '0;
+  logic [     `KAY_DELAY_W-1:0] alloc_retry_delay = '0;
+  logic                         full_valid = 1'b0;
+  logic [      `KAY_SLOT_W-1:0] full_slot = '0;
+  logic [     `KAY_ALLOC_W-1:0] full_alloc = '0;
+  logic                         abort_valid = 1'b0;
+  logic [      `KAY_SLOT_W-1:0] abort_slot = '0;
+  logic [     `KAY_ALLOC_W-1:0] abort_alloc = '0;
+  logic                         dec_valid = 1'b0;
+  logic [    `KAY_REASON_W-1:0] dec_outcome = '0;
+  logic [                  3:0] dec_opcode = '0;
+  logic [      `KAY_SLOT_W-1:0] dec_slot = '0;
+  logic [     `KAY_ALLOC_W-1:0] dec_alloc = '0;
+  logic [      `KAY_RANK_W-1:0] dec_rank = '0;
+  logic                         dec_ecc_flag = 1'b0;
+  logic [            PORTS-1:0] retire_valid = '0;
+  logic [PORTS*`KAY_SLOT_W-1:0] retire_slot = '0;
+  logic [            PORTS-1:0] row_valid = '0;
+  logic [PORTS*`KAY_SLOT_W-1:0] row_slot = '0;
+  logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc = '0;
+  logic [ PORTS*`KAY_ROW_W-1:0] row_index = '0;
+  logic [            PORTS-1:0] row_saturated = '0;
+  logic                         abreq_ready;
+  logic                         rep_ready = 1'b1;
+  logic                         copied_valid = 1'b0;
+  logic [      `KAY_SLOT_W-1:0] copied_slot = '0;
+  logic                         copied_ecc = 1'b0;
+  logic                         free_ready = 1'b1;
+
+  wire                          abreq_valid;
+  wire  [      `KAY_SLOT_W-1:0] abreq_slot;
+  wire  [     `KAY_ALLOC_W-1:0] abreq_alloc;
+  wire                          abreq_force;
+  wire                          rep_valid;
+  wire  [      `KAY_SLOT_W-1:0] rep_slot;
+  wire  [     `KAY_ALLOC_W-1:0] rep_alloc;
+  wire  [      `KAY_WORK_W-1:0] rep_kind;
+  wire  [     `KAY_GROUP_W-1:0] rep_group;
+  wire  [     `KAY_CHUNK_W-1:0] rep_chunk;
+  wire  [     `KAY_COUNT_W-1:0] rep_count;
+  wire  [                  1:0] rep_out_fmt;
+  wire  [     `KAY_SCALE_W-1:0] rep_out_scale;
+  wire                          rep_sat_policy;
+  wire  [                  7:0] rep_flags;
+  wire  [               MM-1:0] rep_members;
+  wire                          phase_valid;
+  wire  [      `KAY_SLOT_W-1:0] phase_slot;
+  wire  [     `KAY_ALLOC_W-1:0] phase_alloc;
+  wire  [                  1:0] phase_state;
+  wire                          free_valid;
+  wire  [      `KAY_SLOT_W-1:0] free_slot;
+  wire  [     `KAY_ALLOC_W-1:0] free_alloc;
+  wire                          free_completed;
+  wire                          gev_valid;
+  wire  [     `KAY_GROUP_W-1:0] gev_group;
+  wire  [     `KAY_CHUNK_W-1:0] gev_chunk;
+  wire                          gev_completed;
+  wire                          gev_aborted;
+  wire                          gev_saturated;
+  wire                          gev_ecc;
+  wire                          gev_tree_error;
+
+  kay_completion #(
+      .PORTS      (PORTS),
+      .LANES      (LANES),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MAX_MEMBERS)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (alloc_valid),
+      .alloc_slot       (alloc_slot),
+      .alloc_alloc      (alloc_alloc),
+      .alloc_group      (alloc_group),
+      .alloc_chunk      (alloc_chunk),
+      .alloc_count      (alloc_count),
+      .alloc_timeout    (alloc_timeout),
+      .alloc_out_fmt    (alloc_out_fmt),
+      .alloc_out_scale  (alloc_out_scale),
+      .alloc_sat_policy (alloc_sat_policy),
+      .alloc_role       (alloc_role),
+      .alloc_children   (alloc_children),
+      .alloc_ptimeout   (alloc_ptimeout),
+      .alloc_retry_limit(alloc_retry_limit),
+      .alloc_retry_delay(alloc_retry_delay),
+      .full_valid       (full_valid),
+      .full_slot        (full_slot),
+      .full_alloc       (full_alloc),
+      .abort_valid      (abort_valid),
+      .abort_slot       (abort_slot),
+      .abort_alloc      (abort_alloc),
+      .dec_valid        (dec_valid),
+      .dec_outcome      (dec_outcome),
+      .dec_opcode       (dec_opcode),
+      .dec_slot         (dec_slot),
+      .dec_alloc        (dec_alloc),
+      .dec_rank         (dec_rank),
+      .dec_ecc_flag     (dec_ecc_flag),
+      .retire_valid     (retire_valid),
+      .retire_slot      (retire_slot),
+      .row_valid        (row_valid),
+      .row_slot         (row_slot),
+      .row_alloc        (row_alloc),
+      .row_index        (row_index),
+      .row_saturated    (row_saturated),
+      .poison_valid     ('0),
+      .poison_slot      ('0),
+      .poison_alloc     ('0),
+      .abreq_valid      (abreq_valid),
+      .abreq_ready      (abreq_ready),
+      .abreq_slot       (abreq_slot),
+      .abreq_alloc      (abreq_alloc),
+      .abreq_force      (abreq_force),
+      .rep_valid        (rep_valid),
+      .rep_ready        (rep_ready),
+      .rep_slot         (rep_slot),
+      .rep_alloc        (rep_alloc),
+      .rep_kind         (rep_kind),
+      .rep_group        (rep_group),
+      .rep_chunk        (rep_chunk),
+      .rep_count        (rep_count),
+      .rep_out_fmt      (rep_out_fmt),
+      .rep_out_scale    (rep_out_scale),
+      .rep_sat_policy   (rep_sat_policy),
+      .rep_flags        (rep_flags),
+      .rep_members      (rep_members),
+      .copied_valid     (copied_valid),
+      .copied_slot      (copied_slot),
+      .copied_ecc       (copied_ecc),
+      .phase_valid      (phase_valid),
+      .phase_slot       (phase_slot),
+      .phase_alloc      (phase_alloc),
+      .phase_state      (phase_state),
+      .free_valid       (free_valid),
+      .free_ready       (free_ready),
+      .free_slot        (free_slot),
+      .free_alloc       (free_alloc),
+      .free_completed   (free_completed),
+      .gev_valid        (gev_valid),
+      .gev_group        (gev_group),
+      .gev_chunk        (gev_chunk),
+      .gev_completed    (gev_completed),
+      .gev_aborted      (gev_aborted),
+      .gev_saturated    (gev_saturated),
+      .gev_ecc          (gev_ecc),
+      .gev_tree_error   (gev_tree_error)
+  );
+
+  // ==========================================================================
+  // Reporting
+  // ==========================================================================
+
+  int cycle = 0;
+  int errors = 0;
+  string test_name = "";
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= MAX_REPORTS) $error("cycle %0d %s: %s", cycle, test_name, text);
+  endfunction
+
+  // ==========================================================================
+  // Logs of the unit's outputs
+  // ==========================================================================
+
+  typedef struct {
+    int cycle;
+    int slot;
+    int alloc;
+    int kind;
+    int group;
+    int chunk;
+    int count;
+    bit [7:0] flags;
+    bit [MM-1:0] members;
+    int phase;
+  } request_t;
+
+  typedef struct {
+    int cycle;
+    int slot;
+    int alloc;
+    bit completed;
+  } free_t;
+
+  typedef struct {
+    int cycle;
+    int group;
+    int chunk;
+    bit completed;
+    bit aborted;
+    bit saturated;
+    bit ecc;
+    bit tree_error;
+  } event_t;
+
+  typedef struct {
+    int cycle;
+    int slot;
+    int alloc;
+    bit force_abort;
+  } abreq_t;
+
+  request_t requests[$];
+  free_t frees[$];
+  event_t events[$];
+  abreq_t abreqs[$];
+
+  // Replicator model: copies taken after a delay, one report per cycle
+  typedef struct {
+    int due;
+    int slot;
+    bit ecc;
+  } copy_t;
+
+  copy_t copies[$];
+  bit outstanding[SLOTS];
+  bit copy_ecc_next[SLOTS];
+  int copy_delay_min = 3;
+  int copy_delay_max = 12;
+  int rep_ready_percent = 100;
+  int free_ready_percent = 100;
+  bit copies_held = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && rep_valid && rep_ready) begin
+      request_t r;
+      copy_t c;
+      r.cycle = cycle;
+      r.slot = rep_slot;
+      r.alloc = rep_alloc;
+      r.kind = rep_kind;
+      r.group = rep_group;
+      r.chunk = rep_chunk;
+      r.count = rep_count;
+      r.flags = rep_flags;
+      r.members = rep_members;
+      r.phase = phase_valid ? phase_state : 0;
+      requests.push_back(r);
+      if (outstanding[rep_slot]) fail($sformatf("slot %0d request while its copies are taken", rep_slot));
+      outstanding[rep_slot] = 1'b1;
+      c.due = cycle + $urandom_range(copy_delay_max, copy_delay_min);
+      c.slot = rep_slot;
+      c.ecc = copy_ecc_next[rep_slot];
+      copy_ecc_next[rep_slot] = 1'b0;
+      copies.push_back(c);
+    end
+    if (rst_n && phase_valid && !(rep_valid && rep_ready && phase_slot == rep_slot &&
+        phase_alloc == rep_alloc))
+      fail("phase change without the hand-off of its slot");
+
+    copied_valid <= 1'b0;
+    if (rst_n && !copies_held) begin
+      for (int i = 0; i < copies.size(); i++) begin
+        if (copies[i].due <= cycle) begin
+          copied_valid <= 1'b1;
+          copied_slot  <= copies[i].slot[`KAY_SLOT_W-1:0];
+          copied_ecc   <= copies[i].ecc;
+          outstanding[copies[i].slot] = 1'b0;
+          copies.delete(i);
+          break;
+        end
+      end
+    end
+    rep_ready  <= ($urandom_range(99) < rep_ready_percent);
+    free_ready <= ($urandom_range(99) < free_ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && free_valid && free_ready) begin
+      free_t f;
+      f.cycle = cycle;
+      f.slot = free_slot;
+      f.alloc = free_alloc;
+      f.completed = free_completed;
+      frees.push_back(f);
+      if (outstanding[free_slot]) fail($sformatf("slot %0d freed before its copies", free_slot));
+    end
+    if (rst_n && gev_valid) begin
+      event_t e;
+      e.cycle = cycle;
+      e.group = gev_group;
+      e.chunk = gev_chunk;
+      e.completed = gev_completed;
+      e.aborted = gev_aborted;
+      e.saturated = gev_saturated;
+      e.ecc = gev_ecc;
+      e.tree_error = gev_tree_error;
+      events.push_back(e);
+    end
+  end
+
+  // ==========================================================================
+  // Tracker model for abort requests
+  // ==========================================================================
+  // A request is taken after it has been offered for abort_wait cycles, and
+  // the abort lands TRACKER_LAT cycles later. With abort_auto clear the test
+  // applies aborts itself.
+
+  int abort_wait = 1;
+  bit abort_auto = 1'b1;
+  int offered = 0;
+  abreq_t landing[$];
+
+  assign abreq_ready = rst_n && abreq_valid && (offered >= abort_wait);
+
+  always @(posedge clk) begin
+    offered <= (abreq_valid && !abreq_ready) ? offered + 1 : 0;
+    if (rst_n && abreq_valid && abreq_ready) begin
+      abreq_t a;
+      a.cycle = cycle;
+      a.slot = abreq_slot;
+      a.alloc = abreq_alloc;
+      a.force_abort = abreq_force;
+      abreqs.push_back(a);
+      a.cycle = cycle + TRACKER_LAT;
+      if (abort_auto) landing.push_back(a);
+    end
+    abort_valid <= 1'b0;
+    if (landing.size() != 0 && landing[0].cycle <= cycle + 1) begin
+      abort_valid <= 1'b1;
+      abort_slot  <= landing[0].slot[`KAY_SLOT_W-1:0];
+      abort_alloc <= landing[0].alloc[`KAY_ALLOC_W-1:0];
+      void'(landing.pop_front());
+    end
+  end
+
+  // ==========================================================================
+  // Lane model: every accepted packet retires a few cycles later
+  // ==========================================================================
+
+  int retire_due[$];
+  int retire_at_slot[$];
+
+  always @(posedge clk) begin
+    logic [PORTS-1:0] valid;
+    logic [PORTS*`KAY_SLOT_W-1:0] slots;
+    valid = '0;
+    slots = '0;
+    for (int i = 0; i < retire_due.size(); i++) begin
+      if (retire_due[i] <= cycle + 1) begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (!valid[p]) begin
+            valid[p] = 1'b1;
+            slots[p*`KAY_SLOT_W+:`KAY_SLOT_W] = retire_at_slot[i][`KAY_SLOT_W-1:0];
+            retire_due[i] = -1;
+            break;
+          end
+        end
+      end
+    end
+    for (int i = retire_due.size() - 1; i >= 0; i--) begin
+      if (retire_due[i] < 0) begin
+        retire_due.delete(i);
+        retire_at_slot.delete(i);
+      end
+    end
+    retire_valid <= valid;
+    retire_slot  <= slots;
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int next_alloc[SLOTS];
+
+  typedef struct {
+    int slot;
+    int alloc;
+    int group;
+    int chunk;
+    int rows;
+    int role;
+    bit [MM-1:0] children;
+    int timeout;
+    int ptimeout;
+    int limit;
+    int delay;
+  } chunk_t;
+
+  function automatic chunk_t make_chunk(int slot, int role, bit [MM-1:0] children, int timeout,
+                                        int ptimeout, int limit, int delay);
+    chunk_t c;
+    c.slot = slot;
+    c.alloc = next_alloc[slot];
+    next_alloc[slot] = (next_alloc[slot] + 1) % (1 << `KAY_ALLOC_W);
+    c.group = $urandom_range(255);
+    c.chunk = $urandom_range(65535);
+    c.rows = $urandom_range(16, 1);
+    c.role = role;
+    c.children = children;
+    c.timeout = timeout;
+    c.ptimeout = ptimeout;
+    c.limit = limit;
+    c.delay = delay;
+    return c;
+  endfunction
+
+  task automatic step();
+    @(posedge clk);
+    alloc_valid <= 1'b0;
+    full_valid  <= 1'b0;
+    dec_valid   <= 1'b0;
+    row_valid   <= '0;
+  endtask
+
+  task automatic decide(chunk_t c, int outcome, int opcode, int rank, bit ecc);
+    dec_valid    <= 1'b1;
+    dec_outcome  <= outcome[`KAY_REASON_W-1:0];
+    dec_opcode   <= opcode[3:0];
+    dec_slot     <= c.slot[`KAY_SLOT_W-1:0];
+    dec_alloc    <= c.alloc[`KAY_ALLOC_W-1:0];
+    dec_rank     <= rank[`KAY_RANK_W-1:0];
+    dec_ecc_flag <= ecc;
+    if (outcome == `KAY_RSN_ACCEPTED && opcode != `KAY_OP_ACK) begin
+      retire_due.push_back(cycle + 3 + $urandom_range(6));
+      retire_at_slot.push_back(c.slot);
+    end
+    step();
+  endtask
+
+  // Allocation with the first member, then the others, the last one full
+  task automatic open_chunk(chunk_t c, int members, bit last = 1'b1);
+    alloc_valid       <= 1'b1;
+    alloc_slot        <= c.slot[`KAY_SLOT_W-1:0];
+    alloc_alloc       <= c.alloc[`KAY_ALLOC_W-1:0];
+    alloc_group       <= c.group[`KAY_GROUP_W-1:0];
+    alloc_chunk       <= c.chunk[`KAY_CHUNK_W-1:0];
+    alloc_count       <= `KAY_COUNT_W'(c.rows * LANES - $urandom_range(LANES - 1));
+    alloc_timeout     <= c.timeout[`KAY_TIMEOUT_W-1:0];
+    alloc_out_fmt     <= 2'($urandom_range(3));
+    alloc_out_scale   <= '0;
+    alloc_sat_policy  <= 1'b0;
+    alloc_role        <= c.role[1:0];
+    alloc_children    <= c.children;
+    alloc_ptimeout    <= c.ptimeout[`KAY_TIMEOUT_W-1:0];
+    alloc_retry_limit <= c.limit[`KAY_RETRY_W-1:0];
+    alloc_retry_delay <= c.delay[`KAY_DELAY_W-1:0];
+    for (int m = 0; m < members; m++) begin
+      if (last && m == members - 1) begin
+        full_valid <= 1'b1;
+        full_slot  <= c.slot[`KAY_SLOT_W-1:0];
+        full_alloc <= c.alloc[`KAY_ALLOC_W-1:0];
+      end
+      decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_CONTRIB, m, 1'b0);
+    end
+  endtask
+
+  // Final row events, at most one per bank per cycle
+  task automatic finish_rows(chunk_t c, bit saturate);
+    repeat (4) step();
+    for (int first = 0; first < c.rows; first += PORTS) begin
+      logic [PORTS-1:0] valid = '0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (first + p < c.rows) begin
+          valid[p] = 1'b1;
+          row_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] <= c.slot[`KAY_SLOT_W-1:0];
+          row_alloc[p*`KAY_ALLOC_W+:`KAY_ALLOC_W] <= c.alloc[`KAY_ALLOC_W-1:0];
+          row_index[p*`KAY_ROW_W+:`KAY_ROW_W] <= `KAY_ROW_W'(first + p);
+          row_saturated[p] <= saturate && (first + p == c.rows - 1);
+        end
+      end
+      row_valid <= valid;
+      step();
+    end
+  endtask
+
+  // ==========================================================================
+  // Expectations
+  // ==========================================================================
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      `KAY_WORK_RESULT:  return "result";
+      `KAY_WORK_ABORT:   return "abort";
+      `KAY_WORK_PARTIAL: return "partial";
+      `KAY_WORK_REPLAY:  return "replay";
+      default:           return $sformatf("kind %0d", kind);
+    endcase
+  endfunction
+
+  // Next request of a chunk, within the given number of cycles
+  task automatic expect_request(chunk_t c, int kind, int span, output request_t r);
+    int start = cycle;
+    int index;
+    r.cycle = -1;
+    while (cycle <= start + span) begin
+      index = -1;
+      for (int i = 0; i < requests.size(); i++) begin
+        if (requests[i].slot == c.slot) begin
+          index = i;
+          break;
+        end
+      end
+      if (index >= 0) begin
+        r = requests[index];
+        requests.delete(index);
+        if (r.kind != kind)
+          fail($sformatf("slot %0d: %s request, expected %s", c.slot, kind_name(r.kind), kind_name(
+               kind)));
+        if (r.alloc != c.alloc || r.group != c.group || r.chunk != c.chunk)
+          fail($sformatf("slot %0d: request names alloc %0d group %0d chunk %0d", c.slot, r.alloc,
+                         r.group, r.chunk));
+        return;
+      end
+      step();
+    end
+    fail($sformatf("slot %0d: no %s request within %0d cycles", c.slot, kind_name(kind), span));
+  endtask
+
+  task automatic expect_no_request(chunk_t c, int cycles);
+    repeat (cycles) step();
+    foreach (requests[i]) begin
+      if (requests[i].slot == c.slot)
+        fail($sformatf("slot %0d: unexpected %s request", c.slot, kind_name(requests[i].kind)));
+    end
+    requests = requests.find(x) with (x.slot != c.slot);
+  endtask
+
+  task automatic expect_free(chunk_t c, bit completed, int span);
+    int start = cycle;
+    while (cycle <= start + span) begin
+      foreach (frees[i]) begin
+        if (frees[i].slot == c.slot) begin
+          if (frees[i].alloc != c.alloc || frees[i].completed != completed)
+            fail($sformatf("slot %0d: free alloc %0d completed %0d, expected alloc %0d completed %0d",
+                           c.slot, frees[i].alloc, frees[i].completed, c.alloc, completed));
+          frees.delete(i);
+          return;
+        end
+      end
+      step();
+    end
+    fail($sformatf("slot %0d: no free within %0d cycles", c.slot, span));
+  endtask
+
+  task automatic expect_event(chunk_t c, bit completed, bit aborted, bit saturated, bit ecc,
+                              bit tree_error, int span);
+    int start = cycle;
+    while (cycle <= start + span) begin
+      foreach (events[i]) begin
+        if (events[i].group == c.group && events[i].chunk == c.chunk) begin
+          if ({events[i].completed, events[i].aborted, events[i].saturated, events[i].ecc,
+               events[i].tree_error} != {completed, aborted, saturated, ecc, tree_error})
+            fail($sformatf(
+                 "slot %0d: event completed %0d aborted %0d saturated %0d ecc %0d tree %0d, expected %0d %0d %0d %0d %0d",
+                 c.slot,
+                 events[i].completed,
+                 events[i].aborted,
+                 events[i].saturated,
+                 events[i].ecc,
+                 events[i].tree_error,
+                 completed,
+                 aborted,
+                 saturated,
+                 ecc,
+                 tree_error
+                 ));
+          events.delete(i);
+          return;
+        end
+      end
+      step();
+    end
+    fail($sformatf("slot %0d: no group event within %0d cycles", c.slot, span));
+  endtask
+
+  task automatic expect_abreq(chunk_t c, bit force_abort, int span);
+    int start = cycle;
+    while (cycle <= start + span) begin
+      foreach (abreqs[i]) begin
+        if (abreqs[i].slot == c.slot) begin
+          if (abreqs[i].alloc != c.alloc || abreqs[i].force_abort != force_abort)
+            fail($sformatf("slot %0d: abort request alloc %0d force %0d", c.slot, abreqs[i].alloc,
+                           abreqs[i].force_abort));
+          abreqs.delete(i);
+          return;
+        end
+      end
+      step();
+    end
+    fail($sformatf("slot %0d: no abort request within %0d cycles", c.slot, span));
+  endtask
+
+  task automatic expect_quiet(string what);
+    if (requests.size() != 0) fail($sformatf("%s: %0d requests left", what, requests.size()));
+    if (frees.size() != 0) fail($sformatf("%s: %0d frees left", what, frees.size()));
+    if (events.size() != 0) fail($sformatf("%s: %0d events left", what, events.size()));
+    if (abreqs.size() != 0) fail($sformatf("%s: %0d abort requests left", what, abreqs.size()));
+    requests.delete();
+    frees.delete();
+    events.delete();
+    abreqs.delete();
+  endtask
+
+  task automatic check_window(string what, int seen, int low, int high);
+    if (seen < low || seen > high)
+      fail($sformatf("%s after %0d cycles, expected %0d to %0d", what, seen, low, high));
+  endtask
+
+  // A partial, checked field by field, and its phase
+  task automatic expect_partial(chunk_t c, bit first, int span, output request_t r);
+    expect_request(c, `KAY_WORK_PARTIAL, span, r);
+    if (r.flags != 8'h00 || r.members != '0)
+      fail($sformatf("slot %0d: partial with flags %h members %h", c.slot, r.flags, r.members));
+    if (r.phase != (first ? `KAY_PHASE_WAITING : 0))
+      fail($sformatf("slot %0d: partial with phase %0d", c.slot, r.phase));
+  endtask
+
+  // ==========================================================================
+  // Directed tests
+  // ==========================================================================
+
+  localparam int T_TIMEOUT = 300;
+  localparam int T_PTIMEOUT = 120;
+  localparam int T_DELAY = 40;
+
+  function automatic bit [MM-1:0] some_children();
+    bit [MM-1:0] bits = '0;
+    int count = $urandom_range(MM > 4 ? 4 : MM, 1);
+    while ($countones(bits) < count) bits[$urandom_range(MM - 1)] = 1'b1;
+    return bits;
+  endfunction
+
+  // Flat: result, free as completed, event with the saturated flag
+  task automatic test_flat();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_ROOT, '0, T_TIMEOUT, 0, 0, 0);
+    request_t r;
+    bit sat = $urandom_range(1);
+    test_name = "flat";
+    open_chunk(c, $urandom_range(MM, 1));
+    finish_rows(c, sat);
+    expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
+    if (r.flags != {7'd0, sat} || r.members != '0 || r.phase != 0)
+      fail($sformatf("flat result flags %h members %h phase %0d", r.flags, r.members, r.phase));
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, sat, 1'b0, 1'b0, MARGIN);
+
+    // Timeout abort
+    c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_ROOT, '0, 60, 0, 0, 0);
+    open_chunk(c, 1, 1'b0);
+    expect_abreq(c, 1'b0, 60 + SCAN + MARGIN);
+    expect_request(c, `KAY_WORK_ABORT, TRACKER_LAT + BANK_DRAIN + 2 * MARGIN, r);
+    expect_free(c, 1'b0, copy_delay_max + MARGIN);
+    expect_event(c, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet("flat");
+  endtask
+
+  // Leaf or intermediate up to the waiting partial
+  task automatic run_to_partial(chunk_t c, output request_t r);
+    open_chunk(c, $urandom_range(MM, 1));
+    finish_rows(c, 1'b1);
+    expect_partial(c, 1'b1, MARGIN, r);
+  endtask
+
+  // Parent's result, its rows, and the result request
+  task automatic accept_result(chunk_t c, bit ecc, bit sat, output request_t r);
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, ecc);
+    finish_rows(c, sat);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN + copy_delay_max, r);
+    if (r.flags != {6'd0, ecc, sat})
+      fail($sformatf("slot %0d: result flags %h, expected ecc %0d saturated %0d", c.slot, r.flags,
+                     ecc, sat));
+    if (r.phase != (c.children != '0 ? `KAY_PHASE_RETAINED : 0))
+      fail($sformatf("slot %0d: result with phase %0d", c.slot, r.phase));
+  endtask
+
+  task automatic test_leaf();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t r;
+    bit ecc = $urandom_range(1);
+    bit sat = $urandom_range(1);
+    test_name = "leaf";
+    run_to_partial(c, r);
+    repeat ($urandom_range(20, 1)) step();
+    accept_result(c, ecc, sat, r);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, sat, ecc, 1'b0, MARGIN);
+    expect_quiet("leaf");
+  endtask
+
+  // Busy: resend RETRY.delay later; abort: resend at once; timeout after each
+  task automatic test_parent_nacks();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           4, T_DELAY);
+    request_t r;
+    int start;
+    test_name = "parent_nacks";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) step();
+
+    start = cycle;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_BUSY, 0, 1'b0);
+    expect_partial(c, 1'b0, T_DELAY + SCAN + MARGIN, r);
+    check_window("busy resend", r.cycle - start, T_DELAY, T_DELAY + SCAN + MARGIN);
+    repeat (copy_delay_max + 2) step();
+
+    start = cycle;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, r);
+    check_window("abort resend", r.cycle - start, 1, MARGIN);
+
+    // Parent timeout from the last hand-off
+    start = r.cycle;
+    expect_partial(c, 1'b0, T_PTIMEOUT + SCAN + MARGIN, r);
+    check_window("timeout resend", r.cycle - start, T_PTIMEOUT, T_PTIMEOUT + SCAN + MARGIN);
+
+    accept_result(c, 1'b0, 1'b0, r);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet("parent_nacks");
+  endtask
+
+  // Local aborts: draining NACK, retry limit, error in the partial's copy
+  task automatic local_abort_tail(chunk_t c, bit ecc, int span = MARGIN + copy_delay_max);
+    request_t r;
+    expect_abreq(c, 1'b1, span);
+    expect_request(c, `KAY_WORK_ABORT, TRACKER_LAT + BANK_DRAIN + 2 * MARGIN + copy_delay_max, r);
+    expect_free(c, 1'b0, copy_delay_max + MARGIN);
+    expect_event(c, 1'b0, 1'b1, 1'b0, ecc, 1'b1, MARGIN);
+  endtask
+
+  task automatic test_local_aborts();
+    chunk_t c;
+    request_t r;
+    int limit;
+    int start;
+    test_name = "drain_nack";
+    c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_INTER, some_children(), T_TIMEOUT,
+                   T_PTIMEOUT, 2, T_DELAY);
+    run_to_partial(c, r);
+    repeat ($urandom_range(20, 1)) step();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_DRAIN, 0, 1'b0);
+    local_abort_tail(c, 1'b0);
+    expect_quiet("drain_nack");
+
+    test_name = "retry_limit";
+    limit = $urandom_range(3, 1);
+    c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, limit,
+                   T_DELAY);
+    run_to_partial(c, r);
+    for (int i = 0; i < limit; i++) begin
+      start = r.cycle;
+      expect_partial(c, 1'b0, T_PTIMEOUT + SCAN + MARGIN, r);
+      check_window("timeout resend", r.cycle - start, T_PTIMEOUT, T_PTIMEOUT + SCAN + MARGIN);
+    end
+    start = r.cycle;
+    local_abort_tail(c, 1'b0, T_PTIMEOUT + SCAN + MARGIN);
+    check_window("abort at the retry limit", cycle - start, T_PTIMEOUT, T_PTIMEOUT + SCAN + 3 * MARGIN +
+                 BANK_DRAIN + 2 * copy_delay_max);
+    expect_quiet("retry_limit");
+
+    // The retry limit also counts NACK resends
+    test_name = "retry_limit_nacks";
+    c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, 1,
+                   T_DELAY);
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) step();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, r);
+    repeat (copy_delay_max + 2) step();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_BUSY, 0, 1'b0);
+    local_abort_tail(c, 1'b0);
+    expect_quiet("retry_limit_nacks");
+
+    test_name = "partial_ecc";
+    c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, 3,
+                   T_DELAY);
+    copy_ecc_next[c.slot] = 1'b1;
+    run_to_partial(c, r);
+    local_abort_tail(c, 1'b1);
+    expect_quiet("partial_ecc");
+  endtask
+
+  // Acknowledgements, replays, their merging and the acknowledgement timer
+  task automatic test_root_children();
+    chunk_t c;
+    request_t r;
+    bit [MM-1:0] left;
+    int start;
+    int ranks[$];
+
+    test_name = "root_acks";
+    c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_ROOT, some_children(), T_TIMEOUT, 0, 3, 0);
+    open_chunk(c, MM);
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
+    if (r.phase != `KAY_PHASE_RETAINED) fail($sformatf("root result with phase %0d", r.phase));
+    left = c.children;
+    for (int m = 0; m < MM; m++) if (left[m]) ranks.push_back(m);
+    ranks.shuffle();
+    foreach (ranks[i]) begin
+      decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, ranks[i], 1'b0);
+      left[ranks[i]] = 1'b0;
+      if (left != '0) begin
+        repeat (copy_delay_max + 2) step();
+        if (frees.size() != 0) fail("root freed before every child acknowledged");
+        // A child's resend hits the retained slot
+        decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, ranks[i], 1'b0);
+        expect_request(c, `KAY_WORK_REPLAY, MARGIN, r);
+        if (r.members != left)
+          fail($sformatf("replay to %h, expected the children %h", r.members, left));
+        repeat (copy_delay_max + 2) step();
+      end
+    end
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    expect_quiet("root_acks");
+
+    // Replays merge while one waits
+    test_name = "replay_merge";
+    c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_ROOT, some_children(), T_TIMEOUT, 0, 3, 0);
+    open_chunk(c, MM);
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
+    copies_held = 1'b1;
+    repeat (3) decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, 0, 1'b0);
+    repeat (20) step();
+    copies_held = 1'b0;
+    expect_request(c, `KAY_WORK_REPLAY, copy_delay_max + MARGIN, r);
+    expect_no_request(c, copy_delay_max + MARGIN);
+    for (int m = 0; m < MM; m++) if (c.children[m]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, m, 1'b0);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    expect_quiet("replay_merge");
+
+    // Acknowledgement timer up to the retry limit
+    test_name = "ack_timer";
+    c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_ROOT, some_children(), 150, 0, 2, 0);
+    open_chunk(c, MM);
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
+    for (int i = 0; i < 2; i++) begin
+      start = r.cycle;
+      expect_request(c, `KAY_WORK_REPLAY, 150 + SCAN + MARGIN, r);
+      check_window("acknowledgement timer", r.cycle - start, 150, 150 + SCAN + MARGIN);
+      if (r.members != c.children) fail($sformatf("timer replay to %h", r.members));
+    end
+    expect_free(c, 1'b1, 150 + SCAN + MARGIN + copy_delay_max);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    expect_event(c, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, MARGIN);
+    expect_quiet("ack_timer");
+  endtask
+
+  // Intermediate: partial up, result down to members and children
+  task automatic test_intermediate();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_INTER, some_children(), T_TIMEOUT,
+                           T_PTIMEOUT, 3, T_DELAY);
+    request_t r;
+    bit ecc = $urandom_range(1);
+    test_name = "intermediate";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) step();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_BUSY, 0, 1'b0);
+    expect_partial(c, 1'b0, T_DELAY + SCAN + MARGIN, r);
+    copy_ecc_next[c.slot] = 1'b0;
+    accept_result(c, ecc, 1'b0, r);
+    repeat (copy_delay_max + 2) step();
+    expect_event(c, 1'b1, 1'b0, 1'b0, ecc, 1'b0, MARGIN);
+    for (int m = 0; m < MM; m++) if (c.children[m]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, m, 1'b0);
+    expect_free(c, 1'b1, MARGIN);
+    expect_quiet("intermediate");
+  endtask
+
+  // Every slot times out together, with the tracker serving aborts at its
+  // slowest. Each abort must land within the bound of the specification.
+  task automatic test_abort_burst();
+    chunk_t chunks[SLOTS];
+    int allocated[SLOTS];
+    int landed[SLOTS];
+    int timeout = 200;
+    int bound = timeout + SLOTS + 16 + (SLOTS - 1) * ABORT_SERVICE;
+    int worst = 0;
+    test_name = "abort_burst";
+    abort_wait = ABORT_SERVICE - 1;
+    for (int s = 0; s < SLOTS; s++) begin
+      chunks[s] = make_chunk(s, `KAY_ROLE_ROOT, '0, timeout, 0, 0, 0);
+      allocated[s] = cycle;
+      open_chunk(chunks[s], 1, 1'b0);
+      landed[s] = -1;
+    end
+    while (cycle < allocated[SLOTS-1] + bound + 50) begin
+      if (abort_valid) landed[abort_slot] = cycle;
+      step();
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (landed[s] < 0) begin
+        fail($sformatf("slot %0d: abort never landed", s));
+      end else begin
+        if (landed[s] - allocated[s] < timeout)
+          fail($sformatf("slot %0d aborted %0d cycles after allocation, before its timeout", s,
+                         landed[s] - allocated[s]));
+        if (landed[s] - allocated[s] > bound)
+          fail($sformatf("slot %0d aborted %0d cycles after allocation, bound %0d", s,
+                         landed[s] - allocated[s], bound));
+        if (landed[s] - allocated[s] > worst) worst = landed[s] - allocated[s];
+      end
+    end
+    $display("abort burst: %0d slots, last abort %0d cycles after its allocation, bound %0d",
+             SLOTS, worst, bound);
+    abort_wait = 1;
+    repeat (BANK_DRAIN + 4 * MARGIN + copy_delay_max) step();
+    if (frees.size() != SLOTS) fail($sformatf("%0d of %0d aborted slots freed", frees.size(), SLOTS));
+    if (events.size() != SLOTS) fail($sformatf("%0d of %0d abort events", events.size(), SLOTS));
+    foreach (events[i]) if (!events[i].aborted || events[i].completed) fail("abort event flags");
+    requests.delete();
+    frees.delete();
+    events.delete();
+    abreqs.delete();
+  endtask
+
+  // A lone abort, with the tracker at its fastest, never lands early
+  task automatic test_abort_alone();
+    int timeout = $urandom_range(300, 40);
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_ROOT, '0, timeout, 0, 0, 0);
+    int allocated;
+    int landed = -1;
+    test_name = "abort_alone";
+    allocated = cycle;
+    open_chunk(c, 1, 1'b0);
+    while (cycle < allocated + timeout + SLOTS + 40 && landed < 0) begin
+      if (abort_valid) landed = cycle;
+      step();
+    end
+    if (landed < 0) fail("lone abort never landed");
+    else check_window("lone abort", landed - allocated, timeout, timeout + SLOTS + 16);
+    repeat (BANK_DRAIN + 3 * MARGIN + copy_delay_max) step();
+    requests.delete();
+    frees.delete();
+    events.delete();
+    abreqs.delete();
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  string only;
+
+  initial begin
+    for (int s = 0; s < SLOTS; s++) next_alloc[s] = $urandom_range((1 << `KAY_ALLOC_W) - 1);
+    if (!$value$plusargs("test=%s", only)) only = "all";
+    if ($test$plusargs("busy")) begin
+      rep_ready_percent  = 60;
+      free_ready_percent = 50;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    for (int round = 0; round < 3; round++) begin
+      if (only == "all" || only == "flat") test_flat();
+      if (only == "all" || only == "leaf") test_leaf();
+      if (only == "all" || only == "nacks") test_parent_nacks();
+      if (only == "all" || only == "local") test_local_aborts();
+      if (only == "all" || only == "root") test_root_children();
+      if (only == "all" || only == "intermediate") test_intermediate();
+      if (only == "all" || only == "alone") test_abort_alone();
+    end
+    if (only == "all" || only == "burst") test_abort_burst();
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (cycle > CYCLE_LIMIT) begin
+      $display("TEST FAILED: no end after %0d cycles", CYCLE_LIMIT);
+      $finish;
+    end
+  end
+
+endmodule
