@@ -81,6 +81,9 @@ module tb_completion #(
   logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc = '0;
   logic [ PORTS*`KAY_ROW_W-1:0] row_index = '0;
   logic [            PORTS-1:0] row_saturated = '0;
+  logic [            PORTS-1:0] poison_valid = '0;
+  logic [PORTS*`KAY_SLOT_W-1:0] poison_slot = '0;
+  logic [PORTS*`KAY_ALLOC_W-1:0] poison_alloc = '0;
   logic                         abreq_ready;
   logic                         rep_ready = 1'b1;
   logic                         copied_valid = 1'b0;
@@ -164,9 +167,9 @@ module tb_completion #(
       .row_alloc        (row_alloc),
       .row_index        (row_index),
       .row_saturated    (row_saturated),
-      .poison_valid     ('0),
-      .poison_slot      ('0),
-      .poison_alloc     ('0),
+      .poison_valid     (poison_valid),
+      .poison_slot      (poison_slot),
+      .poison_alloc     (poison_alloc),
       .abreq_valid      (abreq_valid),
       .abreq_ready      (abreq_ready),
       .abreq_slot       (abreq_slot),
@@ -313,6 +316,7 @@ module tb_completion #(
       fail("phase change without the hand-off of its slot");
 
     copied_valid <= 1'b0;
+    if (!rst_n) copies.delete();
     if (rst_n && !copies_held) begin
       for (int i = 0; i < copies.size(); i++) begin
         if (copies[i].due <= cycle) begin
@@ -380,6 +384,7 @@ module tb_completion #(
       if (abort_auto) landing.push_back(a);
     end
     abort_valid <= 1'b0;
+    if (!rst_n) landing.delete();
     if (landing.size() != 0 && landing[0].cycle <= cycle + 1) begin
       abort_valid <= 1'b1;
       abort_slot  <= landing[0].slot[`KAY_SLOT_W-1:0];
@@ -400,6 +405,10 @@ module tb_completion #(
     logic [PORTS*`KAY_SLOT_W-1:0] slots;
     valid = '0;
     slots = '0;
+    if (!rst_n) begin
+      retire_due.delete();
+      retire_at_slot.delete();
+    end
     for (int i = 0; i < retire_due.size(); i++) begin
       if (retire_due[i] <= cycle + 1) begin
         for (int p = 0; p < PORTS; p++) begin
@@ -460,15 +469,30 @@ module tb_completion #(
     return c;
   endfunction
 
+  // Drivers hold the bus for the cycle they drive, so that concurrent
+  // chunks take turns. A waiting chunk only counts edges.
+  semaphore bus = new(1);
+
   task automatic step();
     @(posedge clk);
-    alloc_valid <= 1'b0;
-    full_valid  <= 1'b0;
-    dec_valid   <= 1'b0;
-    row_valid   <= '0;
+    alloc_valid  <= 1'b0;
+    full_valid   <= 1'b0;
+    dec_valid    <= 1'b0;
+    row_valid    <= '0;
+    poison_valid <= '0;
+  endtask
+
+  task automatic idle();
+    @(posedge clk);
   endtask
 
   task automatic decide(chunk_t c, int outcome, int opcode, int rank, bit ecc);
+    bus.get(1);
+    drive_decision(c, outcome, opcode, rank, ecc);
+    bus.put(1);
+  endtask
+
+  task automatic drive_decision(chunk_t c, int outcome, int opcode, int rank, bit ecc);
     dec_valid    <= 1'b1;
     dec_outcome  <= outcome[`KAY_REASON_W-1:0];
     dec_opcode   <= opcode[3:0];
@@ -485,6 +509,7 @@ module tb_completion #(
 
   // Allocation with the first member, then the others, the last one full
   task automatic open_chunk(chunk_t c, int members, bit last = 1'b1);
+    bus.get(1);
     alloc_valid       <= 1'b1;
     alloc_slot        <= c.slot[`KAY_SLOT_W-1:0];
     alloc_alloc       <= c.alloc[`KAY_ALLOC_W-1:0];
@@ -501,20 +526,23 @@ module tb_completion #(
     alloc_retry_limit <= c.limit[`KAY_RETRY_W-1:0];
     alloc_retry_delay <= c.delay[`KAY_DELAY_W-1:0];
     for (int m = 0; m < members; m++) begin
+      if (m > 0) bus.get(1);
       if (last && m == members - 1) begin
         full_valid <= 1'b1;
         full_slot  <= c.slot[`KAY_SLOT_W-1:0];
         full_alloc <= c.alloc[`KAY_ALLOC_W-1:0];
       end
-      decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_CONTRIB, m, 1'b0);
+      drive_decision(c, `KAY_RSN_ACCEPTED, `KAY_OP_CONTRIB, m, 1'b0);
+      bus.put(1);
     end
   endtask
 
   // Final row events, at most one per bank per cycle
   task automatic finish_rows(chunk_t c, bit saturate);
-    repeat (4) step();
+    repeat (4) idle();
     for (int first = 0; first < c.rows; first += PORTS) begin
       logic [PORTS-1:0] valid = '0;
+      bus.get(1);
       for (int p = 0; p < PORTS; p++) begin
         if (first + p < c.rows) begin
           valid[p] = 1'b1;
@@ -526,6 +554,7 @@ module tb_completion #(
       end
       row_valid <= valid;
       step();
+      bus.put(1);
     end
   endtask
 
@@ -567,13 +596,13 @@ module tb_completion #(
                          r.group, r.chunk));
         return;
       end
-      step();
+      idle();
     end
     fail($sformatf("slot %0d: no %s request within %0d cycles", c.slot, kind_name(kind), span));
   endtask
 
   task automatic expect_no_request(chunk_t c, int cycles);
-    repeat (cycles) step();
+    repeat (cycles) idle();
     foreach (requests[i]) begin
       if (requests[i].slot == c.slot)
         fail($sformatf("slot %0d: unexpected %s request", c.slot, kind_name(requests[i].kind)));
@@ -593,7 +622,7 @@ module tb_completion #(
           return;
         end
       end
-      step();
+      idle();
     end
     fail($sformatf("slot %0d: no free within %0d cycles", c.slot, span));
   endtask
@@ -624,7 +653,7 @@ module tb_completion #(
           return;
         end
       end
-      step();
+      idle();
     end
     fail($sformatf("slot %0d: no group event within %0d cycles", c.slot, span));
   endtask
@@ -641,7 +670,7 @@ module tb_completion #(
           return;
         end
       end
-      step();
+      idle();
     end
     fail($sformatf("slot %0d: no abort request within %0d cycles", c.slot, span));
   endtask
@@ -737,7 +766,7 @@ module tb_completion #(
     bit sat = $urandom_range(1);
     test_name = "leaf";
     run_to_partial(c, r);
-    repeat ($urandom_range(20, 1)) step();
+    repeat ($urandom_range(20, 1)) idle();
     accept_result(c, ecc, sat, r);
     expect_free(c, 1'b1, copy_delay_max + MARGIN);
     expect_event(c, 1'b1, 1'b0, sat, ecc, 1'b0, MARGIN);
@@ -752,13 +781,13 @@ module tb_completion #(
     int start;
     test_name = "parent_nacks";
     run_to_partial(c, r);
-    repeat (copy_delay_max + 2) step();
+    repeat (copy_delay_max + 2) idle();
 
     start = cycle;
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_BUSY, 0, 1'b0);
     expect_partial(c, 1'b0, T_DELAY + SCAN + MARGIN, r);
     check_window("busy resend", r.cycle - start, T_DELAY, T_DELAY + SCAN + MARGIN);
-    repeat (copy_delay_max + 2) step();
+    repeat (copy_delay_max + 2) idle();
 
     start = cycle;
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
@@ -794,7 +823,7 @@ module tb_completion #(
     c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_INTER, some_children(), T_TIMEOUT,
                    T_PTIMEOUT, 2, T_DELAY);
     run_to_partial(c, r);
-    repeat ($urandom_range(20, 1)) step();
+    repeat ($urandom_range(20, 1)) idle();
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_DRAIN, 0, 1'b0);
     local_abort_tail(c, 1'b0);
     expect_quiet("drain_nack");
@@ -820,10 +849,10 @@ module tb_completion #(
     c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, 1,
                    T_DELAY);
     run_to_partial(c, r);
-    repeat (copy_delay_max + 2) step();
+    repeat (copy_delay_max + 2) idle();
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
     expect_partial(c, 1'b0, MARGIN, r);
-    repeat (copy_delay_max + 2) step();
+    repeat (copy_delay_max + 2) idle();
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_BUSY, 0, 1'b0);
     local_abort_tail(c, 1'b0);
     expect_quiet("retry_limit_nacks");
@@ -858,14 +887,14 @@ module tb_completion #(
       decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, ranks[i], 1'b0);
       left[ranks[i]] = 1'b0;
       if (left != '0) begin
-        repeat (copy_delay_max + 2) step();
+        repeat (copy_delay_max + 2) idle();
         if (frees.size() != 0) fail("root freed before every child acknowledged");
         // A child's resend hits the retained slot
         decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, ranks[i], 1'b0);
         expect_request(c, `KAY_WORK_REPLAY, MARGIN, r);
         if (r.members != left)
           fail($sformatf("replay to %h, expected the children %h", r.members, left));
-        repeat (copy_delay_max + 2) step();
+        repeat (copy_delay_max + 2) idle();
       end
     end
     expect_free(c, 1'b1, copy_delay_max + MARGIN);
@@ -880,7 +909,7 @@ module tb_completion #(
     expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
     copies_held = 1'b1;
     repeat (3) decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, 0, 1'b0);
-    repeat (20) step();
+    repeat (20) idle();
     copies_held = 1'b0;
     expect_request(c, `KAY_WORK_REPLAY, copy_delay_max + MARGIN, r);
     expect_no_request(c, copy_delay_max + MARGIN);
@@ -915,12 +944,12 @@ module tb_completion #(
     bit ecc = $urandom_range(1);
     test_name = "intermediate";
     run_to_partial(c, r);
-    repeat (copy_delay_max + 2) step();
+    repeat (copy_delay_max + 2) idle();
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_BUSY, 0, 1'b0);
     expect_partial(c, 1'b0, T_DELAY + SCAN + MARGIN, r);
     copy_ecc_next[c.slot] = 1'b0;
     accept_result(c, ecc, 1'b0, r);
-    repeat (copy_delay_max + 2) step();
+    repeat (copy_delay_max + 2) idle();
     expect_event(c, 1'b1, 1'b0, 1'b0, ecc, 1'b0, MARGIN);
     for (int m = 0; m < MM; m++) if (c.children[m]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, m, 1'b0);
     expect_free(c, 1'b1, MARGIN);
@@ -946,7 +975,7 @@ module tb_completion #(
     end
     while (cycle < allocated[SLOTS-1] + bound + 50) begin
       if (abort_valid) landed[abort_slot] = cycle;
-      step();
+      idle();
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (landed[s] < 0) begin
@@ -964,7 +993,7 @@ module tb_completion #(
     $display("abort burst: %0d slots, last abort %0d cycles after its allocation, bound %0d",
              SLOTS, worst, bound);
     abort_wait = 1;
-    repeat (BANK_DRAIN + 4 * MARGIN + copy_delay_max) step();
+    repeat (BANK_DRAIN + 4 * MARGIN + copy_delay_max) idle();
     if (frees.size() != SLOTS) fail($sformatf("%0d of %0d aborted slots freed", frees.size(), SLOTS));
     if (events.size() != SLOTS) fail($sformatf("%0d of %0d abort events", events.size(), SLOTS));
     foreach (events[i]) if (!events[i].aborted || events[i].completed) fail("abort event flags");
@@ -985,15 +1014,182 @@ module tb_completion #(
     open_chunk(c, 1, 1'b0);
     while (cycle < allocated + timeout + SLOTS + 40 && landed < 0) begin
       if (abort_valid) landed = cycle;
-      step();
+      idle();
     end
     if (landed < 0) fail("lone abort never landed");
     else check_window("lone abort", landed - allocated, timeout, timeout + SLOTS + 16);
-    repeat (BANK_DRAIN + 3 * MARGIN + copy_delay_max) step();
+    repeat (BANK_DRAIN + 3 * MARGIN + copy_delay_max) idle();
     requests.delete();
     frees.delete();
     events.delete();
     abreqs.delete();
+  endtask
+
+  // Flat chunk with an uncorrectable operand: forced abort with the ecc flag
+  task automatic test_poison();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_ROOT, '0, T_TIMEOUT, 0, 0, 0);
+    request_t r;
+    int bank = $urandom_range(PORTS - 1);
+    test_name = "poison";
+    open_chunk(c, $urandom_range(MM, 1));
+    bus.get(1);
+    poison_valid[bank] <= 1'b1;
+    poison_slot[bank*`KAY_SLOT_W+:`KAY_SLOT_W] <= c.slot[`KAY_SLOT_W-1:0];
+    poison_alloc[bank*`KAY_ALLOC_W+:`KAY_ALLOC_W] <= c.alloc[`KAY_ALLOC_W-1:0];
+    step();
+    bus.put(1);
+    finish_rows(c, 1'b0);
+    expect_abreq(c, 1'b1, MARGIN);
+    expect_request(c, `KAY_WORK_ABORT, TRACKER_LAT + BANK_DRAIN + 2 * MARGIN, r);
+    expect_free(c, 1'b0, copy_delay_max + MARGIN);
+    expect_event(c, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0, MARGIN);
+    expect_quiet("poison");
+  endtask
+
+  // An error in the copy of a leaf's result reaches the event, not an abort
+  task automatic test_result_ecc();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t r;
+    test_name = "result_ecc";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    copy_ecc_next[c.slot] = 1'b1;
+    accept_result(c, 1'b0, 1'b0, r);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, MARGIN);
+    expect_quiet("result_ecc");
+  endtask
+
+  // The parent's result arrives while a resend is still being copied. The
+  // result request waits for that copy.
+  task automatic test_result_crossing();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t r;
+    int released;
+    test_name = "result_crossing";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    copies_held = 1'b1;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, r);
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    finish_rows(c, 1'b0);
+    expect_no_request(c, 30);
+    released = cycle;
+    copies_held = 1'b0;
+    expect_request(c, `KAY_WORK_RESULT, copy_delay_max + MARGIN, r);
+    if (r.cycle <= released) fail("result request before the resend was copied");
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet("result_crossing");
+  endtask
+
+  // One chunk of a random role with random parent NACKs, replays and
+  // acknowledgements, on its own slot
+  task automatic random_chunk(int slot);
+    int role = $urandom_range(3);
+    bit [MM-1:0] children = (role == 1 || role == 3) ? some_children() : '0;
+    int ranks[$];
+    chunk_t c;
+    request_t r;
+    bit ecc = 1'b0;
+    bit sat = $urandom_range(1);
+    int slack = 6 * MARGIN + 2 * copy_delay_max;
+    if (role >= 2) ecc = $urandom_range(1);
+    c = make_chunk(slot, role == 2 ? `KAY_ROLE_LEAF : (role == 3 ? `KAY_ROLE_INTER : `KAY_ROLE_ROOT),
+                   children, 20000, 20000, 4, T_DELAY);
+    open_chunk(c, $urandom_range(MM, 1));
+    if (role >= 2) begin
+      finish_rows(c, 1'b1);
+      expect_partial(c, 1'b1, slack, r);
+      repeat ($urandom_range(2)) begin
+        repeat (copy_delay_max + 2) idle();
+        decide(c, `KAY_RSN_PARENT_NACK,
+               $urandom_range(1) ? `KAY_OP_NACK_BUSY : `KAY_OP_NACK_ABORT, 0, 1'b0);
+        expect_partial(c, 1'b0, T_DELAY + SCAN + slack, r);
+      end
+      decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, ecc);
+    end
+    finish_rows(c, sat);
+    expect_request(c, `KAY_WORK_RESULT, slack, r);
+    if (r.flags != {6'd0, ecc, sat}) fail($sformatf("random result flags %h", r.flags));
+    if (children != '0) begin
+      for (int m = 0; m < MM; m++) if (children[m]) ranks.push_back(m);
+      ranks.shuffle();
+      if ($urandom_range(1)) begin
+        repeat (copy_delay_max + 2) idle();
+        decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, ranks[0], 1'b0);
+        expect_request(c, `KAY_WORK_REPLAY, slack, r);
+        if (r.members != children) fail($sformatf("random replay to %h", r.members));
+      end
+      foreach (ranks[i]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, ranks[i], 1'b0);
+    end
+    expect_free(c, 1'b1, slack);
+    expect_event(c, 1'b1, 1'b0, sat, ecc, 1'b0, slack);
+  endtask
+
+  task automatic test_random(int chunks);
+    int lanes = (SLOTS < 6) ? SLOTS : 6;
+    test_name = "random";
+    for (int lane = 0; lane < lanes; lane++) begin
+      fork
+        automatic int slot = lane * (SLOTS / lanes);
+        begin
+          repeat (chunks) random_chunk(slot);
+        end
+      join_none
+    end
+    wait fork;
+    expect_quiet("random");
+  endtask
+
+  // Reset in mid-traffic, then a chunk allocated in the first cycle after it
+  task automatic test_reset();
+    chunk_t c;
+    request_t r;
+    test_name = "reset";
+    for (int lane = 0; lane < 3; lane++) begin
+      fork
+        automatic int slot = lane;
+        random_chunk(slot);
+      join_none
+    end
+    repeat ($urandom_range(120, 20)) idle();
+    disable fork;
+    rst_n <= 1'b0;
+    alloc_valid <= 1'b0;
+    full_valid <= 1'b0;
+    dec_valid <= 1'b0;
+    row_valid <= '0;
+    poison_valid <= '0;
+    repeat (3) begin
+      @(posedge clk);
+      if (rep_valid || abreq_valid || free_valid || gev_valid || phase_valid)
+        fail("request or event while in reset");
+    end
+    bus = new(1);
+    requests.delete();
+    frees.delete();
+    events.delete();
+    abreqs.delete();
+    copies.delete();
+    landing.delete();
+    retire_due.delete();
+    retire_at_slot.delete();
+    foreach (outstanding[s]) outstanding[s] = 1'b0;
+    foreach (copy_ecc_next[s]) copy_ecc_next[s] = 1'b0;
+    rst_n <= 1'b1;
+
+    // Allocation in the first cycle after reset
+    c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_ROOT, '0, T_TIMEOUT, 0, 0, 0);
+    open_chunk(c, $urandom_range(MM, 1));
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet("reset");
   endtask
 
   // ==========================================================================
@@ -1021,7 +1217,12 @@ module tb_completion #(
       if (only == "all" || only == "root") test_root_children();
       if (only == "all" || only == "intermediate") test_intermediate();
       if (only == "all" || only == "alone") test_abort_alone();
+      if (only == "all" || only == "poison") test_poison();
+      if (only == "all" || only == "result_ecc") test_result_ecc();
+      if (only == "all" || only == "crossing") test_result_crossing();
     end
+    if (only == "all" || only == "random") test_random(12);
+    if (only == "all" || only == "reset") test_reset();
     if (only == "all" || only == "burst") test_abort_burst();
 
     if (errors == 0) $display("TEST PASSED");
