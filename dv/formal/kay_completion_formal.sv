@@ -21,6 +21,11 @@ module kay_completion_formal #(
     input logic [                   1:0] alloc_out_fmt,
     input logic [      `KAY_SCALE_W-1:0] alloc_out_scale,
     input logic                          alloc_sat_policy,
+    input logic [                   1:0] alloc_role,
+    input logic [                   7:0] alloc_children,
+    input logic [      `KAY_TIMEOUT_W-1:0] alloc_ptimeout,
+    input logic [        `KAY_RETRY_W-1:0] alloc_retry_limit,
+    input logic [        `KAY_DELAY_W-1:0] alloc_retry_delay,
     input logic                          full_valid,
     input logic [       `KAY_SLOT_W-1:0] full_slot,
     input logic [      `KAY_ALLOC_W-1:0] full_alloc,
@@ -29,6 +34,9 @@ module kay_completion_formal #(
     input logic [      `KAY_ALLOC_W-1:0] abort_alloc,
     input logic                          dec_valid,
     input logic [     `KAY_REASON_W-1:0] dec_outcome,
+    input logic [                   3:0] dec_opcode,
+    input logic [       `KAY_RANK_W-1:0] dec_rank,
+    input logic                          dec_ecc_flag,
     input logic [       `KAY_SLOT_W-1:0] dec_slot,
     input logic [      `KAY_ALLOC_W-1:0] dec_alloc,
     input logic [             PORTS-1:0] retire_valid,
@@ -42,7 +50,11 @@ module kay_completion_formal #(
     input logic [ PORTS*`KAY_SLOT_W-1:0] poison_slot,
     input logic [PORTS*`KAY_ALLOC_W-1:0] poison_alloc,
     input logic                          abreq_ready,
-    input logic                          rep_ready
+    input logic                          rep_ready,
+    input logic                          copied_valid,
+    input logic [       `KAY_SLOT_W-1:0] copied_slot,
+    input logic                          copied_ecc,
+    input logic                          free_ready
 );
 
   localparam int SLOT_W = `KAY_SLOT_W;
@@ -50,6 +62,7 @@ module kay_completion_formal #(
   localparam int ROW_W = `KAY_ROW_W;
   localparam int ROWS = `KAY_ROWS_MAX;
   localparam int LANE_W = `KAY_MEMBERS_W;
+  localparam int MM = 8;
 
   logic                    rst_n = 1'b0;
 
@@ -60,7 +73,7 @@ module kay_completion_formal #(
   logic                    rep_valid;
   logic [      SLOT_W-1:0] rep_slot;
   logic [     ALLOC_W-1:0] rep_alloc;
-  logic                    rep_kind;
+  logic [ `KAY_WORK_W-1:0] rep_kind;
   logic [`KAY_GROUP_W-1:0] rep_group;
   logic [`KAY_CHUNK_W-1:0] rep_chunk;
   logic [`KAY_COUNT_W-1:0] rep_count;
@@ -68,15 +81,33 @@ module kay_completion_formal #(
   logic [`KAY_SCALE_W-1:0] rep_out_scale;
   logic                    rep_sat_policy;
   logic [             7:0] rep_flags;
+  logic [          MM-1:0] rep_members;
+  logic                    phase_valid;
+  logic [      SLOT_W-1:0] phase_slot;
+  logic [     ALLOC_W-1:0] phase_alloc;
+  logic [             1:0] phase_state;
+  logic                    free_valid;
+  logic [      SLOT_W-1:0] free_slot;
+  logic [     ALLOC_W-1:0] free_alloc;
+  logic                    free_completed;
+  logic                    gev_valid;
+  logic [`KAY_GROUP_W-1:0] gev_group;
+  logic [`KAY_CHUNK_W-1:0] gev_chunk;
+  logic                    gev_completed;
+  logic                    gev_aborted;
+  logic                    gev_saturated;
+  logic                    gev_ecc;
+  logic                    gev_tree_error;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
   end
 
   kay_completion #(
-      .PORTS(PORTS),
-      .LANES(LANES),
-      .SLOTS(SLOTS)
+      .PORTS      (PORTS),
+      .LANES      (LANES),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MM)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -90,6 +121,11 @@ module kay_completion_formal #(
       .alloc_out_fmt   (alloc_out_fmt),
       .alloc_out_scale (alloc_out_scale),
       .alloc_sat_policy(alloc_sat_policy),
+      .alloc_role(alloc_role),
+      .alloc_children(alloc_children),
+      .alloc_ptimeout(alloc_ptimeout),
+      .alloc_retry_limit(alloc_retry_limit),
+      .alloc_retry_delay(alloc_retry_delay),
       .full_valid      (full_valid),
       .full_slot       (full_slot),
       .full_alloc      (full_alloc),
@@ -98,6 +134,9 @@ module kay_completion_formal #(
       .abort_alloc     (abort_alloc),
       .dec_valid       (dec_valid),
       .dec_outcome     (dec_outcome),
+      .dec_opcode(dec_opcode),
+      .dec_rank(dec_rank),
+      .dec_ecc_flag(dec_ecc_flag),
       .dec_slot        (dec_slot),
       .dec_alloc       (dec_alloc),
       .retire_valid    (retire_valid),
@@ -126,7 +165,28 @@ module kay_completion_formal #(
       .rep_out_fmt     (rep_out_fmt),
       .rep_out_scale   (rep_out_scale),
       .rep_sat_policy  (rep_sat_policy),
-      .rep_flags       (rep_flags)
+      .rep_flags       (rep_flags),
+      .rep_members(rep_members),
+      .copied_valid(copied_valid),
+      .copied_slot(copied_slot),
+      .copied_ecc(copied_ecc),
+      .phase_valid(phase_valid),
+      .phase_slot(phase_slot),
+      .phase_alloc(phase_alloc),
+      .phase_state(phase_state),
+      .free_valid(free_valid),
+      .free_ready(free_ready),
+      .free_slot(free_slot),
+      .free_alloc(free_alloc),
+      .free_completed(free_completed),
+      .gev_valid(gev_valid),
+      .gev_group(gev_group),
+      .gev_chunk(gev_chunk),
+      .gev_completed(gev_completed),
+      .gev_aborted(gev_aborted),
+      .gev_saturated(gev_saturated),
+      .gev_ecc(gev_ecc),
+      .gev_tree_error(gev_tree_error)
   );
 
   // ==========================================================================
@@ -135,7 +195,10 @@ module kay_completion_formal #(
   // The environment follows the allocation shadow of the bound properties.
   // Aborts answer the unit's own requests, as the tracker does.
 
-  wire accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED);
+  wire accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) &&
+                  (dec_opcode == `KAY_OP_CONTRIB);
+  wire result_in = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) &&
+                   (dec_opcode == `KAY_OP_RESULT);
   wire abreq_taken = abreq_valid && abreq_ready;
 
   genvar slot;
@@ -147,11 +210,26 @@ module kay_completion_formal #(
       wire                full = u_dut.u_completion_props.g_slot[slot].full_reg;
       wire                aborted = u_dut.u_completion_props.g_slot[slot].aborted_reg;
       wire                sent = u_dut.u_completion_props.g_slot[slot].sent_reg;
+      wire                freed = u_dut.u_completion_props.g_slot[slot].freed_reg;
+      wire                resulted = u_dut.u_completion_props.g_slot[slot].resulted_reg;
+      wire                closed = u_dut.u_completion_props.g_slot[slot].closed_reg;
+      wire                outstanding = u_dut.u_completion_props.g_slot[slot].outstanding_reg;
       wire  [ALLOC_W-1:0] number = u_dut.u_completion_props.g_slot[slot].number_reg;
       wire  [   ROWS-1:0] rows = u_dut.u_completion_props.g_slot[slot].rows_reg;
       wire  [   ROWS-1:0] done = u_dut.u_completion_props.g_slot[slot].done_reg;
       wire  [ LANE_W-1:0] lanes = u_dut.u_completion_props.g_slot[slot].lanes_reg;
       wire  [ LANE_W-1:0] retired = u_dut.u_completion_props.g_slot[slot].retired;
+
+      // Parent's result accepted
+      logic               held_reg;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || (alloc_valid && (alloc_slot == INDEX))) begin
+          held_reg <= 1'b0;
+        end else if (result_in && (dec_slot == INDEX)) begin
+          held_reg <= 1'b1;
+        end
+      end
 
       // Abort request taken by the tracker and not yet answered
       logic               asked_reg;
@@ -170,9 +248,9 @@ module kay_completion_formal #(
 
       always_comb begin
         if (rst_n) begin
-          // A slot is allocated again only after its replication was taken
+          // A slot is allocated again only after its free was taken
           if (alloc_valid && (alloc_slot == INDEX)) begin
-            assume (!live || sent);
+            assume (!live || freed);
             assume (alloc_alloc == number + 1'b1);
           end
 
@@ -189,6 +267,28 @@ module kay_completion_formal #(
 
           // A lane retires only packets it was given
           assume (retired <= lanes);
+
+          // Copies are reported only for a request at the replicator
+          if (copied_valid && (copied_slot == INDEX)) begin
+            assume (outstanding);
+          end
+
+          // The parent's result is accepted once, and the parent's NACKs
+          // come, only while the partial waits. Replays and acknowledgements
+          // come only after the result.
+          if (result_in && (dec_slot == INDEX)) begin
+            assume (live && sent && !resulted && !closed && !aborted && !held_reg &&
+                    (dec_alloc == number));
+          end
+          if (dec_valid && (dec_slot == INDEX) && (dec_alloc == number)) begin
+            if (dec_outcome == `KAY_RSN_PARENT_NACK) begin
+              assume (sent && !resulted && !closed && !held_reg);
+            end
+            if ((dec_outcome == `KAY_RSN_REPLAY) ||
+                ((dec_outcome == `KAY_RSN_ACCEPTED) && (dec_opcode == `KAY_OP_ACK))) begin
+              assume (resulted);
+            end
+          end
         end
       end
     end
@@ -210,6 +310,24 @@ module kay_completion_formal #(
       if (abort_valid) begin
         assume (!dec_valid && (abort_slot < SLOTS));
       end
+      if (copied_valid) begin
+        assume (copied_slot < SLOTS);
+      end
+      if (result_in) begin
+        assume (dec_slot < SLOTS);
+      end
+
+`ifndef TREE
+      // Flat groups only: roots without children, contributions only
+      if (alloc_valid) begin
+        assume ((alloc_role == `KAY_ROLE_ROOT) && (alloc_children == '0));
+      end
+      if (dec_valid) begin
+        assume (dec_opcode == `KAY_OP_CONTRIB);
+        assume ((dec_outcome != `KAY_RSN_REPLAY) && (dec_outcome != `KAY_RSN_PARENT_NACK));
+      end
+      assume (!copied_ecc);
+`endif
 
       // The tracker takes an abort request long before the slot can be
       // allocated again
@@ -238,7 +356,8 @@ module kay_completion_formal #(
         for (int index = 0; index < SLOTS; index++) begin
           if (row_slot_here == SLOT_W'(index)) begin
             row_open = u_dut.u_completion_props.live[index] &&
-                       !u_dut.u_completion_props.sent[index] &&
+                       !u_dut.u_completion_props.resulted[index] &&
+                       !u_dut.u_completion_props.closed[index] &&
                        u_dut.u_completion_props.full[index] &&
                        (u_dut.u_completion_props.number[index*ALLOC_W+:ALLOC_W] == row_alloc_here);
           end
@@ -300,6 +419,18 @@ module kay_completion_formal #(
   localparam logic [2:0] ST_SENT = 3'd4;
   localparam logic [4:0] QUIET_DRAINED = 5'd12;
   localparam logic [3:0] DRAIN_LAST = 4'd11;
+
+`ifndef TREE
+  always_comb begin
+    if (rst_n) begin
+      if (u_dut.u_request.pick_valid_reg) begin
+        assert (!u_dut.u_request.pick_retained_reg && (u_dut.u_request.pick_phase_reg == 2'd0));
+      end
+      if (u_dut.u_request.rep_valid_reg) begin
+        assert (!u_dut.u_request.rep_timed_reg && (u_dut.u_request.rep_phase_reg == 2'd0));
+      end
+    end
+  end
 
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_invariant
@@ -364,8 +495,15 @@ module kay_completion_formal #(
       wire unit_force = u_dut.force_reg[slot];
       wire unit_want = u_dut.want_reg[slot];
 
-      wire picked = u_dut.pick_valid_reg && (u_dut.pick_slot_reg == INDEX);
-      wire offered = u_dut.rep_valid_reg && (u_dut.rep_slot_reg == INDEX);
+      wire picked = u_dut.u_request.pick_valid_reg && (u_dut.u_request.pick_slot_reg == INDEX);
+      wire offered = u_dut.u_request.rep_valid_reg && (u_dut.u_request.rep_slot_reg == INDEX);
+      wire unit_out = u_dut.out_reg[slot];
+      wire free_wanted = u_dut.free_want_reg[slot];
+      wire free_offered = u_dut.u_finish.free_valid_reg && (u_dut.u_finish.free_slot_reg == INDEX);
+      wire outstanding = u_dut.u_completion_props.g_slot[slot].outstanding_reg;
+      wire freed = u_dut.u_completion_props.g_slot[slot].freed_reg;
+      wire closed = u_dut.u_completion_props.g_slot[slot].closed_reg;
+      wire resulted = u_dut.u_completion_props.g_slot[slot].resulted_reg;
       wire asked = u_dut.abreq_valid_reg && (u_dut.abreq_slot_reg == INDEX);
       wire finished = (unit_state == ST_READY) || (unit_state == ST_SENT);
       wire               result_ready = full_reg && !aborted_reg && !unit_force &&
@@ -401,13 +539,39 @@ module kay_completion_formal #(
 
           // Requests in flight match the slot
           if (picked) begin
-            assert ((unit_state == ST_SENT) && !sent && (u_dut.pick_alloc_reg == unit_alloc) &&
-                    (u_dut.pick_kind_reg == unit_kind));
+            assert ((unit_state == ST_SENT) && !sent &&
+                    (u_dut.u_request.pick_alloc_reg == unit_alloc) &&
+                    (u_dut.u_request.pick_kind_reg == {2'b00, unit_kind}));
           end
           if (offered) begin
-            assert ((unit_state == ST_SENT) && !sent && (u_dut.rep_alloc_reg == unit_alloc) &&
-                    (u_dut.rep_kind_reg == unit_kind));
+            assert ((unit_state == ST_SENT) && !sent &&
+                    (u_dut.u_request.rep_alloc_reg == unit_alloc) &&
+                    (u_dut.u_request.rep_kind_reg == {2'b00, unit_kind}));
           end
+
+          // Copies and frees: a flat slot sends one request, and its free
+          // follows the copies
+          assert (unit_out == (picked || offered || outstanding));
+          assert (sent == (closed || resulted));
+          if (outstanding || freed) begin
+            assert (sent && (unit_state == ST_SENT));
+          end
+          if (freed) begin
+            assert (!outstanding && !free_wanted && !free_offered);
+          end
+          if (free_wanted) begin
+            assert ((unit_state == ST_SENT) && sent && !outstanding && !unit_out && !free_offered);
+            assert (u_dut.free_done_reg[slot] == (unit_kind == `KAY_WORK_RESULT));
+          end
+          if (free_offered) begin
+            assert ((unit_state == ST_SENT) && sent && !outstanding && !unit_out);
+            assert ((u_dut.u_finish.free_alloc_reg == unit_alloc) &&
+                    (u_dut.u_finish.free_completed_reg == (unit_kind == `KAY_WORK_RESULT)));
+          end
+
+          // No tree state in a flat slot
+          assert (!u_dut.uplink_reg[slot] && !u_dut.children_reg[slot] && !u_dut.parent_reg[slot]);
+          assert (!u_dut.again_reg[slot] && !u_dut.armed_reg[slot] && !u_dut.tree_error_reg[slot]);
           if (asked) begin
             assert ((u_dut.abreq_alloc_reg == unit_alloc) && (!u_dut.abreq_force_reg || unit_force));
           end
@@ -427,6 +591,8 @@ module kay_completion_formal #(
     end
   endgenerate
 
+`endif
+
   // ==========================================================================
   // Reachability
   // ==========================================================================
@@ -438,5 +604,8 @@ module kay_completion_formal #(
 
   c_abort_out :
   cover property (@(posedge clk) rst_n && rep_valid && (rep_kind == `KAY_WORK_ABORT));
+
+  c_free_out :
+  cover property (@(posedge clk) rst_n && free_valid && free_ready);
 
 endmodule

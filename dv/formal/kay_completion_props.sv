@@ -24,6 +24,7 @@ module kay_completion_props #(
     input logic [      `KAY_ALLOC_W-1:0] abort_alloc,
     input logic                          dec_valid,
     input logic [     `KAY_REASON_W-1:0] dec_outcome,
+    input logic [                   3:0] dec_opcode,
     input logic [       `KAY_SLOT_W-1:0] dec_slot,
     input logic [      `KAY_ALLOC_W-1:0] dec_alloc,
     input logic [             PORTS-1:0] retire_valid,
@@ -36,7 +37,17 @@ module kay_completion_props #(
     input logic                          rep_ready,
     input logic [       `KAY_SLOT_W-1:0] rep_slot,
     input logic [      `KAY_ALLOC_W-1:0] rep_alloc,
-    input logic                          rep_kind
+    input logic [       `KAY_WORK_W-1:0] rep_kind,
+    input logic                          copied_valid,
+    input logic [       `KAY_SLOT_W-1:0] copied_slot,
+    input logic                          phase_valid,
+    input logic [       `KAY_SLOT_W-1:0] phase_slot,
+    input logic [                   1:0] phase_state,
+    input logic                          free_valid,
+    input logic                          free_ready,
+    input logic [       `KAY_SLOT_W-1:0] free_slot,
+    input logic [      `KAY_ALLOC_W-1:0] free_alloc,
+    input logic                          free_completed
 );
 
   localparam int SLOT_W = `KAY_SLOT_W;
@@ -50,7 +61,8 @@ module kay_completion_props #(
   localparam logic [QUIET_W-1:0] QUIET_MAX = '1;
   localparam logic [QUIET_W-1:0] QUIET_DRAINED = QUIET_W'(BANK_DRAIN);
 
-  wire accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED);
+  // Acknowledgements carry no payload and take no lane
+  wire accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) && (dec_opcode != `KAY_OP_ACK);
 
   // Rows of a new chunk
   logic [ROWS-1:0] alloc_rows;
@@ -71,6 +83,10 @@ module kay_completion_props #(
   logic [SLOTS-1:0] full;
   logic [SLOTS-1:0] aborted;
   logic [SLOTS-1:0] sent;
+  logic [SLOTS-1:0] closed;
+  logic [SLOTS-1:0] resulted;
+  logic [SLOTS-1:0] outstanding;
+  logic [SLOTS-1:0] freed;
   logic [SLOTS-1:0] covered;
   logic [SLOTS-1:0] drained;
   logic [SLOTS*ALLOC_W-1:0] number;
@@ -87,6 +103,10 @@ module kay_completion_props #(
       logic full_reg;
       logic aborted_reg;
       logic sent_reg;
+      logic closed_reg;
+      logic resulted_reg;
+      logic outstanding_reg;
+      logic freed_reg;
       logic [LANE_W-1:0] lanes_reg;
       logic [QUIET_W-1:0] quiet_reg;
 
@@ -97,6 +117,12 @@ module kay_completion_props #(
       wire                abort_here = abort_valid && (abort_slot == INDEX) &&
                                        (abort_alloc == number_reg) && !alloc_here;
       wire sent_here = rep_valid && rep_ready && (rep_slot == INDEX);
+      wire copied_here = copied_valid && (copied_slot == INDEX);
+      wire freed_here = free_valid && free_ready && (free_slot == INDEX);
+
+      // The parent's result is written over the partial, row by row
+      wire partial_here = phase_valid && (phase_slot == INDEX) &&
+                          (phase_state == `KAY_PHASE_WAITING);
 
       logic [LANE_W-1:0] retired;
       logic [ROWS-1:0] rows_here;
@@ -126,6 +152,10 @@ module kay_completion_props #(
           full_reg    <= 1'b0;
           aborted_reg <= 1'b0;
           sent_reg    <= 1'b0;
+          closed_reg  <= 1'b0;
+          resulted_reg <= 1'b0;
+          outstanding_reg <= 1'b0;
+          freed_reg   <= 1'b0;
           lanes_reg   <= '0;
           quiet_reg   <= '0;
         end else begin
@@ -143,11 +173,19 @@ module kay_completion_props #(
             full_reg    <= full_here;
             aborted_reg <= 1'b0;
             sent_reg    <= 1'b0;
+            closed_reg  <= 1'b0;
+            resulted_reg <= 1'b0;
+            outstanding_reg <= 1'b0;
+            freed_reg   <= 1'b0;
           end else begin
-            done_reg    <= done_reg | rows_here;
+            done_reg    <= partial_here ? '0 : (done_reg | rows_here);
             full_reg    <= full_reg || full_here;
             aborted_reg <= aborted_reg || abort_here;
             sent_reg    <= sent_reg || sent_here;
+            closed_reg  <= closed_reg || (sent_here && (rep_kind == `KAY_WORK_ABORT));
+            resulted_reg <= resulted_reg || (sent_here && (rep_kind == `KAY_WORK_RESULT));
+            outstanding_reg <= sent_here || (outstanding_reg && !copied_here);
+            freed_reg   <= freed_reg || freed_here;
           end
         end
       end
@@ -156,6 +194,10 @@ module kay_completion_props #(
       assign full[slot]                    = full_reg;
       assign aborted[slot]                 = aborted_reg;
       assign sent[slot]                    = sent_reg;
+      assign closed[slot]                  = closed_reg;
+      assign resulted[slot]                = resulted_reg;
+      assign outstanding[slot]             = outstanding_reg;
+      assign freed[slot]                   = freed_reg;
       assign covered[slot]                 = ((done_reg & rows_reg) == rows_reg);
       assign drained[slot]                 = (lanes_reg == '0) && (quiet_reg >= QUIET_DRAINED);
       assign number[slot*ALLOC_W+:ALLOC_W] = number_reg;
@@ -167,6 +209,10 @@ module kay_completion_props #(
   logic               rep_full;
   logic               rep_aborted;
   logic               rep_sent;
+  logic               rep_closed;
+  logic               rep_resulted;
+  logic               rep_outstanding;
+  logic               rep_freed;
   logic               rep_covered;
   logic               rep_drained;
   logic [ALLOC_W-1:0] rep_number;
@@ -176,6 +222,10 @@ module kay_completion_props #(
     rep_full    = 1'b0;
     rep_aborted = 1'b0;
     rep_sent    = 1'b0;
+    rep_closed  = 1'b0;
+    rep_resulted = 1'b0;
+    rep_outstanding = 1'b0;
+    rep_freed   = 1'b0;
     rep_covered = 1'b0;
     rep_drained = 1'b0;
     rep_number  = '0;
@@ -185,6 +235,10 @@ module kay_completion_props #(
         rep_full    = full[index];
         rep_aborted = aborted[index];
         rep_sent    = sent[index];
+        rep_closed  = closed[index];
+        rep_resulted = resulted[index];
+        rep_outstanding = outstanding[index];
+        rep_freed   = freed[index];
         rep_covered = covered[index];
         rep_drained = drained[index];
         rep_number  = number[index*ALLOC_W+:ALLOC_W];
@@ -192,7 +246,36 @@ module kay_completion_props #(
     end
   end
 
-  wire rep_current = rep_live && (rep_number == rep_alloc) && !rep_sent;
+  // One request of a slot at a time, one result or abort, then only replays
+  wire rep_current = rep_live && (rep_number == rep_alloc) && !rep_outstanding && !rep_freed &&
+                     !rep_closed && (!rep_resulted || (rep_kind == `KAY_WORK_REPLAY));
+
+  // Shadow of the slot named by the free request
+  logic               free_live;
+  logic               free_aborted;
+  logic               free_done;
+  logic               free_outstanding;
+  logic               free_twice;
+  logic [ALLOC_W-1:0] free_number;
+
+  always_comb begin
+    free_live        = 1'b0;
+    free_aborted     = 1'b0;
+    free_done        = 1'b0;
+    free_outstanding = 1'b0;
+    free_twice       = 1'b0;
+    free_number      = '0;
+    for (int index = 0; index < SLOTS; index++) begin
+      if (free_slot == SLOT_W'(index)) begin
+        free_live        = live[index];
+        free_aborted     = aborted[index];
+        free_done        = closed[index] || resulted[index];
+        free_outstanding = outstanding[index];
+        free_twice       = freed[index];
+        free_number      = number[index*ALLOC_W+:ALLOC_W];
+      end
+    end
+  end
 
   // ==========================================================================
   // Properties
@@ -202,9 +285,17 @@ module kay_completion_props #(
   assert property (@(posedge clk) disable iff (!rst_n) !rep_valid || rep_current)
   else $error("%m: slot %0d allocation %0d replicated twice or not live", rep_slot, rep_alloc);
 
+  a_free_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !free_valid || (free_live && (free_number == free_alloc) && free_done && !free_outstanding &&
+                      !free_twice && (free_completed == !free_aborted)))
+  else $error("%m: slot %0d allocation %0d freed before its copies, twice or not live", free_slot,
+              free_alloc);
+
   a_complete_covered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rep_valid && (rep_kind == `KAY_WORK_RESULT)) || (rep_full && !rep_aborted && rep_covered))
+      !(rep_valid && ((rep_kind == `KAY_WORK_RESULT) || (rep_kind == `KAY_WORK_PARTIAL) &&
+                      !rep_sent)) || (rep_full && !rep_aborted && rep_covered))
   else $error("%m: slot %0d complete before its rows were done", rep_slot);
 
   a_abort_drained :

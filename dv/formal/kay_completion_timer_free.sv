@@ -15,7 +15,14 @@ module kay_completion_timer #(
     input  wire                      wr_en,
     input  wire [   `KAY_SLOT_W-1:0] wr_slot,
     input  wire [`KAY_TIMEOUT_W-1:0] wr_timeout,
+    input  wire                      tree_wr_en,
+    input  wire [   `KAY_SLOT_W-1:0] tree_wr_slot,
+    input  wire [`KAY_TIMEOUT_W-1:0] tree_wr_timeout,
+    input  wire                      delay_wr_en,
+    input  wire [   `KAY_SLOT_W-1:0] delay_wr_slot,
+    input  wire [  `KAY_DELAY_W-1:0] delay_wr_timeout,
     input  wire [         SLOTS-1:0] watch,
+    input  wire [         SLOTS-1:0] tree_watch,
     output wire                      expire_valid,
     output wire [   `KAY_SLOT_W-1:0] expire_slot
 );
@@ -26,7 +33,9 @@ module kay_completion_timer #(
   wire                   expire_free;
   wire [`KAY_SLOT_W-1:0] expire_choice;
 
-  assign expire_valid = expire_free && (expire_choice < SLOTS) && watch[expire_choice[ADDR_W-1:0]];
+  wire [SLOTS-1:0] watched = watch | tree_watch;
+
+  assign expire_valid = expire_free && (expire_choice < SLOTS) && watched[expire_choice[ADDR_W-1:0]];
   assign expire_slot  = expire_choice;
 
 endmodule

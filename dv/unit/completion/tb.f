@@ -6,4 +6,5 @@ rtl/kay_completion_request.v
 rtl/kay_completion_finish.v
 rtl/kay_completion.v
 dv/checkers/kay_completion_checker.sv
+dv/formal/kay_completion_props.sv
 dv/unit/completion/tb_completion.sv
