@@ -299,7 +299,10 @@ An aborted slot is freed after its accepted packets have left the accumulator pi
 A slot that has not received its last member within the group's timeout (in cycles from allocation) is aborted.
 The timeout is checked by a scanner that visits one slot per cycle.
 A slot is never aborted before its timeout, and an abort that does not meet others in the tracker lands within timeout + SLOTS + 16 cycles of allocation.
-When many slots expire together, their aborts are applied one per tracker event and the last of them may land later.
+When n slots time out together, their aborts are applied one at a time.
+Each then takes at most PORTS + 7 cycles, even with a descriptor on every tracker cycle.
+The tracker first decides the waiting descriptors of the same chunk (at most PORTS), and then takes the abort within three internal requests (control, abort and free in turn), each after a descriptor.
+Every abort of such a burst therefore lands within timeout + SLOTS + 16 + (n - 1) x (PORTS + 7) cycles of its allocation, which is timeout + 1,025 cycles when all 64 slots of the default build time out together.
 A contribution of the same chunk that was already waiting for the tracker when the abort was raised is decided first, so a last member that reaches the tracker in the same cycle as the timeout completes the chunk, and the abort is then dropped.
 A packet still waiting at ingress for a NACK credit is not yet waiting for the tracker.
 An aborted chunk sends one abort NACK to every member of the group, including those that were accepted.

@@ -223,8 +223,10 @@ The banks and the completion unit apply it within two cycles, and no op of the s
 5.2 Completion
 --------------
 
-``kay_completion #(PORTS, LANES, SLOTS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated and poison bits, the full bit and the lane count.
+``kay_completion #(PORTS, LANES, SLOTS, MAX_MEMBERS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated and poison bits, the full bit and the lane count.
+For tree groups it also keeps the role, the children not yet acknowledged, the retry count and limit, and whether a request is at the replicator.
 Its ports are the tracker's ``alloc_*``, ``full_*``, ``abort_*`` and ``dec_*`` outputs as inputs, and those in the following table.
+The request stage is ``kay_completion_request``, the free and event stage ``kay_completion_finish`` and the timeout scanner ``kay_completion_timer``.
 
 ======================  =====  ====================  ============================================
 Signal                  Dir    Width                 Meaning
@@ -240,23 +242,62 @@ Signal                  Dir    Width                 Meaning
 ``poison_slot``         in     PORTS x 6
 ``poison_alloc``        in     PORTS x 4
 ``abreq_*``             out                          Abort request to the tracker
-``rep_valid``           out    1                     Chunk ready to replicate
+``rep_valid``           out    1                     Request to the replicator
 ``rep_ready``           in     1
 ``rep_slot``            out    KAY_SLOT_W
 ``rep_alloc``           out    KAY_ALLOC_W
-``rep_kind``            out    1                     ``KAY_WORK_RESULT`` or ``KAY_WORK_ABORT``
+``rep_kind``            out    KAY_WORK_W            Result, abort, partial or replay
 ``rep_group``           out    KAY_GROUP_W
 ``rep_chunk``           out    KAY_CHUNK_W
 ``rep_count``           out    KAY_COUNT_W
 ``rep_out_fmt``         out    2
 ``rep_out_scale``       out    KAY_SCALE_W
 ``rep_sat_policy``      out    1
-``rep_flags``           out    8                     Result header flags
+``rep_flags``           out    8                     Saturated and ecc_error of a result or replay
+``rep_members``         out    MAX_MEMBERS           Children to replay to, zero for other kinds
+``copied_*``            in                           Copies of the slot's request taken (10.4)
+``phase_*``             out                          Slot phase change (10.3)
+``free_*``              out                          Free request to the tracker (5.1)
+``gev_*``               out                          Group event to the statistics (10.4)
 ======================  =====  ====================  ============================================
 
 A chunk is complete when its row-done map covers its rows.
 A timed-out or poisoned slot is sent to the tracker as an abort request.
 After the tracker's abort event, the slot waits until its lane count is zero and ``BANK_DRAIN`` (12) further cycles have passed, then goes to the replicator as an abort.
+A slot has at most one request at the replicator, and its next request is picked only after ``copied_valid`` for the previous one.
+A completed or aborted flat slot is freed once the copies of its request are taken.
+Acknowledgements are not counted in the lane count, so a lane must not report a header-only record as retired.
+
+The slot states are listed in the following table.
+
+==========  ======================================================================================
+State       Slot
+==========  ======================================================================================
+Idle        Never allocated since reset
+Open        Accumulating, watched by the allocation timeout until full
+Aborted     Abort applied by the tracker, draining the lanes and banks
+Ready       Waiting for the replicator with a result, partial or abort request
+Sent        Last request handed, free follows its copies
+Waiting     Partial sent to the parent, parent timer or busy delay running
+Holding     Parent's result accepted, its rows being written
+Retained    Result sent to members and children, waiting for every child's acknowledgement
+==========  ======================================================================================
+
+Each slot has one tree timer, which is either the hand-off timer (PTIMEOUT in waiting, TIMEOUT in retained, started at each hand-off of a partial, result or replay) or the busy delay (RETRY.delay, started by a busy NACK).
+Both sit in RAMs beside the allocation deadlines and are checked by the same scanner, so a tree timer expires up to SLOTS cycles after its deadline.
+A resend of the partial is counted when it falls due (parent abort NACK, expiry of either timer), and resends that fall due while one is already due merge into it.
+When a resend falls due, or a busy NACK arrives, with the count at the retry limit, the chunk is aborted locally: completion sends a forced abort request, ignores the parent until the tracker's abort event, and then aborts the slot as above.
+The tracker must apply a forced abort request in every phase, waiting and holding included.
+A busy NACK while a resend is due is dropped, because that resend answers it.
+A result that the tracker accepts while a resend is still being copied is written and reported as usual, and the result request waits for that copy.
+Replays are counted against the retry limit in the same way, whether from outcome 12 or the acknowledgement timer, and a replay names the children that have not acknowledged when it is picked.
+A retained slot that reaches the limit is freed as completed once the copies of its last request are taken.
+
+Group events are held per slot and picked in round robin, one per cycle, so none is lost.
+The event of a slot leaves no later than its free, because the tracker may allocate the slot again after the free.
+A completed event (with the saturated flag and the ecc flag of the parent's result or of any port's copy) is sent when the copies of the chunk's result request are taken.
+An aborted event is sent with the free of an aborted slot, with the ecc flag when the slot saw an uncorrectable operand or the partial's copy had one, and with the tree error flag for a local abort.
+A retained slot that reaches its retry limit sends an event with the tree error flag alone.
 
 6. Control
 ==========
@@ -456,8 +497,10 @@ It frees slots itself: the replicator reports ``copied_valid``, ``copied_slot`` 
 It hands at most one request per slot to the replicator at a time, and the next only after the copies of the previous one are taken.
 ``rep_kind`` is ``KAY_WORK_W`` bits wide, and ``rep_members`` (MAX_MEMBERS) names the children to replay for ``KAY_WORK_REPLAY`` and is zero otherwise.
 ``rep_flags`` carries the saturated and ecc_error flags of a result.
+``copied_valid`` for a request must come at least one cycle after its hand-off, and the free of a flat slot leaves two cycles after ``copied_valid``.
 
 Completion reports group events to the statistics with ``gev_valid``, ``gev_group``, ``gev_chunk``, ``gev_completed``, ``gev_aborted``, ``gev_saturated``, ``gev_ecc`` and ``gev_tree_error``, at most one per cycle, which the statistics must take.
+One event can carry completed and tree_error together (a retained slot that reaches its retry limit while its result is still being copied), and each flag is counted.
 
 10.5 Replicator and work queues
 -------------------------------
