@@ -414,7 +414,7 @@ module kay_completion #(
                     (state_reg[k] == ST_HOLDING));
       dec_here = (in_accept_slot_reg == k[SLOT_W-1:0]) && (in_accept_alloc_reg == alloc_reg[k]) &&
           !alloc_here;
-      expire_here = expire_valid && (expire_slot == k[SLOT_W-1:0]);
+      expire_here = expire_valid && (expire_slot == k[SLOT_W-1:0]) && (watch[k] || tree_watch[k]);
       copied_here = copied_valid && (copied_slot == k[SLOT_W-1:0]) && out_reg[k];
       handoff_here = handoff && (handoff_slot == k[SLOT_W-1:0]);
       picked_here = rep_pick && rep_grant[k];
@@ -650,10 +650,12 @@ module kay_completion #(
               end
               armed_next[k] = 1'b0;
             end
+            // No replay can be picked while none is due, so the free need
+            // not wait for the pick
             if ((pending_after == {MM{1'b0}}) || tree_error_next[k]) begin
               again_next[k] = 1'b0;
               armed_next[k] = 1'b0;
-              if (!out_next[k]) begin
+              if (!again_reg[k] && (!out_reg[k] || copied_here)) begin
                 state_next[k] = ST_SENT;
                 free_want_next[k] = 1'b1;
                 free_done_next[k] = 1'b1;

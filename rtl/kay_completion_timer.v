@@ -45,10 +45,10 @@ module kay_completion_timer #(
   localparam [SLOT_W-1:0] SCAN_ONE = 1;
   localparam [TIME_W-1:0] TIME_ONE = 1;
 
-  // An expired slot reaches the tracker's abort output 7 cycles later at the
-  // soonest, so the scanner looks 7 cycles ahead to keep the abort close to
+  // An expired slot reaches the tracker's abort output 8 cycles later at the
+  // soonest, so the scanner looks 8 cycles ahead to keep the abort close to
   // its deadline.
-  localparam [TIME_W-1:0] LEAD = 7;
+  localparam [TIME_W-1:0] LEAD = 8;
 
   // ==========================================================================
   // Cycle counter and deadlines
@@ -163,9 +163,30 @@ module kay_completion_timer #(
   wire expired = !past_deadline[TIME_W-1];
   wire tree_expired = !past_tree[TIME_W-1];
 
-  assign expire_valid = check_valid_reg &&
-      ((expired && watch[check_index]) || (tree_expired && tree_watch[check_index]));
-  assign expire_slot = check_slot_reg;
+  // The expiry is registered for timing. A deadline written in the check
+  // cycle makes it stale, and the unit checks the watch again when it is used.
+  wire check_written = (wr_en && (wr_slot == check_slot_reg)) ||
+      (tree_wr_en && (tree_wr_slot == check_slot_reg)) ||
+      (delay_wr_en && (delay_wr_slot == check_slot_reg));
+
+  reg expire_valid_reg;
+  reg [SLOT_W-1:0] expire_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expire_valid_reg <= 1'b0;
+    end else begin
+      expire_valid_reg <= check_valid_reg && !check_written &&
+          ((expired && watch[check_index]) || (tree_expired && tree_watch[check_index]));
+    end
+  end
+
+  always @(posedge clk) begin
+    expire_slot_reg <= check_slot_reg;
+  end
+
+  assign expire_valid = expire_valid_reg;
+  assign expire_slot  = expire_slot_reg;
 
 endmodule
 
