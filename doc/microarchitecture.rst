@@ -290,7 +290,7 @@ When a resend falls due, or a busy NACK arrives, with the count at the retry lim
 The tracker must apply a forced abort request in every phase, waiting and holding included.
 A busy NACK while a resend is due is dropped, because that resend answers it.
 A result that the tracker accepts while a resend is still being copied is written and reported as usual, and the result request waits for that copy.
-Replays are counted against the retry limit in the same way, whether from outcome 12 or the acknowledgement timer, and a replay names the children that have not acknowledged when it is picked.
+Replays are counted against the retry limit in the same way, whether from outcome 12 or the acknowledgement timer, starting from zero when the result is handed off, and a replay names the children that have not acknowledged when it is picked.
 A retained slot that reaches the limit is freed as completed once the copies of its last request are taken.
 
 Group events are held per slot and picked in round robin, one per cycle, so none is lost.

@@ -568,7 +568,9 @@ module kay_completion #(
                 row_done_next[k] = {ROWS{1'b0}};
                 saturated_next[k] = 1'b0;
               end else if (children_reg[k]) begin
-                state_next[k] = ST_RETAINED;
+                // Replays to the children have a retry budget of their own
+                state_next[k]   = ST_RETAINED;
+                retries_next[k] = {RETRY_W{1'b0}};
               end else begin
                 state_next[k] = ST_SENT;
               end

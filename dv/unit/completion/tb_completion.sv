@@ -956,6 +956,27 @@ module tb_completion #(
     expect_quiet("intermediate");
   endtask
 
+  // An intermediate's replays to its children have their own retry budget
+  task automatic test_intermediate_budget();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_INTER, some_children(), 150,
+                           T_PTIMEOUT, 1, T_DELAY);
+    request_t r;
+    int start;
+    test_name = "intermediate_budget";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, r);
+    accept_result(c, 1'b0, 1'b0, r);
+    start = r.cycle;
+    expect_request(c, `KAY_WORK_REPLAY, 150 + SCAN + MARGIN, r);
+    check_window("acknowledgement timer", r.cycle - start, 150, 150 + SCAN + MARGIN);
+    expect_free(c, 1'b1, 150 + SCAN + MARGIN + copy_delay_max);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 0);
+    expect_event(c, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, MARGIN);
+    expect_quiet("intermediate_budget");
+  endtask
+
   // Every slot times out together, with the tracker serving aborts at its
   // slowest. Each abort must land within the bound of the specification.
   task automatic test_abort_burst();
@@ -1216,6 +1237,7 @@ module tb_completion #(
       if (only == "all" || only == "local") test_local_aborts();
       if (only == "all" || only == "root") test_root_children();
       if (only == "all" || only == "intermediate") test_intermediate();
+      if (only == "all" || only == "intermediate") test_intermediate_budget();
       if (only == "all" || only == "alone") test_abort_alone();
       if (only == "all" || only == "poison") test_poison();
       if (only == "all" || only == "result_ecc") test_result_ecc();
