@@ -495,6 +495,8 @@ module kay_chunk_tracker #(
     out_opcode_reg <= s3_opcode_reg;
   end
 
+  wire s3_tree = s3_tree_reg[TREE_FLAG_LSB];
+
   // ==========================================================================
   // Slot records, group state and decision
   // ==========================================================================
@@ -548,9 +550,6 @@ module kay_chunk_tracker #(
   wire [CHUNK_W-1:0] group_wr_base;
   wire [WINDOW-1:0] group_wr_done;
   wire [SLOTS_W-1:0] group_wr_slots;
-  wire phase_write;
-  wire [SLOT_W-1:0] phase_write_slot;
-  wire [2:0] phase_write_state;
 
   kay_tracker_slots #(
       .SLOTS      (SLOTS),
@@ -594,9 +593,6 @@ module kay_chunk_tracker #(
       .s3_second_valid    (view_second_valid),
       .s3_second_slot     (view_second_slot),
       .s3_second_alloc    (view_second_alloc),
-      .phase_write        (phase_write),
-      .phase_write_slot   (phase_write_slot),
-      .phase_write_state  (phase_write_state),
       .wr_en              (slot_wr_en),
       .wr_slot            (slot_wr_slot),
       .wr_cam_valid       (slot_wr_cam_valid),
@@ -664,7 +660,7 @@ module kay_chunk_tracker #(
       .ev_completed         (s3_completed_reg),
       .ev_ctl_op            (s3_ctl_op_reg),
       .ev_role              (s3_tree_reg[TREE_ROLE_LSB+:2]),
-      .ev_tree              (s3_tree_reg[TREE_FLAG_LSB]),
+      .ev_tree              (s3_tree),
       .ev_child             (s3_tree_reg[TREE_CHILD_LSB]),
       .slot_hit             (view_hit),
       .slot_hit_slot        (view_hit_slot),
@@ -679,9 +675,6 @@ module kay_chunk_tracker #(
       .slot_second_valid    (view_second_valid),
       .slot_second_slot     (view_second_slot),
       .slot_second_alloc    (view_second_alloc),
-      .phase_write          (phase_write),
-      .phase_write_slot     (phase_write_slot),
-      .phase_write_state    (phase_write_state),
       .group_status         (view_status),
       .group_generation     (view_generation),
       .group_base           (view_base),

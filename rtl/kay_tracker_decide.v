@@ -50,9 +50,6 @@ module kay_tracker_decide #(
     input  wire                      slot_second_valid,
     input  wire [   `KAY_SLOT_W-1:0] slot_second_slot,
     input  wire [  `KAY_ALLOC_W-1:0] slot_second_alloc,
-    input  wire                      phase_write,
-    input  wire [   `KAY_SLOT_W-1:0] phase_write_slot,
-    input  wire [               2:0] phase_write_state,
     // Group view
     input  wire [               1:0] group_status,
     input  wire [    `KAY_GEN_W-1:0] group_generation,
@@ -198,11 +195,7 @@ module kay_tracker_decide #(
   wire take_last_slot = (ev_kind == EV_DESC) ? last_holds_key : last_on_event_slot;
 
   wire cur_in_use = take_last_slot ? last_slot_in_use_reg : slot_in_use;
-  // A phase written in this cycle reaches the decision through the merge
-  wire [SLOT_W-1:0] event_slot = (ev_kind == EV_DESC) ? hit_slot : ev_slot;
-  wire phase_here = phase_write && (phase_write_slot == event_slot);
-  wire [STATE_W-1:0] view_state = take_last_slot ? last_slot_state_reg : slot_state;
-  wire [STATE_W-1:0] cur_state = phase_here ? phase_write_state : view_state;
+  wire [STATE_W-1:0] cur_state = take_last_slot ? last_slot_state_reg : slot_state;
   wire [ALLOC_W-1:0] cur_alloc = take_last_slot ? last_slot_alloc_reg : slot_alloc;
   wire [COUNT_W-1:0] cur_count = take_last_slot ? last_slot_count_reg : slot_count;
   wire [MAX_MEMBERS-1:0] cur_bitmap = take_last_slot ? last_slot_bitmap_reg : slot_bitmap;

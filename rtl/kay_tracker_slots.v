@@ -55,10 +55,6 @@ module kay_tracker_slots #(
     output wire                    s3_second_valid,
     output wire [ `KAY_SLOT_W-1:0] s3_second_slot,
     output wire [`KAY_ALLOC_W-1:0] s3_second_alloc,
-    // Phase written in this cycle, for the decision stage
-    output wire                    phase_write,
-    output wire [ `KAY_SLOT_W-1:0] phase_write_slot,
-    output wire [             2:0] phase_write_state,
     // Commit
     input  wire                    wr_en,
     input  wire [ `KAY_SLOT_W-1:0] wr_slot,
@@ -151,8 +147,10 @@ module kay_tracker_slots #(
   // ==========================================================================
   // Phase events
   // ==========================================================================
-  // A phase event is registered, then written in the next cycle unless the
-  // decision stage commits the same slot. The decision stage merges it then.
+  // A phase event is registered and written in the next cycle, after the
+  // check of its allocation number. A decision that commits the same slot in
+  // that cycle wins, which only an abort or a free can do. The record read
+  // of that cycle takes the new phase, so the next decision sees it.
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -187,10 +185,6 @@ module kay_tracker_slots #(
   assign phase_apply = phase_valid_reg && phase_in_use && (phase_current_alloc == phase_alloc_reg) &&
                        (phase_current_state != SLOT_ACCEPTING) &&
                        (phase_current_state != SLOT_ABORTING);
-
-  assign phase_write = phase_apply;
-  assign phase_write_slot = phase_slot_reg;
-  assign phase_write_state = phase_state_reg;
 
   // Key, count and bitmap are only read while the slot is in use
   always @(posedge clk) begin
