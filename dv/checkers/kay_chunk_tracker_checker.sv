@@ -40,6 +40,8 @@ module kay_chunk_tracker_checker #(
     input logic [       `KAY_SLOT_W-1:0] free_slot,
     input logic [      `KAY_ALLOC_W-1:0] free_alloc,
     input logic                          free_completed,
+    input logic                          phase_valid,
+    input logic [       `KAY_SLOT_W-1:0] phase_slot,
     // Events
     input logic                          dec_valid,
     input logic [     `KAY_REASON_W-1:0] dec_outcome,
@@ -47,6 +49,7 @@ module kay_chunk_tracker_checker #(
     input logic [      `KAY_ALLOC_W-1:0] dec_alloc,
     input logic [       `KAY_RANK_W-1:0] dec_rank,
     input logic                          dec_credited,
+    input logic [                   3:0] dec_opcode,
     input logic                          alloc_valid,
     input logic [       `KAY_SLOT_W-1:0] alloc_slot,
     input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
@@ -59,6 +62,9 @@ module kay_chunk_tracker_checker #(
     input logic                          abreq_seen_reg,
     input logic [             PORTS-1:0] abreq_wait_reg,
     input logic [      `KAY_QUOTA_W-1:0] s3_quota_reg,
+    input logic [                   1:0] s3_kind_reg,
+    input logic [                   3:0] s3_opcode_reg,
+    input logic                          s3_tree,
     input logic                          slot_wr_en,
     input logic [       `KAY_SLOT_W-1:0] slot_wr_slot,
     input logic                          slot_wr_cam_valid,
@@ -67,7 +73,8 @@ module kay_chunk_tracker_checker #(
     input logic [      `KAY_CHUNK_W-1:0] slot_wr_chunk,
     input logic                          group_wr_en,
     input logic [      `KAY_GROUP_W-1:0] group_wr_group,
-    input logic [    `KAY_MEMBERS_W-1:0] group_wr_slots
+    input logic [    `KAY_MEMBERS_W-1:0] group_wr_slots,
+    input logic [      `KAY_CHUNK_W-1:0] group_wr_base
 );
 
   localparam int DESC_W = 4 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W + `KAY_COUNT_W +
@@ -179,6 +186,54 @@ module kay_chunk_tracker_checker #(
   ))
   else $error("tracker: decision credited %0d against its descriptor", dec_credited);
 
+  a_phase_slot :
+  assert property (phase_valid |-> phase_slot < SLOTS)
+  else $error("tracker: phase event for slot %0d, SLOTS is %0d", phase_slot, SLOTS);
+
+  // ==========================================================================
+  // Tree decisions
+  // ==========================================================================
+
+  wire s3_desc = (s3_kind_reg == 2'd0);
+  wire s3_ack_or_nack = (s3_opcode_reg == `KAY_OP_ACK) || (s3_opcode_reg == `KAY_OP_NACK_BUSY) ||
+                        (s3_opcode_reg == `KAY_OP_NACK_ABORT) ||
+                        (s3_opcode_reg == `KAY_OP_NACK_DRAIN);
+
+  // A descriptor is decided four cycles after it is taken, with its opcode
+  logic [3:0] opcode_taken;
+
+  always_comb begin
+    opcode_taken = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (desc_ready[p]) opcode_taken = opcode_taken | desc_opcode[p*4+:4];
+    end
+  end
+
+  a_dec_opcode :
+  assert property (|desc_ready |-> ##4 dec_valid && dec_opcode == $past(opcode_taken, 4))
+  else $error("tracker: decision opcode %0d against its descriptor", dec_opcode);
+
+  a_ack_nack_no_write :
+  assert property (s3_desc && s3_ack_or_nack |-> !slot_wr_en)
+  else $error("tracker: acknowledgement or parent NACK wrote slot %0d", slot_wr_slot);
+
+  a_alloc_contribution :
+  assert property ((alloc_valid || full_valid) |-> dec_opcode == `KAY_OP_CONTRIB)
+  else $error("tracker: allocation or last member from opcode %0d", dec_opcode);
+
+  a_tree_outcome_opcode :
+  assert property (dec_valid && dec_outcome == `KAY_RSN_REPLAY |-> dec_opcode == `KAY_OP_CONTRIB)
+  else $error("tracker: replay decided for opcode %0d", dec_opcode);
+
+  a_reack_opcode :
+  assert property (dec_valid && dec_outcome == `KAY_RSN_REACK |-> dec_opcode == `KAY_OP_RESULT)
+  else $error("tracker: acknowledge-again decided for opcode %0d", dec_opcode);
+
+  a_parent_nack_opcode :
+  assert property (dec_valid && dec_outcome == `KAY_RSN_PARENT_NACK |->
+                   dec_opcode inside {`KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN})
+  else $error("tracker: parent NACK decided for opcode %0d", dec_opcode);
+
   a_abort_alone :
   assert property (abort_valid |-> !dec_valid)
   else $error("tracker: abort and decision in one cycle");
@@ -234,7 +289,7 @@ module kay_chunk_tracker_checker #(
 
   // Ranks accepted in the current allocation of each slot
   always @(posedge clk) begin
-    if (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED) begin
+    if (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode == `KAY_OP_CONTRIB) begin
       if (alloc_valid) shadow_ranks[dec_slot] <= MAX_MEMBERS'(1) << dec_rank;
       else shadow_ranks[dec_slot] <= shadow_ranks[dec_slot] | (MAX_MEMBERS'(1) << dec_rank);
     end
@@ -250,7 +305,8 @@ module kay_chunk_tracker_checker #(
   end
 
   a_rank_once :
-  assert property (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && !alloc_valid |->
+  assert property (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED &&
+                   dec_opcode == `KAY_OP_CONTRIB && !alloc_valid |->
                    !shadow_ranks[dec_slot][dec_rank])
   else $error("tracker: rank %0d counted twice in slot %0d", dec_rank, dec_slot);
 
@@ -278,8 +334,18 @@ module kay_chunk_tracker_checker #(
         "tracker: group %0d counts %0d slots, holds %0d", group_wr_group, group_wr_slots, held_slots
     );
 
+  // Window base of every group, from the group commits
+  logic [`KAY_CHUNK_W-1:0] shadow_base[`KAY_GROUPS];
+
+  always @(posedge clk) begin
+    if (group_wr_en) shadow_base[group_wr_group] <= group_wr_base;
+  end
+
+  // Only the base chunk of a tree group may go beyond the quota
+  wire quota_exempt = s3_tree && (slot_wr_chunk == shadow_base[slot_wr_group]);
+
   a_quota :
-  assert property (slot_taken |-> group_wr_en && group_wr_slots <= s3_quota_reg)
+  assert property (slot_taken |-> group_wr_en && (group_wr_slots <= s3_quota_reg || quota_exempt))
   else $error("tracker: group %0d above its quota", group_wr_group);
 
 endmodule

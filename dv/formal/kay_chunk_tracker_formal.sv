@@ -21,6 +21,14 @@ module kay_chunk_tracker_formal #(
     input logic [             PORTS*2-1:0] desc_out_fmt,
     input logic [  PORTS*`KAY_SCALE_W-1:0] desc_out_scale,
     input logic [               PORTS-1:0] desc_sat_policy,
+    input logic [               PORTS-1:0] desc_credited,
+    input logic [             PORTS*4-1:0] desc_opcode,
+    input logic [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group,
+    input logic [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch,
+    input logic [               PORTS-1:0] desc_ecc_flag,
+    input logic [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout,
+    input logic [  PORTS*`KAY_RETRY_W-1:0] desc_retry_limit,
+    input logic [  PORTS*`KAY_DELAY_W-1:0] desc_retry_delay,
     input logic                            ctl_valid,
     input logic                            ctl_op,
     input logic [        `KAY_GROUP_W-1:0] ctl_group,
@@ -32,7 +40,11 @@ module kay_chunk_tracker_formal #(
     input logic                            abreq_force,
     input logic                            free_valid,
     input logic [         `KAY_SLOT_W-1:0] free_slot,
-    input logic [        `KAY_ALLOC_W-1:0] free_alloc
+    input logic [        `KAY_ALLOC_W-1:0] free_alloc,
+    input logic                            phase_valid,
+    input logic [         `KAY_SLOT_W-1:0] phase_slot,
+    input logic [        `KAY_ALLOC_W-1:0] phase_alloc,
+    input logic [                     1:0] phase_state
 );
 
   localparam int GROUP_W = `KAY_GROUP_W;
@@ -43,29 +55,37 @@ module kay_chunk_tracker_formal #(
   localparam int QUOTA_W = `KAY_QUOTA_W;
   localparam int SLOT_W = `KAY_SLOT_W;
   localparam int ALLOC_W = `KAY_ALLOC_W;
-  localparam int FIELDS_W = GROUP_W + CHUNK_W + RANK_W + COUNT_W + GEN_W;
+  localparam int FIELDS_W = 4 + GROUP_W + CHUNK_W + RANK_W + COUNT_W + GEN_W;
 
   logic                        rst_n = 1'b0;
 
   // Group contexts, fixed for the whole run
   logic [1:0][MAX_MEMBERS-1:0] members_reg;
   logic [1:0][    QUOTA_W-1:0] quota_reg;
+  logic [1:0][            1:0] role_reg;
+  logic [1:0][MAX_MEMBERS-1:0] children_reg;
 
   always_ff @(posedge clk) begin
-    rst_n       <= 1'b1;
-    members_reg <= members_reg;
-    quota_reg   <= quota_reg;
+    rst_n        <= 1'b1;
+    members_reg  <= members_reg;
+    quota_reg    <= quota_reg;
+    role_reg     <= role_reg;
+    children_reg <= children_reg;
   end
 
   logic [PORTS*MAX_MEMBERS-1:0] desc_members;
   logic [    PORTS*QUOTA_W-1:0] desc_quota;
-  logic [          PORTS*4-1:0] desc_opcode;
+  logic [          PORTS*2-1:0] desc_role;
+  logic [PORTS*MAX_MEMBERS-1:0] desc_children;
+  logic [            PORTS-1:0] desc_child;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       desc_members[port*MAX_MEMBERS+:MAX_MEMBERS] = members_reg[desc_group[port*GROUP_W]];
       desc_quota[port*QUOTA_W+:QUOTA_W] = quota_reg[desc_group[port*GROUP_W]];
-      desc_opcode[port*4+:4] = `KAY_OP_CONTRIB;
+      desc_role[port*2+:2] = role_reg[desc_group[port*GROUP_W]];
+      desc_children[port*MAX_MEMBERS+:MAX_MEMBERS] = children_reg[desc_group[port*GROUP_W]];
+      desc_child[port] = children_reg[desc_group[port*GROUP_W]][desc_rank[port*RANK_W+:RANK_W]];
     end
   end
 
@@ -79,6 +99,11 @@ module kay_chunk_tracker_formal #(
   logic                      free_ready;
   logic                      free_completed;
   logic                      dec_valid;
+  logic                      dec_credited;
+  logic [               3:0] dec_opcode;
+  logic [       GROUP_W-1:0] dec_wire_group;
+  logic [  `KAY_EPOCH_W-1:0] dec_epoch;
+  logic                      dec_ecc_flag;
   logic [   `KAY_PORT_W-1:0] dec_port;
   logic [ `KAY_REASON_W-1:0] dec_outcome;
   logic [        SLOT_W-1:0] dec_slot;
@@ -96,6 +121,11 @@ module kay_chunk_tracker_formal #(
   logic [               1:0] alloc_out_fmt;
   logic [  `KAY_SCALE_W-1:0] alloc_out_scale;
   logic                      alloc_sat_policy;
+  logic [               1:0] alloc_role;
+  logic [   MAX_MEMBERS-1:0] alloc_children;
+  logic [`KAY_TIMEOUT_W-1:0] alloc_ptimeout;
+  logic [  `KAY_RETRY_W-1:0] alloc_retry_limit;
+  logic [  `KAY_DELAY_W-1:0] alloc_retry_delay;
   logic                      full_valid;
   logic [        SLOT_W-1:0] full_slot;
   logic [       ALLOC_W-1:0] full_alloc;
@@ -108,66 +138,90 @@ module kay_chunk_tracker_formal #(
       .SLOTS      (SLOTS),
       .MAX_MEMBERS(MAX_MEMBERS)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .desc_valid      (desc_valid),
-      .desc_ready      (desc_ready),
-      .desc_opcode     (desc_opcode),
-      .desc_group      (desc_group),
-      .desc_chunk      (desc_chunk),
-      .desc_rank       (desc_rank),
-      .desc_count      (desc_count),
-      .desc_generation (desc_generation),
-      .desc_members    (desc_members),
-      .desc_quota      (desc_quota),
-      .desc_timeout    (desc_timeout),
-      .desc_out_fmt    (desc_out_fmt),
-      .desc_out_scale  (desc_out_scale),
-      .desc_sat_policy (desc_sat_policy),
-      .ctl_valid       (ctl_valid),
-      .ctl_ready       (ctl_ready),
-      .ctl_op          (ctl_op),
-      .ctl_group       (ctl_group),
-      .ctl_generation  (ctl_generation),
-      .ctl_base        (ctl_base),
-      .ctl_done_valid  (ctl_done_valid),
-      .ctl_done_group  (ctl_done_group),
-      .freed_valid     (freed_valid),
-      .freed_group     (freed_group),
-      .abreq_valid     (abreq_valid),
-      .abreq_ready     (abreq_ready),
-      .abreq_slot      (abreq_slot),
-      .abreq_alloc     (abreq_alloc),
-      .abreq_force     (abreq_force),
-      .free_valid      (free_valid),
-      .free_ready      (free_ready),
-      .free_slot       (free_slot),
-      .free_alloc      (free_alloc),
-      .free_completed  (free_completed),
-      .dec_valid       (dec_valid),
-      .dec_port        (dec_port),
-      .dec_outcome     (dec_outcome),
-      .dec_slot        (dec_slot),
-      .dec_alloc       (dec_alloc),
-      .dec_group       (dec_group),
-      .dec_chunk       (dec_chunk),
-      .dec_rank        (dec_rank),
-      .alloc_valid     (alloc_valid),
-      .alloc_slot      (alloc_slot),
-      .alloc_alloc     (alloc_alloc),
-      .alloc_group     (alloc_group),
-      .alloc_chunk     (alloc_chunk),
-      .alloc_count     (alloc_count),
-      .alloc_timeout   (alloc_timeout),
-      .alloc_out_fmt   (alloc_out_fmt),
-      .alloc_out_scale (alloc_out_scale),
-      .alloc_sat_policy(alloc_sat_policy),
-      .full_valid      (full_valid),
-      .full_slot       (full_slot),
-      .full_alloc      (full_alloc),
-      .abort_valid     (abort_valid),
-      .abort_slot      (abort_slot),
-      .abort_alloc     (abort_alloc)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc_opcode      (desc_opcode),
+      .desc_group       (desc_group),
+      .desc_chunk       (desc_chunk),
+      .desc_rank        (desc_rank),
+      .desc_count       (desc_count),
+      .desc_generation  (desc_generation),
+      .desc_members     (desc_members),
+      .desc_quota       (desc_quota),
+      .desc_timeout     (desc_timeout),
+      .desc_out_fmt     (desc_out_fmt),
+      .desc_out_scale   (desc_out_scale),
+      .desc_sat_policy  (desc_sat_policy),
+      .desc_credited    (desc_credited),
+      .desc_wire_group  (desc_wire_group),
+      .desc_epoch       (desc_epoch),
+      .desc_child       (desc_child),
+      .desc_ecc_flag    (desc_ecc_flag),
+      .desc_role        (desc_role),
+      .desc_children    (desc_children),
+      .desc_ptimeout    (desc_ptimeout),
+      .desc_retry_limit (desc_retry_limit),
+      .desc_retry_delay (desc_retry_delay),
+      .ctl_valid        (ctl_valid),
+      .ctl_ready        (ctl_ready),
+      .ctl_op           (ctl_op),
+      .ctl_group        (ctl_group),
+      .ctl_generation   (ctl_generation),
+      .ctl_base         (ctl_base),
+      .ctl_done_valid   (ctl_done_valid),
+      .ctl_done_group   (ctl_done_group),
+      .freed_valid      (freed_valid),
+      .freed_group      (freed_group),
+      .abreq_valid      (abreq_valid),
+      .abreq_ready      (abreq_ready),
+      .abreq_slot       (abreq_slot),
+      .abreq_alloc      (abreq_alloc),
+      .abreq_force      (abreq_force),
+      .free_valid       (free_valid),
+      .free_ready       (free_ready),
+      .free_slot        (free_slot),
+      .free_alloc       (free_alloc),
+      .free_completed   (free_completed),
+      .phase_valid      (phase_valid),
+      .phase_slot       (phase_slot),
+      .phase_alloc      (phase_alloc),
+      .phase_state      (phase_state),
+      .dec_valid        (dec_valid),
+      .dec_port         (dec_port),
+      .dec_outcome      (dec_outcome),
+      .dec_slot         (dec_slot),
+      .dec_alloc        (dec_alloc),
+      .dec_group        (dec_group),
+      .dec_chunk        (dec_chunk),
+      .dec_rank         (dec_rank),
+      .dec_credited     (dec_credited),
+      .dec_opcode       (dec_opcode),
+      .dec_wire_group   (dec_wire_group),
+      .dec_epoch        (dec_epoch),
+      .dec_ecc_flag     (dec_ecc_flag),
+      .alloc_valid      (alloc_valid),
+      .alloc_slot       (alloc_slot),
+      .alloc_alloc      (alloc_alloc),
+      .alloc_group      (alloc_group),
+      .alloc_chunk      (alloc_chunk),
+      .alloc_count      (alloc_count),
+      .alloc_timeout    (alloc_timeout),
+      .alloc_out_fmt    (alloc_out_fmt),
+      .alloc_out_scale  (alloc_out_scale),
+      .alloc_sat_policy (alloc_sat_policy),
+      .alloc_role       (alloc_role),
+      .alloc_children   (alloc_children),
+      .alloc_ptimeout   (alloc_ptimeout),
+      .alloc_retry_limit(alloc_retry_limit),
+      .alloc_retry_delay(alloc_retry_delay),
+      .full_valid       (full_valid),
+      .full_slot        (full_slot),
+      .full_alloc       (full_alloc),
+      .abort_valid      (abort_valid),
+      .abort_slot       (abort_slot),
+      .abort_alloc      (abort_alloc)
   );
 
   // ==========================================================================
@@ -251,6 +305,7 @@ module kay_chunk_tracker_formal #(
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       desc_fields[port*FIELDS_W+:FIELDS_W] = {
+        desc_opcode[port*4+:4],
         desc_group[port*GROUP_W+:GROUP_W],
         desc_chunk[port*CHUNK_W+:CHUNK_W],
         desc_rank[port*RANK_W+:RANK_W],
@@ -293,6 +348,7 @@ module kay_chunk_tracker_formal #(
         assume (desc_generation[port*GEN_W+:GEN_W] < 4);
         assume (desc_rank[port*RANK_W+:RANK_W] < MAX_MEMBERS);
         assume (desc_members[port*MAX_MEMBERS+desc_rank[port*RANK_W+:RANK_W]]);
+        assume (desc_opcode[port*4+:4] <= `KAY_OP_ACK);
         if (desc_wait_reg[port]) begin
           assume (desc_valid[port]);
           assume (desc_fields[port*FIELDS_W+:FIELDS_W] == desc_fields_reg[port*FIELDS_W+:FIELDS_W]);
@@ -301,6 +357,8 @@ module kay_chunk_tracker_formal #(
       for (int group = 0; group < 2; group++) begin
         assume (members_reg[group] != '0);
         assume ((quota_reg[group] != '0) && (quota_reg[group] <= QUOTA_W'(SLOTS)));
+        assume (role_reg[group] != 2'd3);
+        assume ((children_reg[group] & ~members_reg[group]) == '0);
       end
 
       assume (ctl_group < 2);
@@ -317,6 +375,8 @@ module kay_chunk_tracker_formal #(
       if (abreq_wait_reg) begin
         assume (abreq_valid && ({abreq_slot, abreq_alloc, abreq_force} == abreq_fields_reg));
       end
+
+      assume (phase_slot < SLOTS);
 
       assume (free_slot < SLOTS);
       if (free_valid) begin
@@ -335,9 +395,12 @@ module kay_chunk_tracker_formal #(
   genvar group;
   generate
     for (group = 0; group < 2; group = group + 1) begin : g_group
+      // A tree group's base chunk may go beyond the quota
+      wire flat = (role_reg[group] == `KAY_ROLE_ROOT) && (children_reg[group] == '0);
+
       a_within_quota :
       assert property (@(posedge clk) disable iff (!rst_n)
-          u_dut.u_chunk_tracker_props.g_group[group].in_use <= quota_reg[group])
+          !flat || (u_dut.u_chunk_tracker_props.g_group[group].in_use <= quota_reg[group]))
       else $error("%m: group %0d holds more slots than its quota", group);
     end
   endgenerate
@@ -346,7 +409,8 @@ module kay_chunk_tracker_formal #(
   // Reachability
   // ==========================================================================
   // Checked by the cover task, so that the bounded proof is known to reach a
-  // second allocation of a slot, a duplicate, an abort and a freed group.
+  // second allocation of a slot, a duplicate, an abort, a freed group, an
+  // accepted parent result, a replay and a slot beyond the quota.
 
   c_slot_reused :
   cover property (@(posedge clk) rst_n && alloc_valid && (alloc_slot == '0) && used_reg[0]);
@@ -359,5 +423,16 @@ module kay_chunk_tracker_formal #(
 
   c_group_freed :
   cover property (@(posedge clk) rst_n && freed_valid);
+
+  c_result_accepted :
+  cover property (@(posedge clk) rst_n && dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) &&
+                  (dec_opcode == `KAY_OP_RESULT));
+
+  c_replay :
+  cover property (@(posedge clk) rst_n && dec_valid && (dec_outcome == `KAY_RSN_REPLAY));
+
+  c_beyond_quota :
+  cover property (@(posedge clk) rst_n && alloc_valid &&
+                  (u_dut.u_chunk_tracker_props.g_group[0].in_use > quota_reg[0]));
 
 endmodule

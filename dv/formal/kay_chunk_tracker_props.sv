@@ -20,6 +20,9 @@ module kay_chunk_tracker_props #(
     input logic                          rst_n,
     // Descriptors and decisions
     input logic [             PORTS-1:0] desc_ready,
+    input logic                          ctl_ready,
+    input logic                          abreq_ready,
+    input logic                          free_ready,
     input logic [PORTS*`KAY_GROUP_W-1:0] desc_group,
     input logic [PORTS*`KAY_CHUNK_W-1:0] desc_chunk,
     input logic [ PORTS*`KAY_RANK_W-1:0] desc_rank,
@@ -31,6 +34,7 @@ module kay_chunk_tracker_props #(
     input logic [      `KAY_GROUP_W-1:0] dec_group,
     input logic [      `KAY_CHUNK_W-1:0] dec_chunk,
     input logic [       `KAY_RANK_W-1:0] dec_rank,
+    input logic [                   3:0] dec_opcode,
     input logic                          alloc_valid,
     input logic [       `KAY_SLOT_W-1:0] alloc_slot,
     input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
@@ -39,15 +43,19 @@ module kay_chunk_tracker_props #(
     input logic [       `KAY_SLOT_W-1:0] s3_slot_reg,
     input logic [      `KAY_ALLOC_W-1:0] s3_alloc_reg,
     input logic [      `KAY_QUOTA_W-1:0] s3_quota_reg,
+    input logic [                   3:0] s3_opcode_reg,
+    input logic                          s3_tree,
     input logic                          slot_wr_en,
     input logic [       `KAY_SLOT_W-1:0] slot_wr_slot,
     input logic                          slot_wr_in_use,
+    input logic [                   2:0] slot_wr_state,
     input logic [      `KAY_GROUP_W-1:0] slot_wr_group,
     input logic [      `KAY_CHUNK_W-1:0] slot_wr_chunk,
     input logic                          group_wr_en,
     input logic [      `KAY_GROUP_W-1:0] group_wr_group,
     input logic [                   1:0] group_wr_status,
     input logic [    `KAY_MEMBERS_W-1:0] group_wr_slots,
+    input logic [      `KAY_CHUNK_W-1:0] group_wr_base,
     input logic [             SLOTS-1:0] slot_in_use
 );
 
@@ -61,10 +69,15 @@ module kay_chunk_tracker_props #(
   localparam int COUNT_W = `KAY_MEMBERS_W;
   localparam int AGE_W = 3;
 
+  localparam logic [1:0] EV_DESC = 2'd0;
   localparam logic [1:0] EV_FREE = 2'd3;
+  localparam logic [2:0] SLOT_HOLDING = 3'd4;
 
-  wire                          accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED);
-  wire                          released = slot_wr_en && !slot_wr_in_use;
+  // Accepted contributions. Results and acknowledgements accepted into a
+  // slot carry no member rank.
+  wire                          accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) &&
+                                           (dec_opcode == `KAY_OP_CONTRIB);
+  wire released = slot_wr_en && !slot_wr_in_use;
 
   // ==========================================================================
   // Slot shadow
@@ -72,11 +85,11 @@ module kay_chunk_tracker_props #(
   // Allocation number and ranks accepted since the allocation, from the
   // event outputs. Key and group from the commit bus.
 
-  logic [            SLOTS-1:0] held;
-  logic [    SLOTS*ALLOC_W-1:0] number;
+  logic [SLOTS-1:0] held;
+  logic [SLOTS*ALLOC_W-1:0] number;
   logic [SLOTS*MAX_MEMBERS-1:0] ranks;
-  logic [    SLOTS*GROUP_W-1:0] key_group;
-  logic [    SLOTS*CHUNK_W-1:0] key_chunk;
+  logic [SLOTS*GROUP_W-1:0] key_group;
+  logic [SLOTS*CHUNK_W-1:0] key_chunk;
 
   genvar slot;
   generate
@@ -129,14 +142,16 @@ module kay_chunk_tracker_props #(
     end
   endgenerate
 
+  logic [GROUPS*CHUNK_W-1:0] group_base;
+
   // Shadow of the decided slot and of the released slot
-  logic                   dec_held;
-  logic [    ALLOC_W-1:0] dec_number;
-  logic [MAX_MEMBERS-1:0] dec_ranks;
-  logic [    GROUP_W-1:0] dec_key_group;
-  logic [    CHUNK_W-1:0] dec_key_chunk;
-  logic                   release_held;
-  logic [    ALLOC_W-1:0] release_number;
+  logic                      dec_held;
+  logic [       ALLOC_W-1:0] dec_number;
+  logic [   MAX_MEMBERS-1:0] dec_ranks;
+  logic [       GROUP_W-1:0] dec_key_group;
+  logic [       CHUNK_W-1:0] dec_key_chunk;
+  logic                      release_held;
+  logic [       ALLOC_W-1:0] release_number;
 
   always_comb begin
     dec_held       = 1'b0;
@@ -203,6 +218,7 @@ module kay_chunk_tracker_props #(
 
       logic [        1:0] status_reg;
       logic [COUNT_W-1:0] count_reg;
+      logic [CHUNK_W-1:0] base_reg;
       logic [COUNT_W-1:0] in_use;
 
       always_ff @(posedge clk) begin
@@ -216,6 +232,7 @@ module kay_chunk_tracker_props #(
       always_ff @(posedge clk) begin
         if (group_wr_en && (group_wr_group == INDEX)) begin
           count_reg <= group_wr_slots;
+          base_reg  <= group_wr_base;
         end
       end
 
@@ -227,6 +244,8 @@ module kay_chunk_tracker_props #(
           end
         end
       end
+
+      assign group_base[group*CHUNK_W+:CHUNK_W] = base_reg;
 
       a_group_count :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -252,12 +271,59 @@ module kay_chunk_tracker_props #(
     end
   end
 
-  wire alloc_commit = slot_wr_en && slot_wr_in_use && !written_in_use;
+  wire  alloc_commit = slot_wr_en && slot_wr_in_use && !written_in_use;
+
+  // Only the window's base chunk of a tree group may go beyond the quota
+  logic at_base;
+
+  always_comb begin
+    at_base = 1'b0;
+    for (int index = 0; index < GROUPS; index++) begin
+      if ((slot_wr_group == GROUP_W'(index)) &&
+          (slot_wr_chunk == group_base[index*CHUNK_W+:CHUNK_W])) begin
+        at_base = 1'b1;
+      end
+    end
+  end
 
   a_quota :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !alloc_commit || (group_wr_en && (group_wr_slots <= COUNT_W'(s3_quota_reg))))
+      !alloc_commit || (group_wr_en && ((group_wr_slots <= COUNT_W'(s3_quota_reg)) ||
+                                        (s3_tree && at_base))))
   else $error("%m: group %0d above its quota of %0d", group_wr_group, s3_quota_reg);
+
+  // ==========================================================================
+  // Events and tree rows
+  // ==========================================================================
+
+  wire s3_desc = (s3_kind_reg == EV_DESC);
+  wire s3_ack_or_nack = (s3_opcode_reg == `KAY_OP_ACK) || (s3_opcode_reg == `KAY_OP_NACK_BUSY) ||
+                        (s3_opcode_reg == `KAY_OP_NACK_ABORT) ||
+                        (s3_opcode_reg == `KAY_OP_NACK_DRAIN);
+
+  wire [PORTS+2:0] taken_events = {desc_ready, ctl_ready, abreq_ready, free_ready};
+
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) (taken_events & (taken_events - 1'b1)) == '0)
+  else $error("%m: more than one event taken in a cycle");
+
+  // Acknowledgements and NACKs from the parent never change a slot
+  a_ack_nack_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s3_desc && s3_ack_or_nack && slot_wr_en))
+  else $error("%m: opcode %0d wrote slot %0d", s3_opcode_reg, slot_wr_slot);
+
+  // A result writes a slot only to hold the parent's result
+  a_result_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s3_desc && (s3_opcode_reg == `KAY_OP_RESULT) && slot_wr_en) ||
+      (slot_wr_in_use && (slot_wr_state == SLOT_HOLDING)))
+  else $error("%m: result wrote slot %0d with state %0d", slot_wr_slot, slot_wr_state);
+
+  // Results, acknowledgements and NACKs never allocate
+  a_alloc_contribution :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s3_desc && (s3_opcode_reg != `KAY_OP_CONTRIB) && alloc_commit))
+  else $error("%m: opcode %0d allocated slot %0d", s3_opcode_reg, slot_wr_slot);
 
   // Slot flags against the event outputs, one cycle behind the commit
   a_slots_match :

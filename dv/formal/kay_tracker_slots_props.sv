@@ -13,8 +13,17 @@ module kay_tracker_slots_props #(
     input logic [       SLOTS-1:0] cam_valid_reg,
     input logic [       SLOTS-1:0] in_use_reg,
     input logic [`KAY_GROUP_W-1:0] group_reg    [SLOTS],
-    input logic [`KAY_CHUNK_W-1:0] chunk_reg    [SLOTS]
+    input logic [`KAY_CHUNK_W-1:0] chunk_reg    [SLOTS],
+    input logic [             2:0] state_reg    [SLOTS],
+    input logic                    wr_en,
+    input logic [ `KAY_SLOT_W-1:0] wr_slot,
+    input logic                    wr_in_use,
+    input logic [             2:0] wr_state
 );
+
+  localparam logic [2:0] SLOT_WAITING = 3'd3;
+  localparam logic [2:0] SLOT_HOLDING = 3'd4;
+  localparam logic [2:0] SLOT_RETAINED = 3'd5;
 
   // Valid entries that hold the key of a lower valid entry
   logic [SLOTS-1:0] shared;
@@ -38,6 +47,34 @@ module kay_tracker_slots_props #(
   a_cam_held :
   assert property (@(posedge clk) disable iff (!rst_n) (cam_valid_reg & ~in_use_reg) == '0)
   else $error("%m: CAM entries %b on free slots", cam_valid_reg & ~in_use_reg);
+
+
+  // State of the slot that the commit writes, before the write
+  logic [2:0] written_state;
+  logic written_in_use;
+
+  always_comb begin
+    written_state  = '0;
+    written_in_use = 1'b0;
+    for (int index = 0; index < SLOTS; index++) begin
+      if (wr_slot == `KAY_SLOT_W'(index)) begin
+        written_state  = state_reg[index];
+        written_in_use = in_use_reg[index];
+      end
+    end
+  end
+
+  // The parent's result is taken only into a waiting slot
+  a_hold_from_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(wr_en && wr_in_use && (wr_state == SLOT_HOLDING)) || (written_state == SLOT_WAITING))
+  else $error("%m: slot %0d holds a result from state %0d", wr_slot, written_state);
+
+  // A retained slot is only freed
+  a_retained_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(wr_en && written_in_use && (written_state == SLOT_RETAINED)) || !wr_in_use)
+  else $error("%m: retained slot %0d written", wr_slot);
 
 endmodule
 
