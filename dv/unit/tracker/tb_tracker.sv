@@ -26,6 +26,9 @@ module tb_tracker #(
   localparam int ST_ACCEPTING = 0;
   localparam int ST_FULL = 1;
   localparam int ST_ABORTING = 2;
+  localparam int ST_WAITING = 3;
+  localparam int ST_HOLDING = 4;
+  localparam int ST_RETAINED = 5;
 
   localparam int EV_DESC = 0;
   localparam int EV_CTL = 1;
@@ -65,7 +68,26 @@ module tb_tracker #(
   localparam int CP_STRESS_TIMEOUT = 33;
   localparam int CP_ONE_MEMBER = 34;
   localparam int CP_SATURATED = 35;
-  localparam int CP_COUNT = 36;
+  localparam int CP_ROOT_PROTOCOL = 36;
+  localparam int CP_RESULT_ACCEPT = 37;
+  localparam int CP_REACK_HELD = 38;
+  localparam int CP_REACK_MISS = 39;
+  localparam int CP_RESULT_PROTOCOL = 40;
+  localparam int CP_PARENT_NACK = 41;
+  localparam int CP_NACK_LATE = 42;
+  localparam int CP_ACK_ACCEPT = 43;
+  localparam int CP_ACK_LATE = 44;
+  localparam int CP_REPLAY = 45;
+  localparam int CP_BEYOND_QUOTA = 46;
+  localparam int CP_PHASE_APPLIED = 47;
+  localparam int CP_PHASE_STALE = 48;
+  localparam int CP_PHASE_MET = 49;
+  localparam int CP_FORCED_TREE = 50;
+  localparam int CP_RESULT_AFTER_ACCEPT = 51;
+  localparam int CP_PHASE_FIRST_CYCLE = 52;
+  localparam int CP_TREE_RETAINED_LATE = 53;
+  localparam int CP_PHASE_LAST_MISS = 54;
+  localparam int CP_COUNT = 55;
 
   // ==========================================================================
   // Clock, reset and DUT connections
@@ -369,6 +391,15 @@ module tb_tracker #(
     bit [6:0]  out_scale;
     bit        sat_policy;
     bit        credited;
+    bit [7:0]  wire_group;
+    bit [7:0]  epoch;
+    bit        child;
+    bit        ecc_flag;
+    bit [1:0]  role;
+    bit [63:0] children;
+    bit [23:0] ptimeout;
+    bit [3:0]  retry_limit;
+    bit [15:0] retry_delay;
     int        expect_outcome;
     int        job;
   } desc_t;
@@ -403,7 +434,23 @@ module tb_tracker #(
     bit [1:0]  out_fmt;
     bit [6:0]  out_scale;
     bit        sat_policy;
+    bit [1:0]  role;
+    bit [63:0] children;
+    bit [7:0]  epoch;
+    bit [7:0]  uplink;
+    bit [23:0] ptimeout;
+    bit [3:0]  retry_limit;
+    bit [15:0] retry_delay;
   } host_group_t;
+
+  // Phase event from completion, as driven and as seen by the tracker
+  typedef struct {
+    int       due;
+    int       cycle;
+    int       slot;
+    bit [3:0] alloc;
+    int       state;
+  } phase_t;
 
   // Reference model of the tracker state
   typedef struct {
@@ -444,6 +491,7 @@ module tb_tracker #(
     bit        aborted;
     int        abort_cycle;
     bit        poisoned;
+    bit        forced;
     bit [15:0] rows_need;
     bit [15:0] rows_done;
     bit        saturated;
@@ -631,6 +679,15 @@ module tb_tracker #(
     d.sat_policy = host[group].sat_policy;
     d.credited   = (desc_serial % 4 != 3);
     desc_serial++;
+    d.wire_group     = host[group].uplink;
+    d.epoch          = host[group].epoch;
+    d.child          = host[group].children[rank];
+    d.ecc_flag       = 1'b0;
+    d.role           = host[group].role;
+    d.children       = host[group].children;
+    d.ptimeout       = host[group].ptimeout;
+    d.retry_limit    = host[group].retry_limit;
+    d.retry_delay    = host[group].retry_delay;
     d.expect_outcome = ANY;
     d.job            = -1;
     return d;
@@ -647,6 +704,22 @@ module tb_tracker #(
   function automatic void send(input desc_t d, input int expect_outcome);
     d.expect_outcome = expect_outcome;
     send_at(member_port(d.group, d.rank), d, 0);
+  endfunction
+
+  // A packet from the parent, an acknowledgement or a child's partial. Only
+  // contributions and results carry a count.
+  function automatic desc_t tree_desc(input int group, input bit [15:0] chunk,
+                                      input bit [3:0] opcode, input int rank, input int count);
+    desc_t d = make_desc(group, chunk, rank, count);
+    d.opcode = opcode;
+    if (opcode != `KAY_OP_CONTRIB && opcode != `KAY_OP_RESULT) d.count = '0;
+    return d;
+  endfunction
+
+  function automatic void tree_send(input desc_t d, input int port, input int delay,
+                                    input int expect_outcome);
+    d.expect_outcome = expect_outcome;
+    send_at(port, d, delay);
   endfunction
 
   function automatic void member_send(input int job, input int rank, input int delay);
@@ -739,6 +812,21 @@ module tb_tracker #(
     if (mgroup[group].base < previous) coverage[CP_BASE_WRAP]++;
   endfunction
 
+  // Slot written by the event decided in this cycle, which a phase event
+  // meeting it gives way to
+  int model_wrote_slot;
+
+  // Phase events driven, and seen by the tracker
+  phase_t phase_queue[$];
+  phase_t phase_log[$];
+  phase_t forced_queue[$];
+  bit tree_random = 0;
+  bit eager = 0;
+  int phase_first_slot = -1;
+  int phase_first_cycle = -1;
+  int last_result_slot = -1;
+  int last_result_cycle = -1;
+
   // Expected outputs of one event, compared with the DUT in the same cycle
   bit exp_dec;
   bit exp_alloc;
@@ -761,13 +849,55 @@ module tb_tracker #(
     int rule;
     int slot = 0;
     bit [3:0] alloc_number = 0;
+    bit is_result = (d.opcode == `KAY_OP_RESULT);
+    bit is_nack = (d.opcode == `KAY_OP_NACK_BUSY || d.opcode == `KAY_OP_NACK_ABORT ||
+                   d.opcode == `KAY_OP_NACK_DRAIN);
+    bit is_ack = (d.opcode == `KAY_OP_ACK);
+    bit tree = (d.role != `KAY_ROLE_ROOT || d.children != 0);
+    int state = (hit >= 0) ? mslot[hit].state : -1;
+    bit beyond_quota = (g.slots >= d.quota) && !(tree && offset == 0);
 
+    // Rows 11 to 19 are the tree rows, in the order of the specification
     if (g.status == `KAY_GSTAT_FREE || d.generation != g.generation) begin
       outcome = `KAY_RSN_UNKNOWN;
       rule = 1;
-    end else if (d.opcode == `KAY_OP_RESULT) begin
+    end else if ((is_result || is_nack) && d.role == `KAY_ROLE_ROOT) begin
       outcome = `KAY_RSN_PROTOCOL;
       rule = 2;
+      if (tree || is_nack) coverage[CP_ROOT_PROTOCOL]++;
+    end else if (is_result && state == ST_WAITING) begin
+      outcome = `KAY_RSN_ACCEPTED;
+      rule = 11;
+      coverage[CP_RESULT_ACCEPT]++;
+    end else if (is_result && (hit < 0 || state == ST_HOLDING || state == ST_RETAINED)) begin
+      outcome = `KAY_RSN_REACK;
+      rule = 12;
+      if (hit < 0) coverage[CP_REACK_MISS]++;
+      else coverage[CP_REACK_HELD]++;
+    end else if (is_result) begin
+      outcome = `KAY_RSN_PROTOCOL;
+      rule = 13;
+      coverage[CP_RESULT_PROTOCOL]++;
+    end else if (is_nack && state == ST_WAITING) begin
+      outcome = `KAY_RSN_PARENT_NACK;
+      rule = 14;
+      coverage[CP_PARENT_NACK]++;
+    end else if (is_nack) begin
+      outcome = `KAY_RSN_LATE;
+      rule = 15;
+      coverage[CP_NACK_LATE]++;
+    end else if (is_ack && state == ST_RETAINED) begin
+      outcome = `KAY_RSN_ACCEPTED;
+      rule = 16;
+      coverage[CP_ACK_ACCEPT]++;
+    end else if (is_ack) begin
+      outcome = `KAY_RSN_LATE;
+      rule = 17;
+      coverage[CP_ACK_LATE]++;
+    end else if (d.child && state == ST_RETAINED) begin
+      outcome = `KAY_RSN_REPLAY;
+      rule = 18;
+      coverage[CP_REPLAY]++;
     end else if (offset[15] || (in_window && g.done[d.chunk[5:0]])) begin
       outcome = `KAY_RSN_LATE;
       rule = 3;
@@ -776,6 +906,7 @@ module tb_tracker #(
     end else if (hit >= 0 && mslot[hit].state != ST_ACCEPTING) begin
       outcome = `KAY_RSN_LATE;
       rule = 4;
+      if (state == ST_RETAINED) coverage[CP_TREE_RETAINED_LATE]++;
     end else if (hit >= 0 && (mslot[hit].bitmap & rank_bit) != 0) begin
       outcome = `KAY_RSN_DUPLICATE;
       rule = 5;
@@ -788,7 +919,7 @@ module tb_tracker #(
     end else if (g.status == `KAY_GSTAT_DRAINING) begin
       outcome = `KAY_RSN_DRAINING;
       rule = 8;
-    end else if (g.slots >= d.quota || model_free_slots() == 0 || !in_window) begin
+    end else if (beyond_quota || model_free_slots() == 0 || !in_window) begin
       outcome = `KAY_RSN_BUSY;
       rule = 9;
       if (!in_window) coverage[CP_BUSY_WINDOW]++;
@@ -797,8 +928,9 @@ module tb_tracker #(
     end else begin
       outcome = `KAY_RSN_ACCEPTED;
       rule = 10;
+      if (g.slots >= d.quota) coverage[CP_BEYOND_QUOTA]++;
     end
-    coverage[CP_RULE+rule]++;
+    if (rule <= 10) coverage[CP_RULE+rule]++;
     decisions++;
 
     if (d.expect_outcome != ANY && d.expect_outcome != outcome) begin
@@ -860,9 +992,54 @@ module tb_tracker #(
            ),
            rule
            ));
+    if (dec_opcode != d.opcode || dec_wire_group != d.wire_group || dec_epoch != d.epoch ||
+        dec_ecc_flag != d.ecc_flag)
+      fail($sformatf(
+           "group %0d chunk %0d: decision opcode %0d wire group %0d epoch %0d ecc %0d, expected %0d %0d %0d %0d",
+           d.group,
+           d.chunk,
+           dec_opcode,
+           dec_wire_group,
+           dec_epoch,
+           dec_ecc_flag,
+           d.opcode,
+           d.wire_group,
+           d.epoch,
+           d.ecc_flag
+           ));
+    if (last_result_slot >= 0 && hit == last_result_slot && is_result && e.cycle == last_result_cycle + 1)
+      coverage[CP_RESULT_AFTER_ACCEPT]++;
+    if (hit >= 0 && phase_first_slot == hit && e.cycle == phase_first_cycle)
+      coverage[CP_PHASE_FIRST_CYCLE]++;
+    foreach (phase_log[i]) begin
+      if (hit >= 0 && phase_log[i].slot == hit && phase_log[i].cycle == e.cycle + 2 &&
+          phase_log[i].alloc == mslot[hit].alloc)
+        coverage[CP_PHASE_LAST_MISS]++;
+    end
 
     // State update
-    if (rule == 7) begin
+    if (rule == 11 || rule == 14 || rule == 16 || rule == 18) begin
+      slot = hit;
+      alloc_number = mslot[hit].alloc;
+      if (dec_slot != slot || dec_alloc != alloc_number)
+        fail($sformatf(
+             "%s of opcode %0d names slot %0d allocation %0d, expected %0d %0d",
+             outcome_name(
+                 outcome
+             ),
+             d.opcode,
+             dec_slot,
+             dec_alloc,
+             slot,
+             alloc_number
+             ));
+      if (rule == 11) begin
+        mslot[hit].state  = ST_HOLDING;
+        model_wrote_slot  = hit;
+        last_result_slot  = hit;
+        last_result_cycle = e.cycle;
+      end
+    end else if (rule == 7) begin
       slot = hit;
       alloc_number = mslot[hit].alloc;
       mslot[hit].bitmap |= rank_bit;
@@ -898,6 +1075,10 @@ module tb_tracker #(
           alloc_timeout != d.timeout || alloc_out_fmt != d.out_fmt ||
           alloc_out_scale != d.out_scale || alloc_sat_policy != d.sat_policy)
         fail($sformatf("allocation fields of group %0d chunk %0d differ", d.group, d.chunk));
+      if (alloc_role != d.role || alloc_children != d.children[MAX_MEMBERS-1:0] ||
+          alloc_ptimeout != d.ptimeout || alloc_retry_limit != d.retry_limit ||
+          alloc_retry_delay != d.retry_delay)
+        fail($sformatf("tree allocation fields of group %0d chunk %0d differ", d.group, d.chunk));
       if (d.job >= 0 && jobs[d.job].attempts > 1) coverage[CP_RETRY_ALLOC]++;
     end else if (hit >= 0) begin
       slot = hit;
@@ -919,6 +1100,7 @@ module tb_tracker #(
         fail("last-member event names another slot");
       if (exp_full) coverage[CP_RULE+0]++;
       accept_packet(e.port, slot, alloc_number, d);
+      model_wrote_slot = slot;
     end
 
     // Member reaction
@@ -958,7 +1140,11 @@ module tb_tracker #(
   function automatic void model_abort(input event_t e);
     int s = e.slot;
     if (s < SLOTS && mslot[s].in_use && mslot[s].alloc == e.alloc &&
-        (mslot[s].state == ST_ACCEPTING || (e.force_abort && mslot[s].state == ST_FULL))) begin
+        (mslot[s].state == ST_ACCEPTING || (e.force_abort && (mslot[s].state == ST_FULL ||
+                                                               mslot[s].state == ST_WAITING ||
+                                                               mslot[s].state == ST_HOLDING)))) begin
+      if (mslot[s].state == ST_WAITING || mslot[s].state == ST_HOLDING) coverage[CP_FORCED_TREE]++;
+      model_wrote_slot = s;
       mslot[s].cam = 0;
       mslot[s].state = ST_ABORTING;
       exp_abort = 1;
@@ -976,6 +1162,7 @@ module tb_tracker #(
     bit [7:0] group;
     if (s < SLOTS && mslot[s].in_use && mslot[s].alloc == e.alloc) begin
       group = mslot[s].group;
+      model_wrote_slot = s;
       mslot[s].in_use = 0;
       mslot[s].cam = 0;
       mgroup[group].slots--;
@@ -992,6 +1179,21 @@ module tb_tracker #(
     end
   endfunction
 
+  function automatic void model_phase(input phase_t ph);
+    int s = ph.slot;
+    if (s == model_wrote_slot) begin
+      coverage[CP_PHASE_MET]++;
+    end else if (mslot[s].in_use && mslot[s].alloc == ph.alloc &&
+                 mslot[s].state != ST_ACCEPTING && mslot[s].state != ST_ABORTING) begin
+      mslot[s].state = ph.state;
+      coverage[CP_PHASE_APPLIED]++;
+      phase_first_slot  = s;
+      phase_first_cycle = ph.cycle - 1;
+    end else begin
+      coverage[CP_PHASE_STALE]++;
+    end
+  endfunction
+
   // Take the event decided in this cycle and compare every tracker output
   task automatic model_step();
     event_t e;
@@ -1003,6 +1205,7 @@ module tb_tracker #(
     exp_ctl_done = 0;
     exp_freed = 0;
     exp_group = 0;
+    model_wrote_slot = -1;
     if (event_log.size() != 0 && event_log[0].cycle == cycle - LATENCY) begin
       e = event_log.pop_front();
       have = 1;
@@ -1020,6 +1223,13 @@ module tb_tracker #(
         EV_ABORT: model_abort(e);
         default:  model_free(e);
       endcase
+    end
+
+    // A phase event seen by the tracker in cycle t is written after the
+    // event taken in cycle t - 2, and every later event sees it
+    while (phase_log.size() != 0 && phase_log[0].cycle <= cycle - 2) begin
+      phase_t ph = phase_log.pop_front();
+      model_phase(ph);
     end
 
     if (dec_valid != exp_dec) fail($sformatf("dec_valid %0d, expected %0d", dec_valid, exp_dec));
@@ -1098,7 +1308,9 @@ module tb_tracker #(
     end
     track[s].aborted = 1;
     track[s].abort_cycle = cycle;
-    if (track[s].full) begin
+    if (track[s].forced) begin
+      // Forced tree abort injected by the testbench
+    end else if (track[s].full) begin
       if (!(track[s].poisoned && track[s].rows_done == track[s].rows_need))
         fail($sformatf("slot %0d aborted after its last member without poison", s));
       coverage[CP_POISON_ABORT]++;
@@ -1440,6 +1652,15 @@ module tb_tracker #(
         handshakes++;
       end
       if (handshakes > 1) fail($sformatf("%0d tracker events in one cycle", handshakes));
+      if (phase_valid) begin
+        phase_t ph;
+        ph.due   = cycle;
+        ph.cycle = cycle;
+        ph.slot  = phase_slot;
+        ph.alloc = phase_alloc;
+        ph.state = (phase_state == `KAY_PHASE_RETAINED) ? ST_RETAINED : ST_WAITING;
+        phase_log.push_back(ph);
+      end
       // An abort request spends its first cycle taking its snapshot
       if (handshakes == 0 && (|desc_valid || ctl_valid || free_valid ||
                               (abreq_valid && abreq_held)))
@@ -1462,8 +1683,10 @@ module tb_tracker #(
       if (alloc_valid) track_allocation();
       if (full_valid && track[full_slot].live && track[full_slot].alloc == full_alloc)
         track[full_slot].full = 1;
+      if (full_valid && tree_random && mslot[full_slot].in_use) tree_react(full_slot);
       if (abort_valid) check_abort_event();
-      if (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && track[dec_slot].alloc == dec_alloc)
+      if (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode == `KAY_OP_CONTRIB &&
+          track[dec_slot].alloc == dec_alloc)
         track[dec_slot].lanes++;
       if (rep_valid && rep_ready) check_replication();
 
@@ -1532,7 +1755,7 @@ module tb_tracker #(
           go = 1;
         end else begin
           go = !port_busy[p] && port_queue[p].size() != 0 &&
-              (stress_mode || random_below(100) < 70);
+              (stress_mode || eager || random_below(100) < 70);
         end
         if (port_busy[p] || go) begin
           d = port_queue[p][0];
@@ -1551,6 +1774,15 @@ module tb_tracker #(
           desc_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W] <= d.out_scale;
           desc_sat_policy[p] <= d.sat_policy;
           desc_credited[p] <= d.credited;
+          desc_wire_group[p*`KAY_GROUP_W+:`KAY_GROUP_W] <= d.wire_group;
+          desc_epoch[p*`KAY_EPOCH_W+:`KAY_EPOCH_W] <= d.epoch;
+          desc_child[p] <= d.child;
+          desc_ecc_flag[p] <= d.ecc_flag;
+          desc_role[p*2+:2] <= d.role;
+          desc_children[p*MAX_MEMBERS+:MAX_MEMBERS] <= d.children[MAX_MEMBERS-1:0];
+          desc_ptimeout[p*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W] <= d.ptimeout;
+          desc_retry_limit[p*`KAY_RETRY_W+:`KAY_RETRY_W] <= d.retry_limit;
+          desc_retry_delay[p*`KAY_DELAY_W+:`KAY_DELAY_W] <= d.retry_delay;
         end else begin
           desc_valid[p] <= 1'b0;
         end
@@ -1603,9 +1835,39 @@ module tb_tracker #(
       end
       rep_ready <= (random_below(100) < rep_ready_percent);
 
-      // Stale abort requests, only between requests of the completion unit
+      // Phase events, one per cycle
+      begin
+        int pick = -1;
+        for (int i = 0; i < phase_queue.size(); i++) begin
+          if (phase_queue[i].due <= cycle) begin
+            pick = i;
+            break;
+          end
+        end
+        if (pick >= 0) begin
+          phase_valid <= 1'b1;
+          phase_slot <= phase_queue[pick].slot[`KAY_SLOT_W-1:0];
+          phase_alloc <= phase_queue[pick].alloc;
+          phase_state <= (phase_queue[pick].state == ST_RETAINED) ?
+              `KAY_PHASE_RETAINED : `KAY_PHASE_WAITING;
+          phase_queue.delete(pick);
+        end else begin
+          phase_valid <= 1'b0;
+        end
+      end
+
+      // Forced aborts first, then stale abort requests, only between requests
+      // of the completion unit
       if (inj_valid && abreq_ready) begin
         inj_valid <= 1'b0;
+      end else if (!inj_valid && !cmp_abreq_valid && !u_completion.abort_load &&
+                   forced_queue.size() != 0) begin
+        phase_t f = forced_queue.pop_front();
+        inj_valid <= 1'b1;
+        inj_slot  <= f.slot[`KAY_SLOT_W-1:0];
+        inj_alloc <= f.alloc;
+        inj_force <= 1'b1;
+        if (track[f.slot].live && track[f.slot].alloc == f.alloc) track[f.slot].forced = 1;
       end else if (!inj_valid && !cmp_abreq_valid && !u_completion.abort_load && !armed &&
                    random_below(
               100
@@ -1637,6 +1899,7 @@ module tb_tracker #(
 
   function automatic bit quiet();
     if (pending_sends.size() != 0 || event_log.size() != 0 || ctl_queue.size() != 0) return 0;
+    if (phase_queue.size() != 0 || phase_log.size() != 0 || forced_queue.size() != 0) return 0;
     for (int p = 0; p < PORTS; p++) begin
       if (port_queue[p].size() != 0 || port_busy[p]) return 0;
     end
@@ -1687,9 +1950,87 @@ module tb_tracker #(
     host[group].out_fmt = 2'(random_below(4));
     host[group].out_scale = 7'(random_below(128));
     host[group].sat_policy = random_below(2);
+    host[group].role = `KAY_ROLE_ROOT;
+    host[group].children = '0;
     ctl_request(`KAY_CTL_LOAD, group, base);
     while (ctl_done_count[group] == previous) step(1);
   endtask
+
+  // The tracker takes the tree fields from each descriptor, so they are set
+  // in the host view only
+  task automatic load_tree_group(input int group, input bit [63:0] members, input bit [15:0] base,
+                                 input int quota, input bit [1:0] role, input bit [63:0] children);
+    load_group(group, members, base, quota, 100000);
+    host[group].role = role;
+    host[group].children = children;
+    host[group].epoch = 8'(random_below(256));
+    host[group].uplink = 8'(random_below(256));
+    host[group].ptimeout = 24'(1 + random_below(5000));
+    host[group].retry_limit = 4'(1 + random_below(15));
+    host[group].retry_delay = 16'(random_below(65536));
+  endtask
+
+  function automatic void queue_phase(input int slot, input bit [3:0] alloc, input int state,
+                                      input int delay);
+    phase_t ph;
+    ph.due   = cycle + delay;
+    ph.cycle = 0;
+    ph.slot  = slot;
+    ph.alloc = alloc;
+    ph.state = state;
+    phase_queue.push_back(ph);
+  endfunction
+
+  function automatic void queue_forced_abort(input int slot, input bit [3:0] alloc);
+    phase_t f;
+    f.due   = cycle;
+    f.cycle = 0;
+    f.slot  = slot;
+    f.alloc = alloc;
+    f.state = 0;
+    forced_queue.push_back(f);
+  endfunction
+
+  // Phases and tree packets for a chunk that became full in the random mix
+  function automatic void tree_react(input int s);
+    bit [7:0] g = mslot[s].group;
+    bit [15:0] c = mslot[s].chunk;
+    bit [3:0] a = mslot[s].alloc;
+    int first = 1 + random_below(20);
+    int span = 120;
+    desc_t d;
+    if (host[g].role == `KAY_ROLE_ROOT && host[g].children == 0) return;
+    if (host[g].role != `KAY_ROLE_ROOT) begin
+      queue_phase(s, a, ST_WAITING, first);
+      if (host[g].children != 0) queue_phase(s, a, ST_RETAINED, first + 5 + random_below(60));
+    end else begin
+      queue_phase(s, a, ST_RETAINED, first);
+    end
+    if (random_below(4) == 0)
+      queue_phase(random_below(SLOTS), a - 4'd1, random_below(2) ? ST_WAITING : ST_RETAINED,
+                  random_below(span));
+    for (int i = 0; i < 1 + random_below(3); i++) begin
+      d = tree_desc(g, c, `KAY_OP_RESULT, 0, mslot[s].count);
+      d.ecc_flag = (random_below(4) == 0);
+      tree_send(d, random_below(PORTS), random_below(span), ANY);
+    end
+    for (int i = 0; i < random_below(3); i++) begin
+      d = tree_desc(g, c, 4'(`KAY_OP_NACK_BUSY + random_below(3)), 0, 0);
+      tree_send(d, random_below(PORTS), random_below(span), ANY);
+    end
+    for (int r = 0; r < MAX_MEMBERS; r++) begin
+      if (!host[g].children[r]) continue;
+      if (random_below(2) == 0)
+        tree_send(tree_desc(g, c, `KAY_OP_ACK, r, 0), member_port(g, r), random_below(span), ANY);
+      if (random_below(2) == 0)
+        tree_send(tree_desc(g, c, `KAY_OP_CONTRIB, r, mslot[s].count), member_port(g, r),
+                  random_below(span), ANY);
+    end
+    // A member's late copy
+    if (random_below(3) == 0)
+      tree_send(tree_desc(g, c, `KAY_OP_CONTRIB, 0, mslot[s].count), member_port(g, 0),
+                random_below(span), ANY);
+  endfunction
 
   task automatic teardown_group(input int group);
     int previous = ctl_done_count[group];
@@ -2071,6 +2412,263 @@ module tb_tracker #(
     wait_idle("stress", 20000);
   endtask
 
+  // Holds a job's packets in the lanes, so that completion keeps the slot
+  // full while the tree rows are tried on it
+  task automatic tree_hold_chunk(input int group, input bit [15:0] chunk, input int count,
+                                 output int job, output int slot, output bit [3:0] alloc);
+    job = new_job(group, chunk, count);
+    jobs[job].lane_hold = 1;
+    job_send_all(job);
+    wait_quiet("tree fill");
+    slot  = model_find(8'(group), chunk);
+    alloc = (slot >= 0) ? mslot[slot].alloc : 4'd0;
+    if (slot < 0 || mslot[slot].state != ST_FULL)
+      fail($sformatf("tree: group %0d chunk %0d not full", group, chunk));
+  endtask
+
+  task automatic tree_release(input int job, input string name);
+    jobs[job].lane_hold = 0;
+    wait_job(job, name, 4000);
+    wait_idle(name, 4000);
+  endtask
+
+  // Every tree row on leaf, intermediate and root groups
+  task automatic scenario_tree();
+    int leaf = 30;
+    int inter = 31;
+    int root = 32;
+    int job;
+    int s;
+    bit [3:0] a;
+    int parent_port = 0;
+    int other_port = PORTS - 1;
+    int count = 2 * LANES;
+    int members = (MAX_MEMBERS < 4) ? MAX_MEMBERS : 4;
+    bit [63:0] child = 64'd1 << (members - 1);
+    desc_t d;
+
+    load_tree_group(leaf, first_ranks(3), 16'd200, 4, `KAY_ROLE_LEAF, '0);
+    load_tree_group(inter, first_ranks(members), 16'd10, 4, `KAY_ROLE_INTER, child);
+    load_tree_group(root, first_ranks(members), 16'd500, 4, `KAY_ROLE_ROOT, child);
+
+    // Leaf: full, then a stale phase, then waiting
+    tree_hold_chunk(leaf, 16'd200, count, job, s, a);
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_RESULT, 0, count), parent_port, 0,
+              `KAY_RSN_PROTOCOL);
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_NACK_BUSY, 0, 0), parent_port, 1, `KAY_RSN_LATE);
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_ACK, 0, 0), parent_port, 2, `KAY_RSN_LATE);
+    queue_phase(s, a - 4'd1, ST_WAITING, 0);
+    wait_quiet("tree full");
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_NACK_ABORT, 0, 0), parent_port, 0, `KAY_RSN_LATE);
+    wait_quiet("tree stale phase");
+    queue_phase(s, a, ST_WAITING, 0);
+    wait_quiet("tree waiting");
+    send(make_desc(leaf, 16'd200, 1, count), `KAY_RSN_LATE);
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_NACK_BUSY, 0, 0), parent_port, 0,
+              `KAY_RSN_PARENT_NACK);
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_NACK_ABORT, 0, 0), parent_port, 1,
+              `KAY_RSN_PARENT_NACK);
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_NACK_DRAIN, 0, 0), parent_port, 2,
+              `KAY_RSN_PARENT_NACK);
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_ACK, 0, 0), parent_port, 3, `KAY_RSN_LATE);
+    wait_quiet("tree parent NACKs");
+
+    // The result is taken once; a copy one cycle behind it is acknowledged again
+    d = tree_desc(leaf, 16'd200, `KAY_OP_RESULT, 0, count);
+    d.ecc_flag = 1'b1;
+    eager = 1;
+    tree_send(d, parent_port, 0, `KAY_RSN_ACCEPTED);
+    d.ecc_flag = 1'b0;
+    tree_send(d, parent_port, 0, `KAY_RSN_REACK);
+    wait_quiet("tree result");
+    eager = 0;
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_NACK_DRAIN, 0, 0), parent_port, 0, `KAY_RSN_LATE);
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_ACK, 0, 0), parent_port, 0, `KAY_RSN_LATE);
+    send(make_desc(leaf, 16'd200, 2, count), `KAY_RSN_LATE);
+    tree_send(tree_desc(leaf, 16'd203, `KAY_OP_RESULT, 0, count), parent_port, 0, `KAY_RSN_REACK);
+    tree_send(tree_desc(leaf, 16'd199, `KAY_OP_RESULT, 0, count), parent_port, 1, `KAY_RSN_REACK);
+    tree_send(tree_desc(leaf, 16'd203, `KAY_OP_NACK_BUSY, 0, 0), parent_port, 2, `KAY_RSN_LATE);
+    wait_quiet("tree holding");
+    tree_release(job, "tree leaf");
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_RESULT, 0, count), parent_port, 0, `KAY_RSN_REACK);
+    tree_send(tree_desc(leaf, 16'd200, `KAY_OP_NACK_BUSY, 0, 0), parent_port, 1, `KAY_RSN_LATE);
+    wait_quiet("tree leaf done");
+
+    // A result taken one cycle before the phase is seen already sees it; one
+    // taken two cycles before does not
+    eager = 1;
+    tree_hold_chunk(leaf, 16'd201, count, job, s, a);
+    tree_send(tree_desc(leaf, 16'd201, `KAY_OP_RESULT, 0, count), parent_port, 0,
+              `KAY_RSN_ACCEPTED);
+    queue_phase(s, a, ST_WAITING, 1);
+    wait_quiet("tree phase race");
+    tree_release(job, "tree phase race");
+    tree_hold_chunk(leaf, 16'd202, count, job, s, a);
+    tree_send(tree_desc(leaf, 16'd202, `KAY_OP_RESULT, 0, count), parent_port, 0, ANY);
+    queue_phase(s, a, ST_WAITING, 2);
+    wait_quiet("tree phase race late");
+    tree_send(tree_desc(leaf, 16'd202, `KAY_OP_RESULT, 0, count), parent_port, 0, ANY);
+    wait_quiet("tree phase race late result");
+    eager = 0;
+    tree_release(job, "tree phase race late");
+
+    // Forced aborts of a waiting and of a holding slot; the members resend
+    tree_hold_chunk(leaf, 16'd204, count, job, s, a);
+    queue_phase(s, a, ST_WAITING, 0);
+    wait_quiet("tree abort waiting");
+    queue_forced_abort(s, a);
+    wait_quiet("tree abort");
+    jobs[job].lane_hold = 0;
+    wait_job(job, "tree abort waiting", 6000);
+    wait_idle("tree abort waiting", 4000);
+    if (jobs[job].aborts != 1) fail("tree: forced abort of a waiting slot not applied");
+
+    tree_hold_chunk(leaf, 16'd205, count, job, s, a);
+    queue_forced_abort(s, a - 4'd1);
+    queue_phase(s, a, ST_WAITING, 0);
+    wait_quiet("tree stale abort");
+    tree_send(tree_desc(leaf, 16'd205, `KAY_OP_RESULT, 0, count), parent_port, 0,
+              `KAY_RSN_ACCEPTED);
+    wait_quiet("tree abort holding result");
+    queue_forced_abort(s, a);
+    wait_quiet("tree abort holding");
+    tree_send(tree_desc(leaf, 16'd205, `KAY_OP_RESULT, 0, count), parent_port, 0, ANY);
+    jobs[job].lane_hold = 0;
+    wait_job(job, "tree abort holding", 6000);
+    wait_idle("tree abort holding", 4000);
+
+    // Intermediate: waiting, holding, then retained until the children answer
+    tree_hold_chunk(inter, 16'd10, LANES, job, s, a);
+    queue_phase(s, a, ST_WAITING, 0);
+    wait_quiet("inter waiting");
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_RESULT, 0, LANES), parent_port, 0,
+              `KAY_RSN_ACCEPTED);
+    wait_quiet("inter holding");
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_ACK, members - 1, 0), other_port, 0, `KAY_RSN_LATE);
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_CONTRIB, members - 1, LANES), other_port, 1,
+              `KAY_RSN_LATE);
+    wait_quiet("inter holding rows");
+    queue_phase(s, a, ST_RETAINED, 0);
+    wait_quiet("inter retained");
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_CONTRIB, members - 1, LANES), other_port, 0,
+              `KAY_RSN_REPLAY);
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_ACK, members - 1, 0), other_port, 1,
+              `KAY_RSN_ACCEPTED);
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_ACK, members - 1, 0), parent_port, 1,
+              `KAY_RSN_ACCEPTED);
+    send(make_desc(inter, 16'd10, 0, LANES), `KAY_RSN_LATE);
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_RESULT, 0, LANES), parent_port, 2, `KAY_RSN_REACK);
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_NACK_ABORT, 0, 0), parent_port, 3, `KAY_RSN_LATE);
+    wait_quiet("inter replay");
+    queue_forced_abort(s, a);
+    wait_quiet("inter retained kept");
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_ACK, members - 1, 0), other_port, 0,
+              `KAY_RSN_ACCEPTED);
+    wait_quiet("inter retained checked");
+    tree_release(job, "tree inter");
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_ACK, members - 1, 0), other_port, 0, `KAY_RSN_LATE);
+    tree_send(tree_desc(inter, 16'd10, `KAY_OP_CONTRIB, members - 1, LANES), other_port, 1,
+              `KAY_RSN_LATE);
+    wait_quiet("inter done");
+
+    // Root with children: retained from full; results and NACKs are protocol
+    tree_hold_chunk(root, 16'd500, LANES, job, s, a);
+    tree_send(tree_desc(root, 16'd500, `KAY_OP_RESULT, 0, LANES), parent_port, 0,
+              `KAY_RSN_PROTOCOL);
+    tree_send(tree_desc(root, 16'd500, `KAY_OP_NACK_BUSY, 0, 0), parent_port, 1, `KAY_RSN_PROTOCOL);
+    tree_send(tree_desc(root, 16'd500, `KAY_OP_CONTRIB, members - 1, LANES), other_port, 2,
+              `KAY_RSN_LATE);
+    wait_quiet("root full");
+    queue_phase(s, a, ST_RETAINED, 0);
+    wait_quiet("root retained");
+    tree_send(tree_desc(root, 16'd500, `KAY_OP_CONTRIB, members - 1, LANES), other_port, 0,
+              `KAY_RSN_REPLAY);
+    tree_send(tree_desc(root, 16'd500, `KAY_OP_ACK, members - 1, 0), other_port, 1,
+              `KAY_RSN_ACCEPTED);
+    send(make_desc(root, 16'd500, 0, LANES), `KAY_RSN_LATE);
+    wait_quiet("root replay");
+    tree_release(job, "tree root");
+  endtask
+
+  // The window's base chunk of a tree group may go beyond the quota
+  task automatic scenario_tree_quota();
+    int leaf = 33;
+    int flat = 34;
+    int root = 35;
+    bit [63:0] child = 64'd1 << 1;
+
+    load_tree_group(leaf, first_ranks(2), 16'd50, 1, `KAY_ROLE_LEAF, '0);
+    load_group(flat, first_ranks(2), 16'd50, 1, 100000);
+    load_tree_group(root, first_ranks(2), 16'd50, 1, `KAY_ROLE_ROOT, child);
+    send(make_desc(leaf, 16'd51, 0, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(flat, 16'd51, 0, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(root, 16'd51, 0, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("quota first");
+    send(make_desc(leaf, 16'd52, 0, LANES), `KAY_RSN_BUSY);
+    send(make_desc(flat, 16'd50, 0, LANES), `KAY_RSN_BUSY);
+    send(make_desc(leaf, 16'd50, 0, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(root, 16'd50, 0, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("quota base");
+    send(make_desc(leaf, 16'd53, 0, LANES), `KAY_RSN_BUSY);
+    send(make_desc(root, 16'd52, 0, LANES), `KAY_RSN_BUSY);
+    wait_quiet("quota after base");
+
+    // Finish; the base then moves past both chunks
+    send(make_desc(leaf, 16'd51, 1, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(flat, 16'd51, 1, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(root, 16'd51, 1, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(leaf, 16'd50, 1, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(root, 16'd50, 1, LANES), `KAY_RSN_ACCEPTED);
+    wait_idle("quota", 6000);
+    send(make_desc(leaf, 16'd50, 0, LANES), `KAY_RSN_LATE);
+    send(make_desc(leaf, 16'd51, 0, LANES), `KAY_RSN_LATE);
+    wait_quiet("quota done");
+  endtask
+
+  // Random tree events against the model, on every kind of tree group
+  task automatic scenario_tree_random(input int rounds);
+    int groups[4] = '{40, 41, 42, 43};
+    int next_chunk[256];
+    int started = 0;
+    int limit = 200000;
+    int members = (MAX_MEMBERS < 4) ? MAX_MEMBERS : 4;
+    tree_random = 1;
+    free_delay_max = 120;
+    for (int p = 0; p < PORTS; p++) lane_stall[p] = 40;
+    load_tree_group(40, first_ranks(3), 16'd100, 3, `KAY_ROLE_LEAF, '0);
+    load_tree_group(41, first_ranks(members), 16'd200, 2, `KAY_ROLE_INTER, 64'd3 << (members - 2));
+    load_tree_group(42, first_ranks(3), 16'd300, 2, `KAY_ROLE_ROOT, 64'd1);
+    load_tree_group(43, first_ranks(2), 16'd400, 1, `KAY_ROLE_LEAF, '0);
+    for (int i = 0; i < 4; i++) next_chunk[groups[i]] = 100 * (i + 1);
+    while (started < rounds && limit > 0) begin
+      int active = 0;
+      foreach (jobs[j]) active += (jobs[j].state == JOB_ACTIVE);
+      if (active < SLOTS / 2 + 2 && random_below(8) == 0) begin
+        int g = groups[random_below(4)];
+        int job = new_job(g, 16'(next_chunk[g]), 1 + random_below(3 * LANES));
+        next_chunk[g]++;
+        jobs[job].skew = 20;
+        job_send_all(job);
+        started++;
+      end
+      step(1);
+      limit--;
+    end
+    limit = 100000;
+    while (limit > 0) begin
+      int active = 0;
+      foreach (jobs[j]) active += (jobs[j].state == JOB_ACTIVE);
+      if (active == 0) break;
+      step(1);
+      limit--;
+    end
+    if (limit == 0) fail("tree random: jobs did not finish");
+    wait_idle("tree random", 20000);
+    tree_random = 0;
+    free_delay_max = 20;
+    for (int p = 0; p < PORTS; p++) lane_stall[p] = 0;
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -2113,6 +2711,9 @@ module tb_tracker #(
     scenario_poison();
     scenario_stale();
     scenario_stress(rounds);
+    scenario_tree();
+    scenario_tree_quota();
+    scenario_tree_random(rounds / 4);
     step(20);
 
     // Every planned case must have happened
@@ -2145,6 +2746,24 @@ module tb_tracker #(
     check_covered(CP_STRESS_TIMEOUT, "timeouts under full descriptor load");
     check_covered(CP_ONE_MEMBER, "full at allocation");
     check_covered(CP_SATURATED, "saturated flag");
+    check_covered(CP_ROOT_PROTOCOL, "result or NACK for a root group");
+    check_covered(CP_RESULT_ACCEPT, "result accepted into a waiting slot");
+    check_covered(CP_REACK_HELD, "result on a holding or retained slot");
+    check_covered(CP_REACK_MISS, "result that misses");
+    check_covered(CP_RESULT_PROTOCOL, "result on a full slot");
+    check_covered(CP_PARENT_NACK, "parent NACK on a waiting slot");
+    check_covered(CP_NACK_LATE, "parent NACK on another slot");
+    check_covered(CP_ACK_ACCEPT, "acknowledgement on a retained slot");
+    check_covered(CP_ACK_LATE, "acknowledgement on another slot");
+    check_covered(CP_REPLAY, "child contribution on a retained slot");
+    check_covered(CP_TREE_RETAINED_LATE, "member contribution on a retained slot");
+    check_covered(CP_BEYOND_QUOTA, "base chunk beyond the quota");
+    check_covered(CP_PHASE_APPLIED, "phase applied");
+    check_covered(CP_PHASE_STALE, "stale phase ignored");
+    check_covered(CP_FORCED_TREE, "forced abort of a waiting or holding slot");
+    check_covered(CP_RESULT_AFTER_ACCEPT, "result one cycle after an accepted result");
+    check_covered(CP_PHASE_FIRST_CYCLE, "decision in the first cycle a phase is seen");
+    check_covered(CP_PHASE_LAST_MISS, "decision in the last cycle before a phase is seen");
 
     $display("decisions %0d, rows %0d..%0d taken %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              decisions, 1, 10, coverage[1], coverage[2], coverage[3], coverage[4], coverage[5],
