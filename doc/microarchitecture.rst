@@ -167,7 +167,7 @@ The ports of ``kay_chunk_tracker #(PORTS, SLOTS, MAX_MEMBERS)`` are listed in th
 ======================  =====  ====================  ============================================
 Signal                  Dir    Width                 Meaning
 ======================  =====  ====================  ============================================
-``desc_*``              in     PORTS x field         Descriptors, fields as in 4.1
+``desc_*``              in     PORTS x field         Descriptors, fields as in 4.1 and 10.2
 ``desc_valid``          in     PORTS
 ``desc_ready``          out    PORTS
 ``ctl_valid``           in     1                     Load or teardown from the group table
@@ -190,6 +190,10 @@ Signal                  Dir    Width                 Meaning
 ``free_slot``           in     KAY_SLOT_W
 ``free_alloc``          in     KAY_ALLOC_W
 ``free_completed``      in     1                     Chunk completed, set its done bit
+``phase_valid``         in     1                     Slot phase from completion (10.3)
+``phase_slot``          in     KAY_SLOT_W
+``phase_alloc``         in     KAY_ALLOC_W
+``phase_state``         in     2                     ``KAY_PHASE_WAITING`` or ``KAY_PHASE_RETAINED``
 ``dec_valid``           out    1                     Decision
 ``dec_port``            out    KAY_PORT_W
 ``dec_outcome``         out    KAY_REASON_W          ``KAY_RSN_*``
@@ -199,6 +203,10 @@ Signal                  Dir    Width                 Meaning
 ``dec_chunk``           out    KAY_CHUNK_W
 ``dec_rank``            out    KAY_RANK_W
 ``dec_credited``        out    1                     The descriptor held a NACK credit
+``dec_opcode``          out    4                     Opcode of the descriptor
+``dec_wire_group``      out    KAY_GROUP_W           Group field as received
+``dec_epoch``           out    KAY_EPOCH_W
+``dec_ecc_flag``        out    1                     Result with the ecc_error flag
 ``alloc_valid``         out    1                     Slot allocated
 ``alloc_slot``          out    KAY_SLOT_W
 ``alloc_alloc``         out    KAY_ALLOC_W           New allocation number
@@ -209,6 +217,11 @@ Signal                  Dir    Width                 Meaning
 ``alloc_out_fmt``       out    2
 ``alloc_out_scale``     out    KAY_SCALE_W
 ``alloc_sat_policy``    out    1
+``alloc_role``          out    2
+``alloc_children``      out    MAX_MEMBERS
+``alloc_ptimeout``      out    KAY_TIMEOUT_W
+``alloc_retry_limit``   out    KAY_RETRY_W
+``alloc_retry_delay``   out    KAY_DELAY_W
 ``full_valid``          out    1                     Last member accepted
 ``full_slot``           out    KAY_SLOT_W
 ``full_alloc``          out    KAY_ALLOC_W
@@ -219,6 +232,41 @@ Signal                  Dir    Width                 Meaning
 
 An alloc event is issued in the same cycle as the accepting decision or earlier.
 The banks and the completion unit apply it within two cycles, and no op of the slot reaches a bank earlier than four cycles after the decision.
+
+The tree fields of a descriptor are carried unchanged to the decision and allocation outputs, and the decision latency stays four cycles.
+The tree flag (role other than root, or a non-empty children bitmap) is formed for each port ahead of the grant.
+
+5.1.1 Slot states
+^^^^^^^^^^^^^^^^^
+
+Each slot record holds one of the states in the following table.
+
+============  ==================================================================
+State         Meaning
+============  ==================================================================
+accepting     Allocated, members still missing
+full          Last member accepted
+aborting      Abort applied, out of the CAM until the free
+waiting       Partial handed to the parent, set by a phase event
+holding       Parent's result accepted, set by the tracker's own decision
+retained      Result handed to the children, set by a phase event
+============  ==================================================================
+
+A phase event is registered and written in the following cycle.
+It is dropped when the slot is free, holds another allocation number, is accepting, or is being aborted.
+A decision that writes the same slot in that cycle takes precedence over the phase event, which only an abort or a free can do.
+A descriptor taken in the cycle before the phase event or later is decided with the new phase, so a decision output three or more cycles after ``phase_valid`` sees it.
+A forced abort request (``abreq_force``) takes a full, waiting or holding slot, and a retained slot is never aborted, because completion frees it.
+
+5.1.2 Tree decisions
+^^^^^^^^^^^^^^^^^^^^
+
+The tree rows of interface section 5.3 are decided as written, with the following additions.
+Results and NACKs for a root group are dropped as protocol, because a root has no parent, so a group without children decides exactly as before tree mode.
+Opcodes that are neither a result, a NACK nor an acknowledgement are decided as contributions.
+An accepted acknowledgement does not change the slot, because completion keeps the record of the children that have acknowledged.
+The count of a result is not compared with the slot's count.
+Every decision that hits a slot names it on ``dec_slot`` and ``dec_alloc``, which completion needs for outcomes 0, 12 and 14.
 
 5.2 Completion
 --------------
@@ -447,6 +495,7 @@ The tracker keeps a phase per slot: accepting, full, waiting, holding and retain
 Completion reports a phase change with ``phase_valid``, ``phase_slot``, ``phase_alloc`` and ``phase_state`` (``KAY_PHASE_WAITING`` or ``KAY_PHASE_RETAINED``), an event the tracker must take, ignored when the allocation number differs.
 Completion sends waiting in the cycle it hands the first partial request of the slot to the replicator, and retained in the cycle it hands a result request of a slot with children.
 The tracker moves a waiting slot to holding itself when it accepts the parent's result.
+It applies a phase event to every descriptor taken from the cycle before the event on (5.1.1).
 
 10.4 Completion
 ---------------
