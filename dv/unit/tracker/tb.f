@@ -6,6 +6,8 @@ rtl/kay_tracker_groups.v
 rtl/kay_tracker_decide.v
 rtl/kay_chunk_tracker.v
 rtl/kay_completion_timer.v
+rtl/kay_completion_request.v
+rtl/kay_completion_finish.v
 rtl/kay_completion.v
 dv/checkers/kay_chunk_tracker_checker.sv
 dv/checkers/kay_completion_checker.sv

@@ -157,11 +157,27 @@ module tb_tracker #(
   wire abreq_force = inj_valid ? inj_force : cmp_abreq_force;
   assign cmp_abreq_ready = abreq_ready && !inj_valid;
 
-  logic free_valid = 1'b0;
+  // Frees come from completion, with an injection point for stale and
+  // repeated frees
+  wire cmp_free_valid;
+  wire cmp_free_ready;
+  wire [`KAY_SLOT_W-1:0] cmp_free_slot;
+  wire [`KAY_ALLOC_W-1:0] cmp_free_alloc;
+  wire cmp_free_completed;
+  logic fin_valid = 1'b0;
+  logic [`KAY_SLOT_W-1:0] fin_slot = '0;
+  logic [`KAY_ALLOC_W-1:0] fin_alloc = '0;
+  logic fin_completed = 1'b0;
+  wire free_valid = fin_valid || cmp_free_valid;
   wire free_ready;
-  logic [`KAY_SLOT_W-1:0] free_slot = '0;
-  logic [`KAY_ALLOC_W-1:0] free_alloc = '0;
-  logic free_completed = 1'b0;
+  wire [`KAY_SLOT_W-1:0] free_slot = fin_valid ? fin_slot : cmp_free_slot;
+  wire [`KAY_ALLOC_W-1:0] free_alloc = fin_valid ? fin_alloc : cmp_free_alloc;
+  wire free_completed = fin_valid ? fin_completed : cmp_free_completed;
+  assign cmp_free_ready = free_ready && !fin_valid;
+
+  // Copies reported by the replicator model
+  logic copied_valid = 1'b0;
+  logic [`KAY_SLOT_W-1:0] copied_slot = '0;
 
   wire dec_valid;
   wire [`KAY_PORT_W-1:0] dec_port;
@@ -192,7 +208,7 @@ module tb_tracker #(
   wire [`KAY_RETRY_W-1:0] alloc_retry_limit;
   wire [`KAY_DELAY_W-1:0] alloc_retry_delay;
 
-  // Completion sees contributions only, so that it keeps flat-mode slots and
+  // Completion sees every slot as a flat one and contributions only, so that
   // the testbench stands in for its tree phases
   wire cmp_dec_valid = dec_valid && (dec_opcode == `KAY_OP_CONTRIB);
   wire full_valid;
@@ -217,7 +233,7 @@ module tb_tracker #(
   logic rep_ready = 1'b0;
   wire [`KAY_SLOT_W-1:0] rep_slot;
   wire [`KAY_ALLOC_W-1:0] rep_alloc;
-  wire rep_kind;
+  wire [`KAY_WORK_W-1:0] rep_kind;
   wire [`KAY_GROUP_W-1:0] rep_group;
   wire [`KAY_CHUNK_W-1:0] rep_chunk;
   wire [`KAY_COUNT_W-1:0] rep_count;
@@ -225,6 +241,19 @@ module tb_tracker #(
   wire [`KAY_SCALE_W-1:0] rep_out_scale;
   wire rep_sat_policy;
   wire [7:0] rep_flags;
+  wire [MAX_MEMBERS-1:0] rep_members;
+  wire cmp_phase_valid;
+  wire [`KAY_SLOT_W-1:0] cmp_phase_slot;
+  wire [`KAY_ALLOC_W-1:0] cmp_phase_alloc;
+  wire [1:0] cmp_phase_state;
+  wire gev_valid;
+  wire [`KAY_GROUP_W-1:0] gev_group;
+  wire [`KAY_CHUNK_W-1:0] gev_chunk;
+  wire gev_completed;
+  wire gev_aborted;
+  wire gev_saturated;
+  wire gev_ecc;
+  wire gev_tree_error;
 
   kay_chunk_tracker #(
       .PORTS      (PORTS),
@@ -318,59 +347,89 @@ module tb_tracker #(
   );
 
   kay_completion #(
-      .PORTS(PORTS),
-      .LANES(LANES),
-      .SLOTS(SLOTS)
+      .PORTS      (PORTS),
+      .LANES      (LANES),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MAX_MEMBERS)
   ) u_completion (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alloc_valid     (alloc_valid),
-      .alloc_slot      (alloc_slot),
-      .alloc_alloc     (alloc_alloc),
-      .alloc_group     (alloc_group),
-      .alloc_chunk     (alloc_chunk),
-      .alloc_count     (alloc_count),
-      .alloc_timeout   (alloc_timeout),
-      .alloc_out_fmt   (alloc_out_fmt),
-      .alloc_out_scale (alloc_out_scale),
-      .alloc_sat_policy(alloc_sat_policy),
-      .full_valid      (full_valid),
-      .full_slot       (full_slot),
-      .full_alloc      (full_alloc),
-      .abort_valid     (abort_valid),
-      .abort_slot      (abort_slot),
-      .abort_alloc     (abort_alloc),
-      .dec_valid       (cmp_dec_valid),
-      .dec_outcome     (dec_outcome),
-      .dec_slot        (dec_slot),
-      .dec_alloc       (dec_alloc),
-      .retire_valid    (retire_valid),
-      .retire_slot     (retire_slot),
-      .row_valid       (row_valid),
-      .row_slot        (row_slot),
-      .row_alloc       (row_alloc),
-      .row_index       (row_index),
-      .row_saturated   (row_saturated),
-      .poison_valid    (poison_valid),
-      .poison_slot     (poison_slot),
-      .poison_alloc    (poison_alloc),
-      .abreq_valid     (cmp_abreq_valid),
-      .abreq_ready     (cmp_abreq_ready),
-      .abreq_slot      (cmp_abreq_slot),
-      .abreq_alloc     (cmp_abreq_alloc),
-      .abreq_force     (cmp_abreq_force),
-      .rep_valid       (rep_valid),
-      .rep_ready       (rep_ready),
-      .rep_slot        (rep_slot),
-      .rep_alloc       (rep_alloc),
-      .rep_kind        (rep_kind),
-      .rep_group       (rep_group),
-      .rep_chunk       (rep_chunk),
-      .rep_count       (rep_count),
-      .rep_out_fmt     (rep_out_fmt),
-      .rep_out_scale   (rep_out_scale),
-      .rep_sat_policy  (rep_sat_policy),
-      .rep_flags       (rep_flags)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (alloc_valid),
+      .alloc_slot       (alloc_slot),
+      .alloc_alloc      (alloc_alloc),
+      .alloc_group      (alloc_group),
+      .alloc_chunk      (alloc_chunk),
+      .alloc_count      (alloc_count),
+      .alloc_timeout    (alloc_timeout),
+      .alloc_out_fmt    (alloc_out_fmt),
+      .alloc_out_scale  (alloc_out_scale),
+      .alloc_sat_policy (alloc_sat_policy),
+      .alloc_role       (`KAY_ROLE_ROOT),
+      .alloc_children   ({MAX_MEMBERS{1'b0}}),
+      .alloc_ptimeout   (alloc_ptimeout),
+      .alloc_retry_limit(alloc_retry_limit),
+      .alloc_retry_delay(alloc_retry_delay),
+      .full_valid       (full_valid),
+      .full_slot        (full_slot),
+      .full_alloc       (full_alloc),
+      .abort_valid      (abort_valid),
+      .abort_slot       (abort_slot),
+      .abort_alloc      (abort_alloc),
+      .dec_valid        (cmp_dec_valid),
+      .dec_outcome      (dec_outcome),
+      .dec_opcode       (dec_opcode),
+      .dec_slot         (dec_slot),
+      .dec_alloc        (dec_alloc),
+      .dec_rank         (dec_rank),
+      .dec_ecc_flag     (dec_ecc_flag),
+      .retire_valid     (retire_valid),
+      .retire_slot      (retire_slot),
+      .row_valid        (row_valid),
+      .row_slot         (row_slot),
+      .row_alloc        (row_alloc),
+      .row_index        (row_index),
+      .row_saturated    (row_saturated),
+      .poison_valid     (poison_valid),
+      .poison_slot      (poison_slot),
+      .poison_alloc     (poison_alloc),
+      .abreq_valid      (cmp_abreq_valid),
+      .abreq_ready      (cmp_abreq_ready),
+      .abreq_slot       (cmp_abreq_slot),
+      .abreq_alloc      (cmp_abreq_alloc),
+      .abreq_force      (cmp_abreq_force),
+      .rep_valid        (rep_valid),
+      .rep_ready        (rep_ready),
+      .rep_slot         (rep_slot),
+      .rep_alloc        (rep_alloc),
+      .rep_kind         (rep_kind),
+      .rep_group        (rep_group),
+      .rep_chunk        (rep_chunk),
+      .rep_count        (rep_count),
+      .rep_out_fmt      (rep_out_fmt),
+      .rep_out_scale    (rep_out_scale),
+      .rep_sat_policy   (rep_sat_policy),
+      .rep_flags        (rep_flags),
+      .rep_members      (rep_members),
+      .copied_valid     (copied_valid),
+      .copied_slot      (copied_slot),
+      .copied_ecc       (1'b0),
+      .phase_valid      (cmp_phase_valid),
+      .phase_slot       (cmp_phase_slot),
+      .phase_alloc      (cmp_phase_alloc),
+      .phase_state      (cmp_phase_state),
+      .free_valid       (cmp_free_valid),
+      .free_ready       (cmp_free_ready),
+      .free_slot        (cmp_free_slot),
+      .free_alloc       (cmp_free_alloc),
+      .free_completed   (cmp_free_completed),
+      .gev_valid        (gev_valid),
+      .gev_group        (gev_group),
+      .gev_chunk        (gev_chunk),
+      .gev_completed    (gev_completed),
+      .gev_aborted      (gev_aborted),
+      .gev_saturated    (gev_saturated),
+      .gev_ecc          (gev_ecc),
+      .gev_tree_error   (gev_tree_error)
   );
 
   // ==========================================================================
@@ -492,6 +551,7 @@ module tb_tracker #(
     int        abort_cycle;
     bit        poisoned;
     bit        forced;
+    bit        rep_result;
     bit [15:0] rows_need;
     bit [15:0] rows_done;
     bit        saturated;
@@ -586,8 +646,8 @@ module tb_tracker #(
   int bank_count[SLOTS][ROWS_MAX];
   bit [3:0] bank_alloc[SLOTS];
 
-  free_t free_queue[$];
-  bit free_busy = 0;
+  free_t copied_queue[$];
+  free_t stale_free_queue[$];
   int rep_ready_percent = 80;
   int free_delay_max = 20;
   int double_free_percent = 0;
@@ -1343,6 +1403,9 @@ module tb_tracker #(
       return;
     end
     track[s].replicated = 1;
+    track[s].rep_result = (rep_kind == `KAY_WORK_RESULT);
+    if (rep_kind != `KAY_WORK_RESULT && rep_kind != `KAY_WORK_ABORT)
+      fail($sformatf("slot %0d replicated with work kind %0d", s, rep_kind));
     if (rep_group != a.group || rep_chunk != a.chunk || rep_count != a.count ||
         rep_out_fmt != a.out_fmt || rep_out_scale != a.out_scale ||
         rep_sat_policy != a.sat_policy)
@@ -1372,18 +1435,14 @@ module tb_tracker #(
              "slot %0d replicated %0d cycles after its last retirement", s, cycle - a.last_retire));
     end
 
-    // Release the slot later and tell the members
+    // Every port takes its copy later, and completion frees the slot
     begin
       free_t f;
       f.due = cycle + 1 + random_below(free_delay_max);
       f.slot = s;
       f.alloc = rep_alloc;
       f.completed = (rep_kind == `KAY_WORK_RESULT);
-      free_queue.push_back(f);
-      if (random_below(100) < double_free_percent) begin
-        f.due += 2;
-        free_queue.push_back(f);
-      end
+      copied_queue.push_back(f);
     end
 
     key = {a.group, a.chunk};
@@ -1399,6 +1458,26 @@ module tb_tracker #(
         jobs[job].poison = 0;
         job_send_all(job);
       end
+    end
+  endfunction
+
+  // A free from completion names a replicated allocation, completed when its
+  // request was a result. Some are sent again later as stale frees.
+  function automatic void check_free();
+    int s = free_slot;
+    if (!track[s].live || track[s].alloc != free_alloc || !track[s].replicated) begin
+      fail($sformatf("free of slot %0d allocation %0d not expected", s, free_alloc));
+      return;
+    end
+    if (free_completed != track[s].rep_result)
+      fail($sformatf("slot %0d freed with completed %0d", s, free_completed));
+    if (random_below(100) < double_free_percent) begin
+      free_t f;
+      f.due = cycle + 2;
+      f.slot = s;
+      f.alloc = free_alloc;
+      f.completed = free_completed;
+      stale_free_queue.push_back(f);
     end
   endfunction
 
@@ -1640,16 +1719,15 @@ module tb_tracker #(
         handshakes++;
       end
       if (free_valid && free_ready) begin
-        free_t f = free_queue.pop_front();
         e = '{default: 0};
         e.cycle = cycle;
         e.kind = EV_FREE;
-        e.slot = f.slot;
-        e.alloc = f.alloc;
-        e.completed = f.completed;
+        e.slot = free_slot;
+        e.alloc = free_alloc;
+        e.completed = free_completed;
         event_log.push_back(e);
-        free_busy = 0;
         handshakes++;
+        if (!fin_valid) check_free();
       end
       if (handshakes > 1) fail($sformatf("%0d tracker events in one cycle", handshakes));
       if (phase_valid) begin
@@ -1802,37 +1880,35 @@ module tb_tracker #(
       if (ctl_done_valid) ctl_done_count[ctl_done_group]++;
       if (freed_valid) freed_count[freed_group]++;
 
-      // Replicator: frees in order, with stale copies now and then
-      if (!free_busy && free_queue.size() != 0 && free_queue[0].due <= cycle && random_below(
-              100
-          ) < 80) begin
-        free_busy = 1;
-        free_valid <= 1'b1;
-        free_slot <= free_queue[0].slot[`KAY_SLOT_W-1:0];
-        free_alloc <= free_queue[0].alloc;
-        free_completed <= free_queue[0].completed;
-      end else if (!free_busy) begin
-        if (random_below(100) < stale_free_percent) begin
-          int s = random_used_slot();
-          if (s >= 0) begin
-            free_t f;
-            f.due = cycle;
-            f.slot = s;
-            f.alloc = mslot[s].alloc - 4'd1;
-            f.completed = random_below(2);
-            free_queue.push_front(f);
-            free_busy = 1;
-            free_valid <= 1'b1;
-            free_slot <= f.slot[`KAY_SLOT_W-1:0];
-            free_alloc <= f.alloc;
-            free_completed <= f.completed;
-          end else begin
-            free_valid <= 1'b0;
-          end
-        end else begin
-          free_valid <= 1'b0;
+      // Replicator: copies taken in order
+      if (copied_queue.size() != 0 && copied_queue[0].due <= cycle && random_below(100) < 80) begin
+        copied_valid <= 1'b1;
+        copied_slot  <= copied_queue[0].slot[`KAY_SLOT_W-1:0];
+        void'(copied_queue.pop_front());
+      end else begin
+        copied_valid <= 1'b0;
+      end
+
+      // Stale and repeated frees, only between frees of the completion unit
+      if (fin_valid && free_ready) begin
+        fin_valid <= 1'b0;
+      end else if (!fin_valid && !cmp_free_valid && stale_free_queue.size() != 0 &&
+                   stale_free_queue[0].due <= cycle) begin
+        free_t f = stale_free_queue.pop_front();
+        fin_valid <= 1'b1;
+        fin_slot <= f.slot[`KAY_SLOT_W-1:0];
+        fin_alloc <= f.alloc;
+        fin_completed <= f.completed;
+      end else if (!fin_valid && !cmp_free_valid && random_below(100) < stale_free_percent) begin
+        int s = random_used_slot();
+        if (s >= 0) begin
+          fin_valid <= 1'b1;
+          fin_slot <= s[`KAY_SLOT_W-1:0];
+          fin_alloc <= mslot[s].alloc - 4'd1;
+          fin_completed <= random_below(2);
         end
       end
+      if (cmp_phase_valid) fail("completion reported a phase for a flat slot");
       rep_ready <= (random_below(100) < rep_ready_percent);
 
       // Phase events, one per cycle
@@ -1907,8 +1983,9 @@ module tb_tracker #(
   endfunction
 
   function automatic bit idle();
-    if (!quiet() || ops.size() != 0 || row_pulses.size() != 0 || free_queue.size() != 0) return 0;
-    if (free_busy || inj_valid || rep_valid || abreq_valid) return 0;
+    if (!quiet() || ops.size() != 0 || row_pulses.size() != 0 || copied_queue.size() != 0) return 0;
+    if (stale_free_queue.size() != 0 || fin_valid || free_valid || copied_valid) return 0;
+    if (inj_valid || rep_valid || abreq_valid) return 0;
     for (int p = 0; p < PORTS; p++) begin
       if (lane_queue[p].size() != 0) return 0;
     end
