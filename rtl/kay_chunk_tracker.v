@@ -192,11 +192,11 @@ module kay_chunk_tracker #(
   wire any_int = |int_request;
 
   // The classes alternate while both wait. Descriptors go first while an abort
-  // waits for one of them.
+  // waits for one of them. Nothing is taken while the reset is low.
   reg  prefer_int_reg;
 
-  wire take_int = any_int && (!any_desc || (prefer_int_reg && !abreq_blocked));
-  wire take_desc = any_desc && !take_int;
+  wire take_int = rst_n && any_int && (!any_desc || (prefer_int_reg && !abreq_blocked));
+  wire take_desc = rst_n && any_desc && !take_int;
 
   kay_rr_arb #(
       .N(PORTS)
