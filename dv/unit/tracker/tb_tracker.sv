@@ -87,7 +87,8 @@ module tb_tracker #(
   localparam int CP_PHASE_FIRST_CYCLE = 52;
   localparam int CP_TREE_RETAINED_LATE = 53;
   localparam int CP_PHASE_LAST_MISS = 54;
-  localparam int CP_COUNT = 55;
+  localparam int CP_BASE_NO_SLOT = 55;
+  localparam int CP_COUNT = 56;
 
   // ==========================================================================
   // Clock, reset and DUT connections
@@ -982,6 +983,7 @@ module tb_tracker #(
     end else if (beyond_quota || model_free_slots() == 0 || !in_window) begin
       outcome = `KAY_RSN_BUSY;
       rule = 9;
+      if (tree && offset == 0 && model_free_slots() == 0) coverage[CP_BASE_NO_SLOT]++;
       if (!in_window) coverage[CP_BUSY_WINDOW]++;
       else if (g.slots >= d.quota) coverage[CP_BUSY_QUOTA]++;
       else coverage[CP_BUSY_SLOTS]++;
@@ -1838,29 +1840,7 @@ module tb_tracker #(
         if (port_busy[p] || go) begin
           d = port_queue[p][0];
           port_busy[p] = 1;
-          desc_valid[p] <= 1'b1;
-          desc_opcode[p*4+:4] <= d.opcode;
-          desc_group[p*`KAY_GROUP_W+:`KAY_GROUP_W] <= d.group;
-          desc_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W] <= d.chunk;
-          desc_rank[p*`KAY_RANK_W+:`KAY_RANK_W] <= d.rank;
-          desc_count[p*`KAY_COUNT_W+:`KAY_COUNT_W] <= d.count;
-          desc_generation[p*`KAY_GEN_W+:`KAY_GEN_W] <= d.generation;
-          desc_members[p*MAX_MEMBERS+:MAX_MEMBERS] <= d.members[MAX_MEMBERS-1:0];
-          desc_quota[p*`KAY_QUOTA_W+:`KAY_QUOTA_W] <= d.quota;
-          desc_timeout[p*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W] <= d.timeout;
-          desc_out_fmt[p*2+:2] <= d.out_fmt;
-          desc_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W] <= d.out_scale;
-          desc_sat_policy[p] <= d.sat_policy;
-          desc_credited[p] <= d.credited;
-          desc_wire_group[p*`KAY_GROUP_W+:`KAY_GROUP_W] <= d.wire_group;
-          desc_epoch[p*`KAY_EPOCH_W+:`KAY_EPOCH_W] <= d.epoch;
-          desc_child[p] <= d.child;
-          desc_ecc_flag[p] <= d.ecc_flag;
-          desc_role[p*2+:2] <= d.role;
-          desc_children[p*MAX_MEMBERS+:MAX_MEMBERS] <= d.children[MAX_MEMBERS-1:0];
-          desc_ptimeout[p*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W] <= d.ptimeout;
-          desc_retry_limit[p*`KAY_RETRY_W+:`KAY_RETRY_W] <= d.retry_limit;
-          desc_retry_delay[p*`KAY_DELAY_W+:`KAY_DELAY_W] <= d.retry_delay;
+          drive_port(p, d);
         end else begin
           desc_valid[p] <= 1'b0;
         end
@@ -1958,6 +1938,32 @@ module tb_tracker #(
       end
 
     end
+  endtask
+
+  task automatic drive_port(input int p, input desc_t d);
+    desc_valid[p] <= 1'b1;
+    desc_opcode[p*4+:4] <= d.opcode;
+    desc_group[p*`KAY_GROUP_W+:`KAY_GROUP_W] <= d.group;
+    desc_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W] <= d.chunk;
+    desc_rank[p*`KAY_RANK_W+:`KAY_RANK_W] <= d.rank;
+    desc_count[p*`KAY_COUNT_W+:`KAY_COUNT_W] <= d.count;
+    desc_generation[p*`KAY_GEN_W+:`KAY_GEN_W] <= d.generation;
+    desc_members[p*MAX_MEMBERS+:MAX_MEMBERS] <= d.members[MAX_MEMBERS-1:0];
+    desc_quota[p*`KAY_QUOTA_W+:`KAY_QUOTA_W] <= d.quota;
+    desc_timeout[p*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W] <= d.timeout;
+    desc_out_fmt[p*2+:2] <= d.out_fmt;
+    desc_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W] <= d.out_scale;
+    desc_sat_policy[p] <= d.sat_policy;
+    desc_credited[p] <= d.credited;
+    desc_wire_group[p*`KAY_GROUP_W+:`KAY_GROUP_W] <= d.wire_group;
+    desc_epoch[p*`KAY_EPOCH_W+:`KAY_EPOCH_W] <= d.epoch;
+    desc_child[p] <= d.child;
+    desc_ecc_flag[p] <= d.ecc_flag;
+    desc_role[p*2+:2] <= d.role;
+    desc_children[p*MAX_MEMBERS+:MAX_MEMBERS] <= d.children[MAX_MEMBERS-1:0];
+    desc_ptimeout[p*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W] <= d.ptimeout;
+    desc_retry_limit[p*`KAY_RETRY_W+:`KAY_RETRY_W] <= d.retry_limit;
+    desc_retry_delay[p*`KAY_DELAY_W+:`KAY_DELAY_W] <= d.retry_delay;
   endtask
 
   always @(posedge clk) begin
@@ -2700,6 +2706,22 @@ module tb_tracker #(
     send(make_desc(leaf, 16'd50, 0, LANES), `KAY_RSN_LATE);
     send(make_desc(leaf, 16'd51, 0, LANES), `KAY_RSN_LATE);
     wait_quiet("quota done");
+
+    // With no free slot the base chunk is refused as well
+    load_group(36, first_ranks(2), 16'd0, SLOTS, 100000);
+    load_tree_group(37, first_ranks(2), 16'd70, 1, `KAY_ROLE_LEAF, '0);
+    for (int c = 0; c < SLOTS; c++) begin
+      send(make_desc(36, 16'(c), 0, LANES), `KAY_RSN_ACCEPTED);
+      step(1);
+    end
+    wait_quiet("quota fill");
+    send(make_desc(37, 16'd70, 0, LANES), `KAY_RSN_BUSY);
+    wait_quiet("quota no slot");
+    for (int c = 0; c < SLOTS; c++) begin
+      send(make_desc(36, 16'(c), 1, LANES), `KAY_RSN_ACCEPTED);
+      step(1);
+    end
+    wait_idle("quota no slot", 20000);
   endtask
 
   // Random tree events against the model, on every kind of tree group
@@ -2744,6 +2766,115 @@ module tb_tracker #(
     tree_random = 0;
     free_delay_max = 20;
     for (int p = 0; p < PORTS; p++) lane_stall[p] = 0;
+  endtask
+
+  // The reset clears the tracker and completion, so the model and every
+  // request of the testbench start over
+  task automatic reset_testbench();
+    foreach (jobs[j]) begin
+      if (jobs[j].state == JOB_ACTIVE) jobs[j].state = JOB_CANCELED;
+    end
+    active_job.delete();
+    pending_sends.delete();
+    event_log.delete();
+    ctl_queue.delete();
+    ctl_busy = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      port_queue[p].delete();
+      port_busy[p] = 0;
+      lane_queue[p].delete();
+    end
+    ops.delete();
+    row_pulses.delete();
+    poison_pulses.delete();
+    copied_queue.delete();
+    stale_free_queue.delete();
+    phase_queue.delete();
+    phase_log.delete();
+    forced_queue.delete();
+    armed = 0;
+    armed_countdown = -1;
+    armed_fire_cycle = -1;
+    abreq_held = 0;
+    last_result_slot = -1;
+    phase_first_slot = -1;
+    for (int g = 0; g < 256; g++) mgroup[g] = '{default: 0};
+    for (int s = 0; s < SLOTS; s++) begin
+      mslot[s] = '{default: 0};
+      track[s] = '{default: 0};
+      bank_alloc[s] = 0;
+      for (int r = 0; r < ROWS_MAX; r++) bank_count[s][r] = 0;
+    end
+    retire_valid <= '0;
+    row_valid <= '0;
+    poison_valid <= '0;
+    copied_valid <= 1'b0;
+    phase_valid <= 1'b0;
+    rep_ready <= 1'b0;
+  endtask
+
+  // Reset in mid-traffic: no request is taken while the reset is low, and a
+  // descriptor and a load raised for the first cycle after it are taken
+  task automatic scenario_reset();
+    int g = 50;
+    int job;
+    desc_t d;
+    ctl_t c;
+    load_group(g, first_ranks(3), 16'd0, 8, 100000);
+    for (int chunk = 0; chunk < 6; chunk++) begin
+      job = new_job(g, 16'(chunk), 2 * LANES);
+      jobs[job].skew = 30;
+      job_send_all(job);
+    end
+    step(25);
+    if (model_free_slots() == SLOTS) fail("reset: no slot in use before the reset");
+
+    rst_n = 1'b0;
+    reset_testbench();
+    d = make_desc(g, 16'd7, 0, LANES);
+    for (int p = 0; p < PORTS; p++) drive_port(p, d);
+    ctl_valid <= 1'b1;
+    inj_valid <= 1'b1;
+    fin_valid <= 1'b1;
+    repeat (4) begin
+      step(1);
+      if (desc_ready != '0 || ctl_ready || abreq_ready || free_ready)
+        fail("reset: a request was taken while the reset is low");
+    end
+
+    // Requests for the first cycle after the reset
+    inj_valid <= 1'b0;
+    fin_valid <= 1'b0;
+    for (int p = 0; p < PORTS; p++) desc_valid[p] <= 1'b0;
+    d = make_desc(g, 16'd7, 0, LANES);
+    d.expect_outcome = `KAY_RSN_UNKNOWN;
+    port_queue[0].push_back(d);
+    port_busy[0] = 1;
+    drive_port(0, d);
+    host[g].generation = host[g].generation + 8'd1;
+    c.op = `KAY_CTL_LOAD;
+    c.group = 8'(g);
+    c.generation = host[g].generation;
+    c.base = 16'd0;
+    ctl_queue.push_back(c);
+    ctl_busy = 1;
+    ctl_valid <= 1'b1;
+    ctl_op <= c.op;
+    ctl_group <= c.group;
+    ctl_generation <= c.generation;
+    ctl_base <= c.base;
+    step(1);
+    rst_n = 1'b1;
+    #1;
+    if (!desc_ready[0]) fail("reset: descriptor not taken in the first cycle after the reset");
+    wait_quiet("reset first cycle");
+    if (mgroup[g].status != `KAY_GSTAT_ACTIVE) fail("reset: load after the reset not applied");
+
+    // The group works again from its new base
+    job = new_job(g, 16'd0, 2 * LANES);
+    job_send_all(job);
+    wait_job(job, "reset", 4000);
+    wait_idle("reset", 4000);
   endtask
 
   // ==========================================================================
@@ -2791,6 +2922,7 @@ module tb_tracker #(
     scenario_tree();
     scenario_tree_quota();
     scenario_tree_random(rounds / 4);
+    scenario_reset();
     step(20);
 
     // Every planned case must have happened
@@ -2841,6 +2973,7 @@ module tb_tracker #(
     check_covered(CP_RESULT_AFTER_ACCEPT, "result one cycle after an accepted result");
     check_covered(CP_PHASE_FIRST_CYCLE, "decision in the first cycle a phase is seen");
     check_covered(CP_PHASE_LAST_MISS, "decision in the last cycle before a phase is seen");
+    check_covered(CP_BASE_NO_SLOT, "base chunk of a tree group with no free slot");
 
     $display("decisions %0d, rows %0d..%0d taken %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              decisions, 1, 10, coverage[1], coverage[2], coverage[3], coverage[4], coverage[5],
