@@ -162,6 +162,7 @@ Descriptors are chosen round robin over ports, and internal requests (control, a
 When both classes wait, they alternate.
 The decision for a descriptor is broadcast on the ``dec_*`` bus, at most one per cycle, four cycles after the descriptor was taken.
 The tracker only carries ``desc_credited`` to ``dec_credited`` and decides the same way with or without a credit.
+No request is taken while ``rst_n`` is low, and requests are taken from the first cycle after it rises.
 The ports of ``kay_chunk_tracker #(PORTS, SLOTS, MAX_MEMBERS)`` are listed in the following table.
 
 ======================  =====  ====================  ============================================
