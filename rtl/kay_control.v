@@ -43,9 +43,7 @@ module kay_control #(
     output wire                      lk_ready,
     input  wire [  `KAY_GROUP_W-1:0] lk_group,
     input  wire [   `KAY_PORT_W-1:0] lk_port,
-    // verilator lint_off UNUSEDSIGNAL
     input  wire                      lk_down,
-    // verilator lint_on UNUSEDSIGNAL
     output wire                      lk_resp_valid,
     output wire [   `KAY_PORT_W-1:0] lk_resp_port,
     output wire                      lk_group_valid,
@@ -98,25 +96,18 @@ module kay_control #(
     output wire                    status_valid,
     output wire [`KAY_GROUP_W-1:0] status_group,
     output wire [             7:0] status_flags,
-    // verilator lint_off UNUSEDSIGNAL
     input  wire [ `KAY_GROUPS-1:0] status_pending,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Counter events
     input  wire [              PORTS-1:0] drop_valid,
     output wire [              PORTS-1:0] drop_ready,
     input  wire [PORTS*`KAY_REASON_W-1:0] drop_reason,
-    // verilator lint_off UNUSEDSIGNAL
-    // Kept for first-error capture, which is not built
     input  wire [ PORTS*`KAY_GROUP_W-1:0] drop_group,
     input  wire [ PORTS*`KAY_CHUNK_W-1:0] drop_chunk,
     input  wire [            PORTS*8-1:0] drop_rank,
-    // verilator lint_on UNUSEDSIGNAL
     input  wire                           dec_valid,
     input  wire [        `KAY_PORT_W-1:0] dec_port,
     input  wire [      `KAY_REASON_W-1:0] dec_outcome,
-    // verilator lint_off UNUSEDSIGNAL
-    // Kept for first-error capture, which is not built
     input  wire [       `KAY_GROUP_W-1:0] dec_group,
     input  wire [       `KAY_CHUNK_W-1:0] dec_chunk,
     input  wire [        `KAY_RANK_W-1:0] dec_rank,
@@ -137,7 +128,6 @@ module kay_control #(
     input wire [       PORTS-1:0] ev_ack_sent,
     input wire [       PORTS-1:0] ev_status_sent,
     input wire [       PORTS-1:0] ev_replay_sent,
-    // verilator lint_on UNUSEDSIGNAL
     input wire [       PORTS-1:0] ev_result_sent,
     input wire [       PORTS-1:0] ev_abort_sent,
     input wire [       PORTS-1:0] ev_nack_sent,
@@ -172,11 +162,19 @@ module kay_control #(
   wire [              31:0] stage_cfg1;
   wire [`KAY_TIMEOUT_W-1:0] stage_timeout;
   wire [`KAY_TIMEOUT_W-1:0] stage_ptimeout;
+  wire [  `KAY_RETRY_W-1:0] stage_retries;
+  wire [  `KAY_DELAY_W-1:0] stage_delay;
   wire [  `KAY_CHUNK_W-1:0] stage_base;
 
   // Read-back
   wire                      rb_valid;
   wire [            MM-1:0] rb_members;
+  wire [            MM-1:0] rb_children;
+  wire [               1:0] rb_role;
+  wire [              31:0] rb_cfg1;
+  wire [`KAY_TIMEOUT_W-1:0] rb_ptimeout;
+  wire [  `KAY_RETRY_W-1:0] rb_retries;
+  wire [  `KAY_DELAY_W-1:0] rb_delay;
   wire [      PORTS*MM-1:0] rb_port_masks;
   wire [               1:0] rb_in_fmt;
   wire [               1:0] rb_out_fmt;
@@ -192,12 +190,29 @@ module kay_control #(
   wire [               1:0] sel_status;
   wire [    `KAY_GEN_W-1:0] sel_generation;
   wire                      group_freed;
+  wire                      load_valid;
+  wire [  `KAY_GROUP_W-1:0] load_group;
+  wire [  `KAY_GROUP_W-1:0] check_group;
+  wire                      check_status_busy;
 
   // Counters
   wire                      counter_clear;
+  wire                      cnt_rd_set;
   wire [   `KAY_PORT_W-1:0] cnt_rd_port;
   wire [ `KAY_REASON_W-1:0] cnt_rd_index;
   wire [              31:0] cnt_rd_data;
+  wire                      group_rd_en;
+  wire [  `KAY_GROUP_W-1:0] group_rd_group;
+  wire [               2:0] group_rd_index;
+  wire [              31:0] group_rd_data;
+  wire [               3:0] sel_flags;
+  wire [              31:0] sel_done;
+  wire [              31:0] sel_aborted;
+  wire                      err_clear;
+  wire [              31:0] err_info;
+  wire [              15:0] err_chunk;
+  wire                      first_error_seen;
+  wire                      tree_error_seen;
   wire [              31:0] ecc_corr_count;
   wire [              31:0] ecc_uncorr_count;
   wire                      ecc_corr_seen;
@@ -251,9 +266,17 @@ module kay_control #(
       .stage_cfg1      (stage_cfg1),
       .stage_timeout   (stage_timeout),
       .stage_ptimeout  (stage_ptimeout),
+      .stage_retries   (stage_retries),
+      .stage_delay     (stage_delay),
       .stage_base      (stage_base),
       .rb_valid        (rb_valid),
       .rb_members      (rb_members),
+      .rb_children     (rb_children),
+      .rb_role         (rb_role),
+      .rb_cfg1         (rb_cfg1),
+      .rb_ptimeout     (rb_ptimeout),
+      .rb_retries      (rb_retries),
+      .rb_delay        (rb_delay),
       .rb_port_masks   (rb_port_masks),
       .rb_in_fmt       (rb_in_fmt),
       .rb_out_fmt      (rb_out_fmt),
@@ -268,13 +291,26 @@ module kay_control #(
       .sel_generation  (sel_generation),
       .group_freed     (group_freed),
       .counter_clear   (counter_clear),
+      .cnt_rd_set      (cnt_rd_set),
       .cnt_rd_port     (cnt_rd_port),
       .cnt_rd_index    (cnt_rd_index),
       .cnt_rd_data     (cnt_rd_data),
+      .group_rd_en     (group_rd_en),
+      .group_rd_group  (group_rd_group),
+      .group_rd_index  (group_rd_index),
+      .group_rd_data   (group_rd_data),
+      .sel_flags       (sel_flags),
+      .sel_done        (sel_done),
+      .sel_aborted     (sel_aborted),
       .ecc_corr_count  (ecc_corr_count),
       .ecc_uncorr_count(ecc_uncorr_count),
       .ecc_corr_seen   (ecc_corr_seen),
-      .ecc_uncorr_seen (ecc_uncorr_seen)
+      .ecc_uncorr_seen (ecc_uncorr_seen),
+      .err_clear       (err_clear),
+      .err_info        (err_info),
+      .err_chunk       (err_chunk),
+      .first_error_seen(first_error_seen),
+      .tree_error_seen (tree_error_seen)
   );
 
   // ==========================================================================
@@ -307,9 +343,17 @@ module kay_control #(
       .stage_cfg1         (stage_cfg1),
       .stage_timeout      (stage_timeout),
       .stage_ptimeout     (stage_ptimeout),
+      .stage_retries      (stage_retries),
+      .stage_delay        (stage_delay),
       .stage_base         (stage_base),
       .rb_valid           (rb_valid),
       .rb_members         (rb_members),
+      .rb_children        (rb_children),
+      .rb_role            (rb_role),
+      .rb_cfg1            (rb_cfg1),
+      .rb_ptimeout        (rb_ptimeout),
+      .rb_retries         (rb_retries),
+      .rb_delay           (rb_delay),
       .rb_port_masks      (rb_port_masks),
       .rb_in_fmt          (rb_in_fmt),
       .rb_out_fmt         (rb_out_fmt),
@@ -323,10 +367,15 @@ module kay_control #(
       .sel_status         (sel_status),
       .sel_generation     (sel_generation),
       .group_freed        (group_freed),
+      .load_valid         (load_valid),
+      .load_group         (load_group),
+      .check_group        (check_group),
+      .check_status_busy  (check_status_busy),
       .lk_valid           (lk_valid),
       .lk_ready           (lk_ready),
       .lk_group           (lk_group),
       .lk_port            (lk_port),
+      .lk_down            (lk_down),
       .lk_resp_valid      (lk_resp_valid),
       .lk_resp_port       (lk_resp_port),
       .lk_group_valid     (lk_group_valid),
@@ -345,10 +394,21 @@ module kay_control #(
       .lk_quota           (lk_quota),
       .lk_member_count    (lk_member_count),
       .lk_timeout         (lk_timeout),
+      .lk_local_group     (lk_local_group),
+      .lk_epoch           (lk_epoch),
+      .lk_uplink_rank     (lk_uplink_rank),
+      .lk_ptimeout        (lk_ptimeout),
+      .lk_retry_limit     (lk_retry_limit),
+      .lk_retry_delay     (lk_retry_delay),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
+      .rep_wr_parent_port (rep_wr_parent_port),
+      .rep_wr_role        (rep_wr_role),
+      .rep_wr_uplink_group(rep_wr_uplink_group),
+      .rep_wr_uplink_rank (rep_wr_uplink_rank),
+      .rep_wr_epoch       (rep_wr_epoch),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),
@@ -369,56 +429,74 @@ module kay_control #(
       .PORTS      (PORTS),
       .ECC_SOURCES(2 * PORTS)
   ) u_stats (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .drop_valid      (drop_valid),
-      .drop_reason     (drop_reason),
-      .dec_valid       (dec_valid),
-      .dec_port        (dec_port),
-      .dec_outcome     (dec_outcome),
-      .ev_abort_sent   (ev_abort_sent),
-      .ev_result_sent  (ev_result_sent),
-      .ev_nack_sent    (ev_nack_sent),
-      .ev_ecc_flagged  (ev_ecc_flagged),
-      .ecc_corr        (ecc_corr),
-      .ecc_uncorr      (ecc_uncorr),
-      .clear           (counter_clear),
-      .rd_port         (cnt_rd_port),
-      .rd_index        (cnt_rd_index),
-      .rd_data         (cnt_rd_data),
-      .ecc_corr_count  (ecc_corr_count),
-      .ecc_uncorr_count(ecc_uncorr_count),
-      .ecc_corr_seen   (ecc_corr_seen),
-      .ecc_uncorr_seen (ecc_uncorr_seen)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .drop_valid       (drop_valid),
+      .drop_ready       (drop_ready),
+      .drop_reason      (drop_reason),
+      .drop_group       (drop_group),
+      .drop_chunk       (drop_chunk),
+      .drop_rank        (drop_rank),
+      .dec_valid        (dec_valid),
+      .dec_port         (dec_port),
+      .dec_outcome      (dec_outcome),
+      .dec_opcode       (dec_opcode),
+      .dec_group        (dec_group),
+      .dec_wire_group   (dec_wire_group),
+      .dec_chunk        (dec_chunk),
+      .dec_rank         (dec_rank),
+      .dec_ecc_flag     (dec_ecc_flag),
+      .gev_valid        (gev_valid),
+      .gev_group        (gev_group),
+      .gev_chunk        (gev_chunk),
+      .gev_completed    (gev_completed),
+      .gev_aborted      (gev_aborted),
+      .gev_saturated    (gev_saturated),
+      .gev_ecc          (gev_ecc),
+      .gev_tree_error   (gev_tree_error),
+      .ev_abort_sent    (ev_abort_sent),
+      .ev_result_sent   (ev_result_sent),
+      .ev_nack_sent     (ev_nack_sent),
+      .ev_ecc_flagged   (ev_ecc_flagged),
+      .ev_partial_sent  (ev_partial_sent),
+      .ev_ack_sent      (ev_ack_sent),
+      .ev_status_sent   (ev_status_sent),
+      .ev_replay_sent   (ev_replay_sent),
+      .ecc_corr         (ecc_corr),
+      .ecc_uncorr       (ecc_uncorr),
+      .load_valid       (load_valid),
+      .load_group       (load_group),
+      .freed_valid      (freed_valid),
+      .freed_group      (freed_group),
+      .status_valid     (status_valid),
+      .status_group     (status_group),
+      .status_flags     (status_flags),
+      .status_pending   (status_pending),
+      .check_group      (check_group),
+      .check_status_busy(check_status_busy),
+      .clear            (counter_clear),
+      .err_clear        (err_clear),
+      .rd_set           (cnt_rd_set),
+      .rd_port          (cnt_rd_port),
+      .rd_index         (cnt_rd_index),
+      .rd_data          (cnt_rd_data),
+      .group_rd_en      (group_rd_en),
+      .group_rd_group   (group_rd_group),
+      .group_rd_index   (group_rd_index),
+      .group_rd_data    (group_rd_data),
+      .sel_group        (sel_group),
+      .sel_flags        (sel_flags),
+      .sel_done         (sel_done),
+      .sel_aborted      (sel_aborted),
+      .err_info         (err_info),
+      .err_chunk        (err_chunk),
+      .ecc_corr_count   (ecc_corr_count),
+      .ecc_uncorr_count (ecc_uncorr_count),
+      .ecc_corr_seen    (ecc_corr_seen),
+      .ecc_uncorr_seen  (ecc_uncorr_seen),
+      .first_error_seen (first_error_seen),
+      .tree_error_seen  (tree_error_seen)
   );
-
-  // ==========================================================================
-  // Tree and statistics ports, flat behaviour
-  // ==========================================================================
-
-  reg [`KAY_GROUP_W-1:0] lk_group_d1_reg;
-  reg [`KAY_GROUP_W-1:0] lk_group_d2_reg;
-
-  always @(posedge clk) begin
-    lk_group_d1_reg <= lk_group;
-    lk_group_d2_reg <= lk_group_d1_reg;
-  end
-
-  assign lk_local_group      = lk_group_d2_reg;
-  assign lk_epoch            = {`KAY_EPOCH_W{1'b0}};
-  assign lk_uplink_rank      = {`KAY_RANK_W{1'b0}};
-  assign lk_ptimeout         = {`KAY_TIMEOUT_W{1'b0}};
-  assign lk_retry_limit      = {`KAY_RETRY_W{1'b0}};
-  assign lk_retry_delay      = {`KAY_DELAY_W{1'b0}};
-  assign rep_wr_parent_port  = {`KAY_PORT_W{1'b0}};
-  assign rep_wr_role         = `KAY_ROLE_ROOT;
-  assign rep_wr_uplink_group = {`KAY_GROUP_W{1'b0}};
-  assign rep_wr_uplink_rank  = {`KAY_RANK_W{1'b0}};
-  assign rep_wr_epoch        = {`KAY_EPOCH_W{1'b0}};
-  assign status_valid        = 1'b0;
-  assign status_group        = {`KAY_GROUP_W{1'b0}};
-  assign status_flags        = 8'd0;
-  assign drop_ready          = {PORTS{1'b1}};
 
 endmodule
 

@@ -33,14 +33,25 @@ module kay_group_table #(
     input wire [  `KAY_SCALE_W-1:0] stage_in_scale,
     input wire [  `KAY_SCALE_W-1:0] stage_out_scale,
     input wire [  `KAY_QUOTA_W-1:0] stage_quota,
+    // verilator lint_off UNUSEDSIGNAL
+    // The reserved bits are masked to zero by the register file
     input wire [              31:0] stage_cfg1,
+    // verilator lint_on UNUSEDSIGNAL
     input wire [`KAY_TIMEOUT_W-1:0] stage_timeout,
     input wire [`KAY_TIMEOUT_W-1:0] stage_ptimeout,
+    input wire [  `KAY_RETRY_W-1:0] stage_retries,
+    input wire [  `KAY_DELAY_W-1:0] stage_delay,
     input wire [  `KAY_CHUNK_W-1:0] stage_base,
 
     // Read-back into the staging registers
     output wire                         rb_valid,
     output wire [      MAX_MEMBERS-1:0] rb_members,
+    output wire [      MAX_MEMBERS-1:0] rb_children,
+    output wire [                  1:0] rb_role,
+    output wire [                 31:0] rb_cfg1,
+    output wire [   `KAY_TIMEOUT_W-1:0] rb_ptimeout,
+    output wire [     `KAY_RETRY_W-1:0] rb_retries,
+    output wire [     `KAY_DELAY_W-1:0] rb_delay,
     output wire [PORTS*MAX_MEMBERS-1:0] rb_port_masks,
     output wire [                  1:0] rb_in_fmt,
     output wire [                  1:0] rb_out_fmt,
@@ -57,11 +68,18 @@ module kay_group_table #(
     output wire [  `KAY_GEN_W-1:0] sel_generation,
     output wire                    group_freed,
 
+    // Load events and the status packet check
+    output wire                    load_valid,
+    output wire [`KAY_GROUP_W-1:0] load_group,
+    output wire [`KAY_GROUP_W-1:0] check_group,
+    input  wire                    check_status_busy,
+
     // Lookup
     input  wire                      lk_valid,
     output wire                      lk_ready,
     input  wire [  `KAY_GROUP_W-1:0] lk_group,
     input  wire [   `KAY_PORT_W-1:0] lk_port,
+    input  wire                      lk_down,
     output wire                      lk_resp_valid,
     output wire [   `KAY_PORT_W-1:0] lk_resp_port,
     output wire                      lk_group_valid,
@@ -80,12 +98,23 @@ module kay_group_table #(
     output wire [  `KAY_QUOTA_W-1:0] lk_quota,
     output wire [`KAY_MEMBERS_W-1:0] lk_member_count,
     output wire [`KAY_TIMEOUT_W-1:0] lk_timeout,
+    output wire [  `KAY_GROUP_W-1:0] lk_local_group,
+    output wire [  `KAY_EPOCH_W-1:0] lk_epoch,
+    output wire [   `KAY_RANK_W-1:0] lk_uplink_rank,
+    output wire [`KAY_TIMEOUT_W-1:0] lk_ptimeout,
+    output wire [  `KAY_RETRY_W-1:0] lk_retry_limit,
+    output wire [  `KAY_DELAY_W-1:0] lk_retry_delay,
 
     // Replicator mask copy
     output wire                         rep_wr_valid,
     output wire [     `KAY_GROUP_W-1:0] rep_wr_group,
     output wire [PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
     output wire [      MAX_MEMBERS-1:0] rep_wr_children,
+    output wire [      `KAY_PORT_W-1:0] rep_wr_parent_port,
+    output wire [                  1:0] rep_wr_role,
+    output wire [     `KAY_GROUP_W-1:0] rep_wr_uplink_group,
+    output wire [      `KAY_RANK_W-1:0] rep_wr_uplink_rank,
+    output wire [     `KAY_EPOCH_W-1:0] rep_wr_epoch,
 
     // Tracker control
     output wire                    ctl_valid,
@@ -119,12 +148,17 @@ module kay_group_table #(
   localparam CTX_COUNT = CTX_QUOTA + `KAY_QUOTA_W;
   localparam CTX_TIMEOUT = CTX_COUNT + `KAY_MEMBERS_W;
   localparam CTX_BASE = CTX_TIMEOUT + `KAY_TIMEOUT_W;
-  localparam CTX_W = CTX_BASE + `KAY_CHUNK_W;
+  localparam CTX_CHILDREN = CTX_BASE + `KAY_CHUNK_W;
+  localparam CTX_ROLE = CTX_CHILDREN + MM;
+  localparam CTX_PARENT = CTX_ROLE + 2;
+  localparam CTX_UP_RANK = CTX_PARENT + `KAY_PORT_W;
+  localparam CTX_UP_GROUP = CTX_UP_RANK + `KAY_RANK_W;
+  localparam CTX_EPOCH = CTX_UP_GROUP + `KAY_GROUP_W;
+  localparam CTX_PTIMEOUT = CTX_EPOCH + `KAY_EPOCH_W;
+  localparam CTX_RETRIES = CTX_PTIMEOUT + `KAY_TIMEOUT_W;
+  localparam CTX_DELAY = CTX_RETRIES + `KAY_RETRY_W;
+  localparam CTX_W = CTX_DELAY + `KAY_DELAY_W;
 
-  // Member bits a context may hold
-  localparam [63:0] MEMBER_RANGE = (MM >= 64) ? {64{1'b1}} : ((64'd1 << MM) - 64'd1);
-  localparam [31:0] SLOTS_WORD = SLOTS;
-  localparam [`KAY_QUOTA_W-1:0] QUOTA_MAX = SLOTS_WORD[`KAY_QUOTA_W-1:0];
   localparam [`KAY_GEN_W-1:0] GEN_ONE = 1;
 
   // ==========================================================================
@@ -153,10 +187,6 @@ module kay_group_table #(
   reg was_free_reg;
   reg was_active_reg;
   reg [`KAY_GEN_W-1:0] new_generation_reg;
-  reg field_fault_reg;
-  reg overlap_reg;
-  reg [63:0] union_reg;
-  reg [31:0] partial_count_reg;
   reg [`KAY_MEMBERS_W-1:0] member_count_reg;
   reg refuse_reg;
 
@@ -232,49 +262,40 @@ module kay_group_table #(
   // The staging registers hold still while a command is busy, so the checks
   // read them directly over several cycles.
 
-  // Union and overlap of the port masks
-  reg [63:0] mask_union;
-  reg [63:0] mask_twice;
-  integer port;
-  always @(*) begin
-    mask_union = 64'd0;
-    mask_twice = 64'd0;
-    for (port = 0; port < PORTS; port = port + 1) begin
-      mask_twice = mask_twice | (mask_union & stage_port_masks[port*64+:64]);
-      mask_union = mask_union | stage_port_masks[port*64+:64];
-    end
-  end
+  wire [`KAY_PORT_W-1:0] stage_parent_port = stage_cfg1[2:0];
+  wire [`KAY_RANK_W-1:0] stage_uplink_rank = stage_cfg1[13:8];
+  wire [`KAY_GROUP_W-1:0] stage_uplink_group = stage_cfg1[23:16];
+  wire [`KAY_EPOCH_W-1:0] stage_epoch = stage_cfg1[31:24];
+  wire stage_uplinked = (stage_role == `KAY_ROLE_LEAF) || (stage_role == `KAY_ROLE_INTER);
 
-  // Member popcount, first stage by bytes
-  reg [31:0] byte_counts;
-  integer byte_index;
-  integer bit_index;
-  always @(*) begin
-    byte_counts = 32'd0;
-    for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        byte_counts[byte_index*4+:4] = byte_counts[byte_index*4+:4] +
-            {3'd0, stage_members[byte_index*8+bit_index]};
-      end
-    end
-  end
+  wire context_fault;
+  wire [`KAY_MEMBERS_W-1:0] count_sum;
+  wire uplink_taken;
 
-  // Popcount, second stage
-  reg [`KAY_MEMBERS_W-1:0] count_sum;
-  integer sum_index;
-  always @(*) begin
-    count_sum = {`KAY_MEMBERS_W{1'b0}};
-    for (sum_index = 0; sum_index < 8; sum_index = sum_index + 1) begin
-      count_sum = count_sum + {3'd0, partial_count_reg[sum_index*4+:4]};
-    end
-  end
+  kay_load_check #(
+      .PORTS      (PORTS),
+      .SLOTS      (SLOTS),
+      .MAX_MEMBERS(MAX_MEMBERS)
+  ) u_load_check (
+      .clk              (clk),
+      .check            (state_reg == ST_CHECK),
+      .stage_members    (stage_members),
+      .stage_children   (stage_children),
+      .stage_port_masks (stage_port_masks),
+      .stage_role       (stage_role),
+      .stage_in_fmt     (stage_in_fmt),
+      .stage_quota      (stage_quota),
+      .stage_parent_port(stage_parent_port),
+      .stage_timeout    (stage_timeout),
+      .stage_ptimeout   (stage_ptimeout),
+      .stage_retries    (stage_retries),
+      .uplink_taken     (uplink_taken),
+      .status_busy      (check_status_busy),
+      .context_fault    (context_fault),
+      .member_count     (count_sum)
+  );
 
-  // Field checks
-  wire fmt_fault = (stage_in_fmt != `KAY_FMT_E4M3) && (stage_in_fmt != `KAY_FMT_E5M2);
-  wire quota_fault = (stage_quota == {`KAY_QUOTA_W{1'b0}}) || (stage_quota > QUOTA_MAX);
-  wire tree_fault = (|stage_children) || (stage_role != `KAY_ROLE_ROOT) || (|stage_cfg1) ||
-                    (|stage_ptimeout);
-  wire member_fault = (|(stage_members & ~MEMBER_RANGE)) || (~|stage_members);
+  assign check_group = group_reg;
 
   wire [1:0] cmd_status = status_reg[group_reg];
 
@@ -283,16 +304,11 @@ module kay_group_table #(
       was_free_reg       <= (cmd_status == `KAY_GSTAT_FREE);
       was_active_reg     <= (cmd_status == `KAY_GSTAT_ACTIVE);
       new_generation_reg <= generation_reg[group_reg] + GEN_ONE;
-      field_fault_reg    <= fmt_fault || quota_fault || tree_fault || member_fault;
-      overlap_reg        <= |mask_twice;
-      union_reg          <= mask_union;
-      partial_count_reg  <= byte_counts;
     end
   end
 
   // Refusal
-  wire load_refuse = !was_free_reg || field_fault_reg || overlap_reg ||
-                     (union_reg != stage_members);
+  wire load_refuse = !was_free_reg || context_fault;
 
   always @(posedge clk) begin
     if (state_reg == ST_SUM) begin
@@ -349,6 +365,41 @@ module kay_group_table #(
   end
 
   assign group_freed = freed_hit;
+  assign load_valid  = load_write;
+  assign load_group  = group_reg;
+
+  // ==========================================================================
+  // Uplink map
+  // ==========================================================================
+  // Leaf and intermediate groups by uplink group, written at LOAD and cleared
+  // when the group becomes free.
+
+  reg [GROUPS-1:0] map_valid_reg;
+  reg [`KAY_GROUP_W-1:0] map_local_reg[0:GROUPS-1];
+  integer uplink;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_valid_reg <= {GROUPS{1'b0}};
+    end else begin
+      for (uplink = 0; uplink < GROUPS; uplink = uplink + 1) begin
+        if (freed_hit && (map_local_reg[uplink] == freed_group_reg)) begin
+          map_valid_reg[uplink] <= 1'b0;
+        end
+        if (load_write && stage_uplinked && (stage_uplink_group == uplink[`KAY_GROUP_W-1:0])) begin
+          map_valid_reg[uplink] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_write && stage_uplinked) begin
+      map_local_reg[stage_uplink_group] <= group_reg;
+    end
+  end
+
+  assign uplink_taken = map_valid_reg[stage_uplink_group];
 
   // Selected group view
   reg [           1:0] sel_status_reg;
@@ -374,7 +425,17 @@ module kay_group_table #(
     end
   end
 
+  // A root keeps no uplink, so its ignored fields are stored as zero
   wire [CTX_W-1:0] ctx_wr_data = {
+    stage_delay,
+    stage_retries,
+    stage_uplinked ? stage_ptimeout : {`KAY_TIMEOUT_W{1'b0}},
+    stage_epoch,
+    stage_uplinked ? stage_uplink_group : {`KAY_GROUP_W{1'b0}},
+    stage_uplinked ? stage_uplink_rank : {`KAY_RANK_W{1'b0}},
+    stage_uplinked ? stage_parent_port : {`KAY_PORT_W{1'b0}},
+    stage_role,
+    stage_children[MM-1:0],
     stage_base,
     stage_timeout,
     member_count_reg,
@@ -393,6 +454,11 @@ module kay_group_table #(
   wire lk_fire = lk_valid && lk_ready;
   wire [CTX_W-1:0] ctx_rd_data;
 
+  // A down lookup names the parent's group, which maps to a local one
+  wire lk_found = !lk_down || map_valid_reg[lk_group];
+  wire [`KAY_GROUP_W-1:0] lk_local = (lk_down && map_valid_reg[lk_group]) ? map_local_reg[lk_group] :
+      lk_group;
+
   assign lk_ready = rst_n && !host_read;
 
   kay_ram_1r1w #(
@@ -404,7 +470,7 @@ module kay_group_table #(
       .wr_addr(group_reg),
       .wr_data(ctx_wr_data),
       .rd_en  (lk_fire || host_read),
-      .rd_addr(host_read ? group_reg : lk_group),
+      .rd_addr(host_read ? group_reg : lk_local),
       .rd_data(ctx_rd_data)
   );
 
@@ -420,6 +486,15 @@ module kay_group_table #(
   wire [`KAY_MEMBERS_W-1:0] ctx_count = ctx_rd_data[CTX_COUNT+:`KAY_MEMBERS_W];
   wire [`KAY_TIMEOUT_W-1:0] ctx_timeout = ctx_rd_data[CTX_TIMEOUT+:`KAY_TIMEOUT_W];
   wire [  `KAY_CHUNK_W-1:0] ctx_base = ctx_rd_data[CTX_BASE+:`KAY_CHUNK_W];
+  wire [            MM-1:0] ctx_children = ctx_rd_data[CTX_CHILDREN+:MM];
+  wire [               1:0] ctx_role = ctx_rd_data[CTX_ROLE+:2];
+  wire [   `KAY_PORT_W-1:0] ctx_parent = ctx_rd_data[CTX_PARENT+:`KAY_PORT_W];
+  wire [   `KAY_RANK_W-1:0] ctx_up_rank = ctx_rd_data[CTX_UP_RANK+:`KAY_RANK_W];
+  wire [  `KAY_GROUP_W-1:0] ctx_up_group = ctx_rd_data[CTX_UP_GROUP+:`KAY_GROUP_W];
+  wire [  `KAY_EPOCH_W-1:0] ctx_epoch = ctx_rd_data[CTX_EPOCH+:`KAY_EPOCH_W];
+  wire [`KAY_TIMEOUT_W-1:0] ctx_ptimeout = ctx_rd_data[CTX_PTIMEOUT+:`KAY_TIMEOUT_W];
+  wire [  `KAY_RETRY_W-1:0] ctx_retries = ctx_rd_data[CTX_RETRIES+:`KAY_RETRY_W];
+  wire [  `KAY_DELAY_W-1:0] ctx_delay = ctx_rd_data[CTX_DELAY+:`KAY_DELAY_W];
 
   // Read-back
   assign rb_valid      = (state_reg == ST_READ_DATA);
@@ -433,6 +508,12 @@ module kay_group_table #(
   assign rb_quota      = ctx_quota;
   assign rb_timeout    = ctx_timeout;
   assign rb_base       = ctx_base;
+  assign rb_children   = ctx_children;
+  assign rb_role       = ctx_role;
+  assign rb_cfg1       = {ctx_epoch, ctx_up_group, 2'b00, ctx_up_rank, 5'd0, ctx_parent};
+  assign rb_ptimeout   = ctx_ptimeout;
+  assign rb_retries    = ctx_retries;
+  assign rb_delay      = ctx_delay;
 
   // ==========================================================================
   // Lookup pipeline
@@ -441,6 +522,7 @@ module kay_group_table #(
   reg                    lk_read_valid_reg;
   reg [ `KAY_PORT_W-1:0] lk_read_port_reg;
   reg [`KAY_GROUP_W-1:0] lk_read_group_reg;
+  reg                    lk_read_found_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -452,7 +534,8 @@ module kay_group_table #(
 
   always @(posedge clk) begin
     lk_read_port_reg  <= lk_port;
-    lk_read_group_reg <= lk_group;
+    lk_read_group_reg <= lk_local;
+    lk_read_found_reg <= lk_found;
   end
 
   // Requesting port's mask
@@ -469,7 +552,8 @@ module kay_group_table #(
 
   // Fields of a free group are zeroed, because a never loaded word is undefined
   wire [1:0] lk_status = status_reg[lk_read_group_reg];
-  wire lk_hit = (lk_status == `KAY_GSTAT_ACTIVE) || (lk_status == `KAY_GSTAT_DRAINING);
+  wire lk_hit = lk_read_found_reg &&
+      ((lk_status == `KAY_GSTAT_ACTIVE) || (lk_status == `KAY_GSTAT_DRAINING));
 
   reg lk_resp_valid_reg;
   reg [`KAY_PORT_W-1:0] lk_resp_port_reg;
@@ -486,6 +570,15 @@ module kay_group_table #(
   reg [`KAY_QUOTA_W-1:0] lk_quota_reg;
   reg [`KAY_MEMBERS_W-1:0] lk_member_count_reg;
   reg [`KAY_TIMEOUT_W-1:0] lk_timeout_reg;
+  reg [`KAY_GROUP_W-1:0] lk_local_group_reg;
+  reg [MM-1:0] lk_children_reg;
+  reg [1:0] lk_role_reg;
+  reg [`KAY_PORT_W-1:0] lk_parent_port_reg;
+  reg [`KAY_EPOCH_W-1:0] lk_epoch_reg;
+  reg [`KAY_RANK_W-1:0] lk_uplink_rank_reg;
+  reg [`KAY_TIMEOUT_W-1:0] lk_ptimeout_reg;
+  reg [`KAY_RETRY_W-1:0] lk_retry_limit_reg;
+  reg [`KAY_DELAY_W-1:0] lk_retry_delay_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -512,6 +605,18 @@ module kay_group_table #(
     lk_timeout_reg      <= lk_hit ? ctx_timeout : {`KAY_TIMEOUT_W{1'b0}};
   end
 
+  always @(posedge clk) begin
+    lk_local_group_reg <= lk_read_group_reg;
+    lk_children_reg    <= lk_hit ? ctx_children : {MM{1'b0}};
+    lk_role_reg        <= lk_hit ? ctx_role : `KAY_ROLE_ROOT;
+    lk_parent_port_reg <= lk_hit ? ctx_parent : {`KAY_PORT_W{1'b0}};
+    lk_epoch_reg       <= lk_hit ? ctx_epoch : {`KAY_EPOCH_W{1'b0}};
+    lk_uplink_rank_reg <= lk_hit ? ctx_up_rank : {`KAY_RANK_W{1'b0}};
+    lk_ptimeout_reg    <= lk_hit ? ctx_ptimeout : {`KAY_TIMEOUT_W{1'b0}};
+    lk_retry_limit_reg <= lk_hit ? ctx_retries : {`KAY_RETRY_W{1'b0}};
+    lk_retry_delay_reg <= lk_hit ? ctx_delay : {`KAY_DELAY_W{1'b0}};
+  end
+
   assign lk_resp_valid       = lk_resp_valid_reg;
   assign lk_resp_port        = lk_resp_port_reg;
   assign lk_group_valid      = lk_group_valid_reg;
@@ -528,10 +633,16 @@ module kay_group_table #(
   assign lk_member_count     = lk_member_count_reg;
   assign lk_timeout          = lk_timeout_reg;
 
-  // Tree mode is refused at load, so these fields are always zero
-  assign lk_children         = {MM{1'b0}};
-  assign lk_role             = `KAY_ROLE_ROOT;
-  assign lk_parent_port      = {`KAY_PORT_W{1'b0}};
+
+  assign lk_local_group      = lk_local_group_reg;
+  assign lk_children         = lk_children_reg;
+  assign lk_role             = lk_role_reg;
+  assign lk_parent_port      = lk_parent_port_reg;
+  assign lk_epoch            = lk_epoch_reg;
+  assign lk_uplink_rank      = lk_uplink_rank_reg;
+  assign lk_ptimeout         = lk_ptimeout_reg;
+  assign lk_retry_limit      = lk_retry_limit_reg;
+  assign lk_retry_delay      = lk_retry_delay_reg;
 
   // ==========================================================================
   // Replicator copy and tracker request
@@ -540,7 +651,12 @@ module kay_group_table #(
   assign rep_wr_valid        = load_write;
   assign rep_wr_group        = group_reg;
   assign rep_wr_port_members = stage_masks_narrow;
-  assign rep_wr_children     = {MM{1'b0}};
+  assign rep_wr_children     = stage_children[MM-1:0];
+  assign rep_wr_parent_port  = stage_uplinked ? stage_parent_port : {`KAY_PORT_W{1'b0}};
+  assign rep_wr_role         = stage_role;
+  assign rep_wr_uplink_group = stage_uplinked ? stage_uplink_group : {`KAY_GROUP_W{1'b0}};
+  assign rep_wr_uplink_rank  = stage_uplinked ? stage_uplink_rank : {`KAY_RANK_W{1'b0}};
+  assign rep_wr_epoch        = stage_epoch;
 
   assign ctl_valid           = (state_reg == ST_ISSUE);
   assign ctl_op              = op_teardown ? `KAY_CTL_TEARDOWN : `KAY_CTL_LOAD;

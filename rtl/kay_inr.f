@@ -16,8 +16,14 @@ rtl/kay_lookup_arb.v
 rtl/kay_pkt_buffer.v
 rtl/kay_ingress.v
 rtl/kay_stats_port.v
+rtl/kay_stats_port2.v
+rtl/kay_stats_rmw.v
+rtl/kay_stats_group.v
+rtl/kay_stats_record.v
+rtl/kay_first_error.v
 rtl/kay_stats.v
 rtl/kay_regs.v
+rtl/kay_load_check.v
 rtl/kay_group_table.v
 rtl/kay_control.v
 rtl/kay_tracker_slots.v

@@ -61,11 +61,19 @@ module kay_regs #(
     output wire [              31:0] stage_cfg1,
     output wire [`KAY_TIMEOUT_W-1:0] stage_timeout,
     output wire [`KAY_TIMEOUT_W-1:0] stage_ptimeout,
+    output wire [  `KAY_RETRY_W-1:0] stage_retries,
+    output wire [  `KAY_DELAY_W-1:0] stage_delay,
     output wire [  `KAY_CHUNK_W-1:0] stage_base,
 
     // Read-back
     input wire                         rb_valid,
     input wire [      MAX_MEMBERS-1:0] rb_members,
+    input wire [      MAX_MEMBERS-1:0] rb_children,
+    input wire [                  1:0] rb_role,
+    input wire [                 31:0] rb_cfg1,
+    input wire [   `KAY_TIMEOUT_W-1:0] rb_ptimeout,
+    input wire [     `KAY_RETRY_W-1:0] rb_retries,
+    input wire [     `KAY_DELAY_W-1:0] rb_delay,
     input wire [PORTS*MAX_MEMBERS-1:0] rb_port_masks,
     input wire [                  1:0] rb_in_fmt,
     input wire [                  1:0] rb_out_fmt,
@@ -84,13 +92,28 @@ module kay_regs #(
 
     // Counters
     output wire                     counter_clear,
+    output wire                     cnt_rd_set,
     output wire [  `KAY_PORT_W-1:0] cnt_rd_port,
     output wire [`KAY_REASON_W-1:0] cnt_rd_index,
     input  wire [             31:0] cnt_rd_data,
+    output wire                     group_rd_en,
+    output wire [ `KAY_GROUP_W-1:0] group_rd_group,
+    output wire [              2:0] group_rd_index,
+    input  wire [             31:0] group_rd_data,
+    input  wire [              3:0] sel_flags,
+    input  wire [             31:0] sel_done,
+    input  wire [             31:0] sel_aborted,
     input  wire [             31:0] ecc_corr_count,
     input  wire [             31:0] ecc_uncorr_count,
     input  wire                     ecc_corr_seen,
-    input  wire                     ecc_uncorr_seen
+    input  wire                     ecc_uncorr_seen,
+
+    // First-error capture and tree errors
+    output wire        err_clear,
+    input  wire [31:0] err_info,
+    input  wire [15:0] err_chunk,
+    input  wire        first_error_seen,
+    input  wire        tree_error_seen
 );
 
   // ==========================================================================
@@ -98,7 +121,7 @@ module kay_regs #(
   // ==========================================================================
 
   localparam MM = MAX_MEMBERS;
-  localparam INT_W = 4;
+  localparam INT_W = 6;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -111,7 +134,7 @@ module kay_regs #(
     MEMBERS_WORD[7:0], SLOTS_WORD[7:0], LANES_WORD[7:0], 4'd0, PORTS_WORD[3:0]
   };
 
-  localparam [31:0] CFG1_FIELDS = 32'h00FF_3F07;
+  localparam [31:0] CFG1_FIELDS = 32'hFFFF_3F07;
   localparam [`KAY_PORT_W:0] PORT_LIMIT = PORTS_WORD[`KAY_PORT_W:0];
 
   // Address windows
@@ -130,10 +153,20 @@ module kay_regs #(
     end
   endfunction
 
+  // Both per-port sets, 0x1000 and 0x1200, so the set bit is not looked at
   function automatic is_counter_addr;
+    // verilator lint_off UNUSEDSIGNAL
     input [`KAY_ADDR_W-1:6] addr;
+    // verilator lint_on UNUSEDSIGNAL
     begin
-      is_counter_addr = (addr[15:9] == COUNTER_BASE[15:9]) && ({1'b0, addr[8:6]} < PORT_LIMIT);
+      is_counter_addr = (addr[15:10] == COUNTER_BASE[15:10]) && ({1'b0, addr[8:6]} < PORT_LIMIT);
+    end
+  endfunction
+
+  function automatic is_group_counter_addr;
+    input [`KAY_ADDR_W-1:13] addr;
+    begin
+      is_group_counter_addr = (addr == GROUP_CNT_BASE[15:13]);
     end
   endfunction
 
@@ -143,9 +176,9 @@ module kay_regs #(
     begin
       word = {addr, 2'b00};
       is_staging_addr = is_mask_addr(addr[15:3]) || (word == `KAY_REG_MEMBER_LO) ||
-          (word == `KAY_REG_MEMBER_HI) || (word == `KAY_REG_CHILD_LO) ||
-          (word == `KAY_REG_CHILD_HI) || (word == `KAY_REG_CFG0) || (word == `KAY_REG_CFG1) || (
-          word == `KAY_REG_TIMEOUT) || (word == `KAY_REG_PTIMEOUT) || (word == `KAY_REG_BASE_CHUNK);
+          (word == `KAY_REG_MEMBER_HI) || (word == `KAY_REG_CHILD_LO) || (word == `KAY_REG_CHILD_HI)
+          || (word == `KAY_REG_CFG0) || (word == `KAY_REG_CFG1) || (word == `KAY_REG_TIMEOUT) ||
+          (word == `KAY_REG_PTIMEOUT) || (word == `KAY_REG_BASE_CHUNK) || (word == `KAY_REG_RETRY);
     end
   endfunction
 
@@ -159,11 +192,12 @@ module kay_regs #(
         `KAY_REG_ID, `KAY_REG_BUILD, `KAY_REG_STATUS, `KAY_REG_INT_STATUS,
         `KAY_REG_INT_ENABLE, `KAY_REG_CMD, `KAY_REG_CMD_STATUS, `KAY_REG_GROUP_SEL,
         `KAY_REG_GROUP_STATE, `KAY_REG_COUNTER_CLR, `KAY_REG_ECC_CORR, `KAY_REG_ECC_UNCORR,
-        `KAY_REG_ERR_INFO, `KAY_REG_ERR_CHUNK:
+        `KAY_REG_ERR_INFO, `KAY_REG_ERR_CHUNK, `KAY_REG_ERR_CLR, `KAY_REG_GROUP_REC,
+        `KAY_REG_GROUP_DONE, `KAY_REG_GROUP_ABRT:
         is_mapped = 1'b1;
         default:
         is_mapped = is_staging_addr(addr) || is_counter_addr(addr[15:6]) ||
-            (addr[15:12] == GROUP_CNT_BASE[15:12]);
+            is_group_counter_addr(addr[15:13]);
       endcase
     end
   endfunction
@@ -185,6 +219,8 @@ module kay_regs #(
   reg [31:0] cfg1_reg;
   reg [`KAY_TIMEOUT_W-1:0] timeout_reg;
   reg [`KAY_TIMEOUT_W-1:0] ptimeout_reg;
+  reg [`KAY_RETRY_W-1:0] retries_reg;
+  reg [`KAY_DELAY_W-1:0] delay_reg;
   reg [`KAY_CHUNK_W-1:0] base_reg;
 
   reg [INT_W-1:0] int_status_reg;
@@ -265,6 +301,7 @@ module kay_regs #(
   assign cmd_op        = w_data_reg[31:28];
   assign cmd_group     = w_data_reg[`KAY_GROUP_W-1:0];
   assign counter_clear = write_fire && (wr_word == `KAY_REG_COUNTER_CLR) && w_data_reg[0];
+  assign err_clear     = write_fire && (wr_word == `KAY_REG_ERR_CLR) && w_data_reg[0];
 
   // ==========================================================================
   // Staging registers
@@ -287,23 +324,27 @@ module kay_regs #(
       cfg1_reg       <= 32'd0;
       timeout_reg    <= {`KAY_TIMEOUT_W{1'b0}};
       ptimeout_reg   <= {`KAY_TIMEOUT_W{1'b0}};
+      retries_reg    <= {`KAY_RETRY_W{1'b0}};
+      delay_reg      <= {`KAY_DELAY_W{1'b0}};
       base_reg       <= {`KAY_CHUNK_W{1'b0}};
     end else if (rb_valid) begin
       member_reg <= {{(64 - MM) {1'b0}}, rb_members};
-      child_reg  <= 64'd0;
+      child_reg  <= {{(64 - MM) {1'b0}}, rb_children};
       for (port = 0; port < PORTS; port = port + 1) begin
         port_mask_reg[port*64+:64] <= {{(64 - MM) {1'b0}}, rb_port_masks[port*MM+:MM]};
       end
-      role_reg       <= `KAY_ROLE_ROOT;
+      role_reg       <= rb_role;
       in_fmt_reg     <= rb_in_fmt;
       out_fmt_reg    <= rb_out_fmt;
       sat_policy_reg <= rb_sat_policy;
       in_scale_reg   <= rb_in_scale;
       out_scale_reg  <= rb_out_scale;
       quota_reg      <= rb_quota;
-      cfg1_reg       <= 32'd0;
+      cfg1_reg       <= rb_cfg1;
       timeout_reg    <= rb_timeout;
-      ptimeout_reg   <= {`KAY_TIMEOUT_W{1'b0}};
+      ptimeout_reg   <= rb_ptimeout;
+      retries_reg    <= rb_retries;
+      delay_reg      <= rb_delay;
       base_reg       <= rb_base;
     end else if (write_fire) begin
       case (wr_word)
@@ -322,8 +363,12 @@ module kay_regs #(
         end
         `KAY_REG_CFG1:       cfg1_reg <= w_data_reg & CFG1_FIELDS;
         `KAY_REG_TIMEOUT:    timeout_reg <= w_data_reg[`KAY_TIMEOUT_W-1:0];
-        `KAY_REG_PTIMEOUT:   ptimeout_reg <= w_data_reg[`KAY_TIMEOUT_W-1:0];
+        `KAY_REG_PTIMEOUT: begin
+          ptimeout_reg <= w_data_reg[`KAY_TIMEOUT_W-1:0];
+          retries_reg  <= w_data_reg[27:24];
+        end
         `KAY_REG_BASE_CHUNK: base_reg <= w_data_reg[`KAY_CHUNK_W-1:0];
+        `KAY_REG_RETRY:      delay_reg <= w_data_reg[`KAY_DELAY_W-1:0];
         default: begin
         end
       endcase
@@ -352,6 +397,8 @@ module kay_regs #(
   assign stage_cfg1       = cfg1_reg;
   assign stage_timeout    = timeout_reg;
   assign stage_ptimeout   = ptimeout_reg;
+  assign stage_retries    = retries_reg;
+  assign stage_delay      = delay_reg;
   assign stage_base       = base_reg;
 
   // ==========================================================================
@@ -363,6 +410,8 @@ module kay_regs #(
   assign int_set[`KAY_INT_CMD_REFUSED] = cmd_refused || cmd_collide;
   assign int_set[`KAY_INT_ECC_CORR]    = ecc_corr_seen;
   assign int_set[`KAY_INT_ECC_UNCORR]  = ecc_uncorr_seen;
+  assign int_set[`KAY_INT_FIRST_ERROR] = first_error_seen;
+  assign int_set[`KAY_INT_TREE_ERROR]  = tree_error_seen;
 
   // A cause raised in the cycle of its clear stays set
   wire [INT_W-1:0] int_clear = wr_int_status ? w_data_reg[INT_W-1:0] : {INT_W{1'b0}};
@@ -402,18 +451,26 @@ module kay_regs #(
   // ==========================================================================
   // Read channel
   // ==========================================================================
-  // Decode, two cycles for the counter select, then the response.
+  // Decode, which also starts a per-group counter read, three cycles for the
+  // counter pipelines, then the response.
 
   localparam [2:0] RD_IDLE = 3'd0;
   localparam [2:0] RD_DECODE = 3'd1;
   localparam [2:0] RD_COUNTER = 3'd2;
-  localparam [2:0] RD_FINISH = 3'd3;
-  localparam [2:0] RD_RESPOND = 3'd4;
+  localparam [2:0] RD_WAIT = 3'd3;
+  localparam [2:0] RD_FINISH = 3'd4;
+  localparam [2:0] RD_RESPOND = 3'd5;
+
+  localparam [2:0] SRC_VALUE = 3'd0;
+  localparam [2:0] SRC_PORT = 3'd1;
+  localparam [2:0] SRC_GROUP = 3'd2;
+  localparam [2:0] SRC_DONE = 3'd3;
+  localparam [2:0] SRC_ABORTED = 3'd4;
 
   reg  [            2:0] rd_state_reg;
   reg  [`KAY_ADDR_W-1:2] rd_addr_reg;
   reg  [           31:0] rd_value_reg;
-  reg                    rd_counter_reg;
+  reg  [            2:0] rd_source_reg;
   reg                    rd_error_reg;
   reg  [           31:0] rdata_reg;
   reg  [            1:0] rresp_reg;
@@ -437,7 +494,8 @@ module kay_regs #(
           end
         end
         RD_DECODE: rd_state_reg <= RD_COUNTER;
-        RD_COUNTER: rd_state_reg <= RD_FINISH;
+        RD_COUNTER: rd_state_reg <= RD_WAIT;
+        RD_WAIT: rd_state_reg <= RD_FINISH;
         RD_FINISH: rd_state_reg <= RD_RESPOND;
         RD_RESPOND: begin
           if (r_fire) begin
@@ -455,8 +513,12 @@ module kay_regs #(
     end
   end
 
-  assign cnt_rd_port  = rd_addr_reg[8:6];
-  assign cnt_rd_index = rd_addr_reg[5:2];
+  assign cnt_rd_set     = rd_addr_reg[9];
+  assign cnt_rd_port    = rd_addr_reg[8:6];
+  assign cnt_rd_index   = rd_addr_reg[5:2];
+  assign group_rd_en    = (rd_state_reg == RD_DECODE);
+  assign group_rd_group = rd_addr_reg[12:5];
+  assign group_rd_index = rd_addr_reg[4:2];
 
   // Register read mux
   wire [`KAY_ADDR_W-1:0] rd_word = {rd_addr_reg[15:2], 2'b00};
@@ -480,6 +542,9 @@ module kay_regs #(
       `KAY_REG_STATUS:      rd_value = 32'd1;
       `KAY_REG_INT_STATUS:  rd_value = {{(32 - INT_W) {1'b0}}, int_status_reg};
       `KAY_REG_INT_ENABLE:  rd_value = {{(32 - INT_W) {1'b0}}, int_enable_reg};
+      `KAY_REG_ERR_INFO:    rd_value = err_info;
+      `KAY_REG_ERR_CHUNK:   rd_value = {16'd0, err_chunk};
+      `KAY_REG_GROUP_REC:   rd_value = {28'd0, sel_flags};
       `KAY_REG_CMD_STATUS:  rd_value = {29'd0, cmd_done_reg, cmd_refused_reg, cmd_busy};
       `KAY_REG_GROUP_SEL:   rd_value = {24'd0, group_sel_reg};
       `KAY_REG_GROUP_STATE: rd_value = {16'd0, sel_generation, 6'd0, sel_status};
@@ -506,7 +571,8 @@ module kay_regs #(
       end
       `KAY_REG_CFG1:        rd_value = cfg1_reg;
       `KAY_REG_TIMEOUT:     rd_value = {{(32 - `KAY_TIMEOUT_W) {1'b0}}, timeout_reg};
-      `KAY_REG_PTIMEOUT:    rd_value = {{(32 - `KAY_TIMEOUT_W) {1'b0}}, ptimeout_reg};
+      `KAY_REG_PTIMEOUT:    rd_value = {4'd0, retries_reg, ptimeout_reg};
+      `KAY_REG_RETRY:       rd_value = {{(32 - `KAY_DELAY_W) {1'b0}}, delay_reg};
       `KAY_REG_BASE_CHUNK:  rd_value = {{(32 - `KAY_CHUNK_W) {1'b0}}, base_reg};
       default: begin
         if (is_mask_addr(rd_addr_reg[15:3])) begin
@@ -520,12 +586,28 @@ module kay_regs #(
 
   always @(posedge clk) begin
     if (rd_state_reg == RD_DECODE) begin
-      rd_value_reg   <= rd_value;
-      rd_counter_reg <= is_counter_addr(rd_addr_reg[15:6]);
-      rd_error_reg   <= !is_mapped(rd_addr_reg[15:2]);
+      rd_value_reg <= rd_value;
+      rd_error_reg <= !is_mapped(rd_addr_reg[15:2]);
+      if (is_counter_addr(rd_addr_reg[15:6])) begin
+        rd_source_reg <= SRC_PORT;
+      end else if (is_group_counter_addr(rd_addr_reg[15:13])) begin
+        rd_source_reg <= SRC_GROUP;
+      end else if (rd_word == `KAY_REG_GROUP_DONE) begin
+        rd_source_reg <= SRC_DONE;
+      end else if (rd_word == `KAY_REG_GROUP_ABRT) begin
+        rd_source_reg <= SRC_ABORTED;
+      end else begin
+        rd_source_reg <= SRC_VALUE;
+      end
     end
     if (rd_state_reg == RD_FINISH) begin
-      rdata_reg <= rd_counter_reg ? cnt_rd_data : rd_value_reg;
+      case (rd_source_reg)
+        SRC_PORT:    rdata_reg <= cnt_rd_data;
+        SRC_GROUP:   rdata_reg <= group_rd_data;
+        SRC_DONE:    rdata_reg <= sel_done;
+        SRC_ABORTED: rdata_reg <= sel_aborted;
+        default:     rdata_reg <= rd_value_reg;
+      endcase
       rresp_reg <= rd_error_reg ? RESP_SLVERR : RESP_OKAY;
     end
   end

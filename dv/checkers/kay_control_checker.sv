@@ -44,9 +44,9 @@ module kay_control_checker #(
     input logic [ 7:0] ctl_done_group,
     input logic        rep_wr_valid,
     input logic [ 7:0] rep_wr_group,
-    input logic [ 3:0] int_status,
-    input logic [ 3:0] int_enable,
-    input logic [ 3:0] int_set
+    input logic [ 5:0] int_status,
+    input logic [ 5:0] int_enable,
+    input logic [ 5:0] int_set
 );
 
   default clocking cb @(posedge clk);

@@ -75,6 +75,13 @@ module tb_control;
   wire [6:0] lk_quota;
   wire [6:0] lk_member_count;
   wire [23:0] lk_timeout;
+  logic lk_down = 1'b0;
+  wire [7:0] lk_local_group;
+  wire [7:0] lk_epoch;
+  wire [5:0] lk_uplink_rank;
+  wire [23:0] lk_ptimeout;
+  wire [3:0] lk_retry_limit;
+  wire [15:0] lk_retry_delay;
 
   // Tracker side
   wire ctl_valid;
@@ -91,13 +98,44 @@ module tb_control;
   wire [7:0] rep_wr_group;
   wire [PORTS*MM-1:0] rep_wr_port_members;
   wire [MM-1:0] rep_wr_children;
+  wire [2:0] rep_wr_parent_port;
+  wire [1:0] rep_wr_role;
+  wire [7:0] rep_wr_uplink_group;
+  wire [5:0] rep_wr_uplink_rank;
+  wire [7:0] rep_wr_epoch;
+  wire status_valid;
+  wire [7:0] status_group;
+  wire [7:0] status_flags;
+  logic [255:0] status_pending = '0;
 
   // Events
   logic [PORTS-1:0] drop_valid = '0;
+  wire [PORTS-1:0] drop_ready;
   logic [PORTS*4-1:0] drop_reason = '0;
+  logic [PORTS*8-1:0] drop_group = '0;
+  logic [PORTS*16-1:0] drop_chunk = '0;
+  logic [PORTS*8-1:0] drop_rank = '0;
   logic dec_valid = 1'b0;
   logic [2:0] dec_port = '0;
   logic [3:0] dec_outcome = '0;
+  logic [3:0] dec_opcode = '0;
+  logic [7:0] dec_group = '0;
+  logic [7:0] dec_wire_group = '0;
+  logic [15:0] dec_chunk = '0;
+  logic [5:0] dec_rank = '0;
+  logic dec_ecc_flag = 1'b0;
+  logic gev_valid = 1'b0;
+  logic [7:0] gev_group = '0;
+  logic [15:0] gev_chunk = '0;
+  logic gev_completed = 1'b0;
+  logic gev_aborted = 1'b0;
+  logic gev_saturated = 1'b0;
+  logic gev_ecc = 1'b0;
+  logic gev_tree_error = 1'b0;
+  logic [PORTS-1:0] ev_partial_sent = '0;
+  logic [PORTS-1:0] ev_ack_sent = '0;
+  logic [PORTS-1:0] ev_status_sent = '0;
+  logic [PORTS-1:0] ev_replay_sent = '0;
   logic [PORTS-1:0] ev_result_sent = '0;
   logic [PORTS-1:0] ev_abort_sent = '0;
   logic [PORTS-1:0] ev_nack_sent = '0;
@@ -135,7 +173,7 @@ module tb_control;
       .lk_ready           (lk_ready),
       .lk_group           (lk_group),
       .lk_port            (lk_port),
-      .lk_down            (1'b0),
+      .lk_down            (lk_down),
       .lk_resp_valid      (lk_resp_valid),
       .lk_resp_port       (lk_resp_port),
       .lk_group_valid     (lk_group_valid),
@@ -154,12 +192,12 @@ module tb_control;
       .lk_quota           (lk_quota),
       .lk_member_count    (lk_member_count),
       .lk_timeout         (lk_timeout),
-      .lk_local_group     (),
-      .lk_epoch           (),
-      .lk_uplink_rank     (),
-      .lk_ptimeout        (),
-      .lk_retry_limit     (),
-      .lk_retry_delay     (),
+      .lk_local_group     (lk_local_group),
+      .lk_epoch           (lk_epoch),
+      .lk_uplink_rank     (lk_uplink_rank),
+      .lk_ptimeout        (lk_ptimeout),
+      .lk_retry_limit     (lk_retry_limit),
+      .lk_retry_delay     (lk_retry_delay),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),
@@ -174,42 +212,42 @@ module tb_control;
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
-      .rep_wr_parent_port (),
-      .rep_wr_role        (),
-      .rep_wr_uplink_group(),
-      .rep_wr_uplink_rank (),
-      .rep_wr_epoch       (),
-      .status_valid       (),
-      .status_group       (),
-      .status_flags       (),
-      .status_pending     ('0),
+      .rep_wr_parent_port (rep_wr_parent_port),
+      .rep_wr_role        (rep_wr_role),
+      .rep_wr_uplink_group(rep_wr_uplink_group),
+      .rep_wr_uplink_rank (rep_wr_uplink_rank),
+      .rep_wr_epoch       (rep_wr_epoch),
+      .status_valid       (status_valid),
+      .status_group       (status_group),
+      .status_flags       (status_flags),
+      .status_pending     (status_pending),
       .drop_valid         (drop_valid),
-      .drop_ready         (),
+      .drop_ready         (drop_ready),
       .drop_reason        (drop_reason),
-      .drop_group         ('0),
-      .drop_chunk         ('0),
-      .drop_rank          ('0),
+      .drop_group         (drop_group),
+      .drop_chunk         (drop_chunk),
+      .drop_rank          (drop_rank),
       .dec_valid          (dec_valid),
       .dec_port           (dec_port),
       .dec_outcome        (dec_outcome),
-      .dec_group          ('0),
-      .dec_chunk          ('0),
-      .dec_rank           ('0),
-      .dec_opcode         ('0),
-      .dec_wire_group     ('0),
-      .dec_ecc_flag       (1'b0),
-      .gev_valid          (1'b0),
-      .gev_group          ('0),
-      .gev_chunk          ('0),
-      .gev_completed      (1'b0),
-      .gev_aborted        (1'b0),
-      .gev_saturated      (1'b0),
-      .gev_ecc            (1'b0),
-      .gev_tree_error     (1'b0),
-      .ev_partial_sent    ('0),
-      .ev_ack_sent        ('0),
-      .ev_status_sent     ('0),
-      .ev_replay_sent     ('0),
+      .dec_group          (dec_group),
+      .dec_chunk          (dec_chunk),
+      .dec_rank           (dec_rank),
+      .dec_opcode         (dec_opcode),
+      .dec_wire_group     (dec_wire_group),
+      .dec_ecc_flag       (dec_ecc_flag),
+      .gev_valid          (gev_valid),
+      .gev_group          (gev_group),
+      .gev_chunk          (gev_chunk),
+      .gev_completed      (gev_completed),
+      .gev_aborted        (gev_aborted),
+      .gev_saturated      (gev_saturated),
+      .gev_ecc            (gev_ecc),
+      .gev_tree_error     (gev_tree_error),
+      .ev_partial_sent    (ev_partial_sent),
+      .ev_ack_sent        (ev_ack_sent),
+      .ev_status_sent     (ev_status_sent),
+      .ev_replay_sent     (ev_replay_sent),
       .ev_result_sent     (ev_result_sent),
       .ev_abort_sent      (ev_abort_sent),
       .ev_nack_sent       (ev_nack_sent),
@@ -432,6 +470,8 @@ module tb_control;
     logic [63:0] children;
     logic [31:0] cfg1;
     logic [23:0] ptimeout;
+    logic [3:0]  retries;
+    logic [15:0] delay;
   } context_t;
 
   typedef struct {
@@ -464,6 +504,8 @@ module tb_control;
     empty.children = '0;
     empty.cfg1 = '0;
     empty.ptimeout = '0;
+    empty.retries = '0;
+    empty.delay = '0;
     for (int g = 0; g < GROUPS; g++) begin
       view_now[g].status = `KAY_GSTAT_FREE;
       view_now[g].generation = '0;
@@ -518,9 +560,22 @@ module tb_control;
     ctx.base = $urandom();
     ctx.role = `KAY_ROLE_ROOT;
     ctx.children = '0;
-    ctx.cfg1 = '0;
-    ctx.ptimeout = '0;
+    ctx.cfg1 = $urandom();
+    ctx.ptimeout = $urandom();
+    ctx.retries = $urandom();
+    ctx.delay = $urandom();
     return ctx;
+  endfunction
+
+  // Context as a group keeps it: a root has no uplink and no parent timeout
+  function automatic context_t stored(input context_t ctx);
+    context_t kept = ctx;
+    kept.cfg1 &= 32'hFFFF_3F07;
+    if (ctx.role == `KAY_ROLE_ROOT) begin
+      kept.cfg1 &= 32'hFF00_0000;
+      kept.ptimeout = '0;
+    end
+    return kept;
   endfunction
 
   function automatic logic [31:0] cfg0_word(input context_t ctx);
@@ -548,8 +603,9 @@ module tb_control;
     post_write(`KAY_REG_CFG0, cfg0_word(ctx));
     post_write(`KAY_REG_CFG1, ctx.cfg1);
     post_write(`KAY_REG_TIMEOUT, {8'd0, ctx.timeout});
-    post_write(`KAY_REG_PTIMEOUT, {8'd0, ctx.ptimeout});
+    post_write(`KAY_REG_PTIMEOUT, {4'd0, ctx.retries, ctx.ptimeout});
     post_write(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base});
+    post_write(`KAY_REG_RETRY, {16'd0, ctx.delay});
     for (int p = 0; p < PORTS; p++) begin
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0]);
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32]);
@@ -569,10 +625,11 @@ module tb_control;
     expect_read(`KAY_REG_CHILD_LO, ctx.children[31:0], {what, " CHILD_LO"});
     expect_read(`KAY_REG_CHILD_HI, ctx.children[63:32], {what, " CHILD_HI"});
     expect_read(`KAY_REG_CFG0, cfg0_word(ctx), {what, " CFG0"});
-    expect_read(`KAY_REG_CFG1, ctx.cfg1 & 32'h00FF_3F07, {what, " CFG1"});
+    expect_read(`KAY_REG_CFG1, ctx.cfg1 & 32'hFFFF_3F07, {what, " CFG1"});
     expect_read(`KAY_REG_TIMEOUT, {8'd0, ctx.timeout}, {what, " TIMEOUT"});
-    expect_read(`KAY_REG_PTIMEOUT, {8'd0, ctx.ptimeout}, {what, " PTIMEOUT"});
+    expect_read(`KAY_REG_PTIMEOUT, {4'd0, ctx.retries, ctx.ptimeout}, {what, " PTIMEOUT"});
     expect_read(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base}, {what, " BASE_CHUNK"});
+    expect_read(`KAY_REG_RETRY, {16'd0, ctx.delay}, {what, " RETRY"});
     for (int p = 0; p < PORTS; p++) begin
       expect_read(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0], {what, " PORT_MASK_LO"});
       expect_read(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32], {what, " PORT_MASK_HI"
@@ -664,7 +721,7 @@ module tb_control;
           if (pending_op == `KAY_CTL_LOAD) begin
             next.status = `KAY_GSTAT_ACTIVE;
             next.generation = view_now[pending_group].generation + 8'd1;
-            next.ctx = staged;
+            next.ctx = stored(staged);
             model_change(pending_group, next, 2, 2);
           end else if (slots_held[pending_group] == 0) begin
             freed_requests.push_front({1'b1, pending_group});
@@ -700,7 +757,13 @@ module tb_control;
                  )
                  ));
         end
-        if (rep_wr_children !== '0) fail("replicator child mask not zero");
+        begin
+          context_t kept = stored(staged);
+          if (rep_wr_children !== narrow(kept.children) || rep_wr_role !== kept.role ||
+              rep_wr_parent_port !== kept.cfg1[2:0] || rep_wr_uplink_rank !== kept.cfg1[13:8] ||
+              rep_wr_uplink_group !== kept.cfg1[23:16] || rep_wr_epoch !== kept.cfg1[31:24])
+            fail($sformatf("replicator tree fields of group %0d differ", rep_wr_group));
+        end
       end
     end
   end
@@ -751,12 +814,22 @@ module tb_control;
     if (lk_group_valid !== valid) return "group_valid";
     if (lk_draining !== (view.status == `KAY_GSTAT_DRAINING)) return "draining";
     if (lk_generation !== view.generation) return "generation";
-    if (lk_children !== '0 || lk_role !== `KAY_ROLE_ROOT || lk_parent_port !== '0)
-      return "tree fields";
     if (!valid) begin
       if (lk_members !== '0 || lk_port_members !== '0) return "masks of a free group";
+      if (lk_children !== '0 || lk_role !== `KAY_ROLE_ROOT || lk_parent_port !== '0 ||
+          lk_epoch !== '0 || lk_uplink_rank !== '0 || lk_ptimeout !== '0 ||
+          lk_retry_limit !== '0 || lk_retry_delay !== '0)
+        return "tree fields of a free group";
       return "";
     end
+    if (lk_children !== narrow(view.ctx.children)) return "children";
+    if (lk_role !== view.ctx.role) return "role";
+    if (lk_parent_port !== view.ctx.cfg1[2:0]) return "parent port";
+    if (lk_uplink_rank !== view.ctx.cfg1[13:8]) return "uplink rank";
+    if (lk_epoch !== view.ctx.cfg1[31:24]) return "epoch";
+    if (lk_ptimeout !== view.ctx.ptimeout) return "parent timeout";
+    if (lk_retry_limit !== view.ctx.retries) return "retry limit";
+    if (lk_retry_delay !== view.ctx.delay) return "retry delay";
     if (lk_members !== narrow(view.ctx.members)) return "members";
     if (lk_port_members !== narrow(view.ctx.masks[port])) return "port members";
     if (lk_in_fmt !== view.ctx.in_fmt) return "in_fmt";
@@ -789,6 +862,7 @@ module tb_control;
         if (cycle - sent != `KAY_LOOKUP_LAT)
           fail($sformatf("lookup answered after %0d cycles", cycle - sent));
         if (lk_resp_port !== 3'(port)) fail("lookup answered for the wrong port");
+        if (lk_local_group !== 8'(group)) fail("lookup answered with another local group");
         now_diff = compare_view(view_now[group], port);
         old_diff = compare_view(view_old[group], port);
         if (sent > window_hi[group]) begin
@@ -815,19 +889,47 @@ module tb_control;
   end
 
   // ==========================================================================
-  // Event drivers
+  // Event model
   // ==========================================================================
+  // Every input event is counted here in the cycle the block takes it, so
+  // directed steps and the random driver share one model.
+
+  localparam int COUNTERS2 = 5;
+  localparam int GROUP_COUNTERS = 8;
 
   longint expect_count[8][COUNTERS];
+  longint expect_count2[8][COUNTERS2];
+  longint group_count[GROUPS][GROUP_COUNTERS];
+  logic [3:0] rec_flags[GROUPS];
+  longint rec_done[GROUPS];
+  longint rec_aborted[GROUPS];
   longint expect_corr = 0;
   longint expect_uncorr = 0;
-  logic events_on = 1'b0;
-  int collide_pct = 50;
+  logic [31:0] err_info_model = '0;
+  logic [15:0] err_chunk_model = '0;
+  int err_captures = 0;
+  int tree_errors = 0;
+  int drops_taken = 0;
+  int drop_stall_cycles = 0;
 
   function automatic void expect_reset();
-    for (int p = 0; p < 8; p++) for (int c = 0; c < COUNTERS; c++) expect_count[p][c] = 0;
+    for (int p = 0; p < 8; p++) begin
+      for (int c = 0; c < COUNTERS; c++) expect_count[p][c] = 0;
+      for (int c = 0; c < COUNTERS2; c++) expect_count2[p][c] = 0;
+    end
+    for (int g = 0; g < GROUPS; g++) for (int c = 0; c < GROUP_COUNTERS; c++) group_count[g][c] = 0;
     expect_corr   = 0;
     expect_uncorr = 0;
+  endfunction
+
+  function automatic void record_reset();
+    for (int g = 0; g < GROUPS; g++) begin
+      rec_flags[g] = '0;
+      rec_done[g] = 0;
+      rec_aborted[g] = 0;
+    end
+    err_info_model = '0;
+    err_chunk_model = '0;
   endfunction
 
   function automatic int ones(input logic [2*PORTS-1:0] value);
@@ -836,81 +938,280 @@ module tb_control;
     return count;
   endfunction
 
+  // Per-group counter of a decision, or -1
+  function automatic int group_counter_of(input logic [3:0] outcome);
+    case (outcome)
+      `KAY_RSN_ACCEPTED: return `KAY_GCNT_ACCEPTED;
+      `KAY_RSN_LENGTH, `KAY_RSN_PROTOCOL, `KAY_RSN_UNKNOWN: return `KAY_GCNT_FAULT;
+      `KAY_RSN_DUPLICATE, `KAY_RSN_LATE, `KAY_RSN_REPLAY, `KAY_RSN_REACK:
+      return `KAY_GCNT_REDUNDANT;
+      `KAY_RSN_BUSY, `KAY_RSN_DRAINING: return `KAY_GCNT_NACKED;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic logic dec_is_error(input logic [3:0] outcome);
+    return !(outcome inside {`KAY_RSN_ACCEPTED, `KAY_RSN_BUSY, `KAY_RSN_DRAINING,
+                             `KAY_RSN_PARENT_NACK});
+  endfunction
+
+  always @(posedge clk) begin
+    int found;
+    logic [31:0] pick_info;
+    logic [15:0] pick_chunk;
+    if (rst_n) begin
+      // Clears take effect before the events of their own cycle
+      if (dut.counter_clear) expect_reset();
+      if (dut.err_clear) begin
+        err_info_model  = '0;
+        err_chunk_model = '0;
+      end
+      if (dut.load_valid) begin
+        rec_flags[dut.load_group] = '0;
+        rec_done[dut.load_group] = 0;
+        rec_aborted[dut.load_group] = 0;
+      end
+
+      // Errors in priority order
+      found = 0;
+      pick_info = '0;
+      pick_chunk = '0;
+
+      for (int p = 0; p < PORTS; p++) begin
+        if (drop_valid[p] && !drop_ready[p]) drop_stall_cycles++;
+        if (drop_valid[p] && drop_ready[p]) begin
+          drops_taken++;
+          expect_count[p][drop_reason[p*4+:4]]++;
+          group_count[drop_group[p*8+:8]][`KAY_GCNT_FAULT]++;
+          if (found == 0) begin
+            pick_info = {drop_rank[p*8+:8], drop_group[p*8+:8], 5'd0, 3'(p), 4'd0,
+                         drop_reason[p*4+:4]};
+            pick_chunk = drop_chunk[p*16+:16];
+          end
+          found++;
+        end
+      end
+
+      if (dec_valid) begin
+        int counter;
+        if (dec_outcome == `KAY_RSN_ACCEPTED) begin
+          if (dec_opcode == `KAY_OP_CONTRIB) expect_count[dec_port][0]++;
+        end else if (dec_outcome == `KAY_RSN_REPLAY || dec_outcome == `KAY_RSN_REACK) begin
+          expect_count[dec_port][`KAY_RSN_LATE]++;
+        end else if (dec_outcome == `KAY_RSN_PARENT_NACK) begin
+          expect_count2[dec_port][`KAY_CNT2_PARENT_NACK]++;
+        end else if (dec_outcome < `KAY_RSN_PARENT_NACK) begin
+          expect_count[dec_port][dec_outcome]++;
+        end
+        counter = group_counter_of(dec_outcome);
+        if (counter >= 0) group_count[dec_group][counter]++;
+        if (dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode == `KAY_OP_RESULT && dec_ecc_flag)
+          rec_flags[dec_group][1] = 1'b1;
+        if (dec_is_error(dec_outcome)) begin
+          if (found == 0) begin
+            pick_info = {2'b00, dec_rank, dec_wire_group, 5'd0, dec_port, 4'd0, dec_outcome};
+            pick_chunk = dec_chunk;
+          end
+          found++;
+        end
+      end
+
+      for (int i = 0; i < 2 * PORTS; i++) begin
+        if (ecc_uncorr[i]) begin
+          if (found == 0) begin
+            pick_info = {16'd0, 5'd0, 3'(i % PORTS), 2'b00, 2'd1, 4'd0};
+            pick_chunk = '0;
+          end
+          found++;
+        end
+      end
+
+      if (gev_valid) begin
+        if (gev_completed) begin
+          group_count[gev_group][`KAY_GCNT_COMPLETED]++;
+          rec_done[gev_group]++;
+          if (gev_saturated) begin
+            group_count[gev_group][`KAY_GCNT_SATURATED]++;
+            rec_flags[gev_group][0] = 1'b1;
+          end
+        end
+        if (gev_aborted) begin
+          group_count[gev_group][`KAY_GCNT_ABORTED]++;
+          rec_aborted[gev_group]++;
+          rec_flags[gev_group][2] = 1'b1;
+        end
+        if (gev_ecc) rec_flags[gev_group][1] = 1'b1;
+        if (gev_tree_error) begin
+          group_count[gev_group][`KAY_GCNT_TREE_ERROR]++;
+          rec_flags[gev_group][3] = 1'b1;
+          tree_errors++;
+          if (found == 0) begin
+            pick_info = {8'd0, gev_group, 8'd0, 2'b00, 2'd2, 4'd0};
+            pick_chunk = gev_chunk;
+          end
+          found++;
+        end
+      end
+
+      if (found > 0) begin
+        if (!err_info_model[7]) begin
+          err_info_model = pick_info;
+          err_info_model[6] = (found > 1);
+          err_info_model[7] = 1'b1;
+          err_chunk_model = pick_chunk;
+          err_captures++;
+        end else begin
+          err_info_model[6] = 1'b1;
+        end
+      end
+
+      for (int p = 0; p < PORTS; p++) begin
+        if (ev_result_sent[p]) expect_count[p][`KAY_CNT_RESULT_SENT]++;
+        if (ev_abort_sent[p]) expect_count[p][`KAY_CNT_ABORT_SENT]++;
+        if (ev_nack_sent[p]) expect_count[p][`KAY_CNT_NACK_SENT]++;
+        if (ev_ecc_flagged[p]) expect_count[p][`KAY_CNT_ECC_FLAGGED]++;
+        if (ev_partial_sent[p]) expect_count2[p][`KAY_CNT2_PARTIAL_SENT]++;
+        if (ev_ack_sent[p]) expect_count2[p][`KAY_CNT2_ACK_SENT]++;
+        if (ev_status_sent[p]) expect_count2[p][`KAY_CNT2_STATUS_SENT]++;
+        if (ev_replay_sent[p]) expect_count2[p][`KAY_CNT2_REPLAY_SENT]++;
+      end
+      expect_corr += ones(ecc_corr);
+      expect_uncorr += ones(ecc_uncorr);
+    end
+  end
+
+  // ==========================================================================
+  // Random event driver
+  // ==========================================================================
+
+  logic events_on = 1'b0;
+  int collide_pct = 50;
+  int drop_pct = 50;
+  int uncorr_pct = 2;
+  int event_groups[$];
+
   // Drives zeros once when stopped, so that a test can then drive events itself
   logic events_driving = 1'b0;
 
+  function automatic logic [7:0] event_group();
+    if (event_groups.size() > 0 && $urandom_range(0, 4) != 0)
+      return 8'(event_groups[$urandom_range(0, event_groups.size() - 1)]);
+    return $urandom();
+  endfunction
+
   always @(posedge clk) begin
-    logic [3:0] reason;
     int port;
-    if (!rst_n || !events_on) begin
+    if (!rst_n) begin
+      drop_valid      <= '0;
+      dec_valid       <= 1'b0;
+      gev_valid       <= 1'b0;
+      ev_result_sent  <= '0;
+      ev_abort_sent   <= '0;
+      ev_nack_sent    <= '0;
+      ev_ecc_flagged  <= '0;
+      ev_partial_sent <= '0;
+      ev_ack_sent     <= '0;
+      ev_status_sent  <= '0;
+      ev_replay_sent  <= '0;
+      ecc_corr        <= '0;
+      ecc_uncorr      <= '0;
+      events_driving = 1'b0;
+    end else if (!events_on) begin
       if (events_driving) begin
-        events_driving = 1'b0;
-        drop_valid     <= '0;
-        dec_valid      <= 1'b0;
-        ev_result_sent <= '0;
-        ev_abort_sent  <= '0;
-        ev_nack_sent   <= '0;
-        ev_ecc_flagged <= '0;
-        ecc_corr       <= '0;
-        ecc_uncorr     <= '0;
+        // A drop not yet taken is held until it is
+        logic [PORTS-1:0] held;
+        held = drop_valid & ~drop_ready;
+        drop_valid <= held;
+        events_driving = |held;
+        dec_valid       <= 1'b0;
+        gev_valid       <= 1'b0;
+        ev_result_sent  <= '0;
+        ev_abort_sent   <= '0;
+        ev_nack_sent    <= '0;
+        ev_ecc_flagged  <= '0;
+        ev_partial_sent <= '0;
+        ev_ack_sent     <= '0;
+        ev_status_sent  <= '0;
+        ev_replay_sent  <= '0;
+        ecc_corr        <= '0;
+        ecc_uncorr      <= '0;
       end
     end else begin
       logic [PORTS-1:0] drops;
       logic [PORTS*4-1:0] reasons;
-      logic decide;
-      logic [PORTS-1:0] results;
-      logic [PORTS-1:0] aborts;
-      logic [PORTS-1:0] nacks;
-      logic [PORTS-1:0] flagged;
-      logic [2*PORTS-1:0] corr;
-      logic [2*PORTS-1:0] uncorr;
+      logic [PORTS*8-1:0] groups;
+      logic [3:0] outcome;
       events_driving = 1'b1;
+      drops   = drop_valid;
+      reasons = drop_reason;
+      groups  = drop_group;
       for (int p = 0; p < PORTS; p++) begin
-        drops[p] = ($urandom_range(0, 1) == 1);
-        reasons[p*4+:4] = $urandom();
+        if (!drop_valid[p] || drop_ready[p]) begin
+          drops[p] = ($urandom_range(0, 99) < drop_pct);
+          reasons[p*4+:4] = $urandom_range(1, 7);
+          groups[p*8+:8] = event_group();
+          if (drops[p]) begin
+            drop_chunk[p*16+:16] <= $urandom();
+            drop_rank[p*8+:8] <= $urandom();
+          end
+        end
       end
-      decide = ($urandom_range(0, 3) != 0);
-      port   = $urandom_range(0, PORTS - 1);
-      reason = $urandom();
-      // Often hit the counter of an ingress drop on the same port
-      if ($urandom_range(0, 99) < collide_pct) begin
-        drops[port] = 1'b1;
-        reason = reasons[port*4+:4];
-      end
-      results = $urandom();
-      aborts  = $urandom();
-      nacks   = $urandom();
-      flagged = $urandom();
-      corr    = {$urandom(), $urandom()};
-      uncorr  = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+      drop_valid  <= drops;
+      drop_reason <= reasons;
+      drop_group  <= groups;
 
-      drop_valid     <= drops;
-      drop_reason    <= reasons;
-      dec_valid      <= decide;
+      port = $urandom_range(0, PORTS - 1);
+      outcome = $urandom_range(0, 14);
+      dec_valid      <= ($urandom_range(0, 3) != 0);
       dec_port       <= port;
-      dec_outcome    <= reason;
-      ev_result_sent <= results;
-      ev_abort_sent  <= aborts;
-      ev_nack_sent   <= nacks;
-      ev_ecc_flagged <= flagged;
-      ecc_corr       <= corr;
-      ecc_uncorr     <= uncorr;
-
-      for (int p = 0; p < PORTS; p++) begin
-        if (drops[p]) expect_count[p][reasons[p*4+:4]]++;
-        if (results[p]) expect_count[p][13]++;
-        if (aborts[p]) expect_count[p][12]++;
-        if (nacks[p]) expect_count[p][14]++;
-        if (flagged[p]) expect_count[p][15]++;
+      dec_outcome    <= outcome;
+      dec_opcode     <= ($urandom_range(0, 1) == 0) ? `KAY_OP_CONTRIB : 4'($urandom_range(1, 5));
+      dec_chunk      <= $urandom();
+      dec_rank       <= $urandom();
+      dec_ecc_flag   <= $urandom();
+      dec_wire_group <= $urandom();
+      // Often hit the group and counter of an ingress drop on the same port
+      if ($urandom_range(0, 99) < collide_pct) begin
+        dec_group   <= groups[port*8+:8];
+        dec_outcome <= (outcome == 0) ? 4'd0 : reasons[port*4+:4];
+      end else begin
+        dec_group <= event_group();
       end
-      if (decide) expect_count[port][reason]++;
-      expect_corr += ones(corr);
-      expect_uncorr += ones(uncorr);
+
+      gev_valid      <= ($urandom_range(0, 2) == 0);
+      gev_group      <= event_group();
+      gev_chunk      <= $urandom();
+      gev_completed  <= $urandom();
+      gev_aborted    <= $urandom();
+      gev_saturated  <= $urandom();
+      gev_ecc        <= $urandom();
+      gev_tree_error <= ($urandom_range(0, 3) == 0);
+
+      ev_result_sent  <= $urandom();
+      ev_abort_sent   <= $urandom();
+      ev_nack_sent    <= $urandom();
+      ev_ecc_flagged  <= $urandom();
+      ev_partial_sent <= $urandom();
+      ev_ack_sent     <= $urandom();
+      ev_status_sent  <= $urandom();
+      ev_replay_sent  <= $urandom();
+      ecc_corr        <= {$urandom(), $urandom()};
+      for (int i = 0; i < 2 * PORTS; i++) ecc_uncorr[i] <= ($urandom_range(0, 99) < uncorr_pct);
     end
   end
 
+  task automatic stop_events();
+    events_on = 1'b0;
+    while (events_driving) step();
+    step(4);
+  endtask
+
   function automatic logic [31:0] saturate(input longint value);
     return (value > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : value[31:0];
+  endfunction
+
+  function automatic logic [15:0] group_counter_addr(input int group, input int counter);
+    return 16'(`KAY_REG_GROUP_CNT + 'h20 * group + 4 * counter);
   endfunction
 
   task automatic check_counters(input string what);
@@ -918,11 +1219,51 @@ module tb_control;
       for (int c = 0; c < COUNTERS; c++) begin
         expect_read(16'(`KAY_REG_PORT_CNT + 'h40 * p + 4 * c), saturate(expect_count[p][c]),
                     $sformatf("%s counter %0d of port %0d", what, c, p));
+        expect_read(16'(`KAY_REG_PORT_CNT2 + 'h40 * p + 4 * c),
+                    (c < COUNTERS2) ? saturate(expect_count2[p][c]) : 32'd0, $sformatf(
+                    "%s second-set counter %0d of port %0d", what, c, p));
       end
     end
     expect_read(`KAY_REG_ECC_CORR, saturate(expect_corr), {what, " ECC_CORR"});
     expect_read(`KAY_REG_ECC_UNCORR, saturate(expect_uncorr), {what, " ECC_UNCORR"});
   endtask
+
+  task automatic check_group_counters(input int group, input string what);
+    for (int c = 0; c < GROUP_COUNTERS; c++)
+      expect_read(group_counter_addr(group, c), saturate(group_count[group][c]), $sformatf(
+                  "%s group %0d counter %0d", what, group, c));
+  endtask
+
+  task automatic check_record(input int group, input string what);
+    axi_write(`KAY_REG_GROUP_SEL, group);
+    expect_read(`KAY_REG_GROUP_REC, {28'd0, rec_flags[group]}, $sformatf(
+                "%s GROUP_REC of %0d", what, group));
+    expect_read(`KAY_REG_GROUP_DONE, saturate(rec_done[group]), $sformatf(
+                "%s GROUP_DONE of %0d", what, group));
+    expect_read(`KAY_REG_GROUP_ABRT, saturate(rec_aborted[group]), $sformatf(
+                "%s GROUP_ABRT of %0d", what, group));
+  endtask
+
+  task automatic check_first_error(input string what);
+    expect_read(`KAY_REG_ERR_INFO, err_info_model, {what, " ERR_INFO"});
+    expect_read(`KAY_REG_ERR_CHUNK, {16'd0, err_chunk_model}, {what, " ERR_CHUNK"});
+  endtask
+
+  // A read while events land lies between the counts before and after it.
+  // Ingress drops still held in the per-port queues are not yet counted.
+  task automatic read_group_counter_live(input int group, input int counter);
+    logic [31:0] data;
+    longint low;
+    longint high;
+    low = group_count[group][counter];
+    if (counter == `KAY_GCNT_FAULT) low -= 4 * PORTS;
+    axi_read(group_counter_addr(group, counter), data);
+    high = group_count[group][counter];
+    if (data < saturate(low) || data > saturate(high))
+      fail($sformatf("live read of group %0d counter %0d: %0d outside %0d to %0d", group, counter,
+                     data, low, high));
+  endtask
+
 
   // ==========================================================================
   // Commands
@@ -947,7 +1288,7 @@ module tb_control;
   endtask
 
   task automatic clear_interrupts();
-    axi_write(`KAY_REG_INT_STATUS, 32'h1F);
+    axi_write(`KAY_REG_INT_STATUS, 32'h3F);
   endtask
 
   // Loads a context and checks that it took
@@ -999,6 +1340,7 @@ module tb_control;
     bfm_flush();
     model_reset();
     expect_reset();
+    record_reset();
     for (int g = 0; g < GROUPS; g++) slots_held[g] = 0;
     repeat (cycles) begin
       @(posedge clk);
@@ -1051,9 +1393,18 @@ module tb_control;
     axi_write(`KAY_REG_ERR_INFO, 32'hFFFF_FFFF);
     expect_read(`KAY_REG_ERR_INFO, 32'h0, "ERR_INFO");
     expect_read(`KAY_REG_ERR_CHUNK, 32'h0, "ERR_CHUNK");
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    expect_read(`KAY_REG_ERR_CLR, 32'h0, "ERR_CLR");
+    expect_read(`KAY_REG_GROUP_REC, 32'h0, "GROUP_REC");
+    expect_read(`KAY_REG_GROUP_DONE, 32'h0, "GROUP_DONE");
+    expect_read(`KAY_REG_GROUP_ABRT, 32'h0, "GROUP_ABRT");
     axi_write(`KAY_REG_GROUP_CNT, 32'h1234_5678);
     expect_read(`KAY_REG_GROUP_CNT, 32'h0, "GROUP_CNT");
-    expect_read(16'h2FFC, 32'h0, "GROUP_CNT end");
+    expect_read(16'h2FFC, 32'h0, "GROUP_CNT middle");
+    expect_read(16'h3FFC, 32'h0, "GROUP_CNT end");
+    axi_write(`KAY_REG_PORT_CNT2, 32'h1);
+    for (int c = 0; c < 16; c++)
+      expect_read(16'(`KAY_REG_PORT_CNT2 + 'h40 * (PORTS - 1) + 4 * c), 32'h0, "second set");
 
     // Read-only registers ignore writes
     axi_write(`KAY_REG_ID, 32'h0);
@@ -1064,11 +1415,12 @@ module tb_control;
     // Unmapped addresses
     axi_read(16'h000C, data, SLVERR);
     axi_read(16'h002C, data, SLVERR);
-    axi_read(16'h0048, data, SLVERR);
-    axi_read(16'h0124, data, SLVERR);
+    axi_read(16'h004C, data, SLVERR);
+    axi_read(16'h005C, data, SLVERR);
+    axi_read(16'h0128, data, SLVERR);
     axi_read(16'h0180, data, SLVERR);
-    axi_read(16'h1200, data, SLVERR);
-    axi_read(16'h3000, data, SLVERR);
+    axi_read(16'h1400, data, SLVERR);
+    axi_read(16'h4000, data, SLVERR);
     axi_read(16'hFFFC, data, SLVERR);
     axi_write(16'h000C, 32'h1, SLVERR);
     axi_write(16'h4000, 32'h1, SLVERR);
@@ -1077,6 +1429,7 @@ module tb_control;
       axi_write(16'(`KAY_REG_PORT_MASK + 8 * PORTS + 4), 32'h1, SLVERR);
       axi_read(16'(`KAY_REG_PORT_CNT + 'h40 * PORTS), data, SLVERR);
       axi_read(16'(`KAY_REG_PORT_CNT + 'h40 * 8 - 4), data, SLVERR);
+      axi_read(16'(`KAY_REG_PORT_CNT2 + 'h40 * PORTS), data, SLVERR);
     end
 
     // Staging registers hold every field, written and read back to back
@@ -1090,7 +1443,6 @@ module tb_control;
       for (int p = 0; p < 8; p++) ctx.masks[p] = {$urandom(), $urandom()};
       stage_context(ctx);
       for (int p = PORTS; p < 8; p++) ctx.masks[p] = '0;
-      ctx.cfg1 &= 32'h00FF_3F07;
       check_staging(ctx, "staging");
     end
 
@@ -1098,7 +1450,7 @@ module tb_control;
     axi_write(`KAY_REG_GROUP_SEL, 32'hFFFF_FF5A);
     expect_read(`KAY_REG_GROUP_SEL, 32'h5A, "GROUP_SEL");
     axi_write(`KAY_REG_INT_ENABLE, 32'hFFFF_FFFF);
-    expect_read(`KAY_REG_INT_ENABLE, 32'hF, "INT_ENABLE");
+    expect_read(`KAY_REG_INT_ENABLE, 32'h3F, "INT_ENABLE");
     axi_write(`KAY_REG_INT_ENABLE, 32'h0);
   endtask
 
@@ -1191,7 +1543,7 @@ module tb_control;
     if (status !== 32'h4) fail($sformatf("READ: CMD_STATUS %08h, expected done", status));
     if (lk_ready_low != low_before + 1)
       fail($sformatf("READ held lookups for %0d cycles", lk_ready_low - low_before));
-    check_staging(ctx, "read-back");
+    check_staging(stored(ctx), "read-back");
 
     // Refusals on the loaded group
     stage_context(random_context());
@@ -1222,20 +1574,18 @@ module tb_control;
     expect_refused(`KAY_CMD_LOAD, group_b, "quota above SLOTS");
     bad = ctx;
     bad.role = `KAY_ROLE_LEAF;
+    bad.ptimeout = 0;
     stage_context(bad);
-    expect_refused(`KAY_CMD_LOAD, group_b, "leaf role");
+    expect_refused(`KAY_CMD_LOAD, group_b, "leaf without parent timeout");
     bad = ctx;
     bad.children[$urandom_range(0, 63)] = 1'b1;
+    bad.retries = 0;
     stage_context(bad);
     expect_refused(`KAY_CMD_LOAD, group_b, "child bit");
     bad = ctx;
-    bad.cfg1 = 32'h0001_0000;
+    bad.role = 2'd3;
     stage_context(bad);
-    expect_refused(`KAY_CMD_LOAD, group_b, "uplink group");
-    bad = ctx;
-    bad.ptimeout = 24'h000100;
-    stage_context(bad);
-    expect_refused(`KAY_CMD_LOAD, group_b, "parent timeout");
+    expect_refused(`KAY_CMD_LOAD, group_b, "role 3");
     bad = ctx;
     bad.members = '0;
     for (int p = 0; p < 8; p++) bad.masks[p] = '0;
@@ -1404,22 +1754,43 @@ module tb_control;
     expect_reset();
     check_counters("cleared");
 
+    event_groups = '{$urandom_range(0, 255), $urandom_range(0, 255), $urandom_range(0, 255)};
     events_on = 1'b1;
     step(400);
     // Reads while events land
     for (int i = 0; i < 20; i++) begin
       axi_read(16'(`KAY_REG_PORT_CNT + 'h40 * $urandom_range(0, PORTS - 1) + 4 * $urandom_range(
                0, 15)), data);
+      read_group_counter_live(event_groups[i%3], $urandom_range(0, 7));
     end
     collide_pct = 100;
     step(300);
-    events_on   = 1'b0;
+    stop_events();
     collide_pct = 50;
-    step(4);
     check_counters("after events");
+    for (int i = 0; i < 3; i++) begin
+      check_group_counters(event_groups[i], "after events");
+      check_record(event_groups[i], "after events");
+    end
+    check_first_error("after events");
+
+    // Clears against events
+    $display("counter clear against events");
+    events_on = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      step($urandom_range(5, 60));
+      axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+      if (i % 2 == 0) axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    end
+    step($urandom_range(0, 3));
+    stop_events();
+    check_counters("after clears");
+    for (int i = 0; i < 3; i++) check_group_counters(event_groups[i], "after clears");
+    check_first_error("after clears");
 
     // Interrupts from ECC events, set against W1C
-    expect_read(`KAY_REG_INT_STATUS, 32'hC, "ECC causes");
+    expect_read(`KAY_REG_INT_STATUS, 32'h3C, "ECC, first-error and tree-error causes");
+    axi_write(`KAY_REG_INT_STATUS, 32'h30);
     axi_write(`KAY_REG_INT_ENABLE, 32'h8);
     step(1);
     if (!irq) fail("irq low with ECC_UNCORR enabled");
@@ -1430,7 +1801,6 @@ module tb_control;
     repeat (40) begin
       @(posedge clk);
       ecc_uncorr <= 1;
-      expect_uncorr++;
     end
     fork
       axi_write(`KAY_REG_INT_STATUS, 32'h8);
@@ -1438,11 +1808,9 @@ module tb_control;
     repeat (40) begin
       @(posedge clk);
       ecc_uncorr <= 1;
-      expect_uncorr++;
     end
     @(posedge clk);
     ecc_uncorr <= 0;
-    expect_uncorr++;
     wait fork;
     step(4);
     expect_read(`KAY_REG_INT_STATUS, 32'h8, "ECC_UNCORR raised against its clear");
@@ -1498,7 +1866,7 @@ module tb_control;
     events_on = 1'b1;
     tracker_done_min = 200;
     tracker_done_max = 220;
-    axi_write(`KAY_REG_INT_ENABLE, 32'hF);
+    axi_write(`KAY_REG_INT_ENABLE, 32'h3F);
     expect_rep = 1'b1;
     axi_write(`KAY_REG_CMD, {`KAY_CMD_LOAD, 20'd0, 8'(lookup_groups[2] ^ 8'h80)});
     for (int i = 0; i < 6; i++) begin
