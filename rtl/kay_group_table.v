@@ -591,7 +591,7 @@ module kay_group_table #(
   always @(posedge clk) begin
     lk_resp_port_reg    <= lk_read_port_reg;
     lk_group_valid_reg  <= lk_hit;
-    lk_draining_reg     <= (lk_status == `KAY_GSTAT_DRAINING);
+    lk_draining_reg     <= lk_read_found_reg && (lk_status == `KAY_GSTAT_DRAINING);
     lk_generation_reg   <= generation_reg[lk_read_group_reg];
     lk_members_reg      <= lk_hit ? ctx_members : {MM{1'b0}};
     lk_port_members_reg <= lk_hit ? port_members_sel : {MM{1'b0}};

@@ -782,9 +782,11 @@ module tb_control;
   logic lookups_on = 1'b0;
   int lookup_groups[$];
   longint lookup_time[$];
-  logic [10:0] lookup_request[$];
+  logic [11:0] lookup_request[$];
   int lk_ready_low = 0;
   int lookups_sent = 0;
+  int down_pct = 0;
+  int down_checked = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -795,11 +797,12 @@ module tb_control;
       if (!lk_ready) lk_ready_low++;
       if (lk_valid && lk_ready) begin
         lookup_time.push_back(cycle);
-        lookup_request.push_back({lk_port, lk_group});
+        lookup_request.push_back({lk_down, lk_port, lk_group});
         lookups_sent++;
       end
       if (!(lk_valid && !lk_ready)) begin
         lk_valid <= lookups_on;
+        lk_down  <= ($urandom_range(0, 99) < down_pct);
         lk_port  <= $urandom_range(0, PORTS - 1);
         if (lookup_groups.size() > 0 && $urandom_range(0, 3) != 0)
           lk_group <= lookup_groups[$urandom_range(0, lookup_groups.size()-1)];
@@ -843,11 +846,24 @@ module tb_control;
     return "";
   endfunction
 
+  // Local group of an uplink group, or -1. Down lookups run only while no
+  // load or teardown is under way, so the current view decides.
+  function automatic int uplink_owner(input int uplink);
+    for (int g = 0; g < GROUPS; g++) begin
+      if (view_now[g].status != `KAY_GSTAT_FREE &&
+          (view_now[g].ctx.role == `KAY_ROLE_LEAF || view_now[g].ctx.role == `KAY_ROLE_INTER) &&
+          view_now[g].ctx.cfg1[23:16] == 8'(uplink))
+        return g;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     longint sent;
-    logic [10:0] request;
+    logic [11:0] request;
     int group;
     int port;
+    int owner;
     string now_diff;
     string old_diff;
     if (rst_n && lk_resp_valid) begin
@@ -862,7 +878,23 @@ module tb_control;
         if (cycle - sent != `KAY_LOOKUP_LAT)
           fail($sformatf("lookup answered after %0d cycles", cycle - sent));
         if (lk_resp_port !== 3'(port)) fail("lookup answered for the wrong port");
-        if (lk_local_group !== 8'(group)) fail("lookup answered with another local group");
+        if (request[11]) begin
+          down_checked++;
+          owner = uplink_owner(group);
+          if (owner < 0) begin
+            if (lk_group_valid !== 1'b0 || lk_local_group !== 8'(group))
+              fail($sformatf("down lookup of unmapped group %0d answered valid %b, local %0d",
+                             group, lk_group_valid, lk_local_group));
+          end else begin
+            if (lk_local_group !== 8'(owner))
+              fail($sformatf("down lookup of %0d answered local %0d, expected %0d", group,
+                             lk_local_group, owner));
+            now_diff = compare_view(view_now[owner], port);
+            if (now_diff != "")
+              fail($sformatf("down lookup of %0d (group %0d): %s differs", group, owner, now_diff));
+          end
+        end else begin
+          if (lk_local_group !== 8'(group)) fail("lookup answered with another local group");
         now_diff = compare_view(view_now[group], port);
         old_diff = compare_view(view_old[group], port);
         if (sent > window_hi[group]) begin
@@ -883,6 +915,7 @@ module tb_control;
                port,
                now_diff
                ));
+        end
         end
       end
     end
@@ -1346,6 +1379,8 @@ module tb_control;
       @(posedge clk);
       if (awready || wready || arready || bvalid || rvalid || irq)
         fail("AXI4-Lite handshake or irq active in reset");
+      if (drop_ready !== '0) fail("drop_ready high in reset");
+      if (status_valid) fail("status request in reset");
     end
     bfm_flush();
     // Present the first transfers with the reset release, away from the
@@ -1365,6 +1400,7 @@ module tb_control;
     reads_posted  = 1;
     #1;
     if (!(awready && wready && arready)) fail("first cycle after reset: a channel is not ready");
+    if (drop_ready !== '1) fail("first cycle after reset: a drop queue is not ready");
     wait_writes();
     wait_reads();
     if (b_results.size() != 1 || b_results[0] !== OKAY) fail("first write after reset failed");
@@ -1894,6 +1930,450 @@ module tb_control;
   endtask
 
   // ==========================================================================
+  // Status request monitor
+  // ==========================================================================
+
+  logic [15:0] status_seen[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_seen.delete();
+    end else if (status_valid) begin
+      status_seen.push_back({status_group, status_flags});
+    end
+  end
+
+  function automatic logic [7:0] status_flags_of(input int group);
+    return {3'd0, rec_flags[group][3], rec_flags[group][2], 1'b0, rec_flags[group][1],
+            rec_flags[group][0]};
+  endfunction
+
+  // ==========================================================================
+  // Directed statistics steps
+  // ==========================================================================
+
+  // Drives one cycle of events and returns after it
+  task automatic pulse_events(input logic [PORTS-1:0] drops, input int group,
+                              input logic decide, input logic [3:0] outcome, input int port);
+    @(posedge clk);
+    drop_valid <= drops;
+    for (int p = 0; p < PORTS; p++) begin
+      drop_reason[p*4+:4] <= 4'($urandom_range(1, 7));
+      drop_group[p*8+:8] <= 8'(group);
+      drop_chunk[p*16+:16] <= 16'($urandom());
+      drop_rank[p*8+:8] <= 8'($urandom());
+    end
+    dec_valid <= decide;
+    dec_outcome <= outcome;
+    dec_opcode <= `KAY_OP_CONTRIB;
+    dec_port <= 3'(port);
+    dec_group <= 8'(group);
+    dec_wire_group <= 8'(group);
+    dec_chunk <= 16'($urandom());
+    dec_rank <= 6'($urandom());
+    dec_ecc_flag <= 1'b0;
+    @(posedge clk);
+    while (|(drop_valid & ~drop_ready)) begin
+      drop_valid <= drop_valid & ~drop_ready;
+      dec_valid <= 1'b0;
+      @(posedge clk);
+    end
+    drop_valid <= '0;
+    dec_valid <= 1'b0;
+  endtask
+
+  // Every port drops for one group in the same cycle as a decision for it
+  task automatic test_drop_collisions();
+    int group;
+    int stalls_before;
+    $display("drops of every port for one group");
+    group = $urandom_range(0, 255);
+    axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    step(4);
+    for (int round = 0; round < 4; round++) begin
+      pulse_events('1, group, 1'b1, (round % 2) ? `KAY_RSN_LENGTH : `KAY_RSN_ACCEPTED, round % PORTS);
+    end
+    step(4 * PORTS + 8);
+    check_group_counters(group, "one cycle of drops");
+
+    // Drops on every port in every cycle fill the queues
+    $display("drop_ready stall");
+    stalls_before = drop_stall_cycles;
+    for (int i = 0; i < 60; i++) begin
+      @(posedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        if (!drop_valid[p] || drop_ready[p]) begin
+          drop_valid[p] <= 1'b1;
+          drop_reason[p*4+:4] <= 4'($urandom_range(1, 7));
+          drop_group[p*8+:8] <= (i % 3 == 0) ? 8'(group) : 8'(group + 1);
+        end
+      end
+      dec_valid <= 1'b1;
+      dec_outcome <= `KAY_RSN_PROTOCOL;
+      dec_group <= 8'(group);
+      dec_port <= 3'($urandom_range(0, PORTS - 1));
+    end
+    @(posedge clk);
+    dec_valid <= 1'b0;
+    while (|(drop_valid & ~drop_ready)) begin
+      drop_valid <= drop_valid & ~drop_ready;
+      @(posedge clk);
+    end
+    drop_valid <= '0;
+    step(4 * PORTS + 8);
+    if (PORTS > 1 && drop_stall_cycles == stalls_before) fail("drop queues never filled");
+    check_group_counters(group, "after stall");
+    check_group_counters((group + 1) % 256, "after stall");
+    check_counters("after stall");
+    check_first_error("after stall");
+  endtask
+
+  // Capture, priority among sources, clear and re-arm
+  task automatic test_first_error();
+    logic [31:0] info;
+    int group;
+    $display("first-error capture");
+    group = $urandom_range(0, 255);
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    clear_interrupts();
+    axi_write(`KAY_REG_INT_ENABLE, 32'h1 << `KAY_INT_FIRST_ERROR);
+    step(2);
+    check_first_error("cleared");
+    if (irq) fail("irq high before any error");
+
+    // Outcomes that are not errors
+    pulse_events('0, group, 1'b1, `KAY_RSN_ACCEPTED, 0);
+    pulse_events('0, group, 1'b1, `KAY_RSN_BUSY, 0);
+    pulse_events('0, group, 1'b1, `KAY_RSN_DRAINING, 0);
+    pulse_events('0, group, 1'b1, `KAY_RSN_PARENT_NACK, 0);
+    step(4);
+    expect_read(`KAY_REG_ERR_INFO, 32'h0, "no capture for accepted, NACK and parent NACK");
+
+    // One tracker drop
+    pulse_events('0, group, 1'b1, `KAY_RSN_DUPLICATE, PORTS - 1);
+    step(4);
+    check_first_error("duplicate");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[7:0] !== 8'h88 || info[10:8] !== 3'(PORTS - 1) || info[23:16] !== 8'(group))
+      fail($sformatf("ERR_INFO %08h for a duplicate on port %0d", info, PORTS - 1));
+    expect_read(`KAY_REG_INT_STATUS, 32'h1 << `KAY_INT_FIRST_ERROR, "first_error cause");
+    if (!irq) fail("irq low after a capture");
+
+    // A later error sets more only
+    pulse_events('0, group, 1'b1, `KAY_RSN_LATE, 0);
+    step(4);
+    check_first_error("second error");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[7:6] !== 2'b11 || info[3:0] !== 4'd8) fail("second error replaced the first");
+    clear_interrupts();
+    step(2);
+
+    // Clear and re-arm
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    step(2);
+    expect_read(`KAY_REG_ERR_INFO, 32'h0, "after ERR_CLR");
+    expect_read(`KAY_REG_ERR_CHUNK, 32'h0, "ERR_CHUNK after ERR_CLR");
+    expect_read(`KAY_REG_INT_STATUS, 32'h0, "no cause from the clear");
+
+    // Every source in one cycle: the lowest port's drop wins
+    @(posedge clk);
+    drop_valid <= '0;
+    drop_valid[PORTS-1] <= 1'b1;
+    if (PORTS > 2) drop_valid[1] <= 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      drop_reason[p*4+:4] <= 4'(1 + p % 7);
+      drop_group[p*8+:8] <= 8'(group + p);
+      drop_chunk[p*16+:16] <= 16'(1000 + p);
+      drop_rank[p*8+:8] <= 8'(200 + p);
+    end
+    dec_valid <= 1'b1;
+    dec_outcome <= `KAY_RSN_UNKNOWN;
+    dec_port <= 3'd0;
+    dec_wire_group <= 8'(group ^ 8'h55);
+    ecc_uncorr <= '1;
+    gev_valid <= 1'b1;
+    gev_group <= 8'(group);
+    gev_completed <= 1'b0;
+    gev_aborted <= 1'b1;
+    gev_saturated <= 1'b0;
+    gev_ecc <= 1'b0;
+    gev_tree_error <= 1'b1;
+    gev_chunk <= 16'h1234;
+    @(posedge clk);
+    drop_valid <= '0;
+    dec_valid <= 1'b0;
+    ecc_uncorr <= '0;
+    gev_valid <= 1'b0;
+    step(4);
+    check_first_error("every source");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[10:8] !== ((PORTS > 2) ? 3'd1 : 3'(PORTS - 1)) || info[6] !== 1'b1)
+      fail($sformatf("ERR_INFO %08h: not the lowest port's drop with more", info));
+
+    // Without drops the decision wins, then the uncorrectable error, then the tree error
+    for (int stage = 0; stage < 3; stage++) begin
+      axi_write(`KAY_REG_ERR_CLR, 32'h1);
+      step(2);
+      @(posedge clk);
+      dec_valid <= (stage == 0);
+      dec_outcome <= `KAY_RSN_REACK;
+      dec_port <= 3'(PORTS - 1);
+      dec_rank <= 6'd37;
+      dec_chunk <= 16'hBEEF;
+      ecc_uncorr <= '0;
+      if (stage <= 1) ecc_uncorr[PORTS+1] <= 1'b1;
+      if (stage <= 1 && PORTS > 1) ecc_uncorr[PORTS-1] <= 1'b1;
+      gev_valid <= 1'b1;
+      gev_tree_error <= 1'b1;
+      gev_aborted <= 1'b0;
+      gev_group <= 8'(group + stage);
+      gev_chunk <= 16'(stage);
+      @(posedge clk);
+      dec_valid <= 1'b0;
+      ecc_uncorr <= '0;
+      gev_valid <= 1'b0;
+      step(4);
+      check_first_error($sformatf("priority stage %0d", stage));
+      axi_read(`KAY_REG_ERR_INFO, info);
+      if (info[5:4] !== ((stage == 0) ? 2'd0 : (stage == 1) ? 2'd1 : 2'd2))
+        fail($sformatf("priority stage %0d: kind %0d", stage, info[5:4]));
+      if (stage == 2 && info[6]) fail("a lone tree error set more");
+    end
+
+    // An error in the cycle of the clear is captured
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    fork
+      begin
+        repeat (30) begin
+          @(posedge clk);
+          dec_valid <= 1'b1;
+          dec_outcome <= 4'($urandom_range(1, 9));
+          dec_chunk <= 16'($urandom());
+        end
+        @(posedge clk);
+        dec_valid <= 1'b0;
+      end
+      begin
+        step(3);
+        axi_write(`KAY_REG_ERR_CLR, 32'h1);
+      end
+    join
+    step(4);
+    check_first_error("clear against errors");
+    if (tree_errors == 0) fail("no tree error driven");
+    expect_read(`KAY_REG_INT_STATUS, 32'h38, "first_error, tree_error and ecc_uncorr");
+    axi_write(`KAY_REG_INT_ENABLE, 32'h0);
+    clear_interrupts();
+  endtask
+
+  // Completion records, status requests and LOAD against waiting status packets
+  task automatic test_records();
+    context_t ctx;
+    logic [31:0] status;
+    int group;
+    int plain;
+    logic [15:0] seen;
+    $display("completion records and status requests");
+    group = $urandom_range(0, 255);
+    plain = (group + 7) % 256;
+    ctx = random_context();
+    load_group(group, ctx);
+    load_group(plain, random_context());
+    check_record(group, "after load");
+
+    // Completed, saturated, aborted with ECC and tree errors
+    for (int i = 0; i < 6; i++) begin
+      @(posedge clk);
+      gev_valid <= 1'b1;
+      gev_group <= 8'((i == 5) ? plain : group);
+      gev_chunk <= 16'(i);
+      gev_completed <= (i != 3);
+      gev_saturated <= (i == 1);
+      gev_aborted <= (i == 3);
+      gev_ecc <= (i == 3);
+      gev_tree_error <= (i == 4);
+    end
+    @(posedge clk);
+    gev_valid <= 1'b0;
+    step(4);
+    check_record(group, "after events");
+    check_record(plain, "plain group");
+    check_group_counters(group, "record events");
+
+    // Drain, free and status requests
+    slots_held[group] = 1;
+    command(`KAY_CMD_TEARDOWN, group, status);
+    command(`KAY_CMD_TEARDOWN, plain, status);
+    step(10);
+    status_seen.delete();
+    release_group(group);
+    step(12);
+    if (status_seen.size() != 1) fail($sformatf("%0d status requests", status_seen.size()));
+    else begin
+      seen = status_seen.pop_front();
+      if (seen !== {8'(group), status_flags_of(group)})
+        fail($sformatf("status request %04h, expected %02h%02h", seen, 8'(group),
+                       status_flags_of(group)));
+    end
+
+    // The plain group was freed at its teardown
+    axi_write(`KAY_REG_GROUP_SEL, plain);
+    expect_read(`KAY_REG_GROUP_REC, 32'h0, "plain group record after drain");
+
+    // LOAD waits while a status packet of the group waits
+    status_pending[group] = 1'b1;
+    stage_context(ctx);
+    expect_refused(`KAY_CMD_LOAD, group, "load while a status packet waits");
+    status_pending[group] = 1'b0;
+    step(2);
+    load_group(group, ctx);
+    check_record(group, "after reload");
+  endtask
+
+  // Tree contexts, their checks and down lookups
+  function automatic context_t tree_context(input logic [1:0] role, input int uplink);
+    context_t ctx;
+    int parent;
+    ctx = random_context();
+    parent = PORTS - 1;
+    // Members only on ports other than the parent port
+    for (int p = 0; p < 8; p++) ctx.masks[p] = '0;
+    for (int r = 0; r < MM; r++) begin
+      if (ctx.members[r]) ctx.masks[(PORTS > 1) ? r % (PORTS - 1) : 0][r] = 1'b1;
+    end
+    ctx.role = role;
+    ctx.children = '0;
+    if (role != `KAY_ROLE_LEAF) begin
+      for (int r = 0; r < MM; r++) if (ctx.members[r] && $urandom_range(0, 1)) ctx.children[r] = 1'b1;
+      if (ctx.children == 0) ctx.children = ctx.members & (~ctx.members + 64'd1);
+    end
+    ctx.cfg1 = {8'($urandom()), 8'(uplink), 2'b00, 6'($urandom()), 5'd0, 3'(parent)};
+    ctx.ptimeout = 24'($urandom_range(1, 24'hFFFFFF));
+    ctx.retries = 4'($urandom_range(1, 15));
+    ctx.timeout = 24'($urandom_range(1, 24'hFFFFFF));
+    return ctx;
+  endfunction
+
+  task automatic test_tree();
+    context_t good;
+    context_t bad;
+    logic [31:0] status;
+    int leaf;
+    int inter;
+    int root;
+    int spare;
+    int uplink_a;
+    int uplink_b;
+    $display("tree contexts");
+    lookups_on = 1'b0;
+    step(6);
+    leaf = $urandom_range(0, 255);
+    inter = (leaf + 11) % 256;
+    root = (leaf + 23) % 256;
+    spare = (leaf + 37) % 256;
+    uplink_a = $urandom_range(0, 255);
+    uplink_b = (uplink_a + 101) % 256;
+
+    if (PORTS > 1) begin
+      // Refusals
+      good = tree_context(`KAY_ROLE_LEAF, uplink_a);
+      bad = good;
+      bad.children = good.members & (~good.members + 64'd1);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "leaf with children");
+      bad = tree_context(`KAY_ROLE_INTER, uplink_a);
+      bad.children = '0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "intermediate without children");
+      bad = tree_context(`KAY_ROLE_INTER, uplink_a);
+      bad.children = ~bad.members & ((MM == 64) ? '1 : ((64'd1 << MM) - 1));
+      if (bad.children == 0) bad.children = 64'd1 << 63;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "children outside the members");
+      bad = good;
+      bad.masks[PORTS-1] = good.members & (~good.members + 64'd1);
+      for (int p = 0; p < PORTS - 1; p++) bad.masks[p] &= ~bad.masks[PORTS-1];
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "members on the parent port");
+      bad = good;
+      bad.ptimeout = 0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "parent timeout 0");
+      bad = good;
+      bad.retries = 0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "retries 0");
+      if (PORTS < 8) begin
+        bad = good;
+        bad.cfg1[2:0] = 3'(PORTS);
+        stage_context(bad);
+        expect_refused(`KAY_CMD_LOAD, spare, "parent port at PORTS");
+      end
+      bad = tree_context(`KAY_ROLE_ROOT, 0);
+      bad.retries = 0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "root with children and no retries");
+      bad = tree_context(`KAY_ROLE_ROOT, 0);
+      bad.timeout = 0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "root with children and no timeout");
+
+      // Accepted contexts, read back as stored
+      load_group(leaf, good);
+      command(`KAY_CMD_READ, leaf, status);
+      check_staging(stored(good), "leaf read-back");
+      good = tree_context(`KAY_ROLE_INTER, uplink_b);
+      load_group(inter, good);
+      command(`KAY_CMD_READ, inter, status);
+      check_staging(stored(good), "intermediate read-back");
+      good = tree_context(`KAY_ROLE_ROOT, uplink_b);
+      load_group(root, good);
+      command(`KAY_CMD_READ, root, status);
+      check_staging(stored(good), "root read-back");
+
+      // A second group on a taken uplink group
+      bad = tree_context(`KAY_ROLE_LEAF, uplink_a);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "uplink group of an active leaf");
+
+      // Lookups, down and not
+      lookup_groups = '{leaf, inter, root, uplink_a, uplink_b, spare};
+      down_pct = 50;
+      lookups_on = 1'b1;
+      step(300);
+      lookups_on = 1'b0;
+      step(6);
+
+      // Draining keeps the uplink group taken, the free releases it
+      slots_held[leaf] = 1;
+      command(`KAY_CMD_TEARDOWN, leaf, status);
+      step(10);
+      bad = tree_context(`KAY_ROLE_LEAF, uplink_a);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "uplink group of a draining leaf");
+      lookups_on = 1'b1;
+      step(100);
+      lookups_on = 1'b0;
+      step(6);
+      release_group(leaf);
+      step(20);
+      lookups_on = 1'b1;
+      step(100);
+      lookups_on = 1'b0;
+      step(6);
+      load_group(spare, bad);
+      lookups_on = 1'b1;
+      step(100);
+      lookups_on = 1'b0;
+      down_pct = 0;
+      step(6);
+      if (down_checked < 100) fail($sformatf("only %0d down lookups checked", down_checked));
+    end
+  endtask
+
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1909,6 +2389,10 @@ module tb_control;
     test_groups();
     test_teardown();
     test_counters();
+    test_drop_collisions();
+    test_first_error();
+    test_records();
+    test_tree();
     test_reset_in_traffic();
     lookups_on = 1'b0;
     step(10);
