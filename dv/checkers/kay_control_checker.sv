@@ -44,6 +44,20 @@ module kay_control_checker #(
     input logic [ 7:0] ctl_done_group,
     input logic        rep_wr_valid,
     input logic [ 7:0] rep_wr_group,
+    input logic [PORTS-1:0] drop_valid,
+    input logic [PORTS-1:0] drop_ready,
+    input logic [PORTS*8-1:0] drop_group,
+    input logic [PORTS*4-1:0] drop_reason,
+    input logic        lk_down,
+    input logic [ 7:0] lk_local_group,
+    input logic        status_valid,
+    input logic [ 7:0] status_group,
+    input logic [ 7:0] status_flags,
+    input logic        freed_valid,
+    input logic [ 7:0] freed_group,
+    input logic [PORTS-1:0] hold_pop,
+    input logic [31:0] err_info,
+    input logic        err_clear,
     input logic [ 5:0] int_status,
     input logic [ 5:0] int_enable,
     input logic [ 5:0] int_set
@@ -232,8 +246,86 @@ module kay_control_checker #(
   else $error("%m: replicator write while a control request is open");
 
   // ==========================================================================
+  // Drop queues
+  // ==========================================================================
+
+  genvar port;
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_drop
+      logic [3:0] held;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          held <= 4'd0;
+        end else begin
+          held <= held + 4'(drop_valid[port] && drop_ready[port]) - 4'(hold_pop[port]);
+        end
+      end
+
+      // The ingress holds a drop until it is taken
+      a_drop_hold :
+      assert property (drop_valid[port] && !drop_ready[port] |=> drop_valid[port] &&
+                       $stable(drop_group[port*8+:8]) && $stable(drop_reason[port*4+:4]))
+      else $error("%m: drop of port %0d dropped or changed before drop_ready", port);
+
+      // Only a full queue refuses
+      a_drop_ready_full :
+      assert property (!drop_ready[port] |-> held == 4'd4)
+      else $error("%m: drop_ready low on port %0d with %0d queued", port, held);
+
+      a_drop_queue_bound :
+      assert property (held <= 4'd4)
+      else $error("%m: drop queue of port %0d holds %0d", port, held);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Status requests and first-error capture
+  // ==========================================================================
+
+  // Every freed group gets one status request, a fixed time later
+  a_status_after_free :
+  assert property (freed_valid |-> ##4 status_valid && status_group == $past(freed_group, 4))
+  else $error("%m: freed group %0d got no status request", $past(freed_group, 4));
+
+  a_status_from_free :
+  assert property (status_valid |-> $past(freed_valid, 4))
+  else $error("%m: status request for group %0d without a free", status_group);
+
+  a_status_flags :
+  assert property (status_valid |-> status_flags[7:5] == 3'd0 && !status_flags[2])
+  else $error("%m: status flags %b outside the status flag positions", status_flags);
+
+  // The capture changes only from invalid, except for more
+  a_capture_held :
+  assert property (err_info[7] && !err_clear |=> err_info[7] && $stable(err_info[5:0]) &&
+                   $stable(err_info[31:8]))
+  else $error("%m: captured error replaced without a clear");
+
+  a_capture_more :
+  assert property (!err_info[7] |-> !err_info[6])
+  else $error("%m: more set without a captured error");
+
+  // A lookup that is not down answers for its own group
+  a_lk_local :
+  assert property (lk_fire && !lk_down |-> ##2 lk_local_group == $past(lk_group, 2))
+  else $error("%m: local group %0d for a lookup of %0d", lk_local_group, $past(lk_group, 2));
+
+  // ==========================================================================
   // Coverage
   // ==========================================================================
+
+  c_drop_stall :
+  cover property (!drop_ready[0]);
+
+  c_status :
+  cover property (status_valid);
+
+  c_capture_more :
+  cover property (err_info[7:6] == 2'b11);
+
+  c_down_lookup :
+  cover property (lk_fire && lk_down);
 
   c_lk_back_to_back :
   cover property (lk_fire ##1 lk_fire ##1 lk_fire);
@@ -254,6 +346,9 @@ bind kay_control kay_control_checker #(
     .MAX_MEMBERS(MAX_MEMBERS)
 ) u_control_checker (
     .*,
+    .hold_pop  (u_stats.u_group.hold_pop),
+    .err_info  (u_stats.err_info),
+    .err_clear (u_stats.err_clear_reg),
     .int_status(u_regs.int_status_reg),
     .int_enable(u_regs.int_enable_reg),
     .int_set   (u_regs.int_set)
