@@ -31,6 +31,10 @@
 #define KAY_REG_ECC_UNCORR             0x0034u
 #define KAY_REG_ERR_INFO               0x0040u
 #define KAY_REG_ERR_CHUNK              0x0044u
+#define KAY_REG_ERR_CLR                0x0048u
+#define KAY_REG_GROUP_REC              0x0050u
+#define KAY_REG_GROUP_DONE             0x0054u
+#define KAY_REG_GROUP_ABRT             0x0058u
 
 // ----------------------------------------------------------------------------
 // Staging registers
@@ -45,6 +49,7 @@
 #define KAY_REG_TIMEOUT                0x0118u
 #define KAY_REG_PTIMEOUT               0x011Cu
 #define KAY_REG_BASE_CHUNK             0x0120u
+#define KAY_REG_RETRY                  0x0124u
 #define KAY_REG_PORT_MASK              0x0140u
 
 #define KAY_REG_PORT_MASK_LO(p)        (KAY_REG_PORT_MASK + 8u * (p))
@@ -55,9 +60,12 @@
 // ----------------------------------------------------------------------------
 
 #define KAY_REG_PORT_CNT               0x1000u
+#define KAY_REG_PORT_CNT2              0x1200u
 #define KAY_REG_GROUP_CNT              0x2000u
 
 #define KAY_REG_PORT_CNT_AT(p, c)      (KAY_REG_PORT_CNT + 0x40u * (p) + 4u * (c))
+#define KAY_REG_PORT_CNT2_AT(p, c)     (KAY_REG_PORT_CNT2 + 0x40u * (p) + 4u * (c))
+#define KAY_REG_GROUP_CNT_AT(g, c)     (KAY_REG_GROUP_CNT + 0x20u * (g) + 4u * (c))
 
 #define KAY_CNT_ACCEPTED               0u
 #define KAY_CNT_ERRORED                1u
@@ -76,6 +84,25 @@
 #define KAY_CNT_NACK_SENT              14u
 #define KAY_CNT_ECC_FLAGGED            15u
 #define KAY_PORT_COUNTERS              16u
+
+// Second per-port set, counters 5 to 15 read as zero
+#define KAY_CNT2_PARTIAL_SENT          0u
+#define KAY_CNT2_ACK_SENT              1u
+#define KAY_CNT2_STATUS_SENT           2u
+#define KAY_CNT2_REPLAY_SENT           3u
+#define KAY_CNT2_PARENT_NACK           4u
+#define KAY_PORT_COUNTERS2             5u
+
+// Per-group counters
+#define KAY_GCNT_ACCEPTED              0u
+#define KAY_GCNT_FAULT                 1u
+#define KAY_GCNT_REDUNDANT             2u
+#define KAY_GCNT_NACKED                3u
+#define KAY_GCNT_COMPLETED             4u
+#define KAY_GCNT_ABORTED               5u
+#define KAY_GCNT_SATURATED             6u
+#define KAY_GCNT_TREE_ERROR            7u
+#define KAY_GROUP_COUNTERS             8u
 
 // ----------------------------------------------------------------------------
 // BUILD fields
@@ -105,6 +132,7 @@
 #define KAY_INT_ECC_CORR               0x00000004u
 #define KAY_INT_ECC_UNCORR             0x00000008u
 #define KAY_INT_FIRST_ERROR            0x00000010u
+#define KAY_INT_TREE_ERROR             0x00000020u
 
 // ----------------------------------------------------------------------------
 // CMD and CMD_STATUS fields
@@ -179,7 +207,7 @@
 #define KAY_SAT_NONE                   1u
 
 // ----------------------------------------------------------------------------
-// CFG1 fields (tree mode, must be zero)
+// CFG1 fields (bits 23:0 are ignored for a root)
 // ----------------------------------------------------------------------------
 
 #define KAY_CFG1_PARENT_PORT_SHIFT     0u
@@ -188,13 +216,57 @@
 #define KAY_CFG1_UPLINK_RANK_MASK      0x00003F00u
 #define KAY_CFG1_UPLINK_GROUP_SHIFT    16u
 #define KAY_CFG1_UPLINK_GROUP_MASK     0x00FF0000u
+#define KAY_CFG1_EPOCH_SHIFT           24u
+#define KAY_CFG1_EPOCH_MASK            0xFF000000u
 
 // ----------------------------------------------------------------------------
-// TIMEOUT, PTIMEOUT and BASE_CHUNK fields
+// TIMEOUT, PTIMEOUT, BASE_CHUNK and RETRY fields
 // ----------------------------------------------------------------------------
 
 #define KAY_TIMEOUT_MASK               0x00FFFFFFu
 #define KAY_PTIMEOUT_MASK              0x00FFFFFFu
+#define KAY_PTIMEOUT_RETRIES_SHIFT     24u
+#define KAY_PTIMEOUT_RETRIES_MASK      0x0F000000u
 #define KAY_BASE_CHUNK_MASK            0x0000FFFFu
+#define KAY_RETRY_DELAY_MASK           0x0000FFFFu
+
+// ----------------------------------------------------------------------------
+// First-error capture (ERR_INFO, ERR_CHUNK and ERR_CLR)
+// ----------------------------------------------------------------------------
+
+#define KAY_ERR_REASON_SHIFT           0u
+#define KAY_ERR_REASON_MASK            0x0000000Fu
+#define KAY_ERR_KIND_SHIFT             4u
+#define KAY_ERR_KIND_MASK              0x00000030u
+#define KAY_ERR_MORE                   0x00000040u
+#define KAY_ERR_VALID                  0x00000080u
+#define KAY_ERR_PORT_SHIFT             8u
+#define KAY_ERR_PORT_MASK              0x00000700u
+#define KAY_ERR_GROUP_SHIFT            16u
+#define KAY_ERR_GROUP_MASK             0x00FF0000u
+#define KAY_ERR_RANK_SHIFT             24u
+#define KAY_ERR_RANK_MASK              0xFF000000u
+#define KAY_ERR_CHUNK_MASK             0x0000FFFFu
+
+#define KAY_ERR_KIND_DROP              0u
+#define KAY_ERR_KIND_UNCORR            1u
+#define KAY_ERR_KIND_TREE              2u
+
+#define KAY_ERR_CLR_ALL                0x00000001u
+
+// Decision outcomes as captured in ERR_INFO
+#define KAY_OUTCOME_ACCEPTED           0u
+#define KAY_OUTCOME_REPLAY             12u
+#define KAY_OUTCOME_REACK              13u
+#define KAY_OUTCOME_PARENT_NACK        14u
+
+// ----------------------------------------------------------------------------
+// Completion record (GROUP_REC, GROUP_DONE and GROUP_ABRT)
+// ----------------------------------------------------------------------------
+
+#define KAY_REC_SATURATED              0x00000001u
+#define KAY_REC_ECC_ERROR              0x00000002u
+#define KAY_REC_ABORTED                0x00000004u
+#define KAY_REC_TREE_ERROR             0x00000008u
 
 #endif
