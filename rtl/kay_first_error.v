@@ -143,8 +143,8 @@ module kay_first_error #(
         info_reg[VALID_BIT] <= 1'b1;
         chunk_reg           <= pick_chunk;
       end else if (clear) begin
-        info_reg  <= 32'd0;
-        chunk_reg <= 16'd0;
+        info_reg[MORE_BIT]  <= 1'b0;
+        info_reg[VALID_BIT] <= 1'b0;
       end else if (any_error) begin
         info_reg[MORE_BIT] <= 1'b1;
       end

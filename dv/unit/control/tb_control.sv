@@ -995,10 +995,7 @@ module tb_control;
     if (rst_n) begin
       // Clears take effect before the events of their own cycle
       if (dut.counter_clear) expect_reset();
-      if (dut.err_clear) begin
-        err_info_model  = '0;
-        err_chunk_model = '0;
-      end
+      if (dut.err_clear) err_info_model[7:6] = 2'b00;
       if (dut.load_valid) begin
         rec_flags[dut.load_group] = '0;
         rec_done[dut.load_group] = 0;
@@ -2048,7 +2045,9 @@ module tb_control;
     pulse_events('0, group, 1'b1, `KAY_RSN_DRAINING, 0);
     pulse_events('0, group, 1'b1, `KAY_RSN_PARENT_NACK, 0);
     step(4);
-    expect_read(`KAY_REG_ERR_INFO, 32'h0, "no capture for accepted, NACK and parent NACK");
+    check_first_error("no capture for accepted, NACK and parent NACK");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[7]) fail("capture for accepted, NACK or parent NACK");
 
     // One tracker drop
     pulse_events('0, group, 1'b1, `KAY_RSN_DUPLICATE, PORTS - 1);
@@ -2072,8 +2071,9 @@ module tb_control;
     // Clear and re-arm
     axi_write(`KAY_REG_ERR_CLR, 32'h1);
     step(2);
-    expect_read(`KAY_REG_ERR_INFO, 32'h0, "after ERR_CLR");
-    expect_read(`KAY_REG_ERR_CHUNK, 32'h0, "ERR_CHUNK after ERR_CLR");
+    check_first_error("after ERR_CLR");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[7:6] !== 2'b00) fail("ERR_CLR left valid or more set");
     expect_read(`KAY_REG_INT_STATUS, 32'h0, "no cause from the clear");
 
     // Every source in one cycle: the lowest port's drop wins
