@@ -548,7 +548,7 @@ Code   Command     Action
 LOAD is refused when the group is not free, when in_fmt is not E4M3 or E5M2, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a status packet of the group still waits (7.1).
 The tree fields are checked as well, and LOAD is refused when the role is 3, when the children bitmap is not inside the member bitmap, when a leaf has children or an intermediate has none, or, for a leaf or intermediate, when the parent port is at or above PORTS, the parent port carries members of the group, PTIMEOUT.timeout or PTIMEOUT.retries is 0, or another active or draining leaf or intermediate group has the same uplink group.
 A root with children needs PTIMEOUT.retries above 0 and TIMEOUT above 0.
-For a root, CFG1 bits 23:0 and PTIMEOUT.timeout are ignored.
+For a root, CFG1 bits 23:0 and PTIMEOUT.timeout are ignored, and READ returns them as zero.
 TEARDOWN is refused when the group is not active.
 A refused command sets CMD_STATUS.refused and the command-refused interrupt.
 READ is refused when the group is free, and command codes other than 1, 2 and 3 are refused.
@@ -593,7 +593,7 @@ c      Name            Counts
 6      rank            Dropped for rank
 7      format          Dropped for format
 8      duplicate       Dropped as duplicate
-9      late            Dropped as late
+9      late            Dropped as late, including outcomes 12 and 13
 10     busy            Refused with a busy NACK
 11     draining        Refused with a draining NACK
 12     abort_sent      Abort NACKs sent on this port
@@ -652,7 +652,7 @@ The capture holds the first error after it was last cleared, and sets the first_
 An error is a packet dropped at ingress or by the tracker (every outcome other than 0, 10, 11 and 14), an uncorrectable error in a bank or an egress copy, or a tree error.
 ERR_INFO holds [3:0] the outcome or drop reason, [5:4] the kind (0 drop, 1 uncorrectable error, 2 tree error), [6] more (another error followed), [7] valid, [10:8] the port (for an uncorrectable error, the bank or egress port), [23:16] the group and [31:24] the rank as received; ERR_CHUNK holds the chunk.
 Fields that do not apply to the kind read as zero.
-When several errors happen in one cycle, the ingress drop of the lowest port is captured, else the tracker decision, else the uncorrectable error, else the tree error, and more is set.
+When several errors happen in one cycle, the ingress drop of the lowest port is captured, else the tracker decision, else the uncorrectable error (banks before egress ports, lowest first), else the tree error, and more is set.
 ERR_CLR clears valid and more; an error in the cycle of the clear is captured.
 An interrupt cause raised in the same cycle as its write-1-to-clear stays set.
 

@@ -291,6 +291,50 @@ Field                   Width            Meaning
 A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
 The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bus, the egress events (``ev_result_sent``, ``ev_abort_sent``, ``ev_nack_sent``, ``ev_ecc_flagged``, each PORTS wide) and the ECC pulses (``ecc_corr`` and ``ecc_uncorr``, each 2 x PORTS wide, banks in the low half and egress ports in the high half).
 
+The LOAD checks run in ``kay_load_check`` over the two cycles after the command, including the tree checks of interface section 9.2 and the wait for the group's status packets.
+A root keeps no uplink, so its CFG1 bits 23:0 and PTIMEOUT.timeout are stored as zero and a READ returns them as zero.
+The uplink map is a flop array of 256 valid bits and local groups.
+A down lookup reads the map in the cycle of ``lk_valid`` and ``lk_ready`` and addresses the context array with the local group, which keeps the lookup latency at two cycles.
+
+6.2 Statistics
+--------------
+
+``kay_stats`` takes every event in the cycle it arrives and registers it once.
+The per-port counters of both sets are flops, and a decision counts in the first set as follows.
+Outcome 0 counts as accepted only for a contribution, outcomes 12 and 13 count as late, and outcome 14 counts as parent_nack in the second set.
+
+The per-group counters are kept by three ``kay_stats_rmw`` pipelines, fed as listed in the following table.
+
+===============  ============================================  ======================================
+Pipeline         Events                                        Counters
+===============  ============================================  ======================================
+Drops            Ingress drops, one per cycle in round robin   Fault, ingress part
+Decisions        The decision bus                              Accepted, fault (tracker part),
+                                                               redundant, nacked
+Group events     ``gev_*``                                     Completed, aborted, saturated,
+                                                               tree_error
+===============  ============================================  ======================================
+
+A pipeline reads its 256-word array in the first cycle, adds in the second and writes in the third, and the words of the two events ahead of it are forwarded, so back-to-back events of one group are all counted.
+Each group has a presence bit that COUNTER_CLR clears in one cycle, and a word whose bit is clear reads as zero.
+An event in the cycle of the clear is counted from zero, and events already in the pipeline are dropped.
+The fault counter reads as the saturating sum of its two parts.
+
+Host reads use a second copy of each array, written with the same words, so a read never holds an event back.
+A read takes the same forwarding as an event and returns every event taken before it, three cycles after the read starts.
+
+Each port queues up to four drops in a ``kay_fifo`` and ``drop_ready`` is low while the queue is full or the unit is in reset.
+The per-port counters and the first-error capture take a drop at its handshake, and the fault counter takes it when it leaves the queue.
+Drops still queued when COUNTER_CLR arrives are discarded, because they were taken before the clear.
+
+The completion record flags are flops, and GROUP_DONE and GROUP_ABRT are kept by a fourth ``kay_stats_rmw`` whose presence bit is cleared by LOAD.
+An accepted result from the parent that carries the ecc_error flag also sets the record's ecc_error flag.
+The status request of a freed group leaves four cycles after ``freed_valid`` with the flags as they then stand.
+LOAD is refused while ``status_pending`` shows the group or the group was freed within the last eight cycles, which covers the request and the replicator's marking.
+
+The first-error capture takes the lowest port's drop, then the decision, then the uncorrectable errors of the banks (lowest first) and then those of the egress ports (lowest first), then the tree error.
+ERR_CLR clears valid and more and leaves the other fields as they were.
+
 7. Bank scheduler, upcast and rotation
 ======================================
 
@@ -496,7 +540,8 @@ Its reply queue takes the decisions of 10.2 and holds the opcode with each entry
 
 ``kay_stats`` adds the per-group counters, the completion records, the first-error capture and the second set of per-port counters.
 Its inputs are the ingress drops (``drop_valid`` with ``drop_ready`` back to each ingress, which holds its next drop while ``drop_ready`` is low), the decision bus, the group events of 10.4, the egress events, the ECC pulses, ``freed_valid`` and ``freed_group``, and the load events.
-It sends the status request of 10.5 for every freed group.
+It sends the status request of 10.5 for every freed group, four cycles after ``freed_valid``.
+A group event of the group's last slots must therefore reach the statistics no later than the tracker's ``freed_valid`` for the group.
 
 11. Egress queue sizing
 =======================
