@@ -38,37 +38,30 @@ module kay_stats_rmw #(
   // A group's word counts only once it has been written since the last clear,
   // so a clear is one cycle whatever the RAM holds.
 
-  reg [      GROUPS-1:0] present_reg;
+  reg     [      GROUPS-1:0] present_reg;
 
   // Stage registers
-  reg                    s1_valid_reg;
-  reg [`KAY_GROUP_W-1:0] s1_group_reg;
-  reg [    COUNTERS-1:0] s1_inc_reg;
-  reg                    s1_present_reg;
-  reg                    s1_rd_present_reg;
-  reg [`KAY_GROUP_W-1:0] s1_rd_group_reg;
-  reg                    s2_valid_reg;
-  reg [`KAY_GROUP_W-1:0] s2_group_reg;
-  reg [      WORD_W-1:0] s2_value_reg;
-  reg                    s3_valid_reg;
-  reg [`KAY_GROUP_W-1:0] s3_group_reg;
-  reg [      WORD_W-1:0] s3_value_reg;
-  reg [      WORD_W-1:0] rd_data_reg;
+  reg                        s1_valid_reg;
+  reg     [`KAY_GROUP_W-1:0] s1_group_reg;
+  reg     [    COUNTERS-1:0] s1_inc_reg;
+  reg                        s1_present_reg;
+  reg                        s1_rd_present_reg;
+  reg     [`KAY_GROUP_W-1:0] s1_rd_group_reg;
+  reg                        s2_valid_reg;
+  reg     [`KAY_GROUP_W-1:0] s2_group_reg;
+  reg     [      WORD_W-1:0] s2_value_reg;
+  reg                        s3_valid_reg;
+  reg     [`KAY_GROUP_W-1:0] s3_group_reg;
+  reg     [      WORD_W-1:0] s3_value_reg;
+  reg     [      WORD_W-1:0] rd_data_reg;
 
-  function automatic hits_clear;
-    input [`KAY_GROUP_W-1:0] group;
-    begin
-      hits_clear = clear_all || (clear_one && (clear_group == group));
-    end
-  endfunction
+  wire                       s0_clear = clear_all || (clear_one && (clear_group == ev_group));
+  wire                       s0_rd_clear = clear_all || (clear_one && (clear_group == rd_group));
+  wire                       s1_clear = clear_all || (clear_one && (clear_group == s1_group_reg));
+  wire                       s2_clear = clear_all || (clear_one && (clear_group == s2_group_reg));
+  wire                       s2_write = s2_valid_reg && !s2_clear;
 
-  wire s0_clear = hits_clear(ev_group);
-  wire s0_rd_clear = hits_clear(rd_group);
-  wire s1_clear = hits_clear(s1_group_reg);
-  wire s2_clear = hits_clear(s2_group_reg);
-  wire s2_write = s2_valid_reg && !s2_clear;
-
-  integer group;
+  integer                    group;
   always @(posedge clk) begin
     if (!rst_n) begin
       present_reg <= {GROUPS{1'b0}};
@@ -146,30 +139,20 @@ module kay_stats_rmw #(
     s3_value_reg      <= s2_value_reg;
   end
 
-  function automatic [WORD_W-1:0] current;
-    input [`KAY_GROUP_W-1:0] group_id;
-    input present;
-    input [WORD_W-1:0] stored;
-    begin
-      if (s2_valid_reg && (s2_group_reg == group_id)) begin
-        current = s2_value_reg;
-      end else if (s3_valid_reg && (s3_group_reg == group_id)) begin
-        current = s3_value_reg;
-      end else if (present) begin
-        current = stored;
-      end else begin
-        current = {WORD_W{1'b0}};
-      end
-    end
-  endfunction
+  wire ev_from_s2 = s2_valid_reg && (s2_group_reg == s1_group_reg);
+  wire ev_from_s3 = s3_valid_reg && (s3_group_reg == s1_group_reg);
+  wire host_from_s2 = s2_valid_reg && (s2_group_reg == s1_rd_group_reg);
+  wire host_from_s3 = s3_valid_reg && (s3_group_reg == s1_rd_group_reg);
 
-  wire    [WORD_W-1:0] ev_old = current(s1_group_reg, s1_present_reg, ev_rd_word);
-  wire    [WORD_W-1:0] host_old = current(s1_rd_group_reg, s1_rd_present_reg, host_rd_word);
+  wire [WORD_W-1:0] ev_old = ev_from_s2 ? s2_value_reg : ev_from_s3 ? s3_value_reg :
+      s1_present_reg ? ev_rd_word : {WORD_W{1'b0}};
+  wire [WORD_W-1:0] host_old = host_from_s2 ? s2_value_reg : host_from_s3 ? s3_value_reg :
+      s1_rd_present_reg ? host_rd_word : {WORD_W{1'b0}};
 
   // Saturating add
-  reg     [WORD_W-1:0] ev_new;
-  reg     [ COUNT_W:0] sum;
-  integer              index;
+  reg [WORD_W-1:0] ev_new;
+  reg [COUNT_W:0] sum;
+  integer index;
 
   always @(*) begin
     for (index = 0; index < COUNTERS; index = index + 1) begin
