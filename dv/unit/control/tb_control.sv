@@ -1371,6 +1371,7 @@ module tb_control;
     model_reset();
     expect_reset();
     record_reset();
+    status_pending = '0;
     for (int g = 0; g < GROUPS; g++) slots_held[g] = 0;
     repeat (cycles) begin
       @(posedge clk);
@@ -1919,6 +1920,11 @@ module tb_control;
     for (int i = 0; i < 3; i++)
       expect_state(lookup_groups[i], `KAY_GSTAT_FREE, 8'd0, "after reset");
     check_counters("after reset");
+    for (int i = 0; i < 3; i++) begin
+      check_group_counters(event_groups[i], "after reset");
+      check_record(event_groups[i], "after reset");
+    end
+    check_first_error("after reset");
     ctx = random_context();
     stage_context(ctx);
     check_staging(ctx, "after reset");
@@ -1937,6 +1943,25 @@ module tb_control;
       status_seen.delete();
     end else if (status_valid) begin
       status_seen.push_back({status_group, status_flags});
+    end
+  end
+
+  // Replicator marks: a status request shows in status_pending after
+  // status_mark_delay cycles and stays for status_mark_cycles
+  int status_mark_delay = 0;
+  int status_mark_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && status_valid && status_mark_cycles > 0) begin
+      automatic int group = status_group;
+      fork
+        begin
+          repeat (status_mark_delay) @(posedge clk);
+          status_pending[group] <= 1'b1;
+          repeat (status_mark_cycles) @(posedge clk);
+          status_pending[group] <= 1'b0;
+        end
+      join_none
     end
   end
 
@@ -2229,6 +2254,63 @@ module tb_control;
     step(2);
     load_group(group, ctx);
     check_record(group, "after reload");
+
+    // A LOAD that meets the free and the replicator's marking is refused
+    $display("load against a group's free");
+    status_mark_delay  = 3;
+    status_mark_cycles = 40;
+    for (int wait_cycles = 0; wait_cycles < 14; wait_cycles += 2) begin
+      slots_held[group] = 1;
+      command(`KAY_CMD_TEARDOWN, group, status);
+      step(4);
+      stage_context(ctx);
+      fork
+        release_group(group);
+        begin
+          logic [31:0] load_status;
+          int loads_before;
+          step(wait_cycles);
+          loads_before = ctl_loads;
+          command(`KAY_CMD_LOAD, group, load_status);
+          if (load_status !== 32'h2 || ctl_loads != loads_before)
+            fail($sformatf("load %0d cycles after the free: CMD_STATUS %08h", wait_cycles,
+                           load_status));
+        end
+      join
+      step(60);
+      load_group(group, ctx);
+    end
+    status_mark_cycles = 0;
+
+    // Saturation of a per-group counter and of GROUP_DONE
+    $display("per-group saturation");
+    @(negedge clk);
+    dut.u_stats.u_group.u_dec_counts.u_event_copy.g_flops.mem[group] = {96'd0, 32'hFFFF_FFFE};
+    dut.u_stats.u_group.u_dec_counts.u_host_copy.g_flops.mem[group] = {96'd0, 32'hFFFF_FFFE};
+    dut.u_stats.u_group.u_dec_counts.present_reg[group] = 1'b1;
+    for (int c = 1; c < 4; c++) group_count[group][c] = 0;
+    group_count[group][`KAY_GCNT_ACCEPTED] = 64'hFFFF_FFFE;
+    dut.u_stats.u_record.u_counts.u_event_copy.g_flops.mem[group] = {32'd0, 32'hFFFF_FFFF};
+    dut.u_stats.u_record.u_counts.u_host_copy.g_flops.mem[group] = {32'd0, 32'hFFFF_FFFF};
+    dut.u_stats.u_record.u_counts.present_reg[group] = 1'b1;
+    rec_done[group] = 64'hFFFF_FFFF;
+    rec_aborted[group] = 0;
+    for (int i = 0; i < 3; i++) pulse_events('0, group, 1'b1, `KAY_RSN_ACCEPTED, 0);
+    @(posedge clk);
+    gev_valid <= 1'b1;
+    gev_group <= 8'(group);
+    gev_completed <= 1'b1;
+    gev_aborted <= 1'b0;
+    gev_saturated <= 1'b0;
+    gev_ecc <= 1'b0;
+    gev_tree_error <= 1'b0;
+    @(posedge clk);
+    gev_valid <= 1'b0;
+    step(4);
+    expect_read(group_counter_addr(group, `KAY_GCNT_ACCEPTED), 32'hFFFF_FFFF,
+                "saturated group counter");
+    check_group_counters(group, "saturated");
+    check_record(group, "saturated GROUP_DONE");
   endtask
 
   // Tree contexts, their checks and down lookups
