@@ -94,6 +94,22 @@ module kay_stats_record (
   // Done and aborted counts
   // ==========================================================================
 
+  // The load is delayed to meet the events it follows in the pipeline
+  reg                    load_valid_reg;
+  reg [`KAY_GROUP_W-1:0] load_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid_reg <= 1'b0;
+    end else begin
+      load_valid_reg <= load_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    load_group_reg <= load_group;
+  end
+
   wire [63:0] sel_counts;
 
   kay_stats_rmw #(
@@ -102,8 +118,8 @@ module kay_stats_record (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear_all  (1'b0),
-      .clear_one  (load_valid),
-      .clear_group(load_group),
+      .clear_one  (load_valid_reg),
+      .clear_group(load_group_reg),
       .ev_valid   (gev_valid && (gev_completed || gev_aborted)),
       .ev_group   (gev_group),
       .ev_inc     ({gev_aborted, gev_completed}),

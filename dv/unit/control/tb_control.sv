@@ -758,7 +758,7 @@ module tb_control;
                  ));
         end
         begin
-          context_t kept = stored(staged);
+          automatic context_t kept = stored(staged);
           if (rep_wr_children !== narrow(kept.children) || rep_wr_role !== kept.role ||
               rep_wr_parent_port !== kept.cfg1[2:0] || rep_wr_uplink_rank !== kept.cfg1[13:8] ||
               rep_wr_uplink_group !== kept.cfg1[23:16] || rep_wr_epoch !== kept.cfg1[31:24])
@@ -1974,6 +1974,16 @@ module tb_control;
   // Directed statistics steps
   // ==========================================================================
 
+  // A free group that no earlier step holds and that is not in taken
+  function automatic int free_group(input int taken[$]);
+    int group;
+    do begin
+      group = $urandom_range(0, 255);
+    end while (view_now[group].status != `KAY_GSTAT_FREE || (group inside {taken}) ||
+               status_pending[group]);
+    return group;
+  endfunction
+
   // Drives one cycle of events and returns after it
   task automatic pulse_events(input logic [PORTS-1:0] drops, input int group,
                               input logic decide, input logic [3:0] outcome, input int port);
@@ -2194,14 +2204,15 @@ module tb_control;
 
   // Completion records, status requests and LOAD against waiting status packets
   task automatic test_records();
+    int none[$];
     context_t ctx;
     logic [31:0] status;
     int group;
     int plain;
     logic [15:0] seen;
     $display("completion records and status requests");
-    group = $urandom_range(0, 255);
-    plain = (group + 7) % 256;
+    group = free_group(none);
+    plain = free_group('{group});
     ctx = random_context();
     load_group(group, ctx);
     load_group(plain, random_context());
@@ -2282,6 +2293,31 @@ module tb_control;
     end
     status_mark_cycles = 0;
 
+    // Group events in every cycle around a LOAD count from the LOAD on
+    slots_held[group] = 1;
+    command(`KAY_CMD_TEARDOWN, group, status);
+    release_group(group);
+    step(20);
+    fork
+      load_group(group, ctx);
+      begin
+        repeat (80) begin
+          @(posedge clk);
+          gev_valid <= 1'b1;
+          gev_group <= 8'(group);
+          gev_completed <= 1'b1;
+          gev_aborted <= $urandom();
+          gev_saturated <= $urandom();
+          gev_ecc <= 1'b0;
+          gev_tree_error <= 1'b0;
+        end
+        @(posedge clk);
+        gev_valid <= 1'b0;
+      end
+    join
+    step(4);
+    check_record(group, "events against a LOAD");
+
     // Saturation of a per-group counter and of GROUP_DONE
     $display("per-group saturation");
     @(negedge clk);
@@ -2338,6 +2374,7 @@ module tb_control;
   endfunction
 
   task automatic test_tree();
+    int none[$];
     context_t good;
     context_t bad;
     logic [31:0] status;
@@ -2350,10 +2387,10 @@ module tb_control;
     $display("tree contexts");
     lookups_on = 1'b0;
     step(6);
-    leaf = $urandom_range(0, 255);
-    inter = (leaf + 11) % 256;
-    root = (leaf + 23) % 256;
-    spare = (leaf + 37) % 256;
+    leaf = free_group(none);
+    inter = free_group('{leaf});
+    root = free_group('{leaf, inter});
+    spare = free_group('{leaf, inter, root});
     uplink_a = $urandom_range(0, 255);
     uplink_b = (uplink_a + 101) % 256;
 
@@ -2369,8 +2406,18 @@ module tb_control;
       stage_context(bad);
       expect_refused(`KAY_CMD_LOAD, spare, "intermediate without children");
       bad = tree_context(`KAY_ROLE_INTER, uplink_a);
-      bad.children = ~bad.members & ((MM == 64) ? '1 : ((64'd1 << MM) - 1));
-      if (bad.children == 0) bad.children = 64'd1 << 63;
+      // One member leaves the bitmap and stays a child
+      begin
+        int rank;
+        do rank = $urandom_range(0, MM - 1); while (!bad.members[rank]);
+        if (bad.members == (64'd1 << rank)) bad.members[(rank + 1) % MM] = 1'b1;
+        bad.members[rank] = 1'b0;
+        for (int p = 0; p < 8; p++) bad.masks[p][rank] = 1'b0;
+        for (int r = 0; r < MM; r++)
+          if (bad.members[r] && !(|(bad.masks[0][r] | bad.masks[(PORTS > 1) ? (r % (PORTS - 1)) : 0][r])))
+            bad.masks[(PORTS > 1) ? r % (PORTS - 1) : 0][r] = 1'b1;
+        bad.children[rank] = 1'b1;
+      end
       stage_context(bad);
       expect_refused(`KAY_CMD_LOAD, spare, "children outside the members");
       bad = good;
