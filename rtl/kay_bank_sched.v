@@ -30,6 +30,7 @@ module kay_bank_sched #(
 
     // Tracker decisions
     input wire                     dec_valid,
+    input wire [              3:0] dec_opcode,
     input wire [  `KAY_PORT_W-1:0] dec_port,
     input wire [`KAY_REASON_W-1:0] dec_outcome,
     input wire [  `KAY_SLOT_W-1:0] dec_slot,
@@ -143,6 +144,7 @@ module kay_bank_sched #(
           .rec_out_scale   (rec_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .rec_kind        (rec_kind[port]),
           .dec_valid       (dec_valid && (dec_port == port)),
+          .dec_opcode      (dec_opcode),
           .dec_outcome     (dec_outcome),
           .dec_slot        (dec_slot),
           .dec_alloc       (dec_alloc),

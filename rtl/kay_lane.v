@@ -32,6 +32,7 @@ module kay_lane #(
 
     // Decision for this port
     input wire                     dec_valid,
+    input wire [              3:0] dec_opcode,
     input wire [`KAY_REASON_W-1:0] dec_outcome,
     input wire [  `KAY_SLOT_W-1:0] dec_slot,
     input wire [ `KAY_ALLOC_W-1:0] dec_alloc,
@@ -105,36 +106,44 @@ module kay_lane #(
   genvar entry;
   genvar bank;
   genvar depth;
-  integer                      row_number;
-  integer                      block_number;
-  integer                      entry_number;
-  integer                      bit_number;
+  integer row_number;
+  integer block_number;
+  integer entry_number;
+  integer bit_number;
 
   // ==========================================================================
   // Records and decisions
   // ==========================================================================
 
-  wire                         rec_in_ready;
-  wire                         rec_head_valid;
-  wire    [         REC_W-1:0] rec_head;
-  wire    [               3:0] rec_fill;
-  wire                         dec_in_ready;
-  wire                         dec_head_valid;
-  wire    [         DEC_W-1:0] dec_head;
-  wire    [               3:0] dec_fill;
-  wire                         pair_take;
+  wire rec_in_ready;
+  wire rec_head_valid;
+  wire [REC_W-1:0] rec_head;
+  wire [3:0] rec_fill;
+  wire dec_in_ready;
+  wire dec_head_valid;
+  wire [DEC_W-1:0] dec_head;
+  wire [3:0] dec_fill;
+  wire pair_take;
 
-  wire    [      BLOCKS_W-1:0] head_blocks;
-  wire    [  `KAY_COUNT_W-1:0] head_count;
-  wire    [               1:0] head_fmt;
-  wire    [  `KAY_SCALE_W-1:0] head_in_scale;
-  wire    [`KAY_MEMBERS_W-1:0] head_member_count;
-  wire    [               1:0] head_out_fmt;
-  wire    [  `KAY_SCALE_W-1:0] head_out_scale;
-  wire                         head_kind;
-  wire                         head_accepted;
-  wire    [   `KAY_SLOT_W-1:0] head_slot;
-  wire    [  `KAY_ALLOC_W-1:0] head_alloc;
+  wire [BLOCKS_W-1:0] head_blocks;
+  wire [`KAY_COUNT_W-1:0] head_count;
+  wire [1:0] head_fmt;
+  wire [`KAY_SCALE_W-1:0] head_in_scale;
+  wire [`KAY_MEMBERS_W-1:0] head_member_count;
+  wire [1:0] head_out_fmt;
+  wire [`KAY_SCALE_W-1:0] head_out_scale;
+  wire head_kind;
+  wire head_accepted;
+  wire [`KAY_SLOT_W-1:0] head_slot;
+  wire [`KAY_ALLOC_W-1:0] head_alloc;
+
+  // Header-only packets hold no blocks and issue nothing, so neither their
+  // record nor their decision is kept. Kept, a run of acknowledgements behind
+  // a packet that waits for the window could overrun the FIFOs, whose depth
+  // only the eight buffer blocks bound.
+  wire rec_keep = rec_valid && (rec_count != {`KAY_COUNT_W{1'b0}});
+  wire dec_header_only = (dec_opcode >= `KAY_OP_NACK_BUSY) && (dec_opcode <= `KAY_OP_ACK);
+  wire dec_keep = dec_valid && !dec_header_only;
 
   kay_fifo #(
       .WIDTH(REC_W),
@@ -142,7 +151,7 @@ module kay_lane #(
   ) u_rec_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rec_valid),
+      .in_valid(rec_keep),
       .in_ready(rec_in_ready),
       .in_data({
         rec_kind,
@@ -166,7 +175,7 @@ module kay_lane #(
   ) u_dec_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (dec_valid),
+      .in_valid (dec_keep),
       .in_ready (dec_in_ready),
       .in_data  ({dec_outcome == `KAY_RSN_ACCEPTED, dec_slot, dec_alloc}),
       .out_valid(dec_head_valid),
@@ -224,12 +233,11 @@ module kay_lane #(
     end
   end
 
-  // Blocks held: one for an fp8 packet, one per four rows for fp32, and none
-  // for a header-only packet
+  // Blocks held: one for an fp8 packet, one per four rows for fp32
   always @(*) begin
     head_used = {`KAY_PB_BLOCKS{1'b0}};
     for (block_number = 0; block_number < `KAY_PB_PKT_BLOCKS; block_number = block_number + 1) begin
-      if (head_rows[4*block_number] && ((block_number == 0) || head_wide)) begin
+      if ((block_number == 0) || (head_wide && head_rows[4*block_number])) begin
         head_used[head_blocks[block_number*BLOCK_W+:BLOCK_W]] = 1'b1;
       end
     end
@@ -255,11 +263,8 @@ module kay_lane #(
   reg  [WINDOW-1:0] win_valid_reg;
   wire              window_room = !win_valid_reg[WINDOW-1];
   wire              pair_ready = rec_head_valid && dec_head_valid;
-  wire              head_empty = !head_rows[0];
-
-  // A header-only record leaves at its decision like a drop, and issues nothing
-  wire              enter = pair_ready && head_accepted && !head_empty && window_room;
-  wire              drop = pair_ready && (!head_accepted || head_empty);
+  wire              enter = pair_ready && head_accepted && window_room;
+  wire              drop = pair_ready && !head_accepted;
 
   assign pair_take = enter || drop;
 

@@ -19,6 +19,9 @@ module kay_lane_checker #(
     input logic                    dec_valid,
     input logic                    dec_in_ready,
     input logic [             3:0] dec_fill,
+    input logic                    rec_keep,
+    input logic [             3:0] dec_opcode,
+    input logic                    dec_keep,
     input logic [             3:0] win_valid_reg,
     input logic [ 4*PORTS*RPB-1:0] win_pending_reg,
     input logic [       4*RPB-1:0] pick,
@@ -47,8 +50,17 @@ module kay_lane_checker #(
   else $error("%m: %0d decisions wait for %0d records", dec_fill, rec_fill);
 
   a_record_count :
-  assert property (rec_valid |-> rec_count >= 1 && rec_count <= `KAY_ROWS_MAX * LANES)
+  assert property (rec_valid |-> rec_count <= `KAY_ROWS_MAX * LANES)
   else $error("%m: record with %0d elements", rec_count);
+
+  // Header-only records and their decisions stay out of the FIFOs
+  a_record_kept :
+  assert property (rec_keep == (rec_valid && rec_count != 0))
+  else $error("%m: record with %0d elements kept %b", rec_count, rec_keep);
+
+  a_decision_kept :
+  assert property (dec_keep |-> dec_valid && !(dec_opcode inside {[`KAY_OP_NACK_BUSY:`KAY_OP_ACK]}))
+  else $error("%m: decision of opcode %0d kept", dec_opcode);
 
   // Window entries are packed from the oldest and never empty
   a_window_packed :
@@ -81,6 +93,9 @@ bind kay_lane kay_lane_checker #(
     .dec_valid      (dec_valid),
     .dec_in_ready   (dec_in_ready),
     .dec_fill       (dec_fill),
+    .rec_keep       (rec_keep),
+    .dec_opcode     (dec_opcode),
+    .dec_keep       (dec_keep),
     .win_valid_reg  (win_valid_reg),
     .win_pending_reg(win_pending_reg),
     .pick           (pick),

@@ -49,6 +49,7 @@ module tb_bank_sched #(
   logic dec_valid = 1'b0;
   logic [`KAY_PORT_W-1:0] dec_port = '0;
   logic [`KAY_REASON_W-1:0] dec_outcome = '0;
+  logic [3:0] dec_opcode = '0;
   logic [`KAY_SLOT_W-1:0] dec_slot = '0;
   logic [`KAY_ALLOC_W-1:0] dec_alloc = '0;
 
@@ -100,6 +101,7 @@ module tb_bank_sched #(
       .rec_kind        (rec_kind),
       .dec_valid       (dec_valid),
       .dec_port        (dec_port),
+      .dec_opcode      (dec_opcode),
       .dec_outcome     (dec_outcome),
       .dec_slot        (dec_slot),
       .dec_alloc       (dec_alloc),
@@ -192,6 +194,7 @@ module tb_bank_sched #(
     logic [1:0] out_fmt;
     logic [6:0] out_scale;
     bit kind;
+    logic [3:0] opcode;
     int blocks[4];
     int block_count;
     int rows;
@@ -247,6 +250,9 @@ module tb_bank_sched #(
   int lane_bank_ops[PORTS][PORTS];
   int decision_port = 0;
   int decided_count[PORTS];
+  int header_only_decided = 0;
+  int result_ops = 0;
+  int wide_add_ops = 0;
 
   task automatic fail(input string text);
     errors++;
@@ -290,6 +296,9 @@ module tb_bank_sched #(
       packet.out_fmt = chunk.out_fmt;
       packet.out_scale = chunk.out_scale;
       packet.kind = kind;
+      if (count == 0) packet.opcode = 4'($urandom_range(`KAY_OP_NACK_BUSY, `KAY_OP_ACK));
+      else if (kind == `KAY_OPK_RESULT) packet.opcode = `KAY_OP_RESULT;
+      else packet.opcode = `KAY_OP_CONTRIB;
       packet.rows = rows_of(count);
       packet.beats = (fmt == `KAY_FMT_FP32) ? (count * 4 + LANES - 1) / LANES : packet.rows;
       packet.block_count = (packet.beats + BLOCK_BEATS - 1) / BLOCK_BEATS;
@@ -343,7 +352,10 @@ module tb_bank_sched #(
           taken++;
         end
       end
-      for (int k = taken; k < 4; k++) packets[id].blocks[k] = $urandom_range(0, BLOCKS - 1);
+      // A header-only record names block 0, which another packet may hold
+      for (int k = taken; k < 4; k++) begin
+        packets[id].blocks[k] = (packets[id].count == 0) ? 0 : $urandom_range(0, BLOCKS - 1);
+      end
       for (int beat = 0; beat < packets[id].beats; beat++) begin
         logic [DATA_W-1:0] data;
         for (int word = 0; word < DATA_W / 32; word++) data[word*32+:32] = $urandom;
@@ -402,11 +414,16 @@ module tb_bank_sched #(
       packets[id].accepted = ($urandom_range(0, 99) >= drop_percent);
       dec_valid <= 1'b1;
       dec_port  <= `KAY_PORT_W'(port);
+      dec_opcode <= packets[id].opcode;
       if (packets[id].accepted) dec_outcome <= `KAY_RSN_ACCEPTED;
       else dec_outcome <= DROP_REASONS[$urandom_range(0, 6)];
       dec_slot  <= `KAY_SLOT_W'(packets[id].slot);
       dec_alloc <= `KAY_ALLOC_W'(packets[id].alloc);
-      if (packets[id].accepted) begin
+      // A header-only record leaves the lane at its decision
+      if (packets[id].rows == 0) begin
+        header_only_decided++;
+        close_packet(id);
+      end else if (packets[id].accepted) begin
         window_list[port].push_back(id);
       end
       decision_port = (port + 1) % PORTS;
@@ -495,6 +512,7 @@ module tb_bank_sched #(
 
     ops_seen++;
     lane_bank_ops[lane][bank]++;
+    if (op_kind[bank] == `KAY_OPK_RESULT) result_ops++;
 
     // Oldest window packet of the lane with this row still pending
     for (int k = 0; k < window_list[lane].size(); k++) begin
@@ -511,6 +529,8 @@ module tb_bank_sched #(
            "bank %0d: slot %0d row %0d is no pending row of lane %0d", bank, slot, row, lane));
       return;
     end
+
+    if (packets[id].kind == `KAY_OPK_ADD && packets[id].fmt == `KAY_FMT_FP32) wide_add_ops++;
 
     // Geometry and fields
     if (row % PORTS != bank) fail($sformatf("row %0d reached bank %0d", row, bank));
@@ -655,6 +675,12 @@ module tb_bank_sched #(
         logic [1:0] fmt = wide ? `KAY_FMT_FP32 : 2'($urandom_range(0, 1));
         for (int k = 0; k < members; k++) member_ports.push_back($urandom_range(0, PORTS - 1));
         void'(new_chunk(random_count(), fmt, kind, member_ports));
+      end else if ($urandom_range(0, 15) == 0) begin
+        // Acknowledgements and NACKs: records with count 0 and no blocks
+        int member_ports[$];
+        int members = $urandom_range(1, 3);
+        for (int k = 0; k < members; k++) member_ports.push_back($urandom_range(0, PORTS - 1));
+        void'(new_chunk(0, 2'($urandom_range(0, 3)), `KAY_OPK_ADD, member_ports));
       end
       step();
     end
@@ -675,6 +701,25 @@ module tb_bank_sched #(
       end
       step();
     end
+  endtask
+
+  // A run of header-only records behind full fp32 packets on one port. The
+  // lane must keep pairing them in order while its window is full.
+  task automatic run_header_burst(input int records);
+    int member_ports[$];
+    int sent = 0;
+    int stop = cycle + 4000;
+    drop_percent = 10;
+    decision_delay_max = 2;
+    member_ports.push_back(0);
+    for (int k = 0; k < 4; k++) begin
+      void'(new_chunk(ROWS * LANES / 4, `KAY_FMT_FP32, `KAY_OPK_ADD, member_ports));
+    end
+    while (sent < records && cycle < stop) begin
+      if (new_chunk(0, `KAY_FMT_E4M3, `KAY_OPK_ADD, member_ports) >= 0) sent++;
+      step();
+    end
+    if (sent != records) fail($sformatf("header burst sent %0d of %0d records", sent, records));
   endtask
 
   function automatic bit all_done();
@@ -737,6 +782,8 @@ module tb_bank_sched #(
 
     run_mixed(3000);
     drain();
+    run_header_burst(40);
+    drain();
 
     throughput_start = cycle;
     ops_start = ops_seen;
@@ -772,9 +819,14 @@ module tb_bank_sched #(
       if (!packets[id].done) fail($sformatf("packet %0d never finished", id));
     end
     if (younger_passes == 0) fail("no younger packet went past a blocked older one");
+    if (header_only_decided == 0) fail("no header-only record was decided");
+    if (result_ops == 0) fail("no result-write op was issued");
+    if (wide_add_ops == 0) fail("no fp32 partial was added");
 
     $display("%0d packets, %0d row ops, %0d idle checks, %0d younger packets past blocked rows",
              packets.size(), ops_seen, idle_checks, younger_passes);
+    $display("%0d header-only records, %0d result-write ops, %0d fp32 add ops", header_only_decided,
+             result_ops, wide_add_ops);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
