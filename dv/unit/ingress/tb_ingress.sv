@@ -42,6 +42,8 @@ module tb_ingress;
   wire [ARB_PORTS-1:0] resp_valid;
   logic other_valid = 1'b0;
   logic [`KAY_GROUP_W-1:0] other_group = '0;
+  bit other_down = 1'b0;
+  longint cycle = 0;
 
   wire lk_valid;
   logic lk_ready = 1'b1;
@@ -539,7 +541,6 @@ module tb_ingress;
   // Second port competing for lookups
   bit other_enable = 1'b0;
   int other_requests = 0;
-  bit other_down = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -991,7 +992,6 @@ module tb_ingress;
   release_t release_queue[$];
   longint tracker_returns[$];
   longint egress_returns[$];
-  longint cycle = 0;
 
   int desc_ready_percent = 70;
   int desc_ready_period = 0;
@@ -1455,6 +1455,238 @@ module tb_ingress;
     end
   endtask
 
+  // Step 1b: tree packets through every check of the order
+  task automatic step_tree();
+    packet_t packet;
+    int prior[16];
+    int accepted_before;
+    int opcodes_before[16];
+    int header_only_before;
+    prior = reason_seen;
+    accepted_before = accepted_total;
+    opcodes_before = accepted_opcode;
+    header_only_before = header_only_accepted;
+
+    // Accepted: results, NACKs, acknowledgements and partials
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES * 3 + 5);
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, MAX_COUNT / 4);
+    packet.flags[`KAY_FLAG_ECC_ERROR] = 1'b1;
+    send_packet(packet);
+    send_packet(parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0));
+    send_packet(parent_packet(LEAF_GROUP, `KAY_OP_NACK_ABORT, 0));
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_DRAIN, 0);
+    packet.count  = 77;
+    packet.format = 4'd3;
+    send_packet(packet);
+    send_packet(parent_packet(DRAIN_LEAF_GROUP, `KAY_OP_RESULT, LANES));
+    send_packet(child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0));
+    send_packet(child_packet(INTER_GROUP, 4, `KAY_OP_ACK, 0));
+    send_packet(child_packet(INTER_GROUP, 5, `KAY_OP_CONTRIB, LANES * 2));
+    send_packet(child_packet(ROOT_GROUP, 1, `KAY_OP_CONTRIB, MAX_COUNT / 4));
+    send_packet(good_packet(LEAF_GROUP, 1, LANES * 5));
+    send_packet(good_packet(INTER_GROUP, 0, LANES));
+    send_packet(good_packet(ROOT_GROUP, 0, LANES));
+    packet = good_packet(LEAF_GROUP, 0, LANES);
+    packet.epoch = ~packet.epoch;
+    send_packet(packet);
+
+    // 1 errored
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.user_beat = 1;
+    send_packet(packet);
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+    packet.user_beat = 0;
+    send_packet(packet);
+
+    // 2 length
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+    packet.beats = 1;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0);
+    packet.count = LANES;
+    packet.beats = 2;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.count = 0;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES * 2);
+    packet.beats = 1;
+    send_packet(packet);
+    packet = child_packet(INTER_GROUP, 4, `KAY_OP_CONTRIB, LANES);
+    packet.beats = 0;
+    send_packet(packet);
+
+    // 3 keep
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES + 3);
+    packet.keep_beat = 4;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_ABORT, 0);
+    packet.header_keep_bad = 1'b1;
+    send_packet(packet);
+
+    // 4 protocol: status, a reserved code, an acknowledgement from a member
+    packet = child_packet(LEAF_GROUP, 0, `KAY_OP_STATUS, 0);
+    send_packet(packet);
+    packet = good_packet(LEAF_GROUP, 0, LANES);
+    packet.opcode = 4'd13;
+    send_packet(packet);
+    send_packet(child_packet(LEAF_GROUP, 0, `KAY_OP_ACK, 0));
+    send_packet(child_packet(ROOT_GROUP, 0, `KAY_OP_ACK, 0));
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+    packet.group = 3;
+    send_packet(packet);
+
+    // 5 unknown group: no uplink map, a freed group, the wrong epoch
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.group = UNMAPPED_UPLINK;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0);
+    packet.group = LEAF_GROUP;
+    send_packet(packet);
+    send_packet(parent_packet(FREE_LEAF_GROUP, `KAY_OP_NACK_ABORT, 0));
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.epoch = packet.epoch + 1;
+    send_packet(packet);
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+    packet.epoch = packet.epoch ^ 8'h80;
+    send_packet(packet);
+    packet = child_packet(INTER_GROUP, 5, `KAY_OP_CONTRIB, LANES);
+    packet.epoch = 0;
+    send_packet(packet);
+
+    // 6 rank: not the uplink rank, not the parent port
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.rank = packet.rank + 1;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_DRAIN, 0);
+    packet.rank = 8'd255;
+    send_packet(packet);
+    send_packet(parent_packet(INTER_GROUP, `KAY_OP_NACK_BUSY, 0));
+    send_packet(parent_packet(INTER_GROUP, `KAY_OP_RESULT, LANES));
+    send_packet(good_packet(LEAF_GROUP, 2, LANES));
+
+    // 7 format
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.format = `KAY_FMT_E4M3;
+    packet.beats  = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.format = `KAY_FMT_BF16;
+    packet.beats  = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+    packet = child_packet(INTER_GROUP, 4, `KAY_OP_CONTRIB, LANES);
+    packet.format = `KAY_FMT_E5M2;
+    packet.beats  = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+    packet = good_packet(ROOT_GROUP, 0, LANES);
+    packet.format = `KAY_FMT_FP32;
+    packet.beats  = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+
+    drain("tree");
+    check_idle("tree");
+    for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
+      if (reason_seen[reason] == prior[reason]) begin
+        fail($sformatf("tree packets gave no drop for reason %0d", reason));
+      end
+    end
+    if (accepted_total - accepted_before != 14) begin
+      fail($sformatf("%0d tree packets accepted, expected 14", accepted_total - accepted_before));
+    end
+    if (header_only_accepted - header_only_before != 5) begin
+      fail($sformatf(
+           "%0d header-only packets accepted, expected 5",
+           header_only_accepted - header_only_before
+           ));
+    end
+    if (accepted_opcode[`KAY_OP_RESULT] - opcodes_before[`KAY_OP_RESULT] != 3 ||
+        accepted_opcode[`KAY_OP_ACK] - opcodes_before[`KAY_OP_ACK] != 2) begin
+      fail("tree results or acknowledgements missing");
+    end
+  endtask
+
+  // Step 1c: the statistics hold off the drops. Every drop waits, the port
+  // stops once its pending entries are full, and no drop is lost.
+  task automatic step_drop_stall();
+    packet_t packet;
+    int drops_before;
+    int stalls_before;
+    int accepted_before;
+    drops_before = drops;
+    stalls_before = drop_stall_cycles;
+    accepted_before = accepted_total;
+    drop_ready_percent = 0;
+    for (int index = 0; index < 2 * PENDING + 2; index++) begin
+      packet = good_packet(3, 0, LANES);
+      send_packet(packet);
+    end
+    send_packet(good_packet(1, 0, LANES));
+    wait_cycles(200);
+    if (drops != drops_before) begin
+      fail("a drop was taken while drop_ready was low");
+    end
+    if (!drop_valid) begin
+      fail("no drop waiting while drop_ready is low");
+    end
+    if (send_queue.size() == 0 && !presenting) begin
+      fail("the port kept taking packets while its drops waited");
+    end
+    if (pending != PENDING) begin
+      fail($sformatf("%0d packets pending behind held drops, expected %0d", pending, PENDING));
+    end
+
+    // A drop taken in the first cycle that drop_ready rises
+    drop_ready_percent = 100;
+    drain("drop stall");
+    check_idle("drop stall");
+    if (drops - drops_before != 2 * PENDING + 2) begin
+      fail($sformatf("%0d drops after the stall, expected %0d", drops - drops_before, 2 * PENDING + 2));
+    end
+    if (accepted_total != accepted_before + 1) begin
+      fail("packet behind the held drops was not accepted");
+    end
+    if (drop_stall_cycles == stalls_before) begin
+      fail("no cycle with a held drop");
+    end
+
+    // Drops taken in a random fraction of cycles, with good packets between
+    drop_ready_percent = 30;
+    for (int index = 0; index < 60; index++) begin
+      if ($urandom_range(1) != 0) begin
+        packet = good_packet(3, 0, LANES);
+      end else begin
+        packet = good_packet(1, index % 3, LANES);
+      end
+      send_packet(packet);
+    end
+    drain("drop backpressure");
+    check_idle("drop backpressure");
+    drop_ready_percent = 100;
+  endtask
+
+  // Step 1d: reset while drops are held, then a packet in the first cycle
+  task automatic step_reset_held_drop();
+    int accepted_before;
+    drop_ready_percent = 0;
+    for (int index = 0; index < PENDING + 2; index++) begin
+      send_packet(parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0));
+      send_packet(good_packet(3, 0, LANES));
+    end
+    wait_cycles(60);
+    if (!drop_valid) begin
+      fail("no drop held before the reset");
+    end
+    drop_ready_percent = 100;
+    accepted_before = accepted_total;
+    reset_then_packet(2);
+    drain("reset with held drops");
+    check_idle("reset with held drops");
+    if (accepted_total != accepted_before + 1) begin
+      fail("packet after the reset with held drops was not accepted");
+    end
+  endtask
+
   // Step 2: the first packet's tlast is lost, so both merge into one drop
   task automatic step_lost_last();
     packet_t packet;
@@ -1654,6 +1886,23 @@ module tb_ingress;
       group = $urandom_range(7);
       rank = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(MAX_MEMBERS - 1);
       packet = good_packet(group, rank, $urandom_range(MAX_COUNT - 1) + 1);
+      case ($urandom_range(7))
+        0: begin
+          int tree_groups[4] = '{LEAF_GROUP, INTER_GROUP, DRAIN_LEAF_GROUP, FREE_LEAF_GROUP};
+          packet = parent_packet(tree_groups[$urandom_range(3)], $urandom_range(1, 4),
+                                 $urandom_range(MAX_COUNT / 4 - 1) + 1);
+        end
+        1: begin
+          int tree_groups[2] = '{ROOT_GROUP, INTER_GROUP};
+          packet = child_packet(tree_groups[$urandom_range(1)], $urandom_range(6),
+                                ($urandom_range(1) != 0) ? `KAY_OP_ACK : `KAY_OP_CONTRIB,
+                                $urandom_range(MAX_COUNT / 4 - 1) + 1);
+        end
+        default: ;
+      endcase
+      if ($urandom_range(15) == 0) begin
+        packet.epoch = $urandom;
+      end
       packet.random_gaps = 1'b1;
       case ($urandom_range(
           19
@@ -1723,6 +1972,9 @@ module tb_ingress;
     drain("first packet");
 
     step_reasons();
+    step_tree();
+    step_drop_stall();
+    step_reset_held_drop();
     step_lost_last();
     step_full_rate();
     step_short();
@@ -1730,7 +1982,9 @@ module tb_ingress;
     step_blocks();
     lookup_ready_percent = 80;
     other_enable = 1'b1;
+    drop_ready_percent = 60;
     step_random(1500);
+    drop_ready_percent = 100;
     step_reset();
     other_enable = 1'b0;
     lookup_ready_percent = 100;
