@@ -78,6 +78,19 @@ A refusal without a credit is answered through the replicator (section 9).
 A packet that has more payload beats than its header declares is marked as a length fault at the first extra beat.
 Its extra beats are accepted and discarded until ``tlast``, so that a lost ``tlast`` can never hold the buffer.
 
+Results and NACKs are looked up with ``lookup_req_down`` set, and every other packet by its header group.
+The sender is classed at the lookup response: a rank in the children bitmap of a found group is a child engine, and a rank outside it, or any rank of a group that is not found, is a member.
+An acknowledgement from a member is therefore a protocol drop, whatever its group.
+Reserved opcodes keep the count rule of contributions for the length and keep checks, so a malformed reserved packet is dropped for length or keep, and a well-formed one for protocol.
+A header-only opcode passes the length check with any count field, and its descriptor and record carry count 0.
+The epoch is checked for packets from the parent and from child engines only.
+``desc_group`` and ``drop_group`` carry the local group, except for a packet from the parent whose uplink group is not mapped, which keeps its header group.
+A contribution to a leaf or intermediate group is a partial for the parent, and its record carries ``rec_out_fmt`` FP32 and ``rec_out_scale`` 0, so that its final rows raise no saturation flag.
+The saturation check of such a group is made on the result-write ops of the parent's result, which carry the group's own output format and scale.
+
+A drop is held while ``drop_ready`` is low, with its fields stable, and the packets behind it wait in the four pending entries.
+Its blocks are returned when the drop is taken.
+
 The ports of ``kay_ingress #(LANES, MAX_MEMBERS, PORT_INDEX)`` are listed in the following table.
 
 =========================  =====  ===============  ==========================================
@@ -92,8 +105,9 @@ Signal                     Dir    Width            Meaning
 ``lookup_req_valid``       out    1                Lookup request
 ``lookup_req_ready``       in     1
 ``lookup_req_group``       out    KAY_GROUP_W
+``lookup_req_down``        out    1                Packet from the parent (10.1)
 ``lookup_resp_valid``      in     1                Response for this port
-``lk_*``                   in     see 6.1          Shared lookup response fields
+``lk_*``                   in     see 6.1, 10.1    Shared lookup response fields
 ``pb_alloc_avail``         in     1                A free block exists
 ``pb_alloc_block``         in     KAY_PB_BLOCK_W   Block taken on ``pb_alloc_en``
 ``pb_alloc_en``            out    1
@@ -117,6 +131,7 @@ Signal                     Dir    Width            Meaning
 ``desc_out_scale``         out    KAY_SCALE_W
 ``desc_sat_policy``        out    1
 ``desc_credited``          out    1                The descriptor holds a NACK credit
+``desc_wire_group`` ...    out    see 10.2         Tree fields of the descriptor
 ``rec_valid``              out    1                Lane record, with the descriptor transfer
 ``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
 ``rec_count``              out    KAY_COUNT_W
@@ -129,6 +144,7 @@ Signal                     Dir    Width            Meaning
 ``credit_tracker``         in     1                Credit back from a decision
 ``credit_egress``          in     1                Credit back from a sent NACK
 ``drop_valid``             out    1                Packet dropped at ingress
+``drop_ready``             in     1                The statistics take the drop
 ``drop_reason``            out    KAY_REASON_W
 ``drop_group``             out    KAY_GROUP_W
 ``drop_chunk``             out    KAY_CHUNK_W
@@ -296,6 +312,7 @@ The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bu
 
 ``kay_bank_sched #(PORTS, LANES, SLOTS)`` holds one lane per port and the rotator.
 A lane keeps a FIFO of 8 records from its ingress and pairs each decision for its port with the oldest record.
+Records with count 0 and decisions whose ``dec_opcode`` is an acknowledgement or a NACK are not kept, because those packets hold no blocks, and only the eight blocks bound the records in flight.
 A dropped packet's blocks are returned on ``pb_free_mask``.
 An accepted packet joins the lane's look-ahead window of four packets.
 The rotator routes with the phase of its output cycle, so the mapping holds at the bank input.
@@ -431,7 +448,7 @@ Field                     Width            Meaning
 ========================  ===============  ================================================
 
 Header-only packets (acknowledgements and NACKs from the parent) also go to the tracker as descriptors, with count 0, and send a lane record with ``rec_count`` 0 and no blocks.
-A lane pops such a record at its decision and issues nothing.
+The lane discards such a record and, by ``dec_opcode``, its decision, and issues nothing.
 A result from the parent sends a record with ``rec_kind`` ``KAY_OPK_RESULT`` and ``rec_fmt`` FP32, and an accepted result issues result-write ops.
 
 The decision bus adds ``dec_opcode`` (4), ``dec_wire_group``, ``dec_epoch`` and ``dec_ecc_flag``, and ``dec_outcome`` takes the codes 12 (replay), 13 (acknowledge again) and 14 (parent NACK) of the interface specification.
