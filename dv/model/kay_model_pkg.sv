@@ -15,6 +15,7 @@ package kay_model_pkg;
   localparam int MAX_LANES = 128;
   localparam int MAX_DATA_W = 8 * MAX_LANES;
   localparam int COUNTERS = 16;
+  localparam int GROUP_COUNTERS = 8;
   localparam int GROUPS = 256;
   localparam int WINDOW = 64;
   localparam int ROWS_MAX = 16;
@@ -51,6 +52,31 @@ package kay_model_pkg;
     endcase
   endfunction
 
+  function automatic string group_counter_name(int index);
+    case (index)
+      0: return "accepted";
+      1: return "fault";
+      2: return "redundant";
+      3: return "nacked";
+      4: return "completed";
+      5: return "aborted";
+      6: return "saturated";
+      7: return "tree_error";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic string port_counter2_name(int index);
+    case (index)
+      0: return "partial_sent";
+      1: return "ack_sent";
+      2: return "status_sent";
+      3: return "replay_sent";
+      4: return "parent_nack";
+      default: return $sformatf("reserved %0d", index);
+    endcase
+  endfunction
+
   function automatic int format_bytes(int format);
     case (format)
       2: return 4;
@@ -80,6 +106,7 @@ package kay_model_pkg;
     int        quota;
     int        timeout;
     int        base;
+    int        epoch;
 
     // Element count the test sends; not part of the loaded context
     int        count;
@@ -106,12 +133,35 @@ package kay_model_pkg;
     int     new_status;
   endclass
 
+  // Completion record of one load (GROUP_REC, GROUP_DONE, GROUP_ABRT)
+  class kay_model_record;
+    int done;
+    int aborted;
+    bit saturated;
+    bit ecc_error;
+
+    function bit [7:0] flags();
+      bit [7:0] value = '0;
+      value[`KAY_FLAG_SATURATED] = saturated;
+      value[`KAY_FLAG_ECC_ERROR] = ecc_error;
+      value[`KAY_FLAG_ABORTED]   = aborted > 0;
+      return value;
+    endfunction
+  endclass
+
   class kay_model_group;
     int               id;
     int               status = STATUS_FREE;
     kay_model_context ctx;
     kay_model_event   events[$];
     longint           teardown_time = -1;
+    kay_model_record  record = new();
+
+    // Status packets of the last teardown, by rank, and the flags they carried
+    int               status_seen[int];
+    bit [7:0]         status_flags;
+    bit               status_due;
+    bit               loaded_once;
   endclass
 
   // --------------------------------------------------------------------------
@@ -208,6 +258,20 @@ package kay_model_pkg;
     int             repeats[MAX_PORTS];
     int             aborted_rounds;
 
+    // Per-group counter bookkeeping, by the group in the header
+    bit             touched[GROUPS];
+    int             fault_low[GROUPS];
+    int             fault_high[GROUPS];
+    int             group_nacks[GROUPS];
+    int             group_all_chunks[GROUPS];
+    int             group_repeats[GROUPS];
+    int             group_completed[GROUPS];
+    int             group_aborted[GROUPS];
+    int             group_saturated[GROUPS];
+    int             group_members_done[GROUPS];
+    int             group_abort_nacks[GROUPS];
+    int             status_sent[MAX_PORTS];
+
     string          errors[$];
     int             error_count;
 
@@ -243,6 +307,20 @@ package kay_model_pkg;
         end
       end
       aborted_rounds = 0;
+      for (int group = 0; group < GROUPS; group++) begin
+        touched[group] = 0;
+        fault_low[group] = 0;
+        fault_high[group] = 0;
+        group_nacks[group] = 0;
+        group_all_chunks[group] = 0;
+        group_repeats[group] = 0;
+        group_completed[group] = 0;
+        group_aborted[group] = 0;
+        group_saturated[group] = 0;
+        group_members_done[group] = 0;
+        group_abort_nacks[group] = 0;
+      end
+      for (int port = 0; port < MAX_PORTS; port++) status_sent[port] = 0;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -255,6 +333,10 @@ package kay_model_pkg;
         groups[group].ctx = null;
         groups[group].events.delete();
         groups[group].teardown_time = -1;
+        groups[group].record = new();
+        groups[group].status_seen.delete();
+        groups[group].status_due = 0;
+        groups[group].loaded_once = 0;
       end
       chunks.delete();
       for (int port = 0; port < MAX_PORTS; port++) begin
@@ -281,6 +363,13 @@ package kay_model_pkg;
       record.status = STATUS_ACTIVE;
       record.ctx = ctx;
       record.teardown_time = -1;
+      record.record = new();
+      record.loaded_once = 1;
+      if (record.status_due && record.status_seen.size() < ctx_receivers(record))
+        fail($sformatf("group %0d loaded with %0d of its status packets still missing", group,
+                       ctx_receivers(record) - record.status_seen.size()));
+      record.status_due = 0;
+      record.status_seen.delete();
 
       // Chunks of an older load are forgotten
       forget(group);
@@ -302,6 +391,13 @@ package kay_model_pkg;
       record.events.push_back(change);
       record.status = STATUS_DRAINING;
       record.teardown_time = write_time;
+      record.status_due = 1;
+      record.status_seen.delete();
+    endfunction
+
+    // Members that receive a status packet at the end of a drain
+    function int ctx_receivers(kay_model_group record);
+      return record.ctx == null ? 0 : record.ctx.member_count();
     endfunction
 
     // The last status change has taken effect
@@ -399,8 +495,11 @@ package kay_model_pkg;
       // protocol
       if (reason == -2 && opcode != 0) reason = `KAY_RSN_PROTOCOL;
 
+      touched[group] = 1;
       if (reason != -2) begin
         sure[port][reason]++;
+        fault_low[group]++;
+        fault_high[group]++;
         return reason;
       end
 
@@ -409,6 +508,8 @@ package kay_model_pkg;
       ctx = groups[group].ctx;
       if (status == 3'b001 || ctx == null) begin
         sure[port][`KAY_RSN_UNKNOWN]++;
+        fault_low[group]++;
+        fault_high[group]++;
         return `KAY_RSN_UNKNOWN;
       end
       if (rank >= max_members || !ctx.members[rank] || ctx.port_of(rank) != port) reason = `KAY_RSN_RANK;
@@ -417,13 +518,18 @@ package kay_model_pkg;
       if (status[STATUS_FREE]) begin
         // The lookup may fall on either side of a status change
         maybe[port][`KAY_RSN_UNKNOWN]++;
-        if (reason != -2) maybe[port][reason]++;
-        else track(port, group, chunk, rank, count, last_time);
+        fault_high[group]++;
+        if (reason != -2) begin
+          maybe[port][reason]++;
+          fault_low[group]++;
+        end else track(port, group, chunk, rank, count, last_time);
         return -1;
       end
 
       if (reason != -2) begin
         sure[port][reason]++;
+        fault_low[group]++;
+        fault_high[group]++;
         return reason;
       end
       track(port, group, chunk, rank, count, last_time);
@@ -513,6 +619,7 @@ package kay_model_pkg;
       if (opcode == `KAY_OP_NACK_BUSY) seen[port][`KAY_RSN_BUSY]++;
       else seen[port][`KAY_RSN_DRAINING]++;
       seen[port][`KAY_CNT_NACK_SENT]++;
+      group_nacks[group]++;
       if (found < 0) begin
         fail($sformatf("%s NACK on port %0d for group %0d chunk %0d rank %0d answers no open contribution",
                        kind, port, group, chunk, rank));
@@ -557,6 +664,7 @@ package kay_model_pkg;
       kay_model_context ctx = groups[group].ctx;
       seen[port][`KAY_CNT_NACK_SENT]++;
       all_chunks[port]++;
+      group_all_chunks[group]++;
       if (chunk != 0) fail($sformatf("all-chunks busy NACK for group %0d carries chunk %0d", group, chunk));
       if (ctx == null) begin
         fail($sformatf("all-chunks busy NACK for group %0d, which is not loaded", group));
@@ -591,9 +699,12 @@ package kay_model_pkg;
       // may follow the member's result
       round = record.aborts.exists(rank) ? record.aborts[rank] : 0;
       record.aborts[rank] = round + 1;
+      group_abort_nacks[group]++;
       if (!record.round_time.exists(round)) begin
         record.round_time[round] = now;
         aborted_rounds++;
+        group_aborted[group]++;
+        groups[group].record.aborted++;
         while (record.attempt_start.size() <= round + 1)
           record.attempt_start.push_back(record.attempt_start[record.attempt_start.size() - 1] + ctx.timeout);
         start = record.attempt_start[round];
@@ -604,7 +715,8 @@ package kay_model_pkg;
     endfunction
 
     // One result packet; the payload is checked by the scoreboard
-    function void result(int port, int group, int chunk, int rank, longint first_time, bit ecc);
+    function void result(int port, int group, int chunk, int rank, longint first_time, bit ecc,
+                         bit saturated = 0);
       kay_model_chunk record;
       kay_model_context ctx = groups[group].ctx;
       seen[port][`KAY_CNT_RESULT_SENT]++;
@@ -628,12 +740,140 @@ package kay_model_pkg;
         fail($sformatf("results of group %0d chunk %0d on port %0d out of rank order (%0d after %0d)", group, chunk,
                        port, rank, record.last_rank[port]));
       record.last_rank[port] = rank;
+      if (record.results_total == 0) begin
+        group_completed[group]++;
+        groups[group].record.done++;
+        if (saturated) begin
+          group_saturated[group]++;
+          groups[group].record.saturated = 1;
+        end
+      end
+      if (ecc) groups[group].record.ecc_error = 1;
+      if (!record.counted) group_members_done[group]++;
       record.results[rank] = 1;
       record.results_total++;
       record.result_target = ctx.member_count();
       if (record.first_result_time < 0) record.first_result_time = first_time;
       record.last_result_time = now;
       if (!record.counted) completed_members[port]++;
+    endfunction
+
+    // Status packet at the end of a drain
+    function void status(int port, int group, int chunk, int rank, int flags);
+      kay_model_group record = groups[group];
+      kay_model_context ctx = record.ctx;
+      bit [7:0] expected;
+      status_sent[port]++;
+      if (ctx == null || record.teardown_time < 0) begin
+        fail($sformatf("status packet for group %0d rank %0d, which was not torn down", group, rank));
+        return;
+      end
+      if (chunk != 0) fail($sformatf("status packet for group %0d carries chunk %0d", group, chunk));
+      if (rank >= 64 || !ctx.members[rank] || ctx.port_of(rank) != port) begin
+        fail($sformatf("status packet for group %0d to rank %0d on port %0d, not a member there", group, rank,
+                       port));
+        return;
+      end
+      if (record.status_seen.exists(rank)) begin
+        fail($sformatf("second status packet for group %0d rank %0d", group, rank));
+        return;
+      end
+      record.status_seen[rank] = now;
+      expected = record.record.flags();
+      if (flags != expected)
+        fail($sformatf("status packet for group %0d rank %0d with flags %02h, completion record %02h", group,
+                       rank, flags, expected));
+      record.status_flags = flags;
+    endfunction
+
+    // An uncorrectable error the test placed in a chunk of the group
+    function void ecc_found(int group);
+      groups[group].record.ecc_error = 1;
+    endfunction
+
+    // Compare one group's eight counters with what was seen
+    function void check_group_counters(int group, int counters[GROUP_COUNTERS], bit calm);
+      int low = group_members_done[group];
+      int high = low + group_abort_nacks[group] + unfinished_group_members(group);
+      int extra;
+      string name = $sformatf("group %0d", group);
+      if (counters[`KAY_GCNT_ACCEPTED] < low || counters[`KAY_GCNT_ACCEPTED] > high)
+        fail($sformatf("%s: accepted counter %0d, expected %0d to %0d", name, counters[`KAY_GCNT_ACCEPTED], low,
+                       high));
+      high = fault_high[group] + odd_group_copies(group);
+      if (counters[`KAY_GCNT_FAULT] < fault_low[group] || counters[`KAY_GCNT_FAULT] > high)
+        fail($sformatf("%s: fault counter %0d, expected %0d to %0d", name, counters[`KAY_GCNT_FAULT],
+                       fault_low[group], high));
+      if (calm && counters[`KAY_GCNT_REDUNDANT] > group_repeats[group])
+        fail($sformatf("%s: redundant counter %0d in a run without repeats, %0d copies resent after all-chunks NACKs",
+                       name, counters[`KAY_GCNT_REDUNDANT], group_repeats[group]));
+      extra = counters[`KAY_GCNT_NACKED] - group_nacks[group];
+      if (extra < 0)
+        fail($sformatf("%s: nacked counter %0d, below the %0d NACKs seen", name, counters[`KAY_GCNT_NACKED],
+                       group_nacks[group]));
+      if (extra > 0 && group_all_chunks[group] == 0)
+        fail($sformatf("%s: %0d refusals without a NACK and no all-chunks busy NACK", name, extra));
+      if (counters[`KAY_GCNT_COMPLETED] != group_completed[group])
+        fail($sformatf("%s: completed counter %0d, %0d chunks completed", name, counters[`KAY_GCNT_COMPLETED],
+                       group_completed[group]));
+      if (counters[`KAY_GCNT_ABORTED] != group_aborted[group])
+        fail($sformatf("%s: aborted counter %0d, %0d chunks aborted", name, counters[`KAY_GCNT_ABORTED],
+                       group_aborted[group]));
+      if (counters[`KAY_GCNT_SATURATED] != group_saturated[group])
+        fail($sformatf("%s: saturated counter %0d, %0d completed chunks saturated", name,
+                       counters[`KAY_GCNT_SATURATED], group_saturated[group]));
+      if (counters[`KAY_GCNT_TREE_ERROR] != 0)
+        fail($sformatf("%s: tree_error counter %0d in flat mode", name, counters[`KAY_GCNT_TREE_ERROR]));
+    endfunction
+
+    // The second set: only status_sent moves in flat mode
+    function void check_counters2(int port, int counters[COUNTERS]);
+      for (int index = 0; index < COUNTERS; index++) begin
+        int expected = index == `KAY_CNT2_STATUS_SENT ? status_sent[port] : 0;
+        if (counters[index] != expected)
+          fail($sformatf("port %0d: %s counter %0d, expected %0d", port, port_counter2_name(index),
+                         counters[index], expected));
+      end
+    endfunction
+
+    function void check_record(int group, bit [31:0] flags, bit [31:0] done, bit [31:0] aborted);
+      kay_model_record record = groups[group].record;
+      if (flags != record.flags() || done != record.done || aborted != record.aborted)
+        fail($sformatf("group %0d completion record: GROUP_REC %0h DONE %0d ABRT %0d, expected %0h %0d %0d", group,
+                       flags, done, aborted, record.flags(), record.done, record.aborted));
+    endfunction
+
+    // Every member of a group seen free got its status packet
+    function void check_status(int group);
+      kay_model_group record = groups[group];
+      if (!record.status_due || record.status != STATUS_FREE) return;
+      for (int rank = 0; rank < 64; rank++)
+        if (record.ctx.members[rank] && !record.status_seen.exists(rank))
+          fail($sformatf("group %0d rank %0d got no status packet after the drain", group, rank));
+    endfunction
+
+    function int odd_group_copies(int group);
+      int total = 0;
+      foreach (chunks[key]) begin
+        kay_model_chunk record = chunks[key];
+        bit odd = 0;
+        if (record.group != group) continue;
+        foreach (record.copies[index]) odd |= record.copies[index].odd_count;
+        if (odd) total += record.copies.size();
+      end
+      return total;
+    endfunction
+
+    function int unfinished_group_members(int group);
+      int total = 0;
+      foreach (chunks[key]) begin
+        kay_model_chunk record = chunks[key];
+        kay_model_context ctx = groups[record.group].ctx;
+        if (record.group == group && ctx != null && record.results_total == 0 && record.holds_copy() &&
+            !record.counted)
+          total += ctx.member_count();
+      end
+      return total;
     endfunction
 
     // ------------------------------------------------------------------------

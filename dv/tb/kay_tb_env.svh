@@ -30,6 +30,11 @@ class kay_env;
   // counters must stay at zero
   bit                 calm = 1;
 
+  // Set by tests that inject memory errors, and by tests that clear the
+  // first-error capture or its interrupt cause themselves
+  bit                 ecc_expected;
+  bit                 capture_touched;
+
   function new(int ports, int lanes, int slots, int max_members, virtual kay_axil_if axil, string folder);
     string problem;
     this.ports = ports;
@@ -227,7 +232,101 @@ class kay_env;
     end
     model.check_chunks();
     model.check_totals(accepted);
+    check_statistics(counters);
     if (!members_done()) report_waiting();
+  endtask
+
+  // Second set of port counters, per-group counters against the per-port
+  // ones, completion records, ECC counters and the first-error capture
+  task check_statistics(int counters[MAX_PORTS][COUNTERS]);
+    int values[COUNTERS];
+    int group_values[GROUP_COUNTERS];
+    int port_sum[4] = '{0, 0, 0, 0};
+    int group_sum[4] = '{0, 0, 0, 0};
+    int drops = 0;
+    int groups_read = 0;
+    bit [31:0] flags;
+    bit [31:0] done;
+    bit [31:0] aborted;
+    bit [31:0] corrected;
+    bit [31:0] uncorrected;
+
+    for (int port = 0; port < ports; port++) begin
+      host.read_counters2(port, values);
+      model.check_counters2(port, values);
+      port_sum[0] += counters[port][`KAY_RSN_ACCEPTED];
+      for (int index = `KAY_RSN_ERRORED; index <= `KAY_RSN_FORMAT; index++) port_sum[1] += counters[port][index];
+      port_sum[2] += counters[port][`KAY_RSN_DUPLICATE] + counters[port][`KAY_RSN_LATE];
+      port_sum[3] += counters[port][`KAY_RSN_BUSY] + counters[port][`KAY_RSN_DRAINING];
+      for (int index = `KAY_RSN_ERRORED; index <= `KAY_RSN_LATE; index++) drops += counters[port][index];
+    end
+
+    for (int group = 0; group < GROUPS; group++) begin
+      if (!model.touched[group] && !scenario.by_id.exists(group)) continue;
+      host.read_group_counters(group, group_values);
+      model.check_group_counters(group, group_values, calm);
+      groups_read++;
+      group_sum[0] += group_values[`KAY_GCNT_ACCEPTED];
+      group_sum[1] += group_values[`KAY_GCNT_FAULT];
+      group_sum[2] += group_values[`KAY_GCNT_REDUNDANT];
+      group_sum[3] += group_values[`KAY_GCNT_NACKED];
+    end
+    foreach (port_sum[index])
+      if (port_sum[index] != group_sum[index])
+        fail($sformatf("per-group %s counters add up to %0d over %0d groups, per-port counters to %0d",
+                       index == 0 ? "accepted" : index == 1 ? "fault" : index == 2 ? "redundant" : "nacked",
+                       group_sum[index], groups_read, port_sum[index]));
+    $display("group counters: %0d groups read, %0d accepted, %0d faults, %0d redundant, %0d nacked", groups_read,
+             group_sum[0], group_sum[1], group_sum[2], group_sum[3]);
+
+    foreach (scenario.groups[index]) begin
+      int group = scenario.groups[index].gid;
+      if (!model.groups[group].loaded_once) continue;
+      host.read_record(group, flags, done, aborted);
+      model.check_record(group, flags, done, aborted);
+      model.check_status(group);
+    end
+
+    host.read_ok(`KAY_REG_ECC_CORR, corrected);
+    host.read_ok(`KAY_REG_ECC_UNCORR, uncorrected);
+    if (!ecc_expected && (corrected != 0 || uncorrected != 0))
+      fail($sformatf("ECC counters %0d corrected, %0d uncorrectable in a run without injected errors", corrected,
+                     uncorrected));
+    if (!capture_touched) check_capture(counters, drops + uncorrected);
+  endtask
+
+  // The capture holds one of the errors counted since reset, and more is set
+  // when there was another
+  task check_capture(int counters[MAX_PORTS][COUNTERS], int errors_seen);
+    bit [31:0] info;
+    bit [31:0] chunk;
+    bit [31:0] causes;
+    int reason;
+    int kind;
+    int port;
+    host.read_ok(`KAY_REG_ERR_INFO, info);
+    host.read_ok(`KAY_REG_ERR_CHUNK, chunk);
+    host.read_ok(`KAY_REG_INT_STATUS, causes);
+    reason = info[3:0];
+    kind = info[5:4];
+    port = info[10:8];
+    if (info[7] != (errors_seen > 0))
+      fail($sformatf("ERR_INFO %08h with %0d errors counted", info, errors_seen));
+    if (causes[`KAY_INT_FIRST_ERROR] != (errors_seen > 0))
+      fail($sformatf("first_error cause %0d with %0d errors counted", causes[`KAY_INT_FIRST_ERROR], errors_seen));
+    if (causes[`KAY_INT_TREE_ERROR]) fail("tree_error cause set in flat mode");
+    if (errors_seen == 0) return;
+    if (info[6] != (errors_seen > 1))
+      fail($sformatf("ERR_INFO more bit %0d with %0d errors counted", info[6], errors_seen));
+    if (kind == 0) begin
+      if (reason < `KAY_RSN_ERRORED || reason > `KAY_RSN_LATE || port >= ports || counters[port][reason] == 0)
+        fail($sformatf("ERR_INFO %08h names a drop that no counter holds", info));
+      else if (!model.touched[info[23:16]])
+        fail($sformatf("ERR_INFO %08h names group %0d, which no packet carried", info, info[23:16]));
+    end else if (kind != 1 || !ecc_expected) begin
+      fail($sformatf("ERR_INFO %08h has kind %0d", info, kind));
+    end
+    $display("first error: ERR_INFO %08h ERR_CHUNK %04h", info, chunk);
   endtask
 
   function void finish();

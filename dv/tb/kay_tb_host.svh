@@ -141,7 +141,7 @@ class kay_host;
     write_ok(`KAY_REG_CHILD_LO, 0);
     write_ok(`KAY_REG_CHILD_HI, 0);
     write_ok(`KAY_REG_CFG0, cfg.cfg0());
-    write_ok(`KAY_REG_CFG1, 0);
+    write_ok(`KAY_REG_CFG1, cfg.epoch << 24);
     write_ok(`KAY_REG_TIMEOUT, cfg.timeout);
     write_ok(`KAY_REG_PTIMEOUT, 0);
     write_ok(`KAY_REG_BASE_CHUNK, cfg.base);
@@ -181,8 +181,8 @@ class kay_host;
     generation = value[15:8];
   endtask
 
-  // Poll until a draining group is free
-  task automatic wait_free(int group, int limit);
+  // Poll until a draining group is free, then wait for its status packets
+  task automatic wait_free(int group, int limit, bit status_packets = 1);
     int status;
     int generation;
     longint start = now;
@@ -194,6 +194,43 @@ class kay_host;
       end
     end while (status != STATUS_FREE);
     env.model.freed(group);
+    if (status_packets) wait_status(group, 3000);
+  endtask
+
+  task automatic wait_status(int group, int limit);
+    kay_model_group record = env.model.groups[group];
+    longint start = now;
+    while (record.ctx != null && record.status_seen.size() < record.ctx.member_count()) begin
+      @(posedge vif.clk);
+      if (now - start > limit) begin
+        env.fail($sformatf("group %0d: %0d of %0d status packets %0d cycles after it was seen free", group,
+                           record.status_seen.size(), record.ctx.member_count(), limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic read_counters2(int port, output int counters[COUNTERS]);
+    bit [31:0] value;
+    for (int index = 0; index < COUNTERS; index++) begin
+      read_ok(`KAY_REG_PORT_CNT2 + 16'h40 * port + 4 * index, value);
+      counters[index] = value;
+    end
+  endtask
+
+  task automatic read_group_counters(int group, output int counters[GROUP_COUNTERS]);
+    bit [31:0] value;
+    for (int index = 0; index < GROUP_COUNTERS; index++) begin
+      read_ok(`KAY_REG_GROUP_CNT + 16'h20 * group + 4 * index, value);
+      counters[index] = value;
+    end
+  endtask
+
+  task automatic read_record(int group, output bit [31:0] flags, output bit [31:0] done, output bit [31:0] aborted);
+    write_ok(`KAY_REG_GROUP_SEL, group);
+    read_ok(`KAY_REG_GROUP_REC, flags);
+    read_ok(`KAY_REG_GROUP_DONE, done);
+    read_ok(`KAY_REG_GROUP_ABRT, aborted);
   endtask
 
   task automatic read_counters(int port, output int counters[COUNTERS]);

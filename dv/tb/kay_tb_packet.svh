@@ -110,8 +110,11 @@ class kay_packet;
   function int count();
     return beats[0][55:40];
   endfunction
-  function int flags();
+  function bit [7:0] flags();
     return beats[0][63:56];
+  endfunction
+  function int epoch();
+    return beats[0][71:64];
   endfunction
 
   function void set_header(bit [127:0] header);

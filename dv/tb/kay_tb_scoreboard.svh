@@ -32,6 +32,24 @@ class kay_scoreboard;
   int          completed[int];
   longint      completion_times[int][$];
 
+  // Status packets, all-chunks NACKs by group, and results of copies that
+  // carried an uncorrectable error
+  int          statuses;
+  int          status_saturated;
+  int          status_aborted;
+  int          status_clean;
+  longint      status_times[int];
+  longint      all_chunk_times[int][$];
+  int          ecc_packets[int];
+  int          ecc_flagged_packets[int];
+  int          ecc_ports[int][int];
+
+  // Egress occupancy seen from the stream: result copies per port as
+  // [first beat, last beat] of each chunk's packets, with their beats
+  longint      copy_start[int][int];
+  longint      copy_end[int][int];
+  int          copy_beats[int][int];
+
   kay_cover_events   cover_events;
   kay_cover_results  cover_results;
   kay_cover_counters cover_counters;
@@ -53,6 +71,28 @@ class kay_scoreboard;
     arrivals.delete();
     completed.delete();
     completion_times.delete();
+    status_times.delete();
+    all_chunk_times.delete();
+  endfunction
+
+  // A packet of a copy with an uncorrectable error: tuser on its last beat,
+  // and the flag on every packet but possibly the port's first of the chunk
+  function bit ecc_check(kay_packet packet, bit ecc);
+    int key = packet.group() * 65536 + packet.chunk_field();
+    bit user = packet.users[packet.users.size()-1];
+    if (!ecc && !user) begin
+      if (ecc_packets.exists(key) && ecc_ports[key].exists(packet.port))
+        env.fail({"packet without tuser after an errored one of the same copy: ", packet.describe()});
+      return 0;
+    end
+    if (!user) env.fail({"result with ecc_error but no tuser on its last beat: ", packet.describe()});
+    if (!ecc && ecc_ports.exists(key) && ecc_ports[key].exists(packet.port))
+      env.fail({"second packet of an errored copy without the ecc_error flag: ", packet.describe()});
+    ecc_packets[key] = (ecc_packets.exists(key) ? ecc_packets[key] : 0) + 1;
+    if (ecc) ecc_flagged_packets[key] = (ecc_flagged_packets.exists(key) ? ecc_flagged_packets[key] : 0) + 1;
+    ecc_ports[key][packet.port] = 1;
+    model.ecc_found(packet.group());
+    return 1;
   endfunction
 
   function void clear_latency();
@@ -108,15 +148,37 @@ class kay_scoreboard;
     bit [MAX_DATA_W-1:0] upper = packet.beats[0];
     upper[127:0] = '0;
 
-    if (packet.beats[0][127:64] != 0) env.fail({"reserved header bits set: ", packet.describe()});
+    if (packet.beats[0][127:72] != 0) env.fail({"reserved header bits set: ", packet.describe()});
+    if (packet.epoch() != group_epoch(packet.group()))
+      env.fail($sformatf("epoch %0d, group loaded with %0d: %s", packet.epoch(), group_epoch(packet.group()),
+                         packet.describe()));
     if (upper != 0) env.fail({"header beat not zero above bit 127: ", packet.describe()});
     if (packet.keeps[0] != low_mask(lanes)) env.fail({"header beat tkeep not all set: ", packet.describe()});
 
     case (packet.opcode())
       `KAY_OP_RESULT: on_result(packet);
       `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN: on_nack(packet);
+      `KAY_OP_STATUS: on_status(packet);
       default: env.fail({"egress packet with an unexpected opcode: ", packet.describe()});
     endcase
+  endfunction
+
+  function int group_epoch(int group);
+    kay_model_context ctx = model.groups[group].ctx;
+    return ctx == null ? 0 : ctx.epoch;
+  endfunction
+
+  function void on_status(kay_packet packet);
+    bit [7:0] flags = packet.flags();
+    statuses++;
+    if (flags[`KAY_FLAG_SATURATED]) status_saturated++;
+    if (flags[`KAY_FLAG_ABORTED]) status_aborted++;
+    if (flags == 0) status_clean++;
+    if (packet.beats.size() != 1 || packet.format() != 0 || packet.count() != 0 || (flags & ~8'h1B) != 0)
+      env.fail({"malformed status packet: ", packet.describe()});
+    foreach (packet.users[index]) if (packet.users[index]) env.fail({"status packet with tuser: ", packet.describe()});
+    model.status(packet.port, packet.group(), packet.chunk_field(), packet.rank(), packet.flags());
+    status_times[packet.group()*256+packet.rank()] = now;
   endfunction
 
   function void on_nack(kay_packet packet);
@@ -150,7 +212,12 @@ class kay_scoreboard;
     member = env.member_of[group*256+rank];
     case (packet.opcode())
       `KAY_OP_NACK_BUSY:
-      if (all_chunks) model.repeats[packet.port] += member.on_busy_all();
+      if (all_chunks) begin
+        int resent = member.on_busy_all();
+        model.repeats[packet.port] += resent;
+        model.group_repeats[group] += resent;
+        all_chunk_times[group].push_back(now);
+      end
       else member.on_busy(chunk);
       `KAY_OP_NACK_ABORT: member.on_abort(chunk);
       default: member.on_draining(chunk);
@@ -167,6 +234,7 @@ class kay_scoreboard;
     int flag;
     bit ecc;
     bit wrong;
+    bit tainted;
 
     results++;
     if (!scenario.by_id.exists(group) || !env.member_of.exists(group * 256 + rank)) begin
@@ -175,7 +243,8 @@ class kay_scoreboard;
     end
     cfg = scenario.by_id[group];
     ecc = packet.flags() >> 1 & 1;
-    model.result(packet.port, group, chunk, rank, packet.first_time, ecc);
+    model.result(packet.port, group, chunk, rank, packet.first_time, ecc, packet.flags() & 1);
+    if (env.ecc_expected) tainted = ecc_check(packet, ecc);
 
     // Header and shape
     out_beats = cfg.out_beats();
@@ -190,17 +259,24 @@ class kay_scoreboard;
       env.fail($sformatf("saturated flag %0d, expected %0d: %s", packet.flags() & 1, flag, packet.describe()));
       wrong = 1;
     end
-    if (ecc) env.fail({"result with ecc_error in a run without injected errors: ", packet.describe()});
+    if (ecc && !env.ecc_expected)
+      env.fail({"result with ecc_error in a run without injected errors: ", packet.describe()});
     foreach (packet.users[index])
-      if (packet.users[index] && !(ecc && index == packet.users.size() - 1))
+      if (packet.users[index] && !(env.ecc_expected && index == packet.users.size() - 1))
         env.fail({"result with tuser on a beat: ", packet.describe()});
-    if (!wrong && !payload_matches(packet, cfg, chunk)) wrong = 1;
+    if (!wrong && !tainted && !payload_matches(packet, cfg, chunk)) wrong = 1;
     if (wrong) wrong_results++;
     cover_results.sample(cfg.in_fmt, cfg.out_fmt, cfg.sat, packet.flags() & 1);
     if (model.groups[group].teardown_time >= 0) cover_events.sample(COVER_TEARDOWN_INFLIGHT);
     if (model.chunks.exists(key) && model.chunks[key].abort_rounds() > 0) cover_events.sample(COVER_ABORT_RESEND);
 
     env.member_of[group*256+rank].on_result(chunk);
+
+    if (!copy_start.exists(key) || !copy_start[key].exists(packet.port)) begin
+      copy_start[key][packet.port] = packet.first_time;
+      copy_beats[key][packet.port] = out_beats;
+    end
+    copy_end[key][packet.port] = now;
 
     // Completion and latency
     if (!first_out.exists(key)) begin
