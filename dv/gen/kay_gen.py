@@ -456,6 +456,15 @@ def scenario(name, opts, rng):
                             chunks=opts.chunks, out_scale=-3, quota=2))
         groups.append(Group(13, [0, 3], [0, ports - 1], count=lanes, chunks=opts.chunks, out_fmt=FP32, quota=2))
 
+    elif name == "status":
+        # Completion records: plain, saturating, and both again for chunks that abort
+        ranks = list(range(min(8, members)))
+        plan = [("random", E4M3), ("saturate", E4M3), ("random", BF16), ("saturate", E4M3)]
+        for index, (kind, out_fmt) in enumerate(plan):
+            groups.append(Group(60 + index, ranks, [i % ports for i in ranks], out_fmt=out_fmt, kind=kind,
+                                out_scale=-3 if kind == "random" else 0, count=2 * lanes, chunks=opts.chunks,
+                                quota=min(2, slots), timeout=opts.timeout))
+
     elif name == "wide_group":
         # Every rank of the build in one group, plus a small one
         ranks = list(range(members))

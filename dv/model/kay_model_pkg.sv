@@ -472,7 +472,12 @@ package kay_model_pkg;
       // errored
       foreach (users[index]) if (users[index]) reason = `KAY_RSN_ERRORED;
 
-      // length
+      // length; header-only opcodes carry no payload and skip the count
+      if (reason == -2 && opcode >= `KAY_OP_NACK_BUSY && opcode <= `KAY_OP_STATUS) begin
+        if (payload != 0) reason = `KAY_RSN_LENGTH;
+        else if (keeps[0][15:0] != 16'hFFFF) reason = `KAY_RSN_KEEP;
+        else reason = `KAY_RSN_PROTOCOL;
+      end
       if (reason == -2) begin
         if (count == 0 || count > ROWS_MAX * lanes) reason = `KAY_RSN_LENGTH;
         else begin

@@ -82,7 +82,18 @@ class kay_port_driver;
   endfunction
 
   function kay_packet build(kay_request request);
-    kay_packet packet = env.scenario.contribution(request.member.cfg, request.member.rank, request.chunk);
+    kay_packet packet;
+    if (request.raw != null) begin
+      packet = new();
+      packet.beats = request.raw.beats;
+      packet.keeps = request.raw.keeps;
+      packet.users = request.raw.users;
+      packet.port = port;
+      packet.member = request.member;
+      packet.fault = request.fault;
+      return packet;
+    end
+    packet = env.scenario.contribution(request.member.cfg, request.member.rank, request.chunk);
     packet.port = port;
     packet.member = request.member;
     if (!request.extra && request.fault == FAULT_NONE && request.member.cfg.faulty && corrupt_permille > 0 &&

@@ -133,6 +133,7 @@ endclass
 
 class kay_request;
   kay_member  member;
+  kay_packet  raw;
   int         chunk;
   kay_fault_e fault = FAULT_NONE;
   longint     ready_time;

@@ -15,6 +15,14 @@ package kay_tb_pkg;
   virtual kay_axis_if ingress_ports[MAX_PORTS];
   virtual kay_axis_if egress_ports[MAX_PORTS];
 
+  // Memory faults placed by the testbench top: the next word written to the
+  // bank's accumulator or result-slice array gets this many bits flipped
+  int flip_acc_bank = -1;
+  int flip_acc_bits;
+  int flip_result_bank = -1;
+  int flip_result_bits;
+  int flips_done;
+
 `include "kay_tb_cover.svh"
 `include "kay_tb_packet.svh"
 `include "kay_tb_scenario.svh"
@@ -26,5 +34,6 @@ package kay_tb_pkg;
 `include "kay_tb_scoreboard.svh"
 `include "kay_tb_env.svh"
 `include "kay_tb_tests.svh"
+`include "kay_tb_tests_stats.svh"
 
 endpackage

@@ -1157,6 +1157,6 @@ function automatic kay_test kay_test_create(string name, kay_env env);
       robustness = new(env);
       return robustness;
     end
-    default: return null;
+    default: return kay_test_create_stats(name, env);
   endcase
 endfunction
