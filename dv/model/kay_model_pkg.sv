@@ -275,6 +275,10 @@ package kay_model_pkg;
     string          errors[$];
     int             error_count;
 
+    // Set when the test places uncorrectable errors, which abort a chunk
+    // before its timeout
+    bit             early_aborts;
+
     function new(int ports, int lanes, int slots, int max_members);
       this.ports = ports;
       this.lanes = lanes;
@@ -713,7 +717,7 @@ package kay_model_pkg;
         while (record.attempt_start.size() <= round + 1)
           record.attempt_start.push_back(record.attempt_start[record.attempt_start.size() - 1] + ctx.timeout);
         start = record.attempt_start[round];
-        if (now - start < ctx.timeout)
+        if (now - start < ctx.timeout && !early_aborts)
           fail($sformatf("abort of group %0d chunk %0d after %0d cycles, timeout is %0d", group, chunk,
                          now - start, ctx.timeout));
       end

@@ -99,6 +99,7 @@ class kay_env;
       if (now % 64 == 0) foreach (members[index]) members[index].poll();
       if (!members_done() && now - last_activity() > stall_limit) begin
         fail($sformatf("watchdog: no transfer for %0d cycles while members wait", stall_limit));
+        report_waiting();
         finish();
       end
     end

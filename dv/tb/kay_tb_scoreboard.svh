@@ -179,6 +179,10 @@ class kay_scoreboard;
     foreach (packet.users[index]) if (packet.users[index]) env.fail({"status packet with tuser: ", packet.describe()});
     model.status(packet.port, packet.group(), packet.chunk_field(), packet.rank(), packet.flags());
     status_times[packet.group()*256+packet.rank()] = now;
+
+    // The group is gone, so nothing of it is awaited any more
+    if (env.member_of.exists(packet.group() * 256 + packet.rank()))
+      env.member_of[packet.group()*256+packet.rank()].abandon_all();
   endfunction
 
   function void on_nack(kay_packet packet);

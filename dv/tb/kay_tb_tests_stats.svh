@@ -493,7 +493,7 @@ class kay_test_counter_clear extends kay_test_stats;
       env.sb.watch_first = 1;
       for (int port = 0; port < env.ports; port++)
         for (int index = 0; index < 30; index++)
-          void'(send_header(member_on(all, port), `KAY_OP_ACK, start + 3 * index, 0));
+          void'(send_header(member_on(all, port), `KAY_OP_ACK, start + 3 * index, 1));
       cycles(40 + round * 3);
       env.host.write_ok(`KAY_REG_COUNTER_CLR, 1);
       clear_time = now;
@@ -507,9 +507,9 @@ class kay_test_counter_clear extends kay_test_stats;
       end
       read_ports(values);
       group_counters(all.gid, group_values);
-      for (int port = 0; port < env.ports; port++) counted += values[port][`KAY_RSN_PROTOCOL];
+      for (int port = 0; port < env.ports; port++) counted += values[port][`KAY_RSN_ERRORED];
       if (counted < later || counted > later + near)
-        env.fail($sformatf("round %0d: %0d protocol drops counted after COUNTER_CLR, %0d ended after it and %0d within %0d cycles before",
+        env.fail($sformatf("round %0d: %0d errored drops counted after COUNTER_CLR, %0d ended after it and %0d within %0d cycles before",
                            round, counted, later, near, slack));
       if (group_values[`KAY_GCNT_FAULT] < later || group_values[`KAY_GCNT_FAULT] > later + near)
         env.fail($sformatf("round %0d: group fault counter %0d after COUNTER_CLR, %0d drops ended after it and %0d within %0d cycles before",
@@ -686,6 +686,7 @@ class kay_test_ecc extends kay_test_stats;
     kay_member lead;
 
     if (!$value$plusargs("ECC=%s", mode)) mode = "single";
+    env.model.early_aborts = mode == "acc";
     env.calm = 0;
     env.ecc_expected = 1;
     env.capture_touched = 1;
