@@ -534,6 +534,25 @@ class kay_test_held_port extends kay_test;
     super.new(env);
   endfunction
 
+  function int open_completions();
+    int total = 0;
+    foreach (env.scenario.groups[index]) begin
+      kay_group_cfg cfg = env.scenario.groups[index];
+      if (cfg.port_mask[0] == 0 && env.sb.completed.exists(cfg.gid)) total += env.sb.completed[cfg.gid];
+    end
+    return total;
+  endfunction
+
+  function void plan_open(int first, int count, int period);
+    longint start = now;
+    foreach (env.scenario.groups[index]) begin
+      kay_group_cfg cfg = env.scenario.groups[index];
+      if (cfg.port_mask[0] != 0) continue;
+      for (int step = 0; step < count && first + step < cfg.chunks; step++)
+        foreach (cfg.ranks[slot]) env.member(cfg.gid, cfg.ranks[slot]).plan(cfg.chunk_at(first + step), start + step * period);
+    end
+  endfunction
+
   virtual task body();
     kay_group_cfg held = env.scenario.groups[0];
     kay_group_cfg free_running = env.scenario.groups[1];
@@ -549,9 +568,27 @@ class kay_test_held_port extends kay_test;
     int all_chunks;
     longint release_time;
     kay_model_copy copies[$];
+    int steps = plusarg("STEPS", 12);
+    int period = hold / steps;
+    int open_before;
+    real open_rate;
+    real held_rate;
     env.load_all();
+
+    // Groups without members on port 0 are paced at one chunk per period,
+    // first with every port open and then with port 0 held
+    open_before = open_completions();
+    plan_open(0, steps, period);
+    cycles(steps * period);
+    open_rate = 1000.0 * (open_completions() - open_before) / (steps * period);
+
     env.sinks[0].mode = READY_HELD;
-    env.plan_all(20);
+    foreach (env.members[index])
+      if (env.members[index].cfg.port_mask[0] != 0)
+        for (int chunk_index = 0; chunk_index < env.members[index].cfg.chunks; chunk_index++)
+          env.members[index].plan(env.members[index].cfg.chunk_at(chunk_index), now + $urandom_range(20, 0));
+    plan_open(steps, steps, period);
+    open_before = open_completions();
     taken = env.drivers[0].packets_sent;
     completed_before = env.sb.completed.exists(free_running.gid) ? env.sb.completed[free_running.gid] : 0;
     for (int port = 0; port < MAX_PORTS; port++) run[port] = 0;
@@ -564,6 +601,12 @@ class kay_test_held_port extends kay_test;
         if (port != 0 && run[port] > worst_other) worst_other = run[port];
       end
     end
+    held_rate = 1000.0 * (open_completions() - open_before) / hold;
+    $display("held port: open groups completed %.2f results per 1,000 cycles with port 0 held, %.2f with it open",
+             held_rate, open_rate);
+    if (held_rate < 0.95 * open_rate)
+      env.fail($sformatf("open groups slowed to %.2f from %.2f results per 1,000 cycles while port 0 was held",
+                         held_rate, open_rate));
     during = (env.sb.completed.exists(free_running.gid) ? env.sb.completed[free_running.gid] : 0) - completed_before;
     taken = env.drivers[0].packets_sent - taken;
     $display("held port: port 0 took %0d packets and stalled up to %0d cycles, other ports up to %0d; group %0d completed %0d chunks during the hold",
@@ -575,6 +618,7 @@ class kay_test_held_port extends kay_test;
     all_chunks = env.model.all_chunks[0];
     if (env.sb.nacks[`KAY_OP_NACK_BUSY] == 0) env.fail("no busy NACK while the port was held");
     env.sinks[0].mode = READY_OPEN;
+    env.plan_all(20);
     finish_traffic(200000);
 
     // Refusals decided during the hold wait for the port and leave in a burst
@@ -613,6 +657,40 @@ class kay_test_reset extends kay_test;
   function new(kay_env env);
     super.new(env);
   endfunction
+
+  // Every statistic starts from zero after reset, and holds only the drops
+  // of the packets taken in the first cycle after it
+  task check_cleared(int round);
+    int values[COUNTERS];
+    int group_values[GROUP_COUNTERS];
+    bit [31:0] flags;
+    bit [31:0] done;
+    bit [31:0] aborted;
+    bit [31:0] word;
+    for (int port = 0; port < env.ports; port++) begin
+      env.host.read_counters2(port, values);
+      env.model.check_counters2(port, values);
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      if (!env.model.touched[group] && !env.scenario.by_id.exists(group)) continue;
+      env.host.read_group_counters(group, group_values);
+      env.model.check_group_counters(group, group_values, 1);
+    end
+    foreach (env.scenario.groups[index]) begin
+      env.host.read_record(env.scenario.groups[index].gid, flags, done, aborted);
+      env.model.check_record(env.scenario.groups[index].gid, flags, done, aborted);
+    end
+    expect_register(`KAY_REG_ECC_CORR, 0, 32'hFFFF_FFFF, "ECC_CORR after reset");
+    expect_register(`KAY_REG_ECC_UNCORR, 0, 32'hFFFF_FFFF, "ECC_UNCORR after reset");
+
+    // The first packets are all dropped as unknown group
+    env.host.read_ok(`KAY_REG_ERR_INFO, word);
+    if (word[7:0] != {1'b1, 1'(env.ports > 1), 2'd0, 4'(`KAY_RSN_UNKNOWN)})
+      env.fail($sformatf("ERR_INFO %08h after the first packets of reset round %0d", word, round));
+    expect_register(`KAY_REG_INT_STATUS, 1 << `KAY_INT_FIRST_ERROR, 32'h3F, "INT_STATUS after the first packets");
+    if (env.axil.irq != (round % 2 == 1))
+      env.fail($sformatf("irq %0d with first_error %s", env.axil.irq, round % 2 ? "enabled" : "disabled"));
+  endtask
 
   virtual task body();
     int rounds = plusarg("ROUNDS", 3);
@@ -656,10 +734,17 @@ class kay_test_reset extends kay_test;
       env.axil.rst_n <= 1'b1;
       release_time = now + 1;
       $display("reset: round %0d, rst_n high from cycle %0d", round, release_time);
-      env.host.read(`KAY_REG_STATUS, status, response);
-      if (response != 0 || status[0] != 1'b1)
-        env.fail($sformatf("STATUS read in the first cycle after reset: %08h response %0d", status, response));
-      else env.sb.cover_events.sample(COVER_RESET_FIRST_ACCESS);
+      // A read in the first cycle after reset, or a write every other round
+      if (round % 2 == 0) begin
+        env.host.read(`KAY_REG_STATUS, status, response);
+        if (response != 0 || status[0] != 1'b1)
+          env.fail($sformatf("STATUS read in the first cycle after reset: %08h response %0d", status, response));
+        else env.sb.cover_events.sample(COVER_RESET_FIRST_ACCESS);
+      end else begin
+        env.host.write(`KAY_REG_INT_ENABLE, 1 << `KAY_INT_FIRST_ERROR, response);
+        if (response != 0) env.fail($sformatf("INT_ENABLE write in the first cycle after reset answered %0d", response));
+        else env.sb.cover_events.sample(COVER_RESET_FIRST_ACCESS);
+      end
       while (env.sb.first_packets.size() < env.ports && now < release_time + 200) cycles(1);
       env.sb.watch_first = 0;
       foreach (env.sb.first_packets[index])
@@ -673,7 +758,9 @@ class kay_test_reset extends kay_test;
         env.fail($sformatf("%0d of %0d ports took a packet after reset", env.sb.first_packets.size(), env.ports));
       cycles(100);
       for (int port = 0; port < env.ports; port++) expect_counter(port, `KAY_RSN_UNKNOWN, 1, "first packet");
-      expect_register(`KAY_REG_INT_ENABLE, 0, 32'hFFFF_FFFF, "INT_ENABLE after reset");
+      expect_register(`KAY_REG_INT_ENABLE, round % 2 == 0 ? 0 : 1 << `KAY_INT_FIRST_ERROR, 32'hFFFF_FFFF,
+                      "INT_ENABLE after reset");
+      check_cleared(round);
     end
 
     // A full run after the last reset

@@ -531,61 +531,6 @@ class kay_test_counter_clear extends kay_test_stats;
 endclass
 
 // ----------------------------------------------------------------------------
-// Open groups keep their rate while one port is held
-// ----------------------------------------------------------------------------
-
-class kay_test_held_rate extends kay_test_stats;
-  function new(kay_env env);
-    super.new(env);
-  endfunction
-
-  // Chunks of the open groups paced one per period; returns the completions
-  // in the window per 1,000 cycles
-  task paced(int first, int count, int period, output real rate);
-    longint start = now;
-    int done_before = 0;
-    int done_after = 0;
-    foreach (env.scenario.groups[index]) begin
-      kay_group_cfg cfg = env.scenario.groups[index];
-      if (cfg.port_mask[0] != 0) continue;
-      done_before += env.sb.completed.exists(cfg.gid) ? env.sb.completed[cfg.gid] : 0;
-      for (int step = 0; step < count; step++)
-        foreach (cfg.ranks[slot]) env.member(cfg.gid, cfg.ranks[slot]).plan(cfg.chunk_at(first + step), start + step * period);
-    end
-    cycles(count * period);
-    foreach (env.scenario.groups[index]) begin
-      kay_group_cfg cfg = env.scenario.groups[index];
-      if (cfg.port_mask[0] == 0) done_after += env.sb.completed.exists(cfg.gid) ? env.sb.completed[cfg.gid] : 0;
-    end
-    rate = 1000.0 * (done_after - done_before) / (count * period);
-  endtask
-
-  virtual task body();
-    kay_group_cfg held = env.scenario.groups[0];
-    int steps = plusarg("STEPS", 20);
-    int period = plusarg("PERIOD", 150);
-    real open_rate;
-    real held_rate;
-
-    env.load_all();
-    paced(0, steps, period, open_rate);
-
-    // Port 0 held while the group on every port floods it with refusals
-    env.sinks[0].mode = READY_HELD;
-    foreach (held.ranks[slot])
-      for (int index = 0; index < held.chunks; index++) env.member(held.gid, held.ranks[slot]).plan(held.chunk_at(index), now);
-    paced(steps, steps, period, held_rate);
-    $display("held rate: open groups completed %.2f results per 1,000 cycles with port 0 held, %.2f with it open",
-             held_rate, open_rate);
-    if (held_rate < 0.95 * open_rate)
-      env.fail($sformatf("open groups slowed to %.2f from %.2f results per 1,000 cycles while port 0 was held",
-                         held_rate, open_rate));
-    env.sinks[0].mode = READY_OPEN;
-    finish_traffic(200000);
-  endtask
-endclass
-
-// ----------------------------------------------------------------------------
 // LOAD clears the all-chunks marks of the old context
 // ----------------------------------------------------------------------------
 
@@ -826,7 +771,6 @@ function automatic kay_test kay_test_create_stats(string name, kay_env env);
   kay_test_status_held status_held;
   kay_test_first_error first_error;
   kay_test_counter_clear counter_clear;
-  kay_test_held_rate held_rate;
   kay_test_load_marks load_marks;
   kay_test_ecc ecc;
   kay_test_abort_bound abort_bound;
@@ -850,10 +794,6 @@ function automatic kay_test kay_test_create_stats(string name, kay_env env);
     "counter_clear": begin
       counter_clear = new(env);
       return counter_clear;
-    end
-    "held_rate": begin
-      held_rate = new(env);
-      return held_rate;
     end
     "load_marks": begin
       load_marks = new(env);
