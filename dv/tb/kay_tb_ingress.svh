@@ -20,6 +20,8 @@ class kay_port_driver;
   // faulty groups, in parts per thousand; the mask names the kinds to draw
   int                 inject_permille;
   int                 corrupt_permille;
+  bit                 corrupt_every;
+  int                 packets_corrupted;
   int                 fault_mask = INGRESS_FAULTS;
 
   int                 epoch;
@@ -96,9 +98,11 @@ class kay_port_driver;
     packet = env.scenario.contribution(request.member.cfg, request.member.rank, request.chunk);
     packet.port = port;
     packet.member = request.member;
-    if (!request.extra && request.fault == FAULT_NONE && request.member.cfg.faulty && corrupt_permille > 0 &&
-        $urandom_range(999, 0) < corrupt_permille)
+    if (!request.extra && request.fault == FAULT_NONE && (request.member.cfg.faulty || corrupt_every) &&
+        corrupt_permille > 0 && $urandom_range(999, 0) < corrupt_permille) begin
       request.fault = draw_fault(INGRESS_FAULTS);
+      packets_corrupted++;
+    end
     if (request.fault != FAULT_NONE) request.fault = env.scenario.spoil(packet, request.member.cfg, request.fault, port);
     packet.fault = request.fault;
     return packet;

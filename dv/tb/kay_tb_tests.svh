@@ -1115,16 +1115,42 @@ class kay_test_robustness extends kay_test;
     super.new(env);
   endfunction
 
-  // Completions within the window, for clean and for faulty groups
-  task phase(int corrupt, int window, output int clean, output int faulty);
+  function void count_offered(output int offered, output int corrupted);
+    offered = 0;
+    corrupted = 0;
+    for (int port = 0; port < env.ports; port++) begin
+      offered += env.drivers[port].packets_sent;
+      corrupted += env.drivers[port].packets_corrupted;
+    end
+  endfunction
+
+  // Completions within the window, for clean and for faulty groups, and the
+  // share of offered packets that were corrupted in it
+  task phase(int corrupt, bit every, int window, output int clean, output int faulty, output real share);
     longint start;
+    int faulty_members = 0;
+    int offered[2];
+    int corrupted[2];
+    int permille = corrupt;
     env.load_all();
-    for (int port = 0; port < env.ports; port++) env.drivers[port].corrupt_permille = corrupt;
+
+    // The faulty groups carry every corrupted packet, so their own rate is
+    // raised by the members' share
+    foreach (env.members[index]) faulty_members += env.members[index].cfg.faulty;
+    if (!every && corrupt > 0 && faulty_members > 0) permille = corrupt * env.members.size() / faulty_members;
+    if (permille > 1000) permille = 1000;
+    for (int port = 0; port < env.ports; port++) begin
+      env.drivers[port].corrupt_permille = permille;
+      env.drivers[port].corrupt_every = every;
+    end
     foreach (env.members[index])
       env.members[index].resend_after = corrupt > 0 ? 2 * env.members[index].cfg.timeout + 2000 : 0;
     start = now;
+    count_offered(offered[0], corrupted[0]);
     env.plan_all(100);
     cycles(window);
+    count_offered(offered[1], corrupted[1]);
+    share = offered[1] == offered[0] ? 0.0 : 100.0 * (corrupted[1] - corrupted[0]) / (offered[1] - offered[0]);
     clean = 0;
     faulty = 0;
     foreach (env.scenario.groups[index]) begin
@@ -1133,7 +1159,7 @@ class kay_test_robustness extends kay_test;
       longint times[$];
       if (env.sb.completion_times.exists(cfg.gid)) times = env.sb.completion_times[cfg.gid];
       foreach (times[slot]) done += times[slot] <= start + window;
-      if (cfg.faulty) faulty += done;
+      if (cfg.faulty && !every) faulty += done;
       else clean += done;
     end
     finish_traffic(400000);
@@ -1141,25 +1167,33 @@ class kay_test_robustness extends kay_test;
 
   virtual task body();
     int window = plusarg("WINDOW", 8000);
+    bit every = plusarg("EVERY", 0);
     int clean[2];
     int faulty[2];
+    real share[2];
     real clean_ratio;
     real faulty_ratio;
 
-    phase(0, window, clean[0], faulty[0]);
+    phase(0, every, window, clean[0], faulty[0], share[0]);
     if (env.errors + env.model.error_count > 0) return;
 
-    // Same offered traffic with corrupted packets in the faulty groups
+    // Same offered traffic with corrupted packets
     env.reset(reset_cycles);
     cycles(2);
     env.calm = 0;
-    phase(plusarg("CORRUPT", 20), window, clean[1], faulty[1]);
+    phase(plusarg("CORRUPT", 20), every, window, clean[1], faulty[1], share[1]);
 
     clean_ratio = clean[0] == 0 ? 0.0 : 100.0 * clean[1] / clean[0];
     faulty_ratio = faulty[0] == 0 ? 0.0 : 100.0 * faulty[1] / faulty[0];
-    $display("robustness: clean groups %0d of %0d chunks (%.1f%%), faulty groups %0d of %0d (%.1f%%) in %0d cycles, target 95%%",
-             clean[1], clean[0], clean_ratio, faulty[1], faulty[0], faulty_ratio, window);
-    if (clean_ratio < 95.0) env.fail($sformatf("robustness target missed: %.1f%% clean goodput", clean_ratio));
+    $display("robustness: %.2f%% of offered packets corrupted in the window", share[1]);
+    if (every) begin
+      $display("robustness, every member corrupting: %0d of %0d chunks (%.1f%%) in %0d cycles, no limit", clean[1],
+               clean[0], clean_ratio, window);
+    end else begin
+      $display("robustness: clean groups %0d of %0d chunks (%.1f%%), faulty groups %0d of %0d (%.1f%%) in %0d cycles, target 95%%",
+               clean[1], clean[0], clean_ratio, faulty[1], faulty[0], faulty_ratio, window);
+      if (clean_ratio < 95.0) env.fail($sformatf("robustness target missed: %.1f%% clean goodput", clean_ratio));
+    end
   endtask
 endclass
 

@@ -586,11 +586,13 @@ class kay_test_load_marks extends kay_test_stats;
     load_time = now;
     env.host.load(renewed);
     cycles(3000);
-    if (env.sb.all_chunk_times.exists(held.gid))
-      foreach (env.sb.all_chunk_times[held.gid][index])
-        if (env.sb.all_chunk_times[held.gid][index] >= load_time)
+    if (env.sb.all_chunk_times.exists(held.gid)) begin
+      longint times[$] = env.sb.all_chunk_times[held.gid];
+      foreach (times[index])
+        if (times[index] >= load_time)
           env.fail($sformatf("all-chunks busy NACK of group %0d at cycle %0d, after its new LOAD at %0d", held.gid,
-                             env.sb.all_chunk_times[held.gid][index], load_time));
+                             times[index], load_time));
+    end
     $display("load marks: %0d all-chunks NACKs of the old context before the new LOAD, status %s them",
              env.sb.all_chunk_times.exists(held.gid) ? env.sb.all_chunk_times[held.gid].size() : 0,
              status_first ? "ahead of" : "after some of");
