@@ -375,9 +375,9 @@ class kay_scoreboard;
     for (int port = 0; port < ports; port++) begin
       longint times[$];
       int steps[$];
-      int level = 0;
       int result_peak = 0;
       int nack_peak = 0;
+      kay_model_copy copies[$] = model.port_copies[port];
       foreach (copy_start[key])
         if (copy_start[key].exists(port)) begin
           times.push_back(copy_start[key][port]);
@@ -388,7 +388,6 @@ class kay_scoreboard;
       result_peak = peak(times, steps);
       times.delete();
       steps.delete();
-      kay_model_copy copies[$] = model.port_copies[port];
       foreach (copies[index]) begin
         kay_model_copy copy = copies[index];
         if (!copy.refused || copy.answer_time <= copy.last_time + NACK_DECISION) continue;
@@ -398,7 +397,7 @@ class kay_scoreboard;
         steps.push_back(-1);
       end
       nack_peak = peak(times, steps);
-      $display("queue fill: port %0d result queue at least %0d beats, NACK queue at least %0d entries", port,
+      $display("queue fill (stream probe): port %0d result queue peak %0d beats, NACK queue peak %0d entries", port,
                result_peak, nack_peak);
     end
   endfunction
