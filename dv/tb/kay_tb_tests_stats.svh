@@ -723,6 +723,8 @@ class kay_test_abort_bound extends kay_test_stats;
     int worst = 0;
     int aborted = 0;
     int together = 0;
+    longint earliest = -1;
+    longint latest = -1;
     env.calm = 0;
     env.load_all();
 
@@ -750,6 +752,8 @@ class kay_test_abort_bound extends kay_test_stats;
       int lag;
       if (!record.round_time.exists(0)) continue;
       aborted++;
+      if (earliest < 0 || allocated < earliest) earliest = allocated;
+      if (allocated > latest) latest = allocated;
       lag = record.round_time[0] - allocated;
       bound = ctx.timeout + env.slots + 16 + path + per_abort * env.slots;
       if (lag - ctx.timeout > worst) worst = lag - ctx.timeout;
@@ -757,7 +761,8 @@ class kay_test_abort_bound extends kay_test_stats;
         env.fail($sformatf("group %0d chunk %0d: first abort NACK %0d cycles after allocation, bound %0d",
                            record.group, record.chunk, lag, bound));
     end
-    $display("abort bound: %0d chunks aborted together, latest abort NACK timeout + %0d cycles", aborted, worst);
+    $display("abort bound: %0d chunks allocated within %0d cycles and aborted, latest abort NACK timeout + %0d cycles",
+             aborted, latest - earliest, worst);
     if (aborted < env.slots / 2) env.fail($sformatf("only %0d chunks aborted", aborted));
     env.check_end();
   endtask
