@@ -546,6 +546,7 @@ class kay_test_load_marks extends kay_test_stats;
     int status;
     int generation;
     bit status_first = 0;
+    bit [31:0] command_status;
 
     env.calm = 0;
     env.load_all();
@@ -558,21 +559,16 @@ class kay_test_load_marks extends kay_test_stats;
     cycles(plusarg("HOLD", 4000));
     if (env.model.all_chunks[0] > 0) env.fail("all-chunks busy NACK sent through the held port");
 
-    // Torn down while the marks wait; the status packet of port 0 waits too
+    // Torn down while the marks wait; the status packet of port 0 waits too.
+    // The new context is staged first, so the LOAD follows the last status
+    // packet within a few cycles.
     env.host.teardown(held.gid);
-    cycles(200);
-    env.sinks[0].mode = READY_OPEN;
-    env.wait_members(100000);
-    env.host.wait_free(held.gid, 40000, 0);
-    env.host.wait_status(held.gid, 5000);
-    status_first = env.sb.all_chunk_times.exists(held.gid) == 0;
-
-    // Loaded again at once with members on other ports
     renewed.copy_from(held);
     renewed.members = '0;
     for (int port = 0; port < MAX_PORTS; port++) renewed.port_mask[port] = '0;
     renewed.ranks.delete();
     renewed.port_of.delete();
+
     // Ranks of the old group on ports they did not use, none on port 0
     for (int rank = 0; rank < 2; rank++) begin
       int new_rank = env.max_members - 1 - rank;
@@ -583,8 +579,18 @@ class kay_test_load_marks extends kay_test_stats;
       renewed.port_mask[new_port][new_rank] = 1;
     end
     renewed.ranks.sort();
+    env.host.stage(renewed);
+    cycles(200);
+    env.sinks[0].mode = READY_OPEN;
+    env.host.wait_free(held.gid, 40000, 0);
+    env.host.wait_status(held.gid, 5000);
+    status_first = env.sb.all_chunk_times.exists(held.gid) == 0;
+
     load_time = now;
-    env.host.load(renewed);
+    env.host.command(`KAY_CMD_LOAD, held.gid, command_status);
+    if (command_status[1] || !command_status[2])
+      env.fail($sformatf("LOAD after the last status packet ended with CMD_STATUS %08h", command_status));
+    env.model.load(held.gid, renewed.model_context(), load_time);
     cycles(3000);
     if (env.sb.all_chunk_times.exists(held.gid)) begin
       longint times[$] = env.sb.all_chunk_times[held.gid];
@@ -596,6 +602,7 @@ class kay_test_load_marks extends kay_test_stats;
     $display("load marks: %0d all-chunks NACKs of the old context before the new LOAD, status %s them",
              env.sb.all_chunk_times.exists(held.gid) ? env.sb.all_chunk_times[held.gid].size() : 0,
              status_first ? "ahead of" : "after some of");
+    env.wait_members(20000);
     env.host.group_state(held.gid, status, generation);
     env.host.teardown(held.gid);
     env.host.wait_free(held.gid, 5000);
