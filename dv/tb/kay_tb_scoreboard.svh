@@ -367,10 +367,11 @@ class kay_scoreboard;
   // Summary
   // --------------------------------------------------------------------------
 
-  // Highest occupancy of each port's result queue and NACK queue that the
-  // stream shows: a copy holds its beats at least from its port's first
-  // result beat to its last, and a NACK waits at least from the refused
-  // packet's decision to its own first beat
+  // Highest occupancy of each port's result queue and NACK queue as the
+  // stream shows it: a copy is counted with its beats from its port's first
+  // result beat to its last, and a refusal from NACK_DECISION cycles after
+  // the refused packet to its NACK's first beat. Refusals still in the
+  // tracker are counted too, so the NACK figure can exceed the queue.
   function void report_queue_fill(int ports);
     for (int port = 0; port < ports; port++) begin
       longint times[$];
@@ -397,8 +398,8 @@ class kay_scoreboard;
         steps.push_back(-1);
       end
       nack_peak = peak(times, steps);
-      $display("queue fill (stream probe): port %0d result queue peak %0d beats, NACK queue peak %0d entries", port,
-               result_peak, nack_peak);
+      $display("queue fill (stream probe): port %0d result queue peak %0d beats, NACK queue peak %0d refusals waiting",
+               port, result_peak, nack_peak);
     end
   endfunction
 
