@@ -1,0 +1,467 @@
+// ============================================================================
+// kay_tree_env.svh
+// Switch core, tree scoreboard and test environment
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Link fault applied by the switch core
+// ----------------------------------------------------------------------------
+
+typedef enum int {
+  LINK_DROP,
+  LINK_TUSER,
+  LINK_DELAY
+} link_action_e;
+
+class tree_link_rule;
+  int           from_engine;
+  int           opcode;
+  int           chunk                                        = -1;  // any chunk
+  int           rank                                         = -1;  // any rank
+  int           skip;  // matching packets let through first
+  int           times                                        = 1;
+  link_action_e action;
+  int           cycles;  // delay
+  int           hits;
+endclass
+
+// ----------------------------------------------------------------------------
+// Environment
+// ----------------------------------------------------------------------------
+
+class tree_env;
+  int                        engines;
+  int                        ports;
+  int                        lanes;
+  int                        slots;
+  int                        max_members;
+  string                     folder;
+  virtual kay_axil_if        clk_if;
+
+  tree_driver                drivers      [MAX_ENGINES] [MAX_PORTS];
+  tree_sink                  sinks        [MAX_ENGINES] [MAX_PORTS];
+  tree_host                  hosts        [MAX_ENGINES];
+  tree_group                 groups       [MAX_ENGINES];
+  tree_member                members      [          $];
+  tree_member                member_at    [MAX_ENGINES] [       64];
+  tree_parent                parent;
+  tree_link_rule             rules        [          $];
+
+  // parent of each engine (-1 for the root), and the child engine of each rank
+  int                        parent_engine[MAX_ENGINES];
+  int                        child_engine [MAX_ENGINES] [       64];
+
+  // expected values
+  int                        chunks;
+  int                        count;
+  byte unsigned              out_codes    [          $];
+  bit                 [31:0] result       [          $];
+  bit                 [31:0] partial      [MAX_ENGINES] [        $];
+  bit                        saturated    [          $];
+
+  int                        link_delay                              = 20;
+  int                        errors;
+  longint                    progress;
+  int                        partials_seen[MAX_ENGINES];
+  int                        results_down [MAX_ENGINES];
+  int                        limit                                   = 300000;
+
+  function new(int engines, int ports, int lanes, int slots, int max_members, string folder);
+    this.engines = engines;
+    this.ports = ports;
+    this.lanes = lanes;
+    this.slots = slots;
+    this.max_members = max_members;
+    this.folder = folder;
+    clk_if = control_ports[0];
+    for (int engine = 0; engine < engines; engine++) begin
+      parent_engine[engine] = -1;
+      for (int rank = 0; rank < 64; rank++) child_engine[engine][rank] = -1;
+      hosts[engine] = new(engine, control_ports[engine], this);
+      for (int port = 0; port < ports; port++) begin
+        drivers[engine][port] = new(engine, port, ingress_ports[engine][port]);
+        sinks[engine][port]   = new(engine, port, egress_ports[engine][port], this);
+      end
+    end
+    read_expected();
+  endfunction
+
+
+  function void fail(string message);
+    errors++;
+    $display("ERROR: [%0d] %s", cycle, message);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Expected values from the generator
+  // --------------------------------------------------------------------------
+
+  function automatic void read_words(string name, int width, ref bit [31:0] words[$]);
+    int handle = $fopen({folder, "/", name}, "r");
+    bit [31:0] word;
+    words.delete();
+    if (handle == 0) begin
+      fail($sformatf("no file %s/%s", folder, name));
+      return;
+    end
+    while ($fscanf(handle, "%h", word) == 1) words.push_back(word);
+    $fclose(handle);
+  endfunction
+
+  function void read_expected();
+    bit    [31:0] words                                       [$];
+    string        key;
+    int           handle = $fopen({folder, "/tree.txt"}, "r");
+    if (handle == 0) begin
+      fail($sformatf("no file %s/tree.txt", folder));
+      return;
+    end
+    void'($fscanf(handle, "%s %s", key, key));
+    void'($fscanf(handle, "%s %d", key, chunks));
+    void'($fscanf(handle, "%s %d", key, count));
+    $fclose(handle);
+    read_words("result.hex", 32, result);
+    read_words("output.hex", 8, words);
+    foreach (words[index]) out_codes.push_back(words[index][7:0]);
+    read_words("flags.hex", 8, words);
+    foreach (words[index]) saturated.push_back(words[index][0]);
+    if (result.size() != chunks * count || out_codes.size() != chunks * count || saturated.size() != chunks)
+      fail("expected files do not match the chunk count");
+  endfunction
+
+  function void read_partial(int engine);
+    read_words($sformatf("partial_%0d.hex", engine), 32, partial[engine]);
+  endfunction
+
+  function void member_data(tree_member member);
+    bit [31:0] words[$];
+    read_words($sformatf("member_%0d_%0d.hex", member.engine, member.rank), 8, words);
+    foreach (words[index]) member.data.push_back(words[index][7:0]);
+    if (member.data.size() != chunks * count)
+      fail($sformatf("member %0d.%0d data size", member.engine, member.rank));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Topology
+  // --------------------------------------------------------------------------
+
+  function tree_member add_member(int engine, int rank, int port);
+    tree_member member = new(this, engine, rank, port, groups[engine], chunks, count);
+    groups[engine].attach(rank, port);
+    member_data(member);
+    member.skew = $urandom_range(200, 0);
+    members.push_back(member);
+    member_at[engine][rank] = member;
+    return member;
+  endfunction
+
+  // Child engine below a parent rank, reached through the child's parent port
+  function void add_child(int engine, int rank, int port, int child, int child_port);
+    groups[engine].attach(rank, port);
+    groups[engine].children[rank] = 1'b1;
+    child_engine[engine][rank] = child;
+    parent_engine[child] = engine;
+    groups[child].parent_port = child_port;
+    groups[child].uplink_rank = rank;
+    groups[child].uplink_group = groups[engine].gid;
+    read_partial(child);
+  endfunction
+
+  function tree_group new_group(int engine, int gid, int role, int epoch);
+    tree_group group = new();
+    group.engine = engine;
+    group.gid = gid;
+    group.role = role;
+    group.epoch = epoch;
+    groups[engine] = group;
+    return group;
+  endfunction
+
+  // Two leaves (engines 1 and 2, ranks 0 and 1 on port 0) under a root
+  // (engine 0) whose ports carry one child and one member each
+  function void build_pair(int epoch);
+    void'(new_group(0, 7, `KAY_ROLE_ROOT, epoch));
+    void'(new_group(1, 3, `KAY_ROLE_LEAF, epoch));
+    void'(new_group(2, 4, `KAY_ROLE_LEAF, epoch));
+    for (int leaf = 1; leaf <= 2; leaf++) begin
+      void'(add_member(leaf, 0, 0));
+      void'(add_member(leaf, 1, 0));
+    end
+    add_child(0, 0, 0, 1, ports - 1);
+    add_child(0, 1, 1, 2, ports - 1);
+    void'(add_member(0, 2, 0));
+    void'(add_member(0, 3, 1));
+  endfunction
+
+  // Root (engine 0) over an intermediate (engine 1) over a leaf (engine 2),
+  // with one member on port 1 of the root and of the intermediate
+  function void build_chain(int epoch);
+    void'(new_group(0, 9, `KAY_ROLE_ROOT, epoch));
+    void'(new_group(1, 5, `KAY_ROLE_INTER, epoch));
+    void'(new_group(2, 2, `KAY_ROLE_LEAF, epoch));
+    void'(add_member(2, 0, 0));
+    void'(add_member(2, 1, 1));
+    add_child(1, 0, 0, 2, ports - 1);
+    void'(add_member(1, 1, 1));
+    add_child(0, 0, 0, 1, ports - 1);
+    void'(add_member(0, 1, 1));
+  endfunction
+
+  // One leaf (engine 0) under the parent model
+  function void build_single(int epoch);
+    tree_group group = new_group(0, 6, `KAY_ROLE_LEAF, epoch);
+    void'(add_member(0, 0, 0));
+    void'(add_member(0, 1, 0));
+    group.parent_port  = ports - 1;
+    group.uplink_rank  = 2;
+    group.uplink_group = 11;
+    read_partial(0);
+    parent = new(this, 0, ports - 1, group);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Switch core
+  // --------------------------------------------------------------------------
+
+  function tree_link_rule add_rule(int from_engine, int opcode, link_action_e action,
+                                   int chunk = -1, int skip = 0, int times = 1, int cycles = 0);
+    tree_link_rule rule = new();
+    rule.from_engine = from_engine;
+    rule.opcode = opcode;
+    rule.action = action;
+    rule.chunk = chunk;
+    rule.skip = skip;
+    rule.times = times;
+    rule.cycles = cycles;
+    rules.push_back(rule);
+    return rule;
+  endfunction
+
+  // Returns 0 when the packet is dropped, and the extra delay in out_delay
+  function bit apply_rules(int from_engine, tree_packet packet, output int out_delay);
+    out_delay = 0;
+    foreach (rules[index]) begin
+      tree_link_rule rule = rules[index];
+      if (rule.from_engine != from_engine || rule.opcode != packet.opcode()) continue;
+      if (rule.chunk >= 0 && rule.chunk != packet.chunk()) continue;
+      if (rule.rank >= 0 && rule.rank != packet.rank()) continue;
+      if (rule.skip > 0) begin
+        rule.skip--;
+        continue;
+      end
+      if (rule.hits >= rule.times) continue;
+      rule.hits++;
+      case (rule.action)
+        LINK_DROP: return 0;
+        LINK_TUSER: packet.users[packet.users.size()-1] = 1'b1;
+        default: out_delay += rule.cycles;
+      endcase
+    end
+    return 1;
+  endfunction
+
+  function automatic void forward(int engine, int port, tree_packet packet, int cycles);
+    fork
+      begin
+        repeat (cycles) @(posedge clk_if.clk);
+        drivers[engine][port].push(packet);
+      end
+    join_none
+  endfunction
+
+  function void route(int engine, int port, tree_packet packet);
+    int extra;
+    int rank = packet.rank();
+    tree_group group = groups[engine];
+
+    // up the tree
+    if (group != null && group.role != `KAY_ROLE_ROOT && port == group.parent_port) begin
+      if (packet.opcode() == `KAY_OP_CONTRIB) partials_seen[engine]++;
+      if (parent != null && parent.child == engine) begin
+        parent.take(packet);
+        return;
+      end
+      if (parent_engine[engine] < 0) begin
+        fail($sformatf(
+             "engine %0d: packet on a parent port with no parent, %s", engine, packet.describe()));
+        return;
+      end
+      if (packet.opcode() == `KAY_OP_CONTRIB && !packet.errored()) check_partial(engine, packet);
+      if (!apply_rules(engine, packet, extra)) return;
+      forward(parent_engine[engine], port_of(parent_engine[engine], group.uplink_rank), packet,
+              link_delay + extra);
+      return;
+    end
+
+    // down to a child engine
+    if (rank < 64 && child_engine[engine][rank] >= 0) begin
+      int child = child_engine[engine][rank];
+      if (packet.opcode() == `KAY_OP_RESULT) begin
+        results_down[child]++;
+        if (!packet.errored()) check_result(engine, packet);
+      end
+      if (!apply_rules(engine, packet, extra)) return;
+      forward(child, groups[child].parent_port, packet, link_delay + extra);
+      return;
+    end
+
+    // to a member
+    if (rank < 64 && member_at[engine][rank] != null) begin
+      if (!apply_rules(engine, packet, extra)) return;
+      member_at[engine][rank].take(packet);
+      return;
+    end
+    fail($sformatf("engine %0d port %0d: packet for nobody, %s", engine, port, packet.describe()));
+  endfunction
+
+  function int port_of(int engine, int rank);
+    for (int port = 0; port < ports; port++) if (groups[engine].port_mask[port][rank]) return port;
+    return 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Tree scoreboard
+  // --------------------------------------------------------------------------
+
+  function void check_fp32(string what, tree_packet packet, int chunk, ref bit [31:0] expected[$]);
+    byte unsigned bytes[$];
+    int wrong = 0;
+    int first = -1;
+    bit [31:0] word;
+    packet.payload(lanes, bytes);
+    if (packet.format() != `KAY_FMT_FP32 || packet.count() != count || bytes.size() < 4 * count) begin
+      fail($sformatf("%s shape, %s", what, packet.describe()));
+      return;
+    end
+    for (int index = 0; index < count; index++) begin
+      word = {bytes[4*index+3], bytes[4*index+2], bytes[4*index+1], bytes[4*index]};
+      if (word != expected[chunk*count+index]) begin
+        if (first < 0) first = index;
+        wrong++;
+      end
+    end
+    if (wrong > 0)
+      fail($sformatf(
+           "%s chunk %0d: %0d wrong elements, first %0d, expected %08h",
+           what,
+           chunk,
+           wrong,
+           first,
+           expected[chunk*count+first]
+           ));
+  endfunction
+
+  function void check_partial(int engine, tree_packet packet);
+    int chunk = 16'(packet.chunk() - groups[engine].base);
+    if (packet.flags() != 0)
+      fail($sformatf("engine %0d: partial with flags, %s", engine, packet.describe()));
+    if (chunk >= chunks)
+      fail($sformatf("engine %0d: partial of chunk %0d", engine, packet.chunk()));
+    else check_fp32($sformatf("engine %0d partial", engine), packet, chunk, partial[engine]);
+  endfunction
+
+  function void check_result(int engine, tree_packet packet);
+    int chunk = 16'(packet.chunk() - groups[engine].base);
+    if (chunk >= chunks) fail($sformatf("engine %0d: result of chunk %0d", engine, packet.chunk()));
+    else check_fp32($sformatf("engine %0d result to a child", engine), packet, chunk, result);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Run
+  // --------------------------------------------------------------------------
+
+  task start();
+    for (int engine = 0; engine < engines; engine++) begin
+      hosts[engine].idle();
+      for (int port = 0; port < ports; port++) begin
+        automatic tree_driver driver = drivers[engine][port];
+        automatic tree_sink   sink = sinks[engine][port];
+        fork
+          driver.run();
+          sink.run();
+        join_none
+      end
+    end
+    repeat (10) @(posedge clk_if.clk);
+    for (int engine = 0; engine < engines; engine++) control_ports[engine].rst_n <= 1'b1;
+    @(posedge clk_if.clk);
+    fork
+      forever begin
+        @(posedge clk_if.clk);
+        if (cycle > limit) begin
+          fail($sformatf("cycle limit %0d reached", limit));
+          finish();
+        end
+      end
+    join_none
+  endtask
+
+  task load_all();
+    for (int engine = engines - 1; engine >= 0; engine--)
+      if (groups[engine] != null) hosts[engine].load(groups[engine]);
+  endtask
+
+  task start_members();
+    foreach (members[index]) members[index].start();
+  endtask
+
+  // Waits until every member holds every result or was refused
+  task wait_members(int cycles);
+    longint start = cycle;
+    forever begin
+      bit all = 1;
+      foreach (members[index]) all &= members[index].finished();
+      if (all) return;
+      if (cycle - start > cycles) begin
+        foreach (members[index])
+        for (int chunk = 0; chunk < chunks; chunk++)
+        if (!members[index].done[chunk] && !members[index].refused[chunk])
+          fail($sformatf(
+               "engine %0d rank %0d: chunk %0d never ended (%0d attempts)",
+               members[index].engine,
+               members[index].rank,
+               chunk,
+               members[index].attempts[chunk]
+               ));
+        return;
+      end
+      repeat (50) @(posedge clk_if.clk);
+    end
+  endtask
+
+  task expect_counter(int engine, int port, int index, int low, int high, string name);
+    int value;
+    hosts[engine].counter(port, index, value);
+    if (value < low || value > high)
+      fail($sformatf(
+           "engine %0d port %0d counter %s is %0d, expected %0d to %0d",
+           engine,
+           port,
+           name,
+           value,
+           low,
+           high
+           ));
+  endtask
+
+  task expect_counter2(int engine, int port, int index, int low, int high, string name);
+    int value;
+    hosts[engine].counter2(port, index, value);
+    if (value < low || value > high)
+      fail($sformatf(
+           "engine %0d port %0d counter %s is %0d, expected %0d to %0d",
+           engine,
+           port,
+           name,
+           value,
+           low,
+           high
+           ));
+  endtask
+
+  function void finish();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endfunction
+endclass

@@ -1,0 +1,343 @@
+// ============================================================================
+// kay_tree_nodes.svh
+// Member endpoints and the parent-engine model
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Member of a group in one engine
+// ----------------------------------------------------------------------------
+
+class tree_member;
+  tree_env env;
+  int engine;
+  int rank;
+  int port;
+  tree_group group;
+  int chunks;
+  int count;
+  byte unsigned data[$];  // every chunk, count bytes each
+  int skew;
+  int silence;  // resend when nothing came back for this long, 0 never
+  int errored_permille;
+  int errored_sent;
+
+  bit done[];
+  bit refused[];
+  int results[];
+  int attempts[];
+  longint last_sent[];
+  int busy_nacks;
+  int abort_nacks;
+  int drain_nacks;
+  int ecc_flags;
+
+  function new(tree_env env, int engine, int rank, int port, tree_group group, int chunks,
+               int count);
+    this.env = env;
+    this.engine = engine;
+    this.rank = rank;
+    this.port = port;
+    this.group = group;
+    this.chunks = chunks;
+    this.count = count;
+    restart();
+  endfunction
+
+  function void restart();
+    done = new[chunks];
+    refused = new[chunks];
+    results = new[chunks];
+    attempts = new[chunks];
+    last_sent = new[chunks];
+  endfunction
+
+  function bit finished();
+    foreach (done[chunk]) if (!done[chunk] && !refused[chunk]) return 0;
+    return 1;
+  endfunction
+
+  function int completed();
+    int total = 0;
+    foreach (done[chunk]) total += done[chunk];
+    return total;
+  endfunction
+
+  function tree_packet contribution(int chunk);
+    byte unsigned bytes[$];
+    for (int index = 0; index < count; index++) bytes.push_back(data[chunk*count+index]);
+    return tree_make(
+        env.lanes,
+        `KAY_OP_CONTRIB,
+        group.in_fmt,
+        group.gid,
+        group.base + chunk,
+        rank,
+        count,
+        0,
+        group.epoch,
+        bytes
+    );
+  endfunction
+
+  function void send(int chunk);
+    if (done[chunk] || refused[chunk]) return;
+    attempts[chunk]++;
+    last_sent[chunk] = cycle;
+    if (errored_permille > 0 && $urandom_range(999, 0) < errored_permille) begin
+      tree_packet bad = contribution(chunk);
+      bad.users[$urandom_range(bad.users.size()-1, 0)] = 1'b1;
+      env.drivers[engine][port].push(bad);
+      errored_sent++;
+    end
+    env.drivers[engine][port].push(contribution(chunk));
+  endfunction
+
+  function automatic void send_later(int chunk, int low, int high);
+    fork
+      begin
+        repeat ($urandom_range(high, low)) @(posedge env.clk_if.clk);
+        send(chunk);
+      end
+    join_none
+  endfunction
+
+  task start();
+    fork
+      begin
+        repeat (skew) @(posedge env.clk_if.clk);
+        for (int chunk = 0; chunk < chunks; chunk++) send(chunk);
+      end
+      if (silence > 0) begin
+        forever begin
+          repeat (100) @(posedge env.clk_if.clk);
+          for (int chunk = 0; chunk < chunks; chunk++)
+          if (attempts[chunk] > 0 && !done[chunk] && !refused[chunk] && cycle - last_sent[chunk] > silence)
+            send(chunk);
+        end
+      end
+    join_none
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Packets from the engine
+  // --------------------------------------------------------------------------
+
+  function void take(tree_packet packet);
+    int chunk = 16'(packet.chunk() - group.base);
+    if (packet.group() != group.gid || chunk >= chunks) begin
+      env.fail($sformatf(
+               "engine %0d rank %0d: packet for another group or chunk, %s",
+               engine,
+               rank,
+               packet.describe()
+               ));
+      return;
+    end
+    if (packet.epoch() != group.epoch)
+      env.fail(
+          $sformatf(
+          "engine %0d rank %0d: epoch %0d, expected %0d", engine, rank, packet.epoch(), group.epoch
+          ));
+    case (packet.opcode())
+      `KAY_OP_RESULT: take_result(chunk, packet);
+      `KAY_OP_NACK_BUSY: begin
+        busy_nacks++;
+        if (packet.flags() [`KAY_FLAG_ALL_CHUNKS]) begin
+          for (int other = 0; other < chunks; other++)
+          if (attempts[other] > 0) send_later(other, 40, 300);
+        end else if (!done[chunk]) send_later(chunk, 40, 300);
+      end
+      `KAY_OP_NACK_ABORT: begin
+        abort_nacks++;
+        if (attempts[chunk] > 0 && !done[chunk]) send_later(chunk, 2, 40);
+      end
+      `KAY_OP_NACK_DRAIN: begin
+        drain_nacks++;
+        if (!done[chunk]) refused[chunk] = 1;
+      end
+      `KAY_OP_STATUS: ;
+      default:
+      env.fail($sformatf("engine %0d rank %0d: unexpected %s", engine, rank, packet.describe()));
+    endcase
+  endfunction
+
+  function void take_result(int chunk, tree_packet packet);
+    byte unsigned bytes[$];
+    int wrong = 0;
+    int first = -1;
+    if (packet.errored()) begin
+      env.fail($sformatf(
+               "engine %0d rank %0d: result with tuser, %s", engine, rank, packet.describe()));
+      return;
+    end
+    if (refused[chunk])
+      env.fail(
+          $sformatf(
+          "engine %0d rank %0d: result for chunk %0d after a draining NACK", engine, rank, chunk));
+    // a flagged result carries the parent's damaged words
+    if (packet.flags() [`KAY_FLAG_ECC_ERROR]) begin
+      ecc_flags++;
+      results[chunk]++;
+      done[chunk] = 1;
+      return;
+    end
+    packet.payload(env.lanes, bytes);
+    if (packet.count() != count || packet.format() != group.out_fmt || bytes.size() < count) begin
+      env.fail($sformatf("engine %0d rank %0d: result shape, %s", engine, rank, packet.describe()));
+      return;
+    end
+    for (int index = 0; index < count; index++)
+    if (bytes[index] != env.out_codes[chunk*count+index]) begin
+      if (first < 0) first = index;
+      wrong++;
+    end
+    if (wrong > 0)
+      env.fail($sformatf(
+               "engine %0d rank %0d chunk %0d: %0d wrong elements, first %0d is %02h, expected %02h",
+               engine,
+               rank,
+               chunk,
+               wrong,
+               first,
+               bytes[first],
+               env.out_codes[chunk*count+first]
+               ));
+    if (packet.flags() [`KAY_FLAG_SATURATED] != env.saturated[chunk])
+      env.fail($sformatf(
+               "engine %0d rank %0d chunk %0d: saturated flag %0d, expected %0d",
+               engine,
+               rank,
+               chunk,
+               packet.flags() [`KAY_FLAG_SATURATED],
+               env.saturated[chunk]
+               ));
+    results[chunk]++;
+    if (results[chunk] > 1)
+      env.fail($sformatf("engine %0d rank %0d: second result for chunk %0d", engine, rank, chunk));
+    done[chunk]  = 1;
+    env.progress = cycle;
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Parent engine model on the parent port of one engine
+// ----------------------------------------------------------------------------
+
+typedef enum int {
+  PARENT_RESULT,
+  PARENT_RESULT_TUSER,
+  PARENT_RESULT_ECC,
+  PARENT_RESULT_TWICE,
+  PARENT_BUSY,
+  PARENT_ABORT,
+  PARENT_ABORT_THEN_RESULT,
+  PARENT_DRAIN,
+  PARENT_SILENT
+} parent_action_e;
+
+class tree_parent;
+  tree_env        env;
+  int             child;  // engine index below
+  int             port;  // its parent port
+  tree_group      group;  // the child's group
+  int             delay                             = 100;
+  parent_action_e script[int]                  [$];
+  int             partials[int];
+  int             acks[int];
+  int             results_sent[int];
+  int             unexpected;
+
+  function new(tree_env env, int child, int port, tree_group group);
+    this.env   = env;
+    this.child = child;
+    this.port  = port;
+    this.group = group;
+  endfunction
+
+  function tree_packet reply(int opcode, int chunk, int flags);
+    byte unsigned bytes[$];
+    int words = opcode == `KAY_OP_RESULT ? env.count : 0;
+    for (int index = 0; index < words; index++) begin
+      bit [31:0] word = env.result[(chunk-group.base)*env.count+index];
+      for (int part = 0; part < 4; part++) bytes.push_back(word[part*8+:8]);
+    end
+    return tree_make(
+        env.lanes,
+        opcode,
+        opcode == `KAY_OP_RESULT ? `KAY_FMT_FP32 : 0,
+        group.uplink_group,
+        chunk,
+        group.uplink_rank,
+        opcode == `KAY_OP_RESULT ? env.count : 0,
+        flags,
+        group.epoch,
+        bytes
+    );
+  endfunction
+
+  function automatic void answer(tree_packet packet, int after);
+    fork
+      begin
+        repeat (after) @(posedge env.clk_if.clk);
+        env.drivers[child][port].push(packet);
+      end
+    join_none
+  endfunction
+
+  function void take(tree_packet packet);
+    int chunk = packet.chunk();
+    parent_action_e action = PARENT_RESULT;
+    tree_packet out;
+
+    if (packet.group() != group.uplink_group || packet.rank() != group.uplink_rank ||
+        packet.epoch() != group.epoch) begin
+      unexpected++;
+      env.fail($sformatf("parent: packet with wrong group, rank or epoch, %s", packet.describe()));
+      return;
+    end
+    if (packet.opcode() == `KAY_OP_ACK) begin
+      acks[chunk]++;
+      return;
+    end
+    if (packet.opcode() != `KAY_OP_CONTRIB) begin
+      unexpected++;
+      env.fail($sformatf("parent: unexpected %s", packet.describe()));
+      return;
+    end
+
+    partials[chunk]++;
+    if (packet.errored()) return;
+    env.check_partial(child, packet);
+    if (script.exists(chunk) && script[chunk].size() > 0) action = script[chunk].pop_front();
+
+    case (action)
+      PARENT_RESULT, PARENT_RESULT_TWICE: begin
+        answer(reply(`KAY_OP_RESULT, chunk, 0), delay);
+        results_sent[chunk]++;
+        if (action == PARENT_RESULT_TWICE) begin
+          answer(reply(`KAY_OP_RESULT, chunk, 0), delay + 300);
+          results_sent[chunk]++;
+        end
+      end
+      PARENT_RESULT_TUSER: begin
+        out = reply(`KAY_OP_RESULT, chunk, 0);
+        out.users[out.users.size()-1] = 1'b1;
+        answer(out, delay);
+      end
+      PARENT_RESULT_ECC: begin
+        answer(reply(`KAY_OP_RESULT, chunk, 1 << `KAY_FLAG_ECC_ERROR), delay);
+        results_sent[chunk]++;
+      end
+      PARENT_BUSY: answer(reply(`KAY_OP_NACK_BUSY, chunk, 0), delay);
+      PARENT_ABORT: answer(reply(`KAY_OP_NACK_ABORT, chunk, 0), delay);
+      PARENT_ABORT_THEN_RESULT: begin
+        // The result follows the abort so closely that it meets the resend
+        answer(reply(`KAY_OP_NACK_ABORT, chunk, 0), delay);
+        answer(reply(`KAY_OP_RESULT, chunk, 0), delay + 2);
+        results_sent[chunk]++;
+      end
+      PARENT_DRAIN: answer(reply(`KAY_OP_NACK_DRAIN, chunk, 0), delay);
+      default: ;
+    endcase
+  endfunction
+endclass

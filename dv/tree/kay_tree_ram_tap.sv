@@ -1,0 +1,29 @@
+// ============================================================================
+// kay_tree_ram_tap.sv
+// Double-bit error injection into RAM wrapper arrays
+// ============================================================================
+
+module kay_tree_ram_tap;
+
+  // The array is reached by an upward name from the wrapper this tap is
+  // bound into; two low bits of every word give a double-bit error in the
+  // first code word
+  always @(kay_tree_pkg::flip_serial) begin
+    string path;
+    path = $sformatf("%m");
+    if (kay_tree_pkg::tree_has(
+            path, kay_tree_pkg::flip_engine
+        ) && kay_tree_pkg::tree_has(
+            path, kay_tree_pkg::flip_match
+        )) begin
+      foreach (g_flops.mem[address]) begin
+        g_flops.mem[address][0] = ~g_flops.mem[address][0];
+        g_flops.mem[address][1] = ~g_flops.mem[address][1];
+        kay_tree_pkg::flip_words++;
+      end
+    end
+  end
+
+endmodule
+
+bind kay_ram_1r1w kay_tree_ram_tap u_tree_tap ();

@@ -1,0 +1,428 @@
+// ============================================================================
+// kay_tree_tests.svh
+// Directed tree-mode tests
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Shared steps
+// ----------------------------------------------------------------------------
+
+task automatic tree_wait(tree_env env, int cycles);
+  repeat (cycles) @(posedge env.clk_if.clk);
+endtask
+
+task automatic tree_wait_until(tree_env env, ref int value, input int target, input int cycles,
+                               input string what);
+  longint start = cycle;
+  while (value < target) begin
+    if (cycle - start > cycles) begin
+      env.fail($sformatf("%s did not happen within %0d cycles", what, cycles));
+      return;
+    end
+    @(posedge env.clk_if.clk);
+  end
+endtask
+
+task automatic tree_set_ready(tree_env env, tree_ready_e mode);
+  for (int engine = 0; engine < env.engines; engine++)
+    for (int port = 0; port < env.ports; port++) env.sinks[engine][port].mode = mode;
+endtask
+
+task automatic tree_run_job(tree_env env, int cycles);
+  env.load_all();
+  env.start_members();
+  env.wait_members(cycles);
+endtask
+
+// Every retained slot ends once the acknowledgements are in, so each group
+// can be torn down and becomes free
+task automatic tree_drain_all(tree_env env, int cycles);
+  for (int engine = 0; engine < env.engines; engine++)
+    if (env.groups[engine] != null) env.hosts[engine].teardown(env.groups[engine].gid);
+  for (int engine = 0; engine < env.engines; engine++)
+    if (env.groups[engine] != null) env.hosts[engine].wait_free(env.groups[engine].gid, cycles);
+endtask
+
+// Loads every group again with the next epoch and runs the job anew
+task automatic tree_next_job(tree_env env, int cycles);
+  for (int engine = 0; engine < env.engines; engine++)
+    if (env.groups[engine] != null) env.groups[engine].epoch = 8'(env.groups[engine].epoch + 1);
+  foreach (env.members[index]) env.members[index].restart();
+  tree_run_job(env, cycles);
+endtask
+
+task automatic tree_expect_flow(tree_env env);
+  // partials and acknowledgements, one per chunk on every parent port
+  for (int engine = 0; engine < env.engines; engine++) begin
+    tree_group group = env.groups[engine];
+    if (group == null || group.role == `KAY_ROLE_ROOT) continue;
+    env.expect_counter2(engine, group.parent_port, `KAY_CNT2_PARTIAL_SENT, env.chunks, env.chunks,
+                        "partial_sent");
+    env.expect_counter2(engine, group.parent_port, `KAY_CNT2_ACK_SENT, env.chunks, env.chunks,
+                        "ack_sent");
+  end
+endtask
+
+task automatic tree_group_record(tree_env env, int engine, int bit_index, bit expected,
+                                 string name);
+  bit [31:0] value;
+  env.hosts[engine].group_record(env.groups[engine].gid, value);
+  if (value[bit_index] != expected)
+    env.fail(
+        $sformatf(
+        "engine %0d: GROUP_REC %s is %0d, expected %0d", engine, name, value[bit_index], expected));
+endtask
+
+task automatic tree_group_counter(tree_env env, int engine, int index, int low, int high,
+                                  string name);
+  int value;
+  env.hosts[engine].group_counter(env.groups[engine].gid, index, value);
+  if (value < low || value > high)
+    env.fail(
+        $sformatf(
+        "engine %0d: group counter %s is %0d, expected %0d to %0d", engine, name, value, low, high
+        ));
+endtask
+
+// ----------------------------------------------------------------------------
+// Whole trees
+// ----------------------------------------------------------------------------
+
+task automatic tree_test_pair(tree_env env, bit chain);
+  if (chain) env.build_chain(3);
+  else env.build_pair(5);
+  tree_set_ready(env, TREE_READY_RANDOM);
+  env.start();
+  tree_run_job(env, 60000);
+  tree_wait(env, 4000);
+  tree_expect_flow(env);
+  for (int engine = 0; engine < env.engines; engine++)
+    for (int port = 0; port < env.ports; port++)
+      env.expect_counter2(engine, port, `KAY_CNT2_REPLAY_SENT, 0, 0, "replay_sent");
+  tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, env.chunks, env.chunks, "completed");
+  tree_drain_all(env, 8000);
+endtask
+
+task automatic tree_test_saturation(tree_env env);
+  env.build_pair(1);
+  env.start();
+  tree_run_job(env, 40000);
+  tree_wait(env, 3000);
+  tree_expect_flow(env);
+  for (int engine = 1; engine <= 2; engine++) begin
+    bit any = 0;
+    foreach (env.saturated[chunk]) any |= env.saturated[chunk];
+    tree_group_record(env, engine, 0, any, "saturated");
+  end
+endtask
+
+// The root times out after leaf A's partial while leaf B's is held in the
+// switch, so both children resend and the new attempt adds each once
+task automatic tree_test_abort_cross(tree_env env);
+  env.build_pair(2);
+  env.groups[0].timeout = 800;
+  for (int engine = 1; engine <= 2; engine++) env.groups[engine].ptimeout = 2000;
+  void'(env.add_rule(2, `KAY_OP_CONTRIB, LINK_DELAY, 0, 0, 1, 1500));
+  env.start();
+  tree_run_job(env, 40000);
+  tree_wait(env, 3000);
+  env.expect_counter(0, 0, `KAY_CNT_ABORT_SENT, 2, 100, "abort_sent");
+  env.expect_counter2(1, env.groups[1].parent_port, `KAY_CNT2_PARENT_NACK, 1, 100, "parent_nack");
+  env.expect_counter2(1, env.groups[1].parent_port, `KAY_CNT2_PARTIAL_SENT, env.chunks + 1, 100,
+                      "partial_sent");
+  tree_group_counter(env, 0, `KAY_GCNT_ABORTED, 1, 100, "aborted");
+endtask
+
+task automatic tree_test_errored_result(tree_env env);
+  tree_link_rule rule;
+  env.build_pair(4);
+  rule = env.add_rule(0, `KAY_OP_RESULT, LINK_TUSER, 0);
+  rule.rank = 0;
+  env.start();
+  tree_run_job(env, 40000);
+  tree_wait(env, 6000);
+  env.expect_counter(1, env.groups[1].parent_port, `KAY_RSN_ERRORED, 1, 1, "errored");
+  env.expect_counter2(0, 0, `KAY_CNT2_REPLAY_SENT, 1, 100, "replay_sent");
+  env.expect_counter2(0, 1, `KAY_CNT2_REPLAY_SENT, 0, 0, "replay_sent");
+  tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, env.chunks, env.chunks, "completed");
+  tree_drain_all(env, 8000);
+endtask
+
+// Leaf and root timeouts 2,000, round trip 200, parent timeout 2,300; leaf
+// B's members start 1,600 cycles after leaf A's
+task automatic tree_test_parent_timeout(tree_env env);
+  env.build_pair(6);
+  env.link_delay = 100;
+  for (int engine = 0; engine <= 2; engine++) env.groups[engine].timeout = 2000;
+  for (int engine = 1; engine <= 2; engine++) env.groups[engine].ptimeout = 2300;
+  env.groups[0].quota = env.chunks;
+  env.groups[1].quota = env.chunks;
+  env.groups[2].quota = env.chunks;
+  foreach (env.members[index]) env.members[index].skew = env.members[index].engine == 2 ? 1600 : 0;
+  env.start();
+  tree_run_job(env, 40000);
+  tree_wait(env, 3000);
+  env.expect_counter2(1, env.groups[1].parent_port, `KAY_CNT2_PARTIAL_SENT, env.chunks, env.chunks,
+                      "partial_sent");
+  env.expect_counter(0, 0, `KAY_CNT_ABORT_SENT, 0, 0, "abort_sent");
+  env.expect_counter(0, 1, `KAY_CNT_ABORT_SENT, 0, 0, "abort_sent");
+endtask
+
+task automatic tree_test_dropped_ack(tree_env env);
+  env.build_pair(7);
+  void'(env.add_rule(1, `KAY_OP_ACK, LINK_DROP, 0));
+  env.start();
+  tree_run_job(env, 40000);
+  tree_wait(env, 8000);
+  env.expect_counter2(0, 0, `KAY_CNT2_REPLAY_SENT, 1, 100, "replay_sent");
+  env.expect_counter2(1, env.groups[1].parent_port, `KAY_CNT2_ACK_SENT, env.chunks + 1, 100,
+                      "ack_sent");
+  env.expect_counter(1, env.groups[1].parent_port, `KAY_RSN_LATE, 1, 100, "late");
+  tree_drain_all(env, 8000);
+endtask
+
+task automatic tree_test_teardown(tree_env env, int first);
+  env.build_pair(9);
+  for (int engine = 0; engine <= 2; engine++) env.groups[engine].quota = 2;
+  tree_set_ready(env, TREE_READY_RANDOM);
+  env.start();
+  env.load_all();
+  env.start_members();
+  tree_wait_until(env, env.partials_seen[1], 2, 40000, "two partials of leaf A");
+  env.hosts[first].teardown(env.groups[first].gid);
+  tree_wait(env, 500);
+  for (int engine = 0; engine <= 2; engine++)
+    if (engine != first) env.hosts[engine].teardown(env.groups[engine].gid);
+  env.wait_members(30000);
+  for (int engine = 0; engine <= 2; engine++)
+    env.hosts[engine].wait_free(env.groups[engine].gid, 20000);
+  tree_next_job(env, 60000);
+  tree_wait(env, 4000);
+  tree_expect_flow(env);
+endtask
+
+task automatic tree_test_quota2_errored(tree_env env);
+  int injected = 0;
+  env.build_pair(10);
+  for (int engine = 0; engine <= 2; engine++) env.groups[engine].quota = 2;
+  foreach (env.members[index])
+    if (env.members[index].engine == 1) begin
+      env.members[index].errored_permille = 300;
+    end
+  env.start();
+  tree_run_job(env, 60000);
+  tree_wait(env, 4000);
+  foreach (env.members[index]) injected += env.members[index].errored_sent;
+  env.expect_counter(1, 0, `KAY_RSN_ERRORED, injected, injected, "errored");
+  tree_expect_flow(env);
+endtask
+
+task automatic tree_test_link_held(tree_env env);
+  int done_a = 0;
+  env.build_pair(12);
+  env.start();
+  env.load_all();
+  env.sinks[0][1].mode = TREE_READY_HELD;
+  env.start_members();
+  tree_wait(env, 7000);
+  foreach (env.members[index])
+    if (env.members[index].engine == 1) done_a += env.members[index].completed();
+  if (done_a == 0) env.fail("leaf A completed nothing while leaf B's link was held");
+  env.sinks[0][1].mode = TREE_READY_OPEN;
+  env.wait_members(60000);
+  tree_wait(env, 6000);
+  tree_drain_all(env, 10000);
+endtask
+
+// Reset of one engine in mid-traffic. A member packet and a register read
+// wait on the engine's ports during the reset and must be taken in the first
+// cycle after it.
+task automatic tree_reset_engine(tree_env env, int engine, output longint rise,
+                                 output longint read_taken);
+  tree_member probe = env.member_at[engine][engine==0?2 : 0];
+  bit [31:0] value;
+  control_ports[engine].rst_n <= 1'b0;
+  tree_wait(env, 20);
+  env.drivers[engine][probe.port].push(probe.contribution(0));
+  fork
+    begin
+      env.hosts[engine].idle();
+      env.hosts[engine].read(`KAY_REG_ID, value);
+      read_taken = cycle;
+      if (value != `KAY_ID_VALUE)
+        env.fail($sformatf("engine %0d: ID reads %08h after reset", engine, value));
+    end
+  join_none
+  tree_wait(env, 5);
+  control_ports[engine].rst_n <= 1'b1;
+  @(posedge env.clk_if.clk);
+  rise = cycle;
+  tree_wait(env, 10);
+endtask
+
+task automatic tree_test_reset(tree_env env, int engine);
+  longint rise;
+  longint read_taken;
+  int port;
+  int unknown;
+  env.build_pair(13);
+  foreach (env.members[index]) env.members[index].silence = 6000;
+  env.start();
+  env.load_all();
+  env.start_members();
+  tree_wait_until(env, env.partials_seen[1], 2, 40000, "two partials of leaf A");
+  tree_reset_engine(env, engine, rise, read_taken);
+  port = env.member_at[engine][engine==0?2 : 0].port;
+  if (env.drivers[engine][port].last_taken > rise + 1)
+    env.fail($sformatf(
+             "engine %0d: first packet after reset taken at %0d, reset ended at %0d",
+             engine,
+             env.drivers[engine][port].last_taken,
+             rise
+             ));
+  if (read_taken > rise + 8)
+    env.fail($sformatf(
+             "engine %0d: register read after reset ended at %0d, reset ended at %0d",
+             engine,
+             read_taken,
+             rise
+             ));
+  env.hosts[engine].counter(port, `KAY_RSN_UNKNOWN, unknown);
+  if (unknown < 1)
+    env.fail($sformatf("engine %0d: the packet taken in reset's first cycle was not counted", engine
+             ));
+  env.hosts[engine].load(env.groups[engine]);
+  if (engine != 0) begin
+    // the tree recovers within the epoch
+    env.wait_members(80000);
+  end else begin
+    // chunks the leaves finished are lost at the root, so the host reloads
+    // the tree with the next epoch
+    tree_wait(env, 20000);
+    foreach (env.members[index]) env.members[index].silence = 0;
+    tree_drain_all(env, 30000);
+    tree_next_job(env, 60000);
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// One leaf under the parent-engine model
+// ----------------------------------------------------------------------------
+
+task automatic tree_test_parent(tree_env env, parent_action_e first[$], int partials,
+                                bit tree_error);
+  env.build_single(8);
+  env.groups[0].retries  = 2;
+  env.groups[0].ptimeout = 1500;
+  env.parent.script[0]   = first;
+  env.start();
+  tree_run_job(env, 40000);
+  tree_wait(env, 2000);
+  if (env.parent.partials[0] != partials)
+    env.fail($sformatf(
+             "parent: %0d partials of chunk 0, expected %0d", env.parent.partials[0], partials));
+  for (int chunk = 1; chunk < env.chunks; chunk++)
+    if (env.parent.partials[chunk] != 1)
+      env.fail($sformatf(
+               "parent: %0d partials of chunk %0d, expected 1", env.parent.partials[chunk], chunk));
+  for (int chunk = 0; chunk < env.chunks; chunk++)
+    if (!env.parent.acks.exists(chunk) || env.parent.acks[chunk] != env.parent.results_sent[chunk])
+      env.fail($sformatf(
+               "parent: %0d acknowledgements of chunk %0d for %0d results",
+               env.parent.acks[chunk],
+               chunk,
+               env.parent.results_sent[chunk]
+               ));
+  tree_group_counter(env, 0, `KAY_GCNT_TREE_ERROR, tree_error, tree_error, "tree_error");
+  tree_group_record(env, 0, 3, tree_error, "tree_error");
+endtask
+
+// The parent's abort reaches a leaf whose waiting partial was hit by a
+// double-bit error, so the resend finds it
+task automatic tree_test_ecc_partial(tree_env env);
+  int value;
+  env.build_single(14);
+  env.parent.script[0] = {PARENT_SILENT};
+  env.parent.delay = 50;
+  env.start();
+  env.load_all();
+  env.start_members();
+  tree_wait_until(env, env.parent.partials[0], 1, 20000, "the first partial");
+  tree_flip(env, 0, "acc_ram");
+  env.drivers[0][env.groups[0].parent_port].push(env.parent.reply(`KAY_OP_NACK_ABORT, 0, 0));
+  env.wait_members(40000);
+  tree_wait(env, 2000);
+  env.hosts[0].read(`KAY_REG_ECC_UNCORR, value);
+  if (value < 1) env.fail("no uncorrectable error counted");
+  foreach (env.members[index])
+    if (env.members[index].abort_nacks < 1)
+      env.fail("members got no abort NACK for the lost partial");
+endtask
+
+// The root's result to leaf A is lost, and a double-bit error hits the
+// retained copy before the acknowledgement timer replays it
+task automatic tree_test_ecc_retained(tree_env env);
+  tree_link_rule rule;
+  int value;
+  int flagged = 0;
+  env.build_pair(15);
+  rule = env.add_rule(0, `KAY_OP_RESULT, LINK_DROP, 0);
+  rule.rank = 0;
+  env.start();
+  env.load_all();
+  env.start_members();
+  tree_wait_until(env, env.results_down[2], 1, 20000, "the result to leaf B");
+  tree_flip(env, 0, "acc_ram");
+  env.wait_members(40000);
+  tree_wait(env, 4000);
+  env.hosts[0].read(`KAY_REG_ECC_UNCORR, value);
+  if (value < 1) env.fail("no uncorrectable error counted at the root");
+  foreach (env.members[index])
+    if (env.members[index].engine == 1) flagged += env.members[index].ecc_flags;
+  if (flagged != 2)
+    env.fail($sformatf("%0d results with ecc_error at leaf A, expected 2", flagged));
+  tree_group_record(env, 1, 1, 1, "ecc_error");
+endtask
+
+// Two bits of every word of the matching RAMs of one engine
+task automatic tree_flip(tree_env env, int engine, string name);
+  flip_engine = $sformatf("g_engine[%0d].", engine);
+  flip_match  = name;
+  flip_words  = 0;
+  flip_serial++;
+  @(posedge env.clk_if.clk);
+  if (flip_words == 0) env.fail($sformatf("no RAM of engine %0d matches %s", engine, name));
+endtask
+
+// ----------------------------------------------------------------------------
+// Dispatch
+// ----------------------------------------------------------------------------
+
+task automatic kay_tree_run(string name, tree_env env);
+  case (name)
+    "pair": tree_test_pair(env, 0);
+    "chain": tree_test_pair(env, 1);
+    "saturation": tree_test_saturation(env);
+    "abort_cross": tree_test_abort_cross(env);
+    "errored_result": tree_test_errored_result(env);
+    "parent_timeout": tree_test_parent_timeout(env);
+    "dropped_ack": tree_test_dropped_ack(env);
+    "teardown_leaf": tree_test_teardown(env, 1);
+    "teardown_root": tree_test_teardown(env, 0);
+    "quota2_errored": tree_test_quota2_errored(env);
+    "link_held": tree_test_link_held(env);
+    "reset_leaf": tree_test_reset(env, 1);
+    "reset_root": tree_test_reset(env, 0);
+    "busy": tree_test_parent(env, {PARENT_BUSY}, 2, 0);
+    "resend_result": tree_test_parent(env, {PARENT_ABORT_THEN_RESULT}, 2, 0);
+    "parent_drain": tree_test_parent(env, {PARENT_DRAIN}, 2, 1);
+    "retry_limit": tree_test_parent(env, {PARENT_SILENT, PARENT_SILENT, PARENT_SILENT}, 4, 1);
+    "parent_errored": tree_test_parent(env, {PARENT_RESULT_TUSER}, 2, 0);
+    "ecc_partial": tree_test_ecc_partial(env);
+    "ecc_retained": tree_test_ecc_retained(env);
+    default: begin
+      env.fail($sformatf("no test named %s", name));
+    end
+  endcase
+  env.finish();
+endtask
