@@ -25,11 +25,15 @@ rtl/kay_tracker_groups.v
 rtl/kay_tracker_decide.v
 rtl/kay_chunk_tracker.v
 rtl/kay_completion_timer.v
+rtl/kay_completion_request.v
+rtl/kay_completion_finish.v
 rtl/kay_completion.v
 rtl/kay_rotator.v
 rtl/kay_lane.v
 rtl/kay_bank_sched.v
 rtl/kay_acc_bank.v
+rtl/kay_work_marks.v
+rtl/kay_work_port.v
 rtl/kay_replicator.v
 rtl/kay_result_xbar.v
 rtl/kay_egress_copy.v
