@@ -23,6 +23,7 @@ package kay_tree_pkg;
   string flip_engine;
   string flip_match;
   int flip_words;
+  string ram_paths[$];
 
   function automatic bit tree_has(string text, string part);
     for (int start = 0; start + part.len() <= text.len(); start++)

@@ -126,7 +126,7 @@ class tree_driver;
   int                 gap_permille;
   int                 sent;
   int                 cut;
-  longint             last_taken;
+  longint             first_taken;     // header beat of the latest packet
 
   function new(int engine, int port, virtual kay_axis_if vif);
     this.engine = engine;
@@ -167,8 +167,8 @@ class tree_driver;
             break;
           end
         end else if (vif.tready) begin
+          if (beat == 0) first_taken = cycle;
           beat++;
-          last_taken = cycle;
         end
       end
       if (beat == packet.beats.size()) sent++;

@@ -8,6 +8,8 @@ module kay_tree_ram_tap;
   // The array is reached by an upward name from the wrapper this tap is
   // bound into; two low bits of every word give a double-bit error in the
   // first code word
+  initial kay_tree_pkg::ram_paths.push_back($sformatf("%m"));
+
   always @(kay_tree_pkg::flip_serial) begin
     string path;
     path = $sformatf("%m");

@@ -48,6 +48,7 @@ task automatic tree_next_job(tree_env env, int cycles);
   for (int engine = 0; engine < env.engines; engine++)
     if (env.groups[engine] != null) env.groups[engine].epoch = 8'(env.groups[engine].epoch + 1);
   foreach (env.members[index]) env.members[index].restart();
+  for (int engine = 0; engine < env.engines; engine++) env.hosts[engine].write(`KAY_REG_COUNTER_CLR, 1);
   tree_run_job(env, cycles);
 endtask
 
@@ -183,7 +184,6 @@ endtask
 
 task automatic tree_test_teardown(tree_env env, int first);
   env.build_pair(9);
-  for (int engine = 0; engine <= 2; engine++) env.groups[engine].quota = 2;
   tree_set_ready(env, TREE_READY_RANDOM);
   env.start();
   env.load_all();
@@ -214,7 +214,9 @@ task automatic tree_test_quota2_errored(tree_env env);
   tree_wait(env, 4000);
   foreach (env.members[index]) injected += env.members[index].errored_sent;
   env.expect_counter(1, 0, `KAY_RSN_ERRORED, injected, injected, "errored");
-  tree_expect_flow(env);
+  for (int engine = 1; engine <= 2; engine++)
+  env.expect_counter2(engine, env.groups[engine].parent_port, `KAY_CNT2_ACK_SENT, env.chunks, env.chunks, "ack_sent");
+  tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, env.chunks, env.chunks, "completed");
 endtask
 
 task automatic tree_test_link_held(tree_env env);
@@ -243,6 +245,7 @@ task automatic tree_reset_engine(tree_env env, int engine, output longint rise,
   bit [31:0] value;
   control_ports[engine].rst_n <= 1'b0;
   tree_wait(env, 20);
+  for (int port = 0; port < env.ports; port++) env.drivers[engine][port].queue.delete();
   env.drivers[engine][probe.port].push(probe.contribution(0));
   fork
     begin
@@ -273,11 +276,11 @@ task automatic tree_test_reset(tree_env env, int engine);
   tree_wait_until(env, env.partials_seen[1], 2, 40000, "two partials of leaf A");
   tree_reset_engine(env, engine, rise, read_taken);
   port = env.member_at[engine][engine==0?2 : 0].port;
-  if (env.drivers[engine][port].last_taken > rise + 1)
+  if (env.drivers[engine][port].first_taken != rise)
     env.fail($sformatf(
              "engine %0d: first packet after reset taken at %0d, reset ended at %0d",
              engine,
-             env.drivers[engine][port].last_taken,
+             env.drivers[engine][port].first_taken,
              rise
              ));
   if (read_taken > rise + 8)
@@ -391,7 +394,10 @@ task automatic tree_flip(tree_env env, int engine, string name);
   flip_words  = 0;
   flip_serial++;
   @(posedge env.clk_if.clk);
-  if (flip_words == 0) env.fail($sformatf("no RAM of engine %0d matches %s", engine, name));
+  if (flip_words == 0) begin
+    env.fail($sformatf("no RAM of engine %0d matches %s", engine, name));
+    foreach (ram_paths[index]) $display("RAM wrapper %s", ram_paths[index]);
+  end
 endtask
 
 // ----------------------------------------------------------------------------
