@@ -242,9 +242,9 @@ class tree_parent;
   tree_group      group;  // the child's group
   int             delay                             = 100;
   parent_action_e script[int]                  [$];
-  int             partials[int];
-  int             acks[int];
-  int             results_sent[int];
+  int partials[1 << 16];
+  int acks[1 << 16];
+  int results_sent[1 << 16];
   int             unexpected;
 
   function new(tree_env env, int child, int port, tree_group group);

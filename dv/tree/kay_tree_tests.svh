@@ -30,6 +30,10 @@ endtask
 
 task automatic tree_run_job(tree_env env, int cycles);
   env.load_all();
+  if (env.errors > 0) begin
+    env.fail("a group was not loaded, so the test stops");
+    env.finish();
+  end
   env.start_members();
   env.wait_members(cycles);
 endtask
@@ -329,7 +333,7 @@ task automatic tree_test_parent(tree_env env, parent_action_e first[$], int part
       env.fail($sformatf(
                "parent: %0d partials of chunk %0d, expected 1", env.parent.partials[chunk], chunk));
   for (int chunk = 0; chunk < env.chunks; chunk++)
-    if (!env.parent.acks.exists(chunk) || env.parent.acks[chunk] != env.parent.results_sent[chunk])
+    if (env.parent.acks[chunk] != env.parent.results_sent[chunk])
       env.fail($sformatf(
                "parent: %0d acknowledgements of chunk %0d for %0d results",
                env.parent.acks[chunk],
