@@ -373,6 +373,7 @@ module kay_inr #(
   wire [               PORTS-1:0] ev_ack_sent;
   wire [               PORTS-1:0] ev_status_sent;
   wire [               PORTS-1:0] ev_replay_sent;
+  wire [               PORTS-1:0] status_done;
   wire [               PORTS-1:0] ev_abort_sent;
   wire [               PORTS-1:0] ev_nack_sent;
   wire [               PORTS-1:0] ev_ecc_flagged;
@@ -558,6 +559,7 @@ module kay_inr #(
           .ev_ack_sent      (ev_ack_sent[port]),
           .ev_status_sent   (ev_status_sent[port]),
           .ev_replay_sent   (ev_replay_sent[port]),
+          .status_done      (status_done[port]),
           .ecc_corr         (egress_ecc_corr[port]),
           .ecc_uncorr       (egress_ecc_uncorr[port])
       );
@@ -887,6 +889,7 @@ module kay_inr #(
       .dec_valid       (dec_valid),
       .dec_port        (dec_port),
       .dec_outcome     (dec_outcome),
+      .dec_opcode      (dec_opcode),
       .dec_slot        (dec_slot),
       .dec_alloc       (dec_alloc),
       .pb_rd_en        (pb_rd_en),
@@ -985,6 +988,7 @@ module kay_inr #(
       .status_group       (status_group),
       .status_flags       (status_flags),
       .status_pending     (status_pending),
+      .status_done        (status_done),
       .dec_valid          (dec_valid),
       .dec_port           (dec_port),
       .dec_outcome        (dec_outcome),
