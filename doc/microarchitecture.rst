@@ -78,6 +78,19 @@ A refusal without a credit is answered through the replicator (section 9).
 A packet that has more payload beats than its header declares is marked as a length fault at the first extra beat.
 Its extra beats are accepted and discarded until ``tlast``, so that a lost ``tlast`` can never hold the buffer.
 
+Results and NACKs are looked up with ``lookup_req_down`` set, and every other packet by its header group.
+The sender is classed at the lookup response: a rank in the children bitmap of a found group is a child engine, and a rank outside it, or any rank of a group that is not found, is a member.
+An acknowledgement from a member is therefore a protocol drop, whatever its group.
+Reserved opcodes keep the count rule of contributions for the length and keep checks, so a malformed reserved packet is dropped for length or keep, and a well-formed one for protocol.
+A header-only opcode passes the length check with any count field, and its descriptor and record carry count 0.
+The epoch is checked for packets from the parent and from child engines only.
+``desc_group`` and ``drop_group`` carry the local group, except for a packet from the parent whose uplink group is not mapped, which keeps its header group.
+A contribution to a leaf or intermediate group is a partial for the parent, and its record carries ``rec_out_fmt`` FP32 and ``rec_out_scale`` 0, so that its final rows raise no saturation flag.
+The saturation check of such a group is made on the result-write ops of the parent's result, which carry the group's own output format and scale.
+
+A drop is held while ``drop_ready`` is low, with its fields stable, and the packets behind it wait in the four pending entries.
+Its blocks are returned when the drop is taken.
+
 The ports of ``kay_ingress #(LANES, MAX_MEMBERS, PORT_INDEX)`` are listed in the following table.
 
 =========================  =====  ===============  ==========================================
@@ -92,8 +105,9 @@ Signal                     Dir    Width            Meaning
 ``lookup_req_valid``       out    1                Lookup request
 ``lookup_req_ready``       in     1
 ``lookup_req_group``       out    KAY_GROUP_W
+``lookup_req_down``        out    1                Packet from the parent (10.1)
 ``lookup_resp_valid``      in     1                Response for this port
-``lk_*``                   in     see 6.1          Shared lookup response fields
+``lk_*``                   in     see 6.1, 10.1    Shared lookup response fields
 ``pb_alloc_avail``         in     1                A free block exists
 ``pb_alloc_block``         in     KAY_PB_BLOCK_W   Block taken on ``pb_alloc_en``
 ``pb_alloc_en``            out    1
@@ -117,6 +131,7 @@ Signal                     Dir    Width            Meaning
 ``desc_out_scale``         out    KAY_SCALE_W
 ``desc_sat_policy``        out    1
 ``desc_credited``          out    1                The descriptor holds a NACK credit
+``desc_wire_group`` ...    out    see 10.2         Tree fields of the descriptor
 ``rec_valid``              out    1                Lane record, with the descriptor transfer
 ``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
 ``rec_count``              out    KAY_COUNT_W
@@ -129,6 +144,7 @@ Signal                     Dir    Width            Meaning
 ``credit_tracker``         in     1                Credit back from a decision
 ``credit_egress``          in     1                Credit back from a sent NACK
 ``drop_valid``             out    1                Packet dropped at ingress
+``drop_ready``             in     1                The statistics take the drop
 ``drop_reason``            out    KAY_REASON_W
 ``drop_group``             out    KAY_GROUP_W
 ``drop_chunk``             out    KAY_CHUNK_W
@@ -162,12 +178,13 @@ Descriptors are chosen round robin over ports, and internal requests (control, a
 When both classes wait, they alternate.
 The decision for a descriptor is broadcast on the ``dec_*`` bus, at most one per cycle, four cycles after the descriptor was taken.
 The tracker only carries ``desc_credited`` to ``dec_credited`` and decides the same way with or without a credit.
+No request is taken while ``rst_n`` is low, and requests are taken from the first cycle after it rises.
 The ports of ``kay_chunk_tracker #(PORTS, SLOTS, MAX_MEMBERS)`` are listed in the following table.
 
 ======================  =====  ====================  ============================================
 Signal                  Dir    Width                 Meaning
 ======================  =====  ====================  ============================================
-``desc_*``              in     PORTS x field         Descriptors, fields as in 4.1
+``desc_*``              in     PORTS x field         Descriptors, fields as in 4.1 and 10.2
 ``desc_valid``          in     PORTS
 ``desc_ready``          out    PORTS
 ``ctl_valid``           in     1                     Load or teardown from the group table
@@ -190,6 +207,10 @@ Signal                  Dir    Width                 Meaning
 ``free_slot``           in     KAY_SLOT_W
 ``free_alloc``          in     KAY_ALLOC_W
 ``free_completed``      in     1                     Chunk completed, set its done bit
+``phase_valid``         in     1                     Slot phase from completion (10.3)
+``phase_slot``          in     KAY_SLOT_W
+``phase_alloc``         in     KAY_ALLOC_W
+``phase_state``         in     2                     ``KAY_PHASE_WAITING`` or ``KAY_PHASE_RETAINED``
 ``dec_valid``           out    1                     Decision
 ``dec_port``            out    KAY_PORT_W
 ``dec_outcome``         out    KAY_REASON_W          ``KAY_RSN_*``
@@ -199,6 +220,10 @@ Signal                  Dir    Width                 Meaning
 ``dec_chunk``           out    KAY_CHUNK_W
 ``dec_rank``            out    KAY_RANK_W
 ``dec_credited``        out    1                     The descriptor held a NACK credit
+``dec_opcode``          out    4                     Opcode of the descriptor
+``dec_wire_group``      out    KAY_GROUP_W           Group field as received
+``dec_epoch``           out    KAY_EPOCH_W
+``dec_ecc_flag``        out    1                     Result with the ecc_error flag
 ``alloc_valid``         out    1                     Slot allocated
 ``alloc_slot``          out    KAY_SLOT_W
 ``alloc_alloc``         out    KAY_ALLOC_W           New allocation number
@@ -209,6 +234,11 @@ Signal                  Dir    Width                 Meaning
 ``alloc_out_fmt``       out    2
 ``alloc_out_scale``     out    KAY_SCALE_W
 ``alloc_sat_policy``    out    1
+``alloc_role``          out    2
+``alloc_children``      out    MAX_MEMBERS
+``alloc_ptimeout``      out    KAY_TIMEOUT_W
+``alloc_retry_limit``   out    KAY_RETRY_W
+``alloc_retry_delay``   out    KAY_DELAY_W
 ``full_valid``          out    1                     Last member accepted
 ``full_slot``           out    KAY_SLOT_W
 ``full_alloc``          out    KAY_ALLOC_W
@@ -219,6 +249,41 @@ Signal                  Dir    Width                 Meaning
 
 An alloc event is issued in the same cycle as the accepting decision or earlier.
 The banks and the completion unit apply it within two cycles, and no op of the slot reaches a bank earlier than four cycles after the decision.
+
+The tree fields of a descriptor are carried unchanged to the decision and allocation outputs, and the decision latency stays four cycles.
+The tree flag (role other than root, or a non-empty children bitmap) is formed for each port ahead of the grant.
+
+5.1.1 Slot states
+^^^^^^^^^^^^^^^^^
+
+Each slot record holds one of the states in the following table.
+
+============  ==================================================================
+State         Meaning
+============  ==================================================================
+accepting     Allocated, members still missing
+full          Last member accepted
+aborting      Abort applied, out of the CAM until the free
+waiting       Partial handed to the parent, set by a phase event
+holding       Parent's result accepted, set by the tracker's own decision
+retained      Result handed to the children, set by a phase event
+============  ==================================================================
+
+A phase event is registered and written in the following cycle.
+It is dropped when the slot is free, holds another allocation number, is accepting, or is being aborted.
+A decision that writes the same slot in that cycle takes precedence over the phase event, which only an abort or a free can do.
+A descriptor taken in the cycle before the phase event or later is decided with the new phase, so a decision output three or more cycles after ``phase_valid`` sees it.
+A forced abort request (``abreq_force``) takes a full, waiting or holding slot, and a retained slot is never aborted, because completion frees it.
+
+5.1.2 Tree decisions
+^^^^^^^^^^^^^^^^^^^^
+
+The tree rows of interface section 5.3 are decided as written, with the following additions.
+Results and NACKs for a root group are dropped as protocol, because a root has no parent, so a group without children decides exactly as before tree mode.
+Opcodes that are neither a result, a NACK nor an acknowledgement are decided as contributions.
+An accepted acknowledgement does not change the slot, because completion keeps the record of the children that have acknowledged.
+The count of a result is not compared with the slot's count.
+Every decision that hits a slot names it on ``dec_slot`` and ``dec_alloc``, which completion needs for outcomes 0, 12 and 14.
 
 5.2 Completion
 --------------
@@ -332,11 +397,56 @@ Field                   Width            Meaning
 A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
 The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bus, the egress events (``ev_result_sent``, ``ev_abort_sent``, ``ev_nack_sent``, ``ev_ecc_flagged``, each PORTS wide) and the ECC pulses (``ecc_corr`` and ``ecc_uncorr``, each 2 x PORTS wide, banks in the low half and egress ports in the high half).
 
+The LOAD checks run in ``kay_load_check`` over the two cycles after the command, including the tree checks of interface section 9.2 and the wait for the group's status packets.
+A root keeps no uplink, so its CFG1 bits 23:0 and PTIMEOUT.timeout are stored as zero and a READ returns them as zero.
+The uplink map is a flop array of 256 valid bits and local groups.
+A down lookup reads the map in the cycle of ``lk_valid`` and ``lk_ready`` and addresses the context array with the local group, which keeps the lookup latency at two cycles.
+
+6.2 Statistics
+--------------
+
+``kay_stats`` takes every event in the cycle it arrives and registers it once.
+The per-port counters of both sets are flops, and a decision counts in the first set as follows.
+Outcome 0 counts as accepted only for a contribution, outcomes 12 and 13 count as late, and outcome 14 counts as parent_nack in the second set.
+
+The per-group counters are kept by three ``kay_stats_rmw`` pipelines, fed as listed in the following table.
+
+===============  ============================================  ======================================
+Pipeline         Events                                        Counters
+===============  ============================================  ======================================
+Drops            Ingress drops, one per cycle in round robin   Fault, ingress part
+Decisions        The decision bus                              Accepted, fault (tracker part),
+                                                               redundant, nacked
+Group events     ``gev_*``                                     Completed, aborted, saturated,
+                                                               tree_error
+===============  ============================================  ======================================
+
+A pipeline reads its 256-word array in the first cycle, adds in the second and writes in the third, and the words of the two events ahead of it are forwarded, so back-to-back events of one group are all counted.
+Each group has a presence bit that COUNTER_CLR clears in one cycle, and a word whose bit is clear reads as zero.
+An event in the cycle of the clear is counted from zero, and events already in the pipeline are dropped.
+The fault counter reads as the saturating sum of its two parts.
+
+Host reads use a second copy of each array, written with the same words, so a read never holds an event back.
+A read takes the same forwarding as an event and returns every event taken before it, three cycles after the read starts.
+
+Each port queues up to four drops in a ``kay_fifo`` and ``drop_ready`` is low while the queue is full or the unit is in reset.
+The per-port counters and the first-error capture take a drop at its handshake, and the fault counter takes it when it leaves the queue.
+Drops still queued when COUNTER_CLR arrives are discarded, because they were taken before the clear.
+
+The completion record flags are flops, and GROUP_DONE and GROUP_ABRT are kept by a fourth ``kay_stats_rmw`` whose presence bit is cleared by LOAD.
+An accepted result from the parent that carries the ecc_error flag also sets the record's ecc_error flag.
+The status request of a freed group leaves four cycles after ``freed_valid`` with the flags as they then stand.
+LOAD is refused while ``status_pending`` shows the group or the group was freed within the last eight cycles, which covers the request and the replicator's marking.
+
+The first-error capture takes the lowest port's drop, then the decision, then the uncorrectable errors of the banks (lowest first) and then those of the egress ports (lowest first), then the tree error.
+ERR_CLR clears valid and more and leaves the other fields as they were.
+
 7. Bank scheduler, upcast and rotation
 ======================================
 
 ``kay_bank_sched #(PORTS, LANES, SLOTS)`` holds one lane per port and the rotator.
 A lane keeps a FIFO of 8 records from its ingress and pairs each decision for its port with the oldest record.
+Records with count 0 and decisions whose ``dec_opcode`` is an acknowledgement or a NACK are not kept, because those packets hold no blocks, and only the eight blocks bound the records in flight.
 A dropped packet's blocks are returned on ``pb_free_mask``.
 An accepted packet joins the lane's look-ahead window of four packets.
 The rotator routes with the phase of its output cycle, so the mapping holds at the bank input.
@@ -381,47 +491,112 @@ The result slice is read through ``rb_rd_en``, ``rb_rd_addr`` and ``rb_rd_data``
 9. Replicator, result crossbar and egress
 =========================================
 
-``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of the per-port member and child masks, written by ``rep_wr_valid``, ``rep_wr_group``, ``rep_wr_port_members`` (PORTS x MAX_MEMBERS) and ``rep_wr_children``.
-For each ``rep_*`` request it queues one work item per port that has members, and sends ``free_*`` to the tracker once every such port has reported ``copy_taken_valid`` with the slot.
-A work item carries ``work_slot``, ``work_kind`` (``KAY_WORK_W`` bits), ``work_group``, ``work_chunk``, ``work_count``, ``work_out_fmt``, ``work_out_scale``, ``work_sat_policy``, ``work_flags``, ``work_members`` and ``work_children``, each PORTS wide, with ``work_valid`` and ``work_ready`` per port.
-The work kinds are listed in the following table.
-``rep_kind`` stays one bit wide and gives the low bit of the work kind.
+9.1 Replicator
+--------------
 
-=========================  =====  ==========================================================
-Kind                       Code   Work
-=========================  =====  ==========================================================
-``KAY_WORK_RESULT``        0      Copy the chunk and send one result packet per member
-``KAY_WORK_ABORT``         1      Send one abort NACK per member
-``KAY_WORK_GROUP_BUSY``    2      Send one all-chunks busy NACK per member
-=========================  =====  ==========================================================
+``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of each group's per-port members, children, parent port, uplink group, uplink rank and epoch, written by ``rep_wr_*`` (``rep_wr_role`` is not needed and is ignored).
+For each ``rep_*`` request it reads the copy once and hands a slot reference to every port that receives the request, as listed in the following table.
 
-The replicator also watches the decision bus through ``dec_valid``, ``dec_port``, ``dec_outcome``, ``dec_group`` and ``dec_credited``.
-A busy or draining decision without a credit sets the mark of its group on its port, one flop for each of the PORTS x 256 pairs.
-Each port keeps a candidate, the first marked group at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
-A candidate becomes a group busy item when its port's work queue holds at most one item and no completion push is under way, and the mark is cleared at the same time.
-A mark set in the cycle it is cleared stays set, so that refusal is answered again.
-The candidate lags the marks by one cycle, so a port waits one cycle after each group busy item.
-A group busy item carries the group and the port's members from the mask copy, and its slot, chunk, count, format, scale, flags and children are zero.
-No item is queued for a port that has no member of the group.
-Group busy items take no part in the slot free bookkeeping.
+=========================  ===========================================  =====================================  =====================================
+Kind                       Ports                                        ``work_members``                       ``work_children``
+=========================  ===========================================  =====================================  =====================================
+``KAY_WORK_RESULT``        Ports with members or children               Members that are not children          Children
+``KAY_WORK_ABORT``         Ports with members or children               Members that are not children          Children
+``KAY_WORK_PARTIAL``       The parent port                              None                                   None
+``KAY_WORK_REPLAY``        Ports with a child in ``rep_members``        None                                   Children in ``rep_members``
+``KAY_WORK_GROUP_BUSY``    Port of the mark                             Every member on the port               None
+``KAY_WORK_STATUS``        Ports with a member that is not a child      Members that are not children          None
+=========================  ===========================================  =====================================  =====================================
 
-Completion requests and group busy items share the read port of the mask copy.
-They take turns while both wait, so neither can hold the other back for more than one item.
-Because a group busy item leaves room for two items in its queue, it never holds back a completion request either.
+The request fields are written once per slot into a slot table, and each port (``kay_work_port``) keeps a queue of SLOTS slot indices and a RAM of SLOTS member and child masks.
+A slot is in a port's queue at most once, because completion hands over the next request of a slot only after every copy of the previous one is taken, and a port takes its copy only after the egress has taken the item.
+The queue therefore never fills, and ``rep_ready`` is low only while a served mark takes the read port of the mask copy, for at most one cycle in a row.
+A port holds one work item in its output register.
+An item for a port whose queue is empty goes straight to that register in the cycle after the read, so the first header leaves four cycles after the request.
+Otherwise the head slot is fetched in one cycle from the mask RAM and the slot table.
+Slot items and group items take turns at the output register while both wait.
+
+Group items are kept as marks, one flop per port and group for each of the two kinds.
+A busy or draining decision without a credit sets the busy mark of its group on its port, and a write to the mask copy (a LOAD) clears the group's busy marks on every port.
+A mark set in the cycle it is served stays set, so that refusal is answered again, but a LOAD wins over a refusal in the same cycle, which can only belong to the old context.
+A status request sets the status mark of its group on every port with a member that is not a child, and its flags are held in a 256-entry array until they are read at the serve.
+Each port keeps a candidate for each kind, the first mark at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
+A candidate is not offered in the cycle after its serve or after its mark was cleared, and on a port with both kinds waiting, busy and status serves alternate.
+One port per cycle is served, round robin, when its group item register is free, and serves and completion requests take turns on the read port while both wait.
+A serve reads the group's members, epoch and flags, and a port without a receiver for it gets no item.
+A busy mark is cleared at its serve.
+A status mark stays set until the egress reports ``status_done``, when the last packet of the item has left, and each port has one status item in flight at a time.
+``status_pending`` is the OR over ports of the status marks, so it covers status packets that wait at a held egress port.
+
+Each slot keeps the ports that still owe a ``copy_taken_valid`` and the OR of their ``copy_taken_ecc``.
+When no port owes one, the slot is reported on ``copied_valid``, ``copied_slot`` and ``copied_ecc``, one slot per cycle in round robin.
+A request that no port receives, such as a replay that names no child, is reported copied without an error in the cycles after it is taken.
+Group items take no part in this bookkeeping.
+
+9.2 Result crossbar
+-------------------
 
 ``kay_result_xbar #(PORTS, LANES, SLOTS)`` connects egress q to slice (q + phase) mod PORTS.
 An egress request (``rq_en``, ``rq_addr``) in the cycle with phase t reads slice (q + t) mod PORTS, and its raw words return on ``rs_data`` after the crossbar's fixed latency.
 
-``kay_egress #(PORTS, LANES, SLOTS, MAX_MEMBERS, PORT_INDEX)`` takes work items in order.
-For a result it reads the chunk's rows through the crossbar, corrects them, converts them with ``kay_downcast`` and writes one copy into its 128-beat result queue, four beats per cycle at most.
-It reports ``copy_taken_valid`` and ``copy_taken_slot`` when the copy is complete, then sends one packet per member from the copy, with the header rewritten for the member.
-The first packet may start while the copy is still arriving.
-For an abort it sends one abort NACK per member and reports the copy taken at once.
-For a group busy item it sends one header-only busy NACK per member in ascending rank, with the all-chunks flag (``KAY_FLAG_ALL_CHUNKS``) set and chunk, count and format zero, and reports nothing.
-Each of these NACKs pulses ``ev_nack_sent``.
-Busy and draining decisions for this port with ``dec_credited`` set wait in an 8-entry queue and go out only between packets.
-Each one sent pulses ``credit_egress`` for the ingress, so the queue never overflows.
-Decisions without a credit never enter the queue.
+9.3 Egress
+----------
+
+``kay_egress #(PORTS, LANES, SLOTS, MAX_MEMBERS, PORT_INDEX)`` takes work items in order and turns each into a job for the sender and, for kinds with data, a copy.
+A copy reads the chunk's rows through the crossbar, corrects them, converts them with ``kay_downcast`` and writes them into the 128-beat result queue, four beats per cycle at most, and the first packet of a copy may start while the copy is still arriving.
+The jobs are listed in the following table.
+
+=========================  ====================================================  =================================================
+Kind                       Copy                                                  Packets, one per receiver in ascending rank
+=========================  ====================================================  =================================================
+``KAY_WORK_RESULT``        Output format and scale for members, then fp32        Result to each member, then to each child
+                           without scale for children
+``KAY_WORK_ABORT``         None                                                  Abort NACK to each member and child
+``KAY_WORK_PARTIAL``       fp32 without scale                                    One contribution to the parent
+``KAY_WORK_REPLAY``        fp32 without scale                                    Result to each child in ``work_children``
+``KAY_WORK_GROUP_BUSY``    None                                                  All-chunks busy NACK to each member
+``KAY_WORK_STATUS``        None                                                  Status packet to each member
+=========================  ====================================================  =================================================
+
+A result for a port with both members and children takes two intake cycles and two copies in turn, so on such a port the chunk's member packets leave before its child packets, each set in ascending rank.
+A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch and flags 0.
+Every packet carries ``work_epoch`` in header bits 71:64, and header-only packets carry format 0 and count 0.
+A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.
+Every result carries the ecc_error flag of ``work_flags`` (passed on from the parent's result).
+
+An uncorrectable error in a copy is marked as listed in the following table.
+
+=====================  ============================================================================
+Receiver               Marking
+=====================  ============================================================================
+Member                 ``tuser`` on the last beat, and the ecc_error flag if the header left after the error was found
+Child                  The ecc_error flag without ``tuser`` if the error was found before the header left, else ``tuser``
+Parent (partial)       ``tuser`` on the last beat, flags 0
+=====================  ============================================================================
+
+``copy_taken_valid`` and ``copy_taken_slot`` are reported when the last copy of an item is complete, with ``copy_taken_ecc`` set when either copy found an uncorrectable error.
+An abort is reported as it is taken, and group items are not reported.
+
+Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode)`` holds wait in an 8-entry reply queue and go out only between packets.
+A busy decision sends a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank`` and epoch ``dec_epoch``.
+Each reply sent pulses ``credit_egress`` for the ingress, so the queue never overflows.
+
+The events pulse in the cycle after the last beat of a packet leaves, one per packet, as listed in the following table.
+
+=============================================  ======================  ==================================
+Packet                                         Event                   Does not pulse
+=============================================  ======================  ==================================
+Result to a member or a child                  ``ev_result_sent``
+Replay to a child                              ``ev_replay_sent``      ``ev_result_sent``
+Partial to the parent                          ``ev_partial_sent``     ``ev_result_sent``
+Abort NACK                                     ``ev_abort_sent``
+Busy, draining or all-chunks busy NACK         ``ev_nack_sent``
+Acknowledgement                                ``ev_ack_sent``         ``ev_nack_sent``
+Status packet                                  ``ev_status_sent``      ``ev_nack_sent``
+=============================================  ======================  ==================================
+
+``ev_ecc_flagged`` pulses with ``ev_result_sent`` or ``ev_replay_sent`` for a result with the ecc_error flag or ``tuser``.
+``status_done`` pulses with ``ev_status_sent`` for the last status packet of an item.
 
 10. Tree mode, statistics and work queues
 =========================================
@@ -472,7 +647,7 @@ Field                     Width            Meaning
 ========================  ===============  ================================================
 
 Header-only packets (acknowledgements and NACKs from the parent) also go to the tracker as descriptors, with count 0, and send a lane record with ``rec_count`` 0 and no blocks.
-A lane pops such a record at its decision and issues nothing.
+The lane discards such a record and, by ``dec_opcode``, its decision, and issues nothing.
 A result from the parent sends a record with ``rec_kind`` ``KAY_OPK_RESULT`` and ``rec_fmt`` FP32, and an accepted result issues result-write ops.
 
 The decision bus adds ``dec_opcode`` (4), ``dec_wire_group``, ``dec_epoch`` and ``dec_ecc_flag``, and ``dec_outcome`` takes the codes 12 (replay), 13 (acknowledge again) and 14 (parent NACK) of the interface specification.
@@ -488,6 +663,7 @@ The tracker keeps a phase per slot: accepting, full, waiting, holding and retain
 Completion reports a phase change with ``phase_valid``, ``phase_slot``, ``phase_alloc`` and ``phase_state`` (``KAY_PHASE_WAITING`` or ``KAY_PHASE_RETAINED``), an event the tracker must take, ignored when the allocation number differs.
 Completion sends waiting in the cycle it hands the first partial request of the slot to the replicator, and retained in the cycle it hands a result request of a slot with children.
 The tracker moves a waiting slot to holding itself when it accepts the parent's result.
+It applies a phase event to every descriptor taken from the cycle before the event on (5.1.1).
 
 10.4 Completion
 ---------------
@@ -511,7 +687,7 @@ Each port keeps a queue of slot references, one entry per slot, with the request
 The mask copy (``rep_wr_*``) adds ``rep_wr_parent_port``, ``rep_wr_role``, ``rep_wr_uplink_group``, ``rep_wr_uplink_rank`` and ``rep_wr_epoch``.
 A write to the mask copy (a LOAD) clears the group's all-chunks marks on every port.
 A status request (``status_valid``, ``status_group``, ``status_flags`` of 8 bits) from the statistics, sent when a group's drain ends, marks the group on every port that has a member of it that is not a child.
-``status_pending`` (256 bits) shows the groups that are marked on any port.
+``status_pending`` (256 bits) shows the groups that are marked on any port, and a mark stays set until the egress of its port reports ``status_done`` (one bit per port) for the last packet of the status item.
 Work items add ``work_epoch``, ``work_uplink_group`` and ``work_uplink_rank``, and ``work_members`` and ``work_children`` name, for each kind, the members and the children that receive a packet on that port.
 ``copy_taken_valid`` and ``copy_taken_slot`` add ``copy_taken_ecc`` per port.
 
@@ -531,7 +707,8 @@ Kind                       Code   Work on the port
 10.6 Egress
 -----------
 
-The egress adds the events ``ev_partial_sent``, ``ev_ack_sent``, ``ev_status_sent`` and ``ev_replay_sent`` and the output ``copy_taken_ecc``.
+The egress adds the events ``ev_partial_sent``, ``ev_ack_sent``, ``ev_status_sent`` and ``ev_replay_sent`` and the outputs ``copy_taken_ecc`` and ``status_done``.
+Its decision inputs add ``dec_opcode``, ``dec_wire_group`` (in place of ``dec_group``) and ``dec_epoch``.
 Its reply queue takes the decisions of 10.2 and holds the opcode with each entry.
 
 10.7 Statistics
@@ -539,4 +716,39 @@ Its reply queue takes the decisions of 10.2 and holds the opcode with each entry
 
 ``kay_stats`` adds the per-group counters, the completion records, the first-error capture and the second set of per-port counters.
 Its inputs are the ingress drops (``drop_valid`` with ``drop_ready`` back to each ingress, which holds its next drop while ``drop_ready`` is low), the decision bus, the group events of 10.4, the egress events, the ECC pulses, ``freed_valid`` and ``freed_group``, and the load events.
-It sends the status request of 10.5 for every freed group.
+It sends the status request of 10.5 for every freed group, four cycles after ``freed_valid``.
+A group event of the group's last slots must therefore reach the statistics no later than the tracker's ``freed_valid`` for the group.
+
+11. Egress queue sizing
+=======================
+
+The egress result queue and NACK queue are sized with the finite-buffer discrete-time queue model of the reference thesis on the multicast cross-path switch (section 4.4.2, Output Stage Delay, and section 4.5.1, Cell Loss due to Buffer Overflow).
+The model follows one output queue of b places through time slots of one packet.
+The slot's arrivals take the free places and the rest are blocked, then one packet leaves, and the queue is solved as a finite Markov chain.
+Blocking is the share of the offered load that finds no place.
+``dv/model/kay_queue_model.py`` computes it, and reproduces the thesis's own figures for its switch (2.3 x 10^-2 at 8 places and 3.5 x 10^-3 at 16, load 0.9, 32 sources).
+
+For the result queue a place is one copy of a chunk.
+The 128-beat queue holds eight E4M3 or E5M2 copies of 16 beats, four bf16 copies or two fp32 copies.
+In the throughput scenario each egress port receives one copy for every completed chunk of 32 groups, so the arrivals of a slot of 17 cycles are binomial over 32 sources, and the port's load equals the accepted share of the offered load.
+A port with k members of a group receives one copy per chunk and sends k packets from it, so its slot is k packet times long and the same table applies to it with the same load.
+The blocking figures for 32 sources are listed in the following table (``python3 dv/model/kay_queue_model.py --sizes 2,4,8,16``).
+
+======  ==========  ==========  ==========  ==========
+Places  Load 0.90   Load 0.94   Load 0.97   Load 1.00
+======  ==========  ==========  ==========  ==========
+2       1.7e-01     1.9e-01     2.0e-01     2.1e-01
+4       7.4e-02     8.8e-02     1.0e-01     1.1e-01
+8       2.3e-02     3.4e-02     4.5e-02     5.8e-02
+16      3.5e-03     9.3e-03     1.7e-02     3.0e-02
+======  ==========  ==========  ==========  ==========
+
+A blocked copy is not lost in this engine.
+Its work item waits in the port's work queue, which has an entry for every slot, so blocking only delays the free of the slot by the time the queue needs to make room.
+At eight places and the throughput scenario's load about 4.5% of copies wait, each for at most one packet time per copy ahead of it, which adds well under one slot to the occupancy of 51 estimated in the architecture's budget.
+Sixteen places would halve that share at the cost of 128 more beats of 1,024 bits per port, so the result queue stays at 128 beats.
+The two places for fp32 copies give about 20% blocking, but fp32 copies only carry tree traffic, whose parent link is the limit (section 10).
+
+For the NACK queue a place is one NACK.
+A port refuses at most one packet per packet time of its ingress, and the egress sends a waiting NACK between every two packets, so at most one NACK arrives and at least one leaves in every slot, and the model gives no blocking for any size of one place or more.
+The eight places serve the held port instead, whose refusals wait there until it is released (section 9), and NACK credits keep the queue from overflowing.

@@ -42,6 +42,8 @@ module tb_ingress;
   wire [ARB_PORTS-1:0] resp_valid;
   logic other_valid = 1'b0;
   logic [`KAY_GROUP_W-1:0] other_group = '0;
+  bit other_down = 1'b0;
+  longint cycle = 0;
 
   wire lk_valid;
   logic lk_ready = 1'b1;
@@ -65,6 +67,13 @@ module tb_ingress;
   logic [`KAY_QUOTA_W-1:0] lk_quota;
   logic [`KAY_MEMBERS_W-1:0] lk_member_count;
   logic [`KAY_TIMEOUT_W-1:0] lk_timeout;
+  logic [`KAY_GROUP_W-1:0] lk_local_group;
+  logic [`KAY_EPOCH_W-1:0] lk_epoch;
+  logic [`KAY_RANK_W-1:0] lk_uplink_rank;
+  logic [`KAY_TIMEOUT_W-1:0] lk_ptimeout;
+  logic [`KAY_RETRY_W-1:0] lk_retry_limit;
+  logic [`KAY_DELAY_W-1:0] lk_retry_delay;
+  wire req_down;
 
   wire pb_alloc_avail;
   wire [`KAY_PB_BLOCK_W-1:0] pb_alloc_block;
@@ -95,6 +104,15 @@ module tb_ingress;
   wire [`KAY_SCALE_W-1:0] desc_out_scale;
   wire desc_sat_policy;
   wire desc_credited;
+  wire [`KAY_GROUP_W-1:0] desc_wire_group;
+  wire [`KAY_EPOCH_W-1:0] desc_epoch;
+  wire desc_child;
+  wire desc_ecc_flag;
+  wire [1:0] desc_role;
+  wire [MAX_MEMBERS-1:0] desc_children;
+  wire [`KAY_TIMEOUT_W-1:0] desc_ptimeout;
+  wire [`KAY_RETRY_W-1:0] desc_retry_limit;
+  wire [`KAY_DELAY_W-1:0] desc_retry_delay;
   wire rec_valid;
   wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks;
   wire [`KAY_COUNT_W-1:0] rec_count;
@@ -107,6 +125,7 @@ module tb_ingress;
   logic credit_tracker = 1'b0;
   logic credit_egress = 1'b0;
   wire drop_valid;
+  logic drop_ready = 1'b1;
   wire [`KAY_REASON_W-1:0] drop_reason;
   wire [`KAY_GROUP_W-1:0] drop_group;
   wire [`KAY_CHUNK_W-1:0] drop_chunk;
@@ -148,6 +167,7 @@ module tb_ingress;
       .lookup_req_valid (req_valid[0]),
       .lookup_req_ready (req_ready[0]),
       .lookup_req_group (req_group[0+:`KAY_GROUP_W]),
+      .lookup_req_down  (req_down),
       .lookup_resp_valid(resp_valid[0]),
       .lk_group_valid   (lk_group_valid),
       .lk_draining      (lk_draining),
@@ -165,6 +185,12 @@ module tb_ingress;
       .lk_quota         (lk_quota),
       .lk_member_count  (lk_member_count),
       .lk_timeout       (lk_timeout),
+      .lk_local_group   (lk_local_group),
+      .lk_epoch         (lk_epoch),
+      .lk_uplink_rank   (lk_uplink_rank),
+      .lk_ptimeout      (lk_ptimeout),
+      .lk_retry_limit   (lk_retry_limit),
+      .lk_retry_delay   (lk_retry_delay),
       .pb_alloc_avail   (pb_alloc_avail),
       .pb_alloc_block   (pb_alloc_block),
       .pb_alloc_en      (pb_alloc_en),
@@ -188,6 +214,15 @@ module tb_ingress;
       .desc_out_scale   (desc_out_scale),
       .desc_sat_policy  (desc_sat_policy),
       .desc_credited    (desc_credited),
+      .desc_wire_group  (desc_wire_group),
+      .desc_epoch       (desc_epoch),
+      .desc_child       (desc_child),
+      .desc_ecc_flag    (desc_ecc_flag),
+      .desc_role        (desc_role),
+      .desc_children    (desc_children),
+      .desc_ptimeout    (desc_ptimeout),
+      .desc_retry_limit (desc_retry_limit),
+      .desc_retry_delay (desc_retry_delay),
       .rec_valid        (rec_valid),
       .rec_blocks       (rec_blocks),
       .rec_count        (rec_count),
@@ -200,6 +235,7 @@ module tb_ingress;
       .credit_tracker   (credit_tracker),
       .credit_egress    (credit_egress),
       .drop_valid       (drop_valid),
+      .drop_ready       (drop_ready),
       .drop_reason      (drop_reason),
       .drop_group       (drop_group),
       .drop_chunk       (drop_chunk),
@@ -258,9 +294,33 @@ module tb_ingress;
     bit [`KAY_QUOTA_W-1:0]   quota;
     bit [`KAY_MEMBERS_W-1:0] member_count;
     bit [`KAY_TIMEOUT_W-1:0] timeout;
+    bit [1:0]                role;
+    bit [`KAY_PORT_W-1:0]    parent_port;
+    bit [`KAY_GROUP_W-1:0]   uplink_group;
+    bit [`KAY_RANK_W-1:0]    uplink_rank;
+    bit [`KAY_EPOCH_W-1:0]   epoch;
+    bit [`KAY_TIMEOUT_W-1:0] ptimeout;
+    bit [`KAY_RETRY_W-1:0]   retry_limit;
+    bit [`KAY_DELAY_W-1:0]   retry_delay;
   } context_t;
 
   context_t contexts[`KAY_GROUPS];
+
+  // Reverse map of uplink groups, as the group table keeps it
+  bit uplink_valid[`KAY_GROUPS];
+  bit [`KAY_GROUP_W-1:0] uplink_local[`KAY_GROUPS];
+
+  // Tree groups of the directed cases
+  localparam int LEAF_GROUP = 5;
+  localparam int INTER_GROUP = 6;
+  localparam int ROOT_GROUP = 7;
+  localparam int DRAIN_LEAF_GROUP = 8;
+  localparam int FREE_LEAF_GROUP = 9;
+  localparam int LEAF_UPLINK = 200;
+  localparam int INTER_UPLINK = 201;
+  localparam int DRAIN_UPLINK = 202;
+  localparam int FREE_UPLINK = 203;
+  localparam int UNMAPPED_UPLINK = 204;
 
   function automatic bit [MAX_MEMBERS-1:0] random_members();
     bit [MAX_MEMBERS-1:0] value;
@@ -290,7 +350,17 @@ module tb_ingress;
       entry.quota = $urandom;
       entry.member_count = $countones(entry.members);
       entry.timeout = $urandom;
+      entry.role = `KAY_ROLE_ROOT;
+      entry.parent_port = $urandom;
+      entry.uplink_group = $urandom;
+      entry.uplink_rank = $urandom;
+      entry.epoch = $urandom;
+      entry.ptimeout = $urandom;
+      entry.retry_limit = $urandom;
+      entry.retry_delay = $urandom;
       contexts[group] = entry;
+      uplink_valid[group] = 1'b0;
+      uplink_local[group] = '0;
     end
 
     // Fixed groups for the directed cases
@@ -319,14 +389,91 @@ module tb_ingress;
     contexts[4].port_members[1][5] = 1'b0;
     contexts[4].children[5] = 1'b1;
 
-    for (int group = 0; group < 5; group++) begin
+    // Leaf whose parent is on this port, ranks 0 and 1 here and 2 and 3 on
+    // the other port
+    contexts[LEAF_GROUP].valid = 1'b1;
+    contexts[LEAF_GROUP].draining = 1'b0;
+    contexts[LEAF_GROUP].role = `KAY_ROLE_LEAF;
+    contexts[LEAF_GROUP].in_fmt = `KAY_FMT_E4M3;
+    contexts[LEAF_GROUP].members = '0;
+    contexts[LEAF_GROUP].members[3:0] = 4'b1111;
+    contexts[LEAF_GROUP].port_members[0] = '0;
+    contexts[LEAF_GROUP].port_members[0][1:0] = 2'b11;
+    contexts[LEAF_GROUP].port_members[1] = '0;
+    contexts[LEAF_GROUP].port_members[1][3:2] = 2'b11;
+    contexts[LEAF_GROUP].children = '0;
+    contexts[LEAF_GROUP].parent_port = 0;
+    contexts[LEAF_GROUP].uplink_group = LEAF_UPLINK;
+    contexts[LEAF_GROUP].uplink_rank = 3;
+    contexts[LEAF_GROUP].epoch = 7;
+
+    // Intermediate whose parent is on the other port, children 4 and 5 here
+    contexts[INTER_GROUP] = contexts[LEAF_GROUP];
+    contexts[INTER_GROUP].role = `KAY_ROLE_INTER;
+    contexts[INTER_GROUP].in_fmt = `KAY_FMT_E5M2;
+    contexts[INTER_GROUP].members[5:4] = 2'b11;
+    contexts[INTER_GROUP].port_members[0][5:4] = 2'b11;
+    contexts[INTER_GROUP].children[5:4] = 2'b11;
+    contexts[INTER_GROUP].parent_port = 1;
+    contexts[INTER_GROUP].uplink_group = INTER_UPLINK;
+    contexts[INTER_GROUP].uplink_rank = 1;
+    contexts[INTER_GROUP].epoch = 9;
+
+    // Root with one child engine on this port
+    contexts[ROOT_GROUP] = contexts[LEAF_GROUP];
+    contexts[ROOT_GROUP].role = `KAY_ROLE_ROOT;
+    contexts[ROOT_GROUP].children[1] = 1'b1;
+    contexts[ROOT_GROUP].epoch = 3;
+
+    contexts[DRAIN_LEAF_GROUP] = contexts[LEAF_GROUP];
+    contexts[DRAIN_LEAF_GROUP].draining = 1'b1;
+    contexts[DRAIN_LEAF_GROUP].uplink_group = DRAIN_UPLINK;
+    contexts[DRAIN_LEAF_GROUP].uplink_rank = 0;
+    contexts[DRAIN_LEAF_GROUP].epoch = 1;
+
+    contexts[FREE_LEAF_GROUP] = contexts[LEAF_GROUP];
+    contexts[FREE_LEAF_GROUP].valid = 1'b0;
+    contexts[FREE_LEAF_GROUP].uplink_group = FREE_UPLINK;
+
+    uplink_valid[LEAF_UPLINK] = 1'b1;
+    uplink_local[LEAF_UPLINK] = LEAF_GROUP;
+    uplink_valid[INTER_UPLINK] = 1'b1;
+    uplink_local[INTER_UPLINK] = INTER_GROUP;
+    uplink_valid[DRAIN_UPLINK] = 1'b1;
+    uplink_local[DRAIN_UPLINK] = DRAIN_LEAF_GROUP;
+    uplink_valid[FREE_UPLINK] = 1'b1;
+    uplink_local[FREE_UPLINK] = FREE_LEAF_GROUP;
+    uplink_valid[UNMAPPED_UPLINK] = 1'b0;
+
+    for (int group = 0; group <= FREE_LEAF_GROUP; group++) begin
       contexts[group].member_count = $countones(contexts[group].members);
     end
+  endfunction
+
+  // The local group that a lookup reaches, or -1
+  function automatic int lookup_local(input bit down, input int group);
+    if (!down) begin
+      return contexts[group].valid ? group : -1;
+    end
+    if (!uplink_valid[group] || !contexts[uplink_local[group]].valid) begin
+      return -1;
+    end
+    return uplink_local[group];
+  endfunction
+
+  function automatic bit opcode_down(input bit [3:0] opcode);
+    return (opcode == `KAY_OP_RESULT) || (opcode == `KAY_OP_NACK_BUSY) ||
+        (opcode == `KAY_OP_NACK_ABORT) || (opcode == `KAY_OP_NACK_DRAIN);
+  endfunction
+
+  function automatic bit opcode_header_only(input bit [3:0] opcode);
+    return (opcode >= `KAY_OP_NACK_BUSY) && (opcode <= `KAY_OP_STATUS);
   endfunction
 
   typedef struct {
     bit [`KAY_GROUP_W-1:0] group;
     bit [`KAY_PORT_W-1:0]  port;
+    bit                    down;
     bit                    valid;
   } lookup_t;
 
@@ -345,6 +492,7 @@ module tb_ingress;
       lookup_pipe[0].valid <= lk_valid && lk_ready;
       lookup_pipe[0].group <= lk_group;
       lookup_pipe[0].port  <= lk_port;
+      lookup_pipe[0].down  <= (lk_port == 0) ? req_down : other_down;
       for (int stage = 1; stage < LOOKUP_LAT; stage++) begin
         lookup_pipe[stage] <= lookup_pipe[stage-1];
       end
@@ -359,18 +507,27 @@ module tb_ingress;
   always @(*) begin
     lookup_t  answer;
     context_t entry;
+    int local_group;
     answer = lookup_pipe[LOOKUP_LAT-1];
-    entry = contexts[answer.group];
+    local_group = lookup_local(answer.down, answer.group);
+    entry = contexts[(local_group < 0) ? (answer.down ? uplink_local[answer.group] : answer.group)
+                     : local_group];
     lk_resp_valid = answer.valid;
     lk_resp_port = answer.port;
-    lk_group_valid = entry.valid;
+    lk_group_valid = (local_group >= 0);
+    lk_local_group = (local_group >= 0) ? local_group : ~answer.group;
+    lk_epoch = entry.epoch;
+    lk_uplink_rank = entry.uplink_rank;
+    lk_ptimeout = entry.ptimeout;
+    lk_retry_limit = entry.retry_limit;
+    lk_retry_delay = entry.retry_delay;
     lk_draining = entry.draining;
     lk_generation = entry.generation;
     lk_members = entry.members;
     lk_port_members = entry.port_members[answer.port%ARB_PORTS];
     lk_children = entry.children;
-    lk_role = `KAY_ROLE_ROOT;
-    lk_parent_port = '0;
+    lk_role = entry.role;
+    lk_parent_port = entry.parent_port;
     lk_in_fmt = entry.in_fmt;
     lk_out_fmt = entry.out_fmt;
     lk_in_scale = entry.in_scale;
@@ -401,6 +558,7 @@ module tb_ingress;
       if ((!other_valid || req_ready[1]) && other_enable && ($urandom_range(3) != 0)) begin
         other_valid <= 1'b1;
         other_group <= $urandom;
+        other_down  <= $urandom;
       end
     end
   end
@@ -466,6 +624,8 @@ module tb_ingress;
     bit [15:0] chunk;
     bit [7:0]  rank;
     bit [15:0] count;
+    bit [7:0]  flags;
+    bit [7:0]  epoch;
     int        beats;
     bit        header_keep_bad;
     int        keep_beat;
@@ -505,6 +665,8 @@ module tb_ingress;
     packet.chunk = $urandom;
     packet.rank = rank;
     packet.count = count;
+    packet.flags = 8'h00;
+    packet.epoch = contexts[group].epoch;
     packet.beats = declared_beats(packet.format, count);
     packet.header_keep_bad = 1'b0;
     packet.keep_beat = -1;
@@ -512,6 +674,41 @@ module tb_ingress;
     packet.no_last = 1'b0;
     packet.gap = 0;
     packet.random_gaps = 1'b0;
+    return packet;
+  endfunction
+
+  // A packet from the parent for a local leaf or intermediate group
+  function automatic packet_t parent_packet(input int local_group, input bit [3:0] opcode,
+                                            input int count);
+    packet_t packet;
+    packet = good_packet(local_group, contexts[local_group].uplink_rank, count);
+    packet.opcode = opcode;
+    packet.group = contexts[local_group].uplink_group;
+    if (opcode == `KAY_OP_RESULT) begin
+      packet.format = `KAY_FMT_FP32;
+      packet.beats  = declared_beats(packet.format, count);
+    end else begin
+      packet.format = 4'd0;
+      packet.count  = 0;
+      packet.beats  = 0;
+    end
+    return packet;
+  endfunction
+
+  // A contribution or acknowledgement from a child engine
+  function automatic packet_t child_packet(input int group, input int rank, input bit [3:0] opcode,
+                                           input int count);
+    packet_t packet;
+    packet = good_packet(group, rank, count);
+    packet.opcode = opcode;
+    if (opcode == `KAY_OP_CONTRIB) begin
+      packet.format = `KAY_FMT_FP32;
+      packet.beats  = declared_beats(packet.format, count);
+    end else begin
+      packet.format = 4'd0;
+      packet.count  = 0;
+      packet.beats  = 0;
+    end
     return packet;
   endfunction
 
@@ -537,6 +734,8 @@ module tb_ingress;
     beat.data[`KAY_HDR_CHUNK] = packet.chunk;
     beat.data[`KAY_HDR_RANK] = packet.rank;
     beat.data[`KAY_HDR_COUNT] = packet.count;
+    beat.data[`KAY_HDR_FLAGS] = packet.flags;
+    beat.data[`KAY_HDR_EPOCH] = packet.epoch;
     beat.keep = '1;
     if (packet.header_keep_bad) begin
       beat.keep[$urandom_range(15)] = 1'b0;
@@ -581,6 +780,9 @@ module tb_ingress;
     bit [15:0]              chunk;
     bit [7:0]               rank;
     bit [15:0]              count;
+    bit [7:0]               flags;
+    bit                     child;
+    int                     local_group;
     int                     stored;
     context_t               entry;
     logic [DATA_W-1:0]      payload[$];
@@ -592,19 +794,26 @@ module tb_ingress;
   int accepted_total = 0;
   int beats_accepted = 0;
 
+  // Judgement of interface section 5.2, in its order
   function automatic outcome_t judge(input beat_t packet[$]);
     outcome_t result;
     logic [127:0] header;
     int payload_beats;
     int bytes_total;
     int beats_needed;
+    bit header_only;
+    bit down;
     bit count_ok;
     bit errored;
     bit length_bad;
     bit keep_bad;
+    bit protocol_bad;
+    bit unknown;
     bit rank_bad;
     bit format_bad;
     bit [3:0] wanted_format;
+    bit [7:0] epoch;
+    int local_group;
     context_t entry;
 
     header = packet[0].data[127:0];
@@ -615,7 +824,13 @@ module tb_ingress;
     result.chunk = header[`KAY_HDR_CHUNK];
     result.rank = header[`KAY_HDR_RANK];
     result.count = header[`KAY_HDR_COUNT];
-    entry = contexts[result.group];
+    result.flags = header[`KAY_HDR_FLAGS];
+    epoch = header[`KAY_HDR_EPOCH];
+    header_only = opcode_header_only(result.opcode);
+    down = opcode_down(result.opcode);
+    local_group = lookup_local(down, result.group);
+    result.local_group = (local_group >= 0) ? local_group : result.group;
+    entry = contexts[result.local_group];
     result.entry = entry;
 
     errored = 1'b0;
@@ -623,10 +838,15 @@ module tb_ingress;
       errored |= packet[index].user;
     end
 
+    // Header-only opcodes need no payload; the others keep the count rule
     count_ok = (result.count >= 1) && (result.count <= MAX_COUNT);
     bytes_total = result.count * format_bytes(result.format);
-    beats_needed = count_ok ? declared_beats(result.format, result.count) : 0;
-    length_bad = !count_ok || (payload_beats != beats_needed);
+    beats_needed = (count_ok && !header_only) ? declared_beats(result.format, result.count) : 0;
+    if (header_only) begin
+      length_bad = (payload_beats != 0);
+    end else begin
+      length_bad = !count_ok || (payload_beats != beats_needed);
+    end
 
     keep_bad = (packet[0].keep[15:0] != 16'hFFFF);
     for (int index = 0; index < payload_beats && index < beats_needed; index++) begin
@@ -642,13 +862,28 @@ module tb_ingress;
       end
     end
 
-    rank_bad = (result.rank >= MAX_MEMBERS);
-    if (!rank_bad) begin
-      rank_bad = !entry.members[result.rank] || !entry.port_members[0][result.rank];
+    // A child engine is a rank of the found group's children bitmap
+    result.child = (local_group >= 0) && !down && (result.rank < MAX_MEMBERS) &&
+        entry.children[result.rank];
+    case (result.opcode)
+      `KAY_OP_CONTRIB: protocol_bad = 1'b0;
+      `KAY_OP_ACK: protocol_bad = !result.child;
+      default: protocol_bad = !down;
+    endcase
+
+    unknown = (local_group < 0) || ((down || result.child) && (epoch != entry.epoch));
+
+    if (down) begin
+      rank_bad = (result.rank != entry.uplink_rank) || (entry.parent_port != 0);
+    end else begin
+      rank_bad = (result.rank >= MAX_MEMBERS);
+      if (!rank_bad) begin
+        rank_bad = !entry.members[result.rank] || !entry.port_members[0][result.rank];
+      end
     end
-    wanted_format = (!rank_bad && entry.children[result.rank]) ? {2'b00, `KAY_FMT_FP32}
-                                                                : {2'b00, entry.in_fmt};
-    format_bad = (result.format != wanted_format);
+    wanted_format = (result.child || down) ? {2'b00, `KAY_FMT_FP32} : {2'b00, entry.in_fmt};
+    format_bad = ((result.opcode == `KAY_OP_CONTRIB) || (result.opcode == `KAY_OP_RESULT)) &&
+        (result.format != wanted_format);
 
     if (errored) begin
       result.reason = `KAY_RSN_ERRORED;
@@ -656,9 +891,9 @@ module tb_ingress;
       result.reason = `KAY_RSN_LENGTH;
     end else if (keep_bad) begin
       result.reason = `KAY_RSN_KEEP;
-    end else if (result.opcode != `KAY_OP_CONTRIB) begin
+    end else if (protocol_bad) begin
       result.reason = `KAY_RSN_PROTOCOL;
-    end else if (!entry.valid) begin
+    end else if (unknown) begin
       result.reason = `KAY_RSN_UNKNOWN;
     end else if (rank_bad) begin
       result.reason = `KAY_RSN_RANK;
@@ -691,8 +926,8 @@ module tb_ingress;
     header = current_packet[0].data[127:0];
     index = current_packet.size() - 1;
     count = header[`KAY_HDR_COUNT];
-    beats_needed = (count >= 1 && count <= MAX_COUNT) ?
-        declared_beats(header[`KAY_HDR_FORMAT], count) : 0;
+    beats_needed = (count >= 1 && count <= MAX_COUNT && !opcode_header_only(header[`KAY_HDR_OPCODE]))
+        ? declared_beats(header[`KAY_HDR_FORMAT], count) : 0;
     return !((index % BLOCK_BEATS == 0) && (index < beats_needed) && !pb_alloc_avail);
   endfunction
 
@@ -714,7 +949,7 @@ module tb_ingress;
       if (tvalid && tready && current_packet.size() == 0) begin
         pending++;
       end
-      if (drop_valid || (desc_valid && desc_ready)) begin
+      if ((drop_valid && drop_ready) || (desc_valid && desc_ready)) begin
         pending--;
       end
     end
@@ -757,7 +992,6 @@ module tb_ingress;
   release_t release_queue[$];
   longint tracker_returns[$];
   longint egress_returns[$];
-  longint cycle = 0;
 
   int desc_ready_percent = 70;
   int desc_ready_period = 0;
@@ -768,6 +1002,10 @@ module tb_ingress;
   int credits_out = 0;
   int credits_held = 0;
   int uncredited = 0;
+  int header_only_accepted = 0;
+  int accepted_opcode[16];
+  int drop_ready_percent = 100;
+  int drop_stall_cycles = 0;
 
   always @(posedge clk) begin
     cycle++;
@@ -776,6 +1014,8 @@ module tb_ingress;
   function automatic void check_descriptor();
     outcome_t want;
     stored_t  stored;
+    int       want_count;
+    bit       partial;
     if (expected.size() == 0) begin
       fail("descriptor with no packet expected");
       return;
@@ -790,19 +1030,31 @@ module tb_ingress;
            ));
       return;
     end
-    if (desc_opcode !== want.opcode || desc_group !== want.group || desc_chunk !== want.chunk ||
-        desc_rank !== want.rank[`KAY_RANK_W-1:0] || desc_count !== want.count[`KAY_COUNT_W-1:0]) begin
+    want_count = opcode_header_only(want.opcode) ? 0 : want.count;
+    if (desc_opcode !== want.opcode || desc_group !== want.local_group ||
+        desc_wire_group !== want.group || desc_chunk !== want.chunk ||
+        desc_rank !== want.rank[`KAY_RANK_W-1:0] || desc_count !== want_count[`KAY_COUNT_W-1:0]) begin
       fail($sformatf(
-           "descriptor header fields g%0d c%0d r%0d n%0d, expected g%0d c%0d r%0d n%0d",
+           "descriptor header fields g%0d/%0d c%0d r%0d n%0d, expected g%0d/%0d c%0d r%0d n%0d",
            desc_group,
+           desc_wire_group,
            desc_chunk,
            desc_rank,
            desc_count,
+           want.local_group,
            want.group,
            want.chunk,
            want.rank,
-           want.count
+           want_count
            ));
+    end
+    if (desc_epoch !== want.entry.epoch || desc_child !== want.child ||
+        desc_ecc_flag !== ((want.opcode == `KAY_OP_RESULT) && want.flags[`KAY_FLAG_ECC_ERROR]) ||
+        desc_role !== want.entry.role || desc_children !== want.entry.children ||
+        desc_ptimeout !== want.entry.ptimeout || desc_retry_limit !== want.entry.retry_limit ||
+        desc_retry_delay !== want.entry.retry_delay) begin
+      fail($sformatf("descriptor tree fields differ for group %0d opcode %0d", want.local_group,
+                     want.opcode));
     end
     if (desc_generation !== want.entry.generation || desc_members !== want.entry.members ||
         desc_quota !== want.entry.quota || desc_timeout !== want.entry.timeout ||
@@ -810,10 +1062,14 @@ module tb_ingress;
         desc_sat_policy !== want.entry.sat_policy) begin
       fail($sformatf("descriptor context fields differ for group %0d", want.group));
     end
-    if (rec_count !== want.count[`KAY_COUNT_W-1:0] || rec_fmt !== want.format[1:0] ||
+    // Partials skip the overflow check, which the parent's result makes
+    partial = (want.opcode == `KAY_OP_CONTRIB) && (want.entry.role != `KAY_ROLE_ROOT);
+    if (rec_count !== want_count[`KAY_COUNT_W-1:0] ||
+        (want_count != 0 && rec_fmt !== want.format[1:0]) ||
         rec_in_scale !== want.entry.in_scale || rec_member_count !== want.entry.member_count ||
-        rec_out_fmt !== want.entry.out_fmt || rec_out_scale !== want.entry.out_scale ||
-        rec_kind !== `KAY_OPK_ADD) begin
+        rec_out_fmt !== (partial ? `KAY_FMT_FP32 : want.entry.out_fmt) ||
+        rec_out_scale !== (partial ? '0 : want.entry.out_scale) ||
+        rec_kind !== ((want.opcode == `KAY_OP_RESULT) ? `KAY_OPK_RESULT : `KAY_OPK_ADD)) begin
       fail($sformatf("lane record fields differ for group %0d chunk %0d", want.group, want.chunk));
     end
     stored.block_count = (want.stored + BLOCK_BEATS - 1) / BLOCK_BEATS;
@@ -821,8 +1077,16 @@ module tb_ingress;
       stored.blocks[index] = rec_blocks[index*`KAY_PB_BLOCK_W+:`KAY_PB_BLOCK_W];
     end
     stored.payload = want.payload;
-    read_queue.push_back(stored);
+    if (want_count == 0) begin
+      header_only_accepted++;
+      if (rec_blocks !== '0) begin
+        fail("header-only record with blocks");
+      end
+    end else begin
+      read_queue.push_back(stored);
+    end
     accepted_total++;
+    accepted_opcode[want.opcode]++;
   endfunction
 
   function automatic void check_drop();
@@ -844,13 +1108,13 @@ module tb_ingress;
            want.reason
            ));
     end
-    if (drop_group !== want.group || drop_chunk !== want.chunk || drop_rank !== want.rank) begin
+    if (drop_group !== want.local_group || drop_chunk !== want.chunk || drop_rank !== want.rank) begin
       fail($sformatf(
            "drop fields g%0d c%0d r%0d, expected g%0d c%0d r%0d",
            drop_group,
            drop_chunk,
            drop_rank,
-           want.group,
+           want.local_group,
            want.chunk,
            want.rank
            ));
@@ -867,6 +1131,7 @@ module tb_ingress;
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_ready <= 1'b0;
+      drop_ready <= 1'b1;
       credit_tracker <= 1'b0;
       credit_egress <= 1'b0;
       credits_held = 0;
@@ -891,12 +1156,16 @@ module tb_ingress;
         end
       end
       credits_held = credits_held - credit_tracker - credit_egress;
-      if (drop_valid) begin
+      if (drop_valid && drop_ready) begin
         drops++;
         check_drop();
       end else if (pb_free_mask != '0) begin
         fail("blocks freed without a drop");
       end
+      if (drop_valid && !drop_ready) begin
+        drop_stall_cycles++;
+      end
+      drop_ready <= ($urandom_range(99) < drop_ready_percent);
 
       if (desc_ready_period != 0) begin
         desc_ready <= ((cycle % desc_ready_period) == 0);
@@ -1173,12 +1442,248 @@ module tb_ingress;
 
     send_packet(good_packet(1, 2, 1));
 
+    packet = good_packet(1, 0, LANES);
+    packet.opcode = 4'd9;
+    send_packet(packet);
+
     drain("reasons");
     check_idle("reasons");
     for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
       if (reason_seen[reason] == prior[reason]) begin
         fail($sformatf("reason %0d never seen", reason));
       end
+    end
+  endtask
+
+  // Step 1b: tree packets through every check of the order
+  task automatic step_tree();
+    packet_t packet;
+    int prior[16];
+    int accepted_before;
+    int opcodes_before[16];
+    int header_only_before;
+    prior = reason_seen;
+    accepted_before = accepted_total;
+    opcodes_before = accepted_opcode;
+    header_only_before = header_only_accepted;
+
+    // Accepted: results, NACKs, acknowledgements and partials
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES * 3 + 5);
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, MAX_COUNT / 4);
+    packet.flags[`KAY_FLAG_ECC_ERROR] = 1'b1;
+    send_packet(packet);
+    send_packet(parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0));
+    send_packet(parent_packet(LEAF_GROUP, `KAY_OP_NACK_ABORT, 0));
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_DRAIN, 0);
+    packet.count  = 77;
+    packet.format = 4'd3;
+    send_packet(packet);
+    send_packet(parent_packet(DRAIN_LEAF_GROUP, `KAY_OP_RESULT, LANES));
+    send_packet(child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0));
+    send_packet(child_packet(INTER_GROUP, 4, `KAY_OP_ACK, 0));
+    send_packet(child_packet(INTER_GROUP, 5, `KAY_OP_CONTRIB, LANES * 2));
+    send_packet(child_packet(ROOT_GROUP, 1, `KAY_OP_CONTRIB, MAX_COUNT / 4));
+    send_packet(good_packet(LEAF_GROUP, 1, LANES * 5));
+    send_packet(good_packet(INTER_GROUP, 0, LANES));
+    send_packet(good_packet(ROOT_GROUP, 0, LANES));
+    packet = good_packet(LEAF_GROUP, 0, LANES);
+    packet.epoch = ~packet.epoch;
+    send_packet(packet);
+
+    // 1 errored
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.user_beat = 1;
+    send_packet(packet);
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+    packet.user_beat = 0;
+    send_packet(packet);
+
+    // 2 length
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+    packet.beats = 1;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0);
+    packet.count = LANES;
+    packet.beats = 2;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.count = 0;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES * 2);
+    packet.beats = 1;
+    send_packet(packet);
+    packet = child_packet(INTER_GROUP, 4, `KAY_OP_CONTRIB, LANES);
+    packet.beats = 0;
+    send_packet(packet);
+
+    // 3 keep
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES + 3);
+    packet.keep_beat = 4;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_ABORT, 0);
+    packet.header_keep_bad = 1'b1;
+    send_packet(packet);
+
+    // 4 protocol: status, a reserved code, an acknowledgement from a member
+    packet = child_packet(LEAF_GROUP, 0, `KAY_OP_STATUS, 0);
+    send_packet(packet);
+    packet = good_packet(LEAF_GROUP, 0, LANES);
+    packet.opcode = 4'd13;
+    send_packet(packet);
+    send_packet(child_packet(LEAF_GROUP, 0, `KAY_OP_ACK, 0));
+    send_packet(child_packet(ROOT_GROUP, 0, `KAY_OP_ACK, 0));
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+    packet.group = 3;
+    send_packet(packet);
+
+    // 5 unknown group: no uplink map, a freed group, the wrong epoch
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.group = UNMAPPED_UPLINK;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0);
+    packet.group = LEAF_GROUP;
+    send_packet(packet);
+    send_packet(parent_packet(FREE_LEAF_GROUP, `KAY_OP_NACK_ABORT, 0));
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.epoch = packet.epoch + 1;
+    send_packet(packet);
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+    packet.epoch = packet.epoch ^ 8'h80;
+    send_packet(packet);
+    packet = child_packet(INTER_GROUP, 5, `KAY_OP_CONTRIB, LANES);
+    packet.epoch = 0;
+    send_packet(packet);
+
+    // 6 rank: not the uplink rank, not the parent port
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.rank = packet.rank + 1;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_DRAIN, 0);
+    packet.rank = 8'd255;
+    send_packet(packet);
+    send_packet(parent_packet(INTER_GROUP, `KAY_OP_NACK_BUSY, 0));
+    send_packet(parent_packet(INTER_GROUP, `KAY_OP_RESULT, LANES));
+    send_packet(good_packet(LEAF_GROUP, 2, LANES));
+
+    // 7 format
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.format = `KAY_FMT_E4M3;
+    packet.beats  = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.format = `KAY_FMT_BF16;
+    packet.beats  = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+    packet = child_packet(INTER_GROUP, 4, `KAY_OP_CONTRIB, LANES);
+    packet.format = `KAY_FMT_E5M2;
+    packet.beats  = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+    packet = good_packet(ROOT_GROUP, 0, LANES);
+    packet.format = `KAY_FMT_FP32;
+    packet.beats  = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+
+    drain("tree");
+    check_idle("tree");
+    for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
+      if (reason_seen[reason] == prior[reason]) begin
+        fail($sformatf("tree packets gave no drop for reason %0d", reason));
+      end
+    end
+    if (accepted_total - accepted_before != 14) begin
+      fail($sformatf("%0d tree packets accepted, expected 14", accepted_total - accepted_before));
+    end
+    if (header_only_accepted - header_only_before != 5) begin
+      fail($sformatf(
+           "%0d header-only packets accepted, expected 5",
+           header_only_accepted - header_only_before
+           ));
+    end
+    if (accepted_opcode[`KAY_OP_RESULT] - opcodes_before[`KAY_OP_RESULT] != 3 ||
+        accepted_opcode[`KAY_OP_ACK] - opcodes_before[`KAY_OP_ACK] != 2) begin
+      fail("tree results or acknowledgements missing");
+    end
+  endtask
+
+  // Step 1c: the statistics hold off the drops. Every drop waits, the port
+  // stops once its pending entries are full, and no drop is lost.
+  task automatic step_drop_stall();
+    packet_t packet;
+    int drops_before;
+    int stalls_before;
+    int accepted_before;
+    drops_before = drops;
+    stalls_before = drop_stall_cycles;
+    accepted_before = accepted_total;
+    drop_ready_percent = 0;
+    for (int index = 0; index < 2 * PENDING + 2; index++) begin
+      packet = good_packet(3, 0, LANES);
+      send_packet(packet);
+    end
+    send_packet(good_packet(1, 0, LANES));
+    wait_cycles(200);
+    if (drops != drops_before) begin
+      fail("a drop was taken while drop_ready was low");
+    end
+    if (!drop_valid) begin
+      fail("no drop waiting while drop_ready is low");
+    end
+    if (send_queue.size() == 0 && !presenting) begin
+      fail("the port kept taking packets while its drops waited");
+    end
+    if (pending != PENDING) begin
+      fail($sformatf("%0d packets pending behind held drops, expected %0d", pending, PENDING));
+    end
+
+    // A drop taken in the first cycle that drop_ready rises
+    drop_ready_percent = 100;
+    drain("drop stall");
+    check_idle("drop stall");
+    if (drops - drops_before != 2 * PENDING + 2) begin
+      fail($sformatf("%0d drops after the stall, expected %0d", drops - drops_before, 2 * PENDING + 2));
+    end
+    if (accepted_total != accepted_before + 1) begin
+      fail("packet behind the held drops was not accepted");
+    end
+    if (drop_stall_cycles == stalls_before) begin
+      fail("no cycle with a held drop");
+    end
+
+    // Drops taken in a random fraction of cycles, with good packets between
+    drop_ready_percent = 30;
+    for (int index = 0; index < 60; index++) begin
+      if ($urandom_range(1) != 0) begin
+        packet = good_packet(3, 0, LANES);
+      end else begin
+        packet = good_packet(1, index % 3, LANES);
+      end
+      send_packet(packet);
+    end
+    drain("drop backpressure");
+    check_idle("drop backpressure");
+    drop_ready_percent = 100;
+  endtask
+
+  // Step 1d: reset while drops are held, then a packet in the first cycle
+  task automatic step_reset_held_drop();
+    int accepted_before;
+    drop_ready_percent = 0;
+    for (int index = 0; index < PENDING + 2; index++) begin
+      send_packet(parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0));
+      send_packet(good_packet(3, 0, LANES));
+    end
+    wait_cycles(60);
+    if (!drop_valid) begin
+      fail("no drop held before the reset");
+    end
+    drop_ready_percent = 100;
+    accepted_before = accepted_total;
+    reset_then_packet(2);
+    drain("reset with held drops");
+    check_idle("reset with held drops");
+    if (accepted_total != accepted_before + 1) begin
+      fail("packet after the reset with held drops was not accepted");
     end
   endtask
 
@@ -1381,6 +1886,23 @@ module tb_ingress;
       group = $urandom_range(7);
       rank = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(MAX_MEMBERS - 1);
       packet = good_packet(group, rank, $urandom_range(MAX_COUNT - 1) + 1);
+      case ($urandom_range(7))
+        0: begin
+          int tree_groups[4] = '{LEAF_GROUP, INTER_GROUP, DRAIN_LEAF_GROUP, FREE_LEAF_GROUP};
+          packet = parent_packet(tree_groups[$urandom_range(3)], $urandom_range(1, 4),
+                                 $urandom_range(MAX_COUNT / 4 - 1) + 1);
+        end
+        1: begin
+          int tree_groups[2] = '{ROOT_GROUP, INTER_GROUP};
+          packet = child_packet(tree_groups[$urandom_range(1)], $urandom_range(6),
+                                ($urandom_range(1) != 0) ? `KAY_OP_ACK : `KAY_OP_CONTRIB,
+                                $urandom_range(MAX_COUNT / 4 - 1) + 1);
+        end
+        default: ;
+      endcase
+      if ($urandom_range(15) == 0) begin
+        packet.epoch = $urandom;
+      end
       packet.random_gaps = 1'b1;
       case ($urandom_range(
           19
@@ -1406,6 +1928,10 @@ module tb_ingress;
         10: packet.no_last = ($urandom_range(3) == 0);
         default: ;
       endcase
+      // The last packet must end, or the drain waits on a packet still open
+      if (index == packets - 1) begin
+        packet.no_last = 1'b0;
+      end
       send_packet(packet);
     end
     drain("random", 200000);
@@ -1446,6 +1972,9 @@ module tb_ingress;
     drain("first packet");
 
     step_reasons();
+    step_tree();
+    step_drop_stall();
+    step_reset_held_drop();
     step_lost_last();
     step_full_rate();
     step_short();
@@ -1453,7 +1982,9 @@ module tb_ingress;
     step_blocks();
     lookup_ready_percent = 80;
     other_enable = 1'b1;
+    drop_ready_percent = 60;
     step_random(1500);
+    drop_ready_percent = 100;
     step_reset();
     other_enable = 1'b0;
     lookup_ready_percent = 100;
