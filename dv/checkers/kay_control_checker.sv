@@ -264,17 +264,18 @@ module kay_control_checker #(
 
       // The ingress holds a drop until it is taken
       a_drop_hold :
-      assert property (drop_valid[port] && !drop_ready[port] |=> drop_valid[port] &&
+      assert property (disable iff (!rst_n) rst_n && drop_valid[port] && !drop_ready[port] |=>
+                       drop_valid[port] &&
                        $stable(drop_group[port*8+:8]) && $stable(drop_reason[port*4+:4]))
       else $error("%m: drop of port %0d dropped or changed before drop_ready", port);
 
       // Only a full queue refuses
       a_drop_ready_full :
-      assert property (!drop_ready[port] |-> held == 4'd4)
+      assert property (disable iff (!rst_n) rst_n && !drop_ready[port] |-> held == 4'd4)
       else $error("%m: drop_ready low on port %0d with %0d queued", port, held);
 
       a_drop_queue_bound :
-      assert property (held <= 4'd4)
+      assert property (disable iff (!rst_n) held <= 4'd4)
       else $error("%m: drop queue of port %0d holds %0d", port, held);
     end
   endgenerate
