@@ -123,32 +123,46 @@ The results of ``make synth`` are listed in the following table.
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
 ======================  ==========  ==========  ===========  ======  ===============  ==========
-``kay_acc_bank``        8           222,895     45,805       312     103,402          -4
-``kay_bank_sched``      1           385,869     73,268       0       56,645           +7
-``kay_ingress``         8           7,569       2,049        0       1,085            +460
-``kay_egress``          8           117,575     18,903       92      23,507           +2
-``kay_inr`` (the rest)  1           420,776     75,449       824     140,767          +1
-Whole                               3,590,957   682,773      4,056   1,221,359        -4
+``kay_acc_bank``        8           222,894     46,317       312     103,552          0
+``kay_bank_sched``      1           386,143     73,268       0       56,663           +4
+``kay_ingress``         8           9,423       2,601        0       1,369            +390
+``kay_egress``          8           119,210     18,909       92      23,560           +1
+``kay_inr`` (the rest)  1           418,819     75,449       824     140,804          +9
+Whole                               3,617,178   691,333      4,056   1,225,312        0
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
-The slack is that of the layout estimate.
-The five runs took 294 s together, on 4 threads of an 8-core machine that other jobs shared.
-The paths with the least slack are listed in the following table, for the designers of the units.
+The slack is that of the layout estimate, and every run meets the clock.
+The bank's worst path has 0.03 ps to spare.
+The five runs took 1,007 s together, on 2 threads of an 8-core machine that other jobs shared.
+The largest run, ``kay_inr``, peaked at 3.7 GB of resident memory, as ``/usr/bin/time -v`` measured the whole ``make synth``.
+
+The stage 1 to stage 2 path of ``kay_fp32_add`` missed by 4 ps in an earlier run.
+The adder now registers its sum after the first two levels of the leading-zero count, and its third stage finishes the count while it shifts the sum by the two high count bits.
+Its latency stays three cycles, so the bank pipeline, the forwarding network and the lanes' blocking distance are unchanged.
+The stage 1 to 2 path now has 46 ps of slack in a run of the adder alone, where it had 19 ps before.
+The whole reduced build, synthesized with the new adder but before the top level was wired to the tree ports of the ingress, meets the clock in the layout estimate with 1 ps to spare, on an egress downcast path, and no adder path is among its worst.
+The layout figures of section 5 are from the last layout run, which had the old adder.
+
+The paths with the least slack of each run are listed in the following table, for the designers of the units.
 
 ======================  ==================================================================  ==========
 Run                     Path                                                                Slack (ps)
 ======================  ==================================================================  ==========
-``kay_acc_bank``        ``kay_fp32_add`` stage 1 to stage 2, ``s1_subtract_reg`` to         -4
-                        ``s2_lzc_reg``, through the mantissa adder
-``kay_inr``             ``lookup_req_valid`` of one ingress to ``lookup_req_ready`` of      +1
+``kay_acc_bank``        ``s3_use_zero_reg`` through the operand select into                 0
+                        ``kay_fp32_add`` stage 1 (``s1_small_reg``)
+``kay_inr``             ``lookup_req_valid`` of one ingress to ``lookup_req_ready`` of      +9
                         another, through the lookup arbiter
-``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +2
-``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_beat``                      +7
+``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_beat``                      +4
+``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +1
+``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +390
 ======================  ==================================================================  ==========
 
-The path in ``kay_inr`` passes the ports of two black boxes, whose times are guesses of the synthesis tool, and the path in ``kay_bank_sched`` ends at a port of the unit, which the constraints give a quarter of the period.
-The same adder path misses by 6 ps in the estimate of the whole reduced build, which keeps 93 ps of setup slack at WC after layout.
-In the ideal-clock timing the worst path of ``kay_inr`` ends at ``u_tracker.u_decide.last_group_base_reg``, at -298 ps before buffering.
+Paths between units are timed in two ways, and neither is complete.
+A unit run gives each of its ports the quarter period of the constraints, and the ``kay_inr`` run times the paths of the top level up to the ports of the units, whose times inside a black box are guesses of the synthesis tool.
+A path from a register in one unit through the logic of another is therefore not timed in the default build.
+Such paths are timed in full only in the reduced build, which is synthesized and laid out whole.
+The path in ``kay_inr`` passes the ports of two black boxes, and the path in ``kay_bank_sched`` ends at a port of the unit.
+In the ideal-clock timing the worst path of ``kay_inr`` ends at ``u_tracker.u_decide.last_group_base_reg``, at -374 ps before buffering.
 
 5. Layout
 =========
