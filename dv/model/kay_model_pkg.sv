@@ -140,12 +140,18 @@ package kay_model_pkg;
     bit saturated;
     bit ecc_error;
 
+    // Flags as a status packet carries them (interface 4.4)
     function bit [7:0] flags();
       bit [7:0] value = '0;
       value[`KAY_FLAG_SATURATED] = saturated;
       value[`KAY_FLAG_ECC_ERROR] = ecc_error;
       value[`KAY_FLAG_ABORTED]   = aborted > 0;
       return value;
+    endfunction
+
+    // GROUP_REC: [0] saturated, [1] ecc_error, [2] aborted, [3] tree_error
+    function bit [31:0] register();
+      return {28'd0, 1'b0, aborted > 0, ecc_error, saturated};
     endfunction
   endclass
 
@@ -476,10 +482,18 @@ package kay_model_pkg;
       // errored
       foreach (users[index]) if (users[index]) reason = `KAY_RSN_ERRORED;
 
-      // length; header-only opcodes carry no payload and skip the count
+      // length; header-only opcodes carry no payload and skip the count.
+      // Results and NACKs come from a parent, and no flat group has an
+      // uplink, so they are dropped as unknown group under their header's
+      // group; a member may send only contributions.
       if (reason == -2 && opcode >= `KAY_OP_NACK_BUSY && opcode <= `KAY_OP_STATUS) begin
         if (payload != 0) reason = `KAY_RSN_LENGTH;
         else if (keeps[0][15:0] != 16'hFFFF) reason = `KAY_RSN_KEEP;
+        else if (opcode <= `KAY_OP_NACK_DRAIN) reason = `KAY_RSN_UNKNOWN;
+        else reason = `KAY_RSN_PROTOCOL;
+      end
+      if (reason == -2 && opcode > `KAY_OP_STATUS) begin
+        if (keeps[0][15:0] != 16'hFFFF) reason = `KAY_RSN_KEEP;
         else reason = `KAY_RSN_PROTOCOL;
       end
       if (reason == -2) begin
@@ -501,7 +515,8 @@ package kay_model_pkg;
         if ((keeps[payload] & full_keep) != tail_keep) reason = `KAY_RSN_KEEP;
       end
 
-      // protocol
+      // protocol, and results that find no uplink group
+      if (reason == -2 && opcode == `KAY_OP_RESULT) reason = `KAY_RSN_UNKNOWN;
       if (reason == -2 && opcode != 0) reason = `KAY_RSN_PROTOCOL;
 
       touched[group] = 1;
@@ -847,9 +862,9 @@ package kay_model_pkg;
 
     function void check_record(int group, bit [31:0] flags, bit [31:0] done, bit [31:0] aborted);
       kay_model_record record = groups[group].record;
-      if (flags != record.flags() || done != record.done || aborted != record.aborted)
+      if (flags != record.register() || done != record.done || aborted != record.aborted)
         fail($sformatf("group %0d completion record: GROUP_REC %0h DONE %0d ABRT %0d, expected %0h %0d %0d", group,
-                       flags, done, aborted, record.flags(), record.done, record.aborted));
+                       flags, done, aborted, record.register(), record.done, record.aborted));
     endfunction
 
     // Every member of a group seen free got its status packet
