@@ -65,6 +65,7 @@ class tree_env;
   int                        partials_seen[MAX_ENGINES];
   int                        results_down [MAX_ENGINES];
   int                        limit                                   = 300000;
+  bit                        trace;
 
   function new(int engines, int ports, int lanes, int slots, int max_members, string folder);
     this.engines = engines;
@@ -73,6 +74,7 @@ class tree_env;
     this.slots = slots;
     this.max_members = max_members;
     this.folder = folder;
+    trace = $test$plusargs("TRACE");
     clk_if = control_ports[0];
     for (int engine = 0; engine < engines; engine++) begin
       parent_engine[engine] = -1;
@@ -207,6 +209,12 @@ class tree_env;
     void'(add_member(0, 1, 1));
   endfunction
 
+  // A root without children, which is a flat group
+  function void build_flat(int epoch);
+    void'(new_group(0, 1, `KAY_ROLE_ROOT, epoch));
+    for (int rank = 0; rank < 4; rank++) void'(add_member(0, rank, rank % ports));
+  endfunction
+
   // One leaf (engine 0) under the parent model
   function void build_single(int epoch);
     tree_group group = new_group(0, 6, `KAY_ROLE_LEAF, epoch);
@@ -273,6 +281,7 @@ class tree_env;
     int extra;
     int rank = packet.rank();
     tree_group group = groups[engine];
+    if (trace) $display("[%0d] engine %0d port %0d sends %s", cycle, engine, port, packet.describe());
 
     // up the tree
     if (group != null && group.role != `KAY_ROLE_ROOT && port == group.parent_port) begin

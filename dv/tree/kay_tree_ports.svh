@@ -127,11 +127,13 @@ class tree_driver;
   int                 sent;
   int                 cut;
   longint             first_taken;     // header beat of the latest packet
+  bit                 trace;
 
   function new(int engine, int port, virtual kay_axis_if vif);
     this.engine = engine;
     this.port = port;
     this.vif = vif;
+    trace = $test$plusargs("TRACE");
   endfunction
 
   function void push(tree_packet packet);
@@ -171,7 +173,10 @@ class tree_driver;
           beat++;
         end
       end
-      if (beat == packet.beats.size()) sent++;
+      if (beat == packet.beats.size()) begin
+        sent++;
+        if (trace) $display("[%0d] engine %0d port %0d takes %s", cycle, engine, port, packet.describe());
+      end
       vif.tvalid <= 1'b0;
       vif.tlast  <= 1'b0;
     end

@@ -108,6 +108,17 @@ task automatic tree_test_pair(tree_env env, bit chain);
   tree_drain_all(env, 8000);
 endtask
 
+task automatic tree_test_flat(tree_env env);
+  env.build_flat(0);
+  tree_set_ready(env, TREE_READY_RANDOM);
+  env.start();
+  tree_run_job(env, 40000);
+  tree_wait(env, 1000);
+  for (int port = 0; port < env.ports; port++)
+  env.expect_counter(0, port, `KAY_CNT_RESULT_SENT, 2 * env.chunks, 2 * env.chunks, "result_sent");
+  tree_drain_all(env, 8000);
+endtask
+
 task automatic tree_test_saturation(tree_env env);
   env.build_pair(1);
   env.start();
@@ -410,6 +421,7 @@ endtask
 
 task automatic kay_tree_run(string name, tree_env env);
   case (name)
+    "flat": tree_test_flat(env);
     "pair": tree_test_pair(env, 0);
     "chain": tree_test_pair(env, 1);
     "saturation": tree_test_saturation(env);

@@ -33,6 +33,9 @@ TOPOLOGIES = {
         1: {"members": [1], "children": [(0, 2)]},
         2: {"members": [0, 1], "children": []},
     },
+    "flat": {
+        0: {"members": [0, 1, 2, 3], "children": []},
+    },
     "single": {
         "parent": {"members": [], "children": [(0, 0)], "sibling": True},
         0: {"members": [0, 1], "children": []},
