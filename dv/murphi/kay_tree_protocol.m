@@ -20,6 +20,7 @@ const
   ORPHAN_TAKE   : true;  -- a child takes a result for an unfinished chunk it holds no waiting slot for
   RETAIN        : true;  -- the root keeps its result until every child acknowledges
   BASE_EXTRA    : true;  -- the base chunk may take a slot beyond the quota
+  EARLY_TIMERS  : true;  -- timers may fire while packets of the chunk are in flight
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -116,6 +117,15 @@ begin
     end;
   end;
   return n;
+end;
+
+-- Nothing of chunk c is in flight or waiting between the root and child l
+function quiet(l : child_t; c : chunk_t) : boolean;
+begin
+  return (forall k : up_t do forall e : epoch_t do up[l][k][c][e] = 0 end end) &
+         (forall k : down_t do forall e : epoch_t do down[l][k][c][e] = 0 end end) &
+         (forall k : down_t do !root.reply[l][c][k] end) &
+         !leaf[l].chunk[c].partial & !leaf[l].chunk[c].ack;
 end;
 
 function leaf_holds(l : child_t; c : chunk_t) : boolean;
@@ -350,7 +360,7 @@ ruleset l : child_t; c : chunk_t do
   end;
 
   rule "parent timeout"
-    leaf[l].chunk[c].state = L_WAIT & !leaf[l].chunk[c].partial
+    leaf[l].chunk[c].state = L_WAIT & !leaf[l].chunk[c].partial & (EARLY_TIMERS | quiet(l, c))
   ==>
   begin
     leaf_resend(l, c, L_WAIT);
@@ -471,11 +481,15 @@ ruleset ch : child_t; k : up_t; c : chunk_t; e : epoch_t do
 end;
 
 ruleset c : chunk_t do
+  -- A draining root's timeout is not limited, because only it frees a slot
+  -- whose missing child was torn down
   rule "root timeout aborts the chunk"
-    root.chunk[c].state = R_ACCEPT & aborts > 0
+    root.chunk[c].state = R_ACCEPT & (aborts > 0 | root.status = G_DRAINING)
   ==>
   begin
-    aborts := aborts - 1;
+    if aborts > 0 then
+      aborts := aborts - 1;
+    end;
     for ch : child_t do
       root.reply[ch][c][D_ABORT] := true;
     end;
@@ -483,7 +497,8 @@ ruleset c : chunk_t do
   end;
 
   rule "acknowledgement timer expires"
-    root.chunk[c].state = R_RETAINED
+    root.chunk[c].state = R_RETAINED &
+    (EARLY_TIMERS | forall l : child_t do quiet(l, c) end)
   ==>
   begin
     root_replay(c);

@@ -1,6 +1,6 @@
 # ============================================================================
 # model.mk
-# Murphi model checking of the chunk protocol and bank pipeline
+# Murphi model checking of the chunk, bank and tree protocols
 # ============================================================================
 
 MODEL_BUILD ?= build/murphi
@@ -9,9 +9,9 @@ MODEL_RUN   := MODEL_BUILD=$(MODEL_BUILD) MODEL_LIMIT=$(MODEL_LIMIT) sh dv/murph
 
 PIPELINE_MISS := final row misses a contribution
 
-.PHONY: model model-protocol model-pipeline
+.PHONY: model model-protocol model-pipeline model-tree
 
-model: model-pipeline model-protocol
+model: model-pipeline model-protocol model-tree
 
 # ----------------------------------------------------------------------------
 # Chunk protocol
@@ -38,3 +38,21 @@ model-pipeline:
 	$(MODEL_RUN) pipeline_block_1       kay_acc_pipeline "$(PIPELINE_MISS)" BLOCK_WINDOW=1
 	$(MODEL_RUN) pipeline_block_0       kay_acc_pipeline "$(PIPELINE_MISS)" BLOCK_WINDOW=0
 	$(MODEL_RUN) pipeline_late_history2 kay_acc_pipeline "$(PIPELINE_MISS)" SELECT_LATE=true
+
+# ----------------------------------------------------------------------------
+# Tree protocol
+# ----------------------------------------------------------------------------
+
+TREE_QUIET := CAPACITY=1 LOSSES=0 ROOT_ABORTS=0 EARLY_TIMERS=false
+
+# The interface rule for a parent result that meets no waiting slot, and
+# the weakened epoch check and result retention, must each produce their
+# counterexample.
+model-tree:
+	$(MODEL_RUN) tree_base      kay_tree_protocol pass
+	$(MODEL_RUN) tree_chunks    kay_tree_protocol pass CHUNKS=2 CAPACITY=1 LOSSES=1 ROOT_ABORTS=0 EARLY_TIMERS=false
+	$(MODEL_RUN) tree_quota2    kay_tree_protocol pass CHUNKS=2 QUOTA=2 SLOTS=3 $(TREE_QUIET)
+	$(MODEL_RUN) tree_teardown  kay_tree_protocol pass TEARDOWN=true $(TREE_QUIET)
+	$(MODEL_RUN) tree_orphan    kay_tree_protocol "violated" ORPHAN_TAKE=false
+	$(MODEL_RUN) tree_stale     kay_tree_protocol "another epoch" TEARDOWN=true $(TREE_QUIET) EPOCH_CHECK=false
+	$(MODEL_RUN) tree_no_retain kay_tree_protocol "violated" RETAIN=false
