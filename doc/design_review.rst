@@ -25,19 +25,23 @@ DR-1   A slot aborted after some members drained is           Data            Al
 DR-2   An op issued 3 to 6 cycles after another to the same   Data            Forwarding from every older op whose write the read did     ``acc_bank_*`` (spacing sweep 3 to 12),
        row picks its operand after that op left the pipeline  corruption      not see; spacings 1 and 2 are blocked by the lanes          ``kay_acc_pipeline`` model
 DR-3   A double-bit error on a non-final op is written back   Data            Per-slot poison bit turns completion into an abort; SECDED  ``acc_bank_*`` (injected errors, never-written
-       with fresh check bits; unwritten rows raise errors     corruption      is checked only where the word is the operand; result       rows), ``egress_*``
-                                                                              copies with a double error are flagged
+       with fresh check bits; unwritten rows raise errors     corruption      is checked only where the word is the operand; result       rows), ``egress_*``, ``top_ecc_single``,
+                                                                              copies with a double error are flagged                      ``top_ecc_acc_double``, ``top_ecc_result_double``
 DR-4   A held egress port drops NACKs, so members never       Hang            NACKs are never dropped: a refusal with a NACK credit       ``top_held_port``, ``egress_*``
        resend                                                                 waits in the port's queue, one without a credit marks its
                                                                               group for an all-chunks busy NACK
 DR-5   Teardown changed the generation, so in-flight members  Specification   Generation changes only at load; a draining group accepts   ``top_teardown``, ``tracker_*``
        were dropped as unknown group                          violation       hits and answers misses with a draining NACK
-DR-6   A tree child times out while waiting for its parent    Hang            Not built (tree mode); the rule is kept for tree mode       Not built
-       and can never finish the chunk
+DR-6   A tree child times out while waiting for its parent    Hang            The waiting slot ends only by the parent's result or        ``tree_parent_timeout``, ``tree_parent_busy``,
+       and can never finish the chunk                                         abort, or a local abort at the retry limit; the parent      ``tree_result_resending``, ``completion_tree*``
+                                                                              timeout runs from the partial's send; results for done or
+                                                                              untracked chunks are acknowledged again; a parent busy
+                                                                              NACK resends the partial after the retry delay
 DR-7   After a timeout abort, resends hit the aborted slot    Hang            The abort removes the slot from the CAM in the same         ``top_timeout_abort``, ``tracker_*``
        and are dropped as duplicates                                          tracker event; a hit on a full slot is late
-DR-8   One downcast before the result buffer rounds a         Data            The result buffer holds fp32 and each egress port converts  ``top_formats``, ``top_saturate``
-       partial to fp8 and scales twice                        corruption      for its destinations; tree copies are not built
+DR-8   One downcast before the result buffer rounds a         Data            The result buffer holds fp32 and each egress port converts  ``top_formats``, ``top_saturate``,
+       partial to fp8 and scales twice                        corruption      for its destinations; partials and results between engines  ``tree_chain``, ``tree_pair``
+                                                                              are fp32 without scale
 DR-9   Retirements and frees through the tracker need more    Hang, missed    Lane counts live outside the tracker; descriptors and       ``top_short_packets``, ``tracker_*`` (short-
        than one event per cycle and starve                    throughput      internal requests alternate                                 packet stress)
 DR-10  All members of a chunk in one cycle give about 70      Missed target   Lanes issue any unblocked row; only spacings below the      ``top_latency`` (``make test-long``)
@@ -60,16 +64,16 @@ Id     Failing case                                           Severity        Fi
 =====  =====================================================  ==============  ==========================================================  ==============================================
 SR-1   A lost ``tlast`` merges packets past the 128-beat      Hang            Beats past the declared length are discarded until          ``ingress_*`` (two 64-beat packets),
        buffer and the port waits for ever                                     ``tlast`` and the packet is a length drop                   ``top_lost_tlast``
-SR-2   A parent abort crossing a child's partial leaves that  Hang            Not built (tree mode); the parent abort must keep the       Not built
-       child without a result                                                 child's slot waiting and resend its partial
-SR-3   One errored result from the parent blocks a child's    Hang            Not built (tree mode); the parent must keep the result      Not built
-       group for ever                                                         until every child acknowledges a good copy
-SR-4   The parent timeout runs from allocation and gives up   Hang            Not built (tree mode); the parent timeout must run from     Not built
-       before the parent can answer                                           the sending of the partial
+SR-2   A parent abort crossing a child's partial leaves that  Hang            Fixed: a parent abort keeps the child's slot waiting,       ``tree_parent_abort_cross``,
+       child without a result                                                 restarts its parent timeout and resends the partial         ``completion_tree*``
+SR-3   One errored result from the parent blocks a child's    Hang            Fixed: the parent keeps the result until every child has    ``tree_errored_result``, ``tree_parent_errored``
+       group for ever                                                         acknowledged it and replays it to a child that resends
+SR-4   The parent timeout runs from allocation and gives up   Hang            Fixed: the parent timeout runs from the partial's send      ``tree_parent_timeout``
+       before the parent can answer                                           and restarts at each resend
 SR-5   A held egress port stops a hit that needs no NACK,     Specification   Fixed: no packet waits for a NACK credit, and a refusal     ``top_held_port``, ``ingress_*``, ``egress_*``
        and the chunk times out for the other ports            violation       without one is answered by an all-chunks busy NACK
-SR-6   A leaf reports saturation of its partial instead of    Wrong flag      Not built (tree mode); partials must skip the check and     Not built
-       its final result                                                       result-write ops must make it
+SR-6   A leaf reports saturation of its partial instead of    Wrong flag      Fixed: partials skip the check and result-write ops make    ``tree_leaf_saturation``
+       its final result                                                       it
 =====  =====================================================  ==============  ==========================================================  ==============================================
 
 4. Model-checking counterexamples
@@ -90,4 +94,57 @@ MC-3   Operand select inside the first adder stage with a     Data            Fo
        word
 MC-4   An aborted slot left in the CAM drops the resends as   Hang until a    The abort removes the slot from the CAM in the same         ``top_timeout_abort``, ``tracker_*``,
        late                                                   second timeout  tracker event (DR-7)                                        ``kay_chunk_protocol`` (abort hit)
+=====  =====================================================  ==============  ==========================================================  ==============================================
+
+5. Tree-mode exchange
+=====================
+
+The tree-mode rules were reviewed again before they were built, by a reviewer who had only the requirements and the plan.
+The findings are listed in the following table.
+
+=====  =====================================================  ==============  ==========================================================  ==============================================
+Id     Failing case                                           Severity        Fix                                                         Test or run
+=====  =====================================================  ==============  ==========================================================  ==============================================
+TR-1   The child's acknowledgement is lost; the parent        Hang            The child acknowledges every result for a chunk it has      ``tree_dropped_ack``, ``tree_reset_leaf``,
+       resends, the child has freed its slot and drops the                    completed or no longer tracks; a partial into a retained    ``kay_tree_protocol`` (lost acknowledgement)
+       result; the parent's slot is never freed                               slot gets a replay; the parent's resends are limited
+TR-2   Teardown of the tree: the leaf keeps resending to a    Hang, data      A draining refusal or the retry limit aborts the child's    ``tree_teardown_leaf``, ``tree_teardown_root``,
+       draining parent; a stale partial enters the next job   corruption      chunk locally; packets between engines carry the tree       ``tree_parent_drain``, ``kay_tree_protocol``
+                                                                              epoch and another epoch's packet is dropped                 (reload with a new epoch)
+TR-3   Quota 2 everywhere: leaves hold their quotas in        Hang            The base chunk of a tree group's window may take a free     ``tree_quota2_errored``, ``tracker_*``
+       waiting slots on different chunks and the root never                   slot beyond the quota
+       gets both partials of any chunk
+TR-4   A double-bit error in a stored partial or retained     Hang            A child aborts locally on an error in its own partial; a    ``tree_ecc_partial``, ``tree_ecc_retained``
+       result sets tuser on every resend and the tree                         retained result is sent with the ecc_error flag and the
+       retries for ever                                                       child accepts it and passes the flag on
+TR-5   The parent's resend timer runs from allocation and a   Wrong counts,   The acknowledgement timer runs from the send and restarts   ``tree_link_held``, ``tree_retry_limit``,
+       held link overflows the work queue with replays        stall across    at each resend; replays of one slot merge into one pending  ``completion_tree*``
+                                                              ports           replay
+=====  =====================================================  ==============  ==========================================================  ==============================================
+
+6. Findings on the landed design
+================================
+
+A review of the first landed design found the cases in the following table.
+
+=====  =====================================================  ==============  ==========================================================  ==============================================
+Id     Failing case                                           Severity        Fix                                                         Test or run
+=====  =====================================================  ==============  ==========================================================  ==============================================
+LR-1   A held egress port fills its four-item work queue,     Spec            Each port queues one slot reference per slot and keeps      ``top_held_port`` (open-group rate printed),
+       and the replicator then holds the results of every     violation       group items as marks, so a request is taken at once         ``egress_*``
+       group, including those with no member on that port
+LR-2   The egress queues were sized without the queue model   Spec            The finite-buffer model applied (microarchitecture,         ``make test-long`` (highest queue fill printed)
+       of the requirements                                    deviation       section 11); the depths stay
+LR-3   The robustness run corrupted 2% of the faulty groups'  Missed target   The member models corrupt 2% of all offered packets; the    ``top_perf_robustness``,
+       packets, 0.5% of all offered packets                   condition       every-member run is reported without a limit                ``top_perf_robustness_every``
+LR-4   Uncorrectable errors were tested only in unit tests    Untested        Top-level tests flip bits in the arrays through the         ``top_ecc_single``, ``top_ecc_acc_double``,
+                                                              path            testbench                                                   ``top_ecc_result_double``
+LR-5   The default build missed 450 MHz by 4 ps in the        Missed target   The adder's stages were rebalanced                          ``make synth``, ``fp32_add``, ``acc_bank_*``
+       fp32 adder, stage 1 to stage 2
+LR-6   Aborts of many slots expiring together land later      Spec            The bound that holds for every slot expiring together is    ``top_abort_bound``, ``completion_*``
+       than the stated bound                                  deviation       stated and tested (interface, section 5.6)
+LR-7   All-chunks marks survive a LOAD, so a new context      Wrong NACKs     A LOAD clears the group's marks on every port               ``top_load_marks``, ``egress_*``
+       inherits the old one's NACKs
+LR-8   The tracker proof harness left ``desc_credited``       Unchecked       Connected, and the proofs rerun                             ``make formal``
+       unconnected                                            input
 =====  =====================================================  ==============  ==========================================================  ==============================================
