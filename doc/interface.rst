@@ -210,9 +210,8 @@ Order  Reason          Condition
 4      protocol        opcode is reserved or status; or the sender may not send it: a member
                        other than contribution, a child engine other than contribution or
                        acknowledgement, a packet from the parent other than result or NACK
-5      unknown group   group is neither active nor draining; for a packet from the parent, no
-                       active or draining group has it as uplink group; for a packet from or to
-                       a child engine or the parent, epoch differs from the group's epoch
+5      unknown group   group is neither active nor draining; for a packet from a child engine
+                       or the parent, epoch differs from the group's epoch
 6      rank            rank >= MAX_MEMBERS, or not in the member bitmap, or not attached to this
                        port; for a packet from the parent, rank differs from the uplink rank or
                        the port is not the parent port
@@ -220,8 +219,9 @@ Order  Reason          Condition
                        member), or is not FP32 (contribution from a child engine, result)
 =====  ==============  ===================================================================
 
-A packet from the parent is one with opcode result or a NACK opcode.
-Its group field names the group in the parent engine, which is looked up as the uplink group of a local leaf or intermediate group (the group table keeps the reverse map).
+A packet from the parent is one with opcode result or a NACK opcode whose group field is the uplink group of an active or draining leaf or intermediate group (the group table keeps the reverse map).
+Its group field names the group in the parent engine.
+A result or NACK whose group is no such uplink group is taken as sent by a member and dropped as protocol.
 A packet from a child engine is one whose rank is in the group's children bitmap.
 
 A packet with more payload beats than its count requires is a length fault from the first extra beat, and its extra beats are accepted and discarded until ``tlast``.

@@ -475,13 +475,15 @@ module kay_ingress #(
   wire       rank_ok = resp_down ? uplink_ok : member_ok;
 
   // Members send contributions only, child engines contributions and
-  // acknowledgements, the parent results and NACKs
+  // acknowledgements, the parent results and NACKs. A result or NACK whose
+  // group is no uplink group comes from a member.
   reg        protocol_bad_now;
 
   always @(*) begin
     case (resp_opcode)
-      `KAY_OP_CONTRIB, `KAY_OP_RESULT, `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN:
-      protocol_bad_now = 1'b0;
+      `KAY_OP_CONTRIB: protocol_bad_now = 1'b0;
+      `KAY_OP_RESULT, `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT, `KAY_OP_NACK_DRAIN:
+      protocol_bad_now = !lk_group_valid;
       `KAY_OP_ACK: protocol_bad_now = !rank_child;
       default: protocol_bad_now = 1'b1;
     endcase

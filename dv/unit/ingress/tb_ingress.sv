@@ -868,7 +868,8 @@ module tb_ingress;
     case (result.opcode)
       `KAY_OP_CONTRIB: protocol_bad = 1'b0;
       `KAY_OP_ACK: protocol_bad = !result.child;
-      default: protocol_bad = !down;
+      // A result or NACK of no uplink group comes from a member
+      default: protocol_bad = !down || (local_group < 0);
     endcase
 
     unknown = (local_group < 0) || ((down || result.child) && (epoch != entry.epoch));
@@ -1537,7 +1538,8 @@ module tb_ingress;
     packet.group = 3;
     send_packet(packet);
 
-    // 5 unknown group: no uplink map, a freed group, the wrong epoch
+    // 4 protocol for no uplink map or a freed group, 5 unknown group for the
+    // wrong epoch
     packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
     packet.group = UNMAPPED_UPLINK;
     send_packet(packet);
