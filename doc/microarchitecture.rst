@@ -78,6 +78,19 @@ A refusal without a credit is answered through the replicator (section 9).
 A packet that has more payload beats than its header declares is marked as a length fault at the first extra beat.
 Its extra beats are accepted and discarded until ``tlast``, so that a lost ``tlast`` can never hold the buffer.
 
+Results and NACKs are looked up with ``lookup_req_down`` set, and every other packet by its header group.
+The sender is classed at the lookup response: a rank in the children bitmap of a found group is a child engine, and a rank outside it, or any rank of a group that is not found, is a member.
+An acknowledgement from a member is therefore a protocol drop, whatever its group.
+Reserved opcodes keep the count rule of contributions for the length and keep checks, so a malformed reserved packet is dropped for length or keep, and a well-formed one for protocol.
+A header-only opcode passes the length check with any count field, and its descriptor and record carry count 0.
+The epoch is checked for packets from the parent and from child engines only.
+``desc_group`` and ``drop_group`` carry the local group, except for a packet from the parent whose uplink group is not mapped, which keeps its header group.
+A contribution to a leaf or intermediate group is a partial for the parent, and its record carries ``rec_out_fmt`` FP32 and ``rec_out_scale`` 0, so that its final rows raise no saturation flag.
+The saturation check of such a group is made on the result-write ops of the parent's result, which carry the group's own output format and scale.
+
+A drop is held while ``drop_ready`` is low, with its fields stable, and the packets behind it wait in the four pending entries.
+Its blocks are returned when the drop is taken.
+
 The ports of ``kay_ingress #(LANES, MAX_MEMBERS, PORT_INDEX)`` are listed in the following table.
 
 =========================  =====  ===============  ==========================================
@@ -92,8 +105,9 @@ Signal                     Dir    Width            Meaning
 ``lookup_req_valid``       out    1                Lookup request
 ``lookup_req_ready``       in     1
 ``lookup_req_group``       out    KAY_GROUP_W
+``lookup_req_down``        out    1                Packet from the parent (10.1)
 ``lookup_resp_valid``      in     1                Response for this port
-``lk_*``                   in     see 6.1          Shared lookup response fields
+``lk_*``                   in     see 6.1, 10.1    Shared lookup response fields
 ``pb_alloc_avail``         in     1                A free block exists
 ``pb_alloc_block``         in     KAY_PB_BLOCK_W   Block taken on ``pb_alloc_en``
 ``pb_alloc_en``            out    1
@@ -117,6 +131,7 @@ Signal                     Dir    Width            Meaning
 ``desc_out_scale``         out    KAY_SCALE_W
 ``desc_sat_policy``        out    1
 ``desc_credited``          out    1                The descriptor holds a NACK credit
+``desc_wire_group`` ...    out    see 10.2         Tree fields of the descriptor
 ``rec_valid``              out    1                Lane record, with the descriptor transfer
 ``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
 ``rec_count``              out    KAY_COUNT_W
@@ -129,6 +144,7 @@ Signal                     Dir    Width            Meaning
 ``credit_tracker``         in     1                Credit back from a decision
 ``credit_egress``          in     1                Credit back from a sent NACK
 ``drop_valid``             out    1                Packet dropped at ingress
+``drop_ready``             in     1                The statistics take the drop
 ``drop_reason``            out    KAY_REASON_W
 ``drop_group``             out    KAY_GROUP_W
 ``drop_chunk``             out    KAY_CHUNK_W
@@ -162,12 +178,13 @@ Descriptors are chosen round robin over ports, and internal requests (control, a
 When both classes wait, they alternate.
 The decision for a descriptor is broadcast on the ``dec_*`` bus, at most one per cycle, four cycles after the descriptor was taken.
 The tracker only carries ``desc_credited`` to ``dec_credited`` and decides the same way with or without a credit.
+No request is taken while ``rst_n`` is low, and requests are taken from the first cycle after it rises.
 The ports of ``kay_chunk_tracker #(PORTS, SLOTS, MAX_MEMBERS)`` are listed in the following table.
 
 ======================  =====  ====================  ============================================
 Signal                  Dir    Width                 Meaning
 ======================  =====  ====================  ============================================
-``desc_*``              in     PORTS x field         Descriptors, fields as in 4.1
+``desc_*``              in     PORTS x field         Descriptors, fields as in 4.1 and 10.2
 ``desc_valid``          in     PORTS
 ``desc_ready``          out    PORTS
 ``ctl_valid``           in     1                     Load or teardown from the group table
@@ -190,6 +207,10 @@ Signal                  Dir    Width                 Meaning
 ``free_slot``           in     KAY_SLOT_W
 ``free_alloc``          in     KAY_ALLOC_W
 ``free_completed``      in     1                     Chunk completed, set its done bit
+``phase_valid``         in     1                     Slot phase from completion (10.3)
+``phase_slot``          in     KAY_SLOT_W
+``phase_alloc``         in     KAY_ALLOC_W
+``phase_state``         in     2                     ``KAY_PHASE_WAITING`` or ``KAY_PHASE_RETAINED``
 ``dec_valid``           out    1                     Decision
 ``dec_port``            out    KAY_PORT_W
 ``dec_outcome``         out    KAY_REASON_W          ``KAY_RSN_*``
@@ -199,6 +220,10 @@ Signal                  Dir    Width                 Meaning
 ``dec_chunk``           out    KAY_CHUNK_W
 ``dec_rank``            out    KAY_RANK_W
 ``dec_credited``        out    1                     The descriptor held a NACK credit
+``dec_opcode``          out    4                     Opcode of the descriptor
+``dec_wire_group``      out    KAY_GROUP_W           Group field as received
+``dec_epoch``           out    KAY_EPOCH_W
+``dec_ecc_flag``        out    1                     Result with the ecc_error flag
 ``alloc_valid``         out    1                     Slot allocated
 ``alloc_slot``          out    KAY_SLOT_W
 ``alloc_alloc``         out    KAY_ALLOC_W           New allocation number
@@ -209,6 +234,11 @@ Signal                  Dir    Width                 Meaning
 ``alloc_out_fmt``       out    2
 ``alloc_out_scale``     out    KAY_SCALE_W
 ``alloc_sat_policy``    out    1
+``alloc_role``          out    2
+``alloc_children``      out    MAX_MEMBERS
+``alloc_ptimeout``      out    KAY_TIMEOUT_W
+``alloc_retry_limit``   out    KAY_RETRY_W
+``alloc_retry_delay``   out    KAY_DELAY_W
 ``full_valid``          out    1                     Last member accepted
 ``full_slot``           out    KAY_SLOT_W
 ``full_alloc``          out    KAY_ALLOC_W
@@ -220,11 +250,48 @@ Signal                  Dir    Width                 Meaning
 An alloc event is issued in the same cycle as the accepting decision or earlier.
 The banks and the completion unit apply it within two cycles, and no op of the slot reaches a bank earlier than four cycles after the decision.
 
+The tree fields of a descriptor are carried unchanged to the decision and allocation outputs, and the decision latency stays four cycles.
+The tree flag (role other than root, or a non-empty children bitmap) is formed for each port ahead of the grant.
+
+5.1.1 Slot states
+^^^^^^^^^^^^^^^^^
+
+Each slot record holds one of the states in the following table.
+
+============  ==================================================================
+State         Meaning
+============  ==================================================================
+accepting     Allocated, members still missing
+full          Last member accepted
+aborting      Abort applied, out of the CAM until the free
+waiting       Partial handed to the parent, set by a phase event
+holding       Parent's result accepted, set by the tracker's own decision
+retained      Result handed to the children, set by a phase event
+============  ==================================================================
+
+A phase event is registered and written in the following cycle.
+It is dropped when the slot is free, holds another allocation number, is accepting, or is being aborted.
+A decision that writes the same slot in that cycle takes precedence over the phase event, which only an abort or a free can do.
+A descriptor taken in the cycle before the phase event or later is decided with the new phase, so a decision output three or more cycles after ``phase_valid`` sees it.
+A forced abort request (``abreq_force``) takes a full, waiting or holding slot, and a retained slot is never aborted, because completion frees it.
+
+5.1.2 Tree decisions
+^^^^^^^^^^^^^^^^^^^^
+
+The tree rows of interface section 5.3 are decided as written, with the following additions.
+Results and NACKs for a root group are dropped as protocol, because a root has no parent, so a group without children decides exactly as before tree mode.
+Opcodes that are neither a result, a NACK nor an acknowledgement are decided as contributions.
+An accepted acknowledgement does not change the slot, because completion keeps the record of the children that have acknowledged.
+The count of a result is not compared with the slot's count.
+Every decision that hits a slot names it on ``dec_slot`` and ``dec_alloc``, which completion needs for outcomes 0, 12 and 14.
+
 5.2 Completion
 --------------
 
-``kay_completion #(PORTS, LANES, SLOTS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated and poison bits, the full bit and the lane count.
+``kay_completion #(PORTS, LANES, SLOTS, MAX_MEMBERS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated and poison bits, the full bit and the lane count.
+For tree groups it also keeps the role, the children not yet acknowledged, the retry count and limit, and whether a request is at the replicator.
 Its ports are the tracker's ``alloc_*``, ``full_*``, ``abort_*`` and ``dec_*`` outputs as inputs, and those in the following table.
+The request stage is ``kay_completion_request``, the free and event stage ``kay_completion_finish`` and the timeout scanner ``kay_completion_timer``.
 
 ======================  =====  ====================  ============================================
 Signal                  Dir    Width                 Meaning
@@ -240,23 +307,62 @@ Signal                  Dir    Width                 Meaning
 ``poison_slot``         in     PORTS x 6
 ``poison_alloc``        in     PORTS x 4
 ``abreq_*``             out                          Abort request to the tracker
-``rep_valid``           out    1                     Chunk ready to replicate
+``rep_valid``           out    1                     Request to the replicator
 ``rep_ready``           in     1
 ``rep_slot``            out    KAY_SLOT_W
 ``rep_alloc``           out    KAY_ALLOC_W
-``rep_kind``            out    1                     ``KAY_WORK_RESULT`` or ``KAY_WORK_ABORT``
+``rep_kind``            out    KAY_WORK_W            Result, abort, partial or replay
 ``rep_group``           out    KAY_GROUP_W
 ``rep_chunk``           out    KAY_CHUNK_W
 ``rep_count``           out    KAY_COUNT_W
 ``rep_out_fmt``         out    2
 ``rep_out_scale``       out    KAY_SCALE_W
 ``rep_sat_policy``      out    1
-``rep_flags``           out    8                     Result header flags
+``rep_flags``           out    8                     Saturated and ecc_error of a result or replay
+``rep_members``         out    MAX_MEMBERS           Children to replay to, zero for other kinds
+``copied_*``            in                           Copies of the slot's request taken (10.4)
+``phase_*``             out                          Slot phase change (10.3)
+``free_*``              out                          Free request to the tracker (5.1)
+``gev_*``               out                          Group event to the statistics (10.4)
 ======================  =====  ====================  ============================================
 
 A chunk is complete when its row-done map covers its rows.
 A timed-out or poisoned slot is sent to the tracker as an abort request.
 After the tracker's abort event, the slot waits until its lane count is zero and ``BANK_DRAIN`` (12) further cycles have passed, then goes to the replicator as an abort.
+A slot has at most one request at the replicator, and its next request is picked only after ``copied_valid`` for the previous one.
+A completed or aborted flat slot is freed once the copies of its request are taken.
+Acknowledgements are not counted in the lane count, so a lane must not report a header-only record as retired.
+
+The slot states are listed in the following table.
+
+==========  ======================================================================================
+State       Slot
+==========  ======================================================================================
+Idle        Never allocated since reset
+Open        Accumulating, watched by the allocation timeout until full
+Aborted     Abort applied by the tracker, draining the lanes and banks
+Ready       Waiting for the replicator with a result, partial or abort request
+Sent        Last request handed, free follows its copies
+Waiting     Partial sent to the parent, parent timer or busy delay running
+Holding     Parent's result accepted, its rows being written
+Retained    Result sent to members and children, waiting for every child's acknowledgement
+==========  ======================================================================================
+
+Each slot has one tree timer, which is either the hand-off timer (PTIMEOUT in waiting, TIMEOUT in retained, started at each hand-off of a partial, result or replay) or the busy delay (RETRY.delay, started by a busy NACK).
+Both sit in RAMs beside the allocation deadlines and are checked by the same scanner, so a tree timer expires up to SLOTS cycles after its deadline.
+A resend of the partial is counted when it falls due (parent abort NACK, expiry of either timer), and resends that fall due while one is already due merge into it.
+When a resend falls due, or a busy NACK arrives, with the count at the retry limit, the chunk is aborted locally: completion sends a forced abort request, ignores the parent until the tracker's abort event, and then aborts the slot as above.
+The tracker must apply a forced abort request in every phase, waiting and holding included.
+A busy NACK while a resend is due is dropped, because that resend answers it.
+A result that the tracker accepts while a resend is still being copied is written and reported as usual, and the result request waits for that copy.
+Replays are counted against the retry limit in the same way, whether from outcome 12 or the acknowledgement timer, starting from zero when the result is handed off, and a replay names the children that have not acknowledged when it is picked.
+A retained slot that reaches the limit is freed as completed once the copies of its last request are taken.
+
+Group events are held per slot and picked in round robin, one per cycle, so none is lost.
+The event of a slot leaves no later than its free, because the tracker may allocate the slot again after the free.
+A completed event (with the saturated flag and the ecc flag of the parent's result or of any port's copy) is sent when the copies of the chunk's result request are taken.
+An aborted event is sent with the free of an aborted slot, with the ecc flag when the slot saw an uncorrectable operand or the partial's copy had one, and with the tree error flag for a local abort.
+A retained slot that reaches its retry limit sends an event with the tree error flag alone.
 
 6. Control
 ==========
@@ -291,11 +397,56 @@ Field                   Width            Meaning
 A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
 The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bus, the egress events (``ev_result_sent``, ``ev_abort_sent``, ``ev_nack_sent``, ``ev_ecc_flagged``, each PORTS wide) and the ECC pulses (``ecc_corr`` and ``ecc_uncorr``, each 2 x PORTS wide, banks in the low half and egress ports in the high half).
 
+The LOAD checks run in ``kay_load_check`` over the two cycles after the command, including the tree checks of interface section 9.2 and the wait for the group's status packets.
+A root keeps no uplink, so its CFG1 bits 23:0 and PTIMEOUT.timeout are stored as zero and a READ returns them as zero.
+The uplink map is a flop array of 256 valid bits and local groups.
+A down lookup reads the map in the cycle of ``lk_valid`` and ``lk_ready`` and addresses the context array with the local group, which keeps the lookup latency at two cycles.
+
+6.2 Statistics
+--------------
+
+``kay_stats`` takes every event in the cycle it arrives and registers it once.
+The per-port counters of both sets are flops, and a decision counts in the first set as follows.
+Outcome 0 counts as accepted only for a contribution, outcomes 12 and 13 count as late, and outcome 14 counts as parent_nack in the second set.
+
+The per-group counters are kept by three ``kay_stats_rmw`` pipelines, fed as listed in the following table.
+
+===============  ============================================  ======================================
+Pipeline         Events                                        Counters
+===============  ============================================  ======================================
+Drops            Ingress drops, one per cycle in round robin   Fault, ingress part
+Decisions        The decision bus                              Accepted, fault (tracker part),
+                                                               redundant, nacked
+Group events     ``gev_*``                                     Completed, aborted, saturated,
+                                                               tree_error
+===============  ============================================  ======================================
+
+A pipeline reads its 256-word array in the first cycle, adds in the second and writes in the third, and the words of the two events ahead of it are forwarded, so back-to-back events of one group are all counted.
+Each group has a presence bit that COUNTER_CLR clears in one cycle, and a word whose bit is clear reads as zero.
+An event in the cycle of the clear is counted from zero, and events already in the pipeline are dropped.
+The fault counter reads as the saturating sum of its two parts.
+
+Host reads use a second copy of each array, written with the same words, so a read never holds an event back.
+A read takes the same forwarding as an event and returns every event taken before it, three cycles after the read starts.
+
+Each port queues up to four drops in a ``kay_fifo`` and ``drop_ready`` is low while the queue is full or the unit is in reset.
+The per-port counters and the first-error capture take a drop at its handshake, and the fault counter takes it when it leaves the queue.
+Drops still queued when COUNTER_CLR arrives are discarded, because they were taken before the clear.
+
+The completion record flags are flops, and GROUP_DONE and GROUP_ABRT are kept by a fourth ``kay_stats_rmw`` whose presence bit is cleared by LOAD.
+An accepted result from the parent that carries the ecc_error flag also sets the record's ecc_error flag.
+The status request of a freed group leaves four cycles after ``freed_valid`` with the flags as they then stand.
+LOAD is refused while ``status_pending`` shows the group or the group was freed within the last eight cycles, which covers the request and the replicator's marking.
+
+The first-error capture takes the lowest port's drop, then the decision, then the uncorrectable errors of the banks (lowest first) and then those of the egress ports (lowest first), then the tree error.
+ERR_CLR clears valid and more and leaves the other fields as they were.
+
 7. Bank scheduler, upcast and rotation
 ======================================
 
 ``kay_bank_sched #(PORTS, LANES, SLOTS)`` holds one lane per port and the rotator.
 A lane keeps a FIFO of 8 records from its ingress and pairs each decision for its port with the oldest record.
+Records with count 0 and decisions whose ``dec_opcode`` is an acknowledgement or a NACK are not kept, because those packets hold no blocks, and only the eight blocks bound the records in flight.
 A dropped packet's blocks are returned on ``pb_free_mask``.
 An accepted packet joins the lane's look-ahead window of four packets.
 The rotator routes with the phase of its output cycle, so the mapping holds at the bank input.
@@ -496,7 +647,7 @@ Field                     Width            Meaning
 ========================  ===============  ================================================
 
 Header-only packets (acknowledgements and NACKs from the parent) also go to the tracker as descriptors, with count 0, and send a lane record with ``rec_count`` 0 and no blocks.
-A lane pops such a record at its decision and issues nothing.
+The lane discards such a record and, by ``dec_opcode``, its decision, and issues nothing.
 A result from the parent sends a record with ``rec_kind`` ``KAY_OPK_RESULT`` and ``rec_fmt`` FP32, and an accepted result issues result-write ops.
 
 The decision bus adds ``dec_opcode`` (4), ``dec_wire_group``, ``dec_epoch`` and ``dec_ecc_flag``, and ``dec_outcome`` takes the codes 12 (replay), 13 (acknowledge again) and 14 (parent NACK) of the interface specification.
@@ -512,6 +663,7 @@ The tracker keeps a phase per slot: accepting, full, waiting, holding and retain
 Completion reports a phase change with ``phase_valid``, ``phase_slot``, ``phase_alloc`` and ``phase_state`` (``KAY_PHASE_WAITING`` or ``KAY_PHASE_RETAINED``), an event the tracker must take, ignored when the allocation number differs.
 Completion sends waiting in the cycle it hands the first partial request of the slot to the replicator, and retained in the cycle it hands a result request of a slot with children.
 The tracker moves a waiting slot to holding itself when it accepts the parent's result.
+It applies a phase event to every descriptor taken from the cycle before the event on (5.1.1).
 
 10.4 Completion
 ---------------
@@ -521,8 +673,10 @@ It frees slots itself: the replicator reports ``copied_valid``, ``copied_slot`` 
 It hands at most one request per slot to the replicator at a time, and the next only after the copies of the previous one are taken.
 ``rep_kind`` is ``KAY_WORK_W`` bits wide, and ``rep_members`` (MAX_MEMBERS) names the children to replay for ``KAY_WORK_REPLAY`` and is zero otherwise.
 ``rep_flags`` carries the saturated and ecc_error flags of a result.
+``copied_valid`` for a request must come at least one cycle after its hand-off, and the free of a flat slot leaves two cycles after ``copied_valid``.
 
 Completion reports group events to the statistics with ``gev_valid``, ``gev_group``, ``gev_chunk``, ``gev_completed``, ``gev_aborted``, ``gev_saturated``, ``gev_ecc`` and ``gev_tree_error``, at most one per cycle, which the statistics must take.
+One event can carry completed and tree_error together (a retained slot that reaches its retry limit while its result is still being copied), and each flag is counted.
 
 10.5 Replicator and work queues
 -------------------------------
@@ -562,7 +716,8 @@ Its reply queue takes the decisions of 10.2 and holds the opcode with each entry
 
 ``kay_stats`` adds the per-group counters, the completion records, the first-error capture and the second set of per-port counters.
 Its inputs are the ingress drops (``drop_valid`` with ``drop_ready`` back to each ingress, which holds its next drop while ``drop_ready`` is low), the decision bus, the group events of 10.4, the egress events, the ECC pulses, ``freed_valid`` and ``freed_group``, and the load events.
-It sends the status request of 10.5 for every freed group.
+It sends the status request of 10.5 for every freed group, four cycles after ``freed_valid``.
+A group event of the group's last slots must therefore reach the statistics no later than the tracker's ``freed_valid`` for the group.
 
 11. Egress queue sizing
 =======================

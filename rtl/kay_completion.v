@@ -414,7 +414,7 @@ module kay_completion #(
                     (state_reg[k] == ST_HOLDING));
       dec_here = (in_accept_slot_reg == k[SLOT_W-1:0]) && (in_accept_alloc_reg == alloc_reg[k]) &&
           !alloc_here;
-      expire_here = expire_valid && (expire_slot == k[SLOT_W-1:0]);
+      expire_here = expire_valid && (expire_slot == k[SLOT_W-1:0]) && (watch[k] || tree_watch[k]);
       copied_here = copied_valid && (copied_slot == k[SLOT_W-1:0]) && out_reg[k];
       handoff_here = handoff && (handoff_slot == k[SLOT_W-1:0]);
       picked_here = rep_pick && rep_grant[k];
@@ -484,7 +484,8 @@ module kay_completion #(
       resend_due = (nack_abort && dec_here) ||
           (expire_here && armed_reg[k] && !(handoff_here && handoff_timed));
       local_abort = (nack_drain && dec_here) || (copied_here && copied_ecc && !parent_reg[k]) ||
-          (resend_due && !again_reg[k] && (retries_reg[k] == limit_reg[k]));
+          ((resend_due || (nack_busy && dec_here)) && !again_reg[k] &&
+           (retries_reg[k] == limit_reg[k]));
       replay_due = (dec_replay && dec_here) ||
           (expire_here && armed_reg[k] && !(handoff_here && handoff_timed));
 
@@ -567,7 +568,9 @@ module kay_completion #(
                 row_done_next[k] = {ROWS{1'b0}};
                 saturated_next[k] = 1'b0;
               end else if (children_reg[k]) begin
-                state_next[k] = ST_RETAINED;
+                // Replays to the children have a retry budget of their own
+                state_next[k]   = ST_RETAINED;
+                retries_next[k] = {RETRY_W{1'b0}};
               end else begin
                 state_next[k] = ST_SENT;
               end
@@ -649,10 +652,12 @@ module kay_completion #(
               end
               armed_next[k] = 1'b0;
             end
+            // No replay can be picked while none is due, so the free need
+            // not wait for the pick
             if ((pending_after == {MM{1'b0}}) || tree_error_next[k]) begin
               again_next[k] = 1'b0;
               armed_next[k] = 1'b0;
-              if (!out_next[k]) begin
+              if (!again_reg[k] && (!out_reg[k] || copied_here)) begin
                 state_next[k] = ST_SENT;
                 free_want_next[k] = 1'b1;
                 free_done_next[k] = 1'b1;
