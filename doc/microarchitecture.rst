@@ -595,7 +595,7 @@ Acknowledgement                                ``ev_ack_sent``         ``ev_nack
 Status packet                                  ``ev_status_sent``      ``ev_nack_sent``
 =============================================  ======================  ==================================
 
-``ev_ecc_flagged`` pulses with ``ev_result_sent`` or ``ev_replay_sent`` for a result with the ecc_error flag or ``tuser``.
+``ev_ecc_flagged`` pulses with ``ev_result_sent`` or ``ev_replay_sent`` for a result whose header carries the ecc_error flag, so the first packet of a copy that leaves with ``tuser`` alone is not counted.
 ``status_done`` pulses with ``ev_status_sent`` for the last status packet of an item.
 
 10. Tree mode, statistics and work queues

@@ -96,7 +96,7 @@ module kay_egress_sender #(
   localparam [EVENT_W-1:0] EVENT_REPLAY = 3'd7;
 
   // Beat, keep, last, user, event, mark and credit. The mark flags a result
-  // with the ecc_error flag or tuser, or the last packet of a status job.
+  // with the ecc_error flag, or the last packet of a status job.
   localparam OUT_W = DATA_W + LANES + 1 + 1 + EVENT_W + 1 + 1;
 
   // ==========================================================================
@@ -296,8 +296,7 @@ module kay_egress_sender #(
   end
 
   wire last_user = ecc_final && !(job_child && hdr_known_reg);
-  wire last_flagged = ((job_event == EVENT_RESULT) || (job_event == EVENT_REPLAY))
-      && (hdr_flag_reg || last_user);
+  wire last_flagged = ((job_event == EVENT_RESULT) || (job_event == EVENT_REPLAY)) && hdr_flag_reg;
 
   // ==========================================================================
   // Beat stage, while the queue read is under way

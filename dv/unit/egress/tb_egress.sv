@@ -514,6 +514,7 @@ module tb_egress;
   int                         expect_abort          [PORTS];
   int                         expect_nack           [PORTS];
   int                         expect_flagged        [PORTS];
+  int                         flag_optional         [PORTS];
   int                         expect_corr           [PORTS];
   int                         expect_uncorr         [PORTS];
   int                         seen_result           [PORTS];
@@ -645,6 +646,7 @@ module tb_egress;
       if (base.replay) expect_replay[p]++;
       else expect_result[p]++;
       if (base.ecc || base.flags[`KAY_FLAG_ECC_ERROR]) expect_flagged[p]++;
+      if (base.ecc && !base.flags[`KAY_FLAG_ECC_ERROR] && packet.first) flag_optional[p]++;
     end
   endtask
 
@@ -1268,9 +1270,7 @@ module tb_egress;
       return;
     end
 
-    if (opcode == `KAY_OP_RESULT && (flags[`KAY_FLAG_ECC_ERROR] || mon_user[p])) begin
-      seen_flagged[p]++;
-    end
+    if (opcode == `KAY_OP_RESULT && flags[`KAY_FLAG_ECC_ERROR]) seen_flagged[p]++;
     if (fmt != want.fmt || count != want.count) begin
       fail($sformatf(
            "%s: format %0d count %0d, expected %0d and %0d", where, fmt, count, want.fmt, want.count
@@ -1626,13 +1626,16 @@ module tb_egress;
              expect_copies[p]
              ));
       end
-      if (seen_flagged[p] != expect_flagged[p] || ev_ecc_count[p] != expect_flagged[p]) begin
+      // The first packet of a copy with an error may leave without the flag
+      if (ev_ecc_count[p] != seen_flagged[p] || seen_flagged[p] > expect_flagged[p] ||
+          seen_flagged[p] < expect_flagged[p] - flag_optional[p]) begin
         fail($sformatf(
-             "%s: port %0d: %0d flagged results seen, %0d events, %0d expected",
+             "%s: port %0d: %0d flagged results seen, %0d events, %0d to %0d expected",
              step,
              p,
              seen_flagged[p],
              ev_ecc_count[p],
+             expect_flagged[p] - flag_optional[p],
              expect_flagged[p]
              ));
       end
@@ -1672,6 +1675,7 @@ module tb_egress;
       expect_abort[p]      = 0;
       expect_nack[p]       = 0;
       expect_flagged[p]    = 0;
+      flag_optional[p]     = 0;
       expect_corr[p]       = 0;
       expect_uncorr[p]     = 0;
       expect_copies[p]     = 0;
