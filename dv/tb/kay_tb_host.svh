@@ -203,8 +203,10 @@ class kay_host;
     while (record.ctx != null && record.status_seen.size() < record.ctx.member_count()) begin
       @(posedge vif.clk);
       if (now - start > limit) begin
-        env.fail($sformatf("group %0d: %0d of %0d status packets %0d cycles after it was seen free", group,
-                           record.status_seen.size(), record.ctx.member_count(), limit));
+        string ranks = "";
+        foreach (record.status_seen[rank]) ranks = {ranks, $sformatf(" %0d", rank)};
+        env.fail($sformatf("group %0d: %0d of %0d status packets %0d cycles after it was seen free, ranks%s", group,
+                           record.status_seen.size(), record.ctx.member_count(), limit, ranks));
         return;
       end
     end
