@@ -727,12 +727,12 @@ class kay_test_abort_bound extends kay_test_stats;
 
   virtual task body();
     int path = plusarg("ABORT_PATH", 48);
-    int per_abort = plusarg("PER_ABORT", 2);
     int worst = 0;
     int aborted = 0;
     int together = 0;
     longint earliest = -1;
     longint latest = -1;
+    int burst = 0;
     env.calm = 0;
     env.load_all();
 
@@ -751,7 +751,10 @@ class kay_test_abort_bound extends kay_test_stats;
     env.drain();
 
     // Each abort NACK against the allocation, taken as the first copy's last
-    // beat; the whole set of aborts may take one tracker event each
+    // beat. With n slots timing out together the last abort lands within
+    // timeout + SLOTS + 16 + (n - 1) x (PORTS + 7) cycles, and its NACK leaves
+    // up to ABORT_PATH cycles later, after the slot's pipeline has drained.
+    foreach (env.model.chunks[key]) if (env.model.chunks[key].round_time.exists(0)) burst++;
     foreach (env.model.chunks[key]) begin
       kay_model_chunk record = env.model.chunks[key];
       kay_model_context ctx = env.model.groups[record.group].ctx;
@@ -763,14 +766,14 @@ class kay_test_abort_bound extends kay_test_stats;
       if (earliest < 0 || allocated < earliest) earliest = allocated;
       if (allocated > latest) latest = allocated;
       lag = record.round_time[0] - allocated;
-      bound = ctx.timeout + env.slots + 16 + path + per_abort * env.slots;
+      bound = ctx.timeout + env.slots + 16 + (burst - 1) * (env.ports + 7) + path;
       if (lag - ctx.timeout > worst) worst = lag - ctx.timeout;
       if (lag > bound)
         env.fail($sformatf("group %0d chunk %0d: first abort NACK %0d cycles after allocation, bound %0d",
                            record.group, record.chunk, lag, bound));
     end
-    $display("abort bound: %0d chunks allocated within %0d cycles and aborted, latest abort NACK timeout + %0d cycles",
-             aborted, latest - earliest, worst);
+    $display("abort bound: %0d chunks allocated within %0d cycles and aborted, latest abort NACK timeout + %0d cycles, bound timeout + %0d",
+             aborted, latest - earliest, worst, env.slots + 16 + (burst - 1) * (env.ports + 7) + path);
     if (aborted < env.slots / 2) env.fail($sformatf("only %0d chunks aborted", aborted));
     env.check_end();
   endtask
