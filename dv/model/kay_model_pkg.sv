@@ -446,6 +446,9 @@ package kay_model_pkg;
         end
       end
       result[current] = 1;
+
+      // A drain can end at any cycle before the host sees the group free
+      if (result[STATUS_DRAINING]) result[STATUS_FREE] = 1;
       return result;
     endfunction
 

@@ -58,6 +58,8 @@ class kay_scoreboard;
   kay_cover_results  cover_results;
   kay_cover_counters cover_counters;
 
+  bit          trace = $test$plusargs("TRACE");
+
   function new(kay_env env);
     cover_events = new();
     cover_results = new();
@@ -118,6 +120,7 @@ class kay_scoreboard;
     int key;
 
     injected[packet.port][packet.fault]++;
+    if (trace) $display("[%0d] ingress judged %0d: %s", now, reason, packet.describe());
     if (watch_first) first_packets.push_back(packet);
     if (wanted >= 0 && reason != wanted && !(reason == -1 && wanted >= `KAY_RSN_UNKNOWN))
       env.fail($sformatf("testbench fault %s judged %0d by the model: %s", packet.fault.name(), reason,
