@@ -5,7 +5,7 @@ Kayes-INR Model Checking
 1. Models
 =========
 
-Two Murphi models check the rules of the chunk tracker and of the accumulator bank pipeline at the smallest sizes at which requests collide.
+Three Murphi models check the rules of the chunk tracker, of the accumulator bank pipeline and of the tree exchange at the smallest sizes at which requests collide.
 They are checked with Rumur, and ``make model`` builds and runs every configuration under ``build/murphi/``.
 A configuration fails when its verifier reports an error, or when it runs for more than five minutes.
 The models are listed in the following table.
@@ -15,6 +15,7 @@ File                           Subject
 =============================  ==========================================================
 ``kay_chunk_protocol.m``       Members, network, ingress, tracker, replicator and egress
 ``kay_acc_pipeline.m``         One bank, cycle by cycle, with counters and forwarding
+``kay_tree_protocol.m``        A root and two leaf engines exchanging partials and results
 =============================  ==========================================================
 
 Each model has a constant block at its top.
@@ -249,3 +250,147 @@ The model follows the specification. Both rules are live, because a draining gro
 ``make model`` runs every configuration in sections 2.2 and 3.2 with a five-minute limit each, and takes about four minutes in total.
 It needs the Rumur model checker and a C compiler, and it is not part of CI.
 The verifier's log and counterexample trace of each configuration are left in ``build/murphi/<configuration>.log``.
+
+7. Tree protocol model
+======================
+
+7.1 Scope
+---------
+
+``kay_tree_protocol.m`` checks the exchange between a root engine and two leaf engines of section 5.8 of the interface specification.
+Each engine holds one group, and the root's members are its two children only.
+A leaf chunk is accumulated in two steps, the allocation of a slot by the first member and the sending of the partial after the last, so the leaf's own members stand behind those two steps.
+A leaf's waiting slot keeps its retry count, and reacts to the parent's result, busy, abort and draining NACKs, to the parent timeout and to the end of the busy delay.
+The root keeps, per chunk, an accepting slot with the children added, or a retained result with the children that acknowledged and its replay count.
+Results, NACKs, acknowledgements and partials wait in the engines as one flag per child, chunk and kind until the link has room, so replays of one slot merge.
+
+Each direction of each link is a bounded multiset of packets with their epochs, so packets are delayed and reordered.
+A run may lose or corrupt a fixed number of packets of any kind (an errored packet is dropped at ingress, as a lost one is never seen), and the root's timeout may abort an accepting slot a fixed number of times.
+The parent timeout and the acknowledgement timer fire at any time after their packet has left, so the model also covers timings that the rule on the parent timeout excludes.
+With teardowns enabled, the host tears down the three groups in any order, and loads each again with the next epoch once it is free and every teardown has been written.
+
+A packet of a chunk that the leaf never sent in its epoch is an error, except for an abort NACK, which goes to every child.
+An acknowledgement of a result that the root never formed in its epoch is an error as well.
+The checked properties are listed in the following table.
+
+====================================================  ================================================================
+Property                                              Meaning
+====================================================  ================================================================
+partial of another epoch in the sum                   A result is formed from partials of the root's own epoch only
+result of another epoch taken                         A leaf never takes a result from an older epoch
+parent answers a chunk the leaf never sent            No result, busy or draining NACK for a chunk without a partial
+acknowledgement of a result never sent                No acknowledgement without a result of the same epoch
+quota respected at the leaves, at the root            In use at most the quota, plus the base chunk in a tree group
+leaf done only after the root formed its result       A leaf's members never get a result the root did not form
+retained result only for a chunk every child added    Each child's partial is counted exactly once per result
+free group holds nothing                              A group becomes free with no slot and no reply waiting
+every chunk ends at every leaf                        Liveness: from every state, a state is reachable where every
+                                                      leaf chunk has its result or was refused by a draining leaf,
+                                                      or the root counted a tree error
+====================================================  ================================================================
+
+A child is added to a root slot only when it is not already in it, so the exactly-once property is carried by the slot's bitmap, and the first two invariants catch a partial or result that crosses an epoch.
+The links hold at most ``CAPACITY`` packets each way and a sender waits while its link is full, so the liveness property also shows that these bounds cannot stop the exchange.
+
+7.2 Configurations
+------------------
+
+The configurations are listed in the following table.
+A failing configuration stops at its first counterexample, which ``make model`` requires.
+
+======================  ================================================================  ==========  =====================  ======
+Configuration           Constants                                                         States      Result                 Time
+======================  ================================================================  ==========  =====================  ======
+``tree_base``           1 chunk, quota 1, 2 packets each way, 2 lost, 1 root abort        849,934     passes                 137 s
+``tree_chunks``         2 chunks, quota 1, 1 packet each way, none lost, no root abort,   552,150     passes                 140 s
+                        quiet timers
+``tree_quota2``         2 chunks, quota 2, 3 slots, otherwise as ``tree_chunks``          384,159     passes                 93 s
+``tree_teardown``       1 chunk, teardown and reload, otherwise as ``tree_chunks``        117,757     passes                 23 s
+``tree_orphan``         As ``tree_base`` with 1 packet each way and quiet timers, and     n/a         fails (TCE-1)          16 s
+                        the specification's rule for a result without a waiting slot
+``tree_stale``          As ``tree_teardown`` without the epoch check                      n/a         fails (TCE-2)          < 1 s
+``tree_no_retain``      As ``tree_orphan`` with the proposed rule, and the root frees     n/a         fails (TCE-3)          4 s
+                        its slot when it sends the result
+======================  ================================================================  ==========  =====================  ======
+
+The timers of ``tree_base`` fire at any time, and it allows two lost packets and one root abort.
+The larger configurations let the timers fire only once nothing of the chunk is in flight between the root and that child (``EARLY_TIMERS`` false), which stands for the rule that the parent timeout exceed the parent's own timeout and the round trip.
+The default constants hold the proposed rule of section 7.4 for a result that meets no waiting slot (``ORPHAN_TAKE``), and ``tree_orphan`` runs the rule of the interface specification, which fails.
+
+7.3 Left out
+------------
+
+The following are not modeled:
+
+- intermediate engines, a root with members of its own, and more than two children;
+- the leaf's own members, their NACKs and the leaf's own timeout, which stand behind the allocation and the sending of the partial;
+- uncorrectable errors, because an errored partial aborts the chunk locally as a draining NACK does, and a flagged result is taken as a result;
+- the busy delay and every timer value, which only order events;
+- counters, status packets and the completion record;
+- the order of packets on a link, which the model does not keep;
+- two chunks together with lost packets, root aborts or early timers, and teardown together with them, which ran past five minutes;
+- a second teardown and reload in one run.
+
+7.4 Counterexamples
+-------------------
+
+The counterexamples of the tree model are listed in the following table.
+
+======  ====================  ===================================================  ====================  ===============================
+Id      Configuration         Stimulus                                             Expected              Seen
+======  ====================  ===================================================  ====================  ===============================
+TCE-1   ``tree_orphan``       Leaf A's partial is added and the root's result to   A's members get the   A acknowledges and drops the
+                              A is lost, and so is the replay that answers A's     result, or the root   replay, the root frees the slot
+                              first resend; A's next parent timeout passes its     counts a tree error   and marks the chunk done, and
+                              retry limit and aborts the chunk locally; the next                         A's later partials are dropped
+                              replay reaches A with no slot for the chunk                                as late for ever
+TCE-2   ``tree_stale``        Both leaves are torn down with partials in flight,   The old partials are  They are added to the new
+                              and the root is freed and loaded with the next       dropped as unknown    epoch's chunk 0
+                              epoch before they arrive, with no epoch check        group
+TCE-3   ``tree_no_retain``    The root frees its slot when it sends the result,    The result is sent    The root drops every resend as
+                              and the result to one leaf is lost                   again                 late, and the leaf never ends
+======  ====================  ===================================================  ====================  ===============================
+
+TCE-1 follows the interface specification, whose tracker decision table answers a result that finds no slot with a second acknowledgement (outcome 13) and a result that finds an accepting slot with a protocol drop.
+It needs no timing the specification excludes, only two lost packets, and a reset of the leaf in mid-traffic reaches the same state without any loss.
+The model passes when a leaf or intermediate takes the parent's result for a chunk that is not done and has no waiting slot, acknowledges it, and sends it to its members and children, which is safe because every member sends the same data on every attempt.
+
+Each counterexample is to become the directed test in the following table.
+
+======  ==============================================================================================================
+Id      Directed test
+======  ==============================================================================================================
+TCE-1   ``tree_reset_leaf``: leaf A is reset after two partials and loaded again, so the root's replays find no slot;
+        every chunk must still reach A's members
+TCE-2   ``tree_teardown_leaf``, ``tree_teardown_root``: the tree is torn down with partials in flight and loaded with
+        the next epoch; the new job's results are exact and carry the new epoch
+TCE-3   ``tree_errored_result``, ``tree_dropped_ack``: a lost result and a lost acknowledgement are recovered by
+        the retained result
+======  ==============================================================================================================
+
+7.5 Decisions
+-------------
+
+The model writer had to decide the points in the following table, and the specification must state each one.
+
+=====  ====================================================================================================
+Id     Decision
+=====  ====================================================================================================
+TD-1   A leaf or intermediate takes a parent result for a chunk that is not done and holds no waiting slot
+       (TCE-1), and acknowledges a result for a done chunk or one its members were refused.
+TD-2   Replays of a retained slot merge, and a replay counts against the retry limit only when none is
+       waiting, so a partial that hits the slot while a replay waits adds no retry.
+TD-3   The parent timeout and the acknowledgement timer start when the packet leaves the port, not when it is
+       queued, so a held link does not use up retries.
+TD-4   Abort NACKs go to every child, so a child ignores an abort NACK for a chunk whose slot is not waiting.
+TD-5   After the root's retry limit a child that never got the result cannot end the chunk in that epoch,
+       because its partials are late at the root. The tree error is the only sign, and the host must tear
+       the tree down.
+TD-6   A draining root frees an accepting slot whose missing child was torn down only through its timeout,
+       so a teardown of the tree can take the root's timeout.
+TD-7   A group of the next epoch may be loaded while other groups of the tree still drain the old one. The
+       epoch check alone keeps the old packets out (TCE-2), and the host loads a group only after writing
+       every teardown of the tree.
+=====  ====================================================================================================
+
+``make model`` runs the tree configurations as the ``model-tree`` target.
