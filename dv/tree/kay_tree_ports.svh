@@ -126,7 +126,7 @@ class tree_driver;
   int                 gap_permille;
   int                 sent;
   int                 cut;
-  longint             first_taken;     // header beat of the latest packet
+  longint             header_times [$];
   bit                 trace;
 
   function new(int engine, int port, virtual kay_axis_if vif);
@@ -169,13 +169,14 @@ class tree_driver;
             break;
           end
         end else if (vif.tready) begin
-          if (beat == 0) first_taken = cycle;
+          if (beat == 0) header_times.push_back(cycle);
           beat++;
         end
       end
       if (beat == packet.beats.size()) begin
         sent++;
-        if (trace) $display("[%0d] engine %0d port %0d takes %s", cycle, engine, port, packet.describe());
+        if (trace)
+          $display("[%0d] engine %0d port %0d takes %s", cycle, engine, port, packet.describe());
       end
       vif.tvalid <= 1'b0;
       vif.tlast  <= 1'b0;

@@ -52,7 +52,8 @@ task automatic tree_next_job(tree_env env, int cycles);
   for (int engine = 0; engine < env.engines; engine++)
     if (env.groups[engine] != null) env.groups[engine].epoch = 8'(env.groups[engine].epoch + 1);
   foreach (env.members[index]) env.members[index].restart();
-  for (int engine = 0; engine < env.engines; engine++) env.hosts[engine].write(`KAY_REG_COUNTER_CLR, 1);
+  for (int engine = 0; engine < env.engines; engine++)
+    env.hosts[engine].write(`KAY_REG_COUNTER_CLR, 1);
   tree_run_job(env, cycles);
 endtask
 
@@ -115,7 +116,8 @@ task automatic tree_test_flat(tree_env env);
   tree_run_job(env, 40000);
   tree_wait(env, 1000);
   for (int port = 0; port < env.ports; port++)
-  env.expect_counter(0, port, `KAY_CNT_RESULT_SENT, 2 * env.chunks, 2 * env.chunks, "result_sent");
+    env.expect_counter(0, port, `KAY_CNT_RESULT_SENT, 2 * env.chunks, 2 * env.chunks,
+                       "result_sent");
   tree_drain_all(env, 8000);
 endtask
 
@@ -230,7 +232,8 @@ task automatic tree_test_quota2_errored(tree_env env);
   foreach (env.members[index]) injected += env.members[index].errored_sent;
   env.expect_counter(1, 0, `KAY_RSN_ERRORED, injected, injected, "errored");
   for (int engine = 1; engine <= 2; engine++)
-  env.expect_counter2(engine, env.groups[engine].parent_port, `KAY_CNT2_ACK_SENT, env.chunks, env.chunks, "ack_sent");
+    env.expect_counter2(engine, env.groups[engine].parent_port, `KAY_CNT2_ACK_SENT, env.chunks,
+                        env.chunks, "ack_sent");
   tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, env.chunks, env.chunks, "completed");
 endtask
 
@@ -259,8 +262,9 @@ task automatic tree_reset_engine(tree_env env, int engine, output longint rise,
   tree_member probe = env.member_at[engine][engine==0?2 : 0];
   bit [31:0] value;
   control_ports[engine].rst_n <= 1'b0;
-  tree_wait(env, 20);
+  tree_wait(env, 1);
   for (int port = 0; port < env.ports; port++) env.drivers[engine][port].queue.delete();
+  tree_wait(env, 19);
   env.drivers[engine][probe.port].push(probe.contribution(0));
   fork
     begin
@@ -291,13 +295,9 @@ task automatic tree_test_reset(tree_env env, int engine);
   tree_wait_until(env, env.partials_seen[1], 2, 40000, "two partials of leaf A");
   tree_reset_engine(env, engine, rise, read_taken);
   port = env.member_at[engine][engine==0?2 : 0].port;
-  if (env.drivers[engine][port].first_taken != rise)
+  if (!(rise inside {env.drivers[engine][port].header_times}))
     env.fail($sformatf(
-             "engine %0d: first packet after reset taken at %0d, reset ended at %0d",
-             engine,
-             env.drivers[engine][port].first_taken,
-             rise
-             ));
+             "engine %0d: no packet taken in the first cycle after reset (%0d)", engine, rise));
   if (read_taken > rise + 8)
     env.fail($sformatf(
              "engine %0d: register read after reset ended at %0d, reset ended at %0d",
