@@ -50,18 +50,18 @@ Files                                                 Unit               Kind   
 1.2 Eligible lines
 ------------------
 
-A line is eligible when it holds logic and at least one operator of section 2 applies to it.
-Logic means a continuous or procedural assignment, a net declaration with an assignment, an ``if`` condition, or a continuation line of one of these.
-Comments, declarations without an assignment, parameters, module headers, instance connections, ``for`` and ``case`` headers, case labels standing alone, ``begin`` and ``end`` lines and nets named ``unused`` are never eligible.
+A line is eligible when it holds one whole statement of logic and at least one operator of section 2 applies to it.
+Logic means a continuous or procedural assignment, a net declaration with an assignment, or an ``if`` condition, and a case label may stand in front of an assignment.
+Comments, declarations without an assignment, parameters, ports, module headers, instance connections, ``for`` and ``case`` headers, ``begin`` and ``end`` lines and nets named ``unused`` are never eligible.
+A statement that runs over several lines is not eligible either.
 Conditions of generate blocks are left out too, because they choose the structure of a build rather than its behaviour.
-``scripts/mutants.py show FILE`` lists the eligible lines of one file with the operators that apply.
 
 1.3 Draw
 --------
 
 The draw reads the files of one commit, builds one list of eligible lines per kind (``rtl/FILE:LINE``, sorted), and shuffles each list once with GNU ``shuf``.
 The random source of ``shuf`` is 1 MiB of SHA-256 output over the text ``SEED-KIND:N`` for N counting from 0, so the same seed, commit and ``shuf`` give the same order.
-The first 15 lines of each order become rows 01 to 15 (control) and 16 to 30 (datapath).
+The first 15 lines of each order became rows 01 to 15 (control) and 16 to 30 (datapath).
 
 The recorded draw is listed in the following table.
 
@@ -75,8 +75,11 @@ Eligible lines      1,777 control, 547 datapath
 ==================  ============================================
 
 A row leaves the table only when its fault does not build or its line is gone from the RTL.
-A later draw only adds rows (``scripts/mutants.py draw --add N --kind KIND``), taking the next unused lines of the same order, so that earlier rows keep their place.
+A later draw only adds rows (``scripts/mutants.py draw --add N --kind KIND``), taking the next lines of the kind's order that are not yet in the table, so that earlier rows keep their place.
 All 30 drawn faults elaborated, so no row has left the table.
+
+The recorded draw still counted statements over several lines, which the shortened script no longer takes.
+At the drawn commit the script now finds 1,690 control and 523 datapath lines, so a later draw follows a different order from the recorded one, over the same commit and seed.
 
 2. Operators
 ============
@@ -113,14 +116,15 @@ Everything is written under ``build/mutants``.
 
 A run first copies ``rtl/`` to a snapshot, so that a commit landing during the run cannot mix two versions of the design.
 Each row then gets its own copy in ``build/mutants/ID/rtl``, where the row's old text is replaced by its new text.
-The old text is looked up at the recorded line and, if the line has moved, at the nearest line with the same text.
-The copy must elaborate in slang with the mutated module on top, or the row is reported as not building.
+Because the RTL changes after the draw, the old text is found by an exact match of the whole line without indentation, at the matching line nearest the recorded line number, anywhere in the file.
+A row whose old text is in no line of its file is reported as ``line gone`` and fails the run, until the row is removed from the table by hand and the reason is written in section 5.
+The copy must elaborate in slang with the mutated module on top, or the row is reported as ``no build``.
 The named test then runs through ``scripts/run_tests.py`` with ``--rtl``, which rewrites the test's file lists into the test folder with ``rtl/`` pointing at the copy, and ``--test-dir``, which keeps the test folders under ``build/mutants``.
 
-Every named test also runs once on an unchanged copy.
+Every named test also runs once on the unchanged snapshot.
 A row counts as killed only when that baseline passes and the runner reports a failed check for the mutant, which is a ``TEST FAILED`` line, an error line of a check or assertion, or a testbench watchdog.
 A wall-clock time-out, a log without a verdict and a design that does not elaborate are not kills.
-The results of a run are written to ``build/mutants/results.tsv``.
+The results of a run are written to ``build/mutants/results.tsv``, and ``--record`` also writes them into the table's ``result`` column.
 
 ``scripts/mutants.py run --test NAME`` runs rows against another test without touching the table, which is how the tests for the survivors of section 5 were found.
 
