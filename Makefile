@@ -103,8 +103,12 @@ test: | $(filter lint elab formal mutants,$(MAKECMDGOALS))
 test-long:
 	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --from dv/tb/long.lst $(if $(TESTS),--tests '$(TESTS)')
 
+# Coverage models are compiled with at most COVERAGE_BUILD_JOBS compiler
+# processes, about 1 GiB each, and the tests then run JOBS at a time.
+COVERAGE_BUILD_JOBS ?= 2
+
 coverage:
-	@$(PYTHON) scripts/run_tests.py --coverage -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+	@$(PYTHON) scripts/run_tests.py --coverage -j $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) $(if $(TESTS),--tests '$(TESTS)')
 
 # ----------------------------------------------------------------------------
 # Helpers

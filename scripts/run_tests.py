@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # run_tests.py
-# Parallel test runner and coverage collector
+# Test list runner with coverage builds
 # ============================================================================
 
 import argparse
@@ -20,543 +20,292 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-MAIN_LIST = Path("dv/tests.list")
-KNOWN_FAILING = Path("dv/known_failing.txt")
-TESTBENCH_DIR = Path("dv/tb")
 FIELDS = ("name", "filelist", "top", "seed", "generator", "args", "random")
-DEFAULT_TIMEOUT = 600
-TEST_AREA = "build/test"
+KNOWN_FAILING = ROOT / "dv/known_failing.txt"
+COVERAGE_TESTS = ROOT / "dv/coverage/tests.txt"
+COVERAGE_CONTROL = ROOT / "dv/coverage/coverage.vlt"
+COVERAGE_KNOWN = ROOT / "dv/coverage/known_failing.txt"
+ERROR_LINE = re.compile(r"^\s*(\[\d+\]\s*)?(%|\*\*\s*)?(error|fatal)(-[\w-]+)?\s*:", re.IGNORECASE)
+BUILD_WORD = re.compile(r"^(-[DGI]\S+|\+define\+\S+|\+incdir\+\S+)$")
 
-PASS_LINE = "TEST PASSED"
-FAIL_LINE = "TEST FAILED"
-ERROR_LINE = re.compile(r"^\s*(%|\*\*\s*)?(error|fatal)(-[\w-]+)?\s*:", re.IGNORECASE)
-TIMEOUT_TOKEN = re.compile(r"^timeout=(\d+)$")
-NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.+-]+$")
+# The models are compiled at -O0. At -Os the compiler of the top-level model
+# grew to about 10 GB and ran for over an hour, and -O1 still took several
+# times as long to build as the tests take to run.
+VERILATOR = [
+    "verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+]
 
-print_lock = threading.Lock()
+lock = threading.Lock()
 
 
 def say(text):
-    with print_lock:
+    with lock:
         print(text, flush=True)
 
 
+def rel(path):
+    return os.path.relpath(path, ROOT)
+
+
 # ----------------------------------------------------------------------------
-# Test lists
+# Lists
 # ----------------------------------------------------------------------------
 
 
-class Test:
-    def __init__(self, source, line, fields):
-        self.source = source
-        self.line = line
-        (
-            self.name,
-            self.filelist,
-            self.top,
-            self.seed,
-            self.generator,
-            self.args,
-            self.random,
-        ) = fields
-        self.timeout = DEFAULT_TIMEOUT
-        self.problem = None
-
-    @property
-    def where(self):
-        return f"{self.source}:{self.line}"
-
-
-def list_files(chosen=None):
-    if chosen:
-        return [Path(os.path.relpath(Path(name).resolve(), ROOT)) for name in chosen]
-    files = []
-    if (ROOT / MAIN_LIST).is_file():
-        files.append(MAIN_LIST)
-    others = sorted(p.relative_to(ROOT) for p in (ROOT / "dv").rglob("*.list"))
-    files += [p for p in others if p != MAIN_LIST]
-    return files
-
-
-def parse_lists(chosen=None):
-    tests = []
-    problems = []
-    for path in list_files(chosen):
-        if not (ROOT / path).is_file():
-            problems.append(f"{path}: no such list")
+def read_lists(chosen):
+    paths = [ROOT / "dv/tests.list"] + sorted(set((ROOT / "dv").rglob("*.list")) - {ROOT / "dv/tests.list"})
+    paths = [Path(name).resolve() for name in chosen] if chosen else paths
+    tests, problems, seen = [], [], {}
+    for path in paths:
+        if not path.is_file():
+            problems.append(f"{rel(path)}: no such list")
             continue
-        text = (ROOT / path).read_text()
-        for number, raw in enumerate(text.splitlines(), start=1):
+        for number, raw in enumerate(path.read_text().splitlines(), start=1):
             line = raw.split("#", 1)[0].strip()
             if not line:
                 continue
             fields = [field.strip() for field in line.split("|")]
-            if len(fields) != len(FIELDS):
-                problems.append(f"{path}:{number}: expected {len(FIELDS)} fields, found {len(fields)}")
-                continue
-            test = Test(path, number, fields)
-            if not NAME_PATTERN.match(test.name):
-                problems.append(f"{test.where}: bad test name '{test.name}'")
-                continue
-            if not test.seed.isdigit():
-                test.problem = f"seed '{test.seed}' is not a number"
-            tests.append(test)
-
-    seen = {}
-    for test in tests:
-        if test.name in seen:
-            problems.append(f"{test.where}: test '{test.name}' already defined at {seen[test.name]}")
-        else:
-            seen[test.name] = test.where
+            where = f"{rel(path)}:{number}"
+            if len(fields) != len(FIELDS) or not re.fullmatch(r"[\w.+-]+", fields[0]) or not fields[3].isdigit():
+                problems.append(f"{where}: not a test line")
+            elif fields[0] in seen:
+                problems.append(f"{where}: {fields[0]} already defined at {seen[fields[0]]}")
+            else:
+                seen[fields[0]] = where
+                tests.append(dict(zip(FIELDS, fields), where=where, list=rel(path)))
     return tests, problems
 
 
-def read_known_failing():
-    known = {}
-    path = ROOT / KNOWN_FAILING
-    if not path.is_file():
-        return known
-    for raw in path.read_text().splitlines():
-        line = raw.strip()
-        if not line or line.startswith("#"):
-            continue
-        name, _, reason = line.partition(" ")
-        known[name] = reason.strip()
-    return known
+def read_names(path):
+    names = {}
+    if path.is_file():
+        for raw in path.read_text().splitlines():
+            name, _, reason = raw.split("#", 1)[0].strip().partition(" ")
+            if name:
+                names[name] = reason.strip()
+    return names
 
 
 def select(tests, patterns):
-    if not patterns:
+    words = [word for word in re.split(r"[,\s]+", patterns or "") if word]
+    if not words:
         return tests
-    words = [word for word in re.split(r"[,\s]+", patterns) if word]
-    chosen = []
-    for test in tests:
-        for word in words:
-            glob = any(mark in word for mark in "*?[")
-            if fnmatch.fnmatchcase(test.name, word) if glob else word in test.name:
-                chosen.append(test)
-                break
-    return chosen
+    globbed = lambda name, word: fnmatch.fnmatchcase(name, word) if set(word) & set("*?[") else word in name
+    return [test for test in tests if any(globbed(test["name"], word) for word in words)]
 
 
 # ----------------------------------------------------------------------------
-# Field expansion
+# One test
 # ----------------------------------------------------------------------------
 
 
-def expand(test, folder):
-    build = str(folder.relative_to(ROOT))
-    values = {}
-    for field in FIELDS[1:]:
-        values[field] = getattr(test, field).replace("$BUILD", build)
-
-    args = []
-    for word in shlex.split(values["args"]):
-        match = TIMEOUT_TOKEN.match(word)
-        if match:
-            test.timeout = int(match.group(1))
-        else:
-            args.append(word)
-    values["args"] = args
-    return values
-
-
-def sim_command(values, seed):
-    template = os.environ.get("SIM_RUN_TEMPLATE") or make_variable("SIM_RUN_TEMPLATE")
-    random_template = os.environ.get("SIM_RANDOM_TEMPLATE") or make_variable("SIM_RANDOM_TEMPLATE")
-    if not template:
-        raise RuntimeError("SIM_RUN_TEMPLATE is not set")
-
-    random_words = []
-    if values["random"] != "-":
-        if not random_template:
-            raise RuntimeError("SIM_RANDOM_TEMPLATE is not set")
-        for word in shlex.split(random_template):
-            random_words.append(word.replace("{module}", values["random"]).replace("{seed}", seed))
-
-    command = []
-    for word in shlex.split(template):
-        if word == "{args}":
-            command += values["args"]
-        elif word == "{random}":
-            command += random_words
-        else:
-            word = word.replace("{filelist}", values["filelist"])
-            word = word.replace("{top}", values["top"])
-            word = word.replace("{seed}", seed)
-            command.append(word)
-    return command
-
-
-_make_cache = {}
-
-
-def make_variable(name):
-    if name not in _make_cache:
-        result = subprocess.run(
-            ["make", "--no-print-directory", "-s", "-C", str(ROOT), f"print-{name}"],
-            capture_output=True,
-            text=True,
-        )
-        _make_cache[name] = result.stdout.strip() if result.returncode == 0 else ""
-    return _make_cache[name]
-
-
-# ----------------------------------------------------------------------------
-# Process control
-# ----------------------------------------------------------------------------
-
-
-def run_logged(command, log_path, deadline, shell=False):
-    """Run a command with its output appended to a log, return exit code or None on time-out."""
-    remaining = deadline - time.monotonic()
-    if remaining <= 0:
-        return None
-    with open(log_path, "a") as log:
-        log.write(f"$ {command if shell else shlex.join(command)}\n")
-        log.flush()
-        process = subprocess.Popen(
-            command,
-            cwd=ROOT,
-            shell=shell,
-            executable="/bin/bash" if shell else None,
-            stdin=subprocess.DEVNULL,
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            start_new_session=True,
-        )
+def run_logged(command, log, limit, shell=False):
+    """Exit code of the command, or None after the time limit."""
+    with open(log, "a") as out:
+        out.write(f"$ {command if shell else shlex.join(command)}\n")
+        out.flush()
+        process = subprocess.Popen(command, cwd=ROOT, shell=shell, executable="/bin/bash" if shell else None,
+                                   stdin=subprocess.DEVNULL, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            return process.wait(timeout=remaining)
+            return process.wait(timeout=max(1, limit))
         except subprocess.TimeoutExpired:
-            # Kill the whole group so that a wrapped simulator does not linger.
+            # Kill the whole group so that a wrapped simulator does not linger
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            log.write("\nkilled after the time limit\n")
+            out.write("\nkilled after the time limit\n")
             return None
 
 
-def judge_log(log_path):
-    passed = False
-    lines = log_path.read_text(errors="replace").splitlines()
-
-    # Skip the command line written by the runner
-    if lines and lines[0].startswith("$ "):
-        lines = lines[1:]
-    for line in lines:
-        if FAIL_LINE in line:
-            return f"log has '{line.strip()}'"
-        if ERROR_LINE.match(line):
-            return f"log has '{line.strip()}'"
-        if PASS_LINE in line:
-            passed = True
-    if not passed:
-        return f"no '{PASS_LINE}' line"
-    return None
+def judge(log, status):
+    lines = log.read_text(errors="replace").splitlines()[1:]
+    problem = next((f"log has '{line.strip()}'" for line in lines
+                    if "TEST FAILED" in line or ERROR_LINE.match(line)), None)
+    if problem is None and not any("TEST PASSED" in line for line in lines):
+        problem = "no 'TEST PASSED' line"
+    if status is None:
+        return "timed out" + (f", {problem}" if problem != "no 'TEST PASSED' line" else "")
+    if status != 0:
+        return f"simulator exited {status}" + (f", {problem}" if problem else "")
+    return problem
 
 
-# ----------------------------------------------------------------------------
-# Design copy
-# ----------------------------------------------------------------------------
-# A design copy replaces rtl/ in the test's file lists. The lists are written
-# again into the test folder, nested -f lists included, and the originals stay.
-
-RTL_COPY = None
-LIST_OPTION = "-f"
-
-
-def redirect_path(word):
-    if word == "rtl" or word.startswith("rtl/"):
-        return RTL_COPY + word[3:]
-    if word.startswith("+incdir+"):
-        parts = [redirect_path(part) for part in word[len("+incdir+") :].split("+")]
-        return "+incdir+" + "+".join(parts)
-    return word
-
-
-def redirect_filelist(filelist, folder, written=None):
-    written = {} if written is None else written
-    if filelist in written:
-        return written[filelist]
-    target = folder / f"design_{len(written)}.f"
-    written[filelist] = str(target.relative_to(ROOT))
-    lines = []
-    for raw in (ROOT / filelist).read_text().splitlines():
-        words = raw.split("//", 1)[0].split()
-        out = []
-        while words:
-            word = words.pop(0)
-            if word == LIST_OPTION and words:
-                nested = redirect_path(words.pop(0))
-                out += [word, redirect_filelist(nested, folder, written)]
-            else:
-                out.append(redirect_path(word))
-        lines.append(" ".join(out))
-    target.write_text("\n".join(lines) + "\n")
+def redirect(filelist, folder, rtl_copy, written):
+    """Write the file list again with rtl/ read from the copy, nested lists too."""
+    if filelist not in written:
+        written[filelist] = rel(folder / f"design_{len(written)}.f")
+        lines = []
+        for raw in (ROOT / filelist).read_text().splitlines():
+            words = [re.sub(r"(^|\+)rtl(?=/|$|\+)", r"\g<1>" + rtl_copy, word) for word in raw.split("//", 1)[0].split()]
+            words = [redirect(word, folder, rtl_copy, written) if before == "-f" else word
+                     for before, word in zip([""] + words, words)]
+            lines.append(" ".join(words))
+        (ROOT / written[filelist]).write_text("\n".join(lines) + "\n")
     return written[filelist]
 
 
-def prepare(test, area):
-    folder = ROOT / area / test.name
-    if folder.exists():
-        shutil.rmtree(folder)
+def prepare(test, area, rtl_copy=None):
+    """Fresh folder, checked fields and generator output. Return (values, problem)."""
+    folder = ROOT / area / test["name"]
+    shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    return folder
+    values = {field: test[field].replace("$BUILD", rel(folder)) for field in FIELDS}
+    words = shlex.split(values["args"])
+    limits = [int(word[8:]) for word in words if re.fullmatch(r"timeout=\d+", word)]
+    values.update(args=[word for word in words if not re.fullmatch(r"timeout=\d+", word)],
+                  timeout=limits[-1] if limits else 600, folder=folder)
+    if not (ROOT / values["filelist"]).is_file():
+        return values, f"file list {values['filelist']} is missing"
+    if rtl_copy:
+        values["filelist"] = redirect(values["filelist"], folder, rtl_copy, {})
+    if values["generator"] != "-":
+        status = run_logged(values["generator"], folder / "gen.log", values["timeout"], shell=True)
+        if status != 0:
+            return values, "generator timed out" if status is None else f"generator exited {status}"
+        outputs = [word.split("=", 1)[1] for word in values["args"] if re.match(rf"\+\w+={re.escape(rel(folder))}", word)]
+        missing = [path for path in outputs if not (ROOT / path).exists()]
+        if missing or not any(path.name != "gen.log" for path in folder.iterdir()):
+            return values, f"generator output missing ({', '.join(missing) or 'nothing written'})"
+    return values, None
 
 
-def generate(test, values, folder, deadline):
-    if values["generator"] == "-":
-        return None
-    log = folder / "gen.log"
-    status = run_logged(values["generator"], log, deadline, shell=True)
-    if status is None:
-        return f"generator timed out after {test.timeout} s"
-    if status != 0:
-        return f"generator exited {status} (see {log.relative_to(ROOT)})"
-    return None
+def sim_templates():
+    """Simulator command templates from the make variables, unless set already."""
+    for name in ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE"):
+        if not os.environ.get(name):
+            result = subprocess.run(["make", "--no-print-directory", "-s", f"print-{name}"],
+                                    cwd=ROOT, capture_output=True, text=True)
+            os.environ[name] = result.stdout.strip() if result.returncode == 0 else ""
+    return all(os.environ[name] for name in ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE"))
 
 
-# ----------------------------------------------------------------------------
-# Simulation run
-# ----------------------------------------------------------------------------
+def sim_command(values, seed):
+    random = []
+    if values["random"] != "-":
+        random = [word.replace("{module}", values["random"]).replace("{seed}", seed)
+                  for word in shlex.split(os.environ["SIM_RANDOM_TEMPLATE"])]
+    command = []
+    for word in shlex.split(os.environ["SIM_RUN_TEMPLATE"]):
+        fills = {"{args}": values["args"], "{random}": random}
+        command += fills.get(word, [word.replace("{filelist}", values["filelist"])
+                                    .replace("{top}", values["top"]).replace("{seed}", seed)])
+    return command
 
 
-def run_test(test):
+def run_test(test, area, rtl_copy):
     start = time.monotonic()
-    folder = prepare(test, TEST_AREA)
-    log = folder / "sim.log"
     try:
-        if test.problem:
-            return test.problem, start
-        values = expand(test, folder)
-        deadline = start + test.timeout
-        if not (ROOT / values["filelist"]).is_file():
-            return f"file list {values['filelist']} is missing", start
-        if RTL_COPY:
-            values["filelist"] = redirect_filelist(values["filelist"], folder)
-
-        problem = generate(test, values, folder, deadline)
+        values, problem = prepare(test, area, rtl_copy)
         if problem:
             return problem, start
-
-        command = sim_command(values, test.seed)
-        status = run_logged(command, log, deadline)
-        if status is None:
-            return f"timed out after {test.timeout} s", start
-        problem = judge_log(log)
-        if status != 0:
-            return f"simulator exited {status}" + (f", {problem}" if problem else ""), start
-        return problem, start
-    except (OSError, RuntimeError, ValueError) as error:
+        log = values["folder"] / "sim.log"
+        status = run_logged(sim_command(values, test["seed"]), log, start + values["timeout"] - time.monotonic())
+        return judge(log, status), start
+    except (OSError, ValueError, KeyError) as error:
         return f"runner error: {error}", start
 
 
 # ----------------------------------------------------------------------------
-# Coverage run
+# Coverage
 # ----------------------------------------------------------------------------
-
-VERILATOR_BUILD = [
-    "verilator",
-    "--binary",
-    "--timing",
-    "--assert",
-    "--coverage-line",
-    "--coverage-user",
-    "--x-assign",
-    "unique",
-    "--x-initial",
-    "unique",
-    "-Wno-fatal",
-    "-Wno-lint",
-    "-Wno-style",
-]
+# One Verilator model per testbench and build words, shared by its tests.
+# Models are built one at a time, so that memory stays bounded.
 
 
-def testbench_modules(folder):
-    names = set()
-    pattern = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
-    for path in (ROOT / folder).rglob("*"):
-        if path.suffix in (".sv", ".v") and path.is_file():
-            names.update(pattern.findall(path.read_text(errors="replace")))
-    return names
-
-
-def verilator_words(values):
-    """Split the test's arguments into build options and run-time plusargs."""
-    build = []
-    runtime = []
-    words = list(values["args"])
-    while words:
-        word = words.pop(0)
-        if word in ("-D", "-I", "-G", "-f", "-F", "-v") and words:
-            value = words.pop(0)
-            build += [f"{word}{value}"] if word in ("-D", "-I", "-G") else [word, value]
-        elif re.match(r"^-[DIG]\S", word) or word.startswith(("+define+", "+incdir+")):
-            build.append(word)
-        elif word.startswith("+"):
-            runtime.append(word)
-        elif word.startswith("-"):
-            raise ValueError(f"argument '{word}' has no Verilator form")
-        else:
-            build.append(word)
-    return build, runtime
-
-
-def build_model(key, test, values, build_words, cores):
-    folder = ROOT / "build/coverage/obj" / key
-    log = ROOT / "build/coverage/obj" / f"{key}.log"
-    log.unlink(missing_ok=True)
-    folder.mkdir(parents=True, exist_ok=True)
-    command = VERILATOR_BUILD + [
-        "--build-jobs",
-        str(cores),
-        "-Mdir",
-        str(folder.relative_to(ROOT)),
-        "--top-module",
-        test.top,
-        "-f",
-        values["filelist"],
-    ] + build_words
-    status = run_logged(command, log, time.monotonic() + 3600)
-    if status != 0:
-        return None, f"Verilator cannot build {test.top} for {test.name} (see {log.relative_to(ROOT)})"
-    return folder / f"V{test.top}", None
-
-
-def run_coverage_test(test, model, runtime_words, values, folder):
+def build_model(values, build_words, jobs):
+    key = hashlib.sha256(" ".join(VERILATOR + [values["top"], values["filelist"]] + build_words).encode())
+    key = key.hexdigest()[:12]
+    folder = ROOT / "build/coverage/obj" / f"{values['top']}-{key}"
+    model = folder / f"V{values['top']}"
+    if model.is_file():
+        return model, None
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    command = VERILATOR + ["--build-jobs", str(jobs), "-Mdir", rel(folder), "--top-module", values["top"],
+                           rel(COVERAGE_CONTROL), "-f", values["filelist"]] + build_words
     start = time.monotonic()
-    log = folder / "sim.log"
-    data = folder / "coverage.dat"
-    command = [
-        str(model.relative_to(ROOT)),
-        f"+verilator+seed+{test.seed}",
-        f"+verilator+coverage+file+{data.relative_to(ROOT)}",
-    ]
-    if values["random"] != "-":
-        command.append("+verilator+rand+reset+2")
-    command += runtime_words
-    status = run_logged(command, log, start + test.timeout)
-    if status is None:
-        return f"timed out after {test.timeout} s", start
-    problem = judge_log(log)
+    status = run_logged(["/usr/bin/time", "-v"] + command, folder.with_suffix(".log"), 3600)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", folder.with_suffix(".log").read_text())
+    say(f"BUILD  {values['top']} {' '.join(build_words)}  ({time.monotonic() - start:.0f} s, "
+        f"peak {int(peak.group(1)) // 1024 if peak else '?'} MiB)")
     if status != 0:
-        return f"model exited {status}" + (f", {problem}" if problem else ""), start
-    if problem is None and not data.is_file():
-        problem = "no coverage data written"
-    return problem, start
+        return None, f"Verilator build failed (see {rel(folder.with_suffix('.log'))})"
+    return model, None
 
 
-def coverage_points(path):
-    """Count coverage points by type and by design area from a merged data file."""
-    counts = {}
-    entry = re.compile(r"^C '(.*)' (\d+)$")
+def run_covered(test, model, values, runtime_words):
+    start = time.monotonic()
+    data = values["folder"] / "coverage.dat"
+    # A failed assertion would stop the model before it writes its coverage
+    command = [str(model), f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{rel(data)}",
+               "+verilator+error+limit+1000000"]
+    command += ["+verilator+rand+reset+2"] if values["random"] != "-" else []
+    log = values["folder"] / "sim.log"
+    problem = judge(log, run_logged(command + runtime_words, log, values["timeout"]))
+    return problem or (None if data.is_file() else "no coverage data written"), start
+
+
+def unit_figures(path):
+    """Covered and total points per RTL file, each place counted once over instances and builds."""
+    points = {}
     for line in path.read_text(errors="replace").splitlines():
-        match = entry.match(line)
-        if not match:
-            continue
-        keys = dict(
-            part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part
-        )
-        kind = keys.get("t", "")
-        if kind not in ("line", "branch", "user"):
-            continue
-        hit = int(match.group(2)) > 0
-        areas = ["all"]
-        if keys.get("f", "").startswith("rtl/"):
-            areas.append("rtl")
-        for area in areas:
-            total, covered = counts.get((area, kind), (0, 0))
-            counts[(area, kind)] = (total + 1, covered + hit)
-    return counts
+        match = re.match(r"^C '(.*)' (\d+)$", line)
+        keys = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part) if match else {}
+        if keys.get("t") in ("line", "branch") and re.match(r"^(.*/)?rtl/\w+\.v$", keys.get("f", "")):
+            place = (Path(keys["f"]).name, keys["t"], keys.get("l"), keys.get("n"), keys.get("o"), keys.get("bin"))
+            points[place] = points.get(place, False) or int(match.group(2)) > 0
+    figures = {}
+    for (name, kind, *_), hit in points.items():
+        counts = figures.setdefault(name, {"line": [0, 0], "branch": [0, 0]})[kind]
+        counts[0] += hit
+        counts[1] += 1
+    return figures
 
 
-def write_summary(counts, ran, path):
-    lines = ["Coverage summary", "", f"tests run  {ran}", ""]
-    lines.append(f"{'area':<6}{'kind':<8}{'covered':>9}{'points':>9}{'percent':>10}")
-    for area in ("rtl", "all"):
-        for kind in ("line", "branch", "user"):
-            total, covered = counts.get((area, kind), (0, 0))
-            percent = f"{100.0 * covered / total:.1f}" if total else "-"
-            lines.append(f"{area:<6}{kind:<8}{covered:>9}{total:>9}{percent:>10}")
-    path.write_text("\n".join(lines) + "\n")
-    return lines
+def report(figures, ran, path):
+    total = {kind: [sum(counts[kind][index] for counts in figures.values()) for index in (0, 1)]
+             for kind in ("line", "branch")}
+    lines = [f"{'file':<26}{'lines':>14}{'%':>7}{'branches':>14}{'%':>7}"]
+    for name, counts in sorted(figures.items()) + [("all RTL", total)]:
+        cells = [f"{hit:>7}/{points:<6}{100 * hit / points if points else 0:>7.1f}" for hit, points in counts.values()]
+        lines.append(f"{name:<26}{''.join(cells)}")
+    path.write_text("\n".join(lines + [f"{ran} coverage files merged"]) + "\n")
+    return lines + [f"{ran} coverage files merged, figures in {rel(path)}"]
 
 
-def coverage(tests, jobs, known, bench_folder):
-    benches = testbench_modules(bench_folder)
-    chosen = [test for test in tests if test.top in benches]
-    if not chosen:
-        say("coverage: no test has a top-level testbench top")
-        return 1
-    area = ROOT / "build/coverage"
-    shutil.rmtree(area / "test", ignore_errors=True)
-    area.mkdir(parents=True, exist_ok=True)
-
-    # Prepare and build each distinct model once
-    failures = []
-    prepared = []
-    models = {}
-    for test in chosen:
-        folder = prepare(test, "build/coverage/test")
+def coverage_models(tests, build_jobs):
+    """Generator output and a model for each test, built one model at a time."""
+    shutil.rmtree(ROOT / "build/coverage/test", ignore_errors=True)
+    ready, failures = [], []
+    for test in tests:
         try:
-            if test.problem:
-                raise ValueError(test.problem)
-            values = expand(test, folder)
-            if not (ROOT / values["filelist"]).is_file():
-                raise ValueError(f"file list {values['filelist']} is missing")
-            problem = generate(test, values, folder, time.monotonic() + test.timeout)
-            if problem:
-                raise ValueError(problem)
-            build_words, runtime_words = verilator_words(values)
+            values, problem = prepare(test, "build/coverage/test")
+            words = values["args"]
+            build_words = [word for word in words if BUILD_WORD.match(word)]
+            build_words += [first + second for first, second in zip(words, words[1:]) if first in ("-G", "-D", "-I")]
+            model, problem = (None, problem) if problem else build_model(values, build_words, build_jobs)
         except (OSError, ValueError) as error:
-            failures.append((test, str(error)))
-            continue
-        key_text = "\n".join([test.top, values["filelist"]] + build_words)
-        key = hashlib.sha256(key_text.encode()).hexdigest()[:16]
-        if key not in models:
-            models[key] = build_model(key, test, values, build_words, jobs)
-        model, problem = models[key]
+            problem = f"runner error: {error}"
         if problem:
             failures.append((test, problem))
-            continue
-        prepared.append((test, model, runtime_words, values, folder))
-
-    # Run the models in parallel
-    passed = 0
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_coverage_test, *item): item[0] for item in prepared}
-        for future in as_completed(futures):
-            test = futures[future]
-            problem, start = future.result()
-            if problem:
-                failures.append((test, problem))
-            else:
-                passed += 1
-                say(f"PASS   {test.name}  ({time.monotonic() - start:.1f} s)")
-
-    failed = 0
-    for test, problem in failures:
-        if test.name in known:
-            say(f"KNOWN  {test.name}  {problem}")
         else:
-            failed += 1
-            say(f"FAIL   {test.name}  {problem}")
+            runtime_words = [word for word in words if word.startswith("+") and not BUILD_WORD.match(word)]
+            ready.append((test, model, values, runtime_words))
+    return ready, failures
 
-    # Merge and summarize
-    data = sorted(str(p.relative_to(ROOT)) for p in (area / "test").glob("*/coverage.dat"))
+
+def merge_coverage():
+    area = ROOT / "build/coverage"
+    data = sorted(rel(path) for path in (area / "test").glob("*/coverage.dat"))
     merged = area / "coverage.dat"
     merged.unlink(missing_ok=True)
     (area / "merge.log").unlink(missing_ok=True)
-    if data:
-        command = ["verilator_coverage", "--write", str(merged.relative_to(ROOT))] + data
-        status = run_logged(command, area / "merge.log", time.monotonic() + 600)
-        if status != 0:
-            failed += 1
-            say("FAIL   merge of coverage data (see build/coverage/merge.log)")
-    counts = coverage_points(merged) if merged.is_file() else {}
-    for line in write_summary(counts, len(data), area / "summary.txt"):
+    status = run_logged(["verilator_coverage", "--write", rel(merged)] + data, area / "merge.log", 600) if data else 1
+    for line in report(unit_figures(merged) if merged.is_file() else {}, len(data), area / "summary.txt"):
         say(line)
-    say(f"{passed} passed, {failed} failed")
-    return 1 if failed or not passed else 0
+    return None if status == 0 and merged.is_file() else "coverage data not merged (see build/coverage/merge.log)"
 
 
 # ----------------------------------------------------------------------------
@@ -565,69 +314,71 @@ def coverage(tests, jobs, known, bench_folder):
 
 
 def main():
-    global TEST_AREA, RTL_COPY
     parser = argparse.ArgumentParser(description="Run the tests of dv/tests.list and dv/**/*.list.")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    parser.add_argument("-t", "--tests", default="", help="name patterns (substring or glob)")
-    parser.add_argument("--from", dest="lists", action="append", help="read only this list file")
-    parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
-    parser.add_argument("--coverage", action="store_true", help="run testbench tests under Verilator")
-    parser.add_argument("--bench-dir", default=str(TESTBENCH_DIR), help="folder of top-level testbenches")
-    parser.add_argument("--test-dir", default=TEST_AREA, help="folder of the test folders")
+    parser.add_argument("-t", "--tests", default="", help="name patterns, substring or glob")
+    parser.add_argument("--from", dest="lists", action="append", default=[], help="read only this list")
+    parser.add_argument("--coverage", action="store_true", help="run the tests of dv/coverage/tests.txt in Verilator")
+    parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of a coverage model (-j by default)")
+    parser.add_argument("--test-dir", default="build/test", help="folder of the test folders")
     parser.add_argument("--rtl", help="copy of rtl/ that the file lists read instead")
     options = parser.parse_args()
-    lists = [str(Path(name).resolve()) for name in options.lists or []]
-    TEST_AREA = os.path.relpath(Path(options.test_dir).resolve(), ROOT)
-    if options.rtl:
-        RTL_COPY = os.path.relpath(Path(options.rtl).resolve(), ROOT)
+    area = "build/coverage/test" if options.coverage else rel(Path(options.test_dir).resolve())
+    rtl_copy = rel(Path(options.rtl).resolve()) if options.rtl else None
+    tests, problems = read_lists([str(Path(name).resolve()) for name in options.lists])
+    known = read_names(KNOWN_FAILING)
     os.chdir(ROOT)
 
-    tests, problems = parse_lists(lists)
+    if options.coverage:
+        wanted = read_names(COVERAGE_TESTS)
+        known.update(read_names(COVERAGE_KNOWN))
+        problems += [f"{rel(COVERAGE_TESTS)}: {name} is in no list" for name in sorted(set(wanted) - {t["name"] for t in tests})]
+        problems += [f"{rel(path)} is missing" for path in (COVERAGE_TESTS, COVERAGE_CONTROL) if not path.is_file()]
+        tests = [test for test in tests if test["name"] in wanted]
+    tests = select(tests, options.tests)
     for problem in problems:
         say(f"LIST   {problem}")
-    tests = select(tests, options.tests)
-    known = read_known_failing()
+    if not options.coverage and not sim_templates():
+        problems.append("make gives no simulator command")
+        say("LIST   make gives no simulator command")
+        tests = []
 
-    if options.list:
-        for test in tests:
-            say(f"{test.name:<32} {test.top:<20} seed {test.seed:<8} {test.where}")
-        say(f"{len(tests)} tests")
-        return 1 if problems else 0
+    counts = {"passed": 0, "known": 0, "failed": len(problems)}
+    start = time.monotonic()
+
+    def finish(test, problem, elapsed):
+        if problem is None:
+            counts["passed"] += 1
+            say(f"PASS   {test['name']}  ({elapsed:.1f} s)" + ("  listed as known failing" if test["name"] in known else ""))
+        elif test["name"] in known:
+            counts["known"] += 1
+            say(f"KNOWN  {test['name']}  {problem}  ({elapsed:.1f} s)")
+        else:
+            counts["failed"] += 1
+            say(f"FAIL   {test['name']}  {problem}  ({elapsed:.1f} s)  {area}/{test['name']}")
 
     if options.coverage:
-        status = coverage(tests, max(1, options.jobs), known, options.bench_dir)
-        return 1 if problems else status
-
-    # Resolve the simulator templates once for all workers
-    for name in ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE"):
-        if not os.environ.get(name):
-            os.environ[name] = make_variable(name)
-
-    passed = failed = known_failed = 0
-    jobs = max(1, options.jobs)
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_test, test): test for test in tests}
+        ready, failures = coverage_models(tests, options.build_jobs or options.jobs)
+        for test, problem in failures:
+            finish(test, problem, 0.0)
+        work = [(run_covered, item) for item in ready]
+    else:
+        work = [(run_test, (test, area, rtl_copy)) for test in tests]
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = {pool.submit(function, *arguments): arguments[0] for function, arguments in work}
         for future in as_completed(futures):
-            test = futures[future]
-            problem, start = future.result()
-            elapsed = f"({time.monotonic() - start:.1f} s)"
-            if problem is None:
-                passed += 1
-                note = "  listed as known failing" if test.name in known else ""
-                say(f"PASS   {test.name}  {elapsed}{note}")
-            elif test.name in known:
-                known_failed += 1
-                say(f"KNOWN  {test.name}  {problem}  {elapsed}")
-            else:
-                failed += 1
-                say(f"FAIL   {test.name}  {problem}  {elapsed}  {TEST_AREA}/{test.name}")
+            problem, began = future.result()
+            finish(futures[future], problem, time.monotonic() - began)
+    if options.coverage:
+        problem = merge_coverage()
+        if problem:
+            finish({"name": "merge"}, problem, 0.0)
 
-    failed += len(problems)
     if not tests:
         say("no test ran")
-    say(f"{known_failed} known failing")
-    say(f"{passed} passed, {failed} failed")
-    return 1 if failed or not tests else 0
+    say(f"{counts['known']} known failing, {time.monotonic() - start:.0f} s")
+    say(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] or not tests else 0
 
 
 if __name__ == "__main__":
