@@ -221,15 +221,17 @@ def build_model(values, build_words, jobs):
     model = folder / f"V{values['top']}"
     if model.is_file():
         return model, None
-    shutil.rmtree(folder, ignore_errors=True)
-    folder.mkdir(parents=True)
+
+    # An interrupted build resumes, because Verilator skips an identical run
+    # and make compiles only the missing objects
+    folder.mkdir(parents=True, exist_ok=True)
     command = VERILATOR + ["--build-jobs", str(jobs), "-Mdir", rel(folder), "--top-module", values["top"],
                            rel(COVERAGE_CONTROL), "-f", values["filelist"]] + build_words
     start = time.monotonic()
     status = run_logged(["/usr/bin/time", "-v"] + command, folder.with_suffix(".log"), 3600)
-    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", folder.with_suffix(".log").read_text())
+    peak = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", folder.with_suffix(".log").read_text())
     say(f"BUILD  {values['top']} {' '.join(build_words)}  ({time.monotonic() - start:.0f} s, "
-        f"peak {int(peak.group(1)) // 1024 if peak else '?'} MiB)")
+        f"peak {int(peak[-1]) // 1024 if peak else '?'} MiB per process)")
     if status != 0:
         return None, f"Verilator build failed (see {rel(folder.with_suffix('.log'))})"
     return model, None
