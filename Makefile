@@ -104,7 +104,7 @@ test-long:
 	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --from dv/tb/long.lst $(if $(TESTS),--tests '$(TESTS)')
 
 # Coverage models are compiled with at most COVERAGE_BUILD_JOBS compiler
-# processes, about 1 GiB each, and the tests then run JOBS at a time.
+# processes of up to about 2 GiB each, and the tests then run JOBS at a time.
 COVERAGE_BUILD_JOBS ?= 2
 
 coverage:

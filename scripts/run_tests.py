@@ -26,6 +26,7 @@ COVERAGE_TESTS = ROOT / "dv/coverage/tests.txt"
 COVERAGE_CONTROL = ROOT / "dv/coverage/coverage.vlt"
 COVERAGE_KNOWN = ROOT / "dv/coverage/known_failing.txt"
 ERROR_LINE = re.compile(r"^\s*(\[\d+\]\s*)?(%|\*\*\s*)?(error|fatal)(-[\w-]+)?\s*:", re.IGNORECASE)
+SOURCE_SUFFIXES = (".v", ".sv", ".vh", ".svh", ".f", ".vlt")
 BUILD_WORD = re.compile(r"^(-[DGI]\S+|\+define\+\S+|\+incdir\+\S+)$")
 
 # The models are compiled at -O0. At -Os the compiler of the top-level model
@@ -219,11 +220,10 @@ def build_model(values, build_words, jobs):
     key = key.hexdigest()[:12]
     folder = ROOT / "build/coverage/obj" / f"{values['top']}-{key}"
     model = folder / f"V{values['top']}"
-    if model.is_file():
+    sources = [path for base in ("rtl", "dv") for path in (ROOT / base).rglob("*") if path.suffix in SOURCE_SUFFIXES]
+    newest = max(path.stat().st_mtime for path in sources)
+    if model.is_file() and model.stat().st_mtime > newest:
         return model, None
-
-    # An interrupted build resumes, because Verilator skips an identical run
-    # and make compiles only the missing objects
     folder.mkdir(parents=True, exist_ok=True)
     command = VERILATOR + ["--build-jobs", str(jobs), "-Mdir", rel(folder), "--top-module", values["top"],
                            rel(COVERAGE_CONTROL), "-f", values["filelist"]] + build_words
@@ -271,7 +271,8 @@ def report(figures, ran, path):
              for kind in ("line", "branch")}
     lines = [f"{'file':<26}{'lines':>14}{'%':>7}{'branches':>14}{'%':>7}"]
     for name, counts in sorted(figures.items()) + [("all RTL", total)]:
-        cells = [f"{hit:>7}/{points:<6}{100 * hit / points if points else 0:>7.1f}" for hit, points in counts.values()]
+        cells = [f"{hit:>7}/{points:<6}" + (f"{100 * hit / points:>7.1f}" if points else f"{'-':>7}")
+                 for hit, points in counts.values()]
         lines.append(f"{name:<26}{''.join(cells)}")
     path.write_text("\n".join(lines + [f"{ran} coverage files merged"]) + "\n")
     return lines + [f"{ran} coverage files merged, figures in {rel(path)}"]
