@@ -166,6 +166,123 @@ EXPECT_BUSY     Fails the test if no busy NACK was seen
 EXPECT_ABORT    Fails the test if no abort NACK was seen
 ==============  =================================================================
 
+4.1 Test runner
+---------------
+
+``scripts/run_tests.py`` reads ``dv/tests.list`` and every ``dv/**/*.list`` (or only the lists given with ``--from``), selects tests by name with ``--tests`` (a substring, or a glob when the word holds ``*``, ``?`` or ``[``) and runs ``-j`` of them at a time.
+A list line has seven fields separated by ``|``: name, file list, top module, seed, generator command or ``-``, simulator arguments, and the module given a random start or ``-``.
+``$BUILD`` stands for the test's own folder under ``build/test``, and a ``timeout=N`` word among the arguments sets the wall-clock limit in seconds (600 by default).
+The simulator command is taken from the make variables of the tool settings.
+
+A test passes only when its log has a ``TEST PASSED`` line, no ``TEST FAILED`` line and no error or fatal line, and the simulator exits with 0.
+A time-out, a generator that fails or leaves a file named in the arguments missing, a missing file list and a malformed list line are failures as well.
+A test named in ``dv/known_failing.txt`` that fails is reported as ``KNOWN`` with its reason and does not fail the run, and one that passes is reported as passing with a note.
+The runner prints one line per test as it ends (``PASS``, ``KNOWN`` or ``FAIL`` with the reason and the test folder), then the known-failing count and the wall time, and last the count of passed and failed tests.
+
+For the mutant runs, ``--rtl DIR`` writes the test's file lists again into its folder with ``rtl/`` replaced by a copy of the design, and ``--test-dir DIR`` places the test folders elsewhere.
+
+4.2 Coverage
+------------
+
+``make coverage`` runs the tests named in ``dv/coverage/tests.txt`` in Verilator models built with line, branch and user coverage and with assertions on.
+Tests of one testbench with the same build parameters share one model, so the selection is made by build.
+It holds every top-level test of the build with PORTS 8, LANES 32, SLOTS 16 and MAX_MEMBERS 8, ``top_param_reduced``, and one small build of each unit testbench with the tests that share its model.
+The other top-level parameter builds, the other unit builds and the tests of ``dv/formal/formal.list`` each add a model for one to three tests and are left out to keep the run short.
+The default top-level build (LANES 128, SLOTS 64, MAX_MEMBERS 64) is left out as well, because it gives the largest model and serves one test.
+
+The unit tests left out and the reason for each are listed in the following table.
+
+==================  ===========================================================================================
+Tests               Reason
+==================  ===========================================================================================
+``acc_bank*``       Verilator 5.052 stops with an internal error on ``2.0 ** (int'(value[30:23]) - 127)`` in
+                    ``tb_acc_bank.sv`` (line 183), so ``kay_acc_bank`` is covered by the top-level runs only
+``bank_sched*``     Verilator refuses the declaration ``int open`` after a statement in ``check_idle`` of
+                    ``tb_bank_sched.sv`` (line 580), so ``kay_bank_sched`` and ``kay_lane`` are covered by the
+                    top-level runs only
+==================  ===========================================================================================
+
+The models are compiled at ``-O0``.
+An earlier run, which built a model of every top-level build at Verilator's default ``-Os`` with one compiler per core, did not finish.
+Its compiler processes reached about 10 GB each, and it was stopped after 80 minutes.
+At ``-Os`` the reduced model alone had compiled 20 of its 158 files after four minutes on two cores, where ``-O0`` built all of them in 99 s with a peak of 844 MB.
+The tests run about as fast in the ``-O0`` models as in the simulator, so the run time is spent building the models.
+Models are built one at a time with ``COVERAGE_BUILD_JOBS`` compiler processes (2 by default), and the tests then run ``JOBS`` at a time.
+A model is kept in ``build/coverage/obj`` under a hash of its Verilator command, and a later run uses it again while it is newer than every Verilog source, file list and Verilator control file under ``rtl/`` and ``dv/``.
+``dv/coverage/coverage.vlt`` turns coverage off in the testbench, model and checker files, because only RTL figures are reported.
+
+The model is started with ``+verilator+error+limit+1000000``, because a failed assertion would otherwise stop it before it writes its coverage file.
+Such a test is still reported as failed.
+A test that fails only in the coverage model is listed with its reason in ``dv/coverage/known_failing.txt``, which the coverage run reads in addition to ``dv/known_failing.txt``.
+The run fails when a model does not build, a test fails outside those lists, a test writes no coverage file, or the files cannot be merged with ``verilator_coverage``.
+No coverage threshold is enforced yet.
+
+The figures are counted per RTL file from the merged file ``build/coverage/coverage.dat`` and written to ``build/coverage/summary.txt``, and the run prints them at the end.
+Verilator counts a line point per block of statements and a branch point per arm of an ``if`` or ``?:``.
+A point is counted once per place in the source and is hit when any instance or build of its module hit it.
+Continuous assignments carry no point, so a file made mostly of them (``kay_acc_bank.v``) has few points.
+
+4.3 Coverage results
+--------------------
+
+The figures below were measured with ``make coverage JOBS=4 COVERAGE_BUILD_JOBS=4`` on commit ``6f901bc`` of the RTL and testbench, on a machine whose load average was between 50 and 115 during the run.
+That run built all 14 models in 1,641 s, ran the 39 tests and merged their coverage in 35 min 30 s of wall time, with no process above 2,085 MiB (the compiler of the top-level model at PORTS 8).
+A second run with the models built took 4 min 58 s, with no process above 73 MiB.
+On the same machine at a load average near 10, the two top-level models took 230 s (PORTS 8, 2,084 MiB per process) and 90 s (reduced build, 823 MiB per process) with 2 compiler jobs, and a unit model took 13 to 63 s.
+The time of a whole run on two otherwise idle cores was not measured.
+
+The 15 unit tests passed in the models.
+All 24 top-level tests ended with ``TEST PASSED``, but failed in the models on ``a_blocked_1`` and ``a_blocked_2`` of ``kay_bank_sched_checker``, on ``a_hold`` of ``kay_tb_protocol``, or on both, while the simulator passes the same tests with the same assertions.
+They are listed in ``dv/coverage/known_failing.txt`` until the cause is found, and their coverage is counted.
+
+The line and branch figures per RTL file are listed in the following table.
+
+==========================  ==================  ==================
+File                        Line points hit     Branch points hit
+==========================  ==================  ==================
+``kay_acc_bank.v``          13 of 13            20 of 20
+``kay_bank_sched.v``        1 of 1              4 of 4
+``kay_chunk_tracker.v``     9 of 9              28 of 28
+``kay_completion.v``        31 of 31            40 of 40
+``kay_completion_timer.v``  3 of 3              6 of 6
+``kay_downcast.v``          6 of 6              none
+``kay_downcast_elem.v``     26 of 26            8 of 8
+``kay_egress.v``            7 of 7              6 of 6
+``kay_egress_copy.v``       21 of 21            18 of 18
+``kay_egress_sender.v``     28 of 28            38 of 38
+``kay_fifo.v``              7 of 7              20 of 20
+``kay_fp32_add.v``          3 of 3              36 of 36
+``kay_group_table.v``       41 of 41            52 of 52
+``kay_ingress.v``           33 of 33            52 of 52
+``kay_lane.v``              27 of 27            56 of 56
+``kay_lookup_arb.v``        5 of 5              6 of 6
+``kay_phase.v``             4 of 4              none
+``kay_pkt_buffer.v``        4 of 4              4 of 4
+``kay_ram_1r1w.v``          2 of 2              6 of 6
+``kay_regs.v``              58 of 59            56 of 56
+``kay_replicator.v``        25 of 25            28 of 28
+``kay_result_xbar.v``       14 of 14            6 of 6
+``kay_rotator.v``           4 of 4              6 of 6
+``kay_rr_arb.v``            2 of 2              4 of 4
+``kay_sat_check.v``         1 of 1              none
+``kay_sat_check_elem.v``    5 of 5              none
+``kay_secded_dec.v``        0 of 4              0 of 4
+``kay_secded_enc.v``        0 of 4              0 of 4
+``kay_stats.v``             12 of 12            9 of 10
+``kay_stats_port.v``        6 of 6              12 of 12
+``kay_tracker_decide.v``    28 of 28            68 of 70
+``kay_tracker_groups.v``    4 of 4              10 of 10
+``kay_tracker_slots.v``     17 of 17            12 of 12
+``kay_upcast.v``            1 of 1              none
+``kay_upcast_elem.v``       14 of 14            16 of 16
+All RTL                     462 of 471 (98.1%)  627 of 638 (98.3%)
+==========================  ==================  ==================
+
+The points missed are the default arm of the read state machine in ``kay_regs.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, the whole-window advance of ``kay_tracker_decide.v`` (two branches), and all points of ``kay_secded_enc.v`` and ``kay_secded_dec.v``.
+The SECDED points lie in functions that compute constant masks during elaboration, which Verilator counts but never runs.
+They will need an exclusion with that reason before a threshold is enforced.
+
+
 5. Tests
 ========
 
