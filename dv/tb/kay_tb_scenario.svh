@@ -20,6 +20,7 @@ class kay_group_cfg;
   int        expect_line;
   int        faulty;
   int        lanes;
+  int        epoch;
   int        ranks[$];
   int        port_of[int];
   int        sat_flag[int];
@@ -38,6 +39,7 @@ class kay_group_cfg;
     base = other.base;
     count = other.count;
     chunks = other.chunks;
+    epoch = other.epoch;
     members = other.members;
     ranks = other.ranks;
     port_of = other.port_of;
@@ -81,6 +83,7 @@ class kay_group_cfg;
     ctx.quota = quota;
     ctx.timeout = timeout;
     ctx.base = base;
+    ctx.epoch = epoch;
     ctx.count = count;
     return ctx;
   endfunction
@@ -274,7 +277,9 @@ class kay_scenario;
         if (tail < lanes) packet.keeps[payload][tail] = 1'b1;
         else packet.keeps[payload][$urandom_range(lanes - 1, 0)] = 1'b0;
       end
-      FAULT_PROTOCOL: packet.beats[0][3:0] = $urandom_range(15, 1);
+      // Header-only opcodes with a payload are length faults, and a result
+      // is taken for a parent's packet
+      FAULT_PROTOCOL: packet.beats[0][3:0] = $urandom_range(15, 7);
       FAULT_UNKNOWN: packet.beats[0][15:8] = free_group;
       FAULT_RANK_RANGE: packet.beats[0][39:32] = $urandom_range(255, max_members);
       FAULT_RANK_BITMAP, FAULT_RANK_PORT: packet.beats[0][39:32] = others[$urandom_range(others.size() - 1, 0)];

@@ -75,6 +75,13 @@ module tb_control;
   wire [6:0] lk_quota;
   wire [6:0] lk_member_count;
   wire [23:0] lk_timeout;
+  logic lk_down = 1'b0;
+  wire [7:0] lk_local_group;
+  wire [7:0] lk_epoch;
+  wire [5:0] lk_uplink_rank;
+  wire [23:0] lk_ptimeout;
+  wire [3:0] lk_retry_limit;
+  wire [15:0] lk_retry_delay;
 
   // Tracker side
   wire ctl_valid;
@@ -91,13 +98,44 @@ module tb_control;
   wire [7:0] rep_wr_group;
   wire [PORTS*MM-1:0] rep_wr_port_members;
   wire [MM-1:0] rep_wr_children;
+  wire [2:0] rep_wr_parent_port;
+  wire [1:0] rep_wr_role;
+  wire [7:0] rep_wr_uplink_group;
+  wire [5:0] rep_wr_uplink_rank;
+  wire [7:0] rep_wr_epoch;
+  wire status_valid;
+  wire [7:0] status_group;
+  wire [7:0] status_flags;
+  logic [255:0] status_pending = '0;
 
   // Events
   logic [PORTS-1:0] drop_valid = '0;
+  wire [PORTS-1:0] drop_ready;
   logic [PORTS*4-1:0] drop_reason = '0;
+  logic [PORTS*8-1:0] drop_group = '0;
+  logic [PORTS*16-1:0] drop_chunk = '0;
+  logic [PORTS*8-1:0] drop_rank = '0;
   logic dec_valid = 1'b0;
   logic [2:0] dec_port = '0;
   logic [3:0] dec_outcome = '0;
+  logic [3:0] dec_opcode = '0;
+  logic [7:0] dec_group = '0;
+  logic [7:0] dec_wire_group = '0;
+  logic [15:0] dec_chunk = '0;
+  logic [5:0] dec_rank = '0;
+  logic dec_ecc_flag = 1'b0;
+  logic gev_valid = 1'b0;
+  logic [7:0] gev_group = '0;
+  logic [15:0] gev_chunk = '0;
+  logic gev_completed = 1'b0;
+  logic gev_aborted = 1'b0;
+  logic gev_saturated = 1'b0;
+  logic gev_ecc = 1'b0;
+  logic gev_tree_error = 1'b0;
+  logic [PORTS-1:0] ev_partial_sent = '0;
+  logic [PORTS-1:0] ev_ack_sent = '0;
+  logic [PORTS-1:0] ev_status_sent = '0;
+  logic [PORTS-1:0] ev_replay_sent = '0;
   logic [PORTS-1:0] ev_result_sent = '0;
   logic [PORTS-1:0] ev_abort_sent = '0;
   logic [PORTS-1:0] ev_nack_sent = '0;
@@ -135,6 +173,7 @@ module tb_control;
       .lk_ready           (lk_ready),
       .lk_group           (lk_group),
       .lk_port            (lk_port),
+      .lk_down            (lk_down),
       .lk_resp_valid      (lk_resp_valid),
       .lk_resp_port       (lk_resp_port),
       .lk_group_valid     (lk_group_valid),
@@ -153,6 +192,12 @@ module tb_control;
       .lk_quota           (lk_quota),
       .lk_member_count    (lk_member_count),
       .lk_timeout         (lk_timeout),
+      .lk_local_group     (lk_local_group),
+      .lk_epoch           (lk_epoch),
+      .lk_uplink_rank     (lk_uplink_rank),
+      .lk_ptimeout        (lk_ptimeout),
+      .lk_retry_limit     (lk_retry_limit),
+      .lk_retry_delay     (lk_retry_delay),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),
@@ -167,17 +212,42 @@ module tb_control;
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
+      .rep_wr_parent_port (rep_wr_parent_port),
+      .rep_wr_role        (rep_wr_role),
+      .rep_wr_uplink_group(rep_wr_uplink_group),
+      .rep_wr_uplink_rank (rep_wr_uplink_rank),
+      .rep_wr_epoch       (rep_wr_epoch),
+      .status_valid       (status_valid),
+      .status_group       (status_group),
+      .status_flags       (status_flags),
+      .status_pending     (status_pending),
       .drop_valid         (drop_valid),
+      .drop_ready         (drop_ready),
       .drop_reason        (drop_reason),
-      .drop_group         ('0),
-      .drop_chunk         ('0),
-      .drop_rank          ('0),
+      .drop_group         (drop_group),
+      .drop_chunk         (drop_chunk),
+      .drop_rank          (drop_rank),
       .dec_valid          (dec_valid),
       .dec_port           (dec_port),
       .dec_outcome        (dec_outcome),
-      .dec_group          ('0),
-      .dec_chunk          ('0),
-      .dec_rank           ('0),
+      .dec_group          (dec_group),
+      .dec_chunk          (dec_chunk),
+      .dec_rank           (dec_rank),
+      .dec_opcode         (dec_opcode),
+      .dec_wire_group     (dec_wire_group),
+      .dec_ecc_flag       (dec_ecc_flag),
+      .gev_valid          (gev_valid),
+      .gev_group          (gev_group),
+      .gev_chunk          (gev_chunk),
+      .gev_completed      (gev_completed),
+      .gev_aborted        (gev_aborted),
+      .gev_saturated      (gev_saturated),
+      .gev_ecc            (gev_ecc),
+      .gev_tree_error     (gev_tree_error),
+      .ev_partial_sent    (ev_partial_sent),
+      .ev_ack_sent        (ev_ack_sent),
+      .ev_status_sent     (ev_status_sent),
+      .ev_replay_sent     (ev_replay_sent),
       .ev_result_sent     (ev_result_sent),
       .ev_abort_sent      (ev_abort_sent),
       .ev_nack_sent       (ev_nack_sent),
@@ -400,6 +470,8 @@ module tb_control;
     logic [63:0] children;
     logic [31:0] cfg1;
     logic [23:0] ptimeout;
+    logic [3:0]  retries;
+    logic [15:0] delay;
   } context_t;
 
   typedef struct {
@@ -432,6 +504,8 @@ module tb_control;
     empty.children = '0;
     empty.cfg1 = '0;
     empty.ptimeout = '0;
+    empty.retries = '0;
+    empty.delay = '0;
     for (int g = 0; g < GROUPS; g++) begin
       view_now[g].status = `KAY_GSTAT_FREE;
       view_now[g].generation = '0;
@@ -486,9 +560,22 @@ module tb_control;
     ctx.base = $urandom();
     ctx.role = `KAY_ROLE_ROOT;
     ctx.children = '0;
-    ctx.cfg1 = '0;
-    ctx.ptimeout = '0;
+    ctx.cfg1 = $urandom();
+    ctx.ptimeout = $urandom();
+    ctx.retries = $urandom();
+    ctx.delay = $urandom();
     return ctx;
+  endfunction
+
+  // Context as a group keeps it: a root has no uplink and no parent timeout
+  function automatic context_t stored(input context_t ctx);
+    context_t kept = ctx;
+    kept.cfg1 &= 32'hFFFF_3F07;
+    if (ctx.role == `KAY_ROLE_ROOT) begin
+      kept.cfg1 &= 32'hFF00_0000;
+      kept.ptimeout = '0;
+    end
+    return kept;
   endfunction
 
   function automatic logic [31:0] cfg0_word(input context_t ctx);
@@ -516,8 +603,9 @@ module tb_control;
     post_write(`KAY_REG_CFG0, cfg0_word(ctx));
     post_write(`KAY_REG_CFG1, ctx.cfg1);
     post_write(`KAY_REG_TIMEOUT, {8'd0, ctx.timeout});
-    post_write(`KAY_REG_PTIMEOUT, {8'd0, ctx.ptimeout});
+    post_write(`KAY_REG_PTIMEOUT, {4'd0, ctx.retries, ctx.ptimeout});
     post_write(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base});
+    post_write(`KAY_REG_RETRY, {16'd0, ctx.delay});
     for (int p = 0; p < PORTS; p++) begin
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0]);
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32]);
@@ -537,10 +625,11 @@ module tb_control;
     expect_read(`KAY_REG_CHILD_LO, ctx.children[31:0], {what, " CHILD_LO"});
     expect_read(`KAY_REG_CHILD_HI, ctx.children[63:32], {what, " CHILD_HI"});
     expect_read(`KAY_REG_CFG0, cfg0_word(ctx), {what, " CFG0"});
-    expect_read(`KAY_REG_CFG1, ctx.cfg1 & 32'h00FF_3F07, {what, " CFG1"});
+    expect_read(`KAY_REG_CFG1, ctx.cfg1 & 32'hFFFF_3F07, {what, " CFG1"});
     expect_read(`KAY_REG_TIMEOUT, {8'd0, ctx.timeout}, {what, " TIMEOUT"});
-    expect_read(`KAY_REG_PTIMEOUT, {8'd0, ctx.ptimeout}, {what, " PTIMEOUT"});
+    expect_read(`KAY_REG_PTIMEOUT, {4'd0, ctx.retries, ctx.ptimeout}, {what, " PTIMEOUT"});
     expect_read(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base}, {what, " BASE_CHUNK"});
+    expect_read(`KAY_REG_RETRY, {16'd0, ctx.delay}, {what, " RETRY"});
     for (int p = 0; p < PORTS; p++) begin
       expect_read(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0], {what, " PORT_MASK_LO"});
       expect_read(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32], {what, " PORT_MASK_HI"
@@ -632,7 +721,7 @@ module tb_control;
           if (pending_op == `KAY_CTL_LOAD) begin
             next.status = `KAY_GSTAT_ACTIVE;
             next.generation = view_now[pending_group].generation + 8'd1;
-            next.ctx = staged;
+            next.ctx = stored(staged);
             model_change(pending_group, next, 2, 2);
           end else if (slots_held[pending_group] == 0) begin
             freed_requests.push_front({1'b1, pending_group});
@@ -668,7 +757,13 @@ module tb_control;
                  )
                  ));
         end
-        if (rep_wr_children !== '0) fail("replicator child mask not zero");
+        begin
+          automatic context_t kept = stored(staged);
+          if (rep_wr_children !== narrow(kept.children) || rep_wr_role !== kept.role ||
+              rep_wr_parent_port !== kept.cfg1[2:0] || rep_wr_uplink_rank !== kept.cfg1[13:8] ||
+              rep_wr_uplink_group !== kept.cfg1[23:16] || rep_wr_epoch !== kept.cfg1[31:24])
+            fail($sformatf("replicator tree fields of group %0d differ", rep_wr_group));
+        end
       end
     end
   end
@@ -687,9 +782,11 @@ module tb_control;
   logic lookups_on = 1'b0;
   int lookup_groups[$];
   longint lookup_time[$];
-  logic [10:0] lookup_request[$];
+  logic [11:0] lookup_request[$];
   int lk_ready_low = 0;
   int lookups_sent = 0;
+  int down_pct = 0;
+  int down_checked = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -700,11 +797,12 @@ module tb_control;
       if (!lk_ready) lk_ready_low++;
       if (lk_valid && lk_ready) begin
         lookup_time.push_back(cycle);
-        lookup_request.push_back({lk_port, lk_group});
+        lookup_request.push_back({lk_down, lk_port, lk_group});
         lookups_sent++;
       end
       if (!(lk_valid && !lk_ready)) begin
         lk_valid <= lookups_on;
+        lk_down  <= ($urandom_range(0, 99) < down_pct);
         lk_port  <= $urandom_range(0, PORTS - 1);
         if (lookup_groups.size() > 0 && $urandom_range(0, 3) != 0)
           lk_group <= lookup_groups[$urandom_range(0, lookup_groups.size()-1)];
@@ -719,12 +817,22 @@ module tb_control;
     if (lk_group_valid !== valid) return "group_valid";
     if (lk_draining !== (view.status == `KAY_GSTAT_DRAINING)) return "draining";
     if (lk_generation !== view.generation) return "generation";
-    if (lk_children !== '0 || lk_role !== `KAY_ROLE_ROOT || lk_parent_port !== '0)
-      return "tree fields";
     if (!valid) begin
       if (lk_members !== '0 || lk_port_members !== '0) return "masks of a free group";
+      if (lk_children !== '0 || lk_role !== `KAY_ROLE_ROOT || lk_parent_port !== '0 ||
+          lk_epoch !== '0 || lk_uplink_rank !== '0 || lk_ptimeout !== '0 ||
+          lk_retry_limit !== '0 || lk_retry_delay !== '0)
+        return "tree fields of a free group";
       return "";
     end
+    if (lk_children !== narrow(view.ctx.children)) return "children";
+    if (lk_role !== view.ctx.role) return "role";
+    if (lk_parent_port !== view.ctx.cfg1[2:0]) return "parent port";
+    if (lk_uplink_rank !== view.ctx.cfg1[13:8]) return "uplink rank";
+    if (lk_epoch !== view.ctx.cfg1[31:24]) return "epoch";
+    if (lk_ptimeout !== view.ctx.ptimeout) return "parent timeout";
+    if (lk_retry_limit !== view.ctx.retries) return "retry limit";
+    if (lk_retry_delay !== view.ctx.delay) return "retry delay";
     if (lk_members !== narrow(view.ctx.members)) return "members";
     if (lk_port_members !== narrow(view.ctx.masks[port])) return "port members";
     if (lk_in_fmt !== view.ctx.in_fmt) return "in_fmt";
@@ -738,11 +846,24 @@ module tb_control;
     return "";
   endfunction
 
+  // Local group of an uplink group, or -1. Down lookups run only while no
+  // load or teardown is under way, so the current view decides.
+  function automatic int uplink_owner(input int uplink);
+    for (int g = 0; g < GROUPS; g++) begin
+      if (view_now[g].status != `KAY_GSTAT_FREE &&
+          (view_now[g].ctx.role == `KAY_ROLE_LEAF || view_now[g].ctx.role == `KAY_ROLE_INTER) &&
+          view_now[g].ctx.cfg1[23:16] == 8'(uplink))
+        return g;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     longint sent;
-    logic [10:0] request;
+    logic [11:0] request;
     int group;
     int port;
+    int owner;
     string now_diff;
     string old_diff;
     if (rst_n && lk_resp_valid) begin
@@ -757,6 +878,23 @@ module tb_control;
         if (cycle - sent != `KAY_LOOKUP_LAT)
           fail($sformatf("lookup answered after %0d cycles", cycle - sent));
         if (lk_resp_port !== 3'(port)) fail("lookup answered for the wrong port");
+        if (request[11]) begin
+          down_checked++;
+          owner = uplink_owner(group);
+          if (owner < 0) begin
+            if (lk_group_valid !== 1'b0 || lk_local_group !== 8'(group))
+              fail($sformatf("down lookup of unmapped group %0d answered valid %b, local %0d",
+                             group, lk_group_valid, lk_local_group));
+          end else begin
+            if (lk_local_group !== 8'(owner))
+              fail($sformatf("down lookup of %0d answered local %0d, expected %0d", group,
+                             lk_local_group, owner));
+            now_diff = compare_view(view_now[owner], port);
+            if (now_diff != "")
+              fail($sformatf("down lookup of %0d (group %0d): %s differs", group, owner, now_diff));
+          end
+        end else begin
+          if (lk_local_group !== 8'(group)) fail("lookup answered with another local group");
         now_diff = compare_view(view_now[group], port);
         old_diff = compare_view(view_old[group], port);
         if (sent > window_hi[group]) begin
@@ -778,24 +916,53 @@ module tb_control;
                now_diff
                ));
         end
+        end
       end
     end
   end
 
   // ==========================================================================
-  // Event drivers
+  // Event model
   // ==========================================================================
+  // Every input event is counted here in the cycle the block takes it, so
+  // directed steps and the random driver share one model.
+
+  localparam int COUNTERS2 = 5;
+  localparam int GROUP_COUNTERS = 8;
 
   longint expect_count[8][COUNTERS];
+  longint expect_count2[8][COUNTERS2];
+  longint group_count[GROUPS][GROUP_COUNTERS];
+  logic [3:0] rec_flags[GROUPS];
+  longint rec_done[GROUPS];
+  longint rec_aborted[GROUPS];
   longint expect_corr = 0;
   longint expect_uncorr = 0;
-  logic events_on = 1'b0;
-  int collide_pct = 50;
+  logic [31:0] err_info_model = '0;
+  logic [15:0] err_chunk_model = '0;
+  int err_captures = 0;
+  int tree_errors = 0;
+  int drops_taken = 0;
+  int drop_stall_cycles = 0;
 
   function automatic void expect_reset();
-    for (int p = 0; p < 8; p++) for (int c = 0; c < COUNTERS; c++) expect_count[p][c] = 0;
+    for (int p = 0; p < 8; p++) begin
+      for (int c = 0; c < COUNTERS; c++) expect_count[p][c] = 0;
+      for (int c = 0; c < COUNTERS2; c++) expect_count2[p][c] = 0;
+    end
+    for (int g = 0; g < GROUPS; g++) for (int c = 0; c < GROUP_COUNTERS; c++) group_count[g][c] = 0;
     expect_corr   = 0;
     expect_uncorr = 0;
+  endfunction
+
+  function automatic void record_reset();
+    for (int g = 0; g < GROUPS; g++) begin
+      rec_flags[g] = '0;
+      rec_done[g] = 0;
+      rec_aborted[g] = 0;
+    end
+    err_info_model = '0;
+    err_chunk_model = '0;
   endfunction
 
   function automatic int ones(input logic [2*PORTS-1:0] value);
@@ -804,81 +971,277 @@ module tb_control;
     return count;
   endfunction
 
+  // Per-group counter of a decision, or -1
+  function automatic int group_counter_of(input logic [3:0] outcome);
+    case (outcome)
+      `KAY_RSN_ACCEPTED: return `KAY_GCNT_ACCEPTED;
+      `KAY_RSN_LENGTH, `KAY_RSN_PROTOCOL, `KAY_RSN_UNKNOWN: return `KAY_GCNT_FAULT;
+      `KAY_RSN_DUPLICATE, `KAY_RSN_LATE, `KAY_RSN_REPLAY, `KAY_RSN_REACK:
+      return `KAY_GCNT_REDUNDANT;
+      `KAY_RSN_BUSY, `KAY_RSN_DRAINING: return `KAY_GCNT_NACKED;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic logic dec_is_error(input logic [3:0] outcome);
+    return !(outcome inside {`KAY_RSN_ACCEPTED, `KAY_RSN_BUSY, `KAY_RSN_DRAINING,
+                             `KAY_RSN_PARENT_NACK});
+  endfunction
+
+  always @(posedge clk) begin
+    int found;
+    logic [31:0] pick_info;
+    logic [15:0] pick_chunk;
+    if (rst_n) begin
+      // Clears take effect before the events of their own cycle
+      if (dut.counter_clear) expect_reset();
+      if (dut.err_clear) err_info_model[7:6] = 2'b00;
+      if (dut.load_valid) begin
+        rec_flags[dut.load_group] = '0;
+        rec_done[dut.load_group] = 0;
+        rec_aborted[dut.load_group] = 0;
+      end
+
+      // Errors in priority order
+      found = 0;
+      pick_info = '0;
+      pick_chunk = '0;
+
+      for (int p = 0; p < PORTS; p++) begin
+        if (drop_valid[p] && !drop_ready[p]) drop_stall_cycles++;
+        if (drop_valid[p] && drop_ready[p]) begin
+          drops_taken++;
+          expect_count[p][drop_reason[p*4+:4]]++;
+          group_count[drop_group[p*8+:8]][`KAY_GCNT_FAULT]++;
+          if (found == 0) begin
+            pick_info = {drop_rank[p*8+:8], drop_group[p*8+:8], 5'd0, 3'(p), 4'd0,
+                         drop_reason[p*4+:4]};
+            pick_chunk = drop_chunk[p*16+:16];
+          end
+          found++;
+        end
+      end
+
+      if (dec_valid) begin
+        int counter;
+        if (dec_outcome == `KAY_RSN_ACCEPTED) begin
+          if (dec_opcode == `KAY_OP_CONTRIB) expect_count[dec_port][0]++;
+        end else if (dec_outcome == `KAY_RSN_REPLAY || dec_outcome == `KAY_RSN_REACK) begin
+          expect_count[dec_port][`KAY_RSN_LATE]++;
+        end else if (dec_outcome == `KAY_RSN_PARENT_NACK) begin
+          expect_count2[dec_port][`KAY_CNT2_PARENT_NACK]++;
+        end else if (dec_outcome < `KAY_RSN_PARENT_NACK) begin
+          expect_count[dec_port][dec_outcome]++;
+        end
+        counter = group_counter_of(dec_outcome);
+        if (counter >= 0) group_count[dec_group][counter]++;
+        if (dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode == `KAY_OP_RESULT && dec_ecc_flag)
+          rec_flags[dec_group][1] = 1'b1;
+        if (dec_is_error(dec_outcome)) begin
+          if (found == 0) begin
+            pick_info = {2'b00, dec_rank, dec_wire_group, 5'd0, dec_port, 4'd0, dec_outcome};
+            pick_chunk = dec_chunk;
+          end
+          found++;
+        end
+      end
+
+      for (int i = 0; i < 2 * PORTS; i++) begin
+        if (ecc_uncorr[i]) begin
+          if (found == 0) begin
+            pick_info = {16'd0, 5'd0, 3'(i % PORTS), 2'b00, 2'd1, 4'd0};
+            pick_chunk = '0;
+          end
+          found++;
+        end
+      end
+
+      if (gev_valid) begin
+        if (gev_completed) begin
+          group_count[gev_group][`KAY_GCNT_COMPLETED]++;
+          rec_done[gev_group]++;
+          if (gev_saturated) begin
+            group_count[gev_group][`KAY_GCNT_SATURATED]++;
+            rec_flags[gev_group][0] = 1'b1;
+          end
+        end
+        if (gev_aborted) begin
+          group_count[gev_group][`KAY_GCNT_ABORTED]++;
+          rec_aborted[gev_group]++;
+          rec_flags[gev_group][2] = 1'b1;
+        end
+        if (gev_ecc) rec_flags[gev_group][1] = 1'b1;
+        if (gev_tree_error) begin
+          group_count[gev_group][`KAY_GCNT_TREE_ERROR]++;
+          rec_flags[gev_group][3] = 1'b1;
+          tree_errors++;
+          if (found == 0) begin
+            pick_info = {8'd0, gev_group, 8'd0, 2'b00, 2'd2, 4'd0};
+            pick_chunk = gev_chunk;
+          end
+          found++;
+        end
+      end
+
+      if (found > 0) begin
+        if (!err_info_model[7]) begin
+          err_info_model = pick_info;
+          err_info_model[6] = (found > 1);
+          err_info_model[7] = 1'b1;
+          err_chunk_model = pick_chunk;
+          err_captures++;
+        end else begin
+          err_info_model[6] = 1'b1;
+        end
+      end
+
+      for (int p = 0; p < PORTS; p++) begin
+        if (ev_result_sent[p]) expect_count[p][`KAY_CNT_RESULT_SENT]++;
+        if (ev_abort_sent[p]) expect_count[p][`KAY_CNT_ABORT_SENT]++;
+        if (ev_nack_sent[p]) expect_count[p][`KAY_CNT_NACK_SENT]++;
+        if (ev_ecc_flagged[p]) expect_count[p][`KAY_CNT_ECC_FLAGGED]++;
+        if (ev_partial_sent[p]) expect_count2[p][`KAY_CNT2_PARTIAL_SENT]++;
+        if (ev_ack_sent[p]) expect_count2[p][`KAY_CNT2_ACK_SENT]++;
+        if (ev_status_sent[p]) expect_count2[p][`KAY_CNT2_STATUS_SENT]++;
+        if (ev_replay_sent[p]) expect_count2[p][`KAY_CNT2_REPLAY_SENT]++;
+      end
+      expect_corr += ones(ecc_corr);
+      expect_uncorr += ones(ecc_uncorr);
+    end
+  end
+
+  // ==========================================================================
+  // Random event driver
+  // ==========================================================================
+
+  logic events_on = 1'b0;
+  int collide_pct = 50;
+  int drop_pct = 50;
+  int uncorr_pct = 2;
+  int event_groups[$];
+
   // Drives zeros once when stopped, so that a test can then drive events itself
   logic events_driving = 1'b0;
 
+  function automatic logic [7:0] event_group();
+    if (event_groups.size() > 0 && $urandom_range(0, 4) != 0)
+      return 8'(event_groups[$urandom_range(0, event_groups.size() - 1)]);
+    return $urandom();
+  endfunction
+
   always @(posedge clk) begin
-    logic [3:0] reason;
     int port;
-    if (!rst_n || !events_on) begin
+    if (!rst_n) begin
+      drop_valid      <= '0;
+      dec_valid       <= 1'b0;
+      gev_valid       <= 1'b0;
+      ev_result_sent  <= '0;
+      ev_abort_sent   <= '0;
+      ev_nack_sent    <= '0;
+      ev_ecc_flagged  <= '0;
+      ev_partial_sent <= '0;
+      ev_ack_sent     <= '0;
+      ev_status_sent  <= '0;
+      ev_replay_sent  <= '0;
+      ecc_corr        <= '0;
+      ecc_uncorr      <= '0;
+      events_driving = 1'b0;
+    end else if (!events_on) begin
       if (events_driving) begin
-        events_driving = 1'b0;
-        drop_valid     <= '0;
-        dec_valid      <= 1'b0;
-        ev_result_sent <= '0;
-        ev_abort_sent  <= '0;
-        ev_nack_sent   <= '0;
-        ev_ecc_flagged <= '0;
-        ecc_corr       <= '0;
-        ecc_uncorr     <= '0;
+        // A drop not yet taken is held until it is
+        logic [PORTS-1:0] held;
+        held = drop_valid & ~drop_ready;
+        drop_valid <= held;
+        events_driving = |held;
+        dec_valid       <= 1'b0;
+        gev_valid       <= 1'b0;
+        ev_result_sent  <= '0;
+        ev_abort_sent   <= '0;
+        ev_nack_sent    <= '0;
+        ev_ecc_flagged  <= '0;
+        ev_partial_sent <= '0;
+        ev_ack_sent     <= '0;
+        ev_status_sent  <= '0;
+        ev_replay_sent  <= '0;
+        ecc_corr        <= '0;
+        ecc_uncorr      <= '0;
       end
     end else begin
       logic [PORTS-1:0] drops;
       logic [PORTS*4-1:0] reasons;
-      logic decide;
-      logic [PORTS-1:0] results;
-      logic [PORTS-1:0] aborts;
-      logic [PORTS-1:0] nacks;
-      logic [PORTS-1:0] flagged;
-      logic [2*PORTS-1:0] corr;
-      logic [2*PORTS-1:0] uncorr;
+      logic [PORTS*8-1:0] groups;
+      logic [3:0] outcome;
       events_driving = 1'b1;
+      drops   = drop_valid;
+      reasons = drop_reason;
+      groups  = drop_group;
       for (int p = 0; p < PORTS; p++) begin
-        drops[p] = ($urandom_range(0, 1) == 1);
-        reasons[p*4+:4] = $urandom();
+        if (!drop_valid[p] || drop_ready[p]) begin
+          drops[p] = ($urandom_range(0, 99) < drop_pct);
+          reasons[p*4+:4] = $urandom_range(1, 7);
+          groups[p*8+:8] = event_group();
+          if (drops[p]) begin
+            drop_chunk[p*16+:16] <= $urandom();
+            drop_rank[p*8+:8] <= $urandom();
+          end
+        end
       end
-      decide = ($urandom_range(0, 3) != 0);
-      port   = $urandom_range(0, PORTS - 1);
-      reason = $urandom();
-      // Often hit the counter of an ingress drop on the same port
-      if ($urandom_range(0, 99) < collide_pct) begin
-        drops[port] = 1'b1;
-        reason = reasons[port*4+:4];
-      end
-      results = $urandom();
-      aborts  = $urandom();
-      nacks   = $urandom();
-      flagged = $urandom();
-      corr    = {$urandom(), $urandom()};
-      uncorr  = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+      drop_valid  <= drops;
+      drop_reason <= reasons;
+      drop_group  <= groups;
 
-      drop_valid     <= drops;
-      drop_reason    <= reasons;
-      dec_valid      <= decide;
+      port = $urandom_range(0, PORTS - 1);
+      outcome = $urandom_range(0, 14);
+      dec_valid      <= ($urandom_range(0, 3) != 0);
       dec_port       <= port;
-      dec_outcome    <= reason;
-      ev_result_sent <= results;
-      ev_abort_sent  <= aborts;
-      ev_nack_sent   <= nacks;
-      ev_ecc_flagged <= flagged;
-      ecc_corr       <= corr;
-      ecc_uncorr     <= uncorr;
-
-      for (int p = 0; p < PORTS; p++) begin
-        if (drops[p]) expect_count[p][reasons[p*4+:4]]++;
-        if (results[p]) expect_count[p][13]++;
-        if (aborts[p]) expect_count[p][12]++;
-        if (nacks[p]) expect_count[p][14]++;
-        if (flagged[p]) expect_count[p][15]++;
+      dec_outcome    <= outcome;
+      dec_opcode     <= ($urandom_range(0, 1) == 0) ? `KAY_OP_CONTRIB : 4'($urandom_range(1, 5));
+      dec_chunk      <= $urandom();
+      dec_rank       <= $urandom();
+      dec_ecc_flag   <= $urandom();
+      dec_wire_group <= $urandom();
+      // Often hit the group and counter of an ingress drop on the same port
+      if ($urandom_range(0, 99) < collide_pct) begin
+        dec_group   <= groups[port*8+:8];
+        dec_outcome <= (outcome == 0) ? 4'd0 : reasons[port*4+:4];
+      end else begin
+        dec_group <= event_group();
       end
-      if (decide) expect_count[port][reason]++;
-      expect_corr += ones(corr);
-      expect_uncorr += ones(uncorr);
+
+      gev_valid      <= ($urandom_range(0, 2) == 0);
+      gev_group      <= event_group();
+      gev_chunk      <= $urandom();
+      gev_completed  <= $urandom();
+      gev_aborted    <= $urandom();
+      gev_saturated  <= $urandom();
+      gev_ecc        <= $urandom();
+      gev_tree_error <= ($urandom_range(0, 3) == 0);
+
+      ev_result_sent  <= $urandom();
+      ev_abort_sent   <= $urandom();
+      ev_nack_sent    <= $urandom();
+      ev_ecc_flagged  <= $urandom();
+      ev_partial_sent <= $urandom();
+      ev_ack_sent     <= $urandom();
+      ev_status_sent  <= $urandom();
+      ev_replay_sent  <= $urandom();
+      ecc_corr        <= {$urandom(), $urandom()};
+      for (int i = 0; i < 2 * PORTS; i++) ecc_uncorr[i] <= ($urandom_range(0, 99) < uncorr_pct);
     end
   end
 
+  task automatic stop_events();
+    events_on = 1'b0;
+    while (events_driving) step();
+    step(4);
+  endtask
+
   function automatic logic [31:0] saturate(input longint value);
     return (value > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : value[31:0];
+  endfunction
+
+  function automatic logic [15:0] group_counter_addr(input int group, input int counter);
+    return 16'(`KAY_REG_GROUP_CNT + 'h20 * group + 4 * counter);
   endfunction
 
   task automatic check_counters(input string what);
@@ -886,11 +1249,51 @@ module tb_control;
       for (int c = 0; c < COUNTERS; c++) begin
         expect_read(16'(`KAY_REG_PORT_CNT + 'h40 * p + 4 * c), saturate(expect_count[p][c]),
                     $sformatf("%s counter %0d of port %0d", what, c, p));
+        expect_read(16'(`KAY_REG_PORT_CNT2 + 'h40 * p + 4 * c),
+                    (c < COUNTERS2) ? saturate(expect_count2[p][c]) : 32'd0, $sformatf(
+                    "%s second-set counter %0d of port %0d", what, c, p));
       end
     end
     expect_read(`KAY_REG_ECC_CORR, saturate(expect_corr), {what, " ECC_CORR"});
     expect_read(`KAY_REG_ECC_UNCORR, saturate(expect_uncorr), {what, " ECC_UNCORR"});
   endtask
+
+  task automatic check_group_counters(input int group, input string what);
+    for (int c = 0; c < GROUP_COUNTERS; c++)
+      expect_read(group_counter_addr(group, c), saturate(group_count[group][c]), $sformatf(
+                  "%s group %0d counter %0d", what, group, c));
+  endtask
+
+  task automatic check_record(input int group, input string what);
+    axi_write(`KAY_REG_GROUP_SEL, group);
+    expect_read(`KAY_REG_GROUP_REC, {28'd0, rec_flags[group]}, $sformatf(
+                "%s GROUP_REC of %0d", what, group));
+    expect_read(`KAY_REG_GROUP_DONE, saturate(rec_done[group]), $sformatf(
+                "%s GROUP_DONE of %0d", what, group));
+    expect_read(`KAY_REG_GROUP_ABRT, saturate(rec_aborted[group]), $sformatf(
+                "%s GROUP_ABRT of %0d", what, group));
+  endtask
+
+  task automatic check_first_error(input string what);
+    expect_read(`KAY_REG_ERR_INFO, err_info_model, {what, " ERR_INFO"});
+    expect_read(`KAY_REG_ERR_CHUNK, {16'd0, err_chunk_model}, {what, " ERR_CHUNK"});
+  endtask
+
+  // A read while events land lies between the counts before and after it.
+  // Ingress drops still held in the per-port queues are not yet counted.
+  task automatic read_group_counter_live(input int group, input int counter);
+    logic [31:0] data;
+    longint low;
+    longint high;
+    low = group_count[group][counter];
+    if (counter == `KAY_GCNT_FAULT) low -= 4 * PORTS;
+    axi_read(group_counter_addr(group, counter), data);
+    high = group_count[group][counter];
+    if (data < saturate(low) || data > saturate(high))
+      fail($sformatf("live read of group %0d counter %0d: %0d outside %0d to %0d", group, counter,
+                     data, low, high));
+  endtask
+
 
   // ==========================================================================
   // Commands
@@ -915,7 +1318,7 @@ module tb_control;
   endtask
 
   task automatic clear_interrupts();
-    axi_write(`KAY_REG_INT_STATUS, 32'h1F);
+    axi_write(`KAY_REG_INT_STATUS, 32'h3F);
   endtask
 
   // Loads a context and checks that it took
@@ -967,11 +1370,15 @@ module tb_control;
     bfm_flush();
     model_reset();
     expect_reset();
+    record_reset();
+    status_pending = '0;
     for (int g = 0; g < GROUPS; g++) slots_held[g] = 0;
     repeat (cycles) begin
       @(posedge clk);
       if (awready || wready || arready || bvalid || rvalid || irq)
         fail("AXI4-Lite handshake or irq active in reset");
+      if (drop_ready !== '0) fail("drop_ready high in reset");
+      if (status_valid) fail("status request in reset");
     end
     bfm_flush();
     // Present the first transfers with the reset release, away from the
@@ -991,6 +1398,7 @@ module tb_control;
     reads_posted  = 1;
     #1;
     if (!(awready && wready && arready)) fail("first cycle after reset: a channel is not ready");
+    if (drop_ready !== '1) fail("first cycle after reset: a drop queue is not ready");
     wait_writes();
     wait_reads();
     if (b_results.size() != 1 || b_results[0] !== OKAY) fail("first write after reset failed");
@@ -1019,9 +1427,18 @@ module tb_control;
     axi_write(`KAY_REG_ERR_INFO, 32'hFFFF_FFFF);
     expect_read(`KAY_REG_ERR_INFO, 32'h0, "ERR_INFO");
     expect_read(`KAY_REG_ERR_CHUNK, 32'h0, "ERR_CHUNK");
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    expect_read(`KAY_REG_ERR_CLR, 32'h0, "ERR_CLR");
+    expect_read(`KAY_REG_GROUP_REC, 32'h0, "GROUP_REC");
+    expect_read(`KAY_REG_GROUP_DONE, 32'h0, "GROUP_DONE");
+    expect_read(`KAY_REG_GROUP_ABRT, 32'h0, "GROUP_ABRT");
     axi_write(`KAY_REG_GROUP_CNT, 32'h1234_5678);
     expect_read(`KAY_REG_GROUP_CNT, 32'h0, "GROUP_CNT");
-    expect_read(16'h2FFC, 32'h0, "GROUP_CNT end");
+    expect_read(16'h2FFC, 32'h0, "GROUP_CNT middle");
+    expect_read(16'h3FFC, 32'h0, "GROUP_CNT end");
+    axi_write(`KAY_REG_PORT_CNT2, 32'h1);
+    for (int c = 0; c < 16; c++)
+      expect_read(16'(`KAY_REG_PORT_CNT2 + 'h40 * (PORTS - 1) + 4 * c), 32'h0, "second set");
 
     // Read-only registers ignore writes
     axi_write(`KAY_REG_ID, 32'h0);
@@ -1032,11 +1449,12 @@ module tb_control;
     // Unmapped addresses
     axi_read(16'h000C, data, SLVERR);
     axi_read(16'h002C, data, SLVERR);
-    axi_read(16'h0048, data, SLVERR);
-    axi_read(16'h0124, data, SLVERR);
+    axi_read(16'h004C, data, SLVERR);
+    axi_read(16'h005C, data, SLVERR);
+    axi_read(16'h0128, data, SLVERR);
     axi_read(16'h0180, data, SLVERR);
-    axi_read(16'h1200, data, SLVERR);
-    axi_read(16'h3000, data, SLVERR);
+    axi_read(16'h1400, data, SLVERR);
+    axi_read(16'h4000, data, SLVERR);
     axi_read(16'hFFFC, data, SLVERR);
     axi_write(16'h000C, 32'h1, SLVERR);
     axi_write(16'h4000, 32'h1, SLVERR);
@@ -1045,6 +1463,7 @@ module tb_control;
       axi_write(16'(`KAY_REG_PORT_MASK + 8 * PORTS + 4), 32'h1, SLVERR);
       axi_read(16'(`KAY_REG_PORT_CNT + 'h40 * PORTS), data, SLVERR);
       axi_read(16'(`KAY_REG_PORT_CNT + 'h40 * 8 - 4), data, SLVERR);
+      axi_read(16'(`KAY_REG_PORT_CNT2 + 'h40 * PORTS), data, SLVERR);
     end
 
     // Staging registers hold every field, written and read back to back
@@ -1058,7 +1477,6 @@ module tb_control;
       for (int p = 0; p < 8; p++) ctx.masks[p] = {$urandom(), $urandom()};
       stage_context(ctx);
       for (int p = PORTS; p < 8; p++) ctx.masks[p] = '0;
-      ctx.cfg1 &= 32'h00FF_3F07;
       check_staging(ctx, "staging");
     end
 
@@ -1066,7 +1484,7 @@ module tb_control;
     axi_write(`KAY_REG_GROUP_SEL, 32'hFFFF_FF5A);
     expect_read(`KAY_REG_GROUP_SEL, 32'h5A, "GROUP_SEL");
     axi_write(`KAY_REG_INT_ENABLE, 32'hFFFF_FFFF);
-    expect_read(`KAY_REG_INT_ENABLE, 32'hF, "INT_ENABLE");
+    expect_read(`KAY_REG_INT_ENABLE, 32'h3F, "INT_ENABLE");
     axi_write(`KAY_REG_INT_ENABLE, 32'h0);
   endtask
 
@@ -1159,7 +1577,7 @@ module tb_control;
     if (status !== 32'h4) fail($sformatf("READ: CMD_STATUS %08h, expected done", status));
     if (lk_ready_low != low_before + 1)
       fail($sformatf("READ held lookups for %0d cycles", lk_ready_low - low_before));
-    check_staging(ctx, "read-back");
+    check_staging(stored(ctx), "read-back");
 
     // Refusals on the loaded group
     stage_context(random_context());
@@ -1190,20 +1608,18 @@ module tb_control;
     expect_refused(`KAY_CMD_LOAD, group_b, "quota above SLOTS");
     bad = ctx;
     bad.role = `KAY_ROLE_LEAF;
+    bad.ptimeout = 0;
     stage_context(bad);
-    expect_refused(`KAY_CMD_LOAD, group_b, "leaf role");
+    expect_refused(`KAY_CMD_LOAD, group_b, "leaf without parent timeout");
     bad = ctx;
     bad.children[$urandom_range(0, 63)] = 1'b1;
+    bad.retries = 0;
     stage_context(bad);
     expect_refused(`KAY_CMD_LOAD, group_b, "child bit");
     bad = ctx;
-    bad.cfg1 = 32'h0001_0000;
+    bad.role = 2'd3;
     stage_context(bad);
-    expect_refused(`KAY_CMD_LOAD, group_b, "uplink group");
-    bad = ctx;
-    bad.ptimeout = 24'h000100;
-    stage_context(bad);
-    expect_refused(`KAY_CMD_LOAD, group_b, "parent timeout");
+    expect_refused(`KAY_CMD_LOAD, group_b, "role 3");
     bad = ctx;
     bad.members = '0;
     for (int p = 0; p < 8; p++) bad.masks[p] = '0;
@@ -1372,22 +1788,43 @@ module tb_control;
     expect_reset();
     check_counters("cleared");
 
+    event_groups = '{$urandom_range(0, 255), $urandom_range(0, 255), $urandom_range(0, 255)};
     events_on = 1'b1;
     step(400);
     // Reads while events land
     for (int i = 0; i < 20; i++) begin
       axi_read(16'(`KAY_REG_PORT_CNT + 'h40 * $urandom_range(0, PORTS - 1) + 4 * $urandom_range(
                0, 15)), data);
+      read_group_counter_live(event_groups[i%3], $urandom_range(0, 7));
     end
     collide_pct = 100;
     step(300);
-    events_on   = 1'b0;
+    stop_events();
     collide_pct = 50;
-    step(4);
     check_counters("after events");
+    for (int i = 0; i < 3; i++) begin
+      check_group_counters(event_groups[i], "after events");
+      check_record(event_groups[i], "after events");
+    end
+    check_first_error("after events");
+
+    // Clears against events
+    $display("counter clear against events");
+    events_on = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      step($urandom_range(5, 60));
+      axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+      if (i % 2 == 0) axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    end
+    step($urandom_range(0, 3));
+    stop_events();
+    check_counters("after clears");
+    for (int i = 0; i < 3; i++) check_group_counters(event_groups[i], "after clears");
+    check_first_error("after clears");
 
     // Interrupts from ECC events, set against W1C
-    expect_read(`KAY_REG_INT_STATUS, 32'hC, "ECC causes");
+    expect_read(`KAY_REG_INT_STATUS, 32'h3C, "ECC, first-error and tree-error causes");
+    axi_write(`KAY_REG_INT_STATUS, 32'h30);
     axi_write(`KAY_REG_INT_ENABLE, 32'h8);
     step(1);
     if (!irq) fail("irq low with ECC_UNCORR enabled");
@@ -1398,7 +1835,6 @@ module tb_control;
     repeat (40) begin
       @(posedge clk);
       ecc_uncorr <= 1;
-      expect_uncorr++;
     end
     fork
       axi_write(`KAY_REG_INT_STATUS, 32'h8);
@@ -1406,11 +1842,9 @@ module tb_control;
     repeat (40) begin
       @(posedge clk);
       ecc_uncorr <= 1;
-      expect_uncorr++;
     end
     @(posedge clk);
     ecc_uncorr <= 0;
-    expect_uncorr++;
     wait fork;
     step(4);
     expect_read(`KAY_REG_INT_STATUS, 32'h8, "ECC_UNCORR raised against its clear");
@@ -1466,7 +1900,7 @@ module tb_control;
     events_on = 1'b1;
     tracker_done_min = 200;
     tracker_done_max = 220;
-    axi_write(`KAY_REG_INT_ENABLE, 32'hF);
+    axi_write(`KAY_REG_INT_ENABLE, 32'h3F);
     expect_rep = 1'b1;
     axi_write(`KAY_REG_CMD, {`KAY_CMD_LOAD, 20'd0, 8'(lookup_groups[2] ^ 8'h80)});
     for (int i = 0; i < 6; i++) begin
@@ -1486,12 +1920,587 @@ module tb_control;
     for (int i = 0; i < 3; i++)
       expect_state(lookup_groups[i], `KAY_GSTAT_FREE, 8'd0, "after reset");
     check_counters("after reset");
+    for (int i = 0; i < 3; i++) begin
+      check_group_counters(event_groups[i], "after reset");
+      check_record(event_groups[i], "after reset");
+    end
+    check_first_error("after reset");
     ctx = random_context();
     stage_context(ctx);
     check_staging(ctx, "after reset");
     load_group(lookup_groups[0], ctx);
     step(20);
   endtask
+
+  // ==========================================================================
+  // Status request monitor
+  // ==========================================================================
+
+  logic [15:0] status_seen[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_seen.delete();
+    end else if (status_valid) begin
+      status_seen.push_back({status_group, status_flags});
+    end
+  end
+
+  // Replicator marks: a status request shows in status_pending after
+  // status_mark_delay cycles and stays for status_mark_cycles
+  int status_mark_delay = 0;
+  int status_mark_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && status_valid && status_mark_cycles > 0) begin
+      automatic int group = status_group;
+      fork
+        begin
+          repeat (status_mark_delay) @(posedge clk);
+          status_pending[group] <= 1'b1;
+          repeat (status_mark_cycles) @(posedge clk);
+          status_pending[group] <= 1'b0;
+        end
+      join_none
+    end
+  end
+
+  function automatic logic [7:0] status_flags_of(input int group);
+    return {3'd0, rec_flags[group][3], rec_flags[group][2], 1'b0, rec_flags[group][1],
+            rec_flags[group][0]};
+  endfunction
+
+  // ==========================================================================
+  // Directed statistics steps
+  // ==========================================================================
+
+  // A free group that no earlier step holds and that is not in taken
+  function automatic int free_group(input int taken[$]);
+    int group;
+    do begin
+      group = $urandom_range(0, 255);
+    end while (view_now[group].status != `KAY_GSTAT_FREE || (group inside {taken}) ||
+               status_pending[group]);
+    return group;
+  endfunction
+
+  // Drives one cycle of events and returns after it
+  task automatic pulse_events(input logic [PORTS-1:0] drops, input int group,
+                              input logic decide, input logic [3:0] outcome, input int port);
+    @(posedge clk);
+    drop_valid <= drops;
+    for (int p = 0; p < PORTS; p++) begin
+      drop_reason[p*4+:4] <= 4'($urandom_range(1, 7));
+      drop_group[p*8+:8] <= 8'(group);
+      drop_chunk[p*16+:16] <= 16'($urandom());
+      drop_rank[p*8+:8] <= 8'($urandom());
+    end
+    dec_valid <= decide;
+    dec_outcome <= outcome;
+    dec_opcode <= `KAY_OP_CONTRIB;
+    dec_port <= 3'(port);
+    dec_group <= 8'(group);
+    dec_wire_group <= 8'(group);
+    dec_chunk <= 16'($urandom());
+    dec_rank <= 6'($urandom());
+    dec_ecc_flag <= 1'b0;
+    @(posedge clk);
+    while (|(drop_valid & ~drop_ready)) begin
+      drop_valid <= drop_valid & ~drop_ready;
+      dec_valid <= 1'b0;
+      @(posedge clk);
+    end
+    drop_valid <= '0;
+    dec_valid <= 1'b0;
+  endtask
+
+  // Every port drops for one group in the same cycle as a decision for it
+  task automatic test_drop_collisions();
+    int group;
+    int stalls_before;
+    $display("drops of every port for one group");
+    group = $urandom_range(0, 255);
+    axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    step(4);
+    for (int round = 0; round < 4; round++) begin
+      pulse_events('1, group, 1'b1, (round % 2) ? `KAY_RSN_LENGTH : `KAY_RSN_ACCEPTED, round % PORTS);
+    end
+    step(4 * PORTS + 8);
+    check_group_counters(group, "one cycle of drops");
+
+    // Drops on every port in every cycle fill the queues
+    $display("drop_ready stall");
+    stalls_before = drop_stall_cycles;
+    for (int i = 0; i < 60; i++) begin
+      @(posedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        if (!drop_valid[p] || drop_ready[p]) begin
+          drop_valid[p] <= 1'b1;
+          drop_reason[p*4+:4] <= 4'($urandom_range(1, 7));
+          drop_group[p*8+:8] <= (i % 3 == 0) ? 8'(group) : 8'(group + 1);
+        end
+      end
+      dec_valid <= 1'b1;
+      dec_outcome <= `KAY_RSN_PROTOCOL;
+      dec_group <= 8'(group);
+      dec_port <= 3'($urandom_range(0, PORTS - 1));
+    end
+    @(posedge clk);
+    dec_valid <= 1'b0;
+    while (|(drop_valid & ~drop_ready)) begin
+      drop_valid <= drop_valid & ~drop_ready;
+      @(posedge clk);
+    end
+    drop_valid <= '0;
+    step(4 * PORTS + 8);
+    if (PORTS > 1 && drop_stall_cycles == stalls_before) fail("drop queues never filled");
+    check_group_counters(group, "after stall");
+    check_group_counters((group + 1) % 256, "after stall");
+    check_counters("after stall");
+    check_first_error("after stall");
+  endtask
+
+  // Capture, priority among sources, clear and re-arm
+  task automatic test_first_error();
+    logic [31:0] info;
+    int group;
+    $display("first-error capture");
+    group = $urandom_range(0, 255);
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    clear_interrupts();
+    axi_write(`KAY_REG_INT_ENABLE, 32'h1 << `KAY_INT_FIRST_ERROR);
+    step(2);
+    check_first_error("cleared");
+    if (irq) fail("irq high before any error");
+
+    // Outcomes that are not errors
+    pulse_events('0, group, 1'b1, `KAY_RSN_ACCEPTED, 0);
+    pulse_events('0, group, 1'b1, `KAY_RSN_BUSY, 0);
+    pulse_events('0, group, 1'b1, `KAY_RSN_DRAINING, 0);
+    pulse_events('0, group, 1'b1, `KAY_RSN_PARENT_NACK, 0);
+    step(4);
+    check_first_error("no capture for accepted, NACK and parent NACK");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[7]) fail("capture for accepted, NACK or parent NACK");
+
+    // One tracker drop
+    pulse_events('0, group, 1'b1, `KAY_RSN_DUPLICATE, PORTS - 1);
+    step(4);
+    check_first_error("duplicate");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[7:0] !== 8'h88 || info[10:8] !== 3'(PORTS - 1) || info[23:16] !== 8'(group))
+      fail($sformatf("ERR_INFO %08h for a duplicate on port %0d", info, PORTS - 1));
+    expect_read(`KAY_REG_INT_STATUS, 32'h1 << `KAY_INT_FIRST_ERROR, "first_error cause");
+    if (!irq) fail("irq low after a capture");
+
+    // A later error sets more only
+    pulse_events('0, group, 1'b1, `KAY_RSN_LATE, 0);
+    step(4);
+    check_first_error("second error");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[7:6] !== 2'b11 || info[3:0] !== 4'd8) fail("second error replaced the first");
+    clear_interrupts();
+    step(2);
+
+    // Clear and re-arm
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    step(2);
+    check_first_error("after ERR_CLR");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[7:6] !== 2'b00) fail("ERR_CLR left valid or more set");
+    expect_read(`KAY_REG_INT_STATUS, 32'h0, "no cause from the clear");
+
+    // Every source in one cycle: the lowest port's drop wins
+    @(posedge clk);
+    drop_valid <= '0;
+    drop_valid[PORTS-1] <= 1'b1;
+    if (PORTS > 2) drop_valid[1] <= 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      drop_reason[p*4+:4] <= 4'(1 + p % 7);
+      drop_group[p*8+:8] <= 8'(group + p);
+      drop_chunk[p*16+:16] <= 16'(1000 + p);
+      drop_rank[p*8+:8] <= 8'(200 + p);
+    end
+    dec_valid <= 1'b1;
+    dec_outcome <= `KAY_RSN_UNKNOWN;
+    dec_port <= 3'd0;
+    dec_wire_group <= 8'(group ^ 8'h55);
+    ecc_uncorr <= '1;
+    gev_valid <= 1'b1;
+    gev_group <= 8'(group);
+    gev_completed <= 1'b0;
+    gev_aborted <= 1'b1;
+    gev_saturated <= 1'b0;
+    gev_ecc <= 1'b0;
+    gev_tree_error <= 1'b1;
+    gev_chunk <= 16'h1234;
+    @(posedge clk);
+    drop_valid <= '0;
+    dec_valid <= 1'b0;
+    ecc_uncorr <= '0;
+    gev_valid <= 1'b0;
+    step(4);
+    check_first_error("every source");
+    axi_read(`KAY_REG_ERR_INFO, info);
+    if (info[10:8] !== ((PORTS > 2) ? 3'd1 : 3'(PORTS - 1)) || info[6] !== 1'b1)
+      fail($sformatf("ERR_INFO %08h: not the lowest port's drop with more", info));
+
+    // Without drops the decision wins, then the uncorrectable error, then the tree error
+    for (int stage = 0; stage < 3; stage++) begin
+      axi_write(`KAY_REG_ERR_CLR, 32'h1);
+      step(2);
+      @(posedge clk);
+      dec_valid <= (stage == 0);
+      dec_outcome <= `KAY_RSN_REACK;
+      dec_port <= 3'(PORTS - 1);
+      dec_rank <= 6'd37;
+      dec_chunk <= 16'hBEEF;
+      ecc_uncorr <= '0;
+      if (stage <= 1) ecc_uncorr[PORTS+1] <= 1'b1;
+      if (stage <= 1 && PORTS > 1) ecc_uncorr[PORTS-1] <= 1'b1;
+      gev_valid <= 1'b1;
+      gev_tree_error <= 1'b1;
+      gev_aborted <= 1'b0;
+      gev_group <= 8'(group + stage);
+      gev_chunk <= 16'(stage);
+      @(posedge clk);
+      dec_valid <= 1'b0;
+      ecc_uncorr <= '0;
+      gev_valid <= 1'b0;
+      step(4);
+      check_first_error($sformatf("priority stage %0d", stage));
+      axi_read(`KAY_REG_ERR_INFO, info);
+      if (info[5:4] !== ((stage == 0) ? 2'd0 : (stage == 1) ? 2'd1 : 2'd2))
+        fail($sformatf("priority stage %0d: kind %0d", stage, info[5:4]));
+      if (stage == 2 && info[6]) fail("a lone tree error set more");
+    end
+
+    // An error in the cycle of the clear is captured
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    fork
+      begin
+        repeat (30) begin
+          @(posedge clk);
+          dec_valid <= 1'b1;
+          dec_outcome <= 4'($urandom_range(1, 9));
+          dec_chunk <= 16'($urandom());
+        end
+        @(posedge clk);
+        dec_valid <= 1'b0;
+      end
+      begin
+        step(3);
+        axi_write(`KAY_REG_ERR_CLR, 32'h1);
+      end
+    join
+    step(4);
+    check_first_error("clear against errors");
+    if (tree_errors == 0) fail("no tree error driven");
+    expect_read(`KAY_REG_INT_STATUS, 32'h38, "first_error, tree_error and ecc_uncorr");
+    axi_write(`KAY_REG_INT_ENABLE, 32'h0);
+    clear_interrupts();
+  endtask
+
+  // Completion records, status requests and LOAD against waiting status packets
+  task automatic test_records();
+    int none[$];
+    context_t ctx;
+    logic [31:0] status;
+    int group;
+    int plain;
+    logic [15:0] seen;
+    $display("completion records and status requests");
+    group = free_group(none);
+    plain = free_group('{group});
+    ctx = random_context();
+    load_group(group, ctx);
+    load_group(plain, random_context());
+    check_record(group, "after load");
+
+    // Completed, saturated, aborted with ECC and tree errors
+    for (int i = 0; i < 6; i++) begin
+      @(posedge clk);
+      gev_valid <= 1'b1;
+      gev_group <= 8'((i == 5) ? plain : group);
+      gev_chunk <= 16'(i);
+      gev_completed <= (i != 3);
+      gev_saturated <= (i == 1);
+      gev_aborted <= (i == 3);
+      gev_ecc <= (i == 3);
+      gev_tree_error <= (i == 4);
+    end
+    @(posedge clk);
+    gev_valid <= 1'b0;
+    step(4);
+    check_record(group, "after events");
+    check_record(plain, "plain group");
+    check_group_counters(group, "record events");
+
+    // Drain, free and status requests
+    slots_held[group] = 1;
+    command(`KAY_CMD_TEARDOWN, group, status);
+    command(`KAY_CMD_TEARDOWN, plain, status);
+    step(10);
+    status_seen.delete();
+    release_group(group);
+    step(12);
+    if (status_seen.size() != 1) fail($sformatf("%0d status requests", status_seen.size()));
+    else begin
+      seen = status_seen.pop_front();
+      if (seen !== {8'(group), status_flags_of(group)})
+        fail($sformatf("status request %04h, expected %02h%02h", seen, 8'(group),
+                       status_flags_of(group)));
+    end
+
+    // The plain group was freed at its teardown
+    axi_write(`KAY_REG_GROUP_SEL, plain);
+    expect_read(`KAY_REG_GROUP_REC, 32'h0, "plain group record after drain");
+
+    // LOAD waits while a status packet of the group waits
+    status_pending[group] = 1'b1;
+    stage_context(ctx);
+    expect_refused(`KAY_CMD_LOAD, group, "load while a status packet waits");
+    status_pending[group] = 1'b0;
+    step(2);
+    load_group(group, ctx);
+    check_record(group, "after reload");
+
+    // A LOAD that meets the free and the replicator's marking is refused
+    $display("load against a group's free");
+    status_mark_delay  = 3;
+    status_mark_cycles = 40;
+    for (int wait_cycles = 0; wait_cycles < 14; wait_cycles += 2) begin
+      slots_held[group] = 1;
+      command(`KAY_CMD_TEARDOWN, group, status);
+      step(4);
+      stage_context(ctx);
+      fork
+        release_group(group);
+        begin
+          logic [31:0] load_status;
+          int loads_before;
+          step(wait_cycles);
+          loads_before = ctl_loads;
+          command(`KAY_CMD_LOAD, group, load_status);
+          if (load_status !== 32'h2 || ctl_loads != loads_before)
+            fail($sformatf("load %0d cycles after the free: CMD_STATUS %08h", wait_cycles,
+                           load_status));
+        end
+      join
+      step(60);
+      load_group(group, ctx);
+    end
+    status_mark_cycles = 0;
+
+    // Group events in every cycle around a LOAD count from the LOAD on
+    slots_held[group] = 1;
+    command(`KAY_CMD_TEARDOWN, group, status);
+    release_group(group);
+    step(20);
+    fork
+      load_group(group, ctx);
+      begin
+        repeat (80) begin
+          @(posedge clk);
+          gev_valid <= 1'b1;
+          gev_group <= 8'(group);
+          gev_completed <= 1'b1;
+          gev_aborted <= $urandom();
+          gev_saturated <= $urandom();
+          gev_ecc <= 1'b0;
+          gev_tree_error <= 1'b0;
+        end
+        @(posedge clk);
+        gev_valid <= 1'b0;
+      end
+    join
+    step(4);
+    check_record(group, "events against a LOAD");
+
+    // Saturation of a per-group counter and of GROUP_DONE
+    $display("per-group saturation");
+    @(negedge clk);
+    dut.u_stats.u_group.u_dec_counts.u_event_copy.g_flops.mem[group] = {96'd0, 32'hFFFF_FFFE};
+    dut.u_stats.u_group.u_dec_counts.u_host_copy.g_flops.mem[group] = {96'd0, 32'hFFFF_FFFE};
+    dut.u_stats.u_group.u_dec_counts.present_reg[group] = 1'b1;
+    for (int c = 1; c < 4; c++) group_count[group][c] = 0;
+    group_count[group][`KAY_GCNT_ACCEPTED] = 64'hFFFF_FFFE;
+    dut.u_stats.u_record.u_counts.u_event_copy.g_flops.mem[group] = {32'd0, 32'hFFFF_FFFF};
+    dut.u_stats.u_record.u_counts.u_host_copy.g_flops.mem[group] = {32'd0, 32'hFFFF_FFFF};
+    dut.u_stats.u_record.u_counts.present_reg[group] = 1'b1;
+    rec_done[group] = 64'hFFFF_FFFF;
+    rec_aborted[group] = 0;
+    for (int i = 0; i < 3; i++) pulse_events('0, group, 1'b1, `KAY_RSN_ACCEPTED, 0);
+    @(posedge clk);
+    gev_valid <= 1'b1;
+    gev_group <= 8'(group);
+    gev_completed <= 1'b1;
+    gev_aborted <= 1'b0;
+    gev_saturated <= 1'b0;
+    gev_ecc <= 1'b0;
+    gev_tree_error <= 1'b0;
+    @(posedge clk);
+    gev_valid <= 1'b0;
+    step(4);
+    expect_read(group_counter_addr(group, `KAY_GCNT_ACCEPTED), 32'hFFFF_FFFF,
+                "saturated group counter");
+    check_group_counters(group, "saturated");
+    check_record(group, "saturated GROUP_DONE");
+  endtask
+
+  // Tree contexts, their checks and down lookups
+  function automatic context_t tree_context(input logic [1:0] role, input int uplink);
+    context_t ctx;
+    int parent;
+    ctx = random_context();
+    parent = PORTS - 1;
+    // Members only on ports other than the parent port
+    for (int p = 0; p < 8; p++) ctx.masks[p] = '0;
+    for (int r = 0; r < MM; r++) begin
+      if (ctx.members[r]) ctx.masks[(PORTS > 1) ? r % (PORTS - 1) : 0][r] = 1'b1;
+    end
+    ctx.role = role;
+    ctx.children = '0;
+    if (role != `KAY_ROLE_LEAF) begin
+      for (int r = 0; r < MM; r++) if (ctx.members[r] && $urandom_range(0, 1)) ctx.children[r] = 1'b1;
+      if (ctx.children == 0) ctx.children = ctx.members & (~ctx.members + 64'd1);
+    end
+    ctx.cfg1 = {8'($urandom()), 8'(uplink), 2'b00, 6'($urandom()), 5'd0, 3'(parent)};
+    ctx.ptimeout = 24'($urandom_range(1, 24'hFFFFFF));
+    ctx.retries = 4'($urandom_range(1, 15));
+    ctx.timeout = 24'($urandom_range(1, 24'hFFFFFF));
+    return ctx;
+  endfunction
+
+  task automatic test_tree();
+    int none[$];
+    context_t good;
+    context_t bad;
+    logic [31:0] status;
+    int leaf;
+    int inter;
+    int root;
+    int spare;
+    int uplink_a;
+    int uplink_b;
+    $display("tree contexts");
+    lookups_on = 1'b0;
+    step(6);
+    leaf = free_group(none);
+    inter = free_group('{leaf});
+    root = free_group('{leaf, inter});
+    spare = free_group('{leaf, inter, root});
+    uplink_a = $urandom_range(0, 255);
+    uplink_b = (uplink_a + 101) % 256;
+
+    if (PORTS > 1) begin
+      // Refusals
+      good = tree_context(`KAY_ROLE_LEAF, uplink_a);
+      bad = good;
+      bad.children = good.members & (~good.members + 64'd1);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "leaf with children");
+      bad = tree_context(`KAY_ROLE_INTER, uplink_a);
+      bad.children = '0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "intermediate without children");
+      bad = tree_context(`KAY_ROLE_INTER, uplink_a);
+      // One member leaves the bitmap and stays a child
+      begin
+        int rank;
+        do rank = $urandom_range(0, MM - 1); while (!bad.members[rank]);
+        if (bad.members == (64'd1 << rank)) bad.members[(rank + 1) % MM] = 1'b1;
+        bad.members[rank] = 1'b0;
+        for (int p = 0; p < 8; p++) bad.masks[p][rank] = 1'b0;
+        for (int r = 0; r < MM; r++)
+          if (bad.members[r] && !(|(bad.masks[0][r] | bad.masks[(PORTS > 1) ? (r % (PORTS - 1)) : 0][r])))
+            bad.masks[(PORTS > 1) ? r % (PORTS - 1) : 0][r] = 1'b1;
+        bad.children[rank] = 1'b1;
+      end
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "children outside the members");
+      bad = good;
+      bad.masks[PORTS-1] = good.members & (~good.members + 64'd1);
+      for (int p = 0; p < PORTS - 1; p++) bad.masks[p] &= ~bad.masks[PORTS-1];
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "members on the parent port");
+      bad = good;
+      bad.ptimeout = 0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "parent timeout 0");
+      bad = good;
+      bad.retries = 0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "retries 0");
+      if (PORTS < 8) begin
+        bad = good;
+        bad.cfg1[2:0] = 3'(PORTS);
+        stage_context(bad);
+        expect_refused(`KAY_CMD_LOAD, spare, "parent port at PORTS");
+      end
+      bad = tree_context(`KAY_ROLE_ROOT, 0);
+      bad.retries = 0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "root with children and no retries");
+      bad = tree_context(`KAY_ROLE_ROOT, 0);
+      bad.timeout = 0;
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "root with children and no timeout");
+
+      // Accepted contexts, read back as stored
+      load_group(leaf, good);
+      command(`KAY_CMD_READ, leaf, status);
+      check_staging(stored(good), "leaf read-back");
+      good = tree_context(`KAY_ROLE_INTER, uplink_b);
+      load_group(inter, good);
+      command(`KAY_CMD_READ, inter, status);
+      check_staging(stored(good), "intermediate read-back");
+      good = tree_context(`KAY_ROLE_ROOT, uplink_b);
+      load_group(root, good);
+      command(`KAY_CMD_READ, root, status);
+      check_staging(stored(good), "root read-back");
+
+      // A second group on a taken uplink group
+      bad = tree_context(`KAY_ROLE_LEAF, uplink_a);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "uplink group of an active leaf");
+
+      // Lookups, down and not
+      lookup_groups = '{leaf, inter, root, uplink_a, uplink_b, spare};
+      down_pct = 50;
+      lookups_on = 1'b1;
+      step(300);
+      lookups_on = 1'b0;
+      step(6);
+
+      // Draining keeps the uplink group taken, the free releases it
+      slots_held[leaf] = 1;
+      command(`KAY_CMD_TEARDOWN, leaf, status);
+      step(10);
+      bad = tree_context(`KAY_ROLE_LEAF, uplink_a);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, spare, "uplink group of a draining leaf");
+      lookups_on = 1'b1;
+      step(100);
+      lookups_on = 1'b0;
+      step(6);
+      release_group(leaf);
+      step(20);
+      lookups_on = 1'b1;
+      step(100);
+      lookups_on = 1'b0;
+      step(6);
+      load_group(spare, bad);
+      lookups_on = 1'b1;
+      step(100);
+      lookups_on = 1'b0;
+      down_pct = 0;
+      step(6);
+      if (down_checked < 100) fail($sformatf("only %0d down lookups checked", down_checked));
+    end
+  endtask
+
 
   // ==========================================================================
   // Main
@@ -1509,6 +2518,10 @@ module tb_control;
     test_groups();
     test_teardown();
     test_counters();
+    test_drop_collisions();
+    test_first_error();
+    test_records();
+    test_tree();
     test_reset_in_traffic();
     lookups_on = 1'b0;
     step(10);
