@@ -20,6 +20,7 @@ FORMAL_JOBS := \
   kay_completion.slots4 \
   kay_completion.slots8 \
   kay_completion.reach \
+  kay_completion.tree \
   kay_chunk_tracker.reach \
   kay_acc_bank.reach \
   kay_rr_arb.n2 \

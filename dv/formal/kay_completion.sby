@@ -17,7 +17,7 @@ reach: mode cover
 reach: depth 26
 tree: mode bmc
 tree: depth 20
-timeout 840
+timeout 1500
 
 [engines]
 proofs: smtbmc yices
