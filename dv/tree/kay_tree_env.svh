@@ -64,6 +64,7 @@ class tree_env;
   longint                    progress;
   int                        partials_seen[MAX_ENGINES];
   int                        results_down [MAX_ENGINES];
+  int                        nacks_down   [MAX_ENGINES];
   int                        limit                                   = 300000;
   bit                        trace;
 
@@ -281,7 +282,8 @@ class tree_env;
     int extra;
     int rank = packet.rank();
     tree_group group = groups[engine];
-    if (trace) $display("[%0d] engine %0d port %0d sends %s", cycle, engine, port, packet.describe());
+    if (trace)
+      $display("[%0d] engine %0d port %0d sends %s", cycle, engine, port, packet.describe());
 
     // up the tree
     if (group != null && group.role != `KAY_ROLE_ROOT && port == group.parent_port) begin
@@ -305,6 +307,8 @@ class tree_env;
     // down to a child engine
     if (rank < 64 && child_engine[engine][rank] >= 0) begin
       int child = child_engine[engine][rank];
+      if (packet.opcode() == `KAY_OP_NACK_BUSY || packet.opcode() == `KAY_OP_NACK_ABORT)
+        nacks_down[child]++;
       if (packet.opcode() == `KAY_OP_RESULT) begin
         results_down[child]++;
         if (!packet.errored()) check_result(engine, packet);

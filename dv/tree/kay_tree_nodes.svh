@@ -30,6 +30,7 @@ class tree_member;
   int abort_nacks;
   int drain_nacks;
   int ecc_flags;
+  int statuses;
 
   function new(tree_env env, int engine, int rank, int port, tree_group group, int chunks,
                int count);
@@ -155,7 +156,11 @@ class tree_member;
         drain_nacks++;
         if (!done[chunk]) refused[chunk] = 1;
       end
-      `KAY_OP_STATUS: ;
+      // the drain has ended, so a chunk without a result never gets one
+      `KAY_OP_STATUS: begin
+        statuses++;
+        for (int other = 0; other < chunks; other++) if (!done[other]) refused[other] = 1;
+      end
       default:
       env.fail($sformatf("engine %0d rank %0d: unexpected %s", engine, rank, packet.describe()));
     endcase
@@ -240,11 +245,11 @@ class tree_parent;
   int             child;  // engine index below
   int             port;  // its parent port
   tree_group      group;  // the child's group
-  int             delay                             = 100;
-  parent_action_e script[int]                  [$];
-  int partials[1 << 16];
-  int acks[1 << 16];
-  int results_sent[1 << 16];
+  int             delay                                       = 100;
+  parent_action_e script[int]                            [$];
+  int             partials                     [1 << 16];
+  int             acks                         [1 << 16];
+  int             results_sent                 [1 << 16];
   int             unexpected;
 
   function new(tree_env env, int child, int port, tree_group group);

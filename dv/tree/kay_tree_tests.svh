@@ -29,8 +29,9 @@ task automatic tree_set_ready(tree_env env, tree_ready_e mode);
 endtask
 
 task automatic tree_run_job(tree_env env, int cycles);
+  int loaded_errors = env.errors;
   env.load_all();
-  if (env.errors > 0) begin
+  if (env.errors > loaded_errors) begin
     env.fail("a group was not loaded, so the test stops");
     env.finish();
   end
@@ -52,18 +53,31 @@ task automatic tree_next_job(tree_env env, int cycles);
   for (int engine = 0; engine < env.engines; engine++)
     if (env.groups[engine] != null) env.groups[engine].epoch = 8'(env.groups[engine].epoch + 1);
   foreach (env.members[index]) env.members[index].restart();
-  for (int engine = 0; engine < env.engines; engine++)
+  for (int engine = 0; engine < env.engines; engine++) begin
     env.hosts[engine].write(`KAY_REG_COUNTER_CLR, 1);
+    env.partials_seen[engine] = 0;
+    env.nacks_down[engine] = 0;
+  end
   tree_run_job(env, cycles);
 endtask
 
 task automatic tree_expect_flow(tree_env env);
-  // partials and acknowledgements, one per chunk on every parent port
+  // one partial per chunk plus one per busy or abort NACK from the parent,
+  // and one acknowledgement per chunk, on every parent port
   for (int engine = 0; engine < env.engines; engine++) begin
     tree_group group = env.groups[engine];
     if (group == null || group.role == `KAY_ROLE_ROOT) continue;
-    env.expect_counter2(engine, group.parent_port, `KAY_CNT2_PARTIAL_SENT, env.chunks, env.chunks,
-                        "partial_sent");
+    if (env.partials_seen[engine] < env.chunks ||
+        env.partials_seen[engine] > env.chunks + env.nacks_down[engine])
+      env.fail($sformatf(
+               "engine %0d: %0d partials for %0d chunks and %0d NACKs from the parent",
+               engine,
+               env.partials_seen[engine],
+               env.chunks,
+               env.nacks_down[engine]
+               ));
+    env.expect_counter2(engine, group.parent_port, `KAY_CNT2_PARTIAL_SENT,
+                        env.partials_seen[engine], env.partials_seen[engine], "partial_sent");
     env.expect_counter2(engine, group.parent_port, `KAY_CNT2_ACK_SENT, env.chunks, env.chunks,
                         "ack_sent");
   end
@@ -366,7 +380,7 @@ task automatic tree_test_ecc_partial(tree_env env);
   env.load_all();
   env.start_members();
   tree_wait_until(env, env.parent.partials[0], 1, 20000, "the first partial");
-  tree_flip(env, 0, "acc_ram");
+  tree_flip(env, 0, "u_result_ram");
   env.drivers[0][env.groups[0].parent_port].push(env.parent.reply(`KAY_OP_NACK_ABORT, 0, 0));
   env.wait_members(40000);
   tree_wait(env, 2000);
@@ -390,7 +404,7 @@ task automatic tree_test_ecc_retained(tree_env env);
   env.load_all();
   env.start_members();
   tree_wait_until(env, env.results_down[2], 1, 20000, "the result to leaf B");
-  tree_flip(env, 0, "acc_ram");
+  tree_flip(env, 0, "u_result_ram");
   env.wait_members(40000);
   tree_wait(env, 4000);
   env.hosts[0].read(`KAY_REG_ECC_UNCORR, value);
@@ -409,6 +423,7 @@ task automatic tree_flip(tree_env env, int engine, string name);
   flip_words  = 0;
   flip_serial++;
   @(posedge env.clk_if.clk);
+  if (env.trace) foreach (ram_paths[index]) $display("RAM wrapper %s", ram_paths[index]);
   if (flip_words == 0) begin
     env.fail($sformatf("no RAM of engine %0d matches %s", engine, name));
     foreach (ram_paths[index]) $display("RAM wrapper %s", ram_paths[index]);
