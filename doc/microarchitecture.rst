@@ -513,7 +513,7 @@ A slot is in a port's queue at most once, because completion hands over the next
 The queue therefore never fills, and ``rep_ready`` is low only while a served mark takes the read port of the mask copy, for at most one cycle in a row.
 A port holds one work item in its output register.
 An item for a port whose queue is empty goes straight to that register in the cycle after the read, so the first header leaves four cycles after the request.
-Otherwise the head slot is fetched in one cycle from the mask RAM and the slot table.
+Otherwise the head slot is fetched from the mask RAM and from the slot table, a ``kay_ram_1r1w`` whose one read port the ports with a waiting queue share in round robin.
 Slot items and group items take turns at the output register while both wait.
 
 Group items are kept as marks, one flop per port and group for each of the two kinds.
@@ -595,7 +595,7 @@ Acknowledgement                                ``ev_ack_sent``         ``ev_nack
 Status packet                                  ``ev_status_sent``      ``ev_nack_sent``
 =============================================  ======================  ==================================
 
-``ev_ecc_flagged`` pulses with ``ev_result_sent`` or ``ev_replay_sent`` for a result with the ecc_error flag or ``tuser``.
+``ev_ecc_flagged`` pulses with ``ev_result_sent`` or ``ev_replay_sent`` for a result whose header carries the ecc_error flag, so the first packet of a copy that leaves with ``tuser`` alone is not counted.
 ``status_done`` pulses with ``ev_status_sent`` for the last status packet of an item.
 
 10. Tree mode, statistics and work queues

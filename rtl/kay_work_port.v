@@ -21,9 +21,11 @@ module kay_work_port #(
     input  wire [   COMMON_W-1:0] push_common,
     input  wire [MAX_MEMBERS-1:0] push_members,
     input  wire [MAX_MEMBERS-1:0] push_children,
-    // Slot table read for the queue head
-    output wire [`KAY_SLOT_W-1:0] fetch_slot,
-    input  wire [   COMMON_W-1:0] fetch_common,
+    // Slot table read for the queue head, data in the cycle after the grant
+    output wire                   fetch_request,
+    output wire [`KAY_SLOT_W-1:0] fetch_request_slot,
+    input  wire                   fetch_grant,
+    input  wire [   COMMON_W-1:0] table_data,
     // Group item from a served mark
     input  wire                   group_load,
     input  wire [   COMMON_W-1:0] group_common,
@@ -47,17 +49,32 @@ module kay_work_port #(
   // ==========================================================================
   // A slot is in the queue at most once, because completion hands the next
   // request of a slot over only after every copy of the last one is taken,
-  // so SLOTS entries never fill.
+  // so SLOTS entries never fill. A queued push is registered first, to keep
+  // the counter of the queue off the path from the mask read.
 
   wire                   queue_valid;
   wire                   queue_pop;
   wire [`KAY_SLOT_W-1:0] queue_slot;
   wire                   bypass;
   wire [       2*MM-1:0] fetch_masks;
+  reg                    late_valid_reg;
+  reg  [`KAY_SLOT_W-1:0] late_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid_reg <= 1'b0;
+    end else begin
+      late_valid_reg <= push_valid && !bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    late_slot_reg <= push_slot;
+  end
 
   // Always high by the bound above, checked by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   queue_in_ready;
+  wire queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   kay_fifo #(
@@ -66,9 +83,9 @@ module kay_work_port #(
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (push_valid && !bypass),
+      .in_valid (late_valid_reg),
       .in_ready (queue_in_ready),
-      .in_data  (push_slot),
+      .in_data  (late_slot_reg),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
       .out_data (queue_slot),
@@ -91,12 +108,15 @@ module kay_work_port #(
   // ==========================================================================
   // Head fetch and source choice
   // ==========================================================================
-  // The head slot is fetched in one cycle: its masks from the RAM and its
-  // fields from the slot table. A push that finds the queue and the fetch
+  // The head slot is fetched when the shared slot table grants a read: its
+  // masks come from the RAM and its fields from the table in the next cycle,
+  // and the fields are kept for as long as the fetch waits. A push that finds the queue and the fetch
   // empty goes straight to the output. Slot and group items alternate while
   // both wait.
 
   reg fetch_valid_reg;
+  reg fetch_fresh_reg;
+  reg [COMMON_W-1:0] fetch_common_reg;
   reg [`KAY_SLOT_W-1:0] fetch_slot_reg;
   reg group_valid_reg;
   reg [COMMON_W-1:0] group_common_reg;
@@ -105,20 +125,26 @@ module kay_work_port #(
   reg work_valid_reg;
 
   wire out_open = !work_valid_reg || work_ready;
-  wire bypass_possible = push_valid && !queue_valid && !fetch_valid_reg;
+  wire bypass_possible = push_valid && !late_valid_reg && !queue_valid && !fetch_valid_reg;
   wire slot_side = fetch_valid_reg || bypass_possible;
   wire pick_group = out_open && group_valid_reg && (!slot_side || prefer_group_reg);
   wire take_fetch = out_open && !pick_group && fetch_valid_reg;
 
-  assign bypass    = out_open && !pick_group && bypass_possible;
-  assign queue_pop = queue_valid && (!fetch_valid_reg || take_fetch);
+  assign bypass = out_open && !pick_group && bypass_possible;
+  wire [COMMON_W-1:0] fetch_common = fetch_fresh_reg ? table_data : fetch_common_reg;
+
+  assign fetch_request      = queue_valid && !fetch_valid_reg;
+  assign fetch_request_slot = queue_slot;
+  assign queue_pop          = fetch_grant;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fetch_valid_reg  <= 1'b0;
+      fetch_fresh_reg  <= 1'b0;
       group_valid_reg  <= 1'b0;
       prefer_group_reg <= 1'b0;
     end else begin
+      fetch_fresh_reg <= queue_pop;
       if (queue_pop) begin
         fetch_valid_reg <= 1'b1;
       end else if (take_fetch) begin
@@ -143,13 +169,15 @@ module kay_work_port #(
     if (queue_pop) begin
       fetch_slot_reg <= queue_slot;
     end
+    if (fetch_fresh_reg) begin
+      fetch_common_reg <= table_data;
+    end
     if (group_load) begin
       group_common_reg  <= group_common;
       group_members_reg <= group_members;
     end
   end
 
-  assign fetch_slot = fetch_slot_reg;
   assign group_held = group_valid_reg;
 
   // ==========================================================================

@@ -38,6 +38,8 @@ module kay_replicator_checker #(
     input logic [             PORTS-1:0] group_grant,
     input logic [             PORTS-1:0] group_held,
     input logic [             PORTS-1:0] group_load,
+    input logic [             PORTS-1:0] fetch_request,
+    input logic [             PORTS-1:0] fetch_grant,
     input logic [ PORTS*`KAY_GROUPS-1:0] busy_marks,
     input logic                          stage_valid_reg,
     input logic [       `KAY_SLOT_W-1:0] stage_slot_reg,
@@ -137,6 +139,10 @@ module kay_replicator_checker #(
   assert property (group_go |-> $onehot(group_grant) && (group_grant & group_held) == '0)
   else $error("%m: group grant %b with held items %b", group_grant, group_held);
 
+  a_fetch_grant :
+  assert property ($onehot0(fetch_grant) && (fetch_grant & ~fetch_request) == '0)
+  else $error("%m: slot table grant %b for requests %b", fetch_grant, fetch_request);
+
   // A waiting completion request gets the next turn
   a_turns :
   assert property (rep_valid && group_go |=> !(rep_valid && group_go))
@@ -212,6 +218,7 @@ module kay_work_port_checker (
     input logic clk,
     input logic rst_n,
     input logic push_valid,
+    input logic late_valid_reg,
     input logic bypass,
     input logic queue_in_ready,
     input logic group_load,
@@ -228,7 +235,7 @@ module kay_work_port_checker (
 
   // One entry per slot, so the queue never refuses
   a_queue_room :
-  assert property (push_valid && !bypass |-> queue_in_ready)
+  assert property (late_valid_reg |-> queue_in_ready)
   else $error("%m: slot item dropped on a full queue");
 
   a_group_free :
