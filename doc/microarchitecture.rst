@@ -79,7 +79,7 @@ A packet that has more payload beats than its header declares is marked as a len
 Its extra beats are accepted and discarded until ``tlast``, so that a lost ``tlast`` can never hold the buffer.
 
 Results and NACKs are looked up with ``lookup_req_down`` set, and every other packet by its header group.
-A result or NACK whose group is not the uplink group of a local leaf or intermediate group, as in an engine without a parent, is therefore dropped as unknown group, not as protocol.
+A result or NACK whose group is not the uplink group of a local leaf or intermediate group, as in an engine without a parent, comes from a member and is dropped as protocol.
 The sender is classed at the lookup response: a rank in the children bitmap of a found group is a child engine, and a rank outside it, or any rank of a group that is not found, is a member.
 An acknowledgement from a member is therefore a protocol drop, whatever its group.
 Reserved opcodes keep the count rule of contributions for the length and keep checks, so a malformed reserved packet is dropped for length or keep, and a well-formed one for protocol.
