@@ -486,13 +486,11 @@ package kay_model_pkg;
       foreach (users[index]) if (users[index]) reason = `KAY_RSN_ERRORED;
 
       // length; header-only opcodes carry no payload and skip the count.
-      // Results and NACKs come from a parent, and no flat group has an
-      // uplink, so they are dropped as unknown group under their header's
-      // group; a member may send only contributions.
+      // A result or NACK of no uplink group comes from a member, and a
+      // member may send only contributions.
       if (reason == -2 && opcode >= `KAY_OP_NACK_BUSY && opcode <= `KAY_OP_STATUS) begin
         if (payload != 0) reason = `KAY_RSN_LENGTH;
         else if (keeps[0][15:0] != 16'hFFFF) reason = `KAY_RSN_KEEP;
-        else if (opcode <= `KAY_OP_NACK_DRAIN) reason = `KAY_RSN_UNKNOWN;
         else reason = `KAY_RSN_PROTOCOL;
       end
       if (reason == -2 && opcode > `KAY_OP_STATUS) begin
@@ -518,8 +516,7 @@ package kay_model_pkg;
         if ((keeps[payload] & full_keep) != tail_keep) reason = `KAY_RSN_KEEP;
       end
 
-      // protocol, and results that find no uplink group
-      if (reason == -2 && opcode == `KAY_OP_RESULT) reason = `KAY_RSN_UNKNOWN;
+      // protocol
       if (reason == -2 && opcode != 0) reason = `KAY_RSN_PROTOCOL;
 
       touched[group] = 1;
