@@ -30,7 +30,7 @@ class kay_test_stats extends kay_test;
     request.member = member;
     request.chunk = member.cfg.chunk_at(0);
     request.raw = packet;
-    request.fault = user ? FAULT_ERRORED : opcode <= `KAY_OP_NACK_DRAIN ? FAULT_UNKNOWN : FAULT_PROTOCOL;
+    request.fault = user ? FAULT_ERRORED : FAULT_PROTOCOL;
     request.ready_time = ready_time;
     request.extra = 1;
     member.driver.push(request);
@@ -167,9 +167,8 @@ class kay_test_drop_burst extends kay_test_stats;
       changes[`KAY_GCNT_REDUNDANT] = 1;
       expect_group_change($sformatf("burst %0d", round), all.gid, group_before, changes);
       for (int port = 0; port < env.ports; port++) begin
-        expect_port_change($sformatf("burst %0d", round), port, ports_before, user ? `KAY_RSN_ERRORED :
-                           `KAY_OP_NACK_BUSY + round % 5 <= `KAY_OP_NACK_DRAIN ? `KAY_RSN_UNKNOWN : `KAY_RSN_PROTOCOL,
-                           1);
+        expect_port_change($sformatf("burst %0d", round), port, ports_before,
+                           user ? `KAY_RSN_ERRORED : `KAY_RSN_PROTOCOL, 1);
         if (port == late_port)
           expect_port_change($sformatf("burst %0d", round), port, ports_before, `KAY_RSN_LATE, 1);
       end
