@@ -5,32 +5,36 @@ Kayes-INR Known Issues
 1. Open items
 =============
 
-Every failing test, missed target, unmet check and feature not yet built is listed in the following table with its reason.
+Every failing test, missed target, unmet check and weakness found by reasoning is listed in the following table with its reason.
 
 =====  ======================================  ==================================================================
 Id     Item                                    Reason
 =====  ======================================  ==================================================================
-KI-1   Tree mode not built                     Leaf and intermediate roles, fp32 partials to a parent, results
-                                               from a parent and the parent timeout are reserved in the header,
-                                               context and registers; LOAD refuses a tree context
-KI-2   Per-group counters and first-error      Registers reserved and read as zero
-       capture not built
-KI-3   Held egress port delays every           The replicator takes a completed chunk only when every port's
-       group's results                         work queue (four items) has room, so once a held port's queue is
-                                               full, results of groups without members on that port wait too;
-                                               accumulation and decisions go on, but slots stay held longer
 KI-4   Uneven bank load when PORTS does not    Row r goes to bank r mod PORTS, so with 3, 5, 6 or 7 ports the
        divide 16                               first banks receive one more row per chunk and saturate first
-KI-5   Abort timing under bursts               Aborts are applied one per tracker event, so when many slots
-                                               expire together the last abort may land after timeout + SLOTS + 16
-KI-6   Line and branch coverage not            ``make coverage`` builds the top-level testbench with Verilator,
-       measured                                and that build did not finish (its compiler was stopped at about
-                                               10 GB per process, and a run on the loaded machine was stopped
-                                               after 80 minutes), so the 90% coverage check is not in CI
+KI-6   Coverage is not part of CI              ``make coverage`` builds and runs its Verilator models in about
+                                               half an hour on this machine, so it runs outside the per-landing
+                                               checks; no threshold is enforced yet, the SECDED mask functions
+                                               need an exclusion, and the unit testbenches of the bank and the
+                                               lanes do not build in Verilator 5.052 (doc/verification.rst)
 KI-7   Egress idle cycles with PORTS 3, 5,     Each 16-row copy waits up to PORTS-1 cycles for its first slice,
        6 or 7                                  leaving 1 to 4 idle cycles per 17-beat packet at egress
-KI-8   Default build misses 450 MHz by         ``make synth`` estimates -4 ps on the ``kay_fp32_add`` path from
-       4 ps in the synthesis estimate          stage 1 to stage 2 in the accumulator banks; the reduced build
-                                               meets it after layout (+92.6 ps at WC), and the default build
-                                               is not laid out
+KI-9   Paths between units of the default      ``make synth`` times each repeated unit alone and the top level
+       build are timed only in the reduced     with those units as black boxes, so a path from one unit's
+       build's layout                          register into another unit's logic is timed in ``make pnr``'s
+                                               whole reduced build only
+KI-10  A leaf's parent link carries four       A partial or a result between engines is fp32, 65 beats for a
+       times the member traffic per chunk      2,048-element chunk against 17 for E4M3, so a leaf whose members
+                                               send at line rate on several ports can fill its parent link;
+                                               the engine holds the partials in their slots meanwhile and
+                                               accumulation goes on, but the tree's rate is that of the link
+KI-11  A child can be left without a result    When the parent reaches its retry limit on a retained result,
+       after the parent's retry limit          it frees the slot and marks the chunk done; a child that never
+                                               received the result then has its partials dropped as late and
+                                               aborts the chunk locally on every attempt until the tree is
+                                               loaded again (the tree error is counted and interrupts); the
+                                               retry limit and timeouts must cover the longest link outage
+KI-12  Control unit holds a second copy of     Host reads of the per-group counters use their own copy of each
+       the per-group counter memory            counter RAM so that a read never delays an event; this doubles
+                                               that memory
 =====  ======================================  ==================================================================
