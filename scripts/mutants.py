@@ -31,11 +31,11 @@ UNITS = [
     ("arbiter", "control", "primitives", "kay_rr_arb"),
     ("FIFO", "control", "primitives", "kay_fifo"),
     ("tracker", "control", "tracker_default", "kay_chunk_tracker kay_tracker_slots kay_tracker_groups kay_tracker_decide"),
-    ("completion", "control", "tracker_default", "kay_completion kay_completion_timer"),
-    ("replicator", "control", "egress_default", "kay_replicator"),
-    ("control", "control", "control", "kay_control kay_group_table"),
+    ("completion", "control", "tracker_default", "kay_completion kay_completion_timer kay_completion_request kay_completion_finish"),
+    ("replicator", "control", "egress_default", "kay_replicator kay_work_port kay_work_marks"),
+    ("control", "control", "control", "kay_control kay_group_table kay_load_check"),
     ("registers", "control", "control", "kay_regs"),
-    ("statistics", "control", "control", "kay_stats kay_stats_port"),
+    ("statistics", "control", "control", "kay_stats kay_stats_port kay_stats_port2 kay_stats_group kay_stats_rmw kay_stats_record kay_first_error"),
     ("lane scheduling", "control", "bank_sched", "kay_bank_sched kay_lane"),
     ("lane scheduling", "control", "top_one_group", "kay_phase"),
     ("egress sequencing", "control", "egress_default", "kay_egress kay_egress_sender"),
@@ -245,13 +245,21 @@ def draw(options):
     source.write_bytes(b"".join(hashlib.sha256(f"{label}:{n}".encode()).digest() for n in range((1 << 20) // 32)))
     order = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(sorted(pool)) + "\n",
                            check=True, capture_output=True, text=True).stdout.split()
+    # A line whose text is gone from the working tree would leave the table
     taken = {f"{row['file']}:{row['line']}" for row in rows}
-    for entry in [entry for entry in order if entry not in taken][: options.add]:
+    present = {name: {line.strip() for line in (ROOT / "rtl" / name).read_text().split("\n")} for name in names
+               if (ROOT / "rtl" / name).is_file()}
+
+    def kept(entry):
+        path, number = entry.rsplit(":", 1)
+        return analysed[Path(path).name][int(number)][0].strip() in present.get(Path(path).name, ())
+
+    for entry in [entry for entry in order if entry not in taken and kept(entry)][: options.add]:
         path, number = entry.rsplit(":", 1)
         raw, found = analysed[Path(path).name][int(number)]
         turn = [OPERATORS[(len(rows) + step) % len(OPERATORS)][0] for step in range(len(OPERATORS))]
         operator = min(found, key=lambda item: turn.index(item[0]))
-        rows.append(dict(zip(COLUMNS, (f"{len(rows) + 1:02d}", path, number, *FILE_UNIT[Path(path).name][:2],
+        rows.append(dict(zip(COLUMNS, (f"{max(int(row['id']) for row in rows) + 1:02d}", path, number, *FILE_UNIT[Path(path).name][:2],
                                        operator[0], raw.strip(), operator[1].strip(), FILE_UNIT[Path(path).name][2],
                                        "", ""))))
     write_table(heading, rows)
