@@ -279,7 +279,7 @@ class kay_scenario;
       end
       // Header-only opcodes with a payload are length faults, and a result
       // is taken for a parent's packet
-      FAULT_PROTOCOL: packet.beats[0][3:0] = $urandom_range(15, 7);
+      FAULT_PROTOCOL: packet.beats[0][3:0] = ($urandom_range(9, 0) == 0) ? 4'd1 : 4'($urandom_range(15, 7));
       FAULT_UNKNOWN: packet.beats[0][15:8] = free_group;
       FAULT_RANK_RANGE: packet.beats[0][39:32] = $urandom_range(255, max_members);
       FAULT_RANK_BITMAP, FAULT_RANK_PORT: packet.beats[0][39:32] = others[$urandom_range(others.size() - 1, 0)];
