@@ -242,6 +242,10 @@ module kay_tracker_decide #(
   wire before_base = cur_offset[CHUNK_W-1];
   wire in_window = (cur_offset[CHUNK_W-1:WINDOW_W] == {(CHUNK_W - WINDOW_W) {1'b0}});
   wire chunk_done = |(cur_done & chunk_bit);
+  // A result that misses is acknowledged again only for a finished chunk.
+  // Any other miss gets no reply, so the parent keeps its retained slot and
+  // replays it after the child's next partial.
+  wire chunk_finished = before_base || (in_window && chunk_done);
   wire rank_seen = |(cur_bitmap & rank_bit);
   wire [MAX_MEMBERS-1:0] merged_bitmap = cur_bitmap | rank_bit;
 
@@ -280,7 +284,7 @@ module kay_tracker_decide #(
       outcome = `KAY_RSN_PROTOCOL;
     end else if (is_result && hit_waiting) begin
       take_result = 1'b1;
-    end else if (is_result && (!hit || hit_holding || hit_retained)) begin
+    end else if (is_result && (hit_holding || hit_retained || (!hit && chunk_finished))) begin
       outcome = `KAY_RSN_REACK;
     end else if (is_result) begin
       outcome = `KAY_RSN_PROTOCOL;
@@ -294,7 +298,7 @@ module kay_tracker_decide #(
       outcome = `KAY_RSN_LATE;
     end else if (ev_child && hit_retained) begin
       outcome = `KAY_RSN_REPLAY;
-    end else if (before_base || (in_window && chunk_done)) begin
+    end else if (chunk_finished) begin
       outcome = `KAY_RSN_LATE;
     end else if (hit && (cur_state != SLOT_ACCEPTING)) begin
       outcome = `KAY_RSN_LATE;
