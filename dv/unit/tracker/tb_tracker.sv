@@ -88,7 +88,10 @@ module tb_tracker #(
   localparam int CP_TREE_RETAINED_LATE = 53;
   localparam int CP_PHASE_LAST_MISS = 54;
   localparam int CP_BASE_NO_SLOT = 55;
-  localparam int CP_COUNT = 56;
+  localparam int CP_REACK_BEFORE = 56;
+  localparam int CP_ORPHAN_WINDOW = 57;
+  localparam int CP_ORPHAN_BEYOND = 58;
+  localparam int CP_COUNT = 59;
 
   // ==========================================================================
   // Clock, reset and DUT connections
@@ -917,6 +920,7 @@ module tb_tracker #(
     bit tree = (d.role != `KAY_ROLE_ROOT || d.children != 0);
     int state = (hit >= 0) ? mslot[hit].state : -1;
     bit beyond_quota = (g.slots >= d.quota) && !(tree && offset == 0);
+    bit finished = offset[15] || (in_window && g.done[d.chunk[5:0]]);
 
     // Rows 11 to 19 are the tree rows, in the order of the specification
     if (g.status == `KAY_GSTAT_FREE || d.generation != g.generation) begin
@@ -930,15 +934,19 @@ module tb_tracker #(
       outcome = `KAY_RSN_ACCEPTED;
       rule = 11;
       coverage[CP_RESULT_ACCEPT]++;
-    end else if (is_result && (hit < 0 || state == ST_HOLDING || state == ST_RETAINED)) begin
+    end else if (is_result && (state == ST_HOLDING || state == ST_RETAINED ||
+                               (hit < 0 && finished))) begin
       outcome = `KAY_RSN_REACK;
       rule = 12;
-      if (hit < 0) coverage[CP_REACK_MISS]++;
-      else coverage[CP_REACK_HELD]++;
+      if (hit >= 0) coverage[CP_REACK_HELD]++;
+      else if (offset[15]) coverage[CP_REACK_BEFORE]++;
+      else coverage[CP_REACK_MISS]++;
     end else if (is_result) begin
       outcome = `KAY_RSN_PROTOCOL;
       rule = 13;
-      coverage[CP_RESULT_PROTOCOL]++;
+      if (hit >= 0) coverage[CP_RESULT_PROTOCOL]++;
+      else if (in_window) coverage[CP_ORPHAN_WINDOW]++;
+      else coverage[CP_ORPHAN_BEYOND]++;
     end else if (is_nack && state == ST_WAITING) begin
       outcome = `KAY_RSN_PARENT_NACK;
       rule = 14;
@@ -959,7 +967,7 @@ module tb_tracker #(
       outcome = `KAY_RSN_REPLAY;
       rule = 18;
       coverage[CP_REPLAY]++;
-    end else if (offset[15] || (in_window && g.done[d.chunk[5:0]])) begin
+    end else if (finished) begin
       outcome = `KAY_RSN_LATE;
       rule = 3;
       if (offset[15]) coverage[CP_LATE_BEFORE]++;
@@ -2568,8 +2576,11 @@ module tb_tracker #(
     tree_send(tree_desc(leaf, 16'd200, `KAY_OP_NACK_DRAIN, 0, 0), parent_port, 0, `KAY_RSN_LATE);
     tree_send(tree_desc(leaf, 16'd200, `KAY_OP_ACK, 0, 0), parent_port, 0, `KAY_RSN_LATE);
     send(make_desc(leaf, 16'd200, 2, count), `KAY_RSN_LATE);
-    tree_send(tree_desc(leaf, 16'd203, `KAY_OP_RESULT, 0, count), parent_port, 0, `KAY_RSN_REACK);
+    tree_send(tree_desc(leaf, 16'd203, `KAY_OP_RESULT, 0, count), parent_port, 0,
+              `KAY_RSN_PROTOCOL);
     tree_send(tree_desc(leaf, 16'd199, `KAY_OP_RESULT, 0, count), parent_port, 1, `KAY_RSN_REACK);
+    tree_send(tree_desc(leaf, 16'd264, `KAY_OP_RESULT, 0, count), parent_port, 3,
+              `KAY_RSN_PROTOCOL);
     tree_send(tree_desc(leaf, 16'd203, `KAY_OP_NACK_BUSY, 0, 0), parent_port, 2, `KAY_RSN_LATE);
     wait_quiet("tree holding");
     tree_release(job, "tree leaf");
@@ -2619,6 +2630,16 @@ module tb_tracker #(
     jobs[job].lane_hold = 0;
     wait_job(job, "tree abort holding", 6000);
     wait_idle("tree abort holding", 4000);
+
+    // Misses with the base left at 203: a done chunk above it is acknowledged
+    // again, the open base and a chunk beyond the window get no reply
+    tree_send(tree_desc(leaf, 16'd204, `KAY_OP_RESULT, 0, count), parent_port, 0, `KAY_RSN_REACK);
+    tree_send(tree_desc(leaf, 16'd203, `KAY_OP_RESULT, 0, count), parent_port, 1,
+              `KAY_RSN_PROTOCOL);
+    tree_send(tree_desc(leaf, 16'd267, `KAY_OP_RESULT, 0, count), parent_port, 2,
+              `KAY_RSN_PROTOCOL);
+    tree_send(tree_desc(leaf, 16'd150, `KAY_OP_RESULT, 0, count), parent_port, 3, `KAY_RSN_REACK);
+    wait_quiet("tree orphan results");
 
     // Intermediate: waiting, holding, then retained until the children answer
     tree_hold_chunk(inter, 16'd10, LANES, job, s, a);
@@ -2958,7 +2979,10 @@ module tb_tracker #(
     check_covered(CP_ROOT_PROTOCOL, "result or NACK for a root group");
     check_covered(CP_RESULT_ACCEPT, "result accepted into a waiting slot");
     check_covered(CP_REACK_HELD, "result on a holding or retained slot");
-    check_covered(CP_REACK_MISS, "result that misses");
+    check_covered(CP_REACK_MISS, "result that misses a done chunk");
+    check_covered(CP_REACK_BEFORE, "result that misses before the base");
+    check_covered(CP_ORPHAN_WINDOW, "result that misses a chunk not done");
+    check_covered(CP_ORPHAN_BEYOND, "result that misses beyond the window");
     check_covered(CP_RESULT_PROTOCOL, "result on a full slot");
     check_covered(CP_PARENT_NACK, "parent NACK on a waiting slot");
     check_covered(CP_NACK_LATE, "parent NACK on another slot");
