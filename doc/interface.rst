@@ -242,7 +242,8 @@ Order  Condition                                                     Action     
 2      Result hitting a waiting slot                                 Accept, acknowl-   accepted     0
                                                                      edge to parent
 3      Result hitting a slot that holds the parent's result or is    Acknowledge again  late         13
-       retained, or missing
+       retained, or missing for a chunk before the window base or
+       done within the window
 4      Other result                                                  Drop               protocol     4
 5      NACK from the parent hitting a waiting slot                   Apply (5.8)        parent_nack  14
 6      Other NACK from the parent                                    Drop               late         9
@@ -364,7 +365,9 @@ The retained result also has an acknowledgement timer of TIMEOUT cycles, started
 On expiry the result is sent again to every child that has not acknowledged.
 Replays of one slot merge, so at most one replay per slot is pending at a time.
 When a resend would exceed the retry limit, the slot is freed, the chunk is marked done, and a tree error is counted.
-A child acknowledges every result for a chunk it has completed or no longer tracks, so a lost acknowledgement is recovered by the next resend.
+A child acknowledges every result for a chunk it has completed, so a lost acknowledgement is recovered by the next resend.
+A result for a chunk that the child has not completed and holds no slot for (after a local abort, for example) is dropped without an acknowledgement.
+The parent then keeps its retained slot, and its replay after the child's next partial delivers the result.
 
 A result found with an uncorrectable error while the parent copies it to a child is sent with the ecc_error flag and without ``tuser`` when the error is known before the header leaves, and with ``tuser`` otherwise (the child drops it and the acknowledgement timer resends it).
 The child accepts a flagged result, acknowledges it, and sets the ecc_error flag in its own result packets and completion record.
