@@ -17,7 +17,7 @@ const
   ROOT_ABORTS   : 1;     -- root timeouts that may fire in one run
   TEARDOWN      : false; -- the host tears the tree down and reloads it once
   EPOCH_CHECK   : true;  -- packets of another epoch are dropped
-  ORPHAN_TAKE   : true;  -- a child takes a result for an unfinished chunk it holds no waiting slot for
+  ORPHAN_DROP   : true;  -- a child drops a result for an unfinished chunk it holds no waiting slot for
   RETAIN        : true;  -- the root keeps its result until every child acknowledges
   BASE_EXTRA    : true;  -- the base chunk may take a slot beyond the quota
   EARLY_TIMERS  : true;  -- timers may fire while packets of the chunk are in flight
@@ -399,14 +399,12 @@ ruleset l : child_t; k : down_t; c : chunk_t; e : epoch_t do
         leaf[l].chunk[c].state := L_DONE;
         leaf[l].chunk[c].ack := true;
         clear_leaf_chunk(l, c);
-      elsif ORPHAN_TAKE & (state = L_NONE | state = L_ACCUM) then
-        leaf[l].chunk[c].state := L_DONE;
-        leaf[l].chunk[c].ack := true;
-        clear_leaf_chunk(l, c);
-      elsif state != L_ACCUM then
-        -- held, done or missing: acknowledge again
+      elsif state = L_DONE | (!ORPHAN_DROP & state != L_ACCUM) then
+        -- done or held: acknowledge again
         leaf[l].chunk[c].ack := true;
       end;
+      -- Any other result is a protocol drop without a reply. The root keeps
+      -- its retained slot and replays it after the leaf's next partial.
     case D_BUSY:
       if state = L_WAIT then
         leaf_resend(l, c, L_DELAY);

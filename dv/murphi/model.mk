@@ -45,14 +45,15 @@ model-pipeline:
 
 TREE_QUIET := CAPACITY=1 LOSSES=0 ROOT_ABORTS=0 EARLY_TIMERS=false
 
-# The interface rule for a parent result that meets no waiting slot, and
+# The old rule that acknowledges every result meeting no waiting slot, and
 # the weakened epoch check and result retention, must each produce their
 # counterexample.
 model-tree:
-	$(MODEL_RUN) tree_base      kay_tree_protocol pass
+	$(MODEL_RUN) tree_base      kay_tree_protocol pass ROOT_ABORTS=0
+	$(MODEL_RUN) tree_abort     kay_tree_protocol pass LOSSES=1
 	$(MODEL_RUN) tree_chunks    kay_tree_protocol pass CHUNKS=2 $(TREE_QUIET)
 	$(MODEL_RUN) tree_quota2    kay_tree_protocol pass CHUNKS=2 QUOTA=2 SLOTS=3 $(TREE_QUIET)
 	$(MODEL_RUN) tree_teardown  kay_tree_protocol pass TEARDOWN=true $(TREE_QUIET)
-	$(MODEL_RUN) tree_orphan    kay_tree_protocol "violated" ORPHAN_TAKE=false CAPACITY=1 EARLY_TIMERS=false
+	$(MODEL_RUN) tree_orphan    kay_tree_protocol "violated" ORPHAN_DROP=false CAPACITY=1 EARLY_TIMERS=false
 	$(MODEL_RUN) tree_stale     kay_tree_protocol "another epoch" TEARDOWN=true $(TREE_QUIET) EPOCH_CHECK=false
 	$(MODEL_RUN) tree_no_retain kay_tree_protocol "violated" RETAIN=false CAPACITY=1 EARLY_TIMERS=false
