@@ -297,25 +297,29 @@ The links hold at most ``CAPACITY`` packets each way and a sender waits while it
 
 The configurations are listed in the following table.
 A failing configuration stops at its first counterexample, which ``make model`` requires.
+The times were taken with eight verifier threads on a shared, heavily loaded machine, so they vary between runs.
 
 ======================  ================================================================  ==========  =====================  ======
 Configuration           Constants                                                         States      Result                 Time
 ======================  ================================================================  ==========  =====================  ======
-``tree_base``           1 chunk, quota 1, 2 packets each way, 2 lost, 1 root abort        849,934     passes                 137 s
-``tree_chunks``         2 chunks, quota 1, 1 packet each way, none lost, no root abort,   552,150     passes                 140 s
+``tree_base``           1 chunk, quota 1, 2 packets each way, 2 lost, no root abort       130,870     passes                 21 s
+``tree_abort``          1 chunk, quota 1, 2 packets each way, 1 lost, 1 root abort        775,796     passes                 143 s
+``tree_chunks``         2 chunks, quota 1, 1 packet each way, none lost, no root abort,   917,069     passes                 202 s
                         quiet timers
-``tree_quota2``         2 chunks, quota 2, 3 slots, otherwise as ``tree_chunks``          384,159     passes                 93 s
-``tree_teardown``       1 chunk, teardown and reload, otherwise as ``tree_chunks``        117,757     passes                 23 s
-``tree_orphan``         As ``tree_base`` with 1 packet each way and quiet timers, and     n/a         fails (TCE-1)          16 s
-                        the specification's rule for a result without a waiting slot
-``tree_stale``          As ``tree_teardown`` without the epoch check                      n/a         fails (TCE-2)          < 1 s
-``tree_no_retain``      As ``tree_orphan`` with the proposed rule, and the root frees     n/a         fails (TCE-3)          4 s
-                        its slot when it sends the result
+``tree_quota2``         2 chunks, quota 2, 3 slots, otherwise as ``tree_chunks``          680,762     passes                 159 s
+``tree_teardown``       1 chunk, teardown and reload, otherwise as ``tree_chunks``        123,026     passes                 20 s
+``tree_orphan``         1 chunk, 1 packet each way, 2 lost, 1 root abort, quiet timers,   124,172     fails (TCE-1)          22 s
+                        and the earlier rule that acknowledges every result that
+                        finds no slot
+``tree_stale``          As ``tree_teardown`` without the epoch check                      572         fails (TCE-2)          < 1 s
+``tree_no_retain``      As ``tree_orphan`` with the specification's rule, and the root    27,808      fails (TCE-3)          7 s
+                        frees its slot when it sends the result
 ======================  ================================================================  ==========  =====================  ======
 
-The timers of ``tree_base`` fire at any time, and it allows two lost packets and one root abort.
+The timers of ``tree_base`` and ``tree_abort`` fire at any time.
+``tree_base`` allows two lost packets and no root abort, and ``tree_abort`` one lost packet and one root abort.
 The larger configurations let the timers fire only once nothing of the chunk is in flight between the root and that child (``EARLY_TIMERS`` false), which stands for the rule that the parent timeout exceed the parent's own timeout and the round trip.
-The default constants hold the proposed rule of section 7.4 for a result that meets no waiting slot (``ORPHAN_TAKE``), and ``tree_orphan`` runs the rule of the interface specification, which fails.
+The default constants hold the rule of the interface specification for a result that meets no slot (``ORPHAN_DROP``), and ``tree_orphan`` runs the earlier rule, which acknowledges every such result and fails.
 
 7.3 Left out
 ------------
@@ -329,6 +333,7 @@ The following are not modeled:
 - counters, status packets and the completion record;
 - the order of packets on a link, which the model does not keep;
 - two chunks together with lost packets, root aborts or early timers, and teardown together with them, which ran past five minutes;
+- two lost packets together with a root abort while the timers fire at any time, which ran past five minutes (``tree_base`` and ``tree_abort`` each take one of them away);
 - a second teardown and reload in one run.
 
 7.4 Counterexamples
@@ -351,9 +356,12 @@ TCE-3   ``tree_no_retain``    The root frees its slot when it sends the result, 
                               and the result to one leaf is lost                   again                 late, and the leaf never ends
 ======  ====================  ===================================================  ====================  ===============================
 
-TCE-1 follows the interface specification, whose tracker decision table answers a result that finds no slot with a second acknowledgement (outcome 13) and a result that finds an accepting slot with a protocol drop.
+TCE-1 follows the earlier tracker decision table, which answered every result that finds no slot with a second acknowledgement (outcome 13).
 It needs no timing the specification excludes, only two lost packets, and a reset of the leaf in mid-traffic reaches the same state without any loss.
-The model passes when a leaf or intermediate takes the parent's result for a chunk that is not done and has no waiting slot, acknowledges it, and sends it to its members and children, which is safe because every member sends the same data on every attempt.
+The model passes when a leaf or intermediate acknowledges a result that finds no slot only for a chunk it has completed, and drops any other such result as a protocol error without a reply.
+The root then keeps its retained slot.
+The members resend after the local abort, the leaf's next partial hits the retained slot, and the replay it draws is taken by the leaf's new waiting slot.
+A leaf that never sends the chunk again leaves the root to its retry limit and a tree error (TD-5).
 
 Each counterexample is to become the directed test in the following table.
 
@@ -361,7 +369,8 @@ Each counterexample is to become the directed test in the following table.
 Id      Directed test
 ======  ==============================================================================================================
 TCE-1   ``tree_reset_leaf``: leaf A is reset after two partials and loaded again, so the root's replays find no slot;
-        every chunk must still reach A's members
+        every chunk must still reach A's members. ``tracker_*``: results that find no slot for a done chunk, a chunk
+        before the base, an open chunk and a chunk beyond the window
 TCE-2   ``tree_teardown_leaf``, ``tree_teardown_root``: the tree is torn down with partials in flight and loaded with
         the next epoch; the new job's results are exact and carry the new epoch
 TCE-3   ``tree_errored_result``, ``tree_dropped_ack``: a lost result and a lost acknowledgement are recovered by
@@ -376,8 +385,9 @@ The model writer had to decide the points in the following table, and the specif
 =====  ====================================================================================================
 Id     Decision
 =====  ====================================================================================================
-TD-1   A leaf or intermediate takes a parent result for a chunk that is not done and holds no waiting slot
-       (TCE-1), and acknowledges a result for a done chunk or one its members were refused.
+TD-1   A leaf or intermediate acknowledges a parent result that finds no slot only when its chunk is before
+       the window base or done within the window. Any other such result, including one for a chunk its
+       members were refused, is a protocol drop without a reply, so the root keeps the result (TCE-1).
 TD-2   Replays of a retained slot merge, and a replay counts against the retry limit only when none is
        waiting, so a partial that hits the slot while a replay waits adds no retry.
 TD-3   The parent timeout and the acknowledgement timer start when the packet leaves the port, not when it is
