@@ -34,8 +34,8 @@ DR-5   Teardown changed the generation, so in-flight members  Specification   Ge
        were dropped as unknown group                          violation       hits and answers misses with a draining NACK
 DR-6   A tree child times out while waiting for its parent    Hang            The waiting slot ends only by the parent's result or        ``tree_parent_timeout``, ``tree_parent_busy``,
        and can never finish the chunk                                         abort, or a local abort at the retry limit; the parent      ``tree_result_resending``, ``completion_tree*``
-                                                                              timeout runs from the partial's send; results for done or
-                                                                              untracked chunks are acknowledged again; a parent busy
+                                                                              timeout runs from the partial's send; results for chunks
+                                                                              the child has completed are acknowledged again; a parent busy
                                                                               NACK resends the partial after the retry delay
 DR-7   After a timeout abort, resends hit the aborted slot    Hang            The abort removes the slot from the CAM in the same         ``top_timeout_abort``, ``tracker_*``
        and are dropped as duplicates                                          tracker event; a hit on a full slot is late
@@ -105,9 +105,9 @@ The findings are listed in the following table.
 =====  =====================================================  ==============  ==========================================================  ==============================================
 Id     Failing case                                           Severity        Fix                                                         Test or run
 =====  =====================================================  ==============  ==========================================================  ==============================================
-TR-1   The child's acknowledgement is lost; the parent        Hang            The child acknowledges every result for a chunk it has      ``tree_dropped_ack``, ``tree_reset_leaf``,
-       resends, the child has freed its slot and drops the                    completed or no longer tracks; a partial into a retained    ``kay_tree_protocol`` (lost acknowledgement)
-       result; the parent's slot is never freed                               slot gets a replay; the parent's resends are limited
+TR-1   The child's acknowledgement is lost; the parent        Hang            The child acknowledges again every result for a chunk it    ``tree_dropped_ack``, ``tree_reset_leaf``,
+       resends, the child has freed its slot and drops the                    has completed; a partial into a retained slot gets a        ``kay_tree_protocol`` (lost acknowledgement)
+       result; the parent's slot is never freed                               replay; the parent's resends are limited
 TR-2   Teardown of the tree: the leaf keeps resending to a    Hang, data      A draining refusal or the retry limit aborts the child's    ``tree_teardown_leaf``, ``tree_teardown_root``,
        draining parent; a stale partial enters the next job   corruption      chunk locally; packets between engines carry the tree       ``tree_parent_drain``, ``kay_tree_protocol``
                                                                               epoch and another epoch's packet is dropped                 (reload with a new epoch)
