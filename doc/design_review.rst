@@ -147,4 +147,27 @@ LR-7   All-chunks marks survive a LOAD, so a new context      Wrong NACKs     A 
        inherits the old one's NACKs
 LR-8   The tracker proof harness left ``desc_credited``       Unchecked       Connected, and the proofs rerun                             ``make formal``
        unconnected                                            input
+LR-9   A run of acknowledgements queued in a lane behind a    Overflow        Header-only records and their decisions never enter the     ``bank_sched*`` (burst of header-only records)
+       waiting packet overflows the lane's eight-entry FIFO                   lane FIFOs; the lanes drop them by the decision's opcode
+LR-10  A LOAD in the cycles between a group's free and its    Lost status     LOAD is also refused for eight cycles after the group's     ``control*``, ``top_status_held``
+       status marks clears the record before the status       packet flags    free
+       packet has read it
+=====  =====================================================  ==============  ==========================================================  ==============================================
+
+7. Tree-model counterexamples
+=============================
+
+The counterexamples of the tree message model (``make model-tree``, tree section of the model-checking document) are listed in the following table.
+
+=====  =====================================================  ==============  ==========================================================  ==============================================
+Id     Failing case                                           Severity        Fix                                                         Test or run
+=====  =====================================================  ==============  ==========================================================  ==============================================
+TCE-1  A leaf's result and its replay are lost, the leaf      Hang            A result that finds no slot is acknowledged again only      ``tree_orphan`` (old rule fails),
+       aborts locally at its retry limit, the next replay                     when its chunk is done or before the window base; any       ``tree_reset_leaf``, ``tracker_*``
+       finds no slot and is acknowledged, and the parent                      other such result is dropped as protocol, and the
+       marks the chunk done while the leaf never has it                       parent's replay after the leaf's next partial delivers it
+TCE-2  Without the epoch check a partial of the old job       Data            Packets between engines carry the tree epoch, and another   ``tree_stale``, ``tree_teardown_leaf``,
+       enters the reloaded root's sum                         corruption      epoch's packet is dropped as unknown group                  ``tree_teardown_root``
+TCE-3  A root that does not keep its result never recovers    Hang            The root keeps a tree chunk's slot and result until every   ``tree_no_retain``, ``tree_errored_result``,
+       a lost one                                                             child has acknowledged it                                   ``tree_dropped_ack``
 =====  =====================================================  ==============  ==========================================================  ==============================================
