@@ -208,4 +208,35 @@ module tb;
     $finish;
   end
 
+  // --------------------------------------------------------------------------
+  // Egress queue fill
+  // --------------------------------------------------------------------------
+  // The highest fill of each port's result queue (in beats) and reply queue
+  // (in entries), read from the queues' own level signals.
+
+  int result_fill_peak[PORTS];
+  int reply_fill_peak[PORTS];
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_fill
+    initial begin
+      result_fill_peak[port] = 0;
+      reply_fill_peak[port] = 0;
+    end
+
+    always @(posedge clk) begin
+      if (4 * int'(dut.g_port[port].u_egress.u_copy.quads_used) > result_fill_peak[port])
+        result_fill_peak[port] = 4 * int'(dut.g_port[port].u_egress.u_copy.quads_used);
+      if (int'(dut.g_port[port].u_egress.nack_level) > reply_fill_peak[port])
+        reply_fill_peak[port] = int'(dut.g_port[port].u_egress.nack_level);
+    end
+  end
+
+  final begin
+    int fill;
+    if ($value$plusargs("QUEUE_FILL=%d", fill) && fill > 0)
+      for (int port = 0; port < PORTS; port++)
+        $display("queue fill (level signals): port %0d result queue peak %0d of 128 beats, reply queue peak %0d of 8 entries",
+                 port, result_fill_peak[port], reply_fill_peak[port]);
+  end
+
 endmodule
