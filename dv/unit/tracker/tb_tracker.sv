@@ -2898,6 +2898,117 @@ module tb_tracker #(
     wait_idle("reset", 4000);
   endtask
 
+  // An abort request waits for a descriptor of its own chunk that waits when
+  // it is raised, and for none of another chunk of the group
+  task automatic scenario_abort_order();
+    int g = 14;
+    int filler = 7;
+    int port = member_port(g, 1);
+    int job;
+    int s;
+    int limit;
+    int decided;
+    bit same;
+    bit member_decided;
+    bit taken;
+    bit [15:0] chunk;
+    bit [15:0] waiting_chunk;
+    desc_t d;
+    load_group(g, first_ranks(2), 16'd800, 8, 100000);
+    eager = 1;
+    for (int round = 0; round < 2; round++) begin
+      same = (round == 0);
+      chunk = 16'(800 + round);
+      waiting_chunk = same ? chunk : chunk - 16'd1;
+      job = new_job(g, chunk, LANES);
+      jobs[job].resend = !same;
+      member_send(job, 0, 0);
+      wait_quiet("abort order first");
+      s = model_find(8'(g), chunk);
+      if (s < 0) begin
+        fail("abort order: first member did not allocate");
+        eager = 0;
+        return;
+      end
+
+      // Every port busy, and the waiting descriptor behind one filler on its
+      // own port, so that it is not granted in its first cycle
+      for (int p = 0; p < PORTS; p++) begin
+        for (int i = 0; i < ((p == port) ? 1 : 4); i++) begin
+          d = make_desc(filler, 16'(i), 0, LANES);
+          d.expect_outcome = `KAY_RSN_UNKNOWN;
+          send_at(p, d, 0);
+        end
+      end
+      d = make_desc(g, waiting_chunk, 1, LANES);
+      if (same) begin
+        d.job = job;
+        d.expect_outcome = `KAY_RSN_ACCEPTED;
+      end else begin
+        d.expect_outcome = `KAY_RSN_LATE;
+      end
+      send_at(port, d, 0);
+
+      // Raise the request in a cycle in which the descriptor waits
+      limit = 8 * PORTS + 20;
+      #1;
+      while (!(desc_valid[port] && !desc_ready[port] &&
+               desc_group[port*`KAY_GROUP_W+:`KAY_GROUP_W] == g &&
+               desc_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W] == waiting_chunk) && limit > 0) begin
+        step(1);
+        #1;
+        limit--;
+      end
+      if (limit == 0) begin
+        fail("abort order: the descriptor never waited");
+        eager = 0;
+        return;
+      end
+      inj_valid = 1'b1;
+      inj_slot = s[`KAY_SLOT_W-1:0];
+      inj_alloc = mslot[s].alloc;
+      inj_force = 1'b0;
+      // Stands in for a timeout, so the age check does not apply
+      track[s].forced = 1;
+      #1;
+
+      // Follow the handshakes until the request is taken
+      decided = 0;
+      member_decided = 0;
+      taken = 0;
+      limit = 8 * PORTS + 20;
+      while (!taken && limit > 0) begin
+        if (abreq_valid && abreq_ready) begin
+          taken = 1;
+        end else begin
+          if (desc_valid[port] && desc_ready[port]) member_decided = 1;
+          decided += popcount(64'(desc_valid & desc_ready));
+          step(1);
+          #1;
+          limit--;
+        end
+      end
+      if (!taken) fail("abort order: abort request not taken");
+      if (same && !member_decided)
+        fail("abort order: abort taken before the waiting member of its chunk");
+      // The cycle that first sees the request and one turn of the
+      // alternation each let one descriptor through
+      if (!same && decided > 2)
+        fail($sformatf(
+             "abort order: %0d descriptors decided before the abort, another chunk held it back",
+             decided
+             ));
+
+      wait_job(job, "abort order", 4000);
+      if (same && (jobs[job].results != 1 || jobs[job].aborts != 0))
+        fail("abort order: chunk with its last member waiting did not complete");
+      if (!same && (jobs[job].results != 1 || jobs[job].aborts != 1))
+        fail("abort order: chunk not aborted once and completed on the resend");
+      wait_idle("abort order", 4000);
+    end
+    eager = 0;
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -2944,6 +3055,7 @@ module tb_tracker #(
     scenario_tree_quota();
     scenario_tree_random(rounds / 4);
     scenario_reset();
+    scenario_abort_order();
     step(20);
 
     // Every planned case must have happened
