@@ -636,6 +636,9 @@ module kay_completion #(
           end
 
           ST_RETAINED: begin
+            // Every later copy of a result found with an uncorrectable error
+            // is flagged from its header on
+            ecc_next[k] = ecc_reg[k] || (copied_here && copied_ecc);
             if (copied_here && !counted_reg[k]) begin
               counted_next[k] = 1'b1;
               ev_want_next[k] = 1'b1;

@@ -283,19 +283,18 @@ module kay_egress_sender #(
     end
   end
 
-  // A packet to a child whose header already carried the copy's error leaves
-  // without tuser, so that the child keeps the flagged result.
+  // A packet to a child whose header carried the ecc_error flag leaves without
+  // tuser, so that the child keeps the flagged result. The flag may come from
+  // an earlier copy of the same result.
   reg hdr_flag_reg;
-  reg hdr_known_reg;
 
   always @(posedge clk) begin
     if (send_header) begin
-      hdr_flag_reg  <= header_ecc;
-      hdr_known_reg <= ecc_known;
+      hdr_flag_reg <= header_ecc;
     end
   end
 
-  wire last_user = ecc_final && !(job_child && hdr_known_reg);
+  wire last_user = ecc_final && !(job_child && hdr_flag_reg);
   wire last_flagged = ((job_event == EVENT_RESULT) || (job_event == EVENT_REPLAY)) && hdr_flag_reg;
 
   // ==========================================================================

@@ -1082,6 +1082,47 @@ module tb_completion #(
     expect_quiet("result_ecc");
   endtask
 
+  // Once a copy of a retained result has found an uncorrectable error, every
+  // later replay carries the ecc_error flag. The error comes with the result's
+  // own copy or with the first replay, on one slot, so the second chunk also
+  // shows that a new allocation starts clean.
+  task automatic test_retained_ecc();
+    chunk_t c;
+    request_t r;
+    int slot = $urandom_range(SLOTS - 1);
+    int rank;
+    bit known;
+    for (int bad_copy = 0; bad_copy < 2; bad_copy++) begin
+      test_name = $sformatf("retained_ecc_%0d", bad_copy);
+      c = make_chunk(slot, `KAY_ROLE_ROOT, some_children(), T_TIMEOUT, 0, 3, 0);
+      rank = 0;
+      while (!c.children[rank]) rank++;
+      open_chunk(c, MM);
+      copy_ecc_next[c.slot] = (bad_copy == 0);
+      finish_rows(c, 1'b0);
+      expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
+      if (r.flags != 8'd0) fail($sformatf("retained result flags %h, expected 00", r.flags));
+      known = (bad_copy == 0);
+
+      for (int copy = 1; copy <= 3; copy++) begin
+        repeat (copy_delay_max + 2) idle();
+        copy_ecc_next[c.slot] = (copy == bad_copy);
+        decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, rank, 1'b0);
+        expect_request(c, `KAY_WORK_REPLAY, MARGIN, r);
+        if (r.flags != {6'd0, known, 1'b0})
+          fail($sformatf("replay %0d flags %h, expected ecc %0d", copy, r.flags, known));
+        known = known || (copy == bad_copy);
+      end
+
+      repeat (copy_delay_max + 2) idle();
+      for (int m = 0; m < MM; m++)
+        if (c.children[m]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, m, 1'b0);
+      expect_free(c, 1'b1, copy_delay_max + MARGIN);
+      expect_event(c, 1'b1, 1'b0, 1'b0, bad_copy == 0, 1'b0, 0);
+      expect_quiet(test_name);
+    end
+  endtask
+
   // The parent's result arrives while a resend is still being copied. The
   // result request waits for that copy.
   task automatic test_result_crossing();
@@ -1241,6 +1282,7 @@ module tb_completion #(
       if (only == "all" || only == "alone") test_abort_alone();
       if (only == "all" || only == "poison") test_poison();
       if (only == "all" || only == "result_ecc") test_result_ecc();
+      if (only == "all" || only == "retained_ecc") test_retained_ecc();
       if (only == "all" || only == "crossing") test_result_crossing();
     end
     if (only == "all" || only == "random") test_random(12);

@@ -1282,7 +1282,9 @@ module tb_egress;
     // follows. To a member: tuser on the last beat, and the flag unless the
     // header of the copy's first packet left before the error was found. To
     // a child: the flag without tuser, or for the copy's first packet tuser
-    // without the flag. To the parent: tuser, and no flag.
+    // without the flag, unless the request already carried the flag, in which
+    // case every packet has the flag and no tuser. To the parent: tuser, and
+    // no flag.
     begin
       bit [7:0] fixed;
       bit flag;
@@ -1303,8 +1305,8 @@ module tb_egress;
           fail($sformatf("%s: partial with ecc flag %0d tuser %0d", where, flag, mon_user[p]));
         end
       end else if (want.child) begin
-        if (want.first ? !(flag || mon_user[p]) || (mon_user[p] && !want.flags[1] && flag) :
-            !flag || mon_user[p]) begin
+        if (want.flags[`KAY_FLAG_ECC_ERROR] ? !flag || mon_user[p] :
+            want.first ? !(flag || mon_user[p]) || (mon_user[p] && flag) : !flag || mon_user[p]) begin
           fail($sformatf(
                "%s: child result with ecc flag %0d tuser %0d, first %0d",
                where,
@@ -1899,7 +1901,8 @@ module tb_egress;
 
     // Every new kind once without and once with an uncorrectable error, on a
     // root with children (a port with a child alone, a port with a member
-    // and a child) and on a leaf; then status packets and acknowledgements
+    // and a child) and on a leaf, and a result and a replay that already
+    // carry the ecc_error flag; then status packets and acknowledgements
     begin
       bit [MM-1:0] some_children;
       set_ready(100);
@@ -1910,6 +1913,8 @@ module tb_egress;
         send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 6 + err, mode);
         send_chunk(`KAY_WORK_REPLAY, G_TREE, 8 + err, mode);
         send_chunk(`KAY_WORK_RESULT, G_LEAF, 10 + err, mode, '1, 1'b1);
+        send_chunk(`KAY_WORK_REPLAY, G_TREE, 8 + err, mode, '1, 1'b1);
+        send_chunk(`KAY_WORK_RESULT, G_TREE, 4 + err, mode, '1, 1'b1);
         send_chunk(`KAY_WORK_ABORT, G_TREE, 0, ERR_NONE);
         drain("new kinds");
       end
