@@ -357,6 +357,9 @@ A busy NACK while a resend is due is dropped, because that resend answers it.
 A result that the tracker accepts while a resend is still being copied is written and reported as usual, and the result request waits for that copy.
 Replays are counted against the retry limit in the same way, whether from outcome 12 or the acknowledgement timer, starting from zero when the result is handed off, and a replay names the children that have not acknowledged when it is picked.
 A retained slot that reaches the limit is freed as completed once the copies of its last request are taken.
+A retained slot also keeps an error bit, which is set when the copies of its result or of a replay report ``copied_ecc``.
+Every later replay request of the slot carries the ecc_error flag in ``rep_flags``, so the child's packet is flagged from its header on and leaves without ``tuser``.
+Without the bit, a replay would again find the error only after its header had left, and the child would drop every resend.
 
 Group events are held per slot and picked in round robin, one per cycle, so none is lost.
 The event of a slot leaves no later than its free, because the tracker may allocate the slot again after the free.
@@ -562,7 +565,7 @@ A result for a port with both members and children takes two intake cycles and t
 A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch and flags 0.
 Every packet carries ``work_epoch`` in header bits 71:64, and header-only packets carry format 0 and count 0.
 A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.
-Every result carries the ecc_error flag of ``work_flags`` (passed on from the parent's result).
+Every result carries the ecc_error flag of ``work_flags`` (passed on from the parent's result, or set by completion after an earlier copy of a retained result found an error).
 
 An uncorrectable error in a copy is marked as listed in the following table.
 
@@ -570,7 +573,7 @@ An uncorrectable error in a copy is marked as listed in the following table.
 Receiver               Marking
 =====================  ============================================================================
 Member                 ``tuser`` on the last beat, and the ecc_error flag if the header left after the error was found
-Child                  The ecc_error flag without ``tuser`` if the error was found before the header left, else ``tuser``
+Child                  The ecc_error flag without ``tuser`` if the header carries the flag (from ``work_flags``, or the error was found before the header left), else ``tuser``
 Parent (partial)       ``tuser`` on the last beat, flags 0
 =====================  ============================================================================
 
@@ -672,7 +675,7 @@ Completion adds the inputs ``dec_opcode``, ``dec_rank`` and ``dec_ecc_flag`` and
 It frees slots itself: the replicator reports ``copied_valid``, ``copied_slot`` and ``copied_ecc`` (an uncorrectable error in any port's copy) when every port has taken its copy of a request, and completion sends ``free_valid``, ``free_ready``, ``free_slot``, ``free_alloc`` and ``free_completed`` to the tracker.
 It hands at most one request per slot to the replicator at a time, and the next only after the copies of the previous one are taken.
 ``rep_kind`` is ``KAY_WORK_W`` bits wide, and ``rep_members`` (MAX_MEMBERS) names the children to replay for ``KAY_WORK_REPLAY`` and is zero otherwise.
-``rep_flags`` carries the saturated and ecc_error flags of a result.
+``rep_flags`` carries the saturated and ecc_error flags of a result, and a replay's ecc_error flag is also set once any copy of the retained result has found an uncorrectable error.
 ``copied_valid`` for a request must come at least one cycle after its hand-off, and the free of a flat slot leaves two cycles after ``copied_valid``.
 
 Completion reports group events to the statistics with ``gev_valid``, ``gev_group``, ``gev_chunk``, ``gev_completed``, ``gev_aborted``, ``gev_saturated``, ``gev_ecc`` and ``gev_tree_error``, at most one per cycle, which the statistics must take.
