@@ -370,6 +370,7 @@ A result for a chunk that the child has not completed and holds no slot for (aft
 The parent then keeps its retained slot, and its replay after the child's next partial delivers the result.
 
 A result found with an uncorrectable error while the parent copies it to a child is sent with the ecc_error flag and without ``tuser`` when the error is known before the header leaves, and with ``tuser`` otherwise (the child drops it and the acknowledgement timer resends it).
+Once a copy of a retained result has found the error, every later copy of it carries the ecc_error flag from its header on and goes to the children without ``tuser``.
 The child accepts a flagged result, acknowledges it, and sets the ecc_error flag in its own result packets and completion record.
 
 In a tree group the window's base chunk may take a free slot beyond the group's quota, so that children that hold their quotas in waiting slots can still complete the oldest chunk.
