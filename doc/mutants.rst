@@ -152,8 +152,7 @@ Column        Content
 5. Results
 ==========
 
-The results were measured with ``make mutants`` on the committed tree at ``499e7d9`` on 8 cores, and took 7 min 47 s.
-Rows 23 and 28 were measured again with ``make mutants MUTANTS=23,28`` after their test was repaired (section 5.2).
+The results were measured with ``make mutants`` inside the CI command (``.ci/run``) on a clean clone of commit ``ce20679`` on 8 cores, and the 30 rows took 85 s.
 They are listed in the following table.
 
 ======================================  =====
@@ -163,8 +162,6 @@ Killed                                  30
 Survived                                0
 Waived                                  0
 ======================================  =====
-
-The longest run is row 29 on ``egress_default`` (about 400 s against the test's 600 s limit), because the egress testbench goes on through its later phases after the first mismatch.
 
 5.1 Survivors
 -------------
@@ -184,9 +181,21 @@ No test bounded the time from an abort to its replication, so every test of ``tr
 The new test ``completion_drain`` (``dv/unit/tracker/tb_completion_drain.sv``, list ``dv/unit/tracker/completion.list``) drives the completion unit alone through 400 aborts with and without packets in the lanes, with retirements on several lanes in one cycle, and requires each abort to be replicated between 12 and 20 cycles after the later of the abort and the last retirement.
 The unchanged design replicates every abort after 16 cycles, and row 01 fails the test at its first abort.
 
-Row 04 inverts the grant test of the replicator's slot-free fields.
+Row 04 inverted the grant test of the replicator's slot-free fields.
 ``egress_default`` reported the fault at cycle 52 (a free of a slot not in use) but kept running, because its error lines carry no ``error:`` prefix that the runner recognizes and its watchdog is 20,000,000 cycles, so the run reached the 600 s limit.
-``top_one_group`` fails with it in under three minutes, and the table names that test.
+``top_one_group`` failed with it in under three minutes.
+
+Row 13 makes the tracker's abort wait for waiting descriptors of the other chunks of its group instead of its own chunk.
+After the tracker took no request during reset and gained its tree-mode rows, ``tracker_default`` and ``top_timeout_race`` no longer met that case, and the row survived both.
+A directed case of ``tb_tracker.sv`` now raises an abort while the last member of the same chunk waits behind other ports' descriptors, and while a descriptor of another chunk of the group waits, and checks the order of section 5.6 of the interface specification; the row fails it in both rounds.
+
+5.4 Rows that left and rows added
+---------------------------------
+
+Row 04 left the table because its line (``if (free_grant[slot]) begin`` in ``kay_replicator.v``) is gone: slot frees moved from the replicator to the completion unit.
+Row 31 was drawn in its place with ``scripts/mutants.py draw --add 1 --kind control`` from the same commit, seed and order, after the draw was changed to pass over lines whose text is gone from the working tree (the first line it offered, in ``kay_regs.v``, was gone too).
+It removes one term of the tracker's free-slot choice in ``kay_tracker_slots.v`` and fails ``tracker_default`` on the checker's slot count.
+The files added since the drawn commit are mapped to their units in the script, so that later draws can reach them, but the order of the first 30 rows is that of the drawn commit.
 
 5.2 Rows measured again
 -----------------------

@@ -28,11 +28,13 @@ The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 * Results in fp32, bf16, E4M3 or E5M2 with an output scale, one rounding, saturating or non-saturating overflow, and a sticky saturated flag in the result header.
 * 256 group contexts loaded atomically over AXI4-Lite, with teardown that drains chunks in flight.
 * SLOTS chunks in flight (8 to 64), per-group slot quota, busy NACKs at once when no slot is free, timeouts and abort NACKs.
-* Every dropped packet counted under exactly one reason per port; ECC counters and an interrupt.
+* Tree mode: leaf, intermediate and root engines exchange fp32 partials and results, with acknowledgements, replays, parent timeouts, retry limits and a tree epoch, so that a lost or errored message, a teardown or a reset never corrupts a sum.
+* Work queues with an entry for every slot and a mark for every group, so a held egress port delays only its own packets.
+* Every dropped packet counted under exactly one reason per port and per group; per-group counters, completion records with sticky flags, a status packet to every member when a group's drain ends, first-error capture, ECC counters and an interrupt.
 * SECDED on the accumulator and result-buffer arrays; a double-bit error aborts the chunk or flags the result.
 * Latin-square rotation between lanes and banks and between result slices and egress ports, with no arbitration.
 
-Tree mode, per-group counters and first-error capture are not built; see [doc/known_issues.rst](doc/known_issues.rst).
+Open items and weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
