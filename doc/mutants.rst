@@ -189,14 +189,6 @@ Row 13 makes the tracker's abort wait for waiting descriptors of the other chunk
 After the tracker took no request during reset and gained its tree-mode rows, ``tracker_default`` and ``top_timeout_race`` no longer met that case, and the row survived both.
 A directed case of ``tb_tracker.sv`` now raises an abort while the last member of the same chunk waits behind other ports' descriptors, and while a descriptor of another chunk of the group waits, and checks the order of section 5.6 of the interface specification; the row fails it in both rounds.
 
-5.4 Rows that left and rows added
----------------------------------
-
-Row 04 left the table because its line (``if (free_grant[slot]) begin`` in ``kay_replicator.v``) is gone: slot frees moved from the replicator to the completion unit.
-Row 31 was drawn in its place with ``scripts/mutants.py draw --add 1 --kind control`` from the same commit, seed and order, after the draw was changed to pass over lines whose text is gone from the working tree (the first line it offered, in ``kay_regs.v``, was gone too).
-It removes one term of the tracker's free-slot choice in ``kay_tracker_slots.v`` and fails ``tracker_default`` on the checker's slot count.
-The files added since the drawn commit are mapped to their units in the script, so that later draws can reach them, but the order of the first 30 rows is that of the drawn commit.
-
 5.2 Rows measured again
 -----------------------
 
@@ -208,3 +200,11 @@ After the path was corrected, ``acc_bank`` passes on the unchanged RTL and fails
 -----------
 
 No row is waived.
+
+5.4 Rows that left and rows added
+---------------------------------
+
+Row 04 left the table because its line (``if (free_grant[slot]) begin`` in ``kay_replicator.v``) is gone: slot frees moved from the replicator to the completion unit.
+Row 31 was drawn in its place with ``scripts/mutants.py draw --add 1 --kind control`` from the same commit, seed and order, after the draw was changed to pass over lines whose text is gone from the working tree (the first line it offered, in ``kay_regs.v``, was gone too).
+It removes one term of the tracker's free-slot choice in ``kay_tracker_slots.v`` and fails ``tracker_default`` on the checker's slot count.
+The files added since the drawn commit are mapped to their units in the script, so that later draws can reach them, but the order of the first 30 rows is that of the drawn commit.
