@@ -166,13 +166,15 @@ Waived                                  0
 5.1 Survivors
 -------------
 
-Two rows were not killed by their first test, and the action taken for each is listed in the following table.
+Three rows were not killed by their first test, and the action taken for each is listed in the following table.
 
 ===  =====================  =======================================================  ====================
 Id   First test             Finding                                                  Test now
 ===  =====================  =======================================================  ====================
 01   ``tracker_default``    Survived                                                 ``completion_drain``
-04   ``egress_default``     Wall-clock time-out                                      ``top_one_group``
+04   ``egress_default``     Wall-clock time-out                                      Row left (5.4)
+13   ``tracker_default``    Survived after the tracker's tree-mode changes           ``tracker_default``
+                                                                                     (new directed case)
 ===  =====================  =======================================================  ====================
 
 Row 01 starts the per-slot retirement sum at all ones, so the lane count of every slot drifts by 15 each cycle (by 3 with two ports).
