@@ -23,7 +23,7 @@ Member endpoints            ``dv/tb/kay_tb_member.svh``        One per member, w
 Ingress drivers             ``dv/tb/kay_tb_ingress.svh``       One per port, with gaps, faults and lost tlast
 Switch-core model           ``dv/tb/kay_tb_egress.svh``        One per egress port, open, random, in holds or held
 Host model                  ``dv/tb/kay_tb_host.svh``          AXI4-Lite accesses, LOAD, READ, TEARDOWN, counters
-Parent engine               ``dv/tb/kay_tb_parent.svh``        Interface class only, tree mode is not built
+Parent engine               ``dv/tb/kay_tb_parent.svh``        Interface class; the tree testbench (section 9) models it
 Scenario                    ``dv/tb/kay_tb_scenario.svh``      Groups, payload pool and expected results from files
 Scoreboard                  ``dv/tb/kay_tb_scoreboard.svh``    Headers, payloads, flags, latency, completions
 Environment                 ``dv/tb/kay_tb_env.svh``           Start, reset, traffic plans, watchdogs, end checks
@@ -322,7 +322,19 @@ top_param_slots64         SLOTS 64, quota 16, skew up to 600 cycles
 top_param_members64       MAX_MEMBERS 64, one group of all 64 ranks
 top_param_lanes128        LANES 128 with PORTS 2, SLOTS 8, MAX_MEMBERS 8
 top_param_default         The default build (8, 128, 64, 64)
+top_drop_burst            Sixteen rounds of one drop on every port in one cycle for one group, with a late decision for that group, then 40 back-to-back drops per port; every drop counted per port and per group
+top_status                Status packets and completion records for clean, saturated, aborted and saturated-and-aborted groups, one group with epoch 0x5A
+top_status_held           LOAD refused while a status packet waits at a held port, accepted once it has left
+top_first_error           First capture with every field, more, clear and re-arm, drops on three ports in one cycle, the clear swept across an error, the interrupt
+top_counter_clear         COUNTER_CLR swept across a stream of drops at 12 offsets
+top_load_marks            Refusals at a held port, teardown, LOAD with new members after the last status packet; no all-chunks NACK of the old context
+top_ecc_single            Single-bit flips in the accumulator and result arrays, corrected and counted, results right
+top_ecc_acc_double        A double-bit flip in an accumulator row aborts the chunk, and its resend completes with the right result
+top_ecc_result_double     A double-bit flip in a result slice sets tuser and the ecc_error flag on the packets of that copy
+top_abort_bound           Every slot expires together, and each abort lands within the bound of interface section 5.6
 ========================  =======================================================================================
+
+The array flips of the ECC tests go through hierarchical references into the RAM wrapper instances of the banks, never through a switch in the design.
 
 The tests of ``dv/tb/long.lst`` are listed in the following table, and the three target tests run the default build.
 
@@ -331,7 +343,8 @@ Test                    Measurement
 ======================  ========================================================================================
 top_perf_throughput     Accepted over offered packets in 20,000 cycles, for 32 groups of eight with one member per port, 2,048-element E4M3 chunks back to back, skew up to 800 cycles and the egress open
 top_perf_latency        Cycles from the last beat of the final contribution to the first result beat on every member port, for a lone final contribution 200 cycles after the others and for all members in one cycle
-top_perf_robustness     Clean-group completions in 6,000 cycles with 2% of the faulty groups' packets corrupted, against the same run without faults before a reset, for 16 groups of eight of which four are faulty
+top_perf_robustness     Clean-group completions in 6,000 cycles with 2% of all offered packets corrupted, all of them in the four faulty groups, against the same run without faults before a reset, for 16 groups of eight
+top_perf_robustness_every  The same with every member corrupting 2% of its packets, reported without a limit
 top_soak_mixed          A soak of 16 random groups with 40 chunks each at LANES 32, faulty copies, late copies and duplicates, mixed egress modes, ingress gaps and short header keeps
 ======================  ========================================================================================
 
@@ -363,72 +376,58 @@ The ecc_flagged counter and the ecc_error flag need an injected memory error and
 7. Results
 ==========
 
-The results of the top-level tests, the set that ``make test TESTS=top_`` selects, took 2 minutes 40 seconds of wall time on 8 cores and are listed in the following table.
-
-=======================  ======  ===============================================================
-Test                     Result  Notes
-=======================  ======  ===============================================================
-top_one_group            passed
-top_many_groups          passed
-top_same_cycle           passed
-top_shared_port          passed
-top_zeros                passed
-top_nan_inf              passed
-top_saturate             passed
-top_formats              passed
-top_backpressure_random  passed
-top_backpressure_long    passed
-top_drop_reasons         passed
-top_busy_quota           passed
-top_timeout_abort        passed
-top_timeout_race         passed
-top_copy_race            passed
-top_teardown             passed
-top_held_port            failed  Twelve NACKs wait at the held port, above eight credits (section 8)
-top_short_packets        passed
-top_faults_random        passed
-top_count_faults         passed
-top_lost_tlast           passed
-top_reset                passed
-top_registers            passed
-top_control_churn        passed
-top_param_reduced        passed
-top_param_ports2         passed
-top_param_slots64        passed
-top_param_members64      passed
-top_param_lanes128       passed
-top_param_default        passed
-=======================  ======  ===============================================================
-
-The soak passed in 64,294 cycles with 2,440 results, none wrong, and 44,907 busy NACKs, 951 of them all-chunks NACKs.
-The targets, measured with ``make test-long``, are listed in the following table.
+Every test of ``make test`` passed in the CI command's run on a clean clone of the landed commit (section 7 of the README names the counts).
+The targets, measured with ``make test-long`` on commit ``8f451ce`` (the RTL of the flat path is unchanged since), are listed in the following table.
 
 ==========  =========================================================================  ======  ===
 Target      Measured                                                                   Limit   Met
 ==========  =========================================================================  ======  ===
-Throughput  9,397 of 9,400 offered packets accepted in 20,353 cycles (99.97%)          >= 97%  yes
+Throughput  9,395 of 9,409 offered packets accepted in 20,365 cycles (99.85%)          >= 97%  yes
 Latency     42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
-Robustness  Clean groups 258 chunks against 255 fault-free (101.2%)                    >= 95%  yes
-            Faulty groups 73 chunks against 88 fault-free (83.0%)
+Robustness  2.24% of offered packets corrupted; clean groups 258 chunks against 255    >= 95%  yes
+            fault-free (101.2%); faulty groups 27 of 88 (30.7%)
 ==========  =========================================================================  ======  ===
+
+With every member corrupting 2% of its packets (2.77% of offered packets in the window), 259 of 343 chunks completed (75.5%), a figure with no limit.
+The soak passed with 2,440 results, none wrong.
+The highest fill of the egress queues in these runs was 16 beats of the 128-beat result queue and at most two waiting refusals for the reply queue, from a stream probe; the level signals of the queues are printed from the next run on.
 
 8. Open cases
 =============
 
 No case is open.
-``top_held_port`` showed twelve single busy NACKs waiting at a held egress port, above the eight of section 5.3 of the interface specification, because the egress returned a NACK credit when the NACK left its queue rather than when it left on the stream.
-The egress now returns the credit when the NACK beat is taken, and the test passes.
+The tree tests that failed while tree mode was brought up, and the change that fixed each, are in the review table (TCE-1, and the retained-result flag of TR-4).
 
-9. Planned tests for tree mode
-==============================
+9. Tree-mode tests
+==================
 
-Tree mode is not built, and the tests it will need are listed in the following table with the rule each checks (section 12 of the interface specification).
+The tree testbench (``dv/tree/``) joins two to four ``kay_inr`` instances at PORTS 2 or 4, LANES 32, SLOTS 8 and MAX_MEMBERS 8 through a switch-core model that routes each engine's parent port and applies backpressure, with member models on every engine and a host model per engine.
+Expected sums come from ``dv/tree/tree_gen.py`` (NumPy and ml_dtypes); E4M3 tree sums are exact, so results are bit-identical to the flat sum.
+Every test checks results bit for bit, the fp32 partials and results on every link, the epoch, one result per member and chunk, the counters of interface section 9.4, and that every chunk ends.
+The tests of ``dv/tree/tree.list`` are listed in the following table.
 
 ==========================  ===========================================================================================
 Test                        Checks
 ==========================  ===========================================================================================
-tree_parent_abort_cross     Leaves A and B feed a root; the root aborts after A's partial and before B's; both children resend and both receive the result
-tree_errored_result         The root's result to one leaf arrives with tuser; the leaf resends its partial and the root replays the kept result without adding it
-tree_parent_timeout         Leaf and root timeouts of 2,000 cycles, round trip 200, parent timeout 2,300; a partial sent late in the leaf's window still gets the root's result
-tree_leaf_saturation        Leaf partials of 500 and -400 with E4M3 output give no saturated flag; partials of 300 and 300 give the flag at the leaves
+tree_flat_root              One root with no children, as a flat group
+tree_pair                   Two leaves and a root, whole job, with a root quota of one so that busy NACKs make leaves resend
+tree_chain                  Root, intermediate and leaf at PORTS 4
+tree_leaf_saturation        Partials skip the saturation check, and each engine flags overflow of its own conversion
+tree_parent_abort_cross     The root times out after leaf A's partial while B's is held, both resend, each is added once
+tree_errored_result         The root's result to one leaf arrives with tuser; the leaf resends and the root replays
+tree_parent_timeout         Leaf and root timeouts 2,000, round trip 200, parent timeout 2,300, skewed leaves
+tree_dropped_ack            A lost acknowledgement, recovered by the acknowledgement timer and a second acknowledgement
+tree_teardown_leaf          Teardown of a leaf group with partials in flight, then a reload and a new job with the next epoch
+tree_teardown_root          Teardown of the root group with partials in flight, then a reload and a new job
+tree_quota2_errored         Quota 2 everywhere with errored packets on one leaf
+tree_link_held              One child's link held while the others go on
+tree_ecc_retained           The root's result to leaf A is lost and its retained copy takes a double-bit error; the replay carries the flag
+tree_reset_leaf             Reset of a leaf in mid-traffic, a packet and a register read in the first cycle after it
+tree_reset_root             Reset of the root in mid-traffic
+tree_parent_busy            Parent-engine model: busy NACKs, resends after the retry delay
+tree_result_resending       A result arriving while the leaf resends its partial
+tree_parent_drain           A draining NACK from the parent aborts the chunk locally
+tree_retry_limit            The retry limit aborts the chunk locally and counts a tree error
+tree_parent_errored         An errored result from the parent model
+tree_ecc_partial            A double-bit error in a waiting partial found by the resend aborts the chunk locally
 ==========================  ===========================================================================================
