@@ -376,7 +376,7 @@ The ecc_flagged counter and the ecc_error flag need an injected memory error and
 7. Results
 ==========
 
-Every test of ``make test`` passed in the CI command's run on a clean clone of the landed commit (section 7 of the README names the counts).
+Every test of ``make test`` passed in the CI command's run on a clean clone of the landed commit, and the README gives the counts.
 The targets, measured with ``make test-long`` on commit ``8f451ce`` (the RTL of the flat path is unchanged since), are listed in the following table.
 
 ==========  =========================================================================  ======  ===
