@@ -35,8 +35,8 @@ DR-5   Teardown changed the generation, so in-flight members  Specification   Ge
 DR-6   A tree child times out while waiting for its parent    Hang            The waiting slot ends only by the parent's result or        ``tree_parent_timeout``, ``tree_parent_busy``,
        and can never finish the chunk                                         abort, or a local abort at the retry limit; the parent      ``tree_result_resending``, ``completion_tree*``
                                                                               timeout runs from the partial's send; results for chunks
-                                                                              the child has completed are acknowledged again; a parent busy
-                                                                              NACK resends the partial after the retry delay
+                                                                              the child has completed are acknowledged again; a parent
+                                                                              busy NACK resends the partial after the retry delay
 DR-7   After a timeout abort, resends hit the aborted slot    Hang            The abort removes the slot from the CAM in the same         ``top_timeout_abort``, ``tracker_*``
        and are dropped as duplicates                                          tracker event; a hit on a full slot is late
 DR-8   One downcast before the result buffer rounds a         Data            The result buffer holds fp32 and each egress port converts  ``top_formats``, ``top_saturate``,
@@ -44,11 +44,11 @@ DR-8   One downcast before the result buffer rounds a         Data            Th
                                                                               are fp32 without scale
 DR-9   Retirements and frees through the tracker need more    Hang, missed    Lane counts live outside the tracker; descriptors and       ``top_short_packets``, ``tracker_*`` (short-
        than one event per cycle and starve                    throughput      internal requests alternate                                 packet stress)
-DR-10  All members of a chunk in one cycle give about 70      Missed target   Lanes issue any unblocked row; only spacings below the      ``top_latency`` (``make test-long``)
+DR-10  All members of a chunk in one cycle give about 70      Missed target   Lanes issue any unblocked row; only spacings below the      ``top_perf_latency`` (``make test-long``)
        cycles to the first result beat                                        adder depth are blocked; egress starts while copying
-DR-11  2% faults spread over every group cost whole chunk     Missed target   None: the target names clean groups, and quotas keep        ``top_robustness`` (``make test-long``)
+DR-11  2% faults spread over every group cost whole chunk     Missed target   None: the target names clean groups, and quotas keep        ``top_perf_robustness`` (``make test-long``)
        attempts                                               if spread       faulty groups from taking their slots
-DR-12  The tracker's group state had no free read port        Missed          Tracker-owned group-state memory with bypass; the           ``top_throughput`` (``make test-long``),
+DR-12  The tracker's group state had no free read port        Missed          Tracker-owned group-state memory with bypass; the           ``top_perf_throughput`` (``make test-long``),
                                                               throughput      replicator keeps its own member masks                       ``make synth``
 DR-13  Re-reading the result per member breaks one read per   Specification   Each egress port copies the chunk once into its result      ``top_shared_port``,
        chunk and holds the slot for the slowest port          deviation       queue and sends every member from that copy                 ``top_backpressure_long``
@@ -162,12 +162,12 @@ The counterexamples of the tree message model (``make model-tree``, tree section
 =====  =====================================================  ==============  ==========================================================  ==============================================
 Id     Failing case                                           Severity        Fix                                                         Test or run
 =====  =====================================================  ==============  ==========================================================  ==============================================
-TCE-1  A leaf's result and its replay are lost, the leaf      Hang            A result that finds no slot is acknowledged again only      ``tree_orphan`` (old rule fails),
+TCE-1  A leaf's result and its replay are lost, the leaf      Hang            A result that finds no slot is acknowledged again only      ``make model-tree`` run ``tree_orphan``,
        aborts locally at its retry limit, the next replay                     when its chunk is done or before the window base; any       ``tree_reset_leaf``, ``tracker_*``
        finds no slot and is acknowledged, and the parent                      other such result is dropped as protocol, and the
        marks the chunk done while the leaf never has it                       parent's replay after the leaf's next partial delivers it
-TCE-2  Without the epoch check a partial of the old job       Data            Packets between engines carry the tree epoch, and another   ``tree_stale``, ``tree_teardown_leaf``,
+TCE-2  Without the epoch check a partial of the old job       Data            Packets between engines carry the tree epoch, and another   ``make model-tree`` run ``tree_stale``, ``tree_teardown_leaf``,
        enters the reloaded root's sum                         corruption      epoch's packet is dropped as unknown group                  ``tree_teardown_root``
-TCE-3  A root that does not keep its result never recovers    Hang            The root keeps a tree chunk's slot and result until every   ``tree_no_retain``, ``tree_errored_result``,
+TCE-3  A root that does not keep its result never recovers    Hang            The root keeps a tree chunk's slot and result until every   ``make model-tree`` run ``tree_no_retain``, ``tree_errored_result``,
        a lost one                                                             child has acknowledged it                                   ``tree_dropped_ack``
 =====  =====================================================  ==============  ==========================================================  ==============================================

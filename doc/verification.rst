@@ -338,15 +338,15 @@ The array flips of the ECC tests go through hierarchical references into the RAM
 
 The tests of ``dv/tb/long.lst`` are listed in the following table, and the three target tests run the default build.
 
-======================  ========================================================================================
-Test                    Measurement
-======================  ========================================================================================
-top_perf_throughput     Accepted over offered packets in 20,000 cycles, for 32 groups of eight with one member per port, 2,048-element E4M3 chunks back to back, skew up to 800 cycles and the egress open
-top_perf_latency        Cycles from the last beat of the final contribution to the first result beat on every member port, for a lone final contribution 200 cycles after the others and for all members in one cycle
-top_perf_robustness     Clean-group completions in 6,000 cycles with 2% of all offered packets corrupted, all of them in the four faulty groups, against the same run without faults before a reset, for 16 groups of eight
-top_perf_robustness_every  The same with every member corrupting 2% of its packets, reported without a limit
-top_soak_mixed          A soak of 16 random groups with 40 chunks each at LANES 32, faulty copies, late copies and duplicates, mixed egress modes, ingress gaps and short header keeps
-======================  ========================================================================================
+==========================  ========================================================================================
+Test                        Measurement
+==========================  ========================================================================================
+top_perf_throughput         Accepted over offered packets in 20,000 cycles, for 32 groups of eight with one member per port, 2,048-element E4M3 chunks back to back, skew up to 800 cycles and the egress open
+top_perf_latency            Cycles from the last beat of the final contribution to the first result beat on every member port, for a lone final contribution 200 cycles after the others and for all members in one cycle
+top_perf_robustness         Clean-group completions in 6,000 cycles with 2% of all offered packets corrupted, all of them in the four faulty groups, against the same run without faults before a reset, for 16 groups of eight
+top_perf_robustness_every   The same with every member corrupting 2% of its packets, reported without a limit
+top_soak_mixed              A soak of 16 random groups with 40 chunks each at LANES 32, faulty copies, late copies and duplicates, mixed egress modes, ingress gaps and short header keeps
+==========================  ========================================================================================
 
 6. Cover points
 ===============
