@@ -118,23 +118,22 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` are listed in the following table.
+The results of ``make synth`` on commit ``ce20679``, with the tree mode, statistics and work queues built, are listed in the following table.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 ``kay_acc_bank``        8           222,894     46,317       312     103,552          0
 ``kay_bank_sched``      1           386,143     73,268       0       56,663           +4
-``kay_ingress``         8           9,423       2,601        0       1,369            +390
-``kay_egress``          8           119,210     18,909       92      23,560           +1
-``kay_inr`` (the rest)  1           418,819     75,449       824     140,804          +9
-Whole                               3,617,178   691,333      4,056   1,225,312        0
+``kay_ingress``         8           9,419       2,601        0       1,369            +189
+``kay_egress``          8           119,727     19,130       92      23,684           +4
+``kay_inr`` (the rest)  1           545,821     98,744       904     175,550          +55
+Whole                               3,748,284   716,396      4,136   1,261,049        0
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
-The bank's worst path has 0.03 ps to spare.
-The five runs took 1,007 s together, on 2 threads of an 8-core machine that other jobs shared.
-The largest run, ``kay_inr``, peaked at 3.7 GB of resident memory, as ``/usr/bin/time -v`` measured the whole ``make synth``.
+The bank's worst path has less than 1 ps to spare.
+The whole target took 10 min 46 s on 2 threads of an 8-core machine that other jobs shared, and peaked at 4.8 GB of resident memory, as ``/usr/bin/time -v`` measured it.
 
 The stage 1 to stage 2 path of ``kay_fp32_add`` missed by 4 ps in an earlier run.
 The adder now registers its sum after the first two levels of the leading-zero count, and its third stage finishes the count while it shifts the sum by the two high count bits.
