@@ -149,11 +149,11 @@ Run                     Path                                                    
 ======================  ==================================================================  ==========
 ``kay_acc_bank``        ``s3_use_zero_reg`` through the operand select into                 0
                         ``kay_fp32_add`` stage 1 (``s1_small_reg``)
-``kay_inr``             ``lookup_req_valid`` of one ingress to ``lookup_req_ready`` of      +9
-                        another, through the lookup arbiter
+``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +55
+                        the read enable of a group-context register file
 ``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_beat``                      +4
-``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +1
-``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +390
+``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +4
+``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +189
 ======================  ==================================================================  ==========
 
 Paths between units are timed in two ways, and neither is complete.
@@ -161,7 +161,7 @@ A unit run gives each of its ports the quarter period of the constraints, and th
 A path from a register in one unit through the logic of another is therefore not timed in the default build.
 Such paths are timed in full only in the reduced build, which is synthesized and laid out whole.
 The path in ``kay_inr`` passes the ports of two black boxes, and the path in ``kay_bank_sched`` ends at a port of the unit.
-In the ideal-clock timing the worst path of ``kay_inr`` ends at ``u_tracker.u_decide.last_group_base_reg``, at -374 ps before buffering.
+In the ideal-clock timing the worst path of ``kay_inr`` runs from the group register to the count register of the completion records' counter pipeline in the statistics, at -1,171 ps before buffering, and the layout estimate meets it.
 
 5. Layout
 =========
