@@ -139,31 +139,36 @@ The same proof without the history register fails on ``a_operand_chain``.
 2.6 Results
 -----------
 
-The results of the last ``make formal`` run are listed in the following table.
-Run times are wall-clock seconds on a shared eight-core machine, with all jobs running at once, and the whole target took 2 minutes 22 seconds.
+The results of the ``make formal`` run inside the CI command on a clean clone of commit ``ce20679`` are listed in the following table.
+Run times are wall-clock seconds on an eight-core machine, with all jobs running at once beside the mutant runs.
 
 ============================  ==========  ==========  =======  ========
 Job                           Engine      Kind        Result   Time (s)
 ============================  ==========  ==========  =======  ========
-``kay_rr_arb.n2``             abc pdr     unbounded   PASS            2
-``kay_rr_arb.n3``             abc pdr     unbounded   PASS            2
-``kay_rr_arb.n4``             abc pdr     unbounded   PASS            2
-``kay_rr_arb.n8``             abc pdr     unbounded   PASS            3
-``kay_fifo.d1``               abc pdr     unbounded   PASS            2
-``kay_fifo.d2``               abc pdr     unbounded   PASS            2
-``kay_fifo.d3``               abc pdr     unbounded   PASS            3
-``kay_fifo.d4``               abc pdr     unbounded   PASS            4
-``kay_fifo.d5``               abc pdr     unbounded   PASS            7
+``kay_rr_arb.n2``             abc pdr     unbounded   PASS            1
+``kay_rr_arb.n3``             abc pdr     unbounded   PASS            1
+``kay_rr_arb.n4``             abc pdr     unbounded   PASS            1
+``kay_rr_arb.n8``             abc pdr     unbounded   PASS            1
+``kay_fifo.d1``               abc pdr     unbounded   PASS            1
+``kay_fifo.d2``               abc pdr     unbounded   PASS            1
+``kay_fifo.d3``               abc pdr     unbounded   PASS            2
+``kay_fifo.d4``               abc pdr     unbounded   PASS            2
+``kay_fifo.d5``               abc pdr     unbounded   PASS           10
 ``kay_completion.slots2``     smtbmc      unbounded   PASS            9
-``kay_completion.slots4``     smtbmc      unbounded   PASS           39
-``kay_completion.slots8``     smtbmc      unbounded   PASS          119
-``kay_completion.reach``      smtbmc      cover 26    PASS          142
-``kay_chunk_tracker.slots2``  abc bmc3    depth 20    PASS           80
-``kay_chunk_tracker.slots4``  abc bmc3    depth 16    PASS           95
-``kay_chunk_tracker.reach``   smtbmc      cover 16    PASS           69
-``kay_acc_bank.lanes1``       abc bmc3    depth 18    PASS          133
-``kay_acc_bank.reach``        smtbmc      cover 18    PASS           17
+``kay_completion.slots4``     smtbmc      unbounded   PASS           23
+``kay_completion.slots8``     smtbmc      unbounded   PASS          196
+``kay_completion.reach``      smtbmc      cover 26    PASS          277
+``kay_completion.tree``       abc bmc3    depth 20    PASS          146
+``kay_chunk_tracker.slots2``  abc bmc3    depth 20    PASS           42
+``kay_chunk_tracker.slots4``  abc bmc3    depth 16    PASS           69
+``kay_chunk_tracker.reach``   smtbmc      cover 16    PASS           43
+``kay_acc_bank.lanes1``       abc bmc3    depth 18    PASS          155
+``kay_acc_bank.reach``        smtbmc      cover 18    PASS           13
 ============================  ==========  ==========  =======  ========
+
+The tracker harness drives every opcode, group roles, children and phase events, and connects ``desc_credited``, which an earlier harness left open.
+``kay_completion.tree`` is a bounded run of the completion harness with tree groups (leaf, intermediate and root with children), which checks the free after the copies of a slot's last request and the completed flag of the free.
+The completion proofs have a time-out of 1,500 s, because ``kay_completion.reach`` took up to 648 s on the machine while other jobs loaded it.
 
 No proof found a fault in the RTL.
 
