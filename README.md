@@ -42,17 +42,20 @@ The following figures were measured by the make target named in each row.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Throughput, 8 ports, 32 groups of 8, skew 800, 20,000 cycles | >= 97% accepted | 99.97% (9,397 of 9,400) | `make test-long` |
+| Throughput, 8 ports, 32 groups of 8, skew 800, 20,000 cycles | >= 97% accepted | 99.85% (9,395 of 9,409) | `make test-long` |
 | Latency, lone final contribution | <= 64 cycles | 42 cycles | `make test-long` |
 | Latency, all members in one cycle | <= 64 cycles | 61 cycles | `make test-long` |
-| Robustness, 2% corrupted packets in faulty groups | >= 95% clean goodput | 101.2% of the fault-free run, no wrong result | `make test-long` |
-| Unit and top-level tests | all pass | 83 passed, 0 failed | `make test` |
+| Robustness, 2% of offered packets corrupted (2.24% measured) | >= 95% clean goodput | 101.2% of the fault-free run, no wrong result | `make test-long` |
+| Robustness, every member corrupting 2% | no limit | 75.5% of chunks completed, no wrong result | `make test-long` |
+| Unit, top-level and tree tests | all pass | 120 passed, 0 failed | `make test` |
 | Planted RTL faults (deliberate test bugs) | killed or waived | 30 of 30 killed | `make mutants` |
-| Proofs at small sizes | all pass | 18 of 18 (bounded depths in doc/formal.rst) | `make formal` |
-| Murphi models of the chunk protocol and bank pipeline | all pass | 10 runs pass | `make model` |
-| Default build at 450 MHz, slow corner, synthesis estimate | >= 0 ps | -4 ps (fp32 adder stage 1 to 2), 3.59 M cells | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +92.6 ps WC, hold +10.3 ps BC, 0 DRC, routed netlist equivalent | `make pnr` |
-| Line and branch coverage | 90% | not measured (doc/known_issues.rst) | `make coverage` |
+| Proofs at small sizes | all pass | 19 of 19 (bounded depths in doc/formal.rst) | `make formal` |
+| Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | see doc/model_checking.rst | `make model` |
+| Default build at 450 MHz, slow corner, synthesis estimate | >= 0 ps | 0 ps (bank operand select), 3.75 M cells | `make synth` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +92.6 ps WC, hold +10.3 ps BC, 0 DRC, routed netlist equivalent (run before tree mode was built) | `make pnr` |
+| Line and branch coverage | 90% (not enforced yet) | see doc/verification.rst | `make coverage` |
+
+The throughput, latency and robustness figures were measured on commit `8f451ce`, whose flat path is that of the landed design, and the other figures on `ce20679`.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
 
@@ -65,7 +68,8 @@ make lint elab formal mutants test
 ```
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
-`make formal` runs the SymbiYosys proofs, `make mutants` runs the 30 planted RTL faults against their tests, and `make test` runs the unit and top-level tests.
+`make formal` runs the SymbiYosys proofs, `make mutants` runs the 30 planted RTL faults against their tests, and `make test` runs the unit, top-level and tree tests.
+The whole command took 11 minutes on 8 cores (67 minutes of processor time).
 Other targets are `make test-long` (performance targets), `make coverage`, `make model` (Murphi models), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
 Python 3 with NumPy and ml_dtypes generates the test data.
