@@ -23,7 +23,7 @@ Member endpoints            ``dv/tb/kay_tb_member.svh``        One per member, w
 Ingress drivers             ``dv/tb/kay_tb_ingress.svh``       One per port, with gaps, faults and lost tlast
 Switch-core model           ``dv/tb/kay_tb_egress.svh``        One per egress port, open, random, in holds or held
 Host model                  ``dv/tb/kay_tb_host.svh``          AXI4-Lite accesses, LOAD, READ, TEARDOWN, counters
-Parent engine               ``dv/tb/kay_tb_parent.svh``        Interface class; the tree testbench (section 9) models it
+Parent engine               ``dv/tree/kay_tree_nodes.svh``     ``tree_parent``, in the tree testbench (section 9)
 Scenario                    ``dv/tb/kay_tb_scenario.svh``      Groups, payload pool and expected results from files
 Scoreboard                  ``dv/tb/kay_tb_scoreboard.svh``    Headers, payloads, flags, latency, completions
 Environment                 ``dv/tb/kay_tb_env.svh``           Start, reset, traffic plans, watchdogs, end checks

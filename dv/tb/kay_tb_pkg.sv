@@ -30,7 +30,6 @@ package kay_tb_pkg;
 `include "kay_tb_ingress.svh"
 `include "kay_tb_egress.svh"
 `include "kay_tb_host.svh"
-`include "kay_tb_parent.svh"
 `include "kay_tb_scoreboard.svh"
 `include "kay_tb_env.svh"
 `include "kay_tb_tests.svh"
