@@ -223,11 +223,15 @@ module tb;
       reply_fill_peak[port] = 0;
     end
 
+    // Levels are sampled out of reset only, because the design starts from a
+    // random state
     always @(posedge clk) begin
-      if (4 * int'(dut.g_port[port].u_egress.u_copy.quads_used) > result_fill_peak[port])
-        result_fill_peak[port] = 4 * int'(dut.g_port[port].u_egress.u_copy.quads_used);
-      if (int'(dut.g_port[port].u_egress.nack_level) > reply_fill_peak[port])
-        reply_fill_peak[port] = int'(dut.g_port[port].u_egress.nack_level);
+      if (axil.rst_n) begin
+        if (4 * int'(dut.g_port[port].u_egress.u_copy.quads_used) > result_fill_peak[port])
+          result_fill_peak[port] = 4 * int'(dut.g_port[port].u_egress.u_copy.quads_used);
+        if (int'(dut.g_port[port].u_egress.nack_level) > reply_fill_peak[port])
+          reply_fill_peak[port] = int'(dut.g_port[port].u_egress.nack_level);
+      end
     end
   end
 
