@@ -142,6 +142,10 @@ module tb;
       .irq          (axil.irq)
   );
 
+  // The taps below reach into the RTL hierarchy, which a synthesized netlist
+  // does not have, so the gate-level run defines KAY_NETLIST to leave them out.
+`ifndef KAY_NETLIST
+
   // --------------------------------------------------------------------------
   // Memory faults
   // --------------------------------------------------------------------------
@@ -182,6 +186,8 @@ module tb;
     end
   end
 
+`endif
+
   // --------------------------------------------------------------------------
   // Test
   // --------------------------------------------------------------------------
@@ -207,6 +213,8 @@ module tb;
     test.main();
     $finish;
   end
+
+`ifndef KAY_NETLIST
 
   // --------------------------------------------------------------------------
   // Egress queue fill
@@ -242,5 +250,7 @@ module tb;
         $display("queue fill (level signals): port %0d result queue peak %0d of 128 beats, reply queue peak %0d of 8 entries",
                  port, result_fill_peak[port], reply_fill_peak[port]);
   end
+
+`endif
 
 endmodule
