@@ -182,7 +182,7 @@ $(PNR_GATE_NETLIST): $(PNR_NETLIST)
 # flat netlist no longer has, so the bench is read without them.
 $(PNR_DIR)/gate_test/exit_code: $(PNR_GATE_NETLIST) $(FLOW_MACRO_MODELS) dv/tb/top.list
 	@rm -rf $(@D) && mkdir -p $(@D)
-	@grep -v -e 'rtl/kay_inr.f' -e 'checkers.f' dv/tb/tb.f > $(@D)/tb_gate.f
+	@{ echo '+define+KAY_NETLIST'; grep -v -e 'rtl/kay_inr.f' -e 'checkers.f' dv/tb/tb.f; } > $(@D)/tb_gate.f
 	@echo "gate test  $(FLOW_TEST)  $(@D)"
 	@line=$$(grep '^$(FLOW_TEST) *|' dv/tb/top.list); \
 	test -n "$$line" || { echo "no test $(FLOW_TEST) in dv/tb/top.list"; exit 1; }; \
