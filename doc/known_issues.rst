@@ -13,10 +13,17 @@ Id     Item                                    Reason
 KI-4   Uneven bank load when PORTS does not    Row r goes to bank r mod PORTS, so with 3, 5, 6 or 7 ports the
        divide 16                               first banks receive one more row per chunk and saturate first
 KI-6   Coverage is not part of CI              ``make coverage`` builds and runs its Verilator models in about
-                                               half an hour on this machine, so it runs outside the per-landing
-                                               checks; no threshold is enforced yet, the SECDED mask functions
-                                               need an exclusion, and the unit testbenches of the bank and the
-                                               lanes do not build in Verilator 5.052 (doc/verification.rst)
+                                               14 to 35 minutes on this machine, so it runs outside the
+                                               per-landing checks; no threshold is enforced yet, the SECDED mask
+                                               functions need an exclusion, the tree and completion tests are
+                                               not in its selection, and the unit testbenches of the bank and
+                                               the lanes do not build in Verilator 5.052 (doc/verification.rst)
+KI-13  Tests that fail only in the Verilator   Every top-level test in the coverage run fails there on
+       coverage models                         ``a_blocked_1``/``a_blocked_2`` of the bank-scheduler checker or
+                                               ``a_hold`` of the port assertions, and ``ingress_buffer_random``
+                                               takes 15 tree packets where its model expects 14; the simulator
+                                               passes all of them with the same assertions; the cause, a
+                                               difference in sampling or in random sequences, is not found
 KI-7   Egress idle cycles with PORTS 3, 5,     Each 16-row copy waits up to PORTS-1 cycles for its first slice,
        6 or 7                                  leaving 1 to 4 idle cycles per 17-beat packet at egress
 KI-9   Paths between units of the default      ``make synth`` times each repeated unit alone and the top level

@@ -225,60 +225,69 @@ Continuous assignments carry no point, so a file made mostly of them (``kay_acc_
 4.3 Coverage results
 --------------------
 
-The figures below were measured with ``make coverage JOBS=4 COVERAGE_BUILD_JOBS=4`` on commit ``6f901bc`` of the RTL and testbench, on a machine whose load average was between 50 and 115 during the run.
-That run built all 14 models in 1,641 s, ran the 39 tests and merged their coverage in 35 min 30 s of wall time, with no process above 2,085 MiB (the compiler of the top-level model at PORTS 8).
-A second run with the models built took 4 min 58 s, with no process above 73 MiB.
-On the same machine at a load average near 10, the two top-level models took 230 s (PORTS 8, 2,084 MiB per process) and 90 s (reduced build, 823 MiB per process) with 2 compiler jobs, and a unit model took 13 to 63 s.
-The time of a whole run on two otherwise idle cores was not measured.
+The figures below were measured with ``make coverage JOBS=4 COVERAGE_BUILD_JOBS=4`` on commit ``b2a16bb``, whose RTL is that of the landed design.
+The run built its 14 models and ran its 39 tests in 13 min 51 s of wall time on an eight-core machine that other jobs shared, with no process above 2.2 GB, as ``/usr/bin/time -v`` measured the whole target.
+The tree tests and the completion unit test are not in its selection yet, which is why the completion unit has the lowest figures.
 
-The 15 unit tests passed in the models.
+The unit tests passed in the models except ``ingress_buffer_random``, which takes one tree packet more than its model expects in the Verilator model only (its random sequence differs from the simulator's, and the simulator run passes).
 All 24 top-level tests ended with ``TEST PASSED``, but failed in the models on ``a_blocked_1`` and ``a_blocked_2`` of ``kay_bank_sched_checker``, on ``a_hold`` of ``kay_tb_protocol``, or on both, while the simulator passes the same tests with the same assertions.
-They are listed in ``dv/coverage/known_failing.txt`` until the cause is found, and their coverage is counted.
+These tests are listed in ``dv/coverage/known_failing.txt`` until the cause is found, and their coverage is counted.
+Because of that list the run exits with an error only when another test fails.
 
 The line and branch figures per RTL file are listed in the following table.
 
-==========================  ==================  ==================
-File                        Line points hit     Branch points hit
-==========================  ==================  ==================
-``kay_acc_bank.v``          13 of 13            20 of 20
-``kay_bank_sched.v``        1 of 1              4 of 4
-``kay_chunk_tracker.v``     9 of 9              28 of 28
-``kay_completion.v``        31 of 31            40 of 40
-``kay_completion_timer.v``  3 of 3              6 of 6
-``kay_downcast.v``          6 of 6              none
-``kay_downcast_elem.v``     26 of 26            8 of 8
-``kay_egress.v``            7 of 7              6 of 6
-``kay_egress_copy.v``       21 of 21            18 of 18
-``kay_egress_sender.v``     28 of 28            38 of 38
-``kay_fifo.v``              7 of 7              20 of 20
-``kay_fp32_add.v``          3 of 3              36 of 36
-``kay_group_table.v``       41 of 41            52 of 52
-``kay_ingress.v``           33 of 33            52 of 52
-``kay_lane.v``              27 of 27            56 of 56
-``kay_lookup_arb.v``        5 of 5              6 of 6
-``kay_phase.v``             4 of 4              none
-``kay_pkt_buffer.v``        4 of 4              4 of 4
-``kay_ram_1r1w.v``          2 of 2              6 of 6
-``kay_regs.v``              58 of 59            56 of 56
-``kay_replicator.v``        25 of 25            28 of 28
-``kay_result_xbar.v``       14 of 14            6 of 6
-``kay_rotator.v``           4 of 4              6 of 6
-``kay_rr_arb.v``            2 of 2              4 of 4
-``kay_sat_check.v``         1 of 1              none
-``kay_sat_check_elem.v``    5 of 5              none
-``kay_secded_dec.v``        0 of 4              0 of 4
-``kay_secded_enc.v``        0 of 4              0 of 4
-``kay_stats.v``             12 of 12            9 of 10
-``kay_stats_port.v``        6 of 6              12 of 12
-``kay_tracker_decide.v``    28 of 28            68 of 70
-``kay_tracker_groups.v``    4 of 4              10 of 10
-``kay_tracker_slots.v``     17 of 17            12 of 12
-``kay_upcast.v``            1 of 1              none
-``kay_upcast_elem.v``       14 of 14            16 of 16
-All RTL                     462 of 471 (98.1%)  627 of 638 (98.3%)
-==========================  ==================  ==================
+================================  ==================  ==================
+File                              Line points hit     Branch points hit
+================================  ==================  ==================
+``kay_acc_bank.v``                13 of 13            20 of 20
+``kay_bank_sched.v``              1 of 1              4 of 4
+``kay_chunk_tracker.v``           12 of 12            28 of 28
+``kay_completion.v``              43 of 50            43 of 52
+``kay_completion_finish.v``       8 of 8              8 of 8
+``kay_completion_request.v``      6 of 8              14 of 14
+``kay_completion_timer.v``        6 of 6              14 of 16
+``kay_downcast.v``                6 of 6              none
+``kay_downcast_elem.v``           26 of 26            8 of 8
+``kay_egress.v``                  10 of 10            34 of 34
+``kay_egress_copy.v``             21 of 21            18 of 18
+``kay_egress_sender.v``           26 of 26            42 of 42
+``kay_fifo.v``                    7 of 7              20 of 20
+``kay_first_error.v``             9 of 9              14 of 14
+``kay_fp32_add.v``                3 of 3              36 of 36
+``kay_group_table.v``             38 of 38            84 of 84
+``kay_ingress.v``                 38 of 38            64 of 64
+``kay_lane.v``                    27 of 27            56 of 56
+``kay_load_check.v``              8 of 8              4 of 4
+``kay_lookup_arb.v``              5 of 5              6 of 6
+``kay_phase.v``                   4 of 4              none
+``kay_pkt_buffer.v``              4 of 4              4 of 4
+``kay_ram_1r1w.v``                2 of 2              6 of 6
+``kay_regs.v``                    75 of 76            54 of 54
+``kay_replicator.v``              41 of 41            32 of 32
+``kay_result_xbar.v``             14 of 14            6 of 6
+``kay_rotator.v``                 4 of 4              6 of 6
+``kay_rr_arb.v``                  2 of 2              4 of 4
+``kay_sat_check.v``               1 of 1              none
+``kay_sat_check_elem.v``          5 of 5              none
+``kay_secded_dec.v``              0 of 4              0 of 4
+``kay_secded_enc.v``              0 of 4              0 of 4
+``kay_stats.v``                   12 of 12            15 of 16
+``kay_stats_group.v``             18 of 18            10 of 10
+``kay_stats_port.v``              6 of 6              12 of 12
+``kay_stats_port2.v``             5 of 5              4 of 4
+``kay_stats_record.v``            11 of 11            10 of 10
+``kay_stats_rmw.v``               8 of 8              20 of 20
+``kay_tracker_decide.v``          37 of 37            68 of 70
+``kay_tracker_groups.v``          4 of 4              10 of 10
+``kay_tracker_slots.v``           22 of 22            18 of 18
+``kay_upcast.v``                  1 of 1              none
+``kay_upcast_elem.v``             14 of 14            16 of 16
+``kay_work_marks.v``              6 of 6              6 of 6
+``kay_work_port.v``               12 of 12            22 of 22
+All RTL                           621 of 639 (97.2%)  840 of 862 (97.4%)
+================================  ==================  ==================
 
-The points missed are the default arm of the read state machine in ``kay_regs.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, the whole-window advance of ``kay_tracker_decide.v`` (two branches), and all points of ``kay_secded_enc.v`` and ``kay_secded_dec.v``.
+The points missed are in the completion unit's tree paths (which only the tree and completion tests reach), the default arm of the read state machine in ``kay_regs.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, the whole-window advance of ``kay_tracker_decide.v`` (two branches), and all points of ``kay_secded_enc.v`` and ``kay_secded_dec.v``.
 The SECDED points lie in functions that compute constant masks during elaboration, which Verilator counts but never runs.
 They will need an exclusion with that reason before a threshold is enforced.
 
