@@ -756,3 +756,6 @@ The two places for fp32 copies give about 20% blocking, but fp32 copies only car
 For the NACK queue a place is one NACK.
 A port refuses at most one packet per packet time of its ingress, and the egress sends a waiting NACK between every two packets, so at most one NACK arrives and at least one leaves in every slot, and the model gives no blocking for any size of one place or more.
 The eight places serve the held port instead, whose refusals wait there until it is released (section 9), and NACK credits keep the queue from overflowing.
+
+The long runs print the highest fill of both queues from their level signals.
+In the throughput scenario the result queue reached 64 of its 128 beats and the reply queue one entry, and in the soak, with held ports, 96 beats and all eight entries.

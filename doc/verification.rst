@@ -399,7 +399,7 @@ Robustness  2.24% of offered packets corrupted; clean groups 258 chunks against 
 
 With every member corrupting 2% of its packets (2.77% of offered packets in the window), 259 of 343 chunks completed (75.5%), a figure with no limit.
 The soak passed with 2,440 results, none wrong.
-The highest fill of the egress queues in these runs was 16 beats of the 128-beat result queue and at most two waiting refusals for the reply queue, from a stream probe; the level signals of the queues are printed from the next run on.
+The highest fill of the egress queues, read from their level signals out of reset with ``make test-long`` on commit ``767a398``, was 64 of 128 beats of the result queue and 1 of 8 reply entries in the throughput run, 64 beats and 2 entries with every member corrupting 2%, and 96 beats and 8 entries in the soak, whose held ports fill the reply queue by design.
 
 8. Open cases
 =============
