@@ -188,33 +188,33 @@ Variable                     Value                           Reason
 ``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
 
-The results of ``make pnr`` are listed in the following table.
+The results of ``make pnr`` on commit ``ce20679`` (RTL of the landed design, with tree mode and statistics) are listed in the following table.
 
 ===========================================  ==================================================
 Result                                       Value
 ===========================================  ==================================================
-Synthesized cells, registers, tiles          250,260, 53,573, 196
-Synthesized area                             66,642 um2
-Setup slack by the synthesis estimate        -6 ps, on a ``kay_fp32_add`` stage 1 to 2 path
-Die, core utilization                        470 x 470 um, 34.5%
-Std cells after layout, without fill         351,923, of which 46,356 taps and 11,718 ties
-Cell area after layout                       41,697 um2 std cells, 33,214 um2 tiles
+Synthesized cells, registers, tiles          305,064, 66,271, 248
+Synthesized area                             86,515 um2
+Setup slack by the synthesis estimate        +39 ps
+Die area                                     470 x 470 um
+Std cells after layout                       426,276
+Cell area after layout                       96,209 um2
 Router DRC violations                        0
-Signal nets without wires                    0 of 320,378
-Setup WNS, TNS at WC                         +92.6 ps, 0
-Hold WNS, TNS at WC                          +45.2 ps, 0
-Setup WNS, TNS at BC                         +679.6 ps, 0
-Hold WNS, TNS at BC                          +10.3 ps, 0
-Equivalence of the routed netlist            Equivalent, 196 tiles compared at their pins
+Signal nets without wires                    0 of 388,906
+Setup WNS, TNS at WC                         +282.7 ps, 0
+Hold WNS, TNS at WC                          +31.0 ps, 0
+Setup WNS, TNS at BC                         +711.0 ps, 0
+Hold WNS, TNS at BC                          +10.4 ps, 0
+Equivalence of the routed netlist            Equivalent, tiles compared at their pins
 Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
 Netlist reset from an unknown state          Passed
-Synthesis time                               61 s, 8 threads
-Layout time, peak memory                     890 s with the GDS merge, 4.2 GB, 8 threads
-Equivalence time                             152 s
+Synthesis time                               152 s
+Layout time                                  1,018 s
+Equivalence time                             316 s
 ===========================================  ==================================================
 
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
-All figures are from one run of ``make pnr`` from an empty ``build/pnr``, on an 8-core machine that other jobs shared.
+The figures are from one run of ``make pnr`` from an empty ``build/pnr`` on an 8-core machine that other jobs shared, which took 19 min 30 s with a peak of 5.2 GB resident, and from a second call that ran the equivalence check (10.6 GB peak) and, once the testbench left its taps into the RTL hierarchy out of the gate-level run, the netlist test.
 
 6. Equivalence and netlist simulation
 =====================================

@@ -52,7 +52,7 @@ The following figures were measured by the make target named in each row.
 | Proofs at small sizes | all pass | 19 of 19 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | see doc/model_checking.rst | `make model` |
 | Default build at 450 MHz, slow corner, synthesis estimate | >= 0 ps | 0 ps (bank operand select), 3.75 M cells | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +92.6 ps WC, hold +10.3 ps BC, 0 DRC, routed netlist equivalent (run before tree mode was built) | `make pnr` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +282.7 ps WC, hold +10.4 ps BC, 0 DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
 | Line and branch coverage (Verilator points, top-level and unit selection) | 90% (not enforced yet) | lines 97.2% (621 of 639), branches 97.4% (840 of 862) | `make coverage` |
 
 The throughput, latency and robustness figures were measured on commit `8f451ce`, whose flat path is that of the landed design, the coverage figures on `b2a16bb`, and the other figures on `ce20679`.
