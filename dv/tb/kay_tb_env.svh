@@ -331,9 +331,7 @@ class kay_env;
   endtask
 
   function void finish();
-    int fill;
     sb.report();
-    if ($value$plusargs("QUEUE_FILL=%d", fill) && fill > 0) sb.report_queue_fill(ports);
     errors += model.error_count;
     if (errors == 0) $display("TEST PASSED at cycle %0d", now);
     else $display("TEST FAILED: %0d errors by cycle %0d", errors, now);

@@ -44,16 +44,6 @@ class kay_scoreboard;
   int          ecc_flagged_packets[int];
   int          ecc_ports[int][int];
 
-  // Cycles from a refused packet's last beat to the earliest cycle its NACK
-  // can be queued at the egress
-  localparam int NACK_DECISION = 8;
-
-  // Egress occupancy seen from the stream: result copies per port as
-  // [first beat, last beat] of each chunk's packets, with their beats
-  longint      copy_start[int][int];
-  longint      copy_end[int][int];
-  int          copy_beats[int][int];
-
   kay_cover_events   cover_events;
   kay_cover_results  cover_results;
   kay_cover_counters cover_counters;
@@ -79,9 +69,6 @@ class kay_scoreboard;
     completion_times.delete();
     status_times.delete();
     all_chunk_times.delete();
-    copy_start.delete();
-    copy_end.delete();
-    copy_beats.delete();
   endfunction
 
   // A packet of a copy with an uncorrectable error: tuser on its last beat,
@@ -286,12 +273,6 @@ class kay_scoreboard;
 
     env.member_of[group*256+rank].on_result(chunk);
 
-    if (!copy_start.exists(key) || !copy_start[key].exists(packet.port)) begin
-      copy_start[key][packet.port] = packet.first_time;
-      copy_beats[key][packet.port] = out_beats;
-    end
-    copy_end[key][packet.port] = now;
-
     // Completion and latency
     if (!first_out.exists(key)) begin
       completed[group] = (completed.exists(group) ? completed[group] : 0) + 1;
@@ -369,55 +350,6 @@ class kay_scoreboard;
   // --------------------------------------------------------------------------
   // Summary
   // --------------------------------------------------------------------------
-
-  // Highest occupancy of each port's result queue and NACK queue as the
-  // stream shows it: a copy is counted with its beats from its port's first
-  // result beat to its last, and a refusal from NACK_DECISION cycles after
-  // the refused packet to its NACK's first beat. Refusals still in the
-  // tracker are counted too, so the NACK figure can exceed the queue.
-  function void report_queue_fill(int ports);
-    for (int port = 0; port < ports; port++) begin
-      longint times[$];
-      int steps[$];
-      int result_peak = 0;
-      int nack_peak = 0;
-      kay_model_copy copies[$] = model.port_copies[port];
-      foreach (copy_start[key])
-        if (copy_start[key].exists(port)) begin
-          times.push_back(copy_start[key][port]);
-          steps.push_back(copy_beats[key][port]);
-          times.push_back(copy_end[key][port] + 1);
-          steps.push_back(-copy_beats[key][port]);
-        end
-      result_peak = peak(times, steps);
-      times.delete();
-      steps.delete();
-      foreach (copies[index]) begin
-        kay_model_copy copy = copies[index];
-        if (!copy.refused || copy.answer_time <= copy.last_time + NACK_DECISION) continue;
-        times.push_back(copy.last_time + NACK_DECISION);
-        steps.push_back(1);
-        times.push_back(copy.answer_time);
-        steps.push_back(-1);
-      end
-      nack_peak = peak(times, steps);
-      $display("queue fill (stream probe): port %0d result queue peak %0d beats, NACK queue peak %0d refusals waiting",
-               port, result_peak, nack_peak);
-    end
-  endfunction
-
-  function int peak(longint times[$], int steps[$]);
-    int order[$];
-    int level = 0;
-    int highest = 0;
-    foreach (times[index]) order.push_back(index);
-    order.sort() with (times[item] * 2 + (steps[item] > 0));
-    foreach (order[index]) begin
-      level += steps[order[index]];
-      if (level > highest) highest = level;
-    end
-    return highest;
-  endfunction
 
   function void report();
     $display("scoreboard: %0d results (%0d wrong), %0d busy (%0d all-chunks), %0d abort and %0d draining NACKs",
