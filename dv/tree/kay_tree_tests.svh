@@ -457,6 +457,7 @@ task automatic kay_tree_run(string name, tree_env env);
     "parent_errored": tree_test_parent(env, {PARENT_RESULT_TUSER}, 2, 0);
     "ecc_partial": tree_test_ecc_partial(env);
     "ecc_retained": tree_test_ecc_retained(env);
+    "perf": tree_test_perf(env);
     default: begin
       env.fail($sformatf("no test named %s", name));
     end
