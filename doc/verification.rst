@@ -413,7 +413,7 @@ The tree tests that failed while tree mode was brought up, and the change that f
 The tree testbench (``dv/tree/``) joins two to four ``kay_inr`` instances at PORTS 2 or 4, LANES 32, SLOTS 8 and MAX_MEMBERS 8 through a switch-core model that routes each engine's parent port and applies backpressure, with member models on every engine and a host model per engine.
 Expected sums come from ``dv/tree/tree_gen.py`` (NumPy and ml_dtypes); E4M3 tree sums are exact, so results are bit-identical to the flat sum.
 Every test checks results bit for bit, the fp32 partials and results on every link, the epoch, one result per member and chunk, the counters of interface section 9.4, and that every chunk ends.
-The tests of ``dv/tree/tree.list`` are listed in the following table.
+The tests of ``dv/tree/tree.list``, and the two tree measurements of ``dv/tb/long.lst`` that ``make test-long`` runs, are listed in the following table.
 
 ==========================  ===========================================================================================
 Test                        Checks
@@ -439,4 +439,38 @@ tree_parent_drain           A draining NACK from the parent aborts the chunk loc
 tree_retry_limit            The retry limit aborts the chunk locally and counts a tree error
 tree_parent_errored         An errored result from the parent model
 tree_ecc_partial            A double-bit error in a waiting partial found by the resend aborts the chunk locally
+tree_perf_load              Two leaves and a root with every chunk sent at once: partial rate and occupancy of each parent link, result latency at every member (9.1)
+tree_perf_paced             The same with chunks 2,000 cycles apart, for the result latency without queueing (9.1)
 ==========================  ===========================================================================================
+
+9.1 Tree figures
+----------------
+
+Both measurements use the pair topology at PORTS 2, LANES 32, SLOTS 8 and MAX_MEMBERS 8.
+Each leaf has two members on port 0 and its parent link on port 1, and the root has one member on each port.
+Chunks hold 512 E4M3 elements, so a contribution is 17 beats and a partial or a result to a child is 65 beats.
+Every group has quota 8, the switch model delays each packet between engines by 20 cycles, every egress port is always ready, and all members start in the same cycle.
+The figures are read from port traffic in the testbench.
+The rate window of a leaf runs from the header of its first partial to the last beat of its last partial on the parent port, and the occupancy counts every beat on that port within the window, acknowledgements included.
+The latency of a chunk runs from the last beat of the last member contribution taken at either leaf to the first beat of the result leaving the engine port of each member.
+The requirements set no limit for either figure, so a run passes when every partial and result is right and every chunk completes.
+
+The figures measured with ``make test-long`` on commit ``94409e3`` are listed in the following table.
+
+=================================  ===================================  ===================================
+Figure                             tree_perf_load (24 chunks at once)   tree_perf_paced (12 chunks, 2,000
+                                                                        cycles apart)
+=================================  ===================================  ===================================
+Partials sent, leaf 1 and leaf 2   46 and 41, after 22 and 18 busy      12 and 12, no NACK
+                                   NACKs from the root
+Rate window, leaf 1 and leaf 2     4,946 and 5,158 cycles               22,075 cycles each
+Partials per 1,000 cycles          9.30 and 7.95                        0.54 each
+Partial beats per 1,000 cycles     604.5 and 516.7                      35.3 each
+Parent link occupancy              60.8% and 52.1%                      3.6% each
+Latency, leaf members              461 to 1,304 cycles, mean 781 to     464 and 490 cycles at leaf 1,
+                                   809 per member                       465 and 492 at leaf 2, every chunk
+Latency, root members              243 to 1,055 cycles, mean 565        246 cycles, every chunk
+=================================  ===================================  ===================================
+
+Under load, the partials sent include resends after busy NACKs, which the root sends while its slots are in use, so the chunks themselves cross the parent links at 4.9 and 4.7 per 1,000 cycles.
+The two members on a leaf port receive their results one after the other, rank 1 about 26 cycles after rank 0.
