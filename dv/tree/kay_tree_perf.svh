@@ -50,7 +50,8 @@ class tree_probe;
     end
   endtask
 
-  // Member contributions that reach a leaf, timed at their last beat
+  // Member contributions at a leaf, timed at their last beat, and NACKs
+  // from the parent
   task watch_ingress(int engine, int port);
     virtual kay_axis_if vif = ingress_ports[engine][port];
     bit header = 1;
