@@ -56,13 +56,18 @@ module kay_bank_sched_checker #(
     assert property (op_valid[bank] |-> addr == slot * RPB + row / PORTS)
     else $error("%m: row %0d of slot %0d at bank row %0d", row, slot, addr);
 
-    // Blocking keeps ops to one bank row at least three cycles apart
+    // Blocking keeps ops to one bank row at least three cycles apart. The
+    // history is taken from the port slice and not from addr, because the
+    // copies of a generate-local net share one $past register in Verilator
+    // 5.052, which holds the value of bank 0.
     a_blocked_1 :
-    assert property (op_valid[bank] && $past(op_valid[bank]) |-> addr != $past(addr))
+    assert property (op_valid[bank] && $past(op_valid[bank]) |->
+                     addr != $past(op_addr[bank*ADDR_W+:ADDR_W]))
     else $error("%m: bank row %0d issued one cycle apart", addr);
 
     a_blocked_2 :
-    assert property (op_valid[bank] && $past(op_valid[bank], 2) |-> addr != $past(addr, 2))
+    assert property (op_valid[bank] && $past(op_valid[bank], 2) |->
+                     addr != $past(op_addr[bank*ADDR_W+:ADDR_W], 2))
     else $error("%m: bank row %0d issued two cycles apart", addr);
   end
 
