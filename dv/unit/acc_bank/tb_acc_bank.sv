@@ -178,9 +178,19 @@ module tb_acc_bank #(
     return {sign, exponent[7:0], keep[22:0]};
   endfunction
 
+  // A real power with a variable exponent stops Verilator 5.052, so the
+  // power is built by exact doubling or halving instead.
+  function automatic real power_of_two(input int exponent);
+    real result = 1.0;
+    for (int k = 0; k < exponent; k++) result = result * 2.0;
+    for (int k = 0; k > exponent; k--) result = result / 2.0;
+    return result;
+  endfunction
+
   function automatic real magnitude(input logic [31:0] value);
-    if (value[30:23] == 0) return 0.0;
-    return (1.0 + real'(value[22:0]) / 8388608.0) * (2.0 ** (int'(value[30:23]) - 127));
+    int exponent = value[30:23];
+    if (exponent == 0) return 0.0;
+    return (1.0 + real'(value[22:0]) / 8388608.0) * power_of_two(exponent - 127);
   endfunction
 
   // A finite lane overflows the output format after scaling
@@ -188,6 +198,7 @@ module tb_acc_bank #(
                                        input logic [6:0] scale);
     real limit, scaled;
     bit inclusive;
+    int shift = $signed(scale);
     case (fmt)
       `KAY_FMT_E4M3: begin
         limit = 464.0;
@@ -209,7 +220,7 @@ module tb_acc_bank #(
     for (int lane = 0; lane < LANES; lane++) begin
       logic [31:0] value = row[lane*32+:32];
       if (value[30:23] == 8'hFF) continue;
-      scaled = magnitude(value) * (2.0 ** $signed(scale));
+      scaled = magnitude(value) * power_of_two(shift);
       if (scaled > limit || (inclusive && scaled == limit)) return 1;
     end
     return 0;

@@ -596,8 +596,9 @@ module tb_bank_sched #(
     if (op_valid[bank]) return;
     for (int k = 0; k < window_list[lane].size() && k < WINDOW; k++) begin
       int id = window_list[lane][k];
+      int open;
       if (packets[id].entry_cycle == 0 || packets[id].entry_cycle > cycle - ISSUE_LEAD) break;
-      int open = open_row(id, bank);
+      open = open_row(id, bank);
       idle_checks++;
       if (open >= 0) begin
         fail($sformatf("lane %0d idle with row %0d of packet %0d open", lane, open, id));
