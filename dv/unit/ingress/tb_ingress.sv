@@ -723,6 +723,7 @@ module tb_ingress;
     beat_t beat;
     int bytes_total;
     int last_bytes;
+    int flip_lane;
     bytes_total = packet.count * format_bytes(packet.format);
 
     // Header beat
@@ -757,8 +758,12 @@ module tb_ingress;
           beat.keep[lane] = 1'b1;
         end
       end
+      // Draw the lane before the flip. Verilator evaluates the index of a
+      // compound assignment twice, so it would read one random lane and
+      // write another, and the keep could stay correct.
       if (packet.keep_beat == index) begin
-        beat.keep[$urandom_range(LANES-1)] ^= 1'b1;
+        flip_lane = $urandom_range(LANES - 1);
+        beat.keep[flip_lane] ^= 1'b1;
       end
       beat.user = (packet.user_beat == index + 1);
       beat.last = (index == packet.beats - 1) && !packet.no_last;
