@@ -46,7 +46,7 @@ module tb_completion #(
 
   always #5 clk = ~clk;
 
-  logic                         alloc_valid = 1'b0;
+  logic                         alloc_valid;
   logic [      `KAY_SLOT_W-1:0] alloc_slot = '0;
   logic [     `KAY_ALLOC_W-1:0] alloc_alloc = '0;
   logic [     `KAY_GROUP_W-1:0] alloc_group = '0;
@@ -61,13 +61,13 @@ module tb_completion #(
   logic [   `KAY_TIMEOUT_W-1:0] alloc_ptimeout = '0;
   logic [     `KAY_RETRY_W-1:0] alloc_retry_limit = '0;
   logic [     `KAY_DELAY_W-1:0] alloc_retry_delay = '0;
-  logic                         full_valid = 1'b0;
+  logic                         full_valid;
   logic [      `KAY_SLOT_W-1:0] full_slot = '0;
   logic [     `KAY_ALLOC_W-1:0] full_alloc = '0;
   logic                         abort_valid = 1'b0;
   logic [      `KAY_SLOT_W-1:0] abort_slot = '0;
   logic [     `KAY_ALLOC_W-1:0] abort_alloc = '0;
-  logic                         dec_valid = 1'b0;
+  logic                         dec_valid;
   logic [    `KAY_REASON_W-1:0] dec_outcome = '0;
   logic [                  3:0] dec_opcode = '0;
   logic [      `KAY_SLOT_W-1:0] dec_slot = '0;
@@ -76,12 +76,12 @@ module tb_completion #(
   logic                         dec_ecc_flag = 1'b0;
   logic [            PORTS-1:0] retire_valid = '0;
   logic [PORTS*`KAY_SLOT_W-1:0] retire_slot = '0;
-  logic [            PORTS-1:0] row_valid = '0;
+  logic [            PORTS-1:0] row_valid;
   logic [PORTS*`KAY_SLOT_W-1:0] row_slot = '0;
   logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc = '0;
   logic [ PORTS*`KAY_ROW_W-1:0] row_index = '0;
   logic [            PORTS-1:0] row_saturated = '0;
-  logic [            PORTS-1:0] poison_valid = '0;
+  logic [            PORTS-1:0] poison_valid;
   logic [PORTS*`KAY_SLOT_W-1:0] poison_slot = '0;
   logic [PORTS*`KAY_ALLOC_W-1:0] poison_alloc = '0;
   logic                         abreq_ready;
@@ -473,14 +473,25 @@ module tb_completion #(
   // chunks take turns. A waiting chunk only counts edges.
   semaphore bus = new(1);
 
-  task automatic step();
-    @(posedge clk);
-    alloc_valid  <= 1'b0;
-    full_valid   <= 1'b0;
-    dec_valid    <= 1'b0;
-    row_valid    <= '0;
-    poison_valid <= '0;
-  endtask
+  // Input pulses
+  // A driver writes the cycle in which its pulse is valid, and nothing clears
+  // it at the next edge. Verilator drops a nonblocking write made after a
+  // wait on the semaphore when an earlier write to the same variable in that
+  // time step is pending, so a clear followed by the next drive would lose
+  // the drive.
+  int alloc_cycle = -1;
+  int full_cycle = -1;
+  int dec_cycle = -1;
+  int row_cycle = -1;
+  int poison_cycle = -1;
+  logic [PORTS-1:0] row_ports = '0;
+  logic [PORTS-1:0] poison_ports = '0;
+
+  assign alloc_valid  = (alloc_cycle == cycle);
+  assign full_valid   = (full_cycle == cycle);
+  assign dec_valid    = (dec_cycle == cycle);
+  assign row_valid    = (row_cycle == cycle) ? row_ports : '0;
+  assign poison_valid = (poison_cycle == cycle) ? poison_ports : '0;
 
   task automatic idle();
     @(posedge clk);
@@ -493,7 +504,7 @@ module tb_completion #(
   endtask
 
   task automatic drive_decision(chunk_t c, int outcome, int opcode, int rank, bit ecc);
-    dec_valid    <= 1'b1;
+    dec_cycle    <= cycle + 1;
     dec_outcome  <= outcome[`KAY_REASON_W-1:0];
     dec_opcode   <= opcode[3:0];
     dec_slot     <= c.slot[`KAY_SLOT_W-1:0];
@@ -504,13 +515,13 @@ module tb_completion #(
       retire_due.push_back(cycle + 3 + $urandom_range(6));
       retire_at_slot.push_back(c.slot);
     end
-    step();
+    idle();
   endtask
 
   // Allocation with the first member, then the others, the last one full
   task automatic open_chunk(chunk_t c, int members, bit last = 1'b1);
     bus.get(1);
-    alloc_valid       <= 1'b1;
+    alloc_cycle       <= cycle + 1;
     alloc_slot        <= c.slot[`KAY_SLOT_W-1:0];
     alloc_alloc       <= c.alloc[`KAY_ALLOC_W-1:0];
     alloc_group       <= c.group[`KAY_GROUP_W-1:0];
@@ -528,7 +539,7 @@ module tb_completion #(
     for (int m = 0; m < members; m++) begin
       if (m > 0) bus.get(1);
       if (last && m == members - 1) begin
-        full_valid <= 1'b1;
+        full_cycle <= cycle + 1;
         full_slot  <= c.slot[`KAY_SLOT_W-1:0];
         full_alloc <= c.alloc[`KAY_ALLOC_W-1:0];
       end
@@ -552,8 +563,9 @@ module tb_completion #(
           row_saturated[p] <= saturate && (first + p == c.rows - 1);
         end
       end
-      row_valid <= valid;
-      step();
+      row_ports <= valid;
+      row_cycle <= cycle + 1;
+      idle();
       bus.put(1);
     end
   endtask
@@ -1054,10 +1066,11 @@ module tb_completion #(
     test_name = "poison";
     open_chunk(c, $urandom_range(MM, 1));
     bus.get(1);
-    poison_valid[bank] <= 1'b1;
+    poison_ports <= PORTS'(1) << bank;
+    poison_cycle <= cycle + 1;
     poison_slot[bank*`KAY_SLOT_W+:`KAY_SLOT_W] <= c.slot[`KAY_SLOT_W-1:0];
     poison_alloc[bank*`KAY_ALLOC_W+:`KAY_ALLOC_W] <= c.alloc[`KAY_ALLOC_W-1:0];
-    step();
+    idle();
     bus.put(1);
     finish_rows(c, 1'b0);
     expect_abreq(c, 1'b1, MARGIN);
@@ -1221,11 +1234,11 @@ module tb_completion #(
     repeat ($urandom_range(120, 20)) idle();
     disable fork;
     rst_n <= 1'b0;
-    alloc_valid <= 1'b0;
-    full_valid <= 1'b0;
-    dec_valid <= 1'b0;
-    row_valid <= '0;
-    poison_valid <= '0;
+    alloc_cycle <= -1;
+    full_cycle <= -1;
+    dec_cycle <= -1;
+    row_cycle <= -1;
+    poison_cycle <= -1;
     repeat (3) begin
       @(posedge clk);
       if (rep_valid || abreq_valid || free_valid || gev_valid || phase_valid)
