@@ -1239,7 +1239,11 @@ module tb_completion #(
     dec_cycle <= -1;
     row_cycle <= -1;
     poison_cycle <= -1;
-    repeat (3) begin
+    // The unit takes the reset at the first edge, and until then its outputs
+    // still belong to the cycle before, in which a request may be valid. They
+    // are checked at the two edges after it.
+    @(posedge clk);
+    repeat (2) begin
       @(posedge clk);
       if (rep_valid || abreq_valid || free_valid || gev_valid || phase_valid)
         fail("request or event while in reset");
