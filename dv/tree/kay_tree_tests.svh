@@ -11,10 +11,26 @@ task automatic tree_wait(tree_env env, int cycles);
   repeat (cycles) @(posedge env.clk_if.clk);
 endtask
 
-task automatic tree_wait_until(tree_env env, ref int value, input int target, input int cycles,
-                               input string what);
+// Counters that a test can wait on. They are named rather than passed by
+// reference, because Verilator takes no ref argument of a task that waits.
+typedef enum {
+  TREE_PARTIALS_SEEN,
+  TREE_RESULTS_DOWN,
+  TREE_PARENT_PARTIALS
+} tree_counter_e;
+
+function automatic int tree_counter(tree_env env, tree_counter_e counter, int index);
+  case (counter)
+    TREE_PARTIALS_SEEN: return env.partials_seen[index];
+    TREE_RESULTS_DOWN:  return env.results_down[index];
+    default:            return env.parent.partials[index];
+  endcase
+endfunction
+
+task automatic tree_wait_until(tree_env env, tree_counter_e counter, int index, int target,
+                               int cycles, string what);
   longint start = cycle;
-  while (value < target) begin
+  while (tree_counter(env, counter, index) < target) begin
     if (cycle - start > cycles) begin
       env.fail($sformatf("%s did not happen within %0d cycles", what, cycles));
       return;
@@ -219,7 +235,7 @@ task automatic tree_test_teardown(tree_env env, int first);
   env.start();
   env.load_all();
   env.start_members();
-  tree_wait_until(env, env.partials_seen[1], 2, 40000, "two partials of leaf A");
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 2, 40000, "two partials of leaf A");
   env.hosts[first].teardown(env.groups[first].gid);
   tree_wait(env, 500);
   for (int engine = 0; engine <= 2; engine++)
@@ -271,6 +287,12 @@ endtask
 // Reset of one engine in mid-traffic. A member packet and a register read
 // wait on the engine's ports during the reset and must be taken in the first
 // cycle after it.
+
+// The forked read ends after the task may have returned, and an output
+// argument cannot be written then, so the read leaves its cycle here. It stays
+// -1 while the read has not ended.
+longint reset_read_cycle;
+
 task automatic tree_reset_engine(tree_env env, int engine, output longint rise,
                                  output longint read_taken);
   tree_member probe = env.member_at[engine][engine==0?2 : 0];
@@ -280,11 +302,12 @@ task automatic tree_reset_engine(tree_env env, int engine, output longint rise,
   for (int port = 0; port < env.ports; port++) env.drivers[engine][port].queue.delete();
   tree_wait(env, 19);
   env.drivers[engine][probe.port].push(probe.contribution(0));
+  reset_read_cycle = -1;
   fork
     begin
       env.hosts[engine].idle();
       env.hosts[engine].read(`KAY_REG_ID, value);
-      read_taken = cycle;
+      reset_read_cycle = cycle;
       if (value != `KAY_ID_VALUE)
         env.fail($sformatf("engine %0d: ID reads %08h after reset", engine, value));
     end
@@ -294,6 +317,7 @@ task automatic tree_reset_engine(tree_env env, int engine, output longint rise,
   @(posedge env.clk_if.clk);
   rise = cycle;
   tree_wait(env, 10);
+  read_taken = reset_read_cycle;
 endtask
 
 task automatic tree_test_reset(tree_env env, int engine);
@@ -306,13 +330,13 @@ task automatic tree_test_reset(tree_env env, int engine);
   env.start();
   env.load_all();
   env.start_members();
-  tree_wait_until(env, env.partials_seen[1], 2, 40000, "two partials of leaf A");
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 2, 40000, "two partials of leaf A");
   tree_reset_engine(env, engine, rise, read_taken);
   port = env.member_at[engine][engine==0?2 : 0].port;
   if (!(rise inside {env.drivers[engine][port].header_times}))
     env.fail($sformatf(
              "engine %0d: no packet taken in the first cycle after reset (%0d)", engine, rise));
-  if (read_taken > rise + 8)
+  if (read_taken < 0 || read_taken > rise + 8)
     env.fail($sformatf(
              "engine %0d: register read after reset ended at %0d, reset ended at %0d",
              engine,
@@ -379,7 +403,7 @@ task automatic tree_test_ecc_partial(tree_env env);
   env.start();
   env.load_all();
   env.start_members();
-  tree_wait_until(env, env.parent.partials[0], 1, 20000, "the first partial");
+  tree_wait_until(env, TREE_PARENT_PARTIALS, 0, 1, 20000, "the first partial");
   tree_flip(env, 0, "u_result_ram");
   env.drivers[0][env.groups[0].parent_port].push(env.parent.reply(`KAY_OP_NACK_ABORT, 0, 0));
   env.wait_members(40000);
@@ -403,7 +427,7 @@ task automatic tree_test_ecc_retained(tree_env env);
   env.start();
   env.load_all();
   env.start_members();
-  tree_wait_until(env, env.results_down[2], 1, 20000, "the result to leaf B");
+  tree_wait_until(env, TREE_RESULTS_DOWN, 2, 1, 20000, "the result to leaf B");
   tree_flip(env, 0, "u_result_ram");
   env.wait_members(40000);
   tree_wait(env, 4000);
