@@ -3,7 +3,12 @@
 // Double-bit error injection into RAM wrapper arrays
 // ============================================================================
 
-module kay_tree_ram_tap;
+// The word width is passed from the wrapper so that Verilator makes one copy
+// of the tap per width. With a single copy it generates code for one width
+// only, and the model does not compile.
+module kay_tree_ram_tap #(
+    parameter int WIDTH = 1
+);
 
   // The array is reached by an upward name from the wrapper this tap is
   // bound into; two low bits of every word give a double-bit error in the
@@ -28,4 +33,4 @@ module kay_tree_ram_tap;
 
 endmodule
 
-bind kay_ram_1r1w kay_tree_ram_tap u_tree_tap ();
+bind kay_ram_1r1w kay_tree_ram_tap #(.WIDTH(WIDTH)) u_tree_tap ();
