@@ -68,10 +68,13 @@ module kay_tb_protocol #(
     wire [DATA_W-1:0] data = m_axis_tdata[port*DATA_W+:DATA_W];
     wire [ LANES-1:0] keep = m_axis_tkeep[port*LANES+:LANES];
 
+    // The stable checks take the port slices, not the wires above. Verilator
+    // compares a wire declared in a generate loop with a wrong past value.
     a_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     m_axis_tvalid[port] && !m_axis_tready[port] |=> m_axis_tvalid[port] && $stable(data) &&
-                     $stable(keep) && $stable(m_axis_tlast[port]) && $stable(m_axis_tuser[port]))
+                     m_axis_tvalid[port] && !m_axis_tready[port] |=> m_axis_tvalid[port] &&
+                     $stable(m_axis_tdata[port*DATA_W+:DATA_W]) && $stable(m_axis_tkeep[port*LANES+:LANES]) &&
+                     $stable(m_axis_tlast[port]) && $stable(m_axis_tuser[port]))
     else $error("egress port %0d changed a stalled beat", port);
 
     a_known :
