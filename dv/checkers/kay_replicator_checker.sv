@@ -182,9 +182,11 @@ module kay_replicator_checker #(
         (work_members[p*MM+:MM] & work_children[p*MM+:MM]) == '0)
     else $error("%m: port %0d item without receivers, or a rank in both sets", p);
 
+    // The kind is taken from the port slice, because Verilator 5.052 gives the
+    // copies of a generate-local net one shared $past register.
     a_hold :
     assert property (rst_n && work_valid[p] && !work_ready[p] |=> work_valid[p] && $stable(
-        {kind, work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W], work_members[p*MM+:MM]}
+        {work_kind[p*`KAY_WORK_W+:`KAY_WORK_W], work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W], work_members[p*MM+:MM]}
     ))
     else $error("%m: port %0d work item changed before it was taken", p);
 
