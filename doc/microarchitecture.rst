@@ -292,6 +292,8 @@ Every decision that hits a slot names it on ``dec_slot`` and ``dec_alloc``, whic
 ``kay_completion #(PORTS, LANES, SLOTS, MAX_MEMBERS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated and poison bits, the full bit and the lane count.
 For tree groups it also keeps the role, the children not yet acknowledged, the retry count and limit, and whether a request is at the replicator.
 Its ports are the tracker's ``alloc_*``, ``full_*``, ``abort_*`` and ``dec_*`` outputs as inputs, and those in the following table.
+The per-slot local state (rows, lanes, abort drain, timeout and poison requests) is held in ``kay_completion_local`` and the tree exchange state (waiting, holding and retained phases, children pending, retries and resend triggers) in ``kay_completion_tree``.
+A slot handed to the tree exchange sits in a local state of its own until the tree module hands it back, so each phase is held in one place only.
 The request stage is ``kay_completion_request``, the free and event stage ``kay_completion_finish`` and the timeout scanner ``kay_completion_timer``.
 
 ======================  =====  ====================  ============================================

@@ -33,6 +33,8 @@ rtl/kay_chunk_tracker.v
 rtl/kay_completion_timer.v
 rtl/kay_completion_request.v
 rtl/kay_completion_finish.v
+rtl/kay_completion_local.v
+rtl/kay_completion_tree.v
 rtl/kay_completion.v
 rtl/kay_rotator.v
 rtl/kay_lane.v

@@ -296,4 +296,9 @@ bind kay_completion kay_completion_checker #(
     .LANES(LANES),
     .SLOTS(SLOTS),
     .MAX_MEMBERS(MAX_MEMBERS)
-) u_completion_checker (.*);
+) u_completion_checker (
+    .want_reg (u_local.want_reg),
+    .force_reg(u_local.force_reg),
+    .full_reg (u_local.full_reg),
+    .*
+);

@@ -483,22 +483,22 @@ module kay_completion_formal #(
       end
 
       // Unit state
-      wire [2:0] unit_state = u_dut.state_reg[slot];
-      wire [ALLOC_W-1:0] unit_alloc = u_dut.alloc_reg[slot];
-      wire [ROWS-1:0] unit_rows = u_dut.row_mask_reg[slot];
-      wire [ROWS-1:0] unit_done = u_dut.row_done_reg[slot];
-      wire [LANE_W-1:0] unit_lanes = u_dut.lanes_reg[slot];
-      wire [3:0] unit_drain = u_dut.drain_reg[slot];
-      wire unit_full = u_dut.full_reg[slot];
-      wire unit_poison = u_dut.poison_reg[slot];
-      wire unit_kind = u_dut.kind_reg[slot];
-      wire unit_force = u_dut.force_reg[slot];
-      wire unit_want = u_dut.want_reg[slot];
+      wire [2:0] unit_state = u_dut.u_local.state_reg[slot];
+      wire [ALLOC_W-1:0] unit_alloc = u_dut.u_local.alloc_reg[slot];
+      wire [ROWS-1:0] unit_rows = u_dut.u_local.row_mask_reg[slot];
+      wire [ROWS-1:0] unit_done = u_dut.u_local.row_done_reg[slot];
+      wire [LANE_W-1:0] unit_lanes = u_dut.u_local.lanes_reg[slot];
+      wire [3:0] unit_drain = u_dut.u_local.drain_reg[slot];
+      wire unit_full = u_dut.u_local.full_reg[slot];
+      wire unit_poison = u_dut.u_local.poison_reg[slot];
+      wire unit_kind = u_dut.u_local.kind_reg[slot];
+      wire unit_force = u_dut.u_local.force_reg[slot];
+      wire unit_want = u_dut.u_local.want_reg[slot];
 
       wire picked = u_dut.u_request.pick_valid_reg && (u_dut.u_request.pick_slot_reg == INDEX);
       wire offered = u_dut.u_request.rep_valid_reg && (u_dut.u_request.rep_slot_reg == INDEX);
-      wire unit_out = u_dut.out_reg[slot];
-      wire free_wanted = u_dut.free_want_reg[slot];
+      wire unit_out = u_dut.u_local.out_reg[slot];
+      wire free_wanted = u_dut.u_local.free_want_reg[slot];
       wire free_offered = u_dut.u_finish.free_valid_reg && (u_dut.u_finish.free_slot_reg == INDEX);
       wire outstanding = u_dut.u_completion_props.g_slot[slot].outstanding_reg;
       wire freed = u_dut.u_completion_props.g_slot[slot].freed_reg;
@@ -561,7 +561,7 @@ module kay_completion_formal #(
           end
           if (free_wanted) begin
             assert ((unit_state == ST_SENT) && sent && !outstanding && !unit_out && !free_offered);
-            assert (u_dut.free_done_reg[slot] == (unit_kind == `KAY_WORK_RESULT));
+            assert (u_dut.u_local.free_done_reg[slot] == (unit_kind == `KAY_WORK_RESULT));
           end
           if (free_offered) begin
             assert ((unit_state == ST_SENT) && sent && !outstanding && !unit_out);
@@ -570,8 +570,11 @@ module kay_completion_formal #(
           end
 
           // No tree state in a flat slot
-          assert (!u_dut.uplink_reg[slot] && !u_dut.children_reg[slot] && !u_dut.parent_reg[slot]);
-          assert (!u_dut.again_reg[slot] && !u_dut.armed_reg[slot] && !u_dut.tree_error_reg[slot]);
+          assert (u_dut.u_tree.phase_reg[slot] == 2'd0);
+          assert (!u_dut.u_tree.uplink_reg[slot] && !u_dut.u_tree.children_reg[slot] &&
+                  !u_dut.u_tree.parent_reg[slot]);
+          assert (!u_dut.u_tree.again_reg[slot] && !u_dut.u_tree.armed_reg[slot] &&
+                  !u_dut.u_tree.tree_error_reg[slot]);
           if (asked) begin
             assert ((u_dut.abreq_alloc_reg == unit_alloc) && (!u_dut.abreq_force_reg || unit_force));
           end

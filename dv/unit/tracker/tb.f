@@ -8,6 +8,8 @@ rtl/kay_chunk_tracker.v
 rtl/kay_completion_timer.v
 rtl/kay_completion_request.v
 rtl/kay_completion_finish.v
+rtl/kay_completion_local.v
+rtl/kay_completion_tree.v
 rtl/kay_completion.v
 dv/checkers/kay_chunk_tracker_checker.sv
 dv/checkers/kay_completion_checker.sv
