@@ -28,7 +28,7 @@ Files                                                 Unit               Kind   
 ``kay_rr_arb``                                        arbiter            control   ``primitives``
 ``kay_fifo``                                          FIFO               control   ``primitives``
 ``kay_chunk_tracker``, ``kay_tracker_*``              tracker            control   ``tracker_default``
-``kay_completion``, ``kay_completion_timer``          completion         control   ``tracker_default``
+``kay_completion``, ``kay_completion_*``              completion         control   ``tracker_default``
 ``kay_replicator``                                    replicator         control   ``egress_default``
 ``kay_control``, ``kay_group_table``                  control            control   ``control``
 ``kay_regs``                                          registers          control   ``control``
@@ -132,6 +132,8 @@ The results of a run are written to ``build/mutants/results.tsv``, and ``--recor
 ========
 
 ``dv/mutants/mutants.tsv`` holds one row per fault, with the columns listed in the following table.
+When a unit is split, a row whose line moved names the file that now holds the same line, and its line number stays that of the drawn commit.
+Row 01 names ``kay_completion_local.v`` for this reason, because its line left ``kay_completion.v`` when the completion unit was split.
 
 ============  ================================================================
 Column        Content

@@ -31,7 +31,7 @@ UNITS = [
     ("arbiter", "control", "primitives", "kay_rr_arb"),
     ("FIFO", "control", "primitives", "kay_fifo"),
     ("tracker", "control", "tracker_default", "kay_chunk_tracker kay_tracker_slots kay_tracker_groups kay_tracker_decide"),
-    ("completion", "control", "tracker_default", "kay_completion kay_completion_timer kay_completion_request kay_completion_finish"),
+    ("completion", "control", "tracker_default", "kay_completion kay_completion_timer kay_completion_request kay_completion_finish kay_completion_local kay_completion_tree"),
     ("replicator", "control", "egress_default", "kay_replicator kay_work_port kay_work_marks"),
     ("control", "control", "control", "kay_control kay_group_table kay_load_check"),
     ("registers", "control", "control", "kay_regs"),
