@@ -184,6 +184,7 @@
 `define KAY_REG_ID          16'h0000
 `define KAY_REG_BUILD       16'h0004
 `define KAY_REG_STATUS      16'h0008
+`define KAY_REG_VERSION     16'h000C
 `define KAY_REG_INT_STATUS  16'h0010
 `define KAY_REG_INT_ENABLE  16'h0014
 `define KAY_REG_CMD         16'h0018
@@ -215,6 +216,7 @@
 `define KAY_REG_GROUP_CNT   16'h2000
 
 `define KAY_ID_VALUE        32'h4B41_5931
+`define KAY_VERSION_VALUE   32'h0000_0100
 
 `define KAY_CMD_LOAD        4'd1
 `define KAY_CMD_READ        4'd2

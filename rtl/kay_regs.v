@@ -189,7 +189,7 @@ module kay_regs #(
     begin
       word = {addr, 2'b00};
       case (word)
-        `KAY_REG_ID, `KAY_REG_BUILD, `KAY_REG_STATUS, `KAY_REG_INT_STATUS,
+        `KAY_REG_ID, `KAY_REG_BUILD, `KAY_REG_STATUS, `KAY_REG_VERSION, `KAY_REG_INT_STATUS,
         `KAY_REG_INT_ENABLE, `KAY_REG_CMD, `KAY_REG_CMD_STATUS, `KAY_REG_GROUP_SEL,
         `KAY_REG_GROUP_STATE, `KAY_REG_COUNTER_CLR, `KAY_REG_ECC_CORR, `KAY_REG_ECC_UNCORR,
         `KAY_REG_ERR_INFO, `KAY_REG_ERR_CHUNK, `KAY_REG_ERR_CLR, `KAY_REG_GROUP_REC,
@@ -540,6 +540,7 @@ module kay_regs #(
       `KAY_REG_ID:          rd_value = `KAY_ID_VALUE;
       `KAY_REG_BUILD:       rd_value = BUILD_VALUE;
       `KAY_REG_STATUS:      rd_value = 32'd1;
+      `KAY_REG_VERSION:     rd_value = `KAY_VERSION_VALUE;
       `KAY_REG_INT_STATUS:  rd_value = {{(32 - INT_W) {1'b0}}, int_status_reg};
       `KAY_REG_INT_ENABLE:  rd_value = {{(32 - INT_W) {1'b0}}, int_enable_reg};
       `KAY_REG_ERR_INFO:    rd_value = err_info;

@@ -11,6 +11,7 @@
 // ----------------------------------------------------------------------------
 
 #define KAY_ID_VALUE                   0x4B415931u
+#define KAY_VERSION_VALUE              0x00000100u
 #define KAY_GROUPS                     256u
 
 // ----------------------------------------------------------------------------
@@ -20,6 +21,7 @@
 #define KAY_REG_ID                     0x0000u
 #define KAY_REG_BUILD                  0x0004u
 #define KAY_REG_STATUS                 0x0008u
+#define KAY_REG_VERSION                0x000Cu
 #define KAY_REG_INT_STATUS             0x0010u
 #define KAY_REG_INT_ENABLE             0x0014u
 #define KAY_REG_CMD                    0x0018u

@@ -839,7 +839,7 @@ class kay_test_registers extends kay_test;
     bit [31:0] value;
     bit [ 1:0] response;
     bit [31:0] build_word;
-    bit [15:0] unmapped[] = '{16'h000C, 16'h002C, 16'h0038, 16'h004C, 16'h005C, 16'h0180, 16'h0F00, 16'h1400, 16'h4000,
+    bit [15:0] unmapped[] = '{16'h002C, 16'h0038, 16'h004C, 16'h005C, 16'h0180, 16'h0F00, 16'h1400, 16'h4000,
                               16'hFFFC};
     kay_group_cfg cfg = env.scenario.groups[0];
     kay_group_cfg bad;
@@ -850,6 +850,7 @@ class kay_test_registers extends kay_test;
     build_word = {8'(env.max_members), 8'(env.slots), 8'(env.lanes), 4'd0, 4'(env.ports)};
     expect_register(`KAY_REG_ID, `KAY_ID_VALUE, 32'hFFFF_FFFF, "ID");
     expect_register(`KAY_REG_BUILD, build_word, 32'hFFFF_FF0F, "BUILD");
+    expect_register(`KAY_REG_VERSION, `KAY_VERSION_VALUE, 32'hFFFF_FFFF, "VERSION");
     expect_register(`KAY_REG_STATUS, 1, 1, "STATUS.ready");
     expect_register(`KAY_REG_ERR_INFO, 0, 32'hFFFF_FFFF, "ERR_INFO");
     expect_register(`KAY_REG_ERR_CHUNK, 0, 32'hFFFF_FFFF, "ERR_CHUNK");

@@ -1445,9 +1445,12 @@ module tb_control;
     expect_read(`KAY_REG_ID, `KAY_ID_VALUE, "ID after write");
     axi_write(`KAY_REG_BUILD, 32'h0);
     expect_read(`KAY_REG_BUILD, build, "BUILD after write");
+    expect_read(`KAY_REG_VERSION, `KAY_VERSION_VALUE, "VERSION");
+    axi_write(`KAY_REG_VERSION, 32'h0);
+    expect_read(`KAY_REG_VERSION, `KAY_VERSION_VALUE, "VERSION after write");
 
     // Unmapped addresses
-    axi_read(16'h000C, data, SLVERR);
+    axi_read(16'h0038, data, SLVERR);
     axi_read(16'h002C, data, SLVERR);
     axi_read(16'h004C, data, SLVERR);
     axi_read(16'h005C, data, SLVERR);
@@ -1456,7 +1459,7 @@ module tb_control;
     axi_read(16'h1400, data, SLVERR);
     axi_read(16'h4000, data, SLVERR);
     axi_read(16'hFFFC, data, SLVERR);
-    axi_write(16'h000C, 32'h1, SLVERR);
+    axi_write(16'h0038, 32'h1, SLVERR);
     axi_write(16'h4000, 32'h1, SLVERR);
     if (PORTS < 8) begin
       axi_read(16'(`KAY_REG_PORT_MASK + 8 * PORTS), data, SLVERR);
@@ -1513,7 +1516,7 @@ module tb_control;
       for (int i = 0; i < 12; i++) begin
         post_read(`KAY_REG_TIMEOUT);
         post_read(`KAY_REG_ID);
-        post_read(16'h000C);
+        post_read(16'h0038);
       end
       wait_reads();
       for (int i = 0; i < 12; i++) begin
