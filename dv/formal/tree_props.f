@@ -1,0 +1,11 @@
++incdir+rtl
+rtl/kay_ram_1r1w.v
+rtl/kay_rr_arb.v
+rtl/kay_completion_timer.v
+rtl/kay_completion_request.v
+rtl/kay_completion_finish.v
+rtl/kay_completion.v
+dv/checkers/kay_completion_checker.sv
+dv/formal/kay_completion_props.sv
+dv/formal/kay_completion_tree_props.sv
+dv/unit/completion/tb_completion.sv
