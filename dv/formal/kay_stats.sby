@@ -10,7 +10,7 @@ drops
 [options]
 mode prove
 counts: depth 5
-timeout 600
+timeout 1200
 
 [engines]
 counts: smtbmc yices

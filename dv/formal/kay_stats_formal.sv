@@ -142,11 +142,11 @@ module kay_stats_formal #(
 
   localparam int COUNT_W = 32;
 
-  wire [GROUP_W-1:0] tracked = u_dut.u_stats_props.tracked_reg;
-  wire [8*COUNT_W-1:0] count = u_dut.u_stats_props.count_reg;
+  wire  [  GROUP_W-1:0] tracked = u_dut.u_stats_props.tracked_reg;
+  wire  [8*COUNT_W-1:0] count = u_dut.u_stats_props.count_reg;
   logic [8*COUNT_W-1:0] count_prev_reg;
   logic                 settled_reg = 1'b0;
-  logic [        2:0] start_reg = '0;
+  logic [          2:0] start_reg = '0;
 
   always_ff @(posedge clk) begin
     count_prev_reg <= count;
@@ -160,8 +160,7 @@ module kay_stats_formal #(
   // first values have passed.
   wire warm = (start_reg >= 3'd5);
 
-
-  wire [COUNT_W-1:0] drop_shadow;
+  wire [  COUNT_W-1:0] drop_shadow;
   wire [4*COUNT_W-1:0] dec_shadow;
   wire [4*COUNT_W-1:0] gev_shadow;
 
