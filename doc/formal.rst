@@ -13,11 +13,11 @@ Sequences over several cycles are kept for simulation only, next to the single-c
 
 Designs are read with the ``read_slang`` front end of Yosys.
 ``make formal`` runs every job of ``dv/formal/formal.mk`` in parallel under ``build/formal``, one SymbiYosys task per unit and size.
-A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (840 s for the bounded jobs, 600 s for the others) or an unknown result fails the target.
+A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (840 s for the bounded jobs, 1,200 s for the counter induction, 600 s for the others) or an unknown result fails the target.
 
 Three engines are used.
 Unbounded proofs of small units use ``abc pdr``.
-The completion unit is proved unbounded by k-induction with ``smtbmc`` and Yices, with helper invariants in its harness (section 2.4).
+The completion unit and the per-group counters are proved unbounded by k-induction with ``smtbmc`` and Yices, with helper invariants in their harnesses (sections 2.4 and 2.6).
 Bounded proofs use ``abc bmc3``, which reached the stated depths several times faster than ``smtbmc`` with Yices, Bitwuzla or Boolector on these harnesses.
 A bounded proof of depth N shows that no assertion fails in the first N cycles after reset, reset included, for every input sequence that meets the assumptions.
 Each bounded harness also has a cover task, run with ``smtbmc`` and Yices, that must reach named events within the proof depth, so that the assumptions are known not to exclude them.
@@ -136,8 +136,110 @@ Property               Statement
 The cover task reaches, by cycle 12, later ops that take their operand from each forwarding source and from the array.
 The same proof without the history register fails on ``a_operand_chain``.
 
-2.6 Results
------------
+2.6 Per-group counters
+----------------------
+
+``kay_stats`` with ``kay_stats_group`` and ``kay_stats_rmw`` is proved unbounded at PORTS = 2 with the group memory cut to two entries, by k-induction of depth 5 with ``smtbmc`` and Yices.
+One group, chosen freely by the solver, is followed with a reference count of each of its eight counters, formed from the unit's inputs by the counter definitions of interface section 9.4 and saturating at 2^32 - 1.
+Decisions, group events and drops of both groups may come in every cycle, and a clear and a host read may come in any cycle.
+A host read in cycle t returns the counts of the events of cycles up to t - 2, after every clear up to cycle t - 1, and an event in the cycle of a clear counts from zero.
+Because the induction starts from any state that meets the helper invariants, counts next to 2^32 - 1 are covered, although no run from reset reaches them within the proof.
+
+The harness keeps, for each of the three counter pipelines, a shadow of the followed group's counts formed from the pipeline's own inputs.
+It asserts that the value the pipeline holds for the group (the word in its write stage, else the array word once written since the clear) equals the shadow, that the event copy and the host copy of the array agree, that the shadows of the decision and group-event counters equal the reference counts one cycle late, and that the drops taken since the clear equal the drops counted plus those held in the queues that are not stale.
+These helper assertions are proved together with the properties.
+
+The drop holding queues are proved unbounded with ``abc pdr`` on ``kay_stats_group`` alone, at PORTS = 2.
+One drop of one port, both chosen freely, is followed through its queue.
+The properties are listed in the following table.
+
+=====================  ==================================================================================
+Property               Statement
+=====================  ==================================================================================
+``a_read_count``       A read of the followed group returns its reference count. A fault count lies
+                       between the count with the drops taken at least 4 x PORTS + 2 cycles before the
+                       read and the count with every drop taken since the clear
+``a_drop_held``        The followed drop stays in its queue until it is popped
+``a_drop_latency``     The followed drop is popped within 4 x PORTS cycles of its take
+``a_drop_group``       It leaves with its own group
+``a_drop_stale``       It leaves marked stale exactly when a clear came after its take
+``a_drop_counted``     It is counted in the next cycle, for its group, unless it is stale or a clear
+                       came in the cycle of its pop
+=====================  ==================================================================================
+
+The proof takes the decisions alone as the lower bound of the fault count, because the bound with drops needs the age of every held drop, which the induction does not find.
+The drops are shown counted by the held-drop assertion of the harness together with the drop properties, and the simulation checks the full bound.
+
+2.7 Work port
+-------------
+
+``kay_work_port`` is proved bounded with ``abc bmc3`` at SLOTS = 4, MAX_MEMBERS = 2 and COMMON_W = 3, to depth 15.
+The harness holds the slot table, written at the push and read by a granted fetch with the data in the next cycle (any value in other cycles), and pushes a slot again only after its item was taken.
+One slot number, chosen freely, is followed from its push to the take of its item, and group items are followed oldest first.
+The properties are listed in the following table.
+
+=======================  ================================================================================
+Property                 Statement
+=======================  ================================================================================
+``a_queue_once``         The followed slot is never written into the queue while it is still queued
+``a_slot_taken_once``    A slot item is taken only for a push that has not yet been served
+``a_slot_item``          It carries the fields and masks of its push
+``a_slot_order``         Slot items are taken in push order
+``a_group_taken_once``   A group item is taken only for a load not yet served, and at most two wait
+``a_group_item``         It carries the fields and members of its load and no children
+``a_group_turn``         A group item is taken no later than the third item after its load
+=======================  ================================================================================
+
+Service is proved by a second bounded run of depth 15 (``live``), in which the egress takes a waiting item and the slot table grants a waiting fetch within two cycles.
+The harness then asserts that while a slot or a group item is in the port, an item is taken at least every six cycles.
+Together with ``a_slot_order`` and ``a_group_turn`` this bounds the wait of every item.
+
+2.8 Group marks
+---------------
+
+``kay_work_marks`` is proved unbounded with ``abc pdr`` at PORTS = 2 with 16 groups, which is one block of the candidate search, in both modes of the replicator.
+In serve mode (busy marks) a serve clears the mark, and in release mode (status marks) the harness holds the lock of the replicator, so that a port serves again only after the release of its group.
+One port and group, chosen freely, are followed with a flag that a request sets and the serve, or in release mode the release, clears, and a LOAD clears it first.
+The properties are listed in the following table.
+
+==================  ==========================================================================
+Property            Statement
+==================  ==========================================================================
+``a_cand_marked``   An offered candidate is marked
+``a_mark_owed``     The followed mark equals the flag
+``a_serve_owed``    The followed group is served only while the flag is set
+==================  ==========================================================================
+
+A mark is therefore served once for each request that is not merged with an earlier one, and never after its LOAD.
+A third run in serve mode (``serve_live``) shows that the followed mark is served within 64 cycles of its request when a ready candidate is served within two cycles and LOADs are at least four cycles apart.
+Without a gap between LOADs the marks can starve: a LOAD in every other cycle of a group that is set again each time keeps the pointer from moving.
+
+2.9 Completion tree states
+--------------------------
+
+The per-slot tree states of ``kay_completion`` are proved bounded with ``abc bmc3`` to depth 20, with the tree harness of section 2.4 at SLOTS = 2.
+The checker reads the slot state, the pending children, the retry count and the decoded decisions inside ``kay_completion``, so it must follow them when the tree state moves to a unit of its own.
+The properties, bound by ``kay_completion_tree_props``, are listed in the following table.
+
+=======================  =================================================================================
+Property                 Statement
+=======================  =================================================================================
+``a_waiting_leaves``     A waiting slot leaves only to holding on an accepted parent result, or to
+                         aborted on the tracker's abort
+``a_holding_leaves``     A holding slot leaves only to ready when the result's rows are written, or to
+                         aborted on the tracker's abort
+``a_retained_leaves``    A retained slot leaves only to sent (its free), when no child is pending or
+                         the retry limit was reached
+``a_tree_entered``       A slot becomes waiting or retained only at the pick of its ready request
+``a_holding_entered``    A slot becomes holding only from waiting on an accepted parent result
+``a_pending_ack``        A child's pending bit clears only on that child's acknowledgement, or at a new
+                         allocation
+``a_resend_cause``       A waiting or retained slot is picked again only after a parent NACK, a replay
+                         request or a timer expiry of the slot since its last pick
+=======================  =================================================================================
+
+2.10 Results
+------------
 
 The results of the ``make formal`` run inside the CI command on a clean clone of commit ``ce20679`` are listed in the following table.
 Run times are wall-clock seconds on an eight-core machine, with all jobs running at once beside the mutant runs.
@@ -166,6 +268,43 @@ Job                           Engine      Kind        Result   Time (s)
 ``kay_acc_bank.reach``        smtbmc      cover 18    PASS           13
 ============================  ==========  ==========  =======  ========
 
+The proofs added for the counters, work queues, marks and tree states were run by ``make formal`` with ``FORMAL_JOBS`` set to them alone and ``-j2``, on commit ``483be9d``, while other work loaded the machine (load average near 30).
+Their results are listed in the following table, with the peak memory of each job measured alone.
+
+================================  ==========  ==========  =======  ========  ===========
+Job                               Engine      Kind        Result   Time (s)  Memory (MB)
+================================  ==========  ==========  =======  ========  ===========
+``kay_stats.counts``              smtbmc      unbounded   PASS          409          114
+``kay_stats.drops``               abc pdr     unbounded   PASS           46           67
+``kay_work_port.slots4``          abc bmc3    depth 15    PASS          265           40
+``kay_work_port.live``            abc bmc3    depth 15    PASS           52           40
+``kay_work_marks.serve``          abc pdr     unbounded   PASS           13           42
+``kay_work_marks.release``        abc pdr     unbounded   PASS           11           42
+``kay_work_marks.serve_live``     abc pdr     unbounded   PASS           21          112
+``kay_completion_tree.slots2``    abc bmc3    depth 20    PASS          292           75
+================================  ==========  ==========  =======  ========  ===========
+
+``kay_stats.counts`` took 116 s on a quiet machine, and its time-out is 1,200 s.
+Each of these proofs fails on a fault planted in a copy of the RTL, as listed in the following table.
+
+==============================  ===================================================  ==============================
+Job                             Planted fault                                        Failure
+==============================  ===================================================  ==============================
+``kay_stats.counts``            ``kay_stats_rmw``: no forwarding from stage S3       Stored-value helper assertion,
+                                                                                     cycle 6 of a bounded run, and
+                                                                                     the induction
+``kay_stats.drops``             ``kay_stats_group``: the stale count at a clear      ``a_drop_stale``, cycle 4
+                                includes the drop popped in that cycle
+``kay_work_port.slots4``        ``kay_work_port``: a push bypasses a non-empty       ``a_slot_order``, cycle 6
+                                queue
+``kay_work_marks.serve``        ``kay_work_marks``: a candidate is offered in the    ``a_cand_marked``
+                                cycle after its serve
+``kay_work_marks.release``      ``kay_work_marks``: a candidate is offered in the    ``a_cand_marked``,
+                                cycle after its release                              ``a_serve_owed``
+``kay_completion_tree.slots2``  ``kay_completion``: an acknowledgement clears the    ``a_pending_ack``, cycle 4
+                                child's bit in every slot
+==============================  ===================================================  ==============================
+
 The tracker harness drives every opcode, group roles, children and phase events, and connects ``desc_credited``, which an earlier harness left open.
 ``kay_completion.tree`` is a bounded run of the completion harness with tree groups (leaf, intermediate and root with children), which checks the free after the copies of a slot's last request and the completed flag of the free.
 The completion proofs have a time-out of 1,500 s, because ``kay_completion.reach`` took up to 648 s on the machine while other jobs loaded it.
@@ -176,7 +315,7 @@ No proof found a fault in the RTL.
 ==============
 
 Every harness holds reset in the first cycle.
-The arbiter and FIFO harnesses leave every input free after it.
+The arbiter and FIFO harnesses leave every input free after it, and the counter, work port and mark harnesses let reset return in any cycle.
 The other harnesses constrain the inputs to what the neighbouring units can send, as listed in the following table.
 
 ==================  ================================================================================
@@ -201,6 +340,16 @@ Accumulator bank    Ops of one row are at least three cycles apart and stop at t
                     (1 to 4) of their slot. A slot is allocated only eight cycles after its last op,
                     and its first op comes four cycles after the allocation. Op data is limited to
                     its low eight bits.
+Per-group counters  Groups 0 and 1 only. Decisions carry only the outcomes of the tracker (0, 2, 4,
+                    5, 8 to 14).
+Work port           Slots 0 to SLOTS - 1. A slot is pushed again only after its item was taken. A
+                    fetch is granted only while requested, and a group item is loaded only into a
+                    free group register. In ``live`` the egress takes a waiting item and the table
+                    grants a waiting fetch within two cycles.
+Group marks         Groups 0 to 15. Only a ready candidate is served. In release mode no LOAD
+                    clears a mark, a port serves again only after its release, and a release names
+                    the group it served. In ``serve_live`` a ready candidate is served within two
+                    cycles and LOADs are at least four cycles apart.
 ==================  ================================================================================
 
 4. Abstractions
@@ -210,6 +359,10 @@ The following abstractions keep the proofs small.
 Each one allows every behaviour of the part it replaces, except where noted.
 
 The tracker's 256-entry group memory and status flops are cut to two entries by setting ``KAY_GROUPS`` to 2 in ``dv/formal/kay_formal_groups.svh``, together with the restriction to groups 0 and 1.
+The same file cuts the per-group counter arrays to two groups, and ``dv/formal/kay_formal_groups16.svh`` cuts the group marks to 16 groups, the smallest space that the two-level search accepts.
+The counters keep their 32 bits.
+
+The work port harness stands in for the replicator's slot table and returns any value in a cycle that follows no grant.
 
 The completion unit's timeout scanner is replaced by ``dv/formal/kay_completion_timer_free.sv``, in which any watched slot may expire in any cycle.
 
@@ -230,9 +383,16 @@ Test                       Testbench          Checkers
 ``props_tracker_reduced``  ``tb_tracker``     The same at PORTS = 2, LANES = 32, SLOTS = 8, MAX_MEMBERS = 8
 ``props_acc_bank``         ``tb_acc_bank``    Accumulator bank, default build
 ``props_acc_bank_small``   ``tb_acc_bank``    Accumulator bank at PORTS = 2, LANES = 32, SLOTS = 8
+``props_stats``            ``tb_control``     Per-group counters and drop queues, default build
+``props_stats_small``      ``tb_control``     The same at PORTS = 2, LANES = 32, SLOTS = 8, MAX_MEMBERS = 8
+``props_work``             ``tb_egress``      Work ports and group marks, default build
+``props_work_small``       ``tb_egress``      The same at PORTS = 4, LANES = 32, SLOTS = 16, MAX_MEMBERS = 16
+``props_tree``             ``tb_completion``  Completion tree states, PORTS = 2, LANES = 32, SLOTS = 8
+``props_tree_busy``        ``tb_completion``  The same with busy NACKs from the parent
+``props_tree_default``     ``tb_completion``  The same in the default build
 =========================  =================  ============================================================
 
-In simulation the followed FIFO word and tracker descriptor are picked at random, and the accumulator checker skips the operand of an op whose array word had an uncorrectable error, since that chunk is aborted.
+In simulation the followed FIFO word, tracker descriptor, drop, counter group, work slot and mark are picked at random, and the accumulator checker skips the operand of an op whose array word had an uncorrectable error, since that chunk is aborted.
 
 6. Not proved
 =============
@@ -245,4 +405,8 @@ The following are not proved and rest on simulation.
 * The timeout scanner's deadlines, and the abort timing of section 5.6 of the interface specification.
 * fp32 rounding, SECDED correction of injected errors and the saturation check in the accumulator bank.
 * The accumulator bank at LANES above 1 and ops of kind ``KAY_OPK_RESULT`` beyond their spacing.
+* The work port and the completion tree states hold only to the stated depth.
+  Unbounded ``abc pdr`` on the work port proved every property except ``a_slot_order`` within 10 minutes, and did not converge on it.
+* Service of the status marks (release mode): ``abc pdr`` did not converge within 10 minutes, and a bounded run found no wait of 128 cycles within 129 cycles.
+* The drop latency at more than two ports, and the path from the host's register read to ``group_rd_en``.
 * Units other than those of section 2.

@@ -21,6 +21,10 @@ FORMAL_JOBS := \
   kay_completion.slots8 \
   kay_completion.reach \
   kay_completion.tree \
+  kay_completion_tree.slots2 \
+  kay_stats.counts \
+  kay_work_port.slots4 \
+  kay_work_port.live \
   kay_chunk_tracker.reach \
   kay_acc_bank.reach \
   kay_rr_arb.n2 \
@@ -31,7 +35,11 @@ FORMAL_JOBS := \
   kay_fifo.d2 \
   kay_fifo.d3 \
   kay_fifo.d4 \
-  kay_fifo.d5
+  kay_fifo.d5 \
+  kay_stats.drops \
+  kay_work_marks.serve \
+  kay_work_marks.release \
+  kay_work_marks.serve_live
 
 FORMAL_STATUS := $(foreach job,$(FORMAL_JOBS),$(FORMAL_DIR)/$(job).status)
 
