@@ -211,8 +211,7 @@ Property            Statement
 ==================  ==========================================================================
 
 A mark is therefore served once for each request that is not merged with an earlier one, and never after its LOAD.
-A third run in serve mode (``serve_live``) shows that the followed mark is served within 64 cycles of its request when a ready candidate is served within two cycles and LOADs are at least four cycles apart.
-Without a gap between LOADs the marks can starve: a LOAD in every other cycle of a group that is set again each time keeps the pointer from moving.
+Service of a mark is not proved (section 6).
 
 2.9 Completion tree states
 --------------------------
@@ -280,7 +279,6 @@ Job                               Engine      Kind        Result   Time (s)  Mem
 ``kay_work_port.live``            abc bmc3    depth 15    PASS           52           40
 ``kay_work_marks.serve``          abc pdr     unbounded   PASS           13           42
 ``kay_work_marks.release``        abc pdr     unbounded   PASS           11           42
-``kay_work_marks.serve_live``     abc pdr     unbounded   PASS           21          112
 ``kay_completion_tree.slots2``    abc bmc3    depth 20    PASS          292           75
 ================================  ==========  ==========  =======  ========  ===========
 
@@ -348,8 +346,7 @@ Work port           Slots 0 to SLOTS - 1. A slot is pushed again only after its 
                     grants a waiting fetch within two cycles.
 Group marks         Groups 0 to 15. Only a ready candidate is served. In release mode no LOAD
                     clears a mark, a port serves again only after its release, and a release names
-                    the group it served. In ``serve_live`` a ready candidate is served within two
-                    cycles and LOADs are at least four cycles apart.
+                    the group it served.
 ==================  ================================================================================
 
 4. Abstractions
@@ -407,6 +404,8 @@ The following are not proved and rest on simulation.
 * The accumulator bank at LANES above 1 and ops of kind ``KAY_OPK_RESULT`` beyond their spacing.
 * The work port and the completion tree states hold only to the stated depth.
   Unbounded ``abc pdr`` on the work port proved every property except ``a_slot_order`` within 10 minutes, and did not converge on it.
-* Service of the status marks (release mode): ``abc pdr`` did not converge within 10 minutes, and a bounded run found no wait of 128 cycles within 129 cycles.
+* Service of a mark in either mode.
+  With a ready candidate served within two cycles and LOADs at least four cycles apart, ``abc pdr`` found waits of more than 64 cycles in serve mode, and did not converge within 6 minutes on a bound of 96 cycles.
+  Without a gap between LOADs the marks can starve, because a LOAD in every other cycle of a group that is set again each time keeps the pointer from moving.
 * The drop latency at more than two ports, and the path from the host's register read to ``group_rd_en``.
 * Units other than those of section 2.

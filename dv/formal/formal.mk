@@ -38,8 +38,7 @@ FORMAL_JOBS := \
   kay_fifo.d5 \
   kay_stats.drops \
   kay_work_marks.serve \
-  kay_work_marks.release \
-  kay_work_marks.serve_live
+  kay_work_marks.release
 
 FORMAL_STATUS := $(foreach job,$(FORMAL_JOBS),$(FORMAL_DIR)/$(job).status)
 

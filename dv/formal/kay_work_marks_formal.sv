@@ -58,7 +58,7 @@ module kay_work_marks_formal #(
   // served group until its release, as the status lock does.
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || (CLEAR_ON_SERVE != 0)) begin
       lock_reg <= '0;
     end else begin
       lock_reg <= (lock_reg | serve) & ~release_valid;
@@ -87,66 +87,5 @@ module kay_work_marks_formal #(
       assume ((release_valid & ~lock_reg) == '0);
     end
   end
-
-`ifdef LIVE
-  // ==========================================================================
-  // Service
-  // ==========================================================================
-  // A ready candidate is served and a held group released within
-  // SERVICE_WAIT cycles, and LOADs are CLEAR_GAP cycles apart. The tracked
-  // mark is then served within MARK_WAIT cycles of its request. A LOAD in
-  // every other cycle, of a group that is set again each time, would hold
-  // the pointer and starve the marks behind it.
-
-  localparam int SERVICE_WAIT = 2;
-  localparam int CLEAR_GAP = 4;
-  localparam int MARK_WAIT = (CLEAR_ON_SERVE != 0) ? 64 : 128;
-
-  logic [2:0] clear_gap_reg;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_gap_reg <= '0;
-    end else if (clear_valid) begin
-      clear_gap_reg <= 3'(CLEAR_GAP - 1);
-    end else if (clear_gap_reg != '0) begin
-      clear_gap_reg <= clear_gap_reg - 1'b1;
-    end
-  end
-
-  logic [PORTS*2-1:0] serve_wait_reg;
-  logic [PORTS*2-1:0] release_wait_reg;
-  logic [        7:0] mark_wait_reg;
-
-  wire owed = u_dut.u_work_marks_props.owed_reg;
-  wire owed_done = u_dut.u_work_marks_props.tracked_serve;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      serve_wait_reg   <= '0;
-      release_wait_reg <= '0;
-      mark_wait_reg    <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        serve_wait_reg[port*2+:2] <= (cand_ready[port] && !lock_reg[port] && !serve[port]) ?
-            serve_wait_reg[port*2+:2] + 1'b1 : '0;
-        release_wait_reg[port*2+:2] <= (lock_reg[port] && !release_valid[port]) ?
-            release_wait_reg[port*2+:2] + 1'b1 : '0;
-      end
-      mark_wait_reg <= (owed && !owed_done) ? mark_wait_reg + 1'b1 : '0;
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      for (int port = 0; port < PORTS; port++) begin
-        assume (serve_wait_reg[port*2+:2] < SERVICE_WAIT);
-        assume (release_wait_reg[port*2+:2] < SERVICE_WAIT);
-      end
-      assume (!clear_valid || (clear_gap_reg == '0));
-      assert (mark_wait_reg < MARK_WAIT);
-    end
-  end
-`endif
 
 endmodule
