@@ -9,77 +9,86 @@ module kay_completion_tree_props #(
     parameter int SLOTS       = 64,
     parameter int MAX_MEMBERS = 64
 ) (
-    input logic clk,
-    input logic rst_n
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         alloc_valid,
+    input logic [      `KAY_SLOT_W-1:0] alloc_slot,
+    input logic                         dec_valid,
+    input logic [    `KAY_REASON_W-1:0] dec_outcome,
+    input logic [                  3:0] dec_opcode,
+    input logic [      `KAY_RANK_W-1:0] dec_rank,
+    input logic [            SLOTS-1:0] result_picked,
+    input logic [            SLOTS-1:0] picked,
+    input logic [            SLOTS-1:0] dec_hit,
+    input logic [            SLOTS-1:0] abort_hit,
+    input logic [            SLOTS-1:0] expire_hit,
+    input logic [            SLOTS-1:0] covered,
+    input logic [          2*SLOTS-1:0] phase,
+    input logic [SLOTS*MAX_MEMBERS-1:0] pending,
+    input logic [            SLOTS-1:0] retain_free,
+    input logic [            SLOTS-1:0] retain_error
 );
 
   localparam int SLOT_W = `KAY_SLOT_W;
   localparam int MM = MAX_MEMBERS;
-  localparam int STATE_W = 3;
 
-  localparam logic [STATE_W-1:0] ST_ABORTED = 3'd2;
-  localparam logic [STATE_W-1:0] ST_READY = 3'd3;
-  localparam logic [STATE_W-1:0] ST_SENT = 3'd4;
-  localparam logic [STATE_W-1:0] ST_WAITING = 3'd5;
-  localparam logic [STATE_W-1:0] ST_HOLDING = 3'd6;
-  localparam logic [STATE_W-1:0] ST_RETAINED = 3'd7;
+  localparam logic [1:0] PH_NONE = 2'd0;
+  localparam logic [1:0] PH_WAITING = 2'd1;
+  localparam logic [1:0] PH_HOLDING = 2'd2;
+  localparam logic [1:0] PH_RETAINED = 2'd3;
 
-  // Decisions of the cycle, as the unit decodes them
-  wire dec_result = kay_completion.dec_result;
-  wire dec_ack = kay_completion.dec_ack;
-  wire dec_replay = kay_completion.dec_replay;
-  wire dec_nack = kay_completion.dec_nack;
-  wire [MM-1:0] ack_rank_hot = kay_completion.ack_rank_hot;
+  // Decisions of the exchange
+  wire dec_accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED);
+  wire dec_result = dec_accepted && (dec_opcode == `KAY_OP_RESULT);
+  wire dec_ack = dec_accepted && (dec_opcode == `KAY_OP_ACK);
+  wire dec_again = dec_valid &&
+      ((dec_outcome == `KAY_RSN_PARENT_NACK) || (dec_outcome == `KAY_RSN_REPLAY));
+
+  logic [MM-1:0] ack_rank_hot;
+
+  always_comb begin
+    for (int rank = 0; rank < MM; rank++) begin
+      ack_rank_hot[rank] = (dec_rank == `KAY_RANK_W'(rank));
+    end
+  end
 
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      localparam logic [SLOT_W-1:0] INDEX = SLOT_W'(slot);
-
-      wire [STATE_W-1:0] state = kay_completion.state_reg[slot];
-      wire [MM-1:0] pending = kay_completion.pending_reg[slot];
-      wire tree_error = kay_completion.tree_error_reg[slot];
-      wire limit_reached = kay_completion.retries_reg[slot] == kay_completion.limit_reg[slot];
-      wire covered = (kay_completion.row_done_reg[slot] & kay_completion.row_mask_reg[slot]) ==
-          kay_completion.row_mask_reg[slot];
-
-      // Events that name this slot
-      wire alloc_here = kay_completion.in_alloc_valid_reg &&
-          (kay_completion.in_alloc_slot_reg == INDEX);
-      wire dec_here = (kay_completion.in_accept_slot_reg == INDEX) &&
-          (kay_completion.in_accept_alloc_reg == kay_completion.alloc_reg[slot]) && !alloc_here;
-      wire abort_here = kay_completion.in_abort_valid_reg &&
-          (kay_completion.in_abort_slot_reg == INDEX) &&
-          (kay_completion.in_abort_alloc_reg == kay_completion.alloc_reg[slot]);
-      wire expire_here = kay_completion.expire_valid && (kay_completion.expire_slot == INDEX);
-      wire picked = kay_completion.rep_pick && kay_completion.rep_grant[slot];
+      wire [   1:0] state = phase[slot*2+:2];
+      wire [MM-1:0] children = pending[slot*MM+:MM];
+      wire          alloc_here = alloc_valid && (alloc_slot == SLOT_W'(slot));
 
       // Previous cycle
-      logic [STATE_W-1:0] state_reg;
-      logic [     MM-1:0] pending_reg;
-      logic [     MM-1:0] acked_reg;
-      logic               alloc_reg;
-      logic               result_reg;
-      logic               abort_reg;
-      logic               covered_reg;
-      logic               picked_reg;
-      logic               cause_reg;
-      logic               valid_reg;
-      logic               used_reg;
+      logic [   1:0] state_reg;
+      logic [MM-1:0] children_reg;
+      logic [MM-1:0] acked_reg;
+      logic          alloc_reg;
+      logic          result_reg;
+      logic          abort_reg;
+      logic          covered_reg;
+      logic          result_picked_reg;
+      logic          free_reg;
+      logic          error_reg;
+      logic          cause_reg;
+      logic          valid_reg;
+      logic          used_reg;
 
       always_ff @(posedge clk) begin
-        state_reg   <= state;
-        pending_reg <= pending;
-        acked_reg   <= (dec_ack && dec_here) ? ack_rank_hot : '0;
-        alloc_reg   <= alloc_here;
-        result_reg  <= dec_result && dec_here;
-        abort_reg   <= abort_here;
-        covered_reg <= covered;
-        picked_reg  <= picked;
+        state_reg         <= state;
+        children_reg      <= children;
+        acked_reg         <= (dec_ack && dec_hit[slot]) ? ack_rank_hot : '0;
+        alloc_reg         <= alloc_here;
+        result_reg        <= dec_result && dec_hit[slot];
+        abort_reg         <= abort_hit[slot];
+        covered_reg       <= covered[slot];
+        result_picked_reg <= result_picked[slot];
+        free_reg          <= retain_free[slot];
+        error_reg         <= retain_error[slot];
       end
 
-      // A parent NACK, a replay request or a timer expiry since the last pick.
-      // The pending bits are not reset, so they count from the first
+      // A parent NACK, a replay request or a timer expiry since the last
+      // pick. The pending bits are not reset, so they count from the first
       // allocation.
       always_ff @(posedge clk) begin
         if (!rst_n) begin
@@ -89,63 +98,63 @@ module kay_completion_tree_props #(
         end else begin
           valid_reg <= 1'b1;
           used_reg  <= used_reg || alloc_here;
-          if (alloc_here || picked) begin
+          if (alloc_here || picked[slot]) begin
             cause_reg <= 1'b0;
-          end else if ((dec_here && (dec_nack || dec_replay)) || expire_here) begin
+          end else if ((dec_again && dec_hit[slot]) || expire_hit[slot]) begin
             cause_reg <= 1'b1;
           end
         end
       end
 
-      wire left = valid_reg && (state != state_reg);
+      wire changed = valid_reg && (state != state_reg);
 
       a_waiting_leaves :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(left && (state_reg == ST_WAITING)) ||
-          ((state == ST_HOLDING) && result_reg) || ((state == ST_ABORTED) && abort_reg))
-      else $error("%m: waiting slot %0d went to state %0d", slot, state);
+          !(changed && (state_reg == PH_WAITING)) ||
+          ((state == PH_HOLDING) && result_reg) || ((state == PH_NONE) && abort_reg))
+      else $error("%m: waiting slot %0d went to phase %0d", slot, state);
 
       a_holding_leaves :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(left && (state_reg == ST_HOLDING)) ||
-          ((state == ST_READY) && covered_reg) || ((state == ST_ABORTED) && abort_reg))
-      else $error("%m: holding slot %0d went to state %0d", slot, state);
+          !(changed && (state_reg == PH_HOLDING)) ||
+          ((state == PH_NONE) && (covered_reg || abort_reg)))
+      else $error("%m: holding slot %0d went to phase %0d", slot, state);
 
       a_retained_leaves :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(left && (state_reg == ST_RETAINED)) ||
-          ((state == ST_SENT) && ((pending == '0) || (tree_error && limit_reached))))
-      else $error("%m: retained slot %0d went to state %0d with children %b", slot, state,
-          pending);
+          !(changed && (state_reg == PH_RETAINED)) ||
+          ((state == PH_NONE) && free_reg && ((children == '0) || error_reg)))
+      else $error("%m: retained slot %0d went to phase %0d with children %b", slot, state,
+          children);
 
       a_tree_entered :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(left && ((state == ST_WAITING) || (state == ST_RETAINED))) ||
-          ((state_reg == ST_READY) && picked_reg))
-      else $error("%m: slot %0d entered state %0d from %0d", slot, state, state_reg);
+          !(changed && ((state == PH_WAITING) || (state == PH_RETAINED))) ||
+          ((state_reg == PH_NONE) && result_picked_reg))
+      else $error("%m: slot %0d entered phase %0d from %0d", slot, state, state_reg);
 
       a_holding_entered :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(left && (state == ST_HOLDING)) || ((state_reg == ST_WAITING) && result_reg))
-      else $error("%m: slot %0d entered holding from %0d", slot, state_reg);
+          !(changed && (state == PH_HOLDING)) || ((state_reg == PH_WAITING) && result_reg))
+      else $error("%m: slot %0d entered holding from phase %0d", slot, state_reg);
 
       a_pending_ack :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !used_reg || alloc_reg || ((pending_reg & ~pending & ~acked_reg) == '0))
+          !used_reg || alloc_reg || ((children_reg & ~children & ~acked_reg) == '0))
       else $error("%m: slot %0d cleared children %b without their acknowledgement", slot,
-          pending_reg & ~pending & ~acked_reg);
+          children_reg & ~children & ~acked_reg);
 
       a_resend_cause :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(picked && ((state == ST_WAITING) || (state == ST_RETAINED))) || cause_reg)
-      else $error("%m: slot %0d sent again in state %0d without a NACK, replay or expiry",
+          !(picked[slot] && ((state == PH_WAITING) || (state == PH_RETAINED))) || cause_reg)
+      else $error("%m: slot %0d sent again in phase %0d without a NACK, replay or expiry",
           slot, state);
     end
   endgenerate
 
 endmodule
 
-bind kay_completion kay_completion_tree_props #(
+bind kay_completion_tree kay_completion_tree_props #(
     .SLOTS      (SLOTS),
     .MAX_MEMBERS(MAX_MEMBERS)
 ) u_completion_tree_props (.*);
