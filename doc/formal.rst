@@ -216,20 +216,20 @@ Service of a mark is not proved (section 6).
 2.9 Completion tree states
 --------------------------
 
-The per-slot tree states of ``kay_completion`` are proved bounded with ``abc bmc3`` to depth 20, with the tree harness of section 2.4 at SLOTS = 2.
-The checker reads the slot state, the pending children, the retry count and the decoded decisions inside ``kay_completion``, so it must follow them when the tree state moves to a unit of its own.
-The properties, bound by ``kay_completion_tree_props``, are listed in the following table.
+The per-slot tree phases of ``kay_completion_tree`` are proved bounded with ``abc bmc3`` to depth 20, inside the whole completion unit with the tree harness of section 2.4 at SLOTS = 2.
+The checker ``kay_completion_tree_props`` is bound to ``kay_completion_tree`` and reads its ports only.
+Its properties are listed in the following table.
 
 =======================  =================================================================================
 Property                 Statement
 =======================  =================================================================================
-``a_waiting_leaves``     A waiting slot leaves only to holding on an accepted parent result, or to
-                         aborted on the tracker's abort
-``a_holding_leaves``     A holding slot leaves only to ready when the result's rows are written, or to
-                         aborted on the tracker's abort
-``a_retained_leaves``    A retained slot leaves only to sent (its free), when no child is pending or
-                         the retry limit was reached
-``a_tree_entered``       A slot becomes waiting or retained only at the pick of its ready request
+``a_waiting_leaves``     A waiting slot leaves only to holding on an accepted parent result, or on
+                         the tracker's abort
+``a_holding_leaves``     A holding slot leaves only when the result's rows are written, or on the
+                         tracker's abort
+``a_retained_leaves``    A retained slot leaves only at its free, when no child is pending or the
+                         retry limit was reached
+``a_tree_entered``       A slot becomes waiting or retained only at the pick of its result request
 ``a_holding_entered``    A slot becomes holding only from waiting on an accepted parent result
 ``a_pending_ack``        A child's pending bit clears only on that child's acknowledgement, or at a new
                          allocation
@@ -267,19 +267,20 @@ Job                           Engine      Kind        Result   Time (s)
 ``kay_acc_bank.reach``        smtbmc      cover 18    PASS           13
 ============================  ==========  ==========  =======  ========
 
-The proofs added for the counters, work queues, marks and tree states were run by ``make formal`` with ``FORMAL_JOBS`` set to them alone and ``-j2``, on commit ``483be9d``, while other work loaded the machine (load average near 30).
+The proofs added for the counters, work queues, marks and tree states were run by ``make formal`` with ``FORMAL_JOBS`` set to them alone and ``-j2``, on commit ``22f2f81``, while other work loaded the machine (load average near 34).
+The seven jobs took 9 minutes 52 seconds.
 Their results are listed in the following table, with the peak memory of each job measured alone.
 
 ================================  ==========  ==========  =======  ========  ===========
 Job                               Engine      Kind        Result   Time (s)  Memory (MB)
 ================================  ==========  ==========  =======  ========  ===========
-``kay_stats.counts``              smtbmc      unbounded   PASS          409          114
-``kay_stats.drops``               abc pdr     unbounded   PASS           46           67
-``kay_work_port.slots4``          abc bmc3    depth 15    PASS          265           40
-``kay_work_port.live``            abc bmc3    depth 15    PASS           52           40
-``kay_work_marks.serve``          abc pdr     unbounded   PASS           13           42
-``kay_work_marks.release``        abc pdr     unbounded   PASS           11           42
-``kay_completion_tree.slots2``    abc bmc3    depth 20    PASS          292           75
+``kay_stats.counts``              smtbmc      unbounded   PASS          474          114
+``kay_stats.drops``               abc pdr     unbounded   PASS           32           67
+``kay_work_port.slots4``          abc bmc3    depth 15    PASS          216           40
+``kay_work_port.live``            abc bmc3    depth 15    PASS           36           40
+``kay_work_marks.serve``          abc pdr     unbounded   PASS           10           42
+``kay_work_marks.release``        abc pdr     unbounded   PASS           12           42
+``kay_completion_tree.slots2``    abc bmc3    depth 20    PASS          375           76
 ================================  ==========  ==========  =======  ========  ===========
 
 ``kay_stats.counts`` took 116 s on a quiet machine, and its time-out is 1,200 s.
@@ -299,8 +300,8 @@ Job                             Planted fault                                   
                                 cycle after its serve
 ``kay_work_marks.release``      ``kay_work_marks``: a candidate is offered in the    ``a_cand_marked``,
                                 cycle after its release                              ``a_serve_owed``
-``kay_completion_tree.slots2``  ``kay_completion``: an acknowledgement clears the    ``a_pending_ack``, cycle 4
-                                child's bit in every slot
+``kay_completion_tree.slots2``  ``kay_completion_tree``: an acknowledgement          ``a_pending_ack``, cycle 5
+                                clears the child's bit in every slot
 ==============================  ===================================================  ==============================
 
 The tracker harness drives every opcode, group roles, children and phase events, and connects ``desc_credited``, which an earlier harness left open.
