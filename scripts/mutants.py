@@ -31,8 +31,11 @@ UNITS = [
     ("arbiter", "control", "primitives", "kay_rr_arb"),
     ("FIFO", "control", "primitives", "kay_fifo"),
     ("tracker", "control", "tracker_default", "kay_chunk_tracker kay_tracker_slots kay_tracker_groups kay_tracker_decide"),
-    ("completion", "control", "tracker_default", "kay_completion kay_completion_timer kay_completion_request kay_completion_finish kay_completion_local kay_completion_tree"),
-    ("replicator", "control", "egress_default", "kay_replicator kay_work_port kay_work_marks"),
+    ("completion", "control", "tracker_default", "kay_completion kay_completion_timer kay_completion_request kay_completion_finish kay_completion_local"),
+    ("completion", "control", "completion_tree", "kay_completion_tree"),
+    ("replicator", "control", "egress_default", "kay_replicator"),
+    ("replicator", "control", "egress_workport", "kay_work_port"),
+    ("replicator", "control", "egress_marks", "kay_work_marks"),
     ("control", "control", "control", "kay_control kay_group_table kay_load_check"),
     ("registers", "control", "control", "kay_regs"),
     ("statistics", "control", "control", "kay_stats kay_stats_port kay_stats_port2 kay_stats_group kay_stats_rmw kay_stats_record kay_first_error"),
@@ -227,16 +230,48 @@ def git(*words):
     return subprocess.run(["git", *words], cwd=ROOT, check=True, capture_output=True, text=True).stdout
 
 
+def draws(heading):
+    """Draw settings of the heading in order, each from its # commit line."""
+    found = []
+    for line in heading:
+        match = re.match(r"^# (commit|seed)\s+(\S+)(?:\s+since\s+(\S+))?$", line)
+        if match and match.group(1) == "commit":
+            found.append({"commit": match.group(2), "since": match.group(3), "line": len(found)})
+        elif match and found:
+            found[-1]["seed"] = match.group(2)
+    return found
+
+
 def draw(options):
     """Add rows from the next unused lines of the kind's one shuffled order."""
     heading, rows = read_table()
-    setting = dict(line.split()[1:3] for line in heading if re.match(r"^# (commit|seed)\s+\S+$", line))
+    settings = draws(heading)
+    if not options.since:
+        setting = settings[0]
+    else:
+        since = git("rev-parse", options.since).strip()
+        setting = next((item for item in settings if item["since"] == since), None)
+        if setting is None:
+            if not options.seed:
+                sys.exit("a new draw since a commit needs --seed")
+            if git("status", "--porcelain", "rtl/").strip():
+                sys.exit("rtl/ differs from the last commit; commit it before the draw")
+            setting = {"commit": git("rev-parse", "HEAD").strip(), "since": since, "seed": options.seed}
+            at = max(index for index, line in enumerate(heading) if re.match(r"^# (commit|seed|operators)\s", line)) + 1
+            heading[at:at] = [f"# commit    {setting['commit']} since {since}", f"# seed      {options.seed}"]
     names = [Path(path).name for path in git("ls-tree", "--name-only", setting["commit"], "rtl/").split()]
     names = sorted(name for name in names if name.endswith(".v") and name not in SKIPPED)
     if set(names) - set(FILE_UNIT):
         sys.exit(f"no unit for {', '.join(sorted(set(names) - set(FILE_UNIT)))}; add it to UNITS")
     analysed = {name: analyse(git("show", f"{setting['commit']}:rtl/{name}")) for name in names}
-    pool = [f"rtl/{name}:{number}" for name in names if FILE_UNIT[name][1] == options.kind for number in analysed[name]]
+
+    # A draw since a commit takes only lines whose text is in no RTL file of that commit
+    older = set()
+    if setting["since"]:
+        for path in git("ls-tree", "--name-only", setting["since"], "rtl/").split():
+            older |= {line.strip() for line in git("show", f"{setting['since']}:{path}").split("\n")}
+    pool = [f"rtl/{name}:{number}" for name in names if FILE_UNIT[name][1] == options.kind
+            for number in analysed[name] if analysed[name][number][0].strip() not in older]
 
     # The random source of shuf is 1 MiB of SHA-256 output over SEED-KIND:N
     label = f"{setting['seed']}-{options.kind}"
@@ -246,15 +281,35 @@ def draw(options):
     order = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(sorted(pool)) + "\n",
                            check=True, capture_output=True, text=True).stdout.split()
     # A line whose text is gone from the working tree would leave the table
-    taken = {f"{row['file']}:{row['line']}" for row in rows}
+    taken = {(row["file"], row["line"], row["old"]) for row in rows}
     present = {name: {line.strip() for line in (ROOT / "rtl" / name).read_text().split("\n")} for name in names
                if (ROOT / "rtl" / name).is_file()}
 
-    def kept(entry):
+    def text(entry):
         path, number = entry.rsplit(":", 1)
-        return analysed[Path(path).name][int(number)][0].strip() in present.get(Path(path).name, ())
+        return analysed[Path(path).name][int(number)][0].strip()
 
-    for entry in [entry for entry in order if entry not in taken and kept(entry)][: options.add]:
+    def kept(entry):
+        return text(entry) in present.get(Path(entry.rsplit(":", 1)[0]).name, ())
+
+    candidates = [entry for entry in order if (*entry.rsplit(":", 1), text(entry)) not in taken and kept(entry)]
+
+    # Each unit first gets its --per-unit rows in the order's sequence, and the
+    # rest come in order up to --add
+    chosen, units = [], {}
+    drawn = {(*entry.rsplit(":", 1), text(entry)) for entry in pool}
+    for row in rows:
+        if (row["file"], row["line"], row["old"]) in drawn:
+            units[row["unit"]] = units.get(row["unit"], 0) + 1
+    for entry in candidates:
+        unit = FILE_UNIT[Path(entry.rsplit(":", 1)[0]).name][0]
+        if units.get(unit, 0) < options.per_unit:
+            chosen.append(entry)
+            units[unit] = units.get(unit, 0) + 1
+    chosen += [entry for entry in candidates if entry not in chosen][: max(0, options.add - len(chosen))]
+    chosen = [entry for entry in candidates if entry in chosen]
+
+    for entry in chosen:
         path, number = entry.rsplit(":", 1)
         raw, found = analysed[Path(path).name][int(number)]
         turn = [OPERATORS[(len(rows) + step) % len(OPERATORS)][0] for step in range(len(OPERATORS))]
@@ -263,7 +318,7 @@ def draw(options):
                                        operator[0], raw.strip(), operator[1].strip(), FILE_UNIT[Path(path).name][2],
                                        "", ""))))
     write_table(heading, rows)
-    print(f"{options.kind}: {len(pool)} eligible lines, {len(rows)} rows in {run_tests.rel(TABLE)}")
+    print(f"{options.kind}: {len(pool)} eligible lines, {len(chosen)} rows added, {len(rows)} rows in {run_tests.rel(TABLE)}")
     return 0
 
 
@@ -381,8 +436,11 @@ def main():
     parser = argparse.ArgumentParser(description="Draw, apply and run one-line RTL mutants.")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="add rows to the table")
-    draw_parser.add_argument("--add", type=int, required=True, help="number of rows to add")
+    draw_parser.add_argument("--add", type=int, default=0, help="number of rows to add")
     draw_parser.add_argument("--kind", choices=KINDS, required=True)
+    draw_parser.add_argument("--since", default="", help="draw only lines added after this commit")
+    draw_parser.add_argument("--seed", default="", help="seed of a new draw since a commit")
+    draw_parser.add_argument("--per-unit", type=int, default=0, help="rows each unit gets first")
     run_parser = commands.add_parser("run", help="run the rows against their tests")
     run_parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--ids", default="", help="run only these row ids")
