@@ -5,9 +5,11 @@ Kayes-INR Mutation Testing
 1. Method
 =========
 
-Thirty one-line faults are put into copies of the RTL, one per copy, to show that the tests fail when the design is wrong.
+One-line faults are put into copies of the RTL, one per copy, to show that the tests fail when the design is wrong.
 These are deliberate test bugs and never enter the product.
-Half of them sit in control logic and half in the datapath.
+The table holds 65 of them from two draws.
+The first draw gave 30 faults, half in control logic and half in the datapath.
+The second draw gave 35 faults in the lines added since the first one, 20 in control logic and 15 in the datapath, which is every datapath line it could take that builds.
 Each fault is run against one named test, and a fault is killed when that test fails.
 
 ``scripts/mutants.py`` draws the lines, applies each fault to a copy and runs the named test through the test runner.
@@ -20,32 +22,35 @@ Every file in ``rtl/`` is a unit except ``kay_defs.vh``, the top-level wiring ``
 Each file belongs to one kind and has one test that should catch a fault in it, as listed in the following table.
 The test is the unit's own test where the unit has one, and a top-level test otherwise.
 
-====================================================  =================  ========  ==================
-Files                                                 Unit               Kind      Test
-====================================================  =================  ========  ==================
-``kay_ingress``                                       ingress judgement  control   ``ingress``
-``kay_lookup_arb``                                    lookup arbiter     control   ``ingress``
-``kay_rr_arb``                                        arbiter            control   ``primitives``
-``kay_fifo``                                          FIFO               control   ``primitives``
-``kay_chunk_tracker``, ``kay_tracker_*``              tracker            control   ``tracker_default``
-``kay_completion``, ``kay_completion_*``              completion         control   ``tracker_default``
-``kay_replicator``                                    replicator         control   ``egress_default``
-``kay_control``, ``kay_group_table``                  control            control   ``control``
-``kay_regs``                                          registers          control   ``control``
-``kay_stats``, ``kay_stats_port``                     statistics         control   ``control``
-``kay_bank_sched``, ``kay_lane``                      lane scheduling    control   ``bank_sched``
-``kay_phase``                                         lane scheduling    control   ``top_one_group``
-``kay_egress``, ``kay_egress_sender``                 egress sequencing  control   ``egress_default``
-``kay_fp32_add``                                      adder              datapath  ``fp32_add``
-``kay_upcast``, ``kay_upcast_elem``                   upcast             datapath  ``upcast``
-``kay_downcast``, ``kay_downcast_elem``               downcast           datapath  ``downcast``
-``kay_sat_check``, ``kay_sat_check_elem``             sat check          datapath  ``downcast``
-``kay_secded_enc``, ``kay_secded_dec``                SECDED             datapath  ``secded``
-``kay_acc_bank``                                      bank forwarding    datapath  ``acc_bank``
-``kay_pkt_buffer``                                    packet buffer      datapath  ``ingress``
-``kay_egress_copy``, ``kay_result_xbar``              result copy        datapath  ``egress_default``
-``kay_rotator``                                       rotator            datapath  ``bank_sched``
-====================================================  =================  ========  ==================
+==========================================================  =================  ========  ==================
+Files                                                       Unit               Kind      Test
+==========================================================  =================  ========  ==================
+``kay_ingress``                                             ingress judgement  control   ``ingress``
+``kay_lookup_arb``                                          lookup arbiter     control   ``ingress``
+``kay_rr_arb``                                              arbiter            control   ``primitives``
+``kay_fifo``                                                FIFO               control   ``primitives``
+``kay_chunk_tracker``, ``kay_tracker_*``                    tracker            control   ``tracker_default``
+``kay_completion``, other ``kay_completion_*``              completion         control   ``tracker_default``
+``kay_completion_tree``                                     completion         control   ``completion_tree``
+``kay_replicator``                                          replicator         control   ``egress_default``
+``kay_work_port``                                           replicator         control   ``egress_workport``
+``kay_work_marks``                                          replicator         control   ``egress_marks``
+``kay_control``, ``kay_group_table``, ``kay_load_check``    control            control   ``control``
+``kay_regs``                                                registers          control   ``control``
+``kay_stats*``, ``kay_first_error``                         statistics         control   ``control``
+``kay_bank_sched``, ``kay_lane``                            lane scheduling    control   ``bank_sched``
+``kay_phase``                                               lane scheduling    control   ``top_one_group``
+``kay_egress``, ``kay_egress_sender``                       egress sequencing  control   ``egress_default``
+``kay_fp32_add``                                            adder              datapath  ``fp32_add``
+``kay_upcast``, ``kay_upcast_elem``                         upcast             datapath  ``upcast``
+``kay_downcast``, ``kay_downcast_elem``                     downcast           datapath  ``downcast``
+``kay_sat_check``, ``kay_sat_check_elem``                   sat check          datapath  ``downcast``
+``kay_secded_enc``, ``kay_secded_dec``                      SECDED             datapath  ``secded``
+``kay_acc_bank``                                            bank forwarding    datapath  ``acc_bank``
+``kay_pkt_buffer``                                          packet buffer      datapath  ``ingress``
+``kay_egress_copy``, ``kay_result_xbar``                    result copy        datapath  ``egress_default``
+``kay_rotator``                                             rotator            datapath  ``bank_sched``
+==========================================================  =================  ========  ==================
 
 1.2 Eligible lines
 ------------------
@@ -80,6 +85,34 @@ All 30 drawn faults elaborated, so no row has left the table.
 
 The recorded draw still counted statements over several lines, which the shortened script no longer takes.
 At the drawn commit the script now finds 1,690 control and 523 datapath lines, so a later draw follows a different order from the recorded one, over the same commit and seed.
+
+1.4 Draw of the added lines
+---------------------------
+
+The second draw covers the logic written after the first one: statistics, first-error capture, work queues, group marks and the tree paths of the tracker, completion, replicator and egress.
+It takes only the eligible lines of the current files whose text is in no RTL file of the first draw's commit, and records its own commit, the first commit and its seed as a second ``# commit`` and ``# seed`` pair in the table heading.
+Lines that were only renamed when a unit was split count as added, because their text changed.
+Each kind is shuffled as in section 1.3, and every unit first takes its next lines in that order until it has two rows of the draw, after which rows are taken in order up to the count asked for.
+The command was the following, once per kind (``--add 20``).
+
+::
+
+    scripts/mutants.py draw --since 8849b1a --seed kay-mutants-2 --kind control --per-unit 2 --add 20
+
+The recorded draw is listed in the following table.
+
+==================  ==============================================================
+Item                Value
+==================  ==============================================================
+Commit              ``36d2f2877a4a49c53ecf5ded4b1d022bb309a6b8``
+Lines added since   ``8849b1ab8c3648cc7b5a9315cfa4c76aa6c98d6f``
+Seed                ``kay-mutants-2``
+Eligible lines      1,124 control, 16 datapath
+Rows                32 to 51 (control), 52 to 67 (datapath)
+==================  ==============================================================
+
+Ten units have added control lines (completion, statistics, replicator, egress sequencing, tracker, control, ingress judgement, registers, lane scheduling and the lookup arbiter), so the control rows are exactly two per unit.
+Only the adder and the result copy have added datapath lines, and all 16 of them were drawn, so the two kinds could not be of equal size.
 
 2. Operators
 ============
@@ -154,21 +187,23 @@ Column        Content
 5. Results
 ==========
 
-The results were measured with ``make mutants`` inside the CI command (``.ci/run``) on a clean clone of commit ``ce20679`` on 8 cores, and the 30 rows took 85 s.
+The results were measured with ``make mutants JOBS=2`` on commit ``d7eb100`` on this machine, two rows at a time beside other users, and the 65 rows took 1,330 s.
 They are listed in the following table.
 
-======================================  =====
-Result                                  Rows
-======================================  =====
-Killed                                  30
-Survived                                0
-Waived                                  0
-======================================  =====
+======================================  ===========  ============  =====
+Result                                  First draw   Second draw   Rows
+======================================  ===========  ============  =====
+Killed                                  30           35            65
+Survived                                0            0             0
+Waived                                  0            0             0
+======================================  ===========  ============  =====
+
+Before this run the first 30 rows were run on their own after the completion unit was split (``make mutants JOBS=2`` on commit ``36d2f28``), and all 30 were killed.
 
 5.1 Survivors
 -------------
 
-Three rows were not killed by their first test, and the action taken for each is listed in the following table.
+Five rows were not killed by their first test, and the action taken for each is listed in the following table.
 
 ===  =====================  =======================================================  ====================
 Id   First test             Finding                                                  Test now
@@ -177,6 +212,8 @@ Id   First test             Finding                                             
 04   ``egress_default``     Wall-clock time-out                                      Row left (5.4)
 13   ``tracker_default``    Survived after the tracker's tree-mode changes           ``tracker_default``
                                                                                      (new directed case)
+50   ``ingress``            Survived                                                 ``tree_pair``
+51   ``ingress``            Survived                                                 ``tree_pair``
 ===  =====================  =======================================================  ====================
 
 Row 01 starts the per-slot retirement sum at all ones, so the lane count of every slot drifts by 15 each cycle (by 3 with two ports).
@@ -192,6 +229,12 @@ Row 04 inverted the grant test of the replicator's slot-free fields.
 Row 13 makes the tracker's abort wait for waiting descriptors of the other chunks of its group instead of its own chunk.
 After the tracker took no request during reset and gained its tree-mode rows, ``tracker_default`` and ``top_timeout_race`` no longer met that case, and the row survived both.
 A directed case of ``tb_tracker.sv`` now raises an abort while the last member of the same chunk waits behind other ports' descriptors, and while a descriptor of another chunk of the group waits, and checks the order of section 5.6 of the interface specification; the row fails it in both rounds.
+
+Rows 50 and 51 of the second draw hold the lookup arbiter's down flag (``lk_down``) at one or at zero.
+Their first test, ``ingress``, holds no group table, so both survived it.
+With row 50 every lookup goes through the map of parent groups, where a member's group is not found.
+With row 51 a result from the root is looked up under the root's group number (7), which no leaf has loaded.
+In ``tree_pair`` both faults leave chunk 0 of each leaf unfinished, and the test fails with ``chunk 0 never ended``, so both rows now name ``tree_pair``.
 
 5.2 Rows measured again
 -----------------------
@@ -212,3 +255,7 @@ Row 04 left the table because its line (``if (free_grant[slot]) begin`` in ``kay
 Row 31 was drawn in its place with ``scripts/mutants.py draw --add 1 --kind control`` from the same commit, seed and order, after the draw was changed to pass over lines whose text is gone from the working tree (the first line it offered, in ``kay_regs.v``, was gone too).
 It removes one term of the tracker's free-slot choice in ``kay_tracker_slots.v`` and fails ``tracker_default`` on the checker's slot count.
 The files added since the drawn commit are mapped to their units in the script, so that later draws can reach them, but the order of the first 30 rows is that of the drawn commit.
+
+Rows 32 to 67 were added by the draw of section 1.4 and committed with empty results before any of them ran.
+Row 63 left the table because it does not build: the operator moved an index to bit 0 of ``lzc_in4``, which is declared ``[3:1]`` in ``kay_fp32_add.v``, and slang refuses the reference.
+No other datapath line was left to draw in its place.
