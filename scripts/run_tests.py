@@ -22,9 +22,12 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 FIELDS = ("name", "filelist", "top", "seed", "generator", "args", "random")
 KNOWN_FAILING = ROOT / "dv/known_failing.txt"
-COVERAGE_TESTS = ROOT / "dv/coverage/tests.txt"
+COVERAGE_AREA = ROOT / "build/coverage"
+COVERAGE_SKIPPED = ROOT / "dv/coverage/skipped.txt"
 COVERAGE_CONTROL = ROOT / "dv/coverage/coverage.vlt"
 COVERAGE_KNOWN = ROOT / "dv/coverage/known_failing.txt"
+COVER_WAIVERS = ROOT / "dv/coverage/cover_waivers.txt"
+COVERAGE_LIMIT = 90.0
 ERROR_LINE = re.compile(r"^\s*(\[\d+\]\s*)?(%|\*\*\s*)?(error|fatal)(-[\w-]+)?\s*:", re.IGNORECASE)
 SOURCE_SUFFIXES = (".v", ".sv", ".vh", ".svh", ".f", ".vlt")
 BUILD_WORD = re.compile(r"^(-[DGI]\S+|\+define\+\S+|\+incdir\+\S+)$")
@@ -38,7 +41,7 @@ VERILATOR = [
     "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
 
-lock = threading.Lock()
+lock = threading.RLock()
 
 
 def say(text):
@@ -212,103 +215,179 @@ def run_test(test, area, rtl_copy):
 # Coverage
 # ----------------------------------------------------------------------------
 # One Verilator model per testbench and build words, shared by its tests.
-# Models are built one at a time, so that memory stays bounded.
+# Models are built one at a time, so that memory stays bounded, and the tests
+# of a model start as soon as it is built.
 
 
-def build_model(values, build_words, jobs):
-    key = hashlib.sha256(" ".join(VERILATOR + [values["top"], values["filelist"]] + build_words).encode())
-    key = key.hexdigest()[:12]
-    folder = ROOT / "build/coverage/obj" / f"{values['top']}-{key}"
-    model = folder / f"V{values['top']}"
+def build_words(test):
+    words = shlex.split(test["args"])
+    pairs = [first + second for first, second in zip(words, words[1:]) if first in ("-G", "-D", "-I")]
+    return tuple(sorted([word for word in words if BUILD_WORD.match(word)] + pairs))
+
+
+def build_model(top, filelist, words, jobs):
+    key = hashlib.sha256(" ".join(VERILATOR + [top, filelist] + words).encode()).hexdigest()[:12]
+    folder = COVERAGE_AREA / "obj" / f"{top}-{key}"
+    model = folder / f"V{top}"
     sources = [path for base in ("rtl", "dv") for path in (ROOT / base).rglob("*") if path.suffix in SOURCE_SUFFIXES]
-    newest = max(path.stat().st_mtime for path in sources)
-    if model.is_file() and model.stat().st_mtime > newest:
+    if model.is_file() and model.stat().st_mtime > max(path.stat().st_mtime for path in sources):
         return model, None
     folder.mkdir(parents=True, exist_ok=True)
-    command = VERILATOR + ["--build-jobs", str(jobs), "-Mdir", rel(folder), "--top-module", values["top"],
-                           rel(COVERAGE_CONTROL), "-f", values["filelist"]] + build_words
+    log = folder.with_suffix(".log")
+    log.unlink(missing_ok=True)
+    command = VERILATOR + ["--build-jobs", str(jobs), "-Mdir", rel(folder), "--top-module", top,
+                           rel(COVERAGE_CONTROL), "-f", filelist] + words
     start = time.monotonic()
-    status = run_logged(["/usr/bin/time", "-v"] + command, folder.with_suffix(".log"), 3600)
-    peak = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", folder.with_suffix(".log").read_text())
-    say(f"BUILD  {values['top']} {' '.join(build_words)}  ({time.monotonic() - start:.0f} s, "
+    status = run_logged(["/usr/bin/time", "-v"] + command, log, 3600)
+    peak = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", log.read_text())
+    say(f"BUILD  {top} {' '.join(words)}  ({time.monotonic() - start:.0f} s, "
         f"peak {int(peak[-1]) // 1024 if peak else '?'} MiB per process)")
-    if status != 0:
-        return None, f"Verilator build failed (see {rel(folder.with_suffix('.log'))})"
-    return model, None
+    return (model, None) if status == 0 else (None, f"Verilator build failed (see {rel(log)})")
 
 
-def run_covered(test, model, values, runtime_words):
+def run_covered(test, model):
     start = time.monotonic()
-    data = values["folder"] / "coverage.dat"
-    # A failed assertion would stop the model before it writes its coverage
-    command = [str(model), f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{rel(data)}",
-               "+verilator+error+limit+1000000"]
-    command += ["+verilator+rand+reset+2"] if values["random"] != "-" else []
-    log = values["folder"] / "sim.log"
-    problem = judge(log, run_logged(command + runtime_words, log, values["timeout"]))
-    return problem or (None if data.is_file() else "no coverage data written"), start
+    try:
+        values, problem = prepare(test, rel(COVERAGE_AREA / "test"))
+        if problem:
+            return problem, start
+        data = values["folder"] / "coverage.dat"
+        # A failed assertion would stop the model before it writes its coverage
+        command = [str(model), f"+verilator+seed+{test['seed']}", f"+verilator+coverage+file+{rel(data)}",
+                   "+verilator+error+limit+1000000"]
+        command += ["+verilator+rand+reset+2"] if values["random"] != "-" else []
+        command += [word for word in values["args"] if word.startswith("+") and not BUILD_WORD.match(word)]
+        log = values["folder"] / "sim.log"
+        problem = judge(log, run_logged(command, log, values["timeout"]))
+        return problem or (None if data.is_file() else "no coverage data written"), start
+    except (OSError, ValueError, KeyError) as error:
+        return f"runner error: {error}", start
 
 
-def unit_figures(path):
-    """Covered and total points per RTL file, each place counted once over instances and builds."""
-    points = {}
-    for line in path.read_text(errors="replace").splitlines():
-        match = re.match(r"^C '(.*)' (\d+)$", line)
-        keys = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part) if match else {}
-        if keys.get("t") in ("line", "branch") and re.match(r"^(.*/)?rtl/\w+\.v$", keys.get("f", "")):
-            place = (Path(keys["f"]).name, keys["t"], keys.get("l"), keys.get("n"), keys.get("o"), keys.get("bin"))
-            points[place] = points.get(place, False) or int(match.group(2)) > 0
+def run_models(tests, jobs, build_jobs, finish):
+    """Names of the tests that passed."""
+    shutil.rmtree(COVERAGE_AREA / "test", ignore_errors=True)
+    models, passed, futures = {}, [], []
+    for test in tests:
+        models.setdefault((test["top"], test["filelist"], build_words(test)), []).append(test)
+
+    def job(test, model):
+        problem, start = run_covered(test, model)
+        if finish(test, problem, time.monotonic() - start):
+            passed.append(test["name"])
+
+    # Models with the most tests are built first, so that their tests run
+    # while the other models build
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        for (top, filelist, words), group in sorted(models.items(), key=lambda item: -len(item[1])):
+            model, problem = build_model(top, filelist, list(words), build_jobs)
+            for test in group:
+                if problem:
+                    finish(test, problem, 0.0)
+                else:
+                    futures.append(pool.submit(job, test, model))
+    for future in futures:
+        future.result()
+    return passed
+
+
+def read_points(path):
+    """Keys and count of every point in a verilator_coverage file, and a problem."""
+    points = []
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), start=1):
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        pairs = [part.split("\x02", 1) for part in match.group(1).split("\x01") if part] if match else []
+        if match and all(len(pair) == 2 for pair in pairs):
+            points.append((dict(pairs), int(match.group(2))))
+        elif line.strip() and not line.startswith("#"):
+            return points, f"{rel(path)}:{number} not understood"
+    return points, None
+
+
+def merge(passed):
+    data = [rel(COVERAGE_AREA / "test" / name / "coverage.dat") for name in sorted(passed)]
+    merged = COVERAGE_AREA / "coverage.dat"
+    merged.unlink(missing_ok=True)
+    (COVERAGE_AREA / "merge.log").unlink(missing_ok=True)
+    if not data:
+        return [], "no test passed, so no coverage data was merged"
+    status = run_logged(["verilator_coverage", "--write", rel(merged)] + data, COVERAGE_AREA / "merge.log", 600)
+    if status != 0 or not merged.is_file():
+        return [], f"coverage data not merged (see {rel(COVERAGE_AREA / 'merge.log')})"
+    say(f"MERGE  {len(data)} coverage files into {rel(merged)}")
+    return read_points(merged)
+
+
+def rtl_report(points):
+    """Line and branch table of the RTL files, and the problems."""
+    places = {}
+    for keys, count in points:
+        if keys.get("t") in ("line", "branch") and re.fullmatch(r"(.*/)?rtl/\w+\.v", keys.get("f", "")):
+            place = (Path(keys["f"]).name, keys["t"], keys.get("l"), keys.get("n"), keys.get("o"))
+            places[place] = places.get(place, False) or count > 0
     figures = {}
-    for (name, kind, *_), hit in points.items():
+    for (name, kind, *_), hit in places.items():
         counts = figures.setdefault(name, {"line": [0, 0], "branch": [0, 0]})[kind]
         counts[0] += hit
         counts[1] += 1
-    return figures
-
-
-def report(figures, ran, path):
     total = {kind: [sum(counts[kind][index] for counts in figures.values()) for index in (0, 1)]
              for kind in ("line", "branch")}
-    lines = [f"{'file':<26}{'lines':>14}{'%':>7}{'branches':>14}{'%':>7}"]
+
+    lines = [f"{'file':<26}{'lines':>12}{'%':>8}{'branches':>12}{'%':>8}"]
     for name, counts in sorted(figures.items()) + [("all RTL", total)]:
-        cells = [f"{hit:>7}/{points:<6}" + (f"{100 * hit / points:>7.1f}" if points else f"{'-':>7}")
+        cells = [f"{f'{hit}/{points}':>12}" + (f"{100 * hit / points:>8.1f}" if points else f"{'-':>8}")
                  for hit, points in counts.values()]
-        lines.append(f"{name:<26}{''.join(cells)}")
-    path.write_text("\n".join(lines + [f"{ran} coverage files merged"]) + "\n")
-    return lines + [f"{ran} coverage files merged, figures in {rel(path)}"]
+        low = any(points and 100 * hit < COVERAGE_LIMIT * points for hit, points in counts.values())
+        lines.append(f"{name:<26}{''.join(cells)}" + ("  below limit" if low else ""))
+
+    problems = [f"{kind} coverage {100 * hit / points if points else 0:.1f}% of all RTL, "
+                f"below the limit of {COVERAGE_LIMIT:.0f}%"
+                for kind, (hit, points) in total.items() if not points or 100 * hit < COVERAGE_LIMIT * points]
+    return lines, problems
 
 
-def coverage_models(tests, build_jobs):
-    """Generator output and a model for each test, built one model at a time."""
-    shutil.rmtree(ROOT / "build/coverage/test", ignore_errors=True)
-    ready, failures = [], []
-    for test in tests:
-        try:
-            values, problem = prepare(test, "build/coverage/test")
-            words = values["args"]
-            build_words = [word for word in words if BUILD_WORD.match(word)]
-            build_words += [first + second for first, second in zip(words, words[1:]) if first in ("-G", "-D", "-I")]
-            model, problem = (None, problem) if problem else build_model(values, build_words, build_jobs)
-        except (OSError, ValueError) as error:
-            problem = f"runner error: {error}"
-        if problem:
-            failures.append((test, problem))
+def cover_report(points, waivers):
+    """Count of every cover point by name, and the problems."""
+    counts, places, problems = {}, {}, []
+    for keys, count in points:
+        if keys.get("t") == "user":
+            name, named = keys.get("o", ""), keys.get("o", "").startswith("c_")
+        elif keys.get("t") == "covergroup":
+            name = keys.get("h", "")
+            named = re.fullmatch(r"kay_cover_\w+\.\w+\.\S+", name) is not None
         else:
-            runtime_words = [word for word in words if word.startswith("+") and not BUILD_WORD.match(word)]
-            ready.append((test, model, values, runtime_words))
-    return ready, failures
+            continue
+        place = f"{keys.get('f')}:{keys.get('l')}"
+        if not named:
+            problems.append(f"cover point {name} at {place} is not named by the convention")
+        counts[name] = counts.get(name, 0) + count
+        places.setdefault(name, set()).add(place)
+    problems += [f"cover point {name} is defined at {' and '.join(sorted(where))}"
+                 for name, where in places.items() if len(where) > 1]
+    problems += [f"{rel(COVER_WAIVERS)}: {pattern} names no cover point"
+                 for pattern in waivers if not any(fnmatch.fnmatchcase(name, pattern) for name in counts)]
+    problems += [] if counts else ["no cover point in the merged data"]
+
+    lines = []
+    for name, count in sorted(counts.items()):
+        reason = next((reason for pattern, reason in waivers.items() if fnmatch.fnmatchcase(name, pattern)), None)
+        note = "" if reason is None else f"  waived: {reason}" if count == 0 else "  hit, listed as waived"
+        lines.append(f"{name:<60}{count:>10}{note}")
+        if count == 0 and reason is None:
+            problems.append(f"cover point {name} has no hit")
+    return lines, sorted(set(problems), key=problems.index)
 
 
-def merge_coverage():
-    area = ROOT / "build/coverage"
-    data = sorted(rel(path) for path in (area / "test").glob("*/coverage.dat"))
-    merged = area / "coverage.dat"
-    merged.unlink(missing_ok=True)
-    (area / "merge.log").unlink(missing_ok=True)
-    status = run_logged(["verilator_coverage", "--write", rel(merged)] + data, area / "merge.log", 600) if data else 1
-    for line in report(unit_figures(merged) if merged.is_file() else {}, len(data), area / "summary.txt"):
+def coverage_reports(passed, waivers):
+    points, problem = merge(passed)
+    table, problems = rtl_report(points)
+    covers, cover_problems = cover_report(points, waivers)
+    (COVERAGE_AREA / "summary.txt").write_text("\n".join(table + [f"{len(passed)} coverage files merged"]) + "\n")
+    (COVERAGE_AREA / "cover_points.txt").write_text("\n".join(covers) + "\n")
+    for line in [f"COVER  {line}" for line in covers] + table:
         say(line)
-    return None if status == 0 and merged.is_file() else "coverage data not merged (see build/coverage/merge.log)"
+    say(f"figures in {rel(COVERAGE_AREA / 'summary.txt')}, cover points in {rel(COVERAGE_AREA / 'cover_points.txt')}")
+    return ([problem] if problem else []) + problems + cover_problems
 
 
 # ----------------------------------------------------------------------------
@@ -316,28 +395,41 @@ def merge_coverage():
 # ----------------------------------------------------------------------------
 
 
+def read_reasons(path, names, problems):
+    """Entries of a coverage list, each a name or glob with its reason."""
+    entries = read_names(path)
+    for pattern, reason in entries.items():
+        if not reason:
+            problems.append(f"{rel(path)}: {pattern} has no reason")
+        if names is not None and not any(fnmatch.fnmatchcase(name, pattern) for name in names):
+            problems.append(f"{rel(path)}: {pattern} names no test")
+    return entries
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the tests of dv/tests.list and dv/**/*.list.")
     parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("-t", "--tests", default="", help="name patterns, substring or glob")
     parser.add_argument("--from", dest="lists", action="append", default=[], help="read only this list")
-    parser.add_argument("--coverage", action="store_true", help="run the tests of dv/coverage/tests.txt in Verilator")
+    parser.add_argument("--coverage", action="store_true", help="run the tests in Verilator models with coverage")
     parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of a coverage model (-j by default)")
     parser.add_argument("--test-dir", default="build/test", help="folder of the test folders")
     parser.add_argument("--rtl", help="copy of rtl/ that the file lists read instead")
     options = parser.parse_args()
-    area = "build/coverage/test" if options.coverage else rel(Path(options.test_dir).resolve())
+    area = rel(COVERAGE_AREA / "test") if options.coverage else rel(Path(options.test_dir).resolve())
     rtl_copy = rel(Path(options.rtl).resolve()) if options.rtl else None
     tests, problems = read_lists([str(Path(name).resolve()) for name in options.lists])
     known = read_names(KNOWN_FAILING)
     os.chdir(ROOT)
 
     if options.coverage:
-        wanted = read_names(COVERAGE_TESTS)
-        known.update(read_names(COVERAGE_KNOWN))
-        problems += [f"{rel(COVERAGE_TESTS)}: {name} is in no list" for name in sorted(set(wanted) - {t["name"] for t in tests})]
-        problems += [f"{rel(path)} is missing" for path in (COVERAGE_TESTS, COVERAGE_CONTROL) if not path.is_file()]
-        tests = [test for test in tests if test["name"] in wanted]
+        problems += [f"{rel(path)} is missing" for path in (COVERAGE_SKIPPED, COVERAGE_CONTROL, COVER_WAIVERS)
+                     if not path.is_file()]
+        names = [test["name"] for test in tests]
+        skipped = read_reasons(COVERAGE_SKIPPED, names, problems)
+        known.update(read_reasons(COVERAGE_KNOWN, names, problems))
+        waivers = read_reasons(COVER_WAIVERS, None, problems)
+        tests = [test for test in tests if not any(fnmatch.fnmatchcase(test["name"], skip) for skip in skipped)]
     tests = select(tests, options.tests)
     for problem in problems:
         say(f"LIST   {problem}")
@@ -350,32 +442,30 @@ def main():
     start = time.monotonic()
 
     def finish(test, problem, elapsed):
-        if problem is None:
-            counts["passed"] += 1
-            say(f"PASS   {test['name']}  ({elapsed:.1f} s)" + ("  listed as known failing" if test["name"] in known else ""))
-        elif test["name"] in known:
-            counts["known"] += 1
-            say(f"KNOWN  {test['name']}  {problem}  ({elapsed:.1f} s)")
-        else:
-            counts["failed"] += 1
-            say(f"FAIL   {test['name']}  {problem}  ({elapsed:.1f} s)  {area}/{test['name']}")
+        listed = any(fnmatch.fnmatchcase(test["name"], pattern) for pattern in known)
+        with lock:
+            if problem is None:
+                counts["passed"] += 1
+                say(f"PASS   {test['name']}  ({elapsed:.1f} s)" + ("  listed as known failing" if listed else ""))
+            elif listed:
+                counts["known"] += 1
+                say(f"KNOWN  {test['name']}  {problem}  ({elapsed:.1f} s)")
+            else:
+                counts["failed"] += 1
+                say(f"FAIL   {test['name']}  {problem}  ({elapsed:.1f} s)  {area}/{test['name']}")
+        return problem is None
 
     if options.coverage:
-        ready, failures = coverage_models(tests, options.build_jobs or options.jobs)
-        for test, problem in failures:
-            finish(test, problem, 0.0)
-        work = [(run_covered, item) for item in ready]
+        passed = run_models(tests, options.jobs, options.build_jobs or options.jobs, finish)
+        for problem in coverage_reports(passed, waivers):
+            counts["failed"] += 1
+            say(f"FAIL   {problem}")
     else:
-        work = [(run_test, (test, area, rtl_copy)) for test in tests]
-    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(function, *arguments): arguments[0] for function, arguments in work}
-        for future in as_completed(futures):
-            problem, began = future.result()
-            finish(futures[future], problem, time.monotonic() - began)
-    if options.coverage:
-        problem = merge_coverage()
-        if problem:
-            finish({"name": "merge"}, problem, 0.0)
+        with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+            futures = {pool.submit(run_test, test, area, rtl_copy): test for test in tests}
+            for future in as_completed(futures):
+                problem, began = future.result()
+                finish(futures[future], problem, time.monotonic() - began)
 
     if not tests:
         say("no test ran")
