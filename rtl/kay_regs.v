@@ -502,7 +502,10 @@ module kay_regs #(
             rd_state_reg <= RD_IDLE;
           end
         end
+        // Left out of coverage, because codes 6 and 7 are never loaded after reset
+        // verilator coverage_off
         default: rd_state_reg <= RD_IDLE;
+        // verilator coverage_on
       endcase
     end
   end
