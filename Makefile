@@ -103,11 +103,13 @@ test: | $(filter lint elab formal mutants,$(MAKECMDGOALS))
 test-long:
 	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --from dv/tb/long.lst $(if $(TESTS),--tests '$(TESTS)')
 
-# Coverage models are compiled with at most COVERAGE_BUILD_JOBS compiler
-# processes of up to about 2 GiB each, and the tests then run JOBS at a time.
+# Coverage models are compiled one at a time with COVERAGE_BUILD_JOBS
+# compiler processes of up to about 2.2 GB each, while the tests of the models
+# already built run JOBS at a time. The run starts after the tests when both
+# are asked for, to keep the two within the memory of the machine.
 COVERAGE_BUILD_JOBS ?= 2
 
-coverage:
+coverage: | $(filter lint elab formal mutants test,$(MAKECMDGOALS))
 	@$(PYTHON) scripts/run_tests.py --coverage -j $(JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) $(if $(TESTS),--tests '$(TESTS)')
 
 # ----------------------------------------------------------------------------
