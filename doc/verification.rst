@@ -184,55 +184,151 @@ For the mutant runs, ``--rtl DIR`` writes the test's file lists again into its f
 4.2 Coverage
 ------------
 
-``make coverage`` runs the tests named in ``dv/coverage/tests.txt`` in Verilator models built with line, branch and user coverage and with assertions on.
-Tests of one testbench with the same build parameters share one model, so the selection is made by build.
-It holds every top-level test of the build with PORTS 8, LANES 32, SLOTS 16 and MAX_MEMBERS 8, ``top_param_reduced``, and one small build of each unit testbench with the tests that share its model.
-The other top-level parameter builds, the other unit builds and the tests of ``dv/formal/formal.list`` each add a model for one to three tests and are left out to keep the run short.
-The default top-level build (LANES 128, SLOTS 64, MAX_MEMBERS 64) is left out as well, because it gives the largest model and serves one test.
+``make coverage`` runs the tests of ``dv/tests.list`` and of every ``dv/**/*.list`` in Verilator models built with line, branch and user coverage and with assertions on.
+It fails when a test fails, when the line or branch figure of the RTL falls below its limit, or when a cover point has no hit.
+Tests are left out only by name or glob in ``dv/coverage/skipped.txt``, each with its reason, and the builds this leaves out are listed in section 4.2.1.
 
-The unit tests left out and the reason for each are listed in the following table.
-
-==================  ===========================================================================================
-Tests               Reason
-==================  ===========================================================================================
-``acc_bank*``       Verilator 5.052 stops with an internal error on ``2.0 ** (int'(value[30:23]) - 127)`` in
-                    ``tb_acc_bank.sv`` (line 183), so ``kay_acc_bank`` is covered by the top-level runs only
-``bank_sched*``     Verilator refuses the declaration ``int open`` after a statement in ``check_idle`` of
-                    ``tb_bank_sched.sv`` (line 580), so ``kay_bank_sched`` and ``kay_lane`` are covered by the
-                    top-level runs only
-==================  ===========================================================================================
+Tests of one testbench with the same build words (``-G``, ``-D``, ``-I``, ``+define+`` and ``+incdir+``) share one model.
+Models are built one at a time with ``COVERAGE_BUILD_JOBS`` compiler processes (2 by default), the model with the most tests first, and the tests of a model start as soon as it is built, ``JOBS`` at a time.
+A model is kept in ``build/coverage/obj`` under a hash of its Verilator command, and a later run uses it again while it is newer than every Verilog source, file list and Verilator control file under ``rtl/`` and ``dv/``.
+When ``coverage`` is asked for in the same make call as ``test``, it starts after the tests.
 
 The models are compiled at ``-O0``.
 An earlier run, which built a model of every top-level build at Verilator's default ``-Os`` with one compiler per core, did not finish.
 Its compiler processes reached about 10 GB each, and it was stopped after 80 minutes.
 At ``-Os`` the reduced model alone had compiled 20 of its 158 files after four minutes on two cores, where ``-O0`` built all of them in 99 s with a peak of 844 MB.
 The tests run about as fast in the ``-O0`` models as in the simulator, so the run time is spent building the models.
-Models are built one at a time with ``COVERAGE_BUILD_JOBS`` compiler processes (2 by default), and the tests then run ``JOBS`` at a time.
-A model is kept in ``build/coverage/obj`` under a hash of its Verilator command, and a later run uses it again while it is newer than every Verilog source, file list and Verilator control file under ``rtl/`` and ``dv/``.
-``dv/coverage/coverage.vlt`` turns coverage off in the testbench, model and checker files, because only RTL figures are reported.
 
-The model is started with ``+verilator+error+limit+1000000``, because a failed assertion would otherwise stop it before it writes its coverage file.
-Such a test is still reported as failed.
-A test that fails only in the coverage model is listed with its reason in ``dv/coverage/known_failing.txt``, which the coverage run reads in addition to ``dv/known_failing.txt``.
-The run fails when a model does not build, a test fails outside those lists, a test writes no coverage file, or the files cannot be merged with ``verilator_coverage``.
-No coverage threshold is enforced yet.
+4.2.1 Builds
+~~~~~~~~~~~~
 
-The figures are counted per RTL file from the merged file ``build/coverage/coverage.dat`` and written to ``build/coverage/summary.txt``, and the run prints them at the end.
-Verilator counts a line point per block of statements and a branch point per arm of an ``if`` or ``?:``.
+Every model of the test lists of commit ``7f929c1`` was Verilated without being compiled, and its line and branch points were listed from the generated code.
+Each of the 44 models that Verilator 5.052 reads gave the same RTL points as the other builds of its testbench, and the top-level builds gave the same points as one another.
+The parameter-dependent generate branches of the RTL hold continuous assignments only, which carry no point, and no ``if`` in procedural code tests a build parameter alone.
+The one exception is the macro branch of ``kay_ram_1r1w.v`` (3 points), which only ``ram_macros`` reaches, and that test stays in the run.
+Leaving a build out therefore loses no point of any RTL file, only the hits of its own tests.
+The models of ``tb_tree``, ``tb_acc_bank`` and ``tb_bank_sched`` could not be read (section 4.3), so their builds were chosen by the rule below without this check.
+
+The run keeps, for each testbench, the build that serves the most tests, the smaller one where two serve the same number, and leaves out the other builds, each of which costs a model for one or two tests.
+The top-level builds other than the main one (PORTS 8, LANES 32, SLOTS 16, MAX_MEMBERS 8) and the reduced one are left out for the same reason, and the default build also because it gives the largest model.
+The parameter ends (PORTS 2 and 8, LANES 32 and 128, SLOTS 8 and 64, MAX_MEMBERS 8 and 64) are still run by ``make test`` in the simulator.
+
+The models of the run are listed in the following table.
+
+==================================  =================================  =====
+Testbench (file list)               Build                              Tests
+==================================  =================================  =====
+``tb`` (``dv/tb/tb.f``)             PORTS 8, LANES 32, SLOTS 16,       33
+                                    MAX_MEMBERS 8
+``tb`` (``dv/tb/tb.f``)             Reduced (2, 32, 8, 8)              1
+``tb_tree``                         ENGINES 3, PORTS 2                 13
+``tb_tree``                         ENGINES 1, PORTS 2                 7
+``tb_tree``                         ENGINES 3, PORTS 4                 1
+``tb_completion``                   Default                            3
+``tb_acc_bank``                     PORTS 2, LANES 32, SLOTS 8         2
+``tb_bank_sched``                   PORTS 2, LANES 32, SLOTS 8         2
+``tb_control``                      Reduced                            2
+``tb_ingress``                      LANES 32, MAX_MEMBERS 8            2
+``tb_tracker``                      Reduced                            2
+``tb_egress``                       Reduced                            1
+``tb_completion_drain``             PORTS 2, LANES 32, SLOTS 8         1
+``tb_fp32_add``, ``tb_upcast``,     Default                            1 each
+``tb_downcast``, ``tb_secded``,
+``tb_primitives``
+``tb_ram`` (both file lists)        Default                            1 each
+``tb_primitives`` (proof list)      Default                            1
+``tb_tracker`` (proof list)         Reduced                            1
+``tb_acc_bank`` (proof list)        PORTS 2, LANES 32, SLOTS 8         1
+==================================  =================================  =====
+
+All three builds of the tree testbench stay in the run, because ``tree_chain``, the one test of an intermediate engine, needs PORTS 4, and the tests of the parent-engine model run a single engine.
+
+4.2.2 Pass and fail
+~~~~~~~~~~~~~~~~~~~
+
+A test passes on the rules of section 4.1, and its coverage file is then merged with ``verilator_coverage`` into ``build/coverage/coverage.dat``.
+The model is started with ``+verilator+error+limit+1000000``, because a failed assertion would otherwise stop it before it writes its coverage file, but such a test still fails.
+The coverage file of a test that fails is never merged.
+A test named in ``dv/known_failing.txt`` or in ``dv/coverage/known_failing.txt`` (tests that fail only in the Verilator models) is reported as ``KNOWN`` when it fails and does not fail the run.
+It counts as a pass and is merged only when it passes, and it is then reported with a note so that its entry can be removed.
+Both lists may be empty.
+
+The run also fails in the following cases:
+
+* A model does not build, or a test writes no coverage file.
+* An entry of ``skipped.txt``, ``known_failing.txt`` or ``cover_waivers.txt`` in ``dv/coverage/`` has no reason, or names no test or no cover point.
+* The coverage files cannot be merged, or a line of the merged file cannot be read.
+
+4.2.3 Line and branch figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures are counted per RTL file from the merged file, written to ``build/coverage/summary.txt`` and printed at the end of the run.
+Verilator counts a line point per block of statements or case item and a branch point per arm of an ``if`` or ``?:``.
 A point is counted once per place in the source and is hit when any instance or build of its module hit it.
 Continuous assignments carry no point, so a file made mostly of them (``kay_acc_bank.v``) has few points.
+
+The run fails unless at least 90% of the line points and 90% of the branch points of all RTL files together are hit.
+Files below 90% are marked in the summary but do not fail the run on their own.
+A run limited with ``TESTS`` is judged in the same way, so it normally fails these checks.
+
+4.2.4 Exclusions
+~~~~~~~~~~~~~~~~
+
+A point is excluded only when no test can reach it, and every exclusion carries its reason beside it.
+Exclusions sit in ``dv/coverage/coverage.vlt``, or as a ``// verilator coverage_off`` and ``// verilator coverage_on`` pair in the RTL where a line range would move with edits of the file.
+The file also turns off the line and branch points of every file under ``dv/``.
+Verilator 5.052 keeps the cover properties and covergroup bins of those files, as a small example built with the same control file showed, so the cover point report is not affected.
+
+The exclusions are listed in the following table.
+
+==========================  ======================  ================================================================
+File                        Place                   Reason
+==========================  ======================  ================================================================
+``kay_secded_enc.v``        ``data_position``,      Functions that compute constant masks for localparams during
+                            ``cover_mask``          elaboration, which Verilator counts but never runs
+``kay_secded_dec.v``        ``data_position``,      As for the encoder
+                            ``cover_mask``
+``kay_regs.v``              Default arm of the      ``rd_state_reg`` holds only ``RD_IDLE`` to ``RD_RESPOND`` after
+                            read state machine      reset
+==========================  ======================  ================================================================
+
+4.2.5 Cover points
+~~~~~~~~~~~~~~~~~~
+
+The cover points of the test plan are ``cover property`` statements in the bound checkers, the testbench and the tree testbench, and covergroups of the testbench compiled with ``--coverage-user``.
+Because ``get_coverage()`` returns 0 in Verilator, the run reads every point from the merged coverage file, prints it with its count, writes the list to ``build/coverage/cover_points.txt``, and fails when a point has no hit.
+Verilator writes a cover property as a point of type ``user`` under its label, and each covergroup bin as a point of type ``covergroup`` named ``covergroup.coverpoint.bin``, and the report uses these names as they are.
+A point that cannot be hit by the tests is listed in ``dv/coverage/cover_waivers.txt`` (a name or glob, then the reason), which is mirrored into the known issues.
+
+Cover points must be named as follows, and the run fails on a point named otherwise:
+
+* Every ``cover property`` carries a label beginning with ``c_`` (``c_forward_spacing_3``), and the label is its name in the report.
+* A covergroup is named ``kay_cover_<area>`` and has named coverpoints, crosses and bins.
+  A bin is reported as ``covergroup.coverpoint.bin`` and a cross bin as ``covergroup.cross.bin``, with the bin names that Verilator forms (``kay_cover_results.formats.e4m3_x_fp32``, and ``kay_cover_counters.counter.counters[3]`` for an array of bins).
+
+A name is one point, and its counts are summed over the instances of a checker and over the builds, so a label must belong to one statement only.
+The run fails when a name is found at two places in the source.
+Only plain crosses can be used, because Verilator ignores ``binsof``.
+Note that Verilator 5.052 gives a coverpoint without bins 64 automatic bins spread over the whole range of its type, even for an enum (``auto_0`` to ``auto_63``), so every enum value of a small enum falls into ``auto_0``.
+An enum coverpoint must therefore name a bin for each value.
 
 4.3 Coverage results
 --------------------
 
-The figures below were measured with ``make coverage JOBS=4 COVERAGE_BUILD_JOBS=4`` on commit ``b2a16bb``, whose RTL is that of the landed design.
-The run built its 14 models and ran its 39 tests in 13 min 51 s of wall time on an eight-core machine that other jobs shared, with no process above 2.2 GB, as ``/usr/bin/time -v`` measured the whole target.
-The tree tests and the completion unit test are not in its selection yet, which is why the completion unit has the lowest figures.
+The run below was measured with ``make coverage JOBS=2 COVERAGE_BUILD_JOBS=2`` on commit ``5abd52e`` (main at ``7f929c1``), from an empty ``build/coverage`` and with ``HOME`` set to an empty folder.
+It built 23 models and ran 80 tests in 46 min 38 s of wall time and 52 min of processor time, with a peak of 2.2 GB in one compiler process of the main top-level model, as ``/usr/bin/time -v`` measured the whole target.
+The eight-core machine was shared with other jobs at a load average of 25 to 30, so the main top-level model took 632 s to build.
 
-The unit tests passed in the models except ``ingress_buffer_random``, which takes one tree packet more than its model expects in the Verilator model only (its random sequence differs from the simulator's, and the simulator run passes).
-All 24 top-level tests ended with ``TEST PASSED``, but failed in the models on ``a_blocked_1`` and ``a_blocked_2`` of ``kay_bank_sched_checker``, on ``a_hold`` of ``kay_tb_protocol``, or on both, while the simulator passes the same tests with the same assertions.
-These tests are listed in ``dv/coverage/known_failing.txt`` until the cause is found, and their coverage is counted.
-Because of that list the run exits with an error only when another test fails.
+Of the 80 tests, 17 passed and were merged, 51 were reported as known failing, and 12 failed.
+The known failing tests were the 21 tree tests and the 5 bank tests, whose models did not build, 24 top-level tests whose first error was ``a_blocked_1`` or ``a_blocked_2`` of ``kay_bank_sched_checker``, and ``ingress_buffer_random``.
+The 12 tests that failed were 9 further top-level tests on the same assertions and the three ``completion_tree`` tests on ``a_retire_counted`` of ``kay_completion_checker``, and all of them have been added to ``dv/coverage/known_failing.txt``.
+The simulator passed ``completion_tree``, ``completion_tree_busy`` and ``completion_tree_random_start`` when they were run again with ``scripts/run_tests.py``.
+Only ``top_abort_bound`` of the top-level tests passed, so the figures below come mostly from the unit tests.
+
+The run failed on 30 cover points without a hit, all of them bins of ``kay_cover_counters`` and ``kay_cover_results`` that only the failing top-level tests sample.
+Every ``cover property`` of the checkers was hit.
+The line and branch figures met the limit, and the files below 90% were ``kay_completion.v`` (74.0% of lines, 65.4% of branches), ``kay_completion_request.v`` (75.0% of lines) and ``kay_completion_timer.v`` (81.2% of branches), whose tree paths only the tree and completion tests reach.
+Main was merged after this run (commit ``4a20c65``), bringing changes to the bank scheduler checker, the tree, bank and completion testbenches and the completion unit, and the full run was not repeated on it.
 
 The line and branch figures per RTL file are listed in the following table.
 
@@ -242,10 +338,10 @@ File                              Line points hit     Branch points hit
 ``kay_acc_bank.v``                13 of 13            20 of 20
 ``kay_bank_sched.v``              1 of 1              4 of 4
 ``kay_chunk_tracker.v``           12 of 12            28 of 28
-``kay_completion.v``              43 of 50            43 of 52
+``kay_completion.v``              37 of 50            34 of 52
 ``kay_completion_finish.v``       8 of 8              8 of 8
-``kay_completion_request.v``      6 of 8              14 of 14
-``kay_completion_timer.v``        6 of 6              14 of 16
+``kay_completion_request.v``      6 of 8              13 of 14
+``kay_completion_timer.v``        6 of 6              13 of 16
 ``kay_downcast.v``                6 of 6              none
 ``kay_downcast_elem.v``           26 of 26            8 of 8
 ``kay_egress.v``                  10 of 10            34 of 34
@@ -262,15 +358,13 @@ File                              Line points hit     Branch points hit
 ``kay_phase.v``                   4 of 4              none
 ``kay_pkt_buffer.v``              4 of 4              4 of 4
 ``kay_ram_1r1w.v``                2 of 2              6 of 6
-``kay_regs.v``                    75 of 76            54 of 54
+``kay_regs.v``                    75 of 75            54 of 54
 ``kay_replicator.v``              41 of 41            32 of 32
 ``kay_result_xbar.v``             14 of 14            6 of 6
 ``kay_rotator.v``                 4 of 4              6 of 6
 ``kay_rr_arb.v``                  2 of 2              4 of 4
 ``kay_sat_check.v``               1 of 1              none
 ``kay_sat_check_elem.v``          5 of 5              none
-``kay_secded_dec.v``              0 of 4              0 of 4
-``kay_secded_enc.v``              0 of 4              0 of 4
 ``kay_stats.v``                   12 of 12            15 of 16
 ``kay_stats_group.v``             18 of 18            10 of 10
 ``kay_stats_port.v``              6 of 6              12 of 12
@@ -284,12 +378,8 @@ File                              Line points hit     Branch points hit
 ``kay_upcast_elem.v``             14 of 14            16 of 16
 ``kay_work_marks.v``              6 of 6              6 of 6
 ``kay_work_port.v``               12 of 12            22 of 22
-All RTL                           621 of 639 (97.2%)  840 of 862 (97.4%)
+All RTL                           615 of 630 (97.6%)  829 of 854 (97.1%)
 ================================  ==================  ==================
-
-The points missed are in the completion unit's tree paths (which only the tree and completion tests reach), the default arm of the read state machine in ``kay_regs.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, the whole-window advance of ``kay_tracker_decide.v`` (two branches), and all points of ``kay_secded_enc.v`` and ``kay_secded_dec.v``.
-The SECDED points lie in functions that compute constant masks during elaboration, which Verilator counts but never runs.
-They will need an exclusion with that reason before a threshold is enforced.
 
 
 5. Tests
