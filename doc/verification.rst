@@ -322,7 +322,7 @@ The eight-core machine was shared with other jobs at a load average of 25 to 30,
 Of the 80 tests, 17 passed and were merged, 51 were reported as known failing, and 12 failed.
 The known failing tests were the 21 tree tests and the 5 bank tests, whose models did not build, 24 top-level tests whose first error was ``a_blocked_1`` or ``a_blocked_2`` of ``kay_bank_sched_checker``, and ``ingress_buffer_random``.
 The 12 tests that failed were 9 further top-level tests on the same assertions and the three ``completion_tree`` tests on ``a_retire_counted`` of ``kay_completion_checker``, and all of them have been added to ``dv/coverage/known_failing.txt``.
-The simulator passed ``completion_tree``, ``completion_tree_busy`` and ``completion_tree_random_start`` when they were run again with ``scripts/run_tests.py``.
+The simulator passed ``completion_tree``, ``completion_tree_busy``, ``completion_tree_random_start``, ``top_status``, ``top_status_held`` and ``top_drop_burst`` when they were run again with ``scripts/run_tests.py``.
 Only ``top_abort_bound`` of the top-level tests passed, so the figures below come mostly from the unit tests.
 
 The run failed on 30 cover points without a hit, all of them bins of ``kay_cover_counters`` and ``kay_cover_results`` that only the failing top-level tests sample.
