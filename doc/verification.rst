@@ -329,6 +329,7 @@ The run failed on 30 cover points without a hit, all of them bins of ``kay_cover
 Every ``cover property`` of the checkers was hit.
 The line and branch figures met the limit, and the files below 90% were ``kay_completion.v`` (74.0% of lines, 65.4% of branches), ``kay_completion_request.v`` (75.0% of lines) and ``kay_completion_timer.v`` (81.2% of branches), whose tree paths only the tree and completion tests reach.
 Main was merged after this run (commit ``4a20c65``), bringing changes to the bank scheduler checker, the tree, bank and completion testbenches and the completion unit, and the full run was not repeated on it.
+A run of the top-level tests on that commit was stopped after 25 of its 34 tests, all of which passed, and their entries were removed from ``dv/coverage/known_failing.txt``.
 
 The line and branch figures per RTL file are listed in the following table.
 
