@@ -115,8 +115,11 @@ module tb_acc_bank #(
   localparam logic [31:0] NEG_ZERO = 32'h8000_0000;
 
   // fp32 sum with round to nearest even, subnormals read and written as
-  // signed zero, computed exactly on wide integers and rounded once
+  // signed zero, computed exactly on wide integers and rounded once. The
+  // metacomment keeps this and random_row out of line in Verilator, where
+  // their copies in the unrolled schedule loops gave 300 MB of C++.
   function automatic logic [31:0] ref_add(input logic [31:0] x, input logic [31:0] y);
+    /*verilator no_inline_task*/
     logic [299:0] ax, ay, total, rest, half;
     logic [24:0] keep;
     logic sign;
@@ -373,6 +376,7 @@ module tb_acc_bank #(
   endfunction
 
   function automatic logic [ROW_W-1:0] random_row(input value_kind_e kind);
+    /*verilator no_inline_task*/
     logic [ROW_W-1:0] row;
     for (int lane = 0; lane < LANES; lane++) begin
       row[lane*32+:32] = ($urandom_range(0, 19) == 0) ? special_value() : random_value(kind);

@@ -157,8 +157,11 @@ module tb_bank_sched #(
     return {sign, 8'(top + exponent + 127), fraction};
   endfunction
 
+  // The metacomment keeps this function out of line in Verilator, where its
+  // copies in the unrolled monitor loops gave over 400 MB of C++.
   function automatic logic [31:0] ref_upcast(input logic [7:0] value, input logic [1:0] fmt,
                                              input logic [6:0] scale);
+    /*verilator no_inline_task*/
     int shift = $signed(scale);
     bit sign = value[7];
     if (fmt == `KAY_FMT_E4M3) begin
