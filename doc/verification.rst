@@ -195,11 +195,10 @@ The unit tests left out and the reason for each are listed in the following tabl
 ==================  ===========================================================================================
 Tests               Reason
 ==================  ===========================================================================================
-``acc_bank*``       Verilator 5.052 stops with an internal error on ``2.0 ** (int'(value[30:23]) - 127)`` in
-                    ``tb_acc_bank.sv`` (line 183), so ``kay_acc_bank`` is covered by the top-level runs only
-``bank_sched*``     Verilator refuses the declaration ``int open`` after a statement in ``check_idle`` of
-                    ``tb_bank_sched.sv`` (line 580), so ``kay_bank_sched`` and ``kay_lane`` are covered by the
-                    top-level runs only
+``acc_bank*``       Not added yet. The testbench builds in Verilator 5.052, and the tests of every build
+                    except the default one (PORTS 8, LANES 128, SLOTS 64), which was not run, pass in its models
+``bank_sched*``     Not added yet. The testbench builds in Verilator 5.052, and the tests of every build
+                    except the default one (PORTS 8, LANES 128, SLOTS 64), which was not run, pass in its models
 ==================  ===========================================================================================
 
 The models are compiled at ``-O0``.
