@@ -182,9 +182,15 @@ module kay_replicator_checker #(
         (work_members[p*MM+:MM] & work_children[p*MM+:MM]) == '0)
     else $error("%m: port %0d item without receivers, or a rank in both sets", p);
 
+    // The kind is taken from its slice here, because Verilator compares the
+    // wire kind of this loop with a wrong past value.
     a_hold :
     assert property (rst_n && work_valid[p] && !work_ready[p] |=> work_valid[p] && $stable(
-        {kind, work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W], work_members[p*MM+:MM]}
+        {
+          work_kind[p*`KAY_WORK_W+:`KAY_WORK_W],
+          work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W],
+          work_members[p*MM+:MM]
+        }
     ))
     else $error("%m: port %0d work item changed before it was taken", p);
 
