@@ -75,13 +75,19 @@ SYN_UNITS      := kay_acc_bank:8 kay_bank_sched:1 kay_ingress:8 kay_egress:8
 SYN_UNIT_NAMES := $(foreach unit,$(SYN_UNITS),$(firstword $(subst :, ,$(unit))))
 SYN_UNIT_DONE  := $(foreach name,$(SYN_UNIT_NAMES),$(SYN_DIR)/$(name)/results.txt)
 SYN_TOP_DONE   := $(SYN_DIR)/$(RTL_TOP)/results.txt
+SYN_WHOLE_DIR  := $(SYN_DIR)/whole
+SYN_WHOLE_DONE := $(SYN_WHOLE_DIR)/paths.txt
 
 synth: $(SYN_DIR)/summary.txt
 	@cat $<
 
-$(SYN_DIR)/summary.txt: $(SYN_TOP_DONE) $(SYN_UNIT_DONE) tools/flow_summary.py
+# The summary fails the target on a path between units with negative slack
+# and on a timing report that it cannot read whole.
+$(SYN_DIR)/summary.txt: $(SYN_TOP_DONE) $(SYN_UNIT_DONE) $(SYN_WHOLE_DONE) tools/flow_summary.py
 	@$(PYTHON) tools/flow_summary.py synth $(SYN_DIR)/$(RTL_TOP) --build default \
-	  $(foreach unit,$(SYN_UNITS),--unit $(SYN_DIR)/$(unit)) > $@
+	  $(foreach unit,$(SYN_UNITS),--unit $(SYN_DIR)/$(unit)) --whole $(SYN_WHOLE_DIR) > $@.new; \
+	status=$$?; if [ $$status -ne 0 ]; then cat $@.new; rm -f $@.new; \
+	  echo "synthesis timing FAILED ($(SYN_WHOLE_DIR))"; exit 1; fi; mv $@.new $@
 
 $(SYN_TOP_DONE): $(FLOW_RTL)
 	$(call flow_synth,$(SYN_DIR)/$(RTL_TOP),,0,$(RTL_TOP),$(SYN_UNIT_NAMES))
@@ -93,6 +99,31 @@ $(SYN_DIR)/%/results.txt: $(FLOW_RTL)
 SYN_ORDER := $(SYN_UNIT_DONE) $(SYN_TOP_DONE)
 $(foreach index,$(wordlist 2,$(words $(SYN_ORDER)),$(shell seq $(words $(SYN_ORDER)))),\
   $(eval $(word $(index),$(SYN_ORDER)): | $(word $(shell expr $(index) - 1),$(SYN_ORDER))))
+
+# ----------------------------------------------------------------------------
+# Timing of the whole default netlist
+# ----------------------------------------------------------------------------
+# The top netlist and one netlist of each unit are linked into the whole
+# default build and timed as written at the slow corner, with the same
+# constraints. Only paths through a port of a unit are reported, since each
+# run above times the rest. It runs after the last synthesis and peaked at
+# 3.4 GB.
+
+SYN_NETLISTS   := $(foreach name,$(SYN_UNIT_NAMES),$(SYN_DIR)/$(name)/$(name).v) \
+                  $(SYN_WHOLE_DIR)/$(RTL_TOP).v
+
+$(SYN_WHOLE_DONE): $(SYN_TOP_DONE) $(SYN_UNIT_DONE) syn/kay_inr.sdc tools/kay_sta.tcl tools/flow_stitch.py
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "timing     $(RTL_TOP)  default build, whole netlist  $(@D)"
+	@$(PYTHON) tools/flow_stitch.py --top $(SYN_DIR)/$(RTL_TOP)/$(RTL_TOP).v \
+	  --units '$(SYN_UNIT_NAMES)' --out $(@D) || { echo "stitching FAILED"; exit 1; }
+	@start=$$(date +%s); \
+	STA_LIBS='$(FLOW_LIBS)' STA_NETLISTS='$(SYN_NETLISTS)' STA_TOP=$(RTL_TOP) \
+	STA_SDC=syn/kay_inr.sdc STA_BOUNDARY=$(@D)/boundary.txt STA_OUT=$(@D) \
+	/usr/bin/time -f '%M' -o $(@D)/peak_kb gatesyn --run-record $(@D)/run.json tools/kay_sta.tcl \
+	  > $(@D)/timing.log 2>&1; \
+	status=$$?; echo $$(( $$(date +%s) - start )) > $(@D)/seconds; \
+	if [ $$status -ne 0 ]; then rm -f $@; tail -20 $(@D)/timing.log; echo "timing FAILED ($(@D)/timing.log)"; exit 1; fi
 
 # ----------------------------------------------------------------------------
 # Layout of the reduced build

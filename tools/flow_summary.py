@@ -112,6 +112,83 @@ def split_rows(top, units):
 
 
 # ----------------------------------------------------------------------------
+# Paths between units
+# ----------------------------------------------------------------------------
+
+PATH_LINES = (
+    re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)$"),
+    re.compile(r"^Startpoint (\S+), (rising|falling) edge of \S+$"),
+    re.compile(r"^\s+delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net$"),
+    re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+ [v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ -> \S+ \(\S+\) \S+$"),
+    re.compile(r"^\s+-?[\d.]+\s+arrival at \S+ \(\S+\)$"),
+    re.compile(r"^\s+-?[\d.]+\s+required$"),
+    re.compile(r"^\s+-?[\d.]+\s+slack \((met|violated)\)$"),
+    re.compile(r"^$"),
+)
+
+
+def whole_figures(folder):
+    """Worst path through a unit port, or the reasons it is not known."""
+    folder = Path(folder)
+    errors = []
+    text = read(folder / "paths.txt")
+    if not text.strip():
+        errors.append(f"no timing report ({folder}/paths.txt)")
+    for number, line in enumerate(text.splitlines(), 1):
+        if line.startswith("#"):
+            continue
+        if not any(pattern.match(line) for pattern in PATH_LINES):
+            errors.append(f"unparsed line {number} of {folder}/paths.txt: {line.strip()[:80]}")
+
+    figures = {"errors": errors}
+    end = re.search(r"^Endpoint (\S+), slack (-?[\d.]+)$", text, re.M)
+    start = re.search(r"^Startpoint (\S+), ", text, re.M)
+    if end and start:
+        figures["slack"] = float(end.group(2))
+        figures["start"] = start.group(1)
+        figures["end"] = end.group(1)
+    elif not errors:
+        errors.append(f"no path in {folder}/paths.txt")
+
+    heavy = re.search(r"^max_capacitance: (\d+) nets", read(folder / "heavy.txt"), re.M)
+    figures["heavy"] = heavy.group(1) if heavy else None
+    if heavy is None:
+        errors.append(f"no capacitance check ({folder}/heavy.txt)")
+    boundary = re.search(r"^boundary nets (\d+)$", read(folder / "timing.log"), re.M)
+    figures["boundary"] = boundary.group(1) if boundary else None
+    if boundary is None or int(boundary.group(1)) == 0:
+        errors.append(f"no net at a unit port found ({folder}/timing.log)")
+    figures["seconds"] = read(folder / "seconds").strip()
+    peak = read(folder / "peak_kb").strip().splitlines()
+    figures["peak"] = peak[-1] if peak and peak[-1].isdigit() else None
+    return figures
+
+
+def whole_rows(folder):
+    figures = whole_figures(folder)
+    rows = []
+    if "slack" in figures:
+        slack = figures["slack"]
+        verdict = "" if slack >= 0 else " (FAILED)"
+        rows.append(row("Between units, worst slack (ps)", f"{slack:+.1f}{verdict}"))
+        rows.append(row("Between units, path from", figures["start"]))
+        rows.append(row("Between units, path to", figures["end"]))
+        if slack < 0:
+            figures["errors"].append(f"path between units misses the clock by {-slack:.1f} ps")
+    if figures["boundary"]:
+        rows.append(row("Nets at unit ports", figures["boundary"]))
+    if figures["heavy"]:
+        rows.append(row("Nets timed as ideal, over cap limit", figures["heavy"]))
+    seconds_text = figures["seconds"]
+    rows.append(row("Whole netlist timing time", f"{seconds_text} s" if seconds_text.isdigit() else "not run"))
+    if figures["peak"]:
+        rows.append(row("Whole netlist timing peak memory", f"{int(figures['peak']) / 1e6:.1f} GB"))
+    for error in figures["errors"]:
+        rows.append(row("Between units", f"FAILED: {error}"))
+    return rows, not figures["errors"]
+
+
+# ----------------------------------------------------------------------------
 # Layout
 # ----------------------------------------------------------------------------
 
@@ -182,11 +259,16 @@ def main():
     parser.add_argument("--logs")
     parser.add_argument("--results")
     parser.add_argument("--unit", action="append", default=[], help="folder:count")
+    parser.add_argument("--whole", help="folder of the whole netlist timing")
     args = parser.parse_args()
 
     lines = [row("Build", f"{args.build} ({BUILDS[args.build]})"), row("Clock", "2222 ps (450 MHz)")]
+    passed = True
     if args.kind == "synth" and args.unit:
         lines += split_rows(args.folder, args.unit)
+        if args.whole:
+            rows, passed = whole_rows(args.whole)
+            lines += rows
     elif args.kind == "synth":
         lines += synthesis_rows(args.folder)
     else:
@@ -198,7 +280,7 @@ def main():
         lines.append(check_row("Netlist test", folder / "gate_test", "passed"))
         lines.append(check_row("Netlist reset from X", folder / "gate_reset", "passed"))
     print("\n".join(lines))
-    return 0
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
