@@ -96,6 +96,53 @@ module kay_bank_sched #(
   end
 
   // ==========================================================================
+  // Record stage
+  // ==========================================================================
+
+  // Records are registered at the unit input, which cuts the path from one
+  // ingress through the tracker's port arbiter and a second ingress into the
+  // lane FIFOs. Decisions follow a taken descriptor by four or more cycles,
+  // so a record still reaches its lane before its decision.
+  localparam REC_W = PORTS * (1 + BLOCKS_W + `KAY_COUNT_W + 2 + `KAY_SCALE_W +
+                              `KAY_MEMBERS_W + 2 + `KAY_SCALE_W);
+
+  reg [PORTS-1:0] rec_valid_reg;
+  reg [REC_W-1:0] rec_data_reg;
+
+  wire [PORTS*BLOCKS_W-1:0] rec_blocks_stage;
+  wire [PORTS*`KAY_COUNT_W-1:0] rec_count_stage;
+  wire [PORTS*2-1:0] rec_fmt_stage;
+  wire [PORTS*`KAY_SCALE_W-1:0] rec_in_scale_stage;
+  wire [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count_stage;
+  wire [PORTS*2-1:0] rec_out_fmt_stage;
+  wire [PORTS*`KAY_SCALE_W-1:0] rec_out_scale_stage;
+  wire [PORTS-1:0] rec_kind_stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid_reg <= {PORTS{1'b0}};
+    end else begin
+      rec_valid_reg <= rec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rec_data_reg <= {
+      rec_kind,
+      rec_out_scale,
+      rec_out_fmt,
+      rec_member_count,
+      rec_in_scale,
+      rec_fmt,
+      rec_count,
+      rec_blocks
+    };
+  end
+
+  assign {rec_kind_stage, rec_out_scale_stage, rec_out_fmt_stage, rec_member_count_stage,
+          rec_in_scale_stage, rec_fmt_stage, rec_count_stage, rec_blocks_stage} = rec_data_reg;
+
+  // ==========================================================================
   // Lanes
   // ==========================================================================
 
@@ -134,15 +181,15 @@ module kay_bank_sched #(
           .clk             (clk),
           .rst_n           (rst_n),
           .phase           (phase),
-          .rec_valid       (rec_valid[port]),
-          .rec_blocks      (rec_blocks[port*BLOCKS_W+:BLOCKS_W]),
-          .rec_count       (rec_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
-          .rec_fmt         (rec_fmt[port*2+:2]),
-          .rec_in_scale    (rec_in_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
-          .rec_member_count(rec_member_count[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
-          .rec_out_fmt     (rec_out_fmt[port*2+:2]),
-          .rec_out_scale   (rec_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
-          .rec_kind        (rec_kind[port]),
+          .rec_valid       (rec_valid_reg[port]),
+          .rec_blocks      (rec_blocks_stage[port*BLOCKS_W+:BLOCKS_W]),
+          .rec_count       (rec_count_stage[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
+          .rec_fmt         (rec_fmt_stage[port*2+:2]),
+          .rec_in_scale    (rec_in_scale_stage[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
+          .rec_member_count(rec_member_count_stage[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
+          .rec_out_fmt     (rec_out_fmt_stage[port*2+:2]),
+          .rec_out_scale   (rec_out_scale_stage[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
+          .rec_kind        (rec_kind_stage[port]),
           .dec_valid       (dec_valid && (dec_port == port)),
           .dec_opcode      (dec_opcode),
           .dec_outcome     (dec_outcome),
