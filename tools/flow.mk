@@ -105,8 +105,8 @@ $(foreach index,$(wordlist 2,$(words $(SYN_ORDER)),$(shell seq $(words $(SYN_ORD
 # ----------------------------------------------------------------------------
 # The top netlist and one netlist of each unit are linked into the whole
 # default build and timed as written at the slow corner, with the same
-# constraints. Only paths through a port of a unit are reported, since each
-# run above times the rest. It runs after the last synthesis and peaked at
+# constraints. Only paths that cross a port of a unit are reported, since
+# each run above times the rest. It runs after the last synthesis and peaked at
 # 3.4 GB.
 
 SYN_NETLISTS   := $(foreach name,$(SYN_UNIT_NAMES),$(SYN_DIR)/$(name)/$(name).v) \
@@ -119,7 +119,7 @@ $(SYN_WHOLE_DONE): $(SYN_TOP_DONE) $(SYN_UNIT_DONE) syn/kay_inr.sdc tools/kay_st
 	  --units '$(SYN_UNIT_NAMES)' --out $(@D) || { echo "stitching FAILED"; exit 1; }
 	@start=$$(date +%s); \
 	STA_LIBS='$(FLOW_LIBS)' STA_NETLISTS='$(SYN_NETLISTS)' STA_TOP=$(RTL_TOP) \
-	STA_SDC=syn/kay_inr.sdc STA_BOUNDARY=$(@D)/boundary.txt STA_OUT=$(@D) \
+	STA_SDC=syn/kay_inr.sdc STA_BOUNDARY=$(@D)/boundary.txt STA_INSTANCES=$(@D)/instances.txt STA_OUT=$(@D) \
 	/usr/bin/time -f '%M' -o $(@D)/peak_kb gatesyn --run-record $(@D)/run.json tools/kay_sta.tcl \
 	  > $(@D)/timing.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) > $(@D)/seconds; \

@@ -52,9 +52,11 @@ def main():
     # so both are listed. The clock is left out.
     names = set()
     counts = {}
+    places = []
     for match in found:
         module, instance = match.group(1), match.group(3).lstrip("\\")
         counts[module] = counts.get(module, 0) + 1
+        places.append(instance)
         for port, expression in CONNECTION.findall(match.group(4)):
             if port == "clk":
                 continue
@@ -68,6 +70,7 @@ def main():
                 if part and not CONSTANT.match(part):
                     names.add(part)
     (out / "boundary.txt").write_text("".join(f"{name}\n" for name in sorted(names)))
+    (out / "instances.txt").write_text("".join(f"{place}\n" for place in places))
 
     with open(out / "units.txt", "w") as listing:
         for module in units:

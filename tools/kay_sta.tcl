@@ -58,10 +58,46 @@ if {[llength $heavy] > 0} {
 }
 
 # ----------------------------------------------------------------------------
-# Paths through unit ports
+# Paths between units
 # ----------------------------------------------------------------------------
+# A net at a unit port also feeds logic on the side of its driver, so the
+# paths are taken through the load pins on the other side alone. Those of a
+# net driven by a port of the top count too.
+
+set pattern {^(}
+append pattern [join [lmap place [read_names [setting STA_INSTANCES]] {
+  string map {. \\. [ \\[ ] \\]} $place
+}] |]
+append pattern {)\.}
+
+proc side {name} {
+  if {[regexp $::pattern $name -> place]} {
+    return $place
+  }
+  return top
+}
 
 set boundary [get_nets -quiet [read_names [setting STA_BOUNDARY]]]
+set crossing {}
+foreach net $boundary {
+  set drivers {}
+  set loads {}
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] eq "output"} {
+      lappend drivers [side [get_full_name $pin]]
+    } else {
+      lappend loads $pin
+    }
+  }
+  set source [expr {[llength $drivers] == 1 ? [lindex $drivers 0] : "top"}]
+  foreach pin $loads {
+    if {[side [get_full_name $pin]] ne $source} {
+      lappend crossing $pin
+    }
+  }
+}
 puts "boundary nets [llength $boundary]"
-report_checks -through $boundary -path_count 20 -digits 1 > $out_dir/paths.txt
+puts "crossing pins [llength $crossing]"
+
+report_checks -through $crossing -path_count 20 -digits 1 > $out_dir/paths.txt
 report_worst_slack -digits 1 > $out_dir/whole.txt
