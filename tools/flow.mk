@@ -107,7 +107,7 @@ $(foreach index,$(wordlist 2,$(words $(SYN_ORDER)),$(shell seq $(words $(SYN_ORD
 # default build and timed as written at the slow corner, with the same
 # constraints. Only paths that cross a port of a unit are reported, since
 # each run above times the rest. It runs after the last synthesis and peaked at
-# 3.4 GB.
+# 3.5 GB.
 
 SYN_NETLISTS   := $(foreach name,$(SYN_UNIT_NAMES),$(SYN_DIR)/$(name)/$(name).v) \
                   $(SYN_WHOLE_DIR)/$(RTL_TOP).v
