@@ -118,28 +118,29 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` on commit ``ce20679``, with the tree mode, statistics and work queues built, are listed in the following table.
+The results of ``make synth`` on commit ``de43672``, with the record stage of section 5 in the bank scheduler, are listed in the following table.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 ``kay_acc_bank``        8           222,894     46,317       312     103,552          0
-``kay_bank_sched``      1           386,143     73,268       0       56,663           +4
+``kay_bank_sched``      1           384,237     73,676       0       56,721           +14
 ``kay_ingress``         8           9,419       2,601        0       1,369            +189
 ``kay_egress``          8           119,727     19,130       92      23,684           +4
 ``kay_inr`` (the rest)  1           545,821     98,744       904     175,550          +55
-Whole                               3,748,284   716,396      4,136   1,261,049        0
+Whole                               3,746,378   716,804      4,136   1,261,108        0
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
 The bank's worst path has less than 1 ps to spare.
-The whole target took 10 min 46 s on 2 threads of an 8-core machine that other jobs shared, and peaked at 4.8 GB of resident memory, as ``/usr/bin/time -v`` measured it.
+The runs of the table took 29 min 19 s on one thread of an 8-core machine that other jobs shared (load average about 35), and peaked at 4.2 GB of resident memory, as ``/usr/bin/time -v`` measured it.
+On commit ``7f929c1``, before the record stage, the same runs took 12 min 26 s on 2 threads and peaked at 4.1 GB.
 
 The stage 1 to stage 2 path of ``kay_fp32_add`` missed by 4 ps in an earlier run.
 The adder now registers its sum after the first two levels of the leading-zero count, and its third stage finishes the count while it shifts the sum by the two high count bits.
 Its latency stays three cycles, so the bank pipeline, the forwarding network and the lanes' blocking distance are unchanged.
 The stage 1 to 2 path now has 46 ps of slack in a run of the adder alone, where it had 19 ps before.
-The layout of section 5 has the new adder.
+The layout of section 6 has the new adder.
 
 The paths with the least slack of each run are listed in the following table, for the designers of the units.
 
@@ -150,19 +151,67 @@ Run                     Path                                                    
                         ``kay_fp32_add`` stage 1 (``s1_small_reg``)
 ``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +55
                         the read enable of a group-context register file
-``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_beat``                      +4
+``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_block``                     +14
 ``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +4
 ``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +189
 ======================  ==================================================================  ==========
 
-Paths between units are timed in two ways, and neither is complete.
-A unit run gives each of its ports the quarter period of the constraints, and the ``kay_inr`` run times the paths of the top level up to the ports of the units, whose times inside a black box are guesses of the synthesis tool.
-A path from a register in one unit through the logic of another is therefore not timed in the default build.
-Such paths are timed in full only in the reduced build, which is synthesized and laid out whole.
-The path in ``kay_inr`` passes the ports of two black boxes, and the path in ``kay_bank_sched`` ends at a port of the unit.
-In the ideal-clock timing the worst path of ``kay_inr`` runs from the group register to the count register of the completion records' counter pipeline in the statistics, at -1,171 ps before buffering, and the layout estimate meets it.
+Paths that cross a port of a unit are timed on the whole netlist, as described in section 5.
 
-5. Layout
+5. Paths between units
+======================
+
+A unit run gives each of its ports a quarter of the period, and the ``kay_inr`` run times the top level up to the black boxes with guessed times at their pins.
+A path from a register in one unit through the logic of the top level or of another unit is therefore timed in none of these runs.
+``make synth`` ends with a timing run of the whole default netlist for such paths.
+
+The top netlist and one netlist of each unit are linked into a netlist of 3.75 million cells, which is timed as written at the slow corner with ``syn/kay_inr.sdc``.
+Every port of a kind holds the netlist of port 0, whose logic differs from that of the other ports only in the constants of the rotation phase.
+A path between units runs through a load pin of a net at a unit port, on the other side of the port from the driver of the net.
+The worst such path must have a slack of 0 or more, or the target fails.
+It fails as well when a line of the timing report cannot be read or a part of it is missing.
+
+The timing takes clocks as ideal and estimates wires from the cell area, as the ideal-clock figure of section 4 does.
+Synthesis leaves the buffer trees of heavy nets to layout, so every net over the capacitance limit of its driver is timed as an ideal net.
+The delay of the trees that layout builds on those nets is not counted.
+The cells are timed as synthesis sized them, which is stricter than the layout estimate.
+The worst path of the whole netlist misses by 545.8 ps in this timing, while every run of section 4 meets the clock by the estimate.
+A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
+
+The results of the timing run on commit ``53be1f7``, with the netlists of commit ``de43672``, are listed in the following table.
+
+====================================  ======================================================================
+Result                                Value
+====================================  ======================================================================
+Nets at unit ports                    145,756
+Load pins across unit ports           543,176
+Nets timed as ideal                   1,233
+Worst path between units              -105.2 ps, missed
+Start point                           ``g_port[3].u_ingress.head_ptr_reg[1]``
+End point                             ``u_completion.abreq_alloc_reg[2]``
+Run time                              222 s
+Peak resident memory                  3.5 GB
+====================================  ======================================================================
+
+The paths between units that missed the clock are listed in the following table, with their slack before any change.
+
+==================================================================  ===========  =========================================
+Path                                                                Slack (ps)   State
+==================================================================  ===========  =========================================
+``head_ptr_reg`` of one ingress through ``desc_valid``, the         -434.4       Fixed in ``de43672``. The records are
+tracker's descriptor arbiter and ``desc_ready`` of a second                      registered at the input of
+ingress, whose ``rec_valid`` follows it, into a record FIFO of a                 ``kay_bank_sched``. Decisions follow a
+bank-scheduler lane                                                              taken descriptor by four cycles or more,
+                                                                                 so a record still reaches its lane first.
+``head_ptr_reg`` of one ingress through ``desc_valid`` and the      -105.2       Open. Loading the next abort request
+tracker's arbitration (``abreq_ready``) into the abort pick of                   only into an empty register cuts the
+``kay_completion`` (``abreq_alloc_reg``)                                         path, but each abort of a burst may
+                                                                                 then take one cycle more, which the
+                                                                                 PORTS + 7 cycles of interface section
+                                                                                 5.6 do not allow for.
+==================================================================  ===========  =========================================
+
+6. Layout
 =========
 
 The reduced build (PORTS=2, LANES=32, SLOTS=8, MAX_MEMBERS=8) is laid out whole.
@@ -215,7 +264,7 @@ Equivalence time                             316 s
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
 The figures are from one run of ``make pnr`` from an empty ``build/pnr`` on an 8-core machine that other jobs shared, which took 19 min 30 s with a peak of 5.2 GB resident, and from a second call that ran the equivalence check (10.6 GB peak) and, once the testbench left its taps into the RTL hierarchy out of the gate-level run, the netlist test.
 
-6. Equivalence and netlist simulation
+7. Equivalence and netlist simulation
 =====================================
 
 The routed netlist (``6_final.v``, without fill and tap cells) is proved equal to the RTL of the reduced build.
@@ -229,14 +278,15 @@ The same netlist is started from an unknown state in ``dv/unit/gate_reset``.
 Every input but the clock and the reset is unknown during 16 cycles of reset, and the inputs are idle afterwards.
 From the second edge of the reset, ``s_axis_tready``, ``m_axis_tvalid``, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid`` and ``irq`` must be low, and for 64 cycles after the reset they must be known.
 
-The results are listed in the table of section 5.
+The results are listed in the table of section 6.
 
-7. Not run
+8. Not run
 ==========
 
 The following checks were not run.
 
-* The default build is not laid out. Its timing is the synthesis estimate alone.
+* The default build is not laid out. Its timing is the synthesis estimate of each run, and the timing of section 5 for the paths between units.
+* The paths between units of the default build are timed without the delay of the buffer trees that layout adds to heavy nets, and with the ports of each kind as port 0.
 * The default build is not synthesized as one netlist, so it has no equivalence check and no netlist simulation.
 * The merged GDS gets no KLayout DRC and no LVS. The router's own DRC is the layout check.
 * No netlist is simulated with delays. The runs use the cell models without timing.
