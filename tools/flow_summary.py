@@ -154,10 +154,13 @@ def whole_figures(folder):
     figures["heavy"] = heavy.group(1) if heavy else None
     if heavy is None:
         errors.append(f"no capacitance check ({folder}/heavy.txt)")
-    boundary = re.search(r"^boundary nets (\d+)$", read(folder / "timing.log"), re.M)
+    log = read(folder / "timing.log")
+    boundary = re.search(r"^boundary nets (\d+)$", log, re.M)
+    crossing = re.search(r"^crossing pins (\d+)$", log, re.M)
     figures["boundary"] = boundary.group(1) if boundary else None
-    if boundary is None or int(boundary.group(1)) == 0:
-        errors.append(f"no net at a unit port found ({folder}/timing.log)")
+    figures["crossing"] = crossing.group(1) if crossing else None
+    if boundary is None or crossing is None or int(crossing.group(1)) == 0:
+        errors.append(f"no load pin across a unit port found ({folder}/timing.log)")
     figures["seconds"] = read(folder / "seconds").strip()
     peak = read(folder / "peak_kb").strip().splitlines()
     figures["peak"] = peak[-1] if peak and peak[-1].isdigit() else None
@@ -175,8 +178,13 @@ def whole_rows(folder):
         rows.append(row("Between units, path to", figures["end"]))
         if slack < 0:
             figures["errors"].append(f"path between units misses the clock by {-slack:.1f} ps")
+    units = [line.split() for line in read(Path(folder) / "units.txt").splitlines()]
+    if units:
+        rows.append(row("Units in the whole netlist", ", ".join(f"{count} x {name}" for name, count in units)))
     if figures["boundary"]:
         rows.append(row("Nets at unit ports", figures["boundary"]))
+    if figures["crossing"]:
+        rows.append(row("Load pins across unit ports", figures["crossing"]))
     if figures["heavy"]:
         rows.append(row("Nets timed as ideal, over cap limit", figures["heavy"]))
     seconds_text = figures["seconds"]

@@ -98,6 +98,9 @@ foreach net $boundary {
 }
 puts "boundary nets [llength $boundary]"
 puts "crossing pins [llength $crossing]"
+if {[llength $crossing] == 0} {
+  error "no load pin across a unit port"
+}
 
 report_checks -through $crossing -path_count 20 -digits 1 > $out_dir/paths.txt
 report_worst_slack -digits 1 > $out_dir/whole.txt
