@@ -1,0 +1,126 @@
+// ============================================================================
+// kay_acc_bank_cover.sv
+// Cover points of forwarding, special sums and ECC
+// ============================================================================
+
+module kay_acc_bank_cover #(
+    parameter int LANES = 128
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                op_add,
+    input logic                first_arrival,
+    input logic                ahead3,
+    input logic                ahead4,
+    input logic                ahead5,
+    input logic                ahead6,
+    input logic                s3_check_reg,
+    input logic [LANES*32-1:0] s3_data_reg,
+    input logic [LANES*32-1:0] operand,
+    input logic                ecc_corr,
+    input logic                poison_valid
+);
+
+  localparam int DEPTH = 6;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Forwarding
+  // ==========================================================================
+  // The youngest write ahead is the one forwarded. Spacings 4 and 5 cannot
+  // meet spacing 3, but spacing 6 can.
+
+  c_forward_spacing_3 :
+  cover property (ahead3);
+
+  c_forward_spacing_4 :
+  cover property (ahead4);
+
+  c_forward_spacing_5 :
+  cover property (ahead5);
+
+  c_forward_spacing_6 :
+  cover property (ahead6 && !ahead3);
+
+  // First write of a row, k cycles ahead of an add to the same row
+  logic [DEPTH:1] first_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) first_history <= '0;
+    else first_history <= {first_history[DEPTH-1:1], op_add && first_arrival};
+  end
+
+  c_first_write_spacing_3 :
+  cover property (ahead3 && first_history[3]);
+
+  c_first_write_spacing_4 :
+  cover property (ahead4 && first_history[4]);
+
+  c_first_write_spacing_5 :
+  cover property (ahead5 && first_history[5]);
+
+  c_first_write_spacing_6 :
+  cover property (ahead6 && !ahead3 && first_history[6]);
+
+  // ==========================================================================
+  // Special sums at the adder input
+  // ==========================================================================
+
+  function automatic logic is_nan(input logic [31:0] value);
+    return value[30:23] == 8'hFF && value[22:0] != 0;
+  endfunction
+
+  function automatic logic is_inf(input logic [31:0] value);
+    return value[30:0] == 31'h7F80_0000;
+  endfunction
+
+  logic        opposite_zeros;
+  logic        cancelling;
+  logic        row_special;
+  logic [31:0] a;
+  logic [31:0] b;
+  logic        opposite;
+
+  always_comb begin
+    opposite_zeros = 1'b0;
+    cancelling = 1'b0;
+    row_special = 1'b1;
+    a = '0;
+    b = '0;
+    opposite = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      a = s3_data_reg[lane*32+:32];
+      b = operand[lane*32+:32];
+      opposite = a[31] != b[31];
+      opposite_zeros |= opposite && a[30:0] == 0 && b[30:0] == 0;
+      cancelling |= opposite && a[30:0] == b[30:0] && a[30:0] != 0 && a[30:23] != 8'hFF;
+      row_special &= is_nan(a) || is_nan(b) || (is_inf(a) && is_inf(b) && opposite);
+    end
+  end
+
+  c_add_opposite_zeros :
+  cover property (s3_check_reg && opposite_zeros);
+
+  c_add_cancel :
+  cover property (s3_check_reg && cancelling);
+
+  c_add_row_nan_or_opposite_inf :
+  cover property (s3_check_reg && row_special);
+
+  // ==========================================================================
+  // ECC on the accumulator word
+  // ==========================================================================
+
+  c_acc_ecc_single :
+  cover property (ecc_corr);
+
+  c_acc_ecc_double :
+  cover property (poison_valid);
+
+endmodule
+
+bind kay_acc_bank kay_acc_bank_cover #(.LANES(LANES)) u_acc_bank_cover (.*);

@@ -1,0 +1,74 @@
+// ============================================================================
+// kay_completion_cover.sv
+// Cover points of slot phases and tree timers
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_completion_cover #(
+    parameter int SLOTS = 64
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     alloc_valid,
+    input logic                     phase_valid,
+    input logic [              1:0] phase_state,
+    input logic                     dec_valid,
+    input logic [`KAY_REASON_W-1:0] dec_outcome,
+    input logic [              3:0] dec_opcode,
+    input logic                     dec_replay,
+    input logic                     nack_busy,
+    input logic                     nack_abort,
+    input logic                     nack_drain,
+    input logic                     expire_valid,
+    input logic [  `KAY_SLOT_W-1:0] expire_slot,
+    input logic [        SLOTS-1:0] watch,
+    input logic                     in_full_valid_reg,
+    input logic [  `KAY_SLOT_W-1:0] in_full_slot_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Slot phases
+  // ==========================================================================
+
+  c_phase_open :
+  cover property (alloc_valid);
+
+  c_phase_waiting :
+  cover property (phase_valid && phase_state == `KAY_PHASE_WAITING);
+
+  c_phase_holding :
+  cover property (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode == `KAY_OP_RESULT);
+
+  c_phase_retained :
+  cover property (phase_valid && phase_state == `KAY_PHASE_RETAINED);
+
+  // ==========================================================================
+  // Parent messages and timers
+  // ==========================================================================
+
+  c_parent_busy_applied :
+  cover property (nack_busy);
+
+  c_parent_abort_applied :
+  cover property (nack_abort);
+
+  c_parent_drain_applied :
+  cover property (nack_drain);
+
+  c_replay_due :
+  cover property (dec_replay);
+
+  // The scanner reaches an open slot in the cycle its last member arrives
+  c_timeout_at_last_member :
+  cover property (expire_valid && watch[expire_slot] && in_full_valid_reg &&
+                  in_full_slot_reg == expire_slot);
+
+endmodule
+
+bind kay_completion kay_completion_cover #(.SLOTS(SLOTS)) u_completion_cover (.*);

@@ -1,0 +1,93 @@
+// ============================================================================
+// kay_egress_cover.sv
+// Cover points of egress queues and result ECC
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_egress_cover #(
+    parameter int JOB_DEPTH  = 4,
+    parameter int COPY_DEPTH = 4,
+    parameter int NACK_DEPTH = 8
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     work_valid,
+    input logic                     work_ready,
+    input logic [  `KAY_WORK_W-1:0] work_kind,
+    input logic [              2:0] job_level,
+    input logic [              2:0] copy_level,
+    input logic [              3:0] nack_level,
+    input logic                     m_axis_tvalid,
+    input logic                     m_axis_tready,
+    input logic                     ecc_corr,
+    input logic                     ecc_uncorr
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire held = m_axis_tvalid && !m_axis_tready;
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+
+  c_egress_job_full :
+  cover property (job_level == JOB_DEPTH);
+
+  c_egress_copy_full :
+  cover property (copy_level == COPY_DEPTH);
+
+  c_egress_nack_full :
+  cover property (nack_level == NACK_DEPTH);
+
+  c_status_behind_held :
+  cover property (held && work_valid && work_kind == `KAY_WORK_STATUS);
+
+  c_nack_behind_held :
+  cover property (held && nack_level != 0);
+
+  // ==========================================================================
+  // ECC on the result slice
+  // ==========================================================================
+
+  c_result_ecc_single :
+  cover property (ecc_corr);
+
+  c_result_ecc_double :
+  cover property (ecc_uncorr);
+
+endmodule
+
+module kay_work_port_cover #(
+    parameter int SLOTS   = 64,
+    parameter int LEVEL_W = 7
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [LEVEL_W-1:0] queue_level
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  c_work_queue_full :
+  cover property (queue_level == SLOTS);
+
+endmodule
+
+bind kay_egress kay_egress_cover #(
+    .JOB_DEPTH (JOB_DEPTH),
+    .COPY_DEPTH(COPY_DEPTH),
+    .NACK_DEPTH(NACK_DEPTH)
+) u_egress_cover (.*);
+
+bind kay_work_port kay_work_port_cover #(
+    .SLOTS  (SLOTS),
+    .LEVEL_W(LEVEL_W)
+) u_work_port_cover (.*);

@@ -1,0 +1,160 @@
+// ============================================================================
+// kay_tracker_cover.sv
+// Cover points of the tracker decisions
+// ============================================================================
+
+`include "kay_defs.vh"
+
+module kay_tracker_decide_cover (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      is_desc,
+    input logic                      is_ctl,
+    input logic                      ev_ctl_op,
+    input logic                      ev_child,
+    input logic                      ev_tree,
+    input logic                      group_unknown,
+    input logic                      group_draining,
+    input logic                      has_parent,
+    input logic                      is_result,
+    input logic                      is_parent_nack,
+    input logic                      is_ack,
+    input logic                      hit,
+    input logic                      hit_waiting,
+    input logic                      hit_holding,
+    input logic                      hit_retained,
+    input logic                      chunk_finished,
+    input logic                      rank_seen,
+    input logic                      quota_reached,
+    input logic                      quota_blocks,
+    input logic                      at_base,
+    input logic                      free_open,
+    input logic                      in_window,
+    input logic [               2:0] cur_state,
+    input logic [               1:0] cur_status,
+    input logic [`KAY_COUNT_W-1:0] ev_count,
+    input logic [`KAY_COUNT_W-1:0] cur_count,
+    input logic [`KAY_MEMBERS_W-1:0] cur_slots
+);
+
+  localparam logic [2:0] SLOT_ACCEPTING = 3'd0;
+
+  localparam int ROW_ROOT_PARENT = 18;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Decision row
+  // ==========================================================================
+  // Rows follow the tracker table in its order. A result or NACK for a root
+  // group is a protocol drop ahead of rows 2 to 6 and gets a row of its own,
+  // which has no cover point because ingress already drops such packets.
+
+  int row;
+
+  always_comb begin
+    if (!is_desc) row = 0;
+    else if (group_unknown) row = 1;
+    else if ((is_result || is_parent_nack) && !has_parent) row = ROW_ROOT_PARENT;
+    else if (is_result && hit_waiting) row = 2;
+    else if (is_result && (hit_holding || hit_retained || (!hit && chunk_finished))) row = 3;
+    else if (is_result) row = 4;
+    else if (is_parent_nack && hit_waiting) row = 5;
+    else if (is_parent_nack) row = 6;
+    else if (is_ack && hit_retained) row = 7;
+    else if (is_ack) row = 8;
+    else if (ev_child && hit_retained) row = 9;
+    else if (chunk_finished) row = 10;
+    else if (hit && cur_state != SLOT_ACCEPTING) row = 11;
+    else if (hit && rank_seen) row = 12;
+    else if (hit && ev_count != cur_count) row = 13;
+    else if (hit) row = 14;
+    else if (group_draining) row = 15;
+    else if (quota_blocks || !free_open || !in_window) row = 16;
+    else row = 17;
+  end
+
+  c_decide_row_1 :
+  cover property (row == 1);
+  c_decide_row_2 :
+  cover property (row == 2);
+  c_decide_row_3 :
+  cover property (row == 3);
+  c_decide_row_4 :
+  cover property (row == 4);
+  c_decide_row_5 :
+  cover property (row == 5);
+  c_decide_row_6 :
+  cover property (row == 6);
+  c_decide_row_7 :
+  cover property (row == 7);
+  c_decide_row_8 :
+  cover property (row == 8);
+  c_decide_row_9 :
+  cover property (row == 9);
+  c_decide_row_10 :
+  cover property (row == 10);
+  c_decide_row_11 :
+  cover property (row == 11);
+  c_decide_row_12 :
+  cover property (row == 12);
+  c_decide_row_13 :
+  cover property (row == 13);
+  c_decide_row_14 :
+  cover property (row == 14);
+  c_decide_row_15 :
+  cover property (row == 15);
+  c_decide_row_16 :
+  cover property (row == 16);
+  c_decide_row_17 :
+  cover property (row == 17);
+
+  // ==========================================================================
+  // Refusals and exceptions
+  // ==========================================================================
+
+  c_busy_quota :
+  cover property (row == 16 && quota_blocks);
+
+  c_busy_no_slot :
+  cover property (row == 16 && !free_open);
+
+  c_busy_window :
+  cover property (row == 16 && !in_window);
+
+  c_quota_base_exempt :
+  cover property (row == 17 && quota_reached && ev_tree && at_base);
+
+  c_teardown_in_flight :
+  cover property (is_ctl && ev_ctl_op == `KAY_CTL_TEARDOWN && cur_status == `KAY_GSTAT_ACTIVE &&
+                  cur_slots != 0);
+
+endmodule
+
+module kay_chunk_tracker_cover (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   abreq_valid,
+    input logic                   abreq_force,
+    input logic [`KAY_SLOT_W-1:0] abreq_slot,
+    input logic                   full_valid,
+    input logic [`KAY_SLOT_W-1:0] full_slot
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // A timeout's abort request is waiting while the last member is decided
+  c_abort_meets_last_member :
+  cover property (abreq_valid && !abreq_force && full_valid && full_slot == abreq_slot);
+
+endmodule
+
+bind kay_tracker_decide kay_tracker_decide_cover u_decide_cover (.*);
+
+bind kay_chunk_tracker kay_chunk_tracker_cover u_tracker_cover (.*);
