@@ -11,23 +11,46 @@ typedef enum int {
   COVER_COPY_DUPLICATE,
   COVER_HELD_ALL_CHUNKS,
   COVER_HELD_PROGRESS,
-  COVER_RESET_FIRST_PACKET,
-  COVER_RESET_FIRST_ACCESS,
   COVER_LOST_TLAST,
   COVER_TEARDOWN_INFLIGHT,
   COVER_GROUP_FREED,
   COVER_ABORT_RESEND,
   COVER_BUSY_WINDOW,
-  COVER_BUSY_QUOTA,
-  COVER_NACK_BUSY,
-  COVER_NACK_ALL_CHUNKS,
-  COVER_NACK_ABORT,
-  COVER_NACK_DRAINING
+  COVER_BUSY_QUOTA
 } kay_cover_e;
 
+typedef enum int {
+  COVER_RESET_IN_TRAFFIC,
+  COVER_RESET_SLAVE_STREAM,
+  COVER_RESET_MASTER_STREAM,
+  COVER_RESET_AXI_LITE
+} kay_cover_reset_e;
+
+// ----------------------------------------------------------------------------
+// Scenarios seen by the tests
+// ----------------------------------------------------------------------------
+
 covergroup kay_cover_events with function sample (kay_cover_e point);
-  event_point: coverpoint point;
+  event_point: coverpoint point {
+    bins same_cycle = {COVER_SAME_CYCLE};
+    bins race_completed = {COVER_RACE_COMPLETED};
+    bins race_aborted = {COVER_RACE_ABORTED};
+    bins copy_late = {COVER_COPY_LATE};
+    bins copy_duplicate = {COVER_COPY_DUPLICATE};
+    bins held_all_chunks = {COVER_HELD_ALL_CHUNKS};
+    bins held_progress = {COVER_HELD_PROGRESS};
+    bins lost_tlast = {COVER_LOST_TLAST};
+    bins teardown_inflight = {COVER_TEARDOWN_INFLIGHT};
+    bins group_freed = {COVER_GROUP_FREED};
+    bins abort_resend = {COVER_ABORT_RESEND};
+    bins busy_window = {COVER_BUSY_WINDOW};
+    bins busy_quota = {COVER_BUSY_QUOTA};
+  }
 endgroup
+
+// ----------------------------------------------------------------------------
+// Results and NACKs
+// ----------------------------------------------------------------------------
 
 covergroup kay_cover_results with function sample (int in_fmt, int out_fmt, int policy, int saturated);
   in_format: coverpoint in_fmt {bins e4m3 = {0}; bins e5m2 = {1};}
@@ -35,11 +58,64 @@ covergroup kay_cover_results with function sample (int in_fmt, int out_fmt, int 
   sat_policy: coverpoint policy {bins clamp = {0}; bins overflow = {1};}
   flag: coverpoint saturated {bins clear = {0}; bins set = {1};}
   formats: cross in_format, out_format;
+  formats_policy: cross in_format, out_format, sat_policy;
   saturation: cross out_format, sat_policy, flag;
 endgroup
 
-// Counters seen above zero at the end of a test; ecc_flagged needs an
-// injected memory error and is left to the unit tests
+typedef enum int {
+  COVER_NACK_BUSY,
+  COVER_NACK_ALL_CHUNKS,
+  COVER_NACK_ABORT,
+  COVER_NACK_DRAINING
+} kay_cover_nack_e;
+
+covergroup kay_cover_nacks with function sample (kay_cover_nack_e kind);
+  nack_kind: coverpoint kind {
+    bins busy = {COVER_NACK_BUSY};
+    bins all_chunks = {COVER_NACK_ALL_CHUNKS};
+    bins abort = {COVER_NACK_ABORT};
+    bins draining = {COVER_NACK_DRAINING};
+  }
+endgroup
+
+// ----------------------------------------------------------------------------
+// Counters
+// ----------------------------------------------------------------------------
+
+// Counters seen above zero at the end of a test. ecc_flagged needs an
+// injected memory error.
 covergroup kay_cover_counters with function sample (int index);
-  counter: coverpoint index {bins counters[] = {[0:14]};}
+  counter: coverpoint index {bins counters[] = {[0:15]};}
+endgroup
+
+// Drop and refusal counters above zero on each port, sampled at every read
+covergroup kay_cover_drops with function sample (int port, int reason);
+  drop_port: coverpoint port {bins port[] = {[0:7]};}
+  drop_reason: coverpoint reason {
+    bins errored = {`KAY_RSN_ERRORED};
+    bins length = {`KAY_RSN_LENGTH};
+    bins keep = {`KAY_RSN_KEEP};
+    bins protocol = {`KAY_RSN_PROTOCOL};
+    bins unknown = {`KAY_RSN_UNKNOWN};
+    bins rank = {`KAY_RSN_RANK};
+    bins format = {`KAY_RSN_FORMAT};
+    bins duplicate = {`KAY_RSN_DUPLICATE};
+    bins late = {`KAY_RSN_LATE};
+    bins busy = {`KAY_RSN_BUSY};
+    bins draining = {`KAY_RSN_DRAINING};
+  }
+  port_reason: cross drop_port, drop_reason;
+endgroup
+
+// ----------------------------------------------------------------------------
+// Reset
+// ----------------------------------------------------------------------------
+
+covergroup kay_cover_reset with function sample (kay_cover_reset_e point);
+  reset_point: coverpoint point {
+    bins in_traffic = {COVER_RESET_IN_TRAFFIC};
+    bins slave_stream = {COVER_RESET_SLAVE_STREAM};
+    bins master_stream = {COVER_RESET_MASTER_STREAM};
+    bins axi_lite = {COVER_RESET_AXI_LITE};
+  }
 endgroup

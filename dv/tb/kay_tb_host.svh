@@ -240,6 +240,7 @@ class kay_host;
     for (int index = 0; index < COUNTERS; index++) begin
       read_ok(`KAY_REG_PORT_CNT + 16'h40 * port + 4 * index, value);
       counters[index] = value;
+      if (value > 0 && index >= `KAY_RSN_ERRORED && index <= `KAY_RSN_DRAINING) env.sb.cover_drops.sample(port, index);
     end
   endtask
 endclass

@@ -46,14 +46,20 @@ class kay_scoreboard;
 
   kay_cover_events   cover_events;
   kay_cover_results  cover_results;
+  kay_cover_nacks    cover_nacks;
   kay_cover_counters cover_counters;
+  kay_cover_drops    cover_drops;
+  kay_cover_reset    cover_reset;
 
   bit          trace = $test$plusargs("TRACE");
 
   function new(kay_env env);
     cover_events = new();
     cover_results = new();
+    cover_nacks = new();
     cover_counters = new();
+    cover_drops = new();
+    cover_reset = new();
     this.env = env;
     this.scenario = env.scenario;
     this.model = env.model;
@@ -192,9 +198,9 @@ class kay_scoreboard;
 
     nacks[packet.opcode()]++;
     case (packet.opcode())
-      `KAY_OP_NACK_BUSY: cover_events.sample(all_chunks ? COVER_NACK_ALL_CHUNKS : COVER_NACK_BUSY);
-      `KAY_OP_NACK_ABORT: cover_events.sample(COVER_NACK_ABORT);
-      default: cover_events.sample(COVER_NACK_DRAINING);
+      `KAY_OP_NACK_BUSY: cover_nacks.sample(all_chunks ? COVER_NACK_ALL_CHUNKS : COVER_NACK_BUSY);
+      `KAY_OP_NACK_ABORT: cover_nacks.sample(COVER_NACK_ABORT);
+      default: cover_nacks.sample(COVER_NACK_DRAINING);
     endcase
     if (all_chunks) all_chunk_nacks++;
     if (packet.beats.size() != 1 || packet.format() != 0 || packet.count() != 0 ||

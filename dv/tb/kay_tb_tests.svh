@@ -327,8 +327,14 @@ class kay_test_drop_reasons extends kay_test;
     changes[`KAY_RSN_DRAINING] = 1;
     expect_changes("draining", closer.port, changes);
     closer.plan(spare.chunk_at(0), now);
+
+    // Copies streamed across the free, so that some are looked up while the
+    // group drains and reach the tracker after it is free
+    repeat (plusarg("FREE_STREAM", 64)) void'(opener.queue(spare.chunk_at(1), now, FAULT_NONE, 0, 1));
     wait_group_chunk(spare, spare.chunk_at(0), 3000);
     env.host.wait_free(spare.gid, 5000);
+    while (opener.driver.requests.size() > 0) cycles(1);
+    cycles(40);
     cycles(4);
     if (!env.axil.irq) env.fail("irq low after a group was freed with the interrupt enabled");
     expect_register(`KAY_REG_INT_STATUS, 32'h1, 32'h1, "group_freed cause");
@@ -393,7 +399,8 @@ class kay_test_timeout_race extends kay_test;
     kay_group_cfg cfg = env.scenario.groups[0];
     int completed_first = 0;
     int aborted = 0;
-    int offset = cfg.timeout - 24;
+    int first_offset = cfg.timeout + plusarg("START", -24);
+    int offset = first_offset;
     env.calm = 0;
     env.load_all();
     for (int index = 0; index < cfg.chunks; index++) begin
@@ -411,8 +418,8 @@ class kay_test_timeout_race extends kay_test;
         aborted++;
         env.sb.cover_events.sample(COVER_RACE_ABORTED);
       end
-      offset += 2;
-      if (offset > cfg.timeout + env.slots + 40) offset = cfg.timeout - 24;
+      offset += plusarg("STEP", 2);
+      if (offset > cfg.timeout + env.slots + 40) offset = first_offset;
       cycles(60);
     end
     $display("timeout race: %0d chunks completed at the first attempt, %0d aborted and resent", completed_first,
@@ -692,10 +699,24 @@ class kay_test_reset extends kay_test;
       env.fail($sformatf("irq %0d with first_error %s", env.axil.irq, round % 2 ? "enabled" : "disabled"));
   endtask
 
+  // Handshakes at the first edge with rst_n high. No result can exist yet,
+  // so a master port is covered by its ready sink and idle tvalid.
+  task watch_first_cycle(longint release_time);
+    bit masters_ready = 1;
+    while (now < release_time) cycles(1);
+    if ((env.axil.arvalid && env.axil.arready) || (env.axil.awvalid && env.axil.awready && env.axil.wvalid &&
+                                                   env.axil.wready))
+      env.sb.cover_reset.sample(COVER_RESET_AXI_LITE);
+    for (int port = 0; port < env.ports; port++)
+      masters_ready &= egress_ports[port].tready && !egress_ports[port].tvalid;
+    if (masters_ready) env.sb.cover_reset.sample(COVER_RESET_MASTER_STREAM);
+  endtask
+
   virtual task body();
     int rounds = plusarg("ROUNDS", 3);
     for (int round = 0; round < rounds; round++) begin
       longint release_time;
+      bit in_traffic;
       bit [31:0] status;
       bit [ 1:0] response;
       kay_packet first_packets[$];
@@ -708,6 +729,9 @@ class kay_test_reset extends kay_test;
       // Reset while packets are on the wires
       $display("reset: round %0d, rst_n low from cycle %0d", round, now + 1);
       env.axil.rst_n <= 1'b0;
+      for (int port = 0; port < env.ports; port++)
+        if (ingress_ports[port].tvalid || egress_ports[port].tvalid) in_traffic = 1;
+      if (in_traffic) env.sb.cover_reset.sample(COVER_RESET_IN_TRAFFIC);
 
       // A packet may still finish at this edge; the testbench forgets the
       // engine's state once the design has sampled the reset
@@ -734,22 +758,23 @@ class kay_test_reset extends kay_test;
       env.axil.rst_n <= 1'b1;
       release_time = now + 1;
       $display("reset: round %0d, rst_n high from cycle %0d", round, release_time);
+      fork
+        watch_first_cycle(release_time);
+      join_none
       // A read in the first cycle after reset, or a write every other round
       if (round % 2 == 0) begin
         env.host.read(`KAY_REG_STATUS, status, response);
         if (response != 0 || status[0] != 1'b1)
           env.fail($sformatf("STATUS read in the first cycle after reset: %08h response %0d", status, response));
-        else env.sb.cover_events.sample(COVER_RESET_FIRST_ACCESS);
       end else begin
         env.host.write(`KAY_REG_INT_ENABLE, 1 << `KAY_INT_FIRST_ERROR, response);
         if (response != 0) env.fail($sformatf("INT_ENABLE write in the first cycle after reset answered %0d", response));
-        else env.sb.cover_events.sample(COVER_RESET_FIRST_ACCESS);
       end
       while (env.sb.first_packets.size() < env.ports && now < release_time + 200) cycles(1);
       env.sb.watch_first = 0;
       foreach (env.sb.first_packets[index])
         if (env.sb.first_packets[index].first_time == release_time)
-          env.sb.cover_events.sample(COVER_RESET_FIRST_PACKET);
+          env.sb.cover_reset.sample(COVER_RESET_SLAVE_STREAM);
         else
           env.fail($sformatf("port %0d took its first beat at cycle %0d, reset ended at %0d",
                              env.sb.first_packets[index].port, env.sb.first_packets[index].first_time,
