@@ -250,6 +250,18 @@ class DataMaker:
                 codes[other] = 0x7E | rng.choice([0x00, 0x80])
             return codes
 
+        # Every element of the first members' contributions special, so that
+        # whole rows meet NaN or opposite infinities at the adder
+        if kind == "nan_rows":
+            codes = [self.random_code(True) for _ in range(members)]
+            codes[0] = self.nan | rng.choice([0x00, 0x80])
+            return codes
+        if kind == "inf_rows" and self.inf is not None and members > 1:
+            codes = [self.random_code(True) for _ in range(members)]
+            codes[0] = self.inf
+            codes[1] = self.inf | 0x80
+            return codes
+
         if kind == "saturate":
             limit = context["limit"]
             factor = rng.choice([0.25, 0.9, 0.999, 1.0, 1.0, 1.001, 1.03, 1.1, 4.0])
@@ -369,6 +381,17 @@ def scenario(name, opts, rng):
                               kind=name, out_scale=-2, quota=2)
                     )
                     gid += 1
+
+    elif name == "special_rows":
+        gid = 60
+        for in_fmt, kind in ((E4M3, "nan_rows"), (E5M2, "nan_rows"), (E5M2, "inf_rows")):
+            for out_fmt in (E4M3, FP32):
+                ranks = sorted(rng.sample(range(members), min(4, members)))
+                groups.append(
+                    Group(gid, ranks, spread_ports(ranks, ports, rng), in_fmt=in_fmt, out_fmt=out_fmt,
+                          count=2 * lanes, chunks=opts.chunks, kind=kind, quota=2)
+                )
+                gid += 1
 
     elif name in ("saturate", "formats"):
         gid = 40

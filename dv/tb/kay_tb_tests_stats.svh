@@ -650,8 +650,8 @@ class kay_test_ecc extends kay_test_stats;
 
     // The first member's rows are written, then the others follow later
     lead = env.member(cfg.gid, cfg.ranks[0]);
-    if (mode == "result") begin
-      flip_result_bits = 2;
+    if (mode == "result" || mode == "result_single") begin
+      flip_result_bits = mode == "result" ? 2 : 1;
       flip_result_bank = bank;
     end else begin
       flip_acc_bits = mode == "single" ? 1 : 2;
@@ -680,6 +680,17 @@ class kay_test_ecc extends kay_test_stats;
           env.fail($sformatf("single-bit error: INT_STATUS %08h", causes));
         if (aborts != 0) env.fail("a corrected error aborted the chunk");
         if (info[7]) env.fail($sformatf("corrected error captured as an error: ERR_INFO %08h", info));
+      end
+      "result_single": begin
+        if (corrected != copies || uncorrected != 0)
+          env.fail($sformatf("single-bit result error: ECC_CORR %0d ECC_UNCORR %0d, expected %0d and 0", corrected,
+                             uncorrected, copies));
+        if (!causes[`KAY_INT_ECC_CORR] || causes[`KAY_INT_ECC_UNCORR])
+          env.fail($sformatf("single-bit result error: INT_STATUS %08h", causes));
+        if (env.sb.ecc_packets.exists(cfg.gid * 65536 + chunk))
+          env.fail("a corrected result error flagged a result packet");
+        if (aborts != 0) env.fail("a corrected result error aborted the chunk");
+        if (info[7]) env.fail($sformatf("corrected result error captured as an error: ERR_INFO %08h", info));
       end
       "acc": begin
         if (uncorrected < 1) env.fail("double-bit accumulator error not counted in ECC_UNCORR");
@@ -779,6 +790,33 @@ class kay_test_abort_bound extends kay_test_stats;
 endclass
 
 // ----------------------------------------------------------------------------
+// Every slot waiting for one held port
+// ----------------------------------------------------------------------------
+
+class kay_test_work_full extends kay_test_stats;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  // One group takes every slot, and each completed chunk then waits for the
+  // held port 0, so that port's work queue fills
+  virtual task body();
+    kay_group_cfg cfg = env.scenario.groups[0];
+    int first_chunks = env.slots < cfg.chunks ? env.slots : cfg.chunks;
+    env.load_all();
+    env.sinks[0].mode = READY_HELD;
+    for (int index = 0; index < first_chunks; index++)
+      foreach (cfg.ranks[slot]) env.member(cfg.gid, cfg.ranks[slot]).plan(cfg.chunk_at(index), now);
+    cycles(plusarg("HOLD", 4000));
+    $display("work full: %0d results before port 0 was released", env.sb.results);
+
+    env.sinks[0].mode = READY_OPEN;
+    env.plan_all(20, first_chunks);
+    finish_traffic(100000);
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Test by name
 // ----------------------------------------------------------------------------
 
@@ -791,6 +829,7 @@ function automatic kay_test kay_test_create_stats(string name, kay_env env);
   kay_test_load_marks load_marks;
   kay_test_ecc ecc;
   kay_test_abort_bound abort_bound;
+  kay_test_work_full work_full;
   case (name)
     "drop_burst": begin
       drop_burst = new(env);
@@ -823,6 +862,10 @@ function automatic kay_test kay_test_create_stats(string name, kay_env env);
     "abort_bound": begin
       abort_bound = new(env);
       return abort_bound;
+    end
+    "work_full": begin
+      work_full = new(env);
+      return work_full;
     end
     default: return null;
   endcase
