@@ -68,6 +68,15 @@ class tree_env;
   int                        limit                                   = 300000;
   bit                        trace;
 
+  // Cycle of the register read after a reset, written by a forked access
+  longint                    read_taken;
+
+  // Partials sent by each engine and results sent to each child, per chunk
+  int                        partials_sent[MAX_ENGINES] [int];
+  int                        results_sent [MAX_ENGINES] [int];
+  kay_cover_tree_links       cover_links;
+  kay_cover_tree_events      cover_events;
+
   function new(int engines, int ports, int lanes, int slots, int max_members, string folder);
     this.engines = engines;
     this.ports = ports;
@@ -76,6 +85,8 @@ class tree_env;
     this.max_members = max_members;
     this.folder = folder;
     trace = $test$plusargs("TRACE");
+    cover_links = new();
+    cover_events = new();
     clk_if = control_ports[0];
     for (int engine = 0; engine < engines; engine++) begin
       parent_engine[engine] = -1;
@@ -273,6 +284,8 @@ class tree_env;
     fork
       begin
         repeat (cycles) @(posedge clk_if.clk);
+        if (groups[engine] != null && packet.epoch() != groups[engine].epoch)
+          cover_events.sample(TREE_COVER_EPOCH_IN_FLIGHT);
         drivers[engine][port].push(packet);
       end
     join_none
@@ -287,7 +300,13 @@ class tree_env;
 
     // up the tree
     if (group != null && group.role != `KAY_ROLE_ROOT && port == group.parent_port) begin
-      if (packet.opcode() == `KAY_OP_CONTRIB) partials_seen[engine]++;
+      if (packet.opcode() == `KAY_OP_CONTRIB) begin
+        partials_seen[engine]++;
+        if (partials_sent[engine].exists(packet.chunk())) cover_events.sample(TREE_COVER_RESEND);
+        partials_sent[engine][packet.chunk()]++;
+        cover_links.sample(group.role, TREE_MSG_PARTIAL);
+      end
+      if (packet.opcode() == `KAY_OP_ACK) cover_links.sample(group.role, TREE_MSG_ACK);
       if (parent != null && parent.child == engine) begin
         parent.take(packet);
         return;
@@ -309,6 +328,7 @@ class tree_env;
       int child = child_engine[engine][rank];
       if (packet.opcode() == `KAY_OP_NACK_BUSY || packet.opcode() == `KAY_OP_NACK_ABORT)
         nacks_down[child]++;
+      sample_down(group.role, child, packet);
       if (packet.opcode() == `KAY_OP_RESULT) begin
         results_down[child]++;
         if (!packet.errored()) check_result(engine, packet);
@@ -325,6 +345,20 @@ class tree_env;
       return;
     end
     fail($sformatf("engine %0d port %0d: packet for nobody, %s", engine, port, packet.describe()));
+  endfunction
+
+  // A second result of a chunk to the same child is a replay
+  function void sample_down(int role, int child, tree_packet packet);
+    case (packet.opcode())
+      `KAY_OP_RESULT: begin
+        cover_links.sample(role, results_sent[child].exists(packet.chunk()) ? TREE_MSG_REPLAY : TREE_MSG_RESULT);
+        results_sent[child][packet.chunk()]++;
+      end
+      `KAY_OP_NACK_BUSY: cover_links.sample(role, TREE_MSG_PARENT_BUSY);
+      `KAY_OP_NACK_ABORT: cover_links.sample(role, TREE_MSG_PARENT_ABORT);
+      `KAY_OP_NACK_DRAIN: cover_links.sample(role, TREE_MSG_PARENT_DRAIN);
+      default: ;
+    endcase
   endfunction
 
   function int port_of(int engine, int rank);

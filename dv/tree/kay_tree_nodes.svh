@@ -284,6 +284,8 @@ class tree_parent;
     fork
       begin
         repeat (after) @(posedge env.clk_if.clk);
+        if (packet.epoch() != group.epoch) env.cover_events.sample(TREE_COVER_EPOCH_IN_FLIGHT);
+        env.sample_down(-1, child, packet);
         env.drivers[child][port].push(packet);
       end
     join_none

@@ -31,6 +31,7 @@ package kay_tree_pkg;
     return 0;
   endfunction
 
+  `include "kay_tree_cover.svh"
   `include "kay_tree_ports.svh"
   `include "kay_tree_host.svh"
   `include "kay_tree_nodes.svh"

@@ -3,7 +3,13 @@
 // Double-bit error injection into RAM wrapper arrays
 // ============================================================================
 
-module kay_tree_ram_tap;
+// The wrapper's shape is passed in although the body does not use it,
+// because Verilator otherwise shares one tap body between wrappers of
+// different widths and generates code that does not compile.
+module kay_tree_ram_tap #(
+    parameter int DEPTH = 32,
+    parameter int WIDTH = 32
+);
 
   // The array is reached by an upward name from the wrapper this tap is
   // bound into; two low bits of every word give a double-bit error in the
@@ -28,4 +34,7 @@ module kay_tree_ram_tap;
 
 endmodule
 
-bind kay_ram_1r1w kay_tree_ram_tap u_tree_tap ();
+bind kay_ram_1r1w kay_tree_ram_tap #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) u_tree_tap ();

@@ -11,10 +11,26 @@ task automatic tree_wait(tree_env env, int cycles);
   repeat (cycles) @(posedge env.clk_if.clk);
 endtask
 
-task automatic tree_wait_until(tree_env env, ref int value, input int target, input int cycles,
-                               input string what);
+typedef enum int {
+  TREE_COUNT_PARTIALS,
+  TREE_COUNT_PARENT_PARTIALS,
+  TREE_COUNT_RESULTS_DOWN
+} tree_count_e;
+
+// Counters are named rather than passed by reference, because Verilator
+// refuses a reference to a class member in a task that waits
+function automatic int tree_count(tree_env env, tree_count_e kind, int index);
+  case (kind)
+    TREE_COUNT_PARTIALS: return env.partials_seen[index];
+    TREE_COUNT_PARENT_PARTIALS: return env.parent.partials[index];
+    default: return env.results_down[index];
+  endcase
+endfunction
+
+task automatic tree_wait_until(tree_env env, tree_count_e kind, int index, int target, int cycles,
+                               string what);
   longint start = cycle;
-  while (value < target) begin
+  while (tree_count(env, kind, index) < target) begin
     if (cycle - start > cycles) begin
       env.fail($sformatf("%s did not happen within %0d cycles", what, cycles));
       return;
@@ -57,6 +73,8 @@ task automatic tree_next_job(tree_env env, int cycles);
     env.hosts[engine].write(`KAY_REG_COUNTER_CLR, 1);
     env.partials_seen[engine] = 0;
     env.nacks_down[engine] = 0;
+    env.partials_sent[engine].delete();
+    env.results_sent[engine].delete();
   end
   tree_run_job(env, cycles);
 endtask
@@ -219,7 +237,7 @@ task automatic tree_test_teardown(tree_env env, int first);
   env.start();
   env.load_all();
   env.start_members();
-  tree_wait_until(env, env.partials_seen[1], 2, 40000, "two partials of leaf A");
+  tree_wait_until(env, TREE_COUNT_PARTIALS, 1, 2, 40000, "two partials of leaf A");
   env.hosts[first].teardown(env.groups[first].gid);
   tree_wait(env, 500);
   for (int engine = 0; engine <= 2; engine++)
@@ -280,11 +298,12 @@ task automatic tree_reset_engine(tree_env env, int engine, output longint rise,
   for (int port = 0; port < env.ports; port++) env.drivers[engine][port].queue.delete();
   tree_wait(env, 19);
   env.drivers[engine][probe.port].push(probe.contribution(0));
+  env.read_taken = 0;
   fork
     begin
       env.hosts[engine].idle();
       env.hosts[engine].read(`KAY_REG_ID, value);
-      read_taken = cycle;
+      env.read_taken = cycle;
       if (value != `KAY_ID_VALUE)
         env.fail($sformatf("engine %0d: ID reads %08h after reset", engine, value));
     end
@@ -294,6 +313,7 @@ task automatic tree_reset_engine(tree_env env, int engine, output longint rise,
   @(posedge env.clk_if.clk);
   rise = cycle;
   tree_wait(env, 10);
+  read_taken = env.read_taken;
 endtask
 
 task automatic tree_test_reset(tree_env env, int engine);
@@ -306,7 +326,7 @@ task automatic tree_test_reset(tree_env env, int engine);
   env.start();
   env.load_all();
   env.start_members();
-  tree_wait_until(env, env.partials_seen[1], 2, 40000, "two partials of leaf A");
+  tree_wait_until(env, TREE_COUNT_PARTIALS, 1, 2, 40000, "two partials of leaf A");
   tree_reset_engine(env, engine, rise, read_taken);
   port = env.member_at[engine][engine==0?2 : 0].port;
   if (!(rise inside {env.drivers[engine][port].header_times}))
@@ -367,6 +387,13 @@ task automatic tree_test_parent(tree_env env, parent_action_e first[$], int part
                ));
   tree_group_counter(env, 0, `KAY_GCNT_TREE_ERROR, tree_error, tree_error, "tree_error");
   tree_group_record(env, 0, 3, tree_error, "tree_error");
+
+  // A silent parent leaves the leaf to resend up to its limit and give up
+  if (first[0] == PARENT_SILENT && env.parent.partials[0] > env.groups[0].retries) begin
+    int value;
+    env.hosts[0].group_counter(env.groups[0].gid, `KAY_GCNT_TREE_ERROR, value);
+    if (value == 1) env.cover_events.sample(TREE_COVER_RETRY_LIMIT);
+  end
 endtask
 
 // The parent's abort reaches a leaf whose waiting partial was hit by a
@@ -379,7 +406,7 @@ task automatic tree_test_ecc_partial(tree_env env);
   env.start();
   env.load_all();
   env.start_members();
-  tree_wait_until(env, env.parent.partials[0], 1, 20000, "the first partial");
+  tree_wait_until(env, TREE_COUNT_PARENT_PARTIALS, 0, 1, 20000, "the first partial");
   tree_flip(env, 0, "u_result_ram");
   env.drivers[0][env.groups[0].parent_port].push(env.parent.reply(`KAY_OP_NACK_ABORT, 0, 0));
   env.wait_members(40000);
@@ -403,7 +430,7 @@ task automatic tree_test_ecc_retained(tree_env env);
   env.start();
   env.load_all();
   env.start_members();
-  tree_wait_until(env, env.results_down[2], 1, 20000, "the result to leaf B");
+  tree_wait_until(env, TREE_COUNT_RESULTS_DOWN, 2, 1, 20000, "the result to leaf B");
   tree_flip(env, 0, "u_result_ram");
   env.wait_members(40000);
   tree_wait(env, 4000);
