@@ -307,6 +307,7 @@ top_same_cycle            Every member of a chunk with its last beat in one cycl
 top_shared_port           Several members of one chunk on one port, results in ascending rank order
 top_zeros                 +0 plus -0, x plus -x, a lone -0, in every output format
 top_nan_inf               NaN and infinities, opposite infinities giving NaN, in every output format
+top_nan_inf_rows          Whole contributions of NaN, and of opposite infinities in E5M2, so that every lane of an add is special
 top_saturate              Saturation flag and values at each threshold, under both policies
 top_formats               Every input and output format with scales from -64 to +63
 top_backpressure_random   Random tready on every egress port and idle ingress beats
@@ -314,7 +315,7 @@ top_backpressure_long     Long holds on every egress port
 top_drop_reasons          Each ingress fault on every port, duplicate, late, count mismatch, before and beyond the window, quota, draining, unknown after free, the group_freed interrupt
 top_busy_quota            Busy NACKs from flooding members with SLOTS 8 and quota 2, after which every chunk completes
 top_timeout_abort         One member of every third chunk held past the timeout, so the chunk is aborted, resent and counted once
-top_timeout_race          The last member swept across the timeout (2-cycle steps over timeout - 24 to timeout + SLOTS + 40)
+top_timeout_race          The last member swept across the timeout in 1-cycle steps from timeout - 8, over 40 chunks
 top_copy_race             A repeated copy swept from before the last member to during the result copy
 top_teardown              Teardown of two groups with chunks open, free and interrupt, a new load with the next generation
 top_held_port             Port 0 held for 6,000 cycles while its members are refused, with at most eight NACKs waiting, no ingress port stalled, an all-chunks busy NACK after the release, and other groups going on
@@ -337,10 +338,12 @@ top_status_held           LOAD refused while a status packet waits at a held por
 top_first_error           First capture with every field, more, clear and re-arm, drops on three ports in one cycle, the clear swept across an error, the interrupt
 top_counter_clear         COUNTER_CLR swept across a stream of drops at 12 offsets
 top_load_marks            Refusals at a held port, teardown, LOAD with new members after the last status packet; no all-chunks NACK of the old context
-top_ecc_single            Single-bit flips in the accumulator and result arrays, corrected and counted, results right
+top_ecc_single            A single-bit flip in the accumulator array, corrected and counted, results right
 top_ecc_acc_double        A double-bit flip in an accumulator row aborts the chunk, and its resend completes with the right result
 top_ecc_result_double     A double-bit flip in a result slice sets tuser and the ecc_error flag on the packets of that copy
+top_ecc_result_single     A single-bit flip in a result slice, corrected once per copy and counted, no flag, results right
 top_abort_bound           Every slot expires together, and each abort lands within the bound of interface section 5.6
+top_work_full             One group with quota SLOTS fills every slot while port 0 is held, so that port's work queue fills
 ========================  =======================================================================================
 
 The array flips of the ECC tests go through hierarchical references into the RAM wrapper instances of the banks, never through a switch in the design.
@@ -360,27 +363,246 @@ top_soak_mixed              A soak of 16 random groups with 40 chunks each at LA
 6. Cover points
 ===============
 
-The cover points are covergroups of the testbench, sampled by the scoreboard and the tests, and are listed in the following table.
+Cover points on internal events are ``cover property`` statements in bound cover modules (``dv/checkers/kay_*_cover.sv``) and in the coverage block of ``kay_control_checker``, which see the unit's own signals.
+Cover points seen at the ports are covergroups of the testbenches (``dv/tb/kay_tb_cover.svh`` and ``dv/tree/kay_tree_cover.svh``), sampled from what the testbench sent and saw.
+Every property label begins with ``c_``, and a label that appears in several instances or builds is one point.
+A covergroup bin is named covergroup.coverpoint.bin, and a row that names a coverpoint or a cross stands for each of its bins.
+The tests that hit each point were read from the Verilator coverage files described in section 6.8, and where many tests hit a point, a few are named.
 
-===============================  ======================================================  =====================
-Cover point                      Meaning                                                 Test
-===============================  ======================================================  =====================
-Result formats                   Every input format crossed with every output format     top_formats
-Saturation                       Output format x policy x flag                           top_saturate
-Counters                         Each counter 0 to 14 above zero at the end of a test    several
-Busy, all-chunks, abort, drain   Each NACK kind seen                                     several
-Same cycle                       Every member's last beat in one cycle                   top_same_cycle
-Race completed, race aborted     Both outcomes of a last member at the timeout           top_timeout_race
-Copy duplicate, copy late        Both outcomes of a repeated copy                        top_copy_race
-Held credits, held progress      All-chunks NACK after release, another group completes  top_held_port
-Reset first packet and access    Taken in the first cycle after reset                    top_reset
-Lost tlast                       Merged packet counted once                              top_lost_tlast
-Teardown in flight, freed        Result after teardown, group freed with interrupt       top_teardown
-Abort then resend                Result of a chunk that was aborted                      top_timeout_abort
-Busy by window, busy by quota    Each busy cause                                         top_drop_reasons
-===============================  ======================================================  =====================
+6.1 Corner cases
+----------------
 
-The ecc_flagged counter and the ecc_error flag need an injected memory error and are covered by the accumulator bank's own tests.
+The corner cases of the requirements are covered by the points in the following table.
+
+==================================================  ==============================================================  ==============================================
+Point                                               Meaning                                                         Tests
+==================================================  ==============================================================  ==============================================
+``kay_cover_events.event_point.same_cycle``         Every member's last beat of a chunk in one cycle                top_same_cycle
+``c_contribution_during_readout``                   A contribution hits a full slot whose result is being copied    top_faults_random, top_backpressure_random,
+                                                    out                                                             top_count_faults
+``c_timeout_at_last_member``                        The timeout scanner reaches an open slot in the cycle that its  top_timeout_race, top_short_packets
+                                                    last member arrives
+``c_abort_meets_last_member``                       A timeout's abort request waits at the tracker while the last   not reached
+                                                    member of its slot is decided
+``kay_cover_events.event_point.race_completed``     A last member near the timeout completes the chunk              top_timeout_race
+``kay_cover_events.event_point.race_aborted``       A last member near the timeout finds the chunk aborted          top_timeout_race
+``c_add_opposite_zeros``                            +0 plus -0 in a lane of an add                                  top_zeros and most traffic tests
+``c_add_cancel``                                    x plus -x (x finite and not zero) in a lane of an add           top_zeros and most traffic tests
+``c_teardown_in_flight``                            Teardown of an active group that holds slots                    top_teardown, top_drop_reasons, top_load_marks
+``kay_cover_events.event_point.teardown_inflight``  A result of a group after its teardown was written              top_teardown, top_load_marks
+``kay_cover_events.event_point.group_freed``        A torn-down group freed with the interrupt                      top_teardown
+==================================================  ==============================================================  ==============================================
+
+6.2 Drops, NACKs and refusals
+-----------------------------
+
+The drop and refusal counters of a port are sampled at every read of them, and NACKs as they leave the engine.
+These points are listed in the following table.
+
+================================================  ==============================================================  ==============================================
+Point                                             Meaning                                                         Tests
+================================================  ==============================================================  ==============================================
+``kay_cover_drops.port_reason``                   Every port crossed with every counter from errored to draining  top_drop_reasons (errored to format on every
+                                                  above zero (88 bins)                                            port), top_drop_burst (late), top_load_marks
+                                                                                                                  (draining), top_copy_race and top_count_faults
+                                                                                                                  (duplicate), most traffic tests (busy)
+``kay_cover_nacks.nack_kind``                     Busy, all-chunks busy, abort and draining NACK                  top_held_port, top_timeout_abort,
+                                                                                                                  top_teardown, most traffic tests
+``kay_cover_counters.counter``                    Each port counter 0 to 15 above zero at the end of a test       top_drop_reasons, top_ecc_result_double
+                                                                                                                  (ecc_flagged), others
+``c_busy_quota``                                  A busy refusal with the group at its quota                      top_many_groups and other traffic tests
+``c_busy_no_slot``                                A busy refusal with no free slot                                top_many_groups and other traffic tests
+``c_busy_window``                                 A busy refusal beyond the window                                top_drop_reasons
+``c_quota_base_exempt``                           A tree group's base chunk allocated beyond its quota            tree_reset_root, tree_reset_leaf,
+                                                                                                                  tree_teardown_leaf
+``kay_cover_events.event_point.busy_quota``       The quota refusal of the directed step                          top_drop_reasons
+``kay_cover_events.event_point.busy_window``      The window refusal of the directed step                         top_drop_reasons
+``kay_cover_events.event_point.copy_duplicate``   A repeated copy dropped as duplicate                            top_copy_race
+``kay_cover_events.event_point.copy_late``        A repeated copy dropped as late                                 top_copy_race
+``kay_cover_events.event_point.lost_tlast``       A merged packet counted once as length                          top_lost_tlast
+``kay_cover_events.event_point.abort_resend``     A result of a chunk that was aborted                            top_timeout_abort, top_short_packets
+``kay_cover_events.event_point.held_all_chunks``  An all-chunks busy NACK after a held port is released           top_held_port
+``kay_cover_events.event_point.held_progress``    Another group completes while a port is held                    top_held_port
+================================================  ==============================================================  ==============================================
+
+6.3 Decision rows
+-----------------
+
+Each row of the decision table of interface section 5.3 has a point ``c_decide_row_1`` to ``c_decide_row_17``, taken in the tracker's order of precedence, with the tests in the following table.
+A result or NACK for a root group has a row of its own ahead of row 2 but no point, because ingress drops such a packet as protocol before it reaches the tracker.
+
+===  ===========================================  =======================================================
+Row  Decision                                     Tests
+===  ===========================================  =======================================================
+1    Group free or loaded again since the lookup  top_drop_reasons
+2    Result hits a waiting slot                   tree_reset_root, tree_quota2_errored, tree_reset_leaf
+3    Result acknowledged again                    tree_link_held, tree_dropped_ack, tree_result_resending
+4    Other result                                 not reached
+5    Parent NACK hits a waiting slot              tree_reset_root, tree_reset_leaf, tree_dropped_ack
+6    Other parent NACK                            tree_reset_leaf, tree_reset_root, tree_teardown_leaf
+7    Acknowledgement hits a retained slot         tree_reset_root, tree_quota2_errored, tree_reset_leaf
+8    Other acknowledgement                        tree_link_held
+9    Child contribution hits a retained slot      tree_ecc_retained, tree_link_held
+10   Chunk before the base or done                top_drop_burst, top_count_faults
+11   Hit on a full slot                           top_copy_race, top_count_faults
+12   Duplicate rank                               top_copy_race, top_drop_reasons
+13   Count mismatch                               top_count_faults, top_drop_reasons
+14   Hit, accepted                                every traffic test
+15   Miss while draining                          top_teardown, top_load_marks, top_drop_reasons
+16   Busy                                         top_drop_reasons and most traffic tests
+17   Allocation                                   every traffic test
+===  ===========================================  =======================================================
+
+6.4 Accumulator and formats
+---------------------------
+
+The accumulator's forwarding, special sums, memory errors and the output formats are covered by the points in the following table.
+
+==========================================================  ==============================================================  =======================================
+Point                                                       Meaning                                                         Tests
+==========================================================  ==============================================================  =======================================
+``c_forward_spacing_3`` to ``c_forward_spacing_6``          An add forwarded from the youngest write to its row 3, 4, 5 or  top_one_group, top_same_cycle, others
+                                                            6 cycles ahead
+``c_first_write_spacing_3`` to ``c_first_write_spacing_6``  The same from the row's first write, which adds -0              top_one_group, top_same_cycle, others
+``c_add_row_nan_or_opposite_inf``                           Every lane of an add has a NaN operand or infinities of         top_nan_inf_rows
+                                                            opposite sign
+``c_acc_ecc_single``                                        Corrected accumulator word                                      top_ecc_single
+``c_acc_ecc_double``                                        Uncorrectable accumulator word                                  top_ecc_acc_double
+``c_result_ecc_single``                                     Corrected result-slice word at egress                           top_ecc_result_single
+``c_result_ecc_double``                                     Uncorrectable result-slice word at egress                       top_ecc_result_double
+``kay_cover_results.formats``                               Every input format crossed with every output format             top_formats, top_zeros, top_many_groups
+``kay_cover_results.formats_policy``                        The same crossed with both saturation policies                  top_formats, top_saturate
+``kay_cover_results.saturation``                            Output format crossed with policy and the saturated flag        top_saturate, top_formats
+==========================================================  ==============================================================  =======================================
+
+Overflow sets the saturated flag under both policies in every output format, in fp32 and bf16 through output scales up to +63.
+
+6.5 Tree mode
+-------------
+
+Messages between engines are sampled by the switch-core model as they leave an engine or the parent-engine model, with the role of the sending engine.
+The tree points are listed in the following table.
+
+====================================================  ==============================================================  =========================================
+Point                                                 Meaning                                                         Tests
+====================================================  ==============================================================  =========================================
+``kay_cover_tree_links.sender_role.root``             A message sent by a root                                        tree_pair, tree_reset_root
+``kay_cover_tree_links.sender_role.intermediate``     A message sent by an intermediate engine                        not reached
+``kay_cover_tree_links.sender_role.leaf``             A message sent by a leaf                                        tree_pair, tree_reset_root
+``kay_cover_tree_links.link_message.partial``         A partial sent up                                               tree_pair, tree_parent_busy
+``kay_cover_tree_links.link_message.result``          A result sent down                                              tree_pair, tree_parent_busy
+``kay_cover_tree_links.link_message.replay``          A result sent again to the same child                           tree_ecc_retained, tree_link_held
+``kay_cover_tree_links.link_message.ack``             An acknowledgement sent up                                      tree_pair, tree_parent_busy
+``kay_cover_tree_links.link_message.parent_busy``     A busy NACK sent down                                           tree_pair, tree_parent_busy
+``kay_cover_tree_links.link_message.parent_abort``    An abort NACK sent down                                         tree_reset_leaf, tree_reset_root
+``kay_cover_tree_links.link_message.parent_drain``    A draining NACK sent down                                       tree_parent_drain, tree_teardown_root
+``kay_cover_tree_events.tree_point.resend``           A partial sent again for the same chunk                         tree_reset_root, tree_reset_leaf,
+                                                                                                                      tree_dropped_ack
+``kay_cover_tree_events.tree_point.retry_limit``      Partials up to the retry limit under a silent parent, then one  tree_retry_limit
+                                                      tree error
+``kay_cover_tree_events.tree_point.epoch_in_flight``  A message delivered after its group was loaded with a new       not reached
+                                                      epoch
+``c_phase_open``                                      A slot allocated                                                every test
+``c_phase_waiting``                                   A partial handed off, so the slot waits                         tree_reset_root, tree_reset_leaf,
+                                                                                                                      tree_teardown_root
+``c_phase_holding``                                   The parent's result accepted                                    tree_reset_root, tree_quota2_errored,
+                                                                                                                      tree_reset_leaf
+``c_phase_retained``                                  A result handed to the children, so the slot is retained        tree_reset_root, tree_quota2_errored,
+                                                                                                                      tree_reset_leaf
+``c_parent_busy_applied``                             A busy NACK from the parent applied to a waiting slot           tree_reset_root, tree_reset_leaf,
+                                                                                                                      tree_dropped_ack
+``c_parent_abort_applied``                            An abort NACK from the parent applied to a waiting slot         tree_reset_leaf, tree_parent_abort_cross,
+                                                                                                                      tree_ecc_partial
+``c_parent_drain_applied``                            A draining NACK from the parent applied to a waiting slot       tree_teardown_root, tree_teardown_leaf,
+                                                                                                                      tree_parent_drain
+``c_replay_due``                                      A child's contribution hits the retained slot                   tree_ecc_retained, tree_link_held
+``c_first_error_tree``                                A tree error captured as the first error                        tree_dropped_ack, tree_reset_root,
+                                                                                                                      tree_teardown_leaf
+``c_irq_tree_error``                                  The tree_error interrupt cause raised                           tree_reset_root, tree_reset_leaf,
+                                                                                                                      tree_link_held
+====================================================  ==============================================================  =========================================
+
+6.6 Queues, capture and interrupts
+----------------------------------
+
+The egress queues, the replicator's work queues, the first-error capture and the interrupt causes are covered by the points in the following table.
+
+===============================  ==================================================  =========================================
+Point                            Meaning                                             Tests
+===============================  ==================================================  =========================================
+``c_status_behind_held``         A status packet presented to a held egress port     not reached
+``c_nack_behind_held``           A NACK waiting at a held egress port                top_held_port, top_backpressure_long
+``c_egress_job_full``            Four jobs in an egress job queue                    top_backpressure_long, others
+``c_egress_copy_full``           Four copies in an egress copy queue                 not reached
+``c_egress_nack_full``           Eight replies in an egress reply queue              top_backpressure_long, top_faults_random
+``c_work_queue_full``            SLOTS items in one port's work queue                not reached
+``c_first_error_drop``           A port's drop captured                              top_drop_reasons, top_first_error
+``c_first_error_decision``       A decision captured                                 top_copy_race, top_count_faults
+``c_first_error_bank``           A bank's uncorrectable error captured               top_ecc_acc_double
+``c_first_error_egress``         An egress port's uncorrectable error captured       top_ecc_result_double
+``c_first_error_several_drops``  A capture with drops on several ports in one cycle  top_first_error, top_reset
+``c_irq_group_freed``            Group freed                                         top_drop_reasons, top_teardown
+``c_irq_cmd_refused``            Command refused                                     top_registers, top_status_held
+``c_irq_ecc_corr``               Corrected memory error                              top_ecc_single
+``c_irq_ecc_uncorr``             Uncorrectable memory error                          top_ecc_acc_double, top_ecc_result_double
+``c_irq_first_error``            First error captured                                top_drop_reasons, others
+``c_status``                     A status request from the replicator                top_drop_reasons, top_control_churn
+``c_capture_more``               A capture with its more bit set                     top_backpressure_long, others
+``c_down_lookup``                A lookup of a packet from the parent or a child     top_drop_reasons, top_drop_burst
+``c_lk_back_to_back``            Three lookups in a row                              most tests
+``c_lk_held``                    A lookup held by the group table                    top_control_churn
+``c_drop_stall``                 A drop held at the statistics                       control
+``c_ctl_wait``                   A load or teardown waiting for the tracker          control
+``c_write_and_read``             Write and read responses in one cycle               control
+===============================  ==================================================  =========================================
+
+6.7 Reset
+---------
+
+The reset points are sampled by ``top_reset`` at the edge where reset is asserted and at the first edge with ``rst_n`` high, and are listed in the following table.
+
+=============================================  ==========================================================  =========
+Point                                          Meaning                                                     Tests
+=============================================  ==========================================================  =========
+``kay_cover_reset.reset_point.in_traffic``     Reset asserted with a beat valid on a stream port           top_reset
+``kay_cover_reset.reset_point.slave_stream``   A packet's first beat taken in the first cycle after reset  top_reset
+``kay_cover_reset.reset_point.axi_lite``       A register access taken in the first cycle after reset      top_reset
+``kay_cover_reset.reset_point.master_stream``  Every master port ready and idle in the first cycle after   top_reset
+                                               reset
+=============================================  ==========================================================  =========
+
+No result exists in the first cycle after reset, so a master port cannot carry a transfer then, and its point is the switch-core model's tready with tvalid low.
+
+6.8 Measurement
+---------------
+
+The points were counted with ``make coverage`` in the Verilator models of the top-level build with PORTS 8, LANES 32, SLOTS 16 and MAX_MEMBERS 8, the two tree builds at PORTS 2, and the ``control`` unit build.
+The models of the tests added or changed on the way (``top_drop_reasons``, ``top_timeout_race``, ``top_nan_inf_rows``, ``top_ecc_result_single``, ``top_work_full``, ``top_status_held``), of the tree tests and of ``control`` were built from the files of commit ``6090462``, and the other top-level tests ran on the same testbench before its last changes to those tests.
+Two files of ``dv/coverage/`` were changed locally for the runs and are not committed: ``coverage.vlt`` without its ``coverage_off`` lines for ``dv/`` files, which hide every point, and ``tests.txt`` with the tree tests and the statistics, ECC and work-queue tests added.
+``tree_chain`` was left out, because its PORTS 4 model took over seven minutes to build on the shared machine, so the intermediate role was not counted.
+The tree models build in Verilator only with the tap of ``kay_tree_ram_tap.sv`` specialised per word width and with the counters of ``tree_wait_until`` named instead of passed by reference.
+Every test ended with ``TEST PASSED``, and as in ``dv/coverage/known_failing.txt`` the models flagged ``a_blocked_1``, ``a_blocked_2`` or ``a_hold`` in most top-level and tree tests, which pass in the simulator.
+
+The points in the following table were not reached.
+
+====================================================  ==========================================================================================
+Point                                                 Reason
+====================================================  ==========================================================================================
+``c_abort_meets_last_member``                         top_timeout_race swept the last member over 40 offsets in 1-cycle steps; the tracker takes
+                                                      an abort request within a few cycles, and no last member's descriptor waited for it in
+                                                      that window
+``c_decide_row_4``                                    No test sends a leaf a result for a chunk that it has neither completed nor holds a slot
+                                                      for, as after a local abort
+``c_status_behind_held``                              The status item leaves the work input for the job queue before its port stalls, so the
+                                                      point must be taken from the status header waiting on m_axis instead
+``c_egress_copy_full``                                Not reached by top_held_port, top_work_full or top_backpressure_long, cause not
+                                                      established
+``c_work_queue_full``                                 top_work_full holds SLOTS completed chunks for a held port, but the egress job queue takes
+                                                      four of them, so a port's work queue may never hold SLOTS items (not established)
+``kay_cover_tree_events.tree_point.epoch_in_flight``  The tree tests load a new epoch only after every group has drained, so no message of the
+                                                      old epoch is on a link then
+``kay_cover_tree_links.sender_role.intermediate``     Only tree_chain has an intermediate engine, and its model was not built in the run
+====================================================  ==========================================================================================
 
 7. Results
 ==========
