@@ -64,7 +64,7 @@ The synthesis and layout flow, its settings and what it did not run are describe
 The test command is:
 
 ```
-make lint elab formal mutants test
+make lint elab formal mutants test coverage
 ```
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
