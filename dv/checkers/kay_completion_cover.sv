@@ -71,4 +71,12 @@ module kay_completion_cover #(
 
 endmodule
 
-bind kay_completion kay_completion_cover #(.SLOTS(SLOTS)) u_completion_cover (.*);
+bind kay_completion kay_completion_cover #(
+    .SLOTS(SLOTS)
+) u_completion_cover (
+    .*,
+    .dec_replay(u_tree.dec_replay),
+    .nack_busy (u_tree.nack_busy),
+    .nack_abort(u_tree.nack_abort),
+    .nack_drain(u_tree.nack_drain)
+);

@@ -12,9 +12,6 @@ module kay_egress_cover #(
 ) (
     input logic                     clk,
     input logic                     rst_n,
-    input logic                     work_valid,
-    input logic                     work_ready,
-    input logic [  `KAY_WORK_W-1:0] work_kind,
     input logic [              2:0] job_level,
     input logic [              2:0] copy_level,
     input logic [              3:0] nack_level,
@@ -43,9 +40,6 @@ module kay_egress_cover #(
 
   c_egress_nack_full :
   cover property (nack_level == NACK_DEPTH);
-
-  c_status_behind_held :
-  cover property (held && work_valid && work_kind == `KAY_WORK_STATUS);
 
   c_nack_behind_held :
   cover property (held && nack_level != 0);

@@ -42,5 +42,5 @@ bind kay_inr kay_inr_cover #(
     .desc_state (u_tracker.u_decide.cur_state),
     .desc_opcode(u_tracker.u_decide.ev_opcode),
     .desc_slot  (u_tracker.u_decide.hit_slot),
-    .request_out(u_completion.out_reg)
+    .request_out(u_completion.outstanding)
 );

@@ -82,6 +82,18 @@ module kay_tb_protocol #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      m_axis_tvalid[port] |-> !$isunknown({data, keep, m_axis_tlast[port], m_axis_tuser[port]}))
     else $error("egress port %0d sends unknown bits", port);
+
+    // Header beat of the packet at the port
+    logic header_next;
+    always @(posedge clk) begin
+      if (!rst_n) header_next <= 1'b1;
+      else if (m_axis_tvalid[port] && m_axis_tready[port]) header_next <= m_axis_tlast[port];
+    end
+
+    c_status_behind_held :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    header_next && m_axis_tvalid[port] && !m_axis_tready[port] &&
+                    m_axis_tdata[port*DATA_W+:4] == 4'd6);
   end
 
   // --------------------------------------------------------------------------
