@@ -73,6 +73,8 @@ task automatic tree_next_job(tree_env env, int cycles);
     env.hosts[engine].write(`KAY_REG_COUNTER_CLR, 1);
     env.partials_seen[engine] = 0;
     env.nacks_down[engine] = 0;
+    env.partials_sent[engine].delete();
+    env.results_sent[engine].delete();
   end
   tree_run_job(env, cycles);
 endtask
@@ -391,6 +393,13 @@ task automatic tree_test_parent(tree_env env, parent_action_e first[$], int part
                ));
   tree_group_counter(env, 0, `KAY_GCNT_TREE_ERROR, tree_error, tree_error, "tree_error");
   tree_group_record(env, 0, 3, tree_error, "tree_error");
+
+  // A silent parent leaves the leaf to resend up to its limit and give up
+  if (first[0] == PARENT_SILENT && env.parent.partials[0] > env.groups[0].retries) begin
+    int value;
+    env.hosts[0].group_counter(env.groups[0].gid, `KAY_GCNT_TREE_ERROR, value);
+    if (value == 1) env.cover_events.sample(TREE_COVER_RETRY_LIMIT);
+  end
 endtask
 
 // The parent's abort reaches a leaf whose waiting partial was hit by a
