@@ -464,8 +464,15 @@ module kay_completion #(
   reg [SLOT_W-1:0] abreq_slot_reg;
   reg [ALLOC_W-1:0] abreq_alloc_reg;
   reg abreq_force_reg;
+  reg skid_valid_reg;
+  reg [SLOT_W-1:0] skid_slot_reg;
+  reg [ALLOC_W-1:0] skid_alloc_reg;
+  reg skid_force_reg;
 
-  assign abort_load = (|abort_want) && (!abreq_valid_reg || abreq_ready);
+  // The arbiter advances on registered state only. abreq_ready comes late
+  // from the tracker's arbitration, so it enables just the output register
+  // and a stalled pick waits in the skid register.
+  assign abort_load = (|abort_want) && !skid_valid_reg;
 
   kay_rr_arb #(
       .N(SLOTS)
@@ -489,21 +496,40 @@ module kay_completion #(
     end
   end
 
+  wire abort_pick_force = |(abort_grant & abort_force);
+  wire abreq_open = !abreq_valid_reg || abreq_ready;
+
+  // Output and skid
   always @(posedge clk) begin
     if (!rst_n) begin
       abreq_valid_reg <= 1'b0;
+      skid_valid_reg  <= 1'b0;
+    end else if (abreq_open) begin
+      abreq_valid_reg <= skid_valid_reg || abort_load;
+      skid_valid_reg  <= 1'b0;
     end else if (abort_load) begin
-      abreq_valid_reg <= 1'b1;
-    end else if (abreq_ready) begin
-      abreq_valid_reg <= 1'b0;
+      skid_valid_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (abort_load) begin
+      skid_slot_reg  <= abort_pick_slot;
+      skid_alloc_reg <= abort_pick_alloc;
+      skid_force_reg <= abort_pick_force;
+    end
+  end
+
+  // The skid entry is older than the pick, so it leaves first
+  always @(posedge clk) begin
+    if (abreq_open && skid_valid_reg) begin
+      abreq_slot_reg  <= skid_slot_reg;
+      abreq_alloc_reg <= skid_alloc_reg;
+      abreq_force_reg <= skid_force_reg;
+    end else if (abreq_open && abort_load) begin
       abreq_slot_reg  <= abort_pick_slot;
       abreq_alloc_reg <= abort_pick_alloc;
-      abreq_force_reg <= |(abort_grant & abort_force);
+      abreq_force_reg <= abort_pick_force;
     end
   end
 
