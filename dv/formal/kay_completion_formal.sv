@@ -334,6 +334,9 @@ module kay_completion_formal #(
       if (alloc_valid && abreq_valid) begin
         assume (abreq_slot != alloc_slot);
       end
+      if (alloc_valid && u_dut.skid_valid_reg) begin
+        assume (u_dut.skid_slot_reg != alloc_slot);
+      end
     end
   end
 
@@ -505,6 +508,7 @@ module kay_completion_formal #(
       wire closed = u_dut.u_completion_props.g_slot[slot].closed_reg;
       wire resulted = u_dut.u_completion_props.g_slot[slot].resulted_reg;
       wire asked = u_dut.abreq_valid_reg && (u_dut.abreq_slot_reg == INDEX);
+      wire skid_asked = u_dut.skid_valid_reg && (u_dut.skid_slot_reg == INDEX);
       wire finished = (unit_state == ST_READY) || (unit_state == ST_SENT);
       wire               result_ready = full_reg && !aborted_reg && !unit_force &&
                                         !g_slot[slot].forced_reg && ((done_reg & rows_reg) == rows_reg);
@@ -578,6 +582,9 @@ module kay_completion_formal #(
           if (asked) begin
             assert ((u_dut.abreq_alloc_reg == unit_alloc) && (!u_dut.abreq_force_reg || unit_force));
           end
+          if (skid_asked) begin
+            assert ((u_dut.skid_alloc_reg == unit_alloc) && (!u_dut.skid_force_reg || unit_force));
+          end
 
           // Timeout and poison requests
           if (unit_want) begin
@@ -595,6 +602,23 @@ module kay_completion_formal #(
   endgenerate
 
 `endif
+
+  // ==========================================================================
+  // Abort request slice
+  // ==========================================================================
+  // The bound properties keep a queue of the arbiter's picks. These helpers
+  // tie it to the output and skid registers.
+
+  always_comb begin
+    if (rst_n) begin
+      assert (u_dut.u_completion_props.slice_count_reg ==
+              {1'b0, u_dut.abreq_valid_reg} + {1'b0, u_dut.skid_valid_reg});
+      if (u_dut.u_completion_props.slice_count_reg == 2'd2) begin
+        assert ({u_dut.skid_slot_reg, u_dut.skid_alloc_reg, u_dut.skid_force_reg} ==
+                u_dut.u_completion_props.slice_tail_reg);
+      end
+    end
+  end
 
   // ==========================================================================
   // Reachability

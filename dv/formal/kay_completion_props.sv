@@ -47,7 +47,16 @@ module kay_completion_props #(
     input logic                          free_ready,
     input logic [       `KAY_SLOT_W-1:0] free_slot,
     input logic [      `KAY_ALLOC_W-1:0] free_alloc,
-    input logic                          free_completed
+    input logic                          free_completed,
+    input logic                          abreq_valid,
+    input logic                          abreq_ready,
+    input logic [       `KAY_SLOT_W-1:0] abreq_slot,
+    input logic [      `KAY_ALLOC_W-1:0] abreq_alloc,
+    input logic                          abreq_force,
+    input logic                          abort_load,
+    input logic [       `KAY_SLOT_W-1:0] abort_pick_slot,
+    input logic [      `KAY_ALLOC_W-1:0] abort_pick_alloc,
+    input logic                          abort_pick_force
 );
 
   localparam int SLOT_W = `KAY_SLOT_W;
@@ -278,8 +287,54 @@ module kay_completion_props #(
   end
 
   // ==========================================================================
+  // Abort request slice
+  // ==========================================================================
+  // Picks of the abort arbiter not yet taken by the tracker, oldest first
+
+  localparam int ENTRY_W = SLOT_W + ALLOC_W + 1;
+
+  wire               slice_pop = abreq_valid && abreq_ready;
+  wire [ENTRY_W-1:0] slice_pick = {abort_pick_slot, abort_pick_alloc, abort_pick_force};
+
+  logic [        1:0] slice_count_reg;
+  logic [ENTRY_W-1:0] slice_head_reg;
+  logic [ENTRY_W-1:0] slice_tail_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slice_count_reg <= 2'd0;
+    end else begin
+      slice_count_reg <= slice_count_reg + {1'b0, abort_load} - {1'b0, slice_pop};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slice_pop) begin
+      slice_head_reg <= (slice_count_reg == 2'd1) ? slice_pick : slice_tail_reg;
+      slice_tail_reg <= slice_pick;
+    end else if (abort_load && (slice_count_reg == 2'd0)) begin
+      slice_head_reg <= slice_pick;
+    end else if (abort_load) begin
+      slice_tail_reg <= slice_pick;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
+
+  // At most two picks wait, and the outputs show the oldest. A request is
+  // therefore never lost, repeated or reordered, and it holds while stalled.
+  a_abreq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !abort_load || (slice_count_reg != 2'd2))
+  else $error("%m: abort request picked with both entries full");
+
+  a_abreq_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (abreq_valid == (slice_count_reg != 2'd0)) &&
+      (!abreq_valid || ({abreq_slot, abreq_alloc, abreq_force} == slice_head_reg)))
+  else $error("%m: abort request for slot %0d lost, repeated or out of order", abreq_slot);
+
 
   a_rep_current :
   assert property (@(posedge clk) disable iff (!rst_n) !rep_valid || rep_current)
