@@ -178,20 +178,22 @@ The cells are timed as synthesis sized them, which is stricter than the layout e
 The worst path of the whole netlist misses by 545.8 ps in this timing, while every run of section 4 meets the clock by the estimate.
 A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
 
-The results of the timing run on commit ``53be1f7``, with the netlists of commit ``de43672``, are listed in the following table.
+The results of the timing run on commit ``c1e6b65``, with the netlists of the same commit, are listed in the following table.
 
 ====================================  ======================================================================
 Result                                Value
 ====================================  ======================================================================
 Nets at unit ports                    145,756
-Load pins across unit ports           543,176
-Nets timed as ideal                   1,233
-Worst path between units              -105.2 ps, missed
-Start point                           ``g_port[3].u_ingress.head_ptr_reg[1]``
-End point                             ``u_completion.abreq_alloc_reg[2]``
-Run time                              222 s
+Load pins across unit ports           543,126
+Nets timed as ideal                   1,207
+Worst path between units              +3.1 ps, met
+Start point                           ``g_port[4].u_ingress.head_ptr_reg[1]``
+End point                             ``u_tracker.s1_group_reg[1]``
+Run time                              119 s
 Peak resident memory                  3.5 GB
 ====================================  ======================================================================
+
+No path into ``kay_completion`` is among the 20 worst paths of the report, the last of which has +64.5 ps.
 
 The paths between units that missed the clock are listed in the following table, with their slack before any change.
 
@@ -203,12 +205,14 @@ tracker's descriptor arbiter and ``desc_ready`` of a second                     
 ingress, whose ``rec_valid`` follows it, into a record FIFO of a                 ``kay_bank_sched``. Decisions follow a
 bank-scheduler lane                                                              taken descriptor by four cycles or more,
                                                                                  so a record still reaches its lane first.
-``head_ptr_reg`` of one ingress through ``desc_valid`` and the      -105.2       Open. Loading the next abort request
-tracker's arbitration (``abreq_ready``) into the abort pick of                   only into an empty register cuts the
-``kay_completion`` (``abreq_alloc_reg``)                                         path, but each abort of a burst may
-                                                                                 then take one cycle more, which the
-                                                                                 PORTS + 7 cycles of interface section
-                                                                                 5.6 do not allow for.
+``head_ptr_reg`` of one ingress through ``desc_valid`` and the      -105.2       Fixed in ``c1e6b65``. A skid register
+tracker's arbitration (``abreq_ready``) into the abort pick of                   takes the abort pick made while the
+``kay_completion`` (``abreq_alloc_reg``)                                         tracker stalls, and ``abreq_ready``
+                                                                                 enables only the output register. The
+                                                                                 arbiter advances on registered state,
+                                                                                 a burst of aborts is not slowed, and
+                                                                                 the bound of interface section 5.6
+                                                                                 holds.
 ==================================================================  ===========  =========================================
 
 6. Layout
