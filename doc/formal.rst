@@ -110,6 +110,10 @@ Property                  Statement
                           map covers its rows
 ``a_abort_drained``       An abort goes to the replicator only when the slot's lane count is zero and
                           ``BANK_DRAIN`` (12) cycles have passed since the abort and the last retirement
+``a_abreq_room``          The abort arbiter never picks a slot while two abort requests wait in the
+                          output and skid registers
+``a_abreq_order``         The abort request shown is the oldest waiting pick, so every pick leaves once,
+                          in order, and the request holds while the tracker stalls it
 ========================  ================================================================================
 
 The same harness with a drain of eight cycles fails a bounded run on ``a_abort_drained`` in cycle 19, and its induction does not pass.
@@ -331,8 +335,8 @@ Completion          Allocations, accepts, last members and aborts follow the tra
                     allocated again only after its replication was taken, with the next allocation
                     number. Accepts and the last member come with a decision. An abort answers an
                     abort request of the unit, and reaches a full slot only when that request was
-                    forced. No slot is allocated while an abort request for it waits, since the
-                    tracker takes one within a few cycles. A lane retires no more packets than
+                    forced. No slot is allocated while an abort request for it waits, in the
+                    output or the skid register, since the tracker takes one within a few cycles. A lane retires no more packets than
                     were accepted. A row ends once, in the bank
                     that holds it, after the last member. Poison names a live allocation.
 Accumulator bank    Ops of one row are at least three cycles apart and stop at the member count

@@ -118,7 +118,7 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` on commit ``de43672``, with the record stage of section 5 in the bank scheduler, are listed in the following table.
+The results of ``make synth`` on commit ``bd17a26``, whose RTL is that of the landed design, with the record stage and the abort skid register of section 5, are listed in the following table.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
@@ -127,14 +127,14 @@ Run                     Instances   Cells       Registers    Tiles   Area (um2) 
 ``kay_bank_sched``      1           384,237     73,676       0       56,721           +14
 ``kay_ingress``         8           9,419       2,601        0       1,369            +189
 ``kay_egress``          8           119,727     19,130       92      23,684           +4
-``kay_inr`` (the rest)  1           545,821     98,744       904     175,550          +55
-Whole                               3,746,378   716,804      4,136   1,261,108        0
+``kay_inr`` (the rest)  1           546,879     98,884       904     175,613          +34
+Whole                               3,747,436   716,944      4,136   1,261,171        0
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
 The bank's worst path has less than 1 ps to spare.
-The runs of the table took 29 min 19 s on one thread of an 8-core machine that other jobs shared (load average about 35), and peaked at 4.2 GB of resident memory, as ``/usr/bin/time -v`` measured it.
-On commit ``7f929c1``, before the record stage, the same runs took 12 min 26 s on 2 threads and peaked at 4.1 GB.
+The runs of the table and the timing of section 5 took 18 min 49 s on one thread of an 8-core machine that other jobs shared, and peaked at 4.2 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target.
+On commit ``7f929c1``, before the record stage, the synthesis runs took 12 min 26 s on 2 threads and also peaked at 4.1 GB.
 
 The stage 1 to stage 2 path of ``kay_fp32_add`` missed by 4 ps in an earlier run.
 The adder now registers its sum after the first two levels of the leading-zero count, and its third stage finishes the count while it shifts the sum by the two high count bits.
@@ -149,8 +149,8 @@ Run                     Path                                                    
 ======================  ==================================================================  ==========
 ``kay_acc_bank``        ``s3_use_zero_reg`` through the operand select into                 0
                         ``kay_fp32_add`` stage 1 (``s1_small_reg``)
-``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +55
-                        the read enable of a group-context register file
+``kay_inr``             ``hold_reg`` of the lookup arbiter to the read address of a         +34
+                        group-context register file
 ``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_block``                     +14
 ``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +4
 ``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +189
@@ -178,7 +178,7 @@ The cells are timed as synthesis sized them, which is stricter than the layout e
 The worst path of the whole netlist misses by 545.8 ps in this timing, while every run of section 4 meets the clock by the estimate.
 A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
 
-The results of the timing run on commit ``c1e6b65``, with the netlists of the same commit, are listed in the following table.
+The results of ``make synth`` on commit ``bd17a26``, whose RTL is that of the landed design, are listed in the following table.
 
 ====================================  ======================================================================
 Result                                Value
@@ -213,6 +213,13 @@ tracker's arbitration (``abreq_ready``) into the abort pick of                  
                                                                                  a burst of aborts is not slowed, and
                                                                                  the bound of interface section 5.6
                                                                                  holds.
+``phase_reg`` of the rotation phase, through its fanout of 62 and   -15.9        Not changed. It missed in the run of
+an inverter with a fanout of 126 into each egress port, to the                   ``d3a6a4a``, before the abort fix, and
+copy store of ``kay_egress`` (``u_copies.store_reg``)                            is not among the 20 worst paths of the
+                                                                                 run above. Its margin depends on how
+                                                                                 synthesis buffers the phase register,
+                                                                                 and a copy of that register per egress
+                                                                                 port would give it margin.
 ==================================================================  ===========  =========================================
 
 6. Layout
@@ -240,33 +247,34 @@ Variable                     Value                           Reason
 ``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
 
-The results of ``make pnr`` on commit ``ce20679`` (RTL of the landed design, with tree mode and statistics) are listed in the following table.
+The results of ``make pnr`` on commit ``c3cf10f``, whose RTL is that of the landed design, are listed in the following table.
 
 ===========================================  ==================================================
 Result                                       Value
 ===========================================  ==================================================
-Synthesized cells, registers, tiles          305,064, 66,271, 248
-Synthesized area                             86,515 um2
-Setup slack by the synthesis estimate        +39 ps
+Synthesized cells, registers, tiles          305,536, 66,398, 248
+Synthesized area                             86,599 um2
+Setup slack by the synthesis estimate        +48 ps
 Die area                                     470 x 470 um
-Std cells after layout                       426,276
-Cell area after layout                       96,209 um2
+Std cells after layout                       430,091
+Cell area after layout                       96,533 um2
 Router DRC violations                        0
-Signal nets without wires                    0 of 388,906
-Setup WNS, TNS at WC                         +282.7 ps, 0
-Hold WNS, TNS at WC                          +31.0 ps, 0
-Setup WNS, TNS at BC                         +711.0 ps, 0
-Hold WNS, TNS at BC                          +10.4 ps, 0
+Signal nets without wires                    0 of 393,876
+Setup WNS, TNS at WC                         +157.9 ps, 0
+Hold WNS, TNS at WC                          +42.8 ps, 0
+Setup WNS, TNS at BC                         +689.5 ps, 0
+Hold WNS, TNS at BC                          +7.9 ps, 0
 Equivalence of the routed netlist            Equivalent, tiles compared at their pins
 Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
 Netlist reset from an unknown state          Passed
-Synthesis time                               152 s
-Layout time                                  1,018 s
-Equivalence time                             316 s
+Synthesis time                               277 s
+Layout time                                  1,765 s
+Equivalence time                             184 s
 ===========================================  ==================================================
 
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
-The figures are from one run of ``make pnr`` from an empty ``build/pnr`` on an 8-core machine that other jobs shared, which took 19 min 30 s with a peak of 5.2 GB resident, and from a second call that ran the equivalence check (10.6 GB peak) and, once the testbench left its taps into the RTL hierarchy out of the gate-level run, the netlist test.
+The figures are from one run of ``make pnr`` from an empty ``build/pnr`` with three threads on an 8-core machine that the CI command shared, which took 37 min 7 s with a peak of 10.6 GB resident (the equivalence check), as ``/usr/bin/time -v`` measured the whole target.
+A run on commit ``d3a6a4a``, before the abort skid register, gave +224.7 ps of setup slack at WC and +11.3 ps of hold slack at BC.
 
 7. Equivalence and netlist simulation
 =====================================

@@ -12,24 +12,8 @@ Id     Item                                    Reason
 =====  ======================================  ==================================================================
 KI-4   Uneven bank load when PORTS does not    Row r goes to bank r mod PORTS, so with 3, 5, 6 or 7 ports the
        divide 16                               first banks receive one more row per chunk and saturate first
-KI-6   Coverage is not part of CI              ``make coverage`` builds and runs its Verilator models in about
-                                               14 to 35 minutes on this machine, so it runs outside the
-                                               per-landing checks; no threshold is enforced yet, the SECDED mask
-                                               functions need an exclusion, the tree and completion tests are
-                                               not in its selection, and the unit testbenches of the bank and
-                                               the lanes do not build in Verilator 5.052 (doc/verification.rst)
-KI-13  Tests that fail only in the Verilator   Every top-level test in the coverage run fails there on
-       coverage models                         ``a_blocked_1``/``a_blocked_2`` of the bank-scheduler checker or
-                                               ``a_hold`` of the port assertions, and ``ingress_buffer_random``
-                                               takes 15 tree packets where its model expects 14; the simulator
-                                               passes all of them with the same assertions; the cause, a
-                                               difference in sampling or in random sequences, is not found
 KI-7   Egress idle cycles with PORTS 3, 5,     Each 16-row copy waits up to PORTS-1 cycles for its first slice,
        6 or 7                                  leaving 1 to 4 idle cycles per 17-beat packet at egress
-KI-9   Paths between units of the default      ``make synth`` times each repeated unit alone and the top level
-       build are timed only in the reduced     with those units as black boxes, so a path from one unit's
-       build's layout                          register into another unit's logic is timed in ``make pnr``'s
-                                               whole reduced build only
 KI-10  A leaf's parent link carries four       A partial or a result between engines is fp32, 65 beats for a
        times the member traffic per chunk      2,048-element chunk against 17 for E4M3, so a leaf whose members
                                                send at line rate on several ports can fill its parent link;
@@ -44,4 +28,37 @@ KI-11  A child can be left without a result    When the parent reaches its retry
 KI-12  Control unit holds a second copy of     Host reads of the per-group counters use their own copy of each
        the per-group counter memory            counter RAM so that a read never delays an event; this doubles
                                                that memory
+KI-13  Verilator 5.052 defects in the          ``$past`` and ``$stable`` of a net declared in a generate loop
+       coverage models                         share the first copy's history, the index of a compound
+                                               assignment is evaluated twice, and a nonblocking write after a
+                                               semaphore wait can be lost; the checkers and testbenches are
+                                               written around them (doc/verification.rst, section 4.2.6), and
+                                               a new checker must follow the same rules
+KI-14  Paths between units of the default      The worst path between units has +3.1 ps in ``make synth`` on
+       build have little margin                ``bd17a26``; on ``d3a6a4a``, before the abort skid register, the
+                                               rotation phase register's path into the egress copy store missed
+                                               by 15.9 ps, so its slack depends on how synthesis buffers that
+                                               register; a copy of it per egress port is the intended fix and
+                                               is not built
+KI-15  Paths between units are timed without   The whole-netlist timing takes the 1,234 nets over their driver's
+       layout's buffer trees                   capacitance limit as ideal nets and uses port 0's unit netlists
+                                               for every port, so its figure is an estimate (doc/implementation.rst,
+                                               section 5)
+KI-16  Some proofs are bounded or missing      The work port queue is proved to depth 15 (pdr did not converge on
+                                               ``a_slot_order`` within 10 minutes), the completion tree states to
+                                               depth 20 at SLOTS 2, and the service of group marks is not proved;
+                                               pdr found waits over 64 cycles, because a group loaded every other
+                                               cycle and marked again each time can starve a mark
+KI-17  Five cover points are not reached       ``c_abort_meets_last_member``, ``c_decide_row_4``,
+                                               ``c_egress_copy_full``, ``c_work_queue_full`` and the tree's
+                                               ``epoch_in_flight``; the reason of each is in
+                                               ``dv/coverage/cover_waivers.txt`` and doc/verification.rst,
+                                               section 6.8
+KI-18  The second mutant draw is not half      Only 16 datapath lines were added after the first draw, one of
+       datapath                                which does not build, so the added rows are 20 control and 15
+                                               datapath
+KI-19  CI time on two cores is not measured    The CI command took 192 min of processor time on eight cores,
+                                               so on two cores it needs at least about 96 minutes against the
+                                               limit of 120; most of it is the coverage models and the 65
+                                               mutant rows
 =====  ======================================  ==================================================================

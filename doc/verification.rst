@@ -312,24 +312,34 @@ Only plain crosses can be used, because Verilator ignores ``binsof``.
 Note that Verilator 5.052 gives a coverpoint without bins 64 automatic bins spread over the whole range of its type, even for an enum (``auto_0`` to ``auto_63``), so every enum value of a small enum falls into ``auto_0``.
 An enum coverpoint must therefore name a bin for each value.
 
+4.2.6 Verilator limits
+~~~~~~~~~~~~~~~~~~~~~~
+
+Three defects of Verilator 5.052 made tests fail in its models only, and the testbench and checkers are written around them.
+Each case was reduced to a small module that fails in Verilator and passes in the simulator.
+
+* ``$past`` and ``$stable`` of a net declared inside a generate loop use one register for every copy of the loop, which holds the first copy's value.
+  Every copy after the first then compares its signal with the history of copy 0, so ``a_blocked_1`` and ``a_blocked_2`` of the bank-scheduler checker and ``a_hold`` of the port assertions failed, and a real fault of a later copy could pass.
+  Checkers therefore take ``$past`` and ``$stable`` of an indexed slice of a port (``op_addr[bank*ADDR_W+:ADDR_W]``), never of a loop-local net.
+  With the blocking of ``kay_lane`` removed, or with an egress beat changed while stalled, in copies of the RTL, the simulator still fails these assertions.
+* The index of a compound assignment is evaluated twice, so ``keep[$urandom_range(LANES - 1)] ^= 1'b1`` read one lane and wrote another.
+  This left a packet of ``ingress_buffer_random`` with its correct ``tkeep``, which was accepted where the testbench expected a drop.
+  A random index is drawn into a variable first.
+* A nonblocking write made after a semaphore wait is lost when an earlier write to the same variable is pending in that time step.
+  The completion testbench lost every contribution after a chunk's first in this way, and ``a_retire_counted`` failed.
+  Its input pulses are now written once, for the cycle in which they are valid.
+
 4.3 Coverage results
 --------------------
 
-The run below was measured with ``make coverage JOBS=2 COVERAGE_BUILD_JOBS=2`` on commit ``5abd52e`` (main at ``7f929c1``), from an empty ``build/coverage`` and with ``HOME`` set to an empty folder.
-It built 23 models and ran 80 tests in 46 min 38 s of wall time and 52 min of processor time, with a peak of 2.2 GB in one compiler process of the main top-level model, as ``/usr/bin/time -v`` measured the whole target.
-The eight-core machine was shared with other jobs at a load average of 25 to 30, so the main top-level model took 632 s to build.
+The figures below come from the ``make coverage`` step of the CI command (``.ci/run``) on a clean clone of commit ``c3cf10f``, whose RTL is that of the landed design.
+It built 29 models and ran 90 tests, and every test passed, so every coverage file was merged.
+The whole CI command took 47 min 16 s of wall time and 192 min of processor time on an eight-core machine that a layout run shared, with a peak of 4.2 GB resident, as ``/usr/bin/time -v`` measured it.
+The largest model, that of ``tb_egress``, took 492 s to build with a peak of 4.1 GB in one compiler process.
 
-Of the 80 tests, 17 passed and were merged, 51 were reported as known failing, and 12 failed.
-The known failing tests were the 21 tree tests and the 5 bank tests, whose models did not build, 24 top-level tests whose first error was ``a_blocked_1`` or ``a_blocked_2`` of ``kay_bank_sched_checker``, and ``ingress_buffer_random``.
-The 12 tests that failed were 9 further top-level tests on the same assertions and the three ``completion_tree`` tests on ``a_retire_counted`` of ``kay_completion_checker``, and all of them have been added to ``dv/coverage/known_failing.txt``.
-The simulator passed ``completion_tree``, ``completion_tree_busy``, ``completion_tree_random_start``, ``top_status``, ``top_status_held`` and ``top_drop_burst`` when they were run again with ``scripts/run_tests.py``.
-Only ``top_abort_bound`` of the top-level tests passed, so the figures below come mostly from the unit tests.
-
-The run failed on 30 cover points without a hit, all of them bins of ``kay_cover_counters`` and ``kay_cover_results`` that only the failing top-level tests sample.
-Every ``cover property`` of the checkers was hit.
-The line and branch figures met the limit, and the files below 90% were ``kay_completion.v`` (74.0% of lines, 65.4% of branches), ``kay_completion_request.v`` (75.0% of lines) and ``kay_completion_timer.v`` (81.2% of branches), whose tree paths only the tree and completion tests reach.
-Main was merged after this run (commit ``4a20c65``), bringing changes to the bank scheduler checker, the tree, bank and completion testbenches and the completion unit, and the full run was not repeated on it.
-A run of the top-level tests on that commit was stopped after 25 of its 34 tests, all of which passed, and their entries were removed from ``dv/coverage/known_failing.txt``.
+Lines reached 99.7% and branches 99.5% of the RTL, above the limit of 90% each, and no file is below 90%.
+The points missed are two lines and one branch of the tree exchange in ``kay_completion_tree.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, and the whole-window advance of ``kay_tracker_decide.v`` (two branches).
+Every cover point was hit except five, which are waived with their reasons in ``dv/coverage/cover_waivers.txt`` and listed in the known issues and in section 6.8.
 
 The line and branch figures per RTL file are listed in the following table.
 
@@ -337,12 +347,14 @@ The line and branch figures per RTL file are listed in the following table.
 File                              Line points hit     Branch points hit
 ================================  ==================  ==================
 ``kay_acc_bank.v``                13 of 13            20 of 20
-``kay_bank_sched.v``              1 of 1              4 of 4
+``kay_bank_sched.v``              3 of 3              6 of 6
 ``kay_chunk_tracker.v``           12 of 12            28 of 28
-``kay_completion.v``              37 of 50            34 of 52
+``kay_completion.v``              11 of 11            8 of 8
 ``kay_completion_finish.v``       8 of 8              8 of 8
-``kay_completion_request.v``      6 of 8              13 of 14
-``kay_completion_timer.v``        6 of 6              13 of 16
+``kay_completion_local.v``        33 of 33            40 of 40
+``kay_completion_request.v``      8 of 8              14 of 14
+``kay_completion_timer.v``        6 of 6              16 of 16
+``kay_completion_tree.v``         21 of 23            23 of 24
 ``kay_downcast.v``                6 of 6              none
 ``kay_downcast_elem.v``           26 of 26            8 of 8
 ``kay_egress.v``                  10 of 10            34 of 34
@@ -359,7 +371,7 @@ File                              Line points hit     Branch points hit
 ``kay_phase.v``                   4 of 4              none
 ``kay_pkt_buffer.v``              4 of 4              4 of 4
 ``kay_ram_1r1w.v``                2 of 2              6 of 6
-``kay_regs.v``                    75 of 75            54 of 54
+``kay_regs.v``                    76 of 76            54 of 54
 ``kay_replicator.v``              41 of 41            32 of 32
 ``kay_result_xbar.v``             14 of 14            6 of 6
 ``kay_rotator.v``                 4 of 4              6 of 6
@@ -379,9 +391,8 @@ File                              Line points hit     Branch points hit
 ``kay_upcast_elem.v``             14 of 14            16 of 16
 ``kay_work_marks.v``              6 of 6              6 of 6
 ``kay_work_port.v``               12 of 12            22 of 22
-All RTL                           615 of 630 (97.6%)  829 of 854 (97.1%)
+All RTL                           648 of 650 (99.7%)  872 of 876 (99.5%)
 ================================  ==================  ==================
-
 
 5. Tests
 ========
@@ -578,7 +589,7 @@ The tree points are listed in the following table.
 Point                                                 Meaning                                                         Tests
 ====================================================  ==============================================================  =========================================
 ``kay_cover_tree_links.sender_role.root``             A message sent by a root                                        tree_pair, tree_reset_root
-``kay_cover_tree_links.sender_role.intermediate``     A message sent by an intermediate engine                        not reached
+``kay_cover_tree_links.sender_role.intermediate``     A message sent by an intermediate engine                        tree_chain
 ``kay_cover_tree_links.sender_role.leaf``             A message sent by a leaf                                        tree_pair, tree_reset_root
 ``kay_cover_tree_links.link_message.partial``         A partial sent up                                               tree_pair, tree_parent_busy
 ``kay_cover_tree_links.link_message.result``          A result sent down                                              tree_pair, tree_parent_busy
@@ -621,7 +632,7 @@ The egress queues, the replicator's work queues, the first-error capture and the
 ===============================  ==================================================  =========================================
 Point                            Meaning                                             Tests
 ===============================  ==================================================  =========================================
-``c_status_behind_held``         A status packet presented to a held egress port     not reached
+``c_status_behind_held``         A status header held at an egress port              top_status_held (port assertions)
 ``c_nack_behind_held``           A NACK waiting at a held egress port                top_held_port, top_backpressure_long
 ``c_egress_job_full``            Four jobs in an egress job queue                    top_backpressure_long, others
 ``c_egress_copy_full``           Four copies in an egress copy queue                 not reached
@@ -667,52 +678,44 @@ No result exists in the first cycle after reset, so a master port cannot carry a
 6.8 Measurement
 ---------------
 
-The points were counted with ``make coverage`` in the Verilator models of the top-level build with PORTS 8, LANES 32, SLOTS 16 and MAX_MEMBERS 8, the two tree builds at PORTS 2, and the ``control`` unit build.
-The models of the tests added or changed on the way (``top_drop_reasons``, ``top_timeout_race``, ``top_nan_inf_rows``, ``top_ecc_result_single``, ``top_work_full``, ``top_status_held``), of the tree tests and of ``control`` were built from the files of commit ``6090462``, and the other top-level tests ran on the same testbench before its last changes to those tests.
-Two files of ``dv/coverage/`` were changed locally for the runs and are not committed: ``coverage.vlt`` without its ``coverage_off`` lines for ``dv/`` files, which hide every point, and ``tests.txt`` with the tree tests and the statistics, ECC and work-queue tests added.
-``tree_chain`` was left out, because its PORTS 4 model took over seven minutes to build on the shared machine, so the intermediate role was not counted.
-The tree models build in Verilator only with the tap of ``kay_tree_ram_tap.sv`` specialised per word width and with the counters of ``tree_wait_until`` named instead of passed by reference.
-Every test ended with ``TEST PASSED``, and as in ``dv/coverage/known_failing.txt`` the models flagged ``a_blocked_1``, ``a_blocked_2`` or ``a_hold`` in most top-level and tree tests, which pass in the simulator.
-
-The points in the following table were not reached.
+The points are counted by ``make coverage`` (section 4.2.5) over every test of its run, and the figures of section 4.3 come from the same run.
+Every point of the tables above was hit in that run except the points in the following table, which no test reaches.
+They are waived in ``dv/coverage/cover_waivers.txt`` with the same reasons and listed in the known issues.
 
 ====================================================  ==========================================================================================
 Point                                                 Reason
 ====================================================  ==========================================================================================
-``c_abort_meets_last_member``                         top_timeout_race swept the last member over 40 offsets in 1-cycle steps; the tracker takes
-                                                      an abort request within a few cycles, and no last member's descriptor waited for it in
-                                                      that window
+``c_abort_meets_last_member``                         top_timeout_race swept the last member over 40 offsets in 1-cycle steps, but the tracker
+                                                      takes an abort request within a few cycles, and no last member's descriptor waited for it
+                                                      in that window
 ``c_decide_row_4``                                    No test sends a leaf a result for a chunk that it has neither completed nor holds a slot
                                                       for, as after a local abort
-``c_status_behind_held``                              The status item leaves the work input for the job queue before its port stalls, so the
-                                                      point must be taken from the status header waiting on m_axis instead
-``c_egress_copy_full``                                Not reached by top_held_port, top_work_full or top_backpressure_long, cause not
+``c_egress_copy_full``                                Not reached by top_held_port, top_work_full or top_backpressure_long, and the cause is not
                                                       established
 ``c_work_queue_full``                                 top_work_full holds SLOTS completed chunks for a held port, but the egress job queue takes
                                                       four of them, so a port's work queue may never hold SLOTS items (not established)
 ``kay_cover_tree_events.tree_point.epoch_in_flight``  The tree tests load a new epoch only after every group has drained, so no message of the
                                                       old epoch is on a link then
-``kay_cover_tree_links.sender_role.intermediate``     Only tree_chain has an intermediate engine, and its model was not built in the run
 ====================================================  ==========================================================================================
 
 7. Results
 ==========
 
 Every test of ``make test`` passed in the CI command's run on a clean clone of the landed commit, and the README gives the counts.
-The targets, measured with ``make test-long`` on commit ``8f451ce`` (the RTL of the flat path is unchanged since), are listed in the following table.
+The targets, measured with ``make test-long`` on commit ``c3cf10f``, are listed in the following table.
 
 ==========  =========================================================================  ======  ===
 Target      Measured                                                                   Limit   Met
 ==========  =========================================================================  ======  ===
 Throughput  9,395 of 9,409 offered packets accepted in 20,365 cycles (99.85%)          >= 97%  yes
 Latency     42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
-Robustness  2.24% of offered packets corrupted; clean groups 258 chunks against 255    >= 95%  yes
-            fault-free (101.2%); faulty groups 27 of 88 (30.7%)
+Robustness  2.17% of offered packets corrupted; clean groups 258 chunks against 255    >= 95%  yes
+            fault-free (101.2%); faulty groups 25 of 88 (28.4%)
 ==========  =========================================================================  ======  ===
 
-With every member corrupting 2% of its packets (2.77% of offered packets in the window), 259 of 343 chunks completed (75.5%), a figure with no limit.
+With every member corrupting 2% of its packets (2.70% of offered packets in the window), 258 of 343 chunks completed (75.2%), a figure with no limit.
 The soak passed with 2,440 results, none wrong.
-The highest fill of the egress queues, read from their level signals out of reset with ``make test-long`` on commit ``767a398``, was 64 of 128 beats of the result queue and 1 of 8 reply entries in the throughput run, 64 beats and 2 entries with every member corrupting 2%, and 96 beats and 8 entries in the soak, whose held ports fill the reply queue by design.
+The highest fill of the egress queues, read from their level signals out of reset in the same run, was 64 of 128 beats of the result queue and 1 of 8 reply entries in the throughput run, 64 beats and 2 entries with every member corrupting 2%, and 96 beats and 8 entries in the soak, whose held ports fill the reply queue by design.
 
 8. Open cases
 =============
@@ -768,7 +771,7 @@ The rate window of a leaf runs from the header of its first partial to the last 
 The latency of a chunk runs from the last beat of the last member contribution taken at either leaf to the first beat of the result leaving the engine port of each member.
 The requirements set no limit for either figure, so a run passes when every partial and result is right and every chunk completes.
 
-The figures measured with ``make test-long`` on commit ``94409e3`` are listed in the following table.
+The figures measured with ``make test-long`` on commit ``c3cf10f`` are listed in the following table, and the run on ``94409e3`` gave the same.
 
 =================================  ===================================  ===================================
 Figure                             tree_perf_load (24 chunks at once)   tree_perf_paced (12 chunks, 2,000

@@ -33,6 +33,7 @@ The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 * Every dropped packet counted under exactly one reason per port and per group; per-group counters, completion records with sticky flags, a status packet to every member when a group's drain ends, first-error capture, ECC counters and an interrupt.
 * SECDED on the accumulator and result-buffer arrays; a double-bit error aborts the chunk or flags the result.
 * Latin-square rotation between lanes and banks and between result slices and egress ports, with no arbitration.
+* Identification registers with the build parameters and the release number (VERSION reads 1.0), described in `sw/kay_regs.h`.
 
 Open items and weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -45,17 +46,23 @@ The following figures were measured by the make target named in each row.
 | Throughput, 8 ports, 32 groups of 8, skew 800, 20,000 cycles | >= 97% accepted | 99.85% (9,395 of 9,409) | `make test-long` |
 | Latency, lone final contribution | <= 64 cycles | 42 cycles | `make test-long` |
 | Latency, all members in one cycle | <= 64 cycles | 61 cycles | `make test-long` |
-| Robustness, 2% of offered packets corrupted (2.24% measured) | >= 95% clean goodput | 101.2% of the fault-free run, no wrong result | `make test-long` |
-| Robustness, every member corrupting 2% | no limit | 75.5% of chunks completed, no wrong result | `make test-long` |
-| Unit, top-level and tree tests | all pass | 120 passed, 0 failed | `make test` |
-| Planted RTL faults (deliberate test bugs) | killed or waived | 30 of 30 killed | `make mutants` |
-| Proofs at small sizes | all pass | 19 of 19 (bounded depths in doc/formal.rst) | `make formal` |
-| Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | see doc/model_checking.rst | `make model` |
-| Default build at 450 MHz, slow corner, synthesis estimate | >= 0 ps | 0 ps (bank operand select), 3.75 M cells | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +282.7 ps WC, hold +10.4 ps BC, 0 DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
-| Line and branch coverage (Verilator points, top-level and unit selection) | 90% (not enforced yet) | lines 97.2% (621 of 639), branches 97.4% (840 of 862) | `make coverage` |
+| Robustness, 2% of offered packets corrupted (2.17% measured) | >= 95% clean goodput | 101.2% of the fault-free run, no wrong result | `make test-long` |
+| Robustness, every member corrupting 2% | no limit | 75.2% of chunks completed, no wrong result | `make test-long` |
+| Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 60.8% and 52.1% busy (9.30 and 7.95 partials per 1,000 cycles, with busy NACKs from the root), latency 243 to 1,304 cycles from the last leaf contribution to the first result beat | `make test-long` |
+| Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 246 cycles at the root's members and 464 to 492 at the leaves' | `make test-long` |
+| Unit, top-level, tree and proof-property tests | all pass | 130 passed, 0 failed | `make test` |
+| Line and branch coverage of the RTL, Verilator models of every test list | >= 90% each | lines 99.7% (648 of 650), branches 99.5% (872 of 876), 90 tests in 29 models, all passing | `make coverage` |
+| Cover points of the test plan | every point hit or waived | every point hit except five waived in the known issues | `make coverage` |
+| Planted RTL faults (deliberate test bugs) | killed or waived | 65 of 65 killed | `make mutants` |
+| Proofs at small sizes | all pass | 26 of 26 (bounded depths in doc/formal.rst) | `make formal` |
+| Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
+| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | bank 0 ps, others +4 to +189 ps, 3.75 M cells | `make synth` |
+| Default build, paths between units, whole-netlist timing | >= 0 ps | +3.1 ps (ingress to tracker) | `make synth` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +157.9 ps WC and +689.5 ps BC, hold +42.8 ps WC and +7.9 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
 
-The throughput, latency and robustness figures were measured on commit `8f451ce`, whose flat path is that of the landed design, the coverage figures on `b2a16bb`, and the other figures on `ce20679`.
+This is release 1.0 of the block, on commit `c3cf10f`, with the features listed above; the VERSION register reads 1.0.
+The CI command below passed on a clean clone of that commit, and the other figures were measured on it, except the synthesis rows, which ran on commit `bd17a26` with the same RTL.
+Later commits change documents only.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
 
@@ -68,9 +75,9 @@ make lint elab formal mutants test coverage
 ```
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
-`make formal` runs the SymbiYosys proofs, `make mutants` runs the 30 planted RTL faults against their tests, and `make test` runs the unit, top-level and tree tests.
-The whole command took 11 minutes on 8 cores (67 minutes of processor time).
-Other targets are `make test-long` (performance targets), `make coverage`, `make model` (Murphi models), `make synth` and `make pnr`.
+`make formal` runs the SymbiYosys proofs, `make mutants` runs the 65 planted RTL faults against their tests, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs them again in Verilator models, enforces the line and branch limit and reports the cover points.
+The whole command took 47 minutes on 8 cores that a layout run shared (192 minutes of processor time, 4.2 GB peak).
+Other targets are `make test-long` (performance targets), `make model` (Murphi models), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
 Python 3 with NumPy and ml_dtypes generates the test data.
 
