@@ -24,7 +24,9 @@ KI-11  A child can be left without a result    When the parent reaches its retry
                                                received the result then has its partials dropped as late and
                                                aborts the chunk locally on every attempt until the tree is
                                                loaded again (the tree error is counted and interrupts); the
-                                               retry limit and timeouts must cover the longest link outage
+                                               retry limit and timeouts must cover the longest link outage;
+                                               every attempt ends in an abort NACK and a counted, interrupting
+                                               error, so this is neither a hang nor a wrong sum
 KI-12  Control unit holds a second copy of     Host reads of the per-group counters use their own copy of each
        the per-group counter memory            counter RAM so that a read never delays an event; this doubles
                                                that memory
