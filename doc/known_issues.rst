@@ -42,7 +42,7 @@ KI-14  Paths between units of the default      The worst path between units has 
                                                by 15.9 ps, so its slack depends on how synthesis buffers that
                                                register; a copy of it per egress port is the intended fix and
                                                is not built
-KI-15  Paths between units are timed without   The whole-netlist timing takes the 1,234 nets over their driver's
+KI-15  Paths between units are timed without   The whole-netlist timing takes the 1,207 nets over their driver's
        layout's buffer trees                   capacitance limit as ideal nets and uses port 0's unit netlists
                                                for every port, so its figure is an estimate (doc/implementation.rst,
                                                section 5)
