@@ -6,13 +6,14 @@ Kayes-INR Interface Specification
 =========
 
 Kayes-INR sums fp8 gradient contributions from the members of a reduction group and returns the sum to every member.
+A group can instead reduce by minimum or maximum, element by element (section 6.5).
 A member sends one packet per chunk.
 A chunk holds up to 16 rows of LANES elements (2,048 elements at the default build).
 The engine accumulates the contributions in fp32 as they arrive, in any order, and when the last member of the chunk has been added it converts the sum to the group's output format and sends one result packet to every member.
 Up to SLOTS chunks are accumulated at a time, from up to 256 groups.
 
 Groups are loaded by the host over AXI4-Lite.
-A group's context names its members, the port each member is attached to, the input and output formats and scales, the saturation policy, a timeout and a slot quota.
+A group's context names its members, the port each member is attached to, the reduction operator, the input and output formats and scales, the saturation policy, a timeout and a slot quota.
 
 Engines can be joined into a reduction tree.
 A leaf or intermediate engine sends its fp32 partial sum up to a parent engine and later returns the parent's result to its own members, and a root returns the sum of its members and child engines (section 5.8).
@@ -105,7 +106,8 @@ Bits        Field    Meaning
 55:40       count    Element count of the chunk, 1 to 16 x LANES
 63:56       flags    Result and status flags (table in 4.4), zero in other packets
 71:64       epoch    Tree epoch of the group (section 5.8)
-127:72      --       Reserved, zero
+73:72       reduce   Reduction operator of the group (0 sum, 1 minimum, 2 maximum)
+127:74      --       Reserved, zero
 ==========  =======  ======================================================================
 
 The header beat's ``tkeep`` bits 15:0 must be set.
@@ -137,7 +139,9 @@ A NACK carries the group, chunk and rank of the packet it answers and flags 0.
 A busy NACK with the all-chunks flag (flags bit 2) answers no single packet.
 It carries chunk 0 and the rank of the member it is sent to, and asks that member to resend every chunk of the group that it has sent and holds no result for (section 5.3).
 A result packet's rank field holds the rank of the member it is sent to.
-Every packet the engine sends for a group carries the group's epoch, and members may ignore it.
+Every packet the engine sends for a group carries the group's epoch and reduction operator, and members may ignore them.
+A member sends the operator of its group in every contribution.
+The reduce field of NACKs and acknowledgements is not checked on ingress.
 
 4.3 Formats and payload
 -----------------------
@@ -216,7 +220,8 @@ Order  Reason          Condition
                        port; for a packet from the parent, rank differs from the uplink rank or
                        the port is not the parent port
 7      format          format differs from the group's input format (contribution from a
-                       member), or is not FP32 (contribution from a child engine, result)
+                       member), or is not FP32 (contribution from a child engine, result);
+                       or reduce differs from the group's operator (contribution, result)
 =====  ==============  ===================================================================
 
 A packet from the parent is one with opcode result or a NACK opcode whose group field is the uplink group of an active or draining leaf or intermediate group (the group table keeps the reverse map).
@@ -330,6 +335,9 @@ A root returns the sum to its members.
 A leaf or intermediate engine is itself a member of a group in a parent engine, named by its uplink group and uplink rank, and reached through its parent port.
 A root or intermediate engine may have child engines, which are the ranks of its children bitmap.
 A child engine sends its fp32 partial sum as a contribution of format FP32, and the parent adds it like any other member's contribution, without scale.
+In a minimum or maximum group the partial is the child's fp32 minimum or maximum, and the parent applies its own operator to it.
+Partials and results carry the operator of the group that sent them, and one whose operator differs from the receiving group's is dropped as format, so every engine of a tree must be loaded with the same operator.
+A child whose operator differs from its parent's therefore never receives a result; its waiting slots end by the parent timeout and the retry limit as local aborts, each counted as a tree error.
 Packets between engines carry the tree epoch that the host loads into every engine of the tree, and a packet from another epoch is dropped as unknown group.
 
 The exchange for one chunk of a leaf or intermediate group runs as follows.
@@ -395,6 +403,7 @@ Contributions are added in fp32 with round-to-nearest-even, in the order the acc
 The first contribution to reach a row is written unchanged, so a lone -0 stays -0.
 Any NaN operand, or infinities of opposite sign, give the default NaN.
 +0 plus -0 is +0, and x plus -x is +0.
+Sections 6.2 and 6.5 apply to groups whose operator is sum and to minimum or maximum groups respectively.
 A sum whose magnitude after rounding is below 2^-126 is replaced by zero of the sum's sign.
 With E4M3 inputs and up to 64 members, every partial sum is a multiple of 2^(in_scale-9) of magnitude below 2^(in_scale+15), so every sum is exact and the result does not depend on arrival order.
 With E5M2 inputs each addition rounds once, so the result is within the recursive-summation bound of the exact sum, (members - 1) x 2^-24 x the sum of the magnitudes, and may depend on arrival order.
@@ -426,6 +435,28 @@ Under the default policy an overflowed element becomes the largest finite value 
 Under the non-saturating policy (CFG0.sat_policy = 1) it becomes infinity, or NaN for E4M3, with its sign.
 The saturated flag of a result is set when any element of the chunk overflows, under either policy.
 The expected fp8 values are those of ml_dtypes casts (float8_e4m3fn, float8_e5m2) of x after clamping to the largest finite value under the default policy, and of x itself under the non-saturating policy.
+
+6.5 Minimum and maximum
+-----------------------
+
+A group whose operator is minimum or maximum keeps, element by element, the smallest or largest of its members' upcast values, following the minimum and maximum operations of IEEE 754-2019.
+Each step compares the value held for the row with the next contribution, in the order the accumulator receives them, as listed in the following table.
+
+==============================================  =====================  =====================
+Operands a and b                                minimum(a, b)          maximum(a, b)
+==============================================  =====================  =====================
+Either is NaN                                   0x7FC00000             0x7FC00000
+-0 and +0, in either order                      -0                     +0
+-infinity and any other non-NaN x               -infinity              x
++infinity and any other non-NaN x               x                      +infinity
+Other values                                    the smaller            the larger
+==============================================  =====================  =====================
+
+An fp32 subnormal operand, which only a child engine's partial or a parent's result can carry, is read as zero of its sign.
+The result is one of the operands as read, bit for bit, so no rounding takes place.
+The first contribution to reach a row is written unchanged, as for sums, so a one-member group returns its member's values.
+Because the upcast is exact and minimum and maximum are associative and commutative over these values, including the order of -0 below +0, the result is exact for every input format and does not depend on arrival order, in tree mode too.
+The output scale, downcast, saturation check and result flags of sections 6.3 and 6.4 apply to the minimum or maximum as they do to a sum.
 
 7. Results and NACKs
 ====================
@@ -465,7 +496,8 @@ The cases where requests can meet on one resource are listed in the following ta
 Case                                                   Outcome
 =====================================================  ==================================================================
 Several members of one chunk arrive in the same cycle  Decisions are taken one per cycle in a free order; the first allocates, the rest hit; the sum is the same
-Contributions to one row from several ports            Added in a free order; E4M3 sums are exact, E5M2 within the bound
+Contributions to one row from several ports            Added in a free order; E4M3 sums are exact, E5M2 within the bound;
+                                                       minimum and maximum are exact in any order
 Timeout in the same cycle as the last member           The last member is decided first and the chunk completes
 Contribution while the slot's result is being copied   Dropped as late (the slot is full)
 Contribution after the slot was freed                  Dropped as late (the chunk is done)
@@ -501,7 +533,7 @@ Address   Name            Access  Contents
 0x0000    ID              RO      0x4B415931
 0x0004    BUILD           RO      [3:0] PORTS, [15:8] LANES, [23:16] SLOTS, [31:24] MAX_MEMBERS
 0x0008    STATUS          RO      [0] ready
-0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000100 (1.0)
+0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000101 (1.1)
 0x0010    INT_STATUS      W1C     Interrupt causes (table in 9.3)
 0x0014    INT_ENABLE      RW      Interrupt enables, same bits
 0x0018    CMD             WO      [31:28] command, [7:0] group
@@ -538,6 +570,7 @@ Address       Name             Contents
 0x011C        PTIMEOUT         [23:0] parent timeout in cycles, [27:24] retries (retry limit)
 0x0120        BASE_CHUNK       [15:0] first chunk of the window
 0x0124        RETRY            [15:0] delay in cycles before a partial is resent after a busy NACK
+0x0128        CFG2             [1:0] reduce, the reduction operator (0 sum, 1 minimum, 2 maximum)
 0x0140 + 8p   PORT_MASK_LO(p)  Members attached to port p, ranks 0 to 31
 0x0144 + 8p   PORT_MASK_HI(p)  Members attached to port p, ranks 32 to 63
 ============  ===============  ================================================================
@@ -553,7 +586,7 @@ Code   Command     Action
 3      TEARDOWN    Move an active group to draining
 =====  ==========  ===========================================================================
 
-LOAD is refused when the group is not free, when in_fmt is not E4M3 or E5M2, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a status packet of the group still waits (7.1).
+LOAD is refused when the group is not free, when in_fmt is not E4M3 or E5M2, when CFG2.reduce is 3, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a status packet of the group still waits (7.1).
 The tree fields are checked as well, and LOAD is refused when the role is 3, when the children bitmap is not inside the member bitmap, when a leaf has children or an intermediate has none, or, for a leaf or intermediate, when the parent port is at or above PORTS, the parent port carries members of the group, PTIMEOUT.timeout or PTIMEOUT.retries is 0, or another active or draining leaf or intermediate group has the same uplink group.
 A root with children needs PTIMEOUT.retries above 0 and TIMEOUT above 0.
 For a root, CFG1 bits 23:0 and PTIMEOUT.timeout are ignored, and READ returns them as zero.

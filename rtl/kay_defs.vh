@@ -52,6 +52,7 @@
 `define KAY_HDR_FLAGS       63:56
 `define KAY_HDR_FLAGS_LSB   56
 `define KAY_HDR_EPOCH       71:64
+`define KAY_HDR_REDUCE      73:72
 `define KAY_HDR_BITS        128
 `define KAY_HDR_BYTES       16
 
@@ -82,6 +83,14 @@
 
 `define KAY_SAT_CLAMP       1'b0
 `define KAY_SAT_NONE        1'b1
+
+// ----------------------------------------------------------------------------
+// Reduction operators
+// ----------------------------------------------------------------------------
+`define KAY_REDUCE_W        2
+`define KAY_REDUCE_SUM      2'd0
+`define KAY_REDUCE_MIN      2'd1
+`define KAY_REDUCE_MAX      2'd2
 
 // ----------------------------------------------------------------------------
 // Group roles and status
@@ -210,13 +219,14 @@
 `define KAY_REG_PTIMEOUT    16'h011C
 `define KAY_REG_BASE_CHUNK  16'h0120
 `define KAY_REG_RETRY       16'h0124
+`define KAY_REG_CFG2        16'h0128
 `define KAY_REG_PORT_MASK   16'h0140
 `define KAY_REG_PORT_CNT    16'h1000
 `define KAY_REG_PORT_CNT2   16'h1200
 `define KAY_REG_GROUP_CNT   16'h2000
 
 `define KAY_ID_VALUE        32'h4B41_5931
-`define KAY_VERSION_VALUE   32'h0000_0100
+`define KAY_VERSION_VALUE   32'h0000_0101
 
 `define KAY_CMD_LOAD        4'd1
 `define KAY_CMD_READ        4'd2

@@ -11,7 +11,7 @@
 // ----------------------------------------------------------------------------
 
 #define KAY_ID_VALUE                   0x4B415931u
-#define KAY_VERSION_VALUE              0x00000100u
+#define KAY_VERSION_VALUE              0x00000101u
 #define KAY_GROUPS                     256u
 
 // ----------------------------------------------------------------------------
@@ -52,6 +52,7 @@
 #define KAY_REG_PTIMEOUT               0x011Cu
 #define KAY_REG_BASE_CHUNK             0x0120u
 #define KAY_REG_RETRY                  0x0124u
+#define KAY_REG_CFG2                   0x0128u
 #define KAY_REG_PORT_MASK              0x0140u
 
 #define KAY_REG_PORT_MASK_LO(p)        (KAY_REG_PORT_MASK + 8u * (p))
@@ -207,6 +208,17 @@
 
 #define KAY_SAT_CLAMP                  0u
 #define KAY_SAT_NONE                   1u
+
+// ----------------------------------------------------------------------------
+// CFG2 fields
+// ----------------------------------------------------------------------------
+
+#define KAY_CFG2_REDUCE_SHIFT          0u
+#define KAY_CFG2_REDUCE_MASK           0x00000003u
+
+#define KAY_REDUCE_SUM                 0u
+#define KAY_REDUCE_MIN                 1u
+#define KAY_REDUCE_MAX                 2u
 
 // ----------------------------------------------------------------------------
 // CFG1 fields (bits 23:0 are ignored for a root)
