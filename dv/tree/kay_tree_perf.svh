@@ -110,7 +110,9 @@ class tree_probe;
         end else if (header && opcode == `KAY_OP_RESULT && rank < 64 &&
                      env.member_at[engine][rank] != null) begin
           int chunk = chunk_of(engine, vif.tdata);
-          if (!result_start[engine*64+rank].exists(chunk)) result_start[engine*64+rank][chunk] = cycle;
+          int key = engine * 64 + rank;
+          if (!result_start.exists(key) || !result_start[key].exists(chunk))
+            result_start[key][chunk] = cycle;
         end
         header = vif.tlast;
       end
@@ -146,7 +148,8 @@ class tree_probe;
       int counted = 0;
       for (int chunk = 0; chunk < env.chunks; chunk++) begin
         longint latency;
-        if (!contribution_end.exists(chunk) || !result_start[key].exists(chunk)) begin
+        if (!contribution_end.exists(chunk) || !result_start.exists(key) ||
+            !result_start[key].exists(chunk)) begin
           env.fail($sformatf("engine %0d rank %0d: chunk %0d has no contribution or result time",
                              member.engine, member.rank, chunk));
           continue;
