@@ -10,7 +10,8 @@
 typedef enum int {
   LINK_DROP,
   LINK_TUSER,
-  LINK_DELAY
+  LINK_DELAY,
+  LINK_HOLD
 } link_action_e;
 
 class tree_link_rule;
@@ -47,19 +48,31 @@ class tree_env;
   tree_parent                parent;
   tree_link_rule             rules        [          $];
 
+  // Packets held in the switch until the test releases them
+  tree_packet                held         [          $];
+  int                        held_engine  [          $];
+  int                        held_port    [          $];
+
   // parent of each engine (-1 for the root), and the child engine of each rank
   int                        parent_engine[MAX_ENGINES];
   int                        child_engine [MAX_ENGINES] [       64];
 
-  // expected values
+  // expected values, and the data chunks of the current job
   int                        chunks;
   int                        count;
+  int                        job_first;
+  int                        job_count;
+  int                        in_fmt                                  = `KAY_FMT_E4M3;
+  int                        out_fmt                                 = `KAY_FMT_E4M3;
+  int                        reduce                                  = `KAY_REDUCE_SUM;
+  int                        engine_reduce[int];
   byte unsigned              out_codes    [          $];
   bit                 [31:0] result       [          $];
   bit                 [31:0] partial      [MAX_ENGINES] [        $];
   bit                        saturated    [          $];
 
   int                        link_delay                              = 20;
+  int                        stale_delivered;
   int                        errors;
   longint                    progress;
   int                        partials_seen[MAX_ENGINES];
@@ -122,15 +135,26 @@ class tree_env;
   function void read_expected();
     bit    [31:0] words                                       [$];
     string        key;
+    int           value;
+    int           engine;
     int           handle = $fopen({folder, "/tree.txt"}, "r");
     if (handle == 0) begin
       fail($sformatf("no file %s/tree.txt", folder));
       return;
     end
     void'($fscanf(handle, "%s %s", key, key));
-    void'($fscanf(handle, "%s %d", key, chunks));
-    void'($fscanf(handle, "%s %d", key, count));
+    while ($fscanf(handle, "%s %d", key, value) == 2) begin
+      if (key == "chunks") chunks = value;
+      else if (key == "count") count = value;
+      else if (key == "in_format") in_fmt = value;
+      else if (key == "out_format") out_fmt = value;
+      else if (key == "reduce") reduce = value;
+      else if ($sscanf(key, "reduce_%d", engine) == 1) engine_reduce[engine] = value;
+      else fail($sformatf("tree.txt: unknown setting %s", key));
+    end
     $fclose(handle);
+    job_first = 0;
+    job_count = chunks;
     read_words("result.hex", 32, result);
     read_words("output.hex", 8, words);
     foreach (words[index]) out_codes.push_back(words[index][7:0]);
@@ -184,6 +208,9 @@ class tree_env;
     group.gid = gid;
     group.role = role;
     group.epoch = epoch;
+    group.in_fmt = in_fmt;
+    group.out_fmt = out_fmt;
+    group.reduce = engine_reduce.exists(engine) ? engine_reduce[engine] : reduce;
     groups[engine] = group;
     return group;
   endfunction
@@ -254,8 +281,10 @@ class tree_env;
     return rule;
   endfunction
 
-  // Returns 0 when the packet is dropped, and the extra delay in out_delay
-  function bit apply_rules(int from_engine, tree_packet packet, output int out_delay);
+  // Returns 0 when the packet is dropped or held, and the extra delay in
+  // out_delay. A held packet keeps its destination for the release.
+  function bit apply_rules(int from_engine, tree_packet packet, output int out_delay,
+                           input int to_engine = -1, input int to_port = -1);
     out_delay = 0;
     foreach (rules[index]) begin
       tree_link_rule rule = rules[index];
@@ -270,6 +299,16 @@ class tree_env;
       rule.hits++;
       case (rule.action)
         LINK_DROP: return 0;
+        LINK_HOLD: begin
+          if (to_engine < 0) begin
+            fail($sformatf("engine %0d: a packet to a member cannot be held", from_engine));
+            return 0;
+          end
+          held.push_back(packet);
+          held_engine.push_back(to_engine);
+          held_port.push_back(to_port);
+          return 0;
+        end
         LINK_TUSER: packet.users[packet.users.size()-1] = 1'b1;
         default: out_delay += rule.cycles;
       endcase
@@ -277,12 +316,21 @@ class tree_env;
     return 1;
   endfunction
 
+  function void release_held();
+    foreach (held[index]) forward(held_engine[index], held_port[index], held[index], link_delay);
+    held.delete();
+    held_engine.delete();
+    held_port.delete();
+  endfunction
+
   function automatic void forward(int engine, int port, tree_packet packet, int cycles);
     fork
       begin
         repeat (cycles) @(posedge clk_if.clk);
-        if (groups[engine] != null && packet.epoch() != groups[engine].epoch)
+        if (groups[engine] != null && packet.epoch() != groups[engine].epoch) begin
           cover_events.sample(TREE_COVER_EPOCH_IN_FLIGHT);
+          stale_delivered++;
+        end
         drivers[engine][port].push(packet);
       end
     join_none
@@ -294,6 +342,15 @@ class tree_env;
     tree_group group = groups[engine];
     if (trace)
       $display("[%0d] engine %0d port %0d sends %s", cycle, engine, port, packet.describe());
+    if (group != null && packet.reduce() != group.reduce)
+      fail($sformatf(
+           "engine %0d port %0d: reduce %0d, the group's is %0d, %s",
+           engine,
+           port,
+           packet.reduce(),
+           group.reduce,
+           packet.describe()
+           ));
 
     // up the tree
     if (group != null && group.role != `KAY_ROLE_ROOT && port == group.parent_port) begin
@@ -314,7 +371,14 @@ class tree_env;
         return;
       end
       if (packet.opcode() == `KAY_OP_CONTRIB && !packet.errored()) check_partial(engine, packet);
-      if (!apply_rules(engine, packet, extra)) return;
+      if (!apply_rules(
+              engine,
+              packet,
+              extra,
+              parent_engine[engine],
+              port_of(parent_engine[engine], group.uplink_rank)
+          ))
+        return;
       forward(parent_engine[engine], port_of(parent_engine[engine], group.uplink_rank), packet,
               link_delay + extra);
       return;
@@ -330,7 +394,7 @@ class tree_env;
         results_down[child]++;
         if (!packet.errored()) check_result(engine, packet);
       end
-      if (!apply_rules(engine, packet, extra)) return;
+      if (!apply_rules(engine, packet, extra, child, groups[child].parent_port)) return;
       forward(child, groups[child].parent_port, packet, link_delay + extra);
       return;
     end
@@ -459,7 +523,8 @@ class tree_env;
       if (cycle - start > cycles) begin
         foreach (members[index])
         for (int chunk = 0; chunk < chunks; chunk++)
-        if (!members[index].done[chunk] && !members[index].refused[chunk])
+        if (members[index].active(chunk) && !members[index].done[chunk] &&
+            !members[index].refused[chunk])
           fail($sformatf(
                "engine %0d rank %0d: chunk %0d never ended (%0d attempts)",
                members[index].engine,

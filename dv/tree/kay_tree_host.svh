@@ -16,6 +16,7 @@ class tree_group;
   bit [63:0] port_mask    [MAX_PORTS];
   int        in_fmt                    = `KAY_FMT_E4M3;
   int        out_fmt                   = `KAY_FMT_E4M3;
+  int        reduce                    = `KAY_REDUCE_SUM;
   int        quota                     = 1;
   int        parent_port;
   int        uplink_rank;
@@ -168,6 +169,7 @@ class tree_host;
     write(`KAY_REG_PTIMEOUT, {4'd0, 4'(group.retries), 24'(group.ptimeout)});
     write(`KAY_REG_BASE_CHUNK, group.base);
     write(`KAY_REG_RETRY, group.retry_delay);
+    write(`KAY_REG_CFG2, group.reduce);
     for (int port = 0; port < env.ports; port++) begin
       write(`KAY_REG_PORT_MASK + 8 * port, group.port_mask[port][31:0]);
       write(`KAY_REG_PORT_MASK + 8 * port + 4, group.port_mask[port][63:32]);

@@ -20,6 +20,7 @@ class tree_member;
   int silence;  // resend when nothing came back for this long, 0 never
   int errored_permille;
   int errored_sent;
+  bit resend_on_abort = 1;
 
   bit done[];
   bit refused[];
@@ -52,8 +53,13 @@ class tree_member;
     last_sent = new[chunks];
   endfunction
 
+  // Chunks of the current job
+  function bit active(int chunk);
+    return chunk >= env.job_first && chunk < env.job_first + env.job_count;
+  endfunction
+
   function bit finished();
-    foreach (done[chunk]) if (!done[chunk] && !refused[chunk]) return 0;
+    foreach (done[chunk]) if (active(chunk) && !done[chunk] && !refused[chunk]) return 0;
     return 1;
   endfunction
 
@@ -76,7 +82,8 @@ class tree_member;
         count,
         0,
         group.epoch,
-        bytes
+        bytes,
+        group.reduce
     );
   endfunction
 
@@ -106,7 +113,7 @@ class tree_member;
     fork
       begin
         repeat (skew) @(posedge env.clk_if.clk);
-        for (int chunk = 0; chunk < chunks; chunk++) send(chunk);
+        for (int chunk = 0; chunk < chunks; chunk++) if (active(chunk)) send(chunk);
       end
       if (silence > 0) begin
         forever begin
@@ -125,7 +132,7 @@ class tree_member;
 
   function void take(tree_packet packet);
     int chunk = 16'(packet.chunk() - group.base);
-    if (packet.group() != group.gid || chunk >= chunks) begin
+    if (packet.group() != group.gid || !active(chunk)) begin
       env.fail($sformatf(
                "engine %0d rank %0d: packet for another group or chunk, %s",
                engine,
@@ -150,7 +157,7 @@ class tree_member;
       end
       `KAY_OP_NACK_ABORT: begin
         abort_nacks++;
-        if (attempts[chunk] > 0 && !done[chunk]) send_later(chunk, 2, 40);
+        if (resend_on_abort && attempts[chunk] > 0 && !done[chunk]) send_later(chunk, 2, 40);
       end
       `KAY_OP_NACK_DRAIN: begin
         drain_nacks++;
@@ -276,7 +283,8 @@ class tree_parent;
         opcode == `KAY_OP_RESULT ? env.count : 0,
         flags,
         group.epoch,
-        bytes
+        bytes,
+        group.reduce
     );
   endfunction
 

@@ -37,6 +37,9 @@ class tree_packet;
   function int epoch();
     return beats[0][71:64];
   endfunction
+  function int reduce();
+    return beats[0][73:72];
+  endfunction
   function bit errored();
     foreach (users[index]) if (users[index]) return 1;
     return 0;
@@ -55,7 +58,7 @@ class tree_packet;
 
   function string describe();
     return $sformatf(
-        "op %0d fmt %0d group %0d chunk %0d rank %0d count %0d flags %0h epoch %0d, %0d beats%s",
+        "op %0d fmt %0d group %0d chunk %0d rank %0d count %0d flags %0h epoch %0d reduce %0d, %0d beats%s",
         opcode(),
         format(),
         group(),
@@ -64,6 +67,7 @@ class tree_packet;
         count(),
         flags(),
         epoch(),
+        reduce(),
         beats.size(),
         errored() ? ", tuser" : ""
     );
@@ -86,7 +90,7 @@ endfunction
 
 function automatic tree_packet tree_make(int lanes, int opcode, int format, int group, int chunk,
                                          int rank, int count, int flags, int epoch,
-                                         byte unsigned data[$]);
+                                         byte unsigned data[$], input int reduce = 0);
   tree_packet packet = new();
   bit [MAX_DATA_W-1:0] beat = '0;
   int beats_needed = (data.size() + lanes - 1) / lanes;
@@ -99,6 +103,7 @@ function automatic tree_packet tree_make(int lanes, int opcode, int format, int 
   beat[55:40] = count;
   beat[63:56] = flags;
   beat[71:64] = epoch;
+  beat[73:72] = reduce;
   packet.beats.push_back(beat);
   packet.keeps.push_back(tree_low_mask(lanes));
   packet.users.push_back(1'b0);

@@ -64,8 +64,8 @@ task automatic tree_drain_all(tree_env env, int cycles);
     if (env.groups[engine] != null) env.hosts[engine].wait_free(env.groups[engine].gid, cycles);
 endtask
 
-// Loads every group again with the next epoch and runs the job anew
-task automatic tree_next_job(tree_env env, int cycles);
+// Sets the next epoch in every group and clears the counts of the last job
+task automatic tree_next_epoch(tree_env env);
   for (int engine = 0; engine < env.engines; engine++)
     if (env.groups[engine] != null) env.groups[engine].epoch = 8'(env.groups[engine].epoch + 1);
   foreach (env.members[index]) env.members[index].restart();
@@ -73,9 +73,15 @@ task automatic tree_next_job(tree_env env, int cycles);
     env.hosts[engine].write(`KAY_REG_COUNTER_CLR, 1);
     env.partials_seen[engine] = 0;
     env.nacks_down[engine] = 0;
+    env.results_down[engine] = 0;
     env.partials_sent[engine].delete();
     env.results_sent[engine].delete();
   end
+endtask
+
+// Loads every group again with the next epoch and runs the job anew
+task automatic tree_next_job(tree_env env, int cycles);
+  tree_next_epoch(env);
   tree_run_job(env, cycles);
 endtask
 
@@ -85,19 +91,19 @@ task automatic tree_expect_flow(tree_env env);
   for (int engine = 0; engine < env.engines; engine++) begin
     tree_group group = env.groups[engine];
     if (group == null || group.role == `KAY_ROLE_ROOT) continue;
-    if (env.partials_seen[engine] < env.chunks ||
-        env.partials_seen[engine] > env.chunks + env.nacks_down[engine])
+    if (env.partials_seen[engine] < env.job_count ||
+        env.partials_seen[engine] > env.job_count + env.nacks_down[engine])
       env.fail($sformatf(
                "engine %0d: %0d partials for %0d chunks and %0d NACKs from the parent",
                engine,
                env.partials_seen[engine],
-               env.chunks,
+               env.job_count,
                env.nacks_down[engine]
                ));
     env.expect_counter2(engine, group.parent_port, `KAY_CNT2_PARTIAL_SENT,
                         env.partials_seen[engine], env.partials_seen[engine], "partial_sent");
-    env.expect_counter2(engine, group.parent_port, `KAY_CNT2_ACK_SENT, env.chunks, env.chunks,
-                        "ack_sent");
+    env.expect_counter2(engine, group.parent_port, `KAY_CNT2_ACK_SENT, env.job_count,
+                        env.job_count, "ack_sent");
   end
 endtask
 
@@ -464,6 +470,232 @@ task automatic tree_flip(tree_env env, int engine, string name);
 endtask
 
 // ----------------------------------------------------------------------------
+// Reduction operators
+// ----------------------------------------------------------------------------
+
+// Minimum or maximum through root, intermediate and leaf. Every engine
+// converts the same fp32 result, so each flags the same saturated chunks.
+task automatic tree_test_operator(tree_env env);
+  int flagged = 0;
+  env.build_chain(11);
+  tree_set_ready(env, TREE_READY_RANDOM);
+  env.start();
+  tree_run_job(env, 60000);
+  tree_wait(env, 4000);
+  tree_expect_flow(env);
+  foreach (env.saturated[chunk]) flagged += env.saturated[chunk];
+  for (int engine = 0; engine < env.engines; engine++) begin
+    tree_group_counter(env, engine, `KAY_GCNT_COMPLETED, env.chunks, env.chunks, "completed");
+    tree_group_counter(env, engine, `KAY_GCNT_SATURATED, flagged, flagged, "saturated");
+    tree_group_record(env, engine, 0, flagged > 0, "saturated");
+  end
+  tree_drain_all(env, 8000);
+endtask
+
+task automatic tree_expect_error(tree_env env, int engine, int reason, int port, int gid, int rank,
+                                 int chunk);
+  bit [31:0] info;
+  bit [31:0] captured_chunk;
+  env.hosts[engine].read(`KAY_REG_ERR_INFO, info);
+  env.hosts[engine].read(`KAY_REG_ERR_CHUNK, captured_chunk);
+  if (!info[7] || info[3:0] != reason || info[5:4] != 0 || info[10:8] != port ||
+      info[23:16] != gid || info[31:24] != rank || captured_chunk[15:0] != 16'(chunk))
+    env.fail($sformatf(
+             "engine %0d: ERR_INFO %08h ERR_CHUNK %0d, expected a drop of reason %0d on port %0d, group %0d, rank %0d, chunk %0d",
+             engine,
+             info,
+             captured_chunk[15:0],
+             reason,
+             port,
+             gid,
+             rank,
+             chunk
+             ));
+endtask
+
+// Leaf B (engine 2) reduces by another operator than the root and leaf A.
+// Members send each chunk once, so every exchange of the job ends.
+task automatic tree_test_reduce_mismatch(tree_env env);
+  int retries = 2;
+  int value;
+  longint start;
+  env.build_pair(16);
+  if (env.groups[2].reduce == env.groups[0].reduce)
+    env.fail("the generator gave leaf B the root's operator");
+  for (int engine = 0; engine <= 2; engine++) begin
+    env.groups[engine].quota = env.chunks;
+    env.groups[engine].retries = retries;
+  end
+  env.groups[0].timeout = 1000;
+  for (int engine = 1; engine <= 2; engine++) env.groups[engine].ptimeout = 1500;
+  foreach (env.members[index]) env.members[index].resend_on_abort = 0;
+  env.start();
+  env.load_all();
+  env.start_members();
+
+  // leaf B gives up every chunk at its retry limit
+  start = cycle;
+  do begin
+    tree_wait(env, 500);
+    env.hosts[2].group_counter(env.groups[2].gid, `KAY_GCNT_TREE_ERROR, value);
+  end while (value < env.chunks && cycle - start < 40000);
+  tree_wait(env, 8000);
+
+  // leaf B's partials, each dropped at the root as format
+  for (int chunk = 0; chunk < env.chunks; chunk++)
+    if (!env.partials_sent[2].exists(chunk) || env.partials_sent[2][chunk] != retries + 1)
+      env.fail($sformatf(
+               "engine 2: %0d partials of chunk %0d, expected %0d",
+               env.partials_sent[2].exists(chunk) ? env.partials_sent[2][chunk] : 0,
+               chunk,
+               retries + 1
+               ));
+  env.expect_counter(0, 1, `KAY_RSN_FORMAT, env.partials_seen[2], env.partials_seen[2], "format");
+  tree_group_counter(env, 0, `KAY_GCNT_FAULT, env.partials_seen[2], env.partials_seen[2], "fault");
+  tree_expect_error(env, 0, `KAY_RSN_FORMAT, 1, env.groups[0].gid, 1, 0);
+
+  // leaf B's chunks end as local aborts with tree errors
+  tree_group_counter(env, 2, `KAY_GCNT_TREE_ERROR, env.chunks, env.chunks, "tree_error");
+  tree_group_counter(env, 2, `KAY_GCNT_ABORTED, env.chunks, env.chunks, "aborted");
+  tree_group_record(env, 2, 3, 1, "tree_error");
+  foreach (env.members[index])
+    if (env.members[index].engine == 2 && env.members[index].abort_nacks != env.chunks)
+      env.fail($sformatf(
+               "engine 2 rank %0d: %0d abort NACKs, expected %0d",
+               env.members[index].rank,
+               env.members[index].abort_nacks,
+               env.chunks
+               ));
+
+  // the root's members and leaf A are taken, and nothing mixes into a result
+  env.expect_counter(0, 0, `KAY_RSN_FORMAT, 0, 0, "format");
+  env.expect_counter(0, 1, `KAY_RSN_ACCEPTED, env.chunks, env.chunks, "accepted");
+  if (env.partials_seen[1] < env.chunks)
+    env.fail($sformatf("engine 1: %0d partials for %0d chunks", env.partials_seen[1], env.chunks));
+  tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, 0, 0, "completed");
+  for (int engine = 1; engine <= 2; engine++)
+    if (env.results_down[engine] != 0)
+      env.fail($sformatf("engine %0d: %0d results from the root", engine, env.results_down[engine]));
+  foreach (env.members[index])
+    if (env.members[index].completed() != 0)
+      env.fail($sformatf(
+               "engine %0d rank %0d: a result arrived",
+               env.members[index].engine,
+               env.members[index].rank
+               ));
+  tree_drain_all(env, 20000);
+endtask
+
+// ----------------------------------------------------------------------------
+// Stray and stale messages
+// ----------------------------------------------------------------------------
+
+// After a local abort of chunk 0 the parent model sends its result, which
+// the leaf neither completed nor holds a slot for (decision row 4)
+task automatic tree_test_result_unheld(tree_env env);
+  int port;
+  int protocol;
+  int acks;
+  bit all;
+  longint start;
+  env.build_single(17);
+  env.groups[0].quota    = env.chunks;
+  env.groups[0].retries  = 2;
+  env.groups[0].ptimeout = 1500;
+  env.parent.script[0]   = {PARENT_SILENT, PARENT_SILENT, PARENT_SILENT};
+  foreach (env.members[index]) env.members[index].resend_on_abort = 0;
+  port = env.groups[0].parent_port;
+  env.start();
+  env.load_all();
+  env.start_members();
+
+  start = cycle;
+  do begin
+    tree_wait(env, 50);
+    all = 1;
+    foreach (env.members[index]) all &= env.members[index].abort_nacks > 0;
+  end while (!all && cycle - start < 20000);
+  if (!all) env.fail("chunk 0 was not aborted locally");
+  tree_wait(env, 200);
+
+  env.hosts[0].counter(port, `KAY_RSN_PROTOCOL, protocol);
+  env.hosts[0].counter2(port, `KAY_CNT2_ACK_SENT, acks);
+  env.hosts[0].write(`KAY_REG_ERR_CLR, 1);
+  env.drivers[0][port].push(env.parent.reply(`KAY_OP_RESULT, env.groups[0].base, 0));
+  tree_wait(env, 400);
+  env.expect_counter(0, port, `KAY_RSN_PROTOCOL, protocol + 1, protocol + 1, "protocol");
+  env.expect_counter2(0, port, `KAY_CNT2_ACK_SENT, acks, acks, "ack_sent");
+  tree_expect_error(env, 0, `KAY_RSN_PROTOCOL, port, env.groups[0].uplink_group,
+                    env.groups[0].uplink_rank, env.groups[0].base);
+  if (env.parent.acks[0] != 0) env.fail("the stray result of chunk 0 was acknowledged");
+  foreach (env.members[index])
+    if (env.members[index].results[0] != 0) env.fail("the stray result of chunk 0 reached a member");
+
+  // the members' resend starts a new attempt, which the parent answers
+  foreach (env.members[index]) env.members[index].send(0);
+  env.wait_members(20000);
+  tree_wait(env, 2000);
+  if (env.parent.partials[0] != env.groups[0].retries + 2)
+    env.fail($sformatf(
+             "parent: %0d partials of chunk 0, expected %0d",
+             env.parent.partials[0],
+             env.groups[0].retries + 2
+             ));
+  if (env.parent.acks[0] != env.parent.results_sent[0])
+    env.fail($sformatf(
+             "parent: %0d acknowledgements of chunk 0 for %0d results",
+             env.parent.acks[0],
+             env.parent.results_sent[0]
+             ));
+  tree_group_counter(env, 0, `KAY_GCNT_TREE_ERROR, 1, 1, "tree_error");
+endtask
+
+// A partial of leaf A and a result to leaf B are held in the switch while
+// the tree is torn down and loaded with the next epoch. They reach the
+// engines during the next job, which uses the same chunk numbers with other
+// data (the second half of the generator's chunks).
+task automatic tree_test_epoch_in_flight(tree_env env);
+  tree_link_rule rule;
+  int half = env.chunks / 2;
+  int stale_chunk = half - 1;
+  env.job_count = half;
+  env.build_pair(20);
+  void'(env.add_rule(1, `KAY_OP_CONTRIB, LINK_HOLD, stale_chunk));
+  rule = env.add_rule(0, `KAY_OP_RESULT, LINK_HOLD, stale_chunk);
+  rule.rank = 1;
+  for (int engine = 0; engine <= 2; engine++) env.groups[engine].quota = half;
+  env.start();
+  tree_run_job(env, 60000);
+  if (env.held.size() != 2)
+    env.fail($sformatf("%0d packets held in the switch, expected 2", env.held.size()));
+  tree_wait(env, 4000);
+  tree_drain_all(env, 20000);
+
+  // next job, on the same chunk numbers
+  tree_next_epoch(env);
+  env.job_first = half;
+  for (int engine = 0; engine <= 2; engine++) env.groups[engine].base = 16'(-half);
+  fork
+    begin
+      longint start = cycle;
+      while (!env.partials_sent[2].exists(stale_chunk) && cycle - start < 20000)
+        @(posedge env.clk_if.clk);
+      env.release_held();
+    end
+  join_none
+  tree_run_job(env, 60000);
+  tree_wait(env, 4000);
+  if (env.stale_delivered != 2)
+    env.fail($sformatf("%0d old-epoch packets delivered, expected 2", env.stale_delivered));
+  env.expect_counter(0, env.port_of(0, env.groups[1].uplink_rank), `KAY_RSN_UNKNOWN, 1, 1,
+                     "unknown");
+  env.expect_counter(2, env.groups[2].parent_port, `KAY_RSN_UNKNOWN, 1, 1, "unknown");
+  tree_expect_flow(env);
+  tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, half, half, "completed");
+  tree_drain_all(env, 8000);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 
@@ -490,6 +722,10 @@ task automatic kay_tree_run(string name, tree_env env);
     "parent_errored": tree_test_parent(env, {PARENT_RESULT_TUSER}, 2, 0);
     "ecc_partial": tree_test_ecc_partial(env);
     "ecc_retained": tree_test_ecc_retained(env);
+    "operator": tree_test_operator(env);
+    "reduce_mismatch": tree_test_reduce_mismatch(env);
+    "result_unheld": tree_test_result_unheld(env);
+    "epoch_in_flight": tree_test_epoch_in_flight(env);
     "perf": tree_test_perf(env);
     default: begin
       env.fail($sformatf("no test named %s", name));
