@@ -13,9 +13,14 @@ SIM_RUN             ?= poppy sim
 SIM_RUN_TEMPLATE    ?= $(SIM_RUN) -f {filelist} --top {top} --seed {seed} {random} {args}
 SIM_RANDOM_TEMPLATE ?= --two-state=random:{seed} --two-state-module {module}
 
+# Run-time warnings that fail a test (a regular expression). A read of a
+# missing associative array entry returns a default value and goes on.
+SIM_FAIL_WARNINGS   ?= warning: the associative array has no such entry
+
 export SIM_RUN
 export SIM_RUN_TEMPLATE
 export SIM_RANDOM_TEMPLATE
+export SIM_FAIL_WARNINGS
 
 # ----------------------------------------------------------------------------
 # Synthesis read check
