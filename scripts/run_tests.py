@@ -125,8 +125,9 @@ def run_logged(command, log, limit, shell=False):
 
 def judge(log, status):
     lines = log.read_text(errors="replace").splitlines()[1:]
+    warning = re.compile(os.environ["SIM_FAIL_WARNINGS"]) if os.environ.get("SIM_FAIL_WARNINGS") else None
     problem = next((f"log has '{line.strip()}'" for line in lines
-                    if "TEST FAILED" in line or ERROR_LINE.match(line)), None)
+                    if "TEST FAILED" in line or ERROR_LINE.match(line) or (warning and warning.search(line))), None)
     if problem is None and not any("TEST PASSED" in line for line in lines):
         problem = "no 'TEST PASSED' line"
     if status is None:
@@ -176,13 +177,14 @@ def prepare(test, area, rtl_copy=None):
 
 
 def sim_templates():
-    """Simulator command templates from the make variables, unless set already."""
-    for name in ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE"):
+    """Simulator command templates and failing warnings from the make variables, unless set already."""
+    names = ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE", "SIM_FAIL_WARNINGS")
+    for name in names:
         if not os.environ.get(name):
             result = subprocess.run(["make", "--no-print-directory", "-s", f"print-{name}"],
                                     cwd=ROOT, capture_output=True, text=True)
             os.environ[name] = result.stdout.strip() if result.returncode == 0 else ""
-    return all(os.environ[name] for name in ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE"))
+    return all(os.environ[name] for name in names)
 
 
 def sim_command(values, seed):
@@ -434,8 +436,8 @@ def main():
     for problem in problems:
         say(f"LIST   {problem}")
     if not options.coverage and not sim_templates():
-        problems.append("make gives no simulator command")
-        say("LIST   make gives no simulator command")
+        problems.append("make gives no simulator command or failing warnings")
+        say("LIST   make gives no simulator command or failing warnings")
         tests = []
 
     counts = {"passed": 0, "known": 0, "failed": len(problems)}
