@@ -13,9 +13,10 @@ module kay_bank_sched #(
     parameter RPB    = (`KAY_ROWS_MAX + PORTS - 1) / PORTS,
     parameter ADDR_W = $clog2(SLOTS * RPB)
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire [`KAY_PORT_W-1:0] phase,
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire [      `KAY_PORT_W-1:0] phase,
+    input wire [PORTS*`KAY_PORT_W-1:0] lane_phase,
 
     // Records from the ingress ports
     input wire [                                   PORTS-1:0] rec_valid,
@@ -180,7 +181,7 @@ module kay_bank_sched #(
       ) u_lane (
           .clk             (clk),
           .rst_n           (rst_n),
-          .phase           (phase),
+          .phase           (lane_phase[port*`KAY_PORT_W+:`KAY_PORT_W]),
           .rec_valid       (rec_valid_reg[port]),
           .rec_blocks      (rec_blocks_stage[port*BLOCKS_W+:BLOCKS_W]),
           .rec_count       (rec_count_stage[port*`KAY_COUNT_W+:`KAY_COUNT_W]),

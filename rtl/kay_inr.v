@@ -66,14 +66,26 @@ module kay_inr #(
   // --------------------------------------------------------------------------
   // Rotation phase
   // --------------------------------------------------------------------------
-  wire [`KAY_PORT_W-1:0] phase;
+  // Copies 0 to PORTS-1 drive the lanes, PORTS to 2*PORTS-1 the egress
+  // ports, and the last two the bank and result rotators.
+  localparam PHASE_W = `KAY_PORT_W;
+  localparam PHASE_COPIES = 2 * PORTS + 2;
+  localparam PHASE_BANKS = 2 * PORTS;
+  localparam PHASE_RESULTS = 2 * PORTS + 1;
+
+  wire [PHASE_COPIES*PHASE_W-1:0] phase_copies;
+  wire [       PORTS*PHASE_W-1:0] lane_phase = phase_copies[0+:PORTS*PHASE_W];
+  wire [       PORTS*PHASE_W-1:0] egress_phase = phase_copies[PORTS*PHASE_W+:PORTS*PHASE_W];
+  wire [             PHASE_W-1:0] bank_phase = phase_copies[PHASE_BANKS*PHASE_W+:PHASE_W];
+  wire [             PHASE_W-1:0] result_phase = phase_copies[PHASE_RESULTS*PHASE_W+:PHASE_W];
 
   kay_phase #(
-      .PORTS(PORTS)
+      .PORTS (PORTS),
+      .COPIES(PHASE_COPIES)
   ) u_phase (
       .clk  (clk),
       .rst_n(rst_n),
-      .phase(phase)
+      .phase(phase_copies)
   );
 
   // --------------------------------------------------------------------------
@@ -512,7 +524,7 @@ module kay_inr #(
       ) u_egress (
           .clk              (clk),
           .rst_n            (rst_n),
-          .phase            (phase),
+          .phase            (egress_phase[port*PHASE_W+:PHASE_W]),
           .work_valid       (work_valid[port]),
           .work_ready       (work_ready[port]),
           .work_slot        (work_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
@@ -876,7 +888,8 @@ module kay_inr #(
   ) u_bank_sched (
       .clk             (clk),
       .rst_n           (rst_n),
-      .phase           (phase),
+      .phase           (bank_phase),
+      .lane_phase      (lane_phase),
       .rec_valid       (rec_valid),
       .rec_blocks      (rec_blocks),
       .rec_count       (rec_count),
@@ -1025,7 +1038,7 @@ module kay_inr #(
   ) u_result_xbar (
       .clk       (clk),
       .rst_n     (rst_n),
-      .phase     (phase),
+      .phase     (result_phase),
       .rq_en     (rq_en),
       .rq_addr   (rq_addr),
       .rs_data   (rs_data),

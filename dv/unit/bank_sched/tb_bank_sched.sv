@@ -90,6 +90,7 @@ module tb_bank_sched #(
       .clk             (clk),
       .rst_n           (rst_n),
       .phase           (phase),
+      .lane_phase      ({PORTS{phase}}),
       .rec_valid       (rec_valid),
       .rec_blocks      (rec_blocks),
       .rec_count       (rec_count),
