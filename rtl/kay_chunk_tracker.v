@@ -31,6 +31,7 @@ module kay_chunk_tracker #(
     input  wire [               PORTS-1:0] desc_credited,
     input  wire [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group,
     input  wire [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch,
+    input  wire [ PORTS*`KAY_REDUCE_W-1:0] desc_reduce,
     input  wire [               PORTS-1:0] desc_child,
     input  wire [               PORTS-1:0] desc_ecc_flag,
     input  wire [             PORTS*2-1:0] desc_role,
@@ -79,6 +80,7 @@ module kay_chunk_tracker #(
     output wire [                     3:0] dec_opcode,
     output wire [        `KAY_GROUP_W-1:0] dec_wire_group,
     output wire [        `KAY_EPOCH_W-1:0] dec_epoch,
+    output wire [       `KAY_REDUCE_W-1:0] dec_reduce,
     output wire                            dec_ecc_flag,
     // Allocations
     output wire                            alloc_valid,
@@ -122,8 +124,10 @@ module kay_chunk_tracker #(
   localparam EPOCH_W = `KAY_EPOCH_W;
   localparam RETRY_W = `KAY_RETRY_W;
   localparam DELAY_W = `KAY_DELAY_W;
+  localparam REDUCE_W = `KAY_REDUCE_W;
 
-  // Tree fields, carried as one word from the pick to the outputs
+  // Tree fields and the operator, carried as one word from the pick to the
+  // outputs
   localparam TREE_DELAY_LSB = 0;
   localparam TREE_RETRY_LSB = TREE_DELAY_LSB + DELAY_W;
   localparam TREE_PTIMEOUT_LSB = TREE_RETRY_LSB + RETRY_W;
@@ -132,7 +136,8 @@ module kay_chunk_tracker #(
   localparam TREE_ECC_LSB = TREE_ROLE_LSB + 2;
   localparam TREE_CHILD_LSB = TREE_ECC_LSB + 1;
   localparam TREE_EPOCH_LSB = TREE_CHILD_LSB + 1;
-  localparam TREE_WIRE_LSB = TREE_EPOCH_LSB + EPOCH_W;
+  localparam TREE_REDUCE_LSB = TREE_EPOCH_LSB + EPOCH_W;
+  localparam TREE_WIRE_LSB = TREE_REDUCE_LSB + REDUCE_W;
   localparam TREE_FLAG_LSB = TREE_WIRE_LSB + GROUP_W;
   localparam TREE_W = TREE_FLAG_LSB + 1;
 
@@ -306,6 +311,7 @@ module kay_chunk_tracker #(
       port_tree = {
         (desc_role[p*2+:2] != `KAY_ROLE_ROOT) || (|desc_children[p*MAX_MEMBERS+:MAX_MEMBERS]),
         desc_wire_group[p*GROUP_W+:GROUP_W],
+        desc_reduce[p*REDUCE_W+:REDUCE_W],
         desc_epoch[p*EPOCH_W+:EPOCH_W],
         desc_child[p],
         desc_ecc_flag[p],
@@ -747,6 +753,7 @@ module kay_chunk_tracker #(
   assign dec_opcode        = out_opcode_reg;
   assign dec_wire_group    = out_tree_reg[TREE_WIRE_LSB+:GROUP_W];
   assign dec_epoch         = out_tree_reg[TREE_EPOCH_LSB+:EPOCH_W];
+  assign dec_reduce        = out_tree_reg[TREE_REDUCE_LSB+:REDUCE_W];
   assign dec_ecc_flag      = out_tree_reg[TREE_ECC_LSB];
   assign alloc_role        = out_tree_reg[TREE_ROLE_LSB+:2];
   assign alloc_children    = out_tree_reg[TREE_CHILDREN_LSB+:MAX_MEMBERS];
