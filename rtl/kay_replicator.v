@@ -12,68 +12,70 @@ module kay_replicator #(
     parameter SLOTS       = 64,
     parameter MAX_MEMBERS = 64
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          rep_valid,
-    output wire                          rep_ready,
-    input  wire [       `KAY_SLOT_W-1:0] rep_slot,
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           rep_valid,
+    output wire                           rep_ready,
+    input  wire [        `KAY_SLOT_W-1:0] rep_slot,
     // Completion frees by slot and keeps the allocation number itself
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      `KAY_ALLOC_W-1:0] rep_alloc,
+    input  wire [       `KAY_ALLOC_W-1:0] rep_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [       `KAY_WORK_W-1:0] rep_kind,
-    input  wire [      `KAY_GROUP_W-1:0] rep_group,
-    input  wire [      `KAY_CHUNK_W-1:0] rep_chunk,
-    input  wire [      `KAY_COUNT_W-1:0] rep_count,
-    input  wire [                   1:0] rep_out_fmt,
-    input  wire [      `KAY_SCALE_W-1:0] rep_out_scale,
-    input  wire                          rep_sat_policy,
-    input  wire [                   7:0] rep_flags,
-    input  wire [       MAX_MEMBERS-1:0] rep_members,
-    input  wire                          rep_wr_valid,
-    input  wire [      `KAY_GROUP_W-1:0] rep_wr_group,
-    input  wire [ PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
-    input  wire [       MAX_MEMBERS-1:0] rep_wr_children,
-    input  wire [       `KAY_PORT_W-1:0] rep_wr_parent_port,
+    input  wire [        `KAY_WORK_W-1:0] rep_kind,
+    input  wire [       `KAY_GROUP_W-1:0] rep_group,
+    input  wire [       `KAY_CHUNK_W-1:0] rep_chunk,
+    input  wire [       `KAY_COUNT_W-1:0] rep_count,
+    input  wire [                    1:0] rep_out_fmt,
+    input  wire [       `KAY_SCALE_W-1:0] rep_out_scale,
+    input  wire                           rep_sat_policy,
+    input  wire [                    7:0] rep_flags,
+    input  wire [        MAX_MEMBERS-1:0] rep_members,
+    input  wire                           rep_wr_valid,
+    input  wire [       `KAY_GROUP_W-1:0] rep_wr_group,
+    input  wire [  PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
+    input  wire [        MAX_MEMBERS-1:0] rep_wr_children,
+    input  wire [        `KAY_PORT_W-1:0] rep_wr_parent_port,
     // The parent port alone decides where a partial goes
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                   1:0] rep_wr_role,
+    input  wire [                    1:0] rep_wr_role,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [      `KAY_GROUP_W-1:0] rep_wr_uplink_group,
-    input  wire [       `KAY_RANK_W-1:0] rep_wr_uplink_rank,
-    input  wire [      `KAY_EPOCH_W-1:0] rep_wr_epoch,
-    input  wire                          status_valid,
-    input  wire [      `KAY_GROUP_W-1:0] status_group,
-    input  wire [                   7:0] status_flags,
-    output wire [       `KAY_GROUPS-1:0] status_pending,
-    input  wire [             PORTS-1:0] status_done,
-    input  wire                          dec_valid,
-    input  wire [       `KAY_PORT_W-1:0] dec_port,
-    input  wire [     `KAY_REASON_W-1:0] dec_outcome,
-    input  wire [      `KAY_GROUP_W-1:0] dec_group,
-    input  wire                          dec_credited,
-    output wire [             PORTS-1:0] work_valid,
-    input  wire [             PORTS-1:0] work_ready,
-    output wire [ PORTS*`KAY_SLOT_W-1:0] work_slot,
-    output wire [ PORTS*`KAY_WORK_W-1:0] work_kind,
-    output wire [PORTS*`KAY_GROUP_W-1:0] work_group,
-    output wire [PORTS*`KAY_CHUNK_W-1:0] work_chunk,
-    output wire [PORTS*`KAY_COUNT_W-1:0] work_count,
-    output wire [           PORTS*2-1:0] work_out_fmt,
-    output wire [PORTS*`KAY_SCALE_W-1:0] work_out_scale,
-    output wire [             PORTS-1:0] work_sat_policy,
-    output wire [           PORTS*8-1:0] work_flags,
-    output wire [ PORTS*MAX_MEMBERS-1:0] work_members,
-    output wire [ PORTS*MAX_MEMBERS-1:0] work_children,
-    output wire [PORTS*`KAY_EPOCH_W-1:0] work_epoch,
-    output wire [PORTS*`KAY_GROUP_W-1:0] work_uplink_group,
-    output wire [ PORTS*`KAY_RANK_W-1:0] work_uplink_rank,
-    input  wire [             PORTS-1:0] copy_taken_valid,
-    input  wire [ PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
-    input  wire [             PORTS-1:0] copy_taken_ecc,
-    output wire                          copied_valid,
-    output wire [       `KAY_SLOT_W-1:0] copied_slot,
-    output wire                          copied_ecc
+    input  wire [       `KAY_GROUP_W-1:0] rep_wr_uplink_group,
+    input  wire [        `KAY_RANK_W-1:0] rep_wr_uplink_rank,
+    input  wire [       `KAY_EPOCH_W-1:0] rep_wr_epoch,
+    input  wire [      `KAY_REDUCE_W-1:0] rep_wr_reduce,
+    input  wire                           status_valid,
+    input  wire [       `KAY_GROUP_W-1:0] status_group,
+    input  wire [                    7:0] status_flags,
+    output wire [        `KAY_GROUPS-1:0] status_pending,
+    input  wire [              PORTS-1:0] status_done,
+    input  wire                           dec_valid,
+    input  wire [        `KAY_PORT_W-1:0] dec_port,
+    input  wire [      `KAY_REASON_W-1:0] dec_outcome,
+    input  wire [       `KAY_GROUP_W-1:0] dec_group,
+    input  wire                           dec_credited,
+    output wire [              PORTS-1:0] work_valid,
+    input  wire [              PORTS-1:0] work_ready,
+    output wire [  PORTS*`KAY_SLOT_W-1:0] work_slot,
+    output wire [  PORTS*`KAY_WORK_W-1:0] work_kind,
+    output wire [ PORTS*`KAY_GROUP_W-1:0] work_group,
+    output wire [ PORTS*`KAY_CHUNK_W-1:0] work_chunk,
+    output wire [ PORTS*`KAY_COUNT_W-1:0] work_count,
+    output wire [            PORTS*2-1:0] work_out_fmt,
+    output wire [ PORTS*`KAY_SCALE_W-1:0] work_out_scale,
+    output wire [              PORTS-1:0] work_sat_policy,
+    output wire [            PORTS*8-1:0] work_flags,
+    output wire [  PORTS*MAX_MEMBERS-1:0] work_members,
+    output wire [  PORTS*MAX_MEMBERS-1:0] work_children,
+    output wire [ PORTS*`KAY_EPOCH_W-1:0] work_epoch,
+    output wire [PORTS*`KAY_REDUCE_W-1:0] work_reduce,
+    output wire [ PORTS*`KAY_GROUP_W-1:0] work_uplink_group,
+    output wire [  PORTS*`KAY_RANK_W-1:0] work_uplink_rank,
+    input  wire [              PORTS-1:0] copy_taken_valid,
+    input  wire [  PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
+    input  wire [              PORTS-1:0] copy_taken_ecc,
+    output wire                           copied_valid,
+    output wire [        `KAY_SLOT_W-1:0] copied_slot,
+    output wire                           copied_ecc
 );
 
   localparam MM = MAX_MEMBERS;
@@ -82,7 +84,8 @@ module kay_replicator #(
   localparam GROUP_W = `KAY_GROUP_W;
   localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam LEVEL_W = $clog2(SLOTS + 1);
-  localparam TREE_W = `KAY_EPOCH_W + `KAY_GROUP_W + `KAY_RANK_W;
+  localparam REDUCE_W = `KAY_REDUCE_W;
+  localparam TREE_W = REDUCE_W + `KAY_EPOCH_W + `KAY_GROUP_W + `KAY_RANK_W;
   localparam MASK_W = `KAY_PORT_W + TREE_W + MM + PORTS * MM;
 
   // Item fields shared by every port, kind first and tree fields last
@@ -117,6 +120,7 @@ module kay_replicator #(
       .wr_addr(rep_wr_group),
       .wr_data({
         rep_wr_parent_port,
+        rep_wr_reduce,
         rep_wr_epoch,
         rep_wr_uplink_group,
         rep_wr_uplink_rank,
@@ -451,14 +455,15 @@ module kay_replicator #(
   end
 
   // A busy item goes to every member on the port, a status item to every
-  // member that is not a child. Neither has a slot, chunk, count or format.
+  // member that is not a child. Neither has a slot, chunk, count or format,
+  // and both keep the operator and epoch for the header.
   wire [COMMON_W-1:0] serve_common = {
     serve_status_reg ? KIND_STATUS : KIND_GROUP_BUSY,
     serve_group_reg,
     {(COMMON_W - KIND_W - GROUP_W - 8 - TREE_W) {1'b0}},
     serve_status_reg ? flags_word : 8'd0,
-    mask_tree[TREE_W-1-:`KAY_EPOCH_W],
-    {(TREE_W - `KAY_EPOCH_W) {1'b0}}
+    mask_tree[TREE_W-1-:REDUCE_W+`KAY_EPOCH_W],
+    {(TREE_W - REDUCE_W - `KAY_EPOCH_W) {1'b0}}
   };
 
   reg [PORTS-1:0] group_load;
@@ -542,6 +547,7 @@ module kay_replicator #(
         work_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W],
         work_sat_policy[p],
         work_flags[p*8+:8],
+        work_reduce[p*REDUCE_W+:REDUCE_W],
         work_epoch[p*`KAY_EPOCH_W+:`KAY_EPOCH_W],
         work_uplink_group[p*`KAY_GROUP_W+:`KAY_GROUP_W],
         work_uplink_rank[p*`KAY_RANK_W+:`KAY_RANK_W]
