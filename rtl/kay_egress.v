@@ -36,6 +36,7 @@ module kay_egress #(
     input  wire [  MAX_MEMBERS-1:0] work_members,
     input  wire [  MAX_MEMBERS-1:0] work_children,
     input  wire [ `KAY_EPOCH_W-1:0] work_epoch,
+    input  wire [`KAY_REDUCE_W-1:0] work_reduce,
     input  wire [ `KAY_GROUP_W-1:0] work_uplink_group,
     input  wire [  `KAY_RANK_W-1:0] work_uplink_rank,
     output wire                     copy_taken_valid,
@@ -51,6 +52,7 @@ module kay_egress #(
     input  wire [`KAY_REASON_W-1:0] dec_outcome,
     input  wire [              3:0] dec_opcode,
     input  wire [ `KAY_EPOCH_W-1:0] dec_epoch,
+    input  wire [`KAY_REDUCE_W-1:0] dec_reduce,
     input  wire [ `KAY_GROUP_W-1:0] dec_wire_group,
     input  wire [ `KAY_CHUNK_W-1:0] dec_chunk,
     input  wire [  `KAY_RANK_W-1:0] dec_rank,
@@ -235,25 +237,26 @@ module kay_egress #(
 
   // Job queue for the sender
   localparam JOB_W = 1 + 1 + 4 + 2 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 8 + EVENT_W
-      + 1 + `KAY_RANK_W + `KAY_EPOCH_W + MM + `KAY_ROW_W + 8;
+      + 1 + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W + MM + `KAY_ROW_W + 8;
 
-  wire                    job_valid;
-  wire                    job_ready;
-  wire                    job_copy;
-  wire                    job_child;
-  wire [             3:0] job_opcode;
-  wire [             1:0] job_fmt;
-  wire [`KAY_GROUP_W-1:0] job_group;
-  wire [`KAY_CHUNK_W-1:0] job_chunk;
-  wire [`KAY_COUNT_W-1:0] job_count;
-  wire [             7:0] job_flags;
-  wire [     EVENT_W-1:0] job_event;
-  wire                    job_fixed_rank;
-  wire [ `KAY_RANK_W-1:0] job_rank;
-  wire [`KAY_EPOCH_W-1:0] job_epoch;
-  wire [          MM-1:0] job_members;
-  wire [  `KAY_ROW_W-1:0] job_rows_m1;
-  wire [             7:0] job_last_elems;
+  wire                     job_valid;
+  wire                     job_ready;
+  wire                     job_copy;
+  wire                     job_child;
+  wire [              3:0] job_opcode;
+  wire [              1:0] job_fmt;
+  wire [ `KAY_GROUP_W-1:0] job_group;
+  wire [ `KAY_CHUNK_W-1:0] job_chunk;
+  wire [ `KAY_COUNT_W-1:0] job_count;
+  wire [              7:0] job_flags;
+  wire [      EVENT_W-1:0] job_event;
+  wire                     job_fixed_rank;
+  wire [  `KAY_RANK_W-1:0] job_rank;
+  wire [ `KAY_EPOCH_W-1:0] job_epoch;
+  wire [`KAY_REDUCE_W-1:0] job_reduce;
+  wire [           MM-1:0] job_members;
+  wire [   `KAY_ROW_W-1:0] job_rows_m1;
+  wire [              7:0] job_last_elems;
 
   kay_fifo #(
       .WIDTH(JOB_W),
@@ -276,6 +279,7 @@ module kay_egress #(
         kind_partial,
         work_uplink_rank,
         work_epoch,
+        work_reduce,
         push_ranks,
         work_rows_m1,
         work_last_elems
@@ -295,6 +299,7 @@ module kay_egress #(
         job_fixed_rank,
         job_rank,
         job_epoch,
+        job_reduce,
         job_members,
         job_rows_m1,
         job_last_elems
@@ -489,7 +494,7 @@ module kay_egress #(
   // Credited busy and draining refusals and acknowledgements wait here. The
   // other refusals come back as group busy work items.
 
-  localparam NACK_W = 4 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W + `KAY_EPOCH_W;
+  localparam NACK_W = 4 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W;
 
   wire nack_push = dec_valid && dec_credited && (dec_port == THIS_PORT) &&
   `KAY_DEC_REPLIES(dec_outcome, dec_opcode)
@@ -503,6 +508,7 @@ module kay_egress #(
   wire [`KAY_CHUNK_W-1:0] nack_chunk;
   wire [`KAY_RANK_W-1:0] nack_rank;
   wire [`KAY_EPOCH_W-1:0] nack_epoch;
+  wire [`KAY_REDUCE_W-1:0] nack_reduce;
 
   // Never full, because the ingress holds one credit per entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -517,10 +523,10 @@ module kay_egress #(
       .rst_n    (rst_n),
       .in_valid (nack_push),
       .in_ready (nack_in_ready),
-      .in_data  ({push_reply, dec_wire_group, dec_chunk, dec_rank, dec_epoch}),
+      .in_data  ({push_reply, dec_wire_group, dec_chunk, dec_rank, dec_epoch, dec_reduce}),
       .out_valid(nack_valid),
       .out_ready(nack_ready),
-      .out_data ({nack_opcode, nack_group, nack_chunk, nack_rank, nack_epoch}),
+      .out_data ({nack_opcode, nack_group, nack_chunk, nack_rank, nack_epoch, nack_reduce}),
       .count    (nack_level)
   );
 
@@ -551,6 +557,7 @@ module kay_egress #(
       .job_fixed_rank (job_fixed_rank),
       .job_rank       (job_rank),
       .job_epoch      (job_epoch),
+      .job_reduce     (job_reduce),
       .job_members    (job_members),
       .job_rows_m1    (job_rows_m1),
       .job_last_elems (job_last_elems),
@@ -561,6 +568,7 @@ module kay_egress #(
       .nack_chunk     (nack_chunk),
       .nack_rank      (nack_rank),
       .nack_epoch     (nack_epoch),
+      .nack_reduce    (nack_reduce),
       .write_seq      (write_seq),
       .rows_written   (rows_written),
       .ecc_running    (ecc_running),
