@@ -47,95 +47,98 @@ module tb_egress;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  logic [       `KAY_PORT_W-1:0] phase;
+  logic [        `KAY_PORT_W-1:0] phase;
 
-  logic                          rep_valid = 1'b0;
-  wire                           rep_ready;
-  logic [       `KAY_SLOT_W-1:0] rep_slot = '0;
-  logic [      `KAY_ALLOC_W-1:0] rep_alloc = '0;
-  logic [       `KAY_WORK_W-1:0] rep_kind = '0;
-  logic [      `KAY_GROUP_W-1:0] rep_group = '0;
-  logic [      `KAY_CHUNK_W-1:0] rep_chunk = '0;
-  logic [      `KAY_COUNT_W-1:0] rep_count = '0;
-  logic [                   1:0] rep_out_fmt = '0;
-  logic [      `KAY_SCALE_W-1:0] rep_out_scale = '0;
-  logic                          rep_sat_policy = 1'b0;
-  logic [                   7:0] rep_flags = '0;
-  logic [                MM-1:0] rep_members = '0;
-  logic                          rep_wr_valid = 1'b0;
-  logic [      `KAY_GROUP_W-1:0] rep_wr_group = '0;
-  logic [          PORTS*MM-1:0] rep_wr_port_members = '0;
-  logic [                MM-1:0] rep_wr_children = '0;
-  logic [       `KAY_PORT_W-1:0] rep_wr_parent_port = '0;
-  logic [                   1:0] rep_wr_role = '0;
-  logic [      `KAY_GROUP_W-1:0] rep_wr_uplink_group = '0;
-  logic [       `KAY_RANK_W-1:0] rep_wr_uplink_rank = '0;
-  logic [      `KAY_EPOCH_W-1:0] rep_wr_epoch = '0;
-  logic                          status_valid = 1'b0;
-  logic [      `KAY_GROUP_W-1:0] status_group = '0;
-  logic [                   7:0] status_flags = '0;
-  wire  [       `KAY_GROUPS-1:0] status_pending;
+  logic                           rep_valid = 1'b0;
+  wire                            rep_ready;
+  logic [        `KAY_SLOT_W-1:0] rep_slot = '0;
+  logic [       `KAY_ALLOC_W-1:0] rep_alloc = '0;
+  logic [        `KAY_WORK_W-1:0] rep_kind = '0;
+  logic [       `KAY_GROUP_W-1:0] rep_group = '0;
+  logic [       `KAY_CHUNK_W-1:0] rep_chunk = '0;
+  logic [       `KAY_COUNT_W-1:0] rep_count = '0;
+  logic [                    1:0] rep_out_fmt = '0;
+  logic [       `KAY_SCALE_W-1:0] rep_out_scale = '0;
+  logic                           rep_sat_policy = 1'b0;
+  logic [                    7:0] rep_flags = '0;
+  logic [                 MM-1:0] rep_members = '0;
+  logic                           rep_wr_valid = 1'b0;
+  logic [       `KAY_GROUP_W-1:0] rep_wr_group = '0;
+  logic [           PORTS*MM-1:0] rep_wr_port_members = '0;
+  logic [                 MM-1:0] rep_wr_children = '0;
+  logic [        `KAY_PORT_W-1:0] rep_wr_parent_port = '0;
+  logic [                    1:0] rep_wr_role = '0;
+  logic [       `KAY_GROUP_W-1:0] rep_wr_uplink_group = '0;
+  logic [        `KAY_RANK_W-1:0] rep_wr_uplink_rank = '0;
+  logic [       `KAY_EPOCH_W-1:0] rep_wr_epoch = '0;
+  logic [      `KAY_REDUCE_W-1:0] rep_wr_reduce = '0;
+  logic                           status_valid = 1'b0;
+  logic [       `KAY_GROUP_W-1:0] status_group = '0;
+  logic [                    7:0] status_flags = '0;
+  wire  [        `KAY_GROUPS-1:0] status_pending;
 
-  wire  [             PORTS-1:0] work_valid;
-  wire  [             PORTS-1:0] work_ready;
-  wire  [ PORTS*`KAY_SLOT_W-1:0] work_slot;
-  wire  [ PORTS*`KAY_WORK_W-1:0] work_kind;
-  wire  [PORTS*`KAY_GROUP_W-1:0] work_group;
-  wire  [PORTS*`KAY_CHUNK_W-1:0] work_chunk;
-  wire  [PORTS*`KAY_COUNT_W-1:0] work_count;
-  wire  [           PORTS*2-1:0] work_out_fmt;
-  wire  [PORTS*`KAY_SCALE_W-1:0] work_out_scale;
-  wire  [             PORTS-1:0] work_sat_policy;
-  wire  [           PORTS*8-1:0] work_flags;
-  wire  [          PORTS*MM-1:0] work_members;
-  wire  [          PORTS*MM-1:0] work_children;
-  wire  [PORTS*`KAY_EPOCH_W-1:0] work_epoch;
-  wire  [PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
-  wire  [ PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
-  wire  [             PORTS-1:0] copy_taken_valid;
-  wire  [ PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
-  wire  [             PORTS-1:0] copy_taken_ecc;
+  wire  [              PORTS-1:0] work_valid;
+  wire  [              PORTS-1:0] work_ready;
+  wire  [  PORTS*`KAY_SLOT_W-1:0] work_slot;
+  wire  [  PORTS*`KAY_WORK_W-1:0] work_kind;
+  wire  [ PORTS*`KAY_GROUP_W-1:0] work_group;
+  wire  [ PORTS*`KAY_CHUNK_W-1:0] work_chunk;
+  wire  [ PORTS*`KAY_COUNT_W-1:0] work_count;
+  wire  [            PORTS*2-1:0] work_out_fmt;
+  wire  [ PORTS*`KAY_SCALE_W-1:0] work_out_scale;
+  wire  [              PORTS-1:0] work_sat_policy;
+  wire  [            PORTS*8-1:0] work_flags;
+  wire  [           PORTS*MM-1:0] work_members;
+  wire  [           PORTS*MM-1:0] work_children;
+  wire  [ PORTS*`KAY_EPOCH_W-1:0] work_epoch;
+  wire  [PORTS*`KAY_REDUCE_W-1:0] work_reduce;
+  wire  [ PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
+  wire  [  PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
+  wire  [              PORTS-1:0] copy_taken_valid;
+  wire  [  PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
+  wire  [              PORTS-1:0] copy_taken_ecc;
 
-  wire                           copied_valid;
-  wire  [       `KAY_SLOT_W-1:0] copied_slot;
-  wire                           copied_ecc;
+  wire                            copied_valid;
+  wire  [        `KAY_SLOT_W-1:0] copied_slot;
+  wire                            copied_ecc;
 
-  wire  [             PORTS-1:0] rq_en;
-  wire  [      PORTS*ADDR_W-1:0] rq_addr;
-  wire  [      PORTS*CODE_W-1:0] rs_data;
-  wire  [             PORTS-1:0] rb_rd_en;
-  wire  [      PORTS*ADDR_W-1:0] rb_rd_addr;
-  logic [      PORTS*CODE_W-1:0] rb_rd_data;
+  wire  [              PORTS-1:0] rq_en;
+  wire  [       PORTS*ADDR_W-1:0] rq_addr;
+  wire  [       PORTS*CODE_W-1:0] rs_data;
+  wire  [              PORTS-1:0] rb_rd_en;
+  wire  [       PORTS*ADDR_W-1:0] rb_rd_addr;
+  logic [       PORTS*CODE_W-1:0] rb_rd_data;
 
-  logic                          dec_valid = 1'b0;
-  logic [       `KAY_PORT_W-1:0] dec_port = '0;
-  logic [     `KAY_REASON_W-1:0] dec_outcome = '0;
-  logic [      `KAY_GROUP_W-1:0] dec_group = '0;
-  logic [      `KAY_GROUP_W-1:0] dec_wire_group = '0;
-  logic [                   3:0] dec_opcode = '0;
-  logic [      `KAY_EPOCH_W-1:0] dec_epoch = '0;
-  logic [      `KAY_CHUNK_W-1:0] dec_chunk = '0;
-  logic [       `KAY_RANK_W-1:0] dec_rank = '0;
-  logic                          dec_credited = 1'b0;
-  wire  [             PORTS-1:0] credit_egress;
+  logic                           dec_valid = 1'b0;
+  logic [        `KAY_PORT_W-1:0] dec_port = '0;
+  logic [      `KAY_REASON_W-1:0] dec_outcome = '0;
+  logic [       `KAY_GROUP_W-1:0] dec_group = '0;
+  logic [       `KAY_GROUP_W-1:0] dec_wire_group = '0;
+  logic [                    3:0] dec_opcode = '0;
+  logic [       `KAY_EPOCH_W-1:0] dec_epoch = '0;
+  logic [      `KAY_REDUCE_W-1:0] dec_reduce = '0;
+  logic [       `KAY_CHUNK_W-1:0] dec_chunk = '0;
+  logic [        `KAY_RANK_W-1:0] dec_rank = '0;
+  logic                           dec_credited = 1'b0;
+  wire  [              PORTS-1:0] credit_egress;
 
-  wire  [      PORTS*DATA_W-1:0] m_axis_tdata;
-  wire  [       PORTS*LANES-1:0] m_axis_tkeep;
-  wire  [             PORTS-1:0] m_axis_tlast;
-  wire  [             PORTS-1:0] m_axis_tuser;
-  wire  [             PORTS-1:0] m_axis_tvalid;
-  logic [             PORTS-1:0] m_axis_tready = '0;
-  wire  [             PORTS-1:0] ev_result_sent;
-  wire  [             PORTS-1:0] ev_abort_sent;
-  wire  [             PORTS-1:0] ev_nack_sent;
-  wire  [             PORTS-1:0] ev_ecc_flagged;
-  wire  [             PORTS-1:0] ev_partial_sent;
-  wire  [             PORTS-1:0] ev_ack_sent;
-  wire  [             PORTS-1:0] ev_status_sent;
-  wire  [             PORTS-1:0] ev_replay_sent;
-  wire  [             PORTS-1:0] status_done;
-  wire  [             PORTS-1:0] ecc_corr;
-  wire  [             PORTS-1:0] ecc_uncorr;
+  wire  [       PORTS*DATA_W-1:0] m_axis_tdata;
+  wire  [        PORTS*LANES-1:0] m_axis_tkeep;
+  wire  [              PORTS-1:0] m_axis_tlast;
+  wire  [              PORTS-1:0] m_axis_tuser;
+  wire  [              PORTS-1:0] m_axis_tvalid;
+  logic [              PORTS-1:0] m_axis_tready = '0;
+  wire  [              PORTS-1:0] ev_result_sent;
+  wire  [              PORTS-1:0] ev_abort_sent;
+  wire  [              PORTS-1:0] ev_nack_sent;
+  wire  [              PORTS-1:0] ev_ecc_flagged;
+  wire  [              PORTS-1:0] ev_partial_sent;
+  wire  [              PORTS-1:0] ev_ack_sent;
+  wire  [              PORTS-1:0] ev_status_sent;
+  wire  [              PORTS-1:0] ev_replay_sent;
+  wire  [              PORTS-1:0] status_done;
+  wire  [              PORTS-1:0] ecc_corr;
+  wire  [              PORTS-1:0] ecc_uncorr;
 
   // Rotation phase, 0 to PORTS-1 and round again
   always @(posedge clk) begin
@@ -172,6 +175,7 @@ module tb_egress;
       .rep_wr_uplink_group(rep_wr_uplink_group),
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
+      .rep_wr_reduce      (rep_wr_reduce),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -196,6 +200,7 @@ module tb_egress;
       .work_members       (work_members),
       .work_children      (work_children),
       .work_epoch         (work_epoch),
+      .work_reduce        (work_reduce),
       .work_uplink_group  (work_uplink_group),
       .work_uplink_rank   (work_uplink_rank),
       .copy_taken_valid   (copy_taken_valid),
@@ -247,6 +252,7 @@ module tb_egress;
         .work_members     (work_members[port*MM+:MM]),
         .work_children    (work_children[port*MM+:MM]),
         .work_epoch       (work_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
+        .work_reduce      (work_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
         .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
         .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
         .copy_taken_valid (copy_taken_valid[port]),
@@ -260,6 +266,7 @@ module tb_egress;
         .dec_outcome      (dec_outcome),
         .dec_opcode       (dec_opcode),
         .dec_epoch        (dec_epoch),
+        .dec_reduce       (dec_reduce),
         .dec_wire_group   (dec_wire_group),
         .dec_chunk        (dec_chunk),
         .dec_rank         (dec_rank),
@@ -407,16 +414,21 @@ module tb_egress;
   int          group_parent      [GROUPS_USED];
   int          group_role        [GROUPS_USED];
   bit [   7:0] group_epoch       [GROUPS_USED];
+  bit [   1:0] group_reduce      [GROUPS_USED];
   bit [   7:0] group_uplink_group[GROUPS_USED];
   bit [   5:0] group_uplink_rank [GROUPS_USED];
 
+  // The operators rotate over the groups, so every port carries all three
   function automatic void make_groups();
+    int reduce_base;
+    reduce_base = $urandom_range(2);
     for (int g = 0; g < GROUPS_USED; g++) begin
       for (int p = 0; p < PORTS; p++) group_mask[g][p] = '0;
       group_children[g]     = '0;
       group_parent[g]       = 0;
       group_role[g]         = `KAY_ROLE_ROOT;
       group_epoch[g]        = $urandom;
+      group_reduce[g]       = (g + reduce_base) % 3;
       group_uplink_group[g] = $urandom;
       group_uplink_rank[g]  = $urandom;
     end
@@ -469,6 +481,7 @@ module tb_egress;
     rep_wr_uplink_group <= group_uplink_group[g];
     rep_wr_uplink_rank  <= group_uplink_rank[g];
     rep_wr_epoch        <= group_epoch[g];
+    rep_wr_reduce       <= group_reduce[g];
     @(posedge clk);
     rep_wr_valid <= 1'b0;
   endtask
@@ -490,6 +503,7 @@ module tb_egress;
     bit [11:0] count;
     bit [7:0]  flags;
     bit [7:0]  epoch;
+    bit [1:0]  reduce;
     bit        ecc;
     bit        first;
     bit        child;
@@ -738,15 +752,16 @@ module tb_egress;
       expect_copies[p]++;
       if (has_copy && ecc) slot_ecc[slot] = 1'b1;
 
-      packet       = '{default: 0};
-      packet.group = group_id[g];
-      packet.chunk = next_chunk;
-      packet.count = count;
-      packet.epoch = group_epoch[g];
-      packet.ecc   = ecc;
-      packet.ds    = ds;
-      packet.skip  = skip;
-      copies       = 0;
+      packet        = '{default: 0};
+      packet.group  = group_id[g];
+      packet.chunk  = next_chunk;
+      packet.count  = count;
+      packet.epoch  = group_epoch[g];
+      packet.reduce = group_reduce[g];
+      packet.ecc    = ecc;
+      packet.ds     = ds;
+      packet.skip   = skip;
+      copies        = 0;
       case (kind)
         `KAY_WORK_ABORT: begin
           packet.opcode = `KAY_OP_NACK_ABORT;
@@ -825,6 +840,7 @@ module tb_egress;
     bit [15:0] chunk;
     bit [5:0]  rank;
     bit [7:0]  epoch;
+    bit [1:0]  reduce;
   } decision_t;
 
   int        credits          [PORTS];
@@ -854,6 +870,7 @@ module tb_egress;
     decision.chunk      = $urandom;
     decision.rank       = $urandom;
     decision.epoch      = $urandom;
+    decision.reduce     = $urandom_range(2);
     dec_q.push_back(decision);
     if (credited && replies(outcome, opcode)) begin
       packet = '{default: 0};
@@ -861,6 +878,7 @@ module tb_egress;
       packet.chunk = decision.chunk;
       packet.rank = decision.rank;
       packet.epoch = decision.epoch;
+      packet.reduce = decision.reduce;
       packet.opcode = (outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY :
           (outcome == `KAY_RSN_DRAINING) ? `KAY_OP_NACK_DRAIN : `KAY_OP_ACK;
       nack_q[p].push_back(packet);
@@ -882,6 +900,7 @@ module tb_egress;
     decision.chunk      = $urandom;
     decision.rank       = $urandom;
     decision.epoch      = $urandom;
+    decision.reduce     = $urandom_range(2);
     dec_q.push_back(decision);
     defers_sent++;
   endtask
@@ -899,6 +918,7 @@ module tb_egress;
       dec_chunk      <= dec_q[0].chunk;
       dec_rank       <= dec_q[0].rank;
       dec_epoch      <= dec_q[0].epoch;
+      dec_reduce     <= dec_q[0].reduce;
       void'(dec_q.pop_front());
     end else begin
       dec_valid <= 1'b0;
@@ -1006,6 +1026,7 @@ module tb_egress;
             packet.group  = id;
             packet.rank   = rank;
             packet.epoch  = group_epoch[g];
+            packet.reduce = group_reduce[g];
             busy_q[p].push_back(packet);
             expect_all_chunks[p]++;
             members++;
@@ -1053,6 +1074,7 @@ module tb_egress;
         packet.rank   = rank;
         packet.flags  = flags;
         packet.epoch  = group_epoch[g];
+        packet.reduce = group_reduce[g];
         status_q[p].push_back(packet);
         expect_status[p]++;
         status_left[group_id[g]]++;
@@ -1099,7 +1121,7 @@ module tb_egress;
     end
   end
 
-  bit [     71:0] mon_header       [PORTS];
+  bit [     73:0] mon_header       [PORTS];
   bit             mon_inside       [PORTS];
   int             mon_beats        [PORTS];
   bit [      7:0] mon_bytes        [PORTS] [$];
@@ -1108,12 +1130,25 @@ module tb_egress;
   int             mon_first_header [PORTS];
   int             mon_first_payload[PORTS];
 
+  // Operator changes between successive packets of a port
+  bit [      1:0] last_reduce      [PORTS];
+  int             reduce_switches  [PORTS];
+  int             reduce_seen      [    4];
+
+  function automatic void check_reduce(input string where, input bit [1:0] reduce,
+                                       input packet_t want);
+    if (reduce != want.reduce) begin
+      fail($sformatf("%s: operator %0d, expected %0d", where, reduce, want.reduce));
+    end
+  endfunction
+
   function automatic void check_packet(input int p);
     bit [3:0] opcode;
     bit [3:0] fmt;
     bit [7:0] flags;
     bit [15:0] count;
     bit [7:0] epoch;
+    bit [1:0] reduce;
     packet_t want;
     string where;
     opcode = mon_header[p][`KAY_HDR_OPCODE];
@@ -1121,6 +1156,7 @@ module tb_egress;
     flags = mon_header[p][`KAY_HDR_FLAGS];
     count = mon_header[p][`KAY_HDR_COUNT];
     epoch = mon_header[p][`KAY_HDR_EPOCH];
+    reduce = mon_header[p][`KAY_HDR_REDUCE];
     where = $sformatf(
         "port %0d group %0d chunk %04h rank %0d opcode %0d",
         p,
@@ -1130,6 +1166,9 @@ module tb_egress;
         opcode
     );
     packets_done[p]++;
+    reduce_seen[reduce]++;
+    if (packets_done[p] > 1 && reduce != last_reduce[p]) reduce_switches[p]++;
+    last_reduce[p] = reduce;
 
     // All-chunks busy NACKs, in serve order and ascending rank
     if (opcode == `KAY_OP_NACK_BUSY && flags[`KAY_FLAG_ALL_CHUNKS]) begin
@@ -1139,6 +1178,7 @@ module tb_egress;
         return;
       end
       want = busy_q[p].pop_front();
+      check_reduce(where, reduce, want);
       if (mon_header[p][`KAY_HDR_GROUP] != want.group || mon_header[p][`KAY_HDR_RANK] != want.rank)
       begin
         fail($sformatf(
@@ -1160,6 +1200,7 @@ module tb_egress;
         return;
       end
       want = nack_q[p].pop_front();
+      check_reduce(where, reduce, want);
       if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
           || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
           || mon_header[p][`KAY_HDR_RANK] != want.rank || epoch != want.epoch) begin
@@ -1197,6 +1238,7 @@ module tb_egress;
       end
       want = status_q[p][index];
       status_q[p].delete(index);
+      check_reduce(where, reduce, want);
       status_left[want.group]--;
       status_sent_total++;
       if (mon_header[p][`KAY_HDR_RANK] != want.rank || flags != want.flags || epoch != want.epoch)
@@ -1246,6 +1288,7 @@ module tb_egress;
       want = expect_q[p].pop_front();
       if (opcode == `KAY_OP_RESULT) seen_result[p]++;
     end
+    check_reduce(where, reduce, want);
     if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
         || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
         || mon_header[p][`KAY_HDR_RANK] != want.rank || epoch != want.epoch) begin
@@ -1382,8 +1425,8 @@ module tb_egress;
             // Header beat
             if (mon_first_header[p] < 0) mon_first_header[p] = cycle;
             if (keep != '1) fail($sformatf("port %0d: header tkeep %h", p, keep));
-            if (data[DATA_W-1:72] != '0) fail($sformatf("port %0d: header upper bits set", p));
-            mon_header[p] = data[71:0];
+            if (data[DATA_W-1:74] != '0) fail($sformatf("port %0d: header upper bits set", p));
+            mon_header[p] = data[73:0];
             mon_beats[p]  = 0;
             mon_user[p]   = 1'b0;
             mon_bytes[p].delete();
@@ -2109,6 +2152,14 @@ module tb_egress;
     repeat (10) @(posedge clk);
     check_totals("end");
     if (empty_serves == 0) fail("no group mark was served on a port without members");
+    if (reduce_seen[3] != 0) fail($sformatf("%0d packets with operator code 3", reduce_seen[3]));
+    for (int op = 0; op < 3; op++) begin
+      if (reduce_seen[op] == 0) fail($sformatf("no packet carried operator %0d", op));
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      if (reduce_switches[p] == 0) fail($sformatf("port %0d never changed operator", p));
+    end
+    $display("operators seen %p, changes per port %p", reduce_seen, reduce_switches);
     $display("%0d refusals without a credit, %0d marks served, %0d on a port without members",
              defers_sent, serves, empty_serves);
 
