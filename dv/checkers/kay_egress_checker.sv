@@ -14,36 +14,37 @@ module kay_egress_checker #(
     parameter int MAX_MEMBERS = 64,
     parameter int DATA_W      = LANES * 8
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    work_valid,
-    input logic                    work_ready,
-    input logic [ `KAY_SLOT_W-1:0] work_slot,
-    input logic [ `KAY_WORK_W-1:0] work_kind,
-    input logic [`KAY_GROUP_W-1:0] work_group,
-    input logic [`KAY_CHUNK_W-1:0] work_chunk,
-    input logic [`KAY_COUNT_W-1:0] work_count,
-    input logic [ MAX_MEMBERS-1:0] work_members,
-    input logic [ MAX_MEMBERS-1:0] work_children,
-    input logic                    nack_push,
-    input logic                    nack_in_ready,
-    input logic [             2:0] job_level,
-    input logic [             2:0] copy_level,
-    input logic [             3:0] nack_level,
-    input logic [      DATA_W-1:0] m_axis_tdata,
-    input logic [       LANES-1:0] m_axis_tkeep,
-    input logic                    m_axis_tlast,
-    input logic                    m_axis_tuser,
-    input logic                    m_axis_tvalid,
-    input logic                    m_axis_tready,
-    input logic                    ev_result_sent,
-    input logic                    ev_abort_sent,
-    input logic                    ev_nack_sent,
-    input logic                    ev_ecc_flagged,
-    input logic                    ev_partial_sent,
-    input logic                    ev_ack_sent,
-    input logic                    ev_status_sent,
-    input logic                    ev_replay_sent
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     work_valid,
+    input logic                     work_ready,
+    input logic [  `KAY_SLOT_W-1:0] work_slot,
+    input logic [  `KAY_WORK_W-1:0] work_kind,
+    input logic [ `KAY_GROUP_W-1:0] work_group,
+    input logic [ `KAY_CHUNK_W-1:0] work_chunk,
+    input logic [ `KAY_COUNT_W-1:0] work_count,
+    input logic [  MAX_MEMBERS-1:0] work_members,
+    input logic [  MAX_MEMBERS-1:0] work_children,
+    input logic [`KAY_REDUCE_W-1:0] work_reduce,
+    input logic                     nack_push,
+    input logic                     nack_in_ready,
+    input logic [              2:0] job_level,
+    input logic [              2:0] copy_level,
+    input logic [              3:0] nack_level,
+    input logic [       DATA_W-1:0] m_axis_tdata,
+    input logic [        LANES-1:0] m_axis_tkeep,
+    input logic                     m_axis_tlast,
+    input logic                     m_axis_tuser,
+    input logic                     m_axis_tvalid,
+    input logic                     m_axis_tready,
+    input logic                     ev_result_sent,
+    input logic                     ev_abort_sent,
+    input logic                     ev_nack_sent,
+    input logic                     ev_ecc_flagged,
+    input logic                     ev_partial_sent,
+    input logic                     ev_ack_sent,
+    input logic                     ev_status_sent,
+    input logic                     ev_replay_sent
 );
 
   default clocking cb @(posedge clk);
@@ -133,8 +134,18 @@ module kay_egress_checker #(
   else $error("%m: header beat with tkeep %h tuser %0d", m_axis_tkeep, m_axis_tuser);
 
   a_header_zero :
-  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:72] == '0)
+  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:74] == '0)
   else $error("%m: header beat with reserved bits set");
+
+  a_header_reduce :
+  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[`KAY_HDR_REDUCE] inside
+      {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN, `KAY_REDUCE_MAX})
+  else $error("%m: header with operator %0d", m_axis_tdata[`KAY_HDR_REDUCE]);
+
+  a_work_reduce :
+  assert property (work_valid |-> work_reduce inside {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN,
+      `KAY_REDUCE_MAX})
+  else $error("%m: work item with operator %0d", work_reduce);
 
   a_header_opcode :
   assert property (m_axis_tvalid && header_next |-> opcode inside {`KAY_OP_CONTRIB,

@@ -10,55 +10,57 @@ module kay_replicator_checker #(
     parameter int SLOTS       = 64,
     parameter int MAX_MEMBERS = 64
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          rep_valid,
-    input logic                          rep_ready,
-    input logic [       `KAY_SLOT_W-1:0] rep_slot,
-    input logic [      `KAY_ALLOC_W-1:0] rep_alloc,
-    input logic [       `KAY_WORK_W-1:0] rep_kind,
-    input logic [      `KAY_GROUP_W-1:0] rep_group,
-    input logic [      `KAY_CHUNK_W-1:0] rep_chunk,
-    input logic [      `KAY_COUNT_W-1:0] rep_count,
-    input logic [       MAX_MEMBERS-1:0] rep_members,
-    input logic                          rep_wr_valid,
-    input logic [      `KAY_GROUP_W-1:0] rep_wr_group,
-    input logic                          status_valid,
-    input logic [      `KAY_GROUP_W-1:0] status_group,
-    input logic [       `KAY_GROUPS-1:0] status_pending,
-    input logic [             PORTS-1:0] status_targets,
-    input logic [             PORTS-1:0] status_done,
-    input logic [             PORTS-1:0] status_lock_reg,
-    input logic                          dec_valid,
-    input logic [       `KAY_PORT_W-1:0] dec_port,
-    input logic [      `KAY_GROUP_W-1:0] dec_group,
-    input logic                          defer,
-    input logic                          take,
-    input logic                          group_go,
-    input logic [             PORTS-1:0] group_grant,
-    input logic [             PORTS-1:0] group_held,
-    input logic [             PORTS-1:0] group_load,
-    input logic [             PORTS-1:0] fetch_request,
-    input logic [             PORTS-1:0] fetch_grant,
-    input logic [ PORTS*`KAY_GROUPS-1:0] busy_marks,
-    input logic                          stage_valid_reg,
-    input logic [       `KAY_SLOT_W-1:0] stage_slot_reg,
-    input logic [             PORTS-1:0] push_valid,
-    input logic [             PORTS-1:0] work_valid,
-    input logic [             PORTS-1:0] work_ready,
-    input logic [ PORTS*`KAY_WORK_W-1:0] work_kind,
-    input logic [ PORTS*`KAY_SLOT_W-1:0] work_slot,
-    input logic [PORTS*`KAY_CHUNK_W-1:0] work_chunk,
-    input logic [PORTS*`KAY_COUNT_W-1:0] work_count,
-    input logic [           PORTS*8-1:0] work_flags,
-    input logic [ PORTS*MAX_MEMBERS-1:0] work_members,
-    input logic [ PORTS*MAX_MEMBERS-1:0] work_children,
-    input logic [             SLOTS-1:0] busy_reg,
-    input logic [       SLOTS*PORTS-1:0] pending_reg,
-    input logic [             PORTS-1:0] copy_taken_valid,
-    input logic [ PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
-    input logic                          copied_valid,
-    input logic [       `KAY_SLOT_W-1:0] copied_slot
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           rep_valid,
+    input logic                           rep_ready,
+    input logic [        `KAY_SLOT_W-1:0] rep_slot,
+    input logic [       `KAY_ALLOC_W-1:0] rep_alloc,
+    input logic [        `KAY_WORK_W-1:0] rep_kind,
+    input logic [       `KAY_GROUP_W-1:0] rep_group,
+    input logic [       `KAY_CHUNK_W-1:0] rep_chunk,
+    input logic [       `KAY_COUNT_W-1:0] rep_count,
+    input logic [        MAX_MEMBERS-1:0] rep_members,
+    input logic                           rep_wr_valid,
+    input logic [       `KAY_GROUP_W-1:0] rep_wr_group,
+    input logic [      `KAY_REDUCE_W-1:0] rep_wr_reduce,
+    input logic                           status_valid,
+    input logic [       `KAY_GROUP_W-1:0] status_group,
+    input logic [        `KAY_GROUPS-1:0] status_pending,
+    input logic [              PORTS-1:0] status_targets,
+    input logic [              PORTS-1:0] status_done,
+    input logic [              PORTS-1:0] status_lock_reg,
+    input logic                           dec_valid,
+    input logic [        `KAY_PORT_W-1:0] dec_port,
+    input logic [       `KAY_GROUP_W-1:0] dec_group,
+    input logic                           defer,
+    input logic                           take,
+    input logic                           group_go,
+    input logic [              PORTS-1:0] group_grant,
+    input logic [              PORTS-1:0] group_held,
+    input logic [              PORTS-1:0] group_load,
+    input logic [              PORTS-1:0] fetch_request,
+    input logic [              PORTS-1:0] fetch_grant,
+    input logic [  PORTS*`KAY_GROUPS-1:0] busy_marks,
+    input logic                           stage_valid_reg,
+    input logic [        `KAY_SLOT_W-1:0] stage_slot_reg,
+    input logic [              PORTS-1:0] push_valid,
+    input logic [              PORTS-1:0] work_valid,
+    input logic [              PORTS-1:0] work_ready,
+    input logic [  PORTS*`KAY_WORK_W-1:0] work_kind,
+    input logic [  PORTS*`KAY_SLOT_W-1:0] work_slot,
+    input logic [ PORTS*`KAY_CHUNK_W-1:0] work_chunk,
+    input logic [ PORTS*`KAY_COUNT_W-1:0] work_count,
+    input logic [            PORTS*8-1:0] work_flags,
+    input logic [PORTS*`KAY_REDUCE_W-1:0] work_reduce,
+    input logic [  PORTS*MAX_MEMBERS-1:0] work_members,
+    input logic [  PORTS*MAX_MEMBERS-1:0] work_children,
+    input logic [              SLOTS-1:0] busy_reg,
+    input logic [        SLOTS*PORTS-1:0] pending_reg,
+    input logic [              PORTS-1:0] copy_taken_valid,
+    input logic [  PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
+    input logic                           copied_valid,
+    input logic [        `KAY_SLOT_W-1:0] copied_slot
 );
 
   default clocking cb @(posedge clk);
@@ -131,6 +133,11 @@ module kay_replicator_checker #(
   assert property (status_valid && status_targets != '0 |=> status_pending[$past(status_group)])
   else $error("%m: status request for group %0d not pending", $past(status_group));
 
+  // LOAD refuses operator code 3, so the copy never holds it
+  a_load_reduce :
+  assert property (rep_wr_valid |-> rep_wr_reduce != 2'd3)
+  else $error("%m: group %0d loaded with operator 3", rep_wr_group);
+
   a_read_once :
   assert property (!(take && group_go))
   else $error("%m: completion request and served mark read the masks together");
@@ -186,7 +193,8 @@ module kay_replicator_checker #(
     // copies of a generate-local net one shared $past register.
     a_hold :
     assert property (rst_n && work_valid[p] && !work_ready[p] |=> work_valid[p] && $stable(
-        {work_kind[p*`KAY_WORK_W+:`KAY_WORK_W], work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W], work_members[p*MM+:MM]}
+        {work_kind[p*`KAY_WORK_W+:`KAY_WORK_W], work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W], work_members[p*MM+:MM],
+         work_reduce[p*`KAY_REDUCE_W+:`KAY_REDUCE_W]}
     ))
     else $error("%m: port %0d work item changed before it was taken", p);
 
