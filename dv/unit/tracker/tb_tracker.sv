@@ -119,6 +119,7 @@ module tb_tracker #(
   logic [PORTS-1:0] desc_credited = '0;
   logic [PORTS*`KAY_GROUP_W-1:0] desc_wire_group = '0;
   logic [PORTS*`KAY_EPOCH_W-1:0] desc_epoch = '0;
+  logic [PORTS*`KAY_REDUCE_W-1:0] desc_reduce = '0;
   logic [PORTS-1:0] desc_child = '0;
   logic [PORTS-1:0] desc_ecc_flag = '0;
   logic [PORTS*2-1:0] desc_role = '0;
@@ -195,6 +196,7 @@ module tb_tracker #(
   wire [3:0] dec_opcode;
   wire [`KAY_GROUP_W-1:0] dec_wire_group;
   wire [`KAY_EPOCH_W-1:0] dec_epoch;
+  wire [`KAY_REDUCE_W-1:0] dec_reduce;
   wire dec_ecc_flag;
   wire alloc_valid;
   wire [`KAY_SLOT_W-1:0] alloc_slot;
@@ -283,6 +285,7 @@ module tb_tracker #(
       .desc_credited    (desc_credited),
       .desc_wire_group  (desc_wire_group),
       .desc_epoch       (desc_epoch),
+      .desc_reduce      (desc_reduce),
       .desc_child       (desc_child),
       .desc_ecc_flag    (desc_ecc_flag),
       .desc_role        (desc_role),
@@ -326,6 +329,7 @@ module tb_tracker #(
       .dec_opcode       (dec_opcode),
       .dec_wire_group   (dec_wire_group),
       .dec_epoch        (dec_epoch),
+      .dec_reduce       (dec_reduce),
       .dec_ecc_flag     (dec_ecc_flag),
       .alloc_valid      (alloc_valid),
       .alloc_slot       (alloc_slot),
@@ -456,6 +460,7 @@ module tb_tracker #(
     bit        credited;
     bit [7:0]  wire_group;
     bit [7:0]  epoch;
+    bit [1:0]  reduce;
     bit        child;
     bit        ecc_flag;
     bit [1:0]  role;
@@ -745,6 +750,9 @@ module tb_tracker #(
     desc_serial++;
     d.wire_group     = host[group].uplink;
     d.epoch          = host[group].epoch;
+    // Operator from the group and its generation, so that it changes with
+    // every reload without drawing on the random stream
+    d.reduce         = 2'((group + host[group].generation) % 3);
     d.child          = host[group].children[rank];
     d.ecc_flag       = 1'b0;
     d.role           = host[group].role;
@@ -1063,19 +1071,21 @@ module tb_tracker #(
            rule
            ));
     if (dec_opcode != d.opcode || dec_wire_group != d.wire_group || dec_epoch != d.epoch ||
-        dec_ecc_flag != d.ecc_flag)
+        dec_ecc_flag != d.ecc_flag || dec_reduce != d.reduce)
       fail($sformatf(
-           "group %0d chunk %0d: decision opcode %0d wire group %0d epoch %0d ecc %0d, expected %0d %0d %0d %0d",
+           "group %0d chunk %0d: decision opcode %0d wire group %0d epoch %0d ecc %0d operator %0d, expected %0d %0d %0d %0d %0d",
            d.group,
            d.chunk,
            dec_opcode,
            dec_wire_group,
            dec_epoch,
            dec_ecc_flag,
+           dec_reduce,
            d.opcode,
            d.wire_group,
            d.epoch,
-           d.ecc_flag
+           d.ecc_flag,
+           d.reduce
            ));
     if (last_result_slot >= 0 && hit == last_result_slot && is_result && e.cycle == last_result_cycle + 1)
       coverage[CP_RESULT_AFTER_ACCEPT]++;
@@ -1965,6 +1975,7 @@ module tb_tracker #(
     desc_credited[p] <= d.credited;
     desc_wire_group[p*`KAY_GROUP_W+:`KAY_GROUP_W] <= d.wire_group;
     desc_epoch[p*`KAY_EPOCH_W+:`KAY_EPOCH_W] <= d.epoch;
+    desc_reduce[p*`KAY_REDUCE_W+:`KAY_REDUCE_W] <= d.reduce;
     desc_child[p] <= d.child;
     desc_ecc_flag[p] <= d.ecc_flag;
     desc_role[p*2+:2] <= d.role;
