@@ -25,6 +25,7 @@ module kay_chunk_tracker_formal #(
     input logic [             PORTS*4-1:0] desc_opcode,
     input logic [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group,
     input logic [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch,
+    input logic [ PORTS*`KAY_REDUCE_W-1:0] desc_reduce,
     input logic [               PORTS-1:0] desc_ecc_flag,
     input logic [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout,
     input logic [  PORTS*`KAY_RETRY_W-1:0] desc_retry_limit,
@@ -103,6 +104,7 @@ module kay_chunk_tracker_formal #(
   logic [               3:0] dec_opcode;
   logic [       GROUP_W-1:0] dec_wire_group;
   logic [  `KAY_EPOCH_W-1:0] dec_epoch;
+  logic [ `KAY_REDUCE_W-1:0] dec_reduce;
   logic                      dec_ecc_flag;
   logic [   `KAY_PORT_W-1:0] dec_port;
   logic [ `KAY_REASON_W-1:0] dec_outcome;
@@ -157,6 +159,7 @@ module kay_chunk_tracker_formal #(
       .desc_credited    (desc_credited),
       .desc_wire_group  (desc_wire_group),
       .desc_epoch       (desc_epoch),
+      .desc_reduce      (desc_reduce),
       .desc_child       (desc_child),
       .desc_ecc_flag    (desc_ecc_flag),
       .desc_role        (desc_role),
@@ -200,6 +203,7 @@ module kay_chunk_tracker_formal #(
       .dec_opcode       (dec_opcode),
       .dec_wire_group   (dec_wire_group),
       .dec_epoch        (dec_epoch),
+      .dec_reduce       (dec_reduce),
       .dec_ecc_flag     (dec_ecc_flag),
       .alloc_valid      (alloc_valid),
       .alloc_slot       (alloc_slot),
