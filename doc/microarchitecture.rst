@@ -224,6 +224,7 @@ Signal                  Dir    Width                 Meaning
 ``dec_opcode``          out    4                     Opcode of the descriptor
 ``dec_wire_group``      out    KAY_GROUP_W           Group field as received
 ``dec_epoch``           out    KAY_EPOCH_W
+``dec_reduce``          out    KAY_REDUCE_W          Operator of the descriptor's group
 ``dec_ecc_flag``        out    1                     Result with the ecc_error flag
 ``alloc_valid``         out    1                     Slot allocated
 ``alloc_slot``          out    KAY_SLOT_W
@@ -251,7 +252,7 @@ Signal                  Dir    Width                 Meaning
 An alloc event is issued in the same cycle as the accepting decision or earlier.
 The banks and the completion unit apply it within two cycles, and no op of the slot reaches a bank earlier than four cycles after the decision.
 
-The tree fields of a descriptor are carried unchanged to the decision and allocation outputs, and the decision latency stays four cycles.
+The tree fields and the operator of a descriptor are carried unchanged to the decision and allocation outputs, and the decision latency stays four cycles.
 The tree flag (role other than root, or a non-empty children bitmap) is formed for each port ahead of the grant.
 
 5.1.1 Slot states
@@ -500,7 +501,8 @@ The result slice is read through ``rb_rd_en``, ``rb_rd_addr`` and ``rb_rd_data``
 9.1 Replicator
 --------------
 
-``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of each group's per-port members, children, parent port, uplink group, uplink rank and epoch, written by ``rep_wr_*`` (``rep_wr_role`` is not needed and is ignored).
+``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of each group's per-port members, children, parent port, uplink group, uplink rank, epoch and operator, written by ``rep_wr_*`` (``rep_wr_role`` is not needed and is ignored).
+Every work item carries the group's epoch and operator on ``work_epoch`` and ``work_reduce``, whatever its kind.
 For each ``rep_*`` request it reads the copy once and hands a slot reference to every port that receives the request, as listed in the following table.
 
 =========================  ===========================================  =====================================  =====================================
@@ -529,7 +531,7 @@ A status request sets the status mark of its group on every port with a member t
 Each port keeps a candidate for each kind, the first mark at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
 A candidate is not offered in the cycle after its serve or after its mark was cleared, and on a port with both kinds waiting, busy and status serves alternate.
 One port per cycle is served, round robin, when its group item register is free, and serves and completion requests take turns on the read port while both wait.
-A serve reads the group's members, epoch and flags, and a port without a receiver for it gets no item.
+A serve reads the group's members, epoch, operator and flags, and a port without a receiver for it gets no item.
 A busy mark is cleared at its serve.
 A status mark stays set until the egress reports ``status_done``, when the last packet of the item has left, and each port has one status item in flight at a time.
 ``status_pending`` is the OR over ports of the status marks, so it covers status packets that wait at a held egress port.
@@ -565,8 +567,10 @@ Kind                       Copy                                                 
 =========================  ====================================================  =================================================
 
 A result for a port with both members and children takes two intake cycles and two copies in turn, so on such a port the chunk's member packets leave before its child packets, each set in ascending rank.
-A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch and flags 0.
-Every packet carries ``work_epoch`` in header bits 71:64, and header-only packets carry format 0 and count 0.
+A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator and flags 0.
+Every packet carries ``work_epoch`` in header bits 71:64 and ``work_reduce`` in bits 73:72, and header-only packets carry format 0 and count 0.
+The operator travels in the job queue with the epoch, so items of groups with different operators can wait on one port together.
+A partial and a result or replay to a child carry the operator of the group that sends them, and the receiving engine drops one that differs from its own group's.
 A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.
 Every result carries the ecc_error flag of ``work_flags`` (passed on from the parent's result, or set by completion after an earlier copy of a retained result found an error).
 
@@ -584,7 +588,7 @@ Parent (partial)       ``tuser`` on the last beat, flags 0
 An abort is reported as it is taken, and group items are not reported.
 
 Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode)`` holds wait in an 8-entry reply queue and go out only between packets.
-A busy decision sends a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank`` and epoch ``dec_epoch``.
+A busy decision sends a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank``, epoch ``dec_epoch`` and operator ``dec_reduce``.
 Each reply sent pulses ``credit_egress`` for the ingress, so the queue never overflows.
 
 The events pulse in the cycle after the last beat of a packet leaves, one per packet, as listed in the following table.
