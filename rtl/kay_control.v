@@ -68,6 +68,7 @@ module kay_control #(
     output wire [`KAY_TIMEOUT_W-1:0] lk_ptimeout,
     output wire [  `KAY_RETRY_W-1:0] lk_retry_limit,
     output wire [  `KAY_DELAY_W-1:0] lk_retry_delay,
+    output wire [ `KAY_REDUCE_W-1:0] lk_reduce,
 
     // Tracker control
     output wire                    ctl_valid,
@@ -91,6 +92,7 @@ module kay_control #(
     output wire [     `KAY_GROUP_W-1:0] rep_wr_uplink_group,
     output wire [      `KAY_RANK_W-1:0] rep_wr_uplink_rank,
     output wire [     `KAY_EPOCH_W-1:0] rep_wr_epoch,
+    output wire [    `KAY_REDUCE_W-1:0] rep_wr_reduce,
 
     // Status requests to the replicator
     output wire                    status_valid,
@@ -165,6 +167,7 @@ module kay_control #(
   wire [  `KAY_RETRY_W-1:0] stage_retries;
   wire [  `KAY_DELAY_W-1:0] stage_delay;
   wire [  `KAY_CHUNK_W-1:0] stage_base;
+  wire [ `KAY_REDUCE_W-1:0] stage_reduce;
 
   // Read-back
   wire                      rb_valid;
@@ -184,6 +187,7 @@ module kay_control #(
   wire [  `KAY_QUOTA_W-1:0] rb_quota;
   wire [`KAY_TIMEOUT_W-1:0] rb_timeout;
   wire [  `KAY_CHUNK_W-1:0] rb_base;
+  wire [ `KAY_REDUCE_W-1:0] rb_reduce;
 
   // Group view
   wire [  `KAY_GROUP_W-1:0] sel_group;
@@ -269,6 +273,7 @@ module kay_control #(
       .stage_retries   (stage_retries),
       .stage_delay     (stage_delay),
       .stage_base      (stage_base),
+      .stage_reduce    (stage_reduce),
       .rb_valid        (rb_valid),
       .rb_members      (rb_members),
       .rb_children     (rb_children),
@@ -286,6 +291,7 @@ module kay_control #(
       .rb_quota        (rb_quota),
       .rb_timeout      (rb_timeout),
       .rb_base         (rb_base),
+      .rb_reduce       (rb_reduce),
       .sel_group       (sel_group),
       .sel_status      (sel_status),
       .sel_generation  (sel_generation),
@@ -346,6 +352,7 @@ module kay_control #(
       .stage_retries      (stage_retries),
       .stage_delay        (stage_delay),
       .stage_base         (stage_base),
+      .stage_reduce       (stage_reduce),
       .rb_valid           (rb_valid),
       .rb_members         (rb_members),
       .rb_children        (rb_children),
@@ -363,6 +370,7 @@ module kay_control #(
       .rb_quota           (rb_quota),
       .rb_timeout         (rb_timeout),
       .rb_base            (rb_base),
+      .rb_reduce          (rb_reduce),
       .sel_group          (sel_group),
       .sel_status         (sel_status),
       .sel_generation     (sel_generation),
@@ -400,6 +408,7 @@ module kay_control #(
       .lk_ptimeout        (lk_ptimeout),
       .lk_retry_limit     (lk_retry_limit),
       .lk_retry_delay     (lk_retry_delay),
+      .lk_reduce          (lk_reduce),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
@@ -409,6 +418,7 @@ module kay_control #(
       .rep_wr_uplink_group(rep_wr_uplink_group),
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
+      .rep_wr_reduce      (rep_wr_reduce),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),

@@ -42,6 +42,7 @@ module kay_group_table #(
     input wire [  `KAY_RETRY_W-1:0] stage_retries,
     input wire [  `KAY_DELAY_W-1:0] stage_delay,
     input wire [  `KAY_CHUNK_W-1:0] stage_base,
+    input wire [ `KAY_REDUCE_W-1:0] stage_reduce,
 
     // Read-back into the staging registers
     output wire                         rb_valid,
@@ -61,6 +62,7 @@ module kay_group_table #(
     output wire [     `KAY_QUOTA_W-1:0] rb_quota,
     output wire [   `KAY_TIMEOUT_W-1:0] rb_timeout,
     output wire [     `KAY_CHUNK_W-1:0] rb_base,
+    output wire [    `KAY_REDUCE_W-1:0] rb_reduce,
 
     // Group state view
     input  wire [`KAY_GROUP_W-1:0] sel_group,
@@ -104,6 +106,7 @@ module kay_group_table #(
     output wire [`KAY_TIMEOUT_W-1:0] lk_ptimeout,
     output wire [  `KAY_RETRY_W-1:0] lk_retry_limit,
     output wire [  `KAY_DELAY_W-1:0] lk_retry_delay,
+    output wire [ `KAY_REDUCE_W-1:0] lk_reduce,
 
     // Replicator mask copy
     output wire                         rep_wr_valid,
@@ -115,6 +118,7 @@ module kay_group_table #(
     output wire [     `KAY_GROUP_W-1:0] rep_wr_uplink_group,
     output wire [      `KAY_RANK_W-1:0] rep_wr_uplink_rank,
     output wire [     `KAY_EPOCH_W-1:0] rep_wr_epoch,
+    output wire [    `KAY_REDUCE_W-1:0] rep_wr_reduce,
 
     // Tracker control
     output wire                    ctl_valid,
@@ -157,7 +161,8 @@ module kay_group_table #(
   localparam CTX_PTIMEOUT = CTX_EPOCH + `KAY_EPOCH_W;
   localparam CTX_RETRIES = CTX_PTIMEOUT + `KAY_TIMEOUT_W;
   localparam CTX_DELAY = CTX_RETRIES + `KAY_RETRY_W;
-  localparam CTX_W = CTX_DELAY + `KAY_DELAY_W;
+  localparam CTX_REDUCE = CTX_DELAY + `KAY_DELAY_W;
+  localparam CTX_W = CTX_REDUCE + `KAY_REDUCE_W;
 
   localparam [`KAY_GEN_W-1:0] GEN_ONE = 1;
 
@@ -284,6 +289,7 @@ module kay_group_table #(
       .stage_port_masks (stage_port_masks),
       .stage_role       (stage_role),
       .stage_in_fmt     (stage_in_fmt),
+      .stage_reduce     (stage_reduce),
       .stage_quota      (stage_quota),
       .stage_parent_port(stage_parent_port),
       .stage_timeout    (stage_timeout),
@@ -427,6 +433,7 @@ module kay_group_table #(
 
   // A root keeps no uplink, so its ignored fields are stored as zero
   wire [CTX_W-1:0] ctx_wr_data = {
+    stage_reduce,
     stage_delay,
     stage_retries,
     stage_uplinked ? stage_ptimeout : {`KAY_TIMEOUT_W{1'b0}},
@@ -495,6 +502,7 @@ module kay_group_table #(
   wire [`KAY_TIMEOUT_W-1:0] ctx_ptimeout = ctx_rd_data[CTX_PTIMEOUT+:`KAY_TIMEOUT_W];
   wire [  `KAY_RETRY_W-1:0] ctx_retries = ctx_rd_data[CTX_RETRIES+:`KAY_RETRY_W];
   wire [  `KAY_DELAY_W-1:0] ctx_delay = ctx_rd_data[CTX_DELAY+:`KAY_DELAY_W];
+  wire [ `KAY_REDUCE_W-1:0] ctx_reduce = ctx_rd_data[CTX_REDUCE+:`KAY_REDUCE_W];
 
   // Read-back
   assign rb_valid      = (state_reg == ST_READ_DATA);
@@ -514,6 +522,7 @@ module kay_group_table #(
   assign rb_ptimeout   = ctx_ptimeout;
   assign rb_retries    = ctx_retries;
   assign rb_delay      = ctx_delay;
+  assign rb_reduce     = ctx_reduce;
 
   // ==========================================================================
   // Lookup pipeline
@@ -579,6 +588,7 @@ module kay_group_table #(
   reg [`KAY_TIMEOUT_W-1:0] lk_ptimeout_reg;
   reg [`KAY_RETRY_W-1:0] lk_retry_limit_reg;
   reg [`KAY_DELAY_W-1:0] lk_retry_delay_reg;
+  reg [`KAY_REDUCE_W-1:0] lk_reduce_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -615,6 +625,7 @@ module kay_group_table #(
     lk_ptimeout_reg    <= lk_hit ? ctx_ptimeout : {`KAY_TIMEOUT_W{1'b0}};
     lk_retry_limit_reg <= lk_hit ? ctx_retries : {`KAY_RETRY_W{1'b0}};
     lk_retry_delay_reg <= lk_hit ? ctx_delay : {`KAY_DELAY_W{1'b0}};
+    lk_reduce_reg      <= lk_hit ? ctx_reduce : `KAY_REDUCE_SUM;
   end
 
   assign lk_resp_valid       = lk_resp_valid_reg;
@@ -643,6 +654,7 @@ module kay_group_table #(
   assign lk_ptimeout         = lk_ptimeout_reg;
   assign lk_retry_limit      = lk_retry_limit_reg;
   assign lk_retry_delay      = lk_retry_delay_reg;
+  assign lk_reduce           = lk_reduce_reg;
 
   // ==========================================================================
   // Replicator copy and tracker request
@@ -657,6 +669,7 @@ module kay_group_table #(
   assign rep_wr_uplink_group = stage_uplinked ? stage_uplink_group : {`KAY_GROUP_W{1'b0}};
   assign rep_wr_uplink_rank  = stage_uplinked ? stage_uplink_rank : {`KAY_RANK_W{1'b0}};
   assign rep_wr_epoch        = stage_epoch;
+  assign rep_wr_reduce       = stage_reduce;
 
   assign ctl_valid           = (state_reg == ST_ISSUE);
   assign ctl_op              = op_teardown ? `KAY_CTL_TEARDOWN : `KAY_CTL_LOAD;

@@ -20,6 +20,7 @@ module kay_load_check #(
     input wire [      PORTS*64-1:0] stage_port_masks,
     input wire [               1:0] stage_role,
     input wire [               1:0] stage_in_fmt,
+    input wire [ `KAY_REDUCE_W-1:0] stage_reduce,
     input wire [  `KAY_QUOTA_W-1:0] stage_quota,
     input wire [   `KAY_PORT_W-1:0] stage_parent_port,
     input wire [`KAY_TIMEOUT_W-1:0] stage_timeout,
@@ -96,6 +97,8 @@ module kay_load_check #(
   // ==========================================================================
 
   wire fmt_fault = (stage_in_fmt != `KAY_FMT_E4M3) && (stage_in_fmt != `KAY_FMT_E5M2);
+  wire reduce_fault = (stage_reduce != `KAY_REDUCE_SUM) && (stage_reduce != `KAY_REDUCE_MIN) &&
+      (stage_reduce != `KAY_REDUCE_MAX);
   wire quota_fault = (stage_quota == {`KAY_QUOTA_W{1'b0}}) || (stage_quota > QUOTA_MAX);
   wire member_fault = (|(stage_members & ~MEMBER_RANGE)) || (~|stage_members);
 
@@ -122,8 +125,8 @@ module kay_load_check #(
 
   always @(posedge clk) begin
     if (check) begin
-      field_fault_reg <= fmt_fault || quota_fault || member_fault || role_fault || uplink_fault ||
-          root_fault || status_busy;
+      field_fault_reg <= fmt_fault || reduce_fault || quota_fault || member_fault || role_fault ||
+          uplink_fault || root_fault || status_busy;
       overlap_reg <= |mask_twice;
       union_reg <= mask_union;
       partial_count_reg <= byte_counts;

@@ -64,6 +64,7 @@ module kay_regs #(
     output wire [  `KAY_RETRY_W-1:0] stage_retries,
     output wire [  `KAY_DELAY_W-1:0] stage_delay,
     output wire [  `KAY_CHUNK_W-1:0] stage_base,
+    output wire [ `KAY_REDUCE_W-1:0] stage_reduce,
 
     // Read-back
     input wire                         rb_valid,
@@ -83,6 +84,7 @@ module kay_regs #(
     input wire [     `KAY_QUOTA_W-1:0] rb_quota,
     input wire [   `KAY_TIMEOUT_W-1:0] rb_timeout,
     input wire [     `KAY_CHUNK_W-1:0] rb_base,
+    input wire [    `KAY_REDUCE_W-1:0] rb_reduce,
 
     // Group state view
     output wire [`KAY_GROUP_W-1:0] sel_group,
@@ -176,9 +178,10 @@ module kay_regs #(
     begin
       word = {addr, 2'b00};
       is_staging_addr = is_mask_addr(addr[15:3]) || (word == `KAY_REG_MEMBER_LO) ||
-          (word == `KAY_REG_MEMBER_HI) || (word == `KAY_REG_CHILD_LO) || (word == `KAY_REG_CHILD_HI)
-          || (word == `KAY_REG_CFG0) || (word == `KAY_REG_CFG1) || (word == `KAY_REG_TIMEOUT) ||
-          (word == `KAY_REG_PTIMEOUT) || (word == `KAY_REG_BASE_CHUNK) || (word == `KAY_REG_RETRY);
+          (word == `KAY_REG_MEMBER_HI) || (word == `KAY_REG_CHILD_LO) ||
+          (word == `KAY_REG_CHILD_HI) || (word == `KAY_REG_CFG0) || (word == `KAY_REG_CFG1) ||
+          (word == `KAY_REG_TIMEOUT) || (word == `KAY_REG_PTIMEOUT) ||
+          (word == `KAY_REG_BASE_CHUNK) || (word == `KAY_REG_RETRY) || (word == `KAY_REG_CFG2);
     end
   endfunction
 
@@ -222,6 +225,7 @@ module kay_regs #(
   reg [`KAY_RETRY_W-1:0] retries_reg;
   reg [`KAY_DELAY_W-1:0] delay_reg;
   reg [`KAY_CHUNK_W-1:0] base_reg;
+  reg [`KAY_REDUCE_W-1:0] reduce_reg;
 
   reg [INT_W-1:0] int_status_reg;
   reg [INT_W-1:0] int_enable_reg;
@@ -327,6 +331,7 @@ module kay_regs #(
       retries_reg    <= {`KAY_RETRY_W{1'b0}};
       delay_reg      <= {`KAY_DELAY_W{1'b0}};
       base_reg       <= {`KAY_CHUNK_W{1'b0}};
+      reduce_reg     <= `KAY_REDUCE_SUM;
     end else if (rb_valid) begin
       member_reg <= {{(64 - MM) {1'b0}}, rb_members};
       child_reg  <= {{(64 - MM) {1'b0}}, rb_children};
@@ -346,6 +351,7 @@ module kay_regs #(
       retries_reg    <= rb_retries;
       delay_reg      <= rb_delay;
       base_reg       <= rb_base;
+      reduce_reg     <= rb_reduce;
     end else if (write_fire) begin
       case (wr_word)
         `KAY_REG_MEMBER_LO:  member_reg[31:0] <= w_data_reg;
@@ -369,6 +375,7 @@ module kay_regs #(
         end
         `KAY_REG_BASE_CHUNK: base_reg <= w_data_reg[`KAY_CHUNK_W-1:0];
         `KAY_REG_RETRY:      delay_reg <= w_data_reg[`KAY_DELAY_W-1:0];
+        `KAY_REG_CFG2:       reduce_reg <= w_data_reg[`KAY_REDUCE_W-1:0];
         default: begin
         end
       endcase
@@ -400,6 +407,7 @@ module kay_regs #(
   assign stage_retries    = retries_reg;
   assign stage_delay      = delay_reg;
   assign stage_base       = base_reg;
+  assign stage_reduce     = reduce_reg;
 
   // ==========================================================================
   // Control, status and interrupts
@@ -578,6 +586,7 @@ module kay_regs #(
       `KAY_REG_PTIMEOUT:    rd_value = {4'd0, retries_reg, ptimeout_reg};
       `KAY_REG_RETRY:       rd_value = {{(32 - `KAY_DELAY_W) {1'b0}}, delay_reg};
       `KAY_REG_BASE_CHUNK:  rd_value = {{(32 - `KAY_CHUNK_W) {1'b0}}, base_reg};
+      `KAY_REG_CFG2:        rd_value = {{(32 - `KAY_REDUCE_W) {1'b0}}, reduce_reg};
       default: begin
         if (is_mask_addr(rd_addr_reg[15:3])) begin
           rd_value = rd_addr_reg[2] ? rd_mask[63:32] : rd_mask[31:0];

@@ -82,6 +82,7 @@ module tb_control;
   wire [23:0] lk_ptimeout;
   wire [3:0] lk_retry_limit;
   wire [15:0] lk_retry_delay;
+  wire [1:0] lk_reduce;
 
   // Tracker side
   wire ctl_valid;
@@ -103,6 +104,7 @@ module tb_control;
   wire [7:0] rep_wr_uplink_group;
   wire [5:0] rep_wr_uplink_rank;
   wire [7:0] rep_wr_epoch;
+  wire [1:0] rep_wr_reduce;
   wire status_valid;
   wire [7:0] status_group;
   wire [7:0] status_flags;
@@ -198,6 +200,7 @@ module tb_control;
       .lk_ptimeout        (lk_ptimeout),
       .lk_retry_limit     (lk_retry_limit),
       .lk_retry_delay     (lk_retry_delay),
+      .lk_reduce          (lk_reduce),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),
@@ -217,6 +220,7 @@ module tb_control;
       .rep_wr_uplink_group(rep_wr_uplink_group),
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
+      .rep_wr_reduce      (rep_wr_reduce),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -472,6 +476,7 @@ module tb_control;
     logic [23:0] ptimeout;
     logic [3:0]  retries;
     logic [15:0] delay;
+    logic [1:0]  reduce;
   } context_t;
 
   typedef struct {
@@ -506,6 +511,7 @@ module tb_control;
     empty.ptimeout = '0;
     empty.retries = '0;
     empty.delay = '0;
+    empty.reduce = '0;
     for (int g = 0; g < GROUPS; g++) begin
       view_now[g].status = `KAY_GSTAT_FREE;
       view_now[g].generation = '0;
@@ -564,6 +570,7 @@ module tb_control;
     ctx.ptimeout = $urandom();
     ctx.retries = $urandom();
     ctx.delay = $urandom();
+    ctx.reduce = $urandom_range(`KAY_REDUCE_SUM, `KAY_REDUCE_MAX);
     return ctx;
   endfunction
 
@@ -606,6 +613,7 @@ module tb_control;
     post_write(`KAY_REG_PTIMEOUT, {4'd0, ctx.retries, ctx.ptimeout});
     post_write(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base});
     post_write(`KAY_REG_RETRY, {16'd0, ctx.delay});
+    post_write(`KAY_REG_CFG2, {30'd0, ctx.reduce});
     for (int p = 0; p < PORTS; p++) begin
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0]);
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32]);
@@ -630,6 +638,7 @@ module tb_control;
     expect_read(`KAY_REG_PTIMEOUT, {4'd0, ctx.retries, ctx.ptimeout}, {what, " PTIMEOUT"});
     expect_read(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base}, {what, " BASE_CHUNK"});
     expect_read(`KAY_REG_RETRY, {16'd0, ctx.delay}, {what, " RETRY"});
+    expect_read(`KAY_REG_CFG2, {30'd0, ctx.reduce}, {what, " CFG2"});
     for (int p = 0; p < PORTS; p++) begin
       expect_read(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0], {what, " PORT_MASK_LO"});
       expect_read(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32], {what, " PORT_MASK_HI"
@@ -763,6 +772,9 @@ module tb_control;
               rep_wr_parent_port !== kept.cfg1[2:0] || rep_wr_uplink_rank !== kept.cfg1[13:8] ||
               rep_wr_uplink_group !== kept.cfg1[23:16] || rep_wr_epoch !== kept.cfg1[31:24])
             fail($sformatf("replicator tree fields of group %0d differ", rep_wr_group));
+          if (rep_wr_reduce !== kept.reduce)
+            fail($sformatf("replicator operator of group %0d is %0d, expected %0d", rep_wr_group,
+                           rep_wr_reduce, kept.reduce));
         end
       end
     end
@@ -787,6 +799,7 @@ module tb_control;
   int lookups_sent = 0;
   int down_pct = 0;
   int down_checked = 0;
+  int reduce_lookups[4] = '{0, 0, 0, 0};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -821,7 +834,7 @@ module tb_control;
       if (lk_members !== '0 || lk_port_members !== '0) return "masks of a free group";
       if (lk_children !== '0 || lk_role !== `KAY_ROLE_ROOT || lk_parent_port !== '0 ||
           lk_epoch !== '0 || lk_uplink_rank !== '0 || lk_ptimeout !== '0 ||
-          lk_retry_limit !== '0 || lk_retry_delay !== '0)
+          lk_retry_limit !== '0 || lk_retry_delay !== '0 || lk_reduce !== `KAY_REDUCE_SUM)
         return "tree fields of a free group";
       return "";
     end
@@ -833,6 +846,7 @@ module tb_control;
     if (lk_ptimeout !== view.ctx.ptimeout) return "parent timeout";
     if (lk_retry_limit !== view.ctx.retries) return "retry limit";
     if (lk_retry_delay !== view.ctx.delay) return "retry delay";
+    if (lk_reduce !== view.ctx.reduce) return "operator";
     if (lk_members !== narrow(view.ctx.members)) return "members";
     if (lk_port_members !== narrow(view.ctx.masks[port])) return "port members";
     if (lk_in_fmt !== view.ctx.in_fmt) return "in_fmt";
@@ -875,6 +889,7 @@ module tb_control;
         group = request[7:0];
         port = request[10:8];
         lookups_checked++;
+        if (lk_group_valid) reduce_lookups[lk_reduce]++;
         if (cycle - sent != `KAY_LOOKUP_LAT)
           fail($sformatf("lookup answered after %0d cycles", cycle - sent));
         if (lk_resp_port !== 3'(port)) fail("lookup answered for the wrong port");
@@ -1445,16 +1460,16 @@ module tb_control;
     expect_read(`KAY_REG_ID, `KAY_ID_VALUE, "ID after write");
     axi_write(`KAY_REG_BUILD, 32'h0);
     expect_read(`KAY_REG_BUILD, build, "BUILD after write");
-    expect_read(`KAY_REG_VERSION, `KAY_VERSION_VALUE, "VERSION");
+    expect_read(`KAY_REG_VERSION, 32'h0000_0101, "VERSION");
     axi_write(`KAY_REG_VERSION, 32'h0);
-    expect_read(`KAY_REG_VERSION, `KAY_VERSION_VALUE, "VERSION after write");
+    expect_read(`KAY_REG_VERSION, 32'h0000_0101, "VERSION after write");
 
     // Unmapped addresses
     axi_read(16'h0038, data, SLVERR);
     axi_read(16'h002C, data, SLVERR);
     axi_read(16'h004C, data, SLVERR);
     axi_read(16'h005C, data, SLVERR);
-    axi_read(16'h0128, data, SLVERR);
+    axi_read(16'h012C, data, SLVERR);
     axi_read(16'h0180, data, SLVERR);
     axi_read(16'h1400, data, SLVERR);
     axi_read(16'h4000, data, SLVERR);
@@ -1476,6 +1491,7 @@ module tb_control;
       ctx.children = {$urandom(), $urandom()};
       ctx.cfg1 = $urandom();
       ctx.ptimeout = $urandom();
+      ctx.reduce = $urandom();
       ctx.members = {$urandom(), $urandom()};
       for (int p = 0; p < 8; p++) ctx.masks[p] = {$urandom(), $urandom()};
       stage_context(ctx);
@@ -1780,6 +1796,70 @@ module tb_control;
     expect_state(group_a, `KAY_GSTAT_ACTIVE, view_now[group_a].generation, "stray freed");
     expect_read(`KAY_REG_INT_STATUS, 32'h0, "no GROUP_FREED for an active group");
     step(10);
+  endtask
+
+  // Reduction operator in CFG2, the LOAD check, read-back and lookups
+  task automatic test_reduce();
+    int taken[$];
+    int groups_before[$];
+    int lookups_before[4];
+    int group;
+    context_t ctx;
+    logic [31:0] status;
+    $display("reduction operator");
+
+    // Only bits 1:0 are kept
+    axi_write(`KAY_REG_CFG2, 32'hFFFF_FFFD);
+    expect_read(`KAY_REG_CFG2, 32'h0000_0001, "CFG2 with reserved bits written");
+    axi_write(`KAY_REG_CFG2, 32'h0000_0003);
+    expect_read(`KAY_REG_CFG2, 32'h0000_0003, "CFG2 code 3");
+
+    // Code 3 is refused
+    group = free_group(taken);
+    ctx = random_context();
+    ctx.reduce = 2'd3;
+    stage_context(ctx);
+    expect_refused(`KAY_CMD_LOAD, group, "operator code 3");
+
+    // Each operator loads, reads back and is looked up
+    groups_before = lookup_groups;
+    lookups_before = reduce_lookups;
+    for (int code = `KAY_REDUCE_SUM; code <= `KAY_REDUCE_MAX; code++) begin
+      group = free_group(taken);
+      taken.push_back(group);
+      ctx = random_context();
+      ctx.reduce = code;
+      load_group(group, ctx);
+      ctx = random_context();
+      ctx.reduce = (code + 1) % 3;
+      stage_context(ctx);
+      command(`KAY_CMD_READ, group, status);
+      if (status !== 32'h4) fail($sformatf("READ of group %0d: CMD_STATUS %08h", group, status));
+      expect_read(`KAY_REG_CFG2, code, $sformatf("CFG2 read back from group %0d", group));
+      check_staging(view_now[group].ctx, "read-back of the operator");
+    end
+    lookup_groups = taken;
+    lookups_on = 1'b1;
+    step(300);
+    for (int code = `KAY_REDUCE_SUM; code <= `KAY_REDUCE_MAX; code++) begin
+      if (reduce_lookups[code] == lookups_before[code])
+        fail($sformatf("no lookup returned operator %0d", code));
+    end
+
+    // A CFG2 write waits for the running command
+    tracker_done_min = 60;
+    tracker_done_max = 80;
+    axi_write(`KAY_REG_CFG2, `KAY_REDUCE_MIN);
+    axi_write(`KAY_REG_CMD, {`KAY_CMD_TEARDOWN, 20'd0, 8'(taken[0])});
+    expect_read(`KAY_REG_CMD_STATUS, 32'h1, "CMD_STATUS before the CFG2 write");
+    axi_write(`KAY_REG_CFG2, `KAY_REDUCE_MAX);
+    expect_read(`KAY_REG_CMD_STATUS, 32'h4, "CMD_STATUS after the CFG2 write");
+    expect_read(`KAY_REG_CFG2, `KAY_REDUCE_MAX, "CFG2 written after the command");
+    tracker_done_min = 1;
+    tracker_done_max = 12;
+    step(10);
+    clear_interrupts();
+    lookup_groups = groups_before;
   endtask
 
   // Counters under simultaneous events
@@ -2520,6 +2600,7 @@ module tb_control;
     test_back_to_back();
     test_groups();
     test_teardown();
+    test_reduce();
     test_counters();
     test_drop_collisions();
     test_first_error();
