@@ -50,6 +50,7 @@ module kay_ingress #(
     input  wire [                      `KAY_QUOTA_W-1:0] lk_quota,
     input  wire [                    `KAY_MEMBERS_W-1:0] lk_member_count,
     input  wire [                    `KAY_TIMEOUT_W-1:0] lk_timeout,
+    input  wire [                     `KAY_REDUCE_W-1:0] lk_reduce,
     input  wire                                          pb_alloc_avail,
     input  wire [                   `KAY_PB_BLOCK_W-1:0] pb_alloc_block,
     output wire                                          pb_alloc_en,
@@ -82,6 +83,7 @@ module kay_ingress #(
     output wire [                    `KAY_TIMEOUT_W-1:0] desc_ptimeout,
     output wire [                      `KAY_RETRY_W-1:0] desc_retry_limit,
     output wire [                      `KAY_DELAY_W-1:0] desc_retry_delay,
+    output wire [                     `KAY_REDUCE_W-1:0] desc_reduce,
     output wire                                          rec_valid,
     output wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     output wire [                      `KAY_COUNT_W-1:0] rec_count,
@@ -90,6 +92,7 @@ module kay_ingress #(
     output wire [                    `KAY_MEMBERS_W-1:0] rec_member_count,
     output wire [                                   1:0] rec_out_fmt,
     output wire [                      `KAY_SCALE_W-1:0] rec_out_scale,
+    output wire [                     `KAY_REDUCE_W-1:0] rec_reduce,
     output wire                                          rec_kind,
     input  wire                                          credit_tracker,
     input  wire                                          credit_egress,
@@ -344,6 +347,7 @@ module kay_ingress #(
   reg [7:0] entry_rank_reg[0:PENDING-1];
   reg [`KAY_COUNT_W-1:0] entry_count_reg[0:PENDING-1];
   reg [`KAY_EPOCH_W-1:0] entry_wire_epoch_reg[0:PENDING-1];
+  reg [`KAY_REDUCE_W-1:0] entry_wire_reduce_reg[0:PENDING-1];
   reg entry_down_reg[0:PENDING-1];
   reg entry_ecc_flag_reg[0:PENDING-1];
 
@@ -375,6 +379,7 @@ module kay_ingress #(
   reg [`KAY_TIMEOUT_W-1:0] entry_ptimeout_reg[0:PENDING-1];
   reg [`KAY_RETRY_W-1:0] entry_retry_limit_reg[0:PENDING-1];
   reg [`KAY_DELAY_W-1:0] entry_retry_delay_reg[0:PENDING-1];
+  reg [`KAY_REDUCE_W-1:0] entry_reduce_reg[0:PENDING-1];
 
   reg [PTR_W-1:0] req_ptr_reg;
   reg [PTR_W-1:0] resp_ptr_reg;
@@ -401,6 +406,7 @@ module kay_ingress #(
       entry_rank_reg[tail] <= beat_data_reg[`KAY_HDR_RANK];
       entry_count_reg[tail] <= header_only ? {`KAY_COUNT_W{1'b0}} : header_count[`KAY_COUNT_W-1:0];
       entry_wire_epoch_reg[tail] <= beat_data_reg[`KAY_HDR_EPOCH];
+      entry_wire_reduce_reg[tail] <= beat_data_reg[`KAY_HDR_REDUCE];
       entry_down_reg[tail] <= header_down;
       entry_ecc_flag_reg[tail] <= header_ecc_flag;
     end
@@ -489,9 +495,12 @@ module kay_ingress #(
     endcase
   end
 
+  // Contributions and results must also carry the group's operator
   wire [1:0] expected_format = (rank_child || resp_down) ? `KAY_FMT_FP32 : lk_in_fmt;
   wire format_checked = (resp_opcode == `KAY_OP_CONTRIB) || (resp_opcode == `KAY_OP_RESULT);
-  wire format_ok = !format_checked || (resp_format == {2'b00, expected_format});
+  wire format_match = (resp_format == {2'b00, expected_format});
+  wire reduce_match = (entry_wire_reduce_reg[resp] == lk_reduce);
+  wire format_ok = !format_checked || (format_match && reduce_match);
 
   // A parent packet whose uplink group is not mapped keeps its header group
   wire [`KAY_GROUP_W-1:0] local_group = lk_group_valid ? lk_local_group : entry_group_reg[resp];
@@ -507,6 +516,7 @@ module kay_ingress #(
       entry_ptimeout_reg[resp]     <= lk_ptimeout;
       entry_retry_limit_reg[resp]  <= lk_retry_limit;
       entry_retry_delay_reg[resp]  <= lk_retry_delay;
+      entry_reduce_reg[resp]       <= lk_reduce;
       entry_known_reg[resp]        <= known;
       entry_rank_ok_reg[resp]      <= rank_ok;
       entry_format_ok_reg[resp]    <= format_ok;
@@ -590,6 +600,7 @@ module kay_ingress #(
   assign desc_ptimeout = entry_ptimeout_reg[head];
   assign desc_retry_limit = entry_retry_limit_reg[head];
   assign desc_retry_delay = entry_retry_delay_reg[head];
+  assign desc_reduce = entry_reduce_reg[head];
 
   // A partial for the parent is neither scaled nor checked for overflow
   // here. The parent's result is checked when it is written.
@@ -605,6 +616,7 @@ module kay_ingress #(
   assign rec_out_fmt = head_partial ? `KAY_FMT_FP32 : entry_out_fmt_reg[head];
   assign rec_out_scale = head_partial ? {`KAY_SCALE_W{1'b0}} : entry_out_scale_reg[head];
   assign rec_kind = head_result ? `KAY_OPK_RESULT : `KAY_OPK_ADD;
+  assign rec_reduce = entry_reduce_reg[head];
 
   // Drop event, which also returns the packet's blocks
   assign drop_reason = reason;

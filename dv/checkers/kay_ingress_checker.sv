@@ -35,6 +35,9 @@ module kay_ingress_checker #(
     input logic [                        `KAY_GEN_W-1:0] desc_generation,
     input logic [                       MAX_MEMBERS-1:0] desc_members,
     input logic                                          desc_credited,
+    input logic [                     `KAY_REDUCE_W-1:0] desc_reduce,
+    input logic [                     `KAY_REDUCE_W-1:0] rec_reduce,
+    input logic                                          format_match,
     input logic                                          rec_valid,
     input logic [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     input logic                                          credit_tracker,
@@ -53,7 +56,9 @@ module kay_ingress_checker #(
     input logic [                                   2:0] req_ptr_reg,
     input logic [                                   2:0] resp_ptr_reg,
     input logic [                                   2:0] head_ptr_reg,
-    input logic [                                   2:0] tail_ptr_reg
+    input logic [                                   2:0] tail_ptr_reg,
+    input logic [                                   1:0] resp,
+    input logic [                                   1:0] head
 );
 
   localparam int CREDITS = 8;
@@ -83,7 +88,8 @@ module kay_ingress_checker #(
   // Descriptor handshake
   a_desc_hold :
   assert property (rst_n && desc_valid && !desc_ready |=> desc_valid && $stable(
-      {desc_opcode, desc_group, desc_chunk, desc_rank, desc_count, desc_generation, desc_members}
+      {desc_opcode, desc_group, desc_chunk, desc_rank, desc_count, desc_generation, desc_members,
+       desc_reduce}
   ))
   else $error("ingress %0d: descriptor withdrawn or changed", PORT_INDEX);
 
@@ -102,6 +108,14 @@ module kay_ingress_checker #(
   a_record_count :
   assert property (rec_valid |-> rec_count == desc_count)
   else $error("ingress %0d: record count differs from the descriptor", PORT_INDEX);
+
+  a_desc_reduce :
+  assert property (desc_valid |-> desc_reduce inside {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN, `KAY_REDUCE_MAX})
+  else $error("ingress %0d: descriptor with operator %0d", PORT_INDEX, desc_reduce);
+
+  a_record_reduce :
+  assert property (rec_valid |-> rec_reduce == desc_reduce)
+  else $error("ingress %0d: record operator differs from the descriptor", PORT_INDEX);
 
   a_desc_rank :
   assert property (desc_valid |-> desc_rank < MAX_MEMBERS)
@@ -187,6 +201,22 @@ module kay_ingress_checker #(
   a_header_entry :
   assert property (s_axis_tvalid && s_axis_tready && expect_header_reg |-> reserved_reg < PENDING)
   else $error("ingress %0d: header accepted with every entry taken", PORT_INDEX);
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  // Whether each pending packet had the right format, taken at its lookup.
+  // Format is the last check, so a format drop of such a packet was caused
+  // by the operator alone.
+  logic [PENDING-1:0] format_fine;
+
+  always_ff @(posedge clk) begin
+    if (lookup_resp_valid) format_fine[resp] <= format_match;
+  end
+
+  c_format_drop_reduce_only :
+  cover property (drop_valid && drop_ready && drop_reason == `KAY_RSN_FORMAT && format_fine[head]);
 
 endmodule
 

@@ -73,6 +73,7 @@ module tb_ingress;
   logic [`KAY_TIMEOUT_W-1:0] lk_ptimeout;
   logic [`KAY_RETRY_W-1:0] lk_retry_limit;
   logic [`KAY_DELAY_W-1:0] lk_retry_delay;
+  logic [`KAY_REDUCE_W-1:0] lk_reduce;
   wire req_down;
 
   wire pb_alloc_avail;
@@ -113,6 +114,7 @@ module tb_ingress;
   wire [`KAY_TIMEOUT_W-1:0] desc_ptimeout;
   wire [`KAY_RETRY_W-1:0] desc_retry_limit;
   wire [`KAY_DELAY_W-1:0] desc_retry_delay;
+  wire [`KAY_REDUCE_W-1:0] desc_reduce;
   wire rec_valid;
   wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks;
   wire [`KAY_COUNT_W-1:0] rec_count;
@@ -121,6 +123,7 @@ module tb_ingress;
   wire [`KAY_MEMBERS_W-1:0] rec_member_count;
   wire [1:0] rec_out_fmt;
   wire [`KAY_SCALE_W-1:0] rec_out_scale;
+  wire [`KAY_REDUCE_W-1:0] rec_reduce;
   wire rec_kind;
   logic credit_tracker = 1'b0;
   logic credit_egress = 1'b0;
@@ -191,6 +194,7 @@ module tb_ingress;
       .lk_ptimeout      (lk_ptimeout),
       .lk_retry_limit   (lk_retry_limit),
       .lk_retry_delay   (lk_retry_delay),
+      .lk_reduce        (lk_reduce),
       .pb_alloc_avail   (pb_alloc_avail),
       .pb_alloc_block   (pb_alloc_block),
       .pb_alloc_en      (pb_alloc_en),
@@ -223,6 +227,7 @@ module tb_ingress;
       .desc_ptimeout    (desc_ptimeout),
       .desc_retry_limit (desc_retry_limit),
       .desc_retry_delay (desc_retry_delay),
+      .desc_reduce      (desc_reduce),
       .rec_valid        (rec_valid),
       .rec_blocks       (rec_blocks),
       .rec_count        (rec_count),
@@ -231,6 +236,7 @@ module tb_ingress;
       .rec_member_count (rec_member_count),
       .rec_out_fmt      (rec_out_fmt),
       .rec_out_scale    (rec_out_scale),
+      .rec_reduce       (rec_reduce),
       .rec_kind         (rec_kind),
       .credit_tracker   (credit_tracker),
       .credit_egress    (credit_egress),
@@ -302,6 +308,7 @@ module tb_ingress;
     bit [`KAY_TIMEOUT_W-1:0] ptimeout;
     bit [`KAY_RETRY_W-1:0]   retry_limit;
     bit [`KAY_DELAY_W-1:0]   retry_delay;
+    bit [`KAY_REDUCE_W-1:0]  reduce;
   } context_t;
 
   context_t contexts[`KAY_GROUPS];
@@ -358,6 +365,7 @@ module tb_ingress;
       entry.ptimeout = $urandom;
       entry.retry_limit = $urandom;
       entry.retry_delay = $urandom;
+      entry.reduce = $urandom_range(`KAY_REDUCE_MAX);
       contexts[group] = entry;
       uplink_valid[group] = 1'b0;
       uplink_local[group] = '0;
@@ -521,6 +529,7 @@ module tb_ingress;
     lk_ptimeout = entry.ptimeout;
     lk_retry_limit = entry.retry_limit;
     lk_retry_delay = entry.retry_delay;
+    lk_reduce = entry.reduce;
     lk_draining = entry.draining;
     lk_generation = entry.generation;
     lk_members = entry.members;
@@ -626,6 +635,7 @@ module tb_ingress;
     bit [15:0] count;
     bit [7:0]  flags;
     bit [7:0]  epoch;
+    bit [1:0]  reduce;
     int        beats;
     bit        header_keep_bad;
     int        keep_beat;
@@ -667,6 +677,7 @@ module tb_ingress;
     packet.count = count;
     packet.flags = 8'h00;
     packet.epoch = contexts[group].epoch;
+    packet.reduce = contexts[group].reduce;
     packet.beats = declared_beats(packet.format, count);
     packet.header_keep_bad = 1'b0;
     packet.keep_beat = -1;
@@ -737,6 +748,7 @@ module tb_ingress;
     beat.data[`KAY_HDR_COUNT] = packet.count;
     beat.data[`KAY_HDR_FLAGS] = packet.flags;
     beat.data[`KAY_HDR_EPOCH] = packet.epoch;
+    beat.data[`KAY_HDR_REDUCE] = packet.reduce;
     beat.keep = '1;
     if (packet.header_keep_bad) begin
       beat.keep[$urandom_range(15)] = 1'b0;
@@ -786,6 +798,7 @@ module tb_ingress;
     bit [7:0]               rank;
     bit [15:0]              count;
     bit [7:0]               flags;
+    bit [1:0]               reduce;
     bit                     child;
     int                     local_group;
     int                     stored;
@@ -830,6 +843,7 @@ module tb_ingress;
     result.rank = header[`KAY_HDR_RANK];
     result.count = header[`KAY_HDR_COUNT];
     result.flags = header[`KAY_HDR_FLAGS];
+    result.reduce = header[`KAY_HDR_REDUCE];
     epoch = header[`KAY_HDR_EPOCH];
     header_only = opcode_header_only(result.opcode);
     down = opcode_down(result.opcode);
@@ -889,7 +903,7 @@ module tb_ingress;
     end
     wanted_format = (result.child || down) ? {2'b00, `KAY_FMT_FP32} : {2'b00, entry.in_fmt};
     format_bad = ((result.opcode == `KAY_OP_CONTRIB) || (result.opcode == `KAY_OP_RESULT)) &&
-        (result.format != wanted_format);
+        ((result.format != wanted_format) || (result.reduce != entry.reduce));
 
     if (errored) begin
       result.reason = `KAY_RSN_ERRORED;
@@ -1012,6 +1026,7 @@ module tb_ingress;
   int accepted_opcode[16];
   int drop_ready_percent = 100;
   int drop_stall_cycles = 0;
+  int reduce_accepted[4];
 
   always @(posedge clk) begin
     cycle++;
@@ -1068,6 +1083,11 @@ module tb_ingress;
         desc_sat_policy !== want.entry.sat_policy) begin
       fail($sformatf("descriptor context fields differ for group %0d", want.group));
     end
+    if (desc_reduce !== want.entry.reduce || rec_reduce !== want.entry.reduce) begin
+      fail($sformatf("operator %0d in the descriptor and %0d in the record, expected %0d",
+                     desc_reduce, rec_reduce, want.entry.reduce));
+    end
+    reduce_accepted[want.entry.reduce]++;
     // Partials skip the overflow check, which the parent's result makes
     partial = (want.opcode == `KAY_OP_CONTRIB) && (want.entry.role != `KAY_ROLE_ROOT);
     if (rec_count !== want_count[`KAY_COUNT_W-1:0] ||
@@ -1613,7 +1633,93 @@ module tb_ingress;
     end
   endtask
 
-  // Step 1c: the statistics hold off the drops. Every drop waits, the port
+  // Step 1c: the operator field. Contributions, partials and results must
+  // carry their group's operator, and NACKs and acknowledgements pass with
+  // any code.
+  task automatic step_reduce();
+    int groups[4] = '{1, LEAF_GROUP, INTER_GROUP, ROOT_GROUP};
+    bit [1:0] kept[4];
+    packet_t packet;
+    int format_before;
+    int rank_before;
+    int accepted_before;
+    int by_operator_before[4];
+
+    foreach (groups[index]) kept[index] = contexts[groups[index]].reduce;
+    for (int wanted = `KAY_REDUCE_SUM; wanted <= `KAY_REDUCE_MAX; wanted++) begin
+      foreach (groups[index]) contexts[groups[index]].reduce = wanted;
+      format_before = reason_seen[`KAY_RSN_FORMAT];
+      rank_before = reason_seen[`KAY_RSN_RANK];
+      accepted_before = accepted_total;
+      by_operator_before = reduce_accepted;
+
+      // Matching wanted: member contribution, partials and a result
+      send_packet(good_packet(1, 0, LANES * 2));
+      send_packet(child_packet(ROOT_GROUP, 1, `KAY_OP_CONTRIB, LANES));
+      send_packet(child_packet(INTER_GROUP, 5, `KAY_OP_CONTRIB, LANES));
+      send_packet(parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES + 1));
+
+      // Every other code, 3 included, is a format drop
+      for (int code = 0; code < 4; code++) begin
+        if (code == wanted) continue;
+        packet = good_packet(1, 0, LANES * 2);
+        packet.reduce = code;
+        send_packet(packet);
+        packet = child_packet(ROOT_GROUP, 1, `KAY_OP_CONTRIB, LANES);
+        packet.reduce = code;
+        send_packet(packet);
+        packet = child_packet(INTER_GROUP, 5, `KAY_OP_CONTRIB, LANES);
+        packet.reduce = code;
+        send_packet(packet);
+        packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES + 1);
+        packet.reduce = code;
+        send_packet(packet);
+      end
+
+      // Header-only packets pass with any code
+      for (int code = 0; code < 4; code++) begin
+        packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0);
+        packet.reduce = code;
+        send_packet(packet);
+        packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_ABORT, 0);
+        packet.reduce = code;
+        send_packet(packet);
+        packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_DRAIN, 0);
+        packet.reduce = code;
+        send_packet(packet);
+        packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+        packet.reduce = code;
+        send_packet(packet);
+      end
+
+      // An earlier check keeps its reason
+      packet = good_packet(1, 4, LANES);
+      packet.reduce = wanted ^ 1;
+      send_packet(packet);
+
+      drain("reduce");
+      check_idle("reduce");
+      if (accepted_total - accepted_before != 20) begin
+        fail($sformatf("wanted %0d: %0d packets accepted, expected 20", wanted,
+                       accepted_total - accepted_before));
+      end
+      if (reduce_accepted[wanted] - by_operator_before[wanted] != 20) begin
+        fail($sformatf("wanted %0d: %0d descriptors carried it, expected 20", wanted,
+                       reduce_accepted[wanted] - by_operator_before[wanted]));
+      end
+      if (reason_seen[`KAY_RSN_FORMAT] - format_before != 12) begin
+        fail($sformatf("wanted %0d: %0d format drops, expected 12", wanted,
+                       reason_seen[`KAY_RSN_FORMAT] - format_before));
+      end
+      if (reason_seen[`KAY_RSN_RANK] - rank_before != 1) begin
+        fail($sformatf("wanted %0d: %0d rank drops, expected 1", wanted,
+                       reason_seen[`KAY_RSN_RANK] - rank_before));
+      end
+    end
+    foreach (groups[index]) contexts[groups[index]].reduce = kept[index];
+  endtask
+
+  // Step 1d: the statistics hold off the drops. Every drop waits, the port
   // stops once its pending entries are full, and no drop is lost.
   task automatic step_drop_stall();
     packet_t packet;
@@ -1933,6 +2039,7 @@ module tb_ingress;
         end
         9: packet.count = ($urandom_range(1) != 0) ? 0 : MAX_COUNT + $urandom_range(100) + 1;
         10: packet.no_last = ($urandom_range(3) == 0);
+        11: packet.reduce = $urandom_range(3);
         default: ;
       endcase
       // The last packet must end, or the drain waits on a packet still open
@@ -1980,6 +2087,7 @@ module tb_ingress;
 
     step_reasons();
     step_tree();
+    step_reduce();
     step_drop_stall();
     step_reset_held_drop();
     step_lost_last();
