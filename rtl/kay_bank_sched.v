@@ -26,6 +26,7 @@ module kay_bank_sched #(
     input wire [                    PORTS*`KAY_MEMBERS_W-1:0] rec_member_count,
     input wire [                                 PORTS*2-1:0] rec_out_fmt,
     input wire [                      PORTS*`KAY_SCALE_W-1:0] rec_out_scale,
+    input wire [                     PORTS*`KAY_REDUCE_W-1:0] rec_reduce,
     input wire [                                   PORTS-1:0] rec_kind,
 
     // Tracker decisions
@@ -53,6 +54,7 @@ module kay_bank_sched #(
     output wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count,
     output wire [             PORTS*2-1:0] op_out_fmt,
     output wire [  PORTS*`KAY_SCALE_W-1:0] op_out_scale,
+    output wire [ PORTS*`KAY_REDUCE_W-1:0] op_reduce,
     output wire [      PORTS*LANES*32-1:0] op_data,
 
     // Retired packets
@@ -66,7 +68,7 @@ module kay_bank_sched #(
   localparam INDEX_W = (RPB > 1) ? $clog2(RPB) : 1;
   localparam BLOCKS_W = `KAY_PB_PKT_BLOCKS * `KAY_PB_BLOCK_W;
   localparam OP_W = 1 + `KAY_SLOT_W + `KAY_ALLOC_W + `KAY_ROW_W + ADDR_W + `KAY_MEMBERS_W + 2 +
-      `KAY_SCALE_W + ROW_W;
+      `KAY_SCALE_W + `KAY_REDUCE_W + ROW_W;
 
   localparam [31:0] PORTS_VALUE = PORTS;
   localparam [31:0] ROTATE_LEAD_VALUE = 2 % PORTS;
@@ -104,7 +106,7 @@ module kay_bank_sched #(
   // lane FIFOs. Decisions follow a taken descriptor by four or more cycles,
   // so a record still reaches its lane before its decision.
   localparam REC_W = PORTS * (1 + BLOCKS_W + `KAY_COUNT_W + 2 + `KAY_SCALE_W +
-                              `KAY_MEMBERS_W + 2 + `KAY_SCALE_W);
+                              `KAY_MEMBERS_W + 2 + `KAY_SCALE_W + `KAY_REDUCE_W);
 
   reg [PORTS-1:0] rec_valid_reg;
   reg [REC_W-1:0] rec_data_reg;
@@ -116,6 +118,7 @@ module kay_bank_sched #(
   wire [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count_stage;
   wire [PORTS*2-1:0] rec_out_fmt_stage;
   wire [PORTS*`KAY_SCALE_W-1:0] rec_out_scale_stage;
+  wire [PORTS*`KAY_REDUCE_W-1:0] rec_reduce_stage;
   wire [PORTS-1:0] rec_kind_stage;
 
   always @(posedge clk) begin
@@ -129,6 +132,7 @@ module kay_bank_sched #(
   always @(posedge clk) begin
     rec_data_reg <= {
       rec_kind,
+      rec_reduce,
       rec_out_scale,
       rec_out_fmt,
       rec_member_count,
@@ -139,8 +143,9 @@ module kay_bank_sched #(
     };
   end
 
-  assign {rec_kind_stage, rec_out_scale_stage, rec_out_fmt_stage, rec_member_count_stage,
-          rec_in_scale_stage, rec_fmt_stage, rec_count_stage, rec_blocks_stage} = rec_data_reg;
+  assign {rec_kind_stage, rec_reduce_stage, rec_out_scale_stage, rec_out_fmt_stage,
+          rec_member_count_stage, rec_in_scale_stage, rec_fmt_stage, rec_count_stage,
+          rec_blocks_stage} = rec_data_reg;
 
   // ==========================================================================
   // Lanes
@@ -167,6 +172,7 @@ module kay_bank_sched #(
       wire [`KAY_MEMBERS_W-1:0] lane_member_count;
       wire [               1:0] lane_out_fmt;
       wire [  `KAY_SCALE_W-1:0] lane_out_scale;
+      wire [ `KAY_REDUCE_W-1:0] lane_reduce;
       wire [         ROW_W-1:0] lane_data;
 
       kay_lane #(
@@ -189,6 +195,7 @@ module kay_bank_sched #(
           .rec_member_count(rec_member_count_stage[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
           .rec_out_fmt     (rec_out_fmt_stage[port*2+:2]),
           .rec_out_scale   (rec_out_scale_stage[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
+          .rec_reduce      (rec_reduce_stage[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .rec_kind        (rec_kind_stage[port]),
           .dec_valid       (dec_valid && (dec_port == port)),
           .dec_opcode      (dec_opcode),
@@ -215,6 +222,7 @@ module kay_bank_sched #(
           .op_member_count (lane_member_count),
           .op_out_fmt      (lane_out_fmt),
           .op_out_scale    (lane_out_scale),
+          .op_reduce       (lane_reduce),
           .op_data         (lane_data),
           .retire_valid    (retire_valid[port]),
           .retire_slot     (retire_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W])
@@ -229,6 +237,7 @@ module kay_bank_sched #(
         lane_member_count,
         lane_out_fmt,
         lane_out_scale,
+        lane_reduce,
         lane_data
       };
     end
@@ -264,6 +273,7 @@ module kay_bank_sched #(
               op_member_count[bank*`KAY_MEMBERS_W+:`KAY_MEMBERS_W],
               op_out_fmt[bank*2+:2],
               op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W],
+              op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W],
               op_data[bank*ROW_W+:ROW_W]} = bank_op[bank*OP_W+:OP_W];
     end
   endgenerate

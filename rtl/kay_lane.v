@@ -28,6 +28,7 @@ module kay_lane #(
     input wire [                    `KAY_MEMBERS_W-1:0] rec_member_count,
     input wire [                                   1:0] rec_out_fmt,
     input wire [                      `KAY_SCALE_W-1:0] rec_out_scale,
+    input wire [                     `KAY_REDUCE_W-1:0] rec_reduce,
     input wire                                          rec_kind,
 
     // Decision for this port
@@ -62,6 +63,7 @@ module kay_lane #(
     output wire [`KAY_MEMBERS_W-1:0] op_member_count,
     output wire [               1:0] op_out_fmt,
     output wire [  `KAY_SCALE_W-1:0] op_out_scale,
+    output wire [ `KAY_REDUCE_W-1:0] op_reduce,
     output wire [      LANES*32-1:0] op_data,
 
     output wire                   retire_valid,
@@ -84,10 +86,10 @@ module kay_lane #(
   localparam ISSUE_LEAD = 3;
 
   localparam REC_W = BLOCKS_W + `KAY_COUNT_W + 2 + `KAY_SCALE_W + `KAY_MEMBERS_W + 2 +
-      `KAY_SCALE_W + 1;
+      `KAY_SCALE_W + `KAY_REDUCE_W + 1;
   localparam DEC_W = 1 + `KAY_SLOT_W + `KAY_ALLOC_W;
   localparam INFO_W = `KAY_SLOT_W + `KAY_ALLOC_W + 1 + 2 + `KAY_SCALE_W + `KAY_MEMBERS_W + 2 +
-      `KAY_SCALE_W + BLOCKS_W + `KAY_PB_BLOCKS + `KAY_ROW_W + ELEM_W;
+      `KAY_SCALE_W + `KAY_REDUCE_W + BLOCKS_W + `KAY_PB_BLOCKS + `KAY_ROW_W + ELEM_W;
 
   localparam [31:0] PORTS_VALUE = PORTS;
   localparam [31:0] NEXT_BANK_VALUE = (PORT_INDEX + ISSUE_LEAD + 1) % PORTS;
@@ -132,6 +134,7 @@ module kay_lane #(
   wire [`KAY_MEMBERS_W-1:0] head_member_count;
   wire [1:0] head_out_fmt;
   wire [`KAY_SCALE_W-1:0] head_out_scale;
+  wire [`KAY_REDUCE_W-1:0] head_reduce;
   wire head_kind;
   wire head_accepted;
   wire [`KAY_SLOT_W-1:0] head_slot;
@@ -155,6 +158,7 @@ module kay_lane #(
       .in_ready(rec_in_ready),
       .in_data({
         rec_kind,
+        rec_reduce,
         rec_out_scale,
         rec_out_fmt,
         rec_member_count,
@@ -184,8 +188,8 @@ module kay_lane #(
       .count    (dec_fill)
   );
 
-  assign {head_kind, head_out_scale, head_out_fmt, head_member_count, head_in_scale, head_fmt,
-          head_count, head_blocks} = rec_head;
+  assign {head_kind, head_reduce, head_out_scale, head_out_fmt, head_member_count, head_in_scale,
+          head_fmt, head_count, head_blocks} = rec_head;
   assign {head_accepted, head_slot, head_alloc} = dec_head;
 
   // FIFO status is only watched by the bound checker
@@ -277,6 +281,7 @@ module kay_lane #(
     head_member_count,
     head_out_fmt,
     head_out_scale,
+    head_reduce,
     head_blocks,
     head_used,
     head_last_row,
@@ -386,13 +391,14 @@ module kay_lane #(
   wire [`KAY_MEMBERS_W-1:0] sel_member_count;
   wire [               1:0] sel_out_fmt;
   wire [  `KAY_SCALE_W-1:0] sel_out_scale;
+  wire [ `KAY_REDUCE_W-1:0] sel_reduce;
   wire [      BLOCKS_W-1:0] sel_blocks;
   wire [`KAY_PB_BLOCKS-1:0] sel_used;
   wire [    `KAY_ROW_W-1:0] sel_last_row;
   wire [        ELEM_W-1:0] sel_last_count;
 
   assign {sel_slot, sel_alloc, sel_kind, sel_fmt, sel_in_scale, sel_member_count, sel_out_fmt,
-          sel_out_scale, sel_blocks, sel_used, sel_last_row, sel_last_count} = sel_info;
+          sel_out_scale, sel_reduce, sel_blocks, sel_used, sel_last_row, sel_last_count} = sel_info;
 
   // Row r = index * PORTS + bank
   wire [`KAY_ROW_W-1:0] index_wide = {{(`KAY_ROW_W - INDEX_W) {1'b0}}, pick_index};
@@ -574,6 +580,7 @@ module kay_lane #(
   reg [`KAY_MEMBERS_W-1:0] s1_member_count_reg;
   reg [               1:0] s1_out_fmt_reg;
   reg [  `KAY_SCALE_W-1:0] s1_out_scale_reg;
+  reg [ `KAY_REDUCE_W-1:0] s1_reduce_reg;
   reg [               1:0] s1_fmt_reg;
   reg [  `KAY_SCALE_W-1:0] s1_in_scale_reg;
   reg [        ELEM_W-1:0] s1_in_count_reg;
@@ -595,6 +602,7 @@ module kay_lane #(
     s1_member_count_reg <= sel_member_count;
     s1_out_fmt_reg      <= sel_out_fmt;
     s1_out_scale_reg    <= sel_out_scale;
+    s1_reduce_reg       <= sel_reduce;
     s1_fmt_reg          <= sel_fmt;
     s1_in_scale_reg     <= sel_in_scale;
     s1_in_count_reg     <= sel_in_count;
@@ -634,6 +642,7 @@ module kay_lane #(
   reg [`KAY_MEMBERS_W-1:0] s2_member_count_reg;
   reg [               1:0] s2_out_fmt_reg;
   reg [  `KAY_SCALE_W-1:0] s2_out_scale_reg;
+  reg [ `KAY_REDUCE_W-1:0] s2_reduce_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -652,6 +661,7 @@ module kay_lane #(
     s2_member_count_reg <= s1_member_count_reg;
     s2_out_fmt_reg      <= s1_out_fmt_reg;
     s2_out_scale_reg    <= s1_out_scale_reg;
+    s2_reduce_reg       <= s1_reduce_reg;
   end
 
   assign op_valid        = s2_valid_reg;
@@ -663,6 +673,7 @@ module kay_lane #(
   assign op_member_count = s2_member_count_reg;
   assign op_out_fmt      = s2_out_fmt_reg;
   assign op_out_scale    = s2_out_scale_reg;
+  assign op_reduce       = s2_reduce_reg;
 
 endmodule
 

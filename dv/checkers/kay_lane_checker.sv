@@ -25,7 +25,9 @@ module kay_lane_checker #(
     input logic [             3:0] win_valid_reg,
     input logic [ 4*PORTS*RPB-1:0] win_pending_reg,
     input logic [       4*RPB-1:0] pick,
-    input logic                    pb_rd_en
+    input logic                    pb_rd_en,
+    input logic                    op_valid,
+    input logic [`KAY_REDUCE_W-1:0] op_reduce
 );
 
   localparam int PENDING_W = PORTS * RPB;
@@ -77,6 +79,21 @@ module kay_lane_checker #(
   assert property ($onehot0(pick) && pb_rd_en == (pick != '0))
   else $error("%m: pick %b with read %b", pick, pb_rd_en);
 
+  // LOAD refuses operator code 3
+  a_op_reduce :
+  assert property (op_valid |-> op_reduce inside {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN, `KAY_REDUCE_MAX})
+  else $error("%m: op with operator %0d", op_reduce);
+
+  // Operators through the lane
+  c_lane_sum :
+  cover property (op_valid && op_reduce == `KAY_REDUCE_SUM);
+
+  c_lane_min :
+  cover property (op_valid && op_reduce == `KAY_REDUCE_MIN);
+
+  c_lane_max :
+  cover property (op_valid && op_reduce == `KAY_REDUCE_MAX);
+
 endmodule
 
 bind kay_lane kay_lane_checker #(
@@ -99,5 +116,7 @@ bind kay_lane kay_lane_checker #(
     .win_valid_reg  (win_valid_reg),
     .win_pending_reg(win_pending_reg),
     .pick           (pick),
-    .pb_rd_en       (pb_rd_en)
+    .pb_rd_en       (pb_rd_en),
+    .op_valid       (op_valid),
+    .op_reduce      (op_reduce)
 );

@@ -44,6 +44,7 @@ module tb_bank_sched #(
   logic [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count = '0;
   logic [PORTS*2-1:0] rec_out_fmt = '0;
   logic [PORTS*`KAY_SCALE_W-1:0] rec_out_scale = '0;
+  logic [PORTS*`KAY_REDUCE_W-1:0] rec_reduce = '0;
   logic [PORTS-1:0] rec_kind = '0;
 
   logic dec_valid = 1'b0;
@@ -68,6 +69,7 @@ module tb_bank_sched #(
   wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
   wire [PORTS*2-1:0] op_out_fmt;
   wire [PORTS*`KAY_SCALE_W-1:0] op_out_scale;
+  wire [PORTS*`KAY_REDUCE_W-1:0] op_reduce;
   wire [PORTS*ROW_W-1:0] op_data;
   wire [PORTS-1:0] retire_valid;
   wire [PORTS*`KAY_SLOT_W-1:0] retire_slot;
@@ -98,6 +100,7 @@ module tb_bank_sched #(
       .rec_member_count(rec_member_count),
       .rec_out_fmt     (rec_out_fmt),
       .rec_out_scale   (rec_out_scale),
+      .rec_reduce      (rec_reduce),
       .rec_kind        (rec_kind),
       .dec_valid       (dec_valid),
       .dec_port        (dec_port),
@@ -119,6 +122,7 @@ module tb_bank_sched #(
       .op_member_count (op_member_count),
       .op_out_fmt      (op_out_fmt),
       .op_out_scale    (op_out_scale),
+      .op_reduce       (op_reduce),
       .op_data         (op_data),
       .retire_valid    (retire_valid),
       .retire_slot     (retire_slot)
@@ -196,6 +200,7 @@ module tb_bank_sched #(
     int members;
     logic [1:0] out_fmt;
     logic [6:0] out_scale;
+    logic [1:0] reduce;
     bit kind;
     logic [3:0] opcode;
     int blocks[4];
@@ -223,6 +228,7 @@ module tb_bank_sched #(
     int members;
     logic [1:0] out_fmt;
     logic [6:0] out_scale;
+    logic [1:0] reduce;
     bit kind;
     int open_packets;
   } chunk_t;
@@ -256,6 +262,11 @@ module tb_bank_sched #(
   int header_only_decided = 0;
   int result_ops = 0;
   int wide_add_ops = 0;
+  int reduce_rotation_ops[PORTS][3];
+  int mixed_window_ops = 0;
+
+  // Operator of the next chunk, or a random one when negative
+  int next_reduce = -1;
 
   task automatic fail(input string text);
     errors++;
@@ -283,6 +294,8 @@ module tb_bank_sched #(
     chunk.members = member_ports.size();
     chunk.out_fmt = 2'($urandom_range(0, 3));
     chunk.out_scale = 7'($urandom_range(0, 127));
+    chunk.reduce = (next_reduce < 0) ? 2'($urandom_range(`KAY_REDUCE_SUM, `KAY_REDUCE_MAX))
+                                     : 2'(next_reduce);
     chunk.kind = kind;
     chunk.open_packets = member_ports.size();
     chunks.push_back(chunk);
@@ -298,6 +311,7 @@ module tb_bank_sched #(
       packet.members = chunk.members;
       packet.out_fmt = chunk.out_fmt;
       packet.out_scale = chunk.out_scale;
+      packet.reduce = chunk.reduce;
       packet.kind = kind;
       if (count == 0) packet.opcode = 4'($urandom_range(`KAY_OP_NACK_BUSY, `KAY_OP_ACK));
       else if (kind == `KAY_OPK_RESULT) packet.opcode = `KAY_OP_RESULT;
@@ -380,6 +394,7 @@ module tb_bank_sched #(
       rec_member_count[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W] <= `KAY_MEMBERS_W'(packets[id].members);
       rec_out_fmt[port*2+:2] <= packets[id].out_fmt;
       rec_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W] <= packets[id].out_scale;
+      rec_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W] <= packets[id].reduce;
       rec_kind[port] <= packets[id].kind;
     end
   endtask
@@ -546,6 +561,20 @@ module tb_bank_sched #(
         op_out_fmt[bank*2+:2] !== packets[id].out_fmt ||
         op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W] !== packets[id].out_scale) begin
       fail($sformatf("bank %0d: op fields of packet %0d differ", bank, id));
+    end
+    if (op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W] !== packets[id].reduce) begin
+      fail($sformatf("bank %0d: operator %0d on packet %0d of operator %0d", bank,
+                     op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W], id, packets[id].reduce));
+    end else begin
+      reduce_rotation_ops[(bank-lane+PORTS)%PORTS][packets[id].reduce]++;
+    end
+
+    // Operators of the packets in the lane's window
+    for (int k = 1; k < window_list[lane].size() && k < WINDOW; k++) begin
+      if (packets[window_list[lane][k]].reduce != packets[window_list[lane][0]].reduce) begin
+        mixed_window_ops++;
+        break;
+      end
     end
     want = expected_row(id, row);
     if (op_data[bank*ROW_W+:ROW_W] !== want) begin
@@ -726,6 +755,24 @@ module tb_bank_sched #(
     if (sent != records) fail($sformatf("header burst sent %0d of %0d records", sent, records));
   endtask
 
+  // Full fp32 packets of every operator queued on one port, so that the
+  // lane's window holds several operators at once
+  task automatic run_operator_mix(input int rounds);
+    int member_ports[$];
+    int codes[4] = '{`KAY_REDUCE_MIN, `KAY_REDUCE_SUM, `KAY_REDUCE_MAX, `KAY_REDUCE_MIN};
+    drop_percent = 0;
+    decision_delay_max = 2;
+    member_ports.push_back(PORTS - 1);
+    for (int round = 0; round < rounds; round++) begin
+      foreach (codes[k]) begin
+        next_reduce = codes[k];
+        void'(new_chunk(ROWS * LANES / 4, `KAY_FMT_FP32, `KAY_OPK_ADD, member_ports));
+      end
+      drain();
+    end
+    next_reduce = -1;
+  endtask
+
   function automatic bit all_done();
     for (int port = 0; port < PORTS; port++) begin
       if (send_queue[port].size() != 0 || undecided[port].size() != 0 ||
@@ -788,6 +835,7 @@ module tb_bank_sched #(
     drain();
     run_header_burst(40);
     drain();
+    run_operator_mix(3);
 
     throughput_start = cycle;
     ops_start = ops_seen;
@@ -826,11 +874,19 @@ module tb_bank_sched #(
     if (header_only_decided == 0) fail("no header-only record was decided");
     if (result_ops == 0) fail("no result-write op was issued");
     if (wide_add_ops == 0) fail("no fp32 partial was added");
+    if (mixed_window_ops == 0) fail("no lane window held packets of different operators");
+    for (int rotation = 0; rotation < PORTS; rotation++) begin
+      for (int code = `KAY_REDUCE_SUM; code <= `KAY_REDUCE_MAX; code++) begin
+        if (reduce_rotation_ops[rotation][code] == 0)
+          fail($sformatf("no op of operator %0d at rotation %0d", code, rotation));
+      end
+    end
 
     $display("%0d packets, %0d row ops, %0d idle checks, %0d younger packets past blocked rows",
              packets.size(), ops_seen, idle_checks, younger_passes);
     $display("%0d header-only records, %0d result-write ops, %0d fp32 add ops", header_only_decided,
              result_ops, wide_add_ops);
+    $display("%0d ops with several operators in the lane's window", mixed_window_ops);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
