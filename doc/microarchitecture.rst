@@ -89,6 +89,11 @@ The epoch is checked for packets from the parent and from child engines only.
 A contribution to a leaf or intermediate group is a partial for the parent, and its record carries ``rec_out_fmt`` FP32 and ``rec_out_scale`` 0, so that its final rows raise no saturation flag.
 The saturation check of such a group is made on the result-write ops of the parent's result, which carry the group's own output format and scale.
 
+The operator is checked together with the format, at the lookup response.
+A contribution from a member or a child engine, or a result from the parent, whose header reduce field differs from ``lk_reduce`` fails the format check, so it is dropped as format only when every earlier check has passed.
+NACKs and acknowledgements are not checked, whatever their reduce field.
+The descriptor and the lane record carry the group's operator from the lookup (``desc_reduce`` and ``rec_reduce``), never the header's, and the result-write ops of a parent's result take it from the local group.
+
 A drop is held while ``drop_ready`` is low, with its fields stable, and the packets behind it wait in the four pending entries.
 Its blocks are returned when the drop is taken.
 
@@ -132,6 +137,7 @@ Signal                     Dir    Width            Meaning
 ``desc_out_scale``         out    KAY_SCALE_W
 ``desc_sat_policy``        out    1
 ``desc_credited``          out    1                The descriptor holds a NACK credit
+``desc_reduce``            out    KAY_REDUCE_W     Operator of the group
 ``desc_wire_group`` ...    out    see 10.2         Tree fields of the descriptor
 ``rec_valid``              out    1                Lane record, with the descriptor transfer
 ``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
@@ -141,6 +147,7 @@ Signal                     Dir    Width            Meaning
 ``rec_member_count``       out    KAY_MEMBERS_W
 ``rec_out_fmt``            out    2
 ``rec_out_scale``          out    KAY_SCALE_W
+``rec_reduce``             out    KAY_REDUCE_W     Operator of the group
 ``rec_kind``               out    1                ``KAY_OPK_ADD`` or ``KAY_OPK_RESULT``
 ``credit_tracker``         in     1                Credit back from a decision
 ``credit_egress``          in     1                Credit back from a sent NACK
@@ -398,6 +405,7 @@ Field                   Width            Meaning
 ``lk_quota``            KAY_QUOTA_W
 ``lk_member_count``     KAY_MEMBERS_W    Members in the bitmap
 ``lk_timeout``          KAY_TIMEOUT_W
+``lk_reduce``           KAY_REDUCE_W     Operator, sum for a free group
 ======================  ===============  ================================================
 
 A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
@@ -405,6 +413,9 @@ The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bu
 
 The LOAD checks run in ``kay_load_check`` over the two cycles after the command, including the tree checks of interface section 9.2 and the wait for the group's status packets.
 A root keeps no uplink, so its CFG1 bits 23:0 and PTIMEOUT.timeout are stored as zero and a READ returns them as zero.
+The operator is staged in CFG2, which is held like the other staging registers while a command is busy.
+``kay_load_check`` refuses code 3, and an accepted LOAD stores the operator in the context word and writes it to the replicator's copy on ``rep_wr_reduce``, beside ``rep_wr_epoch``.
+A READ returns it in CFG2.
 The uplink map is a flop array of 256 valid bits and local groups.
 A down lookup reads the map in the cycle of ``lk_valid`` and ``lk_ready`` and addresses the context array with the local group, which keeps the lookup latency at two cycles.
 
@@ -462,7 +473,10 @@ A packet retires when its last row has been issued, which frees its blocks and p
 Row r of a chunk goes to bank r mod PORTS at bank row slot x RPB + r div PORTS.
 
 The lane reads the packet buffer (one cycle), upcasts (``KAY_UPCAST_LAT``, one cycle) and registers the op in the rotator, so an op reaches the bank input three cycles after the lane chose it.
-The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale`` and ``op_data`` (LANES x 32).
+The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale``, ``op_reduce`` and ``op_data`` (LANES x 32).
+The operator of a packet rides in its record and window entry beside the output format and is staged with the op through the buffer read and upcast cycles, so ``op_reduce`` is aligned with ``op_out_fmt`` at the bank input.
+It is selected with the other fields of the chosen entry and adds nothing to the row choice.
+Packets of different operators can share a window, because every op carries its own.
 Other ports are the ingress ``rec_*`` (PORTS wide), the tracker's ``dec_*``, the buffer read ports ``pb_rd_en``, ``pb_rd_block``, ``pb_rd_beat``, ``pb_rd_data`` and ``pb_free_mask`` (PORTS wide), ``phase``, and ``retire_valid`` and ``retire_slot``.
 
 8. Accumulator bank
