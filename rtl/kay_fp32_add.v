@@ -1,15 +1,17 @@
 // ============================================================================
 // kay_fp32_add.v
-// Pipelined fp32 adder, round to nearest even
+// Pipelined fp32 adder with minimum and maximum
 // ============================================================================
 
 `default_nettype none
+`include "kay_defs.vh"
 
 module kay_fp32_add (
-    input  wire        clk,
-    input  wire [31:0] a,
-    input  wire [31:0] b,
-    output wire [31:0] sum
+    input  wire                     clk,
+    input  wire [`KAY_REDUCE_W-1:0] reduce,
+    input  wire [             31:0] a,
+    input  wire [             31:0] b,
+    output wire [             31:0] sum
 );
 
   localparam EXP_W = 8;
@@ -75,6 +77,21 @@ module kay_fp32_add (
   wire [ALIGN_W-1:0] align_full = {small_mant, 32'd0} >> align_shift;
   wire [EXT_W-1:0] small_ext = {align_full[ALIGN_W-1:30], |align_full[29:0]};
 
+  // Minimum and maximum. Operands of equal magnitude and sign are equal as
+  // read, so either may be taken.
+  wire select_min = (reduce == `KAY_REDUCE_MIN);
+  wire select_max = (reduce == `KAY_REDUCE_MAX);
+  wire min_is_a = (a_sign != b_sign) ? a_sign : (swap ^ a_sign);
+  wire take_a = select_min ? min_is_a : !min_is_a;
+  wire [31:0] order_value = (a_nan || b_nan) ? DEFAULT_NAN
+                          : take_a           ? {a_sign, a_mag}
+                          :                    {b_sign, b_mag};
+
+  // A minimum or maximum leaves by the special-value path
+  wire compare = select_min || select_max;
+  wire pass_special = special || compare;
+  wire [31:0] pass_value = compare ? order_value : special_value;
+
   reg s1_special_reg;
   reg [31:0] s1_special_value_reg;
   reg s1_sign_reg;
@@ -85,8 +102,8 @@ module kay_fp32_add (
   reg [EXT_W-1:0] s1_small_reg;
 
   always @(posedge clk) begin
-    s1_special_reg       <= special;
-    s1_special_value_reg <= special_value;
+    s1_special_reg       <= pass_special;
+    s1_special_value_reg <= pass_value;
     s1_sign_reg          <= big_sign;
     s1_zero_sign_reg     <= a_sign && b_sign;
     s1_subtract_reg      <= a_sign != b_sign;

@@ -3,8 +3,11 @@
 // Assertions for kay_fp32_add, bound to every instance
 // ============================================================================
 
+`include "kay_defs.vh"
+
 module kay_arith_checker (
     input logic        clk,
+    input logic [ 1:0] reduce,
     input logic [31:0] a,
     input logic [31:0] b,
     input logic [31:0] sum
@@ -34,6 +37,13 @@ module kay_arith_checker (
     return (value[30:23] != 8'd0) && !is_nan(value);
   endfunction
 
+  function automatic logic [31:0] read_operand(input logic [31:0] value);
+    return (value[30:23] == 8'd0) ? {value[31], 31'd0} : value;
+  endfunction
+
+  wire is_sum = (reduce == `KAY_REDUCE_SUM);
+  wire is_order = (reduce == `KAY_REDUCE_MIN) || (reduce == `KAY_REDUCE_MAX);
+
   // Result encodings
   a_no_subnormal :
   assert property (!$isunknown(sum) && sum[30:23] == 8'd0 |-> sum[22:0] == 23'd0)
@@ -46,7 +56,7 @@ module kay_arith_checker (
   // Adding -0 returns the other operand, which the accumulator's empty
   // slots rely on
   a_minus_zero_b :
-  assert property (b == MINUS_ZERO && !$isunknown(
+  assert property (is_sum && b == MINUS_ZERO && !$isunknown(
       a
   ) && is_finite_nonzero_or_inf(
       a
@@ -56,7 +66,7 @@ module kay_arith_checker (
   else $error("%m: %08h + -0 gave %08h", $past(a, LATENCY), sum);
 
   a_minus_zero_a :
-  assert property (a == MINUS_ZERO && !$isunknown(
+  assert property (is_sum && a == MINUS_ZERO && !$isunknown(
       b
   ) && is_finite_nonzero_or_inf(
       b
@@ -66,8 +76,23 @@ module kay_arith_checker (
   else $error("%m: -0 + %08h gave %08h", $past(b, LATENCY), sum);
 
   a_minus_zero_both :
-  assert property (a == MINUS_ZERO && b == MINUS_ZERO |-> ##LATENCY sum == MINUS_ZERO)
+  assert property (is_sum && a == MINUS_ZERO && b == MINUS_ZERO |-> ##LATENCY sum == MINUS_ZERO)
   else $error("%m: -0 + -0 gave %08h", sum);
+
+  // A minimum or maximum is one of its operands as read
+  a_order_operand :
+  assert property (is_order && !$isunknown(
+      {a, b}
+  ) && !is_nan(
+      a
+  ) && !is_nan(
+      b
+  ) |-> ##LATENCY (sum == read_operand(
+      $past(a, LATENCY)
+  )) || (sum == read_operand(
+      $past(b, LATENCY)
+  )))
+  else $error("%m: minimum or maximum gave %08h, not an operand", sum);
 
 endmodule
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # gen_vectors.py
-# fp32 adder vectors with a numpy reference
+# fp32 adder, minimum and maximum vectors
 # ============================================================================
 
 import argparse
@@ -13,6 +13,10 @@ SIGN = np.uint32(0x80000000)
 EXP_MASK = np.uint32(0x7F800000)
 FRAC_MASK = np.uint32(0x007FFFFF)
 DEFAULT_NAN = np.uint32(0x7FC00000)
+
+REDUCE_SUM = 0
+REDUCE_MIN = 1
+REDUCE_MAX = 2
 
 
 def make_bits(sign, exp, frac):
@@ -43,6 +47,42 @@ def reference_add(a, b):
     bits = np.where((exp == 255) & (frac != 0), DEFAULT_NAN, bits)
     bits = np.where((exp == 0) & (frac != 0), bits & SIGN, bits)
     return bits.astype(np.uint32)
+
+
+def read_operand(bits):
+    """Subnormal operands are read as zero of their sign."""
+    bits = np.asarray(bits, dtype=np.uint32)
+    return np.where(field_exp(bits) == 0, bits & SIGN, bits).astype(np.uint32)
+
+
+def is_nan(bits):
+    return (field_exp(bits) == 255) & ((bits & FRAC_MASK) != 0)
+
+
+def order_key(bits):
+    """Integer key in the order of IEEE 754-2019 minimum, -0 below +0."""
+    magnitude = (bits & np.uint32(0x7FFFFFFF)).astype(np.int64)
+    return np.where((bits & SIGN) != 0, -magnitude - 1, magnitude)
+
+
+# numpy's minimum and maximum neither order -0 below +0 nor return the
+# default NaN, so both are written out here.
+def reference_order(a, b, take_max):
+    a = read_operand(a)
+    b = read_operand(b)
+    a_first = order_key(a) <= order_key(b)
+    if take_max:
+        a_first = ~a_first
+    picked = np.where(a_first, a, b)
+    return np.where(is_nan(a) | is_nan(b), DEFAULT_NAN, picked).astype(np.uint32)
+
+
+def reference(reduce, a, b):
+    return np.where(
+        reduce == REDUCE_MIN,
+        reference_order(a, b, False),
+        np.where(reduce == REDUCE_MAX, reference_order(a, b, True), reference_add(a, b)),
+    ).astype(np.uint32)
 
 
 def random_bits(rng, n):
@@ -143,6 +183,53 @@ def build_stimulus(rng):
     return a[order], b[order]
 
 
+def build_order_stimulus(rng):
+    groups = []
+
+    # Uniform bit patterns
+    n = 20000
+    groups.append((random_bits(rng, n), random_bits(rng, n)))
+
+    # NaN against everything, either side
+    n = 3000
+    nan = make_bits(random_sign(rng, n), 255, rng.integers(1, 1 << 23, n))
+    other = random_bits(rng, n)
+    groups.append((nan, other))
+    groups.append((other, nan))
+
+    # Signed zeros and subnormals read as zeros, in both orders
+    zeros = [0x00000000, 0x80000000, 0x00000001, 0x80000001, 0x007FFFFF, 0x807FFFFF]
+    pairs = [(x, y) for x in zeros for y in zeros]
+    groups.append((np.array([x for x, _ in pairs], dtype=np.uint32), np.array([y for _, y in pairs], dtype=np.uint32)))
+
+    # Infinities, largest and smallest normals, against everything
+    edges = np.array([0x7F800000, 0xFF800000, 0x7F7FFFFF, 0xFF7FFFFF, 0x00800000, 0x80800000], dtype=np.uint32)
+    n = 6000
+    edge = edges[rng.integers(0, edges.size, n)]
+    other = np.where(rng.integers(0, 3, n) == 0, edges[rng.integers(0, edges.size, n)], random_bits(rng, n))
+    groups.append((edge, other))
+    groups.append((other, edge))
+
+    # Equal values and equal magnitudes of opposite sign
+    n = 4000
+    x = random_bits(rng, n)
+    groups.append((x, x.copy()))
+    groups.append((x, x ^ SIGN))
+
+    # Magnitudes one apart, both signs
+    n = 6000
+    a = make_bits(random_sign(rng, n), rng.integers(1, 255, n), random_frac(rng, n))
+    step = np.where(rng.integers(0, 2, n).astype(bool), 1, -1).astype(np.int64)
+    mag = np.clip((a & np.uint32(0x7FFFFFFF)).astype(np.int64) + step, 0, 0x7F7FFFFF).astype(np.uint32)
+    b = mag | np.where(rng.integers(0, 2, n).astype(bool), a & SIGN, (a & SIGN) ^ SIGN).astype(np.uint32)
+    groups.append((a, b))
+
+    a = np.concatenate([g[0] for g in groups]).astype(np.uint32)
+    b = np.concatenate([g[1] for g in groups]).astype(np.uint32)
+    order = rng.permutation(a.size)
+    return a[order], b[order]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -150,14 +237,25 @@ def main():
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    a, b = build_stimulus(rng)
-    expected = reference_add(a, b)
+    sum_a, sum_b = build_stimulus(rng)
+    parts = [(np.full(sum_a.size, REDUCE_SUM), sum_a, sum_b)]
+    for reduce in (REDUCE_MIN, REDUCE_MAX):
+        order_a, order_b = build_order_stimulus(rng)
+        parts.append((np.full(order_a.size, reduce), order_a, order_b))
+
+    # Operators interleaved, so that a change of operator meets every stage
+    reduce = np.concatenate([p[0] for p in parts])
+    a = np.concatenate([p[1] for p in parts]).astype(np.uint32)
+    b = np.concatenate([p[2] for p in parts]).astype(np.uint32)
+    order = rng.permutation(a.size)
+    reduce, a, b = reduce[order], a[order], b[order]
+    expected = reference(reduce, a, b)
 
     os.makedirs(args.out, exist_ok=True)
     path = os.path.join(args.out, "vectors.hex")
     with open(path, "w") as handle:
-        for x, y, z in zip(a.tolist(), b.tolist(), expected.tolist()):
-            handle.write(f"{x:08x} {y:08x} {z:08x}\n")
+        for r, x, y, z in zip(reduce.tolist(), a.tolist(), b.tolist(), expected.tolist()):
+            handle.write(f"{r:x} {x:08x} {y:08x} {z:08x}\n")
     print(f"{a.size} vectors written to {path}")
 
 

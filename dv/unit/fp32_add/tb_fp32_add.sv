@@ -3,12 +3,15 @@
 // Self-checking testbench for kay_fp32_add
 // ============================================================================
 
+`include "kay_defs.vh"
+
 module tb_fp32_add;
 
   localparam int LATENCY = 3;
   localparam int MAX_REPORTS = 20;
 
   logic        clk = 1'b0;
+  logic [ 1:0] reduce = `KAY_REDUCE_SUM;
   logic [31:0] a = '0;
   logic [31:0] b = '0;
   wire  [31:0] sum;
@@ -16,12 +19,14 @@ module tb_fp32_add;
   always #5 clk = ~clk;
 
   kay_fp32_add dut (
-      .clk(clk),
-      .a  (a),
-      .b  (b),
-      .sum(sum)
+      .clk   (clk),
+      .reduce(reduce),
+      .a     (a),
+      .b     (b),
+      .sum   (sum)
   );
 
+  bit [ 1:0] stim_reduce [$];
   bit [31:0] stim_a      [$];
   bit [31:0] stim_b      [$];
   bit [31:0] expect_sum  [$];
@@ -30,11 +35,25 @@ module tb_fp32_add;
   int        checked = 0;
 
   // Directed cases with hand-computed results
-  task automatic add_case(input bit [31:0] x, input bit [31:0] y, input bit [31:0] z);
+  task automatic op_case(input bit [1:0] r, input bit [31:0] x, input bit [31:0] y,
+                         input bit [31:0] z);
+    stim_reduce.push_back(r);
     stim_a.push_back(x);
     stim_b.push_back(y);
     expect_sum.push_back(z);
     from_file.push_back(1'b0);
+  endtask
+
+  task automatic add_case(input bit [31:0] x, input bit [31:0] y, input bit [31:0] z);
+    op_case(`KAY_REDUCE_SUM, x, y, z);
+  endtask
+
+  task automatic min_case(input bit [31:0] x, input bit [31:0] y, input bit [31:0] z);
+    op_case(`KAY_REDUCE_MIN, x, y, z);
+  endtask
+
+  task automatic max_case(input bit [31:0] x, input bit [31:0] y, input bit [31:0] z);
+    op_case(`KAY_REDUCE_MAX, x, y, z);
   endtask
 
   task automatic load_directed();
@@ -71,11 +90,34 @@ module tb_fp32_add;
     add_case(32'h8080_0001, 32'h0080_0000, 32'h8000_0000);
     add_case(32'h0100_0000, 32'h8080_0001, 32'h0000_0000);
     add_case(32'h0100_0001, 32'h8080_0000, 32'h0080_0002);
+
+    // Minimum and maximum
+    min_case(32'h4000_0000, 32'h4040_0000, 32'h4000_0000);
+    min_case(32'h4040_0000, 32'h4000_0000, 32'h4000_0000);
+    max_case(32'hC000_0000, 32'hC040_0000, 32'hC000_0000);
+    max_case(32'hC040_0000, 32'hC000_0000, 32'hC000_0000);
+    min_case(32'h0000_0000, 32'h8000_0000, 32'h8000_0000);
+    min_case(32'h8000_0000, 32'h0000_0000, 32'h8000_0000);
+    max_case(32'h0000_0000, 32'h8000_0000, 32'h0000_0000);
+    max_case(32'h8000_0000, 32'h0000_0000, 32'h0000_0000);
+    min_case(32'h7FC0_0001, 32'h3F80_0000, 32'h7FC0_0000);
+    max_case(32'h3F80_0000, 32'hFFFF_FFFF, 32'h7FC0_0000);
+    min_case(32'hFF80_0000, 32'hFF7F_FFFF, 32'hFF80_0000);
+    max_case(32'hFF80_0000, 32'hFF7F_FFFF, 32'hFF7F_FFFF);
+    min_case(32'h7F80_0000, 32'h7F7F_FFFF, 32'h7F7F_FFFF);
+    max_case(32'h7F80_0000, 32'h7F7F_FFFF, 32'h7F80_0000);
+    min_case(32'h0000_0001, 32'h8000_0000, 32'h8000_0000);
+    max_case(32'h8000_0001, 32'h0000_0000, 32'h0000_0000);
+    min_case(32'h807F_FFFF, 32'h0080_0000, 32'h8000_0000);
+    max_case(32'h007F_FFFF, 32'h8080_0000, 32'h0000_0000);
+    min_case(32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000);
+    max_case(32'hBF80_0000, 32'h3F80_0000, 32'h3F80_0000);
   endtask
 
   task automatic load_file(input string path);
     int fd;
     int count;
+    bit [ 1:0] r;
     bit [31:0] x, y, z;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -83,8 +125,9 @@ module tb_fp32_add;
       $finish;
     end
     while ($fscanf(
-        fd, "%h %h %h\n", x, y, z
-    ) == 3) begin
+        fd, "%h %h %h %h\n", r, x, y, z
+    ) == 4) begin
+      stim_reduce.push_back(r);
       stim_a.push_back(x);
       stim_b.push_back(y);
       expect_sum.push_back(z);
@@ -123,8 +166,9 @@ module tb_fp32_add;
           errors++;
           if (errors <= MAX_REPORTS)
             $error(
-                "vector %0d: a=%08h b=%08h expected %08h seen %08h",
+                "vector %0d: op=%0d a=%08h b=%08h expected %08h seen %08h",
                 index,
+                stim_reduce[index],
                 stim_a[index],
                 stim_b[index],
                 expect_sum[index],
@@ -133,6 +177,7 @@ module tb_fp32_add;
         end
       end
       if (cycle < total) begin
+        reduce = stim_reduce[cycle];
         a = stim_a[cycle];
         b = stim_b[cycle];
       end
@@ -141,7 +186,7 @@ module tb_fp32_add;
     $display("%0d vectors checked (%0d directed), %0d mismatches", checked, total - file_vectors,
              errors);
     if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d of %0d sums differ", errors, checked);
+    else $display("TEST FAILED: %0d of %0d results differ", errors, checked);
     $finish;
   end
 
