@@ -80,18 +80,12 @@ module kay_arith_checker (
   else $error("%m: -0 + -0 gave %08h", sum);
 
   // A minimum or maximum is one of its operands as read
+  wire order_inputs = is_order && !$isunknown({a, b}) && !is_nan(a) && !is_nan(b);
+  wire [31:0] read_a = read_operand($past(a, LATENCY));
+  wire [31:0] read_b = read_operand($past(b, LATENCY));
+
   a_order_operand :
-  assert property (is_order && !$isunknown(
-      {a, b}
-  ) && !is_nan(
-      a
-  ) && !is_nan(
-      b
-  ) |-> ##LATENCY (sum == read_operand(
-      $past(a, LATENCY)
-  )) || (sum == read_operand(
-      $past(b, LATENCY)
-  )))
+  assert property (order_inputs |-> ##LATENCY sum == read_a || sum == read_b)
   else $error("%m: minimum or maximum gave %08h, not an operand", sum);
 
 endmodule
