@@ -26,6 +26,7 @@ module kay_acc_bank #(
     input wire [`KAY_MEMBERS_W-1:0] op_member_count,
     input wire [               1:0] op_out_fmt,
     input wire [  `KAY_SCALE_W-1:0] op_out_scale,
+    input wire [ `KAY_REDUCE_W-1:0] op_reduce,
     input wire [      LANES*32-1:0] op_data,
 
     // Slot allocation
@@ -56,6 +57,7 @@ module kay_acc_bank #(
 
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [31:0] NEGATIVE_ZERO = 32'h8000_0000;
+  localparam [`KAY_REDUCE_W-1:0] LANE_SUM = `KAY_REDUCE_SUM;
 
   genvar row;
   genvar lane;
@@ -116,84 +118,87 @@ module kay_acc_bank #(
   // Stage k holds the op that arrived k cycles ago, stage 6 is the write
   // stage. An op at the bank input sees those of stages 3 to 6 still in
   // flight, and those that accumulate to its row must be forwarded.
-  reg                     s1_accumulate_reg;
-  reg                     s1_to_result_reg;
-  reg                     s1_check_reg;
-  reg                     s1_use_zero_reg;
-  reg                     s1_forwarded_reg;
-  reg                     s1_ahead3_reg;
-  reg                     s1_ahead4_reg;
-  reg                     s1_ahead5_reg;
-  reg                     s1_ahead6_reg;
-  reg  [      ADDR_W-1:0] s1_addr_reg;
-  reg  [ `KAY_SLOT_W-1:0] s1_slot_reg;
-  reg  [`KAY_ALLOC_W-1:0] s1_alloc_reg;
-  reg  [  `KAY_ROW_W-1:0] s1_row_reg;
-  reg  [             1:0] s1_out_fmt_reg;
-  reg  [`KAY_SCALE_W-1:0] s1_out_scale_reg;
-  reg  [       ROW_W-1:0] s1_data_reg;
+  reg                      s1_accumulate_reg;
+  reg                      s1_to_result_reg;
+  reg                      s1_check_reg;
+  reg                      s1_use_zero_reg;
+  reg                      s1_forwarded_reg;
+  reg                      s1_ahead3_reg;
+  reg                      s1_ahead4_reg;
+  reg                      s1_ahead5_reg;
+  reg                      s1_ahead6_reg;
+  reg  [       ADDR_W-1:0] s1_addr_reg;
+  reg  [  `KAY_SLOT_W-1:0] s1_slot_reg;
+  reg  [ `KAY_ALLOC_W-1:0] s1_alloc_reg;
+  reg  [   `KAY_ROW_W-1:0] s1_row_reg;
+  reg  [              1:0] s1_out_fmt_reg;
+  reg  [ `KAY_SCALE_W-1:0] s1_out_scale_reg;
+  reg  [`KAY_REDUCE_W-1:0] s1_reduce_reg;
+  reg  [        ROW_W-1:0] s1_data_reg;
 
-  reg                     s2_accumulate_reg;
-  reg                     s2_to_result_reg;
-  reg                     s2_check_reg;
-  reg                     s2_use_zero_reg;
-  reg                     s2_forwarded_reg;
-  reg                     s2_ahead3_reg;
-  reg                     s2_ahead4_reg;
-  reg  [      ADDR_W-1:0] s2_addr_reg;
-  reg  [ `KAY_SLOT_W-1:0] s2_slot_reg;
-  reg  [`KAY_ALLOC_W-1:0] s2_alloc_reg;
-  reg  [  `KAY_ROW_W-1:0] s2_row_reg;
-  reg  [             1:0] s2_out_fmt_reg;
-  reg  [`KAY_SCALE_W-1:0] s2_out_scale_reg;
-  reg  [       ROW_W-1:0] s2_data_reg;
+  reg                      s2_accumulate_reg;
+  reg                      s2_to_result_reg;
+  reg                      s2_check_reg;
+  reg                      s2_use_zero_reg;
+  reg                      s2_forwarded_reg;
+  reg                      s2_ahead3_reg;
+  reg                      s2_ahead4_reg;
+  reg  [       ADDR_W-1:0] s2_addr_reg;
+  reg  [  `KAY_SLOT_W-1:0] s2_slot_reg;
+  reg  [ `KAY_ALLOC_W-1:0] s2_alloc_reg;
+  reg  [   `KAY_ROW_W-1:0] s2_row_reg;
+  reg  [              1:0] s2_out_fmt_reg;
+  reg  [ `KAY_SCALE_W-1:0] s2_out_scale_reg;
+  reg  [`KAY_REDUCE_W-1:0] s2_reduce_reg;
+  reg  [        ROW_W-1:0] s2_data_reg;
 
-  reg                     s3_accumulate_reg;
-  reg                     s3_to_result_reg;
-  reg                     s3_check_reg;
-  reg                     s3_use_zero_reg;
-  reg                     s3_forwarded_reg;
-  reg                     s3_ahead3_reg;
-  reg  [      ADDR_W-1:0] s3_addr_reg;
-  reg  [ `KAY_SLOT_W-1:0] s3_slot_reg;
-  reg  [`KAY_ALLOC_W-1:0] s3_alloc_reg;
-  reg  [  `KAY_ROW_W-1:0] s3_row_reg;
-  reg  [             1:0] s3_out_fmt_reg;
-  reg  [`KAY_SCALE_W-1:0] s3_out_scale_reg;
-  reg  [       ROW_W-1:0] s3_data_reg;
+  reg                      s3_accumulate_reg;
+  reg                      s3_to_result_reg;
+  reg                      s3_check_reg;
+  reg                      s3_use_zero_reg;
+  reg                      s3_forwarded_reg;
+  reg                      s3_ahead3_reg;
+  reg  [       ADDR_W-1:0] s3_addr_reg;
+  reg  [  `KAY_SLOT_W-1:0] s3_slot_reg;
+  reg  [ `KAY_ALLOC_W-1:0] s3_alloc_reg;
+  reg  [   `KAY_ROW_W-1:0] s3_row_reg;
+  reg  [              1:0] s3_out_fmt_reg;
+  reg  [ `KAY_SCALE_W-1:0] s3_out_scale_reg;
+  reg  [`KAY_REDUCE_W-1:0] s3_lane_reduce_reg;
+  reg  [        ROW_W-1:0] s3_data_reg;
 
-  reg                     s4_accumulate_reg;
-  reg                     s4_to_result_reg;
-  reg  [      ADDR_W-1:0] s4_addr_reg;
-  reg  [ `KAY_SLOT_W-1:0] s4_slot_reg;
-  reg  [`KAY_ALLOC_W-1:0] s4_alloc_reg;
-  reg  [  `KAY_ROW_W-1:0] s4_row_reg;
-  reg  [             1:0] s4_out_fmt_reg;
-  reg  [`KAY_SCALE_W-1:0] s4_out_scale_reg;
+  reg                      s4_accumulate_reg;
+  reg                      s4_to_result_reg;
+  reg  [       ADDR_W-1:0] s4_addr_reg;
+  reg  [  `KAY_SLOT_W-1:0] s4_slot_reg;
+  reg  [ `KAY_ALLOC_W-1:0] s4_alloc_reg;
+  reg  [   `KAY_ROW_W-1:0] s4_row_reg;
+  reg  [              1:0] s4_out_fmt_reg;
+  reg  [ `KAY_SCALE_W-1:0] s4_out_scale_reg;
 
-  reg                     s5_accumulate_reg;
-  reg                     s5_to_result_reg;
-  reg  [      ADDR_W-1:0] s5_addr_reg;
-  reg  [ `KAY_SLOT_W-1:0] s5_slot_reg;
-  reg  [`KAY_ALLOC_W-1:0] s5_alloc_reg;
-  reg  [  `KAY_ROW_W-1:0] s5_row_reg;
-  reg  [             1:0] s5_out_fmt_reg;
-  reg  [`KAY_SCALE_W-1:0] s5_out_scale_reg;
+  reg                      s5_accumulate_reg;
+  reg                      s5_to_result_reg;
+  reg  [       ADDR_W-1:0] s5_addr_reg;
+  reg  [  `KAY_SLOT_W-1:0] s5_slot_reg;
+  reg  [ `KAY_ALLOC_W-1:0] s5_alloc_reg;
+  reg  [   `KAY_ROW_W-1:0] s5_row_reg;
+  reg  [              1:0] s5_out_fmt_reg;
+  reg  [ `KAY_SCALE_W-1:0] s5_out_scale_reg;
 
-  reg                     s6_accumulate_reg;
-  reg                     s6_to_result_reg;
-  reg  [      ADDR_W-1:0] s6_addr_reg;
-  reg  [ `KAY_SLOT_W-1:0] s6_slot_reg;
-  reg  [`KAY_ALLOC_W-1:0] s6_alloc_reg;
-  reg  [  `KAY_ROW_W-1:0] s6_row_reg;
-  reg  [             1:0] s6_out_fmt_reg;
-  reg  [`KAY_SCALE_W-1:0] s6_out_scale_reg;
+  reg                      s6_accumulate_reg;
+  reg                      s6_to_result_reg;
+  reg  [       ADDR_W-1:0] s6_addr_reg;
+  reg  [  `KAY_SLOT_W-1:0] s6_slot_reg;
+  reg  [ `KAY_ALLOC_W-1:0] s6_alloc_reg;
+  reg  [   `KAY_ROW_W-1:0] s6_row_reg;
+  reg  [              1:0] s6_out_fmt_reg;
+  reg  [ `KAY_SCALE_W-1:0] s6_out_scale_reg;
 
   // Writes to this row still ahead in the pipeline, which the SRAM read misses
-  wire                    ahead3 = op_add && s3_accumulate_reg && (s3_addr_reg == op_addr);
-  wire                    ahead4 = op_add && s4_accumulate_reg && (s4_addr_reg == op_addr);
-  wire                    ahead5 = op_add && s5_accumulate_reg && (s5_addr_reg == op_addr);
-  wire                    ahead6 = op_add && s6_accumulate_reg && (s6_addr_reg == op_addr);
+  wire                     ahead3 = op_add && s3_accumulate_reg && (s3_addr_reg == op_addr);
+  wire                     ahead4 = op_add && s4_accumulate_reg && (s4_addr_reg == op_addr);
+  wire                     ahead5 = op_add && s5_accumulate_reg && (s5_addr_reg == op_addr);
+  wire                     ahead6 = op_add && s6_accumulate_reg && (s6_addr_reg == op_addr);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -232,63 +237,66 @@ module kay_acc_bank #(
   end
 
   always @(posedge clk) begin
-    s1_use_zero_reg  <= op_result || first_arrival;
-    s1_forwarded_reg <= ahead3 || ahead4 || ahead5 || ahead6;
-    s1_ahead3_reg    <= ahead3;
-    s1_ahead4_reg    <= ahead4;
-    s1_ahead5_reg    <= ahead5;
-    s1_ahead6_reg    <= ahead6;
-    s1_addr_reg      <= op_addr;
-    s1_slot_reg      <= op_slot;
-    s1_alloc_reg     <= op_alloc;
-    s1_row_reg       <= op_row;
-    s1_out_fmt_reg   <= op_out_fmt;
-    s1_out_scale_reg <= op_out_scale;
-    s1_data_reg      <= op_data;
+    s1_use_zero_reg    <= op_result || first_arrival;
+    s1_forwarded_reg   <= ahead3 || ahead4 || ahead5 || ahead6;
+    s1_ahead3_reg      <= ahead3;
+    s1_ahead4_reg      <= ahead4;
+    s1_ahead5_reg      <= ahead5;
+    s1_ahead6_reg      <= ahead6;
+    s1_addr_reg        <= op_addr;
+    s1_slot_reg        <= op_slot;
+    s1_alloc_reg       <= op_alloc;
+    s1_row_reg         <= op_row;
+    s1_out_fmt_reg     <= op_out_fmt;
+    s1_out_scale_reg   <= op_out_scale;
+    s1_reduce_reg      <= op_reduce;
+    s1_data_reg        <= op_data;
 
-    s2_use_zero_reg  <= s1_use_zero_reg;
-    s2_forwarded_reg <= s1_forwarded_reg;
-    s2_ahead3_reg    <= s1_ahead3_reg;
-    s2_ahead4_reg    <= s1_ahead4_reg;
-    s2_addr_reg      <= s1_addr_reg;
-    s2_slot_reg      <= s1_slot_reg;
-    s2_alloc_reg     <= s1_alloc_reg;
-    s2_row_reg       <= s1_row_reg;
-    s2_out_fmt_reg   <= s1_out_fmt_reg;
-    s2_out_scale_reg <= s1_out_scale_reg;
-    s2_data_reg      <= s1_data_reg;
+    s2_use_zero_reg    <= s1_use_zero_reg;
+    s2_forwarded_reg   <= s1_forwarded_reg;
+    s2_ahead3_reg      <= s1_ahead3_reg;
+    s2_ahead4_reg      <= s1_ahead4_reg;
+    s2_addr_reg        <= s1_addr_reg;
+    s2_slot_reg        <= s1_slot_reg;
+    s2_alloc_reg       <= s1_alloc_reg;
+    s2_row_reg         <= s1_row_reg;
+    s2_out_fmt_reg     <= s1_out_fmt_reg;
+    s2_out_scale_reg   <= s1_out_scale_reg;
+    s2_reduce_reg      <= s1_reduce_reg;
+    s2_data_reg        <= s1_data_reg;
 
-    s3_use_zero_reg  <= s2_use_zero_reg;
-    s3_forwarded_reg <= s2_forwarded_reg;
-    s3_ahead3_reg    <= s2_ahead3_reg;
-    s3_addr_reg      <= s2_addr_reg;
-    s3_slot_reg      <= s2_slot_reg;
-    s3_alloc_reg     <= s2_alloc_reg;
-    s3_row_reg       <= s2_row_reg;
-    s3_out_fmt_reg   <= s2_out_fmt_reg;
-    s3_out_scale_reg <= s2_out_scale_reg;
-    s3_data_reg      <= s2_data_reg;
+    s3_use_zero_reg    <= s2_use_zero_reg;
+    s3_forwarded_reg   <= s2_forwarded_reg;
+    s3_ahead3_reg      <= s2_ahead3_reg;
+    s3_addr_reg        <= s2_addr_reg;
+    s3_slot_reg        <= s2_slot_reg;
+    s3_alloc_reg       <= s2_alloc_reg;
+    s3_row_reg         <= s2_row_reg;
+    s3_out_fmt_reg     <= s2_out_fmt_reg;
+    s3_out_scale_reg   <= s2_out_scale_reg;
+    s3_lane_reduce_reg <= s2_use_zero_reg ? LANE_SUM : s2_reduce_reg;
+    s3_data_reg        <= s2_data_reg;
 
-    s4_addr_reg      <= s3_addr_reg;
-    s4_slot_reg      <= s3_slot_reg;
-    s4_alloc_reg     <= s3_alloc_reg;
-    s4_row_reg       <= s3_row_reg;
-    s4_out_fmt_reg   <= s3_out_fmt_reg;
-    s4_out_scale_reg <= s3_out_scale_reg;
+    s4_addr_reg        <= s3_addr_reg;
+    s4_slot_reg        <= s3_slot_reg;
+    s4_alloc_reg       <= s3_alloc_reg;
+    s4_row_reg         <= s3_row_reg;
+    s4_out_fmt_reg     <= s3_out_fmt_reg;
+    s4_out_scale_reg   <= s3_out_scale_reg;
 
-    s5_addr_reg      <= s4_addr_reg;
-    s5_slot_reg      <= s4_slot_reg;
-    s5_alloc_reg     <= s4_alloc_reg;
-    s5_row_reg       <= s4_row_reg;
-    s5_out_fmt_reg   <= s4_out_fmt_reg;
-    s5_out_scale_reg <= s4_out_scale_reg;
+    s5_addr_reg        <= s4_addr_reg;
+    s5_slot_reg        <= s4_slot_reg;
+    s5_alloc_reg       <= s4_alloc_reg;
+    s5_row_reg         <= s4_row_reg;
+    s5_out_fmt_reg     <= s4_out_fmt_reg;
+    s5_out_scale_reg   <= s4_out_scale_reg;
 
-    s6_addr_reg      <= s5_addr_reg;
-    s6_slot_reg      <= s5_slot_reg;
-    s6_alloc_reg     <= s5_alloc_reg;
-    s6_row_reg       <= s5_row_reg;
-    s6_out_fmt_reg   <= s5_out_fmt_reg;
-    s6_out_scale_reg <= s5_out_scale_reg;
+    s6_addr_reg        <= s5_addr_reg;
+    s6_slot_reg        <= s5_slot_reg;
+    s6_alloc_reg       <= s5_alloc_reg;
+    s6_row_reg         <= s5_row_reg;
+    s6_out_fmt_reg     <= s5_out_fmt_reg;
+    s6_out_scale_reg   <= s5_out_scale_reg;
   end
 
   // ==========================================================================
@@ -390,7 +398,9 @@ module kay_acc_bank #(
   // Operand select and adders
   // ==========================================================================
 
-  // A first arrival or a result write adds -0, which leaves its value as is
+  // A first arrival or a result write adds -0 under every operator, which
+  // leaves its value as is, where a minimum with -0 would not. The lane
+  // operator is settled a stage early to keep it off the operand select.
   wire [ROW_W-1:0] operand = s3_use_zero_reg ? {LANES{NEGATIVE_ZERO}}
                            : s3_ahead3_reg    ? write_sum
                            :                   corrected_reg;
@@ -398,10 +408,11 @@ module kay_acc_bank #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       kay_fp32_add u_add (
-          .clk(clk),
-          .a  (s3_data_reg[lane*32+:32]),
-          .b  (operand[lane*32+:32]),
-          .sum(write_sum[lane*32+:32])
+          .clk   (clk),
+          .reduce(s3_lane_reduce_reg),
+          .a     (s3_data_reg[lane*32+:32]),
+          .b     (operand[lane*32+:32]),
+          .sum   (write_sum[lane*32+:32])
       );
 
       kay_secded_enc u_enc (

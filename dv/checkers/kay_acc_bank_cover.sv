@@ -1,7 +1,9 @@
 // ============================================================================
 // kay_acc_bank_cover.sv
-// Cover points of forwarding, special sums and ECC
+// Cover points of forwarding, operators, special values and ECC
 // ============================================================================
+
+`include "kay_defs.vh"
 
 module kay_acc_bank_cover #(
     parameter int LANES = 128
@@ -10,6 +12,8 @@ module kay_acc_bank_cover #(
     input logic                rst_n,
     input logic                op_add,
     input logic                first_arrival,
+    input logic [         1:0] op_reduce,
+    input logic [         1:0] s3_lane_reduce_reg,
     input logic                ahead3,
     input logic                ahead4,
     input logic                ahead5,
@@ -67,6 +71,59 @@ module kay_acc_bank_cover #(
   cover property (ahead6 && !ahead3 && first_history[6]);
 
   // ==========================================================================
+  // Operators
+  // ==========================================================================
+
+  wire is_sum = (op_reduce == `KAY_REDUCE_SUM);
+  wire is_min = (op_reduce == `KAY_REDUCE_MIN);
+  wire is_max = (op_reduce == `KAY_REDUCE_MAX);
+
+  c_forward_spacing_3_sum :
+  cover property (ahead3 && is_sum);
+
+  c_forward_spacing_4_sum :
+  cover property (ahead4 && is_sum);
+
+  c_forward_spacing_5_sum :
+  cover property (ahead5 && is_sum);
+
+  c_forward_spacing_6_sum :
+  cover property (ahead6 && !ahead3 && is_sum);
+
+  c_forward_spacing_3_min :
+  cover property (ahead3 && is_min);
+
+  c_forward_spacing_4_min :
+  cover property (ahead4 && is_min);
+
+  c_forward_spacing_5_min :
+  cover property (ahead5 && is_min);
+
+  c_forward_spacing_6_min :
+  cover property (ahead6 && !ahead3 && is_min);
+
+  c_forward_spacing_3_max :
+  cover property (ahead3 && is_max);
+
+  c_forward_spacing_4_max :
+  cover property (ahead4 && is_max);
+
+  c_forward_spacing_5_max :
+  cover property (ahead5 && is_max);
+
+  c_forward_spacing_6_max :
+  cover property (ahead6 && !ahead3 && is_max);
+
+  c_first_arrival_sum :
+  cover property (op_add && first_arrival && is_sum);
+
+  c_first_arrival_min :
+  cover property (op_add && first_arrival && is_min);
+
+  c_first_arrival_max :
+  cover property (op_add && first_arrival && is_max);
+
+  // ==========================================================================
   // Special sums at the adder input
   // ==========================================================================
 
@@ -78,6 +135,9 @@ module kay_acc_bank_cover #(
     return value[30:0] == 31'h7F80_0000;
   endfunction
 
+  logic        nan_operand;
+  logic        zero_pair_plus_minus;
+  logic        zero_pair_minus_plus;
   logic        opposite_zeros;
   logic        cancelling;
   logic        row_special;
@@ -86,6 +146,9 @@ module kay_acc_bank_cover #(
   logic        opposite;
 
   always_comb begin
+    nan_operand = 1'b0;
+    zero_pair_plus_minus = 1'b0;
+    zero_pair_minus_plus = 1'b0;
     opposite_zeros = 1'b0;
     cancelling = 1'b0;
     row_special = 1'b1;
@@ -96,6 +159,9 @@ module kay_acc_bank_cover #(
       a = s3_data_reg[lane*32+:32];
       b = operand[lane*32+:32];
       opposite = a[31] != b[31];
+      nan_operand |= is_nan(a) || is_nan(b);
+      zero_pair_plus_minus |= a == 32'h0000_0000 && b == 32'h8000_0000;
+      zero_pair_minus_plus |= a == 32'h8000_0000 && b == 32'h0000_0000;
       opposite_zeros |= opposite && a[30:0] == 0 && b[30:0] == 0;
       cancelling |= opposite && a[30:0] == b[30:0] && a[30:0] != 0 && a[30:23] != 8'hFF;
       row_special &= is_nan(a) || is_nan(b) || (is_inf(a) && is_inf(b) && opposite);
@@ -110,6 +176,29 @@ module kay_acc_bank_cover #(
 
   c_add_row_nan_or_opposite_inf :
   cover property (s3_check_reg && row_special);
+
+  // First arrivals enter the lanes as sums, so the lane operator alone
+  // marks a minimum or maximum step.
+  wire lane_min = (s3_lane_reduce_reg == `KAY_REDUCE_MIN);
+  wire lane_max = (s3_lane_reduce_reg == `KAY_REDUCE_MAX);
+
+  c_min_nan_operand :
+  cover property (s3_check_reg && lane_min && nan_operand);
+
+  c_max_nan_operand :
+  cover property (s3_check_reg && lane_max && nan_operand);
+
+  c_min_zeros_plus_minus :
+  cover property (s3_check_reg && lane_min && zero_pair_plus_minus);
+
+  c_min_zeros_minus_plus :
+  cover property (s3_check_reg && lane_min && zero_pair_minus_plus);
+
+  c_max_zeros_plus_minus :
+  cover property (s3_check_reg && lane_max && zero_pair_plus_minus);
+
+  c_max_zeros_minus_plus :
+  cover property (s3_check_reg && lane_max && zero_pair_minus_plus);
 
   // ==========================================================================
   // ECC on the accumulator word

@@ -42,6 +42,7 @@ module tb_acc_bank #(
   logic [`KAY_MEMBERS_W-1:0] op_member_count = '0;
   logic [               1:0] op_out_fmt = '0;
   logic [  `KAY_SCALE_W-1:0] op_out_scale = '0;
+  logic [ `KAY_REDUCE_W-1:0] op_reduce = `KAY_REDUCE_SUM;
   logic [         ROW_W-1:0] op_data = '0;
   logic                      alloc_valid = 1'b0;
   logic [   `KAY_SLOT_W-1:0] alloc_slot = '0;
@@ -76,6 +77,7 @@ module tb_acc_bank #(
       .op_member_count(op_member_count),
       .op_out_fmt     (op_out_fmt),
       .op_out_scale   (op_out_scale),
+      .op_reduce      (op_reduce),
       .op_data        (op_data),
       .alloc_valid    (alloc_valid),
       .alloc_slot     (alloc_slot),
@@ -181,6 +183,53 @@ module tb_acc_bank #(
     return {sign, exponent[7:0], keep[22:0]};
   endfunction
 
+  function automatic bit is_nan(input logic [31:0] x);
+    return (x[30:23] == 8'hFF) && (x[22:0] != 0);
+  endfunction
+
+  // An operand as the lanes read it: NaN is the default NaN and a subnormal
+  // is zero of its sign. A row's first arrival is written this way.
+  function automatic logic [31:0] ref_read(input logic [31:0] x);
+    if (is_nan(x)) return DEFAULT_NAN;
+    if (x[30:23] == 0) return {x[31], 31'h0};
+    return x;
+  endfunction
+
+  // IEEE 754-2019 minimum or maximum of two operands as read
+  function automatic logic [31:0] ref_order(input logic [31:0] x, input logic [31:0] y,
+                                            input bit take_max);
+    logic [31:0] low, high;
+    real vx, vy;
+    x = ref_read(x);
+    y = ref_read(y);
+    if (is_nan(x) || is_nan(y)) return DEFAULT_NAN;
+    if (x[30:0] == 0 && y[30:0] == 0) begin
+      low  = {x[31] | y[31], 31'h0};
+      high = {x[31] & y[31], 31'h0};
+    end else if (x == 32'hFF80_0000 || y == 32'h7F80_0000) begin
+      low  = x;
+      high = y;
+    end else if (y == 32'hFF80_0000 || x == 32'h7F80_0000) begin
+      low  = y;
+      high = x;
+    end else begin
+      vx   = x[31] ? -magnitude(x) : magnitude(x);
+      vy   = y[31] ? -magnitude(y) : magnitude(y);
+      low  = (vy < vx) ? y : x;
+      high = (vy > vx) ? y : x;
+    end
+    return take_max ? high : low;
+  endfunction
+
+  function automatic logic [31:0] ref_reduce(input logic [1:0] reduce, input logic [31:0] x,
+                                             input logic [31:0] y);
+    case (reduce)
+      `KAY_REDUCE_MIN: return ref_order(x, y, 0);
+      `KAY_REDUCE_MAX: return ref_order(x, y, 1);
+      default: return ref_add(x, y);
+    endcase
+  endfunction
+
   // A real power with a variable exponent stops Verilator 5.052, so the
   // power is built by exact doubling or halving instead.
   function automatic real power_of_two(input int exponent);
@@ -277,6 +326,7 @@ module tb_acc_bank #(
     int row;
     int members;
     bit kind;
+    logic [1:0] reduce;
     logic [1:0] out_fmt;
     logic [6:0] out_scale;
     logic [ROW_W-1:0] expected;
@@ -345,20 +395,20 @@ module tb_acc_bank #(
     ops_at[cycle] = op;
     if (jobs[job].kind == `KAY_OPK_RESULT || jobs[job].cycles.size() == 0) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        jobs[job].expected[lane*32+:32] = ref_add(data[lane*32+:32], NEG_ZERO);
+        jobs[job].expected[lane*32+:32] = ref_read(data[lane*32+:32]);
       end
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         jobs[job].expected[lane*32+:32] =
-            ref_add(data[lane*32+:32], jobs[job].expected[lane*32+:32]);
+            ref_reduce(jobs[job].reduce, data[lane*32+:32], jobs[job].expected[lane*32+:32]);
       end
     end
     jobs[job].cycles.push_back(cycle);
     if (cycle > last_cycle) last_cycle = cycle;
   endfunction
 
-  function automatic int new_job(input int slot, input int index, input int members,
-                                 input bit kind);
+  function automatic int new_job(input int slot, input int index, input int members, input bit kind,
+                                 input logic [1:0] reduce);
     job_t job;
     job.slot = slot;
     job.alloc = slot_alloc[slot];
@@ -366,6 +416,7 @@ module tb_acc_bank #(
     job.row = index * PORTS;
     job.members = members;
     job.kind = kind;
+    job.reduce = reduce;
     job.out_fmt = 2'($urandom_range(0, 3));
     job.out_scale = 7'($urandom_range(0, 127));
     job.expected = '0;
@@ -388,6 +439,16 @@ module tb_acc_bank #(
     return {LANES{value}};
   endfunction
 
+  function automatic logic [ROW_W-1:0] signed_row(input value_kind_e kind, input bit sign);
+    logic [ROW_W-1:0] row = random_row(kind);
+    for (int lane = 0; lane < LANES; lane++) row[lane*32+31] = sign;
+    return row;
+  endfunction
+
+  function automatic logic [1:0] random_reduce();
+    return 2'($urandom_range(`KAY_REDUCE_SUM, `KAY_REDUCE_MAX));
+  endfunction
+
   function automatic void finish_job(input int job, input int ops);
     if (ops == jobs[job].members || jobs[job].kind == `KAY_OPK_RESULT) begin
       jobs[job].complete = 1;
@@ -400,14 +461,15 @@ module tb_acc_bank #(
 
   // Every row of a chunk gets its members at exactly the given spacing
   function automatic void plan_even_chunk(input int slot, input int start, input int members,
-                                          input int spacing, input value_kind_e kind);
+                                          input int spacing, input value_kind_e kind,
+                                          input logic [1:0] reduce);
     int base;
     int job;
     bit fits;
     int alloc_cycle = allocate(slot, start);
     base = alloc_cycle + ALLOC_LEAD;
     for (int index = 0; index < RPB; index++) begin
-      job = new_job(slot, index, members, `KAY_OPK_ADD);
+      job = new_job(slot, index, members, `KAY_OPK_ADD, reduce);
       forever begin
         fits = 1;
         for (int k = 0; k < members; k++) fits &= cycle_free(base + k * spacing);
@@ -430,7 +492,7 @@ module tb_acc_bank #(
     value_kind_e kind = value_kind_e'($urandom_range(0, 3));
     int alloc_cycle = allocate(slot, start);
     for (int index = 0; index < rows; index++) begin
-      job   = new_job(slot, index, members, `KAY_OPK_ADD);
+      job   = new_job(slot, index, members, `KAY_OPK_ADD, random_reduce());
       cycle = first_free(alloc_cycle + ALLOC_LEAD + $urandom_range(0, 8));
       for (int k = 0; k < issued; k++) begin
         place_op(job, cycle, random_row(kind));
@@ -450,13 +512,13 @@ module tb_acc_bank #(
     for (int index = 0; index < RPB; index++) begin
       case (index % 4)
         0: begin
-          job   = new_job(slot, index, 1, `KAY_OPK_ADD);
+          job   = new_job(slot, index, 1, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
           cycle = first_free(cycle);
           place_op(job, cycle, same_row(NEG_ZERO));
           finish_job(job, 1);
         end
         1: begin
-          job   = new_job(slot, index, 2, `KAY_OPK_ADD);
+          job   = new_job(slot, index, 2, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
           cycle = first_free(cycle);
           place_op(job, cycle, same_row(32'h0));
           cycle = first_free(cycle + 3 + index % 5);
@@ -464,7 +526,7 @@ module tb_acc_bank #(
           finish_job(job, 2);
         end
         2: begin
-          job   = new_job(slot, index, 2, `KAY_OPK_ADD);
+          job   = new_job(slot, index, 2, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
           cycle = first_free(cycle);
           place_op(job, cycle, same_row(NEG_ZERO));
           cycle = first_free(cycle + 3 + index % 7);
@@ -472,7 +534,7 @@ module tb_acc_bank #(
           finish_job(job, 2);
         end
         default: begin
-          job   = new_job(slot, index, 2, `KAY_OPK_ADD);
+          job   = new_job(slot, index, 2, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
           row   = random_row(VAL_WIDE);
           cycle = first_free(cycle);
           place_op(job, cycle, row);
@@ -486,6 +548,72 @@ module tb_acc_bank #(
     end
   endfunction
 
+  // Directed rows of minimum and maximum: single arrivals, rows of one sign,
+  // signed zeros in both orders and NaN against values
+  function automatic void plan_order_chunk(input int slot, input int start, input int variant);
+    int job;
+    int cycle;
+    int members;
+    int index;
+    logic [1:0] reduce;
+    logic [31:0] first_value;
+    logic [31:0] second_value;
+    int alloc_cycle = allocate(slot, start);
+    cycle = alloc_cycle + ALLOC_LEAD;
+    for (int row = 0; row < RPB; row++) begin
+      index  = variant * RPB + row;
+      reduce = (index % 2 == 0) ? `KAY_REDUCE_MIN : `KAY_REDUCE_MAX;
+      case ((index / 2) % 6)
+        0: begin
+          job   = new_job(slot, row, 1, `KAY_OPK_ADD, 2'(index % 3));
+          cycle = first_free(cycle);
+          place_op(job, cycle, random_row(value_kind_e'(index % 4)));
+          finish_job(job, 1);
+        end
+        1: begin
+          members = 2 + index % 4;
+          job = new_job(slot, row, members, `KAY_OPK_ADD, reduce);
+          for (int k = 0; k < members; k++) begin
+            cycle = first_free(cycle);
+            place_op(job, cycle, signed_row(VAL_NORMAL, reduce == `KAY_REDUCE_MAX));
+            cycle = cycle + 3 + (index + k) % 6;
+          end
+          finish_job(job, members);
+        end
+        2: begin
+          job   = new_job(slot, row, 2, `KAY_OPK_ADD, `KAY_REDUCE_MIN);
+          cycle = first_free(cycle);
+          place_op(job, cycle, same_row(32'h4000_0000));
+          cycle = first_free(cycle + 3 + index % 5);
+          place_op(job, cycle, same_row(32'h4040_0000));
+          finish_job(job, 2);
+        end
+        3, 4: begin
+          first_value  = ((index / 2) % 6 == 3) ? 32'h0000_0000 : NEG_ZERO;
+          second_value = first_value ^ NEG_ZERO;
+          job          = new_job(slot, row, 2, `KAY_OPK_ADD, reduce);
+          cycle        = first_free(cycle);
+          place_op(job, cycle, same_row(first_value));
+          cycle = first_free(cycle + 3 + index % 4);
+          place_op(job, cycle, same_row(second_value));
+          finish_job(job, 2);
+        end
+        default: begin
+          job   = new_job(slot, row, 3, `KAY_OPK_ADD, reduce);
+          cycle = first_free(cycle);
+          place_op(job, cycle, random_row(VAL_WIDE));
+          cycle = first_free(cycle + 3 + index % 3);
+          place_op(job, cycle, (index % 4 < 2) ? same_row(32'h7FC0_0000) : same_row(
+                   {1'b1, 8'hFF, 23'h12_3456}));
+          cycle = first_free(cycle + 3 + index % 5);
+          place_op(job, cycle, random_row(VAL_WIDE));
+          finish_job(job, 3);
+        end
+      endcase
+      cycle++;
+    end
+  endfunction
+
   // Result writes of a waiting slot
   function automatic void plan_result_chunk(input int slot, input int start);
     int job;
@@ -493,7 +621,7 @@ module tb_acc_bank #(
     int alloc_cycle = allocate(slot, start);
     cycle = alloc_cycle + ALLOC_LEAD;
     for (int index = 0; index < RPB; index++) begin
-      job   = new_job(slot, index, 2, `KAY_OPK_RESULT);
+      job   = new_job(slot, index, 2, `KAY_OPK_RESULT, random_reduce());
       cycle = first_free(cycle);
       place_op(job, cycle, random_row(VAL_NORMAL));
       finish_job(job, 1);
@@ -558,15 +686,23 @@ module tb_acc_bank #(
     plan_zero_chunk(0, 10);
     plan_result_chunk(1, 10);
 
-    // Same-row spacing sweep
-    start = 20;
-    slot  = 2;
-    for (int spacing = 3; spacing <= 12; spacing++) begin
-      for (int choice = 0; choice < 4; choice++) begin
-        members = (choice == 0) ? 2 : (choice == 1) ? 3 : (choice == 2) ? 5 : 8;
-        plan_even_chunk(slot, start, members, spacing, value_kind_e'(choice));
-        slot = (slot + 1) % SLOTS;
-        start += 4;
+    // Minimum and maximum rows
+    for (int variant = 0; variant < 12; variant++) begin
+      plan_order_chunk((2 + variant) % SLOTS, 10 + 2 * variant, variant);
+    end
+
+    // Same-row spacing sweep for each operator. Spacings 1 and 2 are
+    // refused by the bank's own op rules.
+    start = 40;
+    slot  = 14 % SLOTS;
+    for (int reduce = `KAY_REDUCE_SUM; reduce <= `KAY_REDUCE_MAX; reduce++) begin
+      for (int spacing = 3; spacing <= 12; spacing++) begin
+        for (int choice = 0; choice < 4; choice++) begin
+          members = (choice == 0) ? 2 : (choice == 1) ? 3 : (choice == 2) ? 5 : 8;
+          plan_even_chunk(slot, start, members, spacing, value_kind_e'(choice), 2'(reduce));
+          slot = (slot + 1) % SLOTS;
+          start += 4;
+        end
       end
     end
 
@@ -610,6 +746,7 @@ module tb_acc_bank #(
       op_member_count <= `KAY_MEMBERS_W'(job.members);
       op_out_fmt      <= job.out_fmt;
       op_out_scale    <= job.out_scale;
+      op_reduce       <= job.reduce;
       op_data         <= op.data;
     end
     if (alloc_at.exists(cycle)) begin
@@ -710,8 +847,9 @@ module tb_acc_bank #(
         bad++;
         if (bad <= 2) begin
           fail($sformatf(
-               "job %0d (addr %0d, %0d members, spacings %p) lane %0d: got %h, expected %h",
+               "job %0d (operator %0d, addr %0d, %0d members, cycles %p) lane %0d: got %h, expected %h",
                k,
+               jobs[k].reduce,
                jobs[k].addr,
                jobs[k].members,
                jobs[k].cycles,
