@@ -20,6 +20,7 @@ module kay_acc_bank_formal #(
     input logic [    `KAY_ROW_W-1:0] op_row,
     input logic [               1:0] op_out_fmt,
     input logic [  `KAY_SCALE_W-1:0] op_out_scale,
+    input logic [ `KAY_REDUCE_W-1:0] op_reduce,
     input logic [      LANES*32-1:0] op_data,
     input logic                      alloc_valid,
     input logic [   `KAY_SLOT_W-1:0] alloc_slot,
@@ -80,6 +81,7 @@ module kay_acc_bank_formal #(
       .op_member_count(op_member_count),
       .op_out_fmt     (op_out_fmt),
       .op_out_scale   (op_out_scale),
+      .op_reduce      (op_reduce),
       .op_data        (op_data),
       .alloc_valid    (alloc_valid),
       .alloc_slot     (alloc_slot),
@@ -116,7 +118,22 @@ module kay_acc_bank_formal #(
   logic [BANK_ROWS*SUM_W-1:0] total_reg;
 
   wire [COUNT_W-1:0] count_now = count_reg[op_addr*COUNT_W+:COUNT_W];
-  wire [SUM_W-1:0] total_now = total_reg[op_addr*SUM_W+:SUM_W] + op_data[SUM_W-1:0];
+  wire [SUM_W-1:0] total_before = total_reg[op_addr*SUM_W+:SUM_W];
+  wire [SUM_W-1:0] data_in = op_data[SUM_W-1:0];
+  logic [SUM_W-1:0] total_now;
+
+  // Running value of the row under the op's own operator
+  always_comb begin
+    if (count_now == '0) begin
+      total_now = data_in;
+    end else begin
+      case (op_reduce)
+        `KAY_REDUCE_MIN: total_now = (data_in < total_before) ? data_in : total_before;
+        `KAY_REDUCE_MAX: total_now = (data_in > total_before) ? data_in : total_before;
+        default:         total_now = total_before + data_in;
+      endcase
+    end
+  end
   wire final_in = (count_now + 1'b1 == op_member_count);
 
   always_ff @(posedge clk) begin
@@ -199,6 +216,7 @@ module kay_acc_bank_formal #(
       end
       if (op_valid) begin
         assume ((op_data >> DATA_BITS) == '0);
+        assume (op_reduce <= `KAY_REDUCE_MAX);
         assume (op_slot < SLOTS);
         assume (op_since_alloc >= WAIT_W'(ALLOC_LEAD));
         assume ((op_row & `KAY_ROW_W'(PORTS - 1)) == '0);
@@ -214,8 +232,8 @@ module kay_acc_bank_formal #(
   // ==========================================================================
   // Running sum
   // ==========================================================================
-  // With the integer stand-in, every add op writes the sum of all add ops of
-  // its row since the allocation, its own included.
+  // With the integer stand-in, every add op writes the sum, minimum or
+  // maximum of all add ops of its row since the allocation, its own included.
 
   logic [WRITE_STAGE:1] stage_add_reg;
   logic [WRITE_STAGE:1][SUM_W-1:0] stage_total_reg;

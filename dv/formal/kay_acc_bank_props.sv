@@ -20,6 +20,7 @@ module kay_acc_bank_props #(
     input logic [`KAY_MEMBERS_W-1:0] op_member_count,
     input logic                      alloc_valid,
     input logic [   `KAY_SLOT_W-1:0] alloc_slot,
+    input logic [ `KAY_REDUCE_W-1:0] s3_lane_reduce_reg,
     input logic [      LANES*32-1:0] operand,
     input logic [      LANES*32-1:0] write_sum,
     input logic                      sram_used,
@@ -111,6 +112,18 @@ module kay_acc_bank_props #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(operand_add && stage_first_reg[OPERAND_STAGE]) || (operand == NEGATIVE_ZEROS))
   else $error("%m: first op of row %0d adds %h instead of -0", operand_addr, operand);
+
+  // Its -0 is added whatever the group's operator, so its value is written
+  a_operand_first_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(operand_add && stage_first_reg[OPERAND_STAGE]) ||
+      (s3_lane_reduce_reg == `KAY_REDUCE_SUM))
+  else
+    $error(
+        "%m: first op of row %0d enters the lanes with operator %0d",
+        operand_addr,
+        s3_lane_reduce_reg
+    );
 
   a_operand_chain :
   assert property (@(posedge clk) disable iff (!rst_n)
