@@ -486,13 +486,46 @@ t+6    Write stage: accumulator write, or result-slice write for a final op
 The operand of an op is the result of the youngest older op to the same row whose write the SRAM read did not see, else the corrected SRAM word.
 Ops spaced 3 to 6 cycles apart need forwarding, because an op 6 cycles ahead writes in the cycle of the read.
 The write stage feeds the operand select (spacing 3), the correction stage (spacing 4) and the raw word register (spacing 5), and one code-word history register covers spacing 6.
-An op whose counter read zero adds -0 instead, so its value is written unchanged.
+An op whose counter read zero adds -0 instead, under every operator, so its value is written unchanged (section 8.1).
 When the new count equals ``op_member_count``, the op is final: its sum goes to the result slice instead of the accumulator, ``row_valid`` pulses with the slot, allocation number, row and the compare-only saturation flag (``kay_sat_check``), and the accumulator is not written.
 Ops of kind ``KAY_OPK_RESULT`` write their data to the result slice and report the row without adding.
 SECDED is checked only when the SRAM word is the operand.
 A double-bit error pulses ``poison_valid``; a corrected error pulses ``ecc_corr``.
 ``alloc_valid`` and ``alloc_slot`` clear the slot's RPB arrival counters.
 The result slice is read through ``rb_rd_en``, ``rb_rd_addr`` and ``rb_rd_data`` (raw code words, one cycle).
+
+8.1 Lane operator
+-----------------
+
+Each lane is a ``kay_fp32_add``, which takes a reduction operator on ``reduce`` beside its two operands and returns the sum, the minimum or the maximum with the same three-cycle latency.
+``op_reduce`` travels with the op through issue stages 1 and 2, and stage 2 loads ``s3_lane_reduce_reg``, which drives every lane at adder entry.
+Blocking, forwarding, SECDED, the saturation check and the row events do not depend on the operator.
+
+The minimum and maximum are chosen in adder stage 1 from the magnitude compare that already orders the operands for the sum.
+Operands of opposite sign are ordered by sign, so -0 is below +0, and operands of one sign by magnitude, reversed for negative values.
+Subnormal operands enter the compare as zeros of their sign, and a NaN operand gives the default NaN.
+The chosen operand, as read, is loaded into the special-value register of stage 1 with the special flag set, so it passes stages 2 and 3 unchanged as an infinite or NaN sum does.
+No register is added to the adder, but its special-value registers of stages 1 and 2 now carry 32 live bits, where synthesis kept only the sign and the quiet bit while they held infinities and NaNs alone.
+This costs 60 registers per lane, 7,680 in a bank of the default build.
+
+A first arrival or a result write enters the lanes as a sum with -0, whatever the group's operator, and so writes its value unchanged.
+A minimum with -0 would turn a row of positive values into -0.
+The operator is forced to sum when stage 3 is loaded, a cycle ahead of the operand select, so the select and its -0 constant are those of release 1.0.
+
+The bank was synthesized alone at the default build with ``make build/syn/kay_acc_bank/results.txt`` (slow corner, 450 MHz), with the results listed in the following table.
+
+=====================================  =============================================================
+Figure                                 Value
+=====================================  =============================================================
+Cells                                  247,847
+Registers                              54,003 (46,317 in release 1.0)
+Area                                   107,110 um2
+Setup slack, layout estimate           +8 ps
+Setup slack, ideal clock               -670 ps (fan-out nets before repair)
+Latest path                            lane ``sum_reg`` through the spacing-3 forwarding and the
+                                       operand select into ``s1_small_reg`` of adder stage 1
+Run time and peak memory               24 s on 4 threads, 1.3 GB
+=====================================  =============================================================
 
 9. Replicator, result crossbar and egress
 =========================================
