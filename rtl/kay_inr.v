@@ -122,6 +122,7 @@ module kay_inr #(
   wire                          lk_down;
   wire [      `KAY_GROUP_W-1:0] lk_local_group;
   wire [      `KAY_EPOCH_W-1:0] lk_epoch;
+  wire [     `KAY_REDUCE_W-1:0] lk_reduce;
   wire [       `KAY_RANK_W-1:0] lk_uplink_rank;
   wire [    `KAY_TIMEOUT_W-1:0] lk_ptimeout;
   wire [      `KAY_RETRY_W-1:0] lk_retry_limit;
@@ -166,6 +167,7 @@ module kay_inr #(
   wire [               PORTS-1:0] desc_credited;
   wire [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group;
   wire [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch;
+  wire [ PORTS*`KAY_REDUCE_W-1:0] desc_reduce;
   wire [               PORTS-1:0] desc_child;
   wire [               PORTS-1:0] desc_ecc_flag;
   wire [             PORTS*2-1:0] desc_role;
@@ -181,6 +183,7 @@ module kay_inr #(
   wire [  PORTS*`KAY_SCALE_W-1:0] rec_in_scale;
   wire [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count;
   wire [             PORTS*2-1:0] rec_out_fmt;
+  wire [ PORTS*`KAY_REDUCE_W-1:0] rec_reduce;
   wire [  PORTS*`KAY_SCALE_W-1:0] rec_out_scale;
   wire [               PORTS-1:0] rec_kind;
 
@@ -226,6 +229,7 @@ module kay_inr #(
   wire [                     3:0] dec_opcode;
   wire [        `KAY_GROUP_W-1:0] dec_wire_group;
   wire [        `KAY_EPOCH_W-1:0] dec_epoch;
+  wire [       `KAY_REDUCE_W-1:0] dec_reduce;
   wire                            dec_ecc_flag;
 
   wire                            alloc_valid;
@@ -303,6 +307,7 @@ module kay_inr #(
   wire [   PORTS*BANK_ADDR_W-1:0] op_addr;
   wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
   wire [             PORTS*2-1:0] op_out_fmt;
+  wire [ PORTS*`KAY_REDUCE_W-1:0] op_reduce;
   wire [  PORTS*`KAY_SCALE_W-1:0] op_out_scale;
   wire [         PORTS*ROW_W-1:0] op_data;
 
@@ -349,6 +354,7 @@ module kay_inr #(
   wire [        `KAY_GROUP_W-1:0] rep_wr_uplink_group;
   wire [         `KAY_RANK_W-1:0] rep_wr_uplink_rank;
   wire [        `KAY_EPOCH_W-1:0] rep_wr_epoch;
+  wire [       `KAY_REDUCE_W-1:0] rep_wr_reduce;
 
   wire                            status_valid;
   wire [        `KAY_GROUP_W-1:0] status_group;
@@ -369,6 +375,7 @@ module kay_inr #(
   wire [            PORTS*MM-1:0] work_members;
   wire [            PORTS*MM-1:0] work_children;
   wire [  PORTS*`KAY_EPOCH_W-1:0] work_epoch;
+  wire [ PORTS*`KAY_REDUCE_W-1:0] work_reduce;
   wire [  PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
   wire [   PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
 
@@ -440,6 +447,7 @@ module kay_inr #(
           .lk_timeout       (lk_timeout),
           .lk_local_group   (lk_local_group),
           .lk_epoch         (lk_epoch),
+          .lk_reduce        (lk_reduce),
           .lk_uplink_rank   (lk_uplink_rank),
           .lk_ptimeout      (lk_ptimeout),
           .lk_retry_limit   (lk_retry_limit),
@@ -469,6 +477,7 @@ module kay_inr #(
           .desc_credited    (desc_credited[port]),
           .desc_wire_group  (desc_wire_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .desc_epoch       (desc_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
+          .desc_reduce      (desc_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .desc_child       (desc_child[port]),
           .desc_ecc_flag    (desc_ecc_flag[port]),
           .desc_role        (desc_role[port*2+:2]),
@@ -483,6 +492,7 @@ module kay_inr #(
           .rec_in_scale     (rec_in_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .rec_member_count (rec_member_count[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
           .rec_out_fmt      (rec_out_fmt[port*2+:2]),
+          .rec_reduce       (rec_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .rec_out_scale    (rec_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .rec_kind         (rec_kind[port]),
           .credit_tracker   (credit_tracker[port]),
@@ -539,6 +549,7 @@ module kay_inr #(
           .work_members     (work_members[port*MM+:MM]),
           .work_children    (work_children[port*MM+:MM]),
           .work_epoch       (work_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
+          .work_reduce      (work_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
           .copy_taken_valid (copy_taken_valid[port]),
@@ -553,6 +564,7 @@ module kay_inr #(
           .dec_opcode       (dec_opcode),
           .dec_wire_group   (dec_wire_group),
           .dec_epoch        (dec_epoch),
+          .dec_reduce       (dec_reduce),
           .dec_chunk        (dec_chunk),
           .dec_rank         (dec_rank),
           .dec_credited     (dec_credited),
@@ -633,6 +645,7 @@ module kay_inr #(
       .lk_timeout         (lk_timeout),
       .lk_local_group     (lk_local_group),
       .lk_epoch           (lk_epoch),
+      .lk_reduce          (lk_reduce),
       .lk_uplink_rank     (lk_uplink_rank),
       .lk_ptimeout        (lk_ptimeout),
       .lk_retry_limit     (lk_retry_limit),
@@ -656,6 +669,7 @@ module kay_inr #(
       .rep_wr_uplink_group(rep_wr_uplink_group),
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
+      .rep_wr_reduce      (rep_wr_reduce),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -722,6 +736,7 @@ module kay_inr #(
       .desc_credited    (desc_credited),
       .desc_wire_group  (desc_wire_group),
       .desc_epoch       (desc_epoch),
+      .desc_reduce      (desc_reduce),
       .desc_child       (desc_child),
       .desc_ecc_flag    (desc_ecc_flag),
       .desc_role        (desc_role),
@@ -765,6 +780,7 @@ module kay_inr #(
       .dec_opcode       (dec_opcode),
       .dec_wire_group   (dec_wire_group),
       .dec_epoch        (dec_epoch),
+      .dec_reduce       (dec_reduce),
       .dec_ecc_flag     (dec_ecc_flag),
       .alloc_valid      (alloc_valid),
       .alloc_slot       (alloc_slot),
@@ -897,6 +913,7 @@ module kay_inr #(
       .rec_in_scale    (rec_in_scale),
       .rec_member_count(rec_member_count),
       .rec_out_fmt     (rec_out_fmt),
+      .rec_reduce      (rec_reduce),
       .rec_out_scale   (rec_out_scale),
       .rec_kind        (rec_kind),
       .dec_valid       (dec_valid),
@@ -918,6 +935,7 @@ module kay_inr #(
       .op_addr         (op_addr),
       .op_member_count (op_member_count),
       .op_out_fmt      (op_out_fmt),
+      .op_reduce       (op_reduce),
       .op_out_scale    (op_out_scale),
       .op_data         (op_data),
       .retire_valid    (retire_valid),
@@ -945,6 +963,7 @@ module kay_inr #(
           .op_addr        (op_addr[bank*BANK_ADDR_W+:BANK_ADDR_W]),
           .op_member_count(op_member_count[bank*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
           .op_out_fmt     (op_out_fmt[bank*2+:2]),
+          .op_reduce      (op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .op_out_scale   (op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .op_data        (op_data[bank*ROW_W+:ROW_W]),
           .alloc_valid    (alloc_valid),
@@ -997,6 +1016,7 @@ module kay_inr #(
       .rep_wr_uplink_group(rep_wr_uplink_group),
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
+      .rep_wr_reduce      (rep_wr_reduce),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -1021,6 +1041,7 @@ module kay_inr #(
       .work_members       (work_members),
       .work_children      (work_children),
       .work_epoch         (work_epoch),
+      .work_reduce        (work_reduce),
       .work_uplink_group  (work_uplink_group),
       .work_uplink_rank   (work_uplink_rank),
       .copy_taken_valid   (copy_taken_valid),
