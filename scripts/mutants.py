@@ -265,13 +265,18 @@ def draw(options):
         sys.exit(f"no unit for {', '.join(sorted(set(names) - set(FILE_UNIT)))}; add it to UNITS")
     analysed = {name: analyse(git("show", f"{setting['commit']}:rtl/{name}")) for name in names}
 
-    # A draw since a commit takes only lines whose text is in no RTL file of that commit
+    # A draw since a commit takes only lines whose text is in no RTL file of
+    # that commit. Spacing is collapsed first, so that a line the formatter
+    # only realigned is not taken as new.
+    def spacing(line):
+        return " ".join(line.split())
+
     older = set()
     if setting["since"]:
         for path in git("ls-tree", "--name-only", setting["since"], "rtl/").split():
-            older |= {line.strip() for line in git("show", f"{setting['since']}:{path}").split("\n")}
+            older |= {spacing(line) for line in git("show", f"{setting['since']}:{path}").split("\n")}
     pool = [f"rtl/{name}:{number}" for name in names if FILE_UNIT[name][1] == options.kind
-            for number in analysed[name] if analysed[name][number][0].strip() not in older]
+            for number in analysed[name] if spacing(analysed[name][number][0]) not in older]
 
     # The random source of shuf is 1 MiB of SHA-256 output over SEED-KIND:N
     label = f"{setting['seed']}-{options.kind}"
