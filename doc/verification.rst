@@ -175,6 +175,7 @@ A list line has seven fields separated by ``|``: name, file list, top module, se
 The simulator command is taken from the make variables of the tool settings.
 
 A test passes only when its log has a ``TEST PASSED`` line, no ``TEST FAILED`` line and no error or fatal line, and the simulator exits with 0.
+A run-time warning that the tool settings name as failing (``SIM_FAIL_WARNINGS``, a read of a missing associative array entry) fails the test as well, because such a read returns a default value and a monitor would go on with it.
 A time-out, a generator that fails or leaves a file named in the arguments missing, a missing file list and a malformed list line are failures as well.
 A test named in ``dv/known_failing.txt`` that fails is reported as ``KNOWN`` with its reason and does not fail the run, and one that passes is reported as passing with a note.
 The runner prints one line per test as it ends (``PASS``, ``KNOWN`` or ``FAIL`` with the reason and the test folder), then the known-failing count and the wall time, and last the count of passed and failed tests.
@@ -221,9 +222,9 @@ Testbench (file list)               Build                              Tests
 ``tb`` (``dv/tb/tb.f``)             PORTS 8, LANES 32, SLOTS 16,       33
                                     MAX_MEMBERS 8
 ``tb`` (``dv/tb/tb.f``)             Reduced (2, 32, 8, 8)              1
-``tb_tree``                         ENGINES 3, PORTS 2                 13
-``tb_tree``                         ENGINES 1, PORTS 2                 7
-``tb_tree``                         ENGINES 3, PORTS 4                 1
+``tb_tree``                         ENGINES 3, PORTS 2                 15
+``tb_tree``                         ENGINES 1, PORTS 2                 8
+``tb_tree``                         ENGINES 3, PORTS 4                 3
 ``tb_completion``                   Default                            3
 ``tb_acc_bank``                     PORTS 2, LANES 32, SLOTS 8         2
 ``tb_bank_sched``                   PORTS 2, LANES 32, SLOTS 8         2
@@ -241,7 +242,7 @@ Testbench (file list)               Build                              Tests
 ``tb_acc_bank`` (proof list)        PORTS 2, LANES 32, SLOTS 8         1
 ==================================  =================================  =====
 
-All three builds of the tree testbench stay in the run, because ``tree_chain``, the one test of an intermediate engine, needs PORTS 4, and the tests of the parent-engine model run a single engine.
+All three builds of the tree testbench stay in the run, because ``tree_chain``, ``tree_min_chain`` and ``tree_max_chain``, the tests of an intermediate engine, need PORTS 4, and the tests of the parent-engine model run a single engine.
 
 4.2.2 Pass and fail
 ~~~~~~~~~~~~~~~~~~~
@@ -539,7 +540,7 @@ Row  Decision                                     Tests
 1    Group free or loaded again since the lookup  top_drop_reasons
 2    Result hits a waiting slot                   tree_reset_root, tree_quota2_errored, tree_reset_leaf
 3    Result acknowledged again                    tree_link_held, tree_dropped_ack, tree_result_resending
-4    Other result                                 not reached
+4    Other result                                 tree_result_unheld
 5    Parent NACK hits a waiting slot              tree_reset_root, tree_reset_leaf, tree_dropped_ack
 6    Other parent NACK                            tree_reset_leaf, tree_reset_root, tree_teardown_leaf
 7    Acknowledgement hits a retained slot         tree_reset_root, tree_quota2_errored, tree_reset_leaf
@@ -602,7 +603,7 @@ Point                                                 Meaning                   
                                                                                                                       tree_dropped_ack
 ``kay_cover_tree_events.tree_point.retry_limit``      Partials up to the retry limit under a silent parent, then one  tree_retry_limit
                                                       tree error
-``kay_cover_tree_events.tree_point.epoch_in_flight``  A message delivered after its group was loaded with a new       not reached
+``kay_cover_tree_events.tree_point.epoch_in_flight``  A message delivered after its group was loaded with a new       tree_epoch_in_flight
                                                       epoch
 ``c_phase_open``                                      A slot allocated                                                every test
 ``c_phase_waiting``                                   A partial handed off, so the slot waits                         tree_reset_root, tree_reset_leaf,
@@ -688,15 +689,14 @@ Point                                                 Reason
 ``c_abort_meets_last_member``                         top_timeout_race swept the last member over 40 offsets in 1-cycle steps, but the tracker
                                                       takes an abort request within a few cycles, and no last member's descriptor waited for it
                                                       in that window
-``c_decide_row_4``                                    No test sends a leaf a result for a chunk that it has neither completed nor holds a slot
-                                                      for, as after a local abort
 ``c_egress_copy_full``                                Not reached by top_held_port, top_work_full or top_backpressure_long, and the cause is not
                                                       established
 ``c_work_queue_full``                                 top_work_full holds SLOTS completed chunks for a held port, but the egress job queue takes
                                                       four of them, so a port's work queue may never hold SLOTS items (not established)
-``kay_cover_tree_events.tree_point.epoch_in_flight``  The tree tests load a new epoch only after every group has drained, so no message of the
-                                                      old epoch is on a link then
 ====================================================  ==========================================================================================
+
+That run also missed ``c_decide_row_4`` and ``kay_cover_tree_events.tree_point.epoch_in_flight``.
+They are now reached by ``tree_result_unheld`` (one hit) and ``tree_epoch_in_flight`` (two hits), as a coverage run limited to those two tests showed on commit ``35c657c``, so their waivers were removed.
 
 7. Results
 ==========
@@ -728,6 +728,12 @@ The tree tests that failed while tree mode was brought up, and the change that f
 
 The tree testbench (``dv/tree/``) joins two to four ``kay_inr`` instances at PORTS 2 or 4, LANES 32, SLOTS 8 and MAX_MEMBERS 8 through a switch-core model that routes each engine's parent port and applies backpressure, with member models on every engine and a host model per engine.
 Expected sums come from ``dv/tree/tree_gen.py`` (NumPy and ml_dtypes); E4M3 tree sums are exact, so results are bit-identical to the flat sum.
+The generator also gives each tree an operator, and each engine its own where a test needs another.
+It computes minima and maxima on fp32 words with the table of interface section 6.5, because NumPy's minimum and maximum do not order -0 below +0 and keep a NaN's own bits.
+NaN operands give 0x7FC00000, fp32 subnormal operands are read as zero of their sign, and the result is one of the operands, so partials and results are compared bit for bit as for sums.
+The generator checks its minimum and maximum against a table of fixed operand pairs before it writes any file.
+The extremes scenario, with E5M2 inputs, gives every chunk a row of special columns (zeros of both signs with each contributor holding the odd one, NaN, infinities of either sign and both, NaN with infinity, and a zero against values of one sign), a row of positive values under minimum or negative values under maximum, so that a held value of zero would show, and a random row.
+The host model writes the operator into CFG2 for every group it loads, members send it in every contribution, and the switch-core model checks the reduce field of every packet that an engine sends against the operator of the engine's group.
 Every test checks results bit for bit, the fp32 partials and results on every link, the epoch, one result per member and chunk, the counters of interface section 9.4, and that every chunk ends.
 The tests of ``dv/tree/tree.list``, and the two tree measurements of ``dv/tb/long.lst`` that ``make test-long`` runs, are listed in the following table.
 
@@ -755,6 +761,22 @@ tree_parent_drain           A draining NACK from the parent aborts the chunk loc
 tree_retry_limit            The retry limit aborts the chunk locally and counts a tree error
 tree_parent_errored         An errored result from the parent model
 tree_ecc_partial            A double-bit error in a waiting partial found by the resend aborts the chunk locally
+tree_min_chain              Root, intermediate and leaf reducing by minimum over the extremes scenario, E5M2 in and out
+tree_max_chain              The same by maximum with E4M3 output, so infinities become NaN and large maxima saturate; every engine
+                            counts and records the same saturated chunks
+tree_reduce_mismatch        Leaf B loaded for maximum under a root and leaf A loaded for minimum, members sending each chunk once.
+                            Each of B's partials is dropped at the root as format and counted on its port and under the root
+                            group, and is the root's first error. Each of B's chunks sends retries + 1 partials and ends as a
+                            local abort with a tree error, and B's members get one abort NACK per chunk. The root counts no
+                            format drop on the other port, accepts every contribution of its member on B's port, and no
+                            result reaches a member or a child.
+tree_result_unheld          A result from the parent model for a chunk that the leaf aborted locally and holds no slot for
+                            (decision row 4). It is dropped as protocol, counted on the parent port and captured as outcome 4,
+                            and is not acknowledged. The members' resend then completes the chunk.
+tree_epoch_in_flight        A partial of leaf A and a result to leaf B are held in the switch while the tree is torn down and
+                            loaded with the next epoch, and are delivered during the next job, which uses the same chunk
+                            numbers with other data. Each is dropped as unknown group and counted once, and the new job's
+                            results are exact (TR-2 of the design review).
 tree_perf_load              Two leaves and a root with every chunk sent at once: partial rate and occupancy of each parent link, result latency at every member (9.1)
 tree_perf_paced             The same with chunks 2,000 cycles apart, for the result latency without queueing (9.1)
 ==========================  ===========================================================================================
