@@ -13,4 +13,5 @@ rtl/kay_completion_tree.v
 rtl/kay_completion.v
 dv/checkers/kay_chunk_tracker_checker.sv
 dv/checkers/kay_completion_checker.sv
+dv/checkers/kay_tracker_cover.sv
 dv/unit/tracker/tb_tracker.sv

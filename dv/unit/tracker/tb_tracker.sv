@@ -3009,6 +3009,92 @@ module tb_tracker #(
     eager = 0;
   endtask
 
+  // The last member and a timeout's abort request of its slot, with the
+  // request raised from four cycles before the member to six cycles after it.
+  // The testbench stands in for the completion unit's timeout, so the request
+  // lands exactly where each offset puts it.
+  task automatic scenario_abort_meets_last();
+    int g = 15;
+    int port = member_port(g, 1);
+    int job;
+    int s;
+    int desc_at;
+    int abort_at;
+    int met;
+    int met_total = 0;
+    int dropped;
+    bit [15:0] chunk;
+    desc_t d;
+    load_group(g, first_ranks(2), 16'd900, 8, 100000);
+    eager = 1;
+    for (int offset = -4; offset <= 6; offset++) begin
+      chunk = 16'(904 + offset);
+      job = new_job(g, chunk, LANES);
+      member_send(job, 0, 0);
+      wait_quiet("abort meets last first");
+      s = model_find(8'(g), chunk);
+      if (s < 0) begin
+        fail("abort meets last: first member did not allocate");
+        break;
+      end
+      d = make_desc(g, chunk, 1, LANES);
+      d.job = job;
+      d.expect_outcome = `KAY_RSN_ACCEPTED;
+      dropped = coverage[CP_IGNORED_FULL] + coverage[CP_STALE_ABORT];
+
+      // Both requests are raised at a falling edge and first seen at the
+      // next rising edge
+      desc_at  = (offset < 0) ? -offset : 0;
+      abort_at = desc_at + offset;
+      met = 0;
+      for (int k = 0; k <= desc_at + LATENCY + 8; k++) begin
+        if (k == desc_at) begin
+          port_queue[port].push_back(d);
+          port_busy[port] = 1;
+          drive_port(port, d);
+        end
+        if (k == abort_at) begin
+          inj_valid = 1'b1;
+          inj_slot  = s[`KAY_SLOT_W-1:0];
+          inj_alloc = mslot[s].alloc;
+          inj_force = 1'b0;
+          track[s].forced = 1;
+        end
+        #1;
+        if (abreq_valid && !abreq_force && full_valid && full_slot == abreq_slot) met++;
+        step(1);
+      end
+      met_total += met;
+
+      wait_job(job, "abort meets last", 4000);
+      if ($test$plusargs("trace"))
+        $display("abort meets last: offset %0d, waiting at the last member %0d, aborts %0d",
+                 offset, met, jobs[job].aborts);
+      if (offset >= 0) begin
+        if (jobs[job].results != 1 || jobs[job].aborts != 0)
+          fail($sformatf(
+               "abort meets last: offset %0d, %0d results and %0d aborts, expected one result",
+               offset,
+               jobs[job].results,
+               jobs[job].aborts
+               ));
+        if (coverage[CP_IGNORED_FULL] + coverage[CP_STALE_ABORT] == dropped)
+          fail($sformatf("abort meets last: offset %0d, abort request was not dropped", offset));
+      end else if (jobs[job].results != 1 || jobs[job].aborts > 1) begin
+        fail($sformatf(
+             "abort meets last: offset %0d, %0d results and %0d aborts",
+             offset,
+             jobs[job].results,
+             jobs[job].aborts
+             ));
+      end
+      wait_idle("abort meets last", 4000);
+    end
+    eager = 0;
+    if (met_total == 0) fail("abort meets last: no abort request waited at the last member");
+    $display("abort meets last: request waiting at the last member in %0d cycles", met_total);
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -3039,6 +3125,15 @@ module tb_tracker #(
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     step(2);
+
+    // Single scenario
+    if ($test$plusargs("abort_meets_last")) begin
+      scenario_abort_meets_last();
+      step(20);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
 
     scenario_rules();
     scenario_window();
