@@ -35,8 +35,14 @@ module kay_egress_cover #(
   c_egress_job_full :
   cover property (job_level == JOB_DEPTH);
 
-  c_egress_copy_full :
-  cover property (copy_level == COPY_DEPTH);
+  // A copy enters with its job and is read before the job leaves, and the
+  // head job's copy is never held back, so the copy queue stops one short of
+  // its depth
+  c_egress_copy_peak :
+  cover property (copy_level == COPY_DEPTH - 1);
+
+  a_copy_below_depth :
+  assert property (copy_level < COPY_DEPTH);
 
   c_egress_nack_full :
   cover property (nack_level == NACK_DEPTH);

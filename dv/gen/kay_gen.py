@@ -479,6 +479,15 @@ def scenario(name, opts, rng):
                             chunks=opts.chunks, out_scale=-3, quota=2))
         groups.append(Group(13, [0, 3], [0, ports - 1], count=lanes, chunks=opts.chunks, out_fmt=FP32, quota=2))
 
+    elif name == "copy_peak":
+        # Port 0 receives 16-row fp32 results and one-row E4M3 results
+        ranks = list(range(min(8, members)))
+        quota = max(1, slots // 2)
+        groups.append(Group(21, ranks, [i % ports for i in ranks], count=full, chunks=opts.chunks, out_fmt=FP32,
+                            quota=quota))
+        groups.append(Group(22, ranks, [i % ports for i in ranks], count=lanes, chunks=opts.chunks, out_scale=-3,
+                            quota=quota))
+
     elif name == "status":
         # Completion records: plain, saturating, and both again for chunks that abort
         ranks = list(range(min(8, members)))

@@ -33,6 +33,7 @@ package kay_tb_pkg;
 `include "kay_tb_scoreboard.svh"
 `include "kay_tb_env.svh"
 `include "kay_tb_tests.svh"
+`include "kay_tb_tests_queues.svh"
 `include "kay_tb_tests_stats.svh"
 
 endpackage

@@ -867,6 +867,6 @@ function automatic kay_test kay_test_create_stats(string name, kay_env env);
       work_full = new(env);
       return work_full;
     end
-    default: return null;
+    default: return kay_test_create_queues(name, env);
   endcase
 endfunction
