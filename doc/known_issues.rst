@@ -51,8 +51,7 @@ KI-16  Some proofs are bounded or missing      The work port queue is proved to 
                                                depth 20 at SLOTS 2, and the service of group marks is not proved;
                                                pdr found waits over 64 cycles, because a group loaded every other
                                                cycle and marked again each time can starve a mark
-KI-17  Five cover points are not reached       ``c_abort_meets_last_member``, ``c_decide_row_4``,
-                                               ``c_egress_copy_full``, ``c_work_queue_full`` and the tree's
+KI-17  Three cover points are waived          ``c_decide_row_4``, ``c_work_queue_full`` and the tree's
                                                ``epoch_in_flight``; the reason of each is in
                                                ``dv/coverage/cover_waivers.txt`` and doc/verification.rst,
                                                section 6.8

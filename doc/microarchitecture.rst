@@ -565,6 +565,17 @@ Kind                       Copy                                                 
 =========================  ====================================================  =================================================
 
 A result for a port with both members and children takes two intake cycles and two copies in turn, so on such a port the chunk's member packets leave before its child packets, each set in ascending rank.
+
+A work item is taken only when both the four-entry job queue and the four-entry copy queue have room, and it enters both in the same cycle.
+The row reader starts a copy only when the result queue has room for all of it, counted in quad words of four beats, of which a copy needs 16 at most and the queue holds 32.
+The sender removes a job when the last beat of its last packet is sent, which needs the copy's last row, and returns the copy's quad words at the same clock edge.
+The copy queue therefore never holds more than three copies.
+Every copy in it belongs to a job in the job queue, so four copies would need the head job's copy to be waiting behind a full job queue.
+A copy that enters an empty job queue is started in the next cycle, while it is still the only copy.
+A copy that enters behind other jobs is started no later than the cycle in which the job just ahead of it finishes, because every earlier copy has been read by then, so the reader is idle and the result queue holds at most that job's 16 quad words.
+The most that can wait is thus the copies of the three jobs behind the head, which happens when the head job's copy is a long one still being read (a 16-row fp32 copy that follows a short packet).
+The copy queue is kept at four entries, equal to the job queue, so that it never stops the intake on its own.
+Three entries would behave the same, because the copy queue holds three copies only while the job queue is full, and the saving of one entry per port is not taken.
 A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch and flags 0.
 Every packet carries ``work_epoch`` in header bits 71:64, and header-only packets carry format 0 and count 0.
 A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.

@@ -218,7 +218,7 @@ The models of the run are listed in the following table.
 ==================================  =================================  =====
 Testbench (file list)               Build                              Tests
 ==================================  =================================  =====
-``tb`` (``dv/tb/tb.f``)             PORTS 8, LANES 32, SLOTS 16,       33
+``tb`` (``dv/tb/tb.f``)             PORTS 8, LANES 32, SLOTS 16,       34
                                     MAX_MEMBERS 8
 ``tb`` (``dv/tb/tb.f``)             Reduced (2, 32, 8, 8)              1
 ``tb_tree``                         ENGINES 3, PORTS 2                 13
@@ -229,7 +229,7 @@ Testbench (file list)               Build                              Tests
 ``tb_bank_sched``                   PORTS 2, LANES 32, SLOTS 8         2
 ``tb_control``                      Reduced                            2
 ``tb_ingress``                      LANES 32, MAX_MEMBERS 8            2
-``tb_tracker``                      Reduced                            2
+``tb_tracker``                      Reduced                            3
 ``tb_egress``                       Reduced                            1
 ``tb_completion_drain``             PORTS 2, LANES 32, SLOTS 8         1
 ``tb_fp32_add``, ``tb_upcast``,     Default                            1 each
@@ -446,6 +446,7 @@ top_ecc_result_double     A double-bit flip in a result slice sets tuser and the
 top_ecc_result_single     A single-bit flip in a result slice, corrected once per copy and counted, no flag, results right
 top_abort_bound           Every slot expires together, and each abort lands within the bound of interface section 5.6
 top_work_full             One group with quota SLOTS fills every slot while port 0 is held, so that port's work queue fills
+top_copy_peak             Chunks with 16-row fp32 results and one-row E4M3 results complete in turn while port 0 is held, every result checked after the release
 ========================  =======================================================================================
 
 The array flips of the ECC tests go through hierarchical references into the RAM wrapper instances of the banks, never through a switch in the design.
@@ -484,7 +485,7 @@ Point                                               Meaning                     
                                                     out                                                             top_count_faults
 ``c_timeout_at_last_member``                        The timeout scanner reaches an open slot in the cycle that its  top_timeout_race, top_short_packets
                                                     last member arrives
-``c_abort_meets_last_member``                       A timeout's abort request waits at the tracker while the last   not reached
+``c_abort_meets_last_member``                       A timeout's abort request waits at the tracker while the last   tracker_abort_meets
                                                     member of its slot is decided
 ``kay_cover_events.event_point.race_completed``     A last member near the timeout completes the chunk              top_timeout_race
 ``kay_cover_events.event_point.race_aborted``       A last member near the timeout finds the chunk aborted          top_timeout_race
@@ -635,7 +636,7 @@ Point                            Meaning                                        
 ``c_status_behind_held``         A status header held at an egress port              top_status_held (port assertions)
 ``c_nack_behind_held``           A NACK waiting at a held egress port                top_held_port, top_backpressure_long
 ``c_egress_job_full``            Four jobs in an egress job queue                    top_backpressure_long, others
-``c_egress_copy_full``           Four copies in an egress copy queue                 not reached
+``c_egress_copy_peak``           Three copies, the most an egress copy queue holds   top_copy_peak
 ``c_egress_nack_full``           Eight replies in an egress reply queue              top_backpressure_long, top_faults_random
 ``c_work_queue_full``            SLOTS items in one port's work queue                not reached
 ``c_first_error_drop``           A port's drop captured                              top_drop_reasons, top_first_error
@@ -679,19 +680,25 @@ No result exists in the first cycle after reset, so a master port cannot carry a
 ---------------
 
 The points are counted by ``make coverage`` (section 4.2.5) over every test of its run, and the figures of section 4.3 come from the same run.
-Every point of the tables above was hit in that run except the points in the following table, which no test reaches.
+Every point of the tables above was hit in that run except five.
+Two of them were reached later in coverage runs limited to the tests named below, and ``make coverage`` was not run again over every test.
+
+* ``c_abort_meets_last_member`` was hit by tracker_abort_meets in ``python3 scripts/run_tests.py --coverage -j 2 --build-jobs 2 -t 'tracker*'``.
+  The tracker takes an abort request one cycle after the last waiting descriptor of its chunk, three cycles before that descriptor's decision, so the request still waits at the decision only when it is raised three or four cycles after the last member was taken.
+  The test drives a timeout's request in place of the completion unit, from four cycles before to six cycles after the last member, and the offsets 3 and 4 hit the point.
+  From offset 0 on, the chunk completes and the request is dropped, and at the offsets -4 to -1 the abort was taken first and the chunk completed on the resend.
+* ``c_egress_copy_full`` (four copies) cannot be hit, because the copy queue holds at most three copies (microarchitecture section 9.3).
+  The checker asserts that bound in every top-level test (``a_copy_below_depth``), and the point is restated as ``c_egress_copy_peak`` (three copies), which top_copy_peak hit 179 times in ``python3 scripts/run_tests.py --coverage -j 2 --build-jobs 2 -t top_copy_peak``.
+
+The tracker's cover module is now bound in the tracker unit test as well, and in the first of these runs tracker_reduced also hit ``c_decide_row_4`` 31 times, so the waiver of that point no longer holds in that model.
+The other three points are listed in the following table with the reasons of the release run.
 They are waived in ``dv/coverage/cover_waivers.txt`` with the same reasons and listed in the known issues.
 
 ====================================================  ==========================================================================================
 Point                                                 Reason
 ====================================================  ==========================================================================================
-``c_abort_meets_last_member``                         top_timeout_race swept the last member over 40 offsets in 1-cycle steps, but the tracker
-                                                      takes an abort request within a few cycles, and no last member's descriptor waited for it
-                                                      in that window
 ``c_decide_row_4``                                    No test sends a leaf a result for a chunk that it has neither completed nor holds a slot
                                                       for, as after a local abort
-``c_egress_copy_full``                                Not reached by top_held_port, top_work_full or top_backpressure_long, and the cause is not
-                                                      established
 ``c_work_queue_full``                                 top_work_full holds SLOTS completed chunks for a held port, but the egress job queue takes
                                                       four of them, so a port's work queue may never hold SLOTS items (not established)
 ``kay_cover_tree_events.tree_point.epoch_in_flight``  The tree tests load a new epoch only after every group has drained, so no message of the
