@@ -120,6 +120,9 @@ PATH_LINES = (
     re.compile(r"^Startpoint (\S+), (rising|falling) edge of \S+$"),
     re.compile(r"^\s+delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net$"),
     re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+ [v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ -> \S+ \(\S+\) \S+$"),
+    # A path that starts at a top-level input
+    re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+\s+input delay and latency$"),
+    re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+ [v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ \(port\) \S+$"),
     re.compile(r"^\s+-?[\d.]+\s+arrival at \S+ \(\S+\)$"),
     re.compile(r"^\s+-?[\d.]+\s+required$"),
     re.compile(r"^\s+-?[\d.]+\s+slack \((met|violated)\)$"),
@@ -161,6 +164,10 @@ def whole_figures(folder):
     figures["crossing"] = crossing.group(1) if crossing else None
     if boundary is None or crossing is None or int(crossing.group(1)) == 0:
         errors.append(f"no load pin across a unit port found ({folder}/timing.log)")
+    phase = re.search(r"^Endpoint (\S+), slack (-?[\d.]+)$", read(folder / "phase.txt"), re.M)
+    figures["phase"] = (float(phase.group(2)), phase.group(1)) if phase else None
+    if phase is None:
+        errors.append(f"no path from the rotation phase copies ({folder}/phase.txt)")
     figures["seconds"] = read(folder / "seconds").strip()
     peak = read(folder / "peak_kb").strip().splitlines()
     figures["peak"] = peak[-1] if peak and peak[-1].isdigit() else None
@@ -178,6 +185,9 @@ def whole_rows(folder):
         rows.append(row("Between units, path to", figures["end"]))
         if slack < 0:
             figures["errors"].append(f"path between units misses the clock by {-slack:.1f} ps")
+    if figures["phase"]:
+        rows.append(row("Rotation phase, worst slack (ps)", f"{figures['phase'][0]:+.1f}"))
+        rows.append(row("Rotation phase, path to", figures["phase"][1]))
     units = [line.split() for line in read(Path(folder) / "units.txt").splitlines()]
     if units:
         rows.append(row("Units in the whole netlist", ", ".join(f"{count} x {name}" for name, count in units)))

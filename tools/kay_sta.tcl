@@ -104,3 +104,16 @@ if {[llength $crossing] == 0} {
 
 report_checks -through $crossing -path_count 20 -digits 1 > $out_dir/paths.txt
 report_worst_slack -digits 1 > $out_dir/whole.txt
+
+# ----------------------------------------------------------------------------
+# Rotation phase copies
+# ----------------------------------------------------------------------------
+# The worst path that starts at a copy of the rotation phase, between units
+# or not, for the record of that register's margin.
+
+set phase_cells [get_cells -quiet -hierarchical {u_phase*phase_reg*}]
+puts "phase registers [llength $phase_cells]"
+if {[llength $phase_cells] == 0} {
+  error "no rotation phase register found"
+}
+report_checks -from $phase_cells -path_count 1 -digits 1 > $out_dir/phase.txt
