@@ -118,23 +118,25 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` on commit ``bd17a26``, whose RTL is that of the landed design, with the record stage and the abort skid register of section 5, are listed in the following table.
+The results of ``make synth`` with the RTL of commit ``889f943``, which has the reduction operators and one rotation phase counter per lane and egress port, are listed in the following table.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
 ======================  ==========  ==========  ===========  ======  ===============  ==========
-``kay_acc_bank``        8           222,894     46,317       312     103,552          0
-``kay_bank_sched``      1           384,237     73,676       0       56,721           +14
-``kay_ingress``         8           9,419       2,601        0       1,369            +189
-``kay_egress``          8           119,727     19,130       92      23,684           +4
-``kay_inr`` (the rest)  1           546,879     98,884       904     175,613          +34
-Whole                               3,747,436   716,944      4,136   1,261,171        0
+``kay_acc_bank``        8           247,847     54,003       312     107,110          +8
+``kay_bank_sched``      1           389,894     74,003       0       57,180           +29
+``kay_ingress``         8           9,477       2,617        0       1,377            +232
+``kay_egress``          8           118,903     19,156       92      23,659           +7
+``kay_inr`` (the rest)  1           546,936     98,996       904     175,602          +23
+Whole                               3,946,646   779,207      4,136   1,289,954        +7
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
-The bank's worst path has less than 1 ps to spare.
-The runs of the table and the timing of section 5 took 18 min 49 s on one thread of an 8-core machine that other jobs shared, and peaked at 4.2 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target.
-On commit ``7f929c1``, before the record stage, the synthesis runs took 12 min 26 s on 2 threads and also peaked at 4.1 GB.
+The runs of the table and the timing of section 5 took 12 min 50 s with 4 threads on an 8-core machine that other jobs shared, and peaked at 4.8 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target.
+
+The bank grew by 7,686 registers against release 1.0, whose bank had 222,894 cells, 46,317 registers and 0 ps of slack.
+A lane's minimum or maximum leaves stage 1 of ``kay_fp32_add`` through the special-value register, which synthesis used to trim to the few bits of a NaN or an infinity and now keeps at 32 bits in each of the 128 lanes (microarchitecture, section 8.1).
+The compare uses the magnitude order that the adder already forms, and the first-arrival select reaches the adder through a register a stage ahead, so the worst path of the bank is the release's path through the forwarding select and has 8 ps to spare.
 
 The stage 1 to stage 2 path of ``kay_fp32_add`` missed by 4 ps in an earlier run.
 The adder now registers its sum after the first two levels of the leading-zero count, and its third stage finishes the count while it shifts the sum by the two high count bits.
@@ -147,13 +149,13 @@ The paths with the least slack of each run are listed in the following table, fo
 ======================  ==================================================================  ==========
 Run                     Path                                                                Slack (ps)
 ======================  ==================================================================  ==========
-``kay_acc_bank``        ``s3_use_zero_reg`` through the operand select into                 0
-                        ``kay_fp32_add`` stage 1 (``s1_small_reg``)
-``kay_inr``             ``hold_reg`` of the lookup arbiter to the read address of a         +34
-                        group-context register file
-``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_block``                     +14
-``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +4
-``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +189
+``kay_acc_bank``        a lane's ``sum_reg`` through the forwarding and operand select      +8
+                        into ``kay_fp32_add`` stage 1 (``s1_small_reg``)
+``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +23
+                        ``lookup_req_ready`` of another
+``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_block``                     +29
+``kay_egress``          ``u_copy.token_reg`` to ``s1_mag_reg`` of a downcast lane            +7
+``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +232
 ======================  ==================================================================  ==========
 
 Paths that cross a port of a unit are timed on the whole netlist, as described in section 5.
@@ -165,7 +167,7 @@ A unit run gives each of its ports a quarter of the period, and the ``kay_inr`` 
 A path from a register in one unit through the logic of the top level or of another unit is therefore timed in none of these runs.
 ``make synth`` ends with a timing run of the whole default netlist for such paths.
 
-The top netlist and one netlist of each unit are linked into a netlist of 3.75 million cells, which is timed as written at the slow corner with ``syn/kay_inr.sdc``.
+The top netlist and one netlist of each unit are linked into a netlist of 3.95 million cells, which is timed as written at the slow corner with ``syn/kay_inr.sdc``.
 Every port of a kind holds the netlist of port 0, whose logic differs from that of the other ports only in the constants of the rotation phase.
 A path between units runs through a load pin of a net at a unit port, on the other side of the port from the driver of the net.
 The worst such path must have a slack of 0 or more, or the target fails.
@@ -178,22 +180,29 @@ The cells are timed as synthesis sized them, which is stricter than the layout e
 The worst path of the whole netlist misses by 545.8 ps in this timing, while every run of section 4 meets the clock by the estimate.
 A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
 
-The results of ``make synth`` on commit ``bd17a26``, whose RTL is that of the landed design, are listed in the following table.
+The timing also reports the worst path that starts at a copy of the rotation phase counter, wherever it ends.
+The results of ``make synth`` with the RTL of commit ``889f943`` are listed in the following table.
 
 ====================================  ======================================================================
 Result                                Value
 ====================================  ======================================================================
-Nets at unit ports                    145,756
-Load pins across unit ports           543,126
-Nets timed as ideal                   1,207
-Worst path between units              +3.1 ps, met
-Start point                           ``g_port[4].u_ingress.head_ptr_reg[1]``
-End point                             ``u_tracker.s1_group_reg[1]``
-Run time                              119 s
-Peak resident memory                  3.5 GB
+Nets at unit ports                    145,872
+Load pins across unit ports           545,049
+Nets timed as ideal                   1,302
+Worst path between units              +6.0 ps, met
+Start point                           ``rst_n`` (top-level input, 555.5 ps input delay)
+End point                             ``g_port[7].u_ingress.beat_user_reg``
+Next worst path between units         +6.1 ps, ``g_port[2].u_ingress.head_ptr_reg[0]`` to
+                                      ``u_tracker.s1_opcode_reg[0]``
+Worst path from a phase counter       +625.8 ps, ``u_phase.g_copy[8]`` to
+                                      ``g_port[0].u_egress.u_copies.store_reg``
+Run time                              91 s
+Peak resident memory                  4.0 GB
 ====================================  ======================================================================
 
-No path into ``kay_completion`` is among the 20 worst paths of the report, the last of which has +64.5 ps.
+The reset path runs from ``rst_n`` through one buffer with a fan-out of 1,428 and the ``tready`` gate of each ingress into its beat registers.
+The path from one ingress through the tracker's descriptor arbiter is the one that had +3.1 ps in release 1.0.
+No path into ``kay_completion`` is among the 20 worst paths of the report.
 
 The paths between units that missed the clock are listed in the following table, with their slack before any change.
 
@@ -213,13 +222,12 @@ tracker's arbitration (``abreq_ready``) into the abort pick of                  
                                                                                  a burst of aborts is not slowed, and
                                                                                  the bound of interface section 5.6
                                                                                  holds.
-``phase_reg`` of the rotation phase, through its fanout of 62 and   -15.9        Not changed. It missed in the run of
-an inverter with a fanout of 126 into each egress port, to the                   ``d3a6a4a``, before the abort fix, and
-copy store of ``kay_egress`` (``u_copies.store_reg``)                            is not among the 20 worst paths of the
-                                                                                 run above. Its margin depends on how
-                                                                                 synthesis buffers the phase register,
-                                                                                 and a copy of that register per egress
-                                                                                 port would give it margin.
+``phase_reg`` of the rotation phase, through its fanout of 62 and   -15.9        Fixed in ``833daba``. Each lane, each
+an inverter with a fanout of 126 into each egress port, to the                   egress port and each of the two
+copy store of ``kay_egress`` (``u_copies.store_reg``)                            rotators has its own phase counter,
+                                                                                 reset with the others, and a checker
+                                                                                 asserts that the copies are equal.
+                                                                                 The path now has +625.8 ps.
 ==================================================================  ===========  =========================================
 
 6. Layout

@@ -36,13 +36,14 @@ KI-13  Verilator 5.052 defects in the          ``$past`` and ``$stable`` of a ne
                                                semaphore wait can be lost; the checkers and testbenches are
                                                written around them (doc/verification.rst, section 4.2.6), and
                                                a new checker must follow the same rules
-KI-14  Paths between units of the default      The worst path between units has +3.1 ps in ``make synth`` on
-       build have little margin                ``bd17a26``; on ``d3a6a4a``, before the abort skid register, the
-                                               rotation phase register's path into the egress copy store missed
-                                               by 15.9 ps, so its slack depends on how synthesis buffers that
-                                               register; a copy of it per egress port is the intended fix and
-                                               is not built
-KI-15  Paths between units are timed without   The whole-netlist timing takes the 1,207 nets over their driver's
+KI-14  Paths between units of the default      The worst path between units has +6.0 ps in ``make synth`` with
+       build have little margin                the RTL of ``889f943``, from the ``rst_n`` input through one
+                                               buffer of fan-out 1,428 into each ingress, and the path from
+                                               one ingress through the tracker's descriptor arbiter has
+                                               +6.1 ps; both are estimates (KI-15); the rotation phase path
+                                               that missed by 15.9 ps before now has +625.8 ps, because each
+                                               lane and egress port has its own phase counter
+KI-15  Paths between units are timed without   The whole-netlist timing takes the 1,302 nets over their driver's
        layout's buffer trees                   capacitance limit as ideal nets and uses port 0's unit netlists
                                                for every port, so its figure is an estimate (doc/implementation.rst,
                                                section 5)
