@@ -34,9 +34,20 @@ FORMAT_SHAPE = {
 }
 
 NAN_CODE = {E4M3: 0x7F, E5M2: 0x7E, FP32: 0x7FC00000, BF16: 0x7FC0}
+DEFAULT_NAN = 0x7FC00000
 SAT_EITHER = 2
 MAX_ROWS = 16
 CHUNK_SPACE = 1 << 16
+
+SUM = 0
+MINIMUM = 1
+MAXIMUM = 2
+OPERATORS = (SUM, MINIMUM, MAXIMUM)
+
+# Operand marks of one entry, as the cover points read them
+MARK_PLUS_MINUS = 1
+MARK_MINUS_PLUS = 2
+MARK_NAN = 4
 
 # ----------------------------------------------------------------------------
 # Input decode
@@ -152,6 +163,75 @@ def exact_sum(values):
 
 
 # ----------------------------------------------------------------------------
+# Minimum and maximum
+# ----------------------------------------------------------------------------
+
+
+def fp32_bits(value):
+    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def fp32_value(bits):
+    return float(np.array([bits], dtype=np.uint32).view(np.float32)[0])
+
+
+def read_operand(bits):
+    """An fp32 operand as the engine reads it: subnormals become zero of their sign."""
+    if bits & 0x7F800000 == 0:
+        return bits & 0x80000000
+    return bits
+
+
+def is_nan(bits):
+    return bits & 0x7F800000 == 0x7F800000 and bits & 0x007FFFFF != 0
+
+
+def order_key(bits):
+    """Total order of non-NaN fp32 codes with -0 below +0."""
+    magnitude = bits & 0x7FFFFFFF
+    return -magnitude - 1 if bits & 0x80000000 else magnitude
+
+
+def minimum(a, b):
+    """IEEE 754-2019 minimum of two fp32 codes."""
+    a, b = read_operand(a), read_operand(b)
+    if is_nan(a) or is_nan(b):
+        return DEFAULT_NAN
+    return a if order_key(a) <= order_key(b) else b
+
+
+def maximum(a, b):
+    """IEEE 754-2019 maximum of two fp32 codes."""
+    a, b = read_operand(a), read_operand(b)
+    if is_nan(a) or is_nan(b):
+        return DEFAULT_NAN
+    return a if order_key(a) >= order_key(b) else b
+
+
+def fold(operator, codes):
+    """Fold fp32 codes in the given order; the first is taken unchanged."""
+    step = minimum if operator == MINIMUM else maximum
+    held = DEFAULT_NAN if is_nan(codes[0]) else codes[0]
+    for code in codes[1:]:
+        held = step(held, code)
+    return held
+
+
+def zero_marks(operator, codes):
+    """Marks of a fold that compares a held zero with an incoming one of the other sign."""
+    step = minimum if operator == MINIMUM else maximum
+    marks = 0
+    held = codes[0]
+    for code in codes[1:]:
+        if held == 0x00000000 and code == 0x80000000:
+            marks |= MARK_PLUS_MINUS
+        elif held == 0x80000000 and code == 0x00000000:
+            marks |= MARK_MINUS_PLUS
+        held = step(held, code)
+    return marks
+
+
+# ----------------------------------------------------------------------------
 # Member data
 # ----------------------------------------------------------------------------
 
@@ -262,6 +342,43 @@ class DataMaker:
             codes[1] = self.inf | 0x80
             return codes
 
+        # Minimum and maximum: signed zeros in both orders, NaN, infinities and
+        # the largest values among ordinary ones
+        if kind == "extremes":
+            codes = [self.random_code(False) for _ in range(members)]
+            recipes = ["zeros", "zeros_low", "zeros_high", "nan", "largest", "plain"]
+            if self.inf is not None:
+                recipes += ["inf", "ninf", "both_inf"]
+            recipe = rng.choice(recipes)
+            spot = rng.randrange(members)
+            other = (spot + 1 + rng.randrange(members - 1)) % members if members > 1 else spot
+            if recipe == "zeros":
+                codes = [rng.choice([0x00, 0x80]) for _ in range(members)]
+            elif recipe in ("zeros_low", "zeros_high"):
+                sign = 0x00 if recipe == "zeros_low" else 0x80
+                codes = [self.random_code(True) & 0x7F | sign for _ in range(members)]
+                codes[spot] = rng.choice([0x00, 0x80])
+                codes[other] = codes[spot] ^ 0x80
+            elif recipe == "nan":
+                codes[spot] = self.nan | rng.choice([0x00, 0x80])
+            elif recipe == "largest":
+                codes[spot] = self.positive[0][1] | rng.choice([0x00, 0x80])
+                codes[other] = self.positive[0][1] | rng.choice([0x00, 0x80])
+            elif recipe == "inf":
+                codes[spot] = self.inf
+            elif recipe == "ninf":
+                codes[spot] = self.inf | 0x80
+            elif recipe == "both_inf":
+                codes[spot] = self.inf
+                codes[other] = self.inf | 0x80
+            return codes
+        if kind in ("positive", "negative"):
+            sign = 0x00 if kind == "positive" else 0x80
+            codes = [self.random_code(True) & 0x7F | sign for _ in range(members)]
+            if rng.random() < 0.1:
+                codes[rng.randrange(members)] = sign
+            return codes
+
         if kind == "saturate":
             limit = context["limit"]
             factor = rng.choice([0.25, 0.9, 0.999, 1.0, 1.0, 1.001, 1.03, 1.1, 4.0])
@@ -294,11 +411,19 @@ class Group:
         self.kind = fields.get("kind", "random")
         self.entries = min(fields.get("entries", 4), self.chunks)
         self.faulty = fields.get("faulty", 0)
+        self.reduce = fields.get("reduce", SUM)
 
     def limit_target(self):
         """Sum that lands on the output format's overflow threshold."""
         threshold = {E4M3: 464.0, E5M2: 61440.0, BF16: math.ldexp(2.0 - 2.0**-8, 127), FP32: math.ldexp(2.0, 127)}
         return threshold[self.out_fmt] * 2.0 ** (-self.out_scale - self.in_scale)
+
+
+def operator_of(index, opts):
+    """Operator of the index-th group of a traffic or perf scenario."""
+    if opts.operators == "mixed":
+        return OPERATORS[index % 3]
+    return {"sum": SUM, "minimum": MINIMUM, "maximum": MAXIMUM}[opts.operators]
 
 
 def spread_ports(ranks, ports, rng, mode="round"):
@@ -417,6 +542,59 @@ def scenario(name, opts, rng):
                     groups.append(group)
                     gid += 1
 
+    elif name == "minmax":
+        # Each operator, input and output format and policy, with extreme values
+        gid = 80
+        for operator in (MINIMUM, MAXIMUM):
+            for in_fmt in (E4M3, E5M2):
+                for out_fmt in (E4M3, E5M2, FP32, BF16):
+                    for sat in (0, 1):
+                        if out_fmt in (FP32, BF16):
+                            in_scale, out_scale = rng.choice([(0, -2), (63, 62), (-20, 3)])
+                        else:
+                            in_scale, out_scale = 0, rng.choice([-3, 0, 1, 4])
+                        size = min(rng.choice([2, 5, 8]), members)
+                        ranks = sorted(rng.sample(range(members), size))
+                        groups.append(
+                            Group(gid, ranks, spread_ports(ranks, ports, rng, "random"), in_fmt=in_fmt,
+                                  out_fmt=out_fmt, sat=sat, in_scale=in_scale, out_scale=out_scale,
+                                  count=rng.choice([lanes, full // 2 + 3]), chunks=opts.chunks, kind="extremes",
+                                  quota=2, reduce=operator)
+                        )
+                        gid += 1
+
+    elif name == "minmax_sign":
+        # Minimum over positive rows, maximum over negative rows, one-member
+        # groups and signed zeros, so that a first arrival is never mixed
+        # with -0
+        gid = 120
+        plan = [
+            (MINIMUM, "positive", 8), (MAXIMUM, "negative", 8),
+            (MINIMUM, "positive", 1), (MAXIMUM, "negative", 1),
+            (MINIMUM, "extremes", 1), (MAXIMUM, "extremes", 1),
+            (MINIMUM, "extremes", 2), (MAXIMUM, "extremes", 2),
+            (MINIMUM, "extremes", 4), (MAXIMUM, "extremes", 4),
+        ]
+        for in_fmt in (E4M3, E5M2):
+            for index, (operator, kind, size) in enumerate(plan):
+                size = min(size, members)
+                ranks = sorted(rng.sample(range(members), size))
+                groups.append(
+                    Group(gid, ranks, spread_ports(ranks, ports, rng, "random"), in_fmt=in_fmt,
+                          out_fmt=[E4M3, FP32, E5M2, BF16][index % 4], count=rng.choice([lanes, 2 * lanes + 7]),
+                          chunks=opts.chunks, kind=kind, quota=2, reduce=operator)
+                )
+                gid += 1
+
+    elif name == "same_cycle_ops":
+        ranks = list(range(min(ports, members)))
+        plan = [(SUM, E4M3, E4M3, "random"), (MINIMUM, E4M3, FP32, "extremes"), (MAXIMUM, E5M2, BF16, "extremes"),
+                (MINIMUM, E5M2, E5M2, "extremes"), (MAXIMUM, E4M3, E4M3, "extremes")]
+        for index, (operator, in_fmt, out_fmt, kind) in enumerate(plan):
+            groups.append(Group(30 + index, ranks, ranks, in_fmt=in_fmt, out_fmt=out_fmt, count=full,
+                                chunks=opts.chunks, out_scale=-3 if operator == SUM else 0, quota=2, kind=kind,
+                                reduce=operator))
+
     elif name == "traffic":
         # General traffic over every port for backpressure, faults, reset and teardown tests
         for index in range(opts.groups):
@@ -436,6 +614,8 @@ def scenario(name, opts, rng):
                     count=rng.choice([lanes, 3 * lanes + 1, full]) if opts.count == 0 else opts.count,
                     chunks=opts.chunks,
                     faulty=1 if index < opts.faulty_groups else 0,
+                    reduce=operator_of(index, opts),
+                    kind="random" if operator_of(index, opts) == SUM else "extremes",
                 )
             )
 
@@ -456,6 +636,7 @@ def scenario(name, opts, rng):
                     chunks=opts.chunks,
                     entries=2,
                     faulty=1 if index < opts.faulty_groups else 0,
+                    reduce=operator_of(index, opts),
                 )
             )
 
@@ -548,10 +729,20 @@ def build(opts):
             low = bytearray()
             high = bytearray()
             overflow_low = overflow_high = False
+            marks = 0
             for element in range(group.count):
                 values = [DECODE[group.in_fmt][code] * 2.0**group.in_scale for code in table[:, element]]
-                total, magnitude = exact_sum(values)
-                if group.in_fmt == E5M2 and math.isfinite(total):
+                if any(math.isnan(v) for v in values):
+                    marks |= MARK_NAN
+                if group.reduce == SUM:
+                    total, magnitude = exact_sum(values)
+                else:
+                    codes = [fp32_bits(v) for v in values]
+                    total = fp32_value(fold(group.reduce, codes))
+                    magnitude = 0.0
+                    marks |= zero_marks(group.reduce, codes)
+                    marks |= zero_marks(group.reduce, codes[::-1]) << 4
+                if group.in_fmt == E5M2 and group.reduce == SUM and math.isfinite(total):
                     bound = (members - 1) * 2.0**-24 * magnitude
                 else:
                     bound = 0.0
@@ -569,11 +760,12 @@ def build(opts):
 
             # A bound that straddles a threshold leaves the flag open
             overflow_sure = overflow_low and overflow_high
-            if group.in_fmt == E4M3:
+            if group.in_fmt == E4M3 or group.reduce != SUM:
                 flag = int(overflow_low)
             else:
                 flag = 1 if overflow_sure else (SAT_EITHER if overflow_low or overflow_high else 0)
             flags.append(f"flag {group.gid} {entry} {flag}")
+            flags.append(f"mark {group.gid} {entry} {marks}")
             lines_low = hex_lines(low, lanes)
             lines_high = hex_lines(high, lanes)
             assert len(lines_low) == out_beats
@@ -583,7 +775,7 @@ def build(opts):
         config.append(
             f"group {group.gid} {group.in_fmt} {group.out_fmt} {group.sat} {group.in_scale} {group.out_scale} "
             f"{group.quota} {group.timeout} {group.base} {group.count} {group.chunks} {pool_base} "
-            f"{group.entries} {expect_base} {group.faulty}"
+            f"{group.entries} {expect_base} {group.faulty} {group.reduce}"
         )
         for rank in group.ranks:
             config.append(f"rank {group.gid} {rank} {group.port_of[rank]}")
@@ -618,6 +810,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=100000)
     parser.add_argument("--count", type=int, default=0)
     parser.add_argument("--faulty-groups", type=int, default=0)
+    parser.add_argument("--operators", choices=["sum", "minimum", "maximum", "mixed"], default="sum")
     opts = parser.parse_args()
     try:
         build(opts)
