@@ -107,6 +107,7 @@ package kay_model_pkg;
     int        timeout;
     int        base;
     int        epoch;
+    int        reduce;
 
     // Element count the test sends; not part of the loaded context
     int        count;
@@ -468,6 +469,7 @@ package kay_model_pkg;
       int chunk = header[31:16];
       int rank = header[39:32];
       int count = header[55:40];
+      int reduce = header[73:72];
       int payload = beats.size() - 1;
       int bytes = format_bytes(format);
       int need;
@@ -527,7 +529,7 @@ package kay_model_pkg;
         return reason;
       end
 
-      // unknown group, then rank and format against the context
+      // unknown group, then rank, format and operator against the context
       status = possible_status(group, last_time);
       ctx = groups[group].ctx;
       if (status == 3'b001 || ctx == null) begin
@@ -537,7 +539,7 @@ package kay_model_pkg;
         return `KAY_RSN_UNKNOWN;
       end
       if (rank >= max_members || !ctx.members[rank] || ctx.port_of(rank) != port) reason = `KAY_RSN_RANK;
-      else if (format != ctx.in_fmt) reason = `KAY_RSN_FORMAT;
+      else if (format != ctx.in_fmt || reduce != ctx.reduce) reason = `KAY_RSN_FORMAT;
 
       if (status[STATUS_FREE]) begin
         // The lookup may fall on either side of a status change
