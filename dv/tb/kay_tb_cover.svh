@@ -108,6 +108,43 @@ covergroup kay_cover_drops with function sample (int port, int reason);
 endgroup
 
 // ----------------------------------------------------------------------------
+// Operators
+// ----------------------------------------------------------------------------
+
+// Marks of a payload entry from the generator
+localparam int MARK_PLUS_MINUS = 1;
+localparam int MARK_MINUS_PLUS = 2;
+localparam int MARK_NAN = 4;
+
+typedef enum int {
+  COVER_ZEROS_PLUS_MINUS,
+  COVER_ZEROS_MINUS_PLUS
+} kay_cover_zeros_e;
+
+// Completed chunks by operator and input format
+covergroup kay_cover_operators with function sample (int reduce, int in_fmt);
+  operator: coverpoint reduce {bins sum = {0}; bins minimum = {1}; bins maximum = {2};}
+  in_format: coverpoint in_fmt {bins e4m3 = {0}; bins e5m2 = {1};}
+  operator_format: cross operator, in_format;
+endgroup
+
+// A held +0 meeting an arriving -0 and the reverse, in chunks whose arrival
+// order the test sets
+covergroup kay_cover_zeros with function sample (int reduce, kay_cover_zeros_e order);
+  zero_operator: coverpoint reduce {bins minimum = {1}; bins maximum = {2};}
+  zero_order: coverpoint order {
+    bins plus_then_minus = {COVER_ZEROS_PLUS_MINUS};
+    bins minus_then_plus = {COVER_ZEROS_MINUS_PLUS};
+  }
+  signed_zeros: cross zero_operator, zero_order;
+endgroup
+
+// A completed chunk with a NaN operand
+covergroup kay_cover_nan with function sample (int reduce);
+  nan_operator: coverpoint reduce {bins sum = {0}; bins minimum = {1}; bins maximum = {2};}
+endgroup
+
+// ----------------------------------------------------------------------------
 // Reset
 // ----------------------------------------------------------------------------
 

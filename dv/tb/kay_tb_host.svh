@@ -13,6 +13,10 @@ class kay_host;
   int                 response_stall_max = 2;
   int                 access_limit = 2000;
 
+  // For runs against a release 1.0 engine, which has no CFG2: SLVERR on the
+  // CFG2 write of a sum group is taken
+  bit                 cfg2_absent = $test$plusargs("CFG2_ABSENT");
+
   function new(virtual kay_axil_if vif, kay_env env);
     this.vif = vif;
     this.env = env;
@@ -141,6 +145,7 @@ class kay_host;
     write_ok(`KAY_REG_CHILD_LO, 0);
     write_ok(`KAY_REG_CHILD_HI, 0);
     write_ok(`KAY_REG_CFG0, cfg.cfg0());
+    write_cfg2(cfg.cfg2());
     write_ok(`KAY_REG_CFG1, cfg.epoch << 24);
     write_ok(`KAY_REG_TIMEOUT, cfg.timeout);
     write_ok(`KAY_REG_PTIMEOUT, 0);
@@ -149,6 +154,13 @@ class kay_host;
       write_ok(`KAY_REG_PORT_MASK + 8 * port, cfg.port_mask[port][31:0]);
       write_ok(`KAY_REG_PORT_MASK + 8 * port + 4, cfg.port_mask[port][63:32]);
     end
+  endtask
+
+  task automatic write_cfg2(bit [31:0] value);
+    bit [1:0] response;
+    write(`KAY_REG_CFG2, value, response);
+    if (response != 2'b00 && !(cfg2_absent && value == 0 && response == 2'b10))
+      env.fail($sformatf("write of %0h to CFG2 answered %0d", value, response));
   endtask
 
   task automatic load(kay_group_cfg cfg);

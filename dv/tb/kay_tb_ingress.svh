@@ -23,6 +23,7 @@ class kay_port_driver;
   bit                 corrupt_every;
   int                 packets_corrupted;
   int                 fault_mask = INGRESS_FAULTS;
+  int                 corrupt_mask = INGRESS_FAULTS;
 
   int                 epoch;
   int                 packets_sent;
@@ -100,7 +101,7 @@ class kay_port_driver;
     packet.member = request.member;
     if (!request.extra && request.fault == FAULT_NONE && (request.member.cfg.faulty || corrupt_every) &&
         corrupt_permille > 0 && $urandom_range(999, 0) < corrupt_permille) begin
-      request.fault = draw_fault(INGRESS_FAULTS);
+      request.fault = draw_fault(corrupt_mask);
       packets_corrupted++;
     end
     if (request.fault != FAULT_NONE) request.fault = env.scenario.spoil(packet, request.member.cfg, request.fault, port);

@@ -27,6 +27,7 @@ typedef enum int {
   FAULT_LATE,
   FAULT_COUNT,
   FAULT_LOST_TLAST,
+  FAULT_REDUCE,
   FAULT_KINDS
 } kay_fault_e;
 
@@ -35,6 +36,11 @@ localparam int FLAG_ALL_CHUNKS = 4;
 
 // Faults judged at ingress alone, as a mask over the kinds
 localparam int INGRESS_FAULTS = (1 << (FAULT_FORMAT + 1)) - (1 << FAULT_ERRORED);
+
+// A contribution with another operator than its group's, also judged at
+// ingress; kept out of INGRESS_FAULTS so that random corruption draws it only
+// when a test asks
+localparam int REDUCE_FAULTS = 1 << FAULT_REDUCE;
 
 // Ingress reason a fault must land in, or -1 when the tracker decides
 function automatic int fault_reason(kay_fault_e fault);
@@ -46,7 +52,7 @@ function automatic int fault_reason(kay_fault_e fault);
     FAULT_PROTOCOL: return `KAY_RSN_PROTOCOL;
     FAULT_UNKNOWN: return `KAY_RSN_UNKNOWN;
     FAULT_RANK_RANGE, FAULT_RANK_BITMAP, FAULT_RANK_PORT: return `KAY_RSN_RANK;
-    FAULT_FORMAT: return `KAY_RSN_FORMAT;
+    FAULT_FORMAT, FAULT_REDUCE: return `KAY_RSN_FORMAT;
     default: return -1;
   endcase
 endfunction
@@ -64,7 +70,7 @@ function automatic bit [MAX_DATA_W-1:0] random_beat();
 endfunction
 
 function automatic bit [127:0] make_header(int opcode, int format, int group, int chunk, int rank, int count,
-                                           int flags);
+                                           int flags, int reduce = 0);
   bit [127:0] header = '0;
   header[3:0]   = opcode;
   header[7:4]   = format;
@@ -73,6 +79,7 @@ function automatic bit [127:0] make_header(int opcode, int format, int group, in
   header[39:32] = rank;
   header[55:40] = count;
   header[63:56] = flags;
+  header[73:72] = reduce;
   return header;
 endfunction
 
@@ -116,14 +123,18 @@ class kay_packet;
   function int epoch();
     return beats[0][71:64];
   endfunction
+  function int reduce();
+    return beats[0][73:72];
+  endfunction
 
   function void set_header(bit [127:0] header);
     beats[0][127:0] = header;
   endfunction
 
   function string describe();
-    return $sformatf("op %0d fmt %0d group %0d chunk %0d rank %0d count %0d flags %0h, %0d beats on port %0d",
-                     opcode(), format(), group(), chunk_field(), rank(), count(), flags(), beats.size(), port);
+    return $sformatf("op %0d fmt %0d reduce %0d group %0d chunk %0d rank %0d count %0d flags %0h, %0d beats on port %0d",
+                     opcode(), format(), reduce(), group(), chunk_field(), rank(), count(), flags(),
+                     beats.size(), port);
   endfunction
 endclass
 

@@ -19,11 +19,13 @@ class kay_group_cfg;
   int        entries;
   int        expect_line;
   int        faulty;
+  int        reduce;
   int        lanes;
   int        epoch;
   int        ranks[$];
   int        port_of[int];
   int        sat_flag[int];
+  int        marks[int];
   bit [63:0] members;
   bit [63:0] port_mask[MAX_PORTS];
 
@@ -40,6 +42,7 @@ class kay_group_cfg;
     count = other.count;
     chunks = other.chunks;
     epoch = other.epoch;
+    reduce = other.reduce;
     members = other.members;
     ranks = other.ranks;
     port_of = other.port_of;
@@ -84,6 +87,7 @@ class kay_group_cfg;
     ctx.timeout = timeout;
     ctx.base = base;
     ctx.epoch = epoch;
+    ctx.reduce = reduce;
     ctx.count = count;
     return ctx;
   endfunction
@@ -98,6 +102,11 @@ class kay_group_cfg;
     value[22:16] = out_scale;
     value[30:24] = quota;
     return value;
+  endfunction
+
+  // CFG2 register value
+  function bit [31:0] cfg2();
+    return 32'(reduce & 3);
   endfunction
 endclass
 
@@ -153,9 +162,9 @@ class kay_scenario;
           return $sformatf("scenario is for PORTS %0d LANES %0d SLOTS %0d MAX_MEMBERS %0d", file_ports,
                            file_lanes, file_slots, file_members);
       end else if (word == "group") begin
-        void'($fscanf(handle, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", values[0], values[1], values[2],
+        void'($fscanf(handle, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", values[0], values[1], values[2],
                       values[3], values[4], values[5], values[6], values[7], values[8], values[9], values[10],
-                      values[11], values[12], values[13], values[14]));
+                      values[11], values[12], values[13], values[14], values[15]));
         cfg = new();
         cfg.gid = values[0];
         cfg.in_fmt = values[1];
@@ -172,6 +181,7 @@ class kay_scenario;
         cfg.entries = values[12];
         cfg.expect_line = values[13];
         cfg.faulty = values[14];
+        cfg.reduce = values[15];
         cfg.lanes = lanes;
         cfg.members = '0;
         for (int port = 0; port < MAX_PORTS; port++) cfg.port_mask[port] = '0;
@@ -187,6 +197,9 @@ class kay_scenario;
       end else if (word == "flag") begin
         void'($fscanf(handle, "%d %d %d", values[0], values[1], values[2]));
         by_id[values[0]].sat_flag[values[1]] = values[2];
+      end else if (word == "mark") begin
+        void'($fscanf(handle, "%d %d %d", values[0], values[1], values[2]));
+        by_id[values[0]].marks[values[1]] = values[2];
       end else if (word == "free") begin
         void'($fscanf(handle, "%d", free_group));
       end else begin
@@ -215,7 +228,7 @@ class kay_scenario;
 
     // Header, with noise above the 128 header bits that ingress ignores
     beat = random_beat();
-    beat[127:0] = make_header(`KAY_OP_CONTRIB, cfg.in_fmt, cfg.gid, chunk, rank, cfg.count, 0);
+    beat[127:0] = make_header(`KAY_OP_CONTRIB, cfg.in_fmt, cfg.gid, chunk, rank, cfg.count, 0, cfg.reduce);
     packet.beats.push_back(beat);
     packet.keeps.push_back($urandom_range(999, 0) < short_header_permille ? low_mask(16) : low_mask(lanes));
     packet.users.push_back(1'b0);
@@ -284,6 +297,16 @@ class kay_scenario;
       FAULT_RANK_RANGE: packet.beats[0][39:32] = $urandom_range(255, max_members);
       FAULT_RANK_BITMAP, FAULT_RANK_PORT: packet.beats[0][39:32] = others[$urandom_range(others.size() - 1, 0)];
       FAULT_FORMAT: packet.beats[0][7:4] = cfg.in_fmt ^ 1;
+
+      // Another operator, and another entry's data where the group has one,
+      // so that a copy taken in error also spoils the result
+      FAULT_REDUCE: begin
+        int entry = (cfg.entry_of(packet.chunk) + 1) % cfg.entries;
+        int row = (entry * cfg.ranks.size() + cfg.member_index(packet.rank())) * cfg.in_beats();
+        pick = $urandom_range(2, 0);
+        packet.beats[0][73:72] = 2'((cfg.reduce + 1 + pick) % 4);
+        for (int index = 0; index < cfg.in_beats(); index++) packet.beats[index+1] = pool[cfg.pool_line+row+index];
+      end
       FAULT_COUNT: begin
         pick = cfg.count - 1;
         if (pick < 1 || (pick + lanes - 1) / lanes != cfg.in_beats()) pick = cfg.count + 1;

@@ -44,12 +44,19 @@ class kay_scoreboard;
   int          ecc_flagged_packets[int];
   int          ecc_ports[int][int];
 
-  kay_cover_events   cover_events;
-  kay_cover_results  cover_results;
-  kay_cover_nacks    cover_nacks;
-  kay_cover_counters cover_counters;
-  kay_cover_drops    cover_drops;
-  kay_cover_reset    cover_reset;
+  kay_cover_events    cover_events;
+  kay_cover_results   cover_results;
+  kay_cover_nacks     cover_nacks;
+  kay_cover_counters  cover_counters;
+  kay_cover_drops     cover_drops;
+  kay_cover_reset     cover_reset;
+  kay_cover_operators cover_operators;
+  kay_cover_zeros     cover_zeros;
+  kay_cover_nan       cover_nan;
+
+  // Arrival order of a chunk's members where the test sets it (0 ascending
+  // rank, 1 descending), for the signed-zero points
+  int          member_order[int];
 
   bit          trace = $test$plusargs("TRACE");
 
@@ -60,6 +67,9 @@ class kay_scoreboard;
     cover_counters = new();
     cover_drops = new();
     cover_reset = new();
+    cover_operators = new();
+    cover_zeros = new();
+    cover_nan = new();
     this.env = env;
     this.scenario = env.scenario;
     this.model = env.model;
@@ -151,10 +161,13 @@ class kay_scoreboard;
     bit [MAX_DATA_W-1:0] upper = packet.beats[0];
     upper[127:0] = '0;
 
-    if (packet.beats[0][127:72] != 0) env.fail({"reserved header bits set: ", packet.describe()});
+    if (packet.beats[0][127:74] != 0) env.fail({"reserved header bits set: ", packet.describe()});
     if (packet.epoch() != group_epoch(packet.group()))
       env.fail($sformatf("epoch %0d, group loaded with %0d: %s", packet.epoch(), group_epoch(packet.group()),
                          packet.describe()));
+    if (packet.reduce() != group_reduce(packet.group()))
+      env.fail($sformatf("reduce %0d, group loaded with operator %0d: %s", packet.reduce(),
+                         group_reduce(packet.group()), packet.describe()));
     if (upper != 0) env.fail({"header beat not zero above bit 127: ", packet.describe()});
     if (packet.keeps[0] != low_mask(lanes)) env.fail({"header beat tkeep not all set: ", packet.describe()});
 
@@ -169,6 +182,11 @@ class kay_scoreboard;
   function int group_epoch(int group);
     kay_model_context ctx = model.groups[group].ctx;
     return ctx == null ? 0 : ctx.epoch;
+  endfunction
+
+  function int group_reduce(int group);
+    kay_model_context ctx = model.groups[group].ctx;
+    return ctx == null ? 0 : ctx.reduce;
   endfunction
 
   function void on_status(kay_packet packet);
@@ -274,6 +292,7 @@ class kay_scoreboard;
     if (!wrong && !tainted && !payload_matches(packet, cfg, chunk)) wrong = 1;
     if (wrong) wrong_results++;
     cover_results.sample(cfg.in_fmt, cfg.out_fmt, cfg.sat, packet.flags() & 1);
+    if (!first_out.exists(key)) sample_operands(cfg, chunk, key);
     if (model.groups[group].teardown_time >= 0) cover_events.sample(COVER_TEARDOWN_INFLIGHT);
     if (model.chunks.exists(key) && model.chunks[key].abort_rounds() > 0) cover_events.sample(COVER_ABORT_RESEND);
 
@@ -293,6 +312,18 @@ class kay_scoreboard;
         latency_samples++;
       end
     end
+  endfunction
+
+  // Once per completed chunk, from the generator's marks of its entry
+  function void sample_operands(kay_group_cfg cfg, int chunk, int key);
+    int marks = cfg.marks.exists(cfg.entry_of(chunk)) ? cfg.marks[cfg.entry_of(chunk)] : 0;
+    int pairs;
+    cover_operators.sample(cfg.reduce, cfg.in_fmt);
+    if (marks & MARK_NAN) cover_nan.sample(cfg.reduce);
+    if (cfg.reduce == 0 || !member_order.exists(key)) return;
+    pairs = marks >> (4 * member_order[key]);
+    if (pairs & MARK_PLUS_MINUS) cover_zeros.sample(cfg.reduce, COVER_ZEROS_PLUS_MINUS);
+    if (pairs & MARK_MINUS_PLUS) cover_zeros.sample(cfg.reduce, COVER_ZEROS_MINUS_PLUS);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -123,6 +123,10 @@ class kay_test_traffic extends kay_test;
       env.drivers[port].max_ahead = plusarg("AHEAD", 0);
       env.drivers[port].inject_permille = inject;
       env.drivers[port].corrupt_permille = corrupt;
+      if (plusarg("REDUCE_FAULTS", 0) > 0) begin
+        env.drivers[port].fault_mask |= REDUCE_FAULTS;
+        env.drivers[port].corrupt_mask |= REDUCE_FAULTS;
+      end
     end
     foreach (env.members[index]) begin
       env.members[index].late_permille = late;
@@ -926,6 +930,15 @@ class kay_test_registers extends kay_test;
     bad.copy_from(cfg);
     bad.quota = env.slots + 1;
     expect_refused(bad, "quota above SLOTS");
+    bad.copy_from(cfg);
+    bad.reduce = 3;
+    expect_refused(bad, "operator 3");
+
+    // CFG2 holds the staged operator
+    for (int code = 0; code < 4; code++) begin
+      env.host.write_cfg2(code);
+      expect_register(`KAY_REG_CFG2, code, 32'h3, "staged CFG2");
+    end
 
     // Tree-mode fields must be zero
     bad.copy_from(cfg);
@@ -959,6 +972,7 @@ class kay_test_registers extends kay_test;
     expect_register(`KAY_REG_MEMBER_LO, cfg.members[31:0], 32'hFFFF_FFFF, "read-back MEMBER_LO");
     expect_register(`KAY_REG_MEMBER_HI, cfg.members[63:32], 32'hFFFF_FFFF, "read-back MEMBER_HI");
     expect_register(`KAY_REG_CFG0, cfg.cfg0(), 32'h7F7F_7F7F, "read-back CFG0");
+    expect_register(`KAY_REG_CFG2, cfg.cfg2(), 32'h3, "read-back CFG2");
     expect_register(`KAY_REG_TIMEOUT, cfg.timeout, 32'hFF_FFFF, "read-back TIMEOUT");
     expect_register(`KAY_REG_BASE_CHUNK, cfg.base, 32'hFFFF, "read-back BASE_CHUNK");
     for (int port = 0; port < env.ports; port++) begin
@@ -997,6 +1011,16 @@ class kay_test_registers extends kay_test;
 
     // Traffic on the loaded group, then counters cleared
     foreach (env.scenario.groups[index]) if (index > 0) env.host.load(env.scenario.groups[index]);
+
+    // Every group's operator read back, each over another group's staging
+    foreach (env.scenario.groups[index]) begin
+      kay_group_cfg other = env.scenario.groups[(index + 1) % env.scenario.groups.size()];
+      env.host.write_cfg2(other.cfg2());
+      env.host.command(`KAY_CMD_READ, env.scenario.groups[index].gid, value);
+      if (value[1]) env.fail($sformatf("READ of group %0d refused", env.scenario.groups[index].gid));
+      expect_register(`KAY_REG_CFG2, env.scenario.groups[index].cfg2(), 32'h3,
+                      $sformatf("read-back CFG2 of group %0d", env.scenario.groups[index].gid));
+    end
     env.plan_all(50);
     finish_traffic(100000);
     env.host.write_ok(`KAY_REG_COUNTER_CLR, 1);
@@ -1023,6 +1047,7 @@ class kay_test_churn extends kay_test;
     expect_register(`KAY_REG_MEMBER_LO, cfg.members[31:0], 32'hFFFF_FFFF, "read-back under traffic");
     expect_register(`KAY_REG_MEMBER_HI, cfg.members[63:32], 32'hFFFF_FFFF, "read-back under traffic");
     expect_register(`KAY_REG_CFG0, cfg.cfg0(), 32'h7F7F_7F7F, "read-back under traffic");
+    expect_register(`KAY_REG_CFG2, cfg.cfg2(), 32'h3, "read-back under traffic");
     expect_register(`KAY_REG_TIMEOUT, cfg.timeout, 32'hFF_FFFF, "read-back under traffic");
   endtask
 
@@ -1225,6 +1250,131 @@ class kay_test_robustness extends kay_test;
 endclass
 
 // ----------------------------------------------------------------------------
+// Minimum and maximum with the members in a set order
+// ----------------------------------------------------------------------------
+
+// Each chunk's members are sent one at a time, in ascending rank order for
+// even chunks and descending for odd ones, so that the signed zeros of an
+// element meet the accumulator in a known order
+class kay_test_ordered extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  task run_group(kay_group_cfg cfg, int spacing);
+    for (int index = 0; index < cfg.chunks; index++) begin
+      int chunk = cfg.chunk_at(index);
+      int order = index % 2;
+      longint start = now + 2;
+      env.sb.member_order[cfg.gid*65536+chunk] = order;
+      foreach (cfg.ranks[slot]) begin
+        int place = order == 0 ? slot : cfg.ranks.size() - 1 - slot;
+        env.member(cfg.gid, cfg.ranks[slot]).plan(chunk, start + place * spacing);
+      end
+      wait_group_chunk(cfg, chunk, 5000 + cfg.ranks.size() * spacing);
+    end
+  endtask
+
+  virtual task body();
+    int spacing = plusarg("SPACING", 120);
+    int finished = 0;
+    env.load_all();
+
+    // Groups run side by side; the drivers are children of this process too,
+    // so the groups are counted rather than joined
+    foreach (env.scenario.groups[index]) begin
+      automatic kay_group_cfg cfg = env.scenario.groups[index];
+      fork
+        begin
+          run_group(cfg, spacing);
+          finished++;
+        end
+      join_none
+    end
+    wait (finished == env.scenario.groups.size());
+    env.drain();
+    env.check_end();
+    if (env.sb.wrong_results > 0) env.fail($sformatf("%0d wrong results", env.sb.wrong_results));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
+// Contributions with another operator than their group's
+// ----------------------------------------------------------------------------
+
+class kay_test_reduce_mismatch extends kay_test;
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    int format_start[MAX_PORTS];
+    int format_end[MAX_PORTS];
+    int group_start[GROUPS];
+    int sent_on[MAX_PORTS];
+    int values[COUNTERS];
+    int group_values[GROUP_COUNTERS];
+    int chunk;
+
+    env.load_all();
+    for (int port = 0; port < env.ports; port++) begin
+      env.host.read_counters(port, values);
+      format_start[port] = values[`KAY_RSN_FORMAT];
+      sent_on[port] = 0;
+    end
+    foreach (env.scenario.groups[index]) begin
+      env.host.read_group_counters(env.scenario.groups[index].gid, group_values);
+      group_start[env.scenario.groups[index].gid] = group_values[`KAY_GCNT_FAULT];
+    end
+
+    // Every member's first copy of the first chunk carries another operator
+    // and another entry's data; the good copies follow it
+    foreach (env.scenario.groups[index]) begin
+      kay_group_cfg cfg = env.scenario.groups[index];
+      chunk = cfg.chunk_at(0);
+      foreach (cfg.ranks[slot]) begin
+        kay_member member = env.member(cfg.gid, cfg.ranks[slot]);
+        void'(member.queue(chunk, now, FAULT_REDUCE, 0, 1));
+        sent_on[member.port]++;
+      end
+    end
+    for (int port = 0; port < env.ports; port++) while (env.drivers[port].queued() > 0) cycles(1);
+    cycles(100);
+    foreach (env.scenario.groups[index]) begin
+      kay_group_cfg cfg = env.scenario.groups[index];
+      foreach (cfg.ranks[slot]) env.member(cfg.gid, cfg.ranks[slot]).plan(cfg.chunk_at(0), now);
+    end
+    foreach (env.scenario.groups[index])
+      wait_group_chunk(env.scenario.groups[index], env.scenario.groups[index].chunk_at(0), 5000);
+
+    // Counted as format on each port and for each group
+    for (int port = 0; port < env.ports; port++) begin
+      env.host.read_counters(port, values);
+      format_end[port] = values[`KAY_RSN_FORMAT];
+      if (format_end[port] - format_start[port] != sent_on[port])
+        env.fail($sformatf("port %0d: format counter went from %0d to %0d with %0d copies of another operator",
+                           port, format_start[port], format_end[port], sent_on[port]));
+    end
+    foreach (env.scenario.groups[index]) begin
+      kay_group_cfg cfg = env.scenario.groups[index];
+      env.host.read_group_counters(cfg.gid, group_values);
+      if (group_values[`KAY_GCNT_FAULT] - group_start[cfg.gid] != cfg.ranks.size())
+        env.fail($sformatf("group %0d: fault counter went from %0d to %0d with %0d copies of another operator",
+                           cfg.gid, group_start[cfg.gid], group_values[`KAY_GCNT_FAULT], cfg.ranks.size()));
+    end
+
+    // The remaining chunks with more such copies among them
+    for (int port = 0; port < env.ports; port++) begin
+      env.drivers[port].inject_permille = plusarg("INJECT", 100);
+      env.drivers[port].fault_mask = REDUCE_FAULTS;
+    end
+    env.plan_all(plusarg("SKEW", 200));
+    finish_traffic(100000);
+    if (env.sb.wrong_results > 0) env.fail($sformatf("%0d wrong results", env.sb.wrong_results));
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Test by name
 // ----------------------------------------------------------------------------
 
@@ -1244,6 +1394,8 @@ function automatic kay_test kay_test_create(string name, kay_env env);
   kay_test_throughput throughput;
   kay_test_latency latency;
   kay_test_robustness robustness;
+  kay_test_ordered ordered;
+  kay_test_reduce_mismatch reduce_mismatch;
   case (name)
     "traffic": begin
       traffic = new(env);
@@ -1304,6 +1456,14 @@ function automatic kay_test kay_test_create(string name, kay_env env);
     "robustness": begin
       robustness = new(env);
       return robustness;
+    end
+    "ordered": begin
+      ordered = new(env);
+      return ordered;
+    end
+    "reduce_mismatch": begin
+      reduce_mismatch = new(env);
+      return reduce_mismatch;
     end
     default: return kay_test_create_stats(name, env);
   endcase
