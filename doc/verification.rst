@@ -42,6 +42,7 @@ After a busy NACK with the all-chunks flag it sends again every chunk of the gro
 NACKs for chunks it has not sent or already holds a result for are ignored.
 Because a dropped packet gets no answer, a member in a test with corrupted packets or count faults also sends a chunk again when nothing has come back for twice the group's timeout plus 2,000 cycles.
 Every attempt of a chunk carries the same data.
+Every contribution carries its group's operator in the reduce field.
 
 The ingress driver of a port serves its members' queued sends in order, back to back unless gaps are asked for, and can add a faulty copy after a good packet or corrupt a good packet of a faulty group.
 Header beats carry random bits above bit 127, some of them with only tkeep bits 15:0 set, and the last payload beat carries random bytes above its tkeep, all of which ingress must accept.
@@ -60,6 +61,7 @@ protocol    Opcode 1 to 15                                                      
 unknown     A group that is never loaded                                              unknown
 rank        Rank at or above MAX_MEMBERS, outside the bitmap, or on another port      rank
 format      The other fp8 format                                                      format
+operator    Another reduce code than the group's (0 to 3), with another entry's data     format
 duplicate   A second copy while the slot accepts, or after it is full                 duplicate or late
 late        A copy after the member's result, or half the chunk space behind          late
 count       A count that differs from the slot's, with the same beat count            length
@@ -68,7 +70,9 @@ count       A count that differs from the slot's, with the same beat count      
 1.2 Host and switch core
 ------------------------
 
-The host model writes the staging registers, writes a command and polls CMD_STATUS until busy clears, then checks refused and done.
+The host model writes the staging registers, CFG2 included, writes a command and polls CMD_STATUS until busy clears, then checks refused and done.
+A CFG2 write must answer OKAY.
+With ``+CFG2_ABSENT`` the host also takes SLVERR on a CFG2 write of 0, which lets sum groups run against an engine of release 1.0; no list uses it.
 It tells the model of a teardown at the command write, since draining NACKs can leave before the status is read back.
 The switch-core model of each egress port keeps tready open, random (60% ready), in long holds (100 to 1,500 cycles held, 50 to 600 open) or held until released.
 
@@ -81,7 +85,7 @@ A test fails when it runs past its cycle limit (400,000 by default), when no bea
 ==================
 
 The model is told of every packet the ingress drivers complete, of every load, teardown and free the host sees, of resets and counter clears, and of every packet that leaves the engine.
-It judges each packet with the ingress checks in the specified order.
+It judges each packet with the ingress checks in the specified order, and a contribution whose reduce field differs from its group's operator is judged as format.
 A packet that passes goes to the tracker, whose outcome the model does not predict, because the order of decisions across ports and the cycle of each free are not visible.
 Instead the model checks each answer for legality when it appears and checks the totals at the end.
 
@@ -90,6 +94,7 @@ The model's checks are listed in the following table.
 =============================  ===============================================================================
 Event                          Check
 =============================  ===============================================================================
+Any packet sent                Reduce field equal to the group's operator, bits 127:74 zero
 Result                         Sent to a member of the group on its own port, once per member and chunk, in ascending rank order per port for one chunk
 All-chunks busy NACK           Carries chunk 0 and goes to a member of the group on its own port
 Busy NACK                      Answers the oldest open copy of its port in arrival order, and the group was at quota, the engine out of slots or the chunk beyond the window (by the model's upper bound on held slots and lower bound on the base)
@@ -116,29 +121,42 @@ The expected value of an element is computed from the float64 sum of the scaled 
 E4M3 and E5M2 outputs are ml_dtypes casts of the sum times 2^out_scale, clamped to the largest finite value under the default policy, and bf16 and fp32 outputs are rounded once to nearest even with subnormals.
 The generator also rounds the fp8 outputs itself and stops if ml_dtypes disagrees, and it stops if its overflow decision differs from the threshold table of section 6.4 of the interface specification.
 
+The expected value of a minimum or maximum group is the fold of the members' upcast fp32 values, in rank order, with the generator's own IEEE 754-2019 minimum and maximum (a NaN operand gives 0x7FC00000, -0 is below +0, a subnormal operand is read as zero of its sign, and the result is one of the operands).
+NumPy's minimum and maximum are not used, because they do not order -0 below +0.
+The fold is then scaled and downcast as a sum is, and the saturated flag follows the same overflow rule.
+Because the result does not depend on order, it is compared bit for bit for both input formats.
+``dv/gen/kay_gen_check.py`` checks these rules before ``top_minmax_formats`` generates its scenario: fixed pairs of signed zeros, NaNs, infinities and subnormals, every pair of fp8 codes for symmetry and for a result that is an operand, 2,000 random rows in two orders against a sort, one-member folds and the downcast of -0 and of the largest values.
+
 E4M3 inputs give exact sums, so their results are compared bit for bit.
 E5M2 inputs are compared element by element within the outputs of the sum minus and plus the recursive-summation bound, and their saturated flag is left open when the bound crosses a threshold.
 NaN and infinity results are exact in both cases.
 
 The scenarios are listed in the following table.
 
-=============  ==================================================================================
-Scenario       Groups
-=============  ==================================================================================
-basic          One group of eight members, one per port, base near the 16-bit wrap
-many           Random groups of one to eight members on random ports, every format, counts from 1 to 16 x LANES
-same_cycle     Two groups with one member per port, E4M3 and E5M2
-shared_port    All members on one port, two ports, and sixteen members on three ports
-zeros          +0, -0, mixed zeros, x and -x, one-member and two-member groups
-special        NaN inputs, infinities of one and of opposite signs, infinity with NaN
-saturate       Sums just below, at and above each output format's threshold, both policies
-formats        Every input and output format with scales from -64 to +63
-traffic        General groups for backpressure, faults, reset and teardown, optionally faulty
-reasons        One member per port, a pair with quota 1, a pair for teardown
-held           One group on every port and one that avoids port 0
-wide_group     Every rank of the build in one group, and a one-member group
-perf           Groups of eight members, one per port, 2,048-element chunks
-=============  ==================================================================================
+================  ==================================================================================
+Scenario          Groups
+================  ==================================================================================
+basic             One group of eight members, one per port, base near the 16-bit wrap
+many              Random groups of one to eight members on random ports, every format, counts from 1 to 16 x LANES
+same_cycle        Two groups with one member per port, E4M3 and E5M2
+shared_port       All members on one port, two ports, and sixteen members on three ports
+zeros             +0, -0, mixed zeros, x and -x, one-member and two-member groups
+special           NaN inputs, infinities of one and of opposite signs, infinity with NaN
+saturate          Sums just below, at and above each output format's threshold, both policies
+formats           Every input and output format with scales from -64 to +63
+traffic           General groups for backpressure, faults, reset and teardown, optionally faulty
+reasons           One member per port, a pair with quota 1, a pair for teardown
+held              One group on every port and one that avoids port 0
+wide_group        Every rank of the build in one group, and a one-member group
+perf              Groups of eight members, one per port, 2,048-element chunks
+minmax            Minimum and maximum for each input format, output format and policy, with signed zeros, NaN, infinities and the largest values
+minmax_sign       Minimum over positive rows, maximum over negative rows, one-member groups and signed zeros, both operators and input formats
+same_cycle_ops    One member per port, a sum group and two minimum and two maximum groups
+================  ==================================================================================
+
+The generator's ``--operators`` option gives the groups of the traffic and perf scenarios the sum (default), minimum or maximum, or all three in turn (``mixed``).
+The minimum and maximum groups of the traffic scenario take the extreme values of the minmax scenario.
+For every payload entry the generator writes a mark line with the signed-zero comparisons of the fold in ascending and in descending rank order and whether a NaN operand occurs, which the cover points read.
 
 4. Running
 ==========
@@ -164,6 +182,7 @@ COUNT_FAULTS    Injects only copies with another count, with member resends
 SHORT_HEADER    Header beats with only tkeep bits 15:0 set, per thousand
 EXPECT_BUSY     Fails the test if no busy NACK was seen
 EXPECT_ABORT    Fails the test if no abort NACK was seen
+REDUCE_FAULTS   Adds contributions of another operator to the injected and corrupted kinds
 ==============  =================================================================
 
 4.1 Test runner
@@ -446,7 +465,15 @@ top_ecc_result_double     A double-bit flip in a result slice sets tuser and the
 top_ecc_result_single     A single-bit flip in a result slice, corrected once per copy and counted, no flag, results right
 top_abort_bound           Every slot expires together, and each abort lands within the bound of interface section 5.6
 top_work_full             One group with quota SLOTS fills every slot while port 0 is held, so that port's work queue fills
+top_minmax_formats        Minimum and maximum for E4M3 and E5M2 inputs, every output format and both policies, with +0 and -0 in both orders, NaN, infinities and the largest values, after the generator's rule check
+top_minmax_sign           Minimum over all-positive rows, maximum over all-negative rows, one-member groups and signed zeros, with members sent one at a time in ascending and in descending rank order
+top_minmax_same_cycle     Every member's last beat in one cycle for sum, minimum and maximum groups
+top_reduce_mismatch       A first copy of another operator from every member of six groups, dropped and counted as format per port and per group, the chunks completing from the good copies, then random copies of another operator
+top_mixed_operators       Sum, minimum and maximum groups interleaved with skew up to 400 cycles, random egress, 2% corrupted packets including other operators, timeout 1,500
 ========================  =======================================================================================
+
+top_registers and top_control_churn load sum, minimum and maximum groups.
+top_registers also checks that CFG2 holds each staged code, that LOAD refuses operator 3, and that READ returns every group's operator over another staged value, and top_control_churn reads CFG2 back under traffic.
 
 The array flips of the ECC tests go through hierarchical references into the RAM wrapper instances of the banks, never through a switch in the design.
 
@@ -459,6 +486,8 @@ top_perf_throughput         Accepted over offered packets in 20,000 cycles, for 
 top_perf_latency            Cycles from the last beat of the final contribution to the first result beat on every member port, for a lone final contribution 200 cycles after the others and for all members in one cycle
 top_perf_robustness         Clean-group completions in 6,000 cycles with 2% of all offered packets corrupted, all of them in the four faulty groups, against the same run without faults before a reset, for 16 groups of eight
 top_perf_robustness_every   The same with every member corrupting 2% of its packets, reported without a limit
+top_perf_throughput_max     As top_perf_throughput with every group a maximum group
+top_perf_latency_min        As top_perf_latency with both groups minimum groups
 top_soak_mixed              A soak of 16 random groups with 40 chunks each at LANES 32, faulty copies, late copies and duplicates, mixed egress modes, ingress gaps and short header keeps
 ==========================  ========================================================================================
 
@@ -575,6 +604,10 @@ Point                                                       Meaning             
 ``kay_cover_results.formats``                               Every input format crossed with every output format             top_formats, top_zeros, top_many_groups
 ``kay_cover_results.formats_policy``                        The same crossed with both saturation policies                  top_formats, top_saturate
 ``kay_cover_results.saturation``                            Output format crossed with policy and the saturated flag        top_saturate, top_formats
+``kay_cover_operators.operator_format``                     A completed chunk of each operator with each input format       top_minmax_formats, top_mixed_operators
+``kay_cover_zeros.signed_zeros``                            A held +0 meeting an arriving -0 and the reverse, under         top_minmax_sign
+                                                            minimum and maximum, in chunks sent in rank order
+``kay_cover_nan.nan_operator``                              A completed chunk with a NaN operand, under each operator       top_nan_inf, top_minmax_formats
 ==========================================================  ==============================================================  =======================================
 
 Overflow sets the saturated flag under both policies in every output format, in fp32 and bf16 through output scales up to +63.
