@@ -89,6 +89,11 @@ The epoch is checked for packets from the parent and from child engines only.
 A contribution to a leaf or intermediate group is a partial for the parent, and its record carries ``rec_out_fmt`` FP32 and ``rec_out_scale`` 0, so that its final rows raise no saturation flag.
 The saturation check of such a group is made on the result-write ops of the parent's result, which carry the group's own output format and scale.
 
+The operator is checked together with the format, at the lookup response.
+A contribution from a member or a child engine, or a result from the parent, whose header reduce field differs from ``lk_reduce`` fails the format check, so it is dropped as format only when every earlier check has passed.
+NACKs and acknowledgements are not checked, whatever their reduce field.
+The descriptor and the lane record carry the group's operator from the lookup (``desc_reduce`` and ``rec_reduce``), never the header's, and the result-write ops of a parent's result take it from the local group.
+
 A drop is held while ``drop_ready`` is low, with its fields stable, and the packets behind it wait in the four pending entries.
 Its blocks are returned when the drop is taken.
 
@@ -132,6 +137,7 @@ Signal                     Dir    Width            Meaning
 ``desc_out_scale``         out    KAY_SCALE_W
 ``desc_sat_policy``        out    1
 ``desc_credited``          out    1                The descriptor holds a NACK credit
+``desc_reduce``            out    KAY_REDUCE_W     Operator of the group
 ``desc_wire_group`` ...    out    see 10.2         Tree fields of the descriptor
 ``rec_valid``              out    1                Lane record, with the descriptor transfer
 ``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
@@ -141,6 +147,7 @@ Signal                     Dir    Width            Meaning
 ``rec_member_count``       out    KAY_MEMBERS_W
 ``rec_out_fmt``            out    2
 ``rec_out_scale``          out    KAY_SCALE_W
+``rec_reduce``             out    KAY_REDUCE_W     Operator of the group
 ``rec_kind``               out    1                ``KAY_OPK_ADD`` or ``KAY_OPK_RESULT``
 ``credit_tracker``         in     1                Credit back from a decision
 ``credit_egress``          in     1                Credit back from a sent NACK
@@ -224,6 +231,7 @@ Signal                  Dir    Width                 Meaning
 ``dec_opcode``          out    4                     Opcode of the descriptor
 ``dec_wire_group``      out    KAY_GROUP_W           Group field as received
 ``dec_epoch``           out    KAY_EPOCH_W
+``dec_reduce``          out    KAY_REDUCE_W          Operator of the descriptor's group
 ``dec_ecc_flag``        out    1                     Result with the ecc_error flag
 ``alloc_valid``         out    1                     Slot allocated
 ``alloc_slot``          out    KAY_SLOT_W
@@ -251,7 +259,7 @@ Signal                  Dir    Width                 Meaning
 An alloc event is issued in the same cycle as the accepting decision or earlier.
 The banks and the completion unit apply it within two cycles, and no op of the slot reaches a bank earlier than four cycles after the decision.
 
-The tree fields of a descriptor are carried unchanged to the decision and allocation outputs, and the decision latency stays four cycles.
+The tree fields and the operator of a descriptor are carried unchanged to the decision and allocation outputs, and the decision latency stays four cycles.
 The tree flag (role other than root, or a non-empty children bitmap) is formed for each port ahead of the grant.
 
 5.1.1 Slot states
@@ -398,6 +406,7 @@ Field                   Width            Meaning
 ``lk_quota``            KAY_QUOTA_W
 ``lk_member_count``     KAY_MEMBERS_W    Members in the bitmap
 ``lk_timeout``          KAY_TIMEOUT_W
+``lk_reduce``           KAY_REDUCE_W     Operator, sum for a free group
 ======================  ===============  ================================================
 
 A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
@@ -405,6 +414,9 @@ The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bu
 
 The LOAD checks run in ``kay_load_check`` over the two cycles after the command, including the tree checks of interface section 9.2 and the wait for the group's status packets.
 A root keeps no uplink, so its CFG1 bits 23:0 and PTIMEOUT.timeout are stored as zero and a READ returns them as zero.
+The operator is staged in CFG2, which is held like the other staging registers while a command is busy.
+``kay_load_check`` refuses code 3, and an accepted LOAD stores the operator in the context word and writes it to the replicator's copy on ``rep_wr_reduce``, beside ``rep_wr_epoch``.
+A READ returns it in CFG2.
 The uplink map is a flop array of 256 valid bits and local groups.
 A down lookup reads the map in the cycle of ``lk_valid`` and ``lk_ready`` and addresses the context array with the local group, which keeps the lookup latency at two cycles.
 
@@ -462,7 +474,10 @@ A packet retires when its last row has been issued, which frees its blocks and p
 Row r of a chunk goes to bank r mod PORTS at bank row slot x RPB + r div PORTS.
 
 The lane reads the packet buffer (one cycle), upcasts (``KAY_UPCAST_LAT``, one cycle) and registers the op in the rotator, so an op reaches the bank input three cycles after the lane chose it.
-The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale`` and ``op_data`` (LANES x 32).
+The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale``, ``op_reduce`` and ``op_data`` (LANES x 32).
+The operator of a packet rides in its record and window entry beside the output format and is staged with the op through the buffer read and upcast cycles, so ``op_reduce`` is aligned with ``op_out_fmt`` at the bank input.
+It is selected with the other fields of the chosen entry and adds nothing to the row choice.
+Packets of different operators can share a window, because every op carries its own.
 Other ports are the ingress ``rec_*`` (PORTS wide), the tracker's ``dec_*``, the buffer read ports ``pb_rd_en``, ``pb_rd_block``, ``pb_rd_beat``, ``pb_rd_data`` and ``pb_free_mask`` (PORTS wide), ``phase``, and ``retire_valid`` and ``retire_slot``.
 
 8. Accumulator bank
@@ -486,7 +501,7 @@ t+6    Write stage: accumulator write, or result-slice write for a final op
 The operand of an op is the result of the youngest older op to the same row whose write the SRAM read did not see, else the corrected SRAM word.
 Ops spaced 3 to 6 cycles apart need forwarding, because an op 6 cycles ahead writes in the cycle of the read.
 The write stage feeds the operand select (spacing 3), the correction stage (spacing 4) and the raw word register (spacing 5), and one code-word history register covers spacing 6.
-An op whose counter read zero adds -0 instead, so its value is written unchanged.
+An op whose counter read zero adds -0 instead, under every operator, so its value is written unchanged (section 8.1).
 When the new count equals ``op_member_count``, the op is final: its sum goes to the result slice instead of the accumulator, ``row_valid`` pulses with the slot, allocation number, row and the compare-only saturation flag (``kay_sat_check``), and the accumulator is not written.
 Ops of kind ``KAY_OPK_RESULT`` write their data to the result slice and report the row without adding.
 SECDED is checked only when the SRAM word is the operand.
@@ -494,13 +509,47 @@ A double-bit error pulses ``poison_valid``; a corrected error pulses ``ecc_corr`
 ``alloc_valid`` and ``alloc_slot`` clear the slot's RPB arrival counters.
 The result slice is read through ``rb_rd_en``, ``rb_rd_addr`` and ``rb_rd_data`` (raw code words, one cycle).
 
+8.1 Lane operator
+-----------------
+
+Each lane is a ``kay_fp32_add``, which takes a reduction operator on ``reduce`` beside its two operands and returns the sum, the minimum or the maximum with the same three-cycle latency.
+``op_reduce`` travels with the op through issue stages 1 and 2, and stage 2 loads ``s3_lane_reduce_reg``, which drives every lane at adder entry.
+Blocking, forwarding, SECDED, the saturation check and the row events do not depend on the operator.
+
+The minimum and maximum are chosen in adder stage 1 from the magnitude compare that already orders the operands for the sum.
+Operands of opposite sign are ordered by sign, so -0 is below +0, and operands of one sign by magnitude, reversed for negative values.
+Subnormal operands enter the compare as zeros of their sign, and a NaN operand gives the default NaN.
+The chosen operand, as read, is loaded into the special-value register of stage 1 with the special flag set, so it passes stages 2 and 3 unchanged as an infinite or NaN sum does.
+No register is added to the adder, but its special-value registers of stages 1 and 2 now carry 32 live bits, where synthesis kept only the sign and the quiet bit while they held infinities and NaNs alone.
+This costs 60 registers per lane, 7,680 in a bank of the default build.
+
+A first arrival or a result write enters the lanes as a sum with -0, whatever the group's operator, and so writes its value unchanged.
+A minimum with -0 would turn a row of positive values into -0.
+The operator is forced to sum when stage 3 is loaded, a cycle ahead of the operand select, so the select and its -0 constant are those of release 1.0.
+
+The bank was synthesized alone at the default build with ``make build/syn/kay_acc_bank/results.txt`` (slow corner, 450 MHz), with the results listed in the following table.
+
+=====================================  =============================================================
+Figure                                 Value
+=====================================  =============================================================
+Cells                                  247,847
+Registers                              54,003 (46,317 in release 1.0)
+Area                                   107,110 um2
+Setup slack, layout estimate           +8 ps
+Setup slack, ideal clock               -670 ps (fan-out nets before repair)
+Latest path                            lane ``sum_reg`` through the spacing-3 forwarding and the
+                                       operand select into ``s1_small_reg`` of adder stage 1
+Run time and peak memory               24 s on 4 threads, 1.3 GB
+=====================================  =============================================================
+
 9. Replicator, result crossbar and egress
 =========================================
 
 9.1 Replicator
 --------------
 
-``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of each group's per-port members, children, parent port, uplink group, uplink rank and epoch, written by ``rep_wr_*`` (``rep_wr_role`` is not needed and is ignored).
+``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of each group's per-port members, children, parent port, uplink group, uplink rank, epoch and operator, written by ``rep_wr_*`` (``rep_wr_role`` is not needed and is ignored).
+Every work item carries the group's epoch and operator on ``work_epoch`` and ``work_reduce``, whatever its kind.
 For each ``rep_*`` request it reads the copy once and hands a slot reference to every port that receives the request, as listed in the following table.
 
 =========================  ===========================================  =====================================  =====================================
@@ -529,7 +578,7 @@ A status request sets the status mark of its group on every port with a member t
 Each port keeps a candidate for each kind, the first mark at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
 A candidate is not offered in the cycle after its serve or after its mark was cleared, and on a port with both kinds waiting, busy and status serves alternate.
 One port per cycle is served, round robin, when its group item register is free, and serves and completion requests take turns on the read port while both wait.
-A serve reads the group's members, epoch and flags, and a port without a receiver for it gets no item.
+A serve reads the group's members, epoch, operator and flags, and a port without a receiver for it gets no item.
 A busy mark is cleared at its serve.
 A status mark stays set until the egress reports ``status_done``, when the last packet of the item has left, and each port has one status item in flight at a time.
 ``status_pending`` is the OR over ports of the status marks, so it covers status packets that wait at a held egress port.
@@ -565,8 +614,10 @@ Kind                       Copy                                                 
 =========================  ====================================================  =================================================
 
 A result for a port with both members and children takes two intake cycles and two copies in turn, so on such a port the chunk's member packets leave before its child packets, each set in ascending rank.
-A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch and flags 0.
-Every packet carries ``work_epoch`` in header bits 71:64, and header-only packets carry format 0 and count 0.
+A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator and flags 0.
+Every packet carries ``work_epoch`` in header bits 71:64 and ``work_reduce`` in bits 73:72, and header-only packets carry format 0 and count 0.
+The operator travels in the job queue with the epoch, so items of groups with different operators can wait on one port together.
+A partial and a result or replay to a child carry the operator of the group that sends them, and the receiving engine drops one that differs from its own group's.
 A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.
 Every result carries the ecc_error flag of ``work_flags`` (passed on from the parent's result, or set by completion after an earlier copy of a retained result found an error).
 
@@ -584,7 +635,7 @@ Parent (partial)       ``tuser`` on the last beat, flags 0
 An abort is reported as it is taken, and group items are not reported.
 
 Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode)`` holds wait in an 8-entry reply queue and go out only between packets.
-A busy decision sends a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank`` and epoch ``dec_epoch``.
+A busy decision sends a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank``, epoch ``dec_epoch`` and operator ``dec_reduce``.
 Each reply sent pulses ``credit_egress`` for the ingress, so the queue never overflows.
 
 The events pulse in the cycle after the last beat of a packet leaves, one per packet, as listed in the following table.

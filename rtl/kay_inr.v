@@ -66,14 +66,26 @@ module kay_inr #(
   // --------------------------------------------------------------------------
   // Rotation phase
   // --------------------------------------------------------------------------
-  wire [`KAY_PORT_W-1:0] phase;
+  // Copies 0 to PORTS-1 drive the lanes, PORTS to 2*PORTS-1 the egress
+  // ports, and the last two the bank and result rotators.
+  localparam PHASE_W = `KAY_PORT_W;
+  localparam PHASE_COPIES = 2 * PORTS + 2;
+  localparam PHASE_BANKS = 2 * PORTS;
+  localparam PHASE_RESULTS = 2 * PORTS + 1;
+
+  wire [PHASE_COPIES*PHASE_W-1:0] phase_copies;
+  wire [       PORTS*PHASE_W-1:0] lane_phase = phase_copies[0+:PORTS*PHASE_W];
+  wire [       PORTS*PHASE_W-1:0] egress_phase = phase_copies[PORTS*PHASE_W+:PORTS*PHASE_W];
+  wire [             PHASE_W-1:0] bank_phase = phase_copies[PHASE_BANKS*PHASE_W+:PHASE_W];
+  wire [             PHASE_W-1:0] result_phase = phase_copies[PHASE_RESULTS*PHASE_W+:PHASE_W];
 
   kay_phase #(
-      .PORTS(PORTS)
+      .PORTS (PORTS),
+      .COPIES(PHASE_COPIES)
   ) u_phase (
       .clk  (clk),
       .rst_n(rst_n),
-      .phase(phase)
+      .phase(phase_copies)
   );
 
   // --------------------------------------------------------------------------
@@ -110,6 +122,7 @@ module kay_inr #(
   wire                          lk_down;
   wire [      `KAY_GROUP_W-1:0] lk_local_group;
   wire [      `KAY_EPOCH_W-1:0] lk_epoch;
+  wire [     `KAY_REDUCE_W-1:0] lk_reduce;
   wire [       `KAY_RANK_W-1:0] lk_uplink_rank;
   wire [    `KAY_TIMEOUT_W-1:0] lk_ptimeout;
   wire [      `KAY_RETRY_W-1:0] lk_retry_limit;
@@ -154,6 +167,7 @@ module kay_inr #(
   wire [               PORTS-1:0] desc_credited;
   wire [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group;
   wire [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch;
+  wire [ PORTS*`KAY_REDUCE_W-1:0] desc_reduce;
   wire [               PORTS-1:0] desc_child;
   wire [               PORTS-1:0] desc_ecc_flag;
   wire [             PORTS*2-1:0] desc_role;
@@ -169,6 +183,7 @@ module kay_inr #(
   wire [  PORTS*`KAY_SCALE_W-1:0] rec_in_scale;
   wire [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count;
   wire [             PORTS*2-1:0] rec_out_fmt;
+  wire [ PORTS*`KAY_REDUCE_W-1:0] rec_reduce;
   wire [  PORTS*`KAY_SCALE_W-1:0] rec_out_scale;
   wire [               PORTS-1:0] rec_kind;
 
@@ -214,6 +229,7 @@ module kay_inr #(
   wire [                     3:0] dec_opcode;
   wire [        `KAY_GROUP_W-1:0] dec_wire_group;
   wire [        `KAY_EPOCH_W-1:0] dec_epoch;
+  wire [       `KAY_REDUCE_W-1:0] dec_reduce;
   wire                            dec_ecc_flag;
 
   wire                            alloc_valid;
@@ -291,6 +307,7 @@ module kay_inr #(
   wire [   PORTS*BANK_ADDR_W-1:0] op_addr;
   wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
   wire [             PORTS*2-1:0] op_out_fmt;
+  wire [ PORTS*`KAY_REDUCE_W-1:0] op_reduce;
   wire [  PORTS*`KAY_SCALE_W-1:0] op_out_scale;
   wire [         PORTS*ROW_W-1:0] op_data;
 
@@ -337,6 +354,7 @@ module kay_inr #(
   wire [        `KAY_GROUP_W-1:0] rep_wr_uplink_group;
   wire [         `KAY_RANK_W-1:0] rep_wr_uplink_rank;
   wire [        `KAY_EPOCH_W-1:0] rep_wr_epoch;
+  wire [       `KAY_REDUCE_W-1:0] rep_wr_reduce;
 
   wire                            status_valid;
   wire [        `KAY_GROUP_W-1:0] status_group;
@@ -357,6 +375,7 @@ module kay_inr #(
   wire [            PORTS*MM-1:0] work_members;
   wire [            PORTS*MM-1:0] work_children;
   wire [  PORTS*`KAY_EPOCH_W-1:0] work_epoch;
+  wire [ PORTS*`KAY_REDUCE_W-1:0] work_reduce;
   wire [  PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
   wire [   PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
 
@@ -428,6 +447,7 @@ module kay_inr #(
           .lk_timeout       (lk_timeout),
           .lk_local_group   (lk_local_group),
           .lk_epoch         (lk_epoch),
+          .lk_reduce        (lk_reduce),
           .lk_uplink_rank   (lk_uplink_rank),
           .lk_ptimeout      (lk_ptimeout),
           .lk_retry_limit   (lk_retry_limit),
@@ -457,6 +477,7 @@ module kay_inr #(
           .desc_credited    (desc_credited[port]),
           .desc_wire_group  (desc_wire_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .desc_epoch       (desc_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
+          .desc_reduce      (desc_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .desc_child       (desc_child[port]),
           .desc_ecc_flag    (desc_ecc_flag[port]),
           .desc_role        (desc_role[port*2+:2]),
@@ -471,6 +492,7 @@ module kay_inr #(
           .rec_in_scale     (rec_in_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .rec_member_count (rec_member_count[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
           .rec_out_fmt      (rec_out_fmt[port*2+:2]),
+          .rec_reduce       (rec_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .rec_out_scale    (rec_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .rec_kind         (rec_kind[port]),
           .credit_tracker   (credit_tracker[port]),
@@ -512,7 +534,7 @@ module kay_inr #(
       ) u_egress (
           .clk              (clk),
           .rst_n            (rst_n),
-          .phase            (phase),
+          .phase            (egress_phase[port*PHASE_W+:PHASE_W]),
           .work_valid       (work_valid[port]),
           .work_ready       (work_ready[port]),
           .work_slot        (work_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
@@ -527,6 +549,7 @@ module kay_inr #(
           .work_members     (work_members[port*MM+:MM]),
           .work_children    (work_children[port*MM+:MM]),
           .work_epoch       (work_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
+          .work_reduce      (work_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
           .copy_taken_valid (copy_taken_valid[port]),
@@ -541,6 +564,7 @@ module kay_inr #(
           .dec_opcode       (dec_opcode),
           .dec_wire_group   (dec_wire_group),
           .dec_epoch        (dec_epoch),
+          .dec_reduce       (dec_reduce),
           .dec_chunk        (dec_chunk),
           .dec_rank         (dec_rank),
           .dec_credited     (dec_credited),
@@ -621,6 +645,7 @@ module kay_inr #(
       .lk_timeout         (lk_timeout),
       .lk_local_group     (lk_local_group),
       .lk_epoch           (lk_epoch),
+      .lk_reduce          (lk_reduce),
       .lk_uplink_rank     (lk_uplink_rank),
       .lk_ptimeout        (lk_ptimeout),
       .lk_retry_limit     (lk_retry_limit),
@@ -644,6 +669,7 @@ module kay_inr #(
       .rep_wr_uplink_group(rep_wr_uplink_group),
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
+      .rep_wr_reduce      (rep_wr_reduce),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -710,6 +736,7 @@ module kay_inr #(
       .desc_credited    (desc_credited),
       .desc_wire_group  (desc_wire_group),
       .desc_epoch       (desc_epoch),
+      .desc_reduce      (desc_reduce),
       .desc_child       (desc_child),
       .desc_ecc_flag    (desc_ecc_flag),
       .desc_role        (desc_role),
@@ -753,6 +780,7 @@ module kay_inr #(
       .dec_opcode       (dec_opcode),
       .dec_wire_group   (dec_wire_group),
       .dec_epoch        (dec_epoch),
+      .dec_reduce       (dec_reduce),
       .dec_ecc_flag     (dec_ecc_flag),
       .alloc_valid      (alloc_valid),
       .alloc_slot       (alloc_slot),
@@ -876,7 +904,8 @@ module kay_inr #(
   ) u_bank_sched (
       .clk             (clk),
       .rst_n           (rst_n),
-      .phase           (phase),
+      .phase           (bank_phase),
+      .lane_phase      (lane_phase),
       .rec_valid       (rec_valid),
       .rec_blocks      (rec_blocks),
       .rec_count       (rec_count),
@@ -884,6 +913,7 @@ module kay_inr #(
       .rec_in_scale    (rec_in_scale),
       .rec_member_count(rec_member_count),
       .rec_out_fmt     (rec_out_fmt),
+      .rec_reduce      (rec_reduce),
       .rec_out_scale   (rec_out_scale),
       .rec_kind        (rec_kind),
       .dec_valid       (dec_valid),
@@ -905,6 +935,7 @@ module kay_inr #(
       .op_addr         (op_addr),
       .op_member_count (op_member_count),
       .op_out_fmt      (op_out_fmt),
+      .op_reduce       (op_reduce),
       .op_out_scale    (op_out_scale),
       .op_data         (op_data),
       .retire_valid    (retire_valid),
@@ -932,6 +963,7 @@ module kay_inr #(
           .op_addr        (op_addr[bank*BANK_ADDR_W+:BANK_ADDR_W]),
           .op_member_count(op_member_count[bank*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
           .op_out_fmt     (op_out_fmt[bank*2+:2]),
+          .op_reduce      (op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .op_out_scale   (op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .op_data        (op_data[bank*ROW_W+:ROW_W]),
           .alloc_valid    (alloc_valid),
@@ -984,6 +1016,7 @@ module kay_inr #(
       .rep_wr_uplink_group(rep_wr_uplink_group),
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
+      .rep_wr_reduce      (rep_wr_reduce),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -1008,6 +1041,7 @@ module kay_inr #(
       .work_members       (work_members),
       .work_children      (work_children),
       .work_epoch         (work_epoch),
+      .work_reduce        (work_reduce),
       .work_uplink_group  (work_uplink_group),
       .work_uplink_rank   (work_uplink_rank),
       .copy_taken_valid   (copy_taken_valid),
@@ -1025,7 +1059,7 @@ module kay_inr #(
   ) u_result_xbar (
       .clk       (clk),
       .rst_n     (rst_n),
-      .phase     (phase),
+      .phase     (result_phase),
       .rq_en     (rq_en),
       .rq_addr   (rq_addr),
       .rs_data   (rs_data),
