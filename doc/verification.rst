@@ -477,7 +477,7 @@ top_registers also checks that CFG2 holds each staged code, that LOAD refuses op
 
 The array flips of the ECC tests go through hierarchical references into the RAM wrapper instances of the banks, never through a switch in the design.
 
-The tests of ``dv/tb/long.lst`` are listed in the following table, and the three target tests run the default build.
+The tests of ``dv/tb/long.lst`` are listed in the following table, and the target tests run the default build.
 
 ==========================  ========================================================================================
 Test                        Measurement
@@ -611,6 +611,7 @@ Point                                                       Meaning             
 ==========================================================  ==============================================================  =======================================
 
 Overflow sets the saturated flag under both policies in every output format, in fp32 and bf16 through output scales up to +63.
+The three operator points were counted in a coverage run limited to the operator tests, top_nan_inf, top_nan_inf_rows and top_registers on commit ``a77140d``, which hit every one of their bins, and the full ``make coverage`` has not been run with them.
 
 6.5 Tree mode
 -------------
@@ -745,6 +746,10 @@ Latency     42 cycles for a lone final contribution, 61 with all members in one 
 Robustness  2.17% of offered packets corrupted; clean groups 258 chunks against 255    >= 95%  yes
             fault-free (101.2%); faulty groups 25 of 88 (28.4%)
 ==========  =========================================================================  ======  ===
+
+The two operator measurements ran on commit ``a77140d``, whose RTL has the minimum and maximum, with ``scripts/run_tests.py --from dv/tb/long.lst``.
+With every group a maximum group, top_perf_throughput_max accepted 9,400 of 9,406 offered packets in 20,363 cycles (99.94%), and top_perf_latency_min measured 42 cycles for a lone final contribution to a minimum group and 61 with all members in one cycle, both within their limits.
+The other target tests were not run again on that commit.
 
 With every member corrupting 2% of its packets (2.70% of offered packets in the window), 258 of 343 chunks completed (75.2%), a figure with no limit.
 The soak passed with 2,440 results, none wrong.
