@@ -34,9 +34,10 @@ module kay_work_marks #(
   reg  [        PORTS-1:0] cand_valid_reg;
   reg  [PORTS*GROUP_W-1:0] cand_group_reg;
   reg  [PORTS*GROUP_W-1:0] pointer_reg;
-  reg  [        PORTS-1:0] served_reg;
+  reg  [        PORTS-1:0] moved_reg;
   reg  [        PORTS-1:0] dropped_reg;
   wire [        PORTS-1:0] dropped;
+  wire [        PORTS-1:0] passed;
 
   wire [       GROUPS-1:0] set_hot;
   wire [       GROUPS-1:0] clear_hot;
@@ -107,11 +108,16 @@ module kay_work_marks #(
       assign cand_index[m*GROUP_W+:GROUP_W] = {high, block_first[high*4+:4]};
 
       // The candidate lags the marks by a cycle, so it is not offered in the
-      // cycle after its serve, or after a clear or release of its group.
+      // cycle after its serve, or after a clear or release of its group. A
+      // dropped candidate moves the pointer on as a serve does, because a
+      // group loaded and marked again in turn would otherwise hold it. The
+      // candidate found in the cycle of a move is not offered, and does not
+      // move the pointer when dropped, since it would take the pointer back.
       assign dropped[m] = (clear_valid && (clear_group == cand_index[m*GROUP_W+:GROUP_W]))
           || (release_valid[m] && (release_group[m*GROUP_W+:GROUP_W]
           == cand_index[m*GROUP_W+:GROUP_W]));
-      assign cand_ready[m] = cand_valid_reg[m] && !served_reg[m] && !dropped_reg[m];
+      assign cand_ready[m] = cand_valid_reg[m] && !moved_reg[m] && !dropped_reg[m];
+      assign passed[m] = cand_valid_reg[m] && dropped_reg[m] && !moved_reg[m];
     end
   endgenerate
 
@@ -125,15 +131,15 @@ module kay_work_marks #(
       mark_reg       <= {(PORTS * GROUPS) {1'b0}};
       cand_valid_reg <= {PORTS{1'b0}};
       pointer_reg    <= {(PORTS * GROUP_W) {1'b0}};
-      served_reg     <= {PORTS{1'b0}};
+      moved_reg      <= {PORTS{1'b0}};
       dropped_reg    <= {PORTS{1'b0}};
     end else begin
       mark_reg       <= ((mark_reg & ~mark_clear) | mark_set) & ~{PORTS{clear_hot}};
       cand_valid_reg <= cand_found;
-      served_reg     <= serve;
+      moved_reg      <= serve | passed;
       dropped_reg    <= dropped;
       for (mark_port = 0; mark_port < PORTS; mark_port = mark_port + 1) begin
-        if (serve[mark_port]) begin
+        if (serve[mark_port] || passed[mark_port]) begin
           pointer_reg[mark_port*GROUP_W+:GROUP_W] <=
               cand_group_reg[mark_port*GROUP_W+:GROUP_W] + 1'b1;
         end else if (!cand_found[mark_port]) begin
