@@ -245,6 +245,14 @@ module kay_control_checker #(
   assert property (rep_wr_valid |-> !ctl_open && !ctl_valid)
   else $error("%m: replicator write while a control request is open");
 
+  // A LOAD writes the table in DECIDE, and the next one can only do so after
+  // ISSUE, WAIT, a command write in IDLE, CHECK and SUM
+  localparam int LOAD_GAP = 6;
+
+  a_load_spacing :
+  assert property (rep_wr_valid |=> !rep_wr_valid [* LOAD_GAP - 1])
+  else $error("%m: LOAD of group %0d less than %0d cycles after the last", rep_wr_group, LOAD_GAP);
+
   // ==========================================================================
   // Drop queues
   // ==========================================================================
