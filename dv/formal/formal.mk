@@ -23,7 +23,8 @@ FORMAL_JOBS := \
   kay_completion.tree \
   kay_completion_tree.slots2 \
   kay_stats.counts \
-  kay_work_port.slots4 \
+  kay_work_port.induct \
+  kay_work_port.level \
   kay_work_port.live \
   kay_chunk_tracker.reach \
   kay_acc_bank.reach \
@@ -37,6 +38,9 @@ FORMAL_JOBS := \
   kay_fifo.d4 \
   kay_fifo.d5 \
   kay_stats.drops \
+  kay_work_marks.serve_live \
+  kay_work_marks.release_live \
+  kay_work_port.level_reach \
   kay_work_marks.serve \
   kay_work_marks.release
 

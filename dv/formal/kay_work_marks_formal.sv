@@ -7,7 +7,12 @@
 
 module kay_work_marks_formal #(
     parameter int PORTS          = 2,
-    parameter int CLEAR_ON_SERVE = 1
+    parameter int CLEAR_ON_SERVE = 1,
+    parameter int LOAD_GAP       = 6,
+    parameter int SERVE_WAIT     = 4,
+    parameter int RELEASE_WAIT   = 4,
+    parameter int STEP_WAIT      = 6,
+    parameter int MARK_STEPS     = 16
 ) (
     input logic                          clk,
     input logic                          reset_again,
@@ -87,5 +92,81 @@ module kay_work_marks_formal #(
       assume ((release_valid & ~lock_reg) == '0);
     end
   end
+
+`ifdef LIVE
+  // ==========================================================================
+  // Service
+  // ==========================================================================
+  // LOADs come LOAD_GAP cycles apart or more, the least spacing that the
+  // control unit can produce. A candidate ready for SERVE_WAIT cycles in a
+  // row, its port not locked, is served in the last of them, and a locked
+  // port releases within RELEASE_WAIT cycles.
+  //
+  // While the followed mark is owed, its port's pointer moves, by a serve or
+  // past a dropped candidate, at least every STEP_WAIT cycles, and the mark
+  // is served, or released, by the MARK_STEPS-th move. The wait of the mark
+  // follows from the two bounds.
+
+  localparam int WAIT_W = 8;
+
+  logic [      WAIT_W-1:0] load_gap_reg;
+  logic [PORTS*WAIT_W-1:0] serve_wait_reg;
+  logic [PORTS*WAIT_W-1:0] release_wait_reg;
+  logic [      WAIT_W-1:0] step_gap_reg;
+  logic [      WAIT_W-1:0] step_count_reg;
+
+  wire owed = u_dut.u_work_marks_props.owed_reg;
+  wire owed_done = u_dut.u_work_marks_props.tracked_done ||
+      u_dut.u_work_marks_props.tracked_clear;
+  wire [GROUP_W-1:0] followed_port = GROUP_W'(u_dut.u_work_marks_props.port_reg);
+  wire step = serve[followed_port] || u_dut.passed[followed_port];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_gap_reg     <= WAIT_W'(LOAD_GAP);
+      serve_wait_reg   <= '0;
+      release_wait_reg <= '0;
+      step_gap_reg     <= '0;
+      step_count_reg   <= '0;
+    end else begin
+      if (clear_valid) begin
+        load_gap_reg <= WAIT_W'(1);
+      end else if (load_gap_reg < LOAD_GAP) begin
+        load_gap_reg <= load_gap_reg + 1'b1;
+      end
+      for (int port = 0; port < PORTS; port++) begin
+        serve_wait_reg[port*WAIT_W+:WAIT_W] <=
+            (cand_ready[port] && !lock_reg[port] && !serve[port]) ?
+            serve_wait_reg[port*WAIT_W+:WAIT_W] + 1'b1 : '0;
+        release_wait_reg[port*WAIT_W+:WAIT_W] <= (lock_reg[port] && !release_valid[port]) ?
+            release_wait_reg[port*WAIT_W+:WAIT_W] + 1'b1 : '0;
+      end
+      if (!owed || owed_done) begin
+        step_gap_reg   <= '0;
+        step_count_reg <= '0;
+      end else begin
+        step_gap_reg   <= step ? '0 : step_gap_reg + 1'b1;
+        step_count_reg <= step_count_reg + WAIT_W'(step);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!clear_valid || (load_gap_reg >= LOAD_GAP));
+      for (int port = 0; port < PORTS; port++) begin
+        if (cand_ready[port] && !lock_reg[port] &&
+            (serve_wait_reg[port*WAIT_W+:WAIT_W] >= SERVE_WAIT - 1)) begin
+          assume (serve[port]);
+        end
+        if (lock_reg[port] && (release_wait_reg[port*WAIT_W+:WAIT_W] >= RELEASE_WAIT - 1)) begin
+          assume (release_valid[port]);
+        end
+      end
+      assert (!owed || (step_gap_reg < STEP_WAIT));
+      assert (!owed || (step_count_reg < MARK_STEPS));
+    end
+  end
+`endif
 
 endmodule

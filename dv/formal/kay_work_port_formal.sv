@@ -136,6 +136,182 @@ module kay_work_port_formal #(
     end
   end
 
+`ifdef INDUCT
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // The queue's count and pointers, the place of the followed slot and the
+  // items ahead of it, the fields kept for it, and for each group item its
+  // fields and the takes that can still come before it.
+
+  localparam int STORE = SLOTS - 1;
+
+  wire                queue_head = u_dut.u_queue.out_valid_reg;
+  wire [  SLOT_W-1:0] head_slot = u_dut.u_queue.out_data_reg;
+  wire [ LEVEL_W-1:0] queue_count = u_dut.u_queue.count_reg;
+  wire                late_valid = u_dut.late_valid_reg;
+  wire                fetch_valid = u_dut.fetch_valid_reg;
+  wire                from_group = u_dut.u_work_port_props.from_group_reg;
+  wire [  SLOT_W-1:0] tracked = u_dut.u_work_port_props.slot_reg;
+  wire                pending = u_dut.u_work_port_props.pending_reg;
+  wire [2*MM-1:0]     tracked_masks = {
+    u_dut.u_work_port_props.members_reg, u_dut.u_work_port_props.children_reg
+  };
+  wire [COMMON_W-1:0] tracked_common = u_dut.u_work_port_props.common_reg;
+  wire [         1:0] group_count = u_dut.u_work_port_props.group_count_reg;
+  wire                group_out = work_valid && from_group;
+  wire                slot_out = work_valid && !from_group;
+
+  int   stored;
+  int   places;
+  int   held[SLOTS];
+  logic held_range;
+  int   ahead;
+  int   position;
+  int   group_wait;
+  logic queued_here;
+  logic at_fetch;
+  logic at_out;
+
+  always_comb begin
+    stored = int'(queue_count) - int'(queue_head);
+    places = 0;
+    ahead = 0;
+    queued_here = 1'b0;
+    at_fetch = fetch_valid && (u_dut.fetch_slot_reg == tracked);
+    at_out = slot_out && (work_slot == tracked);
+    if (late_valid && (u_dut.late_slot_reg == tracked)) begin
+      places++;
+      ahead = int'(slot_out) + int'(fetch_valid) + int'(queue_count);
+    end
+    if (queue_head && (head_slot == tracked)) begin
+      places++;
+      queued_here = 1'b1;
+      ahead = int'(slot_out) + int'(fetch_valid);
+    end
+    for (int entry = 0; entry < STORE; entry++) begin
+      position = (entry - int'(u_dut.u_queue.rd_ptr_reg) + STORE) % STORE;
+      if ((position < stored) && (u_dut.u_queue.store_reg[entry] == tracked)) begin
+        places++;
+        queued_here = 1'b1;
+        ahead = int'(slot_out) + int'(fetch_valid) + 1 + position;
+      end
+    end
+    if (at_fetch) begin
+      places++;
+      ahead = int'(slot_out);
+    end
+    if (at_out) begin
+      places++;
+      ahead = 0;
+    end
+    group_wait = int'(work_valid) + (u_dut.prefer_group_reg ? 0 : 1);
+
+    // Every held slot item, by slot
+    held_range = !(late_valid && (u_dut.late_slot_reg >= SLOTS)) &&
+        !(queue_head && (head_slot >= SLOTS)) &&
+        !(fetch_valid && (u_dut.fetch_slot_reg >= SLOTS)) && !(slot_out && (work_slot >= SLOTS));
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      held[slot] = int'(late_valid && (u_dut.late_slot_reg == slot)) +
+          int'(queue_head && (head_slot == slot)) +
+          int'(fetch_valid && (u_dut.fetch_slot_reg == slot)) +
+          int'(slot_out && (work_slot == slot));
+      for (int entry = 0; entry < STORE; entry++) begin
+        position = (entry - int'(u_dut.u_queue.rd_ptr_reg) + STORE) % STORE;
+        if (position < stored) begin
+          held_range &= (u_dut.u_queue.store_reg[entry] < SLOTS);
+          held[slot] += int'(u_dut.u_queue.store_reg[entry] == slot);
+        end
+      end
+    end
+
+    if (rst_n) begin
+      // Queue
+      assert (queue_count <= SLOTS);
+      assert (queue_head == (queue_count != '0));
+      assert ((u_dut.u_queue.rd_ptr_reg < STORE) && (u_dut.u_queue.wr_ptr_reg < STORE));
+      assert (int'(u_dut.u_queue.wr_ptr_reg) == (int'(u_dut.u_queue.rd_ptr_reg) + stored) % STORE);
+      assert (!u_dut.fetch_fresh_reg || table_fresh_reg);
+
+      // Slot items
+      assert (int'(u_dut.u_work_port_props.in_flight_reg) ==
+          int'(late_valid) + int'(queue_count) + int'(fetch_valid) + int'(slot_out));
+      assert (int'(u_dut.u_work_port_props.in_flight_reg) == $countones(outstanding_reg));
+      assert (pending == outstanding_reg[tracked[INDEX_W-1:0]]);
+      assert (held_range);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        assert (held[slot] == int'(outstanding_reg[slot]));
+      end
+      assert (places == int'(pending));
+      assert (u_dut.u_work_port_props.queued_reg == queued_here);
+      if (pending) begin
+        assert (int'(u_dut.u_work_port_props.ahead_reg) == ahead);
+        assert (table_reg[tracked[INDEX_W-1:0]] == tracked_common);
+        assert (u_dut.u_masks.g_flops.mem[tracked[INDEX_W-1:0]] == tracked_masks);
+      end
+      if (at_fetch) begin
+        assert (u_dut.fetch_masks == tracked_masks);
+        if (u_dut.fetch_fresh_reg) begin
+          assert (table_read_reg == tracked_common);
+        end else begin
+          assert (u_dut.fetch_common_reg == tracked_common);
+        end
+      end
+      if (at_out) begin
+        assert ((work_common == tracked_common) && ({work_members, work_children} == tracked_masks));
+      end
+
+      // Group items
+      assert (int'(group_count) == int'(group_held) + int'(group_out));
+      if (group_out) begin
+        assert ((work_common == u_dut.u_work_port_props.first_common_reg) &&
+            (work_members == u_dut.u_work_port_props.first_members_reg) &&
+            (work_children == '0));
+      end
+      if (group_held && group_out) begin
+        assert (u_dut.group_common_reg == u_dut.u_work_port_props.second_common_reg);
+        assert (u_dut.group_members_reg == u_dut.u_work_port_props.second_members_reg);
+        assert (int'(u_dut.u_work_port_props.second_takes_reg) + group_wait <= 2);
+      end
+      if (group_held && !group_out) begin
+        assert (u_dut.group_common_reg == u_dut.u_work_port_props.first_common_reg);
+        assert (u_dut.group_members_reg == u_dut.u_work_port_props.first_members_reg);
+        assert (int'(u_dut.u_work_port_props.first_takes_reg) + group_wait <= 2);
+      end
+    end
+  end
+`endif
+
+`ifdef LEVEL
+  // ==========================================================================
+  // Queue level
+  // ==========================================================================
+  // The slot table grants a waiting fetch within GRANT_WAIT cycles, and the
+  // egress may hold its item for as long as it likes. The fetch register then
+  // takes the head before a slot can be taken and pushed again, so the queue
+  // never holds every slot.
+
+  localparam int GRANT_WAIT = 2;
+
+  logic [3:0] fetch_wait_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_wait_reg <= '0;
+    end else begin
+      fetch_wait_reg <= (fetch_request && !fetch_grant) ? fetch_wait_reg + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (fetch_wait_reg < GRANT_WAIT);
+      assert (queue_level < SLOTS);
+      cover (queue_level == SLOTS - 1);
+    end
+  end
+`endif
+
 `ifdef LIVE
   // ==========================================================================
   // Service

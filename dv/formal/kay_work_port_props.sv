@@ -32,7 +32,8 @@ module kay_work_port_props #(
     input logic [`KAY_SLOT_W-1:0] work_slot,
     input logic [   COMMON_W-1:0] work_common,
     input logic [MAX_MEMBERS-1:0] work_members,
-    input logic [MAX_MEMBERS-1:0] work_children
+    input logic [MAX_MEMBERS-1:0] work_children,
+    input logic [  $clog2(SLOTS+1)-1:0] queue_level
 );
 
   localparam int SLOT_W = `KAY_SLOT_W;
@@ -211,6 +212,13 @@ module kay_work_port_props #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (group_count_reg == '0) || (first_takes_reg < 2'd3))
   else $error("%m: group item passed by %0d items", first_takes_reg);
+
+`ifndef FORMAL
+  // The level proof states it with a bound on the fetch grant in its harness
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level < SLOTS)
+  else $error("%m: work queue holds all %0d slots", SLOTS);
+`endif
 
 endmodule
 
