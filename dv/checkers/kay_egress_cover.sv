@@ -70,8 +70,10 @@ module kay_work_port_cover #(
 
   default disable iff (!rst_n);
 
+  // The fetch register takes the head before a slot can come back, so the
+  // queue holds at most SLOTS - 1
   c_work_queue_full :
-  cover property (queue_level == SLOTS);
+  cover property (queue_level == SLOTS - 1);
 
 endmodule
 
