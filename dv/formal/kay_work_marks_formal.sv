@@ -9,9 +9,9 @@ module kay_work_marks_formal #(
     parameter int PORTS          = 2,
     parameter int CLEAR_ON_SERVE = 1,
     parameter int LOAD_GAP       = 6,
-    parameter int SERVE_WAIT     = 4,
+    parameter int SERVE_WAIT     = 6,
     parameter int RELEASE_WAIT   = 4,
-    parameter int STEP_WAIT      = 6,
+    parameter int STEP_WAIT      = 8,
     parameter int MARK_STEPS     = 16
 ) (
     input logic                          clk,
@@ -103,9 +103,10 @@ module kay_work_marks_formal #(
   // port releases within RELEASE_WAIT cycles.
   //
   // While the followed mark is owed, its port's pointer moves, by a serve or
-  // past a dropped candidate, at least every STEP_WAIT cycles, and the mark
-  // is served, or released, by the MARK_STEPS-th move. The wait of the mark
-  // follows from the two bounds.
+  // past a dropped candidate, within STEP_WAIT cycles of the request or of
+  // the last move, and fewer than MARK_STEPS moves come before the mark is
+  // served, or released. The mark then waits at most MARK_STEPS x STEP_WAIT
+  // cycles.
 
   localparam int WAIT_W = 8;
 
