@@ -13,11 +13,11 @@ Sequences over several cycles are kept for simulation only, next to the single-c
 
 Designs are read with the ``read_slang`` front end of Yosys.
 ``make formal`` runs every job of ``dv/formal/formal.mk`` in parallel under ``build/formal``, one SymbiYosys task per unit and size.
-A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (840 s for the bounded jobs, 1,200 s for the counter induction, 600 s for the others) or an unknown result fails the target.
+A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (840 s for the bounded jobs and the work port, 1,200 s for the counter induction, 600 s for the others) or an unknown result fails the target.
 
 Three engines are used.
 Unbounded proofs of small units use ``abc pdr``.
-The completion unit and the per-group counters are proved unbounded by k-induction with ``smtbmc`` and Yices, with helper invariants in their harnesses (sections 2.4 and 2.6).
+The completion unit, the per-group counters and the work port are proved unbounded by k-induction with ``smtbmc`` and Yices, with helper invariants in their harnesses (sections 2.4, 2.6 and 2.7).
 Bounded proofs use ``abc bmc3``, which reached the stated depths several times faster than ``smtbmc`` with Yices, Bitwuzla or Boolector on these harnesses.
 A bounded proof of depth N shows that no assertion fails in the first N cycles after reset, reset included, for every input sequence that meets the assumptions.
 Each bounded harness also has a cover task, run with ``smtbmc`` and Yices, that must reach named events within the proof depth, so that the assumptions are known not to exclude them.
@@ -177,7 +177,7 @@ The drops are shown counted by the held-drop assertion of the harness together w
 2.7 Work port
 -------------
 
-``kay_work_port`` is proved bounded with ``abc bmc3`` at SLOTS = 4, MAX_MEMBERS = 2 and COMMON_W = 3, to depth 15.
+``kay_work_port`` is proved unbounded by k-induction of depth 2 with ``smtbmc`` and Yices, at SLOTS = 4, MAX_MEMBERS = 2 and COMMON_W = 3.
 The harness holds the slot table, written at the push and read by a granted fetch with the data in the next cycle (any value in other cycles), and pushes a slot again only after its item was taken.
 One slot number, chosen freely, is followed from its push to the take of its item, and group items are followed oldest first.
 The properties are listed in the following table.
@@ -194,7 +194,18 @@ Property                 Statement
 ``a_group_turn``         A group item is taken no later than the third item after its load
 =======================  ================================================================================
 
-Service is proved by a second bounded run of depth 15 (``live``), in which the egress takes a waiting item and the slot table grants a waiting fetch within two cycles.
+The harness adds helper assertions, proved together with the properties, that make them inductive.
+They state that the queue's count and pointers agree, that every slot held in the push register, the queue, the fetch register or the work register was pushed and not yet taken and is held in one place only, and that the followed slot has exactly ``ahead_reg`` slot items ahead of it.
+They also tie the fields kept for the followed slot and for each group item to the slot table, the mask RAM and the unit's registers, and bound the takes that can still pass a waiting group item by the work register and ``prefer_group_reg``.
+The induction closes at depth 2 and fails at depth 1, while unbounded ``abc pdr`` without these helpers did not converge on ``a_slot_order`` within 10 minutes.
+
+The queue level is proved by a second induction of depth 2 (``level``) with the same helper assertions, in which the slot table grants a waiting fetch within two cycles and the egress may hold its item for any time.
+The queue then never holds more than SLOTS - 1 slots, because the fetch register takes the head before a slot that leaves the work register can be pushed and queued again.
+A cover run (``level_reach``) reaches SLOTS - 1 in cycle 7, with the fourth slot in the work register.
+In the engine the slot table grants a waiting fetch within PORTS cycles, and a slot comes back only after a new chunk has been allocated to it and completed, which takes many times longer.
+Simulation checks the bound as ``a_queue_room`` in the bound checker.
+
+Service is proved by a bounded run of depth 15 (``live``), in which the egress takes a waiting item and the slot table grants a waiting fetch within two cycles.
 The harness then asserts that while a slot or a group item is in the port, an item is taken at least every six cycles.
 Together with ``a_slot_order`` and ``a_group_turn`` this bounds the wait of every item.
 
@@ -215,7 +226,28 @@ Property            Statement
 ==================  ==========================================================================
 
 A mark is therefore served once for each request that is not merged with an earlier one, and never after its LOAD.
-Service of a mark is not proved (section 6).
+
+Service is proved unbounded with ``abc pdr`` in two further runs, ``serve_live`` and ``release_live``, under the service assumptions of section 3.
+While the followed mark is owed, its port's pointer must move, by a serve or past a dropped candidate, within STEP_WAIT cycles of the request or of the previous move, and fewer than MARK_STEPS moves may come before the mark is served, or in release mode released.
+Each move takes the pointer past a candidate at or after it, so a mark is passed over at most once for every other group.
+The mark is therefore served no later than MARK_STEPS x STEP_WAIT cycles after its request.
+The bounds are listed in the following table.
+
+============  ==========  ==========  ==============
+Mode          STEP_WAIT   MARK_STEPS  Service bound
+============  ==========  ==========  ==============
+Serve         8           16          128 cycles
+Release       10          18          180 cycles
+============  ==========  ==========  ==============
+
+In serve mode STEP_WAIT is the serve wait of section 3 plus the two cycles in which the candidate after a move is searched and registered, and in release mode it is the serve wait plus the four cycles of the release, which cover the search.
+Each STEP_WAIT and MARK_STEPS is the smallest that passes, and one less fails.
+The bounds hold for one block of 16 groups, and the same argument gives 256 x 8 = 2,048 cycles in serve mode at 256 groups, which is not proved.
+The service bound itself is the product of the two proved bounds and is not shown to be reached.
+
+The search moves the pointer past a candidate that a LOAD or a release dropped, as it does after a serve, and it does not offer, or move past, a candidate found in the cycle of a move, since that candidate was searched from the old pointer.
+Before this change a dropped candidate left the pointer where it was.
+A bounded run of the serve harness on the earlier search finds the pointer held for 30 cycles by LOADs six cycles apart, each of which drops the candidate after five ready cycles, a pattern that can repeat without end.
 
 2.9 Completion tree states
 --------------------------
@@ -273,22 +305,36 @@ Job                           Engine      Kind        Result   Time (s)
 
 The proofs added for the counters, work queues, marks and tree states were run by ``make formal`` with ``FORMAL_JOBS`` set to them alone and ``-j2``, on commit ``22f2f81``, while other work loaded the machine (load average near 34).
 The seven jobs took 9 minutes 52 seconds.
-Their results are listed in the following table, with the peak memory of each job measured alone.
+The results of the jobs that have not changed since are listed in the following table, with the peak memory of each job measured alone.
 
 ================================  ==========  ==========  =======  ========  ===========
 Job                               Engine      Kind        Result   Time (s)  Memory (MB)
 ================================  ==========  ==========  =======  ========  ===========
 ``kay_stats.counts``              smtbmc      unbounded   PASS          474          114
 ``kay_stats.drops``               abc pdr     unbounded   PASS           32           67
-``kay_work_port.slots4``          abc bmc3    depth 15    PASS          216           40
-``kay_work_port.live``            abc bmc3    depth 15    PASS           36           40
-``kay_work_marks.serve``          abc pdr     unbounded   PASS           10           42
-``kay_work_marks.release``        abc pdr     unbounded   PASS           12           42
 ``kay_completion_tree.slots2``    abc bmc3    depth 20    PASS          375           76
 ================================  ==========  ==========  =======  ========  ===========
 
 ``kay_stats.counts`` took 116 s on a quiet machine, and its time-out is 1,200 s.
-Each of these proofs fails on a fault planted in a copy of the RTL, as listed in the following table.
+
+The work port and mark jobs were run by ``make formal`` with ``FORMAL_JOBS`` set to one job, two jobs at a time, each under ``/usr/bin/time -v``, on commit ``e22b0c0`` and for the two service runs of the marks on ``06ff063``, while other work loaded the machine (load average 10 to 20).
+Their results are listed in the following table.
+
+===============================  ==========  ============  =======  ========  ===========
+Job                              Engine      Kind          Result   Time (s)  Memory (MB)
+===============================  ==========  ============  =======  ========  ===========
+``kay_work_port.induct``         smtbmc      induction 2   PASS            9           44
+``kay_work_port.level``          smtbmc      induction 2   PASS           18           43
+``kay_work_port.level_reach``    smtbmc      cover 15      PASS            2           40
+``kay_work_port.live``           abc bmc3    depth 15      PASS            9           40
+``kay_work_marks.serve``         abc pdr     unbounded     PASS            3           42
+``kay_work_marks.release``       abc pdr     unbounded     PASS            3           42
+``kay_work_marks.serve_live``    abc pdr     unbounded     PASS           57          148
+``kay_work_marks.release_live``  abc pdr     unbounded     PASS           89          187
+===============================  ==========  ============  =======  ========  ===========
+
+The proofs in the following table fail on a fault planted in a copy of the RTL.
+The work port row was run on commit ``e22b0c0`` and the others on ``22f2f81``.
 
 ==============================  ===================================================  ==============================
 Job                             Planted fault                                        Failure
@@ -298,8 +344,10 @@ Job                             Planted fault                                   
                                                                                      the induction
 ``kay_stats.drops``             ``kay_stats_group``: the stale count at a clear      ``a_drop_stale``, cycle 4
                                 includes the drop popped in that cycle
-``kay_work_port.slots4``        ``kay_work_port``: a push bypasses a non-empty       ``a_slot_order``, cycle 6
-                                queue
+``kay_work_port.induct``        ``kay_work_port``: a push bypasses a non-empty       The induction, and the helper
+                                queue                                                on the items ahead of the
+                                                                                     followed slot in cycle 5 of a
+                                                                                     base case of depth 8
 ``kay_work_marks.serve``        ``kay_work_marks``: a candidate is offered in the    ``a_cand_marked``
                                 cycle after its serve
 ``kay_work_marks.release``      ``kay_work_marks``: a candidate is offered in the    ``a_cand_marked``,
@@ -312,7 +360,7 @@ The tracker harness drives every opcode, group roles, children and phase events,
 ``kay_completion.tree`` is a bounded run of the completion harness with tree groups (leaf, intermediate and root with children), which checks the free after the copies of a slot's last request and the completed flag of the free.
 The completion proofs have a time-out of 1,500 s, because ``kay_completion.reach`` took up to 648 s on the machine while other jobs loaded it.
 
-No proof found a fault in the RTL.
+Apart from the mark search of section 2.8, no proof found a fault in the RTL.
 
 3. Assumptions
 ==============
@@ -348,11 +396,22 @@ Per-group counters  Groups 0 and 1 only. Decisions carry only the outcomes of th
 Work port           Slots 0 to SLOTS - 1. A slot is pushed again only after its item was taken. A
                     fetch is granted only while requested, and a group item is loaded only into a
                     free group register. In ``live`` the egress takes a waiting item and the table
-                    grants a waiting fetch within two cycles.
+                    grants a waiting fetch within two cycles. In ``level`` the table grants a
+                    waiting fetch within two cycles.
 Group marks         Groups 0 to 15. Only a ready candidate is served. In release mode no LOAD
                     clears a mark, a port serves again only after its release, and a release names
-                    the group it served.
+                    the group it served. In the service runs LOADs are at least six cycles apart,
+                    a candidate that is ready for six cycles in a row while its port is not locked
+                    is served in the sixth, and a locked port releases within four cycles.
 ==================  ================================================================================
+
+The LOAD spacing of the mark harness is the least that the control unit can produce.
+A LOAD writes the mask copy (``rep_wr_valid``) in the DECIDE state of the group table's command sequencer, which then passes ISSUE and WAIT, one cycle each when the tracker is ready and answers at once, and returns to IDLE, where ``CMD_STATUS.busy`` reads 0.
+A write to CMD that takes effect while the sequencer is busy is refused, so the next LOAD starts in an idle cycle at the earliest.
+Its address and data can be accepted on AXI4-Lite in the WAIT cycle, so the handshake adds no cycle, and the command then passes CHECK and SUM before its own DECIDE.
+Two table writes are therefore at least six cycles apart.
+The control unit's checker asserts this spacing on its ports (``a_load_spacing``), and every test that binds the checker runs it.
+No test issues two LOADs as close as six cycles, so the spacing is derived from the sequencer and not reached in simulation.
 
 4. Abstractions
 ===============
@@ -394,6 +453,9 @@ Test                       Testbench          Checkers
 ``props_tree_default``     ``tb_completion``  The same in the default build
 =========================  =================  ============================================================
 
+With the RTL and checkers of commit ``06ff063``, ``props_work``, ``props_work_small``, the seven control unit tests with ``a_load_spacing``, the eight egress unit tests, ``top_work_full`` and ``top_load_marks`` pass.
+In ``top_work_full`` the held port's queue reaches 10 of its 16 slots.
+
 In simulation the followed FIFO word, tracker descriptor, drop, counter group, work slot and mark are picked at random, and the accumulator checker skips the operand of an op whose array word had an uncorrectable error, since that chunk is aborted.
 
 6. Not proved
@@ -407,10 +469,8 @@ The following are not proved and rest on simulation.
 * The timeout scanner's deadlines, and the abort timing of section 5.6 of the interface specification.
 * fp32 rounding, SECDED correction of injected errors and the saturation check in the accumulator bank.
 * The accumulator bank at LANES above 1 and ops of kind ``KAY_OPK_RESULT`` beyond their spacing.
-* The work port and the completion tree states hold only to the stated depth.
-  Unbounded ``abc pdr`` on the work port proved every property except ``a_slot_order`` within 10 minutes, and did not converge on it.
-* Service of a mark in either mode.
-  With a ready candidate served within two cycles and LOADs at least four cycles apart, ``abc pdr`` found waits of more than 64 cycles in serve mode, and did not converge within 6 minutes on a bound of 96 cycles.
-  Without a gap between LOADs the marks can starve, because a LOAD in every other cycle of a group that is set again each time keeps the pointer from moving.
+* The completion tree states hold only to the stated depth, and the service of work port items only to depth 15.
+* Service of a mark at 256 groups, and with serve or release waits longer than those of section 3.
+  The replicator serves a ready candidate only while its port's group register is free, so the wait depends on the egress, which can hold a port for any time.
 * The drop latency at more than two ports, and the path from the host's register read to ``group_rd_en``.
 * Units other than those of section 2.

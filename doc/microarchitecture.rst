@@ -516,7 +516,10 @@ Kind                       Ports                                        ``work_m
 
 The request fields are written once per slot into a slot table, and each port (``kay_work_port``) keeps a queue of SLOTS slot indices and a RAM of SLOTS member and child masks.
 A slot is in a port's queue at most once, because completion hands over the next request of a slot only after every copy of the previous one is taken, and a port takes its copy only after the egress has taken the item.
-The queue therefore never fills, and ``rep_ready`` is low only while a served mark takes the read port of the mask copy, for at most one cycle in a row.
+The queue therefore never refuses a push, and ``rep_ready`` is low only while a served mark takes the read port of the mask copy, for at most one cycle in a row.
+The queue holds at most SLOTS - 1 slots, because the fetch register takes the head within PORTS cycles, long before a slot that has left the port can come back.
+The spare entry is kept, because the depth of SLOTS needs no timing argument and the entry costs one slot index per port.
+A held port comes close to the limit, and in the held-port test at 16 slots (``top_work_full``) the queue reached 10, while the work and fetch registers held two slots and the egress had taken the other four.
 A port holds one work item in its output register.
 An item for a port whose queue is empty goes straight to that register in the cycle after the read, so the first header leaves four cycles after the request.
 Otherwise the head slot is fetched from the mask RAM and from the slot table, a ``kay_ram_1r1w`` whose one read port the ports with a waiting queue share in round robin.
@@ -528,6 +531,7 @@ A mark set in the cycle it is served stays set, so that refusal is answered agai
 A status request sets the status mark of its group on every port with a member that is not a child, and its flags are held in a 256-entry array until they are read at the serve.
 Each port keeps a candidate for each kind, the first mark at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
 A candidate is not offered in the cycle after its serve or after its mark was cleared, and on a port with both kinds waiting, busy and status serves alternate.
+A candidate dropped by a LOAD or a release moves the pointer on as a serve does, and the candidate found in the cycle of a move is not offered.
 One port per cycle is served, round robin, when its group item register is free, and serves and completion requests take turns on the read port while both wait.
 A serve reads the group's members, epoch and flags, and a port without a receiver for it gets no item.
 A busy mark is cleared at its serve.
