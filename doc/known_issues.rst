@@ -47,11 +47,12 @@ KI-15  Paths between units are timed without   The whole-netlist timing takes th
        layout's buffer trees                   capacitance limit as ideal nets and uses port 0's unit netlists
                                                for every port, so its figure is an estimate (doc/implementation.rst,
                                                section 5)
-KI-16  Some proofs are bounded or missing      The work port queue is proved to depth 15 (pdr did not converge on
-                                               ``a_slot_order`` within 10 minutes), the completion tree states to
-                                               depth 20 at SLOTS 2, and the service of group marks is not proved;
-                                               pdr found waits over 64 cycles, because a group loaded every other
-                                               cycle and marked again each time can starve a mark
+KI-16  Some proofs are bounded or small        The completion tree states are proved to depth 20 at SLOTS 2, and
+                                               the service bound of group marks (128 cycles in serve mode, 180
+                                               in release mode) is proved at 16 groups, one block of the
+                                               candidate search, so the 2,048-cycle figure for 256 groups is
+                                               extrapolated; the work port's ``a_slot_order`` and queue bound
+                                               are proved unbounded (doc/formal.rst)
 KI-17  Three cover points are waived          ``c_decide_row_4``, ``c_work_queue_full`` and the tree's
                                                ``epoch_in_flight``; the reason of each is in
                                                ``dv/coverage/cover_waivers.txt`` and doc/verification.rst,
@@ -63,4 +64,9 @@ KI-19  CI time on two cores is not measured    The CI command took 192 min of pr
                                                so on two cores it needs at least about 96 minutes against the
                                                limit of 120; most of it is the coverage models and the 65
                                                mutant rows
+KI-20  Block-scaled fp8, bf16 and fp16       The contribution formats of the plan's later work (MX E4M3 and
+       contributions are not built             E5M2, BF16 and FP16 inputs, FP16 results and the range flag) are
+                                               not built; LOAD refuses input formats other than E4M3 and E5M2,
+                                               and doc/design_review.rst, section 8, lists the review findings
+                                               that their design must meet
 =====  ======================================  ==================================================================
