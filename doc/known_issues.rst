@@ -53,7 +53,7 @@ KI-16  Some proofs are bounded or small        The completion tree states are pr
                                                candidate search, so the 2,048-cycle figure for 256 groups is
                                                extrapolated; the work port's ``a_slot_order`` and queue bound
                                                are proved unbounded (doc/formal.rst)
-KI-17  Three cover points are waived          ``c_decide_row_4``, ``c_work_queue_full`` and the tree's
+KI-17  Three cover points are waived           ``c_decide_row_4``, ``c_work_queue_full`` and the tree's
                                                ``epoch_in_flight``; the reason of each is in
                                                ``dv/coverage/cover_waivers.txt`` and doc/verification.rst,
                                                section 6.8
@@ -64,7 +64,7 @@ KI-19  CI time on two cores is not measured    The CI command took 192 min of pr
                                                so on two cores it needs at least about 96 minutes against the
                                                limit of 120; most of it is the coverage models and the 65
                                                mutant rows
-KI-20  Block-scaled fp8, bf16 and fp16       The contribution formats of the plan's later work (MX E4M3 and
+KI-20  Block-scaled fp8, bf16 and fp16         The contribution formats of the plan's later work (MX E4M3 and
        contributions are not built             E5M2, BF16 and FP16 inputs, FP16 results and the range flag) are
                                                not built; LOAD refuses input formats other than E4M3 and E5M2,
                                                and doc/design_review.rst, section 8, lists the review findings
