@@ -669,6 +669,12 @@ def scenario(name, opts, rng):
         groups.append(Group(22, ranks, [i % ports for i in ranks], count=lanes, chunks=opts.chunks, out_scale=-3,
                             quota=quota))
 
+    elif name == "work_queue":
+        # One member per port, one group that may take every slot
+        ranks = list(range(min(8, members)))
+        groups.append(Group(24, ranks, [i % ports for i in ranks], count=lanes * 4, chunks=opts.chunks,
+                            out_scale=-3, quota=slots))
+
     elif name == "status":
         # Completion records: plain, saturating, and both again for chunks that abort
         ranks = list(range(min(8, members)))

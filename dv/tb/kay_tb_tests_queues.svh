@@ -56,6 +56,6 @@ function automatic kay_test kay_test_create_queues(string name, kay_env env);
       copy_peak = new(env);
       return copy_peak;
     end
-    default: return null;
+    default: return kay_test_create_work(name, env);
   endcase
 endfunction
