@@ -52,10 +52,12 @@ KI-16  Some proofs are bounded or missing      The work port queue is proved to 
                                                depth 20 at SLOTS 2, and the service of group marks is not proved;
                                                pdr found waits over 64 cycles, because a group loaded every other
                                                cycle and marked again each time can starve a mark
-KI-17  Three cover points are waived          ``c_decide_row_4``, ``c_work_queue_full`` and the tree's
-                                               ``epoch_in_flight``; the reason of each is in
-                                               ``dv/coverage/cover_waivers.txt`` and doc/verification.rst,
-                                               section 6.8
+KI-17  Five cover points are hit only in       ``c_abort_meets_last_member``, ``c_egress_copy_peak``,
+       limited coverage runs                   ``c_decide_row_4``, the tree's ``epoch_in_flight`` and
+                                               ``c_work_queue_full`` were hit in coverage runs of the tests
+                                               named in doc/verification.rst, section 6.8, and
+                                               ``make coverage`` has not been run again over every test
+                                               since; no point is waived
 KI-18  The second mutant draw is not half      Only 16 datapath lines were added after the first draw, one of
        datapath                                which does not build, so the added rows are 20 control and 15
                                                datapath

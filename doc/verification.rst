@@ -465,7 +465,8 @@ top_ecc_acc_double        A double-bit flip in an accumulator row aborts the chu
 top_ecc_result_double     A double-bit flip in a result slice sets tuser and the ecc_error flag on the packets of that copy
 top_ecc_result_single     A single-bit flip in a result slice, corrected once per copy and counted, no flag, results right
 top_abort_bound           Every slot expires together, and each abort lands within the bound of interface section 5.6
-top_work_full             One group with quota SLOTS fills every slot while port 0 is held, so that port's work queue fills
+top_work_full             One group with quota SLOTS fills every slot while port 0 is held, and that port's work queue reaches SLOTS - 6
+top_work_queue            Port 0 held behind four results and an all-chunks busy NACK while SLOTS more chunks complete, so its work queue holds SLOTS - 1, every result and NACK checked after the release
 top_copy_peak             Chunks with 16-row fp32 results and one-row E4M3 results complete in turn while port 0 is held, every result checked after the release
 top_minmax_formats        Minimum and maximum for E4M3 and E5M2 inputs, every output format and both policies, with +0 and -0 in both orders, NaN, infinities and the largest values, after the generator's rule check
 top_minmax_sign           Minimum over all-positive rows, maximum over all-negative rows, one-member groups and signed zeros, with members sent one at a time in ascending and in descending rank order
@@ -673,7 +674,7 @@ Point                            Meaning                                        
 ``c_egress_job_full``            Four jobs in an egress job queue                    top_backpressure_long, others
 ``c_egress_copy_peak``           Three copies, the most an egress copy queue holds   top_copy_peak
 ``c_egress_nack_full``           Eight replies in an egress reply queue              top_backpressure_long, top_faults_random
-``c_work_queue_full``            SLOTS items in one port's work queue                not reached
+``c_work_queue_full``            SLOTS - 1 items in one port's work queue            top_work_queue
 ``c_first_error_drop``           A port's drop captured                              top_drop_reasons, top_first_error
 ``c_first_error_decision``       A decision captured                                 top_copy_race, top_count_faults
 ``c_first_error_bank``           A bank's uncorrectable error captured               top_ecc_acc_double
@@ -716,7 +717,7 @@ No result exists in the first cycle after reset, so a master port cannot carry a
 
 The points are counted by ``make coverage`` (section 4.2.5) over every test of its run, and the figures of section 4.3 come from the same run.
 Every point of the tables above was hit in that run except five.
-Four of them were reached later in coverage runs limited to the tests named below, and ``make coverage`` was not run again over every test.
+Each of them was later hit, or restated and hit, in coverage runs limited to the tests named below, and ``make coverage`` was not run again over every test.
 
 * ``c_abort_meets_last_member`` was hit by tracker_abort_meets in ``python3 scripts/run_tests.py --coverage -j 2 --build-jobs 2 -t 'tracker*'``.
   The tracker takes an abort request one cycle after the last waiting descriptor of its chunk, three cycles before that descriptor's decision, so the request still waits at the decision only when it is raised three or four cycles after the last member was taken.
@@ -726,16 +727,15 @@ Four of them were reached later in coverage runs limited to the tests named belo
   The checker asserts that bound in every top-level test (``a_copy_below_depth``), and the point is restated as ``c_egress_copy_peak`` (three copies), which top_copy_peak hit 179 times in ``python3 scripts/run_tests.py --coverage -j 2 --build-jobs 2 -t top_copy_peak``.
 * ``c_decide_row_4`` was hit once by tree_result_unheld, and ``kay_cover_tree_events.tree_point.epoch_in_flight`` twice by tree_epoch_in_flight, in ``python3 scripts/run_tests.py --coverage -j 2 --build-jobs 2 -t tree_result_unheld,tree_epoch_in_flight`` on commit ``35c657c``.
   The tracker's cover module is now bound in the tracker unit test as well, and tracker_reduced also hit ``c_decide_row_4`` 31 times in the first of these runs.
+* ``c_work_queue_full`` (SLOTS - 1 items in a port's work queue) was hit 1,850 times by top_work_queue in ``python3 scripts/run_tests.py --coverage -j 2 --build-jobs 2 -t top_work_queue``.
+  While the work register holds a slot, the fetch register takes the next within PORTS cycles, so a queue behind them stops at SLOTS - 2.
+  It reaches SLOTS - 1 when the work register holds a group item instead.
+  The test holds port 0 until its egress has taken four results, then allocates every slot without port 0's member and has that member send nine contributions to further chunks.
+  The first eight are refused with busy NACKs that take the port's credits, and the ninth marks the group, so an all-chunks busy NACK enters the work register.
+  The member then completes every slot, the first completed slot goes to the fetch register and the other SLOTS - 1 wait in the queue.
+  After the release the test checks that the all-chunks busy NACK leaves after the four earlier results.
 
-The remaining point is listed in the following table with the reason of the release run.
-It is waived in ``dv/coverage/cover_waivers.txt`` with the same reason and listed in the known issues.
-
-====================================================  ==========================================================================================
-Point                                                 Reason
-====================================================  ==========================================================================================
-``c_work_queue_full``                                 top_work_full holds SLOTS completed chunks for a held port, but the egress job queue takes
-                                                      four of them, so a port's work queue may never hold SLOTS items (not established)
-====================================================  ==========================================================================================
+No cover point is waived, and ``dv/coverage/cover_waivers.txt`` lists none.
 
 7. Results
 ==========
