@@ -53,10 +53,12 @@ KI-16  Some proofs are bounded or small        The completion tree states are pr
                                                candidate search, so the 2,048-cycle figure for 256 groups is
                                                extrapolated; the work port's ``a_slot_order`` and queue bound
                                                are proved unbounded (doc/formal.rst)
-KI-17  Three cover points are waived           ``c_decide_row_4``, ``c_work_queue_full`` and the tree's
-                                               ``epoch_in_flight``; the reason of each is in
-                                               ``dv/coverage/cover_waivers.txt`` and doc/verification.rst,
-                                               section 6.8
+KI-17  Five cover points are hit only in       ``c_abort_meets_last_member``, ``c_egress_copy_peak``,
+       limited coverage runs                   ``c_decide_row_4``, the tree's ``epoch_in_flight`` and
+                                               ``c_work_queue_full`` were hit in coverage runs of the tests
+                                               named in doc/verification.rst, section 6.8, and
+                                               ``make coverage`` has not been run again over every test
+                                               since; no point is waived
 KI-18  The second mutant draw is not half      Only 16 datapath lines were added after the first draw, one of
        datapath                                which does not build, so the added rows are 20 control and 15
                                                datapath
