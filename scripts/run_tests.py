@@ -36,10 +36,11 @@ BUILD_WORD = re.compile(r"^(-[DGI]\S+|\+define\+\S+|\+incdir\+\S+)$")
 # grew to about 10 GB and ran for over an hour, and -O1 still took several
 # times as long to build as the tests take to run.
 VERILATOR = [
-    "verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
+MODEL_MAKE = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+SWITCH = re.compile(r"^(VM_(?!PARALLEL_BUILDS)\w+ = \d+|VERILATOR_ROOT = .*|  -\S+ \\)$")
 
 lock = threading.RLock()
 
@@ -225,8 +226,19 @@ def build_words(test):
     return tuple(sorted([word for word in words if BUILD_WORD.match(word)] + pairs))
 
 
+def runtime_objects(folder, top):
+    """Verilator runtime files the model links, and the folder they are shared in."""
+    classes = (folder / f"V{top}_classes.mk").read_text()
+    blocks = re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:[ \t]+\S+ \\\n)*)", classes, re.MULTILINE)
+    names = [name for block in blocks for name in re.findall(r"(\S+) \\", block)]
+    switches = [line for path in (folder / f"V{top}.mk", folder / f"V{top}_classes.mk")
+                for line in path.read_text().splitlines() if SWITCH.match(line)]
+    key = hashlib.sha256("\n".join(MODEL_MAKE + switches).encode()).hexdigest()[:12]
+    return [f"{name}.o" for name in names], COVERAGE_AREA / "obj" / f"runtime-{key}"
+
+
 def build_model(top, filelist, words, jobs):
-    key = hashlib.sha256(" ".join(VERILATOR + [top, filelist] + words).encode()).hexdigest()[:12]
+    key = hashlib.sha256(" ".join(VERILATOR + MODEL_MAKE + [top, filelist] + words).encode()).hexdigest()[:12]
     folder = COVERAGE_AREA / "obj" / f"{top}-{key}"
     model = folder / f"V{top}"
     sources = [path for base in ("rtl", "dv") for path in (ROOT / base).rglob("*") if path.suffix in SOURCE_SUFFIXES]
@@ -235,14 +247,42 @@ def build_model(top, filelist, words, jobs):
     folder.mkdir(parents=True, exist_ok=True)
     log = folder.with_suffix(".log")
     log.unlink(missing_ok=True)
+    start = time.monotonic()
+
+    # Verilate
     command = VERILATOR + ["--build-jobs", str(jobs), "-Mdir", rel(folder), "--top-module", top,
                            rel(COVERAGE_CONTROL), "-f", filelist] + words
-    start = time.monotonic()
     status = run_logged(["/usr/bin/time", "-v"] + command, log, 3600)
-    peak = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", log.read_text())
-    say(f"BUILD  {top} {' '.join(words)}  ({time.monotonic() - start:.0f} s, "
-        f"peak {int(peak[-1]) // 1024 if peak else '?'} MiB per process)")
-    return (model, None) if status == 0 else (None, f"Verilator build failed (see {rel(log)})")
+
+    # Runtime library
+    # Every model compiles the same Verilator runtime with the same flags, so
+    # the objects of the first model are copied into the later ones. The copy
+    # is newer than the model's makefile, which make would otherwise rebuild
+    # them for.
+    objects, shared = [], []
+    if status == 0:
+        objects, runtime = runtime_objects(folder, top)
+        shared = [name for name in objects if (runtime / name).is_file()]
+        for name in shared:
+            shutil.copyfile(runtime / name, folder / name)
+
+    # Compile and link
+    if status == 0:
+        command = ["make", "-C", rel(folder), "-f", f"V{top}.mk", "-j", str(jobs)] + MODEL_MAKE
+        status = run_logged(["/usr/bin/time", "-v"] + command, log, 3600 - (time.monotonic() - start))
+    if status == 0 and len(shared) < len(objects):
+        runtime.mkdir(parents=True, exist_ok=True)
+        for name in objects:
+            shutil.copyfile(folder / name, runtime / f"{name}.part")
+            os.replace(runtime / f"{name}.part", runtime / name)
+
+    text = log.read_text()
+    seconds = sum(float(user) + float(system) for user, system in
+                  re.findall(r"User time \(seconds\): ([\d.]+)\s+System time \(seconds\): ([\d.]+)", text))
+    peak = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    say(f"BUILD  {top} {' '.join(words)}  ({time.monotonic() - start:.0f} s, {seconds:.0f} s of processor time, "
+        f"peak {max(int(value) for value in peak) // 1024 if peak else '?'} MiB per process)")
+    return (model, None) if status == 0 and model.is_file() else (None, f"Verilator build failed (see {rel(log)})")
 
 
 def run_covered(test, model):
