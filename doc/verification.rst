@@ -191,6 +191,7 @@ Tests are left out only by name or glob in ``dv/coverage/skipped.txt``, each wit
 Tests of one testbench with the same build words (``-G``, ``-D``, ``-I``, ``+define+`` and ``+incdir+``) share one model.
 Models are built one at a time with ``COVERAGE_BUILD_JOBS`` compiler processes (2 by default), the model with the most tests first, and the tests of a model start as soon as it is built, ``JOBS`` at a time.
 A model is kept in ``build/coverage/obj`` under a hash of its Verilator command, and a later run uses it again while it is newer than every Verilog source, file list and Verilator control file under ``rtl/`` and ``dv/``.
+Every model compiles the Verilator runtime library with the same flags, so the runtime objects of the first model of a run are copied into each later model before it is compiled, and its executable is the same file as with its own runtime.
 When ``coverage`` is asked for in the same make call as ``test``, it starts after the tests.
 
 The models are compiled at ``-O0``.
@@ -242,6 +243,9 @@ Testbench (file list)               Build                              Tests
 ==================================  =================================  =====
 
 All three builds of the tree testbench stay in the run, because ``tree_chain``, the one test of an intermediate engine, needs PORTS 4, and the tests of the parent-engine model run a single engine.
+
+The default build of ``props_work`` (``tb_egress`` with the work-queue properties) is left out as well, because it is the largest model of the run (460 s of processor time and 4.1 GB in one compiler process).
+On commit ``7f2b67a`` the merged coverage of the other 89 tests has the same points and the same hit points as the merge with it, and ``props_work_small`` stays in the run.
 
 4.2.2 Pass and fail
 ~~~~~~~~~~~~~~~~~~~
@@ -393,6 +397,75 @@ File                              Line points hit     Branch points hit
 ``kay_work_port.v``               12 of 12            22 of 22
 All RTL                           648 of 650 (99.7%)  872 of 876 (99.5%)
 ================================  ==================  ==================
+
+4.4 CI run time
+---------------
+
+The CI command must finish within 120 minutes on two cores with 24 GiB.
+Make runs the lint, elaboration and proof jobs and the mutant run side by side, ``JOBS`` at a time, and the mutant run keeps ``JOBS`` tests of its own going.
+The tests start when these have ended, and the coverage run starts after the tests.
+On a two-core machine ``JOBS`` is 2.
+
+4.4.1 Measured processor time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each target was measured on commit ``7f2b67a`` with ``/usr/bin/time -v``, whose user and system times are added, on an eight-core machine that other work loaded to a load average of 20 to 50.
+The commands were ``make -j2 lint``, ``make -j2 elab``, ``make -j1 formal``, ``scripts/mutants.py run -j 1``, ``scripts/run_tests.py -j 2`` and ``scripts/run_tests.py --coverage -j 1 --build-jobs 2``, and every check passed.
+Processor time depends on the load, and one test took between 10 and 18 s in repeated runs, so the figures hold to about 30%.
+The results are listed in the following table.
+
+========  ==================  ===========  ===========================================
+Target    Processor time (s)  Peak memory  Longest job
+========  ==================  ===========  ===========================================
+lint                     564  2.7 GB       Verilator on the default build (142 s)
+elab                       4  0.2 GB       Either build (about 2 s)
+formal                   626  0.15 GB      ``kay_completion.reach`` (168 s)
+mutants                  862  1.1 GB       Row 58 against ``egress_default`` (55 s)
+test                   1,456  1.2 GB       ``top_param_default`` (85 s)
+coverage               3,878  4.2 GB       Model of ``props_work`` (460 s)
+Total                  7,390
+========  ==================  ===========  ===========================================
+
+The coverage run spent 2,435 s building its 29 models and 1,443 s running its 90 tests and merging.
+The largest builds were ``props_work`` at the default build (460 s), ``tb_tree`` with ENGINES 3 and PORTS 4 (318 s), the main top-level build (310 s, of which 57 s Verilating) and ``tb_tree`` with ENGINES 3 and PORTS 2 (187 s).
+The other 25 models took 14 to 104 s each, and every one of them spent about 14 s compiling the Verilator runtime library.
+In ``make test`` the simulator runs of the 43 top-level tests took 840 s and those of the 21 tree tests 269 s.
+
+4.4.2 Reductions
+~~~~~~~~~~~~~~~~
+
+Two changes cut the coverage run, and neither changes a test, seed, argument, verdict or coverage figure:
+
+* The runtime library is compiled with the first model of the run and copied into the later ones (section 4.2).
+  The eight models of ``dv/formal/formal.list`` built this way are the same files as those built before, their tests wrote the same coverage files, and seven of them took 15 s less each.
+* The default build of ``props_work`` is left out (section 4.2.1), which saves 460 s of building, 23 s of testing and the peak of 4.1 GB.
+
+With 27 models taking the copied runtime, the coverage run is estimated at 3,000 s of processor time and the whole command at 6,500 s.
+The peak memory of the coverage run is then the 2.2 GB of one compiler process of the main top-level model, twice over with ``COVERAGE_BUILD_JOBS`` at 2.
+
+4.4.3 Two-core estimate
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each stage of the command is estimated as half its processor time plus half its longest job, which is the bound of a greedy two-core schedule.
+For the coverage run the longest job is a test (``tree_chain``, 34 s), because a model is built with two compilers, and half the Verilator run of its first model (57 s) is added, because the second core has nothing to compile then.
+The package installation of ``.ci/run`` was not measured and is taken as 3 minutes.
+The estimate is listed in the following table.
+
+==========================================  ==================  =========================
+Stage                                       Processor time (s)  Two-core estimate (min)
+==========================================  ==================  =========================
+Packages                                    not measured                              3.0
+lint, elab, formal and mutants                           2,056                       18.5
+test                                                     1,456                       12.8
+coverage                                                 3,000                       25.8
+Total                                                    6,512                       60.1
+==========================================  ==================  =========================
+
+The same method gives 67.4 minutes for the command before the reductions.
+This is an estimate, and the command has not yet been run on two cores.
+Note that the release run took 192 min of processor time on eight cores while a layout run shared the machine (section 4.3), far more than the sum above, and the cause is not established.
+The simulator took 17.7 s of processor time for ``top_one_group`` on a nearly idle machine and 10 to 14 s under load, which suggests that it spreads over idle cores, but this was seen once only.
+A new top-level test adds about 10 to 30 s of processor time to ``make test`` and as much to the coverage run.
 
 5. Tests
 ========
