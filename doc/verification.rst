@@ -442,6 +442,9 @@ Two changes cut the coverage run, and neither changes a test, seed, argument, ve
 
 With 27 models taking the copied runtime, the coverage run is estimated at 3,000 s of processor time and the whole command at 6,500 s.
 The peak memory of the coverage run is then the 2.2 GB of one compiler process of the main top-level model, twice over with ``COVERAGE_BUILD_JOBS`` at 2.
+A whole coverage run with both changes (``scripts/run_tests.py --coverage -j 2 --build-jobs 2``) then took 2,719 s of processor time with a peak of 2.2 GB, while the load average was 8 to 16.
+It passed its 89 tests and gave the same line and branch figures and the same cover point counts as the run before.
+Part of the drop comes from the lighter load, so the estimate below keeps 3,000 s.
 
 4.4.3 Two-core estimate
 ~~~~~~~~~~~~~~~~~~~~~~~
