@@ -124,13 +124,18 @@ module kay_work_port #(
   reg prefer_group_reg;
   reg work_valid_reg;
 
+  // The source is chosen without work_ready, which arrives late from the
+  // egress, so that ready only enables the work register.
   wire out_open = !work_valid_reg || work_ready;
   wire bypass_possible = push_valid && !late_valid_reg && !queue_valid && !fetch_valid_reg;
   wire slot_side = fetch_valid_reg || bypass_possible;
-  wire pick_group = out_open && group_valid_reg && (!slot_side || prefer_group_reg);
-  wire take_fetch = out_open && !pick_group && fetch_valid_reg;
+  wire group_first = group_valid_reg && (!slot_side || prefer_group_reg);
+  wire fetch_first = !group_first && fetch_valid_reg;
+  wire bypass_first = !group_first && bypass_possible;
+  wire pick_group = out_open && group_first;
+  wire take_fetch = out_open && fetch_first;
 
-  assign bypass = out_open && !pick_group && bypass_possible;
+  assign bypass = out_open && bypass_first;
   wire [COMMON_W-1:0] fetch_common = fetch_fresh_reg ? table_data : fetch_common_reg;
 
   assign fetch_request      = queue_valid && !fetch_valid_reg;
@@ -184,10 +189,36 @@ module kay_work_port #(
   // Work item register
   // ==========================================================================
 
-  reg [`KAY_SLOT_W-1:0] work_slot_reg;
-  reg [   COMMON_W-1:0] work_common_reg;
-  reg [         MM-1:0] work_members_reg;
-  reg [         MM-1:0] work_children_reg;
+  reg  [`KAY_SLOT_W-1:0] work_slot_reg;
+  reg  [   COMMON_W-1:0] work_common_reg;
+  reg  [         MM-1:0] work_members_reg;
+  reg  [         MM-1:0] work_children_reg;
+
+  reg  [`KAY_SLOT_W-1:0] work_slot_next;
+  reg  [   COMMON_W-1:0] work_common_next;
+  reg  [         MM-1:0] work_members_next;
+  reg  [         MM-1:0] work_children_next;
+
+  wire                   work_load = out_open && (group_first || fetch_first || bypass_first);
+
+  always @(*) begin
+    if (group_first) begin
+      work_slot_next     = {`KAY_SLOT_W{1'b0}};
+      work_common_next   = group_common_reg;
+      work_members_next  = group_members_reg;
+      work_children_next = {MM{1'b0}};
+    end else if (fetch_first) begin
+      work_slot_next     = fetch_slot_reg;
+      work_common_next   = fetch_common;
+      work_members_next  = fetch_masks[MM+:MM];
+      work_children_next = fetch_masks[0+:MM];
+    end else begin
+      work_slot_next     = push_slot;
+      work_common_next   = push_common;
+      work_members_next  = push_members;
+      work_children_next = push_children;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -198,21 +229,11 @@ module kay_work_port #(
   end
 
   always @(posedge clk) begin
-    if (pick_group) begin
-      work_slot_reg     <= {`KAY_SLOT_W{1'b0}};
-      work_common_reg   <= group_common_reg;
-      work_members_reg  <= group_members_reg;
-      work_children_reg <= {MM{1'b0}};
-    end else if (take_fetch) begin
-      work_slot_reg     <= fetch_slot_reg;
-      work_common_reg   <= fetch_common;
-      work_members_reg  <= fetch_masks[MM+:MM];
-      work_children_reg <= fetch_masks[0+:MM];
-    end else if (bypass) begin
-      work_slot_reg     <= push_slot;
-      work_common_reg   <= push_common;
-      work_members_reg  <= push_members;
-      work_children_reg <= push_children;
+    if (work_load) begin
+      work_slot_reg     <= work_slot_next;
+      work_common_reg   <= work_common_next;
+      work_members_reg  <= work_members_next;
+      work_children_reg <= work_children_next;
     end
   end
 
