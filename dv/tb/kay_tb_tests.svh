@@ -730,11 +730,15 @@ class kay_test_reset extends kay_test;
       env.plan_all(100);
       cycles($urandom_range(3000, 300));
 
-      // Reset while packets are on the wires
+      // Reset while packets are on the wires. The random wait can end in a
+      // gap between packets, so wait a little longer for a beat on any port.
+      for (int wait_cycle = 0; wait_cycle < 1000 && !in_traffic; wait_cycle++) begin
+        for (int port = 0; port < env.ports; port++)
+          if (ingress_ports[port].tvalid || egress_ports[port].tvalid) in_traffic = 1;
+        if (!in_traffic) cycles(1);
+      end
       $display("reset: round %0d, rst_n low from cycle %0d", round, now + 1);
       env.axil.rst_n <= 1'b0;
-      for (int port = 0; port < env.ports; port++)
-        if (ingress_ports[port].tvalid || egress_ports[port].tvalid) in_traffic = 1;
       if (in_traffic) env.sb.cover_reset.sample(COVER_RESET_IN_TRAFFIC);
 
       // A packet may still finish at this edge; the testbench forgets the
