@@ -389,6 +389,7 @@ module kay_ingress #(
   wire [PEND_W-1:0] req = req_ptr_reg[PEND_W-1:0];
   wire [PEND_W-1:0] resp = resp_ptr_reg[PEND_W-1:0];
   wire [PEND_W-1:0] head = head_ptr_reg[PEND_W-1:0];
+  wire [PENDING-1:0] resp_hot = {{(PENDING - 1) {1'b0}}, 1'b1} << resp;
 
   // Header fields. Results and NACKs come from the parent and are looked up
   // through the uplink map.
@@ -542,6 +543,27 @@ module kay_ingress #(
   wire head_ready = (head_ptr_reg != resp_ptr_reg) && entry_complete_reg[head];
   wire protocol_bad = entry_protocol_bad_reg[head];
 
+  // Ready to pass, per entry. desc_valid reaches the tracker's port
+  // arbiter, so it is taken from these flags through a one-hot head rather
+  // than through the binary head, whose fan-out to every entry field is
+  // large.
+  reg [PENDING-1:0] head_hot_reg;
+  reg [PENDING-1:0] entry_responded_reg;
+  reg [PENDING-1:0] entry_pass;
+
+  integer pass_index;
+
+  always @(*) begin
+    for (pass_index = 0; pass_index < PENDING; pass_index = pass_index + 1) begin
+      entry_pass[pass_index] = !entry_errored_reg[pass_index] && !entry_length_reg[pass_index] &&
+          !entry_keep_reg[pass_index] && !entry_protocol_bad_reg[pass_index] &&
+          entry_known_reg[pass_index] && entry_rank_ok_reg[pass_index] &&
+          entry_format_ok_reg[pass_index];
+    end
+  end
+
+  wire head_passes = |(head_hot_reg & entry_responded_reg & entry_complete_reg & entry_pass);
+
   always @(*) begin
     if (entry_errored_reg[head]) begin
       reason = `KAY_RSN_ERRORED;
@@ -572,7 +594,7 @@ module kay_ingress #(
   // A drop waits for the statistics, and the packets behind it wait too
   wire drop_taken = drop_valid && drop_ready;
 
-  assign desc_valid = head_ready && pass;
+  assign desc_valid = head_passes;
   assign desc_credited = credit_left;
   assign rec_valid = transfer;
   assign drop_valid = head_ready && !pass;
@@ -633,11 +655,18 @@ module kay_ingress #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_ptr_reg  <= {PTR_W{1'b0}};
+      req_ptr_reg <= {PTR_W{1'b0}};
       resp_ptr_reg <= {PTR_W{1'b0}};
       head_ptr_reg <= {PTR_W{1'b0}};
-      credit_reg   <= CREDIT_FULL;
+      credit_reg <= CREDIT_FULL;
+      head_hot_reg <= {{(PENDING - 1) {1'b0}}, 1'b1};
+      entry_responded_reg <= {PENDING{1'b0}};
     end else begin
+      if (pop) begin
+        head_hot_reg <= {head_hot_reg[PENDING-2:0], head_hot_reg[PENDING-1]};
+      end
+      entry_responded_reg <= (entry_responded_reg & ~({PENDING{pop}} & head_hot_reg))
+          | ({PENDING{lookup_resp_valid}} & resp_hot);
       if (lookup_req_valid && lookup_req_ready) begin
         req_ptr_reg <= req_ptr_reg + PTR_ONE;
       end

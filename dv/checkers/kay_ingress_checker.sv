@@ -58,6 +58,9 @@ module kay_ingress_checker #(
     input logic [                                   2:0] head_ptr_reg,
     input logic [                                   2:0] tail_ptr_reg,
     input logic [                                   1:0] resp,
+    input logic                                          head_ready,
+    input logic                                          pass,
+    input logic [                                   3:0] head_hot_reg,
     input logic [                                   1:0] head
 );
 
@@ -197,6 +200,17 @@ module kay_ingress_checker #(
                    3'(tail_ptr_reg - resp_ptr_reg) <= 3'(tail_ptr_reg - head_ptr_reg) &&
                    3'(tail_ptr_reg - head_ptr_reg) <= PENDING)
   else $error("ingress %0d: pending pointers out of order", PORT_INDEX);
+
+  // The one-hot head and the per-entry pass flags give the judgement of the
+  // binary head
+  a_head_hot :
+  assert property (head_hot_reg == 4'(1 << head_ptr_reg[1:0]))
+  else $error("ingress %0d: one-hot head %b, head pointer %0d", PORT_INDEX, head_hot_reg, head_ptr_reg);
+
+  a_desc_valid_judged :
+  assert property (desc_valid == (head_ready && pass))
+  else $error("ingress %0d: desc_valid %0b against head ready %0b and pass %0b", PORT_INDEX,
+              desc_valid, head_ready, pass);
 
   a_header_entry :
   assert property (s_axis_tvalid && s_axis_tready && expect_header_reg |-> reserved_reg < PENDING)
