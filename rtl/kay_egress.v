@@ -177,8 +177,13 @@ module kay_egress #(
   wire to_children = (kind_result && (split_reg || !has_members)) || kind_replay;
   wire unscaled = to_children || kind_partial;
   wire has_copy = kind_result || kind_partial || kind_replay;
-  wire intake_room = rst_n && job_in_ready && copy_in_ready && !abort_wait_reg;
+  // The queues take their input without rst_n, which arrives late and would
+  // otherwise reach the write enable of every stored bit. Their control
+  // state is reset, so an entry written in reset is never read.
+  wire intake_open = job_in_ready && copy_in_ready && !abort_wait_reg;
+  wire intake_room = rst_n && intake_open;
   wire push = work_valid && intake_room;
+  wire queue_push = work_valid && intake_open;
   wire take = push && (!both || split_reg);
 
   assign work_ready = intake_room && (!both || split_reg);
@@ -264,7 +269,7 @@ module kay_egress #(
   ) u_jobs (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(push),
+      .in_valid(queue_push),
       .in_ready(job_in_ready),
       .in_data({
         has_copy,
@@ -326,7 +331,7 @@ module kay_egress #(
   ) u_copies (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(push && has_copy),
+      .in_valid(queue_push && has_copy),
       .in_ready(copy_in_ready),
       .in_data({
         !(both && !split_reg),

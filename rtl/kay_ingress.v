@@ -190,6 +190,11 @@ module kay_ingress #(
 
   wire accept = s_axis_tvalid && s_axis_tready;
   wire accept_header = accept && expect_header_reg;
+
+  // The beat registers are loaded without rst_n, which arrives late and
+  // would otherwise reach the enable of every data bit. beat_valid_reg is
+  // reset and qualifies them.
+  wire capture = s_axis_tvalid && ready_state;
   wire pop;
 
   always @(posedge clk) begin
@@ -213,7 +218,7 @@ module kay_ingress #(
   end
 
   always @(posedge clk) begin
-    if (accept) begin
+    if (capture) begin
       beat_header_reg <= expect_header_reg;
       beat_last_reg   <= s_axis_tlast;
       beat_user_reg   <= s_axis_tuser;
