@@ -7,9 +7,10 @@ Kayes-INR Mutation Testing
 
 One-line faults are put into copies of the RTL, one per copy, to show that the tests fail when the design is wrong.
 These are deliberate test bugs and never enter the product.
-The table holds 65 of them from two draws.
+The table holds 81 of them from three draws.
 The first draw gave 30 faults, half in control logic and half in the datapath.
 The second draw gave 35 faults in the lines added since the first one, 20 in control logic and 15 in the datapath, which is every datapath line it could take that builds.
+The third draw gave 16 faults in the lines of the reduction operators, 8 in control logic and 8 in the datapath of the bank lanes.
 Each fault is run against one named test, and a fault is killed when that test fails.
 
 ``scripts/mutants.py`` draws the lines, applies each fault to a copy and runs the named test through the test runner.
@@ -113,6 +114,32 @@ Rows                32 to 51 (control), 52 to 67 (datapath)
 
 Ten units have added control lines (completion, statistics, replicator, egress sequencing, tracker, control, ingress judgement, registers, lane scheduling and the lookup arbiter), so the control rows are exactly two per unit.
 Only the adder and the result copy have added datapath lines, and all 16 of them were drawn, so the two kinds could not be of equal size.
+
+1.5 Draw of the operator lines
+------------------------------
+
+The third draw covers the lines written for the minimum and maximum operators, in the same way as section 1.4, with one change: lines are compared with their spacing collapsed, so a line that the formatter only realigned is not taken as added.
+Without that rule most of the datapath lines offered were realigned register assignments of ``kay_acc_bank.v`` that carry no operator logic.
+The command was the following, once per kind (``--add 8``).
+
+::
+
+    scripts/mutants.py draw --since 833daba --seed kay-mutants-3 --kind control --per-unit 1 --add 8
+
+The recorded draw is listed in the following table.
+
+==================  ==============================================================
+Item                Value
+==================  ==============================================================
+Commit              ``889f9434c5dcaa082491381b220be0bde31b3a0e``
+Lines added since   ``833daba926c5b5d1cc76c4be2b8bf4de69800b76``
+Seed                ``kay-mutants-3``
+Eligible lines      23 control, 12 datapath
+Rows                68 to 75 (control), 76 to 83 (datapath)
+==================  ==============================================================
+
+The control rows fall in the lane, the ingress, the egress sender, the registers, the tracker and the group table.
+The datapath rows fall in the operator path of the bank lanes, five in ``kay_fp32_add.v`` (the operator decode, the compare choice and the special-value registers that carry the result) and three in ``kay_acc_bank.v`` (the operator pipeline and the first-arrival select).
 
 2. Operators
 ============
@@ -257,5 +284,10 @@ It removes one term of the tracker's free-slot choice in ``kay_tracker_slots.v``
 The files added since the drawn commit are mapped to their units in the script, so that later draws can reach them, but the order of the first 30 rows is that of the drawn commit.
 
 Rows 32 to 67 were added by the draw of section 1.4 and committed with empty results before any of them ran.
+Rows 68 to 83 were added by the draw of section 1.5 and committed with empty results before any of them ran, and all 16 were killed by their first tests (``scripts/mutants.py run --ids 68,...,83 --record`` on commit ``55a8bf2``).
+
+Row 32 left the table because its line (``work_children_reg <= {MM{1'b0}};`` in ``kay_work_port.v``) is gone: the work register now loads one precomputed next item, so that ``work_ready`` from the egress only enables it, which fixed a path between units that missed the clock.
+Row 84 was drawn in its place with ``scripts/mutants.py draw --add 1 --kind control`` from the first draw's commit, seed and order.
+It inverts the byte count of a packet's last beat in ``kay_egress_sender.v`` and fails ``egress_default``.
 Row 63 left the table because it does not build: the operator moved an index to bit 0 of ``lzc_in4``, which is declared ``[3:1]`` in ``kay_fp32_add.v``, and slang refuses the reference.
 No other datapath line was left to draw in its place.

@@ -1,7 +1,7 @@
 # Kayes-INR
 
 Kayes-INR is an in-network allreduce engine for the switch of an AI training cluster.
-It sums E4M3 or E5M2 gradient contributions from the members of up to 256 reduction groups in fp32 and returns the result to every member.
+It sums E4M3 or E5M2 gradient contributions from the members of up to 256 reduction groups in fp32, or takes their minimum or maximum, and returns the result to every member.
 The default build has eight 1,024-bit AXI4-Stream ports in each direction, reduces 1,024 fp8 elements per cycle, keeps 64 chunks of 2,048 elements in flight and targets 450 MHz in ASAP7.
 The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 
@@ -25,6 +25,7 @@ The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 * Eight AXI4-Stream slave and master ports (PORTS 2 to 8), 1,024-bit beats (LANES 32 to 128 bytes).
 * Contributions in E4M3 or E5M2 with a power-of-two input scale, exact upcast to fp32.
 * fp32 accumulation with round-to-nearest-even; E4M3 sums are exact and independent of arrival order.
+* A reduction operator per group: sum, or the IEEE 754-2019 minimum or maximum, which are exact for both input formats and in tree mode. The operator travels in every packet header, and a contribution, partial or result of another operator is dropped and counted as a format mismatch.
 * Results in fp32, bf16, E4M3 or E5M2 with an output scale, one rounding, saturating or non-saturating overflow, and a sticky saturated flag in the result header.
 * 256 group contexts loaded atomically over AXI4-Lite, with teardown that drains chunks in flight.
 * SLOTS chunks in flight (8 to 64), per-group slot quota, busy NACKs at once when no slot is free, timeouts and abort NACKs.
@@ -33,7 +34,7 @@ The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 * Every dropped packet counted under exactly one reason per port and per group; per-group counters, completion records with sticky flags, a status packet to every member when a group's drain ends, first-error capture, ECC counters and an interrupt.
 * SECDED on the accumulator and result-buffer arrays; a double-bit error aborts the chunk or flags the result.
 * Latin-square rotation between lanes and banks and between result slices and egress ports, with no arbitration.
-* Identification registers with the build parameters and the release number (VERSION reads 1.0), described in `sw/kay_regs.h`.
+* Identification registers with the build parameters and the release number (VERSION reads 1.1), described in `sw/kay_regs.h`.
 
 Open items and weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -43,13 +44,15 @@ The following figures were measured by the make target named in each row.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Throughput, 8 ports, 32 groups of 8, skew 800, 20,000 cycles | >= 97% accepted | 99.85% (9,395 of 9,409) | `make test-long` |
+| Throughput, 8 ports, 32 groups of 8, skew 800, 20,000 cycles | >= 97% accepted | 99.93% (9,396 of 9,403) | `make test-long` |
+| Throughput, the same with every group a maximum group | >= 97% accepted | 99.94% (9,400 of 9,406) | `make test-long` |
 | Latency, lone final contribution | <= 64 cycles | 42 cycles | `make test-long` |
 | Latency, all members in one cycle | <= 64 cycles | 61 cycles | `make test-long` |
-| Robustness, 2% of offered packets corrupted (2.17% measured) | >= 95% clean goodput | 101.2% of the fault-free run, no wrong result | `make test-long` |
-| Robustness, every member corrupting 2% | no limit | 75.2% of chunks completed, no wrong result | `make test-long` |
-| Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 60.8% and 52.1% busy (9.30 and 7.95 partials per 1,000 cycles, with busy NACKs from the root), latency 243 to 1,304 cycles from the last leaf contribution to the first result beat | `make test-long` |
-| Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 246 cycles at the root's members and 464 to 492 at the leaves' | `make test-long` |
+| Latency, lone final contribution to a minimum group | <= 64 cycles | 42 cycles (61 with all members in one cycle) | `make test-long` |
+| Robustness, 2% of offered packets corrupted (2.06% measured) | >= 95% clean goodput | 102.0% of the fault-free run, no wrong result | `make test-long` |
+| Robustness, every member corrupting 2% | no limit | 75.8% of chunks completed, no wrong result | `make test-long` |
+| Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.2% and 51.9% busy (9.54 and 7.94 partials per 1,000 cycles, with busy NACKs from the root), latency 244 to 1,303 cycles from the last leaf contribution to the first result beat | `make test-long` |
+| Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 245 cycles at the root's members and 463 to 491 at the leaves' | `make test-long` |
 | Unit, top-level, tree and proof-property tests | all pass | 130 passed, 0 failed | `make test` |
 | Line and branch coverage of the RTL, Verilator models of every test list | >= 90% each | lines 99.7% (648 of 650), branches 99.5% (872 of 876), 90 tests in 29 models, all passing | `make coverage` |
 | Cover points of the test plan | every point hit or waived | every point hit except five waived in the known issues | `make coverage` |
