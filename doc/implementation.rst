@@ -118,21 +118,21 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` with the RTL of commit ``889f943``, which has the reduction operators and one rotation phase counter per lane and egress port, are listed in the following table.
+The results of ``make synth`` with the RTL of commit ``4ab8492``, which has the reduction operators, one rotation phase counter per lane and egress port, and the fixes of section 5, are listed in the following table.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 ``kay_acc_bank``        8           247,847     54,003       312     107,110          +8
 ``kay_bank_sched``      1           389,894     74,003       0       57,180           +29
-``kay_ingress``         8           9,477       2,617        0       1,377            +232
-``kay_egress``          8           118,903     19,156       92      23,659           +7
-``kay_inr`` (the rest)  1           546,936     98,996       904     175,602          +23
-Whole                               3,946,646   779,207      4,136   1,289,954        +7
+``kay_ingress``         8           9,508       2,625        0       1,383            +187
+``kay_egress``          8           119,206     19,156       92      23,680           +4
+``kay_inr`` (the rest)  1           546,373     98,996       904     175,572          +50
+Whole                               3,948,755   779,271      4,136   1,290,131        +4
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
-The runs of the table and the timing of section 5 took 12 min 50 s with 4 threads on an 8-core machine that other jobs shared, and peaked at 4.8 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target.
+The runs of the table and the timing of section 5 took 4 min 50 s with 3 threads on an 8-core machine that other jobs shared, and peaked at 4.2 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target (12 min 50 s and 4.8 GB in a run on commit ``889f943`` that more jobs shared).
 
 The bank grew by 7,686 registers against release 1.0, whose bank had 222,894 cells, 46,317 registers and 0 ps of slack.
 A lane's minimum or maximum leaves stage 1 of ``kay_fp32_add`` through the special-value register, which synthesis used to trim to the few bits of a NaN or an infinity and now keeps at 32 bits in each of the 128 lanes (microarchitecture, section 8.1).
@@ -151,11 +151,11 @@ Run                     Path                                                    
 ======================  ==================================================================  ==========
 ``kay_acc_bank``        a lane's ``sum_reg`` through the forwarding and operand select      +8
                         into ``kay_fp32_add`` stage 1 (``s1_small_reg``)
-``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +23
-                        ``lookup_req_ready`` of another
+``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +50
+                        the read enable of a group-context register file
 ``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_block``                     +29
-``kay_egress``          ``u_copy.token_reg`` to ``s1_mag_reg`` of a downcast lane            +7
-``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +232
+``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +4
+``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +187
 ======================  ==================================================================  ==========
 
 Paths that cross a port of a unit are timed on the whole netlist, as described in section 5.
@@ -181,28 +181,24 @@ The worst path of the whole netlist misses by 545.8 ps in this timing, while eve
 A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
 
 The timing also reports the worst path that starts at a copy of the rotation phase counter, wherever it ends.
-The results of ``make synth`` with the RTL of commit ``889f943`` are listed in the following table.
+The results of ``make synth`` with the RTL of commit ``4ab8492`` are listed in the following table.
 
 ====================================  ======================================================================
 Result                                Value
 ====================================  ======================================================================
 Nets at unit ports                    145,872
-Load pins across unit ports           545,049
-Nets timed as ideal                   1,302
-Worst path between units              +6.0 ps, met
+Load pins across unit ports           544,743
+Nets timed as ideal                   1,226
+Worst path between units              +66.7 ps, met
 Start point                           ``rst_n`` (top-level input, 555.5 ps input delay)
-End point                             ``g_port[7].u_ingress.beat_user_reg``
-Next worst path between units         +6.1 ps, ``g_port[2].u_ingress.head_ptr_reg[0]`` to
-                                      ``u_tracker.s1_opcode_reg[0]``
-Worst path from a phase counter       +625.8 ps, ``u_phase.g_copy[8]`` to
-                                      ``g_port[0].u_egress.u_copies.store_reg``
-Run time                              91 s
+End point                             ``u_replicator.g_port[5].u_port.work_children_reg[0]``
+Worst path from a phase counter       +913.4 ps, to ``g_port[0].u_egress.u_copies.store_reg``
+Run time                              66 s
 Peak resident memory                  4.0 GB
 ====================================  ======================================================================
 
-The reset path runs from ``rst_n`` through one buffer with a fan-out of 1,428 and the ``tready`` gate of each ingress into its beat registers.
-The path from one ingress through the tracker's descriptor arbiter is the one that had +3.1 ps in release 1.0.
-No path into ``kay_completion`` is among the 20 worst paths of the report.
+The 20 worst paths of the report all start at ``rst_n``, which reaches each egress port's ``work_ready`` (no request is taken in reset) and through it the enable of the replicator's work register.
+No path into ``kay_completion`` is among them.
 
 The paths between units that missed the clock are listed in the following table, with their slack before any change.
 
@@ -227,7 +223,24 @@ an inverter with a fanout of 126 into each egress port, to the                  
 copy store of ``kay_egress`` (``u_copies.store_reg``)                            rotators has its own phase counter,
                                                                                  reset with the others, and a checker
                                                                                  asserts that the copies are equal.
-                                                                                 The path now has +625.8 ps.
+                                                                                 The path now has +913.4 ps.
+``rst_n`` through ``work_ready`` of an egress port and the choice   -146.1       Fixed in ``355cbfa``. The work port
+of the replicator's work port into its work register (on the RTL                 chooses its next item without
+of ``05660e5``, after a change to the group-mark search)                         ``work_ready``, which now only enables
+                                                                                 the work register.
+``head_ptr_reg`` of one ingress through ``desc_valid`` and the      -125.5       Fixed in ``923ad5f``. ``desc_valid``
+tracker's descriptor arbiter into ``s1_members_reg`` (on the RTL                 comes from per-entry pass flags
+of ``355cbfa``)                                                                  through a one-hot head, off the binary
+                                                                                 head pointer, whose fan-out to every
+                                                                                 entry field took 860 ps. A checker
+                                                                                 asserts that it equals the judgement
+                                                                                 of the binary head.
+``rst_n`` through ``s_axis_tready`` into the enable of the beat     -34.5        Fixed in ``4ab8492``. The beat
+registers of each ingress, and through ``work_ready`` into the      -12.0        registers and the egress queues load
+write enable of an egress job queue (on the RTL of ``923ad5f``)                  without ``rst_n`` in their enables,
+                                                                                 and the reset valid flags qualify
+                                                                                 them. ``s_axis_tready`` and
+                                                                                 ``work_ready`` still fall in reset.
 ==================================================================  ===========  =========================================
 
 6. Layout

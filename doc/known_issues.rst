@@ -36,17 +36,10 @@ KI-13  Verilator 5.052 defects in the          ``$past`` and ``$stable`` of a ne
                                                semaphore wait can be lost; the checkers and testbenches are
                                                written around them (doc/verification.rst, section 4.2.6), and
                                                a new checker must follow the same rules
-KI-14  Paths between units of the default      The worst path between units has +6.0 ps in ``make synth`` with
-       build have little margin                the RTL of ``889f943``, from the ``rst_n`` input through one
-                                               buffer of fan-out 1,428 into each ingress, and the path from
-                                               one ingress through the tracker's descriptor arbiter has
-                                               +6.1 ps; both are estimates (KI-15); the rotation phase path
-                                               that missed by 15.9 ps before now has +625.8 ps, because each
-                                               lane and egress port has its own phase counter
-KI-15  Paths between units are timed without   The whole-netlist timing takes the 1,302 nets over their driver's
+KI-15  Paths between units are timed without   The whole-netlist timing takes the 1,226 nets over their driver's
        layout's buffer trees                   capacitance limit as ideal nets and uses port 0's unit netlists
-                                               for every port, so its figure is an estimate (doc/implementation.rst,
-                                               section 5)
+                                               for every port, so its figure of +66.7 ps is an estimate
+                                               (doc/implementation.rst, section 5)
 KI-16  Some proofs are bounded or small        The completion tree states are proved to depth 20 at SLOTS 2, and
                                                the service bound of group marks (128 cycles in serve mode, 180
                                                in release mode) is proved at 16 groups, one block of the
