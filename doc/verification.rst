@@ -817,22 +817,22 @@ No cover point is waived, and ``dv/coverage/cover_waivers.txt`` lists none.
 ==========
 
 Every test of ``make test`` passed in the CI command's run on a clean clone of the landed commit, and the README gives the counts.
-The targets, measured with ``make test-long`` on commit ``c3cf10f``, are listed in the following table.
+The targets, measured with ``make test-long`` on commit ``d543297`` (4 min 26 s with 3 jobs, 1.6 GB peak), are listed in the following table.
 
-==========  =========================================================================  ======  ===
-Target      Measured                                                                   Limit   Met
-==========  =========================================================================  ======  ===
-Throughput  9,395 of 9,409 offered packets accepted in 20,365 cycles (99.85%)          >= 97%  yes
-Latency     42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
-Robustness  2.17% of offered packets corrupted; clean groups 258 chunks against 255    >= 95%  yes
-            fault-free (101.2%); faulty groups 25 of 88 (28.4%)
-==========  =========================================================================  ======  ===
+=================  =========================================================================  ======  ===
+Target             Measured                                                                   Limit   Met
+=================  =========================================================================  ======  ===
+Throughput         9,396 of 9,403 offered packets accepted in 20,365 cycles (99.93%)          >= 97%  yes
+Throughput,        9,400 of 9,406 offered packets accepted in 20,363 cycles (99.94%)          >= 97%  yes
+maximum groups
+Latency            42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
+Latency,           42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
+minimum groups
+Robustness         2.06% of offered packets corrupted; clean groups 259 chunks against 254    >= 95%  yes
+                   fault-free (102.0%); faulty groups 27 of 88 (30.7%)
+=================  =========================================================================  ======  ===
 
-The two operator measurements ran on commit ``a77140d``, whose RTL has the minimum and maximum, with ``scripts/run_tests.py --from dv/tb/long.lst``.
-With every group a maximum group, top_perf_throughput_max accepted 9,400 of 9,406 offered packets in 20,363 cycles (99.94%), and top_perf_latency_min measured 42 cycles for a lone final contribution to a minimum group and 61 with all members in one cycle, both within their limits.
-The other target tests were not run again on that commit.
-
-With every member corrupting 2% of its packets (2.70% of offered packets in the window), 258 of 343 chunks completed (75.2%), a figure with no limit.
+With every member corrupting 2% of its packets (2.42% of offered packets in the window), 260 of 343 chunks completed (75.8%), a figure with no limit.
 The soak passed with 2,440 results, none wrong.
 The highest fill of the egress queues, read from their level signals out of reset in the same run, was 64 of 128 beats of the result queue and 1 of 8 reply entries in the throughput run, 64 beats and 2 entries with every member corrupting 2%, and 96 beats and 8 entries in the soak, whose held ports fill the reply queue by design.
 
@@ -912,22 +912,23 @@ The rate window of a leaf runs from the header of its first partial to the last 
 The latency of a chunk runs from the last beat of the last member contribution taken at either leaf to the first beat of the result leaving the engine port of each member.
 The requirements set no limit for either figure, so a run passes when every partial and result is right and every chunk completes.
 
-The figures measured with ``make test-long`` on commit ``c3cf10f`` are listed in the following table, and the run on ``94409e3`` gave the same.
+The figures measured with ``make test-long`` on commit ``d543297`` are listed in the following table.
+The host model now writes CFG2 in every LOAD, so the groups start a few cycles later than in release 1.0, and the busy NACKs of the loaded run moved with them (release 1.0 gave 46 and 41 partials after 22 and 18 NACKs, and 60.8% and 52.1% occupancy).
 
 =================================  ===================================  ===================================
 Figure                             tree_perf_load (24 chunks at once)   tree_perf_paced (12 chunks, 2,000
                                                                         cycles apart)
 =================================  ===================================  ===================================
-Partials sent, leaf 1 and leaf 2   46 and 41, after 22 and 18 busy      12 and 12, no NACK
+Partials sent, leaf 1 and leaf 2   66 and 55, after 45 and 34 busy      12 and 12, no NACK
                                    NACKs from the root
-Rate window, leaf 1 and leaf 2     4,946 and 5,158 cycles               22,075 cycles each
-Partials per 1,000 cycles          9.30 and 7.95                        0.54 each
-Partial beats per 1,000 cycles     604.5 and 516.7                      35.3 each
-Parent link occupancy              60.8% and 52.1%                      3.6% each
-Latency, leaf members              461 to 1,304 cycles, mean 781 to     464 and 490 cycles at leaf 1,
-                                   809 per member                       465 and 492 at leaf 2, every chunk
-Latency, root members              243 to 1,055 cycles, mean 565        246 cycles, every chunk
+Rate window, leaf 1 and leaf 2     6,919 and 6,925 cycles               22,074 cycles each
+Partials per 1,000 cycles          9.54 and 7.94                        0.54 each
+Partial beats per 1,000 cycles     620.0 and 516.2                      35.3 each
+Parent link occupancy              62.2% and 51.9%                      3.6% each
+Latency, leaf members              462 to 1,303 cycles, mean 754 to     463 and 489 cycles at leaf 1,
+                                   782 per member                       464 and 491 at leaf 2, every chunk
+Latency, root members              244 to 1,055 cycles, mean 538        245 cycles, every chunk
 =================================  ===================================  ===================================
 
-Under load, the partials sent include resends after busy NACKs, which the root sends while its slots are in use, so the chunks themselves cross the parent links at 4.9 and 4.7 per 1,000 cycles.
+Under load, the partials sent include resends after busy NACKs, which the root sends while its slots are in use, so the chunks themselves cross the parent links at 3.5 per 1,000 cycles at each leaf.
 The two members on a leaf port receive their results one after the other, rank 1 about 26 cycles after rank 0.
