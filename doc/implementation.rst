@@ -268,34 +268,35 @@ Variable                     Value                           Reason
 ``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
 
-The results of ``make pnr`` on commit ``c3cf10f``, whose RTL is that of the landed design, are listed in the following table.
+The results of ``make pnr`` on commit ``d543297``, whose RTL has the reduction operators and the fixes of section 5, are listed in the following table.
 
 ===========================================  ==================================================
 Result                                       Value
 ===========================================  ==================================================
-Synthesized cells, registers, tiles          305,536, 66,398, 248
-Synthesized area                             86,599 um2
-Setup slack by the synthesis estimate        +48 ps
+Synthesized cells, registers, tiles          318,199, 70,477, 248
+Synthesized area                             88,489 um2
+Setup slack by the synthesis estimate        -106 ps
 Die area                                     470 x 470 um
-Std cells after layout                       430,091
-Cell area after layout                       96,533 um2
+Std cells after layout                       435,400
+Cell area after layout                       97,802 um2
 Router DRC violations                        0
-Signal nets without wires                    0 of 393,876
-Setup WNS, TNS at WC                         +157.9 ps, 0
-Hold WNS, TNS at WC                          +42.8 ps, 0
-Setup WNS, TNS at BC                         +689.5 ps, 0
-Hold WNS, TNS at BC                          +7.9 ps, 0
+Signal nets without wires                    0 of 396,677
+Setup WNS, TNS at WC                         +301.3 ps, 0
+Hold WNS, TNS at WC                          +37.3 ps, 0
+Setup WNS, TNS at BC                         +740.8 ps, 0
+Hold WNS, TNS at BC                          +8.2 ps, 0
 Equivalence of the routed netlist            Equivalent, tiles compared at their pins
 Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
 Netlist reset from an unknown state          Passed
-Synthesis time                               277 s
-Layout time                                  1,765 s
-Equivalence time                             184 s
+Synthesis time                               126 s
+Layout time                                  612 s
+Equivalence time                             166 s
 ===========================================  ==================================================
 
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
-The figures are from one run of ``make pnr`` from an empty ``build/pnr`` with three threads on an 8-core machine that the CI command shared, which took 37 min 7 s with a peak of 10.6 GB resident (the equivalence check), as ``/usr/bin/time -v`` measured the whole target.
-A run on commit ``d3a6a4a``, before the abort skid register, gave +224.7 ps of setup slack at WC and +11.3 ps of hold slack at BC.
+The figures are from one run of ``make pnr`` with three threads on cores that the CI command did not use, on an 8-core machine, which took 15 min 15 s with a peak of 10.3 GB resident (the equivalence check), as ``/usr/bin/time -v`` measured the whole target.
+The synthesis estimate of the reduced netlist misses by 106 ps on the path from the tracker's ``out_group_reg`` to the write data of the tracker's group-state register file; its cause in the estimate was not examined.
+The routed design meets both corners, and the release 1.0 run on ``c3cf10f`` gave +157.9 ps of setup slack at WC and +7.9 ps of hold slack at BC.
 
 7. Equivalence and netlist simulation
 =====================================
