@@ -703,6 +703,12 @@ class kay_test_reset extends kay_test;
       env.fail($sformatf("irq %0d with first_error %s", env.axil.irq, round % 2 ? "enabled" : "disabled"));
   endtask
 
+  function bit wires_busy();
+    for (int port = 0; port < env.ports; port++)
+      if (ingress_ports[port].tvalid || egress_ports[port].tvalid) return 1;
+    return 0;
+  endfunction
+
   // Handshakes at the first edge with rst_n high. No result can exist yet,
   // so a master port is covered by its ready sink and idle tvalid.
   task watch_first_cycle(longint release_time);
@@ -728,13 +734,15 @@ class kay_test_reset extends kay_test;
       env.host.write_ok(`KAY_REG_INT_ENABLE, 32'hF);
       env.load_all();
       env.plan_all(100);
-      cycles($urandom_range(3000, 300));
 
-      // Reset while packets are on the wires. The random wait can end in a
-      // gap between packets, so wait a little longer for a beat on any port.
+      // Reset while packets are on the wires: a random time after the first
+      // beat, at a cycle with a beat on some port. The traffic of this test
+      // lasts some hundreds of cycles, so a wait counted from the plan alone
+      // can end after it.
+      for (int wait_cycle = 0; wait_cycle < 1000 && !wires_busy(); wait_cycle++) cycles(1);
+      cycles($urandom_range(200, 1));
       for (int wait_cycle = 0; wait_cycle < 1000 && !in_traffic; wait_cycle++) begin
-        for (int port = 0; port < env.ports; port++)
-          if (ingress_ports[port].tvalid || egress_ports[port].tvalid) in_traffic = 1;
+        in_traffic = wires_busy();
         if (!in_traffic) cycles(1);
       end
       $display("reset: round %0d, rst_n low from cycle %0d", round, now + 1);
