@@ -46,19 +46,9 @@ KI-16  Some proofs are bounded or small        The completion tree states are pr
                                                candidate search, so the 2,048-cycle figure for 256 groups is
                                                extrapolated; the work port's ``a_slot_order`` and queue bound
                                                are proved unbounded (doc/formal.rst)
-KI-17  Five cover points are hit only in       ``c_abort_meets_last_member``, ``c_egress_copy_peak``,
-       limited coverage runs                   ``c_decide_row_4``, the tree's ``epoch_in_flight`` and
-                                               ``c_work_queue_full`` were hit in coverage runs of the tests
-                                               named in doc/verification.rst, section 6.8, and
-                                               ``make coverage`` has not been run again over every test
-                                               since; no point is waived
 KI-18  The second mutant draw is not half      Only 16 datapath lines were added after the first draw, one of
        datapath                                which does not build, so the added rows are 20 control and 15
                                                datapath
-KI-19  CI time on two cores is not measured    The CI command took 192 min of processor time on eight cores,
-                                               so on two cores it needs at least about 96 minutes against the
-                                               limit of 120; most of it is the coverage models and the 65
-                                               mutant rows
 KI-20  Block-scaled fp8, bf16 and fp16         The contribution formats of the plan's later work (MX E4M3 and
        contributions are not built             E5M2, BF16 and FP16 inputs, FP16 results and the range flag) are
                                                not built; LOAD refuses input formats other than E4M3 and E5M2,

@@ -214,17 +214,19 @@ Column        Content
 5. Results
 ==========
 
-The results were measured with ``make mutants JOBS=2`` on commit ``d7eb100`` on this machine, two rows at a time beside other users, and the 65 rows took 1,330 s.
+The results were measured by the ``make mutants`` step of the CI command on a clean clone of commit ``69277ac``, eight rows at a time, and the 81 rows took 140 s by the script's own count (486 s on two cores on commit ``d543297``, with the same results).
 They are listed in the following table.
 
-======================================  ===========  ============  =====
-Result                                  First draw   Second draw   Rows
-======================================  ===========  ============  =====
-Killed                                  30           35            65
-Survived                                0            0             0
-Waived                                  0            0             0
-======================================  ===========  ============  =====
+======================================  ===========  ============  ===========  =====
+Result                                  First draw   Second draw   Third draw   Rows
+======================================  ===========  ============  ===========  =====
+Killed                                  30           35            16           81
+Survived                                0            0             0            0
+Waived                                  0            0             0            0
+======================================  ===========  ============  ===========  =====
 
+The first draw counts row 84, drawn in place of row 32 (section 5.4).
+Release 1.0 ran the first 65 rows with ``make mutants JOBS=2`` on commit ``d7eb100`` in 1,330 s, and all were killed.
 Before this run the first 30 rows were run on their own after the completion unit was split (``make mutants JOBS=2`` on commit ``36d2f28``), and all 30 were killed.
 
 5.1 Survivors

@@ -228,7 +228,7 @@ Each of the 44 models that Verilator 5.052 reads gave the same RTL points as the
 The parameter-dependent generate branches of the RTL hold continuous assignments only, which carry no point, and no ``if`` in procedural code tests a build parameter alone.
 The one exception is the macro branch of ``kay_ram_1r1w.v`` (3 points), which only ``ram_macros`` reaches, and that test stays in the run.
 Leaving a build out therefore loses no point of any RTL file, only the hits of its own tests.
-The models of ``tb_tree``, ``tb_acc_bank`` and ``tb_bank_sched`` could not be read (section 4.3), so their builds were chosen by the rule below without this check.
+The models of ``tb_tree``, ``tb_acc_bank`` and ``tb_bank_sched`` could not be read by Verilator in that check, so their builds were chosen by the rule below without this check.
 
 The run keeps, for each testbench, the build that serves the most tests, the smaller one where two serve the same number, and leaves out the other builds, each of which costs a model for one or two tests.
 The top-level builds other than the main one (PORTS 8, LANES 32, SLOTS 16, MAX_MEMBERS 8) and the reduced one are left out for the same reason, and the default build also because it gives the largest model.
@@ -356,21 +356,20 @@ Each case was reduced to a small module that fails in Verilator and passes in th
 4.3 Coverage results
 --------------------
 
-The figures below come from the ``make coverage`` step of the CI command (``.ci/run``) on a clean clone of commit ``c3cf10f``, whose RTL is that of the landed design.
-It built 29 models and ran 90 tests, and every test passed, so every coverage file was merged.
-The whole CI command took 47 min 16 s of wall time and 192 min of processor time on an eight-core machine that a layout run shared, with a peak of 4.2 GB resident, as ``/usr/bin/time -v`` measured it.
-The largest model, that of ``tb_egress``, took 492 s to build with a peak of 4.1 GB in one compiler process.
+The figures below come from the ``make coverage`` step of the CI command (``.ci/run``) on a clean clone of commit ``69277ac``.
+It built 28 models and ran 102 tests, and every test passed, so every coverage file was merged.
+The whole CI command took 25 min 59 s of wall time and 118 min of processor time on an eight-core machine, with a peak of 2.8 GB resident, as ``/usr/bin/time -v`` measured it, and section 4.4.4 gives its run on two cores.
 
-Lines reached 99.7% and branches 99.5% of the RTL, above the limit of 90% each, and no file is below 90%.
+Lines reached 99.7% and branches 99.6% of the RTL, above the limit of 90% each, and no file is below 90%.
 The points missed are two lines and one branch of the tree exchange in ``kay_completion_tree.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, and the whole-window advance of ``kay_tracker_decide.v`` (two branches).
-Every cover point was hit except five, which are waived with their reasons in ``dv/coverage/cover_waivers.txt`` and listed in the known issues and in section 6.8.
+Every one of the 328 cover points of the report was hit, and ``dv/coverage/cover_waivers.txt`` lists none.
 
 The line and branch figures per RTL file are listed in the following table.
 
 ================================  ==================  ==================
 File                              Line points hit     Branch points hit
 ================================  ==================  ==================
-``kay_acc_bank.v``                13 of 13            20 of 20
+``kay_acc_bank.v``                13 of 13            22 of 22
 ``kay_bank_sched.v``              3 of 3              6 of 6
 ``kay_chunk_tracker.v``           12 of 12            28 of 28
 ``kay_completion.v``              11 of 11            8 of 8
@@ -386,16 +385,16 @@ File                              Line points hit     Branch points hit
 ``kay_egress_sender.v``           26 of 26            42 of 42
 ``kay_fifo.v``                    7 of 7              20 of 20
 ``kay_first_error.v``             9 of 9              14 of 14
-``kay_fp32_add.v``                3 of 3              36 of 36
-``kay_group_table.v``             38 of 38            84 of 84
-``kay_ingress.v``                 38 of 38            64 of 64
+``kay_fp32_add.v``                3 of 3              46 of 46
+``kay_group_table.v``             38 of 38            86 of 86
+``kay_ingress.v``                 40 of 40            66 of 66
 ``kay_lane.v``                    27 of 27            56 of 56
 ``kay_load_check.v``              8 of 8              4 of 4
 ``kay_lookup_arb.v``              5 of 5              6 of 6
 ``kay_phase.v``                   4 of 4              none
 ``kay_pkt_buffer.v``              4 of 4              4 of 4
 ``kay_ram_1r1w.v``                2 of 2              6 of 6
-``kay_regs.v``                    76 of 76            54 of 54
+``kay_regs.v``                    78 of 78            54 of 54
 ``kay_replicator.v``              41 of 41            32 of 32
 ``kay_result_xbar.v``             14 of 14            6 of 6
 ``kay_rotator.v``                 4 of 4              6 of 6
@@ -414,8 +413,8 @@ File                              Line points hit     Branch points hit
 ``kay_upcast.v``                  1 of 1              none
 ``kay_upcast_elem.v``             14 of 14            16 of 16
 ``kay_work_marks.v``              6 of 6              6 of 6
-``kay_work_port.v``               12 of 12            22 of 22
-All RTL                           648 of 650 (99.7%)  872 of 876 (99.5%)
+``kay_work_port.v``               14 of 14            22 of 22
+All RTL                           654 of 656 (99.7%)  888 of 892 (99.6%)
 ================================  ==================  ==================
 
 4.4 CI run time
@@ -485,10 +484,21 @@ Total                                                    6,512                  
 ==========================================  ==================  =========================
 
 The same method gives 67.4 minutes for the command before the reductions.
-This is an estimate, and the command has not yet been run on two cores.
-Note that the release run took 192 min of processor time on eight cores while a layout run shared the machine (section 4.3), far more than the sum above, and the cause is not established.
+This is an estimate, and section 4.4.4 gives the run on two cores.
+Note that the release 1.0 run took 192 min of processor time on eight cores while a layout run shared the machine, far more than the sum above.
+The runs of section 4.4.4 and 4.3 took 117 and 118 min on two and eight cores with no layout run beside them, so the sharing may have raised the release figure, which was not tested.
 The simulator took 17.7 s of processor time for ``top_one_group`` on a nearly idle machine and 10 to 14 s under load, which suggests that it spreads over idle cores, but this was seen once only.
 A new top-level test adds about 10 to 30 s of processor time to ``make test`` and as much to the coverage run.
+
+4.4.4 Two-core run
+~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` ran on a clean clone of commit ``d543297`` limited to cores 0 and 1 (``taskset -c 0,1``, so that ``nproc`` and with it ``JOBS`` gave 2), with ``/usr/bin/time -v`` around it, while other work of the machine ran on the other six cores.
+It took 60 min 20 s of wall time and 117 min of processor time (6,751 s user and 264 s system), with a peak of 2.8 GB resident.
+Lint, elaboration, the 30 proofs and the 81 mutant rows ended between 13 and 19 minutes in, as read from the log at two times, the 143 tests about 28 minutes in, and the coverage run of 102 tests in 28 models took the remaining 32 minutes (1,905 s by its own count).
+Every check passed except one cover point of the coverage run (``kay_cover_reset.reset_point.in_traffic``), which ``top_reset`` missed because its resets fell after its traffic had ended.
+Commit ``69277ac`` makes that test reset a random time after the first beat of its traffic, which changes no other test, and the command then passed on eight cores (section 4.3).
+The two-core figure stands for the command as it is, which leaves about 60 minutes of the limit of 120 for the tests of later features.
 
 5. Tests
 ========
@@ -792,8 +802,8 @@ No result exists in the first cycle after reset, so a master port cannot carry a
 ---------------
 
 The points are counted by ``make coverage`` (section 4.2.5) over every test of its run, and the figures of section 4.3 come from the same run.
-Every point of the tables above was hit in that run except five.
-Each of them was later hit, or restated and hit, in coverage runs limited to the tests named below, and ``make coverage`` was not run again over every test.
+Every point of the tables above was hit in that run.
+Five of them were not reached in release 1.0 and are reached by the tests named below, which were first checked in coverage runs limited to those tests.
 
 * ``c_abort_meets_last_member`` was hit by tracker_abort_meets in ``python3 scripts/run_tests.py --coverage -j 2 --build-jobs 2 -t 'tracker*'``.
   The tracker takes an abort request one cycle after the last waiting descriptor of its chunk, three cycles before that descriptor's decision, so the request still waits at the decision only when it is raised three or four cycles after the last member was taken.

@@ -53,19 +53,22 @@ The following figures were measured by the make target named in each row.
 | Robustness, every member corrupting 2% | no limit | 75.8% of chunks completed, no wrong result | `make test-long` |
 | Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.2% and 51.9% busy (9.54 and 7.94 partials per 1,000 cycles, with busy NACKs from the root), latency 244 to 1,303 cycles from the last leaf contribution to the first result beat | `make test-long` |
 | Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 245 cycles at the root's members and 463 to 491 at the leaves' | `make test-long` |
-| Unit, top-level, tree and proof-property tests | all pass | 130 passed, 0 failed | `make test` |
-| Line and branch coverage of the RTL, Verilator models of every test list | >= 90% each | lines 99.7% (648 of 650), branches 99.5% (872 of 876), 90 tests in 29 models, all passing | `make coverage` |
-| Cover points of the test plan | every point hit or waived | every point hit except five waived in the known issues | `make coverage` |
-| Planted RTL faults (deliberate test bugs) | killed or waived | 65 of 65 killed | `make mutants` |
-| Proofs at small sizes | all pass | 26 of 26 (bounded depths in doc/formal.rst) | `make formal` |
+| Unit, top-level, tree and proof-property tests | all pass | 143 passed, 0 failed | `make test` |
+| Line and branch coverage of the RTL, Verilator models of every test list | >= 90% each | lines 99.7% (654 of 656), branches 99.6% (888 of 892), 102 tests in 28 models, all passing | `make coverage` |
+| Cover points of the test plan | every point hit or waived | all 328 hit, none waived | `make coverage` |
+| CI command on two cores (`taskset -c 0,1`) | <= 120 min | 60 min 20 s, 117 min of processor time, 2.8 GB peak, on `d543297` (one cover point missed there, fixed in `69277ac`) | `.ci/run` |
+| Planted RTL faults (deliberate test bugs) | killed or waived | 81 of 81 killed | `make mutants` |
+| Proofs at small sizes | all pass | 30 of 30 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
-| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | bank 0 ps, others +4 to +189 ps, 3.75 M cells | `make synth` |
-| Default build, paths between units, whole-netlist timing | >= 0 ps | +3.1 ps (ingress to tracker) | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +157.9 ps WC and +689.5 ps BC, hold +42.8 ps WC and +7.9 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
+| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +4 ps, bank with the operators +8 ps, others +29 to +187 ps, 3.95 M cells | `make synth` |
+| Default build, paths between units, whole-netlist timing | >= 0 ps | +66.7 ps (reset input to the replicator's work register), rotation phase paths +913.4 ps | `make synth` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +301.3 ps WC and +740.8 ps BC, hold +37.3 ps WC and +8.2 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
 
-This is release 1.0 of the block, on commit `c3cf10f`, with the features listed above; the VERSION register reads 1.0.
-The CI command below passed on a clean clone of that commit, and the other figures were measured on it, except the synthesis rows, which ran on commit `bd17a26` with the same RTL.
+This is release 1.1 of the block, on commit `69277ac`, which adds the minimum and maximum operators to release 1.0; the VERSION register reads 1.1.
+The CI command below passed on a clean clone of that commit on eight cores, and its coverage and test rows come from that run.
+The other figures were measured on commit `d543297`, whose RTL is the same and whose tests differ only in the reset time of `top_reset`, except the synthesis rows, which ran on commit `4ab8492` with the same RTL.
 Later commits change documents only.
+The block-scaled fp8, bf16 and fp16 contribution formats of the plan's later work are not built (known issue KI-20).
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
 
@@ -78,9 +81,9 @@ make lint elab formal mutants test coverage
 ```
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
-`make formal` runs the SymbiYosys proofs, `make mutants` runs the 65 planted RTL faults against their tests, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs them again in Verilator models, enforces the line and branch limit and reports the cover points.
-The whole command took 47 minutes on 8 cores that a layout run shared (192 minutes of processor time, 4.2 GB peak).
-Other targets are `make test-long` (performance targets), `make model` (Murphi models), `make synth` and `make pnr`.
+`make formal` runs the SymbiYosys proofs, `make mutants` runs the 81 planted RTL faults against their tests, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs them again in Verilator models, enforces the line and branch limit and reports the cover points.
+The whole command took 26 minutes on 8 cores and 60 minutes on 2 (about 118 minutes of processor time, 2.8 GB peak).
+Other targets are `make test-long` (performance targets), `make model` (Murphi models, which need the rumur package), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
 Python 3 with NumPy and ml_dtypes generates the test data.
 
