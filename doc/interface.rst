@@ -5,7 +5,8 @@ Kayes-INR Interface Specification
 1. Design
 =========
 
-Kayes-INR sums fp8 gradient contributions from the members of a reduction group and returns the sum to every member.
+Kayes-INR sums gradient contributions from the members of a reduction group and returns the sum to every member.
+Contributions are fp8 (E4M3 or E5M2), block-scaled fp8 with one shared scale per 32 elements, bf16 or fp16 (section 4.3).
 A group can instead reduce by minimum or maximum, element by element (section 6.5).
 A member sends one packet per chunk.
 A chunk holds up to 16 rows of LANES elements (2,048 elements at the default build).
@@ -111,7 +112,11 @@ Bits        Field    Meaning
 ==========  =======  ======================================================================
 
 The header beat's ``tkeep`` bits 15:0 must be set.
-The engine sends header beats with every ``tkeep`` bit set.
+A contribution in an MX format (codes 5 and 6) also carries its block scales in the header beat.
+Scale byte k sits at bits 128 + 8k and covers elements 32k to 32k + 31 of the chunk, for ceil(count / 32) blocks, so bytes 0 to 15 + ceil(count / 32) of the header beat must have ``tkeep`` set.
+At most 4 x LANES bits of scales are needed, which fit above the header at every LANES.
+Scale bytes above the last block, and the rest of the beat, are ignored.
+The engine sends header beats with every ``tkeep`` bit set and no scale bytes.
 
 4.2 Opcodes
 -----------
@@ -148,20 +153,26 @@ The reduce field of NACKs and acknowledgements is not checked on ingress.
 
 The format codes are listed in the following table.
 
-======  ======  =========  ==========================================
-Code    Name    Bytes      Use
-======  ======  =========  ==========================================
-0       E4M3    1          Contributions and results (float8_e4m3fn)
-1       E5M2    1          Contributions and results
-2       FP32    4          Results, partials and results between engines
-3       BF16    2          Results
-======  ======  =========  ==========================================
+======  =======  =========  ===================================================================
+Code    Name     Bytes      Use
+======  =======  =========  ===================================================================
+0       E4M3     1          Contributions and results (float8_e4m3fn)
+1       E5M2     1          Contributions and results
+2       FP32     4          Results, and partials and results between engines
+3       BF16     2          Contributions and results
+4       FP16     2          Contributions and results (IEEE 754 binary16)
+5       MX E4M3  1          Contributions, E4M3 elements with an E8M0 scale per 32 elements
+6       MX E5M2  1          Contributions, E5M2 elements with an E8M0 scale per 32 elements
+======  =======  =========  ===================================================================
 
+The MX formats follow the OCP Microscaling Formats (MX) Specification version 1.0.
+Their scales are E8M0, an unsigned byte S that stands for 2^(S - 127), and S = 255 is NaN.
 The payload follows the header in ceil(count x bytes / LANES) beats, with element i of the chunk in bytes i x bytes to i x bytes + bytes - 1 of the payload, little endian, and beat k holding payload bytes k x LANES to k x LANES + LANES - 1.
+A chunk has at most 16 x LANES elements in every format, so an fp8 or MX packet has up to 16 payload beats, a bf16 or fp16 packet up to 32 and an fp32 packet up to 64.
 Every payload beat but the last has all ``tkeep`` bits set.
 The last payload beat has exactly the low count x bytes - (beats - 1) x LANES bits of ``tkeep`` set, and the bytes above them are ignored.
 ``tuser`` may be set on any beat and marks the whole packet errored.
-For the length check a reserved format code (4 to 15) counts one byte per element, and the packet is then dropped for its format.
+For the length check a reserved format code (7 to 15) counts one byte per element, and the packet is then dropped for its format.
 
 4.4 Result flags
 ----------------
@@ -176,9 +187,10 @@ Bit    Name         Meaning
 2      all_chunks   Busy NACK only: resend every unfinished chunk of the group
 3      aborted      Status only: at least one chunk of the group was aborted
 4      tree_error   Status only: a tree exchange of the group reached its retry limit
+5      range        A value of the chunk left fp32's range and was clamped or flushed (section 6.6)
 =====  ===========  ==================================================================
 
-In a status packet, saturated and ecc_error are the sticky flags of the group's completion record (section 9.5).
+In a status packet, saturated, ecc_error and range are the sticky flags of the group's completion record (section 9.5).
 
 Every packet sent from a copy in which an uncorrectable error was found has ``tuser`` set on its last beat.
 The ``ecc_error`` flag is set in every such packet whose header left after the error was found, so the first packet of a copy may carry ``tuser`` alone, because its header can leave before the whole chunk is read.
@@ -210,7 +222,8 @@ Order  Reason          Condition
 2      length          a header-only opcode (2 to 6) with payload beats; or for opcodes 0 and 1,
                        count is 0 or above 16 x LANES, or the number of payload beats differs
                        from section 4.3
-3      keep            a ``tkeep`` pattern differs from sections 4.1 and 4.3
+3      keep            a ``tkeep`` pattern differs from sections 4.1 and 4.3, including an MX
+                       scale byte of the header beat without ``tkeep``
 4      protocol        opcode is reserved or status; or the sender may not send it: a member
                        other than contribution, a child engine other than contribution or
                        acknowledgement, a packet from the parent other than result or NACK
@@ -343,11 +356,12 @@ Packets between engines carry the tree epoch that the host loads into every engi
 The exchange for one chunk of a leaf or intermediate group runs as follows.
 
 1. When every member has been accepted and every row added, the engine sends its partial sum to the parent on the parent port: opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, and the epoch, with no scale and no saturation check.
+   The partial's flags carry the range flag of the engine's own sum (section 6.6), and its other flags are zero.
    The slot then waits, and the partial stays in the result buffer.
 2. The parent's result arrives as a result packet (format FP32) on the parent port.
    When it hits the waiting slot it is accepted, an acknowledgement (opcode 5, the uplink group, chunk and uplink rank) is sent on the parent port, and the result is written into the slot's result buffer unchanged.
 3. The engine then sends the result to its own members in their output format with the output scale, and to its own children in fp32 without scale.
-   The saturation flag of these packets describes the engine's own conversion, and the ecc_error flag of the parent's result is passed on.
+   The saturation flag of these packets describes the engine's own conversion, and the ecc_error and range flags of the parent's result are passed on.
 
 A waiting slot reacts to the parent as listed in the following table.
 Each resend, whatever its cause, counts against the group's retry limit (PTIMEOUT.retries); an event that would resend beyond the limit aborts the chunk locally instead.
@@ -389,12 +403,32 @@ In a tree group the window's base chunk may take a free slot beyond the group's 
 6.1 Upcast
 ----------
 
-Each E4M3 or E5M2 element is converted exactly to fp32 and multiplied by 2^in_scale, with in_scale from -64 to +63.
-E4M3 follows float8_e4m3fn (no infinity, S.1111.111 is NaN, largest value 448).
-E5M2 follows IEEE conventions (infinity and NaN, largest value 57344).
-Subnormal inputs are converted exactly, and with the scale range every scaled value is a normal fp32 number or zero.
-NaN becomes the default NaN 0x7FC00000.
-Zeros keep their sign.
+Each element is converted exactly to its real value and multiplied by 2^in_scale, with in_scale from -64 to +63.
+An MX element is also multiplied by 2^(S - 127), where S is the scale byte of its block.
+The element formats are listed in the following table.
+
+=========  ====================================================  ==================  ================
+Format     Encoding                                              Largest finite      Infinity
+=========  ====================================================  ==================  ================
+E4M3       float8_e4m3fn, S.1111.111 is NaN                      448                 none
+E5M2       IEEE 754 conventions, 5 exponent and 2 fraction bits  57344               yes
+BF16       the upper 16 bits of an fp32 value                    (2 - 2^-7) x 2^127  yes
+FP16       IEEE 754 binary16                                     65504               yes
+MX E4M3    E4M3 element x 2^(S - 127)                            448 x 2^127         none
+MX E5M2    E5M2 element x 2^(S - 127)                            57344 x 2^127       yes
+=========  ====================================================  ==================  ================
+
+Subnormal elements of every format are converted exactly.
+NaN becomes the default NaN 0x7FC00000, infinity stays infinity of its sign, and zeros keep their sign, whatever the scales.
+A scale byte of 255 makes every element of its block the default NaN.
+
+The scaled value is then placed in fp32 by the range rule.
+A finite non-zero value of magnitude below 2^-126 becomes zero of its sign, and a finite value of magnitude 2^128 or more becomes fp32's largest finite value, (2 - 2^-23) x 2^127 (0x7F7FFFFF), with its sign.
+Either case sets the range flag of the chunk (section 6.6).
+Every other value is an fp32 normal number or zero, and is exact.
+E4M3, E5M2 and FP16 elements with the in_scale range never meet the range rule, so their upcast is exact.
+BF16 and MX elements can leave fp32's normal range, so their upcast is not exact for such values, and the range flag reports it.
+Elements past the chunk's count are zero.
 
 6.2 Accumulation
 ----------------
@@ -405,16 +439,32 @@ Any NaN operand, or infinities of opposite sign, give the default NaN.
 +0 plus -0 is +0, and x plus -x is +0.
 Sections 6.2 and 6.5 apply to groups whose operator is sum and to minimum or maximum groups respectively.
 A sum whose magnitude after rounding is below 2^-126 is replaced by zero of the sum's sign.
-With E4M3 inputs and up to 64 members, every partial sum is a multiple of 2^(in_scale-9) of magnitude below 2^(in_scale+15), so every sum is exact and the result does not depend on arrival order.
-With E5M2 inputs each addition rounds once, so the result is within the recursive-summation bound of the exact sum, (members - 1) x 2^-24 x the sum of the magnitudes, and may depend on arrival order.
+A sum of finite operands whose rounded magnitude is above fp32's largest finite value becomes that value with its sign, not infinity.
+Either case sets the range flag of the chunk (section 6.6).
+An infinite sum therefore comes only from an infinite input, and a NaN only from a NaN input or from infinities of opposite sign.
+
+The accuracy of a sum depends on the input format, as listed in the following table.
+The bound is taken against the exact sum of the upcast values, after the range rule of section 6.1, and holds whenever the chunk's range flag is clear.
+
+=========================  =======================================================================
+Input format               Sum
+=========================  =======================================================================
+E4M3, up to 64 members     Exact, so it does not depend on arrival order, because every partial sum
+                           is a multiple of 2^(in_scale-9) of magnitude below 2^(in_scale+15)
+E5M2, BF16, FP16, MX       Within the recursive-summation bound, (members - 1) x 2^-24 x the sum of
+                           the magnitudes, and may depend on arrival order
+=========================  =======================================================================
+
+E4M3, E5M2 and FP16 sums never set the range flag.
 
 6.3 Downcast
 ------------
 
 The fp32 sum v is converted to the output format as x = v x 2^out_scale, rounded once to nearest even, with subnormal results in the target format and underflow to zero of x's sign.
 out_scale ranges from -64 to +63 and also applies to fp32 output.
-NaN becomes the format's NaN (fp32 0x7FC00000, bf16 0x7FC0, E4M3 0x7F, E5M2 0x7E).
-Infinity stays infinity in fp32, bf16 and E5M2, and becomes NaN of the same sign in E4M3 (0x7F or 0xFF).
+NaN becomes the format's NaN (fp32 0x7FC00000, bf16 0x7FC0, fp16 0x7E00, E4M3 0x7F, E5M2 0x7E).
+Infinity stays infinity in fp32, bf16, fp16 and E5M2, and becomes NaN of the same sign in E4M3 (0x7F or 0xFF).
+The smallest fp16 subnormal is 2^-24.
 
 6.4 Overflow and saturation
 ---------------------------
@@ -428,6 +478,7 @@ Format   Overflow when abs(x)      Largest finite value    Default policy     No
 E4M3     > 464                     448 (0x7E)              448                NaN (0x7F/0xFF)
 E5M2     >= 61440                  57344 (0x7B)            57344              infinity
 BF16     >= (2 - 2^-8) x 2^127     0x7F7F                  largest            infinity
+FP16     >= 65520                  65504 (0x7BFF)          65504              infinity
 FP32     >= (2 - 2^-24) x 2^127    0x7F7FFFFF              largest            infinity
 =======  ========================  ======================  =================  =================
 
@@ -435,6 +486,7 @@ Under the default policy an overflowed element becomes the largest finite value 
 Under the non-saturating policy (CFG0.sat_policy = 1) it becomes infinity, or NaN for E4M3, with its sign.
 The saturated flag of a result is set when any element of the chunk overflows, under either policy.
 The expected fp8 values are those of ml_dtypes casts (float8_e4m3fn, float8_e5m2) of x after clamping to the largest finite value under the default policy, and of x itself under the non-saturating policy.
+The expected fp16 values are NumPy float16 casts taken the same way.
 
 6.5 Minimum and maximum
 -----------------------
@@ -455,8 +507,24 @@ Other values                                    the smaller            the large
 An fp32 subnormal operand, which only a child engine's partial or a parent's result can carry, is read as zero of its sign.
 The result is one of the operands as read, bit for bit, so no rounding takes place.
 The first contribution to reach a row is written unchanged, as for sums, so a one-member group returns its member's values.
-Because the upcast is exact and minimum and maximum are associative and commutative over these values, including the order of -0 below +0, the result is exact for every input format and does not depend on arrival order, in tree mode too.
+Because minimum and maximum are associative and commutative over the upcast values, including the order of -0 below +0, the result is exactly the smallest or largest upcast value for every input format and does not depend on arrival order, in tree mode too.
+The upcast values are those after the range rule of section 6.1, so a BF16 or MX element clamped or flushed there is compared as clamped or flushed, and sets the range flag.
 The output scale, downcast, saturation check and result flags of sections 6.3 and 6.4 apply to the minimum or maximum as they do to a sum.
+
+6.6 Range flag
+--------------
+
+The range flag of a chunk is set when a value of the chunk left fp32's range: an element clamped or flushed by the upcast's range rule (section 6.1), or a sum clamped or flushed in the accumulator (section 6.2).
+An element past the chunk's count, a zero, an infinity and a NaN never set it.
+The flag is carried in bit 5 of every result packet of the chunk, whatever the output format, and it is sticky in the group's completion record (section 9.5).
+It is independent of the saturated flag, which describes the downcast of section 6.4.
+
+In tree mode the flag travels both ways.
+A child's partial carries the flag of the child's own sum, and the parent sets the flag of its chunk when it accepts a partial that carries it.
+The parent's result and every replay carry the flag of the parent's chunk.
+A child sets the flag of its chunk when it accepts a result that carries it, and its results to its own members and children then carry it.
+A range event at any engine of a tree therefore reaches the results of every engine.
+The flag of an aborted chunk is dropped with the chunk.
 
 7. Results and NACKs
 ====================
@@ -483,7 +551,7 @@ A member must expect the following, because NACKs and results of different attem
 7.1 Status packets
 ------------------
 
-When a group's drain after teardown ends, every member that is not a child engine receives one status packet on its port: opcode status, the group, chunk 0, the member's rank, count 0, format 0, the epoch, and the flags saturated, ecc_error, aborted and tree_error of the group's completion record as it stood when the drain ended.
+When a group's drain after teardown ends, every member that is not a child engine receives one status packet on its port: opcode status, the group, chunk 0, the member's rank, count 0, format 0, the epoch, and the flags saturated, ecc_error, aborted, tree_error and range of the group's completion record as it stood when the drain ended.
 Status packets leave between packets like NACKs and are never dropped.
 A LOAD of the group is refused while one of its status packets still waits at an egress port.
 
@@ -496,7 +564,7 @@ The cases where requests can meet on one resource are listed in the following ta
 Case                                                   Outcome
 =====================================================  ==================================================================
 Several members of one chunk arrive in the same cycle  Decisions are taken one per cycle in a free order; the first allocates, the rest hit; the sum is the same
-Contributions to one row from several ports            Added in a free order; E4M3 sums are exact, E5M2 within the bound;
+Contributions to one row from several ports            Added in a free order; E4M3 sums are exact, the others within the bound;
                                                        minimum and maximum are exact in any order
 Timeout in the same cycle as the last member           The last member is decided first and the chunk completes
 Contribution while the slot's result is being copied   Dropped as late (the slot is full)
@@ -533,7 +601,7 @@ Address   Name            Access  Contents
 0x0000    ID              RO      0x4B415931
 0x0004    BUILD           RO      [3:0] PORTS, [15:8] LANES, [23:16] SLOTS, [31:24] MAX_MEMBERS
 0x0008    STATUS          RO      [0] ready
-0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000101 (1.1)
+0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000102 (1.2)
 0x0010    INT_STATUS      W1C     Interrupt causes (table in 9.3)
 0x0014    INT_ENABLE      RW      Interrupt enables, same bits
 0x0018    CMD             WO      [31:28] command, [7:0] group
@@ -570,12 +638,13 @@ Address       Name             Contents
 0x011C        PTIMEOUT         [23:0] parent timeout in cycles, [27:24] retries (retry limit)
 0x0120        BASE_CHUNK       [15:0] first chunk of the window
 0x0124        RETRY            [15:0] delay in cycles before a partial is resent after a busy NACK
-0x0128        CFG2             [1:0] reduce, the reduction operator (0 sum, 1 minimum, 2 maximum)
+0x0128        CFG2             [1:0] reduce, the reduction operator (0 sum, 1 minimum, 2 maximum), [4] bit 2 of in_fmt, [5] bit 2 of out_fmt
 0x0140 + 8p   PORT_MASK_LO(p)  Members attached to port p, ranks 0 to 31
 0x0144 + 8p   PORT_MASK_HI(p)  Members attached to port p, ranks 32 to 63
 ============  ===============  ================================================================
 
 Scales are seven-bit two's complement.
+The formats are three-bit codes of section 4.3, with bits 1:0 in CFG0 and bit 2 in CFG2, so that software that writes CFG2 as zero loads codes 0 to 3 as before.
 The commands are listed in the following table.
 
 =====  ==========  ===========================================================================
@@ -586,7 +655,7 @@ Code   Command     Action
 3      TEARDOWN    Move an active group to draining
 =====  ==========  ===========================================================================
 
-LOAD is refused when the group is not free, when in_fmt is not E4M3 or E5M2, when CFG2.reduce is 3, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a status packet of the group still waits (7.1).
+LOAD is refused when the group is not free, when in_fmt is FP32 or 7, when out_fmt is above 4 (an MX format or 7), when CFG2.reduce is 3, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a status packet of the group still waits (7.1).
 The tree fields are checked as well, and LOAD is refused when the role is 3, when the children bitmap is not inside the member bitmap, when a leaf has children or an intermediate has none, or, for a leaf or intermediate, when the parent port is at or above PORTS, the parent port carries members of the group, PTIMEOUT.timeout or PTIMEOUT.retries is 0, or another active or draining leaf or intermediate group has the same uplink group.
 A root with children needs PTIMEOUT.retries above 0 and TIMEOUT above 0.
 For a root, CFG1 bits 23:0 and PTIMEOUT.timeout are ignored, and READ returns them as zero.
@@ -682,7 +751,7 @@ COUNTER_CLR clears every per-port, per-group and ECC counter, and an event in th
 ---------------------
 
 Each group keeps a completion record, cleared by LOAD and read through GROUP_SEL.
-GROUP_REC holds [0] saturated (a completed chunk of the group overflowed its output format), [1] ecc_error (an uncorrectable error aborted a chunk of the group or was found in one of its results, or the parent's result carried the flag), [2] aborted (a chunk was aborted) and [3] tree_error (a tree exchange reached its retry limit).
+GROUP_REC holds [0] saturated (a completed chunk of the group overflowed its output format), [1] ecc_error (an uncorrectable error aborted a chunk of the group or was found in one of its results, or the parent's result carried the flag), [2] aborted (a chunk was aborted), [3] tree_error (a tree exchange reached its retry limit) and [4] range (a completed chunk of the group carried the range flag).
 GROUP_DONE and GROUP_ABRT count completed and aborted chunks since the LOAD and saturate at 2^32 - 1.
 The status packet of section 7.1 carries the flags as they stand when the drain ends.
 
@@ -720,6 +789,10 @@ Throughput     All eight ports offer back-to-back 2,048-element E4M3 contributio
 Latency        From the last beat of the final contribution to the first result beat on every          <= 64
                member's port, egress open; for a lone final contribution, and for all members          cycles
                arriving in one cycle
+Throughput     The same with MX E4M3 contributions, and with BF16 contributions (33-beat packets)      >= 97%
+of formats
+Latency        A lone final contribution in each input format, to a group of each operator             <= 64
+of formats                                                                                             cycles
 Robustness     Member models corrupt 2% of all offered packets, carried by the faulty groups; no       >= 95%
                result is wrong, every fault lands in its own counter; goodput of the clean groups
                against the fault-free run
