@@ -24,9 +24,12 @@ module kay_acc_bank #(
     input wire [    `KAY_ROW_W-1:0] op_row,
     input wire [        ADDR_W-1:0] op_addr,
     input wire [`KAY_MEMBERS_W-1:0] op_member_count,
-    input wire [               1:0] op_out_fmt,
+    input wire [    `KAY_FMT_W-1:0] op_out_fmt,
     input wire [  `KAY_SCALE_W-1:0] op_out_scale,
     input wire [ `KAY_REDUCE_W-1:0] op_reduce,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire                      op_range,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [      LANES*32-1:0] op_data,
 
     // Slot allocation
@@ -39,6 +42,7 @@ module kay_acc_bank #(
     output wire [`KAY_ALLOC_W-1:0] row_alloc,
     output wire [  `KAY_ROW_W-1:0] row_index,
     output wire                    row_saturated,
+    output wire                    row_range,
     output wire                    poison_valid,
     output wire [ `KAY_SLOT_W-1:0] poison_slot,
     output wire [`KAY_ALLOC_W-1:0] poison_alloc,
@@ -131,7 +135,7 @@ module kay_acc_bank #(
   reg  [  `KAY_SLOT_W-1:0] s1_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s1_alloc_reg;
   reg  [   `KAY_ROW_W-1:0] s1_row_reg;
-  reg  [              1:0] s1_out_fmt_reg;
+  reg  [   `KAY_FMT_W-1:0] s1_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s1_out_scale_reg;
   reg  [`KAY_REDUCE_W-1:0] s1_reduce_reg;
   reg  [        ROW_W-1:0] s1_data_reg;
@@ -147,7 +151,7 @@ module kay_acc_bank #(
   reg  [  `KAY_SLOT_W-1:0] s2_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s2_alloc_reg;
   reg  [   `KAY_ROW_W-1:0] s2_row_reg;
-  reg  [              1:0] s2_out_fmt_reg;
+  reg  [   `KAY_FMT_W-1:0] s2_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s2_out_scale_reg;
   reg  [`KAY_REDUCE_W-1:0] s2_reduce_reg;
   reg  [        ROW_W-1:0] s2_data_reg;
@@ -162,7 +166,7 @@ module kay_acc_bank #(
   reg  [  `KAY_SLOT_W-1:0] s3_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s3_alloc_reg;
   reg  [   `KAY_ROW_W-1:0] s3_row_reg;
-  reg  [              1:0] s3_out_fmt_reg;
+  reg  [   `KAY_FMT_W-1:0] s3_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s3_out_scale_reg;
   reg  [`KAY_REDUCE_W-1:0] s3_lane_reduce_reg;
   reg  [        ROW_W-1:0] s3_data_reg;
@@ -173,7 +177,7 @@ module kay_acc_bank #(
   reg  [  `KAY_SLOT_W-1:0] s4_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s4_alloc_reg;
   reg  [   `KAY_ROW_W-1:0] s4_row_reg;
-  reg  [              1:0] s4_out_fmt_reg;
+  reg  [   `KAY_FMT_W-1:0] s4_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s4_out_scale_reg;
 
   reg                      s5_accumulate_reg;
@@ -182,7 +186,7 @@ module kay_acc_bank #(
   reg  [  `KAY_SLOT_W-1:0] s5_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s5_alloc_reg;
   reg  [   `KAY_ROW_W-1:0] s5_row_reg;
-  reg  [              1:0] s5_out_fmt_reg;
+  reg  [   `KAY_FMT_W-1:0] s5_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s5_out_scale_reg;
 
   reg                      s6_accumulate_reg;
@@ -191,7 +195,7 @@ module kay_acc_bank #(
   reg  [  `KAY_SLOT_W-1:0] s6_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s6_alloc_reg;
   reg  [   `KAY_ROW_W-1:0] s6_row_reg;
-  reg  [              1:0] s6_out_fmt_reg;
+  reg  [   `KAY_FMT_W-1:0] s6_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s6_out_scale_reg;
 
   // Writes to this row still ahead in the pipeline, which the SRAM read misses
@@ -476,6 +480,7 @@ module kay_acc_bank #(
   assign row_slot  = row_slot_reg;
   assign row_alloc = row_alloc_reg;
   assign row_index = row_index_reg;
+  assign row_range = 1'b0;
 
 endmodule
 

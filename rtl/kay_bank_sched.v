@@ -22,13 +22,14 @@ module kay_bank_sched #(
     input wire [                                   PORTS-1:0] rec_valid,
     input wire [PORTS*`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     input wire [                      PORTS*`KAY_COUNT_W-1:0] rec_count,
-    input wire [                                 PORTS*2-1:0] rec_fmt,
+    input wire [                        PORTS*`KAY_FMT_W-1:0] rec_fmt,
     input wire [                      PORTS*`KAY_SCALE_W-1:0] rec_in_scale,
     input wire [                    PORTS*`KAY_MEMBERS_W-1:0] rec_member_count,
-    input wire [                                 PORTS*2-1:0] rec_out_fmt,
+    input wire [                        PORTS*`KAY_FMT_W-1:0] rec_out_fmt,
     input wire [                      PORTS*`KAY_SCALE_W-1:0] rec_out_scale,
     input wire [                     PORTS*`KAY_REDUCE_W-1:0] rec_reduce,
     input wire [                                   PORTS-1:0] rec_kind,
+    input wire [                                   PORTS-1:0] rec_range,
 
     // Tracker decisions
     input wire                     dec_valid,
@@ -43,6 +44,7 @@ module kay_bank_sched #(
     output wire [PORTS*`KAY_PB_BLOCK_W-1:0] pb_rd_block,
     output wire [ PORTS*`KAY_PB_BEAT_W-1:0] pb_rd_beat,
     input  wire [      PORTS*4*LANES*8-1:0] pb_rd_data,
+    input  wire [      PORTS*4*LANES/4-1:0] pb_rd_side,
     output wire [ PORTS*`KAY_PB_BLOCKS-1:0] pb_free_mask,
 
     // Ops at the bank inputs
@@ -53,9 +55,10 @@ module kay_bank_sched #(
     output wire [    PORTS*`KAY_ROW_W-1:0] op_row,
     output wire [        PORTS*ADDR_W-1:0] op_addr,
     output wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count,
-    output wire [             PORTS*2-1:0] op_out_fmt,
+    output wire [    PORTS*`KAY_FMT_W-1:0] op_out_fmt,
     output wire [  PORTS*`KAY_SCALE_W-1:0] op_out_scale,
     output wire [ PORTS*`KAY_REDUCE_W-1:0] op_reduce,
+    output wire [               PORTS-1:0] op_range,
     output wire [      PORTS*LANES*32-1:0] op_data,
 
     // Retired packets
@@ -64,12 +67,13 @@ module kay_bank_sched #(
 );
 
   localparam DATA_W = LANES * 8;
+  localparam SIDE_W = LANES / 4;
   localparam ROW_W = LANES * 32;
   localparam HISTORY = `KAY_BLOCK_CYCLES - 1;
   localparam INDEX_W = (RPB > 1) ? $clog2(RPB) : 1;
   localparam BLOCKS_W = `KAY_PB_PKT_BLOCKS * `KAY_PB_BLOCK_W;
-  localparam OP_W = 1 + `KAY_SLOT_W + `KAY_ALLOC_W + `KAY_ROW_W + ADDR_W + `KAY_MEMBERS_W + 2 +
-      `KAY_SCALE_W + `KAY_REDUCE_W + ROW_W;
+  localparam OP_W = 1 + `KAY_SLOT_W + `KAY_ALLOC_W + `KAY_ROW_W + ADDR_W + `KAY_MEMBERS_W +
+      `KAY_FMT_W + `KAY_SCALE_W + `KAY_REDUCE_W + 1 + ROW_W;
 
   localparam [31:0] PORTS_VALUE = PORTS;
   localparam [31:0] ROTATE_LEAD_VALUE = 2 % PORTS;
@@ -106,21 +110,22 @@ module kay_bank_sched #(
   // ingress through the tracker's port arbiter and a second ingress into the
   // lane FIFOs. Decisions follow a taken descriptor by four or more cycles,
   // so a record still reaches its lane before its decision.
-  localparam REC_W = PORTS * (1 + BLOCKS_W + `KAY_COUNT_W + 2 + `KAY_SCALE_W +
-                              `KAY_MEMBERS_W + 2 + `KAY_SCALE_W + `KAY_REDUCE_W);
+  localparam REC_W = PORTS * (1 + 1 + BLOCKS_W + `KAY_COUNT_W + `KAY_FMT_W + `KAY_SCALE_W +
+                              `KAY_MEMBERS_W + `KAY_FMT_W + `KAY_SCALE_W + `KAY_REDUCE_W);
 
   reg [PORTS-1:0] rec_valid_reg;
   reg [REC_W-1:0] rec_data_reg;
 
   wire [PORTS*BLOCKS_W-1:0] rec_blocks_stage;
   wire [PORTS*`KAY_COUNT_W-1:0] rec_count_stage;
-  wire [PORTS*2-1:0] rec_fmt_stage;
+  wire [PORTS*`KAY_FMT_W-1:0] rec_fmt_stage;
   wire [PORTS*`KAY_SCALE_W-1:0] rec_in_scale_stage;
   wire [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count_stage;
-  wire [PORTS*2-1:0] rec_out_fmt_stage;
+  wire [PORTS*`KAY_FMT_W-1:0] rec_out_fmt_stage;
   wire [PORTS*`KAY_SCALE_W-1:0] rec_out_scale_stage;
   wire [PORTS*`KAY_REDUCE_W-1:0] rec_reduce_stage;
   wire [PORTS-1:0] rec_kind_stage;
+  wire [PORTS-1:0] rec_range_stage;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -132,6 +137,7 @@ module kay_bank_sched #(
 
   always @(posedge clk) begin
     rec_data_reg <= {
+      rec_range,
       rec_kind,
       rec_reduce,
       rec_out_scale,
@@ -144,7 +150,7 @@ module kay_bank_sched #(
     };
   end
 
-  assign {rec_kind_stage, rec_reduce_stage, rec_out_scale_stage, rec_out_fmt_stage,
+  assign {rec_range_stage, rec_kind_stage, rec_reduce_stage, rec_out_scale_stage, rec_out_fmt_stage,
           rec_member_count_stage, rec_in_scale_stage, rec_fmt_stage, rec_count_stage,
           rec_blocks_stage} = rec_data_reg;
 
@@ -171,9 +177,10 @@ module kay_bank_sched #(
       wire [    `KAY_ROW_W-1:0] lane_row;
       wire [        ADDR_W-1:0] lane_addr;
       wire [`KAY_MEMBERS_W-1:0] lane_member_count;
-      wire [               1:0] lane_out_fmt;
+      wire [    `KAY_FMT_W-1:0] lane_out_fmt;
       wire [  `KAY_SCALE_W-1:0] lane_out_scale;
       wire [ `KAY_REDUCE_W-1:0] lane_reduce;
+      wire                      lane_range;
       wire [         ROW_W-1:0] lane_data;
 
       kay_lane #(
@@ -191,13 +198,14 @@ module kay_bank_sched #(
           .rec_valid       (rec_valid_reg[port]),
           .rec_blocks      (rec_blocks_stage[port*BLOCKS_W+:BLOCKS_W]),
           .rec_count       (rec_count_stage[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
-          .rec_fmt         (rec_fmt_stage[port*2+:2]),
+          .rec_fmt         (rec_fmt_stage[port*`KAY_FMT_W+:`KAY_FMT_W]),
           .rec_in_scale    (rec_in_scale_stage[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .rec_member_count(rec_member_count_stage[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
-          .rec_out_fmt     (rec_out_fmt_stage[port*2+:2]),
+          .rec_out_fmt     (rec_out_fmt_stage[port*`KAY_FMT_W+:`KAY_FMT_W]),
           .rec_out_scale   (rec_out_scale_stage[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .rec_reduce      (rec_reduce_stage[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .rec_kind        (rec_kind_stage[port]),
+          .rec_range       (rec_range_stage[port]),
           .dec_valid       (dec_valid && (dec_port == port)),
           .dec_opcode      (dec_opcode),
           .dec_outcome     (dec_outcome),
@@ -213,6 +221,7 @@ module kay_bank_sched #(
           .pb_rd_block     (pb_rd_block[port*`KAY_PB_BLOCK_W+:`KAY_PB_BLOCK_W]),
           .pb_rd_beat      (pb_rd_beat[port*`KAY_PB_BEAT_W+:`KAY_PB_BEAT_W]),
           .pb_rd_data      (pb_rd_data[port*4*DATA_W+:4*DATA_W]),
+          .pb_rd_side      (pb_rd_side[port*4*SIDE_W+:4*SIDE_W]),
           .pb_free_mask    (pb_free_mask[port*`KAY_PB_BLOCKS+:`KAY_PB_BLOCKS]),
           .op_valid        (lane_op_valid[port]),
           .op_kind         (lane_kind),
@@ -224,6 +233,7 @@ module kay_bank_sched #(
           .op_out_fmt      (lane_out_fmt),
           .op_out_scale    (lane_out_scale),
           .op_reduce       (lane_reduce),
+          .op_range        (lane_range),
           .op_data         (lane_data),
           .retire_valid    (retire_valid[port]),
           .retire_slot     (retire_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W])
@@ -239,6 +249,7 @@ module kay_bank_sched #(
         lane_out_fmt,
         lane_out_scale,
         lane_reduce,
+        lane_range,
         lane_data
       };
     end
@@ -272,9 +283,10 @@ module kay_bank_sched #(
               op_row[bank*`KAY_ROW_W+:`KAY_ROW_W],
               op_addr[bank*ADDR_W+:ADDR_W],
               op_member_count[bank*`KAY_MEMBERS_W+:`KAY_MEMBERS_W],
-              op_out_fmt[bank*2+:2],
+              op_out_fmt[bank*`KAY_FMT_W+:`KAY_FMT_W],
               op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W],
               op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W],
+              op_range[bank],
               op_data[bank*ROW_W+:ROW_W]} = bank_op[bank*OP_W+:OP_W];
     end
   endgenerate

@@ -25,7 +25,7 @@ module kay_chunk_tracker #(
     input  wire [   PORTS*MAX_MEMBERS-1:0] desc_members,
     input  wire [  PORTS*`KAY_QUOTA_W-1:0] desc_quota,
     input  wire [PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout,
-    input  wire [             PORTS*2-1:0] desc_out_fmt,
+    input  wire [    PORTS*`KAY_FMT_W-1:0] desc_out_fmt,
     input  wire [  PORTS*`KAY_SCALE_W-1:0] desc_out_scale,
     input  wire [               PORTS-1:0] desc_sat_policy,
     input  wire [               PORTS-1:0] desc_credited,
@@ -90,7 +90,7 @@ module kay_chunk_tracker #(
     output wire [        `KAY_CHUNK_W-1:0] alloc_chunk,
     output wire [        `KAY_COUNT_W-1:0] alloc_count,
     output wire [      `KAY_TIMEOUT_W-1:0] alloc_timeout,
-    output wire [                     1:0] alloc_out_fmt,
+    output wire [          `KAY_FMT_W-1:0] alloc_out_fmt,
     output wire [        `KAY_SCALE_W-1:0] alloc_out_scale,
     output wire                            alloc_sat_policy,
     output wire [                     1:0] alloc_role,
@@ -258,7 +258,7 @@ module kay_chunk_tracker #(
   reg [MAX_MEMBERS-1:0] pick_members;
   reg [QUOTA_W-1:0] pick_quota;
   reg [TIMEOUT_W-1:0] pick_timeout;
-  reg [1:0] pick_out_fmt;
+  reg [`KAY_FMT_W-1:0] pick_out_fmt;
   reg [SCALE_W-1:0] pick_out_scale;
   reg pick_sat_policy;
   reg pick_credited;
@@ -274,7 +274,7 @@ module kay_chunk_tracker #(
     pick_members    = {MAX_MEMBERS{1'b0}};
     pick_quota      = {QUOTA_W{1'b0}};
     pick_timeout    = {TIMEOUT_W{1'b0}};
-    pick_out_fmt    = 2'd0;
+    pick_out_fmt    = {`KAY_FMT_W{1'b0}};
     pick_out_scale  = {SCALE_W{1'b0}};
     pick_sat_policy = 1'b0;
     pick_credited   = 1'b0;
@@ -292,7 +292,7 @@ module kay_chunk_tracker #(
       pick_quota = pick_quota | ({QUOTA_W{desc_grant[p]}} & desc_quota[p*QUOTA_W+:QUOTA_W]);
       pick_timeout    = pick_timeout |
                         ({TIMEOUT_W{desc_grant[p]}} & desc_timeout[p*TIMEOUT_W+:TIMEOUT_W]);
-      pick_out_fmt = pick_out_fmt | ({2{desc_grant[p]}} & desc_out_fmt[p*2+:2]);
+      pick_out_fmt = pick_out_fmt | ({`KAY_FMT_W{desc_grant[p]}} & desc_out_fmt[p*`KAY_FMT_W+:`KAY_FMT_W]);
       pick_out_scale  = pick_out_scale |
                         ({SCALE_W{desc_grant[p]}} & desc_out_scale[p*SCALE_W+:SCALE_W]);
       pick_sat_policy = pick_sat_policy | (desc_grant[p] & desc_sat_policy[p]);
@@ -352,7 +352,7 @@ module kay_chunk_tracker #(
   reg [MAX_MEMBERS-1:0] s1_members_reg;
   reg [QUOTA_W-1:0] s1_quota_reg;
   reg [TIMEOUT_W-1:0] s1_timeout_reg;
-  reg [1:0] s1_out_fmt_reg;
+  reg [`KAY_FMT_W-1:0] s1_out_fmt_reg;
   reg [SCALE_W-1:0] s1_out_scale_reg;
   reg s1_sat_policy_reg;
   reg s1_credited_reg;
@@ -374,7 +374,7 @@ module kay_chunk_tracker #(
   reg [MAX_MEMBERS-1:0] s2_members_reg;
   reg [QUOTA_W-1:0] s2_quota_reg;
   reg [TIMEOUT_W-1:0] s2_timeout_reg;
-  reg [1:0] s2_out_fmt_reg;
+  reg [`KAY_FMT_W-1:0] s2_out_fmt_reg;
   reg [SCALE_W-1:0] s2_out_scale_reg;
   reg s2_sat_policy_reg;
   reg s2_credited_reg;
@@ -396,7 +396,7 @@ module kay_chunk_tracker #(
   reg [MAX_MEMBERS-1:0] s3_members_reg;
   reg [QUOTA_W-1:0] s3_quota_reg;
   reg [TIMEOUT_W-1:0] s3_timeout_reg;
-  reg [1:0] s3_out_fmt_reg;
+  reg [`KAY_FMT_W-1:0] s3_out_fmt_reg;
   reg [SCALE_W-1:0] s3_out_scale_reg;
   reg s3_sat_policy_reg;
   reg s3_credited_reg;

@@ -22,7 +22,7 @@ module kay_completion #(
     input  wire [      `KAY_CHUNK_W-1:0] alloc_chunk,
     input  wire [      `KAY_COUNT_W-1:0] alloc_count,
     input  wire [    `KAY_TIMEOUT_W-1:0] alloc_timeout,
-    input  wire [                   1:0] alloc_out_fmt,
+    input  wire [        `KAY_FMT_W-1:0] alloc_out_fmt,
     input  wire [      `KAY_SCALE_W-1:0] alloc_out_scale,
     input  wire                          alloc_sat_policy,
     input  wire [                   1:0] alloc_role,
@@ -55,6 +55,9 @@ module kay_completion #(
     input  wire [PORTS*`KAY_ALLOC_W-1:0] row_alloc,
     input  wire [  PORTS*`KAY_ROW_W-1:0] row_index,
     input  wire [             PORTS-1:0] row_saturated,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [             PORTS-1:0] row_range,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Uncorrectable operands
     input  wire [             PORTS-1:0] poison_valid,
     input  wire [ PORTS*`KAY_SLOT_W-1:0] poison_slot,
@@ -74,7 +77,7 @@ module kay_completion #(
     output wire [      `KAY_GROUP_W-1:0] rep_group,
     output wire [      `KAY_CHUNK_W-1:0] rep_chunk,
     output wire [      `KAY_COUNT_W-1:0] rep_count,
-    output wire [                   1:0] rep_out_fmt,
+    output wire [        `KAY_FMT_W-1:0] rep_out_fmt,
     output wire [      `KAY_SCALE_W-1:0] rep_out_scale,
     output wire                          rep_sat_policy,
     output wire [                   7:0] rep_flags,
@@ -101,6 +104,7 @@ module kay_completion #(
     output wire                          gev_completed,
     output wire                          gev_aborted,
     output wire                          gev_saturated,
+    output wire                          gev_range,
     output wire                          gev_ecc,
     output wire                          gev_tree_error
 );
@@ -133,7 +137,7 @@ module kay_completion #(
   reg [CHUNK_W-1:0] in_alloc_chunk_reg;
   reg [COUNT_W-1:0] in_alloc_count_reg;
   reg [TIMEOUT_W-1:0] in_alloc_timeout_reg;
-  reg [1:0] in_alloc_out_fmt_reg;
+  reg [`KAY_FMT_W-1:0] in_alloc_out_fmt_reg;
   reg [SCALE_W-1:0] in_alloc_out_scale_reg;
   reg in_alloc_sat_policy_reg;
   reg [1:0] in_alloc_role_reg;
@@ -629,6 +633,8 @@ module kay_completion #(
       .gev_ecc         (gev_ecc),
       .gev_tree_error  (gev_tree_error)
   );
+
+  assign gev_range = 1'b0;
 
 endmodule
 

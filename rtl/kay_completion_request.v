@@ -20,7 +20,7 @@ module kay_completion_request #(
     input  wire [      `KAY_GROUP_W-1:0] wr_group,
     input  wire [      `KAY_CHUNK_W-1:0] wr_chunk,
     input  wire [      `KAY_COUNT_W-1:0] wr_count,
-    input  wire [                   1:0] wr_out_fmt,
+    input  wire [        `KAY_FMT_W-1:0] wr_out_fmt,
     input  wire [      `KAY_SCALE_W-1:0] wr_out_scale,
     input  wire                          wr_sat_policy,
     // Slots waiting for the replicator
@@ -48,7 +48,7 @@ module kay_completion_request #(
     output wire [      `KAY_GROUP_W-1:0] rep_group,
     output wire [      `KAY_CHUNK_W-1:0] rep_chunk,
     output wire [      `KAY_COUNT_W-1:0] rep_count,
-    output wire [                   1:0] rep_out_fmt,
+    output wire [        `KAY_FMT_W-1:0] rep_out_fmt,
     output wire [      `KAY_SCALE_W-1:0] rep_out_scale,
     output wire                          rep_sat_policy,
     output wire [                   7:0] rep_flags,
@@ -77,7 +77,7 @@ module kay_completion_request #(
   localparam SAT_LSB = 0;
   localparam SCALE_LSB = SAT_LSB + 1;
   localparam FMT_LSB = SCALE_LSB + SCALE_W;
-  localparam COUNT_LSB = FMT_LSB + 2;
+  localparam COUNT_LSB = FMT_LSB + `KAY_FMT_W;
   localparam CHUNK_LSB = COUNT_LSB + COUNT_W;
   localparam GROUP_LSB = CHUNK_LSB + CHUNK_W;
   localparam TIMEOUT_LSB = GROUP_LSB + GROUP_W;
@@ -225,7 +225,7 @@ module kay_completion_request #(
   assign rep_group = rep_record_reg[GROUP_LSB+:GROUP_W];
   assign rep_chunk = rep_record_reg[CHUNK_LSB+:CHUNK_W];
   assign rep_count = rep_record_reg[COUNT_LSB+:COUNT_W];
-  assign rep_out_fmt = rep_record_reg[FMT_LSB+:2];
+  assign rep_out_fmt = rep_record_reg[FMT_LSB+:`KAY_FMT_W];
   assign rep_out_scale = rep_record_reg[SCALE_LSB+:SCALE_W];
   assign rep_sat_policy = rep_record_reg[SAT_LSB];
   assign rep_flags = {6'd0, rep_flags_reg};

@@ -54,8 +54,8 @@ module kay_control #(
     output wire [   MAX_MEMBERS-1:0] lk_children,
     output wire [               1:0] lk_role,
     output wire [   `KAY_PORT_W-1:0] lk_parent_port,
-    output wire [               1:0] lk_in_fmt,
-    output wire [               1:0] lk_out_fmt,
+    output wire [    `KAY_FMT_W-1:0] lk_in_fmt,
+    output wire [    `KAY_FMT_W-1:0] lk_out_fmt,
     output wire [  `KAY_SCALE_W-1:0] lk_in_scale,
     output wire [  `KAY_SCALE_W-1:0] lk_out_scale,
     output wire                      lk_sat_policy,
@@ -124,6 +124,7 @@ module kay_control #(
     input wire                    gev_completed,
     input wire                    gev_aborted,
     input wire                    gev_saturated,
+    input wire                    gev_range,
     input wire                    gev_ecc,
     input wire                    gev_tree_error,
     input wire [       PORTS-1:0] ev_partial_sent,
@@ -155,8 +156,8 @@ module kay_control #(
   wire [              63:0] stage_children;
   wire [      PORTS*64-1:0] stage_port_masks;
   wire [               1:0] stage_role;
-  wire [               1:0] stage_in_fmt;
-  wire [               1:0] stage_out_fmt;
+  wire [    `KAY_FMT_W-1:0] stage_in_fmt;
+  wire [    `KAY_FMT_W-1:0] stage_out_fmt;
   wire                      stage_sat_policy;
   wire [  `KAY_SCALE_W-1:0] stage_in_scale;
   wire [  `KAY_SCALE_W-1:0] stage_out_scale;
@@ -179,8 +180,8 @@ module kay_control #(
   wire [  `KAY_RETRY_W-1:0] rb_retries;
   wire [  `KAY_DELAY_W-1:0] rb_delay;
   wire [      PORTS*MM-1:0] rb_port_masks;
-  wire [               1:0] rb_in_fmt;
-  wire [               1:0] rb_out_fmt;
+  wire [    `KAY_FMT_W-1:0] rb_in_fmt;
+  wire [    `KAY_FMT_W-1:0] rb_out_fmt;
   wire                      rb_sat_policy;
   wire [  `KAY_SCALE_W-1:0] rb_in_scale;
   wire [  `KAY_SCALE_W-1:0] rb_out_scale;
@@ -462,6 +463,7 @@ module kay_control #(
       .gev_completed    (gev_completed),
       .gev_aborted      (gev_aborted),
       .gev_saturated    (gev_saturated),
+      .gev_range        (gev_range),
       .gev_ecc          (gev_ecc),
       .gev_tree_error   (gev_tree_error),
       .ev_abort_sent    (ev_abort_sent),

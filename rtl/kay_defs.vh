@@ -56,11 +56,15 @@
 `define KAY_HDR_BITS        128
 `define KAY_HDR_BYTES       16
 
+// MX scale byte k of a packet follows the header at bit 128 + 8k of its beat
+`define KAY_HDR_SCALES_LSB  128
+
 `define KAY_FLAG_SATURATED  0
 `define KAY_FLAG_ECC_ERROR  1
 `define KAY_FLAG_ALL_CHUNKS 2
 `define KAY_FLAG_ABORTED    3
 `define KAY_FLAG_TREE_ERROR 4
+`define KAY_FLAG_RANGE      5
 
 // ----------------------------------------------------------------------------
 // Opcodes
@@ -76,10 +80,17 @@
 // ----------------------------------------------------------------------------
 // Element formats
 // ----------------------------------------------------------------------------
-`define KAY_FMT_E4M3        2'd0
-`define KAY_FMT_E5M2        2'd1
-`define KAY_FMT_FP32        2'd2
-`define KAY_FMT_BF16        2'd3
+`define KAY_FMT_W           3
+`define KAY_FMT_E4M3        3'd0
+`define KAY_FMT_E5M2        3'd1
+`define KAY_FMT_FP32        3'd2
+`define KAY_FMT_BF16        3'd3
+`define KAY_FMT_FP16        3'd4
+`define KAY_FMT_MX_E4M3     3'd5
+`define KAY_FMT_MX_E5M2     3'd6
+
+// Elements that share one E8M0 scale byte in the MX formats
+`define KAY_MX_BLOCK        32
 
 `define KAY_SAT_CLAMP       1'b0
 `define KAY_SAT_NONE        1'b1

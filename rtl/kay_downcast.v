@@ -10,22 +10,22 @@
 module kay_downcast #(
     parameter LANES = 128
 ) (
-    input  wire                       clk,
-    input  wire        [LANES*32-1:0] in_data,
-    input  wire        [         1:0] out_fmt,
-    input  wire signed [         6:0] out_scale,
-    input  wire                       sat_policy,
-    output wire        [LANES*32-1:0] out_data,
-    output wire                       out_overflow
+    input  wire                         clk,
+    input  wire        [  LANES*32-1:0] in_data,
+    input  wire        [`KAY_FMT_W-1:0] out_fmt,
+    input  wire signed [           6:0] out_scale,
+    input  wire                         sat_policy,
+    output wire        [  LANES*32-1:0] out_data,
+    output wire                         out_overflow
 );
 
-  reg  [         1:0] s1_fmt_reg;
-  reg                 s1_sat_policy_reg;
+  reg  [`KAY_FMT_W-1:0] s1_fmt_reg;
+  reg                   s1_sat_policy_reg;
 
-  wire [LANES*32-1:0] lane_value;
-  wire [   LANES-1:0] lane_overflow;
-  wire [LANES*32-1:0] e4m3_or_e5m2_bus;
-  wire [LANES*32-1:0] bf16_bus;
+  wire [  LANES*32-1:0] lane_value;
+  wire [     LANES-1:0] lane_overflow;
+  wire [  LANES*32-1:0] e4m3_or_e5m2_bus;
+  wire [  LANES*32-1:0] bf16_bus;
 
   always @(posedge clk) begin
     s1_fmt_reg        <= out_fmt;

@@ -8,14 +8,14 @@
 `include "kay_defs.vh"
 
 module kay_downcast_elem (
-    input  wire               clk,
-    input  wire        [31:0] in_value,
-    input  wire        [ 1:0] out_fmt,
-    input  wire signed [ 6:0] out_scale,
-    input  wire        [ 1:0] stage_fmt,
-    input  wire               stage_sat_policy,
-    output wire        [31:0] out_value,
-    output wire               out_overflow
+    input  wire                         clk,
+    input  wire        [          31:0] in_value,
+    input  wire        [`KAY_FMT_W-1:0] out_fmt,
+    input  wire signed [           6:0] out_scale,
+    input  wire        [`KAY_FMT_W-1:0] stage_fmt,
+    input  wire                         stage_sat_policy,
+    output wire        [          31:0] out_value,
+    output wire                         out_overflow
 );
 
   localparam EXP_W = 8;

@@ -29,7 +29,7 @@ module kay_egress #(
     input  wire [ `KAY_GROUP_W-1:0] work_group,
     input  wire [ `KAY_CHUNK_W-1:0] work_chunk,
     input  wire [ `KAY_COUNT_W-1:0] work_count,
-    input  wire [              1:0] work_out_fmt,
+    input  wire [   `KAY_FMT_W-1:0] work_out_fmt,
     input  wire [ `KAY_SCALE_W-1:0] work_out_scale,
     input  wire                     work_sat_policy,
     input  wire [              7:0] work_flags,
@@ -235,13 +235,13 @@ module kay_egress #(
     end
   end
 
-  wire [1:0] push_fmt = unscaled ? `KAY_FMT_FP32 : work_out_fmt;
+  wire [`KAY_FMT_W-1:0] push_fmt = unscaled ? `KAY_FMT_FP32 : work_out_fmt;
   wire [`KAY_GROUP_W-1:0] push_group = kind_partial ? work_uplink_group : work_group;
   wire [`KAY_CHUNK_W-1:0] push_chunk = (kind_busy || kind_status) ? {`KAY_CHUNK_W{1'b0}} :
       work_chunk;
 
   // Job queue for the sender
-  localparam JOB_W = 1 + 1 + 4 + 2 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 8 + EVENT_W
+  localparam JOB_W = 1 + 1 + 4 + `KAY_FMT_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 8 + EVENT_W
       + 1 + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W + MM + `KAY_ROW_W + 8;
 
   wire                     job_valid;
@@ -249,7 +249,7 @@ module kay_egress #(
   wire                     job_copy;
   wire                     job_child;
   wire [              3:0] job_opcode;
-  wire [              1:0] job_fmt;
+  wire [   `KAY_FMT_W-1:0] job_fmt;
   wire [ `KAY_GROUP_W-1:0] job_group;
   wire [ `KAY_CHUNK_W-1:0] job_chunk;
   wire [ `KAY_COUNT_W-1:0] job_count;
@@ -313,14 +313,14 @@ module kay_egress #(
   );
 
   // Copy queue for the row reader. Only the last copy of an item reports.
-  localparam COPY_W = 1 + `KAY_SLOT_W + `KAY_ROW_W + 2 + `KAY_SCALE_W + 1 + 1;
+  localparam COPY_W = 1 + `KAY_SLOT_W + `KAY_ROW_W + `KAY_FMT_W + `KAY_SCALE_W + 1 + 1;
 
   wire                    copy_valid;
   wire                    copy_ready;
   wire                    copy_report;
   wire [ `KAY_SLOT_W-1:0] copy_slot;
   wire [  `KAY_ROW_W-1:0] copy_rows_m1;
-  wire [             1:0] copy_out_fmt;
+  wire [  `KAY_FMT_W-1:0] copy_out_fmt;
   wire [`KAY_SCALE_W-1:0] copy_out_scale;
   wire                    copy_sat_policy;
   wire                    copy_saturated;

@@ -28,7 +28,7 @@ module kay_egress_copy #(
     input  wire                    copy_report,
     input  wire [ `KAY_SLOT_W-1:0] copy_slot,
     input  wire [  `KAY_ROW_W-1:0] copy_rows_m1,
-    input  wire [             1:0] copy_out_fmt,
+    input  wire [  `KAY_FMT_W-1:0] copy_out_fmt,
     input  wire [`KAY_SCALE_W-1:0] copy_out_scale,
     input  wire                    copy_sat_policy,
     input  wire                    copy_saturated,
@@ -112,7 +112,7 @@ module kay_egress_copy #(
   reg  [      ADDR_W-1:0] rd_base_reg;
   reg  [      QUAD_W-1:0] rd_quad_reg;
   reg  [ `KAY_SLOT_W-1:0] rd_slot_reg;
-  reg  [             1:0] rd_fmt_reg;
+  reg  [  `KAY_FMT_W-1:0] rd_fmt_reg;
   reg  [`KAY_SCALE_W-1:0] rd_scale_reg;
   reg                     rd_sat_policy_reg;
   reg                     rd_saturated_reg;
@@ -198,7 +198,7 @@ module kay_egress_copy #(
   end
 
   // Token fields, report and last first
-  localparam TOKEN_W = 2 + `KAY_SLOT_W + 2 + `KAY_SCALE_W + 1 + 1 + QUAD_W + 4;
+  localparam TOKEN_W = 2 + `KAY_SLOT_W + `KAY_FMT_W + `KAY_SCALE_W + 1 + 1 + QUAD_W + 4;
 
   wire [TOKEN_W-1:0] issue_token = {
     rd_report_reg,
@@ -287,7 +287,7 @@ module kay_egress_copy #(
   // ==========================================================================
 
   wire [     TOKEN_W-1:0] convert_token = token_reg[DECODE_STAGE];
-  wire [             1:0] convert_fmt;
+  wire [  `KAY_FMT_W-1:0] convert_fmt;
   wire [`KAY_SCALE_W-1:0] convert_scale;
   wire                    convert_sat_policy;
   wire [       ROW_W-1:0] converted;
@@ -299,7 +299,7 @@ module kay_egress_copy #(
   wire [     TOKEN_W-1:0] write_token = token_reg[WRITE_STAGE];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign convert_fmt        = convert_token[QUAD_W+4+2+`KAY_SCALE_W+:2];
+  assign convert_fmt        = convert_token[QUAD_W+4+2+`KAY_SCALE_W+:`KAY_FMT_W];
   assign convert_scale      = convert_token[QUAD_W+4+2+:`KAY_SCALE_W];
   assign convert_sat_policy = convert_token[QUAD_W+4+1];
 
@@ -323,7 +323,7 @@ module kay_egress_copy #(
   wire                   write_report = write_token[TOKEN_W-1];
   wire                   write_last = write_token[TOKEN_W-2];
   wire [`KAY_SLOT_W-1:0] write_slot = write_token[TOKEN_W-3-:`KAY_SLOT_W];
-  wire [            1:0] write_fmt = write_token[QUAD_W+4+2+`KAY_SCALE_W+:2];
+  wire [ `KAY_FMT_W-1:0] write_fmt = write_token[QUAD_W+4+2+`KAY_SCALE_W+:`KAY_FMT_W];
   wire [     QUAD_W-1:0] write_word = write_token[4+:QUAD_W];
   wire [            3:0] write_ways = write_token[3:0];
   wire                   write_double = row_double_reg[`KAY_DOWNCAST_LAT];

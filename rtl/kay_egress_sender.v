@@ -22,7 +22,7 @@ module kay_egress_sender #(
     input  wire                     job_copy,
     input  wire                     job_child,
     input  wire [              3:0] job_opcode,
-    input  wire [              1:0] job_fmt,
+    input  wire [   `KAY_FMT_W-1:0] job_fmt,
     input  wire [ `KAY_GROUP_W-1:0] job_group,
     input  wire [ `KAY_CHUNK_W-1:0] job_chunk,
     input  wire [ `KAY_COUNT_W-1:0] job_count,
@@ -281,7 +281,7 @@ module kay_egress_sender #(
       header[`KAY_HDR_EPOCH] = job_epoch;
       header[`KAY_HDR_REDUCE] = job_reduce;
       if (job_copy) begin
-        header[`KAY_HDR_FORMAT] = {2'b00, job_fmt};
+        header[`KAY_HDR_FORMAT] = {1'b0, job_fmt};
         header[`KAY_HDR_COUNT]  = {{(16 - `KAY_COUNT_W) {1'b0}}, job_count};
       end
     end

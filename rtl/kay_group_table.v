@@ -27,8 +27,8 @@ module kay_group_table #(
     input wire [              63:0] stage_children,
     input wire [      PORTS*64-1:0] stage_port_masks,
     input wire [               1:0] stage_role,
-    input wire [               1:0] stage_in_fmt,
-    input wire [               1:0] stage_out_fmt,
+    input wire [    `KAY_FMT_W-1:0] stage_in_fmt,
+    input wire [    `KAY_FMT_W-1:0] stage_out_fmt,
     input wire                      stage_sat_policy,
     input wire [  `KAY_SCALE_W-1:0] stage_in_scale,
     input wire [  `KAY_SCALE_W-1:0] stage_out_scale,
@@ -54,8 +54,8 @@ module kay_group_table #(
     output wire [     `KAY_RETRY_W-1:0] rb_retries,
     output wire [     `KAY_DELAY_W-1:0] rb_delay,
     output wire [PORTS*MAX_MEMBERS-1:0] rb_port_masks,
-    output wire [                  1:0] rb_in_fmt,
-    output wire [                  1:0] rb_out_fmt,
+    output wire [       `KAY_FMT_W-1:0] rb_in_fmt,
+    output wire [       `KAY_FMT_W-1:0] rb_out_fmt,
     output wire                         rb_sat_policy,
     output wire [     `KAY_SCALE_W-1:0] rb_in_scale,
     output wire [     `KAY_SCALE_W-1:0] rb_out_scale,
@@ -92,8 +92,8 @@ module kay_group_table #(
     output wire [   MAX_MEMBERS-1:0] lk_children,
     output wire [               1:0] lk_role,
     output wire [   `KAY_PORT_W-1:0] lk_parent_port,
-    output wire [               1:0] lk_in_fmt,
-    output wire [               1:0] lk_out_fmt,
+    output wire [    `KAY_FMT_W-1:0] lk_in_fmt,
+    output wire [    `KAY_FMT_W-1:0] lk_out_fmt,
     output wire [  `KAY_SCALE_W-1:0] lk_in_scale,
     output wire [  `KAY_SCALE_W-1:0] lk_out_scale,
     output wire                      lk_sat_policy,
@@ -144,8 +144,8 @@ module kay_group_table #(
   localparam CTX_MASKS = 0;
   localparam CTX_MEMBERS = CTX_MASKS + MASKS_W;
   localparam CTX_IN_FMT = CTX_MEMBERS + MM;
-  localparam CTX_OUT_FMT = CTX_IN_FMT + 2;
-  localparam CTX_SAT = CTX_OUT_FMT + 2;
+  localparam CTX_OUT_FMT = CTX_IN_FMT + `KAY_FMT_W;
+  localparam CTX_SAT = CTX_OUT_FMT + `KAY_FMT_W;
   localparam CTX_IN_SCALE = CTX_SAT + 1;
   localparam CTX_OUT_SCALE = CTX_IN_SCALE + `KAY_SCALE_W;
   localparam CTX_QUOTA = CTX_OUT_SCALE + `KAY_SCALE_W;
@@ -289,6 +289,7 @@ module kay_group_table #(
       .stage_port_masks (stage_port_masks),
       .stage_role       (stage_role),
       .stage_in_fmt     (stage_in_fmt),
+      .stage_out_fmt    (stage_out_fmt),
       .stage_reduce     (stage_reduce),
       .stage_quota      (stage_quota),
       .stage_parent_port(stage_parent_port),
@@ -484,8 +485,8 @@ module kay_group_table #(
   // Context fields
   wire [       MASKS_W-1:0] ctx_masks = ctx_rd_data[CTX_MASKS+:MASKS_W];
   wire [            MM-1:0] ctx_members = ctx_rd_data[CTX_MEMBERS+:MM];
-  wire [               1:0] ctx_in_fmt = ctx_rd_data[CTX_IN_FMT+:2];
-  wire [               1:0] ctx_out_fmt = ctx_rd_data[CTX_OUT_FMT+:2];
+  wire [    `KAY_FMT_W-1:0] ctx_in_fmt = ctx_rd_data[CTX_IN_FMT+:`KAY_FMT_W];
+  wire [    `KAY_FMT_W-1:0] ctx_out_fmt = ctx_rd_data[CTX_OUT_FMT+:`KAY_FMT_W];
   wire                      ctx_sat = ctx_rd_data[CTX_SAT];
   wire [  `KAY_SCALE_W-1:0] ctx_in_scale = ctx_rd_data[CTX_IN_SCALE+:`KAY_SCALE_W];
   wire [  `KAY_SCALE_W-1:0] ctx_out_scale = ctx_rd_data[CTX_OUT_SCALE+:`KAY_SCALE_W];
@@ -571,8 +572,8 @@ module kay_group_table #(
   reg [`KAY_GEN_W-1:0] lk_generation_reg;
   reg [MM-1:0] lk_members_reg;
   reg [MM-1:0] lk_port_members_reg;
-  reg [1:0] lk_in_fmt_reg;
-  reg [1:0] lk_out_fmt_reg;
+  reg [`KAY_FMT_W-1:0] lk_in_fmt_reg;
+  reg [`KAY_FMT_W-1:0] lk_out_fmt_reg;
   reg [`KAY_SCALE_W-1:0] lk_in_scale_reg;
   reg [`KAY_SCALE_W-1:0] lk_out_scale_reg;
   reg lk_sat_policy_reg;
@@ -605,8 +606,8 @@ module kay_group_table #(
     lk_generation_reg   <= generation_reg[lk_read_group_reg];
     lk_members_reg      <= lk_hit ? ctx_members : {MM{1'b0}};
     lk_port_members_reg <= lk_hit ? port_members_sel : {MM{1'b0}};
-    lk_in_fmt_reg       <= lk_hit ? ctx_in_fmt : 2'd0;
-    lk_out_fmt_reg      <= lk_hit ? ctx_out_fmt : 2'd0;
+    lk_in_fmt_reg       <= lk_hit ? ctx_in_fmt : {`KAY_FMT_W{1'b0}};
+    lk_out_fmt_reg      <= lk_hit ? ctx_out_fmt : {`KAY_FMT_W{1'b0}};
     lk_in_scale_reg     <= lk_hit ? ctx_in_scale : {`KAY_SCALE_W{1'b0}};
     lk_out_scale_reg    <= lk_hit ? ctx_out_scale : {`KAY_SCALE_W{1'b0}};
     lk_sat_policy_reg   <= lk_hit ? ctx_sat : 1'b0;

@@ -42,8 +42,8 @@ module kay_ingress #(
     input  wire [                    `KAY_TIMEOUT_W-1:0] lk_ptimeout,
     input  wire [                      `KAY_RETRY_W-1:0] lk_retry_limit,
     input  wire [                      `KAY_DELAY_W-1:0] lk_retry_delay,
-    input  wire [                                   1:0] lk_in_fmt,
-    input  wire [                                   1:0] lk_out_fmt,
+    input  wire [                        `KAY_FMT_W-1:0] lk_in_fmt,
+    input  wire [                        `KAY_FMT_W-1:0] lk_out_fmt,
     input  wire [                      `KAY_SCALE_W-1:0] lk_in_scale,
     input  wire [                      `KAY_SCALE_W-1:0] lk_out_scale,
     input  wire                                          lk_sat_policy,
@@ -58,6 +58,7 @@ module kay_ingress #(
     output wire [                   `KAY_PB_BLOCK_W-1:0] pb_wr_block,
     output wire [                    `KAY_PB_BEAT_W-1:0] pb_wr_beat,
     output wire [                           LANES*8-1:0] pb_wr_data,
+    output wire [                           LANES/4-1:0] pb_wr_side,
     output wire [                    `KAY_PB_BLOCKS-1:0] pb_free_mask,
     output wire                                          desc_valid,
     input  wire                                          desc_ready,
@@ -70,7 +71,7 @@ module kay_ingress #(
     output wire [                       MAX_MEMBERS-1:0] desc_members,
     output wire [                      `KAY_QUOTA_W-1:0] desc_quota,
     output wire [                    `KAY_TIMEOUT_W-1:0] desc_timeout,
-    output wire [                                   1:0] desc_out_fmt,
+    output wire [                        `KAY_FMT_W-1:0] desc_out_fmt,
     output wire [                      `KAY_SCALE_W-1:0] desc_out_scale,
     output wire                                          desc_sat_policy,
     output wire                                          desc_credited,
@@ -87,13 +88,14 @@ module kay_ingress #(
     output wire                                          rec_valid,
     output wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     output wire [                      `KAY_COUNT_W-1:0] rec_count,
-    output wire [                                   1:0] rec_fmt,
+    output wire [                        `KAY_FMT_W-1:0] rec_fmt,
     output wire [                      `KAY_SCALE_W-1:0] rec_in_scale,
     output wire [                    `KAY_MEMBERS_W-1:0] rec_member_count,
-    output wire [                                   1:0] rec_out_fmt,
+    output wire [                        `KAY_FMT_W-1:0] rec_out_fmt,
     output wire [                      `KAY_SCALE_W-1:0] rec_out_scale,
     output wire [                     `KAY_REDUCE_W-1:0] rec_reduce,
     output wire                                          rec_kind,
+    output wire                                          rec_range,
     input  wire                                          credit_tracker,
     input  wire                                          credit_egress,
     output wire                                          drop_valid,
@@ -105,6 +107,7 @@ module kay_ingress #(
 );
 
   localparam DATA_W = LANES * 8;
+  localparam SIDE_W = LANES / 4;
   localparam BLOCK_W = `KAY_PB_BLOCK_W;
   localparam BLOCKS = `KAY_PB_BLOCKS;
   localparam BEAT_W = `KAY_PB_BEAT_W;
@@ -248,9 +251,9 @@ module kay_ingress #(
 
   always @(*) begin
     case (header_format)
-      {2'b00, `KAY_FMT_FP32} : header_shift = 2'd2;
-      {2'b00, `KAY_FMT_BF16} : header_shift = 2'd1;
-      default:                 header_shift = 2'd0;
+      {1'b0, `KAY_FMT_FP32} : header_shift = 2'd2;
+      {1'b0, `KAY_FMT_BF16} : header_shift = 2'd1;
+      default:                header_shift = 2'd0;
     endcase
   end
 
@@ -286,6 +289,7 @@ module kay_ingress #(
   assign pb_wr_block = store_block;
   assign pb_wr_beat  = block_beat;
   assign pb_wr_data  = beat_data_reg;
+  assign pb_wr_side  = {SIDE_W{1'b0}};
 
   // Packet status after this beat
   reg [LIST_W-1:0] list_next;
@@ -370,7 +374,7 @@ module kay_ingress #(
   reg [MAX_MEMBERS-1:0] entry_members_reg[0:PENDING-1];
   reg [`KAY_QUOTA_W-1:0] entry_quota_reg[0:PENDING-1];
   reg [`KAY_TIMEOUT_W-1:0] entry_timeout_reg[0:PENDING-1];
-  reg [1:0] entry_out_fmt_reg[0:PENDING-1];
+  reg [`KAY_FMT_W-1:0] entry_out_fmt_reg[0:PENDING-1];
   reg [`KAY_SCALE_W-1:0] entry_out_scale_reg[0:PENDING-1];
   reg entry_sat_policy_reg[0:PENDING-1];
   reg [`KAY_SCALE_W-1:0] entry_in_scale_reg[0:PENDING-1];
@@ -502,9 +506,9 @@ module kay_ingress #(
   end
 
   // Contributions and results must also carry the group's operator
-  wire [1:0] expected_format = (rank_child || resp_down) ? `KAY_FMT_FP32 : lk_in_fmt;
+  wire [`KAY_FMT_W-1:0] expected_format = (rank_child || resp_down) ? `KAY_FMT_FP32 : lk_in_fmt;
   wire format_checked = (resp_opcode == `KAY_OP_CONTRIB) || (resp_opcode == `KAY_OP_RESULT);
-  wire format_match = (resp_format == {2'b00, expected_format});
+  wire format_match = (resp_format == {1'b0, expected_format});
   wire reduce_match = (entry_wire_reduce_reg[resp] == lk_reduce);
   wire format_ok = !format_checked || (format_match && reduce_match);
 
@@ -637,13 +641,14 @@ module kay_ingress #(
 
   assign rec_blocks = entry_list_reg[head];
   assign rec_count = entry_count_reg[head];
-  assign rec_fmt = entry_format_reg[head][1:0];
+  assign rec_fmt = entry_format_reg[head][`KAY_FMT_W-1:0];
   assign rec_in_scale = entry_in_scale_reg[head];
   assign rec_member_count = entry_member_count_reg[head];
   assign rec_out_fmt = head_partial ? `KAY_FMT_FP32 : entry_out_fmt_reg[head];
   assign rec_out_scale = head_partial ? {`KAY_SCALE_W{1'b0}} : entry_out_scale_reg[head];
   assign rec_kind = head_result ? `KAY_OPK_RESULT : `KAY_OPK_ADD;
   assign rec_reduce = entry_reduce_reg[head];
+  assign rec_range = 1'b0;
 
   // Drop event, which also returns the packet's blocks
   assign drop_reason = reason;

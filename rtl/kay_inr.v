@@ -53,6 +53,7 @@ module kay_inr #(
   // Geometry
   // --------------------------------------------------------------------------
   localparam DATA_W = LANES * 8;
+  localparam SIDE_W = LANES / 4;
   localparam ROW_W = LANES * 32;
   localparam CODE_W = LANES * `KAY_ECC_W;
   localparam RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
@@ -111,8 +112,8 @@ module kay_inr #(
   wire [                MM-1:0] lk_children;
   wire [                   1:0] lk_role;
   wire [       `KAY_PORT_W-1:0] lk_parent_port;
-  wire [                   1:0] lk_in_fmt;
-  wire [                   1:0] lk_out_fmt;
+  wire [        `KAY_FMT_W-1:0] lk_in_fmt;
+  wire [        `KAY_FMT_W-1:0] lk_out_fmt;
   wire [      `KAY_SCALE_W-1:0] lk_in_scale;
   wire [      `KAY_SCALE_W-1:0] lk_out_scale;
   wire                          lk_sat_policy;
@@ -161,7 +162,7 @@ module kay_inr #(
   wire [            PORTS*MM-1:0] desc_members;
   wire [  PORTS*`KAY_QUOTA_W-1:0] desc_quota;
   wire [PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout;
-  wire [             PORTS*2-1:0] desc_out_fmt;
+  wire [    PORTS*`KAY_FMT_W-1:0] desc_out_fmt;
   wire [  PORTS*`KAY_SCALE_W-1:0] desc_out_scale;
   wire [               PORTS-1:0] desc_sat_policy;
   wire [               PORTS-1:0] desc_credited;
@@ -179,13 +180,14 @@ module kay_inr #(
   wire [               PORTS-1:0] rec_valid;
   wire [     PORTS*PKT_BLK_W-1:0] rec_blocks;
   wire [  PORTS*`KAY_COUNT_W-1:0] rec_count;
-  wire [             PORTS*2-1:0] rec_fmt;
+  wire [    PORTS*`KAY_FMT_W-1:0] rec_fmt;
   wire [  PORTS*`KAY_SCALE_W-1:0] rec_in_scale;
   wire [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count;
-  wire [             PORTS*2-1:0] rec_out_fmt;
+  wire [    PORTS*`KAY_FMT_W-1:0] rec_out_fmt;
   wire [ PORTS*`KAY_REDUCE_W-1:0] rec_reduce;
   wire [  PORTS*`KAY_SCALE_W-1:0] rec_out_scale;
   wire [               PORTS-1:0] rec_kind;
+  wire [               PORTS-1:0] rec_range;
 
   wire [               PORTS-1:0] credit_tracker;
   wire [               PORTS-1:0] credit_egress;
@@ -207,12 +209,14 @@ module kay_inr #(
   wire [         PORTS*BLK_W-1:0] pb_wr_block;
   wire [PORTS*`KAY_PB_BEAT_W-1:0] pb_wr_beat;
   wire [        PORTS*DATA_W-1:0] pb_wr_data;
+  wire [        PORTS*SIDE_W-1:0] pb_wr_side;
   wire [          PORTS*BLKS-1:0] pb_free_ingress;
   wire [          PORTS*BLKS-1:0] pb_free_lane;
   wire [               PORTS-1:0] pb_rd_en;
   wire [         PORTS*BLK_W-1:0] pb_rd_block;
   wire [PORTS*`KAY_PB_BEAT_W-1:0] pb_rd_beat;
   wire [      PORTS*4*DATA_W-1:0] pb_rd_data;
+  wire [      PORTS*4*SIDE_W-1:0] pb_rd_side;
 
   // --------------------------------------------------------------------------
   // Tracker events
@@ -239,7 +243,7 @@ module kay_inr #(
   wire [        `KAY_CHUNK_W-1:0] alloc_chunk;
   wire [        `KAY_COUNT_W-1:0] alloc_count;
   wire [      `KAY_TIMEOUT_W-1:0] alloc_timeout;
-  wire [                     1:0] alloc_out_fmt;
+  wire [          `KAY_FMT_W-1:0] alloc_out_fmt;
   wire [        `KAY_SCALE_W-1:0] alloc_out_scale;
   wire                            alloc_sat_policy;
   wire [                     1:0] alloc_role;
@@ -293,6 +297,7 @@ module kay_inr #(
   wire                            gev_completed;
   wire                            gev_aborted;
   wire                            gev_saturated;
+  wire                            gev_range;
   wire                            gev_ecc;
   wire                            gev_tree_error;
 
@@ -306,9 +311,10 @@ module kay_inr #(
   wire [    PORTS*`KAY_ROW_W-1:0] op_row;
   wire [   PORTS*BANK_ADDR_W-1:0] op_addr;
   wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
-  wire [             PORTS*2-1:0] op_out_fmt;
+  wire [    PORTS*`KAY_FMT_W-1:0] op_out_fmt;
   wire [ PORTS*`KAY_REDUCE_W-1:0] op_reduce;
   wire [  PORTS*`KAY_SCALE_W-1:0] op_out_scale;
+  wire [               PORTS-1:0] op_range;
   wire [         PORTS*ROW_W-1:0] op_data;
 
   wire [               PORTS-1:0] retire_valid;
@@ -319,6 +325,7 @@ module kay_inr #(
   wire [  PORTS*`KAY_ALLOC_W-1:0] row_alloc;
   wire [    PORTS*`KAY_ROW_W-1:0] row_index;
   wire [               PORTS-1:0] row_saturated;
+  wire [               PORTS-1:0] row_range;
   wire [               PORTS-1:0] poison_valid;
   wire [   PORTS*`KAY_SLOT_W-1:0] poison_slot;
   wire [  PORTS*`KAY_ALLOC_W-1:0] poison_alloc;
@@ -340,7 +347,7 @@ module kay_inr #(
   wire [        `KAY_GROUP_W-1:0] rep_group;
   wire [        `KAY_CHUNK_W-1:0] rep_chunk;
   wire [        `KAY_COUNT_W-1:0] rep_count;
-  wire [                     1:0] rep_out_fmt;
+  wire [          `KAY_FMT_W-1:0] rep_out_fmt;
   wire [        `KAY_SCALE_W-1:0] rep_out_scale;
   wire                            rep_sat_policy;
   wire [                     7:0] rep_flags;
@@ -368,7 +375,7 @@ module kay_inr #(
   wire [  PORTS*`KAY_GROUP_W-1:0] work_group;
   wire [  PORTS*`KAY_CHUNK_W-1:0] work_chunk;
   wire [  PORTS*`KAY_COUNT_W-1:0] work_count;
-  wire [             PORTS*2-1:0] work_out_fmt;
+  wire [    PORTS*`KAY_FMT_W-1:0] work_out_fmt;
   wire [  PORTS*`KAY_SCALE_W-1:0] work_out_scale;
   wire [               PORTS-1:0] work_sat_policy;
   wire [             PORTS*8-1:0] work_flags;
@@ -459,6 +466,7 @@ module kay_inr #(
           .pb_wr_block      (pb_wr_block[port*BLK_W+:BLK_W]),
           .pb_wr_beat       (pb_wr_beat[port*`KAY_PB_BEAT_W+:`KAY_PB_BEAT_W]),
           .pb_wr_data       (pb_wr_data[port*DATA_W+:DATA_W]),
+          .pb_wr_side       (pb_wr_side[port*SIDE_W+:SIDE_W]),
           .pb_free_mask     (pb_free_ingress[port*BLKS+:BLKS]),
           .desc_valid       (desc_valid[port]),
           .desc_ready       (desc_ready[port]),
@@ -471,7 +479,7 @@ module kay_inr #(
           .desc_members     (desc_members[port*MM+:MM]),
           .desc_quota       (desc_quota[port*`KAY_QUOTA_W+:`KAY_QUOTA_W]),
           .desc_timeout     (desc_timeout[port*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W]),
-          .desc_out_fmt     (desc_out_fmt[port*2+:2]),
+          .desc_out_fmt     (desc_out_fmt[port*`KAY_FMT_W+:`KAY_FMT_W]),
           .desc_out_scale   (desc_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .desc_sat_policy  (desc_sat_policy[port]),
           .desc_credited    (desc_credited[port]),
@@ -488,13 +496,14 @@ module kay_inr #(
           .rec_valid        (rec_valid[port]),
           .rec_blocks       (rec_blocks[port*PKT_BLK_W+:PKT_BLK_W]),
           .rec_count        (rec_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
-          .rec_fmt          (rec_fmt[port*2+:2]),
+          .rec_fmt          (rec_fmt[port*`KAY_FMT_W+:`KAY_FMT_W]),
           .rec_in_scale     (rec_in_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .rec_member_count (rec_member_count[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
-          .rec_out_fmt      (rec_out_fmt[port*2+:2]),
+          .rec_out_fmt      (rec_out_fmt[port*`KAY_FMT_W+:`KAY_FMT_W]),
           .rec_reduce       (rec_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .rec_out_scale    (rec_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .rec_kind         (rec_kind[port]),
+          .rec_range        (rec_range[port]),
           .credit_tracker   (credit_tracker[port]),
           .credit_egress    (credit_egress[port]),
           .drop_valid       (drop_valid[port]),
@@ -517,12 +526,14 @@ module kay_inr #(
           .wr_block         (pb_wr_block[port*BLK_W+:BLK_W]),
           .wr_beat          (pb_wr_beat[port*`KAY_PB_BEAT_W+:`KAY_PB_BEAT_W]),
           .wr_data          (pb_wr_data[port*DATA_W+:DATA_W]),
+          .wr_side          (pb_wr_side[port*SIDE_W+:SIDE_W]),
           .free_mask_ingress(pb_free_ingress[port*BLKS+:BLKS]),
           .free_mask_lane   (pb_free_lane[port*BLKS+:BLKS]),
           .rd_en            (pb_rd_en[port]),
           .rd_block         (pb_rd_block[port*BLK_W+:BLK_W]),
           .rd_beat          (pb_rd_beat[port*`KAY_PB_BEAT_W+:`KAY_PB_BEAT_W]),
-          .rd_data          (pb_rd_data[port*4*DATA_W+:4*DATA_W])
+          .rd_data          (pb_rd_data[port*4*DATA_W+:4*DATA_W]),
+          .rd_side          (pb_rd_side[port*4*SIDE_W+:4*SIDE_W])
       );
 
       kay_egress #(
@@ -542,7 +553,7 @@ module kay_inr #(
           .work_group       (work_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .work_chunk       (work_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
           .work_count       (work_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
-          .work_out_fmt     (work_out_fmt[port*2+:2]),
+          .work_out_fmt     (work_out_fmt[port*`KAY_FMT_W+:`KAY_FMT_W]),
           .work_out_scale   (work_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .work_sat_policy  (work_sat_policy[port]),
           .work_flags       (work_flags[port*8+:8]),
@@ -695,6 +706,7 @@ module kay_inr #(
       .gev_completed      (gev_completed),
       .gev_aborted        (gev_aborted),
       .gev_saturated      (gev_saturated),
+      .gev_range          (gev_range),
       .gev_ecc            (gev_ecc),
       .gev_tree_error     (gev_tree_error),
       .ev_partial_sent    (ev_partial_sent),
@@ -851,6 +863,7 @@ module kay_inr #(
       .row_alloc        (row_alloc),
       .row_index        (row_index),
       .row_saturated    (row_saturated),
+      .row_range        (row_range),
       .poison_valid     (poison_valid),
       .poison_slot      (poison_slot),
       .poison_alloc     (poison_alloc),
@@ -890,6 +903,7 @@ module kay_inr #(
       .gev_completed    (gev_completed),
       .gev_aborted      (gev_aborted),
       .gev_saturated    (gev_saturated),
+      .gev_range        (gev_range),
       .gev_ecc          (gev_ecc),
       .gev_tree_error   (gev_tree_error)
   );
@@ -916,6 +930,7 @@ module kay_inr #(
       .rec_reduce      (rec_reduce),
       .rec_out_scale   (rec_out_scale),
       .rec_kind        (rec_kind),
+      .rec_range       (rec_range),
       .dec_valid       (dec_valid),
       .dec_port        (dec_port),
       .dec_outcome     (dec_outcome),
@@ -926,6 +941,7 @@ module kay_inr #(
       .pb_rd_block     (pb_rd_block),
       .pb_rd_beat      (pb_rd_beat),
       .pb_rd_data      (pb_rd_data),
+      .pb_rd_side      (pb_rd_side),
       .pb_free_mask    (pb_free_lane),
       .op_valid        (op_valid),
       .op_kind         (op_kind),
@@ -937,6 +953,7 @@ module kay_inr #(
       .op_out_fmt      (op_out_fmt),
       .op_reduce       (op_reduce),
       .op_out_scale    (op_out_scale),
+      .op_range        (op_range),
       .op_data         (op_data),
       .retire_valid    (retire_valid),
       .retire_slot     (retire_slot)
@@ -962,9 +979,10 @@ module kay_inr #(
           .op_row         (op_row[bank*`KAY_ROW_W+:`KAY_ROW_W]),
           .op_addr        (op_addr[bank*BANK_ADDR_W+:BANK_ADDR_W]),
           .op_member_count(op_member_count[bank*`KAY_MEMBERS_W+:`KAY_MEMBERS_W]),
-          .op_out_fmt     (op_out_fmt[bank*2+:2]),
+          .op_out_fmt     (op_out_fmt[bank*`KAY_FMT_W+:`KAY_FMT_W]),
           .op_reduce      (op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .op_out_scale   (op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W]),
+          .op_range       (op_range[bank]),
           .op_data        (op_data[bank*ROW_W+:ROW_W]),
           .alloc_valid    (alloc_valid),
           .alloc_slot     (alloc_slot),
@@ -973,6 +991,7 @@ module kay_inr #(
           .row_alloc      (row_alloc[bank*`KAY_ALLOC_W+:`KAY_ALLOC_W]),
           .row_index      (row_index[bank*`KAY_ROW_W+:`KAY_ROW_W]),
           .row_saturated  (row_saturated[bank]),
+          .row_range      (row_range[bank]),
           .poison_valid   (poison_valid[bank]),
           .poison_slot    (poison_slot[bank*`KAY_SLOT_W+:`KAY_SLOT_W]),
           .poison_alloc   (poison_alloc[bank*`KAY_ALLOC_W+:`KAY_ALLOC_W]),

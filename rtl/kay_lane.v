@@ -23,13 +23,16 @@ module kay_lane #(
     input wire                                          rec_valid,
     input wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     input wire [                      `KAY_COUNT_W-1:0] rec_count,
-    input wire [                                   1:0] rec_fmt,
+    input wire [                        `KAY_FMT_W-1:0] rec_fmt,
     input wire [                      `KAY_SCALE_W-1:0] rec_in_scale,
     input wire [                    `KAY_MEMBERS_W-1:0] rec_member_count,
-    input wire [                                   1:0] rec_out_fmt,
+    input wire [                        `KAY_FMT_W-1:0] rec_out_fmt,
     input wire [                      `KAY_SCALE_W-1:0] rec_out_scale,
     input wire [                     `KAY_REDUCE_W-1:0] rec_reduce,
     input wire                                          rec_kind,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire                                          rec_range,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Decision for this port
     input wire                     dec_valid,
@@ -51,6 +54,7 @@ module kay_lane #(
     output wire [     `KAY_PB_BLOCK_W-1:0] pb_rd_block,
     output wire [      `KAY_PB_BEAT_W-1:0] pb_rd_beat,
     input  wire [`KAY_PB_WAYS*LANES*8-1:0] pb_rd_data,
+    input  wire [`KAY_PB_WAYS*LANES/4-1:0] pb_rd_side,
     output wire [      `KAY_PB_BLOCKS-1:0] pb_free_mask,
 
     // Op towards the rotator
@@ -61,9 +65,10 @@ module kay_lane #(
     output wire [    `KAY_ROW_W-1:0] op_row,
     output wire [        ADDR_W-1:0] op_addr,
     output wire [`KAY_MEMBERS_W-1:0] op_member_count,
-    output wire [               1:0] op_out_fmt,
+    output wire [    `KAY_FMT_W-1:0] op_out_fmt,
     output wire [  `KAY_SCALE_W-1:0] op_out_scale,
     output wire [ `KAY_REDUCE_W-1:0] op_reduce,
+    output wire                      op_range,
     output wire [      LANES*32-1:0] op_data,
 
     output wire                   retire_valid,
@@ -71,6 +76,7 @@ module kay_lane #(
 );
 
   localparam DATA_W = LANES * 8;
+  localparam SIDE_W = LANES / 4;
   localparam ROW_W = LANES * 32;
   localparam HISTORY = `KAY_BLOCK_CYCLES - 1;
   localparam WINDOW = 4;
@@ -85,11 +91,11 @@ module kay_lane #(
   // Cycles from the choice to the bank input: buffer read, upcast, rotator
   localparam ISSUE_LEAD = 3;
 
-  localparam REC_W = BLOCKS_W + `KAY_COUNT_W + 2 + `KAY_SCALE_W + `KAY_MEMBERS_W + 2 +
-      `KAY_SCALE_W + `KAY_REDUCE_W + 1;
+  localparam REC_W = BLOCKS_W + `KAY_COUNT_W + `KAY_FMT_W + `KAY_SCALE_W + `KAY_MEMBERS_W +
+      `KAY_FMT_W + `KAY_SCALE_W + `KAY_REDUCE_W + 1;
   localparam DEC_W = 1 + `KAY_SLOT_W + `KAY_ALLOC_W;
-  localparam INFO_W = `KAY_SLOT_W + `KAY_ALLOC_W + 1 + 2 + `KAY_SCALE_W + `KAY_MEMBERS_W + 2 +
-      `KAY_SCALE_W + `KAY_REDUCE_W + BLOCKS_W + `KAY_PB_BLOCKS + `KAY_ROW_W + ELEM_W;
+  localparam INFO_W = `KAY_SLOT_W + `KAY_ALLOC_W + 1 + `KAY_FMT_W + `KAY_SCALE_W + `KAY_MEMBERS_W +
+      `KAY_FMT_W + `KAY_SCALE_W + `KAY_REDUCE_W + BLOCKS_W + `KAY_PB_BLOCKS + `KAY_ROW_W + ELEM_W;
 
   localparam [31:0] PORTS_VALUE = PORTS;
   localparam [31:0] NEXT_BANK_VALUE = (PORT_INDEX + ISSUE_LEAD + 1) % PORTS;
@@ -129,10 +135,10 @@ module kay_lane #(
 
   wire [BLOCKS_W-1:0] head_blocks;
   wire [`KAY_COUNT_W-1:0] head_count;
-  wire [1:0] head_fmt;
+  wire [`KAY_FMT_W-1:0] head_fmt;
   wire [`KAY_SCALE_W-1:0] head_in_scale;
   wire [`KAY_MEMBERS_W-1:0] head_member_count;
-  wire [1:0] head_out_fmt;
+  wire [`KAY_FMT_W-1:0] head_out_fmt;
   wire [`KAY_SCALE_W-1:0] head_out_scale;
   wire [`KAY_REDUCE_W-1:0] head_reduce;
   wire head_kind;
@@ -386,10 +392,10 @@ module kay_lane #(
   wire [   `KAY_SLOT_W-1:0] sel_slot;
   wire [  `KAY_ALLOC_W-1:0] sel_alloc;
   wire                      sel_kind;
-  wire [               1:0] sel_fmt;
+  wire [    `KAY_FMT_W-1:0] sel_fmt;
   wire [  `KAY_SCALE_W-1:0] sel_in_scale;
   wire [`KAY_MEMBERS_W-1:0] sel_member_count;
-  wire [               1:0] sel_out_fmt;
+  wire [    `KAY_FMT_W-1:0] sel_out_fmt;
   wire [  `KAY_SCALE_W-1:0] sel_out_scale;
   wire [ `KAY_REDUCE_W-1:0] sel_reduce;
   wire [      BLOCKS_W-1:0] sel_blocks;
@@ -578,10 +584,10 @@ module kay_lane #(
   reg [    `KAY_ROW_W-1:0] s1_row_reg;
   reg [       INDEX_W-1:0] s1_index_reg;
   reg [`KAY_MEMBERS_W-1:0] s1_member_count_reg;
-  reg [               1:0] s1_out_fmt_reg;
+  reg [    `KAY_FMT_W-1:0] s1_out_fmt_reg;
   reg [  `KAY_SCALE_W-1:0] s1_out_scale_reg;
   reg [ `KAY_REDUCE_W-1:0] s1_reduce_reg;
-  reg [               1:0] s1_fmt_reg;
+  reg [    `KAY_FMT_W-1:0] s1_fmt_reg;
   reg [  `KAY_SCALE_W-1:0] s1_in_scale_reg;
   reg [        ELEM_W-1:0] s1_in_count_reg;
 
@@ -613,20 +619,30 @@ module kay_lane #(
   wire [DATA_W-1:0] s1_beat = pb_rd_data[s1_row_reg[1:0]*DATA_W+:DATA_W];
   wire [ ROW_W-1:0] upcast_in = s1_wide ? pb_rd_data : {{(ROW_W - DATA_W) {1'b0}}, s1_beat};
 
+  // Scale bytes of an fp8 beat
+  wire [SIDE_W-1:0] s1_side = pb_rd_side[s1_row_reg[1:0]*SIDE_W+:SIDE_W];
+  wire [SIDE_W-1:0] upcast_scales = s1_wide ? {SIDE_W{1'b0}} : s1_side;
+
   // Bank row slot * RPB + r div PORTS
   wire [ADDR_W-1:0] s1_slot_wide = {{(ADDR_W - SLOT_BITS) {1'b0}}, s1_slot_reg[SLOT_BITS-1:0]};
   wire [ADDR_W-1:0] s1_index_wide = {{(ADDR_W - INDEX_W) {1'b0}}, s1_index_reg};
   wire [ADDR_W-1:0] s1_addr = s1_slot_wide * ADDR_RPB + s1_index_wide;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              upcast_range;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   kay_upcast #(
       .LANES(LANES)
   ) u_upcast (
-      .clk     (clk),
-      .in_data (upcast_in),
-      .in_fmt  (s1_fmt_reg),
-      .in_scale(s1_in_scale_reg),
-      .in_count(s1_in_count_reg),
-      .out_data(op_data)
+      .clk      (clk),
+      .in_data  (upcast_in),
+      .in_fmt   (s1_fmt_reg),
+      .in_scale (s1_in_scale_reg),
+      .in_count (s1_in_count_reg),
+      .in_scales(upcast_scales),
+      .out_data (op_data),
+      .out_range(upcast_range)
   );
 
   // ==========================================================================
@@ -640,7 +656,7 @@ module kay_lane #(
   reg [    `KAY_ROW_W-1:0] s2_row_reg;
   reg [        ADDR_W-1:0] s2_addr_reg;
   reg [`KAY_MEMBERS_W-1:0] s2_member_count_reg;
-  reg [               1:0] s2_out_fmt_reg;
+  reg [    `KAY_FMT_W-1:0] s2_out_fmt_reg;
   reg [  `KAY_SCALE_W-1:0] s2_out_scale_reg;
   reg [ `KAY_REDUCE_W-1:0] s2_reduce_reg;
 
@@ -674,6 +690,7 @@ module kay_lane #(
   assign op_out_fmt      = s2_out_fmt_reg;
   assign op_out_scale    = s2_out_scale_reg;
   assign op_reduce       = s2_reduce_reg;
+  assign op_range        = 1'b0;
 
 endmodule
 

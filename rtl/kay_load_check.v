@@ -19,7 +19,8 @@ module kay_load_check #(
     input wire [              63:0] stage_children,
     input wire [      PORTS*64-1:0] stage_port_masks,
     input wire [               1:0] stage_role,
-    input wire [               1:0] stage_in_fmt,
+    input wire [    `KAY_FMT_W-1:0] stage_in_fmt,
+    input wire [    `KAY_FMT_W-1:0] stage_out_fmt,
     input wire [ `KAY_REDUCE_W-1:0] stage_reduce,
     input wire [  `KAY_QUOTA_W-1:0] stage_quota,
     input wire [   `KAY_PORT_W-1:0] stage_parent_port,
@@ -96,7 +97,8 @@ module kay_load_check #(
   // Field checks
   // ==========================================================================
 
-  wire fmt_fault = (stage_in_fmt != `KAY_FMT_E4M3) && (stage_in_fmt != `KAY_FMT_E5M2);
+  wire fmt_fault = ((stage_in_fmt != `KAY_FMT_E4M3) && (stage_in_fmt != `KAY_FMT_E5M2)) ||
+      (stage_out_fmt > `KAY_FMT_BF16);
   wire reduce_fault = (stage_reduce != `KAY_REDUCE_SUM) && (stage_reduce != `KAY_REDUCE_MIN) &&
       (stage_reduce != `KAY_REDUCE_MAX);
   wire quota_fault = (stage_quota == {`KAY_QUOTA_W{1'b0}}) || (stage_quota > QUOTA_MAX);

@@ -19,6 +19,7 @@ module kay_pkt_buffer #(
     input  wire [     `KAY_PB_BLOCK_W-1:0] wr_block,
     input  wire [      `KAY_PB_BEAT_W-1:0] wr_beat,
     input  wire [             LANES*8-1:0] wr_data,
+    input  wire [             LANES/4-1:0] wr_side,
     input  wire [      `KAY_PB_BLOCKS-1:0] free_mask_ingress,
     input  wire [      `KAY_PB_BLOCKS-1:0] free_mask_lane,
     input  wire                            rd_en,
@@ -28,10 +29,12 @@ module kay_pkt_buffer #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `KAY_PB_BEAT_W-1:0] rd_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [`KAY_PB_WAYS*LANES*8-1:0] rd_data
+    output wire [`KAY_PB_WAYS*LANES*8-1:0] rd_data,
+    output wire [`KAY_PB_WAYS*LANES/4-1:0] rd_side
 );
 
   localparam DATA_W = LANES * 8;
+  localparam SIDE_W = LANES / 4;
   localparam BLOCKS = `KAY_PB_BLOCKS;
   localparam WAYS = `KAY_PB_WAYS;
   localparam WAY_W = 2;
@@ -78,7 +81,8 @@ module kay_pkt_buffer #(
   // Beat arrays
   // ==========================================================================
   // Beat i of block b is in array i mod 4 at word 4b + i div 4, so that an
-  // aligned group of four beats is read in one cycle.
+  // aligned group of four beats is read in one cycle. The side column keeps
+  // the scale bytes of each beat in arrays of its own, addressed the same way.
 
   wire [ WAY_W-1:0] wr_way = wr_beat[WAY_W-1:0];
   wire [WORD_W-1:0] wr_word = {wr_block, wr_beat[`KAY_PB_BEAT_W-1:WAY_W]};
@@ -98,6 +102,19 @@ module kay_pkt_buffer #(
           .rd_en  (rd_en),
           .rd_addr(rd_word),
           .rd_data(rd_data[way*DATA_W+:DATA_W])
+      );
+
+      kay_ram_1r1w #(
+          .DEPTH(WORDS),
+          .WIDTH(SIDE_W)
+      ) u_side_ram (
+          .clk    (clk),
+          .wr_en  (wr_en && (wr_way == way)),
+          .wr_addr(wr_word),
+          .wr_data(wr_side),
+          .rd_en  (rd_en),
+          .rd_addr(rd_word),
+          .rd_data(rd_side[way*SIDE_W+:SIDE_W])
       );
     end
   endgenerate

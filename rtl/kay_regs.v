@@ -52,8 +52,8 @@ module kay_regs #(
     output wire [              63:0] stage_children,
     output wire [      PORTS*64-1:0] stage_port_masks,
     output wire [               1:0] stage_role,
-    output wire [               1:0] stage_in_fmt,
-    output wire [               1:0] stage_out_fmt,
+    output wire [    `KAY_FMT_W-1:0] stage_in_fmt,
+    output wire [    `KAY_FMT_W-1:0] stage_out_fmt,
     output wire                      stage_sat_policy,
     output wire [  `KAY_SCALE_W-1:0] stage_in_scale,
     output wire [  `KAY_SCALE_W-1:0] stage_out_scale,
@@ -76,8 +76,8 @@ module kay_regs #(
     input wire [     `KAY_RETRY_W-1:0] rb_retries,
     input wire [     `KAY_DELAY_W-1:0] rb_delay,
     input wire [PORTS*MAX_MEMBERS-1:0] rb_port_masks,
-    input wire [                  1:0] rb_in_fmt,
-    input wire [                  1:0] rb_out_fmt,
+    input wire [       `KAY_FMT_W-1:0] rb_in_fmt,
+    input wire [       `KAY_FMT_W-1:0] rb_out_fmt,
     input wire                         rb_sat_policy,
     input wire [     `KAY_SCALE_W-1:0] rb_in_scale,
     input wire [     `KAY_SCALE_W-1:0] rb_out_scale,
@@ -213,8 +213,8 @@ module kay_regs #(
   reg [63:0] child_reg;
   reg [PORTS*64-1:0] port_mask_reg;
   reg [1:0] role_reg;
-  reg [1:0] in_fmt_reg;
-  reg [1:0] out_fmt_reg;
+  reg [`KAY_FMT_W-1:0] in_fmt_reg;
+  reg [`KAY_FMT_W-1:0] out_fmt_reg;
   reg sat_policy_reg;
   reg [`KAY_SCALE_W-1:0] in_scale_reg;
   reg [`KAY_SCALE_W-1:0] out_scale_reg;
@@ -319,8 +319,8 @@ module kay_regs #(
       child_reg      <= 64'd0;
       port_mask_reg  <= {(PORTS * 64) {1'b0}};
       role_reg       <= 2'd0;
-      in_fmt_reg     <= 2'd0;
-      out_fmt_reg    <= 2'd0;
+      in_fmt_reg     <= {`KAY_FMT_W{1'b0}};
+      out_fmt_reg    <= {`KAY_FMT_W{1'b0}};
       sat_policy_reg <= 1'b0;
       in_scale_reg   <= {`KAY_SCALE_W{1'b0}};
       out_scale_reg  <= {`KAY_SCALE_W{1'b0}};
@@ -359,13 +359,13 @@ module kay_regs #(
         `KAY_REG_CHILD_LO:   child_reg[31:0] <= w_data_reg;
         `KAY_REG_CHILD_HI:   child_reg[63:32] <= w_data_reg;
         `KAY_REG_CFG0: begin
-          role_reg       <= w_data_reg[1:0];
-          in_fmt_reg     <= w_data_reg[3:2];
-          out_fmt_reg    <= w_data_reg[5:4];
-          sat_policy_reg <= w_data_reg[6];
-          in_scale_reg   <= w_data_reg[14:8];
-          out_scale_reg  <= w_data_reg[22:16];
-          quota_reg      <= w_data_reg[30:24];
+          role_reg         <= w_data_reg[1:0];
+          in_fmt_reg[1:0]  <= w_data_reg[3:2];
+          out_fmt_reg[1:0] <= w_data_reg[5:4];
+          sat_policy_reg   <= w_data_reg[6];
+          in_scale_reg     <= w_data_reg[14:8];
+          out_scale_reg    <= w_data_reg[22:16];
+          quota_reg        <= w_data_reg[30:24];
         end
         `KAY_REG_CFG1:       cfg1_reg <= w_data_reg & CFG1_FIELDS;
         `KAY_REG_TIMEOUT:    timeout_reg <= w_data_reg[`KAY_TIMEOUT_W-1:0];
@@ -375,7 +375,11 @@ module kay_regs #(
         end
         `KAY_REG_BASE_CHUNK: base_reg <= w_data_reg[`KAY_CHUNK_W-1:0];
         `KAY_REG_RETRY:      delay_reg <= w_data_reg[`KAY_DELAY_W-1:0];
-        `KAY_REG_CFG2:       reduce_reg <= w_data_reg[`KAY_REDUCE_W-1:0];
+        `KAY_REG_CFG2: begin
+          reduce_reg     <= w_data_reg[`KAY_REDUCE_W-1:0];
+          in_fmt_reg[2]  <= w_data_reg[4];
+          out_fmt_reg[2] <= w_data_reg[5];
+        end
         default: begin
         end
       endcase
@@ -576,8 +580,8 @@ module kay_regs #(
           in_scale_reg,
           1'b0,
           sat_policy_reg,
-          out_fmt_reg,
-          in_fmt_reg,
+          out_fmt_reg[1:0],
+          in_fmt_reg[1:0],
           role_reg
         };
       end
@@ -586,7 +590,9 @@ module kay_regs #(
       `KAY_REG_PTIMEOUT:    rd_value = {4'd0, retries_reg, ptimeout_reg};
       `KAY_REG_RETRY:       rd_value = {{(32 - `KAY_DELAY_W) {1'b0}}, delay_reg};
       `KAY_REG_BASE_CHUNK:  rd_value = {{(32 - `KAY_CHUNK_W) {1'b0}}, base_reg};
-      `KAY_REG_CFG2:        rd_value = {{(32 - `KAY_REDUCE_W) {1'b0}}, reduce_reg};
+      `KAY_REG_CFG2: begin
+        rd_value = {26'd0, out_fmt_reg[2], in_fmt_reg[2], {(4 - `KAY_REDUCE_W) {1'b0}}, reduce_reg};
+      end
       default: begin
         if (is_mask_addr(rd_addr_reg[15:3])) begin
           rd_value = rd_addr_reg[2] ? rd_mask[63:32] : rd_mask[31:0];

@@ -25,7 +25,7 @@ module kay_replicator #(
     input  wire [       `KAY_GROUP_W-1:0] rep_group,
     input  wire [       `KAY_CHUNK_W-1:0] rep_chunk,
     input  wire [       `KAY_COUNT_W-1:0] rep_count,
-    input  wire [                    1:0] rep_out_fmt,
+    input  wire [         `KAY_FMT_W-1:0] rep_out_fmt,
     input  wire [       `KAY_SCALE_W-1:0] rep_out_scale,
     input  wire                           rep_sat_policy,
     input  wire [                    7:0] rep_flags,
@@ -60,7 +60,7 @@ module kay_replicator #(
     output wire [ PORTS*`KAY_GROUP_W-1:0] work_group,
     output wire [ PORTS*`KAY_CHUNK_W-1:0] work_chunk,
     output wire [ PORTS*`KAY_COUNT_W-1:0] work_count,
-    output wire [            PORTS*2-1:0] work_out_fmt,
+    output wire [   PORTS*`KAY_FMT_W-1:0] work_out_fmt,
     output wire [ PORTS*`KAY_SCALE_W-1:0] work_out_scale,
     output wire [              PORTS-1:0] work_sat_policy,
     output wire [            PORTS*8-1:0] work_flags,
@@ -89,7 +89,7 @@ module kay_replicator #(
   localparam MASK_W = `KAY_PORT_W + TREE_W + MM + PORTS * MM;
 
   // Item fields shared by every port, kind first and tree fields last
-  localparam COMMON_W = KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 2 +
+  localparam COMMON_W = KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + `KAY_FMT_W +
   `KAY_SCALE_W
   + 1 + 8 + TREE_W;
 
@@ -186,7 +186,7 @@ module kay_replicator #(
   reg [`KAY_GROUP_W-1:0] stage_group_reg;
   reg [`KAY_CHUNK_W-1:0] stage_chunk_reg;
   reg [`KAY_COUNT_W-1:0] stage_count_reg;
-  reg [             1:0] stage_out_fmt_reg;
+  reg [  `KAY_FMT_W-1:0] stage_out_fmt_reg;
   reg [`KAY_SCALE_W-1:0] stage_out_scale_reg;
   reg                    stage_sat_policy_reg;
   reg [             7:0] stage_flags_reg;
@@ -543,7 +543,7 @@ module kay_replicator #(
         work_group[p*`KAY_GROUP_W+:`KAY_GROUP_W],
         work_chunk[p*`KAY_CHUNK_W+:`KAY_CHUNK_W],
         work_count[p*`KAY_COUNT_W+:`KAY_COUNT_W],
-        work_out_fmt[p*2+:2],
+        work_out_fmt[p*`KAY_FMT_W+:`KAY_FMT_W],
         work_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W],
         work_sat_policy[p],
         work_flags[p*8+:8],

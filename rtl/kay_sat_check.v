@@ -5,14 +5,16 @@
 
 `default_nettype none
 
+`include "kay_defs.vh"
+
 module kay_sat_check #(
     parameter LANES = 128
 ) (
-    input  wire                       clk,
-    input  wire        [LANES*32-1:0] in_data,
-    input  wire        [         1:0] out_fmt,
-    input  wire signed [         6:0] out_scale,
-    output wire                       saturated
+    input  wire                         clk,
+    input  wire        [  LANES*32-1:0] in_data,
+    input  wire        [`KAY_FMT_W-1:0] out_fmt,
+    input  wire signed [           6:0] out_scale,
+    output wire                         saturated
 );
 
   wire [LANES-1:0] lane_overflow;

@@ -8,10 +8,10 @@
 `include "kay_defs.vh"
 
 module kay_sat_check_elem (
-    input  wire        [30:0] in_magnitude,
-    input  wire        [ 1:0] out_fmt,
-    input  wire signed [ 6:0] out_scale,
-    output wire               overflow
+    input  wire        [          30:0] in_magnitude,
+    input  wire        [`KAY_FMT_W-1:0] out_fmt,
+    input  wire signed [           6:0] out_scale,
+    output wire                         overflow
 );
 
   localparam EXP_W = 8;

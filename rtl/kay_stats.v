@@ -39,6 +39,7 @@ module kay_stats #(
     input wire                    gev_completed,
     input wire                    gev_aborted,
     input wire                    gev_saturated,
+    input wire                    gev_range,
     input wire                    gev_ecc,
     input wire                    gev_tree_error,
 
@@ -120,6 +121,7 @@ module kay_stats #(
   reg                            gev_completed_reg;
   reg                            gev_aborted_reg;
   reg                            gev_saturated_reg;
+  reg                            gev_range_reg;
   reg                            gev_ecc_reg;
   reg                            gev_tree_error_reg;
   reg  [              PORTS-1:0] ev_abort_sent_reg;
@@ -189,6 +191,7 @@ module kay_stats #(
     gev_completed_reg  <= gev_completed;
     gev_aborted_reg    <= gev_aborted;
     gev_saturated_reg  <= gev_saturated;
+    gev_range_reg      <= gev_range;
     gev_ecc_reg        <= gev_ecc;
     gev_tree_error_reg <= gev_tree_error;
   end
@@ -313,6 +316,7 @@ module kay_stats #(
       .gev_completed    (gev_completed_reg),
       .gev_aborted      (gev_aborted_reg),
       .gev_saturated    (gev_saturated_reg),
+      .gev_range        (gev_range_reg),
       .gev_ecc          (gev_ecc_reg),
       .gev_tree_error   (gev_tree_error_reg),
       .load_valid       (load_valid),

@@ -21,6 +21,9 @@ module kay_stats_record (
     input wire                     gev_completed,
     input wire                     gev_aborted,
     input wire                     gev_saturated,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire                     gev_range,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire                     gev_ecc,
     input wire                     gev_tree_error,
 

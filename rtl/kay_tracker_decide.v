@@ -24,7 +24,7 @@ module kay_tracker_decide #(
     input  wire [   MAX_MEMBERS-1:0] ev_members,
     input  wire [  `KAY_QUOTA_W-1:0] ev_quota,
     input  wire [`KAY_TIMEOUT_W-1:0] ev_timeout,
-    input  wire [               1:0] ev_out_fmt,
+    input  wire [    `KAY_FMT_W-1:0] ev_out_fmt,
     input  wire [  `KAY_SCALE_W-1:0] ev_out_scale,
     input  wire                      ev_sat_policy,
     input  wire                      ev_credited,
@@ -111,7 +111,7 @@ module kay_tracker_decide #(
     output wire [  `KAY_CHUNK_W-1:0] alloc_chunk,
     output wire [  `KAY_COUNT_W-1:0] alloc_count,
     output wire [`KAY_TIMEOUT_W-1:0] alloc_timeout,
-    output wire [               1:0] alloc_out_fmt,
+    output wire [    `KAY_FMT_W-1:0] alloc_out_fmt,
     output wire [  `KAY_SCALE_W-1:0] alloc_out_scale,
     output wire                      alloc_sat_policy,
     // Last member
@@ -558,7 +558,7 @@ module kay_tracker_decide #(
   reg dec_credited_reg;
   reg [COUNT_W-1:0] alloc_count_reg;
   reg [`KAY_TIMEOUT_W-1:0] alloc_timeout_reg;
-  reg [1:0] alloc_out_fmt_reg;
+  reg [`KAY_FMT_W-1:0] alloc_out_fmt_reg;
   reg [`KAY_SCALE_W-1:0] alloc_out_scale_reg;
   reg alloc_sat_policy_reg;
 

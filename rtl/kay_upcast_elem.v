@@ -8,13 +8,17 @@
 `include "kay_defs.vh"
 
 module kay_upcast_elem (
-    input  wire        [ 7:0] in_byte,
-    input  wire        [15:0] in_half,
-    input  wire        [31:0] in_word,
-    input  wire        [ 1:0] in_fmt,
-    input  wire signed [ 6:0] in_scale,
-    input  wire               lane_active,
-    output wire        [31:0] out_value
+    input  wire        [           7:0] in_byte,
+    input  wire        [          15:0] in_half,
+    input  wire        [          31:0] in_word,
+    input  wire        [`KAY_FMT_W-1:0] in_fmt,
+    input  wire signed [           6:0] in_scale,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire        [           7:0] in_block_scale,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                         lane_active,
+    output wire        [          31:0] out_value,
+    output wire                         out_range
 );
 
   localparam FRAC_W = 23;
@@ -123,6 +127,7 @@ module kay_upcast_elem (
   wire is_wide = !is_e4m3 && !is_e5m2;
 
   assign out_value = !lane_active ? 32'd0 : is_wide ? wide_value : fp8_value;
+  assign out_range = 1'b0;
 
 endmodule
 

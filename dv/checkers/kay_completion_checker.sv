@@ -45,7 +45,7 @@ module kay_completion_checker #(
     input logic [     `KAY_GROUP_W-1:0] rep_group,
     input logic [     `KAY_CHUNK_W-1:0] rep_chunk,
     input logic [     `KAY_COUNT_W-1:0] rep_count,
-    input logic [                  1:0] rep_out_fmt,
+    input logic [       `KAY_FMT_W-1:0] rep_out_fmt,
     input logic [     `KAY_SCALE_W-1:0] rep_out_scale,
     input logic                         rep_sat_policy,
     input logic [                  7:0] rep_flags,

@@ -18,9 +18,10 @@ module kay_acc_bank_formal #(
     input logic [   `KAY_SLOT_W-1:0] op_slot,
     input logic [  `KAY_ALLOC_W-1:0] op_alloc,
     input logic [    `KAY_ROW_W-1:0] op_row,
-    input logic [               1:0] op_out_fmt,
+    input logic [    `KAY_FMT_W-1:0] op_out_fmt,
     input logic [  `KAY_SCALE_W-1:0] op_out_scale,
     input logic [ `KAY_REDUCE_W-1:0] op_reduce,
+    input logic                      op_range,
     input logic [      LANES*32-1:0] op_data,
     input logic                      alloc_valid,
     input logic [   `KAY_SLOT_W-1:0] alloc_slot,
@@ -59,6 +60,7 @@ module kay_acc_bank_formal #(
   logic [    `KAY_ALLOC_W-1:0] row_alloc;
   logic [      `KAY_ROW_W-1:0] row_index;
   logic                        row_saturated;
+  logic                        row_range;
   logic                        poison_valid;
   logic [     `KAY_SLOT_W-1:0] poison_slot;
   logic [    `KAY_ALLOC_W-1:0] poison_alloc;
@@ -82,6 +84,7 @@ module kay_acc_bank_formal #(
       .op_out_fmt     (op_out_fmt),
       .op_out_scale   (op_out_scale),
       .op_reduce      (op_reduce),
+      .op_range       (op_range),
       .op_data        (op_data),
       .alloc_valid    (alloc_valid),
       .alloc_slot     (alloc_slot),
@@ -90,6 +93,7 @@ module kay_acc_bank_formal #(
       .row_alloc      (row_alloc),
       .row_index      (row_index),
       .row_saturated  (row_saturated),
+      .row_range      (row_range),
       .poison_valid   (poison_valid),
       .poison_slot    (poison_slot),
       .poison_alloc   (poison_alloc),

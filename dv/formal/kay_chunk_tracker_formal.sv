@@ -18,7 +18,7 @@ module kay_chunk_tracker_formal #(
     input logic [  PORTS*`KAY_COUNT_W-1:0] desc_count,
     input logic [    PORTS*`KAY_GEN_W-1:0] desc_generation,
     input logic [PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout,
-    input logic [             PORTS*2-1:0] desc_out_fmt,
+    input logic [    PORTS*`KAY_FMT_W-1:0] desc_out_fmt,
     input logic [  PORTS*`KAY_SCALE_W-1:0] desc_out_scale,
     input logic [               PORTS-1:0] desc_sat_policy,
     input logic [               PORTS-1:0] desc_credited,
@@ -120,7 +120,7 @@ module kay_chunk_tracker_formal #(
   logic [       CHUNK_W-1:0] alloc_chunk;
   logic [       COUNT_W-1:0] alloc_count;
   logic [`KAY_TIMEOUT_W-1:0] alloc_timeout;
-  logic [               1:0] alloc_out_fmt;
+  logic [    `KAY_FMT_W-1:0] alloc_out_fmt;
   logic [  `KAY_SCALE_W-1:0] alloc_out_scale;
   logic                      alloc_sat_policy;
   logic [               1:0] alloc_role;

@@ -18,7 +18,7 @@ module kay_completion_formal #(
     input logic [      `KAY_CHUNK_W-1:0] alloc_chunk,
     input logic [      `KAY_COUNT_W-1:0] alloc_count,
     input logic [    `KAY_TIMEOUT_W-1:0] alloc_timeout,
-    input logic [                   1:0] alloc_out_fmt,
+    input logic [        `KAY_FMT_W-1:0] alloc_out_fmt,
     input logic [      `KAY_SCALE_W-1:0] alloc_out_scale,
     input logic                          alloc_sat_policy,
     input logic [                   1:0] alloc_role,
@@ -46,6 +46,7 @@ module kay_completion_formal #(
     input logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc,
     input logic [  PORTS*`KAY_ROW_W-1:0] row_index,
     input logic [             PORTS-1:0] row_saturated,
+    input logic [             PORTS-1:0] row_range,
     input logic [             PORTS-1:0] poison_valid,
     input logic [ PORTS*`KAY_SLOT_W-1:0] poison_slot,
     input logic [PORTS*`KAY_ALLOC_W-1:0] poison_alloc,
@@ -77,7 +78,7 @@ module kay_completion_formal #(
   logic [`KAY_GROUP_W-1:0] rep_group;
   logic [`KAY_CHUNK_W-1:0] rep_chunk;
   logic [`KAY_COUNT_W-1:0] rep_count;
-  logic [             1:0] rep_out_fmt;
+  logic [  `KAY_FMT_W-1:0] rep_out_fmt;
   logic [`KAY_SCALE_W-1:0] rep_out_scale;
   logic                    rep_sat_policy;
   logic [             7:0] rep_flags;
@@ -96,6 +97,7 @@ module kay_completion_formal #(
   logic                    gev_completed;
   logic                    gev_aborted;
   logic                    gev_saturated;
+  logic                    gev_range;
   logic                    gev_ecc;
   logic                    gev_tree_error;
 
@@ -146,6 +148,7 @@ module kay_completion_formal #(
       .row_alloc       (row_alloc),
       .row_index       (row_index),
       .row_saturated   (row_saturated),
+      .row_range       (row_range),
       .poison_valid    (poison_valid),
       .poison_slot     (poison_slot),
       .poison_alloc    (poison_alloc),
@@ -185,6 +188,7 @@ module kay_completion_formal #(
       .gev_completed(gev_completed),
       .gev_aborted(gev_aborted),
       .gev_saturated(gev_saturated),
+      .gev_range(gev_range),
       .gev_ecc(gev_ecc),
       .gev_tree_error(gev_tree_error)
   );

@@ -64,6 +64,7 @@ module kay_stats_formal #(
       .gev_completed    (gev_completed),
       .gev_aborted      (gev_aborted),
       .gev_saturated    (gev_saturated),
+      .gev_range        (1'b0),
       .gev_ecc          (1'b0),
       .gev_tree_error   (gev_tree_error),
       .ev_abort_sent    ('0),

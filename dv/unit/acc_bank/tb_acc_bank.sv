@@ -40,9 +40,10 @@ module tb_acc_bank #(
   logic [    `KAY_ROW_W-1:0] op_row = '0;
   logic [        ADDR_W-1:0] op_addr = '0;
   logic [`KAY_MEMBERS_W-1:0] op_member_count = '0;
-  logic [               1:0] op_out_fmt = '0;
+  logic [    `KAY_FMT_W-1:0] op_out_fmt = '0;
   logic [  `KAY_SCALE_W-1:0] op_out_scale = '0;
   logic [ `KAY_REDUCE_W-1:0] op_reduce = `KAY_REDUCE_SUM;
+  logic                      op_range = 1'b0;
   logic [         ROW_W-1:0] op_data = '0;
   logic                      alloc_valid = 1'b0;
   logic [   `KAY_SLOT_W-1:0] alloc_slot = '0;
@@ -51,6 +52,7 @@ module tb_acc_bank #(
   wire  [  `KAY_ALLOC_W-1:0] row_alloc;
   wire  [    `KAY_ROW_W-1:0] row_index;
   wire                       row_saturated;
+  wire                       row_range;
   wire                       poison_valid;
   wire  [   `KAY_SLOT_W-1:0] poison_slot;
   wire  [  `KAY_ALLOC_W-1:0] poison_alloc;
@@ -78,6 +80,7 @@ module tb_acc_bank #(
       .op_out_fmt     (op_out_fmt),
       .op_out_scale   (op_out_scale),
       .op_reduce      (op_reduce),
+      .op_range       (op_range),
       .op_data        (op_data),
       .alloc_valid    (alloc_valid),
       .alloc_slot     (alloc_slot),
@@ -86,6 +89,7 @@ module tb_acc_bank #(
       .row_alloc      (row_alloc),
       .row_index      (row_index),
       .row_saturated  (row_saturated),
+      .row_range      (row_range),
       .poison_valid   (poison_valid),
       .poison_slot    (poison_slot),
       .poison_alloc   (poison_alloc),
@@ -246,8 +250,8 @@ module tb_acc_bank #(
   endfunction
 
   // A finite lane overflows the output format after scaling
-  function automatic bit ref_saturated(input logic [ROW_W-1:0] row, input logic [1:0] fmt,
-                                       input logic [6:0] scale);
+  function automatic bit ref_saturated(input logic [ROW_W-1:0] row,
+                                       input logic [`KAY_FMT_W-1:0] fmt, input logic [6:0] scale);
     real limit, scaled;
     bit inclusive;
     int shift = $signed(scale);
@@ -327,7 +331,7 @@ module tb_acc_bank #(
     int members;
     bit kind;
     logic [1:0] reduce;
-    logic [1:0] out_fmt;
+    logic [`KAY_FMT_W-1:0] out_fmt;
     logic [6:0] out_scale;
     logic [ROW_W-1:0] expected;
     bit [LANES-1:0] unknown;

@@ -39,13 +39,14 @@ module tb_bank_sched #(
   logic [PORTS-1:0] rec_valid = '0;
   logic [PORTS*BLOCKS_W-1:0] rec_blocks = '0;
   logic [PORTS*`KAY_COUNT_W-1:0] rec_count = '0;
-  logic [PORTS*2-1:0] rec_fmt = '0;
+  logic [PORTS*`KAY_FMT_W-1:0] rec_fmt = '0;
   logic [PORTS*`KAY_SCALE_W-1:0] rec_in_scale = '0;
   logic [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count = '0;
-  logic [PORTS*2-1:0] rec_out_fmt = '0;
+  logic [PORTS*`KAY_FMT_W-1:0] rec_out_fmt = '0;
   logic [PORTS*`KAY_SCALE_W-1:0] rec_out_scale = '0;
   logic [PORTS*`KAY_REDUCE_W-1:0] rec_reduce = '0;
   logic [PORTS-1:0] rec_kind = '0;
+  logic [PORTS-1:0] rec_range = '0;
 
   logic dec_valid = 1'b0;
   logic [`KAY_PORT_W-1:0] dec_port = '0;
@@ -58,6 +59,7 @@ module tb_bank_sched #(
   wire [PORTS*`KAY_PB_BLOCK_W-1:0] pb_rd_block;
   wire [PORTS*`KAY_PB_BEAT_W-1:0] pb_rd_beat;
   logic [PORTS*4*DATA_W-1:0] pb_rd_data;
+  logic [PORTS*4*LANES/4-1:0] pb_rd_side = '0;
   wire [PORTS*BLOCKS-1:0] pb_free_mask;
 
   wire [PORTS-1:0] op_valid;
@@ -67,9 +69,10 @@ module tb_bank_sched #(
   wire [PORTS*`KAY_ROW_W-1:0] op_row;
   wire [PORTS*ADDR_W-1:0] op_addr;
   wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
-  wire [PORTS*2-1:0] op_out_fmt;
+  wire [PORTS*`KAY_FMT_W-1:0] op_out_fmt;
   wire [PORTS*`KAY_SCALE_W-1:0] op_out_scale;
   wire [PORTS*`KAY_REDUCE_W-1:0] op_reduce;
+  wire [PORTS-1:0] op_range;
   wire [PORTS*ROW_W-1:0] op_data;
   wire [PORTS-1:0] retire_valid;
   wire [PORTS*`KAY_SLOT_W-1:0] retire_slot;
@@ -103,6 +106,7 @@ module tb_bank_sched #(
       .rec_out_scale   (rec_out_scale),
       .rec_reduce      (rec_reduce),
       .rec_kind        (rec_kind),
+      .rec_range       (rec_range),
       .dec_valid       (dec_valid),
       .dec_port        (dec_port),
       .dec_opcode      (dec_opcode),
@@ -113,6 +117,7 @@ module tb_bank_sched #(
       .pb_rd_block     (pb_rd_block),
       .pb_rd_beat      (pb_rd_beat),
       .pb_rd_data      (pb_rd_data),
+      .pb_rd_side      (pb_rd_side),
       .pb_free_mask    (pb_free_mask),
       .op_valid        (op_valid),
       .op_kind         (op_kind),
@@ -124,6 +129,7 @@ module tb_bank_sched #(
       .op_out_fmt      (op_out_fmt),
       .op_out_scale    (op_out_scale),
       .op_reduce       (op_reduce),
+      .op_range        (op_range),
       .op_data         (op_data),
       .retire_valid    (retire_valid),
       .retire_slot     (retire_slot)
@@ -164,7 +170,8 @@ module tb_bank_sched #(
 
   // The metacomment keeps this function out of line in Verilator, where its
   // copies in the unrolled monitor loops gave over 400 MB of C++.
-  function automatic logic [31:0] ref_upcast(input logic [7:0] value, input logic [1:0] fmt,
+  function automatic logic [31:0] ref_upcast(input logic [7:0] value,
+                                             input logic [`KAY_FMT_W-1:0] fmt,
                                              input logic [6:0] scale);
     /*verilator no_inline_task*/
     int shift = $signed(scale);
@@ -196,10 +203,10 @@ module tb_bank_sched #(
     int alloc;
     int chunk;
     int count;
-    logic [1:0] fmt;
+    logic [`KAY_FMT_W-1:0] fmt;
     logic [6:0] in_scale;
     int members;
-    logic [1:0] out_fmt;
+    logic [`KAY_FMT_W-1:0] out_fmt;
     logic [6:0] out_scale;
     logic [1:0] reduce;
     bit kind;
@@ -224,10 +231,10 @@ module tb_bank_sched #(
     int slot;
     int alloc;
     int count;
-    logic [1:0] fmt;
+    logic [`KAY_FMT_W-1:0] fmt;
     logic [6:0] in_scale;
     int members;
-    logic [1:0] out_fmt;
+    logic [`KAY_FMT_W-1:0] out_fmt;
     logic [6:0] out_scale;
     logic [1:0] reduce;
     bit kind;
@@ -279,8 +286,8 @@ module tb_bank_sched #(
   endfunction
 
   // A chunk on a free slot, with its members queued on the given ports
-  function automatic int new_chunk(input int count, input logic [1:0] fmt, input bit kind,
-                                   input int member_ports[$]);
+  function automatic int new_chunk(input int count, input logic [`KAY_FMT_W-1:0] fmt,
+                                   input bit kind, input int member_ports[$]);
     chunk_t chunk;
     int slot_index;
     if (slot_free.size() == 0) return -1;
@@ -390,10 +397,10 @@ module tb_bank_sched #(
         rec_blocks[port*BLOCKS_W+k*`KAY_PB_BLOCK_W+:`KAY_PB_BLOCK_W] <= `KAY_PB_BLOCK_W'(packets[id].blocks[k]);
       end
       rec_count[port*`KAY_COUNT_W+:`KAY_COUNT_W] <= `KAY_COUNT_W'(packets[id].count);
-      rec_fmt[port*2+:2] <= packets[id].fmt;
+      rec_fmt[port*`KAY_FMT_W+:`KAY_FMT_W] <= packets[id].fmt;
       rec_in_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W] <= packets[id].in_scale;
       rec_member_count[port*`KAY_MEMBERS_W+:`KAY_MEMBERS_W] <= `KAY_MEMBERS_W'(packets[id].members);
-      rec_out_fmt[port*2+:2] <= packets[id].out_fmt;
+      rec_out_fmt[port*`KAY_FMT_W+:`KAY_FMT_W] <= packets[id].out_fmt;
       rec_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W] <= packets[id].out_scale;
       rec_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W] <= packets[id].reduce;
       rec_kind[port] <= packets[id].kind;
@@ -559,7 +566,7 @@ module tb_bank_sched #(
     if (op_kind[bank] !== packets[id].kind ||
         op_alloc[bank*`KAY_ALLOC_W+:`KAY_ALLOC_W] != packets[id].alloc ||
         op_member_count[bank*`KAY_MEMBERS_W+:`KAY_MEMBERS_W] != packets[id].members ||
-        op_out_fmt[bank*2+:2] !== packets[id].out_fmt ||
+        op_out_fmt[bank*`KAY_FMT_W+:`KAY_FMT_W] !== packets[id].out_fmt ||
         op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W] !== packets[id].out_scale) begin
       fail($sformatf("bank %0d: op fields of packet %0d differ", bank, id));
     end
@@ -706,7 +713,7 @@ module tb_bank_sched #(
         int members = $urandom_range(1, 8);
         bit wide = ($urandom_range(0, 4) == 0);
         bit kind = wide && ($urandom_range(0, 3) == 0);
-        logic [1:0] fmt = wide ? `KAY_FMT_FP32 : 2'($urandom_range(0, 1));
+        logic [`KAY_FMT_W-1:0] fmt = wide ? `KAY_FMT_FP32 : 2'($urandom_range(0, 1));
         for (int k = 0; k < members; k++) member_ports.push_back($urandom_range(0, PORTS - 1));
         void'(new_chunk(random_count(), fmt, kind, member_ports));
       end else if ($urandom_range(0, 15) == 0) begin

@@ -53,7 +53,7 @@ module tb_completion #(
   logic [     `KAY_CHUNK_W-1:0] alloc_chunk = '0;
   logic [     `KAY_COUNT_W-1:0] alloc_count = '0;
   logic [   `KAY_TIMEOUT_W-1:0] alloc_timeout = '0;
-  logic [                  1:0] alloc_out_fmt = '0;
+  logic [       `KAY_FMT_W-1:0] alloc_out_fmt = '0;
   logic [     `KAY_SCALE_W-1:0] alloc_out_scale = '0;
   logic                         alloc_sat_policy = 1'b0;
   logic [                  1:0] alloc_role = '0;
@@ -81,6 +81,7 @@ module tb_completion #(
   logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc = '0;
   logic [ PORTS*`KAY_ROW_W-1:0] row_index = '0;
   logic [            PORTS-1:0] row_saturated = '0;
+  logic [            PORTS-1:0] row_range = '0;
   logic [            PORTS-1:0] poison_valid;
   logic [PORTS*`KAY_SLOT_W-1:0] poison_slot = '0;
   logic [PORTS*`KAY_ALLOC_W-1:0] poison_alloc = '0;
@@ -102,7 +103,7 @@ module tb_completion #(
   wire  [     `KAY_GROUP_W-1:0] rep_group;
   wire  [     `KAY_CHUNK_W-1:0] rep_chunk;
   wire  [     `KAY_COUNT_W-1:0] rep_count;
-  wire  [                  1:0] rep_out_fmt;
+  wire  [       `KAY_FMT_W-1:0] rep_out_fmt;
   wire  [     `KAY_SCALE_W-1:0] rep_out_scale;
   wire                          rep_sat_policy;
   wire  [                  7:0] rep_flags;
@@ -121,6 +122,7 @@ module tb_completion #(
   wire                          gev_completed;
   wire                          gev_aborted;
   wire                          gev_saturated;
+  wire                          gev_range;
   wire                          gev_ecc;
   wire                          gev_tree_error;
 
@@ -167,6 +169,7 @@ module tb_completion #(
       .row_alloc        (row_alloc),
       .row_index        (row_index),
       .row_saturated    (row_saturated),
+      .row_range        (row_range),
       .poison_valid     (poison_valid),
       .poison_slot      (poison_slot),
       .poison_alloc     (poison_alloc),
@@ -206,6 +209,7 @@ module tb_completion #(
       .gev_completed    (gev_completed),
       .gev_aborted      (gev_aborted),
       .gev_saturated    (gev_saturated),
+      .gev_range        (gev_range),
       .gev_ecc          (gev_ecc),
       .gev_tree_error   (gev_tree_error)
   );

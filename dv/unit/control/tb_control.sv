@@ -67,8 +67,8 @@ module tb_control;
   wire [MM-1:0] lk_children;
   wire [1:0] lk_role;
   wire [2:0] lk_parent_port;
-  wire [1:0] lk_in_fmt;
-  wire [1:0] lk_out_fmt;
+  wire [`KAY_FMT_W-1:0] lk_in_fmt;
+  wire [`KAY_FMT_W-1:0] lk_out_fmt;
   wire [6:0] lk_in_scale;
   wire [6:0] lk_out_scale;
   wire lk_sat_policy;
@@ -132,6 +132,7 @@ module tb_control;
   logic gev_completed = 1'b0;
   logic gev_aborted = 1'b0;
   logic gev_saturated = 1'b0;
+  logic gev_range = 1'b0;
   logic gev_ecc = 1'b0;
   logic gev_tree_error = 1'b0;
   logic [PORTS-1:0] ev_partial_sent = '0;
@@ -246,6 +247,7 @@ module tb_control;
       .gev_completed      (gev_completed),
       .gev_aborted        (gev_aborted),
       .gev_saturated      (gev_saturated),
+      .gev_range          (gev_range),
       .gev_ecc            (gev_ecc),
       .gev_tree_error     (gev_tree_error),
       .ev_partial_sent    (ev_partial_sent),
@@ -462,8 +464,8 @@ module tb_control;
   typedef struct {
     logic [63:0] members;
     logic [63:0] masks[8];
-    logic [1:0]  in_fmt;
-    logic [1:0]  out_fmt;
+    logic [`KAY_FMT_W-1:0] in_fmt;
+    logic [`KAY_FMT_W-1:0] out_fmt;
     logic        sat;
     logic [6:0]  in_scale;
     logic [6:0]  out_scale;
@@ -595,10 +597,15 @@ module tb_control;
       ctx.in_scale,
       1'b0,
       ctx.sat,
-      ctx.out_fmt,
-      ctx.in_fmt,
+      ctx.out_fmt[1:0],
+      ctx.in_fmt[1:0],
       ctx.role
     };
+  endfunction
+
+  // Operator, and the high bit of each format code
+  function automatic logic [31:0] cfg2_word(input context_t ctx);
+    return {26'd0, ctx.out_fmt[2], ctx.in_fmt[2], 2'd0, ctx.reduce};
   endfunction
 
   // Writes every staging register, back to back
@@ -613,7 +620,7 @@ module tb_control;
     post_write(`KAY_REG_PTIMEOUT, {4'd0, ctx.retries, ctx.ptimeout});
     post_write(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base});
     post_write(`KAY_REG_RETRY, {16'd0, ctx.delay});
-    post_write(`KAY_REG_CFG2, {30'd0, ctx.reduce});
+    post_write(`KAY_REG_CFG2, cfg2_word(ctx));
     for (int p = 0; p < PORTS; p++) begin
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0]);
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32]);
@@ -638,7 +645,7 @@ module tb_control;
     expect_read(`KAY_REG_PTIMEOUT, {4'd0, ctx.retries, ctx.ptimeout}, {what, " PTIMEOUT"});
     expect_read(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base}, {what, " BASE_CHUNK"});
     expect_read(`KAY_REG_RETRY, {16'd0, ctx.delay}, {what, " RETRY"});
-    expect_read(`KAY_REG_CFG2, {30'd0, ctx.reduce}, {what, " CFG2"});
+    expect_read(`KAY_REG_CFG2, cfg2_word(ctx), {what, " CFG2"});
     for (int p = 0; p < PORTS; p++) begin
       expect_read(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0], {what, " PORT_MASK_LO"});
       expect_read(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32], {what, " PORT_MASK_HI"
@@ -1808,9 +1815,9 @@ module tb_control;
     logic [31:0] status;
     $display("reduction operator");
 
-    // Only bits 1:0 are kept
+    // Only bits 5:4 and 1:0 are kept
     axi_write(`KAY_REG_CFG2, 32'hFFFF_FFFD);
-    expect_read(`KAY_REG_CFG2, 32'h0000_0001, "CFG2 with reserved bits written");
+    expect_read(`KAY_REG_CFG2, 32'h0000_0031, "CFG2 with reserved bits written");
     axi_write(`KAY_REG_CFG2, 32'h0000_0003);
     expect_read(`KAY_REG_CFG2, 32'h0000_0003, "CFG2 code 3");
 

@@ -3,6 +3,8 @@
 // Self-checking testbench for kay_downcast and kay_sat_check
 // ============================================================================
 
+`include "kay_defs.vh"
+
 module tb_downcast;
 
   localparam int LANES = 128;
@@ -11,14 +13,14 @@ module tb_downcast;
   localparam int SAT_CHECK_LATENCY = 1;
   localparam int MAX_REPORTS = 20;
 
-  logic                    clk = 1'b0;
-  logic        [WIDTH-1:0] in_data = '0;
-  logic        [      1:0] out_fmt = '0;
-  logic signed [      6:0] out_scale = '0;
-  logic                    sat_policy = 1'b0;
-  wire         [WIDTH-1:0] out_data;
-  wire                     out_overflow;
-  wire                     saturated;
+  logic                         clk = 1'b0;
+  logic        [     WIDTH-1:0] in_data = '0;
+  logic        [`KAY_FMT_W-1:0] out_fmt = '0;
+  logic signed [           6:0] out_scale = '0;
+  logic                         sat_policy = 1'b0;
+  wire         [     WIDTH-1:0] out_data;
+  wire                          out_overflow;
+  wire                          saturated;
 
   always #5 clk = ~clk;
 
@@ -44,7 +46,7 @@ module tb_downcast;
       .saturated(saturated)
   );
 
-  bit [1:0] stim_fmt[$];
+  bit [`KAY_FMT_W-1:0] stim_fmt[$];
   bit [6:0] stim_scale[$];
   bit stim_policy[$];
   bit [WIDTH-1:0] stim_data[$];
@@ -55,10 +57,10 @@ module tb_downcast;
   int elements_checked = 0;
   int flags_checked = 0;
 
-  function automatic int element_bits(input bit [1:0] fmt);
+  function automatic int element_bits(input bit [`KAY_FMT_W-1:0] fmt);
     case (fmt)
-      2'd0, 2'd1: return 8;
-      2'd3: return 16;
+      `KAY_FMT_E4M3, `KAY_FMT_E5M2: return 8;
+      `KAY_FMT_BF16: return 16;
       default: return 32;
     endcase
   endfunction
@@ -80,7 +82,7 @@ module tb_downcast;
 
   task automatic load_file(input string path);
     int fd;
-    bit [1:0] fmt;
+    bit [`KAY_FMT_W-1:0] fmt;
     bit [6:0] scale;
     bit policy;
     bit [WIDTH-1:0] data;

@@ -57,7 +57,7 @@ module tb_egress;
   logic [       `KAY_GROUP_W-1:0] rep_group = '0;
   logic [       `KAY_CHUNK_W-1:0] rep_chunk = '0;
   logic [       `KAY_COUNT_W-1:0] rep_count = '0;
-  logic [                    1:0] rep_out_fmt = '0;
+  logic [         `KAY_FMT_W-1:0] rep_out_fmt = '0;
   logic [       `KAY_SCALE_W-1:0] rep_out_scale = '0;
   logic                           rep_sat_policy = 1'b0;
   logic [                    7:0] rep_flags = '0;
@@ -84,7 +84,7 @@ module tb_egress;
   wire  [ PORTS*`KAY_GROUP_W-1:0] work_group;
   wire  [ PORTS*`KAY_CHUNK_W-1:0] work_chunk;
   wire  [ PORTS*`KAY_COUNT_W-1:0] work_count;
-  wire  [            PORTS*2-1:0] work_out_fmt;
+  wire  [   PORTS*`KAY_FMT_W-1:0] work_out_fmt;
   wire  [ PORTS*`KAY_SCALE_W-1:0] work_out_scale;
   wire  [              PORTS-1:0] work_sat_policy;
   wire  [            PORTS*8-1:0] work_flags;
@@ -245,7 +245,7 @@ module tb_egress;
         .work_group       (work_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
         .work_chunk       (work_chunk[port*`KAY_CHUNK_W+:`KAY_CHUNK_W]),
         .work_count       (work_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
-        .work_out_fmt     (work_out_fmt[port*2+:2]),
+        .work_out_fmt     (work_out_fmt[port*`KAY_FMT_W+:`KAY_FMT_W]),
         .work_out_scale   (work_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W]),
         .work_sat_policy  (work_sat_policy[port]),
         .work_flags       (work_flags[port*8+:8]),
@@ -495,22 +495,22 @@ module tb_egress;
   // ==========================================================================
 
   typedef struct {
-    bit [3:0]  opcode;
-    bit [7:0]  group;
-    bit [15:0] chunk;
-    bit [5:0]  rank;
-    bit [1:0]  fmt;
-    bit [11:0] count;
-    bit [7:0]  flags;
-    bit [7:0]  epoch;
-    bit [1:0]  reduce;
-    bit        ecc;
-    bit        first;
-    bit        child;
-    bit        wide;
-    bit        replay;
-    int        ds;
-    int        skip;
+    bit [3:0]            opcode;
+    bit [7:0]            group;
+    bit [15:0]           chunk;
+    bit [5:0]            rank;
+    bit [`KAY_FMT_W-1:0] fmt;
+    bit [11:0]           count;
+    bit [7:0]            flags;
+    bit [7:0]            epoch;
+    bit [1:0]            reduce;
+    bit                  ecc;
+    bit                  first;
+    bit                  child;
+    bit                  wide;
+    bit                  replay;
+    int                  ds;
+    int                  skip;
   } packet_t;
 
   // Member results and aborts, results to children, partials, status
@@ -587,7 +587,7 @@ module tb_egress;
     bit [`KAY_GROUP_W-1:0] group;
     bit [`KAY_CHUNK_W-1:0] chunk;
     bit [`KAY_COUNT_W-1:0] count;
-    bit [1:0]              fmt;
+    bit [`KAY_FMT_W-1:0]   fmt;
     bit [`KAY_SCALE_W-1:0] scale;
     bit                    policy;
     bit [7:0]              flags;

@@ -59,8 +59,8 @@ module tb_ingress;
   logic [MAX_MEMBERS-1:0] lk_children;
   logic [1:0] lk_role;
   logic [`KAY_PORT_W-1:0] lk_parent_port;
-  logic [1:0] lk_in_fmt;
-  logic [1:0] lk_out_fmt;
+  logic [`KAY_FMT_W-1:0] lk_in_fmt;
+  logic [`KAY_FMT_W-1:0] lk_out_fmt;
   logic [`KAY_SCALE_W-1:0] lk_in_scale;
   logic [`KAY_SCALE_W-1:0] lk_out_scale;
   logic lk_sat_policy;
@@ -83,12 +83,14 @@ module tb_ingress;
   wire [`KAY_PB_BLOCK_W-1:0] pb_wr_block;
   wire [`KAY_PB_BEAT_W-1:0] pb_wr_beat;
   wire [DATA_W-1:0] pb_wr_data;
+  wire [LANES/4-1:0] pb_wr_side;
   wire [BLOCKS-1:0] pb_free_mask;
   logic [BLOCKS-1:0] free_mask_lane = '0;
   logic rd_en = 1'b0;
   logic [`KAY_PB_BLOCK_W-1:0] rd_block = '0;
   logic [`KAY_PB_BEAT_W-1:0] rd_beat = '0;
   wire [`KAY_PB_WAYS*DATA_W-1:0] rd_data;
+  wire [`KAY_PB_WAYS*LANES/4-1:0] rd_side;
 
   wire desc_valid;
   logic desc_ready = 1'b0;
@@ -101,7 +103,7 @@ module tb_ingress;
   wire [MAX_MEMBERS-1:0] desc_members;
   wire [`KAY_QUOTA_W-1:0] desc_quota;
   wire [`KAY_TIMEOUT_W-1:0] desc_timeout;
-  wire [1:0] desc_out_fmt;
+  wire [`KAY_FMT_W-1:0] desc_out_fmt;
   wire [`KAY_SCALE_W-1:0] desc_out_scale;
   wire desc_sat_policy;
   wire desc_credited;
@@ -118,13 +120,14 @@ module tb_ingress;
   wire rec_valid;
   wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks;
   wire [`KAY_COUNT_W-1:0] rec_count;
-  wire [1:0] rec_fmt;
+  wire [`KAY_FMT_W-1:0] rec_fmt;
   wire [`KAY_SCALE_W-1:0] rec_in_scale;
   wire [`KAY_MEMBERS_W-1:0] rec_member_count;
-  wire [1:0] rec_out_fmt;
+  wire [`KAY_FMT_W-1:0] rec_out_fmt;
   wire [`KAY_SCALE_W-1:0] rec_out_scale;
   wire [`KAY_REDUCE_W-1:0] rec_reduce;
   wire rec_kind;
+  wire rec_range;
   logic credit_tracker = 1'b0;
   logic credit_egress = 1'b0;
   wire drop_valid;
@@ -202,6 +205,7 @@ module tb_ingress;
       .pb_wr_block      (pb_wr_block),
       .pb_wr_beat       (pb_wr_beat),
       .pb_wr_data       (pb_wr_data),
+      .pb_wr_side       (pb_wr_side),
       .pb_free_mask     (pb_free_mask),
       .desc_valid       (desc_valid),
       .desc_ready       (desc_ready),
@@ -238,6 +242,7 @@ module tb_ingress;
       .rec_out_scale    (rec_out_scale),
       .rec_reduce       (rec_reduce),
       .rec_kind         (rec_kind),
+      .rec_range        (rec_range),
       .credit_tracker   (credit_tracker),
       .credit_egress    (credit_egress),
       .drop_valid       (drop_valid),
@@ -260,12 +265,14 @@ module tb_ingress;
       .wr_block         (pb_wr_block),
       .wr_beat          (pb_wr_beat),
       .wr_data          (pb_wr_data),
+      .wr_side          (pb_wr_side),
       .free_mask_ingress(pb_free_mask),
       .free_mask_lane   (free_mask_lane),
       .rd_en            (rd_en),
       .rd_block         (rd_block),
       .rd_beat          (rd_beat),
-      .rd_data          (rd_data)
+      .rd_data          (rd_data),
+      .rd_side          (rd_side)
   );
 
   // ==========================================================================
@@ -292,8 +299,8 @@ module tb_ingress;
     bit [MAX_MEMBERS-1:0]    members;
     bit [MAX_MEMBERS-1:0]    port_members[ARB_PORTS];
     bit [MAX_MEMBERS-1:0]    children;
-    bit [1:0]                in_fmt;
-    bit [1:0]                out_fmt;
+    bit [`KAY_FMT_W-1:0]     in_fmt;
+    bit [`KAY_FMT_W-1:0]     out_fmt;
     bit [`KAY_SCALE_W-1:0]   in_scale;
     bit [`KAY_SCALE_W-1:0]   out_scale;
     bit                      sat_policy;
@@ -350,7 +357,7 @@ module tb_ingress;
       entry.port_members[1] = entry.members & ~split;
       entry.children = '0;
       entry.in_fmt = $urandom_range(1);
-      entry.out_fmt = $urandom;
+      entry.out_fmt = 2'($urandom);
       entry.in_scale = $urandom;
       entry.out_scale = $urandom;
       entry.sat_policy = $urandom;
@@ -670,7 +677,7 @@ module tb_ingress;
   function automatic packet_t good_packet(input int group, input int rank, input int count);
     packet_t packet;
     packet.opcode = `KAY_OP_CONTRIB;
-    packet.format = {2'b00, contexts[group].in_fmt};
+    packet.format = {1'b0, contexts[group].in_fmt};
     packet.group = group;
     packet.chunk = $urandom;
     packet.rank = rank;
@@ -901,7 +908,7 @@ module tb_ingress;
         rank_bad = !entry.members[result.rank] || !entry.port_members[0][result.rank];
       end
     end
-    wanted_format = (result.child || down) ? {2'b00, `KAY_FMT_FP32} : {2'b00, entry.in_fmt};
+    wanted_format = (result.child || down) ? {1'b0, `KAY_FMT_FP32} : {1'b0, entry.in_fmt};
     format_bad = ((result.opcode == `KAY_OP_CONTRIB) || (result.opcode == `KAY_OP_RESULT)) &&
         ((result.format != wanted_format) || (result.reduce != entry.reduce));
 
@@ -1091,7 +1098,7 @@ module tb_ingress;
     // Partials skip the overflow check, which the parent's result makes
     partial = (want.opcode == `KAY_OP_CONTRIB) && (want.entry.role != `KAY_ROLE_ROOT);
     if (rec_count !== want_count[`KAY_COUNT_W-1:0] ||
-        (want_count != 0 && rec_fmt !== want.format[1:0]) ||
+        (want_count != 0 && rec_fmt !== want.format[`KAY_FMT_W-1:0]) ||
         rec_in_scale !== want.entry.in_scale || rec_member_count !== want.entry.member_count ||
         rec_out_fmt !== (partial ? `KAY_FMT_FP32 : want.entry.out_fmt) ||
         rec_out_scale !== (partial ? '0 : want.entry.out_scale) ||

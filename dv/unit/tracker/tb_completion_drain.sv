@@ -64,7 +64,7 @@ module tb_completion_drain #(
   wire  [     `KAY_GROUP_W-1:0] rep_group;
   wire  [     `KAY_CHUNK_W-1:0] rep_chunk;
   wire  [     `KAY_COUNT_W-1:0] rep_count;
-  wire  [                  1:0] rep_out_fmt;
+  wire  [       `KAY_FMT_W-1:0] rep_out_fmt;
   wire  [     `KAY_SCALE_W-1:0] rep_out_scale;
   wire                          rep_sat_policy;
   wire  [                  7:0] rep_flags;
@@ -83,6 +83,7 @@ module tb_completion_drain #(
   wire                          gev_completed;
   wire                          gev_aborted;
   wire                          gev_saturated;
+  wire                          gev_range;
   wire                          gev_ecc;
   wire                          gev_tree_error;
 
@@ -100,7 +101,7 @@ module tb_completion_drain #(
       .alloc_chunk     ('0),
       .alloc_count     (`KAY_COUNT_W'(LANES)),
       .alloc_timeout   ({`KAY_TIMEOUT_W{1'b1}}),
-      .alloc_out_fmt   (2'd0),
+      .alloc_out_fmt   ({`KAY_FMT_W{1'b0}}),
       .alloc_out_scale ('0),
       .alloc_sat_policy(1'b0),
       .alloc_role       (`KAY_ROLE_ROOT),
@@ -128,6 +129,7 @@ module tb_completion_drain #(
       .row_alloc       ('0),
       .row_index       ('0),
       .row_saturated   ('0),
+      .row_range       ('0),
       .poison_valid    ('0),
       .poison_slot     ('0),
       .poison_alloc    ('0),
@@ -167,6 +169,7 @@ module tb_completion_drain #(
       .gev_completed   (gev_completed),
       .gev_aborted     (gev_aborted),
       .gev_saturated   (gev_saturated),
+      .gev_range       (gev_range),
       .gev_ecc         (gev_ecc),
       .gev_tree_error  (gev_tree_error)
   );

@@ -113,7 +113,7 @@ module tb_tracker #(
   logic [PORTS*MAX_MEMBERS-1:0] desc_members = '0;
   logic [PORTS*`KAY_QUOTA_W-1:0] desc_quota = '0;
   logic [PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout = '0;
-  logic [PORTS*2-1:0] desc_out_fmt = '0;
+  logic [PORTS*`KAY_FMT_W-1:0] desc_out_fmt = '0;
   logic [PORTS*`KAY_SCALE_W-1:0] desc_out_scale = '0;
   logic [PORTS-1:0] desc_sat_policy = '0;
   logic [PORTS-1:0] desc_credited = '0;
@@ -205,7 +205,7 @@ module tb_tracker #(
   wire [`KAY_CHUNK_W-1:0] alloc_chunk;
   wire [`KAY_COUNT_W-1:0] alloc_count;
   wire [`KAY_TIMEOUT_W-1:0] alloc_timeout;
-  wire [1:0] alloc_out_fmt;
+  wire [`KAY_FMT_W-1:0] alloc_out_fmt;
   wire [`KAY_SCALE_W-1:0] alloc_out_scale;
   wire alloc_sat_policy;
   wire [1:0] alloc_role;
@@ -231,6 +231,7 @@ module tb_tracker #(
   logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc = '0;
   logic [PORTS*`KAY_ROW_W-1:0] row_index = '0;
   logic [PORTS-1:0] row_saturated = '0;
+  logic [PORTS-1:0] row_range = '0;
   logic [PORTS-1:0] poison_valid = '0;
   logic [PORTS*`KAY_SLOT_W-1:0] poison_slot = '0;
   logic [PORTS*`KAY_ALLOC_W-1:0] poison_alloc = '0;
@@ -243,7 +244,7 @@ module tb_tracker #(
   wire [`KAY_GROUP_W-1:0] rep_group;
   wire [`KAY_CHUNK_W-1:0] rep_chunk;
   wire [`KAY_COUNT_W-1:0] rep_count;
-  wire [1:0] rep_out_fmt;
+  wire [`KAY_FMT_W-1:0] rep_out_fmt;
   wire [`KAY_SCALE_W-1:0] rep_out_scale;
   wire rep_sat_policy;
   wire [7:0] rep_flags;
@@ -258,6 +259,7 @@ module tb_tracker #(
   wire gev_completed;
   wire gev_aborted;
   wire gev_saturated;
+  wire gev_range;
   wire gev_ecc;
   wire gev_tree_error;
 
@@ -397,6 +399,7 @@ module tb_tracker #(
       .row_alloc        (row_alloc),
       .row_index        (row_index),
       .row_saturated    (row_saturated),
+      .row_range        (row_range),
       .poison_valid     (poison_valid),
       .poison_slot      (poison_slot),
       .poison_alloc     (poison_alloc),
@@ -436,6 +439,7 @@ module tb_tracker #(
       .gev_completed    (gev_completed),
       .gev_aborted      (gev_aborted),
       .gev_saturated    (gev_saturated),
+      .gev_range        (gev_range),
       .gev_ecc          (gev_ecc),
       .gev_tree_error   (gev_tree_error)
   );
@@ -454,7 +458,7 @@ module tb_tracker #(
     bit [63:0] members;
     bit [6:0]  quota;
     bit [23:0] timeout;
-    bit [1:0]  out_fmt;
+    bit [`KAY_FMT_W-1:0] out_fmt;
     bit [6:0]  out_scale;
     bit        sat_policy;
     bit        credited;
@@ -499,7 +503,7 @@ module tb_tracker #(
     bit [63:0] members;
     int        quota;
     int        timeout;
-    bit [1:0]  out_fmt;
+    bit [`KAY_FMT_W-1:0] out_fmt;
     bit [6:0]  out_scale;
     bit        sat_policy;
     bit [1:0]  role;
@@ -549,7 +553,7 @@ module tb_tracker #(
     bit [7:0]  group;
     bit [15:0] chunk;
     bit [11:0] count;
-    bit [1:0]  out_fmt;
+    bit [`KAY_FMT_W-1:0] out_fmt;
     bit [6:0]  out_scale;
     bit        sat_policy;
     int        timeout;
@@ -1969,7 +1973,7 @@ module tb_tracker #(
     desc_members[p*MAX_MEMBERS+:MAX_MEMBERS] <= d.members[MAX_MEMBERS-1:0];
     desc_quota[p*`KAY_QUOTA_W+:`KAY_QUOTA_W] <= d.quota;
     desc_timeout[p*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W] <= d.timeout;
-    desc_out_fmt[p*2+:2] <= d.out_fmt;
+    desc_out_fmt[p*`KAY_FMT_W+:`KAY_FMT_W] <= d.out_fmt;
     desc_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W] <= d.out_scale;
     desc_sat_policy[p] <= d.sat_policy;
     desc_credited[p] <= d.credited;

@@ -3,6 +3,8 @@
 // Self-checking testbench for kay_upcast
 // ============================================================================
 
+`include "kay_defs.vh"
+
 module tb_upcast;
 
   localparam int LANES = 128;
@@ -10,27 +12,31 @@ module tb_upcast;
   localparam int LATENCY = 1;
   localparam int MAX_REPORTS = 20;
 
-  logic                    clk = 1'b0;
-  logic        [WIDTH-1:0] in_data = '0;
-  logic        [      1:0] in_fmt = '0;
-  logic signed [      6:0] in_scale = '0;
-  logic        [      7:0] in_count = '0;
-  wire         [WIDTH-1:0] out_data;
+  logic                         clk = 1'b0;
+  logic        [     WIDTH-1:0] in_data = '0;
+  logic        [`KAY_FMT_W-1:0] in_fmt = '0;
+  logic signed [           6:0] in_scale = '0;
+  logic        [           7:0] in_count = '0;
+  logic        [   LANES/4-1:0] in_scales = '0;
+  wire         [     WIDTH-1:0] out_data;
+  wire                          out_range;
 
   always #5 clk = ~clk;
 
   kay_upcast #(
       .LANES(LANES)
   ) dut (
-      .clk     (clk),
-      .in_data (in_data),
-      .in_fmt  (in_fmt),
-      .in_scale(in_scale),
-      .in_count(in_count),
-      .out_data(out_data)
+      .clk      (clk),
+      .in_data  (in_data),
+      .in_fmt   (in_fmt),
+      .in_scale (in_scale),
+      .in_count (in_count),
+      .in_scales(in_scales),
+      .out_data (out_data),
+      .out_range(out_range)
   );
 
-  bit [1:0] stim_fmt[$];
+  bit [`KAY_FMT_W-1:0] stim_fmt[$];
   bit [6:0] stim_scale[$];
   bit [7:0] stim_count[$];
   bit [WIDTH-1:0] stim_data[$];
@@ -41,7 +47,7 @@ module tb_upcast;
 
   task automatic load_file(input string path);
     int fd;
-    bit [1:0] fmt;
+    bit [`KAY_FMT_W-1:0] fmt;
     bit [6:0] scale;
     bit [7:0] count;
     bit [WIDTH-1:0] data;
