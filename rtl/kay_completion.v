@@ -55,9 +55,7 @@ module kay_completion #(
     input  wire [PORTS*`KAY_ALLOC_W-1:0] row_alloc,
     input  wire [  PORTS*`KAY_ROW_W-1:0] row_index,
     input  wire [             PORTS-1:0] row_saturated,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [             PORTS-1:0] row_range,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Uncorrectable operands
     input  wire [             PORTS-1:0] poison_valid,
     input  wire [ PORTS*`KAY_SLOT_W-1:0] poison_slot,
@@ -166,6 +164,7 @@ module kay_completion #(
   reg [PORTS*ALLOC_W-1:0] in_row_alloc_reg;
   reg [PORTS*ROW_W-1:0] in_row_index_reg;
   reg [PORTS-1:0] in_row_saturated_reg;
+  reg [PORTS-1:0] in_row_range_reg;
   reg [PORTS-1:0] in_poison_valid_reg;
   reg [PORTS*SLOT_W-1:0] in_poison_slot_reg;
   reg [PORTS*ALLOC_W-1:0] in_poison_alloc_reg;
@@ -225,6 +224,7 @@ module kay_completion #(
     in_row_alloc_reg         <= row_alloc;
     in_row_index_reg         <= row_index;
     in_row_saturated_reg     <= row_saturated;
+    in_row_range_reg         <= row_range;
     in_poison_slot_reg       <= poison_slot;
     in_poison_alloc_reg      <= poison_alloc;
   end
@@ -257,6 +257,7 @@ module kay_completion #(
   wire [SLOTS*ALLOC_W-1:0] slot_alloc;
   wire [SLOTS-1:0] outstanding;
   wire [SLOTS-1:0] saturated;
+  wire [SLOTS-1:0] range;
   wire [SLOTS-1:0] watch;
   wire [SLOTS-1:0] ready;
   wire [SLOTS-1:0] first;
@@ -269,6 +270,7 @@ module kay_completion #(
   wire [SLOTS-1:0] ev_completed;
   wire [SLOTS-1:0] ev_aborted;
   wire [SLOTS-1:0] ev_saturated;
+  wire [SLOTS-1:0] ev_range;
   wire [SLOTS-1:0] ev_ecc;
   wire [SLOTS-1:0] ev_tree_error;
 
@@ -314,6 +316,7 @@ module kay_completion #(
       .row_alloc       (in_row_alloc_reg),
       .row_index       (in_row_index_reg),
       .row_saturated   (in_row_saturated_reg),
+      .row_range       (in_row_range_reg),
       .poison_valid    (in_poison_valid_reg),
       .poison_slot     (in_poison_slot_reg),
       .poison_alloc    (in_poison_alloc_reg),
@@ -347,6 +350,7 @@ module kay_completion #(
       .slot_alloc      (slot_alloc),
       .outstanding     (outstanding),
       .saturated       (saturated),
+      .range           (range),
       .watch           (watch),
       .ready           (ready),
       .first           (first),
@@ -359,6 +363,7 @@ module kay_completion #(
       .event_completed (ev_completed),
       .event_aborted   (ev_aborted),
       .event_saturated (ev_saturated),
+      .event_range     (ev_range),
       .event_ecc       (ev_ecc),
       .event_tree_error(ev_tree_error)
   );
@@ -567,6 +572,7 @@ module kay_completion #(
       .slot_first     (first),
       .slot_children  (tree_children),
       .slot_saturated (saturated),
+      .slot_range     (range),
       .slot_ecc       (tree_ecc),
       .slot_alloc     (slot_alloc),
       .slot_pending   (tree_pending),
@@ -612,6 +618,7 @@ module kay_completion #(
       .event_completed (ev_completed),
       .event_aborted   (ev_aborted),
       .event_saturated (ev_saturated),
+      .event_range     (ev_range),
       .event_ecc       (ev_ecc),
       .event_tree_error(ev_tree_error),
       .free_want       (free_want),
@@ -630,11 +637,10 @@ module kay_completion #(
       .gev_completed   (gev_completed),
       .gev_aborted     (gev_aborted),
       .gev_saturated   (gev_saturated),
+      .gev_range       (gev_range),
       .gev_ecc         (gev_ecc),
       .gev_tree_error  (gev_tree_error)
   );
-
-  assign gev_range = 1'b0;
 
 endmodule
 

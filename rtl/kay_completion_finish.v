@@ -21,6 +21,7 @@ module kay_completion_finish #(
     input  wire [             SLOTS-1:0] event_completed,
     input  wire [             SLOTS-1:0] event_aborted,
     input  wire [             SLOTS-1:0] event_saturated,
+    input  wire [             SLOTS-1:0] event_range,
     input  wire [             SLOTS-1:0] event_ecc,
     input  wire [             SLOTS-1:0] event_tree_error,
     input  wire [             SLOTS-1:0] free_want,
@@ -41,6 +42,7 @@ module kay_completion_finish #(
     output wire                          gev_completed,
     output wire                          gev_aborted,
     output wire                          gev_saturated,
+    output wire                          gev_range,
     output wire                          gev_ecc,
     output wire                          gev_tree_error
 );
@@ -146,7 +148,7 @@ module kay_completion_finish #(
   );
 
   reg       gev_valid_reg;
-  reg [4:0] gev_flags_reg;
+  reg [5:0] gev_flags_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -162,6 +164,7 @@ module kay_completion_finish #(
         |(grant & event_completed),
         |(grant & event_aborted),
         |(grant & event_saturated),
+        |(grant & event_range),
         |(grant & event_ecc),
         |(grant & event_tree_error)
       };
@@ -171,9 +174,10 @@ module kay_completion_finish #(
   assign gev_valid      = gev_valid_reg;
   assign gev_group      = name_word[CHUNK_W+:GROUP_W];
   assign gev_chunk      = name_word[CHUNK_W-1:0];
-  assign gev_completed  = gev_flags_reg[4];
-  assign gev_aborted    = gev_flags_reg[3];
-  assign gev_saturated  = gev_flags_reg[2];
+  assign gev_completed  = gev_flags_reg[5];
+  assign gev_aborted    = gev_flags_reg[4];
+  assign gev_saturated  = gev_flags_reg[3];
+  assign gev_range      = gev_flags_reg[2];
   assign gev_ecc        = gev_flags_reg[1];
   assign gev_tree_error = gev_flags_reg[0];
 

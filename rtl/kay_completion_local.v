@@ -34,6 +34,7 @@ module kay_completion_local #(
     input  wire [PORTS*`KAY_ALLOC_W-1:0] row_alloc,
     input  wire [  PORTS*`KAY_ROW_W-1:0] row_index,
     input  wire [             PORTS-1:0] row_saturated,
+    input  wire [             PORTS-1:0] row_range,
     input  wire [             PORTS-1:0] poison_valid,
     input  wire [ PORTS*`KAY_SLOT_W-1:0] poison_slot,
     input  wire [PORTS*`KAY_ALLOC_W-1:0] poison_alloc,
@@ -71,6 +72,7 @@ module kay_completion_local #(
     output wire [SLOTS*`KAY_ALLOC_W-1:0] slot_alloc,
     output wire [             SLOTS-1:0] outstanding,
     output wire [             SLOTS-1:0] saturated,
+    output wire [             SLOTS-1:0] range,
     output reg  [             SLOTS-1:0] watch,
     output reg  [             SLOTS-1:0] ready,
     output reg  [             SLOTS-1:0] first,
@@ -84,6 +86,7 @@ module kay_completion_local #(
     output wire [             SLOTS-1:0] event_completed,
     output wire [             SLOTS-1:0] event_aborted,
     output wire [             SLOTS-1:0] event_saturated,
+    output wire [             SLOTS-1:0] event_range,
     output wire [             SLOTS-1:0] event_ecc,
     output wire [             SLOTS-1:0] event_tree_error
 );
@@ -146,6 +149,7 @@ module kay_completion_local #(
   reg [SLOTS-1:0] full_reg;
   reg [SLOTS-1:0] poison_reg;
   reg [SLOTS-1:0] saturated_reg;
+  reg [SLOTS-1:0] range_reg;
   reg [SLOTS-1:0] kind_reg;
   reg [SLOTS-1:0] want_reg;
   reg [SLOTS-1:0] force_reg;
@@ -162,6 +166,7 @@ module kay_completion_local #(
   reg [SLOTS-1:0] full_next;
   reg [SLOTS-1:0] poison_next;
   reg [SLOTS-1:0] saturated_next;
+  reg [SLOTS-1:0] range_next;
   reg [SLOTS-1:0] kind_next;
   reg [SLOTS-1:0] want_next;
   reg [SLOTS-1:0] force_next;
@@ -176,6 +181,7 @@ module kay_completion_local #(
   reg [SLOTS-1:0] ev_completed_reg;
   reg [SLOTS-1:0] ev_aborted_reg;
   reg [SLOTS-1:0] ev_saturated_reg;
+  reg [SLOTS-1:0] ev_range_reg;
   reg [SLOTS-1:0] ev_ecc_reg;
   reg [SLOTS-1:0] ev_tree_error_reg;
 
@@ -185,6 +191,7 @@ module kay_completion_local #(
   reg [SLOTS-1:0] ev_completed_next;
   reg [SLOTS-1:0] ev_aborted_next;
   reg [SLOTS-1:0] ev_saturated_next;
+  reg [SLOTS-1:0] ev_range_next;
   reg [SLOTS-1:0] ev_ecc_next;
   reg [SLOTS-1:0] ev_tree_error_next;
 
@@ -196,6 +203,7 @@ module kay_completion_local #(
   reg [SLOTS-1:0] full_hit;
   reg [SLOTS-1:0] accept_hit;
   reg [SLOTS-1:0] saturated_hit;
+  reg [SLOTS-1:0] range_hit;
   reg [SLOTS-1:0] poison_hit;
   reg [RETIRE_W-1:0] retired;
   reg [ROWS-1:0] rows_here[0:SLOTS-1];
@@ -225,6 +233,7 @@ module kay_completion_local #(
       retired = {RETIRE_W{1'b0}};
       rows_here[k] = {ROWS{1'b0}};
       saturated_hit[k] = 1'b0;
+      range_hit[k] = 1'b0;
       poison_hit[k] = 1'b0;
       for (b = 0; b < PORTS; b = b + 1) begin
         if (retire_valid[b] && (retire_slot[b*SLOT_W+:SLOT_W] == k[SLOT_W-1:0])) begin
@@ -234,6 +243,7 @@ module kay_completion_local #(
             (row_alloc[b*ALLOC_W+:ALLOC_W] == alloc_reg[k])) begin
           rows_here[k][row_index[b*ROW_W+:ROW_W]] = 1'b1;
           saturated_hit[k] = saturated_hit[k] | row_saturated[b];
+          range_hit[k] = range_hit[k] | row_range[b];
         end
         if (poison_valid[b] && (poison_slot[b*SLOT_W+:SLOT_W] == k[SLOT_W-1:0]) &&
             (poison_alloc[b*ALLOC_W+:ALLOC_W] == alloc_reg[k])) begin
@@ -266,6 +276,7 @@ module kay_completion_local #(
       full_next[k] = full_reg[k];
       poison_next[k] = poison_reg[k];
       saturated_next[k] = saturated_reg[k];
+      range_next[k] = range_reg[k];
       kind_next[k] = kind_reg[k];
       want_next[k] = want_reg[k] && !abort_taken[k];
       force_next[k] = force_reg[k];
@@ -279,6 +290,7 @@ module kay_completion_local #(
       ev_completed_next[k] = ev_completed_reg[k] && !event_taken[k];
       ev_aborted_next[k] = ev_aborted_reg[k] && !event_taken[k];
       ev_saturated_next[k] = ev_saturated_reg[k] && !event_taken[k];
+      ev_range_next[k] = ev_range_reg[k] && !event_taken[k];
       ev_ecc_next[k] = ev_ecc_reg[k] && !event_taken[k];
       ev_tree_error_next[k] = ev_tree_error_reg[k] && !event_taken[k];
 
@@ -291,6 +303,7 @@ module kay_completion_local #(
         full_next[k] = full_hit[k];
         poison_next[k] = 1'b0;
         saturated_next[k] = 1'b0;
+        range_next[k] = 1'b0;
         kind_next[k] = REQ_RESULT;
         want_next[k] = 1'b0;
         force_next[k] = 1'b0;
@@ -303,6 +316,7 @@ module kay_completion_local #(
             full_next[k] = full_reg[k] || full_hit[k];
             row_done_next[k] = row_done_reg[k] | rows_here[k];
             saturated_next[k] = saturated_reg[k] || saturated_hit[k];
+            range_next[k] = range_reg[k] || range_hit[k];
             poison_next[k] = poison_reg[k] || poison_hit[k];
 
             // A timeout request not yet sent is dropped once the last member is in
@@ -365,14 +379,18 @@ module kay_completion_local #(
               ev_completed_next[k] = (kind_reg[k] == REQ_RESULT);
               ev_aborted_next[k] = (kind_reg[k] == REQ_ABORT);
               ev_saturated_next[k] = (kind_reg[k] == REQ_RESULT) && saturated_reg[k];
+              ev_range_next[k] = (kind_reg[k] == REQ_RESULT) && range_reg[k];
               ev_ecc_next[k] = tree_ecc[k] || poison_reg[k] || copied_ecc;
               ev_tree_error_next[k] = tree_error[k];
             end
           end
 
           ST_TREE: begin
+            // The own sum's range stays, and the parent's joins it with the
+            // result-write rows
             if ((slot_phase == PH_WAITING) || (slot_phase == PH_HOLDING)) begin
               row_done_next[k] = row_done_reg[k] | rows_here[k];
+              range_next[k] = range_reg[k] || range_hit[k];
             end
             if (slot_phase == PH_HOLDING) begin
               saturated_next[k] = saturated_reg[k] || saturated_hit[k];
@@ -393,6 +411,7 @@ module kay_completion_local #(
               ev_want_next[k] = 1'b1;
               ev_completed_next[k] = 1'b1;
               ev_saturated_next[k] = saturated_reg[k];
+              ev_range_next[k] = range_reg[k];
               ev_ecc_next[k] = tree_ecc[k] || copied_ecc;
             end
             if (retain_free[k]) begin
@@ -424,6 +443,7 @@ module kay_completion_local #(
       full_reg          <= {SLOTS{1'b0}};
       poison_reg        <= {SLOTS{1'b0}};
       saturated_reg     <= {SLOTS{1'b0}};
+      range_reg         <= {SLOTS{1'b0}};
       kind_reg          <= {SLOTS{1'b0}};
       want_reg          <= {SLOTS{1'b0}};
       force_reg         <= {SLOTS{1'b0}};
@@ -436,6 +456,7 @@ module kay_completion_local #(
       ev_completed_reg  <= {SLOTS{1'b0}};
       ev_aborted_reg    <= {SLOTS{1'b0}};
       ev_saturated_reg  <= {SLOTS{1'b0}};
+      ev_range_reg      <= {SLOTS{1'b0}};
       ev_ecc_reg        <= {SLOTS{1'b0}};
       ev_tree_error_reg <= {SLOTS{1'b0}};
     end else begin
@@ -448,6 +469,7 @@ module kay_completion_local #(
       full_reg          <= full_next;
       poison_reg        <= poison_next;
       saturated_reg     <= saturated_next;
+      range_reg         <= range_next;
       kind_reg          <= kind_next;
       want_reg          <= want_next;
       force_reg         <= force_next;
@@ -460,6 +482,7 @@ module kay_completion_local #(
       ev_completed_reg  <= ev_completed_next;
       ev_aborted_reg    <= ev_aborted_next;
       ev_saturated_reg  <= ev_saturated_next;
+      ev_range_reg      <= ev_range_next;
       ev_ecc_reg        <= ev_ecc_next;
       ev_tree_error_reg <= ev_tree_error_next;
     end
@@ -486,6 +509,7 @@ module kay_completion_local #(
 
   assign outstanding      = out_reg;
   assign saturated        = saturated_reg;
+  assign range            = range_reg;
   assign abort_want       = want_reg;
   assign abort_force      = force_reg;
   assign free_want        = free_want_reg;
@@ -494,6 +518,7 @@ module kay_completion_local #(
   assign event_completed  = ev_completed_reg;
   assign event_aborted    = ev_aborted_reg;
   assign event_saturated  = ev_saturated_reg;
+  assign event_range      = ev_range_reg;
   assign event_ecc        = ev_ecc_reg;
   assign event_tree_error = ev_tree_error_reg;
 

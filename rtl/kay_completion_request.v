@@ -29,6 +29,7 @@ module kay_completion_request #(
     input  wire [             SLOTS-1:0] slot_first,
     input  wire [             SLOTS-1:0] slot_children,
     input  wire [             SLOTS-1:0] slot_saturated,
+    input  wire [             SLOTS-1:0] slot_range,
     input  wire [             SLOTS-1:0] slot_ecc,
     input  wire [SLOTS*`KAY_ALLOC_W-1:0] slot_alloc,
     input  wire [ SLOTS*MAX_MEMBERS-1:0] slot_pending,
@@ -95,6 +96,7 @@ module kay_completion_request #(
   reg [KIND_W-1:0] pick_kind_reg;
   reg [1:0] pick_phase_reg;
   reg pick_saturated_reg;
+  reg pick_range_reg;
   reg pick_ecc_reg;
   reg pick_retained_reg;
 
@@ -103,7 +105,7 @@ module kay_completion_request #(
   reg [ALLOC_W-1:0] rep_alloc_reg;
   reg [KIND_W-1:0] rep_kind_reg;
   reg [RECORD_W-1:0] rep_record_reg;
-  reg [1:0] rep_flags_reg;
+  reg [7:0] rep_flags_reg;
   reg [MM-1:0] rep_members_reg;
   reg [1:0] rep_phase_reg;
   reg rep_timed_reg;
@@ -186,6 +188,7 @@ module kay_completion_request #(
       pick_alloc_reg     <= pick_alloc;
       pick_kind_reg      <= pick_kind;
       pick_saturated_reg <= |(grant & slot_saturated);
+      pick_range_reg     <= |(grant & slot_range);
       pick_ecc_reg       <= |(grant & slot_ecc);
       pick_retained_reg  <= pick_is_result && pick_children;
       if (pick_first && (pick_kind == `KAY_WORK_PARTIAL)) begin
@@ -204,9 +207,15 @@ module kay_completion_request #(
       rep_phase_reg <= pick_phase_reg;
       rep_timed_reg   <= (pick_kind_reg == `KAY_WORK_PARTIAL) ||
           (pick_kind_reg == `KAY_WORK_REPLAY) || pick_retained_reg;
-      rep_flags_reg   <= ((pick_kind_reg == `KAY_WORK_RESULT) ||
-                          (pick_kind_reg == `KAY_WORK_REPLAY)) ?
-          {pick_ecc_reg, pick_saturated_reg} : 2'b00;
+      rep_flags_reg <= 8'd0;
+      if ((pick_kind_reg == `KAY_WORK_RESULT) || (pick_kind_reg == `KAY_WORK_REPLAY)) begin
+        rep_flags_reg[`KAY_FLAG_SATURATED] <= pick_saturated_reg;
+        rep_flags_reg[`KAY_FLAG_ECC_ERROR] <= pick_ecc_reg;
+      end
+      if ((pick_kind_reg == `KAY_WORK_RESULT) || (pick_kind_reg == `KAY_WORK_REPLAY) ||
+          (pick_kind_reg == `KAY_WORK_PARTIAL)) begin
+        rep_flags_reg[`KAY_FLAG_RANGE] <= pick_range_reg;
+      end
       rep_members_reg <= (pick_kind_reg == `KAY_WORK_REPLAY) ?
           slot_pending[pick_slot_reg[ADDR_W-1:0]*MM+:MM] : {MM{1'b0}};
     end
@@ -228,7 +237,7 @@ module kay_completion_request #(
   assign rep_out_fmt = rep_record_reg[FMT_LSB+:`KAY_FMT_W];
   assign rep_out_scale = rep_record_reg[SCALE_LSB+:SCALE_W];
   assign rep_sat_policy = rep_record_reg[SAT_LSB];
-  assign rep_flags = {6'd0, rep_flags_reg};
+  assign rep_flags = rep_flags_reg;
   assign rep_members = rep_members_reg;
 
   assign phase_valid = handoff && (rep_phase_reg != PHASE_NONE);

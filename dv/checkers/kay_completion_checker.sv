@@ -31,6 +31,8 @@ module kay_completion_checker #(
     input logic [PORTS*`KAY_SLOT_W-1:0] retire_slot,
     input logic [            PORTS-1:0] row_valid,
     input logic [PORTS*`KAY_SLOT_W-1:0] row_slot,
+    input logic [PORTS*`KAY_ALLOC_W-1:0] row_alloc,
+    input logic [            PORTS-1:0] row_range,
     input logic [            PORTS-1:0] poison_valid,
     input logic                         abreq_valid,
     input logic                         abreq_ready,
@@ -65,6 +67,7 @@ module kay_completion_checker #(
     input logic                         gev_completed,
     input logic                         gev_aborted,
     input logic                         gev_saturated,
+    input logic                         gev_range,
     input logic [            SLOTS-1:0] want_reg,
     input logic [            SLOTS-1:0] force_reg,
     input logic [            SLOTS-1:0] full_reg
@@ -121,8 +124,11 @@ module kay_completion_checker #(
 
   a_event_kind :
   assert property (gev_valid |-> !(gev_completed && gev_aborted) &&
-                   !(gev_saturated && !gev_completed))
-  else $error("completion: event both completed and aborted, or saturated without completion");
+                   !((gev_saturated || gev_range) && !gev_completed))
+  else
+    $error(
+        "completion: event both completed and aborted, or saturated or range without completion"
+    );
 
   a_abreq_slot :
   assert property (abreq_valid |-> abreq_slot < SLOTS)
@@ -132,10 +138,18 @@ module kay_completion_checker #(
   assert property (rep_valid |-> rep_slot < SLOTS)
   else $error("completion: replication request for slot %0d", rep_slot);
 
+  // Results and replays carry saturated, ecc_error and range, a partial range alone
+  localparam logic [7:0] RESULT_FLAGS = (8'd1 << `KAY_FLAG_SATURATED) |
+      (8'd1 << `KAY_FLAG_ECC_ERROR) | (8'd1 << `KAY_FLAG_RANGE);
+  localparam logic [7:0] PARTIAL_FLAGS = 8'd1 << `KAY_FLAG_RANGE;
+
   a_flags :
-  assert property (rep_valid |-> rep_flags[7:2] == '0 && rep_kind <= `KAY_WORK_REPLAY &&
+  assert property (rep_valid |-> rep_kind <= `KAY_WORK_REPLAY &&
                    rep_kind != `KAY_WORK_GROUP_BUSY &&
-                   (rep_kind == `KAY_WORK_RESULT || rep_kind == `KAY_WORK_REPLAY || rep_flags == '0))
+                   ((rep_kind == `KAY_WORK_RESULT || rep_kind == `KAY_WORK_REPLAY) ?
+                    (rep_flags & ~RESULT_FLAGS) == '0 :
+                    (rep_kind == `KAY_WORK_PARTIAL) ? (rep_flags & ~PARTIAL_FLAGS) == '0 :
+                    rep_flags == '0))
   else $error("completion: flags %h with kind %0d", rep_flags, rep_kind);
 
   // A timeout request waits only while its slot may still time out
@@ -155,6 +169,7 @@ module kay_completion_checker #(
   logic [SLOTS-1:0] resulted;
   logic [SLOTS-1:0] closed;
   logic [SLOTS-1:0] freed;
+  logic [SLOTS-1:0] ranged;
   logic [`KAY_ALLOC_W-1:0] number[SLOTS];
   int lanes[SLOTS];
 
@@ -179,6 +194,7 @@ module kay_completion_checker #(
       resulted <= '0;
       closed <= '0;
       freed <= '0;
+      ranged <= '0;
       for (int s = 0; s < SLOTS; s++) lanes[s] <= 0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -195,11 +211,18 @@ module kay_completion_checker #(
         freed[alloc_slot] <= 1'b0;
         resulted[alloc_slot] <= 1'b0;
         closed[alloc_slot] <= 1'b0;
+        ranged[alloc_slot] <= 1'b0;
         number[alloc_slot] <= alloc_alloc;
       end else if (full_valid) begin
         full[full_slot] <= 1'b1;
       end
       if (abort_valid) aborted[abort_slot] <= 1'b1;
+      for (int p = 0; p < PORTS; p++) begin
+        automatic int s = row_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W];
+        if (row_valid[p] && row_range[p] && s < SLOTS && !(alloc_valid && alloc_slot == s) &&
+            row_alloc[p*`KAY_ALLOC_W+:`KAY_ALLOC_W] == number[s])
+          ranged[s] <= 1'b1;
+      end
       if (rep_valid && rep_ready) replicated[rep_slot] <= 1'b1;
       if (free_valid && free_ready) freed[free_slot] <= 1'b1;
       if (rep_valid && rep_ready && rep_kind == `KAY_WORK_RESULT) resulted[rep_slot] <= 1'b1;
@@ -280,6 +303,14 @@ module kay_completion_checker #(
   a_rep_abort :
   assert property (rep_valid && rep_kind == `KAY_WORK_ABORT |-> aborted[rep_slot] && rep_drained)
   else $error("completion: slot %0d aborted with packets in the lanes", rep_slot);
+
+  // Every request with data carries the range of each row event of its
+  // allocation, the own sum's and the parent's result's alike
+  a_rep_range :
+  assert property (rep_valid && rep_kind inside {`KAY_WORK_RESULT, `KAY_WORK_PARTIAL,
+                   `KAY_WORK_REPLAY} |-> rep_flags[`KAY_FLAG_RANGE] == ranged[rep_slot])
+  else $error("completion: slot %0d request with range %0d, rows reported %0d", rep_slot,
+              rep_flags[`KAY_FLAG_RANGE], ranged[rep_slot]);
 
   a_abreq_live :
   assert property (abreq_valid |-> live[abreq_slot])

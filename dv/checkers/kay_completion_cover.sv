@@ -11,6 +11,10 @@ module kay_completion_cover #(
     input logic                     clk,
     input logic                     rst_n,
     input logic                     alloc_valid,
+    input logic                     rep_valid,
+    input logic                     rep_ready,
+    input logic [  `KAY_WORK_W-1:0] rep_kind,
+    input logic [              7:0] rep_flags,
     input logic                     phase_valid,
     input logic [              1:0] phase_state,
     input logic                     dec_valid,
@@ -47,6 +51,21 @@ module kay_completion_cover #(
 
   c_phase_retained :
   cover property (phase_valid && phase_state == `KAY_PHASE_RETAINED);
+
+  // ==========================================================================
+  // Range flag of requests with data
+  // ==========================================================================
+
+  wire rep_range = rep_valid && rep_ready && rep_flags[`KAY_FLAG_RANGE];
+
+  c_range_result :
+  cover property (rep_range && rep_kind == `KAY_WORK_RESULT);
+
+  c_range_replay :
+  cover property (rep_range && rep_kind == `KAY_WORK_REPLAY);
+
+  c_range_partial :
+  cover property (rep_range && rep_kind == `KAY_WORK_PARTIAL);
 
   // ==========================================================================
   // Parent messages and timers

@@ -260,6 +260,7 @@ module tb_completion #(
     bit completed;
     bit aborted;
     bit saturated;
+    bit range;
     bit ecc;
     bit tree_error;
   } event_t;
@@ -355,6 +356,7 @@ module tb_completion #(
       e.completed = gev_completed;
       e.aborted = gev_aborted;
       e.saturated = gev_saturated;
+      e.range = gev_range;
       e.ecc = gev_ecc;
       e.tree_error = gev_tree_error;
       events.push_back(e);
@@ -441,6 +443,9 @@ module tb_completion #(
 
   int next_alloc[SLOTS];
 
+  // Range reported by the row events of each slot's allocation
+  bit slot_range[SLOTS];
+
   typedef struct {
     int slot;
     int alloc;
@@ -525,6 +530,7 @@ module tb_completion #(
   // Allocation with the first member, then the others, the last one full
   task automatic open_chunk(chunk_t c, int members, bit last = 1'b1);
     bus.get(1);
+    slot_range[c.slot] = 1'b0;
     alloc_cycle       <= cycle + 1;
     alloc_slot        <= c.slot[`KAY_SLOT_W-1:0];
     alloc_alloc       <= c.alloc[`KAY_ALLOC_W-1:0];
@@ -552,8 +558,13 @@ module tb_completion #(
     end
   endtask
 
-  // Final row events, at most one per bank per cycle
-  task automatic finish_rows(chunk_t c, bit saturate);
+  // Final row events, at most one per bank per cycle. With range_mode 1 one
+  // row reports range, with -1 one row or none at random.
+  task automatic finish_rows(chunk_t c, bit saturate, int range_mode = -1);
+    int range_row = -1;
+    if (range_mode > 0 || (range_mode < 0 && $urandom_range(1)))
+      range_row = $urandom_range(c.rows - 1);
+    if (range_row >= 0) slot_range[c.slot] = 1'b1;
     repeat (4) idle();
     for (int first = 0; first < c.rows; first += PORTS) begin
       logic [PORTS-1:0] valid = '0;
@@ -565,6 +576,7 @@ module tb_completion #(
           row_alloc[p*`KAY_ALLOC_W+:`KAY_ALLOC_W] <= c.alloc[`KAY_ALLOC_W-1:0];
           row_index[p*`KAY_ROW_W+:`KAY_ROW_W] <= `KAY_ROW_W'(first + p);
           row_saturated[p] <= saturate && (first + p == c.rows - 1);
+          row_range[p] <= (first + p == range_row);
         end
       end
       row_ports <= valid;
@@ -643,12 +655,17 @@ module tb_completion #(
     fail($sformatf("slot %0d: no free within %0d cycles", c.slot, span));
   endtask
 
+  // A completed event carries the range of the slot's rows, other events none
   task automatic expect_event(chunk_t c, bit completed, bit aborted, bit saturated, bit ecc,
                               bit tree_error, int span);
     int start = cycle;
+    bit range = completed && slot_range[c.slot];
     while (cycle <= start + span) begin
       foreach (events[i]) begin
         if (events[i].group == c.group && events[i].chunk == c.chunk) begin
+          if (events[i].range != range)
+            fail($sformatf("slot %0d: event range %0d, expected %0d", c.slot, events[i].range,
+                           range));
           if ({events[i].completed, events[i].aborted, events[i].saturated, events[i].ecc,
                events[i].tree_error} != {completed, aborted, saturated, ecc, tree_error})
             fail($sformatf(
@@ -707,10 +724,19 @@ module tb_completion #(
       fail($sformatf("%s after %0d cycles, expected %0d to %0d", what, seen, low, high));
   endtask
 
+  // Flags of a request, with the range of the slot's rows
+  function automatic bit [7:0] request_flags(chunk_t c, bit ecc, bit sat);
+    bit [7:0] flags = '0;
+    flags[`KAY_FLAG_SATURATED] = sat;
+    flags[`KAY_FLAG_ECC_ERROR] = ecc;
+    flags[`KAY_FLAG_RANGE] = slot_range[c.slot];
+    return flags;
+  endfunction
+
   // A partial, checked field by field, and its phase
   task automatic expect_partial(chunk_t c, bit first, int span, output request_t r);
     expect_request(c, `KAY_WORK_PARTIAL, span, r);
-    if (r.flags != 8'h00 || r.members != '0)
+    if (r.flags != request_flags(c, 1'b0, 1'b0) || r.members != '0)
       fail($sformatf("slot %0d: partial with flags %h members %h", c.slot, r.flags, r.members));
     if (r.phase != (first ? `KAY_PHASE_WAITING : 0))
       fail($sformatf("slot %0d: partial with phase %0d", c.slot, r.phase));
@@ -740,7 +766,7 @@ module tb_completion #(
     open_chunk(c, $urandom_range(MM, 1));
     finish_rows(c, sat);
     expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
-    if (r.flags != {7'd0, sat} || r.members != '0 || r.phase != 0)
+    if (r.flags != request_flags(c, 1'b0, sat) || r.members != '0 || r.phase != 0)
       fail($sformatf("flat result flags %h members %h phase %0d", r.flags, r.members, r.phase));
     expect_free(c, 1'b1, copy_delay_max + MARGIN);
     expect_event(c, 1'b1, 1'b0, sat, 1'b0, 1'b0, MARGIN);
@@ -763,11 +789,12 @@ module tb_completion #(
   endtask
 
   // Parent's result, its rows, and the result request
-  task automatic accept_result(chunk_t c, bit ecc, bit sat, output request_t r);
+  task automatic accept_result(chunk_t c, bit ecc, bit sat, output request_t r,
+                               input int range_mode = -1);
     decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, ecc);
-    finish_rows(c, sat);
+    finish_rows(c, sat, range_mode);
     expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN + copy_delay_max, r);
-    if (r.flags != {6'd0, ecc, sat})
+    if (r.flags != request_flags(c, ecc, sat))
       fail($sformatf("slot %0d: result flags %h, expected ecc %0d saturated %0d", c.slot, r.flags,
                      ecc, sat));
     if (r.phase != (c.children != '0 ? `KAY_PHASE_RETAINED : 0))
@@ -1118,7 +1145,8 @@ module tb_completion #(
       copy_ecc_next[c.slot] = (bad_copy == 0);
       finish_rows(c, 1'b0);
       expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
-      if (r.flags != 8'd0) fail($sformatf("retained result flags %h, expected 00", r.flags));
+      if (r.flags != request_flags(c, 1'b0, 1'b0))
+        fail($sformatf("retained result flags %h", r.flags));
       known = (bad_copy == 0);
 
       for (int copy = 1; copy <= 3; copy++) begin
@@ -1126,7 +1154,7 @@ module tb_completion #(
         copy_ecc_next[c.slot] = (copy == bad_copy);
         decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, rank, 1'b0);
         expect_request(c, `KAY_WORK_REPLAY, MARGIN, r);
-        if (r.flags != {6'd0, known, 1'b0})
+        if (r.flags != request_flags(c, known, 1'b0))
           fail($sformatf("replay %0d flags %h, expected ecc %0d", copy, r.flags, known));
         known = known || (copy == bad_copy);
       end
@@ -1165,6 +1193,87 @@ module tb_completion #(
     expect_quiet("result_crossing");
   endtask
 
+  // The range flag of the rows reaches the result, partial and replays of its
+  // allocation, and the completed event. The parent's flag joins the own
+  // sum's, an abort drops it, and the next allocation of the slot starts clear.
+  task automatic check_range(string what, request_t r, bit want);
+    if (r.flags[`KAY_FLAG_RANGE] != want)
+      fail($sformatf("%s: flags %h, expected range %0d", what, r.flags, want));
+  endtask
+
+  // Flat chunk on the given slot, with or without a row that reports range
+  task automatic flat_range(int slot, bit range, string what);
+    chunk_t c = make_chunk(slot, `KAY_ROLE_ROOT, '0, T_TIMEOUT, 0, 0, 0);
+    request_t r;
+    open_chunk(c, $urandom_range(MM, 1));
+    finish_rows(c, 1'b0, range);
+    expect_request(c, `KAY_WORK_RESULT, MARGIN, r);
+    check_range(what, r, range);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+  endtask
+
+  task automatic test_range();
+    chunk_t c;
+    request_t r;
+    int slot = $urandom_range(SLOTS - 1);
+    int rank;
+
+    test_name = "range_flat";
+    flat_range(slot, 1'b1, "flat result");
+    flat_range(slot, 1'b0, "result after reallocation");
+    expect_quiet(test_name);
+
+    test_name = "range_parent";
+    c = make_chunk(slot, `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, 3, T_DELAY);
+    open_chunk(c, $urandom_range(MM, 1));
+    finish_rows(c, 1'b1, 0);
+    expect_partial(c, 1'b1, MARGIN, r);
+    check_range("partial of a clear sum", r, 1'b0);
+    repeat (copy_delay_max + 2) idle();
+    accept_result(c, 1'b0, 1'b0, r, 1);
+    check_range("result from a parent with range", r, 1'b1);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet(test_name);
+
+    test_name = "range_own";
+    c = make_chunk(slot, `KAY_ROLE_INTER, some_children(), T_TIMEOUT, T_PTIMEOUT, 3, T_DELAY);
+    open_chunk(c, $urandom_range(MM, 1));
+    finish_rows(c, 1'b1, 1);
+    expect_partial(c, 1'b1, MARGIN, r);
+    check_range("partial", r, 1'b1);
+    repeat (copy_delay_max + 2) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, r);
+    check_range("resent partial", r, 1'b1);
+    accept_result(c, 1'b0, 1'b0, r, 0);
+    check_range("result from a parent without range", r, 1'b1);
+    rank = 0;
+    while (!c.children[rank]) rank++;
+    repeat (copy_delay_max + 2) idle();
+    decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, rank, 1'b0);
+    expect_request(c, `KAY_WORK_REPLAY, MARGIN, r);
+    check_range("replay", r, 1'b1);
+    repeat (copy_delay_max + 2) idle();
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    for (int m = 0; m < MM; m++) if (c.children[m]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, m, 1'b0);
+    expect_free(c, 1'b1, MARGIN);
+    expect_quiet(test_name);
+
+    test_name = "range_abort";
+    c = make_chunk(slot, `KAY_ROLE_ROOT, '0, 80, 0, 0, 0);
+    open_chunk(c, 1, 1'b0);
+    finish_rows(c, 1'b0, 1);
+    expect_abreq(c, 1'b0, 80 + SCAN + MARGIN);
+    expect_request(c, `KAY_WORK_ABORT, TRACKER_LAT + BANK_DRAIN + 2 * MARGIN, r);
+    check_range("abort", r, 1'b0);
+    expect_free(c, 1'b0, copy_delay_max + MARGIN);
+    expect_event(c, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, MARGIN);
+    flat_range(slot, 1'b0, "result after an abort");
+    expect_quiet(test_name);
+  endtask
+
   // One chunk of a random role with random parent NACKs, replays and
   // acknowledgements, on its own slot
   task automatic random_chunk(int slot);
@@ -1193,7 +1302,7 @@ module tb_completion #(
     end
     finish_rows(c, sat);
     expect_request(c, `KAY_WORK_RESULT, slack, r);
-    if (r.flags != {6'd0, ecc, sat}) fail($sformatf("random result flags %h", r.flags));
+    if (r.flags != request_flags(c, ecc, sat)) fail($sformatf("random result flags %h", r.flags));
     if (children != '0) begin
       for (int m = 0; m < MM; m++) if (children[m]) ranks.push_back(m);
       ranks.shuffle();
@@ -1202,6 +1311,7 @@ module tb_completion #(
         decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, ranks[0], 1'b0);
         expect_request(c, `KAY_WORK_REPLAY, slack, r);
         if (r.members != children) fail($sformatf("random replay to %h", r.members));
+        if (r.flags != request_flags(c, ecc, sat)) fail($sformatf("random replay flags %h", r.flags));
       end
       foreach (ranks[i]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, ranks[i], 1'b0);
     end
@@ -1305,6 +1415,7 @@ module tb_completion #(
       if (only == "all" || only == "result_ecc") test_result_ecc();
       if (only == "all" || only == "retained_ecc") test_retained_ecc();
       if (only == "all" || only == "crossing") test_result_crossing();
+      if (only == "all" || only == "range") test_range();
     end
     if (only == "all" || only == "random") test_random(12);
     if (only == "all" || only == "reset") test_reset();
