@@ -210,7 +210,7 @@ module kay_control #(
   wire [  `KAY_GROUP_W-1:0] group_rd_group;
   wire [               2:0] group_rd_index;
   wire [              31:0] group_rd_data;
-  wire [               3:0] sel_flags;
+  wire [               4:0] sel_flags;
   wire [              31:0] sel_done;
   wire [              31:0] sel_aborted;
   wire                      err_clear;

@@ -97,8 +97,9 @@ module kay_load_check #(
   // Field checks
   // ==========================================================================
 
-  wire fmt_fault = ((stage_in_fmt != `KAY_FMT_E4M3) && (stage_in_fmt != `KAY_FMT_E5M2)) ||
-      (stage_out_fmt > `KAY_FMT_BF16);
+  // FP32 comes only from other engines, and the MX formats are inputs only
+  wire in_fmt_fault = (stage_in_fmt == `KAY_FMT_FP32) || (stage_in_fmt > `KAY_FMT_MX_E5M2);
+  wire out_fmt_fault = (stage_out_fmt > `KAY_FMT_FP16);
   wire reduce_fault = (stage_reduce != `KAY_REDUCE_SUM) && (stage_reduce != `KAY_REDUCE_MIN) &&
       (stage_reduce != `KAY_REDUCE_MAX);
   wire quota_fault = (stage_quota == {`KAY_QUOTA_W{1'b0}}) || (stage_quota > QUOTA_MAX);
@@ -127,8 +128,8 @@ module kay_load_check #(
 
   always @(posedge clk) begin
     if (check) begin
-      field_fault_reg <= fmt_fault || reduce_fault || quota_fault || member_fault || role_fault ||
-          uplink_fault || root_fault || status_busy;
+      field_fault_reg <= in_fmt_fault || out_fmt_fault || reduce_fault || quota_fault ||
+          member_fault || role_fault || uplink_fault || root_fault || status_busy;
       overlap_reg <= |mask_twice;
       union_reg <= mask_union;
       partial_count_reg <= byte_counts;

@@ -102,7 +102,7 @@ module kay_regs #(
     output wire [ `KAY_GROUP_W-1:0] group_rd_group,
     output wire [              2:0] group_rd_index,
     input  wire [             31:0] group_rd_data,
-    input  wire [              3:0] sel_flags,
+    input  wire [              4:0] sel_flags,
     input  wire [             31:0] sel_done,
     input  wire [             31:0] sel_aborted,
     input  wire [             31:0] ecc_corr_count,
@@ -560,7 +560,7 @@ module kay_regs #(
       `KAY_REG_INT_ENABLE:  rd_value = {{(32 - INT_W) {1'b0}}, int_enable_reg};
       `KAY_REG_ERR_INFO:    rd_value = err_info;
       `KAY_REG_ERR_CHUNK:   rd_value = {16'd0, err_chunk};
-      `KAY_REG_GROUP_REC:   rd_value = {28'd0, sel_flags};
+      `KAY_REG_GROUP_REC:   rd_value = {27'd0, sel_flags};
       `KAY_REG_CMD_STATUS:  rd_value = {29'd0, cmd_done_reg, cmd_refused_reg, cmd_busy};
       `KAY_REG_GROUP_SEL:   rd_value = {24'd0, group_sel_reg};
       `KAY_REG_GROUP_STATE: rd_value = {16'd0, sel_generation, 6'd0, sel_status};

@@ -79,7 +79,7 @@ module kay_stats #(
     input  wire [              2:0] group_rd_index,
     output wire [             31:0] group_rd_data,
     input  wire [ `KAY_GROUP_W-1:0] sel_group,
-    output wire [              3:0] sel_flags,
+    output wire [              4:0] sel_flags,
     output wire [             31:0] sel_done,
     output wire [             31:0] sel_aborted,
     output wire [             31:0] err_info,

@@ -21,9 +21,7 @@ module kay_stats_record (
     input wire                     gev_completed,
     input wire                     gev_aborted,
     input wire                     gev_saturated,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire                     gev_range,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire                     gev_ecc,
     input wire                     gev_tree_error,
 
@@ -44,7 +42,7 @@ module kay_stats_record (
     // Host read of the selected group, counts three cycles after rd_en
     input  wire                    rd_en,
     input  wire [`KAY_GROUP_W-1:0] sel_group,
-    output wire [             3:0] sel_flags,
+    output wire [             4:0] sel_flags,
     output wire [            31:0] sel_done,
     output wire [            31:0] sel_aborted
 );
@@ -54,6 +52,9 @@ module kay_stats_record (
   localparam REC_ECC = 1;
   localparam REC_ABORTED = 2;
   localparam REC_TREE = 3;
+  localparam REC_RANGE = 4;
+  localparam REC_W = 5;
+  localparam [REC_W-1:0] REC_DEC_ECC = 1 << REC_ECC;
 
   // Status request delay and the hold that covers the replicator's marking
   localparam STATUS_AT = 4;
@@ -63,31 +64,32 @@ module kay_stats_record (
   // Sticky flags
   // ==========================================================================
 
-  reg [3:0] flags_reg[0:GROUPS-1];
+  reg [REC_W-1:0] flags_reg[0:GROUPS-1];
 
   wire       dec_ecc = dec_valid && dec_ecc_flag && (dec_outcome == `KAY_RSN_ACCEPTED) &&
       (dec_opcode == `KAY_OP_RESULT);
 
-  wire [3:0] gev_flags;
+  wire [REC_W-1:0] gev_flags;
   assign gev_flags[REC_SAT]     = gev_completed && gev_saturated;
   assign gev_flags[REC_ECC]     = gev_ecc;
   assign gev_flags[REC_ABORTED] = gev_aborted;
   assign gev_flags[REC_TREE]    = gev_tree_error;
+  assign gev_flags[REC_RANGE]   = gev_completed && gev_range;
 
   integer group;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (group = 0; group < GROUPS; group = group + 1) begin
-        flags_reg[group] <= 4'd0;
+        flags_reg[group] <= {REC_W{1'b0}};
       end
     end else begin
       for (group = 0; group < GROUPS; group = group + 1) begin
         if (load_valid && (load_group == group[`KAY_GROUP_W-1:0])) begin
-          flags_reg[group] <= 4'd0;
+          flags_reg[group] <= {REC_W{1'b0}};
         end else begin
           flags_reg[group] <= flags_reg[group] |
-              ((gev_valid && (gev_group == group[`KAY_GROUP_W-1:0])) ? gev_flags : 4'd0) |
-              ((dec_ecc && (dec_group == group[`KAY_GROUP_W-1:0])) ? 4'b0010 : 4'd0);
+              ((gev_valid && (gev_group == group[`KAY_GROUP_W-1:0])) ? gev_flags : {REC_W{1'b0}}) |
+              ((dec_ecc && (dec_group == group[`KAY_GROUP_W-1:0])) ? REC_DEC_ECC : {REC_W{1'b0}});
         end
       end
     end
@@ -131,7 +133,7 @@ module kay_stats_record (
       .rd_data    (sel_counts)
   );
 
-  reg [ 3:0] sel_flags_reg;
+  reg [REC_W-1:0] sel_flags_reg;
   reg [63:0] sel_counts_reg;
 
   always @(posedge clk) begin
@@ -170,12 +172,13 @@ module kay_stats_record (
   end
 
   wire [`KAY_GROUP_W-1:0] request_group = line_group_reg[STATUS_AT-1];
-  wire [3:0] request_flags = flags_reg[request_group];
+  wire [REC_W-1:0] request_flags = flags_reg[request_group];
 
   assign status_valid = line_valid_reg[STATUS_AT-1];
   assign status_group = request_group;
   assign status_flags = {
-    3'd0,
+    2'd0,
+    request_flags[REC_RANGE],
     request_flags[REC_TREE],
     request_flags[REC_ABORTED],
     1'b0,

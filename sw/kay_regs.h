@@ -11,7 +11,7 @@
 // ----------------------------------------------------------------------------
 
 #define KAY_ID_VALUE                   0x4B415931u
-#define KAY_VERSION_VALUE              0x00000101u
+#define KAY_VERSION_VALUE              0x00000102u
 #define KAY_GROUPS                     256u
 
 // ----------------------------------------------------------------------------
@@ -205,6 +205,13 @@
 #define KAY_FMT_E5M2                   1u
 #define KAY_FMT_FP32                   2u
 #define KAY_FMT_BF16                   3u
+#define KAY_FMT_FP16                   4u
+#define KAY_FMT_MX_E4M3                5u
+#define KAY_FMT_MX_E5M2                6u
+
+// Bits 1:0 of a format code go to CFG0, bit 2 to CFG2
+#define KAY_FMT_LOW_MASK               0x00000003u
+#define KAY_FMT_HIGH_SHIFT             2u
 
 #define KAY_SAT_CLAMP                  0u
 #define KAY_SAT_NONE                   1u
@@ -215,6 +222,10 @@
 
 #define KAY_CFG2_REDUCE_SHIFT          0u
 #define KAY_CFG2_REDUCE_MASK           0x00000003u
+#define KAY_CFG2_IN_FMT_HIGH_SHIFT     4u
+#define KAY_CFG2_IN_FMT_HIGH_MASK      0x00000010u
+#define KAY_CFG2_OUT_FMT_HIGH_SHIFT    5u
+#define KAY_CFG2_OUT_FMT_HIGH_MASK     0x00000020u
 
 #define KAY_REDUCE_SUM                 0u
 #define KAY_REDUCE_MIN                 1u
@@ -282,5 +293,17 @@
 #define KAY_REC_ECC_ERROR              0x00000002u
 #define KAY_REC_ABORTED                0x00000004u
 #define KAY_REC_TREE_ERROR             0x00000008u
+#define KAY_REC_RANGE                  0x00000010u
+
+// ----------------------------------------------------------------------------
+// Header flags of result, NACK and status packets
+// ----------------------------------------------------------------------------
+
+#define KAY_FLAG_SATURATED             0x01u
+#define KAY_FLAG_ECC_ERROR             0x02u
+#define KAY_FLAG_ALL_CHUNKS            0x04u
+#define KAY_FLAG_ABORTED               0x08u
+#define KAY_FLAG_TREE_ERROR            0x10u
+#define KAY_FLAG_RANGE                 0x20u
 
 #endif

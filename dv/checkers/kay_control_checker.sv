@@ -302,7 +302,7 @@ module kay_control_checker #(
   else $error("%m: status request for group %0d without a free", status_group);
 
   a_status_flags :
-  assert property (status_valid |-> status_flags[7:5] == 3'd0 && !status_flags[2])
+  assert property (status_valid |-> status_flags[7:6] == 2'd0 && !status_flags[2])
   else $error("%m: status flags %b outside the status flag positions", status_flags);
 
   // The capture changes only from invalid, except for more

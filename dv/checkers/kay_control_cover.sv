@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_control_cover.sv
-// Cover points of first-error capture and interrupts
+// Cover points of first-error capture, interrupts, LOAD and records
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -79,6 +79,66 @@ module kay_regs_cover (
 
 endmodule
 
+// ----------------------------------------------------------------------------
+// Format refusals of LOAD
+// ----------------------------------------------------------------------------
+
+module kay_load_check_cover (
+    input logic                  clk,
+    input logic                  check,
+    input logic [`KAY_FMT_W-1:0] stage_in_fmt,
+    input logic [`KAY_FMT_W-1:0] stage_out_fmt
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  c_load_in_fmt_fp32 :
+  cover property (check && stage_in_fmt == `KAY_FMT_FP32);
+
+  c_load_in_fmt_7 :
+  cover property (check && stage_in_fmt == 3'd7);
+
+  c_load_out_fmt_mx :
+  cover property (check && (stage_out_fmt == `KAY_FMT_MX_E4M3 ||
+                            stage_out_fmt == `KAY_FMT_MX_E5M2));
+
+  c_load_out_fmt_7 :
+  cover property (check && stage_out_fmt == 3'd7);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Range flag in the completion records
+// ----------------------------------------------------------------------------
+
+module kay_stats_record_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       gev_valid,
+    input logic       gev_completed,
+    input logic       gev_range,
+    input logic       status_valid,
+    input logic [7:0] status_flags
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  c_record_range :
+  cover property (gev_valid && gev_completed && gev_range);
+
+  c_status_range :
+  cover property (status_valid && status_flags[`KAY_FLAG_RANGE]);
+
+endmodule
+
 bind kay_first_error kay_first_error_cover #(.PORTS(PORTS)) u_first_error_cover (.*);
 
 bind kay_regs kay_regs_cover u_regs_cover (.*);
+
+bind kay_load_check kay_load_check_cover u_load_check_cover (.*);
+
+bind kay_stats_record kay_stats_record_cover u_record_cover (.*);

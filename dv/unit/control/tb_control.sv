@@ -542,6 +542,12 @@ module tb_control;
     return count;
   endfunction
 
+  // Every input format but FP32
+  function automatic logic [`KAY_FMT_W-1:0] random_in_fmt();
+    logic [`KAY_FMT_W-1:0] fmt = $urandom_range(`KAY_FMT_E4M3, `KAY_FMT_MX_E5M2 - 1);
+    return (fmt >= `KAY_FMT_FP32) ? fmt + 1'b1 : fmt;
+  endfunction
+
   // Random valid context
   function automatic context_t random_context();
     context_t ctx;
@@ -558,8 +564,8 @@ module tb_control;
         ctx.masks[port][bit_index] = 1'b1;
       end
     end
-    ctx.in_fmt = $urandom_range(0, 1);
-    ctx.out_fmt = $urandom_range(0, 3);
+    ctx.in_fmt = random_in_fmt();
+    ctx.out_fmt = $urandom_range(`KAY_FMT_E4M3, `KAY_FMT_FP16);
     ctx.sat = $urandom_range(0, 1);
     ctx.in_scale = $urandom();
     ctx.out_scale = $urandom();
@@ -955,7 +961,7 @@ module tb_control;
   longint expect_count[8][COUNTERS];
   longint expect_count2[8][COUNTERS2];
   longint group_count[GROUPS][GROUP_COUNTERS];
-  logic [3:0] rec_flags[GROUPS];
+  logic [4:0] rec_flags[GROUPS];
   longint rec_done[GROUPS];
   longint rec_aborted[GROUPS];
   longint expect_corr = 0;
@@ -1086,6 +1092,7 @@ module tb_control;
             group_count[gev_group][`KAY_GCNT_SATURATED]++;
             rec_flags[gev_group][0] = 1'b1;
           end
+          if (gev_range) rec_flags[gev_group][4] = 1'b1;
         end
         if (gev_aborted) begin
           group_count[gev_group][`KAY_GCNT_ABORTED]++;
@@ -1236,6 +1243,7 @@ module tb_control;
       gev_completed  <= $urandom();
       gev_aborted    <= $urandom();
       gev_saturated  <= $urandom();
+      gev_range      <= $urandom();
       gev_ecc        <= $urandom();
       gev_tree_error <= ($urandom_range(0, 3) == 0);
 
@@ -1288,7 +1296,7 @@ module tb_control;
 
   task automatic check_record(input int group, input string what);
     axi_write(`KAY_REG_GROUP_SEL, group);
-    expect_read(`KAY_REG_GROUP_REC, {28'd0, rec_flags[group]}, $sformatf(
+    expect_read(`KAY_REG_GROUP_REC, {27'd0, rec_flags[group]}, $sformatf(
                 "%s GROUP_REC of %0d", what, group));
     expect_read(`KAY_REG_GROUP_DONE, saturate(rec_done[group]), $sformatf(
                 "%s GROUP_DONE of %0d", what, group));
@@ -1467,9 +1475,9 @@ module tb_control;
     expect_read(`KAY_REG_ID, `KAY_ID_VALUE, "ID after write");
     axi_write(`KAY_REG_BUILD, 32'h0);
     expect_read(`KAY_REG_BUILD, build, "BUILD after write");
-    expect_read(`KAY_REG_VERSION, 32'h0000_0101, "VERSION");
+    expect_read(`KAY_REG_VERSION, 32'h0000_0102, "VERSION");
     axi_write(`KAY_REG_VERSION, 32'h0);
-    expect_read(`KAY_REG_VERSION, 32'h0000_0101, "VERSION after write");
+    expect_read(`KAY_REG_VERSION, 32'h0000_0102, "VERSION after write");
 
     // Unmapped addresses
     axi_read(16'h0038, data, SLVERR);
@@ -1621,9 +1629,15 @@ module tb_control;
     stage_context(bad);
     expect_refused(`KAY_CMD_LOAD, group_b, "in_fmt fp32");
     bad = ctx;
-    bad.in_fmt = `KAY_FMT_BF16;
+    bad.in_fmt = 3'd7;
     stage_context(bad);
-    expect_refused(`KAY_CMD_LOAD, group_b, "in_fmt bf16");
+    expect_refused(`KAY_CMD_LOAD, group_b, "in_fmt 7");
+    for (int fmt = `KAY_FMT_MX_E4M3; fmt <= 7; fmt++) begin
+      bad = ctx;
+      bad.out_fmt = 3'(fmt);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, group_b, $sformatf("out_fmt %0d", fmt));
+    end
     bad = ctx;
     bad.quota = 0;
     stage_context(bad);
@@ -1701,7 +1715,8 @@ module tb_control;
     // Boundary contexts
     bad = random_context();
     bad.quota = SLOTS;
-    bad.in_fmt = `KAY_FMT_E5M2;
+    bad.in_fmt = `KAY_FMT_BF16;
+    bad.out_fmt = `KAY_FMT_FP16;
     load_group(group_c, bad);
 
     // Many reads against full-rate lookups
@@ -1842,7 +1857,8 @@ module tb_control;
       stage_context(ctx);
       command(`KAY_CMD_READ, group, status);
       if (status !== 32'h4) fail($sformatf("READ of group %0d: CMD_STATUS %08h", group, status));
-      expect_read(`KAY_REG_CFG2, code, $sformatf("CFG2 read back from group %0d", group));
+      expect_read(`KAY_REG_CFG2, cfg2_word(view_now[group].ctx), $sformatf(
+                  "CFG2 read back from group %0d", group));
       check_staging(view_now[group].ctx, "read-back of the operator");
     end
     lookup_groups = taken;
@@ -2056,8 +2072,8 @@ module tb_control;
   end
 
   function automatic logic [7:0] status_flags_of(input int group);
-    return {3'd0, rec_flags[group][3], rec_flags[group][2], 1'b0, rec_flags[group][1],
-            rec_flags[group][0]};
+    return {2'd0, rec_flags[group][4], rec_flags[group][3], rec_flags[group][2], 1'b0,
+            rec_flags[group][1], rec_flags[group][0]};
   endfunction
 
   // ==========================================================================
@@ -2308,7 +2324,8 @@ module tb_control;
     load_group(plain, random_context());
     check_record(group, "after load");
 
-    // Completed, saturated, aborted with ECC and tree errors
+    // Completed, saturated, with range, aborted with ECC and tree errors. The
+    // range of an aborted chunk is not recorded.
     for (int i = 0; i < 6; i++) begin
       @(posedge clk);
       gev_valid <= 1'b1;
@@ -2316,6 +2333,7 @@ module tb_control;
       gev_chunk <= 16'(i);
       gev_completed <= (i != 3);
       gev_saturated <= (i == 1);
+      gev_range <= (i == 2) || (i == 3 && $urandom_range(1));
       gev_aborted <= (i == 3);
       gev_ecc <= (i == 3);
       gev_tree_error <= (i == 4);
@@ -2398,6 +2416,7 @@ module tb_control;
           gev_completed <= 1'b1;
           gev_aborted <= $urandom();
           gev_saturated <= $urandom();
+          gev_range <= $urandom();
           gev_ecc <= 1'b0;
           gev_tree_error <= 1'b0;
         end
@@ -2428,6 +2447,7 @@ module tb_control;
     gev_completed <= 1'b1;
     gev_aborted <= 1'b0;
     gev_saturated <= 1'b0;
+    gev_range <= 1'b0;
     gev_ecc <= 1'b0;
     gev_tree_error <= 1'b0;
     @(posedge clk);
