@@ -211,6 +211,7 @@ module kay_egress #(
       push_event = kind_replay ? EVENT_REPLAY : EVENT_RESULT;
       push_flags[`KAY_FLAG_ECC_ERROR] = work_flags[`KAY_FLAG_ECC_ERROR];
       push_flags[`KAY_FLAG_SATURATED] = !to_children && work_flags[`KAY_FLAG_SATURATED];
+      push_flags[`KAY_FLAG_RANGE] = work_flags[`KAY_FLAG_RANGE];
       push_ranks = to_children ? work_children : work_members;
     end
     if (kind_abort) begin
@@ -224,9 +225,10 @@ module kay_egress #(
       push_flags[`KAY_FLAG_ALL_CHUNKS] = 1'b1;
     end
     if (kind_partial) begin
-      push_opcode = `KAY_OP_CONTRIB;
-      push_event  = EVENT_PARTIAL;
-      push_ranks  = {{(MM - 1) {1'b0}}, 1'b1};
+      push_opcode                 = `KAY_OP_CONTRIB;
+      push_event                  = EVENT_PARTIAL;
+      push_flags[`KAY_FLAG_RANGE] = work_flags[`KAY_FLAG_RANGE];
+      push_ranks                  = {{(MM - 1) {1'b0}}, 1'b1};
     end
     if (kind_status) begin
       push_opcode = `KAY_OP_STATUS;

@@ -86,11 +86,12 @@ module kay_egress_copy #(
   wire [QUAD_W+1:0] quads_after = {1'b0, quads_used} + {1'b0, quads_needed};
   wire              space_ok = (quads_after <= QUADS);
 
-  // Beats per row as a shift: fp8 1, bf16 2, fp32 4
+  // Beats per row as a shift: fp8 1, bf16 and fp16 2, fp32 4
   always @(*) begin
     case (copy_out_fmt)
       `KAY_FMT_FP32: copy_shift = 2'd2;
       `KAY_FMT_BF16: copy_shift = 2'd1;
+      `KAY_FMT_FP16: copy_shift = 2'd1;
       default:       copy_shift = 2'd0;
     endcase
     quads_needed = {{(QUAD_W + 1 - `KAY_ROW_W) {1'b0}}, copy_rows_m1 >> (2 - copy_shift)}
@@ -186,7 +187,7 @@ module kay_egress_copy #(
         issue_word = rd_quad_reg + {{(QUAD_W - `KAY_ROW_W) {1'b0}}, rd_row_reg};
         issue_ways = 4'b1111;
       end
-      `KAY_FMT_BF16: begin
+      `KAY_FMT_BF16, `KAY_FMT_FP16: begin
         issue_word = rd_quad_reg + {{(QUAD_W - `KAY_ROW_W + 1) {1'b0}}, rd_row_reg[`KAY_ROW_W-1:1]};
         issue_ways = rd_row_reg[0] ? 4'b1100 : 4'b0011;
       end
@@ -328,15 +329,16 @@ module kay_egress_copy #(
   wire [            3:0] write_ways = write_token[3:0];
   wire                   write_double = row_double_reg[`KAY_DOWNCAST_LAT];
 
-  // Way j takes beat j of an fp32 row, beat j mod 2 of a bf16 row, or the
-  // only beat of an fp8 row.
+  // Way j takes beat j of an fp32 row, beat j mod 2 of a bf16 or fp16 row,
+  // or the only beat of an fp8 row.
   genvar way;
   generate
     for (way = 0; way < 4; way = way + 1) begin : g_way
       assign qw_en[way] = write_valid && write_ways[way];
       assign qw_data[way*DATA_W+:DATA_W] =
           (write_fmt == `KAY_FMT_FP32) ? converted[way*DATA_W+:DATA_W] :
-          (write_fmt == `KAY_FMT_BF16) ? converted[(way%2)*DATA_W+:DATA_W] :
+          ((write_fmt == `KAY_FMT_BF16) || (write_fmt == `KAY_FMT_FP16)) ?
+          converted[(way%2)*DATA_W+:DATA_W] :
           converted[0+:DATA_W];
     end
   endgenerate

@@ -152,6 +152,7 @@ module kay_egress_sender #(
     case (job_fmt)
       `KAY_FMT_FP32: job_shift = 2'd2;
       `KAY_FMT_BF16: job_shift = 2'd1;
+      `KAY_FMT_FP16: job_shift = 2'd1;
       default:       job_shift = 2'd0;
     endcase
     if (last_row_bytes > THREE_BEATS) begin

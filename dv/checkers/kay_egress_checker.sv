@@ -153,10 +153,10 @@ module kay_egress_checker #(
       `KAY_OP_STATUS})
   else $error("%m: header with opcode %0d", opcode);
 
-  // A partial goes out in fp32 with no flags
+  // A partial goes out in fp32 with the range flag alone
   a_partial_header :
   assert property (m_axis_tvalid && header_next && opcode == `KAY_OP_CONTRIB |->
-      m_axis_tdata[`KAY_HDR_FORMAT] == `KAY_FMT_FP32 && flags == '0)
+      m_axis_tdata[`KAY_HDR_FORMAT] == `KAY_FMT_FP32 && (flags & ~(8'd1 << `KAY_FLAG_RANGE)) == '0)
   else $error("%m: partial header %h", m_axis_tdata[71:0]);
 
   a_header_only_fields :
@@ -174,7 +174,7 @@ module kay_egress_checker #(
 
   a_status_flags :
   assert property (m_axis_tvalid && header_next && opcode == `KAY_OP_STATUS |->
-      (flags & ~8'h1B) == '0)
+      (flags & ~8'h3B) == '0)
   else $error("%m: status packet with flags %02h", flags);
 
   a_nack_single :
@@ -186,6 +186,38 @@ module kay_egress_checker #(
   assert property (m_axis_tvalid && header_next && opcode inside {`KAY_OP_CONTRIB,
       `KAY_OP_RESULT} |-> !m_axis_tlast)
   else $error("%m: result or partial without payload");
+
+  // Payload length and last-beat keep from the header's count and format
+  function automatic int element_bytes(input logic [3:0] format);
+    case (format)
+      4'(`KAY_FMT_FP32): return 4;
+      4'(`KAY_FMT_BF16), 4'(`KAY_FMT_FP16): return 2;
+      default: return 1;
+    endcase
+  endfunction
+
+  int payload_bytes;
+  int payload_beats;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      payload_bytes <= 0;
+      payload_beats <= 0;
+    end else if (beat && header_next) begin
+      payload_bytes <= int'(m_axis_tdata[`KAY_HDR_COUNT]) *
+          element_bytes(m_axis_tdata[`KAY_HDR_FORMAT]);
+      payload_beats <= 0;
+    end else if (beat) begin
+      payload_beats <= payload_beats + 1;
+    end
+  end
+
+  a_payload_length :
+  assert property (m_axis_tvalid && !header_next && m_axis_tlast |->
+      payload_beats * LANES < payload_bytes && (payload_beats + 1) * LANES >= payload_bytes &&
+      $countones(m_axis_tkeep) == payload_bytes - payload_beats * LANES)
+  else $error("%m: last beat %0d with %0d bytes kept, %0d payload bytes in the header",
+              payload_beats, $countones(m_axis_tkeep), payload_bytes);
 
   a_payload_keep :
   assert property (m_axis_tvalid && !header_next && !m_axis_tlast

@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_egress_cover.sv
-// Cover points of egress queues and result ECC
+// Cover points of egress queues, result ECC and packet lengths
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -83,6 +83,33 @@ module kay_work_port_cover #(
 
 endmodule
 
+// ----------------------------------------------------------------------------
+// Longest 16-bit result packet
+// ----------------------------------------------------------------------------
+
+module kay_egress_sender_cover #(
+    parameter int BEAT_W = 6
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  payload_last,
+    input logic [    BEAT_W-1:0] beats_m1_reg,
+    input logic [           3:0] job_opcode,
+    input logic [`KAY_FMT_W-1:0] job_fmt
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // A header and 32 payload beats
+  c_fp16_result_33_beats :
+  cover property (payload_last && beats_m1_reg == BEAT_W'(31) && job_opcode == `KAY_OP_RESULT &&
+                  job_fmt == `KAY_FMT_FP16);
+
+endmodule
+
 bind kay_egress kay_egress_cover #(
     .JOB_DEPTH (JOB_DEPTH),
     .COPY_DEPTH(COPY_DEPTH),
@@ -93,3 +120,5 @@ bind kay_work_port kay_work_port_cover #(
     .SLOTS  (SLOTS),
     .LEVEL_W(LEVEL_W)
 ) u_work_port_cover (.*);
+
+bind kay_egress_sender kay_egress_sender_cover #(.BEAT_W(BEAT_W)) u_sender_cover (.*);

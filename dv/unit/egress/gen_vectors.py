@@ -14,7 +14,8 @@ FMT_E4M3 = 0
 FMT_E5M2 = 1
 FMT_FP32 = 2
 FMT_BF16 = 3
-FORMATS = (FMT_E4M3, FMT_E5M2, FMT_FP32, FMT_BF16)
+FMT_FP16 = 4
+FORMATS = (FMT_E4M3, FMT_E5M2, FMT_FP32, FMT_BF16, FMT_FP16)
 
 SAT_CLAMP = 0
 SAT_NONE = 1
@@ -26,29 +27,56 @@ CAST_TYPE = {
     FMT_E4M3: ml_dtypes.float8_e4m3fn,
     FMT_E5M2: ml_dtypes.float8_e5m2,
     FMT_BF16: ml_dtypes.bfloat16,
+    FMT_FP16: np.float16,
     FMT_FP32: np.float32,
 }
-CODE_TYPE = {FMT_E4M3: np.uint8, FMT_E5M2: np.uint8, FMT_BF16: np.uint16, FMT_FP32: np.uint32}
-CODE_BITS = {FMT_E4M3: 8, FMT_E5M2: 8, FMT_BF16: 16, FMT_FP32: 32}
-NAN_CODE = {FMT_E4M3: 0x7F, FMT_E5M2: 0x7E, FMT_BF16: 0x7FC0, FMT_FP32: 0x7FC00000}
+CODE_TYPE = {
+    FMT_E4M3: np.uint8,
+    FMT_E5M2: np.uint8,
+    FMT_BF16: np.uint16,
+    FMT_FP16: np.uint16,
+    FMT_FP32: np.uint32,
+}
+CODE_BITS = {FMT_E4M3: 8, FMT_E5M2: 8, FMT_BF16: 16, FMT_FP16: 16, FMT_FP32: 32}
+NAN_CODE = {
+    FMT_E4M3: 0x7F,
+    FMT_E5M2: 0x7E,
+    FMT_BF16: 0x7FC0,
+    FMT_FP16: 0x7E00,
+    FMT_FP32: 0x7FC00000,
+}
 MAX_FINITE = {
     FMT_E4M3: 448.0,
     FMT_E5M2: 57344.0,
     FMT_BF16: float(ml_dtypes.finfo(ml_dtypes.bfloat16).max),
+    FMT_FP16: float(np.finfo(np.float16).max),
     FMT_FP32: float(np.finfo(np.float32).max),
 }
 OVERFLOW_LIMIT = {
     FMT_E4M3: 464.0,
     FMT_E5M2: 61440.0,
     FMT_BF16: (2.0 - 2.0**-8) * 2.0**127,
+    FMT_FP16: 65520.0,
     FMT_FP32: (2.0 - 2.0**-24) * 2.0**127,
 }
 
-# Exponent span of the scaled values. Wide chunks take fp8 into its
-# subnormals and past its largest value, narrow ones stay below it. bf16 and
-# fp32 stay normal so that one rounding is made.
-WIDE_SPAN = {FMT_E4M3: (-12, 10), FMT_E5M2: (-18, 17), FMT_BF16: (-120, 127), FMT_FP32: (-120, 127)}
-NARROW_SPAN = {FMT_E4M3: (-9, 7), FMT_E5M2: (-16, 14), FMT_BF16: (-60, 60), FMT_FP32: (-60, 60)}
+# Exponent span of the scaled values. Wide chunks take fp8 and fp16 into
+# their subnormals and past their largest value, narrow ones stay below it.
+# bf16 and fp32 stay normal so that one rounding is made.
+WIDE_SPAN = {
+    FMT_E4M3: (-12, 10),
+    FMT_E5M2: (-18, 17),
+    FMT_BF16: (-120, 127),
+    FMT_FP16: (-26, 17),
+    FMT_FP32: (-120, 127),
+}
+NARROW_SPAN = {
+    FMT_E4M3: (-9, 7),
+    FMT_E5M2: (-16, 14),
+    FMT_BF16: (-60, 60),
+    FMT_FP16: (-14, 14),
+    FMT_FP32: (-60, 60),
+}
 
 
 def expected_codes(values, fmt, scale, policy):
@@ -134,6 +162,10 @@ def main():
         policy = (index // len(FORMATS)) % 2
         scale = int(rng.choice([-64, -7, -1, 0, 1, 6, 63])) if index % 3 else int(rng.integers(-64, 64))
         chunks.append((fmt, scale, policy, count, index % 2 == 1))
+
+    # Longest 16-bit packets, 32 payload beats
+    chunks.append((FMT_FP16, 0, SAT_CLAMP, ROWS_MAX * lanes, True))
+    chunks.append((FMT_BF16, -5, SAT_NONE, ROWS_MAX * lanes, True))
 
     with open(path, "w") as handle:
         handle.write(f"{len(chunks):x}\n")

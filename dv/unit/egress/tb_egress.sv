@@ -559,7 +559,7 @@ module tb_egress;
   function automatic int element_bytes(input int fmt);
     case (fmt)
       `KAY_FMT_FP32: return 4;
-      `KAY_FMT_BF16: return 2;
+      `KAY_FMT_BF16, `KAY_FMT_FP16: return 2;
       default: return 1;
     endcase
   endfunction
@@ -679,6 +679,7 @@ module tb_egress;
     int skip;
     bit ecc;
     bit has_copy;
+    bit range;
     packet_t packet;
     request_t request;
 
@@ -690,6 +691,7 @@ module tb_egress;
     count       = ds_count[ds];
     rows        = (count + LANES - 1) / LANES;
     has_copy    = (kind != `KAY_WORK_ABORT);
+    range       = has_copy && $urandom_range(1);
 
     // Rows into the slices, with injected errors
     single_row  = -1;
@@ -779,6 +781,7 @@ module tb_egress;
           packet.rank   = group_uplink_rank[g];
           packet.wide   = 1'b1;
           packet.first  = 1'b1;
+          packet.flags[`KAY_FLAG_RANGE] = range;
           partial_q[p].push_back(packet);
           expect_partial[p]++;
           copies = 1;
@@ -787,6 +790,7 @@ module tb_egress;
           packet.opcode = `KAY_OP_RESULT;
           packet.replay = (kind == `KAY_WORK_REPLAY);
           packet.flags[`KAY_FLAG_ECC_ERROR] = passed_ecc;
+          packet.flags[`KAY_FLAG_RANGE] = range;
           if (members != '0) begin
             packet.fmt = ds_fmt[ds];
             packet.flags[`KAY_FLAG_SATURATED] = ds_sat[ds];
@@ -817,7 +821,7 @@ module tb_egress;
     request.fmt     = ds_fmt[ds];
     request.scale   = ds_scale[ds];
     request.policy  = ds_policy[ds];
-    request.flags   = {6'b0, passed_ecc, ds_sat[ds]};
+    request.flags   = {2'b0, range, 3'b0, passed_ecc, ds_sat[ds]};
     request.members = (kind == `KAY_WORK_REPLAY) ? replay_set & group_children[g] : '0;
     rep_q.push_back(request);
     reps_sent++;
