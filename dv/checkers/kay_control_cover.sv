@@ -83,9 +83,12 @@ endmodule
 // Format refusals of LOAD
 // ----------------------------------------------------------------------------
 
-module kay_load_check_cover (
+module kay_group_table_cover (
     input logic                  clk,
-    input logic                  check,
+    input logic                  rst_n,
+    input logic [           2:0] state_reg,
+    input logic                  op_load,
+    input logic                  refuse_reg,
     input logic [`KAY_FMT_W-1:0] stage_in_fmt,
     input logic [`KAY_FMT_W-1:0] stage_out_fmt
 );
@@ -93,18 +96,25 @@ module kay_load_check_cover (
   default clocking cb @(posedge clk);
   endclocking
 
+  default disable iff (!rst_n);
+
+  // The staging registers hold still from the check to the decision
+  localparam logic [2:0] ST_DECIDE = 3'd3;
+
+  wire load_refused = (state_reg == ST_DECIDE) && op_load && refuse_reg;
+
   c_load_in_fmt_fp32 :
-  cover property (check && stage_in_fmt == `KAY_FMT_FP32);
+  cover property (load_refused && stage_in_fmt == `KAY_FMT_FP32);
 
   c_load_in_fmt_7 :
-  cover property (check && stage_in_fmt == 3'd7);
+  cover property (load_refused && stage_in_fmt == 3'd7);
 
   c_load_out_fmt_mx :
-  cover property (check && (stage_out_fmt == `KAY_FMT_MX_E4M3 ||
-                            stage_out_fmt == `KAY_FMT_MX_E5M2));
+  cover property (load_refused && (stage_out_fmt == `KAY_FMT_MX_E4M3 ||
+                                   stage_out_fmt == `KAY_FMT_MX_E5M2));
 
   c_load_out_fmt_7 :
-  cover property (check && stage_out_fmt == 3'd7);
+  cover property (load_refused && stage_out_fmt == 3'd7);
 
 endmodule
 
@@ -139,6 +149,6 @@ bind kay_first_error kay_first_error_cover #(.PORTS(PORTS)) u_first_error_cover 
 
 bind kay_regs kay_regs_cover u_regs_cover (.*);
 
-bind kay_load_check kay_load_check_cover u_load_check_cover (.*);
+bind kay_group_table kay_group_table_cover u_group_table_cover (.*);
 
 bind kay_stats_record kay_stats_record_cover u_record_cover (.*);

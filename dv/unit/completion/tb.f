@@ -8,5 +8,6 @@ rtl/kay_completion_local.v
 rtl/kay_completion_tree.v
 rtl/kay_completion.v
 dv/checkers/kay_completion_checker.sv
+dv/checkers/kay_completion_cover.sv
 dv/formal/kay_completion_props.sv
 dv/unit/completion/tb_completion.sv

@@ -14,4 +14,5 @@ rtl/kay_load_check.v
 rtl/kay_group_table.v
 rtl/kay_control.v
 dv/checkers/kay_control_checker.sv
+dv/checkers/kay_control_cover.sv
 dv/unit/control/tb_control.sv

@@ -16,4 +16,5 @@ rtl/kay_egress.v
 dv/checkers/kay_fifo_checker.sv
 dv/checkers/kay_egress_checker.sv
 dv/checkers/kay_replicator_checker.sv
+dv/checkers/kay_egress_cover.sv
 dv/unit/egress/tb_egress.sv
