@@ -297,7 +297,7 @@ Every decision that hits a slot names it on ``dec_slot`` and ``dec_alloc``, whic
 5.2 Completion
 --------------
 
-``kay_completion #(PORTS, LANES, SLOTS, MAX_MEMBERS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated and poison bits, the full bit and the lane count.
+``kay_completion #(PORTS, LANES, SLOTS, MAX_MEMBERS)`` keeps, per slot, the allocation number, the allocation time, the row count (ceil(count / LANES)), a 16-bit row-done map, the saturated, range and poison bits, the full bit and the lane count.
 For tree groups it also keeps the role, the children not yet acknowledged, the retry count and limit, and whether a request is at the replicator.
 Its ports are the tracker's ``alloc_*``, ``full_*``, ``abort_*`` and ``dec_*`` outputs as inputs, and those in the following table.
 The per-slot local state (rows, lanes, abort drain, timeout and poison requests) is held in ``kay_completion_local`` and the tree exchange state (waiting, holding and retained phases, children pending, retries and resend triggers) in ``kay_completion_tree``.
@@ -314,6 +314,7 @@ Signal                  Dir    Width                 Meaning
 ``row_alloc``           in     PORTS x 4
 ``row_index``           in     PORTS x 4             Chunk row
 ``row_saturated``       in     PORTS
+``row_range``           in     PORTS                 Range flag of the row, with ``row_saturated``
 ``poison_valid``        in     PORTS                 Uncorrectable operand seen
 ``poison_slot``         in     PORTS x 6
 ``poison_alloc``        in     PORTS x 4
@@ -326,10 +327,11 @@ Signal                  Dir    Width                 Meaning
 ``rep_group``           out    KAY_GROUP_W
 ``rep_chunk``           out    KAY_CHUNK_W
 ``rep_count``           out    KAY_COUNT_W
-``rep_out_fmt``         out    2
+``rep_out_fmt``         out    KAY_FMT_W
 ``rep_out_scale``       out    KAY_SCALE_W
 ``rep_sat_policy``      out    1
-``rep_flags``           out    8                     Saturated and ecc_error of a result or replay
+``rep_flags``           out    8                     Saturated, ecc_error and range of a result or
+                                                     replay, range of a partial
 ``rep_members``         out    MAX_MEMBERS           Children to replay to, zero for other kinds
 ``copied_*``            in                           Copies of the slot's request taken (10.4)
 ``phase_*``             out                          Slot phase change (10.3)
@@ -374,9 +376,17 @@ Without the bit, a replay would again find the error only after its header had l
 
 Group events are held per slot and picked in round robin, one per cycle, so none is lost.
 The event of a slot leaves no later than its free, because the tracker may allocate the slot again after the free.
-A completed event (with the saturated flag and the ecc flag of the parent's result or of any port's copy) is sent when the copies of the chunk's result request are taken.
+A completed event (with the saturated and range flags and the ecc flag of the parent's result or of any port's copy) is sent when the copies of the chunk's result request are taken.
 An aborted event is sent with the free of an aborted slot, with the ecc flag when the slot saw an uncorrectable operand or the partial's copy had one, and with the tree error flag for a local abort.
 A retained slot that reaches its retry limit sends an event with the tree error flag alone.
+
+5.2.1 Range flag
+^^^^^^^^^^^^^^^^
+
+The range bit of a slot is cleared at allocation and set by every row event of the allocation that carries ``row_range``, in the open state and, for a tree slot, while it waits or holds.
+Unlike the saturated bit, it is kept when the partial is handed off, so after the result-write rows of the parent's result it is the OR of the own sum's flag and the parent's.
+It is read when a request is picked and placed in bit 5 of ``rep_flags`` for results, replays and partials, and it goes with the completed event on ``gev_range``.
+Abort requests and aborted events never carry it.
 
 6. Control
 ==========
@@ -398,8 +408,8 @@ Field                   Width            Meaning
 ``lk_children``         MAX_MEMBERS      Members that are child engines
 ``lk_role``             2
 ``lk_parent_port``      KAY_PORT_W
-``lk_in_fmt``           2
-``lk_out_fmt``          2
+``lk_in_fmt``           KAY_FMT_W
+``lk_out_fmt``          KAY_FMT_W
 ``lk_in_scale``         KAY_SCALE_W
 ``lk_out_scale``        KAY_SCALE_W
 ``lk_sat_policy``       1
@@ -417,6 +427,8 @@ A root keeps no uplink, so its CFG1 bits 23:0 and PTIMEOUT.timeout are stored as
 The operator is staged in CFG2, which is held like the other staging registers while a command is busy.
 ``kay_load_check`` refuses code 3, and an accepted LOAD stores the operator in the context word and writes it to the replicator's copy on ``rep_wr_reduce``, beside ``rep_wr_epoch``.
 A READ returns it in CFG2.
+The formats are staged as three-bit codes, bits 1:0 from CFG0 and bit 2 from CFG2 (bits 4 and 5), and are stored and read back whole.
+``kay_load_check`` refuses in_fmt FP32 and 7 and out_fmt 5 to 7.
 The uplink map is a flop array of 256 valid bits and local groups.
 A down lookup reads the map in the cycle of ``lk_valid`` and ``lk_ready`` and addresses the context array with the local group, which keeps the lookup latency at two cycles.
 
@@ -453,6 +465,8 @@ Drops still queued when COUNTER_CLR arrives are discarded, because they were tak
 
 The completion record flags are flops, and GROUP_DONE and GROUP_ABRT are kept by a fourth ``kay_stats_rmw`` whose presence bit is cleared by LOAD.
 An accepted result from the parent that carries the ecc_error flag also sets the record's ecc_error flag.
+The range flag (GROUP_REC bit 4) is set by a completed group event with ``gev_range``, and the status request carries it in bit 5 of ``status_flags``.
+The parent's range flag reaches a child's record through the completed event, because completion merges it into the slot.
 The status request of a freed group leaves four cycles after ``freed_valid`` with the flags as they then stand.
 LOAD is refused while ``status_pending`` shows the group or the group was freed within the last eight cycles, which covers the request and the replicator's marking.
 
@@ -620,6 +634,7 @@ Kind                       Copy                                                 
 A result for a port with both members and children takes two intake cycles and two copies in turn, so on such a port the chunk's member packets leave before its child packets, each set in ascending rank.
 
 A work item is taken only when both the four-entry job queue and the four-entry copy queue have room, and it enters both in the same cycle.
+A row of the copy takes four beats in fp32, two in bf16 or fp16 and one in E4M3 or E5M2, so a 16-row fp16 copy fills 32 beats and its packets have 33 beats with the header.
 The row reader starts a copy only when the result queue has room for all of it, counted in quad words of four beats, of which a copy needs 16 at most and the queue holds 32.
 The sender removes a job when the last beat of its last packet is sent, which needs the copy's last row, and returns the copy's quad words at the same clock edge.
 The copy queue therefore never holds more than three copies.
@@ -630,12 +645,13 @@ The most that can wait is thus the copies of the three jobs behind the head, whi
 The copy queue is kept at four entries, equal to the job queue, so that it never stops the intake on its own.
 Three entries would behave the same, because the copy queue holds three copies only while the job queue is full, and the saving of one entry per port is not taken.
 
-A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator and flags 0.
+A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator and the range flag of ``work_flags`` as its only flag.
 Every packet carries ``work_epoch`` in header bits 71:64 and ``work_reduce`` in bits 73:72, and header-only packets carry format 0 and count 0.
 The operator travels in the job queue with the epoch, so items of groups with different operators can wait on one port together.
 A partial and a result or replay to a child carry the operator of the group that sends them, and the receiving engine drops one that differs from its own group's.
 A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.
 Every result carries the ecc_error flag of ``work_flags`` (passed on from the parent's result, or set by completion after an earlier copy of a retained result found an error).
+Every result and replay, to members and children alike, carries the range flag of ``work_flags``.
 
 An uncorrectable error in a copy is marked as listed in the following table.
 
@@ -644,7 +660,7 @@ Receiver               Marking
 =====================  ============================================================================
 Member                 ``tuser`` on the last beat, and the ecc_error flag if the header left after the error was found
 Child                  The ecc_error flag without ``tuser`` if the header carries the flag (from ``work_flags``, or the error was found before the header left), else ``tuser``
-Parent (partial)       ``tuser`` on the last beat, flags 0
+Parent (partial)       ``tuser`` on the last beat, no ecc_error flag
 =====================  ============================================================================
 
 ``copy_taken_valid`` and ``copy_taken_slot`` are reported when the last copy of an item is complete, with ``copy_taken_ecc`` set when either copy found an uncorrectable error.
@@ -745,10 +761,10 @@ Completion adds the inputs ``dec_opcode``, ``dec_rank`` and ``dec_ecc_flag`` and
 It frees slots itself: the replicator reports ``copied_valid``, ``copied_slot`` and ``copied_ecc`` (an uncorrectable error in any port's copy) when every port has taken its copy of a request, and completion sends ``free_valid``, ``free_ready``, ``free_slot``, ``free_alloc`` and ``free_completed`` to the tracker.
 It hands at most one request per slot to the replicator at a time, and the next only after the copies of the previous one are taken.
 ``rep_kind`` is ``KAY_WORK_W`` bits wide, and ``rep_members`` (MAX_MEMBERS) names the children to replay for ``KAY_WORK_REPLAY`` and is zero otherwise.
-``rep_flags`` carries the saturated and ecc_error flags of a result, and a replay's ecc_error flag is also set once any copy of the retained result has found an uncorrectable error.
+``rep_flags`` carries the saturated, ecc_error and range flags of a result or replay and the range flag of a partial, and a replay's ecc_error flag is also set once any copy of the retained result has found an uncorrectable error.
 ``copied_valid`` for a request must come at least one cycle after its hand-off, and the free of a flat slot leaves two cycles after ``copied_valid``.
 
-Completion reports group events to the statistics with ``gev_valid``, ``gev_group``, ``gev_chunk``, ``gev_completed``, ``gev_aborted``, ``gev_saturated``, ``gev_ecc`` and ``gev_tree_error``, at most one per cycle, which the statistics must take.
+Completion reports group events to the statistics with ``gev_valid``, ``gev_group``, ``gev_chunk``, ``gev_completed``, ``gev_aborted``, ``gev_saturated``, ``gev_range``, ``gev_ecc`` and ``gev_tree_error``, at most one per cycle, which the statistics must take.
 One event can carry completed and tree_error together (a retained slot that reaches its retry limit while its result is still being copied), and each flag is counted.
 
 10.5 Replicator and work queues
@@ -802,7 +818,7 @@ Blocking is the share of the offered load that finds no place.
 ``dv/model/kay_queue_model.py`` computes it, and reproduces the thesis's own figures for its switch (2.3 x 10^-2 at 8 places and 3.5 x 10^-3 at 16, load 0.9, 32 sources).
 
 For the result queue a place is one copy of a chunk.
-The 128-beat queue holds eight E4M3 or E5M2 copies of 16 beats, four bf16 copies or two fp32 copies.
+The 128-beat queue holds eight E4M3 or E5M2 copies of 16 beats, four bf16 or fp16 copies or two fp32 copies.
 In the throughput scenario each egress port receives one copy for every completed chunk of 32 groups, so the arrivals of a slot of 17 cycles are binomial over 32 sources, and the port's load equals the accepted share of the offered load.
 A port with k members of a group receives one copy per chunk and sends k packets from it, so its slot is k packet times long and the same table applies to it with the same load.
 The blocking figures for 32 sources are listed in the following table (``python3 dv/model/kay_queue_model.py --sizes 2,4,8,16``).

@@ -584,6 +584,7 @@ top_soak_mixed              A soak of 16 random groups with 40 chunks each at LA
 ===============
 
 Cover points on internal events are ``cover property`` statements in bound cover modules (``dv/checkers/kay_*_cover.sv``) and in the coverage block of ``kay_control_checker``, which see the unit's own signals.
+The cover modules of the tracker, completion, control and egress units are bound in their unit tests as well as in the top-level and tree tests.
 Cover points seen at the ports are covergroups of the testbenches (``dv/tb/kay_tb_cover.svh`` and ``dv/tree/kay_tree_cover.svh``), sampled from what the testbench sent and saw.
 Every property label begins with ``c_``, and a label that appears in several instances or builds is one point.
 A covergroup bin is named covergroup.coverpoint.bin, and a row that names a coverpoint or a cross stands for each of its bins.
@@ -643,6 +644,10 @@ Point                                             Meaning                       
 ``kay_cover_events.event_point.abort_resend``     A result of a chunk that was aborted                            top_timeout_abort, top_short_packets
 ``kay_cover_events.event_point.held_all_chunks``  An all-chunks busy NACK after a held port is released           top_held_port
 ``kay_cover_events.event_point.held_progress``    Another group completes while a port is held                    top_held_port
+``c_load_in_fmt_fp32``                            A LOAD refused for in_fmt FP32                                  control_small, control_small_random_start
+``c_load_in_fmt_7``                               A LOAD refused for in_fmt 7                                     control_small, control_small_random_start
+``c_load_out_fmt_mx``                             A LOAD refused for out_fmt MX E4M3 or MX E5M2                   control_small, control_small_random_start
+``c_load_out_fmt_7``                              A LOAD refused for out_fmt 7                                    control_small, control_small_random_start
 ================================================  ==============================================================  ==============================================
 
 6.3 Decision rows
@@ -697,6 +702,8 @@ Point                                                       Meaning             
 ``kay_cover_zeros.signed_zeros``                            A held +0 meeting an arriving -0 and the reverse, under         top_minmax_sign
                                                             minimum and maximum, in chunks sent in rank order
 ``kay_cover_nan.nan_operator``                              A completed chunk with a NaN operand, under each operator       top_nan_inf, top_minmax_formats
+``c_fp16_result_33_beats``                                  An fp16 result packet of a header and 32 payload beats          egress_reduced
+``c_range_result``                                          A result request with the range flag                            completion_tree, completion_tree_busy
 ==========================================================  ==============================================================  =======================================
 
 Overflow sets the saturated flag under both policies in every output format, in fp32 and bf16 through output scales up to +63.
@@ -741,6 +748,8 @@ Point                                                 Meaning                   
 ``c_parent_drain_applied``                            A draining NACK from the parent applied to a waiting slot       tree_teardown_root, tree_teardown_leaf,
                                                                                                                       tree_parent_drain
 ``c_replay_due``                                      A child's contribution hits the retained slot                   tree_ecc_retained, tree_link_held
+``c_range_partial``                                   A partial request with the range flag                           completion_tree, completion_tree_busy
+``c_range_replay``                                    A replay request with the range flag                            completion_tree, completion_tree_busy
 ``c_first_error_tree``                                A tree error captured as the first error                        tree_dropped_ack, tree_reset_root,
                                                                                                                       tree_teardown_leaf
 ``c_irq_tree_error``                                  The tree_error interrupt cause raised                           tree_reset_root, tree_reset_leaf,
@@ -779,6 +788,8 @@ Point                            Meaning                                        
 ``c_drop_stall``                 A drop held at the statistics                       control
 ``c_ctl_wait``                   A load or teardown waiting for the tracker          control
 ``c_write_and_read``             Write and read responses in one cycle               control
+``c_record_range``               A completed event with range for the record         control_small, control_small_random_start
+``c_status_range``               A status request with the range flag                control_small, control_small_random_start
 ===============================  ==================================================  =========================================
 
 6.7 Reset

@@ -34,7 +34,7 @@ The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 * Every dropped packet counted under exactly one reason per port and per group; per-group counters, completion records with sticky flags, a status packet to every member when a group's drain ends, first-error capture, ECC counters and an interrupt.
 * SECDED on the accumulator and result-buffer arrays; a double-bit error aborts the chunk or flags the result.
 * Latin-square rotation between lanes and banks and between result slices and egress ports, with no arbitration.
-* Identification registers with the build parameters and the release number (VERSION reads 1.1), described in `sw/kay_regs.h`.
+* Identification registers with the build parameters and the release number (VERSION reads 1.2), described in `sw/kay_regs.h`.
 
 Open items and weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
