@@ -165,9 +165,13 @@ Signal                     Dir    Width            Meaning
 The packet buffer holds 8 blocks of 16 beats in four ``kay_ram_1r1w`` arrays of 32 words, so that beat i of a block is in array i mod 4.
 Block b, beat i sits at word 4b + i div 4 of its array.
 A read returns the four beats of the aligned group that holds ``rd_beat``, with beat k of the group at ``rd_data[k*DATA_W +: DATA_W]``, one cycle after ``rd_en``.
+A row of any format (one fp8 or MX beat, two BF16 or FP16 beats, four FP32 beats) is therefore read in one cycle.
 A free list of 8 bits is set by either free mask and cleared by ``alloc_en``.
 
-``kay_pkt_buffer #(LANES)`` has ``clk``, ``rst_n``, ``alloc_avail``, ``alloc_block``, ``alloc_en``, ``wr_en``, ``wr_block``, ``wr_beat``, ``wr_data``, ``free_mask_ingress``, ``free_mask_lane``, ``rd_en``, ``rd_block``, ``rd_beat`` and ``rd_data`` (4 x DATA_W).
+Each word also holds the side word of its beat (``wr_side``, LANES/4 bits) above the data, and a read returns the side words of the group on ``rd_side`` in the order of ``rd_data``.
+A word of DATA_W + LANES/4 bits takes as many register-file tiles as the data alone at every LANES (23 tiles of 46 bits at the default build), so the side column costs no array and no flip-flops.
+
+``kay_pkt_buffer #(LANES)`` has ``clk``, ``rst_n``, ``alloc_avail``, ``alloc_block``, ``alloc_en``, ``wr_en``, ``wr_block``, ``wr_beat``, ``wr_data``, ``wr_side``, ``free_mask_ingress``, ``free_mask_lane``, ``rd_en``, ``rd_block``, ``rd_beat``, ``rd_data`` (4 x DATA_W) and ``rd_side`` (4 x LANES/4).
 
 4.3 Lookup arbiter
 ------------------

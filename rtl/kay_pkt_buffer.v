@@ -35,6 +35,7 @@ module kay_pkt_buffer #(
 
   localparam DATA_W = LANES * 8;
   localparam SIDE_W = LANES / 4;
+  localparam ENTRY_W = DATA_W + SIDE_W;
   localparam BLOCKS = `KAY_PB_BLOCKS;
   localparam WAYS = `KAY_PB_WAYS;
   localparam WAY_W = 2;
@@ -81,8 +82,9 @@ module kay_pkt_buffer #(
   // Beat arrays
   // ==========================================================================
   // Beat i of block b is in array i mod 4 at word 4b + i div 4, so that an
-  // aligned group of four beats is read in one cycle. The side column keeps
-  // the scale bytes of each beat in arrays of its own, addressed the same way.
+  // aligned group of four beats is read in one cycle. The side word of a beat
+  // sits above its data in the same word, where it takes spare bits of the
+  // register-file tiles instead of arrays of its own.
 
   wire [ WAY_W-1:0] wr_way = wr_beat[WAY_W-1:0];
   wire [WORD_W-1:0] wr_word = {wr_block, wr_beat[`KAY_PB_BEAT_W-1:WAY_W]};
@@ -91,31 +93,23 @@ module kay_pkt_buffer #(
   genvar way;
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_way
+      wire [ENTRY_W-1:0] way_entry;
+
       kay_ram_1r1w #(
           .DEPTH(WORDS),
-          .WIDTH(DATA_W)
+          .WIDTH(ENTRY_W)
       ) u_ram (
           .clk    (clk),
           .wr_en  (wr_en && (wr_way == way)),
           .wr_addr(wr_word),
-          .wr_data(wr_data),
+          .wr_data({wr_side, wr_data}),
           .rd_en  (rd_en),
           .rd_addr(rd_word),
-          .rd_data(rd_data[way*DATA_W+:DATA_W])
+          .rd_data(way_entry)
       );
 
-      kay_ram_1r1w #(
-          .DEPTH(WORDS),
-          .WIDTH(SIDE_W)
-      ) u_side_ram (
-          .clk    (clk),
-          .wr_en  (wr_en && (wr_way == way)),
-          .wr_addr(wr_word),
-          .wr_data(wr_side),
-          .rd_en  (rd_en),
-          .rd_addr(rd_word),
-          .rd_data(rd_side[way*SIDE_W+:SIDE_W])
-      );
+      assign rd_data[way*DATA_W+:DATA_W] = way_entry[DATA_W-1:0];
+      assign rd_side[way*SIDE_W+:SIDE_W] = way_entry[DATA_W+:SIDE_W];
     end
   endgenerate
 
