@@ -75,8 +75,20 @@ A descriptor takes a credit when one is left and is marked with ``desc_credited`
 A credit is returned by the top level for every credited decision on this port that sends no NACK, and by the egress of this port for every busy or draining NACK it sends from its queue.
 A refusal without a credit is answered through the replicator (section 9).
 
+The payload length follows the header's format code, with four bytes per element for FP32, two for BF16 and FP16, and one for every other code, reserved codes included.
+A packet therefore has up to 16 payload beats in an fp8 or MX format, 32 in BF16 or FP16 and 64 in FP32, in one to four blocks of the packet buffer.
 A packet that has more payload beats than its header declares is marked as a length fault at the first extra beat.
 Its extra beats are accepted and discarded until ``tlast``, so that a lost ``tlast`` can never hold the buffer.
+
+An MX header (format 5 or 6) carries one scale byte per block of 32 elements above its 16 header bytes.
+Scale byte k is needed while 32k is below the count, and a needed byte without ``tkeep`` makes the header a keep fault, as a missing header byte does.
+The rule applies to every opcode that carries a payload, and never to a header-only opcode, whatever its count field.
+The header beat loads the needed bytes into a shift register of 4 x LANES bits, with the bytes of blocks past the count loaded as zero.
+Each stored payload beat writes the low LANES/4 bits of the register to ``pb_wr_side`` and shifts it down by as many bits, so payload beat k carries scale bytes k x LANES/32 to k x LANES/32 + LANES/32 - 1, the scales of row k.
+A packet of any other format loads zero, and its side words are zero.
+
+The range flag of the header (flags bit 5) is kept in the pending entry of a contribution or a result.
+The record carries it on ``rec_range`` for a contribution from a child engine and for a result from the parent, and the flags of a member's contribution are ignored.
 
 Results and NACKs are looked up with ``lookup_req_down`` set, and every other packet by its header group.
 A result or NACK whose group is not the uplink group of a local leaf or intermediate group, as in an engine without a parent, comes from a member and is dropped as protocol.
@@ -121,6 +133,7 @@ Signal                     Dir    Width            Meaning
 ``pb_wr_block``            out    KAY_PB_BLOCK_W
 ``pb_wr_beat``             out    KAY_PB_BEAT_W    Beat within the block
 ``pb_wr_data``             out    DATA_W
+``pb_wr_side``             out    LANES/4          Scale bytes of the row (MX), else zero
 ``pb_free_mask``           out    KAY_PB_BLOCKS    Blocks of a packet dropped here
 ``desc_valid``             out    1                Descriptor to the tracker
 ``desc_ready``             in     1
@@ -133,7 +146,7 @@ Signal                     Dir    Width            Meaning
 ``desc_members``           out    MAX_MEMBERS      Member bitmap
 ``desc_quota``             out    KAY_QUOTA_W
 ``desc_timeout``           out    KAY_TIMEOUT_W
-``desc_out_fmt``           out    2
+``desc_out_fmt``           out    KAY_FMT_W
 ``desc_out_scale``         out    KAY_SCALE_W
 ``desc_sat_policy``        out    1
 ``desc_credited``          out    1                The descriptor holds a NACK credit
@@ -142,13 +155,14 @@ Signal                     Dir    Width            Meaning
 ``rec_valid``              out    1                Lane record, with the descriptor transfer
 ``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
 ``rec_count``              out    KAY_COUNT_W
-``rec_fmt``                out    2                Input format
+``rec_fmt``                out    KAY_FMT_W        Input format
 ``rec_in_scale``           out    KAY_SCALE_W
 ``rec_member_count``       out    KAY_MEMBERS_W
-``rec_out_fmt``            out    2
+``rec_out_fmt``            out    KAY_FMT_W
 ``rec_out_scale``          out    KAY_SCALE_W
 ``rec_reduce``             out    KAY_REDUCE_W     Operator of the group
 ``rec_kind``               out    1                ``KAY_OPK_ADD`` or ``KAY_OPK_RESULT``
+``rec_range``              out    1                Range flag of a partial or of the parent's result
 ``credit_tracker``         in     1                Credit back from a decision
 ``credit_egress``          in     1                Credit back from a sent NACK
 ``drop_valid``             out    1                Packet dropped at ingress

@@ -108,6 +108,8 @@ module kay_ingress #(
 
   localparam DATA_W = LANES * 8;
   localparam SIDE_W = LANES / 4;
+  localparam SCALE_BYTES = LANES / 2;
+  localparam SCALES_W = SCALE_BYTES * 8;
   localparam BLOCK_W = `KAY_PB_BLOCK_W;
   localparam BLOCKS = `KAY_PB_BLOCKS;
   localparam BEAT_W = `KAY_PB_BEAT_W;
@@ -132,6 +134,7 @@ module kay_ingress #(
   localparam [31:0] MAX_COUNT_VALUE = 16 * LANES;
   localparam [31:0] LANES_VALUE = LANES;
   localparam [HDR_COUNT_W-1:0] MAX_COUNT = MAX_COUNT_VALUE[HDR_COUNT_W-1:0];
+  localparam [HDR_COUNT_W-1:0] MX_BLOCK = `KAY_MX_BLOCK;
   localparam [BYTES_W-1:0] LANE_BYTES = LANES_VALUE[BYTES_W-1:0];
   localparam [RESERVE_W-1:0] RESERVE_FULL = PENDING;
   localparam [RESERVE_W-1:0] RESERVE_ONE = 1;
@@ -247,14 +250,34 @@ module kay_ingress #(
   // Header decode
   reg [1:0] header_shift;
   wire [BYTES_W-1:0] header_bytes = {2'b00, header_count[COUNT_LOW_W-1:0]} << header_shift;
-  wire header_keep_bad = (beat_keep_reg[`KAY_HDR_BYTES-1:0] != HEADER_KEEP);
 
   always @(*) begin
     case (header_format)
       {1'b0, `KAY_FMT_FP32} : header_shift = 2'd2;
-      {1'b0, `KAY_FMT_BF16} : header_shift = 2'd1;
-      default:                header_shift = 2'd0;
+      {1'b0, `KAY_FMT_BF16}, {1'b0, `KAY_FMT_FP16} : header_shift = 2'd1;
+      default: header_shift = 2'd0;
     endcase
+  end
+
+  // MX block scales. Byte k is needed while 32k is below the count, and the
+  // bytes of blocks past the count are kept as zero.
+  wire header_mx = (header_format == {1'b0, `KAY_FMT_MX_E4M3}) ||
+      (header_format == {1'b0, `KAY_FMT_MX_E5M2});
+  reg [SCALE_BYTES-1:0] scale_used;
+  reg [SCALES_W-1:0] header_scales;
+  integer scale;
+
+  // Header keep, with the scale bytes of a packet that has a payload
+  wire [SCALE_BYTES-1:0] scale_keep = beat_keep_reg[`KAY_HDR_BYTES+:SCALE_BYTES];
+  wire scale_keep_bad = !header_only && |(scale_used & ~scale_keep);
+  wire header_keep_bad = (beat_keep_reg[`KAY_HDR_BYTES-1:0] != HEADER_KEEP) || scale_keep_bad;
+
+  always @(*) begin
+    for (scale = 0; scale < SCALE_BYTES; scale = scale + 1) begin
+      scale_used[scale] = header_mx && (header_count > scale[HDR_COUNT_W-1:0] * MX_BLOCK);
+      header_scales[scale*8+:8] = scale_used[scale] ?
+          beat_data_reg[`KAY_HDR_SCALES_LSB+scale*8+:8] : 8'h00;
+    end
   end
 
   // Payload checks
@@ -289,7 +312,20 @@ module kay_ingress #(
   assign pb_wr_block = store_block;
   assign pb_wr_beat  = block_beat;
   assign pb_wr_data  = beat_data_reg;
-  assign pb_wr_side  = {SIDE_W{1'b0}};
+
+  // Side column. Row k of an MX packet takes scale bytes k x LANES/32 and up,
+  // which the shift brings to the low bits by its payload beat k.
+  reg [SCALES_W-1:0] scales_reg;
+
+  always @(posedge clk) begin
+    if (beat_header) begin
+      scales_reg <= header_scales;
+    end else if (store) begin
+      scales_reg <= scales_reg >> SIDE_W;
+    end
+  end
+
+  assign pb_wr_side = scales_reg[SIDE_W-1:0];
 
   // Packet status after this beat
   reg [LIST_W-1:0] list_next;
@@ -359,6 +395,7 @@ module kay_ingress #(
   reg [`KAY_REDUCE_W-1:0] entry_wire_reduce_reg[0:PENDING-1];
   reg entry_down_reg[0:PENDING-1];
   reg entry_ecc_flag_reg[0:PENDING-1];
+  reg entry_range_flag_reg[0:PENDING-1];
 
   reg [PENDING-1:0] entry_complete_reg;
   reg entry_errored_reg[0:PENDING-1];
@@ -406,6 +443,8 @@ module kay_ingress #(
   wire header_down = header_result || (header_opcode == `KAY_OP_NACK_BUSY) ||
       (header_opcode == `KAY_OP_NACK_ABORT) || (header_opcode == `KAY_OP_NACK_DRAIN);
   wire header_ecc_flag = header_result && beat_data_reg[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_ECC_ERROR];
+  wire header_range_flag = (header_result || (header_opcode == `KAY_OP_CONTRIB)) &&
+      beat_data_reg[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_RANGE];
 
   always @(posedge clk) begin
     if (beat_header) begin
@@ -419,6 +458,7 @@ module kay_ingress #(
       entry_wire_reduce_reg[tail] <= beat_data_reg[`KAY_HDR_REDUCE];
       entry_down_reg[tail] <= header_down;
       entry_ecc_flag_reg[tail] <= header_ecc_flag;
+      entry_range_flag_reg[tail] <= header_range_flag;
     end
   end
 
@@ -648,7 +688,7 @@ module kay_ingress #(
   assign rec_out_scale = head_partial ? {`KAY_SCALE_W{1'b0}} : entry_out_scale_reg[head];
   assign rec_kind = head_result ? `KAY_OPK_RESULT : `KAY_OPK_ADD;
   assign rec_reduce = entry_reduce_reg[head];
-  assign rec_range = 1'b0;
+  assign rec_range = entry_range_flag_reg[head] && (head_result || entry_child_reg[head]);
 
   // Drop event, which also returns the packet's blocks
   assign drop_reason = reason;

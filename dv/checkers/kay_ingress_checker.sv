@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_ingress_checker.sv
-// Assertions for the ingress handshakes and credits
+// Assertions for the ingress handshakes, credits and scales
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -24,6 +24,7 @@ module kay_ingress_checker #(
     input logic                                          pb_alloc_en,
     input logic                                          pb_wr_en,
     input logic [                   `KAY_PB_BLOCK_W-1:0] pb_wr_block,
+    input logic [                           LANES/4-1:0] pb_wr_side,
     input logic [                    `KAY_PB_BLOCKS-1:0] pb_free_mask,
     input logic                                          desc_valid,
     input logic                                          desc_ready,
@@ -49,6 +50,7 @@ module kay_ingress_checker #(
     input logic [                                   7:0] drop_rank,
     input logic                                          desc_child,
     input logic                                          rec_kind,
+    input logic                                          rec_range,
     input logic [                      `KAY_COUNT_W-1:0] rec_count,
     input logic [                     `KAY_REASON_W-1:0] drop_reason,
     input logic [                                   3:0] credit_reg,
@@ -61,11 +63,24 @@ module kay_ingress_checker #(
     input logic                                          head_ready,
     input logic                                          pass,
     input logic [                                   3:0] head_hot_reg,
-    input logic [                                   1:0] head
+    input logic [                                   1:0] head,
+    input logic                                          beat_header,
+    input logic                                          beat_last_reg,
+    input logic [                           LANES*8-1:0] beat_data_reg,
+    input logic [                             LANES-1:0] beat_keep_reg,
+    input logic [                                   3:0] header_format,
+    input logic [                                  15:0] header_count,
+    input logic                                          header_only,
+    input logic                                          keep_reg,
+    input logic                                          final_beat,
+    input logic [                                   5:0] stored_reg
 );
 
   localparam int CREDITS = 8;
   localparam int PENDING = 4;
+  localparam int SIDE_W = LANES / 4;
+  localparam int SIDE_BYTES = LANES / 32;
+  localparam int SCALE_BYTES = LANES / 2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -216,6 +231,68 @@ module kay_ingress_checker #(
   assert property (s_axis_tvalid && s_axis_tready && expect_header_reg |-> reserved_reg < PENDING)
   else $error("ingress %0d: header accepted with every entry taken", PORT_INDEX);
 
+  a_record_range :
+  assert property (rec_valid && rec_range |-> desc_opcode == `KAY_OP_RESULT ||
+                   (desc_opcode == `KAY_OP_CONTRIB && desc_child))
+  else $error("ingress %0d: range flag in the record of opcode %0d, child %0b", PORT_INDEX,
+              desc_opcode, desc_child);
+
+  // ==========================================================================
+  // MX scales
+  // ==========================================================================
+
+  // Scale byte k of an MX header is needed while 32k is below its count
+  logic header_mx;
+  logic scale_missing;
+
+  always_comb begin
+    header_mx = (header_format == 4'd5) || (header_format == 4'd6);
+    scale_missing = 1'b0;
+    for (int block = 0; block < SCALE_BYTES; block++) begin
+      if (header_mx && !header_only && block * 32 < header_count &&
+          !beat_keep_reg[`KAY_HDR_BYTES+block]) begin
+        scale_missing = 1'b1;
+      end
+    end
+  end
+
+  a_scale_keep :
+  assert property (beat_header && !beat_last_reg && scale_missing |=> keep_reg)
+  else $error("ingress %0d: MX header without tkeep on a needed scale byte passed", PORT_INDEX);
+
+  // The packet being received, taken from its header
+  logic packet_mx;
+  logic packet_wide;
+  logic [15:0] packet_count;
+  logic [8*SCALE_BYTES-1:0] packet_scales;
+  logic [SIDE_W-1:0] row_scales;
+
+  always_ff @(posedge clk) begin
+    if (beat_header) begin
+      packet_mx <= header_mx;
+      packet_wide <= (header_format == 4'd3) || (header_format == 4'd4);
+      packet_count <= header_count;
+      packet_scales <= beat_data_reg[`KAY_HDR_SCALES_LSB+:8*SCALE_BYTES];
+    end
+  end
+
+  // Payload beat k of an MX packet is row k, which carries blocks k x LANES/32 and up
+  always_comb begin
+    row_scales = '0;
+    for (int slot = 0; slot < SIDE_BYTES; slot++) begin
+      int block;
+      block = int'(stored_reg) * SIDE_BYTES + slot;
+      if (packet_mx && block < SCALE_BYTES && block * 32 < packet_count) begin
+        row_scales[slot*8+:8] = packet_scales[block*8+:8];
+      end
+    end
+  end
+
+  a_side_row :
+  assert property (pb_wr_en |-> pb_wr_side == row_scales)
+  else $error("ingress %0d: side word %h at payload beat %0d, expected %h", PORT_INDEX,
+              pb_wr_side, stored_reg, row_scales);
+
   // ==========================================================================
   // Cover points
   // ==========================================================================
@@ -231,6 +308,36 @@ module kay_ingress_checker #(
 
   c_format_drop_reduce_only :
   cover property (drop_valid && drop_ready && drop_reason == `KAY_RSN_FORMAT && format_fine[head]);
+
+  // Whether each pending packet's header missed a scale byte only
+  logic [PENDING-1:0] scale_only;
+
+  always_ff @(posedge clk) begin
+    if (beat_header) begin
+      scale_only[tail_ptr_reg[1:0]] <= scale_missing && (beat_keep_reg[15:0] == 16'hFFFF);
+    end
+  end
+
+  c_mx_keep_drop :
+  cover property (drop_valid && drop_ready && drop_reason == `KAY_RSN_KEEP && scale_only[head]);
+
+  c_side_scales :
+  cover property (pb_wr_en && pb_wr_side != '0);
+
+  c_side_scales_row_15 :
+  cover property (pb_wr_en && stored_reg == 6'd15 && pb_wr_side != '0);
+
+  c_wide_last_beat_ragged :
+  cover property (pb_wr_en && packet_wide && final_beat && beat_keep_reg != '1);
+
+  c_wide_beat_33 :
+  cover property (pb_wr_en && packet_wide && stored_reg == 6'd31);
+
+  c_range_partial :
+  cover property (rec_valid && rec_range && desc_opcode == `KAY_OP_CONTRIB);
+
+  c_range_result :
+  cover property (rec_valid && rec_range && desc_opcode == `KAY_OP_RESULT);
 
 endmodule
 
