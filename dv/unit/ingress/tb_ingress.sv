@@ -11,6 +11,9 @@ module tb_ingress;
   parameter int MAX_MEMBERS = 64;
 
   localparam int DATA_W = LANES * 8;
+  localparam int SIDE_W = LANES / 4;
+  localparam int SIDE_BYTES = SIDE_W / 8;
+  localparam int SCALE_BYTES = LANES / 2;
   localparam int ARB_PORTS = 2;
   localparam int BLOCKS = `KAY_PB_BLOCKS;
   localparam int BLOCK_BEATS = `KAY_PB_BLOCK_BEATS;
@@ -336,6 +339,21 @@ module tb_ingress;
   localparam int FREE_UPLINK = 203;
   localparam int UNMAPPED_UPLINK = 204;
 
+  // Member groups of the newer input formats
+  localparam int BF16_GROUP = 10;
+  localparam int FP16_GROUP = 11;
+  localparam int MX_E4M3_GROUP = 12;
+  localparam int MX_E5M2_GROUP = 13;
+
+  localparam bit [`KAY_FMT_W-1:0] INPUT_FORMATS[6] = '{
+      `KAY_FMT_E4M3,
+      `KAY_FMT_E5M2,
+      `KAY_FMT_BF16,
+      `KAY_FMT_FP16,
+      `KAY_FMT_MX_E4M3,
+      `KAY_FMT_MX_E5M2
+  };
+
   function automatic bit [MAX_MEMBERS-1:0] random_members();
     bit [MAX_MEMBERS-1:0] value;
     for (int index = 0; index < MAX_MEMBERS; index++) begin
@@ -356,8 +374,8 @@ module tb_ingress;
       entry.port_members[0] = entry.members & split;
       entry.port_members[1] = entry.members & ~split;
       entry.children = '0;
-      entry.in_fmt = $urandom_range(1);
-      entry.out_fmt = 2'($urandom);
+      entry.in_fmt = INPUT_FORMATS[$urandom_range(5)];
+      entry.out_fmt = $urandom_range(`KAY_FMT_FP16);
       entry.in_scale = $urandom;
       entry.out_scale = $urandom;
       entry.sat_policy = $urandom;
@@ -397,6 +415,7 @@ module tb_ingress;
     contexts[2].port_members[1][0] = 1'b0;
 
     contexts[3].valid = 1'b0;
+    contexts[3].in_fmt = `KAY_FMT_E4M3;
 
     contexts[4] = contexts[1];
     contexts[4].members[5] = 1'b1;
@@ -460,7 +479,16 @@ module tb_ingress;
     uplink_local[FREE_UPLINK] = FREE_LEAF_GROUP;
     uplink_valid[UNMAPPED_UPLINK] = 1'b0;
 
-    for (int group = 0; group <= FREE_LEAF_GROUP; group++) begin
+    contexts[BF16_GROUP] = contexts[1];
+    contexts[BF16_GROUP].in_fmt = `KAY_FMT_BF16;
+    contexts[FP16_GROUP] = contexts[1];
+    contexts[FP16_GROUP].in_fmt = `KAY_FMT_FP16;
+    contexts[MX_E4M3_GROUP] = contexts[1];
+    contexts[MX_E4M3_GROUP].in_fmt = `KAY_FMT_MX_E4M3;
+    contexts[MX_E5M2_GROUP] = contexts[1];
+    contexts[MX_E5M2_GROUP].in_fmt = `KAY_FMT_MX_E5M2;
+
+    for (int group = 0; group <= MX_E5M2_GROUP; group++) begin
       contexts[group].member_count = $countones(contexts[group].members);
     end
   endfunction
@@ -650,6 +678,8 @@ module tb_ingress;
     bit        no_last;
     int        gap;
     bit        random_gaps;
+    bit        header_keep_least;
+    int        scale_keep_miss;
   } packet_t;
 
   int gap_percent = 30;
@@ -657,9 +687,18 @@ module tb_ingress;
   function automatic int format_bytes(input bit [3:0] format);
     case (format)
       4'd2: return 4;
-      4'd3: return 2;
+      4'd3, 4'd4: return 2;
       default: return 1;
     endcase
+  endfunction
+
+  function automatic bit format_mx(input bit [3:0] format);
+    return (format == 4'd5) || (format == 4'd6);
+  endfunction
+
+  // Scale bytes that an MX header must carry for a count
+  function automatic int scale_blocks(input int count);
+    return (count + 31) / 32;
   endfunction
 
   function automatic int declared_beats(input bit [3:0] format, input int count);
@@ -692,6 +731,8 @@ module tb_ingress;
     packet.no_last = 1'b0;
     packet.gap = 0;
     packet.random_gaps = 1'b0;
+    packet.header_keep_least = 1'b0;
+    packet.scale_keep_miss = -1;
     return packet;
   endfunction
 
@@ -757,6 +798,16 @@ module tb_ingress;
     beat.data[`KAY_HDR_EPOCH] = packet.epoch;
     beat.data[`KAY_HDR_REDUCE] = packet.reduce;
     beat.keep = '1;
+    if (packet.header_keep_least) begin
+      beat.keep[LANES-1:16] = '0;
+      for (int block = 0; format_mx(packet.format) && block < scale_blocks(packet.count) &&
+           block < SCALE_BYTES; block++) begin
+        beat.keep[16+block] = 1'b1;
+      end
+    end
+    if (packet.scale_keep_miss >= 0) begin
+      beat.keep[16+packet.scale_keep_miss] = 1'b0;
+    end
     if (packet.header_keep_bad) begin
       beat.keep[$urandom_range(15)] = 1'b0;
     end
@@ -811,6 +862,7 @@ module tb_ingress;
     int                     stored;
     context_t               entry;
     logic [DATA_W-1:0]      payload[$];
+    logic [SIDE_W-1:0]      side[$];
   } outcome_t;
 
   beat_t current_packet[$];
@@ -875,6 +927,13 @@ module tb_ingress;
     end
 
     keep_bad = (packet[0].keep[15:0] != 16'hFFFF);
+    if (format_mx(result.format) && count_ok && !header_only) begin
+      for (int block = 0; block < scale_blocks(result.count); block++) begin
+        if (!packet[0].keep[16+block]) begin
+          keep_bad = 1'b1;
+        end
+      end
+    end
     for (int index = 0; index < payload_beats && index < beats_needed; index++) begin
       logic [LANES-1:0] wanted;
       int remaining;
@@ -934,6 +993,21 @@ module tb_ingress;
     result.stored = (payload_beats < beats_needed) ? payload_beats : beats_needed;
     for (int index = 0; index < result.stored; index++) begin
       result.payload.push_back(packet[index+1].data);
+    end
+
+    // Side words: the scale bytes of each row's blocks inside the count, or zero
+    for (int index = 0; index < result.stored; index++) begin
+      logic [SIDE_W-1:0] side;
+      side = '0;
+      for (int slot = 0; slot < SIDE_BYTES; slot++) begin
+        int block;
+        block = index * SIDE_BYTES + slot;
+        if (format_mx(result.format) && block < scale_blocks(result.count) &&
+            block < SCALE_BYTES) begin
+          side[slot*8+:8] = packet[0].data[`KAY_HDR_SCALES_LSB+block*8+:8];
+        end
+      end
+      result.side.push_back(side);
     end
     return result;
   endfunction
@@ -1008,6 +1082,7 @@ module tb_ingress;
     bit [`KAY_PB_BLOCK_W-1:0] blocks[`KAY_PB_PKT_BLOCKS];
     int                       block_count;
     logic [DATA_W-1:0]        payload[$];
+    logic [SIDE_W-1:0]        side[$];
   } stored_t;
 
   typedef struct {
@@ -1034,6 +1109,8 @@ module tb_ingress;
   int drop_ready_percent = 100;
   int drop_stall_cycles = 0;
   int reduce_accepted[4];
+  int range_records = 0;
+  int side_words_read = 0;
 
   always @(posedge clk) begin
     cycle++;
@@ -1044,6 +1121,7 @@ module tb_ingress;
     stored_t  stored;
     int       want_count;
     bit       partial;
+    bit       want_range;
     if (expected.size() == 0) begin
       fail("descriptor with no packet expected");
       return;
@@ -1105,11 +1183,20 @@ module tb_ingress;
         rec_kind !== ((want.opcode == `KAY_OP_RESULT) ? `KAY_OPK_RESULT : `KAY_OPK_ADD)) begin
       fail($sformatf("lane record fields differ for group %0d chunk %0d", want.group, want.chunk));
     end
+    // The range flag of a partial or of the parent's result goes to the lane
+    want_range = want.flags[`KAY_FLAG_RANGE] && ((want.opcode == `KAY_OP_RESULT) ||
+        ((want.opcode == `KAY_OP_CONTRIB) && want.child));
+    if (rec_range !== want_range) begin
+      fail($sformatf("range flag %b in the record of opcode %0d from rank %0d, expected %b",
+                     rec_range, want.opcode, want.rank, want_range));
+    end
+    range_records += rec_range;
     stored.block_count = (want.stored + BLOCK_BEATS - 1) / BLOCK_BEATS;
     for (int index = 0; index < `KAY_PB_PKT_BLOCKS; index++) begin
       stored.blocks[index] = rec_blocks[index*`KAY_PB_BLOCK_W+:`KAY_PB_BLOCK_W];
     end
     stored.payload = want.payload;
+    stored.side = want.side;
     if (want_count == 0) begin
       header_only_accepted++;
       if (rec_blocks !== '0) begin
@@ -1244,6 +1331,11 @@ module tb_ingress;
             if (rd_data[way*DATA_W+:DATA_W] !== reading.payload[beat_number]) begin
               fail($sformatf("payload beat %0d read back wrong", beat_number));
             end
+            if (rd_side[way*SIDE_W+:SIDE_W] !== reading.side[beat_number]) begin
+              fail($sformatf("side word of beat %0d read back as %h, expected %h", beat_number,
+                             rd_side[way*SIDE_W+:SIDE_W], reading.side[beat_number]));
+            end
+            side_words_read += (reading.side[beat_number] != '0);
           end
         end
         if ((read_group_pending + 1) * `KAY_PB_WAYS >= reading.payload.size()) begin
@@ -1807,6 +1899,151 @@ module tb_ingress;
     end
   endtask
 
+  // Step 1e: 16-bit and MX packets through the length and keep checks, and
+  // the range flag. The outcomes are counted as well as judged one by one.
+  task automatic step_formats();
+    packet_t packet;
+    int prior[16];
+    int wanted[16];
+    int accepted_before;
+    int range_before;
+    int side_before;
+    int wide_groups[2] = '{BF16_GROUP, FP16_GROUP};
+    int mx_groups[2] = '{MX_E4M3_GROUP, MX_E5M2_GROUP};
+    int mx_counts[8] = '{1, 31, 32, 33, LANES, LANES + 1, MAX_COUNT - 5, MAX_COUNT};
+    prior = reason_seen;
+    accepted_before = accepted_total;
+    range_before = range_records;
+    side_before = side_words_read;
+    wanted = '{default: 0};
+
+    // Accepted: 33 beats, a ragged last beat, two beats, one element
+    foreach (wide_groups[index]) begin
+      send_packet(good_packet(wide_groups[index], 0, MAX_COUNT));
+      send_packet(good_packet(wide_groups[index], 1, MAX_COUNT - 1));
+      send_packet(good_packet(wide_groups[index], 2, LANES / 2 + 3));
+      packet = good_packet(wide_groups[index], 0, 1);
+      packet.header_keep_least = 1'b1;
+      send_packet(packet);
+    end
+
+    // Accepted MX packets, every other one with tkeep on the needed scale bytes only
+    foreach (mx_groups[group_index]) begin
+      foreach (mx_counts[index]) begin
+        packet = good_packet(mx_groups[group_index], index % 3, mx_counts[index]);
+        packet.header_keep_least = (index % 2 == 1);
+        send_packet(packet);
+      end
+    end
+
+    // A scale byte past the last block, or in a header-only packet, is not needed
+    packet = good_packet(MX_E4M3_GROUP, 0, 33);
+    packet.scale_keep_miss = 2;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0);
+    packet.format = `KAY_FMT_MX_E4M3;
+    packet.count = MAX_COUNT;
+    packet.scale_keep_miss = 0;
+    send_packet(packet);
+
+    // 1 errored: tuser on each beat of a 33-beat packet
+    for (int beat = 0; beat <= 32; beat++) begin
+      packet = good_packet(wide_groups[beat%2], beat % 3, MAX_COUNT);
+      packet.user_beat = beat;
+      send_packet(packet);
+    end
+    wanted[`KAY_RSN_ERRORED] = 33;
+
+    // 2 length: one beat short, one beat long, and ahead of a missing scale byte
+    foreach (wide_groups[index]) begin
+      packet = good_packet(wide_groups[index], 0, MAX_COUNT);
+      packet.beats = 31;
+      send_packet(packet);
+      packet = good_packet(wide_groups[index], 1, LANES + 1);
+      packet.beats = 4;
+      send_packet(packet);
+    end
+    packet = good_packet(MX_E5M2_GROUP, 0, LANES * 3);
+    packet.beats = 2;
+    packet.scale_keep_miss = 0;
+    send_packet(packet);
+    wanted[`KAY_RSN_LENGTH] = 5;
+
+    // 3 keep: the last beat of 16-bit packets, and missing scale bytes
+    foreach (wide_groups[index]) begin
+      packet = good_packet(wide_groups[index], 2, MAX_COUNT - 3);
+      packet.keep_beat = packet.beats - 1;
+      send_packet(packet);
+    end
+    foreach (mx_groups[index]) begin
+      packet = good_packet(mx_groups[index], 0, MAX_COUNT);
+      packet.scale_keep_miss = SCALE_BYTES - 1;
+      send_packet(packet);
+      packet = good_packet(mx_groups[index], 1, 33);
+      packet.header_keep_least = 1'b1;
+      packet.scale_keep_miss = 1;
+      send_packet(packet);
+      packet = good_packet(mx_groups[index], 2, 1);
+      packet.scale_keep_miss = 0;
+      send_packet(packet);
+    end
+    wanted[`KAY_RSN_KEEP] = 8;
+
+    // 7 format: another new format, reserved code 7, a 16-bit partial
+    packet = good_packet(1, 0, LANES);
+    packet.format = `KAY_FMT_MX_E4M3;
+    send_packet(packet);
+    packet = good_packet(BF16_GROUP, 0, LANES);
+    packet.format = `KAY_FMT_FP16;
+    send_packet(packet);
+    packet = good_packet(MX_E4M3_GROUP, 0, LANES);
+    packet.format = `KAY_FMT_MX_E5M2;
+    send_packet(packet);
+    packet = good_packet(1, 0, LANES + 5);
+    packet.format = 4'd7;
+    send_packet(packet);
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_CONTRIB, LANES);
+    packet.format = `KAY_FMT_FP16;
+    packet.beats = declared_beats(packet.format, packet.count);
+    send_packet(packet);
+    wanted[`KAY_RSN_FORMAT] = 5;
+
+    // Range flag of a partial and of a result, ignored in a member's
+    // contribution and an acknowledgement
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_CONTRIB, LANES);
+    packet.flags[`KAY_FLAG_RANGE] = 1'b1;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES * 2);
+    packet.flags[`KAY_FLAG_RANGE] = 1'b1;
+    send_packet(packet);
+    send_packet(child_packet(INTER_GROUP, 5, `KAY_OP_CONTRIB, LANES));
+    packet = good_packet(MX_E4M3_GROUP, 0, LANES);
+    packet.flags[`KAY_FLAG_RANGE] = 1'b1;
+    send_packet(packet);
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+    packet.flags[`KAY_FLAG_RANGE] = 1'b1;
+    send_packet(packet);
+
+    drain("formats");
+    check_idle("formats");
+    for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
+      if (reason_seen[reason] - prior[reason] != wanted[reason]) begin
+        fail($sformatf("formats: %0d drops for reason %0d, expected %0d",
+                       reason_seen[reason] - prior[reason], reason, wanted[reason]));
+      end
+    end
+    if (accepted_total - accepted_before != 31) begin
+      fail($sformatf("formats: %0d packets accepted, expected 31", accepted_total - accepted_before));
+    end
+    if (range_records - range_before != 2) begin
+      fail($sformatf("formats: %0d records with the range flag, expected 2",
+                     range_records - range_before));
+    end
+    if (side_words_read == side_before) begin
+      fail("formats: no scale bytes read back from the side column");
+    end
+  endtask
+
   // Step 2: the first packet's tlast is lost, so both merge into one drop
   task automatic step_lost_last();
     packet_t packet;
@@ -1836,7 +2073,7 @@ module tb_ingress;
     end
   endtask
 
-  // Step 3: back-to-back 17-beat packets must stream without a bubble
+  // Step 3: back-to-back 17-beat fp8 and MX packets must stream without a bubble
   task automatic step_full_rate();
     int stalls_before;
     int accepted_before;
@@ -1850,7 +2087,9 @@ module tb_ingress;
     wait_cycles(2);
     stalls_before = stall_cycles;
     for (int index = 0; index < packets; index++) begin
-      send_packet(good_packet(1, index % 3, MAX_COUNT));
+      int group;
+      group = (index % 2 == 0) ? 1 : MX_E4M3_GROUP + (index / 2) % 2;
+      send_packet(good_packet(group, index % 3, MAX_COUNT));
     end
     while (send_queue.size() != 0) begin
       @(posedge clk);
@@ -2003,7 +2242,7 @@ module tb_ingress;
       packet_t packet;
       int group;
       int rank;
-      group = $urandom_range(7);
+      group = $urandom_range(MX_E5M2_GROUP);
       rank = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(MAX_MEMBERS - 1);
       packet = good_packet(group, rank, $urandom_range(MAX_COUNT - 1) + 1);
       case ($urandom_range(7))
@@ -2023,6 +2262,7 @@ module tb_ingress;
       if ($urandom_range(15) == 0) begin
         packet.epoch = $urandom;
       end
+      packet.flags[`KAY_FLAG_RANGE] = ($urandom_range(3) == 0);
       packet.random_gaps = 1'b1;
       case ($urandom_range(
           19
@@ -2033,20 +2273,26 @@ module tb_ingress;
         3: packet.beats = packet.beats + $urandom_range(3) + 1;
         4: packet.beats = $urandom_range(packet.beats);
         5: packet.opcode = $urandom_range(15);
-        6: packet.format = $urandom_range(3);
+        6: packet.format = $urandom_range(7);
         7: begin
           packet.format = `KAY_FMT_FP32;
           packet.count  = $urandom_range(MAX_COUNT / 4) + 1;
           packet.beats  = declared_beats(packet.format, packet.count);
         end
         8: begin
-          packet.format = `KAY_FMT_BF16;
-          packet.count  = $urandom_range(MAX_COUNT / 2) + 1;
+          packet.format = ($urandom_range(1) != 0) ? `KAY_FMT_BF16 : `KAY_FMT_FP16;
+          packet.count  = $urandom_range(MAX_COUNT - 1) + 1;
           packet.beats  = declared_beats(packet.format, packet.count);
         end
         9: packet.count = ($urandom_range(1) != 0) ? 0 : MAX_COUNT + $urandom_range(100) + 1;
         10: packet.no_last = ($urandom_range(3) == 0);
         11: packet.reduce = $urandom_range(3);
+        12: begin
+          packet.format = ($urandom_range(1) != 0) ? `KAY_FMT_MX_E4M3 : `KAY_FMT_MX_E5M2;
+          packet.beats  = declared_beats(packet.format, packet.count);
+        end
+        13: packet.scale_keep_miss = $urandom_range(SCALE_BYTES - 1);
+        14: packet.header_keep_least = 1'b1;
         default: ;
       endcase
       // The last packet must end, or the drain waits on a packet still open
@@ -2097,6 +2343,7 @@ module tb_ingress;
     step_reduce();
     step_drop_stall();
     step_reset_held_drop();
+    step_formats();
     step_lost_last();
     step_full_rate();
     step_short();
