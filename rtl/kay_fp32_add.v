@@ -11,7 +11,8 @@ module kay_fp32_add (
     input  wire [`KAY_REDUCE_W-1:0] reduce,
     input  wire [             31:0] a,
     input  wire [             31:0] b,
-    output wire [             31:0] sum
+    output wire [             31:0] sum,
+    output wire                     range
 );
 
   localparam EXP_W = 8;
@@ -26,6 +27,7 @@ module kay_fp32_add (
 
   localparam [EXP_W-1:0] EXP_ALL_ONES = {EXP_W{1'b1}};
   localparam [31:0] DEFAULT_NAN = 32'h7FC0_0000;
+  localparam [MAG_W-1:0] MAX_FINITE = 31'h7F7F_FFFF;
   localparam [LZC_W-1:0] LZC_ZERO_SUM = 5'd28;
   localparam signed [NORM_EXP_W-1:0] EXP_INF = 10'sd255;
 
@@ -179,20 +181,31 @@ module kay_fp32_add (
   wire underflow = (round_exp <= 10'sd0);
   wire overflow = (round_exp >= EXP_INF);
 
+  // A finite sum past the largest finite value is clamped to it, and a
+  // non-zero sum below 2^-126 is flushed. Either is reported on range, from
+  // a register of its own beside the sum.
   reg [31:0] sum_reg;
   wire [31:0] sum_next;
+  reg range_reg;
+  wire range_next;
 
   assign sum_next = s2_special_reg ? s2_special_value_reg
                   : zero_sum       ? {s2_zero_sign_reg, 31'd0}
                   : underflow      ? {s2_sign_reg, 31'd0}
-                  : overflow       ? {s2_sign_reg, EXP_ALL_ONES, {FRAC_W{1'b0}}}
+                  : overflow       ? {s2_sign_reg, MAX_FINITE}
                   :                  {s2_sign_reg, round_exp[EXP_W-1:0], round_mant[FRAC_W-1:0]};
+  assign range_next = !s2_special_reg && !zero_sum && (underflow || overflow);
 
   always @(posedge clk) begin
     sum_reg <= sum_next;
   end
 
-  assign sum = sum_reg;
+  always @(posedge clk) begin
+    range_reg <= range_next;
+  end
+
+  assign sum   = sum_reg;
+  assign range = range_reg;
 
 endmodule
 

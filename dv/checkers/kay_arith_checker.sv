@@ -10,12 +10,14 @@ module kay_arith_checker (
     input logic [ 1:0] reduce,
     input logic [31:0] a,
     input logic [31:0] b,
-    input logic [31:0] sum
+    input logic [31:0] sum,
+    input logic        range
 );
 
   localparam int LATENCY = 3;
   localparam logic [31:0] DEFAULT_NAN = 32'h7FC0_0000;
   localparam logic [31:0] MINUS_ZERO = 32'h8000_0000;
+  localparam logic [30:0] MAX_FINITE = 31'h7F7F_FFFF;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -35,6 +37,10 @@ module kay_arith_checker (
 
   function automatic logic is_finite_nonzero_or_inf(input logic [31:0] value);
     return (value[30:23] != 8'd0) && !is_nan(value);
+  endfunction
+
+  function automatic logic is_finite(input logic [31:0] value);
+    return value[30:23] != 8'hFF;
   endfunction
 
   function automatic logic [31:0] read_operand(input logic [31:0] value);
@@ -78,6 +84,28 @@ module kay_arith_checker (
   a_minus_zero_both :
   assert property (is_sum && a == MINUS_ZERO && b == MINUS_ZERO |-> ##LATENCY sum == MINUS_ZERO)
   else $error("%m: -0 + -0 gave %08h", sum);
+
+  // Range clamps and flushes. Finite operands never sum to infinity or NaN,
+  // and a minimum or maximum never sets range.
+  a_finite_sum :
+  assert property (is_sum && !$isunknown(
+      {a, b}
+  ) && is_finite(
+      a
+  ) && is_finite(
+      b
+  ) |-> ##LATENCY is_finite(
+      sum
+  ))
+  else $error("%m: %08h + %08h gave %08h", $past(a, LATENCY), $past(b, LATENCY), sum);
+
+  a_range_sum_only :
+  assert property (!is_sum |-> ##LATENCY !range)
+  else $error("%m: range set by operator %0d", $past(reduce, LATENCY));
+
+  a_range_value :
+  assert property (range |-> sum[30:0] == MAX_FINITE || sum[30:0] == 31'd0)
+  else $error("%m: range set with result %08h", sum);
 
   // A minimum or maximum is one of its operands as read
   wire order_inputs = is_order && !$isunknown({a, b}) && !is_nan(a) && !is_nan(b);

@@ -8,12 +8,14 @@
 // Same ports and three-cycle latency as the lane. Bit 31 is ignored, so -0
 // adds nothing and a row's sum is the plain sum of its ops. A minimum with
 // -0 gives 0, which makes a first arrival that is not passed through show.
+// The range output is left undriven, so the solver sets it freely.
 module kay_fp32_add (
     input  wire                     clk,
     input  wire [`KAY_REDUCE_W-1:0] reduce,
     input  wire [             31:0] a,
     input  wire [             31:0] b,
-    output wire [             31:0] sum
+    output wire [             31:0] sum,
+    output wire                     range
 );
 
   wire [30:0] a_value = a[30:0];

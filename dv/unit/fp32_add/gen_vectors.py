@@ -13,6 +13,7 @@ SIGN = np.uint32(0x80000000)
 EXP_MASK = np.uint32(0x7F800000)
 FRAC_MASK = np.uint32(0x007FFFFF)
 DEFAULT_NAN = np.uint32(0x7FC00000)
+MAX_FINITE = np.uint32(0x7F7FFFFF)
 
 REDUCE_SUM = 0
 REDUCE_MIN = 1
@@ -31,6 +32,7 @@ def field_exp(bits):
 
 
 def reference_add(a, b):
+    """Sum and range bit of the sum operator."""
     a = np.asarray(a, dtype=np.uint32)
     b = np.asarray(b, dtype=np.uint32)
 
@@ -42,11 +44,18 @@ def reference_add(a, b):
         total = a_in.view(np.float32) + b_in.view(np.float32)
     bits = total.view(np.uint32).copy()
 
+    # The sum of two normal numbers is a multiple of 2^-149, so a subnormal
+    # IEEE sum is exact and non-zero, and an infinite one of finite operands
+    # rounded past the largest finite value.
     exp = field_exp(bits)
     frac = bits & FRAC_MASK
+    finite = (field_exp(a_in) != 255) & (field_exp(b_in) != 255)
+    clamped = finite & (exp == 255)
+    flushed = (exp == 0) & (frac != 0)
     bits = np.where((exp == 255) & (frac != 0), DEFAULT_NAN, bits)
-    bits = np.where((exp == 0) & (frac != 0), bits & SIGN, bits)
-    return bits.astype(np.uint32)
+    bits = np.where(flushed, bits & SIGN, bits)
+    bits = np.where(clamped, (bits & SIGN) | MAX_FINITE, bits)
+    return bits.astype(np.uint32), (clamped | flushed).astype(np.uint32)
 
 
 def read_operand(bits):
@@ -78,11 +87,14 @@ def reference_order(a, b, take_max):
 
 
 def reference(reduce, a, b):
-    return np.where(
+    """Result and range bit; minimum and maximum never set range."""
+    total, sum_range = reference_add(a, b)
+    result = np.where(
         reduce == REDUCE_MIN,
         reference_order(a, b, False),
-        np.where(reduce == REDUCE_MAX, reference_order(a, b, True), reference_add(a, b)),
+        np.where(reduce == REDUCE_MAX, reference_order(a, b, True), total),
     ).astype(np.uint32)
+    return result, np.where(reduce == REDUCE_SUM, sum_range, 0).astype(np.uint32)
 
 
 def random_bits(rng, n):
@@ -172,6 +184,34 @@ def build_stimulus(rng):
     b = make_bits(random_sign(rng, n), rng.integers(1, 4, n), random_frac(rng, n))
     groups.append((a, b))
 
+    # Clamps: sums just past the largest finite value, both signs
+    n = 8000
+    sign = random_sign(rng, n)
+    a = make_bits(sign, 254, FRAC_MASK - rng.integers(0, 4, n).astype(np.uint32))
+    b = make_bits(sign, rng.integers(231, 255, n), random_frac(rng, n))
+    groups.append((a, b))
+    groups.append((b, a))
+
+    # Sums within an ulp of the clamp threshold, half an ulp (2^103) above
+    # the largest finite value
+    n = 8000
+    sign = random_sign(rng, n)
+    a = make_bits(sign, 254, FRAC_MASK - rng.integers(0, 2, n).astype(np.uint32))
+    b = make_bits(sign, rng.integers(228, 232, n), rng.integers(0, 1 << 23, n) >> rng.integers(0, 24, n))
+    groups.append((a, b))
+
+    # Opposite clamped values cancel to +0 without range
+    n = 2000
+    x = make_bits(random_sign(rng, n), 254, FRAC_MASK - rng.integers(0, 3, n).astype(np.uint32))
+    groups.append((x, x ^ SIGN))
+
+    # Flushes: opposite normals whose difference falls below 2^-126
+    n = 12000
+    a = make_bits(random_sign(rng, n), rng.integers(1, 3, n), random_frac(rng, n))
+    mag = (a & np.uint32(0x7FFFFFFF)).astype(np.int64) - rng.integers(-(1 << 23), 1 << 23, n)
+    mag = np.clip(mag, 1 << 23, 0x017FFFFF).astype(np.uint32)
+    groups.append((a, mag | ((a & SIGN) ^ SIGN)))
+
     # x plus a zero of either sign
     n = 6000
     x = random_bits(rng, n)
@@ -249,14 +289,15 @@ def main():
     b = np.concatenate([p[2] for p in parts]).astype(np.uint32)
     order = rng.permutation(a.size)
     reduce, a, b = reduce[order], a[order], b[order]
-    expected = reference(reduce, a, b)
+    expected, expected_range = reference(reduce, a, b)
 
     os.makedirs(args.out, exist_ok=True)
     path = os.path.join(args.out, "vectors.hex")
     with open(path, "w") as handle:
-        for r, x, y, z in zip(reduce.tolist(), a.tolist(), b.tolist(), expected.tolist()):
-            handle.write(f"{r:x} {x:08x} {y:08x} {z:08x}\n")
-    print(f"{a.size} vectors written to {path}")
+        for r, x, y, z, g in zip(reduce.tolist(), a.tolist(), b.tolist(), expected.tolist(),
+                                 expected_range.tolist()):
+            handle.write(f"{r:x} {x:08x} {y:08x} {z:08x} {g:x}\n")
+    print(f"{a.size} vectors written to {path}, {int(expected_range.sum())} with range")
 
 
 if __name__ == "__main__":
