@@ -62,7 +62,7 @@ module kay_downcast #(
   always @(*) begin
     case (s1_fmt_reg)
       `KAY_FMT_E4M3, `KAY_FMT_E5M2: out_data_next = e4m3_or_e5m2_bus;
-      `KAY_FMT_BF16: out_data_next = bf16_bus;
+      `KAY_FMT_BF16, `KAY_FMT_FP16: out_data_next = bf16_bus;
       default: out_data_next = lane_value;
     endcase
   end

@@ -29,9 +29,11 @@ module kay_downcast_elem (
   // Target exponent offsets from the fp32 bias, and fraction widths
   localparam signed [TEXP_W-1:0] E4M3_ADJUST = -10'sd120;
   localparam signed [TEXP_W-1:0] E5M2_ADJUST = -10'sd112;
+  localparam signed [TEXP_W-1:0] FP16_ADJUST = -10'sd112;
   localparam signed [TEXP_W-1:0] WIDE_ADJUST = 10'sd0;
   localparam [TEXP_W-1:0] E4M3_FRAC_SHIFT = 10'd20;
   localparam [TEXP_W-1:0] E5M2_FRAC_SHIFT = 10'd21;
+  localparam [TEXP_W-1:0] FP16_FRAC_SHIFT = 10'd13;
   localparam [TEXP_W-1:0] BF16_FRAC_SHIFT = 10'd16;
   localparam [TEXP_W-1:0] FP32_FRAC_SHIFT = 10'd0;
   localparam [TEXP_W-1:0] SHIFT_LIMIT = 10'd25;
@@ -45,6 +47,9 @@ module kay_downcast_elem (
   localparam [14:0] BF16_NAN = 15'h7FC0;
   localparam [14:0] BF16_INF = 15'h7F80;
   localparam [14:0] BF16_MAX = 15'h7F7F;
+  localparam [14:0] FP16_NAN = 15'h7E00;
+  localparam [14:0] FP16_INF = 15'h7C00;
+  localparam [14:0] FP16_MAX = 15'h7BFF;
   localparam [30:0] FP32_NAN = 31'h7FC0_0000;
   localparam [30:0] FP32_INF = 31'h7F80_0000;
   localparam [30:0] FP32_MAX = 31'h7F7F_FFFF;
@@ -79,6 +84,10 @@ module kay_downcast_elem (
       `KAY_FMT_BF16: begin
         exp_adjust = WIDE_ADJUST;
         frac_shift = BF16_FRAC_SHIFT;
+      end
+      `KAY_FMT_FP16: begin
+        exp_adjust = FP16_ADJUST;
+        frac_shift = FP16_FRAC_SHIFT;
       end
       default: begin
         exp_adjust = WIDE_ADJUST;
@@ -115,6 +124,7 @@ module kay_downcast_elem (
       `KAY_FMT_E4M3: packed_mag = {24'd0, packed_exp[3:0], kept[2:0]};
       `KAY_FMT_E5M2: packed_mag = {24'd0, packed_exp[4:0], kept[1:0]};
       `KAY_FMT_BF16: packed_mag = {16'd0, packed_exp, kept[6:0]};
+      `KAY_FMT_FP16: packed_mag = {16'd0, packed_exp[4:0], kept[9:0]};
       default:       packed_mag = {packed_exp, kept[22:0]};
     endcase
   end
@@ -178,6 +188,11 @@ module kay_downcast_elem (
         inf_mag = {16'd0, BF16_INF};
         max_mag = {16'd0, BF16_MAX};
       end
+      `KAY_FMT_FP16: begin
+        nan_mag = {16'd0, FP16_NAN};
+        inf_mag = {16'd0, FP16_INF};
+        max_mag = {16'd0, FP16_MAX};
+      end
       default: begin
         nan_mag = FP32_NAN;
         inf_mag = FP32_INF;
@@ -211,7 +226,7 @@ module kay_downcast_elem (
   always @(*) begin
     case (stage_fmt)
       `KAY_FMT_E4M3, `KAY_FMT_E5M2: value = {24'd0, result_sign, result_mag[6:0]};
-      `KAY_FMT_BF16: value = {16'd0, result_sign, result_mag[14:0]};
+      `KAY_FMT_BF16, `KAY_FMT_FP16: value = {16'd0, result_sign, result_mag[14:0]};
       default: value = {result_sign, result_mag};
     endcase
   end

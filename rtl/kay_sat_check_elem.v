@@ -24,10 +24,12 @@ module kay_sat_check_elem (
   // out of reach.
   localparam signed [SUM_W-1:0] E4M3_EXP = 10'sd135;
   localparam signed [SUM_W-1:0] E5M2_EXP = 10'sd142;
+  localparam signed [SUM_W-1:0] FP16_EXP = 10'sd142;
   localparam signed [SUM_W-1:0] BF16_EXP = 10'sd254;
   localparam signed [SUM_W-1:0] FP32_EXP = 10'sd254;
   localparam [FRAC_W:0] E4M3_FRAC = 24'h68_0001;
   localparam [FRAC_W:0] E5M2_FRAC = 24'h70_0000;
+  localparam [FRAC_W:0] FP16_FRAC = 24'h7F_F000;
   localparam [FRAC_W:0] BF16_FRAC = 24'h7F_8000;
   localparam [FRAC_W:0] FP32_FRAC = 24'h80_0000;
 
@@ -49,6 +51,10 @@ module kay_sat_check_elem (
       `KAY_FMT_E5M2: begin
         limit_exp  = E5M2_EXP;
         limit_frac = E5M2_FRAC;
+      end
+      `KAY_FMT_FP16: begin
+        limit_exp  = FP16_EXP;
+        limit_frac = FP16_FRAC;
       end
       `KAY_FMT_BF16: begin
         limit_exp  = BF16_EXP;

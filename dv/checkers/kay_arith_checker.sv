@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_arith_checker.sv
-// Assertions for kay_fp32_add, bound to every instance
+// Assertions for the arithmetic units, bound to every instance
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -119,3 +119,69 @@ module kay_arith_checker (
 endmodule
 
 bind kay_fp32_add kay_arith_checker u_arith_checker (.*);
+
+// ============================================================================
+// Downcast
+// ============================================================================
+
+module kay_downcast_checker #(
+    parameter int LANES = 128
+) (
+    input logic                  clk,
+    input logic [  LANES*32-1:0] in_data,
+    input logic [`KAY_FMT_W-1:0] s1_fmt_reg,
+    input logic                  s1_sat_policy_reg,
+    input logic [     LANES-1:0] lane_overflow,
+    input logic [  LANES*32-1:0] out_data
+);
+
+  localparam int LATENCY = 2;
+  localparam logic [14:0] FP16_INF = 15'h7C00;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The downcast has no reset, so checks wait until the pipeline has filled
+  int unsigned filled = 0;
+
+  always @(posedge clk) begin
+    if (filled < LATENCY) filled <= filled + 1;
+  end
+
+  default disable iff (filled < LATENCY);
+
+  // An fp16 infinity under the default policy comes only from an infinite
+  // input
+  logic [LANES-1:0] input_inf;
+  logic [LANES-1:0] stage_inf;
+  logic [LANES-1:0] output_inf;
+  logic             stage_fp16_clamp;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      input_inf[lane]  = in_data[lane*32+:31] == 31'h7F80_0000;
+      output_inf[lane] = out_data[lane*16+:15] == FP16_INF;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_inf <= input_inf;
+    stage_fp16_clamp <= s1_fmt_reg == `KAY_FMT_FP16 && s1_sat_policy_reg == `KAY_SAT_CLAMP;
+  end
+
+  a_fp16_clamp_finite :
+  assert property (stage_fp16_clamp |-> (output_inf & ~$past(stage_inf)) == '0)
+  else $error("%m: fp16 infinity from a finite input under the default policy");
+
+  // Overflow of fp16 under each policy
+  wire fp16_overflow = s1_fmt_reg == `KAY_FMT_FP16 && (|lane_overflow);
+
+  c_fp16_overflow_clamp :
+  cover property (fp16_overflow && s1_sat_policy_reg == `KAY_SAT_CLAMP);
+
+  c_fp16_overflow_none :
+  cover property (fp16_overflow && s1_sat_policy_reg == `KAY_SAT_NONE);
+
+endmodule
+
+bind kay_downcast kay_downcast_checker #(.LANES(LANES)) u_downcast_checker (.*);

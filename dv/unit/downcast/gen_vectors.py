@@ -14,7 +14,8 @@ FMT_E4M3 = 0
 FMT_E5M2 = 1
 FMT_FP32 = 2
 FMT_BF16 = 3
-FORMATS = (FMT_E4M3, FMT_E5M2, FMT_FP32, FMT_BF16)
+FMT_FP16 = 4
+FORMATS = (FMT_E4M3, FMT_E5M2, FMT_FP32, FMT_BF16, FMT_FP16)
 
 SAT_CLAMP = 0
 SAT_NONE = 1
@@ -26,15 +27,17 @@ CAST_TYPE = {
     FMT_E4M3: ml_dtypes.float8_e4m3fn,
     FMT_E5M2: ml_dtypes.float8_e5m2,
     FMT_BF16: ml_dtypes.bfloat16,
+    FMT_FP16: np.float16,
     FMT_FP32: np.float32,
 }
-CODE_TYPE = {FMT_E4M3: np.uint8, FMT_E5M2: np.uint8, FMT_BF16: np.uint16, FMT_FP32: np.uint32}
-ELEMENT_BITS = {FMT_E4M3: 8, FMT_E5M2: 8, FMT_BF16: 16, FMT_FP32: 32}
-NAN_CODE = {FMT_E4M3: 0x7F, FMT_E5M2: 0x7E, FMT_BF16: 0x7FC0, FMT_FP32: 0x7FC00000}
+CODE_TYPE = {FMT_E4M3: np.uint8, FMT_E5M2: np.uint8, FMT_BF16: np.uint16, FMT_FP16: np.uint16, FMT_FP32: np.uint32}
+ELEMENT_BITS = {FMT_E4M3: 8, FMT_E5M2: 8, FMT_BF16: 16, FMT_FP16: 16, FMT_FP32: 32}
+NAN_CODE = {FMT_E4M3: 0x7F, FMT_E5M2: 0x7E, FMT_BF16: 0x7FC0, FMT_FP16: 0x7E00, FMT_FP32: 0x7FC00000}
 MAX_FINITE = {
     FMT_E4M3: 448.0,
     FMT_E5M2: 57344.0,
     FMT_BF16: float(ml_dtypes.finfo(ml_dtypes.bfloat16).max),
+    FMT_FP16: 65504.0,
     FMT_FP32: float(np.finfo(np.float32).max),
 }
 
@@ -48,7 +51,17 @@ def is_overflow(x, fmt):
         return mag >= 61440.0
     if fmt == FMT_BF16:
         return mag >= (2.0 - 2.0**-8) * 2.0**127
+    if fmt == FMT_FP16:
+        return mag >= 65520.0
     return mag >= (2.0 - 2.0**-24) * 2.0**127
+
+
+def exact_fp16(x):
+    """binary16 values of x rounded once to nearest even, on an exact grid."""
+    mag = np.abs(x)
+    _, exp = np.frexp(mag)
+    quantum = np.ldexp(1.0, np.maximum(exp - 11, -24))
+    return np.copysign(np.rint(mag / quantum) * quantum, x)
 
 
 def reference(values, fmt, scale, policy):
@@ -77,6 +90,13 @@ def reference(values, fmt, scale, policy):
     with np.errstate(all="ignore"):
         codes = x.astype(CAST_TYPE[fmt]).view(CODE_TYPE[fmt]).astype(np.uint32)
     codes = np.where(nan, NAN_CODE[fmt], codes).astype(np.uint32)
+
+    # The fp16 cast must agree with rounding on the grid of the format
+    if fmt == FMT_FP16:
+        kept = finite & ~overflow
+        with np.errstate(all="ignore"):
+            cast = x.astype(np.float16).astype(np.float64)
+        assert np.array_equal(cast[kept], exact_fp16(x[kept]))
 
     # The thresholds must agree with where the plain cast stops being finite
     if policy == SAT_NONE:
@@ -120,6 +140,14 @@ def code_values(fmt, rng):
             np.arange(0x7F00, 0x7F80, dtype=np.uint16),
         ]))
         values = codes.view(ml_dtypes.bfloat16).astype(np.float64)
+    elif fmt == FMT_FP16:
+        codes = np.unique(np.concatenate([
+            np.arange(0, 300, dtype=np.uint16),
+            np.arange(0x3E0, 0x420, dtype=np.uint16),
+            rng.integers(0, 0x7C00, 3000).astype(np.uint16),
+            np.arange(0x7B00, 0x7C00, dtype=np.uint16),
+        ]))
+        values = codes.view(np.float16).astype(np.float64)
     else:
         steps = np.unique(np.concatenate([
             np.arange(0, 300), rng.integers(0, 1 << 24, 3000), np.arange((1 << 24) - 300, 1 << 24)
@@ -143,6 +171,7 @@ def threshold_values(fmt, scale):
         FMT_E4M3: 464.0,
         FMT_E5M2: 61440.0,
         FMT_BF16: (2.0 - 2.0**-8) * 2.0**127,
+        FMT_FP16: 65520.0,
         FMT_FP32: (2.0 - 2.0**-24) * 2.0**127,
     }[fmt]
     targets = np.array([limit, MAX_FINITE[fmt], 2.0 * limit])
@@ -163,7 +192,7 @@ def special_values(rng):
 
 def in_range_values(fmt, scale, rng, n):
     """Random fp32 inputs whose scaled value lies near the target range."""
-    span = {FMT_E4M3: 14, FMT_E5M2: 22, FMT_BF16: 140, FMT_FP32: 150}[fmt]
+    span = {FMT_E4M3: 14, FMT_E5M2: 22, FMT_BF16: 140, FMT_FP16: 26, FMT_FP32: 150}[fmt]
     exp = 127 - scale + rng.integers(-span, span + 1, n)
     exp = np.clip(exp, 1, 254).astype(np.uint32)
     frac = rng.integers(0, 1 << 23, n).astype(np.uint32)
@@ -243,9 +272,9 @@ def main():
         chunk = uniform[start:start + lanes]
         if chunk.size < lanes:
             chunk = np.concatenate([chunk, quiet[:lanes - chunk.size]])
-        writer.cycle(int(rng.integers(0, 4)), int(rng.integers(-64, 64)), int(rng.integers(0, 2)), chunk)
+        writer.cycle(int(rng.choice(FORMATS)), int(rng.integers(-64, 64)), int(rng.integers(0, 2)), chunk)
     for _ in range(RANDOM_VALUES // lanes):
-        fmt = int(rng.integers(0, 4))
+        fmt = int(rng.choice(FORMATS))
         scale = int(rng.choice(SCALES)) if rng.integers(0, 2) else int(rng.integers(-64, 64))
         writer.cycle(fmt, scale, int(rng.integers(0, 2)), in_range_values(fmt, scale, rng, lanes))
 

@@ -60,7 +60,7 @@ module tb_downcast;
   function automatic int element_bits(input bit [`KAY_FMT_W-1:0] fmt);
     case (fmt)
       `KAY_FMT_E4M3, `KAY_FMT_E5M2: return 8;
-      `KAY_FMT_BF16: return 16;
+      `KAY_FMT_BF16, `KAY_FMT_FP16: return 16;
       default: return 32;
     endcase
   endfunction
