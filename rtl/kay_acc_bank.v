@@ -27,9 +27,7 @@ module kay_acc_bank #(
     input wire [    `KAY_FMT_W-1:0] op_out_fmt,
     input wire [  `KAY_SCALE_W-1:0] op_out_scale,
     input wire [ `KAY_REDUCE_W-1:0] op_reduce,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire                      op_range,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [      LANES*32-1:0] op_data,
 
     // Slot allocation
@@ -60,6 +58,7 @@ module kay_acc_bank #(
   localparam COUNT_W = `KAY_MEMBERS_W;
 
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [BANK_ROWS-1:0] FIRST_ROW = 1;
   localparam [31:0] NEGATIVE_ZERO = 32'h8000_0000;
   localparam [`KAY_REDUCE_W-1:0] LANE_SUM = `KAY_REDUCE_SUM;
 
@@ -88,6 +87,7 @@ module kay_acc_bank #(
   end
 
   reg [BANK_ROWS*COUNT_W-1:0] arrivals_reg;
+  wire [BANK_ROWS-1:0] clear_rows;
 
   wire op_add = op_valid && (op_kind == `KAY_OPK_ADD);
   wire op_result = op_valid && (op_kind == `KAY_OPK_RESULT);
@@ -103,10 +103,12 @@ module kay_acc_bank #(
       localparam [ADDR_W-1:0] ROW_ADDR = ROW_VALUE[ADDR_W-1:0];
       localparam [`KAY_SLOT_W-1:0] ROW_SLOT = SLOT_VALUE[`KAY_SLOT_W-1:0];
 
+      assign clear_rows[row] = clear_valid_reg && (clear_slot_reg == ROW_SLOT);
+
       always @(posedge clk) begin
         if (!rst_n) begin
           arrivals_reg[row*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
-        end else if (clear_valid_reg && (clear_slot_reg == ROW_SLOT)) begin
+        end else if (clear_rows[row]) begin
           arrivals_reg[row*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
         end else if (op_add && (op_addr == ROW_ADDR)) begin
           arrivals_reg[row*COUNT_W+:COUNT_W] <= arrivals_next;
@@ -134,6 +136,7 @@ module kay_acc_bank #(
   reg  [       ADDR_W-1:0] s1_addr_reg;
   reg  [  `KAY_SLOT_W-1:0] s1_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s1_alloc_reg;
+  reg                      s1_range_reg;
   reg  [   `KAY_ROW_W-1:0] s1_row_reg;
   reg  [   `KAY_FMT_W-1:0] s1_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s1_out_scale_reg;
@@ -150,6 +153,7 @@ module kay_acc_bank #(
   reg  [       ADDR_W-1:0] s2_addr_reg;
   reg  [  `KAY_SLOT_W-1:0] s2_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s2_alloc_reg;
+  reg                      s2_range_reg;
   reg  [   `KAY_ROW_W-1:0] s2_row_reg;
   reg  [   `KAY_FMT_W-1:0] s2_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s2_out_scale_reg;
@@ -165,6 +169,7 @@ module kay_acc_bank #(
   reg  [       ADDR_W-1:0] s3_addr_reg;
   reg  [  `KAY_SLOT_W-1:0] s3_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s3_alloc_reg;
+  reg                      s3_range_reg;
   reg  [   `KAY_ROW_W-1:0] s3_row_reg;
   reg  [   `KAY_FMT_W-1:0] s3_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s3_out_scale_reg;
@@ -176,6 +181,7 @@ module kay_acc_bank #(
   reg  [       ADDR_W-1:0] s4_addr_reg;
   reg  [  `KAY_SLOT_W-1:0] s4_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s4_alloc_reg;
+  reg                      s4_range_reg;
   reg  [   `KAY_ROW_W-1:0] s4_row_reg;
   reg  [   `KAY_FMT_W-1:0] s4_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s4_out_scale_reg;
@@ -185,6 +191,7 @@ module kay_acc_bank #(
   reg  [       ADDR_W-1:0] s5_addr_reg;
   reg  [  `KAY_SLOT_W-1:0] s5_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s5_alloc_reg;
+  reg                      s5_range_reg;
   reg  [   `KAY_ROW_W-1:0] s5_row_reg;
   reg  [   `KAY_FMT_W-1:0] s5_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s5_out_scale_reg;
@@ -194,6 +201,7 @@ module kay_acc_bank #(
   reg  [       ADDR_W-1:0] s6_addr_reg;
   reg  [  `KAY_SLOT_W-1:0] s6_slot_reg;
   reg  [ `KAY_ALLOC_W-1:0] s6_alloc_reg;
+  reg                      s6_range_reg;
   reg  [   `KAY_ROW_W-1:0] s6_row_reg;
   reg  [   `KAY_FMT_W-1:0] s6_out_fmt_reg;
   reg  [ `KAY_SCALE_W-1:0] s6_out_scale_reg;
@@ -250,6 +258,7 @@ module kay_acc_bank #(
     s1_addr_reg        <= op_addr;
     s1_slot_reg        <= op_slot;
     s1_alloc_reg       <= op_alloc;
+    s1_range_reg       <= op_range;
     s1_row_reg         <= op_row;
     s1_out_fmt_reg     <= op_out_fmt;
     s1_out_scale_reg   <= op_out_scale;
@@ -263,6 +272,7 @@ module kay_acc_bank #(
     s2_addr_reg        <= s1_addr_reg;
     s2_slot_reg        <= s1_slot_reg;
     s2_alloc_reg       <= s1_alloc_reg;
+    s2_range_reg       <= s1_range_reg;
     s2_row_reg         <= s1_row_reg;
     s2_out_fmt_reg     <= s1_out_fmt_reg;
     s2_out_scale_reg   <= s1_out_scale_reg;
@@ -275,6 +285,7 @@ module kay_acc_bank #(
     s3_addr_reg        <= s2_addr_reg;
     s3_slot_reg        <= s2_slot_reg;
     s3_alloc_reg       <= s2_alloc_reg;
+    s3_range_reg       <= s2_range_reg;
     s3_row_reg         <= s2_row_reg;
     s3_out_fmt_reg     <= s2_out_fmt_reg;
     s3_out_scale_reg   <= s2_out_scale_reg;
@@ -284,6 +295,7 @@ module kay_acc_bank #(
     s4_addr_reg        <= s3_addr_reg;
     s4_slot_reg        <= s3_slot_reg;
     s4_alloc_reg       <= s3_alloc_reg;
+    s4_range_reg       <= s3_range_reg;
     s4_row_reg         <= s3_row_reg;
     s4_out_fmt_reg     <= s3_out_fmt_reg;
     s4_out_scale_reg   <= s3_out_scale_reg;
@@ -291,6 +303,7 @@ module kay_acc_bank #(
     s5_addr_reg        <= s4_addr_reg;
     s5_slot_reg        <= s4_slot_reg;
     s5_alloc_reg       <= s4_alloc_reg;
+    s5_range_reg       <= s4_range_reg;
     s5_row_reg         <= s4_row_reg;
     s5_out_fmt_reg     <= s4_out_fmt_reg;
     s5_out_scale_reg   <= s4_out_scale_reg;
@@ -298,6 +311,7 @@ module kay_acc_bank #(
     s6_addr_reg        <= s5_addr_reg;
     s6_slot_reg        <= s5_slot_reg;
     s6_alloc_reg       <= s5_alloc_reg;
+    s6_range_reg       <= s5_range_reg;
     s6_row_reg         <= s5_row_reg;
     s6_out_fmt_reg     <= s5_out_fmt_reg;
     s6_out_scale_reg   <= s5_out_scale_reg;
@@ -308,6 +322,7 @@ module kay_acc_bank #(
   // ==========================================================================
 
   wire [ ROW_W-1:0] write_sum;
+  wire [ LANES-1:0] lane_range;
   wire [CODE_W-1:0] write_code;
   wire [CODE_W-1:0] acc_rd_data;
 
@@ -416,7 +431,8 @@ module kay_acc_bank #(
           .reduce(s3_lane_reduce_reg),
           .a     (s3_data_reg[lane*32+:32]),
           .b     (operand[lane*32+:32]),
-          .sum   (write_sum[lane*32+:32])
+          .sum   (write_sum[lane*32+:32]),
+          .range (lane_range[lane])
       );
 
       kay_secded_enc u_enc (
@@ -444,6 +460,30 @@ module kay_acc_bank #(
   );
 
   // ==========================================================================
+  // Range flags
+  // ==========================================================================
+
+  // One flag per row, cleared with the arrival counters and set at the
+  // write stage. Ops to one row reach that stage in issue order, so a
+  // final op finds the bits of every older op of its row in the flag.
+  reg  [BANK_ROWS-1:0] range_flags_reg;
+
+  wire                 write_valid = s6_accumulate_reg || s6_to_result_reg;
+  wire                 own_range = s6_range_reg || (|lane_range);
+  wire                 write_range = write_valid && own_range;
+  wire                 held_range = range_flags_reg[s6_addr_reg];
+
+  wire [BANK_ROWS-1:0] range_rows = write_range ? (FIRST_ROW << s6_addr_reg) : {BANK_ROWS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      range_flags_reg <= {BANK_ROWS{1'b0}};
+    end else begin
+      range_flags_reg <= (range_flags_reg | range_rows) & ~clear_rows;
+    end
+  end
+
+  // ==========================================================================
   // Row events
   // ==========================================================================
 
@@ -461,6 +501,7 @@ module kay_acc_bank #(
   reg [ `KAY_SLOT_W-1:0] row_slot_reg;
   reg [`KAY_ALLOC_W-1:0] row_alloc_reg;
   reg [  `KAY_ROW_W-1:0] row_index_reg;
+  reg                    row_range_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -474,13 +515,14 @@ module kay_acc_bank #(
     row_slot_reg  <= s6_slot_reg;
     row_alloc_reg <= s6_alloc_reg;
     row_index_reg <= s6_row_reg;
+    row_range_reg <= own_range || held_range;
   end
 
   assign row_valid = row_valid_reg;
   assign row_slot  = row_slot_reg;
   assign row_alloc = row_alloc_reg;
   assign row_index = row_index_reg;
-  assign row_range = 1'b0;
+  assign row_range = row_range_reg;
 
 endmodule
 

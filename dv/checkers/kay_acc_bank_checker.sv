@@ -20,9 +20,12 @@ module kay_acc_bank_checker #(
     input logic [        ADDR_W-1:0] op_addr,
     input logic [`KAY_MEMBERS_W-1:0] op_member_count,
     input logic [`KAY_MEMBERS_W-1:0] arrivals_now,
+    input logic                      op_range,
+    input logic [         LANES-1:0] lane_range,
     input logic                      alloc_valid,
     input logic [   `KAY_SLOT_W-1:0] alloc_slot,
     input logic                      row_valid,
+    input logic                      row_range,
     input logic                      poison_valid,
     input logic                      ecc_corr,
     input logic                      rb_rd_en,
@@ -30,6 +33,7 @@ module kay_acc_bank_checker #(
 );
 
   localparam int BANK_ROWS = SLOTS * RPB;
+  localparam int WRITE_STAGE = 6;
 
   // Cycles after an allocation in which no op of the slot may arrive
   localparam int ALLOC_QUIET = 3;
@@ -107,6 +111,50 @@ module kay_acc_bank_checker #(
   assert property (!$isunknown({row_valid, poison_valid, ecc_corr}))
   else $error("%m: row or error event unknown");
 
+  a_row_range_known :
+  assert property (row_valid |-> !$isunknown(row_range))
+  else $error("%m: row_range unknown");
+
+  // Range flag. The op_range bits of a row are gathered as its ops arrive,
+  // the lanes' clamps and flushes as its ops are written, and every row
+  // event reports the OR of both up to its own op.
+  logic [BANK_ROWS-1:0] op_range_seen;
+  logic [BANK_ROWS-1:0] lane_range_seen;
+  logic [WRITE_STAGE:1] stage_valid;
+  logic [WRITE_STAGE:1] stage_range;
+  logic [ADDR_W-1:0] stage_addr[1:WRITE_STAGE];
+  logic expected_range;
+
+  wire [ADDR_W-1:0] write_addr = stage_addr[WRITE_STAGE];
+  wire write_lane_range = stage_valid[WRITE_STAGE] && (|lane_range);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_range_seen   <= '0;
+      lane_range_seen <= '0;
+      stage_valid     <= '0;
+    end else begin
+      for (int row = 0; row < BANK_ROWS; row++) begin
+        if (alloc_valid && alloc_slot == row / RPB) begin
+          op_range_seen[row]   <= 1'b0;
+          lane_range_seen[row] <= 1'b0;
+        end else begin
+          if (op_valid && op_range && op_addr == row) op_range_seen[row] <= 1'b1;
+          if (write_lane_range && write_addr == row) lane_range_seen[row] <= 1'b1;
+        end
+      end
+      stage_valid <= {stage_valid[WRITE_STAGE-1:1], op_valid};
+    end
+    stage_range   <= {stage_range[WRITE_STAGE-1:1], op_range || op_range_seen[op_addr]};
+    stage_addr[1] <= op_addr;
+    for (int k = 2; k <= WRITE_STAGE; k++) stage_addr[k] <= stage_addr[k-1];
+    expected_range <= stage_range[WRITE_STAGE] || lane_range_seen[write_addr] || write_lane_range;
+  end
+
+  a_row_range :
+  assert property (row_valid |-> row_range == expected_range)
+  else $error("%m: row range %b, expected %b", $sampled(row_range), $sampled(expected_range));
+
   a_rb_addr_range :
   assert property (rb_rd_en |-> rb_rd_addr < BANK_ROWS)
   else $error("%m: result read of bank row %0d of %0d", rb_rd_addr, BANK_ROWS);
@@ -128,9 +176,12 @@ bind kay_acc_bank kay_acc_bank_checker #(
     .op_addr        (op_addr),
     .op_member_count(op_member_count),
     .arrivals_now   (arrivals_now),
+    .op_range       (op_range),
+    .lane_range     (lane_range),
     .alloc_valid    (alloc_valid),
     .alloc_slot     (alloc_slot),
     .row_valid      (row_valid),
+    .row_range      (row_range),
     .poison_valid   (poison_valid),
     .ecc_corr       (ecc_corr),
     .rb_rd_en       (rb_rd_en),

@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_acc_bank_cover.sv
-// Cover points of forwarding, operators, special values and ECC
+// Cover points of forwarding, operators, special values, ECC and range
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -8,21 +8,33 @@
 module kay_acc_bank_cover #(
     parameter int LANES = 128
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                op_add,
-    input logic                first_arrival,
-    input logic [         1:0] op_reduce,
-    input logic [         1:0] s3_lane_reduce_reg,
-    input logic                ahead3,
-    input logic                ahead4,
-    input logic                ahead5,
-    input logic                ahead6,
-    input logic                s3_check_reg,
-    input logic [LANES*32-1:0] s3_data_reg,
-    input logic [LANES*32-1:0] operand,
-    input logic                ecc_corr,
-    input logic                poison_valid
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  op_valid,
+    input logic                  op_kind,
+    input logic                  op_add,
+    input logic                  first_arrival,
+    input logic [           1:0] op_reduce,
+    input logic [           1:0] s3_lane_reduce_reg,
+    input logic                  ahead3,
+    input logic                  ahead4,
+    input logic                  ahead5,
+    input logic                  ahead6,
+    input logic                  s3_check_reg,
+    input logic [  LANES*32-1:0] s3_data_reg,
+    input logic [  LANES*32-1:0] operand,
+    input logic                  ecc_corr,
+    input logic                  poison_valid,
+    input logic [  LANES*32-1:0] write_sum,
+    input logic [     LANES-1:0] lane_range,
+    input logic                  write_valid,
+    input logic                  s6_to_result_reg,
+    input logic [`KAY_FMT_W-1:0] s6_out_fmt_reg,
+    input logic                  own_range,
+    input logic                  held_range,
+    input logic                  row_valid,
+    input logic                  row_range,
+    input logic                  row_saturated
 );
 
   localparam int DEPTH = 6;
@@ -209,6 +221,53 @@ module kay_acc_bank_cover #(
 
   c_acc_ecc_double :
   cover property (poison_valid);
+
+  // ==========================================================================
+  // Range
+  // ==========================================================================
+
+  localparam int ROW_EVENT = 7;
+
+  logic clamp_lane;
+  logic flush_lane;
+
+  always_comb begin
+    clamp_lane = 1'b0;
+    flush_lane = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      clamp_lane |= lane_range[lane] && write_sum[lane*32+:31] == 31'h7F7F_FFFF;
+      flush_lane |= lane_range[lane] && write_sum[lane*32+:31] == 31'd0;
+    end
+  end
+
+  c_acc_clamp :
+  cover property (write_valid && clamp_lane);
+
+  c_acc_flush_range :
+  cover property (write_valid && flush_lane);
+
+  // Result writes, followed to their row event
+  logic [ROW_EVENT:1] result_history;
+  logic [`KAY_FMT_W-1:0] event_fmt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) result_history <= '0;
+    else result_history <= {result_history[ROW_EVENT-1:1], op_valid && op_kind == `KAY_OPK_RESULT};
+    event_fmt <= s6_out_fmt_reg;
+  end
+
+  c_range_final_op :
+  cover property (row_valid && row_range && !result_history[ROW_EVENT]);
+
+  c_range_result_write :
+  cover property (row_valid && row_range && result_history[ROW_EVENT]);
+
+  // A final op that sets no range bit itself reports an older op's
+  c_range_final_from_row :
+  cover property (s6_to_result_reg && !result_history[ROW_EVENT-1] && held_range && !own_range);
+
+  c_saturated_fp16 :
+  cover property (row_valid && row_saturated && event_fmt == `KAY_FMT_FP16);
 
 endmodule
 

@@ -7,4 +7,5 @@ rtl/kay_sat_check_elem.v
 rtl/kay_sat_check.v
 rtl/kay_acc_bank.v
 dv/checkers/kay_acc_bank_checker.sv
+dv/checkers/kay_acc_bank_cover.sv
 dv/unit/acc_bank/tb_acc_bank.sv

@@ -121,10 +121,13 @@ module tb_acc_bank #(
   localparam logic [31:0] NEG_ZERO = 32'h8000_0000;
 
   // fp32 sum with round to nearest even, subnormals read and written as
-  // signed zero, computed exactly on wide integers and rounded once. The
-  // metacomment keeps this and random_row out of line in Verilator, where
-  // their copies in the unrolled schedule loops gave 300 MB of C++.
-  function automatic logic [31:0] ref_add(input logic [31:0] x, input logic [31:0] y);
+  // signed zero, computed exactly on wide integers and rounded once. A
+  // rounded sum past the largest finite value is clamped to it, one below
+  // 2^-126 is flushed, and either sets out_of_range. The metacomment keeps
+  // this and random_row out of line in Verilator, where their copies in the
+  // unrolled schedule loops gave 300 MB of C++.
+  function automatic logic [31:0] ref_add(input logic [31:0] x, input logic [31:0] y,
+                                          output bit out_of_range);
     /*verilator no_inline_task*/
     logic [299:0] ax, ay, total, rest, half;
     logic [24:0] keep;
@@ -132,6 +135,7 @@ module tb_acc_bank #(
     int ex, ey, emin, top, exponent, shift;
     bit x_nan, y_nan, x_inf, y_inf;
 
+    out_of_range = 0;
     ex = x[30:23];
     ey = y[30:23];
     x_nan = (ex == 255) && (x[22:0] != 0);
@@ -182,7 +186,8 @@ module tb_acc_bank #(
     end else begin
       keep = 25'(total << (23 - top));
     end
-    if (exponent >= 255) return {sign, 8'hFF, 23'h0};
+    out_of_range = (exponent >= 255) || (exponent <= 0);
+    if (exponent >= 255) return {sign, 31'h7F7F_FFFF};
     if (exponent <= 0) return {sign, 31'h0};
     return {sign, exponent[7:0], keep[22:0]};
   endfunction
@@ -226,11 +231,12 @@ module tb_acc_bank #(
   endfunction
 
   function automatic logic [31:0] ref_reduce(input logic [1:0] reduce, input logic [31:0] x,
-                                             input logic [31:0] y);
+                                             input logic [31:0] y, output bit out_of_range);
+    out_of_range = 0;
     case (reduce)
       `KAY_REDUCE_MIN: return ref_order(x, y, 0);
       `KAY_REDUCE_MAX: return ref_order(x, y, 1);
-      default: return ref_add(x, y);
+      default: return ref_add(x, y, out_of_range);
     endcase
   endfunction
 
@@ -266,6 +272,10 @@ module tb_acc_bank #(
       end
       `KAY_FMT_BF16: begin
         limit = (2.0 - 2.0 ** -8) * (2.0 ** 127);
+        inclusive = 1;
+      end
+      `KAY_FMT_FP16: begin
+        limit = 65520.0;
         inclusive = 1;
       end
       default: begin
@@ -334,6 +344,8 @@ module tb_acc_bank #(
     logic [`KAY_FMT_W-1:0] out_fmt;
     logic [6:0] out_scale;
     logic [ROW_W-1:0] expected;
+    bit range;
+    int range_from;
     bit [LANES-1:0] unknown;
     bit complete;
     int cycles[$];
@@ -341,6 +353,7 @@ module tb_acc_bank #(
 
   typedef struct {
     int job;
+    bit range;
     logic [ROW_W-1:0] data;
   } op_t;
 
@@ -365,6 +378,7 @@ module tb_acc_bank #(
   int errors = 0;
   int checked_rows = 0;
   int checked_events = 0;
+  int checked_ranges = 0;
   int injected = 0;
   int expected_rows = 0;
 
@@ -391,24 +405,35 @@ module tb_acc_bank #(
     return cycle;
   endfunction
 
-  // A job's op k in cycle, folding its value into the reference
-  function automatic void place_op(input int job, input int cycle, input logic [ROW_W-1:0] data);
+  // A job's op k in cycle with its op_range bit, folding its value and its
+  // range into the reference
+  function automatic void place_range_op(input int job, input int cycle,
+                                         input logic [ROW_W-1:0] data, input bit range);
     op_t op;
+    bit  lane_range;
     op.job = job;
+    op.range = range;
     op.data = data;
     ops_at[cycle] = op;
+    jobs[job].range |= range;
     if (jobs[job].kind == `KAY_OPK_RESULT || jobs[job].cycles.size() == 0) begin
       for (int lane = 0; lane < LANES; lane++) begin
         jobs[job].expected[lane*32+:32] = ref_read(data[lane*32+:32]);
       end
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        jobs[job].expected[lane*32+:32] =
-            ref_reduce(jobs[job].reduce, data[lane*32+:32], jobs[job].expected[lane*32+:32]);
+        jobs[job].expected[lane*32+:32] = ref_reduce(jobs[job].reduce, data[lane*32+:32],
+                                                     jobs[job].expected[lane*32+:32], lane_range);
+        jobs[job].range |= lane_range;
       end
     end
     jobs[job].cycles.push_back(cycle);
     if (cycle > last_cycle) last_cycle = cycle;
+  endfunction
+
+  // The same with op_range set on one op in sixteen
+  function automatic void place_op(input int job, input int cycle, input logic [ROW_W-1:0] data);
+    place_range_op(job, cycle, data, $urandom_range(0, 15) == 0);
   endfunction
 
   function automatic int new_job(input int slot, input int index, input int members, input bit kind,
@@ -421,10 +446,12 @@ module tb_acc_bank #(
     job.members = members;
     job.kind = kind;
     job.reduce = reduce;
-    job.out_fmt = 2'($urandom_range(0, 3));
+    job.out_fmt = `KAY_FMT_W'($urandom_range(`KAY_FMT_E4M3, `KAY_FMT_FP16));
     job.out_scale = 7'($urandom_range(0, 127));
     job.expected = '0;
     job.unknown = '0;
+    job.range = 0;
+    job.range_from = -1;
     job.complete = 0;
     jobs.push_back(job);
     return jobs.size() - 1;
@@ -487,9 +514,9 @@ module tb_acc_bank #(
   endfunction
 
   // Rows of a chunk with random spacings of 3 to 12, ops issued may stop
-  // short of the member count
+  // short of the member count. With range_all every op sets op_range.
   function automatic void plan_random_chunk(input int slot, input int start, input int members,
-                                            input int issued);
+                                            input int issued, input bit range_all);
     int cycle;
     int job;
     int rows = $urandom_range(1, RPB);
@@ -499,7 +526,8 @@ module tb_acc_bank #(
       job   = new_job(slot, index, members, `KAY_OPK_ADD, random_reduce());
       cycle = first_free(alloc_cycle + ALLOC_LEAD + $urandom_range(0, 8));
       for (int k = 0; k < issued; k++) begin
-        place_op(job, cycle, random_row(kind));
+        if (range_all) place_range_op(job, cycle, random_row(kind), 1'b1);
+        else place_op(job, cycle, random_row(kind));
         cycle = first_free(cycle + $urandom_range(3, 12));
       end
       finish_job(job, issued);
@@ -627,8 +655,84 @@ module tb_acc_bank #(
     for (int index = 0; index < RPB; index++) begin
       job   = new_job(slot, index, 2, `KAY_OPK_RESULT, random_reduce());
       cycle = first_free(cycle);
-      place_op(job, cycle, random_row(VAL_NORMAL));
+      place_range_op(job, cycle, random_row(VAL_NORMAL), 1'($urandom));
       finish_job(job, 1);
+      cycle++;
+    end
+  endfunction
+
+  // Directed range rows: op_range on a middle op, a clamp in one lane,
+  // opposite clamped values that cancel, flushes of both signs and plain
+  // values. Some rows take a result write after their final op, which
+  // reports its own op_range or the row's flag.
+  function automatic void plan_range_chunk(input int slot, input int start, input int variant);
+    int job;
+    int result_job;
+    int cycle;
+    int lane;
+    bit result_range;
+    logic [ROW_W-1:0] row;
+    int alloc_cycle = allocate(slot, start);
+    cycle = alloc_cycle + ALLOC_LEAD;
+    for (int index = 0; index < RPB; index++) begin
+      result_range = 0;
+      case ((variant * RPB + index) % 5)
+        0: begin
+          job = new_job(slot, index, 3, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
+          for (int k = 0; k < 3; k++) begin
+            cycle = first_free(cycle);
+            place_range_op(job, cycle, random_row(VAL_NORMAL), k == 1);
+            cycle = cycle + 3 + index % 4;
+          end
+          finish_job(job, 3);
+        end
+        1: begin
+          job = new_job(slot, index, 2, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
+          row = same_row(32'h3F80_0000);
+          lane = $urandom_range(0, LANES - 1);
+          row[lane*32+:32] = 32'h7F7F_FFFF;
+          for (int k = 0; k < 2; k++) begin
+            cycle = first_free(cycle);
+            place_range_op(job, cycle, row, 1'b0);
+            cycle = cycle + 3 + index % 5;
+          end
+          finish_job(job, 2);
+        end
+        2: begin
+          job   = new_job(slot, index, 2, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
+          cycle = first_free(cycle);
+          place_range_op(job, cycle, same_row(32'h7F7F_FFFF), 1'b0);
+          cycle = first_free(cycle + 3 + index % 3);
+          place_range_op(job, cycle, same_row(32'hFF7F_FFFF), 1'b0);
+          finish_job(job, 2);
+          result_range = 1;
+        end
+        3: begin
+          job   = new_job(slot, index, 2, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
+          cycle = first_free(cycle);
+          place_range_op(job, cycle, same_row((index % 2) ? 32'h0080_0001 : 32'h8080_0001), 1'b0);
+          cycle = first_free(cycle + 3 + index % 6);
+          place_range_op(job, cycle, same_row((index % 2) ? 32'h8080_0000 : 32'h0080_0000), 1'b0);
+          finish_job(job, 2);
+        end
+        default: begin
+          job   = new_job(slot, index, 2, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
+          cycle = first_free(cycle);
+          place_range_op(job, cycle, same_row(32'h3F80_0000), 1'b0);
+          cycle = first_free(cycle + 3 + index % 7);
+          place_range_op(job, cycle, same_row(32'h4000_0000), 1'b0);
+          finish_job(job, 2);
+        end
+      endcase
+
+      // A result write to the row, as the parent's result in tree mode
+      if ((variant * RPB + index) % 5 != 3) begin
+        result_job = new_job(slot, index, 2, `KAY_OPK_RESULT, `KAY_REDUCE_SUM);
+        jobs[result_job].range_from = job;
+        cycle = first_free(jobs[job].cycles[$] + 3 + index % 4);
+        place_range_op(result_job, cycle, random_row(VAL_NORMAL), result_range);
+        finish_job(result_job, 1);
+      end
       cycle++;
     end
   endfunction
@@ -695,6 +799,11 @@ module tb_acc_bank #(
       plan_order_chunk((2 + variant) % SLOTS, 10 + 2 * variant, variant);
     end
 
+    // Range rows
+    for (int variant = 0; variant < 5; variant++) begin
+      plan_range_chunk((3 + variant) % SLOTS, 12 + 2 * variant, variant);
+    end
+
     // Same-row spacing sweep for each operator. Spacings 1 and 2 are
     // refused by the bank's own op rules.
     start = 40;
@@ -714,15 +823,15 @@ module tb_acc_bank #(
     for (int k = 0; k < 4; k++) begin
       slot = $urandom_range(0, SLOTS - 1);
       members = $urandom_range(1, 8);
-      plan_random_chunk(slot, last_cycle / 2, 6, $urandom_range(1, 5));
-      plan_random_chunk(slot, 0, members, members);
+      plan_random_chunk(slot, last_cycle / 2, 6, $urandom_range(1, 5), 1'b1);
+      plan_random_chunk(slot, 0, members, members, 1'b0);
     end
 
     // Random chunks
     for (int k = 0; k < 40 + 4 * SLOTS; k++) begin
       members = $urandom_range(1, 8);
       slot = $urandom_range(0, SLOTS - 1);
-      plan_random_chunk(slot, $urandom_range(0, last_cycle), members, members);
+      plan_random_chunk(slot, $urandom_range(0, last_cycle), members, members, 1'b0);
     end
 
     plan_injections();
@@ -751,6 +860,7 @@ module tb_acc_bank #(
       op_out_fmt      <= job.out_fmt;
       op_out_scale    <= job.out_scale;
       op_reduce       <= job.reduce;
+      op_range        <= op.range;
       op_data         <= op.data;
     end
     if (alloc_at.exists(cycle)) begin
@@ -828,6 +938,7 @@ module tb_acc_bank #(
           )) begin
         fail($sformatf("cycle %0d: row of job %0d saturated %b", cycle, k, row_saturated));
       end
+      check_range(k);
       read_job[cycle+1] = k;
     end
 
@@ -838,6 +949,24 @@ module tb_acc_bank #(
       rb_rd_addr <= ADDR_W'(jobs[read_job[cycle]].addr);
     end
     if (read_job.exists(cycle - 1)) check_result(read_job[cycle-1]);
+  endtask
+
+  // A result write also reports the flag of the row's ops before it. A
+  // lane with an uncorrectable operand leaves the range bit open.
+  task automatic check_range(input int k);
+    int from = jobs[k].range_from;
+    bit expected = jobs[k].range;
+    if (jobs[k].unknown != '0) return;
+    if (from >= 0) begin
+      if (jobs[from].unknown != '0) return;
+      expected |= jobs[from].range;
+    end
+    if (row_range !== expected) begin
+      fail($sformatf(
+           "cycle %0d: row of job %0d range %b, expected %b", cycle, k, row_range, expected));
+    end else if (expected) begin
+      checked_ranges++;
+    end
   endtask
 
   task automatic check_result(input int k);
@@ -899,7 +1028,8 @@ module tb_acc_bank #(
       fail($sformatf("%0d result rows read, expected %0d", checked_rows, expected_rows));
     end
 
-    $display("checked %0d rows and %0d error events", checked_rows, checked_events);
+    $display("checked %0d rows, %0d of them with range, and %0d error events", checked_rows,
+             checked_ranges, checked_events);
     if (errors == 0 && checked_rows > 0) begin
       $display("TEST PASSED");
     end else begin
