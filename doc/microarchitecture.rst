@@ -494,19 +494,20 @@ t+1    SRAM word out
 t+2    SECDED correction, registered
 t+3    Operand select, adder stage 1
 t+4    Adder stage 2
-t+5    Adder stage 3, result registered
-t+6    Write stage: accumulator write, or result-slice write for a final op
+t+5    Adder stage 3, result and range output registered
+t+6    Write stage: accumulator write, or result-slice write for a final op,
+       and the row's range flag set
 =====  ==================================================================
 
 The operand of an op is the result of the youngest older op to the same row whose write the SRAM read did not see, else the corrected SRAM word.
 Ops spaced 3 to 6 cycles apart need forwarding, because an op 6 cycles ahead writes in the cycle of the read.
 The write stage feeds the operand select (spacing 3), the correction stage (spacing 4) and the raw word register (spacing 5), and one code-word history register covers spacing 6.
 An op whose counter read zero adds -0 instead, under every operator, so its value is written unchanged (section 8.1).
-When the new count equals ``op_member_count``, the op is final: its sum goes to the result slice instead of the accumulator, ``row_valid`` pulses with the slot, allocation number, row and the compare-only saturation flag (``kay_sat_check``), and the accumulator is not written.
+When the new count equals ``op_member_count``, the op is final: its sum goes to the result slice instead of the accumulator, ``row_valid`` pulses with the slot, allocation number, row, the compare-only saturation flag (``kay_sat_check``) and the range flag (section 8.2), and the accumulator is not written.
 Ops of kind ``KAY_OPK_RESULT`` write their data to the result slice and report the row without adding.
 SECDED is checked only when the SRAM word is the operand.
 A double-bit error pulses ``poison_valid``; a corrected error pulses ``ecc_corr``.
-``alloc_valid`` and ``alloc_slot`` clear the slot's RPB arrival counters.
+``alloc_valid`` and ``alloc_slot`` clear the slot's RPB arrival counters and range flags.
 The result slice is read through ``rb_rd_en``, ``rb_rd_addr`` and ``rb_rd_data`` (raw code words, one cycle).
 
 8.1 Lane operator
@@ -527,20 +528,68 @@ A first arrival or a result write enters the lanes as a sum with -0, whatever th
 A minimum with -0 would turn a row of positive values into -0.
 The operator is forced to sum when stage 3 is loaded, a cycle ahead of the operand select, so the select and its -0 constant are those of release 1.0.
 
+A sum of finite operands whose rounded exponent reaches 255 leaves as 0x7F7FFFFF with the sum's sign instead of infinity.
+Only the constant of the overflow arm of the stage-3 result mux changes, which leaves the depth of the mux as it was.
+The lane raises ``range`` with such a clamp, and with a flush of a non-zero sum below 2^-126 to zero of its sign.
+The bit is decoded from the same overflow and underflow terms as the mux and held in a register of its own beside ``sum_reg``.
+A sum that cancels exactly and a sum of zeros or subnormals, which the adder reads as zeros, are not flushes.
+Infinities, NaNs, minima and maxima leave by the special-value path and never raise ``range``.
+
+8.2 Range flag
+--------------
+
+The bank keeps one range flag per bank row (``range_flags_reg``, BANK_ROWS bits).
+Its ports are listed in the following table.
+
+==============  =====  =====  ====================================================================
+Signal          Dir    Width  Meaning
+==============  =====  =====  ====================================================================
+``op_range``    in     1      The upcast clamped or flushed an element of the op's row, or the
+                              op's partial or result header carried the range flag
+``row_range``   out    1      Range flag of the row, valid with ``row_valid``
+==============  =====  =====  ====================================================================
+
+``op_range`` is staged with the op to the write stage.
+There the op's own bit is its ``op_range`` ORed with the ``range`` outputs of its lanes, and every op, final or not, ORs it into its row's flag.
+Ops to one row reach the write stage in issue order and at least three cycles apart, so when a final op arrives there the flag already holds the bits of every older op of the row.
+The flag is therefore never read at issue and needs no forwarding.
+The row event reports the flag ORed with the op's own bit, registered with ``row_valid`` and ``row_saturated``.
+A result write reports its ``op_range`` ORed with the flag, which in a leaf or intermediate engine holds the bits of the slot's own sum.
+The flags are cleared with the arrival counters, one cycle after ``alloc_valid``, and reset.
+The flag update is written as a decoded row mask gated by the write, so an unknown row address of an empty write stage never reaches the flags in simulation.
+
+8.3 Saturation check and fp16 output
+------------------------------------
+
+``kay_sat_check`` in the bank and ``kay_downcast`` in the egress share ``kay_sat_check_elem``, so the saturated flag of a row and the overflow of its converted elements follow one compare.
+Each threshold is held as a biased fp32 exponent and a 24-bit fraction limit on the scaled magnitude, and the fp16 threshold of 65520 is exponent 142 with fraction 0x7FF000.
+
+FP16 output (``KAY_FMT_FP16``) is converted by the downcast path of the fp8 formats.
+It takes the exponent offset of E5M2 (-112, bias 15), keeps 10 fraction bits, and shifts results below 2^-14 further right, down to the subnormal step of 2^-24, so one rounding to nearest even covers normal and subnormal results.
+A rounding carry moves into the exponent field.
+An overflowed element becomes 0x7BFF under the default policy and 0x7C00 under the non-saturating one, with its sign, and NaN becomes 0x7E00.
+Each fp16 element takes the low 16 bits of its lane's word and is packed like bf16, LANES x 16 bits of payload per row.
+
+8.4 Synthesis
+-------------
+
 The bank was synthesized alone at the default build with ``make build/syn/kay_acc_bank/results.txt`` (slow corner, 450 MHz), with the results listed in the following table.
 
 =====================================  =============================================================
 Figure                                 Value
 =====================================  =============================================================
-Cells                                  247,847
-Registers                              54,003 (46,317 in release 1.0)
-Area                                   107,110 um2
-Setup slack, layout estimate           +8 ps
-Setup slack, ideal clock               -670 ps (fan-out nets before repair)
-Latest path                            lane ``sum_reg`` through the spacing-3 forwarding and the
-                                       operand select into ``s1_small_reg`` of adder stage 1
-Run time and peak memory               24 s on 4 threads, 1.3 GB
+Cells                                  248,267
+Registers                              54,272 (46,317 in release 1.0)
+Area                                   107,439 um2
+Setup slack, layout estimate           +4 ps
+Setup slack, ideal clock               -630 ps (fan-out nets before repair)
+Latest path                            ``s6_out_scale_reg`` through the scaled-exponent compare of
+                                       the saturation check into ``saturated_reg``
+Run time and peak memory               71 s, 1.4 GB
 =====================================  =============================================================
+
+The range logic adds 263 registers to a bank: one range register per lane, BANK_ROWS flags, six stage registers and the event register.
+The estimate moves by a few picoseconds between netlists, and the same build without the range logic and fp16 output gave +0.3 ps, with its latest path through the spacing-3 forwarding.
 
 9. Replicator, result crossbar and egress
 =========================================
