@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_arith_checker.sv
-// Assertions for kay_fp32_add, bound to every instance
+// Assertions for the arithmetic units, bound to every instance
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -10,12 +10,14 @@ module kay_arith_checker (
     input logic [ 1:0] reduce,
     input logic [31:0] a,
     input logic [31:0] b,
-    input logic [31:0] sum
+    input logic [31:0] sum,
+    input logic        range
 );
 
   localparam int LATENCY = 3;
   localparam logic [31:0] DEFAULT_NAN = 32'h7FC0_0000;
   localparam logic [31:0] MINUS_ZERO = 32'h8000_0000;
+  localparam logic [30:0] MAX_FINITE = 31'h7F7F_FFFF;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -35,6 +37,10 @@ module kay_arith_checker (
 
   function automatic logic is_finite_nonzero_or_inf(input logic [31:0] value);
     return (value[30:23] != 8'd0) && !is_nan(value);
+  endfunction
+
+  function automatic logic is_finite(input logic [31:0] value);
+    return value[30:23] != 8'hFF;
   endfunction
 
   function automatic logic [31:0] read_operand(input logic [31:0] value);
@@ -79,6 +85,28 @@ module kay_arith_checker (
   assert property (is_sum && a == MINUS_ZERO && b == MINUS_ZERO |-> ##LATENCY sum == MINUS_ZERO)
   else $error("%m: -0 + -0 gave %08h", sum);
 
+  // Range clamps and flushes. Finite operands never sum to infinity or NaN,
+  // and a minimum or maximum never sets range.
+  a_finite_sum :
+  assert property (is_sum && !$isunknown(
+      {a, b}
+  ) && is_finite(
+      a
+  ) && is_finite(
+      b
+  ) |-> ##LATENCY is_finite(
+      sum
+  ))
+  else $error("%m: %08h + %08h gave %08h", $past(a, LATENCY), $past(b, LATENCY), sum);
+
+  a_range_sum_only :
+  assert property (!is_sum |-> ##LATENCY !range)
+  else $error("%m: range set by operator %0d", $past(reduce, LATENCY));
+
+  a_range_value :
+  assert property (range |-> sum[30:0] == MAX_FINITE || sum[30:0] == 31'd0)
+  else $error("%m: range set with result %08h", sum);
+
   // A minimum or maximum is one of its operands as read
   wire order_inputs = is_order && !$isunknown({a, b}) && !is_nan(a) && !is_nan(b);
   wire [31:0] read_a = read_operand($past(a, LATENCY));
@@ -91,3 +119,69 @@ module kay_arith_checker (
 endmodule
 
 bind kay_fp32_add kay_arith_checker u_arith_checker (.*);
+
+// ============================================================================
+// Downcast
+// ============================================================================
+
+module kay_downcast_checker #(
+    parameter int LANES = 128
+) (
+    input logic                  clk,
+    input logic [  LANES*32-1:0] in_data,
+    input logic [`KAY_FMT_W-1:0] s1_fmt_reg,
+    input logic                  s1_sat_policy_reg,
+    input logic [     LANES-1:0] lane_overflow,
+    input logic [  LANES*32-1:0] out_data
+);
+
+  localparam int LATENCY = 2;
+  localparam logic [14:0] FP16_INF = 15'h7C00;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The downcast has no reset, so checks wait until the pipeline has filled
+  int unsigned filled = 0;
+
+  always @(posedge clk) begin
+    if (filled < LATENCY) filled <= filled + 1;
+  end
+
+  default disable iff (filled < LATENCY);
+
+  // An fp16 infinity under the default policy comes only from an infinite
+  // input
+  logic [LANES-1:0] input_inf;
+  logic [LANES-1:0] stage_inf;
+  logic [LANES-1:0] output_inf;
+  logic             stage_fp16_clamp;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      input_inf[lane]  = in_data[lane*32+:31] == 31'h7F80_0000;
+      output_inf[lane] = out_data[lane*16+:15] == FP16_INF;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_inf <= input_inf;
+    stage_fp16_clamp <= s1_fmt_reg == `KAY_FMT_FP16 && s1_sat_policy_reg == `KAY_SAT_CLAMP;
+  end
+
+  a_fp16_clamp_finite :
+  assert property (stage_fp16_clamp |-> (output_inf & ~$past(stage_inf)) == '0)
+  else $error("%m: fp16 infinity from a finite input under the default policy");
+
+  // Overflow of fp16 under each policy
+  wire fp16_overflow = s1_fmt_reg == `KAY_FMT_FP16 && (|lane_overflow);
+
+  c_fp16_overflow_clamp :
+  cover property (fp16_overflow && s1_sat_policy_reg == `KAY_SAT_CLAMP);
+
+  c_fp16_overflow_none :
+  cover property (fp16_overflow && s1_sat_policy_reg == `KAY_SAT_NONE);
+
+endmodule
+
+bind kay_downcast kay_downcast_checker #(.LANES(LANES)) u_downcast_checker (.*);
