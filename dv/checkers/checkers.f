@@ -10,6 +10,7 @@ dv/checkers/kay_lane_checker.sv
 dv/checkers/kay_pkt_buffer_checker.sv
 dv/checkers/kay_phase_checker.sv
 dv/checkers/kay_replicator_checker.sv
+dv/checkers/kay_upcast_checker.sv
 dv/checkers/kay_acc_bank_cover.sv
 dv/checkers/kay_completion_cover.sv
 dv/checkers/kay_control_cover.sv
