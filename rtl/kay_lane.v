@@ -30,9 +30,7 @@ module kay_lane #(
     input wire [                      `KAY_SCALE_W-1:0] rec_out_scale,
     input wire [                     `KAY_REDUCE_W-1:0] rec_reduce,
     input wire                                          rec_kind,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire                                          rec_range,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Decision for this port
     input wire                     dec_valid,
@@ -84,18 +82,23 @@ module kay_lane #(
   localparam PENDING_W = PORTS * RPB;
   localparam CANDIDATE_W = WINDOW * RPB;
   localparam BLOCK_W = `KAY_PB_BLOCK_W;
+  localparam BEAT_W = `KAY_PB_BEAT_W;
   localparam BLOCKS_W = `KAY_PB_PKT_BLOCKS * BLOCK_W;
   localparam ELEM_W = 8;
   localparam FIFO_DEPTH = 8;
+  localparam HALF_BLOCK_ROWS = `KAY_PB_BLOCK_BEATS / 2;
+  localparam WIDE_BLOCK_ROWS = `KAY_PB_BLOCK_BEATS / 4;
 
   // Cycles from the choice to the bank input: buffer read, upcast, rotator
   localparam ISSUE_LEAD = 3;
 
   localparam REC_W = BLOCKS_W + `KAY_COUNT_W + `KAY_FMT_W + `KAY_SCALE_W + `KAY_MEMBERS_W +
-      `KAY_FMT_W + `KAY_SCALE_W + `KAY_REDUCE_W + 1;
+      `KAY_FMT_W + `KAY_SCALE_W + `KAY_REDUCE_W + 1 + 1;
   localparam DEC_W = 1 + `KAY_SLOT_W + `KAY_ALLOC_W;
-  localparam INFO_W = `KAY_SLOT_W + `KAY_ALLOC_W + 1 + `KAY_FMT_W + `KAY_SCALE_W + `KAY_MEMBERS_W +
-      `KAY_FMT_W + `KAY_SCALE_W + `KAY_REDUCE_W + BLOCKS_W + `KAY_PB_BLOCKS + `KAY_ROW_W + ELEM_W;
+  localparam INFO_W = `KAY_SLOT_W + `KAY_ALLOC_W + 1 + 1 + `KAY_FMT_W + `KAY_SCALE_W +
+      `KAY_MEMBERS_W + `KAY_FMT_W + `KAY_SCALE_W + `KAY_REDUCE_W + BLOCKS_W + `KAY_PB_BLOCKS +
+      `KAY_ROW_W + ELEM_W;
+  localparam SEL_W = INFO_W - BLOCKS_W;
 
   localparam [31:0] PORTS_VALUE = PORTS;
   localparam [31:0] NEXT_BANK_VALUE = (PORT_INDEX + ISSUE_LEAD + 1) % PORTS;
@@ -105,12 +108,12 @@ module kay_lane #(
   localparam [`KAY_PORT_W:0] PORT_COUNT = PORTS_VALUE[`KAY_PORT_W:0];
   localparam [`KAY_PORT_W:0] NEXT_BANK_OFFSET = NEXT_BANK_VALUE[`KAY_PORT_W:0];
   localparam [`KAY_PORT_W-1:0] FIRST_BANK = FIRST_BANK_VALUE[`KAY_PORT_W-1:0];
-  localparam [`KAY_ROW_W-1:0] ROW_PORTS = PORTS_VALUE[`KAY_ROW_W-1:0];
   localparam [ELEM_W-1:0] FULL_ROW = LANES_VALUE[ELEM_W-1:0];
   localparam [ADDR_W-1:0] ADDR_RPB = RPB_VALUE[ADDR_W-1:0];
   localparam SLOT_BITS = $clog2(SLOTS);
 
   genvar row;
+  genvar block;
   genvar entry;
   genvar bank;
   genvar depth;
@@ -118,6 +121,7 @@ module kay_lane #(
   integer block_number;
   integer entry_number;
   integer bit_number;
+  integer candidate_number;
 
   // ==========================================================================
   // Records and decisions
@@ -142,6 +146,7 @@ module kay_lane #(
   wire [`KAY_SCALE_W-1:0] head_out_scale;
   wire [`KAY_REDUCE_W-1:0] head_reduce;
   wire head_kind;
+  wire head_range;
   wire head_accepted;
   wire [`KAY_SLOT_W-1:0] head_slot;
   wire [`KAY_ALLOC_W-1:0] head_alloc;
@@ -163,6 +168,7 @@ module kay_lane #(
       .in_valid(rec_keep),
       .in_ready(rec_in_ready),
       .in_data({
+        rec_range,
         rec_kind,
         rec_reduce,
         rec_out_scale,
@@ -194,8 +200,8 @@ module kay_lane #(
       .count    (dec_fill)
   );
 
-  assign {head_kind, head_reduce, head_out_scale, head_out_fmt, head_member_count, head_in_scale,
-          head_fmt, head_count, head_blocks} = rec_head;
+  assign {head_range, head_kind, head_reduce, head_out_scale, head_out_fmt, head_member_count,
+          head_in_scale, head_fmt, head_count, head_blocks} = rec_head;
   assign {head_accepted, head_slot, head_alloc} = dec_head;
 
   // FIFO status is only watched by the bound checker
@@ -210,6 +216,8 @@ module kay_lane #(
   wire [ROWS*ELEM_W-1:0] head_remain;
   wire [PENDING_W-1:0] head_pending;
   wire head_wide = (head_fmt == `KAY_FMT_FP32);
+  wire head_half = (head_fmt == `KAY_FMT_BF16) || (head_fmt == `KAY_FMT_FP16);
+  wire [`KAY_PB_PKT_BLOCKS-1:0] head_block_held;
   reg [`KAY_ROW_W-1:0] head_last_row;
   reg [ELEM_W-1:0] head_last_count;
   reg [`KAY_PB_BLOCKS-1:0] head_used;
@@ -243,11 +251,25 @@ module kay_lane #(
     end
   end
 
-  // Blocks held: one for an fp8 packet, one per four rows for fp32
+  // Blocks held: one for an fp8 or MX packet, one per eight rows of a 16-bit
+  // packet and one per four rows of fp32
+  generate
+    for (block = 0; block < `KAY_PB_PKT_BLOCKS; block = block + 1) begin : g_head_block
+      if (block == 0) begin : g_first
+        assign head_block_held[block] = 1'b1;
+      end else if (block * HALF_BLOCK_ROWS < ROWS) begin : g_half
+        assign head_block_held[block] = (head_wide && head_rows[block*WIDE_BLOCK_ROWS]) ||
+                                        (head_half && head_rows[block*HALF_BLOCK_ROWS]);
+      end else begin : g_wide
+        assign head_block_held[block] = head_wide && head_rows[block*WIDE_BLOCK_ROWS];
+      end
+    end
+  endgenerate
+
   always @(*) begin
     head_used = {`KAY_PB_BLOCKS{1'b0}};
     for (block_number = 0; block_number < `KAY_PB_PKT_BLOCKS; block_number = block_number + 1) begin
-      if ((block_number == 0) || (head_wide && head_rows[4*block_number])) begin
+      if (head_block_held[block_number]) begin
         head_used[head_blocks[block_number*BLOCK_W+:BLOCK_W]] = 1'b1;
       end
     end
@@ -278,20 +300,22 @@ module kay_lane #(
 
   assign pair_take = enter || drop;
 
+  // The slot leads an entry, and the fields of the read address end it
   wire [INFO_W-1:0] head_info = {
     head_slot,
     head_alloc,
     head_kind,
-    head_fmt,
+    head_range,
     head_in_scale,
     head_member_count,
     head_out_fmt,
     head_out_scale,
     head_reduce,
-    head_blocks,
     head_used,
     head_last_row,
-    head_last_count
+    head_last_count,
+    head_fmt,
+    head_blocks
   };
 
   // ==========================================================================
@@ -327,7 +351,7 @@ module kay_lane #(
   wire [WINDOW-1:0] pick_entry;
   reg [RPB-1:0] pick_local;
   reg [INDEX_W-1:0] pick_index;
-  reg [INFO_W-1:0] sel_info;
+  reg [SEL_W-1:0] sel_info;
 
   generate
     for (entry = 0; entry < WINDOW; entry = entry + 1) begin : g_choice
@@ -371,11 +395,11 @@ module kay_lane #(
   // Chosen index and entry fields
   always @(*) begin
     pick_local = {RPB{1'b0}};
-    sel_info   = {INFO_W{1'b0}};
+    sel_info   = {SEL_W{1'b0}};
     for (entry_number = 0; entry_number < WINDOW; entry_number = entry_number + 1) begin
       pick_local = pick_local | pick[entry_number*RPB+:RPB];
       if (pick_entry[entry_number]) begin
-        sel_info = sel_info | win_info_reg[entry_number*INFO_W+:INFO_W];
+        sel_info = sel_info | win_info_reg[entry_number*INFO_W+BLOCKS_W+:SEL_W];
       end
     end
   end
@@ -392,30 +416,95 @@ module kay_lane #(
   wire [   `KAY_SLOT_W-1:0] sel_slot;
   wire [  `KAY_ALLOC_W-1:0] sel_alloc;
   wire                      sel_kind;
+  wire                      sel_range;
   wire [    `KAY_FMT_W-1:0] sel_fmt;
   wire [  `KAY_SCALE_W-1:0] sel_in_scale;
   wire [`KAY_MEMBERS_W-1:0] sel_member_count;
   wire [    `KAY_FMT_W-1:0] sel_out_fmt;
   wire [  `KAY_SCALE_W-1:0] sel_out_scale;
   wire [ `KAY_REDUCE_W-1:0] sel_reduce;
-  wire [      BLOCKS_W-1:0] sel_blocks;
   wire [`KAY_PB_BLOCKS-1:0] sel_used;
   wire [    `KAY_ROW_W-1:0] sel_last_row;
   wire [        ELEM_W-1:0] sel_last_count;
 
-  assign {sel_slot, sel_alloc, sel_kind, sel_fmt, sel_in_scale, sel_member_count, sel_out_fmt,
-          sel_out_scale, sel_reduce, sel_blocks, sel_used, sel_last_row, sel_last_count} = sel_info;
+  assign {sel_slot, sel_alloc, sel_kind, sel_range, sel_in_scale, sel_member_count, sel_out_fmt,
+          sel_out_scale, sel_reduce, sel_used, sel_last_row, sel_last_count, sel_fmt} = sel_info;
+
+  // ==========================================================================
+  // Read address
+  // ==========================================================================
+
+  // The row, block and beat of every candidate are formed from bank_reg and
+  // the window alone, and the pick only selects among them. This keeps the
+  // format of the chosen entry off the path to pb_rd_block, the slowest of
+  // the unit.
+  wire [RPB*`KAY_ROW_W-1:0] index_row;
+  wire [CANDIDATE_W*BLOCK_W-1:0] candidate_block;
+  wire [CANDIDATE_W*BEAT_W-1:0] candidate_beat;
+  reg [`KAY_ROW_W-1:0] sel_row;
+  reg [BLOCK_W-1:0] read_block;
+  reg [BEAT_W-1:0] read_beat;
 
   // Row r = index * PORTS + bank
-  wire [`KAY_ROW_W-1:0] index_wide = {{(`KAY_ROW_W - INDEX_W) {1'b0}}, pick_index};
-  wire [`KAY_ROW_W-1:0] sel_row = index_wide * ROW_PORTS + {1'b0, bank_reg};
-  wire sel_wide = (sel_fmt == `KAY_FMT_FP32);
+  generate
+    for (row = 0; row < RPB; row = row + 1) begin : g_index_row
+      localparam [31:0] ROW_START_VALUE = row * PORTS;
+      localparam [`KAY_ROW_W-1:0] ROW_START = ROW_START_VALUE[`KAY_ROW_W-1:0];
+
+      assign index_row[row*`KAY_ROW_W+:`KAY_ROW_W] = ROW_START + {1'b0, bank_reg};
+    end
+
+    // An fp8 or MX row is one beat of the first block, a 16-bit row two
+    // beats and an fp32 row the aligned group of four
+    for (entry = 0; entry < WINDOW; entry = entry + 1) begin : g_address
+      wire [BLOCKS_W-1:0] blocks = win_info_reg[entry*INFO_W+:BLOCKS_W];
+      wire [`KAY_FMT_W-1:0] fmt = win_info_reg[entry*INFO_W+BLOCKS_W+:`KAY_FMT_W];
+      wire wide = (fmt == `KAY_FMT_FP32);
+      wire half = (fmt == `KAY_FMT_BF16) || (fmt == `KAY_FMT_FP16);
+
+      for (row = 0; row < RPB; row = row + 1) begin : g_index
+        localparam CANDIDATE = entry * RPB + row;
+
+        wire [`KAY_ROW_W-1:0] number = index_row[row*`KAY_ROW_W+:`KAY_ROW_W];
+        wire [1:0] part = wide ? number[3:2] : half ? {1'b0, number[3]} : 2'b00;
+
+        assign candidate_block[CANDIDATE*BLOCK_W+:BLOCK_W] = blocks[part*BLOCK_W+:BLOCK_W];
+        assign candidate_beat[CANDIDATE*BEAT_W+:BEAT_W] = wide ? {number[1:0], 2'b00}
+                                                        : half ? {number[2:0], 1'b0}
+                                                        : number;
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    sel_row = {`KAY_ROW_W{1'b0}};
+    for (bit_number = 0; bit_number < RPB; bit_number = bit_number + 1) begin
+      if (pick_local[bit_number]) begin
+        sel_row = sel_row | index_row[bit_number*`KAY_ROW_W+:`KAY_ROW_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    read_block = {BLOCK_W{1'b0}};
+    read_beat  = {BEAT_W{1'b0}};
+    for (
+        candidate_number = 0;
+        candidate_number < CANDIDATE_W;
+        candidate_number = candidate_number + 1
+    ) begin
+      if (pick[candidate_number]) begin
+        read_block = read_block | candidate_block[candidate_number*BLOCK_W+:BLOCK_W];
+        read_beat  = read_beat | candidate_beat[candidate_number*BEAT_W+:BEAT_W];
+      end
+    end
+  end
+
   wire [ELEM_W-1:0] sel_in_count = (sel_row == sel_last_row) ? sel_last_count : FULL_ROW;
 
-  // An fp32 row is the aligned group of four beats, an fp8 row one beat
-  assign pb_rd_en = issue;
-  assign pb_rd_block = sel_wide ? sel_blocks[sel_row[3:2]*BLOCK_W+:BLOCK_W] : sel_blocks[BLOCK_W-1:0];
-  assign pb_rd_beat = sel_wide ? {sel_row[1:0], 2'b00} : sel_row;
+  assign pb_rd_en    = issue;
+  assign pb_rd_block = read_block;
+  assign pb_rd_beat  = read_beat;
 
   // ==========================================================================
   // Window update
@@ -579,6 +668,7 @@ module kay_lane #(
 
   reg                      s1_valid_reg;
   reg                      s1_kind_reg;
+  reg                      s1_range_reg;
   reg [   `KAY_SLOT_W-1:0] s1_slot_reg;
   reg [  `KAY_ALLOC_W-1:0] s1_alloc_reg;
   reg [    `KAY_ROW_W-1:0] s1_row_reg;
@@ -590,6 +680,7 @@ module kay_lane #(
   reg [    `KAY_FMT_W-1:0] s1_fmt_reg;
   reg [  `KAY_SCALE_W-1:0] s1_in_scale_reg;
   reg [        ELEM_W-1:0] s1_in_count_reg;
+  reg [               1:0] s1_way_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -601,6 +692,7 @@ module kay_lane #(
 
   always @(posedge clk) begin
     s1_kind_reg         <= sel_kind;
+    s1_range_reg        <= sel_range;
     s1_slot_reg         <= sel_slot;
     s1_alloc_reg        <= sel_alloc;
     s1_row_reg          <= sel_row;
@@ -612,25 +704,26 @@ module kay_lane #(
     s1_fmt_reg          <= sel_fmt;
     s1_in_scale_reg     <= sel_in_scale;
     s1_in_count_reg     <= sel_in_count;
+    s1_way_reg          <= read_beat[1:0];
   end
 
-  // fp8 beat in the low bytes, fp32 row across all four beats
-  wire              s1_wide = (s1_fmt_reg == `KAY_FMT_FP32);
-  wire [DATA_W-1:0] s1_beat = pb_rd_data[s1_row_reg[1:0]*DATA_W+:DATA_W];
-  wire [ ROW_W-1:0] upcast_in = s1_wide ? pb_rd_data : {{(ROW_W - DATA_W) {1'b0}}, s1_beat};
+  // The row's first beat is in way s1_way and a 16-bit row's second in the
+  // way above it. Ways 2 and 3 matter to fp32 rows only.
+  wire [DATA_W-1:0] s1_first = pb_rd_data[s1_way_reg*DATA_W+:DATA_W];
+  wire [DATA_W-1:0] s1_second = pb_rd_data[{s1_way_reg[1], 1'b1}*DATA_W+:DATA_W];
+  wire [ROW_W-1:0] upcast_in = {pb_rd_data[4*DATA_W-1:2*DATA_W], s1_second, s1_first};
 
-  // Scale bytes of an fp8 beat
-  wire [SIDE_W-1:0] s1_side = pb_rd_side[s1_row_reg[1:0]*SIDE_W+:SIDE_W];
-  wire [SIDE_W-1:0] upcast_scales = s1_wide ? {SIDE_W{1'b0}} : s1_side;
+  // Scale bytes of an MX row
+  wire s1_mx = (s1_fmt_reg == `KAY_FMT_MX_E4M3) || (s1_fmt_reg == `KAY_FMT_MX_E5M2);
+  wire [SIDE_W-1:0] s1_side = pb_rd_side[s1_way_reg*SIDE_W+:SIDE_W];
+  wire [SIDE_W-1:0] upcast_scales = s1_mx ? s1_side : {SIDE_W{1'b0}};
 
   // Bank row slot * RPB + r div PORTS
   wire [ADDR_W-1:0] s1_slot_wide = {{(ADDR_W - SLOT_BITS) {1'b0}}, s1_slot_reg[SLOT_BITS-1:0]};
   wire [ADDR_W-1:0] s1_index_wide = {{(ADDR_W - INDEX_W) {1'b0}}, s1_index_reg};
   wire [ADDR_W-1:0] s1_addr = s1_slot_wide * ADDR_RPB + s1_index_wide;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire              upcast_range;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire upcast_range;
 
   kay_upcast #(
       .LANES(LANES)
@@ -651,6 +744,7 @@ module kay_lane #(
 
   reg                      s2_valid_reg;
   reg                      s2_kind_reg;
+  reg                      s2_range_reg;
   reg [   `KAY_SLOT_W-1:0] s2_slot_reg;
   reg [  `KAY_ALLOC_W-1:0] s2_alloc_reg;
   reg [    `KAY_ROW_W-1:0] s2_row_reg;
@@ -670,6 +764,7 @@ module kay_lane #(
 
   always @(posedge clk) begin
     s2_kind_reg         <= s1_kind_reg;
+    s2_range_reg        <= s1_range_reg;
     s2_slot_reg         <= s1_slot_reg;
     s2_alloc_reg        <= s1_alloc_reg;
     s2_row_reg          <= s1_row_reg;
@@ -690,7 +785,7 @@ module kay_lane #(
   assign op_out_fmt      = s2_out_fmt_reg;
   assign op_out_scale    = s2_out_scale_reg;
   assign op_reduce       = s2_reduce_reg;
-  assign op_range        = 1'b0;
+  assign op_range        = s2_range_reg || upcast_range;
 
 endmodule
 

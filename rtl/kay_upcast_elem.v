@@ -117,7 +117,6 @@ module kay_upcast_elem (
   wire half_zero = (half_exp == 8'h0) && (half_mant == 10'h0);
 
   wire signed [UNBIASED_W-1:0] half_bias = is_bf16 ? BF16_BIAS : FP16_BIAS;
-  wire signed [UNBIASED_W-1:0] half_subnormal = is_bf16 ? BF16_SUBNORMAL : FP16_SUBNORMAL;
 
   reg signed [UNBIASED_W-1:0] half_unbiased;
   reg [HALF_MANT_W-1:0] half_norm;
@@ -129,11 +128,12 @@ module kay_upcast_elem (
       half_unbiased = $signed({1'b0, half_exp}) - half_bias;
       half_norm = half_mant;
     end else begin
-      half_unbiased = half_subnormal;
+      half_unbiased = is_bf16 ? BF16_SUBNORMAL : FP16_SUBNORMAL;
       half_norm = {HALF_MANT_W{1'b0}};
       for (position = 0; position < HALF_MANT_W; position = position + 1) begin
         if (half_mant[position]) begin
-          half_unbiased = half_subnormal + position[UNBIASED_W-1:0];
+          half_unbiased = is_bf16 ? BF16_SUBNORMAL + position[UNBIASED_W-1:0]
+                                  : FP16_SUBNORMAL + position[UNBIASED_W-1:0];
           half_norm = half_mant << (HALF_MANT_W - position);
         end
       end

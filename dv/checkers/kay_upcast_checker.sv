@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_upcast_checker.sv
-// Assertions and cover points for kay_upcast
+// Assertions and cover points for the upcast of a lane
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -9,6 +9,8 @@ module kay_upcast_checker #(
     parameter int LANES = 128
 ) (
     input logic                  clk,
+    input logic                  rst_n,
+    input logic                  in_valid,
     input logic [`KAY_FMT_W-1:0] in_fmt,
     input logic [           7:0] in_count,
     input logic [   LANES/4-1:0] in_scales,
@@ -23,9 +25,11 @@ module kay_upcast_checker #(
   default clocking cb @(posedge clk);
   endclocking
 
-  // The stage registers of the lane have no reset, so checks wait for known
-  // inputs
-  wire inputs_known = !$isunknown({in_fmt, in_count, in_scales, out_next});
+  default disable iff (!rst_n);
+
+  // The upcast works on every cycle's stage registers, which have no reset,
+  // so only the rows that the lane issued are checked
+  wire checked = in_valid && !$isunknown({in_fmt, in_count, in_scales, out_next, lane_range});
   wire is_mx = (in_fmt == `KAY_FMT_MX_E4M3) || (in_fmt == `KAY_FMT_MX_E5M2);
   wire is_wide = (in_fmt == `KAY_FMT_FP32);
 
@@ -52,51 +56,53 @@ module kay_upcast_checker #(
 
   // Range flag
   a_range_registered :
-  assert property (inputs_known |=> out_range == $past(|lane_range))
-  else $error("%m: range flag %b after lane flags %h", out_range, $past(lane_range));
+  assert property (checked |=> out_range == $past(|lane_range))
+  else $error("%m: range flag differs from the lane flags of the row");
 
   a_range_format :
-  assert property (inputs_known && (lane_range != '0) |->
+  assert property (checked && (lane_range != '0) |->
                    in_fmt inside {`KAY_FMT_BF16, `KAY_FMT_MX_E4M3, `KAY_FMT_MX_E5M2})
   else $error("%m: range flag from format %0d", in_fmt);
 
   a_range_value :
-  assert property (inputs_known |-> (lane_range & ~(active & (zero | largest))) == '0)
+  assert property (checked |-> (lane_range & ~(active & (zero | largest))) == '0)
   else $error("%m: range flags %h on lanes that are not flushed or clamped", lane_range);
 
   // Lane results
   a_inactive_zero :
-  assert property (inputs_known |-> (~active & ~cleared) == '0)
+  assert property (checked |-> (~active & ~cleared) == '0)
   else $error("%m: a lane past count %0d is not zero", in_count);
 
   a_narrow_encoding :
-  assert property (inputs_known && !is_wide |-> odd == '0)
+  assert property (checked && !is_wide |-> odd == '0)
   else $error("%m: subnormal or other NaN than the default from format %0d", in_fmt);
 
   a_scale_nan :
-  assert property (inputs_known |-> (scale_nan & active & ~default_nan) == '0)
+  assert property (checked |-> (scale_nan & active & ~default_nan) == '0)
   else $error("%m: an element of a block with scale 255 is not the default NaN");
 
   // Range causes and the E8M0 NaN
   c_upcast_flush :
-  cover property (inputs_known && (lane_range & zero) != '0);
+  cover property (checked && (lane_range & zero) != '0);
 
   c_upcast_clamp :
-  cover property (inputs_known && (lane_range & largest) != '0);
+  cover property (checked && (lane_range & largest) != '0);
 
   c_upcast_scale_nan :
-  cover property (inputs_known && (scale_nan & active) != '0);
+  cover property (checked && (scale_nan & active) != '0);
 
 endmodule
 
-bind kay_upcast kay_upcast_checker #(
+bind kay_lane kay_upcast_checker #(
     .LANES(LANES)
 ) u_upcast_checker (
     .clk       (clk),
-    .in_fmt    (in_fmt),
-    .in_count  (in_count),
-    .in_scales (in_scales),
-    .out_next  (out_next),
-    .lane_range(lane_range),
-    .out_range (out_range)
+    .rst_n     (rst_n),
+    .in_valid  (s1_valid_reg),
+    .in_fmt    (s1_fmt_reg),
+    .in_count  (s1_in_count_reg),
+    .in_scales (upcast_scales),
+    .out_next  (u_upcast.out_next),
+    .lane_range(u_upcast.lane_range),
+    .out_range (upcast_range)
 );
