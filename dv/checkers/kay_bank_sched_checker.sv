@@ -10,7 +10,8 @@ module kay_bank_sched_checker #(
     parameter int LANES  = 128,
     parameter int SLOTS  = 64,
     parameter int RPB    = (`KAY_ROWS_MAX + PORTS - 1) / PORTS,
-    parameter int ADDR_W = $clog2(SLOTS * RPB)
+    parameter int ADDR_W = $clog2(SLOTS * RPB),
+    parameter int OP_W   = 1
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -21,8 +22,14 @@ module kay_bank_sched_checker #(
     input logic [   PORTS*`KAY_SLOT_W-1:0] op_slot,
     input logic [    PORTS*`KAY_ROW_W-1:0] op_row,
     input logic [        PORTS*ADDR_W-1:0] op_addr,
-    input logic [               PORTS-1:0] retire_valid
+    input logic [               PORTS-1:0] retire_valid,
+    input logic [               PORTS-1:0] lane_op_valid,
+    input logic [          PORTS*OP_W-1:0] lane_op,
+    input logic [          PORTS*OP_W-1:0] bank_op
 );
+
+  // Buffer read, upcast and rotator
+  localparam int ISSUE_LEAD = 2 + `KAY_UPCAST_LAT;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -41,6 +48,27 @@ module kay_bank_sched_checker #(
   a_control_known :
   assert property (!$isunknown({pb_rd_en, pb_free_mask, op_valid, retire_valid}))
   else $error("%m: lane control unknown");
+
+  // The rotator passes one op per lane per cycle, so none is lost or doubled
+  a_rotator_count :
+  assert property ($past(rst_n) |-> $countones(op_valid) == $past($countones(lane_op_valid)))
+  else $error("%m: an op was lost or doubled in the rotator");
+
+  for (genvar lane = 0; lane < PORTS; lane++) begin : g_lane
+    // Lane p drives bank (p + phase) mod PORTS at the bank input
+    a_rotator_route :
+    assert property ($past(rst_n) |-> op_valid[(lane+phase)%PORTS] == $past(lane_op_valid[lane]) &&
+                     (!op_valid[(lane+phase)%PORTS] ||
+                      bank_op[((lane+phase)%PORTS)*OP_W+:OP_W] == $past(lane_op[lane*OP_W+:OP_W])))
+    else $error("%m: op of lane %0d not passed to bank %0d", lane, (lane + phase) % PORTS);
+
+    // Every chosen row reaches its bank a fixed number of cycles later,
+    // whatever its format
+    a_issue_lead :
+    assert property ($past(rst_n, ISSUE_LEAD) |->
+                     op_valid[(lane+phase)%PORTS] == $past(pb_rd_en[lane], ISSUE_LEAD))
+    else $error("%m: lane %0d read a row and issued no op, or issued one without a read", lane);
+  end
 
   for (genvar bank = 0; bank < PORTS; bank++) begin : g_bank
     wire [`KAY_SLOT_W-1:0] slot = op_slot[bank*`KAY_SLOT_W+:`KAY_SLOT_W];
@@ -78,16 +106,20 @@ bind kay_bank_sched kay_bank_sched_checker #(
     .LANES (LANES),
     .SLOTS (SLOTS),
     .RPB   (RPB),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .OP_W  (OP_W)
 ) u_bank_sched_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .phase       (phase),
-    .pb_rd_en    (pb_rd_en),
-    .pb_free_mask(pb_free_mask),
-    .op_valid    (op_valid),
-    .op_slot     (op_slot),
-    .op_row      (op_row),
-    .op_addr     (op_addr),
-    .retire_valid(retire_valid)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .phase        (phase),
+    .pb_rd_en     (pb_rd_en),
+    .pb_free_mask (pb_free_mask),
+    .op_valid     (op_valid),
+    .op_slot      (op_slot),
+    .op_row       (op_row),
+    .op_addr      (op_addr),
+    .retire_valid (retire_valid),
+    .lane_op_valid(lane_op_valid),
+    .lane_op      (lane_op),
+    .bank_op      (bank_op)
 );

@@ -14,6 +14,8 @@ module tb_bank_sched #(
   localparam int RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
   localparam int ADDR_W = $clog2(SLOTS * RPB);
   localparam int DATA_W = LANES * 8;
+  localparam int SIDE_W = LANES / 4;
+  localparam int SCALES_PER_ROW = LANES / `KAY_MX_BLOCK;
   localparam int ROW_W = LANES * 32;
   localparam int ROWS = `KAY_ROWS_MAX;
   localparam int BLOCKS = `KAY_PB_BLOCKS;
@@ -59,7 +61,7 @@ module tb_bank_sched #(
   wire [PORTS*`KAY_PB_BLOCK_W-1:0] pb_rd_block;
   wire [PORTS*`KAY_PB_BEAT_W-1:0] pb_rd_beat;
   logic [PORTS*4*DATA_W-1:0] pb_rd_data;
-  logic [PORTS*4*LANES/4-1:0] pb_rd_side = '0;
+  logic [PORTS*4*SIDE_W-1:0] pb_rd_side;
   wire [PORTS*BLOCKS-1:0] pb_free_mask;
 
   wire [PORTS-1:0] op_valid;
@@ -140,6 +142,7 @@ module tb_bank_sched #(
   // ==========================================================================
 
   logic [DATA_W-1:0] buffer[PORTS][BLOCKS*BLOCK_BEATS];
+  logic [SIDE_W-1:0] side  [PORTS][BLOCKS*BLOCK_BEATS];
 
   always @(posedge clk) begin
     for (int port = 0; port < PORTS; port++) begin
@@ -148,6 +151,7 @@ module tb_bank_sched #(
         automatic int group = pb_rd_beat[port*`KAY_PB_BEAT_W+:`KAY_PB_BEAT_W] / 4;
         for (int way = 0; way < 4; way++) begin
           pb_rd_data[(port*4+way)*DATA_W+:DATA_W] <= buffer[port][block*BLOCK_BEATS+group*4+way];
+          pb_rd_side[(port*4+way)*SIDE_W+:SIDE_W] <= side[port][block*BLOCK_BEATS+group*4+way];
         end
       end
     end
@@ -159,38 +163,60 @@ module tb_bank_sched #(
 
   localparam logic [31:0] DEFAULT_NAN = 32'h7FC0_0000;
 
-  // Exact value m * 2^e as fp32, m below 16 and never zero
-  function automatic logic [31:0] make_fp32(input bit sign, input int mantissa, input int exponent);
+  localparam logic [30:0] LARGEST_FINITE = 31'h7F7F_FFFF;
+
+  // Exact value m * 2^e as fp32 under the range rule, with the range flag
+  // above it. m is below 2^11 and never zero.
+  function automatic logic [32:0] make_fp32(input bit sign, input int mantissa, input int exponent);
     int top = 0;
     logic [22:0] fraction;
-    for (int k = 0; k < 5; k++) if (mantissa >> k) top = k;
+    for (int k = 0; k < 11; k++) if (mantissa >> k) top = k;
+    if (top + exponent < -126) return {1'b1, sign, 31'h0};
+    if (top + exponent > 127) return {1'b1, sign, LARGEST_FINITE};
     fraction = 23'((mantissa << (23 - top)) & 32'h7F_FFFF);
-    return {sign, 8'(top + exponent + 127), fraction};
+    return {1'b0, sign, 8'(top + exponent + 127), fraction};
   endfunction
 
-  // The metacomment keeps this function out of line in Verilator, where its
-  // copies in the unrolled monitor loops gave over 400 MB of C++.
-  function automatic logic [31:0] ref_upcast(input logic [7:0] value,
-                                             input logic [`KAY_FMT_W-1:0] fmt,
-                                             input logic [6:0] scale);
+  function automatic bit is_mx(input logic [`KAY_FMT_W-1:0] fmt);
+    return fmt inside {`KAY_FMT_MX_E4M3, `KAY_FMT_MX_E5M2};
+  endfunction
+
+  function automatic bit is_half(input logic [`KAY_FMT_W-1:0] fmt);
+    return fmt inside {`KAY_FMT_BF16, `KAY_FMT_FP16};
+  endfunction
+
+  function automatic int element_bytes(input logic [`KAY_FMT_W-1:0] fmt);
+    if (fmt == `KAY_FMT_FP32) return 4;
+    return is_half(fmt) ? 2 : 1;
+  endfunction
+
+  // One element as {range, fp32}. The metacomment keeps this function out of
+  // line in Verilator, where its copies in the unrolled monitor loops gave
+  // over 400 MB of C++.
+  function automatic logic [32:0] ref_upcast(
+      input logic [15:0] value, input logic [`KAY_FMT_W-1:0] fmt, input logic [6:0] scale,
+      input logic [7:0] block_scale);
     /*verilator no_inline_task*/
+    bit e4m3 = fmt inside {`KAY_FMT_E4M3, `KAY_FMT_MX_E4M3};
+    int exp_bits = e4m3 ? 4 : (fmt == `KAY_FMT_BF16) ? 8 : 5;
+    int man_bits = e4m3 ? 3 : (fmt == `KAY_FMT_BF16) ? 7 : (fmt == `KAY_FMT_FP16) ? 10 : 2;
+    int bias = (1 << (exp_bits - 1)) - 1;
+    int exp_field = (value >> man_bits) & ((1 << exp_bits) - 1);
+    int man_field = value & ((1 << man_bits) - 1);
+    bit all_ones = (exp_field == (1 << exp_bits) - 1);
+    bit sign = value[exp_bits+man_bits];
     int shift = $signed(scale);
-    bit sign = value[7];
-    if (fmt == `KAY_FMT_E4M3) begin
-      int exp_field = value[6:3];
-      int man_field = value[2:0];
-      if (exp_field == 15 && man_field == 7) return DEFAULT_NAN;
-      if (exp_field == 0 && man_field == 0) return {sign, 31'h0};
-      if (exp_field == 0) return make_fp32(sign, man_field, -9 + shift);
-      return make_fp32(sign, 8 + man_field, exp_field - 10 + shift);
-    end else begin
-      int exp_field = value[6:2];
-      int man_field = value[1:0];
-      if (exp_field == 31) return (man_field == 0) ? {sign, 8'hFF, 23'h0} : DEFAULT_NAN;
-      if (exp_field == 0 && man_field == 0) return {sign, 31'h0};
-      if (exp_field == 0) return make_fp32(sign, man_field, -16 + shift);
-      return make_fp32(sign, 4 + man_field, exp_field - 17 + shift);
+    if (is_mx(fmt)) begin
+      if (block_scale == 8'hFF) return {1'b0, DEFAULT_NAN};
+      shift += int'(block_scale) - 127;
     end
+
+    // E4M3 has no infinity and one NaN code per sign
+    if (e4m3 && all_ones && man_field == 7) return {1'b0, DEFAULT_NAN};
+    if (!e4m3 && all_ones) return {1'b0, (man_field == 0) ? {sign, 8'hFF, 23'h0} : DEFAULT_NAN};
+    if (exp_field == 0 && man_field == 0) return {1'b0, sign, 31'h0};
+    if (exp_field == 0) return make_fp32(sign, man_field, 1 - bias - man_bits + shift);
+    return make_fp32(sign, (1 << man_bits) + man_field, exp_field - bias - man_bits + shift);
   endfunction
 
   // ==========================================================================
@@ -216,6 +242,8 @@ module tb_bank_sched #(
     int rows;
     int beats;
     logic [DATA_W-1:0] payload[$];
+    logic [7:0] block_scales[$];
+    bit range;
     int record_cycle;
     bit decided;
     bit accepted;
@@ -272,6 +300,15 @@ module tb_bank_sched #(
   int wide_add_ops = 0;
   int reduce_rotation_ops[PORTS][3];
   int mixed_window_ops = 0;
+  int format_ops[8];
+  int upcast_range_ops = 0;
+  int record_range_ops = 0;
+  int lane_last_cycle[PORTS];
+  logic [`KAY_FMT_W-1:0] lane_last_fmt[PORTS];
+  int format_switches = 0;
+  int mx_then_e4m3 = 0;
+  int half_wide_switches = 0;
+  int mixed_format_window_ops = 0;
 
   // Operator of the next chunk, or a random one when negative
   int next_reduce = -1;
@@ -300,7 +337,7 @@ module tb_bank_sched #(
     chunk.fmt = fmt;
     chunk.in_scale = 7'($urandom_range(0, 127));
     chunk.members = member_ports.size();
-    chunk.out_fmt = 2'($urandom_range(0, 3));
+    chunk.out_fmt = `KAY_FMT_W'($urandom_range(`KAY_FMT_E4M3, `KAY_FMT_FP16));
     chunk.out_scale = 7'($urandom_range(0, 127));
     chunk.reduce = (next_reduce < 0) ? 2'($urandom_range(`KAY_REDUCE_SUM, `KAY_REDUCE_MAX))
                                      : 2'(next_reduce);
@@ -325,7 +362,8 @@ module tb_bank_sched #(
       else if (kind == `KAY_OPK_RESULT) packet.opcode = `KAY_OP_RESULT;
       else packet.opcode = `KAY_OP_CONTRIB;
       packet.rows = rows_of(count);
-      packet.beats = (fmt == `KAY_FMT_FP32) ? (count * 4 + LANES - 1) / LANES : packet.rows;
+      packet.beats = (count * element_bytes(fmt) + LANES - 1) / LANES;
+      packet.range = ($urandom_range(0, 7) == 0);
       packet.block_count = (packet.beats + BLOCK_BEATS - 1) / BLOCK_BEATS;
       packet.decided = 0;
       packet.accepted = 0;
@@ -350,6 +388,13 @@ module tb_bank_sched #(
     int free = 0;
     for (int block = 0; block < BLOCKS; block++) if (block_owner[port][block] < 0) free++;
     return free;
+  endfunction
+
+  // E8M0 scales, a third of them at the ends of their range and NaN
+  function automatic logic [7:0] random_block_scale();
+    logic [7:0] edges[7] = '{8'd0, 8'd1, 8'd126, 8'd127, 8'd128, 8'd254, 8'd255};
+    if ($urandom_range(0, 2) == 0) return edges[$urandom_range(0, 6)];
+    return 8'($urandom_range(100, 154));
   endfunction
 
   // ==========================================================================
@@ -383,9 +428,18 @@ module tb_bank_sched #(
       end
       for (int beat = 0; beat < packets[id].beats; beat++) begin
         logic [DATA_W-1:0] data;
+        logic [SIDE_W-1:0] scales;
+        int place = packets[id].blocks[beat/BLOCK_BEATS] * BLOCK_BEATS + beat % BLOCK_BEATS;
         for (int word = 0; word < DATA_W / 32; word++) data[word*32+:32] = $urandom;
+        // The side column of a beat holds its row's block scales, and junk
+        // for formats other than MX
+        for (int k = 0; k < SCALES_PER_ROW; k++) begin
+          scales[k*8+:8] = is_mx(packets[id].fmt) ? random_block_scale() : 8'($urandom);
+          packets[id].block_scales.push_back(scales[k*8+:8]);
+        end
         packets[id].payload.push_back(data);
-        buffer[port][packets[id].blocks[beat/BLOCK_BEATS]*BLOCK_BEATS+beat%BLOCK_BEATS] = data;
+        buffer[port][place] = data;
+        side[port][place]   = scales;
       end
       packets[id].record_cycle = cycle;
       undecided[port].push_back(id);
@@ -404,6 +458,7 @@ module tb_bank_sched #(
       rec_out_scale[port*`KAY_SCALE_W+:`KAY_SCALE_W] <= packets[id].out_scale;
       rec_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W] <= packets[id].reduce;
       rec_kind[port] <= packets[id].kind;
+      rec_range[port] <= packets[id].range;
     end
   endtask
 
@@ -510,20 +565,32 @@ module tb_bank_sched #(
     return 0;
   endfunction
 
-  function automatic logic [ROW_W-1:0] expected_row(input int id, input int row);
-    logic [ROW_W-1:0] data = '0;
+  // Upcast row and its range flag, which the packet's own flag joins
+  function automatic void expected_row(input int id, input int row, output logic [ROW_W-1:0] data,
+                                       output bit range);
     int valid = packets[id].count - row * LANES;
+    int bytes = element_bytes(packets[id].fmt);
+    int per_beat = LANES / bytes;
+    data  = '0;
+    range = packets[id].range;
     if (valid > LANES) valid = LANES;
     for (int lane = 0; lane < valid; lane++) begin
+      int beat = row * bytes + lane / per_beat;
+      int place = lane % per_beat;
+      logic [32:0] value;
       if (packets[id].fmt == `KAY_FMT_FP32) begin
-        int beat = row * 4 + lane / (LANES / 4);
-        data[lane*32+:32] = packets[id].payload[beat][(lane%(LANES/4))*32+:32];
+        value = {1'b0, packets[id].payload[beat][place*32+:32]};
+      end else if (is_half(packets[id].fmt)) begin
+        value = ref_upcast(packets[id].payload[beat][place*16+:16], packets[id].fmt,
+                           packets[id].in_scale, 8'd0);
       end else begin
-        data[lane*32+:32] =
-            ref_upcast(packets[id].payload[row][lane*8+:8], packets[id].fmt, packets[id].in_scale);
+        value = ref_upcast({8'd0, packets[id].payload[beat][place*8+:8]}, packets[id].fmt,
+                           packets[id].in_scale,
+                           packets[id].block_scales[(row*LANES+lane)/`KAY_MX_BLOCK]);
       end
+      data[lane*32+:32] = value[31:0];
+      range |= value[32];
     end
-    return data;
   endfunction
 
   task automatic check_op(input int bank);
@@ -535,6 +602,7 @@ module tb_bank_sched #(
     int position = -1;
     int lowest;
     logic [ROW_W-1:0] want;
+    bit want_range;
 
     ops_seen++;
     lane_bank_ops[lane][bank]++;
@@ -557,6 +625,8 @@ module tb_bank_sched #(
     end
 
     if (packets[id].kind == `KAY_OPK_ADD && packets[id].fmt == `KAY_FMT_FP32) wide_add_ops++;
+    format_ops[packets[id].fmt]++;
+    count_format_switch(lane, packets[id].fmt);
 
     // Geometry and fields
     if (row % PORTS != bank) fail($sformatf("row %0d reached bank %0d", row, bank));
@@ -577,14 +647,27 @@ module tb_bank_sched #(
       reduce_rotation_ops[(bank-lane+PORTS)%PORTS][packets[id].reduce]++;
     end
 
-    // Operators of the packets in the lane's window
+    // Operators and formats of the packets in the lane's window
     for (int k = 1; k < window_list[lane].size() && k < WINDOW; k++) begin
       if (packets[window_list[lane][k]].reduce != packets[window_list[lane][0]].reduce) begin
         mixed_window_ops++;
         break;
       end
     end
-    want = expected_row(id, row);
+    for (int k = 1; k < window_list[lane].size() && k < WINDOW; k++) begin
+      if (packets[window_list[lane][k]].fmt != packets[window_list[lane][0]].fmt) begin
+        mixed_format_window_ops++;
+        break;
+      end
+    end
+
+    expected_row(id, row, want, want_range);
+    if (op_range[bank] !== want_range) begin
+      fail($sformatf(
+           "packet %0d row %0d: range flag %b, expected %b", id, row, op_range[bank], want_range));
+    end
+    if (packets[id].range) record_range_ops++;
+    else if (want_range) upcast_range_ops++;
     if (op_data[bank*ROW_W+:ROW_W] !== want) begin
       for (int k = 0; k < LANES; k++) begin
         logic [31:0] got = op_data[bank*ROW_W+k*32+:32];
@@ -629,6 +712,20 @@ module tb_bank_sched #(
       close_packet(id);
     end
   endtask
+
+  // Rows of different formats that one lane chose in consecutive cycles
+  function automatic void count_format_switch(input int lane, input logic [`KAY_FMT_W-1:0] fmt);
+    logic [`KAY_FMT_W-1:0] last = lane_last_fmt[lane];
+    if (lane_last_cycle[lane] == cycle - 1 && last != fmt) begin
+      format_switches++;
+      if (is_mx(last) && fmt == `KAY_FMT_E4M3) mx_then_e4m3++;
+      if ((is_half(last) && fmt == `KAY_FMT_FP32) || (last == `KAY_FMT_FP32 && is_half(fmt))) begin
+        half_wide_switches++;
+      end
+    end
+    lane_last_cycle[lane] = cycle;
+    lane_last_fmt[lane]   = fmt;
+  endfunction
 
   // A lane with no op must have had no open row for its bank
   task automatic check_idle(input int lane);
@@ -702,6 +799,18 @@ module tb_bank_sched #(
     endcase
   endfunction
 
+  function automatic logic [`KAY_FMT_W-1:0] random_member_format();
+    logic [`KAY_FMT_W-1:0] formats[6] = '{
+        `KAY_FMT_E4M3,
+        `KAY_FMT_E5M2,
+        `KAY_FMT_BF16,
+        `KAY_FMT_FP16,
+        `KAY_FMT_MX_E4M3,
+        `KAY_FMT_MX_E5M2
+    };
+    return formats[$urandom_range(0, 5)];
+  endfunction
+
   // Random chunks, members on any port and several on one port
   task automatic run_mixed(input int length);
     int stop = cycle + length;
@@ -713,7 +822,7 @@ module tb_bank_sched #(
         int members = $urandom_range(1, 8);
         bit wide = ($urandom_range(0, 4) == 0);
         bit kind = wide && ($urandom_range(0, 3) == 0);
-        logic [`KAY_FMT_W-1:0] fmt = wide ? `KAY_FMT_FP32 : 2'($urandom_range(0, 1));
+        logic [`KAY_FMT_W-1:0] fmt = wide ? `KAY_FMT_FP32 : random_member_format();
         for (int k = 0; k < members; k++) member_ports.push_back($urandom_range(0, PORTS - 1));
         void'(new_chunk(random_count(), fmt, kind, member_ports));
       end else if ($urandom_range(0, 15) == 0) begin
@@ -721,15 +830,15 @@ module tb_bank_sched #(
         int member_ports[$];
         int members = $urandom_range(1, 3);
         for (int k = 0; k < members; k++) member_ports.push_back($urandom_range(0, PORTS - 1));
-        void'(new_chunk(0, 2'($urandom_range(0, 3)), `KAY_OPK_ADD, member_ports));
+        void'(new_chunk(0, `KAY_FMT_W'($urandom_range(0, 6)), `KAY_OPK_ADD, member_ports));
       end
       step();
     end
   endtask
 
-  // Full E4M3 chunks with one member per port, sent back to back. With no
-  // skew every member of a chunk reaches its lane in the same cycle.
-  task automatic run_throughput(input int length, input int skew);
+  // Full chunks with one member per port, sent back to back. With no skew
+  // every member of a chunk reaches its lane in the same cycle.
+  task automatic run_throughput(input int length, input int skew, input logic [`KAY_FMT_W-1:0] fmt);
     int stop = cycle + length;
     drop_percent = 0;
     decision_delay_max = 2;
@@ -738,7 +847,7 @@ module tb_bank_sched #(
       if (send_queue[PORTS-1].size() < 2) begin
         int member_ports[$];
         for (int k = 0; k < PORTS; k++) member_ports.push_back(k);
-        void'(new_chunk(ROWS * LANES, `KAY_FMT_E4M3, `KAY_OPK_ADD, member_ports));
+        void'(new_chunk(ROWS * LANES, fmt, `KAY_OPK_ADD, member_ports));
       end
       step();
     end
@@ -779,6 +888,29 @@ module tb_bank_sched #(
       drain();
     end
     next_reduce = -1;
+  endtask
+
+  // Packets of every format queued on one lane, which keep its window mixed.
+  // A one-row MX packet ahead of a full E4M3 one gives the lane an MX row for
+  // bank 0 and, in the next cycle, an E4M3 row for bank 1.
+  task automatic run_format_mix(input int rounds);
+    int member_ports[$];
+    drop_percent = 0;
+    decision_delay_max = 2;
+    for (int round = 0; round < rounds; round++) begin
+      int port = $urandom_range(0, PORTS - 1);
+      bit kind = ($urandom_range(0, 3) == 0);
+      logic [`KAY_FMT_W-1:0] mx = ($urandom_range(0, 1) == 0) ? `KAY_FMT_MX_E4M3 : `KAY_FMT_MX_E5M2;
+      logic [`KAY_FMT_W-1:0] half = ($urandom_range(0, 1) == 0) ? `KAY_FMT_BF16 : `KAY_FMT_FP16;
+      member_ports = '{port};
+      void'(new_chunk($urandom_range(1, LANES), mx, `KAY_OPK_ADD, member_ports));
+      void'(new_chunk(ROWS * LANES, `KAY_FMT_E4M3, `KAY_OPK_ADD, member_ports));
+      void'(new_chunk(random_count(), half, `KAY_OPK_ADD, member_ports));
+      void'(new_chunk(random_count(), `KAY_FMT_FP32, kind, member_ports));
+      void'(new_chunk(random_count(), random_member_format(), `KAY_OPK_ADD, member_ports));
+      while (send_queue[port].size() > 2) step();
+    end
+    drain();
   endtask
 
   function automatic bit all_done();
@@ -832,7 +964,11 @@ module tb_bank_sched #(
       slot_alloc[slot] = $urandom_range(0, 15);
     end
     for (int port = 0; port < PORTS; port++) begin
-      for (int beat = 0; beat < BLOCKS * BLOCK_BEATS; beat++) buffer[port][beat] = '0;
+      for (int beat = 0; beat < BLOCKS * BLOCK_BEATS; beat++) begin
+        buffer[port][beat] = '0;
+        side[port][beat]   = '0;
+      end
+      lane_last_cycle[port] = -2;
     end
 
     repeat (4) @(posedge clk);
@@ -844,13 +980,16 @@ module tb_bank_sched #(
     run_header_burst(40);
     drain();
     run_operator_mix(3);
+    run_format_mix(40);
 
     throughput_start = cycle;
     ops_start = ops_seen;
     stalls_start = stalls;
     offered_start = offered;
-    run_throughput(3000, 0);
-    run_throughput(3000, 3);
+    run_throughput(3000, 0, `KAY_FMT_E4M3);
+    run_throughput(3000, 3, `KAY_FMT_E4M3);
+    run_throughput(1500, 0, `KAY_FMT_MX_E4M3);
+    run_throughput(1500, 0, `KAY_FMT_BF16);
     $display("throughput: %0d rows in %0d cycles on %0d banks, %0d records offered, %0d stalls",
              ops_seen - ops_start, cycle - throughput_start, PORTS, offered - offered_start,
              stalls - stalls_start);
@@ -883,6 +1022,14 @@ module tb_bank_sched #(
     if (result_ops == 0) fail("no result-write op was issued");
     if (wide_add_ops == 0) fail("no fp32 partial was added");
     if (mixed_window_ops == 0) fail("no lane window held packets of different operators");
+    if (mixed_format_window_ops == 0) fail("no lane window held packets of different formats");
+    for (int fmt = `KAY_FMT_E4M3; fmt <= `KAY_FMT_MX_E5M2; fmt++) begin
+      if (format_ops[fmt] == 0) fail($sformatf("no op of format %0d", fmt));
+    end
+    if (mx_then_e4m3 == 0) fail("no lane chose an E4M3 row in the cycle after an MX row");
+    if (half_wide_switches == 0) fail("no lane chose 16-bit and fp32 rows in consecutive cycles");
+    if (upcast_range_ops == 0) fail("no op took its range flag from the upcast");
+    if (record_range_ops == 0) fail("no op took its range flag from the record");
     for (int rotation = 0; rotation < PORTS; rotation++) begin
       for (int code = `KAY_REDUCE_SUM; code <= `KAY_REDUCE_MAX; code++) begin
         if (reduce_rotation_ops[rotation][code] == 0)
@@ -895,6 +1042,12 @@ module tb_bank_sched #(
     $display("%0d header-only records, %0d result-write ops, %0d fp32 add ops", header_only_decided,
              result_ops, wide_add_ops);
     $display("%0d ops with several operators in the lane's window", mixed_window_ops);
+    $display("%0d ops with several formats in the lane's window, %0d format changes between",
+             mixed_format_window_ops, format_switches);
+    $display("  consecutive rows of a lane (%0d MX to E4M3, %0d between 16-bit and fp32)",
+             mx_then_e4m3, half_wide_switches);
+    $display("%0d ops with the range flag from the upcast, %0d from the record", upcast_range_ops,
+             record_range_ops);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
