@@ -474,11 +474,114 @@ A packet retires when its last row has been issued, which frees its blocks and p
 Row r of a chunk goes to bank r mod PORTS at bank row slot x RPB + r div PORTS.
 
 The lane reads the packet buffer (one cycle), upcasts (``KAY_UPCAST_LAT``, one cycle) and registers the op in the rotator, so an op reaches the bank input three cycles after the lane chose it.
-The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale``, ``op_reduce`` and ``op_data`` (LANES x 32).
+This depth is the same for every format, because the lane chooses a row for the bank that the rotation connects it to three cycles later.
+The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale``, ``op_reduce``, ``op_range`` and ``op_data`` (LANES x 32).
 The operator of a packet rides in its record and window entry beside the output format and is staged with the op through the buffer read and upcast cycles, so ``op_reduce`` is aligned with ``op_out_fmt`` at the bank input.
 It is selected with the other fields of the chosen entry and adds nothing to the row choice.
-Packets of different operators can share a window, because every op carries its own.
-Other ports are the ingress ``rec_*`` (PORTS wide), the tracker's ``dec_*``, the buffer read ports ``pb_rd_en``, ``pb_rd_block``, ``pb_rd_beat``, ``pb_rd_data`` and ``pb_free_mask`` (PORTS wide), ``phase``, and ``retire_valid`` and ``retire_slot``.
+Packets of different operators or formats can share a window, because every op carries its own fields.
+Other ports are the ingress ``rec_*`` (PORTS wide, including ``rec_range``), the tracker's ``dec_*``, the buffer read ports ``pb_rd_en``, ``pb_rd_block``, ``pb_rd_beat``, ``pb_rd_data``, ``pb_rd_side`` and ``pb_free_mask`` (PORTS wide), ``phase``, and ``retire_valid`` and ``retire_slot``.
+
+7.1 Rows of each format
+-----------------------
+
+A packet has ceil(count / LANES) rows in every format, and the lane reads any row in one cycle.
+Row r of a packet is held in the beats listed in the following table, where the block is the index into the record's four block numbers and the beat counts within that block.
+
+=============================  ============  ==========  ============  ==========================
+Format                         Packet beats  Block       First beat    Ways of the read group
+=============================  ============  ==========  ============  ==========================
+E4M3, E5M2, MX E4M3, MX E5M2   r             0           r             r mod 4
+BF16, FP16                     2r, 2r+1      r div 8     2 (r mod 8)   2 (r mod 2) and the next
+FP32                           4r to 4r+3    r div 4     4 (r mod 4)   0 to 3
+=============================  ============  ==========  ============  ==========================
+
+A row never spans two aligned groups of four beats, so one buffer read returns it whole.
+The upcast receives the way of the row's first beat in its low DATA_W bits and a 16-bit row's second beat above it, so element i of a 16-bit row is in bytes 2i and 2i+1.
+An fp32 row takes the four ways in order.
+The way of the first beat is registered with the read (``s1_way_reg``).
+
+A packet holds block 0, and also block k when it has row 8k (16-bit) or row 4k (fp32).
+These blocks are returned on ``pb_free_mask`` when the packet retires or is dropped.
+
+The row, block and beat of every candidate in the window are formed from ``bank_reg`` and the window entry in parallel with the row choice, and the one-hot pick selects among them.
+The format of the chosen entry therefore adds no logic after the pick on the path from ``bank_reg`` to ``pb_rd_block``.
+
+7.2 Block scales and the range flag
+-----------------------------------
+
+The packet buffer keeps a side word of LANES / 4 bits beside each beat, which holds the E8M0 scale bytes of an MX row.
+For an MX row the lane passes the side word of the beat it read (``pb_rd_side``, way r mod 4) to the upcast's ``in_scales``, and byte j of that word scales elements 32j to 32j + 31 of the row.
+``in_scales`` is zero for every other format.
+
+``rec_range`` is the range flag of a partial from a child or of a result from the parent, as the ingress read it from the header.
+It rides in the record and window entry and is staged with the op.
+``op_range`` is that flag ORed with the upcast's ``out_range``, which leaves the upcast register with ``op_data``, so both arrive at the bank input together.
+
+7.3 Upcast
+----------
+
+``kay_upcast #(LANES)`` holds one ``kay_upcast_elem`` per lane and registers their results.
+Its ports are listed in the following table.
+
+=============  =====  ===========  ==============================================================
+Signal         Dir    Width        Meaning
+=============  =====  ===========  ==============================================================
+``in_data``    in     LANES x 32   Row: bytes of an fp8 or MX row, halves of a 16-bit row, words
+                                   of an fp32 row, each from bit 0
+``in_fmt``     in     3            Input format of the row
+``in_scale``   in     7            in_scale of the group, two's complement
+``in_count``   in     8            Elements of the row; higher lanes give zero
+``in_scales``  in     LANES / 4    Block scale byte k for lanes 32k to 32k + 31
+``out_data``   out    LANES x 32   fp32 elements, one cycle after the inputs
+``out_range``  out    1            A lane of the row was clamped or flushed, with ``out_data``
+=============  =====  ===========  ==============================================================
+
+An element is decoded to a sign, the exponent of its leading one and a 23-bit fraction, and a subnormal element is normalized on its leading one.
+BF16 and FP16 share one decoder, in which the seven bf16 mantissa bits sit at the top of the ten fp16 ones.
+One add forms the biased fp32 exponent from the element's exponent, in_scale and a base, which is the block scale S for an MX element and 127 for the others.
+A biased exponent below 1 flushes the element to zero of its sign, and one above 254 clamps it to 0x7F7FFFFF with its sign.
+Either case sets the lane's range flag, and ``out_range`` is the OR of the flags over the row.
+A zero, an infinity, a NaN, an element of a block whose scale is 255 (which becomes 0x7FC00000) and a lane past ``in_count`` never set it.
+FP32 words pass unscaled and unchanged.
+
+The exponents that each format can reach are listed in the following table, and they fit the 10-bit signed sum of the element exponent and the scales.
+
+==========  ===================  ======================================
+Format      Element exponents    After in_scale and the block scale
+==========  ===================  ======================================
+E4M3        -9 to 8              -73 to 71
+E5M2        -16 to 15            -80 to 78
+FP16        -24 to 15            -88 to 78
+BF16        -133 to 127          -197 to 190
+MX E4M3     -9 to 8              -200 to 198
+MX E5M2     -16 to 15            -207 to 205
+==========  ===================  ======================================
+
+Only BF16 and the MX formats can therefore leave the normal fp32 range of -126 to 127.
+
+7.4 Synthesis
+-------------
+
+The scheduler was synthesized alone at the default build with ``make build/syn/kay_bank_sched/results.txt`` (slow corner, 450 MHz), with the results listed in the following table.
+The upcast kept its single stage, so the lane's issue lead and the latency are those of release 1.1.
+
+=====================================  =============================================================
+Figure                                 Value
+=====================================  =============================================================
+Cells                                  554,070 (389,894 in release 1.1)
+Registers                              74,395 (74,003 in release 1.1)
+Area                                   74,260 um2 (57,180 in release 1.1)
+Setup slack, layout estimate           +5 ps (+29 ps in release 1.1)
+Setup slack, ideal clock               -500 ps (fan-out nets before repair)
+Latest path                            ``s1_way_reg`` through the read-way select, an element
+                                       decode, the exponent add and the OR over the lanes into
+                                       ``out_range_reg`` of the upcast
+Path from ``bank_reg``                 to ``pb_rd_beat``, +40 ps
+Run time and peak memory               131 s on 3 threads, 4.3 GB
+=====================================  =============================================================
+
+Synthesis estimates, without loads, that a build for speed would have about 824 ps to spare, so the small slack is area traded for time.
+The 1,024 element converters account for most of the added cells.
 
 8. Accumulator bank
 ===================
