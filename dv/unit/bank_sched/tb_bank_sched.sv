@@ -908,7 +908,7 @@ module tb_bank_sched #(
       void'(new_chunk(random_count(), half, `KAY_OPK_ADD, member_ports));
       void'(new_chunk(random_count(), `KAY_FMT_FP32, kind, member_ports));
       void'(new_chunk(random_count(), random_member_format(), `KAY_OPK_ADD, member_ports));
-      while (send_queue[port].size() > 2) step();
+      for (int turn = 0; turn < 1000 && send_queue[port].size() > 2; turn++) step();
     end
     drain();
   endtask
