@@ -44,3 +44,12 @@ covergroup kay_cover_tree_events with function sample (tree_cover_e point);
     bins epoch_in_flight = {TREE_COVER_EPOCH_IN_FLIGHT};
   }
 endgroup
+
+// Messages between engines that carry the range flag
+covergroup kay_cover_tree_range with function sample (tree_message_e message);
+  range_message: coverpoint message {
+    bins partial = {TREE_MSG_PARTIAL};
+    bins result = {TREE_MSG_RESULT};
+    bins replay = {TREE_MSG_REPLAY};
+  }
+endgroup

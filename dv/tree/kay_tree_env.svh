@@ -65,11 +65,28 @@ class tree_env;
   int                        in_fmt                                  = `KAY_FMT_E4M3;
   int                        out_fmt                                 = `KAY_FMT_E4M3;
   int                        reduce                                  = `KAY_REDUCE_SUM;
+  int                        in_scale;
+  int                        out_scale;
   int                        engine_reduce[int];
-  byte unsigned              out_codes    [          $];
+  int                        engine_fmt   [int];
+
+  // Lowest and highest value of each element, equal where the sum is exact,
+  // and the flags of each chunk with the bits that are known
+  bit                 [31:0] out_codes    [          $];
+  bit                 [31:0] out_high     [          $];
   bit                 [31:0] result       [          $];
+  bit                 [31:0] result_high  [          $];
   bit                 [31:0] partial      [MAX_ENGINES] [        $];
+  bit                 [31:0] partial_high [MAX_ENGINES] [        $];
+  bit                 [31:0] partial_flags[MAX_ENGINES] [        $];
   bit                        saturated    [          $];
+  bit                 [ 7:0] chunk_flags  [          $];
+  bit                 [ 7:0] flag_mask    [          $];
+
+  // First result words to a child and first member codes of each chunk,
+  // which every later copy in the epoch must repeat
+  bit                 [31:0] result_seen  [int]         [$];
+  bit                 [31:0] output_seen  [int]         [$];
 
   int                        link_delay                              = 20;
   int                        stale_delivered;
@@ -86,6 +103,7 @@ class tree_env;
   int                        results_sent [MAX_ENGINES] [int];
   kay_cover_tree_links       cover_links;
   kay_cover_tree_events      cover_events;
+  kay_cover_tree_range       cover_range;
 
   function new(int engines, int ports, int lanes, int slots, int max_members, string folder);
     this.engines = engines;
@@ -97,6 +115,7 @@ class tree_env;
     trace = $test$plusargs("TRACE");
     cover_links = new();
     cover_events = new();
+    cover_range = new();
     clk_if = control_ports[0];
     for (int engine = 0; engine < engines; engine++) begin
       parent_engine[engine] = -1;
@@ -149,31 +168,66 @@ class tree_env;
       else if (key == "in_format") in_fmt = value;
       else if (key == "out_format") out_fmt = value;
       else if (key == "reduce") reduce = value;
+      else if (key == "in_scale") in_scale = value;
+      else if (key == "out_scale") out_scale = value;
       else if ($sscanf(key, "reduce_%d", engine) == 1) engine_reduce[engine] = value;
+      else if ($sscanf(key, "in_format_%d", engine) == 1) engine_fmt[engine] = value;
       else fail($sformatf("tree.txt: unknown setting %s", key));
     end
     $fclose(handle);
     job_first = 0;
     job_count = chunks;
     read_words("result.hex", 32, result);
-    read_words("output.hex", 8, words);
-    foreach (words[index]) out_codes.push_back(words[index][7:0]);
+    read_words("result_high.hex", 32, result_high);
+    read_words("output.hex", 32, out_codes);
+    read_words("output_high.hex", 32, out_high);
     read_words("flags.hex", 8, words);
-    foreach (words[index]) saturated.push_back(words[index][0]);
-    if (result.size() != chunks * count || out_codes.size() != chunks * count || saturated.size() != chunks)
+    foreach (words[index]) chunk_flags.push_back(words[index][7:0]);
+    foreach (words[index]) saturated.push_back(words[index][`KAY_FLAG_SATURATED]);
+    read_words("flags_mask.hex", 8, words);
+    foreach (words[index]) flag_mask.push_back(words[index][7:0]);
+    if (result.size() != chunks * count || result_high.size() != chunks * count ||
+        out_codes.size() != chunks * count || out_high.size() != chunks * count ||
+        chunk_flags.size() != chunks || flag_mask.size() != chunks)
       fail("expected files do not match the chunk count");
   endfunction
 
   function void read_partial(int engine);
     read_words($sformatf("partial_%0d.hex", engine), 32, partial[engine]);
+    read_words($sformatf("partial_%0d_high.hex", engine), 32, partial_high[engine]);
+    read_words($sformatf("partial_flags_%0d.hex", engine), 8, partial_flags[engine]);
+  endfunction
+
+  function int input_format(int engine);
+    return engine_fmt.exists(engine) ? engine_fmt[engine] : in_fmt;
   endfunction
 
   function void member_data(tree_member member);
-    bit [31:0] words[$];
-    read_words($sformatf("member_%0d_%0d.hex", member.engine, member.rank), 8, words);
-    foreach (words[index]) member.data.push_back(words[index][7:0]);
+    read_words($sformatf("member_%0d_%0d.hex", member.engine, member.rank), 32, member.data);
     if (member.data.size() != chunks * count)
       fail($sformatf("member %0d.%0d data size", member.engine, member.rank));
+    if (input_format(member.engine) inside {FMT_MX_E4M3, FMT_MX_E5M2}) begin
+      read_words($sformatf("scale_%0d_%0d.hex", member.engine, member.rank), 8, member.scales);
+      if (member.scales.size() != chunks * member.blocks())
+        fail($sformatf("member %0d.%0d scale count", member.engine, member.rank));
+    end
+  endfunction
+
+  // Flags of a chunk's results as the generator knows them
+  function bit flags_match(int chunk, int flags);
+    return ((flags ^ chunk_flags[chunk]) & flag_mask[chunk]) == 0;
+  endfunction
+
+  // Flags of the completion records after the current job, and the bits
+  // that the generator knows; only saturated and range can be open
+  function void record_flags(output bit [7:0] flags, output bit [7:0] known);
+    bit [7:0] open = 0;
+    flags = 0;
+    for (int chunk = job_first; chunk < job_first + job_count; chunk++) begin
+      flags |= chunk_flags[chunk] & flag_mask[chunk];
+      open |= ~flag_mask[chunk] & (8'd1 << `KAY_FLAG_SATURATED | 8'd1 << FLAG_RANGE);
+    end
+    known = ~open | flags;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -208,8 +262,10 @@ class tree_env;
     group.gid = gid;
     group.role = role;
     group.epoch = epoch;
-    group.in_fmt = in_fmt;
+    group.in_fmt = input_format(engine);
     group.out_fmt = out_fmt;
+    group.in_scale = in_scale;
+    group.out_scale = out_scale;
     group.reduce = engine_reduce.exists(engine) ? engine_reduce[engine] : reduce;
     groups[engine] = group;
     return group;
@@ -359,6 +415,7 @@ class tree_env;
         if (partials_sent[engine].exists(packet.chunk())) cover_events.sample(TREE_COVER_RESEND);
         partials_sent[engine][packet.chunk()]++;
         cover_links.sample(group.role, TREE_MSG_PARTIAL);
+        if (packet.flags() [FLAG_RANGE]) cover_range.sample(TREE_MSG_PARTIAL);
       end
       if (packet.opcode() == `KAY_OP_ACK) cover_links.sample(group.role, TREE_MSG_ACK);
       if (parent != null && parent.child == engine) begin
@@ -412,7 +469,9 @@ class tree_env;
   function void sample_down(int role, int child, tree_packet packet);
     case (packet.opcode())
       `KAY_OP_RESULT: begin
-        cover_links.sample(role, results_sent[child].exists(packet.chunk()) ? TREE_MSG_REPLAY : TREE_MSG_RESULT);
+        tree_message_e message = results_sent[child].exists(packet.chunk()) ? TREE_MSG_REPLAY : TREE_MSG_RESULT;
+        cover_links.sample(role, message);
+        if (packet.flags() [FLAG_RANGE]) cover_range.sample(message);
         results_sent[child][packet.chunk()]++;
       end
       `KAY_OP_NACK_BUSY: cover_links.sample(role, TREE_MSG_PARENT_BUSY);
@@ -431,11 +490,24 @@ class tree_env;
   // Tree scoreboard
   // --------------------------------------------------------------------------
 
-  function void check_fp32(string what, tree_packet packet, int chunk, ref bit [31:0] expected[$]);
+  // Order of fp32 words and of narrower codes, with -0 just below +0
+  function longint code_order(bit [31:0] code, int bits);
+    longint magnitude = code & ((64'd1 << (bits - 1)) - 1);
+    return code[bits-1] ? -magnitude - 1 : magnitude;
+  endfunction
+
+  function bit code_inside(bit [31:0] code, bit [31:0] low, bit [31:0] high, int bits);
+    return code == low || (code_order(code, bits) >= code_order(low, bits) &&
+                           code_order(code, bits) <= code_order(high, bits));
+  endfunction
+
+  function void check_fp32(string what, tree_packet packet, int chunk, ref bit [31:0] low[$],
+                           ref bit [31:0] high[$], output bit [31:0] words[$]);
     byte unsigned bytes[$];
     int wrong = 0;
     int first = -1;
     bit [31:0] word;
+    words.delete();
     packet.payload(lanes, bytes);
     if (packet.format() != `KAY_FMT_FP32 || packet.count() != count || bytes.size() < 4 * count) begin
       fail($sformatf("%s shape, %s", what, packet.describe()));
@@ -443,35 +515,74 @@ class tree_env;
     end
     for (int index = 0; index < count; index++) begin
       word = {bytes[4*index+3], bytes[4*index+2], bytes[4*index+1], bytes[4*index]};
-      if (word != expected[chunk*count+index]) begin
+      words.push_back(word);
+      if (!code_inside(word, low[chunk*count+index], high[chunk*count+index], 32)) begin
         if (first < 0) first = index;
         wrong++;
       end
     end
     if (wrong > 0)
       fail($sformatf(
-           "%s chunk %0d: %0d wrong elements, first %0d, expected %08h",
+           "%s chunk %0d: %0d wrong elements, first %0d is %08h, expected %s",
            what,
            chunk,
            wrong,
            first,
-           expected[chunk*count+first]
+           words[first],
+           expected_text(low, high, chunk * count + first)
            ));
+  endfunction
+
+  function string expected_text(ref bit [31:0] low[$], ref bit [31:0] high[$], input int at);
+    if (low[at] == high[at]) return $sformatf("%0h", low[at]);
+    return $sformatf("%0h to %0h", low[at], high[at]);
   endfunction
 
   function void check_partial(int engine, tree_packet packet);
     int chunk = 16'(packet.chunk() - groups[engine].base);
-    if (packet.flags() != 0)
-      fail($sformatf("engine %0d: partial with flags, %s", engine, packet.describe()));
-    if (chunk >= chunks)
+    bit [31:0] words[$];
+    if (chunk >= chunks) begin
       fail($sformatf("engine %0d: partial of chunk %0d", engine, packet.chunk()));
-    else check_fp32($sformatf("engine %0d partial", engine), packet, chunk, partial[engine]);
+      return;
+    end
+    if (packet.flags() != partial_flags[engine][chunk])
+      fail($sformatf(
+           "engine %0d: partial with flags %02h, expected %02h, %s",
+           engine,
+           packet.flags(),
+           partial_flags[engine][chunk],
+           packet.describe()
+           ));
+    check_fp32($sformatf("engine %0d partial", engine), packet, chunk, partial[engine],
+               partial_high[engine], words);
   endfunction
 
   function void check_result(int engine, tree_packet packet);
     int chunk = 16'(packet.chunk() - groups[engine].base);
-    if (chunk >= chunks) fail($sformatf("engine %0d: result of chunk %0d", engine, packet.chunk()));
-    else check_fp32($sformatf("engine %0d result to a child", engine), packet, chunk, result);
+    bit [31:0] words[$];
+    if (chunk >= chunks) begin
+      fail($sformatf("engine %0d: result of chunk %0d", engine, packet.chunk()));
+      return;
+    end
+    if (packet.flags() [FLAG_RANGE] != chunk_flags[chunk][FLAG_RANGE])
+      fail($sformatf(
+           "engine %0d: result to a child with range flag %0d, expected %0d, %s",
+           engine,
+           packet.flags() [FLAG_RANGE],
+           chunk_flags[chunk][FLAG_RANGE],
+           packet.describe()
+           ));
+    check_fp32($sformatf("engine %0d result to a child", engine), packet, chunk, result, result_high,
+               words);
+    same_copy($sformatf("engine %0d result to a child", engine), chunk, words, result_seen);
+  endfunction
+
+  // Every result of a chunk carries the root's one sum, so copies agree
+  // even where the generator gives a range
+  function void same_copy(string what, int chunk, bit [31:0] words[$], ref bit [31:0] seen[int][$]);
+    if (!seen.exists(chunk)) seen[chunk] = words;
+    else if (seen[chunk] != words)
+      fail($sformatf("%s chunk %0d differs from its first copy", what, chunk));
   endfunction
 
   // --------------------------------------------------------------------------

@@ -17,6 +17,8 @@ class tree_group;
   int        in_fmt                    = `KAY_FMT_E4M3;
   int        out_fmt                   = `KAY_FMT_E4M3;
   int        reduce                    = `KAY_REDUCE_SUM;
+  int        in_scale;
+  int        out_scale;
   int        quota                     = 1;
   int        parent_port;
   int        uplink_rank;
@@ -29,7 +31,19 @@ class tree_group;
   int        base;
 
   function bit [31:0] cfg0();
-    return {1'b0, 7'(quota), 1'b0, 7'd0, 1'b0, 7'd0, 1'b0, 1'b0, 2'(out_fmt), 2'(in_fmt), 2'(role)};
+    bit [31:0] value = '0;
+    value[1:0]   = 2'(role);
+    value[3:2]   = 2'(in_fmt);
+    value[5:4]   = 2'(out_fmt);
+    value[14:8]  = 7'(in_scale);
+    value[22:16] = 7'(out_scale);
+    value[30:24] = 7'(quota);
+    return value;
+  endfunction
+
+  // Bit 2 of each format sits beside the operator
+  function bit [31:0] cfg2();
+    return {26'd0, 1'(out_fmt >> 2), 1'(in_fmt >> 2), 2'd0, 2'(reduce)};
   endfunction
 
   function bit [31:0] cfg1();
@@ -169,7 +183,7 @@ class tree_host;
     write(`KAY_REG_PTIMEOUT, {4'd0, 4'(group.retries), 24'(group.ptimeout)});
     write(`KAY_REG_BASE_CHUNK, group.base);
     write(`KAY_REG_RETRY, group.retry_delay);
-    write(`KAY_REG_CFG2, group.reduce);
+    write(`KAY_REG_CFG2, group.cfg2());
     for (int port = 0; port < env.ports; port++) begin
       write(`KAY_REG_PORT_MASK + 8 * port, group.port_mask[port][31:0]);
       write(`KAY_REG_PORT_MASK + 8 * port + 4, group.port_mask[port][63:32]);

@@ -15,7 +15,8 @@ class tree_member;
   tree_group group;
   int chunks;
   int count;
-  byte unsigned data[$];  // every chunk, count bytes each
+  bit [31:0] data[$];  // element codes of every chunk
+  bit [31:0] scales[$];  // block scales of every chunk in the MX formats
   int skew;
   int silence;  // resend when nothing came back for this long, 0 never
   int errored_permille;
@@ -32,6 +33,7 @@ class tree_member;
   int drain_nacks;
   int ecc_flags;
   int statuses;
+  int status_flags;
 
   function new(tree_env env, int engine, int rank, int port, tree_group group, int chunks,
                int count);
@@ -51,6 +53,8 @@ class tree_member;
     results = new[chunks];
     attempts = new[chunks];
     last_sent = new[chunks];
+    statuses = 0;
+    status_flags = 0;
   endfunction
 
   // Chunks of the current job
@@ -69,10 +73,18 @@ class tree_member;
     return total;
   endfunction
 
+  function int blocks();
+    return (count + MX_BLOCK - 1) / MX_BLOCK;
+  endfunction
+
+  // Elements little endian, and MX scales in the header beat above the header
   function tree_packet contribution(int chunk);
     byte unsigned bytes[$];
-    for (int index = 0; index < count; index++) bytes.push_back(data[chunk*count+index]);
-    return tree_make(
+    tree_packet packet;
+    int width = tree_format_bytes(group.in_fmt);
+    for (int index = 0; index < count; index++)
+    for (int part = 0; part < width; part++) bytes.push_back(data[chunk*count+index][part*8+:8]);
+    packet = tree_make(
         env.lanes,
         `KAY_OP_CONTRIB,
         group.in_fmt,
@@ -85,6 +97,10 @@ class tree_member;
         bytes,
         group.reduce
     );
+    if (group.in_fmt inside {FMT_MX_E4M3, FMT_MX_E5M2})
+      for (int block = 0; block < blocks(); block++)
+      packet.beats[0][`KAY_HDR_BITS+8*block+:8] = scales[chunk*blocks()+block];
+    return packet;
   endfunction
 
   function void send(int chunk);
@@ -132,7 +148,9 @@ class tree_member;
 
   function void take(tree_packet packet);
     int chunk = 16'(packet.chunk() - group.base);
-    if (packet.group() != group.gid || !active(chunk)) begin
+    // a status packet names chunk 0 whatever the window
+    bit status = packet.opcode() == `KAY_OP_STATUS;
+    if (packet.group() != group.gid || !(active(chunk) || status)) begin
       env.fail($sformatf(
                "engine %0d rank %0d: packet for another group or chunk, %s",
                engine,
@@ -166,6 +184,7 @@ class tree_member;
       // the drain has ended, so a chunk without a result never gets one
       `KAY_OP_STATUS: begin
         statuses++;
+        status_flags = packet.flags();
         for (int other = 0; other < chunks; other++) if (!done[other]) refused[other] = 1;
       end
       default:
@@ -175,8 +194,7 @@ class tree_member;
 
   function void take_result(int chunk, tree_packet packet);
     byte unsigned bytes[$];
-    int wrong = 0;
-    int first = -1;
+    int width;
     if (packet.errored()) begin
       env.fail($sformatf(
                "engine %0d rank %0d: result with tuser, %s", engine, rank, packet.describe()));
@@ -194,40 +212,58 @@ class tree_member;
       return;
     end
     packet.payload(env.lanes, bytes);
-    if (packet.count() != count || packet.format() != group.out_fmt || bytes.size() < count) begin
+    width = tree_format_bytes(group.out_fmt);
+    if (packet.count() != count || packet.format() != group.out_fmt || bytes.size() < count * width) begin
       env.fail($sformatf("engine %0d rank %0d: result shape, %s", engine, rank, packet.describe()));
       return;
     end
-    for (int index = 0; index < count; index++)
-    if (bytes[index] != env.out_codes[chunk*count+index]) begin
-      if (first < 0) first = index;
-      wrong++;
-    end
-    if (wrong > 0)
+    check_codes(chunk, bytes);
+    if (!env.flags_match(chunk, packet.flags()))
       env.fail($sformatf(
-               "engine %0d rank %0d chunk %0d: %0d wrong elements, first %0d is %02h, expected %02h",
+               "engine %0d rank %0d chunk %0d: flags %02h, expected %02h under mask %02h",
                engine,
                rank,
                chunk,
-               wrong,
-               first,
-               bytes[first],
-               env.out_codes[chunk*count+first]
-               ));
-    if (packet.flags() [`KAY_FLAG_SATURATED] != env.saturated[chunk])
-      env.fail($sformatf(
-               "engine %0d rank %0d chunk %0d: saturated flag %0d, expected %0d",
-               engine,
-               rank,
-               chunk,
-               packet.flags() [`KAY_FLAG_SATURATED],
-               env.saturated[chunk]
+               packet.flags(),
+               env.chunk_flags[chunk],
+               env.flag_mask[chunk]
                ));
     results[chunk]++;
     if (results[chunk] > 1)
       env.fail($sformatf("engine %0d rank %0d: second result for chunk %0d", engine, rank, chunk));
     done[chunk]  = 1;
     env.progress = cycle;
+  endfunction
+
+  function void check_codes(int chunk, byte unsigned bytes[$]);
+    int width = tree_format_bytes(group.out_fmt);
+    int wrong = 0;
+    int first = -1;
+    bit [31:0] codes[$];
+    for (int index = 0; index < count; index++) begin
+      bit [31:0] code = 0;
+      int at = chunk * count + index;
+      for (int part = 0; part < width; part++) code[part*8+:8] = bytes[width*index+part];
+      codes.push_back(code);
+      if (!env.code_inside(code, env.out_codes[at], env.out_high[at], 8 * width)) begin
+        if (first < 0) first = index;
+        wrong++;
+      end
+    end
+    if (wrong > 0)
+      env.fail($sformatf(
+               "engine %0d rank %0d chunk %0d: %0d wrong elements, first %0d is %0h, expected %s",
+               engine,
+               rank,
+               chunk,
+               wrong,
+               first,
+               codes[first],
+               env.expected_text(
+                   env.out_codes, env.out_high, chunk * count + first
+               )
+               ));
+    env.same_copy("member result", chunk, codes, env.output_seen);
   endfunction
 endclass
 
@@ -267,12 +303,15 @@ class tree_parent;
   endfunction
 
   function tree_packet reply(int opcode, int chunk, int flags);
+    int offset = 16'(chunk - group.base);
     byte unsigned bytes[$];
     int words = opcode == `KAY_OP_RESULT ? env.count : 0;
     for (int index = 0; index < words; index++) begin
       bit [31:0] word = env.result[(chunk-group.base)*env.count+index];
       for (int part = 0; part < 4; part++) bytes.push_back(word[part*8+:8]);
     end
+    // the parent's chunk holds the range flag of the whole tree
+    if (opcode == `KAY_OP_RESULT) flags |= env.chunk_flags[offset] & 8'd1 << FLAG_RANGE;
     return tree_make(
         env.lanes,
         opcode,

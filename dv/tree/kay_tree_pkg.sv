@@ -12,6 +12,13 @@ package kay_tree_pkg;
   localparam int MAX_LANES = 128;
   localparam int MAX_DATA_W = 8 * MAX_LANES;
 
+  // Format codes and flag bit of the interface specification
+  localparam int FMT_FP16 = 4;
+  localparam int FMT_MX_E4M3 = 5;
+  localparam int FMT_MX_E5M2 = 6;
+  localparam int FLAG_RANGE = 5;
+  localparam int MX_BLOCK = 32;
+
   longint cycle;
 
   virtual kay_axis_if ingress_ports[MAX_ENGINES][MAX_PORTS];

@@ -82,6 +82,14 @@ class tree_packet;
   endfunction
 endclass
 
+function automatic int tree_format_bytes(int format);
+  case (format)
+    `KAY_FMT_FP32: return 4;
+    `KAY_FMT_BF16, FMT_FP16: return 2;
+    default: return 1;
+  endcase
+endfunction
+
 function automatic bit [MAX_LANES-1:0] tree_low_mask(int bits);
   bit [MAX_LANES-1:0] mask = '0;
   for (int index = 0; index < bits && index < MAX_LANES; index++) mask[index] = 1'b1;

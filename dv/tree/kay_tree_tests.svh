@@ -77,6 +77,8 @@ task automatic tree_next_epoch(tree_env env);
     env.partials_sent[engine].delete();
     env.results_sent[engine].delete();
   end
+  env.result_seen.delete();
+  env.output_seen.delete();
 endtask
 
 // Loads every group again with the next epoch and runs the job anew
@@ -587,6 +589,137 @@ task automatic tree_test_reduce_mismatch(tree_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// Range flag
+// ----------------------------------------------------------------------------
+
+// Completion record of every engine against the generator's flags of the job
+task automatic tree_expect_records(tree_env env);
+  bit [ 7:0] flags;
+  bit [ 7:0] known;
+  bit [31:0] expected;
+  bit [31:0] care = '1;
+  env.record_flags(flags, known);
+  expected = {27'd0, flags[FLAG_RANGE], 3'd0, flags[`KAY_FLAG_SATURATED]};
+  care[0] = known[`KAY_FLAG_SATURATED];
+  care[4] = known[FLAG_RANGE];
+  for (int engine = 0; engine < env.engines; engine++) begin
+    bit [31:0] value;
+    if (env.groups[engine] == null) continue;
+    env.hosts[engine].group_record(env.groups[engine].gid, value);
+    if (((value ^ expected) & care) != 0)
+      env.fail($sformatf(
+               "engine %0d: GROUP_REC %02h, expected %02h under mask %02h", engine, value, expected, care
+               ));
+  end
+endtask
+
+// One status packet at every member, with the record's flags as the job left them
+task automatic tree_expect_statuses(tree_env env);
+  bit [7:0] flags;
+  bit [7:0] known;
+  env.record_flags(flags, known);
+  known |= ~(8'd1 << `KAY_FLAG_SATURATED | 8'd1 << FLAG_RANGE);
+  foreach (env.members[index]) begin
+    tree_member member = env.members[index];
+    bit [7:0] seen = member.status_flags;
+    if (member.statuses != 1 || ((seen ^ flags) & known) != 0)
+      env.fail($sformatf(
+               "engine %0d rank %0d: %0d status packets, last with flags %02h, expected one with %02h under mask %02h",
+               member.engine,
+               member.rank,
+               member.statuses,
+               seen,
+               flags,
+               known
+               ));
+  end
+endtask
+
+// The tree ends every chunk of the job, the flags of each reach every
+// engine, and the records and status packets carry them. In the chain, the
+// root's result of chunk 0 to the intermediate is lost; the intermediate's
+// parent timeout is the shorter, so it resends its partial and the root
+// replays the result.
+task automatic tree_test_range(tree_env env, string topology);
+  int replay_port;
+  case (topology)
+    "chain": env.build_chain(21);
+    "pair": env.build_pair(22);
+    default: env.build_single(23);
+  endcase
+  for (int engine = 0; engine < env.engines; engine++) env.groups[engine].quota = env.chunks;
+  if (topology == "chain") begin
+    tree_link_rule rule = env.add_rule(0, `KAY_OP_RESULT, LINK_DROP, 0);
+    rule.rank = 0;
+    env.groups[0].timeout = 8000;
+    env.groups[1].ptimeout = 2500;
+    replay_port = env.port_of(0, 0);
+  end
+  tree_set_ready(env, TREE_READY_RANDOM);
+  env.start();
+  tree_run_job(env, 60000);
+  tree_wait(env, 4000);
+
+  if (topology == "chain") begin
+    if (!env.partials_sent[1].exists(0) || env.partials_sent[1][0] < 2)
+      env.fail("engine 1 did not resend its partial of chunk 0");
+    env.expect_counter2(0, replay_port, `KAY_CNT2_REPLAY_SENT, 1, 100, "replay_sent");
+    if (!env.results_sent[1].exists(0) || env.results_sent[1][0] < 2)
+      env.fail("the root sent the result of chunk 0 to engine 1 once");
+  end else if (topology == "pair") begin
+    tree_expect_flow(env);
+  end
+  for (int engine = 0; engine < env.engines; engine++) begin
+    tree_group_counter(env, engine, `KAY_GCNT_COMPLETED, env.chunks, env.chunks, "completed");
+    tree_group_counter(env, engine, `KAY_GCNT_ABORTED, 0, 0, "aborted");
+  end
+  tree_expect_records(env);
+  tree_drain_all(env, 10000);
+  tree_wait(env, 500);
+  tree_expect_statuses(env);
+
+  // LOAD clears the record
+  tree_next_epoch(env);
+  env.load_all();
+  env.job_count = 0;
+  tree_expect_records(env);
+endtask
+
+// A flat group whose last chunk is the only one without range. The record
+// holds range after the other chunks; after the next LOAD only the last
+// chunk runs, and the record stays clear.
+task automatic tree_test_flat_range(tree_env env);
+  int clean = env.chunks - 1;
+  env.build_flat(24);
+  env.groups[0].quota = env.chunks;
+  for (int chunk = 0; chunk < env.chunks; chunk++)
+    if (env.chunk_flags[chunk][FLAG_RANGE] != (chunk != clean) || !env.flag_mask[chunk][FLAG_RANGE])
+      env.fail($sformatf("the generator's chunk %0d has range flag %0d", chunk, env.chunk_flags[chunk][FLAG_RANGE]));
+  env.job_count = clean;
+  env.start();
+  tree_run_job(env, 40000);
+  tree_wait(env, 1000);
+  tree_expect_records(env);
+  tree_drain_all(env, 8000);
+  tree_wait(env, 500);
+  tree_expect_statuses(env);
+
+  tree_next_epoch(env);
+  env.job_first = clean;
+  env.job_count = 0;
+  env.load_all();
+  tree_expect_records(env);
+  env.job_count = 1;
+  env.start_members();
+  env.wait_members(20000);
+  tree_wait(env, 1000);
+  tree_expect_records(env);
+  tree_drain_all(env, 8000);
+  tree_wait(env, 500);
+  tree_expect_statuses(env);
+endtask
+
+// ----------------------------------------------------------------------------
 // Stray and stale messages
 // ----------------------------------------------------------------------------
 
@@ -726,6 +859,10 @@ task automatic kay_tree_run(string name, tree_env env);
     "reduce_mismatch": tree_test_reduce_mismatch(env);
     "result_unheld": tree_test_result_unheld(env);
     "epoch_in_flight": tree_test_epoch_in_flight(env);
+    "range_chain": tree_test_range(env, "chain");
+    "range_pair": tree_test_range(env, "pair");
+    "range_parent": tree_test_range(env, "single");
+    "range_flat": tree_test_flat_range(env);
     "perf": tree_test_perf(env);
     default: begin
       env.fail($sformatf("no test named %s", name));
