@@ -817,6 +817,120 @@ class kay_test_work_full extends kay_test_stats;
 endclass
 
 // ----------------------------------------------------------------------------
+// Three-bit formats, their LOAD rules and the release number
+// ----------------------------------------------------------------------------
+
+class kay_test_format_registers extends kay_test_stats;
+  localparam bit [31:0] VERSION_1_2 = 32'h0000_0102;
+  localparam bit [31:0] CFG2_FIELDS = 32'h33;
+  localparam bit [31:0] CFG0_FORMATS = 32'h3C;
+
+  function new(kay_env env);
+    super.new(env);
+  endfunction
+
+  function bit [31:0] format_cfg0(kay_group_cfg cfg, int in_fmt, int out_fmt);
+    bit [31:0] value = cfg.cfg0();
+    value[3:2] = 2'(in_fmt);
+    value[5:4] = 2'(out_fmt);
+    return value;
+  endfunction
+
+  function bit [31:0] format_cfg2(kay_group_cfg cfg, int in_fmt, int out_fmt);
+    return {26'd0, 1'(out_fmt >> 2), 1'(in_fmt >> 2), 2'd0, 2'(cfg.reduce)};
+  endfunction
+
+  function bit format_taken(int in_fmt, int out_fmt);
+    return in_fmt inside {0, 1, 3, 4, 5, 6} && out_fmt <= 4;
+  endfunction
+
+  task stage_formats(kay_group_cfg cfg, int in_fmt, int out_fmt);
+    env.host.stage(cfg);
+    env.host.write_ok(`KAY_REG_CFG0, format_cfg0(cfg, in_fmt, out_fmt));
+    env.host.write_cfg2(format_cfg2(cfg, in_fmt, out_fmt));
+  endtask
+
+  // A taken LOAD is read back over other staged formats, shows a clear
+  // record and is torn down; a refused one raises cmd_refused and leaves the
+  // group free
+  task try_load(kay_group_cfg cfg, int in_fmt, int out_fmt);
+    string what = $sformatf("LOAD with in_fmt %0d and out_fmt %0d", in_fmt, out_fmt);
+    bit taken = format_taken(in_fmt, out_fmt);
+    kay_model_context ctx;
+    bit [31:0] status;
+    bit [31:0] flags;
+    bit [31:0] done;
+    bit [31:0] aborted;
+    int state;
+    int generation;
+
+    stage_formats(cfg, in_fmt, out_fmt);
+    env.host.command(`KAY_CMD_LOAD, cfg.gid, status);
+    if (status[1] == taken || status[2] != taken)
+      env.fail($sformatf("%s %s (CMD_STATUS %08h)", what, taken ? "was refused" : "was taken", status));
+    if (status[1]) begin
+      expect_register(`KAY_REG_INT_STATUS, 1 << `KAY_INT_CMD_REFUSED, 1 << `KAY_INT_CMD_REFUSED,
+                      {"cmd_refused after ", what});
+      if (!env.axil.irq) env.fail({"irq low with cmd_refused enabled, after ", what});
+      env.host.write_ok(`KAY_REG_INT_STATUS, 1 << `KAY_INT_CMD_REFUSED);
+      env.host.group_state(cfg.gid, state, generation);
+      if (state != STATUS_FREE) env.fail($sformatf("group %0d in state %0d after a refused %s", cfg.gid, state, what));
+      return;
+    end
+
+    ctx = cfg.model_context();
+    ctx.in_fmt = in_fmt;
+    ctx.out_fmt = out_fmt;
+    env.model.load(cfg.gid, ctx, now);
+    stage_formats(cfg, in_fmt ^ 7, out_fmt ^ 7);
+    env.host.command(`KAY_CMD_READ, cfg.gid, status);
+    if (status[1]) env.fail({"READ refused after ", what});
+    expect_register(`KAY_REG_CFG0, format_cfg0(cfg, in_fmt, out_fmt), CFG0_FORMATS, {"read-back CFG0 after ", what});
+    expect_register(`KAY_REG_CFG2, format_cfg2(cfg, in_fmt, out_fmt), CFG2_FIELDS, {"read-back CFG2 after ", what});
+    env.host.read_record(cfg.gid, flags, done, aborted);
+    if (flags != 0 || done != 0 || aborted != 0)
+      env.fail($sformatf("GROUP_REC %08h DONE %0d ABRT %0d after %s", flags, done, aborted, what));
+    env.host.teardown(cfg.gid);
+    env.host.wait_free(cfg.gid, 5000);
+  endtask
+
+  virtual task body();
+    kay_group_cfg spare = new();
+    spare.copy_from(env.scenario.groups[0]);
+    spare.gid = env.scenario.free_group;
+    spare.members = '0;
+    spare.ranks.delete();
+    spare.port_of.delete();
+    for (int port = 0; port < MAX_PORTS; port++) spare.port_mask[port] = '0;
+    for (int rank = 0; rank < 2; rank++) begin
+      spare.ranks.push_back(rank);
+      spare.port_of[rank] = rank;
+      spare.members[rank] = 1'b1;
+      spare.port_mask[rank][rank] = 1'b1;
+    end
+
+    expect_register(`KAY_REG_VERSION, VERSION_1_2, 32'hFFFF_FFFF, "VERSION");
+    env.host.write_ok(`KAY_REG_INT_ENABLE, 1 << `KAY_INT_CMD_REFUSED);
+
+    // Staged format bits beside the operator
+    for (int value = 0; value < 64; value += 13) begin
+      env.host.write_cfg2(value & CFG2_FIELDS);
+      expect_register(`KAY_REG_CFG2, value & CFG2_FIELDS, CFG2_FIELDS, "staged CFG2");
+    end
+
+    // Every input format with fp16 results, and every output format with MX
+    // E4M3 contributions
+    for (int in_fmt = 0; in_fmt < 8; in_fmt++) try_load(spare, in_fmt, 4);
+    for (int out_fmt = 0; out_fmt < 8; out_fmt++) try_load(spare, 5, out_fmt);
+
+    // Codes 0 to 3 need no CFG2 format bit
+    try_load(spare, 3, 3);
+    env.drain();
+    env.check_end();
+  endtask
+endclass
+
+// ----------------------------------------------------------------------------
 // Test by name
 // ----------------------------------------------------------------------------
 
@@ -830,6 +944,7 @@ function automatic kay_test kay_test_create_stats(string name, kay_env env);
   kay_test_ecc ecc;
   kay_test_abort_bound abort_bound;
   kay_test_work_full work_full;
+  kay_test_format_registers format_registers;
   case (name)
     "drop_burst": begin
       drop_burst = new(env);
@@ -866,6 +981,10 @@ function automatic kay_test kay_test_create_stats(string name, kay_env env);
     "work_full": begin
       work_full = new(env);
       return work_full;
+    end
+    "format_registers": begin
+      format_registers = new(env);
+      return format_registers;
     end
     default: return kay_test_create_queues(name, env);
   endcase
