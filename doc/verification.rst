@@ -534,6 +534,7 @@ top_lost_tlast            A lost tlast on every port, counted once as length, th
 top_reset                 Reset three times in mid-traffic, the first for a single edge, outputs low in reset, a packet on every port and a register read in the first cycle after it, INT_ENABLE cleared
 top_registers             ID, BUILD, STATUS, unmapped SLVERR, ignored strobes, every LOAD refusal, READ back, reserved registers, staging writes behind a command, COUNTER_CLR
 top_control_churn         A spare group loaded, read back and torn down over and over, with read-back of busy groups and counter reads, all under traffic
+top_format_registers      VERSION 0x00000102, CFG2 bits 4 and 5 staged and read back, LOAD of every input format code with FP16 results and of every output format code with MX E4M3 inputs, in_fmt 2 and 7 and out_fmt 5 to 7 refused with cmd_refused and the irq, READ of the three-bit formats over other staged codes, a clear record after each LOAD, and a BF16 LOAD with the CFG2 format bits zero
 top_param_reduced         PORTS 2, LANES 32, SLOTS 8, MAX_MEMBERS 8
 top_param_ports2          PORTS 2 with random egress
 top_param_slots64         SLOTS 64, quota 16, skew up to 600 cycles
@@ -727,6 +728,9 @@ Point                                                 Meaning                   
                                                       tree error
 ``kay_cover_tree_events.tree_point.epoch_in_flight``  A message delivered after its group was loaded with a new       tree_epoch_in_flight
                                                       epoch
+``kay_cover_tree_range.range_message.partial``        A partial with the range flag sent up                           tree_range_chain, tree_range_pair
+``kay_cover_tree_range.range_message.result``         A result with the range flag sent down                          tree_range_chain, tree_range_parent
+``kay_cover_tree_range.range_message.replay``         A result with the range flag sent again to the same child       tree_range_chain
 ``c_phase_open``                                      A slot allocated                                                every test
 ``c_phase_waiting``                                   A partial handed off, so the slot waits                         tree_reset_root, tree_reset_leaf,
                                                                                                                       tree_teardown_root
@@ -863,7 +867,18 @@ NaN operands give 0x7FC00000, fp32 subnormal operands are read as zero of their 
 The generator checks its minimum and maximum against a table of fixed operand pairs before it writes any file.
 The extremes scenario, with E5M2 inputs, gives every chunk a row of special columns (zeros of both signs with each contributor holding the odd one, NaN, infinities of either sign and both, NaN with infinity, and a zero against values of one sign), a row of positive values under minimum or negative values under maximum, so that a held value of zero would show, and a random row.
 The host model writes the operator into CFG2 for every group it loads, members send it in every contribution, and the switch-core model checks the reduce field of every packet that an engine sends against the operator of the engine's group.
-Every test checks results bit for bit, the fp32 partials and results on every link, the epoch, one result per member and chunk, the counters of interface section 9.4, and that every chunk ends.
+
+The generator also takes BF16, FP16, MX E4M3 and MX E5M2 inputs, each engine in its own format where a test asks, input and output scales, and FP32, BF16 and FP16 results.
+It upcasts every element exactly in Python fractions, with the block scale of an MX element and the range rule of interface section 6.1.
+A sum whose operands are multiples of their smallest power-of-two quantum q, and whose magnitudes add up to less than 2^24 q, is exact in every order and is given as one fp32 word.
+Any other sum is given as the lowest and highest fp32 word within gamma(n - 1) = (n - 1) u / (1 - (n - 1) u) times the sum of the magnitudes around the exact sum, with u = 2^-24 and n the contributions at and below the engine, which is the bound of interface section 6.2 taken over the whole tree.
+Member codes are the conversions of both ends of that range, through ``dv/gen/kay_gen.py`` for fp8, BF16 and FP32 and through a NumPy float16 cast after clamping for FP16, and the saturated flag is checked only where both ends agree.
+A range event puts a clamped or flushed element and its negative into one member's contribution and zeros into every other contribution at those two elements, so that their sums stay exact.
+The events are BF16 0x7F7F with in_scale +1, BF16 0x0001, MX E4M3 448 and MX E5M2 57344 with scale 254, and MX E4M3 and E5M2 1.0 with scale 0.
+The generator refuses data whose range flag would depend on the arrival order, so every partial, result and record has one expected range flag.
+Because every copy of a chunk carries the root's one sum, the testbench also requires every result to a child and every member's codes of a chunk to repeat the first copy within an epoch.
+
+Every test checks results bit for bit where the generator gives one value and within its range elsewhere, the fp32 partials and results on every link with their range flags, the epoch, one result per member and chunk, the counters of interface section 9.4, and that every chunk ends.
 The tests of ``dv/tree/tree.list``, and the two tree measurements of ``dv/tb/long.lst`` that ``make test-long`` runs, are listed in the following table.
 
 ==========================  ===========================================================================================
@@ -906,6 +921,21 @@ tree_epoch_in_flight        A partial of leaf A and a result to leaf B are held 
                             loaded with the next epoch, and are delivered during the next job, which uses the same chunk
                             numbers with other data. Each is dropped as unknown group and counted once, and the new job's
                             results are exact (TR-2 of the design review).
+tree_range_chain            Root and intermediate in BF16 over a leaf in MX E4M3, with FP16 results. The leaf clamps in chunk 0
+                            and flushes in chunk 2, and the range flag rides each partial up and each result down to every
+                            member. The root's first result of chunk 0 to the intermediate is lost, and the intermediate's
+                            parent timeout of 2,500 cycles, below the root's TIMEOUT of 8,000, makes it resend its partial, so
+                            the root's replay carries the flag. Every engine's GROUP_REC and every status packet after
+                            teardown hold range and saturated, and the next LOAD clears GROUP_REC.
+tree_range_pair             Leaf A in BF16, leaf B and the root in FP16, with FP16 results and sums that round. A BF16
+                            subnormal flushed at leaf A in chunk 2 sets the flag at leaf B's members too. Records and status
+                            packets are checked as in tree_range_chain.
+tree_range_parent           Parent-engine model over one MX E5M2 leaf with FP32 results. Chunk 0 clamps at the leaf, so its
+                            partial carries range and the result returns it. Chunk 1 flushes in the sibling's data, so only
+                            the parent's result carries range, and the leaf passes it to its members and its record.
+tree_range_flat             A flat BF16 group with in_scale +1 and BF16 results, whose chunk 0 clamps and chunk 1 flushes.
+                            GROUP_REC and the status packets hold range. After the next LOAD the record is clear, stays clear
+                            through the clean chunk 2, and the status packets carry no range.
 tree_perf_load              Two leaves and a root with every chunk sent at once: partial rate and occupancy of each parent link, result latency at every member (9.1)
 tree_perf_paced             The same with chunks 2,000 cycles apart, for the result latency without queueing (9.1)
 ==========================  ===========================================================================================
