@@ -36,6 +36,15 @@ module kay_bank_sched_checker #(
 
   default disable iff (!rst_n);
 
+  // Cycles out of reset, up to the issue lead. A reset inside the lead
+  // clears the pipeline behind a read, so its op never comes.
+  int run_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) run_cycles <= 0;
+    else if (run_cycles < ISSUE_LEAD) run_cycles <= run_cycles + 1;
+  end
+
   // The rotation needs a phase that steps by one every cycle
   a_phase_range :
   assert property (phase < PORTS)
@@ -65,7 +74,7 @@ module kay_bank_sched_checker #(
     // Every chosen row reaches its bank a fixed number of cycles later,
     // whatever its format
     a_issue_lead :
-    assert property ($past(rst_n, ISSUE_LEAD) |->
+    assert property (run_cycles == ISSUE_LEAD |->
                      op_valid[(lane+phase)%PORTS] == $past(pb_rd_en[lane], ISSUE_LEAD))
     else $error("%m: lane %0d read a row and issued no op, or issued one without a read", lane);
   end
