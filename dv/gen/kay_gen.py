@@ -9,6 +9,7 @@ import math
 import os
 import random
 import sys
+from fractions import Fraction
 
 import ml_dtypes
 import numpy as np
@@ -21,9 +22,25 @@ E4M3 = 0
 E5M2 = 1
 FP32 = 2
 BF16 = 3
+FP16 = 4
+MX_E4M3 = 5
+MX_E5M2 = 6
 
-FORMAT_BYTES = {E4M3: 1, E5M2: 1, FP32: 4, BF16: 2}
+FORMAT_BYTES = {E4M3: 1, E5M2: 1, FP32: 4, BF16: 2, FP16: 2, MX_E4M3: 1, MX_E5M2: 1}
 FP8_TYPES = {E4M3: ml_dtypes.float8_e4m3fn, E5M2: ml_dtypes.float8_e5m2}
+
+# Output formats whose expected codes are library casts checked against our own rounding
+CAST_TYPES = {E4M3: ml_dtypes.float8_e4m3fn, E5M2: ml_dtypes.float8_e5m2, FP16: np.float16}
+
+# Input formats added with release 1.2, and the element format of each MX format
+WIDE_INPUTS = (BF16, FP16)
+MX_INPUTS = (MX_E4M3, MX_E5M2)
+NEW_INPUTS = WIDE_INPUTS + MX_INPUTS
+ALL_INPUTS = (E4M3, E5M2) + NEW_INPUTS
+ALL_OUTPUTS = (E4M3, E5M2, FP32, BF16, FP16)
+MX_ELEMENT = {MX_E4M3: E4M3, MX_E5M2: E5M2}
+MX_BLOCK = 32
+SCALE_NAN = 255
 
 # precision bits, smallest normal exponent, largest finite value
 FORMAT_SHAPE = {
@@ -31,11 +48,13 @@ FORMAT_SHAPE = {
     E5M2: (3, -14, 57344.0),
     FP32: (24, -126, math.ldexp(2.0 - 2.0**-23, 127)),
     BF16: (8, -126, math.ldexp(2.0 - 2.0**-7, 127)),
+    FP16: (11, -14, 65504.0),
 }
 
-NAN_CODE = {E4M3: 0x7F, E5M2: 0x7E, FP32: 0x7FC00000, BF16: 0x7FC0}
+NAN_CODE = {E4M3: 0x7F, E5M2: 0x7E, FP32: 0x7FC00000, BF16: 0x7FC0, FP16: 0x7E00}
 DEFAULT_NAN = 0x7FC00000
 SAT_EITHER = 2
+RANGE_EITHER = 2
 MAX_ROWS = 16
 CHUNK_SPACE = 1 << 16
 
@@ -93,6 +112,8 @@ def encode(value, fmt):
         return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
     if fmt == BF16:
         return int(np.array([value], dtype=np.float32).view(np.uint32)[0]) >> 16
+    if fmt == FP16:
+        return int(np.array([value]).astype(np.float16).view(np.uint16)[0])
     return int(np.array([value]).astype(FP8_TYPES[fmt]).view(np.uint8)[0])
 
 
@@ -105,6 +126,8 @@ def overflows_by_table(x, fmt):
         return magnitude >= 61440.0
     if fmt == BF16:
         return magnitude >= math.ldexp(2.0 - 2.0**-8, 127)
+    if fmt == FP16:
+        return magnitude >= 65520.0
     return magnitude >= math.ldexp(2.0 - 2.0**-24, 127)
 
 
@@ -123,10 +146,10 @@ def downcast(x, fmt, non_saturating):
     if overflow != overflows_by_table(x, fmt):
         raise ValueError(f"rounding and the threshold table disagree on {x!r} in format {fmt}")
 
-    if fmt in FP8_TYPES:
+    if fmt in CAST_TYPES:
         source = x if non_saturating else max(-largest, min(largest, x))
         with np.errstate(over="ignore"):
-            code = int(np.array([source]).astype(FP8_TYPES[fmt]).view(np.uint8)[0])
+            code = int(np.array([source]).astype(CAST_TYPES[fmt]).view(np.uint16 if fmt == FP16 else np.uint8)[0])
         if overflow and non_saturating and fmt == E4M3:
             own = 0xFF if x < 0 else 0x7F
         elif overflow:
@@ -135,7 +158,7 @@ def downcast(x, fmt, non_saturating):
         else:
             own = encode(rounded, fmt)
         if code != own:
-            raise ValueError(f"ml_dtypes gives {code:#x} for {x!r} in format {fmt}, rounding gives {own:#x}")
+            raise ValueError(f"the cast gives {code:#x} for {x!r} in format {fmt}, rounding gives {own:#x}")
         return code, overflow
 
     if overflow:
@@ -160,6 +183,237 @@ def exact_sum(values):
         total = total + value
     magnitude = sum(abs(v) for v in values if math.isfinite(v))
     return total, magnitude
+
+
+# ----------------------------------------------------------------------------
+# Upcast of 16-bit and MX elements
+# ----------------------------------------------------------------------------
+# Every element value of these formats, times any scale the engine can apply,
+# is exact in float64 (magnitudes 2^-207 to 2^207), so the range rule below
+# compares exact values. Sums are formed from integers, never from floats.
+
+MIN_NORMAL = 2.0**-126
+TWO_128 = 2.0**128
+LARGEST_FP32 = math.ldexp(2.0 - 2.0**-23, 127)
+
+
+def element_values(fmt, codes):
+    """Real values of element codes as float64."""
+    codes = np.asarray(codes)
+    if fmt == BF16:
+        return (codes.astype(np.uint32) << 16).view(np.float32).astype(np.float64)
+    if fmt == FP16:
+        return codes.astype(np.uint16).view(np.float16).astype(np.float64)
+    return DECODE[MX_ELEMENT.get(fmt, fmt)][codes.astype(np.uint8)]
+
+
+def upcast(fmt, codes, exponents, nan_scale=None):
+    """fp32 codes of elements times 2^exponents after the range rule, and the
+    elements that the rule clamped or flushed."""
+    with np.errstate(invalid="ignore"):
+        values = np.ldexp(element_values(fmt, codes), np.asarray(exponents, dtype=np.int64))
+    finite = np.isfinite(values)
+    magnitude = np.abs(values)
+    flushed = finite & (values != 0) & (magnitude < MIN_NORMAL)
+    clamped = finite & (magnitude >= TWO_128)
+    values = np.where(flushed, np.copysign(0.0, values), values)
+    values = np.where(clamped, np.copysign(LARGEST_FP32, values), values)
+    single = values.astype(np.float32)
+    if not np.array_equal(single.astype(np.float64)[finite], values[finite]):
+        raise ValueError(f"an upcast value of format {fmt} is not exact in fp32")
+    bits = single.view(np.uint32).copy()
+    bits[np.isnan(values)] = DEFAULT_NAN
+    events = flushed | clamped
+    if nan_scale is not None:
+        bits[nan_scale] = DEFAULT_NAN
+        events &= ~np.asarray(nan_scale)
+    return bits, events
+
+
+def mx_exponents(scales, count, in_scale):
+    """Per-element exponent and NaN mask of one MX contribution."""
+    blocks = np.repeat(np.asarray(scales, dtype=np.int64), MX_BLOCK)[:count]
+    return blocks - 127 + in_scale, blocks == SCALE_NAN
+
+
+# ----------------------------------------------------------------------------
+# fp32 accumulation in integers
+# ----------------------------------------------------------------------------
+# An fp32 value is held as an integer count of 2^-149, with a zero sign beside
+# it: a key (units, 0) is -0 and (units, 1) any other value, so that keys sort
+# in the engine's order with -0 below +0.
+
+UNIT_SHIFT = 149
+MIN_NORMAL_UNITS = 1 << 23
+LARGEST_UNITS = ((1 << 24) - 1) << 253
+OVERFLOW_UNITS = ((1 << 25) - 1) << 252
+EXACT_ORDERS_LIMIT = 12
+
+
+def key_of(bits):
+    """Key of a finite fp32 code."""
+    bits = int(bits)
+    sign = -1 if bits & 0x80000000 else 1
+    exponent = (bits >> 23) & 0xFF
+    fraction = bits & 0x7FFFFF
+    if exponent == 0 and fraction == 0:
+        return (0, 0 if sign < 0 else 1)
+    significand = fraction | (0x800000 if exponent else 0)
+    return (sign * (significand << max(exponent - 1, 0)), 1)
+
+
+def value_of(key):
+    """float64 value of a key (exact)."""
+    units, positive = key
+    if units == 0:
+        return 0.0 if positive else -0.0
+    return math.ldexp(float(units), -UNIT_SHIFT)
+
+
+def round_units(total):
+    """Round to 24 significant bits, nearest even, without an exponent limit."""
+    magnitude = abs(total)
+    shift = magnitude.bit_length() - 24
+    if shift <= 0:
+        return total
+    quotient, rest = divmod(magnitude, 1 << shift)
+    half = 1 << (shift - 1)
+    if rest > half or (rest == half and quotient & 1):
+        quotient += 1
+    return (quotient << shift) if total > 0 else -(quotient << shift)
+
+
+def add_keys(held, incoming, ranged=True):
+    """One accumulator addition: the key of the sum, and whether it was clamped
+    or flushed. With ranged off the sum is only rounded."""
+    total = held[0] + incoming[0]
+    if total == 0:
+        if held[0] == 0 and incoming[0] == 0:
+            return (0, held[1] | incoming[1]), False
+        return (0, 1), False
+    rounded = round_units(total)
+    if ranged and abs(rounded) > LARGEST_UNITS:
+        return (LARGEST_UNITS if rounded > 0 else -LARGEST_UNITS, 1), True
+    if ranged and abs(rounded) < MIN_NORMAL_UNITS:
+        return (0, 1 if rounded > 0 else 0), True
+    return (rounded, 1), False
+
+
+def fold_keys(keys, ranged=True):
+    """Sum in the given order; the first is taken unchanged."""
+    held = keys[0]
+    event = False
+    for key in keys[1:]:
+        held, step = add_keys(held, key, ranged)
+        event |= step
+    return held, event
+
+
+def order_extreme(keys, lowest, ranged=True):
+    """Smallest or largest sum over every arrival order. An addition never
+    decreases when its held operand grows, so the extreme over the orders of a
+    set is reached from the extreme of the set less its last member."""
+    best = {}
+    for index, key in enumerate(keys):
+        best[1 << index] = key
+    for mask in range(1, 1 << len(keys)):
+        if mask & (mask - 1) == 0:
+            continue
+        choice = None
+        rest = mask
+        while rest:
+            low = rest & -rest
+            rest ^= low
+            value = add_keys(best[mask ^ low], keys[low.bit_length() - 1], ranged)[0]
+            if choice is None or (value < choice if lowest else value > choice):
+                choice = value
+        best[mask] = choice
+    return best[(1 << len(keys)) - 1]
+
+
+def snap(units, upward):
+    """Nearest value an accumulator can hold (zero, or a normal fp32 value up to
+    the largest) at or above, or at or below, an exact value in units."""
+    if units == 0:
+        return (0, 0 if upward else 1)
+    if units < 0:
+        key = snap(-units, not upward)
+        return (-key[0], 1) if key[0] else (0, 1 - key[1])
+    if units < MIN_NORMAL_UNITS:
+        return (MIN_NORMAL_UNITS, 1) if upward else (0, 1)
+    if units >= LARGEST_UNITS:
+        return (LARGEST_UNITS, 1)
+    whole = math.floor(units)
+    quantum = 1 << max(whole.bit_length() - 24, 0)
+    steps = units / quantum
+    steps = math.ceil(steps) if upward else math.floor(steps)
+    return (min(steps * quantum, LARGEST_UNITS), 1)
+
+
+def loose_hull(keys):
+    """Bounds of a sum with clamped or flushed partial sums, for more members
+    than EXACT_ORDERS_LIMIT: each partial sum lies within the positive and
+    negative masses added so far, grown by one rounding per addition."""
+    growth = Fraction(2**24 + 2 * (len(keys) - 1), 2**24)
+    positive = sum(key[0] for key in keys if key[0] > 0)
+    negative = -sum(key[0] for key in keys if key[0] < 0)
+    low = snap(-negative * growth, True) if negative else (0, 1)
+    high = snap(positive * growth, False) if positive else (0, 0)
+    return low, high
+
+
+def sum_column(bits, members):
+    """Expected fp32 window of one element's sum over the members, as a pair of
+    keys or of special fp32 codes, and the range outcome of the element: 1 when
+    an addition surely clamps or flushes, RANGE_EITHER when some order may,
+    0 otherwise.
+
+    Without a possible clamp or flush the window is the recursive-summation
+    bound of the exact sum, (members - 1) x 2^-24 x the sum of magnitudes,
+    narrowed to the values an accumulator can hold. Where an order may clamp
+    or flush, the bound no longer holds, and the window is the smallest and
+    largest sum over every arrival order with the accumulator's clamp and
+    flush, taken exactly up to EXACT_ORDERS_LIMIT members and from the masses
+    of each sign beyond."""
+    codes = [int(code) for code in bits]
+    finite = [code for code in codes if code & 0x7F800000 != 0x7F800000]
+    keys = [key_of(code) for code in finite]
+    nonzero = [key for key in keys if key[0] != 0]
+    positive = sum(key[0] for key in nonzero if key[0] > 0)
+    negative = -sum(key[0] for key in nonzero if key[0] < 0)
+    spread = Fraction(2**24 + members - 1, 2**24)
+    may_clamp = len(nonzero) >= 2 and max(positive, negative) * spread >= OVERFLOW_UNITS
+    may_flush = len(nonzero) >= 2 and any(key[0] % MIN_NORMAL_UNITS for key in nonzero)
+    outcome = RANGE_EITHER if may_clamp or may_flush else 0
+
+    # Every order clamps when all operands are finite and of one sign, and
+    # their mass less every rounding still reaches the overflow threshold
+    shrink = Fraction(2**24 - members + 1, 2**24)
+    if (may_clamp and len(finite) == len(codes) and min(positive, negative) == 0 and
+            max(positive, negative) * shrink >= OVERFLOW_UNITS):
+        outcome = 1
+
+    if any(is_nan(code) for code in codes):
+        return (DEFAULT_NAN, DEFAULT_NAN), outcome
+    infinities = {code for code in codes if code & 0x7FFFFFFF == 0x7F800000}
+    if len(infinities) == 2:
+        return (DEFAULT_NAN, DEFAULT_NAN), outcome
+    if infinities:
+        code = infinities.pop()
+        return (code, code), outcome
+
+    if len(nonzero) == 1:
+        return (nonzero[0], nonzero[0]), outcome
+    if not nonzero:
+        held, _ = fold_keys(keys)
+        return (held, held), outcome
+    if outcome == 0:
+        exact = positive - negative
+        bound = Fraction((members - 1) * (positive + negative), 2**24)
+        return (snap(exact - bound, True), snap(exact + bound, False)), outcome
+    if len(keys) <= EXACT_ORDERS_LIMIT:
+        return (order_extreme(keys, True), order_extreme(keys, False)), outcome
+    return loose_hull(keys), outcome
 
 
 # ----------------------------------------------------------------------------
@@ -237,6 +491,13 @@ def zero_marks(operator, codes):
 
 
 class DataMaker:
+    """Member codes of fp8 elements (also the elements of the MX formats)."""
+
+    sign = 0x80
+    magnitude = 0x7F
+    nan_other = 0x7E
+    small = 0x08
+
     def __init__(self, rng, fmt):
         self.rng = rng
         self.fmt = fmt
@@ -244,13 +505,14 @@ class DataMaker:
         self.positive = positive_values(fmt)
         self.nan = 0x7F
         self.inf = 0x7C if fmt == E5M2 else None
+        self.largest = self.positive[0][1]
 
-    def code_of(self, value):
-        sign = 0x80 if value < 0 else 0
+    def below(self, remaining):
+        """Largest positive value at or below remaining, with its code, or None."""
         for magnitude, code in self.positive:
-            if magnitude == abs(value):
-                return code | sign
-        raise ValueError(value)
+            if magnitude <= remaining:
+                return magnitude, code
+        return None
 
     def random_code(self, moderate):
         if moderate:
@@ -265,17 +527,14 @@ class DataMaker:
         """Member codes whose sum comes as close to target as greedy allows."""
         codes = []
         remaining = abs(target)
-        sign = 0x80 if target < 0 else 0
+        sign = self.sign if target < 0 else 0
         for _ in range(members):
-            chosen = None
-            for magnitude, code in self.positive:
-                if magnitude <= remaining:
-                    chosen = code | sign
-                    remaining -= magnitude
-                    break
-            if chosen is None:
-                chosen = self.rng.choice([0x00, 0x80])
-            codes.append(chosen)
+            found = self.below(remaining)
+            if found is None:
+                codes.append(self.rng.choice([0, self.sign]))
+            else:
+                codes.append(found[1] | sign)
+                remaining -= found[0]
         self.rng.shuffle(codes)
         return codes
 
@@ -290,20 +549,20 @@ class DataMaker:
         if kind == "zeros":
             recipe = rng.choice(["pos", "neg", "mix", "cancel", "cancel", "plain"])
             if recipe == "pos":
-                return [0x00] * members
+                return [0] * members
             if recipe == "neg":
-                return [0x80] * members
+                return [self.sign] * members
             if recipe == "mix":
-                codes = [rng.choice([0x00, 0x80]) for _ in range(members)]
+                codes = [rng.choice([0, self.sign]) for _ in range(members)]
                 if members > 1:
-                    codes[rng.randrange(members)] = 0x00
+                    codes[rng.randrange(members)] = 0
                 return codes
             if recipe == "cancel" and members > 1:
-                codes = [rng.choice([0x00, 0x80]) for _ in range(members)]
+                codes = [rng.choice([0, self.sign]) for _ in range(members)]
                 first, second = rng.sample(range(members), 2)
-                code = self.random_code(False) & 0x7F or 0x08
+                code = self.random_code(False) & self.magnitude or self.small
                 codes[first] = code
-                codes[second] = code | 0x80
+                codes[second] = code | self.sign
                 return codes
             return [self.random_code(True) for _ in range(members)]
 
@@ -315,31 +574,31 @@ class DataMaker:
             recipe = rng.choice(recipes)
             spot = rng.randrange(members)
             if recipe == "nan":
-                codes[spot] = self.nan | rng.choice([0x00, 0x80])
+                codes[spot] = self.nan | rng.choice([0, self.sign])
             elif recipe == "inf":
                 codes[spot] = self.inf
             elif recipe == "ninf":
-                codes[spot] = self.inf | 0x80
+                codes[spot] = self.inf | self.sign
             elif recipe in ("opposite", "same") and members > 1:
                 other = (spot + 1 + rng.randrange(members - 1)) % members
                 codes[spot] = self.inf
-                codes[other] = self.inf | (0x80 if recipe == "opposite" else 0x00)
+                codes[other] = self.inf | (self.sign if recipe == "opposite" else 0)
             elif recipe == "nan_inf" and members > 1:
                 other = (spot + 1 + rng.randrange(members - 1)) % members
                 codes[spot] = self.inf
-                codes[other] = 0x7E | rng.choice([0x00, 0x80])
+                codes[other] = self.nan_other | rng.choice([0, self.sign])
             return codes
 
         # Every element of the first members' contributions special, so that
         # whole rows meet NaN or opposite infinities at the adder
         if kind == "nan_rows":
             codes = [self.random_code(True) for _ in range(members)]
-            codes[0] = self.nan | rng.choice([0x00, 0x80])
+            codes[0] = self.nan | rng.choice([0, self.sign])
             return codes
         if kind == "inf_rows" and self.inf is not None and members > 1:
             codes = [self.random_code(True) for _ in range(members)]
             codes[0] = self.inf
-            codes[1] = self.inf | 0x80
+            codes[1] = self.inf | self.sign
             return codes
 
         # Minimum and maximum: signed zeros in both orders, NaN, infinities and
@@ -353,28 +612,28 @@ class DataMaker:
             spot = rng.randrange(members)
             other = (spot + 1 + rng.randrange(members - 1)) % members if members > 1 else spot
             if recipe == "zeros":
-                codes = [rng.choice([0x00, 0x80]) for _ in range(members)]
+                codes = [rng.choice([0, self.sign]) for _ in range(members)]
             elif recipe in ("zeros_low", "zeros_high"):
-                sign = 0x00 if recipe == "zeros_low" else 0x80
-                codes = [self.random_code(True) & 0x7F | sign for _ in range(members)]
-                codes[spot] = rng.choice([0x00, 0x80])
-                codes[other] = codes[spot] ^ 0x80
+                sign = 0 if recipe == "zeros_low" else self.sign
+                codes = [self.random_code(True) & self.magnitude | sign for _ in range(members)]
+                codes[spot] = rng.choice([0, self.sign])
+                codes[other] = codes[spot] ^ self.sign
             elif recipe == "nan":
-                codes[spot] = self.nan | rng.choice([0x00, 0x80])
+                codes[spot] = self.nan | rng.choice([0, self.sign])
             elif recipe == "largest":
-                codes[spot] = self.positive[0][1] | rng.choice([0x00, 0x80])
-                codes[other] = self.positive[0][1] | rng.choice([0x00, 0x80])
+                codes[spot] = self.largest | rng.choice([0, self.sign])
+                codes[other] = self.largest | rng.choice([0, self.sign])
             elif recipe == "inf":
                 codes[spot] = self.inf
             elif recipe == "ninf":
-                codes[spot] = self.inf | 0x80
+                codes[spot] = self.inf | self.sign
             elif recipe == "both_inf":
                 codes[spot] = self.inf
-                codes[other] = self.inf | 0x80
+                codes[other] = self.inf | self.sign
             return codes
         if kind in ("positive", "negative"):
-            sign = 0x00 if kind == "positive" else 0x80
-            codes = [self.random_code(True) & 0x7F | sign for _ in range(members)]
+            sign = 0 if kind == "positive" else self.sign
+            codes = [self.random_code(True) & self.magnitude | sign for _ in range(members)]
             if rng.random() < 0.1:
                 codes[rng.randrange(members)] = sign
             return codes
@@ -385,7 +644,157 @@ class DataMaker:
             target = limit * factor * rng.choice([1.0, -1.0])
             return self.decompose(target, members)
 
+        # Sums around the smallest normal fp16 result
+        if kind == "tiny_out":
+            factor = rng.choice([0.001, 0.03, 0.3, 0.6, 0.99, 1.0, 1.5])
+            return self.decompose(context["tiny"] * factor * rng.choice([1.0, -1.0]), members)
+
         raise ValueError(f"unknown data kind {kind}")
+
+
+class WideMaker(DataMaker):
+    """Member codes of BF16 or FP16 elements."""
+
+    sign = 0x8000
+    magnitude = 0x7FFF
+
+    def __init__(self, rng, fmt):
+        self.rng = rng
+        self.fmt = fmt
+        self.fraction_bits = 7 if fmt == BF16 else 10
+        self.bias = 127 if fmt == BF16 else 15
+        self.inf = (0xFF if fmt == BF16 else 0x1F) << self.fraction_bits
+        self.nan = self.inf | 1 << (self.fraction_bits - 1)
+        self.nan_other = self.inf | 1
+        self.largest = self.inf - 1
+        self.small = self.code(0, -3, 0)
+        self.dtype = ml_dtypes.bfloat16 if fmt == BF16 else np.float16
+
+    def code(self, negative, exponent, fraction):
+        return (self.sign if negative else 0) | (exponent + self.bias) << self.fraction_bits | fraction
+
+    def value(self, code):
+        return float(element_values(self.fmt, [code])[0])
+
+    def nearest(self, value):
+        """Code of a value rounded to the format, checked to be within one step."""
+        code = int(np.array([value]).astype(self.dtype).view(np.uint16)[0])
+        if not math.isfinite(self.value(code)):
+            raise ValueError(f"{value!r} is beyond format {self.fmt}")
+        return code
+
+    def spread(self, low, high):
+        return self.code(self.rng.random() < 0.5, self.rng.randint(low, high), self.rng.getrandbits(self.fraction_bits))
+
+    def random_code(self, moderate):
+        if self.rng.random() < 0.05:
+            return self.rng.choice([0, self.sign])
+        if moderate:
+            return self.spread(-4, 4)
+        if self.fmt == FP16:
+            while True:
+                code = self.rng.getrandbits(16)
+                if code & self.inf != self.inf:
+                    return code
+        return self.spread(-40, 40)
+
+    def below(self, remaining):
+        if remaining <= 0.0:
+            return None
+        code = self.nearest(min(remaining, self.value(self.largest)))
+        if self.value(code) > remaining:
+            code -= 1
+        return (self.value(code), code) if code else None
+
+    def scaled(self, negative, magnitude, in_scale):
+        """Code of the element whose value times 2^in_scale is nearest magnitude."""
+        code = self.nearest(math.ldexp(magnitude, -in_scale))
+        return code | self.sign if negative else code
+
+    def column(self, kind, members, context):
+        rng = self.rng
+        if kind == "range":
+            return self.range_column(members, context["in_scale"])
+        if kind == "subnormal":
+            codes = []
+            for _ in range(members):
+                pick = rng.random()
+                if pick < 0.6:
+                    codes.append((self.sign if rng.random() < 0.5 else 0) | rng.randrange(1, 1 << self.fraction_bits))
+                elif pick < 0.8:
+                    lowest = 1 - self.bias
+                    codes.append(self.spread(lowest, lowest + 6))
+                else:
+                    codes.append(rng.choice([0, self.sign]))
+            return codes
+        return super().column(kind, members, context)
+
+    def range_column(self, members, in_scale):
+        """Elements that leave fp32's range at the upcast or in the accumulator."""
+        rng = self.rng
+        codes = [self.random_code(True) for _ in range(members)]
+        spot = rng.randrange(members)
+        other = (spot + 1 + rng.randrange(members - 1)) % members if members > 1 else spot
+        negative = rng.random() < 0.5
+        recipe = rng.choice(["clamp_pair", "clamp_one", "overflow", "overflow_mixed", "flush", "cancel_tiny", "plain"])
+        huge = min(math.ldexp(rng.choice([1.0, 1.5, 1.9921875]), 128), math.ldexp(self.value(self.largest), in_scale))
+        big = math.ldexp(rng.choice([1.0, 1.25, 1.5, 1.75]), 126 + rng.randint(0, 1))
+        if recipe == "clamp_pair" and members > 1:
+            codes = [rng.choice([0, self.sign]) for _ in range(members)]
+            codes[spot] = self.scaled(negative, huge, in_scale)
+            codes[other] = codes[spot] ^ self.sign
+        elif recipe == "clamp_one":
+            codes[spot] = self.scaled(negative, huge, in_scale)
+        elif recipe in ("overflow", "overflow_mixed") and members > 1:
+            codes = [rng.choice([0, self.sign]) for _ in range(members)]
+            chosen = rng.sample(range(members), rng.randint(2, members))
+            for place, index in enumerate(chosen):
+                flip = recipe == "overflow_mixed" and place == len(chosen) - 1 and place >= 2
+                codes[index] = self.scaled(negative != flip, big, in_scale)
+        elif recipe == "flush":
+            codes[spot] = self.scaled(negative, math.ldexp(rng.choice([1.0, 1.5]), rng.randint(-133, -127)), in_scale)
+        elif recipe == "cancel_tiny" and members > 1:
+            codes = [rng.choice([0, self.sign]) for _ in range(members)]
+            codes[spot] = self.scaled(negative, math.ldexp(1.0 + rng.randint(1, 127) / 128.0, -126), in_scale)
+            codes[other] = self.scaled(not negative, MIN_NORMAL, in_scale)
+        return codes
+
+
+class ScaleMaker:
+    """E8M0 block scales of one MX contribution."""
+
+    EDGES = (0, 1, 126, 127, 128, 253, 254, SCALE_NAN)
+
+    def __init__(self, rng):
+        self.rng = rng
+
+    def flat(self, limit):
+        """A scale that brings limit into the middle of the fp8 range."""
+        if limit <= 0.0:
+            return 127
+        return max(1, min(254, 127 + round(math.log2(limit)) - 7 + self.rng.randint(-1, 1)))
+
+    def row(self, kind, blocks, shared):
+        """Scales of one contribution; shared holds the per-block choices common to the members."""
+        rng = self.rng
+        if kind == "random":
+            return [127 + rng.randint(-8, 8) for _ in range(blocks)]
+        if kind == "wide":
+            return [rng.randint(96, 158) for _ in range(blocks)]
+        if kind == "flat":
+            return list(shared)
+        if kind == "edges":
+            row = []
+            for block in range(blocks):
+                pick = rng.random()
+                if pick < 0.4:
+                    row.append(shared[block])
+                elif pick < 0.8:
+                    row.append(rng.choice(self.EDGES))
+                else:
+                    row.append(rng.randrange(256))
+            return row
+        raise ValueError(f"unknown scale kind {kind}")
 
 
 # ----------------------------------------------------------------------------
@@ -412,11 +821,17 @@ class Group:
         self.entries = min(fields.get("entries", 4), self.chunks)
         self.faulty = fields.get("faulty", 0)
         self.reduce = fields.get("reduce", SUM)
+        self.scales = fields.get("scales", "random")
 
     def limit_target(self):
         """Sum that lands on the output format's overflow threshold."""
-        threshold = {E4M3: 464.0, E5M2: 61440.0, BF16: math.ldexp(2.0 - 2.0**-8, 127), FP32: math.ldexp(2.0, 127)}
+        threshold = {E4M3: 464.0, E5M2: 61440.0, BF16: math.ldexp(2.0 - 2.0**-8, 127), FP32: math.ldexp(2.0, 127),
+                     FP16: 65520.0}
         return threshold[self.out_fmt] * 2.0 ** (-self.out_scale - self.in_scale)
+
+    def context(self):
+        return {"limit": self.limit_target(), "tiny": 2.0 ** (-14 - self.out_scale - self.in_scale),
+                "in_scale": self.in_scale}
 
 
 def operator_of(index, opts):
@@ -424,6 +839,23 @@ def operator_of(index, opts):
     if opts.operators == "mixed":
         return OPERATORS[index % 3]
     return {"sum": SUM, "minimum": MINIMUM, "maximum": MAXIMUM}[opts.operators]
+
+
+FORMAT_CHOICES = {"mixed": ALL_INPUTS, "new": NEW_INPUTS, "bf16": (BF16,), "fp16": (FP16,), "mx_e4m3": (MX_E4M3,),
+                  "mx_e5m2": (MX_E5M2,)}
+
+
+def input_of(index, opts, fp8_format):
+    """Input format of the index-th group of a traffic or perf scenario."""
+    if opts.formats == "fp8":
+        return fp8_format
+    inputs = FORMAT_CHOICES[opts.formats]
+    return inputs[index % len(inputs)]
+
+
+def output_of(index, opts, fp8_format):
+    """Output format of the index-th traffic group: every format in turn beside new inputs."""
+    return fp8_format if opts.formats == "fp8" else ALL_OUTPUTS[index % len(ALL_OUTPUTS)]
 
 
 def spread_ports(ranks, ports, rng, mode="round"):
@@ -605,8 +1037,8 @@ def scenario(name, opts, rng):
                     16 + 9 * index,
                     ranks,
                     spread_ports(ranks, ports, rng, "random" if index % 2 else "round"),
-                    in_fmt=E5M2 if index % 4 == 3 else E4M3,
-                    out_fmt=[E4M3, FP32, BF16, E5M2][index % 4],
+                    in_fmt=input_of(index, opts, E5M2 if index % 4 == 3 else E4M3),
+                    out_fmt=output_of(index, opts, [E4M3, FP32, BF16, E5M2][index % 4]),
                     out_scale=-3,
                     quota=min(opts.quota, slots),
                     timeout=opts.timeout,
@@ -628,6 +1060,7 @@ def scenario(name, opts, rng):
                     index,
                     ranks,
                     [i % ports for i in range(len(ranks))],
+                    in_fmt=input_of(index // 3 if opts.operators == "mixed" else index, opts, E4M3),
                     out_scale=-3,
                     quota=min(opts.quota, slots),
                     timeout=opts.timeout,
@@ -691,8 +1124,125 @@ def scenario(name, opts, rng):
                             chunks=opts.chunks, out_fmt=FP32, quota=min(2, slots)))
         groups.append(Group(8, [members - 1], [ports - 1], count=full, chunks=opts.chunks, quota=1))
 
+    elif name in NEW_SCENARIOS:
+        groups = new_scenario(name, opts, rng)
+
     else:
         raise ValueError(f"unknown scenario {name}")
+    return groups
+
+
+NEW_SCENARIOS = ("formats_wide", "formats_mx", "saturate_new", "special_new", "minmax_new", "range", "subnormal",
+                 "format_faults", "buffer_wide")
+
+
+def new_scenario(name, opts, rng):
+    """Scenarios of the 16-bit and MX input formats."""
+    ports, lanes, slots, members = opts.ports, opts.lanes, opts.slots, opts.members
+    full = MAX_ROWS * lanes
+    groups = []
+
+    def add(size, **fields):
+        size = min(size, members)
+        ranks = sorted(rng.sample(range(members), size))
+        fields.setdefault("count", rng.choice([lanes, full // 2 + 3]))
+        fields.setdefault("chunks", opts.chunks)
+        fields.setdefault("quota", 2)
+        groups.append(Group(100 + len(groups), ranks, spread_ports(ranks, ports, rng, "random"), **fields))
+
+    if name in ("formats_wide", "formats_mx"):
+        # Every output format and policy, with scales from -64 to +63
+        for in_fmt in (WIDE_INPUTS if name == "formats_wide" else MX_INPUTS):
+            for out_fmt in ALL_OUTPUTS:
+                for sat in (0, 1):
+                    in_scale = rng.choice([-64, -20, -1, 0, 3, 63])
+                    out_scale = rng.choice([-64, -9, 0, 2, 30, 63])
+                    if out_fmt not in (FP32, BF16):
+                        out_scale = rng.choice([out_scale, -in_scale, -in_scale - 4])
+                    add(rng.choice([3, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=sat, in_scale=in_scale,
+                        out_scale=max(-64, min(63, out_scale)), kind="wide", scales="wide")
+
+    elif name == "saturate_new":
+        # Sums just below, at and above each output format's threshold
+        for in_fmt in NEW_INPUTS:
+            for out_fmt in ALL_OUTPUTS:
+                for sat in (0, 1):
+                    big = out_fmt in (FP32, BF16)
+                    in_scale, out_scale = (63, 63) if big else (0, rng.choice([0, 1, 4]))
+                    add(rng.choice([3, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=sat, in_scale=in_scale,
+                        out_scale=out_scale, kind="saturate", scales="flat")
+
+    elif name == "special_new":
+        # Signed zeros, NaN and infinities of every new input format
+        for in_fmt in NEW_INPUTS:
+            for kind in ("zeros", "special"):
+                for out_fmt in (E4M3, FP32, FP16):
+                    add(rng.choice([1, 2, 5, 8]), in_fmt=in_fmt, out_fmt=out_fmt, out_scale=-2, kind=kind,
+                        count=rng.choice([lanes, 2 * lanes + 7]))
+
+    elif name == "minmax_new":
+        for operator in (MINIMUM, MAXIMUM):
+            for in_fmt in NEW_INPUTS:
+                for out_fmt in ALL_OUTPUTS:
+                    if out_fmt in (FP32, BF16):
+                        in_scale, out_scale = rng.choice([(0, -2), (63, 62), (-20, 3)])
+                    else:
+                        in_scale, out_scale = 0, rng.choice([-3, 0, 1, 4])
+                    add(rng.choice([2, 5, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=rng.randint(0, 1),
+                        in_scale=in_scale, out_scale=out_scale, kind="extremes", scales="random", reduce=operator)
+
+    elif name == "range":
+        # BF16 values past fp32's range at the upcast and in the accumulator
+        for index, out_fmt in enumerate(ALL_OUTPUTS):
+            for sat in (0, 1):
+                add([2, 3, 5, 8][(2 * index + sat) % 4], in_fmt=BF16, out_fmt=out_fmt, sat=sat,
+                    in_scale=rng.choice([1, 3]), out_scale=0 if out_fmt in (FP32, BF16) else rng.randint(-64, -1),
+                    kind="range")
+        for operator in (MINIMUM, MAXIMUM):
+            add(5, in_fmt=BF16, out_fmt=rng.choice([FP32, BF16]), in_scale=1, kind="range", reduce=operator)
+
+        # MX scales of 0, 127, 254 and 255 among random ones
+        for in_fmt in MX_INPUTS:
+            for operator, size in ((SUM, 2), (SUM, 4), (SUM, 8), (MINIMUM, 4), (MAXIMUM, 4)):
+                add(size, in_fmt=in_fmt, out_fmt=rng.choice(ALL_OUTPUTS), sat=rng.randint(0, 1),
+                    in_scale=rng.choice([-2, 0, 2]), kind="wide", scales="edges", reduce=operator)
+
+    elif name == "subnormal":
+        # BF16 subnormals brought into fp32's normal range by the input scale
+        for in_scale in (7, 10, 30, 63):
+            for operator in (SUM, MINIMUM):
+                add(rng.choice([2, 5, 8]), in_fmt=BF16, out_fmt=rng.choice([FP32, BF16]), in_scale=in_scale,
+                    out_scale=rng.choice([0, 63]), kind="subnormal", reduce=operator)
+        add(5, in_fmt=BF16, out_fmt=FP32, in_scale=1, kind="subnormal")
+
+        # FP16 subnormal inputs, and FP16 subnormal results of every input format
+        for in_scale in (-64, 0, 20):
+            add(rng.choice([2, 5, 8]), in_fmt=FP16, out_fmt=rng.choice([FP32, FP16]), in_scale=in_scale,
+                out_scale=-in_scale, kind="subnormal")
+        for in_fmt in NEW_INPUTS:
+            for sat in (0, 1):
+                add(rng.choice([3, 8]), in_fmt=in_fmt, out_fmt=FP16, sat=sat, in_scale=0,
+                    out_scale=rng.choice([-4, 0, 5]), kind="tiny_out", scales="flat")
+
+    elif name == "format_faults":
+        # One member per port in each format, with partial last beats
+        ranks = list(range(min(8, members)))
+        for in_fmt, count in ((BF16, 3 * lanes + 5), (FP16, full), (MX_E4M3, 2 * lanes + 7), (MX_E5M2, full // 2 + 3)):
+            groups.append(Group(110 + len(groups), ranks, [i % ports for i in ranks], in_fmt=in_fmt, count=count,
+                                chunks=opts.chunks, out_fmt=FP16 if in_fmt in MX_INPUTS else E4M3, out_scale=-3,
+                                quota=min(2, slots), timeout=opts.timeout))
+
+    elif name == "buffer_wide":
+        # Every member of two 16-bit groups on port 0, and one group elsewhere
+        ranks = list(range(min(8, members)))
+        quota = max(1, slots // 2)
+        for index, in_fmt in enumerate((BF16, FP16)):
+            groups.append(Group(120 + index, ranks, [0] * len(ranks), in_fmt=in_fmt, out_fmt=[FP16, BF16][index],
+                                count=full, chunks=opts.chunks, out_scale=-3, quota=quota, timeout=opts.timeout))
+        others = ranks[:max(1, len(ranks) // 2)]
+        groups.append(Group(122, others, [(1 + i) % ports for i in range(len(others))], in_fmt=BF16, out_fmt=FP32,
+                            count=full, chunks=opts.chunks, quota=quota, timeout=opts.timeout))
+
     return groups
 
 
@@ -714,6 +1264,129 @@ def hex_lines(data, lanes):
     return lines
 
 
+def group_lines(group, pool_base, expect_base, config, scale_base=None):
+    config.append(
+        f"group {group.gid} {group.in_fmt} {group.out_fmt} {group.sat} {group.in_scale} {group.out_scale} "
+        f"{group.quota} {group.timeout} {group.base} {group.count} {group.chunks} {pool_base} "
+        f"{group.entries} {expect_base} {group.faulty} {group.reduce}"
+    )
+    for rank in group.ranks:
+        config.append(f"rank {group.gid} {rank} {group.port_of[rank]}")
+    if scale_base is not None:
+        config.append(f"scales {group.gid} {scale_base}")
+
+
+def contribution_table(group, rng):
+    """Element codes of every member for one entry, and the MX scales."""
+    members = len(group.ranks)
+    context = group.context()
+    if group.in_fmt in WIDE_INPUTS:
+        maker = WideMaker(rng, group.in_fmt)
+        columns = [maker.column(group.kind, members, context) for _ in range(group.count)]
+        return np.array(columns, dtype=np.uint16).T, None
+
+    # An MX element's block scale divides the targets of its column
+    maker = DataMaker(rng, MX_ELEMENT[group.in_fmt])
+    scale_maker = ScaleMaker(rng)
+    blocks = -(-group.count // MX_BLOCK)
+    if group.scales == "flat":
+        shared = [scale_maker.flat(context["limit"]) for _ in range(blocks)]
+    else:
+        shared = [rng.choice(ScaleMaker.EDGES) for _ in range(blocks)]
+    scales = np.array([scale_maker.row(group.scales, blocks, shared) for _ in range(members)], dtype=np.int64)
+    columns = []
+    for element in range(group.count):
+        block = element // MX_BLOCK
+        factor = 2.0 ** (int(scales[0][block]) - 127) if scales[0][block] != SCALE_NAN else 1.0
+        local = dict(context, limit=context["limit"] / factor, tiny=context["tiny"] / factor)
+        columns.append(maker.column(group.kind, members, local))
+    return np.array(columns, dtype=np.uint8).T, scales
+
+
+def upcast_table(group, table, scales):
+    """fp32 codes of every member's elements, and whether any was clamped or flushed."""
+    bits = np.empty(table.shape, dtype=np.uint32)
+    event = False
+    for member, codes in enumerate(table):
+        if scales is None:
+            row, events = upcast(group.in_fmt, codes, np.full(len(codes), group.in_scale))
+        else:
+            exponents, nan_scale = mx_exponents(scales[member], len(codes), group.in_scale)
+            row, events = upcast(group.in_fmt, codes, exponents, nan_scale)
+        bits[member] = row
+        event |= bool(events.any())
+    return bits, event
+
+
+def endpoint(value):
+    """float64 of a key or of an fp32 code."""
+    return value_of(value) if isinstance(value, tuple) else fp32_value(value)
+
+
+def expect_new(group, bits, upcast_event):
+    """Expected low and high result bytes, saturated flag, range flag and marks
+    of one entry of a 16-bit or MX group."""
+    members = bits.shape[0]
+    out_bytes = FORMAT_BYTES[group.out_fmt]
+    low = bytearray()
+    high = bytearray()
+    saturate_sure = saturate_open = False
+    range_sure = upcast_event
+    range_open = False
+    marks = 0
+    for element in range(bits.shape[1]):
+        column = [int(code) for code in bits[:, element]]
+        if any(is_nan(code) for code in column):
+            marks |= MARK_NAN
+        if group.reduce == SUM:
+            (first, last), outcome = sum_column(column, members)
+            range_sure |= outcome == 1
+            range_open |= outcome == RANGE_EITHER
+        else:
+            first = last = fold(group.reduce, column)
+            marks |= zero_marks(group.reduce, column)
+            marks |= zero_marks(group.reduce, column[::-1]) << 4
+        results = []
+        for value in (first, last):
+            x = math.ldexp(endpoint(value), group.out_scale)
+            results.append((x,) + downcast(x, group.out_fmt, group.sat))
+        (x_low, code_low, over_low), (x_high, code_high, over_high) = results
+        saturate_sure |= over_low and over_high and (x_low < 0) == (x_high < 0)
+        saturate_open |= over_low or over_high
+        low += code_low.to_bytes(out_bytes, "little")
+        high += code_high.to_bytes(out_bytes, "little")
+    flag = 1 if saturate_sure else (SAT_EITHER if saturate_open else 0)
+    range_flag = 1 if range_sure else (RANGE_EITHER if range_open else 0)
+    return low, high, flag, range_flag, marks
+
+
+def build_new(group, rng, lanes, pool_lines, low_lines, high_lines, scale_lines, config, flags):
+    """Payloads, scales and expected results of a 16-bit or MX group."""
+    pool_base = len(pool_lines)
+    expect_base = len(low_lines)
+    scale_base = len(scale_lines) if group.in_fmt in MX_INPUTS else None
+    element_type = "<u2" if group.in_fmt in WIDE_INPUTS else "u1"
+    out_beats = beats_of(group.count, FORMAT_BYTES[group.out_fmt], lanes)
+    for entry in range(group.entries):
+        table, scales = contribution_table(group, rng)
+        for row in table:
+            pool_lines += hex_lines(row.astype(element_type).tobytes(), lanes)
+        if scales is not None:
+            for row in scales:
+                scale_lines.append(f"{int.from_bytes(bytes(row.astype(np.uint8)), 'little'):0{2 * len(row)}x}")
+        bits, upcast_event = upcast_table(group, table, scales)
+        low, high, flag, range_flag, marks = expect_new(group, bits, upcast_event)
+        flags.append(f"flag {group.gid} {entry} {flag}")
+        flags.append(f"mark {group.gid} {entry} {marks}")
+        flags.append(f"range {group.gid} {entry} {range_flag}")
+        lines_low = hex_lines(low, lanes)
+        if len(lines_low) != out_beats:
+            raise ValueError(f"group {group.gid}: {len(lines_low)} result beats, expected {out_beats}")
+        low_lines += lines_low
+        high_lines += hex_lines(high, lanes)
+    group_lines(group, pool_base, expect_base, config, scale_base)
+
+
 def build(opts):
     rng = random.Random(opts.seed)
     groups = scenario(opts.scenario, opts, rng)
@@ -721,12 +1394,16 @@ def build(opts):
     pool_lines = []
     low_lines = []
     high_lines = []
+    scale_lines = []
     config = [f"params {opts.ports} {lanes} {opts.slots} {opts.members}"]
     flags = []
 
     for group in groups:
         if group.count < 1 or group.count > MAX_ROWS * lanes:
             raise ValueError("count out of range")
+        if group.in_fmt in NEW_INPUTS:
+            build_new(group, rng, lanes, pool_lines, low_lines, high_lines, scale_lines, config, flags)
+            continue
         maker = DataMaker(rng, group.in_fmt)
         members = len(group.ranks)
         row_beats = beats_of(group.count, 1, lanes)
@@ -781,19 +1458,14 @@ def build(opts):
                 flag = 1 if overflow_sure else (SAT_EITHER if overflow_low or overflow_high else 0)
             flags.append(f"flag {group.gid} {entry} {flag}")
             flags.append(f"mark {group.gid} {entry} {marks}")
+            flags.append(f"range {group.gid} {entry} 0")
             lines_low = hex_lines(low, lanes)
             lines_high = hex_lines(high, lanes)
             assert len(lines_low) == out_beats
             low_lines += lines_low
             high_lines += lines_high
 
-        config.append(
-            f"group {group.gid} {group.in_fmt} {group.out_fmt} {group.sat} {group.in_scale} {group.out_scale} "
-            f"{group.quota} {group.timeout} {group.base} {group.count} {group.chunks} {pool_base} "
-            f"{group.entries} {expect_base} {group.faulty} {group.reduce}"
-        )
-        for rank in group.ranks:
-            config.append(f"rank {group.gid} {rank} {group.port_of[rank]}")
+        group_lines(group, pool_base, expect_base, config)
 
     loaded = {group.gid for group in groups}
     spare = [gid for gid in range(256) if gid not in loaded]
@@ -802,7 +1474,8 @@ def build(opts):
     config.append("end")
 
     os.makedirs(opts.out, exist_ok=True)
-    for name, lines in (("pool.hex", pool_lines), ("expect_low.hex", low_lines), ("expect_high.hex", high_lines)):
+    for name, lines in (("pool.hex", pool_lines), ("expect_low.hex", low_lines), ("expect_high.hex", high_lines),
+                        ("scales.hex", scale_lines)):
         with open(os.path.join(opts.out, name), "w") as handle:
             handle.write("\n".join(lines) + ("\n" if lines else ""))
     with open(os.path.join(opts.out, "scenario.txt"), "w") as handle:
@@ -826,6 +1499,8 @@ def main():
     parser.add_argument("--count", type=int, default=0)
     parser.add_argument("--faulty-groups", type=int, default=0)
     parser.add_argument("--operators", choices=["sum", "minimum", "maximum", "mixed"], default="sum")
+    parser.add_argument("--formats", choices=["fp8"] + sorted(FORMAT_CHOICES), default="fp8",
+                        help="input formats of the traffic and perf groups")
     opts = parser.parse_args()
     try:
         build(opts)
