@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
 # ============================================================================
 # kay_gen_check.py
-# Checks of the generator's minimum and maximum
+# Checks of the generator's arithmetic against the specification
 # ============================================================================
 
 import argparse
+import itertools
+import math
 import os
+import random
 import sys
 
 import ml_dtypes
@@ -14,7 +17,9 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from kay_gen import (  # noqa: E402
-    DECODE, DEFAULT_NAN, E4M3, E5M2, FP32, MAXIMUM, MINIMUM, downcast, fold, fp32_bits, maximum, minimum,
+    BF16, DECODE, DEFAULT_NAN, E4M3, E5M2, FP16, FP32, LARGEST_FP32, MAXIMUM, MINIMUM, MX_E4M3, MX_E5M2, RANGE_EITHER,
+    SUM, DataMaker, Group, ScaleMaker, WideMaker, add_keys, downcast, expect_new, fold, fp32_bits, fp32_value, is_nan,
+    key_of, maximum, minimum, mx_exponents, order_extreme, round_format, sum_column, upcast,
 )
 
 PLUS_ZERO = 0x00000000
@@ -116,8 +121,220 @@ def check_downcast(problems):
         problems.append("ml_dtypes loses the sign of -0")
 
 
+# ----------------------------------------------------------------------------
+# Upcast, accumulation and fp16 results of the 16-bit and MX formats
+# ----------------------------------------------------------------------------
+
+# format, element code, scale byte or None, in_scale, fp32 code, range event
+UPCASTS = [
+    (MX_E4M3, 0x7E, 254, 0, 0x7F7FFFFF, True),     # 448 x 2^127 clamps
+    (MX_E4M3, 0xFE, 254, 0, 0xFF7FFFFF, True),
+    (MX_E4M3, 0x38, 254, 0, 0x7F000000, False),    # 1 x 2^127 stays
+    (MX_E4M3, 0x40, 254, 0, 0x7F7FFFFF, True),     # 2 x 2^127 is 2^128
+    (MX_E4M3, 0x38, 127, 0, 0x3F800000, False),
+    (MX_E4M3, 0x38, 0, 0, 0x00000000, True),       # 2^-127 flushes
+    (MX_E4M3, 0xB8, 0, 0, 0x80000000, True),
+    (MX_E4M3, 0x40, 0, 0, 0x00800000, False),      # 2^-126 stays
+    (MX_E4M3, 0x7F, 127, 0, DEFAULT_NAN, False),
+    (MX_E4M3, 0x00, 255, 0, DEFAULT_NAN, False),   # scale 255 is NaN whatever the element
+    (MX_E4M3, 0x38, 255, -64, DEFAULT_NAN, False),
+    (MX_E5M2, 0x7C, 254, 63, 0x7F800000, False),   # infinity stays
+    (MX_E5M2, 0xFC, 0, -64, 0xFF800000, False),
+    (MX_E5M2, 0x80, 254, 63, 0x80000000, False),   # zeros keep their sign
+    (MX_E5M2, 0x01, 150, 0, 0x43000000, False),    # subnormal 2^-16 x 2^23 is 2^7
+    (BF16, 0x0001, None, 10, 0x02000000, False),   # subnormal 2^-133 x 2^10 is 2^-123
+    (BF16, 0x8001, None, 10, 0x82000000, False),
+    (BF16, 0x0001, None, 6, 0x00000000, True),     # 2^-127 flushes
+    (BF16, 0x7F7F, None, 1, 0x7F7FFFFF, True),     # (2 - 2^-7) x 2^128 clamps
+    (BF16, 0x7F7F, None, 0, 0x7F7F0000, False),
+    (BF16, 0x7F80, None, 63, 0x7F800000, False),
+    (BF16, 0x7FC1, None, 0, DEFAULT_NAN, False),
+    (FP16, 0x0001, None, -64, 0x13800000, False),  # 2^-24 x 2^-64 is 2^-88
+    (FP16, 0x7BFF, None, 63, 0x66FFE000, False),   # 65504 x 2^63
+    (FP16, 0x7C00, None, 0, 0x7F800000, False),
+    (FP16, 0xFE00, None, 0, DEFAULT_NAN, False),
+]
+
+
+def check_upcasts(problems):
+    for fmt, code, scale, in_scale, want, event in UPCASTS:
+        if scale is None:
+            bits, events = upcast(fmt, np.array([code]), np.array([in_scale]))
+        else:
+            exponents, nan_scale = mx_exponents([scale], 1, in_scale)
+            bits, events = upcast(fmt, np.array([code]), exponents, nan_scale)
+        if int(bits[0]) != want or bool(events[0]) != event:
+            problems.append(f"upcast of {code:#x} in format {fmt} with scale {scale} and in_scale {in_scale}: "
+                            f"{int(bits[0]):08x} event {bool(events[0])}, expected {want:08x} event {event}")
+
+
+# first, second, sum and event of one accumulator addition
+ADDITIONS = [
+    (0x7F7FFFFF, 0x7F7FFFFF, 0x7F7FFFFF, True),    # clamps, not infinity
+    (0xFF7FFFFF, 0xFF000000, 0xFF7FFFFF, True),
+    (0x7F7FFFFF, 0xFF7FFFFF, 0x00000000, False),   # x plus -x is +0
+    (0x7F7FFFFF, 0x72800000, 0x7F7FFFFF, False),   # 2^102 is below half an ulp of the largest
+    (0x7F7FFFFF, 0x73000000, 0x7F7FFFFF, True),    # 2^103 is half an ulp, and the tie rounds to 2^128
+    (0x00800000, 0x80C00000, 0x80000000, True),    # 2^-126 less 1.5 x 2^-126 flushes to -0
+    (0x00800000, 0x80800000, 0x00000000, False),
+    (0x80000000, 0x80000000, 0x80000000, False),   # -0 plus -0
+    (0x00000000, 0x80000000, 0x00000000, False),
+    (0x3F800000, 0x33800000, 0x3F800000, False),   # 1 plus 2^-24 ties to even
+    (0x3F800001, 0x33800000, 0x3F800002, False),
+]
+
+
+def check_additions(problems):
+    for first, second, want, event in ADDITIONS:
+        got, flag = add_keys(key_of(first), key_of(second))
+        if got != key_of(want) or flag != event:
+            problems.append(f"{first:08x} plus {second:08x}: key {got} event {flag}, expected {want:08x} event {event}")
+
+
+# value, policy, fp16 code, overflow
+FP16_RESULTS = [
+    (65504.0, 0, 0x7BFF, False),
+    (65519.99, 0, 0x7BFF, False),
+    (65519.99, 1, 0x7BFF, False),
+    (65520.0, 0, 0x7BFF, True),
+    (65520.0, 1, 0x7C00, True),
+    (-65520.0, 0, 0xFBFF, True),
+    (-65520.0, 1, 0xFC00, True),
+    (2.0**-24, 0, 0x0001, False),                  # smallest subnormal
+    (2.0**-25, 0, 0x0000, False),                  # a tie to even underflows
+    (-2.0**-25, 0, 0x8000, False),
+    (1.5 * 2.0**-25, 0, 0x0001, False),
+    (2.0**-14 - 2.0**-24, 0, 0x03FF, False),
+    (1.0 + 2.0**-11 + 2.0**-30, 0, 0x3C01, False),  # one rounding: through fp32 it would give 0x3C00
+    (math.inf, 0, 0x7C00, False),
+    (math.nan, 0, 0x7E00, False),
+]
+
+
+def check_fp16(problems, rng):
+    for value, policy, want, overflow in FP16_RESULTS:
+        code, over = downcast(value, FP16, policy)
+        if code != want or over != overflow:
+            problems.append(f"fp16 result of {value!r} policy {policy}: {code:#06x} overflow {over}, "
+                            f"expected {want:#06x} {overflow}")
+
+    # The NumPy cast of float64 rounds once, as the generator's own rounding does
+    for _ in range(20000):
+        value = math.ldexp(rng.random() + 1.0, rng.randint(-26, 15)) * rng.choice([1.0, -1.0])
+        cast = float(np.float16(value))
+        if cast != round_format(value, FP16):
+            problems.append(f"NumPy rounds {value!r} to fp16 as {cast!r}, once-rounding gives "
+                            f"{round_format(value, FP16)!r}")
+            break
+
+
+def check_sum_spots(problems):
+    """Two opposite clamped MX values sum to +0 with the range flag set."""
+    group = Group(1, [0, 1], [0, 0], in_fmt=MX_E4M3, out_fmt=FP32, count=1)
+    bits = np.empty((2, 1), dtype=np.uint32)
+    events = False
+    for member, code in enumerate((0x7E, 0xFE)):
+        exponents, nan_scale = mx_exponents([254], 1, 0)
+        row, flags = upcast(MX_E4M3, np.array([code]), exponents, nan_scale)
+        bits[member] = row
+        events |= bool(flags.any())
+    low, high, saturated, range_flag, _ = expect_new(group, bits, events)
+    if bytes(low) != bytes(4) or bytes(high) != bytes(4) or saturated != 0 or range_flag != 1:
+        problems.append(f"opposite clamped values: {bytes(low).hex()} to {bytes(high).hex()}, saturated {saturated}, "
+                        f"range {range_flag}; expected +0 and range 1")
+
+    # The same pair in BF16 beside a third member's 1.0: the window and flag are exact
+    window, outcome = sum_column([0x7F7FFFFF, 0xFF7FFFFF, 0x3F800000], 3)
+    if outcome != RANGE_EITHER or window[0] != key_of(0x00000000) or window[1] != key_of(0x3F800000):
+        problems.append(f"largest, -largest and 1: window {window} outcome {outcome}, expected +0 to 1 and either")
+
+    # Two values that overflow in every order
+    window, outcome = sum_column([0x7F400000, 0x7F400000, 0x00000000], 3)
+    if outcome != 1 or window != (key_of(0x7F7FFFFF), key_of(0x7F7FFFFF)):
+        problems.append(f"1.5 x 2^127 twice: window {window} outcome {outcome}, expected the largest and 1")
+
+
+# ----------------------------------------------------------------------------
+# The windows against an independent fp32 accumulator in random orders
+# ----------------------------------------------------------------------------
+
+def engine_sum(codes):
+    """Sum of fp32 codes in float32 arithmetic, with the accumulator's clamp and flush."""
+    values = [np.uint32(code).view(np.float32) for code in codes]
+    held = values[0]
+    event = False
+    for value in values[1:]:
+        with np.errstate(over="ignore", invalid="ignore"):
+            total = np.float32(held + value)
+        if np.isfinite(held) and np.isfinite(value):
+            if np.isinf(total):
+                total = np.float32(math.copysign(LARGEST_FP32, float(total)))
+                event = True
+            elif total != 0 and abs(float(total)) < 2.0**-126:
+                total = np.float32(math.copysign(0.0, float(total)))
+                event = True
+        held = total
+    return int(np.float32(held).view(np.uint32)), event
+
+
+def inside(code, window):
+    low, high = window
+    if isinstance(low, tuple):
+        return not is_nan(code) and code & 0x7F800000 != 0x7F800000 and low <= key_of(code) <= high
+    return code == low or (is_nan(code) and is_nan(low))
+
+
+def random_columns(rng, count):
+    """Columns of upcast values from the generator's own data kinds."""
+    seeded = random.Random(int(rng.integers(1 << 30)))
+    plans = [(BF16, "range", 1), (BF16, "range", 3), (BF16, "wide", -64), (BF16, "subnormal", 7),
+             (FP16, "wide", 0), (FP16, "subnormal", -64), (MX_E4M3, "wide", 0), (MX_E5M2, "wide", 2)]
+    columns = []
+    for _ in range(count):
+        fmt, kind, in_scale = seeded.choice(plans)
+        members = seeded.choice([2, 3, 4, 5, 8])
+        if fmt in (BF16, FP16):
+            codes = WideMaker(seeded, fmt).column(kind, members, {"in_scale": in_scale})
+            bits, _ = upcast(fmt, np.array(codes), np.full(members, in_scale))
+        else:
+            codes = DataMaker(seeded, E4M3 if fmt == MX_E4M3 else E5M2).column(kind, members, {})
+            scales = [seeded.choice(ScaleMaker.EDGES + (seeded.randrange(256),)) for _ in range(members)]
+            exponents = np.array([scale - 127 + in_scale for scale in scales])
+            bits, _ = upcast(fmt, np.array(codes), exponents, np.array(scales) == 255)
+        columns.append([int(code) for code in bits])
+    return columns
+
+
+def check_orders(problems, rng, count=600, orders=12):
+    """Every sampled order lands in the window, with a flag the outcome allows,
+    and the exact extremes match a search over every order of small columns."""
+    seen = {0: 0, 1: 0, RANGE_EITHER: 0}
+    for column in random_columns(rng, count):
+        window, outcome = sum_column(column, len(column))
+        seen[outcome] += 1
+        for trial in range(orders):
+            order = list(column)
+            if trial:
+                rng.shuffle(order)
+            code, event = engine_sum(order)
+            if not inside(code, window) or (outcome == 0 and event) or (outcome == 1 and not event):
+                problems.append(f"column {[f'{c:08x}' for c in order]}: engine gives {code:08x} event {event}, "
+                                f"window {window} outcome {outcome}")
+                return
+        finite = [key_of(code) for code in column if code & 0x7F800000 != 0x7F800000]
+        if len(finite) == len(column) and len(column) <= 5:
+            sums = [engine_sum(list(order))[0] for order in itertools.permutations(column)]
+            keys = sorted(key_of(code) for code in sums)
+            if (keys[0], keys[-1]) != (order_extreme(finite, True), order_extreme(finite, False)):
+                problems.append(f"column {[f'{c:08x}' for c in column]}: orders give {keys[0]} to {keys[-1]}, "
+                                "the search over subsets differs")
+                return
+    if not all(seen.values()):
+        problems.append(f"random columns reached outcomes {seen}, not each of 0, 1 and either")
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Check the generator's minimum and maximum.")
+    parser = argparse.ArgumentParser(description="Check the generator's arithmetic against the specification.")
     parser.add_argument("--out", help="folder for the log")
     parser.add_argument("--seed", type=int, default=5)
     opts = parser.parse_args()
@@ -127,8 +344,15 @@ def main():
     check_folds(problems, rng)
     check_first_arrival(problems)
     check_downcast(problems)
+    check_upcasts(problems)
+    check_additions(problems)
+    check_fp16(problems, random.Random(opts.seed))
+    check_sum_spots(problems)
+    check_orders(problems, rng)
     text = "\n".join(problems[:20])
-    verdict = f"minimum and maximum: {len(CASES)} pairs, every fp8 pair, 2000 rows: {len(problems)} problems"
+    verdict = (f"minimum and maximum: {len(CASES)} pairs, every fp8 pair, 2000 rows; {len(UPCASTS)} upcasts, "
+               f"{len(ADDITIONS)} additions, {len(FP16_RESULTS)} fp16 results, 600 sum columns in random orders: "
+               f"{len(problems)} problems")
     if opts.out:
         os.makedirs(opts.out, exist_ok=True)
         with open(os.path.join(opts.out, "gen_check.txt"), "w") as handle:
