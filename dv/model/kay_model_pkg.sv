@@ -27,6 +27,9 @@ package kay_model_pkg;
   // Time after the last result of a chunk by which its slot is surely free
   localparam longint FREE_MARGIN = 64;
 
+  // Result and status flag of a value that left fp32's range
+  localparam int FLAG_RANGE = 5;
+
   // Cycle count, advanced by the testbench on every falling edge
   longint now = 0;
 
@@ -77,12 +80,24 @@ package kay_model_pkg;
     endcase
   endfunction
 
+  // Payload bytes per element; reserved codes count one byte
   function automatic int format_bytes(int format);
     case (format)
       2: return 4;
-      3: return 2;
+      3, 4: return 2;
       default: return 1;
     endcase
+  endfunction
+
+  // MX formats carry one E8M0 scale byte per 32 elements in the header beat
+  localparam int MX_BLOCK = 32;
+
+  function automatic bit is_mx(int format);
+    return format == 5 || format == 6;
+  endfunction
+
+  function automatic int scale_bytes(int format, int count);
+    return is_mx(format) ? (count + MX_BLOCK - 1) / MX_BLOCK : 0;
   endfunction
 
   function automatic int popcount64(bit [63:0] value);
@@ -140,6 +155,7 @@ package kay_model_pkg;
     int aborted;
     bit saturated;
     bit ecc_error;
+    bit range_flag;
 
     // Flags as a status packet carries them (interface 4.4)
     function bit [7:0] flags();
@@ -147,12 +163,13 @@ package kay_model_pkg;
       value[`KAY_FLAG_SATURATED] = saturated;
       value[`KAY_FLAG_ECC_ERROR] = ecc_error;
       value[`KAY_FLAG_ABORTED]   = aborted > 0;
+      value[FLAG_RANGE]          = range_flag;
       return value;
     endfunction
 
-    // GROUP_REC: [0] saturated, [1] ecc_error, [2] aborted, [3] tree_error
+    // GROUP_REC: [0] saturated, [1] ecc_error, [2] aborted, [3] tree_error, [4] range
     function bit [31:0] register();
-      return {28'd0, 1'b0, aborted > 0, ecc_error, saturated};
+      return {27'd0, range_flag, 1'b0, aborted > 0, ecc_error, saturated};
     endfunction
   endclass
 
@@ -204,6 +221,7 @@ package kay_model_pkg;
     longint         attempt_start[$];
     longint         round_time[int];
     bit             counted;
+    bit             range_flag;
 
     function bit complete_seen();
       return result_target > 0 && results_total == result_target;
@@ -513,6 +531,9 @@ package kay_model_pkg;
         tail_keep = '0;
         for (int lane = 0; lane < tail; lane++) tail_keep[lane] = 1'b1;
         if (keeps[0][15:0] != 16'hFFFF) reason = `KAY_RSN_KEEP;
+        if (opcode == `KAY_OP_CONTRIB)
+          for (int lane = 0; lane < scale_bytes(format, count); lane++)
+            if (!keeps[0][16+lane]) reason = `KAY_RSN_KEEP;
         for (int index = 1; index < payload; index++)
           if ((keeps[index] & full_keep) != full_keep) reason = `KAY_RSN_KEEP;
         if ((keeps[payload] & full_keep) != tail_keep) reason = `KAY_RSN_KEEP;
@@ -742,7 +763,7 @@ package kay_model_pkg;
 
     // One result packet; the payload is checked by the scoreboard
     function void result(int port, int group, int chunk, int rank, longint first_time, bit ecc,
-                         bit saturated = 0);
+                         bit saturated = 0, bit range_flag = 0);
       kay_model_chunk record;
       kay_model_context ctx = groups[group].ctx;
       seen[port][`KAY_CNT_RESULT_SENT]++;
@@ -773,6 +794,11 @@ package kay_model_pkg;
           group_saturated[group]++;
           groups[group].record.saturated = 1;
         end
+        record.range_flag = range_flag;
+        if (range_flag) groups[group].record.range_flag = 1;
+      end else if (range_flag != record.range_flag) begin
+        fail($sformatf("range flag %0d in the result of group %0d chunk %0d to rank %0d, %0d in an earlier one",
+                       range_flag, group, chunk, rank, record.range_flag));
       end
       if (ecc) groups[group].record.ecc_error = 1;
       if (!record.counted) group_members_done[group]++;
