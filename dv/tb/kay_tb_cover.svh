@@ -62,6 +62,21 @@ covergroup kay_cover_results with function sample (int in_fmt, int out_fmt, int 
   saturation: cross out_format, sat_policy, flag;
 endgroup
 
+// Results of the 16-bit and MX input formats
+covergroup kay_cover_formats with function sample (int in_fmt, int out_fmt, int policy);
+  wide_input: coverpoint in_fmt {bins bf16 = {3}; bins fp16 = {4}; bins mx_e4m3 = {5}; bins mx_e5m2 = {6};}
+  any_output: coverpoint out_fmt {bins e4m3 = {0}; bins e5m2 = {1}; bins fp32 = {2}; bins bf16 = {3}; bins fp16 = {4};}
+  sat_policy: coverpoint policy {bins clamp = {0}; bins overflow = {1};}
+  formats_policy: cross wide_input, any_output, sat_policy;
+endgroup
+
+// Results with the range flag, by the input formats that can set it and operator
+covergroup kay_cover_range with function sample (int in_fmt, int reduce);
+  range_input: coverpoint in_fmt {bins bf16 = {3}; bins mx_e4m3 = {5}; bins mx_e5m2 = {6};}
+  range_operator: coverpoint reduce {bins sum = {0}; bins minimum = {1}; bins maximum = {2};}
+  input_operator: cross range_input, range_operator;
+endgroup
+
 typedef enum int {
   COVER_NACK_BUSY,
   COVER_NACK_ALL_CHUNKS,

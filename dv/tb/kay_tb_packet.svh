@@ -28,6 +28,7 @@ typedef enum int {
   FAULT_COUNT,
   FAULT_LOST_TLAST,
   FAULT_REDUCE,
+  FAULT_KEEP_SCALE,
   FAULT_KINDS
 } kay_fault_e;
 
@@ -42,13 +43,17 @@ localparam int INGRESS_FAULTS = (1 << (FAULT_FORMAT + 1)) - (1 << FAULT_ERRORED)
 // when a test asks
 localparam int REDUCE_FAULTS = 1 << FAULT_REDUCE;
 
+// An MX header beat without tkeep on one of its scale bytes; drawn only where
+// a test asks, like the operator faults
+localparam int SCALE_FAULTS = 1 << FAULT_KEEP_SCALE;
+
 // Ingress reason a fault must land in, or -1 when the tracker decides
 function automatic int fault_reason(kay_fault_e fault);
   case (fault)
     FAULT_ERRORED: return `KAY_RSN_ERRORED;
     FAULT_LENGTH_EXTRA, FAULT_LENGTH_SHORT, FAULT_LENGTH_ZERO, FAULT_LENGTH_BIG, FAULT_LOST_TLAST:
     return `KAY_RSN_LENGTH;
-    FAULT_KEEP_HEADER, FAULT_KEEP_MIDDLE, FAULT_KEEP_LAST: return `KAY_RSN_KEEP;
+    FAULT_KEEP_HEADER, FAULT_KEEP_MIDDLE, FAULT_KEEP_LAST, FAULT_KEEP_SCALE: return `KAY_RSN_KEEP;
     FAULT_PROTOCOL: return `KAY_RSN_PROTOCOL;
     FAULT_UNKNOWN: return `KAY_RSN_UNKNOWN;
     FAULT_RANK_RANGE, FAULT_RANK_BITMAP, FAULT_RANK_PORT: return `KAY_RSN_RANK;

@@ -25,7 +25,9 @@ class kay_group_cfg;
   int        ranks[$];
   int        port_of[int];
   int        sat_flag[int];
+  int        range_flag[int];
   int        marks[int];
+  int        scale_line = -1;
   bit [63:0] members;
   bit [63:0] port_mask[MAX_PORTS];
 
@@ -66,8 +68,28 @@ class kay_group_cfg;
     return -1;
   endfunction
 
+  function int in_bytes();
+    return format_bytes(in_fmt);
+  endfunction
+
   function int in_beats();
-    return (count + lanes - 1) / lanes;
+    return (count * in_bytes() + lanes - 1) / lanes;
+  endfunction
+
+  // Payload bytes kept on the last beat
+  function int in_tail();
+    return count * in_bytes() - (in_beats() - 1) * lanes;
+  endfunction
+
+  // Another input format of the same element size and header
+  function int other_format();
+    case (in_fmt)
+      3: return 4;
+      4: return 3;
+      5: return 6;
+      6: return 5;
+      default: return in_fmt ^ 1;
+    endcase
   endfunction
 
   function int out_beats();
@@ -95,8 +117,8 @@ class kay_group_cfg;
   // CFG0 register value
   function bit [31:0] cfg0();
     bit [31:0] value = '0;
-    value[3:2]   = in_fmt;
-    value[5:4]   = out_fmt;
+    value[3:2]   = in_fmt[1:0];
+    value[5:4]   = out_fmt[1:0];
     value[6]     = sat;
     value[14:8]  = in_scale;
     value[22:16] = out_scale;
@@ -104,9 +126,12 @@ class kay_group_cfg;
     return value;
   endfunction
 
-  // CFG2 register value
+  // CFG2 register value, with bit 2 of each format
   function bit [31:0] cfg2();
-    return 32'(reduce & 3);
+    bit [31:0] value = 32'(reduce & 3);
+    value[4] = in_fmt[2];
+    value[5] = out_fmt[2];
+    return value;
   endfunction
 endclass
 
@@ -121,6 +146,7 @@ class kay_scenario;
   bit [MAX_DATA_W-1:0] pool[$];
   bit [MAX_DATA_W-1:0] expect_low[$];
   bit [MAX_DATA_W-1:0] expect_high[$];
+  bit [MAX_DATA_W-1:0] scales[$];
 
   // Share of header beats sent with only the sixteen header bytes kept
   int                  short_header_permille;
@@ -200,6 +226,12 @@ class kay_scenario;
       end else if (word == "mark") begin
         void'($fscanf(handle, "%d %d %d", values[0], values[1], values[2]));
         by_id[values[0]].marks[values[1]] = values[2];
+      end else if (word == "range") begin
+        void'($fscanf(handle, "%d %d %d", values[0], values[1], values[2]));
+        by_id[values[0]].range_flag[values[1]] = values[2];
+      end else if (word == "scales") begin
+        void'($fscanf(handle, "%d %d", values[0], values[1]));
+        by_id[values[0]].scale_line = values[1];
       end else if (word == "free") begin
         void'($fscanf(handle, "%d", free_group));
       end else begin
@@ -212,6 +244,8 @@ class kay_scenario;
     if (!read_hex({folder, "/pool.hex"}, pool)) return "cannot read pool.hex";
     if (!read_hex({folder, "/expect_low.hex"}, expect_low)) return "cannot read expect_low.hex";
     if (!read_hex({folder, "/expect_high.hex"}, expect_high)) return "cannot read expect_high.hex";
+    foreach (groups[index])
+      if (groups[index].scale_line >= 0 && !read_hex({folder, "/scales.hex"}, scales)) return "cannot read scales.hex";
     return "";
   endfunction
 
@@ -219,19 +253,30 @@ class kay_scenario;
   // Packets
   // --------------------------------------------------------------------------
 
+  // Block scales of an MX contribution in its header beat, above the header
+  function void put_scales(kay_packet packet, kay_group_cfg cfg, int entry, int rank);
+    bit [MAX_DATA_W-1:0] line;
+    if (cfg.scale_line < 0) return;
+    line = scales[cfg.scale_line+entry*cfg.ranks.size()+cfg.member_index(rank)];
+    for (int block = 0; block < scale_bytes(cfg.in_fmt, cfg.count); block++)
+      packet.beats[0][128+8*block+:8] = line[8*block+:8];
+  endfunction
+
   function kay_packet contribution(kay_group_cfg cfg, int rank, int chunk);
     kay_packet packet = new();
     int entry = cfg.entry_of(chunk);
     int row = (entry * cfg.ranks.size() + cfg.member_index(rank)) * cfg.in_beats();
-    int tail = cfg.count - (cfg.in_beats() - 1) * lanes;
+    int tail = cfg.in_tail();
     bit [MAX_DATA_W-1:0] beat;
 
-    // Header, with noise above the 128 header bits that ingress ignores
+    // Header, with noise above the header and its scales that ingress ignores
     beat = random_beat();
     beat[127:0] = make_header(`KAY_OP_CONTRIB, cfg.in_fmt, cfg.gid, chunk, rank, cfg.count, 0, cfg.reduce);
     packet.beats.push_back(beat);
-    packet.keeps.push_back($urandom_range(999, 0) < short_header_permille ? low_mask(16) : low_mask(lanes));
+    packet.keeps.push_back($urandom_range(999, 0) < short_header_permille ?
+                           low_mask(16 + scale_bytes(cfg.in_fmt, cfg.count)) : low_mask(lanes));
     packet.users.push_back(1'b0);
+    put_scales(packet, cfg, entry, rank);
 
     // Payload, with noise above the last element
     for (int index = 0; index < cfg.in_beats(); index++) begin
@@ -254,11 +299,12 @@ class kay_scenario;
   // actually applied, which differs when the group cannot carry the one asked
   function kay_fault_e spoil(kay_packet packet, kay_group_cfg cfg, kay_fault_e fault, int port);
     int payload = packet.beats.size() - 1;
-    int tail = cfg.count - (cfg.in_beats() - 1) * lanes;
+    int tail = cfg.in_tail();
     int pick;
     int others[$];
 
     if (fault == FAULT_KEEP_MIDDLE && payload < 2) fault = FAULT_KEEP_LAST;
+    if (fault == FAULT_KEEP_SCALE && !is_mx(cfg.in_fmt)) fault = FAULT_KEEP_HEADER;
     if (fault == FAULT_RANK_PORT) begin
       foreach (cfg.ranks[index]) if (cfg.port_of[cfg.ranks[index]] != port) others.push_back(cfg.ranks[index]);
       if (others.size() == 0) fault = FAULT_RANK_BITMAP;
@@ -285,6 +331,7 @@ class kay_scenario;
       FAULT_LENGTH_ZERO: packet.beats[0][55:40] = 0;
       FAULT_LENGTH_BIG: packet.beats[0][55:40] = ROWS_MAX * lanes + 1 + $urandom_range(200, 0);
       FAULT_KEEP_HEADER: packet.keeps[0][$urandom_range(15, 0)] = 1'b0;
+      FAULT_KEEP_SCALE: packet.keeps[0][16+$urandom_range(scale_bytes(cfg.in_fmt, cfg.count)-1, 0)] = 1'b0;
       FAULT_KEEP_MIDDLE: packet.keeps[$urandom_range(payload - 1, 1)][$urandom_range(lanes - 1, 0)] = 1'b0;
       FAULT_KEEP_LAST: begin
         if (tail < lanes) packet.keeps[payload][tail] = 1'b1;
@@ -296,7 +343,7 @@ class kay_scenario;
       FAULT_UNKNOWN: packet.beats[0][15:8] = free_group;
       FAULT_RANK_RANGE: packet.beats[0][39:32] = $urandom_range(255, max_members);
       FAULT_RANK_BITMAP, FAULT_RANK_PORT: packet.beats[0][39:32] = others[$urandom_range(others.size() - 1, 0)];
-      FAULT_FORMAT: packet.beats[0][7:4] = cfg.in_fmt ^ 1;
+      FAULT_FORMAT: packet.beats[0][7:4] = cfg.other_format();
 
       // Another operator, and another entry's data where the group has one,
       // so that a copy taken in error also spoils the result
@@ -306,12 +353,14 @@ class kay_scenario;
         pick = $urandom_range(2, 0);
         packet.beats[0][73:72] = 2'((cfg.reduce + 1 + pick) % 4);
         for (int index = 0; index < cfg.in_beats(); index++) packet.beats[index+1] = pool[cfg.pool_line+row+index];
+        put_scales(packet, cfg, entry, packet.rank());
       end
       FAULT_COUNT: begin
         pick = cfg.count - 1;
-        if (pick < 1 || (pick + lanes - 1) / lanes != cfg.in_beats()) pick = cfg.count + 1;
+        if (pick < 1 || (pick * cfg.in_bytes() + lanes - 1) / lanes != cfg.in_beats()) pick = cfg.count + 1;
         packet.beats[0][55:40] = pick;
-        packet.keeps[payload] = low_mask(pick - (cfg.in_beats() - 1) * lanes);
+        packet.keeps[0] |= low_mask(16 + scale_bytes(cfg.in_fmt, pick));
+        packet.keeps[payload] = low_mask(pick * cfg.in_bytes() - (cfg.in_beats() - 1) * lanes);
       end
       FAULT_LOST_TLAST: packet.drop_last = 1'b1;
       default: ;

@@ -53,6 +53,8 @@ class kay_scoreboard;
   kay_cover_operators cover_operators;
   kay_cover_zeros     cover_zeros;
   kay_cover_nan       cover_nan;
+  kay_cover_formats   cover_formats;
+  kay_cover_range     cover_range;
 
   // Arrival order of a chunk's members where the test sets it (0 ascending
   // rank, 1 descending), for the signed-zero points
@@ -70,6 +72,8 @@ class kay_scoreboard;
     cover_operators = new();
     cover_zeros = new();
     cover_nan = new();
+    cover_formats = new();
+    cover_range = new();
     this.env = env;
     this.scenario = env.scenario;
     this.model = env.model;
@@ -195,7 +199,7 @@ class kay_scoreboard;
     if (flags[`KAY_FLAG_SATURATED]) status_saturated++;
     if (flags[`KAY_FLAG_ABORTED]) status_aborted++;
     if (flags == 0) status_clean++;
-    if (packet.beats.size() != 1 || packet.format() != 0 || packet.count() != 0 || (flags & ~8'h1B) != 0)
+    if (packet.beats.size() != 1 || packet.format() != 0 || packet.count() != 0 || (flags & ~8'h3B) != 0)
       env.fail({"malformed status packet: ", packet.describe()});
     foreach (packet.users[index]) if (packet.users[index]) env.fail({"status packet with tuser: ", packet.describe()});
     model.status(packet.port, packet.group(), packet.chunk_field(), packet.rank(), packet.flags());
@@ -257,6 +261,8 @@ class kay_scoreboard;
     kay_group_cfg cfg;
     int out_beats;
     int flag;
+    int range_flag;
+    bit out_of_range;
     bit ecc;
     bit wrong;
     bit tainted;
@@ -268,12 +274,13 @@ class kay_scoreboard;
     end
     cfg = scenario.by_id[group];
     ecc = packet.flags() >> 1 & 1;
-    model.result(packet.port, group, chunk, rank, packet.first_time, ecc, packet.flags() & 1);
+    out_of_range = packet.flags() >> FLAG_RANGE & 1;
+    model.result(packet.port, group, chunk, rank, packet.first_time, ecc, packet.flags() & 1, out_of_range);
     if (env.ecc_expected) tainted = ecc_check(packet, ecc);
 
     // Header and shape
     out_beats = cfg.out_beats();
-    if (packet.format() != cfg.out_fmt || packet.count() != cfg.count || packet.flags() > 3 ||
+    if (packet.format() != cfg.out_fmt || packet.count() != cfg.count || (packet.flags() & ~8'h23) != 0 ||
         packet.beats.size() != out_beats + 1) begin
       env.fail($sformatf("result header or length wrong, expected format %0d count %0d and %0d beats: %s",
                          cfg.out_fmt, cfg.count, out_beats + 1, packet.describe()));
@@ -284,6 +291,11 @@ class kay_scoreboard;
       env.fail($sformatf("saturated flag %0d, expected %0d: %s", packet.flags() & 1, flag, packet.describe()));
       wrong = 1;
     end
+    range_flag = cfg.range_flag.exists(cfg.entry_of(chunk)) ? cfg.range_flag[cfg.entry_of(chunk)] : 0;
+    if (range_flag != 2 && out_of_range != range_flag) begin
+      env.fail($sformatf("range flag %0d, expected %0d: %s", out_of_range, range_flag, packet.describe()));
+      wrong = 1;
+    end
     if (ecc && !env.ecc_expected)
       env.fail({"result with ecc_error in a run without injected errors: ", packet.describe()});
     foreach (packet.users[index])
@@ -292,6 +304,8 @@ class kay_scoreboard;
     if (!wrong && !tainted && !payload_matches(packet, cfg, chunk)) wrong = 1;
     if (wrong) wrong_results++;
     cover_results.sample(cfg.in_fmt, cfg.out_fmt, cfg.sat, packet.flags() & 1);
+    cover_formats.sample(cfg.in_fmt, cfg.out_fmt, cfg.sat);
+    if (out_of_range) cover_range.sample(cfg.in_fmt, cfg.reduce);
     if (!first_out.exists(key)) sample_operands(cfg, chunk, key);
     if (model.groups[group].teardown_time >= 0) cover_events.sample(COVER_TEARDOWN_INFLIGHT);
     if (model.chunks.exists(key) && model.chunks[key].abort_rounds() > 0) cover_events.sample(COVER_ABORT_RESEND);
