@@ -36,5 +36,6 @@ package kay_tb_pkg;
 `include "kay_tb_tests_queues.svh"
 `include "kay_tb_tests_stats.svh"
 `include "kay_tb_tests_work.svh"
+`include "kay_tb_tests_formats.svh"
 
 endpackage

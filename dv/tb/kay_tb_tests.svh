@@ -127,6 +127,10 @@ class kay_test_traffic extends kay_test;
         env.drivers[port].fault_mask |= REDUCE_FAULTS;
         env.drivers[port].corrupt_mask |= REDUCE_FAULTS;
       end
+      if (plusarg("SCALE_FAULTS", 0) > 0) begin
+        env.drivers[port].fault_mask |= SCALE_FAULTS;
+        env.drivers[port].corrupt_mask |= SCALE_FAULTS;
+      end
     end
     foreach (env.members[index]) begin
       env.members[index].late_permille = late;
@@ -1143,19 +1147,23 @@ class kay_test_latency extends kay_test;
   endtask
 
   virtual task body();
-    longint lone;
+    longint lone = 0;
     longint together;
+    int samples = 0;
     env.load_all();
 
-    // A lone final contribution
-    env.sb.clear_latency();
+    // A lone final contribution, reported for each group's input format and
+    // operator
     foreach (env.scenario.groups[group_index]) begin
       kay_group_cfg cfg = env.scenario.groups[group_index];
+      env.sb.clear_latency();
       for (int index = 0; index < cfg.chunks / 2; index++) run_chunk(cfg, cfg.chunk_at(index), 200);
+      $display("latency, lone final contribution to group %0d, input format %0d, operator %0d: max %0d cycles",
+               cfg.gid, cfg.in_fmt, cfg.reduce, env.sb.latency_max);
+      if (env.sb.latency_max > lone) lone = env.sb.latency_max;
+      samples += env.sb.latency_samples;
     end
-    lone = env.sb.latency_max;
-    $display("latency, lone final contribution: max %0d cycles over %0d port samples, target 64", lone,
-             env.sb.latency_samples);
+    $display("latency, lone final contribution: max %0d cycles over %0d port samples, target 64", lone, samples);
 
     // Every member in one cycle
     env.sb.clear_latency();
@@ -1477,6 +1485,6 @@ function automatic kay_test kay_test_create(string name, kay_env env);
       reduce_mismatch = new(env);
       return reduce_mismatch;
     end
-    default: return kay_test_create_stats(name, env);
+    default: return kay_test_create_formats(name, env);
   endcase
 endfunction
