@@ -1201,6 +1201,11 @@ def new_scenario(name, opts, rng):
         for operator in (MINIMUM, MAXIMUM):
             add(5, in_fmt=BF16, out_fmt=rng.choice([FP32, BF16]), in_scale=1, kind="range", reduce=operator)
 
+        # One element per chunk, so that chunks without a range event and
+        # chunks whose flag depends on the order come up too
+        for size in (3, 5, 8):
+            add(size, in_fmt=BF16, out_fmt=FP32, in_scale=1, kind="range", count=1, chunks=8, entries=8, quota=4)
+
         # MX scales of 0, 127, 254 and 255 among random ones
         for in_fmt in MX_INPUTS:
             for operator, size in ((SUM, 2), (SUM, 4), (SUM, 8), (MINIMUM, 4), (MAXIMUM, 4)):
