@@ -27,9 +27,6 @@ package kay_model_pkg;
   // Time after the last result of a chunk by which its slot is surely free
   localparam longint FREE_MARGIN = 64;
 
-  // Result and status flag of a value that left fp32's range
-  localparam int FLAG_RANGE = 5;
-
   // Cycle count, advanced by the testbench on every falling edge
   longint now = 0;
 
@@ -163,7 +160,7 @@ package kay_model_pkg;
       value[`KAY_FLAG_SATURATED] = saturated;
       value[`KAY_FLAG_ECC_ERROR] = ecc_error;
       value[`KAY_FLAG_ABORTED]   = aborted > 0;
-      value[FLAG_RANGE]          = range_flag;
+      value[`KAY_FLAG_RANGE]     = range_flag;
       return value;
     endfunction
 

@@ -274,7 +274,7 @@ class kay_scoreboard;
     end
     cfg = scenario.by_id[group];
     ecc = packet.flags() >> 1 & 1;
-    out_of_range = packet.flags() >> FLAG_RANGE & 1;
+    out_of_range = packet.flags() >> `KAY_FLAG_RANGE & 1;
     model.result(packet.port, group, chunk, rank, packet.first_time, ecc, packet.flags() & 1, out_of_range);
     if (env.ecc_expected) tainted = ecc_check(packet, ecc);
 
