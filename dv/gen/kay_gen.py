@@ -1151,26 +1151,31 @@ def new_scenario(name, opts, rng):
         groups.append(Group(100 + len(groups), ranks, spread_ports(ranks, ports, rng, "random"), **fields))
 
     if name in ("formats_wide", "formats_mx"):
-        # Every output format and policy, with scales from -64 to +63
-        for in_fmt in (WIDE_INPUTS if name == "formats_wide" else MX_INPUTS):
-            for out_fmt in ALL_OUTPUTS:
-                for sat in (0, 1):
-                    in_scale = rng.choice([-64, -20, -1, 0, 3, 63])
-                    out_scale = rng.choice([-64, -9, 0, 2, 30, 63])
-                    if out_fmt not in (FP32, BF16):
-                        out_scale = rng.choice([out_scale, -in_scale, -in_scale - 4])
-                    add(rng.choice([3, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=sat, in_scale=in_scale,
-                        out_scale=max(-64, min(63, out_scale)), kind="wide", scales="wide")
+        # Every output format and policy, with scales from -64 to +63, and fp16
+        # results of the fp8 inputs beside the 16-bit ones
+        pairs = [(in_fmt, out_fmt) for in_fmt in (WIDE_INPUTS if name == "formats_wide" else MX_INPUTS)
+                 for out_fmt in ALL_OUTPUTS]
+        if name == "formats_wide":
+            pairs += [(E4M3, FP16), (E5M2, FP16)]
+        for in_fmt, out_fmt in pairs:
+            for sat in (0, 1):
+                in_scale = rng.choice([-64, -20, -1, 0, 3, 63])
+                out_scale = rng.choice([-64, -9, 0, 2, 30, 63])
+                if out_fmt not in (FP32, BF16):
+                    out_scale = rng.choice([out_scale, -in_scale, -in_scale - 4])
+                add(rng.choice([3, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=sat, in_scale=in_scale,
+                    out_scale=max(-64, min(63, out_scale)), kind="wide", scales="wide")
 
     elif name == "saturate_new":
-        # Sums just below, at and above each output format's threshold
-        for in_fmt in NEW_INPUTS:
-            for out_fmt in ALL_OUTPUTS:
-                for sat in (0, 1):
-                    big = out_fmt in (FP32, BF16)
-                    in_scale, out_scale = (63, 63) if big else (0, rng.choice([0, 1, 4]))
-                    add(rng.choice([3, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=sat, in_scale=in_scale,
-                        out_scale=out_scale, kind="saturate", scales="flat")
+        # Sums just below, at and above each output format's threshold, and
+        # the fp16 threshold for the fp8 inputs too
+        pairs = [(in_fmt, out_fmt) for in_fmt in NEW_INPUTS for out_fmt in ALL_OUTPUTS]
+        for in_fmt, out_fmt in pairs + [(E4M3, FP16), (E5M2, FP16)]:
+            for sat in (0, 1):
+                big = out_fmt in (FP32, BF16)
+                in_scale, out_scale = (63, 63) if big else (0, rng.choice([0, 1, 4]))
+                add(rng.choice([3, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=sat, in_scale=in_scale,
+                    out_scale=out_scale, kind="saturate", scales="flat")
 
     elif name == "special_new":
         # Signed zeros, NaN and infinities of every new input format
