@@ -148,7 +148,7 @@ class kay_scenario;
   bit [MAX_DATA_W-1:0] expect_high[$];
   bit [MAX_DATA_W-1:0] scales[$];
 
-  // Share of header beats sent with only the sixteen header bytes kept
+  // Share of header beats sent with only the header bytes and any scale bytes kept
   int                  short_header_permille;
 
   function new(int ports, int lanes, int slots, int max_members);
