@@ -1228,7 +1228,7 @@ def new_scenario(name, opts, rng):
         # FP16 subnormal inputs, and FP16 subnormal results of every input format
         for in_scale in (-64, 0, 20):
             add(rng.choice([2, 5, 8]), in_fmt=FP16, out_fmt=rng.choice([FP32, FP16]), in_scale=in_scale,
-                out_scale=-in_scale, kind="subnormal")
+                out_scale=min(63, -in_scale), kind="subnormal")
         for in_fmt in NEW_INPUTS:
             for sat in (0, 1):
                 add(rng.choice([3, 8]), in_fmt=in_fmt, out_fmt=FP16, sat=sat, in_scale=0,
@@ -1411,6 +1411,8 @@ def build(opts):
     for group in groups:
         if group.count < 1 or group.count > MAX_ROWS * lanes:
             raise ValueError("count out of range")
+        if not (-64 <= group.in_scale <= 63 and -64 <= group.out_scale <= 63):
+            raise ValueError(f"group {group.gid}: a scale is outside -64 to +63")
         if group.in_fmt in NEW_INPUTS:
             build_new(group, rng, lanes, pool_lines, low_lines, high_lines, scale_lines, config, flags)
             continue
