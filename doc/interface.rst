@@ -112,7 +112,7 @@ Bits        Field    Meaning
 ==========  =======  ======================================================================
 
 The header beat's ``tkeep`` bits 15:0 must be set.
-A contribution in an MX format (codes 5 and 6) also carries its block scales in the header beat.
+A packet with payload in an MX format (codes 5 and 6) also carries its block scales in the header beat, whatever its opcode.
 Scale byte k sits at bits 128 + 8k and covers elements 32k to 32k + 31 of the chunk, for ceil(count / 32) blocks, so bytes 0 to 15 + ceil(count / 32) of the header beat must have ``tkeep`` set.
 At most 4 x LANES bits of scales are needed, which fit above the header at every LANES.
 Scale bytes above the last block, and the rest of the beat, are ignored.

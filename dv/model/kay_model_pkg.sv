@@ -528,9 +528,8 @@ package kay_model_pkg;
         tail_keep = '0;
         for (int lane = 0; lane < tail; lane++) tail_keep[lane] = 1'b1;
         if (keeps[0][15:0] != 16'hFFFF) reason = `KAY_RSN_KEEP;
-        if (opcode == `KAY_OP_CONTRIB)
-          for (int lane = 0; lane < scale_bytes(format, count); lane++)
-            if (!keeps[0][16+lane]) reason = `KAY_RSN_KEEP;
+        for (int lane = 0; lane < scale_bytes(format, count); lane++)
+          if (!keeps[0][16+lane]) reason = `KAY_RSN_KEEP;
         for (int index = 1; index < payload; index++)
           if ((keeps[index] & full_keep) != full_keep) reason = `KAY_RSN_KEEP;
         if ((keeps[payload] & full_keep) != tail_keep) reason = `KAY_RSN_KEEP;
