@@ -177,7 +177,6 @@ TCE-3  A root that does not keep its result never recovers    Hang            Th
 
 The plan's section on minimum and maximum reductions, block-scaled fp8, bf16 and fp16 contributions, fp16 results and the range flag was reviewed before design work by one reviewer who had the requirements, the plan and the released interface and microarchitecture documents.
 The findings are listed in the following table.
-Only the reduction operators are built, so the findings on the contribution formats have no test yet, and that feature is listed in the known issues.
 
 =====  =====================================================  ==============  ==========================================================  ==============================================
 Id     Failing case                                           Severity        Fix                                                         Test or run
@@ -187,14 +186,14 @@ OF-1   A minimum over 2.0 and 3.0 whose first arrival is      Data            A 
        every minimum over positive data and maximum over                      (microarchitecture, section 8.1)                            ``acc_bank*`` (first arrival per operator),
        negative data is wrong, one-member groups and tree                                                                                 ``fp32_add``
        partials included
-OF-2   MX E4M3 +448 and -448 with scale 254 upcast to +inf    Spec            Finite values clamp to fp32's largest finite value at       None yet, the formats are not built
-       and -inf and sum to NaN; two BF16 0x7F7F sum to inf    violation       upcast and in the accumulator, with the range flag
-       and give NaN in E4M3 with no saturated flag
-OF-3   A root's range flag is lost at a leaf whose            Spec            Result-write ops take the range flag from the parent's      None yet, the formats are not built
-       result-write ops report only their own rows            violation       result header, and results and replays carry it
-OF-4   An MX header whose ``tkeep`` misses a scale byte is    Wrong counter   The keep rule covers the scale bytes                        None yet, the formats are not built
+OF-2   MX E4M3 +448 and -448 with scale 254 upcast to +inf    Spec            Finite values clamp to fp32's largest finite value at       ``top_range``, ``top_mx_formats``,
+       and -inf and sum to NaN; two BF16 0x7F7F sum to inf    violation       upcast and in the accumulator, with the range flag          ``top_new_saturate``, ``upcast``,
+       and give NaN in E4M3 with no saturated flag                            (microarchitecture, sections 7.3 and 8.2)                   ``fp32_add``, ``acc_bank*``
+OF-3   A root's range flag is lost at a leaf whose            Spec            Result-write ops take the range flag from the parent's      ``tree_range_chain``, ``tree_range_pair``,
+       result-write ops report only their own rows            violation       result header, and results and replays carry it             ``tree_range_parent``, ``completion_tree``
+OF-4   An MX header whose ``tkeep`` misses a scale byte is    Wrong counter   The keep rule covers the scale bytes                        ``top_format_faults``, ``ingress``
        counted as a length fault
-OF-5   An extra upcast stage for MX only lets an MX row and   Data            One fixed lane depth for every format                       None yet, the formats are not built
-       an E4M3 row picked a cycle apart reach the rotator     corruption
+OF-5   An extra upcast stage for MX only lets an MX row and   Data            One fixed lane depth for every format, asserted by the      ``bank_sched*`` (format mix),
+       an E4M3 row picked a cycle apart reach the rotator     corruption      bank scheduler checker                                      ``top_mixed_formats``
        together
 =====  =====================================================  ==============  ==========================================================  ==============================================

@@ -118,21 +118,27 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` with the RTL of commit ``4ab8492``, which has the reduction operators, one rotation phase counter per lane and egress port, and the fixes of section 5, are listed in the following table.
+The results of ``make synth`` with the RTL of commit ``e529aeb``, which adds the 16-bit and MX contribution formats, fp16 results and the range flag to release 1.1, are listed in the following table.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
 ======================  ==========  ==========  ===========  ======  ===============  ==========
-``kay_acc_bank``        8           247,847     54,003       312     107,110          +8
-``kay_bank_sched``      1           389,894     74,003       0       57,180           +29
-``kay_ingress``         8           9,508       2,625        0       1,383            +187
-``kay_egress``          8           119,206     19,156       92      23,680           +4
-``kay_inr`` (the rest)  1           546,373     98,996       904     175,572          +50
-Whole                               3,948,755   779,271      4,136   1,290,131        +4
+``kay_acc_bank``        8           248,267     54,272       312     107,439          +4
+``kay_bank_sched``      1           554,070     74,395       0       74,260           +5
+``kay_ingress``         8           11,379      3,145        0       1,667            +192
+``kay_egress``          8           120,784     19,171       92      23,884           +0.03
+``kay_inr`` (the rest)  1           548,718     99,686       904     176,098          +55
+Whole                               4,146,228   786,785      4,136   1,314,276        +0.03
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
-The runs of the table and the timing of section 5 took 4 min 50 s with 3 threads on an 8-core machine that other jobs shared, and peaked at 4.2 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target (12 min 50 s and 4.8 GB in a run on commit ``889f943`` that more jobs shared).
+The runs of the table and the timing of section 5 took 5 min 18 s on an 8-core machine that other jobs shared, and peaked at 4.9 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target.
+
+Against release 1.1 (commit ``4ab8492``), the whole grew by 197,473 cells and 7,514 registers.
+Most of the growth is the upcast of the bank scheduler, whose 1,024 element converters now decode BF16, FP16 and the MX block scale, form the exponent with one add, and apply the range rule in one stage (microarchitecture, section 7.3), so the scheduler grew by 164,176 cells.
+The side column of the packet buffer sits in spare columns of the beat arrays' register-file tiles, so it adds no tile (microarchitecture, section 4.2).
+The egress now meets the clock with a slack of 0.03 ps.
+Its worst path is still the output scale of a copy token into the exponent adders of the 128 downcast lanes, which the fp16 path lengthened, and a copy of the scale per group of lanes would give it margin.
 
 The bank grew by 7,686 registers against release 1.0, whose bank had 222,894 cells, 46,317 registers and 0 ps of slack.
 A lane's minimum or maximum leaves stage 1 of ``kay_fp32_add`` through the special-value register, which synthesis used to trim to the few bits of a NaN or an infinity and now keeps at 32 bits in each of the 128 lanes (microarchitecture, section 8.1).
@@ -149,13 +155,14 @@ The paths with the least slack of each run are listed in the following table, fo
 ======================  ==================================================================  ==========
 Run                     Path                                                                Slack (ps)
 ======================  ==================================================================  ==========
-``kay_acc_bank``        a lane's ``sum_reg`` through the forwarding and operand select      +8
-                        into ``kay_fp32_add`` stage 1 (``s1_small_reg``)
-``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +50
-                        the read enable of a group-context register file
-``kay_bank_sched``      lane ``bank_reg`` to the output ``pb_rd_block``                     +29
-``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +4
-``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +187
+``kay_acc_bank``        ``s6_out_scale_reg`` through the saturation check's compare into    +4
+                        ``u_sat_check.saturated_reg``
+``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +55
+                        the read address of a group-context register file
+``kay_bank_sched``      a lane's ``s1_way_reg`` through the element decode, the exponent    +5
+                        add and the OR over the lanes into the upcast's ``out_range_reg``
+``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +0.03
+``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +192
 ======================  ==================================================================  ==========
 
 Paths that cross a port of a unit are timed on the whole netlist, as described in section 5.
@@ -167,7 +174,7 @@ A unit run gives each of its ports a quarter of the period, and the ``kay_inr`` 
 A path from a register in one unit through the logic of the top level or of another unit is therefore timed in none of these runs.
 ``make synth`` ends with a timing run of the whole default netlist for such paths.
 
-The top netlist and one netlist of each unit are linked into a netlist of 3.95 million cells, which is timed as written at the slow corner with ``syn/kay_inr.sdc``.
+The top netlist and one netlist of each unit are linked into a netlist of 4.15 million cells, which is timed as written at the slow corner with ``syn/kay_inr.sdc``.
 Every port of a kind holds the netlist of port 0, whose logic differs from that of the other ports only in the constants of the rotation phase.
 A path between units runs through a load pin of a net at a unit port, on the other side of the port from the driver of the net.
 The worst such path must have a slack of 0 or more, or the target fails.
@@ -177,27 +184,30 @@ The timing takes clocks as ideal and estimates wires from the cell area, as the 
 Synthesis leaves the buffer trees of heavy nets to layout, so every net over the capacitance limit of its driver is timed as an ideal net.
 The delay of the trees that layout builds on those nets is not counted.
 The cells are timed as synthesis sized them, which is stricter than the layout estimate.
-The worst path of the whole netlist misses by 545.8 ps in this timing, while every run of section 4 meets the clock by the estimate.
+The worst path of the whole netlist misses by 649.7 ps in this timing, while every run of section 4 meets the clock by the estimate.
 A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
 
 The timing also reports the worst path that starts at a copy of the rotation phase counter, wherever it ends.
-The results of ``make synth`` with the RTL of commit ``4ab8492`` are listed in the following table.
+The results of ``make synth`` with the RTL of commit ``e529aeb`` are listed in the following table.
 
 ====================================  ======================================================================
 Result                                Value
 ====================================  ======================================================================
-Nets at unit ports                    145,872
-Load pins across unit ports           544,743
-Nets timed as ideal                   1,226
-Worst path between units              +66.7 ps, met
-Start point                           ``rst_n`` (top-level input, 555.5 ps input delay)
-End point                             ``u_replicator.g_port[5].u_port.work_children_reg[0]``
-Worst path from a phase counter       +913.4 ps, to ``g_port[0].u_egress.u_copies.store_reg``
-Run time                              66 s
-Peak resident memory                  4.0 GB
+Nets at unit ports                    146,194
+Load pins across unit ports           547,893
+Nets timed as ideal                   1,363
+Worst path between units              +284.7 ps, met
+Start point                           ``g_port[5].u_ingress.req_ptr_reg[0]``
+End point                             read enable of a group-context register-file tile
+Worst path from a phase counter       +608.6 ps, to ``g_port[0].u_egress.u_copies.store_reg``
+Run time                              85 s
+Peak resident memory                  4.3 GB
 ====================================  ======================================================================
 
-The 20 worst paths of the report all start at ``rst_n``, which reaches each egress port's ``work_ready`` (no request is taken in reset) and through it the enable of the replicator's work register.
+The release 1.1 run on commit ``4ab8492`` had +66.7 ps between units, from ``rst_n`` to the replicator's work register, and +913.4 ps from a phase counter.
+
+The 20 worst paths of the report all start at the lookup request pointer of one ingress port and end at the read enables of the group-context register files, through the lookup arbiter.
+In the release 1.1 run the 20 worst started at ``rst_n`` and reached the replicator's work register through each egress port's ``work_ready``, and that path now has more slack than these.
 No path into ``kay_completion`` is among them.
 
 The paths between units that missed the clock are listed in the following table, with their slack before any change.

@@ -49,9 +49,18 @@ KI-16  Some proofs are bounded or small        The completion tree states are pr
 KI-18  The second mutant draw is not half      Only 16 datapath lines were added after the first draw, one of
        datapath                                which does not build, so the added rows are 20 control and 15
                                                datapath
-KI-20  Block-scaled fp8, bf16 and fp16         The contribution formats of the plan's later work (MX E4M3 and
-       contributions are not built             E5M2, BF16 and FP16 inputs, FP16 results and the range flag) are
-                                               not built; LOAD refuses input formats other than E4M3 and E5M2,
-                                               and doc/design_review.rst, section 8, lists the review findings
-                                               that their design must meet
+KI-21  top_buffer_wide fails its check         A lane drains a 16-bit row, two beats, on every bank turn, faster
+       that tready falls                       than one port delivers 33-beat packets, and no decision waits at
+                                               the tracker, so no legal stimulus found fills the packet buffer
+                                               with 16-bit packets at the top level; every result and counter of
+                                               the test is right, and the test is in dv/known_failing.txt
+KI-22  The E5M2 saturated-flag window of the   For E5M2 sums the generator takes the flag as sure when the low
+       generator is per chunk                  end of one element's window and the high end of another's
+                                               overflow, where either alone leaves it open; the rule is stricter
+                                               than the bound allows and could fail a correct result, and it is
+                                               kept so that the outputs of released scenarios stay the same (the
+                                               new formats check the flag per element)
+KI-23  The range flag has no formal proof      The accumulator's per-row range flag and the completion unit's
+                                               per-slot flag are checked in simulation by models in their
+                                               checkers; the bank proofs leave the adder's range output free
 =====  ======================================  ==================================================================

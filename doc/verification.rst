@@ -560,6 +560,17 @@ top_minmax_sign           Minimum over all-positive rows, maximum over all-negat
 top_minmax_same_cycle     Every member's last beat in one cycle for sum, minimum and maximum groups
 top_reduce_mismatch       A first copy of another operator from every member of six groups, dropped and counted as format per port and per group, the chunks completing from the good copies, then random copies of another operator
 top_mixed_operators       Sum, minimum and maximum groups interleaved with skew up to 400 cycles, random egress, 2% corrupted packets including other operators, timeout 1,500
+top_wide_formats          BF16 and FP16 inputs with every output format, both policies and scales from -64 to +63, and FP16 results of E4M3 and E5M2 inputs, at PORTS 2 and SLOTS 8, after the generator's rule check
+top_mx_formats            The same for MX E4M3 and MX E5M2 inputs with random block scales, with and without header keep beyond the scale bytes
+top_new_saturate          The output thresholds of every new input format in every output format, FP16 overflow under both policies
+top_new_special           Zeros of both signs, NaN and infinities in the new input formats, E8M0 scale 255
+top_new_minmax            Minimum and maximum over the new input formats
+top_range                 BF16 and MX elements clamped and flushed by the upcast, opposite clamped values summing to +0, BF16 sums overflowing in the accumulator under both policies, MX scales 0, 127, 254 and 255, the range flag of every result
+top_subnormal             BF16 subnormals with a positive input scale, FP16 subnormal inputs and FP16 subnormal results
+top_format_faults         16-bit and MX packets with tuser on the header, a middle and the last beat, a payload beat short or long, a wrong last-beat tkeep, an MX scale byte without tkeep (keep, not length), and a format mismatch of the same size
+top_buffer_wide           All eight members of two BF16 and FP16 groups on port 0 with back-to-back 33-beat packets and port 0's egress held for 3,000 cycles, every result checked; it also expects tready to fall, which it does not (known failing)
+top_mixed_formats         All six input formats across twelve groups, skew, random egress, 2% corrupted packets, timeout 1,500
+top_new_default           The four new input formats at the default build (8, 128, 64, 64), left out of the coverage run like top_param_default
 ========================  =======================================================================================
 
 top_registers and top_control_churn load sum, minimum and maximum groups.
@@ -579,6 +590,9 @@ top_perf_robustness_every   The same with every member corrupting 2% of its pack
 top_perf_throughput_max     As top_perf_throughput with every group a maximum group
 top_perf_latency_min        As top_perf_latency with both groups minimum groups
 top_soak_mixed              A soak of 16 random groups with 40 chunks each at LANES 32, faulty copies, late copies and duplicates, mixed egress modes, ingress gaps and short header keeps
+top_perf_throughput_mx      As top_perf_throughput with MX E4M3 contributions
+top_perf_throughput_bf16    As top_perf_throughput with BF16 contributions, 33-beat packets
+top_perf_latency_formats    As top_perf_latency for each of the six input formats under each operator
 ==========================  ========================================================================================
 
 6. Cover points
@@ -705,6 +719,10 @@ Point                                                       Meaning             
 ``kay_cover_nan.nan_operator``                              A completed chunk with a NaN operand, under each operator       top_nan_inf, top_minmax_formats
 ``c_fp16_result_33_beats``                                  An fp16 result packet of a header and 32 payload beats          egress_reduced
 ``c_range_result``                                          A result request with the range flag                            completion_tree, completion_tree_busy
+``kay_cover_formats.formats_policy``                        Each 16-bit and MX input format crossed with every output       top_wide_formats, top_mx_formats
+                                                            format and both policies
+``kay_cover_range.input_operator``                          A result with the range flag for BF16, MX E4M3 and MX E5M2      top_range, top_new_minmax
+                                                            inputs under each operator
 ==========================================================  ==============================================================  =======================================
 
 Overflow sets the saturated flag under both policies in every output format, in fp32 and bf16 through output scales up to +63.
@@ -837,6 +855,42 @@ Five of them were not reached in release 1.0 and are reached by the tests named 
   After the release the test checks that the all-chunks busy NACK leaves after the four earlier results.
 
 No cover point is waived, and ``dv/coverage/cover_waivers.txt`` lists none.
+
+6.9 Contribution formats and the range flag
+-------------------------------------------
+
+The 16-bit and MX formats, the block scales and the range flag are covered by the points in the following table, besides the covergroups of section 6.4 and the tree points of section 6.5.
+The tests named are those whose runs were seen to hit the point.
+
+=========================================================  ==============================================================  ========================
+Point                                                      Meaning                                                         Tests
+=========================================================  ==============================================================  ========================
+``c_mx_keep_drop``                                         An MX packet dropped for a scale byte without ``tkeep`` alone   ingress
+``c_side_scales``, ``c_side_scales_row_15``                Non-zero block scales written to the side column, and for the   ingress
+                                                           sixteenth row
+``c_wide_last_beat_ragged``, ``c_wide_beat_33``            A 16-bit last beat with part of ``tkeep`` set, and the 32nd     ingress
+                                                           payload beat of a 16-bit packet stored
+``c_ingress_range_partial``, ``c_ingress_range_result``    A record with the range flag of a child's partial and of a      ingress
+                                                           parent's result
+``c_lane_side_e4m3`` to ``c_lane_side_fp32``               A row and its side word read in each of the seven formats       bank_sched_ports2
+``c_lane_half_row_low``, ``c_lane_half_row_high``          A 16-bit row in each half of a group of four beats              bank_sched_ports2
+``c_lane_format_change``                                   Rows of different formats chosen in consecutive cycles          bank_sched_ports2
+``c_lane_range_upcast``, ``c_lane_range_record``           An op with the range flag from the upcast and from the record   bank_sched_ports2
+``c_upcast_clamp``, ``c_upcast_flush``                     An element clamped and an element flushed by the range rule     bank_sched_ports2
+``c_upcast_scale_nan``                                     A block made NaN by the E8M0 scale 255                          bank_sched_ports2
+``c_acc_clamp``, ``c_acc_flush_range``                     A finite sum clamped, and a non-zero sum flushed, with range    acc_bank_small
+``c_range_final_op``, ``c_range_final_from_row``           A final op reporting range, and one whose range comes only      acc_bank_small
+                                                           from an older op of its row
+``c_range_result_write``                                   A result-write op reporting range                               acc_bank_small
+``c_saturated_fp16``                                       A final op saturating against the FP16 threshold                acc_bank_small
+``c_fp16_overflow_clamp``, ``c_fp16_overflow_none``        FP16 overflow in the downcast under each policy                 downcast
+``c_range_result``, ``c_range_replay``                     Result and replay requests with the range flag                  completion_tree
+``c_range_partial``                                        A partial request with the range flag                           completion_tree
+``c_record_range``, ``c_status_range``                     GROUP_REC range set, and a status packet with the range flag    control_small
+``c_load_in_fmt_fp32``, ``c_load_in_fmt_7``                LOAD refused for the input formats FP32 and 7                   control_small
+``c_load_out_fmt_mx``, ``c_load_out_fmt_7``                LOAD refused for an MX output format and for 7                  control_small
+``c_fp16_result_33_beats``                                 An fp16 result packet of a header and 32 payload beats          egress_reduced
+=========================================================  ==============================================================  ========================
 
 7. Results
 ==========

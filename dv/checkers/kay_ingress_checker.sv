@@ -333,10 +333,10 @@ module kay_ingress_checker #(
   c_wide_beat_33 :
   cover property (pb_wr_en && packet_wide && stored_reg == 6'd31);
 
-  c_range_partial :
+  c_ingress_range_partial :
   cover property (rec_valid && rec_range && desc_opcode == `KAY_OP_CONTRIB);
 
-  c_range_result :
+  c_ingress_range_result :
   cover property (rec_valid && rec_range && desc_opcode == `KAY_OP_RESULT);
 
 endmodule

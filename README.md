@@ -1,7 +1,7 @@
 # Kayes-INR
 
 Kayes-INR is an in-network allreduce engine for the switch of an AI training cluster.
-It sums E4M3 or E5M2 gradient contributions from the members of up to 256 reduction groups in fp32, or takes their minimum or maximum, and returns the result to every member.
+It sums gradient contributions in E4M3, E5M2, block-scaled MX E4M3 or MX E5M2, BF16 or FP16 from the members of up to 256 reduction groups in fp32, or takes their minimum or maximum, and returns the result to every member.
 The default build has eight 1,024-bit AXI4-Stream ports in each direction, reduces 1,024 fp8 elements per cycle, keeps 64 chunks of 2,048 elements in flight and targets 450 MHz in ASAP7.
 The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 
@@ -23,10 +23,10 @@ The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 ## Features
 
 * Eight AXI4-Stream slave and master ports (PORTS 2 to 8), 1,024-bit beats (LANES 32 to 128 bytes).
-* Contributions in E4M3 or E5M2 with a power-of-two input scale, exact upcast to fp32.
-* fp32 accumulation with round-to-nearest-even; E4M3 sums are exact and independent of arrival order.
+* Contributions in E4M3, E5M2, BF16, FP16, or MX E4M3 and MX E5M2 with an E8M0 scale per 32 elements in the header beat, all with a power-of-two input scale. The upcast to fp32 is exact for E4M3, E5M2 and FP16. A BF16 or MX value outside fp32's normal range is flushed to zero or clamped to the largest finite value, and sets the range flag.
+* fp32 accumulation with round-to-nearest-even; E4M3 sums are exact and independent of arrival order, and the other formats' sums lie within the recursive-summation bound. A finite sum that would overflow is clamped to the largest finite value and sets the range flag, so infinity comes only from an infinite input.
 * A reduction operator per group: sum, or the IEEE 754-2019 minimum or maximum, which are exact for both input formats and in tree mode. The operator travels in every packet header, and a contribution, partial or result of another operator is dropped and counted as a format mismatch.
-* Results in fp32, bf16, E4M3 or E5M2 with an output scale, one rounding, saturating or non-saturating overflow, and a sticky saturated flag in the result header.
+* Results in fp32, bf16, fp16, E4M3 or E5M2 with an output scale, one rounding, saturating or non-saturating overflow, and sticky saturated and range flags in the result header, the completion record and the status packet, carried up and down a reduction tree.
 * 256 group contexts loaded atomically over AXI4-Lite, with teardown that drains chunks in flight.
 * SLOTS chunks in flight (8 to 64), per-group slot quota, busy NACKs at once when no slot is free, timeouts and abort NACKs.
 * Tree mode: leaf, intermediate and root engines exchange fp32 partials and results, with acknowledgements, replays, parent timeouts, retry limits and a tree epoch, so that a lost or errored message, a teardown or a reset never corrupts a sum.
