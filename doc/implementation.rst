@@ -257,7 +257,7 @@ write enable of an egress job queue (on the RTL of ``923ad5f``)                 
 =========
 
 The reduced build (PORTS=2, LANES=32, SLOTS=8, MAX_MEMBERS=8) is laid out whole.
-It has about 250,000 cells, well above the 40,000 cells up to which a block is laid out at its full size.
+It has about 340,000 cells, well above the 40,000 cells up to which a block is laid out at its full size.
 The parameters are already at the bottom of their ranges, and the 256 group contexts are fixed, so the reduced build is the smallest build of the whole block, and the layout is not split into units.
 The netlist of ``make pnr``'s own synthesis replaces the flow's synthesis (``SYNTH_NETLIST_FILES``), and every later stage of OpenROAD-flow-scripts runs unchanged, up to the GDS merge.
 
@@ -278,35 +278,35 @@ Variable                     Value                           Reason
 ``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
 
-The results of ``make pnr`` on commit ``d543297``, whose RTL has the reduction operators and the fixes of section 5, are listed in the following table.
+The results of ``make pnr`` on commit ``c4c9f1e``, whose RTL (that of ``e529aeb``) adds the 16-bit and MX contribution formats, fp16 results and the range flag, are listed in the following table.
 
 ===========================================  ==================================================
 Result                                       Value
 ===========================================  ==================================================
-Synthesized cells, registers, tiles          318,199, 70,477, 248
-Synthesized area                             88,489 um2
-Setup slack by the synthesis estimate        -106 ps
+Synthesized cells, registers, tiles          340,317, 71,696, 248
+Synthesized area                             90,745 um2
+Setup slack by the synthesis estimate        +44 ps
 Die area                                     470 x 470 um
-Std cells after layout                       435,400
-Cell area after layout                       97,802 um2
+Cells after layout                           462,220
+Cell area after layout                       100,507 um2
 Router DRC violations                        0
-Signal nets without wires                    0 of 396,677
-Setup WNS, TNS at WC                         +301.3 ps, 0
-Hold WNS, TNS at WC                          +37.3 ps, 0
-Setup WNS, TNS at BC                         +740.8 ps, 0
-Hold WNS, TNS at BC                          +8.2 ps, 0
+Signal nets without wires                    0 of 427,833
+Setup WNS, TNS at WC                         +230.3 ps, 0
+Hold WNS, TNS at WC                          +34.5 ps, 0
+Setup WNS, TNS at BC                         +666.9 ps, 0
+Hold WNS, TNS at BC                          +7.3 ps, 0
 Equivalence of the routed netlist            Equivalent, tiles compared at their pins
 Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
 Netlist reset from an unknown state          Passed
-Synthesis time                               126 s
-Layout time                                  612 s
-Equivalence time                             166 s
+Synthesis time                               73 s
+Layout time                                  836 s
+Equivalence time                             153 s
 ===========================================  ==================================================
 
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
-The figures are from one run of ``make pnr`` with three threads on cores that the CI command did not use, on an 8-core machine, which took 15 min 15 s with a peak of 10.3 GB resident (the equivalence check), as ``/usr/bin/time -v`` measured the whole target.
-The synthesis estimate of the reduced netlist misses by 106 ps on the path from the tracker's ``out_group_reg`` to the write data of the tracker's group-state register file; its cause in the estimate was not examined.
-The routed design meets both corners, and the release 1.0 run on ``c3cf10f`` gave +157.9 ps of setup slack at WC and +7.9 ps of hold slack at BC.
+The figures are from one run of ``make pnr`` on an 8-core machine that a coverage run and other jobs shared, which took 17 min 43 s with a peak of 11.2 GB resident, as ``/usr/bin/time -v`` measured the whole target.
+The synthesis estimate of the reduced netlist has 44 ps to spare, on a path from a bank's ``s3_use_zero_reg`` into stage 1 of a lane adder.
+The routed design meets both corners, and the release 1.1 run on ``d543297`` gave +301.3 ps of setup slack at WC and +8.2 ps of hold slack at BC (the release 1.0 run on ``c3cf10f`` +157.9 ps and +7.9 ps).
 
 7. Equivalence and netlist simulation
 =====================================

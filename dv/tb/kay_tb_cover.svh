@@ -54,7 +54,7 @@ endgroup
 
 covergroup kay_cover_results with function sample (int in_fmt, int out_fmt, int policy, int saturated);
   in_format: coverpoint in_fmt {bins e4m3 = {0}; bins e5m2 = {1};}
-  out_format: coverpoint out_fmt {bins e4m3 = {0}; bins e5m2 = {1}; bins fp32 = {2}; bins bf16 = {3};}
+  out_format: coverpoint out_fmt {bins e4m3 = {0}; bins e5m2 = {1}; bins fp32 = {2}; bins bf16 = {3}; bins fp16 = {4};}
   sat_policy: coverpoint policy {bins clamp = {0}; bins overflow = {1};}
   flag: coverpoint saturated {bins clear = {0}; bins set = {1};}
   formats: cross in_format, out_format;

@@ -46,9 +46,11 @@ The following figures were measured by the make target named in each row.
 |---|---|---|---|
 | Throughput, 8 ports, 32 groups of 8, skew 800, 20,000 cycles | >= 97% accepted | 99.93% (9,396 of 9,403) | `make test-long` |
 | Throughput, the same with every group a maximum group | >= 97% accepted | 99.94% (9,400 of 9,406) | `make test-long` |
+| Throughput, the same with MX E4M3 contributions | >= 97% accepted | 99.68% (9,377 of 9,407) | `make test-long` |
+| Throughput, the same with BF16 contributions (33-beat packets) | >= 97% accepted | 100.00% (4,847 of 4,847) | `make test-long` |
 | Latency, lone final contribution | <= 64 cycles | 42 cycles | `make test-long` |
 | Latency, all members in one cycle | <= 64 cycles | 61 cycles | `make test-long` |
-| Latency, lone final contribution to a minimum group | <= 64 cycles | 42 cycles (61 with all members in one cycle) | `make test-long` |
+| Latency, lone final contribution in each of the six input formats, to a group of each operator | <= 64 cycles | 42 cycles in every case (61 with all members in one cycle) | `make test-long` |
 | Robustness, 2% of offered packets corrupted (2.06% measured) | >= 95% clean goodput | 102.0% of the fault-free run, no wrong result | `make test-long` |
 | Robustness, every member corrupting 2% | no limit | 75.8% of chunks completed, no wrong result | `make test-long` |
 | Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.2% and 51.9% busy (9.54 and 7.94 partials per 1,000 cycles, with busy NACKs from the root), latency 244 to 1,303 cycles from the last leaf contribution to the first result beat | `make test-long` |
@@ -60,9 +62,9 @@ The following figures were measured by the make target named in each row.
 | Planted RTL faults (deliberate test bugs) | killed or waived | 81 of 81 killed | `make mutants` |
 | Proofs at small sizes | all pass | 30 of 30 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
-| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +4 ps, bank with the operators +8 ps, others +29 to +187 ps, 3.95 M cells | `make synth` |
-| Default build, paths between units, whole-netlist timing | >= 0 ps | +66.7 ps (reset input to the replicator's work register), rotation phase paths +913.4 ps | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +301.3 ps WC and +740.8 ps BC, hold +37.3 ps WC and +8.2 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
+| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +0.03 ps, bank +4 ps, bank scheduler with the new upcast +5 ps, top level +55 ps, ingress +192 ps, 4.15 M cells | `make synth` |
+| Default build, paths between units, whole-netlist timing | >= 0 ps | +284.7 ps (an ingress lookup pointer to a group-context register file), rotation phase paths +608.6 ps | `make synth` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +230.3 ps WC and +666.9 ps BC, hold +34.5 ps WC and +7.3 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
 
 This is release 1.1 of the block, on commit `69277ac`, which adds the minimum and maximum operators to release 1.0; the VERSION register reads 1.1.
 The CI command below passed on a clean clone of that commit on eight cores, and its coverage and test rows come from that run.
