@@ -20,6 +20,8 @@ sys.path.insert(0, str(ROOT / "scripts"))
 import run_tests  # noqa: E402
 
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+PROOFS = ROOT / "dv/mutants/equivalence/proofs.tsv"
+EQY = os.environ.get("EQY", "eqy")
 AREA = ROOT / "build/mutants"
 COLUMNS = ("id", "file", "line", "unit", "kind", "operator", "old", "new", "test", "result", "waiver")
 KINDS = ("control", "datapath")
@@ -380,14 +382,62 @@ def run_row(row, sources, snapshot):
     return "killed" if verdict != "ERROR" and "log has" in detail else "no verdict", detail, elapsed, place
 
 
+def read_proofs():
+    """Equivalence jobs of the proved rows, as {id: [(job, [NAME=VALUE])]}."""
+    proofs = {}
+    for raw in PROOFS.read_text().splitlines() if PROOFS.is_file() else []:
+        fields = raw.split()
+        if fields and not raw.startswith("#") and fields[0] != "id":
+            proofs.setdefault(fields[0], []).append((fields[1], fields[2:]))
+    return proofs
+
+
+def prove_row(row, jobs, snapshot):
+    """Prove the mutated copy equal to the snapshot, one eqy run per job and parameter set."""
+    folder = AREA / row["id"]
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(snapshot, folder / "gold")
+    shutil.copytree(snapshot, folder / "gate")
+    place = apply(row, folder / "gate")
+    if place is None:
+        return "line gone", "", 0.0, None
+    start, details = time.monotonic(), []
+    for job, parameters in jobs:
+        label = "-".join([Path(job).stem] + [parameter.replace("=", "").lower() for parameter in parameters])
+        text = (PROOFS.parent / job).read_text()
+        for parameter in parameters:
+            text, count = re.subn(rf"-G {parameter.split('=')[0]}=\S+", f"-G {parameter}", text)
+            if not count:
+                return "undecided", f"{job} sets no {parameter.split('=')[0]}", time.monotonic() - start, place
+        (folder / f"{label}.eqy").write_text(text)
+        began = time.monotonic()
+        result = subprocess.run([EQY, "-f", "-d", label, f"{label}.eqy"], cwd=folder, capture_output=True, text=True)
+        (folder / f"{label}.log").write_text(result.stdout + result.stderr)
+        details.append(f"{label} {time.monotonic() - began:.0f} s")
+
+        # Only a pass counts. A failed partition is a difference, and an
+        # unknown partition or an error decides nothing.
+        if "DONE (FAIL" in result.stdout:
+            return "not equivalent", f"see {run_tests.rel(folder)}/{label}.log", time.monotonic() - start, place
+        if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+            return "undecided", f"see {run_tests.rel(folder)}/{label}.log", time.monotonic() - start, place
+    return "equivalent", ", ".join(details), time.monotonic() - start, place
+
+
 def run(options):
     start = time.monotonic()
     heading, rows = read_table()
     wanted = set(re.split(r"[,\s]+", options.ids.strip()))
     rows = [dict(row, run=options.test or row["test"]) for row in rows if not options.ids or row["id"] in wanted]
+    selected = {row["id"] for row in rows}
+    proofs = {} if options.test else {key: jobs for key, jobs in read_proofs().items() if key in selected}
     tests, problems = run_tests.read_lists([])
     sources = {test["name"]: test["list"] for test in tests}
-    problems += [f"row {row['id']}: test {row['run']} is in no list" for row in rows if row["run"] not in sources]
+    problems += [f"row {row['id']}: test {row['run']} is in no list" for row in rows
+                 if row["run"] not in sources and row["id"] not in proofs]
+    problems += [f"row {key}: no job {job}" for key, jobs in proofs.items() for job, _ in jobs
+                 if not (PROOFS.parent / job).is_file()]
+    problems += [f"no {EQY} on the path"] if proofs and not shutil.which(EQY) else []
     if problems or not rows:
         print("\n".join(problems) or "no row selected")
         return 1
@@ -402,9 +452,13 @@ def run(options):
     shutil.copytree(ROOT / "rtl", snapshot)
     baselines, results = {}, {}
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(run_one, test, sources[test], AREA / "baseline" / test, snapshot): test
-                   for test in sorted({row["run"] for row in rows})}
-        futures.update({pool.submit(run_row, row, sources, snapshot): row["id"] for row in rows})
+        # Proofs start first, because they take longest
+        futures = {pool.submit(prove_row, row, proofs[row["id"]], snapshot): row["id"]
+                   for row in rows if row["id"] in proofs}
+        futures.update({pool.submit(run_one, test, sources[test], AREA / "baseline" / test, snapshot): test
+                        for test in sorted({row["run"] for row in rows if row["id"] not in proofs})})
+        futures.update({pool.submit(run_row, row, sources, snapshot): row["id"] for row in rows
+                        if row["id"] not in proofs})
         for future in as_completed(futures):
             key = futures[future]
             if key in sources:
@@ -421,7 +475,7 @@ def run(options):
         result, detail, elapsed, place = results[row["id"]]
         if result in ("killed", "survived", "timeout", "no verdict") and not baselines[row["run"]]:
             result, detail = "baseline fails", f"{row['run']} fails on the unchanged design"
-        counted = "waived" if result not in ("killed", "line gone") and row["waiver"] else result
+        counted = "waived" if result not in ("killed", "line gone", "equivalent") and row["waiver"] else result
         counts[counted] = counts.get(counted, 0) + 1
         row["result"] = result
         lines.append(f"{row['id']}\t{row['file']}\t{place or row['line']}\t{row['run']}\t{result}\t{counted}\t"
@@ -434,7 +488,7 @@ def run(options):
         write_table(heading, [dict(row, result=recorded.get(row["id"], row["result"])) for row in every])
     print(f"{len(rows)} mutants: {', '.join(f'{counts[key]} {key}' for key in sorted(counts))}")
     print(f"results in {run_tests.rel(results_path)}, {time.monotonic() - start:.0f} s")
-    return 0 if set(counts) <= {"killed", "waived"} else 1
+    return 0 if set(counts) <= {"killed", "waived", "equivalent"} else 1
 
 
 def main():

@@ -4,7 +4,8 @@
 # ============================================================================
 
 MUTANT_JOBS ?= $(JOBS)
+EQY         ?= eqy
 
 .PHONY: mutants
 mutants:
-	@$(PYTHON) scripts/mutants.py run -j $(MUTANT_JOBS) $(if $(MUTANTS),--ids '$(MUTANTS)')
+	@EQY='$(EQY)' $(PYTHON) scripts/mutants.py run -j $(MUTANT_JOBS) $(if $(MUTANTS),--ids '$(MUTANTS)')
