@@ -737,6 +737,21 @@ module tb_acc_bank #(
     end
   endfunction
 
+  // Rows of a slot used straight out of reset, with no allocation. Reset
+  // must leave the arrival counters and range flags as an allocation does.
+  function automatic void plan_reset_chunk(input int slot);
+    int job;
+    int cycle = 0;
+    for (int index = 0; index < RPB; index++) begin
+      job = new_job(slot, index, 1 + index % 2, `KAY_OPK_ADD, `KAY_REDUCE_SUM);
+      for (int k = 0; k <= index % 2; k++) begin
+        place_range_op(job, cycle, same_row(32'h3F80_0000), 1'b0);
+        cycle = cycle + 3;
+      end
+      finish_job(job, 1 + index % 2);
+    end
+  endfunction
+
   // Errors written into the accumulator array between two ops of a row
   function automatic void plan_injections();
     int job;
@@ -791,6 +806,7 @@ module tb_acc_bank #(
     int members;
 
     // Directed values
+    plan_reset_chunk(SLOTS - 1);
     plan_zero_chunk(0, 10);
     plan_result_chunk(1, 10);
 
