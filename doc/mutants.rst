@@ -7,11 +7,13 @@ Kayes-INR Mutation Testing
 
 One-line faults are put into copies of the RTL, one per copy, to show that the tests fail when the design is wrong.
 These are deliberate test bugs and never enter the product.
-The table holds 81 of them from three draws.
+The table holds 113 of them from four draws.
 The first draw gave 30 faults, half in control logic and half in the datapath.
 The second draw gave 35 faults in the lines added since the first one, 20 in control logic and 15 in the datapath, which is every datapath line it could take that builds.
 The third draw gave 16 faults in the lines of the reduction operators, 8 in control logic and 8 in the datapath of the bank lanes.
+The fourth draw gave 32 faults in the lines of the contribution formats and the range flag, 16 in control logic and 16 in the datapath.
 Each fault is run against one named test, and a fault is killed when that test fails.
+A fault that cannot change the ports of its unit is proved equivalent to the unchanged design instead (section 3.1).
 
 ``scripts/mutants.py`` draws the lines, applies each fault to a copy and runs the named test through the test runner.
 The table of faults is ``dv/mutants/mutants.tsv``, which was committed with empty results before any fault was run.
@@ -141,6 +143,33 @@ Rows                68 to 75 (control), 76 to 83 (datapath)
 The control rows fall in the lane, the ingress, the egress sender, the registers, the tracker and the group table.
 The datapath rows fall in the operator path of the bank lanes, five in ``kay_fp32_add.v`` (the operator decode, the compare choice and the special-value registers that carry the result) and three in ``kay_acc_bank.v`` (the operator pipeline and the first-arrival select).
 
+1.6 Draw of the format lines
+----------------------------
+
+The fourth draw covers the lines written for the bf16, fp16 and block-scaled fp8 contributions, the fp16 results and the range flag, in the same way as section 1.5.
+The command was the following, once per kind.
+
+::
+
+    scripts/mutants.py draw --since c4a90af --seed kay-mutants-4 --kind control --per-unit 2 --add 16
+
+The recorded draw is listed in the following table.
+
+==================  ==============================================================
+Item                Value
+==================  ==============================================================
+Commit              ``6e1861978e52724205fe648b91b5759a8104c78c``
+Lines added since   ``c4a90af3b5e3cd0e317dca4235e868648304d5d9``
+Seed                ``kay-mutants-4``
+Eligible lines      102 control, 90 datapath
+Rows                85 to 100 (control), 101 to 116 (datapath)
+==================  ==============================================================
+
+Eight units have added control lines, so the control rows are exactly two per unit.
+They fall in the registers (the format fields and the group record), the completion unit (the range and ECC flags of a slot), the lane (the row part of a 16-bit or wide format), the ingress (the MX scale checks), the egress sequencing (the range flag and the fp16 shift), the statistics (the group record flags), the group table and load check (the output format) and the tracker (the output format choice).
+Seven units have added datapath lines, and the two rows beyond two per unit went to the upcast.
+The datapath rows fall in the upcast (four rows on the fp8 and 16-bit exponents and the MX scale), the downcast and sat check (two rows each on the fp16 constants and the 16-bit packing), the bank's range flags, the adder's range output, the result copy (the output format and the fp16 shift) and the packet buffer (its read data and side column).
+
 2. Operators
 ============
 
@@ -170,7 +199,7 @@ Replication counts are never changed, because a wider zero fill gives the same v
 3. Running
 ==========
 
-``make mutants`` runs every row with ``scripts/mutants.py run`` and fails unless every row is killed or waived.
+``make mutants`` runs every row with ``scripts/mutants.py run`` and fails unless every row is killed, proved equivalent or waived.
 ``MUTANTS=01,04`` runs only the listed rows, and ``MUTANT_JOBS`` sets the number of parallel runs (the make job count by default).
 Everything is written under ``build/mutants``.
 
@@ -187,6 +216,20 @@ A wall-clock time-out, a log without a verdict and a design that does not elabor
 The results of a run are written to ``build/mutants/results.tsv``, and ``--record`` also writes them into the table's ``result`` column.
 
 ``scripts/mutants.py run --test NAME`` runs rows against another test without touching the table, which is how the tests for the survivors of section 5 were found.
+
+3.1 Equivalence proofs
+----------------------
+
+A row listed in ``dv/mutants/equivalence/proofs.tsv`` is proved with eqy (Yosys) instead of being run against its test.
+The flow's equivalence check takes only a netlist as the design under check (``tools/README.rst``), so it cannot compare two RTL versions.
+Only a row whose fault cannot change the ports of its unit belongs there, with the reason given in section 5.1.
+Each line of the list names the row, an eqy job of the same folder and the parameter values of the run, which replace the job's own ``-G`` settings.
+The gold design is the run's snapshot of ``rtl/`` and the gate design is the row's mutated copy, in ``build/mutants/ID/gold`` and ``build/mutants/ID/gate``, where the job copy and its log are also written.
+
+The row is reported as ``equivalent`` only when eqy passes on every line of the row.
+A failed partition is reported as ``not equivalent``, and an unknown partition or an eqy error as ``undecided``, and both fail the run.
+The summary counts proved rows as ``equivalent``, apart from the killed ones.
+``EQY`` sets the eqy command (``eqy`` by default).
 
 4. Table
 ========
@@ -214,25 +257,27 @@ Column        Content
 5. Results
 ==========
 
-The results were measured by the ``make mutants`` step of the CI command on a clean clone of commit ``69277ac``, eight rows at a time, and the 81 rows took 140 s by the script's own count (486 s on two cores on commit ``d543297``, with the same results).
+The results were measured by ``make mutants MUTANT_JOBS=3`` on commit ``25a879f``, three rows at a time, and the 113 rows took 275 s by the script's own count.
 They are listed in the following table.
 
-======================================  ===========  ============  ===========  =====
-Result                                  First draw   Second draw   Third draw   Rows
-======================================  ===========  ============  ===========  =====
-Killed                                  30           35            16           81
-Survived                                0            0             0            0
-Waived                                  0            0             0            0
-======================================  ===========  ============  ===========  =====
+===========  ===========  ============  ===========  ============  =====
+Result       First draw   Second draw   Third draw   Fourth draw   Rows
+===========  ===========  ============  ===========  ============  =====
+Killed       30           35            16           31            112
+Equivalent   0            0             0            1             1
+Survived     0            0             0            0             0
+Waived       0            0             0            0             0
+===========  ===========  ============  ===========  ============  =====
 
 The first draw counts row 84, drawn in place of row 32 (section 5.4).
+The 81 rows of the first three draws were measured before by the ``make mutants`` step of the CI command on a clean clone of commit ``69277ac``, eight rows at a time, in 140 s (486 s on two cores on commit ``d543297``, with the same results).
 Release 1.0 ran the first 65 rows with ``make mutants JOBS=2`` on commit ``d7eb100`` in 1,330 s, and all were killed.
 Before this run the first 30 rows were run on their own after the completion unit was split (``make mutants JOBS=2`` on commit ``36d2f28``), and all 30 were killed.
 
 5.1 Survivors
 -------------
 
-Five rows were not killed by their first test, and the action taken for each is listed in the following table.
+Seven rows were not killed by their first test, and the action taken for each is listed in the following table.
 
 ===  =====================  =======================================================  ====================
 Id   First test             Finding                                                  Test now
@@ -243,6 +288,9 @@ Id   First test             Finding                                             
                                                                                      (new directed case)
 50   ``ingress``            Survived                                                 ``tree_pair``
 51   ``ingress``            Survived                                                 ``tree_pair``
+101  ``downcast``           Survived, no effect at the ports of ``kay_downcast``     Proof ``row101.eqy``
+106  ``acc_bank``           Survived                                                 ``acc_bank``
+                                                                                     (new directed case)
 ===  =====================  =======================================================  ====================
 
 Row 01 starts the per-slot retirement sum at all ones, so the lane count of every slot drifts by 15 each cycle (by 3 with two ports).
@@ -264,6 +312,19 @@ Their first test, ``ingress``, holds no group table, so both survived it.
 With row 50 every lookup goes through the map of parent groups, where a member's group is not found.
 With row 51 a result from the root is looked up under the root's group number (7), which no leaf has loaded.
 In ``tree_pair`` both faults leave chunk 0 of each leaf unfinished, and the test fails with ``chunk 0 never ended``, so both rows now name ``tree_pair``.
+
+Row 101 sets bit 16 of a lane value for bf16 and fp16 results in ``kay_downcast_elem.v``.
+``kay_downcast`` packs only bits 15:0 of each lane for these formats, and one stage register (``s1_fmt_reg``) chooses both the lane value and the packing, so the upper half of a 16-bit lane value never reaches a port.
+No test can kill the row, so ``dv/mutants/equivalence/row101.eqy`` proves ``kay_downcast`` with the fault equal to the unchanged unit (section 3.1).
+The job compares the ports, the registers and the result of each lane before packing (``result_sign`` and ``result_mag``), and leaves the lane values unmatched, because their upper halves differ.
+The list runs it at 4 lanes, where every packing already puts several lanes into one 32-bit word and leaves the upper words zero as at 128 lanes, and it passed in 5 s in the run above.
+The same job at the default 128 lanes passed in 448 s with a peak of 1.5 GB, run once through the script on the files of commit ``25a879f`` with ``LANES=128`` in the list, which is too long for every run.
+
+Row 106 resets every range flag of the bank to one.
+In the engine every slot is allocated before its ops and the allocation clears the slot's flags, so no top-level test can see the reset value.
+Reset is specified to clear the flags as an allocation does (microarchitecture document, section 8.2), and the bank's checker accepts ops of a slot that was never allocated, so the unit test may use rows straight out of reset.
+A directed case of ``tb_acc_bank.sv`` now sends one or two plain ops with ``op_range`` clear to every row of the last slot from the first cycle after reset, before any allocation, and expects ``row_range`` to stay low.
+The unchanged design passes the six ``acc_bank`` tests and the two ``props_acc_bank`` runs with it, and row 106 fails ``acc_bank`` at the first row event (``row of job 0 range 1, expected 0``, also reported by ``a_row_range`` of the checker).
 
 5.2 Rows measured again
 -----------------------
@@ -287,6 +348,9 @@ The files added since the drawn commit are mapped to their units in the script, 
 
 Rows 32 to 67 were added by the draw of section 1.4 and committed with empty results before any of them ran.
 Rows 68 to 83 were added by the draw of section 1.5 and committed with empty results before any of them ran, and all 16 were killed by their first tests (``scripts/mutants.py run --ids 68,...,83 --record`` on commit ``55a8bf2``).
+Rows 85 to 116 were added by the draw of section 1.6 and committed with empty results before any of them ran.
+Their first run, recorded in the table at commit ``2dd279b``, killed 30 of them, and rows 101 and 106 survived (section 5.1).
+After the proof of row 101 and the new case for row 106, ``scripts/mutants.py run --ids 85,...,116 --record`` on commit ``515a3b4`` killed 31 of them and proved row 101 equivalent.
 
 Row 32 left the table because its line (``work_children_reg <= {MM{1'b0}};`` in ``kay_work_port.v``) is gone: the work register now loads one precomputed next item, so that ``work_ready`` from the egress only enables it, which fixed a path between units that missed the clock.
 Row 84 was drawn in its place with ``scripts/mutants.py draw --add 1 --kind control`` from the first draw's commit, seed and order.

@@ -57,7 +57,7 @@ The following figures were measured by the make target named in each row.
 | Line and branch coverage of the RTL, Verilator models of every test list | >= 90% each | lines 99.7% (654 of 656), branches 99.6% (888 of 892), 102 tests in 28 models, all passing | `make coverage` |
 | Cover points of the test plan | every point hit or waived | all 328 hit, none waived | `make coverage` |
 | CI command on two cores (`taskset -c 0,1`) | <= 120 min | 60 min 20 s, 117 min of processor time, 2.8 GB peak, on `d543297` (one cover point missed there, fixed in `69277ac`) | `.ci/run` |
-| Planted RTL faults (deliberate test bugs) | killed or waived | 81 of 81 killed | `make mutants` |
+| Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 112 of 113 killed, 1 proved equivalent | `make mutants` |
 | Proofs at small sizes | all pass | 30 of 30 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
 | Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +4 ps, bank with the operators +8 ps, others +29 to +187 ps, 3.95 M cells | `make synth` |
@@ -81,7 +81,7 @@ make lint elab formal mutants test coverage
 ```
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
-`make formal` runs the SymbiYosys proofs, `make mutants` runs the 81 planted RTL faults against their tests, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs them again in Verilator models, enforces the line and branch limit and reports the cover points.
+`make formal` runs the SymbiYosys proofs, `make mutants` runs the 113 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs them again in Verilator models, enforces the line and branch limit and reports the cover points.
 The whole command took 26 minutes on 8 cores and 60 minutes on 2 (about 118 minutes of processor time, 2.8 GB peak).
 Other targets are `make test-long` (performance targets), `make model` (Murphi models, which need the rumur package), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
