@@ -63,4 +63,8 @@ KI-22  The E5M2 saturated-flag window of the   For E5M2 sums the generator takes
 KI-23  The range flag has no formal proof      The accumulator's per-row range flag and the completion unit's
                                                per-slot flag are checked in simulation by models in their
                                                checkers; the bank proofs leave the adder's range output free
+KI-24  CI on two cores not measured for        The CI command took 145 min of processor time on eight cores on
+       this release                            commit faa275e; release 1.1 ran on two cores in 60 min 20 s with
+                                               117 min, and the same ratio gives about 75 min for this release,
+                                               inside the 120-minute limit, but it was not run
 =====  ======================================  ==================================================================

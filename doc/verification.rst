@@ -356,39 +356,39 @@ Each case was reduced to a small module that fails in Verilator and passes in th
 4.3 Coverage results
 --------------------
 
-The figures below come from the ``make coverage`` step of the CI command (``.ci/run``) on a clean clone of commit ``69277ac``.
-It built 28 models and ran 102 tests, and every test passed, so every coverage file was merged.
-The whole CI command took 25 min 59 s of wall time and 118 min of processor time on an eight-core machine, with a peak of 2.8 GB resident, as ``/usr/bin/time -v`` measured it, and section 4.4.4 gives its run on two cores.
+The figures below come from the ``make coverage`` step of the CI command (``.ci/run``) on a clean clone of commit ``faa275e``.
+It built 28 models and ran 117 tests, 116 of which passed and were merged, and the known failing ``top_buffer_wide`` was not merged.
+The whole CI command took 31 min 27 s of wall time and 145 min of processor time on an eight-core machine, with a peak of 2.9 GB resident, as ``/usr/bin/time -v`` measured it.
 
 Lines reached 99.7% and branches 99.6% of the RTL, above the limit of 90% each, and no file is below 90%.
-The points missed are two lines and one branch of the tree exchange in ``kay_completion_tree.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, and the whole-window advance of ``kay_tracker_decide.v`` (two branches).
-Every one of the 328 cover points of the report was hit, and ``dv/coverage/cover_waivers.txt`` lists none.
+The points missed are two lines and one branch of the tree exchange in ``kay_completion_tree.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, and the whole-window advance of ``kay_tracker_decide.v`` (two branches), as in release 1.1.
+Every one of the 448 cover points of the report was hit, and ``dv/coverage/cover_waivers.txt`` lists none.
 
 The line and branch figures per RTL file are listed in the following table.
 
 ================================  ==================  ==================
 File                              Line points hit     Branch points hit
 ================================  ==================  ==================
-``kay_acc_bank.v``                13 of 13            22 of 22
+``kay_acc_bank.v``                14 of 14            26 of 26
 ``kay_bank_sched.v``              3 of 3              6 of 6
 ``kay_chunk_tracker.v``           12 of 12            28 of 28
 ``kay_completion.v``              11 of 11            8 of 8
 ``kay_completion_finish.v``       8 of 8              8 of 8
 ``kay_completion_local.v``        33 of 33            40 of 40
-``kay_completion_request.v``      8 of 8              14 of 14
+``kay_completion_request.v``      8 of 8              16 of 16
 ``kay_completion_timer.v``        6 of 6              16 of 16
 ``kay_completion_tree.v``         21 of 23            23 of 24
 ``kay_downcast.v``                6 of 6              none
-``kay_downcast_elem.v``           26 of 26            8 of 8
+``kay_downcast_elem.v``           29 of 29            8 of 8
 ``kay_egress.v``                  10 of 10            34 of 34
-``kay_egress_copy.v``             21 of 21            18 of 18
-``kay_egress_sender.v``           26 of 26            42 of 42
+``kay_egress_copy.v``             22 of 22            18 of 18
+``kay_egress_sender.v``           27 of 27            42 of 42
 ``kay_fifo.v``                    7 of 7              20 of 20
 ``kay_first_error.v``             9 of 9              14 of 14
-``kay_fp32_add.v``                3 of 3              46 of 46
+``kay_fp32_add.v``                4 of 4              46 of 46
 ``kay_group_table.v``             38 of 38            86 of 86
-``kay_ingress.v``                 40 of 40            66 of 66
-``kay_lane.v``                    27 of 27            56 of 56
+``kay_ingress.v``                 44 of 44            70 of 70
+``kay_lane.v``                    31 of 31            64 of 64
 ``kay_load_check.v``              8 of 8              4 of 4
 ``kay_lookup_arb.v``              5 of 5              6 of 6
 ``kay_phase.v``                   4 of 4              none
@@ -400,7 +400,7 @@ File                              Line points hit     Branch points hit
 ``kay_rotator.v``                 4 of 4              6 of 6
 ``kay_rr_arb.v``                  2 of 2              4 of 4
 ``kay_sat_check.v``               1 of 1              none
-``kay_sat_check_elem.v``          5 of 5              none
+``kay_sat_check_elem.v``          6 of 6              none
 ``kay_stats.v``                   12 of 12            15 of 16
 ``kay_stats_group.v``             18 of 18            10 of 10
 ``kay_stats_port.v``              6 of 6              12 of 12
@@ -411,10 +411,10 @@ File                              Line points hit     Branch points hit
 ``kay_tracker_groups.v``          4 of 4              10 of 10
 ``kay_tracker_slots.v``           22 of 22            18 of 18
 ``kay_upcast.v``                  1 of 1              none
-``kay_upcast_elem.v``             14 of 14            16 of 16
+``kay_upcast_elem.v``             17 of 17            44 of 44
 ``kay_work_marks.v``              6 of 6              6 of 6
 ``kay_work_port.v``               14 of 14            22 of 22
-All RTL                           654 of 656 (99.7%)  888 of 892 (99.6%)
+All RTL                           673 of 675 (99.7%)  934 of 938 (99.6%)
 ================================  ==================  ==================
 
 4.4 CI run time
@@ -896,7 +896,7 @@ Point                                                      Meaning              
 ==========
 
 Every test of ``make test`` passed in the CI command's run on a clean clone of the landed commit, and the README gives the counts.
-The targets, measured with ``make test-long`` on commit ``d543297`` (4 min 26 s with 3 jobs, 1.6 GB peak), are listed in the following table.
+The targets, measured with ``make test-long`` on commit ``c4c9f1e`` (5 min 53 s with 4 jobs on an 8-core machine that other runs shared), are listed in the following table.
 
 =================  =========================================================================  ======  ===
 Target             Measured                                                                   Limit   Met
@@ -907,6 +907,13 @@ maximum groups
 Latency            42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
 Latency,           42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
 minimum groups
+Throughput,        9,377 of 9,407 offered packets accepted in 20,360 cycles (99.68%)          >= 97%  yes
+MX E4M3
+Throughput,        4,847 of 4,847 offered packets accepted in 20,380 cycles (100.00%)         >= 97%  yes
+BF16
+Latency, each      42 cycles for a lone final contribution, 61 with all members in one        <= 64   yes
+input format       cycle, for each of the six input formats under each of the three
+and operator       operators
 Robustness         2.06% of offered packets corrupted; clean groups 259 chunks against 254    >= 95%  yes
                    fault-free (102.0%); faulty groups 27 of 88 (30.7%)
 =================  =========================================================================  ======  ===
@@ -1017,7 +1024,7 @@ The rate window of a leaf runs from the header of its first partial to the last 
 The latency of a chunk runs from the last beat of the last member contribution taken at either leaf to the first beat of the result leaving the engine port of each member.
 The requirements set no limit for either figure, so a run passes when every partial and result is right and every chunk completes.
 
-The figures measured with ``make test-long`` on commit ``d543297`` are listed in the following table.
+The figures measured with ``make test-long`` on commit ``c4c9f1e`` are listed in the following table, and are the same as on commit ``d543297`` of release 1.1.
 The host model now writes CFG2 in every LOAD, so the groups start a few cycles later than in release 1.0, and the busy NACKs of the loaded run moved with them (release 1.0 gave 46 and 41 partials after 22 and 18 NACKs, and 60.8% and 52.1% occupancy).
 
 =================================  ===================================  ===================================

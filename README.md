@@ -55,10 +55,10 @@ The following figures were measured by the make target named in each row.
 | Robustness, every member corrupting 2% | no limit | 75.8% of chunks completed, no wrong result | `make test-long` |
 | Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.2% and 51.9% busy (9.54 and 7.94 partials per 1,000 cycles, with busy NACKs from the root), latency 244 to 1,303 cycles from the last leaf contribution to the first result beat | `make test-long` |
 | Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 245 cycles at the root's members and 463 to 491 at the leaves' | `make test-long` |
-| Unit, top-level, tree and proof-property tests | all pass | 143 passed, 0 failed | `make test` |
-| Line and branch coverage of the RTL, Verilator models of every test list | >= 90% each | lines 99.7% (654 of 656), branches 99.6% (888 of 892), 102 tests in 28 models, all passing | `make coverage` |
-| Cover points of the test plan | every point hit or waived | all 328 hit, none waived | `make coverage` |
-| CI command on two cores (`taskset -c 0,1`) | <= 120 min | 60 min 20 s, 117 min of processor time, 2.8 GB peak, on `d543297` (one cover point missed there, fixed in `69277ac`) | `.ci/run` |
+| Unit, top-level, tree and proof-property tests | all pass | 158 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
+| Line and branch coverage of the RTL, Verilator models of every test list | >= 90% each | lines 99.7% (673 of 675), branches 99.6% (934 of 938), 116 passing tests in 28 models merged, `top_buffer_wide` known failing | `make coverage` |
+| Cover points of the test plan | every point hit or waived | all 448 hit, none waived | `make coverage` |
+| CI command | <= 120 min on two cores | 31 min 27 s on eight cores with 145 min of processor time and 2.9 GB peak, on `faa275e`; not run on two cores for this release (release 1.1 took 60 min 20 s there with 117 min of processor time) | `.ci/run` |
 | Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 112 of 113 killed, 1 proved equivalent | `make mutants` |
 | Proofs at small sizes | all pass | 30 of 30 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
@@ -66,11 +66,11 @@ The following figures were measured by the make target named in each row.
 | Default build, paths between units, whole-netlist timing | >= 0 ps | +284.7 ps (an ingress lookup pointer to a group-context register file), rotation phase paths +608.6 ps | `make synth` |
 | Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +230.3 ps WC and +666.9 ps BC, hold +34.5 ps WC and +7.3 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
 
-This is release 1.1 of the block, on commit `69277ac`, which adds the minimum and maximum operators to release 1.0; the VERSION register reads 1.1.
-The CI command below passed on a clean clone of that commit on eight cores, and its coverage and test rows come from that run.
-The other figures were measured on commit `d543297`, whose RTL is the same and whose tests differ only in the reset time of `top_reset`, except the synthesis rows, which ran on commit `4ab8492` with the same RTL.
+This is release 1.2 of the block, on commit `faa275e`, which adds the MX E4M3, MX E5M2, BF16 and FP16 contribution formats, fp16 results and the range flag to release 1.1; the VERSION register reads 1.2.
+The CI command passed on a clean clone of that commit on eight cores, and its test, coverage, mutant and proof rows come from that run.
+The `make test-long` and `make pnr` rows were measured on commit `c4c9f1e` and the `make synth` rows on commit `e529aeb`, both with the same RTL as `faa275e`.
 Later commits change documents only.
-The block-scaled fp8, bf16 and fp16 contribution formats of the plan's later work are not built (known issue KI-20).
+The exact E5M2 accumulation of the plan's later work is not built.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
 
@@ -84,7 +84,7 @@ make lint elab formal mutants test coverage
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
 `make formal` runs the SymbiYosys proofs, `make mutants` runs the 113 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs them again in Verilator models, enforces the line and branch limit and reports the cover points.
-The whole command took 26 minutes on 8 cores and 60 minutes on 2 (about 118 minutes of processor time, 2.8 GB peak).
+The whole command took 31 minutes on 8 cores (about 145 minutes of processor time, 2.9 GB peak); release 1.1 took 60 minutes on 2 cores with 117 minutes of processor time.
 Other targets are `make test-long` (performance targets), `make model` (Murphi models, which need the rumur package), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
 Python 3 with NumPy and ml_dtypes generates the test data.
