@@ -11,6 +11,8 @@ A group can instead reduce by minimum or maximum, element by element (section 6.
 A member sends one packet per chunk.
 A chunk holds up to 16 rows of LANES elements (2,048 elements at the default build).
 The engine accumulates the contributions in fp32 as they arrive, in any order, and when the last member of the chunk has been added it converts the sum to the group's output format and sends one result packet to every member.
+An E5M2 sum group can instead be loaded as exact.
+Its chunks are then accumulated in wide fixed point in a pair of slots, and the result is the exact sum rounded once, whatever the arrival order (section 6.7).
 Up to SLOTS chunks are accumulated at a time, from up to 256 groups.
 
 Groups are loaded by the host over AXI4-Lite.
@@ -108,9 +110,14 @@ Bits        Field    Meaning
 63:56       flags    Result and status flags (table in 4.4), zero in other packets
 71:64       epoch    Tree epoch of the group (section 5.8)
 73:72       reduce   Reduction operator of the group (0 sum, 1 minimum, 2 maximum)
-127:74      --       Reserved, zero
+74          exact    Exact flag of the group (section 6.7)
+77:75       out_fmt  Output format of the group in results, replays and partials, zero in
+                     NACKs, acknowledgements and status packets
+127:78      --       Reserved, zero
 ==========  =======  ======================================================================
 
+Bits 74:72 can be read as one three-bit reduce code, in which 4 is an exact sum.
+The out_fmt field holds the output format loaded into the group (CFG0 and CFG2), not the element format of the packet, which is FP32 in a partial or a result to a child engine.
 The header beat's ``tkeep`` bits 15:0 must be set.
 A packet with payload in an MX format (codes 5 and 6) also carries its block scales in the header beat, whatever its opcode.
 Scale byte k sits at bits 128 + 8k and covers elements 32k to 32k + 31 of the chunk, for ceil(count / 32) blocks, so bytes 0 to 15 + ceil(count / 32) of the header beat must have ``tkeep`` set.
@@ -144,9 +151,10 @@ A NACK carries the group, chunk and rank of the packet it answers and flags 0.
 A busy NACK with the all-chunks flag (flags bit 2) answers no single packet.
 It carries chunk 0 and the rank of the member it is sent to, and asks that member to resend every chunk of the group that it has sent and holds no result for (section 5.3).
 A result packet's rank field holds the rank of the member it is sent to.
-Every packet the engine sends for a group carries the group's epoch and reduction operator, and members may ignore them.
-A member sends the operator of its group in every contribution.
-The reduce field of NACKs and acknowledgements is not checked on ingress.
+Every packet the engine sends for a group carries the group's epoch, reduction operator and exact flag, and members may ignore them.
+A member sends the operator and the exact flag of its group in every contribution.
+The reduce and exact fields of NACKs and acknowledgements are not checked on ingress.
+The out_fmt field is checked only in a result from the parent to an exact group (section 5.2).
 
 4.3 Formats and payload
 -----------------------
@@ -187,7 +195,7 @@ Bit    Name         Meaning
 2      all_chunks   Busy NACK only: resend every unfinished chunk of the group
 3      aborted      Status only: at least one chunk of the group was aborted
 4      tree_error   Status only: a tree exchange of the group reached its retry limit
-5      range        A value of the chunk left fp32's range and was clamped or flushed (section 6.6)
+5      range        A value of the chunk left fp32's range or the exact grid (section 6.6)
 =====  ===========  ==================================================================
 
 In a status packet, saturated, ecc_error and range are the sticky flags of the group's completion record (section 9.5).
@@ -234,7 +242,9 @@ Order  Reason          Condition
                        the port is not the parent port
 7      format          format differs from the group's input format (contribution from a
                        member), or is not FP32 (contribution from a child engine, result);
-                       or reduce differs from the group's operator (contribution, result)
+                       or reduce or exact differs from the group's operator or exact flag
+                       (contribution, result); or out_fmt differs from the group's output
+                       format (result from the parent to an exact group)
 =====  ==============  ===================================================================
 
 A packet from the parent is one with opcode result or a NACK opcode whose group field is the uplink group of an active or draining leaf or intermediate group (the group table keeps the reverse map).
@@ -274,8 +284,9 @@ Order  Condition                                                     Action     
 13     Hit, count differs from the slot's count                      Drop               length       2
 14     Hit                                                           Accept             accepted     0
 15     Miss, group draining                                          Draining NACK      draining     11
-16     Miss, slots in use at quota (except the window's base chunk   Busy NACK          busy         10
-       in a tree group), no free slot, or beyond window
+16     Miss, slots in use plus the chunk's slots (two if exact)      Busy NACK          busy         10
+       above quota (except the window's base chunk in a tree
+       group), no free slot (free pair if exact), or beyond window
 17     Miss                                                          Allocate, accept   accepted     0
 =====  ============================================================  =================  ===========  =========
 
@@ -283,6 +294,7 @@ The outcome column gives the code on the decision bus and in the first-error cap
 A tree group is one whose role is not root or whose children bitmap is not empty.
 
 A hit is a slot holding the same group and chunk.
+An exact chunk hits only on its even slot (section 5.5).
 An aborted slot leaves the set of hits in the same decision that aborts it, so the members' resends allocate a new slot.
 A NACK or acknowledgement is sent on the port the packet came in on.
 Each port holds eight NACK credits, one for every NACK that may wait at its egress.
@@ -311,6 +323,16 @@ A group may hold at most its quota of slots (1 to SLOTS) at a time.
 A slot is held from allocation until it is freed.
 A completed slot is freed after every egress port that has members of the group has copied the result.
 An aborted slot is freed after its accepted packets have left the accumulator pipeline and its abort NACKs are queued.
+
+A chunk of an exact group takes a pair of slots 2i and 2i + 1, and is known everywhere by its even slot 2i.
+The odd slot holds only the upper half of the chunk's accumulator words (section 6.7).
+It never hits, is never scanned for a timeout, and is not allocated to another chunk while the exact chunk holds it.
+The completion, result copy, timers, row and arrival tracking, range flag and result buffer of the chunk all use the even slot.
+An exact chunk counts two slots against its group's quota.
+Its miss is refused with a busy NACK when the group's slots in use plus two exceed the quota, or when no pair is wholly free, even if single slots are free.
+Freeing an exact chunk frees both slots, so at most SLOTS/2 exact chunks are held at a time.
+
+An ordinary allocation takes a free slot whose partner is in use before a slot of a free pair, so that free pairs are kept for exact chunks where possible.
 
 5.6 Timeout and abort
 ---------------------
@@ -349,8 +371,8 @@ A leaf or intermediate engine is itself a member of a group in a parent engine, 
 A root or intermediate engine may have child engines, which are the ranks of its children bitmap.
 A child engine sends its fp32 partial sum as a contribution of format FP32, and the parent adds it like any other member's contribution, without scale.
 In a minimum or maximum group the partial is the child's fp32 minimum or maximum, and the parent applies its own operator to it.
-Partials and results carry the operator of the group that sent them, and one whose operator differs from the receiving group's is dropped as format, so every engine of a tree must be loaded with the same operator.
-A child whose operator differs from its parent's therefore never receives a result; its waiting slots end by the parent timeout and the retry limit as local aborts, each counted as a tree error.
+Partials and results carry the operator and exact flag of the group that sent them, and one whose operator or exact flag differs from the receiving group's is dropped as format, so every engine of a tree must be loaded with the same operator and exact flag.
+A child whose operator or exact flag differs from its parent's therefore never receives a result; its waiting slots end by the parent timeout and the retry limit as local aborts, each counted as a tree error.
 Packets between engines carry the tree epoch that the host loads into every engine of the tree, and a packet from another epoch is dropped as unknown group.
 
 The exchange for one chunk of a leaf or intermediate group runs as follows.
@@ -395,7 +417,21 @@ A result found with an uncorrectable error while the parent copies it to a child
 Once a copy of a retained result has found the error, every later copy of it carries the ecc_error flag from its header on and goes to the children without ``tuser``.
 The child accepts a flagged result, acknowledges it, and sets the ecc_error flag in its own result packets and completion record.
 
-In a tree group the window's base chunk may take a free slot beyond the group's quota, so that children that hold their quotas in waiting slots can still complete the oldest chunk.
+In a tree group the window's base chunk may take a free slot beyond the group's quota, or a free pair in an exact group, so that children that hold their quotas in waiting slots can still complete the oldest chunk.
+
+In an exact tree every engine is loaded with the exact flag and E5M2 input.
+A leaf or intermediate engine sends its exact sum up as an fp32 partial rounded to nearest even (section 6.7).
+The parent places each partial on its own grid, which is exact when every engine of the tree has the same input scale.
+A partial off the parent's grid is rounded and sets the range flag.
+The root rounds its result for its output format, and the result goes down the tree as fp32 as before.
+Every engine of an exact tree must therefore be loaded with the same output format.
+Results carry it in the out_fmt field, and a child drops a result whose out_fmt differs from its own output format as format (section 5.2).
+Its waiting slot then ends by the parent timeout and the retry limit as a local abort.
+
+Each engine sums its own members' contributions and its children's rounded partials exactly, and rounds that sum once, to its partial or, at the root, to the result.
+Neither depends on the arrival order at any engine.
+The result can differ from the correctly rounded sum of every member of the tree by one rounding per level of the tree.
+The expected result is computed level by level in the same way, from the leaves to the root.
 
 6. Arithmetic
 =============
@@ -434,10 +470,11 @@ Elements past the chunk's count are zero.
 ----------------
 
 Contributions are added in fp32 with round-to-nearest-even, in the order the accumulator receives them, which is free.
+An exact group adds in fixed point instead (section 6.7).
 The first contribution to reach a row is written unchanged, so a lone -0 stays -0.
 Any NaN operand, or infinities of opposite sign, give the default NaN.
 +0 plus -0 is +0, and x plus -x is +0.
-Sections 6.2 and 6.5 apply to groups whose operator is sum and to minimum or maximum groups respectively.
+Sections 6.2, 6.5 and 6.7 apply to sum groups without the exact flag, to minimum or maximum groups and to exact groups respectively.
 A sum whose magnitude after rounding is below 2^-126 is replaced by zero of the sum's sign.
 A sum of finite operands whose rounded magnitude is above fp32's largest finite value becomes that value with its sign, not infinity.
 Either case sets the range flag of the chunk (section 6.6).
@@ -446,16 +483,19 @@ An infinite sum therefore comes only from an infinite input, and a NaN only from
 The accuracy of a sum depends on the input format, as listed in the following table.
 The bound is taken against the exact sum of the upcast values, after the range rule of section 6.1, and holds whenever the chunk's range flag is clear.
 
-=========================  =======================================================================
-Input format               Sum
-=========================  =======================================================================
-E4M3, up to 64 members     Exact, so it does not depend on arrival order, because every partial sum
-                           is a multiple of 2^(in_scale-9) of magnitude below 2^(in_scale+15)
-E5M2, BF16, FP16, MX       Within the recursive-summation bound, (members - 1) x 2^-24 x the sum of
-                           the magnitudes, and may depend on arrival order
-=========================  =======================================================================
+===========================  =======================================================================
+Input format                 Sum
+===========================  =======================================================================
+E4M3, up to 64 members       Exact, so it does not depend on arrival order, because every partial sum
+                             is a multiple of 2^(in_scale-9) of magnitude below 2^(in_scale+15)
+E5M2, exact group            Exact, and the result is the exact sum rounded once to the output format
+                             (section 6.7), so it does not depend on arrival order; in tree mode one
+                             rounding per level (section 5.8)
+Other E5M2, BF16, FP16, MX   Within the recursive-summation bound, (members - 1) x 2^-24 x the sum of
+                             the magnitudes, and may depend on arrival order
+===========================  =======================================================================
 
-E4M3, E5M2 and FP16 sums never set the range flag.
+E4M3, E5M2 and FP16 sums never set the range flag, except for a partial off the grid of an exact parent (section 6.7).
 
 6.3 Downcast
 ------------
@@ -515,6 +555,8 @@ The output scale, downcast, saturation check and result flags of sections 6.3 an
 --------------
 
 The range flag of a chunk is set when a value of the chunk left fp32's range: an element clamped or flushed by the upcast's range rule (section 6.1), or a sum clamped or flushed in the accumulator (section 6.2).
+In an exact group it is also set by an operand off the grid or beyond 2^61 - 1 units, and by a sum clamped to 2^61 - 1 units (section 6.7).
+E5M2 contributions to an exact group never set it on one engine.
 An element past the chunk's count, a zero, an infinity and a NaN never set it.
 The flag is carried in bit 5 of every result packet of the chunk, whatever the output format, and it is sticky in the group's completion record (section 9.5).
 It is independent of the saturated flag, which describes the downcast of section 6.4.
@@ -525,6 +567,79 @@ The parent's result and every replay carry the flag of the parent's chunk.
 A child sets the flag of its chunk when it accepts a result that carries it, and its results to its own members and children then carry it.
 A range event at any engine of a tree therefore reaches the results of every engine.
 The flag of an aborted chunk is dropped with the chunk.
+
+6.7 Exact accumulation
+----------------------
+
+A sum group loaded with the exact flag and E5M2 input accumulates each element as a fixed-point count of the grid unit u = 2^(in_scale - 16).
+Every E5M2 element times 2^in_scale is an integer multiple of u of magnitude below 2^31 u, so the contributions of a chunk add without rounding.
+
+Each element of an exact chunk is held as a 64-bit word, whose fields are listed in the following table.
+
+=======  =======  =========================================================================
+Bits     Field    Meaning
+=======  =======  =========================================================================
+61:0     count    Two's-complement count of u, zero in every state other than finite
+63:62    state    0 finite, 1 +infinity, 2 -infinity, 3 NaN
+=======  =======  =========================================================================
+
+The word is split over the chunk's slot pair.
+Each bank's accumulator memory has an even half and an odd half, each of SLOTS/2 x RPB words, where RPB = ceil(16 / PORTS), and row r of slot s sits at address (s >> 1) x RPB + floor(r / PORTS) of the half of its slot's parity.
+An ordinary chunk reads and writes only the half of its own slot.
+An exact chunk holds bits 31:0 of each element in the even half and bits 63:32 (the state and count bits 61:32) in the odd half, as 32-bit lane words that each carry their own SECDED code, as ordinary fp32 words do.
+A single-bit error in either half is corrected and counted, and an uncorrectable error in either half aborts the chunk (section 5.6).
+As for ordinary words, errors are checked only where the word is read as the accumulator operand.
+The result buffer holds fp32 values for exact chunks too.
+
+Each operand is an fp32 value, either an E5M2 element after the upcast of section 6.1 or a child's partial without scale.
+It is converted to a word as listed in the following table.
+
+===============================  ==========================================================================
+Operand x                        Word
+===============================  ==========================================================================
+NaN                              state NaN
++infinity or -infinity           state +infinity or -infinity
+Zero or fp32 subnormal           count 0
+Other                            count x / u, rounded to the nearest integer with ties to even, and clamped
+                                 to +-(2^61 - 1) when its magnitude exceeds 2^61 - 1
+===============================  ==========================================================================
+
+Rounding (x not a multiple of u) and clamping each set the range flag of the chunk.
+A zero or subnormal operand does not.
+E5M2 contributions are never rounded or clamped.
+
+The first operand to reach a row writes its own word.
+Each later operand is added to the word held for the row as listed in the following table.
+
+=================================================  ================================================
+Operands                                           Sum
+=================================================  ================================================
+Either is NaN, or +infinity with -infinity         NaN
+One or both infinite, of one sign                  That infinity
+Both finite                                        The counts added exactly, and a sum beyond
+                                                   +-(2^61 - 1) clamped to +-(2^61 - 1)
+=================================================  ================================================
+
+A clamped sum sets the range flag.
+
+When the chunk is complete, each word is converted to fp32 as listed in the following table.
+
+==================  ===========================================================================
+Word                fp32 value
+==================  ===========================================================================
+NaN                 0x7FC00000
++infinity           0x7F800000
+-infinity           0xFF800000
+Count 0             +0 (0x00000000), even for a lone -0 contribution
+Other count         count x u rounded once to 24 significant bits, to nearest even for FP32
+                    output and for every partial, and to odd otherwise
+==================  ===========================================================================
+
+Rounding to odd truncates to 24 significant bits and sets the last bit when any discarded bit is set.
+The value is always a normal fp32 number, because u >= 2^-80 and the magnitude of the sum is below 2^108.
+The downcast of section 6.3 then applies the output scale and rounds once to nearest even.
+For E4M3, E5M2, BF16 and FP16 output the result is therefore the exact sum correctly rounded once, and the overflow check and saturated flag of section 6.4 decide as for the exact value.
+For FP32 output the result is the exact sum rounded to nearest even, with the output scale applied by section 6.3.
 
 7. Results and NACKs
 ====================
@@ -564,7 +679,7 @@ The cases where requests can meet on one resource are listed in the following ta
 Case                                                   Outcome
 =====================================================  ==================================================================
 Several members of one chunk arrive in the same cycle  Decisions are taken one per cycle in a free order; the first allocates, the rest hit; the sum is the same
-Contributions to one row from several ports            Added in a free order; E4M3 sums are exact, the others within the bound;
+Contributions to one row from several ports            Added in a free order; E4M3 and exact E5M2 sums are exact, the others within the bound;
                                                        minimum and maximum are exact in any order
 Timeout in the same cycle as the last member           The last member is decided first and the chunk completes
 Contribution while the slot's result is being copied   Dropped as late (the slot is full)
@@ -601,7 +716,7 @@ Address   Name            Access  Contents
 0x0000    ID              RO      0x4B415931
 0x0004    BUILD           RO      [3:0] PORTS, [15:8] LANES, [23:16] SLOTS, [31:24] MAX_MEMBERS
 0x0008    STATUS          RO      [0] ready
-0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000102 (1.2)
+0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000103 (1.3)
 0x0010    INT_STATUS      W1C     Interrupt causes (table in 9.3)
 0x0014    INT_ENABLE      RW      Interrupt enables, same bits
 0x0018    CMD             WO      [31:28] command, [7:0] group
@@ -638,7 +753,7 @@ Address       Name             Contents
 0x011C        PTIMEOUT         [23:0] parent timeout in cycles, [27:24] retries (retry limit)
 0x0120        BASE_CHUNK       [15:0] first chunk of the window
 0x0124        RETRY            [15:0] delay in cycles before a partial is resent after a busy NACK
-0x0128        CFG2             [1:0] reduce, the reduction operator (0 sum, 1 minimum, 2 maximum), [4] bit 2 of in_fmt, [5] bit 2 of out_fmt
+0x0128        CFG2             [1:0] reduce, the reduction operator (0 sum, 1 minimum, 2 maximum), [4] bit 2 of in_fmt, [5] bit 2 of out_fmt, [6] exact (section 6.7)
 0x0140 + 8p   PORT_MASK_LO(p)  Members attached to port p, ranks 0 to 31
 0x0144 + 8p   PORT_MASK_HI(p)  Members attached to port p, ranks 32 to 63
 ============  ===============  ================================================================
@@ -658,6 +773,7 @@ Code   Command     Action
 LOAD is refused when the group is not free, when in_fmt is FP32 or 7, when out_fmt is above 4 (an MX format or 7), when CFG2.reduce is 3, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a status packet of the group still waits (7.1).
 The tree fields are checked as well, and LOAD is refused when the role is 3, when the children bitmap is not inside the member bitmap, when a leaf has children or an intermediate has none, or, for a leaf or intermediate, when the parent port is at or above PORTS, the parent port carries members of the group, PTIMEOUT.timeout or PTIMEOUT.retries is 0, or another active or draining leaf or intermediate group has the same uplink group.
 A root with children needs PTIMEOUT.retries above 0 and TIMEOUT above 0.
+With CFG2.exact set, LOAD is also refused when in_fmt is not E5M2 (code 1), when CFG2.reduce is not sum, or when quota is below 2.
 For a root, CFG1 bits 23:0 and PTIMEOUT.timeout are ignored, and READ returns them as zero.
 TEARDOWN is refused when the group is not active.
 A refused command sets CMD_STATUS.refused and the command-refused interrupt.
@@ -778,6 +894,8 @@ The array contents are not cleared and need not be, because every slot and group
 11. Performance
 ===============
 
+Every row written to the result buffer passes through three conversion stages after the accumulator write, for every group and mode, and the stages pass the value unchanged where there is nothing to convert.
+Every result therefore leaves three cycles later than in release 1.2, and the latency limits below include these stages.
 The targets are measured in test and are listed in the following table.
 
 =============  ======================================================================================  =========
@@ -793,6 +911,10 @@ Throughput     The same with MX E4M3 contributions, and with BF16 contributions 
 of formats
 Latency        A lone final contribution in each input format, to a group of each operator             <= 64
 of formats                                                                                             cycles
+Throughput     The first throughput condition with E5M2 contributions to exact groups, member skew     >= 97%
+exact E5M2     up to 400 cycles; also reported at member skew 800 cycles, without a limit
+Latency        A lone final contribution to an exact E5M2 group                                        <= 64
+exact E5M2                                                                                             cycles
 Robustness     Member models corrupt 2% of all offered packets, carried by the faulty groups; no       >= 95%
                result is wrong, every fault lands in its own counter; goodput of the clean groups
                against the fault-free run
