@@ -26,6 +26,9 @@ module kay_acc_bank #(
     input wire [`KAY_MEMBERS_W-1:0] op_member_count,
     input wire [    `KAY_FMT_W-1:0] op_out_fmt,
     input wire [  `KAY_SCALE_W-1:0] op_out_scale,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [  `KAY_SCALE_W-1:0] op_in_scale,
+    // verilator lint_on UNUSEDSIGNAL
     input wire [ `KAY_REDUCE_W-1:0] op_reduce,
     input wire                      op_range,
     input wire [      LANES*32-1:0] op_data,

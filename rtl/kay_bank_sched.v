@@ -57,6 +57,7 @@ module kay_bank_sched #(
     output wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count,
     output wire [    PORTS*`KAY_FMT_W-1:0] op_out_fmt,
     output wire [  PORTS*`KAY_SCALE_W-1:0] op_out_scale,
+    output wire [  PORTS*`KAY_SCALE_W-1:0] op_in_scale,
     output wire [ PORTS*`KAY_REDUCE_W-1:0] op_reduce,
     output wire [               PORTS-1:0] op_range,
     output wire [      PORTS*LANES*32-1:0] op_data,
@@ -73,7 +74,7 @@ module kay_bank_sched #(
   localparam INDEX_W = (RPB > 1) ? $clog2(RPB) : 1;
   localparam BLOCKS_W = `KAY_PB_PKT_BLOCKS * `KAY_PB_BLOCK_W;
   localparam OP_W = 1 + `KAY_SLOT_W + `KAY_ALLOC_W + `KAY_ROW_W + ADDR_W + `KAY_MEMBERS_W +
-      `KAY_FMT_W + `KAY_SCALE_W + `KAY_REDUCE_W + 1 + ROW_W;
+      `KAY_FMT_W + `KAY_SCALE_W + `KAY_SCALE_W + `KAY_REDUCE_W + 1 + ROW_W;
 
   localparam [31:0] PORTS_VALUE = PORTS;
   localparam [31:0] ROTATE_LEAD_VALUE = 2 % PORTS;
@@ -179,6 +180,7 @@ module kay_bank_sched #(
       wire [`KAY_MEMBERS_W-1:0] lane_member_count;
       wire [    `KAY_FMT_W-1:0] lane_out_fmt;
       wire [  `KAY_SCALE_W-1:0] lane_out_scale;
+      wire [  `KAY_SCALE_W-1:0] lane_in_scale;
       wire [ `KAY_REDUCE_W-1:0] lane_reduce;
       wire                      lane_range;
       wire [         ROW_W-1:0] lane_data;
@@ -232,6 +234,7 @@ module kay_bank_sched #(
           .op_member_count (lane_member_count),
           .op_out_fmt      (lane_out_fmt),
           .op_out_scale    (lane_out_scale),
+          .op_in_scale     (lane_in_scale),
           .op_reduce       (lane_reduce),
           .op_range        (lane_range),
           .op_data         (lane_data),
@@ -248,6 +251,7 @@ module kay_bank_sched #(
         lane_member_count,
         lane_out_fmt,
         lane_out_scale,
+        lane_in_scale,
         lane_reduce,
         lane_range,
         lane_data
@@ -285,6 +289,7 @@ module kay_bank_sched #(
               op_member_count[bank*`KAY_MEMBERS_W+:`KAY_MEMBERS_W],
               op_out_fmt[bank*`KAY_FMT_W+:`KAY_FMT_W],
               op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W],
+              op_in_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W],
               op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W],
               op_range[bank],
               op_data[bank*ROW_W+:ROW_W]} = bank_op[bank*OP_W+:OP_W];

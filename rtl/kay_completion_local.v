@@ -101,7 +101,7 @@ module kay_completion_local #(
 
   // Cycles after the last retirement of an aborted slot until no op of it is
   // left in a bank pipeline
-  localparam BANK_DRAIN = 12;
+  localparam BANK_DRAIN = 12 + `KAY_CONV_LAT;
   localparam DRAIN_W = 4;
   localparam [DRAIN_W-1:0] DRAIN_LAST = BANK_DRAIN - 1;
   localparam [DRAIN_W-1:0] DRAIN_ONE = 1;

@@ -52,7 +52,8 @@
 `define KAY_HDR_FLAGS       63:56
 `define KAY_HDR_FLAGS_LSB   56
 `define KAY_HDR_EPOCH       71:64
-`define KAY_HDR_REDUCE      73:72
+`define KAY_HDR_REDUCE      74:72
+`define KAY_HDR_OUT_FMT     77:75
 `define KAY_HDR_BITS        128
 `define KAY_HDR_BYTES       16
 
@@ -98,10 +99,25 @@
 // ----------------------------------------------------------------------------
 // Reduction operators
 // ----------------------------------------------------------------------------
-`define KAY_REDUCE_W        2
-`define KAY_REDUCE_SUM      2'd0
-`define KAY_REDUCE_MIN      2'd1
-`define KAY_REDUCE_MAX      2'd2
+// Bit 2 is the exact flag of an E5M2 sum group, carried with the operator
+`define KAY_REDUCE_W        3
+`define KAY_REDUCE_SUM      3'd0
+`define KAY_REDUCE_MIN      3'd1
+`define KAY_REDUCE_MAX      3'd2
+`define KAY_REDUCE_EXACT    3'd4
+`define KAY_REDUCE_EXACT_BIT 2
+
+// ----------------------------------------------------------------------------
+// Exact accumulation
+// ----------------------------------------------------------------------------
+`define KAY_EXACT_W         64
+`define KAY_EXACT_COUNT_W   62
+`define KAY_EXACT_GRID_BIAS 16
+`define KAY_XST_W           2
+`define KAY_XST_FINITE      2'd0
+`define KAY_XST_POS_INF     2'd1
+`define KAY_XST_NEG_INF     2'd2
+`define KAY_XST_NAN         2'd3
 
 // ----------------------------------------------------------------------------
 // Group roles and status
@@ -170,6 +186,7 @@
 `define KAY_OPK_RESULT      1'b1
 
 `define KAY_ADD_LAT         3
+`define KAY_CONV_LAT        3
 `define KAY_UPCAST_LAT      1
 `define KAY_DOWNCAST_LAT    2
 `define KAY_SATCHK_LAT      1

@@ -75,7 +75,7 @@ module kay_egress_sender #(
 
   localparam MM = MAX_MEMBERS;
   localparam BEAT_W = `KAY_ROW_W + 2;
-  localparam HDR_W = 74;
+  localparam HDR_W = 78;
   localparam EVENT_W = 3;
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);

@@ -314,6 +314,7 @@ module kay_inr #(
   wire [    PORTS*`KAY_FMT_W-1:0] op_out_fmt;
   wire [ PORTS*`KAY_REDUCE_W-1:0] op_reduce;
   wire [  PORTS*`KAY_SCALE_W-1:0] op_out_scale;
+  wire [  PORTS*`KAY_SCALE_W-1:0] op_in_scale;
   wire [               PORTS-1:0] op_range;
   wire [         PORTS*ROW_W-1:0] op_data;
 
@@ -953,6 +954,7 @@ module kay_inr #(
       .op_out_fmt      (op_out_fmt),
       .op_reduce       (op_reduce),
       .op_out_scale    (op_out_scale),
+      .op_in_scale     (op_in_scale),
       .op_range        (op_range),
       .op_data         (op_data),
       .retire_valid    (retire_valid),
@@ -982,6 +984,7 @@ module kay_inr #(
           .op_out_fmt     (op_out_fmt[bank*`KAY_FMT_W+:`KAY_FMT_W]),
           .op_reduce      (op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
           .op_out_scale   (op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W]),
+          .op_in_scale    (op_in_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W]),
           .op_range       (op_range[bank]),
           .op_data        (op_data[bank*ROW_W+:ROW_W]),
           .alloc_valid    (alloc_valid),

@@ -65,6 +65,7 @@ module kay_lane #(
     output wire [`KAY_MEMBERS_W-1:0] op_member_count,
     output wire [    `KAY_FMT_W-1:0] op_out_fmt,
     output wire [  `KAY_SCALE_W-1:0] op_out_scale,
+    output wire [  `KAY_SCALE_W-1:0] op_in_scale,
     output wire [ `KAY_REDUCE_W-1:0] op_reduce,
     output wire                      op_range,
     output wire [      LANES*32-1:0] op_data,
@@ -752,6 +753,7 @@ module kay_lane #(
   reg [`KAY_MEMBERS_W-1:0] s2_member_count_reg;
   reg [    `KAY_FMT_W-1:0] s2_out_fmt_reg;
   reg [  `KAY_SCALE_W-1:0] s2_out_scale_reg;
+  reg [  `KAY_SCALE_W-1:0] s2_in_scale_reg;
   reg [ `KAY_REDUCE_W-1:0] s2_reduce_reg;
 
   always @(posedge clk) begin
@@ -772,6 +774,7 @@ module kay_lane #(
     s2_member_count_reg <= s1_member_count_reg;
     s2_out_fmt_reg      <= s1_out_fmt_reg;
     s2_out_scale_reg    <= s1_out_scale_reg;
+    s2_in_scale_reg     <= s1_in_scale_reg;
     s2_reduce_reg       <= s1_reduce_reg;
   end
 
@@ -784,6 +787,7 @@ module kay_lane #(
   assign op_member_count = s2_member_count_reg;
   assign op_out_fmt      = s2_out_fmt_reg;
   assign op_out_scale    = s2_out_scale_reg;
+  assign op_in_scale     = s2_in_scale_reg;
   assign op_reduce       = s2_reduce_reg;
   assign op_range        = s2_range_reg || upcast_range;
 

@@ -376,7 +376,7 @@ module kay_regs #(
         `KAY_REG_BASE_CHUNK: base_reg <= w_data_reg[`KAY_CHUNK_W-1:0];
         `KAY_REG_RETRY:      delay_reg <= w_data_reg[`KAY_DELAY_W-1:0];
         `KAY_REG_CFG2: begin
-          reduce_reg     <= w_data_reg[`KAY_REDUCE_W-1:0];
+          reduce_reg     <= {w_data_reg[6], w_data_reg[1:0]};
           in_fmt_reg[2]  <= w_data_reg[4];
           out_fmt_reg[2] <= w_data_reg[5];
         end
@@ -591,7 +591,8 @@ module kay_regs #(
       `KAY_REG_RETRY:       rd_value = {{(32 - `KAY_DELAY_W) {1'b0}}, delay_reg};
       `KAY_REG_BASE_CHUNK:  rd_value = {{(32 - `KAY_CHUNK_W) {1'b0}}, base_reg};
       `KAY_REG_CFG2: begin
-        rd_value = {26'd0, out_fmt_reg[2], in_fmt_reg[2], {(4 - `KAY_REDUCE_W) {1'b0}}, reduce_reg};
+        rd_value = {25'd0, reduce_reg[`KAY_REDUCE_EXACT_BIT], out_fmt_reg[2], in_fmt_reg[2], 2'd0,
+                    reduce_reg[1:0]};
       end
       default: begin
         if (is_mask_addr(rd_addr_reg[15:3])) begin

@@ -134,17 +134,17 @@ module kay_egress_checker #(
   else $error("%m: header beat with tkeep %h tuser %0d", m_axis_tkeep, m_axis_tuser);
 
   a_header_zero :
-  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:74] == '0)
+  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:78] == '0)
   else $error("%m: header beat with reserved bits set");
 
   a_header_reduce :
   assert property (m_axis_tvalid && header_next |-> m_axis_tdata[`KAY_HDR_REDUCE] inside
-      {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN, `KAY_REDUCE_MAX})
+      {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN, `KAY_REDUCE_MAX, `KAY_REDUCE_EXACT})
   else $error("%m: header with operator %0d", m_axis_tdata[`KAY_HDR_REDUCE]);
 
   a_work_reduce :
   assert property (work_valid |-> work_reduce inside {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN,
-      `KAY_REDUCE_MAX})
+      `KAY_REDUCE_MAX, `KAY_REDUCE_EXACT})
   else $error("%m: work item with operator %0d", work_reduce);
 
   a_header_opcode :

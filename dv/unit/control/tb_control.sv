@@ -1832,7 +1832,7 @@ module tb_control;
 
     // Only bits 5:4 and 1:0 are kept
     axi_write(`KAY_REG_CFG2, 32'hFFFF_FFFD);
-    expect_read(`KAY_REG_CFG2, 32'h0000_0031, "CFG2 with reserved bits written");
+    expect_read(`KAY_REG_CFG2, 32'h0000_0071, "CFG2 with reserved bits written");
     axi_write(`KAY_REG_CFG2, 32'h0000_0003);
     expect_read(`KAY_REG_CFG2, 32'h0000_0003, "CFG2 code 3");
 
