@@ -36,6 +36,7 @@ module kay_tracker_decide #(
     input  wire [               1:0] ev_role,
     input  wire                      ev_tree,
     input  wire                      ev_child,
+    input  wire                      ev_exact,
     // Slot view
     input  wire                      slot_hit,
     input  wire [   `KAY_SLOT_W-1:0] slot_hit_slot,
@@ -50,6 +51,21 @@ module kay_tracker_decide #(
     input  wire                      slot_second_valid,
     input  wire [   `KAY_SLOT_W-1:0] slot_second_slot,
     input  wire [  `KAY_ALLOC_W-1:0] slot_second_alloc,
+    input  wire                      slot_pair,
+    input  wire                      slot_half_first_valid,
+    input  wire [   `KAY_SLOT_W-1:0] slot_half_first_slot,
+    input  wire [  `KAY_ALLOC_W-1:0] slot_half_first_alloc,
+    input  wire                      slot_half_second_valid,
+    input  wire [   `KAY_SLOT_W-1:0] slot_half_second_slot,
+    input  wire [  `KAY_ALLOC_W-1:0] slot_half_second_alloc,
+    input  wire                      slot_pair_first_valid,
+    input  wire [   `KAY_SLOT_W-1:0] slot_pair_first_slot,
+    input  wire [  `KAY_ALLOC_W-1:0] slot_pair_first_alloc,
+    input  wire                      slot_pair_second_valid,
+    input  wire [   `KAY_SLOT_W-1:0] slot_pair_second_slot,
+    input  wire [  `KAY_ALLOC_W-1:0] slot_pair_second_alloc,
+    input  wire                      last_partner_in_use,
+    input  wire [  `KAY_ALLOC_W-1:0] last_partner_alloc,
     // Group view
     input  wire [               1:0] group_status,
     input  wire [    `KAY_GEN_W-1:0] group_generation,
@@ -60,6 +76,7 @@ module kay_tracker_decide #(
     // Slot commit
     output wire                      slot_wr_en,
     output wire [   `KAY_SLOT_W-1:0] slot_wr_slot,
+    output wire                      slot_wr_pair,
     output wire                      slot_wr_cam_valid,
     output wire                      slot_wr_in_use,
     output wire [               2:0] slot_wr_state,
@@ -151,6 +168,8 @@ module kay_tracker_decide #(
   localparam [STATE_W-1:0] SLOT_RETAINED = 3'd5;
 
   localparam [SLOTS_W-1:0] SLOTS_ONE = 1;
+  localparam [SLOTS_W-1:0] SLOTS_TWO = 2;
+  localparam [SLOT_W-1:0] SLOT_ONE = 1;
   localparam [ALLOC_W-1:0] ALLOC_ONE = 1;
   localparam [WINDOW-1:0] WINDOW_ONES = {WINDOW{1'b1}};
 
@@ -169,6 +188,7 @@ module kay_tracker_decide #(
   reg [SLOT_W-1:0] last_slot_index_reg;
   reg last_slot_cam_valid_reg;
   reg last_slot_in_use_reg;
+  reg last_slot_pair_reg;
   reg [STATE_W-1:0] last_slot_state_reg;
   reg [ALLOC_W-1:0] last_slot_alloc_reg;
   reg [GROUP_W-1:0] last_slot_group_reg;
@@ -199,19 +219,7 @@ module kay_tracker_decide #(
   wire [ALLOC_W-1:0] cur_alloc = take_last_slot ? last_slot_alloc_reg : slot_alloc;
   wire [COUNT_W-1:0] cur_count = take_last_slot ? last_slot_count_reg : slot_count;
   wire [MAX_MEMBERS-1:0] cur_bitmap = take_last_slot ? last_slot_bitmap_reg : slot_bitmap;
-
-  // Free slot candidates after the previous commit
-  wire last_took_slot = last_slot_write_reg && last_slot_in_use_reg;
-  wire last_gave_slot = last_slot_write_reg && !last_slot_in_use_reg;
-  wire first_open = slot_first_valid &&
-                    !(last_took_slot && (last_slot_index_reg == slot_first_slot));
-  wire second_open = slot_second_valid &&
-                     !(last_took_slot && (last_slot_index_reg == slot_second_slot));
-  wire free_open = first_open || second_open || last_gave_slot;
-  wire [SLOT_W-1:0] free_slot = first_open ? slot_first_slot :
-                                second_open ? slot_second_slot : last_slot_index_reg;
-  wire [ALLOC_W-1:0] free_slot_alloc = first_open ? slot_first_alloc :
-                                       second_open ? slot_second_alloc : last_slot_alloc_reg;
+  wire cur_pair = take_last_slot ? last_slot_pair_reg : slot_pair;
 
   // Group
   wire take_last_group = last_group_write_reg && (last_group_index_reg == ev_group);
@@ -222,6 +230,95 @@ module kay_tracker_decide #(
   wire [SLOTS_W-1:0] cur_slots = take_last_group ? last_group_slots_reg : group_slots;
   wire [CHUNK_W-1:0] last_offset = ev_chunk - last_group_base_reg;
   wire [CHUNK_W-1:0] cur_offset = take_last_group ? last_offset : group_offset;
+
+  // ==========================================================================
+  // Free slot and pair candidates after the previous commit
+  // ==========================================================================
+  // The previous commit took or gave back one slot, or both slots of a pair,
+  // so at most one candidate of each kind is lost to it. The slot it gave
+  // back, or the partner of the slot it touched, is the candidate it may
+  // have made. The partner's state after that commit is read from the slot
+  // flops.
+
+  // A slot that the previous commit took, alone or with its whole pair
+  function taken_by_last;
+    input [SLOT_W-1:0] slot;
+    input [SLOT_W-1:0] index;
+    input whole_pair;
+    taken_by_last = (index[SLOT_W-1:1] == slot[SLOT_W-1:1]) && (whole_pair || (index[0] == slot[0]));
+  endfunction
+
+  wire last_took_slot = last_slot_write_reg && last_slot_in_use_reg;
+  wire last_gave_slot = last_slot_write_reg && !last_slot_in_use_reg;
+  wire [SLOT_W-1:0] last_partner = last_slot_index_reg ^ SLOT_ONE;
+  wire [SLOT_W-1:0] last_even = last_slot_index_reg & ~SLOT_ONE;
+
+  // Any free slot
+  wire first_open = slot_first_valid && !(last_took_slot && taken_by_last(
+      slot_first_slot, last_slot_index_reg, last_slot_pair_reg
+  ));
+  wire second_open = slot_second_valid && !(last_took_slot && taken_by_last(
+      slot_second_slot, last_slot_index_reg, last_slot_pair_reg
+  ));
+  wire single_open = first_open || second_open || last_gave_slot;
+
+  // A free slot whose partner is in use. A half-used candidate is lost when
+  // it is taken or its partner is given back, and the previous commit leaves
+  // one when it takes a slot of a free pair or gives back a slot whose
+  // partner is in use.
+  wire half_first_open = slot_half_first_valid &&
+                         !(last_took_slot && (last_slot_index_reg == slot_half_first_slot)) &&
+                         !(last_gave_slot && (last_partner == slot_half_first_slot));
+  wire half_second_open = slot_half_second_valid &&
+                          !(last_took_slot && (last_slot_index_reg == slot_half_second_slot)) &&
+                          !(last_gave_slot && (last_partner == slot_half_second_slot));
+  wire half_after_take = last_took_slot && !last_partner_in_use;
+  wire half_after_give = last_gave_slot && last_partner_in_use;
+
+  reg [SLOT_W-1:0] single_slot;
+  reg [ALLOC_W-1:0] single_alloc;
+
+  always @* begin
+    if (half_first_open) begin
+      single_slot  = slot_half_first_slot;
+      single_alloc = slot_half_first_alloc;
+    end else if (half_second_open) begin
+      single_slot  = slot_half_second_slot;
+      single_alloc = slot_half_second_alloc;
+    end else if (half_after_take) begin
+      single_slot  = last_partner;
+      single_alloc = last_partner_alloc;
+    end else if (half_after_give || !(first_open || second_open)) begin
+      single_slot  = last_slot_index_reg;
+      single_alloc = last_slot_alloc_reg;
+    end else if (first_open) begin
+      single_slot  = slot_first_slot;
+      single_alloc = slot_first_alloc;
+    end else begin
+      single_slot  = slot_second_slot;
+      single_alloc = slot_second_alloc;
+    end
+  end
+
+  // A free pair, named by its even slot
+  wire pair_first_open = slot_pair_first_valid && !(last_took_slot && taken_by_last(
+      slot_pair_first_slot, last_slot_index_reg, 1'b1
+  ));
+  wire pair_second_open = slot_pair_second_valid && !(last_took_slot && taken_by_last(
+      slot_pair_second_slot, last_slot_index_reg, 1'b1
+  ));
+  wire pair_after_give = last_gave_slot && !last_partner_in_use;
+  wire pair_open = pair_first_open || pair_second_open || pair_after_give;
+  wire [SLOT_W-1:0] pair_slot = pair_first_open ? slot_pair_first_slot :
+                                pair_second_open ? slot_pair_second_slot : last_even;
+  wire [ALLOC_W-1:0] given_even_alloc = last_slot_index_reg[0] ? last_partner_alloc :
+                                                                 last_slot_alloc_reg;
+  wire [ALLOC_W-1:0] pair_alloc = pair_first_open ? slot_pair_first_alloc :
+                                  pair_second_open ? slot_pair_second_alloc : given_even_alloc;
+
+  wire free_open = ev_exact ? pair_open : single_open;
+  wire [SLOT_W-1:0] free_slot = ev_exact ? pair_slot : single_slot;
+  wire [ALLOC_W-1:0] free_slot_alloc = ev_exact ? pair_alloc : single_alloc;
 
   // ==========================================================================
   // Descriptor decision
@@ -251,7 +348,11 @@ module kay_tracker_decide #(
 
   wire group_unknown = (cur_status == `KAY_GSTAT_FREE) || (ev_generation != cur_generation);
   wire group_draining = (cur_status == `KAY_GSTAT_DRAINING);
-  wire quota_reached = ({1'b0, cur_slots} >= {1'b0, ev_quota});
+  // An exact chunk needs two slots of the quota
+  wire [`KAY_QUOTA_W-1:0] quota_less_one = ev_quota - 1'b1;
+  wire quota_one_reached = ({1'b0, cur_slots} >= {1'b0, ev_quota});
+  wire quota_two_reached = (ev_quota < 2) || (cur_slots >= quota_less_one);
+  wire quota_reached = ev_exact ? quota_two_reached : quota_one_reached;
 
   // A tree group's base chunk may take a slot beyond the quota
   wire at_base = (cur_offset == {CHUNK_W{1'b0}});
@@ -328,7 +429,8 @@ module kay_tracker_decide #(
   // Internal requests
   // ==========================================================================
 
-  wire slot_current = cur_in_use && (cur_alloc == ev_alloc);
+  // The reserved odd slot of a pair is never named for itself
+  wire slot_current = cur_in_use && (cur_alloc == ev_alloc) && !(cur_pair && ev_slot[0]);
   wire free_apply = is_free && slot_current;
   // A forced abort (poison or a tree error) also takes a slot that is full,
   // waiting for its parent or holding the parent's result
@@ -369,7 +471,7 @@ module kay_tracker_decide #(
                              wrap_search ? (from_base | below_open) : (from_base & below_open);
   wire [CHUNK_W-1:0] freed_base = cur_base + {{(CHUNK_W - WINDOW_W - 1) {1'b0}}, advance};
   wire [WINDOW-1:0] freed_done = done_set & ~passed;
-  wire [SLOTS_W-1:0] freed_slots = cur_slots - SLOTS_ONE;
+  wire [SLOTS_W-1:0] freed_slots = cur_slots - (cur_pair ? SLOTS_TWO : SLOTS_ONE);
   wire group_empties = group_draining && (freed_slots == {SLOTS_W{1'b0}});
 
   // ==========================================================================
@@ -378,6 +480,7 @@ module kay_tracker_decide #(
 
   reg s_wr_en;
   reg [SLOT_W-1:0] s_wr_slot;
+  reg s_wr_pair;
   reg s_wr_cam_valid;
   reg s_wr_in_use;
   reg [STATE_W-1:0] s_wr_state;
@@ -388,6 +491,7 @@ module kay_tracker_decide #(
   always @* begin
     s_wr_en        = accept_hit || accept_alloc || accept_result || free_apply || abort_apply;
     s_wr_slot      = ev_slot;
+    s_wr_pair      = cur_pair;
     s_wr_cam_valid = 1'b0;
     s_wr_in_use    = cur_in_use;
     s_wr_state     = cur_state;
@@ -396,6 +500,7 @@ module kay_tracker_decide #(
     s_wr_bitmap    = cur_bitmap;
     if (accept_alloc) begin
       s_wr_slot      = free_slot;
+      s_wr_pair      = ev_exact;
       s_wr_cam_valid = 1'b1;
       s_wr_in_use    = 1'b1;
       s_wr_state     = alloc_full ? SLOT_FULL : SLOT_ACCEPTING;
@@ -435,7 +540,7 @@ module kay_tracker_decide #(
     g_wr_slots      = cur_slots;
     group_freed     = 1'b0;
     if (accept_alloc) begin
-      g_wr_slots = cur_slots + SLOTS_ONE;
+      g_wr_slots = cur_slots + (ev_exact ? SLOTS_TWO : SLOTS_ONE);
     end else if (free_apply) begin
       g_wr_slots = freed_slots;
       g_wr_base  = freed_base;
@@ -462,6 +567,7 @@ module kay_tracker_decide #(
 
   assign slot_wr_en          = s_wr_en;
   assign slot_wr_slot        = s_wr_slot;
+  assign slot_wr_pair        = s_wr_pair;
   assign slot_wr_cam_valid   = s_wr_cam_valid;
   assign slot_wr_in_use      = s_wr_in_use;
   assign slot_wr_state       = s_wr_state;
@@ -493,6 +599,7 @@ module kay_tracker_decide #(
     last_slot_index_reg       <= s_wr_slot;
     last_slot_cam_valid_reg   <= s_wr_cam_valid;
     last_slot_in_use_reg      <= s_wr_in_use;
+    last_slot_pair_reg        <= s_wr_pair;
     last_slot_state_reg       <= s_wr_state;
     last_slot_alloc_reg       <= s_wr_alloc;
     last_slot_group_reg       <= ev_group;

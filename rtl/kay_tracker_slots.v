@@ -55,9 +55,26 @@ module kay_tracker_slots #(
     output wire                    s3_second_valid,
     output wire [ `KAY_SLOT_W-1:0] s3_second_slot,
     output wire [`KAY_ALLOC_W-1:0] s3_second_alloc,
+    output wire                    s3_pair,
+    output wire                    s3_half_first_valid,
+    output wire [ `KAY_SLOT_W-1:0] s3_half_first_slot,
+    output wire [`KAY_ALLOC_W-1:0] s3_half_first_alloc,
+    output wire                    s3_half_second_valid,
+    output wire [ `KAY_SLOT_W-1:0] s3_half_second_slot,
+    output wire [`KAY_ALLOC_W-1:0] s3_half_second_alloc,
+    output wire                    s3_pair_first_valid,
+    output wire [ `KAY_SLOT_W-1:0] s3_pair_first_slot,
+    output wire [`KAY_ALLOC_W-1:0] s3_pair_first_alloc,
+    output wire                    s3_pair_second_valid,
+    output wire [ `KAY_SLOT_W-1:0] s3_pair_second_slot,
+    output wire [`KAY_ALLOC_W-1:0] s3_pair_second_alloc,
+    // Partner of the slot written by the previous decision, after that write
+    output wire                    last_partner_in_use,
+    output wire [`KAY_ALLOC_W-1:0] last_partner_alloc,
     // Commit
     input  wire                    wr_en,
     input  wire [ `KAY_SLOT_W-1:0] wr_slot,
+    input  wire                    wr_pair,
     input  wire                    wr_cam_valid,
     input  wire                    wr_in_use,
     input  wire [             2:0] wr_state,
@@ -75,6 +92,9 @@ module kay_tracker_slots #(
   localparam COUNT_W = `KAY_COUNT_W;
   localparam STATE_W = 3;
 
+  // Odd slots, which an exact chunk on its even partner reserves
+  localparam [SLOTS-1:0] ODD_SLOTS = {(SLOTS / 2) {2'b10}};
+
   // Slot states
   localparam [STATE_W-1:0] SLOT_ACCEPTING = 3'd0;
   localparam [STATE_W-1:0] SLOT_ABORTING = 3'd2;
@@ -89,6 +109,7 @@ module kay_tracker_slots #(
 
   reg     [      SLOTS-1:0] cam_valid_reg;
   reg     [      SLOTS-1:0] in_use_reg;
+  reg     [      SLOTS-1:0] pair_reg;
   reg     [    STATE_W-1:0] state_reg         [0:SLOTS-1];
   reg     [    ALLOC_W-1:0] alloc_reg         [0:SLOTS-1];
   reg     [    GROUP_W-1:0] group_reg         [0:SLOTS-1];
@@ -109,11 +130,18 @@ module kay_tracker_slots #(
   reg     [    STATE_W-1:0] phase_state_reg;
   wire                      phase_apply;
 
+  // Partner of the slot written now, and of the slot written last
+  wire    [      SLOTS-1:0] partner_of_write;
+  wire    [      SLOTS-1:0] partner_of_last;
+
   genvar g;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_decode
       localparam [SLOT_W-1:0] INDEX = g;
+      localparam [SLOT_W-1:0] PARTNER = g ^ 1;
       assign wr_select[g]         = wr_en && (wr_slot == INDEX);
+      assign partner_of_write[g]  = wr_en && wr_pair && (wr_slot == PARTNER);
+      assign partner_of_last[g]   = (last_slot_index == PARTNER);
       assign s1_slot_select[g]    = (s1_slot == INDEX);
       assign lookup_select[g]     = (lookup_slot == INDEX);
       assign abort_select[g]      = (abort_slot == INDEX);
@@ -126,6 +154,7 @@ module kay_tracker_slots #(
     if (!rst_n) begin
       cam_valid_reg <= {SLOTS{1'b0}};
       in_use_reg    <= {SLOTS{1'b0}};
+      pair_reg      <= {SLOTS{1'b0}};
       for (k = 0; k < SLOTS; k = k + 1) begin
         state_reg[k] <= {STATE_W{1'b0}};
         alloc_reg[k] <= {ALLOC_W{1'b0}};
@@ -135,8 +164,14 @@ module kay_tracker_slots #(
         if (wr_select[k]) begin
           cam_valid_reg[k] <= wr_cam_valid;
           in_use_reg[k]    <= wr_in_use;
+          pair_reg[k]      <= wr_pair;
           state_reg[k]     <= wr_state;
           alloc_reg[k]     <= wr_alloc;
+        end else if (partner_of_write[k]) begin
+          // Odd slot of a pair, reserved while its partner holds the chunk
+          cam_valid_reg[k] <= 1'b0;
+          in_use_reg[k]    <= wr_in_use;
+          pair_reg[k]      <= wr_in_use;
         end else if (phase_apply && phase_select[k]) begin
           state_reg[k] <= phase_state_reg;
         end
@@ -166,6 +201,9 @@ module kay_tracker_slots #(
     phase_state_reg <= (phase_state == `KAY_PHASE_RETAINED) ? SLOT_RETAINED : SLOT_WAITING;
   end
 
+  // A reserved odd slot takes no phase of its own
+  wire [SLOTS-1:0] reserved = pair_reg & ODD_SLOTS;
+
   reg phase_in_use;
   reg [ALLOC_W-1:0] phase_current_alloc;
   reg [STATE_W-1:0] phase_current_state;
@@ -175,7 +213,7 @@ module kay_tracker_slots #(
     phase_current_alloc = {ALLOC_W{1'b0}};
     phase_current_state = {STATE_W{1'b0}};
     for (k = 0; k < SLOTS; k = k + 1) begin
-      phase_in_use        = phase_in_use | (phase_select[k] & in_use_reg[k]);
+      phase_in_use        = phase_in_use | (phase_select[k] & in_use_reg[k] & ~reserved[k]);
       phase_current_alloc = phase_current_alloc | ({ALLOC_W{phase_select[k]}} & alloc_reg[k]);
       phase_current_state = phase_current_state | ({STATE_W{phase_select[k]}} & state_reg[k]);
     end
@@ -266,6 +304,7 @@ module kay_tracker_slots #(
   reg [ALLOC_W-1:0] read_alloc;
   reg [COUNT_W-1:0] read_count;
   reg [MAX_MEMBERS-1:0] read_bitmap;
+  reg read_pair;
 
   always @* begin
     read_index  = {SLOT_W{1'b0}};
@@ -274,6 +313,7 @@ module kay_tracker_slots #(
     read_alloc  = {ALLOC_W{1'b0}};
     read_count  = {COUNT_W{1'b0}};
     read_bitmap = {MAX_MEMBERS{1'b0}};
+    read_pair   = 1'b0;
     for (k = 0; k < SLOTS; k = k + 1) begin
       read_index  = read_index | ({SLOT_W{hit_vector[k]}} & k[SLOT_W-1:0]);
       read_in_use = read_in_use | (read_select[k] & in_use_reg[k]);
@@ -281,6 +321,7 @@ module kay_tracker_slots #(
       read_alloc  = read_alloc | ({ALLOC_W{read_select[k]}} & alloc_reg[k]);
       read_count  = read_count | ({COUNT_W{read_select[k]}} & count_reg[k]);
       read_bitmap = read_bitmap | ({MAX_MEMBERS{read_select[k]}} & bitmap_reg[k]);
+      read_pair   = read_pair | (read_select[k] & pair_reg[k]);
     end
   end
 
@@ -318,6 +359,68 @@ module kay_tracker_slots #(
   end
 
   wire any_free = |free_vector;
+
+  // ==========================================================================
+  // Stage 2: half-used slots and free pairs
+  // ==========================================================================
+  // An ordinary chunk takes a free slot whose partner is in use before a slot
+  // of a free pair, and an exact chunk takes a free pair, named by its even
+  // slot. Both vectors come straight from the in-use flops, beside the free
+  // search, and each offers its lowest and highest entry.
+
+  function [SLOTS-1:0] lowest;
+    input [SLOTS-1:0] vector;
+    lowest = vector & (~vector + {{(SLOTS - 1) {1'b0}}, 1'b1});
+  endfunction
+
+  function [SLOTS-1:0] reversed;
+    input [SLOTS-1:0] vector;
+    integer i;
+    for (i = 0; i < SLOTS; i = i + 1) reversed[i] = vector[SLOTS-1-i];
+  endfunction
+
+  // Slot and allocation number of a one-hot select
+  function [SLOT_W-1:0] index_of;
+    input [SLOTS-1:0] select;
+    integer i;
+    begin
+      index_of = {SLOT_W{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) index_of = index_of | ({SLOT_W{select[i]}} & i[SLOT_W-1:0]);
+    end
+  endfunction
+
+  function [ALLOC_W-1:0] alloc_of;
+    input [SLOTS-1:0] select;
+    input [SLOTS*ALLOC_W-1:0] allocs;
+    integer i;
+    begin
+      alloc_of = {ALLOC_W{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        alloc_of = alloc_of | ({ALLOC_W{select[i]}} & allocs[i*ALLOC_W+:ALLOC_W]);
+      end
+    end
+  endfunction
+
+  reg [SLOTS*ALLOC_W-1:0] alloc_vector;
+  reg [SLOTS-1:0] half_vector;
+  reg [SLOTS-1:0] pair_vector;
+
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      alloc_vector[k*ALLOC_W+:ALLOC_W] = alloc_reg[k];
+      half_vector[k] = !in_use_reg[k] && in_use_reg[k^1];
+      pair_vector[k] = !k[0] && !in_use_reg[k] && !in_use_reg[k^1];
+    end
+  end
+
+  wire [SLOTS-1:0] half_lowest = lowest(half_vector);
+  wire [SLOTS-1:0] half_highest = reversed(lowest(reversed(half_vector)));
+  wire [SLOTS-1:0] pair_lowest = lowest(pair_vector);
+  wire [SLOTS-1:0] pair_highest = reversed(lowest(reversed(pair_vector)));
+
+  // The write of the previous decision is already in the flops
+  assign last_partner_in_use = |(partner_of_last & in_use_reg);
+  assign last_partner_alloc  = alloc_of(partner_of_last, alloc_vector);
 
   // ==========================================================================
   // Stage 3 registers
@@ -366,6 +469,52 @@ module kay_tracker_slots #(
   assign s3_second_valid = s3_second_valid_reg;
   assign s3_second_slot  = s3_second_slot_reg;
   assign s3_second_alloc = s3_second_alloc_reg;
+
+  // Record pair bit and the candidates of each kind
+  reg s3_pair_reg;
+  reg s3_half_first_valid_reg;
+  reg s3_half_second_valid_reg;
+  reg s3_pair_first_valid_reg;
+  reg s3_pair_second_valid_reg;
+  reg [SLOT_W-1:0] s3_half_first_slot_reg;
+  reg [ALLOC_W-1:0] s3_half_first_alloc_reg;
+  reg [SLOT_W-1:0] s3_half_second_slot_reg;
+  reg [ALLOC_W-1:0] s3_half_second_alloc_reg;
+  reg [SLOT_W-1:0] s3_pair_first_slot_reg;
+  reg [ALLOC_W-1:0] s3_pair_first_alloc_reg;
+  reg [SLOT_W-1:0] s3_pair_second_slot_reg;
+  reg [ALLOC_W-1:0] s3_pair_second_alloc_reg;
+
+  // A second candidate exists when a bit above the lowest is set
+  always @(posedge clk) begin
+    s3_pair_reg              <= read_pair;
+    s3_half_first_valid_reg  <= |half_vector;
+    s3_half_second_valid_reg <= |(half_vector & ~half_lowest);
+    s3_pair_first_valid_reg  <= |pair_vector;
+    s3_pair_second_valid_reg <= |(pair_vector & ~pair_lowest);
+    s3_half_first_slot_reg   <= index_of(half_lowest);
+    s3_half_first_alloc_reg  <= alloc_of(half_lowest, alloc_vector);
+    s3_half_second_slot_reg  <= index_of(half_highest);
+    s3_half_second_alloc_reg <= alloc_of(half_highest, alloc_vector);
+    s3_pair_first_slot_reg   <= index_of(pair_lowest);
+    s3_pair_first_alloc_reg  <= alloc_of(pair_lowest, alloc_vector);
+    s3_pair_second_slot_reg  <= index_of(pair_highest);
+    s3_pair_second_alloc_reg <= alloc_of(pair_highest, alloc_vector);
+  end
+
+  assign s3_pair              = s3_pair_reg;
+  assign s3_half_first_valid  = s3_half_first_valid_reg;
+  assign s3_half_second_valid = s3_half_second_valid_reg;
+  assign s3_pair_first_valid  = s3_pair_first_valid_reg;
+  assign s3_pair_second_valid = s3_pair_second_valid_reg;
+  assign s3_half_first_slot   = s3_half_first_slot_reg;
+  assign s3_half_first_alloc  = s3_half_first_alloc_reg;
+  assign s3_half_second_slot  = s3_half_second_slot_reg;
+  assign s3_half_second_alloc = s3_half_second_alloc_reg;
+  assign s3_pair_first_slot   = s3_pair_first_slot_reg;
+  assign s3_pair_first_alloc  = s3_pair_first_alloc_reg;
+  assign s3_pair_second_slot  = s3_pair_second_slot_reg;
+  assign s3_pair_second_alloc = s3_pair_second_alloc_reg;
 
 endmodule
 
