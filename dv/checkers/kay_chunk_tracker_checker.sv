@@ -67,6 +67,7 @@ module kay_chunk_tracker_checker #(
     input logic                          s3_tree,
     input logic                          slot_wr_en,
     input logic [       `KAY_SLOT_W-1:0] slot_wr_slot,
+    input logic                          slot_wr_pair,
     input logic                          slot_wr_cam_valid,
     input logic                          slot_wr_in_use,
     input logic [      `KAY_GROUP_W-1:0] slot_wr_group,
@@ -246,12 +247,15 @@ module kay_chunk_tracker_checker #(
   // Shadow of the slot table
   // ==========================================================================
 
+  // An exact chunk writes its even slot and reserves the odd one with it
   logic [SLOTS-1:0] shadow_in_use;
   logic [SLOTS-1:0] shadow_cam;
+  logic [SLOTS-1:0] shadow_reserved;
   logic [`KAY_GROUP_W-1:0] shadow_group[SLOTS];
   logic [`KAY_CHUNK_W-1:0] shadow_chunk[SLOTS];
   logic [MAX_MEMBERS-1:0] shadow_ranks[SLOTS];
 
+  wire [`KAY_SLOT_W-1:0] slot_wr_partner = slot_wr_slot ^ `KAY_SLOT_W'(1);
   wire slot_taken = slot_wr_en && slot_wr_in_use && !shadow_in_use[slot_wr_slot];
   wire slot_released = slot_wr_en && !slot_wr_in_use;
 
@@ -265,13 +269,16 @@ module kay_chunk_tracker_checker #(
     return total;
   endfunction
 
+  // Slots of the group in use after the commit of this cycle
   function automatic int group_held(input logic [`KAY_GROUP_W-1:0] group);
     int total = 0;
     for (int s = 0; s < SLOTS; s++) begin
-      if (shadow_in_use[s] && shadow_group[s] == group) total++;
+      if (slot_wr_en && (s == slot_wr_slot || (slot_wr_pair && s == slot_wr_partner))) begin
+        if (slot_wr_in_use && slot_wr_group == group) total++;
+      end else if (shadow_in_use[s] && shadow_group[s] == group) begin
+        total++;
+      end
     end
-    if (slot_wr_en && shadow_in_use[slot_wr_slot] && shadow_group[slot_wr_slot] == group) total--;
-    if (slot_wr_en && slot_wr_in_use && slot_wr_group == group) total++;
     return total;
   endfunction
 
@@ -279,11 +286,19 @@ module kay_chunk_tracker_checker #(
     if (!rst_n) begin
       shadow_in_use <= '0;
       shadow_cam <= '0;
+      shadow_reserved <= '0;
     end else if (slot_wr_en) begin
       shadow_in_use[slot_wr_slot] <= slot_wr_in_use;
       shadow_cam[slot_wr_slot] <= slot_wr_cam_valid;
+      shadow_reserved[slot_wr_slot] <= 1'b0;
       shadow_group[slot_wr_slot] <= slot_wr_group;
       shadow_chunk[slot_wr_slot] <= slot_wr_chunk;
+      if (slot_wr_pair) begin
+        shadow_in_use[slot_wr_partner] <= slot_wr_in_use;
+        shadow_cam[slot_wr_partner] <= 1'b0;
+        shadow_reserved[slot_wr_partner] <= slot_wr_in_use;
+        shadow_group[slot_wr_partner] <= slot_wr_group;
+      end
     end
   end
 
@@ -325,6 +340,43 @@ module kay_chunk_tracker_checker #(
   a_cam_in_use :
   assert property (slot_wr_en && slot_wr_cam_valid |-> slot_wr_in_use)
   else $error("tracker: slot %0d searched while not in use", slot_wr_slot);
+
+  // ==========================================================================
+  // Slot pairs
+  // ==========================================================================
+
+  // Free slots whose partner is in use, before the commit of this cycle
+  logic [SLOTS-1:0] half_free;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) half_free[s] = !shadow_in_use[s] && shadow_in_use[s^1];
+  end
+
+  a_pair_even :
+  assert property (slot_wr_en && slot_wr_pair |-> !slot_wr_slot[0])
+  else $error("tracker: exact chunk written to odd slot %0d", slot_wr_slot);
+
+  a_pair_taken_free :
+  assert property (slot_taken && slot_wr_pair |-> !shadow_in_use[slot_wr_partner])
+  else $error("tracker: exact chunk took slot %0d with its partner in use", slot_wr_slot);
+
+  // No event writes a reserved odd slot, so none allocates, frees or aborts it
+  a_reserved_kept :
+  assert property (slot_wr_en |-> !shadow_reserved[slot_wr_slot])
+  else $error("tracker: reserved slot %0d written", slot_wr_slot);
+
+  a_reserved_not_named :
+  assert property ((dec_valid |-> !shadow_reserved[dec_slot]) and
+                   (abort_valid |-> !shadow_reserved[abort_slot]) and
+                   (full_valid |-> !shadow_reserved[full_slot]))
+  else $error("tracker: event names a reserved slot");
+
+  // An ordinary chunk takes a slot of a free pair only when no half-used
+  // slot is free
+  a_half_used_first :
+  assert property (slot_taken && !slot_wr_pair && (half_free != '0) |-> half_free[slot_wr_slot])
+  else $error("tracker: slot %0d of a free pair taken, half-used slots %b free", slot_wr_slot,
+              half_free);
 
   // The group count matches the slots it holds, and allocation keeps the quota
   a_group_slots :

@@ -30,6 +30,16 @@ module kay_tracker_decide_cover (
     input logic                      at_base,
     input logic                      free_open,
     input logic                      in_window,
+    input logic                      ev_exact,
+    input logic                      quota_one_reached,
+    input logic                      single_open,
+    input logic                      pair_open,
+    input logic                      half_first_open,
+    input logic                      half_second_open,
+    input logic                      half_after_take,
+    input logic                      half_after_give,
+    input logic                      free_apply,
+    input logic                      cur_pair,
     input logic [               2:0] cur_state,
     input logic [               1:0] cur_status,
     input logic [`KAY_COUNT_W-1:0] ev_count,
@@ -127,6 +137,34 @@ module kay_tracker_decide_cover (
 
   c_quota_base_exempt :
   cover property (row == 17 && quota_reached && ev_tree && at_base);
+
+  // ==========================================================================
+  // Slot pairs
+  // ==========================================================================
+
+  wire half_open = half_first_open || half_second_open || half_after_take || half_after_give;
+
+  c_pair_alloc_with_half :
+  cover property (row == 17 && ev_exact && half_open);
+
+  c_pair_alloc_without_half :
+  cover property (row == 17 && ev_exact && !half_open);
+
+  // The ordinary preference keeps a free pair
+  c_half_preferred :
+  cover property (row == 17 && !ev_exact && half_open && pair_open);
+
+  c_busy_pair_single_free :
+  cover property (row == 16 && ev_exact && !quota_blocks && in_window && single_open);
+
+  c_busy_pair_quota :
+  cover property (row == 16 && ev_exact && quota_blocks && !quota_one_reached);
+
+  c_pair_base_exempt :
+  cover property (row == 17 && ev_exact && quota_reached && ev_tree && at_base);
+
+  c_pair_free :
+  cover property (free_apply && cur_pair);
 
   c_teardown_in_flight :
   cover property (is_ctl && ev_ctl_op == `KAY_CTL_TEARDOWN && cur_status == `KAY_GSTAT_ACTIVE &&
