@@ -85,11 +85,20 @@ Property                   Statement
 ``a_decision_taken``       A decision for a port follows a descriptor taken from it
 ``a_decision_order``       The decisions of one port follow the port's arrival order
 ``a_decision_latency``     Every taken descriptor is decided within four cycles
+``a_pair_even``            An exact chunk is allocated an even slot
+``a_reserved_unwritten``   No commit writes the odd slot of a pair while its exact chunk holds it, so the slot
+                           is never allocated, freed, aborted or accepted into by itself
+``a_reserved_unnamed``     No decision names the odd slot of a pair while its exact chunk holds it
+``a_pair_whole``           An exact chunk's even slot and its reserved odd slot are in use together
+``a_reserved_out_of_cam``  A reserved odd slot is never a valid CAM entry
+``a_reserved_unmatched``   A reserved odd slot never matches a descriptor's key
 =========================  ==================================================================================
 
 ``a_within_quota`` is stated in the harness, where the quota of each group is fixed.
 The others are in the bound checkers.
 The cover task reaches a freed group in cycle 7, a duplicate in cycle 8, an applied abort in cycle 13 and a second allocation of one slot in cycle 13.
+It also reaches an exact chunk on a pair whose even slot was used before in cycle 13, and an ordinary chunk on the odd slot of a pair that an exact chunk held in cycle 14.
+The descriptors' exact bit is a free input, so every property covers exact and ordinary chunks, and ``a_group_count`` and ``a_quota`` count an exact chunk's two slots.
 The same proof without the bypass that lets a descriptor hit the slot written by the previous decision fails on ``a_cam_exclusive``.
 
 2.4 Completion

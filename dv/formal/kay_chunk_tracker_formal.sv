@@ -414,7 +414,17 @@ module kay_chunk_tracker_formal #(
   // ==========================================================================
   // Checked by the cover task, so that the bounded proof is known to reach a
   // second allocation of a slot, a duplicate, an abort, a freed group, an
-  // accepted parent result, a replay and a slot beyond the quota.
+  // accepted parent result, a replay, a slot beyond the quota, an exact
+  // chunk on a pair once used, and an ordinary chunk on the odd slot of a
+  // pair that an exact chunk held.
+
+  wire alloc_pair = alloc_valid && dec_reduce[`KAY_REDUCE_EXACT_BIT];
+  logic pair_seen_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pair_seen_reg <= 1'b0;
+    else if (alloc_pair) pair_seen_reg <= 1'b1;
+  end
 
   c_slot_reused :
   cover property (@(posedge clk) rst_n && alloc_valid && (alloc_slot == '0) && used_reg[0]);
@@ -434,6 +444,13 @@ module kay_chunk_tracker_formal #(
 
   c_replay :
   cover property (@(posedge clk) rst_n && dec_valid && (dec_outcome == `KAY_RSN_REPLAY));
+
+  c_pair_reused :
+  cover property (@(posedge clk) rst_n && alloc_pair && used_reg[0]);
+
+  c_odd_after_pair :
+  cover property (@(posedge clk) rst_n && alloc_valid && !alloc_pair && (alloc_slot == 1) &&
+                  pair_seen_reg);
 
   c_beyond_quota :
   cover property (@(posedge clk) rst_n && alloc_valid &&

@@ -35,6 +35,7 @@ module kay_chunk_tracker_props #(
     input logic [      `KAY_CHUNK_W-1:0] dec_chunk,
     input logic [       `KAY_RANK_W-1:0] dec_rank,
     input logic [                   3:0] dec_opcode,
+    input logic [     `KAY_REDUCE_W-1:0] dec_reduce,
     input logic                          alloc_valid,
     input logic [       `KAY_SLOT_W-1:0] alloc_slot,
     input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
@@ -47,6 +48,7 @@ module kay_chunk_tracker_props #(
     input logic                          s3_tree,
     input logic                          slot_wr_en,
     input logic [       `KAY_SLOT_W-1:0] slot_wr_slot,
+    input logic                          slot_wr_pair,
     input logic                          slot_wr_in_use,
     input logic [                   2:0] slot_wr_state,
     input logic [      `KAY_GROUP_W-1:0] slot_wr_group,
@@ -78,14 +80,18 @@ module kay_chunk_tracker_props #(
   wire                          accepted = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) &&
                                            (dec_opcode == `KAY_OP_CONTRIB);
   wire released = slot_wr_en && !slot_wr_in_use;
+  wire alloc_pair = alloc_valid && dec_reduce[`KAY_REDUCE_EXACT_BIT];
 
   // ==========================================================================
   // Slot shadow
   // ==========================================================================
   // Allocation number and ranks accepted since the allocation, from the
-  // event outputs. Key and group from the commit bus.
+  // event outputs. Key and group from the commit bus. An exact chunk's
+  // allocation also holds the odd slot of its pair, reserved until the free
+  // of the even slot.
 
   logic [SLOTS-1:0] held;
+  logic [SLOTS-1:0] reserved;
   logic [SLOTS*ALLOC_W-1:0] number;
   logic [SLOTS*MAX_MEMBERS-1:0] ranks;
   logic [SLOTS*GROUP_W-1:0] key_group;
@@ -95,30 +101,41 @@ module kay_chunk_tracker_props #(
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       localparam logic [SLOT_W-1:0] INDEX = SLOT_W'(slot);
+      localparam logic [SLOT_W-1:0] PARTNER = SLOT_W'(slot ^ 1);
 
       logic                   held_reg;
+      logic                   reserved_reg;
       logic [    ALLOC_W-1:0] number_reg;
       logic [MAX_MEMBERS-1:0] ranks_reg;
       logic [    GROUP_W-1:0] group_reg;
       logic [    CHUNK_W-1:0] chunk_reg;
 
       wire                    alloc_here = alloc_valid && (alloc_slot == INDEX);
+      wire                    reserve_here = alloc_pair && (alloc_slot == PARTNER);
       wire                    accept_here = accepted && (dec_slot == INDEX);
+      wire                    write_here = slot_wr_en && ((slot_wr_slot == INDEX) ||
+                                                          (slot_wr_pair && (slot_wr_slot == PARTNER)));
       wire  [MAX_MEMBERS-1:0] rank_bit = MAX_MEMBERS'(1) << dec_rank;
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          held_reg   <= 1'b0;
-          number_reg <= '0;
-          ranks_reg  <= '0;
+          held_reg     <= 1'b0;
+          reserved_reg <= 1'b0;
+          number_reg   <= '0;
+          ranks_reg    <= '0;
         end else begin
           if (alloc_here) begin
-            held_reg   <= 1'b1;
-            number_reg <= alloc_alloc;
-            ranks_reg  <= rank_bit;
+            held_reg     <= 1'b1;
+            reserved_reg <= 1'b0;
+            number_reg   <= alloc_alloc;
+            ranks_reg    <= rank_bit;
+          end else if (reserve_here) begin
+            held_reg     <= 1'b1;
+            reserved_reg <= 1'b1;
           end else begin
-            if (released && (slot_wr_slot == INDEX)) begin
-              held_reg <= 1'b0;
+            if (released && write_here) begin
+              held_reg     <= 1'b0;
+              reserved_reg <= 1'b0;
             end
             if (accept_here) begin
               ranks_reg <= ranks_reg | rank_bit;
@@ -128,13 +145,14 @@ module kay_chunk_tracker_props #(
       end
 
       always_ff @(posedge clk) begin
-        if (slot_wr_en && (slot_wr_slot == INDEX)) begin
+        if (write_here) begin
           group_reg <= slot_wr_group;
           chunk_reg <= slot_wr_chunk;
         end
       end
 
       assign held[slot]                           = held_reg;
+      assign reserved[slot]                       = reserved_reg;
       assign number[slot*ALLOC_W+:ALLOC_W]        = number_reg;
       assign ranks[slot*MAX_MEMBERS+:MAX_MEMBERS] = ranks_reg;
       assign key_group[slot*GROUP_W+:GROUP_W]     = group_reg;
@@ -268,6 +286,9 @@ module kay_chunk_tracker_props #(
       if (alloc_valid && (alloc_slot == SLOT_W'(index))) begin
         alloc_onehot[index] = 1'b1;
       end
+      if (alloc_pair && (alloc_slot == SLOT_W'(index ^ 1))) begin
+        alloc_onehot[index] = 1'b1;
+      end
     end
   end
 
@@ -324,6 +345,37 @@ module kay_chunk_tracker_props #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(s3_desc && (s3_opcode_reg != `KAY_OP_CONTRIB) && alloc_commit))
   else $error("%m: opcode %0d allocated slot %0d", s3_opcode_reg, slot_wr_slot);
+
+  // ==========================================================================
+  // Slot pairs
+  // ==========================================================================
+  // No slot belongs to two chunks: the odd slot of an exact pair is never
+  // allocated, written, accepted into or named while its partner holds the
+  // chunk.
+
+  logic written_reserved;
+  logic dec_reserved;
+
+  always_comb begin
+    written_reserved = 1'b0;
+    dec_reserved     = 1'b0;
+    for (int index = 0; index < SLOTS; index++) begin
+      if (slot_wr_slot == SLOT_W'(index)) written_reserved = reserved[index];
+      if (dec_slot == SLOT_W'(index)) dec_reserved = reserved[index];
+    end
+  end
+
+  a_pair_even :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_pair || !alloc_slot[0])
+  else $error("%m: exact chunk allocated odd slot %0d", alloc_slot);
+
+  a_reserved_unwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_wr_en && written_reserved))
+  else $error("%m: reserved slot %0d written", slot_wr_slot);
+
+  a_reserved_unnamed :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_valid && dec_reserved))
+  else $error("%m: decision names reserved slot %0d", dec_slot);
 
   // Slot flags against the event outputs, one cycle behind the commit
   a_slots_match :

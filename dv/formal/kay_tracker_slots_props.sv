@@ -12,6 +12,8 @@ module kay_tracker_slots_props #(
     input logic                    rst_n,
     input logic [       SLOTS-1:0] cam_valid_reg,
     input logic [       SLOTS-1:0] in_use_reg,
+    input logic [       SLOTS-1:0] pair_reg,
+    input logic [       SLOTS-1:0] search_match,
     input logic [`KAY_GROUP_W-1:0] group_reg    [SLOTS],
     input logic [`KAY_CHUNK_W-1:0] chunk_reg    [SLOTS],
     input logic [             2:0] state_reg    [SLOTS],
@@ -47,6 +49,39 @@ module kay_tracker_slots_props #(
   a_cam_held :
   assert property (@(posedge clk) disable iff (!rst_n) (cam_valid_reg & ~in_use_reg) == '0)
   else $error("%m: CAM entries %b on free slots", cam_valid_reg & ~in_use_reg);
+
+  // ==========================================================================
+  // Slot pairs
+  // ==========================================================================
+  // An exact chunk holds its even slot with the pair bit, and its odd slot in
+  // use with the pair bit and out of the CAM, reserved for as long.
+
+  logic [SLOTS-1:0] holds_pair;
+  logic [SLOTS-1:0] reserved;
+  logic [SLOTS-1:0] unpaired;
+
+  always_comb begin
+    for (int index = 0; index < SLOTS; index++) begin
+      holds_pair[index] = !index[0] && in_use_reg[index] && pair_reg[index];
+      reserved[index]   = index[0] && in_use_reg[index] && pair_reg[index];
+    end
+    for (int index = 0; index < SLOTS; index++) begin
+      unpaired[index] = holds_pair[index] ? !reserved[index^1] :
+                        reserved[index] ? !holds_pair[index^1] : 1'b0;
+    end
+  end
+
+  a_pair_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) unpaired == '0)
+  else $error("%m: slots %b hold half of a pair", unpaired);
+
+  a_reserved_out_of_cam :
+  assert property (@(posedge clk) disable iff (!rst_n) (cam_valid_reg & reserved) == '0)
+  else $error("%m: reserved slots %b in the CAM", cam_valid_reg & reserved);
+
+  a_reserved_unmatched :
+  assert property (@(posedge clk) disable iff (!rst_n) (search_match & reserved) == '0)
+  else $error("%m: reserved slots %b matched a key", search_match & reserved);
 
 
   // State of the slot that the commit writes, before the write
