@@ -91,7 +91,19 @@ module tb_tracker #(
   localparam int CP_REACK_BEFORE = 56;
   localparam int CP_ORPHAN_WINDOW = 57;
   localparam int CP_ORPHAN_BEYOND = 58;
-  localparam int CP_COUNT = 59;
+  localparam int CP_PAIR_ALLOC = 59;
+  localparam int CP_PAIR_WITH_HALF = 60;
+  localparam int CP_HALF_PREFERRED = 61;
+  localparam int CP_PAIR_SLOT_TAKEN = 62;
+  localparam int CP_BUSY_PAIR_SLOTS = 63;
+  localparam int CP_BUSY_PAIR_QUOTA = 64;
+  localparam int CP_PAIR_BEYOND_QUOTA = 65;
+  localparam int CP_PAIR_FREED = 66;
+  localparam int CP_PAIR_REUSED = 67;
+  localparam int CP_HALF_OF_PAIR = 68;
+  localparam int CP_RESERVED_IGNORED = 69;
+  localparam int CP_PAIR_ABORT = 70;
+  localparam int CP_COUNT = 71;
 
   // ==========================================================================
   // Clock, reset and DUT connections
@@ -464,7 +476,7 @@ module tb_tracker #(
     bit        credited;
     bit [7:0]  wire_group;
     bit [7:0]  epoch;
-    bit [1:0]  reduce;
+    bit [2:0]  reduce;
     bit        child;
     bit        ecc_flag;
     bit [1:0]  role;
@@ -473,6 +485,7 @@ module tb_tracker #(
     bit [3:0]  retry_limit;
     bit [15:0] retry_delay;
     int        expect_outcome;
+    int        expect_slot;
     int        job;
   } desc_t;
 
@@ -513,6 +526,7 @@ module tb_tracker #(
     bit [23:0] ptimeout;
     bit [3:0]  retry_limit;
     bit [15:0] retry_delay;
+    bit        exact;
   } host_group_t;
 
   // Phase event from completion, as driven and as seen by the tracker
@@ -544,6 +558,8 @@ module tb_tracker #(
     bit [63:0] bitmap;
     int        job;
     int        uses;
+    bit        pair;
+    bit        reserved;
   } model_slot_t;
 
   // One allocation as seen by the completion checks
@@ -756,7 +772,8 @@ module tb_tracker #(
     d.epoch          = host[group].epoch;
     // Operator from the group and its generation, so that it changes with
     // every reload without drawing on the random stream
-    d.reduce         = 2'((group + host[group].generation) % 3);
+    d.reduce         = host[group].exact ? `KAY_REDUCE_EXACT :
+                                           3'((group + host[group].generation) % 3);
     d.child          = host[group].children[rank];
     d.ecc_flag       = 1'b0;
     d.role           = host[group].role;
@@ -765,6 +782,7 @@ module tb_tracker #(
     d.retry_limit    = host[group].retry_limit;
     d.retry_delay    = host[group].retry_delay;
     d.expect_outcome = ANY;
+    d.expect_slot    = ANY;
     d.job            = -1;
     return d;
   endfunction
@@ -872,6 +890,25 @@ module tb_tracker #(
     return total;
   endfunction
 
+  // Pairs of slots 2i and 2i + 1 that are both free
+  function automatic int model_free_pairs();
+    int total = 0;
+    for (int s = 0; s < SLOTS; s += 2) total += !mslot[s].in_use && !mslot[s+1].in_use;
+    return total;
+  endfunction
+
+  // Free slots whose partner is in use
+  function automatic int model_half_slots();
+    int total = 0;
+    for (int s = 0; s < SLOTS; s++) total += !mslot[s].in_use && mslot[s^1].in_use;
+    return total;
+  endfunction
+
+  // A slot that holds a chunk of its own, as frees, aborts and phases see it
+  function automatic bit model_owned(input int s, input bit [3:0] alloc);
+    return s < SLOTS && mslot[s].in_use && !mslot[s].reserved && mslot[s].alloc == alloc;
+  endfunction
+
   function automatic void model_complete_chunk(input bit [7:0] group, input bit [15:0] chunk);
     bit [15:0] offset = chunk - mgroup[group].base;
     bit [15:0] previous = mgroup[group].base;
@@ -931,7 +968,12 @@ module tb_tracker #(
     bit is_ack = (d.opcode == `KAY_OP_ACK);
     bit tree = (d.role != `KAY_ROLE_ROOT || d.children != 0);
     int state = (hit >= 0) ? mslot[hit].state : -1;
-    bit beyond_quota = (g.slots >= d.quota) && !(tree && offset == 0);
+    // An exact chunk takes a free pair and counts two slots against the quota
+    bit exact = d.reduce[`KAY_REDUCE_EXACT_BIT];
+    int need = exact ? 2 : 1;
+    bit over_quota = (g.slots + need > d.quota);
+    bit beyond_quota = over_quota && !(tree && offset == 0);
+    bit no_room = exact ? (model_free_pairs() == 0) : (model_free_slots() == 0);
     bit finished = offset[15] || (in_window && g.done[d.chunk[5:0]]);
 
     // Rows 11 to 19 are the tree rows, in the order of the specification
@@ -1000,17 +1042,18 @@ module tb_tracker #(
     end else if (g.status == `KAY_GSTAT_DRAINING) begin
       outcome = `KAY_RSN_DRAINING;
       rule = 8;
-    end else if (beyond_quota || model_free_slots() == 0 || !in_window) begin
+    end else if (beyond_quota || no_room || !in_window) begin
       outcome = `KAY_RSN_BUSY;
       rule = 9;
-      if (tree && offset == 0 && model_free_slots() == 0) coverage[CP_BASE_NO_SLOT]++;
+      if (tree && offset == 0 && no_room) coverage[CP_BASE_NO_SLOT]++;
       if (!in_window) coverage[CP_BUSY_WINDOW]++;
-      else if (g.slots >= d.quota) coverage[CP_BUSY_QUOTA]++;
+      else if (beyond_quota) coverage[(g.slots >= d.quota) ? CP_BUSY_QUOTA : CP_BUSY_PAIR_QUOTA]++;
+      else if (model_free_slots() != 0) coverage[CP_BUSY_PAIR_SLOTS]++;
       else coverage[CP_BUSY_SLOTS]++;
     end else begin
       outcome = `KAY_RSN_ACCEPTED;
       rule = 10;
-      if (g.slots >= d.quota) coverage[CP_BEYOND_QUOTA]++;
+      if (over_quota) coverage[exact ? CP_PAIR_BEYOND_QUOTA : CP_BEYOND_QUOTA]++;
     end
     if (rule <= 10) coverage[CP_RULE+rule]++;
     decisions++;
@@ -1140,6 +1183,37 @@ module tb_tracker #(
         fail($sformatf("allocated slot %0d is not free", slot));
         return;
       end
+      if (exact) begin
+        if (slot % 2 != 0 || mslot[slot+1].in_use) begin
+          fail($sformatf("exact chunk allocated slot %0d, which is not a free pair", slot));
+          return;
+        end
+        coverage[CP_PAIR_ALLOC]++;
+        if (model_half_slots() != 0) coverage[CP_PAIR_WITH_HALF]++;
+        if (mslot[slot].uses > 0 && !mslot[slot].pair && mslot[slot+1].uses > 0 &&
+            !mslot[slot+1].reserved)
+          coverage[CP_PAIR_REUSED]++;
+      end else begin
+        // A slot whose partner is in use goes first
+        if (!mslot[slot^1].in_use && model_half_slots() != 0)
+          fail($sformatf(
+               "ordinary chunk took slot %0d of a free pair, %0d half-used slots free",
+               slot,
+               model_half_slots()
+               ));
+        if (mslot[slot^1].in_use && model_free_pairs() != 0) coverage[CP_HALF_PREFERRED]++;
+        if (!mslot[slot^1].in_use) coverage[CP_PAIR_SLOT_TAKEN]++;
+        if (mslot[slot].uses > 0 && (mslot[slot].pair || mslot[slot].reserved))
+          coverage[CP_HALF_OF_PAIR]++;
+      end
+      if (d.expect_slot != ANY && slot != d.expect_slot)
+        fail($sformatf(
+             "group %0d chunk %0d allocated slot %0d, expected %0d",
+             d.group,
+             d.chunk,
+             slot,
+             d.expect_slot
+             ));
       alloc_number = mslot[slot].alloc + 4'd1;
       if (mslot[slot].uses > 0) coverage[CP_REUSED_SLOT]++;
       mslot[slot].in_use = 1;
@@ -1152,7 +1226,17 @@ module tb_tracker #(
       mslot[slot].state = (rank_bit == d.members) ? ST_FULL : ST_ACCEPTING;
       mslot[slot].job = d.job;
       mslot[slot].uses++;
-      mgroup[d.group].slots++;
+      mslot[slot].pair = exact;
+      mslot[slot].reserved = 0;
+      if (exact) begin
+        mslot[slot+1].in_use = 1;
+        mslot[slot+1].cam = 0;
+        mslot[slot+1].pair = 0;
+        mslot[slot+1].reserved = 1;
+        mslot[slot+1].group = d.group;
+        mslot[slot+1].uses++;
+      end
+      mgroup[d.group].slots += need;
       exp_full = (mslot[slot].state == ST_FULL);
       if (exp_full) coverage[CP_ONE_MEMBER]++;
       if (alloc_group != d.group || alloc_chunk != d.chunk || alloc_count != d.count ||
@@ -1223,7 +1307,7 @@ module tb_tracker #(
 
   function automatic void model_abort(input event_t e);
     int s = e.slot;
-    if (s < SLOTS && mslot[s].in_use && mslot[s].alloc == e.alloc &&
+    if (model_owned(s, e.alloc) &&
         (mslot[s].state == ST_ACCEPTING || (e.force_abort && (mslot[s].state == ST_FULL ||
                                                                mslot[s].state == ST_WAITING ||
                                                                mslot[s].state == ST_HOLDING)))) begin
@@ -1234,8 +1318,11 @@ module tb_tracker #(
       exp_abort = 1;
       exp_slot = s;
       exp_alloc_number = e.alloc;
-    end else if (s < SLOTS && mslot[s].in_use && mslot[s].alloc == e.alloc) begin
+      if (mslot[s].pair) coverage[CP_PAIR_ABORT]++;
+    end else if (model_owned(s, e.alloc)) begin
       coverage[CP_IGNORED_FULL]++;
+    end else if (s < SLOTS && mslot[s].in_use && mslot[s].reserved) begin
+      coverage[CP_RESERVED_IGNORED]++;
     end else begin
       coverage[CP_STALE_ABORT]++;
     end
@@ -1244,12 +1331,18 @@ module tb_tracker #(
   function automatic void model_free(input event_t e);
     int s = e.slot;
     bit [7:0] group;
-    if (s < SLOTS && mslot[s].in_use && mslot[s].alloc == e.alloc) begin
+    if (model_owned(s, e.alloc)) begin
       group = mslot[s].group;
       model_wrote_slot = s;
       mslot[s].in_use = 0;
       mslot[s].cam = 0;
       mgroup[group].slots--;
+      // An exact chunk gives back both slots of its pair
+      if (mslot[s].pair) begin
+        mslot[s+1].in_use = 0;
+        mgroup[group].slots--;
+        coverage[CP_PAIR_FREED]++;
+      end
       if (e.completed) model_complete_chunk(group, mslot[s].chunk);
       if (mgroup[group].status == `KAY_GSTAT_DRAINING && mgroup[group].slots == 0) begin
         mgroup[group].status = `KAY_GSTAT_FREE;
@@ -1259,6 +1352,7 @@ module tb_tracker #(
       end
       if (stress_mode) coverage[CP_STRESS_FREE]++;
     end else begin
+      if (s < SLOTS && mslot[s].in_use && mslot[s].reserved) coverage[CP_RESERVED_IGNORED]++;
       coverage[CP_STALE_FREE]++;
     end
   endfunction
@@ -1267,7 +1361,7 @@ module tb_tracker #(
     int s = ph.slot;
     if (s == model_wrote_slot) begin
       coverage[CP_PHASE_MET]++;
-    end else if (mslot[s].in_use && mslot[s].alloc == ph.alloc &&
+    end else if (model_owned(s, ph.alloc) &&
                  mslot[s].state != ST_ACCEPTING && mslot[s].state != ST_ABORTING) begin
       mslot[s].state = ph.state;
       coverage[CP_PHASE_APPLIED]++;
@@ -2058,6 +2152,7 @@ module tb_tracker #(
     host[group].sat_policy = random_below(2);
     host[group].role = `KAY_ROLE_ROOT;
     host[group].children = '0;
+    host[group].exact = 1'b0;
     ctl_request(`KAY_CTL_LOAD, group, base);
     while (ctl_done_count[group] == previous) step(1);
   endtask
@@ -2485,6 +2580,8 @@ module tb_tracker #(
     for (int i = 0; i < groups; i++) begin
       load_group(20 + i, first_ranks(2 + i % (members - 1)), 16'(i * 1000), 1 + SLOTS / groups,
                  300 + 40 * i);
+      // Every third group exact, so that pairs and single slots mix
+      host[20+i].exact = (i % 3 == 2);
       next_chunk[20+i] = i * 1000;
     end
     while (started < rounds && limit > 0) begin
@@ -3111,6 +3208,228 @@ module tb_tracker #(
   endtask
 
   // ==========================================================================
+  // Slot pairs of exact chunks
+  // ==========================================================================
+
+  // One member of a chunk, with the exact bit set or clear whatever its group
+  task automatic pair_send(input int group, input bit [15:0] chunk, input int rank, input bit exact,
+                           input int outcome, input int slot);
+    desc_t d = make_desc(group, chunk, rank, LANES);
+    d.reduce      = exact ? `KAY_REDUCE_EXACT : `KAY_REDUCE_SUM;
+    d.expect_slot = slot;
+    send(d, outcome);
+    wait_quiet("pairs");
+  endtask
+
+  task automatic wait_group_slots(input int group, input int slots, input string name);
+    int limit = 4000;
+    while (mgroup[group].slots != slots && limit > 0) begin
+      step(1);
+      limit--;
+    end
+    if (mgroup[group].slots != slots)
+      fail($sformatf("%s: group %0d holds %0d slots, expected %0d", name, group,
+                     mgroup[group].slots, slots));
+  endtask
+
+  task automatic wait_slot_free(input int slot, input string name);
+    int limit = 4000;
+    while (mslot[slot].in_use && limit > 0) begin
+      step(1);
+      limit--;
+    end
+    if (mslot[slot].in_use) fail($sformatf("%s: slot %0d not freed", name, slot));
+  endtask
+
+  // The last member of every chunk of the group still held
+  task automatic pair_finish(input int group, input string name);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (mslot[s].in_use && mslot[s].cam && mslot[s].group == group)
+        pair_send(group, mslot[s].chunk, 1, mslot[s].pair, `KAY_RSN_ACCEPTED, ANY);
+    end
+    wait_group_slots(group, 0, name);
+  endtask
+
+  // Placement, preference and reuse with every slot taken and given back
+  task automatic scenario_pair_slots();
+    int flat = 60;
+    int other = 61;
+    int exact = 62;
+    int taken;
+    int single;
+    load_group(flat, first_ranks(2), 16'd0, SLOTS, 100000);
+    load_group(other, first_ranks(2), 16'd0, SLOTS, 100000);
+    load_group(exact, first_ranks(2), 16'd0, SLOTS, 100000);
+    host[exact].exact = 1'b1;
+
+    // Every slot taken by ordinary chunks, each pair filled before the next
+    for (int c = 0; c < SLOTS; c++) pair_send(flat, 16'(c), 0, 0, `KAY_RSN_ACCEPTED, ANY);
+    if (model_free_slots() != 0) fail("pairs: slots left after the fill");
+    pair_send(exact, 16'd0, 0, 1, `KAY_RSN_BUSY, ANY);
+
+    // The pair of two ordinary chunks is the only free pair
+    pair_send(flat, mslot[0].chunk, 1, 0, `KAY_RSN_ACCEPTED, ANY);
+    pair_send(flat, mslot[1].chunk, 1, 0, `KAY_RSN_ACCEPTED, ANY);
+    wait_slot_free(0, "pairs reuse");
+    wait_slot_free(1, "pairs reuse");
+    pair_send(exact, 16'd0, 0, 1, `KAY_RSN_ACCEPTED, 0);
+
+    // Two single slots free and no pair: busy for an exact miss only
+    pair_send(flat, mslot[2].chunk, 1, 0, `KAY_RSN_ACCEPTED, ANY);
+    pair_send(flat, mslot[5].chunk, 1, 0, `KAY_RSN_ACCEPTED, ANY);
+    wait_slot_free(2, "pairs singles");
+    wait_slot_free(5, "pairs singles");
+    pair_send(exact, 16'd1, 0, 1, `KAY_RSN_BUSY, ANY);
+    pair_send(other, 16'd0, 0, 0, `KAY_RSN_ACCEPTED, ANY);
+    taken = model_find(8'(other), 16'd0);
+    single = (taken == 2) ? 5 : 2;
+
+    // The freed pair waits while a half-used slot is free, then both halves
+    // go to ordinary chunks
+    pair_send(exact, 16'd0, 1, 1, `KAY_RSN_ACCEPTED, ANY);
+    wait_slot_free(0, "pairs free");
+    if (mslot[1].in_use) fail("pairs: odd slot kept after the exact chunk was freed");
+    pair_send(other, 16'd1, 0, 0, `KAY_RSN_ACCEPTED, single);
+    pair_send(other, 16'd2, 0, 0, `KAY_RSN_ACCEPTED, ANY);
+    taken = model_find(8'(other), 16'd2);
+    if (taken > 1) fail($sformatf("pairs: ordinary chunk took slot %0d, the free pair is 0", taken));
+    pair_send(other, 16'd3, 0, 0, `KAY_RSN_ACCEPTED, taken ^ 1);
+
+    pair_finish(flat, "pairs flat");
+    pair_finish(other, "pairs other");
+    wait_idle("pairs", 4000);
+  endtask
+
+  // Two slots of the quota per exact chunk, and the window's base beyond it
+  task automatic scenario_pair_quota();
+    int at_two = 63;
+    int at_three = 64;
+    int mixed = 65;
+    int leaf = 66;
+    int timed = 70;
+
+    // Exact group at quota 2
+    load_group(at_two, first_ranks(2), 16'd0, 2, 100000);
+    host[at_two].exact = 1'b1;
+    pair_send(at_two, 16'd0, 0, 1, `KAY_RSN_ACCEPTED, ANY);
+    pair_send(at_two, 16'd1, 0, 1, `KAY_RSN_BUSY, ANY);
+    pair_finish(at_two, "quota 2");
+    pair_send(at_two, 16'd1, 0, 1, `KAY_RSN_ACCEPTED, ANY);
+    pair_finish(at_two, "quota 2 again");
+
+    // Exact group at quota 3: a second pair would make four
+    load_group(at_three, first_ranks(2), 16'd0, 3, 100000);
+    host[at_three].exact = 1'b1;
+    pair_send(at_three, 16'd0, 0, 1, `KAY_RSN_ACCEPTED, ANY);
+    pair_send(at_three, 16'd1, 0, 1, `KAY_RSN_BUSY, ANY);
+    pair_finish(at_three, "quota 3");
+    pair_send(at_three, 16'd1, 0, 1, `KAY_RSN_ACCEPTED, ANY);
+    pair_finish(at_three, "quota 3 again");
+
+    // Exact and ordinary chunks of one group at quota 2
+    load_group(mixed, first_ranks(2), 16'd0, 2, 100000);
+    pair_send(mixed, 16'd0, 0, 0, `KAY_RSN_ACCEPTED, ANY);
+    pair_send(mixed, 16'd1, 0, 1, `KAY_RSN_BUSY, ANY);
+    pair_send(mixed, 16'd2, 0, 0, `KAY_RSN_ACCEPTED, ANY);
+    pair_send(mixed, 16'd1, 0, 1, `KAY_RSN_BUSY, ANY);
+    pair_send(mixed, 16'd0, 1, 0, `KAY_RSN_ACCEPTED, ANY);
+    wait_group_slots(mixed, 1, "mixed one");
+    pair_send(mixed, 16'd1, 0, 1, `KAY_RSN_BUSY, ANY);
+    pair_send(mixed, 16'd2, 1, 0, `KAY_RSN_ACCEPTED, ANY);
+    wait_group_slots(mixed, 0, "mixed none");
+    pair_send(mixed, 16'd1, 0, 1, `KAY_RSN_ACCEPTED, ANY);
+    pair_send(mixed, 16'd3, 0, 0, `KAY_RSN_BUSY, ANY);
+    pair_finish(mixed, "mixed exact");
+    pair_send(mixed, 16'd3, 0, 0, `KAY_RSN_ACCEPTED, ANY);
+    pair_finish(mixed, "mixed");
+
+    // The base chunk of an exact leaf group takes a pair beyond the quota
+    load_tree_group(leaf, first_ranks(2), 16'd50, 2, `KAY_ROLE_LEAF, '0);
+    host[leaf].exact = 1'b1;
+    pair_send(leaf, 16'd51, 0, 1, `KAY_RSN_ACCEPTED, ANY);
+    pair_send(leaf, 16'd52, 0, 1, `KAY_RSN_BUSY, ANY);
+    pair_send(leaf, 16'd50, 0, 1, `KAY_RSN_ACCEPTED, ANY);
+    pair_send(leaf, 16'd53, 0, 1, `KAY_RSN_BUSY, ANY);
+    if (mgroup[leaf].slots != 4) fail("pair quota: base pair not counted");
+    pair_finish(leaf, "pair base");
+
+    // An exact chunk that times out is aborted and gives back both slots
+    load_group(timed, first_ranks(2), 16'd0, 2, 150);
+    host[timed].exact = 1'b1;
+    pair_send(timed, 16'd0, 0, 1, `KAY_RSN_ACCEPTED, ANY);
+    wait_group_slots(timed, 0, "pair timeout");
+    wait_idle("pair quota", 4000);
+  endtask
+
+  // Misses decided back to back, the last free pair, and requests that name
+  // a reserved odd slot
+  task automatic scenario_pair_races();
+    int first = 67;
+    int second = 68;
+    int flat = 69;
+    int even;
+    load_group(first, first_ranks(2), 16'd0, SLOTS, 100000);
+    load_group(second, first_ranks(2), 16'd0, SLOTS, 100000);
+    load_group(flat, first_ranks(2), 16'd0, SLOTS, 100000);
+    host[first].exact  = 1'b1;
+    host[second].exact = 1'b1;
+    eager = 1;
+
+    // Two exact misses of different groups, then an ordinary miss next to
+    // each, in consecutive cycles
+    send(make_desc(first, 16'd0, 0, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(second, 16'd0, 0, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("pairs back to back");
+    send(make_desc(flat, 16'd0, 0, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(first, 16'd1, 0, LANES), `KAY_RSN_ACCEPTED);
+    send(make_desc(flat, 16'd1, 0, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("pairs mixed back to back");
+    if (model_find(8'(first), 16'd0) == model_find(8'(second), 16'd0))
+      fail("pairs: two exact chunks on one pair");
+    pair_finish(first, "pairs first");
+    pair_finish(second, "pairs second");
+    pair_finish(flat, "pairs flat");
+
+    // One free pair left and two exact misses for it
+    for (int c = 0; c < SLOTS - 2; c++) pair_send(flat, 16'(2 + c), 0, 0, `KAY_RSN_ACCEPTED, ANY);
+    if (model_free_pairs() != 1) fail($sformatf("pairs: %0d free pairs", model_free_pairs()));
+    send(make_desc(first, 16'd2, 0, LANES), ANY);
+    send(make_desc(second, 16'd2, 0, LANES), ANY);
+    wait_quiet("pairs last pair");
+    if ((model_find(8'(first), 16'd2) >= 0) == (model_find(8'(second), 16'd2) >= 0))
+      fail("pairs: the last free pair went to both misses or to none");
+
+    // Requests that name the reserved odd slot are ignored
+    even = model_find(8'(first), 16'd2);
+    if (even < 0) even = model_find(8'(second), 16'd2);
+    if (even >= 0) begin
+      free_t f;
+      f.due = cycle;
+      f.slot = even + 1;
+      f.alloc = mslot[even+1].alloc;
+      f.completed = 1'b1;
+      stale_free_queue.push_back(f);
+      queue_forced_abort(even + 1, mslot[even+1].alloc);
+      queue_phase(even + 1, mslot[even+1].alloc, ST_WAITING, 0);
+      wait_quiet("pairs reserved");
+      step(20);
+      if (!mslot[even+1].in_use || !mslot[even].cam) fail("pairs: reserved slot given up");
+    end
+
+    // The pair given back and an ordinary and an exact miss for it
+    pair_finish(first, "pairs last first");
+    pair_finish(second, "pairs last second");
+    send(make_desc(second, 16'd3, 0, LANES), ANY);
+    send(make_desc(flat, 16'(SLOTS), 0, LANES), ANY);
+    wait_quiet("pairs last race");
+    eager = 0;
+    pair_finish(first, "pairs end first");
+    pair_finish(second, "pairs end second");
+    pair_finish(flat, "pairs end flat");
+    wait_idle("pair races", 6000);
+  endtask
+
+  // ==========================================================================
   // Main sequence
   // ==========================================================================
 
@@ -3166,6 +3485,9 @@ module tb_tracker #(
     scenario_tree_random(rounds / 4);
     scenario_reset();
     scenario_abort_order();
+    scenario_pair_slots();
+    scenario_pair_quota();
+    scenario_pair_races();
     step(20);
 
     // Every planned case must have happened
@@ -3220,6 +3542,18 @@ module tb_tracker #(
     check_covered(CP_PHASE_FIRST_CYCLE, "decision in the first cycle a phase is seen");
     check_covered(CP_PHASE_LAST_MISS, "decision in the last cycle before a phase is seen");
     check_covered(CP_BASE_NO_SLOT, "base chunk of a tree group with no free slot");
+    check_covered(CP_PAIR_ALLOC, "exact chunk on a pair");
+    check_covered(CP_PAIR_WITH_HALF, "exact chunk on a pair while a half-used slot is free");
+    check_covered(CP_HALF_PREFERRED, "ordinary chunk on a half-used slot while a pair is free");
+    check_covered(CP_PAIR_SLOT_TAKEN, "ordinary chunk on a free pair with no half-used slot");
+    check_covered(CP_BUSY_PAIR_SLOTS, "exact miss busy with single slots free");
+    check_covered(CP_BUSY_PAIR_QUOTA, "exact miss busy with one slot of the quota left");
+    check_covered(CP_PAIR_BEYOND_QUOTA, "base chunk's pair beyond the quota");
+    check_covered(CP_PAIR_FREED, "exact chunk freeing both slots");
+    check_covered(CP_PAIR_REUSED, "exact chunk on a pair last held by two ordinary chunks");
+    check_covered(CP_HALF_OF_PAIR, "ordinary chunk on half of a freed pair");
+    check_covered(CP_RESERVED_IGNORED, "request naming a reserved odd slot");
+    check_covered(CP_PAIR_ABORT, "exact chunk aborted");
 
     $display("decisions %0d, rows %0d..%0d taken %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              decisions, 1, 10, coverage[1], coverage[2], coverage[3], coverage[4], coverage[5],
