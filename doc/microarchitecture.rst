@@ -249,7 +249,7 @@ Signal                  Dir    Width                 Meaning
 ``dec_opcode``          out    4                     Opcode of the descriptor
 ``dec_wire_group``      out    KAY_GROUP_W           Group field as received
 ``dec_epoch``           out    KAY_EPOCH_W
-``dec_reduce``          out    KAY_REDUCE_W          Operator of the descriptor's group
+``dec_reduce``          out    KAY_REDUCE_W          Operator and exact flag of the descriptor
 ``dec_ecc_flag``        out    1                     Result with the ecc_error flag
 ``alloc_valid``         out    1                     Slot allocated
 ``alloc_slot``          out    KAY_SLOT_W
@@ -258,7 +258,7 @@ Signal                  Dir    Width                 Meaning
 ``alloc_chunk``         out    KAY_CHUNK_W
 ``alloc_count``         out    KAY_COUNT_W
 ``alloc_timeout``       out    KAY_TIMEOUT_W
-``alloc_out_fmt``       out    2
+``alloc_out_fmt``       out    KAY_FMT_W
 ``alloc_out_scale``     out    KAY_SCALE_W
 ``alloc_sat_policy``    out    1
 ``alloc_role``          out    2
@@ -311,6 +311,37 @@ Opcodes that are neither a result, a NACK nor an acknowledgement are decided as 
 An accepted acknowledgement does not change the slot, because completion keeps the record of the children that have acknowledged.
 The count of a result is not compared with the slot's count.
 Every decision that hits a slot names it on ``dec_slot`` and ``dec_alloc``, which completion needs for outcomes 0, 12 and 14.
+
+5.1.3 Slot pairs
+^^^^^^^^^^^^^^^^
+
+A contribution with the exact bit of ``desc_reduce`` (``KAY_REDUCE_EXACT_BIT``) that misses allocates a pair of slots 2i and 2i + 1.
+The chunk is known by its even slot on every output, and the odd slot is reserved while the chunk holds it.
+A reserved slot is in use, so no allocation takes it, and it is never in the CAM, so no descriptor hits it.
+Each slot record holds a pair bit, which is set in the even slot of an exact chunk and in its reserved partner.
+Every commit of an even slot with the pair bit also writes the in-use and pair bits of the odd slot, so the allocation reserves it and the free of the chunk gives back both slots.
+A free, abort or phase event that names a reserved slot is ignored, because completion never names it and such an event can only be stale.
+
+An exact chunk counts two slots against its group's quota, so the group's slot count rises by two at the allocation and falls by two at the free.
+An exact miss is refused busy when the count plus two exceeds the quota or when no pair is wholly free, even if single slots are free.
+The window's base chunk of a tree group may take a pair beyond the quota, under the same condition as a single slot.
+
+An ordinary miss takes a free slot whose partner is in use (a half-used slot) before a slot of a free pair, so that free pairs stay available for exact chunks.
+Stage 2 searches three vectors of the in-use flops side by side, each for its lowest and highest entry, as listed in the following table.
+
+===========  ============================================  ======================================
+Vector       Entry                                         Candidate of
+===========  ============================================  ======================================
+Free         Any free slot                                 Ordinary miss without a half-used slot
+Half-used    Free slot whose partner is in use             Ordinary miss
+Pair         Even slot of a pair whose two slots are free  Exact miss
+===========  ============================================  ======================================
+
+The decision corrects these candidates for the commit of the previous decision, which the stage 2 view does not hold.
+That commit takes or gives back one slot or one pair, so it removes at most one candidate of each vector.
+It can also make one candidate, because the partner of a slot it took becomes half-used, and the slot it gave back is half-used or completes a free pair.
+The in-use bit and allocation number of that partner are read from the slot flops in the decision cycle, where the previous commit has already landed.
+The decision therefore sees the slots exactly as they are, so an ordinary miss takes a half-used slot whenever one is free, and an exact miss is refused for want of a pair only when none is free.
 
 5.2 Completion
 --------------
