@@ -41,6 +41,7 @@ module kay_load_check #(
   localparam [31:0] SLOTS_WORD = SLOTS;
   localparam [31:0] PORTS_WORD = PORTS;
   localparam [`KAY_QUOTA_W-1:0] QUOTA_MAX = SLOTS_WORD[`KAY_QUOTA_W-1:0];
+  localparam [`KAY_QUOTA_W-1:0] QUOTA_PAIR = 2;
   localparam [`KAY_PORT_W:0] PORT_LIMIT = PORTS_WORD[`KAY_PORT_W:0];
 
   // ==========================================================================
@@ -100,9 +101,13 @@ module kay_load_check #(
   // FP32 comes only from other engines, and the MX formats are inputs only
   wire in_fmt_fault = (stage_in_fmt == `KAY_FMT_FP32) || (stage_in_fmt > `KAY_FMT_MX_E5M2);
   wire out_fmt_fault = (stage_out_fmt > `KAY_FMT_FP16);
-  wire reduce_fault = (stage_reduce != `KAY_REDUCE_SUM) && (stage_reduce != `KAY_REDUCE_MIN) &&
-      (stage_reduce != `KAY_REDUCE_MAX);
+  wire reduce_fault = (stage_reduce[1:0] == 2'd3);
   wire quota_fault = (stage_quota == {`KAY_QUOTA_W{1'b0}}) || (stage_quota > QUOTA_MAX);
+
+  // An exact chunk takes a slot pair and counts two against the quota
+  wire exact_fault = stage_reduce[`KAY_REDUCE_EXACT_BIT] &&
+      ((stage_in_fmt != `KAY_FMT_E5M2) || (stage_reduce != `KAY_REDUCE_EXACT) ||
+       (stage_quota < QUOTA_PAIR));
   wire member_fault = (|(stage_members & ~MEMBER_RANGE)) || (~|stage_members);
 
   // Tree fields
@@ -129,7 +134,7 @@ module kay_load_check #(
   always @(posedge clk) begin
     if (check) begin
       field_fault_reg <= in_fmt_fault || out_fmt_fault || reduce_fault || quota_fault ||
-          member_fault || role_fault || uplink_fault || root_fault || status_busy;
+          exact_fault || member_fault || role_fault || uplink_fault || root_fault || status_busy;
       overlap_reg <= |mask_twice;
       union_reg <= mask_union;
       partial_count_reg <= byte_counts;

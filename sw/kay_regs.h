@@ -11,7 +11,7 @@
 // ----------------------------------------------------------------------------
 
 #define KAY_ID_VALUE                   0x4B415931u
-#define KAY_VERSION_VALUE              0x00000102u
+#define KAY_VERSION_VALUE              0x00000103u
 #define KAY_GROUPS                     256u
 
 // ----------------------------------------------------------------------------
@@ -226,6 +226,9 @@
 #define KAY_CFG2_IN_FMT_HIGH_MASK      0x00000010u
 #define KAY_CFG2_OUT_FMT_HIGH_SHIFT    5u
 #define KAY_CFG2_OUT_FMT_HIGH_MASK     0x00000020u
+// LOAD takes the exact flag only with E5M2 input, the sum operator and a quota of 2 or more
+#define KAY_CFG2_EXACT_SHIFT           6u
+#define KAY_CFG2_EXACT_MASK            0x00000040u
 
 #define KAY_REDUCE_SUM                 0u
 #define KAY_REDUCE_MIN                 1u

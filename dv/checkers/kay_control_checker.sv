@@ -3,6 +3,8 @@
 // Assertions for kay_control, bound to every instance
 // ============================================================================
 
+`include "kay_defs.vh"
+
 module kay_control_checker #(
     parameter int PORTS       = 8,
     parameter int MAX_MEMBERS = 64
@@ -34,6 +36,9 @@ module kay_control_checker #(
     input logic [ 2:0] lk_resp_port,
     input logic        lk_group_valid,
     input logic        lk_draining,
+    input logic [`KAY_REDUCE_W-1:0] lk_reduce,
+    input logic [   `KAY_FMT_W-1:0] lk_in_fmt,
+    input logic [ `KAY_QUOTA_W-1:0] lk_quota,
     input logic        ctl_valid,
     input logic        ctl_ready,
     input logic        ctl_op,
@@ -191,6 +196,13 @@ module kay_control_checker #(
   a_lk_draining_valid :
   assert property (lk_resp_valid && lk_draining |-> lk_group_valid)
   else $error("%m: draining group answered as not valid");
+
+  // LOAD keeps the exact flag to E5M2 sum groups of two slots or more
+  a_lk_exact :
+  assert property (lk_resp_valid && lk_group_valid && lk_reduce[`KAY_REDUCE_EXACT_BIT] |->
+                   lk_reduce == `KAY_REDUCE_EXACT && lk_in_fmt == `KAY_FMT_E5M2 && lk_quota >= 2)
+  else $error("%m: exact group with operator %0d, input format %0d, quota %0d", lk_reduce,
+              lk_in_fmt, lk_quota);
 
   // A host read takes the context port for one cycle only
   a_lk_not_starved :

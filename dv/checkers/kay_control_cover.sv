@@ -80,17 +80,19 @@ module kay_regs_cover (
 endmodule
 
 // ----------------------------------------------------------------------------
-// Format refusals of LOAD
+// Format and exact flag refusals of LOAD
 // ----------------------------------------------------------------------------
 
 module kay_group_table_cover (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [           2:0] state_reg,
-    input logic                  op_load,
-    input logic                  refuse_reg,
-    input logic [`KAY_FMT_W-1:0] stage_in_fmt,
-    input logic [`KAY_FMT_W-1:0] stage_out_fmt
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              2:0] state_reg,
+    input logic                     op_load,
+    input logic                     refuse_reg,
+    input logic [   `KAY_FMT_W-1:0] stage_in_fmt,
+    input logic [   `KAY_FMT_W-1:0] stage_out_fmt,
+    input logic [`KAY_REDUCE_W-1:0] stage_reduce,
+    input logic [ `KAY_QUOTA_W-1:0] stage_quota
 );
 
   default clocking cb @(posedge clk);
@@ -115,6 +117,24 @@ module kay_group_table_cover (
 
   c_load_out_fmt_7 :
   cover property (load_refused && stage_out_fmt == 3'd7);
+
+  // Exact flag, each rule broken alone
+  wire exact = stage_reduce[`KAY_REDUCE_EXACT_BIT];
+  wire exact_in_fmt = (stage_in_fmt == `KAY_FMT_E5M2);
+  wire exact_sum = (stage_reduce[1:0] == `KAY_REDUCE_SUM);
+  wire exact_quota = (stage_quota >= 2);
+
+  c_load_exact_in_fmt :
+  cover property (load_refused && exact && !exact_in_fmt && exact_sum && exact_quota);
+
+  c_load_exact_operator :
+  cover property (load_refused && exact && exact_in_fmt && !exact_sum && exact_quota);
+
+  c_load_exact_quota_1 :
+  cover property (load_refused && exact && exact_in_fmt && exact_sum && stage_quota == 1);
+
+  c_load_exact :
+  cover property ((state_reg == ST_DECIDE) && op_load && !refuse_reg && exact);
 
 endmodule
 

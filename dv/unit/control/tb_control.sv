@@ -82,7 +82,7 @@ module tb_control;
   wire [23:0] lk_ptimeout;
   wire [3:0] lk_retry_limit;
   wire [15:0] lk_retry_delay;
-  wire [1:0] lk_reduce;
+  wire [`KAY_REDUCE_W-1:0] lk_reduce;
 
   // Tracker side
   wire ctl_valid;
@@ -104,7 +104,7 @@ module tb_control;
   wire [7:0] rep_wr_uplink_group;
   wire [5:0] rep_wr_uplink_rank;
   wire [7:0] rep_wr_epoch;
-  wire [1:0] rep_wr_reduce;
+  wire [`KAY_REDUCE_W-1:0] rep_wr_reduce;
   wire status_valid;
   wire [7:0] status_group;
   wire [7:0] status_flags;
@@ -478,7 +478,7 @@ module tb_control;
     logic [23:0] ptimeout;
     logic [3:0]  retries;
     logic [15:0] delay;
-    logic [1:0]  reduce;
+    logic [2:0]  reduce;
   } context_t;
 
   typedef struct {
@@ -548,6 +548,14 @@ module tb_control;
     return (fmt >= `KAY_FMT_FP32) ? fmt + 1'b1 : fmt;
   endfunction
 
+  // The fields that an exact group needs
+  function automatic context_t exact_context(input context_t ctx, input int quota);
+    ctx.reduce = `KAY_REDUCE_EXACT;
+    ctx.in_fmt = `KAY_FMT_E5M2;
+    ctx.quota  = quota;
+    return ctx;
+  endfunction
+
   // Random valid context
   function automatic context_t random_context();
     context_t ctx;
@@ -579,6 +587,7 @@ module tb_control;
     ctx.retries = $urandom();
     ctx.delay = $urandom();
     ctx.reduce = $urandom_range(`KAY_REDUCE_SUM, `KAY_REDUCE_MAX);
+    if ($urandom_range(0, 3) == 0) ctx = exact_context(ctx, $urandom_range(2, SLOTS));
     return ctx;
   endfunction
 
@@ -609,9 +618,11 @@ module tb_control;
     };
   endfunction
 
-  // Operator, and the high bit of each format code
+  // Operator, the high bit of each format code and the exact flag
   function automatic logic [31:0] cfg2_word(input context_t ctx);
-    return {26'd0, ctx.out_fmt[2], ctx.in_fmt[2], 2'd0, ctx.reduce};
+    return {
+      25'd0, ctx.reduce[`KAY_REDUCE_EXACT_BIT], ctx.out_fmt[2], ctx.in_fmt[2], 2'd0, ctx.reduce[1:0]
+    };
   endfunction
 
   // Writes every staging register, back to back
@@ -812,7 +823,14 @@ module tb_control;
   int lookups_sent = 0;
   int down_pct = 0;
   int down_checked = 0;
-  int reduce_lookups[4] = '{0, 0, 0, 0};
+  int reduce_lookups[8] = '{default: 0};
+
+  localparam logic [`KAY_REDUCE_W-1:0] OPERATORS[4] = '{
+      `KAY_REDUCE_SUM,
+      `KAY_REDUCE_MIN,
+      `KAY_REDUCE_MAX,
+      `KAY_REDUCE_EXACT
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -961,6 +979,9 @@ module tb_control;
   longint expect_count[8][COUNTERS];
   longint expect_count2[8][COUNTERS2];
   longint group_count[GROUPS][GROUP_COUNTERS];
+
+  // Drops of each group, which the statistics count apart from decisions
+  longint group_drops[GROUPS];
   logic [4:0] rec_flags[GROUPS];
   longint rec_done[GROUPS];
   longint rec_aborted[GROUPS];
@@ -979,6 +1000,7 @@ module tb_control;
       for (int c = 0; c < COUNTERS2; c++) expect_count2[p][c] = 0;
     end
     for (int g = 0; g < GROUPS; g++) for (int c = 0; c < GROUP_COUNTERS; c++) group_count[g][c] = 0;
+    for (int g = 0; g < GROUPS; g++) group_drops[g] = 0;
     expect_corr   = 0;
     expect_uncorr = 0;
   endfunction
@@ -1041,6 +1063,7 @@ module tb_control;
           drops_taken++;
           expect_count[p][drop_reason[p*4+:4]]++;
           group_count[drop_group[p*8+:8]][`KAY_GCNT_FAULT]++;
+          group_drops[drop_group[p*8+:8]]++;
           if (found == 0) begin
             pick_info = {drop_rank[p*8+:8], drop_group[p*8+:8], 5'd0, 3'(p), 4'd0,
                          drop_reason[p*4+:4]};
@@ -1475,9 +1498,9 @@ module tb_control;
     expect_read(`KAY_REG_ID, `KAY_ID_VALUE, "ID after write");
     axi_write(`KAY_REG_BUILD, 32'h0);
     expect_read(`KAY_REG_BUILD, build, "BUILD after write");
-    expect_read(`KAY_REG_VERSION, 32'h0000_0102, "VERSION");
+    expect_read(`KAY_REG_VERSION, 32'h0000_0103, "VERSION");
     axi_write(`KAY_REG_VERSION, 32'h0);
-    expect_read(`KAY_REG_VERSION, 32'h0000_0102, "VERSION after write");
+    expect_read(`KAY_REG_VERSION, 32'h0000_0103, "VERSION after write");
 
     // Unmapped addresses
     axi_read(16'h0038, data, SLVERR);
@@ -1716,6 +1739,7 @@ module tb_control;
     bad = random_context();
     bad.quota = SLOTS;
     bad.in_fmt = `KAY_FMT_BF16;
+    bad.reduce[`KAY_REDUCE_EXACT_BIT] = 1'b0;
     bad.out_fmt = `KAY_FMT_FP16;
     load_group(group_c, bad);
 
@@ -1820,17 +1844,18 @@ module tb_control;
     step(10);
   endtask
 
-  // Reduction operator in CFG2, the LOAD check, read-back and lookups
+  // Reduction operator and exact flag in CFG2, the LOAD check, read-back and
+  // lookups
   task automatic test_reduce();
     int taken[$];
     int groups_before[$];
-    int lookups_before[4];
+    int lookups_before[8];
     int group;
     context_t ctx;
     logic [31:0] status;
     $display("reduction operator");
 
-    // Only bits 5:4 and 1:0 are kept
+    // Only bits 6:4 and 1:0 are kept
     axi_write(`KAY_REG_CFG2, 32'hFFFF_FFFD);
     expect_read(`KAY_REG_CFG2, 32'h0000_0071, "CFG2 with reserved bits written");
     axi_write(`KAY_REG_CFG2, 32'h0000_0003);
@@ -1846,14 +1871,15 @@ module tb_control;
     // Each operator loads, reads back and is looked up
     groups_before = lookup_groups;
     lookups_before = reduce_lookups;
-    for (int code = `KAY_REDUCE_SUM; code <= `KAY_REDUCE_MAX; code++) begin
+    foreach (OPERATORS[index]) begin
       group = free_group(taken);
       taken.push_back(group);
       ctx = random_context();
-      ctx.reduce = code;
+      ctx.reduce = OPERATORS[index];
+      if (ctx.reduce == `KAY_REDUCE_EXACT) ctx = exact_context(ctx, $urandom_range(2, SLOTS));
       load_group(group, ctx);
       ctx = random_context();
-      ctx.reduce = (code + 1) % 3;
+      ctx.reduce = OPERATORS[(index+1)%4];
       stage_context(ctx);
       command(`KAY_CMD_READ, group, status);
       if (status !== 32'h4) fail($sformatf("READ of group %0d: CMD_STATUS %08h", group, status));
@@ -1864,9 +1890,9 @@ module tb_control;
     lookup_groups = taken;
     lookups_on = 1'b1;
     step(300);
-    for (int code = `KAY_REDUCE_SUM; code <= `KAY_REDUCE_MAX; code++) begin
-      if (reduce_lookups[code] == lookups_before[code])
-        fail($sformatf("no lookup returned operator %0d", code));
+    foreach (OPERATORS[index]) begin
+      if (reduce_lookups[OPERATORS[index]] == lookups_before[OPERATORS[index]])
+        fail($sformatf("no lookup returned operator %0d", OPERATORS[index]));
     end
 
     // A CFG2 write waits for the running command
@@ -1883,6 +1909,96 @@ module tb_control;
     step(10);
     clear_interrupts();
     lookup_groups = groups_before;
+  endtask
+
+  // LOAD of the exact flag: E5M2 input, the sum operator and a quota of at
+  // least 2, each refusal alone with its interrupt
+  task automatic test_exact();
+    int taken[$];
+    int group;
+    context_t good;
+    context_t bad;
+    logic [31:0] status;
+    $display("exact flag");
+    lookups_on = 1'b0;
+    step(6);
+    group = free_group(taken);
+    good = exact_context(random_context(), 2);
+
+    // Every other input format, code 7 included
+    for (int fmt = 0; fmt < 8; fmt++) begin
+      if (fmt == `KAY_FMT_E5M2) continue;
+      bad = good;
+      bad.in_fmt = 3'(fmt);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, group, $sformatf("exact with in_fmt %0d", fmt));
+    end
+
+    // Every other operator code beside the flag
+    for (int code = 1; code < 4; code++) begin
+      bad = good;
+      bad.reduce[1:0] = 2'(code);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, group, $sformatf("exact with operator %0d", code));
+    end
+
+    // Quota below two, and the exact flag of a leaf at quota 1
+    bad = good;
+    bad.quota = 1;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group, "exact with quota 1");
+    bad.quota = 0;
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group, "exact with quota 0");
+    if (PORTS > 1) begin
+      bad = exact_context(tree_context(`KAY_ROLE_LEAF, $urandom_range(0, 255)), 1);
+      stage_context(bad);
+      expect_refused(`KAY_CMD_LOAD, group, "exact leaf with quota 1");
+    end
+
+    // The same fields without the flag load
+    bad = good;
+    bad.reduce = `KAY_REDUCE_SUM;
+    bad.in_fmt = `KAY_FMT_E4M3;
+    bad.quota = 1;
+    load_group(group, bad);
+    taken.push_back(group);
+
+    // Quota 2 and quota SLOTS load, read back with bit 6 and are looked up
+    group = free_group(taken);
+    taken.push_back(group);
+    load_group(group, good);
+    stage_context(random_context());
+    command(`KAY_CMD_READ, group, status);
+    if (status !== 32'h4) fail($sformatf("READ of exact group %0d: CMD_STATUS %08h", group, status));
+    expect_read(`KAY_REG_CFG2, cfg2_word(good), "CFG2 of an exact group");
+    check_staging(stored(good), "read-back of an exact group");
+    good = exact_context(random_context(), SLOTS);
+    group = free_group(taken);
+    taken.push_back(group);
+    load_group(group, good);
+    if (PORTS > 1) begin
+      good = exact_context(tree_context(`KAY_ROLE_LEAF, $urandom_range(0, 255)), 2);
+      group = free_group(taken);
+      taken.push_back(group);
+      load_group(group, good);
+      command(`KAY_CMD_READ, group, status);
+      check_staging(stored(good), "read-back of an exact leaf");
+    end
+    lookup_groups = taken;
+    lookups_on = 1'b1;
+    step(200);
+
+    // Free the groups again for the later steps
+    lookups_on = 1'b0;
+    step(6);
+    foreach (taken[index]) begin
+      command(`KAY_CMD_TEARDOWN, taken[index], status);
+      if (status !== 32'h4) fail($sformatf("teardown of group %0d: CMD_STATUS %08h", taken[index],
+                                           status));
+    end
+    step(10);
+    clear_interrupts();
   endtask
 
   // Counters under simultaneous events
@@ -2433,7 +2549,10 @@ module tb_control;
     dut.u_stats.u_group.u_dec_counts.u_event_copy.g_flops.mem[group] = {96'd0, 32'hFFFF_FFFE};
     dut.u_stats.u_group.u_dec_counts.u_host_copy.g_flops.mem[group] = {96'd0, 32'hFFFF_FFFE};
     dut.u_stats.u_group.u_dec_counts.present_reg[group] = 1'b1;
+    // The forced word holds the decision counts only, so the drops of an
+    // earlier step stay in the fault counter
     for (int c = 1; c < 4; c++) group_count[group][c] = 0;
+    group_count[group][`KAY_GCNT_FAULT] = group_drops[group];
     group_count[group][`KAY_GCNT_ACCEPTED] = 64'hFFFF_FFFE;
     dut.u_stats.u_record.u_counts.u_event_copy.g_flops.mem[group] = {32'd0, 32'hFFFF_FFFF};
     dut.u_stats.u_record.u_counts.u_host_copy.g_flops.mem[group] = {32'd0, 32'hFFFF_FFFF};
@@ -2628,6 +2747,7 @@ module tb_control;
     test_groups();
     test_teardown();
     test_reduce();
+    test_exact();
     test_counters();
     test_drop_collisions();
     test_first_error();
