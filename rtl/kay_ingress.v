@@ -393,6 +393,7 @@ module kay_ingress #(
   reg [`KAY_COUNT_W-1:0] entry_count_reg[0:PENDING-1];
   reg [`KAY_EPOCH_W-1:0] entry_wire_epoch_reg[0:PENDING-1];
   reg [`KAY_REDUCE_W-1:0] entry_wire_reduce_reg[0:PENDING-1];
+  reg [`KAY_FMT_W-1:0] entry_wire_out_fmt_reg[0:PENDING-1];
   reg entry_down_reg[0:PENDING-1];
   reg entry_ecc_flag_reg[0:PENDING-1];
   reg entry_range_flag_reg[0:PENDING-1];
@@ -456,6 +457,7 @@ module kay_ingress #(
       entry_count_reg[tail] <= header_only ? {`KAY_COUNT_W{1'b0}} : header_count[`KAY_COUNT_W-1:0];
       entry_wire_epoch_reg[tail] <= beat_data_reg[`KAY_HDR_EPOCH];
       entry_wire_reduce_reg[tail] <= beat_data_reg[`KAY_HDR_REDUCE];
+      entry_wire_out_fmt_reg[tail] <= beat_data_reg[`KAY_HDR_OUT_FMT];
       entry_down_reg[tail] <= header_down;
       entry_ecc_flag_reg[tail] <= header_ecc_flag;
       entry_range_flag_reg[tail] <= header_range_flag;
@@ -545,12 +547,17 @@ module kay_ingress #(
     endcase
   end
 
-  // Contributions and results must also carry the group's operator
+  // Contributions and results must also carry the group's operator and
+  // exact flag, and a result for an exact group its output format, because
+  // the root rounded that result for the format.
   wire [`KAY_FMT_W-1:0] expected_format = (rank_child || resp_down) ? `KAY_FMT_FP32 : lk_in_fmt;
   wire format_checked = (resp_opcode == `KAY_OP_CONTRIB) || (resp_opcode == `KAY_OP_RESULT);
   wire format_match = (resp_format == {1'b0, expected_format});
   wire reduce_match = (entry_wire_reduce_reg[resp] == lk_reduce);
-  wire format_ok = !format_checked || (format_match && reduce_match);
+  wire out_fmt_checked = (resp_opcode == `KAY_OP_RESULT) && lk_reduce[`KAY_REDUCE_EXACT_BIT];
+  wire out_fmt_match = (entry_wire_out_fmt_reg[resp] == lk_out_fmt);
+  wire format_ok = !format_checked ||
+      (format_match && reduce_match && (!out_fmt_checked || out_fmt_match));
 
   // A parent packet whose uplink group is not mapped keeps its header group
   wire [`KAY_GROUP_W-1:0] local_group = lk_group_valid ? lk_local_group : entry_group_reg[resp];

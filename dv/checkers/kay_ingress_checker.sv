@@ -39,6 +39,11 @@ module kay_ingress_checker #(
     input logic [                     `KAY_REDUCE_W-1:0] desc_reduce,
     input logic [                     `KAY_REDUCE_W-1:0] rec_reduce,
     input logic                                          format_match,
+    input logic                                          format_ok,
+    input logic                                          format_checked,
+    input logic [                                   3:0] resp_opcode,
+    input logic [                     `KAY_REDUCE_W-1:0] lk_reduce,
+    input logic [                        `KAY_FMT_W-1:0] lk_out_fmt,
     input logic                                          rec_valid,
     input logic [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     input logic                                          credit_tracker,
@@ -128,7 +133,8 @@ module kay_ingress_checker #(
   else $error("ingress %0d: record count differs from the descriptor", PORT_INDEX);
 
   a_desc_reduce :
-  assert property (desc_valid |-> desc_reduce inside {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN, `KAY_REDUCE_MAX})
+  assert property (desc_valid |-> desc_reduce inside {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN, `KAY_REDUCE_MAX,
+                                                       `KAY_REDUCE_EXACT})
   else $error("ingress %0d: descriptor with operator %0d", PORT_INDEX, desc_reduce);
 
   a_record_reduce :
@@ -294,20 +300,76 @@ module kay_ingress_checker #(
               pb_wr_side, stored_reg, row_scales);
 
   // ==========================================================================
+  // Operator, exact flag and output format
+  // ==========================================================================
+
+  // Header fields of each pending packet, as received
+  logic [`KAY_REDUCE_W-1:0] wire_reduce[PENDING];
+  logic [   `KAY_FMT_W-1:0] wire_out_fmt[PENDING];
+
+  always_ff @(posedge clk) begin
+    if (beat_header) begin
+      wire_reduce[tail_ptr_reg[1:0]]  <= beat_data_reg[`KAY_HDR_REDUCE];
+      wire_out_fmt[tail_ptr_reg[1:0]] <= beat_data_reg[`KAY_HDR_OUT_FMT];
+    end
+  end
+
+  wire reduce_same = (wire_reduce[resp] == lk_reduce);
+  wire exact_only = (wire_reduce[resp][1:0] == lk_reduce[1:0]) && !reduce_same;
+  wire out_fmt_used = (resp_opcode == `KAY_OP_RESULT) && lk_reduce[`KAY_REDUCE_EXACT_BIT];
+  wire out_fmt_same = (wire_out_fmt[resp] == lk_out_fmt);
+
+  a_format_fields :
+  assert property (lookup_resp_valid |-> format_ok == (!format_checked ||
+                   (format_match && reduce_same && (!out_fmt_used || out_fmt_same))))
+  else
+    $error(
+        "ingress %0d: format check %0b for opcode %0d, operator %0d of %0d, out_fmt %0d of %0d",
+        PORT_INDEX,
+        $sampled(format_ok),
+        $sampled(resp_opcode),
+        $sampled(wire_reduce[resp]),
+        $sampled(lk_reduce),
+        $sampled(wire_out_fmt[resp]),
+        $sampled(lk_out_fmt)
+    );
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
 
-  // Whether each pending packet had the right format, taken at its lookup.
-  // Format is the last check, so a format drop of such a packet was caused
-  // by the operator alone.
+  // The single cause of each pending packet's format drop, taken at its
+  // lookup. Format is the last check, so a format drop with one cause was
+  // caused by it alone.
   logic [PENDING-1:0] format_fine;
+  logic [PENDING-1:0] exact_cause;
+  logic [PENDING-1:0] out_fmt_cause;
+  logic [PENDING-1:0] out_fmt_other;
 
   always_ff @(posedge clk) begin
-    if (lookup_resp_valid) format_fine[resp] <= format_match;
+    if (lookup_resp_valid) begin
+      format_fine[resp]   <= format_match && (!out_fmt_used || out_fmt_same);
+      exact_cause[resp]   <= format_match && exact_only && (!out_fmt_used || out_fmt_same);
+      out_fmt_cause[resp] <= format_match && reduce_same && out_fmt_used && !out_fmt_same;
+      out_fmt_other[resp] <= !out_fmt_same;
+    end
   end
 
+  wire format_drop = drop_valid && drop_ready && drop_reason == `KAY_RSN_FORMAT;
+
   c_format_drop_reduce_only :
-  cover property (drop_valid && drop_ready && drop_reason == `KAY_RSN_FORMAT && format_fine[head]);
+  cover property (format_drop && format_fine[head]);
+
+  c_format_drop_exact_only :
+  cover property (format_drop && exact_cause[head]);
+
+  c_format_drop_out_fmt :
+  cover property (format_drop && out_fmt_cause[head]);
+
+  // Another output format passes in a result of an ordinary group
+  c_out_fmt_unchecked_result :
+  cover property (rec_valid && desc_opcode == `KAY_OP_RESULT && !desc_reduce[`KAY_REDUCE_EXACT_BIT] &&
+                  out_fmt_other[head]);
 
   // Whether each pending packet's header missed a scale byte only
   logic [PENDING-1:0] scale_only;

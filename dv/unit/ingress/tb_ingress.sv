@@ -345,6 +345,13 @@ module tb_ingress;
   localparam int MX_E4M3_GROUP = 12;
   localparam int MX_E5M2_GROUP = 13;
 
+  localparam bit [`KAY_REDUCE_W-1:0] OPERATORS[4] = '{
+      `KAY_REDUCE_SUM,
+      `KAY_REDUCE_MIN,
+      `KAY_REDUCE_MAX,
+      `KAY_REDUCE_EXACT
+  };
+
   localparam bit [`KAY_FMT_W-1:0] INPUT_FORMATS[6] = '{
       `KAY_FMT_E4M3,
       `KAY_FMT_E5M2,
@@ -390,7 +397,7 @@ module tb_ingress;
       entry.ptimeout = $urandom;
       entry.retry_limit = $urandom;
       entry.retry_delay = $urandom;
-      entry.reduce = $urandom_range(`KAY_REDUCE_MAX);
+      entry.reduce = OPERATORS[$urandom_range(3)];
       contexts[group] = entry;
       uplink_valid[group] = 1'b0;
       uplink_local[group] = '0;
@@ -670,7 +677,8 @@ module tb_ingress;
     bit [15:0] count;
     bit [7:0]  flags;
     bit [7:0]  epoch;
-    bit [1:0]  reduce;
+    bit [2:0]  reduce;
+    bit [2:0]  out_fmt;
     int        beats;
     bit        header_keep_bad;
     int        keep_beat;
@@ -724,6 +732,7 @@ module tb_ingress;
     packet.flags = 8'h00;
     packet.epoch = contexts[group].epoch;
     packet.reduce = contexts[group].reduce;
+    packet.out_fmt = $urandom;
     packet.beats = declared_beats(packet.format, count);
     packet.header_keep_bad = 1'b0;
     packet.keep_beat = -1;
@@ -744,6 +753,7 @@ module tb_ingress;
     packet.opcode = opcode;
     packet.group = contexts[local_group].uplink_group;
     if (opcode == `KAY_OP_RESULT) begin
+      packet.out_fmt = contexts[local_group].out_fmt;
       packet.format = `KAY_FMT_FP32;
       packet.beats  = declared_beats(packet.format, count);
     end else begin
@@ -797,6 +807,7 @@ module tb_ingress;
     beat.data[`KAY_HDR_FLAGS] = packet.flags;
     beat.data[`KAY_HDR_EPOCH] = packet.epoch;
     beat.data[`KAY_HDR_REDUCE] = packet.reduce;
+    beat.data[`KAY_HDR_OUT_FMT] = packet.out_fmt;
     beat.keep = '1;
     if (packet.header_keep_least) begin
       beat.keep[LANES-1:16] = '0;
@@ -856,7 +867,8 @@ module tb_ingress;
     bit [7:0]               rank;
     bit [15:0]              count;
     bit [7:0]               flags;
-    bit [1:0]               reduce;
+    bit [2:0]               reduce;
+    bit [2:0]               out_fmt;
     bit                     child;
     int                     local_group;
     int                     stored;
@@ -903,6 +915,7 @@ module tb_ingress;
     result.count = header[`KAY_HDR_COUNT];
     result.flags = header[`KAY_HDR_FLAGS];
     result.reduce = header[`KAY_HDR_REDUCE];
+    result.out_fmt = header[`KAY_HDR_OUT_FMT];
     epoch = header[`KAY_HDR_EPOCH];
     header_only = opcode_header_only(result.opcode);
     down = opcode_down(result.opcode);
@@ -970,6 +983,11 @@ module tb_ingress;
     wanted_format = (result.child || down) ? {1'b0, `KAY_FMT_FP32} : {1'b0, entry.in_fmt};
     format_bad = ((result.opcode == `KAY_OP_CONTRIB) || (result.opcode == `KAY_OP_RESULT)) &&
         ((result.format != wanted_format) || (result.reduce != entry.reduce));
+    // Only a result to an exact group carries a checked output format
+    if ((result.opcode == `KAY_OP_RESULT) && entry.reduce[`KAY_REDUCE_EXACT_BIT] &&
+        (result.out_fmt != entry.out_fmt)) begin
+      format_bad = 1'b1;
+    end
 
     if (errored) begin
       result.reason = `KAY_RSN_ERRORED;
@@ -1108,7 +1126,7 @@ module tb_ingress;
   int accepted_opcode[16];
   int drop_ready_percent = 100;
   int drop_stall_cycles = 0;
-  int reduce_accepted[4];
+  int reduce_accepted[8];
   int range_records = 0;
   int side_words_read = 0;
 
@@ -1732,20 +1750,22 @@ module tb_ingress;
     end
   endtask
 
-  // Step 1c: the operator field. Contributions, partials and results must
-  // carry their group's operator, and NACKs and acknowledgements pass with
-  // any code.
+  // Step 1c: the operator field with the exact flag. Contributions, partials
+  // and results must carry their group's operator and exact flag, and NACKs
+  // and acknowledgements pass with any code.
   task automatic step_reduce();
     int groups[4] = '{1, LEAF_GROUP, INTER_GROUP, ROOT_GROUP};
-    bit [1:0] kept[4];
+    bit [2:0] kept[4];
     packet_t packet;
     int format_before;
     int rank_before;
     int accepted_before;
-    int by_operator_before[4];
+    int by_operator_before[8];
+    int wanted;
 
     foreach (groups[index]) kept[index] = contexts[groups[index]].reduce;
-    for (int wanted = `KAY_REDUCE_SUM; wanted <= `KAY_REDUCE_MAX; wanted++) begin
+    foreach (OPERATORS[operator]) begin
+      wanted = OPERATORS[operator];
       foreach (groups[index]) contexts[groups[index]].reduce = wanted;
       format_before = reason_seen[`KAY_RSN_FORMAT];
       rank_before = reason_seen[`KAY_RSN_RANK];
@@ -1758,8 +1778,9 @@ module tb_ingress;
       send_packet(child_packet(INTER_GROUP, 5, `KAY_OP_CONTRIB, LANES));
       send_packet(parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES + 1));
 
-      // Every other code, 3 included, is a format drop
-      for (int code = 0; code < 4; code++) begin
+      // Every other code, 3 and the exact flag on any operator included, is a
+      // format drop
+      for (int code = 0; code < 8; code++) begin
         if (code == wanted) continue;
         packet = good_packet(1, 0, LANES * 2);
         packet.reduce = code;
@@ -1776,7 +1797,7 @@ module tb_ingress;
       end
 
       // Header-only packets pass with any code
-      for (int code = 0; code < 4; code++) begin
+      for (int code = 0; code < 8; code++) begin
         packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0);
         packet.reduce = code;
         send_packet(packet);
@@ -1798,16 +1819,16 @@ module tb_ingress;
 
       drain("reduce");
       check_idle("reduce");
-      if (accepted_total - accepted_before != 20) begin
-        fail($sformatf("wanted %0d: %0d packets accepted, expected 20", wanted,
+      if (accepted_total - accepted_before != 36) begin
+        fail($sformatf("wanted %0d: %0d packets accepted, expected 36", wanted,
                        accepted_total - accepted_before));
       end
-      if (reduce_accepted[wanted] - by_operator_before[wanted] != 20) begin
-        fail($sformatf("wanted %0d: %0d descriptors carried it, expected 20", wanted,
+      if (reduce_accepted[wanted] - by_operator_before[wanted] != 36) begin
+        fail($sformatf("wanted %0d: %0d descriptors carried it, expected 36", wanted,
                        reduce_accepted[wanted] - by_operator_before[wanted]));
       end
-      if (reason_seen[`KAY_RSN_FORMAT] - format_before != 12) begin
-        fail($sformatf("wanted %0d: %0d format drops, expected 12", wanted,
+      if (reason_seen[`KAY_RSN_FORMAT] - format_before != 28) begin
+        fail($sformatf("wanted %0d: %0d format drops, expected 28", wanted,
                        reason_seen[`KAY_RSN_FORMAT] - format_before));
       end
       if (reason_seen[`KAY_RSN_RANK] - rank_before != 1) begin
@@ -1816,6 +1837,125 @@ module tb_ingress;
       end
     end
     foreach (groups[index]) contexts[groups[index]].reduce = kept[index];
+  endtask
+
+  // Step 1e: the output format field. Only a result from the parent to an
+  // exact group must carry the group's output format.
+  task automatic step_exact();
+    int groups[4] = '{1, LEAF_GROUP, INTER_GROUP, ROOT_GROUP};
+    context_t kept[4];
+    packet_t packet;
+    int prior[16];
+    int accepted_before;
+    int results_before;
+    int wanted_accepted;
+    int wanted_format;
+
+    foreach (groups[index]) kept[index] = contexts[groups[index]];
+    foreach (groups[index]) begin
+      contexts[groups[index]].reduce = `KAY_REDUCE_EXACT;
+      contexts[groups[index]].in_fmt = `KAY_FMT_E5M2;
+    end
+    prior = reason_seen;
+    accepted_before = accepted_total;
+    results_before = accepted_opcode[`KAY_OP_RESULT];
+    wanted_accepted = 0;
+    wanted_format = 0;
+
+    // Results to the exact leaf in each output format, with every code
+    for (int out_fmt = `KAY_FMT_E4M3; out_fmt <= `KAY_FMT_FP16; out_fmt++) begin
+      contexts[LEAF_GROUP].out_fmt = out_fmt;
+      for (int code = 0; code < 8; code++) begin
+        packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES + 1);
+        packet.out_fmt = code;
+        send_packet(packet);
+      end
+      drain("exact results");
+      wanted_accepted += 1;
+      wanted_format += 7;
+    end
+
+    // Unchecked: NACKs to the exact leaf, partials to exact parents and
+    // contributions of members, all with another output format
+    contexts[LEAF_GROUP].out_fmt = `KAY_FMT_E5M2;
+    for (int code = 0; code < 8; code++) begin
+      packet_t unchecked[$];
+      if (code == `KAY_FMT_E5M2) continue;
+      unchecked = '{
+          parent_packet(LEAF_GROUP, `KAY_OP_NACK_BUSY, 0),
+          parent_packet(LEAF_GROUP, `KAY_OP_NACK_ABORT, 0),
+          parent_packet(LEAF_GROUP, `KAY_OP_NACK_DRAIN, 0),
+          child_packet(ROOT_GROUP, 1, `KAY_OP_CONTRIB, LANES),
+          child_packet(INTER_GROUP, 4, `KAY_OP_CONTRIB, LANES),
+          child_packet(INTER_GROUP, 5, `KAY_OP_ACK, 0),
+          good_packet(1, 0, LANES * 2)
+      };
+      foreach (unchecked[index]) begin
+        unchecked[index].out_fmt = code;
+        send_packet(unchecked[index]);
+      end
+      wanted_accepted += unchecked.size();
+    end
+
+    // The exact flag alone differs: contribution, partial and result
+    packet = good_packet(1, 1, LANES);
+    packet.reduce = `KAY_REDUCE_SUM;
+    send_packet(packet);
+    packet = child_packet(ROOT_GROUP, 1, `KAY_OP_CONTRIB, LANES);
+    packet.reduce = `KAY_REDUCE_SUM;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.reduce = `KAY_REDUCE_SUM;
+    send_packet(packet);
+    wanted_format += 3;
+
+    // Both the operator and the output format differ, counted once
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.reduce = `KAY_REDUCE_MAX;
+    packet.out_fmt = `KAY_FMT_FP32;
+    send_packet(packet);
+    wanted_format += 1;
+
+    // Earlier checks keep their reasons
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.out_fmt = `KAY_FMT_BF16;
+    packet.rank = packet.rank + 1;
+    send_packet(packet);
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.out_fmt = `KAY_FMT_BF16;
+    packet.epoch = packet.epoch + 1;
+    send_packet(packet);
+    drain("exact");
+    check_idle("exact");
+
+    // The same results to an ordinary leaf pass with any output format
+    contexts[LEAF_GROUP].reduce = `KAY_REDUCE_SUM;
+    for (int code = 0; code < 8; code++) begin
+      packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES + 1);
+      packet.out_fmt = code;
+      send_packet(packet);
+      wanted_accepted += 1;
+    end
+    drain("ordinary results");
+    check_idle("ordinary results");
+
+    if (accepted_total - accepted_before != wanted_accepted) begin
+      fail($sformatf("exact: %0d packets accepted, expected %0d", accepted_total - accepted_before,
+                     wanted_accepted));
+    end
+    if (accepted_opcode[`KAY_OP_RESULT] - results_before != 13) begin
+      fail($sformatf("exact: %0d results accepted, expected 13",
+                     accepted_opcode[`KAY_OP_RESULT] - results_before));
+    end
+    if (reason_seen[`KAY_RSN_FORMAT] - prior[`KAY_RSN_FORMAT] != wanted_format) begin
+      fail($sformatf("exact: %0d format drops, expected %0d",
+                     reason_seen[`KAY_RSN_FORMAT] - prior[`KAY_RSN_FORMAT], wanted_format));
+    end
+    if (reason_seen[`KAY_RSN_RANK] - prior[`KAY_RSN_RANK] != 1 ||
+        reason_seen[`KAY_RSN_UNKNOWN] - prior[`KAY_RSN_UNKNOWN] != 1) begin
+      fail("exact: an output format mismatch hid an earlier reason");
+    end
+    foreach (groups[index]) contexts[groups[index]] = kept[index];
   endtask
 
   // Step 1d: the statistics hold off the drops. Every drop waits, the port
@@ -2286,13 +2426,14 @@ module tb_ingress;
         end
         9: packet.count = ($urandom_range(1) != 0) ? 0 : MAX_COUNT + $urandom_range(100) + 1;
         10: packet.no_last = ($urandom_range(3) == 0);
-        11: packet.reduce = $urandom_range(3);
+        11: packet.reduce = $urandom_range(7);
         12: begin
           packet.format = ($urandom_range(1) != 0) ? `KAY_FMT_MX_E4M3 : `KAY_FMT_MX_E5M2;
           packet.beats  = declared_beats(packet.format, packet.count);
         end
         13: packet.scale_keep_miss = $urandom_range(SCALE_BYTES - 1);
         14: packet.header_keep_least = 1'b1;
+        15: packet.out_fmt = $urandom_range(7);
         default: ;
       endcase
       // The last packet must end, or the drain waits on a packet still open
@@ -2341,6 +2482,7 @@ module tb_ingress;
     step_reasons();
     step_tree();
     step_reduce();
+    step_exact();
     step_drop_stall();
     step_reset_held_drop();
     step_formats();
