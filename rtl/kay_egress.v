@@ -243,8 +243,8 @@ module kay_egress #(
       work_chunk;
 
   // Job queue for the sender
-  localparam JOB_W = 1 + 1 + 4 + `KAY_FMT_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 8 + EVENT_W
-      + 1 + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W + MM + `KAY_ROW_W + 8;
+  localparam JOB_W = 1 + 1 + 4 + 2 * `KAY_FMT_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 8
+      + EVENT_W + 1 + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W + MM + `KAY_ROW_W + 8;
 
   wire                     job_valid;
   wire                     job_ready;
@@ -252,6 +252,7 @@ module kay_egress #(
   wire                     job_child;
   wire [              3:0] job_opcode;
   wire [   `KAY_FMT_W-1:0] job_fmt;
+  wire [   `KAY_FMT_W-1:0] job_out_fmt;
   wire [ `KAY_GROUP_W-1:0] job_group;
   wire [ `KAY_CHUNK_W-1:0] job_chunk;
   wire [ `KAY_COUNT_W-1:0] job_count;
@@ -278,6 +279,7 @@ module kay_egress #(
         to_children,
         push_opcode,
         push_fmt,
+        work_out_fmt,
         push_group,
         push_chunk,
         work_count,
@@ -298,6 +300,7 @@ module kay_egress #(
         job_child,
         job_opcode,
         job_fmt,
+        job_out_fmt,
         job_group,
         job_chunk,
         job_count,
@@ -556,6 +559,7 @@ module kay_egress #(
       .job_child      (job_child),
       .job_opcode     (job_opcode),
       .job_fmt        (job_fmt),
+      .job_out_fmt    (job_out_fmt),
       .job_group      (job_group),
       .job_chunk      (job_chunk),
       .job_count      (job_count),

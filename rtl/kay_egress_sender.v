@@ -23,6 +23,7 @@ module kay_egress_sender #(
     input  wire                     job_child,
     input  wire [              3:0] job_opcode,
     input  wire [   `KAY_FMT_W-1:0] job_fmt,
+    input  wire [   `KAY_FMT_W-1:0] job_out_fmt,
     input  wire [ `KAY_GROUP_W-1:0] job_group,
     input  wire [ `KAY_CHUNK_W-1:0] job_chunk,
     input  wire [ `KAY_COUNT_W-1:0] job_count,
@@ -257,8 +258,8 @@ module kay_egress_sender #(
   // ==========================================================================
   // Header
   // ==========================================================================
-  // Only packets with a copy show the format and count. A result shows the
-  // ecc_error flag once the copy's error is known.
+  // Only packets with a copy show the format, count and the group's output
+  // format. A result shows the ecc_error flag once the copy's error is known.
 
   reg [HDR_W-1:0] header;
   wire header_ecc = job_flags[`KAY_FLAG_ECC_ERROR] || ((job_opcode == `KAY_OP_RESULT) && ecc_known);
@@ -282,8 +283,9 @@ module kay_egress_sender #(
       header[`KAY_HDR_EPOCH] = job_epoch;
       header[`KAY_HDR_REDUCE] = job_reduce;
       if (job_copy) begin
-        header[`KAY_HDR_FORMAT] = {1'b0, job_fmt};
-        header[`KAY_HDR_COUNT]  = {{(16 - `KAY_COUNT_W) {1'b0}}, job_count};
+        header[`KAY_HDR_FORMAT]  = {1'b0, job_fmt};
+        header[`KAY_HDR_COUNT]   = {{(16 - `KAY_COUNT_W) {1'b0}}, job_count};
+        header[`KAY_HDR_OUT_FMT] = job_out_fmt;
       end
     end
   end

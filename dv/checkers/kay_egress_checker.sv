@@ -162,8 +162,16 @@ module kay_egress_checker #(
   a_header_only_fields :
   assert property (m_axis_tvalid && header_next && !(opcode inside {`KAY_OP_CONTRIB,
       `KAY_OP_RESULT}) |-> m_axis_tdata[`KAY_HDR_FORMAT] == '0
-      && m_axis_tdata[`KAY_HDR_COUNT] == '0)
-  else $error("%m: header-only packet with format or count, header %h", m_axis_tdata[71:0]);
+      && m_axis_tdata[`KAY_HDR_COUNT] == '0 && m_axis_tdata[`KAY_HDR_OUT_FMT] == '0)
+  else $error("%m: header-only packet with format, count or output format, header %h",
+              m_axis_tdata[77:0]);
+
+  // Results and partials carry the group's output format, which LOAD limits
+  a_header_out_fmt :
+  assert property (m_axis_tvalid && header_next && opcode inside {`KAY_OP_CONTRIB,
+      `KAY_OP_RESULT} |-> m_axis_tdata[`KAY_HDR_OUT_FMT] <= `KAY_FMT_FP16)
+  else $error("%m: output format %0d in header %h", m_axis_tdata[`KAY_HDR_OUT_FMT],
+              m_axis_tdata[77:0]);
 
   a_all_chunks :
   assert property (m_axis_tvalid && header_next && flags[`KAY_FLAG_ALL_CHUNKS] |->

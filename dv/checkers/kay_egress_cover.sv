@@ -84,18 +84,22 @@ module kay_work_port_cover #(
 endmodule
 
 // ----------------------------------------------------------------------------
-// Longest 16-bit result packet
+// Longest 16-bit result packet and the headers of exact groups
 // ----------------------------------------------------------------------------
 
 module kay_egress_sender_cover #(
     parameter int BEAT_W = 6
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  payload_last,
-    input logic [    BEAT_W-1:0] beats_m1_reg,
-    input logic [           3:0] job_opcode,
-    input logic [`KAY_FMT_W-1:0] job_fmt
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     payload_last,
+    input logic [       BEAT_W-1:0] beats_m1_reg,
+    input logic                     send_header,
+    input logic                     job_child,
+    input logic [              3:0] job_opcode,
+    input logic [   `KAY_FMT_W-1:0] job_fmt,
+    input logic [   `KAY_FMT_W-1:0] job_out_fmt,
+    input logic [`KAY_REDUCE_W-1:0] job_reduce
 );
 
   default clocking cb @(posedge clk);
@@ -107,6 +111,18 @@ module kay_egress_sender_cover #(
   c_fp16_result_33_beats :
   cover property (payload_last && beats_m1_reg == BEAT_W'(31) && job_opcode == `KAY_OP_RESULT &&
                   job_fmt == `KAY_FMT_FP16);
+
+  wire exact_header = send_header && job_reduce == `KAY_REDUCE_EXACT;
+
+  c_exact_partial_header :
+  cover property (exact_header && job_opcode == `KAY_OP_CONTRIB && job_out_fmt != `KAY_FMT_FP32);
+
+  c_exact_result_member_header :
+  cover property (exact_header && job_opcode == `KAY_OP_RESULT && !job_child);
+
+  c_exact_result_child_header :
+  cover property (exact_header && job_opcode == `KAY_OP_RESULT && job_child &&
+                  job_out_fmt != `KAY_FMT_FP32);
 
 endmodule
 

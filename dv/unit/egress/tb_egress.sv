@@ -414,21 +414,29 @@ module tb_egress;
   int          group_parent      [GROUPS_USED];
   int          group_role        [GROUPS_USED];
   bit [   7:0] group_epoch       [GROUPS_USED];
-  bit [   1:0] group_reduce      [GROUPS_USED];
+  bit [   2:0] group_reduce      [GROUPS_USED];
   bit [   7:0] group_uplink_group[GROUPS_USED];
   bit [   5:0] group_uplink_rank [GROUPS_USED];
 
-  // The operators rotate over the groups, so every port carries all three
+  localparam bit [`KAY_REDUCE_W-1:0] OPERATORS[4] = '{
+      `KAY_REDUCE_SUM,
+      `KAY_REDUCE_MIN,
+      `KAY_REDUCE_MAX,
+      `KAY_REDUCE_EXACT
+  };
+
+  // The operators, exact sum included, rotate over the groups, so every port
+  // carries all four
   function automatic void make_groups();
     int reduce_base;
-    reduce_base = $urandom_range(2);
+    reduce_base = $urandom_range(3);
     for (int g = 0; g < GROUPS_USED; g++) begin
       for (int p = 0; p < PORTS; p++) group_mask[g][p] = '0;
       group_children[g]     = '0;
       group_parent[g]       = 0;
       group_role[g]         = `KAY_ROLE_ROOT;
       group_epoch[g]        = $urandom;
-      group_reduce[g]       = (g + reduce_base) % 3;
+      group_reduce[g]       = OPERATORS[(g+reduce_base)%4];
       group_uplink_group[g] = $urandom;
       group_uplink_rank[g]  = $urandom;
     end
@@ -503,7 +511,8 @@ module tb_egress;
     bit [11:0]           count;
     bit [7:0]            flags;
     bit [7:0]            epoch;
-    bit [1:0]            reduce;
+    bit [2:0]            reduce;
+    bit [2:0]            out_fmt;
     bit                  ecc;
     bit                  first;
     bit                  child;
@@ -777,6 +786,7 @@ module tb_egress;
         `KAY_WORK_PARTIAL: begin
           packet.opcode = `KAY_OP_CONTRIB;
           packet.fmt    = `KAY_FMT_FP32;
+          packet.out_fmt = ds_fmt[ds];
           packet.group  = group_uplink_group[g];
           packet.rank   = group_uplink_rank[g];
           packet.wide   = 1'b1;
@@ -788,6 +798,7 @@ module tb_egress;
         end
         default: begin
           packet.opcode = `KAY_OP_RESULT;
+          packet.out_fmt = ds_fmt[ds];
           packet.replay = (kind == `KAY_WORK_REPLAY);
           packet.flags[`KAY_FLAG_ECC_ERROR] = passed_ecc;
           packet.flags[`KAY_FLAG_RANGE] = range;
@@ -844,7 +855,7 @@ module tb_egress;
     bit [15:0] chunk;
     bit [5:0]  rank;
     bit [7:0]  epoch;
-    bit [1:0]  reduce;
+    bit [2:0]  reduce;
   } decision_t;
 
   int        credits          [PORTS];
@@ -874,7 +885,7 @@ module tb_egress;
     decision.chunk      = $urandom;
     decision.rank       = $urandom;
     decision.epoch      = $urandom;
-    decision.reduce     = $urandom_range(2);
+    decision.reduce     = OPERATORS[$urandom_range(3)];
     dec_q.push_back(decision);
     if (credited && replies(outcome, opcode)) begin
       packet = '{default: 0};
@@ -904,7 +915,7 @@ module tb_egress;
     decision.chunk      = $urandom;
     decision.rank       = $urandom;
     decision.epoch      = $urandom;
-    decision.reduce     = $urandom_range(2);
+    decision.reduce     = OPERATORS[$urandom_range(3)];
     dec_q.push_back(decision);
     defers_sent++;
   endtask
@@ -1125,7 +1136,7 @@ module tb_egress;
     end
   end
 
-  bit [     73:0] mon_header       [PORTS];
+  bit [     77:0] mon_header       [PORTS];
   bit             mon_inside       [PORTS];
   int             mon_beats        [PORTS];
   bit [      7:0] mon_bytes        [PORTS] [$];
@@ -1135,14 +1146,22 @@ module tb_egress;
   int             mon_first_payload[PORTS];
 
   // Operator changes between successive packets of a port
-  bit [      1:0] last_reduce      [PORTS];
+  bit [      2:0] last_reduce      [PORTS];
   int             reduce_switches  [PORTS];
-  int             reduce_seen      [    4];
+  int             reduce_seen      [    8];
 
-  function automatic void check_reduce(input string where, input bit [1:0] reduce,
-                                       input packet_t want);
+  // Copies whose output format field differs from their element format, by
+  // opcode and exact flag
+  int             out_fmt_apart    [    2] [2];
+
+  // The output format field is zero in every packet without a copy
+  function automatic void check_reduce(input string where, input bit [2:0] reduce,
+                                       input bit [2:0] out_fmt, input packet_t want);
     if (reduce != want.reduce) begin
       fail($sformatf("%s: operator %0d, expected %0d", where, reduce, want.reduce));
+    end
+    if (out_fmt != want.out_fmt) begin
+      fail($sformatf("%s: output format field %0d, expected %0d", where, out_fmt, want.out_fmt));
     end
   endfunction
 
@@ -1152,7 +1171,8 @@ module tb_egress;
     bit [7:0] flags;
     bit [15:0] count;
     bit [7:0] epoch;
-    bit [1:0] reduce;
+    bit [2:0] reduce;
+    bit [2:0] out_fmt;
     packet_t want;
     string where;
     opcode = mon_header[p][`KAY_HDR_OPCODE];
@@ -1161,6 +1181,7 @@ module tb_egress;
     count = mon_header[p][`KAY_HDR_COUNT];
     epoch = mon_header[p][`KAY_HDR_EPOCH];
     reduce = mon_header[p][`KAY_HDR_REDUCE];
+    out_fmt = mon_header[p][`KAY_HDR_OUT_FMT];
     where = $sformatf(
         "port %0d group %0d chunk %04h rank %0d opcode %0d",
         p,
@@ -1182,7 +1203,7 @@ module tb_egress;
         return;
       end
       want = busy_q[p].pop_front();
-      check_reduce(where, reduce, want);
+      check_reduce(where, reduce, out_fmt, want);
       if (mon_header[p][`KAY_HDR_GROUP] != want.group || mon_header[p][`KAY_HDR_RANK] != want.rank)
       begin
         fail($sformatf(
@@ -1204,7 +1225,7 @@ module tb_egress;
         return;
       end
       want = nack_q[p].pop_front();
-      check_reduce(where, reduce, want);
+      check_reduce(where, reduce, out_fmt, want);
       if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
           || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
           || mon_header[p][`KAY_HDR_RANK] != want.rank || epoch != want.epoch) begin
@@ -1242,7 +1263,7 @@ module tb_egress;
       end
       want = status_q[p][index];
       status_q[p].delete(index);
-      check_reduce(where, reduce, want);
+      check_reduce(where, reduce, out_fmt, want);
       status_left[want.group]--;
       status_sent_total++;
       if (mon_header[p][`KAY_HDR_RANK] != want.rank || flags != want.flags || epoch != want.epoch)
@@ -1292,7 +1313,7 @@ module tb_egress;
       want = expect_q[p].pop_front();
       if (opcode == `KAY_OP_RESULT) seen_result[p]++;
     end
-    check_reduce(where, reduce, want);
+    check_reduce(where, reduce, out_fmt, want);
     if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
         || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
         || mon_header[p][`KAY_HDR_RANK] != want.rank || epoch != want.epoch) begin
@@ -1318,6 +1339,7 @@ module tb_egress;
     end
 
     if (opcode == `KAY_OP_RESULT && flags[`KAY_FLAG_ECC_ERROR]) seen_flagged[p]++;
+    if (out_fmt != fmt) out_fmt_apart[opcode==`KAY_OP_RESULT][reduce[`KAY_REDUCE_EXACT_BIT]]++;
     if (fmt != want.fmt || count != want.count) begin
       fail($sformatf(
            "%s: format %0d count %0d, expected %0d and %0d", where, fmt, count, want.fmt, want.count
@@ -1429,8 +1451,8 @@ module tb_egress;
             // Header beat
             if (mon_first_header[p] < 0) mon_first_header[p] = cycle;
             if (keep != '1) fail($sformatf("port %0d: header tkeep %h", p, keep));
-            if (data[DATA_W-1:74] != '0) fail($sformatf("port %0d: header upper bits set", p));
-            mon_header[p] = data[73:0];
+            if (data[DATA_W-1:78] != '0) fail($sformatf("port %0d: header upper bits set", p));
+            mon_header[p] = data[77:0];
             mon_beats[p]  = 0;
             mon_user[p]   = 1'b0;
             mon_bytes[p].delete();
@@ -1992,6 +2014,34 @@ module tb_egress;
       if (copied_ecc_seen == 0) fail("no copied report carried an error");
     end
 
+    // The leaf and the root with children loaded with each operator in turn.
+    // Partials, results to members and children and replays carry the
+    // operator with the exact flag and the group's output format, and abort
+    // NACKs and status packets carry the operator alone.
+    begin
+      bit [2:0] kept_leaf;
+      bit [2:0] kept_tree;
+      kept_leaf = group_reduce[G_LEAF];
+      kept_tree = group_reduce[G_TREE];
+      foreach (OPERATORS[op]) begin
+        group_reduce[G_LEAF] = OPERATORS[op];
+        group_reduce[G_TREE] = OPERATORS[(op+1)%4];
+        load_group(G_LEAF);
+        load_group(G_TREE);
+        send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 7, ERR_NONE);
+        send_chunk(`KAY_WORK_RESULT, G_LEAF, 10, ERR_NONE);
+        send_chunk(`KAY_WORK_RESULT, G_TREE, 5, ERR_NONE);
+        send_chunk(`KAY_WORK_REPLAY, G_TREE, 9, ERR_NONE);
+        send_chunk(`KAY_WORK_ABORT, G_TREE, 0, ERR_NONE);
+        send_status(G_LEAF, 8'h01);
+        drain("operators");
+      end
+      group_reduce[G_LEAF] = kept_leaf;
+      group_reduce[G_TREE] = kept_tree;
+      load_group(G_LEAF);
+      load_group(G_TREE);
+    end
+
     // Port 0 held with results of its own waiting beyond the depth of the
     // egress queues. Results of a group without members on port 0 go on at
     // full rate on the other ports, refusals mark their groups, a LOAD clears
@@ -2156,14 +2206,28 @@ module tb_egress;
     repeat (10) @(posedge clk);
     check_totals("end");
     if (empty_serves == 0) fail("no group mark was served on a port without members");
-    if (reduce_seen[3] != 0) fail($sformatf("%0d packets with operator code 3", reduce_seen[3]));
-    for (int op = 0; op < 3; op++) begin
-      if (reduce_seen[op] == 0) fail($sformatf("no packet carried operator %0d", op));
+    foreach (reduce_seen[code]) begin
+      if (!(code inside {OPERATORS}) && reduce_seen[code] != 0) begin
+        fail($sformatf("%0d packets with operator code %0d", reduce_seen[code], code));
+      end
+    end
+    foreach (OPERATORS[op]) begin
+      if (reduce_seen[OPERATORS[op]] == 0) begin
+        fail($sformatf("no packet carried operator %0d", OPERATORS[op]));
+      end
+    end
+    // Partials and results to children are fp32 but carry the group's format
+    foreach (out_fmt_apart[result, exact]) begin
+      if (out_fmt_apart[result][exact] == 0) begin
+        fail($sformatf("no %s of %s group carried another output format",
+                       result ? "result" : "partial", exact ? "an exact" : "an ordinary"));
+      end
     end
     for (int p = 0; p < PORTS; p++) begin
       if (reduce_switches[p] == 0) fail($sformatf("port %0d never changed operator", p));
     end
     $display("operators seen %p, changes per port %p", reduce_seen, reduce_switches);
+    $display("copies with another output format field %p", out_fmt_apart);
     $display("%0d refusals without a credit, %0d marks served, %0d on a port without members",
              defers_sent, serves, empty_serves);
 
