@@ -28,6 +28,8 @@ module kay_lane_checker #(
     input logic                      pb_rd_en,
     input logic                      op_valid,
     input logic [ `KAY_REDUCE_W-1:0] op_reduce,
+    input logic [  `KAY_SCALE_W-1:0] op_in_scale,
+    input logic [  `KAY_SCALE_W-1:0] s1_in_scale_reg,
     input logic [    `KAY_FMT_W-1:0] sel_fmt,
     input logic [`KAY_PB_BEAT_W-1:0] pb_rd_beat,
     input logic                      s1_valid_reg,
@@ -111,10 +113,16 @@ module kay_lane_checker #(
   assert property (s1_valid_reg && !s1_mx |-> upcast_scales == '0)
   else $error("%m: scale bytes %h beside a row of format %0d", upcast_scales, s1_fmt_reg);
 
-  // LOAD refuses operator code 3
+  // LOAD refuses operator code 3 and the exact flag beside another operator
   a_op_reduce :
-  assert property (op_valid |-> op_reduce inside {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN, `KAY_REDUCE_MAX})
+  assert property (op_valid |-> op_reduce inside {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN, `KAY_REDUCE_MAX,
+                                                   `KAY_REDUCE_EXACT})
   else $error("%m: op with operator %0d", op_reduce);
+
+  // The bank places an exact op on the grid of the scale that its upcast used
+  a_op_in_scale :
+  assert property (op_valid |-> op_in_scale == $past(s1_in_scale_reg))
+  else $error("%m: op with input scale %0d, upcast with %0d", op_in_scale, $past(s1_in_scale_reg));
 
   // Operators through the lane
   c_lane_sum :
@@ -125,6 +133,9 @@ module kay_lane_checker #(
 
   c_lane_max :
   cover property (op_valid && op_reduce == `KAY_REDUCE_MAX);
+
+  c_lane_exact :
+  cover property (op_valid && op_reduce == `KAY_REDUCE_EXACT);
 
   // Rows and their side words read in each format
   c_lane_side_e4m3 :
@@ -191,6 +202,8 @@ bind kay_lane kay_lane_checker #(
     .pb_rd_en       (pb_rd_en),
     .op_valid       (op_valid),
     .op_reduce      (op_reduce),
+    .op_in_scale    (op_in_scale),
+    .s1_in_scale_reg(s1_in_scale_reg),
     .sel_fmt        (sel_fmt),
     .pb_rd_beat     (pb_rd_beat),
     .s1_valid_reg   (s1_valid_reg),

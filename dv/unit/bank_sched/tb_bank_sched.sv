@@ -73,6 +73,7 @@ module tb_bank_sched #(
   wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
   wire [PORTS*`KAY_FMT_W-1:0] op_out_fmt;
   wire [PORTS*`KAY_SCALE_W-1:0] op_out_scale;
+  wire [PORTS*`KAY_SCALE_W-1:0] op_in_scale;
   wire [PORTS*`KAY_REDUCE_W-1:0] op_reduce;
   wire [PORTS-1:0] op_range;
   wire [PORTS*ROW_W-1:0] op_data;
@@ -130,6 +131,7 @@ module tb_bank_sched #(
       .op_member_count (op_member_count),
       .op_out_fmt      (op_out_fmt),
       .op_out_scale    (op_out_scale),
+      .op_in_scale     (op_in_scale),
       .op_reduce       (op_reduce),
       .op_range        (op_range),
       .op_data         (op_data),
@@ -234,7 +236,7 @@ module tb_bank_sched #(
     int members;
     logic [`KAY_FMT_W-1:0] out_fmt;
     logic [6:0] out_scale;
-    logic [1:0] reduce;
+    logic [2:0] reduce;
     bit kind;
     logic [3:0] opcode;
     int blocks[4];
@@ -264,7 +266,7 @@ module tb_bank_sched #(
     int members;
     logic [`KAY_FMT_W-1:0] out_fmt;
     logic [6:0] out_scale;
-    logic [1:0] reduce;
+    logic [2:0] reduce;
     bit kind;
     int open_packets;
   } chunk_t;
@@ -298,7 +300,7 @@ module tb_bank_sched #(
   int header_only_decided = 0;
   int result_ops = 0;
   int wide_add_ops = 0;
-  int reduce_rotation_ops[PORTS][3];
+  int reduce_rotation_ops[PORTS][8];
   int mixed_window_ops = 0;
   int format_ops[8];
   int upcast_range_ops = 0;
@@ -309,6 +311,13 @@ module tb_bank_sched #(
   int mx_then_e4m3 = 0;
   int half_wide_switches = 0;
   int mixed_format_window_ops = 0;
+
+  localparam logic [`KAY_REDUCE_W-1:0] OPERATORS[4] = '{
+      `KAY_REDUCE_SUM,
+      `KAY_REDUCE_MIN,
+      `KAY_REDUCE_MAX,
+      `KAY_REDUCE_EXACT
+  };
 
   // Operator of the next chunk, or a random one when negative
   int next_reduce = -1;
@@ -339,8 +348,7 @@ module tb_bank_sched #(
     chunk.members = member_ports.size();
     chunk.out_fmt = `KAY_FMT_W'($urandom_range(`KAY_FMT_E4M3, `KAY_FMT_FP16));
     chunk.out_scale = 7'($urandom_range(0, 127));
-    chunk.reduce = (next_reduce < 0) ? 2'($urandom_range(`KAY_REDUCE_SUM, `KAY_REDUCE_MAX))
-                                     : 2'(next_reduce);
+    chunk.reduce = (next_reduce < 0) ? OPERATORS[$urandom_range(0, 3)] : 3'(next_reduce);
     chunk.kind = kind;
     chunk.open_packets = member_ports.size();
     chunks.push_back(chunk);
@@ -637,7 +645,8 @@ module tb_bank_sched #(
         op_alloc[bank*`KAY_ALLOC_W+:`KAY_ALLOC_W] != packets[id].alloc ||
         op_member_count[bank*`KAY_MEMBERS_W+:`KAY_MEMBERS_W] != packets[id].members ||
         op_out_fmt[bank*`KAY_FMT_W+:`KAY_FMT_W] !== packets[id].out_fmt ||
-        op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W] !== packets[id].out_scale) begin
+        op_out_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W] !== packets[id].out_scale ||
+        op_in_scale[bank*`KAY_SCALE_W+:`KAY_SCALE_W] !== packets[id].in_scale) begin
       fail($sformatf("bank %0d: op fields of packet %0d differ", bank, id));
     end
     if (op_reduce[bank*`KAY_REDUCE_W+:`KAY_REDUCE_W] !== packets[id].reduce) begin
@@ -876,7 +885,9 @@ module tb_bank_sched #(
   // lane's window holds several operators at once
   task automatic run_operator_mix(input int rounds);
     int member_ports[$];
-    int codes[4] = '{`KAY_REDUCE_MIN, `KAY_REDUCE_SUM, `KAY_REDUCE_MAX, `KAY_REDUCE_MIN};
+    int codes[5] = '{
+        `KAY_REDUCE_MIN, `KAY_REDUCE_SUM, `KAY_REDUCE_EXACT, `KAY_REDUCE_MAX, `KAY_REDUCE_MIN
+    };
     drop_percent = 0;
     decision_delay_max = 2;
     member_ports.push_back(PORTS - 1);
@@ -1031,9 +1042,9 @@ module tb_bank_sched #(
     if (upcast_range_ops == 0) fail("no op took its range flag from the upcast");
     if (record_range_ops == 0) fail("no op took its range flag from the record");
     for (int rotation = 0; rotation < PORTS; rotation++) begin
-      for (int code = `KAY_REDUCE_SUM; code <= `KAY_REDUCE_MAX; code++) begin
-        if (reduce_rotation_ops[rotation][code] == 0)
-          fail($sformatf("no op of operator %0d at rotation %0d", code, rotation));
+      foreach (OPERATORS[code]) begin
+        if (reduce_rotation_ops[rotation][OPERATORS[code]] == 0)
+          fail($sformatf("no op of operator %0d at rotation %0d", OPERATORS[code], rotation));
       end
     end
 
