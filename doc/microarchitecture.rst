@@ -102,8 +102,12 @@ A contribution to a leaf or intermediate group is a partial for the parent, and 
 The saturation check of such a group is made on the result-write ops of the parent's result, which carry the group's own output format and scale.
 
 The operator is checked together with the format, at the lookup response.
-A contribution from a member or a child engine, or a result from the parent, whose header reduce field differs from ``lk_reduce`` fails the format check, so it is dropped as format only when every earlier check has passed.
-NACKs and acknowledgements are not checked, whatever their reduce field.
+The header reduce field (bits 74:72) and ``lk_reduce`` both hold the operator with the exact flag in bit 2, and they are compared whole.
+A contribution from a member or a child engine, or a result from the parent, whose reduce field differs from ``lk_reduce`` fails the format check, so it is dropped as format only when every earlier check has passed.
+A result from the parent to an exact group must also carry the group's output format in header bits 77:75, and one whose field differs from ``lk_out_fmt`` fails the same check.
+No other packet is checked for that field, so a result to an ordinary group and a partial to an exact parent pass with any value there.
+NACKs and acknowledgements are not checked, whatever their reduce and output format fields.
+The three compares are registered together in the pending entry at the lookup response, so the judgement sees one format bit as before.
 The descriptor and the lane record carry the group's operator from the lookup (``desc_reduce`` and ``rec_reduce``), never the header's, and the result-write ops of a parent's result take it from the local group.
 
 A drop is held while ``drop_ready`` is low, with its fields stable, and the packets behind it wait in the four pending entries.
@@ -434,7 +438,8 @@ Field                   Width            Meaning
 ``lk_quota``            KAY_QUOTA_W
 ``lk_member_count``     KAY_MEMBERS_W    Members in the bitmap
 ``lk_timeout``          KAY_TIMEOUT_W
-``lk_reduce``           KAY_REDUCE_W     Operator, sum for a free group
+``lk_reduce``           KAY_REDUCE_W     Operator with the exact flag in bit 2, sum for a
+                                         free group
 ======================  ===============  ================================================
 
 A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
@@ -443,8 +448,10 @@ The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bu
 The LOAD checks run in ``kay_load_check`` over the two cycles after the command, including the tree checks of interface section 9.2 and the wait for the group's status packets.
 A root keeps no uplink, so its CFG1 bits 23:0 and PTIMEOUT.timeout are stored as zero and a READ returns them as zero.
 The operator is staged in CFG2, which is held like the other staging registers while a command is busy.
-``kay_load_check`` refuses code 3, and an accepted LOAD stores the operator in the context word and writes it to the replicator's copy on ``rep_wr_reduce``, beside ``rep_wr_epoch``.
-A READ returns it in CFG2.
+CFG2 bits 1:0 and bit 6 (the exact flag) are staged as one reduce field of ``KAY_REDUCE_W`` (3) bits, with the exact flag in bit 2, and the context word, ``rep_wr_reduce`` and ``lk_reduce`` carry all three bits.
+``kay_load_check`` refuses operator code 3, and the exact flag unless in_fmt is E5M2, the operator is sum and the quota is at least 2, because an exact chunk counts two slots against the quota.
+An accepted LOAD stores the field in the context word and writes it to the replicator's copy on ``rep_wr_reduce``, beside ``rep_wr_epoch``.
+A READ returns it in CFG2, the exact flag in bit 6.
 The formats are staged as three-bit codes, bits 1:0 from CFG0 and bit 2 from CFG2 (bits 4 and 5), and are stored and read back whole.
 ``kay_load_check`` refuses in_fmt FP32 and 7 and out_fmt 5 to 7.
 The uplink map is a flop array of 256 valid bits and local groups.
@@ -507,8 +514,10 @@ Row r of a chunk goes to bank r mod PORTS at bank row slot x RPB + r div PORTS.
 
 The lane reads the packet buffer (one cycle), upcasts (``KAY_UPCAST_LAT``, one cycle) and registers the op in the rotator, so an op reaches the bank input three cycles after the lane chose it.
 This depth is the same for every format, because the lane chooses a row for the bank that the rotation connects it to three cycles later.
-The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale``, ``op_reduce``, ``op_range`` and ``op_data`` (LANES x 32).
+The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale``, ``op_in_scale``, ``op_reduce``, ``op_range`` and ``op_data`` (LANES x 32).
 The operator of a packet rides in its record and window entry beside the output format and is staged with the op through the buffer read and upcast cycles, so ``op_reduce`` is aligned with ``op_out_fmt`` at the bank input.
+``op_reduce`` holds the exact flag in bit 2.
+``op_in_scale`` is the record's input scale, staged beside the scale that the upcast used one cycle earlier, and the bank places an exact op on the grid of that scale.
 It is selected with the other fields of the chosen entry and adds nothing to the row choice.
 Packets of different operators or formats can share a window, because every op carries its own fields.
 Other ports are the ingress ``rec_*`` (PORTS wide, including ``rec_range``), the tracker's ``dec_*``, the buffer read ports ``pb_rd_en``, ``pb_rd_block``, ``pb_rd_beat``, ``pb_rd_data``, ``pb_rd_side`` and ``pb_free_mask`` (PORTS wide), ``phase``, and ``retire_valid`` and ``retire_slot``.
@@ -815,10 +824,14 @@ The most that can wait is thus the copies of the three jobs behind the head, whi
 The copy queue is kept at four entries, equal to the job queue, so that it never stops the intake on its own.
 Three entries would behave the same, because the copy queue holds three copies only while the job queue is full, and the saving of one entry per port is not taken.
 
-A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator and the range flag of ``work_flags`` as its only flag.
-Every packet carries ``work_epoch`` in header bits 71:64 and ``work_reduce`` in bits 73:72, and header-only packets carry format 0 and count 0.
+A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator, the group's output format and the range flag of ``work_flags`` as its only flag.
+Every packet carries ``work_epoch`` in header bits 71:64 and ``work_reduce`` (the operator with the exact flag) in bits 74:72, and header-only packets carry format 0 and count 0.
+Results, replays and partials carry the group's configured output format (``work_out_fmt``) in bits 77:75, although their element format is FP32 when they go to a child or the parent.
+The job queue holds this field beside the element format, and the sender places it only in packets with a copy, so NACKs, acknowledgements and status packets carry zero there.
+The field is a plain mux input of the header, as the element format is, and adds no logic to the downcast path.
 The operator travels in the job queue with the epoch, so items of groups with different operators can wait on one port together.
-A partial and a result or replay to a child carry the operator of the group that sends them, and the receiving engine drops one that differs from its own group's.
+A partial and a result or replay to a child carry the operator and exact flag of the group that sends them, and the receiving engine drops one that differs from its own group's.
+A child of an exact group also drops a result whose output format field differs from its own group's.
 A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.
 Every result carries the ecc_error flag of ``work_flags`` (passed on from the parent's result, or set by completion after an earlier copy of a retained result found an error).
 Every result and replay, to members and children alike, carries the range flag of ``work_flags``.
