@@ -6,12 +6,12 @@
 `include "kay_defs.vh"
 
 module kay_arith_checker (
-    input logic        clk,
-    input logic [ 1:0] reduce,
-    input logic [31:0] a,
-    input logic [31:0] b,
-    input logic [31:0] sum,
-    input logic        range
+    input logic                     clk,
+    input logic [`KAY_REDUCE_W-1:0] reduce,
+    input logic [             31:0] a,
+    input logic [             31:0] b,
+    input logic [             31:0] sum,
+    input logic                     range
 );
 
   localparam int LATENCY = 3;

@@ -10,12 +10,12 @@ module tb_fp32_add;
   localparam int LATENCY = 3;
   localparam int MAX_REPORTS = 20;
 
-  logic        clk = 1'b0;
-  logic [ 1:0] reduce = `KAY_REDUCE_SUM;
-  logic [31:0] a = '0;
-  logic [31:0] b = '0;
-  wire  [31:0] sum;
-  wire         range;
+  logic                     clk = 1'b0;
+  logic [`KAY_REDUCE_W-1:0] reduce = `KAY_REDUCE_SUM;
+  logic [             31:0] a = '0;
+  logic [             31:0] b = '0;
+  wire  [             31:0] sum;
+  wire                      range;
 
   always #5 clk = ~clk;
 
@@ -28,12 +28,12 @@ module tb_fp32_add;
       .range (range)
   );
 
-  bit [ 1:0] stim_reduce [$];
-  bit [31:0] stim_a      [$];
-  bit [31:0] stim_b      [$];
-  bit [31:0] expect_sum  [$];
-  bit        expect_range[$];
-  bit        from_file   [$];
+  bit [`KAY_REDUCE_W-1:0] stim_reduce [$];
+  bit [             31:0] stim_a      [$];
+  bit [             31:0] stim_b      [$];
+  bit [             31:0] expect_sum  [$];
+  bit                     expect_range[$];
+  bit                     from_file   [$];
   int        errors = 0;
   int        checked = 0;
   int        ranges = 0;
