@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/kay_exact_grid.v
+dv/checkers/kay_arith_checker.sv
+dv/unit/exact_grid/tb_exact_grid.sv
