@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/kay_exact_add.v
+dv/checkers/kay_arith_checker.sv
+dv/unit/exact_add/tb_exact_add.sv
