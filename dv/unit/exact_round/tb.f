@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/kay_exact_round.v
+dv/checkers/kay_arith_checker.sv
+dv/unit/exact_round/tb_exact_round.sv
