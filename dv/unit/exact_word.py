@@ -1,9 +1,13 @@
 # ============================================================================
 # exact_word.py
-# Reference model of the exact grid word
+# Reference model and vector files of the exact grid word
 # ============================================================================
 
+import argparse
+import os
 from fractions import Fraction
+
+import numpy as np
 
 GRID_BIAS = 16
 COUNT_BITS = 62
@@ -45,10 +49,6 @@ def word_count(word):
     """Signed count of a word."""
     count = word & COUNT_MASK
     return count - (1 << COUNT_BITS) if count >> (COUNT_BITS - 1) else count
-
-
-def scale_code(scale):
-    return scale & ((1 << SCALE_BITS) - 1)
 
 
 def fp32_value(bits):
@@ -134,3 +134,24 @@ def to_fp32(word, scale, odd):
     significand = round_to_odd(quotient) if odd else round(quotient)
     rounded = significand * place
     return fp32_bits(-rounded if value < 0 else rounded)
+
+
+def main(build):
+    """Write the rows of build(rng), each a list of (value, bits) fields, as packed hex words."""
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    rows = build(np.random.default_rng(args.seed))
+    os.makedirs(args.out, exist_ok=True)
+    path = os.path.join(args.out, "vectors.hex")
+    with open(path, "w") as handle:
+        for fields in rows:
+            packed = 0
+            width = 0
+            for value, bits in fields:
+                packed = (packed << bits) | (value & ((1 << bits) - 1))
+                width += bits
+            handle.write(f"{packed:0{(width + 3) // 4}x}\n")
+    print(f"{len(rows)} vectors written to {path}")

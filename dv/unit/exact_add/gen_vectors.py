@@ -4,7 +4,6 @@
 # Exact grid adder vectors
 # ============================================================================
 
-import argparse
 import os
 import sys
 
@@ -93,28 +92,17 @@ def cancels(rng, n):
     return cases
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
-
-    rng = np.random.default_rng(args.seed)
+def build(rng):
     cases = state_pairs(rng) + randoms(rng, 150000) + carries(rng, 40000) + clamps(rng, 20000)
     cases += cancels(rng, 10000)
-    order = rng.permutation(len(cases)).tolist()
 
-    os.makedirs(args.out, exist_ok=True)
-    path = os.path.join(args.out, "vectors.hex")
-    ranges = 0
-    with open(path, "w") as handle:
-        for index in order:
-            a, b = cases[index]
-            total, flag = xw.add(a, b)
-            ranges += flag
-            handle.write(f"{a:016x} {b:016x} {total:016x} {flag:x}\n")
-    print(f"{len(cases)} vectors written to {path}, {ranges} with range")
+    rows = []
+    for index in rng.permutation(len(cases)).tolist():
+        a, b = cases[index]
+        total, flag = xw.add(a, b)
+        rows.append([(a, 64), (b, 64), (total, 64), (flag, 1)])
+    return rows
 
 
 if __name__ == "__main__":
-    main()
+    xw.main(build)

@@ -4,7 +4,6 @@
 # Exact grid conversion vectors
 # ============================================================================
 
-import argparse
 import os
 import sys
 from fractions import Fraction
@@ -114,32 +113,21 @@ def randoms(rng, n):
     return [(int(b), random_scale(rng)) for b in bits]
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
-
-    rng = np.random.default_rng(args.seed)
+def build(rng):
     e5m2 = e5m2_values()
     cases = sweep_exponents(rng) + e5m2 + ties(rng) + clamps(rng) + window(rng, 60000) + specials(rng)
     cases += randoms(rng, 100000)
-    order = rng.permutation(len(cases)).tolist()
 
     # E5M2 elements land on the grid exactly
     assert all(xw.grid(bits, scale)[1] == 0 for bits, scale in e5m2)
 
-    os.makedirs(args.out, exist_ok=True)
-    path = os.path.join(args.out, "vectors.hex")
-    ranges = 0
-    with open(path, "w") as handle:
-        for index in order:
-            bits, scale = cases[index]
-            word, flag = xw.grid(bits, scale)
-            ranges += flag
-            handle.write(f"{bits:08x} {xw.scale_code(scale):02x} {word:016x} {flag:x}\n")
-    print(f"{len(cases)} vectors written to {path}, {ranges} with range")
+    rows = []
+    for index in rng.permutation(len(cases)).tolist():
+        bits, scale = cases[index]
+        word, flag = xw.grid(bits, scale)
+        rows.append([(bits, 32), (scale, xw.SCALE_BITS), (word, 64), (flag, 1)])
+    return rows
 
 
 if __name__ == "__main__":
-    main()
+    xw.main(build)

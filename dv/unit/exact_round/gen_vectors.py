@@ -4,11 +4,8 @@
 # Exact grid word to fp32 vectors
 # ============================================================================
 
-import argparse
 import os
 import sys
-
-import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
@@ -58,28 +55,26 @@ def randoms(rng, n):
     return cases
 
 
-def ties(rng):
-    """Discarded bits of exactly half a place, give or take one, at every leading position."""
+def each_lead(rng, repeats, make):
+    """Counts of both signs from make(drop), led at every position that drops bits."""
     cases = []
     for lead in range(xw.SIGNIFICAND_BITS, xw.COUNT_BITS - 1):
-        drop = lead - xw.FRAC_BITS
-        for _ in range(300):
-            kept = (1 << xw.FRAC_BITS) | random_bits(rng, xw.FRAC_BITS)
-            count = (kept << drop) | (1 << (drop - 1))
-            count += int(rng.integers(-1, 2)) if rng.integers(0, 3) == 0 else 0
+        for _ in range(repeats):
+            count = make(lead - xw.FRAC_BITS)
             cases.append(exact_case(rng, -count if rng.integers(0, 2) else count))
     return cases
 
 
-def carries(rng):
-    """Significands of all ones, rounded up into the next binade or not."""
-    cases = []
-    for lead in range(xw.SIGNIFICAND_BITS, xw.COUNT_BITS - 1):
-        drop = lead - xw.FRAC_BITS
-        for _ in range(100):
-            count = (((1 << xw.SIGNIFICAND_BITS) - 1) << drop) | random_bits(rng, drop)
-            cases.append(exact_case(rng, -count if rng.integers(0, 2) else count))
-    return cases
+def tie(rng, drop):
+    """Dropped bits of exactly half a place, some moved by one."""
+    kept = (1 << xw.FRAC_BITS) | random_bits(rng, xw.FRAC_BITS)
+    count = (kept << drop) | (1 << (drop - 1))
+    return count + int(rng.integers(-1, 2)) if rng.integers(0, 3) == 0 else count
+
+
+def carry(rng, drop):
+    """A significand of all ones, which rounds into the next binade or not."""
+    return (((1 << xw.SIGNIFICAND_BITS) - 1) << drop) | random_bits(rng, drop)
 
 
 def ends(rng):
@@ -92,27 +87,17 @@ def ends(rng):
     return cases
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
+def build(rng):
+    cases = passed(rng, 60000) + states(rng) + randoms(rng, 150000) + ends(rng)
+    cases += each_lead(rng, 300, lambda drop: tie(rng, drop)) + each_lead(rng, 100, lambda drop: carry(rng, drop))
 
-    rng = np.random.default_rng(args.seed)
-    cases = passed(rng, 60000) + states(rng) + randoms(rng, 150000) + ties(rng) + carries(rng) + ends(rng)
-    order = rng.permutation(len(cases)).tolist()
-
-    os.makedirs(args.out, exist_ok=True)
-    path = os.path.join(args.out, "vectors.hex")
-    exact = 0
-    with open(path, "w") as handle:
-        for index in order:
-            is_exact, odd, scale, word, data = cases[index]
-            expected = xw.to_fp32(word, scale, odd) if is_exact else data
-            exact += is_exact
-            handle.write(f"{is_exact:x} {odd:x} {xw.scale_code(scale):02x} {word:016x} {data:08x} {expected:08x}\n")
-    print(f"{len(cases)} vectors written to {path}, {exact} exact")
+    rows = []
+    for index in rng.permutation(len(cases)).tolist():
+        exact, odd, scale, word, data = cases[index]
+        expected = xw.to_fp32(word, scale, odd) if exact else data
+        rows.append([(exact, 1), (odd, 1), (scale, xw.SCALE_BITS), (word, 64), (data, 32), (expected, 32)])
+    return rows
 
 
 if __name__ == "__main__":
-    main()
+    xw.main(build)
