@@ -726,6 +726,81 @@ Run time and peak memory               71 s, 1.4 GB
 The range logic adds 263 registers to a bank: one range register per lane, BANK_ROWS flags, six stage registers and the event register.
 The estimate moves by a few picoseconds between netlists, and the same build without the range logic and fp16 output gave +0.3 ps, with its latest path through the spacing-3 forwarding.
 
+8.5 Exact arithmetic
+--------------------
+
+The arithmetic of exact groups (interface section 6.7) sits in three modules, one of each per lane.
+They have no reset and no valid input, because the bank stages the valid bit of an op beside them, and every output is registered.
+The modules are listed in the following table.
+
+=====================  =======  ==========================================================
+Module                 Latency  Function
+=====================  =======  ==========================================================
+``kay_exact_grid``     2        fp32 operand to a grid word, with a range bit
+``kay_exact_add``      3        Sum of two grid words, with a range bit (``KAY_ADD_LAT``)
+``kay_exact_round``    3        Grid word to fp32, or an fp32 word passed through
+                                (``KAY_CONV_LAT``)
+=====================  =======  ==========================================================
+
+A grid word holds a two's-complement count of u = 2^(in_scale - 16) in bits 61:0 and a state in bits 63:62 (``KAY_XST_*``), and its count is zero in every state other than finite.
+The ports are listed in the following table.
+
+=====================  ==============  =====  =====  ===================================================
+Module                 Signal          Dir    Width  Meaning
+=====================  ==============  =====  =====  ===================================================
+``kay_exact_grid``     ``in_data``     in     32     Operand as the upcast made it, or a child's partial
+                       ``in_scale``    in     7      in_scale of the op, two's complement
+                       ``out_word``    out    64     Grid word of the operand
+                       ``out_range``   out    1      Operand rounded to the grid or clamped
+``kay_exact_add``      ``a``           in     64     Grid word of the op
+                       ``b``           in     64     Accumulator word, all zeros for a first arrival
+                       ``sum``         out    64     Grid word of the sum
+                       ``range``       out    1      Sum clamped
+``kay_exact_round``    ``in_exact``    in     1      Convert ``in_word``, else pass ``in_data``
+                       ``in_odd``      in     1      Round to odd, else to nearest even
+                       ``in_scale``    in     7      in_scale of the op, two's complement
+                       ``in_word``     in     64     Grid word of the row
+                       ``in_data``     in     32     fp32 word of an op that is not exact
+                       ``out_data``    out    32     fp32 result
+=====================  ==============  =====  =====  ===================================================
+
+A normal operand with biased exponent e and 24-bit significand m is m x 2^d units, where d = e - 134 - in_scale.
+Stage 1 of the grid forms d and -d with two 10-bit adds side by side and negates m into a 25-bit signed mantissa, so that stage 2 only shifts.
+Stage 2 shifts the mantissa left by d when d is 0 to 37, or right by -d with a guard and a sticky bit and rounds the quotient to nearest even with a 25-bit increment.
+Right distances above 31 are taken as 31, which leaves a quotient of 0 or -1 that rounds to zero as the whole distance would.
+A distance above 37 gives a count of at least 2^61, which is clamped.
+
+The adder adds the counts in two parts.
+Stage 1 decodes the result state and adds bits 20:0, and stage 2 adds the upper bits, sign-extended to 42, with the low carry.
+Stage 3 clamps the 63-bit total to +-(2^61 - 1) and registers the word.
+Stage 1 is kept to a 21-bit add because the bank's forwarding select drives ``b`` in the same cycle.
+A total of -2^61 fits the count field but lies beyond the clamp, so the clamp test includes a zero check of bits 60:0, split over stages 2 and 3.
+
+Stage 1 of the conversion takes the magnitude of the count with a 62-bit conditional negate, flags a zero count and forms in_scale + 172, the biased exponent of a leading one at bit 61.
+Stage 2 normalizes in six levels of 32 down to 1 bit, each on a zero check of the top bits, and subtracts the total shift from the exponent.
+Each level drops the bits that can no longer reach bits 61:29 into a sticky bit, so the last levels are 33 bits wide.
+Stage 3 takes the significand from bits 61:38 and the guard from bit 37.
+It rounds to nearest even with a 24-bit increment, whose carry moves into the exponent, or to odd by ORing the guard and sticky bits into the last bit, and then selects the special value, +0 or the packed result.
+A word that is passed through enters stage 1 as a set marker bit, ``in_data`` and 29 zeros, so the normalization leaves it in place and stage 3 takes it from bits 60:29.
+The passed word therefore shares every register of the exact path.
+
+Each module was synthesized alone at the default build (slow corner, 450 MHz) with the flow's per-unit target, with the results listed in the following table.
+
+=====================  =====  =========  ==========  ==========  ==============================================
+Module                 Cells  Registers  Area (um2)  Slack (ps)  Latest path
+=====================  =====  =========  ==========  ==========  ==============================================
+``kay_exact_grid``     773    106        96.4        +197        ``s1_right_amount_reg`` through the right shift
+                                                                 and the rounding increment into ``out_word_reg``
+``kay_exact_add``      615    237        101.7       +18         ``s1_a_upper_reg`` through the 42-bit add into
+                                                                 ``s2_total_reg``
+``kay_exact_round``    890    156        118.5       +27         ``s1_value_reg`` through the normalizing levels
+                                                                 and the exponent subtract into ``s2_exp_reg``
+=====================  =====  =========  ==========  ==========  ==============================================
+
+The slack is that of the layout estimate, with a quarter of the period taken at each port.
+By the estimate of synthesis, a build for speed would leave 1,336 ps, 1,076 ps and 1,121 ps to spare, so the small slacks are area traded for time.
+A bank of the default build holds 128 of each module, which by these figures come to 291,584 cells, 63,872 registers and 40,520 um2.
+
 9. Replicator, result crossbar and egress
 =========================================
 
