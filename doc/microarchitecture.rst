@@ -726,7 +726,7 @@ Run time and peak memory               71 s, 1.4 GB
 The range logic adds 263 registers to a bank: one range register per lane, BANK_ROWS flags, six stage registers and the event register.
 The estimate moves by a few picoseconds between netlists, and the same build without the range logic and fp16 output gave +0.3 ps, with its latest path through the spacing-3 forwarding.
 
-8.5 Exact arithmetic
+8.6 Exact arithmetic
 --------------------
 
 The arithmetic of exact groups (interface section 6.7) sits in three modules, one of each per lane.
