@@ -102,8 +102,12 @@ A contribution to a leaf or intermediate group is a partial for the parent, and 
 The saturation check of such a group is made on the result-write ops of the parent's result, which carry the group's own output format and scale.
 
 The operator is checked together with the format, at the lookup response.
-A contribution from a member or a child engine, or a result from the parent, whose header reduce field differs from ``lk_reduce`` fails the format check, so it is dropped as format only when every earlier check has passed.
-NACKs and acknowledgements are not checked, whatever their reduce field.
+The header reduce field (bits 74:72) and ``lk_reduce`` both hold the operator with the exact flag in bit 2, and they are compared whole.
+A contribution from a member or a child engine, or a result from the parent, whose reduce field differs from ``lk_reduce`` fails the format check, so it is dropped as format only when every earlier check has passed.
+A result from the parent to an exact group must also carry the group's output format in header bits 77:75, and one whose field differs from ``lk_out_fmt`` fails the same check.
+No other packet is checked for that field, so a result to an ordinary group and a partial to an exact parent pass with any value there.
+NACKs and acknowledgements are not checked, whatever their reduce and output format fields.
+The three compares are registered together in the pending entry at the lookup response, so the judgement sees one format bit as before.
 The descriptor and the lane record carry the group's operator from the lookup (``desc_reduce`` and ``rec_reduce``), never the header's, and the result-write ops of a parent's result take it from the local group.
 
 A drop is held while ``drop_ready`` is low, with its fields stable, and the packets behind it wait in the four pending entries.
@@ -465,7 +469,8 @@ Field                   Width            Meaning
 ``lk_quota``            KAY_QUOTA_W
 ``lk_member_count``     KAY_MEMBERS_W    Members in the bitmap
 ``lk_timeout``          KAY_TIMEOUT_W
-``lk_reduce``           KAY_REDUCE_W     Operator, sum for a free group
+``lk_reduce``           KAY_REDUCE_W     Operator with the exact flag in bit 2, sum for a
+                                         free group
 ======================  ===============  ================================================
 
 A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
@@ -474,8 +479,10 @@ The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bu
 The LOAD checks run in ``kay_load_check`` over the two cycles after the command, including the tree checks of interface section 9.2 and the wait for the group's status packets.
 A root keeps no uplink, so its CFG1 bits 23:0 and PTIMEOUT.timeout are stored as zero and a READ returns them as zero.
 The operator is staged in CFG2, which is held like the other staging registers while a command is busy.
-``kay_load_check`` refuses code 3, and an accepted LOAD stores the operator in the context word and writes it to the replicator's copy on ``rep_wr_reduce``, beside ``rep_wr_epoch``.
-A READ returns it in CFG2.
+CFG2 bits 1:0 and bit 6 (the exact flag) are staged as one reduce field of ``KAY_REDUCE_W`` (3) bits, with the exact flag in bit 2, and the context word, ``rep_wr_reduce`` and ``lk_reduce`` carry all three bits.
+``kay_load_check`` refuses operator code 3, and the exact flag unless in_fmt is E5M2, the operator is sum and the quota is at least 2, because an exact chunk counts two slots against the quota.
+An accepted LOAD stores the field in the context word and writes it to the replicator's copy on ``rep_wr_reduce``, beside ``rep_wr_epoch``.
+A READ returns it in CFG2, the exact flag in bit 6.
 The formats are staged as three-bit codes, bits 1:0 from CFG0 and bit 2 from CFG2 (bits 4 and 5), and are stored and read back whole.
 ``kay_load_check`` refuses in_fmt FP32 and 7 and out_fmt 5 to 7.
 The uplink map is a flop array of 256 valid bits and local groups.
@@ -538,8 +545,10 @@ Row r of a chunk goes to bank r mod PORTS at bank row slot x RPB + r div PORTS.
 
 The lane reads the packet buffer (one cycle), upcasts (``KAY_UPCAST_LAT``, one cycle) and registers the op in the rotator, so an op reaches the bank input three cycles after the lane chose it.
 This depth is the same for every format, because the lane chooses a row for the bank that the rotation connects it to three cycles later.
-The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale``, ``op_reduce``, ``op_range`` and ``op_data`` (LANES x 32).
+The op bus to bank b carries ``op_valid``, ``op_kind``, ``op_slot``, ``op_alloc``, ``op_row`` (chunk row), ``op_addr`` (bank row, clog2(BANK_ROWS) bits), ``op_member_count``, ``op_out_fmt``, ``op_out_scale``, ``op_in_scale``, ``op_reduce``, ``op_range`` and ``op_data`` (LANES x 32).
 The operator of a packet rides in its record and window entry beside the output format and is staged with the op through the buffer read and upcast cycles, so ``op_reduce`` is aligned with ``op_out_fmt`` at the bank input.
+``op_reduce`` holds the exact flag in bit 2.
+``op_in_scale`` is the record's input scale, staged beside the scale that the upcast used one cycle earlier, and the bank places an exact op on the grid of that scale.
 It is selected with the other fields of the chosen entry and adds nothing to the row choice.
 Packets of different operators or formats can share a window, because every op carries its own fields.
 Other ports are the ingress ``rec_*`` (PORTS wide, including ``rec_range``), the tracker's ``dec_*``, the buffer read ports ``pb_rd_en``, ``pb_rd_block``, ``pb_rd_beat``, ``pb_rd_data``, ``pb_rd_side`` and ``pb_free_mask`` (PORTS wide), ``phase``, and ``retire_valid`` and ``retire_slot``.
@@ -757,6 +766,81 @@ Run time and peak memory               71 s, 1.4 GB
 The range logic adds 263 registers to a bank: one range register per lane, BANK_ROWS flags, six stage registers and the event register.
 The estimate moves by a few picoseconds between netlists, and the same build without the range logic and fp16 output gave +0.3 ps, with its latest path through the spacing-3 forwarding.
 
+8.6 Exact arithmetic
+--------------------
+
+The arithmetic of exact groups (interface section 6.7) sits in three modules, one of each per lane.
+They have no reset and no valid input, because the bank stages the valid bit of an op beside them, and every output is registered.
+The modules are listed in the following table.
+
+=====================  =======  ==========================================================
+Module                 Latency  Function
+=====================  =======  ==========================================================
+``kay_exact_grid``     2        fp32 operand to a grid word, with a range bit
+``kay_exact_add``      3        Sum of two grid words, with a range bit (``KAY_ADD_LAT``)
+``kay_exact_round``    3        Grid word to fp32, or an fp32 word passed through
+                                (``KAY_CONV_LAT``)
+=====================  =======  ==========================================================
+
+A grid word holds a two's-complement count of u = 2^(in_scale - 16) in bits 61:0 and a state in bits 63:62 (``KAY_XST_*``), and its count is zero in every state other than finite.
+The ports are listed in the following table.
+
+=====================  ==============  =====  =====  ===================================================
+Module                 Signal          Dir    Width  Meaning
+=====================  ==============  =====  =====  ===================================================
+``kay_exact_grid``     ``in_data``     in     32     Operand as the upcast made it, or a child's partial
+                       ``in_scale``    in     7      in_scale of the op, two's complement
+                       ``out_word``    out    64     Grid word of the operand
+                       ``out_range``   out    1      Operand rounded to the grid or clamped
+``kay_exact_add``      ``a``           in     64     Grid word of the op
+                       ``b``           in     64     Accumulator word, all zeros for a first arrival
+                       ``sum``         out    64     Grid word of the sum
+                       ``range``       out    1      Sum clamped
+``kay_exact_round``    ``in_exact``    in     1      Convert ``in_word``, else pass ``in_data``
+                       ``in_odd``      in     1      Round to odd, else to nearest even
+                       ``in_scale``    in     7      in_scale of the op, two's complement
+                       ``in_word``     in     64     Grid word of the row
+                       ``in_data``     in     32     fp32 word of an op that is not exact
+                       ``out_data``    out    32     fp32 result
+=====================  ==============  =====  =====  ===================================================
+
+A normal operand with biased exponent e and 24-bit significand m is m x 2^d units, where d = e - 134 - in_scale.
+Stage 1 of the grid forms d and -d with two 10-bit adds side by side and negates m into a 25-bit signed mantissa, so that stage 2 only shifts.
+Stage 2 shifts the mantissa left by d when d is 0 to 37, or right by -d with a guard and a sticky bit and rounds the quotient to nearest even with a 25-bit increment.
+Right distances above 31 are taken as 31, which leaves a quotient of 0 or -1 that rounds to zero as the whole distance would.
+A distance above 37 gives a count of at least 2^61, which is clamped.
+
+The adder adds the counts in two parts.
+Stage 1 decodes the result state and adds bits 20:0, and stage 2 adds the upper bits, sign-extended to 42, with the low carry.
+Stage 3 clamps the 63-bit total to +-(2^61 - 1) and registers the word.
+Stage 1 is kept to a 21-bit add because the bank's forwarding select drives ``b`` in the same cycle.
+A total of -2^61 fits the count field but lies beyond the clamp, so the clamp test includes a zero check of bits 60:0, split over stages 2 and 3.
+
+Stage 1 of the conversion takes the magnitude of the count with a 62-bit conditional negate, flags a zero count and forms in_scale + 172, the biased exponent of a leading one at bit 61.
+Stage 2 normalizes in six levels of 32 down to 1 bit, each on a zero check of the top bits, and subtracts the total shift from the exponent.
+Each level drops the bits that can no longer reach bits 61:29 into a sticky bit, so the last levels are 33 bits wide.
+Stage 3 takes the significand from bits 61:38 and the guard from bit 37.
+It rounds to nearest even with a 24-bit increment, whose carry moves into the exponent, or to odd by ORing the guard and sticky bits into the last bit, and then selects the special value, +0 or the packed result.
+A word that is passed through enters stage 1 as a set marker bit, ``in_data`` and 29 zeros, so the normalization leaves it in place and stage 3 takes it from bits 60:29.
+The passed word therefore shares every register of the exact path.
+
+Each module was synthesized alone at the default build (slow corner, 450 MHz) with the flow's per-unit target, with the results listed in the following table.
+
+=====================  =====  =========  ==========  ==========  ==============================================
+Module                 Cells  Registers  Area (um2)  Slack (ps)  Latest path
+=====================  =====  =========  ==========  ==========  ==============================================
+``kay_exact_grid``     773    106        96.4        +197        ``s1_right_amount_reg`` through the right shift
+                                                                 and the rounding increment into ``out_word_reg``
+``kay_exact_add``      615    237        101.7       +18         ``s1_a_upper_reg`` through the 42-bit add into
+                                                                 ``s2_total_reg``
+``kay_exact_round``    890    156        118.5       +27         ``s1_value_reg`` through the normalizing levels
+                                                                 and the exponent subtract into ``s2_exp_reg``
+=====================  =====  =========  ==========  ==========  ==============================================
+
+The slack is that of the layout estimate, with a quarter of the period taken at each port.
+By the estimate of synthesis, a build for speed would leave 1,336 ps, 1,076 ps and 1,121 ps to spare, so the small slacks are area traded for time.
+A bank of the default build holds 128 of each module, which by these figures come to 291,584 cells, 63,872 registers and 40,520 um2.
+
 9. Replicator, result crossbar and egress
 =========================================
 
@@ -846,10 +930,14 @@ The most that can wait is thus the copies of the three jobs behind the head, whi
 The copy queue is kept at four entries, equal to the job queue, so that it never stops the intake on its own.
 Three entries would behave the same, because the copy queue holds three copies only while the job queue is full, and the saving of one entry per port is not taken.
 
-A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator and the range flag of ``work_flags`` as its only flag.
-Every packet carries ``work_epoch`` in header bits 71:64 and ``work_reduce`` in bits 73:72, and header-only packets carry format 0 and count 0.
+A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator, the group's output format and the range flag of ``work_flags`` as its only flag.
+Every packet carries ``work_epoch`` in header bits 71:64 and ``work_reduce`` (the operator with the exact flag) in bits 74:72, and header-only packets carry format 0 and count 0.
+Results, replays and partials carry the group's configured output format (``work_out_fmt``) in bits 77:75, although their element format is FP32 when they go to a child or the parent.
+The job queue holds this field beside the element format, and the sender places it only in packets with a copy, so NACKs, acknowledgements and status packets carry zero there.
+The field is a plain mux input of the header, as the element format is, and adds no logic to the downcast path.
 The operator travels in the job queue with the epoch, so items of groups with different operators can wait on one port together.
-A partial and a result or replay to a child carry the operator of the group that sends them, and the receiving engine drops one that differs from its own group's.
+A partial and a result or replay to a child carry the operator and exact flag of the group that sends them, and the receiving engine drops one that differs from its own group's.
+A child of an exact group also drops a result whose output format field differs from its own group's.
 A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.
 Every result carries the ecc_error flag of ``work_flags`` (passed on from the parent's result, or set by completion after an earlier copy of a retained result found an error).
 Every result and replay, to members and children alike, carries the range flag of ``work_flags``.
