@@ -4,6 +4,9 @@ rtl/kay_fifo.v
 rtl/kay_rr_arb.v
 rtl/kay_phase.v
 rtl/kay_fp32_add.v
+rtl/kay_exact_grid.v
+rtl/kay_exact_add.v
+rtl/kay_exact_round.v
 rtl/kay_secded_enc.v
 rtl/kay_secded_dec.v
 rtl/kay_upcast_elem.v
