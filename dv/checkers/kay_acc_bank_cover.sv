@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_acc_bank_cover.sv
-// Cover points of forwarding, operators, special values, ECC and range
+// Cover points of forwarding, operators, exact sums, ECC and range
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -14,6 +14,7 @@ module kay_acc_bank_cover #(
     input logic                  op_kind,
     input logic                  op_add,
     input logic                  first_arrival,
+    input logic                  op_exact,
     input logic [`KAY_REDUCE_W-1:0] op_reduce,
     input logic [`KAY_REDUCE_W-1:0] s3_lane_reduce_reg,
     input logic                  ahead3,
@@ -27,9 +28,16 @@ module kay_acc_bank_cover #(
     input logic                  poison_valid,
     input logic [  LANES*32-1:0] write_sum,
     input logic [     LANES-1:0] lane_range,
+    input logic                  s3_exact_reg,
+    input logic [  LANES*64-1:0] grid_word,
+    input logic [     LANES-1:0] grid_range,
+    input logic                  s6_exact_reg,
+    input logic [  LANES*64-1:0] exact_sum,
+    input logic [     LANES-1:0] exact_range,
+    input logic                  round_odd,
     input logic                  write_valid,
     input logic                  s6_to_result_reg,
-    input logic [`KAY_FMT_W-1:0] s6_out_fmt_reg,
+    input logic [`KAY_FMT_W-1:0] slice_out_fmt,
     input logic                  own_range,
     input logic                  held_range,
     input logic                  row_valid,
@@ -136,6 +144,81 @@ module kay_acc_bank_cover #(
   cover property (op_add && first_arrival && is_max);
 
   // ==========================================================================
+  // Exact sums
+  // ==========================================================================
+
+  c_exact_first_arrival :
+  cover property (op_exact && first_arrival);
+
+  c_exact_forward_spacing_3 :
+  cover property (ahead3 && op_exact);
+
+  c_exact_forward_spacing_4 :
+  cover property (ahead4 && op_exact);
+
+  c_exact_forward_spacing_5 :
+  cover property (ahead5 && op_exact);
+
+  c_exact_forward_spacing_6 :
+  cover property (ahead6 && !ahead3 && op_exact);
+
+  // States of the words of final exact ops, and their rounding
+  localparam logic [`KAY_EXACT_COUNT_W-1:0] POSITIVE_CLAMP = 62'h1FFF_FFFF_FFFF_FFFF;
+  localparam logic [`KAY_EXACT_COUNT_W-1:0] NEGATIVE_CLAMP = 62'h2000_0000_0000_0001;
+
+  logic [`KAY_XST_W-1:0] state;
+  logic [          3:0] final_states;
+  logic                 grid_rounded;
+  logic                 grid_clamped;
+  logic                 clamp_count;
+
+  always_comb begin
+    final_states = '0;
+    grid_rounded = 1'b0;
+    grid_clamped = 1'b0;
+    state = '0;
+    clamp_count = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      state = exact_sum[lane*64+62+:`KAY_XST_W];
+      final_states[state] = 1'b1;
+      clamp_count = grid_word[lane*64+:`KAY_EXACT_COUNT_W] == POSITIVE_CLAMP ||
+          grid_word[lane*64+:`KAY_EXACT_COUNT_W] == NEGATIVE_CLAMP;
+      grid_rounded |= grid_range[lane] && !clamp_count;
+      grid_clamped |= grid_range[lane] && clamp_count;
+    end
+  end
+
+  wire exact_final = s6_to_result_reg && s6_exact_reg;
+
+  c_exact_row_finite :
+  cover property (exact_final && final_states[`KAY_XST_FINITE]);
+
+  c_exact_row_pos_inf :
+  cover property (exact_final && final_states[`KAY_XST_POS_INF]);
+
+  c_exact_row_neg_inf :
+  cover property (exact_final && final_states[`KAY_XST_NEG_INF]);
+
+  c_exact_row_nan :
+  cover property (exact_final && final_states[`KAY_XST_NAN]);
+
+  c_exact_round_even :
+  cover property (exact_final && !round_odd);
+
+  c_exact_round_odd :
+  cover property (exact_final && round_odd);
+
+  // Range causes of exact ops
+  c_exact_grid_round :
+  cover property (s3_exact_reg && grid_rounded);
+
+  c_exact_grid_clamp :
+  cover property (s3_exact_reg && grid_clamped);
+
+  c_exact_sum_clamp :
+  cover property (write_valid && s6_exact_reg && (|exact_range));
+
+  // ==========================================================================
   // Special sums at the adder input
   // ==========================================================================
 
@@ -226,7 +309,8 @@ module kay_acc_bank_cover #(
   // Range
   // ==========================================================================
 
-  localparam int ROW_EVENT = 7;
+  localparam int WRITE_STAGE = 6;
+  localparam int ROW_EVENT = WRITE_STAGE + `KAY_CONV_LAT + 1;
 
   logic clamp_lane;
   logic flush_lane;
@@ -253,7 +337,7 @@ module kay_acc_bank_cover #(
   always_ff @(posedge clk) begin
     if (!rst_n) result_history <= '0;
     else result_history <= {result_history[ROW_EVENT-1:1], op_valid && op_kind == `KAY_OPK_RESULT};
-    event_fmt <= s6_out_fmt_reg;
+    event_fmt <= slice_out_fmt;
   end
 
   c_range_final_op :
@@ -264,10 +348,27 @@ module kay_acc_bank_cover #(
 
   // A final op that sets no range bit itself reports an older op's
   c_range_final_from_row :
-  cover property (s6_to_result_reg && !result_history[ROW_EVENT-1] && held_range && !own_range);
+  cover property (s6_to_result_reg && !result_history[WRITE_STAGE] && held_range && !own_range);
 
   c_saturated_fp16 :
   cover property (row_valid && row_saturated && event_fmt == `KAY_FMT_FP16);
+
+  // Row events of a final op and a result write in consecutive cycles,
+  // which pass the conversion stages one cycle apart
+  logic last_row_valid;
+  logic last_row_result;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_row_valid <= 1'b0;
+    else last_row_valid <= row_valid;
+    last_row_result <= result_history[ROW_EVENT];
+  end
+
+  c_row_final_then_result :
+  cover property (row_valid && result_history[ROW_EVENT] && last_row_valid && !last_row_result);
+
+  c_row_result_then_final :
+  cover property (row_valid && !result_history[ROW_EVENT] && last_row_valid && last_row_result);
 
 endmodule
 
