@@ -1,6 +1,6 @@
 # ============================================================================
 # kay_acc_bank.sby
-# Accumulator forwarding proof with an integer adder stand-in
+# Accumulator forwarding proof with integer adder stand-ins
 # ============================================================================
 
 [tasks]
@@ -18,7 +18,7 @@ lanes1: abc bmc3
 reach: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top kay_acc_bank_formal kay_ram_1r1w.v kay_fp32_add_sum.sv kay_secded_enc.v kay_secded_dec.v kay_sat_check_elem.v kay_sat_check.v kay_acc_bank.v kay_acc_bank_props.sv kay_acc_bank_formal.sv
+read_slang -D FORMAL --top kay_acc_bank_formal kay_ram_1r1w.v kay_fp32_add_sum.sv kay_exact_sum.sv kay_secded_enc.v kay_secded_dec.v kay_sat_check_elem.v kay_sat_check.v kay_acc_bank.v kay_acc_bank_props.sv kay_acc_bank_formal.sv
 prep -top kay_acc_bank_formal
 flatten
 techmap t:$shiftx
@@ -33,5 +33,6 @@ rtl/kay_sat_check_elem.v
 rtl/kay_sat_check.v
 rtl/kay_acc_bank.v
 dv/formal/kay_fp32_add_sum.sv
+dv/formal/kay_exact_sum.sv
 dv/formal/kay_acc_bank_props.sv
 dv/formal/kay_acc_bank_formal.sv

@@ -20,12 +20,14 @@ module kay_acc_bank_formal #(
     input logic [    `KAY_ROW_W-1:0] op_row,
     input logic [    `KAY_FMT_W-1:0] op_out_fmt,
     input logic [  `KAY_SCALE_W-1:0] op_out_scale,
+    input logic [  `KAY_SCALE_W-1:0] op_in_scale,
     input logic [ `KAY_REDUCE_W-1:0] op_reduce,
     input logic                      op_range,
     input logic [      LANES*32-1:0] op_data,
     input logic                      alloc_valid,
     input logic [   `KAY_SLOT_W-1:0] alloc_slot,
     input logic [`KAY_MEMBERS_W-1:0] alloc_members,
+    input logic                      alloc_exact,
     input logic                      rb_rd_en,
     input logic [               7:0] rb_rd_row
 );
@@ -83,6 +85,7 @@ module kay_acc_bank_formal #(
       .op_member_count(op_member_count),
       .op_out_fmt     (op_out_fmt),
       .op_out_scale   (op_out_scale),
+      .op_in_scale    (op_in_scale),
       .op_reduce      (op_reduce),
       .op_range       (op_range),
       .op_data        (op_data),
@@ -109,7 +112,9 @@ module kay_acc_bank_formal #(
   // Ops of one row are three cycles apart at least and stop at the member
   // count. A slot is allocated only when no op of it is in the bank, and its
   // first op comes four cycles after the allocation. Reset leaves every slot
-  // as if just allocated, with a free member count.
+  // as if just allocated, with a free member count. An exact chunk takes an
+  // even slot whose odd partner is quiet, and the partner takes no op and no
+  // allocation until the even slot is allocated again.
 
   wire add_in = op_valid && (op_kind == `KAY_OPK_ADD);
 
@@ -120,6 +125,7 @@ module kay_acc_bank_formal #(
   logic [BANK_ROWS-1:0] complete_reg;
   logic [BANK_ROWS*COUNT_W-1:0] count_reg;
   logic [BANK_ROWS*SUM_W-1:0] total_reg;
+  logic [SLOTS-1:0] exact_reg;
 
   wire [COUNT_W-1:0] count_now = count_reg[op_addr*COUNT_W+:COUNT_W];
   wire [SUM_W-1:0] total_before = total_reg[op_addr*SUM_W+:SUM_W];
@@ -148,6 +154,7 @@ module kay_acc_bank_formal #(
       complete_reg     <= '0;
       count_reg        <= '0;
       total_reg        <= '0;
+      exact_reg        <= '0;
     end else begin
       recent_valid_reg <= {recent_valid_reg[0], op_valid};
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -158,6 +165,7 @@ module kay_acc_bank_formal #(
         end
         if (alloc_valid && (alloc_slot == `KAY_SLOT_W'(slot))) begin
           since_alloc_reg[slot*WAIT_W+:WAIT_W] <= '0;
+          exact_reg[slot] <= alloc_exact;
         end else if (since_alloc_reg[slot*WAIT_W+:WAIT_W] != '1) begin
           since_alloc_reg[slot*WAIT_W+:WAIT_W] <= since_alloc_reg[slot*WAIT_W+:WAIT_W] + 1'b1;
         end
@@ -189,21 +197,37 @@ module kay_acc_bank_formal #(
   // Slot lookups, with slot numbers past SLOTS left to the range assumptions
   logic [WAIT_W-1:0] op_since_alloc;
   logic [WAIT_W-1:0] alloc_since_op;
+  logic [WAIT_W-1:0] partner_since_op;
+  logic              op_slot_exact;
 
   always_comb begin
-    op_member_count = '0;
-    op_since_alloc  = '0;
-    alloc_since_op  = '0;
+    op_member_count  = '0;
+    op_since_alloc   = '0;
+    op_slot_exact    = 1'b0;
+    alloc_since_op   = '0;
+    partner_since_op = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (op_slot == `KAY_SLOT_W'(slot)) begin
         op_member_count = members_reg[slot*COUNT_W+:COUNT_W];
         op_since_alloc  = since_alloc_reg[slot*WAIT_W+:WAIT_W];
+        op_slot_exact   = exact_reg[slot];
       end
       if (alloc_slot == `KAY_SLOT_W'(slot)) begin
         alloc_since_op = since_op_reg[slot*WAIT_W+:WAIT_W];
       end
+      if ((alloc_slot ^ `KAY_SLOT_W'(1)) == `KAY_SLOT_W'(slot)) begin
+        partner_since_op = since_op_reg[slot*WAIT_W+:WAIT_W];
+      end
     end
   end
+
+  // The even slot of the pair of a slot holds an exact chunk
+  function automatic logic pair_held(input logic [`KAY_SLOT_W-1:0] slot);
+    for (int even = 0; even < SLOTS; even += 2) begin
+      if ((slot & ~`KAY_SLOT_W'(1)) == `KAY_SLOT_W'(even)) return exact_reg[even];
+    end
+    return 1'b0;
+  endfunction
 
   always_comb begin
     if (rst_n) begin
@@ -217,10 +241,17 @@ module kay_acc_bank_formal #(
         assume (alloc_slot < SLOTS);
         assume (alloc_since_op >= WAIT_W'(SLOT_QUIET));
         assume (!op_valid || (op_slot != alloc_slot));
+        assume (!alloc_slot[0] || !pair_held(alloc_slot));
+        if (alloc_exact) begin
+          assume (!alloc_slot[0] && (alloc_slot + 1'b1 < SLOTS));
+          assume (partner_since_op >= WAIT_W'(SLOT_QUIET));
+          assume (!op_valid || (op_slot != (alloc_slot | `KAY_SLOT_W'(1))));
+        end
       end
       if (op_valid) begin
         assume ((op_data >> DATA_BITS) == '0);
-        assume (op_reduce <= `KAY_REDUCE_MAX);
+        assume (op_slot_exact ? (op_reduce == `KAY_REDUCE_EXACT) : (op_reduce <= `KAY_REDUCE_MAX));
+        assume (!op_slot[0] || !pair_held(op_slot));
         assume (op_slot < SLOTS);
         assume (op_since_alloc >= WAIT_W'(ALLOC_LEAD));
         assume ((op_row & `KAY_ROW_W'(PORTS - 1)) == '0);
@@ -236,10 +267,12 @@ module kay_acc_bank_formal #(
   // ==========================================================================
   // Running sum
   // ==========================================================================
-  // With the integer stand-in, every add op writes the sum, minimum or
-  // maximum of all add ops of its row since the allocation, its own included.
+  // With the integer stand-ins, every add op writes the sum, minimum or
+  // maximum of all add ops of its row since the allocation, its own included,
+  // and an exact op writes that sum in both halves of its word.
 
   logic [WRITE_STAGE:1] stage_add_reg;
+  logic [WRITE_STAGE:1] stage_exact_reg;
   logic [WRITE_STAGE:1][SUM_W-1:0] stage_total_reg;
 
   always_ff @(posedge clk) begin
@@ -248,16 +281,25 @@ module kay_acc_bank_formal #(
     end else begin
       stage_add_reg <= {stage_add_reg[WRITE_STAGE-1:1], add_in};
     end
+    stage_exact_reg <= {stage_exact_reg[WRITE_STAGE-1:1], op_reduce == `KAY_REDUCE_EXACT};
     stage_total_reg <= {stage_total_reg[WRITE_STAGE-1:1], total_now};
   end
 
   wire [SUM_W-1:0] written_sum = u_dut.write_sum[SUM_W-1:0];
   wire [SUM_W-1:0] expected_sum = stage_total_reg[WRITE_STAGE];
+  wire [63:0] written_word = u_dut.exact_sum[63:0];
+  wire [63:0] expected_word = {1'b0, expected_sum, expected_sum, 1'b0};
+  wire write_exact = stage_add_reg[WRITE_STAGE] && stage_exact_reg[WRITE_STAGE];
 
   a_running_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stage_add_reg[WRITE_STAGE] || (written_sum == expected_sum))
+      !stage_add_reg[WRITE_STAGE] || write_exact || (written_sum == expected_sum))
   else $error("%m: row sum %h, expected %h", written_sum, expected_sum);
+
+  a_running_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !write_exact || (written_word == expected_word))
+  else $error("%m: exact row word %h, expected %h", written_word, expected_word);
 
   // ==========================================================================
   // Reachability
@@ -282,5 +324,27 @@ module kay_acc_bank_formal #(
 
   c_from_array :
   cover property (@(posedge clk) rst_n && stage_add[3] && !stage_first[3] && u_dut.sram_used);
+
+  wire [WRITE_STAGE:1] stage_exact = u_dut.u_acc_bank_props.stage_exact_reg;
+
+  c_exact_spacing_three :
+  cover property (@(posedge clk) rst_n && stage_add[3] && stage_exact[3] && !stage_first[3] &&
+                  u_dut.s3_ahead3_reg);
+
+  c_exact_spacing_four :
+  cover property (@(posedge clk) rst_n && stage_add[2] && stage_exact[2] && !stage_first[2] &&
+                  u_dut.s2_ahead4_reg);
+
+  c_exact_spacing_five :
+  cover property (@(posedge clk) rst_n && stage_add[1] && stage_exact[1] && !stage_first[1] &&
+                  u_dut.s1_ahead5_reg);
+
+  c_exact_spacing_six :
+  cover property (@(posedge clk) rst_n && stage_add[1] && stage_exact[1] && !stage_first[1] &&
+                  u_dut.s1_ahead6_reg);
+
+  c_exact_from_array :
+  cover property (@(posedge clk) rst_n && stage_add[3] && stage_exact[3] && !stage_first[3] &&
+                  u_dut.sram_used);
 
 endmodule

@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_acc_bank_props.sv
-// Accumulator operand chain and first-arrival properties
+// Accumulator operand chains and first-arrival properties
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -18,17 +18,21 @@ module kay_acc_bank_props #(
     input logic                      op_kind,
     input logic [        ADDR_W-1:0] op_addr,
     input logic [`KAY_MEMBERS_W-1:0] op_member_count,
+    input logic                      op_exact,
     input logic                      alloc_valid,
     input logic [   `KAY_SLOT_W-1:0] alloc_slot,
     input logic [ `KAY_REDUCE_W-1:0] s3_lane_reduce_reg,
     input logic [      LANES*32-1:0] operand,
     input logic [      LANES*32-1:0] write_sum,
+    input logic [      LANES*64-1:0] exact_operand,
+    input logic [      LANES*64-1:0] exact_sum,
     input logic                      sram_used,
     input logic                      double_any_reg
 );
 
   localparam int BANK_ROWS = SLOTS * RPB;
   localparam int ROW_W = LANES * 32;
+  localparam int WIDE_W = LANES * 64;
   localparam int COUNT_W = `KAY_MEMBERS_W;
   localparam int OPERAND_STAGE = 3;
   localparam int WRITE_STAGE = 6;
@@ -68,6 +72,7 @@ module kay_acc_bank_props #(
 
   logic [WRITE_STAGE:1] stage_add_reg;
   logic [WRITE_STAGE:1] stage_first_reg;
+  logic [WRITE_STAGE:1] stage_exact_reg;
   logic [WRITE_STAGE:1][ADDR_W-1:0] stage_addr_reg;
 
   always_ff @(posedge clk) begin
@@ -77,29 +82,35 @@ module kay_acc_bank_props #(
       stage_add_reg <= {stage_add_reg[WRITE_STAGE-1:1], add_in};
     end
     stage_first_reg <= {stage_first_reg[WRITE_STAGE-1:1], first_in};
+    stage_exact_reg <= {stage_exact_reg[WRITE_STAGE-1:1], op_exact};
     stage_addr_reg  <= {stage_addr_reg[WRITE_STAGE-1:1], op_addr};
   end
 
   // ==========================================================================
   // Row sums
   // ==========================================================================
-  // The sum of the last add op of each row, taken at its write stage
+  // The sum of the last add op of each row, taken at its write stage, from
+  // the fp32 lanes or the exact lanes
 
-  logic [BANK_ROWS-1:0][ROW_W-1:0] last_sum_reg;
+  logic [BANK_ROWS-1:0][ ROW_W-1:0] last_sum_reg;
+  logic [BANK_ROWS-1:0][WIDE_W-1:0] last_exact_reg;
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < BANK_ROWS; index++) begin
       if (stage_add_reg[WRITE_STAGE] && (stage_addr_reg[WRITE_STAGE] == ADDR_W'(index))) begin
-        last_sum_reg[index] <= write_sum;
+        last_sum_reg[index]   <= write_sum;
+        last_exact_reg[index] <= exact_sum;
       end
     end
   end
 
   wire operand_add = stage_add_reg[OPERAND_STAGE];
+  wire operand_exact = stage_exact_reg[OPERAND_STAGE];
   wire [ADDR_W-1:0] operand_addr = stage_addr_reg[OPERAND_STAGE];
   wire previous_writing = stage_add_reg[WRITE_STAGE] &&
                           (stage_addr_reg[WRITE_STAGE] == operand_addr);
   wire [ROW_W-1:0] previous_sum = previous_writing ? write_sum : last_sum_reg[operand_addr];
+  wire [WIDE_W-1:0] previous_exact = previous_writing ? exact_sum : last_exact_reg[operand_addr];
 
   // An uncorrectable SRAM word poisons the chunk and its operand is not used
   wire operand_poisoned = sram_used && double_any_reg;
@@ -127,7 +138,7 @@ module kay_acc_bank_props #(
 
   a_operand_chain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(operand_add && !stage_first_reg[OPERAND_STAGE] && !operand_poisoned) ||
+      !(operand_add && !operand_exact && !stage_first_reg[OPERAND_STAGE] && !operand_poisoned) ||
       (operand == previous_sum))
   else
     $error(
@@ -135,6 +146,26 @@ module kay_acc_bank_props #(
         operand_addr,
         operand,
         previous_sum
+    );
+
+  // An exact op adds the zero word first, then the word of the row's
+  // previous op, from both halves of the array or from the forwarding
+  a_exact_operand_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(operand_add && operand_exact && stage_first_reg[OPERAND_STAGE]) ||
+      (exact_operand == '0))
+  else $error("%m: first exact op of row %0d adds %h", operand_addr, exact_operand);
+
+  a_exact_operand_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(operand_add && operand_exact && !stage_first_reg[OPERAND_STAGE] && !operand_poisoned) ||
+      (exact_operand == previous_exact))
+  else
+    $error(
+        "%m: exact op of row %0d adds %h, the previous op of the row made %h",
+        operand_addr,
+        exact_operand,
+        previous_exact
     );
 
 endmodule
