@@ -13,6 +13,7 @@ module tb_acc_bank #(
 
   localparam int RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
   localparam int BANK_ROWS = SLOTS * RPB;
+  localparam int PAIRS = SLOTS / 2;
   localparam int ADDR_W = $clog2(BANK_ROWS);
   localparam int ROW_W = LANES * 32;
   localparam int CODE_W = LANES * `KAY_ECC_W;
@@ -20,7 +21,7 @@ module tb_acc_bank #(
 
   // Cycles from the bank input to each event
   localparam int EVENT_LAT = 4;
-  localparam int ROW_LAT = 7;
+  localparam int ROW_LAT = 7 + `KAY_CONV_LAT;
   localparam int SRAM_GAP = 7;
 
   // Cycles a slot rests between its last op and the next allocation
@@ -42,6 +43,7 @@ module tb_acc_bank #(
   logic [`KAY_MEMBERS_W-1:0] op_member_count = '0;
   logic [    `KAY_FMT_W-1:0] op_out_fmt = '0;
   logic [  `KAY_SCALE_W-1:0] op_out_scale = '0;
+  logic [  `KAY_SCALE_W-1:0] op_in_scale = '0;
   logic [ `KAY_REDUCE_W-1:0] op_reduce = `KAY_REDUCE_SUM;
   logic                      op_range = 1'b0;
   logic [         ROW_W-1:0] op_data = '0;
@@ -79,6 +81,7 @@ module tb_acc_bank #(
       .op_member_count(op_member_count),
       .op_out_fmt     (op_out_fmt),
       .op_out_scale   (op_out_scale),
+      .op_in_scale    (op_in_scale),
       .op_reduce      (op_reduce),
       .op_range       (op_range),
       .op_data        (op_data),
@@ -230,14 +233,135 @@ module tb_acc_bank #(
     return take_max ? high : low;
   endfunction
 
-  function automatic logic [31:0] ref_reduce(input logic [1:0] reduce, input logic [31:0] x,
-                                             input logic [31:0] y, output bit out_of_range);
+  function automatic logic [31:0] ref_reduce(input logic [`KAY_REDUCE_W-1:0] reduce,
+                                             input logic [31:0] x, input logic [31:0] y,
+                                             output bit out_of_range);
     out_of_range = 0;
     case (reduce)
       `KAY_REDUCE_MIN: return ref_order(x, y, 0);
       `KAY_REDUCE_MAX: return ref_order(x, y, 1);
       default: return ref_add(x, y, out_of_range);
     endcase
+  endfunction
+
+  // ==========================================================================
+  // Exact reference
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [`KAY_XST_W-1:0] state;
+    logic signed [63:0]    count;
+  } exact_t;
+
+  localparam logic signed [63:0] COUNT_MAX = 64'sh1FFF_FFFF_FFFF_FFFF;
+
+  // Count of grid units 2^(scale - 16) in an operand, rounded to nearest
+  // even and clamped to 2^61 - 1, either of which sets off_grid
+  function automatic exact_t ref_grid(input logic [31:0] x, input int scale, output bit off_grid);
+    /*verilator no_inline_task*/
+    exact_t word;
+    logic [127:0] magnitude, rest, half;
+    int shift;
+    word.state = `KAY_XST_FINITE;
+    word.count = 0;
+    off_grid   = 0;
+    if (x[30:23] == 8'hFF) begin
+      word.state = (x[22:0] != 0) ? `KAY_XST_NAN : x[31] ? `KAY_XST_NEG_INF : `KAY_XST_POS_INF;
+      return word;
+    end
+    if (x[30:23] == 0) return word;
+
+    shift = int'(x[30:23]) - 134 - scale;
+    magnitude = 128'({1'b1, x[22:0]});
+    if (shift >= 64) begin
+      magnitude = 128'd1 << 64;
+    end else if (shift >= 0) begin
+      magnitude = magnitude << shift;
+    end else if (shift > -40) begin
+      rest = magnitude & ((128'd1 << -shift) - 128'd1);
+      half = 128'd1 << (-shift - 1);
+      magnitude = magnitude >> -shift;
+      off_grid = rest != 0;
+      if (rest > half || (rest == half && magnitude[0])) magnitude = magnitude + 128'd1;
+    end else begin
+      magnitude = 0;
+      off_grid  = 1;
+    end
+    if (magnitude > 128'(COUNT_MAX)) begin
+      magnitude = 128'(COUNT_MAX);
+      off_grid  = 1;
+    end
+    word.count = x[31] ? -$signed(magnitude[63:0]) : $signed(magnitude[63:0]);
+    return word;
+  endfunction
+
+  function automatic exact_t ref_exact_add(input exact_t a, input exact_t b, output bit clamped);
+    exact_t word;
+    logic signed [63:0] total;
+    bit opposite;
+    clamped = 0;
+    word.count = 0;
+    opposite = (a.state == `KAY_XST_POS_INF && b.state == `KAY_XST_NEG_INF) ||
+        (a.state == `KAY_XST_NEG_INF && b.state == `KAY_XST_POS_INF);
+    if (a.state == `KAY_XST_NAN || b.state == `KAY_XST_NAN || opposite) begin
+      word.state = `KAY_XST_NAN;
+    end else if (a.state != `KAY_XST_FINITE) begin
+      word.state = a.state;
+    end else if (b.state != `KAY_XST_FINITE) begin
+      word.state = b.state;
+    end else begin
+      word.state = `KAY_XST_FINITE;
+      total = a.count + b.count;
+      clamped = (total > COUNT_MAX) || (total < -COUNT_MAX);
+      if (total > COUNT_MAX) total = COUNT_MAX;
+      if (total < -COUNT_MAX) total = -COUNT_MAX;
+      word.count = total;
+    end
+    return word;
+  endfunction
+
+  // fp32 value of a word, rounded once to nearest even or to odd
+  function automatic logic [31:0] ref_exact_round(input exact_t word, input int scale,
+                                                  input bit odd);
+    /*verilator no_inline_task*/
+    logic [63:0] magnitude, rest, half;
+    logic [24:0] keep;
+    int top, exponent, shift;
+    case (word.state)
+      `KAY_XST_NAN: return DEFAULT_NAN;
+      `KAY_XST_POS_INF: return 32'h7F80_0000;
+      `KAY_XST_NEG_INF: return 32'hFF80_0000;
+      default: ;
+    endcase
+    if (word.count == 0) return 32'h0;
+
+    magnitude = (word.count < 0) ? -word.count : word.count;
+    top = 0;
+    for (int i = 63; i >= 0; i--) begin
+      if (magnitude[i]) begin
+        top = i;
+        break;
+      end
+    end
+    exponent = top + scale - 16 + 127;
+    if (top > 23) begin
+      shift = top - 23;
+      keep  = 25'(magnitude >> shift);
+      rest  = magnitude & ((64'd1 << shift) - 64'd1);
+      half  = 64'd1 << (shift - 1);
+      if (odd) begin
+        if (rest != 0) keep[0] = 1'b1;
+      end else if (rest > half || (rest == half && keep[0])) begin
+        keep = keep + 25'd1;
+      end
+      if (keep[24]) begin
+        keep = keep >> 1;
+        exponent++;
+      end
+    end else begin
+      keep = 25'(magnitude << (23 - top));
+    end
+    return {word.count < 0, exponent[7:0], keep[22:0]};
   endfunction
 
   // A real power with a variable exponent stops Verilator 5.052, so the
@@ -300,7 +424,10 @@ module tb_acc_bank #(
     VAL_NORMAL,
     VAL_FP8,
     VAL_WIDE,
-    VAL_SPECIAL
+    VAL_SPECIAL,
+    VAL_E5M2,
+    VAL_OFF_GRID,
+    VAL_HUGE
   } value_kind_e;
 
   function automatic logic [31:0] special_value();
@@ -340,7 +467,8 @@ module tb_acc_bank #(
     int row;
     int members;
     bit kind;
-    logic [1:0] reduce;
+    logic [`KAY_REDUCE_W-1:0] reduce;
+    int in_scale;
     logic [`KAY_FMT_W-1:0] out_fmt;
     logic [6:0] out_scale;
     logic [ROW_W-1:0] expected;
@@ -361,6 +489,7 @@ module tb_acc_bank #(
     int job;
     int lane;
     int bits;
+    bit odd_half;
   } inject_t;
 
   job_t jobs[$];
@@ -369,7 +498,11 @@ module tb_acc_bank #(
   inject_t inject_at[int];
   int slot_ready[SLOTS];
   int slot_alloc[SLOTS];
+  int slot_scale[SLOTS];
   int last_cycle = 0;
+
+  // Words of exact rows, by job x LANES + lane
+  exact_t exact_words[int];
 
   int exp_corr[int];
   int exp_poison[int];
@@ -379,6 +512,7 @@ module tb_acc_bank #(
   int checked_rows = 0;
   int checked_events = 0;
   int checked_ranges = 0;
+  int checked_exact = 0;
   int injected = 0;
   int expected_rows = 0;
 
@@ -402,7 +536,35 @@ module tb_acc_bank #(
     while (alloc_at.exists(cycle)) cycle++;
     alloc_at[cycle]  = slot;
     slot_alloc[slot] = (slot_alloc[slot] + 1) % 16;
+    slot_scale[slot] = $urandom_range(0, 127) - 64;
     return cycle;
+  endfunction
+
+  // An exact chunk also holds the odd slot of its pair
+  function automatic int allocate_pair(input int slot, input int cycle);
+    cycle = (cycle > slot_ready[slot+1]) ? cycle : slot_ready[slot+1];
+    return allocate(slot, cycle);
+  endfunction
+
+  // An exact op's words: the first arrival writes its grid word and later
+  // ones add to the row's word. The result is the row's word rounded.
+  function automatic void fold_exact(input int job, input logic [ROW_W-1:0] data);
+    /*verilator no_inline_task*/
+    exact_t word;
+    bit off_grid;
+    bit clamped;
+    int key;
+    bit first = jobs[job].cycles.size() == 0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      key = job * LANES + lane;
+      word = ref_grid(data[lane*32+:32], jobs[job].in_scale, off_grid);
+      clamped = 0;
+      if (!first) word = ref_exact_add(word, exact_words[key], clamped);
+      exact_words[key] = word;
+      jobs[job].range |= off_grid || clamped;
+      jobs[job].expected[lane*32+:32] =
+          ref_exact_round(word, jobs[job].in_scale, jobs[job].out_fmt != `KAY_FMT_FP32);
+    end
   endfunction
 
   // A job's op k in cycle with its op_range bit, folding its value and its
@@ -416,7 +578,9 @@ module tb_acc_bank #(
     op.data = data;
     ops_at[cycle] = op;
     jobs[job].range |= range;
-    if (jobs[job].kind == `KAY_OPK_RESULT || jobs[job].cycles.size() == 0) begin
+    if (jobs[job].kind == `KAY_OPK_ADD && is_exact(job)) begin
+      fold_exact(job, data);
+    end else if (jobs[job].kind == `KAY_OPK_RESULT || jobs[job].cycles.size() == 0) begin
       for (int lane = 0; lane < LANES; lane++) begin
         jobs[job].expected[lane*32+:32] = ref_read(data[lane*32+:32]);
       end
@@ -437,7 +601,7 @@ module tb_acc_bank #(
   endfunction
 
   function automatic int new_job(input int slot, input int index, input int members, input bit kind,
-                                 input logic [1:0] reduce);
+                                 input logic [`KAY_REDUCE_W-1:0] reduce);
     job_t job;
     job.slot = slot;
     job.alloc = slot_alloc[slot];
@@ -446,6 +610,7 @@ module tb_acc_bank #(
     job.members = members;
     job.kind = kind;
     job.reduce = reduce;
+    job.in_scale = slot_scale[slot];
     job.out_fmt = `KAY_FMT_W'($urandom_range(`KAY_FMT_E4M3, `KAY_FMT_FP16));
     job.out_scale = 7'($urandom_range(0, 127));
     job.expected = '0;
@@ -476,8 +641,65 @@ module tb_acc_bank #(
     return row;
   endfunction
 
-  function automatic logic [1:0] random_reduce();
-    return 2'($urandom_range(`KAY_REDUCE_SUM, `KAY_REDUCE_MAX));
+  // An E5M2 element times 2^scale, as the upcast gives it, with one lane in
+  // special_odds a zero, an infinity or a NaN
+  function automatic logic [31:0] e5m2_value(input int scale, input int special_odds);
+    bit sign = 1'($urandom);
+    logic [1:0] fraction = 2'($urandom);
+    int exponent = $urandom_range(0, 29) - 14 + scale + 127;
+    if ($urandom_range(1, special_odds) == 1) begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: return {sign, 31'h0};
+        1: return {sign, 31'h7F80_0000};
+        2: return {sign, 8'hFF, 2'b11, 21'h0};
+        default: begin
+          // Subnormal element m x 2^-16 with m of 1 to 3
+          fraction = 2'($urandom_range(1, 3));
+          return {sign, 8'(scale + 127 - 16 + int'(fraction >= 2)), fraction == 3, 22'h0};
+        end
+      endcase
+    end
+    return {sign, 8'(exponent), fraction, 21'h0};
+  endfunction
+
+  // Rows of an exact chunk: E5M2 elements, fp32 partials on and off the
+  // grid with subnormals, values near the 2^61 clamp, and rows rich in
+  // infinities and NaNs
+  function automatic logic [ROW_W-1:0] exact_row(input value_kind_e kind, input int scale);
+    /*verilator no_inline_task*/
+    logic [ROW_W-1:0] row;
+    int exponent;
+    for (int lane = 0; lane < LANES; lane++) begin
+      case (kind)
+        VAL_OFF_GRID: begin
+          exponent = scale + 134 + $urandom_range(0, 42) - 26;
+          row[lane*32+:32] = ($urandom_range(0, 9) == 0) ?
+              {1'($urandom), 8'h00, 23'($urandom_range(1, 32'h7F_FFFF))} :
+              {1'($urandom), 8'(exponent), 23'($urandom)};
+        end
+        VAL_HUGE: begin
+          exponent = scale + 134 + $urandom_range(36, 38);
+          row[lane*32+:32] = {1'($urandom), 8'(exponent), 23'($urandom)};
+        end
+        VAL_SPECIAL: row[lane*32+:32] = e5m2_value(scale, 3);
+        default: row[lane*32+:32] = e5m2_value(scale, 40);
+      endcase
+    end
+    return row;
+  endfunction
+
+  function automatic bit is_exact(input int job);
+    return jobs[job].reduce[`KAY_REDUCE_EXACT_BIT];
+  endfunction
+
+  function automatic logic [ROW_W-1:0] chunk_row(input int job, input value_kind_e kind);
+    return is_exact(job) ? exact_row(kind, jobs[job].in_scale) : random_row(kind);
+  endfunction
+
+  function automatic logic [`KAY_REDUCE_W-1:0] random_reduce();
+    return `KAY_REDUCE_W'($urandom_range(`KAY_REDUCE_SUM, `KAY_REDUCE_MAX));
   endfunction
 
   function automatic void finish_job(input int job, input int ops);
@@ -488,16 +710,23 @@ module tb_acc_bank #(
     if (jobs[job].cycles[$] + SLOT_REST > slot_ready[jobs[job].slot]) begin
       slot_ready[jobs[job].slot] = jobs[job].cycles[$] + SLOT_REST;
     end
+    if (is_exact(job) && jobs[job].cycles[$] + SLOT_REST > slot_ready[jobs[job].slot+1]) begin
+      slot_ready[jobs[job].slot+1] = jobs[job].cycles[$] + SLOT_REST;
+    end
   endfunction
 
   // Every row of a chunk gets its members at exactly the given spacing
   function automatic void plan_even_chunk(input int slot, input int start, input int members,
                                           input int spacing, input value_kind_e kind,
-                                          input logic [1:0] reduce);
+                                          input logic [`KAY_REDUCE_W-1:0] reduce);
     int base;
     int job;
     bit fits;
-    int alloc_cycle = allocate(slot, start);
+    int alloc_cycle = reduce[`KAY_REDUCE_EXACT_BIT] ? allocate_pair(
+        slot, start
+    ) : allocate(
+        slot, start
+    );
     base = alloc_cycle + ALLOC_LEAD;
     for (int index = 0; index < RPB; index++) begin
       job = new_job(slot, index, members, `KAY_OPK_ADD, reduce);
@@ -507,27 +736,33 @@ module tb_acc_bank #(
         if (fits) break;
         base++;
       end
-      for (int k = 0; k < members; k++) place_op(job, base + k * spacing, random_row(kind));
+      for (int k = 0; k < members; k++) place_op(job, base + k * spacing, chunk_row(job, kind));
       finish_job(job, members);
       base++;
     end
   endfunction
 
   // Rows of a chunk with random spacings of 3 to 12, ops issued may stop
-  // short of the member count. With range_all every op sets op_range.
+  // short of the member count. With range_all every op sets op_range. An
+  // exact chunk takes the pair of an even slot.
   function automatic void plan_random_chunk(input int slot, input int start, input int members,
-                                            input int issued, input bit range_all);
+                                            input int issued, input bit range_all, input bit exact);
     int cycle;
     int job;
     int rows = $urandom_range(1, RPB);
-    value_kind_e kind = value_kind_e'($urandom_range(0, 3));
-    int alloc_cycle = allocate(slot, start);
+    value_kind_e kind = exact ? value_kind_e'($urandom_range(
+        VAL_SPECIAL, VAL_HUGE
+    )) : value_kind_e'($urandom_range(
+        VAL_NORMAL, VAL_SPECIAL
+    ));
+    int alloc_cycle = exact ? allocate_pair(slot, start) : allocate(slot, start);
     for (int index = 0; index < rows; index++) begin
-      job   = new_job(slot, index, members, `KAY_OPK_ADD, random_reduce());
+      job =
+          new_job(slot, index, members, `KAY_OPK_ADD, exact ? `KAY_REDUCE_EXACT : random_reduce());
       cycle = first_free(alloc_cycle + ALLOC_LEAD + $urandom_range(0, 8));
       for (int k = 0; k < issued; k++) begin
-        if (range_all) place_range_op(job, cycle, random_row(kind), 1'b1);
-        else place_op(job, cycle, random_row(kind));
+        if (range_all) place_range_op(job, cycle, chunk_row(job, kind), 1'b1);
+        else place_op(job, cycle, chunk_row(job, kind));
         cycle = first_free(cycle + $urandom_range(3, 12));
       end
       finish_job(job, issued);
@@ -587,7 +822,7 @@ module tb_acc_bank #(
     int cycle;
     int members;
     int index;
-    logic [1:0] reduce;
+    logic [`KAY_REDUCE_W-1:0] reduce;
     logic [31:0] first_value;
     logic [31:0] second_value;
     int alloc_cycle = allocate(slot, start);
@@ -597,7 +832,7 @@ module tb_acc_bank #(
       reduce = (index % 2 == 0) ? `KAY_REDUCE_MIN : `KAY_REDUCE_MAX;
       case ((index / 2) % 6)
         0: begin
-          job   = new_job(slot, row, 1, `KAY_OPK_ADD, 2'(index % 3));
+          job   = new_job(slot, row, 1, `KAY_OPK_ADD, `KAY_REDUCE_W'(index % 3));
           cycle = first_free(cycle);
           place_op(job, cycle, random_row(value_kind_e'(index % 4)));
           finish_job(job, 1);
@@ -737,6 +972,88 @@ module tb_acc_bank #(
     end
   endfunction
 
+  // Ordinary chunks in both slots of a pair, whose rows share half
+  // addresses, with the ops of the odd slot one cycle behind the even one's
+  function automatic void plan_pair_chunks(input int slot, input int start);
+    int even_job;
+    int odd_job;
+    int cycle;
+    int members = $urandom_range(2, 5);
+    int alloc_cycle = allocate(slot, start);
+    alloc_cycle = allocate(slot + 1, alloc_cycle);
+    cycle = alloc_cycle + ALLOC_LEAD;
+    for (int index = 0; index < RPB; index++) begin
+      even_job = new_job(slot, index, members, `KAY_OPK_ADD, random_reduce());
+      odd_job  = new_job(slot + 1, index, members, `KAY_OPK_ADD, random_reduce());
+      for (int k = 0; k < members; k++) begin
+        cycle = first_free(cycle);
+        while (!cycle_free(cycle + 1)) cycle = first_free(cycle + 1);
+        place_op(even_job, cycle, random_row(VAL_NORMAL));
+        place_op(odd_job, cycle + 1, random_row(VAL_NORMAL));
+        cycle = cycle + 3 + $urandom_range(0, 4);
+      end
+      finish_job(even_job, members);
+      finish_job(odd_job, members);
+    end
+  endfunction
+
+  // A final op and a result write of another pair gap idle cycles apart, in
+  // both orders, for ordinary and exact rows, and from a spacing of 3 a
+  // result write to the final op's own row after it
+  function automatic void plan_interleave(input int gap, input int start);
+    int final_job;
+    int result_job;
+    int final_slot;
+    int result_slot;
+    int alloc_cycle;
+    int base;
+    int offsets[3];
+    int lowest;
+    bit exact;
+    bit own_row;
+    bit result_first;
+    int distance = gap + 1;
+    for (int variant = 0; variant < 6; variant++) begin
+      exact = variant % 2;
+      own_row = variant >= 4;
+      result_first = variant == 2 || variant == 3;
+      if (own_row && distance < 3) continue;
+      final_slot  = 2 * ((gap * 6 + variant) % PAIRS);
+      result_slot = own_row ? final_slot : 2 * ((gap * 6 + variant + 1) % PAIRS);
+      alloc_cycle = exact ? allocate_pair(final_slot, start) : allocate(final_slot, start);
+      if (!own_row) begin
+        alloc_cycle = exact ? allocate_pair(result_slot, alloc_cycle) :
+            allocate(result_slot, alloc_cycle);
+      end
+      final_job =
+          new_job(final_slot, 0, 2, `KAY_OPK_ADD, exact ? `KAY_REDUCE_EXACT : `KAY_REDUCE_SUM);
+      result_job =
+          new_job(result_slot, 0, 2, `KAY_OPK_RESULT, exact ? `KAY_REDUCE_EXACT : random_reduce());
+      if (own_row) jobs[result_job].range_from = final_job;
+
+      // First op, final op and result write, moved to the first free cycles
+      offsets[1] = (distance == 4) ? 5 : 4;
+      offsets[0] = 0;
+      offsets[2] = offsets[1] + (result_first ? -distance : distance);
+      lowest = (offsets[2] < 0) ? offsets[2] : 0;
+      base = alloc_cycle + ALLOC_LEAD - lowest;
+      while (!cycle_free(
+          base + offsets[0]
+      ) || !cycle_free(
+          base + offsets[1]
+      ) || !cycle_free(
+          base + offsets[2]
+      )) begin
+        base++;
+      end
+      place_op(final_job, base + offsets[0], chunk_row(final_job, VAL_E5M2));
+      place_op(final_job, base + offsets[1], chunk_row(final_job, VAL_E5M2));
+      place_range_op(result_job, base + offsets[2], random_row(VAL_NORMAL), 1'($urandom));
+      finish_job(final_job, 2);
+      finish_job(result_job, 1);
+    end
+  endfunction
+
   // Rows of a slot used straight out of reset, with no allocation. Reset
   // must leave the arrival counters and range flags as an allocation does.
   function automatic void plan_reset_chunk(input int slot);
@@ -750,6 +1067,12 @@ module tb_acc_bank #(
       end
       finish_job(job, 1 + index % 2);
     end
+  endfunction
+
+  // Half of a job's word that takes an error: its slot's own, or either
+  // for an exact row
+  function automatic bit word_half(input int job);
+    return is_exact(job) ? 1'($urandom) : 1'(jobs[job].slot % 2);
   endfunction
 
   // Errors written into the accumulator array between two ops of a row
@@ -773,7 +1096,7 @@ module tb_acc_bank #(
           cycle = jobs[k].cycles[n];
         end
         if (inject_at.exists(cycle)) continue;
-        inject_at[cycle] = '{job: k, lane: lane, bits: bits};
+        inject_at[cycle] = '{job: k, lane: lane, bits: bits, odd_half: word_half(k)};
         injected++;
         if (gap >= SRAM_GAP) begin
           if (bits == 1) begin
@@ -795,7 +1118,12 @@ module tb_acc_bank #(
       if (jobs[k].kind != `KAY_OPK_ADD || $urandom_range(0, 7) != 0) continue;
       cycle = jobs[k].cycles[0];
       if (inject_at.exists(cycle)) continue;
-      inject_at[cycle] = '{job: k, lane: $urandom_range(0, LANES - 1), bits: 2};
+      inject_at[cycle] = '{
+          job: k,
+          lane: $urandom_range(0, LANES - 1),
+          bits: 2,
+          odd_half: word_half(k)
+      };
       injected++;
     end
   endfunction
@@ -804,6 +1132,7 @@ module tb_acc_bank #(
     int start;
     int slot;
     int members;
+    bit exact;
 
     // Directed values
     plan_reset_chunk(SLOTS - 1);
@@ -828,26 +1157,56 @@ module tb_acc_bank #(
       for (int spacing = 3; spacing <= 12; spacing++) begin
         for (int choice = 0; choice < 4; choice++) begin
           members = (choice == 0) ? 2 : (choice == 1) ? 3 : (choice == 2) ? 5 : 8;
-          plan_even_chunk(slot, start, members, spacing, value_kind_e'(choice), 2'(reduce));
+          plan_even_chunk(slot, start, members, spacing, value_kind_e'(choice),
+                          `KAY_REDUCE_W'(reduce));
           slot = (slot + 1) % SLOTS;
           start += 4;
         end
       end
     end
 
+    // The same for exact sums, with E5M2 elements, partials off the grid,
+    // values near the clamp and rows rich in infinities and NaNs
+    slot = 0;
+    for (int spacing = 3; spacing <= 12; spacing++) begin
+      for (int choice = 0; choice < 4; choice++) begin
+        members = (choice == 0) ? 2 : (choice == 1) ? 3 : (choice == 2) ? 5 : 8;
+        plan_even_chunk(2 * slot, start, members, spacing, value_kind_e'(VAL_SPECIAL + choice),
+                        `KAY_REDUCE_EXACT);
+        slot = (slot + 1) % PAIRS;
+        start += 4;
+      end
+    end
+
+    // Final ops and result writes side by side
+    for (int gap = 0; gap <= 8; gap++) begin
+      plan_interleave(gap, start);
+      start += 8;
+    end
+
     // Reallocation of a partly filled slot
     for (int k = 0; k < 4; k++) begin
       slot = $urandom_range(0, SLOTS - 1);
       members = $urandom_range(1, 8);
-      plan_random_chunk(slot, last_cycle / 2, 6, $urandom_range(1, 5), 1'b1);
-      plan_random_chunk(slot, 0, members, members, 1'b0);
+      plan_random_chunk(slot, last_cycle / 2, 6, $urandom_range(1, 5), 1'b1, 1'b0);
+      plan_random_chunk(slot, 0, members, members, 1'b0, 1'b0);
     end
 
-    // Random chunks
+    // An exact chunk left short, then ordinary chunks in both slots of the
+    // pair, then an exact chunk again
+    for (int k = 0; k < 2; k++) begin
+      slot = 2 * $urandom_range(0, PAIRS - 1);
+      plan_random_chunk(slot, last_cycle / 2, 6, $urandom_range(1, 5), 1'b0, 1'b1);
+      plan_pair_chunks(slot, 0);
+      plan_random_chunk(slot, 0, 4, 4, 1'b0, 1'b1);
+    end
+
+    // Random chunks, one in four exact
     for (int k = 0; k < 40 + 4 * SLOTS; k++) begin
       members = $urandom_range(1, 8);
-      slot = $urandom_range(0, SLOTS - 1);
-      plan_random_chunk(slot, $urandom_range(0, last_cycle), members, members, 1'b0);
+      exact = $urandom_range(0, 3) == 0;
+      slot = exact ? 2 * $urandom_range(0, PAIRS - 1) : $urandom_range(0, SLOTS - 1);
+      plan_random_chunk(slot, $urandom_range(0, last_cycle), members, members, 1'b0, exact);
     end
 
     plan_injections();
@@ -875,6 +1234,7 @@ module tb_acc_bank #(
       op_member_count <= `KAY_MEMBERS_W'(job.members);
       op_out_fmt      <= job.out_fmt;
       op_out_scale    <= job.out_scale;
+      op_in_scale     <= `KAY_SCALE_W'(job.in_scale);
       op_reduce       <= job.reduce;
       op_range        <= op.range;
       op_data         <= op.data;
@@ -887,15 +1247,19 @@ module tb_acc_bank #(
 
   // Flip bits of one lane of the stored word, between clock edges
   task automatic inject(input inject_t event_info);
-    int addr = jobs[event_info.job].addr;
+    int slot = jobs[event_info.job].slot;
+    int addr = jobs[event_info.job].addr - (slot - slot / 2) * RPB;
     int first_bit = event_info.lane * `KAY_ECC_W + $urandom_range(0, `KAY_ECC_W - 1);
     int second_bit = event_info.lane * `KAY_ECC_W +
         (first_bit - event_info.lane * `KAY_ECC_W + $urandom_range(
         1, `KAY_ECC_W - 1
     )) % `KAY_ECC_W;
-    dut.u_acc_ram.g_flops.mem[addr][first_bit] = ~dut.u_acc_ram.g_flops.mem[addr][first_bit];
-    if (event_info.bits == 2) begin
-      dut.u_acc_ram.g_flops.mem[addr][second_bit] = ~dut.u_acc_ram.g_flops.mem[addr][second_bit];
+    if (event_info.odd_half) begin
+      dut.u_odd_ram.g_flops.mem[addr][first_bit] ^= 1'b1;
+      if (event_info.bits == 2) dut.u_odd_ram.g_flops.mem[addr][second_bit] ^= 1'b1;
+    end else begin
+      dut.u_even_ram.g_flops.mem[addr][first_bit] ^= 1'b1;
+      if (event_info.bits == 2) dut.u_even_ram.g_flops.mem[addr][second_bit] ^= 1'b1;
     end
   endtask
 
@@ -1010,6 +1374,7 @@ module tb_acc_bank #(
       end
     end
     checked_rows++;
+    if (jobs[k].kind == `KAY_OPK_ADD && is_exact(k)) checked_exact++;
   endtask
 
   // ==========================================================================
@@ -1044,8 +1409,8 @@ module tb_acc_bank #(
       fail($sformatf("%0d result rows read, expected %0d", checked_rows, expected_rows));
     end
 
-    $display("checked %0d rows, %0d of them with range, and %0d error events", checked_rows,
-             checked_ranges, checked_events);
+    $display("checked %0d rows, %0d of them exact and %0d with range, and %0d error events",
+             checked_rows, checked_exact, checked_ranges, checked_events);
     if (errors == 0 && checked_rows > 0) begin
       $display("TEST PASSED");
     end else begin
