@@ -150,25 +150,38 @@ module tb;
   // Memory faults
   // --------------------------------------------------------------------------
   // The write address is taken at the clock edge that writes the word, and the
-  // bits are flipped half a cycle later, so the next read sees the fault.
+  // bits are flipped half a cycle later, so the next read sees the fault. An
+  // accumulator fault goes to the even or odd half of the array, whichever
+  // flip_acc_half names.
 
   for (genvar bank = 0; bank < PORTS; bank++) begin : g_flip
     int acc_address = -1;
     int result_address = -1;
+    bit acc_odd = 0;
 
     always @(posedge clk) begin
-      if (kay_tb_pkg::flip_acc_bank == bank && dut.g_bank[bank].u_acc_bank.u_acc_ram.wr_en)
-        acc_address = dut.g_bank[bank].u_acc_bank.u_acc_ram.wr_addr;
+      if (kay_tb_pkg::flip_acc_bank == bank) begin
+        acc_odd = kay_tb_pkg::flip_acc_half == 1;
+        if (!acc_odd && dut.g_bank[bank].u_acc_bank.u_even_ram.wr_en)
+          acc_address = dut.g_bank[bank].u_acc_bank.u_even_ram.wr_addr;
+        if (acc_odd && dut.g_bank[bank].u_acc_bank.u_odd_ram.wr_en)
+          acc_address = dut.g_bank[bank].u_acc_bank.u_odd_ram.wr_addr;
+      end
       if (kay_tb_pkg::flip_result_bank == bank && dut.g_bank[bank].u_acc_bank.u_result_ram.wr_en)
         result_address = dut.g_bank[bank].u_acc_bank.u_result_ram.wr_addr;
     end
 
     always @(negedge clk) begin
       if (acc_address >= 0) begin
-        dut.g_bank[bank].u_acc_bank.u_acc_ram.g_flops.mem[acc_address][3] ^= 1'b1;
-        if (kay_tb_pkg::flip_acc_bits > 1) dut.g_bank[bank].u_acc_bank.u_acc_ram.g_flops.mem[acc_address][20] ^= 1'b1;
-        $display("fault: %0d bits flipped in bank %0d accumulator word %0d at cycle %0d", kay_tb_pkg::flip_acc_bits,
-                 bank, acc_address, kay_model_pkg::now);
+        if (acc_odd) begin
+          dut.g_bank[bank].u_acc_bank.u_odd_ram.g_flops.mem[acc_address][3] ^= 1'b1;
+          if (kay_tb_pkg::flip_acc_bits > 1) dut.g_bank[bank].u_acc_bank.u_odd_ram.g_flops.mem[acc_address][20] ^= 1'b1;
+        end else begin
+          dut.g_bank[bank].u_acc_bank.u_even_ram.g_flops.mem[acc_address][3] ^= 1'b1;
+          if (kay_tb_pkg::flip_acc_bits > 1) dut.g_bank[bank].u_acc_bank.u_even_ram.g_flops.mem[acc_address][20] ^= 1'b1;
+        end
+        $display("fault: %0d bits flipped in bank %0d accumulator %s half word %0d at cycle %0d",
+                 kay_tb_pkg::flip_acc_bits, bank, acc_odd ? "odd" : "even", acc_address, kay_model_pkg::now);
         kay_tb_pkg::flip_acc_bank = -1;
         kay_tb_pkg::flips_done++;
         acc_address = -1;
