@@ -618,28 +618,34 @@ The 1,024 element converters account for most of the added cells.
 8. Accumulator bank
 ===================
 
-``kay_acc_bank #(PORTS, LANES, SLOTS)`` owns one accumulator array and one result-buffer slice, each ``kay_ram_1r1w`` of BANK_ROWS words of LANES x 39 bits (SECDED per 32-bit lane).
+``kay_acc_bank #(PORTS, LANES, SLOTS)`` owns an accumulator array in two halves and one result-buffer slice, each a ``kay_ram_1r1w`` of words of LANES x 39 bits (SECDED per 32-bit lane).
+The even half (``u_even_ram``) holds the rows of even slots and the odd half (``u_odd_ram``) those of odd slots, ceil(SLOTS / 2) x RPB words each, and the result slice (``u_result_ram``) holds BANK_ROWS words.
 The pipeline of an op presented at the bank input in cycle t is listed in the following table.
 
-=====  ==================================================================
-Cycle  Step
-=====  ==================================================================
-t      Arrival counter read and incremented, SRAM read issued
-t+1    SRAM word out
-t+2    SECDED correction, registered
-t+3    Operand select, adder stage 1
-t+4    Adder stage 2
-t+5    Adder stage 3, result and range output registered
-t+6    Write stage: accumulator write, or result-slice write for a final op,
-       and the row's range flag set
-=====  ==================================================================
+==========  ==================================================================
+Cycle       Step
+==========  ==================================================================
+t           Arrival counter read and incremented, SRAM read of one or both
+            halves issued
+t+1         SRAM words out, half of an ordinary op selected; grid conversion
+            of an exact op's data starts
+t+2         SECDED correction, registered
+t+3         Operand select, adder stage 1 (fp32 and exact lanes)
+t+4         Adder stage 2
+t+5         Adder stage 3, result and range output registered
+t+6         Write stage: accumulator write and the row's range flag set
+t+7 to t+9  Conversion stages of a final op or a result write, result-slice
+            write at t+9
+t+10        Row event
+==========  ==================================================================
 
 The operand of an op is the result of the youngest older op to the same row whose write the SRAM read did not see, else the corrected SRAM word.
 Ops spaced 3 to 6 cycles apart need forwarding, because an op 6 cycles ahead writes in the cycle of the read.
 The write stage feeds the operand select (spacing 3), the correction stage (spacing 4) and the raw word register (spacing 5), and one code-word history register covers spacing 6.
 An op whose counter read zero adds -0 instead, under every operator, so its value is written unchanged (section 8.1).
-When the new count equals ``op_member_count``, the op is final: its sum goes to the result slice instead of the accumulator, ``row_valid`` pulses with the slot, allocation number, row, the compare-only saturation flag (``kay_sat_check``) and the range flag (section 8.2), and the accumulator is not written.
-Ops of kind ``KAY_OPK_RESULT`` write their data to the result slice and report the row without adding.
+When the new count equals ``op_member_count``, the op is final: the accumulator is not written, and its sum passes the conversion stages to the result slice (section 8.4).
+``row_valid`` then pulses with the slot, allocation number, row, the compare-only saturation flag (``kay_sat_check``) and the range flag (section 8.2).
+Ops of kind ``KAY_OPK_RESULT`` write their data to the result slice and report the row without adding, at the same depth.
 SECDED is checked only when the SRAM word is the operand.
 A double-bit error pulses ``poison_valid``; a corrected error pulses ``ecc_corr``.
 ``alloc_valid`` and ``alloc_slot`` clear the slot's RPB arrival counters and range flags.
@@ -685,10 +691,11 @@ Signal          Dir    Width  Meaning
 ==============  =====  =====  ====================================================================
 
 ``op_range`` is staged with the op to the write stage.
-There the op's own bit is its ``op_range`` ORed with the ``range`` outputs of its lanes, and every op, final or not, ORs it into its row's flag.
+An exact op ORs the ``out_range`` outputs of its grid conversions into it when stage 4 is loaded.
+At the write stage the op's own bit is this bit ORed with the ``range`` outputs of its lanes, the exact lanes for an exact op and the fp32 lanes otherwise, and every op, final or not, ORs it into its row's flag.
 Ops to one row reach the write stage in issue order and at least three cycles apart, so when a final op arrives there the flag already holds the bits of every older op of the row.
 The flag is therefore never read at issue and needs no forwarding.
-The row event reports the flag ORed with the op's own bit, registered with ``row_valid`` and ``row_saturated``.
+The row event reports the flag ORed with the op's own bit, taken at the write stage and carried beside the conversion stages to ``row_range``.
 A result write reports its ``op_range`` ORed with the flag, which in a leaf or intermediate engine holds the bits of the slot's own sum.
 The flags are cleared with the arrival counters, one cycle after ``alloc_valid``, and reset.
 The flag update is written as a decoded row mask gated by the write, so an unknown row address of an empty write stage never reaches the flags in simulation.
@@ -705,7 +712,43 @@ A rounding carry moves into the exponent field.
 An overflowed element becomes 0x7BFF under the default policy and 0x7C00 under the non-saturating one, with its sign, and NaN becomes 0x7E00.
 Each fp16 element takes the low 16 bits of its lane's word and is packed like bf16, LANES x 16 bits of payload per row.
 
-8.4 Synthesis
+8.4 Slot pairs and exact sums
+-----------------------------
+
+An op whose ``op_reduce`` bit 2 is set belongs to an exact chunk, which holds a pair of slots 2i and 2i + 1 and is named by its even slot.
+Row r of slot s sits at half address (s >> 1) x RPB + r div PORTS, which the bank forms as ``op_addr`` less ceil(s / 2) x RPB so that no divider is needed.
+The input added for the feature is listed in the following table.
+
+===============  =====  =====  ==================================================================
+Signal           Dir    Width  Meaning
+===============  =====  =====  ==================================================================
+``op_in_scale``  in     7      in_scale of the op's group, which sets the grid of an exact op
+===============  =====  =====  ==================================================================
+
+An ordinary op reads and writes only the half of its slot's parity.
+The two slots of a pair therefore share half addresses but never a word, and while an exact chunk holds the pair its odd slot takes no other chunk.
+Each lane of an exact row holds a 64-bit word, with bits 31:0 in the even half and bits 63:32 (the state and the upper count bits) in the odd half, each as a 32-bit lane word with its own SECDED code.
+An exact op reads both halves at issue and writes both at the write stage.
+An ordinary sum is placed in the data of both halves and only its own half is enabled, so the low word after correction serves every ordinary op.
+The half of an ordinary op's read is picked before the raw word register, and the decode stage gains no mux.
+A single-bit error in either half of an exact word is corrected and counted on ``ecc_corr``, and a double-bit error in either half pulses ``poison_valid``.
+The odd half is judged only for exact ops and, as for ordinary words, only when the SRAM word becomes the operand.
+
+Each lane has a ``kay_exact_grid``, which converts the op's fp32 data to a word between stage 1 and adder entry, and a ``kay_exact_add`` beside the fp32 adder, with the same three-cycle latency.
+The blocking distance and the forwarding spacings are therefore those of the fp32 lanes.
+A first arrival adds the zero word, so its converted value is written unchanged.
+Ordinary and exact ops never share a row, so each adder takes only its own sum at spacing 3, and the correction, raw word and history registers carry both 32-bit halves.
+The exact operand has selects of its own (``s3_exact_zero_reg`` and ``s3_exact_ahead_reg``), settled a stage early, so that neither operand mux gains a level and the fp32 selects keep their fan-out.
+The exact operand is the zero word for every ordinary op.
+
+Every op that writes the result slice, final ops of every mode and result writes alike, passes KAY_CONV_LAT (3) stages of ``kay_exact_round`` per lane after the write stage.
+A final exact op is rounded to odd unless its ``op_out_fmt`` is FP32, and to nearest even otherwise, which covers every partial because the lane gives partial-producing ops FP32.
+Every other op passes the stages unchanged.
+The result slice's own SECDED encoder, the saturation check and the row event follow the conversion, so result writes and row events keep one depth for every op, three cycles later than in release 1.2.
+The accumulator write and the forwarding stay at the write stage.
+The row fields and the row's range bit wait beside the conversion in a register of three stages.
+
+8.5 Synthesis
 -------------
 
 The bank was synthesized alone at the default build with ``make build/syn/kay_acc_bank/results.txt`` (slow corner, 450 MHz), with the results listed in the following table.
