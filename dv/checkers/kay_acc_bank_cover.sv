@@ -22,6 +22,12 @@ module kay_acc_bank_cover #(
     input logic                  ahead5,
     input logic                  ahead6,
     input logic                  s3_check_reg,
+    input logic                  sram_used,
+    input logic                  s2_exact_reg,
+    input logic [     LANES-1:0] single_low,
+    input logic [     LANES-1:0] single_high,
+    input logic [     LANES-1:0] double_low,
+    input logic [     LANES-1:0] double_high,
     input logic [  LANES*32-1:0] s3_data_reg,
     input logic [  LANES*32-1:0] operand,
     input logic                  ecc_corr,
@@ -304,6 +310,25 @@ module kay_acc_bank_cover #(
 
   c_acc_ecc_double :
   cover property (poison_valid);
+
+  // Errors in each half of an exact word that becomes the operand
+  logic [3:0] exact_errors;
+
+  always_ff @(posedge clk) begin
+    exact_errors <= {4{s2_exact_reg}} & {|double_high, |double_low, |single_high, |single_low};
+  end
+
+  c_exact_ecc_single_even :
+  cover property (sram_used && exact_errors[0]);
+
+  c_exact_ecc_single_odd :
+  cover property (sram_used && exact_errors[1]);
+
+  c_exact_ecc_double_even :
+  cover property (sram_used && exact_errors[2]);
+
+  c_exact_ecc_double_odd :
+  cover property (sram_used && exact_errors[3]);
 
   // ==========================================================================
   // Range

@@ -549,7 +549,6 @@ module tb_acc_bank #(
   // An exact op's words: the first arrival writes its grid word and later
   // ones add to the row's word. The result is the row's word rounded.
   function automatic void fold_exact(input int job, input logic [ROW_W-1:0] data);
-    /*verilator no_inline_task*/
     exact_t word;
     bit off_grid;
     bit clamped;
