@@ -756,18 +756,20 @@ The bank was synthesized alone at the default build with ``make build/syn/kay_ac
 =====================================  =============================================================
 Figure                                 Value
 =====================================  =============================================================
-Cells                                  248,267
-Registers                              54,272 (46,317 in release 1.0)
-Area                                   107,439 um2
-Setup slack, layout estimate           +4 ps
-Setup slack, ideal clock               -630 ps (fan-out nets before repair)
-Latest path                            ``s6_out_scale_reg`` through the scaled-exponent compare of
-                                       the saturation check into ``saturated_reg``
-Run time and peak memory               71 s, 1.4 GB
+Cells                                  624,819 (248,267 in release 1.2)
+Registers                              130,625 (54,272 in release 1.2)
+Area                                   160,450 um2 (107,439 in release 1.2)
+Setup slack, layout estimate           +18 ps (+4 ps in release 1.2)
+Setup slack, ideal clock               -508 ps (fan-out nets before repair)
+Latest path                            Stage 2 of ``kay_exact_add``, the upper count add with the
+                                       carry of stage 1
+Run time and peak memory               93 s, 4.1 GB
 =====================================  =============================================================
 
+The exact lanes add about 2,900 cells and 600 registers per lane: the grid conversion, the exact adder and the conversion stages, the 64-bit operand select, and the decoders, encoders and correction registers of the second half.
+The two array halves take 156 register-file tiles of 64 x 64, as many as the single array of release 1.2, and the bank 312 with its result slice.
 The range logic adds 263 registers to a bank: one range register per lane, BANK_ROWS flags, six stage registers and the event register.
-The estimate moves by a few picoseconds between netlists, and the same build without the range logic and fp16 output gave +0.3 ps, with its latest path through the spacing-3 forwarding.
+The estimate moves by a few picoseconds between netlists, and a build of the same bank with an earlier conversion module gave -7 ps on the same adder path.
 
 8.6 Exact arithmetic
 --------------------
