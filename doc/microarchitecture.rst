@@ -636,8 +636,8 @@ Cycle       Step
 ==========  ==================================================================
 t           Arrival counter read and incremented, SRAM read of one or both
             halves issued
-t+1         SRAM words out, half of an ordinary op selected; grid conversion
-            of an exact op's data starts
+t+1         SRAM words out, half of an ordinary op selected, grid conversion
+            of an exact op's data started
 t+2         SECDED correction, registered
 t+3         Operand select, adder stage 1 (fp32 and exact lanes)
 t+4         Adder stage 2
@@ -726,7 +726,7 @@ Each fp16 element takes the low 16 bits of its lane's word and is packed like bf
 
 An op whose ``op_reduce`` bit 2 is set belongs to an exact chunk, which holds a pair of slots 2i and 2i + 1 and is named by its even slot.
 Row r of slot s sits at half address (s >> 1) x RPB + r div PORTS, which the bank forms as ``op_addr`` less ceil(s / 2) x RPB so that no divider is needed.
-The input added for the feature is listed in the following table.
+The input that sets the grid is listed in the following table.
 
 ===============  =====  =====  ==================================================================
 Signal           Dir    Width  Meaning
