@@ -63,6 +63,9 @@ MINIMUM = 1
 MAXIMUM = 2
 OPERATORS = (SUM, MINIMUM, MAXIMUM)
 
+# Reduce code of an exact E5M2 sum group: the sum operator with the exact bit
+EXACT = 4
+
 # Operand marks of one entry, as the cover points read them
 MARK_PLUS_MINUS = 1
 MARK_MINUS_PLUS = 2
@@ -417,6 +420,160 @@ def sum_column(bits, members):
 
 
 # ----------------------------------------------------------------------------
+# Exact sums
+# ----------------------------------------------------------------------------
+# An exact group's element is an integer count of the grid unit
+# u = 2^(in_scale - 16), or a NaN or infinity state. Counts are rounded into
+# each output format with integer arithmetic from the format's fields.
+
+GRID_BIAS = 16
+STATE_FINITE = 0
+STATE_POS_INF = 1
+STATE_NEG_INF = 2
+STATE_NAN = 3
+NEAREST_EVEN = 0
+TO_ODD = 1
+UNBOUNDED = -(1 << 20)
+
+# exponent bits, fraction bits, bias
+FORMAT_FIELDS = {E4M3: (4, 3, 7), E5M2: (5, 2, 15), FP32: (8, 23, 127), BF16: (8, 7, 127), FP16: (5, 10, 15)}
+SIGN_BIT = {E4M3: 0x80, E5M2: 0x80, FP32: 0x80000000, BF16: 0x8000, FP16: 0x8000}
+INF_CODE = {E5M2: 0x7C, FP32: 0x7F800000, BF16: 0x7F80, FP16: 0x7C00}
+LARGEST_VALUE = {fmt: Fraction(shape[2]) for fmt, shape in FORMAT_SHAPE.items()}
+TOP_EXPONENT = {fmt: math.frexp(shape[2])[1] - 1 for fmt, shape in FORMAT_SHAPE.items()}
+
+
+def e5m2_count(code):
+    """Signed count of 2^-16 of a finite E5M2 code, from its ml_dtypes value."""
+    units = Fraction(float(DECODE[E5M2][code])) * 2**GRID_BIAS
+    if units.denominator != 1:
+        raise ValueError(f"E5M2 code {code:#x} is not a whole number of grid units")
+    return int(units)
+
+
+E5M2_COUNTS = np.zeros(256, dtype=np.int64)
+E5M2_STATES = np.zeros(256, dtype=np.int64)
+for _code in range(256):
+    _value = DECODE[E5M2][_code]
+    if math.isnan(_value):
+        E5M2_STATES[_code] = STATE_NAN
+    elif math.isinf(_value):
+        E5M2_STATES[_code] = STATE_POS_INF if _value > 0 else STATE_NEG_INF
+    else:
+        E5M2_COUNTS[_code] = e5m2_count(_code)
+COUNT_CODE = {int(E5M2_COUNTS[code]): code for code in range(1, 0x7C)}
+COUNT_STEPS = sorted(COUNT_CODE)
+
+
+def count_code(count, rng=None):
+    """E5M2 code of a signed representable count; zero takes a random sign when rng is given."""
+    if count == 0:
+        return rng.choice([0x00, 0x80]) if rng else 0x00
+    return COUNT_CODE[abs(count)] | (0x80 if count < 0 else 0)
+
+
+def column_state(codes):
+    """State and count total of one element over the members' E5M2 codes."""
+    states = {int(E5M2_STATES[code]) for code in codes}
+    if STATE_NAN in states or {STATE_POS_INF, STATE_NEG_INF} <= states:
+        return STATE_NAN, 0
+    if STATE_POS_INF in states:
+        return STATE_POS_INF, 0
+    if STATE_NEG_INF in states:
+        return STATE_NEG_INF, 0
+    return STATE_FINITE, int(sum(int(E5M2_COUNTS[code]) for code in codes))
+
+
+def round_scaled(magnitude, exponent, precision, emin, mode):
+    """magnitude x 2^exponent rounded to precision bits, subnormal below 2^emin,
+    as (steps, quantum) with the value steps x 2^quantum."""
+    top = magnitude.bit_length() - 1 + exponent
+    quantum = max(top, emin) - precision + 1
+    shift = quantum - exponent
+    if shift <= 0:
+        return magnitude << -shift, quantum
+    steps, rest = divmod(magnitude, 1 << shift)
+    if mode == TO_ODD:
+        return steps | (1 if rest else 0), quantum
+    half = 1 << (shift - 1)
+    if rest > half or (rest == half and steps & 1):
+        steps += 1
+    return steps, quantum
+
+
+def scaled_value(steps, quantum):
+    return Fraction(steps) * Fraction(2) ** quantum
+
+
+def encode_fields(negative, steps, quantum, fmt):
+    """Bits of a finite value steps x 2^quantum that the format holds."""
+    exponent_bits, fraction_bits, bias = FORMAT_FIELDS[fmt]
+    sign = SIGN_BIT[fmt] if negative else 0
+    if steps == 0:
+        return sign
+    top = steps.bit_length() - 1 + quantum
+    emin = 1 - bias
+    if top < emin:
+        return sign | steps << (quantum - emin + fraction_bits)
+    shift = quantum - top + fraction_bits
+    significand = steps << shift if shift >= 0 else steps >> -shift
+    if scaled_value(significand, top - fraction_bits) != scaled_value(steps, quantum):
+        raise ValueError(f"{steps} x 2^{quantum} does not fit format {fmt}")
+    return sign | (top + bias) << fraction_bits | (significand - (1 << fraction_bits))
+
+
+def special_code(state, fmt):
+    if state == STATE_NAN:
+        return NAN_CODE[fmt]
+    sign = SIGN_BIT[fmt] if state == STATE_NEG_INF else 0
+    return (0x7F if fmt == E4M3 else INF_CODE[fmt]) | sign
+
+
+def round_output(negative, magnitude, exponent, fmt, non_saturating):
+    """Code and overflow of magnitude x 2^exponent rounded once to nearest even."""
+    precision, emin, _ = FORMAT_SHAPE[fmt]
+    steps, quantum = round_scaled(magnitude, exponent, precision, emin, NEAREST_EVEN)
+    if scaled_value(steps, quantum) <= LARGEST_VALUE[fmt]:
+        return encode_fields(negative, steps, quantum, fmt), False
+    if non_saturating:
+        return special_code(STATE_NEG_INF if negative else STATE_POS_INF, fmt), True
+    steps, quantum = round_scaled(int(LARGEST_VALUE[fmt]), 0, precision, emin, NEAREST_EVEN)
+    return encode_fields(negative, steps, quantum, fmt), True
+
+
+def exact_result(state, total, in_scale, out_scale, fmt, non_saturating):
+    """Expected code and saturated flag of one element of an exact group.
+
+    FP32 results are the count rounded to nearest even at 24 bits, then scaled
+    and rounded by the downcast; other formats are the exact sum times
+    2^out_scale rounded once. Both are checked against the engine's path
+    (round to odd at 24 bits, then the downcast) and the float64 downcast."""
+    if state != STATE_FINITE:
+        return special_code(state, fmt), False
+    if total == 0:
+        return 0, False
+    negative = total < 0
+    magnitude = abs(total)
+    grid = in_scale - GRID_BIAS
+    if fmt == FP32:
+        steps, quantum = round_scaled(magnitude, grid, 24, UNBOUNDED, NEAREST_EVEN)
+        code, overflow = round_output(negative, steps, quantum + out_scale, fmt, non_saturating)
+        x = math.ldexp(float(steps), quantum + out_scale)
+    else:
+        code, overflow = round_output(negative, magnitude, grid + out_scale, fmt, non_saturating)
+        steps, quantum = round_scaled(magnitude, grid, 24, UNBOUNDED, TO_ODD)
+        engine = round_output(negative, steps, quantum + out_scale, fmt, non_saturating)
+        if engine != (code, overflow):
+            raise ValueError(f"count {total} at grid 2^{grid}: rounding to odd first gives {engine}, "
+                             f"once-rounding gives {(code, overflow)} in format {fmt}")
+        x = math.ldexp(float(magnitude), grid + out_scale)
+    if downcast(-x if negative else x, fmt, non_saturating) != (code, overflow):
+        raise ValueError(f"count {total} at grid 2^{grid}: the float64 downcast gives "
+                         f"{downcast(-x if negative else x, fmt, non_saturating)}, the count gives {(code, overflow)}")
+    return code, overflow
+
+
+# ----------------------------------------------------------------------------
 # Minimum and maximum
 # ----------------------------------------------------------------------------
 
@@ -760,6 +917,99 @@ class WideMaker(DataMaker):
         return codes
 
 
+class ExactMaker(DataMaker):
+    """Member codes of exact E5M2 groups: ties of the output format, large
+    values that cancel around small ones, and the largest magnitude."""
+
+    def __init__(self, rng, group):
+        super().__init__(rng, E5M2)
+        self.out_fmt = group.out_fmt
+        self.shift = group.in_scale - GRID_BIAS + group.out_scale
+
+    def pad(self, parts, members):
+        """Fill up to members with zeros, cancelling pairs and halved parts."""
+        rng = self.rng
+        parts = list(parts)
+        while len(parts) < members:
+            pick = rng.random()
+            halves = [index for index, part in enumerate(parts) if part % 2 == 0 and abs(part) // 2 in COUNT_CODE]
+            if pick < 0.35 and members - len(parts) >= 2:
+                step = rng.choice(COUNT_STEPS) * rng.choice([1, -1])
+                parts += [step, -step]
+            elif pick < 0.7 and halves:
+                index = rng.choice(halves)
+                parts[index] //= 2
+                parts.append(parts[index])
+            else:
+                parts.append(0)
+        rng.shuffle(parts)
+        return [count_code(part, rng) for part in parts]
+
+    def tie_places(self):
+        """(base exponent, quantum exponent) in grid units of every binade
+        where a tie of the output format can be built from a base 2^A."""
+        precision, emin, _ = FORMAT_SHAPE[self.out_fmt]
+        places = []
+        for base in range(1, 32):
+            exponent = base + self.shift
+            if exponent > TOP_EXPONENT[self.out_fmt] or (self.out_fmt == FP32 and exponent < emin):
+                continue
+            quantum = max(exponent, emin) - precision + 1 - self.shift
+            if 1 <= quantum <= base:
+                places.append((base, quantum))
+        return places
+
+    def tie_column(self, members):
+        """A sum exactly halfway between two output values, or one grid unit
+        either side; half of them in binades where that unit lies below the
+        24 bits kept by the engine's first rounding."""
+        rng = self.rng
+        places = self.tie_places()
+        if members < 2 or not places:
+            return [self.random_code(False) for _ in range(members)]
+        deep = [place for place in places if place[0] >= 25]
+        base, quantum = rng.choice(deep if deep and rng.random() < 0.5 else places)
+        half = 1 << (quantum - 1)
+        offset = rng.choice([-1, 0, 0, 1]) if members > 2 else 0
+        sign = rng.choice([1, -1])
+        parts = [1 << base, rng.choice([half, 3 * half])] + ([offset] if offset else [])
+        return self.pad([sign * part for part in parts], members)
+
+    def cancel_column(self, members):
+        """Large values and their negatives around small ones, so that an fp32
+        sum would lose the small ones in some orders."""
+        rng = self.rng
+        large = [step for step in COUNT_STEPS if step >= 1 << 28]
+        small = [step for step in COUNT_STEPS if step <= 1 << 3]
+        parts = []
+        while len(parts) + 2 <= members and (not parts or rng.random() < 0.5):
+            step = rng.choice(large) * rng.choice([1, -1])
+            parts += [step, -step]
+        while len(parts) < members:
+            parts.append(rng.choice(small) * rng.choice([1, -1]))
+        rng.shuffle(parts)
+        return [count_code(part, rng) for part in parts]
+
+    def column(self, kind, members, context):
+        rng = self.rng
+        if kind == "ties":
+            return self.tie_column(members)
+        if kind == "cancel":
+            return self.cancel_column(members)
+        if kind == "largest":
+            recipe = rng.choice(["plus", "minus", "mixed", "pairs"])
+            if recipe == "plus":
+                return [self.largest] * members
+            if recipe == "minus":
+                return [self.largest | self.sign] * members
+            if recipe == "pairs":
+                codes = [self.largest, self.largest | self.sign] * (members // 2) + [self.largest] * (members % 2)
+                rng.shuffle(codes)
+                return codes
+            return [self.largest | rng.choice([0, self.sign]) for _ in range(members)]
+        return super().column(kind, members, context)
+
+
 class ScaleMaker:
     """E8M0 block scales of one MX contribution."""
 
@@ -822,6 +1072,7 @@ class Group:
         self.faulty = fields.get("faulty", 0)
         self.reduce = fields.get("reduce", SUM)
         self.scales = fields.get("scales", "random")
+        self.twin = fields.get("twin")
 
     def limit_target(self):
         """Sum that lands on the output format's overflow threshold."""
@@ -1127,6 +1378,9 @@ def scenario(name, opts, rng):
     elif name in NEW_SCENARIOS:
         groups = new_scenario(name, opts, rng)
 
+    elif name in EXACT_SCENARIOS:
+        groups = exact_scenario(name, opts, rng)
+
     else:
         raise ValueError(f"unknown scenario {name}")
     return groups
@@ -1134,6 +1388,116 @@ def scenario(name, opts, rng):
 
 NEW_SCENARIOS = ("formats_wide", "formats_mx", "saturate_new", "special_new", "minmax_new", "range", "subnormal",
                  "format_faults", "buffer_wide")
+
+
+EXACT_SCENARIOS = ("exact_formats", "exact_default", "exact_orders", "exact_ties", "exact_special")
+
+
+def clamp_scale(scale):
+    return max(-64, min(63, scale))
+
+
+def exact_out_scale(fmt, in_scale, rng):
+    """Output scale that brings sums of the larger E5M2 values just below the
+    top of an fp8 or fp16 format; any scale for fp32 and bf16."""
+    if fmt in (FP32, BF16):
+        return rng.randint(-64, 63)
+    return clamp_scale(TOP_EXPONENT[fmt] - 18 - in_scale + rng.randint(-3, 2))
+
+
+def tie_out_scale(fmt, in_scale, low, rng):
+    """Output scale that puts the top binades of the grid counts at the top of
+    the format, or with low, around its smallest normal value."""
+    precision, emin, _ = FORMAT_SHAPE[fmt]
+    shift = emin - 24 + rng.randint(0, 4) if low else TOP_EXPONENT[fmt] - 31 + rng.randint(0, 6)
+    return clamp_scale(shift - in_scale + GRID_BIAS)
+
+
+def exact_scenario(name, opts, rng):
+    """Scenarios of exact E5M2 sum groups."""
+    ports, lanes, members = opts.ports, opts.lanes, opts.members
+    full = MAX_ROWS * lanes
+    groups = []
+
+    def add(size, **fields):
+        size = min(size, members)
+        ranks = sorted(rng.sample(range(members), size))
+        fields.setdefault("in_fmt", E5M2)
+        fields.setdefault("reduce", EXACT)
+        fields.setdefault("count", rng.choice([lanes, full // 2 + 3]))
+        fields.setdefault("chunks", opts.chunks)
+        fields.setdefault("quota", 2)
+        groups.append(Group(140 + len(groups), ranks, spread_ports(ranks, ports, rng, "random"), **fields))
+        return groups[-1]
+
+    if name == "exact_formats":
+        # Every output format and policy, each with random data and with sums
+        # around the overflow threshold, at random scales
+        for out_fmt in ALL_OUTPUTS:
+            for sat in (0, 1):
+                for kind in ("wide", "saturate"):
+                    in_scale = rng.choice([-64, 63, rng.randint(-64, 63), rng.randint(-8, 8)])
+                    out_scale = exact_out_scale(out_fmt, in_scale, rng)
+                    if kind == "saturate":
+                        out_scale = clamp_scale(TOP_EXPONENT[out_fmt] - 12 - in_scale)
+                    add(rng.choice([2, 5, 8]), out_fmt=out_fmt, sat=sat, in_scale=in_scale, out_scale=out_scale,
+                        kind=kind)
+
+    elif name == "exact_default":
+        for out_fmt in ALL_OUTPUTS:
+            for sat in (0, 1):
+                in_scale = rng.randint(-8, 8)
+                add(8, out_fmt=out_fmt, sat=sat, in_scale=in_scale, out_scale=exact_out_scale(out_fmt, in_scale, rng),
+                    kind="wide", count=rng.choice([lanes, 3 * lanes + 1]))
+        for out_fmt, in_scale, out_scale, sat in ((FP32, 0, 0, 0), (E5M2, 0, -7, 1), (BF16, 63, 63, 1)):
+            add(members, out_fmt=out_fmt, sat=sat, in_scale=in_scale, out_scale=out_scale, kind="largest", count=lanes)
+
+    elif name == "exact_orders":
+        # A group and three twins that carry its data in shuffled member order
+        # on other ports, each chunk with the same data
+        for out_fmt, kind, size in ((FP32, "cancel", 6), (FP16, "wide", 8)):
+            in_scale = rng.randint(-8, 8)
+            out_scale = 0 if out_fmt == FP32 else exact_out_scale(out_fmt, in_scale, rng)
+            source = add(size, out_fmt=out_fmt, in_scale=in_scale, out_scale=out_scale, kind=kind, entries=1,
+                         count=2 * lanes + 7)
+            for _ in range(3):
+                add(size, out_fmt=out_fmt, in_scale=in_scale, out_scale=out_scale, kind=kind, entries=1,
+                    count=source.count, twin=source.gid)
+
+    elif name == "exact_ties":
+        for out_fmt in ALL_OUTPUTS:
+            for sat, low in ((0, False), (1, False), (rng.randint(0, 1), True)):
+                if low and out_fmt == FP32:
+                    continue
+                in_scale = -64 if low and out_fmt == BF16 else rng.choice([-64, 63, rng.randint(-64, 63)])
+                add(rng.choice([3, 5, 8]), out_fmt=out_fmt, sat=sat, in_scale=in_scale,
+                    out_scale=tie_out_scale(out_fmt, in_scale, low, rng), kind="ties")
+
+    elif name == "exact_special":
+        for out_fmt in ALL_OUTPUTS:
+            in_scale = rng.choice([-64, 0, 63])
+            add(rng.choice([2, 5, 8]), out_fmt=out_fmt, in_scale=in_scale,
+                out_scale=exact_out_scale(out_fmt, in_scale, rng), kind="special", count=2 * lanes + 7)
+        for out_fmt, size in ((E4M3, 1), (FP32, 2), (BF16, 5)):
+            add(size, out_fmt=out_fmt, kind="zeros", count=2 * lanes + 7)
+
+        # The largest magnitude from every member, in range and overflowing
+        for out_fmt, in_scale, out_scale, sat in ((FP32, 0, 0, 0), (E5M2, 0, -7, 1), (FP32, 63, 63, 0),
+                                                  (FP32, 63, 63, 1)):
+            add(members, out_fmt=out_fmt, sat=sat, in_scale=in_scale, out_scale=out_scale, kind="largest", count=lanes)
+
+        # Input scales at both ends, with sums around each threshold where the
+        # output scale reaches them, and tiny results elsewhere
+        for out_fmt in ALL_OUTPUTS:
+            for in_scale in (-64, 63):
+                threshold = TOP_EXPONENT[out_fmt] + 1
+                out_scale = clamp_scale(threshold - 12 - in_scale)
+                reach = in_scale + out_scale + 18 >= threshold
+                for sat in (0, 1):
+                    add(rng.choice([3, 8]), out_fmt=out_fmt, sat=sat, in_scale=in_scale,
+                        out_scale=out_scale if reach else -64, kind="saturate" if reach else "wide")
+
+    return groups
 
 
 def new_scenario(name, opts, rng):
@@ -1397,9 +1761,95 @@ def build_new(group, rng, lanes, pool_lines, low_lines, high_lines, scale_lines,
     group_lines(group, pool_base, expect_base, config, scale_base)
 
 
+def build_exact(group, rng, lanes, pool_lines, low_lines, high_lines, config, flags, tables):
+    """Payloads and expected results of an exact group. A twin group takes the
+    tables of its source group with the members in another order."""
+    members = len(group.ranks)
+    pool_base = len(pool_lines)
+    expect_base = len(low_lines)
+    maker = ExactMaker(rng, group)
+    out_bytes = FORMAT_BYTES[group.out_fmt]
+    order = list(range(members))
+    if group.twin is not None:
+        rng.shuffle(order)
+    made = []
+    for entry in range(group.entries):
+        if group.twin is not None:
+            table = tables[group.twin][0][entry][order]
+        else:
+            columns = [maker.column(group.kind, members, group.context()) for _ in range(group.count)]
+            table = np.array(columns, dtype=np.uint8).T
+        made.append(table)
+        for row in table:
+            pool_lines += hex_lines(row.tobytes(), lanes)
+
+        result = bytearray()
+        overflow = False
+        marks = 0
+        for element in range(group.count):
+            column = table[:, element]
+            state, total = column_state(column)
+            if (E5M2_STATES[column] == STATE_NAN).any():
+                marks |= MARK_NAN
+            code, over = exact_result(state, total, group.in_scale, group.out_scale, group.out_fmt, group.sat)
+            overflow |= over
+            result += code.to_bytes(out_bytes, "little")
+        flags.append(f"flag {group.gid} {entry} {int(overflow)}")
+        flags.append(f"mark {group.gid} {entry} {marks}")
+        flags.append(f"range {group.gid} {entry} 0")
+        lines = hex_lines(result, lanes)
+        low_lines += lines
+        high_lines += lines
+    tables[group.gid] = (made, order)
+    group_lines(group, pool_base, expect_base, config)
+
+
+def order_report(groups, tables):
+    """Elements of each twin family whose fp32 sum, as an ordinary group would
+    form it, differs between the members' orders in rank and reverse rank."""
+    for source in groups:
+        twins = [group for group in groups if group.twin == source.gid]
+        if not twins:
+            continue
+        orders = []
+        for group in [source] + twins:
+            rows = [tables[source.gid][1][index] for index in tables[group.gid][1]]
+            orders += [rows, rows[::-1]]
+        table = tables[source.gid][0][0]
+        exponents = np.full(table.shape[1], source.in_scale)
+        bits = np.array([upcast(E5M2, row, exponents)[0] for row in table])
+        differ = 0
+        for element in range(table.shape[1]):
+            column = [int(code) for code in bits[:, element]]
+            if any(code & 0x7F800000 == 0x7F800000 for code in column):
+                continue
+            keys = [key_of(code) for code in column]
+            if len({fold_keys([keys[index] for index in rows])[0] for rows in orders}) > 1:
+                differ += 1
+        print(f"group {source.gid} and {len(twins)} twins: {len(orders)} member orders, "
+              f"{differ} of {table.shape[1]} elements would differ between them in fp32")
+
+
+def apply_options(groups, opts):
+    """Exact groups and scales asked for on the command line."""
+    exact = len(groups) if opts.exact else opts.exact_groups
+    for group in groups[:exact]:
+        group.in_fmt = E5M2
+        group.reduce = EXACT
+        group.quota = min(max(group.quota, 2), opts.slots)
+        if group.kind == "extremes":
+            group.kind = "random"
+    for group in groups:
+        if opts.in_scale is not None:
+            group.in_scale = opts.in_scale
+        if opts.out_scale is not None:
+            group.out_scale = opts.out_scale
+
+
 def build(opts):
     rng = random.Random(opts.seed)
     groups = scenario(opts.scenario, opts, rng)
+    apply_options(groups, opts)
     lanes = opts.lanes
     pool_lines = []
     low_lines = []
@@ -1407,6 +1857,7 @@ def build(opts):
     scale_lines = []
     config = [f"params {opts.ports} {lanes} {opts.slots} {opts.members}"]
     flags = []
+    tables = {}
 
     for group in groups:
         if group.count < 1 or group.count > MAX_ROWS * lanes:
@@ -1415,6 +1866,9 @@ def build(opts):
             raise ValueError(f"group {group.gid}: a scale is outside -64 to +63")
         if group.in_fmt in NEW_INPUTS:
             build_new(group, rng, lanes, pool_lines, low_lines, high_lines, scale_lines, config, flags)
+            continue
+        if group.reduce == EXACT:
+            build_exact(group, rng, lanes, pool_lines, low_lines, high_lines, config, flags, tables)
             continue
         maker = DataMaker(rng, group.in_fmt)
         members = len(group.ranks)
@@ -1492,6 +1946,7 @@ def build(opts):
             handle.write("\n".join(lines) + ("\n" if lines else ""))
     with open(os.path.join(opts.out, "scenario.txt"), "w") as handle:
         handle.write("\n".join(config) + "\n")
+    order_report(groups, tables)
     print(f"{opts.scenario}: {len(groups)} groups, {len(pool_lines)} pool beats, {len(low_lines)} result beats")
 
 
@@ -1513,6 +1968,10 @@ def main():
     parser.add_argument("--operators", choices=["sum", "minimum", "maximum", "mixed"], default="sum")
     parser.add_argument("--formats", choices=["fp8"] + sorted(FORMAT_CHOICES), default="fp8",
                         help="input formats of the traffic and perf groups")
+    parser.add_argument("--exact", action="store_true", help="make every group an exact E5M2 sum group")
+    parser.add_argument("--exact-groups", type=int, default=0, help="make the first N groups exact E5M2 sum groups")
+    parser.add_argument("--in-scale", type=int, help="input scale of every group")
+    parser.add_argument("--out-scale", type=int, help="output scale of every group")
     opts = parser.parse_args()
     try:
         build(opts)

@@ -17,9 +17,12 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from kay_gen import (  # noqa: E402
-    BF16, DECODE, DEFAULT_NAN, E4M3, E5M2, FP16, FP32, LARGEST_FP32, MAXIMUM, MINIMUM, MX_E4M3, MX_E5M2, RANGE_EITHER,
-    SUM, DataMaker, Group, ScaleMaker, WideMaker, add_keys, downcast, expect_new, fold, fp32_bits, fp32_value, is_nan,
-    key_of, maximum, minimum, mx_exponents, order_extreme, round_format, sum_column, upcast,
+    ALL_OUTPUTS, BF16, DECODE, DEFAULT_NAN, E4M3, E5M2, E5M2_COUNTS, E5M2_STATES, EXACT, FORMAT_SHAPE, FP16, FP32,
+    GRID_BIAS, LARGEST_FP32, LARGEST_VALUE, MAXIMUM, MINIMUM, MX_E4M3, MX_E5M2, NEAREST_EVEN, RANGE_EITHER,
+    STATE_FINITE, STATE_NAN, STATE_NEG_INF, STATE_POS_INF, SUM, UNBOUNDED, DataMaker, ExactMaker, Group, ScaleMaker,
+    WideMaker, add_keys, column_state, downcast, exact_result, expect_new, fold, fp32_bits, fp32_value, is_nan, key_of,
+    maximum, minimum, mx_exponents, order_extreme, round_format, round_output, round_scaled, sum_column,
+    tie_out_scale, upcast,
 )
 
 PLUS_ZERO = 0x00000000
@@ -333,6 +336,189 @@ def check_orders(problems, rng, count=600, orders=12):
         problems.append(f"random columns reached outcomes {seen}, not each of 0, 1 and either")
 
 
+# ----------------------------------------------------------------------------
+# Exact E5M2 sums
+# ----------------------------------------------------------------------------
+
+# E5M2 member codes, in_scale, out_scale, output format, non-saturating policy,
+# result code and saturated flag
+EXACT_SPOTS = [
+    ([0x7B] * 64, 0, 0, FP32, 0, 0x4A600000, False),          # 57,344 x 64 is 3,670,016
+    ([0xFB] * 64, 0, 0, FP32, 0, 0xCA600000, False),
+    ([0x7B] * 64, 63, 63, FP32, 0, 0x7F7FFFFF, True),         # 3,670,016 x 2^126 overflows
+    ([0xFB] * 64, 63, 63, FP32, 1, 0xFF800000, True),
+    ([0x7B] * 64, 0, -7, E5M2, 1, 0x77, False),               # 28,672
+    ([0x5C, 0x01], 0, 0, FP32, 0, 0x43800000, False),         # 256 + 2^-16 ties to 256
+    ([0x5C, 0x01, 0x01], 0, 0, FP32, 0, 0x43800001, False),   # 256 + 2^-15 is exact
+    ([0x5C, 0x01, 0x02], 0, 0, FP32, 0, 0x43800002, False),   # 256 + 3 x 2^-16 ties up to 256 + 2^-14
+    ([0xDC, 0x81], 0, 0, FP32, 0, 0xC3800000, False),
+    ([0x7B, 0x6C], 0, 0, E5M2, 0, 0x7B, True),                # 61,440 ties to 65,536 and overflows
+    ([0x7B, 0x6C], 0, 0, E5M2, 1, 0x7C, True),
+    ([0x7B, 0x6C, 0x81], 0, 0, E5M2, 0, 0x7B, False),         # 2^-16 below the tie
+    ([0x7B, 0x6C, 0x81], 0, 0, E5M2, 1, 0x7B, False),
+    ([0x7B, 0x6C, 0x01], 0, 0, E5M2, 1, 0x7C, True),
+    ([0xFB, 0xEC, 0x81], 0, 0, E5M2, 1, 0xFC, True),
+    ([0x5F, 0x4C], 0, 0, E4M3, 1, 0x7E, False),               # 464 ties to 448
+    ([0x5F, 0x4C, 0x01], 0, 0, E4M3, 0, 0x7E, True),
+    ([0x5F, 0x4C, 0x01], 0, 0, E4M3, 1, 0x7F, True),
+    ([0x7B, 0x70, 0xCC], 0, 0, FP16, 0, 0x7BFF, True),        # 65,520
+    ([0x7B, 0x70, 0xCC], 0, 0, FP16, 1, 0x7C00, True),
+    ([0x7B, 0x70, 0xCC, 0x81], 0, 0, FP16, 1, 0x7BFF, False),
+    ([0x5C, 0x3C], 0, 0, BF16, 0, 0x4380, False),             # 257 ties to 256
+    ([0x5C, 0x3C, 0x01], 0, 0, BF16, 0, 0x4381, False),       # only the sticky bit lifts it to 258
+    ([0x5C, 0x3C, 0x81], 0, 0, BF16, 0, 0x4380, False),
+    ([0x5D, 0x3C, 0x81], 0, 0, BF16, 0, 0x43A0, False),       # 321 - 2^-16
+    ([0x01], -64, -64, FP32, 0, 0x00000020, False),           # 2^-144, a subnormal result
+    ([0x01, 0x02], -64, -64, FP32, 0, 0x00000060, False),
+    ([0x01], -64, 63, E4M3, 0, 0x00, False),                  # 2^-17 underflows
+    ([0x81], -64, 63, E4M3, 0, 0x80, False),
+    ([0x7C, 0xFC], 0, 0, E4M3, 0, 0x7F, False),               # +inf with -inf is NaN
+    ([0x7C, 0xFC], 0, 0, E5M2, 0, 0x7E, False),
+    ([0x7C, 0xFC], 0, 0, FP32, 0, 0x7FC00000, False),
+    ([0x7C, 0xFC], 0, 0, BF16, 0, 0x7FC0, False),
+    ([0x7C, 0xFC], 0, 0, FP16, 0, 0x7E00, False),
+    ([0x7F, 0x3C], 0, 0, FP32, 0, 0x7FC00000, False),
+    ([0xFE, 0x7C], 0, 0, E5M2, 0, 0x7E, False),
+    ([0x7C, 0x7B, 0x7C], 0, 0, E4M3, 0, 0x7F, False),         # infinity is NaN of its sign in E4M3
+    ([0xFC, 0x7B], 0, 0, E4M3, 0, 0xFF, False),
+    ([0xFC, 0x7B], 0, 0, E5M2, 0, 0xFC, False),
+    ([0x7C, 0x7B], 63, 63, FP32, 0, 0x7F800000, False),
+    ([0xFC], 0, 0, BF16, 0, 0xFF80, False),
+    ([0x7C], 0, 0, FP16, 1, 0x7C00, False),
+    ([0x3C, 0xBC], 0, 0, FP32, 0, 0x00000000, False),         # 1 - 1 is +0
+    ([0xBC, 0x3C], 0, 0, E5M2, 0, 0x00, False),
+    ([0x80], 0, 0, FP32, 0, 0x00000000, False),               # a lone -0 is +0
+    ([0x80, 0x80], 0, 0, BF16, 0, 0x0000, False),
+]
+
+
+def exact_code(codes, in_scale, out_scale, fmt, policy):
+    state, total = column_state(codes)
+    return exact_result(state, total, in_scale, out_scale, fmt, policy)
+
+
+def check_exact_spots(problems):
+    for codes, in_scale, out_scale, fmt, policy, want, flag in EXACT_SPOTS:
+        got = exact_code(codes, in_scale, out_scale, fmt, policy)
+        if got != (want, flag):
+            problems.append(f"exact sum of {[f'{code:#04x}' for code in codes[:4]]}{'...' if len(codes) > 4 else ''} "
+                            f"at scales {in_scale} {out_scale} in format {fmt} policy {policy}: {got[0]:#x} {got[1]}, "
+                            f"expected {want:#x} {flag}")
+
+
+def check_e5m2_counts(problems):
+    """Grid counts of every E5M2 code against its fields."""
+    for code in range(256):
+        exponent = code >> 2 & 0x1F
+        fraction = code & 3
+        state = STATE_FINITE
+        count = fraction if exponent == 0 else (4 + fraction) << (exponent - 1)
+        if exponent == 0x1F:
+            state = STATE_NAN if fraction else (STATE_NEG_INF if code & 0x80 else STATE_POS_INF)
+            count = 0
+        if code & 0x80:
+            count = -count
+        if int(E5M2_COUNTS[code]) != count or int(E5M2_STATES[code]) != state:
+            problems.append(f"E5M2 code {code:#04x}: count {int(E5M2_COUNTS[code])} state {int(E5M2_STATES[code])}, "
+                            f"fields give {count} and {state}")
+
+
+def library_code(x, fmt, policy):
+    """Code of a float64 value by the casts the specification names, after
+    clamping under the default policy."""
+    largest = float(LARGEST_VALUE[fmt])
+    source = x if policy else max(-largest, min(largest, x))
+    with np.errstate(over="ignore"):
+        if fmt == FP16:
+            return int(np.array([source]).astype(np.float16).view(np.uint16)[0])
+        if fmt == FP32:
+            return int(np.array([source]).astype(np.float32).view(np.uint32)[0])
+        if fmt == BF16:
+            return int(np.array([source]).astype(np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)[0])
+        kind = ml_dtypes.float8_e4m3fn if fmt == E4M3 else ml_dtypes.float8_e5m2
+        return int(np.array([source]).astype(kind).view(np.uint8)[0])
+
+
+def check_exact_rounding(problems, rng, trials=4000):
+    """The integer rounding against single library casts of exact float64
+    values, and random counts through the engine's path."""
+    for fmt in ALL_OUTPUTS:
+        precision, emin, largest = FORMAT_SHAPE[fmt]
+        top = math.frexp(largest)[1]
+        wrong = 0
+        for _ in range(trials):
+            # BF16 is cast from fp32, so its values keep 24 significant bits
+            bits = 24 if fmt == BF16 else rng.choice([precision + 1, precision + 3, 30, 40, 52])
+            magnitude = rng.getrandbits(bits) | 1
+            exponent = rng.randint(emin - precision - 3, top + 1) - magnitude.bit_length() + 1
+            if fmt == BF16 and exponent < -149:
+                magnitude = magnitude >> (-149 - exponent) or 1
+                exponent = -149
+            policy = rng.randint(0, 1)
+            negative = rng.random() < 0.5
+            x = math.ldexp(float(magnitude), exponent) * (-1.0 if negative else 1.0)
+            code, _ = round_output(negative, magnitude, exponent, fmt, policy)
+            if code != library_code(x, fmt, policy) and wrong < 3:
+                wrong += 1
+                problems.append(f"{x!r} in format {fmt} policy {policy}: {code:#x}, the library cast gives "
+                                f"{library_code(x, fmt, policy):#x}")
+        for _ in range(trials):
+            total = rng.getrandbits(rng.randint(1, 38)) * rng.choice([1, -1])
+            try:
+                exact_result(STATE_FINITE, total, rng.randint(-64, 63), rng.randint(-64, 63), fmt, rng.randint(0, 1))
+            except ValueError as error:
+                problems.append(str(error))
+                break
+
+
+def tie_offset(total, shift, fmt):
+    """Grid units by which a count lies from a tie of the output format, or None
+    when it is more than one unit away."""
+    precision, emin, _ = FORMAT_SHAPE[fmt]
+    magnitude = abs(total)
+    top = magnitude.bit_length() - 1
+    if fmt == FP32:
+        quantum = top - 23
+    else:
+        quantum = max(top + shift, emin) - precision + 1 - shift
+    if quantum < 1:
+        return None
+    rest = magnitude % (1 << quantum) - (1 << (quantum - 1))
+    return rest if abs(rest) <= 1 else None
+
+
+def check_ties(problems, seed):
+    """Tie columns lie on a tie or one grid unit from it, and some of them are
+    rounded the wrong way when the first rounding is to nearest even."""
+    rng = random.Random(seed)
+    for fmt in ALL_OUTPUTS:
+        for low in ((False, True) if fmt != FP32 else (False,)):
+            in_scale = -64 if low and fmt == BF16 else rng.choice([-64, -5, 0, 63])
+            out_scale = tie_out_scale(fmt, in_scale, low, rng)
+            group = Group(1, list(range(8)), [0] * 8, out_fmt=fmt, in_scale=in_scale, out_scale=out_scale, count=1,
+                          reduce=EXACT, kind="ties")
+            maker = ExactMaker(rng, group)
+            shift = in_scale - GRID_BIAS + out_scale
+            seen = {-1: 0, 0: 0, 1: 0}
+            double = 0
+            for _ in range(400):
+                codes = maker.column("ties", 8, group.context())
+                state, total = column_state(codes)
+                offset = tie_offset(total, shift, fmt)
+                if state != STATE_FINITE or offset is None:
+                    problems.append(f"tie column {[f'{code:#04x}' for code in codes]} in format {fmt} at shift "
+                                    f"{shift} is no tie")
+                    return
+                seen[offset] += 1
+                if fmt != FP32:
+                    steps, quantum = round_scaled(abs(total), in_scale - GRID_BIAS, 24, UNBOUNDED, NEAREST_EVEN)
+                    naive = round_output(total < 0, steps, quantum + out_scale, fmt, group.sat)
+                    double += naive != exact_result(state, total, in_scale, out_scale, fmt, group.sat)
+            if not all(seen.values()) or (fmt != FP32 and not low and double == 0):
+                problems.append(f"tie columns in format {fmt} at shift {shift}: offsets {seen}, {double} that "
+                                "rounding to nearest even first would get wrong")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the generator's arithmetic against the specification.")
     parser.add_argument("--out", help="folder for the log")
@@ -349,9 +535,14 @@ def main():
     check_fp16(problems, random.Random(opts.seed))
     check_sum_spots(problems)
     check_orders(problems, rng)
+    check_exact_spots(problems)
+    check_e5m2_counts(problems)
+    check_exact_rounding(problems, random.Random(opts.seed))
+    check_ties(problems, opts.seed)
     text = "\n".join(problems[:20])
     verdict = (f"minimum and maximum: {len(CASES)} pairs, every fp8 pair, 2000 rows; {len(UPCASTS)} upcasts, "
-               f"{len(ADDITIONS)} additions, {len(FP16_RESULTS)} fp16 results, 600 sum columns in random orders: "
+               f"{len(ADDITIONS)} additions, {len(FP16_RESULTS)} fp16 results, 600 sum columns in random orders; "
+               f"{len(EXACT_SPOTS)} exact sums, every E5M2 count, exact rounding against the casts, tie columns: "
                f"{len(problems)} problems")
     if opts.out:
         os.makedirs(opts.out, exist_ok=True)
