@@ -484,7 +484,7 @@ package kay_model_pkg;
       int chunk = header[31:16];
       int rank = header[39:32];
       int count = header[55:40];
-      int reduce = header[73:72];
+      int reduce = header[74:72];
       int payload = beats.size() - 1;
       int bytes = format_bytes(format);
       int need;

@@ -84,7 +84,7 @@ function automatic bit [127:0] make_header(int opcode, int format, int group, in
   header[39:32] = rank;
   header[55:40] = count;
   header[63:56] = flags;
-  header[73:72] = reduce;
+  header[74:72] = reduce;
   return header;
 endfunction
 
@@ -129,7 +129,10 @@ class kay_packet;
     return beats[0][71:64];
   endfunction
   function int reduce();
-    return beats[0][73:72];
+    return beats[0][74:72];
+  endfunction
+  function int out_format();
+    return beats[0][77:75];
   endfunction
 
   function void set_header(bit [127:0] header);
@@ -137,9 +140,10 @@ class kay_packet;
   endfunction
 
   function string describe();
-    return $sformatf("op %0d fmt %0d reduce %0d group %0d chunk %0d rank %0d count %0d flags %0h, %0d beats on port %0d",
-                     opcode(), format(), reduce(), group(), chunk_field(), rank(), count(), flags(),
-                     beats.size(), port);
+    return $sformatf(
+        "op %0d fmt %0d reduce %0d out %0d group %0d chunk %0d rank %0d count %0d flags %0h, %0d beats on port %0d",
+        opcode(), format(), reduce(), out_format(), group(), chunk_field(), rank(), count(), flags(), beats.size(),
+        port);
   endfunction
 endclass
 

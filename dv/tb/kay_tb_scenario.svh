@@ -126,12 +126,17 @@ class kay_group_cfg;
     return value;
   endfunction
 
-  // CFG2 register value, with bit 2 of each format
+  // CFG2 register value, with bit 2 of each format and the exact flag
   function bit [31:0] cfg2();
     bit [31:0] value = 32'(reduce & 3);
     value[4] = in_fmt[2];
     value[5] = out_fmt[2];
+    value[6] = reduce[`KAY_REDUCE_EXACT_BIT];
     return value;
+  endfunction
+
+  function bit exact();
+    return reduce == `KAY_REDUCE_EXACT;
   endfunction
 endclass
 

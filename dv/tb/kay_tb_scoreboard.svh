@@ -165,13 +165,16 @@ class kay_scoreboard;
     bit [MAX_DATA_W-1:0] upper = packet.beats[0];
     upper[127:0] = '0;
 
-    if (packet.beats[0][127:74] != 0) env.fail({"reserved header bits set: ", packet.describe()});
+    if (packet.beats[0][127:78] != 0) env.fail({"reserved header bits set: ", packet.describe()});
     if (packet.epoch() != group_epoch(packet.group()))
       env.fail($sformatf("epoch %0d, group loaded with %0d: %s", packet.epoch(), group_epoch(packet.group()),
                          packet.describe()));
     if (packet.reduce() != group_reduce(packet.group()))
       env.fail($sformatf("reduce %0d, group loaded with operator %0d: %s", packet.reduce(),
                          group_reduce(packet.group()), packet.describe()));
+    if (packet.out_format() != (packet.opcode() == `KAY_OP_RESULT ? group_out_fmt(packet.group()) : 0))
+      env.fail($sformatf("out_fmt %0d, group loaded with output format %0d: %s", packet.out_format(),
+                         group_out_fmt(packet.group()), packet.describe()));
     if (upper != 0) env.fail({"header beat not zero above bit 127: ", packet.describe()});
     if (packet.keeps[0] != low_mask(lanes)) env.fail({"header beat tkeep not all set: ", packet.describe()});
 
@@ -191,6 +194,11 @@ class kay_scoreboard;
   function int group_reduce(int group);
     kay_model_context ctx = model.groups[group].ctx;
     return ctx == null ? 0 : ctx.reduce;
+  endfunction
+
+  function int group_out_fmt(int group);
+    kay_model_context ctx = model.groups[group].ctx;
+    return ctx == null ? 0 : ctx.out_fmt;
   endfunction
 
   function void on_status(kay_packet packet);
@@ -334,7 +342,7 @@ class kay_scoreboard;
     int pairs;
     cover_operators.sample(cfg.reduce, cfg.in_fmt);
     if (marks & MARK_NAN) cover_nan.sample(cfg.reduce);
-    if (cfg.reduce == 0 || !member_order.exists(key)) return;
+    if (!(cfg.reduce inside {`KAY_REDUCE_MIN, `KAY_REDUCE_MAX}) || !member_order.exists(key)) return;
     pairs = marks >> (4 * member_order[key]);
     if (pairs & MARK_PLUS_MINUS) cover_zeros.sample(cfg.reduce, COVER_ZEROS_PLUS_MINUS);
     if (pairs & MARK_MINUS_PLUS) cover_zeros.sample(cfg.reduce, COVER_ZEROS_MINUS_PLUS);
