@@ -42,7 +42,8 @@ After a busy NACK with the all-chunks flag it sends again every chunk of the gro
 NACKs for chunks it has not sent or already holds a result for are ignored.
 Because a dropped packet gets no answer, a member in a test with corrupted packets or count faults also sends a chunk again when nothing has come back for twice the group's timeout plus 2,000 cycles.
 Every attempt of a chunk carries the same data.
-Every contribution carries its group's operator in the reduce field.
+Every contribution carries its group's operator in the reduce field, and the exact flag in bit 74 for an exact group.
+The scoreboard checks bits 74:72 of every packet the engine sends against the loaded operator and exact flag, and bits 77:75 against the loaded output format in a result and zero in a NACK or status packet.
 
 The ingress driver of a port serves its members' queued sends in order, back to back unless gaps are asked for, and can add a faulty copy after a good packet or corrupt a good packet of a faulty group.
 Header beats carry random bits above bit 127, some of them with only tkeep bits 15:0 set, and the last payload beat carries random bytes above its tkeep, all of which ingress must accept.
@@ -131,6 +132,13 @@ E4M3 inputs give exact sums, so their results are compared bit for bit.
 E5M2 inputs are compared element by element within the outputs of the sum minus and plus the recursive-summation bound, and their saturated flag is left open when the bound crosses a threshold.
 NaN and infinity results are exact in both cases.
 
+An exact group's element is summed as an integer count of the grid unit 2^(in_scale - 16), taken from the ml_dtypes value of each E5M2 code.
+A NaN operand or infinities of both signs give NaN, infinities of one sign give that infinity, and a zero count gives +0.
+The count is rounded once to the output format with the output scale, in integer arithmetic written from the fields of each format, and an fp32 result is the count rounded to nearest even at 24 bits with the output scale applied after, as section 6.7 of the interface specification defines.
+Every value is also taken through the engine's path (round to odd at 24 bits, then the downcast) and through the float64 downcast above, and the generator stops if either differs.
+Results of exact groups are compared bit for bit, with an exact saturated flag and the range flag clear.
+``dv/gen/kay_gen_check.py`` also checks exact sums from the specification (57,344 from 64 members, 256 + 2^-16 in fp32, 61,440 and one grid unit either side in E5M2 under both policies, opposite infinities, 1 - 1 and a lone -0), the grid count of every E5M2 code, the integer rounding against single NumPy and ml_dtypes casts of exact float64 values, and that tie columns lie on a tie or one grid unit from it.
+
 The scenarios are listed in the following table.
 
 ================  ==================================================================================
@@ -152,11 +160,19 @@ perf              Groups of eight members, one per port, 2,048-element chunks
 minmax            Minimum and maximum for each input format, output format and policy, with signed zeros, NaN, infinities and the largest values
 minmax_sign       Minimum over positive rows, maximum over negative rows, one-member groups and signed zeros, both operators and input formats
 same_cycle_ops    One member per port, a sum group and two minimum and two maximum groups
+exact_formats     Exact E5M2 groups in every output format and policy, random data and sums around each threshold, random scales
+exact_ties        Exact sums on a tie of the output format or one grid unit either side, at the top of each format and around its smallest normal value
+exact_special     NaN, infinities of one and of opposite signs, zero sums, the largest value from every member, input scales of -64 and +63
+exact_orders      Two exact groups, each with three twins that carry its data in shuffled member order on other ports, one payload entry per group
+exact_default     Every output format and policy at the default build, and the largest value from all 64 members
 ================  ==================================================================================
 
 The generator's ``--operators`` option gives the groups of the traffic and perf scenarios the sum (default), minimum or maximum, or all three in turn (``mixed``).
 The minimum and maximum groups of the traffic scenario take the extreme values of the minmax scenario.
 For every payload entry the generator writes a mark line with the signed-zero comparisons of the fold in ascending and in descending rank order and whether a NaN operand occurs, which the cover points read.
+The ``--exact`` option makes every group of a scenario an exact E5M2 sum group with a quota of at least 2, ``--exact-groups N`` the first N groups, and ``--in-scale`` and ``--out-scale`` set the scales of every group.
+An exact group is written with reduce code 4, which the host loads as CFG2.exact.
+For each group of exact_orders with twins, the generator prints how many elements an fp32 sum would give differently across the members' orders.
 
 4. Running
 ==========
@@ -571,6 +587,11 @@ top_format_faults         16-bit and MX packets with tuser on the header, a midd
 top_buffer_wide           All eight members of two BF16 and FP16 groups on port 0 with back-to-back 33-beat packets and port 0's egress held for 3,000 cycles, every result checked; it also expects tready to fall, which it does not (known failing)
 top_mixed_formats         All six input formats across twelve groups, skew, random egress, 2% corrupted packets, timeout 1,500
 top_new_default           The four new input formats at the default build (8, 128, 64, 64), left out of the coverage run like top_param_default
+top_exact_formats         Exact E5M2 groups in every output format under both policies with random scales, at PORTS 2 and SLOTS 8, after the generator's rule check
+top_exact_ties            Exact sums on ties of every output format and one grid unit either side, many of them decided only by the engine's sticky bit, at PORTS 2 and SLOTS 8
+top_exact_special         NaN, infinities of either sign and opposite infinities, zero sums from x and -x and from -0, the largest value from every member in range and overflowing, input scales of -64 and +63 under both policies, at PORTS 2 and SLOTS 8
+top_exact_orders          The same data in eight member orders for each of two group families (ascending and descending rank in a group and three shuffled twins on other ports), every result bit for bit
+top_exact_default         Every output format and policy at the default build, and 57,344 of either sign from all 64 members (3,670,016 exact), left out of the coverage run
 ========================  =======================================================================================
 
 top_registers and top_control_churn load sum, minimum and maximum groups.
