@@ -120,9 +120,20 @@ package kay_model_pkg;
     int        base;
     int        epoch;
     int        reduce;
+    bit        exact;
 
     // Element count the test sends; not part of the loaded context
     int        count;
+
+    // Header reduce field, bits 74:72, with the exact flag in bit 2
+    function int reduce_code();
+      return {exact, 2'(reduce)};
+    endfunction
+
+    // Slots a chunk of the group holds
+    function int chunk_slots();
+      return exact ? 2 : 1;
+    endfunction
 
     function int port_of(int rank);
       for (int port = 0; port < MAX_PORTS; port++) if (rank < 64 && port_mask[port][rank]) return port;
@@ -248,6 +259,121 @@ package kay_model_pkg;
   endclass
 
   // --------------------------------------------------------------------------
+  // Slot pairs
+  // --------------------------------------------------------------------------
+  // Allocations and frees as the tracker makes them, for tests that let each
+  // decision and each free settle before the next. A pair is known by the
+  // chunks it holds rather than by its slot numbers, because the tracker may
+  // take any of several equal candidates. When an ordinary chunk could join
+  // more than one half-used pair, the later free pairs depend on the choice,
+  // so ambiguous is set.
+
+  class kay_model_pairs;
+    int first[];
+    int second[];
+    bit exact[];
+    bit ambiguous;
+
+    function new(int slots);
+      first = new[slots / 2];
+      second = new[slots / 2];
+      exact = new[slots / 2];
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (first[pair]) begin
+        first[pair] = -1;
+        second[pair] = -1;
+        exact[pair] = 0;
+      end
+      ambiguous = 0;
+    endfunction
+
+    function int group_slots(int group);
+      int total = 0;
+      foreach (first[pair]) begin
+        if (first[pair] >= 0 && first[pair] / 65536 == group) total++;
+        if (second[pair] >= 0 && second[pair] / 65536 == group) total++;
+      end
+      return total;
+    endfunction
+
+    function int free_pairs();
+      int total = 0;
+      foreach (first[pair]) total += first[pair] < 0 && second[pair] < 0;
+      return total;
+    endfunction
+
+    function int free_slots();
+      int total = 0;
+      foreach (first[pair]) total += (first[pair] < 0) + (second[pair] < 0);
+      return total;
+    endfunction
+
+    function bit holds(int key);
+      foreach (first[pair]) if (first[pair] == key || second[pair] == key) return 1;
+      return 0;
+    endfunction
+
+    // Decision table rows 16 and 17 for a miss; a hit is never refused
+    function bit refused(int key, bit exact_chunk, int quota);
+      if (holds(key)) return 0;
+      if (group_slots(key / 65536) + (exact_chunk ? 2 : 1) > quota) return 1;
+      return exact_chunk ? free_pairs() == 0 : free_slots() == 0;
+    endfunction
+
+    // Returns 1 when the packet is refused busy, and allocates otherwise
+    function bit decide(int key, bit exact_chunk, int quota);
+      int half_used[$];
+      if (refused(key, exact_chunk, quota)) return 1;
+      if (holds(key)) return 0;
+      if (exact_chunk) begin
+        foreach (first[pair])
+          if (first[pair] < 0 && second[pair] < 0) begin
+            first[pair] = key;
+            second[pair] = key;
+            exact[pair] = 1;
+            return 0;
+          end
+      end
+      foreach (first[pair]) if ((first[pair] < 0) != (second[pair] < 0)) half_used.push_back(pair);
+      if (half_used.size() > 1) ambiguous = 1;
+      if (half_used.size() > 0) begin
+        if (first[half_used[0]] < 0) first[half_used[0]] = key;
+        else second[half_used[0]] = key;
+        return 0;
+      end
+      foreach (first[pair])
+        if (first[pair] < 0 && second[pair] < 0) begin
+          first[pair] = key;
+          return 0;
+        end
+      return 0;
+    endfunction
+
+    function void release_chunk(int key);
+      foreach (first[pair]) begin
+        if (first[pair] == key) first[pair] = -1;
+        if (second[pair] == key) second[pair] = -1;
+        if (first[pair] < 0 && second[pair] < 0) exact[pair] = 0;
+      end
+    endfunction
+
+    function string holder(int key);
+      return key < 0 ? "free" : $sformatf("%0d.%0d", key / 65536, key % 65536);
+    endfunction
+
+    // Pairs as [group.chunk group.chunk], exact pairs marked
+    function string describe();
+      string text = "";
+      foreach (first[pair])
+        text = {text, $sformatf(" [%s%s %s]", exact[pair] ? "exact " : "", holder(first[pair]), holder(second[pair]))};
+      return text;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
   // Model
   // --------------------------------------------------------------------------
 
@@ -263,6 +389,7 @@ package kay_model_pkg;
 
     kay_model_group groups[GROUPS];
     kay_model_chunk chunks[int];
+    kay_model_pairs pairs;
     kay_model_copy  port_copies[MAX_PORTS][$];
     int             nack_index[MAX_PORTS];
 
@@ -306,6 +433,7 @@ package kay_model_pkg;
       this.lanes = lanes;
       this.slots = slots;
       this.max_members = max_members;
+      pairs = new(slots);
       for (int group = 0; group < GROUPS; group++) begin
         groups[group] = new();
         groups[group].id = group;
@@ -365,6 +493,7 @@ package kay_model_pkg;
         groups[group].loaded_once = 0;
       end
       chunks.delete();
+      pairs.clear();
       for (int port = 0; port < MAX_PORTS; port++) begin
         port_copies[port].delete();
         nack_index[port] = 0;
@@ -484,7 +613,7 @@ package kay_model_pkg;
       int chunk = header[31:16];
       int rank = header[39:32];
       int count = header[55:40];
-      int reduce = header[73:72];
+      int reduce = header[74:72];
       int payload = beats.size() - 1;
       int bytes = format_bytes(format);
       int need;
@@ -556,7 +685,7 @@ package kay_model_pkg;
         return `KAY_RSN_UNKNOWN;
       end
       if (rank >= max_members || !ctx.members[rank] || ctx.port_of(rank) != port) reason = `KAY_RSN_RANK;
-      else if (format != ctx.in_fmt || reduce != ctx.reduce) reason = `KAY_RSN_FORMAT;
+      else if (format != ctx.in_fmt || reduce != ctx.reduce_code()) reason = `KAY_RSN_FORMAT;
 
       if (status[STATUS_FREE]) begin
         // The lookup may fall on either side of a status change
@@ -621,19 +750,26 @@ package kay_model_pkg;
       return chunk;
     endfunction
 
-    // Chunks that may hold a slot at some time from at_time to now
-    function void holders(int group, longint at_time, output int in_group, output int in_all);
+    // Chunks that may hold slots at some time from at_time to now: the slots
+    // of the group and of all groups, and the chunks among all, each of which
+    // takes one pair or part of one
+    function void holders(int group, longint at_time, output int in_group, output int in_all,
+                          output int in_chunks);
       in_group = 0;
       in_all = 0;
+      in_chunks = 0;
       foreach (chunks[key]) begin
         kay_model_chunk record = chunks[key];
+        kay_model_context ctx = groups[record.group].ctx;
+        int width = ctx == null ? 1 : ctx.chunk_slots();
         int held = 0;
         if (record.holds_copy() && !record.surely_done(at_time)) held++;
 
         // An aborted slot counts until it is freed, shortly after its abort NACKs
         foreach (record.round_time[round]) if (record.round_time[round] + FREE_MARGIN > at_time) held++;
-        in_all += held;
-        if (record.group == group) in_group += held;
+        in_chunks += held;
+        in_all += held * width;
+        if (record.group == group) in_group += held * width;
       end
     endfunction
 
@@ -648,6 +784,7 @@ package kay_model_pkg;
       int offset;
       int in_group;
       int in_all;
+      int in_chunks;
       int base;
       kay_model_context ctx = groups[group].ctx;
       string kind = opcode == `KAY_OP_NACK_BUSY ? "busy" : "draining";
@@ -692,11 +829,20 @@ package kay_model_pkg;
         return;
       end
       if (offset >= WINDOW) return;
-      holders(group, copy.last_time, in_group, in_all);
-      if (in_group < ctx.quota && in_all < slots)
+      holders(group, copy.last_time, in_group, in_all, in_chunks);
+
+      // An exact miss needs two slots of the quota and a wholly free pair,
+      // which is sure to exist while fewer chunks than pairs are held
+      if (ctx.exact) begin
+        if (in_group + 2 <= ctx.quota && in_chunks < slots / 2)
+          fail($sformatf(
+               "busy NACK for exact group %0d chunk %0d rank %0d with at most %0d of quota %0d and %0d chunks in %0d pairs held",
+               group, chunk, rank, in_group, ctx.quota, in_chunks, slots / 2));
+      end else if (in_group < ctx.quota && in_all < slots) begin
         fail($sformatf(
              "busy NACK for group %0d chunk %0d rank %0d with at most %0d of quota %0d and %0d of %0d slots held",
              group, chunk, rank, in_group, ctx.quota, in_all, slots));
+      end
     endfunction
 
     // Busy NACK with the all-chunks flag: answers refusals that held no NACK
