@@ -18,6 +18,7 @@ package kay_tb_pkg;
   // Memory faults placed by the testbench top: the next word written to the
   // bank's accumulator or result-slice array gets this many bits flipped
   int flip_acc_bank = -1;
+  int flip_acc_half = 0;
   int flip_acc_bits;
   int flip_result_bank = -1;
   int flip_result_bits;
@@ -37,5 +38,6 @@ package kay_tb_pkg;
 `include "kay_tb_tests_stats.svh"
 `include "kay_tb_tests_work.svh"
 `include "kay_tb_tests_formats.svh"
+`include "kay_tb_tests_exact.svh"
 
 endpackage

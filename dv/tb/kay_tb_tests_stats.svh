@@ -986,6 +986,6 @@ function automatic kay_test kay_test_create_stats(string name, kay_env env);
       format_registers = new(env);
       return format_registers;
     end
-    default: return kay_test_create_queues(name, env);
+    default: return kay_test_create_exact(name, env);
   endcase
 endfunction
