@@ -85,7 +85,7 @@ A test fails when it runs past its cycle limit (400,000 by default), when no bea
 ==================
 
 The model is told of every packet the ingress drivers complete, of every load, teardown and free the host sees, of resets and counter clears, and of every packet that leaves the engine.
-It judges each packet with the ingress checks in the specified order, and a contribution whose reduce field differs from its group's operator is judged as format.
+It judges each packet with the ingress checks in the specified order, and a contribution whose reduce field (bits 74:72, with the exact flag in bit 2) differs from its group's operator and exact flag is judged as format.
 A packet that passes goes to the tracker, whose outcome the model does not predict, because the order of decisions across ports and the cycle of each free are not visible.
 Instead the model checks each answer for legality when it appears and checks the totals at the end.
 
@@ -97,7 +97,7 @@ Event                          Check
 Any packet sent                Reduce field equal to the group's operator, bits 127:74 zero
 Result                         Sent to a member of the group on its own port, once per member and chunk, in ascending rank order per port for one chunk
 All-chunks busy NACK           Carries chunk 0 and goes to a member of the group on its own port
-Busy NACK                      Answers the oldest open copy of its port in arrival order, and the group was at quota, the engine out of slots or the chunk beyond the window (by the model's upper bound on held slots and lower bound on the base)
+Busy NACK                      Answers the oldest open copy of its port in arrival order, and the group was at quota, the engine out of slots or the chunk beyond the window (by the model's upper bound on held slots and lower bound on the base); an exact chunk counts two slots, and its miss may also be refused while at least SLOTS/2 chunks may be held
 Draining NACK                  Answers an open copy in arrival order, after the teardown was written
 Abort NACK                     Sent to a member on its own port, no earlier than the timeout after the attempt's first copy
 Chunk at the end               A chunk with one result has all of them, every member sent a copy that was not refused before the first result, every member got the same number of abort NACKs
@@ -111,6 +111,11 @@ Duplicate and late             Zero in tests that never repeat a packet
 
 A group whose status changed near a packet (a load, a teardown or a free within 3,000 cycles after its last beat, 4,000 in the teardown test) may see either status, and its packets may land in the unknown counter.
 A chunk whose last result left at least 64 cycles earlier is taken as freed.
+
+The busy check of an exact miss is loose, because a free pair is sure to exist only while fewer chunks than pairs are held.
+Tests that let each decision and each free settle before the next use the model's slot-pair ledger instead, which applies the allocation rules of interface section 5.5 and predicts every busy refusal exactly.
+It knows a pair by the chunks it holds rather than by its slot numbers, because the tracker may take any of several free pairs.
+An ordinary chunk that could join more than one half-used pair makes the ledger's later free pairs depend on the tracker's choice, so the ledger marks the choice, and the tests arrange their steps so that every prediction they compare holds for any choice.
 
 3. Numeric expectations
 =======================
@@ -534,7 +539,7 @@ top_lost_tlast            A lost tlast on every port, counted once as length, th
 top_reset                 Reset three times in mid-traffic, the first for a single edge, outputs low in reset, a packet on every port and a register read in the first cycle after it, INT_ENABLE cleared
 top_registers             ID, BUILD, STATUS, unmapped SLVERR, ignored strobes, every LOAD refusal, READ back, reserved registers, staging writes behind a command, COUNTER_CLR
 top_control_churn         A spare group loaded, read back and torn down over and over, with read-back of busy groups and counter reads, all under traffic
-top_format_registers      VERSION 0x00000102, CFG2 bits 4 and 5 staged and read back, LOAD of every input format code with FP16 results and of every output format code with MX E4M3 inputs, in_fmt 2 and 7 and out_fmt 5 to 7 refused with cmd_refused and the irq, READ of the three-bit formats over other staged codes, a clear record after each LOAD, and a BF16 LOAD with the CFG2 format bits zero
+top_format_registers      VERSION 0x00000103, CFG2 bits 4 and 5 staged and read back, LOAD of every input format code with FP16 results and of every output format code with MX E4M3 inputs, in_fmt 2 and 7 and out_fmt 5 to 7 refused with cmd_refused and the irq, READ of the three-bit formats over other staged codes, a clear record after each LOAD, and a BF16 LOAD with the CFG2 format bits zero
 top_param_reduced         PORTS 2, LANES 32, SLOTS 8, MAX_MEMBERS 8
 top_param_ports2          PORTS 2 with random egress
 top_param_slots64         SLOTS 64, quota 16, skew up to 600 cycles
@@ -571,6 +576,13 @@ top_format_faults         16-bit and MX packets with tuser on the header, a midd
 top_buffer_wide           All eight members of two BF16 and FP16 groups on port 0 with back-to-back 33-beat packets and port 0's egress held for 3,000 cycles, every result checked; it also expects tready to fall, which it does not (known failing)
 top_mixed_formats         All six input formats across twelve groups, skew, random egress, 2% corrupted packets, timeout 1,500
 top_new_default           The four new input formats at the default build (8, 128, 64, 64), left out of the coverage run like top_param_default
+top_exact_mixed           Four exact groups among sum, minimum and maximum groups, skew up to 400 cycles, random egress, ingress gaps, 2% corrupted packets including other operators, timeout 1,500
+top_exact_busy            At PORTS 2 and SLOTS 8, ordinary chunks leave one free slot in every pair, so an exact miss is refused busy twice and taken once a pair is free; exact groups at quota 4, 2 and 3 refused at their quota with pairs free; four exact chunks hold every slot and an ordinary miss is refused; every busy counter step predicted by the ledger
+top_exact_reuse           At PORTS 2 and SLOTS 8, exact chunks in pairs last held by two ordinary chunks, ordinary chunks in both halves of freed exact pairs, and a mixed sequence with an exact miss beside a half-used pair, every result checked
+top_exact_ecc             A single-bit and then a double-bit flip in the even and in the odd half of an exact chunk's accumulator word: corrected and counted, or counted, captured and aborted with a right result after the resend
+top_exact_teardown        Teardown of an exact and an ordinary group with exact chunks waiting, both loaded again at new bases and run; reset with exact chunks waiting, then SLOTS/2 exact chunks of one group at once and the next one refused
+top_exact_registers       VERSION 0x00000103, CFG2 bit 6 staged and read back, LOAD with the exact flag refused for every other input format, for minimum and maximum and for quota 1, each context taken without the flag, exact E5M2 sums taken in every output format at quota 2 and SLOTS, READ of every group's CFG2 over another staged value
+top_exact_mismatch        Copies whose exact flag or operator differs from their group's, ahead of the good copies of every chunk of two exact and four other groups, counted as format per port and per group; the good first copies carry an output format in bits 77:75 and are taken
 ========================  =======================================================================================
 
 top_registers and top_control_churn load sum, minimum and maximum groups.
