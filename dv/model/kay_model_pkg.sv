@@ -125,14 +125,19 @@ package kay_model_pkg;
     // Element count the test sends; not part of the loaded context
     int        count;
 
-    // Header reduce field, bits 74:72, with the exact flag in bit 2
+    // The exact flag may be loaded on its own or as bit 2 of the reduce code
+    function bit is_exact();
+      return exact || reduce[2];
+    endfunction
+
+    // Header reduce field, bits 74:72
     function int reduce_code();
-      return {exact, 2'(reduce)};
+      return {is_exact(), 2'(reduce)};
     endfunction
 
     // Slots a chunk of the group holds
     function int chunk_slots();
-      return exact ? 2 : 1;
+      return is_exact() ? 2 : 1;
     endfunction
 
     function int port_of(int rank);
@@ -833,7 +838,7 @@ package kay_model_pkg;
 
       // An exact miss needs two slots of the quota and a wholly free pair,
       // which is sure to exist while fewer chunks than pairs are held
-      if (ctx.exact) begin
+      if (ctx.is_exact()) begin
         if (in_group + 2 <= ctx.quota && in_chunks < slots / 2)
           fail($sformatf(
                "busy NACK for exact group %0d chunk %0d rank %0d with at most %0d of quota %0d and %0d chunks in %0d pairs held",

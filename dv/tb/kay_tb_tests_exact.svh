@@ -25,7 +25,7 @@ class kay_test_exact extends kay_test_stats;
 
   function bit is_exact(kay_group_cfg cfg);
     kay_model_context ctx = cfg.model_context();
-    return ctx.exact;
+    return ctx.is_exact();
   endfunction
 
   function bit enough_groups(int exact_wanted, int plain_wanted);
