@@ -120,19 +120,13 @@ package kay_model_pkg;
     int        base;
     int        epoch;
     int        reduce;
-    bit        exact;
 
     // Element count the test sends; not part of the loaded context
     int        count;
 
-    // The exact flag may be loaded on its own or as bit 2 of the reduce code
+    // The operator with the exact flag in bit 2, as in header bits 74:72
     function bit is_exact();
-      return exact || reduce[2];
-    endfunction
-
-    // Header reduce field, bits 74:72
-    function int reduce_code();
-      return {is_exact(), 2'(reduce)};
+      return reduce[`KAY_REDUCE_EXACT_BIT];
     endfunction
 
     // Slots a chunk of the group holds
@@ -690,7 +684,7 @@ package kay_model_pkg;
         return `KAY_RSN_UNKNOWN;
       end
       if (rank >= max_members || !ctx.members[rank] || ctx.port_of(rank) != port) reason = `KAY_RSN_RANK;
-      else if (format != ctx.in_fmt || reduce != ctx.reduce_code()) reason = `KAY_RSN_FORMAT;
+      else if (format != ctx.in_fmt || reduce != ctx.reduce) reason = `KAY_RSN_FORMAT;
 
       if (status[STATUS_FREE]) begin
         // The lookup may fall on either side of a status change

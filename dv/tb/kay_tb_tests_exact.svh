@@ -19,13 +19,8 @@ class kay_test_exact extends kay_test_stats;
   function new(kay_env env);
     super.new(env);
     foreach (env.scenario.groups[index])
-      if (is_exact(env.scenario.groups[index])) exact_groups.push_back(env.scenario.groups[index]);
+      if (env.scenario.groups[index].exact()) exact_groups.push_back(env.scenario.groups[index]);
       else plain_groups.push_back(env.scenario.groups[index]);
-  endfunction
-
-  function bit is_exact(kay_group_cfg cfg);
-    kay_model_context ctx = cfg.model_context();
-    return ctx.is_exact();
   endfunction
 
   function bit enough_groups(int exact_wanted, int plain_wanted);
@@ -66,7 +61,7 @@ class kay_test_exact extends kay_test_stats;
   task send_step(string step, kay_member member, int chunk);
     kay_group_cfg cfg = member.cfg;
     int key = cfg.gid * 65536 + chunk;
-    bit refused = env.model.pairs.decide(key, is_exact(cfg), cfg.quota);
+    bit refused = env.model.pairs.decide(key, cfg.exact(), cfg.quota);
     int busy_before;
     int busy_after;
     read_counter(member.port, `KAY_RSN_BUSY, busy_before);
@@ -543,9 +538,8 @@ class kay_test_exact_registers extends kay_test_exact;
     ctx = spare.model_context();
     ctx.in_fmt = in_fmt;
     ctx.out_fmt = out_fmt;
-    ctx.reduce = reduce;
+    ctx.reduce = {exact, 2'(reduce)};
     ctx.quota = quota;
-    ctx.exact = exact;
     env.model.load(spare.gid, ctx, now);
     env.host.write_ok(`KAY_REG_CFG0, context_cfg0(in_fmt ^ 1, out_fmt ^ 1, quota ^ 1));
     env.host.write_cfg2(context_cfg2(in_fmt ^ 4, out_fmt ^ 4, reduce ^ 1, !exact));
@@ -609,8 +603,7 @@ class kay_test_exact_registers extends kay_test_exact;
       env.host.write_cfg2(other.cfg2() ^ 32'h40);
       env.host.command(`KAY_CMD_READ, cfg.gid, value);
       if (value[1]) env.fail($sformatf("READ of group %0d refused", cfg.gid));
-      expect_register(`KAY_REG_CFG2, cfg.cfg2() | (is_exact(cfg) << 6), CFG2_FIELDS,
-                      $sformatf("read-back CFG2 of group %0d", cfg.gid));
+      expect_register(`KAY_REG_CFG2, cfg.cfg2(), CFG2_FIELDS, $sformatf("read-back CFG2 of group %0d", cfg.gid));
     end
     run_rest(50);
   endtask
@@ -669,7 +662,7 @@ class kay_test_exact_mismatch extends kay_test_exact;
   // exact group the exact flag with another operator
   function void odd_codes(kay_group_cfg cfg, output int codes[$]);
     codes.delete();
-    if (is_exact(cfg)) codes = '{0, 5, 6};
+    if (cfg.exact()) codes = '{0, 5, 6};
     else codes.push_back((cfg.reduce & 3) | 4);
   endfunction
 
