@@ -15,6 +15,8 @@ class kay_test_exact extends kay_test_stats;
 
   kay_group_cfg exact_groups[$];
   kay_group_cfg plain_groups[$];
+  int           steps;
+  int           refusals;
 
   function new(kay_env env);
     super.new(env);
@@ -68,6 +70,8 @@ class kay_test_exact extends kay_test_stats;
     if (member.state.exists(cfg.index_of(chunk))) delay_send(member, chunk, now);
     else member.plan(chunk, now);
     wait_copy(member, chunk);
+    steps++;
+    refusals += refused;
     read_counter(member.port, `KAY_RSN_BUSY, busy_after);
     if (busy_after != busy_before + refused)
       env.fail($sformatf("%s: group %0d chunk %0d %s, port %0d busy counter went from %0d to %0d, pairs%s", step,
@@ -86,6 +90,7 @@ class kay_test_exact extends kay_test_stats;
 
   // The rest of every group's chunks, with the usual retries
   task run_rest(int skew);
+    if (steps > 0) $display("exact steps: %0d copies decided one at a time, %0d refused by the ledger", steps, refusals);
     foreach (env.scenario.groups[index]) hold_retries(env.scenario.groups[index], 0);
     env.plan_all(skew);
     finish_traffic(200000);
@@ -376,21 +381,30 @@ class kay_test_exact_teardown extends kay_test_exact;
     super.new(env);
   endfunction
 
-  // Chunks of the group with accepted copies and no result yet
-  function int waiting_chunks(kay_group_cfg cfg);
+  // Chunks of the group from the given index on with a copy that was not
+  // refused in time for its NACK, and no result yet
+  function int waiting_chunks(kay_group_cfg cfg, int first_index);
     int total = 0;
     foreach (env.model.chunks[key]) begin
       kay_model_chunk record = env.model.chunks[key];
-      if (record.group == cfg.gid && record.results_total == 0 && record.holds_copy()) total++;
+      bit decided = 0;
+      if (record.group != cfg.gid || cfg.index_of(record.chunk) < first_index || record.results_total > 0) continue;
+      foreach (record.copies[index])
+        decided |= !record.copies[index].refused && record.copies[index].last_time + DECIDE_CYCLES < now;
+      total += decided;
     end
     return total;
   endfunction
 
-  task wait_waiting(kay_group_cfg cfg, int wanted, int limit);
+  // One member holds back its copies of every chunk after the first two, so
+  // that the others' copies leave the group's quota of pairs waiting
+  task hold_pairs(kay_group_cfg cfg, kay_member lagging);
     longint start = now;
-    while (waiting_chunks(cfg) < wanted && now - start < limit) cycles(10);
-    if (waiting_chunks(cfg) < wanted)
-      env.fail($sformatf("group %0d held %0d waiting chunks, expected %0d", cfg.gid, waiting_chunks(cfg), wanted));
+    int wanted = cfg.quota / 2;
+    for (int index = 2; index < cfg.chunks; index++) delay_send(lagging, cfg.chunk_at(index), now + 1000000);
+    while (waiting_chunks(cfg, 2) < wanted && now - start < 20000) cycles(10);
+    if (waiting_chunks(cfg, 2) < wanted)
+      env.fail($sformatf("group %0d held %0d waiting chunks, expected %0d", cfg.gid, waiting_chunks(cfg, 2), wanted));
   endtask
 
   function void restart(kay_group_cfg cfg);
@@ -424,12 +438,9 @@ class kay_test_exact_teardown extends kay_test_exact;
     env.load_all();
     env.plan_all(200);
 
-    // One member of the exact group holds back all but its first two chunks,
-    // so the others' copies leave pairs waiting at the teardown
+    // Torn down with the exact group's pairs waiting
     lagging = env.member(exact_group.gid, exact_group.ranks[exact_group.ranks.size()-1]);
-    for (int index = 2; index < exact_group.chunks; index++)
-      delay_send(lagging, exact_group.chunk_at(index), now + 1000000);
-    wait_waiting(exact_group, 1, 20000);
+    hold_pairs(exact_group, lagging);
     env.host.group_state(exact_group.gid, state, generation[0]);
     foreach (torn[index]) env.host.teardown(torn[index].gid);
     foreach (torn[index]) begin
@@ -459,10 +470,8 @@ class kay_test_exact_teardown extends kay_test_exact;
     cycles(2);
     env.load_all();
     env.plan_all(100);
-    for (int index = 2; index < exact_group.chunks; index++)
-      delay_send(lagging, exact_group.chunk_at(index), now + 1000000);
-    wait_waiting(exact_group, 1, 20000);
-    $display("exact teardown: reset at cycle %0d with %0d exact chunks waiting", now, waiting_chunks(exact_group));
+    hold_pairs(exact_group, lagging);
+    $display("exact teardown: reset at cycle %0d with %0d exact chunks waiting", now, waiting_chunks(exact_group, 2));
     env.reset(reset_cycles);
     cycles(2);
 
