@@ -16,10 +16,11 @@ package kay_tb_pkg;
   virtual kay_axis_if egress_ports[MAX_PORTS];
 
   // Memory faults placed by the testbench top: the next word written to the
-  // bank's accumulator or result-slice array gets this many bits flipped
+  // bank's accumulator or result-slice array gets this many bits flipped. An
+  // accumulator fault goes to the even half (0) or the odd half (1).
   int flip_acc_bank = -1;
-  int flip_acc_half = 0;
   int flip_acc_bits;
+  int flip_acc_half = 0;
   int flip_result_bank = -1;
   int flip_result_bits;
   int flips_done;
