@@ -598,7 +598,7 @@ top_exact_special         NaN, infinities of either sign and opposite infinities
 top_exact_orders          The same data in eight member orders for each of two group families (ascending and descending rank in a group and three shuffled twins on other ports), every result bit for bit
 top_exact_default         Every output format and policy at the default build, and 57,344 of either sign from all 64 members (3,670,016 exact), left out of the coverage run
 top_exact_mixed           Four exact groups among sum, minimum and maximum groups, skew up to 400 cycles, random egress, ingress gaps, 2% corrupted packets including other operators, timeout 1,500
-top_exact_busy            At PORTS 2 and SLOTS 8, ordinary chunks leave one free slot in every pair, so an exact miss is refused busy twice and taken once a pair is free; exact groups at quota 4, 2 and 3 refused at their quota with pairs free; four exact chunks hold every slot and an ordinary miss is refused; every busy counter step predicted by the ledger
+top_exact_busy            At PORTS 2 and SLOTS 8, ordinary chunks leave one free slot in every pair, so an exact miss is refused busy twice and taken once a pair is free; a third exact chunk of a group at quota 4 refused, and exact groups at quota 2 and 3 refused at their quota with pairs free; four exact chunks hold every slot and an ordinary miss is refused; every busy counter step predicted by the ledger
 top_exact_reuse           At PORTS 2 and SLOTS 8, exact chunks in pairs last held by two ordinary chunks, ordinary chunks in both halves of freed exact pairs, and a mixed sequence with an exact miss beside a half-used pair, every result checked
 top_exact_ecc             A single-bit and then a double-bit flip in the even and in the odd half of an exact chunk's accumulator word: corrected and counted, or counted, captured and aborted with a right result after the resend
 top_exact_teardown        Teardown of an exact and an ordinary group with exact chunks waiting, both loaded again at new bases and run; reset with exact chunks waiting, then SLOTS/2 exact chunks of one group at once and the next one refused
