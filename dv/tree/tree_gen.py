@@ -295,6 +295,200 @@ def output_code(word, fmt, out_scale):
 
 
 # ----------------------------------------------------------------------------
+# Exact accumulation
+# ----------------------------------------------------------------------------
+# An exact engine holds each element as a state and a count of its grid unit
+# u = 2^(in_scale - 16). A partial goes up as the engine's sum rounded to
+# nearest even in fp32, and the top engine rounds its sum once into the
+# output format. Rounding is done here on fractions, from the definitions of
+# the formats.
+
+FINITE = 0
+PLUS_INFINITY = 1
+MINUS_INFINITY = 2
+NOT_A_NUMBER = 3
+COUNT_LIMIT = 2**61 - 1
+GRID_BIAS = 16
+
+# significant bits, lowest normal exponent, bias, width and largest finite value
+SHAPES = {
+    E4M3:  (4,    -6,   7,  8, Fraction(448)),
+    E5M2:  (3,   -14,  15,  8, Fraction(57344)),
+    BF16:  (8,  -126, 127, 16, Fraction(2**8 - 1) * 2**120),
+    FP16:  (11,  -14,  15, 16, Fraction(65504)),
+    FP32:  (24, -126, 127, 32, Fraction(2**24 - 1) * 2**104),
+}
+
+
+def exponent_of(magnitude):
+    """floor(log2) of a positive Fraction."""
+    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
+    return exponent - 1 if Fraction(2) ** exponent > magnitude else exponent
+
+
+def round_to(value, digits, lowest, odd=False):
+    """value rounded to digits significant bits, with no exponent below lowest, to nearest even
+    or to odd."""
+    if value == 0:
+        return value
+    step = Fraction(2) ** (max(exponent_of(abs(value)), lowest) - digits + 1)
+    whole, rest = divmod(abs(value), step)
+    if odd:
+        whole |= 1 if rest else 0
+    elif 2 * rest > step or (2 * rest == step and whole & 1):
+        whole += 1
+    return whole * step if value > 0 else -whole * step
+
+
+def code_of(magnitude, fmt, negative):
+    """Code of a magnitude that the format holds."""
+    digits, lowest, bias, width, _ = SHAPES[fmt]
+    sign = 1 << (width - 1) if negative else 0
+    if magnitude == 0:
+        return sign
+    exponent = max(exponent_of(magnitude), lowest - 1)
+    significand = magnitude / Fraction(2) ** (max(exponent, lowest) - digits + 1)
+    if significand.denominator != 1:
+        raise ValueError(f"{magnitude} is not a value of format {fmt}")
+    field = exponent + bias if exponent >= lowest else 0
+    return sign | field << (digits - 1) | (int(significand) & ((1 << (digits - 1)) - 1))
+
+
+def infinity_code(fmt, negative):
+    digits, _, _, width, _ = SHAPES[fmt]
+    sign = 1 << (width - 1) if negative else 0
+    if fmt == E4M3:
+        return sign | 0x7F
+    return sign | ((1 << (width - digits)) - 1) << (digits - 1)
+
+
+def rounded_code(x, fmt):
+    """Code of x rounded once to nearest even under the default policy, and whether it overflowed."""
+    digits, lowest, _, _, largest = SHAPES[fmt]
+    rounded = round_to(x, digits, lowest)
+    if abs(rounded) > largest:
+        return code_of(largest, fmt, x < 0), True
+    return code_of(abs(rounded), fmt, x < 0), False
+
+
+def e5m2_code(value):
+    value = Fraction(value)
+    if abs(value) > SHAPES[E5M2][4] or round_to(value, 3, -14) != value:
+        raise ValueError(f"{value} is not an E5M2 value")
+    return code_of(abs(value), E5M2, value < 0)
+
+
+def grid_unit(in_scale):
+    return Fraction(2) ** (in_scale - GRID_BIAS)
+
+
+def grid_operand(word, unit):
+    """State, count and range flag of an fp32 operand placed on a grid."""
+    if is_nan(word):
+        return NOT_A_NUMBER, 0, False
+    if not is_finite(word):
+        return (MINUS_INFINITY if word & SIGN else PLUS_INFINITY), 0, False
+    if (word & 0x7F800000) == 0:
+        return FINITE, 0, False
+    ratio = word_value(word) / unit
+    count = round(ratio)
+    if abs(count) > COUNT_LIMIT:
+        return FINITE, COUNT_LIMIT if count > 0 else -COUNT_LIMIT, True
+    return FINITE, count, count != ratio
+
+
+def exact_total(operands):
+    """State and count of a sum of (state, count) operands, and whether the sum was clamped.
+    A clamp that the order of additions could decide is refused."""
+    states = {state for state, _ in operands}
+    positive = sum(count for _, count in operands if count > 0)
+    negative = sum(count for _, count in operands if count < 0)
+    if max(positive, -negative) > COUNT_LIMIT and (positive and negative or states != {FINITE}):
+        raise ValueError("the arrival order decides a clamp of the exact sum")
+    if NOT_A_NUMBER in states or {PLUS_INFINITY, MINUS_INFINITY} <= states:
+        return NOT_A_NUMBER, 0, False
+    for state in (PLUS_INFINITY, MINUS_INFINITY):
+        if state in states:
+            return state, 0, False
+    total = positive + negative
+    if abs(total) > COUNT_LIMIT:
+        return FINITE, COUNT_LIMIT if total > 0 else -COUNT_LIMIT, True
+    return FINITE, total, False
+
+
+def exact_word(state, count, unit, odd=False):
+    """fp32 word of an exact sum, rounded to nearest even or to odd."""
+    if state == NOT_A_NUMBER:
+        return DEFAULT_NAN
+    if state != FINITE:
+        return (SIGN if state == MINUS_INFINITY else 0) | FP32_INFINITY
+    if count == 0:
+        return 0
+    return word_of(round_to(count * unit, 24, -126, odd))
+
+
+def exact_output(state, count, unit, fmt, out_scale):
+    """Output code of the top engine's exact sum and whether it overflowed. FP32 output takes
+    the conversion's rounding and then the downcast's, as the engine does."""
+    if state == NOT_A_NUMBER:
+        return NAN_CODE[fmt], False
+    if state != FINITE:
+        return infinity_code(fmt, state == MINUS_INFINITY), False
+    if count == 0:
+        return 0, False
+    value = count * unit
+    if fmt == FP32:
+        value = round_to(value, 24, -126)
+    return rounded_code(value * Fraction(2) ** out_scale, fmt)
+
+
+def check_rounding(rng):
+    """Self-check of the rounding above against the casts behind downcast() and NumPy's
+    float32 cast, on float64 values (which each cast rounds once), on ties, and on fixed cases."""
+    for fmt, (digits, lowest, _, _, largest) in SHAPES.items():
+        top = exponent_of(largest) + 2
+        values = []
+        for _ in range(3000):
+            exponent = int(rng.integers(lowest - digits - 2, top))
+            values.append(math.ldexp(float(rng.integers(2**52, 2**53)), exponent - 52) * rng.choice([-1, 1]))
+        for _ in range(1000):
+            exponent = int(rng.integers(lowest - digits + 1, top - 1))
+            step = Fraction(2) ** (exponent - digits + 1)
+            tie = (int(rng.integers(2**(digits - 1), 2**digits)) + Fraction(1, 2)) * step
+            values += [float(tie), float(tie + Fraction(2) ** (exponent - digits - 20)), float(-tie)]
+        for x in values:
+            own = rounded_code(Fraction(x), fmt)
+            if own != downcast(x, fmt, False):
+                raise ValueError(f"format {fmt}: {x!r} rounds to {own}, the cast gives {downcast(x, fmt, False)}")
+            if fmt == FP32 and not own[1] and own[0] != int(np.array([x], dtype=np.float32).view(np.uint32)[0]):
+                raise ValueError(f"{x!r} rounds to {own[0]:08x} in fp32, NumPy gives another word")
+            odd = round_to(Fraction(x), 24, -126, True)
+            if fmt != FP32 and abs(odd) < LARGEST and own != downcast(float(odd), fmt, False):
+                raise ValueError(f"format {fmt}: {x!r} rounded to odd first gives another code")
+    cases = [
+        (Fraction(256) + Fraction(1, 2**16), FP32, (0x43800000, False)),
+        (Fraction(512) - Fraction(1, 2**16), FP32, (0x44000000, False)),
+        (Fraction(57344 * 64), FP32, (word_of(Fraction(57344 * 64)), False)),
+        (Fraction(61440), E5M2, (0x7B, True)),
+        (Fraction(61440) - Fraction(1, 2**16), E5M2, (0x7B, False)),
+        (Fraction(-464), E4M3, (0xFE, False)),
+        (Fraction(465), E4M3, (0x7E, True)),
+        (Fraction(1152) + Fraction(1, 2**16), E5M2, (0x65, False)),
+        (Fraction(65520), FP16, (0x7BFF, True)),
+        (Fraction(1, 2**25), FP16, (0x0000, False)),
+        (-Fraction(3, 2**26), FP16, (0x8001, False)),
+    ]
+    for x, fmt, expected in cases:
+        if rounded_code(x, fmt) != expected:
+            raise ValueError(f"format {fmt}: {x} gives {rounded_code(x, fmt)}, expected {expected}")
+    operands = [(FINITE, 5, False), (PLUS_INFINITY, 0, False), (MINUS_INFINITY, 0, False)]
+    if exact_total([(state, count) for state, count, _ in operands]) != (NOT_A_NUMBER, 0, False):
+        raise ValueError("+infinity and -infinity do not give NaN")
+    if exact_word(FINITE, 0, grid_unit(0)) != 0 or exact_total([(FINITE, 65536), (FINITE, -65536)])[1] != 0:
+        raise ValueError("1 and -1 do not give +0")
+
+
+# ----------------------------------------------------------------------------
 # Payloads
 # ----------------------------------------------------------------------------
 
@@ -374,6 +568,157 @@ def extreme_chunk(rng, operator, keys, lanes):
 
 
 # ----------------------------------------------------------------------------
+# Exact payloads
+# ----------------------------------------------------------------------------
+# The designed columns of a chunk sit at the deepest leaf, the engine above it
+# and the top, each value on the next free member of its engine; a column that
+# does not fit the topology is left out. With b = 256 and h half a unit in the
+# last place of the output format at b, they tie at the top, lie one grid unit
+# from a tie past fp32's precision, tie the fp32 partials at each level, and
+# carry the special values. Every other column is random.
+
+LEVELS = {"chain": (2, 1, 0), "pair": (1, 0, 0), "single": (0, 0, "parent"), "flat": (0, 0, 0)}
+NAN_E5M2 = 0x7E
+PLUS_INFINITY_E5M2 = 0x7C
+MINUS_INFINITY_E5M2 = 0xFC
+MINUS_ZERO_E5M2 = 0x80
+LARGEST_E5M2 = 57344
+MODERATE = 16
+CLAMP_SHIFT = 30
+TIE_COUNTS = (Fraction(1, 2), Fraction(3, 2), Fraction(5, 2), Fraction(-1, 2), Fraction(-3, 2), Fraction(1, 4),
+              Fraction(3, 4))
+
+# magnitudes of x halfway between the largest finite value and the next
+OVERFLOW_TIES = {E4M3: Fraction(464), E5M2: Fraction(61440), FP16: Fraction(65520)}
+
+
+def e5m2_pool(limit, on_grid=Fraction(1, 2**16)):
+    """Finite E5M2 codes of magnitude at most limit whose values are multiples of on_grid."""
+    return [code for code in finite_codes(E5M2)
+            if abs(DECODE[E5M2][code]) <= limit and (Fraction(DECODE[E5M2][code]) / on_grid).denominator == 1]
+
+
+def e5m2_terms(target, terms):
+    """target as a sum of at most terms E5M2 values, each the one nearest to what remains,
+    or None."""
+    values = [Fraction(DECODE[E5M2][code]) for code in finite_codes(E5M2)]
+    parts = []
+    while target and len(parts) < terms:
+        parts.append(min(values, key=lambda value: abs(target - value)))
+        target -= parts[-1]
+    return parts if target == 0 else None
+
+
+def place(keys_at, levels, codes):
+    """One designed column, from codes by level, or None when a level has too few members."""
+    column = {}
+    for engine, level in zip(levels, ("leaf", "middle", "top")):
+        for code in codes.get(level, []):
+            free = [key for key in keys_at[engine] if key not in column]
+            if not free:
+                return None
+            column[free[0]] = code
+    return column
+
+
+def draw(rng, pool):
+    return int(pool[int(rng.integers(0, len(pool)))])
+
+
+def arrange(rng, keys, designed, count, chunk, pool_of):
+    """Codes by member of a chunk: the designed columns, zero where they name no code, and
+    random columns from each member's pool, rotated by chunk."""
+    if len(designed) > count:
+        raise ValueError(f"{len(designed)} designed columns do not fit a chunk of {count}")
+    columns = designed + [{key: draw(rng, pool_of(key)) for key in keys} for _ in range(count - len(designed))]
+    shift = (7 * chunk) % count
+    columns = columns[shift:] + columns[:shift]
+    return {key: [column.get(key, 0) for column in columns] for key in keys}
+
+
+def exact_chunk(rng, topology, keys_at, keys, count, fmt, out_scale, chunk):
+    levels = LEVELS[topology]
+    base, grid = Fraction(256), Fraction(1, 2**16)
+    half = base / 2 ** SHAPES[fmt][0]
+    designs = [
+        {"leaf": [base], "top": [half]},
+        {"leaf": [base, 2 * half], "top": [half]},
+        {"leaf": [grid], "middle": [half], "top": [base]},
+        {"leaf": [-grid], "middle": [3 * half], "top": [base]},
+    ]
+    designs += [{level: [-value for value in values] for level, values in design.items()} for design in designs]
+    designs += [
+        {"leaf": [base, grid], "middle": [grid], "top": [grid]},
+        {"leaf": [2 * base, -grid], "middle": [-grid], "top": [-grid]},
+        {"leaf": [base, grid], "top": [half]},
+        {"leaf": [2 * base, -grid], "top": [-half]},
+        {"leaf": [LARGEST_E5M2, -LARGEST_E5M2]},
+        {"leaf": [LARGEST_E5M2], "top": [-LARGEST_E5M2]},
+    ]
+
+    # one grid unit below the overflow tie, which rounding to nearest even in
+    # fp32 would carry over it, with the unit added at the top
+    parts = e5m2_terms(OVERFLOW_TIES[fmt] * Fraction(2) ** -out_scale, 3) if fmt in OVERFLOW_TIES else None
+    if parts:
+        for sign in (1, -1):
+            designs.append({"leaf": [sign * part for part in parts[:2]],
+                            "middle": [sign * part for part in parts[2:]], "top": [-sign * grid]})
+    designed = [place(keys_at, levels, {level: [e5m2_code(value) for value in values]
+                                        for level, values in design.items()}) for design in designs]
+
+    # special values among random ones
+    pool = e5m2_pool(MODERATE)
+    specials = [
+        {"leaf": [NAN_E5M2]}, {"top": [NAN_E5M2]}, {"leaf": [PLUS_INFINITY_E5M2], "top": [MINUS_INFINITY_E5M2]},
+        {"leaf": [PLUS_INFINITY_E5M2]}, {"middle": [MINUS_INFINITY_E5M2]},
+        {"leaf": [MINUS_INFINITY_E5M2], "top": [MINUS_INFINITY_E5M2]},
+        {"leaf": [NAN_E5M2], "top": [PLUS_INFINITY_E5M2]},
+    ]
+    for special in specials:
+        column = place(keys_at, levels, special)
+        if column is not None:
+            designed.append({key: column.get(key, draw(rng, pool)) for key in keys})
+
+    # every member alike, the largest magnitudes in odd chunks only
+    alike = [MINUS_ZERO_E5M2, e5m2_code(grid), e5m2_code(-grid)]
+    if chunk % 2:
+        alike += [e5m2_code(LARGEST_E5M2), e5m2_code(-LARGEST_E5M2)]
+    designed += [{key: code for key in keys} for code in alike]
+
+    # random sums past fp32's precision, small enough for E4M3 at out_scale -1
+    wide = e5m2_pool(32 if fmt == E4M3 else 4096)
+    return arrange(rng, keys, [column for column in designed if column is not None], count, chunk,
+                   lambda key: wide)
+
+
+def grid_chunk(rng, keys_at, keys, scales, parents, count, chunk):
+    """Exact chunk of a tree whose engines have other input scales than their parents. Chunks
+    cycle through clean, off the grid (ties of the parent's grid), clean and clamped (the largest
+    values below an engine whose partials reach past 2^61 units of its parent)."""
+    kind = ("clean", "off_grid", "clean", "clamp")[chunk % 4]
+    pools, designed = {}, []
+    for engine, members in keys_at.items():
+        shift = scales[engine] - scales[parents[engine]] if engine in parents else 0
+        if shift < 0 and kind != "off_grid":
+            pools[engine] = e5m2_pool(MODERATE, Fraction(2) ** (-shift - GRID_BIAS))
+        elif shift >= CLAMP_SHIFT:
+            # mostly zero, so that the other engines' values still show
+            small = e5m2_pool(Fraction(2) ** (CLAMP_SHIFT + 11 - shift))
+            pools[engine] = [0] * (3 * len(small)) + small
+        else:
+            pools[engine] = e5m2_pool(MODERATE)
+        if shift < 0 and kind == "off_grid":
+            for ratio in TIE_COUNTS:
+                value = ratio * Fraction(2) ** (-shift - GRID_BIAS)
+                if round_to(value, 3, -14) == value:
+                    designed.append({members[0]: e5m2_code(value)})
+        if shift >= CLAMP_SHIFT and kind == "clamp":
+            designed += [{key: e5m2_code(sign * LARGEST_E5M2) for key in members} for sign in (1, -1)]
+    return arrange(rng, keys, designed, count, chunk,
+                   lambda key: pools["parent" if key[0] == "sibling" else key[0]])
+
+
+# ----------------------------------------------------------------------------
 # Range events
 # ----------------------------------------------------------------------------
 # An event puts a clamped value at element 1 and its negative at element 2 of
@@ -413,12 +758,12 @@ def place_event(kind, fmt, in_scale, data, scales, event_key, chunk):
 
 
 class Tree:
-    def __init__(self, topology, data, scales, formats, in_scale, operators):
+    def __init__(self, topology, data, scales, formats, in_scales, operators):
         self.topology = topology
         self.data = data
         self.scales = scales
         self.formats = formats
-        self.in_scale = in_scale
+        self.in_scales = in_scales
         self.operators = operators
 
     def own_keys(self, engine):
@@ -439,7 +784,8 @@ class Tree:
             blocks = self.scales[key][chunk] if fmt in MX_ELEMENT else None
             words = []
             for index, code in enumerate(codes):
-                word, clipped = upcast(code, fmt, self.in_scale, blocks[index // MX_BLOCK] if blocks else 127)
+                scale_byte = blocks[index // MX_BLOCK] if blocks else 127
+                word, clipped = upcast(code, fmt, self.in_scales[engine], scale_byte)
                 words.append(word)
                 flagged |= clipped
             columns = [[word] for word in words] if columns is None else [
@@ -472,6 +818,75 @@ class Tree:
             open_range |= past_range
         return low, high, 1 if flagged else (2 if open_range else 0)
 
+    def exact_sum(self, engine, chunk):
+        """State and count of every element of an exact engine's sum on its own grid, and the
+        range flag of the chunk at and below the engine."""
+        unit = grid_unit(self.in_scales[engine])
+        columns = None
+        flagged = False
+        for key in self.own_keys(engine):
+            words = [upcast(code, E5M2, self.in_scales[engine], 127)[0] for code in self.data[key][chunk]]
+            columns = [[word] for word in words] if columns is None else [
+                held + [word] for held, word in zip(columns, words)]
+        for _, child in self.topology[engine]["children"]:
+            words, child_flag = self.exact_partial(child, chunk)
+            flagged |= child_flag
+            columns = [held + [word] for held, word in zip(columns, words)]
+        sums = []
+        for column in columns:
+            operands = [grid_operand(word, unit) for word in column]
+            state, count, clamped = exact_total([(state, count) for state, count, _ in operands])
+            flagged |= clamped or any(rounded for _, _, rounded in operands)
+            sums.append((state, count))
+        return sums, flagged
+
+    def exact_partial(self, engine, chunk):
+        """fp32 words of an exact engine's partial, rounded to nearest even, and its range flag."""
+        sums, flagged = self.exact_sum(engine, chunk)
+        unit = grid_unit(self.in_scales[engine])
+        return [exact_word(state, count, unit) for state, count in sums], flagged
+
+
+def write_exact(folder, tree, top, jobs, chunks):
+    """Partials of every engine below the top, and the top's result words, output codes and
+    flags, each chunk in the output format and scale of its job. The top's fp32 result is
+    rounded to odd unless the output is FP32, so the downcast of it, by this engine or any
+    other, must give the exact sum's own rounding."""
+    per_job = chunks // len(jobs)
+    for engine in tree.topology:
+        if engine == top:
+            continue
+        words, flags = [], []
+        for chunk in range(chunks):
+            partial, flagged = tree.exact_partial(engine, chunk)
+            words += partial
+            flags.append(RANGE_FLAG if flagged else 0)
+        for name in (f"partial_{engine}.hex", f"partial_{engine}_high.hex"):
+            write_words(os.path.join(folder, name), words, 8)
+        write_words(os.path.join(folder, f"partial_flags_{engine}.hex"), flags, 2)
+
+    unit = grid_unit(tree.in_scales[top])
+    results, outputs, flags = [], [], []
+    for chunk in range(chunks):
+        fmt, out_scale = jobs[chunk // per_job]
+        sums, flagged = tree.exact_sum(top, chunk)
+        saturated = False
+        for state, count in sums:
+            word = exact_word(state, count, unit, fmt != FP32)
+            code, overflow = exact_output(state, count, unit, fmt, out_scale)
+            if (code, overflow) != output_code(word, fmt, out_scale):
+                raise ValueError(f"chunk {chunk}: the downcast of {word:08x} is not the exact rounding {code:x}")
+            results.append(word)
+            outputs.append(code)
+            saturated |= overflow
+        flags.append((SATURATED_FLAG if saturated else 0) | (RANGE_FLAG if flagged else 0))
+    for name in ("result.hex", "result_high.hex"):
+        write_words(os.path.join(folder, name), results, 8)
+    for name in ("output.hex", "output_high.hex"):
+        write_words(os.path.join(folder, name), outputs, 8)
+    write_words(os.path.join(folder, "flags.hex"), flags, 2)
+    write_words(os.path.join(folder, "flags_mask.hex"), [RANGE_FLAG | SATURATED_FLAG] * chunks, 2)
+
 
 def write_lines(path, lines):
     with open(path, "w") as handle:
@@ -486,7 +901,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--topology", choices=sorted(TOPOLOGIES), default="pair")
-    parser.add_argument("--scenario", choices=["random", "saturate", "extremes"], default="random")
+    parser.add_argument("--scenario", choices=["random", "saturate", "extremes", "grid"], default="random")
     parser.add_argument("--chunks", type=int, default=4)
     parser.add_argument("--count", type=int, default=64)
     parser.add_argument("--seed", type=int, default=1)
@@ -503,6 +918,13 @@ def main():
                         help="chunks whose first member at an engine (or the sibling) meets the range rule, "
                         "by clamp or flush")
     parser.add_argument("--lanes", type=int, default=32)
+    parser.add_argument("--exact", action="store_true", help="every engine an exact E5M2 sum group")
+    parser.add_argument("--engine-in-scale", action="append", default=[], metavar="ENGINE=SCALE",
+                        help="input scale of one engine that differs from the tree's")
+    parser.add_argument("--engine-out-format", action="append", default=[], metavar="ENGINE=FORMAT",
+                        help="output format loaded into one engine that differs from the tree's")
+    parser.add_argument("--jobs", default="", metavar="FORMAT[:SCALE],...",
+                        help="output format and scale of each job, which take equal shares of the chunks")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
@@ -523,8 +945,27 @@ def main():
 
     operators = per_engine(opts.reduce, opts.engine_reduce, "--engine-reduce", OPERATORS, OPERATORS)
     formats = per_engine(opts.in_format, opts.engine_format, "--engine-format", FORMATS, IN_FORMATS)
+    out_formats = per_engine(opts.out_format, opts.engine_out_format, "--engine-out-format", FORMATS, OUT_FORMATS)
     if not -64 <= opts.in_scale <= 63 or not -64 <= opts.out_scale <= 63:
         parser.error("scales range from -64 to +63")
+    scale_names = {str(scale): scale for scale in range(-64, 64)}
+    in_scales = per_engine(str(opts.in_scale), opts.engine_in_scale, "--engine-in-scale", scale_names, scale_names)
+    jobs = []
+    for word in filter(None, opts.jobs.split(",")):
+        name, _, scale = word.partition(":")
+        if name not in OUT_FORMATS or (scale or "0") not in scale_names:
+            parser.error(f"--jobs {word}: no such format or scale")
+        jobs.append((FORMATS[name], int(scale or 0)))
+    jobs = jobs or [(out_format, opts.out_scale)]
+    if opts.chunks % len(jobs):
+        parser.error("the jobs must take equal shares of the chunks")
+    if opts.exact and (opts.scenario not in ("random", "grid") or set(formats.values()) != {E5M2}
+                       or set(operators.values()) != {OPERATORS["sum"]} or opts.range_events):
+        parser.error("an exact tree sums E5M2 inputs in the random or grid scenario, without range events")
+    if not opts.exact and (opts.scenario == "grid" or len(jobs) > 1):
+        parser.error("jobs and the grid scenario need an exact tree")
+    if opts.exact:
+        check_rounding(rng)
     if opts.scenario == "extremes" and set(formats.values()) != {E5M2}:
         parser.error("the extremes scenario needs E5M2 inputs for its infinities")
     if opts.scenario == "saturate" and set(formats.values()) != {E4M3}:
@@ -540,7 +981,20 @@ def main():
         if node.get("sibling"):
             keys.append(("sibling", 0))
     scales = {key: [] for key in keys}
-    if opts.scenario == "extremes":
+    keys_at = {engine: [key for key in keys if key[0] == ("sibling" if engine == "parent" else engine)]
+               for engine in topology}
+    parents = {child: engine for engine, node in topology.items() for _, child in node["children"]}
+    if opts.exact:
+        data = {key: [] for key in keys}
+        for chunk in range(opts.chunks):
+            if opts.scenario == "grid":
+                chunk_data = grid_chunk(rng, keys_at, keys, in_scales, parents, opts.count, chunk)
+            else:
+                fmt, out_scale = jobs[chunk * len(jobs) // opts.chunks]
+                chunk_data = exact_chunk(rng, opts.topology, keys_at, keys, opts.count, fmt, out_scale, chunk)
+            for key in keys:
+                data[key].append(chunk_data[key])
+    elif opts.scenario == "extremes":
         data = {key: [] for key in keys}
         for chunk in range(opts.chunks):
             chunk_data = extreme_chunk(rng, operators[top], keys, opts.lanes)
@@ -568,8 +1022,8 @@ def main():
         if not keys_there or int(chunk) >= opts.chunks:
             parser.error(f"--range-events {word}: no such chunk, or no member at engine {engine}")
         try:
-            place_event(kind, formats[top if engine == "sibling" else engine], opts.in_scale, data, scales,
-                        keys_there[0], int(chunk))
+            place_event(kind, formats[top if engine == "sibling" else engine],
+                        in_scales[top if engine == "sibling" else engine], data, scales, keys_there[0], int(chunk))
         except ValueError as problem:
             parser.error(str(problem))
 
@@ -583,9 +1037,34 @@ def main():
             write_words(os.path.join(opts.out, f"scale_{engine}_{rank}.hex"),
                         [scale for chunk in scales[(engine, rank)] for scale in chunk], 2)
 
+    settings = [f"topology {opts.topology}", f"chunks {opts.chunks}", f"count {count}",
+                f"in_format {formats[top]}", f"out_format {out_format}", f"reduce {operators[top]}"]
+    settings += [f"reduce_{engine} {operator}" for engine, operator in operators.items()
+                 if engine != top and operator != operators[top]]
+    settings += [f"in_format_{engine} {fmt}" for engine, fmt in formats.items()
+                 if engine != top and fmt != formats[top]]
+    settings += [f"{name} {value}" for name, value in (("in_scale", opts.in_scale), ("out_scale", opts.out_scale))
+                 if value != 0]
+    settings += ["exact 1"] if opts.exact else []
+    settings += [f"in_scale_{engine} {scale}" for engine, scale in in_scales.items()
+                 if engine != "parent" and scale != opts.in_scale]
+    settings += [f"out_format_{engine} {fmt}" for engine, fmt in out_formats.items()
+                 if engine != "parent" and fmt != out_format]
+    if len(jobs) > 1:
+        settings.append(f"jobs {len(jobs)}")
+        for job, (fmt, out_scale) in enumerate(jobs):
+            settings += [f"job_out_format_{job} {fmt}", f"job_out_scale_{job} {out_scale}"]
+    write_lines(os.path.join(opts.out, "tree.txt"), settings)
+
     # partials of every engine below the root with their range flags, the
     # root's result, and the member results with their flags
-    tree = Tree(topology, data, scales, formats, opts.in_scale, operators)
+    tree = Tree(topology, data, scales, formats, in_scales, operators)
+    if opts.exact:
+        try:
+            write_exact(opts.out, tree, top, jobs, opts.chunks)
+        except ValueError as problem:
+            parser.error(str(problem))
+        return
     for engine in topology:
         if engine == top:
             continue
@@ -626,15 +1105,6 @@ def main():
     write_words(os.path.join(opts.out, "output_high.hex"), outputs_high, CODE_DIGITS[out_format])
     write_words(os.path.join(opts.out, "flags.hex"), flags, 2)
     write_words(os.path.join(opts.out, "flags_mask.hex"), masks, 2)
-    settings = [f"topology {opts.topology}", f"chunks {opts.chunks}", f"count {count}",
-                f"in_format {formats[top]}", f"out_format {out_format}", f"reduce {operators[top]}"]
-    settings += [f"reduce_{engine} {operator}" for engine, operator in operators.items()
-                 if engine != top and operator != operators[top]]
-    settings += [f"in_format_{engine} {fmt}" for engine, fmt in formats.items()
-                 if engine != top and fmt != formats[top]]
-    settings += [f"{name} {value}" for name, value in (("in_scale", opts.in_scale), ("out_scale", opts.out_scale))
-                 if value != 0]
-    write_lines(os.path.join(opts.out, "tree.txt"), settings)
 
 
 if __name__ == "__main__":
