@@ -69,6 +69,15 @@ class tree_env;
   int                        out_scale;
   int                        engine_reduce[int];
   int                        engine_fmt   [int];
+  bit                        exact;
+  int                        engine_scale [int];
+  int                        engine_out   [int];
+
+  // Output format and scale of each job of an exact tree, which take equal
+  // shares of the chunks
+  int                        jobs                                    = 1;
+  int                        job_fmt      [int];
+  int                        job_scale    [int];
 
   // Lowest and highest value of each element, equal where the sum is exact,
   // and the flags of each chunk with the bits that are known
@@ -170,8 +179,14 @@ class tree_env;
       else if (key == "reduce") reduce = value;
       else if (key == "in_scale") in_scale = value;
       else if (key == "out_scale") out_scale = value;
+      else if (key == "exact") exact = value;
+      else if (key == "jobs") jobs = value;
       else if ($sscanf(key, "reduce_%d", engine) == 1) engine_reduce[engine] = value;
       else if ($sscanf(key, "in_format_%d", engine) == 1) engine_fmt[engine] = value;
+      else if ($sscanf(key, "in_scale_%d", engine) == 1) engine_scale[engine] = value;
+      else if ($sscanf(key, "out_format_%d", engine) == 1) engine_out[engine] = value;
+      else if ($sscanf(key, "job_out_format_%d", engine) == 1) job_fmt[engine] = value;
+      else if ($sscanf(key, "job_out_scale_%d", engine) == 1) job_scale[engine] = value;
       else fail($sformatf("tree.txt: unknown setting %s", key));
     end
     $fclose(handle);
@@ -263,10 +278,11 @@ class tree_env;
     group.role = role;
     group.epoch = epoch;
     group.in_fmt = input_format(engine);
-    group.out_fmt = out_fmt;
-    group.in_scale = in_scale;
+    group.out_fmt = engine_out.exists(engine) ? engine_out[engine] : out_fmt;
+    group.in_scale = engine_scale.exists(engine) ? engine_scale[engine] : in_scale;
     group.out_scale = out_scale;
     group.reduce = engine_reduce.exists(engine) ? engine_reduce[engine] : reduce;
+    group.exact = exact;
     groups[engine] = group;
     return group;
   endfunction
@@ -398,15 +414,7 @@ class tree_env;
     tree_group group = groups[engine];
     if (trace)
       $display("[%0d] engine %0d port %0d sends %s", cycle, engine, port, packet.describe());
-    if (group != null && packet.reduce() != group.reduce)
-      fail($sformatf(
-           "engine %0d port %0d: reduce %0d, the group's is %0d, %s",
-           engine,
-           port,
-           packet.reduce(),
-           group.reduce,
-           packet.describe()
-           ));
+    if (group != null) check_header(engine, port, group, packet);
 
     // up the tree
     if (group != null && group.role != `KAY_ROLE_ROOT && port == group.parent_port) begin
@@ -463,6 +471,36 @@ class tree_env;
       return;
     end
     fail($sformatf("engine %0d port %0d: packet for nobody, %s", engine, port, packet.describe()));
+  endfunction
+
+  // Operator and exact flag of the group in every packet an engine sends,
+  // and its output format in results and partials (zero in the others)
+  function void check_header(int engine, int port, tree_group group, tree_packet packet);
+    int out_fmt = packet.opcode() inside {`KAY_OP_CONTRIB, `KAY_OP_RESULT} ? group.out_fmt : 0;
+    if (packet.reduce() != group.reduce_code() || packet.out_fmt() != out_fmt)
+      fail($sformatf(
+           "engine %0d port %0d: reduce %0d out_fmt %0d, expected %0d and %0d, %s",
+           engine,
+           port,
+           packet.reduce(),
+           packet.out_fmt(),
+           group.reduce_code(),
+           out_fmt,
+           packet.describe()
+           ));
+  endfunction
+
+  // Sets the chunks, output format and output scale of one job of an exact
+  // tree in every group, with the window based on the job's first chunk
+  function void set_job(int job);
+    job_count = chunks / jobs;
+    job_first = job * job_count;
+    for (int engine = 0; engine < engines; engine++) begin
+      if (groups[engine] == null) continue;
+      groups[engine].out_fmt = engine_out.exists(engine) ? engine_out[engine] : job_fmt[job];
+      groups[engine].out_scale = job_scale[job];
+      groups[engine].base = 16'(-job_first);
+    end
   endfunction
 
   // A second result of a chunk to the same child is a replay

@@ -17,6 +17,7 @@ class tree_group;
   int        in_fmt                    = `KAY_FMT_E4M3;
   int        out_fmt                   = `KAY_FMT_E4M3;
   int        reduce                    = `KAY_REDUCE_SUM;
+  bit        exact;
   int        in_scale;
   int        out_scale;
   int        quota                     = 1;
@@ -43,7 +44,12 @@ class tree_group;
 
   // Bit 2 of each format sits beside the operator
   function bit [31:0] cfg2();
-    return {26'd0, 1'(out_fmt >> 2), 1'(in_fmt >> 2), 2'd0, 2'(reduce)};
+    return {25'd0, exact, 1'(out_fmt >> 2), 1'(in_fmt >> 2), 2'd0, 2'(reduce)};
+  endfunction
+
+  // Operator and exact flag as the reduce field of a header
+  function int reduce_code();
+    return {29'd0, exact, 2'(reduce)};
   endfunction
 
   function bit [31:0] cfg1();

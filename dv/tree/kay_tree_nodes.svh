@@ -95,7 +95,7 @@ class tree_member;
         0,
         group.epoch,
         bytes,
-        group.reduce
+        group.reduce_code()
     );
     if (group.in_fmt inside {FMT_MX_E4M3, FMT_MX_E5M2})
       for (int block = 0; block < blocks(); block++)
@@ -289,6 +289,7 @@ class tree_parent;
   int             port;  // its parent port
   tree_group      group;  // the child's group
   int             delay                                       = 100;
+  bit             test_answers;
   parent_action_e script[int]                            [$];
   int             partials                     [1 << 16];
   int             acks                         [1 << 16];
@@ -323,7 +324,8 @@ class tree_parent;
         flags,
         group.epoch,
         bytes,
-        group.reduce
+        group.reduce_code(),
+        opcode == `KAY_OP_RESULT ? group.out_fmt : 0
     );
   endfunction
 
@@ -362,6 +364,7 @@ class tree_parent;
     partials[chunk]++;
     if (packet.errored()) return;
     env.check_partial(child, packet);
+    if (test_answers) return;
     if (script.exists(chunk) && script[chunk].size() > 0) action = script[chunk].pop_front();
 
     case (action)

@@ -38,7 +38,10 @@ class tree_packet;
     return beats[0][71:64];
   endfunction
   function int reduce();
-    return beats[0][73:72];
+    return beats[0][74:72];
+  endfunction
+  function int out_fmt();
+    return beats[0][77:75];
   endfunction
   function bit errored();
     foreach (users[index]) if (users[index]) return 1;
@@ -58,7 +61,7 @@ class tree_packet;
 
   function string describe();
     return $sformatf(
-        "op %0d fmt %0d group %0d chunk %0d rank %0d count %0d flags %0h epoch %0d reduce %0d, %0d beats%s",
+        "op %0d fmt %0d group %0d chunk %0d rank %0d count %0d flags %0h epoch %0d reduce %0d out_fmt %0d, %0d beats%s",
         opcode(),
         format(),
         group(),
@@ -68,6 +71,7 @@ class tree_packet;
         flags(),
         epoch(),
         reduce(),
+        out_fmt(),
         beats.size(),
         errored() ? ", tuser" : ""
     );
@@ -96,9 +100,9 @@ function automatic bit [MAX_LANES-1:0] tree_low_mask(int bits);
   return mask;
 endfunction
 
-function automatic tree_packet tree_make(int lanes, int opcode, int format, int group, int chunk,
-                                         int rank, int count, int flags, int epoch,
-                                         byte unsigned data[$], input int reduce = 0);
+function automatic tree_packet tree_make(
+    int lanes, int opcode, int format, int group, int chunk, int rank, int count, int flags,
+    int epoch, byte unsigned data[$], input int reduce = 0, input int out_fmt = 0);
   tree_packet packet = new();
   bit [MAX_DATA_W-1:0] beat = '0;
   int beats_needed = (data.size() + lanes - 1) / lanes;
@@ -111,7 +115,8 @@ function automatic tree_packet tree_make(int lanes, int opcode, int format, int 
   beat[55:40] = count;
   beat[63:56] = flags;
   beat[71:64] = epoch;
-  beat[73:72] = reduce;
+  beat[74:72] = reduce;
+  beat[77:75] = out_fmt;
   packet.beats.push_back(beat);
   packet.keeps.push_back(tree_low_mask(lanes));
   packet.users.push_back(1'b0);

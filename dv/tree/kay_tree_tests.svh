@@ -829,6 +829,228 @@ task automatic tree_test_epoch_in_flight(tree_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// Exact accumulation
+// ----------------------------------------------------------------------------
+
+// Completed, aborted and saturated chunks of the current job at every engine,
+// each of which converts the root's one result
+task automatic tree_exact_counts(tree_env env);
+  int flagged = 0;
+  for (int chunk = env.job_first; chunk < env.job_first + env.job_count; chunk++)
+    flagged += env.saturated[chunk];
+  for (int engine = 0; engine < env.engines; engine++) begin
+    tree_group_counter(env, engine, `KAY_GCNT_COMPLETED, env.job_count, env.job_count, "completed");
+    tree_group_counter(env, engine, `KAY_GCNT_ABORTED, 0, 0, "aborted");
+    tree_group_counter(env, engine, `KAY_GCNT_SATURATED, flagged, flagged, "saturated");
+  end
+endtask
+
+// Root, intermediate and leaf of an exact tree, one job per output format.
+// Every job runs twice, with new member skews and link delays, so the
+// arrival orders at each engine differ between the runs, and every partial,
+// result and member code is compared bit for bit both times.
+task automatic tree_test_exact_chain(tree_env env);
+  env.build_chain(30);
+  for (int engine = 0; engine < env.engines; engine++)
+    env.groups[engine].quota = 2 * env.chunks / env.jobs;
+  tree_set_ready(env, TREE_READY_RANDOM);
+  env.start();
+  for (int run = 0; run < 2 * env.jobs; run++) begin
+    if (run > 0) begin
+      tree_drain_all(env, 10000);
+      tree_next_epoch(env);
+    end
+    env.set_job(run % env.jobs);
+    env.link_delay = $urandom_range(60, 5);
+    foreach (env.members[index]) env.members[index].skew = $urandom_range(400, 0);
+    tree_run_job(env, 60000);
+    tree_wait(env, 3000);
+    tree_expect_flow(env);
+    tree_exact_counts(env);
+    tree_expect_records(env);
+  end
+  tree_drain_all(env, 10000);
+endtask
+
+// Leaf B (engine 2) is loaded with another output format than the root and
+// leaf A. The root takes its partials, but leaf B drops every result and
+// replay as format, so each of its chunks ends at its retry limit as a local
+// abort, and the root frees each retained slot at its own retry limit. The
+// root and leaf A complete every chunk. The next job loads leaf B with the
+// root's format, and the whole tree completes.
+task automatic tree_test_exact_format_mismatch(tree_env env);
+  int retries = 2;
+  int half = env.chunks / 2;
+  int leaf_errors;
+  int root_errors;
+  bit [31:0] info;
+  bit [31:0] captured_chunk;
+  longint start;
+  env.build_pair(31);
+  if (env.groups[2].out_fmt == env.groups[0].out_fmt)
+    env.fail("the generator gave leaf B the root's output format");
+  env.job_count = half;
+  for (int engine = 0; engine <= 2; engine++) begin
+    env.groups[engine].quota   = 2 * half;
+    env.groups[engine].retries = retries;
+  end
+  env.groups[0].timeout = 1000;
+  for (int engine = 1; engine <= 2; engine++) env.groups[engine].ptimeout = 1500;
+  foreach (env.members[index]) env.members[index].resend_on_abort = 0;
+  env.start();
+  env.load_all();
+  env.start_members();
+
+  start = cycle;
+  do begin
+    tree_wait(env, 500);
+    env.hosts[2].group_counter(env.groups[2].gid, `KAY_GCNT_TREE_ERROR, leaf_errors);
+    env.hosts[0].group_counter(env.groups[0].gid, `KAY_GCNT_TREE_ERROR, root_errors);
+  end while ((leaf_errors < half || root_errors < half) && cycle - start < 40000);
+  tree_wait(env, 4000);
+
+  // every result and replay to leaf B dropped as format
+  if (env.results_down[2] < half)
+    env.fail($sformatf(
+             "engine 2: %0d results from the root for %0d chunks", env.results_down[2], half));
+  env.expect_counter(2, env.groups[2].parent_port, `KAY_RSN_FORMAT, env.results_down[2],
+                     env.results_down[2], "format");
+  env.expect_counter(2, env.groups[2].parent_port, `KAY_RSN_ACCEPTED, 0, 0, "accepted");
+  env.expect_counter2(2, env.groups[2].parent_port, `KAY_CNT2_ACK_SENT, 0, 0, "ack_sent");
+  tree_group_counter(env, 2, `KAY_GCNT_FAULT, env.results_down[2], env.results_down[2], "fault");
+  env.hosts[2].read(`KAY_REG_ERR_INFO, info);
+  env.hosts[2].read(`KAY_REG_ERR_CHUNK, captured_chunk);
+  if (!info[7] || info[3:0] != `KAY_RSN_FORMAT || info[5:4] != 0 ||
+      info[10:8] != env.groups[2].parent_port || info[23:16] != env.groups[0].gid ||
+      info[31:24] != env.groups[2].uplink_rank || captured_chunk[15:0] >= half)
+    env.fail($sformatf(
+             "engine 2: ERR_INFO %08h ERR_CHUNK %0d, expected a format drop of a result on port %0d",
+             info,
+             captured_chunk[15:0],
+             env.groups[2].parent_port
+             ));
+
+  // leaf B's chunks end as local aborts after retries + 1 partials
+  for (int chunk = 0; chunk < half; chunk++)
+    if (!env.partials_sent[2].exists(chunk) || env.partials_sent[2][chunk] != retries + 1)
+      env.fail($sformatf(
+               "engine 2: %0d partials of chunk %0d, expected %0d",
+               env.partials_sent[2].exists(
+                   chunk
+               ) ? env.partials_sent[2][chunk] : 0,
+               chunk,
+               retries + 1
+               ));
+  tree_group_counter(env, 2, `KAY_GCNT_TREE_ERROR, half, half, "tree_error");
+  tree_group_counter(env, 2, `KAY_GCNT_ABORTED, half, half, "aborted");
+  tree_group_counter(env, 2, `KAY_GCNT_COMPLETED, 0, 0, "completed");
+  tree_group_record(env, 2, 2, 1, "aborted");
+  tree_group_record(env, 2, 3, 1, "tree_error");
+  foreach (env.members[index]) begin
+    tree_member member = env.members[index];
+    if (member.engine == 2 && (member.abort_nacks != half || member.completed() != 0))
+      env.fail($sformatf(
+               "engine 2 rank %0d: %0d abort NACKs and %0d results, expected %0d and none",
+               member.rank,
+               member.abort_nacks,
+               member.completed(),
+               half
+               ));
+    if (member.engine != 2 && !member.finished())
+      env.fail($sformatf("engine %0d rank %0d: a chunk did not end", member.engine, member.rank));
+  end
+
+  // the root and leaf A complete, and the root gives up on leaf B
+  tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, half, half, "completed");
+  tree_group_counter(env, 0, `KAY_GCNT_TREE_ERROR, half, half, "tree_error");
+  tree_group_counter(env, 1, `KAY_GCNT_COMPLETED, half, half, "completed");
+  env.expect_counter2(1, env.groups[1].parent_port, `KAY_CNT2_ACK_SENT, half, half, "ack_sent");
+  env.expect_counter(1, env.groups[1].parent_port, `KAY_RSN_FORMAT, 0, 0, "format");
+  tree_drain_all(env, 20000);
+
+  // next job with one output format everywhere
+  tree_next_epoch(env);
+  env.groups[2].out_fmt = env.groups[0].out_fmt;
+  env.job_first = half;
+  env.job_count = env.chunks - half;
+  for (int engine = 0; engine <= 2; engine++) env.groups[engine].base = 16'(-half);
+  foreach (env.members[index]) env.members[index].resend_on_abort = 1;
+  tree_run_job(env, 60000);
+  tree_wait(env, 4000);
+  tree_expect_flow(env);
+  tree_exact_counts(env);
+  for (int engine = 0; engine <= 2; engine++)
+    tree_group_counter(env, engine, `KAY_GCNT_TREE_ERROR, 0, 0, "tree_error");
+  env.expect_counter(2, env.groups[2].parent_port, `KAY_RSN_FORMAT, 0, 0, "format");
+  tree_drain_all(env, 10000);
+endtask
+
+// One exact leaf under the parent model. In the first part the parent's
+// result of a chunk goes out at a set offset from the last member's
+// contribution to the next chunk, one offset per chunk from 24 cycles before
+// it to 24 after, so that the leaf writes a result from the parent while it
+// completes a chunk of its own. In the second part the members send the
+// other chunks at once and the parent answers every partial after 5 cycles.
+// Every result is checked, and the group can only become free once every
+// slot is freed.
+task automatic tree_test_exact_leaf_results(tree_env env);
+  int paced = 49;
+  int port;
+  tree_member first;
+  tree_member last;
+  env.build_single(32);
+  first = env.member_at[0][0];
+  last = env.member_at[0][1];
+  port = env.groups[0].parent_port;
+  env.groups[0].quota = env.slots;
+  env.parent.test_answers = 1;
+  env.job_count = paced;
+  env.start();
+  env.load_all();
+
+  first.send(0);
+  last.send(0);
+  tree_wait_until(env, TREE_PARENT_PARTIALS, 0, 1, 5000, "the partial of chunk 0");
+  for (int chunk = 1; chunk < paced; chunk++) begin
+    automatic int offset = chunk - 25;
+    automatic int held = chunk - 1;
+    automatic string what = $sformatf("the partial of chunk %0d", chunk);
+    first.send(chunk);
+    tree_wait(env, 30);
+    fork
+      begin
+        if (offset > 0) tree_wait(env, offset);
+        env.drivers[0][port].push(env.parent.reply(`KAY_OP_RESULT, held, 0));
+      end
+      begin
+        if (offset < 0) tree_wait(env, -offset);
+        last.send(chunk);
+      end
+    join
+    tree_wait_until(env, TREE_PARENT_PARTIALS, chunk, 1, 5000, what);
+  end
+  env.drivers[0][port].push(env.parent.reply(`KAY_OP_RESULT, paced - 1, 0));
+  env.wait_members(20000);
+
+  env.parent.test_answers = 0;
+  env.parent.delay = 5;
+  env.job_first = paced;
+  env.job_count = env.chunks - paced;
+  env.start_members();
+  env.wait_members(40000);
+  tree_wait(env, 2000);
+
+  for (int chunk = 0; chunk < env.chunks; chunk++)
+    if (env.parent.acks[chunk] != 1)
+      env.fail($sformatf("parent: %0d acks of chunk %0d", env.parent.acks[chunk], chunk));
+  env.job_first = 0;
+  env.job_count = env.chunks;
+  tree_exact_counts(env);
+  env.hosts[0].teardown(env.groups[0].gid);
+  env.hosts[0].wait_free(env.groups[0].gid, 10000);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 
@@ -863,6 +1085,9 @@ task automatic kay_tree_run(string name, tree_env env);
     "range_pair": tree_test_range(env, "pair");
     "range_parent": tree_test_range(env, "single");
     "range_flat": tree_test_flat_range(env);
+    "exact_chain": tree_test_exact_chain(env);
+    "exact_format_mismatch": tree_test_exact_format_mismatch(env);
+    "exact_leaf_results": tree_test_exact_leaf_results(env);
     "perf": tree_test_perf(env);
     default: begin
       env.fail($sformatf("no test named %s", name));
