@@ -1103,6 +1103,7 @@ class kay_test_throughput extends kay_test;
 
   virtual task body();
     int window = plusarg("WINDOW", 20000);
+    bit report_only = $test$plusargs("REPORT_ONLY");
     int offered = 0;
     int accepted = 0;
     int value;
@@ -1124,9 +1125,9 @@ class kay_test_throughput extends kay_test;
       accepted += value;
     end
     ratio = offered == 0 ? 0.0 : 100.0 * accepted / offered;
-    $display("throughput: %0d of %0d offered packets accepted in %0d cycles (%.2f%%), target 97%%", accepted,
-             offered, now - start, ratio);
-    if (ratio < 97.0) env.fail($sformatf("throughput target missed: %.2f%% accepted", ratio));
+    $display("throughput: %0d of %0d offered packets accepted in %0d cycles (%.2f%%), %s", accepted,
+             offered, now - start, ratio, report_only ? "reported without a target" : "target 97%");
+    if (ratio < 97.0 && !report_only) env.fail($sformatf("throughput target missed: %.2f%% accepted", ratio));
 
     for (int port = 0; port < env.ports; port++) env.drivers[port].paused = 0;
     finish_traffic(400000);
