@@ -580,20 +580,23 @@ The array flips of the ECC tests go through hierarchical references into the RAM
 
 The tests of ``dv/tb/long.lst`` are listed in the following table, and the target tests run the default build.
 
-==========================  ========================================================================================
-Test                        Measurement
-==========================  ========================================================================================
-top_perf_throughput         Accepted over offered packets in 20,000 cycles, for 32 groups of eight with one member per port, 2,048-element E4M3 chunks back to back, skew up to 800 cycles and the egress open
-top_perf_latency            Cycles from the last beat of the final contribution to the first result beat on every member port, for a lone final contribution 200 cycles after the others and for all members in one cycle
-top_perf_robustness         Clean-group completions in 6,000 cycles with 2% of all offered packets corrupted, all of them in the four faulty groups, against the same run without faults before a reset, for 16 groups of eight
-top_perf_robustness_every   The same with every member corrupting 2% of its packets, reported without a limit
-top_perf_throughput_max     As top_perf_throughput with every group a maximum group
-top_perf_latency_min        As top_perf_latency with both groups minimum groups
-top_soak_mixed              A soak of 16 random groups with 40 chunks each at LANES 32, faulty copies, late copies and duplicates, mixed egress modes, ingress gaps and short header keeps
-top_perf_throughput_mx      As top_perf_throughput with MX E4M3 contributions
-top_perf_throughput_bf16    As top_perf_throughput with BF16 contributions, 33-beat packets
-top_perf_latency_formats    As top_perf_latency for each of the six input formats under each operator
-==========================  ========================================================================================
+=============================  ========================================================================================
+Test                           Measurement
+=============================  ========================================================================================
+top_perf_throughput            Accepted over offered packets in 20,000 cycles, for 32 groups of eight with one member per port, 2,048-element E4M3 chunks back to back, skew up to 800 cycles and the egress open
+top_perf_latency               Cycles from the last beat of the final contribution to the first result beat on every member port, for a lone final contribution 200 cycles after the others and for all members in one cycle
+top_perf_robustness            Clean-group completions in 6,000 cycles with 2% of all offered packets corrupted, all of them in the four faulty groups, against the same run without faults before a reset, for 16 groups of eight
+top_perf_robustness_every      The same with every member corrupting 2% of its packets, reported without a limit
+top_perf_throughput_max        As top_perf_throughput with every group a maximum group
+top_perf_latency_min           As top_perf_latency with both groups minimum groups
+top_soak_mixed                 A soak of 16 random groups with 40 chunks each at LANES 32, faulty copies, late copies and duplicates, mixed egress modes, ingress gaps and short header keeps
+top_perf_throughput_mx         As top_perf_throughput with MX E4M3 contributions
+top_perf_throughput_bf16       As top_perf_throughput with BF16 contributions, 33-beat packets
+top_perf_latency_formats       As top_perf_latency for each of the six input formats under each operator
+top_perf_throughput_exact      As top_perf_throughput with every group an exact E5M2 sum group and skew up to 400 cycles
+top_perf_throughput_exact_800  The same with skew up to 800 cycles, reported without a limit (``+REPORT_ONLY``)
+top_perf_latency_exact         As top_perf_latency with both groups exact E5M2 sum groups
+=============================  ========================================================================================
 
 6. Cover points
 ===============
@@ -950,6 +953,25 @@ The events are BF16 0x7F7F with in_scale +1, BF16 0x0001, MX E4M3 448 and MX E5M
 The generator refuses data whose range flag would depend on the arrival order, so every partial, result and record has one expected range flag.
 Because every copy of a chunk carries the root's one sum, the testbench also requires every result to a child and every member's codes of a chunk to repeat the first copy within an epoch.
 
+An exact tree (``--exact``) loads every engine with the exact flag and E5M2 input, with one input scale unless a test gives an engine its own.
+The generator computes its sums level by level, as interface section 5.8 describes.
+Each engine's member elements and its children's partials are placed on the engine's grid as integer counts and summed exactly, and the sum is rounded once, to nearest even in fp32 for a partial and into the output format for the root's result.
+The generator rounds fractions itself from the definitions of the formats, and before it writes any file it checks that rounding against the ml_dtypes and NumPy casts of float64 values, including ties, and against fixed cases.
+The root's fp32 result is rounded to odd unless the output is FP32, and the generator stops unless the downcast of that word gives the exact sum's own rounding in every element, because every child converts the same word.
+Each chunk holds designed columns at the leaf, the engine above it and the root, listed below, and random values elsewhere:
+
+* sums that tie in the output format, below and above an even value,
+* sums one grid unit either side of a tie that only rounding to odd keeps apart,
+* fp32 ties of the partials at each level, one of which decides a tie of the output format at the root,
+* NaN and infinities of either sign at each level, and infinities of both signs,
+* zero sums from -0 at every member and from opposite values, and the smallest value at every member,
+* the largest value of either sign at every member, in odd chunks only, so that only those overflow the narrow formats.
+
+The grid scenario gives child engines other input scales than their parents.
+Its chunks are clean, off the parent's grid with ties of that grid, clean again, and clamped, where an engine 40 binary orders coarser than its parent sends its largest values.
+The range flag therefore rides some chunks and not others.
+The switch-core model checks the reduce field with the exact flag and the out_fmt field of every packet that an engine sends, which holds the group's output format in results and partials and zero in other packets.
+
 Every test checks results bit for bit where the generator gives one value and within its range elsewhere, the fp32 partials and results on every link with their range flags, the epoch, one result per member and chunk, the counters of interface section 9.4, and that every chunk ends.
 The tests of ``dv/tree/tree.list``, and the two tree measurements of ``dv/tb/long.lst`` that ``make test-long`` runs, are listed in the following table.
 
@@ -1008,6 +1030,25 @@ tree_range_parent           Parent-engine model over one MX E5M2 leaf with FP32 
 tree_range_flat             A flat BF16 group with in_scale +1 and BF16 results, whose chunk 0 clamps and chunk 1 flushes.
                             GROUP_REC and the status packets hold range. After the next LOAD the record is clear, stays clear
                             through the clean chunk 2, and the status packets carry no range.
+tree_exact_chain            Root, intermediate and leaf of an exact tree, with one job for each output format (E4M3 at
+                            out_scale -1, E5M2, FP32, BF16 and FP16), each run twice with new member skews and link delays so
+                            that arrival orders differ. Partials, results and member codes match the level-by-level reference
+                            bit for bit in both runs, and every engine counts the same completed and saturated chunks (ER-3).
+tree_exact_format_mismatch  Leaf B loaded with E5M2 output under a root and leaf A with FP16 output. Every result and replay
+                            to leaf B is dropped as format, counted on its parent port and under its group, and is its first
+                            error. Leaf B sends retries + 1 partials per chunk and ends each as a local abort with a tree error
+                            and one abort NACK to each member. The root and leaf A complete every chunk, and the root counts a
+                            tree error for each at its retry limit. The next job loads leaf B with FP16 output, and the whole
+                            tree completes bit for bit (ER-2).
+tree_exact_scale            The steps of tree_range_pair on an exact pair with BF16 results, whose leaf A has in_scale -1 and
+                            leaf B in_scale +40 under a root at 0. Chunk 1 puts leaf A's partials off the root's grid, with
+                            ties of the grid, and in chunk 3 the root clamps leaf B's partials. The range flag of those chunks
+                            reaches every member, GROUP_REC and the status packets, and chunks 0 and 2 carry none.
+tree_exact_leaf_results     One exact leaf under the parent model. For 48 chunks the parent's result of one chunk is sent from
+                            24 cycles before to 23 cycles after the last member's contribution to the next, one offset per
+                            chunk, so that result writes meet the leaf's own completions (ER-1). The other 11 chunks are then
+                            sent at once, with the parent answering after 5 cycles. Every result is checked, every chunk is
+                            acknowledged once, and the group becomes free after its teardown.
 tree_perf_load              Two leaves and a root with every chunk sent at once: partial rate and occupancy of each parent link, result latency at every member (9.1)
 tree_perf_paced             The same with chunks 2,000 cycles apart, for the result latency without queueing (9.1)
 ==========================  ===========================================================================================
