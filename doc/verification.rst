@@ -1044,11 +1044,12 @@ tree_exact_scale            The steps of tree_range_pair on an exact pair with B
                             leaf B in_scale +40 under a root at 0. Chunk 1 puts leaf A's partials off the root's grid, with
                             ties of the grid, and in chunk 3 the root clamps leaf B's partials. The range flag of those chunks
                             reaches every member, GROUP_REC and the status packets, and chunks 0 and 2 carry none.
-tree_exact_leaf_results     One exact leaf under the parent model. For 48 chunks the parent's result of one chunk is sent from
-                            24 cycles before to 23 cycles after the last member's contribution to the next, one offset per
-                            chunk, so that result writes meet the leaf's own completions (ER-1). The other 11 chunks are then
-                            sent at once, with the parent answering after 5 cycles. Every result is checked, every chunk is
-                            acknowledged once, and the group becomes free after its teardown.
+tree_exact_leaf_results     One exact leaf under the parent model, with E5M2 results at out_scale -4. For 48 chunks the
+                            parent's result of one chunk is sent from 24 cycles before to 23 cycles after the last member's
+                            contribution to the next, one offset per chunk, so that result writes meet the leaf's own
+                            completions (ER-1). The other 11 chunks are then sent at once, with the parent answering after 5
+                            cycles. Every result is checked, every chunk is acknowledged once, and the group becomes free
+                            after its teardown.
 tree_perf_load              Two leaves and a root with every chunk sent at once: partial rate and occupancy of each parent link, result latency at every member (9.1)
 tree_perf_paced             The same with chunks 2,000 cycles apart, for the result latency without queueing (9.1)
 ==========================  ===========================================================================================
