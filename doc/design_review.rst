@@ -197,3 +197,29 @@ OF-5   An extra upcast stage for MX only lets an MX row and   Data            On
        an E4M3 row picked a cycle apart reach the rotator     corruption      bank scheduler checker                                      ``top_mixed_formats``
        together
 =====  =====================================================  ==============  ==========================================================  ==============================================
+
+9. Exact accumulation
+=====================
+
+The plan's section on exact accumulation of E5M2 sums in slot pairs was reviewed before design work by one reviewer who had the requirements, the plan and the released interface and microarchitecture documents.
+The findings are listed in the following table.
+
+=====  =====================================================  ==============  ==========================================================  ==============================================
+Id     Failing case                                           Severity        Fix                                                         Test or run
+=====  =====================================================  ==============  ==========================================================  ==============================================
+ER-1   Final ops take two conversion stages and result-write  Data            Every op that writes the result slice or reports a row,     ``acc_bank*`` (final and result-write ops at
+       ops none, so a final op and a result-write op issued   corruption,     result writes included, passes through the three            every spacing), ``tree_exact_leaf_results``
+       two cycles apart to one bank write the slice and       hang            conversion stages (microarchitecture, section 8)
+       report their rows in the same cycle, and a lost row
+       report never frees the slot
+ER-2   A root with FP32 output sends 61,440 to a leaf with    Spec            Every engine of an exact tree has one output format,        ``tree_exact_chain``,
+       E5M2 non-saturating output, whose members get          violation       carried in the out_fmt field of results between engines,    ``tree_exact_format_mismatch``, ``ingress``
+       +infinity against 57,344 for one rounding                              and a mismatch is dropped as format
+ER-3   A leaf rounds 256 + 2^-16 to 256 and the root adds     Spec            The tree target is restated per engine: the correctly       ``tree_exact_chain`` (ties at each level,
+       2^-16 and rounds to 256 again, while the exact total   violation       rounded exact sum of its members' contributions and its     shuffled orders)
+       is 256 + 2^-15, so "rounded once" cannot hold in a     (target         children's rounded partials, computed level by level by
+       tree                                                   cannot hold)    the reference
+ER-4   An exact group with quota 1 needs a pair and is        Hang            LOAD refuses the exact flag with a quota below two, and a   ``top_exact_registers``, ``tracker_*`` (pair
+       refused busy for ever                                                  miss is busy when the slots in use plus two exceed the      and quota), ``top_exact_busy``
+                                                                              quota
+=====  =====================================================  ==============  ==========================================================  ==============================================
