@@ -365,11 +365,17 @@ module kay_chunk_tracker_checker #(
   assert property (slot_wr_en |-> !shadow_reserved[slot_wr_slot])
   else $error("tracker: reserved slot %0d written", slot_wr_slot);
 
-  a_reserved_not_named :
-  assert property ((dec_valid |-> !shadow_reserved[dec_slot]) and
-                   (abort_valid |-> !shadow_reserved[abort_slot]) and
-                   (full_valid |-> !shadow_reserved[full_slot]))
-  else $error("tracker: event names a reserved slot");
+  a_reserved_not_decided :
+  assert property (dec_valid |-> !shadow_reserved[dec_slot])
+  else $error("tracker: decision names reserved slot %0d", dec_slot);
+
+  a_reserved_not_aborted :
+  assert property (abort_valid |-> !shadow_reserved[abort_slot])
+  else $error("tracker: abort names reserved slot %0d", abort_slot);
+
+  a_reserved_not_full :
+  assert property (full_valid |-> !shadow_reserved[full_slot])
+  else $error("tracker: full event names reserved slot %0d", full_slot);
 
   // An ordinary chunk takes a slot of a free pair only when no half-used
   // slot is free
