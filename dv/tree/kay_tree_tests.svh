@@ -921,7 +921,7 @@ task automatic tree_test_exact_format_mismatch(tree_env env);
   env.hosts[2].read(`KAY_REG_ERR_INFO, info);
   env.hosts[2].read(`KAY_REG_ERR_CHUNK, captured_chunk);
   if (!info[7] || info[3:0] != `KAY_RSN_FORMAT || info[5:4] != 0 ||
-      info[10:8] != env.groups[2].parent_port || info[23:16] != env.groups[0].gid ||
+      info[10:8] != env.groups[2].parent_port || info[23:16] != env.groups[2].gid ||
       info[31:24] != env.groups[2].uplink_rank || captured_chunk[15:0] >= half)
     env.fail($sformatf(
              "engine 2: ERR_INFO %08h ERR_CHUNK %0d, expected a format drop of a result on port %0d",
