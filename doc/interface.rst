@@ -572,7 +572,7 @@ The flag of an aborted chunk is dropped with the chunk.
 ----------------------
 
 A sum group loaded with the exact flag and E5M2 input accumulates each element as a fixed-point count of the grid unit u = 2^(in_scale - 16).
-Every E5M2 element times 2^in_scale is an integer multiple of u of magnitude below 2^31 u, so the contributions of a chunk add without rounding.
+Every E5M2 element times 2^in_scale is an integer multiple of u of magnitude below 2^32 u (57,344 is 1.75 x 2^31 u), so the contributions of a chunk add without rounding.
 
 Each element of an exact chunk is held as a 64-bit word, whose fields are listed in the following table.
 
@@ -876,7 +876,7 @@ The status packet of section 7.1 carries the flags as they stand when the drain 
 
 The capture holds the first error after it was last cleared, and sets the first_error interrupt cause.
 An error is a packet dropped at ingress or by the tracker (every outcome other than 0, 10, 11 and 14), an uncorrectable error in a bank or an egress copy, or a tree error.
-ERR_INFO holds [3:0] the outcome or drop reason, [5:4] the kind (0 drop, 1 uncorrectable error, 2 tree error), [6] more (another error followed), [7] valid, [10:8] the port (for an uncorrectable error, the bank or egress port), [23:16] the group under which the packet is counted (for a packet from the parent, the engine's own group whose uplink group it carries) and [31:24] the rank as received; ERR_CHUNK holds the chunk.
+ERR_INFO holds [3:0] the outcome or drop reason, [5:4] the kind (0 drop, 1 uncorrectable error, 2 tree error), [6] more (another error followed), [7] valid, [10:8] the port (for an uncorrectable error, the bank or egress port), [23:16] the group and [31:24] the rank as received, except that the group of a packet from the parent dropped by the ingress checks (5.2) is the engine's own group whose uplink group the packet carries; ERR_CHUNK holds the chunk.
 Fields that do not apply to the kind read as zero.
 When several errors happen in one cycle, the ingress drop of the lowest port is captured, else the tracker decision, else the uncorrectable error (banks before egress ports, lowest first), else the tree error, and more is set.
 ERR_CLR clears valid and more; an error in the cycle of the clear is captured.

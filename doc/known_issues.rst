@@ -67,4 +67,9 @@ KI-24  CI on two cores not measured for        The CI command took 145 min of pr
        this release                            commit faa275e; release 1.1 ran on two cores in 60 min 20 s with
                                                117 min, and the same ratio gives about 75 min for this release,
                                                inside the 120-minute limit, but it was not run
+KI-25  The first-error capture names a         A packet from the parent that fails an ingress check is captured
+       parent's packet by two groups           with the engine's own group, as the per-group counters count it,
+                                               and one dropped by the tracker with the uplink group of its
+                                               header; both are as the specification states (section 9.6), and
+                                               a host must map the uplink group itself in the second case
 =====  ======================================  ==================================================================
