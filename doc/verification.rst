@@ -932,36 +932,49 @@ Point                                                      Meaning              
 ==========
 
 Every test of ``make test`` passed in the CI command's run on a clean clone of the landed commit, and the README gives the counts.
-The targets, measured with ``make test-long`` on commit ``c4c9f1e`` (5 min 53 s with 4 jobs on an 8-core machine that other runs shared), are listed in the following table.
+The targets, measured with ``make test-long`` on commit ``459bda9`` (14 min 6 s with 2 jobs on an 8-core machine that other runs shared), are listed in the following table.
+Every result leaves three cycles later than in release 1.2 because of the conversion stages (interface section 11).
 
 =================  =========================================================================  ======  ===
 Target             Measured                                                                   Limit   Met
 =================  =========================================================================  ======  ===
-Throughput         9,396 of 9,403 offered packets accepted in 20,365 cycles (99.93%)          >= 97%  yes
-Throughput,        9,400 of 9,406 offered packets accepted in 20,363 cycles (99.94%)          >= 97%  yes
+Throughput         9,397 of 9,403 offered packets accepted in 20,365 cycles (99.94%)          >= 97%  yes
+Throughput,        9,402 of 9,406 offered packets accepted in 20,363 cycles (99.96%)          >= 97%  yes
 maximum groups
-Latency            42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
-Latency,           42 cycles for a lone final contribution, 61 with all members in one cycle  <= 64   yes
+Latency            45 cycles for a lone final contribution, 64 with all members in one cycle  <= 64   yes
+Latency,           45 cycles for a lone final contribution, 64 with all members in one cycle  <= 64   yes
 minimum groups
-Throughput,        9,377 of 9,407 offered packets accepted in 20,360 cycles (99.68%)          >= 97%  yes
+Throughput,        9,370 of 9,407 offered packets accepted in 20,360 cycles (99.61%)          >= 97%  yes
 MX E4M3
 Throughput,        4,847 of 4,847 offered packets accepted in 20,380 cycles (100.00%)         >= 97%  yes
 BF16
-Latency, each      42 cycles for a lone final contribution, 61 with all members in one        <= 64   yes
+Latency, each      45 cycles for a lone final contribution, 64 with all members in one        <= 64   yes
 input format       cycle, for each of the six input formats under each of the three
 and operator       operators
-Robustness         2.06% of offered packets corrupted; clean groups 259 chunks against 254    >= 95%  yes
-                   fault-free (102.0%); faulty groups 27 of 88 (30.7%)
+Throughput,        9,403 of 9,412 offered packets accepted in 20,364 cycles (99.90%), member  >= 97%  yes
+exact E5M2         skew up to 400 cycles
+Latency,           45 cycles for a lone final contribution, 64 with all members in one cycle  <= 64   yes
+exact E5M2
+Robustness         1.88% of offered packets corrupted; clean groups 258 chunks against 254    >= 95%  yes
+                   fault-free (101.6%); faulty groups 33 of 88 (37.5%)
 =================  =========================================================================  ======  ===
 
-With every member corrupting 2% of its packets (2.42% of offered packets in the window), 260 of 343 chunks completed (75.8%), a figure with no limit.
+The latency with all members in one cycle is now equal to its limit.
+With every member corrupting 2% of its packets (2.02% of offered packets in the window), 278 of 343 chunks completed (81.0%), a figure with no limit.
+The throughput of exact E5M2 groups at member skew up to 800 cycles, reported without a limit, is 416 of 9,407 offered packets (4.42%).
+An exact chunk takes a pair of slots, so the 32 groups share 32 chunks in flight, and members that start up to 800 cycles apart hold them while the others are refused and resend.
+Two runs outside the list on the same commit show the cause.
+E4M3 groups with the same 32 chunks in flight (SLOTS 32, quota 2) at skew 800 gave the same 4.42%, and exact groups at skew 600 gave 8,525 of 9,408 (90.61%).
 The soak passed with 2,440 results, none wrong.
 The highest fill of the egress queues, read from their level signals out of reset in the same run, was 64 of 128 beats of the result queue and 1 of 8 reply entries in the throughput run, 64 beats and 2 entries with every member corrupting 2%, and 96 beats and 8 entries in the soak, whose held ports fill the reply queue by design.
 
 8. Open cases
 =============
 
-No case is open.
+One case is open.
+``tree_exact_format_mismatch`` fails only on its first-error check at leaf B.
+The leaf drops the root's result as format, as it should, but ERR_INFO holds the leaf's own group (4) where section 9.6 of the interface specification asks for the group as received, the root's group 7.
+Release 1.2 captures the leaf's own group in the same way for a parent's result dropped at ingress, while ``tree_result_unheld`` sees the received group for a result dropped by the tracker.
 The tree tests that failed while tree mode was brought up, and the change that fixed each, are in the review table (TCE-1, and the retained-result flag of TR-4).
 
 9. Tree-mode tests
