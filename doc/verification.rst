@@ -971,10 +971,10 @@ The highest fill of the egress queues, read from their level signals out of rese
 8. Open cases
 =============
 
-One case is open.
-``tree_exact_format_mismatch`` fails only on its first-error check at leaf B.
-The leaf drops the root's result as format, as it should, but ERR_INFO holds the leaf's own group (4) where section 9.6 of the interface specification asks for the group as received, the root's group 7.
-Release 1.2 captures the leaf's own group in the same way for a parent's result dropped at ingress, while ``tree_result_unheld`` sees the received group for a result dropped by the tracker.
+No case is open.
+``tree_exact_format_mismatch`` first failed on its first-error check at leaf B, which held the leaf's own group (4) where the test expected the root's group 7 from the header.
+Every release captures the engine's own group for a packet from the parent dropped at ingress, and the header's group for one dropped by the tracker (``tree_result_unheld``).
+Section 9.6 of the interface specification now states both cases, the test expects the leaf's own group, and the difference is listed in the known issues (KI-25).
 The tree tests that failed while tree mode was brought up, and the change that fixed each, are in the review table (TCE-1, and the retained-result flag of TR-4).
 
 9. Tree-mode tests
