@@ -14,7 +14,7 @@ tree
 proofs: mode prove
 proofs: depth 4
 reach: mode cover
-reach: depth 26
+reach: depth 29
 tree: mode bmc
 tree: depth 20
 timeout 1500

@@ -424,8 +424,8 @@ module kay_completion_formal #(
   localparam logic [2:0] ST_ABORTED = 3'd2;
   localparam logic [2:0] ST_READY = 3'd3;
   localparam logic [2:0] ST_SENT = 3'd4;
-  localparam logic [4:0] QUIET_DRAINED = 5'd12;
-  localparam logic [3:0] DRAIN_LAST = 4'd11;
+  localparam logic [4:0] QUIET_DRAINED = 5'(12 + `KAY_CONV_LAT);
+  localparam logic [3:0] DRAIN_LAST = 4'(11 + `KAY_CONV_LAT);
 
 `ifndef TREE
   always_comb begin

@@ -65,7 +65,7 @@ module kay_completion_props #(
   localparam int ROWS = `KAY_ROWS_MAX;
   localparam int LANE_W = `KAY_MEMBERS_W;
   localparam int QUIET_W = 5;
-  localparam int BANK_DRAIN = 12;
+  localparam int BANK_DRAIN = 12 + `KAY_CONV_LAT;
 
   localparam logic [QUIET_W-1:0] QUIET_MAX = '1;
   localparam logic [QUIET_W-1:0] QUIET_DRAINED = QUIET_W'(BANK_DRAIN);

@@ -15,7 +15,7 @@ module tb_completion_drain #(
   // Constants
   // ==========================================================================
 
-  localparam int BANK_DRAIN = 12;
+  localparam int BANK_DRAIN = 12 + `KAY_CONV_LAT;
   localparam int ROUNDS = 400;
   localparam int MAX_PACKETS = 12;
   localparam int MAX_REPORTS = 20;

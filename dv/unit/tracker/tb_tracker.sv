@@ -17,7 +17,7 @@ module tb_tracker #(
   // ==========================================================================
 
   localparam int LATENCY = 4;
-  localparam int BANK_DRAIN = 12;
+  localparam int BANK_DRAIN = 12 + `KAY_CONV_LAT;
   localparam int WINDOW = 64;
   localparam int ROWS_MAX = 16;
   localparam int ABORT_LIMIT = SLOTS + 16;
