@@ -215,13 +215,13 @@ module kay_acc_bank_cover #(
   cover property (exact_final && round_odd);
 
   // Range causes of exact ops
-  c_exact_grid_round :
+  c_range_grid_round :
   cover property (s3_exact_reg && grid_rounded);
 
-  c_exact_grid_clamp :
+  c_range_grid_clamp :
   cover property (s3_exact_reg && grid_clamped);
 
-  c_exact_sum_clamp :
+  c_range_sum_clamp :
   cover property (write_valid && s6_exact_reg && (|exact_range));
 
   // ==========================================================================
