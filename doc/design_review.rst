@@ -209,7 +209,7 @@ Id     Failing case                                           Severity        Fi
 =====  =====================================================  ==============  ==========================================================  ==============================================
 ER-1   Final ops take two conversion stages and result-write  Data            Every op that writes the result slice or reports a row,     ``acc_bank*`` (final and result-write ops at
        ops none, so a final op and a result-write op issued   corruption,     result writes included, passes through the three            every spacing), ``tree_exact_leaf_results``
-       two cycles apart to one bank write the slice and       hang            conversion stages (microarchitecture, section 8)
+       two cycles apart to one bank write the slice and       hang            conversion stages (microarchitecture, section 8.4)
        report their rows in the same cycle, and a lost row
        report never frees the slot
 ER-2   A root with FP32 output sends 61,440 to a leaf with    Spec            Every engine of an exact tree has one output format,        ``tree_exact_chain``,

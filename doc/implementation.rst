@@ -118,51 +118,47 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` with the RTL of commit ``e529aeb``, which adds the 16-bit and MX contribution formats, fp16 results and the range flag to release 1.1, are listed in the following table.
+The results of ``make synth`` with the RTL of commit ``8087eb3``, which adds exact accumulation of E5M2 sums in slot pairs to release 1.2, are listed in the following table.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
 ======================  ==========  ==========  ===========  ======  ===============  ==========
-``kay_acc_bank``        8           248,267     54,272       312     107,439          +4
-``kay_bank_sched``      1           554,070     74,395       0       74,260           +5
-``kay_ingress``         8           11,379      3,145        0       1,667            +192
-``kay_egress``          8           120,784     19,171       92      23,884           +0.03
-``kay_inr`` (the rest)  1           548,718     99,686       904     176,098          +55
-Whole                               4,146,228   786,785      4,136   1,314,276        +0.03
+``kay_acc_bank``        8           624,819     130,625      312     160,450          +18
+``kay_bank_sched``      1           554,513     74,635       0       74,398           +14
+``kay_ingress``         8           11,473      3,165        0       1,680            +220
+``kay_egress``          8           120,853     19,199       92      23,910           +3
+``kay_inr`` (the rest)  1           555,979     99,857       904     176,527          +5
+Whole                               7,167,652   1,398,404    4,136   1,739,252        +3
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
-The runs of the table and the timing of section 5 took 5 min 18 s on an 8-core machine that other jobs shared, and peaked at 4.9 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target.
+The runs of the table and the timing of section 5 took 9 min 29 s on an 8-core machine that other jobs shared, and peaked at 6.8 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target.
 
-Against release 1.1 (commit ``4ab8492``), the whole grew by 197,473 cells and 7,514 registers.
-Most of the growth is the upcast of the bank scheduler, whose 1,024 element converters now decode BF16, FP16 and the MX block scale, form the exponent with one add, and apply the range rule in one stage (microarchitecture, section 7.3), so the scheduler grew by 164,176 cells.
-The side column of the packet buffer sits in spare columns of the beat arrays' register-file tiles, so it adds no tile (microarchitecture, section 4.2).
-The egress now meets the clock with a slack of 0.03 ps.
-Its worst path is still the output scale of a copy token into the exponent adders of the 128 downcast lanes, which the fp16 path lengthened, and a copy of the scale per group of lanes would give it margin.
+Against release 1.2 (commit ``e529aeb``), the whole grew by 3,021,424 cells and 611,619 registers, and the register-file tiles stayed at 4,136.
+Nearly all of the growth is in the eight banks, each of which grew by 376,552 cells and 76,353 registers.
+Each of a bank's 128 lanes gained a grid converter, a 62-bit adder with its state, three conversion stages, a 64-bit operand select and the decoders, encoders and correction registers of the second array half, about 2,900 cells and 600 registers (microarchitecture, section 8).
+The two array halves take as many tiles as the single array they replace.
+The tracker's pair search and two-slot quota cost the top level 7,261 cells.
+The top level's worst path is still the lookup arbiter's path to a group-context register file, which had 55 ps to spare in release 1.2 and has 5 ps now, although no logic on it changed, so the estimate of that path moved with the rest of the netlist.
+The tracker's own worst path, the window advance into the group-state memory, has 34 ps to spare in a run of the tracker alone, against 83 ps for the release 1.2 tracker in the same run, and the two-slot quota arithmetic is the difference.
+The egress, whose output-format field adds a multiplexer input to the header, keeps its release 1.2 worst path, the output scale of a copy token into the exponent adders of the 128 downcast lanes, with 3 ps to spare, and a copy of the scale per group of lanes would give it margin.
 
-The bank grew by 7,686 registers against release 1.0, whose bank had 222,894 cells, 46,317 registers and 0 ps of slack.
-A lane's minimum or maximum leaves stage 1 of ``kay_fp32_add`` through the special-value register, which synthesis used to trim to the few bits of a NaN or an infinity and now keeps at 32 bits in each of the 128 lanes (microarchitecture, section 8.1).
-The compare uses the magnitude order that the adder already forms, and the first-arrival select reaches the adder through a register a stage ahead, so the worst path of the bank is the release's path through the forwarding select and has 8 ps to spare.
-
-The stage 1 to stage 2 path of ``kay_fp32_add`` missed by 4 ps in an earlier run.
-The adder now registers its sum after the first two levels of the leading-zero count, and its third stage finishes the count while it shifts the sum by the two high count bits.
-Its latency stays three cycles, so the bank pipeline, the forwarding network and the lanes' blocking distance are unchanged.
-The stage 1 to 2 path now has 46 ps of slack in a run of the adder alone, where it had 19 ps before.
-The layout of section 6 has the new adder.
+The bank's worst path is now stage 2 of the exact adder, the upper 41 bits of the count added with the carry of stage 1, with 18 ps to spare.
+Every other path of the bank, the fp32 lanes, the forwarding select and the saturation check included, has more slack than this.
 
 The paths with the least slack of each run are listed in the following table, for the designers of the units.
 
 ======================  ==================================================================  ==========
 Run                     Path                                                                Slack (ps)
 ======================  ==================================================================  ==========
-``kay_acc_bank``        ``s6_out_scale_reg`` through the saturation check's compare into    +4
-                        ``u_sat_check.saturated_reg``
-``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +55
+``kay_acc_bank``        ``u_exact_add.s1_b_upper_reg`` of a lane through the upper count    +18
+                        add into ``u_exact_add.s2_total_reg``
+``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +5
                         the read address of a group-context register file
-``kay_bank_sched``      a lane's ``s1_way_reg`` through the element decode, the exponent    +5
+``kay_bank_sched``      a lane's ``s1_way_reg`` through the element decode, the exponent    +14
                         add and the OR over the lanes into the upcast's ``out_range_reg``
-``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +0.03
-``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +192
+``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +3
+``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +220
 ======================  ==================================================================  ==========
 
 Paths that cross a port of a unit are timed on the whole netlist, as described in section 5.
@@ -174,7 +170,7 @@ A unit run gives each of its ports a quarter of the period, and the ``kay_inr`` 
 A path from a register in one unit through the logic of the top level or of another unit is therefore timed in none of these runs.
 ``make synth`` ends with a timing run of the whole default netlist for such paths.
 
-The top netlist and one netlist of each unit are linked into a netlist of 4.15 million cells, which is timed as written at the slow corner with ``syn/kay_inr.sdc``.
+The top netlist and one netlist of each unit are linked into a netlist of 7.17 million cells, which is timed as written at the slow corner with ``syn/kay_inr.sdc``.
 Every port of a kind holds the netlist of port 0, whose logic differs from that of the other ports only in the constants of the rotation phase.
 A path between units runs through a load pin of a net at a unit port, on the other side of the port from the driver of the net.
 The worst such path must have a slack of 0 or more, or the target fails.
@@ -184,30 +180,29 @@ The timing takes clocks as ideal and estimates wires from the cell area, as the 
 Synthesis leaves the buffer trees of heavy nets to layout, so every net over the capacitance limit of its driver is timed as an ideal net.
 The delay of the trees that layout builds on those nets is not counted.
 The cells are timed as synthesis sized them, which is stricter than the layout estimate.
-The worst path of the whole netlist misses by 649.7 ps in this timing, while every run of section 4 meets the clock by the estimate.
+The worst path of the whole netlist misses by 815.4 ps in this timing, while every run of section 4 meets the clock by the estimate.
 A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
 
 The timing also reports the worst path that starts at a copy of the rotation phase counter, wherever it ends.
-The results of ``make synth`` with the RTL of commit ``e529aeb`` are listed in the following table.
+The results of ``make synth`` with the RTL of commit ``8087eb3`` are listed in the following table.
 
 ====================================  ======================================================================
 Result                                Value
 ====================================  ======================================================================
-Nets at unit ports                    146,194
-Load pins across unit ports           547,893
-Nets timed as ideal                   1,363
-Worst path between units              +284.7 ps, met
-Start point                           ``g_port[5].u_ingress.req_ptr_reg[0]``
-End point                             read enable of a group-context register-file tile
-Worst path from a phase counter       +608.6 ps, to ``g_port[0].u_egress.u_copies.store_reg``
-Run time                              85 s
-Peak resident memory                  4.3 GB
+Nets at unit ports                    146,284
+Load pins across unit ports           541,089
+Nets timed as ideal                   1,358
+Worst path between units              +256.2 ps, met
+Start point                           ``rst_n``
+End point                             ``u_replicator.g_port[7].u_port.work_common_reg``
+Worst path from a phase counter       +846.0 ps, to ``g_port[0].u_egress.u_copies.store_reg``
+Run time                              169 s
+Peak resident memory                  6.8 GB
 ====================================  ======================================================================
 
-The release 1.1 run on commit ``4ab8492`` had +66.7 ps between units, from ``rst_n`` to the replicator's work register, and +913.4 ps from a phase counter.
-
-The 20 worst paths of the report all start at the lookup request pointer of one ingress port and end at the read enables of the group-context register files, through the lookup arbiter.
-In the release 1.1 run the 20 worst started at ``rst_n`` and reached the replicator's work register through each egress port's ``work_ready``, and that path now has more slack than these.
+The release 1.2 run on commit ``e529aeb`` had +284.7 ps between units, from the lookup request pointer of one ingress port to the read enables of the group-context register files, and +608.6 ps from a phase counter.
+The release 1.1 run on commit ``4ab8492`` had +66.7 ps, from ``rst_n`` to the replicator's work register.
+In this run the worst path again starts at ``rst_n`` and reaches the replicator's work register through an egress port's ``work_ready``, and the lookup path now has more slack than it.
 No path into ``kay_completion`` is among them.
 
 The paths between units that missed the clock are listed in the following table, with their slack before any change.
@@ -272,41 +267,43 @@ Variable                     Value                           Reason
 ``DIE_AREA``                 470 x 470 um                    Core about a third full
 ``PLACE_DENSITY``            0.55
 ``MACRO_PLACE_HALO``         6 um by 1 um                    Room for the M4 pins on the tile sides
-``MACRO_BLOCKAGE_HALO``      2 um                            Std cells close to the 196 small tiles
+``MACRO_BLOCKAGE_HALO``      2 um                            Std cells close to the 308 small tiles
 ``RTLMP_FENCE_*``            15 um inside the core           Tile straps and pins clear of edge pins
 ``GDS_ALLOW_EMPTY``          ``fake.*``                      Tiles have no GDS
 ``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
 
-The results of ``make pnr`` on commit ``c4c9f1e``, whose RTL (that of ``e529aeb``) adds the 16-bit and MX contribution formats, fp16 results and the range flag, are listed in the following table.
+The results of ``make pnr`` on commit ``8087eb3``, whose RTL adds exact accumulation of E5M2 sums in slot pairs to release 1.2, are listed in the following table.
 
 ===========================================  ==================================================
 Result                                       Value
 ===========================================  ==================================================
-Synthesized cells, registers, tiles          340,317, 71,696, 248
-Synthesized area                             90,745 um2
-Setup slack by the synthesis estimate        +44 ps
+Synthesized cells, registers, tiles          533,470, 110,321, 320
+Synthesized area                             117,880 um2
+Setup slack by the synthesis estimate        +11 ps
 Die area                                     470 x 470 um
-Cells after layout                           462,220
-Cell area after layout                       100,507 um2
+Cells after layout                           677,575
+Cell area after layout                       131,258 um2
 Router DRC violations                        0
-Signal nets without wires                    0 of 427,833
-Setup WNS, TNS at WC                         +230.3 ps, 0
-Hold WNS, TNS at WC                          +34.5 ps, 0
-Setup WNS, TNS at BC                         +666.9 ps, 0
-Hold WNS, TNS at BC                          +7.3 ps, 0
+Signal nets without wires                    0 of 643,397
+Setup WNS, TNS at WC                         +178.3 ps, 0
+Hold WNS, TNS at WC                          +21.5 ps, 0
+Setup WNS, TNS at BC                         +656.5 ps, 0
+Hold WNS, TNS at BC                          +5.3 ps, 0
 Equivalence of the routed netlist            Equivalent, tiles compared at their pins
 Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
 Netlist reset from an unknown state          Passed
-Synthesis time                               73 s
-Layout time                                  836 s
-Equivalence time                             153 s
+Synthesis time                               65 s
+Layout time                                  1,360 s
+Equivalence time                             259 s
 ===========================================  ==================================================
 
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
-The figures are from one run of ``make pnr`` on an 8-core machine that a coverage run and other jobs shared, which took 17 min 43 s with a peak of 11.2 GB resident, as ``/usr/bin/time -v`` measured the whole target.
-The synthesis estimate of the reduced netlist has 44 ps to spare, on a path from a bank's ``s3_use_zero_reg`` into stage 1 of a lane adder.
-The routed design meets both corners, and the release 1.1 run on ``d543297`` gave +301.3 ps of setup slack at WC and +8.2 ps of hold slack at BC (the release 1.0 run on ``c3cf10f`` +157.9 ps and +7.9 ps).
+The figures are from one run of ``make pnr`` on an 8-core machine that a coverage run and other jobs shared, which took 28 min 5 s with a peak of 16.3 GB resident, as ``/usr/bin/time -v`` measured the whole target.
+The synthesis estimate of the reduced netlist has 11 ps to spare, on stage 2 of a bank lane's exact adder, the path that is also the bank's worst at the default build.
+Against release 1.2 (commit ``c4c9f1e``) the reduced netlist grew by 193,153 cells and 72 tiles, because each array half of a bank has 32 words at this build and is tiled from the 32 x 46 register files, which take more tiles for the same bits than the 64 x 64 files of the single array.
+The die was kept at 470 x 470 um, and the cell area after layout rose from 100,507 to 131,258 um2.
+The routed design meets both corners, and the release 1.2 run gave +230.3 ps of setup slack at WC and +7.3 ps of hold slack at BC (the release 1.1 run on ``d543297`` +301.3 ps and +8.2 ps).
 
 7. Equivalence and netlist simulation
 =====================================

@@ -72,4 +72,13 @@ KI-25  The first-error capture names a         A packet from the parent that fai
                                                and one dropped by the tracker with the uplink group of its
                                                header; both are as the specification states (section 9.6), and
                                                a host must map the uplink group itself in the second case
+KI-26  Exact throughput collapses past the     An exact chunk holds a pair of slots, so the banks hold 32 exact
+       slot-pair capacity                      chunks; the throughput scenario with exact groups gives 99.90% at
+                                               member skew 400, 90.61% at 600 and 4.42% at 800 (``make
+                                               test-long``), where members that start up to 800 cycles apart
+                                               hold every pair while the others are refused and resend, and E4M3
+                                               groups held to 32 chunks give the same 4.42%
+KI-27  Latency with all members in one cycle   The three conversion stages that every result passes (ER-1) raise
+       is at its limit                         it from 61 to 64 cycles, the limit, for every format and operator
+                                               (``make test-long``); a lone final contribution takes 45
 =====  ======================================  ==================================================================

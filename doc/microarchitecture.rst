@@ -9,6 +9,7 @@ The engine is one synchronous block, ``kay_inr``, with one clock (``clk``) and o
 Contributions enter on PORTS stream ports, are stored whole in a per-port packet buffer, judged, and classified by one chunk tracker.
 Accepted packets are drained row by row into PORTS accumulator banks through a periodic Latin-square rotation.
 The last contribution to reach a row copies the finished fp32 row into the bank's result-buffer slice.
+A group loaded as exact accumulates each element as a 64-bit fixed-point word in a pair of slots, and its last contribution converts the word to fp32 on the way to the slice (section 8.4).
 Each egress port copies a finished chunk once through a second rotation, converts it, and sends one packet per member from that copy.
 
 The units and their owners in the source tree are listed in the following table.
@@ -23,7 +24,8 @@ Module                 Function                                     Instances
 ``kay_chunk_tracker``  Slot CAM, group state, decision pipeline     1
 ``kay_completion``     Row-done maps, lane counts, timeout scanner  1
 ``kay_bank_sched``     Lanes, look-ahead window, upcast, rotator    1
-``kay_acc_bank``       Accumulator SRAM, adders, result slice       PORTS
+``kay_acc_bank``       Accumulator SRAM halves, fp32 and exact      PORTS
+                       adders, conversion, result slice
 ``kay_replicator``     Work items per port, slot free               1
 ``kay_result_xbar``    Egress rotation over result slices           1
 ``kay_egress``         Result queue, downcast, NACK merge, stream   PORTS
