@@ -108,7 +108,8 @@ The same proof without the bypass that lets a descriptor hit the slot written by
 The harness keeps the allocation shadow of the checker one cycle late, because the unit registers its inputs, and asserts that each slot's state, allocation number, lane count, row maps and drain counter match it.
 It also asserts that a slot waiting for or sent to the replicator meets the condition of its request kind, that the requests in flight match their slots, and that a forced abort request comes only from a poisoned full slot.
 These helper assertions are proved together with the properties.
-The cover task reaches a complete chunk at the replicator in cycle 8 and the first abort in cycle 23.
+The cover task reaches a complete chunk at the replicator in cycle 8 and the first abort in cycle 26, and its depth is 29.
+The drain of 15 cycles is the release 1.2 drain of 12 and the three conversion stages of the banks, which every result write now passes.
 The properties are listed in the following table.
 
 ========================  ================================================================================
@@ -118,7 +119,7 @@ Property                  Statement
 ``a_complete_covered``    A chunk is reported complete only after its last member and when the row-done
                           map covers its rows
 ``a_abort_drained``       An abort goes to the replicator only when the slot's lane count is zero and
-                          ``BANK_DRAIN`` (12) cycles have passed since the abort and the last retirement
+                          ``BANK_DRAIN`` (15) cycles have passed since the abort and the last retirement
 ``a_abreq_room``          The abort arbiter never picks a slot while two abort requests wait in the
                           output and skid registers
 ``a_abreq_order``         The abort request shown is the oldest waiting pick, so every pick leaves once,
@@ -285,7 +286,7 @@ Property                 Statement
 2.10 Results
 ------------
 
-The results of the ``make formal`` run inside the CI command on a clean clone of commit ``ce20679`` are listed in the following table.
+The results of the ``make formal`` run inside the CI command on a clean clone of commit ``7d3cd64`` are listed in the following table.
 Run times are wall-clock seconds on an eight-core machine, with all jobs running at once beside the mutant runs.
 
 ============================  ==========  ==========  =======  ========
@@ -293,23 +294,23 @@ Job                           Engine      Kind        Result   Time (s)
 ============================  ==========  ==========  =======  ========
 ``kay_rr_arb.n2``             abc pdr     unbounded   PASS            1
 ``kay_rr_arb.n3``             abc pdr     unbounded   PASS            1
-``kay_rr_arb.n4``             abc pdr     unbounded   PASS            1
+``kay_rr_arb.n4``             abc pdr     unbounded   PASS            0
 ``kay_rr_arb.n8``             abc pdr     unbounded   PASS            1
 ``kay_fifo.d1``               abc pdr     unbounded   PASS            1
-``kay_fifo.d2``               abc pdr     unbounded   PASS            1
-``kay_fifo.d3``               abc pdr     unbounded   PASS            2
-``kay_fifo.d4``               abc pdr     unbounded   PASS            2
-``kay_fifo.d5``               abc pdr     unbounded   PASS           10
-``kay_completion.slots2``     smtbmc      unbounded   PASS            9
-``kay_completion.slots4``     smtbmc      unbounded   PASS           23
-``kay_completion.slots8``     smtbmc      unbounded   PASS          196
-``kay_completion.reach``      smtbmc      cover 26    PASS          277
-``kay_completion.tree``       abc bmc3    depth 20    PASS          146
-``kay_chunk_tracker.slots2``  abc bmc3    depth 20    PASS           42
-``kay_chunk_tracker.slots4``  abc bmc3    depth 16    PASS           69
-``kay_chunk_tracker.reach``   smtbmc      cover 16    PASS           43
-``kay_acc_bank.lanes1``       abc bmc3    depth 18    PASS          155
-``kay_acc_bank.reach``        smtbmc      cover 18    PASS           13
+``kay_fifo.d2``               abc pdr     unbounded   PASS            0
+``kay_fifo.d3``               abc pdr     unbounded   PASS            1
+``kay_fifo.d4``               abc pdr     unbounded   PASS            1
+``kay_fifo.d5``               abc pdr     unbounded   PASS            2
+``kay_completion.slots2``     smtbmc      unbounded   PASS            5
+``kay_completion.slots4``     smtbmc      unbounded   PASS           16
+``kay_completion.slots8``     smtbmc      unbounded   PASS          206
+``kay_completion.reach``      smtbmc      cover 29    PASS          542
+``kay_completion.tree``       abc bmc3    depth 20    PASS           68
+``kay_chunk_tracker.slots2``  abc bmc3    depth 20    PASS           39
+``kay_chunk_tracker.slots4``  abc bmc3    depth 16    PASS           45
+``kay_chunk_tracker.reach``   smtbmc      cover 16    PASS          114
+``kay_acc_bank.lanes1``       abc bmc3    depth 18    PASS          302
+``kay_acc_bank.reach``        smtbmc      cover 18    PASS           14
 ============================  ==========  ==========  =======  ========
 
 The proofs added for the counters, work queues, marks and tree states were run by ``make formal`` with ``FORMAL_JOBS`` set to them alone and ``-j2``, on commit ``22f2f81``, while other work loaded the machine (load average near 34).

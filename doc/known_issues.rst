@@ -63,10 +63,13 @@ KI-22  The E5M2 saturated-flag window of the   For E5M2 sums the generator takes
 KI-23  The range flag has no formal proof      The accumulator's per-row range flag and the completion unit's
                                                per-slot flag are checked in simulation by models in their
                                                checkers; the bank proofs leave the adder's range output free
-KI-24  CI on two cores not measured for        The CI command took 145 min of processor time on eight cores on
-       this release                            commit faa275e; release 1.1 ran on two cores in 60 min 20 s with
-                                               117 min, and the same ratio gives about 75 min for this release,
-                                               inside the 120-minute limit, but it was not run
+KI-24  CI on two cores not measured for        The CI command took 44 min 21 s and 226 min of processor time on
+       this release                            eight cores on commit 7d3cd64 (145 min for release 1.2); release
+                                               1.1 ran on two cores in 60 min 20 s with 117 min, and the same
+                                               ratio gives about 117 min for this release, inside the 120-minute
+                                               limit but close to it; it was not run on two cores, and most of
+                                               the growth is the larger coverage models of the banks and the
+                                               exact tests
 KI-25  The first-error capture names a         A packet from the parent that fails an ingress check is captured
        parent's packet by two groups           with the engine's own group, as the per-group counters count it,
                                                and one dropped by the tracker with the uplink group of its

@@ -7,11 +7,12 @@ Kayes-INR Mutation Testing
 
 One-line faults are put into copies of the RTL, one per copy, to show that the tests fail when the design is wrong.
 These are deliberate test bugs and never enter the product.
-The table holds 113 of them from four draws.
+The table holds 141 of them from five draws.
 The first draw gave 30 faults, half in control logic and half in the datapath.
 The second draw gave 35 faults in the lines added since the first one, 20 in control logic and 15 in the datapath, which is every datapath line it could take that builds.
 The third draw gave 16 faults in the lines of the reduction operators, 8 in control logic and 8 in the datapath of the bank lanes.
 The fourth draw gave 32 faults in the lines of the contribution formats and the range flag, 16 in control logic and 16 in the datapath.
+The fifth draw gave 28 faults in the lines of exact accumulation, 14 in control logic and 14 in the datapath.
 Each fault is run against one named test, and a fault is killed when that test fails.
 A fault that cannot change the ports of its unit is proved equivalent to the unchanged design instead (section 3.1).
 
@@ -50,6 +51,9 @@ Files                                                       Unit               K
 ``kay_sat_check``, ``kay_sat_check_elem``                   sat check          datapath  ``downcast``
 ``kay_secded_enc``, ``kay_secded_dec``                      SECDED             datapath  ``secded``
 ``kay_acc_bank``                                            bank forwarding    datapath  ``acc_bank``
+``kay_exact_grid``                                          exact grid         datapath  ``exact_grid``
+``kay_exact_add``                                           exact adder        datapath  ``exact_add``
+``kay_exact_round``                                         exact conversion   datapath  ``exact_round``
 ``kay_pkt_buffer``                                          packet buffer      datapath  ``ingress``
 ``kay_egress_copy``, ``kay_result_xbar``                    result copy        datapath  ``egress_default``
 ``kay_rotator``                                             rotator            datapath  ``bank_sched``
@@ -170,6 +174,34 @@ They fall in the registers (the format fields and the group record), the complet
 Seven units have added datapath lines, and the two rows beyond two per unit went to the upcast.
 The datapath rows fall in the upcast (four rows on the fp8 and 16-bit exponents and the MX scale), the downcast and sat check (two rows each on the fp16 constants and the 16-bit packing), the bank's range flags, the adder's range output, the result copy (the output format and the fp16 shift) and the packet buffer (its read data and side column).
 
+1.7 Draw of the exact lines
+---------------------------
+
+The fifth draw covers the lines written for exact accumulation in slot pairs, in the same way as section 1.5.
+The three exact arithmetic modules were added to the units of section 1.1 before the draw.
+The command was the following, once per kind.
+
+::
+
+    scripts/mutants.py draw --since 26b9ea4 --seed kay-mutants-5 --kind control --per-unit 2 --add 14
+
+The recorded draw is listed in the following table.
+
+==================  ==============================================================
+Item                Value
+==================  ==============================================================
+Commit              ``8eae555201e596e0afe8cea4009ead612848bc20``
+Lines added since   ``26b9ea49137d927f3a440a772c1dfaed920c14a0``
+Seed                ``kay-mutants-5``
+Eligible lines      99 control, 160 datapath
+Rows                117 to 130 (control), 131 to 144 (datapath)
+==================  ==============================================================
+
+Six units have added control lines, and three of them have only one: the load check (the exact refusal), the registers (the CFG2 write of the exact bit) and the egress sequencing (the output-format field of the header).
+Each of those got its one row, the ingress and the lane two each, and the tracker, which holds 91 of the 99 lines, the other seven (pair candidates, the two-slot quota and the pair free).
+The completion unit's one changed line, the drain time, is a parameter, which is never eligible (section 1.2).
+The datapath rows fall in the bank (five rows on the half reads and writes, the exact operand select and the conversion delay), the grid converter (four), the conversion stages (three) and the exact adder (two).
+
 2. Operators
 ============
 
@@ -257,17 +289,18 @@ Column        Content
 5. Results
 ==========
 
-The results were measured by ``make mutants MUTANT_JOBS=3`` on commit ``25a879f``, three rows at a time, and the 113 rows took 275 s by the script's own count.
+The rows of the fifth draw were first run on their own with ``scripts/mutants.py run --ids 117,...,144 --record`` on commit ``2722387``, and all 28 were killed.
+The results of the whole table were then measured by ``make mutants`` on commit ``f2312be``, eight rows at a time, and the 141 rows took 241 s by the script's own count.
 They are listed in the following table.
 
-===========  ===========  ============  ===========  ============  =====
-Result       First draw   Second draw   Third draw   Fourth draw   Rows
-===========  ===========  ============  ===========  ============  =====
-Killed       30           35            16           31            112
-Equivalent   0            0             0            1             1
-Survived     0            0             0            0             0
-Waived       0            0             0            0             0
-===========  ===========  ============  ===========  ============  =====
+===========  ===========  ============  ===========  ============  ===========  =====
+Result       First draw   Second draw   Third draw   Fourth draw   Fifth draw   Rows
+===========  ===========  ============  ===========  ============  ===========  =====
+Killed       30           35            16           31            28           140
+Equivalent   0            0             0            1             0            1
+Survived     0            0             0            0             0            0
+Waived       0            0             0            0             0            0
+===========  ===========  ============  ===========  ============  ===========  =====
 
 The first draw counts row 84, drawn in place of row 32 (section 5.4).
 The 81 rows of the first three draws were measured before by the ``make mutants`` step of the CI command on a clean clone of commit ``69277ac``, eight rows at a time, in 140 s (486 s on two cores on commit ``d543297``, with the same results).

@@ -377,20 +377,20 @@ Each case was reduced to a small module that fails in Verilator and passes in th
 4.3 Coverage results
 --------------------
 
-The figures below come from the ``make coverage`` step of the CI command (``.ci/run``) on a clean clone of commit ``faa275e``.
-It built 28 models and ran 117 tests, 116 of which passed and were merged, and the known failing ``top_buffer_wide`` was not merged.
-The whole CI command took 31 min 27 s of wall time and 145 min of processor time on an eight-core machine, with a peak of 2.9 GB resident, as ``/usr/bin/time -v`` measured it.
+The figures below come from the ``make coverage`` step of the CI command (``.ci/run``) on a clean clone of commit ``7d3cd64``.
+It built 31 models and ran 135 tests, 134 of which passed and were merged, and the known failing ``top_buffer_wide`` was not merged.
+The whole CI command took 44 min 21 s of wall time and 226 min of processor time on an eight-core machine, with a peak of 4.4 GB resident, as ``/usr/bin/time -v`` measured it.
 
 Lines reached 99.7% and branches 99.6% of the RTL, above the limit of 90% each, and no file is below 90%.
-The points missed are two lines and one branch of the tree exchange in ``kay_completion_tree.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, and the whole-window advance of ``kay_tracker_decide.v`` (two branches), as in release 1.1.
-Every one of the 448 cover points of the report was hit, and ``dv/coverage/cover_waivers.txt`` lists none.
+The points missed are two lines and one branch of the tree exchange in ``kay_completion_tree.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, and the whole-window advance of ``kay_tracker_decide.v`` (two branches), as in release 1.2.
+Every one of the 500 cover points of the report was hit, and ``dv/coverage/cover_waivers.txt`` lists none.
 
 The line and branch figures per RTL file are listed in the following table.
 
 ================================  ==================  ==================
 File                              Line points hit     Branch points hit
 ================================  ==================  ==================
-``kay_acc_bank.v``                14 of 14            26 of 26
+``kay_acc_bank.v``                17 of 17            46 of 46
 ``kay_bank_sched.v``              3 of 3              6 of 6
 ``kay_chunk_tracker.v``           12 of 12            28 of 28
 ``kay_completion.v``              11 of 11            8 of 8
@@ -404,6 +404,9 @@ File                              Line points hit     Branch points hit
 ``kay_egress.v``                  10 of 10            34 of 34
 ``kay_egress_copy.v``             22 of 22            18 of 18
 ``kay_egress_sender.v``           27 of 27            42 of 42
+``kay_exact_add.v``               3 of 3              10 of 10
+``kay_exact_grid.v``              2 of 2              18 of 18
+``kay_exact_round.v``             3 of 3              30 of 30
 ``kay_fifo.v``                    7 of 7              20 of 20
 ``kay_first_error.v``             9 of 9              14 of 14
 ``kay_fp32_add.v``                4 of 4              46 of 46
@@ -428,14 +431,14 @@ File                              Line points hit     Branch points hit
 ``kay_stats_port2.v``             5 of 5              4 of 4
 ``kay_stats_record.v``            11 of 11            10 of 10
 ``kay_stats_rmw.v``               8 of 8              20 of 20
-``kay_tracker_decide.v``          37 of 37            68 of 70
+``kay_tracker_decide.v``          45 of 45            80 of 82
 ``kay_tracker_groups.v``          4 of 4              10 of 10
-``kay_tracker_slots.v``           22 of 22            18 of 18
+``kay_tracker_slots.v``           33 of 33            18 of 18
 ``kay_upcast.v``                  1 of 1              none
 ``kay_upcast_elem.v``             17 of 17            44 of 44
 ``kay_work_marks.v``              6 of 6              6 of 6
 ``kay_work_port.v``               14 of 14            22 of 22
-All RTL                           673 of 675 (99.7%)  934 of 938 (99.6%)
+All RTL                           703 of 705 (99.7%)  1,024 of 1,028 (99.6%)
 ================================  ==================  ==================
 
 4.4 CI run time
@@ -520,6 +523,14 @@ Lint, elaboration, the 30 proofs and the 81 mutant rows ended between 13 and 19 
 Every check passed except one cover point of the coverage run (``kay_cover_reset.reset_point.in_traffic``), which ``top_reset`` missed because its resets fell after its traffic had ended.
 Commit ``69277ac`` makes that test reset a random time after the first beat of its traffic, which changes no other test, and the command then passed on eight cores (section 4.3).
 The two-core figure stands for the command as it is, which leaves about 60 minutes of the limit of 120 for the tests of later features.
+
+4.4.5 Later releases
+~~~~~~~~~~~~~~~~~~~~
+
+The command was not run on two cores again.
+On eight cores it took 145 min of processor time for release 1.2 (commit ``faa275e``) and 226 min for release 1.3 (commit ``7d3cd64``, 44 min 21 s of wall time).
+The two-core run above took 60 min 20 s with 117 min, and the same ratio gives about 117 min for release 1.3, inside the limit of 120 but close to it (known issue KI-24).
+Most of the growth of release 1.3 is in the coverage run, whose default-build models hold the exact lanes of the banks, and in the exact tests, of which ``tree_exact_chain`` took 382 s in its coverage model.
 
 5. Tests
 ========
