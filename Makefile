@@ -93,10 +93,15 @@ $(BUILD_DIR)/elab/%.log: FORCE | rtl-list
 # Tests
 # ----------------------------------------------------------------------------
 # Tests start after the other checks when these are asked for in the same
-# run, so that the runner's count is the last line.
+# run, so that the runner's count is the last line. A test that the mutant
+# baselines of the same run passed with exactly the same inputs is taken from
+# there and not run again.
+
+MUTANT_RECORDS := $(BUILD_DIR)/mutants/baseline/records
 
 test: | $(filter lint elab formal mutants,$(MAKECMDGOALS))
-	@$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(TESTS),--tests '$(TESTS)')
+	@$(PYTHON) scripts/run_tests.py -j $(JOBS) $(if $(filter mutants,$(MAKECMDGOALS)),--reuse $(MUTANT_RECORDS)) \
+	  $(if $(TESTS),--tests '$(TESTS)')
 
 # The target runs take several minutes each at the default build, so they
 # sit outside make test.

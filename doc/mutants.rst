@@ -245,6 +245,7 @@ The named test then runs through ``scripts/run_tests.py`` with ``--rtl``, which 
 Every named test also runs once on the unchanged snapshot.
 A row counts as killed only when that baseline passes and the runner reports a failed check for the mutant, which is a ``TEST FAILED`` line, an error line of a check or assertion, or a testbench watchdog.
 A wall-clock time-out, a log without a verdict and a design that does not elaborate are not kills.
+A baseline that passes is recorded for ``make test`` of the same make call, which takes it instead of running the test again when every input is the same (section 4.1 of the verification plan).
 The results of a run are written to ``build/mutants/results.tsv``, and ``--record`` also writes them into the table's ``result`` column.
 
 ``scripts/mutants.py run --test NAME`` runs rows against another test without touching the table, which is how the tests for the survivors of section 5 were found.

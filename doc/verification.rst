@@ -222,6 +222,20 @@ The runner prints one line per test as it ends (``PASS``, ``KNOWN`` or ``FAIL`` 
 
 For the mutant runs, ``--rtl DIR`` writes the test's file lists again into its folder with ``rtl/`` replaced by a copy of the design, and ``--test-dir DIR`` places the test folders elsewhere.
 
+Tests start longest first, so that a long test does not start last and leave the other cores idle at the end.
+The order comes from ``dv/test_seconds.txt``, which holds the seconds of every test in the simulator and in the coverage run, and a test missing from it is taken as the longest.
+The table is generated with ``scripts/run_tests.py --seconds-from LOG`` from the ``PASS`` and ``KNOWN`` lines of runner logs, where lines after a ``BUILD`` or ``MERGE`` line up to the next count line are coverage times, and a test that the logs do not name keeps its entry.
+The order only changes when tests start, never what they run or how they are judged.
+
+A generator's output is kept in ``build/generated`` under a hash of its command, with ``$BUILD`` left in place of the folder, of every Python file under ``dv/`` and of the interpreter.
+A later test, coverage run or mutant run with the same hash gets a copy of the files instead of running the generator, and its ``gen.log`` names the folder they were copied from.
+The output checks above apply to the copy as well, and output that contains the path of its own folder is never kept.
+
+The mutant run records each baseline that passes with ``--record DIR`` under a hash of the test's list line, the simulator command templates and failing warnings, the simulator executable (path, size and time stamp), every file of the design copy and of ``dv/``, and the runner itself.
+When ``make test`` is asked for in the same make call as ``mutants``, it runs with ``--reuse`` on these records, and a test whose hash matches is not run again.
+Its folder is copied from the baseline, its log is judged again, and it is reported as ``PASS name (N s, run by the mutant baseline)`` with the baseline's time.
+A difference in any of these inputs, a failed baseline or a missing record runs the test as usual.
+
 4.2 Coverage
 ------------
 
@@ -230,7 +244,9 @@ It fails when a test fails, when the line or branch figure of the RTL falls belo
 Tests are left out only by name or glob in ``dv/coverage/skipped.txt``, each with its reason, and the builds this leaves out are listed in section 4.2.1.
 
 Tests of one testbench with the same build words (``-G``, ``-D``, ``-I``, ``+define+`` and ``+incdir+``) share one model.
-Models are built one at a time with ``COVERAGE_BUILD_JOBS`` compiler processes (2 by default), the model with the most tests first, and the tests of a model start as soon as it is built, ``JOBS`` at a time.
+Models are built one at a time with ``COVERAGE_BUILD_JOBS`` compiler processes (2 by default), and the tests of a model start as soon as it is built, ``JOBS`` at a time and longest first.
+The model whose tests took longest in the coverage column of ``dv/test_seconds.txt`` is built first, so that its tests run while the later models build, and a model with an unmeasured test counts as the longest.
+Models of equal time go in the order of their test count.
 A model is kept in ``build/coverage/obj`` under a hash of its Verilator command, and a later run uses it again while it is newer than every Verilog source, file list and Verilator control file under ``rtl/`` and ``dv/``.
 Every model compiles the Verilator runtime library with the same flags, so the runtime objects of the first model of a run are copied into each later model before it is compiled, and its executable is the same file as with its own runtime.
 When ``coverage`` is asked for in the same make call as ``test``, it starts after the tests.

@@ -23,6 +23,7 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 PROOFS = ROOT / "dv/mutants/equivalence/proofs.tsv"
 EQY = os.environ.get("EQY", "eqy")
 AREA = ROOT / "build/mutants"
+BASELINE = AREA / "baseline"
 COLUMNS = ("id", "file", "line", "unit", "kind", "operator", "old", "new", "test", "result", "waiver")
 KINDS = ("control", "datapath")
 
@@ -350,10 +351,11 @@ def apply(row, design):
     return place + 1
 
 
-def run_one(test, source, folder, design):
+def run_one(test, source, folder, design, record=()):
     """Verdict of one test on a design copy, read from the runner's line."""
     command = [sys.executable, str(ROOT / "scripts/run_tests.py"), "-j", "1", "--from", source,
                "--tests", f"[{test[0]}]{test[1:]}", "--test-dir", str(folder / "test"), "--rtl", str(design)]
+    command += list(record)
     start = time.monotonic()
     folder.mkdir(parents=True, exist_ok=True)
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -454,14 +456,26 @@ def run(options):
     shutil.rmtree(snapshot, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", snapshot)
     baselines, results = {}, {}
+
+    # Baseline passes are recorded by a hash of their inputs, which make test
+    # checks before it takes one instead of running the same test again
+    shutil.rmtree(BASELINE, ignore_errors=True)
+    record = ["--record", str(BASELINE / "records")]
+    seconds = run_tests.read_seconds()
+
+    def measured(test):
+        value = seconds.get(test, {}).get("simulator")
+        return float("inf") if value is None else value
+
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        # Proofs start first, because they take longest
+        # Proofs start first, because they take longest, then the longest tests
         futures = {pool.submit(prove_row, row, proofs[row["id"]], snapshot): row["id"]
                    for row in rows if row["id"] in proofs}
-        futures.update({pool.submit(run_one, test, sources[test], AREA / "baseline" / test, snapshot): test
-                        for test in sorted({row["run"] for row in rows if row["id"] not in proofs})})
-        futures.update({pool.submit(run_row, row, sources, snapshot): row["id"] for row in rows
-                        if row["id"] not in proofs})
+        futures.update({pool.submit(run_one, test, sources[test], BASELINE / test, snapshot, record): test
+                        for test in sorted({row["run"] for row in rows if row["id"] not in proofs},
+                                           key=lambda test: (-measured(test), test))})
+        futures.update({pool.submit(run_row, row, sources, snapshot): row["id"]
+                        for row in sorted(rows, key=lambda row: -measured(row["run"])) if row["id"] not in proofs})
         for future in as_completed(futures):
             key = futures[future]
             if key in sources:
