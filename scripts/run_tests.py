@@ -110,14 +110,17 @@ def select(tests, patterns):
 # Tests start longest first, so that no long test is left alone at the end.
 
 
-def read_seconds():
+def read_seconds(problems=None):
     """Measured seconds of every test, as {name: {"simulator": s, "coverage": s}}."""
     seconds = {}
-    for raw in SECONDS.read_text().splitlines() if SECONDS.is_file() else []:
+    lines = SECONDS.read_text().splitlines() if SECONDS.is_file() else []
+    for number, raw in enumerate(lines, start=1):
         fields = raw.split("#", 1)[0].split()
-        if len(fields) == 3:
+        if len(fields) == 3 and all(re.fullmatch(r"-|\d+(\.\d+)?", value) for value in fields[1:]):
             seconds[fields[0]] = {column: None if value == "-" else float(value)
                                   for column, value in zip(("simulator", "coverage"), fields[1:])}
+        elif fields and problems is not None:
+            problems.append(f"{rel(SECONDS)}:{number}: not a line of seconds")
     return seconds
 
 
@@ -621,15 +624,16 @@ def main():
     rtl_copy = rel(Path(options.rtl).resolve()) if options.rtl else None
     tests, problems = read_lists([str(Path(name).resolve()) for name in options.lists])
     known = read_names(KNOWN_FAILING)
-    seconds = read_seconds()
+    logs = [Path(log).resolve() for log in options.logs]
     os.chdir(ROOT)
 
-    if options.logs:
+    if logs:
         if problems:
             say("\n".join(f"LIST   {problem}" for problem in problems))
             return 1
-        write_seconds(options.logs, {test["name"] for test in tests})
+        write_seconds(logs, {test["name"] for test in tests})
         return 0
+    seconds = read_seconds(problems)
 
     if options.coverage:
         problems += [f"{rel(path)} is missing" for path in (COVERAGE_SKIPPED, COVERAGE_CONTROL, COVER_WAIVERS)
