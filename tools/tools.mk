@@ -17,10 +17,14 @@ SIM_RANDOM_TEMPLATE ?= --two-state=random:{seed} --two-state-module {module}
 # missing associative array entry returns a default value and goes on.
 SIM_FAIL_WARNINGS   ?= warning: the associative array has no such entry
 
+# Added to a mutant run, which ends at its first error
+SIM_STOP_ON_ERROR   ?= --stop-after-errors 1
+
 export SIM_RUN
 export SIM_RUN_TEMPLATE
 export SIM_RANDOM_TEMPLATE
 export SIM_FAIL_WARNINGS
+export SIM_STOP_ON_ERROR
 
 # ----------------------------------------------------------------------------
 # Synthesis read check
