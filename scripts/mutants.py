@@ -350,10 +350,11 @@ def apply(row, design):
     return place + 1
 
 
-def run_one(test, source, folder, design):
+def run_one(test, source, folder, design, stop=False):
     """Verdict of one test on a design copy, read from the runner's line."""
     command = [sys.executable, str(ROOT / "scripts/run_tests.py"), "-j", "1", "--from", source,
                "--tests", f"[{test[0]}]{test[1:]}", "--test-dir", str(folder / "test"), "--rtl", str(design)]
+    command += ["--stop-on-error"] if stop else []
     start = time.monotonic()
     folder.mkdir(parents=True, exist_ok=True)
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -375,7 +376,9 @@ def run_row(row, sources, snapshot):
     (folder / "build.log").write_text(build.stdout + build.stderr)
     if build.returncode != 0:
         return "no build", f"see {run_tests.rel(folder)}/build.log", 0.0, place
-    (verdict, detail), elapsed = run_one(row["run"], sources[row["run"]], folder, folder / "rtl")
+    # A mutant run ends at its first error, which decides the kill. The
+    # baseline runs the test whole.
+    (verdict, detail), elapsed = run_one(row["run"], sources[row["run"]], folder, folder / "rtl", stop=True)
 
     # Only a failed check kills. A time-out or a log without a verdict does not.
     if verdict == "PASS":

@@ -179,7 +179,7 @@ def prepare(test, area, rtl_copy=None):
 
 def sim_templates():
     """Simulator command templates and failing warnings from the make variables, unless set already."""
-    names = ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE", "SIM_FAIL_WARNINGS")
+    names = ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE", "SIM_FAIL_WARNINGS", "SIM_STOP_ON_ERROR")
     for name in names:
         if not os.environ.get(name):
             result = subprocess.run(["make", "--no-print-directory", "-s", f"print-{name}"],
@@ -188,7 +188,7 @@ def sim_templates():
     return all(os.environ[name] for name in names)
 
 
-def sim_command(values, seed):
+def sim_command(values, seed, stop=False):
     random = []
     if values["random"] != "-":
         random = [word.replace("{module}", values["random"]).replace("{seed}", seed)
@@ -198,17 +198,17 @@ def sim_command(values, seed):
         fills = {"{args}": values["args"], "{random}": random}
         command += fills.get(word, [word.replace("{filelist}", values["filelist"])
                                     .replace("{top}", values["top"]).replace("{seed}", seed)])
-    return command
+    return command + (shlex.split(os.environ["SIM_STOP_ON_ERROR"]) + ["+stop_on_error"] if stop else [])
 
 
-def run_test(test, area, rtl_copy):
+def run_test(test, area, rtl_copy, stop=False):
     start = time.monotonic()
     try:
         values, problem = prepare(test, area, rtl_copy)
         if problem:
             return problem, start
         log = values["folder"] / "sim.log"
-        status = run_logged(sim_command(values, test["seed"]), log, start + values["timeout"] - time.monotonic())
+        status = run_logged(sim_command(values, test["seed"], stop), log, start + values["timeout"] - time.monotonic())
         return judge(log, status), start
     except (OSError, ValueError, KeyError) as error:
         return f"runner error: {error}", start
@@ -457,6 +457,7 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=0, help="compiler jobs of a coverage model (-j by default)")
     parser.add_argument("--test-dir", default="build/test", help="folder of the test folders")
     parser.add_argument("--rtl", help="copy of rtl/ that the file lists read instead")
+    parser.add_argument("--stop-on-error", action="store_true", help="end each simulation at its first error")
     options = parser.parse_args()
     area = rel(COVERAGE_AREA / "test") if options.coverage else rel(Path(options.test_dir).resolve())
     rtl_copy = rel(Path(options.rtl).resolve()) if options.rtl else None
@@ -504,7 +505,7 @@ def main():
             say(f"FAIL   {problem}")
     else:
         with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-            futures = {pool.submit(run_test, test, area, rtl_copy): test for test in tests}
+            futures = {pool.submit(run_test, test, area, rtl_copy, options.stop_on_error): test for test in tests}
             for future in as_completed(futures):
                 problem, began = future.result()
                 finish(futures[future], problem, time.monotonic() - began)

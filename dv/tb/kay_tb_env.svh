@@ -69,6 +69,10 @@ class kay_env;
   function void fail(string text);
     errors++;
     if (errors <= 40) $display("check failed at cycle %0d: %s", now, text);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("TEST FAILED: first error at cycle %0d", now);
+      $finish;
+    end
   endfunction
 
   // --------------------------------------------------------------------------

@@ -142,6 +142,10 @@ class tree_env;
   function void fail(string message);
     errors++;
     $display("ERROR: [%0d] %s", cycle, message);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("TEST FAILED: first error at cycle %0d", cycle);
+      $finish;
+    end
   endfunction
 
   // --------------------------------------------------------------------------

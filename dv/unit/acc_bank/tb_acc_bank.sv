@@ -519,6 +519,10 @@ module tb_acc_bank #(
   task automatic fail(input string text);
     errors++;
     if (errors <= MAX_REPORTS) $display("ERROR: %s", text);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("TEST FAILED: first error at %0t", $time);
+      $finish;
+    end
   endtask
 
   function automatic bit cycle_free(input int cycle);

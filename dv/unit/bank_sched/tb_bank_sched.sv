@@ -325,6 +325,10 @@ module tb_bank_sched #(
   task automatic fail(input string text);
     errors++;
     if (errors <= MAX_REPORTS) $display("ERROR: cycle %0d: %s", cycle, text);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("TEST FAILED: first error at cycle %0d", cycle);
+      $finish;
+    end
   endtask
 
   function automatic int rows_of(input int count);

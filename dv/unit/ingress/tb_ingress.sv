@@ -289,6 +289,10 @@ module tb_ingress;
     if (errors <= MAX_REPORTS) begin
       $display("ERROR at %0t: %s", $time, text);
     end
+    if ($test$plusargs("stop_on_error")) begin
+      $display("TEST FAILED: first error at %0t", $time);
+      $finish;
+    end
   endfunction
 
   // ==========================================================================

@@ -58,6 +58,10 @@ module tb_ram_case #(
     if (errors <= MAX_REPORTS) begin
       $display("ERROR at %0t: DEPTH=%0d WIDTH=%0d %s", $time, DEPTH, WIDTH, text);
     end
+    if ($test$plusargs("stop_on_error")) begin
+      $display("TEST FAILED: first error at %0t", $time);
+      $finish;
+    end
   endtask
 
   // Stimulus

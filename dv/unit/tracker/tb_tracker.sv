@@ -712,6 +712,10 @@ module tb_tracker #(
     if (errors <= MAX_REPORTS) begin
       $display("ERROR cycle %0d: %s", cycle, message);
     end
+    if ($test$plusargs("stop_on_error")) begin
+      $display("TEST FAILED: first error at cycle %0d", cycle);
+      $finish;
+    end
   endfunction
 
   function automatic string outcome_name(input int outcome);
