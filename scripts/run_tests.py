@@ -324,7 +324,7 @@ def write_record(key, records, folder, seconds):
 
 def sim_templates():
     """Simulator command templates and failing warnings from the make variables, unless set already."""
-    names = ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE", "SIM_FAIL_WARNINGS")
+    names = ("SIM_RUN_TEMPLATE", "SIM_RANDOM_TEMPLATE", "SIM_FAIL_WARNINGS", "SIM_STOP_ON_ERROR")
     for name in names:
         if not os.environ.get(name):
             result = subprocess.run(["make", "--no-print-directory", "-s", f"print-{name}"],
@@ -333,7 +333,7 @@ def sim_templates():
     return all(os.environ[name] for name in names)
 
 
-def sim_command(values, seed):
+def sim_command(values, seed, stop=False):
     random = []
     if values["random"] != "-":
         random = [word.replace("{module}", values["random"]).replace("{seed}", seed)
@@ -343,10 +343,10 @@ def sim_command(values, seed):
         fills = {"{args}": values["args"], "{random}": random}
         command += fills.get(word, [word.replace("{filelist}", values["filelist"])
                                     .replace("{top}", values["top"]).replace("{seed}", seed)])
-    return command
+    return command + (shlex.split(os.environ["SIM_STOP_ON_ERROR"]) + ["+stop_on_error"] if stop else [])
 
 
-def run_test(test, area, rtl_copy, record=None, reuse=None):
+def run_test(test, area, rtl_copy, record=None, reuse=None, stop=False):
     """Problem or None, seconds, and a note on where the verdict came from."""
     start = time.monotonic()
     try:
@@ -358,9 +358,9 @@ def run_test(test, area, rtl_copy, record=None, reuse=None):
         if problem:
             return problem, time.monotonic() - start, None
         log = values["folder"] / "sim.log"
-        status = run_logged(sim_command(values, test["seed"]), log, start + values["timeout"] - time.monotonic())
+        status = run_logged(sim_command(values, test["seed"], stop), log, start + values["timeout"] - time.monotonic())
         problem = judge(log, status)
-        if problem is None and record and key:
+        if problem is None and record and key and not stop:
             write_record(key, record, values["folder"], time.monotonic() - start)
         return problem, time.monotonic() - start, None
     except (OSError, ValueError, KeyError) as error:
@@ -619,6 +619,7 @@ def main():
     parser.add_argument("--reuse", help="folder of recorded passes to take instead of running")
     parser.add_argument("--seconds-from", dest="logs", action="append", default=[],
                         help=f"write {rel(SECONDS)} from the times of runner logs and stop")
+    parser.add_argument("--stop-on-error", action="store_true", help="end each simulation at its first error")
     options = parser.parse_args()
     area = rel(COVERAGE_AREA / "test") if options.coverage else rel(Path(options.test_dir).resolve())
     rtl_copy = rel(Path(options.rtl).resolve()) if options.rtl else None
@@ -676,7 +677,8 @@ def main():
             say(f"FAIL   {problem}")
     else:
         with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-            futures = {pool.submit(run_test, test, area, rtl_copy, options.record, options.reuse): test
+            futures = {pool.submit(run_test, test, area, rtl_copy, options.record, options.reuse,
+                                   options.stop_on_error): test
                        for test in longest_first(tests, "simulator", seconds)}
             for future in as_completed(futures):
                 finish(futures[future], *future.result())
