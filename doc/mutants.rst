@@ -59,6 +59,9 @@ Files                                                       Unit               K
 ``kay_rotator``                                             rotator            datapath  ``bank_sched``
 ==========================================================  =================  ========  ==================
 
+A drawn row names the test of its unit from this table.
+A row may later name a faster test of the same unit that also kills it (section 4.1).
+
 1.2 Eligible lines
 ------------------
 
@@ -286,6 +289,44 @@ Column        Content
 ``waiver``    Reason, for a waived row only
 ============  ================================================================
 
+4.1 Faster tests
+----------------
+
+A killed fault often costs as much as a passing run of its test, or more.
+Most testbenches report every error and run to the end of their stimulus, and a fault that stalls the design is caught only by a stall check or a watchdog after many cycles (row 58 fails ``egress_default`` at cycle 200,024).
+A row whose test is long may therefore name a shorter test of the same unit, usually a smaller build of the same testbench, where the same cycles run several times faster.
+The shorter test must pass on the unchanged design and must kill the row when run with ``scripts/mutants.py run -j 1 --ids ID --test NAME``.
+A build error or a wall-clock time-out is not a kill, while a failure at the testbench's own cycle watchdog is one.
+A row keeps its drawn test when no shorter test kills it, and a proved row keeps its entry in ``proofs.tsv``.
+Only the ``test`` column changes, so the rest of the row still matches the draw.
+
+The rows that name a test other than the one of section 1.1 are listed in the following table.
+The adder, upcast, downcast, SECDED, exact and primitives rows keep their tests, because each of those testbenches has one build only.
+Row 01 keeps ``completion_drain``, which takes about 3 s.
+
+====================  ===========================  ==========================================================
+Drawn test            Test now                     Rows
+====================  ===========================  ==========================================================
+``tracker_default``   ``tracker_abort_meets``      07, 11, 15, 33, 35, 39, 73, 86, 88, 100, 120, 123
+``tracker_default``   ``completion_random_start``  10, 13, 31, 38, 99, 117, 118, 119, 121, 122
+``egress_default``    ``egress_reduced``           12, 18, 25, 29, 40, 41, 43, 52, 58, 62, 65, 66, 67, 70, 84,
+                                                   90, 96, 109, 112, 127
+``control``           ``control_small``            03, 06, 34, 36, 37, 45, 46, 47, 72, 74, 75, 85, 91, 92, 95,
+                                                   97, 98, 126, 129
+``acc_bank``          ``acc_bank_small``           23, 28, 77, 79, 82, 103, 106, 134, 136, 139, 140, 142
+``ingress``           ``ingress_small``            02, 05, 09, 14, 42, 44, 69, 71, 89, 93, 110, 113, 124, 125
+``bank_sched``        ``bank_sched_ports2``        48, 49, 68, 87, 94, 128, 130
+``tree_pair``         ``tree_parent_busy``         50, 51
+====================  ===========================  ==========================================================
+
+Each of these unit tests runs its testbench at 32 lanes, and at 2 ports and 8 slots where the testbench has those parameters.
+``tree_parent_busy`` is a tree test with one engine instead of the three of ``tree_pair``.
+Twelve tracker rows fail ``tracker_abort_meets``, most of them within a second, and the other ten survive it.
+Those ten fail ``completion_random_start`` and ``tracker_reduced`` alike, in 64 s and 76 s summed over the rows.
+``tracker_reduced`` and ``tracker_ports8_small`` kill all 22 tracker rows, in 154 s and 196 s.
+Rows 50 and 51 fail ``tree_parent_busy`` (21 s, baseline 6 s), ``tree_ecc_partial`` (28 s, baseline 5 s) and ``tree_result_unheld`` (20 s, baseline 9 s), while ``tree_flat_root`` kills row 50 only.
+These trials ran ``scripts/mutants.py run -j 2 --ids ROWS --test NAME`` on cores 2 and 3 on commit ``1fdad36``, and the times are the row seconds that the script printed.
+
 5. Results
 ==========
 
@@ -312,19 +353,19 @@ Before this run the first 30 rows were run on their own after the completion uni
 
 Seven rows were not killed by their first test, and the action taken for each is listed in the following table.
 
-===  =====================  =======================================================  ====================
+===  =====================  =======================================================  ===========================
 Id   First test             Finding                                                  Test now
-===  =====================  =======================================================  ====================
+===  =====================  =======================================================  ===========================
 01   ``tracker_default``    Survived                                                 ``completion_drain``
 04   ``egress_default``     Wall-clock time-out                                      Row left (5.4)
-13   ``tracker_default``    Survived after the tracker's tree-mode changes           ``tracker_default``
+13   ``tracker_default``    Survived after the tracker's tree-mode changes           ``completion_random_start``
                                                                                      (new directed case)
-50   ``ingress``            Survived                                                 ``tree_pair``
-51   ``ingress``            Survived                                                 ``tree_pair``
+50   ``ingress``            Survived                                                 ``tree_parent_busy``
+51   ``ingress``            Survived                                                 ``tree_parent_busy``
 101  ``downcast``           Survived, no effect at the ports of ``kay_downcast``     Proof ``row101.eqy``
-106  ``acc_bank``           Survived                                                 ``acc_bank``
+106  ``acc_bank``           Survived                                                 ``acc_bank_small``
                                                                                      (new directed case)
-===  =====================  =======================================================  ====================
+===  =====================  =======================================================  ===========================
 
 Row 01 starts the per-slot retirement sum at all ones, so the lane count of every slot drifts by 15 each cycle (by 3 with two ports).
 The count then passes zero only once every 128 cycles, which delays the abort of a slot by about 1,500 cycles but never lets it leave early.
@@ -344,7 +385,7 @@ Rows 50 and 51 of the second draw hold the lookup arbiter's down flag (``lk_down
 Their first test, ``ingress``, holds no group table, so both survived it.
 With row 50 every lookup goes through the map of parent groups, where a member's group is not found.
 With row 51 a result from the root is looked up under the root's group number (7), which no leaf has loaded.
-In ``tree_pair`` both faults leave chunk 0 of each leaf unfinished, and the test fails with ``chunk 0 never ended``, so both rows now name ``tree_pair``.
+In ``tree_pair`` both faults leave chunk 0 of each leaf unfinished, and the test fails with ``chunk 0 never ended``, so both rows named ``tree_pair`` before they moved to ``tree_parent_busy`` (section 4.1).
 
 Row 101 sets bit 16 of a lane value for bf16 and fp16 results in ``kay_downcast_elem.v``.
 ``kay_downcast`` packs only bits 15:0 of each lane for these formats, and one stage register (``s1_fmt_reg``) chooses both the lane value and the packing, so the upper half of a 16-bit lane value never reaches a port.
@@ -390,3 +431,25 @@ Row 84 was drawn in its place with ``scripts/mutants.py draw --add 1 --kind cont
 It inverts the byte count of a packet's last beat in ``kay_egress_sender.v`` and fails ``egress_default``.
 Row 63 left the table because it does not build: the operator moved an index to bit 0 of ``lzc_in4``, which is declared ``[3:1]`` in ``kay_fp32_add.v``, and slang refuses the reference.
 No other datapath line was left to draw in its place.
+
+5.5 Run time
+------------
+
+The whole table was run on two cores with ``taskset -c 2,3 /usr/bin/time -v python3 scripts/mutants.py run -j 2``, each time from an empty ``build/mutants``, before and after the rows moved to the tests of section 4.1.
+The times are listed in the following table, where processor time is the user and system time of the command and its children.
+Every run killed 140 rows and proved row 101 equivalent.
+
+=====================  ===========  =========  ==============  ===========
+Table                  Commit       Wall time  Processor time  Peak memory
+=====================  ===========  =========  ==============  ===========
+Drawn tests            ``1fdad36``  1,122 s    1,559 s         2.5 GB
+Faster tests, run 1    ``21312a4``  380 s      628 s           2.5 GB
+Faster tests, run 2    ``21312a4``  332 s      629 s           2.5 GB
+=====================  ===========  =========  ==============  ===========
+
+The processor time fell by 60 % and the wall time by 66 % to 70 %.
+With the drawn tests the 22 tracker rows took 910 s of the 2,099 s that the script counted over all rows, and the 20 egress rows took 457 s.
+In run 1 the same rows took 97 s and 61 s.
+Other work shared the machine during every run, so the wall times vary.
+The two runs of the same table differed by 48 s of wall time but by less than 1 s of processor time, and a row of an unchanged test such as ``exact_grid`` took about 11 s with the drawn tests and 20 s to 26 s in run 1.
+Row 14 sets the peak memory, and it reached 2.5 GB against every ingress test tried.
