@@ -438,18 +438,21 @@ No other datapath line was left to draw in its place.
 The whole table was run on two cores with ``taskset -c 2,3 /usr/bin/time -v python3 scripts/mutants.py run -j 2``, each time from an empty ``build/mutants``, before and after the rows moved to the tests of section 4.1.
 The times are listed in the following table, where processor time is the user and system time of the command and its children.
 Every run killed 140 rows and proved row 101 equivalent.
+Run 2 of the drawn tests took the table of ``1fdad36`` into a checkout of ``21312a4``, whose RTL and tests are the same.
 
 =====================  ===========  =========  ==============  ===========
 Table                  Commit       Wall time  Processor time  Peak memory
 =====================  ===========  =========  ==============  ===========
-Drawn tests            ``1fdad36``  1,122 s    1,559 s         2.5 GB
+Drawn tests, run 1     ``1fdad36``  1,122 s    1,559 s         2.5 GB
+Drawn tests, run 2     ``1fdad36``  1,241 s    1,868 s         2.5 GB
 Faster tests, run 1    ``21312a4``  380 s      628 s           2.5 GB
 Faster tests, run 2    ``21312a4``  332 s      629 s           2.5 GB
 =====================  ===========  =========  ==============  ===========
 
-The processor time fell by 60 % and the wall time by 66 % to 70 %.
-With the drawn tests the 22 tracker rows took 910 s of the 2,099 s that the script counted over all rows, and the 20 egress rows took 457 s.
-In run 1 the same rows took 97 s and 61 s.
+The processor time fell by 60 % to 66 % and the wall time by 66 % to 73 %.
+In run 1 of the drawn tests the 22 tracker rows took 910 s of the 2,099 s that the script counted over all rows, and the 20 egress rows took 457 s.
+In run 1 of the faster tests the same rows took 97 s and 61 s.
 Other work shared the machine during every run, so the wall times vary.
-The two runs of the same table differed by 48 s of wall time but by less than 1 s of processor time, and a row of an unchanged test such as ``exact_grid`` took about 11 s with the drawn tests and 20 s to 26 s in run 1.
+The two runs of the faster tests differed by 48 s of wall time but by less than 1 s of processor time, while the two runs of the drawn tests differed by 309 s of processor time.
+A row of an unchanged test such as ``exact_grid`` took about 11 s in run 1 of the drawn tests and 20 s to 26 s in run 1 of the faster tests.
 Row 14 sets the peak memory, and it reached 2.5 GB against every ingress test tried.
