@@ -255,38 +255,47 @@ The run keeps, for each testbench, the build that serves the most tests, the sma
 The top-level builds other than the main one (PORTS 8, LANES 32, SLOTS 16, MAX_MEMBERS 8) and the reduced one are left out for the same reason, and the default build also because it gives the largest model.
 The parameter ends (PORTS 2 and 8, LANES 32 and 128, SLOTS 8 and 64, MAX_MEMBERS 8 and 64) are still run by ``make test`` in the simulator.
 
-The models of the run are listed in the following table.
+The default build of ``props_work`` (``tb_egress`` with the work-queue properties) is left out as well, because it is the largest model of the run (460 s of processor time and 4.1 GB in one compiler process).
+On commit ``7f2b67a`` the merged coverage of the other 89 tests has the same points and the same hit points as the merge with it, and ``props_work_small`` stays in the run.
+
+A test of a kept build is also left out when the other tests hit every point it hits.
+The coverage files of a whole run of commit ``1fdad36`` (``scripts/run_tests.py --coverage -j 4 --build-jobs 2``) were read with the runner's own ``read_points``, ``rtl_report`` and ``cover_report``.
+The last 15 single-test models of its build order were also built and run alone on the same commit (``scripts/run_tests.py --coverage -j 1 --build-jobs 1 --tests NAME``) to have their files sooner, and each of the four tests that both runs had finished wrote the same coverage file in both.
+The tests were chosen by a greedy weighted set cover, in which a test weighs its own run time, plus the build of its model when every test of that model leaves.
+The unit tests that start a module from a random state, and ``top_reset``, ``tree_reset_leaf`` and ``tree_reset_root``, stay in the run whatever their points.
+The merge of the 32 remaining coverage files with ``verilator_coverage --write`` was compared with the merge of all 134 passed tests.
+Both hold the same 1,733 line and branch points of the RTL files, of which the same 1,727 are hit (703 of 705 lines and 1,024 of 1,028 branches), and the same 500 cover points, every one hit.
+The summary table is the same line for line, and neither merge gives a problem.
+Only the counts and the keys of single instances differ (14,063 of the 16,244 hit keys remain), and the runner counts neither.
+This leaves out 102 tests and 14 models, and the run keeps 33 tests, the known failing ``top_buffer_wide`` included, in 17 models.
+In that run the tests left out took 7,839 s of the 10,499 s of all tests, as wall time on a machine loaded to a load average of about 20, and the models left out took 560 s of the 2,649 s of processor time of all builds.
+The models that remain are listed in the following table.
 
 ==================================  =================================  =====
 Testbench (file list)               Build                              Tests
 ==================================  =================================  =====
-``tb`` (``dv/tb/tb.f``)             PORTS 8, LANES 32, SLOTS 16,       34
+``tb`` (``dv/tb/tb.f``)             PORTS 8, LANES 32, SLOTS 16,       13
                                     MAX_MEMBERS 8
-``tb`` (``dv/tb/tb.f``)             Reduced (2, 32, 8, 8)              1
-``tb_tree``                         ENGINES 3, PORTS 2                 15
-``tb_tree``                         ENGINES 1, PORTS 2                 8
-``tb_tree``                         ENGINES 3, PORTS 4                 3
-``tb_completion``                   Default                            3
-``tb_acc_bank``                     PORTS 2, LANES 32, SLOTS 8         2
-``tb_bank_sched``                   PORTS 2, LANES 32, SLOTS 8         2
-``tb_control``                      Reduced                            2
-``tb_ingress``                      LANES 32, MAX_MEMBERS 8            2
-``tb_tracker``                      Reduced                            3
+``tb`` (``dv/tb/tb.f``)             Reduced (2, 32, 8, 8)              3
+``tb_tree``                         ENGINES 3, PORTS 2                 3
+``tb_tree``                         ENGINES 1, PORTS 2                 1
+``tb_tree``                         ENGINES 3, PORTS 4                 1
+``tb_acc_bank``                     PORTS 2, LANES 32, SLOTS 8         1
+``tb_bank_sched``                   PORTS 2, LANES 32, SLOTS 8         1
+``tb_completion``                   Default                            1
+``tb_control``                      Reduced                            1
+``tb_tracker``                      Reduced                            1
+``tb_ingress``                      LANES 32, MAX_MEMBERS 8            1
 ``tb_egress``                       Reduced                            1
-``tb_completion_drain``             PORTS 2, LANES 32, SLOTS 8         1
-``tb_fp32_add``, ``tb_upcast``,     Default                            1 each
-``tb_downcast``, ``tb_secded``,
-``tb_primitives``
-``tb_ram`` (both file lists)        Default                            1 each
-``tb_primitives`` (proof list)      Default                            1
-``tb_tracker`` (proof list)         Reduced                            1
-``tb_acc_bank`` (proof list)        PORTS 2, LANES 32, SLOTS 8         1
+``tb_downcast``, ``tb_exact_add``,   Default                            1 each
+``tb_exact_grid``,
+``tb_exact_round``
+``tb_ram`` (``dv/unit/ram/tb.f``)   Default                            1
 ==================================  =================================  =====
 
-All three builds of the tree testbench stay in the run, because ``tree_chain``, ``tree_min_chain`` and ``tree_max_chain``, the tests of an intermediate engine, need PORTS 4, and the tests of the parent-engine model run a single engine.
-
-The default build of ``props_work`` (``tb_egress`` with the work-queue properties) is left out as well, because it is the largest model of the run (460 s of processor time and 4.1 GB in one compiler process).
-On commit ``7f2b67a`` the merged coverage of the other 89 tests has the same points and the same hit points as the merge with it, and ``props_work_small`` stays in the run.
+All three builds of the tree testbench stay in the run.
+``tree_range_chain``, which needs the PORTS 4 build for its intermediate engine, is the only test that hits ``kay_cover_tree_range.range_message.replay``, and ``tree_retry_limit`` is the only one that hits ``kay_cover_tree_events.tree_point.retry_limit``.
+The models of ``tb_fp32_add``, ``tb_upcast``, ``tb_secded``, ``tb_completion_drain``, both ``tb_primitives`` file lists, ``tb_ram`` with flops and every model of ``dv/formal/formal.list`` leave the run, because the tests that stay hit all their points.
 
 4.2.2 Pass and fail
 ~~~~~~~~~~~~~~~~~~~
