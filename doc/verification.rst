@@ -259,16 +259,18 @@ The default build of ``props_work`` (``tb_egress`` with the work-queue propertie
 On commit ``7f2b67a`` the merged coverage of the other 89 tests has the same points and the same hit points as the merge with it, and ``props_work_small`` stays in the run.
 
 A test of a kept build is also left out when the other tests hit every point it hits.
-The coverage files of a whole run of commit ``1fdad36`` (``scripts/run_tests.py --coverage -j 4 --build-jobs 2``) were read with the runner's own ``read_points``, ``rtl_report`` and ``cover_report``.
-The last 15 single-test models of its build order were also built and run alone on the same commit (``scripts/run_tests.py --coverage -j 1 --build-jobs 1 --tests NAME``) to have their files sooner, and each of the four tests that both runs had finished wrote the same coverage file in both.
+The coverage files of a whole run of commit ``1fdad36`` (``scripts/run_tests.py --coverage -j 4 --build-jobs 2``, 134 tests passed and the known failing ``top_buffer_wide`` not merged) were read with the runner's own ``read_points``, ``rtl_report`` and ``cover_report``.
+The 15 tests of its last single-test models were also built and run alone on the same commit (``scripts/run_tests.py --coverage -j 1 --build-jobs 1 --tests NAME``), and each wrote the same coverage file as in the whole run.
 The tests were chosen by a greedy weighted set cover, in which a test weighs its own run time, plus the build of its model when every test of that model leaves.
 The unit tests that start a module from a random state, and ``top_reset``, ``tree_reset_leaf`` and ``tree_reset_root``, stay in the run whatever their points.
-The merge of the 32 remaining coverage files with ``verilator_coverage --write`` was compared with the merge of all 134 passed tests.
+The merge of the 32 remaining coverage files with ``verilator_coverage --write`` was compared with the merge of all 134, which is the same file as the merge of the run.
 Both hold the same 1,733 line and branch points of the RTL files, of which the same 1,727 are hit (703 of 705 lines and 1,024 of 1,028 branches), and the same 500 cover points, every one hit.
 The summary table is the same line for line, and neither merge gives a problem.
 Only the counts and the keys of single instances differ (14,063 of the 16,244 hit keys remain), and the runner counts neither.
 This leaves out 102 tests and 14 models, and the run keeps 33 tests, the known failing ``top_buffer_wide`` included, in 17 models.
-In that run the tests left out took 7,839 s of the 10,499 s of all tests, as wall time on a machine loaded to a load average of about 20, and the models left out took 560 s of the 2,649 s of processor time of all builds.
+In that run the tests left out took 7,842 s of the 10,520 s of all tests, as wall time on a machine loaded to a load average of about 20, and the models left out took 577 s of the 2,685 s of processor time of all builds.
+The whole run took 7,376 s of processor time (``/usr/bin/time -v``), 4,692 s of it outside the builds.
+Taking each test's part of that as its part of the wall time, the change saves an estimated 3,500 s of testing and 577 s of building, about 55% of the coverage run.
 The models that remain are listed in the following table.
 
 ==================================  =================================  =====
