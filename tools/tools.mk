@@ -8,8 +8,10 @@
 # ----------------------------------------------------------------------------
 # The test runner fills {filelist} {top} {seed} {random} {args} word by word.
 # {random} becomes SIM_RANDOM_TEMPLATE with {module} and {seed}, or nothing.
+# One thread a run, because make and the test runner already keep every core
+# busy and the extra threads of a run cost processor time (README.rst, 6).
 
-SIM_RUN             ?= poppy sim
+SIM_RUN             ?= poppy sim --threads 1
 SIM_RUN_TEMPLATE    ?= $(SIM_RUN) -f {filelist} --top {top} --seed {seed} {random} {args}
 SIM_RANDOM_TEMPLATE ?= --two-state=random:{seed} --two-state-module {module}
 
