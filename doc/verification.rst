@@ -532,6 +532,52 @@ On eight cores it took 145 min of processor time for release 1.2 (commit ``faa27
 The two-core run above took 60 min 20 s with 117 min, and the same ratio gives about 117 min for release 1.3, inside the limit of 120 but close to it (known issue KI-24).
 Most of the growth of release 1.3 is in the coverage run, whose default-build models hold the exact lanes of the banks, and in the exact tests, of which ``tree_exact_chain`` took 382 s in its coverage model.
 
+4.4.6 Test processor time
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fifteen tests expected to be the longest (the default builds, the exact tree tests and the top-level tests that took longest in the coverage run) were measured one at a time on one core of commit ``1fdad36``.
+The command was ``taskset -c 7 /usr/bin/time python3 scripts/run_tests.py -j 1 --tests NAME``, while other work loaded the machine to a load average of about 20.
+The generator was timed again alone with the command at the head of its ``gen.log``, and the start-up with the simulator command at the head of ``sim.log`` stopped after ten ticks.
+The simulation is the rest, runner included.
+Processor time and peak memory depend on the load, and a repeat of ``top_param_default`` with the load average near 7 took 76.7 s and 1.3 GB.
+The user and system times are added in the following table.
+
+===========================  =========  =============  ============  ==============  ===========
+Test                         Total (s)  Generator (s)  Start-up (s)  Simulation (s)  Peak memory
+===========================  =========  =============  ============  ==============  ===========
+``top_exact_default``            110.8            2.0          12.8            96.0  3.1 GB
+``top_param_default``            105.0            1.1          11.2            92.7  3.1 GB
+``top_new_default``               89.4            1.6          11.9            75.9  1.2 GB
+``tree_exact_chain``              60.4            3.5           4.9            52.0  1.5 GB
+``top_timeout_race``              21.4            1.2           3.9            16.3  0.7 GB
+``top_faults_random``             18.2            1.3           3.1            13.8  0.7 GB
+``top_drop_reasons``              17.8            0.8           2.9            14.1  0.7 GB
+``top_mixed_formats``             17.5            1.4           3.9            12.3  0.7 GB
+``top_param_members64``           17.2            1.4           4.0            11.9  0.7 GB
+``tree_exact_leaf_results``       15.8            8.3           1.9             5.7  0.5 GB
+``top_zeros``                     15.7            1.0           2.9            11.8  0.7 GB
+``acc_bank``                      12.1           none           0.5            11.6  0.6 GB
+``egress_default``                 8.7            0.8           1.0             6.8  0.5 GB
+``tracker_default``                6.8           none           0.3             6.5  0.2 GB
+``control``                        1.4           none           0.2             1.2  0.2 GB
+===========================  =========  =============  ============  ==============  ===========
+
+Nearly all of a test's time is the simulator's evaluation of the design.
+``top_param_default`` runs 3,479 cycles with 32 results in 93 s, about 27 ms a cycle, and the default builds take 11 to 13 s to start.
+The exception is ``tree_exact_leaf_results``, whose generator checks its own rounding with exact fractions, and a Python profile of the generator put about half of its time in that check.
+The unit tests ``acc_bank``, ``egress_default``, ``tracker_default`` and ``control`` took 1 to 12 s each, so they are not among the longest tests on this machine.
+
+The testbench code is cheap beside the design.
+Each of the following figures is from one run of ``top_one_group`` with ``/usr/bin/time`` on the command of its ``sim.log``, on one thread.
+Leaving the memory-fault taps of ``tb.sv`` out (``+define+KAY_NETLIST``) changed it from 14.7 to 14.9 s, and a run without the random start state took 14.2 s.
+The checkers' assertions cost about 12% of it, measured with them left out, and they stay on.
+The testbenches make no ``randomize()`` call.
+In a small module run in the simulator alone, ten million single-bit assignments in loops took 0.03 s, and 17 processes waking on each of 200,000 clock edges took 0.05 s.
+The bit loops of the packet masks, the queue searches of the drivers and the per-cycle polling of the watchdog therefore cost well under a second a test, and the testbench was left as it was.
+
+The simulator runs each test on one thread.
+With two tests on two cores this took less wall time in five paired runs of five and less processor time in four, and on one core it made no difference (section 6 of ``tools/README.rst``).
+
 5. Tests
 ========
 
