@@ -10,8 +10,10 @@ reach
 [options]
 lanes1: mode bmc
 reach: mode cover
-depth 18
-timeout 840
+lanes1: depth 20
+reach: depth 18
+lanes1: timeout 1500
+reach: timeout 840
 
 [engines]
 lanes1: abc bmc3

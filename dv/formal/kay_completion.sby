@@ -15,13 +15,14 @@ proofs: mode prove
 proofs: depth 4
 reach: mode cover
 reach: depth 29
+reach: vcd_sim on
 tree: mode bmc
 tree: depth 20
 timeout 1500
 
 [engines]
-proofs: smtbmc yices
-reach: smtbmc yices
+proofs: smtbmc bitwuzla
+reach: smtbmc bitwuzla
 tree: abc bmc3
 
 [script]
