@@ -22,8 +22,8 @@ timeout 840
 
 [engines]
 live: abc bmc3
-induct: smtbmc yices
-level: smtbmc yices
+induct: smtbmc bitwuzla
+level: smtbmc bitwuzla
 level_reach: smtbmc yices
 
 [script]
