@@ -23,7 +23,7 @@ timeout 1500
 [engines]
 proofs: smtbmc bitwuzla
 reach: smtbmc bitwuzla
-tree: abc bmc3
+tree: smtbmc bitwuzla
 
 [script]
 slots2: read_slang -D FORMAL -G SLOTS=2 --top kay_completion_formal kay_rr_arb.v kay_ram_1r1w.v kay_completion_timer_free.sv kay_completion_request.v kay_completion_finish.v kay_completion_local.v kay_completion_tree.v kay_completion.v kay_completion_props.sv kay_completion_formal.sv
