@@ -13,14 +13,22 @@ Sequences over several cycles are kept for simulation only, next to the single-c
 
 Designs are read with the ``read_slang`` front end of Yosys.
 ``make formal`` runs every job of ``dv/formal/formal.mk`` in parallel under ``build/formal``, one SymbiYosys task per unit and size.
-A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (840 s for the bounded jobs and the work port, 1,200 s for the counter induction, 600 s for the others) or an unknown result fails the target.
+A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (1,500 s for the completion jobs and the accumulator bank proof, 1,200 s for the counter induction, 840 s for the other bounded jobs and the work port, 600 s for the others) or an unknown result fails the target.
 
 Three engines are used.
 Unbounded proofs of small units use ``abc pdr``.
-The completion unit, the per-group counters and the work port are proved unbounded by k-induction with ``smtbmc`` and Yices, with helper invariants in their harnesses (sections 2.4, 2.6 and 2.7).
-Bounded proofs use ``abc bmc3``, which reached the stated depths several times faster than ``smtbmc`` with Yices, Bitwuzla or Boolector on these harnesses.
+The completion unit, the per-group counters and the work port are proved unbounded by k-induction with ``smtbmc``, with helper invariants in their harnesses (sections 2.4, 2.6 and 2.7).
+The completion unit and the work port use Bitwuzla, which took about a quarter of the CPU time of Yices on the completion induction at SLOTS = 8 and on the work port inductions.
+The counters use Yices, since Bitwuzla took as long there and Boolector longer.
+Bounded proofs use ``abc bmc3``, which reached the stated depths several times faster than ``smtbmc`` with Yices, Bitwuzla or Boolector on most harnesses.
+The exception is the tree-mode run of the completion harness (``kay_completion.tree``), where ``smtbmc`` with Bitwuzla takes half the CPU time of ``abc bmc3``.
+On the tree-state proof of section 2.9 the two took the same time, and on the tracker at SLOTS = 4 Bitwuzla was slower.
+Glucose and CaDiCaL in place of the default solver of ``bmc3`` were slower on the accumulator bank.
 A bounded proof of depth N shows that no assertion fails in the first N cycles after reset, reset included, for every input sequence that meets the assumptions.
-Each bounded harness also has a cover task, run with ``smtbmc`` and Yices, that must reach named events within the proof depth, so that the assumptions are known not to exclude them.
+Each bounded harness also has a cover task, run with ``smtbmc``, that must reach named events within the proof depth, so that the assumptions are known not to exclude them.
+The completion cover task uses Bitwuzla and the others Yices.
+Its traces are written by simulating the witness (``vcd_sim``), because reading every signal back from Bitwuzla took longer than the search itself.
+A cover task shows only that the events are reached under the assumptions, and the assertions are left to the other tasks.
 
 2. Properties and results
 =========================
@@ -104,7 +112,7 @@ The same proof without the bypass that lets a descriptor hit the slot written by
 2.4 Completion
 --------------
 
-``kay_completion`` is proved unbounded at PORTS = 2, LANES = 32 and SLOTS = 2, 4 and 8, with chunks of up to 16 rows, by k-induction of depth 4.
+``kay_completion`` is proved unbounded at PORTS = 2, LANES = 32 and SLOTS = 2, 4 and 8, with chunks of up to 16 rows, by k-induction of depth 4 with ``smtbmc`` and Bitwuzla.
 The harness keeps the allocation shadow of the checker one cycle late, because the unit registers its inputs, and asserts that each slot's state, allocation number, lane count, row maps and drain counter match it.
 It also asserts that a slot waiting for or sent to the replicator meets the condition of its request kind, that the requests in flight match their slots, and that a forced abort request comes only from a poisoned full slot.
 These helper assertions are proved together with the properties.
@@ -187,7 +195,7 @@ The drops are shown counted by the held-drop assertion of the harness together w
 2.7 Work port
 -------------
 
-``kay_work_port`` is proved unbounded by k-induction of depth 2 with ``smtbmc`` and Yices, at SLOTS = 4, MAX_MEMBERS = 2 and COMMON_W = 3.
+``kay_work_port`` is proved unbounded by k-induction of depth 2 with ``smtbmc`` and Bitwuzla, at SLOTS = 4, MAX_MEMBERS = 2 and COMMON_W = 3.
 The harness holds the slot table, written at the push and read by a granted fetch with the data in the next cycle (any value in other cycles), and pushes a slot again only after its item was taken.
 One slot number, chosen freely, is followed from its push to the take of its item, and group items are followed oldest first.
 The properties are listed in the following table.
@@ -286,62 +294,51 @@ Property                 Statement
 2.10 Results
 ------------
 
-The results of the ``make formal`` run inside the CI command on a clean clone of commit ``7d3cd64`` are listed in the following table.
-Run times are wall-clock seconds on an eight-core machine, with all jobs running at once beside the mutant runs.
+Each job was run alone on one core by ``make formal FORMAL_JOBS=<job> JOBS=1`` under ``taskset`` and ``/usr/bin/time``, while other work shared the core.
+The jobs whose settings changed were measured on the commit that changed them, ``85b08e8`` for the accumulator bank proof and the completion inductions and cover task, ``98935b7`` for the work port inductions and ``a8862c0`` for ``kay_completion.tree``.
+The others were measured on commit ``1fdad36``, whose settings for them are the same.
+The results are listed in the following table, longest first, which is also the order of ``FORMAL_JOBS``.
+Time is the wall-clock time that the make rule prints, and CPU is the user and system time of the make command, the solvers included.
+Because the core was shared, the wall-clock time is up to two and a half times the CPU time, and the CPU time is the figure to compare.
 
-============================  ==========  ==========  =======  ========
-Job                           Engine      Kind        Result   Time (s)
-============================  ==========  ==========  =======  ========
-``kay_rr_arb.n2``             abc pdr     unbounded   PASS            1
-``kay_rr_arb.n3``             abc pdr     unbounded   PASS            1
-``kay_rr_arb.n4``             abc pdr     unbounded   PASS            0
-``kay_rr_arb.n8``             abc pdr     unbounded   PASS            1
-``kay_fifo.d1``               abc pdr     unbounded   PASS            1
-``kay_fifo.d2``               abc pdr     unbounded   PASS            0
-``kay_fifo.d3``               abc pdr     unbounded   PASS            1
-``kay_fifo.d4``               abc pdr     unbounded   PASS            1
-``kay_fifo.d5``               abc pdr     unbounded   PASS            2
-``kay_completion.slots2``     smtbmc      unbounded   PASS            5
-``kay_completion.slots4``     smtbmc      unbounded   PASS           16
-``kay_completion.slots8``     smtbmc      unbounded   PASS          206
-``kay_completion.reach``      smtbmc      cover 29    PASS          542
-``kay_completion.tree``       abc bmc3    depth 20    PASS           68
-``kay_chunk_tracker.slots2``  abc bmc3    depth 20    PASS           39
-``kay_chunk_tracker.slots4``  abc bmc3    depth 16    PASS           45
-``kay_chunk_tracker.reach``   smtbmc      cover 16    PASS          114
-``kay_acc_bank.lanes1``       abc bmc3    depth 18    PASS          302
-``kay_acc_bank.reach``        smtbmc      cover 18    PASS           14
-============================  ==========  ==========  =======  ========
+===============================  ===============  ===========  ======  ========  =======  ===========
+Job                              Engine           Kind         Result  Time (s)  CPU (s)  Memory (MB)
+===============================  ===============  ===========  ======  ========  =======  ===========
+``kay_acc_bank.lanes1``          abc bmc3         depth 20     PASS         917      376          185
+``kay_work_marks.release_live``  abc pdr          unbounded    PASS         176      108          175
+``kay_completion_tree.slots2``   abc bmc3         depth 20     PASS          91       86           75
+``kay_completion.reach``         smtbmc Bitwuzla  cover 29     PASS         151       74          167
+``kay_work_marks.serve_live``    abc pdr          unbounded    PASS         149       74          156
+``kay_stats.counts``             smtbmc Yices     induction 5  PASS          73       73          219
+``kay_chunk_tracker.slots4``     abc bmc3         depth 16     PASS         154       67          105
+``kay_completion.tree``          smtbmc Bitwuzla  depth 20     PASS          73       61          127
+``kay_chunk_tracker.slots2``     abc bmc3         depth 20     PASS         100       49           88
+``kay_chunk_tracker.reach``      smtbmc Yices     cover 16     PASS          89       47           49
+``kay_completion.slots8``        smtbmc Bitwuzla  induction 4  PASS          34       24           98
+``kay_acc_bank.reach``           smtbmc Yices     cover 18     PASS          40       19           67
+``kay_completion.slots4``        smtbmc Bitwuzla  induction 4  PASS          18       12           67
+``kay_completion.slots2``        smtbmc Bitwuzla  induction 4  PASS           9        7           53
+``kay_work_port.live``           abc bmc3         depth 15     PASS           7        7           39
+``kay_stats.drops``              abc pdr          unbounded    PASS          12        6           56
+``kay_work_port.level``          smtbmc Bitwuzla  induction 2  PASS           6        3           42
+``kay_work_port.induct``         smtbmc Bitwuzla  induction 2  PASS           6        3           43
+``kay_fifo.d5``                  abc pdr          unbounded    PASS           3        2           56
+``kay_fifo.d4``                  abc pdr          unbounded    PASS           3        1           45
+``kay_work_marks.release``       abc pdr          unbounded    PASS           2        1           41
+``kay_work_marks.serve``         abc pdr          unbounded    PASS           2        1           41
+``kay_work_port.level_reach``    smtbmc Yices     cover 15     PASS           2        1           39
+``kay_rr_arb.n8``                abc pdr          unbounded    PASS           2        1           38
+``kay_fifo.d3``                  abc pdr          unbounded    PASS           2        1           38
+``kay_fifo.d2``                  abc pdr          unbounded    PASS           2        1           38
+``kay_rr_arb.n4``                abc pdr          unbounded    PASS           2        1           37
+``kay_rr_arb.n2``                abc pdr          unbounded    PASS           2        1           37
+``kay_rr_arb.n3``                abc pdr          unbounded    PASS           1        1           37
+``kay_fifo.d1``                  abc pdr          unbounded    PASS           1        1           38
+===============================  ===============  ===========  ======  ========  =======  ===========
 
-The proofs added for the counters, work queues, marks and tree states were run by ``make formal`` with ``FORMAL_JOBS`` set to them alone and ``-j2``, on commit ``22f2f81``, while other work loaded the machine (load average near 34).
-The seven jobs took 9 minutes 52 seconds.
-The results of the jobs that have not changed since are listed in the following table, with the peak memory of each job measured alone.
-
-================================  ==========  ==========  =======  ========  ===========
-Job                               Engine      Kind        Result   Time (s)  Memory (MB)
-================================  ==========  ==========  =======  ========  ===========
-``kay_stats.counts``              smtbmc      unbounded   PASS          474          114
-``kay_stats.drops``               abc pdr     unbounded   PASS           32           67
-``kay_completion_tree.slots2``    abc bmc3    depth 20    PASS          375           76
-================================  ==========  ==========  =======  ========  ===========
-
-``kay_stats.counts`` took 116 s on a quiet machine, and its time-out is 1,200 s.
-
-The work port and mark jobs were run by ``make formal`` with ``FORMAL_JOBS`` set to one job, two jobs at a time, each under ``/usr/bin/time -v``, on commit ``e22b0c0`` and for the two service runs of the marks on ``06ff063``, while other work loaded the machine (load average 10 to 20).
-Their results are listed in the following table.
-
-===============================  ==========  ============  =======  ========  ===========
-Job                              Engine      Kind          Result   Time (s)  Memory (MB)
-===============================  ==========  ============  =======  ========  ===========
-``kay_work_port.induct``         smtbmc      induction 2   PASS            9           44
-``kay_work_port.level``          smtbmc      induction 2   PASS           18           43
-``kay_work_port.level_reach``    smtbmc      cover 15      PASS            2           40
-``kay_work_port.live``           abc bmc3    depth 15      PASS            9           40
-``kay_work_marks.serve``         abc pdr     unbounded     PASS            3           42
-``kay_work_marks.release``       abc pdr     unbounded     PASS            3           42
-``kay_work_marks.serve_live``    abc pdr     unbounded     PASS           57          148
-``kay_work_marks.release_live``  abc pdr     unbounded     PASS           89          187
-===============================  ==========  ============  =======  ========  ===========
+The 30 jobs take 1,107 s of CPU time in all.
+With the settings of commit ``1fdad36``, measured the same way, they took 1,381 s.
+Those settings ran the completion and work port inductions and the completion cover task with Yices and the tree-mode completion run with ``abc bmc3``, and they ran the accumulator bank proof only to depth 18, short of the depth of section 2.5.
 
 The proofs in the following table fail on a fault planted in a copy of the RTL.
 The work port row was run on commit ``e22b0c0`` and the others on ``22f2f81``.
@@ -368,7 +365,7 @@ Job                             Planted fault                                   
 
 The tracker harness drives every opcode, group roles, children and phase events, and connects ``desc_credited``, which an earlier harness left open.
 ``kay_completion.tree`` is a bounded run of the completion harness with tree groups (leaf, intermediate and root with children), which checks the free after the copies of a slot's last request and the completed flag of the free.
-The completion proofs have a time-out of 1,500 s, because ``kay_completion.reach`` took up to 648 s on the machine while other jobs loaded it.
+The completion jobs and the accumulator bank proof have a time-out of 1,500 s, because a loaded machine can stretch their wall-clock time to several times the CPU time.
 
 Apart from the mark search of section 2.8, no proof found a fault in the RTL.
 

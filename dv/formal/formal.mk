@@ -9,40 +9,40 @@ FORMAL_DIR := $(BUILD_DIR)/formal
 # ----------------------------------------------------------------------------
 # Jobs
 # ----------------------------------------------------------------------------
-# unit.task, where dv/formal/unit.sby holds the task. The long bounded
-# proofs come first so that they start first.
+# unit.task, where dv/formal/unit.sby holds the task. Longest first, by
+# processor time on one core, so that the long jobs start first.
 
 FORMAL_JOBS := \
   kay_acc_bank.lanes1 \
-  kay_chunk_tracker.slots2 \
-  kay_chunk_tracker.slots4 \
-  kay_completion.slots2 \
-  kay_completion.slots4 \
-  kay_completion.slots8 \
-  kay_completion.reach \
-  kay_completion.tree \
+  kay_work_marks.release_live \
   kay_completion_tree.slots2 \
+  kay_completion.reach \
+  kay_work_marks.serve_live \
   kay_stats.counts \
-  kay_work_port.induct \
-  kay_work_port.level \
-  kay_work_port.live \
+  kay_chunk_tracker.slots4 \
+  kay_completion.tree \
+  kay_chunk_tracker.slots2 \
   kay_chunk_tracker.reach \
+  kay_completion.slots8 \
   kay_acc_bank.reach \
+  kay_completion.slots4 \
+  kay_completion.slots2 \
+  kay_work_port.live \
+  kay_stats.drops \
+  kay_work_port.level \
+  kay_work_port.induct \
+  kay_fifo.d5 \
+  kay_fifo.d4 \
+  kay_work_marks.release \
+  kay_work_marks.serve \
+  kay_work_port.level_reach \
+  kay_rr_arb.n8 \
+  kay_fifo.d3 \
+  kay_fifo.d2 \
+  kay_rr_arb.n4 \
   kay_rr_arb.n2 \
   kay_rr_arb.n3 \
-  kay_rr_arb.n4 \
-  kay_rr_arb.n8 \
-  kay_fifo.d1 \
-  kay_fifo.d2 \
-  kay_fifo.d3 \
-  kay_fifo.d4 \
-  kay_fifo.d5 \
-  kay_stats.drops \
-  kay_work_marks.serve_live \
-  kay_work_marks.release_live \
-  kay_work_port.level_reach \
-  kay_work_marks.serve \
-  kay_work_marks.release
+  kay_fifo.d1
 
 FORMAL_STATUS := $(foreach job,$(FORMAL_JOBS),$(FORMAL_DIR)/$(job).status)
 
