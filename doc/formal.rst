@@ -13,7 +13,7 @@ Sequences over several cycles are kept for simulation only, next to the single-c
 
 Designs are read with the ``read_slang`` front end of Yosys.
 ``make formal`` runs every job of ``dv/formal/formal.mk`` in parallel under ``build/formal``, one SymbiYosys task per unit and size.
-A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (1,500 s for the completion jobs and the accumulator bank proof, 1,200 s for the counter induction, 840 s for the other bounded jobs and the work port, 600 s for the others) or an unknown result fails the target.
+A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (1,500 s for the completion jobs and the accumulator bank proof, 1,200 s for the counter jobs, 840 s for the other bounded jobs and the work port, 600 s for the others) or an unknown result fails the target.
 
 Three engines are used.
 Unbounded proofs of small units use ``abc pdr``.
