@@ -22,8 +22,8 @@ The completion unit and the work port use Bitwuzla, which took about a quarter o
 The counters use Yices, since Bitwuzla took as long there and Boolector longer.
 Bounded proofs use ``abc bmc3``, which reached the stated depths several times faster than ``smtbmc`` with Yices, Bitwuzla or Boolector on most harnesses.
 The exception is the tree-mode run of the completion harness (``kay_completion.tree``), where ``smtbmc`` with Bitwuzla takes half the CPU time of ``abc bmc3``.
-On the tree-state proof of section 2.9 the two took the same time, and on the tracker at SLOTS = 4 Bitwuzla was slower.
-Glucose and CaDiCaL in place of the default solver of ``bmc3`` were slower on the accumulator bank.
+On the tree-state proof of section 2.9 the two took the same time.
+In place of the default solver of ``bmc3``, Glucose was no faster on the accumulator bank and CaDiCaL was slower.
 A bounded proof of depth N shows that no assertion fails in the first N cycles after reset, reset included, for every input sequence that meets the assumptions.
 Each bounded harness also has a cover task, run with ``smtbmc``, that must reach named events within the proof depth, so that the assumptions are known not to exclude them.
 The completion cover task uses Bitwuzla and the others Yices.
