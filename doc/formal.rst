@@ -472,6 +472,7 @@ The following are not proved and rest on simulation.
 
 * Every tracker and accumulator bank property holds only to the stated depth.
   Unbounded ``abc pdr`` on the tracker did not converge within 25 minutes, and k-induction on the accumulator bank with helper invariants did not finish within 15 minutes.
+  Unbounded ``abc pdr`` on the accumulator bank, run with ``sby`` as the ``lanes1`` task in prove mode on commit ``1fdad36``, had not converged when it was stopped after 470 s.
 * The tracker is proved at two groups, chunk numbers 0 to 3 and PORTS = 2, so window wrap-around beyond those chunks and eight-port arbitration are not covered.
 * The timeout scanner's deadlines, and the abort timing of section 5.6 of the interface specification.
 * fp32 rounding, SECDED correction of injected errors and the saturation check in the accumulator bank.
