@@ -339,6 +339,7 @@ Job                              Engine           Kind         Result  Time (s) 
 The 30 jobs take 1,107 s of CPU time in all.
 With the settings of commit ``1fdad36``, measured the same way, they took 1,381 s.
 Those settings ran the completion and work port inductions and the completion cover task with Yices and the tree-mode completion run with ``abc bmc3``, and they ran the accumulator bank proof only to depth 18, short of the depth of section 2.5.
+A full run by ``make formal JOBS=2`` under ``taskset`` on two cores that other work shared, on commit ``ffaf6a6``, passed all 30 jobs in 790 s of wall-clock time and 1,069 s of CPU time.
 
 The proofs in the following table fail on a fault planted in a copy of the RTL.
 The work port row was run on commit ``e22b0c0`` and the others on ``22f2f81``.
