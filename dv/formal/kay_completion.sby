@@ -15,14 +15,15 @@ proofs: mode prove
 proofs: depth 4
 reach: mode cover
 reach: depth 29
+reach: vcd_sim on
 tree: mode bmc
 tree: depth 20
 timeout 1500
 
 [engines]
-proofs: smtbmc yices
-reach: smtbmc yices
-tree: abc bmc3
+proofs: smtbmc bitwuzla
+reach: smtbmc bitwuzla
+tree: smtbmc bitwuzla
 
 [script]
 slots2: read_slang -D FORMAL -G SLOTS=2 --top kay_completion_formal kay_rr_arb.v kay_ram_1r1w.v kay_completion_timer_free.sv kay_completion_request.v kay_completion_finish.v kay_completion_local.v kay_completion_tree.v kay_completion.v kay_completion_props.sv kay_completion_formal.sv
