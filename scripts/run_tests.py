@@ -32,28 +32,14 @@ ERROR_LINE = re.compile(r"^\s*(\[\d+\]\s*)?(%|\*\*\s*)?(error|fatal)(-[\w-]+)?\s
 SOURCE_SUFFIXES = (".v", ".sv", ".vh", ".svh", ".f", ".vlt")
 BUILD_WORD = re.compile(r"^(-[DGI]\S+|\+define\+\S+|\+incdir\+\S+)$")
 
-# The models are compiled by clang at -O0. At -Os the compiler of the
-# top-level model grew to about 10 GB and ran for over an hour, and -O1 still
-# took several times as long to build as the tests take to run. Verilator's
-# makefile was set up for g++, so its coroutine and precompiled header flags
-# are replaced by those of clang, and -w stands in for its list of warnings
-# turned off for the generated code.
+# The models are compiled at -O0. At -Os the compiler of the top-level model
+# grew to about 10 GB and ran for over an hour, and -O1 still took several
+# times as long to build as the tests take to run.
 VERILATOR = [
     "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
-MODEL_CXX = "clang++"
-MODEL_MAKE = [
-    f"CXX={MODEL_CXX}",
-    f"LINK={MODEL_CXX}",
-    "CFG_CXXFLAGS_COROUTINES=-std=gnu++20",
-    "CFG_CXXFLAGS_PCH_I=-include-pch",
-    "CFG_GCH_IF_CLANG=.gch",
-    "CFG_CXXFLAGS_NO_UNUSED=-faligned-new -fbracket-depth=4096 -fcf-protection=none -Qunused-arguments -w",
-    "OPT_FAST=-O0",
-    "OPT_SLOW=-O0",
-    "OPT_GLOBAL=-O0",
-]
+MODEL_MAKE = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 SWITCH = re.compile(r"^(VM_(?!PARALLEL_BUILDS)\w+ = \d+|VERILATOR_ROOT = .*|  -\S+ \\)$")
 
 lock = threading.RLock()
@@ -249,8 +235,7 @@ def runtime_objects(folder, top):
     names = [name for block in blocks for name in re.findall(r"(\S+) \\", block)]
     switches = [line for path in (folder / f"V{top}.mk", folder / f"V{top}_classes.mk")
                 for line in path.read_text().splitlines() if SWITCH.match(line)]
-    version = subprocess.run([MODEL_CXX, "--version"], capture_output=True, text=True).stdout
-    key = hashlib.sha256("\n".join(MODEL_MAKE + switches + [version]).encode()).hexdigest()[:12]
+    key = hashlib.sha256("\n".join(MODEL_MAKE + switches).encode()).hexdigest()[:12]
     return [f"{name}.o" for name in names], COVERAGE_AREA / "obj" / f"runtime-{key}"
 
 
@@ -261,8 +246,6 @@ def build_model(top, filelist, words, jobs):
     sources = [path for base in ("rtl", "dv") for path in (ROOT / base).rglob("*") if path.suffix in SOURCE_SUFFIXES]
     if model.is_file() and model.stat().st_mtime > max(path.stat().st_mtime for path in sources):
         return model, None
-    if not shutil.which(MODEL_CXX):
-        return None, f"{MODEL_CXX} is not installed"
     folder.mkdir(parents=True, exist_ok=True)
     log = folder.with_suffix(".log")
     log.unlink(missing_ok=True)
