@@ -49,12 +49,16 @@ all: lint test elab
 
 LINT_LOGS := $(foreach build,$(LINT_BUILDS),$(BUILD_DIR)/lint/$(build).verilator.log $(BUILD_DIR)/lint/$(build).slang.log)
 
+# Verilator runs its optimizer under --lint-only as well. The DFG passes are
+# turned off, because they give no warning and take about a fifth of the run.
+LINT_VERILATOR := verilator --lint-only -Wall -fno-dfg
+
 lint: $(LINT_LOGS)
 	@echo "lint passed on $(words $(LINT_BUILDS)) builds"
 
 $(BUILD_DIR)/lint/%.verilator.log: FORCE | rtl-list
 	@mkdir -p $(@D)
-	@if verilator --lint-only -Wall --top-module $(RTL_TOP) $(LINT_WAIVERS) -f $(RTL_LIST) \
+	@if $(LINT_VERILATOR) --top-module $(RTL_TOP) $(LINT_WAIVERS) -f $(RTL_LIST) \
 	    $(addprefix -G,$(PARAMS_$*)) > $@ 2>&1; then \
 	  echo "lint  verilator  $*  passed"; \
 	else \
