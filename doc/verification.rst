@@ -242,9 +242,10 @@ At ``-Os`` the reduced model alone had compiled 20 of its 158 files after four m
 The tests run about as fast in the ``-O0`` models as in the simulator, so the run time is spent building the models.
 
 The models are compiled by g++.
-Clang 14 was tried in its place on commit ``1fdad36``, with its own coroutine and precompiled header flags, by running the Verilator command of the runner and then ``make -f V<top>.mk -j 1`` under ``/usr/bin/time -v`` on two cores shared with other runs.
+Clang 14 was tried in its place on commit ``1fdad36``, with its own coroutine and precompiled header flags, by running the Verilator command of the runner and then ``make -f V<top>.mk -j 1`` under ``/usr/bin/time -v``.
 Its models wrote the same coverage files as the g++ models for ``top_one_group`` and ``top_same_cycle``, and the peak of one compiler process of the main top-level model fell from 2.9 GB to 1.2 GB.
-Its code ran these two tests about 20 % slower, however, and the first of the four compiler jobs of the ``tb_tree`` model with ENGINES 3 and PORTS 2 had used 144 s of processor time, unfinished, where g++ built the whole model in 286 s alongside it.
+Its code ran these two tests about 20 % slower, however.
+On the ``tb_tree`` model with ENGINES 3 and PORTS 2, compiled by both at the same time with one job each, g++ built the whole model in 231 s of processor time, while clang had spent 318 s on the first of its four compiler jobs without finishing it.
 
 4.2.1 Builds
 ~~~~~~~~~~~~
