@@ -248,6 +248,10 @@ The named test then runs through ``scripts/run_tests.py`` with ``--rtl``, which 
 Every named test also runs once on the unchanged snapshot.
 A row counts as killed only when that baseline passes and the runner reports a failed check for the mutant, which is a ``TEST FAILED`` line, an error line of a check or assertion, or a testbench watchdog.
 A wall-clock time-out, a log without a verdict and a design that does not elaborate are not kills.
+
+A mutant run ends at its first error, because that error already decides the kill.
+The runner's ``--stop-on-error`` adds the simulator's stop after one error (``SIM_STOP_ON_ERROR`` in ``tools/tools.mk``), which ends the run at the first error of a checker or of a testbench that reports with ``$error``, and the plusarg ``+stop_on_error``, with which the testbenches that report with ``$display`` print ``TEST FAILED: first error`` and finish at their first failed check.
+The baselines and ``make test`` run without either, so a passing test runs its whole stimulus as before and a failing one still reports every error.
 A baseline that passes is recorded for ``make test`` of the same make call, which takes it instead of running the test again when every input is the same (section 4.1 of the verification plan).
 The results of a run are written to ``build/mutants/results.tsv``, and ``--record`` also writes them into the table's ``result`` column.
 
@@ -294,7 +298,7 @@ Column        Content
 ----------------
 
 A killed fault often costs as much as a passing run of its test, or more.
-Most testbenches report every error and run to the end of their stimulus, and a fault that stalls the design is caught only by a stall check or a watchdog after many cycles (row 58 fails ``egress_default`` at cycle 200,024).
+A fault that stalls the design is caught only by a stall check or a watchdog after many cycles (row 58 fails ``egress_default`` at cycle 200,024), and before runs ended at their first error (section 3) most testbenches also ran a killed row to the end of its stimulus.
 A row whose test is long may therefore name a shorter test of the same unit, usually a smaller build of the same testbench, where the same cycles run several times faster.
 The shorter test must pass on the unchanged design and must kill the row when run with ``scripts/mutants.py run -j 1 --ids ID --test NAME``.
 A build error or a wall-clock time-out is not a kill, while a failure at the testbench's own cycle watchdog is one.

@@ -220,7 +220,7 @@ A time-out, a generator that fails or leaves a file named in the arguments missi
 A test named in ``dv/known_failing.txt`` that fails is reported as ``KNOWN`` with its reason and does not fail the run, and one that passes is reported as passing with a note.
 The runner prints one line per test as it ends (``PASS``, ``KNOWN`` or ``FAIL`` with the reason and the test folder), then the known-failing count and the wall time, and last the count of passed and failed tests.
 
-For the mutant runs, ``--rtl DIR`` writes the test's file lists again into its folder with ``rtl/`` replaced by a copy of the design, and ``--test-dir DIR`` places the test folders elsewhere.
+For the mutant runs, ``--rtl DIR`` writes the test's file lists again into its folder with ``rtl/`` replaced by a copy of the design, ``--test-dir DIR`` places the test folders elsewhere, and ``--stop-on-error`` ends each simulation at its first error (Mutation Testing, section 3).
 
 Tests start longest first, so that a long test does not start last and leave the other cores idle at the end.
 The order comes from ``dv/test_seconds.txt``, which holds the seconds of every test in the simulator and in the coverage run, and a test missing from it is taken as the longest.
