@@ -63,13 +63,6 @@ KI-22  The E5M2 saturated-flag window of the   For E5M2 sums the generator takes
 KI-23  The range flag has no formal proof      The accumulator's per-row range flag and the completion unit's
                                                per-slot flag are checked in simulation by models in their
                                                checkers; the bank proofs leave the adder's range output free
-KI-24  CI on two cores not measured for        The CI command took 44 min 21 s and 226 min of processor time on
-       this release                            eight cores on commit 7d3cd64 (145 min for release 1.2); release
-                                               1.1 ran on two cores in 60 min 20 s with 117 min, and the same
-                                               ratio gives about 117 min for this release, inside the 120-minute
-                                               limit but close to it; it was not run on two cores, and most of
-                                               the growth is the larger coverage models of the banks and the
-                                               exact tests
 KI-25  The first-error capture names a         A packet from the parent that fails an ingress check is captured
        parent's packet by two groups           with the engine's own group, as the per-group counters count it,
                                                and one dropped by the tracker with the uplink group of its
@@ -84,4 +77,18 @@ KI-26  Exact throughput collapses past the     An exact chunk holds a pair of sl
 KI-27  Latency with all members in one cycle   The three conversion stages that every result passes (ER-1) raise
        is at its limit                         it from 61 to 64 cycles, the limit, for every format and operator
                                                (``make test-long``); a lone final contribution takes 45
+KI-28  The coverage run takes 33 of the        The other 145 tests, 102 of them left out by their points and 43
+       178 tests                               by their builds, hit no line, branch or cover point that these 33
+                                               miss, as compared on commit 1fdad36 (Top-Level Verification
+                                               Plan, section 4.2.1); a later change of the RTL or the tests can
+                                               give a left-out test a point of its own, which the run would then
+                                               report as a lower line or branch figure or as a cover point
+                                               without a hit, so the comparison must be made again when the RTL
+                                               or the tests change
+KI-29  CI takes longer than the aim of half    The CI command took 64 min 1 s on two cores and 33 min 28 s on
+       an hour                                 eight cores (``.ci/run`` on commit 13c43ff), inside CI's limit
+                                               of 120 minutes and the team's 90 minutes for two cores, but over
+                                               the half hour that the requirements aim at; the coverage run's
+                                               Verilator models and the tests in the simulator take most of it
+                                               (Top-Level Verification Plan, section 4.4)
 =====  ======================================  ==================================================================

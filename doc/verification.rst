@@ -410,9 +410,9 @@ Each case was reduced to a small module that fails in Verilator and passes in th
 4.3 Coverage results
 --------------------
 
-The figures below come from the ``make coverage`` step of the CI command (``.ci/run``) on a clean clone of commit ``7d3cd64``.
-It built 31 models and ran 135 tests, 134 of which passed and were merged, and the known failing ``top_buffer_wide`` was not merged.
-The whole CI command took 44 min 21 s of wall time and 226 min of processor time on an eight-core machine, with a peak of 4.4 GB resident, as ``/usr/bin/time -v`` measured it.
+The figures below come from the ``make coverage`` step of the CI command (``.ci/run``) on a clean clone of commit ``13c43ff``, run on two cores (section 4.4.3).
+It built 17 models and ran 33 tests, 32 of which passed and were merged, and the known failing ``top_buffer_wide`` was not merged.
+The CI command on commit ``1fdad36``, which has the same RTL and tests and ran 135 tests in 31 models, gave the same figures, point for point (section 4.2.1).
 
 Lines reached 99.7% and branches 99.6% of the RTL, above the limit of 90% each, and no file is below 90%.
 The points missed are two lines and one branch of the tree exchange in ``kay_completion_tree.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, and the whole-window advance of ``kay_tracker_decide.v`` (two branches), as in release 1.2.
@@ -477,95 +477,85 @@ All RTL                           703 of 705 (99.7%)  1,024 of 1,028 (99.6%)
 4.4 CI run time
 ---------------
 
-The CI command must finish within 120 minutes on two cores with 24 GiB.
+The CI command must finish within 120 minutes on two cores with 24 GiB, and the team keeps it within 90 minutes there, so that later features have room.
 Make runs the lint, elaboration and proof jobs and the mutant run side by side, ``JOBS`` at a time, and the mutant run keeps ``JOBS`` tests of its own going.
 The tests start when these have ended, and the coverage run starts after the tests.
 On a two-core machine ``JOBS`` is 2.
 
-4.4.1 Measured processor time
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Each run below was made on a clean clone with ``/usr/bin/time -v`` around it, and each two-core run was limited to two cores with ``taskset``, so that ``nproc`` and with it ``JOBS`` gave 2.
+The other cores of the eight-core machine ran other work during the two-core runs.
+The stage boundaries are the time stamps of the lines that end each stage in the log, and the processor time of a stage is the busy time of the two cores between them, read from ``/proc/stat`` every five seconds.
 
-Each target was measured on commit ``7f2b67a`` with ``/usr/bin/time -v``, whose user and system times are added, on an eight-core machine that other work loaded to a load average of 20 to 50.
-The commands were ``make -j2 lint``, ``make -j2 elab``, ``make -j1 formal``, ``scripts/mutants.py run -j 1``, ``scripts/run_tests.py -j 2`` and ``scripts/run_tests.py --coverage -j 1 --build-jobs 2``, and every check passed.
-Processor time depends on the load, and one test took between 10 and 18 s in repeated runs, so the figures hold to about 30%.
-The results are listed in the following table.
+4.4.1 Two-core run before the reductions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-========  ==================  ===========  ===========================================
-Target    Processor time (s)  Peak memory  Longest job
-========  ==================  ===========  ===========================================
-lint                     564  2.7 GB       Verilator on the default build (142 s)
-elab                       4  0.2 GB       Either build (about 2 s)
-formal                   626  0.15 GB      ``kay_completion.reach`` (168 s)
-mutants                  862  1.1 GB       Row 58 against ``egress_default`` (55 s)
-test                   1,456  1.2 GB       ``top_param_default`` (85 s)
-coverage               3,878  4.2 GB       Model of ``props_work`` (460 s)
-Total                  7,390
-========  ==================  ===========  ===========================================
+``.ci/run`` on commit ``1fdad36`` (release 1.3 with its documents) took 125 min 20 s of wall time on cores 0 and 1, over the limit of 120 minutes.
+It used 239 min of processor time (13,931 s user and 435 s system) with a peak of 4.4 GB, and every check passed.
+The stages are listed in the following table.
 
-The coverage run spent 2,435 s building its 29 models and 1,443 s running its 90 tests and merging.
-The largest builds were ``props_work`` at the default build (460 s), ``tb_tree`` with ENGINES 3 and PORTS 4 (318 s), the main top-level build (310 s, of which 57 s Verilating) and ``tb_tree`` with ENGINES 3 and PORTS 2 (187 s).
-The other 25 models took 14 to 104 s each, and every one of them spent about 14 s compiling the Verilator runtime library.
-In ``make test`` the simulator runs of the 43 top-level tests took 840 s and those of the 21 tree tests 269 s.
+==============================  =========  ==============  ====================================================
+Stage                           Wall time  Processor time  Longest jobs
+==============================  =========  ==============  ====================================================
+lint, elab, formal and mutants  33.0 min   about 3,700 s   ``kay_completion.reach`` (328 s), mutant rows 31 and
+                                                           117 (89 s and 81 s)
+test                            23.4 min   2,779 s         ``top_exact_default`` (128 s), ``tree_exact_chain``
+                                                           (91 s)
+coverage                        69.0 min   7,885 s         ``tree_exact_chain`` (389 s), model of ``tb_tree``
+                                                           with ENGINES 3 and PORTS 4 (617 s of processor time)
+==============================  =========  ==============  ====================================================
+
+The first stage was also measured one target at a time on two cores of the same commit.
+``make lint elab`` took 1,052 s of processor time (528 s of wall time, 4.4 GB for Verilator on the default build), the 30 proofs 1,381 s summed over one-core runs of each job, and the mutant run 1,559 s to 1,868 s in two runs (1,122 s and 1,241 s of wall time).
+The mutant rows of ``tracker_default`` and ``egress_default`` made up 1,255 s of the 2,116 s that the run's rows took, because every killed row ran its test to the end.
 
 4.4.2 Reductions
 ~~~~~~~~~~~~~~~~
 
-Two changes cut the coverage run, and neither changes a test, seed, argument, verdict or coverage figure:
+No test, mutant row, proof, lint build, elaboration, cover point or threshold was dropped, and every test keeps its stimulus, seed and checks and still runs in the simulator with every assertion on.
+The following changes cut the processor time:
 
-* The runtime library is compiled with the first model of the run and copied into the later ones (section 4.2).
-  The eight models of ``dv/formal/formal.list`` built this way are the same files as those built before, their tests wrote the same coverage files, and seven of them took 15 s less each.
-* The default build of ``props_work`` is left out (section 4.2.1), which saves 460 s of building, 23 s of testing and the peak of 4.1 GB.
+* The coverage run leaves out 102 tests whose points the 33 others hit, and with them 14 models (section 4.2.1).
+  The merged line, branch and cover-point figures are the same with and without them.
+* A mutant run ends at its first error, and 96 rows name a faster test of their unit that also kills them (Mutation Testing, sections 3 and 4.1).
+  The mutant run fell from 1,559 s of processor time to 168 s (88 s of wall time, ``scripts/mutants.py run -j 2`` on cores 2 and 3 of commit ``1b607d1``, which has the same RTL, tests and table).
+* ``make test`` takes the verdicts of the mutant baselines that ran the same test on the same inputs in the same make call (section 4.1), 17 tests in the run below.
+* Generator output is copied for a later run of the same command (section 4.1).
+* Six proof jobs moved from Yices to Bitwuzla, and the tree-mode completion run from ``abc bmc3`` to ``smtbmc`` with Bitwuzla, with the same properties and depths (Formal Proofs, section 2.10).
+  The accumulator bank proof now runs to depth 20, the depth that the proof document states, where it had run to 18.
+* Verilator lint runs without its DFG passes, which give no warning (section 4.2 and the ``Makefile``).
+  ``make lint elab`` fell to 747 s of processor time, 375 s of wall time and 3.3 GB on two cores.
+* Tests, coverage models and proofs start longest first, from ``dv/test_seconds.txt`` and the order of ``FORMAL_JOBS``.
+* The simulator runs each test on one thread (section 4.4.4).
 
-With 27 models taking the copied runtime, the coverage run is estimated at 3,000 s of processor time and the whole command at 6,500 s.
-The peak memory of the coverage run is then the 2.2 GB of one compiler process of the main top-level model, twice over with ``COVERAGE_BUILD_JOBS`` at 2.
-A whole coverage run with both changes (``scripts/run_tests.py --coverage -j 2 --build-jobs 2``) then took 2,719 s of processor time with a peak of 2.2 GB, while the load average was 8 to 16.
-It passed its 89 tests and gave the same line and branch figures and the same cover point counts as the run before.
-Part of the drop comes from the lighter load, so the estimate below keeps 3,000 s.
+4.4.3 Runs after the reductions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-4.4.3 Two-core estimate
-~~~~~~~~~~~~~~~~~~~~~~~
+``.ci/run`` on commit ``13c43ff``, which has the RTL and tests of ``1fdad36``, took 64 min 1 s of wall time on cores 4 and 5.
+It used 122 min of processor time (7,007 s user and 299 s system) with a peak of 3.3 GB, and every check passed with the same results as before.
+The stages are listed in the following table.
 
-Each stage of the command is estimated as half its processor time plus half its longest job, which is the bound of a greedy two-core schedule.
-For the coverage run the longest job is a test (``tree_chain``, 34 s), because a model is built with two compilers, and half the Verilator run of its first model (57 s) is added, because the second core has nothing to compile then.
-The package installation of ``.ci/run`` was not measured and is taken as 3 minutes.
-The estimate is listed in the following table.
+==============================  =========  ==============  ====================================================
+Stage                           Wall time  Processor time  Longest jobs
+==============================  =========  ==============  ====================================================
+lint, elab, formal and mutants  16.0 min   1,903 s         ``kay_acc_bank.lanes1`` (231 s), mutant row 58
+                                                           (7 s)
+test                            20.0 min   2,393 s         ``top_exact_default`` (101 s), ``tree_exact_chain``
+                                                           (83 s)
+coverage                        28.0 min   3,021 s         ``tree_reset_root`` (179 s), model of ``tb_tree``
+                                                           with ENGINES 3 and PORTS 4 (541 s of processor time)
+==============================  =========  ==============  ====================================================
 
-==========================================  ==================  =========================
-Stage                                       Processor time (s)  Two-core estimate (min)
-==========================================  ==================  =========================
-Packages                                    not measured                              3.0
-lint, elab, formal and mutants                           2,056                       18.5
-test                                                     1,456                       12.8
-coverage                                                 3,000                       25.8
-Total                                                    6,512                       60.1
-==========================================  ==================  =========================
+The same command on all eight cores of the machine, with nothing else running, took 33 min 28 s of wall time and 136 min of processor time (7,729 s user and 404 s system) with a peak of 3.3 GB.
+Its first stage ended 5.5 min in, the tests 12.1 min in, and the coverage run took the remaining 21.4 min, because its models are built one at a time with two compiler processes each.
 
-The same method gives 67.4 minutes for the command before the reductions.
-This is an estimate, and section 4.4.4 gives the run on two cores.
-Note that the release 1.0 run took 192 min of processor time on eight cores while a layout run shared the machine, far more than the sum above.
-The runs of section 4.4.4 and 4.3 took 117 and 118 min on two and eight cores with no layout run beside them, so the sharing may have raised the release figure, which was not tested.
-The simulator took 17.7 s of processor time for ``top_one_group`` on a nearly idle machine and 10 to 14 s under load, which suggests that it spreads over idle cores, but this was seen once only.
-A new top-level test adds about 10 to 30 s of processor time to ``make test`` and as much to the coverage run.
+The coverage run alone (``make coverage`` on cores 6 and 7 of the same commit) took 29 min 38 s with 3,228 s of processor time and a peak of 3.0 GB.
+Its longest builds were the ``tb_tree`` models with ENGINES 3 and PORTS 4 and 2 (532 s and 367 s of processor time) and the main top-level model (366 s).
 
-4.4.4 Two-core run
-~~~~~~~~~~~~~~~~~~
+A new top-level test adds about 10 to 30 s of processor time to ``make test``, and as much to the coverage run until a comparison of merges (section 4.2.1) shows that it can leave that run.
+Note that the release 1.0 run took 192 min of processor time on eight cores while a layout run shared the machine, and that release 1.1 took 60 min 20 s on two cores of commit ``d543297`` with 117 min of processor time.
+Processor time depends on the load of the other cores, and one test took between 10 and 18 s in repeated runs, so the figures hold to about 30%.
 
-``.ci/run`` ran on a clean clone of commit ``d543297`` limited to cores 0 and 1 (``taskset -c 0,1``, so that ``nproc`` and with it ``JOBS`` gave 2), with ``/usr/bin/time -v`` around it, while other work of the machine ran on the other six cores.
-It took 60 min 20 s of wall time and 117 min of processor time (6,751 s user and 264 s system), with a peak of 2.8 GB resident.
-Lint, elaboration, the 30 proofs and the 81 mutant rows ended between 13 and 19 minutes in, as read from the log at two times, the 143 tests about 28 minutes in, and the coverage run of 102 tests in 28 models took the remaining 32 minutes (1,905 s by its own count).
-Every check passed except one cover point of the coverage run (``kay_cover_reset.reset_point.in_traffic``), which ``top_reset`` missed because its resets fell after its traffic had ended.
-Commit ``69277ac`` makes that test reset a random time after the first beat of its traffic, which changes no other test, and the command then passed on eight cores (section 4.3).
-The two-core figure stands for the command as it is, which leaves about 60 minutes of the limit of 120 for the tests of later features.
-
-4.4.5 Later releases
-~~~~~~~~~~~~~~~~~~~~
-
-The command was not run on two cores again.
-On eight cores it took 145 min of processor time for release 1.2 (commit ``faa275e``) and 226 min for release 1.3 (commit ``7d3cd64``, 44 min 21 s of wall time).
-The two-core run above took 60 min 20 s with 117 min, and the same ratio gives about 117 min for release 1.3, inside the limit of 120 but close to it (known issue KI-24).
-Most of the growth of release 1.3 is in the coverage run, whose default-build models hold the exact lanes of the banks, and in the exact tests, of which ``tree_exact_chain`` took 382 s in its coverage model.
-
-4.4.6 Test processor time
+4.4.4 Test processor time
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Fifteen tests expected to be the longest (the default builds, the exact tree tests and the top-level tests that took longest in the coverage run) were measured one at a time on one core of commit ``1fdad36``.

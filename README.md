@@ -60,9 +60,9 @@ The following figures were measured by the make target named in each row.
 | Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.3% and 61.4% busy (9.54 and 9.38 partials per 1,000 cycles, with busy NACKs from the root), latency 249 to 1,309 cycles from the last leaf contribution to the first result beat | `make test-long` |
 | Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 252 cycles at the root's members and 473 to 501 at the leaves' | `make test-long` |
 | Unit, top-level, tree and proof-property tests | all pass | 177 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
-| Line and branch coverage of the RTL, Verilator models of every test list | >= 90% each | lines 99.7% (703 of 705), branches 99.6% (1,024 of 1,028), 134 passing tests in 31 models merged, `top_buffer_wide` known failing | `make coverage` |
+| Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.7% (703 of 705), branches 99.6% (1,024 of 1,028), 32 passing tests in 17 models merged, `top_buffer_wide` known failing; the other tests hit no further point (KI-28) | `make coverage` |
 | Cover points of the test plan | every point hit or waived | all 500 hit, none waived | `make coverage` |
-| CI command | <= 120 min on two cores | 44 min 21 s on eight cores with 226 min of processor time and 4.4 GB peak, on `7d3cd64`; not run on two cores for this release, and release 1.1's ratio (60 min 20 s there with 117 min of processor time) gives about 117 min, close to the limit (KI-24) | `.ci/run` |
+| CI command | <= 120 min on two cores (CI's limit), aimed at 30 min | 64 min 1 s on two cores with 122 min of processor time and 3.3 GB peak, and 33 min 28 s on eight cores with 136 min of processor time, on `13c43ff`; 125 min 20 s on two cores before the reductions, on `1fdad36` (KI-29) | `.ci/run` |
 | Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 140 of 141 killed, 1 proved equivalent | `make mutants` |
 | Proofs at small sizes | all pass | 30 of 30 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
@@ -71,7 +71,7 @@ The following figures were measured by the make target named in each row.
 | Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +178.3 ps WC and +656.5 ps BC, hold +21.5 ps WC and +5.3 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
 
 This is release 1.3 of the block, on commit `7d3cd64`, which adds exact accumulation of E5M2 sums in slot pairs to release 1.2; the VERSION register reads 1.3.
-The CI command passed on a clean clone of that commit on eight cores, and its test, coverage, mutant and proof rows come from that run.
+The test, coverage, mutant, proof and CI rows come from the CI command on two cores on a clean clone of commit `13c43ff`, which has the RTL of `7d3cd64` and a shorter CI flow.
 The `make test-long` rows were measured on commit `459bda9` and the `make synth` and `make pnr` rows on commit `8087eb3`, both with the same RTL as `7d3cd64`.
 Later commits change documents only.
 
@@ -86,8 +86,8 @@ make lint elab formal mutants test coverage
 ```
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
-`make formal` runs the SymbiYosys proofs, `make mutants` runs the 141 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs them again in Verilator models, enforces the line and branch limit and reports the cover points.
-The whole command took 44 minutes on 8 cores (about 226 minutes of processor time, 4.4 GB peak); release 1.1 took 60 minutes on 2 cores with 117 minutes of processor time.
+`make formal` runs the SymbiYosys proofs, `make mutants` runs the 141 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs the tests that together hit every point again in Verilator models, enforces the line and branch limit and reports the cover points.
+The whole command took 64 minutes on 2 cores (122 minutes of processor time, 3.3 GB peak) and 33 minutes on 8 cores (136 minutes of processor time).
 Other targets are `make test-long` (performance targets), `make model` (Murphi models, which need the rumur package), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
 Python 3 with NumPy and ml_dtypes generates the test data.
