@@ -452,9 +452,11 @@ Drawn tests, run 1     ``1fdad36``  1,122 s    1,559 s         2.5 GB
 Drawn tests, run 2     ``1fdad36``  1,241 s    1,868 s         2.5 GB
 Faster tests, run 1    ``21312a4``  380 s      628 s           2.5 GB
 Faster tests, run 2    ``21312a4``  332 s      629 s           2.5 GB
+First error            ``1b607d1``  88 s       168 s           0.5 GB
 =====================  ===========  =========  ==============  ===========
 
-The processor time fell by 60 % to 66 % and the wall time by 66 % to 73 %.
+The processor time fell by 60 % to 66 % and the wall time by 66 % to 73 % with the faster tests.
+Ending each mutant run at its first error (section 3), measured with the same command on commit ``1b607d1``, took it to 168 s, about a tenth of the drawn tests' figure.
 In run 1 of the drawn tests the 22 tracker rows took 910 s of the 2,099 s that the script counted over all rows, and the 20 egress rows took 457 s.
 In run 1 of the faster tests the same rows took 97 s and 61 s.
 Other work shared the machine during every run, so the wall times vary.
