@@ -54,6 +54,7 @@
 `define KAY_HDR_EPOCH       71:64
 `define KAY_HDR_REDUCE      74:72
 `define KAY_HDR_OUT_FMT     77:75
+`define KAY_HDR_COLL        79:78
 `define KAY_HDR_BITS        128
 `define KAY_HDR_BYTES       16
 
@@ -106,6 +107,14 @@
 `define KAY_REDUCE_MAX      3'd2
 `define KAY_REDUCE_EXACT    3'd4
 `define KAY_REDUCE_EXACT_BIT 2
+
+// ----------------------------------------------------------------------------
+// Collectives
+// ----------------------------------------------------------------------------
+`define KAY_COLL_W          2
+`define KAY_COLL_ALLREDUCE  2'd0
+`define KAY_COLL_SCATTER    2'd1
+`define KAY_COLL_GATHER     2'd2
 
 // ----------------------------------------------------------------------------
 // Exact accumulation
@@ -173,9 +182,11 @@
 `define KAY_GCNT_TREE_ERROR 3'd7
 `define KAY_GROUP_COUNTERS  8
 
-// Decisions answered on the port's own egress (NACK or acknowledgement)
-`define KAY_DEC_REPLIES(outcome, opcode) \
-  (((outcome) == `KAY_RSN_BUSY) || ((outcome) == `KAY_RSN_DRAINING) || \
+// Decisions answered on the port's own egress (NACK or acknowledgement).
+// A fault decision is an all-gather contribution dropped after a clean
+// header, which is answered with an abort NACK.
+`define KAY_DEC_REPLIES(outcome, opcode, fault) \
+  ((fault) || ((outcome) == `KAY_RSN_BUSY) || ((outcome) == `KAY_RSN_DRAINING) || \
    ((outcome) == `KAY_RSN_REACK) || \
    (((outcome) == `KAY_RSN_ACCEPTED) && ((opcode) == `KAY_OP_RESULT)))
 

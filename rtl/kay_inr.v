@@ -124,6 +124,7 @@ module kay_inr #(
   wire [      `KAY_GROUP_W-1:0] lk_local_group;
   wire [      `KAY_EPOCH_W-1:0] lk_epoch;
   wire [     `KAY_REDUCE_W-1:0] lk_reduce;
+  wire [       `KAY_COLL_W-1:0] lk_coll;
   wire [       `KAY_RANK_W-1:0] lk_uplink_rank;
   wire [    `KAY_TIMEOUT_W-1:0] lk_ptimeout;
   wire [      `KAY_RETRY_W-1:0] lk_retry_limit;
@@ -169,6 +170,9 @@ module kay_inr #(
   wire [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group;
   wire [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch;
   wire [ PORTS*`KAY_REDUCE_W-1:0] desc_reduce;
+  wire [   PORTS*`KAY_COLL_W-1:0] desc_coll;
+  wire [   PORTS*`KAY_RANK_W-1:0] desc_owner;
+  wire [ PORTS*`KAY_REASON_W-1:0] desc_fault;
   wire [               PORTS-1:0] desc_child;
   wire [               PORTS-1:0] desc_ecc_flag;
   wire [             PORTS*2-1:0] desc_role;
@@ -234,6 +238,8 @@ module kay_inr #(
   wire [        `KAY_GROUP_W-1:0] dec_wire_group;
   wire [        `KAY_EPOCH_W-1:0] dec_epoch;
   wire [       `KAY_REDUCE_W-1:0] dec_reduce;
+  wire [         `KAY_COLL_W-1:0] dec_coll;
+  wire                            dec_fault;
   wire                            dec_ecc_flag;
 
   wire                            alloc_valid;
@@ -251,6 +257,7 @@ module kay_inr #(
   wire [      `KAY_TIMEOUT_W-1:0] alloc_ptimeout;
   wire [        `KAY_RETRY_W-1:0] alloc_retry_limit;
   wire [        `KAY_DELAY_W-1:0] alloc_retry_delay;
+  wire [         `KAY_RANK_W-1:0] alloc_owner;
 
   wire                            full_valid;
   wire [         `KAY_SLOT_W-1:0] full_slot;
@@ -345,6 +352,7 @@ module kay_inr #(
   wire [        `KAY_ALLOC_W-1:0] rep_alloc;
   wire [         `KAY_WORK_W-1:0] rep_kind;
   wire [                  MM-1:0] rep_members;
+  wire [         `KAY_RANK_W-1:0] rep_owner;
   wire [        `KAY_GROUP_W-1:0] rep_group;
   wire [        `KAY_CHUNK_W-1:0] rep_chunk;
   wire [        `KAY_COUNT_W-1:0] rep_count;
@@ -363,6 +371,7 @@ module kay_inr #(
   wire [         `KAY_RANK_W-1:0] rep_wr_uplink_rank;
   wire [        `KAY_EPOCH_W-1:0] rep_wr_epoch;
   wire [       `KAY_REDUCE_W-1:0] rep_wr_reduce;
+  wire [         `KAY_COLL_W-1:0] rep_wr_coll;
 
   wire                            status_valid;
   wire [        `KAY_GROUP_W-1:0] status_group;
@@ -384,6 +393,7 @@ module kay_inr #(
   wire [            PORTS*MM-1:0] work_children;
   wire [  PORTS*`KAY_EPOCH_W-1:0] work_epoch;
   wire [ PORTS*`KAY_REDUCE_W-1:0] work_reduce;
+  wire [   PORTS*`KAY_COLL_W-1:0] work_coll;
   wire [  PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
   wire [   PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
 
@@ -416,7 +426,7 @@ module kay_inr #(
 
       // Credit back for every credited decision that sends no reply
       assign credit_tracker[port] = dec_valid && (dec_port == port) && dec_credited && !(
-      `KAY_DEC_REPLIES(dec_outcome, dec_opcode)
+      `KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)
       );
 
       kay_ingress #(
@@ -456,6 +466,7 @@ module kay_inr #(
           .lk_local_group   (lk_local_group),
           .lk_epoch         (lk_epoch),
           .lk_reduce        (lk_reduce),
+          .lk_coll          (lk_coll),
           .lk_uplink_rank   (lk_uplink_rank),
           .lk_ptimeout      (lk_ptimeout),
           .lk_retry_limit   (lk_retry_limit),
@@ -487,6 +498,9 @@ module kay_inr #(
           .desc_wire_group  (desc_wire_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .desc_epoch       (desc_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
           .desc_reduce      (desc_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
+          .desc_coll        (desc_coll[port*`KAY_COLL_W+:`KAY_COLL_W]),
+          .desc_owner       (desc_owner[port*`KAY_RANK_W+:`KAY_RANK_W]),
+          .desc_fault       (desc_fault[port*`KAY_REASON_W+:`KAY_REASON_W]),
           .desc_child       (desc_child[port]),
           .desc_ecc_flag    (desc_ecc_flag[port]),
           .desc_role        (desc_role[port*2+:2]),
@@ -562,6 +576,7 @@ module kay_inr #(
           .work_children    (work_children[port*MM+:MM]),
           .work_epoch       (work_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
           .work_reduce      (work_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
+          .work_coll        (work_coll[port*`KAY_COLL_W+:`KAY_COLL_W]),
           .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
           .copy_taken_valid (copy_taken_valid[port]),
@@ -577,6 +592,8 @@ module kay_inr #(
           .dec_wire_group   (dec_wire_group),
           .dec_epoch        (dec_epoch),
           .dec_reduce       (dec_reduce),
+          .dec_coll         (dec_coll),
+          .dec_fault        (dec_fault),
           .dec_chunk        (dec_chunk),
           .dec_rank         (dec_rank),
           .dec_credited     (dec_credited),
@@ -658,6 +675,7 @@ module kay_inr #(
       .lk_local_group     (lk_local_group),
       .lk_epoch           (lk_epoch),
       .lk_reduce          (lk_reduce),
+      .lk_coll            (lk_coll),
       .lk_uplink_rank     (lk_uplink_rank),
       .lk_ptimeout        (lk_ptimeout),
       .lk_retry_limit     (lk_retry_limit),
@@ -682,6 +700,7 @@ module kay_inr #(
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
       .rep_wr_reduce      (rep_wr_reduce),
+      .rep_wr_coll        (rep_wr_coll),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -750,6 +769,9 @@ module kay_inr #(
       .desc_wire_group  (desc_wire_group),
       .desc_epoch       (desc_epoch),
       .desc_reduce      (desc_reduce),
+      .desc_coll        (desc_coll),
+      .desc_owner       (desc_owner),
+      .desc_fault       (desc_fault),
       .desc_child       (desc_child),
       .desc_ecc_flag    (desc_ecc_flag),
       .desc_role        (desc_role),
@@ -794,6 +816,8 @@ module kay_inr #(
       .dec_wire_group   (dec_wire_group),
       .dec_epoch        (dec_epoch),
       .dec_reduce       (dec_reduce),
+      .dec_coll         (dec_coll),
+      .dec_fault        (dec_fault),
       .dec_ecc_flag     (dec_ecc_flag),
       .alloc_valid      (alloc_valid),
       .alloc_slot       (alloc_slot),
@@ -810,6 +834,7 @@ module kay_inr #(
       .alloc_ptimeout   (alloc_ptimeout),
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
+      .alloc_owner      (alloc_owner),
       .full_valid       (full_valid),
       .full_slot        (full_slot),
       .full_alloc       (full_alloc),
@@ -844,6 +869,7 @@ module kay_inr #(
       .alloc_ptimeout   (alloc_ptimeout),
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
+      .alloc_owner      (alloc_owner),
       .full_valid       (full_valid),
       .full_slot        (full_slot),
       .full_alloc       (full_alloc),
@@ -886,6 +912,7 @@ module kay_inr #(
       .rep_sat_policy   (rep_sat_policy),
       .rep_flags        (rep_flags),
       .rep_members      (rep_members),
+      .rep_owner        (rep_owner),
       .copied_valid     (copied_valid),
       .copied_slot      (copied_slot),
       .copied_ecc       (copied_ecc),
@@ -936,6 +963,7 @@ module kay_inr #(
       .dec_port        (dec_port),
       .dec_outcome     (dec_outcome),
       .dec_opcode      (dec_opcode),
+      .dec_fault       (dec_fault),
       .dec_slot        (dec_slot),
       .dec_alloc       (dec_alloc),
       .pb_rd_en        (pb_rd_en),
@@ -1029,6 +1057,7 @@ module kay_inr #(
       .rep_sat_policy     (rep_sat_policy),
       .rep_flags          (rep_flags),
       .rep_members        (rep_members),
+      .rep_owner          (rep_owner),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
@@ -1039,6 +1068,7 @@ module kay_inr #(
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
       .rep_wr_reduce      (rep_wr_reduce),
+      .rep_wr_coll        (rep_wr_coll),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -1049,6 +1079,7 @@ module kay_inr #(
       .dec_outcome        (dec_outcome),
       .dec_group          (dec_group),
       .dec_credited       (dec_credited),
+      .dec_fault          (dec_fault),
       .work_valid         (work_valid),
       .work_ready         (work_ready),
       .work_slot          (work_slot),
@@ -1064,6 +1095,7 @@ module kay_inr #(
       .work_children      (work_children),
       .work_epoch         (work_epoch),
       .work_reduce        (work_reduce),
+      .work_coll          (work_coll),
       .work_uplink_group  (work_uplink_group),
       .work_uplink_rank   (work_uplink_rank),
       .copy_taken_valid   (copy_taken_valid),
