@@ -18,6 +18,11 @@ Up to SLOTS chunks are accumulated at a time, from up to 256 groups.
 Groups are loaded by the host over AXI4-Lite.
 A group's context names its members, the port each member is attached to, the reduction operator, the input and output formats and scales, the saturation policy, a timeout and a slot quota.
 
+A group's collective is allreduce, reduce-scatter or all-gather (section 5.9).
+In a reduce-scatter group every member contributes to every chunk and only the chunk's owner receives the result.
+In an all-gather group only the chunk's owner contributes, and every member receives its contribution converted to the output format.
+The owner of chunk c is the member of rank c mod N, so consecutive chunks are strided over the N members.
+
 Engines can be joined into a reduction tree.
 A leaf or intermediate engine sends its fp32 partial sum up to a parent engine and later returns the parent's result to its own members, and a root returns the sum of its members and child engines (section 5.8).
 
@@ -113,7 +118,8 @@ Bits        Field    Meaning
 74          exact    Exact flag of the group (section 6.7)
 77:75       out_fmt  Output format of the group in results, replays and partials, zero in
                      NACKs, acknowledgements and status packets
-127:78      --       Reserved, zero
+79:78       coll     Collective of the group (0 allreduce, 1 reduce-scatter, 2 all-gather)
+127:80      --       Reserved, zero
 ==========  =======  ======================================================================
 
 Bits 74:72 can be read as one three-bit reduce code, in which 4 is an exact sum.
@@ -151,9 +157,9 @@ A NACK carries the group, chunk and rank of the packet it answers and flags 0.
 A busy NACK with the all-chunks flag (flags bit 2) answers no single packet.
 It carries chunk 0 and the rank of the member it is sent to, and asks that member to resend every chunk of the group that it has sent and holds no result for (section 5.3).
 A result packet's rank field holds the rank of the member it is sent to.
-Every packet the engine sends for a group carries the group's epoch, reduction operator and exact flag, and members may ignore them.
-A member sends the operator and the exact flag of its group in every contribution.
-The reduce and exact fields of NACKs and acknowledgements are not checked on ingress.
+Every packet the engine sends for a group carries the group's epoch, reduction operator, exact flag and collective, and members may ignore them.
+A member sends the operator, the exact flag and the collective of its group in every contribution.
+The reduce, exact and coll fields of NACKs and acknowledgements are not checked on ingress.
 The out_fmt field is checked only in a result from the parent to an exact group (section 5.2).
 
 4.3 Formats and payload
@@ -239,12 +245,13 @@ Order  Reason          Condition
                        or the parent, epoch differs from the group's epoch
 6      rank            rank >= MAX_MEMBERS, or not in the member bitmap, or not attached to this
                        port; for a packet from the parent, rank differs from the uplink rank or
-                       the port is not the parent port
+                       the port is not the parent port; for a contribution to an all-gather
+                       group, rank is not the chunk's owner (section 5.9)
 7      format          format differs from the group's input format (contribution from a
                        member), or is not FP32 (contribution from a child engine, result);
-                       or reduce or exact differs from the group's operator or exact flag
-                       (contribution, result); or out_fmt differs from the group's output
-                       format (result from the parent to an exact group)
+                       or reduce, exact or coll differs from the group's operator, exact flag
+                       or collective (contribution, result); or out_fmt differs from the
+                       group's output format (result from the parent to an exact group)
 =====  ==============  ===================================================================
 
 A packet from the parent is one with opcode result or a NACK opcode whose group field is the uplink group of an active or draining leaf or intermediate group (the group table keeps the reverse map).
@@ -254,6 +261,9 @@ A packet from a child engine is one whose rank is in the group's children bitmap
 
 A packet with more payload beats than its count requires is a length fault from the first extra beat, and its extra beats are accepted and discarded until ``tlast``.
 A lost ``tlast`` therefore costs the packets it merges but never holds a port.
+
+A contribution to an all-gather group that is dropped as errored, length or keep is answered with an abort NACK when its header beat had no ``tuser`` and its header passes checks 4 to 7 (section 5.9).
+Every other dropped packet gets no answer.
 
 5.3 Tracker decisions
 ---------------------
@@ -291,6 +301,8 @@ Order  Condition                                                     Action     
 =====  ============================================================  =================  ===========  =========
 
 The outcome column gives the code on the decision bus and in the first-error capture.
+An all-gather contribution answered for an ingress fault (section 5.9) also passes through the tracker, ahead of every row of the table.
+It is decided with its drop reason (1 errored, 2 length or 3 keep) as its outcome, is answered with an abort NACK, and changes no slot, window or quota.
 A tree group is one whose role is not root or whose children bitmap is not empty.
 
 A hit is a slot holding the same group and chunk.
@@ -432,6 +444,56 @@ Each engine sums its own members' contributions and its children's rounded parti
 Neither depends on the arrival order at any engine.
 The result can differ from the correctly rounded sum of every member of the tree by one rounding per level of the tree.
 The expected result is computed level by level in the same way, from the leaves to the root.
+
+5.9 Reduce-scatter and all-gather
+---------------------------------
+
+A group's collective is loaded in CFG2.coll and is allreduce unless the host sets it.
+A reduce-scatter or all-gather group has N members with ranks 0 to N - 1, attached to any ports, and is never a tree group (LOAD refuses both, section 9.2).
+Chunk c belongs to its owner, the member of rank c mod N, where c is the 16-bit chunk number whatever the group's base.
+Member r therefore owns the chunks whose 16-bit number is congruent to r mod N.
+Where N does not divide 65,536 the pattern restarts at the wrap, so that with N = 3 chunk 65,535 belongs to rank 0 and the next chunk, 0, to rank 0 again.
+The collectives differ in who contributes to a chunk, who receives its result and who receives its abort NACK, as listed in the following table.
+
+==============  ============================  ======================  =======================
+Collective      Contributors of chunk c       Result sent to          Abort NACK sent to
+==============  ============================  ======================  =======================
+Allreduce       every member                  every member            every member
+Reduce-scatter  every member                  the owner only          every member
+All-gather      the owner only                every member            the owner only
+==============  ============================  ======================  =======================
+
+Busy and draining NACKs go to the sender of the refused packet, and status packets to every member (section 7.1), for every collective.
+A result packet never goes to a member that the table does not name.
+
+A reduce-scatter chunk is accumulated exactly as an allreduce chunk is, with any input format, operator, output format and exact flag, and only its result's destination differs.
+
+An all-gather chunk has exactly one contribution, so the owner's accepted contribution completes the chunk at once.
+Its result is the contribution's upcast value (section 6.1) converted once to the output format by section 6.3, with the output scale and the saturation policy, and carries the saturated and range flags as any result does.
+With the same input and output format and an output scale that is the negative of the input scale, the result returns the contribution as listed in the following table.
+
+======================  ========================================================================
+Input element           Returned element
+======================  ========================================================================
+E4M3, E5M2 or FP16      The same bits, for every finite value, signed zero and infinity
+BF16                    The same bits where the scaled value's magnitude is zero or within
+                        2^-126 to the largest finite fp32 value; otherwise flushed to zero of
+                        its sign or clamped to the largest finite value, with the range flag
+Any NaN                 The format's NaN of section 6.3 (E4M3 0x7F, E5M2 0x7E, BF16 0x7FC0,
+                        FP16 0x7E00), whatever the NaN's sign and payload
+======================  ========================================================================
+
+A second copy of the owner's contribution is dropped as late (section 5.3, rows 10 and 11), a contribution from any other rank is dropped as rank, and a miss with no slot within quota is refused busy.
+Because no other contribution would allocate the chunk and start its timeout, an owner's contribution lost to a payload fault would otherwise stop the group's window at that chunk.
+An all-gather contribution whose header beat has no ``tuser``, whose header passes the protocol, group, rank (owner included) and format checks of section 5.2, and that is dropped as errored (``tuser`` on a later beat), length or keep, is therefore answered at once with an abort NACK to its sender on its port.
+It takes a NACK credit as a passing packet does, touches no slot, and is counted under its drop reason (section 9.4).
+When its port holds no credit, its group is marked on that port as for a busy refusal, and the members of the group on that port receive an all-chunks busy NACK.
+A contribution whose header beat carries ``tuser`` cannot be trusted and is dropped without an answer, so the member's own resend time recovers it.
+
+The window, quota, busy and draining NACKs, teardown, timeouts and exact slot pairs of sections 5.3 to 5.7 apply to both collectives unchanged.
+A reduce-scatter chunk that times out or is aborted sends an abort NACK to every member, and every member resends.
+An all-gather chunk completes in the tracker decision that accepts it, so it can be aborted only by an uncorrectable error in an accumulator word that the chunk reads, which its single write never does.
+As for allreduce, the host must load each job's base past the chunk numbers of the group's previous job, so that a member's stale resend from that job falls before the base and is dropped as late.
 
 6. Arithmetic
 =============
@@ -645,10 +707,11 @@ For FP32 output the result is the exact sum rounded to nearest even, with the ou
 ====================
 
 A complete chunk is sent to every member of the group, one packet per member, on the port the member is attached to.
+In a reduce-scatter group it is sent to the chunk's owner only, and the abort NACKs of an all-gather chunk go to its owner only (section 5.9).
 Its header carries opcode result, the output format, the group, the chunk, the member's rank, the count and the flags.
 Result packets of one member leave in completion order, and the packets of one chunk to the members of one port leave in ascending rank order.
 Results of different chunks may complete in any order.
-Busy and draining NACKs leave between packets on the port the refused packet came in on, in decision order.
+Busy and draining NACKs, and the abort NACKs that answer an all-gather contribution's fault (section 5.9), leave between packets on the port the refused packet came in on, in decision order.
 All-chunks busy NACKs leave in the order of the replicator's work items for that port, one per member of the group on the port.
 Abort NACKs leave in place of the result packets of the aborted chunk.
 A slot's result is read once from the accumulator banks by each port that has members, and every packet on that port is sent from that port's copy.
@@ -698,6 +761,10 @@ Counter read against counter events                    The read returns the valu
 COUNTER_CLR against counter events                     An event in the cycle of the clear counts from zero
 First errors of several sources in one cycle           The lowest port's ingress drop, else the tracker decision, else the
                                                        uncorrectable error, else the tree error is captured
+Two copies of an all-gather chunk from its owner       The first decided is accepted and completes the chunk; the other is
+                                                       dropped as late
+All-gather fault answer while the egress is held       Eight NACKs wait; later fault answers mark the group for an
+                                                       all-chunks busy NACK
 =====================================================  ==================================================================
 
 9. Registers
@@ -716,7 +783,7 @@ Address   Name            Access  Contents
 0x0000    ID              RO      0x4B415931
 0x0004    BUILD           RO      [3:0] PORTS, [15:8] LANES, [23:16] SLOTS, [31:24] MAX_MEMBERS
 0x0008    STATUS          RO      [0] ready
-0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000103 (1.3)
+0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000104 (1.4)
 0x0010    INT_STATUS      W1C     Interrupt causes (table in 9.3)
 0x0014    INT_ENABLE      RW      Interrupt enables, same bits
 0x0018    CMD             WO      [31:28] command, [7:0] group
@@ -753,7 +820,7 @@ Address       Name             Contents
 0x011C        PTIMEOUT         [23:0] parent timeout in cycles, [27:24] retries (retry limit)
 0x0120        BASE_CHUNK       [15:0] first chunk of the window
 0x0124        RETRY            [15:0] delay in cycles before a partial is resent after a busy NACK
-0x0128        CFG2             [1:0] reduce, the reduction operator (0 sum, 1 minimum, 2 maximum), [4] bit 2 of in_fmt, [5] bit 2 of out_fmt, [6] exact (section 6.7)
+0x0128        CFG2             [1:0] reduce, the reduction operator (0 sum, 1 minimum, 2 maximum), [4] bit 2 of in_fmt, [5] bit 2 of out_fmt, [6] exact (section 6.7), [9:8] coll, the collective (0 allreduce, 1 reduce-scatter, 2 all-gather, section 5.9)
 0x0140 + 8p   PORT_MASK_LO(p)  Members attached to port p, ranks 0 to 31
 0x0144 + 8p   PORT_MASK_HI(p)  Members attached to port p, ranks 32 to 63
 ============  ===============  ================================================================
@@ -774,6 +841,9 @@ LOAD is refused when the group is not free, when in_fmt is FP32 or 7, when out_f
 The tree fields are checked as well, and LOAD is refused when the role is 3, when the children bitmap is not inside the member bitmap, when a leaf has children or an intermediate has none, or, for a leaf or intermediate, when the parent port is at or above PORTS, the parent port carries members of the group, PTIMEOUT.timeout or PTIMEOUT.retries is 0, or another active or draining leaf or intermediate group has the same uplink group.
 A root with children needs PTIMEOUT.retries above 0 and TIMEOUT above 0.
 With CFG2.exact set, LOAD is also refused when in_fmt is not E5M2 (code 1), when CFG2.reduce is not sum, or when quota is below 2.
+LOAD is refused when CFG2.coll is 3.
+A reduce-scatter or all-gather group (CFG2.coll 1 or 2) is also refused when it is a tree group (role not root, or a children bitmap that is not empty), or when its member bitmap is not exactly ranks 0 to N - 1 for some N from 1 to MAX_MEMBERS.
+An all-gather group is also refused when CFG2.reduce is not sum or CFG2.exact is set.
 For a root, CFG1 bits 23:0 and PTIMEOUT.timeout are ignored, and READ returns them as zero.
 TEARDOWN is refused when the group is not active.
 A refused command sets CMD_STATUS.refused and the command-refused interrupt.
@@ -822,7 +892,8 @@ c      Name            Counts
 9      late            Dropped as late, including outcomes 12 and 13
 10     busy            Refused with a busy NACK
 11     draining        Refused with a draining NACK
-12     abort_sent      Abort NACKs sent on this port
+12     abort_sent      Abort NACKs sent on this port, including those that answer an
+                       all-gather contribution's fault (section 5.9)
 13     result_sent     Result packets sent on this port
 14     nack_sent       Busy (including all-chunks) and draining NACKs sent on this port
 15     ecc_flagged     Result packets sent with the ecc_error flag
@@ -857,6 +928,8 @@ c      Name            Counts
 =====  ==============  ================================================================
 
 A packet from the parent whose uplink group is not found is counted under the group in its header.
+An all-gather contribution answered for a fault (section 5.9) is counted once, under its drop reason in its port's counters and in its group's fault counter, when the tracker decides it.
+The collective adds no counter: a collective mismatch counts as format, a non-owner's all-gather contribution as rank, and a late copy of an all-gather chunk as late.
 The per-group counters are kept in memory and updated at one event per counter per cycle.
 The ingress drops of all ports share the fault counter and are taken one per cycle in round robin.
 Each port holds up to four drops that are not yet counted, and its ingress stops accepting beats while four wait, so a port that drops a packet on every cycle is slowed to its share of that rate, and no event is ever lost.
@@ -918,4 +991,14 @@ exact E5M2                                                                      
 Robustness     Member models corrupt 2% of all offered packets, carried by the faulty groups; no       >= 95%
                result is wrong, every fault lands in its own counter; goodput of the clean groups
                against the fault-free run
+Throughput     The first throughput condition with every group a reduce-scatter group                  >= 97%
+Throughput     Eight all-gather members, one per port, in one group; each sends exactly one of its      >= 97%
+               own chunks in every period of 136 cycles at a random offset within the period,
+               member skew up to 400 cycles, 20,000 cycles; result beats delivered over result
+               beats offered (N result packets per accepted chunk)
+Latency        A lone final contribution to a reduce-scatter chunk, to the first result beat on        <= 64
+               the owner's port, and the one contribution of an all-gather chunk, to the first          cycles
+               result beat on every member's port, egress open
 =============  ======================================================================================  =========
+
+All-gather is also measured, without a limit, with random gaps at exactly line rate, with every member offering its chunks back to back (busy NACKs hold the members back), and with 2% of packets corrupted, where no result may be wrong and no chunk may hang.
