@@ -154,7 +154,8 @@ module kay_stats_group #(
 
   wire [3:0] dec_inc;
   assign dec_inc[0] = (dec_outcome == `KAY_RSN_ACCEPTED);
-  assign dec_inc[1] = (dec_outcome == `KAY_RSN_LENGTH) || (dec_outcome == `KAY_RSN_PROTOCOL) ||
+  assign dec_inc[1] = (dec_outcome == `KAY_RSN_ERRORED) || (dec_outcome == `KAY_RSN_LENGTH) ||
+      (dec_outcome == `KAY_RSN_KEEP) || (dec_outcome == `KAY_RSN_PROTOCOL) ||
       (dec_outcome == `KAY_RSN_UNKNOWN);
   assign dec_inc[2] = (dec_outcome == `KAY_RSN_DUPLICATE) || (dec_outcome == `KAY_RSN_LATE) ||
       (dec_outcome == `KAY_RSN_REPLAY) || (dec_outcome == `KAY_RSN_REACK);

@@ -118,7 +118,8 @@ module kay_stats_formal #(
   // outcomes the tracker gives.
 
   wire dec_outcome_legal = (dec_outcome == `KAY_RSN_ACCEPTED) ||
-      (dec_outcome == `KAY_RSN_LENGTH) || (dec_outcome == `KAY_RSN_PROTOCOL) ||
+      (dec_outcome == `KAY_RSN_ERRORED) || (dec_outcome == `KAY_RSN_LENGTH) ||
+      (dec_outcome == `KAY_RSN_KEEP) || (dec_outcome == `KAY_RSN_PROTOCOL) ||
       (dec_outcome == `KAY_RSN_UNKNOWN) || (dec_outcome == `KAY_RSN_DUPLICATE) ||
       (dec_outcome == `KAY_RSN_LATE) || (dec_outcome == `KAY_RSN_BUSY) ||
       (dec_outcome == `KAY_RSN_DRAINING) || (dec_outcome == `KAY_RSN_REPLAY) ||

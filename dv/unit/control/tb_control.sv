@@ -1025,7 +1025,8 @@ module tb_control;
   function automatic int group_counter_of(input logic [3:0] outcome);
     case (outcome)
       `KAY_RSN_ACCEPTED: return `KAY_GCNT_ACCEPTED;
-      `KAY_RSN_LENGTH, `KAY_RSN_PROTOCOL, `KAY_RSN_UNKNOWN: return `KAY_GCNT_FAULT;
+      `KAY_RSN_ERRORED, `KAY_RSN_LENGTH, `KAY_RSN_KEEP, `KAY_RSN_PROTOCOL, `KAY_RSN_UNKNOWN:
+      return `KAY_GCNT_FAULT;
       `KAY_RSN_DUPLICATE, `KAY_RSN_LATE, `KAY_RSN_REPLAY, `KAY_RSN_REACK:
       return `KAY_GCNT_REDUNDANT;
       `KAY_RSN_BUSY, `KAY_RSN_DRAINING: return `KAY_GCNT_NACKED;
@@ -2732,6 +2733,74 @@ module tb_control;
 
 
   // ==========================================================================
+  // Fault decisions
+  // ==========================================================================
+
+  localparam logic [3:0] FAULTS[3] = '{`KAY_RSN_ERRORED, `KAY_RSN_LENGTH, `KAY_RSN_KEEP};
+
+  // An all-gather contribution dropped after a clean header comes back from
+  // the tracker as a decision with outcome errored, length or keep
+  task automatic test_fault_decisions();
+    logic [31:0] info;
+    int group;
+    int port;
+    $display("fault decisions");
+    group = $urandom_range(0, 255);
+    axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+    axi_write(`KAY_REG_ERR_CLR, 32'h1);
+    clear_interrupts();
+    step(4);
+
+    // Each outcome alone is captured as a drop and counted as a fault
+    foreach (FAULTS[index]) begin
+      port = $urandom_range(0, PORTS - 1);
+      pulse_events('0, group, 1'b1, FAULTS[index], port);
+      step(4);
+      axi_read(`KAY_REG_ERR_INFO, info);
+      if (info[7:0] !== {2'b10, 2'd0, FAULTS[index]} || info[10:8] !== 3'(port) ||
+          info[23:16] !== 8'(group))
+        fail($sformatf("ERR_INFO %08h for outcome %0d on port %0d", info, FAULTS[index], port));
+      expect_read(16'(`KAY_REG_PORT_CNT + 'h40 * port + 4 * FAULTS[index]), 32'd1, $sformatf(
+                  "port %0d counter of outcome %0d", port, FAULTS[index]));
+      expect_read(group_counter_addr(group, `KAY_GCNT_FAULT), 32'd1, $sformatf(
+                  "fault counter after outcome %0d", FAULTS[index]));
+      expect_read(`KAY_REG_INT_STATUS, 32'h1 << `KAY_INT_FIRST_ERROR, "first_error cause");
+      axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+      axi_write(`KAY_REG_ERR_CLR, 32'h1);
+      clear_interrupts();
+      step(4);
+      expect_read(group_counter_addr(group, `KAY_GCNT_FAULT), 32'd0, "fault counter cleared");
+    end
+
+    // Back to back on one group, beside an ingress drop of another
+    for (int i = 0; i < 12; i++) begin
+      @(posedge clk);
+      dec_valid <= 1'b1;
+      dec_outcome <= FAULTS[i%3];
+      dec_opcode <= `KAY_OP_CONTRIB;
+      dec_port <= 3'($urandom_range(0, PORTS - 1));
+      dec_group <= 8'(group);
+      dec_wire_group <= 8'(group);
+      dec_chunk <= 16'(i);
+      drop_valid[0] <= (i % 4 == 0);
+      drop_reason[3:0] <= `KAY_RSN_RANK;
+      drop_group[7:0] <= 8'(group + 1);
+    end
+    @(posedge clk);
+    dec_valid <= 1'b0;
+    drop_valid <= '0;
+    step(4 * PORTS + 8);
+    expect_read(group_counter_addr(group, `KAY_GCNT_FAULT), 32'd12, "fault counter after a burst");
+    expect_read(group_counter_addr(group, `KAY_GCNT_ACCEPTED), 32'd0, "accepted after a burst");
+    check_group_counters(group, "fault decisions");
+    check_group_counters((group + 1) % 256, "drops beside fault decisions");
+    check_counters("fault decisions");
+    check_first_error("fault decisions");
+    clear_interrupts();
+  endtask
+
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -2753,6 +2822,7 @@ module tb_control;
     test_first_error();
     test_records();
     test_tree();
+    test_fault_decisions();
     test_reset_in_traffic();
     lookups_on = 1'b0;
     step(10);
