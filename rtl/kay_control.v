@@ -69,6 +69,7 @@ module kay_control #(
     output wire [  `KAY_RETRY_W-1:0] lk_retry_limit,
     output wire [  `KAY_DELAY_W-1:0] lk_retry_delay,
     output wire [ `KAY_REDUCE_W-1:0] lk_reduce,
+    output wire [   `KAY_COLL_W-1:0] lk_coll,
 
     // Tracker control
     output wire                    ctl_valid,
@@ -93,6 +94,7 @@ module kay_control #(
     output wire [      `KAY_RANK_W-1:0] rep_wr_uplink_rank,
     output wire [     `KAY_EPOCH_W-1:0] rep_wr_epoch,
     output wire [    `KAY_REDUCE_W-1:0] rep_wr_reduce,
+    output wire [      `KAY_COLL_W-1:0] rep_wr_coll,
 
     // Status requests to the replicator
     output wire                    status_valid,
@@ -169,6 +171,7 @@ module kay_control #(
   wire [  `KAY_DELAY_W-1:0] stage_delay;
   wire [  `KAY_CHUNK_W-1:0] stage_base;
   wire [ `KAY_REDUCE_W-1:0] stage_reduce;
+  wire [   `KAY_COLL_W-1:0] stage_coll;
 
   // Read-back
   wire                      rb_valid;
@@ -189,6 +192,7 @@ module kay_control #(
   wire [`KAY_TIMEOUT_W-1:0] rb_timeout;
   wire [  `KAY_CHUNK_W-1:0] rb_base;
   wire [ `KAY_REDUCE_W-1:0] rb_reduce;
+  wire [   `KAY_COLL_W-1:0] rb_coll;
 
   // Group view
   wire [  `KAY_GROUP_W-1:0] sel_group;
@@ -275,6 +279,7 @@ module kay_control #(
       .stage_delay     (stage_delay),
       .stage_base      (stage_base),
       .stage_reduce    (stage_reduce),
+      .stage_coll      (stage_coll),
       .rb_valid        (rb_valid),
       .rb_members      (rb_members),
       .rb_children     (rb_children),
@@ -293,6 +298,7 @@ module kay_control #(
       .rb_timeout      (rb_timeout),
       .rb_base         (rb_base),
       .rb_reduce       (rb_reduce),
+      .rb_coll         (rb_coll),
       .sel_group       (sel_group),
       .sel_status      (sel_status),
       .sel_generation  (sel_generation),
@@ -354,6 +360,7 @@ module kay_control #(
       .stage_delay        (stage_delay),
       .stage_base         (stage_base),
       .stage_reduce       (stage_reduce),
+      .stage_coll         (stage_coll),
       .rb_valid           (rb_valid),
       .rb_members         (rb_members),
       .rb_children        (rb_children),
@@ -372,6 +379,7 @@ module kay_control #(
       .rb_timeout         (rb_timeout),
       .rb_base            (rb_base),
       .rb_reduce          (rb_reduce),
+      .rb_coll            (rb_coll),
       .sel_group          (sel_group),
       .sel_status         (sel_status),
       .sel_generation     (sel_generation),
@@ -410,6 +418,7 @@ module kay_control #(
       .lk_retry_limit     (lk_retry_limit),
       .lk_retry_delay     (lk_retry_delay),
       .lk_reduce          (lk_reduce),
+      .lk_coll            (lk_coll),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
@@ -420,6 +429,7 @@ module kay_control #(
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
       .rep_wr_reduce      (rep_wr_reduce),
+      .rep_wr_coll        (rep_wr_coll),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),

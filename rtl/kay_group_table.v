@@ -43,6 +43,7 @@ module kay_group_table #(
     input wire [  `KAY_DELAY_W-1:0] stage_delay,
     input wire [  `KAY_CHUNK_W-1:0] stage_base,
     input wire [ `KAY_REDUCE_W-1:0] stage_reduce,
+    input wire [   `KAY_COLL_W-1:0] stage_coll,
 
     // Read-back into the staging registers
     output wire                         rb_valid,
@@ -63,6 +64,7 @@ module kay_group_table #(
     output wire [   `KAY_TIMEOUT_W-1:0] rb_timeout,
     output wire [     `KAY_CHUNK_W-1:0] rb_base,
     output wire [    `KAY_REDUCE_W-1:0] rb_reduce,
+    output wire [      `KAY_COLL_W-1:0] rb_coll,
 
     // Group state view
     input  wire [`KAY_GROUP_W-1:0] sel_group,
@@ -107,6 +109,7 @@ module kay_group_table #(
     output wire [  `KAY_RETRY_W-1:0] lk_retry_limit,
     output wire [  `KAY_DELAY_W-1:0] lk_retry_delay,
     output wire [ `KAY_REDUCE_W-1:0] lk_reduce,
+    output wire [   `KAY_COLL_W-1:0] lk_coll,
 
     // Replicator mask copy
     output wire                         rep_wr_valid,
@@ -119,6 +122,7 @@ module kay_group_table #(
     output wire [      `KAY_RANK_W-1:0] rep_wr_uplink_rank,
     output wire [     `KAY_EPOCH_W-1:0] rep_wr_epoch,
     output wire [    `KAY_REDUCE_W-1:0] rep_wr_reduce,
+    output wire [      `KAY_COLL_W-1:0] rep_wr_coll,
 
     // Tracker control
     output wire                    ctl_valid,
@@ -162,7 +166,8 @@ module kay_group_table #(
   localparam CTX_RETRIES = CTX_PTIMEOUT + `KAY_TIMEOUT_W;
   localparam CTX_DELAY = CTX_RETRIES + `KAY_RETRY_W;
   localparam CTX_REDUCE = CTX_DELAY + `KAY_DELAY_W;
-  localparam CTX_W = CTX_REDUCE + `KAY_REDUCE_W;
+  localparam CTX_COLL = CTX_REDUCE + `KAY_REDUCE_W;
+  localparam CTX_W = CTX_COLL + `KAY_COLL_W;
 
   localparam [`KAY_GEN_W-1:0] GEN_ONE = 1;
 
@@ -291,6 +296,7 @@ module kay_group_table #(
       .stage_in_fmt     (stage_in_fmt),
       .stage_out_fmt    (stage_out_fmt),
       .stage_reduce     (stage_reduce),
+      .stage_coll       (stage_coll),
       .stage_quota      (stage_quota),
       .stage_parent_port(stage_parent_port),
       .stage_timeout    (stage_timeout),
@@ -434,6 +440,7 @@ module kay_group_table #(
 
   // A root keeps no uplink, so its ignored fields are stored as zero
   wire [CTX_W-1:0] ctx_wr_data = {
+    stage_coll,
     stage_reduce,
     stage_delay,
     stage_retries,
@@ -504,6 +511,7 @@ module kay_group_table #(
   wire [  `KAY_RETRY_W-1:0] ctx_retries = ctx_rd_data[CTX_RETRIES+:`KAY_RETRY_W];
   wire [  `KAY_DELAY_W-1:0] ctx_delay = ctx_rd_data[CTX_DELAY+:`KAY_DELAY_W];
   wire [ `KAY_REDUCE_W-1:0] ctx_reduce = ctx_rd_data[CTX_REDUCE+:`KAY_REDUCE_W];
+  wire [   `KAY_COLL_W-1:0] ctx_coll = ctx_rd_data[CTX_COLL+:`KAY_COLL_W];
 
   // Read-back
   assign rb_valid      = (state_reg == ST_READ_DATA);
@@ -524,6 +532,7 @@ module kay_group_table #(
   assign rb_retries    = ctx_retries;
   assign rb_delay      = ctx_delay;
   assign rb_reduce     = ctx_reduce;
+  assign rb_coll       = ctx_coll;
 
   // ==========================================================================
   // Lookup pipeline
@@ -590,6 +599,7 @@ module kay_group_table #(
   reg [`KAY_RETRY_W-1:0] lk_retry_limit_reg;
   reg [`KAY_DELAY_W-1:0] lk_retry_delay_reg;
   reg [`KAY_REDUCE_W-1:0] lk_reduce_reg;
+  reg [`KAY_COLL_W-1:0] lk_coll_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -627,6 +637,7 @@ module kay_group_table #(
     lk_retry_limit_reg <= lk_hit ? ctx_retries : {`KAY_RETRY_W{1'b0}};
     lk_retry_delay_reg <= lk_hit ? ctx_delay : {`KAY_DELAY_W{1'b0}};
     lk_reduce_reg      <= lk_hit ? ctx_reduce : `KAY_REDUCE_SUM;
+    lk_coll_reg        <= lk_hit ? ctx_coll : `KAY_COLL_ALLREDUCE;
   end
 
   assign lk_resp_valid       = lk_resp_valid_reg;
@@ -656,6 +667,7 @@ module kay_group_table #(
   assign lk_retry_limit      = lk_retry_limit_reg;
   assign lk_retry_delay      = lk_retry_delay_reg;
   assign lk_reduce           = lk_reduce_reg;
+  assign lk_coll             = lk_coll_reg;
 
   // ==========================================================================
   // Replicator copy and tracker request
@@ -671,6 +683,7 @@ module kay_group_table #(
   assign rep_wr_uplink_rank  = stage_uplinked ? stage_uplink_rank : {`KAY_RANK_W{1'b0}};
   assign rep_wr_epoch        = stage_epoch;
   assign rep_wr_reduce       = stage_reduce;
+  assign rep_wr_coll         = stage_coll;
 
   assign ctl_valid           = (state_reg == ST_ISSUE);
   assign ctl_op              = op_teardown ? `KAY_CTL_TEARDOWN : `KAY_CTL_LOAD;

@@ -22,6 +22,7 @@ module kay_load_check #(
     input wire [    `KAY_FMT_W-1:0] stage_in_fmt,
     input wire [    `KAY_FMT_W-1:0] stage_out_fmt,
     input wire [ `KAY_REDUCE_W-1:0] stage_reduce,
+    input wire [   `KAY_COLL_W-1:0] stage_coll,
     input wire [  `KAY_QUOTA_W-1:0] stage_quota,
     input wire [   `KAY_PORT_W-1:0] stage_parent_port,
     input wire [`KAY_TIMEOUT_W-1:0] stage_timeout,
@@ -125,9 +126,28 @@ module kay_load_check #(
   wire root_fault = is_root && has_children &&
       ((stage_retries == {`KAY_RETRY_W{1'b0}}) || (stage_timeout == {`KAY_TIMEOUT_W{1'b0}}));
 
+  // ==========================================================================
+  // Collective checks
+  // ==========================================================================
+
+  wire is_scatter = (stage_coll == `KAY_COLL_SCATTER);
+  wire is_gather = (stage_coll == `KAY_COLL_GATHER);
+  wire strided = is_scatter || is_gather;
+
+  // Ranks 0 to N - 1 leave no clear bit below a set one. Neighbouring bits are
+  // compared instead of adding one to the bitmap, to keep a carry chain out of
+  // the check cycle. An empty bitmap is refused by member_fault.
+  wire [62:0] member_gap = stage_members[63:1] & ~stage_members[62:0];
+
+  wire coll_fault = (stage_coll != `KAY_COLL_ALLREDUCE) && !strided;
+  wire strided_tree_fault = strided && (!is_root || has_children);
+  wire strided_rank_fault = strided && (|member_gap);
+  wire gather_reduce_fault = is_gather && (stage_reduce != `KAY_REDUCE_SUM);
+
   // The staging registers hold still while a command is busy, so the union is
   // compared with them one cycle later
   reg field_fault_reg;
+  reg collective_fault_reg;
   reg overlap_reg;
   reg [63:0] union_reg;
 
@@ -135,13 +155,16 @@ module kay_load_check #(
     if (check) begin
       field_fault_reg <= in_fmt_fault || out_fmt_fault || reduce_fault || quota_fault ||
           exact_fault || member_fault || role_fault || uplink_fault || root_fault || status_busy;
+      collective_fault_reg <= coll_fault || strided_tree_fault || strided_rank_fault ||
+          gather_reduce_fault;
       overlap_reg <= |mask_twice;
       union_reg <= mask_union;
       partial_count_reg <= byte_counts;
     end
   end
 
-  assign context_fault = field_fault_reg || overlap_reg || (union_reg != stage_members);
+  assign context_fault = field_fault_reg || collective_fault_reg || overlap_reg ||
+      (union_reg != stage_members);
 
 endmodule
 

@@ -65,6 +65,7 @@ module kay_regs #(
     output wire [  `KAY_DELAY_W-1:0] stage_delay,
     output wire [  `KAY_CHUNK_W-1:0] stage_base,
     output wire [ `KAY_REDUCE_W-1:0] stage_reduce,
+    output wire [   `KAY_COLL_W-1:0] stage_coll,
 
     // Read-back
     input wire                         rb_valid,
@@ -85,6 +86,7 @@ module kay_regs #(
     input wire [   `KAY_TIMEOUT_W-1:0] rb_timeout,
     input wire [     `KAY_CHUNK_W-1:0] rb_base,
     input wire [    `KAY_REDUCE_W-1:0] rb_reduce,
+    input wire [      `KAY_COLL_W-1:0] rb_coll,
 
     // Group state view
     output wire [`KAY_GROUP_W-1:0] sel_group,
@@ -226,6 +228,7 @@ module kay_regs #(
   reg [`KAY_DELAY_W-1:0] delay_reg;
   reg [`KAY_CHUNK_W-1:0] base_reg;
   reg [`KAY_REDUCE_W-1:0] reduce_reg;
+  reg [`KAY_COLL_W-1:0] coll_reg;
 
   reg [INT_W-1:0] int_status_reg;
   reg [INT_W-1:0] int_enable_reg;
@@ -332,6 +335,7 @@ module kay_regs #(
       delay_reg      <= {`KAY_DELAY_W{1'b0}};
       base_reg       <= {`KAY_CHUNK_W{1'b0}};
       reduce_reg     <= `KAY_REDUCE_SUM;
+      coll_reg       <= `KAY_COLL_ALLREDUCE;
     end else if (rb_valid) begin
       member_reg <= {{(64 - MM) {1'b0}}, rb_members};
       child_reg  <= {{(64 - MM) {1'b0}}, rb_children};
@@ -352,6 +356,7 @@ module kay_regs #(
       delay_reg      <= rb_delay;
       base_reg       <= rb_base;
       reduce_reg     <= rb_reduce;
+      coll_reg       <= rb_coll;
     end else if (write_fire) begin
       case (wr_word)
         `KAY_REG_MEMBER_LO:  member_reg[31:0] <= w_data_reg;
@@ -379,6 +384,7 @@ module kay_regs #(
           reduce_reg     <= {w_data_reg[6], w_data_reg[1:0]};
           in_fmt_reg[2]  <= w_data_reg[4];
           out_fmt_reg[2] <= w_data_reg[5];
+          coll_reg       <= w_data_reg[9:8];
         end
         default: begin
         end
@@ -412,6 +418,7 @@ module kay_regs #(
   assign stage_delay      = delay_reg;
   assign stage_base       = base_reg;
   assign stage_reduce     = reduce_reg;
+  assign stage_coll       = coll_reg;
 
   // ==========================================================================
   // Control, status and interrupts
@@ -591,8 +598,16 @@ module kay_regs #(
       `KAY_REG_RETRY:       rd_value = {{(32 - `KAY_DELAY_W) {1'b0}}, delay_reg};
       `KAY_REG_BASE_CHUNK:  rd_value = {{(32 - `KAY_CHUNK_W) {1'b0}}, base_reg};
       `KAY_REG_CFG2: begin
-        rd_value = {25'd0, reduce_reg[`KAY_REDUCE_EXACT_BIT], out_fmt_reg[2], in_fmt_reg[2], 2'd0,
-                    reduce_reg[1:0]};
+        rd_value = {
+          22'd0,
+          coll_reg,
+          1'b0,
+          reduce_reg[`KAY_REDUCE_EXACT_BIT],
+          out_fmt_reg[2],
+          in_fmt_reg[2],
+          2'd0,
+          reduce_reg[1:0]
+        };
       end
       default: begin
         if (is_mask_addr(rd_addr_reg[15:3])) begin

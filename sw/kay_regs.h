@@ -229,10 +229,18 @@
 // LOAD takes the exact flag only with E5M2 input, the sum operator and a quota of 2 or more
 #define KAY_CFG2_EXACT_SHIFT           6u
 #define KAY_CFG2_EXACT_MASK            0x00000040u
+// LOAD takes reduce-scatter and all-gather only for a root without children
+// whose members are ranks 0 to N - 1, and all-gather only with the sum operator
+#define KAY_CFG2_COLL_SHIFT            8u
+#define KAY_CFG2_COLL_MASK             0x00000300u
 
 #define KAY_REDUCE_SUM                 0u
 #define KAY_REDUCE_MIN                 1u
 #define KAY_REDUCE_MAX                 2u
+
+#define KAY_COLL_ALLREDUCE             0u
+#define KAY_COLL_SCATTER               1u
+#define KAY_COLL_GATHER                2u
 
 // ----------------------------------------------------------------------------
 // CFG1 fields (bits 23:0 are ignored for a root)
@@ -308,5 +316,13 @@
 #define KAY_FLAG_ABORTED               0x08u
 #define KAY_FLAG_TREE_ERROR            0x10u
 #define KAY_FLAG_RANGE                 0x20u
+
+// ----------------------------------------------------------------------------
+// Collective of every packet, header bits 79:78 (bits 7:6 of header byte 9)
+// ----------------------------------------------------------------------------
+
+#define KAY_HDR_COLL_BYTE              9u
+#define KAY_HDR_COLL_SHIFT             6u
+#define KAY_HDR_COLL_MASK              0xC0u
 
 #endif

@@ -39,6 +39,11 @@ module kay_control_checker #(
     input logic [`KAY_REDUCE_W-1:0] lk_reduce,
     input logic [   `KAY_FMT_W-1:0] lk_in_fmt,
     input logic [ `KAY_QUOTA_W-1:0] lk_quota,
+    input logic [  `KAY_COLL_W-1:0] lk_coll,
+    input logic [  MAX_MEMBERS-1:0] lk_members,
+    input logic [  MAX_MEMBERS-1:0] lk_children,
+    input logic [`KAY_MEMBERS_W-1:0] lk_member_count,
+    input logic [              1:0] lk_role,
     input logic        ctl_valid,
     input logic        ctl_ready,
     input logic        ctl_op,
@@ -49,6 +54,10 @@ module kay_control_checker #(
     input logic [ 7:0] ctl_done_group,
     input logic        rep_wr_valid,
     input logic [ 7:0] rep_wr_group,
+    input logic [  `KAY_COLL_W-1:0] rep_wr_coll,
+    input logic [`KAY_REDUCE_W-1:0] rep_wr_reduce,
+    input logic [              1:0] rep_wr_role,
+    input logic [  MAX_MEMBERS-1:0] rep_wr_children,
     input logic [PORTS-1:0] drop_valid,
     input logic [PORTS-1:0] drop_ready,
     input logic [PORTS*8-1:0] drop_group,
@@ -203,6 +212,48 @@ module kay_control_checker #(
                    lk_reduce == `KAY_REDUCE_EXACT && lk_in_fmt == `KAY_FMT_E5M2 && lk_quota >= 2)
   else $error("%m: exact group with operator %0d, input format %0d, quota %0d", lk_reduce,
               lk_in_fmt, lk_quota);
+
+  // ==========================================================================
+  // Collectives
+  // ==========================================================================
+
+  wire lk_answer = lk_resp_valid && lk_group_valid;
+  wire lk_strided = (lk_coll == `KAY_COLL_SCATTER) || (lk_coll == `KAY_COLL_GATHER);
+  wire rep_strided = (rep_wr_coll == `KAY_COLL_SCATTER) || (rep_wr_coll == `KAY_COLL_GATHER);
+
+  // Ranks 0 to lk_member_count - 1
+  wire [64:0] lk_count_ranks = (65'd1 << lk_member_count) - 65'd1;
+
+  a_lk_coll_code :
+  assert property (lk_answer |-> lk_coll != 2'd3)
+  else $error("%m: group with collective 3");
+
+  a_lk_coll_free :
+  assert property (lk_resp_valid && !lk_group_valid |-> lk_coll == `KAY_COLL_ALLREDUCE)
+  else $error("%m: free group answered with collective %0d", lk_coll);
+
+  // The owner of a chunk is its number modulo the member count, so every
+  // owner must be a member
+  a_lk_strided_ranks :
+  assert property (lk_answer && lk_strided |-> lk_member_count != '0 &&
+                   lk_members == lk_count_ranks[MAX_MEMBERS-1:0])
+  else $error("%m: collective %0d with members %h and member count %0d", lk_coll, lk_members,
+              lk_member_count);
+
+  a_lk_strided_root :
+  assert property (lk_answer && lk_strided |-> lk_role == `KAY_ROLE_ROOT && lk_children == '0)
+  else $error("%m: collective %0d in a tree group, role %0d", lk_coll, lk_role);
+
+  a_lk_gather_sum :
+  assert property (lk_answer && lk_coll == `KAY_COLL_GATHER |-> lk_reduce == `KAY_REDUCE_SUM)
+  else $error("%m: all-gather group with operator %0d", lk_reduce);
+
+  a_rep_coll :
+  assert property (rep_wr_valid |-> rep_wr_coll != 2'd3 &&
+                   (!rep_strided || (rep_wr_role == `KAY_ROLE_ROOT && rep_wr_children == '0)) &&
+                   (rep_wr_coll != `KAY_COLL_GATHER || rep_wr_reduce == `KAY_REDUCE_SUM))
+  else $error("%m: replicator copy of group %0d with collective %0d, role %0d, operator %0d",
+              rep_wr_group, rep_wr_coll, rep_wr_role, rep_wr_reduce);
 
   // A host read takes the context port for one cycle only
   a_lk_not_starved :
@@ -359,6 +410,12 @@ module kay_control_checker #(
 
   c_write_and_read :
   cover property (s_axil_bvalid && s_axil_rvalid);
+
+  c_lk_scatter :
+  cover property (lk_answer && lk_coll == `KAY_COLL_SCATTER);
+
+  c_lk_gather :
+  cover property (lk_answer && lk_coll == `KAY_COLL_GATHER);
 
 endmodule
 

@@ -80,7 +80,7 @@ module kay_regs_cover (
 endmodule
 
 // ----------------------------------------------------------------------------
-// Format and exact flag refusals of LOAD
+// Format, exact flag and collective refusals of LOAD
 // ----------------------------------------------------------------------------
 
 module kay_group_table_cover (
@@ -92,7 +92,11 @@ module kay_group_table_cover (
     input logic [   `KAY_FMT_W-1:0] stage_in_fmt,
     input logic [   `KAY_FMT_W-1:0] stage_out_fmt,
     input logic [`KAY_REDUCE_W-1:0] stage_reduce,
-    input logic [ `KAY_QUOTA_W-1:0] stage_quota
+    input logic [ `KAY_QUOTA_W-1:0] stage_quota,
+    input logic [  `KAY_COLL_W-1:0] stage_coll,
+    input logic [              1:0] stage_role,
+    input logic [             63:0] stage_children,
+    input logic [             63:0] stage_members
 );
 
   default clocking cb @(posedge clk);
@@ -135,6 +139,44 @@ module kay_group_table_cover (
 
   c_load_exact :
   cover property ((state_reg == ST_DECIDE) && op_load && !refuse_reg && exact);
+
+  // Collectives, each rule broken alone
+  wire load_taken = (state_reg == ST_DECIDE) && op_load && !refuse_reg;
+  wire gather = (stage_coll == `KAY_COLL_GATHER);
+  wire strided = (stage_coll == `KAY_COLL_SCATTER) || gather;
+  wire strided_root = (stage_role == `KAY_ROLE_ROOT) && (stage_children == '0);
+  wire low_ranks = (stage_members != '0) && ((stage_members & (stage_members + 64'd1)) == '0);
+
+  c_load_coll_3 :
+  cover property (load_refused && stage_coll == 2'd3);
+
+  c_load_strided_leaf :
+  cover property (load_refused && strided && stage_role == `KAY_ROLE_LEAF && low_ranks);
+
+  c_load_strided_children :
+  cover property (load_refused && strided && stage_role == `KAY_ROLE_ROOT &&
+                  stage_children != '0 && low_ranks);
+
+  c_load_strided_ranks :
+  cover property (load_refused && strided && strided_root && !low_ranks);
+
+  c_load_gather_operator :
+  cover property (load_refused && gather && strided_root && low_ranks &&
+                  stage_reduce[1:0] != `KAY_REDUCE_SUM);
+
+  c_load_gather_exact :
+  cover property (load_refused && gather && strided_root && low_ranks &&
+                  stage_reduce == `KAY_REDUCE_EXACT);
+
+  c_load_scatter_exact :
+  cover property (load_taken && stage_coll == `KAY_COLL_SCATTER &&
+                  stage_reduce == `KAY_REDUCE_EXACT);
+
+  c_load_gather :
+  cover property (load_taken && gather);
+
+  c_load_strided_one :
+  cover property (load_taken && strided && stage_members == 64'd1);
 
 endmodule
 

@@ -83,6 +83,7 @@ module tb_control;
   wire [3:0] lk_retry_limit;
   wire [15:0] lk_retry_delay;
   wire [`KAY_REDUCE_W-1:0] lk_reduce;
+  wire [`KAY_COLL_W-1:0] lk_coll;
 
   // Tracker side
   wire ctl_valid;
@@ -105,6 +106,7 @@ module tb_control;
   wire [5:0] rep_wr_uplink_rank;
   wire [7:0] rep_wr_epoch;
   wire [`KAY_REDUCE_W-1:0] rep_wr_reduce;
+  wire [`KAY_COLL_W-1:0] rep_wr_coll;
   wire status_valid;
   wire [7:0] status_group;
   wire [7:0] status_flags;
@@ -202,6 +204,7 @@ module tb_control;
       .lk_retry_limit     (lk_retry_limit),
       .lk_retry_delay     (lk_retry_delay),
       .lk_reduce          (lk_reduce),
+      .lk_coll            (lk_coll),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),
@@ -222,6 +225,7 @@ module tb_control;
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
       .rep_wr_reduce      (rep_wr_reduce),
+      .rep_wr_coll        (rep_wr_coll),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -479,6 +483,7 @@ module tb_control;
     logic [3:0]  retries;
     logic [15:0] delay;
     logic [2:0]  reduce;
+    logic [1:0]  coll;
   } context_t;
 
   typedef struct {
@@ -514,6 +519,7 @@ module tb_control;
     empty.retries = '0;
     empty.delay = '0;
     empty.reduce = '0;
+    empty.coll = '0;
     for (int g = 0; g < GROUPS; g++) begin
       view_now[g].status = `KAY_GSTAT_FREE;
       view_now[g].generation = '0;
@@ -588,6 +594,7 @@ module tb_control;
     ctx.delay = $urandom();
     ctx.reduce = $urandom_range(`KAY_REDUCE_SUM, `KAY_REDUCE_MAX);
     if ($urandom_range(0, 3) == 0) ctx = exact_context(ctx, $urandom_range(2, SLOTS));
+    ctx.coll = `KAY_COLL_ALLREDUCE;
     return ctx;
   endfunction
 
@@ -618,10 +625,17 @@ module tb_control;
     };
   endfunction
 
-  // Operator, the high bit of each format code and the exact flag
+  // Operator, the high bit of each format code, the exact flag and the collective
   function automatic logic [31:0] cfg2_word(input context_t ctx);
     return {
-      25'd0, ctx.reduce[`KAY_REDUCE_EXACT_BIT], ctx.out_fmt[2], ctx.in_fmt[2], 2'd0, ctx.reduce[1:0]
+      22'd0,
+      ctx.coll,
+      1'b0,
+      ctx.reduce[`KAY_REDUCE_EXACT_BIT],
+      ctx.out_fmt[2],
+      ctx.in_fmt[2],
+      2'd0,
+      ctx.reduce[1:0]
     };
   endfunction
 
@@ -681,6 +695,7 @@ module tb_control;
   int ctl_loads = 0;
   int ctl_teardowns = 0;
   int rep_writes = 0;
+  int rep_strided_writes = 0;
   logic expect_rep = 1'b0;
 
   // Pending answer
@@ -799,6 +814,10 @@ module tb_control;
           if (rep_wr_reduce !== kept.reduce)
             fail($sformatf("replicator operator of group %0d is %0d, expected %0d", rep_wr_group,
                            rep_wr_reduce, kept.reduce));
+          if (rep_wr_coll !== kept.coll)
+            fail($sformatf("replicator collective of group %0d is %0d, expected %0d", rep_wr_group,
+                           rep_wr_coll, kept.coll));
+          if (kept.coll != `KAY_COLL_ALLREDUCE) rep_strided_writes++;
         end
       end
     end
@@ -824,6 +843,7 @@ module tb_control;
   int down_pct = 0;
   int down_checked = 0;
   int reduce_lookups[8] = '{default: 0};
+  int coll_lookups[4] = '{default: 0};
 
   localparam logic [`KAY_REDUCE_W-1:0] OPERATORS[4] = '{
       `KAY_REDUCE_SUM,
@@ -865,7 +885,8 @@ module tb_control;
       if (lk_members !== '0 || lk_port_members !== '0) return "masks of a free group";
       if (lk_children !== '0 || lk_role !== `KAY_ROLE_ROOT || lk_parent_port !== '0 ||
           lk_epoch !== '0 || lk_uplink_rank !== '0 || lk_ptimeout !== '0 ||
-          lk_retry_limit !== '0 || lk_retry_delay !== '0 || lk_reduce !== `KAY_REDUCE_SUM)
+          lk_retry_limit !== '0 || lk_retry_delay !== '0 || lk_reduce !== `KAY_REDUCE_SUM ||
+          lk_coll !== `KAY_COLL_ALLREDUCE)
         return "tree fields of a free group";
       return "";
     end
@@ -878,6 +899,7 @@ module tb_control;
     if (lk_retry_limit !== view.ctx.retries) return "retry limit";
     if (lk_retry_delay !== view.ctx.delay) return "retry delay";
     if (lk_reduce !== view.ctx.reduce) return "operator";
+    if (lk_coll !== view.ctx.coll) return "collective";
     if (lk_members !== narrow(view.ctx.members)) return "members";
     if (lk_port_members !== narrow(view.ctx.masks[port])) return "port members";
     if (lk_in_fmt !== view.ctx.in_fmt) return "in_fmt";
@@ -920,7 +942,10 @@ module tb_control;
         group = request[7:0];
         port = request[10:8];
         lookups_checked++;
-        if (lk_group_valid) reduce_lookups[lk_reduce]++;
+        if (lk_group_valid) begin
+          reduce_lookups[lk_reduce]++;
+          coll_lookups[lk_coll]++;
+        end
         if (cycle - sent != `KAY_LOOKUP_LAT)
           fail($sformatf("lookup answered after %0d cycles", cycle - sent));
         if (lk_resp_port !== 3'(port)) fail("lookup answered for the wrong port");
@@ -1531,6 +1556,7 @@ module tb_control;
       ctx.cfg1 = $urandom();
       ctx.ptimeout = $urandom();
       ctx.reduce = $urandom();
+      ctx.coll = $urandom();
       ctx.members = {$urandom(), $urandom()};
       for (int p = 0; p < 8; p++) ctx.masks[p] = {$urandom(), $urandom()};
       stage_context(ctx);
@@ -1856,9 +1882,9 @@ module tb_control;
     logic [31:0] status;
     $display("reduction operator");
 
-    // Only bits 6:4 and 1:0 are kept
+    // Only bits 9:8, 6:4 and 1:0 are kept
     axi_write(`KAY_REG_CFG2, 32'hFFFF_FFFD);
-    expect_read(`KAY_REG_CFG2, 32'h0000_0071, "CFG2 with reserved bits written");
+    expect_read(`KAY_REG_CFG2, 32'h0000_0371, "CFG2 with reserved bits written");
     axi_write(`KAY_REG_CFG2, 32'h0000_0003);
     expect_read(`KAY_REG_CFG2, 32'h0000_0003, "CFG2 code 3");
 
@@ -2733,6 +2759,212 @@ module tb_control;
 
 
   // ==========================================================================
+  // Collectives
+  // ==========================================================================
+
+  function automatic logic [63:0] low_ranks(input int count);
+    return (count >= 64) ? '1 : ((64'd1 << count) - 64'd1);
+  endfunction
+
+  // A root of ranks 0 to count - 1, spread over the ports at random
+  function automatic context_t strided_context(input logic [1:0] coll, input int count);
+    context_t ctx;
+    int port;
+    ctx = random_context();
+    ctx.coll = coll;
+    ctx.members = low_ranks(count);
+    for (int p = 0; p < 8; p++) ctx.masks[p] = '0;
+    for (int r = 0; r < count; r++) begin
+      port = $urandom_range(0, PORTS - 1);
+      ctx.masks[port][r] = 1'b1;
+    end
+    if (coll == `KAY_COLL_GATHER) ctx.reduce = `KAY_REDUCE_SUM;
+    return ctx;
+  endfunction
+
+  // A tree group of ranks 0 to count - 1 on an uplink group no active group
+  // holds. Needs PORTS > 1, because the parent port carries no member.
+  function automatic context_t strided_tree_context(input logic [1:0] coll, input logic [1:0] role,
+                                                    input int count);
+    context_t ctx;
+    int uplink;
+    do uplink = $urandom_range(0, 255); while (uplink_owner(uplink) >= 0);
+    ctx = tree_context(role, uplink);
+    ctx.coll = coll;
+    ctx.members = low_ranks(count);
+    for (int p = 0; p < 8; p++) ctx.masks[p] = '0;
+    for (int r = 0; r < count; r++) ctx.masks[r%(PORTS-1)][r] = 1'b1;
+    ctx.children = (role == `KAY_ROLE_LEAF) ? 64'd0 : 64'd1;
+    if (coll == `KAY_COLL_GATHER) ctx.reduce = `KAY_REDUCE_SUM;
+    return ctx;
+  endfunction
+
+  // Tears a group down and waits until it is free again
+  task automatic teardown_and_free(input int group);
+    logic [31:0] status;
+    command(`KAY_CMD_TEARDOWN, group, status);
+    if (status !== 32'h4) fail($sformatf("teardown of group %0d: CMD_STATUS %08h", group, status));
+    step(10);
+    expect_state(group, `KAY_GSTAT_FREE, view_now[group].generation, "after teardown");
+  endtask
+
+  // A context refused for its collective alone: it is refused as staged, and
+  // loads as an allreduce group, which is torn down again
+  task automatic expect_collective_refused(input int group, input context_t bad,
+                                           input string what);
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group, what);
+    bad.coll = `KAY_COLL_ALLREDUCE;
+    load_group(group, bad);
+    teardown_and_free(group);
+  endtask
+
+  // Loads a context that must be taken, and reads it back into staging
+  // registers that held another context
+  task automatic load_and_read_back(input int group, input context_t ctx, input string what);
+    logic [31:0] status;
+    context_t other;
+    load_group(group, ctx);
+    other = random_context();
+    other.coll = 2'(~ctx.coll);
+    stage_context(other);
+    command(`KAY_CMD_READ, group, status);
+    if (status !== 32'h4) fail($sformatf("%s: READ gave CMD_STATUS %08h", what, status));
+    expect_read(`KAY_REG_CFG2, cfg2_word(ctx), {what, " CFG2"});
+    check_staging(stored(ctx), what);
+  endtask
+
+  task automatic test_collectives();
+    int taken[$];
+    int groups_before[$];
+    int lookups_before[4];
+    int reps_before;
+    int group;
+    int spare;
+    int count;
+    int rank;
+    context_t ctx;
+    context_t bad;
+    string name;
+    $display("collectives");
+    lookups_on = 1'b0;
+    step(6);
+    groups_before = lookup_groups;
+    lookups_before = coll_lookups;
+    reps_before = rep_strided_writes;
+
+    // The field in the staging register
+    axi_write(`KAY_REG_CFG2, 32'h0000_0300);
+    expect_read(`KAY_REG_CFG2, 32'h0000_0300, "CFG2 collective 3");
+    axi_write(`KAY_REG_CFG2, 32'h0000_0100);
+    expect_read(`KAY_REG_CFG2, 32'h0000_0100, "CFG2 reduce-scatter");
+    axi_write(`KAY_REG_CFG2, 32'h0000_0251);
+    expect_read(`KAY_REG_CFG2, 32'h0000_0251, "CFG2 all-gather with other fields");
+
+    // Refusals, each next to a context that loads
+    spare = free_group(taken);
+    taken.push_back(spare);
+    bad = random_context();
+    bad.coll = 2'd3;
+    expect_collective_refused(spare, bad, "collective 3");
+    bad = strided_context(`KAY_COLL_SCATTER, $urandom_range(1, MM));
+    bad.coll = 2'd3;
+    expect_collective_refused(spare, bad, "collective 3 on ranks 0 to N - 1");
+
+    for (int coll = `KAY_COLL_SCATTER; coll <= `KAY_COLL_GATHER; coll++) begin
+      name = (coll == `KAY_COLL_SCATTER) ? "reduce-scatter" : "all-gather";
+
+      // Tree groups
+      if (PORTS > 1) begin
+        bad = strided_tree_context(2'(coll), `KAY_ROLE_LEAF, $urandom_range(1, MM));
+        expect_collective_refused(spare, bad, {name, " leaf"});
+        bad = strided_tree_context(2'(coll), `KAY_ROLE_INTER, $urandom_range(1, MM));
+        expect_collective_refused(spare, bad, {name, " intermediate"});
+        bad = strided_tree_context(2'(coll), `KAY_ROLE_ROOT, $urandom_range(1, MM));
+        expect_collective_refused(spare, bad, {name, " root with children"});
+      end
+
+      // Member bitmaps other than ranks 0 to N - 1
+      count = $urandom_range(2, MM);
+      bad = strided_context(2'(coll), count);
+      rank = $urandom_range(0, count - 2);
+      bad.members[rank] = 1'b0;
+      for (int p = 0; p < 8; p++) bad.masks[p][rank] = 1'b0;
+      expect_collective_refused(spare, bad, $sformatf("%s without rank %0d of %0d", name, rank,
+                                                      count));
+      count = $urandom_range(1, MM - 1);
+      bad = strided_context(2'(coll), count);
+      bad.members = bad.members << 1;
+      for (int p = 0; p < 8; p++) bad.masks[p] = bad.masks[p] << 1;
+      expect_collective_refused(spare, bad, $sformatf("%s of ranks 1 to %0d", name, count));
+      bad = strided_context(2'(coll), 1);
+      bad.members = 64'd1 << (MM - 1);
+      for (int p = 0; p < 8; p++) bad.masks[p] = '0;
+      bad.masks[PORTS-1][MM-1] = 1'b1;
+      expect_collective_refused(spare, bad, {name, " of the top rank alone"});
+    end
+
+    // All-gather operators
+    bad = strided_context(`KAY_COLL_GATHER, $urandom_range(1, MM));
+    bad.reduce = `KAY_REDUCE_MIN;
+    expect_collective_refused(spare, bad, "all-gather minimum");
+    bad.reduce = `KAY_REDUCE_MAX;
+    expect_collective_refused(spare, bad, "all-gather maximum");
+    bad = exact_context(strided_context(`KAY_COLL_GATHER, $urandom_range(1, MM)), $urandom_range(
+                        2, SLOTS));
+    expect_collective_refused(spare, bad, "all-gather exact");
+
+    // Accepted contexts, read back
+    for (int coll = `KAY_COLL_SCATTER; coll <= `KAY_COLL_GATHER; coll++) begin
+      name = (coll == `KAY_COLL_SCATTER) ? "reduce-scatter" : "all-gather";
+      group = free_group(taken);
+      taken.push_back(group);
+      load_and_read_back(group, strided_context(2'(coll), 1), {name, " of one member"});
+      group = free_group(taken);
+      taken.push_back(group);
+      load_and_read_back(group, strided_context(2'(coll), MM), $sformatf("%s of %0d members",
+                                                                         name, MM));
+    end
+    group = free_group(taken);
+    taken.push_back(group);
+    ctx = strided_context(`KAY_COLL_GATHER, $urandom_range(1, MM));
+    load_and_read_back(group, ctx, "all-gather sum");
+    foreach (OPERATORS[index]) begin
+      group = free_group(taken);
+      taken.push_back(group);
+      ctx = strided_context(`KAY_COLL_SCATTER, $urandom_range(1, MM));
+      ctx.reduce = OPERATORS[index];
+      if (ctx.reduce == `KAY_REDUCE_EXACT) ctx = exact_context(ctx, $urandom_range(2, SLOTS));
+      load_and_read_back(group, ctx, $sformatf("reduce-scatter operator %0d", ctx.reduce));
+    end
+    group = free_group(taken);
+    taken.push_back(group);
+    load_and_read_back(group, random_context(), "allreduce beside the collectives");
+    if (rep_strided_writes < reps_before + 8)
+      fail($sformatf("%0d replicator writes of a collective group", rep_strided_writes -
+                     reps_before));
+
+    // Lookups of every collective, the spare group free
+    lookup_groups = taken;
+    lookups_on = 1'b1;
+    step(400);
+    lookups_on = 1'b0;
+    step(6);
+    for (int coll = `KAY_COLL_ALLREDUCE; coll <= `KAY_COLL_GATHER; coll++) begin
+      if (coll_lookups[coll] == lookups_before[coll])
+        fail($sformatf("no lookup returned collective %0d", coll));
+    end
+    if (coll_lookups[3] != 0) fail("a lookup returned collective 3");
+
+    // Free the groups for the later steps
+    foreach (taken[index]) begin
+      if (view_now[taken[index]].status == `KAY_GSTAT_ACTIVE) teardown_and_free(taken[index]);
+    end
+    lookup_groups = groups_before;
+    clear_interrupts();
+  endtask
+
+  // ==========================================================================
   // Fault decisions
   // ==========================================================================
 
@@ -2822,6 +3054,7 @@ module tb_control;
     test_first_error();
     test_records();
     test_tree();
+    test_collectives();
     test_fault_decisions();
     test_reset_in_traffic();
     lookups_on = 1'b0;
