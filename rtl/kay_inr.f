@@ -17,6 +17,7 @@ rtl/kay_sat_check_elem.v
 rtl/kay_sat_check.v
 rtl/kay_lookup_arb.v
 rtl/kay_pkt_buffer.v
+rtl/kay_owner.v
 rtl/kay_ingress.v
 rtl/kay_stats_port.v
 rtl/kay_stats_port2.v

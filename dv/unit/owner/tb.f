@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/kay_owner.v
+dv/unit/owner/tb_owner.sv
