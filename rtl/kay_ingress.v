@@ -51,6 +51,7 @@ module kay_ingress #(
     input  wire [                    `KAY_MEMBERS_W-1:0] lk_member_count,
     input  wire [                    `KAY_TIMEOUT_W-1:0] lk_timeout,
     input  wire [                     `KAY_REDUCE_W-1:0] lk_reduce,
+    input  wire [                       `KAY_COLL_W-1:0] lk_coll,
     input  wire                                          pb_alloc_avail,
     input  wire [                   `KAY_PB_BLOCK_W-1:0] pb_alloc_block,
     output wire                                          pb_alloc_en,
@@ -85,6 +86,9 @@ module kay_ingress #(
     output wire [                      `KAY_RETRY_W-1:0] desc_retry_limit,
     output wire [                      `KAY_DELAY_W-1:0] desc_retry_delay,
     output wire [                     `KAY_REDUCE_W-1:0] desc_reduce,
+    output wire [                       `KAY_COLL_W-1:0] desc_coll,
+    output wire [                       `KAY_RANK_W-1:0] desc_owner,
+    output wire [                     `KAY_REASON_W-1:0] desc_fault,
     output wire                                          rec_valid,
     output wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     output wire [                      `KAY_COUNT_W-1:0] rec_count,
@@ -142,6 +146,7 @@ module kay_ingress #(
   localparam [CREDIT_W-1:0] CREDIT_FULL = CREDITS;
   localparam [BEAT_W-1:0] BEAT_ONE = 1;
   localparam [STORED_W-1:0] STORED_ONE = 1;
+  localparam [`KAY_MEMBERS_W-1:0] MEMBERS_ONE = 1;
   localparam [15:0] HEADER_KEEP = {`KAY_HDR_BYTES{1'b1}};
   localparam [31:0] PORT_VALUE = PORT_INDEX;
   localparam [`KAY_PORT_W-1:0] THIS_PORT = PORT_VALUE[`KAY_PORT_W-1:0];
@@ -302,10 +307,14 @@ module kay_ingress #(
   // Block allocation and write
   wire [LIST_INDEX_W-1:0] list_index = stored_reg[STORED_W-1:BEAT_W];
   wire [      BEAT_W-1:0] block_beat = stored_reg[BEAT_W-1:0];
+  wire                    block_start = (block_beat == {BEAT_W{1'b0}});
   wire                    store = beat_payload && in_length;
-  wire                    allocate = store && (block_beat == {BEAT_W{1'b0}});
+  wire                    allocate = store && block_start;
   wire [     BLOCK_W-1:0] listed_block = list_reg[list_index*BLOCK_W+:BLOCK_W];
-  wire [     BLOCK_W-1:0] store_block = allocate ? pb_alloc_block : listed_block;
+
+  // The block follows the beat count alone. It is used only with pb_wr_en,
+  // and the length check behind store would otherwise reach this output.
+  wire [     BLOCK_W-1:0] store_block = block_start ? pb_alloc_block : listed_block;
 
   assign pb_alloc_en = allocate;
   assign pb_wr_en    = store;
@@ -394,6 +403,8 @@ module kay_ingress #(
   reg [`KAY_EPOCH_W-1:0] entry_wire_epoch_reg[0:PENDING-1];
   reg [`KAY_REDUCE_W-1:0] entry_wire_reduce_reg[0:PENDING-1];
   reg [`KAY_FMT_W-1:0] entry_wire_out_fmt_reg[0:PENDING-1];
+  reg [`KAY_COLL_W-1:0] entry_wire_coll_reg[0:PENDING-1];
+  reg entry_header_user_reg[0:PENDING-1];
   reg entry_down_reg[0:PENDING-1];
   reg entry_ecc_flag_reg[0:PENDING-1];
   reg entry_range_flag_reg[0:PENDING-1];
@@ -427,6 +438,10 @@ module kay_ingress #(
   reg [`KAY_RETRY_W-1:0] entry_retry_limit_reg[0:PENDING-1];
   reg [`KAY_DELAY_W-1:0] entry_retry_delay_reg[0:PENDING-1];
   reg [`KAY_REDUCE_W-1:0] entry_reduce_reg[0:PENDING-1];
+  reg [`KAY_COLL_W-1:0] entry_coll_reg[0:PENDING-1];
+  reg entry_gather_reg[0:PENDING-1];
+  reg [`KAY_RANK_W-1:0] entry_owner_reg[0:PENDING-1];
+  reg entry_owner_ok_reg[0:PENDING-1];
 
   reg [PTR_W-1:0] req_ptr_reg;
   reg [PTR_W-1:0] resp_ptr_reg;
@@ -436,7 +451,6 @@ module kay_ingress #(
   wire [PEND_W-1:0] req = req_ptr_reg[PEND_W-1:0];
   wire [PEND_W-1:0] resp = resp_ptr_reg[PEND_W-1:0];
   wire [PEND_W-1:0] head = head_ptr_reg[PEND_W-1:0];
-  wire [PENDING-1:0] resp_hot = {{(PENDING - 1) {1'b0}}, 1'b1} << resp;
 
   // Header fields. Results and NACKs come from the parent and are looked up
   // through the uplink map.
@@ -458,6 +472,8 @@ module kay_ingress #(
       entry_wire_epoch_reg[tail] <= beat_data_reg[`KAY_HDR_EPOCH];
       entry_wire_reduce_reg[tail] <= beat_data_reg[`KAY_HDR_REDUCE];
       entry_wire_out_fmt_reg[tail] <= beat_data_reg[`KAY_HDR_OUT_FMT];
+      entry_wire_coll_reg[tail] <= beat_data_reg[`KAY_HDR_COLL];
+      entry_header_user_reg[tail] <= beat_user_reg;
       entry_down_reg[tail] <= header_down;
       entry_ecc_flag_reg[tail] <= header_ecc_flag;
       entry_range_flag_reg[tail] <= header_range_flag;
@@ -547,17 +563,23 @@ module kay_ingress #(
     endcase
   end
 
-  // Contributions and results must also carry the group's operator and
-  // exact flag, and a result for an exact group its output format, because
-  // the root rounded that result for the format.
+  // Contributions and results must also carry the group's operator, exact
+  // flag and collective, and a result for an exact group its output format,
+  // because the root rounded that result for the format.
   wire [`KAY_FMT_W-1:0] expected_format = (rank_child || resp_down) ? `KAY_FMT_FP32 : lk_in_fmt;
   wire format_checked = (resp_opcode == `KAY_OP_CONTRIB) || (resp_opcode == `KAY_OP_RESULT);
   wire format_match = (resp_format == {1'b0, expected_format});
   wire reduce_match = (entry_wire_reduce_reg[resp] == lk_reduce);
   wire out_fmt_checked = (resp_opcode == `KAY_OP_RESULT) && lk_reduce[`KAY_REDUCE_EXACT_BIT];
   wire out_fmt_match = (entry_wire_out_fmt_reg[resp] == lk_out_fmt);
+  wire coll_match = (entry_wire_coll_reg[resp] == lk_coll);
   wire format_ok = !format_checked ||
-      (format_match && reduce_match && (!out_fmt_checked || out_fmt_match));
+      (format_match && reduce_match && coll_match && (!out_fmt_checked || out_fmt_match));
+
+  // An all-gather chunk has one contributor, its owner, whose contribution
+  // is the first and last arrival of every row
+  wire gather = (resp_opcode == `KAY_OP_CONTRIB) && (lk_coll == `KAY_COLL_GATHER);
+  wire [`KAY_MEMBERS_W-1:0] member_count = gather ? MEMBERS_ONE : lk_member_count;
 
   // A parent packet whose uplink group is not mapped keeps its header group
   wire [`KAY_GROUP_W-1:0] local_group = lk_group_valid ? lk_local_group : entry_group_reg[resp];
@@ -578,14 +600,63 @@ module kay_ingress #(
       entry_rank_ok_reg[resp]      <= rank_ok;
       entry_format_ok_reg[resp]    <= format_ok;
       entry_generation_reg[resp]   <= lk_generation;
-      entry_members_reg[resp]      <= lk_members;
       entry_quota_reg[resp]        <= lk_quota;
       entry_timeout_reg[resp]      <= lk_timeout;
       entry_out_fmt_reg[resp]      <= lk_out_fmt;
       entry_out_scale_reg[resp]    <= lk_out_scale;
       entry_sat_policy_reg[resp]   <= lk_sat_policy;
       entry_in_scale_reg[resp]     <= lk_in_scale;
-      entry_member_count_reg[resp] <= lk_member_count;
+      entry_member_count_reg[resp] <= member_count;
+      entry_coll_reg[resp]         <= lk_coll;
+      entry_gather_reg[resp]       <= gather;
+    end
+  end
+
+  // ==========================================================================
+  // Chunk owner
+  // ==========================================================================
+  // Every entry starts the owner at its lookup response. The owner returns
+  // in order a fixed number of cycles later, and the entry is judged only
+  // after that.
+
+  wire owner_valid;
+  wire [`KAY_RANK_W-1:0] owner_rank;
+  wire [PEND_W-1:0] owner_tag;
+
+  kay_owner #(
+      .MAX_MEMBERS(MAX_MEMBERS),
+      .TAG_W      (PEND_W)
+  ) u_owner (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(lookup_resp_valid),
+      .start_chunk(entry_chunk_reg[resp]),
+      .start_count(lk_member_count),
+      .start_tag  (resp),
+      .owner_valid(owner_valid),
+      .owner_rank (owner_rank),
+      .owner_tag  (owner_tag)
+  );
+
+  wire [PENDING-1:0] owner_tag_hot = {{(PENDING - 1) {1'b0}}, 1'b1} << owner_tag;
+  wire [MAX_MEMBERS-1:0] owner_hot = {{(MAX_MEMBERS - 1) {1'b0}}, 1'b1} << owner_rank;
+  wire owner_match = (entry_rank_reg[owner_tag] == {2'b00, owner_rank});
+
+  always @(posedge clk) begin
+    if (owner_valid) begin
+      entry_owner_reg[owner_tag]    <= owner_rank;
+      entry_owner_ok_reg[owner_tag] <= !entry_gather_reg[owner_tag] || owner_match;
+    end
+  end
+
+  // The member bitmap of an all-gather contribution is the owner's bit, so
+  // the tracker completes the slot on the owner's contribution alone
+  always @(posedge clk) begin
+    if (lookup_resp_valid) begin
+      entry_members_reg[resp] <= lk_members;
+    end
+    if (owner_valid && entry_gather_reg[owner_tag]) begin
+      entry_members_reg[owner_tag] <= owner_hot;
     end
   end
 
@@ -596,29 +667,63 @@ module kay_ingress #(
   reg [CREDIT_W-1:0] credit_reg;
   reg [`KAY_REASON_W-1:0] reason;
 
-  wire head_ready = (head_ptr_reg != resp_ptr_reg) && entry_complete_reg[head];
   wire protocol_bad = entry_protocol_bad_reg[head];
 
-  // Ready to pass, per entry. desc_valid reaches the tracker's port
-  // arbiter, so it is taken from these flags through a one-hot head rather
-  // than through the binary head, whose fan-out to every entry field is
-  // large.
+  // Judged and ready to pass, per entry. desc_valid reaches the tracker's
+  // port arbiter, so it is taken from these flags through a one-hot head
+  // rather than through the binary head, whose fan-out to every entry field
+  // is large.
   reg [PENDING-1:0] head_hot_reg;
-  reg [PENDING-1:0] entry_responded_reg;
+  reg [PENDING-1:0] entry_resolved_reg;
   reg [PENDING-1:0] entry_pass;
+  reg [PENDING-1:0] entry_fault;
 
   integer pass_index;
 
+  // An all-gather contribution with a clean header beat that passes the
+  // header checks but not the payload checks goes to the tracker as a fault,
+  // which answers it with an abort NACK. No other contributor would start
+  // the chunk's timeout.
   always @(*) begin
     for (pass_index = 0; pass_index < PENDING; pass_index = pass_index + 1) begin
       entry_pass[pass_index] = !entry_errored_reg[pass_index] && !entry_length_reg[pass_index] &&
           !entry_keep_reg[pass_index] && !entry_protocol_bad_reg[pass_index] &&
           entry_known_reg[pass_index] && entry_rank_ok_reg[pass_index] &&
+          entry_owner_ok_reg[pass_index] && entry_format_ok_reg[pass_index];
+      entry_fault[pass_index] = entry_gather_reg[pass_index] &&
+          !entry_header_user_reg[pass_index] && (entry_errored_reg[pass_index] ||
+          entry_length_reg[pass_index] || entry_keep_reg[pass_index]) &&
+          !entry_protocol_bad_reg[pass_index] && entry_known_reg[pass_index] &&
+          entry_rank_ok_reg[pass_index] && entry_owner_ok_reg[pass_index] &&
           entry_format_ok_reg[pass_index];
     end
   end
 
-  wire head_passes = |(head_hot_reg & entry_responded_reg & entry_complete_reg & entry_pass);
+  wire [PENDING-1:0] entry_ready = entry_resolved_reg & entry_complete_reg;
+  wire [PENDING-1:0] entry_sent = entry_pass | entry_fault;
+  wire head_ready = |(head_hot_reg & entry_ready);
+  wire head_sent = |(head_hot_reg & entry_sent);
+  wire head_fault = |(head_hot_reg & entry_fault);
+
+  // Fault reason of the head, by the order of the checks. It is taken
+  // through the one-hot head as desc_valid is.
+  reg [`KAY_REASON_W-1:0] fault_reason;
+  integer fault_index;
+
+  always @(*) begin
+    fault_reason = `KAY_RSN_ACCEPTED;
+    for (fault_index = 0; fault_index < PENDING; fault_index = fault_index + 1) begin
+      if (head_hot_reg[fault_index] && entry_fault[fault_index]) begin
+        if (entry_errored_reg[fault_index]) begin
+          fault_reason = fault_reason | `KAY_RSN_ERRORED;
+        end else if (entry_length_reg[fault_index]) begin
+          fault_reason = fault_reason | `KAY_RSN_LENGTH;
+        end else begin
+          fault_reason = fault_reason | `KAY_RSN_KEEP;
+        end
+      end
+    end
+  end
 
   always @(*) begin
     if (entry_errored_reg[head]) begin
@@ -631,7 +736,7 @@ module kay_ingress #(
       reason = `KAY_RSN_PROTOCOL;
     end else if (!entry_known_reg[head]) begin
       reason = `KAY_RSN_UNKNOWN;
-    end else if (!entry_rank_ok_reg[head]) begin
+    end else if (!entry_rank_ok_reg[head] || !entry_owner_ok_reg[head]) begin
       reason = `KAY_RSN_RANK;
     end else if (!entry_format_ok_reg[head]) begin
       reason = `KAY_RSN_FORMAT;
@@ -642,18 +747,19 @@ module kay_ingress #(
 
   // A packet takes a credit when one is left and never waits for one. A
   // refusal without a credit is answered later through the replicator.
-  wire pass = (reason == `KAY_RSN_ACCEPTED);
   wire credit_left = (credit_reg != {CREDIT_W{1'b0}});
   wire transfer = desc_valid && desc_ready;
   wire credit_taken = transfer && credit_left;
 
   // A drop waits for the statistics, and the packets behind it wait too
   wire drop_taken = drop_valid && drop_ready;
+  wire fault_taken = transfer && head_fault;
 
-  assign desc_valid = head_passes;
+  assign desc_valid = head_ready && head_sent;
   assign desc_credited = credit_left;
-  assign rec_valid = transfer;
-  assign drop_valid = head_ready && !pass;
+  assign desc_fault = fault_reason;
+  assign rec_valid = transfer && !head_fault;
+  assign drop_valid = head_ready && !head_sent;
   assign pop = transfer || drop_taken;
 
   // Descriptor and record
@@ -679,6 +785,8 @@ module kay_ingress #(
   assign desc_retry_limit = entry_retry_limit_reg[head];
   assign desc_retry_delay = entry_retry_delay_reg[head];
   assign desc_reduce = entry_reduce_reg[head];
+  assign desc_coll = entry_coll_reg[head];
+  assign desc_owner = entry_owner_reg[head];
 
   // A partial for the parent is neither scaled nor checked for overflow
   // here. The parent's result is checked when it is written.
@@ -697,12 +805,12 @@ module kay_ingress #(
   assign rec_reduce = entry_reduce_reg[head];
   assign rec_range = entry_range_flag_reg[head] && (head_result || entry_child_reg[head]);
 
-  // Drop event, which also returns the packet's blocks
+  // Drop event. A drop and a fault descriptor return the packet's blocks.
   assign drop_reason = reason;
   assign drop_group = entry_local_group_reg[head];
   assign drop_chunk = entry_chunk_reg[head];
   assign drop_rank = entry_rank_reg[head];
-  assign pb_free_mask = drop_taken ? entry_mask_reg[head] : {BLOCKS{1'b0}};
+  assign pb_free_mask = (drop_taken || fault_taken) ? entry_mask_reg[head] : {BLOCKS{1'b0}};
 
   // ==========================================================================
   // Pointers and credits
@@ -717,13 +825,13 @@ module kay_ingress #(
       head_ptr_reg <= {PTR_W{1'b0}};
       credit_reg <= CREDIT_FULL;
       head_hot_reg <= {{(PENDING - 1) {1'b0}}, 1'b1};
-      entry_responded_reg <= {PENDING{1'b0}};
+      entry_resolved_reg <= {PENDING{1'b0}};
     end else begin
       if (pop) begin
         head_hot_reg <= {head_hot_reg[PENDING-2:0], head_hot_reg[PENDING-1]};
       end
-      entry_responded_reg <= (entry_responded_reg & ~({PENDING{pop}} & head_hot_reg))
-          | ({PENDING{lookup_resp_valid}} & resp_hot);
+      entry_resolved_reg <= (entry_resolved_reg & ~({PENDING{pop}} & head_hot_reg))
+          | ({PENDING{owner_valid}} & owner_tag_hot);
       if (lookup_req_valid && lookup_req_ready) begin
         req_ptr_reg <= req_ptr_reg + PTR_ONE;
       end

@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_ingress_checker.sv
-// Assertions for the ingress handshakes, credits and scales
+// Assertions for the ingress handshakes, credits, scales and owner
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -37,13 +37,26 @@ module kay_ingress_checker #(
     input logic [                       MAX_MEMBERS-1:0] desc_members,
     input logic                                          desc_credited,
     input logic [                     `KAY_REDUCE_W-1:0] desc_reduce,
+    input logic [                       `KAY_COLL_W-1:0] desc_coll,
+    input logic [                       `KAY_RANK_W-1:0] desc_owner,
+    input logic [                     `KAY_REASON_W-1:0] desc_fault,
     input logic [                     `KAY_REDUCE_W-1:0] rec_reduce,
+    input logic [                    `KAY_MEMBERS_W-1:0] rec_member_count,
     input logic                                          format_match,
     input logic                                          format_ok,
     input logic                                          format_checked,
     input logic [                                   3:0] resp_opcode,
     input logic [                     `KAY_REDUCE_W-1:0] lk_reduce,
     input logic [                        `KAY_FMT_W-1:0] lk_out_fmt,
+    input logic [                       `KAY_COLL_W-1:0] lk_coll,
+    input logic [                    `KAY_MEMBERS_W-1:0] lk_member_count,
+    input logic                                          rank_ok,
+    input logic                                          gather,
+    input logic                                          owner_valid,
+    input logic [                                   1:0] owner_tag,
+    input logic                                          owner_match,
+    input logic [                                   3:0] entry_resolved_reg,
+    input logic                                          head_fault,
     input logic                                          rec_valid,
     input logic [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     input logic                                          credit_tracker,
@@ -66,11 +79,11 @@ module kay_ingress_checker #(
     input logic [                                   2:0] tail_ptr_reg,
     input logic [                                   1:0] resp,
     input logic                                          head_ready,
-    input logic                                          pass,
     input logic [                                   3:0] head_hot_reg,
     input logic [                                   1:0] head,
     input logic                                          beat_header,
     input logic                                          beat_last_reg,
+    input logic                                          beat_user_reg,
     input logic [                           LANES*8-1:0] beat_data_reg,
     input logic [                             LANES-1:0] beat_keep_reg,
     input logic [                                   3:0] header_format,
@@ -112,7 +125,7 @@ module kay_ingress_checker #(
   a_desc_hold :
   assert property (rst_n && desc_valid && !desc_ready |=> desc_valid && $stable(
       {desc_opcode, desc_group, desc_chunk, desc_rank, desc_count, desc_generation, desc_members,
-       desc_reduce}
+       desc_reduce, desc_coll, desc_owner, desc_fault}
   ))
   else $error("ingress %0d: descriptor withdrawn or changed", PORT_INDEX);
 
@@ -146,8 +159,8 @@ module kay_ingress_checker #(
   else $error("ingress %0d: descriptor rank %0d out of range", PORT_INDEX, desc_rank);
 
   a_desc_count :
-  assert property (desc_valid && desc_opcode <= `KAY_OP_RESULT |-> desc_count != 0 &&
-                   desc_count <= 16 * LANES)
+  assert property (desc_valid && desc_fault == `KAY_RSN_ACCEPTED && desc_opcode <= `KAY_OP_RESULT
+                   |-> desc_count != 0 && desc_count <= 16 * LANES)
   else $error("ingress %0d: descriptor count %0d out of range", PORT_INDEX, desc_count);
 
   a_desc_header_only :
@@ -156,7 +169,7 @@ module kay_ingress_checker #(
   else $error("ingress %0d: header-only descriptor with count %0d", PORT_INDEX, desc_count);
 
   a_record_with_desc :
-  assert property (rec_valid == (desc_valid && desc_ready))
+  assert property (rec_valid == (desc_valid && desc_ready && desc_fault == `KAY_RSN_ACCEPTED))
   else $error("ingress %0d: lane record apart from the descriptor transfer", PORT_INDEX);
 
   // Drops
@@ -169,8 +182,9 @@ module kay_ingress_checker #(
   else $error("ingress %0d: drop reason %0d", PORT_INDEX, drop_reason);
 
   a_free_with_drop :
-  assert property (pb_free_mask != '0 |-> drop_valid && drop_ready)
-  else $error("ingress %0d: blocks freed without a drop", PORT_INDEX);
+  assert property (pb_free_mask != '0 |-> (drop_valid && drop_ready) ||
+                   (desc_valid && desc_ready && desc_fault != `KAY_RSN_ACCEPTED))
+  else $error("ingress %0d: blocks freed without a drop or a fault", PORT_INDEX);
 
   a_drop_hold :
   assert property (rst_n && drop_valid && !drop_ready |=> drop_valid && $stable(
@@ -222,16 +236,27 @@ module kay_ingress_checker #(
                    3'(tail_ptr_reg - head_ptr_reg) <= PENDING)
   else $error("ingress %0d: pending pointers out of order", PORT_INDEX);
 
-  // The one-hot head and the per-entry pass flags give the judgement of the
-  // binary head
+  // The one-hot head and the per-entry pass and fault flags give the
+  // judgement of the binary head
   a_head_hot :
   assert property (head_hot_reg == 4'(1 << head_ptr_reg[1:0]))
   else $error("ingress %0d: one-hot head %b, head pointer %0d", PORT_INDEX, head_hot_reg, head_ptr_reg);
 
+  wire pass = (drop_reason == `KAY_RSN_ACCEPTED);
+
   a_desc_valid_judged :
-  assert property (desc_valid == (head_ready && pass))
-  else $error("ingress %0d: desc_valid %0b against head ready %0b and pass %0b", PORT_INDEX,
-              desc_valid, head_ready, pass);
+  assert property (desc_valid == (head_ready && (pass || head_fault)))
+  else $error("ingress %0d: desc_valid %0b against head ready %0b, pass %0b and fault %0b",
+              PORT_INDEX, desc_valid, head_ready, pass, head_fault);
+
+  a_drop_valid_judged :
+  assert property (drop_valid == (head_ready && !pass && !head_fault))
+  else $error("ingress %0d: drop_valid %0b against head ready %0b, pass %0b and fault %0b",
+              PORT_INDEX, drop_valid, head_ready, pass, head_fault);
+
+  a_fault_judged :
+  assert property (desc_valid && head_fault |-> desc_fault == drop_reason)
+  else $error("ingress %0d: fault %0d against reason %0d", PORT_INDEX, desc_fault, drop_reason);
 
   a_header_entry :
   assert property (s_axis_tvalid && s_axis_tready && expect_header_reg |-> reserved_reg < PENDING)
@@ -306,11 +331,15 @@ module kay_ingress_checker #(
   // Header fields of each pending packet, as received
   logic [`KAY_REDUCE_W-1:0] wire_reduce[PENDING];
   logic [   `KAY_FMT_W-1:0] wire_out_fmt[PENDING];
+  logic [  `KAY_COLL_W-1:0] wire_coll[PENDING];
+  logic                     header_user[PENDING];
 
   always_ff @(posedge clk) begin
     if (beat_header) begin
       wire_reduce[tail_ptr_reg[1:0]]  <= beat_data_reg[`KAY_HDR_REDUCE];
       wire_out_fmt[tail_ptr_reg[1:0]] <= beat_data_reg[`KAY_HDR_OUT_FMT];
+      wire_coll[tail_ptr_reg[1:0]]    <= beat_data_reg[`KAY_HDR_COLL];
+      header_user[tail_ptr_reg[1:0]]  <= beat_user_reg;
     end
   end
 
@@ -318,21 +347,114 @@ module kay_ingress_checker #(
   wire exact_only = (wire_reduce[resp][1:0] == lk_reduce[1:0]) && !reduce_same;
   wire out_fmt_used = (resp_opcode == `KAY_OP_RESULT) && lk_reduce[`KAY_REDUCE_EXACT_BIT];
   wire out_fmt_same = (wire_out_fmt[resp] == lk_out_fmt);
+  wire coll_same = (wire_coll[resp] == lk_coll);
 
   a_format_fields :
   assert property (lookup_resp_valid |-> format_ok == (!format_checked ||
-                   (format_match && reduce_same && (!out_fmt_used || out_fmt_same))))
+                   (format_match && reduce_same && coll_same && (!out_fmt_used || out_fmt_same))))
   else
     $error(
-        "ingress %0d: format check %0b for opcode %0d, operator %0d of %0d, out_fmt %0d of %0d",
+        "ingress %0d: format %0b, opcode %0d, operator %0d/%0d, out_fmt %0d/%0d, coll %0d/%0d",
         PORT_INDEX,
         $sampled(format_ok),
         $sampled(resp_opcode),
         $sampled(wire_reduce[resp]),
         $sampled(lk_reduce),
         $sampled(wire_out_fmt[resp]),
-        $sampled(lk_out_fmt)
+        $sampled(lk_out_fmt),
+        $sampled(wire_coll[resp]),
+        $sampled(lk_coll)
     );
+
+  // ==========================================================================
+  // Owner and fault descriptors
+  // ==========================================================================
+
+  localparam int OWNER_LATENCY = 3;
+
+  // Member count of each pending packet's group, as looked up
+  logic [`KAY_MEMBERS_W-1:0] group_count[PENDING];
+
+  always_ff @(posedge clk) begin
+    if (lookup_resp_valid) begin
+      group_count[resp] <= lk_member_count;
+    end
+  end
+
+  a_owner_latency :
+  assert property (lookup_resp_valid |-> ##OWNER_LATENCY owner_valid && owner_tag == $past(
+      resp, OWNER_LATENCY
+  ))
+  else $error("ingress %0d: owner not back %0d cycles after the lookup", PORT_INDEX, OWNER_LATENCY);
+
+  a_owner_started :
+  assert property (owner_valid |-> $past(lookup_resp_valid, OWNER_LATENCY))
+  else $error("ingress %0d: owner with no lookup response before it", PORT_INDEX);
+
+  a_owner_once :
+  assert property (owner_valid |-> !entry_resolved_reg[owner_tag])
+  else $error("ingress %0d: owner returned to entry %0d twice", PORT_INDEX, owner_tag);
+
+  a_desc_owner_range :
+  assert property (desc_valid && group_count[head] != 0 |-> desc_owner < group_count[head])
+  else
+    $error("ingress %0d: owner %0d of a group of %0d members", PORT_INDEX, $sampled(desc_owner),
+           $sampled(group_count[head]));
+
+  a_desc_owner :
+  assert property (desc_valid && group_count[head] != 0 |->
+                   desc_owner == desc_chunk % group_count[head])
+  else
+    $error(
+        "ingress %0d: owner %0d of chunk %0d in a group of %0d members",
+        PORT_INDEX,
+        $sampled(desc_owner),
+        $sampled(desc_chunk),
+        $sampled(group_count[head])
+    );
+
+  a_gather_owner :
+  assert property (desc_valid && desc_coll == `KAY_COLL_GATHER && desc_opcode == `KAY_OP_CONTRIB |->
+                   desc_rank == desc_owner && desc_members == MAX_MEMBERS'(1) << desc_owner)
+  else
+    $error(
+        "ingress %0d: all-gather contribution of rank %0d to owner %0d with members %h",
+        PORT_INDEX,
+        $sampled(desc_rank),
+        $sampled(desc_owner),
+        $sampled(desc_members)
+    );
+
+  a_gather_record :
+  assert property (rec_valid && desc_coll == `KAY_COLL_GATHER |-> rec_member_count == 1)
+  else
+    $error("ingress %0d: all-gather record with member count %0d", PORT_INDEX,
+           $sampled(rec_member_count));
+
+  a_fault_reason :
+  assert property (desc_valid |-> desc_fault inside {`KAY_RSN_ACCEPTED, `KAY_RSN_ERRORED,
+                                                     `KAY_RSN_LENGTH, `KAY_RSN_KEEP})
+  else $error("ingress %0d: descriptor with fault %0d", PORT_INDEX, $sampled(desc_fault));
+
+  a_fault_gather :
+  assert property (desc_valid && desc_fault != `KAY_RSN_ACCEPTED |->
+                   desc_coll == `KAY_COLL_GATHER && desc_opcode == `KAY_OP_CONTRIB)
+  else
+    $error(
+        "ingress %0d: fault %0d for collective %0d opcode %0d",
+        PORT_INDEX,
+        $sampled(desc_fault),
+        $sampled(desc_coll),
+        $sampled(desc_opcode)
+    );
+
+  a_fault_no_record :
+  assert property (desc_valid && desc_ready && desc_fault != `KAY_RSN_ACCEPTED |-> !rec_valid)
+  else $error("ingress %0d: lane record with a fault descriptor", PORT_INDEX);
+
+  a_fault_clean_header :
+  assert property (desc_valid && desc_fault != `KAY_RSN_ACCEPTED |-> !header_user[head])
+  else $error("ingress %0d: fault descriptor for a header beat with tuser", PORT_INDEX);
 
   // ==========================================================================
   // Cover points
@@ -345,13 +467,18 @@ module kay_ingress_checker #(
   logic [PENDING-1:0] exact_cause;
   logic [PENDING-1:0] out_fmt_cause;
   logic [PENDING-1:0] out_fmt_other;
+  logic [PENDING-1:0] coll_cause;
 
   always_ff @(posedge clk) begin
     if (lookup_resp_valid) begin
-      format_fine[resp]   <= format_match && (!out_fmt_used || out_fmt_same);
-      exact_cause[resp]   <= format_match && exact_only && (!out_fmt_used || out_fmt_same);
-      out_fmt_cause[resp] <= format_match && reduce_same && out_fmt_used && !out_fmt_same;
+      format_fine[resp] <= format_match && coll_same && (!out_fmt_used || out_fmt_same);
+      exact_cause[resp] <= format_match && exact_only && coll_same &&
+          (!out_fmt_used || out_fmt_same);
+      out_fmt_cause[resp] <= format_match && reduce_same && coll_same && out_fmt_used &&
+          !out_fmt_same;
       out_fmt_other[resp] <= !out_fmt_same;
+      coll_cause[resp] <= format_match && reduce_same && !coll_same &&
+          (!out_fmt_used || out_fmt_same);
     end
   end
 
@@ -365,6 +492,44 @@ module kay_ingress_checker #(
 
   c_format_drop_out_fmt :
   cover property (format_drop && out_fmt_cause[head]);
+
+  c_format_drop_coll :
+  cover property (format_drop && coll_cause[head]);
+
+  // A rank drop of an all-gather contribution whose rank is a member on this
+  // port but not the chunk's owner
+  logic [PENDING-1:0] rank_fine;
+  logic [PENDING-1:0] owner_cause;
+
+  always_ff @(posedge clk) begin
+    if (lookup_resp_valid) begin
+      rank_fine[resp] <= rank_ok && gather;
+    end
+    if (owner_valid) begin
+      owner_cause[owner_tag] <= rank_fine[owner_tag] && !owner_match;
+    end
+  end
+
+  c_rank_drop_owner :
+  cover property (drop_valid && drop_ready && drop_reason == `KAY_RSN_RANK && owner_cause[head]);
+
+  c_gather_accepted :
+  cover property (rec_valid && desc_coll == `KAY_COLL_GATHER);
+
+  c_scatter_accepted :
+  cover property (rec_valid && desc_coll == `KAY_COLL_SCATTER);
+
+  c_fault_errored :
+  cover property (desc_valid && desc_ready && desc_fault == `KAY_RSN_ERRORED);
+
+  c_fault_length :
+  cover property (desc_valid && desc_ready && desc_fault == `KAY_RSN_LENGTH);
+
+  c_fault_keep :
+  cover property (desc_valid && desc_ready && desc_fault == `KAY_RSN_KEEP);
+
+  c_fault_uncredited :
+  cover property (desc_valid && desc_ready && desc_fault != `KAY_RSN_ACCEPTED && !desc_credited);
 
   // Another output format passes in a result of an ordinary group
   c_out_fmt_unchecked_result :

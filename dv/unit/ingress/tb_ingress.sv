@@ -1,6 +1,6 @@
 // ============================================================================
 // tb_ingress.sv
-// Self-checking testbench for the ingress and packet buffer
+// Self-checking testbench for the ingress, owner and packet buffer
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -77,6 +77,7 @@ module tb_ingress;
   logic [`KAY_RETRY_W-1:0] lk_retry_limit;
   logic [`KAY_DELAY_W-1:0] lk_retry_delay;
   logic [`KAY_REDUCE_W-1:0] lk_reduce;
+  logic [`KAY_COLL_W-1:0] lk_coll;
   wire req_down;
 
   wire pb_alloc_avail;
@@ -120,6 +121,9 @@ module tb_ingress;
   wire [`KAY_RETRY_W-1:0] desc_retry_limit;
   wire [`KAY_DELAY_W-1:0] desc_retry_delay;
   wire [`KAY_REDUCE_W-1:0] desc_reduce;
+  wire [`KAY_COLL_W-1:0] desc_coll;
+  wire [`KAY_RANK_W-1:0] desc_owner;
+  wire [`KAY_REASON_W-1:0] desc_fault;
   wire rec_valid;
   wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks;
   wire [`KAY_COUNT_W-1:0] rec_count;
@@ -201,6 +205,7 @@ module tb_ingress;
       .lk_retry_limit   (lk_retry_limit),
       .lk_retry_delay   (lk_retry_delay),
       .lk_reduce        (lk_reduce),
+      .lk_coll          (lk_coll),
       .pb_alloc_avail   (pb_alloc_avail),
       .pb_alloc_block   (pb_alloc_block),
       .pb_alloc_en      (pb_alloc_en),
@@ -235,6 +240,9 @@ module tb_ingress;
       .desc_retry_limit (desc_retry_limit),
       .desc_retry_delay (desc_retry_delay),
       .desc_reduce      (desc_reduce),
+      .desc_coll        (desc_coll),
+      .desc_owner       (desc_owner),
+      .desc_fault       (desc_fault),
       .rec_valid        (rec_valid),
       .rec_blocks       (rec_blocks),
       .rec_count        (rec_count),
@@ -323,6 +331,7 @@ module tb_ingress;
     bit [`KAY_RETRY_W-1:0]   retry_limit;
     bit [`KAY_DELAY_W-1:0]   retry_delay;
     bit [`KAY_REDUCE_W-1:0]  reduce;
+    bit [`KAY_COLL_W-1:0]    coll;
   } context_t;
 
   context_t contexts[`KAY_GROUPS];
@@ -348,6 +357,16 @@ module tb_ingress;
   localparam int FP16_GROUP = 11;
   localparam int MX_E4M3_GROUP = 12;
   localparam int MX_E5M2_GROUP = 13;
+
+  // Reduce-scatter and all-gather groups, members from rank 0 up. The last
+  // member of the all-gather group sits on the other port.
+  localparam int GATHER_GROUP = 14;
+  localparam int SCATTER_GROUP = 15;
+  localparam int GATHER_ONE_GROUP = 16;
+  localparam int GATHER_FULL_GROUP = 17;
+  localparam int LAST_FIXED_GROUP = GATHER_FULL_GROUP;
+  localparam int GATHER_MEMBERS = (MAX_MEMBERS < 5) ? MAX_MEMBERS : 5;
+  localparam int SCATTER_MEMBERS = (MAX_MEMBERS < 3) ? MAX_MEMBERS : 3;
 
   localparam bit [`KAY_REDUCE_W-1:0] OPERATORS[4] = '{
       `KAY_REDUCE_SUM,
@@ -402,6 +421,7 @@ module tb_ingress;
       entry.retry_limit = $urandom;
       entry.retry_delay = $urandom;
       entry.reduce = OPERATORS[$urandom_range(3)];
+      entry.coll = `KAY_COLL_ALLREDUCE;
       contexts[group] = entry;
       uplink_valid[group] = 1'b0;
       uplink_local[group] = '0;
@@ -499,9 +519,46 @@ module tb_ingress;
     contexts[MX_E5M2_GROUP] = contexts[1];
     contexts[MX_E5M2_GROUP].in_fmt = `KAY_FMT_MX_E5M2;
 
-    for (int group = 0; group <= MX_E5M2_GROUP; group++) begin
+    contexts[GATHER_GROUP] = strided_group(`KAY_COLL_GATHER, GATHER_MEMBERS);
+    contexts[GATHER_GROUP].port_members[0][GATHER_MEMBERS-1] = 1'b0;
+    contexts[GATHER_GROUP].port_members[1][GATHER_MEMBERS-1] = 1'b1;
+    contexts[SCATTER_GROUP] = strided_group(`KAY_COLL_SCATTER, SCATTER_MEMBERS);
+    contexts[SCATTER_GROUP].reduce = OPERATORS[$urandom_range(3)];
+    contexts[SCATTER_GROUP].in_fmt = `KAY_FMT_BF16;
+    contexts[GATHER_ONE_GROUP] = strided_group(`KAY_COLL_GATHER, 1);
+    contexts[GATHER_FULL_GROUP] = strided_group(`KAY_COLL_GATHER, MAX_MEMBERS);
+    contexts[GATHER_FULL_GROUP].in_fmt = `KAY_FMT_MX_E5M2;
+
+    for (int group = 0; group <= LAST_FIXED_GROUP; group++) begin
       contexts[group].member_count = $countones(contexts[group].members);
     end
+  endfunction
+
+  // An active root group of ranks 0 to count - 1, all on this port, as LOAD
+  // takes it for reduce-scatter and all-gather
+  function automatic context_t strided_group(input bit [`KAY_COLL_W-1:0] coll, input int count);
+    context_t entry;
+    entry = contexts[1];
+    entry.valid = 1'b1;
+    entry.draining = 1'b0;
+    entry.coll = coll;
+    entry.reduce = `KAY_REDUCE_SUM;
+    entry.in_fmt = `KAY_FMT_E4M3;
+    entry.role = `KAY_ROLE_ROOT;
+    entry.children = '0;
+    entry.members = '0;
+    for (int rank = 0; rank < count; rank++) begin
+      entry.members[rank] = 1'b1;
+    end
+    entry.port_members[0] = entry.members;
+    entry.port_members[1] = '0;
+    entry.member_count = count;
+    return entry;
+  endfunction
+
+  // Owner of a chunk, or -1 for a group without members
+  function automatic int chunk_owner(input context_t entry, input int chunk);
+    return (entry.member_count == 0) ? -1 : chunk % entry.member_count;
   endfunction
 
   // The local group that a lookup reaches, or -1
@@ -576,6 +633,7 @@ module tb_ingress;
     lk_retry_limit = entry.retry_limit;
     lk_retry_delay = entry.retry_delay;
     lk_reduce = entry.reduce;
+    lk_coll = entry.coll;
     lk_draining = entry.draining;
     lk_generation = entry.generation;
     lk_members = entry.members;
@@ -683,6 +741,7 @@ module tb_ingress;
     bit [7:0]  epoch;
     bit [2:0]  reduce;
     bit [2:0]  out_fmt;
+    bit [1:0]  coll;
     int        beats;
     bit        header_keep_bad;
     int        keep_beat;
@@ -737,6 +796,7 @@ module tb_ingress;
     packet.epoch = contexts[group].epoch;
     packet.reduce = contexts[group].reduce;
     packet.out_fmt = $urandom;
+    packet.coll = contexts[group].coll;
     packet.beats = declared_beats(packet.format, count);
     packet.header_keep_bad = 1'b0;
     packet.keep_beat = -1;
@@ -812,6 +872,7 @@ module tb_ingress;
     beat.data[`KAY_HDR_EPOCH] = packet.epoch;
     beat.data[`KAY_HDR_REDUCE] = packet.reduce;
     beat.data[`KAY_HDR_OUT_FMT] = packet.out_fmt;
+    beat.data[`KAY_HDR_COLL] = packet.coll;
     beat.keep = '1;
     if (packet.header_keep_least) begin
       beat.keep[LANES-1:16] = '0;
@@ -863,6 +924,9 @@ module tb_ingress;
 
   typedef struct {
     bit                     accept;
+    bit                     fault;
+    bit                     gather;
+    int                     owner;
     bit [`KAY_REASON_W-1:0] reason;
     bit [3:0]               opcode;
     bit [3:0]               format;
@@ -873,6 +937,7 @@ module tb_ingress;
     bit [7:0]               flags;
     bit [2:0]               reduce;
     bit [2:0]               out_fmt;
+    bit [1:0]               coll;
     bit                     child;
     int                     local_group;
     int                     stored;
@@ -884,6 +949,7 @@ module tb_ingress;
   beat_t current_packet[$];
   outcome_t expected[$];
   int reason_seen[16];
+  int fault_seen[16];
   int accepted_total = 0;
   int beats_accepted = 0;
 
@@ -920,6 +986,7 @@ module tb_ingress;
     result.flags = header[`KAY_HDR_FLAGS];
     result.reduce = header[`KAY_HDR_REDUCE];
     result.out_fmt = header[`KAY_HDR_OUT_FMT];
+    result.coll = header[`KAY_HDR_COLL];
     epoch = header[`KAY_HDR_EPOCH];
     header_only = opcode_header_only(result.opcode);
     down = opcode_down(result.opcode);
@@ -984,9 +1051,16 @@ module tb_ingress;
         rank_bad = !entry.members[result.rank] || !entry.port_members[0][result.rank];
       end
     end
+    // A contribution to an all-gather chunk comes from its owner only
+    result.gather = (result.opcode == `KAY_OP_CONTRIB) && (entry.coll == `KAY_COLL_GATHER);
+    result.owner = chunk_owner(entry, result.chunk);
+    if (!rank_bad && result.gather && (result.rank != result.owner)) begin
+      rank_bad = 1'b1;
+    end
     wanted_format = (result.child || down) ? {1'b0, `KAY_FMT_FP32} : {1'b0, entry.in_fmt};
     format_bad = ((result.opcode == `KAY_OP_CONTRIB) || (result.opcode == `KAY_OP_RESULT)) &&
-        ((result.format != wanted_format) || (result.reduce != entry.reduce));
+        ((result.format != wanted_format) || (result.reduce != entry.reduce) ||
+         (result.coll != entry.coll));
     // Only a result to an exact group carries a checked output format
     if ((result.opcode == `KAY_OP_RESULT) && entry.reduce[`KAY_REDUCE_EXACT_BIT] &&
         (result.out_fmt != entry.out_fmt)) begin
@@ -1011,6 +1085,11 @@ module tb_ingress;
       result.reason = `KAY_RSN_ACCEPTED;
     end
     result.accept = (result.reason == `KAY_RSN_ACCEPTED);
+
+    // An all-gather contribution with a clean header beat goes to the tracker
+    // as a fault when only the payload checks fail
+    result.fault = result.gather && !packet[0].user && (errored || length_bad || keep_bad) &&
+        !protocol_bad && !unknown && !rank_bad && !format_bad;
 
     result.stored = (payload_beats < beats_needed) ? payload_beats : beats_needed;
     for (int index = 0; index < result.stored; index++) begin
@@ -1131,6 +1210,8 @@ module tb_ingress;
   int drop_ready_percent = 100;
   int drop_stall_cycles = 0;
   int reduce_accepted[8];
+  int coll_accepted[4];
+  int faults_uncredited = 0;
   int range_records = 0;
   int side_words_read = 0;
 
@@ -1142,13 +1223,32 @@ module tb_ingress;
     outcome_t want;
     stored_t  stored;
     int       want_count;
+    int       want_member_count;
     bit       partial;
     bit       want_range;
+    bit [MAX_MEMBERS-1:0] want_members;
     if (expected.size() == 0) begin
       fail("descriptor with no packet expected");
       return;
     end
     want = expected.pop_front();
+    want_members = want.gather ? MAX_MEMBERS'(1) << want.owner : want.entry.members;
+    want_member_count = want.gather ? 1 : want.entry.member_count;
+    if (want.entry.member_count != 0 && desc_owner !== want.owner[`KAY_RANK_W-1:0]) begin
+      fail($sformatf("owner %0d of chunk %0d in a group of %0d members", desc_owner, want.chunk,
+                     want.entry.member_count));
+    end
+    if (desc_coll !== want.entry.coll) begin
+      fail($sformatf("collective %0d in the descriptor, expected %0d", desc_coll, want.entry.coll));
+    end
+    if (want.fault) begin
+      check_fault(want, want_members);
+      return;
+    end
+    if (desc_fault !== `KAY_RSN_ACCEPTED || rec_valid !== 1'b1 || pb_free_mask !== '0) begin
+      fail($sformatf("fault %0d, rec_valid %b and freed blocks %b with an accepted descriptor",
+                     desc_fault, rec_valid, pb_free_mask));
+    end
     if (!want.accept) begin
       fail($sformatf(
            "descriptor for group %0d chunk %0d, expected drop reason %0d",
@@ -1184,7 +1284,7 @@ module tb_ingress;
       fail($sformatf("descriptor tree fields differ for group %0d opcode %0d", want.local_group,
                      want.opcode));
     end
-    if (desc_generation !== want.entry.generation || desc_members !== want.entry.members ||
+    if (desc_generation !== want.entry.generation || desc_members !== want_members ||
         desc_quota !== want.entry.quota || desc_timeout !== want.entry.timeout ||
         desc_out_fmt !== want.entry.out_fmt || desc_out_scale !== want.entry.out_scale ||
         desc_sat_policy !== want.entry.sat_policy) begin
@@ -1195,11 +1295,12 @@ module tb_ingress;
                      desc_reduce, rec_reduce, want.entry.reduce));
     end
     reduce_accepted[want.entry.reduce]++;
+    coll_accepted[want.entry.coll]++;
     // Partials skip the overflow check, which the parent's result makes
     partial = (want.opcode == `KAY_OP_CONTRIB) && (want.entry.role != `KAY_ROLE_ROOT);
     if (rec_count !== want_count[`KAY_COUNT_W-1:0] ||
         (want_count != 0 && rec_fmt !== want.format[`KAY_FMT_W-1:0]) ||
-        rec_in_scale !== want.entry.in_scale || rec_member_count !== want.entry.member_count ||
+        rec_in_scale !== want.entry.in_scale || rec_member_count !== want_member_count ||
         rec_out_fmt !== (partial ? `KAY_FMT_FP32 : want.entry.out_fmt) ||
         rec_out_scale !== (partial ? '0 : want.entry.out_scale) ||
         rec_kind !== ((want.opcode == `KAY_OP_RESULT) ? `KAY_OPK_RESULT : `KAY_OPK_ADD)) begin
@@ -1231,6 +1332,28 @@ module tb_ingress;
     accepted_opcode[want.opcode]++;
   endfunction
 
+  // A fault goes to the tracker with its drop reason, sends no lane record
+  // and returns its blocks at the transfer
+  function automatic void check_fault(input outcome_t want, input bit [MAX_MEMBERS-1:0] members);
+    int freed;
+    fault_seen[want.reason]++;
+    faults_uncredited += !desc_credited;
+    if (desc_fault !== want.reason || rec_valid !== 1'b0) begin
+      fail($sformatf("fault %0d with rec_valid %b for group %0d chunk %0d, expected fault %0d",
+                     desc_fault, rec_valid, desc_group, desc_chunk, want.reason));
+    end
+    if (desc_opcode !== want.opcode || desc_group !== want.local_group ||
+        desc_chunk !== want.chunk || desc_rank !== want.rank[`KAY_RANK_W-1:0] ||
+        desc_members !== members || desc_generation !== want.entry.generation) begin
+      fail($sformatf("fault descriptor fields g%0d c%0d r%0d, expected g%0d c%0d r%0d", desc_group,
+                     desc_chunk, desc_rank, want.local_group, want.chunk, want.rank));
+    end
+    freed = $countones(pb_free_mask);
+    if (freed != (want.stored + BLOCK_BEATS - 1) / BLOCK_BEATS) begin
+      fail($sformatf("fault freed %0d blocks for %0d stored beats", freed, want.stored));
+    end
+  endfunction
+
   function automatic void check_drop();
     outcome_t want;
     int freed;
@@ -1240,13 +1363,13 @@ module tb_ingress;
     end
     want = expected.pop_front();
     reason_seen[drop_reason]++;
-    if (want.accept || drop_reason !== want.reason) begin
+    if (want.accept || want.fault || drop_reason !== want.reason) begin
       fail($sformatf(
            "drop reason %0d for group %0d chunk %0d, expected %s %0d",
            drop_reason,
            drop_group,
            drop_chunk,
-           want.accept ? "accept" : "reason",
+           want.accept ? "accept" : (want.fault ? "fault" : "reason"),
            want.reason
            ));
     end
@@ -1301,8 +1424,8 @@ module tb_ingress;
       if (drop_valid && drop_ready) begin
         drops++;
         check_drop();
-      end else if (pb_free_mask != '0) begin
-        fail("blocks freed without a drop");
+      end else if (pb_free_mask != '0 && !(desc_valid && desc_ready)) begin
+        fail("blocks freed without a drop or a fault");
       end
       if (drop_valid && !drop_ready) begin
         drop_stall_cycles++;
@@ -1962,6 +2085,248 @@ module tb_ingress;
     foreach (groups[index]) contexts[groups[index]] = kept[index];
   endtask
 
+  // The owner's contribution to a chunk
+  function automatic packet_t owner_packet(input int group, input int chunk, input int count);
+    packet_t packet;
+    packet = good_packet(group, chunk_owner(contexts[group], chunk), count);
+    packet.chunk = chunk;
+    return packet;
+  endfunction
+
+  // A chunk of the all-gather group whose owner is on this port
+  function automatic int local_gather_chunk();
+    int chunk;
+    do begin
+      chunk = $urandom_range(16'hFFFF);
+    end while (chunk % GATHER_MEMBERS == GATHER_MEMBERS - 1);
+    return chunk;
+  endfunction
+
+  // Step 1f: reduce-scatter and all-gather. The header's collective is
+  // checked with the operator, an all-gather chunk takes its owner's
+  // contribution only, and an all-gather contribution whose payload fails
+  // after a clean header beat goes to the tracker as a fault.
+  task automatic step_collectives();
+    packet_t packet;
+    int prior[16];
+    int faults_before[16];
+    int colls_before[4];
+    int accepted_before;
+    int uncredited_before;
+    int wanted[16];
+    int wanted_faults[16];
+    int wanted_accepted;
+    int chunks[17] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 65531, 65532, 65533, 65534, 65535};
+    int owner;
+    int other;
+    int full_chunk;
+    prior = reason_seen;
+    faults_before = fault_seen;
+    colls_before = coll_accepted;
+    accepted_before = accepted_total;
+    wanted = '{default: 0};
+    wanted_faults = '{default: 0};
+    wanted_accepted = 0;
+
+    // Another collective: contributions, partials and results are format
+    // drops, and NACKs and acknowledgements pass with any code
+    for (int code = 1; code < 4; code++) begin
+      packet = good_packet(1, 0, LANES);
+      packet.coll = code;
+      send_packet(packet);
+      packet = child_packet(ROOT_GROUP, 1, `KAY_OP_CONTRIB, LANES);
+      packet.coll = code;
+      send_packet(packet);
+      packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+      packet.coll = code;
+      send_packet(packet);
+      packet = parent_packet(LEAF_GROUP, `KAY_OP_NACK_ABORT, 0);
+      packet.coll = code;
+      send_packet(packet);
+      packet = child_packet(ROOT_GROUP, 1, `KAY_OP_ACK, 0);
+      packet.coll = code;
+      send_packet(packet);
+    end
+    wanted[`KAY_RSN_FORMAT] += 9;
+    wanted_accepted += 6;
+    for (int code = 0; code < 4; code++) begin
+      if (code != `KAY_COLL_GATHER) begin
+        packet = owner_packet(GATHER_FULL_GROUP, $urandom_range(16'hFFFF), LANES);
+        packet.coll = code;
+        send_packet(packet);
+        wanted[`KAY_RSN_FORMAT]++;
+      end
+      if (code != `KAY_COLL_SCATTER) begin
+        packet = good_packet(SCATTER_GROUP, code % SCATTER_MEMBERS, LANES);
+        packet.coll = code;
+        send_packet(packet);
+        wanted[`KAY_RSN_FORMAT]++;
+      end
+    end
+
+    // An earlier check keeps its reason
+    packet = good_packet(GATHER_GROUP, GATHER_MEMBERS + 1, LANES);
+    packet.coll = `KAY_COLL_ALLREDUCE;
+    send_packet(packet);
+    wanted[`KAY_RSN_RANK]++;
+
+    // Chunks from zero and up to the wrap. The all-gather owner is accepted
+    // alone, and every other member is a rank drop, as is the owner on the
+    // other port. Every member of the reduce-scatter group is accepted.
+    foreach (chunks[index]) begin
+      owner = chunks[index] % GATHER_MEMBERS;
+      send_packet(owner_packet(GATHER_GROUP, chunks[index], LANES));
+      if (owner == GATHER_MEMBERS - 1) begin
+        wanted[`KAY_RSN_RANK]++;
+      end else begin
+        wanted_accepted++;
+      end
+      other = (owner + 1 + index % (GATHER_MEMBERS - 1)) % GATHER_MEMBERS;
+      packet = good_packet(GATHER_GROUP, other, LANES * 2);
+      packet.chunk = chunks[index];
+      send_packet(packet);
+      wanted[`KAY_RSN_RANK]++;
+
+      send_packet(owner_packet(GATHER_ONE_GROUP, chunks[index], MAX_COUNT));
+      full_chunk = (chunks[index] * 7 + 3) % 65536;
+      send_packet(owner_packet(GATHER_FULL_GROUP, full_chunk, 33));
+      packet = good_packet(GATHER_FULL_GROUP, (full_chunk + 1) % MAX_MEMBERS, 33);
+      packet.chunk = full_chunk;
+      send_packet(packet);
+      wanted_accepted += 2;
+      wanted[`KAY_RSN_RANK]++;
+
+      for (int rank = 0; rank < SCATTER_MEMBERS; rank++) begin
+        packet = good_packet(SCATTER_GROUP, rank, LANES + rank);
+        packet.chunk = chunks[index];
+        send_packet(packet);
+        wanted_accepted++;
+      end
+    end
+    drain("collectives");
+    check_idle("collectives");
+
+    // Faults of the owner's contribution after a clean header beat: tuser on
+    // each payload beat, and on a beat after a keep fault
+    for (int beat = 1; beat <= 4; beat++) begin
+      packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 4);
+      packet.user_beat = beat;
+      send_packet(packet);
+    end
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 3);
+    packet.user_beat = 3;
+    packet.keep_beat = 1;
+    send_packet(packet);
+    wanted_faults[`KAY_RSN_ERRORED] += 5;
+
+    // Length: a beat short, a beat long, count 0, count too large, no payload
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 3);
+    packet.beats = 2;
+    send_packet(packet);
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 3);
+    packet.beats = 4;
+    send_packet(packet);
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES);
+    packet.count = 0;
+    send_packet(packet);
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES);
+    packet.count = MAX_COUNT + 1;
+    packet.beats = 3;
+    send_packet(packet);
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES);
+    packet.beats = 0;
+    send_packet(packet);
+    wanted_faults[`KAY_RSN_LENGTH] += 5;
+
+    // Keep: a full beat, the ragged last beat, the header, an MX scale byte
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 2 + 5);
+    packet.keep_beat = 0;
+    send_packet(packet);
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 2 + 5);
+    packet.keep_beat = 2;
+    send_packet(packet);
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES);
+    packet.header_keep_bad = 1'b1;
+    send_packet(packet);
+    packet = owner_packet(GATHER_FULL_GROUP, $urandom_range(16'hFFFF), 33);
+    packet.scale_keep_miss = 1;
+    send_packet(packet);
+    wanted_faults[`KAY_RSN_KEEP] += 4;
+
+    // Ordinary drops: tuser on the header beat, a non-owner, the owner on the
+    // other port, another collective, a reduce-scatter and an allreduce group
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 2);
+    packet.user_beat = 0;
+    send_packet(packet);
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 2);
+    packet.user_beat = 0;
+    packet.beats = 1;
+    send_packet(packet);
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 2);
+    packet.rank = (packet.rank + 1) % (GATHER_MEMBERS - 1);
+    packet.user_beat = 1;
+    send_packet(packet);
+    packet = good_packet(SCATTER_GROUP, 1, LANES * 2);
+    packet.user_beat = 2;
+    send_packet(packet);
+    wanted[`KAY_RSN_ERRORED] += 4;
+    packet = owner_packet(GATHER_GROUP, GATHER_MEMBERS - 1, LANES);
+    packet.beats = 2;
+    send_packet(packet);
+    packet = good_packet(1, 0, LANES);
+    packet.beats = 2;
+    send_packet(packet);
+    wanted[`KAY_RSN_LENGTH] += 2;
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES);
+    packet.coll = `KAY_COLL_SCATTER;
+    packet.keep_beat = 0;
+    send_packet(packet);
+    wanted[`KAY_RSN_KEEP]++;
+    drain("collective faults");
+    check_idle("collective faults");
+
+    // A fault sent while every credit is out goes without one
+    uncredited_before = faults_uncredited;
+    hold_credits = 1'b1;
+    desc_ready_percent = 100;
+    for (int index = 0; index < CREDITS; index++) begin
+      send_packet(good_packet(1, index % 3, LANES));
+    end
+    wanted_accepted += CREDITS;
+    packet = owner_packet(GATHER_GROUP, local_gather_chunk(), LANES * 2);
+    packet.user_beat = 2;
+    send_packet(packet);
+    wanted_faults[`KAY_RSN_ERRORED]++;
+    drain("uncredited fault");
+    if (faults_uncredited - uncredited_before != 1) begin
+      fail($sformatf("%0d faults without a credit, expected 1",
+                     faults_uncredited - uncredited_before));
+    end
+    hold_credits = 1'b0;
+    desc_ready_percent = 70;
+    drain("uncredited fault");
+    check_idle("uncredited fault");
+
+    for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
+      if (reason_seen[reason] - prior[reason] != wanted[reason]) begin
+        fail($sformatf("collectives: %0d drops for reason %0d, expected %0d",
+                       reason_seen[reason] - prior[reason], reason, wanted[reason]));
+      end
+      if (fault_seen[reason] - faults_before[reason] != wanted_faults[reason]) begin
+        fail($sformatf("collectives: %0d faults for reason %0d, expected %0d",
+                       fault_seen[reason] - faults_before[reason], reason, wanted_faults[reason]));
+      end
+    end
+    if (accepted_total - accepted_before != wanted_accepted) begin
+      fail($sformatf("collectives: %0d packets accepted, expected %0d",
+                     accepted_total - accepted_before, wanted_accepted));
+    end
+    if (coll_accepted[`KAY_COLL_GATHER] == colls_before[`KAY_COLL_GATHER] ||
+        coll_accepted[`KAY_COLL_SCATTER] == colls_before[`KAY_COLL_SCATTER]) begin
+      fail("collectives: no all-gather or reduce-scatter descriptor");
+    end
+  endtask
+
   // Step 1d: the statistics hold off the drops. Every drop waits, the port
   // stops once its pending entries are full, and no drop is lost.
   task automatic step_drop_stall();
@@ -2386,9 +2751,12 @@ module tb_ingress;
       packet_t packet;
       int group;
       int rank;
-      group = $urandom_range(MX_E5M2_GROUP);
+      group = $urandom_range(LAST_FIXED_GROUP);
       rank = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(MAX_MEMBERS - 1);
       packet = good_packet(group, rank, $urandom_range(MAX_COUNT - 1) + 1);
+      if (contexts[group].coll == `KAY_COLL_GATHER && $urandom_range(1) != 0) begin
+        packet.rank = chunk_owner(contexts[group], packet.chunk);
+      end
       case ($urandom_range(7))
         0: begin
           int tree_groups[4] = '{LEAF_GROUP, INTER_GROUP, DRAIN_LEAF_GROUP, FREE_LEAF_GROUP};
@@ -2438,6 +2806,7 @@ module tb_ingress;
         13: packet.scale_keep_miss = $urandom_range(SCALE_BYTES - 1);
         14: packet.header_keep_least = 1'b1;
         15: packet.out_fmt = $urandom_range(7);
+        16: packet.coll = $urandom_range(3);
         default: ;
       endcase
       // The last packet must end, or the drain waits on a packet still open
@@ -2487,6 +2856,7 @@ module tb_ingress;
     step_tree();
     step_reduce();
     step_exact();
+    step_collectives();
     step_drop_stall();
     step_reset_held_drop();
     step_formats();
@@ -2508,8 +2878,12 @@ module tb_ingress;
     $display("packets judged %0d, accepted %0d, dropped %0d, beats %0d", descriptors + drops,
              accepted_total, drops, beats_accepted);
     for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
-      $display("  reason %0d: %0d drops", reason, reason_seen[reason]);
+      $display("  reason %0d: %0d drops, %0d faults", reason, reason_seen[reason],
+               fault_seen[reason]);
     end
+    $display("  accepted by collective: %0d allreduce, %0d reduce-scatter, %0d all-gather",
+             coll_accepted[`KAY_COLL_ALLREDUCE], coll_accepted[`KAY_COLL_SCATTER],
+             coll_accepted[`KAY_COLL_GATHER]);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
