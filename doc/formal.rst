@@ -100,12 +100,19 @@ Property                   Statement
 ``a_pair_whole``           An exact chunk's even slot and its reserved odd slot are in use together
 ``a_reserved_out_of_cam``  A reserved odd slot is never a valid CAM entry
 ``a_reserved_unmatched``   A reserved odd slot never matches a descriptor's key
+``a_gather_full``          The allocation of an all-gather chunk is also its last member
+``a_gather_once``          An all-gather allocation accepts exactly one contribution until its free
+``a_fault_no_change``      A fault decision follows a commit that wrote no slot and no group, and neither
+                           allocates, completes nor accepts
 =========================  ==================================================================================
 
 ``a_within_quota`` is stated in the harness, where the quota of each group is fixed.
 The others are in the bound checkers.
+For ``a_gather_once`` the checker counts, per slot, the contributions accepted since the allocation, and the count of an all-gather allocation must stay one until the free.
+The harness gives an all-gather descriptor the owner's bit as its member bitmap, as the ingress does (section 3).
 The cover task reaches a freed group in cycle 7, a duplicate in cycle 8, an applied abort in cycle 13 and a second allocation of one slot in cycle 13.
 It also reaches an exact chunk on a pair whose even slot was used before in cycle 13, and an ordinary chunk on the odd slot of a pair that an exact chunk held in cycle 14.
+It reaches an all-gather allocation in cycle 7, and a late all-gather copy and a fault decision on a chunk that holds a slot in cycle 8.
 The descriptors' exact bit is a free input, so every property covers exact and ordinary chunks, and ``a_group_count`` and ``a_quota`` count an exact chunk's two slots.
 The same proof without the bypass that lets a descriptor hit the slot written by the previous decision fails on ``a_cam_exclusive``.
 
@@ -381,12 +388,16 @@ The other harnesses constrain the inputs to what the neighbouring units can send
 Harness             Assumptions
 ==================  ================================================================================
 Chunk tracker       Every valid is held with its fields until ready.
-                    Groups 0 and 1 only, each with a fixed non-empty member bitmap and a quota of
-                    1 to SLOTS. Chunks, counts, generations and window bases 0 to 3. Opcode
-                    contribution, and ranks inside the member bitmap. A free names the current
-                    allocation of a slot whose last member arrived or that was aborted, or the
-                    allocation before it. An abort request names either of those two allocations.
-                    Repeated frees and aborts are allowed.
+                    Groups 0 and 1 only, each with a fixed non-empty member bitmap and a quota of 1
+                    to SLOTS. Chunks, counts, generations and window bases 0 to 3. Opcode
+                    contribution, and ranks inside the member bitmap. Each group has a fixed
+                    collective other than 3, and each chunk a fixed owner among the members. An
+                    all-gather group is a root without children, its descriptors carry the owner's
+                    bit as the member bitmap and no exact flag. The fault reason is 0 to
+                    ``KAY_RSN_KEEP``. A free names the current allocation of a slot whose last
+                    member arrived or that was aborted, or the allocation before it. An abort
+                    request names either of those two allocations. Repeated frees and aborts are
+                    allowed.
 Completion          Allocations, accepts, last members and aborts follow the tracker. A slot is
                     allocated again only after its replication was taken, with the next allocation
                     number. Accepts and the last member come with a decision. An abort answers an

@@ -256,6 +256,9 @@ Signal                  Dir    Width                 Meaning
 ``dec_wire_group``      out    KAY_GROUP_W           Group field as received
 ``dec_epoch``           out    KAY_EPOCH_W
 ``dec_reduce``          out    KAY_REDUCE_W          Operator and exact flag of the descriptor
+``dec_coll``            out    KAY_COLL_W            Collective of the descriptor's group
+``dec_fault``           out    1                     Fault decision, ``dec_outcome`` holds the
+                                                     ingress drop reason
 ``dec_ecc_flag``        out    1                     Result with the ecc_error flag
 ``alloc_valid``         out    1                     Slot allocated
 ``alloc_slot``          out    KAY_SLOT_W
@@ -272,6 +275,7 @@ Signal                  Dir    Width                 Meaning
 ``alloc_ptimeout``      out    KAY_TIMEOUT_W
 ``alloc_retry_limit``   out    KAY_RETRY_W
 ``alloc_retry_delay``   out    KAY_DELAY_W
+``alloc_owner``         out    KAY_RANK_W            Owner of the chunk (``desc_owner``)
 ``full_valid``          out    1                     Last member accepted
 ``full_slot``           out    KAY_SLOT_W
 ``full_alloc``          out    KAY_ALLOC_W
@@ -283,8 +287,16 @@ Signal                  Dir    Width                 Meaning
 An alloc event is issued in the same cycle as the accepting decision or earlier.
 The banks and the completion unit apply it within two cycles, and no op of the slot reaches a bank earlier than four cycles after the decision.
 
-The tree fields and the operator of a descriptor are carried unchanged to the decision and allocation outputs, and the decision latency stays four cycles.
+The tree fields, the operator, the collective, the owner and the fault reason of a descriptor are carried unchanged to the decision and allocation outputs, and the decision latency stays four cycles.
 The tree flag (role other than root, or a non-empty children bitmap) is formed for each port ahead of the grant.
+
+The tracker decides every collective by the same rows.
+The ingress gives an all-gather contribution the owner's bit as its member bitmap, so the owner's accepted contribution allocates the slot and is its last member in the same decision, and a second copy is dropped as late by rows 10 and 11 of interface section 5.3.
+LOAD refuses the exact flag and tree roles for all-gather groups, so an all-gather chunk always takes a single slot.
+
+A descriptor with a non-zero ``desc_fault`` is an all-gather contribution that the ingress dropped after a clean header.
+It is decided ahead of every row, with ``dec_outcome`` equal to ``desc_fault`` and ``dec_fault`` set, and it writes no slot record, CAM entry, group count, window base or done bit.
+Its other decision fields are formed as for any descriptor, ``dec_credited`` included, and it keeps its place among the decisions of its port.
 
 5.1.1 Slot states
 ^^^^^^^^^^^^^^^^^

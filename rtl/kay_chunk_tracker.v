@@ -32,6 +32,9 @@ module kay_chunk_tracker #(
     input  wire [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group,
     input  wire [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch,
     input  wire [ PORTS*`KAY_REDUCE_W-1:0] desc_reduce,
+    input  wire [   PORTS*`KAY_COLL_W-1:0] desc_coll,
+    input  wire [   PORTS*`KAY_RANK_W-1:0] desc_owner,
+    input  wire [ PORTS*`KAY_REASON_W-1:0] desc_fault,
     input  wire [               PORTS-1:0] desc_child,
     input  wire [               PORTS-1:0] desc_ecc_flag,
     input  wire [             PORTS*2-1:0] desc_role,
@@ -81,6 +84,8 @@ module kay_chunk_tracker #(
     output wire [        `KAY_GROUP_W-1:0] dec_wire_group,
     output wire [        `KAY_EPOCH_W-1:0] dec_epoch,
     output wire [       `KAY_REDUCE_W-1:0] dec_reduce,
+    output wire [         `KAY_COLL_W-1:0] dec_coll,
+    output wire                            dec_fault,
     output wire                            dec_ecc_flag,
     // Allocations
     output wire                            alloc_valid,
@@ -98,6 +103,7 @@ module kay_chunk_tracker #(
     output wire [      `KAY_TIMEOUT_W-1:0] alloc_ptimeout,
     output wire [        `KAY_RETRY_W-1:0] alloc_retry_limit,
     output wire [        `KAY_DELAY_W-1:0] alloc_retry_delay,
+    output wire [         `KAY_RANK_W-1:0] alloc_owner,
     // Last member accepted
     output wire                            full_valid,
     output wire [         `KAY_SLOT_W-1:0] full_slot,
@@ -125,9 +131,11 @@ module kay_chunk_tracker #(
   localparam RETRY_W = `KAY_RETRY_W;
   localparam DELAY_W = `KAY_DELAY_W;
   localparam REDUCE_W = `KAY_REDUCE_W;
+  localparam COLL_W = `KAY_COLL_W;
+  localparam REASON_W = `KAY_REASON_W;
 
-  // Tree fields and the operator, carried as one word from the pick to the
-  // outputs
+  // Tree fields, operator, collective, owner and fault, carried as one word
+  // from the pick to the outputs
   localparam TREE_DELAY_LSB = 0;
   localparam TREE_RETRY_LSB = TREE_DELAY_LSB + DELAY_W;
   localparam TREE_PTIMEOUT_LSB = TREE_RETRY_LSB + RETRY_W;
@@ -138,7 +146,10 @@ module kay_chunk_tracker #(
   localparam TREE_EPOCH_LSB = TREE_CHILD_LSB + 1;
   localparam TREE_REDUCE_LSB = TREE_EPOCH_LSB + EPOCH_W;
   localparam TREE_WIRE_LSB = TREE_REDUCE_LSB + REDUCE_W;
-  localparam TREE_FLAG_LSB = TREE_WIRE_LSB + GROUP_W;
+  localparam TREE_COLL_LSB = TREE_WIRE_LSB + GROUP_W;
+  localparam TREE_OWNER_LSB = TREE_COLL_LSB + COLL_W;
+  localparam TREE_FAULT_LSB = TREE_OWNER_LSB + RANK_W;
+  localparam TREE_FLAG_LSB = TREE_FAULT_LSB + REASON_W;
   localparam TREE_W = TREE_FLAG_LSB + 1;
 
   // Event kinds
@@ -300,8 +311,8 @@ module kay_chunk_tracker #(
     end
   end
 
-  // Tree fields of the granted port. The tree flag (role other than root, or
-  // children) is formed per port ahead of the grant.
+  // Carried fields of the granted port. The tree flag (role other than root,
+  // or children) is formed per port ahead of the grant.
   reg [TREE_W-1:0] port_tree;
   reg [TREE_W-1:0] pick_tree;
 
@@ -310,6 +321,9 @@ module kay_chunk_tracker #(
     for (p = 0; p < PORTS; p = p + 1) begin
       port_tree = {
         (desc_role[p*2+:2] != `KAY_ROLE_ROOT) || (|desc_children[p*MAX_MEMBERS+:MAX_MEMBERS]),
+        desc_fault[p*REASON_W+:REASON_W],
+        desc_owner[p*RANK_W+:RANK_W],
+        desc_coll[p*COLL_W+:COLL_W],
         desc_wire_group[p*GROUP_W+:GROUP_W],
         desc_reduce[p*REDUCE_W+:REDUCE_W],
         desc_epoch[p*EPOCH_W+:EPOCH_W],
@@ -702,6 +716,7 @@ module kay_chunk_tracker #(
       .ev_tree               (s3_tree),
       .ev_child              (s3_tree_reg[TREE_CHILD_LSB]),
       .ev_exact              (s3_exact),
+      .ev_fault              (s3_tree_reg[TREE_FAULT_LSB+:REASON_W]),
       .slot_hit              (view_hit),
       .slot_hit_slot         (view_hit_slot),
       .slot_in_use           (view_in_use),
@@ -778,6 +793,7 @@ module kay_chunk_tracker #(
       .dec_chunk             (dec_chunk),
       .dec_rank              (dec_rank),
       .dec_credited          (dec_credited),
+      .dec_fault             (dec_fault),
       .alloc_valid           (alloc_valid),
       .alloc_slot            (alloc_slot),
       .alloc_alloc           (alloc_alloc),
@@ -797,19 +813,21 @@ module kay_chunk_tracker #(
   );
 
   // ==========================================================================
-  // Tree fields of decisions and allocations
+  // Carried fields of decisions and allocations
   // ==========================================================================
 
   assign dec_opcode        = out_opcode_reg;
   assign dec_wire_group    = out_tree_reg[TREE_WIRE_LSB+:GROUP_W];
   assign dec_epoch         = out_tree_reg[TREE_EPOCH_LSB+:EPOCH_W];
   assign dec_reduce        = out_tree_reg[TREE_REDUCE_LSB+:REDUCE_W];
+  assign dec_coll          = out_tree_reg[TREE_COLL_LSB+:COLL_W];
   assign dec_ecc_flag      = out_tree_reg[TREE_ECC_LSB];
   assign alloc_role        = out_tree_reg[TREE_ROLE_LSB+:2];
   assign alloc_children    = out_tree_reg[TREE_CHILDREN_LSB+:MAX_MEMBERS];
   assign alloc_ptimeout    = out_tree_reg[TREE_PTIMEOUT_LSB+:TIMEOUT_W];
   assign alloc_retry_limit = out_tree_reg[TREE_RETRY_LSB+:RETRY_W];
   assign alloc_retry_delay = out_tree_reg[TREE_DELAY_LSB+:DELAY_W];
+  assign alloc_owner       = out_tree_reg[TREE_OWNER_LSB+:RANK_W];
 
 endmodule
 

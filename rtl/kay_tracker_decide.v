@@ -37,6 +37,7 @@ module kay_tracker_decide #(
     input  wire                      ev_tree,
     input  wire                      ev_child,
     input  wire                      ev_exact,
+    input  wire [ `KAY_REASON_W-1:0] ev_fault,
     // Slot view
     input  wire                      slot_hit,
     input  wire [   `KAY_SLOT_W-1:0] slot_hit_slot,
@@ -120,6 +121,7 @@ module kay_tracker_decide #(
     output wire [  `KAY_CHUNK_W-1:0] dec_chunk,
     output wire [   `KAY_RANK_W-1:0] dec_rank,
     output wire                      dec_credited,
+    output wire                      dec_fault,
     // Allocation
     output wire                      alloc_valid,
     output wire [   `KAY_SLOT_W-1:0] alloc_slot,
@@ -369,6 +371,10 @@ module kay_tracker_decide #(
   wire hit_holding = hit && (cur_state == SLOT_HOLDING);
   wire hit_retained = hit && (cur_state == SLOT_RETAINED);
 
+  // A contribution that the ingress dropped after a clean header is decided
+  // with its drop reason and changes no slot or group state
+  wire is_fault = (ev_fault != `KAY_RSN_ACCEPTED);
+
   reg [REASON_W-1:0] outcome;
   reg take_hit;
   reg take_alloc;
@@ -379,7 +385,9 @@ module kay_tracker_decide #(
     take_hit    = 1'b0;
     take_alloc  = 1'b0;
     take_result = 1'b0;
-    if (group_unknown) begin
+    if (is_fault) begin
+      outcome = ev_fault;
+    end else if (group_unknown) begin
       outcome = `KAY_RSN_UNKNOWN;
     end else if ((is_result || is_parent_nack) && !has_parent) begin
       outcome = `KAY_RSN_PROTOCOL;
@@ -663,6 +671,7 @@ module kay_tracker_decide #(
   reg [CHUNK_W-1:0] out_chunk_reg;
   reg [`KAY_RANK_W-1:0] dec_rank_reg;
   reg dec_credited_reg;
+  reg dec_fault_reg;
   reg [COUNT_W-1:0] alloc_count_reg;
   reg [`KAY_TIMEOUT_W-1:0] alloc_timeout_reg;
   reg [`KAY_FMT_W-1:0] alloc_out_fmt_reg;
@@ -681,6 +690,7 @@ module kay_tracker_decide #(
     out_chunk_reg <= ev_chunk;
     dec_rank_reg <= ev_rank;
     dec_credited_reg <= ev_credited;
+    dec_fault_reg <= is_fault;
     alloc_count_reg <= ev_count;
     alloc_timeout_reg <= ev_timeout;
     alloc_out_fmt_reg <= ev_out_fmt;
@@ -702,6 +712,7 @@ module kay_tracker_decide #(
   assign dec_chunk        = out_chunk_reg;
   assign dec_rank         = dec_rank_reg;
   assign dec_credited     = dec_credited_reg;
+  assign dec_fault        = dec_fault_reg;
 
   assign alloc_valid      = alloc_valid_reg;
   assign alloc_slot       = out_slot_reg;

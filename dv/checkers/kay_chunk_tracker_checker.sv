@@ -24,6 +24,9 @@ module kay_chunk_tracker_checker #(
     input logic [ PORTS*MAX_MEMBERS-1:0] desc_members,
     input logic [PORTS*`KAY_QUOTA_W-1:0] desc_quota,
     input logic [             PORTS-1:0] desc_credited,
+    input logic [ PORTS*`KAY_COLL_W-1:0] desc_coll,
+    input logic [ PORTS*`KAY_RANK_W-1:0] desc_owner,
+    input logic [PORTS*`KAY_REASON_W-1:0] desc_fault,
     input logic                          ctl_valid,
     input logic                          ctl_ready,
     input logic                          ctl_op,
@@ -50,6 +53,8 @@ module kay_chunk_tracker_checker #(
     input logic [       `KAY_RANK_W-1:0] dec_rank,
     input logic                          dec_credited,
     input logic [                   3:0] dec_opcode,
+    input logic [       `KAY_COLL_W-1:0] dec_coll,
+    input logic                          dec_fault,
     input logic                          alloc_valid,
     input logic [       `KAY_SLOT_W-1:0] alloc_slot,
     input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
@@ -187,6 +192,37 @@ module kay_chunk_tracker_checker #(
   ))
   else $error("tracker: decision credited %0d against its descriptor", dec_credited);
 
+  // A descriptor is decided four cycles after it is taken with its
+  // collective, and a fault descriptor with its reason
+  logic [`KAY_COLL_W-1:0] coll_taken;
+  logic [`KAY_REASON_W-1:0] fault_taken;
+
+  always_comb begin
+    coll_taken  = '0;
+    fault_taken = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (desc_ready[p]) begin
+        coll_taken  = coll_taken | desc_coll[p*`KAY_COLL_W+:`KAY_COLL_W];
+        fault_taken = fault_taken | desc_fault[p*`KAY_REASON_W+:`KAY_REASON_W];
+      end
+    end
+  end
+
+  a_dec_coll :
+  assert property (|desc_ready |-> ##4 dec_valid && dec_coll == $past(coll_taken, 4))
+  else $error("tracker: decision collective %0d against its descriptor", dec_coll);
+
+  a_dec_fault :
+  assert property (|desc_ready |-> ##4 dec_valid && (dec_fault == ($past(fault_taken, 4) != 0)) &&
+                   (!dec_fault || dec_outcome == $past(fault_taken, 4)))
+  else $error("tracker: fault %0d with outcome %0d against its descriptor", dec_fault, dec_outcome);
+
+  // A fault decision follows a commit that wrote no slot or group
+  a_fault_no_change :
+  assert property (dec_valid && dec_fault |-> !alloc_valid && !full_valid &&
+                   !$past(slot_wr_en) && !$past(group_wr_en))
+  else $error("tracker: fault decision changed slot %0d or its group", dec_slot);
+
   a_phase_slot :
   assert property (phase_valid |-> phase_slot < SLOTS)
   else $error("tracker: phase event for slot %0d, SLOTS is %0d", phase_slot, SLOTS);
@@ -318,6 +354,49 @@ module kay_chunk_tracker_checker #(
     same_key_entries = key_entries(slot_wr_group, slot_wr_chunk, slot_wr_slot);
     held_slots = group_held(group_wr_group);
   end
+
+  // ==========================================================================
+  // All-gather slots
+  // ==========================================================================
+  // The ingress gives an all-gather contribution the owner's bit as its
+  // member bitmap. The owner's contribution then allocates the slot and is
+  // its last member, and the slot accepts no other contribution.
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_gather_port
+    wire [`KAY_RANK_W-1:0] owner = desc_owner[p*`KAY_RANK_W+:`KAY_RANK_W];
+
+    a_gather_members :
+    assert property (desc_valid[p] && desc_coll[p*`KAY_COLL_W+:`KAY_COLL_W] == `KAY_COLL_GATHER &&
+                     desc_opcode[p*4+:4] == `KAY_OP_CONTRIB &&
+                     desc_fault[p*`KAY_REASON_W+:`KAY_REASON_W] == `KAY_RSN_ACCEPTED |->
+                     32'(owner) < MAX_MEMBERS &&
+                     desc_members[p*MAX_MEMBERS+:MAX_MEMBERS] == (MAX_MEMBERS'(1) << owner))
+    else $error("tracker: all-gather descriptor on port %0d with members %h, owner %0d", p,
+                desc_members[p*MAX_MEMBERS+:MAX_MEMBERS], owner);
+  end
+
+  // Slots whose current allocation is an all-gather chunk
+  logic [SLOTS-1:0] shadow_gather;
+
+  wire accepted_contribution = dec_valid && dec_outcome == `KAY_RSN_ACCEPTED &&
+                               dec_opcode == `KAY_OP_CONTRIB;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_gather <= '0;
+    end else if (alloc_valid) begin
+      shadow_gather[alloc_slot] <= (dec_coll == `KAY_COLL_GATHER);
+    end
+  end
+
+  a_gather_full :
+  assert property (alloc_valid && dec_coll == `KAY_COLL_GATHER |-> full_valid)
+  else $error("tracker: all-gather slot %0d allocated without its last member", alloc_slot);
+
+  a_gather_once :
+  assert property (accepted_contribution && !alloc_valid |-> !shadow_gather[dec_slot])
+  else $error("tracker: all-gather slot %0d accepted a second contribution, rank %0d", dec_slot,
+              dec_rank);
 
   a_rank_once :
   assert property (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED &&

@@ -10,6 +10,7 @@ module kay_tracker_decide_cover (
     input logic                      rst_n,
     input logic                      is_desc,
     input logic                      is_ctl,
+    input logic                      is_fault,
     input logic                      ev_ctl_op,
     input logic                      ev_child,
     input logic                      ev_tree,
@@ -50,6 +51,7 @@ module kay_tracker_decide_cover (
   localparam logic [2:0] SLOT_ACCEPTING = 3'd0;
 
   localparam int ROW_ROOT_PARENT = 18;
+  localparam int ROW_FAULT = 19;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -61,12 +63,14 @@ module kay_tracker_decide_cover (
   // ==========================================================================
   // Rows follow the tracker table in its order. A result or NACK for a root
   // group is a protocol drop ahead of rows 2 to 6 and gets a row of its own,
-  // which has no cover point because ingress already drops such packets.
+  // which has no cover point because ingress already drops such packets. A
+  // fault descriptor is decided ahead of every row.
 
   int row;
 
   always_comb begin
     if (!is_desc) row = 0;
+    else if (is_fault) row = ROW_FAULT;
     else if (group_unknown) row = 1;
     else if ((is_result || is_parent_nack) && !has_parent) row = ROW_ROOT_PARENT;
     else if (is_result && hit_waiting) row = 2;
@@ -135,6 +139,12 @@ module kay_tracker_decide_cover (
   c_busy_window :
   cover property (row == 16 && !in_window);
 
+  c_decide_fault :
+  cover property (row == ROW_FAULT);
+
+  c_fault_on_hit :
+  cover property (row == ROW_FAULT && hit);
+
   c_quota_base_exempt :
   cover property (row == 17 && quota_reached && ev_tree && at_base);
 
@@ -179,7 +189,9 @@ module kay_chunk_tracker_cover (
     input logic                   abreq_force,
     input logic [`KAY_SLOT_W-1:0] abreq_slot,
     input logic                   full_valid,
-    input logic [`KAY_SLOT_W-1:0] full_slot
+    input logic [`KAY_SLOT_W-1:0] full_slot,
+    input logic                   alloc_valid,
+    input logic [`KAY_COLL_W-1:0] dec_coll
 );
 
   default clocking cb @(posedge clk);
@@ -190,6 +202,10 @@ module kay_chunk_tracker_cover (
   // A timeout's abort request is waiting while the last member is decided
   c_abort_meets_last_member :
   cover property (abreq_valid && !abreq_force && full_valid && full_slot == abreq_slot);
+
+  // An all-gather chunk is full at its allocation
+  c_gather_alloc_full :
+  cover property (alloc_valid && dec_coll == `KAY_COLL_GATHER && full_valid);
 
 endmodule
 

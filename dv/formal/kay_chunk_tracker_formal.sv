@@ -26,6 +26,7 @@ module kay_chunk_tracker_formal #(
     input logic [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group,
     input logic [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch,
     input logic [ PORTS*`KAY_REDUCE_W-1:0] desc_reduce,
+    input logic [ PORTS*`KAY_REASON_W-1:0] desc_fault,
     input logic [               PORTS-1:0] desc_ecc_flag,
     input logic [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout,
     input logic [  PORTS*`KAY_RETRY_W-1:0] desc_retry_limit,
@@ -56,7 +57,9 @@ module kay_chunk_tracker_formal #(
   localparam int QUOTA_W = `KAY_QUOTA_W;
   localparam int SLOT_W = `KAY_SLOT_W;
   localparam int ALLOC_W = `KAY_ALLOC_W;
-  localparam int FIELDS_W = 4 + GROUP_W + CHUNK_W + RANK_W + COUNT_W + GEN_W;
+  localparam int COLL_W = `KAY_COLL_W;
+  localparam int REASON_W = `KAY_REASON_W;
+  localparam int FIELDS_W = 4 + GROUP_W + CHUNK_W + RANK_W + COUNT_W + GEN_W + REASON_W;
 
   logic                        rst_n = 1'b0;
 
@@ -65,6 +68,8 @@ module kay_chunk_tracker_formal #(
   logic [1:0][    QUOTA_W-1:0] quota_reg;
   logic [1:0][            1:0] role_reg;
   logic [1:0][MAX_MEMBERS-1:0] children_reg;
+  logic [1:0][     COLL_W-1:0] coll_reg;
+  logic [1:0][3:0][RANK_W-1:0] owner_reg;
 
   always_ff @(posedge clk) begin
     rst_n        <= 1'b1;
@@ -72,6 +77,8 @@ module kay_chunk_tracker_formal #(
     quota_reg    <= quota_reg;
     role_reg     <= role_reg;
     children_reg <= children_reg;
+    coll_reg     <= coll_reg;
+    owner_reg    <= owner_reg;
   end
 
   logic [PORTS*MAX_MEMBERS-1:0] desc_members;
@@ -79,10 +86,22 @@ module kay_chunk_tracker_formal #(
   logic [          PORTS*2-1:0] desc_role;
   logic [PORTS*MAX_MEMBERS-1:0] desc_children;
   logic [            PORTS-1:0] desc_child;
+  logic [     PORTS*COLL_W-1:0] desc_coll;
+  logic [     PORTS*RANK_W-1:0] desc_owner;
 
+  // Each chunk has a fixed owner among the members, and the ingress gives
+  // an all-gather contribution the owner's bit as its member bitmap
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      desc_members[port*MAX_MEMBERS+:MAX_MEMBERS] = members_reg[desc_group[port*GROUP_W]];
+      desc_coll[port*COLL_W+:COLL_W] = coll_reg[desc_group[port*GROUP_W]];
+      desc_owner[port*RANK_W+:RANK_W] =
+          owner_reg[desc_group[port*GROUP_W]][desc_chunk[port*CHUNK_W+:2]];
+      if (coll_reg[desc_group[port*GROUP_W]] == `KAY_COLL_GATHER) begin
+        desc_members[port*MAX_MEMBERS+:MAX_MEMBERS] = MAX_MEMBERS'(1) <<
+            desc_owner[port*RANK_W+:RANK_W];
+      end else begin
+        desc_members[port*MAX_MEMBERS+:MAX_MEMBERS] = members_reg[desc_group[port*GROUP_W]];
+      end
       desc_quota[port*QUOTA_W+:QUOTA_W] = quota_reg[desc_group[port*GROUP_W]];
       desc_role[port*2+:2] = role_reg[desc_group[port*GROUP_W]];
       desc_children[port*MAX_MEMBERS+:MAX_MEMBERS] = children_reg[desc_group[port*GROUP_W]];
@@ -105,6 +124,8 @@ module kay_chunk_tracker_formal #(
   logic [       GROUP_W-1:0] dec_wire_group;
   logic [  `KAY_EPOCH_W-1:0] dec_epoch;
   logic [ `KAY_REDUCE_W-1:0] dec_reduce;
+  logic [        COLL_W-1:0] dec_coll;
+  logic                      dec_fault;
   logic                      dec_ecc_flag;
   logic [   `KAY_PORT_W-1:0] dec_port;
   logic [ `KAY_REASON_W-1:0] dec_outcome;
@@ -128,6 +149,7 @@ module kay_chunk_tracker_formal #(
   logic [`KAY_TIMEOUT_W-1:0] alloc_ptimeout;
   logic [  `KAY_RETRY_W-1:0] alloc_retry_limit;
   logic [  `KAY_DELAY_W-1:0] alloc_retry_delay;
+  logic [        RANK_W-1:0] alloc_owner;
   logic                      full_valid;
   logic [        SLOT_W-1:0] full_slot;
   logic [       ALLOC_W-1:0] full_alloc;
@@ -160,6 +182,9 @@ module kay_chunk_tracker_formal #(
       .desc_wire_group  (desc_wire_group),
       .desc_epoch       (desc_epoch),
       .desc_reduce      (desc_reduce),
+      .desc_coll        (desc_coll),
+      .desc_owner       (desc_owner),
+      .desc_fault       (desc_fault),
       .desc_child       (desc_child),
       .desc_ecc_flag    (desc_ecc_flag),
       .desc_role        (desc_role),
@@ -204,6 +229,8 @@ module kay_chunk_tracker_formal #(
       .dec_wire_group   (dec_wire_group),
       .dec_epoch        (dec_epoch),
       .dec_reduce       (dec_reduce),
+      .dec_coll         (dec_coll),
+      .dec_fault        (dec_fault),
       .dec_ecc_flag     (dec_ecc_flag),
       .alloc_valid      (alloc_valid),
       .alloc_slot       (alloc_slot),
@@ -220,6 +247,7 @@ module kay_chunk_tracker_formal #(
       .alloc_ptimeout   (alloc_ptimeout),
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
+      .alloc_owner      (alloc_owner),
       .full_valid       (full_valid),
       .full_slot        (full_slot),
       .full_alloc       (full_alloc),
@@ -314,7 +342,8 @@ module kay_chunk_tracker_formal #(
         desc_chunk[port*CHUNK_W+:CHUNK_W],
         desc_rank[port*RANK_W+:RANK_W],
         desc_count[port*COUNT_W+:COUNT_W],
-        desc_generation[port*GEN_W+:GEN_W]
+        desc_generation[port*GEN_W+:GEN_W],
+        desc_fault[port*REASON_W+:REASON_W]
       };
     end
   end
@@ -341,7 +370,8 @@ module kay_chunk_tracker_formal #(
   // Legal inputs
   // ==========================================================================
   // Groups 0 and 1, chunks, counts and generations 0 to 3, members and ranks
-  // as the ingress passes them.
+  // as the ingress passes them. An all-gather group is a flat group without
+  // the exact flag, as LOAD requires, and any descriptor may come as a fault.
 
   always_comb begin
     if (rst_n) begin
@@ -353,6 +383,10 @@ module kay_chunk_tracker_formal #(
         assume (desc_rank[port*RANK_W+:RANK_W] < MAX_MEMBERS);
         assume (desc_members[port*MAX_MEMBERS+desc_rank[port*RANK_W+:RANK_W]]);
         assume (desc_opcode[port*4+:4] <= `KAY_OP_ACK);
+        assume (desc_fault[port*REASON_W+:REASON_W] <= `KAY_RSN_KEEP);
+        if (coll_reg[desc_group[port*GROUP_W]] == `KAY_COLL_GATHER) begin
+          assume (!desc_reduce[port*`KAY_REDUCE_W+`KAY_REDUCE_EXACT_BIT]);
+        end
         if (desc_wait_reg[port]) begin
           assume (desc_valid[port]);
           assume (desc_fields[port*FIELDS_W+:FIELDS_W] == desc_fields_reg[port*FIELDS_W+:FIELDS_W]);
@@ -363,6 +397,14 @@ module kay_chunk_tracker_formal #(
         assume ((quota_reg[group] != '0) && (quota_reg[group] <= QUOTA_W'(SLOTS)));
         assume (role_reg[group] != 2'd3);
         assume ((children_reg[group] & ~members_reg[group]) == '0);
+        assume (coll_reg[group] != 2'd3);
+        if (coll_reg[group] == `KAY_COLL_GATHER) begin
+          assume ((role_reg[group] == `KAY_ROLE_ROOT) && (children_reg[group] == '0));
+        end
+        for (int chunk = 0; chunk < 4; chunk++) begin
+          assume (owner_reg[group][chunk] < MAX_MEMBERS);
+          assume (members_reg[group][owner_reg[group][chunk]]);
+        end
       end
 
       assume (ctl_group < 2);
@@ -415,8 +457,9 @@ module kay_chunk_tracker_formal #(
   // Checked by the cover task, so that the bounded proof is known to reach a
   // second allocation of a slot, a duplicate, an abort, a freed group, an
   // accepted parent result, a replay, a slot beyond the quota, an exact
-  // chunk on a pair once used, and an ordinary chunk on the odd slot of a
-  // pair that an exact chunk held.
+  // chunk on a pair once used, an ordinary chunk on the odd slot of a pair
+  // that an exact chunk held, an all-gather allocation, a late all-gather
+  // copy and a fault descriptor on a chunk that holds a slot.
 
   wire alloc_pair = alloc_valid && dec_reduce[`KAY_REDUCE_EXACT_BIT];
   logic pair_seen_reg;
@@ -451,6 +494,21 @@ module kay_chunk_tracker_formal #(
   c_odd_after_pair :
   cover property (@(posedge clk) rst_n && alloc_valid && !alloc_pair && (alloc_slot == 1) &&
                   pair_seen_reg);
+
+  c_gather_alloc :
+  cover property (@(posedge clk) rst_n && alloc_valid && (dec_coll == `KAY_COLL_GATHER));
+
+  // The decided chunk holds the slot that its decision names
+  wire dec_on_slot = u_dut.u_chunk_tracker_props.dec_held &&
+                     (u_dut.u_chunk_tracker_props.dec_key_group == dec_group) &&
+                     (u_dut.u_chunk_tracker_props.dec_key_chunk == dec_chunk);
+
+  c_gather_late :
+  cover property (@(posedge clk) rst_n && dec_valid && (dec_coll == `KAY_COLL_GATHER) &&
+                  (dec_outcome == `KAY_RSN_LATE) && (dec_opcode == `KAY_OP_CONTRIB) && dec_on_slot);
+
+  c_fault_on_slot :
+  cover property (@(posedge clk) rst_n && dec_valid && dec_fault && dec_on_slot);
 
   c_beyond_quota :
   cover property (@(posedge clk) rst_n && alloc_valid &&

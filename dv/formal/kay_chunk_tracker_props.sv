@@ -36,9 +36,12 @@ module kay_chunk_tracker_props #(
     input logic [       `KAY_RANK_W-1:0] dec_rank,
     input logic [                   3:0] dec_opcode,
     input logic [     `KAY_REDUCE_W-1:0] dec_reduce,
+    input logic [       `KAY_COLL_W-1:0] dec_coll,
+    input logic                          dec_fault,
     input logic                          alloc_valid,
     input logic [       `KAY_SLOT_W-1:0] alloc_slot,
     input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
+    input logic                          full_valid,
     // Decision stage and commit
     input logic [                   1:0] s3_kind_reg,
     input logic [       `KAY_SLOT_W-1:0] s3_slot_reg,
@@ -81,14 +84,15 @@ module kay_chunk_tracker_props #(
                                            (dec_opcode == `KAY_OP_CONTRIB);
   wire released = slot_wr_en && !slot_wr_in_use;
   wire alloc_pair = alloc_valid && dec_reduce[`KAY_REDUCE_EXACT_BIT];
+  wire alloc_gather = alloc_valid && (dec_coll == `KAY_COLL_GATHER);
 
   // ==========================================================================
   // Slot shadow
   // ==========================================================================
-  // Allocation number and ranks accepted since the allocation, from the
-  // event outputs. Key and group from the commit bus. An exact chunk's
-  // allocation also holds the odd slot of its pair, reserved until the free
-  // of the even slot.
+  // Allocation number, ranks and count of contributions accepted since the
+  // allocation, from the event outputs. Key and group from the commit bus.
+  // An exact chunk's allocation also holds the odd slot of its pair,
+  // reserved until the free of the even slot.
 
   logic [SLOTS-1:0] held;
   logic [SLOTS-1:0] reserved;
@@ -105,6 +109,8 @@ module kay_chunk_tracker_props #(
 
       logic                   held_reg;
       logic                   reserved_reg;
+      logic                   gather_reg;
+      logic [            1:0] accepts_reg;
       logic [    ALLOC_W-1:0] number_reg;
       logic [MAX_MEMBERS-1:0] ranks_reg;
       logic [    GROUP_W-1:0] group_reg;
@@ -121,17 +127,22 @@ module kay_chunk_tracker_props #(
         if (!rst_n) begin
           held_reg     <= 1'b0;
           reserved_reg <= 1'b0;
+          gather_reg   <= 1'b0;
+          accepts_reg  <= '0;
           number_reg   <= '0;
           ranks_reg    <= '0;
         end else begin
           if (alloc_here) begin
             held_reg     <= 1'b1;
             reserved_reg <= 1'b0;
+            gather_reg   <= alloc_gather;
+            accepts_reg  <= 2'd1;
             number_reg   <= alloc_alloc;
             ranks_reg    <= rank_bit;
           end else if (reserve_here) begin
             held_reg     <= 1'b1;
             reserved_reg <= 1'b1;
+            gather_reg   <= 1'b0;
           end else begin
             if (released && write_here) begin
               held_reg     <= 1'b0;
@@ -139,6 +150,7 @@ module kay_chunk_tracker_props #(
             end
             if (accept_here) begin
               ranks_reg <= ranks_reg | rank_bit;
+              if (accepts_reg != 2'd3) accepts_reg <= accepts_reg + 2'd1;
             end
           end
         end
@@ -150,6 +162,13 @@ module kay_chunk_tracker_props #(
           chunk_reg <= slot_wr_chunk;
         end
       end
+
+      // An all-gather allocation accepts its owner's contribution and no
+      // other one, so its count stays one until the free
+      a_gather_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(held_reg && !reserved_reg && gather_reg) || ((accepts_reg == 2'd1) && !accept_here))
+      else $error("%m: all-gather slot %0d accepted a second contribution", slot);
 
       assign held[slot]                           = held_reg;
       assign reserved[slot]                       = reserved_reg;
@@ -217,6 +236,26 @@ module kay_chunk_tracker_props #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !hit_accepted || ((dec_group == dec_key_group) && (dec_chunk == dec_key_chunk)))
   else $error("%m: slot %0d accepted a member of another chunk", dec_slot);
+
+  // The owner's contribution of an all-gather chunk is its last member
+  a_gather_full :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_gather || full_valid)
+  else $error("%m: all-gather slot %0d allocated without its last member", alloc_slot);
+
+  // A fault decision comes from a commit that wrote neither a slot nor a
+  // group, and neither allocates nor completes
+  logic wrote_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) wrote_reg <= 1'b0;
+    else wrote_reg <= slot_wr_en || group_wr_en;
+  end
+
+  a_fault_no_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dec_valid && dec_fault) ||
+      (!wrote_reg && !alloc_valid && !full_valid && (dec_outcome != `KAY_RSN_ACCEPTED)))
+  else $error("%m: fault decision of slot %0d changed the tracker state", dec_slot);
 
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -103,7 +103,14 @@ module tb_tracker #(
   localparam int CP_HALF_OF_PAIR = 68;
   localparam int CP_RESERVED_IGNORED = 69;
   localparam int CP_PAIR_ABORT = 70;
-  localparam int CP_COUNT = 71;
+  localparam int CP_FAULT = 71;
+  localparam int CP_FAULT_ON_SLOT = 72;
+  localparam int CP_FAULT_UNCREDITED = 73;
+  localparam int CP_FAULT_IN_ORDER = 74;
+  localparam int CP_GATHER_FULL = 75;
+  localparam int CP_GATHER_LATE = 76;
+  localparam int CP_GATHER_BUSY = 77;
+  localparam int CP_COUNT = 78;
 
   // ==========================================================================
   // Clock, reset and DUT connections
@@ -132,6 +139,9 @@ module tb_tracker #(
   logic [PORTS*`KAY_GROUP_W-1:0] desc_wire_group = '0;
   logic [PORTS*`KAY_EPOCH_W-1:0] desc_epoch = '0;
   logic [PORTS*`KAY_REDUCE_W-1:0] desc_reduce = '0;
+  logic [PORTS*`KAY_COLL_W-1:0] desc_coll = '0;
+  logic [PORTS*`KAY_RANK_W-1:0] desc_owner = '0;
+  logic [PORTS*`KAY_REASON_W-1:0] desc_fault = '0;
   logic [PORTS-1:0] desc_child = '0;
   logic [PORTS-1:0] desc_ecc_flag = '0;
   logic [PORTS*2-1:0] desc_role = '0;
@@ -209,6 +219,8 @@ module tb_tracker #(
   wire [`KAY_GROUP_W-1:0] dec_wire_group;
   wire [`KAY_EPOCH_W-1:0] dec_epoch;
   wire [`KAY_REDUCE_W-1:0] dec_reduce;
+  wire [`KAY_COLL_W-1:0] dec_coll;
+  wire dec_fault;
   wire dec_ecc_flag;
   wire alloc_valid;
   wire [`KAY_SLOT_W-1:0] alloc_slot;
@@ -225,6 +237,7 @@ module tb_tracker #(
   wire [`KAY_TIMEOUT_W-1:0] alloc_ptimeout;
   wire [`KAY_RETRY_W-1:0] alloc_retry_limit;
   wire [`KAY_DELAY_W-1:0] alloc_retry_delay;
+  wire [`KAY_RANK_W-1:0] alloc_owner;
 
   // Completion sees every slot as a flat one and contributions only, so that
   // the testbench stands in for its tree phases
@@ -300,6 +313,9 @@ module tb_tracker #(
       .desc_wire_group  (desc_wire_group),
       .desc_epoch       (desc_epoch),
       .desc_reduce      (desc_reduce),
+      .desc_coll        (desc_coll),
+      .desc_owner       (desc_owner),
+      .desc_fault       (desc_fault),
       .desc_child       (desc_child),
       .desc_ecc_flag    (desc_ecc_flag),
       .desc_role        (desc_role),
@@ -344,6 +360,8 @@ module tb_tracker #(
       .dec_wire_group   (dec_wire_group),
       .dec_epoch        (dec_epoch),
       .dec_reduce       (dec_reduce),
+      .dec_coll         (dec_coll),
+      .dec_fault        (dec_fault),
       .dec_ecc_flag     (dec_ecc_flag),
       .alloc_valid      (alloc_valid),
       .alloc_slot       (alloc_slot),
@@ -360,6 +378,7 @@ module tb_tracker #(
       .alloc_ptimeout   (alloc_ptimeout),
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
+      .alloc_owner      (alloc_owner),
       .full_valid       (full_valid),
       .full_slot        (full_slot),
       .full_alloc       (full_alloc),
@@ -477,6 +496,9 @@ module tb_tracker #(
     bit [7:0]  wire_group;
     bit [7:0]  epoch;
     bit [2:0]  reduce;
+    bit [1:0]  coll;
+    bit [5:0]  owner;
+    bit [3:0]  fault;
     bit        child;
     bit        ecc_flag;
     bit [1:0]  role;
@@ -527,6 +549,7 @@ module tb_tracker #(
     bit [3:0]  retry_limit;
     bit [15:0] retry_delay;
     bit        exact;
+    bit [1:0]  coll;
   } host_group_t;
 
   // Phase event from completion, as driven and as seen by the tracker
@@ -721,7 +744,9 @@ module tb_tracker #(
   function automatic string outcome_name(input int outcome);
     case (outcome)
       `KAY_RSN_ACCEPTED:  return "accepted";
+      `KAY_RSN_ERRORED:   return "errored";
       `KAY_RSN_LENGTH:    return "length";
+      `KAY_RSN_KEEP:      return "keep";
       `KAY_RSN_PROTOCOL:  return "protocol";
       `KAY_RSN_UNKNOWN:   return "unknown";
       `KAY_RSN_DUPLICATE: return "duplicate";
@@ -749,6 +774,13 @@ module tb_tracker #(
 
   function automatic int member_port(input int group, input int rank);
     return (rank + group) % PORTS;
+  endfunction
+
+  // Owner of a chunk: its 16-bit number modulo the member count
+  function automatic int owner_of(input int group, input bit [15:0] chunk);
+    int count = popcount(host[group].members);
+    if (count == 0) return 0;
+    return int'(chunk) % count;
   endfunction
 
   // Every fourth descriptor comes without a NACK credit, which the tracker
@@ -785,6 +817,12 @@ module tb_tracker #(
     d.ptimeout       = host[group].ptimeout;
     d.retry_limit    = host[group].retry_limit;
     d.retry_delay    = host[group].retry_delay;
+    // The ingress gives an all-gather contribution the owner's bit as its
+    // member bitmap
+    d.coll           = host[group].coll;
+    d.owner          = 6'(owner_of(group, chunk));
+    d.fault          = '0;
+    if (d.coll == `KAY_COLL_GATHER) d.members = 64'd1 << d.owner;
     d.expect_outcome = ANY;
     d.expect_slot    = ANY;
     d.job            = -1;
@@ -847,16 +885,34 @@ module tb_tracker #(
     return jobs.size() - 1;
   endfunction
 
-  // Every member of the job sends, each after its own skew
+  // Every member of the job sends, each after its own skew. Only the owner
+  // sends an all-gather chunk, at times after a copy that the ingress
+  // dropped after its header.
+  int gather_fault_percent = 0;
+
   function automatic void job_send_all(input int job);
-    bit [63:0] members = host[jobs[job].group].members;
+    int group = jobs[job].group;
+    bit [63:0] members = host[group].members;
+    if (host[group].coll == `KAY_COLL_GATHER) members = 64'd1 << owner_of(group, jobs[job].chunk);
     for (int rank = 0; rank < MAX_MEMBERS; rank++) begin
       if (members[rank]) begin
         int delay = random_below(jobs[job].skew + 1);
         if (rank == jobs[job].slow_rank) delay += random_below(jobs[job].slow_delay + 1);
+        if (host[group].coll == `KAY_COLL_GATHER && random_below(100) < gather_fault_percent)
+          send_at(member_port(group, rank), fault_desc(group, jobs[job].chunk, jobs[job].count),
+                  delay);
         member_send(job, rank, delay);
       end
     end
+  endfunction
+
+  // The owner's contribution dropped by the ingress after a clean header
+  function automatic desc_t fault_desc(input int group, input bit [15:0] chunk, input int count);
+    bit [3:0] reasons[3] = '{`KAY_RSN_ERRORED, `KAY_RSN_LENGTH, `KAY_RSN_KEEP};
+    desc_t d = make_desc(group, chunk, owner_of(group, chunk), count);
+    d.fault = reasons[random_below(3)];
+    d.expect_outcome = d.fault;
+    return d;
   endfunction
 
   function automatic void ctl_request(input bit op, input int group, input bit [15:0] base);
@@ -955,6 +1011,10 @@ module tb_tracker #(
   bit [3:0] exp_alloc_number;
   bit [7:0] exp_group;
 
+  // Kinds of the last two decisions of each port, fault or not, to see a
+  // fault decided between two ordinary ones
+  bit [1:0] port_faults[PORTS];
+
   function automatic void model_descriptor(input event_t e);
     desc_t d = e.d;
     model_group_t g = mgroup[d.group];
@@ -980,8 +1040,15 @@ module tb_tracker #(
     bit no_room = exact ? (model_free_pairs() == 0) : (model_free_slots() == 0);
     bit finished = offset[15] || (in_window && g.done[d.chunk[5:0]]);
 
-    // Rows 11 to 19 are the tree rows, in the order of the specification
-    if (g.status == `KAY_GSTAT_FREE || d.generation != g.generation) begin
+    // Rows 11 to 19 are the tree rows, in the order of the specification.
+    // A fault descriptor is decided with its reason ahead of every row.
+    if (d.fault != 0) begin
+      outcome = d.fault;
+      rule = 20;
+      coverage[CP_FAULT]++;
+      if (hit >= 0) coverage[CP_FAULT_ON_SLOT]++;
+      if (!d.credited) coverage[CP_FAULT_UNCREDITED]++;
+    end else if (g.status == `KAY_GSTAT_FREE || d.generation != g.generation) begin
       outcome = `KAY_RSN_UNKNOWN;
       rule = 1;
     end else if ((is_result || is_nack) && d.role == `KAY_ROLE_ROOT) begin
@@ -1060,6 +1127,11 @@ module tb_tracker #(
       if (over_quota) coverage[exact ? CP_PAIR_BEYOND_QUOTA : CP_BEYOND_QUOTA]++;
     end
     if (rule <= 10) coverage[CP_RULE+rule]++;
+    if (d.coll == `KAY_COLL_GATHER && outcome == `KAY_RSN_LATE && d.rank == d.owner)
+      coverage[CP_GATHER_LATE]++;
+    if (d.coll == `KAY_COLL_GATHER && outcome == `KAY_RSN_BUSY) coverage[CP_GATHER_BUSY]++;
+    if (port_faults[e.port] == 2'b01 && d.fault == 0) coverage[CP_FAULT_IN_ORDER]++;
+    port_faults[e.port] = {port_faults[e.port][0], d.fault != 0};
     decisions++;
 
     if (d.expect_outcome != ANY && d.expect_outcome != outcome) begin
@@ -1120,6 +1192,17 @@ module tb_tracker #(
                outcome
            ),
            rule
+           ));
+    if (dec_fault != (d.fault != 0) || dec_coll != d.coll)
+      fail($sformatf(
+           "group %0d chunk %0d rank %0d: decision fault %0d collective %0d, expected %0d %0d",
+           d.group,
+           d.chunk,
+           d.rank,
+           dec_fault,
+           dec_coll,
+           d.fault != 0,
+           d.coll
            ));
     if (dec_opcode != d.opcode || dec_wire_group != d.wire_group || dec_epoch != d.epoch ||
         dec_ecc_flag != d.ecc_flag || dec_reduce != d.reduce)
@@ -1243,9 +1326,15 @@ module tb_tracker #(
       mgroup[d.group].slots += need;
       exp_full = (mslot[slot].state == ST_FULL);
       if (exp_full) coverage[CP_ONE_MEMBER]++;
+      if (d.coll == `KAY_COLL_GATHER) begin
+        if (!exp_full) fail($sformatf("all-gather chunk %0d of group %0d not full at allocation",
+                                      d.chunk, d.group));
+        coverage[CP_GATHER_FULL]++;
+      end
       if (alloc_group != d.group || alloc_chunk != d.chunk || alloc_count != d.count ||
           alloc_timeout != d.timeout || alloc_out_fmt != d.out_fmt ||
-          alloc_out_scale != d.out_scale || alloc_sat_policy != d.sat_policy)
+          alloc_out_scale != d.out_scale || alloc_sat_policy != d.sat_policy ||
+          alloc_owner != d.owner)
         fail($sformatf("allocation fields of group %0d chunk %0d differ", d.group, d.chunk));
       if (alloc_role != d.role || alloc_children != d.children[MAX_MEMBERS-1:0] ||
           alloc_ptimeout != d.ptimeout || alloc_retry_limit != d.retry_limit ||
@@ -2078,6 +2167,9 @@ module tb_tracker #(
     desc_wire_group[p*`KAY_GROUP_W+:`KAY_GROUP_W] <= d.wire_group;
     desc_epoch[p*`KAY_EPOCH_W+:`KAY_EPOCH_W] <= d.epoch;
     desc_reduce[p*`KAY_REDUCE_W+:`KAY_REDUCE_W] <= d.reduce;
+    desc_coll[p*`KAY_COLL_W+:`KAY_COLL_W] <= d.coll;
+    desc_owner[p*`KAY_RANK_W+:`KAY_RANK_W] <= d.owner;
+    desc_fault[p*`KAY_REASON_W+:`KAY_REASON_W] <= d.fault;
     desc_child[p] <= d.child;
     desc_ecc_flag[p] <= d.ecc_flag;
     desc_role[p*2+:2] <= d.role;
@@ -2157,6 +2249,7 @@ module tb_tracker #(
     host[group].role = `KAY_ROLE_ROOT;
     host[group].children = '0;
     host[group].exact = 1'b0;
+    host[group].coll = `KAY_COLL_ALLREDUCE;
     ctl_request(`KAY_CTL_LOAD, group, base);
     while (ctl_done_count[group] == previous) step(1);
   endtask
@@ -2580,12 +2673,16 @@ module tb_tracker #(
     int limit = 200000;
     int members = (MAX_MEMBERS < PORTS) ? MAX_MEMBERS : PORTS;
     stress_mode = 1;
+    gather_fault_percent = 15;
     rep_ready_percent = 90;
     for (int i = 0; i < groups; i++) begin
       load_group(20 + i, first_ranks(2 + i % (members - 1)), 16'(i * 1000), 1 + SLOTS / groups,
                  300 + 40 * i);
-      // Every third group exact, so that pairs and single slots mix
+      // Every third group exact, so that pairs and single slots mix, with
+      // one all-gather and one reduce-scatter group
       host[20+i].exact = (i % 3 == 2);
+      if (i == 1) host[20+i].coll = `KAY_COLL_GATHER;
+      if (i == 3) host[20+i].coll = `KAY_COLL_SCATTER;
       next_chunk[20+i] = i * 1000;
     end
     while (started < rounds && limit > 0) begin
@@ -2615,6 +2712,7 @@ module tb_tracker #(
       limit--;
     end
     stress_mode = 0;
+    gather_fault_percent = 0;
     if (limit == 0) fail("stress: jobs did not finish");
     wait_idle("stress", 20000);
   endtask
@@ -3433,6 +3531,159 @@ module tb_tracker #(
     wait_idle("pair races", 6000);
   endtask
 
+
+  // ==========================================================================
+  // All-gather chunks and fault descriptors
+  // ==========================================================================
+
+  // The owner's contribution allocates and is the last member at once, and a
+  // second copy is late. Quota, window and draining refusals are as for any
+  // group.
+  task automatic scenario_gather();
+    int g = 40;
+    int n = (MAX_MEMBERS < 4) ? MAX_MEMBERS : 4;
+    int job;
+    int held[$];
+    int owner;
+    bit [15:0] chunk;
+    desc_t d;
+    load_group(g, first_ranks(n), 16'd900, 2, 100000);
+    host[g].coll = `KAY_COLL_GATHER;
+
+    // One contribution per chunk, and copies while the slot is full and
+    // after the chunk is done
+    for (int c = 0; c < 2 * n; c++) begin
+      chunk = 16'(900 + c);
+      owner = owner_of(g, chunk);
+      job = new_job(g, chunk, LANES + c);
+      jobs[job].lane_hold = 1;
+      job_send_all(job);
+      d = make_desc(g, chunk, owner, LANES + c);
+      d.expect_outcome = `KAY_RSN_LATE;
+      send_at(member_port(g, owner), d, jobs[job].skew + 1);
+      wait_quiet("gather copy on a full slot");
+      jobs[job].lane_hold = 0;
+      wait_job(job, "gather", 3000);
+      wait_idle("gather", 3000);
+      send(make_desc(g, chunk, owner, LANES + c), `KAY_RSN_LATE);
+      wait_quiet("gather copy after the chunk");
+    end
+
+    // Two chunks held fill the quota, so a third is refused busy
+    for (int c = 0; c < 2; c++) begin
+      job = new_job(g, 16'(900 + 2 * n + c), LANES);
+      jobs[job].lane_hold = 1;
+      job_send_all(job);
+      held.push_back(job);
+    end
+    wait_quiet("gather quota fill");
+    chunk = 16'(900 + 2 * n + 2);
+    send(make_desc(g, chunk, owner_of(g, chunk), LANES), `KAY_RSN_BUSY);
+    chunk = 16'(900 + 2 * n + 64);
+    send(make_desc(g, chunk, owner_of(g, chunk), LANES), `KAY_RSN_BUSY);
+    wait_quiet("gather busy");
+
+    // Teardown with the chunks held
+    teardown_group(g);
+    chunk = 16'(900 + 2 * n + 2);
+    send(make_desc(g, chunk, owner_of(g, chunk), LANES), `KAY_RSN_DRAINING);
+    d = fault_desc(g, chunk, LANES);
+    send(d, d.fault);
+    wait_quiet("gather draining");
+    foreach (held[i]) jobs[held[i]].lane_hold = 0;
+    foreach (held[i]) wait_job(held[i], "gather held", 3000);
+    wait_idle("gather teardown", 3000);
+  endtask
+
+  // A fault descriptor is decided with its reason and changes nothing,
+  // whatever the group, slot, quota and window
+  task automatic scenario_faults();
+    int g = 41;
+    int a = 42;
+    int n = (MAX_MEMBERS < 4) ? MAX_MEMBERS : 4;
+    int port;
+    int job;
+    bit [15:0] chunk;
+    desc_t d;
+    desc_t f;
+    load_group(g, first_ranks(n), 16'd2000, 2, 100000);
+    host[g].coll = `KAY_COLL_GATHER;
+    load_group(a, first_ranks(2), 16'd3000, 1, 100000);
+
+    // Before the allocation, credited or not: the owner's next copy still
+    // allocates
+    for (int c = 0; c < 4; c++) begin
+      chunk = 16'(2000 + c);
+      f = fault_desc(g, chunk, LANES);
+      f.credited = c[0];
+      send(f, f.fault);
+      wait_quiet("fault first");
+      job = new_job(g, chunk, LANES);
+      job_send_all(job);
+      wait_job(job, "fault then contribution", 3000);
+      wait_idle("fault then contribution", 3000);
+    end
+
+    // Between ordinary descriptors of one port, on a full slot, and with
+    // the quota taken
+    chunk = 16'd2010;
+    port = member_port(g, owner_of(g, chunk));
+    job = new_job(g, chunk, LANES);
+    jobs[job].lane_hold = 1;
+    d = make_desc(g, chunk, owner_of(g, chunk), LANES);
+    d.job = job;
+    d.expect_outcome = `KAY_RSN_ACCEPTED;
+    port_queue[port].push_back(d);
+    f = fault_desc(g, chunk, LANES);
+    port_queue[port].push_back(f);
+    d.expect_outcome = `KAY_RSN_LATE;
+    d.job = -1;
+    port_queue[port].push_back(d);
+    port_queue[port].push_back(f);
+    for (int c = 0; c < 4; c++) begin
+      // Chunks on the same port as 2010, so that its queue mixes them
+      chunk = 16'(2011 + c);
+      if (member_port(g, owner_of(g, chunk)) != port) continue;
+      d = make_desc(g, chunk, owner_of(g, chunk), LANES);
+      d.expect_outcome = ANY;
+      port_queue[port].push_back(fault_desc(g, chunk, LANES));
+      port_queue[port].push_back(d);
+    end
+    wait_quiet("fault in port order");
+    jobs[job].lane_hold = 0;
+    wait_job(job, "fault in port order", 3000);
+    wait_idle("fault in port order", 3000);
+
+    // An accepting slot keeps its bitmap, so the member is still accepted
+    send(make_desc(a, 16'd3000, 0, LANES), `KAY_RSN_ACCEPTED);
+    wait_quiet("fault on accepting slot");
+    f = make_desc(a, 16'd3000, 1, LANES);
+    f.fault = `KAY_RSN_KEEP;
+    send(f, `KAY_RSN_KEEP);
+    wait_quiet("fault on accepting slot");
+    // Quota of one taken, window end and unknown generation
+    f = make_desc(a, 16'd3001, 0, LANES);
+    f.fault = `KAY_RSN_ERRORED;
+    send(f, `KAY_RSN_ERRORED);
+    f = make_desc(a, 16'd3000 + 64, 0, LANES);
+    f.fault = `KAY_RSN_LENGTH;
+    send(f, `KAY_RSN_LENGTH);
+    f = make_desc(a, 16'd3000, 1, LANES);
+    f.generation = host[a].generation - 8'd1;
+    f.fault = `KAY_RSN_ERRORED;
+    send(f, `KAY_RSN_ERRORED);
+    wait_quiet("fault refusals");
+    send(make_desc(a, 16'd3000, 1, LANES), `KAY_RSN_ACCEPTED);
+    wait_idle("fault on accepting slot", 3000);
+
+    // A done chunk stays done
+    f = make_desc(a, 16'd3000, 1, LANES);
+    f.fault = `KAY_RSN_ERRORED;
+    send(f, `KAY_RSN_ERRORED);
+    send(make_desc(a, 16'd3000, 1, LANES), `KAY_RSN_LATE);
+    wait_quiet("fault on a done chunk");
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -3492,6 +3743,8 @@ module tb_tracker #(
     scenario_pair_slots();
     scenario_pair_quota();
     scenario_pair_races();
+    scenario_gather();
+    scenario_faults();
     step(20);
 
     // Every planned case must have happened
@@ -3558,6 +3811,13 @@ module tb_tracker #(
     check_covered(CP_HALF_OF_PAIR, "ordinary chunk on half of a freed pair");
     check_covered(CP_RESERVED_IGNORED, "request naming a reserved odd slot");
     check_covered(CP_PAIR_ABORT, "exact chunk aborted");
+    check_covered(CP_FAULT, "fault descriptor");
+    check_covered(CP_FAULT_ON_SLOT, "fault descriptor on a chunk with a slot");
+    check_covered(CP_FAULT_UNCREDITED, "fault descriptor without a credit");
+    check_covered(CP_FAULT_IN_ORDER, "fault decided between ordinary decisions of its port");
+    check_covered(CP_GATHER_FULL, "all-gather chunk full at allocation");
+    check_covered(CP_GATHER_LATE, "all-gather copy late");
+    check_covered(CP_GATHER_BUSY, "all-gather chunk refused busy");
 
     $display("decisions %0d, rows %0d..%0d taken %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              decisions, 1, 10, coverage[1], coverage[2], coverage[3], coverage[4], coverage[5],
