@@ -400,12 +400,14 @@ Signal                  Dir    Width                 Meaning
 ``rep_flags``           out    8                     Saturated, ecc_error and range of a result or
                                                      replay, range of a partial
 ``rep_members``         out    MAX_MEMBERS           Children to replay to, zero for other kinds
+``rep_owner``           out    KAY_RANK_W            Owner of the chunk, with every kind
 ``copied_*``            in                           Copies of the slot's request taken (10.4)
 ``phase_*``             out                          Slot phase change (10.3)
 ``free_*``              out                          Free request to the tracker (5.1)
 ``gev_*``               out                          Group event to the statistics (10.4)
 ======================  =====  ====================  ============================================
 
+Completion takes ``alloc_owner`` with the other allocation fields and keeps it in the request record of the slot, so every request reads it back on ``rep_owner`` with the group and chunk.
 A chunk is complete when its row-done map covers its rows.
 A timed-out or poisoned slot is sent to the tracker as an abort request.
 After the tracker's abort event, the slot waits until its lane count is zero and ``BANK_DRAIN`` (12) further cycles have passed, then goes to the replicator as an abort.

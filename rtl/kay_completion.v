@@ -30,6 +30,7 @@ module kay_completion #(
     input  wire [    `KAY_TIMEOUT_W-1:0] alloc_ptimeout,
     input  wire [      `KAY_RETRY_W-1:0] alloc_retry_limit,
     input  wire [      `KAY_DELAY_W-1:0] alloc_retry_delay,
+    input  wire [       `KAY_RANK_W-1:0] alloc_owner,
     // Last member accepted
     input  wire                          full_valid,
     input  wire [       `KAY_SLOT_W-1:0] full_slot,
@@ -80,6 +81,7 @@ module kay_completion #(
     output wire                          rep_sat_policy,
     output wire [                   7:0] rep_flags,
     output wire [       MAX_MEMBERS-1:0] rep_members,
+    output wire [       `KAY_RANK_W-1:0] rep_owner,
     // Copies taken by every port
     input  wire                          copied_valid,
     input  wire [       `KAY_SLOT_W-1:0] copied_slot,
@@ -143,6 +145,7 @@ module kay_completion #(
   reg [TIMEOUT_W-1:0] in_alloc_ptimeout_reg;
   reg [RETRY_W-1:0] in_alloc_retry_limit_reg;
   reg [DELAY_W-1:0] in_alloc_retry_delay_reg;
+  reg [RANK_W-1:0] in_alloc_owner_reg;
   reg in_full_valid_reg;
   reg [SLOT_W-1:0] in_full_slot_reg;
   reg [ALLOC_W-1:0] in_full_alloc_reg;
@@ -209,6 +212,7 @@ module kay_completion #(
     in_alloc_ptimeout_reg    <= alloc_ptimeout;
     in_alloc_retry_limit_reg <= alloc_retry_limit;
     in_alloc_retry_delay_reg <= alloc_retry_delay;
+    in_alloc_owner_reg       <= alloc_owner;
     in_full_slot_reg         <= full_slot;
     in_full_alloc_reg        <= full_alloc;
     in_abort_slot_reg        <= abort_slot;
@@ -567,6 +571,7 @@ module kay_completion #(
       .wr_out_fmt     (in_alloc_out_fmt_reg),
       .wr_out_scale   (in_alloc_out_scale_reg),
       .wr_sat_policy  (in_alloc_sat_policy_reg),
+      .wr_owner       (in_alloc_owner_reg),
       .ready          (ready),
       .slot_kind      (slot_kind),
       .slot_first     (first),
@@ -595,6 +600,7 @@ module kay_completion #(
       .rep_sat_policy (rep_sat_policy),
       .rep_flags      (rep_flags),
       .rep_members    (rep_members),
+      .rep_owner      (rep_owner),
       .phase_valid    (phase_valid),
       .phase_slot     (phase_slot),
       .phase_alloc    (phase_alloc),

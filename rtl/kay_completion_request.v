@@ -23,6 +23,7 @@ module kay_completion_request #(
     input  wire [        `KAY_FMT_W-1:0] wr_out_fmt,
     input  wire [      `KAY_SCALE_W-1:0] wr_out_scale,
     input  wire                          wr_sat_policy,
+    input  wire [       `KAY_RANK_W-1:0] wr_owner,
     // Slots waiting for the replicator
     input  wire [             SLOTS-1:0] ready,
     input  wire [ SLOTS*`KAY_WORK_W-1:0] slot_kind,
@@ -54,6 +55,7 @@ module kay_completion_request #(
     output wire                          rep_sat_policy,
     output wire [                   7:0] rep_flags,
     output wire [       MAX_MEMBERS-1:0] rep_members,
+    output wire [       `KAY_RANK_W-1:0] rep_owner,
     // Phase change, with the hand-off
     output wire                          phase_valid,
     output wire [       `KAY_SLOT_W-1:0] phase_slot,
@@ -69,6 +71,7 @@ module kay_completion_request #(
   localparam TIMEOUT_W = `KAY_TIMEOUT_W;
   localparam SCALE_W = `KAY_SCALE_W;
   localparam KIND_W = `KAY_WORK_W;
+  localparam RANK_W = `KAY_RANK_W;
   localparam MM = MAX_MEMBERS;
   localparam ADDR_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
 
@@ -83,7 +86,8 @@ module kay_completion_request #(
   localparam GROUP_LSB = CHUNK_LSB + CHUNK_W;
   localparam TIMEOUT_LSB = GROUP_LSB + GROUP_W;
   localparam PTIMEOUT_LSB = TIMEOUT_LSB + TIMEOUT_W;
-  localparam RECORD_W = PTIMEOUT_LSB + TIMEOUT_W;
+  localparam OWNER_LSB = PTIMEOUT_LSB + TIMEOUT_W;
+  localparam RECORD_W = OWNER_LSB + RANK_W;
 
   integer k;
 
@@ -150,6 +154,7 @@ module kay_completion_request #(
       .wr_en(wr_en),
       .wr_addr(wr_index),
       .wr_data({
+        wr_owner,
         wr_ptimeout,
         wr_timeout,
         wr_group,
@@ -239,6 +244,7 @@ module kay_completion_request #(
   assign rep_sat_policy = rep_record_reg[SAT_LSB];
   assign rep_flags = rep_flags_reg;
   assign rep_members = rep_members_reg;
+  assign rep_owner = rep_record_reg[OWNER_LSB+:RANK_W];
 
   assign phase_valid = handoff && (rep_phase_reg != PHASE_NONE);
   assign phase_slot = rep_slot_reg;

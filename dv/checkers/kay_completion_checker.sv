@@ -16,6 +16,7 @@ module kay_completion_checker #(
     input logic                         alloc_valid,
     input logic [      `KAY_SLOT_W-1:0] alloc_slot,
     input logic [     `KAY_ALLOC_W-1:0] alloc_alloc,
+    input logic [      `KAY_RANK_W-1:0] alloc_owner,
     input logic                         full_valid,
     input logic [      `KAY_SLOT_W-1:0] full_slot,
     input logic [     `KAY_ALLOC_W-1:0] full_alloc,
@@ -52,6 +53,7 @@ module kay_completion_checker #(
     input logic                         rep_sat_policy,
     input logic [                  7:0] rep_flags,
     input logic [      MAX_MEMBERS-1:0] rep_members,
+    input logic [      `KAY_RANK_W-1:0] rep_owner,
     input logic                         copied_valid,
     input logic [      `KAY_SLOT_W-1:0] copied_slot,
     input logic                         phase_valid,
@@ -100,7 +102,8 @@ module kay_completion_checker #(
       rep_out_fmt,
       rep_out_scale,
       rep_sat_policy,
-      rep_flags
+      rep_flags,
+      rep_owner
   }
   ))
   else $error("completion: replication request withdrawn or changed");
@@ -117,6 +120,18 @@ module kay_completion_checker #(
                    ((phase_state == `KAY_PHASE_WAITING && rep_kind == `KAY_WORK_PARTIAL) ||
                     (phase_state == `KAY_PHASE_RETAINED && rep_kind == `KAY_WORK_RESULT)))
   else $error("completion: phase %0d of slot %0d without its hand-off", phase_state, phase_slot);
+
+  // Every request returns the owner of its slot's allocation
+  logic [`KAY_RANK_W-1:0] slot_owner[SLOTS];
+
+  always @(posedge clk) begin
+    if (alloc_valid && 32'(alloc_slot) < SLOTS) slot_owner[alloc_slot] <= alloc_owner;
+  end
+
+  a_rep_owner :
+  assert property (rep_valid |-> rep_owner == slot_owner[rep_slot])
+  else $error("completion: slot %0d request with owner %0d, allocated with %0d", rep_slot,
+              rep_owner, slot_owner[rep_slot]);
 
   a_members_replay :
   assert property (rep_valid && rep_kind != `KAY_WORK_REPLAY |-> rep_members == '0)

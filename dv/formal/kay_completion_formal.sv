@@ -26,6 +26,7 @@ module kay_completion_formal #(
     input logic [      `KAY_TIMEOUT_W-1:0] alloc_ptimeout,
     input logic [        `KAY_RETRY_W-1:0] alloc_retry_limit,
     input logic [        `KAY_DELAY_W-1:0] alloc_retry_delay,
+    input logic [         `KAY_RANK_W-1:0] alloc_owner,
     input logic                          full_valid,
     input logic [       `KAY_SLOT_W-1:0] full_slot,
     input logic [      `KAY_ALLOC_W-1:0] full_alloc,
@@ -83,6 +84,7 @@ module kay_completion_formal #(
   logic                    rep_sat_policy;
   logic [             7:0] rep_flags;
   logic [          MM-1:0] rep_members;
+  logic [ `KAY_RANK_W-1:0] rep_owner;
   logic                    phase_valid;
   logic [      SLOT_W-1:0] phase_slot;
   logic [     ALLOC_W-1:0] phase_alloc;
@@ -128,6 +130,7 @@ module kay_completion_formal #(
       .alloc_ptimeout(alloc_ptimeout),
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
+      .alloc_owner(alloc_owner),
       .full_valid      (full_valid),
       .full_slot       (full_slot),
       .full_alloc      (full_alloc),
@@ -170,6 +173,7 @@ module kay_completion_formal #(
       .rep_sat_policy  (rep_sat_policy),
       .rep_flags       (rep_flags),
       .rep_members(rep_members),
+      .rep_owner(rep_owner),
       .copied_valid(copied_valid),
       .copied_slot(copied_slot),
       .copied_ecc(copied_ecc),

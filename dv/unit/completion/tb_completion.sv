@@ -61,6 +61,7 @@ module tb_completion #(
   logic [   `KAY_TIMEOUT_W-1:0] alloc_ptimeout = '0;
   logic [     `KAY_RETRY_W-1:0] alloc_retry_limit = '0;
   logic [     `KAY_DELAY_W-1:0] alloc_retry_delay = '0;
+  logic [      `KAY_RANK_W-1:0] alloc_owner = '0;
   logic                         full_valid;
   logic [      `KAY_SLOT_W-1:0] full_slot = '0;
   logic [     `KAY_ALLOC_W-1:0] full_alloc = '0;
@@ -108,6 +109,7 @@ module tb_completion #(
   wire                          rep_sat_policy;
   wire  [                  7:0] rep_flags;
   wire  [               MM-1:0] rep_members;
+  wire  [      `KAY_RANK_W-1:0] rep_owner;
   wire                          phase_valid;
   wire  [      `KAY_SLOT_W-1:0] phase_slot;
   wire  [     `KAY_ALLOC_W-1:0] phase_alloc;
@@ -149,6 +151,7 @@ module tb_completion #(
       .alloc_ptimeout   (alloc_ptimeout),
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
+      .alloc_owner      (alloc_owner),
       .full_valid       (full_valid),
       .full_slot        (full_slot),
       .full_alloc       (full_alloc),
@@ -191,6 +194,7 @@ module tb_completion #(
       .rep_sat_policy   (rep_sat_policy),
       .rep_flags        (rep_flags),
       .rep_members      (rep_members),
+      .rep_owner        (rep_owner),
       .copied_valid     (copied_valid),
       .copied_slot      (copied_slot),
       .copied_ecc       (copied_ecc),
@@ -243,6 +247,7 @@ module tb_completion #(
     int count;
     bit [7:0] flags;
     bit [MM-1:0] members;
+    int owner;
     int phase;
   } request_t;
 
@@ -306,6 +311,7 @@ module tb_completion #(
       r.count = rep_count;
       r.flags = rep_flags;
       r.members = rep_members;
+      r.owner = rep_owner;
       r.phase = phase_valid ? phase_state : 0;
       requests.push_back(r);
       if (outstanding[rep_slot]) fail($sformatf("slot %0d request while its copies are taken", rep_slot));
@@ -458,6 +464,7 @@ module tb_completion #(
     int ptimeout;
     int limit;
     int delay;
+    int owner;
   } chunk_t;
 
   function automatic chunk_t make_chunk(int slot, int role, bit [MM-1:0] children, int timeout,
@@ -475,6 +482,7 @@ module tb_completion #(
     c.ptimeout = ptimeout;
     c.limit = limit;
     c.delay = delay;
+    c.owner = c.chunk % MM;
     return c;
   endfunction
 
@@ -546,6 +554,7 @@ module tb_completion #(
     alloc_ptimeout    <= c.ptimeout[`KAY_TIMEOUT_W-1:0];
     alloc_retry_limit <= c.limit[`KAY_RETRY_W-1:0];
     alloc_retry_delay <= c.delay[`KAY_DELAY_W-1:0];
+    alloc_owner       <= c.owner[`KAY_RANK_W-1:0];
     for (int m = 0; m < members; m++) begin
       if (m > 0) bus.get(1);
       if (last && m == members - 1) begin
@@ -622,6 +631,10 @@ module tb_completion #(
         if (r.alloc != c.alloc || r.group != c.group || r.chunk != c.chunk)
           fail($sformatf("slot %0d: request names alloc %0d group %0d chunk %0d", c.slot, r.alloc,
                          r.group, r.chunk));
+        // The owner comes with every kind of request
+        if (r.owner != c.owner)
+          fail($sformatf("slot %0d: %s request with owner %0d, allocated with %0d", c.slot,
+                         kind_name(r.kind), r.owner, c.owner));
         return;
       end
       idle();

@@ -69,6 +69,7 @@ module tb_completion_drain #(
   wire                          rep_sat_policy;
   wire  [                  7:0] rep_flags;
   wire  [                 63:0] rep_members;
+  wire  [      `KAY_RANK_W-1:0] rep_owner;
   wire                          phase_valid;
   wire  [      `KAY_SLOT_W-1:0] phase_slot;
   wire  [     `KAY_ALLOC_W-1:0] phase_alloc;
@@ -109,6 +110,7 @@ module tb_completion_drain #(
       .alloc_ptimeout   ('0),
       .alloc_retry_limit('0),
       .alloc_retry_delay('0),
+      .alloc_owner      ('0),
       .full_valid      (1'b0),
       .full_slot       ('0),
       .full_alloc      ('0),
@@ -151,6 +153,7 @@ module tb_completion_drain #(
       .rep_sat_policy  (rep_sat_policy),
       .rep_flags       (rep_flags),
       .rep_members     (rep_members),
+      .rep_owner       (rep_owner),
       .copied_valid    (copied_valid),
       .copied_slot     (copied_slot),
       .copied_ecc      (1'b0),

@@ -274,6 +274,7 @@ module tb_tracker #(
   wire rep_sat_policy;
   wire [7:0] rep_flags;
   wire [MAX_MEMBERS-1:0] rep_members;
+  wire [`KAY_RANK_W-1:0] rep_owner;
   wire cmp_phase_valid;
   wire [`KAY_SLOT_W-1:0] cmp_phase_slot;
   wire [`KAY_ALLOC_W-1:0] cmp_phase_alloc;
@@ -410,6 +411,7 @@ module tb_tracker #(
       .alloc_ptimeout   (alloc_ptimeout),
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
+      .alloc_owner      (alloc_owner),
       .full_valid       (full_valid),
       .full_slot        (full_slot),
       .full_alloc       (full_alloc),
@@ -452,6 +454,7 @@ module tb_tracker #(
       .rep_sat_policy   (rep_sat_policy),
       .rep_flags        (rep_flags),
       .rep_members      (rep_members),
+      .rep_owner        (rep_owner),
       .copied_valid     (copied_valid),
       .copied_slot      (copied_slot),
       .copied_ecc       (1'b0),
@@ -611,6 +614,7 @@ module tb_tracker #(
     int        last_retire;
     bit        replicated;
     int        job;
+    bit [5:0]  owner;
   } allocation_t;
 
   typedef struct {
@@ -1554,6 +1558,7 @@ module tb_tracker #(
     a.members = popcount(host[alloc_group].members);
     a.rows_need = rows_of(alloc_count);
     a.job = mslot[s].job;
+    a.owner = alloc_owner;
     a.last_retire = -1;
     track[s] = a;
     bank_alloc[s] = alloc_alloc;
@@ -1621,6 +1626,14 @@ module tb_tracker #(
         rep_out_fmt != a.out_fmt || rep_out_scale != a.out_scale ||
         rep_sat_policy != a.sat_policy)
       fail($sformatf("replication fields of slot %0d differ", s));
+    if (rep_owner != a.owner)
+      fail($sformatf(
+           "slot %0d %s request with owner %0d, allocated with %0d",
+           s,
+           (rep_kind == `KAY_WORK_RESULT) ? "result" : "abort",
+           rep_owner,
+           a.owner
+           ));
     if (rep_kind == `KAY_WORK_RESULT) begin
       if (!a.full || a.aborted || a.poisoned || a.rows_done != a.rows_need)
         fail($sformatf(
