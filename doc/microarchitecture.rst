@@ -551,6 +551,7 @@ ERR_CLR clears valid and more and leaves the other fields as they were.
 ``kay_bank_sched #(PORTS, LANES, SLOTS)`` holds one lane per port and the rotator.
 A lane keeps a FIFO of 8 records from its ingress and pairs each decision for its port with the oldest record.
 Records with count 0 and decisions whose ``dec_opcode`` is an acknowledgement or a NACK are not kept, because those packets hold no blocks, and only the eight blocks bound the records in flight.
+A decision with ``dec_fault`` set is not kept either, because the ingress sends no record for a fault descriptor and returns its blocks itself.
 A dropped packet's blocks are returned on ``pb_free_mask``.
 An accepted packet joins the lane's look-ahead window of four packets.
 The rotator routes with the phase of its output cycle, so the mapping holds at the bank input.

@@ -38,6 +38,7 @@ module kay_bank_sched #(
     input wire [`KAY_REASON_W-1:0] dec_outcome,
     input wire [  `KAY_SLOT_W-1:0] dec_slot,
     input wire [ `KAY_ALLOC_W-1:0] dec_alloc,
+    input wire                     dec_fault,
 
     // Packet buffers
     output wire [                PORTS-1:0] pb_rd_en,
@@ -213,6 +214,7 @@ module kay_bank_sched #(
           .dec_outcome     (dec_outcome),
           .dec_slot        (dec_slot),
           .dec_alloc       (dec_alloc),
+          .dec_fault       (dec_fault),
           .near_valid      (ring_valid[NEXT*HISTORY+:HISTORY]),
           .near_slot       (ring_slot[NEXT*HISTORY*`KAY_SLOT_W+:HISTORY*`KAY_SLOT_W]),
           .near_index      (ring_index[NEXT*HISTORY*INDEX_W+:HISTORY*INDEX_W]),

@@ -38,6 +38,7 @@ module kay_lane #(
     input wire [`KAY_REASON_W-1:0] dec_outcome,
     input wire [  `KAY_SLOT_W-1:0] dec_slot,
     input wire [ `KAY_ALLOC_W-1:0] dec_alloc,
+    input wire                     dec_fault,
 
     // Issue history of the bank reached next, from the following lane
     input  wire [                `KAY_BLOCK_CYCLES-2:0] near_valid,
@@ -160,6 +161,10 @@ module kay_lane #(
   wire dec_header_only = (dec_opcode >= `KAY_OP_NACK_BUSY) && (dec_opcode <= `KAY_OP_ACK);
   wire dec_keep = dec_valid && !dec_header_only;
 
+  // A fault decision has no record, because the ingress gave back the
+  // packet's blocks itself
+  wire dec_push = dec_keep && !dec_fault;
+
   kay_fifo #(
       .WIDTH(REC_W),
       .DEPTH(FIFO_DEPTH)
@@ -192,7 +197,7 @@ module kay_lane #(
   ) u_dec_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (dec_keep),
+      .in_valid (dec_push),
       .in_ready (dec_in_ready),
       .in_data  ({dec_outcome == `KAY_RSN_ACCEPTED, dec_slot, dec_alloc}),
       .out_valid(dec_head_valid),

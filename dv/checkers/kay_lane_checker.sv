@@ -22,6 +22,8 @@ module kay_lane_checker #(
     input logic                      rec_keep,
     input logic [               3:0] dec_opcode,
     input logic                      dec_keep,
+    input logic                      dec_fault,
+    input logic                      dec_push,
     input logic [               3:0] win_valid_reg,
     input logic [   4*PORTS*RPB-1:0] win_pending_reg,
     input logic [         4*RPB-1:0] pick,
@@ -78,6 +80,18 @@ module kay_lane_checker #(
   a_decision_kept :
   assert property (dec_keep |-> dec_valid && !(dec_opcode inside {[`KAY_OP_NACK_BUSY:`KAY_OP_ACK]}))
   else $error("%m: decision of opcode %0d kept", dec_opcode);
+
+  // A fault decision comes without a record, so it never enters the FIFO
+  a_fault_not_kept :
+  assert property (dec_valid && dec_fault |-> !dec_push)
+  else $error("%m: fault decision kept");
+
+  a_decision_pushed :
+  assert property (dec_push |-> dec_keep)
+  else $error("%m: decision pushed that is not kept");
+
+  c_lane_fault_ignored :
+  cover property (dec_valid && dec_fault);
 
   // Window entries are packed from the oldest and never empty
   a_window_packed :
@@ -196,6 +210,8 @@ bind kay_lane kay_lane_checker #(
     .rec_keep       (rec_keep),
     .dec_opcode     (dec_opcode),
     .dec_keep       (dec_keep),
+    .dec_fault      (dec_fault),
+    .dec_push       (dec_push),
     .win_valid_reg  (win_valid_reg),
     .win_pending_reg(win_pending_reg),
     .pick           (pick),

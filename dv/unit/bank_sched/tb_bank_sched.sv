@@ -56,6 +56,7 @@ module tb_bank_sched #(
   logic [3:0] dec_opcode = '0;
   logic [`KAY_SLOT_W-1:0] dec_slot = '0;
   logic [`KAY_ALLOC_W-1:0] dec_alloc = '0;
+  logic dec_fault = 1'b0;
 
   wire [PORTS-1:0] pb_rd_en;
   wire [PORTS*`KAY_PB_BLOCK_W-1:0] pb_rd_block;
@@ -116,6 +117,7 @@ module tb_bank_sched #(
       .dec_outcome     (dec_outcome),
       .dec_slot        (dec_slot),
       .dec_alloc       (dec_alloc),
+      .dec_fault       (dec_fault),
       .pb_rd_en        (pb_rd_en),
       .pb_rd_block     (pb_rd_block),
       .pb_rd_beat      (pb_rd_beat),
@@ -491,9 +493,32 @@ module tb_bank_sched #(
       `KAY_RSN_PROTOCOL
   };
 
+  // Fault decisions: contributions dropped by the ingress after a clean
+  // header, which carry no record and must leave the lanes untouched
+  int fault_percent = 0;
+  int fault_decided = 0;
+
+  localparam logic [`KAY_REASON_W-1:0] FAULT_REASONS[3] = '{
+      `KAY_RSN_ERRORED,
+      `KAY_RSN_LENGTH,
+      `KAY_RSN_KEEP
+  };
+
   // One decision per cycle, round robin over ports, each port in order
   task automatic send_decision();
     dec_valid <= 1'b0;
+    dec_fault <= 1'b0;
+    if (fault_percent > 0 && $urandom_range(0, 99) < fault_percent) begin
+      dec_valid   <= 1'b1;
+      dec_fault   <= 1'b1;
+      dec_port    <= `KAY_PORT_W'($urandom_range(0, PORTS - 1));
+      dec_opcode  <= `KAY_OP_CONTRIB;
+      dec_outcome <= FAULT_REASONS[$urandom_range(0, 2)];
+      dec_slot    <= `KAY_SLOT_W'($urandom_range(0, SLOTS - 1));
+      dec_alloc   <= `KAY_ALLOC_W'($urandom_range(0, 15));
+      fault_decided++;
+      return;
+    end
     for (int step = 0; step < PORTS; step++) begin
       int port = (decision_port + step) % PORTS;
       int id;
@@ -992,6 +1017,10 @@ module tb_bank_sched #(
 
     run_mixed(3000);
     drain();
+    fault_percent = 15;
+    run_mixed(2000);
+    drain();
+    fault_percent = 0;
     run_header_burst(40);
     drain();
     run_operator_mix(3);
@@ -1034,6 +1063,7 @@ module tb_bank_sched #(
     end
     if (younger_passes == 0) fail("no younger packet went past a blocked older one");
     if (header_only_decided == 0) fail("no header-only record was decided");
+    if (fault_decided == 0) fail("no fault decision was made");
     if (result_ops == 0) fail("no result-write op was issued");
     if (wide_add_ops == 0) fail("no fp32 partial was added");
     if (mixed_window_ops == 0) fail("no lane window held packets of different operators");
@@ -1056,6 +1086,7 @@ module tb_bank_sched #(
              packets.size(), ops_seen, idle_checks, younger_passes);
     $display("%0d header-only records, %0d result-write ops, %0d fp32 add ops", header_only_decided,
              result_ops, wide_add_ops);
+    $display("%0d fault decisions ignored", fault_decided);
     $display("%0d ops with several operators in the lane's window", mixed_window_ops);
     $display("%0d ops with several formats in the lane's window, %0d format changes between",
              mixed_format_window_ops, format_switches);
