@@ -30,6 +30,7 @@ module kay_replicator #(
     input  wire                           rep_sat_policy,
     input  wire [                    7:0] rep_flags,
     input  wire [        MAX_MEMBERS-1:0] rep_members,
+    input  wire [        `KAY_RANK_W-1:0] rep_owner,
     input  wire                           rep_wr_valid,
     input  wire [       `KAY_GROUP_W-1:0] rep_wr_group,
     input  wire [  PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
@@ -43,6 +44,7 @@ module kay_replicator #(
     input  wire [        `KAY_RANK_W-1:0] rep_wr_uplink_rank,
     input  wire [       `KAY_EPOCH_W-1:0] rep_wr_epoch,
     input  wire [      `KAY_REDUCE_W-1:0] rep_wr_reduce,
+    input  wire [        `KAY_COLL_W-1:0] rep_wr_coll,
     input  wire                           status_valid,
     input  wire [       `KAY_GROUP_W-1:0] status_group,
     input  wire [                    7:0] status_flags,
@@ -53,6 +55,7 @@ module kay_replicator #(
     input  wire [      `KAY_REASON_W-1:0] dec_outcome,
     input  wire [       `KAY_GROUP_W-1:0] dec_group,
     input  wire                           dec_credited,
+    input  wire                           dec_fault,
     output wire [              PORTS-1:0] work_valid,
     input  wire [              PORTS-1:0] work_ready,
     output wire [  PORTS*`KAY_SLOT_W-1:0] work_slot,
@@ -68,6 +71,7 @@ module kay_replicator #(
     output wire [  PORTS*MAX_MEMBERS-1:0] work_children,
     output wire [ PORTS*`KAY_EPOCH_W-1:0] work_epoch,
     output wire [PORTS*`KAY_REDUCE_W-1:0] work_reduce,
+    output wire [  PORTS*`KAY_COLL_W-1:0] work_coll,
     output wire [ PORTS*`KAY_GROUP_W-1:0] work_uplink_group,
     output wire [  PORTS*`KAY_RANK_W-1:0] work_uplink_rank,
     input  wire [              PORTS-1:0] copy_taken_valid,
@@ -85,10 +89,11 @@ module kay_replicator #(
   localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam LEVEL_W = $clog2(SLOTS + 1);
   localparam REDUCE_W = `KAY_REDUCE_W;
-  localparam TREE_W = REDUCE_W + `KAY_EPOCH_W + `KAY_GROUP_W + `KAY_RANK_W;
+  localparam COLL_W = `KAY_COLL_W;
+  localparam TREE_W = COLL_W + REDUCE_W + `KAY_EPOCH_W + `KAY_GROUP_W + `KAY_RANK_W;
   localparam MASK_W = `KAY_PORT_W + TREE_W + MM + PORTS * MM;
 
-  // Item fields shared by every port, kind first and tree fields last
+  // Item fields shared by every port, kind first and group fields last
   localparam COMMON_W = KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + `KAY_FMT_W +
   `KAY_SCALE_W
   + 1 + 8 + TREE_W;
@@ -99,6 +104,8 @@ module kay_replicator #(
   localparam [KIND_W-1:0] KIND_PARTIAL = `KAY_WORK_PARTIAL;
   localparam [KIND_W-1:0] KIND_REPLAY = `KAY_WORK_REPLAY;
   localparam [KIND_W-1:0] KIND_STATUS = `KAY_WORK_STATUS;
+  localparam [COLL_W-1:0] COLL_SCATTER = `KAY_COLL_SCATTER;
+  localparam [COLL_W-1:0] COLL_GATHER = `KAY_COLL_GATHER;
 
   // ==========================================================================
   // Mask copy and status flags
@@ -120,6 +127,7 @@ module kay_replicator #(
       .wr_addr(rep_wr_group),
       .wr_data({
         rep_wr_parent_port,
+        rep_wr_coll,
         rep_wr_reduce,
         rep_wr_epoch,
         rep_wr_uplink_group,
@@ -148,6 +156,7 @@ module kay_replicator #(
   wire    [ `KAY_PORT_W-1:0] mask_parent = mask_word[MASK_W-1-:`KAY_PORT_W];
   wire    [      TREE_W-1:0] mask_tree = mask_word[MM+PORTS*MM+:TREE_W];
   wire    [          MM-1:0] mask_children = mask_word[PORTS*MM+:MM];
+  wire    [      COLL_W-1:0] mask_coll = mask_tree[TREE_W-1-:COLL_W];
 
   // Ports with a member that is not a child, for the status marks
   reg     [PORTS*GROUPS-1:0] status_ports_reg;
@@ -191,6 +200,7 @@ module kay_replicator #(
   reg                    stage_sat_policy_reg;
   reg [             7:0] stage_flags_reg;
   reg [          MM-1:0] stage_members_reg;
+  reg [ `KAY_RANK_W-1:0] stage_owner_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -212,6 +222,7 @@ module kay_replicator #(
       stage_sat_policy_reg <= rep_sat_policy;
       stage_flags_reg      <= rep_flags;
       stage_members_reg    <= rep_members;
+      stage_owner_reg      <= rep_owner;
     end
   end
 
@@ -227,6 +238,14 @@ module kay_replicator #(
     mask_tree
   };
 
+  // A reduce-scatter result and an all-gather abort go to the chunk's owner
+  // alone. The owner's bit is decoded from a register while the masks are
+  // read, so only the last select of push_valid waits for the collective.
+  wire [MM-1:0] owner_hot = {{(MM - 1) {1'b0}}, 1'b1} << stage_owner_reg;
+  wire owner_only = ((stage_kind_reg == KIND_RESULT) && (mask_coll == COLL_SCATTER))
+      || ((stage_kind_reg == KIND_ABORT) && (mask_coll == COLL_GATHER));
+  wire [MM-1:0] owner_keep = owner_only ? owner_hot : {MM{1'b1}};
+
   // Receivers of the staged request on each port, by kind
   reg [PORTS-1:0] push_valid;
   reg [PORTS*MM-1:0] push_members;
@@ -238,9 +257,10 @@ module kay_replicator #(
       push_children[port*MM+:MM] = {MM{1'b0}};
       case (stage_kind_reg)
         KIND_RESULT, KIND_ABORT: begin
-          push_members[port*MM+:MM]  = mask_word[port*MM+:MM] & ~mask_children;
-          push_children[port*MM+:MM] = mask_word[port*MM+:MM] & mask_children;
-          push_valid[port]           = |mask_word[port*MM+:MM];
+          push_members[port*MM+:MM] = mask_word[port*MM+:MM] & ~mask_children & owner_keep;
+          push_children[port*MM+:MM] = mask_word[port*MM+:MM] & mask_children & owner_keep;
+          push_valid[port] = owner_only ? (|(mask_word[port*MM+:MM] & owner_hot)) :
+              (|mask_word[port*MM+:MM]);
         end
         KIND_PARTIAL: begin
           push_valid[port] = (mask_parent == port[`KAY_PORT_W-1:0]);
@@ -299,12 +319,12 @@ module kay_replicator #(
   // ==========================================================================
   // Group marks
   // ==========================================================================
-  // A refusal that held no NACK credit marks its group on its port, and a
-  // LOAD clears the group's marks. A status request marks the group on every
-  // port with a member that is not a child.
+  // A refusal or fault decision that held no NACK credit marks its group on
+  // its port, and a LOAD clears the group's marks. A status request marks
+  // the group on every port with a member that is not a child.
 
   wire defer = dec_valid && !dec_credited
-      && ((dec_outcome == `KAY_RSN_BUSY) || (dec_outcome == `KAY_RSN_DRAINING));
+      && (dec_fault || (dec_outcome == `KAY_RSN_BUSY) || (dec_outcome == `KAY_RSN_DRAINING));
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -456,14 +476,14 @@ module kay_replicator #(
 
   // A busy item goes to every member on the port, a status item to every
   // member that is not a child. Neither has a slot, chunk, count or format,
-  // and both keep the operator and epoch for the header.
+  // and both keep the collective, operator and epoch for the header.
   wire [COMMON_W-1:0] serve_common = {
     serve_status_reg ? KIND_STATUS : KIND_GROUP_BUSY,
     serve_group_reg,
     {(COMMON_W - KIND_W - GROUP_W - 8 - TREE_W) {1'b0}},
     serve_status_reg ? flags_word : 8'd0,
-    mask_tree[TREE_W-1-:REDUCE_W+`KAY_EPOCH_W],
-    {(TREE_W - REDUCE_W - `KAY_EPOCH_W) {1'b0}}
+    mask_tree[TREE_W-1-:COLL_W+REDUCE_W+`KAY_EPOCH_W],
+    {(TREE_W - COLL_W - REDUCE_W - `KAY_EPOCH_W) {1'b0}}
   };
 
   reg [PORTS-1:0] group_load;
@@ -547,6 +567,7 @@ module kay_replicator #(
         work_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W],
         work_sat_policy[p],
         work_flags[p*8+:8],
+        work_coll[p*COLL_W+:COLL_W],
         work_reduce[p*REDUCE_W+:REDUCE_W],
         work_epoch[p*`KAY_EPOCH_W+:`KAY_EPOCH_W],
         work_uplink_group[p*`KAY_GROUP_W+:`KAY_GROUP_W],

@@ -8,7 +8,8 @@
 module kay_replicator_checker #(
     parameter int PORTS       = 8,
     parameter int SLOTS       = 64,
-    parameter int MAX_MEMBERS = 64
+    parameter int MAX_MEMBERS = 64,
+    parameter int MASK_W      = PORTS * MAX_MEMBERS
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -21,9 +22,11 @@ module kay_replicator_checker #(
     input logic [       `KAY_CHUNK_W-1:0] rep_chunk,
     input logic [       `KAY_COUNT_W-1:0] rep_count,
     input logic [        MAX_MEMBERS-1:0] rep_members,
+    input logic [        `KAY_RANK_W-1:0] rep_owner,
     input logic                           rep_wr_valid,
     input logic [       `KAY_GROUP_W-1:0] rep_wr_group,
     input logic [      `KAY_REDUCE_W-1:0] rep_wr_reduce,
+    input logic [        `KAY_COLL_W-1:0] rep_wr_coll,
     input logic                           status_valid,
     input logic [       `KAY_GROUP_W-1:0] status_group,
     input logic [        `KAY_GROUPS-1:0] status_pending,
@@ -33,6 +36,8 @@ module kay_replicator_checker #(
     input logic                           dec_valid,
     input logic [        `KAY_PORT_W-1:0] dec_port,
     input logic [       `KAY_GROUP_W-1:0] dec_group,
+    input logic                           dec_credited,
+    input logic                           dec_fault,
     input logic                           defer,
     input logic                           take,
     input logic                           group_go,
@@ -44,7 +49,13 @@ module kay_replicator_checker #(
     input logic [  PORTS*`KAY_GROUPS-1:0] busy_marks,
     input logic                           stage_valid_reg,
     input logic [        `KAY_SLOT_W-1:0] stage_slot_reg,
+    input logic [        `KAY_WORK_W-1:0] stage_kind_reg,
+    input logic [        `KAY_RANK_W-1:0] stage_owner_reg,
+    input logic [             MASK_W-1:0] mask_word,
+    input logic [        `KAY_COLL_W-1:0] mask_coll,
     input logic [              PORTS-1:0] push_valid,
+    input logic [  PORTS*MAX_MEMBERS-1:0] push_members,
+    input logic [  PORTS*MAX_MEMBERS-1:0] push_children,
     input logic [              PORTS-1:0] work_valid,
     input logic [              PORTS-1:0] work_ready,
     input logic [  PORTS*`KAY_WORK_W-1:0] work_kind,
@@ -53,6 +64,7 @@ module kay_replicator_checker #(
     input logic [ PORTS*`KAY_COUNT_W-1:0] work_count,
     input logic [            PORTS*8-1:0] work_flags,
     input logic [PORTS*`KAY_REDUCE_W-1:0] work_reduce,
+    input logic [  PORTS*`KAY_COLL_W-1:0] work_coll,
     input logic [  PORTS*MAX_MEMBERS-1:0] work_members,
     input logic [  PORTS*MAX_MEMBERS-1:0] work_children,
     input logic [              SLOTS-1:0] busy_reg,
@@ -78,7 +90,7 @@ module kay_replicator_checker #(
   // The sampled rst_n keeps the cycle that leaves reset out of the holds
   a_rep_hold :
   assert property (rst_n && rep_valid && !rep_ready |=> rep_valid && $stable(
-      {rep_slot, rep_alloc, rep_kind, rep_group, rep_chunk, rep_count, rep_members}
+      {rep_slot, rep_alloc, rep_kind, rep_group, rep_chunk, rep_count, rep_members, rep_owner}
   ))
   else $error("%m: completion request changed before it was taken");
 
@@ -138,6 +150,16 @@ module kay_replicator_checker #(
   assert property (rep_wr_valid |-> rep_wr_reduce != 2'd3)
   else $error("%m: group %0d loaded with operator 3", rep_wr_group);
 
+  // LOAD refuses collective 3
+  a_load_coll :
+  assert property (rep_wr_valid |-> rep_wr_coll != 2'd3)
+  else $error("%m: group %0d loaded with collective 3", rep_wr_group);
+
+  // A fault without a credit marks its group as a busy refusal does
+  a_fault_defer :
+  assert property (dec_valid && dec_fault && !dec_credited |-> defer)
+  else $error("%m: uncredited fault decision for group %0d not marked", dec_group);
+
   a_read_once :
   assert property (!(take && group_go))
   else $error("%m: completion request and served mark read the masks together");
@@ -156,6 +178,57 @@ module kay_replicator_checker #(
   else $error("%m: two served marks passed a waiting completion request");
 
   // ==========================================================================
+  // Owner-only delivery
+  // ==========================================================================
+  // A reduce-scatter result and an all-gather abort are pushed only to the
+  // port whose member mask holds the owner, naming the owner alone. LOAD
+  // keeps the port masks apart, so that is one port at most. The owner of
+  // each slot's request is kept here to check the items as they leave.
+
+  wire [MM-1:0] owner_hot = {{(MM - 1) {1'b0}}, 1'b1} << stage_owner_reg;
+  wire stage_scatter_result = stage_valid_reg && (stage_kind_reg == `KAY_WORK_RESULT)
+      && (mask_coll == `KAY_COLL_SCATTER);
+  wire stage_gather_abort = stage_valid_reg && (stage_kind_reg == `KAY_WORK_ABORT)
+      && (mask_coll == `KAY_COLL_GATHER);
+  logic [PORTS-1:0] owner_port;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      owner_port[p] = |(mask_word[p*MM+:MM] & owner_hot);
+    end
+  end
+
+  a_scatter_owner_port :
+  assert property (stage_scatter_result |-> push_valid == owner_port && $onehot0(push_valid))
+  else
+    $error(
+        "%m: reduce-scatter result of slot %0d pushed to ports %b, owner %0d on ports %b",
+        stage_slot_reg,
+        push_valid,
+        stage_owner_reg,
+        owner_port
+    );
+
+  a_gather_abort_owner_port :
+  assert property (stage_gather_abort |-> push_valid == owner_port)
+  else
+    $error(
+        "%m: all-gather abort of slot %0d pushed to ports %b, owner %0d on ports %b",
+        stage_slot_reg,
+        push_valid,
+        stage_owner_reg,
+        owner_port
+    );
+
+  logic [`KAY_RANK_W-1:0] slot_owner[SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (rep_valid && rep_ready) begin
+      slot_owner[rep_slot] <= rep_owner;
+    end
+  end
+
+  // ==========================================================================
   // Work queues
   // ==========================================================================
 
@@ -166,6 +239,39 @@ module kay_replicator_checker #(
     a_status_done_locked :
     assert property (status_done[p] |-> status_lock_reg[p])
     else $error("%m: port %0d reported a status item it was not given", p);
+
+    wire [`KAY_COLL_W-1:0] coll = work_coll[p*`KAY_COLL_W+:`KAY_COLL_W];
+    wire [MM-1:0] item_owner = {{(MM - 1) {1'b0}}, 1'b1}
+        << slot_owner[work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]];
+
+    a_owner_push :
+    assert property ((stage_scatter_result || stage_gather_abort) && push_valid[p] |->
+        push_members[p*MM+:MM] == (owner_hot & ~push_children[p*MM+:MM]) &&
+        (push_children[p*MM+:MM] & ~owner_hot) == '0)
+    else
+      $error(
+          "%m: owner-only item for port %0d names members %h and children %h, owner %0d",
+          p,
+          push_members[p*MM+:MM],
+          push_children[p*MM+:MM],
+          stage_owner_reg
+      );
+
+    // A tree group is never loaded with another collective than allreduce,
+    // so the owner is a member, but the rule holds for a child as well
+    a_owner_item :
+    assert property (work_valid[p] && ((kind == `KAY_WORK_RESULT && coll == `KAY_COLL_SCATTER) ||
+        (kind == `KAY_WORK_ABORT && coll == `KAY_COLL_GATHER)) |->
+        (work_members[p*MM+:MM] | work_children[p*MM+:MM]) == item_owner)
+    else
+      $error(
+          "%m: owner-only item of slot %0d on port %0d names %h and %h, owner bit %h",
+          work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W],
+          p,
+          work_members[p*MM+:MM],
+          work_children[p*MM+:MM],
+          item_owner
+      );
 
     a_group_load_free :
     assert property (group_load[p] |-> !group_held[p])
@@ -194,7 +300,7 @@ module kay_replicator_checker #(
     a_hold :
     assert property (rst_n && work_valid[p] && !work_ready[p] |=> work_valid[p] && $stable(
         {work_kind[p*`KAY_WORK_W+:`KAY_WORK_W], work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W], work_members[p*MM+:MM],
-         work_reduce[p*`KAY_REDUCE_W+:`KAY_REDUCE_W]}
+         work_reduce[p*`KAY_REDUCE_W+:`KAY_REDUCE_W], work_coll[p*`KAY_COLL_W+:`KAY_COLL_W]}
     ))
     else $error("%m: port %0d work item changed before it was taken", p);
 
@@ -265,7 +371,8 @@ endmodule
 bind kay_replicator kay_replicator_checker #(
     .PORTS      (PORTS),
     .SLOTS      (SLOTS),
-    .MAX_MEMBERS(MAX_MEMBERS)
+    .MAX_MEMBERS(MAX_MEMBERS),
+    .MASK_W     (MASK_W)
 ) u_replicator_checker (.*);
 
 bind kay_work_port kay_work_port_checker u_work_port_checker (.*);
