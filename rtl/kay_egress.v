@@ -37,6 +37,7 @@ module kay_egress #(
     input  wire [  MAX_MEMBERS-1:0] work_children,
     input  wire [ `KAY_EPOCH_W-1:0] work_epoch,
     input  wire [`KAY_REDUCE_W-1:0] work_reduce,
+    input  wire [  `KAY_COLL_W-1:0] work_coll,
     input  wire [ `KAY_GROUP_W-1:0] work_uplink_group,
     input  wire [  `KAY_RANK_W-1:0] work_uplink_rank,
     output wire                     copy_taken_valid,
@@ -53,6 +54,8 @@ module kay_egress #(
     input  wire [              3:0] dec_opcode,
     input  wire [ `KAY_EPOCH_W-1:0] dec_epoch,
     input  wire [`KAY_REDUCE_W-1:0] dec_reduce,
+    input  wire [  `KAY_COLL_W-1:0] dec_coll,
+    input  wire                     dec_fault,
     input  wire [ `KAY_GROUP_W-1:0] dec_wire_group,
     input  wire [ `KAY_CHUNK_W-1:0] dec_chunk,
     input  wire [  `KAY_RANK_W-1:0] dec_rank,
@@ -90,6 +93,8 @@ module kay_egress #(
   localparam [31:0] PORT_VALUE = PORT_INDEX;
   localparam [`KAY_PORT_W-1:0] THIS_PORT = PORT_VALUE[`KAY_PORT_W-1:0];
   localparam KIND_W = `KAY_WORK_W;
+  localparam REDUCE_W = `KAY_REDUCE_W;
+  localparam COLL_W = `KAY_COLL_W;
   localparam [KIND_W-1:0] KIND_RESULT = `KAY_WORK_RESULT;
   localparam [KIND_W-1:0] KIND_ABORT = `KAY_WORK_ABORT;
   localparam [KIND_W-1:0] KIND_GROUP_BUSY = `KAY_WORK_GROUP_BUSY;
@@ -244,7 +249,7 @@ module kay_egress #(
 
   // Job queue for the sender
   localparam JOB_W = 1 + 1 + 4 + 2 * `KAY_FMT_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 8
-      + EVENT_W + 1 + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W + MM + `KAY_ROW_W + 8;
+      + EVENT_W + 1 + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W + COLL_W + MM + `KAY_ROW_W + 8;
 
   wire                     job_valid;
   wire                     job_ready;
@@ -262,6 +267,7 @@ module kay_egress #(
   wire [  `KAY_RANK_W-1:0] job_rank;
   wire [ `KAY_EPOCH_W-1:0] job_epoch;
   wire [`KAY_REDUCE_W-1:0] job_reduce;
+  wire [  `KAY_COLL_W-1:0] job_coll;
   wire [           MM-1:0] job_members;
   wire [   `KAY_ROW_W-1:0] job_rows_m1;
   wire [              7:0] job_last_elems;
@@ -289,6 +295,7 @@ module kay_egress #(
         work_uplink_rank,
         work_epoch,
         work_reduce,
+        work_coll,
         push_ranks,
         work_rows_m1,
         work_last_elems
@@ -310,6 +317,7 @@ module kay_egress #(
         job_rank,
         job_epoch,
         job_reduce,
+        job_coll,
         job_members,
         job_rows_m1,
         job_last_elems
@@ -501,15 +509,18 @@ module kay_egress #(
   // ==========================================================================
   // Reply queue
   // ==========================================================================
-  // Credited busy and draining refusals and acknowledgements wait here. The
-  // other refusals come back as group busy work items.
+  // Credited busy and draining refusals, fault decisions and acknowledgements
+  // wait here. The other refusals and faults come back as group busy work
+  // items.
 
-  localparam NACK_W = 4 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W;
+  localparam NACK_W = 4 + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W + `KAY_EPOCH_W + REDUCE_W
+      + COLL_W;
 
   wire nack_push = dec_valid && dec_credited && (dec_port == THIS_PORT) &&
-  `KAY_DEC_REPLIES(dec_outcome, dec_opcode)
+  `KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)
   ;
-  wire [3:0] push_reply = (dec_outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY :
+  wire [3:0] push_reply = dec_fault ? `KAY_OP_NACK_ABORT :
+      (dec_outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY :
       (dec_outcome == `KAY_RSN_DRAINING) ? `KAY_OP_NACK_DRAIN : `KAY_OP_ACK;
   wire nack_valid;
   wire nack_ready;
@@ -519,6 +530,15 @@ module kay_egress #(
   wire [`KAY_RANK_W-1:0] nack_rank;
   wire [`KAY_EPOCH_W-1:0] nack_epoch;
   wire [`KAY_REDUCE_W-1:0] nack_reduce;
+  wire [COLL_W-1:0] nack_coll;
+
+  wire [NACK_W-1:0] nack_in = {
+    push_reply, dec_wire_group, dec_chunk, dec_rank, dec_epoch, dec_reduce, dec_coll
+  };
+  wire [NACK_W-1:0] nack_out;
+
+  assign {nack_opcode, nack_group, nack_chunk, nack_rank, nack_epoch, nack_reduce, nack_coll} =
+      nack_out;
 
   // Never full, because the ingress holds one credit per entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -533,10 +553,10 @@ module kay_egress #(
       .rst_n    (rst_n),
       .in_valid (nack_push),
       .in_ready (nack_in_ready),
-      .in_data  ({push_reply, dec_wire_group, dec_chunk, dec_rank, dec_epoch, dec_reduce}),
+      .in_data  (nack_in),
       .out_valid(nack_valid),
       .out_ready(nack_ready),
-      .out_data ({nack_opcode, nack_group, nack_chunk, nack_rank, nack_epoch, nack_reduce}),
+      .out_data (nack_out),
       .count    (nack_level)
   );
 
@@ -569,6 +589,7 @@ module kay_egress #(
       .job_rank       (job_rank),
       .job_epoch      (job_epoch),
       .job_reduce     (job_reduce),
+      .job_coll       (job_coll),
       .job_members    (job_members),
       .job_rows_m1    (job_rows_m1),
       .job_last_elems (job_last_elems),
@@ -580,6 +601,7 @@ module kay_egress #(
       .nack_rank      (nack_rank),
       .nack_epoch     (nack_epoch),
       .nack_reduce    (nack_reduce),
+      .nack_coll      (nack_coll),
       .write_seq      (write_seq),
       .rows_written   (rows_written),
       .ecc_running    (ecc_running),

@@ -33,10 +33,11 @@ module kay_egress_sender #(
     input  wire [  `KAY_RANK_W-1:0] job_rank,
     input  wire [ `KAY_EPOCH_W-1:0] job_epoch,
     input  wire [`KAY_REDUCE_W-1:0] job_reduce,
+    input  wire [  `KAY_COLL_W-1:0] job_coll,
     input  wire [  MAX_MEMBERS-1:0] job_members,
     input  wire [   `KAY_ROW_W-1:0] job_rows_m1,
     input  wire [              7:0] job_last_elems,
-    // Busy and draining NACKs and acknowledgements
+    // Busy, draining and abort NACKs and acknowledgements
     input  wire                     nack_valid,
     output wire                     nack_ready,
     input  wire [              3:0] nack_opcode,
@@ -45,6 +46,7 @@ module kay_egress_sender #(
     input  wire [  `KAY_RANK_W-1:0] nack_rank,
     input  wire [ `KAY_EPOCH_W-1:0] nack_epoch,
     input  wire [`KAY_REDUCE_W-1:0] nack_reduce,
+    input  wire [  `KAY_COLL_W-1:0] nack_coll,
     // Copy progress
     input  wire [        SEQ_W-1:0] write_seq,
     input  wire [     `KAY_ROW_W:0] rows_written,
@@ -76,7 +78,7 @@ module kay_egress_sender #(
 
   localparam MM = MAX_MEMBERS;
   localparam BEAT_W = `KAY_ROW_W + 2;
-  localparam HDR_W = 78;
+  localparam HDR_W = 80;
   localparam EVENT_W = 3;
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -273,6 +275,7 @@ module kay_egress_sender #(
       header[`KAY_HDR_RANK]   = {{(8 - `KAY_RANK_W) {1'b0}}, nack_rank};
       header[`KAY_HDR_EPOCH]  = nack_epoch;
       header[`KAY_HDR_REDUCE] = nack_reduce;
+      header[`KAY_HDR_COLL]   = nack_coll;
     end else begin
       header[`KAY_HDR_OPCODE] = job_opcode;
       header[`KAY_HDR_GROUP] = job_group;
@@ -282,6 +285,7 @@ module kay_egress_sender #(
       header[`KAY_HDR_FLAGS_LSB+`KAY_FLAG_ECC_ERROR] = header_ecc;
       header[`KAY_HDR_EPOCH] = job_epoch;
       header[`KAY_HDR_REDUCE] = job_reduce;
+      header[`KAY_HDR_COLL] = job_coll;
       if (job_copy) begin
         header[`KAY_HDR_FORMAT]  = {1'b0, job_fmt};
         header[`KAY_HDR_COUNT]   = {{(16 - `KAY_COUNT_W) {1'b0}}, job_count};
@@ -329,7 +333,11 @@ module kay_egress_sender #(
 
   always @(*) begin
     if (send_nack) begin
-      header_event = (nack_opcode == `KAY_OP_ACK) ? EVENT_ACK : EVENT_NACK;
+      case (nack_opcode)
+        `KAY_OP_ACK:        header_event = EVENT_ACK;
+        `KAY_OP_NACK_ABORT: header_event = EVENT_ABORT;
+        default:            header_event = EVENT_NACK;
+      endcase
     end else if (send_header && job_header_only) begin
       header_event = job_event;
     end else begin

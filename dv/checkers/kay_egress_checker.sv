@@ -26,7 +26,11 @@ module kay_egress_checker #(
     input logic [  MAX_MEMBERS-1:0] work_members,
     input logic [  MAX_MEMBERS-1:0] work_children,
     input logic [`KAY_REDUCE_W-1:0] work_reduce,
+    input logic [  `KAY_COLL_W-1:0] work_coll,
+    input logic                     dec_fault,
     input logic                     nack_push,
+    input logic [              3:0] push_reply,
+    input logic                     credit_egress,
     input logic                     nack_in_ready,
     input logic [              2:0] job_level,
     input logic [              2:0] copy_level,
@@ -54,6 +58,7 @@ module kay_egress_checker #(
 
   wire [3:0] opcode = m_axis_tdata[`KAY_HDR_OPCODE];
   wire [7:0] flags = m_axis_tdata[`KAY_HDR_FLAGS];
+  wire [`KAY_COLL_W-1:0] coll = m_axis_tdata[`KAY_HDR_COLL];
   wire       beat = m_axis_tvalid && m_axis_tready;
 
   // ==========================================================================
@@ -62,7 +67,7 @@ module kay_egress_checker #(
 
   a_work_hold :
   assert property (rst_n && work_valid && !work_ready |=> work_valid && $stable(
-      {work_slot, work_kind, work_group, work_chunk, work_count, work_members}
+      {work_slot, work_kind, work_group, work_chunk, work_count, work_members, work_coll}
   ))
   else $error("%m: work item changed before it was taken");
 
@@ -81,6 +86,11 @@ module kay_egress_checker #(
       `KAY_WORK_REPLAY} |-> work_count != 0 && work_count <= `KAY_ROWS_MAX * LANES)
   else $error("%m: copy work item with count %0d", work_count);
 
+  // LOAD refuses collective 3, so no item carries it
+  a_work_coll :
+  assert property (work_valid |-> work_coll != 2'd3)
+  else $error("%m: work item with collective 3");
+
   a_replay_children :
   assert property (work_valid && work_kind == `KAY_WORK_REPLAY |-> work_members == '0)
   else $error("%m: replay item names members that are not children");
@@ -93,6 +103,11 @@ module kay_egress_checker #(
   a_nack_room :
   assert property (nack_push |-> nack_in_ready)
   else $error("%m: reply dropped on a full queue");
+
+  // A fault decision with a credit is answered with an abort NACK
+  a_fault_reply :
+  assert property (nack_push && dec_fault |-> push_reply == `KAY_OP_NACK_ABORT)
+  else $error("%m: fault decision queued as reply opcode %0d", push_reply);
 
   a_nack_credits :
   assert property (nack_level <= 8)
@@ -134,7 +149,7 @@ module kay_egress_checker #(
   else $error("%m: header beat with tkeep %h tuser %0d", m_axis_tkeep, m_axis_tuser);
 
   a_header_zero :
-  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:78] == '0)
+  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:80] == '0)
   else $error("%m: header beat with reserved bits set");
 
   a_header_reduce :
@@ -146,6 +161,10 @@ module kay_egress_checker #(
   assert property (work_valid |-> work_reduce inside {`KAY_REDUCE_SUM, `KAY_REDUCE_MIN,
       `KAY_REDUCE_MAX, `KAY_REDUCE_EXACT})
   else $error("%m: work item with operator %0d", work_reduce);
+
+  a_header_coll :
+  assert property (m_axis_tvalid && header_next |-> coll != 2'd3)
+  else $error("%m: header with collective 3");
 
   a_header_opcode :
   assert property (m_axis_tvalid && header_next |-> opcode inside {`KAY_OP_CONTRIB,
@@ -164,14 +183,14 @@ module kay_egress_checker #(
       `KAY_OP_RESULT}) |-> m_axis_tdata[`KAY_HDR_FORMAT] == '0
       && m_axis_tdata[`KAY_HDR_COUNT] == '0 && m_axis_tdata[`KAY_HDR_OUT_FMT] == '0)
   else $error("%m: header-only packet with format, count or output format, header %h",
-              m_axis_tdata[77:0]);
+              m_axis_tdata[79:0]);
 
   // Results and partials carry the group's output format, which LOAD limits
   a_header_out_fmt :
   assert property (m_axis_tvalid && header_next && opcode inside {`KAY_OP_CONTRIB,
       `KAY_OP_RESULT} |-> m_axis_tdata[`KAY_HDR_OUT_FMT] <= `KAY_FMT_FP16)
   else $error("%m: output format %0d in header %h", m_axis_tdata[`KAY_HDR_OUT_FMT],
-              m_axis_tdata[77:0]);
+              m_axis_tdata[79:0]);
 
   a_all_chunks :
   assert property (m_axis_tvalid && header_next && flags[`KAY_FLAG_ALL_CHUNKS] |->
@@ -259,6 +278,11 @@ module kay_egress_checker #(
   a_event_ecc :
   assert property (ev_ecc_flagged |-> ev_result_sent || ev_replay_sent)
   else $error("%m: ecc event without a result");
+
+  // A credit comes back with the event of the reply that held it
+  a_credit_event :
+  assert property (credit_egress |-> ev_nack_sent || ev_ack_sent || ev_abort_sent)
+  else $error("%m: NACK credit returned without a reply sent");
 
 endmodule
 
