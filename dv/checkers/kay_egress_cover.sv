@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_egress_cover.sv
-// Cover points of egress queues, result ECC and packet lengths
+// Cover points of the replicator and the egress ports
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -18,7 +18,9 @@ module kay_egress_cover #(
     input logic                     m_axis_tvalid,
     input logic                     m_axis_tready,
     input logic                     ecc_corr,
-    input logic                     ecc_uncorr
+    input logic                     ecc_uncorr,
+    input logic                     credit_egress,
+    input logic                     ev_abort_sent
 );
 
   default clocking cb @(posedge clk);
@@ -60,6 +62,43 @@ module kay_egress_cover #(
   c_result_ecc_double :
   cover property (ecc_uncorr);
 
+  // ==========================================================================
+  // Fault decisions
+  // ==========================================================================
+
+  // An abort NACK from the reply queue returns its credit
+  c_fault_abort_sent :
+  cover property (credit_egress && ev_abort_sent);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Owner-only items and fault marks of the replicator
+// ----------------------------------------------------------------------------
+
+module kay_replicator_cover #(
+    parameter int PORTS = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             stage_valid_reg,
+    input logic             owner_only,
+    input logic [PORTS-1:0] push_valid,
+    input logic             defer,
+    input logic             dec_fault
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  c_owner_only_push :
+  cover property (stage_valid_reg && owner_only && push_valid != '0);
+
+  c_fault_mark :
+  cover property (defer && dec_fault);
+
 endmodule
 
 module kay_work_port_cover #(
@@ -99,7 +138,8 @@ module kay_egress_sender_cover #(
     input logic [              3:0] job_opcode,
     input logic [   `KAY_FMT_W-1:0] job_fmt,
     input logic [   `KAY_FMT_W-1:0] job_out_fmt,
-    input logic [`KAY_REDUCE_W-1:0] job_reduce
+    input logic [`KAY_REDUCE_W-1:0] job_reduce,
+    input logic [  `KAY_COLL_W-1:0] job_coll
 );
 
   default clocking cb @(posedge clk);
@@ -124,6 +164,14 @@ module kay_egress_sender_cover #(
   cover property (exact_header && job_opcode == `KAY_OP_RESULT && job_child &&
                   job_out_fmt != `KAY_FMT_FP32);
 
+  // Headers of reduce-scatter results and all-gather abort NACKs
+  c_scatter_result_header :
+  cover property (send_header && job_opcode == `KAY_OP_RESULT && job_coll == `KAY_COLL_SCATTER);
+
+  c_gather_abort_header :
+  cover property (send_header && job_opcode == `KAY_OP_NACK_ABORT &&
+                  job_coll == `KAY_COLL_GATHER);
+
 endmodule
 
 bind kay_egress kay_egress_cover #(
@@ -131,6 +179,8 @@ bind kay_egress kay_egress_cover #(
     .COPY_DEPTH(COPY_DEPTH),
     .NACK_DEPTH(NACK_DEPTH)
 ) u_egress_cover (.*);
+
+bind kay_replicator kay_replicator_cover #(.PORTS(PORTS)) u_replicator_cover (.*);
 
 bind kay_work_port kay_work_port_cover #(
     .SLOTS  (SLOTS),

@@ -18,7 +18,7 @@ module tb_egress;
   localparam int RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
   localparam int BANK_ROWS = SLOTS * RPB;
   localparam int ADDR_W = $clog2(BANK_ROWS);
-  localparam int GROUPS_USED = 8;
+  localparam int GROUPS_USED = 10;
   localparam int HEADER_LATENCY_LIMIT = 4;
   localparam int LINE_RATE_CHUNKS = 12;
   localparam int RANDOM_CHUNKS = 60;
@@ -34,6 +34,8 @@ module tb_egress;
   localparam int G_RAND2 = 5;
   localparam int G_TREE = 6;
   localparam int G_LEAF = 7;
+  localparam int G_SCATTER = 8;
+  localparam int G_GATHER = 9;
 
   // ==========================================================================
   // Clock, reset and design
@@ -62,6 +64,7 @@ module tb_egress;
   logic                           rep_sat_policy = 1'b0;
   logic [                    7:0] rep_flags = '0;
   logic [                 MM-1:0] rep_members = '0;
+  logic [        `KAY_RANK_W-1:0] rep_owner = '0;
   logic                           rep_wr_valid = 1'b0;
   logic [       `KAY_GROUP_W-1:0] rep_wr_group = '0;
   logic [           PORTS*MM-1:0] rep_wr_port_members = '0;
@@ -72,6 +75,7 @@ module tb_egress;
   logic [        `KAY_RANK_W-1:0] rep_wr_uplink_rank = '0;
   logic [       `KAY_EPOCH_W-1:0] rep_wr_epoch = '0;
   logic [      `KAY_REDUCE_W-1:0] rep_wr_reduce = '0;
+  logic [        `KAY_COLL_W-1:0] rep_wr_coll = '0;
   logic                           status_valid = 1'b0;
   logic [       `KAY_GROUP_W-1:0] status_group = '0;
   logic [                    7:0] status_flags = '0;
@@ -92,6 +96,7 @@ module tb_egress;
   wire  [           PORTS*MM-1:0] work_children;
   wire  [ PORTS*`KAY_EPOCH_W-1:0] work_epoch;
   wire  [PORTS*`KAY_REDUCE_W-1:0] work_reduce;
+  wire  [  PORTS*`KAY_COLL_W-1:0] work_coll;
   wire  [ PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
   wire  [  PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
   wire  [              PORTS-1:0] copy_taken_valid;
@@ -117,6 +122,8 @@ module tb_egress;
   logic [                    3:0] dec_opcode = '0;
   logic [       `KAY_EPOCH_W-1:0] dec_epoch = '0;
   logic [      `KAY_REDUCE_W-1:0] dec_reduce = '0;
+  logic [        `KAY_COLL_W-1:0] dec_coll = '0;
+  logic                           dec_fault = 1'b0;
   logic [       `KAY_CHUNK_W-1:0] dec_chunk = '0;
   logic [        `KAY_RANK_W-1:0] dec_rank = '0;
   logic                           dec_credited = 1'b0;
@@ -166,6 +173,7 @@ module tb_egress;
       .rep_sat_policy     (rep_sat_policy),
       .rep_flags          (rep_flags),
       .rep_members        (rep_members),
+      .rep_owner          (rep_owner),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
@@ -176,6 +184,7 @@ module tb_egress;
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
       .rep_wr_epoch       (rep_wr_epoch),
       .rep_wr_reduce      (rep_wr_reduce),
+      .rep_wr_coll        (rep_wr_coll),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -186,6 +195,7 @@ module tb_egress;
       .dec_outcome        (dec_outcome),
       .dec_group          (dec_group),
       .dec_credited       (dec_credited),
+      .dec_fault          (dec_fault),
       .work_valid         (work_valid),
       .work_ready         (work_ready),
       .work_slot          (work_slot),
@@ -201,6 +211,7 @@ module tb_egress;
       .work_children      (work_children),
       .work_epoch         (work_epoch),
       .work_reduce        (work_reduce),
+      .work_coll          (work_coll),
       .work_uplink_group  (work_uplink_group),
       .work_uplink_rank   (work_uplink_rank),
       .copy_taken_valid   (copy_taken_valid),
@@ -253,6 +264,7 @@ module tb_egress;
         .work_children    (work_children[port*MM+:MM]),
         .work_epoch       (work_epoch[port*`KAY_EPOCH_W+:`KAY_EPOCH_W]),
         .work_reduce      (work_reduce[port*`KAY_REDUCE_W+:`KAY_REDUCE_W]),
+        .work_coll        (work_coll[port*`KAY_COLL_W+:`KAY_COLL_W]),
         .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
         .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
         .copy_taken_valid (copy_taken_valid[port]),
@@ -267,6 +279,8 @@ module tb_egress;
         .dec_opcode       (dec_opcode),
         .dec_epoch        (dec_epoch),
         .dec_reduce       (dec_reduce),
+        .dec_coll         (dec_coll),
+        .dec_fault        (dec_fault),
         .dec_wire_group   (dec_wire_group),
         .dec_chunk        (dec_chunk),
         .dec_rank         (dec_rank),
@@ -408,8 +422,8 @@ module tb_egress;
   // Groups
   // ==========================================================================
 
-  int          group_id          [GROUPS_USED] = '{17, 3, 42, 100, 200, 255, 77, 150};
-  bit [MM-1:0] group_mask        [GROUPS_USED]                                        [PORTS];
+  int          group_id          [GROUPS_USED];
+  bit [MM-1:0] group_mask        [GROUPS_USED] [PORTS];
   bit [MM-1:0] group_children    [GROUPS_USED];
   int          group_parent      [GROUPS_USED];
   int          group_role        [GROUPS_USED];
@@ -417,6 +431,7 @@ module tb_egress;
   bit [   2:0] group_reduce      [GROUPS_USED];
   bit [   7:0] group_uplink_group[GROUPS_USED];
   bit [   5:0] group_uplink_rank [GROUPS_USED];
+  bit [   1:0] group_coll        [GROUPS_USED];
 
   localparam bit [`KAY_REDUCE_W-1:0] OPERATORS[4] = '{
       `KAY_REDUCE_SUM,
@@ -429,6 +444,7 @@ module tb_egress;
   // carries all four
   function automatic void make_groups();
     int reduce_base;
+    group_id    = '{17, 3, 42, 100, 200, 255, 77, 150, 9, 230};
     reduce_base = $urandom_range(3);
     for (int g = 0; g < GROUPS_USED; g++) begin
       for (int p = 0; p < PORTS; p++) group_mask[g][p] = '0;
@@ -439,6 +455,7 @@ module tb_egress;
       group_reduce[g]       = OPERATORS[(g+reduce_base)%4];
       group_uplink_group[g] = $urandom;
       group_uplink_rank[g]  = $urandom;
+      group_coll[g]         = `KAY_COLL_ALLREDUCE;
     end
     for (int rank = 0; rank < MM; rank++) begin
       // Every third rank, spread over the ports
@@ -476,6 +493,50 @@ module tb_egress;
     for (int rank = 0; rank < MM; rank++) begin
       if (rank % 3 == 1 || rank == 0) group_mask[G_LEAF][rank%(PORTS-1)][rank] = 1'b1;
     end
+
+    // Reduce-scatter and all-gather: ranks 0 to N-1, at least one on every
+    // port, the rest on random ports. All-gather sums.
+    for (int g = G_SCATTER; g <= G_GATHER; g++) begin
+      int size;
+      size = PORTS + $urandom_range(MM - PORTS);
+      for (int rank = 0; rank < size; rank++) begin
+        int port;
+        port = (rank < PORTS) ? (rank + g) % PORTS : $urandom_range(PORTS - 1);
+        group_mask[g][port][rank] = 1'b1;
+      end
+    end
+    group_coll[G_SCATTER]  = `KAY_COLL_SCATTER;
+    group_coll[G_GATHER]   = `KAY_COLL_GATHER;
+    group_reduce[G_GATHER] = `KAY_REDUCE_SUM;
+  endfunction
+
+  // Owner of a chunk: the rank at place c mod N among the group's N ranks,
+  // which for ranks 0 to N-1 is rank c mod N
+  function automatic int group_size(input int g);
+    int size;
+    size = 0;
+    for (int p = 0; p < PORTS; p++) size += $countones(group_mask[g][p]);
+    return size;
+  endfunction
+
+  function automatic int owner_of(input int g, input bit [15:0] chunk);
+    int index;
+    index = int'(chunk) % group_size(g);
+    for (int rank = 0; rank < MM; rank++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (!group_mask[g][p][rank]) continue;
+        if (index == 0) return rank;
+        index--;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int port_of(input int g, input int rank);
+    for (int p = 0; p < PORTS; p++) begin
+      if (group_mask[g][p][rank]) return p;
+    end
+    return -1;
   endfunction
 
   task automatic load_group(input int g);
@@ -490,6 +551,7 @@ module tb_egress;
     rep_wr_uplink_rank  <= group_uplink_rank[g];
     rep_wr_epoch        <= group_epoch[g];
     rep_wr_reduce       <= group_reduce[g];
+    rep_wr_coll         <= group_coll[g];
     @(posedge clk);
     rep_wr_valid <= 1'b0;
   endtask
@@ -513,6 +575,7 @@ module tb_egress;
     bit [7:0]            epoch;
     bit [2:0]            reduce;
     bit [2:0]            out_fmt;
+    bit [1:0]            coll;
     bit                  ecc;
     bit                  first;
     bit                  child;
@@ -535,6 +598,7 @@ module tb_egress;
   int                         expect_status         [PORTS];
   int                         expect_ack            [PORTS];
   int                         expect_abort          [PORTS];
+  int                         expect_fault          [PORTS];
   int                         expect_nack           [PORTS];
   int                         expect_flagged        [PORTS];
   int                         flag_optional         [PORTS];
@@ -546,6 +610,7 @@ module tb_egress;
   int                         seen_status           [PORTS];
   int                         seen_ack              [PORTS];
   int                         seen_abort            [PORTS];
+  int                         seen_fault            [PORTS];
   int                         seen_nack             [PORTS];
   int                         seen_flagged          [PORTS];
   int                         seen_corr             [PORTS];
@@ -601,6 +666,7 @@ module tb_egress;
     bit                    policy;
     bit [7:0]              flags;
     bit [MM-1:0]           members;
+    bit [5:0]              owner;
   } request_t;
 
   bit       hold_requests = 1'b0;
@@ -634,6 +700,7 @@ module tb_egress;
       rep_sat_policy <= rep_q[0].policy;
       rep_flags      <= rep_q[0].flags;
       rep_members    <= rep_q[0].members;
+      rep_owner      <= rep_q[0].owner;
     end else begin
       rep_valid <= 1'b0;
     end
@@ -676,9 +743,13 @@ module tb_egress;
   // A completion request and the packets the specification asks for: a
   // result to members in the output format and to children in fp32 without
   // scale, an abort NACK to members and children, a partial to the parent on
-  // the parent port, a replay to the named children.
+  // the parent port, a replay to the named children. A reduce-scatter result
+  // and an all-gather abort go to the chunk's owner alone. Unless an owner is
+  // given, a group of another collective takes the chunk's owner, and an
+  // allreduce group a random rank, which must not matter.
   task automatic send_chunk(input int kind, input int g, input int ds, input int err_mode,
-                            input bit [MM-1:0] replay_set = '1, input bit passed_ecc = 1'b0);
+                            input bit [MM-1:0] replay_set = '1, input bit passed_ecc = 1'b0,
+                            input int owner = -1);
     int slot;
     int count;
     int rows;
@@ -689,6 +760,8 @@ module tb_egress;
     bit ecc;
     bit has_copy;
     bit range;
+    bit owner_only;
+    bit [MM-1:0] owner_hot;
     packet_t packet;
     request_t request;
 
@@ -697,6 +770,13 @@ module tb_egress;
     slots_in_use++;
     slot_alloc[slot]++;
     next_chunk++;
+    if (owner < 0) begin
+      owner = (group_coll[g] == `KAY_COLL_ALLREDUCE) ? $urandom_range(63) : owner_of(g, next_chunk);
+    end
+    owner_only = (kind == `KAY_WORK_RESULT && group_coll[g] == `KAY_COLL_SCATTER) ||
+        (kind == `KAY_WORK_ABORT && group_coll[g] == `KAY_COLL_GATHER);
+    owner_hot = '0;
+    if (owner < MM) owner_hot[owner] = 1'b1;
     count       = ds_count[ds];
     rows        = (count + LANES - 1) / LANES;
     has_copy    = (kind != `KAY_WORK_ABORT);
@@ -748,6 +828,10 @@ module tb_egress;
       int copies;
       members = group_mask[g][p] & ~group_children[g];
       kids    = group_mask[g][p] & group_children[g];
+      if (owner_only) begin
+        members &= owner_hot;
+        kids &= owner_hot;
+      end
       if (kind == `KAY_WORK_PARTIAL) begin
         members = '0;
         kids    = '0;
@@ -769,6 +853,7 @@ module tb_egress;
       packet.count  = count;
       packet.epoch  = group_epoch[g];
       packet.reduce = group_reduce[g];
+      packet.coll   = group_coll[g];
       packet.ecc    = ecc;
       packet.ds     = ds;
       packet.skip   = skip;
@@ -834,15 +919,16 @@ module tb_egress;
     request.policy  = ds_policy[ds];
     request.flags   = {2'b0, range, 3'b0, passed_ecc, ds_sat[ds]};
     request.members = (kind == `KAY_WORK_REPLAY) ? replay_set & group_children[g] : '0;
+    request.owner   = owner;
     rep_q.push_back(request);
     reps_sent++;
     while (rep_q.size() > 1) @(posedge clk);
   endtask
 
   // ==========================================================================
-  // Decision bus: busy and draining NACKs and acknowledgements within the
-  // ingress credits, and refusals without a credit, which mark their group on
-  // the port
+  // Decision bus: busy, draining and abort NACKs and acknowledgements within
+  // the ingress credits, and refusals and faults without a credit, which mark
+  // their group on the port
   // ==========================================================================
 
   typedef struct {
@@ -856,6 +942,8 @@ module tb_egress;
     bit [5:0]  rank;
     bit [7:0]  epoch;
     bit [2:0]  reduce;
+    bit [1:0]  coll;
+    bit        fault;
   } decision_t;
 
   int        credits          [PORTS];
@@ -864,16 +952,30 @@ module tb_egress;
   bit        nack_hold = 1'b0;
   int        defers_sent = 0;
   decision_t dec_q            [    $];
+  int        reply_turn       [   16];
 
-  // The egress answers a credited decision when it is a busy or draining
-  // refusal, an acknowledgement again, or an accepted result from the parent
-  function automatic bit replies(input int outcome, input bit [3:0] opcode);
-    return outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING ||
+  // The egress answers a credited decision when it is a fault, a busy or
+  // draining refusal, an acknowledgement again, or an accepted result from
+  // the parent
+  function automatic bit replies(input int outcome, input bit [3:0] opcode, input bit fault);
+    return fault || outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING ||
         outcome == `KAY_RSN_REACK || (outcome == `KAY_RSN_ACCEPTED && opcode == `KAY_OP_RESULT);
   endfunction
 
+  // A fault decision is an all-gather contribution dropped after a clean
+  // header, with its drop reason as the outcome
+  function automatic int fault_reason();
+    int pick;
+    pick = $urandom_range(2);
+    case (pick)
+      0: return `KAY_RSN_ERRORED;
+      1: return `KAY_RSN_LENGTH;
+      default: return `KAY_RSN_KEEP;
+    endcase
+  endfunction
+
   task automatic decide(input int p, input int outcome, input bit credited = 1'b1,
-                        input bit [3:0] opcode = `KAY_OP_CONTRIB);
+                        input bit [3:0] opcode = `KAY_OP_CONTRIB, input bit fault = 1'b0);
     decision_t decision;
     packet_t   packet;
     decision.port       = p;
@@ -886,25 +988,36 @@ module tb_egress;
     decision.rank       = $urandom;
     decision.epoch      = $urandom;
     decision.reduce     = OPERATORS[$urandom_range(3)];
+    decision.coll       = fault ? `KAY_COLL_GATHER : $urandom_range(2);
+    decision.fault      = fault;
+    if (credited && replies(outcome, opcode, fault) && !fault) begin
+      // Successive replies of one kind take each collective in turn
+      decision.coll = reply_turn[outcome] % 3;
+      reply_turn[outcome]++;
+    end
     dec_q.push_back(decision);
-    if (credited && replies(outcome, opcode)) begin
+    if (credited && replies(outcome, opcode, fault)) begin
       packet = '{default: 0};
       packet.group = decision.wire_group;
       packet.chunk = decision.chunk;
       packet.rank = decision.rank;
       packet.epoch = decision.epoch;
       packet.reduce = decision.reduce;
-      packet.opcode = (outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY :
+      packet.coll = decision.coll;
+      packet.opcode = fault ? `KAY_OP_NACK_ABORT : (outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY :
           (outcome == `KAY_RSN_DRAINING) ? `KAY_OP_NACK_DRAIN : `KAY_OP_ACK;
       nack_q[p].push_back(packet);
       if (packet.opcode == `KAY_OP_ACK) expect_ack[p]++;
-      else expect_nack[p]++;
+      else if (fault) begin
+        expect_abort[p]++;
+        expect_fault[p]++;
+      end else expect_nack[p]++;
       credits[p]--;
     end
   endtask
 
-  // A refusal without a credit names one of the loaded groups
-  task automatic defer(input int p, input int g, input int outcome);
+  // A refusal or fault without a credit names one of the loaded groups
+  task automatic defer(input int p, input int g, input int outcome, input bit fault = 1'b0);
     decision_t decision;
     decision.port       = p;
     decision.outcome    = outcome;
@@ -916,6 +1029,8 @@ module tb_egress;
     decision.rank       = $urandom;
     decision.epoch      = $urandom;
     decision.reduce     = OPERATORS[$urandom_range(3)];
+    decision.coll       = group_coll[g];
+    decision.fault      = fault;
     dec_q.push_back(decision);
     defers_sent++;
   endtask
@@ -934,6 +1049,8 @@ module tb_egress;
       dec_rank       <= dec_q[0].rank;
       dec_epoch      <= dec_q[0].epoch;
       dec_reduce     <= dec_q[0].reduce;
+      dec_coll       <= dec_q[0].coll;
+      dec_fault      <= dec_q[0].fault;
       void'(dec_q.pop_front());
     end else begin
       dec_valid <= 1'b0;
@@ -958,27 +1075,32 @@ module tb_egress;
         int p;
         int outcome;
         bit [3:0] opcode;
+        bit fault;
+        bit refusal;
         p      = $urandom_range(PORTS - 1);
         opcode = `KAY_OP_CONTRIB;
+        fault  = 1'b0;
         case ($urandom_range(
-            5
+            6
         ))
           0: outcome = `KAY_RSN_BUSY;
           1: outcome = `KAY_RSN_DRAINING;
           2: outcome = `KAY_RSN_ACCEPTED;
           3: outcome = `KAY_RSN_REACK;
+          4: begin
+            outcome = fault_reason();
+            fault   = 1'b1;
+          end
           default: outcome = `KAY_RSN_LATE;
         endcase
-        if (outcome != `KAY_RSN_BUSY && outcome != `KAY_RSN_DRAINING) begin
+        refusal = fault || outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING;
+        if (!refusal) begin
           opcode = ($urandom_range(1) == 0) ? `KAY_OP_RESULT : $urandom_range(5);
         end
-        if ((outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) &&
-            (credits[p] == 0 || $urandom_range(
-                99
-            ) < defer_pct)) begin
-          defer(p, $urandom_range(GROUPS_USED - 1), outcome);
-        end else if (outcome == `KAY_RSN_BUSY || outcome == `KAY_RSN_DRAINING) begin
-          decide(p, outcome);
+        if (refusal && (credits[p] == 0 || $urandom_range(99) < defer_pct)) begin
+          defer(p, fault ? G_GATHER : $urandom_range(GROUPS_USED - 1), outcome, fault);
+        end else if (refusal) begin
+          decide(p, outcome, 1'b1, opcode, fault);
         end else begin
           // Other outcomes come with a credit while one is left
           decide(p, outcome, credits[p] > 0 && $urandom_range(1), opcode);
@@ -990,9 +1112,9 @@ module tb_egress;
   // ==========================================================================
   // Group busy marks, against the replicator's own
   // ==========================================================================
-  // The model applies every refusal without a credit and every serve seen in
-  // the replicator, the refusal winning, and must equal the marks in every
-  // cycle. A serve owes one all-chunks busy NACK to each member of the group
+  // The model applies every refusal and fault without a credit and every
+  // serve seen in the replicator, the refusal winning, and must equal the
+  // marks in every cycle. A serve owes one all-chunks busy NACK to each member of the group
   // on the port, in ascending rank.
 
   bit      [PORTS*GROUPS-1:0] model_mark = '0;
@@ -1003,6 +1125,7 @@ module tb_egress;
   int                         empty_serves = 0;
   int                         collisions = 0;
   int                         load_clears = 0;
+  int                         faults_marked = 0;
   bit                         mark_mismatch = 1'b0;
 
   function automatic int group_index(input int id);
@@ -1042,6 +1165,7 @@ module tb_egress;
             packet.rank   = rank;
             packet.epoch  = group_epoch[g];
             packet.reduce = group_reduce[g];
+            packet.coll   = group_coll[g];
             busy_q[p].push_back(packet);
             expect_all_chunks[p]++;
             members++;
@@ -1050,7 +1174,8 @@ module tb_egress;
         end
       end
       if (dec_valid && !dec_credited &&
-          (dec_outcome == `KAY_RSN_BUSY || dec_outcome == `KAY_RSN_DRAINING)) begin
+          (dec_fault || dec_outcome == `KAY_RSN_BUSY || dec_outcome == `KAY_RSN_DRAINING)) begin
+        if (dec_fault) faults_marked++;
         if (u_replicator.serve_busy[dec_port] &&
             u_replicator.busy_cand_group[dec_port*`KAY_GROUP_W+:`KAY_GROUP_W] == dec_group) begin
           collisions++;
@@ -1090,6 +1215,7 @@ module tb_egress;
         packet.flags  = flags;
         packet.epoch  = group_epoch[g];
         packet.reduce = group_reduce[g];
+        packet.coll   = group_coll[g];
         status_q[p].push_back(packet);
         expect_status[p]++;
         status_left[group_id[g]]++;
@@ -1136,7 +1262,7 @@ module tb_egress;
     end
   end
 
-  bit [     77:0] mon_header       [PORTS];
+  bit [     79:0] mon_header       [PORTS];
   bit             mon_inside       [PORTS];
   int             mon_beats        [PORTS];
   bit [      7:0] mon_bytes        [PORTS] [$];
@@ -1154,9 +1280,33 @@ module tb_egress;
   // opcode and exact flag
   int             out_fmt_apart    [    2] [2];
 
-  // The output format field is zero in every packet without a copy
+  // Packets with another collective than 0, by header kind: member result,
+  // child result, replay, partial, abort, abort from a fault, busy, draining,
+  // all-chunks busy, acknowledgement and status
+  localparam int HEADER_KINDS = 11;
+  localparam int HK_RESULT = 0;
+  localparam int HK_CHILD = 1;
+  localparam int HK_REPLAY = 2;
+  localparam int HK_PARTIAL = 3;
+  localparam int HK_ABORT = 4;
+  localparam int HK_FAULT = 5;
+  localparam int HK_BUSY = 6;
+  localparam int HK_DRAIN = 7;
+  localparam int HK_ALL_CHUNKS = 8;
+  localparam int HK_ACK = 9;
+  localparam int HK_STATUS = 10;
+
+  int coll_kinds[HEADER_KINDS][4];
+
+  // The output format field is zero in every packet without a copy. Every
+  // packet carries the collective of its group or of the refused packet.
   function automatic void check_reduce(input string where, input bit [2:0] reduce,
-                                       input bit [2:0] out_fmt, input packet_t want);
+                                       input bit [2:0] out_fmt, input bit [1:0] coll,
+                                       input packet_t want, input int header_kind);
+    coll_kinds[header_kind][coll]++;
+    if (coll != want.coll) begin
+      fail($sformatf("%s: collective %0d, expected %0d", where, coll, want.coll));
+    end
     if (reduce != want.reduce) begin
       fail($sformatf("%s: operator %0d, expected %0d", where, reduce, want.reduce));
     end
@@ -1173,9 +1323,11 @@ module tb_egress;
     bit [7:0] epoch;
     bit [2:0] reduce;
     bit [2:0] out_fmt;
+    bit [1:0] coll;
     packet_t want;
     string where;
     opcode = mon_header[p][`KAY_HDR_OPCODE];
+    coll = mon_header[p][`KAY_HDR_COLL];
     fmt = mon_header[p][`KAY_HDR_FORMAT];
     flags = mon_header[p][`KAY_HDR_FLAGS];
     count = mon_header[p][`KAY_HDR_COUNT];
@@ -1203,7 +1355,7 @@ module tb_egress;
         return;
       end
       want = busy_q[p].pop_front();
-      check_reduce(where, reduce, out_fmt, want);
+      check_reduce(where, reduce, out_fmt, coll, want, HK_ALL_CHUNKS);
       if (mon_header[p][`KAY_HDR_GROUP] != want.group || mon_header[p][`KAY_HDR_RANK] != want.rank)
       begin
         fail($sformatf(
@@ -1216,16 +1368,42 @@ module tb_egress;
       return;
     end
 
-    // Busy and draining NACKs and acknowledgements, in decision order
-    if (opcode inside {`KAY_OP_NACK_BUSY, `KAY_OP_NACK_DRAIN, `KAY_OP_ACK}) begin
-      if (opcode == `KAY_OP_ACK) seen_ack[p]++;
-      else seen_nack[p]++;
+    // Busy, draining and abort NACKs and acknowledgements, in decision order.
+    // An abort NACK is a reply when it matches the head of the reply queue,
+    // else it comes from an abort work item.
+    if (opcode inside {`KAY_OP_NACK_BUSY, `KAY_OP_NACK_DRAIN, `KAY_OP_ACK} ||
+        (opcode == `KAY_OP_NACK_ABORT && nack_q[p].size() != 0 &&
+         nack_q[p][0].opcode == `KAY_OP_NACK_ABORT &&
+         mon_header[p][`KAY_HDR_GROUP] == nack_q[p][0].group &&
+         mon_header[p][`KAY_HDR_CHUNK] == nack_q[p][0].chunk &&
+         mon_header[p][`KAY_HDR_RANK] == nack_q[p][0].rank && epoch == nack_q[p][0].epoch &&
+         reduce == nack_q[p][0].reduce && coll == nack_q[p][0].coll)) begin
+      int header_kind;
+      case (opcode)
+        `KAY_OP_ACK: begin
+          seen_ack[p]++;
+          header_kind = HK_ACK;
+        end
+        `KAY_OP_NACK_ABORT: begin
+          seen_abort[p]++;
+          seen_fault[p]++;
+          header_kind = HK_FAULT;
+        end
+        `KAY_OP_NACK_DRAIN: begin
+          seen_nack[p]++;
+          header_kind = HK_DRAIN;
+        end
+        default: begin
+          seen_nack[p]++;
+          header_kind = HK_BUSY;
+        end
+      endcase
       if (nack_q[p].size() == 0) begin
         fail({where, ": reply not expected"});
         return;
       end
       want = nack_q[p].pop_front();
-      check_reduce(where, reduce, out_fmt, want);
+      check_reduce(where, reduce, out_fmt, coll, want, header_kind);
       if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
           || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
           || mon_header[p][`KAY_HDR_RANK] != want.rank || epoch != want.epoch) begin
@@ -1263,7 +1441,7 @@ module tb_egress;
       end
       want = status_q[p][index];
       status_q[p].delete(index);
-      check_reduce(where, reduce, out_fmt, want);
+      check_reduce(where, reduce, out_fmt, coll, want, HK_STATUS);
       status_left[want.group]--;
       status_sent_total++;
       if (mon_header[p][`KAY_HDR_RANK] != want.rank || flags != want.flags || epoch != want.epoch)
@@ -1313,7 +1491,9 @@ module tb_egress;
       want = expect_q[p].pop_front();
       if (opcode == `KAY_OP_RESULT) seen_result[p]++;
     end
-    check_reduce(where, reduce, out_fmt, want);
+    check_reduce(where, reduce, out_fmt, coll, want,
+                 (opcode == `KAY_OP_CONTRIB) ? HK_PARTIAL : (opcode == `KAY_OP_NACK_ABORT) ?
+                 HK_ABORT : want.replay ? HK_REPLAY : want.child ? HK_CHILD : HK_RESULT);
     if (opcode != want.opcode || mon_header[p][`KAY_HDR_GROUP] != want.group
         || mon_header[p][`KAY_HDR_CHUNK] != want.chunk
         || mon_header[p][`KAY_HDR_RANK] != want.rank || epoch != want.epoch) begin
@@ -1451,8 +1631,8 @@ module tb_egress;
             // Header beat
             if (mon_first_header[p] < 0) mon_first_header[p] = cycle;
             if (keep != '1) fail($sformatf("port %0d: header tkeep %h", p, keep));
-            if (data[DATA_W-1:78] != '0) fail($sformatf("port %0d: header upper bits set", p));
-            mon_header[p] = data[77:0];
+            if (data[DATA_W-1:80] != '0) fail($sformatf("port %0d: header upper bits set", p));
+            mon_header[p] = data[79:0];
             mon_beats[p]  = 0;
             mon_user[p]   = 1'b0;
             mon_bytes[p].delete();
@@ -1648,9 +1828,18 @@ module tb_egress;
              expect_abort[p]
              ));
       end
+      if (seen_fault[p] != expect_fault[p]) begin
+        fail($sformatf(
+             "%s: port %0d: %0d abort NACKs for faults seen, %0d expected",
+             step,
+             p,
+             seen_fault[p],
+             expect_fault[p]
+             ));
+      end
       if (seen_nack[p] != expect_nack[p] || seen_all_chunks[p] != expect_all_chunks[p]
           || ev_nack_count[p] != expect_nack[p] + expect_all_chunks[p]
-          || seen_credit[p] != expect_nack[p] + expect_ack[p]) begin
+          || seen_credit[p] != expect_nack[p] + expect_ack[p] + expect_fault[p]) begin
         fail($sformatf(
              "%s: port %0d: %0d+%0d NACKs seen, %0d events, %0d credits, %0d+%0d expected",
              step,
@@ -1744,6 +1933,7 @@ module tb_egress;
       expect_status[p]     = 0;
       expect_ack[p]        = 0;
       expect_abort[p]      = 0;
+      expect_fault[p]      = 0;
       expect_nack[p]       = 0;
       expect_flagged[p]    = 0;
       flag_optional[p]     = 0;
@@ -1757,6 +1947,7 @@ module tb_egress;
       seen_status[p]       = 0;
       seen_ack[p]          = 0;
       seen_abort[p]        = 0;
+      seen_fault[p]        = 0;
       seen_nack[p]         = 0;
       seen_flagged[p]      = 0;
       seen_corr[p]         = 0;
@@ -1786,6 +1977,41 @@ module tb_egress;
   endtask
 
   int line_first_ds[$];
+
+  // A random rank of the group on the port
+  function automatic int rank_on(input int g, input int p);
+    int ranks[$];
+    int pick;
+    for (int rank = 0; rank < MM; rank++) begin
+      if (group_mask[g][p][rank]) ranks.push_back(rank);
+    end
+    pick = $urandom_range(ranks.size() - 1);
+    return (ranks.size() == 0) ? -1 : ranks[pick];
+  endfunction
+
+  // One request with the given owner, and the packets per port against the
+  // owner rule: the owner's port alone, or every member on every port
+  task automatic send_owned(input int kind, input int g, input int owner, input bit owner_only);
+    int sent_before[PORTS];
+    string step;
+    step = $sformatf("kind %0d group %0d owner %0d", kind, group_id[g], owner);
+    for (int p = 0; p < PORTS; p++) sent_before[p] = packets_done[p];
+    send_chunk(kind, g, $urandom_range(ds_count.size() - 1), ERR_NONE, '1, 1'b0, owner);
+    drain(step);
+    for (int p = 0; p < PORTS; p++) begin
+      int want;
+      want = owner_only ? int'(port_of(g, owner) == p) : $countones(group_mask[g][p]);
+      if (packets_done[p] - sent_before[p] != want) begin
+        fail($sformatf(
+             "%s: port %0d sent %0d packets, expected %0d",
+             step,
+             p,
+             packets_done[p] - sent_before[p],
+             want
+             ));
+      end
+    end
+  endtask
 
   initial begin : main
     string path;
@@ -1863,6 +2089,7 @@ module tb_egress;
       defer_pct = 20;
       for (int p = 0; p < PORTS; p++) ready_pct[p] = 40 + $urandom_range(60);
       for (int chunk = 0; chunk < RANDOM_CHUNKS; chunk++) begin
+        bit passed_ecc;
         int g;
         int ds;
         int err_mode;
@@ -1880,7 +2107,8 @@ module tb_egress;
           2: err_mode = ERR_BOTH;
           default: err_mode = ERR_NONE;
         endcase
-        send_chunk(kind, g, ds, err_mode, $urandom, (g >= G_TREE) && $urandom_range(7) == 0);
+        passed_ecc = (g == G_TREE || g == G_LEAF) && $urandom_range(7) == 0;
+        send_chunk(kind, g, ds, err_mode, $urandom, passed_ecc);
         if ($urandom_range(3) == 0) repeat ($urandom_range(40)) @(posedge clk);
       end
       drain("random");
@@ -2017,7 +2245,10 @@ module tb_egress;
     // The leaf and the root with children loaded with each operator in turn.
     // Partials, results to members and children and replays carry the
     // operator with the exact flag and the group's output format, and abort
-    // NACKs and status packets carry the operator alone.
+    // NACKs and status packets carry the operator alone. LOAD keeps tree
+    // groups at allreduce, but the collective field is taken whatever it
+    // holds, so each collective is loaded here in turn to show it in every
+    // header, with the owner rules of the collective.
     begin
       bit [2:0] kept_leaf;
       bit [2:0] kept_tree;
@@ -2026,6 +2257,8 @@ module tb_egress;
       foreach (OPERATORS[op]) begin
         group_reduce[G_LEAF] = OPERATORS[op];
         group_reduce[G_TREE] = OPERATORS[(op+1)%4];
+        group_coll[G_LEAF]   = 2'((op + 1) % 3);
+        group_coll[G_TREE]   = 2'(op % 3);
         load_group(G_LEAF);
         load_group(G_TREE);
         send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 7, ERR_NONE);
@@ -2038,8 +2271,71 @@ module tb_egress;
       end
       group_reduce[G_LEAF] = kept_leaf;
       group_reduce[G_TREE] = kept_tree;
+      group_coll[G_LEAF]   = `KAY_COLL_ALLREDUCE;
+      group_coll[G_TREE]   = `KAY_COLL_ALLREDUCE;
       load_group(G_LEAF);
       load_group(G_TREE);
+    end
+
+    // Owner-only delivery. A reduce-scatter result and an all-gather abort
+    // go to the owner alone, with every port in turn holding the owner. An
+    // all-gather result, a reduce-scatter abort and allreduce results and
+    // aborts go to every member, whatever the owner.
+    begin
+      set_ready(100);
+      for (int p = 0; p < PORTS; p++) begin
+        send_owned(`KAY_WORK_RESULT, G_SCATTER, rank_on(G_SCATTER, p), 1'b1);
+        send_owned(`KAY_WORK_ABORT, G_GATHER, rank_on(G_GATHER, p), 1'b1);
+        send_owned(`KAY_WORK_RESULT, G_GATHER, rank_on(G_GATHER, p), 1'b0);
+        send_owned(`KAY_WORK_ABORT, G_SCATTER, rank_on(G_SCATTER, p), 1'b0);
+        send_owned(`KAY_WORK_RESULT, G_ALL, $urandom_range(63), 1'b0);
+        send_owned(`KAY_WORK_ABORT, G_ALL, $urandom_range(63), 1'b0);
+      end
+      $display("owner-only delivery: every port held the owner of a reduce-scatter result");
+    end
+
+    // Fault decisions. With a credit, an abort NACK to the sender from the
+    // reply queue, counted as an abort and returning its credit. Without
+    // one, a mark of the group on the port, answered by an all-chunks busy
+    // NACK to each of its members there.
+    begin
+      int abort_before [PORTS];
+      int nack_before  [PORTS];
+      int credit_before[PORTS];
+      int marked;
+      set_ready(100);
+      // Events of the last packets pulse after the drain
+      repeat (4) @(posedge clk);
+      marked = faults_marked;
+      for (int p = 0; p < PORTS; p++) begin
+        abort_before[p]  = ev_abort_count[p];
+        nack_before[p]   = ev_nack_count[p];
+        credit_before[p] = seen_credit[p];
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        decide(p, fault_reason(), 1'b1, `KAY_OP_CONTRIB, 1'b1);
+        defer(p, G_GATHER, fault_reason(), 1'b1);
+      end
+      drain("faults");
+      repeat (4) @(posedge clk);
+      for (int p = 0; p < PORTS; p++) begin
+        int members;
+        members = $countones(group_mask[G_GATHER][p]);
+        if (ev_abort_count[p] - abort_before[p] != 1 || seen_credit[p] - credit_before[p] != 1 ||
+            ev_nack_count[p] - nack_before[p] != members) begin
+          fail($sformatf(
+               "faults: port %0d: %0d aborts, %0d credits, %0d NACKs, expected 1, 1 and %0d",
+               p,
+               ev_abort_count[p] - abort_before[p],
+               seen_credit[p] - credit_before[p],
+               ev_nack_count[p] - nack_before[p],
+               members
+               ));
+        end
+      end
+      if (faults_marked - marked != PORTS) begin
+        fail($sformatf("faults: %0d marks, expected %0d", faults_marked - marked, PORTS));
+      end
     end
 
     // Port 0 held with results of its own waiting beyond the depth of the
@@ -2226,6 +2522,16 @@ module tb_egress;
     for (int p = 0; p < PORTS; p++) begin
       if (reduce_switches[p] == 0) fail($sformatf("port %0d never changed operator", p));
     end
+    for (int kind = 0; kind < HEADER_KINDS; kind++) begin
+      if (coll_kinds[kind][3] != 0 || coll_kinds[kind][1] == 0 && coll_kinds[kind][2] == 0) begin
+        fail($sformatf(
+             "header kind %0d: collectives %p, none with 1 or 2, or some with 3",
+             kind,
+             coll_kinds[kind]
+             ));
+      end
+    end
+    $display("collectives per header kind %p", coll_kinds);
     $display("operators seen %p, changes per port %p", reduce_seen, reduce_switches);
     $display("copies with another output format field %p", out_fmt_apart);
     $display("%0d refusals without a credit, %0d marks served, %0d on a port without members",
