@@ -18,4 +18,5 @@ dv/checkers/kay_egress_checker.sv
 dv/checkers/kay_replicator_checker.sv
 dv/formal/kay_work_port_props.sv
 dv/formal/kay_work_marks_props.sv
+dv/formal/kay_replicator_owner_props.sv
 dv/unit/egress/tb_egress.sv
