@@ -579,6 +579,7 @@ module kay_ingress #(
   // An all-gather chunk has one contributor, its owner, whose contribution
   // is the first and last arrival of every row
   wire gather = (resp_opcode == `KAY_OP_CONTRIB) && (lk_coll == `KAY_COLL_GATHER);
+  wire strided = (lk_coll != `KAY_COLL_ALLREDUCE);
   wire [`KAY_MEMBERS_W-1:0] member_count = gather ? MEMBERS_ONE : lk_member_count;
 
   // A parent packet whose uplink group is not mapped keeps its header group
@@ -615,9 +616,10 @@ module kay_ingress #(
   // ==========================================================================
   // Chunk owner
   // ==========================================================================
-  // Every entry starts the owner at its lookup response. The owner returns
-  // in order a fixed number of cycles later, and the entry is judged only
-  // after that.
+  // A reduce-scatter or all-gather entry starts the owner at its lookup
+  // response and is judged only once the owner has returned, a fixed number
+  // of cycles later and in order. An allreduce entry needs no owner and is
+  // judged from its lookup response, as before the collectives existed.
 
   wire owner_valid;
   wire [`KAY_RANK_W-1:0] owner_rank;
@@ -629,7 +631,7 @@ module kay_ingress #(
   ) u_owner (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start_valid(lookup_resp_valid),
+      .start_valid(lookup_resp_valid && strided),
       .start_chunk(entry_chunk_reg[resp]),
       .start_count(lk_member_count),
       .start_tag  (resp),
@@ -639,10 +641,15 @@ module kay_ingress #(
   );
 
   wire [PENDING-1:0] owner_tag_hot = {{(PENDING - 1) {1'b0}}, 1'b1} << owner_tag;
+  wire [PENDING-1:0] resp_hot = {{(PENDING - 1) {1'b0}}, 1'b1} << resp;
   wire [MAX_MEMBERS-1:0] owner_hot = {{(MAX_MEMBERS - 1) {1'b0}}, 1'b1} << owner_rank;
   wire owner_match = (entry_rank_reg[owner_tag] == {2'b00, owner_rank});
 
   always @(posedge clk) begin
+    if (lookup_resp_valid) begin
+      entry_owner_reg[resp]    <= {`KAY_RANK_W{1'b0}};
+      entry_owner_ok_reg[resp] <= !gather;
+    end
     if (owner_valid) begin
       entry_owner_reg[owner_tag]    <= owner_rank;
       entry_owner_ok_reg[owner_tag] <= !entry_gather_reg[owner_tag] || owner_match;
@@ -831,7 +838,8 @@ module kay_ingress #(
         head_hot_reg <= {head_hot_reg[PENDING-2:0], head_hot_reg[PENDING-1]};
       end
       entry_resolved_reg <= (entry_resolved_reg & ~({PENDING{pop}} & head_hot_reg))
-          | ({PENDING{owner_valid}} & owner_tag_hot);
+          | ({PENDING{owner_valid}} & owner_tag_hot)
+          | ({PENDING{lookup_resp_valid && !strided}} & resp_hot);
       if (lookup_req_valid && lookup_req_ready) begin
         req_ptr_reg <= req_ptr_reg + PTR_ONE;
       end

@@ -381,14 +381,17 @@ module kay_ingress_checker #(
     end
   end
 
+  // Only reduce-scatter and all-gather entries start the owner
+  wire owner_start = lookup_resp_valid && (lk_coll != `KAY_COLL_ALLREDUCE);
+
   a_owner_latency :
-  assert property (lookup_resp_valid |-> ##OWNER_LATENCY owner_valid && owner_tag == $past(
+  assert property (owner_start |-> ##OWNER_LATENCY owner_valid && owner_tag == $past(
       resp, OWNER_LATENCY
   ))
   else $error("ingress %0d: owner not back %0d cycles after the lookup", PORT_INDEX, OWNER_LATENCY);
 
   a_owner_started :
-  assert property (owner_valid |-> $past(lookup_resp_valid, OWNER_LATENCY))
+  assert property (owner_valid |-> $past(owner_start, OWNER_LATENCY))
   else $error("ingress %0d: owner with no lookup response before it", PORT_INDEX);
 
   a_owner_once :
@@ -396,13 +399,14 @@ module kay_ingress_checker #(
   else $error("ingress %0d: owner returned to entry %0d twice", PORT_INDEX, owner_tag);
 
   a_desc_owner_range :
-  assert property (desc_valid && group_count[head] != 0 |-> desc_owner < group_count[head])
+  assert property (desc_valid && desc_coll != `KAY_COLL_ALLREDUCE && group_count[head] != 0 |->
+                   desc_owner < group_count[head])
   else
     $error("ingress %0d: owner %0d of a group of %0d members", PORT_INDEX, $sampled(desc_owner),
            $sampled(group_count[head]));
 
   a_desc_owner :
-  assert property (desc_valid && group_count[head] != 0 |->
+  assert property (desc_valid && desc_coll != `KAY_COLL_ALLREDUCE && group_count[head] != 0 |->
                    desc_owner == desc_chunk % group_count[head])
   else
     $error(

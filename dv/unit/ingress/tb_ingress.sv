@@ -1234,7 +1234,9 @@ module tb_ingress;
     want = expected.pop_front();
     want_members = want.gather ? MAX_MEMBERS'(1) << want.owner : want.entry.members;
     want_member_count = want.gather ? 1 : want.entry.member_count;
-    if (want.entry.member_count != 0 && desc_owner !== want.owner[`KAY_RANK_W-1:0]) begin
+    // Allreduce descriptors carry no owner
+    if (want.entry.coll != `KAY_COLL_ALLREDUCE && want.entry.member_count != 0 &&
+        desc_owner !== want.owner[`KAY_RANK_W-1:0]) begin
       fail($sformatf("owner %0d of chunk %0d in a group of %0d members", desc_owner, want.chunk,
                      want.entry.member_count));
     end
