@@ -313,7 +313,8 @@ Each port holds eight NACK credits, one for every NACK that may wait at its egre
 A packet takes a credit, when one is left, before it goes to the tracker, and no packet ever waits for a credit.
 Acknowledgements use the same credits.
 A packet refused while it holds no credit (because its port's egress is held) gets no NACK of its own.
-Instead its group is marked on that port, and when the port can send again every member of the group attached to that port receives one busy NACK with the all-chunks flag.
+Instead its group is marked on that port, and when the port serves the mark every member of the group attached to that port receives one busy NACK with the all-chunks flag.
+Refusals that find the mark set add nothing to it, and a refusal after the mark was served sets it again, so a member whose port stays held can receive up to one all-chunks busy NACK for each refusal that held no credit.
 Hits and allocations therefore go ahead on a port whose egress is held, and no refusal is ever left without an answer.
 A result accepted without a credit is acknowledged when the parent sends it again (5.8).
 
@@ -467,6 +468,7 @@ Busy and draining NACKs go to the sender of the refused packet, and status packe
 A result packet never goes to a member that the table does not name.
 
 A reduce-scatter chunk is accumulated exactly as an allreduce chunk is, with any input format, operator, output format and exact flag, and only its result's destination differs.
+Only the owner's port copies the result of a reduce-scatter chunk (section 7), so an uncorrectable error in the result buffer is found and counted once, by that port.
 
 An all-gather chunk has exactly one contribution, so the owner's accepted contribution completes the chunk at once.
 Its result is the contribution's upcast value (section 6.1) converted once to the output format by section 6.3, with the output scale and the saturation policy, and carries the saturated and range flags as any result does.
@@ -492,7 +494,8 @@ A contribution whose header beat carries ``tuser`` cannot be trusted and is drop
 
 The window, quota, busy and draining NACKs, teardown, timeouts and exact slot pairs of sections 5.3 to 5.7 apply to both collectives unchanged.
 A reduce-scatter chunk that times out or is aborted sends an abort NACK to every member, and every member resends.
-An all-gather chunk completes in the tracker decision that accepts it, so it can be aborted only by an uncorrectable error in an accumulator word that the chunk reads, which its single write never does.
+An all-gather chunk completes in the tracker decision that accepts it, and its single contribution is the first arrival of every row, which writes the result buffer and reads no accumulator word.
+An all-gather chunk is therefore never aborted by a timeout or an uncorrectable accumulator error, and an uncorrectable error in its result buffer flags its result packets as in section 7, to every member.
 As for allreduce, the host must load each job's base past the chunk numbers of the group's previous job, so that a member's stale resend from that job falls before the base and is dropped as late.
 
 6. Arithmetic
