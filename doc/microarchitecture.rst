@@ -11,6 +11,7 @@ Accepted packets are drained row by row into PORTS accumulator banks through a p
 The last contribution to reach a row copies the finished fp32 row into the bank's result-buffer slice.
 A group loaded as exact accumulates each element as a 64-bit fixed-point word in a pair of slots, and its last contribution converts the word to fp32 on the way to the slice (section 8.4).
 Each egress port copies a finished chunk once through a second rotation, converts it, and sends one packet per member from that copy.
+A reduce-scatter result goes only to the port of the chunk's owner, and an all-gather chunk is completed by its owner's contribution alone (sections 4.2 and 9.1).
 
 The units and their owners in the source tree are listed in the following table.
 
@@ -70,11 +71,12 @@ The pointer moves past the granted requester when ``advance`` is high.
 -----------
 
 The ingress of port p parses the header beat, sends a lookup for the group, stores the payload in its packet buffer, and judges the packet after ``tlast``.
+Each lookup response also starts the packet's chunk owner in the ingress's own ``kay_owner`` (section 4.2), and the packet is judged only after its owner has returned.
 A passing packet leaves as a descriptor to the tracker, together with a record for its lane.
 The ingress holds NACK_CREDITS (8) credits, one for every entry of its egress NACK queue.
 A descriptor takes a credit when one is left and is marked with ``desc_credited``, and it never waits for one.
 ``desc_credited`` can rise while the descriptor waits for the tracker, because a credit may come back meanwhile, and it is taken with the transfer.
-A credit is returned by the top level for every credited decision on this port that sends no NACK, and by the egress of this port for every busy or draining NACK it sends from its queue.
+A credit is returned by the top level for every credited decision on this port that sends no NACK, and by the egress of this port for every reply (NACK or acknowledgement) it sends from its queue.
 A refusal without a credit is answered through the replicator (section 9).
 
 The payload length follows the header's format code, with four bytes per element for FP32, two for BF16 and FP16, and one for every other code, reserved codes included.
@@ -103,17 +105,56 @@ The epoch is checked for packets from the parent and from child engines only.
 A contribution to a leaf or intermediate group is a partial for the parent, and its record carries ``rec_out_fmt`` FP32 and ``rec_out_scale`` 0, so that its final rows raise no saturation flag.
 The saturation check of such a group is made on the result-write ops of the parent's result, which carry the group's own output format and scale.
 
-The operator is checked together with the format, at the lookup response.
+The operator and the collective are checked together with the format, at the lookup response.
 The header reduce field (bits 74:72) and ``lk_reduce`` both hold the operator with the exact flag in bit 2, and they are compared whole.
-A contribution from a member or a child engine, or a result from the parent, whose reduce field differs from ``lk_reduce`` fails the format check, so it is dropped as format only when every earlier check has passed.
+A contribution from a member or a child engine, or a result from the parent, whose reduce field differs from ``lk_reduce`` or whose coll field (bits 79:78) differs from ``lk_coll`` fails the format check, so it is dropped as format only when every earlier check has passed.
 A result from the parent to an exact group must also carry the group's output format in header bits 77:75, and one whose field differs from ``lk_out_fmt`` fails the same check.
 No other packet is checked for that field, so a result to an ordinary group and a partial to an exact parent pass with any value there.
-NACKs and acknowledgements are not checked, whatever their reduce and output format fields.
-The three compares are registered together in the pending entry at the lookup response, so the judgement sees one format bit as before.
+NACKs and acknowledgements are not checked, whatever their reduce, output format and coll fields.
+The four compares are registered together in the pending entry at the lookup response, so the judgement sees one format bit as before.
 The descriptor and the lane record carry the group's operator from the lookup (``desc_reduce`` and ``rec_reduce``), never the header's, and the result-write ops of a parent's result take it from the local group.
+
+A contribution to a group whose ``lk_coll`` is ``KAY_COLL_GATHER`` is marked as an all-gather contribution in its pending entry, and the entry takes a member count of 1 in place of ``lk_member_count``.
+Its record carries ``rec_member_count`` 1, so the op of each row is both the first and the final op in its bank (section 8), and the result is the upcast value converted once.
+The owner returns to the entry named by its tag, and the entry keeps it for ``desc_owner``.
+For an all-gather contribution the entry also notes whether the header rank equals the owner, and its member bitmap is replaced by the owner's bit.
+An all-gather contribution from any other rank is dropped for rank, at the place of the rank check.
+With the owner's bit as its bitmap, the owner's contribution allocates the slot and is its last member in one tracker decision (section 5.1).
+Every other packet keeps ``lk_members``, and its owner only travels with the descriptor to the tracker, which hands it on with the slot to the replicator (section 9.1).
+
+An all-gather contribution whose header beat had no ``tuser``, that passes the protocol, group, rank (owner included) and format checks and that fails the errored, length or keep check is not dropped.
+It leaves as a fault descriptor, whose ``desc_fault`` holds the first failing reason in the order of the checks (``KAY_RSN_ERRORED``, ``KAY_RSN_LENGTH`` or ``KAY_RSN_KEEP``), and the tracker decides it with that reason so that the egress can answer it with an abort NACK.
+``desc_fault`` is zero on every other descriptor.
+The header beat's ``tuser`` is kept in the pending entry for this test, because ``tuser`` on a later beat marks the entry errored in the same way.
+A fault descriptor takes a NACK credit and is handed over like a passing one, but it sends no lane record, and its blocks are returned on ``pb_free_mask`` with the transfer.
+It raises no ``drop_valid``, so the statistics count it from its decision (section 6.2).
+The pass and fault flags are formed for each entry, and ``desc_valid``, ``drop_valid`` and the fault reason are taken from them through the one-hot head.
 
 A drop is held while ``drop_ready`` is low, with its fields stable, and the packets behind it wait in the four pending entries.
 Its blocks are returned when the drop is taken.
+
+An entry is judged once its packet is complete and its owner has returned, three cycles after its lookup response.
+This wait applies to every packet of every collective.
+With the lookup granted in the cycle it is requested, a descriptor or drop can leave no earlier than eight cycles after its header beat was taken (five before release 1.4) and two cycles after its last beat.
+The cycles from the last beat to ``desc_valid`` or ``drop_valid``, with the lookup granted at once, are listed in the following table.
+
+=====================  =============  =============
+Payload beats          Release 1.3    Release 1.4
+=====================  =============  =============
+0 (header only)        5              8
+1                      4              7
+2                      3              6
+3                      2              5
+4                      2              4
+5                      2              3
+6 or more              2              2
+=====================  =============  =============
+
+A full chunk has 16 payload beats or more in every format, so the owner adds no cycle to the latency of full chunks (interface section 11).
+A lone final contribution of one to three payload beats is judged three cycles later, one of four beats two cycles and one of five beats one cycle.
+Each cycle that a lookup waits at the arbiter moves the threshold up by one beat, and when eight headers arrive together the last lookup waits seven cycles, which a 16-beat packet still covers.
+An entry is held from its header beat to its descriptor or drop, so the four entries admit at most four packets in nine cycles.
+A stream of header-only packets is therefore taken at four packets in nine cycles instead of six, and a stream of packets with one payload beat falls from its line rate of one packet in two cycles to the same four in nine, while longer packets keep their line rate.
 
 The ports of ``kay_ingress #(LANES, MAX_MEMBERS, PORT_INDEX)`` are listed in the following table.
 
@@ -157,13 +198,16 @@ Signal                     Dir    Width            Meaning
 ``desc_sat_policy``        out    1
 ``desc_credited``          out    1                The descriptor holds a NACK credit
 ``desc_reduce``            out    KAY_REDUCE_W     Operator of the group
+``desc_coll``              out    KAY_COLL_W       Collective of the group
+``desc_owner``             out    KAY_RANK_W       Owner of the chunk (4.2)
+``desc_fault``             out    KAY_REASON_W     Reason of a fault descriptor, else 0
 ``desc_wire_group`` ...    out    see 10.2         Tree fields of the descriptor
 ``rec_valid``              out    1                Lane record, with the descriptor transfer
 ``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
 ``rec_count``              out    KAY_COUNT_W
 ``rec_fmt``                out    KAY_FMT_W        Input format
 ``rec_in_scale``           out    KAY_SCALE_W
-``rec_member_count``       out    KAY_MEMBERS_W
+``rec_member_count``       out    KAY_MEMBERS_W    1 for an all-gather contribution
 ``rec_out_fmt``            out    KAY_FMT_W
 ``rec_out_scale``          out    KAY_SCALE_W
 ``rec_reduce``             out    KAY_REDUCE_W     Operator of the group
@@ -179,7 +223,58 @@ Signal                     Dir    Width            Meaning
 ``drop_rank``              out    8                Raw header rank
 =========================  =====  ===============  ==========================================
 
-4.2 Packet buffer
+4.2 Chunk owner
+---------------
+
+``kay_owner #(MAX_MEMBERS, TAG_W)`` returns the owner of a chunk, c mod N for the 16-bit chunk number c and the member count N, without a divider.
+It takes one start per cycle and returns each owner three cycles later, in order, with the tag it was started with.
+Each ingress starts its own instance at every lookup response, with ``lk_member_count`` and the index of the pending entry as the tag, so the owner is formed for every packet whatever its group's collective.
+Its ports are listed in the following table.
+
+===============  =====  ==============  ============================================
+Signal           Dir    Width           Meaning
+===============  =====  ==============  ============================================
+``start_valid``  in     1               Start
+``start_chunk``  in     KAY_CHUNK_W     Chunk number c
+``start_count``  in     KAY_MEMBERS_W   Member count N, 1 to MAX_MEMBERS
+``start_tag``    in     TAG_W           Returned with the owner
+``owner_valid``  out    1               Three cycles after ``start_valid``
+``owner_rank``   out    KAY_RANK_W      c mod N
+``owner_tag``    out    TAG_W           Tag of the start
+===============  =====  ==============  ============================================
+
+The pipeline is listed in the following table.
+
+=====  ==========================================================================
+Stage  Step
+=====  ==========================================================================
+1      Reciprocal R = floor((2^16 - 1) / N), 16 bits, read from a constant table
+       of 128 entries by N, and registered with c, N and the tag
+2      Partial products c x R[7:0] and c x R[15:8], each 16 x 8 bits, and
+       bits 22:8 of the first and bits 14:0 of the second registered with
+       c[6:0] and N
+3      Sum of the two, whose bits 14:8 are the low seven bits of the estimate
+       q = floor(c x R / 2^16), multiply back q x N, subtract it from c[6:0],
+       subtract N again when the difference is N or more, and register the
+       low six bits as the owner
+=====  ==========================================================================
+
+The table is generated from MAX_MEMBERS, and its entry 0 and the entries above MAX_MEMBERS hold zero.
+It is read ahead of the first register so that the multiplies start from registers.
+A 16 x 16 multiply does not fit one period, so the product is split by the byte of R over stages 2 and 3.
+Because c x R is 2^8 (c x R[15:8]) + c x R[7:0], q equals floor((c x R[15:8] + floor(c x R[7:0] / 2^8)) / 2^8), so the low byte of the first product is dropped without changing q.
+Only q mod 2^7 is used, so the sum is kept to its low 15 bits, and stage 3 works in KAY_MEMBERS_W (7) bits throughout.
+Only the valid bits are reset, and ``owner_valid`` qualifies the data registers.
+
+The owner is exact for every 16-bit chunk and every N from 1 to 64.
+N x R is 2^16 - 1 - r, where r = (2^16 - 1) mod N is at most N - 1, so c / N - c x R / 2^16 = c (1 + r) / (N x 2^16), which is below 1 because c is below 2^16 and 1 + r is at most N.
+The estimate q is therefore floor(c / N) or one less, and c - q x N lies between 0 and 2N - 1.
+For N up to 64 this is at most 127, which seven bits hold, so the difference of the low seven bits of c and of q x N is the true difference, and one subtraction of N gives c mod N.
+The estimate is one short for 1,257,634 of the 4,194,304 pairs of c and N, so the correction is needed.
+The difference reaches 127 at N = 64, so the seven bits have none to spare, and a build with more than 64 members would need an eighth.
+The unit test ``owner`` checks every chunk at every count up to 64, and ``owner_members8`` does the same at MAX_MEMBERS = 8.
+
+4.3 Packet buffer
 -----------------
 
 The packet buffer holds 8 blocks of 16 beats in four ``kay_ram_1r1w`` arrays of 32 words, so that beat i of a block is in array i mod 4.
@@ -193,7 +288,7 @@ A word of DATA_W + LANES/4 bits takes as many register-file tiles as the data al
 
 ``kay_pkt_buffer #(LANES)`` has ``clk``, ``rst_n``, ``alloc_avail``, ``alloc_block``, ``alloc_en``, ``wr_en``, ``wr_block``, ``wr_beat``, ``wr_data``, ``wr_side``, ``free_mask_ingress``, ``free_mask_lane``, ``rd_en``, ``rd_block``, ``rd_beat``, ``rd_data`` (4 x DATA_W) and ``rd_side`` (4 x LANES/4).
 
-4.3 Lookup arbiter
+4.4 Lookup arbiter
 ------------------
 
 ``kay_lookup_arb #(PORTS)`` grants one lookup request per cycle in round robin and forwards it to the group table.
@@ -410,7 +505,7 @@ Signal                  Dir    Width                 Meaning
 Completion takes ``alloc_owner`` with the other allocation fields and keeps it in the request record of the slot, so every request reads it back on ``rep_owner`` with the group and chunk.
 A chunk is complete when its row-done map covers its rows.
 A timed-out or poisoned slot is sent to the tracker as an abort request.
-After the tracker's abort event, the slot waits until its lane count is zero and ``BANK_DRAIN`` (12) further cycles have passed, then goes to the replicator as an abort.
+After the tracker's abort event, the slot waits until its lane count is zero and ``BANK_DRAIN`` (15) further cycles have passed, then goes to the replicator as an abort.
 A slot has at most one request at the replicator, and its next request is picked only after ``copied_valid`` for the previous one.
 A completed or aborted flat slot is freed once the copies of its request are taken.
 Acknowledgements are not counted in the lane count, so a lane must not report a header-only record as retired.
@@ -487,6 +582,7 @@ Field                   Width            Meaning
 ``lk_timeout``          KAY_TIMEOUT_W
 ``lk_reduce``           KAY_REDUCE_W     Operator with the exact flag in bit 2, sum for a
                                          free group
+``lk_coll``             KAY_COLL_W       Collective, allreduce for a free group
 ======================  ===============  ================================================
 
 A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
@@ -504,12 +600,36 @@ The formats are staged as three-bit codes, bits 1:0 from CFG0 and bit 2 from CFG
 The uplink map is a flop array of 256 valid bits and local groups.
 A down lookup reads the map in the cycle of ``lk_valid`` and ``lk_ready`` and addresses the context array with the local group, which keeps the lookup latency at two cycles.
 
+The collective is staged from CFG2 bits 9:8 in a register of ``KAY_COLL_W`` (2) bits, which reset sets to ``KAY_COLL_ALLREDUCE``.
+A READ loads it from the context, and CFG2 returns it in the same bits.
+The context word holds it in its top field (``CTX_COLL``), above the reduce field.
+An accepted LOAD writes it to the replicator's copy on ``rep_wr_coll``, beside ``rep_wr_reduce``, and a lookup returns it on ``lk_coll``, as allreduce when the lookup misses.
+``kay_load_check`` makes the collective checks of interface section 9.2 in the same check cycle as the other field checks, as listed in the following table.
+
+========================  ==================================================================
+Fault                     Refused when
+========================  ==================================================================
+Collective code           CFG2.coll is 3
+Tree                      CFG2.coll is 1 or 2, and the role is not root or the children
+                          bitmap is not empty
+Ranks                     CFG2.coll is 1 or 2, and the member bitmap has a clear bit below a
+                          set one
+All-gather operator       CFG2.coll is 2, and the reduce field is not ``KAY_REDUCE_SUM``
+========================  ==================================================================
+
+The rank check compares neighbouring bits, ANDing each of bits 63:1 of the member bitmap with the inverse of the bit below it, and refuses the LOAD when any of the 63 results is set.
+A non-empty bitmap that passes is therefore ranks 0 to N - 1, and an empty one is refused by the member check.
+Testing that the bitmap shares no bit with the bitmap plus one would give the same answer, but with a 64-bit carry chain in the check cycle.
+The all-gather compare covers the three reduce bits, so it refuses minimum, maximum and the exact flag.
+The four faults are registered together in ``collective_fault_reg`` and join the context fault beside the registered field faults, so the LOAD checks still take two cycles.
+
 6.2 Statistics
 --------------
 
 ``kay_stats`` takes every event in the cycle it arrives and registers it once.
 The per-port counters of both sets are flops, and a decision counts in the first set as follows.
 Outcome 0 counts as accepted only for a contribution, outcomes 12 and 13 count as late, and outcome 14 counts as parent_nack in the second set.
+Every other outcome counts in the counter of its own code, so a fault decision, whose outcome is its drop reason, counts as errored, length or keep.
 
 The per-group counters are kept by three ``kay_stats_rmw`` pipelines, fed as listed in the following table.
 
@@ -527,6 +647,9 @@ A pipeline reads its 256-word array in the first cycle, adds in the second and w
 Each group has a presence bit that COUNTER_CLR clears in one cycle, and a word whose bit is clear reads as zero.
 An event in the cycle of the clear is counted from zero, and events already in the pipeline are dropped.
 The fault counter reads as the saturating sum of its two parts.
+The decision pipeline counts outcomes 1 to 5 (errored, length, keep, protocol and unknown) in its part, so a fault decision, for which the ingress raised no drop, is counted once, for its descriptor's group.
+The tracker gives outcomes 1 and 3 only to fault decisions.
+The first-error capture takes a fault decision as it takes any tracker drop, with its reason as the outcome.
 
 Host reads use a second copy of each array, written with the same words, so a read never holds an event back.
 A read takes the same forwarding as an event and returns every event taken before it, three cycles after the read starts.
@@ -909,8 +1032,8 @@ A bank of the default build holds 128 of each module, which by these figures com
 9.1 Replicator
 --------------
 
-``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of each group's per-port members, children, parent port, uplink group, uplink rank, epoch and operator, written by ``rep_wr_*`` (``rep_wr_role`` is not needed and is ignored).
-Every work item carries the group's epoch and operator on ``work_epoch`` and ``work_reduce``, whatever its kind.
+``kay_replicator #(PORTS, SLOTS, MAX_MEMBERS)`` keeps its own copy of each group's per-port members, children, parent port, uplink group, uplink rank, epoch, operator and collective, written by ``rep_wr_*`` (``rep_wr_role`` is not needed and is ignored).
+Every work item carries the group's epoch, operator and collective on ``work_epoch``, ``work_reduce`` and ``work_coll``, whatever its kind.
 For each ``rep_*`` request it reads the copy once and hands a slot reference to every port that receives the request, as listed in the following table.
 
 =========================  ===========================================  =====================================  =====================================
@@ -924,6 +1047,14 @@ Kind                       Ports                                        ``work_m
 ``KAY_WORK_STATUS``        Ports with a member that is not a child      Members that are not children          None
 =========================  ===========================================  =====================================  =====================================
 
+A reduce-scatter result and an all-gather abort go to the chunk's owner alone.
+For these two the members and children of every port are ANDed with the owner's bit, decoded from ``rep_owner``, and only a port that holds the owner receives the item, with the owner as its one receiver.
+The owner is always a member, because LOAD requires ranks 0 to N - 1, so exactly one port receives the item.
+Every other result and abort goes to the ports and receivers of the table.
+
+The owner is registered with the other request fields as the mask copy is read, so its bit is decoded from a register in parallel with the RAM's read data.
+Only the collective comes from the mask word, and the path from the read data gains a two-bit compare, which selects between the owner's bit and all ones, an AND on each receiver mask and a select on each port's push.
+
 The request fields are written once per slot into a slot table, and each port (``kay_work_port``) keeps a queue of SLOTS slot indices and a RAM of SLOTS member and child masks.
 A slot is in a port's queue at most once, because completion hands over the next request of a slot only after every copy of the previous one is taken, and a port takes its copy only after the egress has taken the item.
 The queue therefore never refuses a push, and ``rep_ready`` is low only while a served mark takes the read port of the mask copy, for at most one cycle in a row.
@@ -936,14 +1067,15 @@ Otherwise the head slot is fetched from the mask RAM and from the slot table, a 
 Slot items and group items take turns at the output register while both wait.
 
 Group items are kept as marks, one flop per port and group for each of the two kinds.
-A busy or draining decision without a credit sets the busy mark of its group on its port, and a write to the mask copy (a LOAD) clears the group's busy marks on every port.
+A busy, draining or fault decision without a credit sets the busy mark of its group on its port, and a write to the mask copy (a LOAD) clears the group's busy marks on every port.
+An all-gather contribution answered for a fault while its port holds no credit is therefore answered, as a busy refusal is, by an all-chunks busy NACK to every member of the group on that port.
 A mark set in the cycle it is served stays set, so that refusal is answered again, but a LOAD wins over a refusal in the same cycle, which can only belong to the old context.
 A status request sets the status mark of its group on every port with a member that is not a child, and its flags are held in a 256-entry array until they are read at the serve.
 Each port keeps a candidate for each kind, the first mark at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
 A candidate is not offered in the cycle after its serve or after its mark was cleared, and on a port with both kinds waiting, busy and status serves alternate.
 A candidate dropped by a LOAD or a release moves the pointer on as a serve does, and the candidate found in the cycle of a move is not offered.
 One port per cycle is served, round robin, when its group item register is free, and serves and completion requests take turns on the read port while both wait.
-A serve reads the group's members, epoch, operator and flags, and a port without a receiver for it gets no item.
+A serve reads the group's members, epoch, operator, collective and flags, and a port without a receiver for it gets no item.
 A busy mark is cleared at its serve.
 A status mark stays set until the egress reports ``status_done``, when the last packet of the item has left, and each port has one status item in flight at a time.
 ``status_pending`` is the OR over ports of the status marks, so it covers status packets that wait at a held egress port.
@@ -993,11 +1125,13 @@ The copy queue is kept at four entries, equal to the job queue, so that it never
 Three entries would behave the same, because the copy queue holds three copies only while the job queue is full, and the saving of one entry per port is not taken.
 
 A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator, the group's output format and the range flag of ``work_flags`` as its only flag.
-Every packet carries ``work_epoch`` in header bits 71:64 and ``work_reduce`` (the operator with the exact flag) in bits 74:72, and header-only packets carry format 0 and count 0.
+Every packet carries ``work_epoch`` in header bits 71:64, ``work_reduce`` (the operator with the exact flag) in bits 74:72 and ``work_coll`` (the collective) in bits 79:78, and header-only packets carry format 0 and count 0.
+Replies from the reply queue carry the epoch, operator and collective of their decision in the same bits, so every packet sent names the group's collective.
 Results, replays and partials carry the group's configured output format (``work_out_fmt``) in bits 77:75, although their element format is FP32 when they go to a child or the parent.
 The job queue holds this field beside the element format, and the sender places it only in packets with a copy, so NACKs, acknowledgements and status packets carry zero there.
 The field is a plain mux input of the header, as the element format is, and adds no logic to the downcast path.
-The operator travels in the job queue with the epoch, so items of groups with different operators can wait on one port together.
+The operator and the collective travel in the job queue with the epoch, so items of groups with different operators or collectives can wait on one port together.
+The egress sends to the receivers that each item names, so it needs the collective only for the header.
 A partial and a result or replay to a child carry the operator and exact flag of the group that sends them, and the receiving engine drops one that differs from its own group's.
 A child of an exact group also drops a result whose output format field differs from its own group's.
 A member result carries the saturated flag of ``work_flags``, and a result to a child carries saturated 0, because fp32 without scale cannot overflow.
@@ -1017,9 +1151,10 @@ Parent (partial)       ``tuser`` on the last beat, no ecc_error flag
 ``copy_taken_valid`` and ``copy_taken_slot`` are reported when the last copy of an item is complete, with ``copy_taken_ecc`` set when either copy found an uncorrectable error.
 An abort is reported as it is taken, and group items are not reported.
 
-Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode)`` holds wait in an 8-entry reply queue and go out only between packets.
-A busy decision sends a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank``, epoch ``dec_epoch`` and operator ``dec_reduce``.
-Each reply sent pulses ``credit_egress`` for the ingress, so the queue never overflows.
+Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)`` holds wait in an 8-entry reply queue and go out only between packets.
+A fault decision (``dec_fault`` set) sends an abort NACK, a busy decision a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank``, epoch ``dec_epoch``, operator ``dec_reduce`` and collective ``dec_coll``.
+The fault test comes first, because a fault decision carries a drop reason as its outcome.
+Each reply sent pulses ``credit_egress`` for the ingress, so the queue never overflows, and the top level returns no credit of its own for a decision that the macro names.
 
 The events pulse in the cycle after the last beat of a packet leaves, one per packet, as listed in the following table.
 
@@ -1029,12 +1164,13 @@ Packet                                         Event                   Does not 
 Result to a member or a child                  ``ev_result_sent``
 Replay to a child                              ``ev_replay_sent``      ``ev_result_sent``
 Partial to the parent                          ``ev_partial_sent``     ``ev_result_sent``
-Abort NACK                                     ``ev_abort_sent``
+Abort NACK, of an item or a fault decision     ``ev_abort_sent``
 Busy, draining or all-chunks busy NACK         ``ev_nack_sent``
 Acknowledgement                                ``ev_ack_sent``         ``ev_nack_sent``
 Status packet                                  ``ev_status_sent``      ``ev_nack_sent``
 =============================================  ======================  ==================================
 
+An abort NACK that answers a fault decision therefore counts as abort_sent on its port (interface section 9.4).
 ``ev_ecc_flagged`` pulses with ``ev_result_sent`` or ``ev_replay_sent`` for a result whose header carries the ecc_error flag, so the first packet of a copy that leaves with ``tuser`` alone is not counted.
 ``status_done`` pulses with ``ev_status_sent`` for the last status packet of an item.
 
@@ -1091,8 +1227,9 @@ The lane discards such a record and, by ``dec_opcode``, its decision, and issues
 A result from the parent sends a record with ``rec_kind`` ``KAY_OPK_RESULT`` and ``rec_fmt`` FP32, and an accepted result issues result-write ops.
 
 The decision bus adds ``dec_opcode`` (4), ``dec_wire_group``, ``dec_epoch`` and ``dec_ecc_flag``, and ``dec_outcome`` takes the codes 12 (replay), 13 (acknowledge again) and 14 (parent NACK) of the interface specification.
-A decision is answered on its port's egress when ``KAY_DEC_REPLIES(dec_outcome, dec_opcode)`` holds and ``dec_credited`` is set; the egress queues it, and the top level returns the credit of every other credited decision.
-A queued reply is a busy NACK, a draining NACK or an acknowledgement (for outcomes 0 and 13 with opcode result), with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank`` and epoch ``dec_epoch``.
+A decision is answered on its port's egress when ``KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)`` holds and ``dec_credited`` is set, and the egress queues it.
+The top level returns the credit of every other credited decision.
+A queued reply is an abort NACK (for a fault decision), a busy NACK, a draining NACK or an acknowledgement (for outcomes 0 and 13 with opcode result), with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank`` and epoch ``dec_epoch``.
 
 The tracker's allocation event adds ``alloc_role``, ``alloc_children``, ``alloc_ptimeout``, ``alloc_retry_limit`` and ``alloc_retry_delay``.
 
@@ -1124,11 +1261,12 @@ One event can carry completed and tree_error together (a retained slot that reac
 The replicator's requests are never refused for lack of room.
 Each port keeps a queue of slot references, one entry per slot, with the request's fields held once per slot, and the group items (all-chunks busy and status) as marks, one per group.
 ``rep_ready`` may be low for at most two cycles in a row.
-The mask copy (``rep_wr_*``) adds ``rep_wr_parent_port``, ``rep_wr_role``, ``rep_wr_uplink_group``, ``rep_wr_uplink_rank`` and ``rep_wr_epoch``.
+The mask copy (``rep_wr_*``) adds ``rep_wr_parent_port``, ``rep_wr_role``, ``rep_wr_uplink_group``, ``rep_wr_uplink_rank`` and ``rep_wr_epoch``, and ``rep_wr_coll`` for the collectives.
+Requests add ``rep_owner``, the chunk's owner from completion, and the decision inputs add ``dec_fault``, which sets a busy mark as a refusal does when the decision held no credit.
 A write to the mask copy (a LOAD) clears the group's all-chunks marks on every port.
 A status request (``status_valid``, ``status_group``, ``status_flags`` of 8 bits) from the statistics, sent when a group's drain ends, marks the group on every port that has a member of it that is not a child.
 ``status_pending`` (256 bits) shows the groups that are marked on any port, and a mark stays set until the egress of its port reports ``status_done`` (one bit per port) for the last packet of the status item.
-Work items add ``work_epoch``, ``work_uplink_group`` and ``work_uplink_rank``, and ``work_members`` and ``work_children`` name, for each kind, the members and the children that receive a packet on that port.
+Work items add ``work_epoch``, ``work_coll``, ``work_uplink_group`` and ``work_uplink_rank``, and ``work_members`` and ``work_children`` name, for each kind, the members and the children that receive a packet on that port.
 ``copy_taken_valid`` and ``copy_taken_slot`` add ``copy_taken_ecc`` per port.
 
 The work kinds are listed in the following table.
@@ -1136,8 +1274,9 @@ The work kinds are listed in the following table.
 =========================  =====  ==========================================================
 Kind                       Code   Work on the port
 =========================  =====  ==========================================================
-``KAY_WORK_RESULT``        0      Copy the chunk, send a result packet to every member in the output format and to every child in fp32
-``KAY_WORK_ABORT``         1      Send an abort NACK to every member and child
+``KAY_WORK_RESULT``        0      Copy the chunk, send a result packet to every member in the output format and to every child in fp32,
+                                  or to the owner alone in a reduce-scatter group
+``KAY_WORK_ABORT``         1      Send an abort NACK to every member and child, or to the owner alone in an all-gather group
 ``KAY_WORK_GROUP_BUSY``    2      Send an all-chunks busy NACK to every member
 ``KAY_WORK_PARTIAL``       3      Copy the chunk in fp32 and send the partial to the parent (parent port only)
 ``KAY_WORK_REPLAY``        4      Copy the chunk in fp32 and send a result packet to every child in ``work_children``
@@ -1148,8 +1287,8 @@ Kind                       Code   Work on the port
 -----------
 
 The egress adds the events ``ev_partial_sent``, ``ev_ack_sent``, ``ev_status_sent`` and ``ev_replay_sent`` and the outputs ``copy_taken_ecc`` and ``status_done``.
-Its decision inputs add ``dec_opcode``, ``dec_wire_group`` (in place of ``dec_group``) and ``dec_epoch``.
-Its reply queue takes the decisions of 10.2 and holds the opcode with each entry.
+Its decision inputs add ``dec_opcode``, ``dec_wire_group`` (in place of ``dec_group``), ``dec_epoch``, ``dec_coll`` and ``dec_fault``, and its work items add ``work_coll``.
+Its reply queue takes the decisions of 10.2, fault decisions included, and holds the opcode and the collective with each entry.
 
 10.7 Statistics
 ---------------
