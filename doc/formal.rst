@@ -13,7 +13,7 @@ Sequences over several cycles are kept for simulation only, next to the single-c
 
 Designs are read with the ``read_slang`` front end of Yosys.
 ``make formal`` runs every job of ``dv/formal/formal.mk`` in parallel under ``build/formal``, one SymbiYosys task per unit and size.
-A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (1,500 s for the completion jobs and the accumulator bank proof, 1,200 s for the counter jobs, 840 s for the other bounded jobs and the work port, 600 s for the others) or an unknown result fails the target.
+A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (1,500 s for the completion jobs and the accumulator bank proof, 1,200 s for the counter jobs, 600 s for the replicator jobs, the arbiter, the FIFO and the group marks, and 840 s for the others) or an unknown result fails the target.
 
 Three engines are used.
 Unbounded proofs of small units use ``abc pdr``.
@@ -110,6 +110,8 @@ Property                   Statement
 The others are in the bound checkers.
 For ``a_gather_once`` the checker counts, per slot, the contributions accepted since the allocation, and the count of an all-gather allocation must stay one until the free.
 The harness gives an all-gather descriptor the owner's bit as its member bitmap, as the ingress does (section 3).
+Each chunk's owner is a fixed member chosen by the solver rather than the chunk number modulo the member count, and only the owner's rank reaches the tracker for an all-gather chunk, since the ingress drops the others.
+Any descriptor may carry a fault reason, whatever its collective and opcode, which is more than the ingress sends, so ``a_fault_no_change`` is shown for every kind of descriptor.
 The cover task reaches a freed group in cycle 7, a duplicate in cycle 8, an applied abort in cycle 13 and a second allocation of one slot in cycle 13.
 It also reaches an exact chunk on a pair whose even slot was used before in cycle 13, and an ordinary chunk on the odd slot of a pair that an exact chunk held in cycle 14.
 It reaches an all-gather allocation in cycle 7, and a late all-gather copy and a fault decision on a chunk that holds a slot in cycle 8.
@@ -298,35 +300,65 @@ Property                 Statement
                          request or a timer expiry of the slot since its last pick
 =======================  =================================================================================
 
-2.10 Results
+2.10 Replicator owner items
+---------------------------
+
+``kay_replicator`` with its work ports and group marks is proved bounded with ``abc bmc3`` at PORTS = 2, SLOTS = 2 and MAX_MEMBERS = 4 to depth 16, with its group arrays cut to 16 groups by ``dv/formal/kay_formal_groups16.svh``.
+The checker ``kay_replicator_owner_props`` is bound to ``kay_replicator`` and keeps its own copy of the collective, port members and children that each LOAD writes.
+One slot number, chosen freely by the solver, is followed from the request that takes it, with the request's kind and owner and the group's context in that cycle.
+A LOAD in the cycle of the request leaves the request with the old context, as the mask read does.
+The checker expects the owner alone as the receiver of a reduce-scatter result or an all-gather abort, and every member and child of the group for every other result or abort.
+The properties are listed in the following table.
+
+==========================  ==================================================================================
+Property                    Statement
+==========================  ==================================================================================
+``a_owner_push``            The followed result or abort is pushed to exactly the ports that hold one of its
+                            receivers
+``a_scatter_owner_port``    A reduce-scatter result item of the followed slot is offered only on the owner's
+                            port, with the owner as its one member or child
+``a_item_receivers``        Every result or abort item of the followed slot is offered on a port with a
+                            receiver, names exactly the receivers of that port as members and children, and
+                            carries the group's collective
+==========================  ==================================================================================
+
+The harness leaves the owner free, so it need not be the chunk number modulo the member count or even a member, and the member bitmap, role and children are free as well, so the proof covers more contexts than LOAD admits.
+The egress takes or holds items freely, and reset may return in any cycle.
+Status requests are tied off, because they only add group items, which the busy marks of the decision input bring as well.
+No property follows the group items, so the busy mark that an uncredited fault decision sets is checked only in simulation, by ``a_fault_defer`` in the bound checker.
+The cover task (``owner_reach``, ``smtbmc`` with Yices, depth 16) reaches a reduce-scatter result of the followed slot that port 0 fetches from its queue in cycle 6, so the depth covers an item that waits in a queue as well as one that goes straight to the work register.
+The checker is also bound in simulation through ``dv/formal/work_props.f``, where the followed slot is picked at random in reset.
+
+2.11 Results
 ------------
 
 Each job was run alone on one core by ``make formal FORMAL_JOBS=<job> JOBS=1`` under ``taskset`` and ``/usr/bin/time``, while other work shared the core.
-The jobs whose settings changed were measured on the commit that changed them, ``85b08e8`` for the accumulator bank proof and the completion inductions and cover task, ``98935b7`` for the work port inductions and ``a8862c0`` for ``kay_completion.tree``.
-The others were measured on commit ``1fdad36``, whose settings for them are the same.
-The results are listed in the following table, longest first, which is also the order of ``FORMAL_JOBS``.
+The jobs of the chunk tracker, the replicator, the per-group counters and the completion unit, whose harnesses or RTL changed in release 1.4, were measured on commit ``b553b87``, while other work kept the load average of the 8-core machine between 40 and 53.
+The other jobs were measured earlier, on the commit that last changed their settings (``85b08e8`` for the accumulator bank proof and ``98935b7`` for the work port inductions) or on commit ``1fdad36``, whose settings for them are the same.
+The results are listed in the following table in the order of ``FORMAL_JOBS``, which was set longest first from the earlier measurements.
 Time is the wall-clock time that the make rule prints, and CPU is the user and system time of the make command, the solvers included.
-Because the core was shared, the wall-clock time is up to two and a half times the CPU time, and the CPU time is the figure to compare.
+Because the core was shared, the wall-clock time is up to two and a half times the CPU time, and the CPU time is the figure to compare within one set of measurements.
 
 ===============================  ===============  ===========  ======  ========  =======  ===========
 Job                              Engine           Kind         Result  Time (s)  CPU (s)  Memory (MB)
 ===============================  ===============  ===========  ======  ========  =======  ===========
 ``kay_acc_bank.lanes1``          abc bmc3         depth 20     PASS         917      376          185
 ``kay_work_marks.release_live``  abc pdr          unbounded    PASS         176      108          175
-``kay_completion_tree.slots2``   abc bmc3         depth 20     PASS          91       86           75
-``kay_completion.reach``         smtbmc Bitwuzla  cover 29     PASS         151       74          167
+``kay_completion_tree.slots2``   abc bmc3         depth 20     PASS         353      276           75
+``kay_completion.reach``         smtbmc Bitwuzla  cover 29     PASS         162      128          167
 ``kay_work_marks.serve_live``    abc pdr          unbounded    PASS         149       74          156
-``kay_stats.counts``             smtbmc Yices     induction 5  PASS          73       73          219
-``kay_chunk_tracker.slots4``     abc bmc3         depth 16     PASS         154       67          105
-``kay_completion.tree``          smtbmc Bitwuzla  depth 20     PASS          73       61          127
-``kay_chunk_tracker.slots2``     abc bmc3         depth 20     PASS         100       49           88
-``kay_chunk_tracker.reach``      smtbmc Yices     cover 16     PASS          89       47           49
-``kay_completion.slots8``        smtbmc Bitwuzla  induction 4  PASS          34       24           98
+``kay_stats.counts``             smtbmc Yices     induction 5  PASS         158      125          113
+``kay_chunk_tracker.slots4``     abc bmc3         depth 16     PASS         113       71          108
+``kay_completion.tree``          smtbmc Bitwuzla  depth 20     PASS         175      136          127
+``kay_chunk_tracker.slots2``     abc bmc3         depth 20     PASS         108       60           91
+``kay_chunk_tracker.reach``      smtbmc Yices     cover 16     PASS          71       50           52
+``kay_completion.slots8``        smtbmc Bitwuzla  induction 4  PASS          32       26           98
+``kay_replicator.owner``         abc bmc3         depth 16     PASS          37       28           87
 ``kay_acc_bank.reach``           smtbmc Yices     cover 18     PASS          40       19           67
-``kay_completion.slots4``        smtbmc Bitwuzla  induction 4  PASS          18       12           67
-``kay_completion.slots2``        smtbmc Bitwuzla  induction 4  PASS           9        7           53
+``kay_completion.slots4``        smtbmc Bitwuzla  induction 4  PASS          14       12           68
+``kay_completion.slots2``        smtbmc Bitwuzla  induction 4  PASS           8        7           54
 ``kay_work_port.live``           abc bmc3         depth 15     PASS           7        7           39
-``kay_stats.drops``              abc pdr          unbounded    PASS          12        6           56
+``kay_stats.drops``              abc pdr          unbounded    PASS           7        6           63
 ``kay_work_port.level``          smtbmc Bitwuzla  induction 2  PASS           6        3           42
 ``kay_work_port.induct``         smtbmc Bitwuzla  induction 2  PASS           6        3           43
 ``kay_fifo.d5``                  abc pdr          unbounded    PASS           3        2           56
@@ -334,6 +366,7 @@ Job                              Engine           Kind         Result  Time (s) 
 ``kay_work_marks.release``       abc pdr          unbounded    PASS           2        1           41
 ``kay_work_marks.serve``         abc pdr          unbounded    PASS           2        1           41
 ``kay_work_port.level_reach``    smtbmc Yices     cover 15     PASS           2        1           39
+``kay_replicator.owner_reach``   smtbmc Yices     cover 16     PASS           2        2           46
 ``kay_rr_arb.n8``                abc pdr          unbounded    PASS           2        1           38
 ``kay_fifo.d3``                  abc pdr          unbounded    PASS           2        1           38
 ``kay_fifo.d2``                  abc pdr          unbounded    PASS           2        1           38
@@ -343,9 +376,11 @@ Job                              Engine           Kind         Result  Time (s) 
 ``kay_fifo.d1``                  abc pdr          unbounded    PASS           1        1           38
 ===============================  ===============  ===========  ======  ========  =======  ===========
 
-The 30 jobs take 1,107 s of CPU time in all.
-With the settings of commit ``1fdad36``, measured the same way, they took 1,381 s.
-Those settings ran the completion and work port inductions and the completion cover task with Yices and the tree-mode completion run with ``abc bmc3``, and they ran the accumulator bank proof only to depth 18, short of the depth of section 2.5.
+The release 1.4 figures were taken under a heavier load than the earlier ones.
+Each completion job used the memory of its earlier run to within a megabyte, yet ``kay_completion_tree.slots2`` took 276 s of CPU time against 86 s before and ``kay_completion.tree`` 136 s against 61 s, so the two sets of figures compare only roughly.
+The 32 jobs take 1,530 s of CPU time in all by this table, which mixes both sets.
+The 30 jobs of commit ``1fdad36`` took 1,381 s with that commit's settings, measured the same way, and 1,107 s with the settings that followed it, before release 1.4.
+The settings of commit ``1fdad36`` ran the completion and work port inductions and the completion cover task with Yices and the tree-mode completion run with ``abc bmc3``, and they ran the accumulator bank proof only to depth 18, short of the depth of section 2.5.
 A full run by ``make formal JOBS=2`` under ``taskset`` on two cores that other work shared, on commit ``ffaf6a6``, passed all 30 jobs in 790 s of wall-clock time and 1,069 s of CPU time.
 
 The proofs in the following table fail on a fault planted in a copy of the RTL.
@@ -381,7 +416,7 @@ Apart from the mark search of section 2.8, no proof found a fault in the RTL.
 ==============
 
 Every harness holds reset in the first cycle.
-The arbiter and FIFO harnesses leave every input free after it, and the counter, work port and mark harnesses let reset return in any cycle.
+The arbiter and FIFO harnesses leave every input free after it, and the counter, work port, mark and replicator harnesses let reset return in any cycle.
 The other harnesses constrain the inputs to what the neighbouring units can send, as listed in the following table.
 
 ==================  ================================================================================
@@ -410,8 +445,8 @@ Accumulator bank    Ops of one row are at least three cycles apart and stop at t
                     (1 to 4) of their slot. A slot is allocated only eight cycles after its last op,
                     and its first op comes four cycles after the allocation. Op data is limited to
                     its low eight bits.
-Per-group counters  Groups 0 and 1 only. Decisions carry only the outcomes of the tracker (0, 2, 4,
-                    5, 8 to 14).
+Per-group counters  Groups 0 and 1 only. Decisions carry only the outcomes of the tracker (0 to 5 and
+                    8 to 14).
 Work port           Slots 0 to SLOTS - 1. A slot is pushed again only after its item was taken. A
                     fetch is granted only while requested, and a group item is loaded only into a
                     free group register. In ``live`` the egress takes a waiting item and the table
@@ -422,6 +457,12 @@ Group marks         Groups 0 to 15. Only a ready candidate is served. In release
                     the group it served. In the service runs LOADs are at least six cycles apart,
                     a candidate that is ready for six cycles in a row while its port is not locked
                     is served in the sixth, and a locked port releases within four cycles.
+Replicator          Requests name slots 0 to SLOTS - 1 and groups 0 to 15, with kind result, abort,
+                    partial or replay, and a slot is requested again only after its copied report.
+                    LOADs name groups 0 to 15, a parent port below PORTS and a collective other than
+                    3, with port masks that do not overlap. Decisions name a port below PORTS and
+                    groups 0 to 15. A port reports a copy taken only for a slot item that it has
+                    taken and not yet reported. No status request.
 ==================  ================================================================================
 
 The LOAD spacing of the mark harness is the least that the control unit can produce.
@@ -465,7 +506,8 @@ Test                       Testbench          Checkers
 ``props_acc_bank_small``   ``tb_acc_bank``    Accumulator bank at PORTS = 2, LANES = 32, SLOTS = 8
 ``props_stats``            ``tb_control``     Per-group counters and drop queues, default build
 ``props_stats_small``      ``tb_control``     The same at PORTS = 2, LANES = 32, SLOTS = 8, MAX_MEMBERS = 8
-``props_work``             ``tb_egress``      Work ports and group marks, default build
+``props_work``             ``tb_egress``      Work ports, group marks and replicator owner items, default
+                                              build
 ``props_work_small``       ``tb_egress``      The same at PORTS = 4, LANES = 32, SLOTS = 16, MAX_MEMBERS = 16
 ``props_tree``             ``tb_completion``  Completion tree states, PORTS = 2, LANES = 32, SLOTS = 8
 ``props_tree_busy``        ``tb_completion``  The same with busy NACKs from the parent
@@ -490,6 +532,9 @@ The following are not proved and rest on simulation.
 * fp32 rounding, SECDED correction of injected errors and the saturation check in the accumulator bank.
 * The accumulator bank at LANES above 1 and ops of kind ``KAY_OPK_RESULT`` beyond their spacing.
 * The completion tree states hold only to the stated depth, and the service of work port items only to depth 15.
+* The replicator's owner items hold only to depth 16, at two ports, two slots, four members and 16 groups, and the busy marks of uncredited fault decisions are not proved.
+* The chunk owner of ``kay_owner`` and the fault descriptors of the ingress.
+  The unit test ``owner`` checks the owner in simulation for every chunk and member count, and the ingress checker, bound in the ingress unit tests and the top-level tests, asserts the owner and the fault descriptors.
 * Service of a mark at 256 groups, and with serve or release waits longer than those of section 3.
   The replicator serves a ready candidate only while its port's group register is free, so the wait depends on the egress, which can hold a port for any time.
 * The drop latency at more than two ports, and the path from the host's register read to ``group_rd_en``.
