@@ -1068,7 +1068,7 @@ Slot items and group items take turns at the output register while both wait.
 
 Group items are kept as marks, one flop per port and group for each of the two kinds.
 A busy, draining or fault decision without a credit sets the busy mark of its group on its port, and a write to the mask copy (a LOAD) clears the group's busy marks on every port.
-An all-gather contribution answered for a fault while its port holds no credit is therefore answered, as a busy refusal is, by an all-chunks busy NACK to every member of the group on that port.
+An all-gather fault decision without a credit is therefore answered, as a busy refusal is, by an all-chunks busy NACK to every member of the group on that port.
 A mark set in the cycle it is served stays set, so that refusal is answered again, but a LOAD wins over a refusal in the same cycle, which can only belong to the old context.
 A status request sets the status mark of its group on every port with a member that is not a child, and its flags are held in a 256-entry array until they are read at the serve.
 Each port keeps a candidate for each kind, the first mark at or after a rotating pointer, found by a two-level search over blocks of 16 groups and registered.
