@@ -133,14 +133,14 @@ The pass and fault flags are formed for each entry, and ``desc_valid``, ``drop_v
 A drop is held while ``drop_ready`` is low, with its fields stable, and the packets behind it wait in the four pending entries.
 Its blocks are returned when the drop is taken.
 
-An entry is judged once its packet is complete and its owner has returned, three cycles after its lookup response.
-This wait applies to every packet of every collective.
-With the lookup granted in the cycle it is requested, a descriptor or drop can leave no earlier than eight cycles after its header beat was taken (five before release 1.4) and two cycles after its last beat.
+An entry of a reduce-scatter or all-gather group is judged once its packet is complete and its owner has returned, three cycles after its lookup response.
+An allreduce entry starts no owner and is judged from its lookup response, as in release 1.3, so allreduce packets keep their released timing, and its ``desc_owner`` is zero.
+With the lookup granted in the cycle it is requested, a strided descriptor or drop can leave no earlier than eight cycles after its header beat was taken (five for allreduce) and two cycles after its last beat.
 The cycles from the last beat to ``desc_valid`` or ``drop_valid``, with the lookup granted at once, are listed in the following table.
 
-=====================  =============  =============
-Payload beats          Release 1.3    Release 1.4
-=====================  =============  =============
+=====================  =============  ==========================
+Payload beats          Allreduce      Reduce-scatter, all-gather
+=====================  =============  ==========================
 0 (header only)        5              8
 1                      4              7
 2                      3              6
@@ -148,13 +148,13 @@ Payload beats          Release 1.3    Release 1.4
 4                      2              4
 5                      2              3
 6 or more              2              2
-=====================  =============  =============
+=====================  =============  ==========================
 
 A full chunk has 16 payload beats or more in every format, so the owner adds no cycle to the latency of full chunks (interface section 11).
-A lone final contribution of one to three payload beats is judged three cycles later, one of four beats two cycles and one of five beats one cycle.
+A lone final contribution of one to three payload beats to a strided group is judged three cycles later, one of four beats two cycles and one of five beats one cycle.
 Each cycle that a lookup waits at the arbiter moves the threshold up by one beat, and when eight headers arrive together the last lookup waits seven cycles, which a 16-beat packet still covers.
-An entry is held from its header beat to its descriptor or drop, so the four entries admit at most four packets in nine cycles.
-A stream of header-only packets is therefore taken at four packets in nine cycles instead of six, and a stream of packets with one payload beat falls from its line rate of one packet in two cycles to the same four in nine, while longer packets keep their line rate.
+An entry is held from its header beat to its descriptor or drop, so the four entries admit at most four strided packets in nine cycles.
+A stream of short strided packets is therefore taken at four packets in nine cycles, while longer packets keep their line rate.
 
 The ports of ``kay_ingress #(LANES, MAX_MEMBERS, PORT_INDEX)`` are listed in the following table.
 
@@ -228,7 +228,7 @@ Signal                     Dir    Width            Meaning
 
 ``kay_owner #(MAX_MEMBERS, TAG_W)`` returns the owner of a chunk, c mod N for the 16-bit chunk number c and the member count N, without a divider.
 It takes one start per cycle and returns each owner three cycles later, in order, with the tag it was started with.
-Each ingress starts its own instance at every lookup response, with ``lk_member_count`` and the index of the pending entry as the tag, so the owner is formed for every packet whatever its group's collective.
+Each ingress starts its own instance at every lookup response of a reduce-scatter or all-gather group, with ``lk_member_count`` and the index of the pending entry as the tag.
 Its ports are listed in the following table.
 
 ===============  =====  ==============  ============================================
