@@ -66,6 +66,12 @@ OPERATORS = (SUM, MINIMUM, MAXIMUM)
 # Reduce code of an exact E5M2 sum group: the sum operator with the exact bit
 EXACT = 4
 
+# Collectives of CFG2.coll
+ALLREDUCE = 0
+SCATTER = 1
+GATHER = 2
+COLLECTIVES = {"allreduce": ALLREDUCE, "scatter": SCATTER, "gather": GATHER}
+
 # Operand marks of one entry, as the cover points read them
 MARK_PLUS_MINUS = 1
 MARK_MINUS_PLUS = 2
@@ -698,6 +704,9 @@ class DataMaker:
     def column(self, kind, members, context):
         """One element's codes for every member."""
         rng = self.rng
+        if kind == "blend":
+            pick = rng.choice(["wide", "wide", "saturate", "saturate", "special", "zeros"])
+            return self.column(pick, members, context)
         if kind == "random":
             return [self.random_code(True) for _ in range(members)]
         if kind == "wide":
@@ -1073,6 +1082,16 @@ class Group:
         self.reduce = fields.get("reduce", SUM)
         self.scales = fields.get("scales", "random")
         self.twin = fields.get("twin")
+        self.coll = fields.get("coll", ALLREDUCE)
+
+    def set_collective(self, coll):
+        """Reduce-scatter and all-gather groups hold ranks 0 to N - 1; the
+        members keep their ports in rank order."""
+        self.coll = coll
+        if coll != ALLREDUCE:
+            ports = [self.port_of[rank] for rank in self.ranks]
+            self.ranks = list(range(len(ports)))
+            self.port_of = dict(zip(self.ranks, ports))
 
     def limit_target(self):
         """Sum that lands on the output format's overflow threshold."""
@@ -1381,6 +1400,9 @@ def scenario(name, opts, rng):
     elif name in EXACT_SCENARIOS:
         groups = exact_scenario(name, opts, rng)
 
+    elif name in COLL_SCENARIOS:
+        groups = collective_scenario(name, opts, rng)
+
     else:
         raise ValueError(f"unknown scenario {name}")
     return groups
@@ -1620,6 +1642,233 @@ def new_scenario(name, opts, rng):
     return groups
 
 
+COLL_SCENARIOS = ("scatter_formats", "gather_formats", "scatter_operators", "coll_default", "gather_round_trip",
+                  "coll_owner", "coll_wrap", "coll_wide")
+
+# Largest finite element of each input format
+INPUT_TOP = {E4M3: 448.0, E5M2: 57344.0, MX_E4M3: 448.0, MX_E5M2: 57344.0, FP16: 65504.0,
+             BF16: math.ldexp(2.0 - 2.0**-7, 127)}
+OVERFLOW_AT = {E4M3: 464.0, E5M2: 61440.0, FP16: 65520.0}
+
+
+def reach_scales(in_fmt, out_fmt, rng):
+    """Input and output scales at which one element of the input format can
+    overflow the output format, so that a lone all-gather element and a
+    reduce-scatter sum both meet the saturation policy."""
+    if out_fmt in (FP32, BF16):
+        return 63, 63
+    in_scale = rng.choice([0, 0, -5, 7])
+    need = math.ceil(math.log2(OVERFLOW_AT[out_fmt] / INPUT_TOP[in_fmt]))
+    return in_scale, clamp_scale(need - in_scale + rng.randint(0, 2))
+
+
+def collective_scenario(name, opts, rng):
+    """Scenarios of reduce-scatter and all-gather groups."""
+    ports, lanes, slots, members = opts.ports, opts.lanes, opts.slots, opts.members
+    full = MAX_ROWS * lanes
+    groups = []
+
+    def add(coll, size, port_list=None, **fields):
+        size = min(size, members)
+        ranks = list(range(size))
+        fields.setdefault("count", rng.choice([lanes, full // 2 + 3, 2 * lanes + 7]))
+        fields.setdefault("chunks", opts.chunks)
+        fields.setdefault("quota", min(2, slots))
+        fields.setdefault("timeout", opts.timeout)
+        if port_list is None:
+            port_list = spread_ports(ranks, ports, rng, "random")
+        gid = fields.pop("gid", 160 + len(groups))
+        groups.append(Group(gid, ranks, port_list, coll=coll, **fields))
+        return groups[-1]
+
+    if name in ("scatter_formats", "gather_formats"):
+        # Every input and output format and policy, at scales where single
+        # elements and sums can overflow the output format
+        coll = SCATTER if name == "scatter_formats" else GATHER
+        for in_fmt in ALL_INPUTS:
+            for out_fmt in ALL_OUTPUTS:
+                for sat in (0, 1):
+                    in_scale, out_scale = reach_scales(in_fmt, out_fmt, rng)
+                    add(coll, rng.choice([1, 2, 3, 5, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=sat,
+                        in_scale=in_scale, out_scale=out_scale, kind="blend",
+                        scales=rng.choice(["wide", "flat", "edges"]))
+
+    elif name == "scatter_operators":
+        # Minimum and maximum of every input format, and exact E5M2 sums
+        for index, in_fmt in enumerate(ALL_INPUTS):
+            for operator in (MINIMUM, MAXIMUM):
+                out_fmt = ALL_OUTPUTS[(index + operator) % len(ALL_OUTPUTS)]
+                if out_fmt in (FP32, BF16):
+                    in_scale, out_scale = rng.choice([(0, -2), (63, 62), (-20, 3)])
+                else:
+                    in_scale, out_scale = 0, rng.choice([-3, 0, 1, 4])
+                add(SCATTER, rng.choice([2, 5, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=rng.randint(0, 1),
+                    in_scale=in_scale, out_scale=out_scale, kind="extremes", scales="random", reduce=operator)
+        for out_fmt in ALL_OUTPUTS:
+            for sat, kind in ((0, "wide"), (1, "ties")):
+                in_scale = rng.choice([-64, 63, rng.randint(-8, 8)])
+                out_scale = (tie_out_scale(out_fmt, in_scale, False, rng) if kind == "ties" else
+                             exact_out_scale(out_fmt, in_scale, rng))
+                add(SCATTER, rng.choice([3, 5, 8]), in_fmt=E5M2, out_fmt=out_fmt, sat=sat, in_scale=in_scale,
+                    out_scale=out_scale, kind=kind, reduce=EXACT)
+        add(SCATTER, min(8, members), in_fmt=E5M2, out_fmt=E5M2, sat=1, in_scale=0, out_scale=-7, kind="largest",
+            count=lanes, reduce=EXACT)
+
+    elif name == "coll_default":
+        # Each input format once per collective at the default build
+        for coll in (SCATTER, GATHER):
+            for index, in_fmt in enumerate(ALL_INPUTS):
+                out_fmt = ALL_OUTPUTS[(index + coll) % len(ALL_OUTPUTS)]
+                in_scale, out_scale = reach_scales(in_fmt, out_fmt, rng)
+                add(coll, rng.choice([3, 8]), in_fmt=in_fmt, out_fmt=out_fmt, sat=(index + coll) % 2,
+                    in_scale=in_scale, out_scale=out_scale, kind="blend", scales="flat",
+                    count=rng.choice([lanes, 3 * lanes + 1, full]))
+
+    elif name == "gather_round_trip":
+        # Same input and output format with the output scale undoing the
+        # input scale; BF16 at scales that put both fp32 range edges inside
+        # the format
+        plan = [(E4M3, [0, -63, 63]), (E5M2, [0, -63, 63]), (FP16, [0, -40, 40]),
+                (BF16, [0, 1, 4, 7, -1, -7, 63, -63])]
+        for fmt, scales in plan:
+            for index, in_scale in enumerate(scales + [rng.randint(-63, 63)]):
+                add(GATHER, rng.choice([1, 2, 3, 4]), in_fmt=fmt, out_fmt=fmt, sat=index % 2, in_scale=in_scale,
+                    out_scale=-in_scale, kind="round_trip", count=min(256 if fmt in FP8_TYPES else 512, full),
+                    entries=2)
+
+    elif name == "coll_owner":
+        # Reduce-scatter with one member per port, so that an owner sits on
+        # each port; all-gather with two members on each port it uses; and
+        # groups of one, two and three members of both
+        size = min(8, members)
+        add(SCATTER, size, [rank % ports for rank in range(size)], gid=1, count=2 * lanes + 5, quota=4)
+        add(GATHER, size, [rank % max(1, ports // 2) for rank in range(size)], gid=2, count=lanes + 9, quota=4)
+        for coll in (SCATTER, GATHER):
+            for size in (1, 2, 3):
+                add(coll, size, gid=10 * coll + size, in_fmt=rng.choice([E4M3, E5M2, BF16]), out_fmt=FP32,
+                    kind="random", count=lanes)
+
+    elif name == "coll_wrap":
+        # Chunks across the wrap from 65,535 to 0, where the owner pattern
+        # restarts when N does not divide 65,536
+        for coll in (SCATTER, GATHER):
+            for size in (3, 8):
+                add(coll, size, base=CHUNK_SPACE - rng.randint(2, 6), out_fmt=rng.choice([E4M3, FP32]),
+                    out_scale=-3, count=lanes + 3, quota=4)
+
+    elif name == "coll_wide":
+        # Every rank of the build, each owning one chunk or more
+        for coll in (SCATTER, GATHER):
+            add(coll, members, out_fmt=FP32 if coll == SCATTER else E4M3, out_scale=0 if coll == SCATTER else -3,
+                count=lanes, quota=min(4, slots))
+
+    return groups
+
+
+# ----------------------------------------------------------------------------
+# All-gather
+# ----------------------------------------------------------------------------
+
+def round_trip_row(group, rng):
+    """Element codes of one round-trip row: every fp8 code, or the edges of a
+    16-bit format at the group's input scale among random codes."""
+    if group.in_fmt in FP8_TYPES:
+        codes = [code % 256 for code in range(group.count)]
+        rng.shuffle(codes)
+        return np.array(codes, dtype=np.uint8)
+    maker = WideMaker(rng, group.in_fmt)
+    sign = maker.sign
+    edges = [0, maker.inf, maker.nan, maker.nan_other, maker.inf | 0x2A, 0x7FFF, 1, maker.largest,
+             1 << maker.fraction_bits, (1 << maker.fraction_bits) - 1]
+    if group.in_fmt == BF16:
+        # Codes at and beside 2^-126 and 2^128 after the input scale
+        for exponent in (-126 - group.in_scale, 128 - group.in_scale):
+            if -133 <= exponent <= 127:
+                code = maker.nearest(math.ldexp(1.0, exponent))
+                edges += [code - 1, code, code + 1]
+    edges += [code | sign for code in edges]
+    codes = [code for code in edges if 0 <= code < 0x10000]
+    while len(codes) < group.count:
+        codes.append(rng.getrandbits(16))
+    codes = codes[:group.count]
+    rng.shuffle(codes)
+    return np.array(codes, dtype=np.uint16)
+
+
+def check_round_trip(group, codes, result, range_flag, flag):
+    """The returned elements of section 5.9's round-trip table, from the
+    format's own NaN rule and an ml_dtypes cast of the clamped value."""
+    fmt = group.in_fmt
+    out_bytes = FORMAT_BYTES[fmt]
+    with np.errstate(invalid="ignore"):
+        values = np.ldexp(element_values(fmt, codes), group.in_scale)
+    sign_bit = 1 << (8 * out_bytes - 1)
+    ranged = False
+    for index, code in enumerate(int(code) for code in codes):
+        got = int.from_bytes(result[index * out_bytes:(index + 1) * out_bytes], "little")
+        value = float(values[index])
+        magnitude = abs(value)
+        sign = code & sign_bit
+        if math.isnan(value):
+            wanted = NAN_CODE[fmt]
+        elif fmt != BF16 or magnitude == 0.0 or math.isinf(value) or MIN_NORMAL <= magnitude <= LARGEST_FP32:
+            wanted = code
+        elif magnitude < MIN_NORMAL:
+            wanted = sign
+            ranged = True
+        else:
+            clamped = np.array([math.ldexp(LARGEST_FP32, -group.in_scale)]).astype(ml_dtypes.bfloat16)
+            wanted = int(clamped.view(np.uint16)[0]) | sign
+            ranged = True
+        if got != wanted:
+            raise ValueError(f"group {group.gid}: round trip of {code:#x} gives {got:#x}, the table {wanted:#x}")
+    if range_flag != int(ranged) or flag != 0:
+        raise ValueError(f"group {group.gid}: round trip flags saturated {flag} range {range_flag}, "
+                         f"expected 0 and {int(ranged)}")
+
+
+def build_gather(group, rng, lanes, pool_lines, low_lines, high_lines, scale_lines, config, flags):
+    """Payloads and expected results of an all-gather group. The owner of a
+    chunk depends on its number, so every member's row of an entry is
+    expected on its own, at key entry x N + member."""
+    members = len(group.ranks)
+    pool_base = len(pool_lines)
+    expect_base = len(low_lines)
+    scale_base = len(scale_lines) if group.in_fmt in MX_INPUTS else None
+    element_type = "<u2" if FORMAT_BYTES[group.in_fmt] == 2 else "u1"
+    out_beats = beats_of(group.count, FORMAT_BYTES[group.out_fmt], lanes)
+    for entry in range(group.entries):
+        rows = []
+        for _ in range(members):
+            if group.kind == "round_trip":
+                rows.append((round_trip_row(group, rng), None))
+            else:
+                table, scales = contribution_table(group, rng, 1)
+                rows.append((table[0], None if scales is None else scales[0]))
+        for codes, scales in rows:
+            pool_lines += hex_lines(codes.astype(element_type).tobytes(), lanes)
+            if scales is not None:
+                scale_lines.append(f"{int.from_bytes(bytes(scales.astype(np.uint8)), 'little'):0{2 * len(scales)}x}")
+
+        for member, (codes, scales) in enumerate(rows):
+            bits, upcast_event = upcast_table(group, codes[None, :], None if scales is None else scales[None, :])
+            low, high, flag, range_flag, marks = expect_new(group, bits, upcast_event)
+            if low != high or flag == SAT_EITHER or range_flag == RANGE_EITHER:
+                raise ValueError(f"group {group.gid}: a lone contribution has an open expectation")
+            if group.kind == "round_trip":
+                check_round_trip(group, codes, low, range_flag, flag)
+            key = entry * members + member
+            flags.append(f"flag {group.gid} {key} {flag}")
+            flags.append(f"mark {group.gid} {key} {marks}")
+            flags.append(f"range {group.gid} {key} {range_flag}")
+            lines = hex_lines(low, lanes)
+            if len(lines) != out_beats:
+                raise ValueError(f"group {group.gid}: {len(lines)} result beats, expected {out_beats}")
+            low_lines += lines
+            high_lines += lines
+    group_lines(group, pool_base, expect_base, config, scale_base)
+
+
 # ----------------------------------------------------------------------------
 # Output files
 # ----------------------------------------------------------------------------
@@ -1646,14 +1895,20 @@ def group_lines(group, pool_base, expect_base, config, scale_base=None):
     )
     for rank in group.ranks:
         config.append(f"rank {group.gid} {rank} {group.port_of[rank]}")
+    if group.coll != ALLREDUCE:
+        config.append(f"coll {group.gid} {group.coll}")
     if scale_base is not None:
         config.append(f"scales {group.gid} {scale_base}")
 
 
-def contribution_table(group, rng):
+def contribution_table(group, rng, members=None):
     """Element codes of every member for one entry, and the MX scales."""
-    members = len(group.ranks)
+    members = members or len(group.ranks)
     context = group.context()
+    if group.in_fmt in FP8_TYPES:
+        maker = DataMaker(rng, group.in_fmt)
+        columns = [maker.column(group.kind, members, context) for _ in range(group.count)]
+        return np.array(columns, dtype=np.uint8).T, None
     if group.in_fmt in WIDE_INPUTS:
         maker = WideMaker(rng, group.in_fmt)
         columns = [maker.column(group.kind, members, context) for _ in range(group.count)]
@@ -1845,6 +2100,18 @@ def apply_options(groups, opts):
         if opts.out_scale is not None:
             group.out_scale = opts.out_scale
 
+    # All-gather groups must be plain sums, so an index that would make one of
+    # another operator makes a reduce-scatter group instead
+    if opts.collectives != "allreduce":
+        for index, group in enumerate(groups):
+            if opts.collectives == "mixed":
+                coll = (ALLREDUCE, SCATTER, GATHER)[(index + index // 3) % 3]
+            else:
+                coll = COLLECTIVES[opts.collectives]
+            if coll == GATHER and group.reduce != SUM:
+                coll = SCATTER
+            group.set_collective(coll)
+
 
 def build(opts):
     rng = random.Random(opts.seed)
@@ -1864,6 +2131,9 @@ def build(opts):
             raise ValueError("count out of range")
         if not (-64 <= group.in_scale <= 63 and -64 <= group.out_scale <= 63):
             raise ValueError(f"group {group.gid}: a scale is outside -64 to +63")
+        if group.coll == GATHER:
+            build_gather(group, rng, lanes, pool_lines, low_lines, high_lines, scale_lines, config, flags)
+            continue
         if group.in_fmt in NEW_INPUTS:
             build_new(group, rng, lanes, pool_lines, low_lines, high_lines, scale_lines, config, flags)
             continue
@@ -1972,6 +2242,8 @@ def main():
     parser.add_argument("--exact-groups", type=int, default=0, help="make the first N groups exact E5M2 sum groups")
     parser.add_argument("--in-scale", type=int, help="input scale of every group")
     parser.add_argument("--out-scale", type=int, help="output scale of every group")
+    parser.add_argument("--collectives", choices=["allreduce", "scatter", "gather", "mixed"], default="allreduce",
+                        help="collective of the scenario's groups (mixed: every third group of each)")
     opts = parser.parse_args()
     try:
         build(opts)
