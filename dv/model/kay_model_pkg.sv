@@ -120,6 +120,7 @@ package kay_model_pkg;
     int        base;
     int        epoch;
     int        reduce;
+    int        coll;
 
     // Element count the test sends; not part of the loaded context
     int        count;
@@ -146,6 +147,54 @@ package kay_model_pkg;
     function int member_count();
       return popcount64(members);
     endfunction
+
+    // ------------------------------------------------------------------------
+    // Collectives
+    // ------------------------------------------------------------------------
+    // A reduce-scatter or all-gather group holds ranks 0 to N - 1, and chunk c
+    // belongs to rank c mod N on the 16-bit chunk number.
+
+    function int owner(int chunk);
+      return (chunk & 16'hFFFF) % member_count();
+    endfunction
+
+    function bit contributes(int rank, int chunk);
+      return coll != `KAY_COLL_GATHER || rank == owner(chunk);
+    endfunction
+
+    function bit gets_result(int rank, int chunk);
+      return coll != `KAY_COLL_SCATTER || rank == owner(chunk);
+    endfunction
+
+    function bit gets_abort(int rank, int chunk);
+      return coll != `KAY_COLL_GATHER || rank == owner(chunk);
+    endfunction
+
+    function int result_count();
+      return coll == `KAY_COLL_SCATTER ? 1 : member_count();
+    endfunction
+
+    function int contributor_count();
+      return coll == `KAY_COLL_GATHER ? 1 : member_count();
+    endfunction
+
+    function int contributors_on(int port, int chunk);
+      if (coll != `KAY_COLL_GATHER) return members_on(port);
+      return port_of(owner(chunk)) == port;
+    endfunction
+  endclass
+
+  // All-gather contribution dropped as errored, length or keep after a clean
+  // header, which the engine answers with an abort NACK to its sender. An
+  // answer is maybe when the group's status was changing at the lookup.
+  class kay_model_answer;
+    int     group;
+    int     chunk;
+    int     rank;
+    int     reason;
+    longint last_time;
+    longint answer_time = -1;
+    bit     maybe;
   endclass
 
   // Status change whose exact cycle is not seen from outside
@@ -392,6 +441,13 @@ package kay_model_pkg;
     kay_model_copy  port_copies[MAX_PORTS][$];
     int             nack_index[MAX_PORTS];
 
+    // All-gather fault answers awaited per port, and the all-chunks busy
+    // NACKs seen per port and group, which stand in for answers without a
+    // NACK credit
+    kay_model_answer fault_answers[MAX_PORTS][$];
+    longint          all_chunk_seen[int][$];
+    int              gather_answers[GROUPS];
+
     // Counter bookkeeping, per port
     int             sent[MAX_PORTS];
     int             sure[MAX_PORTS][COUNTERS];
@@ -472,6 +528,7 @@ package kay_model_pkg;
         group_saturated[group] = 0;
         group_members_done[group] = 0;
         group_abort_nacks[group] = 0;
+        gather_answers[group] = 0;
       end
       for (int port = 0; port < MAX_PORTS; port++) status_sent[port] = 0;
     endfunction
@@ -496,7 +553,9 @@ package kay_model_pkg;
       for (int port = 0; port < MAX_PORTS; port++) begin
         port_copies[port].delete();
         nack_index[port] = 0;
+        fault_answers[port].delete();
       end
+      all_chunk_seen.delete();
       clear_counts();
     endfunction
 
@@ -613,6 +672,7 @@ package kay_model_pkg;
       int rank = header[39:32];
       int count = header[55:40];
       int reduce = header[74:72];
+      int coll = header[79:78];
       int payload = beats.size() - 1;
       int bytes = format_bytes(format);
       int need;
@@ -671,6 +731,8 @@ package kay_model_pkg;
         sure[port][reason]++;
         fault_low[group]++;
         fault_high[group]++;
+        if (reason <= `KAY_RSN_KEEP && !users[0] && opcode == `KAY_OP_CONTRIB)
+          expect_answer(port, header, reason, last_time);
         return reason;
       end
 
@@ -683,8 +745,8 @@ package kay_model_pkg;
         fault_high[group]++;
         return `KAY_RSN_UNKNOWN;
       end
-      if (rank >= max_members || !ctx.members[rank] || ctx.port_of(rank) != port) reason = `KAY_RSN_RANK;
-      else if (format != ctx.in_fmt || reduce != ctx.reduce) reason = `KAY_RSN_FORMAT;
+      if (!header_rank_ok(ctx, port, chunk, rank)) reason = `KAY_RSN_RANK;
+      else if (format != ctx.in_fmt || reduce != ctx.reduce || coll != ctx.coll) reason = `KAY_RSN_FORMAT;
 
       if (status[STATUS_FREE]) begin
         // The lookup may fall on either side of a status change
@@ -707,13 +769,50 @@ package kay_model_pkg;
       return 0;
     endfunction
 
+    // Rank check of a contribution, the all-gather owner included
+    function bit header_rank_ok(kay_model_context ctx, int port, int chunk, int rank);
+      if (rank >= max_members || !ctx.members[rank] || ctx.port_of(rank) != port) return 0;
+      return ctx.coll != `KAY_COLL_GATHER || rank == ctx.owner(chunk);
+    endfunction
+
+    // An all-gather contribution dropped as errored, length or keep whose
+    // header passes the protocol, group, rank and format checks is answered
+    // with an abort NACK
+    function void expect_answer(int port, bit [127:0] header, int reason, longint last_time);
+      int group = header[15:8];
+      int chunk = header[31:16];
+      int rank = header[39:32];
+      kay_model_context ctx = groups[group].ctx;
+      bit [2:0] status = possible_status(group, last_time);
+      kay_model_answer answer;
+      if (ctx == null || ctx.coll != `KAY_COLL_GATHER || status == 3'b001) return;
+      if (!header_rank_ok(ctx, port, chunk, rank)) return;
+      if (header[7:4] != ctx.in_fmt || header[74:72] != ctx.reduce || header[79:78] != ctx.coll) return;
+      answer = new();
+      answer.group = group;
+      answer.chunk = chunk;
+      answer.rank = rank;
+      answer.reason = reason;
+      answer.last_time = last_time;
+      answer.maybe = status[STATUS_FREE];
+      fault_answers[port].push_back(answer);
+    endfunction
+
+    // Answers still awaited on a port, the maybe ones left out
+    function int answers_open(int port);
+      int total = 0;
+      for (int index = 0; index < fault_answers[port].size(); index++)
+        total += fault_answers[port][index].answer_time < 0 && !fault_answers[port][index].maybe;
+      return total;
+    endfunction
+
     function kay_model_chunk chunk_record(int group, int chunk);
       int key = group * 65536 + chunk;
       if (!chunks.exists(key)) begin
         chunks[key] = new();
         chunks[key].group = group;
         chunks[key].chunk = chunk;
-        if (groups[group].ctx != null) chunks[key].result_target = groups[group].ctx.member_count();
+        if (groups[group].ctx != null) chunks[key].result_target = groups[group].ctx.result_count();
       end
       return chunks[key];
     endfunction
@@ -861,6 +960,55 @@ package kay_model_pkg;
       if (rank >= 64 || !ctx.members[rank] || ctx.port_of(rank) != port)
         fail($sformatf("all-chunks busy NACK for group %0d to rank %0d on port %0d, not a member there", group,
                        rank, port));
+      all_chunk_seen[port*GROUPS+group].push_back(now);
+    endfunction
+
+    // Answers of the port's faulted all-gather contributions of a group that
+    // are still awaited, which an all-chunks busy NACK may stand in for
+    function int answers_waiting(int port, int group);
+      int total = 0;
+      for (int index = 0; index < fault_answers[port].size(); index++)
+        total += fault_answers[port][index].group == group && fault_answers[port][index].answer_time < 0;
+      return total;
+    endfunction
+
+    // Abort NACK of an all-gather chunk: only the owner gets one, and only in
+    // answer to its own faulted contribution, the oldest of the port that matches
+    function void gather_abort(int port, int group, int chunk, int rank);
+      kay_model_context ctx = groups[group].ctx;
+      gather_answers[group]++;
+      if (rank != ctx.owner(chunk)) begin
+        fail($sformatf("abort NACK of all-gather group %0d chunk %0d to rank %0d, the owner is rank %0d", group, chunk,
+                       rank, ctx.owner(chunk)));
+        return;
+      end
+      for (int index = 0; index < fault_answers[port].size(); index++) begin
+        kay_model_answer answer = fault_answers[port][index];
+        if (answer.answer_time < 0 && answer.group == group && answer.chunk == chunk && answer.rank == rank) begin
+          answer.answer_time = now;
+          return;
+        end
+      end
+      fail($sformatf("abort NACK of all-gather group %0d chunk %0d to rank %0d on port %0d answers no faulted contribution",
+                     group, chunk, rank, port));
+    endfunction
+
+    // Every faulted all-gather contribution got its abort NACK, or an
+    // all-chunks busy NACK of its group on its port followed it
+    function void check_answers();
+      for (int port = 0; port < MAX_PORTS; port++)
+        for (int index = 0; index < fault_answers[port].size(); index++) begin
+          kay_model_answer answer = fault_answers[port][index];
+          longint times[$];
+          bit covered = 0;
+          if (answer.answer_time >= 0 || answer.maybe) continue;
+          if (all_chunk_seen.exists(port * GROUPS + answer.group)) times = all_chunk_seen[port*GROUPS+answer.group];
+          foreach (times[seen_index]) covered |= times[seen_index] > answer.last_time;
+          if (!covered)
+            fail($sformatf("all-gather group %0d chunk %0d rank %0d on port %0d, dropped as %s at cycle %0d, got no abort NACK and no all-chunks busy NACK",
+                           answer.group, answer.chunk, answer.rank, port, counter_name(answer.reason),
+                           answer.last_time));
+        end
     endfunction
 
     function void abort(int port, int group, int chunk, int rank);
@@ -873,12 +1021,16 @@ package kay_model_pkg;
         fail($sformatf("abort NACK for group %0d, which is not loaded", group));
         return;
       end
-      record = chunk_record(group, chunk);
       if (rank >= 64 || !ctx.members[rank] || ctx.port_of(rank) != port) begin
         fail($sformatf("abort NACK for group %0d chunk %0d to rank %0d on port %0d, not a member there",
                        group, chunk, rank, port));
         return;
       end
+      if (ctx.coll == `KAY_COLL_GATHER) begin
+        gather_abort(port, group, chunk, rank);
+        return;
+      end
+      record = chunk_record(group, chunk);
       if (record.copies.size() == 0) begin
         fail($sformatf("abort NACK for group %0d chunk %0d, which was never sent", group, chunk));
         return;
@@ -919,6 +1071,11 @@ package kay_model_pkg;
                        rank, port));
         return;
       end
+      if (!ctx.gets_result(rank, chunk)) begin
+        fail($sformatf("reduce-scatter result of group %0d chunk %0d to rank %0d, the owner is rank %0d", group, chunk,
+                       rank, ctx.owner(chunk)));
+        return;
+      end
       record = chunk_record(group, chunk);
       if (record.results.exists(rank)) begin
         fail($sformatf("second result of group %0d chunk %0d to rank %0d", group, chunk, rank));
@@ -928,6 +1085,11 @@ package kay_model_pkg;
         fail($sformatf("results of group %0d chunk %0d on port %0d out of rank order (%0d after %0d)", group, chunk,
                        port, rank, record.last_rank[port]));
       record.last_rank[port] = rank;
+      // The chunk's contributors are counted at its first result
+      if (record.results_total == 0 && !record.counted) begin
+        group_members_done[group] += ctx.contributor_count();
+        for (int index = 0; index < ports; index++) completed_members[index] += ctx.contributors_on(index, chunk);
+      end
       if (record.results_total == 0) begin
         group_completed[group]++;
         groups[group].record.done++;
@@ -942,13 +1104,11 @@ package kay_model_pkg;
                        range_flag, group, chunk, rank, record.range_flag));
       end
       if (ecc) groups[group].record.ecc_error = 1;
-      if (!record.counted) group_members_done[group]++;
       record.results[rank] = 1;
       record.results_total++;
-      record.result_target = ctx.member_count();
+      record.result_target = ctx.result_count();
       if (record.first_result_time < 0) record.first_result_time = first_time;
       record.last_result_time = now;
-      if (!record.counted) completed_members[port]++;
     endfunction
 
     // Status packet at the end of a drain
@@ -1064,7 +1224,7 @@ package kay_model_pkg;
         kay_model_context ctx = groups[record.group].ctx;
         if (record.group == group && ctx != null && record.results_total == 0 && record.holds_copy() &&
             !record.counted)
-          total += ctx.member_count();
+          total += ctx.contributor_count();
       end
       return total;
     endfunction
@@ -1074,6 +1234,7 @@ package kay_model_pkg;
     // ------------------------------------------------------------------------
 
     function void check_chunks();
+      check_answers();
       foreach (chunks[key]) begin
         kay_model_chunk record = chunks[key];
         kay_model_context ctx = groups[record.group].ctx;
@@ -1085,10 +1246,11 @@ package kay_model_pkg;
         for (int rank = 0; rank < 64; rank++) begin
           int sent_before = 0;
           if (!ctx.members[rank]) continue;
-          if (rounds > 0 && (!record.aborts.exists(rank) || record.aborts[rank] != rounds))
+          if (rounds > 0 && ctx.gets_abort(rank, record.chunk) &&
+              (!record.aborts.exists(rank) || record.aborts[rank] != rounds))
             fail($sformatf("group %0d chunk %0d rank %0d got %0d abort NACKs, another member %0d", record.group,
                            record.chunk, rank, record.aborts.exists(rank) ? record.aborts[rank] : 0, rounds));
-          if (record.results_total == 0) continue;
+          if (record.results_total == 0 || !ctx.contributes(rank, record.chunk)) continue;
           foreach (record.copies[index])
             if (record.copies[index].rank == rank && !record.copies[index].refused &&
                 record.copies[index].last_time < record.first_result_time)
@@ -1132,9 +1294,9 @@ package kay_model_pkg;
           seen[port][`KAY_RSN_DRAINING];
       if (extra > 0 && all_chunks[port] == 0)
         fail($sformatf("port %0d: %0d refusals without a NACK and no all-chunks busy NACK", port, extra));
-      if (extra == 0 && all_chunks[port] > 0)
-        fail($sformatf("port %0d: %0d all-chunks busy NACKs without a refusal that lacked a NACK", port,
-                       all_chunks[port]));
+      if (extra == 0 && all_chunks[port] > 0 && answers_open(port) == 0)
+        fail($sformatf("port %0d: %0d all-chunks busy NACKs without a refusal or fault answer that lacked a NACK",
+                       port, all_chunks[port]));
 
       extra = counters[`KAY_RSN_ACCEPTED] - completed_members[port];
       if (extra < 0 || extra > seen[port][`KAY_CNT_ABORT_SENT] + unfinished_members(port))
@@ -1164,7 +1326,7 @@ package kay_model_pkg;
         kay_model_chunk record = chunks[key];
         kay_model_context ctx = groups[record.group].ctx;
         if (ctx != null && record.results_total == 0 && record.holds_copy() && !record.counted)
-          total += ctx.members_on(port);
+          total += ctx.contributors_on(port, record.chunk);
       end
       return total;
     endfunction
