@@ -171,3 +171,83 @@ covergroup kay_cover_reset with function sample (kay_cover_reset_e point);
     bins axi_lite = {COVER_RESET_AXI_LITE};
   }
 endgroup
+
+// ----------------------------------------------------------------------------
+// Reduce-scatter and all-gather
+// ----------------------------------------------------------------------------
+
+typedef enum int {
+  COVER_COLL_RESULT,
+  COVER_COLL_ABORT,
+  COVER_COLL_BUSY,
+  COVER_COLL_LATE,
+  COVER_COLL_RANK_DROP,
+  COVER_COLL_FAULT_ANSWER,
+  COVER_COLL_NO_CREDIT
+} kay_cover_coll_e;
+
+// One point per collective and outcome that the collective can have. An
+// all-gather chunk is never aborted, and only its faults are answered.
+function automatic int collective_point(int coll, kay_cover_coll_e outcome);
+  return 8 * coll + int'(outcome);
+endfunction
+
+covergroup kay_cover_collectives with function sample (int point);
+  outcome: coverpoint point {
+    bins scatter_result = {8 + COVER_COLL_RESULT};
+    bins scatter_abort = {8 + COVER_COLL_ABORT};
+    bins scatter_busy = {8 + COVER_COLL_BUSY};
+    bins scatter_late = {8 + COVER_COLL_LATE};
+    bins scatter_rank_drop = {8 + COVER_COLL_RANK_DROP};
+    bins gather_result = {16 + COVER_COLL_RESULT};
+    bins gather_busy = {16 + COVER_COLL_BUSY};
+    bins gather_late = {16 + COVER_COLL_LATE};
+    bins gather_rank_drop = {16 + COVER_COLL_RANK_DROP};
+    bins gather_fault_answer = {16 + COVER_COLL_FAULT_ANSWER};
+    bins gather_no_credit = {16 + COVER_COLL_NO_CREDIT};
+  }
+endgroup
+
+// Completed chunks by collective and group size
+covergroup kay_cover_owner with function sample (int coll, int members);
+  owner_collective: coverpoint coll {bins scatter = {1}; bins gather = {2};}
+  owner_members: coverpoint members {bins one = {1}; bins two = {2}; bins three = {3}; bins sixty_four = {64};}
+  collective_members: cross owner_collective, owner_members;
+endgroup
+
+// Chunk 0 completed after chunk 65,535 of the same group
+covergroup kay_cover_wrap with function sample (int coll, int members);
+  wrap_collective: coverpoint coll {bins scatter = {1}; bins gather = {2};}
+  wrap_members: coverpoint members {bins three = {3}; bins eight = {8};}
+  collective_members: cross wrap_collective, wrap_members;
+endgroup
+
+// A reduce-scatter result on each port
+covergroup kay_cover_scatter_ports with function sample (int port);
+  scatter_port: coverpoint port {bins port[] = {[0:7]};}
+endgroup
+
+typedef enum int {
+  COVER_REFUSE_COLL_3,
+  COVER_REFUSE_TREE_ROLE,
+  COVER_REFUSE_TREE_CHILDREN,
+  COVER_REFUSE_RANKS,
+  COVER_REFUSE_GATHER_OPERATOR,
+  COVER_REFUSE_GATHER_EXACT
+} kay_cover_refusal_e;
+
+covergroup kay_cover_refusals with function sample (kay_cover_refusal_e refusal);
+  refusal_point: coverpoint refusal {
+    bins coll_3 = {COVER_REFUSE_COLL_3};
+    bins tree_role = {COVER_REFUSE_TREE_ROLE};
+    bins tree_children = {COVER_REFUSE_TREE_CHILDREN};
+    bins ranks = {COVER_REFUSE_RANKS};
+    bins gather_operator = {COVER_REFUSE_GATHER_OPERATOR};
+    bins gather_exact = {COVER_REFUSE_GATHER_EXACT};
+  }
+endgroup
+
+// A contribution dropped as format for its coll field, by its group's collective
+covergroup kay_cover_mismatch with function sample (int coll);
+  mismatch_collective: coverpoint coll {bins allreduce = {0}; bins scatter = {1}; bins gather = {2};}
+endgroup

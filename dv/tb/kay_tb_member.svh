@@ -64,13 +64,19 @@ class kay_member;
     outstanding = 0;
   endfunction
 
-  // Queue the first send of a chunk
+  // Queue the first send of a chunk. In an all-gather group only the owner
+  // sends; the other members wait for the result.
   function void plan(int chunk, longint ready_time);
     int index = cfg.index_of(chunk);
     if (state.exists(index)) return;
     state[index] = PENDING;
     planned++;
+    if (!sends(chunk)) return;
     void'(queue(chunk, ready_time, FAULT_NONE, 0, 0));
+  endfunction
+
+  function bit sends(int chunk);
+    return !cfg.gather() || cfg.owner(chunk) == rank;
   endfunction
 
   function kay_request queue(int chunk, longint ready_time, kay_fault_e fault, bit resend, bit extra);
@@ -162,8 +168,14 @@ class kay_member;
   function void on_result(int chunk);
     results_seen++;
     settle(chunk, DONE);
-    if (late_permille > 0 && $urandom_range(999, 0) < late_permille)
+    if (late_permille > 0 && sends(chunk) && $urandom_range(999, 0) < late_permille)
       void'(queue(chunk, now + $urandom_range(60, 0), FAULT_LATE, 0, 1));
+  endfunction
+
+  // A reduce-scatter member that does not own the chunk gets no result, and
+  // its chunk is finished when the owner's result is seen
+  function void on_owner_result(int chunk);
+    settle(chunk, DONE);
   endfunction
 
   // The group is gone: nothing more of it is sent or awaited

@@ -29,6 +29,8 @@ typedef enum int {
   FAULT_LOST_TLAST,
   FAULT_REDUCE,
   FAULT_KEEP_SCALE,
+  FAULT_COLL,
+  FAULT_NOT_OWNER,
   FAULT_KINDS
 } kay_fault_e;
 
@@ -47,6 +49,11 @@ localparam int REDUCE_FAULTS = 1 << FAULT_REDUCE;
 // a test asks, like the operator faults
 localparam int SCALE_FAULTS = 1 << FAULT_KEEP_SCALE;
 
+// Another collective than the group's, and an all-gather contribution from a
+// member that does not own the chunk; drawn only where a test asks
+localparam int COLL_FAULTS = 1 << FAULT_COLL;
+localparam int OWNER_FAULTS = 1 << FAULT_NOT_OWNER;
+
 // Ingress reason a fault must land in, or -1 when the tracker decides
 function automatic int fault_reason(kay_fault_e fault);
   case (fault)
@@ -56,8 +63,8 @@ function automatic int fault_reason(kay_fault_e fault);
     FAULT_KEEP_HEADER, FAULT_KEEP_MIDDLE, FAULT_KEEP_LAST, FAULT_KEEP_SCALE: return `KAY_RSN_KEEP;
     FAULT_PROTOCOL: return `KAY_RSN_PROTOCOL;
     FAULT_UNKNOWN: return `KAY_RSN_UNKNOWN;
-    FAULT_RANK_RANGE, FAULT_RANK_BITMAP, FAULT_RANK_PORT: return `KAY_RSN_RANK;
-    FAULT_FORMAT, FAULT_REDUCE: return `KAY_RSN_FORMAT;
+    FAULT_RANK_RANGE, FAULT_RANK_BITMAP, FAULT_RANK_PORT, FAULT_NOT_OWNER: return `KAY_RSN_RANK;
+    FAULT_FORMAT, FAULT_REDUCE, FAULT_COLL: return `KAY_RSN_FORMAT;
     default: return -1;
   endcase
 endfunction
@@ -75,7 +82,7 @@ function automatic bit [MAX_DATA_W-1:0] random_beat();
 endfunction
 
 function automatic bit [127:0] make_header(int opcode, int format, int group, int chunk, int rank, int count,
-                                           int flags, int reduce = 0);
+                                           int flags, int reduce = 0, int coll = 0);
   bit [127:0] header = '0;
   header[3:0]   = opcode;
   header[7:4]   = format;
@@ -85,6 +92,7 @@ function automatic bit [127:0] make_header(int opcode, int format, int group, in
   header[55:40] = count;
   header[63:56] = flags;
   header[74:72] = reduce;
+  header[79:78] = coll;
   return header;
 endfunction
 
@@ -134,6 +142,9 @@ class kay_packet;
   function int out_format();
     return beats[0][77:75];
   endfunction
+  function int coll();
+    return beats[0][79:78];
+  endfunction
 
   function void set_header(bit [127:0] header);
     beats[0][127:0] = header;
@@ -141,9 +152,9 @@ class kay_packet;
 
   function string describe();
     return $sformatf(
-        "op %0d fmt %0d reduce %0d out %0d group %0d chunk %0d rank %0d count %0d flags %0h, %0d beats on port %0d",
-        opcode(), format(), reduce(), out_format(), group(), chunk_field(), rank(), count(), flags(), beats.size(),
-        port);
+        "op %0d fmt %0d reduce %0d out %0d coll %0d group %0d chunk %0d rank %0d count %0d flags %0h, %0d beats on port %0d",
+        opcode(), format(), reduce(), out_format(), coll(), group(), chunk_field(), rank(), count(), flags(),
+        beats.size(), port);
   endfunction
 endclass
 

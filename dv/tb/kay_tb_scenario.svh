@@ -22,6 +22,7 @@ class kay_group_cfg;
   int        reduce;
   int        lanes;
   int        epoch;
+  int        coll;
   int        ranks[$];
   int        port_of[int];
   int        sat_flag[int];
@@ -45,6 +46,7 @@ class kay_group_cfg;
     chunks = other.chunks;
     epoch = other.epoch;
     reduce = other.reduce;
+    coll = other.coll;
     members = other.members;
     ranks = other.ranks;
     port_of = other.port_of;
@@ -61,6 +63,22 @@ class kay_group_cfg;
 
   function int entry_of(int chunk);
     return (index_of(chunk) + gid) % entries;
+  endfunction
+
+  // Rank that owns a chunk of a reduce-scatter or all-gather group
+  function int owner(int chunk);
+    return (chunk & 16'hFFFF) % ranks.size();
+  endfunction
+
+  function bit gather();
+    return coll == `KAY_COLL_GATHER;
+  endfunction
+
+  // Expected result of a chunk: its entry, and for all-gather also its owner,
+  // whose own contribution comes back
+  function int expect_key(int chunk);
+    if (gather()) return entry_of(chunk) * ranks.size() + member_index(owner(chunk));
+    return entry_of(chunk);
   endfunction
 
   function int member_index(int rank);
@@ -110,6 +128,7 @@ class kay_group_cfg;
     ctx.base = base;
     ctx.epoch = epoch;
     ctx.reduce = reduce;
+    ctx.coll = coll;
     ctx.count = count;
     return ctx;
   endfunction
@@ -126,12 +145,14 @@ class kay_group_cfg;
     return value;
   endfunction
 
-  // CFG2 register value, with bit 2 of each format and the exact flag
+  // CFG2 register value, with bit 2 of each format, the exact flag and the
+  // collective
   function bit [31:0] cfg2();
     bit [31:0] value = 32'(reduce & 3);
-    value[4] = in_fmt[2];
-    value[5] = out_fmt[2];
-    value[6] = reduce[`KAY_REDUCE_EXACT_BIT];
+    value[4]   = in_fmt[2];
+    value[5]   = out_fmt[2];
+    value[6]   = reduce[`KAY_REDUCE_EXACT_BIT];
+    value[9:8] = coll;
     return value;
   endfunction
 
@@ -234,6 +255,9 @@ class kay_scenario;
       end else if (word == "range") begin
         void'($fscanf(handle, "%d %d %d", values[0], values[1], values[2]));
         by_id[values[0]].range_flag[values[1]] = values[2];
+      end else if (word == "coll") begin
+        void'($fscanf(handle, "%d %d", values[0], values[1]));
+        by_id[values[0]].coll = values[1];
       end else if (word == "scales") begin
         void'($fscanf(handle, "%d %d", values[0], values[1]));
         by_id[values[0]].scale_line = values[1];
@@ -276,7 +300,7 @@ class kay_scenario;
 
     // Header, with noise above the header and its scales that ingress ignores
     beat = random_beat();
-    beat[127:0] = make_header(`KAY_OP_CONTRIB, cfg.in_fmt, cfg.gid, chunk, rank, cfg.count, 0, cfg.reduce);
+    beat[127:0] = make_header(`KAY_OP_CONTRIB, cfg.in_fmt, cfg.gid, chunk, rank, cfg.count, 0, cfg.reduce, cfg.coll);
     packet.beats.push_back(beat);
     packet.keeps.push_back($urandom_range(999, 0) < short_header_permille ?
                            low_mask(16 + scale_bytes(cfg.in_fmt, cfg.count)) : low_mask(lanes));
@@ -300,6 +324,13 @@ class kay_scenario;
     return packet;
   endfunction
 
+  // Payload and scales of another member or entry in place of a packet's own
+  function void put_payload(kay_packet packet, kay_group_cfg cfg, int entry, int rank);
+    int row = (entry * cfg.ranks.size() + cfg.member_index(rank)) * cfg.in_beats();
+    for (int index = 0; index < cfg.in_beats(); index++) packet.beats[index+1] = pool[cfg.pool_line+row+index];
+    put_scales(packet, cfg, entry, rank);
+  endfunction
+
   // Turn a good contribution into one with the given fault; returns the fault
   // actually applied, which differs when the group cannot carry the one asked
   function kay_fault_e spoil(kay_packet packet, kay_group_cfg cfg, kay_fault_e fault, int port);
@@ -310,6 +341,16 @@ class kay_scenario;
 
     if (fault == FAULT_KEEP_MIDDLE && payload < 2) fault = FAULT_KEEP_LAST;
     if (fault == FAULT_KEEP_SCALE && !is_mx(cfg.in_fmt)) fault = FAULT_KEEP_HEADER;
+
+    // A sender that does not own the chunk keeps its rank; the owner takes
+    // the rank of another member, on its own port where one is
+    if (fault == FAULT_NOT_OWNER && packet.rank() == cfg.owner(packet.chunk)) begin
+      foreach (cfg.ranks[index])
+        if (cfg.ranks[index] != packet.rank() && cfg.port_of[cfg.ranks[index]] == port) others.push_back(cfg.ranks[index]);
+      if (others.size() == 0)
+        foreach (cfg.ranks[index]) if (cfg.ranks[index] != packet.rank()) others.push_back(cfg.ranks[index]);
+      if (others.size() == 0) fault = FAULT_RANK_BITMAP;
+    end
     if (fault == FAULT_RANK_PORT) begin
       foreach (cfg.ranks[index]) if (cfg.port_of[cfg.ranks[index]] != port) others.push_back(cfg.ranks[index]);
       if (others.size() == 0) fault = FAULT_RANK_BITMAP;
@@ -350,15 +391,23 @@ class kay_scenario;
       FAULT_RANK_BITMAP, FAULT_RANK_PORT: packet.beats[0][39:32] = others[$urandom_range(others.size() - 1, 0)];
       FAULT_FORMAT: packet.beats[0][7:4] = cfg.other_format();
 
-      // Another operator, and another entry's data where the group has one,
-      // so that a copy taken in error also spoils the result
+      // Another operator or collective, and another entry's data where the
+      // group has one, so that a copy taken in error also spoils the result
       FAULT_REDUCE: begin
-        int entry = (cfg.entry_of(packet.chunk) + 1) % cfg.entries;
-        int row = (entry * cfg.ranks.size() + cfg.member_index(packet.rank())) * cfg.in_beats();
         pick = $urandom_range(2, 0);
         packet.beats[0][73:72] = 2'((cfg.reduce + 1 + pick) % 4);
-        for (int index = 0; index < cfg.in_beats(); index++) packet.beats[index+1] = pool[cfg.pool_line+row+index];
-        put_scales(packet, cfg, entry, packet.rank());
+        put_payload(packet, cfg, (cfg.entry_of(packet.chunk) + 1) % cfg.entries, packet.rank());
+      end
+      FAULT_COLL: begin
+        pick = $urandom_range(2, 0);
+        packet.beats[0][79:78] = 2'((cfg.coll + 1 + pick) % 4);
+        put_payload(packet, cfg, (cfg.entry_of(packet.chunk) + 1) % cfg.entries, packet.rank());
+      end
+
+      // The sender's own data, which the owner's result must not carry
+      FAULT_NOT_OWNER: begin
+        if (others.size() > 0) packet.beats[0][39:32] = others[$urandom_range(others.size() - 1, 0)];
+        put_payload(packet, cfg, cfg.entry_of(packet.chunk), packet.rank());
       end
       FAULT_COUNT: begin
         pick = cfg.count - 1;
@@ -379,6 +428,6 @@ class kay_scenario;
   // --------------------------------------------------------------------------
 
   function int expect_index(kay_group_cfg cfg, int chunk, int beat);
-    return cfg.expect_line + cfg.entry_of(chunk) * cfg.out_beats() + beat;
+    return cfg.expect_line + cfg.expect_key(chunk) * cfg.out_beats() + beat;
   endfunction
 endclass

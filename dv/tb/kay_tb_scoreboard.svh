@@ -55,6 +55,12 @@ class kay_scoreboard;
   kay_cover_nan       cover_nan;
   kay_cover_formats   cover_formats;
   kay_cover_range     cover_range;
+  kay_cover_collectives cover_collectives;
+  kay_cover_owner     cover_owner;
+  kay_cover_wrap      cover_wrap;
+  kay_cover_scatter_ports cover_scatter_ports;
+  kay_cover_refusals  cover_refusals;
+  kay_cover_mismatch  cover_mismatch;
 
   // Arrival order of a chunk's members where the test sets it (0 ascending
   // rank, 1 descending), for the signed-zero points
@@ -74,6 +80,12 @@ class kay_scoreboard;
     cover_nan = new();
     cover_formats = new();
     cover_range = new();
+    cover_collectives = new();
+    cover_owner = new();
+    cover_wrap = new();
+    cover_scatter_ports = new();
+    cover_refusals = new();
+    cover_mismatch = new();
     this.env = env;
     this.scenario = env.scenario;
     this.model = env.model;
@@ -135,6 +147,10 @@ class kay_scoreboard;
     if (wanted < 0 && reason > 0 && reason != `KAY_RSN_UNKNOWN)
       env.fail($sformatf("testbench packet with fault %s judged %s by the model: %s", packet.fault.name(),
                          counter_name(reason), packet.describe()));
+    if (reason == `KAY_RSN_RANK && group_coll(packet.group()) != `KAY_COLL_ALLREDUCE)
+      cover_collectives.sample(collective_point(group_coll(packet.group()), COVER_COLL_RANK_DROP));
+    if (reason == `KAY_RSN_FORMAT && packet.coll() != group_coll(packet.group()))
+      cover_mismatch.sample(group_coll(packet.group()));
 
     if (reason == 0 && packet.fault == FAULT_NONE) begin
       key = packet.group() * 65536 + packet.chunk_field();
@@ -165,7 +181,10 @@ class kay_scoreboard;
     bit [MAX_DATA_W-1:0] upper = packet.beats[0];
     upper[127:0] = '0;
 
-    if (packet.beats[0][127:78] != 0) env.fail({"reserved header bits set: ", packet.describe()});
+    if (packet.beats[0][127:80] != 0) env.fail({"reserved header bits set: ", packet.describe()});
+    if (packet.coll() != group_coll(packet.group()))
+      env.fail($sformatf("coll %0d, group loaded with collective %0d: %s", packet.coll(), group_coll(packet.group()),
+                         packet.describe()));
     if (packet.epoch() != group_epoch(packet.group()))
       env.fail($sformatf("epoch %0d, group loaded with %0d: %s", packet.epoch(), group_epoch(packet.group()),
                          packet.describe()));
@@ -194,6 +213,11 @@ class kay_scoreboard;
   function int group_reduce(int group);
     kay_model_context ctx = model.groups[group].ctx;
     return ctx == null ? 0 : ctx.reduce;
+  endfunction
+
+  function int group_coll(int group);
+    kay_model_context ctx = model.groups[group].ctx;
+    return ctx == null ? 0 : ctx.coll;
   endfunction
 
   function int group_out_fmt(int group);
@@ -232,6 +256,7 @@ class kay_scoreboard;
       `KAY_OP_NACK_ABORT: cover_nacks.sample(COVER_NACK_ABORT);
       default: cover_nacks.sample(COVER_NACK_DRAINING);
     endcase
+    sample_collective_nack(packet, all_chunks);
     if (all_chunks) all_chunk_nacks++;
     if (packet.beats.size() != 1 || packet.format() != 0 || packet.count() != 0 ||
         (packet.flags() != 0 && !all_chunks))
@@ -294,12 +319,12 @@ class kay_scoreboard;
                          cfg.out_fmt, cfg.count, out_beats + 1, packet.describe()));
       wrong = 1;
     end
-    flag = cfg.sat_flag[cfg.entry_of(chunk)];
+    flag = cfg.sat_flag[cfg.expect_key(chunk)];
     if (flag != 2 && (packet.flags() & 1) != flag) begin
       env.fail($sformatf("saturated flag %0d, expected %0d: %s", packet.flags() & 1, flag, packet.describe()));
       wrong = 1;
     end
-    range_flag = cfg.range_flag.exists(cfg.entry_of(chunk)) ? cfg.range_flag[cfg.entry_of(chunk)] : 0;
+    range_flag = cfg.range_flag.exists(cfg.expect_key(chunk)) ? cfg.range_flag[cfg.expect_key(chunk)] : 0;
     if (range_flag != 2 && out_of_range != range_flag) begin
       env.fail($sformatf("range flag %0d, expected %0d: %s", out_of_range, range_flag, packet.describe()));
       wrong = 1;
@@ -319,6 +344,10 @@ class kay_scoreboard;
     if (model.chunks.exists(key) && model.chunks[key].abort_rounds() > 0) cover_events.sample(COVER_ABORT_RESEND);
 
     env.member_of[group*256+rank].on_result(chunk);
+    if (cfg.coll != `KAY_COLL_ALLREDUCE && !first_out.exists(key)) sample_collective_result(packet, cfg);
+    if (cfg.coll == `KAY_COLL_SCATTER && rank == cfg.owner(chunk))
+      foreach (cfg.ranks[index])
+        if (cfg.ranks[index] != rank) env.member_of[group*256+cfg.ranks[index]].on_owner_result(chunk);
 
     // Completion and latency
     if (!first_out.exists(key)) begin
@@ -338,7 +367,7 @@ class kay_scoreboard;
 
   // Once per completed chunk, from the generator's marks of its entry
   function void sample_operands(kay_group_cfg cfg, int chunk, int key);
-    int marks = cfg.marks.exists(cfg.entry_of(chunk)) ? cfg.marks[cfg.entry_of(chunk)] : 0;
+    int marks = cfg.marks.exists(cfg.expect_key(chunk)) ? cfg.marks[cfg.expect_key(chunk)] : 0;
     int pairs;
     cover_operators.sample(cfg.reduce, cfg.in_fmt);
     if (marks & MARK_NAN) cover_nan.sample(cfg.reduce);
@@ -346,6 +375,39 @@ class kay_scoreboard;
     pairs = marks >> (4 * member_order[key]);
     if (pairs & MARK_PLUS_MINUS) cover_zeros.sample(cfg.reduce, COVER_ZEROS_PLUS_MINUS);
     if (pairs & MARK_MINUS_PLUS) cover_zeros.sample(cfg.reduce, COVER_ZEROS_MINUS_PLUS);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Collective cover points
+  // --------------------------------------------------------------------------
+
+  // Once per completed chunk of a reduce-scatter or all-gather group
+  function void sample_collective_result(kay_packet packet, kay_group_cfg cfg);
+    int chunk = packet.chunk_field();
+    cover_collectives.sample(collective_point(cfg.coll, COVER_COLL_RESULT));
+    cover_owner.sample(cfg.coll, cfg.ranks.size());
+    if (cfg.coll == `KAY_COLL_SCATTER) cover_scatter_ports.sample(packet.port);
+
+    // Chunk 0 after 65,535 in the same run of chunks
+    if (chunk == 0 && cfg.index_of(0) > 0 && cfg.index_of(0) < cfg.chunks) cover_wrap.sample(cfg.coll, cfg.ranks.size());
+  endfunction
+
+  // Abort NACKs of reduce-scatter chunks, fault answers of all-gather chunks,
+  // and all-chunks busy NACKs that stand in for fault answers
+  function void sample_collective_nack(kay_packet packet, bit all_chunks);
+    int coll = group_coll(packet.group());
+    if (coll == `KAY_COLL_ALLREDUCE) return;
+    case (packet.opcode())
+      `KAY_OP_NACK_BUSY: begin
+        cover_collectives.sample(collective_point(coll, COVER_COLL_BUSY));
+        if (all_chunks && coll == `KAY_COLL_GATHER && model.answers_waiting(packet.port, packet.group()) > 0)
+          cover_collectives.sample(collective_point(coll, COVER_COLL_NO_CREDIT));
+      end
+      `KAY_OP_NACK_ABORT:
+      cover_collectives.sample(collective_point(coll, coll == `KAY_COLL_GATHER ? COVER_COLL_FAULT_ANSWER :
+                                                COVER_COLL_ABORT));
+      default: ;
+    endcase
   endfunction
 
   // --------------------------------------------------------------------------
