@@ -40,5 +40,6 @@ package kay_tb_pkg;
 `include "kay_tb_tests_work.svh"
 `include "kay_tb_tests_formats.svh"
 `include "kay_tb_tests_exact.svh"
+`include "kay_tb_tests_coll.svh"
 
 endpackage

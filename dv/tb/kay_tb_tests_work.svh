@@ -82,6 +82,6 @@ function automatic kay_test kay_test_create_work(string name, kay_env env);
       work_queue = new(env);
       return work_queue;
     end
-    default: return null;
+    default: return kay_test_create_collectives(name, env);
   endcase
 endfunction
