@@ -1212,3 +1212,106 @@ Latency, root members              244 to 1,055 cycles, mean 538        245 cycl
 
 Under load, the partials sent include resends after busy NACKs, which the root sends while its slots are in use, so the chunks themselves cross the parent links at 3.5 per 1,000 cycles at each leaf.
 The two members on a leaf port receive their results one after the other, rank 1 about 26 cycles after rank 0.
+
+10. Reduce-scatter and all-gather
+=================================
+
+The collective of a group is loaded by the host model in CFG2 bits 9:8, and every contribution carries it in header bits 79:78.
+The scoreboard checks the coll field of every packet the engine sends (results, NACKs and status packets) against the loaded collective, and bits 127:80 against zero.
+The model judges a contribution whose coll field differs from its group's as format, and an all-gather contribution from a rank that does not own the chunk as rank, ahead of the format check.
+The owner of chunk c is rank c mod N on the 16-bit chunk number, in the model, the scenario and the generator alike, and the tests, the generator and the host load only groups of ranks 0 to N - 1 with these collectives.
+The tests are in ``dv/tb/kay_tb_tests_coll.svh`` and ``dv/tb/collectives.list``.
+
+10.1 Members and delivery
+-------------------------
+
+In a reduce-scatter group every member sends every chunk, as in allreduce.
+In an all-gather group a member plans every chunk but sends only the chunks it owns, and waits for the result of the others.
+A member resends after an abort NACK as in allreduce, so the abort NACK that answers a faulted all-gather contribution makes the owner send the chunk again.
+
+A reduce-scatter result reaches the owner alone, so the other members learn of it from the testbench.
+When the owner's result is seen, the scoreboard marks the chunk finished at every other member of the group, which cancels their queued resends, and a member that never sees its chunk finished holds the test's end as in allreduce.
+The model checks each packet's destination against the following table when it appears, and fails the test at once on any other.
+
+==============  ===========================  ========================  ===========================================
+Collective      Result                       Abort NACK                At the end of the test
+==============  ===========================  ========================  ===========================================
+Reduce-scatter  The owner only, once         Every member, each the    A chunk with a result has exactly one, and
+                                             same number of times      every member sent a copy before it
+All-gather      Every member, once each      The owner only, each      A chunk with a result has one per member,
+                                             answering one faulted     and the owner sent a copy before the first
+                                             contribution of its port
+==============  ===========================  ========================  ===========================================
+
+An all-gather contribution dropped as errored, length or keep, without tuser on its header beat and with a header that passes the protocol, group, rank and format checks, is recorded as a fault answer due on its port.
+Each abort NACK of an all-gather chunk must match the oldest such record of its port with the same group, chunk and rank.
+At the end, a record left without its abort NACK must be followed by an all-chunks busy NACK of its group on its port, which stands in for an answer without a NACK credit, and a port may show all-chunks busy NACKs without a busy refusal only while such a record is open.
+A record whose group was changing state at its lookup may go unanswered.
+
+The counter checks of section 2 count the contributors of a chunk, not its result packets, when its first result appears.
+These are every member for allreduce and reduce-scatter, and the owner alone for all-gather, so the accepted counters of a port and of a group stay within the same bounds as before.
+
+10.2 Expected values
+--------------------
+
+A reduce-scatter chunk is generated and expected exactly as an allreduce chunk, in every format and operator and for exact groups.
+An all-gather entry holds a row for every member, generated member by member, because the owner of a chunk depends on its number.
+Each row is expected on its own at key entry x N + member, with its saturated and range flags, and the scoreboard reads the key of the chunk's owner.
+The expected value is the row's upcast of interface section 6.1, taken through the one-member sum of section 6.2 and the downcast of sections 6.3 and 6.4 by the generator's own code, so it is one word and is compared bit for bit.
+
+The round-trip groups load the same input and output format with an output scale of minus the input scale.
+Their rows hold every fp8 code, or for FP16 and BF16 the zeros, infinities, NaN codes of both signs and several payloads, the subnormal and normal edges and the codes beside 2^-126 and 2^128 after the input scale, among random codes.
+Before it writes any file, the generator checks each returned element against the round-trip table of interface section 5.9, with the NaN of the format taken from section 6.3 and a clamped BF16 element taken as an ml_dtypes cast of fp32's largest value times 2^out_scale, and checks that the range flag is set exactly when an element was flushed or clamped.
+
+The generator's ``--collectives`` option makes the groups of any scenario reduce-scatter, all-gather or every third one of each (mixed), and renumbers their ranks from 0 with the same ports.
+A group that would be an all-gather group with another operator than sum, or exact, is made a reduce-scatter group instead.
+
+10.3 Tests
+----------
+
+The tests of ``dv/tb/collectives.list`` are listed in the following table.
+The reduced build is PORTS 2, LANES 32, SLOTS 8 and MAX_MEMBERS 8.
+
+=====================  ============  ================================================================================
+Test                   Build         Checks
+=====================  ============  ================================================================================
+top_scatter_formats    Reduced       Reduce-scatter with every input and output format and both policies, at scales
+                                     where elements and sums overflow, with random, overflowing, special and zero data
+top_gather_formats     Reduced       The same for all-gather, each result bit for bit with its flags
+top_scatter_operators  Reduced       Reduce-scatter minimum and maximum of every input format, and exact E5M2 groups
+                                     of every output format with ties and the largest values
+top_gather_round_trip  Reduced       The all-gather round trip of E4M3, E5M2, FP16 and BF16, BF16 at input scales
+                                     that put both fp32 range edges inside the format
+top_coll_default       Default       Each input format once per collective, two chunks per group
+top_coll_owner         8 ports       Non-owner all-gather copies dropped as rank on their ports and in the group's
+                                     fault counter; reduce-scatter results to the owner on each port; a chunk beyond
+                                     the window refused busy and a copy of a finished chunk dropped as late in each
+                                     collective; groups of one, two and three members of both
+top_coll_wrap          8 ports       Both collectives with three and eight members over chunks 65,530 to 5
+top_coll_wide          Default       Both collectives with all 64 ranks, 64 chunks
+top_coll_refusals      Reduced       LOAD refused for collective 3, a reduce-scatter leaf, an all-gather root with a
+                                     child, ranks other than 0 to N - 1, an all-gather maximum and an exact all-gather
+                                     group, each beside the same context that must be taken
+top_coll_mismatch      8 ports       Copies with another coll code and another entry's data, counted as format per
+                                     port and per group, in allreduce, reduce-scatter and all-gather groups
+=====================  ============  ================================================================================
+
+10.4 Cover points
+-----------------
+
+The collective cover points are covergroups of ``dv/tb/kay_tb_cover.svh``, listed in the following table.
+
+==============================================  ==============================================================  ======================================
+Point                                           Meaning                                                         Tests
+==============================================  ==============================================================  ======================================
+``kay_cover_collectives.outcome``               Reduce-scatter result, abort, busy, late and rank drop;         top_coll_owner, top_coll_mismatch and
+                                                all-gather result, busy, late, rank drop, fault answer, and     the fault tests
+                                                an all-chunks busy NACK while a fault answer is due
+``kay_cover_owner.collective_members``          A completed chunk of each collective with 1, 2, 3 and 64        top_coll_owner, top_coll_wide
+                                                members
+``kay_cover_wrap.collective_members``           Chunk 0 completed after chunk 65,535 in each collective with    top_coll_wrap
+                                                3 and 8 members
+``kay_cover_scatter_ports.scatter_port``        A reduce-scatter result on each port                            top_coll_owner
+``kay_cover_refusals.refusal_point``            Each LOAD refusal of interface section 9.2 for the collectives  top_coll_refusals
+``kay_cover_mismatch.mismatch_collective``      A format drop for the coll field in a group of each collective  top_coll_mismatch
+==============================================  ==============================================================  ======================================
