@@ -1287,7 +1287,7 @@ top_coll_owner         8 ports       Non-owner all-gather copies dropped as rank
                                      fault counter; reduce-scatter results to the owner on each port; a chunk beyond
                                      the window refused busy and a copy of a finished chunk dropped as late in each
                                      collective; groups of one, two and three members of both
-top_coll_wrap          8 ports       Both collectives with three and eight members over chunks 65,530 to 5
+top_coll_wrap          8 ports       Both collectives with three and eight members over the wrap from 65,535 to 0
 top_coll_wide          Default       Both collectives with all 64 ranks, 64 chunks
 top_coll_refusals      Reduced       LOAD refused for collective 3, a reduce-scatter leaf, an all-gather root with a
                                      child, ranks other than 0 to N - 1, an all-gather maximum and an exact all-gather
