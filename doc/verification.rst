@@ -709,7 +709,20 @@ top_perf_latency_formats       As top_perf_latency for each of the six input for
 top_perf_throughput_exact      As top_perf_throughput with every group an exact E5M2 sum group and skew up to 400 cycles
 top_perf_throughput_exact_800  The same with skew up to 800 cycles, reported without a limit (``+REPORT_ONLY``)
 top_perf_latency_exact         As top_perf_latency with both groups exact E5M2 sum groups
+top_perf_throughput_scatter    As top_perf_throughput with every group a reduce-scatter group of ranks 0 to 7
+top_perf_gather                Result beats delivered over N result packets for every contribution accepted in 20,000 cycles, for one all-gather group of eight with one member per port and quota 16, each member sending one 2,048-element E4M3 chunk it owns in every 136 cycles at a random offset within the period, skew up to 400 cycles, output scale 0 and the egress open
+top_perf_gather_gaps           The same with random gaps between a member's chunks whose mean keeps one chunk per 136 cycles, reported without a limit
+top_perf_gather_flood          The same with every member sending back to back with up to eight chunks open, held back by busy NACKs, reported without a limit
+top_perf_gather_corrupt        As top_perf_gather with 2% of packets corrupted and a resend after 1,000 cycles without an answer, reported without a limit; no result may be wrong and every chunk must complete
+top_perf_latency_scatter       Cycles from the last beat of a reduce-scatter chunk's final contribution, 200 cycles after the others, to the first result beat on the owner's port, with each rank sending last in turn
+top_perf_latency_gather        Cycles from the last beat of an all-gather chunk's contribution to the first result beat on every member port
 =============================  ========================================================================================
+
+At eight members and one chunk per member every 136 cycles, each egress port must send eight 17-beat result packets in every 136 cycles, which is its line rate.
+The all-gather tests count the result beats that leave the egress ports.
+The members send nothing new after 20,000 cycles, and a result beat counts as delivered when it leaves within 64 cycles (the latency limit) of the last beat of the last contribution.
+The accepted counters are read 300 cycles after that beat, and every accepted contribution owes N result packets.
+The same runs also report the contributions accepted and refused busy.
 
 6. Cover points
 ===============
