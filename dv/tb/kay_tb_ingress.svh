@@ -99,6 +99,7 @@ class kay_port_driver;
     packet = env.scenario.contribution(request.member.cfg, request.member.rank, request.chunk);
     packet.port = port;
     packet.member = request.member;
+    packet.fault_beat = request.fault_beat;
     if (!request.extra && request.fault == FAULT_NONE && (request.member.cfg.faulty || corrupt_every) &&
         corrupt_permille > 0 && $urandom_range(999, 0) < corrupt_permille) begin
       request.fault = draw_fault(corrupt_mask);

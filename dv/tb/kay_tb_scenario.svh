@@ -362,7 +362,10 @@ class kay_scenario;
     end
 
     case (fault)
-      FAULT_ERRORED: packet.users[$urandom_range(payload, 0)] = 1'b1;
+      // On the beat the request names, the header included, or on any beat
+      FAULT_ERRORED:
+      packet.users[packet.fault_beat >= 0 && packet.fault_beat <= payload ? packet.fault_beat :
+                   $urandom_range(payload, 0)] = 1'b1;
       FAULT_LENGTH_EXTRA: begin
         packet.keeps[payload] = low_mask(lanes);
         packet.beats.push_back(random_beat());
