@@ -91,6 +91,21 @@ class kay_test_owner extends kay_test;
     send_one(env.member(gather.gid, gather.owner(chunk)), chunk, FAULT_NONE, `KAY_RSN_BUSY,
              "all-gather beyond the window");
 
+    // Two copies of an all-gather chunk back to back: the first completes it
+    // and the second is late
+    chunk = gather.chunk_at(gather.ranks.size() % gather.chunks);
+    member = env.member(gather.gid, gather.owner(chunk));
+    read_reason(`KAY_RSN_LATE, earlier);
+    member.plan(chunk, now);
+    void'(member.queue(chunk, now, FAULT_DUPLICATE, 0, 1));
+    wait_group_chunk(gather, chunk, 5000);
+    wait_sent();
+    read_reason(`KAY_RSN_LATE, after);
+    for (int port = 0; port < env.ports; port++)
+      if (after[port] - earlier[port] != (port == member.port))
+        env.fail($sformatf("all-gather copies back to back: port %0d late counter went from %0d to %0d, expected +%0d",
+                           port, earlier[port], after[port], port == member.port));
+
     // Every chunk of every group
     env.plan_all(plusarg("SKEW", 200));
     env.wait_members(plusarg("LIMIT", 100000));
