@@ -153,11 +153,13 @@ class kay_member;
     return resent;
   endfunction
 
-  function void on_abort(int chunk);
+  // Returns 1 when the chunk is sent again
+  function bit on_abort(int chunk);
     touch(chunk);
     abort_seen++;
-    if (waiting(chunk) && !has_queued(chunk))
-      void'(queue(chunk, now + $urandom_range(abort_delay_max, abort_delay_min), FAULT_NONE, 1, 0));
+    if (!waiting(chunk) || has_queued(chunk)) return 0;
+    void'(queue(chunk, now + $urandom_range(abort_delay_max, abort_delay_min), FAULT_NONE, 1, 0));
+    return 1;
   endfunction
 
   function void on_draining(int chunk);

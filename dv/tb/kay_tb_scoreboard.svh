@@ -281,7 +281,13 @@ class kay_scoreboard;
         all_chunk_times[group].push_back(now);
       end
       else member.on_busy(chunk);
-      `KAY_OP_NACK_ABORT: member.on_abort(chunk);
+      // The good copy of an all-gather chunk may already be accepted when a
+      // faulted copy is answered, so the resend may be late
+      `KAY_OP_NACK_ABORT:
+      if (member.on_abort(chunk) && member.cfg.gather()) begin
+        model.repeats[packet.port]++;
+        model.group_repeats[group]++;
+      end
       default: member.on_draining(chunk);
     endcase
   endfunction
