@@ -1288,7 +1288,7 @@ top_coll_owner         8 ports       Non-owner all-gather copies dropped as rank
                                      the window refused busy and a copy of a finished chunk dropped as late in each
                                      collective; groups of one, two and three members of both
 top_coll_wrap          8 ports       Both collectives with three and eight members over the wrap from 65,535 to 0
-top_coll_wide          Default       Both collectives with all 64 ranks, 64 chunks
+top_coll_wide          Default       Both collectives with all 64 ranks, 16 chunks
 top_coll_refusals      Reduced       LOAD refused for collective 3, a reduce-scatter leaf, an all-gather root with a
                                      child, ranks other than 0 to N - 1, an all-gather maximum and an exact all-gather
                                      group, each beside the same context that must be taken

@@ -1757,10 +1757,10 @@ def collective_scenario(name, opts, rng):
                     out_scale=-3, count=lanes + 3, quota=4)
 
     elif name == "coll_wide":
-        # Every rank of the build, each owning one chunk or more
+        # Every rank of the build, with room for every chunk of both groups
         for coll in (SCATTER, GATHER):
             add(coll, members, out_fmt=FP32 if coll == SCATTER else E4M3, out_scale=0 if coll == SCATTER else -3,
-                count=lanes, quota=min(4, slots))
+                count=lanes, quota=slots // 2)
 
     return groups
 
