@@ -96,7 +96,7 @@ class kay_test_owner extends kay_test;
     chunk = gather.chunk_at(gather.ranks.size() % gather.chunks);
     member = env.member(gather.gid, gather.owner(chunk));
     read_reason(`KAY_RSN_LATE, earlier);
-    member.plan(chunk, now);
+    foreach (gather.ranks[slot]) env.member(gather.gid, gather.ranks[slot]).plan(chunk, now);
     void'(member.queue(chunk, now, FAULT_DUPLICATE, 0, 1));
     wait_group_chunk(gather, chunk, 5000);
     wait_sent();
