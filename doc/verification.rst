@@ -1061,6 +1061,28 @@ E4M3 groups with the same 32 chunks in flight (SLOTS 32, quota 2) at skew 800 ga
 The soak passed with 2,440 results, none wrong.
 The highest fill of the egress queues, read from their level signals out of reset in the same run, was 64 of 128 beats of the result queue and 1 of 8 reply entries in the throughput run, 64 beats and 2 entries with every member corrupting 2%, and 96 beats and 8 entries in the soak, whose held ports fill the reply queue by design.
 
+The reduce-scatter and all-gather targets, measured with ``make test-long`` on commit ``7214026``, which holds the collective RTL, are listed in the following table.
+
+=================  =========================================================================  ======  ===
+Target             Measured                                                                   Limit   Met
+=================  =========================================================================  ======  ===
+Throughput,        9,374 of 9,401 offered packets accepted in 20,364 cycles (99.71%)          >= 97%  yes
+reduce-scatter
+All-gather         157,828 of 158,168 result beats delivered in 20,064 cycles (99.79%), with  >= 97%  yes
+                   1,163 of 1,163 offered contributions accepted
+Latency,           45 cycles for a lone final contribution to the owner's port                <= 64   yes
+reduce-scatter
+Latency,           45 cycles to every member's port                                           <= 64   yes
+all-gather
+=================  =========================================================================  ======  ===
+
+The all-gather figures reported without a limit were taken in the same runs.
+With random gaps at the same mean rate, 151,665 of 153,000 result beats were delivered (99.13%), and 1,125 of 2,172 offered contributions were accepted, the others refused busy.
+With every member sending back to back, 155,402 of 157,216 result beats were delivered (98.85%), and 1,156 of 5,577 offered contributions were accepted, which keeps the egress ports 97.9% busy.
+With 2% of packets corrupted (58 of 3,453 offered packets, 1.68%), 148,013 of 149,600 result beats were delivered (98.94%) and 1,100 of the offered contributions were accepted, 2,295 refused busy.
+The 40 contributions dropped as errored, length or keep were each answered with an abort NACK, no result was wrong, and every chunk reached every member.
+The result queues peaked at 64 of 128 beats in every all-gather run.
+
 8. Open cases
 =============
 
