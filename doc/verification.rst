@@ -709,7 +709,20 @@ top_perf_latency_formats       As top_perf_latency for each of the six input for
 top_perf_throughput_exact      As top_perf_throughput with every group an exact E5M2 sum group and skew up to 400 cycles
 top_perf_throughput_exact_800  The same with skew up to 800 cycles, reported without a limit (``+REPORT_ONLY``)
 top_perf_latency_exact         As top_perf_latency with both groups exact E5M2 sum groups
+top_perf_throughput_scatter    As top_perf_throughput with every group a reduce-scatter group of ranks 0 to 7
+top_perf_gather                Result beats delivered over N result packets for every contribution accepted in 20,000 cycles, for one all-gather group of eight with one member per port and quota 16, each member sending one 2,048-element E4M3 chunk it owns in every 136 cycles at a random offset within the period, skew up to 400 cycles, output scale 0 and the egress open
+top_perf_gather_gaps           The same with random gaps between a member's chunks whose mean keeps one chunk per 136 cycles, reported without a limit
+top_perf_gather_flood          The same with every member sending back to back with up to eight chunks open, held back by busy NACKs, reported without a limit
+top_perf_gather_corrupt        As top_perf_gather with 2% of packets corrupted and a resend after 1,000 cycles without an answer, reported without a limit; no result may be wrong and every chunk must complete
+top_perf_latency_scatter       Cycles from the last beat of a reduce-scatter chunk's final contribution, 200 cycles after the others, to the first result beat on the owner's port, with each rank sending last in turn
+top_perf_latency_gather        Cycles from the last beat of an all-gather chunk's contribution to the first result beat on every member port
 =============================  ========================================================================================
+
+At eight members and one chunk per member every 136 cycles, each egress port must send eight 17-beat result packets in every 136 cycles, which is its line rate.
+The all-gather tests count the result beats that leave the egress ports.
+The members send nothing new after 20,000 cycles, and a result beat counts as delivered when it leaves within 64 cycles (the latency limit) of the last beat of the last contribution.
+The accepted counters are read 300 cycles after that beat, and every accepted contribution owes N result packets.
+The same runs also report the contributions accepted and refused busy.
 
 6. Cover points
 ===============
@@ -1048,6 +1061,28 @@ E4M3 groups with the same 32 chunks in flight (SLOTS 32, quota 2) at skew 800 ga
 The soak passed with 2,440 results, none wrong.
 The highest fill of the egress queues, read from their level signals out of reset in the same run, was 64 of 128 beats of the result queue and 1 of 8 reply entries in the throughput run, 64 beats and 2 entries with every member corrupting 2%, and 96 beats and 8 entries in the soak, whose held ports fill the reply queue by design.
 
+The reduce-scatter and all-gather targets, measured with ``make test-long`` on commit ``7214026``, which holds the collective RTL, are listed in the following table.
+
+=================  =========================================================================  ======  ===
+Target             Measured                                                                   Limit   Met
+=================  =========================================================================  ======  ===
+Throughput,        9,374 of 9,401 offered packets accepted in 20,364 cycles (99.71%)          >= 97%  yes
+reduce-scatter
+All-gather         157,828 of 158,168 result beats delivered in 20,064 cycles (99.79%), with  >= 97%  yes
+                   1,163 of 1,163 offered contributions accepted
+Latency,           45 cycles for a lone final contribution to the owner's port                <= 64   yes
+reduce-scatter
+Latency,           45 cycles to every member's port                                           <= 64   yes
+all-gather
+=================  =========================================================================  ======  ===
+
+The all-gather figures reported without a limit were taken in the same runs.
+With random gaps at the same mean rate, 151,665 of 153,000 result beats were delivered (99.13%), and 1,125 of 2,172 offered contributions were accepted, the others refused busy.
+With every member sending back to back, 155,402 of 157,216 result beats were delivered (98.85%), and 1,156 of 5,577 offered contributions were accepted, which keeps the egress ports 97.9% busy.
+With 2% of packets corrupted (58 of 3,453 offered packets, 1.68%), 148,013 of 149,600 result beats were delivered (98.94%) and 1,100 of the offered contributions were accepted, 2,295 refused busy.
+The 40 contributions dropped as errored, length or keep were each answered with an abort NACK, no result was wrong, and every chunk reached every member.
+The result queues peaked at 64 of 128 beats in every all-gather run.
+
 8. Open cases
 =============
 
@@ -1212,3 +1247,106 @@ Latency, root members              244 to 1,055 cycles, mean 538        245 cycl
 
 Under load, the partials sent include resends after busy NACKs, which the root sends while its slots are in use, so the chunks themselves cross the parent links at 3.5 per 1,000 cycles at each leaf.
 The two members on a leaf port receive their results one after the other, rank 1 about 26 cycles after rank 0.
+
+10. Reduce-scatter and all-gather
+=================================
+
+The collective of a group is loaded by the host model in CFG2 bits 9:8, and every contribution carries it in header bits 79:78.
+The scoreboard checks the coll field of every packet the engine sends (results, NACKs and status packets) against the loaded collective, and bits 127:80 against zero.
+The model judges a contribution whose coll field differs from its group's as format, and an all-gather contribution from a rank that does not own the chunk as rank, ahead of the format check.
+The owner of chunk c is rank c mod N on the 16-bit chunk number, in the model, the scenario and the generator alike, and the tests, the generator and the host load only groups of ranks 0 to N - 1 with these collectives.
+The tests are in ``dv/tb/kay_tb_tests_coll.svh`` and ``dv/tb/collectives.list``.
+
+10.1 Members and delivery
+-------------------------
+
+In a reduce-scatter group every member sends every chunk, as in allreduce.
+In an all-gather group a member plans every chunk but sends only the chunks it owns, and waits for the result of the others.
+A member resends after an abort NACK as in allreduce, so the abort NACK that answers a faulted all-gather contribution makes the owner send the chunk again.
+
+A reduce-scatter result reaches the owner alone, so the other members learn of it from the testbench.
+When the owner's result is seen, the scoreboard marks the chunk finished at every other member of the group, which cancels their queued resends, and a member that never sees its chunk finished holds the test's end as in allreduce.
+The model checks each packet's destination against the following table when it appears, and fails the test at once on any other.
+
+==============  ===========================  ========================  ===========================================
+Collective      Result                       Abort NACK                At the end of the test
+==============  ===========================  ========================  ===========================================
+Reduce-scatter  The owner only, once         Every member, each the    A chunk with a result has exactly one, and
+                                             same number of times      every member sent a copy before it
+All-gather      Every member, once each      The owner only, each      A chunk with a result has one per member,
+                                             answering one faulted     and the owner sent a copy before the first
+                                             contribution of its port
+==============  ===========================  ========================  ===========================================
+
+An all-gather contribution dropped as errored, length or keep, without tuser on its header beat and with a header that passes the protocol, group, rank and format checks, is recorded as a fault answer due on its port.
+Each abort NACK of an all-gather chunk must match the oldest such record of its port with the same group, chunk and rank.
+At the end, a record left without its abort NACK must be followed by an all-chunks busy NACK of its group on its port, which stands in for an answer without a NACK credit, and a port may show all-chunks busy NACKs without a busy refusal only while such a record is open.
+A record whose group was changing state at its lookup may go unanswered.
+
+The counter checks of section 2 count the contributors of a chunk, not its result packets, when its first result appears.
+These are every member for allreduce and reduce-scatter, and the owner alone for all-gather, so the accepted counters of a port and of a group stay within the same bounds as before.
+
+10.2 Expected values
+--------------------
+
+A reduce-scatter chunk is generated and expected exactly as an allreduce chunk, in every format and operator and for exact groups.
+An all-gather entry holds a row for every member, generated member by member, because the owner of a chunk depends on its number.
+Each row is expected on its own at key entry x N + member, with its saturated and range flags, and the scoreboard reads the key of the chunk's owner.
+The expected value is the row's upcast of interface section 6.1, taken through the one-member sum of section 6.2 and the downcast of sections 6.3 and 6.4 by the generator's own code, so it is one word and is compared bit for bit.
+
+The round-trip groups load the same input and output format with an output scale of minus the input scale.
+Their rows hold every fp8 code, or for FP16 and BF16 the zeros, infinities, NaN codes of both signs and several payloads, the subnormal and normal edges and the codes beside 2^-126 and 2^128 after the input scale, among random codes.
+Before it writes any file, the generator checks each returned element against the round-trip table of interface section 5.9, with the NaN of the format taken from section 6.3 and a clamped BF16 element taken as an ml_dtypes cast of fp32's largest value times 2^out_scale, and checks that the range flag is set exactly when an element was flushed or clamped.
+
+The generator's ``--collectives`` option makes the groups of any scenario reduce-scatter, all-gather or every third one of each (mixed), and renumbers their ranks from 0 with the same ports.
+A group that would be an all-gather group with another operator than sum, or exact, is made a reduce-scatter group instead.
+
+10.3 Tests
+----------
+
+The tests of ``dv/tb/collectives.list`` are listed in the following table.
+The reduced build is PORTS 2, LANES 32, SLOTS 8 and MAX_MEMBERS 8.
+
+=====================  ============  ================================================================================
+Test                   Build         Checks
+=====================  ============  ================================================================================
+top_scatter_formats    Reduced       Reduce-scatter with every input and output format and both policies, at scales
+                                     where elements and sums overflow, with random, overflowing, special and zero data
+top_gather_formats     Reduced       The same for all-gather, each result bit for bit with its flags
+top_scatter_operators  Reduced       Reduce-scatter minimum and maximum of every input format, and exact E5M2 groups
+                                     of every output format with ties and the largest values
+top_gather_round_trip  Reduced       The all-gather round trip of E4M3, E5M2, FP16 and BF16, BF16 at input scales
+                                     that put both fp32 range edges inside the format
+top_coll_default       Default       Each input format once per collective, two chunks per group
+top_coll_owner         8 ports       Non-owner all-gather copies dropped as rank on their ports and in the group's
+                                     fault counter; reduce-scatter results to the owner on each port; a chunk beyond
+                                     the window refused busy and a copy of a finished chunk dropped as late in each
+                                     collective; groups of one, two and three members of both
+top_coll_wrap          8 ports       Both collectives with three and eight members over the wrap from 65,535 to 0
+top_coll_wide          Default       Both collectives with all 64 ranks, 16 chunks
+top_coll_refusals      Reduced       LOAD refused for collective 3, a reduce-scatter leaf, an all-gather root with a
+                                     child, ranks other than 0 to N - 1, an all-gather maximum and an exact all-gather
+                                     group, each beside the same context that must be taken
+top_coll_mismatch      8 ports       Copies with another coll code and another entry's data, counted as format per
+                                     port and per group, in allreduce, reduce-scatter and all-gather groups
+=====================  ============  ================================================================================
+
+10.4 Cover points
+-----------------
+
+The collective cover points are covergroups of ``dv/tb/kay_tb_cover.svh``, listed in the following table.
+
+==============================================  ==============================================================  ======================================
+Point                                           Meaning                                                         Tests
+==============================================  ==============================================================  ======================================
+``kay_cover_collectives.outcome``               Reduce-scatter result, abort, busy, late and rank drop;         top_coll_owner, top_coll_mismatch and
+                                                all-gather result, busy, late, rank drop, fault answer, and     the fault tests
+                                                an all-chunks busy NACK while a fault answer is due
+``kay_cover_owner.collective_members``          A completed chunk of each collective with 1, 2, 3 and 64        top_coll_owner, top_coll_wide
+                                                members
+``kay_cover_wrap.collective_members``           Chunk 0 completed after chunk 65,535 in each collective with    top_coll_wrap
+                                                3 and 8 members
+``kay_cover_scatter_ports.scatter_port``        A reduce-scatter result on each port                            top_coll_owner
+``kay_cover_refusals.refusal_point``            Each LOAD refusal of interface section 9.2 for the collectives  top_coll_refusals
+``kay_cover_mismatch.mismatch_collective``      A format drop for the coll field in a group of each collective  top_coll_mismatch
+==============================================  ==============================================================  ======================================
