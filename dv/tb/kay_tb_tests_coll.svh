@@ -329,6 +329,6 @@ function automatic kay_test kay_test_create_collectives(string name, kay_env env
       coll_mismatch = new(env);
       return coll_mismatch;
     end
-    default: return null;
+    default: return kay_test_create_coll_faults(name, env);
   endcase
 endfunction
