@@ -41,5 +41,6 @@ package kay_tb_pkg;
 `include "kay_tb_tests_formats.svh"
 `include "kay_tb_tests_exact.svh"
 `include "kay_tb_tests_coll.svh"
+`include "kay_tb_tests_coll_faults.svh"
 
 endpackage
