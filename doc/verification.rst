@@ -1315,3 +1315,67 @@ Point                                           Meaning                         
 ``kay_cover_refusals.refusal_point``            Each LOAD refusal of interface section 9.2 for the collectives  top_coll_refusals
 ``kay_cover_mismatch.mismatch_collective``      A format drop for the coll field in a group of each collective  top_coll_mismatch
 ==============================================  ==============================================================  ======================================
+
+10.5 Faults, aborts and teardown
+--------------------------------
+
+The fault, memory-error and teardown tests of the collectives are in ``dv/tb/kay_tb_tests_coll_faults.svh`` and ``dv/tb/coll_faults.list``, and are listed in the following table.
+
+=================  ============  ================================================================================
+Test               Build         Checks
+=================  ============  ================================================================================
+top_gather_faults  Reduced       The owner's first send of an all-gather chunk with tuser on each beat, one
+                                 payload beat short or extra, count 0 or above 16 x LANES, or a header, middle or
+                                 tail keep fault, on a chunk owned on each port; one abort NACK to the owner for
+                                 each, none for tuser on the header beat, and the chunk completing once from the
+                                 owner's resend; the port's drop and abort_sent counters and the group's fault,
+                                 accepted, completed and aborted counters at each step; faults whose header fails
+                                 a later check counted without an answer; an answered fault holding no slot of a
+                                 quota-1 group; ten faults behind port 0's held egress
+top_scatter_abort  8 ports       One member of every other chunk of three reduce-scatter groups held past the
+                                 1,500-cycle timeout, the owner in half of them; each abort NACK to every member,
+                                 and one result, to the owner, after the last abort
+top_coll_ecc       8 ports       Double-bit flips in the accumulator and the result of an all-gather chunk and of a
+                                 reduce-scatter chunk
+top_coll_teardown  8 ports       One group of each collective torn down with chunks open, loaded again past the
+                                 last job's chunks, with stale copies of that job after the load; then a reset with
+                                 chunks of every collective in flight and a full run
+top_coll_mixed     8 ports       Allreduce, reduce-scatter and all-gather groups of the six input formats, skew up
+                                 to 400 cycles, open, random and long-hold egress by port, ingress gaps, 2% of
+                                 packets corrupted, timeout 1,500
+=================  ============  ================================================================================
+
+The all-gather fault steps run one chunk at a time, in chunk order so that the window's base follows them.
+A fault with tuser on the header beat gets no answer, so its owner sends the chunk again 400 cycles after its last send, and the step checks that no abort NACK left.
+The faults that must go unanswered because their header fails a later check are tuser from a member that does not own the chunk, a tail keep fault with the other format, a short packet with another coll code and tuser in a group that is not loaded.
+The quota step uses a one-slot all-gather group.
+The owner of the first chunk sends it with tuser on its last beat and holds its resend for 1,500 cycles, and the other member's chunk must then be taken without a busy refusal and complete before that resend.
+
+In the held-port step, port 0's egress is held while the owners on port 0 send ten faulted contributions to ten chunks.
+Ingress port 0 must not stall for more than 64 cycles, and the port's errored counter and the group's fault counter must count all ten during the hold.
+After the release, port 0's abort_sent counter must rise by exactly eight, one for each NACK credit, and the two faults left without a credit must bring exactly one all-chunks busy NACK to each member of the group on port 0.
+Every chunk then completes from the owners' resends.
+
+The memory-error steps of top_coll_ecc are listed in the following table.
+Each flip is placed in bank 1 by the testbench's array taps of section 5.
+An accumulator flip lands in the half of the array that holds the chunk's slot, whose parity is not seen at the ports, so the test arms one half and moves to the other when a chunk's write missed it, for up to four chunks.
+
+==========================  ==========================================================================================
+Flip                        Expected
+==========================  ==========================================================================================
+All-gather accumulator      Never read, because the chunk's one write completes it: no abort NACK, no ECC count or
+                            interrupt cause, no tuser, the result right
+All-gather result           Every member's packet with tuser on its last beat and the ecc_error flag as interface
+                            section 4.4 allows, one ECC_UNCORR count for each port that has members, ecc_uncorr and
+                            first_error set, a capture of kind 1, no abort NACK
+Reduce-scatter result       The owner's packet alone with tuser, one to as many ECC_UNCORR counts as ports with
+                            members, no abort NACK
+Reduce-scatter accumulator  The chunk aborted when the second member's add reads the word, one abort NACK to every
+                            member, and the owner's result right after the resends
+==========================  ==========================================================================================
+
+Interface section 7 has every port with members read its own copy of a slot's result, and section 5.9 sends a reduce-scatter result to the owner alone, so whether a port without the owner reads a copy is open, and the reduce-scatter result step takes either count.
+
+In top_coll_teardown the torn groups are loaded again with their base 100 chunks past the last job's last chunk.
+Each chunk number of the last job is sent again by every sender of that chunk (every member in allreduce and reduce-scatter, the owner in all-gather) within 400 cycles of the load, among the new job's first sends.
+Each of these copies falls before the new base, so each port's late counter and each group's redundant counter must rise by exactly the stale copies sent, and every result of the new job must match the new job's expected values.
