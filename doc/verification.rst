@@ -1331,12 +1331,12 @@ top_gather_faults  Reduced       The owner's first send of an all-gather chunk w
                                  owner's resend; the port's drop and abort_sent counters and the group's fault,
                                  accepted, completed and aborted counters at each step; faults whose header fails
                                  a later check counted without an answer; an answered fault holding no slot of a
-                                 quota-1 group; ten faults behind port 0's held egress
+                                 quota-1 group; twelve faults behind port 0's held egress
 top_scatter_abort  8 ports       One member of every other chunk of three reduce-scatter groups held past the
                                  1,500-cycle timeout, the owner in half of them; each abort NACK to every member,
                                  and one result, to the owner, after the last abort
-top_coll_ecc       8 ports       Double-bit flips in the accumulator and the result of an all-gather chunk and of a
-                                 reduce-scatter chunk
+top_coll_ecc       8 ports       Double-bit flips in the accumulator and the result of all-gather chunks and of
+                                 reduce-scatter chunks
 top_coll_teardown  8 ports       One group of each collective torn down with chunks open, loaded again past the
                                  last job's chunks, with stale copies of that job after the load; then a reset with
                                  chunks of every collective in flight and a full run
@@ -1351,23 +1351,26 @@ The faults that must go unanswered because their header fails a later check are 
 The quota step uses a one-slot all-gather group.
 The owner of the first chunk sends it with tuser on its last beat and holds its resend for 1,500 cycles, and the other member's chunk must then be taken without a busy refusal and complete before that resend.
 
-In the held-port step, port 0's egress is held while the owners on port 0 send ten faulted contributions to ten chunks.
-Ingress port 0 must not stall for more than 64 cycles, and the port's errored counter and the group's fault counter must count all ten during the hold.
-After the release, port 0's abort_sent counter must rise by exactly eight, one for each NACK credit, and the two faults left without a credit must bring exactly one all-chunks busy NACK to each member of the group on port 0.
+In the held-port step, port 0's egress is held while the owners on port 0 send twelve faulted contributions to twelve chunks.
+Ingress port 0 must not stall for more than 64 cycles, and the port's errored counter and the group's fault counter must count all twelve during the hold.
+After the release, port 0's abort_sent counter must rise by exactly eight, one for each NACK credit, and the four faults left without a credit must bring one all-chunks busy NACK to each member of the group on port 0, as interface section 5.3 states, so four in all.
 Every chunk then completes from the owners' resends.
 
 The memory-error steps of top_coll_ecc are listed in the following table.
 Each flip is placed in bank 1 by the testbench's array taps of section 5.
-An accumulator flip lands in the half of the array that holds the chunk's slot, whose parity is not seen at the ports, so the test arms one half and moves to the other when a chunk's write missed it, for up to four chunks.
+The scenario is shared_port with the groups made allreduce, reduce-scatter and all-gather in turn, so the all-gather group has several members on each of three ports and the reduce-scatter group eight members on two.
+An accumulator flip lands in the half of the array that holds the chunk's slot, whose parity is not seen at the ports.
+For the reduce-scatter step the test arms one half before the first member's send and moves to the other when that write missed it, for up to four chunks.
 
 ==========================  ==========================================================================================
 Flip                        Expected
 ==========================  ==========================================================================================
-All-gather accumulator      Never read, because the chunk's one write completes it: no abort NACK, no ECC count or
-                            interrupt cause, no tuser, the result right
-All-gather result           Every member's packet with tuser on its last beat and the ecc_error flag as interface
-                            section 4.4 allows, one ECC_UNCORR count for each port that has members, ecc_uncorr and
-                            first_error set, a capture of kind 1, no abort NACK
+All-gather accumulator      Armed in the even half for one chunk and in the odd half for the next; never seen,
+                            because the chunk's one contribution completes it without reading a word: no abort
+                            NACK, no ECC count or interrupt cause, no tuser, the results right
+All-gather result           Every member's packet with tuser on its last beat, and the ecc_error flag on every one
+                            but at most the first of each port's copy, one ECC_UNCORR count for each port that has
+                            members, ecc_uncorr and first_error set, a capture of kind 1, no abort NACK
 Reduce-scatter result       The owner's packet alone with tuser, one to as many ECC_UNCORR counts as ports with
                             members, no abort NACK
 Reduce-scatter accumulator  The chunk aborted when the second member's add reads the word, one abort NACK to every

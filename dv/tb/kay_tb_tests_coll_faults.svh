@@ -273,7 +273,7 @@ class kay_test_gather_faults extends kay_test_coll_faults;
     cycles(100);
     foreach (pair.ranks[slot]) env.member(pair.gid, pair.ranks[slot]).plan(second, now);
     wait_settled(pair, second, 1000);
-    if (!lagging.waiting(first)) env.fail($sformatf("group %0d chunk %0d done prior its held resend", pair.gid, first));
+    if (!lagging.waiting(first)) env.fail($sformatf("group %0d chunk %0d done before its held resend", pair.gid, first));
     wait_settled(pair, first, 5000);
     lagging.abort_delay_min = 2;
     lagging.abort_delay_max = 40;
@@ -286,7 +286,7 @@ class kay_test_gather_faults extends kay_test_coll_faults;
   // credits, later ones mark the group, and the release brings eight abort
   // NACKs and one all-chunks busy NACK for each member on the port
   task credits_run_out();
-    int faults = CREDITS + 2;
+    int faults = CREDITS + 4;
     int prior[MAX_PORTS][COUNTERS];
     int later[COUNTERS];
     int group_before[GROUP_COUNTERS];
@@ -334,8 +334,8 @@ class kay_test_gather_faults extends kay_test_coll_faults;
                          prior[0][`KAY_CNT_ABORT_SENT], later[`KAY_CNT_ABORT_SENT], CREDITS));
     marks = (env.model.all_chunk_seen.exists(key) ? env.model.all_chunk_seen[key].size() : 0) - marks_before;
     if (marks != members_held)
-      env.fail($sformatf("held credits: %0d all-chunks busy NACKs on port 0, expected one for each of %0d members",
-                         marks, members_held));
+      env.fail($sformatf("held credits: %0d all-chunks busy NACKs on port 0 after %0d faults without a credit, expected one for each of %0d members",
+                         marks, faults - CREDITS, members_held));
     $display("gather faults: %0d faults behind held port 0, ingress stalled at most %0d cycles", faults, stalled);
   endtask
 
@@ -417,7 +417,7 @@ class kay_test_scatter_abort extends kay_test_coll_faults;
     finish_traffic(400000);
 
     // Every member got each abort NACK, and the owner alone the result
-    // later the last of them
+    // after the last of them
     foreach (held_chunk[index]) begin
       kay_group_cfg cfg = held_cfg[index];
       int key = cfg.gid * 65536 + held_chunk[index];
@@ -443,7 +443,7 @@ class kay_test_scatter_abort extends kay_test_coll_faults;
         env.fail($sformatf("group %0d chunk %0d: %0d results, expected one to owner rank %0d", cfg.gid,
                            held_chunk[index], record.results_total, owner));
       else if (rounds > 0 && record.first_result_time <= record.round_time[rounds-1])
-        env.fail($sformatf("group %0d chunk %0d: result at cycle %0d, prior the abort NACKs of cycle %0d", cfg.gid,
+        env.fail($sformatf("group %0d chunk %0d: result at cycle %0d, before the abort NACKs of cycle %0d", cfg.gid,
                            held_chunk[index], record.first_result_time, record.round_time[rounds-1]));
     end
     $display("scatter abort: %0d chunks held back (the owner in %0d), %0d abort NACKs, %0d results",
@@ -478,8 +478,8 @@ class kay_test_coll_ecc extends kay_test_coll_faults;
 
   // The accumulator flip lands on the half of the array that the chunk's
   // slot uses, which the test cannot choose, so the flip is armed on one half
-  // and moved to the other when a chunk's write missed it. Returns the chunk
-  // whose write took it, the others having completed untouched.
+  // and moved to the other when the lead's write missed it. Returns the chunk
+  // whose first write took it, the others having completed untouched.
   task arm_accumulator(kay_group_cfg cfg, kay_member lead, output int chunk);
     int half = 0;
     chunk = -1;
@@ -489,8 +489,7 @@ class kay_test_coll_ecc extends kay_test_coll_faults;
       flip_acc_bits = 2;
       flip_acc_half = half;
       flip_acc_bank = BANK;
-      if (lead != null) lead.plan(candidate, now);
-      else foreach (cfg.ranks[slot]) env.member(cfg.gid, cfg.ranks[slot]).plan(candidate, now);
+      lead.plan(candidate, now);
       cycles(300);
       if (flips_done > flips) begin
         chunk = candidate;
@@ -518,6 +517,8 @@ class kay_test_coll_ecc extends kay_test_coll_faults;
     int aborts;
     int chunk;
     int flips;
+    int placed = 0;
+    int flagged;
 
     if (gather == null || scatter == null) return;
     if (scatter.ranks.size() < 2) begin
@@ -531,26 +532,36 @@ class kay_test_coll_ecc extends kay_test_coll_faults;
     env.load_all();
     env.host.write_ok(`KAY_REG_INT_ENABLE, 32'h1C);
 
-    // An all-gather chunk never reads its accumulator words, so a double
-    // flip later its one write is never seen
+    // An all-gather chunk completes on its one contribution without reading
+    // an accumulator word, so a double flip armed on its bank's accumulator,
+    // in either half, is never seen: the flip lands on a word that is never
+    // read, or on no word when the chunk writes none
     ecc_counters(corrected[0], uncorrected[0]);
     aborts = env.sb.nacks[`KAY_OP_NACK_ABORT];
-    arm_accumulator(gather, null, chunk);
-    if (chunk >= 0) begin
+    for (int half = 0; half < 2; half++) begin
+      flips = flips_done;
+      chunk = take_chunk(gather);
+      flip_acc_bits = 2;
+      flip_acc_half = half;
+      flip_acc_bank = BANK;
+      foreach (gather.ranks[slot]) env.member(gather.gid, gather.ranks[slot]).plan(chunk, now);
       wait_settled(gather, chunk, 5000);
       cycles(200);
-      ecc_counters(corrected[1], uncorrected[1]);
-      env.host.read_ok(`KAY_REG_INT_STATUS, causes);
-      if (corrected[1] != corrected[0] || uncorrected[1] != uncorrected[0] || causes[`KAY_INT_ECC_UNCORR] ||
-          causes[`KAY_INT_ECC_CORR])
-        env.fail($sformatf("all-gather accumulator flip: ECC_CORR %0d to %0d, ECC_UNCORR %0d to %0d, INT_STATUS %08h",
-                           corrected[0], corrected[1], uncorrected[0], uncorrected[1], causes));
+      flip_acc_bank = -1;
+      placed += flips_done - flips;
       if (errored_packets(gather, chunk) > 0)
-        env.fail($sformatf("all-gather accumulator flip: %0d result packets with tuser",
-                           errored_packets(gather, chunk)));
+        env.fail($sformatf("all-gather accumulator flip: %0d result packets of chunk %0d with tuser",
+                           errored_packets(gather, chunk), chunk));
     end
+    ecc_counters(corrected[1], uncorrected[1]);
+    env.host.read_ok(`KAY_REG_INT_STATUS, causes);
+    if (corrected[1] != corrected[0] || uncorrected[1] != uncorrected[0] || causes[`KAY_INT_ECC_UNCORR] ||
+        causes[`KAY_INT_ECC_CORR])
+      env.fail($sformatf("all-gather accumulator flip: ECC_CORR %0d to %0d, ECC_UNCORR %0d to %0d, INT_STATUS %08h",
+                         corrected[0], corrected[1], uncorrected[0], uncorrected[1], causes));
     if (env.sb.nacks[`KAY_OP_NACK_ABORT] != aborts)
       env.fail($sformatf("all-gather accumulator flip: %0d abort NACKs", env.sb.nacks[`KAY_OP_NACK_ABORT] - aborts));
+    $display("coll ecc: all-gather accumulator flip placed in %0d of 2 chunks, never seen", placed);
 
     // A double flip in an all-gather result: every member's packet leaves
     // with tuser, one error for each port's copy, no abort
@@ -577,9 +588,14 @@ class kay_test_coll_ecc extends kay_test_coll_faults;
       env.fail($sformatf("all-gather result flip: INT_STATUS %08h ERR_INFO %08h", causes, info));
     if (env.sb.nacks[`KAY_OP_NACK_ABORT] != aborts)
       env.fail($sformatf("all-gather result flip: %0d abort NACKs", env.sb.nacks[`KAY_OP_NACK_ABORT] - aborts));
-    $display("coll ecc: all-gather chunk %0d, %0d of %0d packets flagged with ecc_error, ERR_INFO %08h", chunk,
-             env.sb.ecc_flagged_packets.exists(gather.gid * 65536 + chunk) ?
-             env.sb.ecc_flagged_packets[gather.gid*65536+chunk] : 0, gather.ranks.size(), info);
+    // Only the first packet of each port's copy may leave without the flag
+    flagged = env.sb.ecc_flagged_packets.exists(gather.gid * 65536 + chunk) ?
+        env.sb.ecc_flagged_packets[gather.gid*65536+chunk] : 0;
+    if (flagged < gather.ranks.size() - ports_with_members(gather))
+      env.fail($sformatf("all-gather result flip: %0d of %0d packets with the ecc_error flag, %0d ports copy the chunk",
+                         flagged, gather.ranks.size(), ports_with_members(gather)));
+    $display("coll ecc: all-gather chunk %0d, %0d of %0d packets flagged with ecc_error, ERR_INFO %08h", chunk, flagged,
+             gather.ranks.size(), info);
     env.host.write_ok(`KAY_REG_INT_STATUS, 32'h1C);
     clear_capture();
 
@@ -611,7 +627,7 @@ class kay_test_coll_ecc extends kay_test_coll_faults;
     clear_capture();
 
     // A double flip in a reduce-scatter accumulator word aborts the chunk:
-    // an abort NACK to every member, and the owner's result later the resends
+    // an abort NACK to every member, and the owner's result after the resends
     ecc_counters(corrected[0], uncorrected[0]);
     aborts = env.sb.nacks[`KAY_OP_NACK_ABORT];
     arm_accumulator(scatter, env.member(scatter.gid, scatter.ranks[0]), chunk);
@@ -692,7 +708,7 @@ class kay_test_coll_teardown extends kay_test_coll_faults;
     env.drain();
 
     // Loaded again with the base past the last job's chunks; every copy of
-    // that job sent again later the load is late
+    // that job sent again after the load is late
     read_ports(prior);
     for (int port = 0; port < MAX_PORTS; port++) stale_on[port] = 0;
     foreach (torn[index]) begin
@@ -732,7 +748,7 @@ class kay_test_coll_teardown extends kay_test_coll_faults;
       if (cfg.coll != `KAY_COLL_ALLREDUCE && stale_for[cfg.gid] > 0)
         env.sb.cover_collectives.sample(collective_point(cfg.coll, COVER_COLL_LATE));
     end
-    $display("coll teardown: %0d stale copies of the last job dropped as late later the new load", stale);
+    $display("coll teardown: %0d stale copies of the last job dropped as late after the new load", stale);
     env.check_end();
     expect_no_wrong();
 
@@ -744,7 +760,7 @@ class kay_test_coll_teardown extends kay_test_coll_faults;
     results = env.sb.results;
     while (env.sb.results < results + 3) cycles(1);
     for (int wait_cycle = 0; wait_cycle < 1000 && !wires_busy(); wait_cycle++) cycles(1);
-    $display("coll teardown: reset at cycle %0d later %0d results", now, env.sb.results);
+    $display("coll teardown: reset at cycle %0d after %0d results", now, env.sb.results);
     env.reset(reset_cycles);
     cycles(2);
     env.load_all();
