@@ -1353,7 +1353,7 @@ The owner of the first chunk sends it with tuser on its last beat and holds its 
 
 In the held-port step, port 0's egress is held while the owners on port 0 send twelve faulted contributions to twelve chunks.
 Ingress port 0 must not stall for more than 64 cycles, and the port's errored counter and the group's fault counter must count all twelve during the hold.
-After the release, port 0's abort_sent counter must rise by exactly eight, one for each NACK credit, and the four faults left without a credit must bring one all-chunks busy NACK to each member of the group on port 0, as interface section 5.3 states, so four in all.
+After the release, port 0's abort_sent counter must rise by exactly eight, one for each NACK credit, and the four faults left without a credit must bring exactly one all-chunks busy NACK to each of the group's four members on port 0, as interface section 5.3 states.
 Every chunk then completes from the owners' resends.
 
 The memory-error steps of top_coll_ecc are listed in the following table.
