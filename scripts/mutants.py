@@ -57,6 +57,7 @@ UNITS = [
     ("packet buffer", "datapath", "ingress", "kay_pkt_buffer"),
     ("result copy", "datapath", "egress_default", "kay_egress_copy kay_result_xbar"),
     ("rotator", "datapath", "bank_sched", "kay_rotator"),
+    ("chunk owner", "datapath", "owner", "kay_owner"),
 ]
 FILE_UNIT = {f"{name}.v": unit[:3] for unit in UNITS for name in unit[3].split()}
 
