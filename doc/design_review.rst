@@ -223,3 +223,39 @@ ER-4   An exact group with quota 1 needs a pair and is        Hang            LO
        refused busy for ever                                                  miss is busy when the slots in use plus two exceed the      and quota), ``top_exact_busy``
                                                                               quota
 =====  =====================================================  ==============  ==========================================================  ==============================================
+
+10. Reduce-scatter and all-gather
+=================================
+
+The plan's section on reduce-scatter and all-gather with strided chunks was reviewed before design work by one reviewer who had the requirements and the plan.
+The findings are listed in the following table.
+
+=====  =====================================================  ==============  ==========================================================  ==============================================
+Id     Failing case                                           Severity        Fix                                                         Test or run
+=====  =====================================================  ==============  ==========================================================  ==============================================
+CR-1   A reduce-scatter job aborts chunk 10, the group is     Data            Chunks are not renumbered per job: as for allreduce, the    ``top_coll_teardown`` (each collective torn
+       reloaded with chunks numbered from 0, and a stale      corruption      host loads each job's base past the previous job's chunk    down and reloaded, stale resends dropped as
+       resend of the old chunk 10 is added to the new one                     numbers, so a stale resend falls before the base and is     late, every result checked)
+       while the real contribution is dropped as duplicate                    dropped as late (interface, section 5.9)
+CR-2   An all-gather owner's contribution with ``tuser`` on   Hang, lost      An all-gather contribution with a clean, matching header    ``top_gather_faults`` (each fault kind, each
+       a payload beat is dropped silently; no slot, timeout   throughput      that is dropped for ``tuser`` on a later beat, length or    beat, counters, credits exhausted behind a
+       or NACK exists, and the group's window stops at that                   keep is answered at once with an abort NACK that takes a    held port), ``top_perf_gather_corrupt``,
+       chunk                                                                  NACK credit and no slot; a flagged header beat is left to   ``ingress``, ``tracker_*``, ``egress_*``
+                                                                              the member's resend time
+CR-3   With N = 3 the owner list "r, r + N, ..." continued    Contradiction   The owner is c mod N of the 16-bit chunk number, and each   ``top_coll_wrap`` (N = 3 and N = 8 across
+       past 65,535 gives chunk 0 to rank 1 while c mod N      (hang,          member's list restarts at the wrap                          65,535 to 0, both collectives), ``owner``
+       gives rank 0, so contributions after the wrap are      misdelivery)                                                                (every chunk at every N)
+       dropped as rank faults
+CR-4   All-gather at exactly line rate with random gaps       Missed target   The target scenario sends exactly one chunk per member in   ``top_perf_gather`` (the paced scenario),
+       leaves a backlog at the end of the window on about a   (seed           every 136-cycle period at a random offset; random gaps at   ``top_perf_gather_gaps`` (reported without
+       third of the seeds, under 97% delivered                dependent)      line rate are reported without a limit                      a limit)
+CR-5   All-gather of BF16 0x0001 is flushed to +0 with the    Contradiction   Bit-for-bit return covers E4M3, E5M2 and FP16; BF16         ``top_gather_round_trip`` (every format,
+       range flag, against the promise that every finite                      outside fp32's normal range is flushed or clamped with the  BF16 at both range edges, NaN codes, signed
+       element comes back bit for bit                                         range flag, and NaN returns as the format's NaN             zeros)
+=====  =====================================================  ==============  ==========================================================  ==============================================
+
+Two further cases were found while the feature was built.
+An all-gather chunk is completed by the decision that accepts its single contribution, whose op writes the result buffer and reads no accumulator word, so no timeout or uncorrectable accumulator error can abort it.
+The replicator's rule that sends an all-gather abort NACK to the owner alone is therefore reached only by the replicator's unit test (``egress_*``) and its checker, never from the ports, and the top-level test of a double-bit error in an all-gather chunk (``top_coll_ecc``) checks the flagged result to every member instead.
+Allreduce packets were first judged three cycles later than in release 1.3, because every packet waited for its owner, and the changed timing let ``tree_reset_leaf`` fall into the quota cycle of TR-3 and fail; only reduce-scatter and all-gather packets now wait for the owner, so allreduce keeps its released timing and the test passes again.
+
