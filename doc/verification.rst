@@ -635,7 +635,7 @@ top_lost_tlast            A lost tlast on every port, counted once as length, th
 top_reset                 Reset three times in mid-traffic, the first for a single edge, outputs low in reset, a packet on every port and a register read in the first cycle after it, INT_ENABLE cleared
 top_registers             ID, BUILD, STATUS, unmapped SLVERR, ignored strobes, every LOAD refusal, READ back, reserved registers, staging writes behind a command, COUNTER_CLR
 top_control_churn         A spare group loaded, read back and torn down over and over, with read-back of busy groups and counter reads, all under traffic
-top_format_registers      VERSION 0x00000103, CFG2 bits 4 and 5 staged and read back, LOAD of every input format code with FP16 results and of every output format code with MX E4M3 inputs, in_fmt 2 and 7 and out_fmt 5 to 7 refused with cmd_refused and the irq, READ of the three-bit formats over other staged codes, a clear record after each LOAD, and a BF16 LOAD with the CFG2 format bits zero
+top_format_registers      VERSION 0x00000104, CFG2 bits 4 and 5 staged and read back, LOAD of every input format code with FP16 results and of every output format code with MX E4M3 inputs, in_fmt 2 and 7 and out_fmt 5 to 7 refused with cmd_refused and the irq, READ of the three-bit formats over other staged codes, a clear record after each LOAD, and a BF16 LOAD with the CFG2 format bits zero
 top_param_reduced         PORTS 2, LANES 32, SLOTS 8, MAX_MEMBERS 8
 top_param_ports2          PORTS 2 with random egress
 top_param_slots64         SLOTS 64, quota 16, skew up to 600 cycles
@@ -682,7 +682,7 @@ top_exact_busy            At PORTS 2 and SLOTS 8, ordinary chunks leave one free
 top_exact_reuse           At PORTS 2 and SLOTS 8, exact chunks in pairs last held by two ordinary chunks, ordinary chunks in both halves of freed exact pairs, and a mixed sequence with an exact miss beside a half-used pair, every result checked
 top_exact_ecc             A single-bit and then a double-bit flip in the even and in the odd half of an exact chunk's accumulator word: corrected and counted, or counted, captured and aborted with a right result after the resend
 top_exact_teardown        Teardown of an exact and an ordinary group with exact chunks waiting, both loaded again at new bases and run; reset with exact chunks waiting, then SLOTS/2 exact chunks of one group at once and the next one refused
-top_exact_registers       VERSION 0x00000103, CFG2 bit 6 staged and read back, LOAD with the exact flag refused for every other input format, for minimum and maximum and for quota 1, each context taken without the flag, exact E5M2 sums taken in every output format at quota 2 and SLOTS, READ of every group's CFG2 over another staged value
+top_exact_registers       VERSION 0x00000104, CFG2 bits 6, 8 and 9 staged and read back, LOAD with the exact flag refused for every other input format, for minimum and maximum and for quota 1, each context taken without the flag, exact E5M2 sums taken in every output format at quota 2 and SLOTS, READ of every group's CFG2 over another staged value
 top_exact_mismatch        Copies whose exact flag or operator differs from their group's, ahead of the good copies of every chunk of two exact and four other groups, counted as format per port and per group; the good first copies carry an output format in bits 77:75 and are taken
 ========================  =======================================================================================
 

@@ -493,8 +493,8 @@ endclass
 // ----------------------------------------------------------------------------
 
 class kay_test_exact_registers extends kay_test_exact;
-  localparam bit [31:0] VERSION_1_3 = 32'h0000_0103;
-  localparam bit [31:0] CFG2_FIELDS = 32'h73;
+  localparam bit [31:0] VERSION_1_4 = 32'h0000_0104;
+  localparam bit [31:0] CFG2_FIELDS = 32'h373;
   localparam int E5M2 = 1;
 
   kay_group_cfg spare;
@@ -579,13 +579,13 @@ class kay_test_exact_registers extends kay_test_exact;
       spare.port_mask[rank%env.ports][rank] = 1'b1;
     end
 
-    expect_register(`KAY_REG_VERSION, VERSION_1_3, 32'hFFFF_FFFF, "VERSION");
+    expect_register(`KAY_REG_VERSION, VERSION_1_4, 32'hFFFF_FFFF, "VERSION");
     env.host.write_ok(`KAY_REG_INT_ENABLE, 1 << `KAY_INT_CMD_REFUSED);
 
     // Staged CFG2 keeps the exact flag beside the other fields
     for (int code = 0; code < 128; code += 19) begin
       env.host.write_cfg2(code | 32'hFFFF_FF80);
-      expect_register(`KAY_REG_CFG2, code & CFG2_FIELDS, 32'hFFFF_FFFF, "staged CFG2");
+      expect_register(`KAY_REG_CFG2, (code | 32'hFFFF_FF80) & CFG2_FIELDS, 32'hFFFF_FFFF, "staged CFG2");
     end
 
     // Exact with another input format, another operator or quota 1 is
