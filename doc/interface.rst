@@ -334,7 +334,7 @@ An aborted chunk is not marked done, so a resend allocates it again.
 
 A group may hold at most its quota of slots (1 to SLOTS) at a time.
 A slot is held from allocation until it is freed.
-A completed slot is freed after every egress port that has members of the group has copied the result.
+A completed slot is freed after every egress port that has members of the group has copied the result, which for a reduce-scatter chunk is the owner's port alone (section 5.9).
 An aborted slot is freed after its accepted packets have left the accumulator pipeline and its abort NACKs are queued.
 
 A chunk of an exact group takes a pair of slots 2i and 2i + 1, and is known everywhere by its even slot 2i.
@@ -478,9 +478,11 @@ With the same input and output format and an output scale that is the negative o
 Input element           Returned element
 ======================  ========================================================================
 E4M3, E5M2 or FP16      The same bits, for every finite value, signed zero and infinity
-BF16                    The same bits where the scaled value's magnitude is zero or within
-                        2^-126 to the largest finite fp32 value; otherwise flushed to zero of
-                        its sign or clamped to the largest finite value, with the range flag
+BF16                    The same bits for every infinity and signed zero, and for every finite
+                        value whose scaled magnitude lies from 2^-126 to the largest finite fp32
+                        value; a scaled magnitude below 2^-126 returns zero of its sign, and one
+                        of 2^128 or more is clamped to 0x7F7FFFFF by section 6.1 and then scaled
+                        back and rounded by section 6.3, both with the range flag
 Any NaN                 The format's NaN of section 6.3 (E4M3 0x7F, E5M2 0x7E, BF16 0x7FC0,
                         FP16 0x7E00), whatever the NaN's sign and payload
 ======================  ========================================================================

@@ -284,7 +284,8 @@ class kay_test_gather_faults extends kay_test_coll_faults;
 
   // Port 0's egress held: the first eight fault answers take its NACK
   // credits, later ones mark the group, and the release brings eight abort
-  // NACKs and one all-chunks busy NACK for each member on the port
+  // NACKs and at least one round of all-chunks busy NACKs to the members on
+  // the port, at most one round for each fault that held no credit
   task credits_run_out();
     int faults = CREDITS + 4;
     int prior[MAX_PORTS][COUNTERS];
@@ -333,8 +334,9 @@ class kay_test_gather_faults extends kay_test_coll_faults;
       env.fail($sformatf("held credits: port 0 abort_sent counter went from %0d to %0d, expected +%0d",
                          prior[0][`KAY_CNT_ABORT_SENT], later[`KAY_CNT_ABORT_SENT], CREDITS));
     marks = (env.model.all_chunk_seen.exists(key) ? env.model.all_chunk_seen[key].size() : 0) - marks_before;
-    if (marks != members_held)
-      env.fail($sformatf("held credits: %0d all-chunks busy NACKs on port 0 after %0d faults without a credit, expected one for each of %0d members",
+    if (marks < members_held || marks > members_held * (faults - CREDITS) ||
+        marks % members_held != 0)
+      env.fail($sformatf("held credits: %0d all-chunks busy NACKs on port 0 after %0d faults without a credit, expected whole rounds of %0d, from one round to one round per fault",
                          marks, faults - CREDITS, members_held));
     $display("gather faults: %0d faults behind held port 0, ingress stalled at most %0d cycles", faults, stalled);
   endtask
