@@ -45,7 +45,8 @@ KI-16  Some proofs are bounded or small        The completion tree states are pr
                                                in release mode) is proved at 16 groups, one block of the
                                                candidate search, so the 2,048-cycle figure for 256 groups is
                                                extrapolated; the work port's ``a_slot_order`` and queue bound
-                                               are proved unbounded (doc/formal.rst)
+                                               are proved unbounded; the replicator's owner-only delivery of
+                                               reduce-scatter results is proved to depth 16 (doc/formal.rst)
 KI-18  The second mutant draw is not half      Only 16 datapath lines were added after the first draw, one of
        datapath                                which does not build, so the added rows are 20 control and 15
                                                datapath
@@ -77,10 +78,14 @@ KI-26  Exact throughput collapses past the     An exact chunk holds a pair of sl
 KI-27  Latency with all members in one cycle   The three conversion stages that every result passes (ER-1) raise
        is at its limit                         it from 61 to 64 cycles, the limit, for every format and operator
                                                (``make test-long``); a lone final contribution takes 45
-KI-28  The coverage run takes 33 of the        The other 145 tests, 102 of them left out by their points and 43
-       178 tests                               by their builds, hit no line, branch or cover point that these 33
-                                               miss, as compared on commit 1fdad36 (Top-Level Verification
-                                               Plan, section 4.2.1); a later change of the RTL or the tests can
+KI-28  The coverage run leaves out tests      The 145 tests of release 1.3 that the run leaves out, 102 of them
+       whose points were hit by others         by their points and 43 by their builds, hit no line, branch or
+                                               cover point that the others miss, as compared on commit 1fdad36
+                                               (Top-Level Verification Plan, section 4.2.1); the new tests of
+                                               release 1.4 join the run, except three left out by their builds
+                                               (two at the default build and one owner build), and the
+                                               comparison of the two merges was not made again for release 1.4,
+                                               whose RTL changed; a later change of the RTL or the tests can
                                                give a left-out test a point of its own, which the run would then
                                                report as a lower line or branch figure or as a cover point
                                                without a hit, so the comparison must be made again when the RTL
@@ -91,4 +96,29 @@ KI-29  CI takes longer than the aim of half    The CI command took 64 min 1 s on
                                                the half hour that the requirements aim at; the coverage run's
                                                Verilator models and the tests in the simulator take most of it
                                                (Top-Level Verification Plan, section 4.4)
+KI-30  An all-gather abort reaches no port   An all-gather chunk completes in the decision that accepts its one
+                                               contribution, whose op writes the result buffer and reads no
+                                               accumulator word, so no timeout or uncorrectable accumulator error
+                                               can abort it; the replicator's rule that sends an all-gather abort
+                                               NACK to the owner alone is kept and checked by the replicator's
+                                               unit test and checker, but no top-level stimulus reaches it, and
+                                               the top-level test of a double-bit error in an all-gather chunk
+                                               checks the flagged result to every member instead
+KI-31  Two changed units have fewer than two   Among the new lines of release 1.4, the statistics unit has no
+       mutant rows                             one-line statement that the draw can take (its change is one term
+                                               of a multi-line expression) and the lane scheduling unit has one,
+                                               so the sixth draw gives them 0 and 1 rows against the two asked
+KI-32  Short reduce-scatter and all-gather     A reduce-scatter or all-gather packet waits three cycles for its
+       packets are judged later                owner after its lookup, so a packet of one to five payload beats is
+                                               judged one to three cycles later than an allreduce packet, and a
+                                               port's stream of such short packets is taken at four in nine
+                                               cycles; full chunks (16 beats or more) are not affected
+KI-33  The all-gather delivery figure counts   As the specification defines it, the all-gather throughput figure
+       accepted chunks only                    is result beats delivered over the result beats of accepted
+                                               contributions, so contributions refused busy do not lower it; the
+                                               measurements also print accepted over offered contributions
+KI-34  Collective tests at the default build   ``top_coll_default`` sends each input format once per collective
+       are few                                 and ``top_coll_wide`` the 64-member groups; every output format,
+                                               both saturation policies, the operators, the owner rule and the
+                                               faults are tested at the reduced or the eight-port LANES 32 build
 =====  ======================================  ==================================================================
