@@ -118,21 +118,30 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` with the RTL of commit ``8087eb3``, which adds exact accumulation of E5M2 sums in slot pairs to release 1.2, are listed in the following table.
+The results of ``make synth`` with the RTL of release 1.4, which adds reduce-scatter and all-gather groups to release 1.3, are listed in the following table.
+The run started on commit ``b553b87``, and the one later change of the RTL, to ``kay_ingress.v`` in commit ``1ae5eef``, was in place before the ingress and top-level runs began, while the bank and bank scheduler runs hold no ingress logic, so every run of the table is that of the release RTL.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 ``kay_acc_bank``        8           624,819     130,625      312     160,450          +18
-``kay_bank_sched``      1           554,513     74,635       0       74,398           +14
-``kay_ingress``         8           11,473      3,165        0       1,680            +220
-``kay_egress``          8           120,853     19,199       92      23,910           +3
-``kay_inr`` (the rest)  1           555,979     99,857       904     176,527          +5
-Whole                               7,167,652   1,398,404    4,136   1,739,252        +3
+``kay_bank_sched``      1           554,035     74,635       0       74,440           +9
+``kay_ingress``         8           12,650      3,313        0       1,842            +148
+``kay_egress``          8           120,930     19,225       92      23,938           +3
+``kay_inr`` (the rest)  1           557,213     99,941       904     176,701          +27
+Whole                               7,178,440   1,399,880    4,136   1,740,983        +3
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
-The runs of the table and the timing of section 5 took 9 min 29 s on an 8-core machine that other jobs shared, and peaked at 6.8 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target.
+The runs of the table and the timing of section 5 took 41 min 8 s on an 8-core machine that the simulations of other jobs loaded to 40 to 50 runnable processes, and peaked at 6.8 GB of resident memory, as ``/usr/bin/time -v`` measured the whole target.
+
+Against release 1.3 (commit ``8087eb3``), the whole grew by 10,788 cells and 1,476 registers.
+Each ingress gained 1,177 cells and 148 registers, most of them the owner's reciprocal table, its two partial products and its multiply back (microarchitecture, section 4.2), and its worst path, from the lookup response pointer to the pending entries, has 148 ps to spare against 220 ps.
+The top level gained 1,234 cells for the collective in the group table, the LOAD checks, the owner in the completion records and the replicator's owner masks, and its worst path, the lookup arbiter's path to a group-context register file, has 27 ps to spare against 5 ps.
+The bank scheduler's worst path, a lane's ``s1_way_reg`` through the element decode into the upcast's range flag, did not change in logic and has 9 ps to spare against 14 ps, so its estimate moved with the rest of the netlist.
+The banks and the egress keep their release 1.3 worst paths and slacks.
+
+The figures of release 1.3 follow, for the paragraphs below.
 
 Against release 1.2 (commit ``e529aeb``), the whole grew by 3,021,424 cells and 611,619 registers, and the register-file tiles stayed at 4,136.
 Nearly all of the growth is in the eight banks, each of which grew by 376,552 cells and 76,353 registers.
@@ -146,19 +155,20 @@ The egress, whose output-format field adds a multiplexer input to the header, ke
 The bank's worst path is now stage 2 of the exact adder, the upper 41 bits of the count added with the carry of stage 1, with 18 ps to spare.
 Every other path of the bank, the fp32 lanes, the forwarding select and the saturation check included, has more slack than this.
 
-The paths with the least slack of each run are listed in the following table, for the designers of the units.
+The paths with the least slack of each run of release 1.4 are listed in the following table, for the designers of the units.
 
 ======================  ==================================================================  ==========
 Run                     Path                                                                Slack (ps)
 ======================  ==================================================================  ==========
 ``kay_acc_bank``        ``u_exact_add.s1_b_upper_reg`` of a lane through the upper count    +18
                         add into ``u_exact_add.s2_total_reg``
-``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +5
+``kay_inr``             ``lookup_req_valid`` of one ingress through the lookup arbiter to   +27
                         the read address of a group-context register file
-``kay_bank_sched``      a lane's ``s1_way_reg`` through the element decode, the exponent    +14
+``kay_bank_sched``      a lane's ``s1_way_reg`` through the element decode, the exponent    +9
                         add and the OR over the lanes into the upcast's ``out_range_reg``
 ``kay_egress``          ``u_copy.token_reg`` to ``s1_sticky_reg`` of a downcast lane         +3
-``kay_ingress``         ``head_ptr_reg`` to the output ``pb_free_mask``                     +220
+``kay_ingress``         ``resp_ptr_reg`` through the pending-entry write enables to         +148
+                        ``entry_children_reg``
 ======================  ==================================================================  ==========
 
 Paths that cross a port of a unit are timed on the whole netlist, as described in section 5.
@@ -184,21 +194,24 @@ The worst path of the whole netlist misses by 815.4 ps in this timing, while eve
 A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
 
 The timing also reports the worst path that starts at a copy of the rotation phase counter, wherever it ends.
-The results of ``make synth`` with the RTL of commit ``8087eb3`` are listed in the following table.
+The results of ``make synth`` with the RTL of release 1.4 (section 4) are listed in the following table.
 
 ====================================  ======================================================================
 Result                                Value
 ====================================  ======================================================================
-Nets at unit ports                    146,284
-Load pins across unit ports           541,089
-Nets timed as ideal                   1,358
-Worst path between units              +256.2 ps, met
+Nets at unit ports                    146,401
+Load pins across unit ports           539,976
+Nets timed as ideal                   1,337
+Worst path between units              +246.0 ps, met
 Start point                           ``rst_n``
-End point                             ``u_replicator.g_port[7].u_port.work_common_reg``
-Worst path from a phase counter       +846.0 ps, to ``g_port[0].u_egress.u_copies.store_reg``
-Run time                              169 s
+End point                             ``u_replicator.g_port[6].u_port.work_slot_reg``
+Worst path from a phase counter       +943.1 ps, to ``g_port[3].u_egress.u_copies.store_reg``
+Run time                              227 s
 Peak resident memory                  6.8 GB
 ====================================  ======================================================================
+
+Release 1.3 (commit ``8087eb3``) had +256.2 ps between units on the same path, and +846.0 ps from a phase counter.
+The new path of release 1.4 between units, from the tracker's ``desc_ready`` through an ingress's fault transfer to the free list of its packet buffer, is not among the worst.
 
 The release 1.2 run on commit ``e529aeb`` had +284.7 ps between units, from the lookup request pointer of one ingress port to the read enables of the group-context register files, and +608.6 ps from a phase counter.
 The release 1.1 run on commit ``4ab8492`` had +66.7 ps, from ``rst_n`` to the replicator's work register.
