@@ -141,7 +141,7 @@ The top level gained 1,234 cells for the collective in the group table, the LOAD
 The bank scheduler's worst path, a lane's ``s1_way_reg`` through the element decode into the upcast's range flag, did not change in logic and has 9 ps to spare against 14 ps, so its estimate moved with the rest of the netlist.
 The banks and the egress keep their release 1.3 worst paths and slacks.
 
-The figures of release 1.3 follow, for the paragraphs below.
+Release 1.3 had grown from release 1.2 as the following paragraphs describe.
 
 Against release 1.2 (commit ``e529aeb``), the whole grew by 3,021,424 cells and 611,619 registers, and the register-file tiles stayed at 4,136.
 Nearly all of the growth is in the eight banks, each of which grew by 376,552 cells and 76,353 registers.
@@ -211,7 +211,7 @@ Peak resident memory                  6.8 GB
 ====================================  ======================================================================
 
 Release 1.3 (commit ``8087eb3``) had +256.2 ps between units on the same path, and +846.0 ps from a phase counter.
-The new path of release 1.4 between units, from the tracker's ``desc_ready`` through an ingress's fault transfer to the free list of its packet buffer, is not among the worst.
+The new path of release 1.4 between units, from the tracker's ``desc_ready`` through an ingress's fault transfer to the free list of its packet buffer, has at least that slack, as every path between units does.
 
 The release 1.2 run on commit ``e529aeb`` had +284.7 ps between units, from the lookup request pointer of one ingress port to the read enables of the group-context register files, and +608.6 ps from a phase counter.
 The release 1.1 run on commit ``4ab8492`` had +66.7 ps, from ``rst_n`` to the replicator's work register.
