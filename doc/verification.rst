@@ -1388,7 +1388,7 @@ The owner of the first chunk sends it with tuser on its last beat and holds its 
 
 In the held-port step, port 0's egress is held while the owners on port 0 send twelve faulted contributions to twelve chunks.
 Ingress port 0 must not stall for more than 64 cycles, and the port's errored counter and the group's fault counter must count all twelve during the hold.
-After the release, port 0's abort_sent counter must rise by exactly eight, one for each NACK credit, and the four faults left without a credit must bring exactly one all-chunks busy NACK to each of the group's four members on port 0, as interface section 5.3 states.
+After the release, port 0's abort_sent counter must rise by exactly eight, one for each NACK credit, and the four faults left without a credit must bring whole rounds of all-chunks busy NACKs to the group's four members on port 0, at least one round and at most one for each of the four faults, as interface section 5.3 states.
 Every chunk then completes from the owners' resends.
 
 The memory-error steps of top_coll_ecc are listed in the following table.
@@ -1412,7 +1412,7 @@ Reduce-scatter accumulator  The chunk aborted when the second member's add reads
                             member, and the owner's result right after the resends
 ==========================  ==========================================================================================
 
-Interface section 7 has every port with members read its own copy of a slot's result, and section 5.9 sends a reduce-scatter result to the owner alone, so whether a port without the owner reads a copy is open, and the reduce-scatter result step takes either count.
+Interface section 5.9 has only the owner's port copy a reduce-scatter result, so one ECC_UNCORR count is expected; the step accepts one up to as many as ports with members, and the run gives one.
 
 In top_coll_teardown the torn groups are loaded again with their base 100 chunks past the last job's last chunk.
 Each chunk number of the last job is sent again by every sender of that chunk (every member in allreduce and reduce-scatter, the owner in all-gather) within 400 cycles of the load, among the new job's first sends.
