@@ -286,37 +286,36 @@ Variable                     Value                           Reason
 ``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
 
-The results of ``make pnr`` on commit ``8087eb3``, whose RTL adds exact accumulation of E5M2 sums in slot pairs to release 1.2, are listed in the following table.
+The results of ``make pnr`` with the RTL of release 1.4, which adds reduce-scatter and all-gather groups to release 1.3, are listed in the following table.
 
 ===========================================  ==================================================
 Result                                       Value
 ===========================================  ==================================================
-Synthesized cells, registers, tiles          533,470, 110,321, 320
-Synthesized area                             117,880 um2
-Setup slack by the synthesis estimate        +11 ps
+Synthesized cells, registers, tiles          536,636, 110,780, 320
+Synthesized area                             118,319 um2
+Setup slack by the synthesis estimate        +46 ps
 Die area                                     470 x 470 um
-Cells after layout                           677,575
-Cell area after layout                       131,258 um2
+Cells after layout                           677,048
+Cell area after layout                       131,133 um2
 Router DRC violations                        0
-Signal nets without wires                    0 of 643,397
-Setup WNS, TNS at WC                         +178.3 ps, 0
-Hold WNS, TNS at WC                          +21.5 ps, 0
-Setup WNS, TNS at BC                         +656.5 ps, 0
-Hold WNS, TNS at BC                          +5.3 ps, 0
+Signal nets without wires                    0 of 642,925
+Setup WNS, TNS at WC                         +66.7 ps, 0
+Hold WNS, TNS at WC                          +34.8 ps, 0
+Setup WNS, TNS at BC                         +650.7 ps, 0
+Hold WNS, TNS at BC                          +4.9 ps, 0
 Equivalence of the routed netlist            Equivalent, tiles compared at their pins
 Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
 Netlist reset from an unknown state          Passed
-Synthesis time                               65 s
-Layout time                                  1,360 s
-Equivalence time                             259 s
+Synthesis time                               337 s
+Layout time                                  3,957 s
+Equivalence time                             869 s
 ===========================================  ==================================================
 
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
-The figures are from one run of ``make pnr`` on an 8-core machine that a coverage run and other jobs shared, which took 28 min 5 s with a peak of 16.3 GB resident, as ``/usr/bin/time -v`` measured the whole target.
-The synthesis estimate of the reduced netlist has 11 ps to spare, on stage 2 of a bank lane's exact adder, the path that is also the bank's worst at the default build.
-Against release 1.2 (commit ``c4c9f1e``) the reduced netlist grew by 193,153 cells and 72 tiles, because each array half of a bank has 32 words at this build and is tiled from the 32 x 46 register files, which take more tiles for the same bits than the 64 x 64 files of the single array.
-The die was kept at 470 x 470 um, and the cell area after layout rose from 100,507 to 131,258 um2.
-The routed design meets both corners, and the release 1.2 run gave +230.3 ps of setup slack at WC and +7.3 ps of hold slack at BC (the release 1.1 run on ``d543297`` +301.3 ps and +8.2 ps).
+The figures are from one run of ``make pnr`` on an 8-core machine that the CI command, ``make test-long`` and other jobs shared, which took 1 h 26 min 4 s with a peak of 15.4 GB resident, as ``/usr/bin/time -v`` measured the whole target.
+The worst setup path at WC runs inside a bank lane's fp32 adder, from ``s1_small_reg`` to ``s2_lzc_rest_reg``.
+Against release 1.3 (commit ``8087eb3``) the reduced netlist grew by 3,166 cells and 459 registers, and the routed design's setup slack at WC fell from +178.3 ps to +66.7 ps, on a bank path whose logic did not change, so the difference is placement and not the new logic.
+The release 1.3 run gave +21.5 ps of hold slack at WC and +5.3 ps at BC, the release 1.2 run +230.3 ps of setup slack at WC and +7.3 ps of hold slack at BC, and the release 1.1 run on ``d543297`` +301.3 ps and +8.2 ps.
 
 7. Equivalence and netlist simulation
 =====================================

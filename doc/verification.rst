@@ -1026,6 +1026,7 @@ Point                                                      Meaning              
 
 Every test of ``make test`` passed in the CI command's run on a clean clone of the landed commit, and the README gives the counts.
 The targets, measured with ``make test-long`` on commit ``459bda9`` (14 min 6 s with 2 jobs on an 8-core machine that other runs shared), are listed in the following table.
+The whole list was run again for release 1.4 on commit ``7a04512``, with 3 jobs on six cores while the CI command and the layout ran on the others, and gave every figure of the table, and the figures of every member corrupting, of exact groups at skew 800 and of the soak below it, unchanged to the packet and the cycle; the runs outside the list and the queue fills were not taken again.
 Every result leaves three cycles later than in release 1.2 because of the conversion stages (interface section 11).
 
 =================  =========================================================================  ======  ===
@@ -1062,6 +1063,7 @@ The soak passed with 2,440 results, none wrong.
 The highest fill of the egress queues, read from their level signals out of reset in the same run, was 64 of 128 beats of the result queue and 1 of 8 reply entries in the throughput run, 64 beats and 2 entries with every member corrupting 2%, and 96 beats and 8 entries in the soak, whose held ports fill the reply queue by design.
 
 The reduce-scatter and all-gather targets, measured with ``make test-long`` on commit ``7214026``, which holds the collective RTL, are listed in the following table.
+The run of the whole list on commit ``7a04512`` gave the same figures.
 
 =================  =========================================================================  ======  ===
 Target             Measured                                                                   Limit   Met

@@ -2,6 +2,7 @@
 
 Kayes-INR is an in-network allreduce engine for the switch of an AI training cluster.
 It sums gradient contributions in E4M3, E5M2, block-scaled MX E4M3 or MX E5M2, BF16 or FP16 from the members of up to 256 reduction groups in fp32, or in wide fixed point for exact E5M2 groups, or takes their minimum or maximum, and returns the result to every member.
+A group can instead be a reduce-scatter group, whose chunks are reduced as before and returned to each chunk's owner alone, or an all-gather group, whose owner's one contribution per chunk is returned to every member in the output format.
 The default build has eight 1,024-bit AXI4-Stream ports in each direction, reduces 1,024 fp8 elements per cycle, keeps 64 chunks of 2,048 elements in flight and targets 450 MHz in ASAP7.
 The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 
@@ -30,12 +31,13 @@ The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 * Results in fp32, bf16, fp16, E4M3 or E5M2 with an output scale, one rounding, saturating or non-saturating overflow, and sticky saturated and range flags in the result header, the completion record and the status packet, carried up and down a reduction tree.
 * 256 group contexts loaded atomically over AXI4-Lite, with teardown that drains chunks in flight.
 * SLOTS chunks in flight (8 to 64), per-group slot quota, busy NACKs at once when no slot is free, timeouts and abort NACKs.
+* Reduce-scatter and all-gather groups with strided chunks: chunk c belongs to rank c mod N of the group's N members. A reduce-scatter result goes to the owner alone; an all-gather chunk is the owner's contribution converted once, sent to every member, and comes back bit for bit for E4M3, E5M2 and FP16 with matching formats and scales. An all-gather contribution lost to a payload fault after a clean header is answered at once with an abort NACK. The collective travels in every header, and a packet of another collective is dropped as a format mismatch.
 * Tree mode: leaf, intermediate and root engines exchange fp32 partials and results, with acknowledgements, replays, parent timeouts, retry limits and a tree epoch, so that a lost or errored message, a teardown or a reset never corrupts a sum.
 * Work queues with an entry for every slot and a mark for every group, so a held egress port delays only its own packets.
 * Every dropped packet counted under exactly one reason per port and per group; per-group counters, completion records with sticky flags, a status packet to every member when a group's drain ends, first-error capture, ECC counters and an interrupt.
 * SECDED on the accumulator and result-buffer arrays; a double-bit error aborts the chunk or flags the result.
 * Latin-square rotation between lanes and banks and between result slices and egress ports, with no arbitration.
-* Identification registers with the build parameters and the release number (VERSION reads 1.3), described in `sw/kay_regs.h`.
+* Identification registers with the build parameters and the release number (VERSION reads 1.4), described in `sw/kay_regs.h`.
 
 Open items and weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -55,6 +57,10 @@ The following figures were measured by the make target named in each row.
 | Latency, all members in one cycle | <= 64 cycles | 64 cycles | `make test-long` |
 | Latency, lone final contribution in each of the six input formats, to a group of each operator | <= 64 cycles | 45 cycles in every case (64 with all members in one cycle) | `make test-long` |
 | Latency, lone final contribution to an exact E5M2 group | <= 64 cycles | 45 cycles (64 with all members in one cycle) | `make test-long` |
+| Throughput, the same with every group a reduce-scatter group | >= 97% accepted | 99.71% (9,374 of 9,401) | `make test-long` |
+| All-gather, 8 members one per port, one chunk per member every 136 cycles at a random offset, skew 400, 20,000 cycles | >= 97% of offered result beats | 99.79% (157,828 of 158,168), 1,163 of 1,163 contributions accepted; refused contributions do not count in this figure (KI-33) | `make test-long` |
+| All-gather with random gaps at line rate, every member back to back, and 2% of packets corrupted | no limit | random gaps 99.13% of offered result beats (1,125 of 2,172 contributions accepted, the rest refused busy and resent); back to back 98.85% (1,156 of 5,577 accepted); 2% corrupted (58 packets, 40 answered with an abort NACK) 98.94%; every result right and every chunk delivered in all three | `make test-long` |
+| Latency, lone final reduce-scatter contribution to the owner's first result beat, and lone all-gather contribution to every member's | <= 64 cycles | 45 cycles each (32 owner-port samples for reduce-scatter, 256 member-port samples for all-gather) | `make test-long` |
 | Robustness, 2% of offered packets corrupted (1.88% measured) | >= 95% clean goodput | 101.6% of the fault-free run, no wrong result | `make test-long` |
 | Robustness, every member corrupting 2% | no limit | 81.0% of chunks completed, no wrong result | `make test-long` |
 | Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.3% and 61.4% busy (9.54 and 9.38 partials per 1,000 cycles, with busy NACKs from the root), latency 249 to 1,309 cycles from the last leaf contribution to the first result beat | `make test-long` |
@@ -63,17 +69,19 @@ The following figures were measured by the make target named in each row.
 | Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.7% (703 of 705), branches 99.6% (1,024 of 1,028), 32 passing tests in 17 models merged, `top_buffer_wide` known failing; the other tests hit no further point (KI-28) | `make coverage` |
 | Cover points of the test plan | every point hit or waived | all 500 hit, none waived | `make coverage` |
 | CI command | <= 120 min on two cores (CI's limit), aimed at 30 min | 64 min 1 s on two cores with 122 min of processor time and 3.3 GB peak, and 33 min 28 s on eight cores with 136 min of processor time, on `13c43ff`; 125 min 20 s on two cores before the reductions, on `1fdad36` (KI-29) | `.ci/run` |
-| Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 140 of 141 killed, 1 proved equivalent | `make mutants` |
-| Proofs at small sizes | all pass | 30 of 30 (bounded depths in doc/formal.rst) | `make formal` |
+| Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 160 of 161 killed, 1 proved equivalent; the 20 rows drawn from the lines of release 1.4 all killed (KI-31) | `make mutants` |
+| Proofs at small sizes | all pass | 32 of 32 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
-| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +3 ps, top level +5 ps, bank scheduler +14 ps, bank with the exact lanes +18 ps, ingress +220 ps; 7.17 M cells, 3.02 M more than release 1.2, nearly all in the exact lanes of the banks | `make synth` |
-| Default build, paths between units, whole-netlist timing | >= 0 ps | +256.2 ps (reset to the replicator's work register), rotation phase paths +846.0 ps | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +178.3 ps WC and +656.5 ps BC, hold +21.5 ps WC and +5.3 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
+| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +3 ps, bank scheduler +9 ps, bank with the exact lanes +18 ps, top level +27 ps, ingress +148 ps; 7.18 M cells, 10,788 more than release 1.3 | `make synth` |
+| Default build, paths between units, whole-netlist timing | >= 0 ps | +246.0 ps (reset to the replicator's work register), rotation phase paths +943.1 ps | `make synth` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +66.7 ps WC and +650.7 ps BC, hold +34.8 ps WC and +4.9 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
 
-This is release 1.3 of the block, on commit `7d3cd64`, which adds exact accumulation of E5M2 sums in slot pairs to release 1.2; the VERSION register reads 1.3.
-The test, coverage, mutant, proof and CI rows come from the CI command on two cores on a clean clone of commit `13c43ff`, which has the RTL of `7d3cd64` and a shorter CI flow.
-The `make test-long` rows were measured on commit `459bda9` and the `make synth` and `make pnr` rows on commit `8087eb3`, both with the same RTL as `7d3cd64`.
-Later commits change documents only.
+This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3; the VERSION register reads 1.4.
+The RTL of the release is that of commit `1ae5eef`, and later commits change tests, lists and documents only.
+The mutant, proof and CI rows come from the CI command on two cores on a clean clone of commit `7a04512`.
+@TESTROWS@
+The `make test-long` rows were measured on commit `7a04512`, which has the release RTL; every released figure came out unchanged.
+The `make synth` rows come from a run that started on commit `b553b87` and synthesized every unit from the release RTL (doc/implementation.rst, section 4), and the `make pnr` row from a run on the release RTL.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
 
