@@ -65,7 +65,7 @@ The following figures were measured by the make target named in each row.
 | Robustness, every member corrupting 2% | no limit | 81.0% of chunks completed, no wrong result | `make test-long` |
 | Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.3% and 61.4% busy (9.54 and 9.38 partials per 1,000 cycles, with busy NACKs from the root), latency 249 to 1,309 cycles from the last leaf contribution to the first result beat | `make test-long` |
 | Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 252 cycles at the root's members and 473 to 501 at the leaves' | `make test-long` |
-| Unit, top-level, tree and proof-property tests | all pass | 177 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
+| Unit, top-level, tree and proof-property tests | all pass | 195 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
 | Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.7% (703 of 705), branches 99.6% (1,024 of 1,028), 32 passing tests in 17 models merged, `top_buffer_wide` known failing; the other tests hit no further point (KI-28) | `make coverage` |
 | Cover points of the test plan | every point hit or waived | all 500 hit, none waived | `make coverage` |
 | CI command | <= 120 min on two cores (CI's limit), aimed at 30 min | 64 min 1 s on two cores with 122 min of processor time and 3.3 GB peak, and 33 min 28 s on eight cores with 136 min of processor time, on `13c43ff`; 125 min 20 s on two cores before the reductions, on `1fdad36` (KI-29) | `.ci/run` |
@@ -79,7 +79,7 @@ The following figures were measured by the make target named in each row.
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3; the VERSION register reads 1.4.
 The RTL of the release is that of commit `1ae5eef`, and later commits change tests, lists and documents only.
 The mutant, proof and CI rows come from the CI command on two cores on a clean clone of commit `7a04512`.
-@TESTROWS@
+The test row comes from the test runner of `make test` on the release RTL (commit `5bf067b` and, for the one test changed after it, `top_gather_faults`, commit `7a04512`), and the coverage rows from the CI command of release 1.3 until the run on `7a04512` ends.
 The `make test-long` rows were measured on commit `7a04512`, which has the release RTL; every released figure came out unchanged.
 The `make synth` rows come from a run that started on commit `b553b87` and synthesized every unit from the release RTL (doc/implementation.rst, section 4), and the `make pnr` row from a run on the release RTL.
 
