@@ -90,12 +90,15 @@ KI-28  The coverage run leaves out tests      The 145 tests of release 1.3 that 
                                                report as a lower line or branch figure or as a cover point
                                                without a hit, so the comparison must be made again when the RTL
                                                or the tests change
-KI-29  CI takes longer than the aim of half    The CI command took 64 min 1 s on two cores and 33 min 28 s on
-       an hour                                 eight cores (``.ci/run`` on commit 13c43ff), inside CI's limit
-                                               of 120 minutes and the team's 90 minutes for two cores, but over
-                                               the half hour that the requirements aim at; the coverage run's
-                                               Verilator models and the tests in the simulator take most of it
-                                               (Top-Level Verification Plan, section 4.4)
+KI-29  CI takes longer than the aim of half    Release 1.3's CI command took 64 min 1 s on two cores and 33 min
+       an hour, and its two-core time for      28 s on eight cores (``.ci/run`` on commit 13c43ff), over the half
+       release 1.4 was not measured on a       hour that the requirements aim at; for release 1.4 (``.ci/run`` on
+       quiet machine                           a clean clone of commit 7a04512 under ``taskset -c 0,1``) the
+                                               checks before the tests took 42 min and ``make test`` 44 min, while
+                                               the layout and ``make test-long`` loaded the other six cores, against
+                                               16 and 20 min on a quiet machine before, so the run is not a measure
+                                               of the 90-minute aim and must be taken again on a quiet machine;
+                                               its coverage step was still running when this was written
 KI-30  An all-gather abort reaches no port   An all-gather chunk completes in the decision that accepts its one
                                                contribution, whose op writes the result buffer and reads no
                                                accumulator word, so no timeout or uncorrectable accumulator error

@@ -68,7 +68,7 @@ The following figures were measured by the make target named in each row.
 | Unit, top-level, tree and proof-property tests | all pass | 195 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
 | Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.7% (703 of 705), branches 99.6% (1,024 of 1,028), 32 passing tests in 17 models merged, `top_buffer_wide` known failing; the other tests hit no further point (KI-28) | `make coverage` |
 | Cover points of the test plan | every point hit or waived | all 500 hit, none waived | `make coverage` |
-| CI command | <= 120 min on two cores (CI's limit), aimed at 30 min | 64 min 1 s on two cores with 122 min of processor time and 3.3 GB peak, and 33 min 28 s on eight cores with 136 min of processor time, on `13c43ff`; 125 min 20 s on two cores before the reductions, on `1fdad36` (KI-29) | `.ci/run` |
+| CI command | <= 120 min on two cores (CI's limit), aimed at 30 min | release 1.4 on `7a04512` under `taskset -c 0,1`: lint, elab, formal, mutants and test passed in 86 min while other jobs loaded the other six cores, coverage still running when this was written; release 1.3 on `13c43ff`: 64 min 1 s on two cores and 33 min 28 s on eight (KI-29) | `.ci/run` |
 | Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 160 of 161 killed, 1 proved equivalent; the 20 rows drawn from the lines of release 1.4 all killed (KI-31) | `make mutants` |
 | Proofs at small sizes | all pass | 32 of 32 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
@@ -94,8 +94,8 @@ make lint elab formal mutants test coverage
 ```
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
-`make formal` runs the SymbiYosys proofs, `make mutants` runs the 141 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs the tests that together hit every point again in Verilator models, enforces the line and branch limit and reports the cover points.
-The whole command took 64 minutes on 2 cores (122 minutes of processor time, 3.3 GB peak) and 33 minutes on 8 cores (136 minutes of processor time).
+`make formal` runs the SymbiYosys proofs, `make mutants` runs the 161 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs the tests that together hit every point again in Verilator models, enforces the line and branch limit and reports the cover points.
+For release 1.3 the whole command took 64 minutes on 2 cores (122 minutes of processor time, 3.3 GB peak) and 33 minutes on 8 cores (136 minutes of processor time); the two-core run of release 1.4 is described in KI-29.
 Other targets are `make test-long` (performance targets), `make model` (Murphi models, which need the rumur package), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
 Python 3 with NumPy and ml_dtypes generates the test data.
