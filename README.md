@@ -78,8 +78,8 @@ The following figures were measured by the make target named in each row.
 
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3; the VERSION register reads 1.4.
 The RTL of the release is that of commit `1ae5eef`, and later commits change tests, lists and documents only.
-The mutant, proof and CI rows come from the CI command on two cores on a clean clone of commit `7a04512`.
-The test row comes from a run of `make test`'s runner on the release RTL while the last test changes were being merged (commits `3aa2348` to `5bf067b`), with `top_gather_faults` run again on `7a04512`; the coverage and CI rows are still those of release 1.3.
+The test, mutant, proof and CI rows come from the CI command on two cores on a clean clone of commit `7a04512`.
+The two coverage rows are still those of release 1.3, because that run's coverage step had not ended when this was written.
 The `make test-long` rows were measured on commit `7a04512`, which has the release RTL; every released figure came out unchanged.
 The `make synth` rows come from a run that started on commit `b553b87` and synthesized every unit from the release RTL (doc/implementation.rst, section 4), and the `make pnr` row from a run on the release RTL.
 
