@@ -1353,6 +1353,8 @@ Point                                           Meaning                         
 ``kay_cover_mismatch.mismatch_collective``      A format drop for the coll field in a group of each collective  top_coll_mismatch
 ==============================================  ==============================================================  ======================================
 
+The 64-member bins of ``kay_cover_owner`` are reached only by ``top_coll_wide`` at the default build, whose model the coverage run leaves out, so they are waived in ``dv/coverage/cover_waivers.txt`` with that reason.
+
 10.5 Faults, aborts and teardown
 --------------------------------
 
