@@ -77,7 +77,7 @@ The following figures were measured by the make target named in each row.
 | Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +66.7 ps WC and +650.7 ps BC, hold +34.8 ps WC and +4.9 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
 
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3; the VERSION register reads 1.4.
-The RTL of the release is that of commit `1ae5eef`, and later commits change tests, lists and documents only.
+The RTL of the release is that of commit `1ae5eef`; later commits change tests, test lists, the cover waivers and documents only.
 The test, mutant, proof and CI rows come from the CI command on two cores on a clean clone of commit `7a04512`.
 The two coverage rows are still those of release 1.3, because that run's coverage step had not ended when this was written.
 The `make test-long` rows were measured on commit `7a04512`, which has the release RTL; every released figure came out unchanged.
