@@ -98,7 +98,7 @@ KI-29  CI takes longer than the aim of half    Release 1.3's CI command took 64 
                                                the layout and ``make test-long`` loaded the other six cores, against
                                                16 and 20 min on a quiet machine before, so the run is not a measure
                                                of the 90-minute aim and must be taken again on a quiet machine;
-                                               its coverage step was still running when this was written
+                                               the coverage step took the rest of the 1 h 56 min 40 s
 KI-30  An all-gather abort reaches no port   An all-gather chunk completes in the decision that accepts its one
                                                contribution, whose op writes the result buffer and reads no
                                                accumulator word, so no timeout or uncorrectable accumulator error

@@ -66,9 +66,9 @@ The following figures were measured by the make target named in each row.
 | Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.3% and 61.4% busy (9.54 and 9.38 partials per 1,000 cycles, with busy NACKs from the root), latency 249 to 1,309 cycles from the last leaf contribution to the first result beat | `make test-long` |
 | Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 252 cycles at the root's members and 473 to 501 at the leaves' | `make test-long` |
 | Unit, top-level, tree and proof-property tests | all pass | 195 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
-| Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.7% (703 of 705), branches 99.6% (1,024 of 1,028), 32 passing tests in 17 models merged, `top_buffer_wide` known failing; the other tests hit no further point (KI-28) | `make coverage` |
-| Cover points of the test plan | every point hit or waived | all 500 hit, none waived | `make coverage` |
-| CI command | <= 120 min on two cores (CI's limit), aimed at 30 min | release 1.4 on `7a04512` under `taskset -c 0,1`: lint, elab, formal, mutants and test passed in 86 min while other jobs loaded the other six cores, coverage still running when this was written; release 1.3 on `13c43ff`: 64 min 1 s on two cores and 33 min 28 s on eight (KI-29) | `.ci/run` |
+| Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.7% (720 of 722), branches 99.6% (1,050 of 1,054), 47 passing tests merged, `top_buffer_wide` known failing (KI-28) | `make coverage` |
+| Cover points of the test plan | every point hit or waived | 575 of 578 hit; the three 64-member owner bins, reached only at the default build that the run leaves out, were unhit in the measured run and are waived since (KI-28) | `make coverage` |
+| CI command | <= 120 min on two cores (CI's limit), aimed at 30 min | release 1.4 on `7a04512` under `taskset -c 0,1`: 1 h 56 min 40 s while layout and the long tests loaded the other six cores (13,170 s of processor time), failing only on the three cover bins waived since; release 1.3 on `13c43ff`: 64 min 1 s on two cores and 33 min 28 s on eight (KI-29) | `.ci/run` |
 | Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 160 of 161 killed, 1 proved equivalent; the 20 rows drawn from the lines of release 1.4 all killed (KI-31) | `make mutants` |
 | Proofs at small sizes | all pass | 32 of 32 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
@@ -79,7 +79,7 @@ The following figures were measured by the make target named in each row.
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3; the VERSION register reads 1.4.
 The RTL of the release is that of commit `1ae5eef`; later commits change tests, test lists, the cover waivers and documents only.
 The test, mutant, proof and CI rows come from the CI command on two cores on a clean clone of commit `7a04512`.
-The two coverage rows are still those of release 1.3, because that run's coverage step had not ended when this was written.
+The coverage rows come from the same run, whose coverage step failed only on the three 64-member owner bins that the cover waivers of a later commit name.
 The `make test-long` rows were measured on commit `7a04512`, which has the release RTL; every released figure came out unchanged.
 The `make synth` rows come from a run that started on commit `b553b87` and synthesized every unit from the release RTL (doc/implementation.rst, section 4), and the `make pnr` row from a run on the release RTL.
 
