@@ -29,6 +29,8 @@
 `define KAY_EPOCH_W         8
 `define KAY_RETRY_W         4
 `define KAY_DELAY_W         16
+`define KAY_LINK_GEN_W      2
+`define KAY_ALT_W           4
 
 // ----------------------------------------------------------------------------
 // Packet buffer
@@ -55,6 +57,8 @@
 `define KAY_HDR_REDUCE      74:72
 `define KAY_HDR_OUT_FMT     77:75
 `define KAY_HDR_COLL        79:78
+`define KAY_HDR_HELD        80
+`define KAY_HDR_LINK_GEN    82:81
 `define KAY_HDR_BITS        128
 `define KAY_HDR_BYTES       16
 
@@ -169,6 +173,7 @@
 `define KAY_CNT2_STATUS_SENT  4'd2
 `define KAY_CNT2_REPLAY_SENT  4'd3
 `define KAY_CNT2_PARENT_NACK  4'd4
+`define KAY_CNT2_UPLINK_LEFT  4'd5
 `define KAY_PORT_COUNTERS2    5
 
 // Per-group counters
@@ -248,6 +253,8 @@
 `define KAY_REG_GROUP_REC   16'h0050
 `define KAY_REG_GROUP_DONE  16'h0054
 `define KAY_REG_GROUP_ABRT  16'h0058
+`define KAY_REG_GROUP_LINK  16'h005C
+`define KAY_REG_GROUP_TOGGLES 16'h0060
 `define KAY_REG_MEMBER_LO   16'h0100
 `define KAY_REG_MEMBER_HI   16'h0104
 `define KAY_REG_CHILD_LO    16'h0108
@@ -259,6 +266,7 @@
 `define KAY_REG_BASE_CHUNK  16'h0120
 `define KAY_REG_RETRY       16'h0124
 `define KAY_REG_CFG2        16'h0128
+`define KAY_REG_ALT_PORTS   16'h012C
 `define KAY_REG_PORT_MASK   16'h0140
 `define KAY_REG_PORT_CNT    16'h1000
 `define KAY_REG_PORT_CNT2   16'h1200
@@ -270,6 +278,7 @@
 `define KAY_CMD_LOAD        4'd1
 `define KAY_CMD_READ        4'd2
 `define KAY_CMD_TEARDOWN    4'd3
+`define KAY_CMD_LINK        4'd4
 
 `define KAY_INT_GROUP_FREED 0
 `define KAY_INT_CMD_REFUSED 1
@@ -277,5 +286,17 @@
 `define KAY_INT_ECC_UNCORR  3
 `define KAY_INT_FIRST_ERROR 4
 `define KAY_INT_TREE_ERROR  5
+`define KAY_INT_LINK_TOGGLE 6
+
+// ----------------------------------------------------------------------------
+// Second tree context fields
+// ----------------------------------------------------------------------------
+// CFG1 holds the second parent port and its enable, ALT_PORTS the second
+// port of each port p in bits 4p+2:4p with its enable in bit 4p+3.
+`define KAY_CFG1_PARENT2     6:4
+`define KAY_CFG1_PARENT2_EN  7
+`define KAY_ALT_PORT(p)      (4 * (p))+:3
+`define KAY_ALT_EN(p)        (4 * (p) + 3)
+`define KAY_CMD_LINK_VALUE   8
 
 `endif
