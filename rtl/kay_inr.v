@@ -129,6 +129,10 @@ module kay_inr #(
   wire [    `KAY_TIMEOUT_W-1:0] lk_ptimeout;
   wire [      `KAY_RETRY_W-1:0] lk_retry_limit;
   wire [      `KAY_DELAY_W-1:0] lk_retry_delay;
+  wire [       `KAY_PORT_W-1:0] lk_parent2_port;
+  wire                          lk_parent2_en;
+  wire                          lk_alt_valid;
+  wire [       `KAY_PORT_W-1:0] lk_alt_of;
 
   kay_lookup_arb #(
       .PORTS(PORTS)
@@ -152,270 +156,312 @@ module kay_inr #(
   // --------------------------------------------------------------------------
   // Ingress to tracker and lanes
   // --------------------------------------------------------------------------
-  wire [               PORTS-1:0] desc_valid;
-  wire [               PORTS-1:0] desc_ready;
-  wire [             PORTS*4-1:0] desc_opcode;
-  wire [  PORTS*`KAY_GROUP_W-1:0] desc_group;
-  wire [  PORTS*`KAY_CHUNK_W-1:0] desc_chunk;
-  wire [   PORTS*`KAY_RANK_W-1:0] desc_rank;
-  wire [  PORTS*`KAY_COUNT_W-1:0] desc_count;
-  wire [    PORTS*`KAY_GEN_W-1:0] desc_generation;
-  wire [            PORTS*MM-1:0] desc_members;
-  wire [  PORTS*`KAY_QUOTA_W-1:0] desc_quota;
-  wire [PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout;
-  wire [    PORTS*`KAY_FMT_W-1:0] desc_out_fmt;
-  wire [  PORTS*`KAY_SCALE_W-1:0] desc_out_scale;
-  wire [               PORTS-1:0] desc_sat_policy;
-  wire [               PORTS-1:0] desc_credited;
-  wire [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group;
-  wire [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch;
-  wire [ PORTS*`KAY_REDUCE_W-1:0] desc_reduce;
-  wire [   PORTS*`KAY_COLL_W-1:0] desc_coll;
-  wire [   PORTS*`KAY_RANK_W-1:0] desc_owner;
-  wire [ PORTS*`KAY_REASON_W-1:0] desc_fault;
-  wire [               PORTS-1:0] desc_child;
-  wire [               PORTS-1:0] desc_ecc_flag;
-  wire [             PORTS*2-1:0] desc_role;
-  wire [            PORTS*MM-1:0] desc_children;
-  wire [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout;
-  wire [  PORTS*`KAY_RETRY_W-1:0] desc_retry_limit;
-  wire [  PORTS*`KAY_DELAY_W-1:0] desc_retry_delay;
+  wire [                      PORTS-1:0] desc_valid;
+  wire [                      PORTS-1:0] desc_ready;
+  wire [                    PORTS*4-1:0] desc_opcode;
+  wire [         PORTS*`KAY_GROUP_W-1:0] desc_group;
+  wire [         PORTS*`KAY_CHUNK_W-1:0] desc_chunk;
+  wire [          PORTS*`KAY_RANK_W-1:0] desc_rank;
+  wire [         PORTS*`KAY_COUNT_W-1:0] desc_count;
+  wire [           PORTS*`KAY_GEN_W-1:0] desc_generation;
+  wire [                   PORTS*MM-1:0] desc_members;
+  wire [         PORTS*`KAY_QUOTA_W-1:0] desc_quota;
+  wire [       PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout;
+  wire [           PORTS*`KAY_FMT_W-1:0] desc_out_fmt;
+  wire [         PORTS*`KAY_SCALE_W-1:0] desc_out_scale;
+  wire [                      PORTS-1:0] desc_sat_policy;
+  wire [                      PORTS-1:0] desc_credited;
+  wire [         PORTS*`KAY_GROUP_W-1:0] desc_wire_group;
+  wire [         PORTS*`KAY_EPOCH_W-1:0] desc_epoch;
+  wire [        PORTS*`KAY_REDUCE_W-1:0] desc_reduce;
+  wire [          PORTS*`KAY_COLL_W-1:0] desc_coll;
+  wire [          PORTS*`KAY_RANK_W-1:0] desc_owner;
+  wire [        PORTS*`KAY_REASON_W-1:0] desc_fault;
+  wire [                      PORTS-1:0] desc_child;
+  wire [                      PORTS-1:0] desc_ecc_flag;
+  wire [                    PORTS*2-1:0] desc_role;
+  wire [                   PORTS*MM-1:0] desc_children;
+  wire [       PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout;
+  wire [         PORTS*`KAY_RETRY_W-1:0] desc_retry_limit;
+  wire [         PORTS*`KAY_DELAY_W-1:0] desc_retry_delay;
+  wire [          PORTS*`KAY_PORT_W-1:0] desc_parent_port;
+  wire [          PORTS*`KAY_PORT_W-1:0] desc_parent2_port;
+  wire [                      PORTS-1:0] desc_parent2_en;
+  wire [                      PORTS-1:0] desc_held;
+  wire [      PORTS*`KAY_LINK_GEN_W-1:0] desc_link_gen;
+  wire [                      PORTS-1:0] desc_link;
+  wire [          PORTS*`KAY_PORT_W-1:0] desc_link_port;
 
-  wire [               PORTS-1:0] rec_valid;
-  wire [     PORTS*PKT_BLK_W-1:0] rec_blocks;
-  wire [  PORTS*`KAY_COUNT_W-1:0] rec_count;
-  wire [    PORTS*`KAY_FMT_W-1:0] rec_fmt;
-  wire [  PORTS*`KAY_SCALE_W-1:0] rec_in_scale;
-  wire [PORTS*`KAY_MEMBERS_W-1:0] rec_member_count;
-  wire [    PORTS*`KAY_FMT_W-1:0] rec_out_fmt;
-  wire [ PORTS*`KAY_REDUCE_W-1:0] rec_reduce;
-  wire [  PORTS*`KAY_SCALE_W-1:0] rec_out_scale;
-  wire [               PORTS-1:0] rec_kind;
-  wire [               PORTS-1:0] rec_range;
+  wire [                      PORTS-1:0] rec_valid;
+  wire [            PORTS*PKT_BLK_W-1:0] rec_blocks;
+  wire [         PORTS*`KAY_COUNT_W-1:0] rec_count;
+  wire [           PORTS*`KAY_FMT_W-1:0] rec_fmt;
+  wire [         PORTS*`KAY_SCALE_W-1:0] rec_in_scale;
+  wire [       PORTS*`KAY_MEMBERS_W-1:0] rec_member_count;
+  wire [           PORTS*`KAY_FMT_W-1:0] rec_out_fmt;
+  wire [        PORTS*`KAY_REDUCE_W-1:0] rec_reduce;
+  wire [         PORTS*`KAY_SCALE_W-1:0] rec_out_scale;
+  wire [                      PORTS-1:0] rec_kind;
+  wire [                      PORTS-1:0] rec_range;
 
-  wire [               PORTS-1:0] credit_tracker;
-  wire [               PORTS-1:0] credit_egress;
+  wire [                      PORTS-1:0] credit_tracker;
+  wire [                      PORTS-1:0] credit_egress;
 
-  wire [               PORTS-1:0] drop_valid;
-  wire [ PORTS*`KAY_REASON_W-1:0] drop_reason;
-  wire [  PORTS*`KAY_GROUP_W-1:0] drop_group;
-  wire [  PORTS*`KAY_CHUNK_W-1:0] drop_chunk;
-  wire [             PORTS*8-1:0] drop_rank;
-  wire [               PORTS-1:0] drop_ready;
+  wire [                      PORTS-1:0] drop_valid;
+  wire [        PORTS*`KAY_REASON_W-1:0] drop_reason;
+  wire [         PORTS*`KAY_GROUP_W-1:0] drop_group;
+  wire [         PORTS*`KAY_CHUNK_W-1:0] drop_chunk;
+  wire [                    PORTS*8-1:0] drop_rank;
+  wire [                      PORTS-1:0] drop_ready;
 
   // --------------------------------------------------------------------------
   // Packet buffers
   // --------------------------------------------------------------------------
-  wire [               PORTS-1:0] pb_alloc_avail;
-  wire [         PORTS*BLK_W-1:0] pb_alloc_block;
-  wire [               PORTS-1:0] pb_alloc_en;
-  wire [               PORTS-1:0] pb_wr_en;
-  wire [         PORTS*BLK_W-1:0] pb_wr_block;
-  wire [PORTS*`KAY_PB_BEAT_W-1:0] pb_wr_beat;
-  wire [        PORTS*DATA_W-1:0] pb_wr_data;
-  wire [        PORTS*SIDE_W-1:0] pb_wr_side;
-  wire [          PORTS*BLKS-1:0] pb_free_ingress;
-  wire [          PORTS*BLKS-1:0] pb_free_lane;
-  wire [               PORTS-1:0] pb_rd_en;
-  wire [         PORTS*BLK_W-1:0] pb_rd_block;
-  wire [PORTS*`KAY_PB_BEAT_W-1:0] pb_rd_beat;
-  wire [      PORTS*4*DATA_W-1:0] pb_rd_data;
-  wire [      PORTS*4*SIDE_W-1:0] pb_rd_side;
+  wire [                      PORTS-1:0] pb_alloc_avail;
+  wire [                PORTS*BLK_W-1:0] pb_alloc_block;
+  wire [                      PORTS-1:0] pb_alloc_en;
+  wire [                      PORTS-1:0] pb_wr_en;
+  wire [                PORTS*BLK_W-1:0] pb_wr_block;
+  wire [       PORTS*`KAY_PB_BEAT_W-1:0] pb_wr_beat;
+  wire [               PORTS*DATA_W-1:0] pb_wr_data;
+  wire [               PORTS*SIDE_W-1:0] pb_wr_side;
+  wire [                 PORTS*BLKS-1:0] pb_free_ingress;
+  wire [                 PORTS*BLKS-1:0] pb_free_lane;
+  wire [                      PORTS-1:0] pb_rd_en;
+  wire [                PORTS*BLK_W-1:0] pb_rd_block;
+  wire [       PORTS*`KAY_PB_BEAT_W-1:0] pb_rd_beat;
+  wire [             PORTS*4*DATA_W-1:0] pb_rd_data;
+  wire [             PORTS*4*SIDE_W-1:0] pb_rd_side;
 
   // --------------------------------------------------------------------------
   // Tracker events
   // --------------------------------------------------------------------------
-  wire                            dec_valid;
-  wire [         `KAY_PORT_W-1:0] dec_port;
-  wire [       `KAY_REASON_W-1:0] dec_outcome;
-  wire [         `KAY_SLOT_W-1:0] dec_slot;
-  wire [        `KAY_ALLOC_W-1:0] dec_alloc;
-  wire [        `KAY_GROUP_W-1:0] dec_group;
-  wire [        `KAY_CHUNK_W-1:0] dec_chunk;
-  wire [         `KAY_RANK_W-1:0] dec_rank;
-  wire                            dec_credited;
-  wire [                     3:0] dec_opcode;
-  wire [        `KAY_GROUP_W-1:0] dec_wire_group;
-  wire [        `KAY_EPOCH_W-1:0] dec_epoch;
-  wire [       `KAY_REDUCE_W-1:0] dec_reduce;
-  wire [         `KAY_COLL_W-1:0] dec_coll;
-  wire                            dec_fault;
-  wire                            dec_ecc_flag;
+  wire                                   dec_valid;
+  wire [                `KAY_PORT_W-1:0] dec_port;
+  wire [              `KAY_REASON_W-1:0] dec_outcome;
+  wire [                `KAY_SLOT_W-1:0] dec_slot;
+  wire [               `KAY_ALLOC_W-1:0] dec_alloc;
+  wire [               `KAY_GROUP_W-1:0] dec_group;
+  wire [               `KAY_CHUNK_W-1:0] dec_chunk;
+  wire [                `KAY_RANK_W-1:0] dec_rank;
+  wire                                   dec_credited;
+  wire [                            3:0] dec_opcode;
+  wire [               `KAY_GROUP_W-1:0] dec_wire_group;
+  wire [               `KAY_EPOCH_W-1:0] dec_epoch;
+  wire [              `KAY_REDUCE_W-1:0] dec_reduce;
+  wire [                `KAY_COLL_W-1:0] dec_coll;
+  wire                                   dec_fault;
+  wire                                   dec_ecc_flag;
+  wire                                   dec_held;
+  wire                                   dec_ack_mirror;
+  wire                                   dec_ack_moved;
+  wire [                `KAY_PORT_W-1:0] dec_ack_port;
 
-  wire                            alloc_valid;
-  wire [         `KAY_SLOT_W-1:0] alloc_slot;
-  wire [        `KAY_ALLOC_W-1:0] alloc_alloc;
-  wire [        `KAY_GROUP_W-1:0] alloc_group;
-  wire [        `KAY_CHUNK_W-1:0] alloc_chunk;
-  wire [        `KAY_COUNT_W-1:0] alloc_count;
-  wire [      `KAY_TIMEOUT_W-1:0] alloc_timeout;
-  wire [          `KAY_FMT_W-1:0] alloc_out_fmt;
-  wire [        `KAY_SCALE_W-1:0] alloc_out_scale;
-  wire                            alloc_sat_policy;
-  wire [                     1:0] alloc_role;
-  wire [                  MM-1:0] alloc_children;
-  wire [      `KAY_TIMEOUT_W-1:0] alloc_ptimeout;
-  wire [        `KAY_RETRY_W-1:0] alloc_retry_limit;
-  wire [        `KAY_DELAY_W-1:0] alloc_retry_delay;
-  wire [         `KAY_RANK_W-1:0] alloc_owner;
+  wire                                   alloc_valid;
+  wire [                `KAY_SLOT_W-1:0] alloc_slot;
+  wire [               `KAY_ALLOC_W-1:0] alloc_alloc;
+  wire [               `KAY_GROUP_W-1:0] alloc_group;
+  wire [               `KAY_CHUNK_W-1:0] alloc_chunk;
+  wire [               `KAY_COUNT_W-1:0] alloc_count;
+  wire [             `KAY_TIMEOUT_W-1:0] alloc_timeout;
+  wire [                 `KAY_FMT_W-1:0] alloc_out_fmt;
+  wire [               `KAY_SCALE_W-1:0] alloc_out_scale;
+  wire                                   alloc_sat_policy;
+  wire [                            1:0] alloc_role;
+  wire [                         MM-1:0] alloc_children;
+  wire [             `KAY_TIMEOUT_W-1:0] alloc_ptimeout;
+  wire [               `KAY_RETRY_W-1:0] alloc_retry_limit;
+  wire [               `KAY_DELAY_W-1:0] alloc_retry_delay;
+  wire [                `KAY_RANK_W-1:0] alloc_owner;
+  wire [                `KAY_PORT_W-1:0] alloc_parent_port;
+  wire [                `KAY_PORT_W-1:0] alloc_parent2_port;
+  wire                                   alloc_parent2_en;
 
-  wire                            full_valid;
-  wire [         `KAY_SLOT_W-1:0] full_slot;
-  wire [        `KAY_ALLOC_W-1:0] full_alloc;
-  wire                            abort_valid;
-  wire [         `KAY_SLOT_W-1:0] abort_slot;
-  wire [        `KAY_ALLOC_W-1:0] abort_alloc;
+  wire                                   full_valid;
+  wire [                `KAY_SLOT_W-1:0] full_slot;
+  wire [               `KAY_ALLOC_W-1:0] full_alloc;
+  wire                                   abort_valid;
+  wire [                `KAY_SLOT_W-1:0] abort_slot;
+  wire [               `KAY_ALLOC_W-1:0] abort_alloc;
+  wire [                         MM-1:0] abort_ranks;
 
-  wire                            ctl_valid;
-  wire                            ctl_ready;
-  wire                            ctl_op;
-  wire [        `KAY_GROUP_W-1:0] ctl_group;
-  wire [          `KAY_GEN_W-1:0] ctl_generation;
-  wire [        `KAY_CHUNK_W-1:0] ctl_base;
-  wire                            ctl_done_valid;
-  wire [        `KAY_GROUP_W-1:0] ctl_done_group;
-  wire                            freed_valid;
-  wire [        `KAY_GROUP_W-1:0] freed_group;
+  wire                                   ctl_valid;
+  wire                                   ctl_ready;
+  wire                                   ctl_op;
+  wire [               `KAY_GROUP_W-1:0] ctl_group;
+  wire [                 `KAY_GEN_W-1:0] ctl_generation;
+  wire [               `KAY_CHUNK_W-1:0] ctl_base;
+  wire                                   ctl_done_valid;
+  wire [               `KAY_GROUP_W-1:0] ctl_done_group;
+  wire                                   freed_valid;
+  wire [               `KAY_GROUP_W-1:0] freed_group;
 
-  wire                            abreq_valid;
-  wire                            abreq_ready;
-  wire [         `KAY_SLOT_W-1:0] abreq_slot;
-  wire [        `KAY_ALLOC_W-1:0] abreq_alloc;
-  wire                            abreq_force;
+  wire                                   abreq_valid;
+  wire                                   abreq_ready;
+  wire [                `KAY_SLOT_W-1:0] abreq_slot;
+  wire [               `KAY_ALLOC_W-1:0] abreq_alloc;
+  wire                                   abreq_force;
 
-  wire                            free_valid;
-  wire                            free_ready;
-  wire [         `KAY_SLOT_W-1:0] free_slot;
-  wire [        `KAY_ALLOC_W-1:0] free_alloc;
-  wire                            free_completed;
+  wire                                   free_valid;
+  wire                                   free_ready;
+  wire [                `KAY_SLOT_W-1:0] free_slot;
+  wire [               `KAY_ALLOC_W-1:0] free_alloc;
+  wire                                   free_completed;
 
-  wire                            phase_valid;
-  wire [         `KAY_SLOT_W-1:0] phase_slot;
-  wire [        `KAY_ALLOC_W-1:0] phase_alloc;
-  wire [                     1:0] phase_state;
+  wire                                   phase_valid;
+  wire [                `KAY_SLOT_W-1:0] phase_slot;
+  wire [               `KAY_ALLOC_W-1:0] phase_alloc;
+  wire [                            1:0] phase_state;
 
-  wire                            copied_valid;
-  wire [         `KAY_SLOT_W-1:0] copied_slot;
-  wire                            copied_ecc;
+  wire                                   copied_valid;
+  wire [                `KAY_SLOT_W-1:0] copied_slot;
+  wire                                   copied_ecc;
 
-  wire                            gev_valid;
-  wire [        `KAY_GROUP_W-1:0] gev_group;
-  wire [        `KAY_CHUNK_W-1:0] gev_chunk;
-  wire                            gev_completed;
-  wire                            gev_aborted;
-  wire                            gev_saturated;
-  wire                            gev_range;
-  wire                            gev_ecc;
-  wire                            gev_tree_error;
+  wire                                   gev_valid;
+  wire [               `KAY_GROUP_W-1:0] gev_group;
+  wire [               `KAY_CHUNK_W-1:0] gev_chunk;
+  wire                                   gev_completed;
+  wire                                   gev_aborted;
+  wire                                   gev_saturated;
+  wire                                   gev_range;
+  wire                                   gev_ecc;
+  wire                                   gev_tree_error;
+
+  // --------------------------------------------------------------------------
+  // Second tree
+  // --------------------------------------------------------------------------
+  wire                                   pbit_wr_valid;
+  wire [               `KAY_GROUP_W-1:0] pbit_wr_group;
+  wire [                      PORTS-1:0] pbit_wr_bits;
+  wire [      PORTS*`KAY_LINK_GEN_W-1:0] pbit_wr_gens;
+
+  wire                                   link_valid;
+  wire [               `KAY_GROUP_W-1:0] link_group;
+  wire                                   link_load;
+  wire                                   link_value;
+  wire [                `KAY_GROUPS-1:0] link_current;
+  wire [`KAY_GROUPS*`KAY_LINK_GEN_W-1:0] link_gen;
+
+  wire                                   tog_valid;
+  wire [               `KAY_GROUP_W-1:0] tog_group;
+  wire [                `KAY_PORT_W-1:0] tog_port;
 
   // --------------------------------------------------------------------------
   // Lanes to banks
   // --------------------------------------------------------------------------
-  wire [               PORTS-1:0] op_valid;
-  wire [               PORTS-1:0] op_kind;
-  wire [   PORTS*`KAY_SLOT_W-1:0] op_slot;
-  wire [  PORTS*`KAY_ALLOC_W-1:0] op_alloc;
-  wire [    PORTS*`KAY_ROW_W-1:0] op_row;
-  wire [   PORTS*BANK_ADDR_W-1:0] op_addr;
-  wire [PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
-  wire [    PORTS*`KAY_FMT_W-1:0] op_out_fmt;
-  wire [ PORTS*`KAY_REDUCE_W-1:0] op_reduce;
-  wire [  PORTS*`KAY_SCALE_W-1:0] op_out_scale;
-  wire [  PORTS*`KAY_SCALE_W-1:0] op_in_scale;
-  wire [               PORTS-1:0] op_range;
-  wire [         PORTS*ROW_W-1:0] op_data;
+  wire [                      PORTS-1:0] op_valid;
+  wire [                      PORTS-1:0] op_kind;
+  wire [          PORTS*`KAY_SLOT_W-1:0] op_slot;
+  wire [         PORTS*`KAY_ALLOC_W-1:0] op_alloc;
+  wire [           PORTS*`KAY_ROW_W-1:0] op_row;
+  wire [          PORTS*BANK_ADDR_W-1:0] op_addr;
+  wire [       PORTS*`KAY_MEMBERS_W-1:0] op_member_count;
+  wire [           PORTS*`KAY_FMT_W-1:0] op_out_fmt;
+  wire [        PORTS*`KAY_REDUCE_W-1:0] op_reduce;
+  wire [         PORTS*`KAY_SCALE_W-1:0] op_out_scale;
+  wire [         PORTS*`KAY_SCALE_W-1:0] op_in_scale;
+  wire [                      PORTS-1:0] op_range;
+  wire [                PORTS*ROW_W-1:0] op_data;
 
-  wire [               PORTS-1:0] retire_valid;
-  wire [   PORTS*`KAY_SLOT_W-1:0] retire_slot;
+  wire [                      PORTS-1:0] retire_valid;
+  wire [          PORTS*`KAY_SLOT_W-1:0] retire_slot;
 
-  wire [               PORTS-1:0] row_valid;
-  wire [   PORTS*`KAY_SLOT_W-1:0] row_slot;
-  wire [  PORTS*`KAY_ALLOC_W-1:0] row_alloc;
-  wire [    PORTS*`KAY_ROW_W-1:0] row_index;
-  wire [               PORTS-1:0] row_saturated;
-  wire [               PORTS-1:0] row_range;
-  wire [               PORTS-1:0] poison_valid;
-  wire [   PORTS*`KAY_SLOT_W-1:0] poison_slot;
-  wire [  PORTS*`KAY_ALLOC_W-1:0] poison_alloc;
-  wire [               PORTS-1:0] bank_ecc_corr;
+  wire [                      PORTS-1:0] row_valid;
+  wire [          PORTS*`KAY_SLOT_W-1:0] row_slot;
+  wire [         PORTS*`KAY_ALLOC_W-1:0] row_alloc;
+  wire [           PORTS*`KAY_ROW_W-1:0] row_index;
+  wire [                      PORTS-1:0] row_saturated;
+  wire [                      PORTS-1:0] row_range;
+  wire [                      PORTS-1:0] poison_valid;
+  wire [          PORTS*`KAY_SLOT_W-1:0] poison_slot;
+  wire [         PORTS*`KAY_ALLOC_W-1:0] poison_alloc;
+  wire [                      PORTS-1:0] bank_ecc_corr;
 
-  wire [               PORTS-1:0] rb_rd_en;
-  wire [   PORTS*BANK_ADDR_W-1:0] rb_rd_addr;
-  wire [        PORTS*CODE_W-1:0] rb_rd_data;
+  wire [                      PORTS-1:0] rb_rd_en;
+  wire [          PORTS*BANK_ADDR_W-1:0] rb_rd_addr;
+  wire [               PORTS*CODE_W-1:0] rb_rd_data;
 
   // --------------------------------------------------------------------------
   // Replication and egress
   // --------------------------------------------------------------------------
-  wire                            rep_valid;
-  wire                            rep_ready;
-  wire [         `KAY_SLOT_W-1:0] rep_slot;
-  wire [        `KAY_ALLOC_W-1:0] rep_alloc;
-  wire [         `KAY_WORK_W-1:0] rep_kind;
-  wire [                  MM-1:0] rep_members;
-  wire [         `KAY_RANK_W-1:0] rep_owner;
-  wire [        `KAY_GROUP_W-1:0] rep_group;
-  wire [        `KAY_CHUNK_W-1:0] rep_chunk;
-  wire [        `KAY_COUNT_W-1:0] rep_count;
-  wire [          `KAY_FMT_W-1:0] rep_out_fmt;
-  wire [        `KAY_SCALE_W-1:0] rep_out_scale;
-  wire                            rep_sat_policy;
-  wire [                     7:0] rep_flags;
+  wire                                   rep_valid;
+  wire                                   rep_ready;
+  wire [                `KAY_SLOT_W-1:0] rep_slot;
+  wire [               `KAY_ALLOC_W-1:0] rep_alloc;
+  wire [                `KAY_WORK_W-1:0] rep_kind;
+  wire [                         MM-1:0] rep_members;
+  wire [                `KAY_RANK_W-1:0] rep_owner;
+  wire [               `KAY_GROUP_W-1:0] rep_group;
+  wire [               `KAY_CHUNK_W-1:0] rep_chunk;
+  wire [               `KAY_COUNT_W-1:0] rep_count;
+  wire [                 `KAY_FMT_W-1:0] rep_out_fmt;
+  wire [               `KAY_SCALE_W-1:0] rep_out_scale;
+  wire                                   rep_sat_policy;
+  wire [                            7:0] rep_flags;
+  wire                                   rep_link;
+  wire [            `KAY_LINK_GEN_W-1:0] rep_link_gen;
+  wire [                         MM-1:0] rep_ranks;
 
-  wire                            rep_wr_valid;
-  wire [        `KAY_GROUP_W-1:0] rep_wr_group;
-  wire [            PORTS*MM-1:0] rep_wr_port_members;
-  wire [                  MM-1:0] rep_wr_children;
-  wire [         `KAY_PORT_W-1:0] rep_wr_parent_port;
-  wire [                     1:0] rep_wr_role;
-  wire [        `KAY_GROUP_W-1:0] rep_wr_uplink_group;
-  wire [         `KAY_RANK_W-1:0] rep_wr_uplink_rank;
-  wire [        `KAY_EPOCH_W-1:0] rep_wr_epoch;
-  wire [       `KAY_REDUCE_W-1:0] rep_wr_reduce;
-  wire [         `KAY_COLL_W-1:0] rep_wr_coll;
+  wire                                   rep_wr_valid;
+  wire [               `KAY_GROUP_W-1:0] rep_wr_group;
+  wire [                   PORTS*MM-1:0] rep_wr_port_members;
+  wire [                         MM-1:0] rep_wr_children;
+  wire [                `KAY_PORT_W-1:0] rep_wr_parent_port;
+  wire [                            1:0] rep_wr_role;
+  wire [               `KAY_GROUP_W-1:0] rep_wr_uplink_group;
+  wire [                `KAY_RANK_W-1:0] rep_wr_uplink_rank;
+  wire [               `KAY_EPOCH_W-1:0] rep_wr_epoch;
+  wire [              `KAY_REDUCE_W-1:0] rep_wr_reduce;
+  wire [                `KAY_COLL_W-1:0] rep_wr_coll;
+  wire [                `KAY_PORT_W-1:0] rep_wr_parent2_port;
+  wire                                   rep_wr_parent2_en;
+  wire [           PORTS*`KAY_ALT_W-1:0] rep_wr_alt;
 
-  wire                            status_valid;
-  wire [        `KAY_GROUP_W-1:0] status_group;
-  wire [                     7:0] status_flags;
-  wire [         `KAY_GROUPS-1:0] status_pending;
+  wire                                   status_valid;
+  wire [               `KAY_GROUP_W-1:0] status_group;
+  wire [                            7:0] status_flags;
+  wire [                `KAY_GROUPS-1:0] status_pending;
 
-  wire [               PORTS-1:0] work_valid;
-  wire [               PORTS-1:0] work_ready;
-  wire [   PORTS*`KAY_SLOT_W-1:0] work_slot;
-  wire [   PORTS*`KAY_WORK_W-1:0] work_kind;
-  wire [  PORTS*`KAY_GROUP_W-1:0] work_group;
-  wire [  PORTS*`KAY_CHUNK_W-1:0] work_chunk;
-  wire [  PORTS*`KAY_COUNT_W-1:0] work_count;
-  wire [    PORTS*`KAY_FMT_W-1:0] work_out_fmt;
-  wire [  PORTS*`KAY_SCALE_W-1:0] work_out_scale;
-  wire [               PORTS-1:0] work_sat_policy;
-  wire [             PORTS*8-1:0] work_flags;
-  wire [            PORTS*MM-1:0] work_members;
-  wire [            PORTS*MM-1:0] work_children;
-  wire [  PORTS*`KAY_EPOCH_W-1:0] work_epoch;
-  wire [ PORTS*`KAY_REDUCE_W-1:0] work_reduce;
-  wire [   PORTS*`KAY_COLL_W-1:0] work_coll;
-  wire [  PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
-  wire [   PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
+  wire [                      PORTS-1:0] work_valid;
+  wire [                      PORTS-1:0] work_ready;
+  wire [          PORTS*`KAY_SLOT_W-1:0] work_slot;
+  wire [          PORTS*`KAY_WORK_W-1:0] work_kind;
+  wire [         PORTS*`KAY_GROUP_W-1:0] work_group;
+  wire [         PORTS*`KAY_CHUNK_W-1:0] work_chunk;
+  wire [         PORTS*`KAY_COUNT_W-1:0] work_count;
+  wire [           PORTS*`KAY_FMT_W-1:0] work_out_fmt;
+  wire [         PORTS*`KAY_SCALE_W-1:0] work_out_scale;
+  wire [                      PORTS-1:0] work_sat_policy;
+  wire [                    PORTS*8-1:0] work_flags;
+  wire [                   PORTS*MM-1:0] work_members;
+  wire [                   PORTS*MM-1:0] work_children;
+  wire [         PORTS*`KAY_EPOCH_W-1:0] work_epoch;
+  wire [        PORTS*`KAY_REDUCE_W-1:0] work_reduce;
+  wire [          PORTS*`KAY_COLL_W-1:0] work_coll;
+  wire [         PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
+  wire [          PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
+  wire [      PORTS*`KAY_LINK_GEN_W-1:0] work_link_gen;
+  wire [                      PORTS-1:0] work_held;
 
-  wire [               PORTS-1:0] copy_taken_valid;
-  wire [   PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
-  wire [               PORTS-1:0] copy_taken_ecc;
+  wire [                      PORTS-1:0] copy_taken_valid;
+  wire [          PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
+  wire [                      PORTS-1:0] copy_taken_ecc;
 
-  wire [               PORTS-1:0] rq_en;
-  wire [   PORTS*BANK_ADDR_W-1:0] rq_addr;
-  wire [        PORTS*CODE_W-1:0] rs_data;
+  wire [                      PORTS-1:0] rq_en;
+  wire [          PORTS*BANK_ADDR_W-1:0] rq_addr;
+  wire [               PORTS*CODE_W-1:0] rs_data;
 
-  wire [               PORTS-1:0] ev_result_sent;
-  wire [               PORTS-1:0] ev_partial_sent;
-  wire [               PORTS-1:0] ev_ack_sent;
-  wire [               PORTS-1:0] ev_status_sent;
-  wire [               PORTS-1:0] ev_replay_sent;
-  wire [               PORTS-1:0] status_done;
-  wire [               PORTS-1:0] ev_abort_sent;
-  wire [               PORTS-1:0] ev_nack_sent;
-  wire [               PORTS-1:0] ev_ecc_flagged;
-  wire [               PORTS-1:0] egress_ecc_corr;
-  wire [               PORTS-1:0] egress_ecc_uncorr;
+  wire [                      PORTS-1:0] ev_result_sent;
+  wire [                      PORTS-1:0] ev_partial_sent;
+  wire [                      PORTS-1:0] ev_ack_sent;
+  wire [                      PORTS-1:0] ev_status_sent;
+  wire [                      PORTS-1:0] ev_replay_sent;
+  wire [                      PORTS-1:0] status_done;
+  wire [                      PORTS-1:0] ev_abort_sent;
+  wire [                      PORTS-1:0] ev_nack_sent;
+  wire [                      PORTS-1:0] ev_ecc_flagged;
+  wire [                      PORTS-1:0] egress_ecc_corr;
+  wire [                      PORTS-1:0] egress_ecc_uncorr;
 
   // --------------------------------------------------------------------------
   // Per-port ingress, packet buffer and egress
@@ -426,8 +472,8 @@ module kay_inr #(
 
       // Credit back for every credited decision that sends no reply
       assign credit_tracker[port] = dec_valid && (dec_port == port) && dec_credited && !(
-      `KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)
-      );
+          `KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)
+          && !dec_ack_moved);
 
       kay_ingress #(
           .LANES      (LANES),
@@ -471,6 +517,10 @@ module kay_inr #(
           .lk_ptimeout      (lk_ptimeout),
           .lk_retry_limit   (lk_retry_limit),
           .lk_retry_delay   (lk_retry_delay),
+          .lk_parent2_port  (lk_parent2_port),
+          .lk_parent2_en    (lk_parent2_en),
+          .lk_alt_valid     (lk_alt_valid),
+          .lk_alt_of        (lk_alt_of),
           .pb_alloc_avail   (pb_alloc_avail[port]),
           .pb_alloc_block   (pb_alloc_block[port*BLK_W+:BLK_W]),
           .pb_alloc_en      (pb_alloc_en[port]),
@@ -508,6 +558,13 @@ module kay_inr #(
           .desc_ptimeout    (desc_ptimeout[port*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W]),
           .desc_retry_limit (desc_retry_limit[port*`KAY_RETRY_W+:`KAY_RETRY_W]),
           .desc_retry_delay (desc_retry_delay[port*`KAY_DELAY_W+:`KAY_DELAY_W]),
+          .desc_parent_port (desc_parent_port[port*`KAY_PORT_W+:`KAY_PORT_W]),
+          .desc_parent2_port(desc_parent2_port[port*`KAY_PORT_W+:`KAY_PORT_W]),
+          .desc_parent2_en  (desc_parent2_en[port]),
+          .desc_held        (desc_held[port]),
+          .desc_link_gen    (desc_link_gen[port*`KAY_LINK_GEN_W+:`KAY_LINK_GEN_W]),
+          .desc_link        (desc_link[port]),
+          .desc_link_port   (desc_link_port[port*`KAY_PORT_W+:`KAY_PORT_W]),
           .rec_valid        (rec_valid[port]),
           .rec_blocks       (rec_blocks[port*PKT_BLK_W+:PKT_BLK_W]),
           .rec_count        (rec_count[port*`KAY_COUNT_W+:`KAY_COUNT_W]),
@@ -579,6 +636,8 @@ module kay_inr #(
           .work_coll        (work_coll[port*`KAY_COLL_W+:`KAY_COLL_W]),
           .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
           .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
+          .work_link_gen    (work_link_gen[port*`KAY_LINK_GEN_W+:`KAY_LINK_GEN_W]),
+          .work_held        (work_held[port]),
           .copy_taken_valid (copy_taken_valid[port]),
           .copy_taken_slot  (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
           .copy_taken_ecc   (copy_taken_ecc[port]),
@@ -597,6 +656,9 @@ module kay_inr #(
           .dec_chunk        (dec_chunk),
           .dec_rank         (dec_rank),
           .dec_credited     (dec_credited),
+          .dec_ack_mirror   (dec_ack_mirror),
+          .dec_ack_moved    (dec_ack_moved),
+          .dec_ack_port     (dec_ack_port),
           .credit_egress    (credit_egress[port]),
           .m_axis_tdata     (m_axis_tdata[port*DATA_W+:DATA_W]),
           .m_axis_tkeep     (m_axis_tkeep[port*LANES+:LANES]),
@@ -680,6 +742,10 @@ module kay_inr #(
       .lk_ptimeout        (lk_ptimeout),
       .lk_retry_limit     (lk_retry_limit),
       .lk_retry_delay     (lk_retry_delay),
+      .lk_parent2_port    (lk_parent2_port),
+      .lk_parent2_en      (lk_parent2_en),
+      .lk_alt_valid       (lk_alt_valid),
+      .lk_alt_of          (lk_alt_of),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),
@@ -701,6 +767,22 @@ module kay_inr #(
       .rep_wr_epoch       (rep_wr_epoch),
       .rep_wr_reduce      (rep_wr_reduce),
       .rep_wr_coll        (rep_wr_coll),
+      .rep_wr_parent2_port(rep_wr_parent2_port),
+      .rep_wr_parent2_en  (rep_wr_parent2_en),
+      .rep_wr_alt         (rep_wr_alt),
+      .link_valid         (link_valid),
+      .link_group         (link_group),
+      .link_load          (link_load),
+      .link_value         (link_value),
+      .link_current       (link_current),
+      .link_gen           (link_gen),
+      .tog_valid          (tog_valid),
+      .tog_group          (tog_group),
+      .tog_port           (tog_port),
+      .pbit_wr_valid      (pbit_wr_valid),
+      .pbit_wr_group      (pbit_wr_group),
+      .pbit_wr_bits       (pbit_wr_bits),
+      .pbit_wr_gens       (pbit_wr_gens),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -749,98 +831,118 @@ module kay_inr #(
       .SLOTS      (SLOTS),
       .MAX_MEMBERS(MAX_MEMBERS)
   ) u_tracker (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .desc_valid       (desc_valid),
-      .desc_ready       (desc_ready),
-      .desc_opcode      (desc_opcode),
-      .desc_group       (desc_group),
-      .desc_chunk       (desc_chunk),
-      .desc_rank        (desc_rank),
-      .desc_count       (desc_count),
-      .desc_generation  (desc_generation),
-      .desc_members     (desc_members),
-      .desc_quota       (desc_quota),
-      .desc_timeout     (desc_timeout),
-      .desc_out_fmt     (desc_out_fmt),
-      .desc_out_scale   (desc_out_scale),
-      .desc_sat_policy  (desc_sat_policy),
-      .desc_credited    (desc_credited),
-      .desc_wire_group  (desc_wire_group),
-      .desc_epoch       (desc_epoch),
-      .desc_reduce      (desc_reduce),
-      .desc_coll        (desc_coll),
-      .desc_owner       (desc_owner),
-      .desc_fault       (desc_fault),
-      .desc_child       (desc_child),
-      .desc_ecc_flag    (desc_ecc_flag),
-      .desc_role        (desc_role),
-      .desc_children    (desc_children),
-      .desc_ptimeout    (desc_ptimeout),
-      .desc_retry_limit (desc_retry_limit),
-      .desc_retry_delay (desc_retry_delay),
-      .ctl_valid        (ctl_valid),
-      .ctl_ready        (ctl_ready),
-      .ctl_op           (ctl_op),
-      .ctl_group        (ctl_group),
-      .ctl_generation   (ctl_generation),
-      .ctl_base         (ctl_base),
-      .ctl_done_valid   (ctl_done_valid),
-      .ctl_done_group   (ctl_done_group),
-      .freed_valid      (freed_valid),
-      .freed_group      (freed_group),
-      .abreq_valid      (abreq_valid),
-      .abreq_ready      (abreq_ready),
-      .abreq_slot       (abreq_slot),
-      .abreq_alloc      (abreq_alloc),
-      .abreq_force      (abreq_force),
-      .free_valid       (free_valid),
-      .free_ready       (free_ready),
-      .free_slot        (free_slot),
-      .free_alloc       (free_alloc),
-      .free_completed   (free_completed),
-      .phase_valid      (phase_valid),
-      .phase_slot       (phase_slot),
-      .phase_alloc      (phase_alloc),
-      .phase_state      (phase_state),
-      .dec_valid        (dec_valid),
-      .dec_port         (dec_port),
-      .dec_outcome      (dec_outcome),
-      .dec_slot         (dec_slot),
-      .dec_alloc        (dec_alloc),
-      .dec_group        (dec_group),
-      .dec_chunk        (dec_chunk),
-      .dec_rank         (dec_rank),
-      .dec_credited     (dec_credited),
-      .dec_opcode       (dec_opcode),
-      .dec_wire_group   (dec_wire_group),
-      .dec_epoch        (dec_epoch),
-      .dec_reduce       (dec_reduce),
-      .dec_coll         (dec_coll),
-      .dec_fault        (dec_fault),
-      .dec_ecc_flag     (dec_ecc_flag),
-      .alloc_valid      (alloc_valid),
-      .alloc_slot       (alloc_slot),
-      .alloc_alloc      (alloc_alloc),
-      .alloc_group      (alloc_group),
-      .alloc_chunk      (alloc_chunk),
-      .alloc_count      (alloc_count),
-      .alloc_timeout    (alloc_timeout),
-      .alloc_out_fmt    (alloc_out_fmt),
-      .alloc_out_scale  (alloc_out_scale),
-      .alloc_sat_policy (alloc_sat_policy),
-      .alloc_role       (alloc_role),
-      .alloc_children   (alloc_children),
-      .alloc_ptimeout   (alloc_ptimeout),
-      .alloc_retry_limit(alloc_retry_limit),
-      .alloc_retry_delay(alloc_retry_delay),
-      .alloc_owner      (alloc_owner),
-      .full_valid       (full_valid),
-      .full_slot        (full_slot),
-      .full_alloc       (full_alloc),
-      .abort_valid      (abort_valid),
-      .abort_slot       (abort_slot),
-      .abort_alloc      (abort_alloc)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .desc_valid        (desc_valid),
+      .desc_ready        (desc_ready),
+      .desc_opcode       (desc_opcode),
+      .desc_group        (desc_group),
+      .desc_chunk        (desc_chunk),
+      .desc_rank         (desc_rank),
+      .desc_count        (desc_count),
+      .desc_generation   (desc_generation),
+      .desc_members      (desc_members),
+      .desc_quota        (desc_quota),
+      .desc_timeout      (desc_timeout),
+      .desc_out_fmt      (desc_out_fmt),
+      .desc_out_scale    (desc_out_scale),
+      .desc_sat_policy   (desc_sat_policy),
+      .desc_credited     (desc_credited),
+      .desc_wire_group   (desc_wire_group),
+      .desc_epoch        (desc_epoch),
+      .desc_reduce       (desc_reduce),
+      .desc_coll         (desc_coll),
+      .desc_owner        (desc_owner),
+      .desc_fault        (desc_fault),
+      .desc_child        (desc_child),
+      .desc_ecc_flag     (desc_ecc_flag),
+      .desc_role         (desc_role),
+      .desc_children     (desc_children),
+      .desc_ptimeout     (desc_ptimeout),
+      .desc_retry_limit  (desc_retry_limit),
+      .desc_retry_delay  (desc_retry_delay),
+      .desc_parent_port  (desc_parent_port),
+      .desc_parent2_port (desc_parent2_port),
+      .desc_parent2_en   (desc_parent2_en),
+      .desc_held         (desc_held),
+      .desc_link_gen     (desc_link_gen),
+      .desc_link         (desc_link),
+      .desc_link_port    (desc_link_port),
+      .link_current      (link_current),
+      .ctl_valid         (ctl_valid),
+      .ctl_ready         (ctl_ready),
+      .ctl_op            (ctl_op),
+      .ctl_group         (ctl_group),
+      .ctl_generation    (ctl_generation),
+      .ctl_base          (ctl_base),
+      .ctl_done_valid    (ctl_done_valid),
+      .ctl_done_group    (ctl_done_group),
+      .freed_valid       (freed_valid),
+      .freed_group       (freed_group),
+      .abreq_valid       (abreq_valid),
+      .abreq_ready       (abreq_ready),
+      .abreq_slot        (abreq_slot),
+      .abreq_alloc       (abreq_alloc),
+      .abreq_force       (abreq_force),
+      .free_valid        (free_valid),
+      .free_ready        (free_ready),
+      .free_slot         (free_slot),
+      .free_alloc        (free_alloc),
+      .free_completed    (free_completed),
+      .phase_valid       (phase_valid),
+      .phase_slot        (phase_slot),
+      .phase_alloc       (phase_alloc),
+      .phase_state       (phase_state),
+      .dec_valid         (dec_valid),
+      .dec_port          (dec_port),
+      .dec_outcome       (dec_outcome),
+      .dec_slot          (dec_slot),
+      .dec_alloc         (dec_alloc),
+      .dec_group         (dec_group),
+      .dec_chunk         (dec_chunk),
+      .dec_rank          (dec_rank),
+      .dec_credited      (dec_credited),
+      .dec_opcode        (dec_opcode),
+      .dec_wire_group    (dec_wire_group),
+      .dec_epoch         (dec_epoch),
+      .dec_reduce        (dec_reduce),
+      .dec_coll          (dec_coll),
+      .dec_fault         (dec_fault),
+      .dec_ecc_flag      (dec_ecc_flag),
+      .dec_held          (dec_held),
+      .dec_ack_mirror    (dec_ack_mirror),
+      .dec_ack_moved     (dec_ack_moved),
+      .dec_ack_port      (dec_ack_port),
+      .pbit_wr_valid     (pbit_wr_valid),
+      .pbit_wr_group     (pbit_wr_group),
+      .pbit_wr_bits      (pbit_wr_bits),
+      .pbit_wr_gens      (pbit_wr_gens),
+      .alloc_valid       (alloc_valid),
+      .alloc_slot        (alloc_slot),
+      .alloc_alloc       (alloc_alloc),
+      .alloc_group       (alloc_group),
+      .alloc_chunk       (alloc_chunk),
+      .alloc_count       (alloc_count),
+      .alloc_timeout     (alloc_timeout),
+      .alloc_out_fmt     (alloc_out_fmt),
+      .alloc_out_scale   (alloc_out_scale),
+      .alloc_sat_policy  (alloc_sat_policy),
+      .alloc_role        (alloc_role),
+      .alloc_children    (alloc_children),
+      .alloc_ptimeout    (alloc_ptimeout),
+      .alloc_retry_limit (alloc_retry_limit),
+      .alloc_retry_delay (alloc_retry_delay),
+      .alloc_owner       (alloc_owner),
+      .alloc_parent_port (alloc_parent_port),
+      .alloc_parent2_port(alloc_parent2_port),
+      .alloc_parent2_en  (alloc_parent2_en),
+      .full_valid        (full_valid),
+      .full_slot         (full_slot),
+      .full_alloc        (full_alloc),
+      .abort_valid       (abort_valid),
+      .abort_slot        (abort_slot),
+      .abort_alloc       (abort_alloc),
+      .abort_ranks       (abort_ranks)
   );
 
   // --------------------------------------------------------------------------
@@ -852,88 +954,105 @@ module kay_inr #(
       .SLOTS      (SLOTS),
       .MAX_MEMBERS(MAX_MEMBERS)
   ) u_completion (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .alloc_valid      (alloc_valid),
-      .alloc_slot       (alloc_slot),
-      .alloc_alloc      (alloc_alloc),
-      .alloc_group      (alloc_group),
-      .alloc_chunk      (alloc_chunk),
-      .alloc_count      (alloc_count),
-      .alloc_timeout    (alloc_timeout),
-      .alloc_out_fmt    (alloc_out_fmt),
-      .alloc_out_scale  (alloc_out_scale),
-      .alloc_sat_policy (alloc_sat_policy),
-      .alloc_role       (alloc_role),
-      .alloc_children   (alloc_children),
-      .alloc_ptimeout   (alloc_ptimeout),
-      .alloc_retry_limit(alloc_retry_limit),
-      .alloc_retry_delay(alloc_retry_delay),
-      .alloc_owner      (alloc_owner),
-      .full_valid       (full_valid),
-      .full_slot        (full_slot),
-      .full_alloc       (full_alloc),
-      .abort_valid      (abort_valid),
-      .abort_slot       (abort_slot),
-      .abort_alloc      (abort_alloc),
-      .dec_valid        (dec_valid),
-      .dec_outcome      (dec_outcome),
-      .dec_opcode       (dec_opcode),
-      .dec_slot         (dec_slot),
-      .dec_alloc        (dec_alloc),
-      .dec_rank         (dec_rank),
-      .dec_ecc_flag     (dec_ecc_flag),
-      .retire_valid     (retire_valid),
-      .retire_slot      (retire_slot),
-      .row_valid        (row_valid),
-      .row_slot         (row_slot),
-      .row_alloc        (row_alloc),
-      .row_index        (row_index),
-      .row_saturated    (row_saturated),
-      .row_range        (row_range),
-      .poison_valid     (poison_valid),
-      .poison_slot      (poison_slot),
-      .poison_alloc     (poison_alloc),
-      .abreq_valid      (abreq_valid),
-      .abreq_ready      (abreq_ready),
-      .abreq_slot       (abreq_slot),
-      .abreq_alloc      (abreq_alloc),
-      .abreq_force      (abreq_force),
-      .rep_valid        (rep_valid),
-      .rep_ready        (rep_ready),
-      .rep_slot         (rep_slot),
-      .rep_alloc        (rep_alloc),
-      .rep_kind         (rep_kind),
-      .rep_group        (rep_group),
-      .rep_chunk        (rep_chunk),
-      .rep_count        (rep_count),
-      .rep_out_fmt      (rep_out_fmt),
-      .rep_out_scale    (rep_out_scale),
-      .rep_sat_policy   (rep_sat_policy),
-      .rep_flags        (rep_flags),
-      .rep_members      (rep_members),
-      .rep_owner        (rep_owner),
-      .copied_valid     (copied_valid),
-      .copied_slot      (copied_slot),
-      .copied_ecc       (copied_ecc),
-      .phase_valid      (phase_valid),
-      .phase_slot       (phase_slot),
-      .phase_alloc      (phase_alloc),
-      .phase_state      (phase_state),
-      .free_valid       (free_valid),
-      .free_ready       (free_ready),
-      .free_slot        (free_slot),
-      .free_alloc       (free_alloc),
-      .free_completed   (free_completed),
-      .gev_valid        (gev_valid),
-      .gev_group        (gev_group),
-      .gev_chunk        (gev_chunk),
-      .gev_completed    (gev_completed),
-      .gev_aborted      (gev_aborted),
-      .gev_saturated    (gev_saturated),
-      .gev_range        (gev_range),
-      .gev_ecc          (gev_ecc),
-      .gev_tree_error   (gev_tree_error)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (alloc_valid),
+      .alloc_slot        (alloc_slot),
+      .alloc_alloc       (alloc_alloc),
+      .alloc_group       (alloc_group),
+      .alloc_chunk       (alloc_chunk),
+      .alloc_count       (alloc_count),
+      .alloc_timeout     (alloc_timeout),
+      .alloc_out_fmt     (alloc_out_fmt),
+      .alloc_out_scale   (alloc_out_scale),
+      .alloc_sat_policy  (alloc_sat_policy),
+      .alloc_role        (alloc_role),
+      .alloc_children    (alloc_children),
+      .alloc_ptimeout    (alloc_ptimeout),
+      .alloc_retry_limit (alloc_retry_limit),
+      .alloc_retry_delay (alloc_retry_delay),
+      .alloc_owner       (alloc_owner),
+      .alloc_parent_port (alloc_parent_port),
+      .alloc_parent2_port(alloc_parent2_port),
+      .alloc_parent2_en  (alloc_parent2_en),
+      .full_valid        (full_valid),
+      .full_slot         (full_slot),
+      .full_alloc        (full_alloc),
+      .abort_valid       (abort_valid),
+      .abort_slot        (abort_slot),
+      .abort_alloc       (abort_alloc),
+      .abort_ranks       (abort_ranks),
+      .dec_valid         (dec_valid),
+      .dec_outcome       (dec_outcome),
+      .dec_opcode        (dec_opcode),
+      .dec_slot          (dec_slot),
+      .dec_alloc         (dec_alloc),
+      .dec_rank          (dec_rank),
+      .dec_ecc_flag      (dec_ecc_flag),
+      .dec_held          (dec_held),
+      .link_valid        (link_valid),
+      .link_group        (link_group),
+      .link_load         (link_load),
+      .link_value        (link_value),
+      .link_current      (link_current),
+      .link_gen          (link_gen),
+      .tog_valid         (tog_valid),
+      .tog_group         (tog_group),
+      .tog_port          (tog_port),
+      .retire_valid      (retire_valid),
+      .retire_slot       (retire_slot),
+      .row_valid         (row_valid),
+      .row_slot          (row_slot),
+      .row_alloc         (row_alloc),
+      .row_index         (row_index),
+      .row_saturated     (row_saturated),
+      .row_range         (row_range),
+      .poison_valid      (poison_valid),
+      .poison_slot       (poison_slot),
+      .poison_alloc      (poison_alloc),
+      .abreq_valid       (abreq_valid),
+      .abreq_ready       (abreq_ready),
+      .abreq_slot        (abreq_slot),
+      .abreq_alloc       (abreq_alloc),
+      .abreq_force       (abreq_force),
+      .rep_valid         (rep_valid),
+      .rep_ready         (rep_ready),
+      .rep_slot          (rep_slot),
+      .rep_alloc         (rep_alloc),
+      .rep_kind          (rep_kind),
+      .rep_group         (rep_group),
+      .rep_chunk         (rep_chunk),
+      .rep_count         (rep_count),
+      .rep_out_fmt       (rep_out_fmt),
+      .rep_out_scale     (rep_out_scale),
+      .rep_sat_policy    (rep_sat_policy),
+      .rep_flags         (rep_flags),
+      .rep_members       (rep_members),
+      .rep_owner         (rep_owner),
+      .rep_link          (rep_link),
+      .rep_link_gen      (rep_link_gen),
+      .rep_ranks         (rep_ranks),
+      .copied_valid      (copied_valid),
+      .copied_slot       (copied_slot),
+      .copied_ecc        (copied_ecc),
+      .phase_valid       (phase_valid),
+      .phase_slot        (phase_slot),
+      .phase_alloc       (phase_alloc),
+      .phase_state       (phase_state),
+      .free_valid        (free_valid),
+      .free_ready        (free_ready),
+      .free_slot         (free_slot),
+      .free_alloc        (free_alloc),
+      .free_completed    (free_completed),
+      .gev_valid         (gev_valid),
+      .gev_group         (gev_group),
+      .gev_chunk         (gev_chunk),
+      .gev_completed     (gev_completed),
+      .gev_aborted       (gev_aborted),
+      .gev_saturated     (gev_saturated),
+      .gev_range         (gev_range),
+      .gev_ecc           (gev_ecc),
+      .gev_tree_error    (gev_tree_error)
   );
 
   // --------------------------------------------------------------------------
@@ -1058,6 +1177,9 @@ module kay_inr #(
       .rep_flags          (rep_flags),
       .rep_members        (rep_members),
       .rep_owner          (rep_owner),
+      .rep_link           (rep_link),
+      .rep_link_gen       (rep_link_gen),
+      .rep_ranks          (rep_ranks),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
@@ -1069,6 +1191,13 @@ module kay_inr #(
       .rep_wr_epoch       (rep_wr_epoch),
       .rep_wr_reduce      (rep_wr_reduce),
       .rep_wr_coll        (rep_wr_coll),
+      .rep_wr_parent2_port(rep_wr_parent2_port),
+      .rep_wr_parent2_en  (rep_wr_parent2_en),
+      .rep_wr_alt         (rep_wr_alt),
+      .pbit_wr_valid      (pbit_wr_valid),
+      .pbit_wr_group      (pbit_wr_group),
+      .pbit_wr_bits       (pbit_wr_bits),
+      .pbit_wr_gens       (pbit_wr_gens),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -1098,6 +1227,8 @@ module kay_inr #(
       .work_coll          (work_coll),
       .work_uplink_group  (work_uplink_group),
       .work_uplink_rank   (work_uplink_rank),
+      .work_link_gen      (work_link_gen),
+      .work_held          (work_held),
       .copy_taken_valid   (copy_taken_valid),
       .copy_taken_slot    (copy_taken_slot),
       .copy_taken_ecc     (copy_taken_ecc),
