@@ -103,24 +103,28 @@ Every packet starts with one header beat.
 The header occupies the low 128 bits of ``tdata``, so it fits the 256-bit beat of the smallest build, and the rest of the beat is ignored on ingress and zero on egress.
 The header fields are listed in the following table.
 
-==========  =======  ======================================================================
-Bits        Field    Meaning
-==========  =======  ======================================================================
-3:0         opcode   Packet kind (table in 4.2)
-7:4         format   Element format of the payload (table in 4.3)
-15:8        group    Reduction group, 0 to 255
-31:16       chunk    Chunk sequence number, 16-bit serial arithmetic
-39:32       rank     Member rank within the group
-55:40       count    Element count of the chunk, 1 to 16 x LANES
-63:56       flags    Result and status flags (table in 4.4), zero in other packets
-71:64       epoch    Tree epoch of the group (section 5.8)
-73:72       reduce   Reduction operator of the group (0 sum, 1 minimum, 2 maximum)
-74          exact    Exact flag of the group (section 6.7)
-77:75       out_fmt  Output format of the group in results, replays and partials, zero in
-                     NACKs, acknowledgements and status packets
-79:78       coll     Collective of the group (0 allreduce, 1 reduce-scatter, 2 all-gather)
-127:80      --       Reserved, zero
-==========  =======  ======================================================================
+==========  ========  =====================================================================
+Bits        Field     Meaning
+==========  ========  =====================================================================
+3:0         opcode    Packet kind (table in 4.2)
+7:4         format    Element format of the payload (table in 4.3)
+15:8        group     Reduction group, 0 to 255
+31:16       chunk     Chunk sequence number, 16-bit serial arithmetic
+39:32       rank      Member rank within the group
+55:40       count     Element count of the chunk, 1 to 16 x LANES
+63:56       flags     Result and status flags (table in 4.4), zero in other packets
+71:64       epoch     Tree epoch of the group (section 5.8)
+73:72       reduce    Reduction operator of the group (0 sum, 1 minimum, 2 maximum)
+74          exact     Exact flag of the group (section 6.7)
+77:75       out_fmt   Output format of the group in results, replays and partials, zero in
+                      NACKs, acknowledgements and status packets
+79:78       coll      Collective of the group (0 allreduce, 1 reduce-scatter, 2 all-gather)
+80          held      Abort NACK to a child engine only, set when the aborted attempt had
+                      accepted that child's partial (section 5.10), zero in other packets
+82:81       link_gen  Link generation of the sending group in every partial, first send and
+                      resends (section 5.10), zero in other packets
+127:83      --        Reserved, zero
+==========  ========  =====================================================================
 
 Bits 74:72 can be read as one three-bit reduce code, in which 4 is an exact sum.
 The out_fmt field holds the output format loaded into the group (CFG0 and CFG2), not the element format of the packet, which is FP32 in a partial or a result to a child engine.
@@ -130,6 +134,8 @@ Scale byte k sits at bits 128 + 8k and covers elements 32k to 32k + 31 of the ch
 At most 4 x LANES bits of scales are needed, which fit above the header at every LANES.
 Scale bytes above the last block, and the rest of the beat, are ignored.
 The engine sends header beats with every ``tkeep`` bit set and no scale bytes.
+A group without an enabled second parent port sends link_gen 0, because its generation never moves.
+The ingress checks neither held nor link_gen, and uses them only as section 5.10 describes.
 
 4.2 Opcodes
 -----------
@@ -140,9 +146,9 @@ The opcodes are listed in the following table.
 Code    Name            Direction   Meaning
 ======  ==============  ==========  =======================================================
 0       contribution    in, out     One member's data for one chunk, or a child engine's
-                                    fp32 partial sum (out on the parent port)
+                                    fp32 partial sum (out on the current uplink)
 1       result          out, in     The sum of a chunk, one packet per member (in from the
-                                    parent on the parent port)
+                                    parent on either parent port)
 2       busy NACK       out, in     No slot within quota, resend later
 3       abort NACK      out, in     The chunk was aborted, resend
 4       draining NACK   out, in     The group is being torn down, do not resend
@@ -154,6 +160,7 @@ Other codes are reserved.
 On ingress, a member may send only contributions, a child engine contributions and acknowledgements, and the parent results and NACKs (section 5.2); any other packet is dropped as protocol.
 NACKs, acknowledgements and status packets are header-only packets (``tlast`` on the header beat) with format 0 and count 0.
 A NACK carries the group, chunk and rank of the packet it answers and flags 0.
+An abort NACK to a child engine also carries the held flag of section 5.10.
 A busy NACK with the all-chunks flag (flags bit 2) answers no single packet.
 It carries chunk 0 and the rank of the member it is sent to, and asks that member to resend every chunk of the group that it has sent and holds no result for (section 5.3).
 A result packet's rank field holds the rank of the member it is sent to.
@@ -244,9 +251,11 @@ Order  Reason          Condition
 5      unknown group   group is neither active nor draining; for a packet from a child engine
                        or the parent, epoch differs from the group's epoch
 6      rank            rank >= MAX_MEMBERS, or not in the member bitmap, or not attached to this
-                       port; for a packet from the parent, rank differs from the uplink rank or
-                       the port is not the parent port; for a contribution to an all-gather
-                       group, rank is not the chunk's owner (section 5.9)
+                       port (the child engine of port p is also attached to an enabled alt(p),
+                       section 5.10); for a packet from the parent, rank differs from the
+                       uplink rank or the port is neither the parent port nor the enabled
+                       second parent port; for a contribution to an all-gather group, rank is
+                       not the chunk's owner (section 5.9)
 7      format          format differs from the group's input format (contribution from a
                        member), or is not FP32 (contribution from a child engine, result);
                        or reduce, exact or coll differs from the group's operator, exact flag
@@ -308,7 +317,7 @@ A tree group is one whose role is not root or whose children bitmap is not empty
 A hit is a slot holding the same group and chunk.
 An exact chunk hits only on its even slot (section 5.5).
 An aborted slot leaves the set of hits in the same decision that aborts it, so the members' resends allocate a new slot.
-A NACK or acknowledgement is sent on the port the packet came in on.
+A NACK or acknowledgement is sent on the port the packet came in on, except for the acknowledgements of a group with a second parent port (section 5.10.3).
 Each port holds eight NACK credits, one for every NACK that may wait at its egress.
 A packet takes a credit, when one is left, before it goes to the tracker, and no packet ever waits for a credit.
 Acknowledgements use the same credits.
@@ -390,16 +399,16 @@ Packets between engines carry the tree epoch that the host loads into every engi
 
 The exchange for one chunk of a leaf or intermediate group runs as follows.
 
-1. When every member has been accepted and every row added, the engine sends its partial sum to the parent on the parent port: opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, and the epoch, with no scale and no saturation check.
+1. When every member has been accepted and every row added, the engine sends its partial sum to the parent on its current uplink (section 5.10.2): opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, and the epoch, with no scale and no saturation check.
    The partial's flags carry the range flag of the engine's own sum (section 6.6), and its other flags are zero.
    The slot then waits, and the partial stays in the result buffer.
-2. The parent's result arrives as a result packet (format FP32) on the parent port.
-   When it hits the waiting slot it is accepted, an acknowledgement (opcode 5, the uplink group, chunk and uplink rank) is sent on the parent port, and the result is written into the slot's result buffer unchanged.
+2. The parent's result arrives as a result packet (format FP32) on the parent port, or on either parent port when a second one is enabled.
+   When it hits the waiting slot it is accepted, an acknowledgement (opcode 5, the uplink group, chunk and uplink rank) is sent on the current uplink, and the result is written into the slot's result buffer unchanged.
 3. The engine then sends the result to its own members in their output format with the output scale, and to its own children in fp32 without scale.
    The saturation flag of these packets describes the engine's own conversion, and the ecc_error and range flags of the parent's result are passed on.
 
-A waiting slot reacts to the parent as listed in the following table.
-Each resend, whatever its cause, counts against the group's retry limit (PTIMEOUT.retries); an event that would resend beyond the limit aborts the chunk locally instead.
+A waiting slot of a group without a second parent port reacts to the parent as listed in the following table, and section 5.10.2 gives the rules of a group with one.
+Each resend, whatever its cause, counts against the group's retry limit (PTIMEOUT.retries), and an event that would resend beyond the limit aborts the chunk locally instead.
 
 ==========================================  ==================================================================
 Event at a waiting slot                     Action
@@ -499,6 +508,169 @@ A reduce-scatter chunk that times out or is aborted sends an abort NACK to every
 An all-gather chunk completes in the tracker decision that accepts it, and its single contribution is the first arrival of every row, which writes the result buffer and reads no accumulator word.
 An all-gather chunk is therefore never aborted by a timeout or an uncorrectable accumulator error, and an uncorrectable error in its result buffer flags its result packets as in section 7, to every member.
 As for allreduce, the host must load each job's base past the chunk numbers of the group's previous job, so that a member's stale resend from that job falls before the base and is dropped as late.
+
+5.10 Second tree
+----------------
+
+A tree group can be given a second tree, which carries its chunks around a failed link.
+A failed link is a path between two engines that loses some or all of its packets, in one or both directions, for any length of time.
+The second tree has the same engines, groups, ranks, roles and epoch as the first, and a second link on any of its edges.
+A child engine reaches its parent through its parent port or through its second parent port.
+A parent reaches the child engine of port p through p or through a second port, alt(p), which the switch routes to the same child by another path.
+Both links of an edge end in the same parent group, so a chunk is reduced once, in one slot of the parent, whichever links its packets take.
+The link changes only the port that a packet leaves on, and never a sum, a window, a slot or a header field other than held and link_gen.
+A tree may mix edges with and without a second link.
+A group without second ports behaves as in release 1.4, except that its abort NACKs to child engines carry the held flag (section 5.10.5).
+An intermediate engine applies the child rules to its own uplink and the parent rules to its children.
+
+5.10.1 Configuration
+^^^^^^^^^^^^^^^^^^^^
+
+The second parent port of a leaf or intermediate group is loaded in CFG1 bits 6:4 with its enable in bit 7.
+The second port of each port p of a root or intermediate group is loaded in ALT_PORTS with its own enable (section 9.2).
+The host must load the child's second parent port and the parent's alt(p) as the two ends of one link.
+LOAD enforces that a port with a second port carries exactly one child engine and that a second port carries no member of the group, and refuses the other settings listed in section 9.2.
+An accepted LOAD makes the parent port the group's current uplink, clears its link generation, its port bits and their generations, and ends any hold-off.
+
+5.10.2 Child side
+^^^^^^^^^^^^^^^^^
+
+The current uplink of a leaf or intermediate group is its parent port, or its second parent port when one is enabled and the group has moved to it.
+A group with an enabled second parent port also keeps a two-bit link generation and the time of its last toggle or LINK command.
+Every partial of the group leaves on the current uplink as it stands when the send is requested, and carries the link generation in header bits 82:81.
+This holds for the first send and for every resend, whatever its cause.
+Each waiting slot records the uplink of its last send.
+A result or NACK from the parent is accepted on either parent port and applied to the waiting slot whichever port it came in on.
+
+A toggle moves the current uplink to the other parent port and increments the link generation modulo 4.
+It is counted in GROUP_TOGGLES and in the uplink_left counter of the port that the group left (section 9.4), and it raises the link_toggle interrupt cause.
+No toggle is made while fewer than PTIMEOUT.timeout cycles have passed since the group's last toggle or LINK command, and this hold-off keeps a late abort, which answers a send on the old uplink, from moving the group back.
+Events of one group in the same cycle toggle it at most once.
+A LINK command (section 9.2) moves the current uplink as a toggle does and starts the same hold-off, but it is not counted and raises no interrupt.
+
+The events at a waiting slot are listed in the following table.
+An event marked "if due" toggles the group when the slot's last send was on the current uplink and the group is not in its hold-off.
+A resend leaves on the current uplink after any toggle of its own event.
+The last column shows whether the event counts against the group's retry limit, PTIMEOUT.retries.
+
+=====  =============================================  ==========  ================================================  =======
+Row    Event at a waiting slot                        Toggle      Resend                                            Counted
+=====  =============================================  ==========  ================================================  =======
+1      Parent timeout                                 If due      At once, and the parent timeout restarts          Yes
+2      Abort NACK with the held flag clear            If due      At once, and the parent timeout restarts          Yes
+3      Abort NACK with the held flag set              Never       At once, and the parent timeout restarts          No
+4      Busy NACK                                      Never       RETRY.delay cycles later                          No
+5      Scanner visit to a slot whose last send was    Never       At once, and the parent timeout restarts          No
+       on the other uplink
+6      Draining NACK                                  Never       None, the chunk is aborted locally                --
+7      Result on either parent port                   Never       None, the result is accepted (section 5.8)        --
+8      (PTIMEOUT.retries + 1) x PTIMEOUT.timeout      Never       None, the chunk is aborted locally                --
+       cycles since the partial was first sent
+=====  =============================================  ==========  ================================================  =======
+
+A child toggles only on evidence that its own partial did not reach the parent.
+A partial lost on the way up leaves the parent waiting until its own timeout, after which the parent aborts the chunk down the link that still works.
+The parent sets the held flag in that abort NACK only for a child whose partial it had accepted, so a healthy child that receives it resends on the same uplink and never toggles.
+A busy NACK shows that the partial arrived and that the way down works, so it never toggles.
+
+The timeout scanner (section 5.6) resends at its next visit every waiting slot of the group whose last send was on the other uplink, after a toggle or a LINK command, without waiting for the slot's own parent timeout.
+A burst of timeouts and aborts caused by one failure therefore toggles the group once, and the group toggles at most once per parent timeout.
+When the new uplink fails as well, the first event of row 1 or 2 after the hold-off toggles the group again.
+
+A counted event that would resend beyond the retry limit aborts the chunk locally and counts a tree error, as in section 5.8.
+Rows 3 to 5 are not counted, so that a healthy child does not end its chunks while another child of the same parent is switching, and row 8 bounds the slot in time instead.
+A local abort by row 6 or 8 counts a tree error as well, and an uncorrectable error in the partial aborts the chunk locally as in section 5.8.
+
+5.10.3 Acknowledgements
+^^^^^^^^^^^^^^^^^^^^^^^
+
+In a group with an enabled second parent port the acknowledgement of an accepted result (outcome 0) leaves on the current uplink, whichever parent port the result came in on.
+An acknowledgement sent again (outcome 13, for a chunk that the group has completed or no longer tracks) leaves on both parent ports.
+A lost acknowledgement is thus recovered even when the current uplink has failed in the upward direction and the child has no partial in flight that would show it.
+
+A copy that leaves on a port other than the one the result came in on takes no NACK credit.
+It waits in a queue of its own at that port's egress, which holds at least two copies, and a copy that finds the queue full is not sent.
+The parent's acknowledgement timer then sends the result again, and the acknowledgement that answers it leaves on both parent ports.
+An acknowledgement counts as ack_sent on every port that sends it.
+
+5.10.4 Parent side
+^^^^^^^^^^^^^^^^^^
+
+A parent group keeps, for each port p, a port bit naming the port on which the child engine of p was last heard (0 for p, 1 for alt(p)) and the link generation that set it.
+The ingress accepts every packet of the child engine of p on p or on the enabled alt(p).
+
+Every contribution from a child engine that reaches the tracker sets the port bit of its port p from its arrival port and stores its link_gen, in decision order and whatever the decision.
+The decision can be an accepted, duplicate, late or replayed contribution, a busy or draining refusal, or any other.
+A contribution whose link_gen is exactly one behind the stored generation, (stored - link_gen) mod 4 = 1, changes neither the bit nor the generation.
+A stale partial that the old link delivers after a switch is therefore ignored, while the resends on the new link move the bit.
+Acknowledgements, results and NACKs never change a port bit.
+
+Results, replays (outcome 12 and the acknowledgement timer) and abort NACKs to the child engine of p leave on the port that its port bit names when their work item is queued.
+An item already queued stays on its port when the bit changes.
+Members that are not child engines never move.
+Busy and draining NACKs leave, as in release 1.4, on the port that the refused packet came in on, which can be alt(p).
+A refusal on alt(p) without a NACK credit marks the group on alt(p), and the all-chunks busy NACK of that mark goes to the child engine of p on alt(p).
+
+A result lost on the way down is recovered by the replay rule of section 5.8.
+The child's parent timeout toggles its uplink and resends the partial on the other link, the port bit follows the arrival port, and the partial that hits the retained slot replays the result on that port.
+
+5.10.5 Held flag
+^^^^^^^^^^^^^^^^
+
+Every abort NACK to a child engine carries the held flag in header bit 80.
+The flag is set when the aborted attempt had accepted the partial of a child engine that receives the abort NACK on the same port, that is when such a child's rank is in the slot's rank bitmap at the abort.
+A port with a second port carries exactly one child engine, so the flag of that child is its own.
+On a port that carries several child engines, none of which has a second link, the flag is the OR over them, and those children do not use it.
+This holds for every cause of abort, a timeout, an uncorrectable error and an intermediate engine's local abort included.
+Abort NACKs to members that are not child engines, and every other packet, carry the flag as 0.
+A child engine without an enabled second parent port ignores the flag.
+
+5.10.6 Timing rules and settings
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A second tree protects a group only when the timeouts of its engines follow the rules in the following table.
+R is the round trip between the two engines of an edge, over either link, in cycles.
+
+=====  ===================================================================================
+Rule   Setting
+=====  ===================================================================================
+1      A child's PTIMEOUT.timeout exceeds its parent's TIMEOUT plus R (section 5.8)
+2      The parent's retained life, its PTIMEOUT.retries x its TIMEOUT, exceeds the child's
+       PTIMEOUT.timeout plus 2R
+3      A child of an intermediate engine has a PTIMEOUT.timeout that exceeds the
+       intermediate's TIMEOUT plus the intermediate's own PTIMEOUT.timeout plus 2R
+4      A child with an enabled second parent port has PTIMEOUT.retries of at least 2
+5      Either link of an edge delivers a partial within the child's PTIMEOUT.timeout of its
+       send
+=====  ===================================================================================
+
+Rule 2 keeps the parent's result until a child that lost it has switched and resent its partial.
+Rule 3 holds because a child under an intermediate waits, after its own partial, for the intermediate's whole exchange with its parent, a switch of the intermediate's uplink included.
+LOAD enforces rule 4, so that the retry limit leaves room for a switch.
+Rule 5 keeps a stale partial within one generation of the stored one, because toggles are at least one parent timeout apart.
+
+The recommended settings for a tree of up to three levels are listed in the following table, for a TIMEOUT T of at least 8R at every engine.
+
+====================================  =========  ================  ================
+Engine                                TIMEOUT    PTIMEOUT.timeout  PTIMEOUT.retries
+====================================  =========  ================  ================
+Root                                  T          --                3
+Intermediate                          T          T + 2R            3
+Leaf under the root                   T          T + 2R            3
+Leaf under an intermediate            T          2T + 5R           3
+====================================  =========  ================  ================
+
+For example, with R = 100 and T = 1,000, a leaf under the root waits 1,200 cycles for its parent and a leaf under an intermediate 2,500.
+The leaf under the root meets rule 1 (1,200 > 1,100) and rule 2 at the root (3,000 > 1,400).
+The leaf under an intermediate meets rule 3 (2,500 > 2,400) and rule 2 at the intermediate (3,000 > 2,700).
+A waiting slot of the first leaf ends locally after (3 + 1) x 1,200 = 4,800 cycles, and one of the second after 10,000.
+
+5.10.7 Failures outside the second tree
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A second tree covers the failure of one link of an edge, in one or both directions.
+A failed engine, or both links of one edge failing together, still ends chunks by the rules of section 5.8, as local aborts and tree errors, and the host must then load a new tree.
+A link that delays a partial beyond rule 5 is not covered either, because its partial can move the port bit back.
 
 6. Arithmetic
 =============
@@ -712,6 +884,7 @@ For FP32 output the result is the exact sum rounded to nearest even, with the ou
 ====================
 
 A complete chunk is sent to every member of the group, one packet per member, on the port the member is attached to.
+A child engine with a second link receives it on the port that its port bit names (section 5.10.4).
 In a reduce-scatter group it is sent to the chunk's owner only, and the abort NACKs of an all-gather chunk go to its owner only (section 5.9).
 Its header carries opcode result, the output format, the group, the chunk, the member's rank, the count and the flags.
 Result packets of one member leave in completion order, and the packets of one chunk to the members of one port leave in ascending rank order.
@@ -770,6 +943,17 @@ Two copies of an all-gather chunk from its owner       The first decided is acce
                                                        dropped as late
 All-gather fault answer while the egress is held       Eight NACKs wait; later fault answers mark the group for an
                                                        all-chunks busy NACK
+Toggling events of one group in one cycle              The group toggles once, and every slot of those events resends on
+                                                       the new current uplink
+LINK command in the cycle of a toggle of its group     The LINK wins, the toggle is dropped, uncounted and without an
+                                                       interrupt, and the group ends on the uplink that the LINK names
+Timeout or abort within the hold-off of a LINK         No toggle, and the slot resends on the uplink that the LINK set
+Abort NACK answering a send on the old uplink, after   No toggle, because the slot's last send was on the other uplink or
+a toggle                                               the hold-off runs, and the slot resends on the current uplink
+Result on the uplink that the child has left           Accepted, and its acknowledgement leaves on the current uplink
+Stale partial of an older link generation against a    Decided in either order. The port bit follows the newer
+newer one at the parent                                generation, and the partial decided first is added once, the
+                                                       other dropped as duplicate or late
 =====================================================  ==================================================================
 
 9. Registers
@@ -791,7 +975,7 @@ Address   Name            Access  Contents
 0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000104 (1.4)
 0x0010    INT_STATUS      W1C     Interrupt causes (table in 9.3)
 0x0014    INT_ENABLE      RW      Interrupt enables, same bits
-0x0018    CMD             WO      [31:28] command, [7:0] group
+0x0018    CMD             WO      [31:28] command, [8] uplink of a LINK command, [7:0] group
 0x001C    CMD_STATUS      RO      [0] busy, [1] refused, [2] done
 0x0020    GROUP_SEL       RW      [7:0] group shown in GROUP_STATE
 0x0024    GROUP_STATE     RO      [1:0] status (0 free, 1 active, 2 draining), [15:8] generation
@@ -804,7 +988,14 @@ Address   Name            Access  Contents
 0x0050    GROUP_REC       RO      Completion record flags of the group in GROUP_SEL (9.5)
 0x0054    GROUP_DONE      RO      Chunks completed since the group's LOAD
 0x0058    GROUP_ABRT      RO      Chunks aborted since the group's LOAD
+0x005C    GROUP_LINK      RO      [0] current uplink (0 parent port, 1 second parent port),
+                                  [3:2] link generation, [8+p] port bit of port p, of the group
+                                  in GROUP_SEL (section 5.10)
+0x0060    GROUP_TOGGLES   RO      Toggles of the current uplink since the group's LOAD (9.4)
 ========  ==============  ======  ===============================================================
+
+The other bits of GROUP_LINK read as zero.
+Its port bit of port p is 1 when the child engine of port p was last heard on alt(p).
 
 9.2 Group context
 -----------------
@@ -820,12 +1011,13 @@ Address       Name             Contents
 0x0108        CHILD_LO         Children bitmap (ranks that are child engines), ranks 0 to 31
 0x010C        CHILD_HI         Children bitmap, ranks 32 to 63
 0x0110        CFG0             [1:0] role (0 root, 1 intermediate, 2 leaf), [3:2] in_fmt, [5:4] out_fmt, [6] sat_policy, [14:8] in_scale, [22:16] out_scale, [30:24] quota
-0x0114        CFG1             [2:0] parent port, [13:8] uplink rank, [23:16] uplink group, [31:24] epoch
+0x0114        CFG1             [2:0] parent port, [6:4] second parent port, [7] its enable, [13:8] uplink rank, [23:16] uplink group, [31:24] epoch
 0x0118        TIMEOUT          [23:0] timeout in cycles (also the acknowledgement timer of retained results)
 0x011C        PTIMEOUT         [23:0] parent timeout in cycles, [27:24] retries (retry limit)
 0x0120        BASE_CHUNK       [15:0] first chunk of the window
 0x0124        RETRY            [15:0] delay in cycles before a partial is resent after a busy NACK
 0x0128        CFG2             [1:0] reduce, the reduction operator (0 sum, 1 minimum, 2 maximum), [4] bit 2 of in_fmt, [5] bit 2 of out_fmt, [6] exact (section 6.7), [9:8] coll, the collective (0 allreduce, 1 reduce-scatter, 2 all-gather, section 5.9)
+0x012C        ALT_PORTS        [4p+2:4p] alt(p), the second port of port p, and [4p+3] its enable, for each port p (section 5.10)
 0x0140 + 8p   PORT_MASK_LO(p)  Members attached to port p, ranks 0 to 31
 0x0144 + 8p   PORT_MASK_HI(p)  Members attached to port p, ranks 32 to 63
 ============  ===============  ================================================================
@@ -840,6 +1032,7 @@ Code   Command     Action
 1      LOAD        Copy the staging registers into the group, increment its generation, make it active
 2      READ        Copy the group's context into the staging registers
 3      TEARDOWN    Move an active group to draining
+4      LINK        Make CMD[8] the current uplink of the group (0 parent port, 1 second parent port)
 =====  ==========  ===========================================================================
 
 LOAD is refused when the group is not free, when in_fmt is FP32 or 7, when out_fmt is above 4 (an MX format or 7), when CFG2.reduce is 3, when the member bitmap is empty or names a rank at or above MAX_MEMBERS, when the port masks overlap or their union differs from the member bitmap, when quota is 0 or above SLOTS, or when a status packet of the group still waits (7.1).
@@ -849,10 +1042,38 @@ With CFG2.exact set, LOAD is also refused when in_fmt is not E5M2 (code 1), when
 LOAD is refused when CFG2.coll is 3.
 A reduce-scatter or all-gather group (CFG2.coll 1 or 2) is also refused when it is a tree group (role not root, or a children bitmap that is not empty), or when its member bitmap is not exactly ranks 0 to N - 1 for some N from 1 to MAX_MEMBERS.
 An all-gather group is also refused when CFG2.reduce is not sum or CFG2.exact is set.
-For a root, CFG1 bits 23:0 and PTIMEOUT.timeout are ignored, and READ returns them as zero.
+For a root, CFG1 bits 23:0 and PTIMEOUT.timeout are ignored, and READ returns them as zero, but a root with CFG1 bit 7 set is refused (table below).
+READ returns ALT_PORTS as loaded.
+
+The second tree adds the LOAD refusals in the following table, checked in the order of the table.
+Any one of them refuses the LOAD, and every other LOAD rule is unchanged.
+A second parent port counts only when CFG1 bit 7 is set, and an alt(p) only when its enable is set.
+
+=====  ==========================================================================================
+Order  LOAD is refused when
+=====  ==========================================================================================
+1      The second parent port is enabled in a root group
+2      The second parent port is at or above PORTS
+3      The second parent port equals the parent port
+4      The second parent port carries members of the group (any rank in its port mask)
+5      PTIMEOUT.retries is below 2 and the second parent port is enabled
+6      alt(p) is enabled and port p's mask is not exactly one rank that is also in the children
+       bitmap
+7      alt(p) equals p
+8      alt(p) is at or above PORTS
+9      alt(p) carries members of the group
+10     alt(p) equals the parent port of a leaf or intermediate group, or the enabled second
+       parent port
+11     alt(p) equals the enabled alt(q) of another port q
+=====  ==========================================================================================
+
+A port at or above PORTS carries no member, so an enabled alt(p) for such a port is refused by row 6.
 TEARDOWN is refused when the group is not active.
+LINK is refused when the group is free or has no enabled second parent port.
+A LINK that names the current uplink changes nothing and completes.
+Any other accepted LINK sets the current uplink, increments the link generation and starts the hold-off, exactly as a toggle does (section 5.10.2), but it is not counted in GROUP_TOGGLES or uplink_left and raises no interrupt.
 A refused command sets CMD_STATUS.refused and the command-refused interrupt.
-READ is refused when the group is free, and command codes other than 1, 2 and 3 are refused.
+READ is refused when the group is free, and command codes other than 1 to 4 are refused.
 CMD_STATUS.busy is set from the command write until the command has taken effect.
 An accepted command clears refused and done, and sets done when it completes.
 A command written while busy is refused and the running command goes on.
@@ -873,6 +1094,7 @@ Bit    Cause            Set when
 3      ecc_uncorr       An uncorrectable error was found
 4      first_error      An error was captured (9.6)
 5      tree_error       A tree exchange reached its retry limit
+6      link_toggle      A group's current uplink toggled (5.10.2)
 =====  ===============  ==========================================
 
 9.4 Counters
@@ -904,7 +1126,7 @@ c      Name            Counts
 15     ecc_flagged     Result packets sent with the ecc_error flag
 =====  ==============  ================================================================
 
-Each port has a second set of sixteen counters at 0x1200 + 0x40 x p + 4 x c, listed in the following table; counters 5 to 15 read as zero.
+Each port has a second set of sixteen counters at 0x1200 + 0x40 x p + 4 x c, listed in the following table, and counters 6 to 15 of the set read as zero.
 
 =====  ==============  ================================================================
 c      Name            Counts
@@ -914,7 +1136,11 @@ c      Name            Counts
 2      status_sent     Status packets sent on this port
 3      replay_sent     Results sent again to a child engine on this port
 4      parent_nack     NACKs from the parent applied to a waiting slot (outcome 14)
+5      uplink_left     Toggles that moved a group's current uplink off this port
 =====  ==============  ================================================================
+
+GROUP_TOGGLES counts the toggles of the group in GROUP_SEL since its LOAD and saturates at 2^32 - 1, as GROUP_DONE does.
+A toggle is a move of the current uplink by a parent timeout or an abort NACK (section 5.10.2), and a LINK command is counted neither there nor in uplink_left.
 
 Each group has eight 32-bit saturating counters at 0x2000 + 0x20 x g + 4 x c, listed in the following table.
 
@@ -1004,6 +1230,11 @@ Throughput     Eight all-gather members, one per port, in one group; each sends 
 Latency        A lone final contribution to a reduce-scatter chunk, to the first result beat on        <= 64
                the owner's port, and the one contribution of an all-gather chunk, to the first          cycles
                result beat on every member's port, egress open
+Link failure   Two leaves and a root with a second link on every edge, at the recommended settings     No local
+               of section 5.10.6, with every chunk sent at once. One link of any edge fails in one     abort, no
+               or both directions at any moment, and every chunk completes at every member with        tree error
+               its correct result
 =============  ======================================================================================  =========
 
+The extra latency of the chunks in flight at a link failure and the throughput after the switch are reported without a limit, and a group without second ports keeps every target of the table.
 All-gather is also measured, without a limit, with random gaps at exactly line rate, with every member offering its chunks back to back (busy NACKs hold the members back), and with 2% of packets corrupted, where no result may be wrong and no chunk may hang.
