@@ -259,3 +259,51 @@ An all-gather chunk is completed by the decision that accepts its single contrib
 The replicator's rule that sends an all-gather abort NACK to the owner alone is therefore reached only by the replicator's unit test (``egress_*``) and its checker, never from the ports, and the top-level test of a double-bit error in an all-gather chunk (``top_coll_ecc``) checks the flagged result to every member instead.
 Allreduce packets were first judged three cycles later than in release 1.3, because every packet waited for its owner, and the changed timing let ``tree_reset_leaf`` fall into the quota cycle of TR-3 and fail; only reduce-scatter and all-gather packets now wait for the owner, so allreduce keeps its released timing and the test passes again.
 
+11. Second tree
+===============
+
+The plan's section on a second tree per group, which bypasses failed links, was reviewed twice before design work with only the requirements and the plan.
+The first reading found ST-1 and ST-2 before it stopped, and a second reading of the fixed plan found ST-3 to ST-5.
+The findings are listed in the following table.
+Tests not yet written are marked "to be named" with the case they must cover.
+
+=====  =====================================================  ==============  ==========================================================  ==============================================
+Id     Failing case                                           Severity        Fix                                                         Test or run
+=====  =====================================================  ==============  ==========================================================  ==============================================
+ST-1   Child X's second link and child Y's first link are     Livelock, lost  Abort NACKs to child engines carry a held flag, set from    To be named: a tree test with X's second and
+       dead. The parent aborts chunk c for Y's missing        chunks          the slot's rank bitmap that the tracker hands on with the   Y's first link dead, a directed test that an
+       partial, X toggles onto its dead link on that abort                    abort, and a port with a second port carries exactly one    abort with the held flag set never toggles,
+       and Y onto its good link on its timeout. Attempt 2                     child engine. Only a parent timeout or an abort with the    and a run of the tree model with two links per
+       then misses X, its abort moves both back, and every                    held flag clear toggles (interface, section 5.10.2)         edge
+       attempt misses one partial until the local aborts.
+       Any unrelated abort can likewise move a healthy child
+       onto a dead link or undo the host's LINK command
+ST-2   The up link fails with chunks 1 and 2 lost on it. The  Livelock until  A group does not toggle again within one parent timeout of  To be named: a directed test with an abort
+       abort of chunk 1 toggles the group to the second link  the retry       a toggle or LINK command, so it toggles at most once per    crossing the resend on the new link and an
+       and the scanner resends chunk 2 there. The parent's    limit           parent timeout                                              abort inside the hold-off, and a proof that no
+       abort of chunk 2, sent before that resend arrived,                                                                                 toggle falls within the hold-off
+       finds chunk 2's last send on the current link and
+       toggles the group back onto the failed link
+ST-3   The down link fails, the child toggles, and its        Lost chunk      Partials carry a two-bit link generation, incremented at    To be named: a tree test with a delayed old
+       resends on the second link move the parent's port bit  (tree error     each toggle and LINK command. The parent moves its port     link that delivers stale partials after a
+       there. A partial sent on the old link before the       and local       bit only on a partial of its stored generation or newer,    switch, and a proof that the port bit follows
+       toggle arrives late and moves the bit back, so         abort)          and acknowledgements never move it                          only the newest generation
+       results and replays leave on the failed link again,
+       the child toggles back after its timeout, and the
+       retained life runs out
+ST-4   The up link fails while only acknowledgements are in   Tree error      An acknowledgement sent again for a chunk that the child    To be named: a tree test with the up link
+       flight. The results arrive on the working way down,    with one link   has completed or no longer tracks leaves on both parent     failing while only acknowledgements are in
+       the child's acknowledgements are lost, every           working         ports (interface, section 5.10.3)                           flight
+       acknowledgement-timer resend is acknowledged again on
+       the failed link, and nothing toggles, so the parent
+       ends the chunk as a tree error
+ST-5   Parent timeout 1,000, child parent timeout 1,150,      Local abort     In a group with a second parent port only parent timeouts   To be named: a tree test of this case at the
+       round trip 100 and retries 2. Child 1's link fails     with one link   and aborts with the held flag clear count against the       recommended settings with no local abort, a
+       both ways, the parent's aborts reach healthy child 2   working         retry limit, and a waiting slot ends locally after          directed test of the time bound, and a chain
+       twice with the held flag set before child 1's                          (retries + 1) parent timeouts from its first send. The      test with an intermediate and a leaf switching
+       switched partial arrives, and child 2 ends the chunk                   timing rules for trees of several levels and the            together
+       locally. Busy NACKs while retained slots hold the                      retained-life rule are stated with recommended settings
+       parent's quota count in the same way, and a child                      (interface, section 5.10.6)
+       under a switching intermediate times out on its
+       healthy link
+=====  =====================================================  ==============  ==========================================================  ==============================================
