@@ -12,6 +12,7 @@ The last contribution to reach a row copies the finished fp32 row into the bank'
 A group loaded as exact accumulates each element as a 64-bit fixed-point word in a pair of slots, and its last contribution converts the word to fp32 on the way to the slice (section 8.4).
 Each egress port copies a finished chunk once through a second rotation, converts it, and sends one packet per member from that copy.
 A reduce-scatter result goes only to the port of the chunk's owner, and an all-gather chunk is completed by its owner's contribution alone (sections 4.2 and 9.1).
+A tree group can have a second link on each edge, which changes only the ports that its packets leave on and two header fields (section 12).
 
 The units and their owners in the source tree are listed in the following table.
 
@@ -1041,7 +1042,7 @@ Kind                       Ports                                        ``work_m
 =========================  ===========================================  =====================================  =====================================
 ``KAY_WORK_RESULT``        Ports with members or children               Members that are not children          Children
 ``KAY_WORK_ABORT``         Ports with members or children               Members that are not children          Children
-``KAY_WORK_PARTIAL``       The parent port                              None                                   None
+``KAY_WORK_PARTIAL``       The uplink of the request (section 12.5)     None                                   None
 ``KAY_WORK_REPLAY``        Ports with a child in ``rep_members``        None                                   Children in ``rep_members``
 ``KAY_WORK_GROUP_BUSY``    Port of the mark                             Every member on the port               None
 ``KAY_WORK_STATUS``        Ports with a member that is not a child      Members that are not children          None
@@ -1334,3 +1335,195 @@ The eight places serve the held port instead, whose refusals wait there until it
 
 The long runs print the highest fill of both queues from their level signals.
 In the throughput scenario the result queue reached 64 of its 128 beats and the reply queue one entry, and in the soak, with held ports, 96 beats and all eight entries.
+
+12. Second tree
+===============
+
+The second tree (interface section 5.10) adds a second link to the edges of a tree.
+It changes only the port that a packet leaves on, so the accumulator banks, the bank scheduler and the result crossbar are untouched.
+The child side lives in completion, which already keeps the waiting slots' timers, and the parent side in the tracker (port bits) and the replicator (the move of a child's receivers to its second port).
+Every rule applies only to a group whose second parent port or alt(p) is enabled, and every other group takes the release 1.4 paths.
+The additions are designed from the interface decisions and are not yet measured for timing or area.
+
+The state added per group and per slot is listed in the following table.
+
+=========================================  ====================  ===========  ==================
+State                                      Width                 Per          Kept in
+=========================================  ====================  ===========  ==================
+Second parent port and its enable          3 + 1                 Group        Group table
+ALT_PORTS                                  4 x PORTS             Group        Group table
+Current uplink                             1                     Group        Completion
+Link generation                            2                     Group        Completion
+Time of the last toggle or LINK            24                    Group        Completion
+Port bits and their generations            PORTS + 2 x PORTS     Group        Tracker
+Copy of the port bits                      PORTS                 Group        Replicator, control
+Link of the last send                      1                     Slot         Completion
+Time of the first send                     24                    Slot         Completion
+Rank bitmap at the abort                   MAX_MEMBERS           Slot         Completion
+=========================================  ====================  ===========  ==================
+
+12.1 Group table and registers
+------------------------------
+
+The context word of ``kay_group_table`` gains the second parent port, its enable and the ALT_PORTS word, 36 bits at the default build.
+``kay_regs`` stores CFG1 bits 7:4 and the ALT_PORTS staging register at 0x012C, and READ returns both as loaded, with CFG1 bits 7:4 of a root as zero.
+``kay_load_check`` makes the eleven refusals of interface section 9.2 beside its other field checks.
+The rule that port p carries exactly one child engine needs a test for two or more set bits in p's 64-bit mask, which is built as a tree of pairs to avoid a carry chain in the check cycle.
+The compares of alt(p) with p, the parent ports and the other alt(q) are 3-bit compares over at most 8 x 8 pairs.
+
+The lookup adds the fields in the following table.
+
+======================  ===============  =========================================================
+Field                   Width            Meaning
+======================  ===============  =========================================================
+``lk_parent2_port``     KAY_PORT_W       Second parent port
+``lk_parent2_en``       1                Its enable
+``lk_alt_valid``        1                The arrival port (``lk_resp_port``) is the enabled alt(p)
+                                         of some port p of the group
+``lk_alt_of``           KAY_PORT_W       That p
+======================  ===============  =========================================================
+
+``lk_port_members`` becomes the members of the arrival port, ORed with the members of p when the arrival port is the enabled alt(p).
+LOAD refuses an alt(p) that carries members, so the OR adds p's child engine only to an otherwise empty mask.
+The eight compares of the arrival port with the enabled alt fields and the second mask select sit beside the existing port-mask select, and the lookup keeps its latency of ``KAY_LOOKUP_LAT`` cycles.
+
+A LINK command (``KAY_CMD_LINK``) is refused when the group is free or has no enabled second parent port.
+An accepted one sends ``link_valid`` with ``link_load`` clear and ``link_value`` from CMD[8] to completion, which is always ready.
+Every LOAD, of any role, sends ``link_valid`` with ``link_load`` set when it takes effect, so completion resets the group's uplink state.
+
+GROUP_LINK is read from completion's ``link_current`` and ``link_gen`` registers and from the control's copy of the port bits, which the tracker's ``pbit_wr_*`` stream writes.
+The control ignores ``pbit_wr_gens``.
+
+12.2 Ingress
+------------
+
+A down lookup is accepted on the parent port and, when ``lk_parent2_en`` is set, on ``lk_parent2_port``.
+A packet from the parent on any other port is a rank drop with the release 1.4 reason.
+A packet from the child engine of port p that arrives on alt(p) passes the rank check through the widened ``lk_port_members``, and every other check is unchanged.
+Header bits 80 and 82:81 are not checked.
+
+The descriptor adds the fields in the following table, packed per port like the other ``desc_*`` buses.
+
+========================  ===============  ================================================
+Field                     Width            Meaning
+========================  ===============  ================================================
+``desc_parent_port``      KAY_PORT_W       Parent port, from the lookup
+``desc_parent2_port``     KAY_PORT_W       Second parent port, from the lookup
+``desc_parent2_en``       1                Its enable
+``desc_held``             1                Header bit 80
+``desc_link_gen``         2                Header bits 82:81
+``desc_link``             1                The packet arrived on alt(p) (``lk_alt_valid``)
+``desc_link_port``        KAY_PORT_W       p (``lk_alt_of``), or the arrival port when
+                                           ``desc_link`` is clear
+========================  ===============  ================================================
+
+12.3 Tracker
+------------
+
+The tracker carries ``desc_held`` to ``dec_held`` and adds the acknowledgement routing of interface section 5.10.3 to the decision, as listed in the following table.
+It takes ``link_current`` (256 bits) from completion, and the port of the current uplink is the second parent port when the group's bit is set and the parent port otherwise.
+Both outputs are 0 for a group whose second parent port is not enabled.
+
+===============================================  ==================  =================  ==============================
+Decision                                         ``dec_ack_mirror``  ``dec_ack_moved``  ``dec_ack_port``
+===============================================  ==================  =================  ==============================
+Accepted result (outcome 0) on a port other      1                   1                  Port of the current uplink
+than the current uplink's
+Acknowledge again (outcome 13)                   1                   0                  The parent port that is not
+                                                                                        ``dec_port``
+Any other                                        0                   0                  --
+===============================================  ==================  =================  ==============================
+
+A toggle can land between the decision and the departure of its acknowledgement, which then leaves on the uplink that was current at the decision, and the parent accepts it on either port.
+
+The port bits and their generations are kept per group in a 256-entry array owned by the tracker.
+Every decided contribution from a child engine (``desc_child``) reads the group's word, and writes port ``desc_link_port`` as bit ``desc_link`` and generation ``desc_link_gen`` unless (stored - ``desc_link_gen``) mod 4 is 1.
+The word is written back and sent whole on ``pbit_wr_valid``, ``pbit_wr_group``, ``pbit_wr_bits`` and ``pbit_wr_gens`` even when it is unchanged, one write per cycle at most, because decisions are one per cycle.
+Back-to-back decisions of one group read the word through a bypass of the write ahead of them, as the group state does.
+A LOAD that reaches the tracker (``ctl_*`` load) writes the word as zero and sends it on the same stream.
+
+At every abort the tracker sends the slot's rank bitmap on ``abort_ranks`` with ``abort_valid``.
+The allocation event adds ``alloc_parent_port``, ``alloc_parent2_port`` and ``alloc_parent2_en``.
+
+12.4 Completion
+---------------
+
+Completion owns the child side, whose per-group state is the current uplink (``link_current``, 256 flops), the link generation (``link_gen``, 512 flops), and the time of the last toggle or LINK with a bit that marks it live.
+Each slot adds the link of its last send, the time of its first send, and the rank bitmap of its abort.
+The parent ports of a slot's group come with the allocation.
+
+Every partial request (first send, busy resend, abort or timeout resend, and the scanner's resend) is made on the current uplink as it stands when the request is picked.
+It carries ``rep_link`` and ``rep_link_gen`` to the replicator and writes the slot's link bit.
+Other request kinds carry ``rep_link`` and ``rep_link_gen`` as zero.
+An abort request carries the bitmap from ``abort_ranks`` on ``rep_ranks``, and every other kind carries zero.
+
+The events at a waiting slot of a group with an enabled second parent port are handled as listed in the following table.
+A toggle is due when the slot's link bit equals the current uplink and the hold-off is not running.
+
+========================================  ======================  =============================  =======
+Event                                     Source                  Toggle                         Counted
+========================================  ======================  =============================  =======
+Parent timeout                            Scanner                 When due                       Yes
+Abort NACK, ``dec_held`` clear            Decision, outcome 14    When due                       Yes
+Abort NACK, ``dec_held`` set              Decision, outcome 14    No                             No
+Busy NACK                                 Decision, outcome 14    No                             No
+Link bit differs from ``link_current``    Scanner                 No, resend at once             No
+Age since the first send reaches          Scanner                 No, forced abort request       --
+(retries + 1) x PTIMEOUT.timeout
+========================================  ======================  =============================  =======
+
+The hold-off is checked against the PTIMEOUT.timeout of the event's slot, which every slot of a group shares.
+The 24-bit time of the last toggle wraps, so the live bit must be cleared before the time can be mistaken for a recent one.
+The bound (retries + 1) x PTIMEOUT.timeout is formed once per allocation from the allocation fields, so the scanner compares the slot's age with a stored value and multiplies nothing.
+The retry count of such a group counts only the two counted rows, and a counted event with the count at the limit aborts the chunk locally as before.
+
+A decision event and a scanner event can both be due for one group in one cycle.
+Both are judged against the registered current uplink and merged into one toggle, and both slots resend on the new uplink.
+A toggle flips ``link_current``, increments ``link_gen``, stores the time and sets the live bit.
+It sends ``tog_valid``, ``tog_group`` and ``tog_port`` (the port of the uplink left) to the statistics.
+The toggle bus takes one event per cycle, and the decision and the scanner can toggle two different groups in one cycle, so the second event waits in a two-entry queue.
+
+A LOAD on ``link_valid`` clears the group's current uplink, generation and live bit.
+A LINK whose value differs from the current uplink sets it, increments the generation and starts the hold-off, and sends no ``tog_valid``.
+A LINK in the same cycle as a toggle of its group wins, and the toggle is dropped with its statistics event.
+
+12.5 Replicator
+---------------
+
+The mask copy adds ``rep_wr_parent2_port``, ``rep_wr_parent2_en`` and ``rep_wr_alt`` (4 x PORTS), and the replicator keeps its own copy of the port bits from ``pbit_wr_*``.
+A partial goes to the second parent port when ``rep_link`` is set and to the parent port otherwise, and its item carries ``work_link_gen`` from ``rep_link_gen``.
+
+For result, abort and replay requests the receivers of each port p whose port bit is set and whose alt(p) is enabled move to alt(p)'s item.
+Only the children of p move, and a port with an enabled alt(p) carries exactly one child, so the move is a multiplexer on each port's member and child masks.
+It is placed after the mask read, in a register stage of its own if timing needs it, and the ports that owe a copy are taken from the moved masks.
+An item already in a port's queue stays there when the bit changes, because the move is made once, when the request is read.
+
+An abort item carries ``work_held``, the OR over the item's children of their bits in ``rep_ranks``.
+Members that are not children receive the abort without the flag.
+
+A busy mark on a port q that is the enabled alt(p) of the group is served to the children of p, because q has no members of its own.
+Status items and group items of other ports are unchanged.
+
+12.6 Egress
+-----------
+
+A partial carries ``work_link_gen`` in header bits 82:81, and an abort NACK to a child carries ``work_held`` in bit 80.
+Every other packet carries zero in both.
+
+Each egress keeps an acknowledgement queue of two entries beside its reply queue.
+It pushes an entry when ``dec_valid`` and ``dec_ack_mirror`` are set and ``dec_ack_port`` names this port, and drops the copy when the queue is full.
+An entry sends an acknowledgement with the decision's group, chunk, rank, epoch, operator and collective, between packets and in turn with the reply queue.
+It takes no NACK credit, so it pulses ``ev_ack_sent`` and no ``credit_egress``.
+The reply queue of the decided port pushes only when ``dec_ack_moved`` is clear.
+
+12.7 Top level
+--------------
+
+The top level returns the credit of a moved acknowledgement, so ``credit_tracker[p]`` is ``dec_valid && dec_port == p && dec_credited && !(KAY_DEC_REPLIES(...) && !dec_ack_moved)``.
+
+12.8 Statistics
+---------------
+
+``kay_stats`` takes ``tog_valid`` and counts it in the uplink_left counter (``KAY_CNT2_UPLINK_LEFT``) of port ``tog_port``, raising ``KAY_PORT_COUNTERS2`` to 6.
+It also counts GROUP_TOGGLES in a ``kay_stats_rmw`` beside GROUP_DONE and GROUP_ABRT, whose presence bit LOAD clears, and sets the link_toggle interrupt cause.
+A LINK command sends no toggle event, so it reaches none of them.
