@@ -520,7 +520,7 @@ A parent reaches the child engine of port p through p or through a second port, 
 Both links of an edge end in the same parent group, so a chunk is reduced once, in one slot of the parent, whichever links its packets take.
 The link changes only the port that a packet leaves on, and never a sum, a window, a slot or a header field other than held and link_gen.
 A tree may mix edges with and without a second link.
-A group without second ports behaves as in release 1.4, except that its abort NACKs to child engines carry the held flag (section 5.10.5).
+A group without second ports behaves as in release 1.4.
 An intermediate engine applies the child rules to its own uplink and the parent rules to its children.
 
 5.10.1 Configuration
@@ -577,7 +577,7 @@ The timeout scanner (section 5.6) resends at its next visit every waiting slot o
 A burst of timeouts and aborts caused by one failure therefore toggles the group once, and the group toggles at most once per parent timeout.
 When the new uplink fails as well, the first event of row 1 or 2 after the hold-off toggles the group again.
 
-A counted event that would resend beyond the retry limit aborts the chunk locally and counts a tree error, as in section 5.8.
+A counted event that would resend beyond the retry limit aborts the chunk locally and counts a tree error, as in section 5.8, and does not toggle the group.
 Rows 3 to 5 are not counted, so that a healthy child does not end its chunks while another child of the same parent is switching, and row 8 bounds the slot in time instead.
 A local abort by row 6 or 8 counts a tree error as well, and an uncorrectable error in the partial aborts the chunk locally as in section 5.8.
 
@@ -599,8 +599,8 @@ An acknowledgement counts as ack_sent on every port that sends it.
 A parent group keeps, for each port p, a port bit naming the port on which the child engine of p was last heard (0 for p, 1 for alt(p)) and the link generation that set it.
 The ingress accepts every packet of the child engine of p on p or on the enabled alt(p).
 
-Every contribution from a child engine that reaches the tracker sets the port bit of its port p from its arrival port and stores its link_gen, in decision order and whatever the decision.
-The decision can be an accepted, duplicate, late or replayed contribution, a busy or draining refusal, or any other.
+Every contribution from a child engine that reaches the tracker and is decided against the group's current context sets the port bit of its port p from its arrival port and stores its link_gen, in decision order and whatever the decision.
+The decision can be an accepted, duplicate, late or replayed contribution, a busy or draining refusal, or any other, but not a drop because the group was loaded again after the packet's lookup, and a packet dropped by the ingress checks never reaches the tracker.
 A contribution whose link_gen is exactly one behind the stored generation, (stored - link_gen) mod 4 = 1, changes neither the bit nor the generation.
 A stale partial that the old link delivers after a switch is therefore ignored, while the resends on the new link move the bit.
 Acknowledgements, results and NACKs never change a port bit.
@@ -617,12 +617,11 @@ The child's parent timeout toggles its uplink and resends the partial on the oth
 5.10.5 Held flag
 ^^^^^^^^^^^^^^^^
 
-Every abort NACK to a child engine carries the held flag in header bit 80.
-The flag is set when the aborted attempt had accepted the partial of a child engine that receives the abort NACK on the same port, that is when such a child's rank is in the slot's rank bitmap at the abort.
-A port with a second port carries exactly one child engine, so the flag of that child is its own.
-On a port that carries several child engines, none of which has a second link, the flag is the OR over them, and those children do not use it.
+An abort NACK to the child engine of a port p with an enabled alt(p) carries the held flag in header bit 80, on whichever of the two ports it leaves.
+The flag is set when the aborted attempt had accepted that child's partial, that is when the child's rank is in the slot's rank bitmap at the abort.
+A port with a second port carries exactly one child engine, so the flag is that child's own.
 This holds for every cause of abort, a timeout, an uncorrectable error and an intermediate engine's local abort included.
-Abort NACKs to members that are not child engines, and every other packet, carry the flag as 0.
+Abort NACKs to other child engines and to members that are not child engines, and every other packet, carry the flag as 0, so a tree without second links sends the packets of release 1.4.
 A child engine without an enabled second parent port ignores the flag.
 
 5.10.6 Timing rules and settings
