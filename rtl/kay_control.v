@@ -70,6 +70,10 @@ module kay_control #(
     output wire [  `KAY_DELAY_W-1:0] lk_retry_delay,
     output wire [ `KAY_REDUCE_W-1:0] lk_reduce,
     output wire [   `KAY_COLL_W-1:0] lk_coll,
+    output wire [   `KAY_PORT_W-1:0] lk_parent2_port,
+    output wire                      lk_parent2_en,
+    output wire                      lk_alt_valid,
+    output wire [   `KAY_PORT_W-1:0] lk_alt_of,
 
     // Tracker control
     output wire                    ctl_valid,
@@ -95,6 +99,23 @@ module kay_control #(
     output wire [     `KAY_EPOCH_W-1:0] rep_wr_epoch,
     output wire [    `KAY_REDUCE_W-1:0] rep_wr_reduce,
     output wire [      `KAY_COLL_W-1:0] rep_wr_coll,
+    output wire [      `KAY_PORT_W-1:0] rep_wr_parent2_port,
+    output wire                         rep_wr_parent2_en,
+    output wire [          4*PORTS-1:0] rep_wr_alt,
+
+    // Uplinks, to and from completion, and the tracker's port bits
+    output wire                     link_valid,
+    output wire [ `KAY_GROUP_W-1:0] link_group,
+    output wire                     link_load,
+    output wire                     link_value,
+    input  wire [  `KAY_GROUPS-1:0] link_current,
+    input  wire [2*`KAY_GROUPS-1:0] link_gen,
+    input  wire                     tog_valid,
+    input  wire [ `KAY_GROUP_W-1:0] tog_group,
+    input  wire [  `KAY_PORT_W-1:0] tog_port,
+    input  wire                     pbit_wr_valid,
+    input  wire [ `KAY_GROUP_W-1:0] pbit_wr_group,
+    input  wire [        PORTS-1:0] pbit_wr_bits,
 
     // Status requests to the replicator
     output wire                    status_valid,
@@ -149,6 +170,7 @@ module kay_control #(
   wire                      cmd_valid;
   wire [               3:0] cmd_op;
   wire [  `KAY_GROUP_W-1:0] cmd_group;
+  wire                      cmd_value;
   wire                      cmd_busy;
   wire                      cmd_done;
   wire                      cmd_refused;
@@ -172,6 +194,7 @@ module kay_control #(
   wire [  `KAY_CHUNK_W-1:0] stage_base;
   wire [ `KAY_REDUCE_W-1:0] stage_reduce;
   wire [   `KAY_COLL_W-1:0] stage_coll;
+  wire [       4*PORTS-1:0] stage_alt_ports;
 
   // Read-back
   wire                      rb_valid;
@@ -193,6 +216,7 @@ module kay_control #(
   wire [  `KAY_CHUNK_W-1:0] rb_base;
   wire [ `KAY_REDUCE_W-1:0] rb_reduce;
   wire [   `KAY_COLL_W-1:0] rb_coll;
+  wire [       4*PORTS-1:0] rb_alt_ports;
 
   // Group view
   wire [  `KAY_GROUP_W-1:0] sel_group;
@@ -203,6 +227,7 @@ module kay_control #(
   wire [  `KAY_GROUP_W-1:0] load_group;
   wire [  `KAY_GROUP_W-1:0] check_group;
   wire                      check_status_busy;
+  wire [              31:0] sel_link;
 
   // Counters
   wire                      counter_clear;
@@ -217,6 +242,8 @@ module kay_control #(
   wire [               4:0] sel_flags;
   wire [              31:0] sel_done;
   wire [              31:0] sel_aborted;
+  wire [              31:0] sel_toggles;
+  wire                      toggle_seen;
   wire                      err_clear;
   wire [              31:0] err_info;
   wire [              15:0] err_chunk;
@@ -259,6 +286,7 @@ module kay_control #(
       .cmd_valid       (cmd_valid),
       .cmd_op          (cmd_op),
       .cmd_group       (cmd_group),
+      .cmd_value       (cmd_value),
       .cmd_busy        (cmd_busy),
       .cmd_done        (cmd_done),
       .cmd_refused     (cmd_refused),
@@ -280,6 +308,7 @@ module kay_control #(
       .stage_base      (stage_base),
       .stage_reduce    (stage_reduce),
       .stage_coll      (stage_coll),
+      .stage_alt_ports (stage_alt_ports),
       .rb_valid        (rb_valid),
       .rb_members      (rb_members),
       .rb_children     (rb_children),
@@ -299,10 +328,12 @@ module kay_control #(
       .rb_base         (rb_base),
       .rb_reduce       (rb_reduce),
       .rb_coll         (rb_coll),
+      .rb_alt_ports    (rb_alt_ports),
       .sel_group       (sel_group),
       .sel_status      (sel_status),
       .sel_generation  (sel_generation),
       .group_freed     (group_freed),
+      .sel_link        (sel_link),
       .counter_clear   (counter_clear),
       .cnt_rd_set      (cnt_rd_set),
       .cnt_rd_port     (cnt_rd_port),
@@ -315,6 +346,7 @@ module kay_control #(
       .sel_flags       (sel_flags),
       .sel_done        (sel_done),
       .sel_aborted     (sel_aborted),
+      .sel_toggles     (sel_toggles),
       .ecc_corr_count  (ecc_corr_count),
       .ecc_uncorr_count(ecc_uncorr_count),
       .ecc_corr_seen   (ecc_corr_seen),
@@ -323,7 +355,8 @@ module kay_control #(
       .err_info        (err_info),
       .err_chunk       (err_chunk),
       .first_error_seen(first_error_seen),
-      .tree_error_seen (tree_error_seen)
+      .tree_error_seen (tree_error_seen),
+      .link_toggle_seen(toggle_seen)
   );
 
   // ==========================================================================
@@ -340,6 +373,7 @@ module kay_control #(
       .cmd_valid          (cmd_valid),
       .cmd_op             (cmd_op),
       .cmd_group          (cmd_group),
+      .cmd_value          (cmd_value),
       .cmd_busy           (cmd_busy),
       .cmd_done           (cmd_done),
       .cmd_refused        (cmd_refused),
@@ -361,6 +395,7 @@ module kay_control #(
       .stage_base         (stage_base),
       .stage_reduce       (stage_reduce),
       .stage_coll         (stage_coll),
+      .stage_alt_ports    (stage_alt_ports),
       .rb_valid           (rb_valid),
       .rb_members         (rb_members),
       .rb_children        (rb_children),
@@ -380,10 +415,13 @@ module kay_control #(
       .rb_base            (rb_base),
       .rb_reduce          (rb_reduce),
       .rb_coll            (rb_coll),
+      .rb_alt_ports       (rb_alt_ports),
       .sel_group          (sel_group),
       .sel_status         (sel_status),
       .sel_generation     (sel_generation),
       .group_freed        (group_freed),
+      .sel_rd_en          (group_rd_en),
+      .sel_link           (sel_link),
       .load_valid         (load_valid),
       .load_group         (load_group),
       .check_group        (check_group),
@@ -419,6 +457,10 @@ module kay_control #(
       .lk_retry_delay     (lk_retry_delay),
       .lk_reduce          (lk_reduce),
       .lk_coll            (lk_coll),
+      .lk_parent2_port    (lk_parent2_port),
+      .lk_parent2_en      (lk_parent2_en),
+      .lk_alt_valid       (lk_alt_valid),
+      .lk_alt_of          (lk_alt_of),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
@@ -430,6 +472,9 @@ module kay_control #(
       .rep_wr_epoch       (rep_wr_epoch),
       .rep_wr_reduce      (rep_wr_reduce),
       .rep_wr_coll        (rep_wr_coll),
+      .rep_wr_parent2_port(rep_wr_parent2_port),
+      .rep_wr_parent2_en  (rep_wr_parent2_en),
+      .rep_wr_alt         (rep_wr_alt),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),
@@ -439,7 +484,16 @@ module kay_control #(
       .ctl_done_valid     (ctl_done_valid),
       .ctl_done_group     (ctl_done_group),
       .freed_valid        (freed_valid),
-      .freed_group        (freed_group)
+      .freed_group        (freed_group),
+      .link_valid         (link_valid),
+      .link_group         (link_group),
+      .link_load          (link_load),
+      .link_value         (link_value),
+      .link_current       (link_current),
+      .link_gen           (link_gen),
+      .pbit_wr_valid      (pbit_wr_valid),
+      .pbit_wr_group      (pbit_wr_group),
+      .pbit_wr_bits       (pbit_wr_bits)
   );
 
   // ==========================================================================
@@ -476,6 +530,9 @@ module kay_control #(
       .gev_range        (gev_range),
       .gev_ecc          (gev_ecc),
       .gev_tree_error   (gev_tree_error),
+      .tog_valid        (tog_valid),
+      .tog_group        (tog_group),
+      .tog_port         (tog_port),
       .ev_abort_sent    (ev_abort_sent),
       .ev_result_sent   (ev_result_sent),
       .ev_nack_sent     (ev_nack_sent),
@@ -510,6 +567,7 @@ module kay_control #(
       .sel_flags        (sel_flags),
       .sel_done         (sel_done),
       .sel_aborted      (sel_aborted),
+      .sel_toggles      (sel_toggles),
       .err_info         (err_info),
       .err_chunk        (err_chunk),
       .ecc_corr_count   (ecc_corr_count),
@@ -517,7 +575,8 @@ module kay_control #(
       .ecc_corr_seen    (ecc_corr_seen),
       .ecc_uncorr_seen  (ecc_uncorr_seen),
       .first_error_seen (first_error_seen),
-      .tree_error_seen  (tree_error_seen)
+      .tree_error_seen  (tree_error_seen),
+      .toggle_seen      (toggle_seen)
   );
 
 endmodule

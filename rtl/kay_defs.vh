@@ -174,7 +174,7 @@
 `define KAY_CNT2_REPLAY_SENT  4'd3
 `define KAY_CNT2_PARENT_NACK  4'd4
 `define KAY_CNT2_UPLINK_LEFT  4'd5
-`define KAY_PORT_COUNTERS2    5
+`define KAY_PORT_COUNTERS2    6
 
 // Per-group counters
 `define KAY_GCNT_ACCEPTED   3'd0

@@ -18,6 +18,7 @@ module kay_group_table #(
     input  wire                    cmd_valid,
     input  wire [             3:0] cmd_op,
     input  wire [`KAY_GROUP_W-1:0] cmd_group,
+    input  wire                    cmd_value,
     output wire                    cmd_busy,
     output wire                    cmd_done,
     output wire                    cmd_refused,
@@ -44,6 +45,7 @@ module kay_group_table #(
     input wire [  `KAY_CHUNK_W-1:0] stage_base,
     input wire [ `KAY_REDUCE_W-1:0] stage_reduce,
     input wire [   `KAY_COLL_W-1:0] stage_coll,
+    input wire [       4*PORTS-1:0] stage_alt_ports,
 
     // Read-back into the staging registers
     output wire                         rb_valid,
@@ -65,12 +67,15 @@ module kay_group_table #(
     output wire [     `KAY_CHUNK_W-1:0] rb_base,
     output wire [    `KAY_REDUCE_W-1:0] rb_reduce,
     output wire [      `KAY_COLL_W-1:0] rb_coll,
+    output wire [          4*PORTS-1:0] rb_alt_ports,
 
     // Group state view
     input  wire [`KAY_GROUP_W-1:0] sel_group,
     output wire [             1:0] sel_status,
     output wire [  `KAY_GEN_W-1:0] sel_generation,
     output wire                    group_freed,
+    input  wire                    sel_rd_en,
+    output wire [            31:0] sel_link,
 
     // Load events and the status packet check
     output wire                    load_valid,
@@ -110,6 +115,10 @@ module kay_group_table #(
     output wire [  `KAY_DELAY_W-1:0] lk_retry_delay,
     output wire [ `KAY_REDUCE_W-1:0] lk_reduce,
     output wire [   `KAY_COLL_W-1:0] lk_coll,
+    output wire [   `KAY_PORT_W-1:0] lk_parent2_port,
+    output wire                      lk_parent2_en,
+    output wire                      lk_alt_valid,
+    output wire [   `KAY_PORT_W-1:0] lk_alt_of,
 
     // Replicator mask copy
     output wire                         rep_wr_valid,
@@ -123,6 +132,9 @@ module kay_group_table #(
     output wire [     `KAY_EPOCH_W-1:0] rep_wr_epoch,
     output wire [    `KAY_REDUCE_W-1:0] rep_wr_reduce,
     output wire [      `KAY_COLL_W-1:0] rep_wr_coll,
+    output wire [      `KAY_PORT_W-1:0] rep_wr_parent2_port,
+    output wire                         rep_wr_parent2_en,
+    output wire [          4*PORTS-1:0] rep_wr_alt,
 
     // Tracker control
     output wire                    ctl_valid,
@@ -134,7 +146,18 @@ module kay_group_table #(
     input  wire                    ctl_done_valid,
     input  wire [`KAY_GROUP_W-1:0] ctl_done_group,
     input  wire                    freed_valid,
-    input  wire [`KAY_GROUP_W-1:0] freed_group
+    input  wire [`KAY_GROUP_W-1:0] freed_group,
+
+    // Uplink of the groups with a second parent port
+    output wire                     link_valid,
+    output wire [ `KAY_GROUP_W-1:0] link_group,
+    output wire                     link_load,
+    output wire                     link_value,
+    input  wire [  `KAY_GROUPS-1:0] link_current,
+    input  wire [2*`KAY_GROUPS-1:0] link_gen,
+    input  wire                     pbit_wr_valid,
+    input  wire [ `KAY_GROUP_W-1:0] pbit_wr_group,
+    input  wire [        PORTS-1:0] pbit_wr_bits
 );
 
   // ==========================================================================
@@ -167,7 +190,11 @@ module kay_group_table #(
   localparam CTX_DELAY = CTX_RETRIES + `KAY_RETRY_W;
   localparam CTX_REDUCE = CTX_DELAY + `KAY_DELAY_W;
   localparam CTX_COLL = CTX_REDUCE + `KAY_REDUCE_W;
-  localparam CTX_W = CTX_COLL + `KAY_COLL_W;
+  localparam CTX_PARENT2 = CTX_COLL + `KAY_COLL_W;
+  localparam CTX_PARENT2_EN = CTX_PARENT2 + `KAY_PORT_W;
+  localparam CTX_ALT = CTX_PARENT2_EN + 1;
+  localparam CTX_ALT_MAP = CTX_ALT + 4 * PORTS;
+  localparam CTX_W = CTX_ALT_MAP + 4 * PORTS;
 
   localparam [`KAY_GEN_W-1:0] GEN_ONE = 1;
 
@@ -188,6 +215,7 @@ module kay_group_table #(
   reg [2:0] state_next;
   reg [3:0] op_reg;
   reg [`KAY_GROUP_W-1:0] group_reg;
+  reg value_reg;
 
   // Group status and generation
   reg [1:0] status_reg[0:GROUPS-1];
@@ -200,15 +228,20 @@ module kay_group_table #(
   reg [`KAY_MEMBERS_W-1:0] member_count_reg;
   reg refuse_reg;
 
+  // Groups loaded with a second parent port
+  reg [GROUPS-1:0] link_enabled_reg;
+
   wire op_load = (op_reg == `KAY_CMD_LOAD);
   wire op_read = (op_reg == `KAY_CMD_READ);
   wire op_teardown = (op_reg == `KAY_CMD_TEARDOWN);
+  wire op_link = (op_reg == `KAY_CMD_LINK);
 
   wire decide_go = (state_reg == ST_DECIDE) && !refuse_reg;
   wire load_write = decide_go && op_load;
   wire set_draining = decide_go && op_teardown;
   wire done_match = (state_reg == ST_WAIT) && ctl_done_valid && (ctl_done_group == group_reg);
   wire set_active = done_match && op_load;
+  wire link_go = decide_go && op_link;
 
   always @(*) begin
     state_next = state_reg;
@@ -225,6 +258,8 @@ module kay_group_table #(
           state_next = ST_IDLE;
         end else if (op_read) begin
           state_next = ST_READ;
+        end else if (op_link) begin
+          state_next = ST_IDLE;
         end else begin
           state_next = ST_ISSUE;
         end
@@ -256,14 +291,16 @@ module kay_group_table #(
     if (!rst_n) begin
       op_reg    <= 4'd0;
       group_reg <= {`KAY_GROUP_W{1'b0}};
+      value_reg <= 1'b0;
     end else if (state_reg == ST_IDLE && cmd_valid) begin
       op_reg    <= cmd_op;
       group_reg <= cmd_group;
+      value_reg <= cmd_value;
     end
   end
 
   assign cmd_busy    = (state_reg != ST_IDLE);
-  assign cmd_done    = done_match || (state_reg == ST_READ_DATA);
+  assign cmd_done    = done_match || (state_reg == ST_READ_DATA) || link_go;
   assign cmd_refused = (state_reg == ST_DECIDE) && refuse_reg;
 
   // ==========================================================================
@@ -276,36 +313,43 @@ module kay_group_table #(
   wire [`KAY_RANK_W-1:0] stage_uplink_rank = stage_cfg1[13:8];
   wire [`KAY_GROUP_W-1:0] stage_uplink_group = stage_cfg1[23:16];
   wire [`KAY_EPOCH_W-1:0] stage_epoch = stage_cfg1[31:24];
+  wire [`KAY_PORT_W-1:0] stage_parent2_port = stage_cfg1[`KAY_CFG1_PARENT2];
+  wire stage_parent2_en = stage_cfg1[`KAY_CFG1_PARENT2_EN];
   wire stage_uplinked = (stage_role == `KAY_ROLE_LEAF) || (stage_role == `KAY_ROLE_INTER);
 
   wire context_fault;
   wire [`KAY_MEMBERS_W-1:0] count_sum;
   wire uplink_taken;
+  wire [4*PORTS-1:0] alt_map;
 
   kay_load_check #(
       .PORTS      (PORTS),
       .SLOTS      (SLOTS),
       .MAX_MEMBERS(MAX_MEMBERS)
   ) u_load_check (
-      .clk              (clk),
-      .check            (state_reg == ST_CHECK),
-      .stage_members    (stage_members),
-      .stage_children   (stage_children),
-      .stage_port_masks (stage_port_masks),
-      .stage_role       (stage_role),
-      .stage_in_fmt     (stage_in_fmt),
-      .stage_out_fmt    (stage_out_fmt),
-      .stage_reduce     (stage_reduce),
-      .stage_coll       (stage_coll),
-      .stage_quota      (stage_quota),
-      .stage_parent_port(stage_parent_port),
-      .stage_timeout    (stage_timeout),
-      .stage_ptimeout   (stage_ptimeout),
-      .stage_retries    (stage_retries),
-      .uplink_taken     (uplink_taken),
-      .status_busy      (check_status_busy),
-      .context_fault    (context_fault),
-      .member_count     (count_sum)
+      .clk               (clk),
+      .check             (state_reg == ST_CHECK),
+      .stage_members     (stage_members),
+      .stage_children    (stage_children),
+      .stage_port_masks  (stage_port_masks),
+      .stage_role        (stage_role),
+      .stage_in_fmt      (stage_in_fmt),
+      .stage_out_fmt     (stage_out_fmt),
+      .stage_reduce      (stage_reduce),
+      .stage_coll        (stage_coll),
+      .stage_quota       (stage_quota),
+      .stage_parent_port (stage_parent_port),
+      .stage_parent2_port(stage_parent2_port),
+      .stage_parent2_en  (stage_parent2_en),
+      .stage_alt_ports   (stage_alt_ports),
+      .stage_timeout     (stage_timeout),
+      .stage_ptimeout    (stage_ptimeout),
+      .stage_retries     (stage_retries),
+      .uplink_taken      (uplink_taken),
+      .status_busy       (check_status_busy),
+      .context_fault     (context_fault),
+      .member_count      (count_sum),
+      .alt_map           (alt_map)
   );
 
   assign check_group = group_reg;
@@ -330,6 +374,7 @@ module kay_group_table #(
         `KAY_CMD_LOAD:     refuse_reg <= load_refuse;
         `KAY_CMD_READ:     refuse_reg <= was_free_reg;
         `KAY_CMD_TEARDOWN: refuse_reg <= !was_active_reg;
+        `KAY_CMD_LINK:     refuse_reg <= was_free_reg || !link_enabled_reg[group_reg];
         default:           refuse_reg <= 1'b1;
       endcase
     end
@@ -380,6 +425,79 @@ module kay_group_table #(
   assign group_freed = freed_hit;
   assign load_valid  = load_write;
   assign load_group  = group_reg;
+
+  // ==========================================================================
+  // Uplink commands
+  // ==========================================================================
+  // LINK needs an enabled second parent port, which a LOAD records here. A
+  // LINK naming the current uplink completes without reaching completion.
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_enabled_reg <= {GROUPS{1'b0}};
+    end else if (load_write) begin
+      link_enabled_reg[group_reg] <= stage_uplinked && stage_parent2_en;
+    end
+  end
+
+  wire link_change = link_go && (link_current[group_reg] != value_reg);
+
+  assign link_valid = load_write || link_change;
+  assign link_group = group_reg;
+  assign link_load  = load_write;
+  assign link_value = op_link && value_reg;
+
+  // Port bits of the selected group, copied from the tracker's stream. A
+  // group whose bits were never written reads them as zero.
+  reg [GROUPS-1:0] pbit_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pbit_seen_reg <= {GROUPS{1'b0}};
+    end else if (pbit_wr_valid) begin
+      pbit_seen_reg[pbit_wr_group] <= 1'b1;
+    end
+  end
+
+  wire [PORTS-1:0] pbit_rd_data;
+
+  kay_ram_1r1w #(
+      .DEPTH(GROUPS),
+      .WIDTH(PORTS)
+  ) u_port_bits (
+      .clk    (clk),
+      .wr_en  (pbit_wr_valid),
+      .wr_addr(pbit_wr_group),
+      .wr_data(pbit_wr_bits),
+      .rd_en  (sel_rd_en),
+      .rd_addr(sel_group),
+      .rd_data(pbit_rd_data)
+  );
+
+  reg sel_seen_reg;
+  reg sel_current_reg;
+  reg [`KAY_LINK_GEN_W-1:0] sel_gen_reg;
+  reg [7:0] sel_bits;
+  reg [31:0] sel_link_reg;
+
+  always @(posedge clk) begin
+    if (sel_rd_en) begin
+      sel_seen_reg <= pbit_seen_reg[sel_group];
+    end
+    sel_current_reg <= link_current[sel_group];
+    sel_gen_reg     <= link_gen[2*sel_group+:`KAY_LINK_GEN_W];
+  end
+
+  always @(*) begin
+    sel_bits = 8'd0;
+    sel_bits[PORTS-1:0] = sel_seen_reg ? pbit_rd_data : {PORTS{1'b0}};
+  end
+
+  always @(posedge clk) begin
+    sel_link_reg <= {16'd0, sel_bits, 4'd0, sel_gen_reg, 1'b0, sel_current_reg};
+  end
+
+  assign sel_link = sel_link_reg;
 
   // ==========================================================================
   // Uplink map
@@ -440,6 +558,10 @@ module kay_group_table #(
 
   // A root keeps no uplink, so its ignored fields are stored as zero
   wire [CTX_W-1:0] ctx_wr_data = {
+    alt_map,
+    stage_alt_ports,
+    stage_uplinked && stage_parent2_en,
+    stage_uplinked ? stage_parent2_port : {`KAY_PORT_W{1'b0}},
     stage_coll,
     stage_reduce,
     stage_delay,
@@ -513,7 +635,14 @@ module kay_group_table #(
   wire [ `KAY_REDUCE_W-1:0] ctx_reduce = ctx_rd_data[CTX_REDUCE+:`KAY_REDUCE_W];
   wire [   `KAY_COLL_W-1:0] ctx_coll = ctx_rd_data[CTX_COLL+:`KAY_COLL_W];
 
+  wire [   `KAY_PORT_W-1:0] ctx_parent2 = ctx_rd_data[CTX_PARENT2+:`KAY_PORT_W];
+  wire                      ctx_parent2_en = ctx_rd_data[CTX_PARENT2_EN];
+  wire [       4*PORTS-1:0] ctx_alt = ctx_rd_data[CTX_ALT+:4*PORTS];
+  wire [       4*PORTS-1:0] ctx_alt_map = ctx_rd_data[CTX_ALT_MAP+:4*PORTS];
+
   // Read-back
+  wire [               7:0] ctx_cfg1_low = {ctx_parent2_en, ctx_parent2, 1'b0, ctx_parent};
+
   assign rb_valid      = (state_reg == ST_READ_DATA);
   assign rb_members    = ctx_members;
   assign rb_port_masks = ctx_masks;
@@ -527,12 +656,13 @@ module kay_group_table #(
   assign rb_base       = ctx_base;
   assign rb_children   = ctx_children;
   assign rb_role       = ctx_role;
-  assign rb_cfg1       = {ctx_epoch, ctx_up_group, 2'b00, ctx_up_rank, 5'd0, ctx_parent};
+  assign rb_cfg1       = {ctx_epoch, ctx_up_group, 2'b00, ctx_up_rank, ctx_cfg1_low};
   assign rb_ptimeout   = ctx_ptimeout;
   assign rb_retries    = ctx_retries;
   assign rb_delay      = ctx_delay;
   assign rb_reduce     = ctx_reduce;
   assign rb_coll       = ctx_coll;
+  assign rb_alt_ports  = ctx_alt;
 
   // ==========================================================================
   // Lookup pipeline
@@ -557,13 +687,28 @@ module kay_group_table #(
     lk_read_found_reg <= lk_found;
   end
 
+  // An arrival port that is the enabled alt(p) answers with the mask of p,
+  // because LOAD leaves alt(p) without members of its own
+  reg [3:0] arrival_map;
+  integer map_port;
+  always @(*) begin
+    arrival_map = 4'd0;
+    for (map_port = 0; map_port < PORTS; map_port = map_port + 1) begin
+      if ({29'd0, lk_read_port_reg} == map_port) begin
+        arrival_map = ctx_alt_map[4*map_port+:4];
+      end
+    end
+  end
+
+  wire [`KAY_PORT_W-1:0] lk_mask_port = arrival_map[3] ? arrival_map[2:0] : lk_read_port_reg;
+
   // Requesting port's mask
   reg [MM-1:0] port_members_sel;
   integer sel_port;
   always @(*) begin
     port_members_sel = {MM{1'b0}};
     for (sel_port = 0; sel_port < PORTS; sel_port = sel_port + 1) begin
-      if ({29'd0, lk_read_port_reg} == sel_port) begin
+      if ({29'd0, lk_mask_port} == sel_port) begin
         port_members_sel = ctx_masks[sel_port*MM+:MM];
       end
     end
@@ -640,6 +785,24 @@ module kay_group_table #(
     lk_coll_reg        <= lk_hit ? ctx_coll : `KAY_COLL_ALLREDUCE;
   end
 
+  // Second tree fields
+  reg [`KAY_PORT_W-1:0] lk_parent2_port_reg;
+  reg lk_parent2_en_reg;
+  reg lk_alt_valid_reg;
+  reg [`KAY_PORT_W-1:0] lk_alt_of_reg;
+
+  always @(posedge clk) begin
+    lk_parent2_port_reg <= lk_hit ? ctx_parent2 : {`KAY_PORT_W{1'b0}};
+    lk_parent2_en_reg   <= lk_hit && ctx_parent2_en;
+    lk_alt_valid_reg    <= lk_hit && arrival_map[3];
+    lk_alt_of_reg       <= lk_hit ? arrival_map[2:0] : {`KAY_PORT_W{1'b0}};
+  end
+
+  assign lk_parent2_port     = lk_parent2_port_reg;
+  assign lk_parent2_en       = lk_parent2_en_reg;
+  assign lk_alt_valid        = lk_alt_valid_reg;
+  assign lk_alt_of           = lk_alt_of_reg;
+
   assign lk_resp_valid       = lk_resp_valid_reg;
   assign lk_resp_port        = lk_resp_port_reg;
   assign lk_group_valid      = lk_group_valid_reg;
@@ -684,6 +847,9 @@ module kay_group_table #(
   assign rep_wr_epoch        = stage_epoch;
   assign rep_wr_reduce       = stage_reduce;
   assign rep_wr_coll         = stage_coll;
+  assign rep_wr_parent2_port = stage_uplinked ? stage_parent2_port : {`KAY_PORT_W{1'b0}};
+  assign rep_wr_parent2_en   = stage_uplinked && stage_parent2_en;
+  assign rep_wr_alt          = stage_alt_ports;
 
   assign ctl_valid           = (state_reg == ST_ISSUE);
   assign ctl_op              = op_teardown ? `KAY_CTL_TEARDOWN : `KAY_CTL_LOAD;

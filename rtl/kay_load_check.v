@@ -25,6 +25,9 @@ module kay_load_check #(
     input wire [   `KAY_COLL_W-1:0] stage_coll,
     input wire [  `KAY_QUOTA_W-1:0] stage_quota,
     input wire [   `KAY_PORT_W-1:0] stage_parent_port,
+    input wire [   `KAY_PORT_W-1:0] stage_parent2_port,
+    input wire                      stage_parent2_en,
+    input wire [       4*PORTS-1:0] stage_alt_ports,
     input wire [`KAY_TIMEOUT_W-1:0] stage_timeout,
     input wire [`KAY_TIMEOUT_W-1:0] stage_ptimeout,
     input wire [  `KAY_RETRY_W-1:0] stage_retries,
@@ -33,7 +36,8 @@ module kay_load_check #(
 
     // Valid from the cycle after the check
     output wire                      context_fault,
-    output wire [`KAY_MEMBERS_W-1:0] member_count
+    output wire [`KAY_MEMBERS_W-1:0] member_count,
+    output wire [       4*PORTS-1:0] alt_map
 );
 
   localparam MM = MAX_MEMBERS;
@@ -44,6 +48,7 @@ module kay_load_check #(
   localparam [`KAY_QUOTA_W-1:0] QUOTA_MAX = SLOTS_WORD[`KAY_QUOTA_W-1:0];
   localparam [`KAY_QUOTA_W-1:0] QUOTA_PAIR = 2;
   localparam [`KAY_PORT_W:0] PORT_LIMIT = PORTS_WORD[`KAY_PORT_W:0];
+  localparam [`KAY_RETRY_W-1:0] RETRIES_LINK = 2;
 
   // ==========================================================================
   // Port masks
@@ -127,6 +132,124 @@ module kay_load_check #(
       ((stage_retries == {`KAY_RETRY_W{1'b0}}) || (stage_timeout == {`KAY_TIMEOUT_W{1'b0}}));
 
   // ==========================================================================
+  // Second tree checks
+  // ==========================================================================
+
+  // At least two ranks of one bitmap, without a carry chain: two in one byte,
+  // or one in each of two bytes
+  function automatic two_of_eight;
+    input [7:0] bits;
+    reg seen;
+    reg two;
+    integer index;
+    begin
+      seen = 1'b0;
+      two  = 1'b0;
+      for (index = 0; index < 8; index = index + 1) begin
+        two  = two | (seen & bits[index]);
+        seen = seen | bits[index];
+      end
+      two_of_eight = two;
+    end
+  endfunction
+
+  function automatic one_rank;
+    input [63:0] bits;
+    reg [7:0] byte_any;
+    reg [7:0] byte_two;
+    integer index;
+    begin
+      for (index = 0; index < 8; index = index + 1) begin
+        byte_any[index] = |bits[index*8+:8];
+        byte_two[index] = two_of_eight(bits[index*8+:8]);
+      end
+      one_rank = (|byte_any) && !(|byte_two) && !two_of_eight(byte_any);
+    end
+  endfunction
+
+  // Ports that carry members, indexed by a port field of up to 8
+  reg [7:0] port_used;
+  integer used_port;
+  always @(*) begin
+    port_used = 8'd0;
+    for (used_port = 0; used_port < PORTS; used_port = used_port + 1) begin
+      port_used[used_port] = |stage_port_masks[used_port*64+:64];
+    end
+  end
+
+  // Second parent port
+  wire parent2_root_fault = stage_parent2_en && is_root;
+  wire parent2_range_fault = stage_parent2_en && ({1'b0, stage_parent2_port} >= PORT_LIMIT);
+  wire parent2_same_fault = stage_parent2_en && (stage_parent2_port == stage_parent_port);
+  wire parent2_member_fault = stage_parent2_en && port_used[stage_parent2_port];
+  wire parent2_retry_fault = stage_parent2_en && (stage_retries < RETRIES_LINK);
+
+  // Second port of each port
+  reg [PORTS-1:0] alt_child_fault;
+  reg [PORTS-1:0] alt_self_fault;
+  reg [PORTS-1:0] alt_range_fault;
+  reg [PORTS-1:0] alt_member_fault;
+  reg [PORTS-1:0] alt_uplink_fault;
+  reg [PORTS-1:0] alt_shared_fault;
+  reg [PORTS-1:0] alt_enabled;
+  reg [`KAY_PORT_W-1:0] alt_port;
+  reg [63:0] alt_mask;
+  integer alt_index;
+  integer other;
+
+  always @(*) begin
+    for (alt_index = 0; alt_index < PORTS; alt_index = alt_index + 1) begin
+      alt_enabled[alt_index] = stage_alt_ports[4*alt_index+3];
+      alt_port = stage_alt_ports[4*alt_index+:3];
+      alt_mask = stage_port_masks[alt_index*64+:64];
+      alt_child_fault[alt_index] = !one_rank(alt_mask) || !(|(alt_mask & stage_children));
+      alt_self_fault[alt_index] = ({29'd0, alt_port} == alt_index);
+      alt_range_fault[alt_index] = ({1'b0, alt_port} >= PORT_LIMIT);
+      alt_member_fault[alt_index] = port_used[alt_port];
+      alt_uplink_fault[alt_index] = (uplinked && (alt_port == stage_parent_port)) ||
+          (stage_parent2_en && (alt_port == stage_parent2_port));
+      alt_shared_fault[alt_index] = 1'b0;
+      for (other = 0; other < PORTS; other = other + 1) begin
+        if ((other != alt_index) && stage_alt_ports[4*other+3] &&
+            (stage_alt_ports[4*other+:3] == alt_port)) begin
+          alt_shared_fault[alt_index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  localparam LINK_FAULTS = 11;
+
+  wire [LINK_FAULTS-1:0] link_fault = {
+    |(alt_enabled & alt_shared_fault),
+    |(alt_enabled & alt_uplink_fault),
+    |(alt_enabled & alt_member_fault),
+    |(alt_enabled & alt_range_fault),
+    |(alt_enabled & alt_self_fault),
+    |(alt_enabled & alt_child_fault),
+    parent2_retry_fault,
+    parent2_member_fault,
+    parent2_same_fault,
+    parent2_range_fault,
+    parent2_root_fault
+  };
+
+  // Port p of each arrival port that is the enabled alt(p), for the lookup
+  reg [4*PORTS-1:0] alt_map_next;
+  integer arrival;
+  integer map_port;
+  always @(*) begin
+    alt_map_next = {(4 * PORTS) {1'b0}};
+    for (arrival = 0; arrival < PORTS; arrival = arrival + 1) begin
+      for (map_port = 0; map_port < PORTS; map_port = map_port + 1) begin
+        if (alt_enabled[map_port] && ({29'd0, stage_alt_ports[4*map_port+:3]} == arrival)) begin
+          alt_map_next[4*arrival+:4] = alt_map_next[4*arrival+:4] | {1'b1, map_port[2:0]};
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Collective checks
   // ==========================================================================
 
@@ -150,6 +273,8 @@ module kay_load_check #(
   reg collective_fault_reg;
   reg overlap_reg;
   reg [63:0] union_reg;
+  reg [LINK_FAULTS-1:0] link_fault_reg;
+  reg [4*PORTS-1:0] alt_map_reg;
 
   always @(posedge clk) begin
     if (check) begin
@@ -160,11 +285,14 @@ module kay_load_check #(
       overlap_reg <= |mask_twice;
       union_reg <= mask_union;
       partial_count_reg <= byte_counts;
+      link_fault_reg <= link_fault;
+      alt_map_reg <= alt_map_next;
     end
   end
 
   assign context_fault = field_fault_reg || collective_fault_reg || overlap_reg ||
-      (union_reg != stage_members);
+      (union_reg != stage_members) || (|link_fault_reg);
+  assign alt_map = alt_map_reg;
 
 endmodule
 

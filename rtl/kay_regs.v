@@ -43,6 +43,7 @@ module kay_regs #(
     output wire                    cmd_valid,
     output wire [             3:0] cmd_op,
     output wire [`KAY_GROUP_W-1:0] cmd_group,
+    output wire                    cmd_value,
     input  wire                    cmd_busy,
     input  wire                    cmd_done,
     input  wire                    cmd_refused,
@@ -66,6 +67,7 @@ module kay_regs #(
     output wire [  `KAY_CHUNK_W-1:0] stage_base,
     output wire [ `KAY_REDUCE_W-1:0] stage_reduce,
     output wire [   `KAY_COLL_W-1:0] stage_coll,
+    output wire [       4*PORTS-1:0] stage_alt_ports,
 
     // Read-back
     input wire                         rb_valid,
@@ -87,12 +89,14 @@ module kay_regs #(
     input wire [     `KAY_CHUNK_W-1:0] rb_base,
     input wire [    `KAY_REDUCE_W-1:0] rb_reduce,
     input wire [      `KAY_COLL_W-1:0] rb_coll,
+    input wire [          4*PORTS-1:0] rb_alt_ports,
 
     // Group state view
     output wire [`KAY_GROUP_W-1:0] sel_group,
     input  wire [             1:0] sel_status,
     input  wire [  `KAY_GEN_W-1:0] sel_generation,
     input  wire                    group_freed,
+    input  wire [            31:0] sel_link,
 
     // Counters
     output wire                     counter_clear,
@@ -107,6 +111,7 @@ module kay_regs #(
     input  wire [              4:0] sel_flags,
     input  wire [             31:0] sel_done,
     input  wire [             31:0] sel_aborted,
+    input  wire [             31:0] sel_toggles,
     input  wire [             31:0] ecc_corr_count,
     input  wire [             31:0] ecc_uncorr_count,
     input  wire                     ecc_corr_seen,
@@ -117,7 +122,8 @@ module kay_regs #(
     input  wire [31:0] err_info,
     input  wire [15:0] err_chunk,
     input  wire        first_error_seen,
-    input  wire        tree_error_seen
+    input  wire        tree_error_seen,
+    input  wire        link_toggle_seen
 );
 
   // ==========================================================================
@@ -125,7 +131,7 @@ module kay_regs #(
   // ==========================================================================
 
   localparam MM = MAX_MEMBERS;
-  localparam INT_W = 6;
+  localparam INT_W = 7;
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
@@ -138,7 +144,11 @@ module kay_regs #(
     MEMBERS_WORD[7:0], SLOTS_WORD[7:0], LANES_WORD[7:0], 4'd0, PORTS_WORD[3:0]
   };
 
-  localparam [31:0] CFG1_FIELDS = 32'hFFFF_3F07;
+  localparam [31:0] CFG1_FIELDS = 32'hFFFF_3FF7;
+
+  // ALT_PORTS keeps the fields of the built ports only
+  localparam [63:0] ALT_ONES = (64'd1 << (4 * PORTS)) - 64'd1;
+  localparam [31:0] ALT_FIELDS = ALT_ONES[31:0];
   localparam [`KAY_PORT_W:0] PORT_LIMIT = PORTS_WORD[`KAY_PORT_W:0];
 
   // Address windows
@@ -184,6 +194,7 @@ module kay_regs #(
           (word == `KAY_REG_CHILD_HI) || (word == `KAY_REG_CFG0) || (word == `KAY_REG_CFG1) ||
           (word == `KAY_REG_TIMEOUT) || (word == `KAY_REG_PTIMEOUT) ||
           (word == `KAY_REG_BASE_CHUNK) || (word == `KAY_REG_RETRY) || (word == `KAY_REG_CFG2);
+      is_staging_addr = is_staging_addr || (word == `KAY_REG_ALT_PORTS);
     end
   endfunction
 
@@ -198,7 +209,7 @@ module kay_regs #(
         `KAY_REG_INT_ENABLE, `KAY_REG_CMD, `KAY_REG_CMD_STATUS, `KAY_REG_GROUP_SEL,
         `KAY_REG_GROUP_STATE, `KAY_REG_COUNTER_CLR, `KAY_REG_ECC_CORR, `KAY_REG_ECC_UNCORR,
         `KAY_REG_ERR_INFO, `KAY_REG_ERR_CHUNK, `KAY_REG_ERR_CLR, `KAY_REG_GROUP_REC,
-        `KAY_REG_GROUP_DONE, `KAY_REG_GROUP_ABRT:
+        `KAY_REG_GROUP_DONE, `KAY_REG_GROUP_ABRT, `KAY_REG_GROUP_LINK, `KAY_REG_GROUP_TOGGLES:
         is_mapped = 1'b1;
         default:
         is_mapped = is_staging_addr(addr) || is_counter_addr(addr[15:6]) ||
@@ -229,6 +240,7 @@ module kay_regs #(
   reg [`KAY_CHUNK_W-1:0] base_reg;
   reg [`KAY_REDUCE_W-1:0] reduce_reg;
   reg [`KAY_COLL_W-1:0] coll_reg;
+  reg [31:0] alt_ports_reg;
 
   reg [INT_W-1:0] int_status_reg;
   reg [INT_W-1:0] int_enable_reg;
@@ -307,6 +319,7 @@ module kay_regs #(
   assign cmd_valid     = cmd_start;
   assign cmd_op        = w_data_reg[31:28];
   assign cmd_group     = w_data_reg[`KAY_GROUP_W-1:0];
+  assign cmd_value     = w_data_reg[`KAY_CMD_LINK_VALUE];
   assign counter_clear = write_fire && (wr_word == `KAY_REG_COUNTER_CLR) && w_data_reg[0];
   assign err_clear     = write_fire && (wr_word == `KAY_REG_ERR_CLR) && w_data_reg[0];
 
@@ -315,6 +328,12 @@ module kay_regs #(
   // ==========================================================================
 
   integer port;
+
+  reg [31:0] rb_alt_word;
+  always @(*) begin
+    rb_alt_word = 32'd0;
+    rb_alt_word[4*PORTS-1:0] = rb_alt_ports;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -336,6 +355,7 @@ module kay_regs #(
       base_reg       <= {`KAY_CHUNK_W{1'b0}};
       reduce_reg     <= `KAY_REDUCE_SUM;
       coll_reg       <= `KAY_COLL_ALLREDUCE;
+      alt_ports_reg  <= 32'd0;
     end else if (rb_valid) begin
       member_reg <= {{(64 - MM) {1'b0}}, rb_members};
       child_reg  <= {{(64 - MM) {1'b0}}, rb_children};
@@ -357,6 +377,7 @@ module kay_regs #(
       base_reg       <= rb_base;
       reduce_reg     <= rb_reduce;
       coll_reg       <= rb_coll;
+      alt_ports_reg  <= rb_alt_word;
     end else if (write_fire) begin
       case (wr_word)
         `KAY_REG_MEMBER_LO:  member_reg[31:0] <= w_data_reg;
@@ -380,6 +401,7 @@ module kay_regs #(
         end
         `KAY_REG_BASE_CHUNK: base_reg <= w_data_reg[`KAY_CHUNK_W-1:0];
         `KAY_REG_RETRY:      delay_reg <= w_data_reg[`KAY_DELAY_W-1:0];
+        `KAY_REG_ALT_PORTS:  alt_ports_reg <= w_data_reg & ALT_FIELDS;
         `KAY_REG_CFG2: begin
           reduce_reg     <= {w_data_reg[6], w_data_reg[1:0]};
           in_fmt_reg[2]  <= w_data_reg[4];
@@ -419,6 +441,7 @@ module kay_regs #(
   assign stage_base       = base_reg;
   assign stage_reduce     = reduce_reg;
   assign stage_coll       = coll_reg;
+  assign stage_alt_ports  = alt_ports_reg[4*PORTS-1:0];
 
   // ==========================================================================
   // Control, status and interrupts
@@ -431,6 +454,7 @@ module kay_regs #(
   assign int_set[`KAY_INT_ECC_UNCORR]  = ecc_uncorr_seen;
   assign int_set[`KAY_INT_FIRST_ERROR] = first_error_seen;
   assign int_set[`KAY_INT_TREE_ERROR]  = tree_error_seen;
+  assign int_set[`KAY_INT_LINK_TOGGLE] = link_toggle_seen;
 
   // A cause raised in the cycle of its clear stays set
   wire [INT_W-1:0] int_clear = wr_int_status ? w_data_reg[INT_W-1:0] : {INT_W{1'b0}};
@@ -485,6 +509,8 @@ module kay_regs #(
   localparam [2:0] SRC_GROUP = 3'd2;
   localparam [2:0] SRC_DONE = 3'd3;
   localparam [2:0] SRC_ABORTED = 3'd4;
+  localparam [2:0] SRC_LINK = 3'd5;
+  localparam [2:0] SRC_TOGGLES = 3'd6;
 
   reg  [            2:0] rd_state_reg;
   reg  [`KAY_ADDR_W-1:2] rd_addr_reg;
@@ -597,6 +623,7 @@ module kay_regs #(
       `KAY_REG_PTIMEOUT:    rd_value = {4'd0, retries_reg, ptimeout_reg};
       `KAY_REG_RETRY:       rd_value = {{(32 - `KAY_DELAY_W) {1'b0}}, delay_reg};
       `KAY_REG_BASE_CHUNK:  rd_value = {{(32 - `KAY_CHUNK_W) {1'b0}}, base_reg};
+      `KAY_REG_ALT_PORTS:   rd_value = alt_ports_reg;
       `KAY_REG_CFG2: begin
         rd_value = {
           22'd0,
@@ -631,6 +658,10 @@ module kay_regs #(
         rd_source_reg <= SRC_DONE;
       end else if (rd_word == `KAY_REG_GROUP_ABRT) begin
         rd_source_reg <= SRC_ABORTED;
+      end else if (rd_word == `KAY_REG_GROUP_LINK) begin
+        rd_source_reg <= SRC_LINK;
+      end else if (rd_word == `KAY_REG_GROUP_TOGGLES) begin
+        rd_source_reg <= SRC_TOGGLES;
       end else begin
         rd_source_reg <= SRC_VALUE;
       end
@@ -641,6 +672,8 @@ module kay_regs #(
         SRC_GROUP:   rdata_reg <= group_rd_data;
         SRC_DONE:    rdata_reg <= sel_done;
         SRC_ABORTED: rdata_reg <= sel_aborted;
+        SRC_LINK:    rdata_reg <= sel_link;
+        SRC_TOGGLES: rdata_reg <= sel_toggles;
         default:     rdata_reg <= rd_value_reg;
       endcase
       rresp_reg <= rd_error_reg ? RESP_SLVERR : RESP_OKAY;

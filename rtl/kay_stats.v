@@ -43,6 +43,11 @@ module kay_stats #(
     input wire                    gev_ecc,
     input wire                    gev_tree_error,
 
+    // Uplink toggles
+    input wire                    tog_valid,
+    input wire [`KAY_GROUP_W-1:0] tog_group,
+    input wire [ `KAY_PORT_W-1:0] tog_port,
+
     // Egress and ECC events
     input wire [      PORTS-1:0] ev_abort_sent,
     input wire [      PORTS-1:0] ev_result_sent,
@@ -82,6 +87,7 @@ module kay_stats #(
     output wire [              4:0] sel_flags,
     output wire [             31:0] sel_done,
     output wire [             31:0] sel_aborted,
+    output wire [             31:0] sel_toggles,
     output wire [             31:0] err_info,
     output wire [             15:0] err_chunk,
     output wire [             31:0] ecc_corr_count,
@@ -89,7 +95,8 @@ module kay_stats #(
     output wire                     ecc_corr_seen,
     output wire                     ecc_uncorr_seen,
     output wire                     first_error_seen,
-    output wire                     tree_error_seen
+    output wire                     tree_error_seen,
+    output wire                     toggle_seen
 );
 
   localparam COUNT_W = 32;
@@ -136,6 +143,9 @@ module kay_stats #(
   reg  [        ECC_SOURCES-1:0] ecc_uncorr_reg;
   reg                            clear_reg;
   reg                            err_clear_reg;
+  reg                            tog_valid_reg;
+  reg  [       `KAY_GROUP_W-1:0] tog_group_reg;
+  reg  [        `KAY_PORT_W-1:0] tog_port_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -154,6 +164,7 @@ module kay_stats #(
       ecc_uncorr_reg      <= {ECC_SOURCES{1'b0}};
       clear_reg           <= 1'b0;
       err_clear_reg       <= 1'b0;
+      tog_valid_reg       <= 1'b0;
     end else begin
       drop_valid_reg      <= drop_take;
       dec_valid_reg       <= dec_valid;
@@ -170,6 +181,7 @@ module kay_stats #(
       ecc_uncorr_reg      <= ecc_uncorr;
       clear_reg           <= clear;
       err_clear_reg       <= err_clear;
+      tog_valid_reg       <= tog_valid;
     end
   end
 
@@ -194,6 +206,8 @@ module kay_stats #(
     gev_range_reg      <= gev_range;
     gev_ecc_reg        <= gev_ecc;
     gev_tree_error_reg <= gev_tree_error;
+    tog_group_reg      <= tog_group;
+    tog_port_reg       <= tog_port;
   end
 
   // Per-port counter of a decision: contributions only in accepted, replays
@@ -244,6 +258,7 @@ module kay_stats #(
           .ev_status_sent (ev_status_sent_reg[port]),
           .ev_replay_sent (ev_replay_sent_reg[port]),
           .parent_nack    (dec_here && dec_parent_nack),
+          .uplink_left    (tog_valid_reg && (tog_port_reg == PORT_ID)),
           .rd_index       (rd_index),
           .rd_data        (port2_rd_data[port*COUNT_W+:COUNT_W])
       );
@@ -319,6 +334,8 @@ module kay_stats #(
       .gev_range        (gev_range_reg),
       .gev_ecc          (gev_ecc_reg),
       .gev_tree_error   (gev_tree_error_reg),
+      .tog_valid        (tog_valid_reg),
+      .tog_group        (tog_group_reg),
       .load_valid       (load_valid),
       .load_group       (load_group),
       .freed_valid      (freed_valid),
@@ -333,7 +350,8 @@ module kay_stats #(
       .sel_group        (sel_group),
       .sel_flags        (sel_flags),
       .sel_done         (sel_done),
-      .sel_aborted      (sel_aborted)
+      .sel_aborted      (sel_aborted),
+      .sel_toggles      (sel_toggles)
   );
 
   // ==========================================================================
@@ -367,6 +385,7 @@ module kay_stats #(
   );
 
   assign tree_error_seen = gev_valid_reg && gev_tree_error_reg;
+  assign toggle_seen     = tog_valid_reg;
 
   // ==========================================================================
   // ECC counters

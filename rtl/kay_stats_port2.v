@@ -15,6 +15,7 @@ module kay_stats_port2 (
     input  wire                     ev_status_sent,
     input  wire                     ev_replay_sent,
     input  wire                     parent_nack,
+    input  wire                     uplink_left,
     input  wire [`KAY_REASON_W-1:0] rd_index,
     output wire [             31:0] rd_data
 );
@@ -23,7 +24,7 @@ module kay_stats_port2 (
   localparam COUNT_W = 32;
 
   wire [COUNTERS-1:0] hit = {
-    parent_nack, ev_replay_sent, ev_status_sent, ev_ack_sent, ev_partial_sent
+    uplink_left, parent_nack, ev_replay_sent, ev_status_sent, ev_ack_sent, ev_partial_sent
   };
 
   wire [COUNTERS*COUNT_W-1:0] counts;

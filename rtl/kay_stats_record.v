@@ -24,6 +24,8 @@ module kay_stats_record (
     input wire                     gev_range,
     input wire                     gev_ecc,
     input wire                     gev_tree_error,
+    input wire                     tog_valid,
+    input wire [ `KAY_GROUP_W-1:0] tog_group,
 
     // Group life
     input wire                    load_valid,
@@ -44,7 +46,8 @@ module kay_stats_record (
     input  wire [`KAY_GROUP_W-1:0] sel_group,
     output wire [             4:0] sel_flags,
     output wire [            31:0] sel_done,
-    output wire [            31:0] sel_aborted
+    output wire [            31:0] sel_aborted,
+    output wire [            31:0] sel_toggles
 );
 
   localparam GROUPS = `KAY_GROUPS;
@@ -133,17 +136,39 @@ module kay_stats_record (
       .rd_data    (sel_counts)
   );
 
+  // Uplink toggles, which LOAD clears as well
+  wire [31:0] sel_toggle_count;
+
+  kay_stats_rmw #(
+      .COUNTERS(1)
+  ) u_toggles (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear_all  (1'b0),
+      .clear_one  (load_valid_reg),
+      .clear_group(load_group_reg),
+      .ev_valid   (tog_valid),
+      .ev_group   (tog_group),
+      .ev_inc     (1'b1),
+      .rd_en      (rd_en),
+      .rd_group   (sel_group),
+      .rd_data    (sel_toggle_count)
+  );
+
   reg [REC_W-1:0] sel_flags_reg;
   reg [63:0] sel_counts_reg;
+  reg [31:0] sel_toggles_reg;
 
   always @(posedge clk) begin
-    sel_flags_reg  <= flags_reg[sel_group];
-    sel_counts_reg <= sel_counts;
+    sel_flags_reg   <= flags_reg[sel_group];
+    sel_counts_reg  <= sel_counts;
+    sel_toggles_reg <= sel_toggle_count;
   end
 
   assign sel_flags   = sel_flags_reg;
   assign sel_done    = sel_counts_reg[31:0];
   assign sel_aborted = sel_counts_reg[63:32];
+  assign sel_toggles = sel_toggles_reg;
 
   // ==========================================================================
   // Status requests
