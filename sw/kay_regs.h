@@ -37,6 +37,8 @@
 #define KAY_REG_GROUP_REC              0x0050u
 #define KAY_REG_GROUP_DONE             0x0054u
 #define KAY_REG_GROUP_ABRT             0x0058u
+#define KAY_REG_GROUP_LINK             0x005Cu
+#define KAY_REG_GROUP_TOGGLES          0x0060u
 
 // ----------------------------------------------------------------------------
 // Staging registers
@@ -53,6 +55,7 @@
 #define KAY_REG_BASE_CHUNK             0x0120u
 #define KAY_REG_RETRY                  0x0124u
 #define KAY_REG_CFG2                   0x0128u
+#define KAY_REG_ALT_PORTS              0x012Cu
 #define KAY_REG_PORT_MASK              0x0140u
 
 #define KAY_REG_PORT_MASK_LO(p)        (KAY_REG_PORT_MASK + 8u * (p))
@@ -88,13 +91,14 @@
 #define KAY_CNT_ECC_FLAGGED            15u
 #define KAY_PORT_COUNTERS              16u
 
-// Second per-port set, counters 5 to 15 read as zero
+// Second per-port set, counters 6 to 15 read as zero
 #define KAY_CNT2_PARTIAL_SENT          0u
 #define KAY_CNT2_ACK_SENT              1u
 #define KAY_CNT2_STATUS_SENT           2u
 #define KAY_CNT2_REPLAY_SENT           3u
 #define KAY_CNT2_PARENT_NACK           4u
-#define KAY_PORT_COUNTERS2             5u
+#define KAY_CNT2_UPLINK_LEFT           5u
+#define KAY_PORT_COUNTERS2             6u
 
 // Per-group counters
 #define KAY_GCNT_ACCEPTED              0u
@@ -136,6 +140,7 @@
 #define KAY_INT_ECC_UNCORR             0x00000008u
 #define KAY_INT_FIRST_ERROR            0x00000010u
 #define KAY_INT_TREE_ERROR             0x00000020u
+#define KAY_INT_LINK_TOGGLE            0x00000040u
 
 // ----------------------------------------------------------------------------
 // CMD and CMD_STATUS fields
@@ -149,6 +154,11 @@
 #define KAY_CMD_LOAD                   1u
 #define KAY_CMD_READ                   2u
 #define KAY_CMD_TEARDOWN               3u
+#define KAY_CMD_LINK                   4u
+
+// LINK names the uplink to make current, 0 the parent port and 1 the second
+#define KAY_CMD_LINK_VALUE_SHIFT       8u
+#define KAY_CMD_LINK_VALUE_MASK        0x00000100u
 
 #define KAY_CMD_WORD(code, group)      ((((code) << KAY_CMD_CODE_SHIFT) & KAY_CMD_CODE_MASK) | \
                                         ((group) & KAY_CMD_GROUP_MASK))
@@ -171,6 +181,17 @@
 #define KAY_GSTAT_FREE                 0u
 #define KAY_GSTAT_ACTIVE               1u
 #define KAY_GSTAT_DRAINING             2u
+
+// ----------------------------------------------------------------------------
+// GROUP_LINK fields
+// ----------------------------------------------------------------------------
+
+#define KAY_GROUP_LINK_CURRENT         0x00000001u
+#define KAY_GROUP_LINK_GEN_SHIFT       2u
+#define KAY_GROUP_LINK_GEN_MASK        0x0000000Cu
+#define KAY_GROUP_LINK_PORT_BITS_SHIFT 8u
+#define KAY_GROUP_LINK_PORT_BITS_MASK  0x0000FF00u
+#define KAY_GROUP_LINK_PORT_BIT(p)     (1u << (KAY_GROUP_LINK_PORT_BITS_SHIFT + (p)))
 
 // ----------------------------------------------------------------------------
 // COUNTER_CLR fields
@@ -248,12 +269,23 @@
 
 #define KAY_CFG1_PARENT_PORT_SHIFT     0u
 #define KAY_CFG1_PARENT_PORT_MASK      0x00000007u
+#define KAY_CFG1_PARENT2_SHIFT         4u
+#define KAY_CFG1_PARENT2_MASK          0x00000070u
+#define KAY_CFG1_PARENT2_EN            0x00000080u
 #define KAY_CFG1_UPLINK_RANK_SHIFT     8u
 #define KAY_CFG1_UPLINK_RANK_MASK      0x00003F00u
 #define KAY_CFG1_UPLINK_GROUP_SHIFT    16u
 #define KAY_CFG1_UPLINK_GROUP_MASK     0x00FF0000u
 #define KAY_CFG1_EPOCH_SHIFT           24u
 #define KAY_CFG1_EPOCH_MASK            0xFF000000u
+
+// ----------------------------------------------------------------------------
+// ALT_PORTS fields, the second port of port p and its enable
+// ----------------------------------------------------------------------------
+
+#define KAY_ALT_PORT_SHIFT(p)          (4u * (p))
+#define KAY_ALT_PORT_MASK(p)           (0x7u << KAY_ALT_PORT_SHIFT(p))
+#define KAY_ALT_EN(p)                  (0x8u << KAY_ALT_PORT_SHIFT(p))
 
 // ----------------------------------------------------------------------------
 // TIMEOUT, PTIMEOUT, BASE_CHUNK and RETRY fields
