@@ -44,6 +44,12 @@ module kay_control_checker #(
     input logic [  MAX_MEMBERS-1:0] lk_children,
     input logic [`KAY_MEMBERS_W-1:0] lk_member_count,
     input logic [              1:0] lk_role,
+    input logic [  MAX_MEMBERS-1:0] lk_port_members,
+    input logic [              2:0] lk_parent_port,
+    input logic [              2:0] lk_parent2_port,
+    input logic                     lk_parent2_en,
+    input logic                     lk_alt_valid,
+    input logic [              2:0] lk_alt_of,
     input logic        ctl_valid,
     input logic        ctl_ready,
     input logic        ctl_op,
@@ -58,6 +64,18 @@ module kay_control_checker #(
     input logic [`KAY_REDUCE_W-1:0] rep_wr_reduce,
     input logic [              1:0] rep_wr_role,
     input logic [  MAX_MEMBERS-1:0] rep_wr_children,
+    input logic [PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
+    input logic [              2:0] rep_wr_parent_port,
+    input logic [              2:0] rep_wr_parent2_port,
+    input logic                     rep_wr_parent2_en,
+    input logic [        4*PORTS-1:0] rep_wr_alt,
+    input logic                     link_valid,
+    input logic [              7:0] link_group,
+    input logic                     link_load,
+    input logic                     link_value,
+    input logic [              255:0] link_current,
+    input logic [              255:0] link_enabled,
+    input logic                     tog_valid,
     input logic [PORTS-1:0] drop_valid,
     input logic [PORTS-1:0] drop_ready,
     input logic [PORTS*8-1:0] drop_group,
@@ -72,9 +90,9 @@ module kay_control_checker #(
     input logic [PORTS-1:0] hold_pop,
     input logic [31:0] err_info,
     input logic        err_clear,
-    input logic [ 5:0] int_status,
-    input logic [ 5:0] int_enable,
-    input logic [ 5:0] int_set
+    input logic [ 6:0] int_status,
+    input logic [ 6:0] int_enable,
+    input logic [ 6:0] int_set
 );
 
   default clocking cb @(posedge clk);
@@ -255,6 +273,100 @@ module kay_control_checker #(
   else $error("%m: replicator copy of group %0d with collective %0d, role %0d, operator %0d",
               rep_wr_group, rep_wr_coll, rep_wr_role, rep_wr_reduce);
 
+  // ==========================================================================
+  // Second tree
+  // ==========================================================================
+
+  // A free group answers without second ports
+  a_lk_link_free :
+  assert property (lk_resp_valid && !lk_group_valid |-> !lk_parent2_en && lk_parent2_port == '0 &&
+                   !lk_alt_valid && lk_alt_of == '0)
+  else $error("%m: free group answered with second port fields");
+
+  a_lk_parent2 :
+  assert property (lk_answer && lk_parent2_en |-> lk_role != `KAY_ROLE_ROOT &&
+                   lk_parent2_port < PORTS && lk_parent2_port != lk_parent_port)
+  else $error("%m: second parent port %0d with parent port %0d and role %0d", lk_parent2_port,
+              lk_parent_port, lk_role);
+
+  // An alt(p) arrival carries no members of its own, so it answers with the
+  // single child engine of p
+  a_lk_alt :
+  assert property (lk_answer && lk_alt_valid |-> lk_alt_of < PORTS &&
+                   lk_alt_of != lk_resp_port && $onehot(lk_port_members) &&
+                   (lk_port_members & ~lk_children) == '0)
+  else $error("%m: port %0d answered as alt(%0d) with port members %h", lk_resp_port, lk_alt_of,
+              lk_port_members);
+
+  a_lk_alt_not_uplink :
+  assert property (lk_answer && lk_alt_valid |-> (lk_role == `KAY_ROLE_ROOT ||
+                   lk_resp_port != lk_parent_port) &&
+                   !(lk_parent2_en && lk_resp_port == lk_parent2_port))
+  else $error("%m: parent port %0d answered as alt(%0d)", lk_resp_port, lk_alt_of);
+
+  // Every accepted LOAD meets the second tree rules
+  function automatic logic rep_link_legal();
+    logic [2:0] alt;
+    logic [MAX_MEMBERS-1:0] mask;
+    logic uplinked;
+    uplinked = (rep_wr_role == `KAY_ROLE_LEAF) || (rep_wr_role == `KAY_ROLE_INTER);
+    if (rep_wr_parent2_en) begin
+      if (!uplinked || rep_wr_parent2_port >= PORTS || rep_wr_parent2_port == rep_wr_parent_port)
+        return 1'b0;
+      if (rep_wr_port_members[rep_wr_parent2_port*MAX_MEMBERS+:MAX_MEMBERS] != '0) return 1'b0;
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      if (rep_wr_alt[4*port+3]) begin
+        alt  = rep_wr_alt[4*port+:3];
+        mask = rep_wr_port_members[port*MAX_MEMBERS+:MAX_MEMBERS];
+        if (!$onehot(mask) || (mask & ~rep_wr_children) != '0) return 1'b0;
+        if (alt >= PORTS || alt == 3'(port)) return 1'b0;
+        if (rep_wr_port_members[alt*MAX_MEMBERS+:MAX_MEMBERS] != '0) return 1'b0;
+        if ((uplinked && alt == rep_wr_parent_port) ||
+            (rep_wr_parent2_en && alt == rep_wr_parent2_port))
+          return 1'b0;
+        for (int other = 0; other < PORTS; other++) begin
+          if (other != port && rep_wr_alt[4*other+3] && rep_wr_alt[4*other+:3] == alt)
+            return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_rep_link :
+  assert property (rep_wr_valid |-> rep_link_legal())
+  else $error("%m: group %0d loaded with second parent port %0d (enable %0b) and ALT_PORTS %h",
+              rep_wr_group, rep_wr_parent2_port, rep_wr_parent2_en, rep_wr_alt);
+
+  // Completion's uplink state is reset by every LOAD, and moved by LINK only
+  // where the group has a second parent port and the uplink changes
+  a_link_load :
+  assert property (rep_wr_valid |-> link_valid && link_load && link_group == rep_wr_group &&
+                   !link_value)
+  else $error("%m: LOAD of group %0d without its uplink reset", rep_wr_group);
+
+  a_link_load_only :
+  assert property (link_valid && link_load |-> rep_wr_valid)
+  else $error("%m: uplink reset of group %0d without a LOAD", link_group);
+
+  a_link_command :
+  assert property (link_valid && !link_load |-> link_enabled[link_group] &&
+                   link_value != link_current[link_group])
+  else $error("%m: LINK of group %0d to uplink %0d", link_group, link_value);
+
+  a_link_spacing :
+  assert property (link_valid |=> !link_valid)
+  else $error("%m: uplink requests in consecutive cycles");
+
+  a_toggle_cause :
+  assert property (tog_valid |=> int_set[`KAY_INT_LINK_TOGGLE])
+  else $error("%m: toggle without the link_toggle cause");
+
+  a_toggle_cause_only :
+  assert property (int_set[`KAY_INT_LINK_TOGGLE] |-> $past(tog_valid))
+  else $error("%m: link_toggle cause without a toggle");
+
   // A host read takes the context port for one cycle only
   a_lk_not_starved :
   assert property (!lk_ready |=> lk_ready)
@@ -429,5 +541,6 @@ bind kay_control kay_control_checker #(
     .err_clear (u_stats.err_clear_reg),
     .int_status(u_regs.int_status_reg),
     .int_enable(u_regs.int_enable_reg),
-    .int_set   (u_regs.int_set)
+    .int_set   (u_regs.int_set),
+    .link_enabled(u_group_table.link_enabled_reg)
 );

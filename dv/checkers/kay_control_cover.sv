@@ -51,7 +51,7 @@ endmodule
 module kay_regs_cover (
     input logic       clk,
     input logic       rst_n,
-    input logic [5:0] int_set
+    input logic [6:0] int_set
 );
 
   default clocking cb @(posedge clk);
@@ -77,6 +77,9 @@ module kay_regs_cover (
   c_irq_tree_error :
   cover property (int_set[`KAY_INT_TREE_ERROR]);
 
+  c_irq_link_toggle :
+  cover property (int_set[`KAY_INT_LINK_TOGGLE]);
+
 endmodule
 
 // ----------------------------------------------------------------------------
@@ -96,7 +99,12 @@ module kay_group_table_cover (
     input logic [  `KAY_COLL_W-1:0] stage_coll,
     input logic [              1:0] stage_role,
     input logic [             63:0] stage_children,
-    input logic [             63:0] stage_members
+    input logic [             63:0] stage_members,
+    input logic                     op_link,
+    input logic                     link_go,
+    input logic                     link_change,
+    input logic [             10:0] link_fault,
+    input logic                     other_fault
 );
 
   default clocking cb @(posedge clk);
@@ -178,6 +186,81 @@ module kay_group_table_cover (
   c_load_strided_one :
   cover property (load_taken && strided && stage_members == 64'd1);
 
+  // Second tree rules, each broken alone, in the order of the checks
+  wire link_refused_alone = load_refused && !other_fault && $onehot(link_fault);
+
+  c_load_parent2_root :
+  cover property (link_refused_alone && link_fault[0]);
+
+  c_load_parent2_range :
+  cover property (link_refused_alone && link_fault[1]);
+
+  c_load_parent2_parent :
+  cover property (link_refused_alone && link_fault[2]);
+
+  c_load_parent2_members :
+  cover property (link_refused_alone && link_fault[3]);
+
+  c_load_parent2_retries :
+  cover property (link_refused_alone && link_fault[4]);
+
+  c_load_alt_child :
+  cover property (link_refused_alone && link_fault[5]);
+
+  // alt(p) == p also carries p's member, so it is never alone
+  c_load_alt_self :
+  cover property (load_refused && !other_fault && link_fault[6]);
+
+  c_load_alt_range :
+  cover property (link_refused_alone && link_fault[7]);
+
+  c_load_alt_members :
+  cover property (link_refused_alone && link_fault[8]);
+
+  c_load_alt_uplink :
+  cover property (link_refused_alone && link_fault[9]);
+
+  c_load_alt_shared :
+  cover property (link_refused_alone && link_fault[10]);
+
+  c_load_link :
+  cover property (load_taken && stage_coll == `KAY_COLL_ALLREDUCE && link_fault == '0 &&
+                  stage_role != `KAY_ROLE_ROOT);
+
+  // LINK command
+  c_link_refused :
+  cover property ((state_reg == ST_DECIDE) && op_link && refuse_reg);
+
+  c_link_unchanged :
+  cover property (link_go && !link_change);
+
+  c_link_moved :
+  cover property (link_change);
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Uplink toggle counters
+// ----------------------------------------------------------------------------
+
+module kay_stats_port2_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic uplink_left
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  c_uplink_left :
+  cover property (uplink_left);
+
+  c_uplink_left_clear :
+  cover property (uplink_left && clear);
+
 endmodule
 
 // ----------------------------------------------------------------------------
@@ -191,7 +274,11 @@ module kay_stats_record_cover (
     input logic       gev_completed,
     input logic       gev_range,
     input logic       status_valid,
-    input logic [7:0] status_flags
+    input logic [7:0] status_flags,
+    input logic       tog_valid,
+    input logic [7:0] tog_group,
+    input logic       load_valid_reg,
+    input logic [7:0] load_group_reg
 );
 
   default clocking cb @(posedge clk);
@@ -205,12 +292,25 @@ module kay_stats_record_cover (
   c_status_range :
   cover property (status_valid && status_flags[`KAY_FLAG_RANGE]);
 
+  c_group_toggle :
+  cover property (tog_valid);
+
+  c_group_toggle_against_load :
+  cover property (tog_valid && load_valid_reg && tog_group == load_group_reg);
+
 endmodule
 
 bind kay_first_error kay_first_error_cover #(.PORTS(PORTS)) u_first_error_cover (.*);
 
 bind kay_regs kay_regs_cover u_regs_cover (.*);
 
-bind kay_group_table kay_group_table_cover u_group_table_cover (.*);
+bind kay_group_table kay_group_table_cover u_group_table_cover (
+    .*,
+    .link_fault (u_load_check.link_fault_reg),
+    .other_fault(u_load_check.field_fault_reg || u_load_check.collective_fault_reg ||
+                 u_load_check.overlap_reg || (u_load_check.union_reg != stage_members))
+);
+
+bind kay_stats_port2 kay_stats_port2_cover u_port2_cover (.*);
 
 bind kay_stats_record kay_stats_record_cover u_record_cover (.*);

@@ -67,6 +67,9 @@ module kay_stats_formal #(
       .gev_range        (1'b0),
       .gev_ecc          (1'b0),
       .gev_tree_error   (gev_tree_error),
+      .tog_valid        (1'b0),
+      .tog_group        ('0),
+      .tog_port         ('0),
       .ev_abort_sent    ('0),
       .ev_result_sent   ('0),
       .ev_nack_sent     ('0),
@@ -101,6 +104,7 @@ module kay_stats_formal #(
       .sel_flags        (),
       .sel_done         (),
       .sel_aborted      (),
+      .sel_toggles      (),
       .err_info         (),
       .err_chunk        (),
       .ecc_corr_count   (),
@@ -108,7 +112,8 @@ module kay_stats_formal #(
       .ecc_corr_seen    (),
       .ecc_uncorr_seen  (),
       .first_error_seen (),
-      .tree_error_seen  ()
+      .tree_error_seen  (),
+      .toggle_seen      ()
   );
 
   // ==========================================================================

@@ -18,6 +18,10 @@ module tb_control;
   localparam int MAX_REPORTS = 30;
   localparam int WATCHDOG_CYCLES = 400000;
 
+  localparam logic [31:0] ALT_FIELDS = 32'((64'd1 << (4 * PORTS)) - 64'd1);
+  localparam logic [31:0] CFG1_FIELDS = 32'hFFFF_3FF7;
+  localparam logic [31:0] INT_ALL = 32'h7F;
+
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -84,6 +88,10 @@ module tb_control;
   wire [15:0] lk_retry_delay;
   wire [`KAY_REDUCE_W-1:0] lk_reduce;
   wire [`KAY_COLL_W-1:0] lk_coll;
+  wire [2:0] lk_parent2_port;
+  wire lk_parent2_en;
+  wire lk_alt_valid;
+  wire [2:0] lk_alt_of;
 
   // Tracker side
   wire ctl_valid;
@@ -107,6 +115,9 @@ module tb_control;
   wire [7:0] rep_wr_epoch;
   wire [`KAY_REDUCE_W-1:0] rep_wr_reduce;
   wire [`KAY_COLL_W-1:0] rep_wr_coll;
+  wire [2:0] rep_wr_parent2_port;
+  wire rep_wr_parent2_en;
+  wire [4*PORTS-1:0] rep_wr_alt;
   wire status_valid;
   wire [7:0] status_group;
   wire [7:0] status_flags;
@@ -147,6 +158,20 @@ module tb_control;
   logic [PORTS-1:0] ev_ecc_flagged = '0;
   logic [2*PORTS-1:0] ecc_corr = '0;
   logic [2*PORTS-1:0] ecc_uncorr = '0;
+
+  // Uplinks, with completion's state kept by the testbench
+  wire link_valid;
+  wire [7:0] link_group;
+  wire link_load;
+  wire link_value;
+  logic [GROUPS-1:0] link_current = '0;
+  logic [2*GROUPS-1:0] link_gen = '0;
+  logic tog_valid = 1'b0;
+  logic [7:0] tog_group = '0;
+  logic [2:0] tog_port = '0;
+  logic pbit_wr_valid = 1'b0;
+  logic [7:0] pbit_wr_group = '0;
+  logic [PORTS-1:0] pbit_wr_bits = '0;
 
   kay_control #(
       .PORTS      (PORTS),
@@ -205,6 +230,10 @@ module tb_control;
       .lk_retry_delay     (lk_retry_delay),
       .lk_reduce          (lk_reduce),
       .lk_coll            (lk_coll),
+      .lk_parent2_port    (lk_parent2_port),
+      .lk_parent2_en      (lk_parent2_en),
+      .lk_alt_valid       (lk_alt_valid),
+      .lk_alt_of          (lk_alt_of),
       .ctl_valid          (ctl_valid),
       .ctl_ready          (ctl_ready),
       .ctl_op             (ctl_op),
@@ -226,6 +255,21 @@ module tb_control;
       .rep_wr_epoch       (rep_wr_epoch),
       .rep_wr_reduce      (rep_wr_reduce),
       .rep_wr_coll        (rep_wr_coll),
+      .rep_wr_parent2_port(rep_wr_parent2_port),
+      .rep_wr_parent2_en  (rep_wr_parent2_en),
+      .rep_wr_alt         (rep_wr_alt),
+      .link_valid         (link_valid),
+      .link_group         (link_group),
+      .link_load          (link_load),
+      .link_value         (link_value),
+      .link_current       (link_current),
+      .link_gen           (link_gen),
+      .tog_valid          (tog_valid),
+      .tog_group          (tog_group),
+      .tog_port           (tog_port),
+      .pbit_wr_valid      (pbit_wr_valid),
+      .pbit_wr_group      (pbit_wr_group),
+      .pbit_wr_bits       (pbit_wr_bits),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
@@ -484,6 +528,7 @@ module tb_control;
     logic [15:0] delay;
     logic [2:0]  reduce;
     logic [1:0]  coll;
+    logic [31:0] alt;
   } context_t;
 
   typedef struct {
@@ -520,6 +565,7 @@ module tb_control;
     empty.delay = '0;
     empty.reduce = '0;
     empty.coll = '0;
+    empty.alt = '0;
     for (int g = 0; g < GROUPS; g++) begin
       view_now[g].status = `KAY_GSTAT_FREE;
       view_now[g].generation = '0;
@@ -588,7 +634,9 @@ module tb_control;
     ctx.base = $urandom();
     ctx.role = `KAY_ROLE_ROOT;
     ctx.children = '0;
-    ctx.cfg1 = $urandom();
+    // Second port fields without their enables
+    ctx.cfg1 = $urandom() & ~(32'h1 << `KAY_CFG1_PARENT2_EN);
+    ctx.alt = $urandom() & 32'h7777_7777;
     ctx.ptimeout = $urandom();
     ctx.retries = $urandom();
     ctx.delay = $urandom();
@@ -601,7 +649,8 @@ module tb_control;
   // Context as a group keeps it: a root has no uplink and no parent timeout
   function automatic context_t stored(input context_t ctx);
     context_t kept = ctx;
-    kept.cfg1 &= 32'hFFFF_3F07;
+    kept.cfg1 &= CFG1_FIELDS;
+    kept.alt &= ALT_FIELDS;
     if (ctx.role == `KAY_ROLE_ROOT) begin
       kept.cfg1 &= 32'hFF00_0000;
       kept.ptimeout = '0;
@@ -652,6 +701,7 @@ module tb_control;
     post_write(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base});
     post_write(`KAY_REG_RETRY, {16'd0, ctx.delay});
     post_write(`KAY_REG_CFG2, cfg2_word(ctx));
+    post_write(`KAY_REG_ALT_PORTS, ctx.alt);
     for (int p = 0; p < PORTS; p++) begin
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p), ctx.masks[p][31:0]);
       post_write(16'(`KAY_REG_PORT_MASK + 8 * p + 4), ctx.masks[p][63:32]);
@@ -671,7 +721,8 @@ module tb_control;
     expect_read(`KAY_REG_CHILD_LO, ctx.children[31:0], {what, " CHILD_LO"});
     expect_read(`KAY_REG_CHILD_HI, ctx.children[63:32], {what, " CHILD_HI"});
     expect_read(`KAY_REG_CFG0, cfg0_word(ctx), {what, " CFG0"});
-    expect_read(`KAY_REG_CFG1, ctx.cfg1 & 32'hFFFF_3F07, {what, " CFG1"});
+    expect_read(`KAY_REG_CFG1, ctx.cfg1 & CFG1_FIELDS, {what, " CFG1"});
+    expect_read(`KAY_REG_ALT_PORTS, ctx.alt & ALT_FIELDS, {what, " ALT_PORTS"});
     expect_read(`KAY_REG_TIMEOUT, {8'd0, ctx.timeout}, {what, " TIMEOUT"});
     expect_read(`KAY_REG_PTIMEOUT, {4'd0, ctx.retries, ctx.ptimeout}, {what, " PTIMEOUT"});
     expect_read(`KAY_REG_BASE_CHUNK, {16'd0, ctx.base}, {what, " BASE_CHUNK"});
@@ -814,6 +865,12 @@ module tb_control;
           if (rep_wr_reduce !== kept.reduce)
             fail($sformatf("replicator operator of group %0d is %0d, expected %0d", rep_wr_group,
                            rep_wr_reduce, kept.reduce));
+          if (rep_wr_parent2_port !== kept.cfg1[`KAY_CFG1_PARENT2] ||
+              rep_wr_parent2_en !== kept.cfg1[`KAY_CFG1_PARENT2_EN] ||
+              rep_wr_alt !== kept.alt[4*PORTS-1:0])
+            fail($sformatf("replicator second tree fields of group %0d differ", rep_wr_group));
+          if (!link_valid || !link_load || link_group !== rep_wr_group)
+            fail($sformatf("load of group %0d without its uplink reset", rep_wr_group));
           if (rep_wr_coll !== kept.coll)
             fail($sformatf("replicator collective of group %0d is %0d, expected %0d", rep_wr_group,
                            rep_wr_coll, kept.coll));
@@ -875,6 +932,14 @@ module tb_control;
     end
   end
 
+  // Port p whose enabled second port is the given port, or -1
+  function automatic int alt_owner(input context_t ctx, input int port);
+    for (int p = 0; p < PORTS; p++) begin
+      if (ctx.alt[4*p+3] && ctx.alt[4*p+:3] == 3'(port)) return p;
+    end
+    return -1;
+  endfunction
+
   function automatic string compare_view(input group_view_t view, input int port);
     logic valid;
     valid = (view.status != `KAY_GSTAT_FREE);
@@ -886,7 +951,8 @@ module tb_control;
       if (lk_children !== '0 || lk_role !== `KAY_ROLE_ROOT || lk_parent_port !== '0 ||
           lk_epoch !== '0 || lk_uplink_rank !== '0 || lk_ptimeout !== '0 ||
           lk_retry_limit !== '0 || lk_retry_delay !== '0 || lk_reduce !== `KAY_REDUCE_SUM ||
-          lk_coll !== `KAY_COLL_ALLREDUCE)
+          lk_coll !== `KAY_COLL_ALLREDUCE || lk_parent2_port !== '0 || lk_parent2_en !== 1'b0 ||
+          lk_alt_valid !== 1'b0 || lk_alt_of !== '0)
         return "tree fields of a free group";
       return "";
     end
@@ -901,7 +967,16 @@ module tb_control;
     if (lk_reduce !== view.ctx.reduce) return "operator";
     if (lk_coll !== view.ctx.coll) return "collective";
     if (lk_members !== narrow(view.ctx.members)) return "members";
-    if (lk_port_members !== narrow(view.ctx.masks[port])) return "port members";
+    if (lk_parent2_port !== view.ctx.cfg1[`KAY_CFG1_PARENT2]) return "second parent port";
+    if (lk_parent2_en !== view.ctx.cfg1[`KAY_CFG1_PARENT2_EN]) return "second parent enable";
+    begin
+      int alt_of = alt_owner(view.ctx, port);
+      logic [63:0] want = view.ctx.masks[port];
+      if (alt_of >= 0) want |= view.ctx.masks[alt_of];
+      if (lk_alt_valid !== (alt_of >= 0)) return "alt valid";
+      if (lk_alt_of !== ((alt_of >= 0) ? 3'(alt_of) : 3'd0)) return "alt of";
+      if (lk_port_members !== narrow(want)) return "port members";
+    end
     if (lk_in_fmt !== view.ctx.in_fmt) return "in_fmt";
     if (lk_out_fmt !== view.ctx.out_fmt) return "out_fmt";
     if (lk_in_scale !== view.ctx.in_scale) return "in_scale";
@@ -998,7 +1073,7 @@ module tb_control;
   // Every input event is counted here in the cycle the block takes it, so
   // directed steps and the random driver share one model.
 
-  localparam int COUNTERS2 = 5;
+  localparam int COUNTERS2 = 6;
   localparam int GROUP_COUNTERS = 8;
 
   longint expect_count[8][COUNTERS];
@@ -1010,6 +1085,8 @@ module tb_control;
   logic [4:0] rec_flags[GROUPS];
   longint rec_done[GROUPS];
   longint rec_aborted[GROUPS];
+  longint rec_toggles[GROUPS];
+  int toggles_seen = 0;
   longint expect_corr = 0;
   longint expect_uncorr = 0;
   logic [31:0] err_info_model = '0;
@@ -1035,6 +1112,7 @@ module tb_control;
       rec_flags[g] = '0;
       rec_done[g] = 0;
       rec_aborted[g] = 0;
+      rec_toggles[g] = 0;
     end
     err_info_model = '0;
     err_chunk_model = '0;
@@ -1076,6 +1154,7 @@ module tb_control;
         rec_flags[dut.load_group] = '0;
         rec_done[dut.load_group] = 0;
         rec_aborted[dut.load_group] = 0;
+        rec_toggles[dut.load_group] = 0;
       end
 
       // Errors in priority order
@@ -1183,6 +1262,11 @@ module tb_control;
         if (ev_status_sent[p]) expect_count2[p][`KAY_CNT2_STATUS_SENT]++;
         if (ev_replay_sent[p]) expect_count2[p][`KAY_CNT2_REPLAY_SENT]++;
       end
+      if (tog_valid) begin
+        if (tog_port < PORTS) expect_count2[tog_port][`KAY_CNT2_UPLINK_LEFT]++;
+        rec_toggles[tog_group]++;
+        toggles_seen++;
+      end
       expect_corr += ones(ecc_corr);
       expect_uncorr += ones(ecc_uncorr);
     end
@@ -1223,6 +1307,7 @@ module tb_control;
       ev_replay_sent  <= '0;
       ecc_corr        <= '0;
       ecc_uncorr      <= '0;
+      tog_valid       <= 1'b0;
       events_driving = 1'b0;
     end else if (!events_on) begin
       if (events_driving) begin
@@ -1243,6 +1328,7 @@ module tb_control;
         ev_replay_sent  <= '0;
         ecc_corr        <= '0;
         ecc_uncorr      <= '0;
+        tog_valid       <= 1'b0;
       end
     end else begin
       logic [PORTS-1:0] drops;
@@ -1306,6 +1392,10 @@ module tb_control;
       ev_replay_sent  <= $urandom();
       ecc_corr        <= {$urandom(), $urandom()};
       for (int i = 0; i < 2 * PORTS; i++) ecc_uncorr[i] <= ($urandom_range(0, 99) < uncorr_pct);
+
+      tog_valid <= ($urandom_range(0, 3) == 0);
+      tog_group <= event_group();
+      tog_port  <= $urandom();
     end
   end
 
@@ -1351,6 +1441,8 @@ module tb_control;
                 "%s GROUP_DONE of %0d", what, group));
     expect_read(`KAY_REG_GROUP_ABRT, saturate(rec_aborted[group]), $sformatf(
                 "%s GROUP_ABRT of %0d", what, group));
+    expect_read(`KAY_REG_GROUP_TOGGLES, saturate(rec_toggles[group]), $sformatf(
+                "%s GROUP_TOGGLES of %0d", what, group));
   endtask
 
   task automatic check_first_error(input string what);
@@ -1397,7 +1489,7 @@ module tb_control;
   endtask
 
   task automatic clear_interrupts();
-    axi_write(`KAY_REG_INT_STATUS, 32'h3F);
+    axi_write(`KAY_REG_INT_STATUS, INT_ALL);
   endtask
 
   // Loads a context and checks that it took
@@ -1511,6 +1603,10 @@ module tb_control;
     expect_read(`KAY_REG_GROUP_REC, 32'h0, "GROUP_REC");
     expect_read(`KAY_REG_GROUP_DONE, 32'h0, "GROUP_DONE");
     expect_read(`KAY_REG_GROUP_ABRT, 32'h0, "GROUP_ABRT");
+    expect_read(`KAY_REG_GROUP_LINK, 32'h0, "GROUP_LINK");
+    axi_write(`KAY_REG_GROUP_LINK, 32'hFFFF_FFFF);
+    expect_read(`KAY_REG_GROUP_LINK, 32'h0, "GROUP_LINK after write");
+    expect_read(`KAY_REG_GROUP_TOGGLES, 32'h0, "GROUP_TOGGLES");
     axi_write(`KAY_REG_GROUP_CNT, 32'h1234_5678);
     expect_read(`KAY_REG_GROUP_CNT, 32'h0, "GROUP_CNT");
     expect_read(16'h2FFC, 32'h0, "GROUP_CNT middle");
@@ -1532,8 +1628,8 @@ module tb_control;
     axi_read(16'h0038, data, SLVERR);
     axi_read(16'h002C, data, SLVERR);
     axi_read(16'h004C, data, SLVERR);
-    axi_read(16'h005C, data, SLVERR);
-    axi_read(16'h012C, data, SLVERR);
+    axi_read(16'h0064, data, SLVERR);
+    axi_read(16'h0130, data, SLVERR);
     axi_read(16'h0180, data, SLVERR);
     axi_read(16'h1400, data, SLVERR);
     axi_read(16'h4000, data, SLVERR);
@@ -1557,10 +1653,12 @@ module tb_control;
       ctx.ptimeout = $urandom();
       ctx.reduce = $urandom();
       ctx.coll = $urandom();
+      ctx.alt = $urandom();
       ctx.members = {$urandom(), $urandom()};
       for (int p = 0; p < 8; p++) ctx.masks[p] = {$urandom(), $urandom()};
       stage_context(ctx);
       for (int p = PORTS; p < 8; p++) ctx.masks[p] = '0;
+      ctx.alt &= ALT_FIELDS;
       check_staging(ctx, "staging");
     end
 
@@ -1568,7 +1666,7 @@ module tb_control;
     axi_write(`KAY_REG_GROUP_SEL, 32'hFFFF_FF5A);
     expect_read(`KAY_REG_GROUP_SEL, 32'h5A, "GROUP_SEL");
     axi_write(`KAY_REG_INT_ENABLE, 32'hFFFF_FFFF);
-    expect_read(`KAY_REG_INT_ENABLE, 32'h3F, "INT_ENABLE");
+    expect_read(`KAY_REG_INT_ENABLE, INT_ALL, "INT_ENABLE");
     axi_write(`KAY_REG_INT_ENABLE, 32'h0);
   endtask
 
@@ -1669,7 +1767,8 @@ module tb_control;
     expect_refused(`KAY_CMD_READ, group_b, "read of a free group");
     expect_refused(`KAY_CMD_TEARDOWN, group_b, "teardown of a free group");
     expect_refused(4'd0, group_b, "command code 0");
-    expect_refused(4'd4, group_b, "command code 4");
+    expect_refused(`KAY_CMD_LINK, group_b, "LINK of a free group");
+    expect_refused(4'd5, group_b, "command code 5");
     expect_refused(4'd15, group_b, "command code 15");
 
     // Refused contexts
@@ -2072,8 +2171,8 @@ module tb_control;
     check_first_error("after clears");
 
     // Interrupts from ECC events, set against W1C
-    expect_read(`KAY_REG_INT_STATUS, 32'h3C, "ECC, first-error and tree-error causes");
-    axi_write(`KAY_REG_INT_STATUS, 32'h30);
+    expect_read(`KAY_REG_INT_STATUS, 32'h7C, "ECC, first-error, tree-error and toggle causes");
+    axi_write(`KAY_REG_INT_STATUS, 32'h70);
     axi_write(`KAY_REG_INT_ENABLE, 32'h8);
     step(1);
     if (!irq) fail("irq low with ECC_UNCORR enabled");
@@ -2149,7 +2248,7 @@ module tb_control;
     events_on = 1'b1;
     tracker_done_min = 200;
     tracker_done_max = 220;
-    axi_write(`KAY_REG_INT_ENABLE, 32'h3F);
+    axi_write(`KAY_REG_INT_ENABLE, INT_ALL);
     expect_rep = 1'b1;
     axi_write(`KAY_REG_CMD, {`KAY_CMD_LOAD, 20'd0, 8'(lookup_groups[2] ^ 8'h80)});
     for (int i = 0; i < 6; i++) begin
@@ -2965,6 +3064,343 @@ module tb_control;
   endtask
 
   // ==========================================================================
+  // Second tree
+  // ==========================================================================
+
+  // Completion's uplink state: LOAD resets it, LINK and toggles move it
+  int link_resets = 0;
+  int link_moves = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_current <= '0;
+      link_gen <= '0;
+    end else if (tog_valid && !(link_valid && link_group == tog_group)) begin
+      link_current[tog_group] <= ~link_current[tog_group];
+      link_gen[2*tog_group+:2] <= link_gen[2*tog_group+:2] + 2'd1;
+    end
+    if (rst_n && link_valid) begin
+      if (link_load) begin
+        link_resets++;
+        link_current[link_group] <= 1'b0;
+        link_gen[2*link_group+:2] <= 2'd0;
+      end else begin
+        link_moves++;
+        if (link_value === link_current[link_group])
+          fail($sformatf("LINK of group %0d to its current uplink reached completion",
+                         link_group));
+        link_current[link_group] <= link_value;
+        link_gen[2*link_group+:2] <= link_gen[2*link_group+:2] + 2'd1;
+      end
+    end
+  end
+
+  // A toggle as completion reports it, with the uplink it moves
+  task automatic pulse_toggle(input int group, input int port);
+    @(posedge clk);
+    tog_valid <= 1'b1;
+    tog_group <= 8'(group);
+    tog_port  <= 3'(port);
+    @(posedge clk);
+    tog_valid <= 1'b0;
+  endtask
+
+  task automatic pulse_port_bits(input int group, input logic [PORTS-1:0] bits);
+    @(posedge clk);
+    pbit_wr_valid <= 1'b1;
+    pbit_wr_group <= 8'(group);
+    pbit_wr_bits  <= bits;
+    @(posedge clk);
+    pbit_wr_valid <= 1'b0;
+  endtask
+
+  function automatic logic [31:0] link_word(input int group, input logic [PORTS-1:0] bits);
+    logic [31:0] word = '0;
+    word[0] = link_current[group];
+    word[3:2] = link_gen[2*group+:2];
+    word[8+:PORTS] = bits;
+    return word;
+  endfunction
+
+  task automatic expect_link(input int group, input logic [PORTS-1:0] bits, input string what);
+    axi_write(`KAY_REG_GROUP_SEL, group);
+    expect_read(`KAY_REG_GROUP_LINK, link_word(group, bits), $sformatf(
+                "%s GROUP_LINK of %0d", what, group));
+  endtask
+
+  function automatic logic [31:0] cfg1_link(input context_t ctx, input int parent, input int parent2,
+                                            input logic enable);
+    logic [31:0] cfg1 = ctx.cfg1;
+    cfg1[2:0] = 3'(parent);
+    cfg1[`KAY_CFG1_PARENT2] = 3'(parent2);
+    cfg1[`KAY_CFG1_PARENT2_EN] = enable;
+    return cfg1;
+  endfunction
+
+  // ALT_PORTS with alt(port) set and enabled
+  function automatic logic [31:0] with_alt(input logic [31:0] word, input int port, input int alt);
+    word &= ~(32'hF << (4 * port));
+    return word | ({28'd0, 1'b1, 3'(alt)} << (4 * port));
+  endfunction
+
+  // An uplink group that no active or draining group holds
+  function automatic int free_uplink();
+    int uplink;
+    do uplink = $urandom_range(0, 255); while (uplink_owner(uplink) >= 0);
+    return uplink;
+  endfunction
+
+  // Contexts of four ports or more. A leaf has its members on ports 0 to
+  // PORTS - 3, the parent on PORTS - 1 and the second parent on PORTS - 2. An
+  // intermediate or root has child rank c alone on port 0 with alt(0) = 1, and
+  // a root also child c2 alone on port 2 and, from five ports, no members on
+  // port PORTS - 1.
+  function automatic context_t second_context(input logic [1:0] role);
+    context_t ctx;
+    int first;
+    int second;
+    ctx = tree_context(role, free_uplink());
+    if (popcount(ctx.members) < 3) ctx.members |= 64'h7;
+    first = -1;
+    second = -1;
+    for (int r = 0; r < MM; r++) begin
+      if (ctx.members[r] && first < 0) first = r;
+      else if (ctx.members[r] && second < 0) second = r;
+    end
+    for (int p = 0; p < 8; p++) ctx.masks[p] = '0;
+    ctx.alt = $urandom() & 32'h7777_7777 & ALT_FIELDS;
+    ctx.retries = 4'($urandom_range(2, 15));
+    case (role)
+      `KAY_ROLE_LEAF: begin
+        ctx.children = '0;
+        for (int r = 0; r < MM; r++) if (ctx.members[r]) ctx.masks[r%(PORTS-2)][r] = 1'b1;
+        ctx.cfg1 = cfg1_link(ctx, PORTS - 1, PORTS - 2, 1'b1);
+      end
+      `KAY_ROLE_INTER: begin
+        if (PORTS == 4) ctx.members = 64'd1 << first;
+        ctx.masks[0][first] = 1'b1;
+        for (int r = first + 1; r < MM; r++)
+          if (ctx.members[r]) ctx.masks[r%((PORTS > 4) ? PORTS - 4 : 1)+2][r] = 1'b1;
+        ctx.children = (ctx.children & ctx.members) | (64'd1 << first);
+        ctx.alt = with_alt(ctx.alt, 0, 1);
+        ctx.cfg1 = cfg1_link(ctx, PORTS - 1, PORTS - 2, 1'b1);
+      end
+      default: begin
+        ctx.masks[0][first] = 1'b1;
+        ctx.masks[2][second] = 1'b1;
+        for (int r = second + 1; r < MM; r++)
+          if (ctx.members[r]) ctx.masks[r%((PORTS > 4) ? PORTS - 4 : 1)+3][r] = 1'b1;
+        ctx.children = (ctx.children & ctx.members) | (64'd1 << first) | (64'd1 << second);
+        ctx.alt = with_alt(ctx.alt, 0, 1);
+        ctx.cfg1 = cfg1_link(ctx, 0, 0, 1'b0);
+      end
+    endcase
+    return ctx;
+  endfunction
+
+  task automatic expect_link_refused(input context_t bad, input int group, input string what);
+    stage_context(bad);
+    expect_refused(`KAY_CMD_LOAD, group, what);
+  endtask
+
+  // Refusals that every build reaches
+  task automatic test_second_checks(input int spare);
+    context_t good;
+    context_t bad;
+    good = tree_context(`KAY_ROLE_ROOT, 0);
+    bad = good;
+    bad.cfg1 = cfg1_link(good, 0, PORTS - 1, 1'b1);
+    expect_link_refused(bad, spare, "second parent port in a root");
+    good = tree_context(`KAY_ROLE_LEAF, free_uplink());
+    bad = good;
+    bad.cfg1 = cfg1_link(good, PORTS - 1, PORTS - 1, 1'b1);
+    expect_link_refused(bad, spare, "second parent port equal to the parent port");
+    for (int r = 0; r < MM; r++) begin
+      if (good.members[r]) begin
+        bad.cfg1 = cfg1_link(good, PORTS - 1, (PORTS > 1) ? r % (PORTS - 1) : 0, 1'b1);
+        break;
+      end
+    end
+    expect_link_refused(bad, spare, "second parent port with members");
+    if (PORTS < 8) begin
+      bad.cfg1 = cfg1_link(good, PORTS - 1, PORTS, 1'b1);
+      expect_link_refused(bad, spare, "second parent port at PORTS");
+    end
+    good = tree_context(`KAY_ROLE_ROOT, 0);
+    bad = good;
+    bad.alt = with_alt(good.alt, 0, 0);
+    expect_link_refused(bad, spare, "alt(p) equal to p");
+    if (PORTS < 8) begin
+      bad.alt = with_alt(good.alt, 0, PORTS);
+      expect_link_refused(bad, spare, "alt(p) at PORTS");
+    end
+  endtask
+
+  task automatic test_second_tree();
+    int none[$];
+    context_t leaf_ctx;
+    context_t inter_ctx;
+    context_t root_ctx;
+    context_t bad;
+    logic [31:0] status;
+    logic [31:0] data;
+    int leaf;
+    int inter;
+    int root;
+    int spare;
+    int plain;
+    int moves;
+    int resets;
+    $display("second tree");
+    lookups_on = 1'b0;
+    step(6);
+    leaf = free_group(none);
+    inter = free_group('{leaf});
+    root = free_group('{leaf, inter});
+    spare = free_group('{leaf, inter, root});
+    plain = free_group('{leaf, inter, root, spare});
+    test_second_checks(spare);
+    if (PORTS < 4) return;
+
+    // Each rule broken alone
+    leaf_ctx = second_context(`KAY_ROLE_LEAF);
+    bad = leaf_ctx;
+    bad.retries = 1;
+    expect_link_refused(bad, spare, "second parent port with one retry");
+    do inter_ctx = second_context(`KAY_ROLE_INTER);
+    while (inter_ctx.cfg1[23:16] == leaf_ctx.cfg1[23:16]);
+    root_ctx = second_context(`KAY_ROLE_ROOT);
+    bad = root_ctx;
+    bad.children[$clog2(root_ctx.masks[0])] = 1'b0;
+    expect_link_refused(bad, spare, "alt(p) of a port whose rank is not a child");
+    bad = root_ctx;
+    bad.alt = with_alt(root_ctx.alt, 1, 3);
+    expect_link_refused(bad, spare, "alt(p) of a port without members");
+    bad = root_ctx;
+    for (int port = 3; port < PORTS && bad.masks[0] == root_ctx.masks[0]; port++) begin
+      for (int r = 0; r < MM; r++) begin
+        if (root_ctx.masks[port][r]) begin
+          bad.masks[port][r] = 1'b0;
+          bad.masks[0][r] = 1'b1;
+          bad.children[r] = 1'b1;
+          break;
+        end
+      end
+    end
+    if (bad.masks[0] == root_ctx.masks[0]) fail("no rank to move to port 0");
+    expect_link_refused(bad, spare, "alt(p) of a port with two child ranks");
+    bad = root_ctx;
+    bad.alt = with_alt(root_ctx.alt, 0, 2);
+    expect_link_refused(bad, spare, "alt(p) carrying members");
+    bad = inter_ctx;
+    bad.alt = with_alt(inter_ctx.alt, 0, PORTS - 1);
+    expect_link_refused(bad, spare, "alt(p) on the parent port");
+    bad.alt = with_alt(inter_ctx.alt, 0, PORTS - 2);
+    expect_link_refused(bad, spare, "alt(p) on the second parent port");
+    bad = root_ctx;
+    bad.alt = with_alt(root_ctx.alt, 2, 1);
+    expect_link_refused(bad, spare, "alt(p) shared with alt(q)");
+
+    // A root's second parent port is dropped and read back as zero
+    bad = inter_ctx;
+    bad.role = `KAY_ROLE_ROOT;
+    bad.cfg1[`KAY_CFG1_PARENT2_EN] = 1'b0;
+    load_and_read_back(spare, bad, "root with a second parent port field");
+
+    // Accepted contexts, their read-back and lookups on every port
+    resets = link_resets;
+    load_and_read_back(leaf, leaf_ctx, "leaf with a second parent port");
+    load_and_read_back(inter, inter_ctx, "intermediate with both");
+    if (PORTS > 4) root_ctx.alt = with_alt(root_ctx.alt, 2, PORTS - 1);
+    load_and_read_back(root, root_ctx, "root with two second ports");
+    if (link_resets != resets + 3) fail("uplink reset not sent for every LOAD");
+    lookup_groups = '{leaf, inter, root, plain};
+    down_pct = 30;
+    lookups_on = 1'b1;
+    step(400);
+    lookups_on = 1'b0;
+    down_pct = 0;
+    step(6);
+
+    // LINK: refused without a second parent port, unchanged, then moved
+    expect_link(leaf, '0, "after load");
+    expect_refused(`KAY_CMD_LINK, root, "LINK of a root");
+    expect_refused(`KAY_CMD_LINK, spare, "LINK of a root loaded with a second parent field");
+    expect_refused(`KAY_CMD_LINK, plain, "LINK of a free group");
+    clear_interrupts();
+    moves = link_moves;
+    command(`KAY_CMD_LINK, leaf, status);
+    if (status !== 32'h4) fail($sformatf("LINK to the current uplink: CMD_STATUS %08h", status));
+    if (link_moves != moves) fail("LINK to the current uplink moved it");
+    axi_write(`KAY_REG_CMD, {`KAY_CMD_LINK, 19'd0, 1'b1, 8'(leaf)});
+    do axi_read(`KAY_REG_CMD_STATUS, status); while (status[0]);
+    if (status !== 32'h4) fail($sformatf("LINK to the second uplink: CMD_STATUS %08h", status));
+    if (link_moves != moves + 1) fail("LINK to the second uplink did not reach completion");
+    expect_link(leaf, '0, "after LINK");
+    if (link_word(leaf, '0) !== 32'h5) fail("model uplink after LINK");
+    for (int i = 0; i < 4; i++) begin
+      axi_write(`KAY_REG_CMD, {`KAY_CMD_LINK, 19'd0, 1'(i + 1), 8'(inter)});
+      do axi_read(`KAY_REG_CMD_STATUS, status); while (status[0]);
+    end
+    if (link_moves != moves + 5) fail($sformatf("%0d uplink moves", link_moves - moves));
+    expect_link(inter, '0, "after four LINKs");
+    expect_read(`KAY_REG_INT_STATUS, 32'h0, "no interrupt from LINK");
+
+    // Toggles: interrupt, counters of the port left and of the group
+    axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+    step(4);
+    expect_reset();
+    pulse_toggle(leaf, PORTS - 1);
+    pulse_toggle(leaf, PORTS - 2);
+    pulse_toggle(inter, PORTS - 1);
+    @(posedge clk);
+    tog_valid <= 1'b1;
+    tog_group <= 8'(leaf);
+    tog_port  <= 3'(PORTS - 1);
+    @(posedge clk);
+    tog_group <= 8'(inter);
+    tog_port  <= 3'(PORTS - 2);
+    @(posedge clk);
+    tog_valid <= 1'b0;
+    step(4);
+    expect_read(`KAY_REG_INT_STATUS, 32'h1 << `KAY_INT_LINK_TOGGLE, "link_toggle cause");
+    clear_interrupts();
+    check_counters("toggles");
+    check_record(leaf, "toggles");
+    check_record(inter, "toggles");
+    if (rec_toggles[leaf] != 3) fail("leaf toggle count in the model");
+
+    // Port bits as the tracker streams them
+    pulse_port_bits(inter, PORTS'(1));
+    expect_link(inter, PORTS'(1), "port bit of port 0");
+    pulse_port_bits(root, PORTS'(5));
+    pulse_port_bits(inter, '0);
+    expect_link(root, PORTS'(5), "port bits of ports 0 and 2");
+    expect_link(inter, '0, "port bit cleared");
+
+    // A draining group takes LINK, and a reload clears the uplink and counts
+    slots_held[leaf] = 1;
+    command(`KAY_CMD_TEARDOWN, leaf, status);
+    moves = link_moves;
+    axi_write(`KAY_REG_CMD, {`KAY_CMD_LINK, 19'd0, ~link_current[leaf], 8'(leaf)});
+    do axi_read(`KAY_REG_CMD_STATUS, status); while (status[0]);
+    if (status !== 32'h4 || link_moves != moves + 1) fail("LINK of a draining group");
+    release_group(leaf);
+    step(20);
+    leaf_ctx.cfg1[`KAY_CFG1_PARENT2_EN] = 1'b0;
+    load_group(leaf, leaf_ctx);
+    check_record(leaf, "after reload");
+    expect_link(leaf, '0, "after reload");
+    expect_refused(`KAY_CMD_LINK, leaf, "LINK after a reload without the second parent port");
+
+    teardown_and_free(leaf);
+    teardown_and_free(inter);
+    teardown_and_free(root);
+    teardown_and_free(spare);
+    clear_interrupts();
+  endtask
+
+  // ==========================================================================
   // Fault decisions
   // ==========================================================================
 
@@ -3054,6 +3490,7 @@ module tb_control;
     test_first_error();
     test_records();
     test_tree();
+    test_second_tree();
     test_collectives();
     test_fault_decisions();
     test_reset_in_traffic();
