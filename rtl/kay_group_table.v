@@ -228,8 +228,9 @@ module kay_group_table #(
   reg [`KAY_MEMBERS_W-1:0] member_count_reg;
   reg refuse_reg;
 
-  // Groups loaded with a second parent port
+  // Groups loaded with a second parent port, and the uplink a LINK finds
   reg [GROUPS-1:0] link_enabled_reg;
+  reg link_now_reg;
 
   wire op_load = (op_reg == `KAY_CMD_LOAD);
   wire op_read = (op_reg == `KAY_CMD_READ);
@@ -370,6 +371,7 @@ module kay_group_table #(
   always @(posedge clk) begin
     if (state_reg == ST_SUM) begin
       member_count_reg <= count_sum;
+      link_now_reg     <= link_current[group_reg];
       case (op_reg)
         `KAY_CMD_LOAD:     refuse_reg <= load_refuse;
         `KAY_CMD_READ:     refuse_reg <= was_free_reg;
@@ -430,7 +432,10 @@ module kay_group_table #(
   // Uplink commands
   // ==========================================================================
   // LINK needs an enabled second parent port, which a LOAD records here. A
-  // LINK naming the current uplink completes without reaching completion.
+  // LINK naming the current uplink completes without reaching completion. The
+  // uplink is sampled a cycle before the decision, so a toggle in that cycle
+  // can make a LINK name the uplink that is already current, and completion
+  // must then leave it.
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -440,7 +445,7 @@ module kay_group_table #(
     end
   end
 
-  wire link_change = link_go && (link_current[group_reg] != value_reg);
+  wire link_change = link_go && (link_now_reg != value_reg);
 
   assign link_valid = load_write || link_change;
   assign link_group = group_reg;
