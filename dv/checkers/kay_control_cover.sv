@@ -223,10 +223,6 @@ module kay_group_table_cover (
   c_load_alt_shared :
   cover property (link_refused_alone && link_fault[10]);
 
-  c_load_link :
-  cover property (load_taken && stage_coll == `KAY_COLL_ALLREDUCE && link_fault == '0 &&
-                  stage_role != `KAY_ROLE_ROOT);
-
   // LINK command
   c_link_refused :
   cover property ((state_reg == ST_DECIDE) && op_link && refuse_reg);

@@ -3226,7 +3226,7 @@ module tb_control;
       bad.cfg1 = cfg1_link(good, PORTS - 1, PORTS, 1'b1);
       expect_link_refused(bad, spare, "second parent port at PORTS");
     end
-    good = tree_context(`KAY_ROLE_ROOT, 0);
+    good = alt_root_context();
     bad = good;
     bad.alt = with_alt(good.alt, 0, 0);
     expect_link_refused(bad, spare, "alt(p) equal to p");
@@ -3234,6 +3234,110 @@ module tb_control;
       bad.alt = with_alt(good.alt, 0, PORTS);
       expect_link_refused(bad, spare, "alt(p) at PORTS");
     end
+  endtask
+
+  // A root with child rank c alone on port 0 and alt(0) = 1, which every
+  // build can load
+  function automatic context_t alt_root_context();
+    context_t ctx;
+    int first;
+    ctx = tree_context(`KAY_ROLE_ROOT, 0);
+    first = -1;
+    for (int r = 0; r < MM; r++) if (ctx.members[r] && first < 0) first = r;
+    if (PORTS < 3) ctx.members = 64'd1 << first;
+    for (int p = 0; p < 8; p++) ctx.masks[p] = '0;
+    ctx.masks[0][first] = 1'b1;
+    for (int r = first + 1; r < MM; r++)
+      if (ctx.members[r]) ctx.masks[r%((PORTS > 2) ? PORTS - 2 : 1)+2][r] = 1'b1;
+    ctx.children = (ctx.children & ctx.members) | (64'd1 << first);
+    ctx.alt = with_alt(ctx.alt & ALT_FIELDS, 0, 1);
+    return ctx;
+  endfunction
+
+  // Toggles and port bits, which need no second parent port, and the LINK
+  // refusals that every build reaches
+  task automatic test_toggles(input int root, input int spare);
+    context_t ctx;
+    int port;
+    ctx = alt_root_context();
+    load_and_read_back(root, ctx, "root with alt(0)");
+    lookup_groups = '{root, spare};
+    lookups_on = 1'b1;
+    step(200);
+    lookups_on = 1'b0;
+    step(6);
+    expect_refused(`KAY_CMD_LINK, root, "LINK of a root with alt(0)");
+    clear_interrupts();
+
+    // Interrupt, counters of the port left and of the group
+    axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+    step(4);
+    expect_reset();
+    pulse_toggle(root, 0);
+    pulse_toggle(root, PORTS - 1);
+    pulse_toggle(spare, 7);
+    @(posedge clk);
+    tog_valid <= 1'b1;
+    tog_group <= 8'(root);
+    tog_port  <= 3'(PORTS - 1);
+    @(posedge clk);
+    tog_group <= 8'(spare);
+    tog_port  <= 3'd0;
+    @(posedge clk);
+    tog_valid <= 1'b0;
+    step(4);
+    expect_read(`KAY_REG_INT_STATUS, 32'h1 << `KAY_INT_LINK_TOGGLE, "link_toggle cause");
+    clear_interrupts();
+    check_counters("toggles");
+    check_record(root, "toggles");
+    check_record(spare, "toggles");
+    if (rec_toggles[root] != 3) fail("root toggle count in the model");
+    expect_link(root, '0, "after toggles");
+
+    // Toggles in every cycle across a counter clear and a LOAD of their group
+    port = $urandom_range(0, PORTS - 1);
+    fork
+      begin
+        @(posedge clk);
+        tog_valid <= 1'b1;
+        tog_group <= 8'(spare);
+        tog_port  <= 3'(port);
+        repeat (60) @(posedge clk);
+        tog_valid <= 1'b0;
+      end
+      begin
+        step(10);
+        axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
+      end
+    join
+    step(4);
+    check_counters("toggles against a clear");
+    fork
+      begin
+        @(posedge clk);
+        tog_valid <= 1'b1;
+        tog_group <= 8'(spare);
+        tog_port  <= 3'(port);
+        while (!(dut.load_valid && dut.load_group == 8'(spare))) @(posedge clk);
+        repeat (3) @(posedge clk);
+        tog_valid <= 1'b0;
+      end
+      load_group(spare, random_context());
+    join
+    step(4);
+    check_record(spare, "toggles against a LOAD");
+    check_counters("toggles against a LOAD");
+
+    // Port bits as the tracker streams them, and a LOAD's zero word
+    pulse_port_bits(root, PORTS'(1));
+    expect_link(root, PORTS'(1), "port bit of port 0");
+    pulse_port_bits(spare, '1);
+    pulse_port_bits(root, '0);
+    expect_link(spare, '1, "every port bit");
+    expect_link(root, '0, "port bit cleared");
+    teardown_and_free(root);
+    teardown_and_free(spare);
+    clear_interrupts();
   endtask
 
   task automatic test_second_tree();
@@ -3260,6 +3364,7 @@ module tb_control;
     spare = free_group('{leaf, inter, root});
     plain = free_group('{leaf, inter, root, spare});
     test_second_checks(spare);
+    test_toggles(root, spare);
     if (PORTS < 4) return;
 
     // Each rule broken alone
@@ -3346,37 +3451,15 @@ module tb_control;
     expect_link(inter, '0, "after four LINKs");
     expect_read(`KAY_REG_INT_STATUS, 32'h0, "no interrupt from LINK");
 
-    // Toggles: interrupt, counters of the port left and of the group
-    axi_write(`KAY_REG_COUNTER_CLR, 32'h1);
-    step(4);
-    expect_reset();
+    // Toggles of a group with a second parent port
     pulse_toggle(leaf, PORTS - 1);
     pulse_toggle(leaf, PORTS - 2);
-    pulse_toggle(inter, PORTS - 1);
-    @(posedge clk);
-    tog_valid <= 1'b1;
-    tog_group <= 8'(leaf);
-    tog_port  <= 3'(PORTS - 1);
-    @(posedge clk);
-    tog_group <= 8'(inter);
-    tog_port  <= 3'(PORTS - 2);
-    @(posedge clk);
-    tog_valid <= 1'b0;
+    pulse_toggle(leaf, PORTS - 1);
     step(4);
-    expect_read(`KAY_REG_INT_STATUS, 32'h1 << `KAY_INT_LINK_TOGGLE, "link_toggle cause");
-    clear_interrupts();
-    check_counters("toggles");
     check_record(leaf, "toggles");
-    check_record(inter, "toggles");
-    if (rec_toggles[leaf] != 3) fail("leaf toggle count in the model");
-
-    // Port bits as the tracker streams them
+    clear_interrupts();
     pulse_port_bits(inter, PORTS'(1));
     expect_link(inter, PORTS'(1), "port bit of port 0");
-    pulse_port_bits(root, PORTS'(5));
-    pulse_port_bits(inter, '0);
-    expect_link(root, PORTS'(5), "port bits of ports 0 and 2");
-    expect_link(inter, '0, "port bit cleared");
 
     // A draining group takes LINK, and a reload clears the uplink and counts
     slots_held[leaf] = 1;
