@@ -12,74 +12,89 @@ module kay_replicator #(
     parameter SLOTS       = 64,
     parameter MAX_MEMBERS = 64
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire                           rep_valid,
-    output wire                           rep_ready,
-    input  wire [        `KAY_SLOT_W-1:0] rep_slot,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             rep_valid,
+    output wire                             rep_ready,
+    input  wire [          `KAY_SLOT_W-1:0] rep_slot,
     // Completion frees by slot and keeps the allocation number itself
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [       `KAY_ALLOC_W-1:0] rep_alloc,
+    input  wire [         `KAY_ALLOC_W-1:0] rep_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [        `KAY_WORK_W-1:0] rep_kind,
-    input  wire [       `KAY_GROUP_W-1:0] rep_group,
-    input  wire [       `KAY_CHUNK_W-1:0] rep_chunk,
-    input  wire [       `KAY_COUNT_W-1:0] rep_count,
-    input  wire [         `KAY_FMT_W-1:0] rep_out_fmt,
-    input  wire [       `KAY_SCALE_W-1:0] rep_out_scale,
-    input  wire                           rep_sat_policy,
-    input  wire [                    7:0] rep_flags,
-    input  wire [        MAX_MEMBERS-1:0] rep_members,
-    input  wire [        `KAY_RANK_W-1:0] rep_owner,
-    input  wire                           rep_wr_valid,
-    input  wire [       `KAY_GROUP_W-1:0] rep_wr_group,
-    input  wire [  PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
-    input  wire [        MAX_MEMBERS-1:0] rep_wr_children,
-    input  wire [        `KAY_PORT_W-1:0] rep_wr_parent_port,
+    input  wire [          `KAY_WORK_W-1:0] rep_kind,
+    input  wire [         `KAY_GROUP_W-1:0] rep_group,
+    input  wire [         `KAY_CHUNK_W-1:0] rep_chunk,
+    input  wire [         `KAY_COUNT_W-1:0] rep_count,
+    input  wire [           `KAY_FMT_W-1:0] rep_out_fmt,
+    input  wire [         `KAY_SCALE_W-1:0] rep_out_scale,
+    input  wire                             rep_sat_policy,
+    input  wire [                      7:0] rep_flags,
+    input  wire [          MAX_MEMBERS-1:0] rep_members,
+    input  wire [          `KAY_RANK_W-1:0] rep_owner,
+    input  wire                             rep_link,
+    input  wire [      `KAY_LINK_GEN_W-1:0] rep_link_gen,
+    input  wire [          MAX_MEMBERS-1:0] rep_ranks,
+    input  wire                             rep_wr_valid,
+    input  wire [         `KAY_GROUP_W-1:0] rep_wr_group,
+    input  wire [    PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
+    input  wire [          MAX_MEMBERS-1:0] rep_wr_children,
+    input  wire [          `KAY_PORT_W-1:0] rep_wr_parent_port,
+    input  wire [          `KAY_PORT_W-1:0] rep_wr_parent2_port,
+    input  wire                             rep_wr_parent2_en,
+    input  wire [     PORTS*`KAY_ALT_W-1:0] rep_wr_alt,
     // The parent port alone decides where a partial goes
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                    1:0] rep_wr_role,
+    input  wire [                      1:0] rep_wr_role,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [       `KAY_GROUP_W-1:0] rep_wr_uplink_group,
-    input  wire [        `KAY_RANK_W-1:0] rep_wr_uplink_rank,
-    input  wire [       `KAY_EPOCH_W-1:0] rep_wr_epoch,
-    input  wire [      `KAY_REDUCE_W-1:0] rep_wr_reduce,
-    input  wire [        `KAY_COLL_W-1:0] rep_wr_coll,
-    input  wire                           status_valid,
-    input  wire [       `KAY_GROUP_W-1:0] status_group,
-    input  wire [                    7:0] status_flags,
-    output wire [        `KAY_GROUPS-1:0] status_pending,
-    input  wire [              PORTS-1:0] status_done,
-    input  wire                           dec_valid,
-    input  wire [        `KAY_PORT_W-1:0] dec_port,
-    input  wire [      `KAY_REASON_W-1:0] dec_outcome,
-    input  wire [       `KAY_GROUP_W-1:0] dec_group,
-    input  wire                           dec_credited,
-    input  wire                           dec_fault,
-    output wire [              PORTS-1:0] work_valid,
-    input  wire [              PORTS-1:0] work_ready,
-    output wire [  PORTS*`KAY_SLOT_W-1:0] work_slot,
-    output wire [  PORTS*`KAY_WORK_W-1:0] work_kind,
-    output wire [ PORTS*`KAY_GROUP_W-1:0] work_group,
-    output wire [ PORTS*`KAY_CHUNK_W-1:0] work_chunk,
-    output wire [ PORTS*`KAY_COUNT_W-1:0] work_count,
-    output wire [   PORTS*`KAY_FMT_W-1:0] work_out_fmt,
-    output wire [ PORTS*`KAY_SCALE_W-1:0] work_out_scale,
-    output wire [              PORTS-1:0] work_sat_policy,
-    output wire [            PORTS*8-1:0] work_flags,
-    output wire [  PORTS*MAX_MEMBERS-1:0] work_members,
-    output wire [  PORTS*MAX_MEMBERS-1:0] work_children,
-    output wire [ PORTS*`KAY_EPOCH_W-1:0] work_epoch,
-    output wire [PORTS*`KAY_REDUCE_W-1:0] work_reduce,
-    output wire [  PORTS*`KAY_COLL_W-1:0] work_coll,
-    output wire [ PORTS*`KAY_GROUP_W-1:0] work_uplink_group,
-    output wire [  PORTS*`KAY_RANK_W-1:0] work_uplink_rank,
-    input  wire [              PORTS-1:0] copy_taken_valid,
-    input  wire [  PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
-    input  wire [              PORTS-1:0] copy_taken_ecc,
-    output wire                           copied_valid,
-    output wire [        `KAY_SLOT_W-1:0] copied_slot,
-    output wire                           copied_ecc
+    input  wire [         `KAY_GROUP_W-1:0] rep_wr_uplink_group,
+    input  wire [          `KAY_RANK_W-1:0] rep_wr_uplink_rank,
+    input  wire [         `KAY_EPOCH_W-1:0] rep_wr_epoch,
+    input  wire [        `KAY_REDUCE_W-1:0] rep_wr_reduce,
+    input  wire [          `KAY_COLL_W-1:0] rep_wr_coll,
+    input  wire                             status_valid,
+    input  wire [         `KAY_GROUP_W-1:0] status_group,
+    input  wire [                      7:0] status_flags,
+    output wire [          `KAY_GROUPS-1:0] status_pending,
+    input  wire [                PORTS-1:0] status_done,
+    input  wire                             dec_valid,
+    input  wire [          `KAY_PORT_W-1:0] dec_port,
+    input  wire [        `KAY_REASON_W-1:0] dec_outcome,
+    input  wire [         `KAY_GROUP_W-1:0] dec_group,
+    input  wire                             dec_credited,
+    input  wire                             dec_fault,
+    input  wire                             pbit_wr_valid,
+    input  wire [         `KAY_GROUP_W-1:0] pbit_wr_group,
+    input  wire [                PORTS-1:0] pbit_wr_bits,
+    // Generations matter to the tracker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [              2*PORTS-1:0] pbit_wr_gens,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [                PORTS-1:0] work_valid,
+    input  wire [                PORTS-1:0] work_ready,
+    output wire [    PORTS*`KAY_SLOT_W-1:0] work_slot,
+    output wire [    PORTS*`KAY_WORK_W-1:0] work_kind,
+    output wire [   PORTS*`KAY_GROUP_W-1:0] work_group,
+    output wire [   PORTS*`KAY_CHUNK_W-1:0] work_chunk,
+    output wire [   PORTS*`KAY_COUNT_W-1:0] work_count,
+    output wire [     PORTS*`KAY_FMT_W-1:0] work_out_fmt,
+    output wire [   PORTS*`KAY_SCALE_W-1:0] work_out_scale,
+    output wire [                PORTS-1:0] work_sat_policy,
+    output wire [              PORTS*8-1:0] work_flags,
+    output wire [    PORTS*MAX_MEMBERS-1:0] work_members,
+    output wire [    PORTS*MAX_MEMBERS-1:0] work_children,
+    output wire [   PORTS*`KAY_EPOCH_W-1:0] work_epoch,
+    output wire [  PORTS*`KAY_REDUCE_W-1:0] work_reduce,
+    output wire [    PORTS*`KAY_COLL_W-1:0] work_coll,
+    output wire [   PORTS*`KAY_GROUP_W-1:0] work_uplink_group,
+    output wire [    PORTS*`KAY_RANK_W-1:0] work_uplink_rank,
+    output wire [PORTS*`KAY_LINK_GEN_W-1:0] work_link_gen,
+    output wire [                PORTS-1:0] work_held,
+    input  wire [                PORTS-1:0] copy_taken_valid,
+    input  wire [    PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
+    input  wire [                PORTS-1:0] copy_taken_ecc,
+    output wire                             copied_valid,
+    output wire [          `KAY_SLOT_W-1:0] copied_slot,
+    output wire                             copied_ecc
 );
 
   localparam MM = MAX_MEMBERS;
@@ -90,13 +105,17 @@ module kay_replicator #(
   localparam LEVEL_W = $clog2(SLOTS + 1);
   localparam REDUCE_W = `KAY_REDUCE_W;
   localparam COLL_W = `KAY_COLL_W;
+  localparam PORT_W = `KAY_PORT_W;
+  localparam LINK_GEN_W = `KAY_LINK_GEN_W;
+  localparam ALT_W = PORTS * `KAY_ALT_W;
   localparam TREE_W = COLL_W + REDUCE_W + `KAY_EPOCH_W + `KAY_GROUP_W + `KAY_RANK_W;
-  localparam MASK_W = `KAY_PORT_W + TREE_W + MM + PORTS * MM;
+  localparam PARENT_LSB = PORTS * MM + MM + TREE_W;
+  localparam MASK_W = ALT_W + 1 + 2 * PORT_W + TREE_W + MM + PORTS * MM;
 
   // Item fields shared by every port, kind first and group fields last
   localparam COMMON_W = KIND_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + `KAY_FMT_W +
   `KAY_SCALE_W
-  + 1 + 8 + TREE_W;
+  + 1 + LINK_GEN_W + 8 + TREE_W;
 
   localparam [KIND_W-1:0] KIND_RESULT = `KAY_WORK_RESULT;
   localparam [KIND_W-1:0] KIND_ABORT = `KAY_WORK_ABORT;
@@ -126,6 +145,9 @@ module kay_replicator #(
       .wr_en(rep_wr_valid),
       .wr_addr(rep_wr_group),
       .wr_data({
+        rep_wr_alt,
+        rep_wr_parent2_en,
+        rep_wr_parent2_port,
         rep_wr_parent_port,
         rep_wr_coll,
         rep_wr_reduce,
@@ -153,7 +175,12 @@ module kay_replicator #(
       .rd_data(flags_word)
   );
 
-  wire    [ `KAY_PORT_W-1:0] mask_parent = mask_word[MASK_W-1-:`KAY_PORT_W];
+  wire    [      PORT_W-1:0] mask_parent = mask_word[PARENT_LSB+:PORT_W];
+  wire    [      PORT_W-1:0] mask_parent2 = mask_word[PARENT_LSB+PORT_W+:PORT_W];
+  wire                       mask_parent2_en = mask_word[PARENT_LSB+2*PORT_W];
+  wire    [       ALT_W-1:0] mask_alt = mask_word[MASK_W-1-:ALT_W];
+  reg     [       PORTS-1:0] alt_en;
+  reg     [PORTS*PORT_W-1:0] alt_port;
   wire    [      TREE_W-1:0] mask_tree = mask_word[MM+PORTS*MM+:TREE_W];
   wire    [          MM-1:0] mask_children = mask_word[PORTS*MM+:MM];
   wire    [      COLL_W-1:0] mask_coll = mask_tree[TREE_W-1-:COLL_W];
@@ -164,6 +191,13 @@ module kay_replicator #(
   reg     [       PORTS-1:0] status_targets;
   integer                    port;
   integer                    group;
+
+  always @(*) begin
+    for (port = 0; port < PORTS; port = port + 1) begin
+      alt_en[port] = mask_alt[port*`KAY_ALT_W+PORT_W];
+      alt_port[port*PORT_W+:PORT_W] = mask_alt[port*`KAY_ALT_W+:PORT_W];
+    end
+  end
 
   always @(*) begin
     for (port = 0; port < PORTS; port = port + 1) begin
@@ -201,6 +235,9 @@ module kay_replicator #(
   reg [             7:0] stage_flags_reg;
   reg [          MM-1:0] stage_members_reg;
   reg [ `KAY_RANK_W-1:0] stage_owner_reg;
+  reg                    stage_link_reg;
+  reg [  LINK_GEN_W-1:0] stage_link_gen_reg;
+  reg [          MM-1:0] stage_ranks_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -223,6 +260,9 @@ module kay_replicator #(
       stage_flags_reg      <= rep_flags;
       stage_members_reg    <= rep_members;
       stage_owner_reg      <= rep_owner;
+      stage_link_reg       <= rep_link;
+      stage_link_gen_reg   <= rep_link_gen;
+      stage_ranks_reg      <= rep_ranks;
     end
   end
 
@@ -234,6 +274,7 @@ module kay_replicator #(
     stage_out_fmt_reg,
     stage_out_scale_reg,
     stage_sat_policy_reg,
+    stage_link_gen_reg,
     stage_flags_reg,
     mask_tree
   };
@@ -245,6 +286,9 @@ module kay_replicator #(
   wire owner_only = ((stage_kind_reg == KIND_RESULT) && (mask_coll == COLL_SCATTER))
       || ((stage_kind_reg == KIND_ABORT) && (mask_coll == COLL_GATHER));
   wire [MM-1:0] owner_keep = owner_only ? owner_hot : {MM{1'b1}};
+
+  // A partial leaves on the uplink that completion names
+  wire [PORT_W-1:0] link_port = (stage_link_reg && mask_parent2_en) ? mask_parent2 : mask_parent;
 
   // Receivers of the staged request on each port, by kind
   reg [PORTS-1:0] push_valid;
@@ -263,7 +307,7 @@ module kay_replicator #(
               (|mask_word[port*MM+:MM]);
         end
         KIND_PARTIAL: begin
-          push_valid[port] = (mask_parent == port[`KAY_PORT_W-1:0]);
+          push_valid[port] = (link_port == port[PORT_W-1:0]);
         end
         KIND_REPLAY: begin
           push_children[port*MM+:MM] = mask_word[port*MM+:MM] & mask_children & stage_members_reg;
@@ -274,6 +318,79 @@ module kay_replicator #(
         end
       endcase
       push_valid[port] = push_valid[port] && stage_valid_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Second ports
+  // ==========================================================================
+  // Results, aborts and replays for a child engine last heard on alt(p) are
+  // queued on alt(p). LOAD gives an alt port only to a port whose one rank is
+  // a child, onto a port without members that no other port names, so port
+  // p's item moves whole onto a port with no item of its own. The port bits
+  // and the alt map are registers read with the masks, so the selects are
+  // ready beside each port's OR over its mask.
+
+  wire [PORTS-1:0] port_bits_read;
+  reg              forward_reg;
+  reg  [PORTS-1:0] forward_bits_reg;
+
+  kay_ram_1r1w #(
+      .DEPTH(GROUPS),
+      .WIDTH(PORTS)
+  ) u_port_bits (
+      .clk    (clk),
+      .wr_en  (pbit_wr_valid),
+      .wr_addr(pbit_wr_group),
+      .wr_data(pbit_wr_bits),
+      .rd_en  (take),
+      .rd_addr(rep_group),
+      .rd_data(port_bits_read)
+  );
+
+  // The RAM returns the old word for a write in the cycle of the read, so
+  // such a write is passed on here
+  always @(posedge clk) begin
+    if (take) begin
+      forward_reg      <= pbit_wr_valid && (pbit_wr_group == rep_group);
+      forward_bits_reg <= pbit_wr_bits;
+    end
+  end
+
+  wire [PORTS-1:0] port_bits = forward_reg ? forward_bits_reg : port_bits_read;
+  wire move_kind = (stage_kind_reg == KIND_RESULT) || (stage_kind_reg == KIND_ABORT)
+      || (stage_kind_reg == KIND_REPLAY);
+
+  reg [PORTS-1:0] moved;
+  reg [PORTS*PORTS-1:0] move_into;
+  reg [PORTS-1:0] push_held;
+  reg [PORTS-1:0] item_valid;
+  reg [PORTS*MM-1:0] item_members;
+  reg [PORTS*MM-1:0] item_children;
+  reg [PORTS-1:0] item_held;
+  integer source;
+
+  always @(*) begin
+    for (port = 0; port < PORTS; port = port + 1) begin
+      moved[port] = move_kind && alt_en[port] && port_bits[port];
+      push_held[port] = (stage_kind_reg == KIND_ABORT)
+          && (|(push_children[port*MM+:MM] & stage_ranks_reg));
+    end
+    for (port = 0; port < PORTS; port = port + 1) begin
+      item_valid[port]           = push_valid[port] && !moved[port];
+      item_members[port*MM+:MM]  = push_members[port*MM+:MM] & ~{MM{moved[port]}};
+      item_children[port*MM+:MM] = push_children[port*MM+:MM] & ~{MM{moved[port]}};
+      item_held[port]            = push_held[port] && !moved[port];
+      for (source = 0; source < PORTS; source = source + 1) begin
+        move_into[port*PORTS+source] = moved[source]
+            && (alt_port[source*PORT_W+:PORT_W] == port[PORT_W-1:0]);
+        item_valid[port] = item_valid[port] || (move_into[port*PORTS+source] && push_valid[source]);
+        item_members[port*MM+:MM] = item_members[port*MM+:MM]
+            | ({MM{move_into[port*PORTS+source]}} & push_members[source*MM+:MM]);
+        item_children[port*MM+:MM] = item_children[port*MM+:MM]
+            | ({MM{move_into[port*PORTS+source]}} & push_children[source*MM+:MM]);
+        item_held[port] = item_held[port] || (move_into[port*PORTS+source] && push_held[source]);
+      end
     end
   end
 
@@ -489,10 +606,20 @@ module kay_replicator #(
   reg [PORTS-1:0] group_load;
   reg [PORTS*MM-1:0] group_members;
 
+  // A busy item on alt(p) answers the child of port p, because a refused
+  // packet of that child may have arrived there
+  reg alt_hit;
+
   always @(*) begin
     for (port = 0; port < PORTS; port = port + 1) begin
       group_members[port*MM+:MM] = mask_word[port*MM+:MM]
           & ~({MM{serve_status_reg}} & mask_children);
+      for (source = 0; source < PORTS; source = source + 1) begin
+        alt_hit = !serve_status_reg && alt_en[source]
+            && (alt_port[source*PORT_W+:PORT_W] == port[PORT_W-1:0]);
+        group_members[port*MM+:MM] = group_members[port*MM+:MM]
+            | ({MM{alt_hit}} & mask_word[source*MM+:MM]);
+      end
       group_load[port] = serve_valid_reg && serve_port_reg[port] && (|group_members[port*MM+:MM]);
     end
   end
@@ -536,11 +663,12 @@ module kay_replicator #(
       ) u_port (
           .clk               (clk),
           .rst_n             (rst_n),
-          .push_valid        (push_valid[p]),
+          .push_valid        (item_valid[p]),
           .push_slot         (stage_slot_reg),
           .push_common       (stage_common),
-          .push_members      (push_members[p*MM+:MM]),
-          .push_children     (push_children[p*MM+:MM]),
+          .push_members      (item_members[p*MM+:MM]),
+          .push_children     (item_children[p*MM+:MM]),
+          .push_held         (item_held[p]),
           .fetch_request     (fetch_request[p]),
           .fetch_request_slot(fetch_request_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
           .fetch_grant       (fetch_grant[p]),
@@ -555,6 +683,7 @@ module kay_replicator #(
           .work_common       (work_common[p*COMMON_W+:COMMON_W]),
           .work_members      (work_members[p*MM+:MM]),
           .work_children     (work_children[p*MM+:MM]),
+          .work_held         (work_held[p]),
           .queue_level       (queue_level[p*LEVEL_W+:LEVEL_W])
       );
 
@@ -566,6 +695,7 @@ module kay_replicator #(
         work_out_fmt[p*`KAY_FMT_W+:`KAY_FMT_W],
         work_out_scale[p*`KAY_SCALE_W+:`KAY_SCALE_W],
         work_sat_policy[p],
+        work_link_gen[p*LINK_GEN_W+:LINK_GEN_W],
         work_flags[p*8+:8],
         work_coll[p*COLL_W+:COLL_W],
         work_reduce[p*REDUCE_W+:REDUCE_W],
@@ -631,7 +761,7 @@ module kay_replicator #(
       ecc_next[slot] = ecc_reg[slot] | (|taken_ecc[slot*PORTS+:PORTS]);
     end
     if (stage_valid_reg) begin
-      pending_next[stage_index*PORTS+:PORTS] = push_valid;
+      pending_next[stage_index*PORTS+:PORTS] = item_valid;
       busy_next[stage_index]                 = 1'b1;
       ecc_next[stage_index]                  = 1'b0;
     end

@@ -21,6 +21,7 @@ module kay_work_port #(
     input  wire [   COMMON_W-1:0] push_common,
     input  wire [MAX_MEMBERS-1:0] push_members,
     input  wire [MAX_MEMBERS-1:0] push_children,
+    input  wire                   push_held,
     // Slot table read for the queue head, data in the cycle after the grant
     output wire                   fetch_request,
     output wire [`KAY_SLOT_W-1:0] fetch_request_slot,
@@ -38,11 +39,13 @@ module kay_work_port #(
     output wire [   COMMON_W-1:0] work_common,
     output wire [MAX_MEMBERS-1:0] work_members,
     output wire [MAX_MEMBERS-1:0] work_children,
+    output wire                   work_held,
     output wire [    LEVEL_W-1:0] queue_level
 );
 
   localparam MM = MAX_MEMBERS;
   localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam MASK_W = 2 * MM + 1;
 
   // ==========================================================================
   // Slot queue and per-slot member masks
@@ -56,7 +59,7 @@ module kay_work_port #(
   wire                   queue_pop;
   wire [`KAY_SLOT_W-1:0] queue_slot;
   wire                   bypass;
-  wire [       2*MM-1:0] fetch_masks;
+  wire [     MASK_W-1:0] fetch_masks;
   reg                    late_valid_reg;
   reg  [`KAY_SLOT_W-1:0] late_slot_reg;
 
@@ -94,12 +97,12 @@ module kay_work_port #(
 
   kay_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(2 * MM)
+      .WIDTH(MASK_W)
   ) u_masks (
       .clk    (clk),
       .wr_en  (push_valid),
       .wr_addr(push_slot[SLOT_IDX_W-1:0]),
-      .wr_data({push_members, push_children}),
+      .wr_data({push_held, push_members, push_children}),
       .rd_en  (queue_pop),
       .rd_addr(queue_slot[SLOT_IDX_W-1:0]),
       .rd_data(fetch_masks)
@@ -193,11 +196,13 @@ module kay_work_port #(
   reg  [   COMMON_W-1:0] work_common_reg;
   reg  [         MM-1:0] work_members_reg;
   reg  [         MM-1:0] work_children_reg;
+  reg                    work_held_reg;
 
   reg  [`KAY_SLOT_W-1:0] work_slot_next;
   reg  [   COMMON_W-1:0] work_common_next;
   reg  [         MM-1:0] work_members_next;
   reg  [         MM-1:0] work_children_next;
+  reg                    work_held_next;
 
   wire                   work_load = out_open && (group_first || fetch_first || bypass_first);
 
@@ -207,16 +212,19 @@ module kay_work_port #(
       work_common_next   = group_common_reg;
       work_members_next  = group_members_reg;
       work_children_next = {MM{1'b0}};
+      work_held_next     = 1'b0;
     end else if (fetch_first) begin
       work_slot_next     = fetch_slot_reg;
       work_common_next   = fetch_common;
       work_members_next  = fetch_masks[MM+:MM];
       work_children_next = fetch_masks[0+:MM];
+      work_held_next     = fetch_masks[2*MM];
     end else begin
       work_slot_next     = push_slot;
       work_common_next   = push_common;
       work_members_next  = push_members;
       work_children_next = push_children;
+      work_held_next     = push_held;
     end
   end
 
@@ -234,6 +242,7 @@ module kay_work_port #(
       work_common_reg   <= work_common_next;
       work_members_reg  <= work_members_next;
       work_children_reg <= work_children_next;
+      work_held_reg     <= work_held_next;
     end
   end
 
@@ -242,6 +251,7 @@ module kay_work_port #(
   assign work_common   = work_common_reg;
   assign work_members  = work_members_reg;
   assign work_children = work_children_reg;
+  assign work_held     = work_held_reg;
 
 endmodule
 

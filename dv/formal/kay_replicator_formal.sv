@@ -25,11 +25,17 @@ module kay_replicator_formal #(
     input logic [                  7:0] rep_flags,
     input logic [      MAX_MEMBERS-1:0] rep_members,
     input logic [      `KAY_RANK_W-1:0] rep_owner,
+    input logic                         rep_link,
+    input logic [  `KAY_LINK_GEN_W-1:0] rep_link_gen,
+    input logic [      MAX_MEMBERS-1:0] rep_ranks,
     input logic                         rep_wr_valid,
     input logic [     `KAY_GROUP_W-1:0] rep_wr_group,
     input logic [PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
     input logic [      MAX_MEMBERS-1:0] rep_wr_children,
     input logic [      `KAY_PORT_W-1:0] rep_wr_parent_port,
+    input logic [      `KAY_PORT_W-1:0] rep_wr_parent2_port,
+    input logic                         rep_wr_parent2_en,
+    input logic [ PORTS*`KAY_ALT_W-1:0] rep_wr_alt,
     input logic [                  1:0] rep_wr_role,
     input logic [     `KAY_GROUP_W-1:0] rep_wr_uplink_group,
     input logic [      `KAY_RANK_W-1:0] rep_wr_uplink_rank,
@@ -42,6 +48,10 @@ module kay_replicator_formal #(
     input logic [     `KAY_GROUP_W-1:0] dec_group,
     input logic                         dec_credited,
     input logic                         dec_fault,
+    input logic                         pbit_wr_valid,
+    input logic [     `KAY_GROUP_W-1:0] pbit_wr_group,
+    input logic [            PORTS-1:0] pbit_wr_bits,
+    input logic [          2*PORTS-1:0] pbit_wr_gens,
     input logic [            PORTS-1:0] work_ready,
     input logic [            PORTS-1:0] copy_taken_valid,
     input logic [PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
@@ -74,6 +84,8 @@ module kay_replicator_formal #(
   logic [  PORTS*`KAY_COLL_W-1:0] work_coll;
   logic [ PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
   logic [  PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
+  logic [PORTS*`KAY_LINK_GEN_W-1:0] work_link_gen;
+  logic [              PORTS-1:0] work_held;
   logic                           copied_valid;
   logic [        `KAY_SLOT_W-1:0] copied_slot;
   logic                           copied_ecc;
@@ -105,11 +117,17 @@ module kay_replicator_formal #(
       .rep_flags          (rep_flags),
       .rep_members        (rep_members),
       .rep_owner          (rep_owner),
+      .rep_link           (rep_link),
+      .rep_link_gen       (rep_link_gen),
+      .rep_ranks          (rep_ranks),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
       .rep_wr_parent_port (rep_wr_parent_port),
+      .rep_wr_parent2_port(rep_wr_parent2_port),
+      .rep_wr_parent2_en  (rep_wr_parent2_en),
+      .rep_wr_alt         (rep_wr_alt),
       .rep_wr_role        (rep_wr_role),
       .rep_wr_uplink_group(rep_wr_uplink_group),
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
@@ -127,6 +145,10 @@ module kay_replicator_formal #(
       .dec_group          (dec_group),
       .dec_credited       (dec_credited),
       .dec_fault          (dec_fault),
+      .pbit_wr_valid      (pbit_wr_valid),
+      .pbit_wr_group      (pbit_wr_group),
+      .pbit_wr_bits       (pbit_wr_bits),
+      .pbit_wr_gens       (pbit_wr_gens),
       .work_valid         (work_valid),
       .work_ready         (work_ready),
       .work_slot          (work_slot),
@@ -145,6 +167,8 @@ module kay_replicator_formal #(
       .work_coll          (work_coll),
       .work_uplink_group  (work_uplink_group),
       .work_uplink_rank   (work_uplink_rank),
+      .work_link_gen      (work_link_gen),
+      .work_held          (work_held),
       .copy_taken_valid   (copy_taken_valid),
       .copy_taken_slot    (copy_taken_slot),
       .copy_taken_ecc     (copy_taken_ecc),
@@ -191,7 +215,9 @@ module kay_replicator_formal #(
   // ==========================================================================
   // Assumptions
   // ==========================================================================
-  // LOAD keeps collective 3 out and the port masks apart.
+  // LOAD keeps collective 3 out and the port masks apart. It gives a second
+  // port only to a port whose one rank is a child, onto another port in
+  // range without members, and no two ports the same second port.
 
   always_comb begin
     assume (u_dut.u_replicator_owner_props.slot_reg < SLOTS);
@@ -206,11 +232,32 @@ module kay_replicator_formal #(
       assume (rep_wr_group < GROUPS);
       assume (rep_wr_parent_port < PORTS);
       assume (rep_wr_coll != 2'd3);
+      assume (rep_wr_parent2_port < PORTS);
       for (int port = 0; port < PORTS; port++) begin
         for (int other = port + 1; other < PORTS; other++) begin
           assume ((rep_wr_port_members[port*MM+:MM] & rep_wr_port_members[other*MM+:MM]) == '0);
         end
+        if (rep_wr_alt[port*`KAY_ALT_W+`KAY_PORT_W]) begin
+          assume ((rep_wr_port_members[port*MM+:MM] != '0) &&
+              ((rep_wr_port_members[port*MM+:MM] & (rep_wr_port_members[port*MM+:MM] - 1'b1)) ==
+              '0));
+          assume ((rep_wr_port_members[port*MM+:MM] & ~rep_wr_children) == '0);
+          assume (rep_wr_alt[port*`KAY_ALT_W+:`KAY_PORT_W] != port);
+          assume (rep_wr_alt[port*`KAY_ALT_W+:`KAY_PORT_W] < PORTS);
+          for (int other = 0; other < PORTS; other++) begin
+            if (rep_wr_alt[port*`KAY_ALT_W+:`KAY_PORT_W] == other) begin
+              assume (rep_wr_port_members[other*MM+:MM] == '0);
+            end
+            if ((other != port) && rep_wr_alt[other*`KAY_ALT_W+`KAY_PORT_W]) begin
+              assume (rep_wr_alt[other*`KAY_ALT_W+:`KAY_PORT_W] !=
+                  rep_wr_alt[port*`KAY_ALT_W+:`KAY_PORT_W]);
+            end
+          end
+        end
       end
+    end
+    if (pbit_wr_valid) begin
+      assume (pbit_wr_group < GROUPS);
     end
     if (dec_valid) begin
       assume (dec_port < PORTS);
@@ -238,6 +285,18 @@ module kay_replicator_formal #(
     if (rst_n) begin
       cover (tracked_scatter && u_dut.g_port[0].u_port.take_fetch &&
           (u_dut.g_port[0].u_port.fetch_slot_reg == u_dut.u_replicator_owner_props.slot_reg));
+    end
+  end
+
+  // A tracked abort moved onto port 1 leaves with the held flag
+  wire tracked_moved = u_dut.u_replicator_owner_props.tracked_reg &&
+      (u_dut.u_replicator_owner_props.kind_reg == `KAY_WORK_ABORT) &&
+      u_dut.u_replicator_owner_props.bits_reg[0];
+
+  always_comb begin
+    if (rst_n) begin
+      cover (tracked_moved && work_valid[1] && work_held[1] &&
+          (work_slot[SLOT_W+:SLOT_W] == u_dut.u_replicator_owner_props.slot_reg));
     end
   end
 `endif

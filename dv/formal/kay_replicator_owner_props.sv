@@ -18,20 +18,26 @@ module kay_replicator_owner_props #(
     input logic [      `KAY_WORK_W-1:0] rep_kind,
     input logic [     `KAY_GROUP_W-1:0] rep_group,
     input logic [      `KAY_RANK_W-1:0] rep_owner,
+    input logic [      MAX_MEMBERS-1:0] rep_ranks,
     input logic                         rep_wr_valid,
     input logic [     `KAY_GROUP_W-1:0] rep_wr_group,
     input logic [PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
     input logic [      MAX_MEMBERS-1:0] rep_wr_children,
     input logic [      `KAY_COLL_W-1:0] rep_wr_coll,
+    input logic [ PORTS*`KAY_ALT_W-1:0] rep_wr_alt,
+    input logic                         pbit_wr_valid,
+    input logic [     `KAY_GROUP_W-1:0] pbit_wr_group,
+    input logic [            PORTS-1:0] pbit_wr_bits,
     input logic                         stage_valid_reg,
     input logic [      `KAY_SLOT_W-1:0] stage_slot_reg,
-    input logic [            PORTS-1:0] push_valid,
+    input logic [            PORTS-1:0] item_valid,
     input logic [            PORTS-1:0] work_valid,
     input logic [PORTS*`KAY_SLOT_W-1:0] work_slot,
     input logic [PORTS*`KAY_WORK_W-1:0] work_kind,
     input logic [PORTS*`KAY_COLL_W-1:0] work_coll,
     input logic [PORTS*MAX_MEMBERS-1:0] work_members,
-    input logic [PORTS*MAX_MEMBERS-1:0] work_children
+    input logic [PORTS*MAX_MEMBERS-1:0] work_children,
+    input logic [            PORTS-1:0] work_held
 );
 
   localparam int GROUPS = `KAY_GROUPS;
@@ -41,30 +47,47 @@ module kay_replicator_owner_props #(
   localparam int COLL_W = `KAY_COLL_W;
   localparam int RANK_W = `KAY_RANK_W;
   localparam int INDEX_W = $clog2(GROUPS);
+  localparam int PORT_W = `KAY_PORT_W;
+  localparam int ALT_W = PORTS * `KAY_ALT_W;
 
   // ==========================================================================
   // Group copy
   // ==========================================================================
-  // Collective, port members and children of every loaded group, as LOAD
-  // wrote them. A group never loaded since reset is not followed.
+  // Collective, port members, children and second ports of every loaded
+  // group, as LOAD wrote them, and the port bits of the tracker's last word.
+  // A group never loaded, or without a port-bit word, since reset is not
+  // followed.
 
   logic [  GROUPS-1:0] loaded_reg;
+  logic [  GROUPS-1:0] bits_known_reg;
   logic [  COLL_W-1:0] coll_copy     [GROUPS];
   logic [PORTS*MM-1:0] members_copy  [GROUPS];
   logic [      MM-1:0] children_copy [GROUPS];
+  logic [   ALT_W-1:0] alt_copy      [GROUPS];
+  logic [   PORTS-1:0] bits_copy     [GROUPS];
   logic [ INDEX_W-1:0] load_index;
+  logic [ INDEX_W-1:0] bits_index;
   logic [ INDEX_W-1:0] request_index;
   logic                load;
+  logic                bits_write;
 
   assign load_index    = rep_wr_group[INDEX_W-1:0];
+  assign bits_index    = pbit_wr_group[INDEX_W-1:0];
   assign request_index = rep_group[INDEX_W-1:0];
   assign load          = rep_wr_valid && (rep_wr_group < GROUPS);
+  assign bits_write    = pbit_wr_valid && (pbit_wr_group < GROUPS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      loaded_reg <= '0;
-    end else if (load) begin
-      loaded_reg[load_index] <= 1'b1;
+      loaded_reg     <= '0;
+      bits_known_reg <= '0;
+    end else begin
+      if (load) begin
+        loaded_reg[load_index] <= 1'b1;
+      end
+      if (bits_write) begin
+        bits_known_reg[bits_index] <= 1'b1;
+      end
     end
   end
 
@@ -73,6 +96,10 @@ module kay_replicator_owner_props #(
       coll_copy[load_index]     <= rep_wr_coll;
       members_copy[load_index]  <= rep_wr_port_members;
       children_copy[load_index] <= rep_wr_children;
+      alt_copy[load_index]      <= rep_wr_alt;
+    end
+    if (bits_write) begin
+      bits_copy[bits_index] <= pbit_wr_bits;
     end
   end
 
@@ -82,7 +109,8 @@ module kay_replicator_owner_props #(
   // One slot number is followed from the request that takes it. The proof
   // starts the register at any value, the simulation picks it at random in
   // reset. A LOAD in the cycle of the request leaves the request with the
-  // old context, as the mask read does.
+  // old context, as the mask read does, while a port-bit word in that cycle
+  // already applies.
 
   logic [SLOT_W-1:0] slot_reg;
 
@@ -104,7 +132,12 @@ module kay_replicator_owner_props #(
   logic [  COLL_W-1:0] coll_reg;
   logic [PORTS*MM-1:0] members_reg;
   logic [      MM-1:0] children_reg;
+  logic [   ALT_W-1:0] alt_reg;
+  logic [   PORTS-1:0] bits_reg;
+  logic [      MM-1:0] ranks_reg;
+  logic                bits_now;
 
+  assign bits_now = bits_write && (bits_index == request_index);
   assign taken_here = rep_valid && rep_ready && (rep_slot == slot_reg);
 
   always_ff @(posedge clk) begin
@@ -112,6 +145,7 @@ module kay_replicator_owner_props #(
       tracked_reg <= 1'b0;
     end else if (taken_here) begin
       tracked_reg <= (rep_group < GROUPS) && loaded_reg[request_index] &&
+          (bits_known_reg[request_index] || bits_now) &&
           ((rep_kind == `KAY_WORK_RESULT) || (rep_kind == `KAY_WORK_ABORT));
     end
   end
@@ -123,6 +157,9 @@ module kay_replicator_owner_props #(
       coll_reg     <= coll_copy[request_index];
       members_reg  <= members_copy[request_index];
       children_reg <= children_copy[request_index];
+      alt_reg      <= alt_copy[request_index];
+      bits_reg     <= bits_now ? pbit_wr_bits : bits_copy[request_index];
+      ranks_reg    <= rep_ranks;
     end
   end
 
@@ -131,7 +168,9 @@ module kay_replicator_owner_props #(
   // ==========================================================================
   // A reduce-scatter result and an all-gather abort keep only the owner.
   // Every other result and abort goes to every member and child of the
-  // group, on the port that holds it.
+  // group, on the port that holds it, or on its second port when the port
+  // bit names that. An abort carries the held flag on a port where it
+  // reaches a child in the rank bitmap.
 
   wire [MM-1:0] owner_hot = {{(MM - 1) {1'b0}}, 1'b1} << owner_reg;
   wire scatter_result = (kind_reg == `KAY_WORK_RESULT) && (coll_reg == `KAY_COLL_SCATTER);
@@ -139,13 +178,31 @@ module kay_replicator_owner_props #(
       ((kind_reg == `KAY_WORK_ABORT) && (coll_reg == `KAY_COLL_GATHER));
   wire [MM-1:0] keep = owner_only ? owner_hot : {MM{1'b1}};
 
-  logic [PORTS-1:0] want_port;
-  logic [PORTS-1:0] owner_port;
+  logic [   PORTS-1:0] want_port;
+  logic [   PORTS-1:0] owner_port;
+  logic [   PORTS-1:0] want_held;
+  logic [PORTS*MM-1:0] want_ranks;
+  logic [PORTS*MM-1:0] owner_ranks;
 
+  // Each rank goes to the port that holds it, or to that port's second port
   always_comb begin
+    want_ranks  = '0;
+    owner_ranks = '0;
     for (int p = 0; p < PORTS; p++) begin
-      want_port[p]  = |(members_reg[p*MM+:MM] & keep);
-      owner_port[p] = |(members_reg[p*MM+:MM] & owner_hot);
+      for (int q = 0; q < PORTS; q++) begin
+        if ((q == p) ? !(alt_reg[p*`KAY_ALT_W+PORT_W] && bits_reg[p]) :
+            (alt_reg[p*`KAY_ALT_W+PORT_W] && bits_reg[p] &&
+             (alt_reg[p*`KAY_ALT_W+:PORT_W] == q))) begin
+          want_ranks[q*MM+:MM]  = want_ranks[q*MM+:MM] | (members_reg[p*MM+:MM] & keep);
+          owner_ranks[q*MM+:MM] = owner_ranks[q*MM+:MM] | (members_reg[p*MM+:MM] & owner_hot);
+        end
+      end
+    end
+    for (int q = 0; q < PORTS; q++) begin
+      want_port[q]  = |want_ranks[q*MM+:MM];
+      owner_port[q] = |owner_ranks[q*MM+:MM];
+      want_held[q]  = (kind_reg == `KAY_WORK_ABORT) &&
+          (|(want_ranks[q*MM+:MM] & children_reg & ranks_reg));
     end
   end
 
@@ -156,8 +213,8 @@ module kay_replicator_owner_props #(
   a_owner_push :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(tracked_reg && stage_valid_reg && (stage_slot_reg == slot_reg)) ||
-      (push_valid == want_port))
-  else $error("%m: slot %0d pushed to ports %b, expected %b", slot_reg, push_valid, want_port);
+      (item_valid == want_port))
+  else $error("%m: slot %0d pushed to ports %b, expected %b", slot_reg, item_valid, want_port);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     wire [KIND_W-1:0] kind = work_kind[p*KIND_W+:KIND_W];
@@ -178,9 +235,9 @@ module kay_replicator_owner_props #(
     a_item_receivers :
     assert property (@(posedge clk) disable iff (!rst_n)
         !item_here || (want_port[p] &&
-        (work_members[p*MM+:MM] == (members_reg[p*MM+:MM] & ~children_reg & keep)) &&
-        (work_children[p*MM+:MM] == (members_reg[p*MM+:MM] & children_reg & keep)) &&
-        (work_coll[p*COLL_W+:COLL_W] == coll_reg)))
+        (work_members[p*MM+:MM] == (want_ranks[p*MM+:MM] & ~children_reg)) &&
+        (work_children[p*MM+:MM] == (want_ranks[p*MM+:MM] & children_reg)) &&
+        (work_held[p] == want_held[p]) && (work_coll[p*COLL_W+:COLL_W] == coll_reg)))
     else
       $error(
           "%m: slot %0d item on port %0d names members %h and children %h",

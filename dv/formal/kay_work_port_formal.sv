@@ -17,6 +17,7 @@ module kay_work_port_formal #(
     input logic [   COMMON_W-1:0] push_common,
     input logic [MAX_MEMBERS-1:0] push_members,
     input logic [MAX_MEMBERS-1:0] push_children,
+    input logic                   push_held,
     input logic                   fetch_grant,
     input logic [   COMMON_W-1:0] table_noise,
     input logic                   group_load,
@@ -40,6 +41,7 @@ module kay_work_port_formal #(
   logic [COMMON_W-1:0] work_common;
   logic [      MM-1:0] work_members;
   logic [      MM-1:0] work_children;
+  logic                work_held;
   logic [ LEVEL_W-1:0] queue_level;
 
   always_ff @(posedge clk) begin
@@ -58,6 +60,7 @@ module kay_work_port_formal #(
       .push_common       (push_common),
       .push_members      (push_members),
       .push_children     (push_children),
+      .push_held         (push_held),
       .fetch_request     (fetch_request),
       .fetch_request_slot(fetch_request_slot),
       .fetch_grant       (fetch_grant),
@@ -72,6 +75,7 @@ module kay_work_port_formal #(
       .work_common       (work_common),
       .work_members      (work_members),
       .work_children     (work_children),
+      .work_held         (work_held),
       .queue_level       (queue_level)
   );
 
@@ -154,8 +158,10 @@ module kay_work_port_formal #(
   wire                from_group = u_dut.u_work_port_props.from_group_reg;
   wire [  SLOT_W-1:0] tracked = u_dut.u_work_port_props.slot_reg;
   wire                pending = u_dut.u_work_port_props.pending_reg;
-  wire [2*MM-1:0]     tracked_masks = {
-    u_dut.u_work_port_props.members_reg, u_dut.u_work_port_props.children_reg
+  wire [2*MM:0]       tracked_masks = {
+    u_dut.u_work_port_props.held_reg,
+    u_dut.u_work_port_props.members_reg,
+    u_dut.u_work_port_props.children_reg
   };
   wire [COMMON_W-1:0] tracked_common = u_dut.u_work_port_props.common_reg;
   wire [         1:0] group_count = u_dut.u_work_port_props.group_count_reg;
@@ -258,7 +264,8 @@ module kay_work_port_formal #(
         end
       end
       if (at_out) begin
-        assert ((work_common == tracked_common) && ({work_members, work_children} == tracked_masks));
+        assert ((work_common == tracked_common) &&
+            ({work_held, work_members, work_children} == tracked_masks));
       end
 
       // Group items
@@ -266,7 +273,7 @@ module kay_work_port_formal #(
       if (group_out) begin
         assert ((work_common == u_dut.u_work_port_props.first_common_reg) &&
             (work_members == u_dut.u_work_port_props.first_members_reg) &&
-            (work_children == '0));
+            (work_children == '0) && !work_held);
       end
       if (group_held && group_out) begin
         assert (u_dut.group_common_reg == u_dut.u_work_port_props.second_common_reg);

@@ -17,6 +17,7 @@ module kay_work_port_props #(
     input logic [   COMMON_W-1:0] push_common,
     input logic [MAX_MEMBERS-1:0] push_members,
     input logic [MAX_MEMBERS-1:0] push_children,
+    input logic                   push_held,
     input logic                   group_load,
     input logic [   COMMON_W-1:0] group_common,
     input logic [MAX_MEMBERS-1:0] group_members,
@@ -33,6 +34,7 @@ module kay_work_port_props #(
     input logic [   COMMON_W-1:0] work_common,
     input logic [MAX_MEMBERS-1:0] work_members,
     input logic [MAX_MEMBERS-1:0] work_children,
+    input logic                   work_held,
     input logic [  $clog2(SLOTS+1)-1:0] queue_level
 );
 
@@ -83,6 +85,7 @@ module kay_work_port_props #(
   logic [ COMMON_W-1:0] common_reg;
   logic [       MM-1:0] members_reg;
   logic [       MM-1:0] children_reg;
+  logic                 held_reg;
   logic [  TAKES_W-1:0] in_flight_reg;
   logic [  TAKES_W-1:0] ahead_reg;
 
@@ -118,6 +121,7 @@ module kay_work_port_props #(
       common_reg   <= push_common;
       members_reg  <= push_members;
       children_reg <= push_children;
+      held_reg     <= push_held;
       ahead_reg    <= in_flight_reg - TAKES_W'(slot_taken);
     end else if (slot_taken && (ahead_reg != '0)) begin
       ahead_reg <= ahead_reg - 1'b1;
@@ -188,7 +192,7 @@ module kay_work_port_props #(
   a_slot_item :
   assert property (@(posedge clk) disable iff (!rst_n)
       !taken_here || ((work_common == common_reg) && (work_members == members_reg) &&
-      (work_children == children_reg)))
+      (work_children == children_reg) && (work_held == held_reg)))
   else $error("%m: slot %0d item differs from its push", slot_reg);
 
   a_slot_order :
@@ -204,7 +208,7 @@ module kay_work_port_props #(
   a_group_item :
   assert property (@(posedge clk) disable iff (!rst_n)
       !group_taken || ((work_common == first_common_reg) &&
-      (work_members == first_members_reg) && (work_children == '0)))
+      (work_members == first_members_reg) && (work_children == '0) && !work_held))
   else $error("%m: group item differs from its load");
 
   // The held item, one slot item and then the group item
