@@ -18,68 +18,73 @@ module kay_egress #(
     parameter DATA_W      = LANES * 8,
     parameter CODE_W      = LANES * `KAY_ECC_W
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire [  `KAY_PORT_W-1:0] phase,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [    `KAY_PORT_W-1:0] phase,
     // Work items
-    input  wire                     work_valid,
-    output wire                     work_ready,
-    input  wire [  `KAY_SLOT_W-1:0] work_slot,
-    input  wire [  `KAY_WORK_W-1:0] work_kind,
-    input  wire [ `KAY_GROUP_W-1:0] work_group,
-    input  wire [ `KAY_CHUNK_W-1:0] work_chunk,
-    input  wire [ `KAY_COUNT_W-1:0] work_count,
-    input  wire [   `KAY_FMT_W-1:0] work_out_fmt,
-    input  wire [ `KAY_SCALE_W-1:0] work_out_scale,
-    input  wire                     work_sat_policy,
-    input  wire [              7:0] work_flags,
-    input  wire [  MAX_MEMBERS-1:0] work_members,
-    input  wire [  MAX_MEMBERS-1:0] work_children,
-    input  wire [ `KAY_EPOCH_W-1:0] work_epoch,
-    input  wire [`KAY_REDUCE_W-1:0] work_reduce,
-    input  wire [  `KAY_COLL_W-1:0] work_coll,
-    input  wire [ `KAY_GROUP_W-1:0] work_uplink_group,
-    input  wire [  `KAY_RANK_W-1:0] work_uplink_rank,
-    output wire                     copy_taken_valid,
-    output wire [  `KAY_SLOT_W-1:0] copy_taken_slot,
-    output wire                     copy_taken_ecc,
+    input  wire                       work_valid,
+    output wire                       work_ready,
+    input  wire [    `KAY_SLOT_W-1:0] work_slot,
+    input  wire [    `KAY_WORK_W-1:0] work_kind,
+    input  wire [   `KAY_GROUP_W-1:0] work_group,
+    input  wire [   `KAY_CHUNK_W-1:0] work_chunk,
+    input  wire [   `KAY_COUNT_W-1:0] work_count,
+    input  wire [     `KAY_FMT_W-1:0] work_out_fmt,
+    input  wire [   `KAY_SCALE_W-1:0] work_out_scale,
+    input  wire                       work_sat_policy,
+    input  wire [                7:0] work_flags,
+    input  wire [    MAX_MEMBERS-1:0] work_members,
+    input  wire [    MAX_MEMBERS-1:0] work_children,
+    input  wire [   `KAY_EPOCH_W-1:0] work_epoch,
+    input  wire [  `KAY_REDUCE_W-1:0] work_reduce,
+    input  wire [    `KAY_COLL_W-1:0] work_coll,
+    input  wire [   `KAY_GROUP_W-1:0] work_uplink_group,
+    input  wire [    `KAY_RANK_W-1:0] work_uplink_rank,
+    input  wire [`KAY_LINK_GEN_W-1:0] work_link_gen,
+    input  wire                       work_held,
+    output wire                       copy_taken_valid,
+    output wire [    `KAY_SLOT_W-1:0] copy_taken_slot,
+    output wire                       copy_taken_ecc,
     // Result crossbar
-    output wire                     rq_en,
-    output wire [       ADDR_W-1:0] rq_addr,
-    input  wire [       CODE_W-1:0] rs_data,
+    output wire                       rq_en,
+    output wire [         ADDR_W-1:0] rq_addr,
+    input  wire [         CODE_W-1:0] rs_data,
     // Tracker decisions
-    input  wire                     dec_valid,
-    input  wire [  `KAY_PORT_W-1:0] dec_port,
-    input  wire [`KAY_REASON_W-1:0] dec_outcome,
-    input  wire [              3:0] dec_opcode,
-    input  wire [ `KAY_EPOCH_W-1:0] dec_epoch,
-    input  wire [`KAY_REDUCE_W-1:0] dec_reduce,
-    input  wire [  `KAY_COLL_W-1:0] dec_coll,
-    input  wire                     dec_fault,
-    input  wire [ `KAY_GROUP_W-1:0] dec_wire_group,
-    input  wire [ `KAY_CHUNK_W-1:0] dec_chunk,
-    input  wire [  `KAY_RANK_W-1:0] dec_rank,
-    input  wire                     dec_credited,
-    output wire                     credit_egress,
+    input  wire                       dec_valid,
+    input  wire [    `KAY_PORT_W-1:0] dec_port,
+    input  wire [  `KAY_REASON_W-1:0] dec_outcome,
+    input  wire [                3:0] dec_opcode,
+    input  wire [   `KAY_EPOCH_W-1:0] dec_epoch,
+    input  wire [  `KAY_REDUCE_W-1:0] dec_reduce,
+    input  wire [    `KAY_COLL_W-1:0] dec_coll,
+    input  wire                       dec_fault,
+    input  wire [   `KAY_GROUP_W-1:0] dec_wire_group,
+    input  wire [   `KAY_CHUNK_W-1:0] dec_chunk,
+    input  wire [    `KAY_RANK_W-1:0] dec_rank,
+    input  wire                       dec_credited,
+    input  wire                       dec_ack_mirror,
+    input  wire [    `KAY_PORT_W-1:0] dec_ack_port,
+    input  wire                       dec_ack_moved,
+    output wire                       credit_egress,
     // Stream
-    output wire [       DATA_W-1:0] m_axis_tdata,
-    output wire [        LANES-1:0] m_axis_tkeep,
-    output wire                     m_axis_tlast,
-    output wire                     m_axis_tuser,
-    output wire                     m_axis_tvalid,
-    input  wire                     m_axis_tready,
+    output wire [         DATA_W-1:0] m_axis_tdata,
+    output wire [          LANES-1:0] m_axis_tkeep,
+    output wire                       m_axis_tlast,
+    output wire                       m_axis_tuser,
+    output wire                       m_axis_tvalid,
+    input  wire                       m_axis_tready,
     // Events
-    output wire                     ev_result_sent,
-    output wire                     ev_abort_sent,
-    output wire                     ev_nack_sent,
-    output wire                     ev_ecc_flagged,
-    output wire                     ev_partial_sent,
-    output wire                     ev_ack_sent,
-    output wire                     ev_status_sent,
-    output wire                     ev_replay_sent,
-    output wire                     status_done,
-    output wire                     ecc_corr,
-    output wire                     ecc_uncorr
+    output wire                       ev_result_sent,
+    output wire                       ev_abort_sent,
+    output wire                       ev_nack_sent,
+    output wire                       ev_ecc_flagged,
+    output wire                       ev_partial_sent,
+    output wire                       ev_ack_sent,
+    output wire                       ev_status_sent,
+    output wire                       ev_replay_sent,
+    output wire                       status_done,
+    output wire                       ecc_corr,
+    output wire                       ecc_uncorr
 );
 
   localparam MM = MAX_MEMBERS;
@@ -89,6 +94,7 @@ module kay_egress #(
   localparam JOB_DEPTH = 4;
   localparam COPY_DEPTH = 4;
   localparam NACK_DEPTH = 8;
+  localparam MIRROR_DEPTH = 2;
   localparam EVENT_W = 3;
   localparam [31:0] PORT_VALUE = PORT_INDEX;
   localparam [`KAY_PORT_W-1:0] THIS_PORT = PORT_VALUE[`KAY_PORT_W-1:0];
@@ -112,9 +118,10 @@ module kay_egress #(
 
   // Queue levels for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [ $clog2(JOB_DEPTH+1)-1:0] job_level;
-  wire    [$clog2(COPY_DEPTH+1)-1:0] copy_level;
-  wire    [$clog2(NACK_DEPTH+1)-1:0] nack_level;
+  wire    [   $clog2(JOB_DEPTH+1)-1:0] job_level;
+  wire    [  $clog2(COPY_DEPTH+1)-1:0] copy_level;
+  wire    [  $clog2(NACK_DEPTH+1)-1:0] nack_level;
+  wire    [$clog2(MIRROR_DEPTH+1)-1:0] mirror_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
@@ -123,11 +130,11 @@ module kay_egress #(
   // Rows and elements in the last row come from compares against multiples
   // of LANES, so no divider is needed.
 
-  wire    [       `KAY_ROWS_MAX-1:0] row_hit;
-  wire    [     `KAY_ROWS_MAX*8-1:0] row_left;
-  reg     [          `KAY_ROW_W-1:0] work_rows_m1;
-  reg     [                     7:0] work_last_elems;
-  integer                            row;
+  wire    [         `KAY_ROWS_MAX-1:0] row_hit;
+  wire    [       `KAY_ROWS_MAX*8-1:0] row_left;
+  reg     [            `KAY_ROW_W-1:0] work_rows_m1;
+  reg     [                       7:0] work_last_elems;
+  integer                              row;
 
   genvar r;
   generate
@@ -163,7 +170,9 @@ module kay_egress #(
   // ==========================================================================
   // A result for a port with both members and children takes two intake
   // cycles: the members' job and copy in the output format first, then the
-  // children's in fp32 without scale. The item is taken with the second.
+  // children's in fp32 without scale. The item is taken with the second. An
+  // abort with the held flag is split the same way, without copies, so that
+  // only the children's NACKs carry the flag.
 
   wire job_in_ready;
   wire copy_in_ready;
@@ -178,7 +187,8 @@ module kay_egress #(
   wire kind_partial = (work_kind == KIND_PARTIAL);
   wire kind_replay = (work_kind == KIND_REPLAY);
   wire kind_status = (work_kind == KIND_STATUS);
-  wire both = kind_result && has_members && has_children;
+  wire split_abort = kind_abort && work_held && has_members && has_children;
+  wire both = (kind_result && has_members && has_children) || split_abort;
   wire to_children = (kind_result && (split_reg || !has_members)) || kind_replay;
   wire unscaled = to_children || kind_partial;
   wire has_copy = kind_result || kind_partial || kind_replay;
@@ -206,12 +216,14 @@ module kay_egress #(
   reg [EVENT_W-1:0] push_event;
   reg [        7:0] push_flags;
   reg [     MM-1:0] push_ranks;
+  reg               push_held;
 
   always @(*) begin
     push_opcode = `KAY_OP_RESULT;
     push_event  = EVENT_RESULT;
     push_flags  = 8'd0;
     push_ranks  = work_members;
+    push_held   = 1'b0;
     if (kind_result || kind_replay) begin
       push_event = kind_replay ? EVENT_REPLAY : EVENT_RESULT;
       push_flags[`KAY_FLAG_ECC_ERROR] = work_flags[`KAY_FLAG_ECC_ERROR];
@@ -223,6 +235,10 @@ module kay_egress #(
       push_opcode = `KAY_OP_NACK_ABORT;
       push_event  = EVENT_ABORT;
       push_ranks  = work_members | work_children;
+      if (split_abort) begin
+        push_ranks = split_reg ? work_children : work_members;
+      end
+      push_held = work_held && (split_reg || !has_members);
     end
     if (kind_busy) begin
       push_opcode                      = `KAY_OP_NACK_BUSY;
@@ -246,31 +262,35 @@ module kay_egress #(
   wire [`KAY_GROUP_W-1:0] push_group = kind_partial ? work_uplink_group : work_group;
   wire [`KAY_CHUNK_W-1:0] push_chunk = (kind_busy || kind_status) ? {`KAY_CHUNK_W{1'b0}} :
       work_chunk;
+  wire [`KAY_LINK_GEN_W-1:0] push_link_gen = kind_partial ? work_link_gen : {`KAY_LINK_GEN_W{1'b0}};
 
   // Job queue for the sender
   localparam JOB_W = 1 + 1 + 4 + 2 * `KAY_FMT_W + `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_COUNT_W + 8
-      + EVENT_W + 1 + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W + COLL_W + MM + `KAY_ROW_W + 8;
+      + EVENT_W + 1 + `KAY_RANK_W + `KAY_EPOCH_W + `KAY_REDUCE_W + COLL_W + 1 + `KAY_LINK_GEN_W + MM
+      + `KAY_ROW_W + 8;
 
-  wire                     job_valid;
-  wire                     job_ready;
-  wire                     job_copy;
-  wire                     job_child;
-  wire [              3:0] job_opcode;
-  wire [   `KAY_FMT_W-1:0] job_fmt;
-  wire [   `KAY_FMT_W-1:0] job_out_fmt;
-  wire [ `KAY_GROUP_W-1:0] job_group;
-  wire [ `KAY_CHUNK_W-1:0] job_chunk;
-  wire [ `KAY_COUNT_W-1:0] job_count;
-  wire [              7:0] job_flags;
-  wire [      EVENT_W-1:0] job_event;
-  wire                     job_fixed_rank;
-  wire [  `KAY_RANK_W-1:0] job_rank;
-  wire [ `KAY_EPOCH_W-1:0] job_epoch;
-  wire [`KAY_REDUCE_W-1:0] job_reduce;
-  wire [  `KAY_COLL_W-1:0] job_coll;
-  wire [           MM-1:0] job_members;
-  wire [   `KAY_ROW_W-1:0] job_rows_m1;
-  wire [              7:0] job_last_elems;
+  wire                       job_valid;
+  wire                       job_ready;
+  wire                       job_copy;
+  wire                       job_child;
+  wire [                3:0] job_opcode;
+  wire [     `KAY_FMT_W-1:0] job_fmt;
+  wire [     `KAY_FMT_W-1:0] job_out_fmt;
+  wire [   `KAY_GROUP_W-1:0] job_group;
+  wire [   `KAY_CHUNK_W-1:0] job_chunk;
+  wire [   `KAY_COUNT_W-1:0] job_count;
+  wire [                7:0] job_flags;
+  wire [        EVENT_W-1:0] job_event;
+  wire                       job_fixed_rank;
+  wire [    `KAY_RANK_W-1:0] job_rank;
+  wire [   `KAY_EPOCH_W-1:0] job_epoch;
+  wire [  `KAY_REDUCE_W-1:0] job_reduce;
+  wire [    `KAY_COLL_W-1:0] job_coll;
+  wire                       job_held;
+  wire [`KAY_LINK_GEN_W-1:0] job_link_gen;
+  wire [             MM-1:0] job_members;
+  wire [     `KAY_ROW_W-1:0] job_rows_m1;
+  wire [                7:0] job_last_elems;
 
   kay_fifo #(
       .WIDTH(JOB_W),
@@ -296,6 +316,8 @@ module kay_egress #(
         work_epoch,
         work_reduce,
         work_coll,
+        push_held,
+        push_link_gen,
         push_ranks,
         work_rows_m1,
         work_last_elems
@@ -318,6 +340,8 @@ module kay_egress #(
         job_epoch,
         job_reduce,
         job_coll,
+        job_held,
+        job_link_gen,
         job_members,
         job_rows_m1,
         job_last_elems
@@ -518,7 +542,7 @@ module kay_egress #(
 
   wire nack_push = dec_valid && dec_credited && (dec_port == THIS_PORT) &&
   `KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)
-  ;
+  && !dec_ack_moved;
   wire [3:0] push_reply = dec_fault ? `KAY_OP_NACK_ABORT :
       (dec_outcome == `KAY_RSN_BUSY) ? `KAY_OP_NACK_BUSY :
       (dec_outcome == `KAY_RSN_DRAINING) ? `KAY_OP_NACK_DRAIN : `KAY_OP_ACK;
@@ -561,6 +585,66 @@ module kay_egress #(
   );
 
   // ==========================================================================
+  // Acknowledgement copies
+  // ==========================================================================
+  // A child with a second parent port acknowledges a result that came on the
+  // other uplink, and acknowledges again on both, through a copy queued on
+  // the port that the decision names. A copy holds no credit, and one that
+  // finds the queue full is dropped, since the parent's acknowledgement
+  // timer sends the result again.
+
+  localparam MIRROR_W = `KAY_GROUP_W + `KAY_CHUNK_W + `KAY_RANK_W + `KAY_EPOCH_W + REDUCE_W
+      + COLL_W;
+
+  wire mirror_push = dec_valid && dec_ack_mirror && (dec_ack_port == THIS_PORT);
+  // Read by the checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire mirror_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire mirror_valid;
+  wire mirror_ready;
+  wire [MIRROR_W-1:0] mirror_out;
+  wire [`KAY_GROUP_W-1:0] mirror_group;
+  wire [`KAY_CHUNK_W-1:0] mirror_chunk;
+  wire [`KAY_RANK_W-1:0] mirror_rank;
+  wire [`KAY_EPOCH_W-1:0] mirror_epoch;
+  wire [`KAY_REDUCE_W-1:0] mirror_reduce;
+  wire [COLL_W-1:0] mirror_coll;
+
+  kay_fifo #(
+      .WIDTH(MIRROR_W),
+      .DEPTH(MIRROR_DEPTH)
+  ) u_mirror (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mirror_push),
+      .in_ready (mirror_in_ready),
+      .in_data  ({dec_wire_group, dec_chunk, dec_rank, dec_epoch, dec_reduce, dec_coll}),
+      .out_valid(mirror_valid),
+      .out_ready(mirror_ready),
+      .out_data (mirror_out),
+      .count    (mirror_level)
+  );
+
+  assign {mirror_group, mirror_chunk, mirror_rank, mirror_epoch, mirror_reduce, mirror_coll} =
+      mirror_out;
+
+  // Replies go first, as they hold the ingress credits
+  wire reply_valid = nack_valid || mirror_valid;
+  wire reply_ready;
+
+  assign nack_ready   = reply_ready && nack_valid;
+  assign mirror_ready = reply_ready && !nack_valid;
+
+  wire [3:0] reply_opcode = nack_valid ? nack_opcode : `KAY_OP_ACK;
+  wire [`KAY_GROUP_W-1:0] reply_group = nack_valid ? nack_group : mirror_group;
+  wire [`KAY_CHUNK_W-1:0] reply_chunk = nack_valid ? nack_chunk : mirror_chunk;
+  wire [`KAY_RANK_W-1:0] reply_rank = nack_valid ? nack_rank : mirror_rank;
+  wire [`KAY_EPOCH_W-1:0] reply_epoch = nack_valid ? nack_epoch : mirror_epoch;
+  wire [`KAY_REDUCE_W-1:0] reply_reduce = nack_valid ? nack_reduce : mirror_reduce;
+  wire [COLL_W-1:0] reply_coll = nack_valid ? nack_coll : mirror_coll;
+
+  // ==========================================================================
   // Sender
   // ==========================================================================
 
@@ -590,18 +674,21 @@ module kay_egress #(
       .job_epoch      (job_epoch),
       .job_reduce     (job_reduce),
       .job_coll       (job_coll),
+      .job_held       (job_held),
+      .job_link_gen   (job_link_gen),
       .job_members    (job_members),
       .job_rows_m1    (job_rows_m1),
       .job_last_elems (job_last_elems),
-      .nack_valid     (nack_valid),
-      .nack_ready     (nack_ready),
-      .nack_opcode    (nack_opcode),
-      .nack_group     (nack_group),
-      .nack_chunk     (nack_chunk),
-      .nack_rank      (nack_rank),
-      .nack_epoch     (nack_epoch),
-      .nack_reduce    (nack_reduce),
-      .nack_coll      (nack_coll),
+      .nack_valid     (reply_valid),
+      .nack_ready     (reply_ready),
+      .nack_credit    (nack_valid),
+      .nack_opcode    (reply_opcode),
+      .nack_group     (reply_group),
+      .nack_chunk     (reply_chunk),
+      .nack_rank      (reply_rank),
+      .nack_epoch     (reply_epoch),
+      .nack_reduce    (reply_reduce),
+      .nack_coll      (reply_coll),
       .write_seq      (write_seq),
       .rows_written   (rows_written),
       .ecc_running    (ecc_running),

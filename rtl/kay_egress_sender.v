@@ -14,71 +14,74 @@ module kay_egress_sender #(
     parameter QUAD_W      = 5,
     parameter SEQ_W       = 3
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // Jobs in work order
-    input  wire                     job_valid,
-    output wire                     job_ready,
-    input  wire                     job_copy,
-    input  wire                     job_child,
-    input  wire [              3:0] job_opcode,
-    input  wire [   `KAY_FMT_W-1:0] job_fmt,
-    input  wire [   `KAY_FMT_W-1:0] job_out_fmt,
-    input  wire [ `KAY_GROUP_W-1:0] job_group,
-    input  wire [ `KAY_CHUNK_W-1:0] job_chunk,
-    input  wire [ `KAY_COUNT_W-1:0] job_count,
-    input  wire [              7:0] job_flags,
-    input  wire [              2:0] job_event,
-    input  wire                     job_fixed_rank,
-    input  wire [  `KAY_RANK_W-1:0] job_rank,
-    input  wire [ `KAY_EPOCH_W-1:0] job_epoch,
-    input  wire [`KAY_REDUCE_W-1:0] job_reduce,
-    input  wire [  `KAY_COLL_W-1:0] job_coll,
-    input  wire [  MAX_MEMBERS-1:0] job_members,
-    input  wire [   `KAY_ROW_W-1:0] job_rows_m1,
-    input  wire [              7:0] job_last_elems,
+    input  wire                       job_valid,
+    output wire                       job_ready,
+    input  wire                       job_copy,
+    input  wire                       job_child,
+    input  wire [                3:0] job_opcode,
+    input  wire [     `KAY_FMT_W-1:0] job_fmt,
+    input  wire [     `KAY_FMT_W-1:0] job_out_fmt,
+    input  wire [   `KAY_GROUP_W-1:0] job_group,
+    input  wire [   `KAY_CHUNK_W-1:0] job_chunk,
+    input  wire [   `KAY_COUNT_W-1:0] job_count,
+    input  wire [                7:0] job_flags,
+    input  wire [                2:0] job_event,
+    input  wire                       job_fixed_rank,
+    input  wire [    `KAY_RANK_W-1:0] job_rank,
+    input  wire [   `KAY_EPOCH_W-1:0] job_epoch,
+    input  wire [  `KAY_REDUCE_W-1:0] job_reduce,
+    input  wire [    `KAY_COLL_W-1:0] job_coll,
+    input  wire                       job_held,
+    input  wire [`KAY_LINK_GEN_W-1:0] job_link_gen,
+    input  wire [    MAX_MEMBERS-1:0] job_members,
+    input  wire [     `KAY_ROW_W-1:0] job_rows_m1,
+    input  wire [                7:0] job_last_elems,
     // Busy, draining and abort NACKs and acknowledgements
-    input  wire                     nack_valid,
-    output wire                     nack_ready,
-    input  wire [              3:0] nack_opcode,
-    input  wire [ `KAY_GROUP_W-1:0] nack_group,
-    input  wire [ `KAY_CHUNK_W-1:0] nack_chunk,
-    input  wire [  `KAY_RANK_W-1:0] nack_rank,
-    input  wire [ `KAY_EPOCH_W-1:0] nack_epoch,
-    input  wire [`KAY_REDUCE_W-1:0] nack_reduce,
-    input  wire [  `KAY_COLL_W-1:0] nack_coll,
+    input  wire                       nack_valid,
+    output wire                       nack_ready,
+    input  wire                       nack_credit,
+    input  wire [                3:0] nack_opcode,
+    input  wire [   `KAY_GROUP_W-1:0] nack_group,
+    input  wire [   `KAY_CHUNK_W-1:0] nack_chunk,
+    input  wire [    `KAY_RANK_W-1:0] nack_rank,
+    input  wire [   `KAY_EPOCH_W-1:0] nack_epoch,
+    input  wire [  `KAY_REDUCE_W-1:0] nack_reduce,
+    input  wire [    `KAY_COLL_W-1:0] nack_coll,
     // Copy progress
-    input  wire [        SEQ_W-1:0] write_seq,
-    input  wire [     `KAY_ROW_W:0] rows_written,
-    input  wire                     ecc_running,
-    input  wire [   (1<<SEQ_W)-1:0] ecc_done,
-    output wire [         QUAD_W:0] free_ptr,
+    input  wire [          SEQ_W-1:0] write_seq,
+    input  wire [       `KAY_ROW_W:0] rows_written,
+    input  wire                       ecc_running,
+    input  wire [     (1<<SEQ_W)-1:0] ecc_done,
+    output wire [           QUAD_W:0] free_ptr,
     // Result queue read
-    output wire [              3:0] qr_en,
-    output wire [       QUAD_W-1:0] qr_word,
-    input  wire [     4*DATA_W-1:0] qr_data,
+    output wire [                3:0] qr_en,
+    output wire [         QUAD_W-1:0] qr_word,
+    input  wire [       4*DATA_W-1:0] qr_data,
     // Output stream and events
-    output wire                     credit_egress,
-    output wire [       DATA_W-1:0] m_axis_tdata,
-    output wire [        LANES-1:0] m_axis_tkeep,
-    output wire                     m_axis_tlast,
-    output wire                     m_axis_tuser,
-    output wire                     m_axis_tvalid,
-    input  wire                     m_axis_tready,
-    output wire                     ev_result_sent,
-    output wire                     ev_abort_sent,
-    output wire                     ev_nack_sent,
-    output wire                     ev_ecc_flagged,
-    output wire                     ev_partial_sent,
-    output wire                     ev_ack_sent,
-    output wire                     ev_status_sent,
-    output wire                     ev_replay_sent,
-    output wire                     status_done
+    output wire                       credit_egress,
+    output wire [         DATA_W-1:0] m_axis_tdata,
+    output wire [          LANES-1:0] m_axis_tkeep,
+    output wire                       m_axis_tlast,
+    output wire                       m_axis_tuser,
+    output wire                       m_axis_tvalid,
+    input  wire                       m_axis_tready,
+    output wire                       ev_result_sent,
+    output wire                       ev_abort_sent,
+    output wire                       ev_nack_sent,
+    output wire                       ev_ecc_flagged,
+    output wire                       ev_partial_sent,
+    output wire                       ev_ack_sent,
+    output wire                       ev_status_sent,
+    output wire                       ev_replay_sent,
+    output wire                       status_done
 );
 
   localparam MM = MAX_MEMBERS;
   localparam BEAT_W = `KAY_ROW_W + 2;
-  localparam HDR_W = 80;
+  localparam HDR_W = 83;
   localparam EVENT_W = 3;
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -286,6 +289,8 @@ module kay_egress_sender #(
       header[`KAY_HDR_EPOCH] = job_epoch;
       header[`KAY_HDR_REDUCE] = job_reduce;
       header[`KAY_HDR_COLL] = job_coll;
+      header[`KAY_HDR_HELD] = job_held;
+      header[`KAY_HDR_LINK_GEN] = job_link_gen;
       if (job_copy) begin
         header[`KAY_HDR_FORMAT]  = {1'b0, job_fmt};
         header[`KAY_HDR_COUNT]   = {{(16 - `KAY_COUNT_W) {1'b0}}, job_count};
@@ -363,7 +368,7 @@ module kay_egress_sender #(
       stage_keep_reg    <= payload_last ? last_bytes_reg : FULL_KEEP;
       stage_event_reg   <= payload_last ? job_event : header_event;
       stage_flagged_reg <= (payload_last && last_flagged) || status_last;
-      stage_credit_reg  <= send_nack;
+      stage_credit_reg  <= send_nack && nack_credit;
     end
   end
 
@@ -394,7 +399,7 @@ module kay_egress_sender #(
       };
     end else begin
       out_beat = {
-        send_nack,
+        send_nack && nack_credit,
         status_last,
         header_event,
         1'b0,
