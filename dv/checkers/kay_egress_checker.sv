@@ -27,7 +27,22 @@ module kay_egress_checker #(
     input logic [  MAX_MEMBERS-1:0] work_children,
     input logic [`KAY_REDUCE_W-1:0] work_reduce,
     input logic [  `KAY_COLL_W-1:0] work_coll,
+    input logic                     dec_valid,
+    input logic [  `KAY_PORT_W-1:0] dec_port,
+    input logic [`KAY_REASON_W-1:0] dec_outcome,
+    input logic [              3:0] dec_opcode,
     input logic                     dec_fault,
+    input logic                     dec_ack_mirror,
+    input logic                     dec_ack_moved,
+    input logic                     queue_push,
+    input logic                     kind_abort,
+    input logic                     kind_partial,
+    input logic                     push_held,
+    input logic [  MAX_MEMBERS-1:0] push_ranks,
+    input logic [`KAY_LINK_GEN_W-1:0] push_link_gen,
+    input logic                     mirror_push,
+    input logic                     mirror_in_ready,
+    input logic [              1:0] mirror_level,
     input logic                     nack_push,
     input logic [              3:0] push_reply,
     input logic                     credit_egress,
@@ -96,6 +111,33 @@ module kay_egress_checker #(
   else $error("%m: replay item names members that are not children");
 
   // ==========================================================================
+  // Second tree fields
+  // ==========================================================================
+
+  // The held flag reaches children only, in abort NACKs
+  a_held_children :
+  assert property (queue_push && push_held |-> kind_abort && (push_ranks & ~work_children) == '0)
+  else $error("%m: held flag on a job for ranks %h, children %h", push_ranks, work_children);
+
+  a_link_gen_partial :
+  assert property (queue_push && push_link_gen != '0 |-> kind_partial)
+  else $error("%m: link generation %0d on a job of kind %0d", push_link_gen, work_kind);
+
+  // A moved acknowledgement leaves only as its copy
+  a_moved_mirror :
+  assert property (dec_valid && dec_ack_moved |-> dec_ack_mirror &&
+      dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode == `KAY_OP_RESULT && !dec_fault)
+  else $error("%m: moved acknowledgement of outcome %0d opcode %0d", dec_outcome, dec_opcode);
+
+  a_moved_no_reply :
+  assert property (dec_valid && dec_ack_moved |-> !nack_push)
+  else $error("%m: moved acknowledgement queued on port %0d", dec_port);
+
+  a_mirror_room :
+  assert property (mirror_push && !mirror_in_ready |-> mirror_level == 2'd2)
+  else $error("%m: acknowledgement copy dropped with %0d queued", mirror_level);
+
+  // ==========================================================================
   // NACK queue
   // ==========================================================================
   // The ingress holds one credit per entry, so the queue never overflows.
@@ -149,8 +191,18 @@ module kay_egress_checker #(
   else $error("%m: header beat with tkeep %h tuser %0d", m_axis_tkeep, m_axis_tuser);
 
   a_header_zero :
-  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:80] == '0)
+  assert property (m_axis_tvalid && header_next |-> m_axis_tdata[DATA_W-1:83] == '0)
   else $error("%m: header beat with reserved bits set");
+
+  a_header_held :
+  assert property (m_axis_tvalid && header_next && m_axis_tdata[`KAY_HDR_HELD] |->
+      opcode == `KAY_OP_NACK_ABORT)
+  else $error("%m: held flag in a header of opcode %0d", opcode);
+
+  a_header_link_gen :
+  assert property (m_axis_tvalid && header_next && m_axis_tdata[`KAY_HDR_LINK_GEN] != '0 |->
+      opcode == `KAY_OP_CONTRIB)
+  else $error("%m: link generation in a header of opcode %0d", opcode);
 
   a_header_reduce :
   assert property (m_axis_tvalid && header_next |-> m_axis_tdata[`KAY_HDR_REDUCE] inside
@@ -351,6 +403,8 @@ module kay_egress_sender_checker (
     input logic job_ready,
     input logic nack_valid,
     input logic nack_ready,
+    input logic send_nack,
+    input logic [82:0] header,
     input logic packet_active_reg,
     input logic send_payload,
     input logic beat_ready
@@ -378,6 +432,10 @@ module kay_egress_sender_checker (
   a_payload_written :
   assert property (send_payload |-> beat_ready)
   else $error("%m: payload beat read before its row was written");
+
+  a_reply_fields :
+  assert property (send_nack |-> header[`KAY_HDR_LINK_GEN] == '0 && !header[`KAY_HDR_HELD])
+  else $error("%m: reply with held flag or link generation");
 
 endmodule
 

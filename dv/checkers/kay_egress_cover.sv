@@ -8,7 +8,8 @@
 module kay_egress_cover #(
     parameter int JOB_DEPTH  = 4,
     parameter int COPY_DEPTH = 4,
-    parameter int NACK_DEPTH = 8
+    parameter int NACK_DEPTH = 8,
+    parameter int PORT_INDEX = 0
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -20,7 +21,19 @@ module kay_egress_cover #(
     input logic                     ecc_corr,
     input logic                     ecc_uncorr,
     input logic                     credit_egress,
-    input logic                     ev_abort_sent
+    input logic                     ev_abort_sent,
+    input logic                     queue_push,
+    input logic                     kind_abort,
+    input logic                     has_children,
+    input logic                     push_held,
+    input logic                     mirror_push,
+    input logic                     mirror_in_ready,
+    input logic                     mirror_ready,
+    input logic                     nack_push,
+    input logic                     dec_valid,
+    input logic [  `KAY_PORT_W-1:0] dec_port,
+    input logic                     dec_credited,
+    input logic                     dec_ack_moved
 );
 
   default clocking cb @(posedge clk);
@@ -70,6 +83,26 @@ module kay_egress_cover #(
   c_fault_abort_sent :
   cover property (credit_egress && ev_abort_sent);
 
+  // ==========================================================================
+  // Second tree
+  // ==========================================================================
+
+  c_abort_held_child :
+  cover property (queue_push && kind_abort && push_held);
+
+  c_abort_clear_child :
+  cover property (queue_push && kind_abort && has_children && !push_held);
+
+  c_mirror_ack_sent :
+  cover property (mirror_ready);
+
+  c_mirror_ack_dropped :
+  cover property (mirror_push && !mirror_in_ready);
+
+  c_ack_moved :
+  cover property (dec_valid && dec_credited && dec_ack_moved && dec_port == PORT_INDEX &&
+                  !nack_push);
+
 endmodule
 
 // ----------------------------------------------------------------------------
@@ -85,7 +118,11 @@ module kay_replicator_cover #(
     input logic             owner_only,
     input logic [PORTS-1:0] push_valid,
     input logic             defer,
-    input logic             dec_fault
+    input logic             dec_fault,
+    input logic [PORTS-1:0] moved,
+    input logic [     `KAY_WORK_W-1:0] stage_kind_reg,
+    input logic             stage_link_reg,
+    input logic             mask_parent2_en
 );
 
   default clocking cb @(posedge clk);
@@ -98,6 +135,13 @@ module kay_replicator_cover #(
 
   c_fault_mark :
   cover property (defer && dec_fault);
+
+  c_child_moved :
+  cover property (stage_valid_reg && (moved & push_valid) != '0);
+
+  c_partial_second_parent :
+  cover property (stage_valid_reg && stage_kind_reg == `KAY_WORK_PARTIAL && stage_link_reg &&
+                  mask_parent2_en && push_valid != '0);
 
 endmodule
 
@@ -177,7 +221,8 @@ endmodule
 bind kay_egress kay_egress_cover #(
     .JOB_DEPTH (JOB_DEPTH),
     .COPY_DEPTH(COPY_DEPTH),
-    .NACK_DEPTH(NACK_DEPTH)
+    .NACK_DEPTH(NACK_DEPTH),
+    .PORT_INDEX(PORT_INDEX)
 ) u_egress_cover (.*);
 
 bind kay_replicator kay_replicator_cover #(.PORTS(PORTS)) u_replicator_cover (.*);

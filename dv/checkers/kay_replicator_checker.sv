@@ -56,6 +56,14 @@ module kay_replicator_checker #(
     input logic [              PORTS-1:0] push_valid,
     input logic [  PORTS*MAX_MEMBERS-1:0] push_members,
     input logic [  PORTS*MAX_MEMBERS-1:0] push_children,
+    input logic [              PORTS-1:0] moved,
+    input logic [        PORTS*PORTS-1:0] move_into,
+    input logic [              PORTS-1:0] item_valid,
+    input logic [  PORTS*MAX_MEMBERS-1:0] item_members,
+    input logic [  PORTS*MAX_MEMBERS-1:0] item_children,
+    input logic [              PORTS-1:0] item_held,
+    input logic [        `KAY_PORT_W-1:0] link_port,
+    input logic [              PORTS-1:0] work_held,
     input logic [              PORTS-1:0] work_valid,
     input logic [              PORTS-1:0] work_ready,
     input logic [  PORTS*`KAY_WORK_W-1:0] work_kind,
@@ -220,6 +228,60 @@ module kay_replicator_checker #(
         owner_port
     );
 
+  // ==========================================================================
+  // Second ports
+  // ==========================================================================
+  // LOAD lets a port move only when its one rank is a child, onto a port
+  // without members of the group that no other port names.
+
+  logic [MM-1:0] push_union;
+  logic [MM-1:0] item_union;
+
+  always_comb begin
+    push_union = '0;
+    item_union = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      push_union |= {MM{push_valid[p]}} & (push_members[p*MM+:MM] | push_children[p*MM+:MM]);
+      item_union |= {MM{item_valid[p]}} & (item_members[p*MM+:MM] | item_children[p*MM+:MM]);
+    end
+  end
+
+  a_move_keeps_receivers :
+  assert property (stage_valid_reg |-> item_union == push_union &&
+      $countones(item_valid) == $countones(push_valid))
+  else $error("%m: slot %0d receivers %h before the move and %h after", stage_slot_reg,
+              push_union, item_union);
+
+  a_partial_link :
+  assert property (stage_valid_reg && stage_kind_reg == `KAY_WORK_PARTIAL |->
+      item_valid == push_valid && (push_valid & ~(PORTS'(1) << link_port)) == '0)
+  else $error("%m: partial of slot %0d pushed to ports %b, uplink port %0d", stage_slot_reg,
+              item_valid, link_port);
+
+  for (genvar q = 0; q < PORTS; q++) begin : g_move
+    a_move_child_only :
+    assert property (stage_valid_reg && moved[q] && push_valid[q] |->
+        push_members[q*MM+:MM] == '0 && $onehot(push_children[q*MM+:MM]))
+    else $error("%m: port %0d moved with members %h and children %h", q,
+                push_members[q*MM+:MM], push_children[q*MM+:MM]);
+
+    a_move_onto_free :
+    assert property (stage_valid_reg && (move_into[q*PORTS+:PORTS] & push_valid) != '0 |->
+        $onehot(move_into[q*PORTS+:PORTS] & push_valid) && !push_valid[q] && !moved[q])
+    else $error("%m: items of ports %b moved onto port %0d, which has its own",
+                move_into[q*PORTS+:PORTS] & push_valid, q);
+
+    a_held_children :
+    assert property (stage_valid_reg && item_held[q] |->
+        stage_kind_reg == `KAY_WORK_ABORT && item_children[q*MM+:MM] != '0)
+    else $error("%m: held flag on port %0d item of kind %0d", q, stage_kind_reg);
+
+    a_held_item :
+    assert property (work_valid[q] && work_held[q] |->
+        work_kind[q*`KAY_WORK_W+:`KAY_WORK_W] == `KAY_WORK_ABORT && work_children[q*MM+:MM] != '0)
+    else $error("%m: port %0d work item with the held flag", q);
+  end
+
   logic [`KAY_RANK_W-1:0] slot_owner[SLOTS];
 
   always_ff @(posedge clk) begin
@@ -300,7 +362,8 @@ module kay_replicator_checker #(
     a_hold :
     assert property (rst_n && work_valid[p] && !work_ready[p] |=> work_valid[p] && $stable(
         {work_kind[p*`KAY_WORK_W+:`KAY_WORK_W], work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W], work_members[p*MM+:MM],
-         work_reduce[p*`KAY_REDUCE_W+:`KAY_REDUCE_W], work_coll[p*`KAY_COLL_W+:`KAY_COLL_W]}
+         work_reduce[p*`KAY_REDUCE_W+:`KAY_REDUCE_W], work_coll[p*`KAY_COLL_W+:`KAY_COLL_W],
+         work_held[p]}
     ))
     else $error("%m: port %0d work item changed before it was taken", p);
 
