@@ -18,7 +18,7 @@ module tb_egress;
   localparam int RPB = (`KAY_ROWS_MAX + PORTS - 1) / PORTS;
   localparam int BANK_ROWS = SLOTS * RPB;
   localparam int ADDR_W = $clog2(BANK_ROWS);
-  localparam int GROUPS_USED = 10;
+  localparam int GROUPS_USED = 12;
   localparam int HEADER_LATENCY_LIMIT = 4;
   localparam int LINE_RATE_CHUNKS = 12;
   localparam int RANDOM_CHUNKS = 60;
@@ -36,6 +36,8 @@ module tb_egress;
   localparam int G_LEAF = 7;
   localparam int G_SCATTER = 8;
   localparam int G_GATHER = 9;
+  localparam int G_ALT = 10;
+  localparam int G_LEAF2 = 11;
 
   // ==========================================================================
   // Clock, reset and design
@@ -65,11 +67,21 @@ module tb_egress;
   logic [                    7:0] rep_flags = '0;
   logic [                 MM-1:0] rep_members = '0;
   logic [        `KAY_RANK_W-1:0] rep_owner = '0;
+  logic                           rep_link = 1'b0;
+  logic [    `KAY_LINK_GEN_W-1:0] rep_link_gen = '0;
+  logic [                 MM-1:0] rep_ranks = '0;
   logic                           rep_wr_valid = 1'b0;
   logic [       `KAY_GROUP_W-1:0] rep_wr_group = '0;
   logic [           PORTS*MM-1:0] rep_wr_port_members = '0;
   logic [                 MM-1:0] rep_wr_children = '0;
   logic [        `KAY_PORT_W-1:0] rep_wr_parent_port = '0;
+  logic [        `KAY_PORT_W-1:0] rep_wr_parent2_port = '0;
+  logic                           rep_wr_parent2_en = 1'b0;
+  logic [   PORTS*`KAY_ALT_W-1:0] rep_wr_alt = '0;
+  logic                           pbit_wr_valid = 1'b0;
+  logic [       `KAY_GROUP_W-1:0] pbit_wr_group = '0;
+  logic [              PORTS-1:0] pbit_wr_bits = '0;
+  logic [            2*PORTS-1:0] pbit_wr_gens = '0;
   logic [                    1:0] rep_wr_role = '0;
   logic [       `KAY_GROUP_W-1:0] rep_wr_uplink_group = '0;
   logic [        `KAY_RANK_W-1:0] rep_wr_uplink_rank = '0;
@@ -99,6 +111,8 @@ module tb_egress;
   wire  [  PORTS*`KAY_COLL_W-1:0] work_coll;
   wire  [ PORTS*`KAY_GROUP_W-1:0] work_uplink_group;
   wire  [  PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
+  wire  [PORTS*`KAY_LINK_GEN_W-1:0] work_link_gen;
+  wire  [              PORTS-1:0] work_held;
   wire  [              PORTS-1:0] copy_taken_valid;
   wire  [  PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
   wire  [              PORTS-1:0] copy_taken_ecc;
@@ -127,6 +141,9 @@ module tb_egress;
   logic [       `KAY_CHUNK_W-1:0] dec_chunk = '0;
   logic [        `KAY_RANK_W-1:0] dec_rank = '0;
   logic                           dec_credited = 1'b0;
+  logic                           dec_ack_mirror = 1'b0;
+  logic [        `KAY_PORT_W-1:0] dec_ack_port = '0;
+  logic                           dec_ack_moved = 1'b0;
   wire  [              PORTS-1:0] credit_egress;
 
   wire  [       PORTS*DATA_W-1:0] m_axis_tdata;
@@ -146,6 +163,9 @@ module tb_egress;
   wire  [              PORTS-1:0] status_done;
   wire  [              PORTS-1:0] ecc_corr;
   wire  [              PORTS-1:0] ecc_uncorr;
+
+  // Room in each port's queue of acknowledgement copies
+  wire  [              PORTS-1:0] mirror_room;
 
   // Rotation phase, 0 to PORTS-1 and round again
   always @(posedge clk) begin
@@ -174,11 +194,17 @@ module tb_egress;
       .rep_flags          (rep_flags),
       .rep_members        (rep_members),
       .rep_owner          (rep_owner),
+      .rep_link           (rep_link),
+      .rep_link_gen       (rep_link_gen),
+      .rep_ranks          (rep_ranks),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
       .rep_wr_children    (rep_wr_children),
       .rep_wr_parent_port (rep_wr_parent_port),
+      .rep_wr_parent2_port(rep_wr_parent2_port),
+      .rep_wr_parent2_en  (rep_wr_parent2_en),
+      .rep_wr_alt         (rep_wr_alt),
       .rep_wr_role        (rep_wr_role),
       .rep_wr_uplink_group(rep_wr_uplink_group),
       .rep_wr_uplink_rank (rep_wr_uplink_rank),
@@ -196,6 +222,10 @@ module tb_egress;
       .dec_group          (dec_group),
       .dec_credited       (dec_credited),
       .dec_fault          (dec_fault),
+      .pbit_wr_valid      (pbit_wr_valid),
+      .pbit_wr_group      (pbit_wr_group),
+      .pbit_wr_bits       (pbit_wr_bits),
+      .pbit_wr_gens       (pbit_wr_gens),
       .work_valid         (work_valid),
       .work_ready         (work_ready),
       .work_slot          (work_slot),
@@ -214,6 +244,8 @@ module tb_egress;
       .work_coll          (work_coll),
       .work_uplink_group  (work_uplink_group),
       .work_uplink_rank   (work_uplink_rank),
+      .work_link_gen      (work_link_gen),
+      .work_held          (work_held),
       .copy_taken_valid   (copy_taken_valid),
       .copy_taken_slot    (copy_taken_slot),
       .copy_taken_ecc     (copy_taken_ecc),
@@ -267,6 +299,8 @@ module tb_egress;
         .work_coll        (work_coll[port*`KAY_COLL_W+:`KAY_COLL_W]),
         .work_uplink_group(work_uplink_group[port*`KAY_GROUP_W+:`KAY_GROUP_W]),
         .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
+        .work_link_gen    (work_link_gen[port*`KAY_LINK_GEN_W+:`KAY_LINK_GEN_W]),
+        .work_held        (work_held[port]),
         .copy_taken_valid (copy_taken_valid[port]),
         .copy_taken_slot  (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
         .copy_taken_ecc   (copy_taken_ecc[port]),
@@ -285,6 +319,9 @@ module tb_egress;
         .dec_chunk        (dec_chunk),
         .dec_rank         (dec_rank),
         .dec_credited     (dec_credited),
+        .dec_ack_mirror   (dec_ack_mirror),
+        .dec_ack_port     (dec_ack_port),
+        .dec_ack_moved    (dec_ack_moved),
         .credit_egress    (credit_egress[port]),
         .m_axis_tdata     (m_axis_tdata[port*DATA_W+:DATA_W]),
         .m_axis_tkeep     (m_axis_tkeep[port*LANES+:LANES]),
@@ -304,6 +341,8 @@ module tb_egress;
         .ecc_corr         (ecc_corr[port]),
         .ecc_uncorr       (ecc_uncorr[port])
     );
+
+    assign mirror_room[port] = u_egress.mirror_in_ready;
   end
 
   // ==========================================================================
@@ -432,6 +471,11 @@ module tb_egress;
   bit [   7:0] group_uplink_group[GROUPS_USED];
   bit [   5:0] group_uplink_rank [GROUPS_USED];
   bit [   1:0] group_coll        [GROUPS_USED];
+  int          group_parent2     [GROUPS_USED];
+  bit          group_parent2_en  [GROUPS_USED];
+  int          group_alt         [GROUPS_USED] [PORTS];
+  bit          group_alt_en      [GROUPS_USED] [PORTS];
+  bit [PORTS-1:0] group_bits     [GROUPS_USED];
 
   localparam bit [`KAY_REDUCE_W-1:0] OPERATORS[4] = '{
       `KAY_REDUCE_SUM,
@@ -444,7 +488,7 @@ module tb_egress;
   // carries all four
   function automatic void make_groups();
     int reduce_base;
-    group_id    = '{17, 3, 42, 100, 200, 255, 77, 150, 9, 230};
+    group_id    = '{17, 3, 42, 100, 200, 255, 77, 150, 9, 230, 60, 120};
     reduce_base = $urandom_range(3);
     for (int g = 0; g < GROUPS_USED; g++) begin
       for (int p = 0; p < PORTS; p++) group_mask[g][p] = '0;
@@ -456,6 +500,13 @@ module tb_egress;
       group_uplink_group[g] = $urandom;
       group_uplink_rank[g]  = $urandom;
       group_coll[g]         = `KAY_COLL_ALLREDUCE;
+      group_parent2[g]      = 0;
+      group_parent2_en[g]   = 1'b0;
+      group_bits[g]         = '0;
+      for (int p = 0; p < PORTS; p++) begin
+        group_alt[g][p]    = 0;
+        group_alt_en[g][p] = 1'b0;
+      end
     end
     for (int rank = 0; rank < MM; rank++) begin
       // Every third rank, spread over the ports
@@ -508,6 +559,41 @@ module tb_egress;
     group_coll[G_SCATTER]  = `KAY_COLL_SCATTER;
     group_coll[G_GATHER]   = `KAY_COLL_GATHER;
     group_reduce[G_GATHER] = `KAY_REDUCE_SUM;
+
+    // Intermediate with second ports: a child alone on port 0 whose second
+    // port is the last port, and with four ports or more a child alone on
+    // port 1 whose second port is port PORTS-2. A member and a child share
+    // port 2 when there is one besides those. The parent port is the last
+    // but two, or port 0 in a build of fewer than four ports, where the
+    // group is a root.
+    group_role[G_ALT] = `KAY_ROLE_ROOT;
+    group_mask[G_ALT][0][1] = 1'b1;
+    group_children[G_ALT][1] = 1'b1;
+    group_alt[G_ALT][0] = PORTS - 1;
+    group_alt_en[G_ALT][0] = 1'b1;
+    if (PORTS >= 4) begin
+      group_mask[G_ALT][1][4] = 1'b1;
+      group_children[G_ALT][4] = 1'b1;
+      group_alt[G_ALT][1] = PORTS - 2;
+      group_alt_en[G_ALT][1] = 1'b1;
+    end
+    if (PORTS >= 6) begin
+      group_role[G_ALT] = `KAY_ROLE_INTER;
+      group_parent[G_ALT] = PORTS - 3;
+      group_mask[G_ALT][2][2] = 1'b1;
+      group_mask[G_ALT][2][3] = 1'b1;
+      group_children[G_ALT][3] = 1'b1;
+    end
+
+    // Leaf with a second parent port: the parent on the last port, the
+    // second on port 0, members on the ports between
+    group_role[G_LEAF2]       = `KAY_ROLE_LEAF;
+    group_parent[G_LEAF2]     = PORTS - 1;
+    group_parent2[G_LEAF2]    = 0;
+    group_parent2_en[G_LEAF2] = 1'b1;
+    for (int rank = 0; rank < MM && PORTS > 2; rank += 2) begin
+      group_mask[G_LEAF2][1+(rank/2)%(PORTS-2)][rank] = 1'b1;
+    end
   endfunction
 
   // Owner of a chunk: the rank at place c mod N among the group's N ranks,
@@ -546,14 +632,38 @@ module tb_egress;
     for (int p = 0; p < PORTS; p++) rep_wr_port_members[p*MM+:MM] <= group_mask[g][p];
     rep_wr_children     <= group_children[g];
     rep_wr_parent_port  <= group_parent[g];
+    rep_wr_parent2_port <= group_parent2[g];
+    rep_wr_parent2_en   <= group_parent2_en[g];
+    for (int p = 0; p < PORTS; p++) begin
+      rep_wr_alt[p*`KAY_ALT_W+:`KAY_ALT_W] <= {group_alt_en[g][p], 3'(group_alt[g][p])};
+    end
     rep_wr_role         <= group_role[g];
     rep_wr_uplink_group <= group_uplink_group[g];
     rep_wr_uplink_rank  <= group_uplink_rank[g];
     rep_wr_epoch        <= group_epoch[g];
     rep_wr_reduce       <= group_reduce[g];
     rep_wr_coll         <= group_coll[g];
+    // The tracker clears the port bits of a loaded group
+    pbit_wr_valid       <= 1'b1;
+    pbit_wr_group       <= group_id[g];
+    pbit_wr_bits        <= '0;
+    pbit_wr_gens        <= '0;
+    group_bits[g]       = '0;
     @(posedge clk);
-    rep_wr_valid <= 1'b0;
+    rep_wr_valid  <= 1'b0;
+    pbit_wr_valid <= 1'b0;
+  endtask
+
+  // A port-bit word of the tracker, written at the next edge
+  task automatic write_bits(input int g, input bit [PORTS-1:0] bits);
+    @(posedge clk);
+    pbit_wr_valid <= 1'b1;
+    pbit_wr_group <= group_id[g];
+    pbit_wr_bits  <= bits;
+    pbit_wr_gens  <= (2 * PORTS)'($urandom);
+    group_bits[g] = bits;
+    @(posedge clk);
+    pbit_wr_valid <= 1'b0;
   endtask
 
   task automatic load_groups();
@@ -581,6 +691,8 @@ module tb_egress;
     bit                  child;
     bit                  wide;
     bit                  replay;
+    bit                  held;
+    bit [1:0]            link_gen;
     int                  ds;
     int                  skip;
   } packet_t;
@@ -628,6 +740,8 @@ module tb_egress;
   int                         reps_sent = 0;
   int                         copied_ecc_seen = 0;
   bit      [            15:0] next_chunk = 16'hFFF0;
+  int                         items_moved = 0;
+  int                         held_items = 0;
 
   // Beats of a payload of count elements of the given format
   function automatic int element_bytes(input int fmt);
@@ -667,6 +781,9 @@ module tb_egress;
     bit [7:0]              flags;
     bit [MM-1:0]           members;
     bit [5:0]              owner;
+    bit                    link;
+    bit [1:0]              link_gen;
+    bit [MM-1:0]           ranks;
   } request_t;
 
   bit       hold_requests = 1'b0;
@@ -701,6 +818,9 @@ module tb_egress;
       rep_flags      <= rep_q[0].flags;
       rep_members    <= rep_q[0].members;
       rep_owner      <= rep_q[0].owner;
+      rep_link       <= rep_q[0].link;
+      rep_link_gen   <= rep_q[0].link_gen;
+      rep_ranks      <= rep_q[0].ranks;
     end else begin
       rep_valid <= 1'b0;
     end
@@ -749,7 +869,8 @@ module tb_egress;
   // allreduce group a random rank, which must not matter.
   task automatic send_chunk(input int kind, input int g, input int ds, input int err_mode,
                             input bit [MM-1:0] replay_set = '1, input bit passed_ecc = 1'b0,
-                            input int owner = -1);
+                            input int owner = -1, input bit link = 1'b0,
+                            input bit [1:0] link_gen = '0, input bit [MM-1:0] ranks = '0);
     int slot;
     int count;
     int rows;
@@ -762,6 +883,13 @@ module tb_egress;
     bit range;
     bit owner_only;
     bit [MM-1:0] owner_hot;
+    bit [MM-1:0] port_members[PORTS];
+    bit [MM-1:0] port_kids[PORTS];
+    bit [MM-1:0] moved_members[PORTS];
+    bit [MM-1:0] moved_kids[PORTS];
+    bit port_valid[PORTS];
+    bit moved_valid[PORTS];
+    int partial_port;
     packet_t packet;
     request_t request;
 
@@ -819,6 +947,48 @@ module tb_egress;
     end
     ecc                = (double_row >= 0);
 
+    // Receivers on each port. A partial leaves on the uplink named, and the
+    // item of a port whose child was last heard on its second port moves
+    // there whole.
+    partial_port = (link && group_parent2_en[g]) ? group_parent2[g] : group_parent[g];
+    for (int p = 0; p < PORTS; p++) begin
+      port_members[p] = group_mask[g][p] & ~group_children[g];
+      port_kids[p]    = group_mask[g][p] & group_children[g];
+      if (owner_only) begin
+        port_members[p] &= owner_hot;
+        port_kids[p] &= owner_hot;
+      end
+      if (kind == `KAY_WORK_PARTIAL) begin
+        port_members[p] = '0;
+        port_kids[p]    = '0;
+        port_valid[p]   = (p == partial_port);
+      end else begin
+        if (kind == `KAY_WORK_REPLAY) begin
+          port_members[p] = '0;
+          port_kids[p]    = port_kids[p] & replay_set;
+        end
+        port_valid[p] = (port_members[p] | port_kids[p]) != '0;
+      end
+      moved_members[p] = port_members[p];
+      moved_kids[p]    = port_kids[p];
+      moved_valid[p]   = port_valid[p];
+    end
+    if (kind != `KAY_WORK_PARTIAL) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (!group_alt_en[g][p] || !group_bits[g][p]) continue;
+        moved_members[p] = '0;
+        moved_kids[p]    = '0;
+        moved_valid[p]   = 1'b0;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (!group_alt_en[g][p] || !group_bits[g][p]) continue;
+        moved_members[group_alt[g][p]] |= port_members[p];
+        moved_kids[group_alt[g][p]] |= port_kids[p];
+        moved_valid[group_alt[g][p]] |= port_valid[p];
+        if (port_valid[p]) items_moved++;
+      end
+    end
+
     // Expected packets on every port that receives the request
     slot_pending[slot] = '0;
     slot_ecc[slot]     = 1'b0;
@@ -826,23 +996,9 @@ module tb_egress;
       bit [MM-1:0] members;
       bit [MM-1:0] kids;
       int copies;
-      members = group_mask[g][p] & ~group_children[g];
-      kids    = group_mask[g][p] & group_children[g];
-      if (owner_only) begin
-        members &= owner_hot;
-        kids &= owner_hot;
-      end
-      if (kind == `KAY_WORK_PARTIAL) begin
-        members = '0;
-        kids    = '0;
-        if (p != group_parent[g]) continue;
-      end else if (kind == `KAY_WORK_REPLAY) begin
-        members = '0;
-        kids    = kids & replay_set;
-        if (kids == '0) continue;
-      end else if ((members | kids) == '0) begin
-        continue;
-      end
+      if (!moved_valid[p]) continue;
+      members = moved_members[p];
+      kids    = moved_kids[p];
       slot_pending[slot][p] = 1'b1;
       expect_copies[p]++;
       if (has_copy && ecc) slot_ecc[slot] = 1'b1;
@@ -860,12 +1016,23 @@ module tb_egress;
       copies        = 0;
       case (kind)
         `KAY_WORK_ABORT: begin
+          bit held;
           packet.opcode = `KAY_OP_NACK_ABORT;
-          for (int rank = 0; rank < MM; rank++) begin
-            if (!(members[rank] || kids[rank])) continue;
-            packet.rank = rank;
-            expect_q[p].push_back(packet);
-            expect_abort[p]++;
+          // With the held flag, the members' NACKs go first and only the
+          // children's carry the flag
+          held = (ranks & kids) != '0;
+          if (held) held_items++;
+          for (int turn = 0; turn < 2; turn++) begin
+            for (int rank = 0; rank < MM; rank++) begin
+              if (held ? !(turn == 0 ? members[rank] : kids[rank]) :
+                  (turn != 0 || !(members[rank] || kids[rank]))) begin
+                continue;
+              end
+              packet.rank = rank;
+              packet.held = held && kids[rank];
+              expect_q[p].push_back(packet);
+              expect_abort[p]++;
+            end
           end
         end
         `KAY_WORK_PARTIAL: begin
@@ -876,6 +1043,7 @@ module tb_egress;
           packet.rank   = group_uplink_rank[g];
           packet.wide   = 1'b1;
           packet.first  = 1'b1;
+          packet.link_gen = link_gen;
           packet.flags[`KAY_FLAG_RANGE] = range;
           partial_q[p].push_back(packet);
           expect_partial[p]++;
@@ -920,6 +1088,9 @@ module tb_egress;
     request.flags   = {2'b0, range, 3'b0, passed_ecc, ds_sat[ds]};
     request.members = (kind == `KAY_WORK_REPLAY) ? replay_set & group_children[g] : '0;
     request.owner   = owner;
+    request.link    = link;
+    request.link_gen = link_gen;
+    request.ranks   = (kind == `KAY_WORK_ABORT) ? ranks : '0;
     rep_q.push_back(request);
     reps_sent++;
     while (rep_q.size() > 1) @(posedge clk);
@@ -944,6 +1115,9 @@ module tb_egress;
     bit [2:0]  reduce;
     bit [1:0]  coll;
     bit        fault;
+    bit        mirror;
+    int        mirror_port;
+    bit        moved;
   } decision_t;
 
   int        credits          [PORTS];
@@ -975,9 +1149,14 @@ module tb_egress;
   endfunction
 
   task automatic decide(input int p, input int outcome, input bit credited = 1'b1,
-                        input bit [3:0] opcode = `KAY_OP_CONTRIB, input bit fault = 1'b0);
+                        input bit [3:0] opcode = `KAY_OP_CONTRIB, input bit fault = 1'b0,
+                        input bit mirror = 1'b0, input int mirror_port = 0,
+                        input bit moved = 1'b0);
     decision_t decision;
     packet_t   packet;
+    decision.mirror      = mirror;
+    decision.mirror_port = mirror_port;
+    decision.moved       = moved;
     decision.port       = p;
     decision.outcome    = outcome;
     decision.opcode     = opcode;
@@ -996,7 +1175,7 @@ module tb_egress;
       reply_turn[outcome]++;
     end
     dec_q.push_back(decision);
-    if (credited && replies(outcome, opcode, fault)) begin
+    if (credited && replies(outcome, opcode, fault) && !moved) begin
       packet = '{default: 0};
       packet.group = decision.wire_group;
       packet.chunk = decision.chunk;
@@ -1031,6 +1210,9 @@ module tb_egress;
     decision.reduce     = OPERATORS[$urandom_range(3)];
     decision.coll       = group_coll[g];
     decision.fault      = fault;
+    decision.mirror     = 1'b0;
+    decision.mirror_port = 0;
+    decision.moved      = 1'b0;
     dec_q.push_back(decision);
     defers_sent++;
   endtask
@@ -1051,9 +1233,43 @@ module tb_egress;
       dec_reduce     <= dec_q[0].reduce;
       dec_coll       <= dec_q[0].coll;
       dec_fault      <= dec_q[0].fault;
+      dec_ack_mirror <= dec_q[0].mirror;
+      dec_ack_port   <= dec_q[0].mirror_port;
+      dec_ack_moved  <= dec_q[0].moved;
       void'(dec_q.pop_front());
     end else begin
-      dec_valid <= 1'b0;
+      dec_valid      <= 1'b0;
+      dec_ack_mirror <= 1'b0;
+      dec_ack_moved  <= 1'b0;
+    end
+  end
+
+  // An acknowledgement copy is queued on its port when there is room, and
+  // is dropped otherwise
+  packet_t mirror_q       [PORTS] [$];
+  int      expect_mirror  [PORTS];
+  int      seen_mirror    [PORTS];
+  int      mirror_dropped = 0;
+  int      mirror_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dec_valid && dec_ack_mirror) begin
+      if (mirror_room[dec_ack_port]) begin
+        packet_t packet;
+        packet        = '{default: 0};
+        packet.opcode = `KAY_OP_ACK;
+        packet.group  = dec_wire_group;
+        packet.chunk  = dec_chunk;
+        packet.rank   = dec_rank;
+        packet.epoch  = dec_epoch;
+        packet.reduce = dec_reduce;
+        packet.coll   = dec_coll;
+        mirror_q[dec_ack_port].push_back(packet);
+        expect_mirror[dec_ack_port]++;
+        mirror_taken++;
+      end else begin
+        mirror_dropped++;
+      end
     end
   end
 
@@ -1126,6 +1342,7 @@ module tb_egress;
   int                         collisions = 0;
   int                         load_clears = 0;
   int                         faults_marked = 0;
+  int                         alt_serves = 0;
   bit                         mark_mismatch = 1'b0;
 
   function automatic int group_index(input int id);
@@ -1148,6 +1365,7 @@ module tb_egress;
           int id;
           int g;
           int members;
+          bit [MM-1:0] ranks_here;
           packet_t packet;
           id = u_replicator.busy_cand_group[p*`KAY_GROUP_W+:`KAY_GROUP_W];
           g  = group_index(id);
@@ -1157,8 +1375,16 @@ module tb_egress;
           model_mark[p*GROUPS+id] = 1'b0;
           serves++;
           members = 0;
+          ranks_here = (g >= 0) ? group_mask[g][p] : '0;
+          // A mark on a second port answers the child of its port
+          for (int source = 0; source < PORTS && g >= 0; source++) begin
+            if (group_alt_en[g][source] && group_alt[g][source] == p) begin
+              ranks_here |= group_mask[g][source];
+              alt_serves++;
+            end
+          end
           for (int rank = 0; rank < MM && g >= 0; rank++) begin
-            if (!group_mask[g][p][rank]) continue;
+            if (!ranks_here[rank]) continue;
             packet        = '{default: 0};
             packet.opcode = `KAY_OP_NACK_BUSY;
             packet.group  = id;
@@ -1262,7 +1488,7 @@ module tb_egress;
     end
   end
 
-  bit [     79:0] mon_header       [PORTS];
+  bit [     82:0] mon_header       [PORTS];
   bit             mon_inside       [PORTS];
   int             mon_beats        [PORTS];
   bit [      7:0] mon_bytes        [PORTS] [$];
@@ -1297,6 +1523,8 @@ module tb_egress;
   localparam int HK_STATUS = 10;
 
   int coll_kinds[HEADER_KINDS][4];
+  int held_seen[PORTS];
+  int link_gen_seen[PORTS];
 
   // The output format field is zero in every packet without a copy. Every
   // packet carries the collective of its group or of the refused packet.
@@ -1324,8 +1552,12 @@ module tb_egress;
     bit [2:0] reduce;
     bit [2:0] out_fmt;
     bit [1:0] coll;
+    bit held;
+    bit [1:0] link_gen;
     packet_t want;
     string where;
+    held = mon_header[p][`KAY_HDR_HELD];
+    link_gen = mon_header[p][`KAY_HDR_LINK_GEN];
     opcode = mon_header[p][`KAY_HDR_OPCODE];
     coll = mon_header[p][`KAY_HDR_COLL];
     fmt = mon_header[p][`KAY_HDR_FORMAT];
@@ -1362,8 +1594,30 @@ module tb_egress;
              "%s: expected all-chunks NACK group %0d rank %0d", where, want.group, want.rank));
       end
       if (mon_header[p][`KAY_HDR_CHUNK] != 0 || fmt != 0 || count != 0 ||
-          flags != (8'd1 << `KAY_FLAG_ALL_CHUNKS) || mon_beats[p] != 0 || epoch != want.epoch) begin
+          flags != (8'd1 << `KAY_FLAG_ALL_CHUNKS) || mon_beats[p] != 0 || epoch != want.epoch ||
+          held || link_gen != 0) begin
         fail({where, ": all-chunks NACK with chunk, format, count, other flags, epoch or payload"});
+      end
+      return;
+    end
+
+    // Bits 82:80 are zero in every reply and copy
+    if ((opcode == `KAY_OP_ACK || opcode == `KAY_OP_NACK_BUSY || opcode == `KAY_OP_NACK_DRAIN ||
+         opcode == `KAY_OP_STATUS) && (held || link_gen != 0)) begin
+      fail({where, ": held flag or link generation in a reply or status packet"});
+    end
+
+    // Acknowledgement copies, in the order of their decisions
+    if (opcode == `KAY_OP_ACK && mirror_q[p].size() != 0 &&
+        mon_header[p][`KAY_HDR_GROUP] == mirror_q[p][0].group &&
+        mon_header[p][`KAY_HDR_CHUNK] == mirror_q[p][0].chunk &&
+        mon_header[p][`KAY_HDR_RANK] == mirror_q[p][0].rank) begin
+      want = mirror_q[p].pop_front();
+      seen_mirror[p]++;
+      check_reduce(where, reduce, out_fmt, coll, want, HK_ACK);
+      if (epoch != want.epoch || fmt != 0 || count != 0 || flags != 0 || mon_beats[p] != 0 ||
+          mon_user[p]) begin
+        fail({where, ": acknowledgement copy with another epoch, format, count, flags or payload"});
       end
       return;
     end
@@ -1377,7 +1631,7 @@ module tb_egress;
          mon_header[p][`KAY_HDR_GROUP] == nack_q[p][0].group &&
          mon_header[p][`KAY_HDR_CHUNK] == nack_q[p][0].chunk &&
          mon_header[p][`KAY_HDR_RANK] == nack_q[p][0].rank && epoch == nack_q[p][0].epoch &&
-         reduce == nack_q[p][0].reduce && coll == nack_q[p][0].coll)) begin
+         reduce == nack_q[p][0].reduce && coll == nack_q[p][0].coll && !held)) begin
       int header_kind;
       case (opcode)
         `KAY_OP_ACK: begin
@@ -1509,6 +1763,19 @@ module tb_egress;
            ));
       return;
     end
+    if (held != want.held || link_gen != want.link_gen) begin
+      fail($sformatf(
+           "%s: held %0d link generation %0d, expected %0d and %0d",
+           where,
+           held,
+           link_gen,
+           want.held,
+           want.link_gen
+           ));
+      return;
+    end
+    if (opcode == `KAY_OP_NACK_ABORT && held) held_seen[p]++;
+    if (opcode == `KAY_OP_CONTRIB && link_gen != 0) link_gen_seen[p]++;
 
     if (opcode == `KAY_OP_NACK_ABORT) begin
       seen_abort[p]++;
@@ -1631,8 +1898,8 @@ module tb_egress;
             // Header beat
             if (mon_first_header[p] < 0) mon_first_header[p] = cycle;
             if (keep != '1) fail($sformatf("port %0d: header tkeep %h", p, keep));
-            if (data[DATA_W-1:80] != '0) fail($sformatf("port %0d: header upper bits set", p));
-            mon_header[p] = data[79:0];
+            if (data[DATA_W-1:83] != '0) fail($sformatf("port %0d: header upper bits set", p));
+            mon_header[p] = data[82:0];
             mon_beats[p]  = 0;
             mon_user[p]   = 1'b0;
             mon_bytes[p].delete();
@@ -1766,7 +2033,7 @@ module tb_egress;
     for (int p = 0; p < PORTS; p++) begin
       if (expect_q[p].size() != 0 || nack_q[p].size() != 0 || busy_q[p].size() != 0 ||
           child_q[p].size() != 0 || partial_q[p].size() != 0 || status_q[p].size() != 0 ||
-          mon_inside[p])
+          mirror_q[p].size() != 0 || mon_inside[p])
         return 1'b1;
     end
     return slots_in_use != 0 || model_mark != '0 || dec_q.size() != 0;
@@ -1852,7 +2119,8 @@ module tb_egress;
              expect_all_chunks[p]
              ));
       end
-      if (seen_ack[p] != expect_ack[p] || ev_ack_count[p] != expect_ack[p] ||
+      if (seen_ack[p] != expect_ack[p] || ev_ack_count[p] != expect_ack[p] + expect_mirror[p] ||
+          seen_mirror[p] != expect_mirror[p] ||
           seen_replay[p] != expect_replay[p] || ev_replay_count[p] != expect_replay[p] ||
           seen_partial[p] != expect_partial[p] || ev_partial_count[p] != expect_partial[p] ||
           seen_status[p] != expect_status[p] || ev_status_count[p] != expect_status[p]) begin
@@ -1925,6 +2193,9 @@ module tb_egress;
       status_q[p].delete();
       nack_q[p].delete();
       busy_q[p].delete();
+      mirror_q[p].delete();
+      expect_mirror[p]     = 0;
+      seen_mirror[p]       = 0;
       mon_inside[p]        = 1'b0;
       credits[p]           = 8;
       expect_result[p]     = 0;
@@ -2012,6 +2283,44 @@ module tb_egress;
       end
     end
   endtask
+
+  // No request waiting or in the replicator's request stage
+  task automatic settle();
+    while (rep_q.size() != 0 || rep_valid) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // A port-bit write in the very cycle that the replicator takes a request
+  // of the group, which the request must already follow
+  int forward_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rep_valid && rep_ready && pbit_wr_valid && pbit_wr_group == rep_group) begin
+      forward_hits++;
+    end
+  end
+
+  task automatic send_with_bits(input int kind, input int g, input bit [PORTS-1:0] bits);
+    settle();
+    hold_requests = 1'b1;
+    group_bits[g] = bits;
+    send_chunk(kind, g, $urandom_range(ds_count.size() - 1), ERR_NONE, '1, 1'b0, -1, 1'b0, '0,
+               group_children[g]);
+    @(negedge clk);
+    hold_requests = 1'b0;
+    @(posedge clk);
+    pbit_wr_valid <= 1'b1;
+    pbit_wr_group <= group_id[g];
+    pbit_wr_bits  <= bits;
+    @(posedge clk);
+    pbit_wr_valid <= 1'b0;
+  endtask
+
+  function automatic bit [MM-1:0] random_ranks();
+    bit [63:0] wide;
+    wide = {$urandom, $urandom};
+    return wide[MM-1:0];
+  endfunction
 
   initial begin : main
     string path;
@@ -2433,6 +2742,116 @@ module tb_egress;
       if (status_pending != '0) fail("status still pending after every status packet left");
     end
 
+    // Second ports. A set port bit moves a child's results, aborts and
+    // replays to its second port, and an item already queued stays where it
+    // is. A partial leaves on the uplink named, with its link generation.
+    // Abort NACKs carry the held flag to children only, after the members'
+    // NACKs. A busy mark on a second port answers the child of its port.
+    // Acknowledgement copies go out beside the replies, a moved
+    // acknowledgement only as its copy, and a copy that finds the queue full
+    // is dropped.
+    begin
+      int dropped_before;
+      int queued_before;
+      set_ready(100);
+      for (int round = 0; round < 4; round++) begin
+        settle();
+        write_bits(G_ALT, PORTS'(round));
+        send_chunk(`KAY_WORK_RESULT, G_ALT, round, ERR_NONE);
+        send_chunk(`KAY_WORK_ABORT, G_ALT, 0, ERR_NONE, '1, 1'b0, -1, 1'b0, '0,
+                   round[0] ? group_children[G_ALT] : random_ranks());
+        send_chunk(`KAY_WORK_ABORT, G_ALT, 0, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '1);
+        send_chunk(`KAY_WORK_REPLAY, G_ALT, round + 4, ERR_NONE);
+        send_chunk(`KAY_WORK_ABORT, G_TREE, 0, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, random_ranks());
+        drain("second ports");
+      end
+
+      // A port-bit write in the cycle of the request's read
+      send_with_bits(`KAY_WORK_RESULT, G_ALT, PORTS'(1));
+      send_with_bits(`KAY_WORK_ABORT, G_ALT, PORTS'(0));
+      send_with_bits(`KAY_WORK_REPLAY, G_ALT, PORTS'(3));
+      drain("port bits with the read");
+
+      // An item waiting on port 0 stays there when its child moves
+      write_bits(G_ALT, '0);
+      ready_pct[0] = 0;
+      queued_before = items_moved;
+      send_chunk(`KAY_WORK_RESULT, G_ALT, 1, ERR_NONE);
+      settle();
+      write_bits(G_ALT, PORTS'(1));
+      send_chunk(`KAY_WORK_RESULT, G_ALT, 2, ERR_NONE);
+      repeat (100) @(posedge clk);
+      if (items_moved != queued_before + 1 || expect_q[PORTS-1].size() + child_q[PORTS-1].size() != 0
+          || child_q[0].size() == 0) begin
+        fail("second ports: the moved result did not pass the one held on port 0");
+      end
+      ready_pct[0] = 100;
+      drain("held item stays");
+
+      // Partials on either uplink, with every link generation
+      for (int n = 0; n < 8; n++) begin
+        send_chunk(`KAY_WORK_PARTIAL, G_LEAF2, n % 4, ERR_NONE, '1, 1'b0, -1, n[0], 2'(n >> 1));
+      end
+      drain("partials on either uplink");
+
+      // Busy marks on second ports and on the ports they stand for
+      for (int p = 0; p < PORTS; p++) defer(p, G_ALT, `KAY_RSN_BUSY);
+      drain("busy marks on second ports");
+
+      // Acknowledgement copies, moved acknowledgements and uncredited copies
+      for (int n = 0; n < 6; n++) begin
+        decide(n % PORTS, `KAY_RSN_REACK, 1'b1, `KAY_OP_RESULT, 1'b0, 1'b1, (n + 1) % PORTS);
+        decide(n % PORTS, `KAY_RSN_ACCEPTED, 1'b1, `KAY_OP_RESULT, 1'b0, 1'b1, (n + 1) % PORTS, 1'b1);
+        decide(n % PORTS, `KAY_RSN_ACCEPTED, 1'b1, `KAY_OP_RESULT);
+        decide(n % PORTS, `KAY_RSN_REACK, 1'b0, `KAY_OP_RESULT, 1'b0, 1'b1, n % PORTS);
+        repeat (6) @(posedge clk);
+      end
+      drain("acknowledgement copies");
+
+      // Copies to a held port fill its queue, and the rest are dropped
+      ready_pct[0] = 0;
+      repeat (4) @(posedge clk);
+      dropped_before = mirror_dropped;
+      for (int n = 0; n < 10; n++) begin
+        decide(1 % PORTS, `KAY_RSN_ACCEPTED, 1'b1, `KAY_OP_RESULT, 1'b0, 1'b1, 0, 1'b1);
+      end
+      repeat (40) @(posedge clk);
+      if (mirror_dropped == dropped_before || mirror_q[0].size() < 2) begin
+        fail($sformatf("second ports: %0d copies dropped and %0d queued at a held port",
+                       mirror_dropped - dropped_before, mirror_q[0].size()));
+      end
+      ready_pct[0] = 100;
+      drain("acknowledgement copies at a held port");
+
+      // Random port bits between requests, with backpressure and refusals
+      nack_rate = 6;
+      for (int p = 0; p < PORTS; p++) ready_pct[p] = 40 + $urandom_range(60);
+      for (int n = 0; n < 40; n++) begin
+        int kind;
+        if (n % 4 == 0) begin
+          settle();
+          write_bits(G_ALT, PORTS'($urandom));
+        end
+        case ($urandom_range(2))
+          0: kind = `KAY_WORK_RESULT;
+          1: kind = `KAY_WORK_ABORT;
+          default: kind = `KAY_WORK_REPLAY;
+        endcase
+        send_chunk(kind, G_ALT, $urandom_range(ds_count.size() - 1), ERR_NONE, random_ranks(),
+                   1'b0, -1, 1'b0, '0, random_ranks());
+        if ($urandom_range(3) == 0) defer($urandom_range(PORTS - 1), G_ALT, `KAY_RSN_BUSY);
+      end
+      nack_hold = 1'b1;
+      drain("random port bits");
+      nack_rate = 0;
+      nack_hold = 1'b0;
+      set_ready(100);
+      // Events of the last packets pulse after the drain
+      repeat (4) @(posedge clk);
+      $display("second ports: %0d items moved, %0d held aborts, %0d copies queued, %0d dropped",
+               items_moved, held_items, mirror_taken, mirror_dropped);
+    end
+
     // Reset in mid-traffic, quiet outputs while it lasts, then a LOAD, a
     // completion request, an acknowledgement and a refusal in the first
     // cycle after it
@@ -2502,6 +2921,31 @@ module tb_egress;
     repeat (10) @(posedge clk);
     check_totals("end");
     if (empty_serves == 0) fail("no group mark was served on a port without members");
+    if (items_moved == 0 || held_items == 0 || alt_serves == 0 || mirror_dropped == 0 ||
+        forward_hits < 3) begin
+      fail($sformatf(
+           "second ports: %0d moved items, %0d held aborts, %0d serves on second ports, %0d copies dropped, %0d writes with a read",
+           items_moved,
+           held_items,
+           alt_serves,
+           mirror_dropped,
+           forward_hits
+           ));
+    end
+    begin
+      int held_total;
+      int gen_total;
+      held_total = 0;
+      gen_total  = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        held_total += held_seen[p];
+        gen_total += link_gen_seen[p];
+      end
+      if (held_total == 0 || gen_total == 0) begin
+        fail($sformatf("%0d abort NACKs with the held flag, %0d partials with a link generation",
+                       held_total, gen_total));
+      end
+    end
     foreach (reduce_seen[code]) begin
       if (!(code inside {OPERATORS}) && reduce_seen[code] != 0) begin
         fail($sformatf("%0d packets with operator code %0d", reduce_seen[code], code));
