@@ -52,6 +52,10 @@ module kay_ingress #(
     input  wire [                    `KAY_TIMEOUT_W-1:0] lk_timeout,
     input  wire [                     `KAY_REDUCE_W-1:0] lk_reduce,
     input  wire [                       `KAY_COLL_W-1:0] lk_coll,
+    input  wire [                       `KAY_PORT_W-1:0] lk_parent2_port,
+    input  wire                                          lk_parent2_en,
+    input  wire                                          lk_alt_valid,
+    input  wire [                       `KAY_PORT_W-1:0] lk_alt_of,
     input  wire                                          pb_alloc_avail,
     input  wire [                   `KAY_PB_BLOCK_W-1:0] pb_alloc_block,
     output wire                                          pb_alloc_en,
@@ -89,6 +93,13 @@ module kay_ingress #(
     output wire [                       `KAY_COLL_W-1:0] desc_coll,
     output wire [                       `KAY_RANK_W-1:0] desc_owner,
     output wire [                     `KAY_REASON_W-1:0] desc_fault,
+    output wire [                       `KAY_PORT_W-1:0] desc_parent_port,
+    output wire [                       `KAY_PORT_W-1:0] desc_parent2_port,
+    output wire                                          desc_parent2_en,
+    output wire                                          desc_held,
+    output wire [                   `KAY_LINK_GEN_W-1:0] desc_link_gen,
+    output wire                                          desc_link,
+    output wire [                       `KAY_PORT_W-1:0] desc_link_port,
     output wire                                          rec_valid,
     output wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks,
     output wire [                      `KAY_COUNT_W-1:0] rec_count,
@@ -408,6 +419,8 @@ module kay_ingress #(
   reg entry_down_reg[0:PENDING-1];
   reg entry_ecc_flag_reg[0:PENDING-1];
   reg entry_range_flag_reg[0:PENDING-1];
+  reg entry_held_reg[0:PENDING-1];
+  reg [`KAY_LINK_GEN_W-1:0] entry_link_gen_reg[0:PENDING-1];
 
   reg [PENDING-1:0] entry_complete_reg;
   reg entry_errored_reg[0:PENDING-1];
@@ -442,6 +455,11 @@ module kay_ingress #(
   reg entry_gather_reg[0:PENDING-1];
   reg [`KAY_RANK_W-1:0] entry_owner_reg[0:PENDING-1];
   reg entry_owner_ok_reg[0:PENDING-1];
+  reg [`KAY_PORT_W-1:0] entry_parent_port_reg[0:PENDING-1];
+  reg [`KAY_PORT_W-1:0] entry_parent2_port_reg[0:PENDING-1];
+  reg entry_parent2_en_reg[0:PENDING-1];
+  reg entry_link_reg[0:PENDING-1];
+  reg [`KAY_PORT_W-1:0] entry_link_port_reg[0:PENDING-1];
 
   reg [PTR_W-1:0] req_ptr_reg;
   reg [PTR_W-1:0] resp_ptr_reg;
@@ -477,6 +495,8 @@ module kay_ingress #(
       entry_down_reg[tail] <= header_down;
       entry_ecc_flag_reg[tail] <= header_ecc_flag;
       entry_range_flag_reg[tail] <= header_range_flag;
+      entry_held_reg[tail] <= beat_data_reg[`KAY_HDR_HELD];
+      entry_link_gen_reg[tail] <= beat_data_reg[`KAY_HDR_LINK_GEN];
     end
   end
 
@@ -543,9 +563,13 @@ module kay_ingress #(
   wire       known = lk_group_valid && (!resp_tree || epoch_ok);
 
   // The parent answers for the engine's own rank in its group, on the parent
-  // port only
+  // port or the enabled second parent port. A child engine's packets may
+  // also come on the second port of its own port, whose members the lookup
+  // then adds to this port's.
   wire       member_ok = |(rank_select & lk_members & lk_port_members);
-  wire       uplink_ok = (resp_rank == {2'b00, lk_uplink_rank}) && (lk_parent_port == THIS_PORT);
+  wire       parent_here = (lk_parent_port == THIS_PORT);
+  wire       parent2_here = lk_parent2_en && (lk_parent2_port == THIS_PORT);
+  wire       uplink_ok = (resp_rank == {2'b00, lk_uplink_rank}) && (parent_here || parent2_here);
   wire       rank_ok = resp_down ? uplink_ok : member_ok;
 
   // Members send contributions only, child engines contributions and
@@ -610,6 +634,11 @@ module kay_ingress #(
       entry_member_count_reg[resp] <= member_count;
       entry_coll_reg[resp]         <= lk_coll;
       entry_gather_reg[resp]       <= gather;
+      entry_parent_port_reg[resp]  <= lk_parent_port;
+      entry_parent2_port_reg[resp] <= lk_parent2_port;
+      entry_parent2_en_reg[resp]   <= lk_parent2_en;
+      entry_link_reg[resp]         <= lk_alt_valid;
+      entry_link_port_reg[resp]    <= lk_alt_valid ? lk_alt_of : THIS_PORT;
     end
   end
 
@@ -794,6 +823,15 @@ module kay_ingress #(
   assign desc_reduce = entry_reduce_reg[head];
   assign desc_coll = entry_coll_reg[head];
   assign desc_owner = entry_owner_reg[head];
+
+  // Second tree fields
+  assign desc_parent_port = entry_parent_port_reg[head];
+  assign desc_parent2_port = entry_parent2_port_reg[head];
+  assign desc_parent2_en = entry_parent2_en_reg[head];
+  assign desc_held = entry_held_reg[head];
+  assign desc_link_gen = entry_link_gen_reg[head];
+  assign desc_link = entry_link_reg[head];
+  assign desc_link_port = entry_link_port_reg[head];
 
   // A partial for the parent is neither scaled nor checked for overflow
   // here. The parent's result is checked when it is written.

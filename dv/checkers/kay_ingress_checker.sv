@@ -40,6 +40,11 @@ module kay_ingress_checker #(
     input logic [                       `KAY_COLL_W-1:0] desc_coll,
     input logic [                       `KAY_RANK_W-1:0] desc_owner,
     input logic [                     `KAY_REASON_W-1:0] desc_fault,
+    input logic [                       `KAY_PORT_W-1:0] desc_parent_port,
+    input logic [                       `KAY_PORT_W-1:0] desc_parent2_port,
+    input logic                                          desc_parent2_en,
+    input logic                                          desc_link,
+    input logic [                       `KAY_PORT_W-1:0] desc_link_port,
     input logic [                     `KAY_REDUCE_W-1:0] rec_reduce,
     input logic [                    `KAY_MEMBERS_W-1:0] rec_member_count,
     input logic                                          format_match,
@@ -459,6 +464,35 @@ module kay_ingress_checker #(
   a_fault_clean_header :
   assert property (desc_valid && desc_fault != `KAY_RSN_ACCEPTED |-> !header_user[head])
   else $error("ingress %0d: fault descriptor for a header beat with tuser", PORT_INDEX);
+
+  // ==========================================================================
+  // Second tree
+  // ==========================================================================
+
+  localparam logic [`KAY_PORT_W-1:0] THIS_PORT = `KAY_PORT_W'(PORT_INDEX);
+
+  wire desc_down = desc_opcode inside {`KAY_OP_RESULT, `KAY_OP_NACK_BUSY, `KAY_OP_NACK_ABORT,
+                                       `KAY_OP_NACK_DRAIN};
+  wire on_second_parent = desc_parent2_en && (desc_parent2_port == THIS_PORT);
+
+  // The parent's packets pass on the parent port or the enabled second one
+  a_parent_port :
+  assert property (desc_valid && desc_down |-> desc_parent_port == THIS_PORT || on_second_parent)
+  else $error("ingress %0d: packet from the parent passed on another port", PORT_INDEX);
+
+  // A packet that did not come by a second port names this port
+  a_link_port :
+  assert property (desc_valid && !desc_link |-> desc_link_port == THIS_PORT)
+  else $error("ingress %0d: first-link packet names port %0d", PORT_INDEX,
+              $sampled(desc_link_port));
+
+  c_child_on_second_port :
+  cover property (desc_valid && desc_ready && desc_link && desc_child &&
+                  desc_opcode == `KAY_OP_CONTRIB);
+
+  c_parent_on_second_port :
+  cover property (desc_valid && desc_ready && desc_down && on_second_parent &&
+                  desc_parent_port != THIS_PORT);
 
   // ==========================================================================
   // Cover points

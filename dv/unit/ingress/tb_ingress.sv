@@ -78,6 +78,10 @@ module tb_ingress;
   logic [`KAY_DELAY_W-1:0] lk_retry_delay;
   logic [`KAY_REDUCE_W-1:0] lk_reduce;
   logic [`KAY_COLL_W-1:0] lk_coll;
+  logic [`KAY_PORT_W-1:0] lk_parent2_port;
+  logic lk_parent2_en;
+  logic lk_alt_valid;
+  logic [`KAY_PORT_W-1:0] lk_alt_of;
   wire req_down;
 
   wire pb_alloc_avail;
@@ -124,6 +128,13 @@ module tb_ingress;
   wire [`KAY_COLL_W-1:0] desc_coll;
   wire [`KAY_RANK_W-1:0] desc_owner;
   wire [`KAY_REASON_W-1:0] desc_fault;
+  wire [`KAY_PORT_W-1:0] desc_parent_port;
+  wire [`KAY_PORT_W-1:0] desc_parent2_port;
+  wire desc_parent2_en;
+  wire desc_held;
+  wire [`KAY_LINK_GEN_W-1:0] desc_link_gen;
+  wire desc_link;
+  wire [`KAY_PORT_W-1:0] desc_link_port;
   wire rec_valid;
   wire [`KAY_PB_PKT_BLOCKS*`KAY_PB_BLOCK_W-1:0] rec_blocks;
   wire [`KAY_COUNT_W-1:0] rec_count;
@@ -206,6 +217,10 @@ module tb_ingress;
       .lk_retry_delay   (lk_retry_delay),
       .lk_reduce        (lk_reduce),
       .lk_coll          (lk_coll),
+      .lk_parent2_port  (lk_parent2_port),
+      .lk_parent2_en    (lk_parent2_en),
+      .lk_alt_valid     (lk_alt_valid),
+      .lk_alt_of        (lk_alt_of),
       .pb_alloc_avail   (pb_alloc_avail),
       .pb_alloc_block   (pb_alloc_block),
       .pb_alloc_en      (pb_alloc_en),
@@ -243,6 +258,13 @@ module tb_ingress;
       .desc_coll        (desc_coll),
       .desc_owner       (desc_owner),
       .desc_fault       (desc_fault),
+      .desc_parent_port (desc_parent_port),
+      .desc_parent2_port(desc_parent2_port),
+      .desc_parent2_en  (desc_parent2_en),
+      .desc_held        (desc_held),
+      .desc_link_gen    (desc_link_gen),
+      .desc_link        (desc_link),
+      .desc_link_port   (desc_link_port),
       .rec_valid        (rec_valid),
       .rec_blocks       (rec_blocks),
       .rec_count        (rec_count),
@@ -332,6 +354,13 @@ module tb_ingress;
     bit [`KAY_DELAY_W-1:0]   retry_delay;
     bit [`KAY_REDUCE_W-1:0]  reduce;
     bit [`KAY_COLL_W-1:0]    coll;
+    bit [`KAY_PORT_W-1:0]    parent2_port;
+    bit                      parent2_en;
+    // Per arrival port: whether it is the second port of a port p, that p,
+    // and the members of p
+    bit                      alt_valid[ARB_PORTS];
+    bit [`KAY_PORT_W-1:0]    alt_of[ARB_PORTS];
+    bit [MAX_MEMBERS-1:0]    alt_members[ARB_PORTS];
   } context_t;
 
   context_t contexts[`KAY_GROUPS];
@@ -364,7 +393,14 @@ module tb_ingress;
   localparam int SCATTER_GROUP = 15;
   localparam int GATHER_ONE_GROUP = 16;
   localparam int GATHER_FULL_GROUP = 17;
-  localparam int LAST_FIXED_GROUP = GATHER_FULL_GROUP;
+  localparam int ALT_ROOT_GROUP = 18;
+  localparam int SECOND_LEAF_GROUP = 19;
+  localparam int SECOND_OFF_GROUP = 20;
+  localparam int SECOND_ELSE_GROUP = 21;
+  localparam int LAST_FIXED_GROUP = SECOND_ELSE_GROUP;
+  localparam int SECOND_UPLINK = 205;
+  localparam int SECOND_OFF_UPLINK = 206;
+  localparam int SECOND_ELSE_UPLINK = 207;
   localparam int GATHER_MEMBERS = (MAX_MEMBERS < 5) ? MAX_MEMBERS : 5;
   localparam int SCATTER_MEMBERS = (MAX_MEMBERS < 3) ? MAX_MEMBERS : 3;
 
@@ -422,6 +458,13 @@ module tb_ingress;
       entry.retry_delay = $urandom;
       entry.reduce = OPERATORS[$urandom_range(3)];
       entry.coll = `KAY_COLL_ALLREDUCE;
+      entry.parent2_port = '0;
+      entry.parent2_en = 1'b0;
+      for (int port = 0; port < ARB_PORTS; port++) begin
+        entry.alt_valid[port] = 1'b0;
+        entry.alt_of[port] = '0;
+        entry.alt_members[port] = '0;
+      end
       contexts[group] = entry;
       uplink_valid[group] = 1'b0;
       uplink_local[group] = '0;
@@ -528,6 +571,44 @@ module tb_ingress;
     contexts[GATHER_ONE_GROUP] = strided_group(`KAY_COLL_GATHER, 1);
     contexts[GATHER_FULL_GROUP] = strided_group(`KAY_COLL_GATHER, MAX_MEMBERS);
     contexts[GATHER_FULL_GROUP].in_fmt = `KAY_FMT_MX_E5M2;
+
+    // Second tree. A root whose child engine 2 sits on port 5, with this
+    // port as its second port, and leaves whose parent answers on a second
+    // parent port: this one, this one but disabled, and another one.
+    contexts[ALT_ROOT_GROUP] = contexts[ROOT_GROUP];
+    contexts[ALT_ROOT_GROUP].members = '0;
+    contexts[ALT_ROOT_GROUP].members[2:0] = 3'b111;
+    contexts[ALT_ROOT_GROUP].port_members[0] = '0;
+    contexts[ALT_ROOT_GROUP].port_members[1] = '0;
+    contexts[ALT_ROOT_GROUP].port_members[1][1:0] = 2'b11;
+    contexts[ALT_ROOT_GROUP].children = '0;
+    contexts[ALT_ROOT_GROUP].children[2] = 1'b1;
+    contexts[ALT_ROOT_GROUP].alt_valid[0] = 1'b1;
+    contexts[ALT_ROOT_GROUP].alt_of[0] = 3'd5;
+    contexts[ALT_ROOT_GROUP].alt_members[0] = '0;
+    contexts[ALT_ROOT_GROUP].alt_members[0][2] = 1'b1;
+    contexts[ALT_ROOT_GROUP].epoch = 11;
+
+    contexts[SECOND_LEAF_GROUP] = contexts[LEAF_GROUP];
+    contexts[SECOND_LEAF_GROUP].parent_port = 1;
+    contexts[SECOND_LEAF_GROUP].parent2_port = 0;
+    contexts[SECOND_LEAF_GROUP].parent2_en = 1'b1;
+    contexts[SECOND_LEAF_GROUP].uplink_group = SECOND_UPLINK;
+    contexts[SECOND_LEAF_GROUP].uplink_rank = 2;
+    contexts[SECOND_LEAF_GROUP].epoch = 12;
+    contexts[SECOND_OFF_GROUP] = contexts[SECOND_LEAF_GROUP];
+    contexts[SECOND_OFF_GROUP].parent2_en = 1'b0;
+    contexts[SECOND_OFF_GROUP].uplink_group = SECOND_OFF_UPLINK;
+    contexts[SECOND_ELSE_GROUP] = contexts[SECOND_LEAF_GROUP];
+    contexts[SECOND_ELSE_GROUP].parent_port = 2;
+    contexts[SECOND_ELSE_GROUP].parent2_port = 3;
+    contexts[SECOND_ELSE_GROUP].uplink_group = SECOND_ELSE_UPLINK;
+    uplink_valid[SECOND_UPLINK] = 1'b1;
+    uplink_local[SECOND_UPLINK] = SECOND_LEAF_GROUP;
+    uplink_valid[SECOND_OFF_UPLINK] = 1'b1;
+    uplink_local[SECOND_OFF_UPLINK] = SECOND_OFF_GROUP;
+    uplink_valid[SECOND_ELSE_UPLINK] = 1'b1;
+    uplink_local[SECOND_ELSE_UPLINK] = SECOND_ELSE_GROUP;
 
     for (int group = 0; group <= LAST_FIXED_GROUP; group++) begin
       contexts[group].member_count = $countones(contexts[group].members);
@@ -637,7 +718,12 @@ module tb_ingress;
     lk_draining = entry.draining;
     lk_generation = entry.generation;
     lk_members = entry.members;
-    lk_port_members = entry.port_members[answer.port%ARB_PORTS];
+    lk_port_members = entry.port_members[answer.port%ARB_PORTS] |
+        (entry.alt_valid[answer.port%ARB_PORTS] ? entry.alt_members[answer.port%ARB_PORTS] : '0);
+    lk_parent2_port = entry.parent2_port;
+    lk_parent2_en = entry.parent2_en;
+    lk_alt_valid = entry.alt_valid[answer.port%ARB_PORTS];
+    lk_alt_of = entry.alt_of[answer.port%ARB_PORTS];
     lk_children = entry.children;
     lk_role = entry.role;
     lk_parent_port = entry.parent_port;
@@ -742,6 +828,8 @@ module tb_ingress;
     bit [2:0]  reduce;
     bit [2:0]  out_fmt;
     bit [1:0]  coll;
+    bit        held;
+    bit [1:0]  link_gen;
     int        beats;
     bit        header_keep_bad;
     int        keep_beat;
@@ -797,6 +885,8 @@ module tb_ingress;
     packet.reduce = contexts[group].reduce;
     packet.out_fmt = $urandom;
     packet.coll = contexts[group].coll;
+    packet.held = 1'b0;
+    packet.link_gen = 2'd0;
     packet.beats = declared_beats(packet.format, count);
     packet.header_keep_bad = 1'b0;
     packet.keep_beat = -1;
@@ -873,6 +963,8 @@ module tb_ingress;
     beat.data[`KAY_HDR_REDUCE] = packet.reduce;
     beat.data[`KAY_HDR_OUT_FMT] = packet.out_fmt;
     beat.data[`KAY_HDR_COLL] = packet.coll;
+    beat.data[`KAY_HDR_HELD] = packet.held;
+    beat.data[`KAY_HDR_LINK_GEN] = packet.link_gen;
     beat.keep = '1;
     if (packet.header_keep_least) begin
       beat.keep[LANES-1:16] = '0;
@@ -938,6 +1030,8 @@ module tb_ingress;
     bit [2:0]               reduce;
     bit [2:0]               out_fmt;
     bit [1:0]               coll;
+    bit                     held;
+    bit [1:0]               link_gen;
     bit                     child;
     int                     local_group;
     int                     stored;
@@ -987,6 +1081,8 @@ module tb_ingress;
     result.reduce = header[`KAY_HDR_REDUCE];
     result.out_fmt = header[`KAY_HDR_OUT_FMT];
     result.coll = header[`KAY_HDR_COLL];
+    result.held = header[`KAY_HDR_HELD];
+    result.link_gen = header[`KAY_HDR_LINK_GEN];
     epoch = header[`KAY_HDR_EPOCH];
     header_only = opcode_header_only(result.opcode);
     down = opcode_down(result.opcode);
@@ -1043,12 +1139,16 @@ module tb_ingress;
 
     unknown = (local_group < 0) || ((down || result.child) && (epoch != entry.epoch));
 
+    // The parent answers on its port or the enabled second one, and a child
+    // engine may send on the second port of its own port
     if (down) begin
-      rank_bad = (result.rank != entry.uplink_rank) || (entry.parent_port != 0);
+      rank_bad = (result.rank != entry.uplink_rank) ||
+          !((entry.parent_port == 0) || (entry.parent2_en && entry.parent2_port == 0));
     end else begin
       rank_bad = (result.rank >= MAX_MEMBERS);
       if (!rank_bad) begin
-        rank_bad = !entry.members[result.rank] || !entry.port_members[0][result.rank];
+        rank_bad = !entry.members[result.rank] || !(entry.port_members[0][result.rank] ||
+            (entry.alt_valid[0] && entry.alt_members[0][result.rank]));
       end
     end
     // A contribution to an all-gather chunk comes from its owner only
@@ -1214,6 +1314,8 @@ module tb_ingress;
   int faults_uncredited = 0;
   int range_records = 0;
   int side_words_read = 0;
+  int links_accepted = 0;
+  int second_parent_accepted = 0;
 
   always @(posedge clk) begin
     cycle++;
@@ -1291,6 +1393,20 @@ module tb_ingress;
         desc_out_fmt !== want.entry.out_fmt || desc_out_scale !== want.entry.out_scale ||
         desc_sat_policy !== want.entry.sat_policy) begin
       fail($sformatf("descriptor context fields differ for group %0d", want.group));
+    end
+    if (desc_parent_port !== want.entry.parent_port ||
+        desc_parent2_port !== want.entry.parent2_port ||
+        desc_parent2_en !== want.entry.parent2_en || desc_held !== want.held ||
+        desc_link_gen !== want.link_gen || desc_link !== want.entry.alt_valid[0] ||
+        desc_link_port !== (want.entry.alt_valid[0] ? want.entry.alt_of[0] : 3'd0)) begin
+      fail($sformatf(
+           "second tree fields parent %0d/%0d/%b held %b gen %0d link %b port %0d for group %0d",
+           desc_parent_port, desc_parent2_port, desc_parent2_en, desc_held, desc_link_gen,
+           desc_link, desc_link_port, want.local_group));
+    end
+    if (desc_link) links_accepted++;
+    if (desc_parent2_en && desc_parent2_port == 0 && desc_parent_port != 0) begin
+      second_parent_accepted++;
     end
     if (desc_reduce !== want.entry.reduce || rec_reduce !== want.entry.reduce) begin
       fail($sformatf("operator %0d in the descriptor and %0d in the record, expected %0d",
@@ -2841,6 +2957,62 @@ module tb_ingress;
     end
   endtask
 
+  // Step 9: the second tree. A child engine's packets on the second port of
+  // its port, the parent's on the second parent port, and the held flag and
+  // link generation passed on from every header.
+  task automatic step_links();
+    packet_t packet;
+    int rank_before;
+    int links_before;
+    int second_before;
+    int accepted_before;
+    rank_before = reason_seen[`KAY_RSN_RANK];
+    links_before = links_accepted;
+    second_before = second_parent_accepted;
+    accepted_before = accepted_total;
+
+    packet = child_packet(ALT_ROOT_GROUP, 2, `KAY_OP_CONTRIB, LANES * 2);
+    packet.link_gen = 2'd3;
+    send_packet(packet);
+    packet = child_packet(ALT_ROOT_GROUP, 2, `KAY_OP_ACK, 0);
+    packet.held = 1'b1;
+    packet.link_gen = 2'd1;
+    send_packet(packet);
+    send_packet(good_packet(ALT_ROOT_GROUP, 0, LANES));
+
+    packet = parent_packet(SECOND_LEAF_GROUP, `KAY_OP_RESULT, LANES + 1);
+    packet.link_gen = 2'd2;
+    send_packet(packet);
+    packet = parent_packet(SECOND_LEAF_GROUP, `KAY_OP_NACK_ABORT, 0);
+    packet.held = 1'b1;
+    send_packet(packet);
+    send_packet(parent_packet(SECOND_OFF_GROUP, `KAY_OP_RESULT, LANES));
+    send_packet(parent_packet(SECOND_ELSE_GROUP, `KAY_OP_NACK_BUSY, 0));
+
+    packet = parent_packet(LEAF_GROUP, `KAY_OP_RESULT, LANES);
+    packet.held = 1'b1;
+    packet.link_gen = 2'd3;
+    send_packet(packet);
+    packet = good_packet(1, 0, LANES);
+    packet.held = 1'b1;
+    packet.link_gen = 2'd2;
+    send_packet(packet);
+
+    drain("links");
+    check_idle("links");
+    if (accepted_total - accepted_before != 6) begin
+      fail($sformatf("%0d second tree packets accepted, expected 6",
+                     accepted_total - accepted_before));
+    end
+    if (reason_seen[`KAY_RSN_RANK] - rank_before != 3) begin
+      fail($sformatf("%0d second tree rank drops, expected 3",
+                     reason_seen[`KAY_RSN_RANK] - rank_before));
+    end
+    if (links_accepted - links_before != 2 || second_parent_accepted - second_before != 2) begin
+      fail("packets on a second port not passed as such");
+    end
+  endtask
+
   // ==========================================================================
   // Main sequence
   // ==========================================================================
@@ -2876,6 +3048,7 @@ module tb_ingress;
     other_enable = 1'b0;
     lookup_ready_percent = 100;
     step_random(300);
+    step_links();
 
     $display("packets judged %0d, accepted %0d, dropped %0d, beats %0d", descriptors + drops,
              accepted_total, drops, beats_accepted);
