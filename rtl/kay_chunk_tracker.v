@@ -11,107 +11,129 @@ module kay_chunk_tracker #(
     parameter SLOTS       = 64,
     parameter MAX_MEMBERS = 64
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
+    input  wire                             clk,
+    input  wire                             rst_n,
     // Descriptors
-    input  wire [               PORTS-1:0] desc_valid,
-    output wire [               PORTS-1:0] desc_ready,
-    input  wire [             PORTS*4-1:0] desc_opcode,
-    input  wire [  PORTS*`KAY_GROUP_W-1:0] desc_group,
-    input  wire [  PORTS*`KAY_CHUNK_W-1:0] desc_chunk,
-    input  wire [   PORTS*`KAY_RANK_W-1:0] desc_rank,
-    input  wire [  PORTS*`KAY_COUNT_W-1:0] desc_count,
-    input  wire [    PORTS*`KAY_GEN_W-1:0] desc_generation,
-    input  wire [   PORTS*MAX_MEMBERS-1:0] desc_members,
-    input  wire [  PORTS*`KAY_QUOTA_W-1:0] desc_quota,
-    input  wire [PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout,
-    input  wire [    PORTS*`KAY_FMT_W-1:0] desc_out_fmt,
-    input  wire [  PORTS*`KAY_SCALE_W-1:0] desc_out_scale,
-    input  wire [               PORTS-1:0] desc_sat_policy,
-    input  wire [               PORTS-1:0] desc_credited,
-    input  wire [  PORTS*`KAY_GROUP_W-1:0] desc_wire_group,
-    input  wire [  PORTS*`KAY_EPOCH_W-1:0] desc_epoch,
-    input  wire [ PORTS*`KAY_REDUCE_W-1:0] desc_reduce,
-    input  wire [   PORTS*`KAY_COLL_W-1:0] desc_coll,
-    input  wire [   PORTS*`KAY_RANK_W-1:0] desc_owner,
-    input  wire [ PORTS*`KAY_REASON_W-1:0] desc_fault,
-    input  wire [               PORTS-1:0] desc_child,
-    input  wire [               PORTS-1:0] desc_ecc_flag,
-    input  wire [             PORTS*2-1:0] desc_role,
-    input  wire [   PORTS*MAX_MEMBERS-1:0] desc_children,
-    input  wire [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout,
-    input  wire [  PORTS*`KAY_RETRY_W-1:0] desc_retry_limit,
-    input  wire [  PORTS*`KAY_DELAY_W-1:0] desc_retry_delay,
+    input  wire [                PORTS-1:0] desc_valid,
+    output wire [                PORTS-1:0] desc_ready,
+    input  wire [              PORTS*4-1:0] desc_opcode,
+    input  wire [   PORTS*`KAY_GROUP_W-1:0] desc_group,
+    input  wire [   PORTS*`KAY_CHUNK_W-1:0] desc_chunk,
+    input  wire [    PORTS*`KAY_RANK_W-1:0] desc_rank,
+    input  wire [   PORTS*`KAY_COUNT_W-1:0] desc_count,
+    input  wire [     PORTS*`KAY_GEN_W-1:0] desc_generation,
+    input  wire [    PORTS*MAX_MEMBERS-1:0] desc_members,
+    input  wire [   PORTS*`KAY_QUOTA_W-1:0] desc_quota,
+    input  wire [ PORTS*`KAY_TIMEOUT_W-1:0] desc_timeout,
+    input  wire [     PORTS*`KAY_FMT_W-1:0] desc_out_fmt,
+    input  wire [   PORTS*`KAY_SCALE_W-1:0] desc_out_scale,
+    input  wire [                PORTS-1:0] desc_sat_policy,
+    input  wire [                PORTS-1:0] desc_credited,
+    input  wire [   PORTS*`KAY_GROUP_W-1:0] desc_wire_group,
+    input  wire [   PORTS*`KAY_EPOCH_W-1:0] desc_epoch,
+    input  wire [  PORTS*`KAY_REDUCE_W-1:0] desc_reduce,
+    input  wire [    PORTS*`KAY_COLL_W-1:0] desc_coll,
+    input  wire [    PORTS*`KAY_RANK_W-1:0] desc_owner,
+    input  wire [  PORTS*`KAY_REASON_W-1:0] desc_fault,
+    input  wire [                PORTS-1:0] desc_child,
+    input  wire [                PORTS-1:0] desc_ecc_flag,
+    input  wire [              PORTS*2-1:0] desc_role,
+    input  wire [    PORTS*MAX_MEMBERS-1:0] desc_children,
+    input  wire [ PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout,
+    input  wire [   PORTS*`KAY_RETRY_W-1:0] desc_retry_limit,
+    input  wire [   PORTS*`KAY_DELAY_W-1:0] desc_retry_delay,
+    input  wire [    PORTS*`KAY_PORT_W-1:0] desc_parent_port,
+    input  wire [    PORTS*`KAY_PORT_W-1:0] desc_parent2_port,
+    input  wire [                PORTS-1:0] desc_parent2_en,
+    input  wire [                PORTS-1:0] desc_held,
+    input  wire [PORTS*`KAY_LINK_GEN_W-1:0] desc_link_gen,
+    input  wire [                PORTS-1:0] desc_link,
+    input  wire [    PORTS*`KAY_PORT_W-1:0] desc_link_port,
+    // Current uplink of every group
+    input  wire [          `KAY_GROUPS-1:0] link_current,
     // Control requests
-    input  wire                            ctl_valid,
-    output wire                            ctl_ready,
-    input  wire                            ctl_op,
-    input  wire [        `KAY_GROUP_W-1:0] ctl_group,
-    input  wire [          `KAY_GEN_W-1:0] ctl_generation,
-    input  wire [        `KAY_CHUNK_W-1:0] ctl_base,
-    output wire                            ctl_done_valid,
-    output wire [        `KAY_GROUP_W-1:0] ctl_done_group,
-    output wire                            freed_valid,
-    output wire [        `KAY_GROUP_W-1:0] freed_group,
+    input  wire                             ctl_valid,
+    output wire                             ctl_ready,
+    input  wire                             ctl_op,
+    input  wire [         `KAY_GROUP_W-1:0] ctl_group,
+    input  wire [           `KAY_GEN_W-1:0] ctl_generation,
+    input  wire [         `KAY_CHUNK_W-1:0] ctl_base,
+    output wire                             ctl_done_valid,
+    output wire [         `KAY_GROUP_W-1:0] ctl_done_group,
+    output wire                             freed_valid,
+    output wire [         `KAY_GROUP_W-1:0] freed_group,
     // Abort requests
-    input  wire                            abreq_valid,
-    output wire                            abreq_ready,
-    input  wire [         `KAY_SLOT_W-1:0] abreq_slot,
-    input  wire [        `KAY_ALLOC_W-1:0] abreq_alloc,
-    input  wire                            abreq_force,
+    input  wire                             abreq_valid,
+    output wire                             abreq_ready,
+    input  wire [          `KAY_SLOT_W-1:0] abreq_slot,
+    input  wire [         `KAY_ALLOC_W-1:0] abreq_alloc,
+    input  wire                             abreq_force,
     // Free requests
-    input  wire                            free_valid,
-    output wire                            free_ready,
-    input  wire [         `KAY_SLOT_W-1:0] free_slot,
-    input  wire [        `KAY_ALLOC_W-1:0] free_alloc,
-    input  wire                            free_completed,
+    input  wire                             free_valid,
+    output wire                             free_ready,
+    input  wire [          `KAY_SLOT_W-1:0] free_slot,
+    input  wire [         `KAY_ALLOC_W-1:0] free_alloc,
+    input  wire                             free_completed,
     // Slot phases from completion
-    input  wire                            phase_valid,
-    input  wire [         `KAY_SLOT_W-1:0] phase_slot,
-    input  wire [        `KAY_ALLOC_W-1:0] phase_alloc,
-    input  wire [                     1:0] phase_state,
+    input  wire                             phase_valid,
+    input  wire [          `KAY_SLOT_W-1:0] phase_slot,
+    input  wire [         `KAY_ALLOC_W-1:0] phase_alloc,
+    input  wire [                      1:0] phase_state,
     // Decisions
-    output wire                            dec_valid,
-    output wire [         `KAY_PORT_W-1:0] dec_port,
-    output wire [       `KAY_REASON_W-1:0] dec_outcome,
-    output wire [         `KAY_SLOT_W-1:0] dec_slot,
-    output wire [        `KAY_ALLOC_W-1:0] dec_alloc,
-    output wire [        `KAY_GROUP_W-1:0] dec_group,
-    output wire [        `KAY_CHUNK_W-1:0] dec_chunk,
-    output wire [         `KAY_RANK_W-1:0] dec_rank,
-    output wire                            dec_credited,
-    output wire [                     3:0] dec_opcode,
-    output wire [        `KAY_GROUP_W-1:0] dec_wire_group,
-    output wire [        `KAY_EPOCH_W-1:0] dec_epoch,
-    output wire [       `KAY_REDUCE_W-1:0] dec_reduce,
-    output wire [         `KAY_COLL_W-1:0] dec_coll,
-    output wire                            dec_fault,
-    output wire                            dec_ecc_flag,
+    output wire                             dec_valid,
+    output wire [          `KAY_PORT_W-1:0] dec_port,
+    output wire [        `KAY_REASON_W-1:0] dec_outcome,
+    output wire [          `KAY_SLOT_W-1:0] dec_slot,
+    output wire [         `KAY_ALLOC_W-1:0] dec_alloc,
+    output wire [         `KAY_GROUP_W-1:0] dec_group,
+    output wire [         `KAY_CHUNK_W-1:0] dec_chunk,
+    output wire [          `KAY_RANK_W-1:0] dec_rank,
+    output wire                             dec_credited,
+    output wire [                      3:0] dec_opcode,
+    output wire [         `KAY_GROUP_W-1:0] dec_wire_group,
+    output wire [         `KAY_EPOCH_W-1:0] dec_epoch,
+    output wire [        `KAY_REDUCE_W-1:0] dec_reduce,
+    output wire [          `KAY_COLL_W-1:0] dec_coll,
+    output wire                             dec_fault,
+    output wire                             dec_ecc_flag,
+    output wire                             dec_held,
+    output wire                             dec_ack_mirror,
+    output wire                             dec_ack_moved,
+    output wire [          `KAY_PORT_W-1:0] dec_ack_port,
     // Allocations
-    output wire                            alloc_valid,
-    output wire [         `KAY_SLOT_W-1:0] alloc_slot,
-    output wire [        `KAY_ALLOC_W-1:0] alloc_alloc,
-    output wire [        `KAY_GROUP_W-1:0] alloc_group,
-    output wire [        `KAY_CHUNK_W-1:0] alloc_chunk,
-    output wire [        `KAY_COUNT_W-1:0] alloc_count,
-    output wire [      `KAY_TIMEOUT_W-1:0] alloc_timeout,
-    output wire [          `KAY_FMT_W-1:0] alloc_out_fmt,
-    output wire [        `KAY_SCALE_W-1:0] alloc_out_scale,
-    output wire                            alloc_sat_policy,
-    output wire [                     1:0] alloc_role,
-    output wire [         MAX_MEMBERS-1:0] alloc_children,
-    output wire [      `KAY_TIMEOUT_W-1:0] alloc_ptimeout,
-    output wire [        `KAY_RETRY_W-1:0] alloc_retry_limit,
-    output wire [        `KAY_DELAY_W-1:0] alloc_retry_delay,
-    output wire [         `KAY_RANK_W-1:0] alloc_owner,
+    output wire                             alloc_valid,
+    output wire [          `KAY_SLOT_W-1:0] alloc_slot,
+    output wire [         `KAY_ALLOC_W-1:0] alloc_alloc,
+    output wire [         `KAY_GROUP_W-1:0] alloc_group,
+    output wire [         `KAY_CHUNK_W-1:0] alloc_chunk,
+    output wire [         `KAY_COUNT_W-1:0] alloc_count,
+    output wire [       `KAY_TIMEOUT_W-1:0] alloc_timeout,
+    output wire [           `KAY_FMT_W-1:0] alloc_out_fmt,
+    output wire [         `KAY_SCALE_W-1:0] alloc_out_scale,
+    output wire                             alloc_sat_policy,
+    output wire [                      1:0] alloc_role,
+    output wire [          MAX_MEMBERS-1:0] alloc_children,
+    output wire [       `KAY_TIMEOUT_W-1:0] alloc_ptimeout,
+    output wire [         `KAY_RETRY_W-1:0] alloc_retry_limit,
+    output wire [         `KAY_DELAY_W-1:0] alloc_retry_delay,
+    output wire [          `KAY_RANK_W-1:0] alloc_owner,
+    output wire [          `KAY_PORT_W-1:0] alloc_parent_port,
+    output wire [          `KAY_PORT_W-1:0] alloc_parent2_port,
+    output wire                             alloc_parent2_en,
     // Last member accepted
-    output wire                            full_valid,
-    output wire [         `KAY_SLOT_W-1:0] full_slot,
-    output wire [        `KAY_ALLOC_W-1:0] full_alloc,
+    output wire                             full_valid,
+    output wire [          `KAY_SLOT_W-1:0] full_slot,
+    output wire [         `KAY_ALLOC_W-1:0] full_alloc,
     // Aborts applied
-    output wire                            abort_valid,
-    output wire [         `KAY_SLOT_W-1:0] abort_slot,
-    output wire [        `KAY_ALLOC_W-1:0] abort_alloc
+    output wire                             abort_valid,
+    output wire [          `KAY_SLOT_W-1:0] abort_slot,
+    output wire [         `KAY_ALLOC_W-1:0] abort_alloc,
+    output wire [          MAX_MEMBERS-1:0] abort_ranks,
+    // Port bits of the second tree
+    output wire                             pbit_wr_valid,
+    output wire [         `KAY_GROUP_W-1:0] pbit_wr_group,
+    output wire [                PORTS-1:0] pbit_wr_bits,
+    output wire [PORTS*`KAY_LINK_GEN_W-1:0] pbit_wr_gens
 );
 
   localparam PORT_W = `KAY_PORT_W;
@@ -133,9 +155,10 @@ module kay_chunk_tracker #(
   localparam REDUCE_W = `KAY_REDUCE_W;
   localparam COLL_W = `KAY_COLL_W;
   localparam REASON_W = `KAY_REASON_W;
+  localparam LINK_GEN_W = `KAY_LINK_GEN_W;
 
-  // Tree fields, operator, collective, owner and fault, carried as one word
-  // from the pick to the outputs
+  // Tree fields, operator, collective, owner, fault and second tree fields,
+  // carried as one word from the pick to the outputs
   localparam TREE_DELAY_LSB = 0;
   localparam TREE_RETRY_LSB = TREE_DELAY_LSB + DELAY_W;
   localparam TREE_PTIMEOUT_LSB = TREE_RETRY_LSB + RETRY_W;
@@ -150,7 +173,14 @@ module kay_chunk_tracker #(
   localparam TREE_OWNER_LSB = TREE_COLL_LSB + COLL_W;
   localparam TREE_FAULT_LSB = TREE_OWNER_LSB + RANK_W;
   localparam TREE_FLAG_LSB = TREE_FAULT_LSB + REASON_W;
-  localparam TREE_W = TREE_FLAG_LSB + 1;
+  localparam TREE_PARENT_LSB = TREE_FLAG_LSB + 1;
+  localparam TREE_PARENT2_LSB = TREE_PARENT_LSB + PORT_W;
+  localparam TREE_PARENT2_EN_LSB = TREE_PARENT2_LSB + PORT_W;
+  localparam TREE_HELD_LSB = TREE_PARENT2_EN_LSB + 1;
+  localparam TREE_LINK_GEN_LSB = TREE_HELD_LSB + 1;
+  localparam TREE_LINK_LSB = TREE_LINK_GEN_LSB + LINK_GEN_W;
+  localparam TREE_LINK_PORT_LSB = TREE_LINK_LSB + 1;
+  localparam TREE_W = TREE_LINK_PORT_LSB + PORT_W;
 
   // Event kinds
   localparam [1:0] EV_DESC = 2'd0;
@@ -320,6 +350,13 @@ module kay_chunk_tracker #(
     pick_tree = {TREE_W{1'b0}};
     for (p = 0; p < PORTS; p = p + 1) begin
       port_tree = {
+        desc_link_port[p*PORT_W+:PORT_W],
+        desc_link[p],
+        desc_link_gen[p*LINK_GEN_W+:LINK_GEN_W],
+        desc_held[p],
+        desc_parent2_en[p],
+        desc_parent2_port[p*PORT_W+:PORT_W],
+        desc_parent_port[p*PORT_W+:PORT_W],
         (desc_role[p*2+:2] != `KAY_ROLE_ROOT) || (|desc_children[p*MAX_MEMBERS+:MAX_MEMBERS]),
         desc_fault[p*REASON_W+:REASON_W],
         desc_owner[p*RANK_W+:RANK_W],
@@ -568,6 +605,8 @@ module kay_chunk_tracker #(
   wire [WINDOW-1:0] view_done;
   wire [SLOTS_W-1:0] view_slots;
   wire [CHUNK_W-1:0] view_offset;
+  wire s3_known;
+  wire [REASON_W-1:0] s3_outcome;
 
   wire slot_wr_en;
   wire [SLOT_W-1:0] slot_wr_slot;
@@ -809,25 +848,72 @@ module kay_chunk_tracker #(
       .full_alloc            (full_alloc),
       .abort_valid           (abort_valid),
       .abort_slot            (abort_slot),
-      .abort_alloc           (abort_alloc)
+      .abort_alloc           (abort_alloc),
+      .abort_ranks           (abort_ranks),
+      .s3_known              (s3_known),
+      .s3_outcome            (s3_outcome)
+  );
+
+  // ==========================================================================
+  // Port bits and acknowledgement routing
+  // ==========================================================================
+
+  kay_tracker_links #(
+      .PORTS(PORTS)
+  ) u_links (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s1_valid       (s1_valid_reg),
+      .s1_group       (s1_group_reg),
+      .s2_group       (s2_group_reg),
+      .ev_valid       (s3_valid_reg),
+      .ev_kind        (s3_kind_reg),
+      .ev_opcode      (s3_opcode_reg),
+      .ev_group       (s3_group_reg),
+      .ev_port        (s3_port_reg),
+      .ev_ctl_op      (s3_ctl_op_reg),
+      .ev_child       (s3_tree_reg[TREE_CHILD_LSB]),
+      .ev_fault       (s3_tree_reg[TREE_FAULT_LSB+:REASON_W]),
+      .ev_known       (s3_known),
+      .ev_outcome     (s3_outcome),
+      .ev_link        (s3_tree_reg[TREE_LINK_LSB]),
+      .ev_link_port   (s3_tree_reg[TREE_LINK_PORT_LSB+:PORT_W]),
+      .ev_link_gen    (s3_tree_reg[TREE_LINK_GEN_LSB+:LINK_GEN_W]),
+      .ev_parent_port (s3_tree_reg[TREE_PARENT_LSB+:PORT_W]),
+      .ev_parent2_port(s3_tree_reg[TREE_PARENT2_LSB+:PORT_W]),
+      .ev_parent2_en  (s3_tree_reg[TREE_PARENT2_EN_LSB]),
+      .link_current   (link_current),
+      .dec_ack_mirror (dec_ack_mirror),
+      .dec_ack_moved  (dec_ack_moved),
+      .dec_ack_port   (dec_ack_port),
+      .pbit_wr_valid  (pbit_wr_valid),
+      .pbit_wr_group  (pbit_wr_group),
+      .pbit_wr_bits   (pbit_wr_bits),
+      .pbit_wr_gens   (pbit_wr_gens)
   );
 
   // ==========================================================================
   // Carried fields of decisions and allocations
   // ==========================================================================
 
-  assign dec_opcode        = out_opcode_reg;
-  assign dec_wire_group    = out_tree_reg[TREE_WIRE_LSB+:GROUP_W];
-  assign dec_epoch         = out_tree_reg[TREE_EPOCH_LSB+:EPOCH_W];
-  assign dec_reduce        = out_tree_reg[TREE_REDUCE_LSB+:REDUCE_W];
-  assign dec_coll          = out_tree_reg[TREE_COLL_LSB+:COLL_W];
-  assign dec_ecc_flag      = out_tree_reg[TREE_ECC_LSB];
-  assign alloc_role        = out_tree_reg[TREE_ROLE_LSB+:2];
-  assign alloc_children    = out_tree_reg[TREE_CHILDREN_LSB+:MAX_MEMBERS];
-  assign alloc_ptimeout    = out_tree_reg[TREE_PTIMEOUT_LSB+:TIMEOUT_W];
-  assign alloc_retry_limit = out_tree_reg[TREE_RETRY_LSB+:RETRY_W];
-  assign alloc_retry_delay = out_tree_reg[TREE_DELAY_LSB+:DELAY_W];
-  assign alloc_owner       = out_tree_reg[TREE_OWNER_LSB+:RANK_W];
+  assign dec_opcode         = out_opcode_reg;
+  assign dec_wire_group     = out_tree_reg[TREE_WIRE_LSB+:GROUP_W];
+  assign dec_epoch          = out_tree_reg[TREE_EPOCH_LSB+:EPOCH_W];
+  assign dec_reduce         = out_tree_reg[TREE_REDUCE_LSB+:REDUCE_W];
+  assign dec_coll           = out_tree_reg[TREE_COLL_LSB+:COLL_W];
+  assign dec_ecc_flag       = out_tree_reg[TREE_ECC_LSB];
+  assign alloc_role         = out_tree_reg[TREE_ROLE_LSB+:2];
+  assign alloc_children     = out_tree_reg[TREE_CHILDREN_LSB+:MAX_MEMBERS];
+  assign alloc_ptimeout     = out_tree_reg[TREE_PTIMEOUT_LSB+:TIMEOUT_W];
+  assign alloc_retry_limit  = out_tree_reg[TREE_RETRY_LSB+:RETRY_W];
+  assign alloc_retry_delay  = out_tree_reg[TREE_DELAY_LSB+:DELAY_W];
+  assign alloc_owner        = out_tree_reg[TREE_OWNER_LSB+:RANK_W];
+
+  // Second tree fields
+  assign alloc_parent_port  = out_tree_reg[TREE_PARENT_LSB+:PORT_W];
+  assign alloc_parent2_port = out_tree_reg[TREE_PARENT2_LSB+:PORT_W];
+  assign alloc_parent2_en   = out_tree_reg[TREE_PARENT2_EN_LSB];
+  assign dec_held           = out_tree_reg[TREE_HELD_LSB];
 
 endmodule
 

@@ -33,6 +33,7 @@ rtl/kay_control.v
 rtl/kay_tracker_slots.v
 rtl/kay_tracker_groups.v
 rtl/kay_tracker_decide.v
+rtl/kay_tracker_links.v
 rtl/kay_chunk_tracker.v
 rtl/kay_completion_timer.v
 rtl/kay_completion_request.v

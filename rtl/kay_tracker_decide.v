@@ -140,7 +140,11 @@ module kay_tracker_decide #(
     // Abort
     output wire                      abort_valid,
     output wire [   `KAY_SLOT_W-1:0] abort_slot,
-    output wire [  `KAY_ALLOC_W-1:0] abort_alloc
+    output wire [  `KAY_ALLOC_W-1:0] abort_alloc,
+    output wire [   MAX_MEMBERS-1:0] abort_ranks,
+    // Decision stage view for the port bits
+    output wire                      s3_known,
+    output wire [ `KAY_REASON_W-1:0] s3_outcome
 );
 
   localparam SLOT_W = `KAY_SLOT_W;
@@ -732,6 +736,13 @@ module kay_tracker_decide #(
   assign abort_valid      = abort_valid_reg;
   assign abort_slot       = out_slot_reg;
   assign abort_alloc      = out_alloc_reg;
+
+  // An abort writes the slot's bitmap unchanged, so the commit bypass holds
+  // the ranks it had accepted
+  assign abort_ranks      = last_slot_bitmap_reg;
+
+  assign s3_known         = !group_unknown;
+  assign s3_outcome       = outcome;
 
 endmodule
 

@@ -27,6 +27,11 @@ module kay_chunk_tracker_checker #(
     input logic [ PORTS*`KAY_COLL_W-1:0] desc_coll,
     input logic [ PORTS*`KAY_RANK_W-1:0] desc_owner,
     input logic [PORTS*`KAY_REASON_W-1:0] desc_fault,
+    input logic [             PORTS-1:0] desc_child,
+    input logic [             PORTS-1:0] desc_parent2_en,
+    input logic [             PORTS-1:0] desc_link,
+    input logic [ PORTS*`KAY_PORT_W-1:0] desc_link_port,
+    input logic [PORTS*`KAY_LINK_GEN_W-1:0] desc_link_gen,
     input logic                          ctl_valid,
     input logic                          ctl_ready,
     input logic                          ctl_op,
@@ -47,6 +52,7 @@ module kay_chunk_tracker_checker #(
     input logic [       `KAY_SLOT_W-1:0] phase_slot,
     // Events
     input logic                          dec_valid,
+    input logic [       `KAY_PORT_W-1:0] dec_port,
     input logic [     `KAY_REASON_W-1:0] dec_outcome,
     input logic [       `KAY_SLOT_W-1:0] dec_slot,
     input logic [      `KAY_ALLOC_W-1:0] dec_alloc,
@@ -55,6 +61,13 @@ module kay_chunk_tracker_checker #(
     input logic [                   3:0] dec_opcode,
     input logic [       `KAY_COLL_W-1:0] dec_coll,
     input logic                          dec_fault,
+    input logic                          dec_ack_mirror,
+    input logic                          dec_ack_moved,
+    input logic [       `KAY_PORT_W-1:0] dec_ack_port,
+    input logic                          pbit_wr_valid,
+    input logic [      `KAY_GROUP_W-1:0] pbit_wr_group,
+    input logic [             PORTS-1:0] pbit_wr_bits,
+    input logic [PORTS*`KAY_LINK_GEN_W-1:0] pbit_wr_gens,
     input logic                          alloc_valid,
     input logic [       `KAY_SLOT_W-1:0] alloc_slot,
     input logic [      `KAY_ALLOC_W-1:0] alloc_alloc,
@@ -63,6 +76,7 @@ module kay_chunk_tracker_checker #(
     input logic [      `KAY_ALLOC_W-1:0] full_alloc,
     input logic                          abort_valid,
     input logic [       `KAY_SLOT_W-1:0] abort_slot,
+    input logic [       MAX_MEMBERS-1:0] abort_ranks,
     // Internal state
     input logic                          abreq_seen_reg,
     input logic [             PORTS-1:0] abreq_wait_reg,
@@ -398,6 +412,12 @@ module kay_chunk_tracker_checker #(
   else $error("tracker: all-gather slot %0d accepted a second contribution, rank %0d", dec_slot,
               dec_rank);
 
+  // The ranks handed on with an abort are those the slot had accepted
+  a_abort_ranks :
+  assert property (abort_valid |-> abort_ranks == shadow_ranks[abort_slot])
+  else $error("tracker: abort of slot %0d hands on ranks %h, slot holds %h", abort_slot,
+              abort_ranks, shadow_ranks[abort_slot]);
+
   a_rank_once :
   assert property (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED &&
                    dec_opcode == `KAY_OP_CONTRIB && !alloc_valid |->
@@ -470,6 +490,138 @@ module kay_chunk_tracker_checker #(
     $error(
         "tracker: group %0d counts %0d slots, holds %0d", group_wr_group, group_wr_slots, held_slots
     );
+
+
+  // ==========================================================================
+  // Second tree
+  // ==========================================================================
+  // The fields of the descriptor taken, which its decision and its port bit
+  // write see four cycles later
+
+  localparam int GEN_W = `KAY_LINK_GEN_W;
+
+  logic taken_child;
+  logic taken_parent2;
+  logic taken_link;
+  logic [`KAY_PORT_W-1:0] taken_link_port;
+  logic [GEN_W-1:0] taken_link_gen;
+  logic [`KAY_GROUP_W-1:0] taken_group;
+
+  always_comb begin
+    taken_child = 1'b0;
+    taken_parent2 = 1'b0;
+    taken_link = 1'b0;
+    taken_link_port = '0;
+    taken_link_gen = '0;
+    taken_group = ctl_group;
+    for (int p = 0; p < PORTS; p++) begin
+      if (desc_ready[p]) begin
+        taken_child = desc_child[p] && desc_opcode[p*4+:4] == `KAY_OP_CONTRIB &&
+                      desc_fault[p*`KAY_REASON_W+:`KAY_REASON_W] == `KAY_RSN_ACCEPTED;
+        taken_parent2 = desc_parent2_en[p];
+        taken_link = desc_link[p];
+        taken_link_port = desc_link_port[p*`KAY_PORT_W+:`KAY_PORT_W];
+        taken_link_gen = desc_link_gen[p*GEN_W+:GEN_W];
+        taken_group = desc_group[p*`KAY_GROUP_W+:`KAY_GROUP_W];
+      end
+    end
+  end
+
+  wire taken_load = ctl_ready && ctl_op == `KAY_CTL_LOAD;
+
+  // Port bits of every group as last written, and the groups loaded since
+  // the reset
+  logic [PORTS-1:0] shadow_bits[`KAY_GROUPS];
+  logic [PORTS*GEN_W-1:0] shadow_gens[`KAY_GROUPS];
+  logic [`KAY_GROUPS-1:0] shadow_loaded;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_loaded <= '0;
+    end else if (pbit_wr_valid) begin
+      shadow_bits[pbit_wr_group] <= pbit_wr_bits;
+      shadow_gens[pbit_wr_group] <= pbit_wr_gens;
+      if ($past(taken_load, 4)) shadow_loaded[pbit_wr_group] <= 1'b1;
+    end
+  end
+
+  wire [`KAY_PORT_W-1:0] write_port = $past(taken_link_port, 4);
+  wire [GEN_W-1:0] write_gen = $past(taken_link_gen, 4);
+  wire [GEN_W-1:0] stored_gen = shadow_gens[pbit_wr_group][write_port*GEN_W+:GEN_W];
+  wire write_stale = (stored_gen - write_gen) == GEN_W'(1);
+  wire write_child = pbit_wr_valid && $past(taken_child, 4) && shadow_loaded[pbit_wr_group];
+
+  // Port bits on every port but the partial's own, as a write leaves them
+  logic [PORTS-1:0] other_ports;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) other_ports[p] = (p != write_port);
+  end
+
+  wire others_kept = ((pbit_wr_bits ^ shadow_bits[pbit_wr_group]) & ~other_ports) ==
+                     (pbit_wr_bits ^ shadow_bits[pbit_wr_group]);
+  logic gens_kept;
+
+  always_comb begin
+    gens_kept = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      if (other_ports[p] && pbit_wr_gens[p*GEN_W+:GEN_W] !=
+          shadow_gens[pbit_wr_group][p*GEN_W+:GEN_W])
+        gens_kept = 1'b0;
+    end
+  end
+
+  a_pbit_source :
+  assert property (pbit_wr_valid |-> $past(taken_load || taken_child, 4) &&
+                   pbit_wr_group == $past(taken_group, 4))
+  else $error("tracker: port bits of group %0d written without a child partial or LOAD",
+              $sampled(pbit_wr_group));
+
+  a_pbit_every_child :
+  assert property (dec_valid && $past(taken_child, 4) && dec_outcome != `KAY_RSN_UNKNOWN |->
+                   pbit_wr_valid)
+  else $error("tracker: child partial of group %0d decided without its port bit write",
+              $past(taken_group, 4));
+
+  a_pbit_load_clear :
+  assert property (pbit_wr_valid && $past(taken_load, 4) |-> pbit_wr_bits == '0 &&
+                   pbit_wr_gens == '0)
+  else $error("tracker: LOAD of group %0d left port bits", $sampled(pbit_wr_group));
+
+  // A partial one generation behind the stored one leaves the word, and any
+  // other moves its own port to the link it came by
+  a_pbit_stale_kept :
+  assert property (write_child && write_stale |->
+                   pbit_wr_bits == shadow_bits[pbit_wr_group] &&
+                   pbit_wr_gens == shadow_gens[pbit_wr_group])
+  else $error("tracker: stale partial of generation %0d moved the port bits of group %0d",
+              $sampled(write_gen), $sampled(pbit_wr_group));
+
+  a_pbit_newest :
+  assert property (write_child && !write_stale |-> pbit_wr_bits[write_port] == $past(
+      taken_link, 4
+  ) && pbit_wr_gens[write_port*GEN_W+:GEN_W] == write_gen && others_kept && gens_kept)
+  else $error("tracker: partial of generation %0d on port %0d set port bits %b of group %0d",
+              $sampled(write_gen), $sampled(write_port), $sampled(pbit_wr_bits),
+              $sampled(pbit_wr_group));
+
+  // The acknowledgement mirror of groups with a second parent port
+  a_ack_moved_mirror :
+  assert property (dec_valid && dec_ack_moved |-> dec_ack_mirror &&
+                   dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode == `KAY_OP_RESULT &&
+                   dec_ack_port != dec_port)
+  else $error("tracker: acknowledgement of outcome %0d moved to port %0d", $sampled(dec_outcome),
+              $sampled(dec_ack_port));
+
+  a_ack_mirror_case :
+  assert property (dec_valid && dec_ack_mirror |-> $past(taken_parent2, 4) &&
+                   (dec_ack_moved || dec_outcome == `KAY_RSN_REACK))
+  else $error("tracker: acknowledgement mirror for outcome %0d", $sampled(dec_outcome));
+
+  a_ack_reack_mirror :
+  assert property (dec_valid && dec_outcome == `KAY_RSN_REACK && $past(taken_parent2, 4) |->
+                   dec_ack_mirror && !dec_ack_moved)
+  else $error("tracker: acknowledgement sent again on one parent port only");
 
   // Window base of every group, from the group commits
   logic [`KAY_CHUNK_W-1:0] shadow_base[`KAY_GROUPS];

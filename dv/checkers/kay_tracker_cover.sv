@@ -209,6 +209,93 @@ module kay_chunk_tracker_cover (
 
 endmodule
 
+module kay_tracker_links_cover #(
+    parameter int PORTS = 8
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              update,
+    input logic                              read_take_last,
+    input logic                              take_last,
+    input logic                              s1_valid,
+    input logic [                 PORTS-1:0] port_hit,
+    input logic [                 PORTS-1:0] port_stale,
+    input logic [                 PORTS-1:0] cur_bits,
+    input logic [PORTS*`KAY_LINK_GEN_W-1:0] cur_gens,
+    input logic                              ev_link,
+    input logic [     `KAY_LINK_GEN_W-1:0] ev_link_gen,
+    input logic [         `KAY_PORT_W-1:0] ev_port,
+    input logic [         `KAY_PORT_W-1:0] ev_parent2_port,
+    input logic                              result_moved,
+    input logic                              reack_both,
+    input logic                              uplink
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire fresh = update && |(port_hit & ~port_stale);
+  wire bit_was_set = |(port_hit & cur_bits);
+
+  // Stored generation of the partial's port
+  logic [`KAY_LINK_GEN_W-1:0] stored_gen;
+
+  always_comb begin
+    stored_gen = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (port_hit[p]) stored_gen = cur_gens[p*`KAY_LINK_GEN_W+:`KAY_LINK_GEN_W];
+    end
+  end
+
+  // ==========================================================================
+  // Port bits
+  // ==========================================================================
+
+  c_port_bit_to_second :
+  cover property (fresh && ev_link && !bit_was_set);
+
+  c_port_bit_to_first :
+  cover property (fresh && !ev_link && bit_was_set);
+
+  c_port_bit_stale_kept :
+  cover property (update && |(port_hit & port_stale));
+
+  c_port_bit_gen_wrap :
+  cover property (fresh && stored_gen == 2'd3 && ev_link_gen == 2'd0);
+
+  c_port_bit_child_on_second :
+  cover property (update && ev_link);
+
+  // A partial of a group decided right behind another one of the same group,
+  // and one decided two events behind it
+  c_port_bit_after_last :
+  cover property (update && take_last);
+
+  c_port_bit_read_after_last :
+  cover property (s1_valid ##1 read_take_last ##1 update);
+
+  // ==========================================================================
+  // Acknowledgement mirror
+  // ==========================================================================
+
+  c_ack_moved_to_first :
+  cover property (result_moved && !uplink);
+
+  c_ack_moved_to_second :
+  cover property (result_moved && uplink);
+
+  c_ack_again_from_first :
+  cover property (reack_both && ev_port != ev_parent2_port);
+
+  c_ack_again_from_second :
+  cover property (reack_both && ev_port == ev_parent2_port);
+
+endmodule
+
 bind kay_tracker_decide kay_tracker_decide_cover u_decide_cover (.*);
 
 bind kay_chunk_tracker kay_chunk_tracker_cover u_tracker_cover (.*);
+
+bind kay_tracker_links kay_tracker_links_cover #(.PORTS(PORTS)) u_links_cover (.*);

@@ -4,6 +4,7 @@ rtl/kay_rr_arb.v
 rtl/kay_tracker_slots.v
 rtl/kay_tracker_groups.v
 rtl/kay_tracker_decide.v
+rtl/kay_tracker_links.v
 rtl/kay_chunk_tracker.v
 rtl/kay_completion_timer.v
 rtl/kay_completion_request.v

@@ -110,7 +110,18 @@ module tb_tracker #(
   localparam int CP_GATHER_FULL = 75;
   localparam int CP_GATHER_LATE = 76;
   localparam int CP_GATHER_BUSY = 77;
-  localparam int CP_COUNT = 78;
+  localparam int CP_LINK_TO_ALT = 78;
+  localparam int CP_LINK_BACK = 79;
+  localparam int CP_LINK_STALE = 80;
+  localparam int CP_LINK_WRAP = 81;
+  localparam int CP_LINK_NEXT = 82;
+  localparam int CP_LINK_AFTER_NEXT = 83;
+  localparam int CP_ACK_MOVED = 84;
+  localparam int CP_ACK_CURRENT = 85;
+  localparam int CP_ACK_BOTH = 86;
+  localparam int CP_ABORT_RANKS = 87;
+  localparam int CP_LINK_UNKNOWN = 88;
+  localparam int CP_COUNT = 89;
 
   // ==========================================================================
   // Clock, reset and DUT connections
@@ -149,6 +160,16 @@ module tb_tracker #(
   logic [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout = '0;
   logic [PORTS*`KAY_RETRY_W-1:0] desc_retry_limit = '0;
   logic [PORTS*`KAY_DELAY_W-1:0] desc_retry_delay = '0;
+  logic [PORTS*`KAY_PORT_W-1:0] desc_parent_port = '0;
+  logic [PORTS*`KAY_PORT_W-1:0] desc_parent2_port = '0;
+  logic [PORTS-1:0] desc_parent2_en = '0;
+  logic [PORTS-1:0] desc_held = '0;
+  logic [PORTS*`KAY_LINK_GEN_W-1:0] desc_link_gen = '0;
+  logic [PORTS-1:0] desc_link = '0;
+  logic [PORTS*`KAY_PORT_W-1:0] desc_link_port = '0;
+
+  // Current uplinks, driven by the testbench in place of completion
+  logic [`KAY_GROUPS-1:0] link_current = '0;
 
   // Slot phases, driven by the testbench in place of completion
   logic phase_valid = 1'b0;
@@ -238,6 +259,18 @@ module tb_tracker #(
   wire [`KAY_RETRY_W-1:0] alloc_retry_limit;
   wire [`KAY_DELAY_W-1:0] alloc_retry_delay;
   wire [`KAY_RANK_W-1:0] alloc_owner;
+  wire [`KAY_PORT_W-1:0] alloc_parent_port;
+  wire [`KAY_PORT_W-1:0] alloc_parent2_port;
+  wire alloc_parent2_en;
+  wire dec_held;
+  wire dec_ack_mirror;
+  wire dec_ack_moved;
+  wire [`KAY_PORT_W-1:0] dec_ack_port;
+  wire [MAX_MEMBERS-1:0] abort_ranks;
+  wire pbit_wr_valid;
+  wire [`KAY_GROUP_W-1:0] pbit_wr_group;
+  wire [PORTS-1:0] pbit_wr_bits;
+  wire [PORTS*`KAY_LINK_GEN_W-1:0] pbit_wr_gens;
 
   // Completion sees every slot as a flat one and contributions only, so that
   // the testbench stands in for its tree phases
@@ -324,6 +357,14 @@ module tb_tracker #(
       .desc_ptimeout    (desc_ptimeout),
       .desc_retry_limit (desc_retry_limit),
       .desc_retry_delay (desc_retry_delay),
+      .desc_parent_port (desc_parent_port),
+      .desc_parent2_port(desc_parent2_port),
+      .desc_parent2_en  (desc_parent2_en),
+      .desc_held        (desc_held),
+      .desc_link_gen    (desc_link_gen),
+      .desc_link        (desc_link),
+      .desc_link_port   (desc_link_port),
+      .link_current     (link_current),
       .ctl_valid        (ctl_valid),
       .ctl_ready        (ctl_ready),
       .ctl_op           (ctl_op),
@@ -364,6 +405,10 @@ module tb_tracker #(
       .dec_coll         (dec_coll),
       .dec_fault        (dec_fault),
       .dec_ecc_flag     (dec_ecc_flag),
+      .dec_held         (dec_held),
+      .dec_ack_mirror   (dec_ack_mirror),
+      .dec_ack_moved    (dec_ack_moved),
+      .dec_ack_port     (dec_ack_port),
       .alloc_valid      (alloc_valid),
       .alloc_slot       (alloc_slot),
       .alloc_alloc      (alloc_alloc),
@@ -380,12 +425,20 @@ module tb_tracker #(
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
       .alloc_owner      (alloc_owner),
+      .alloc_parent_port(alloc_parent_port),
+      .alloc_parent2_port(alloc_parent2_port),
+      .alloc_parent2_en (alloc_parent2_en),
       .full_valid       (full_valid),
       .full_slot        (full_slot),
       .full_alloc       (full_alloc),
       .abort_valid      (abort_valid),
       .abort_slot       (abort_slot),
-      .abort_alloc      (abort_alloc)
+      .abort_alloc      (abort_alloc),
+      .abort_ranks      (abort_ranks),
+      .pbit_wr_valid    (pbit_wr_valid),
+      .pbit_wr_group    (pbit_wr_group),
+      .pbit_wr_bits     (pbit_wr_bits),
+      .pbit_wr_gens     (pbit_wr_gens)
   );
 
   kay_completion #(
@@ -509,6 +562,13 @@ module tb_tracker #(
     bit [23:0] ptimeout;
     bit [3:0]  retry_limit;
     bit [15:0] retry_delay;
+    bit [2:0]  parent_port;
+    bit [2:0]  parent2_port;
+    bit        parent2_en;
+    bit        held;
+    bit [1:0]  link_gen;
+    bit        link;
+    bit [2:0]  link_port;
     int        expect_outcome;
     int        expect_slot;
     int        job;
@@ -553,6 +613,9 @@ module tb_tracker #(
     bit [15:0] retry_delay;
     bit        exact;
     bit [1:0]  coll;
+    bit [2:0]  parent_port;
+    bit [2:0]  parent2_port;
+    bit        parent2_en;
   } host_group_t;
 
   // Phase event from completion, as driven and as seen by the tracker
@@ -821,6 +884,15 @@ module tb_tracker #(
     d.ptimeout       = host[group].ptimeout;
     d.retry_limit    = host[group].retry_limit;
     d.retry_delay    = host[group].retry_delay;
+    // Second tree fields: a first-link partial of generation 0 from the
+    // member's own port
+    d.parent_port    = host[group].parent_port;
+    d.parent2_port   = host[group].parent2_port;
+    d.parent2_en     = host[group].parent2_en;
+    d.held           = 1'b0;
+    d.link_gen       = 2'd0;
+    d.link           = 1'b0;
+    d.link_port      = 3'(member_port(group, rank));
     // The ingress gives an all-gather contribution the owner's bit as its
     // member bitmap
     d.coll           = host[group].coll;
@@ -1011,6 +1083,9 @@ module tb_tracker #(
   bit exp_abort;
   bit exp_ctl_done;
   bit exp_freed;
+  bit exp_pbit;
+  bit [7:0] exp_pbit_group;
+  bit [MAX_MEMBERS-1:0] exp_ranks;
   int exp_slot;
   bit [3:0] exp_alloc_number;
   bit [7:0] exp_group;
@@ -1018,6 +1093,12 @@ module tb_tracker #(
   // Kinds of the last two decisions of each port, fault or not, to see a
   // fault decided between two ordinary ones
   bit [1:0] port_faults[PORTS];
+
+  // Port bits of the second tree, and the uplinks the decision sampled
+  bit [7:0] mbits[256];
+  bit [15:0] mgens[256];
+  bit [`KAY_GROUPS-1:0] link_seen = '0;
+  int last_pbit_cycle[256];
 
   function automatic void model_descriptor(input event_t e);
     desc_t d = e.d;
@@ -1134,6 +1215,7 @@ module tb_tracker #(
     if (d.coll == `KAY_COLL_GATHER && outcome == `KAY_RSN_LATE && d.rank == d.owner)
       coverage[CP_GATHER_LATE]++;
     if (d.coll == `KAY_COLL_GATHER && outcome == `KAY_RSN_BUSY) coverage[CP_GATHER_BUSY]++;
+    model_links(e, outcome);
     if (port_faults[e.port] == 2'b01 && d.fault == 0) coverage[CP_FAULT_IN_ORDER]++;
     port_faults[e.port] = {port_faults[e.port][0], d.fault != 0};
     decisions++;
@@ -1340,6 +1422,10 @@ module tb_tracker #(
           alloc_out_scale != d.out_scale || alloc_sat_policy != d.sat_policy ||
           alloc_owner != d.owner)
         fail($sformatf("allocation fields of group %0d chunk %0d differ", d.group, d.chunk));
+      if (alloc_parent_port != d.parent_port || alloc_parent2_port != d.parent2_port ||
+          alloc_parent2_en != d.parent2_en)
+        fail($sformatf("parent ports of group %0d chunk %0d differ at allocation", d.group,
+                       d.chunk));
       if (alloc_role != d.role || alloc_children != d.children[MAX_MEMBERS-1:0] ||
           alloc_ptimeout != d.ptimeout || alloc_retry_limit != d.retry_limit ||
           alloc_retry_delay != d.retry_delay)
@@ -1378,6 +1464,57 @@ module tb_tracker #(
     end
   endfunction
 
+  // Port bit of the child's port and acknowledgement routing of a decision.
+  // A child's contribution to a loaded group moves the bit of its port to
+  // the link it came by unless its generation is exactly one behind.
+  function automatic void model_links(input event_t e, input int outcome);
+    desc_t d = e.d;
+    int p = d.link_port;
+    bit [1:0] stored = mgens[d.group][2*p+:2];
+    bit stale = ((stored - d.link_gen) == 2'd1);
+    bit uplink = link_seen[d.group];
+    bit [2:0] uplink_port = uplink ? d.parent2_port : d.parent_port;
+    bit moved;
+    bit both;
+    bit [2:0] ack_port;
+
+    if (d.fault == 0 && d.opcode == `KAY_OP_CONTRIB && d.child) begin
+      if (outcome == `KAY_RSN_UNKNOWN) begin
+        coverage[CP_LINK_UNKNOWN]++;
+      end else begin
+        exp_pbit = 1;
+        exp_pbit_group = d.group;
+        if (stale) begin
+          coverage[CP_LINK_STALE]++;
+        end else begin
+          if (d.link && !mbits[d.group][p]) coverage[CP_LINK_TO_ALT]++;
+          if (!d.link && mbits[d.group][p]) coverage[CP_LINK_BACK]++;
+          if (stored == 2'd3 && d.link_gen == 2'd0) coverage[CP_LINK_WRAP]++;
+          mbits[d.group][p] = d.link;
+          mgens[d.group][2*p+:2] = d.link_gen;
+        end
+      end
+    end
+
+    moved = d.parent2_en && outcome == `KAY_RSN_ACCEPTED && d.opcode == `KAY_OP_RESULT &&
+        e.port != uplink_port;
+    both = d.parent2_en && outcome == `KAY_RSN_REACK;
+    ack_port = both ? ((e.port == d.parent_port) ? d.parent2_port : d.parent_port) : uplink_port;
+    if (moved) coverage[CP_ACK_MOVED]++;
+    if (both) coverage[CP_ACK_BOTH]++;
+    if (d.parent2_en && outcome == `KAY_RSN_ACCEPTED && d.opcode == `KAY_OP_RESULT && !moved)
+      coverage[CP_ACK_CURRENT]++;
+    if (dec_held != d.held)
+      fail($sformatf("group %0d chunk %0d: decision held flag %0d, descriptor %0d", d.group,
+                     d.chunk, dec_held, d.held));
+    if (dec_ack_mirror != (moved || both) || dec_ack_moved != moved ||
+        ((moved || both) && dec_ack_port != ack_port))
+      fail($sformatf(
+           "group %0d chunk %0d port %0d: ack mirror %0d moved %0d port %0d, expected %0d %0d %0d",
+           d.group, d.chunk, e.port, dec_ack_mirror, dec_ack_moved, dec_ack_port, moved || both,
+           moved, ack_port));
+  endfunction
+
   function automatic void model_control(input event_t e);
     exp_ctl_done = 1;
     exp_group = e.group;
@@ -1390,6 +1527,10 @@ module tb_tracker #(
         mgroup[e.group].base = e.base;
         mgroup[e.group].done = '0;
         mgroup[e.group].slots = 0;
+        mbits[e.group] = '0;
+        mgens[e.group] = '0;
+        exp_pbit = 1;
+        exp_pbit_group = e.group;
       end
     end else if (mgroup[e.group].status == `KAY_GSTAT_ACTIVE) begin
       if (mgroup[e.group].slots == 0) begin
@@ -1415,6 +1556,8 @@ module tb_tracker #(
       exp_abort = 1;
       exp_slot = s;
       exp_alloc_number = e.alloc;
+      exp_ranks = mslot[s].bitmap[MAX_MEMBERS-1:0];
+      if (exp_ranks != 0) coverage[CP_ABORT_RANKS]++;
       if (mslot[s].pair) coverage[CP_PAIR_ABORT]++;
     end else if (model_owned(s, e.alloc)) begin
       coverage[CP_IGNORED_FULL]++;
@@ -1479,6 +1622,7 @@ module tb_tracker #(
     exp_abort = 0;
     exp_ctl_done = 0;
     exp_freed = 0;
+    exp_pbit = 0;
     exp_group = 0;
     model_wrote_slot = -1;
     if (event_log.size() != 0 && event_log[0].cycle == cycle - LATENCY) begin
@@ -1516,6 +1660,23 @@ module tb_tracker #(
       fail($sformatf("abort_valid %0d, expected %0d", abort_valid, exp_abort));
     end else if (abort_valid && (abort_slot != exp_slot || abort_alloc != exp_alloc_number)) begin
       fail("abort event names another slot");
+    end else if (abort_valid && abort_ranks != exp_ranks) begin
+      fail($sformatf("abort of slot %0d hands on ranks %h, expected %h", abort_slot, abort_ranks,
+                     exp_ranks));
+    end
+    if (pbit_wr_valid != exp_pbit) begin
+      fail($sformatf("pbit_wr_valid %0d, expected %0d", pbit_wr_valid, exp_pbit));
+    end else if (pbit_wr_valid && (pbit_wr_group != exp_pbit_group ||
+                                   pbit_wr_bits != mbits[exp_pbit_group][PORTS-1:0] ||
+                                   pbit_wr_gens != mgens[exp_pbit_group][2*PORTS-1:0])) begin
+      fail($sformatf("port bits of group %0d written %b gens %b, expected group %0d %b gens %b",
+                     pbit_wr_group, pbit_wr_bits, pbit_wr_gens, exp_pbit_group,
+                     mbits[exp_pbit_group][PORTS-1:0], mgens[exp_pbit_group][2*PORTS-1:0]));
+    end
+    if (pbit_wr_valid) begin
+      if (last_pbit_cycle[pbit_wr_group] == cycle - 1) coverage[CP_LINK_NEXT]++;
+      if (last_pbit_cycle[pbit_wr_group] == cycle - 2) coverage[CP_LINK_AFTER_NEXT]++;
+      last_pbit_cycle[pbit_wr_group] = cycle;
     end
     if (ctl_done_valid != exp_ctl_done) begin
       fail($sformatf("ctl_done_valid %0d, expected %0d", ctl_done_valid, exp_ctl_done));
@@ -1980,6 +2141,7 @@ module tb_tracker #(
 
       // Tracker outputs against the model
       model_step();
+      link_seen = link_current;
 
       // Completion-side events
       if (alloc_valid) track_allocation();
@@ -2190,6 +2352,13 @@ module tb_tracker #(
     desc_ptimeout[p*`KAY_TIMEOUT_W+:`KAY_TIMEOUT_W] <= d.ptimeout;
     desc_retry_limit[p*`KAY_RETRY_W+:`KAY_RETRY_W] <= d.retry_limit;
     desc_retry_delay[p*`KAY_DELAY_W+:`KAY_DELAY_W] <= d.retry_delay;
+    desc_parent_port[p*`KAY_PORT_W+:`KAY_PORT_W] <= d.parent_port;
+    desc_parent2_port[p*`KAY_PORT_W+:`KAY_PORT_W] <= d.parent2_port;
+    desc_parent2_en[p] <= d.parent2_en;
+    desc_held[p] <= d.held;
+    desc_link_gen[p*`KAY_LINK_GEN_W+:`KAY_LINK_GEN_W] <= d.link_gen;
+    desc_link[p] <= d.link;
+    desc_link_port[p*`KAY_PORT_W+:`KAY_PORT_W] <= d.link_port;
   endtask
 
   always @(posedge clk) begin
@@ -3698,6 +3867,130 @@ module tb_tracker #(
   endtask
 
   // ==========================================================================
+  // Second tree
+  // ==========================================================================
+
+  task automatic set_parents(input int group, input int parent, input int parent2, input bit en);
+    host[group].parent_port = 3'(parent);
+    host[group].parent2_port = 3'(parent2);
+    host[group].parent2_en = en;
+  endtask
+
+  // A child's partial on the link named, for a chunk before the window so
+  // that it takes no slot
+  function automatic void link_send(input int group, input bit [15:0] chunk, input int rank,
+                                    input bit link, input bit [1:0] gen, input int delay);
+    desc_t d = tree_desc(group, chunk, `KAY_OP_CONTRIB, rank, LANES);
+    int port = member_port(group, rank);
+    d.link = link;
+    d.link_gen = gen;
+    tree_send(d, link ? (port + 1) % PORTS : port, delay, ANY);
+  endfunction
+
+  // Port bits in decision order, acknowledgement routing and the held flag
+  task automatic scenario_links();
+    int root = 90;
+    int inter = 91;
+    int leaf = 92;
+    int members = (MAX_MEMBERS < 4) ? MAX_MEMBERS : 4;
+    int first = members - 2;
+    int second = members - 1;
+    bit [63:0] kids = 64'd3 << first;
+    int parent = 0;
+    int parent2 = PORTS - 1;
+    int count = LANES;
+    int job;
+    int s;
+    bit [3:0] a;
+    bit [15:0] old_chunk = 16'd699;
+    bit [15:0] old_inter = 16'd599;
+    int gens[8] = '{0, 1, 0, 2, 3, 0, 3, 2};
+    bit links[8] = '{1, 0, 1, 1, 1, 0, 1, 1};
+    desc_t d;
+
+    load_tree_group(root, first_ranks(members), 16'd700, 4, `KAY_ROLE_ROOT, kids);
+    load_tree_group(inter, first_ranks(members), 16'd600, 4, `KAY_ROLE_INTER, kids);
+    set_parents(inter, parent, parent2, 1'b1);
+    load_tree_group(leaf, first_ranks(3), 16'd800, 4, `KAY_ROLE_LEAF, '0);
+    set_parents(leaf, parent, parent2, 1'b1);
+
+    // One child through every generation case, one partial at a time: to
+    // the second port, back, a stale partial, a wrap and a stale one across it
+    foreach (gens[i]) begin
+      link_send(root, old_chunk, first, links[i], 2'(gens[i]), 0);
+      wait_quiet("links one child");
+    end
+
+    // Acknowledgements and a member's partial leave the bits alone, and so
+    // does a partial of the group's last generation
+    d = tree_desc(root, old_chunk, `KAY_OP_ACK, second, 0);
+    d.link = 1'b1;
+    tree_send(d, parent2, 0, `KAY_RSN_LATE);
+    d = tree_desc(root, old_chunk, `KAY_OP_CONTRIB, 0, count);
+    d.link = 1'b1;
+    d.link_gen = 2'd2;
+    tree_send(d, member_port(root, 0), 0, `KAY_RSN_LATE);
+    d = tree_desc(root, old_chunk, `KAY_OP_CONTRIB, second, count);
+    d.generation = host[root].generation - 8'd1;
+    d.link = 1'b1;
+    tree_send(d, member_port(root, second), 0, `KAY_RSN_UNKNOWN);
+    wait_quiet("links unchanged");
+
+    // Partials of one group decided back to back and one cycle apart, from
+    // both children and both links
+    eager = 1;
+    for (int round = 0; round < 200; round++) begin
+      int group = random_below(2) ? root : inter;
+      int rank = random_below(2) ? first : second;
+      link_send(group, (group == root) ? old_chunk : old_inter, rank, random_below(2),
+                2'(random_below(4)), random_below(3));
+      if (random_below(4) == 0) step(1);
+    end
+    wait_quiet("links burst");
+    eager = 0;
+
+    // A reload clears the bits
+    link_send(inter, old_inter, first, 1'b1, 2'd1, 0);
+    wait_quiet("links before reload");
+    teardown_group(inter);
+    load_tree_group(inter, first_ranks(members), 16'd600, 4, `KAY_ROLE_INTER, kids);
+    set_parents(inter, parent, parent2, 1'b1);
+    link_send(inter, old_inter, first, 1'b1, 2'd0, 0);
+    wait_quiet("links after reload");
+
+    // Results by each parent port with each uplink current, and results
+    // acknowledged again
+    for (int uplink = 0; uplink < 2; uplink++) begin
+      link_current[leaf] = uplink[0];
+      tree_hold_chunk(leaf, 16'(800 + 2 * uplink), count, job, s, a);
+      queue_phase(s, a, ST_WAITING, 0);
+      wait_quiet("links waiting");
+      d = tree_desc(leaf, 16'(800 + 2 * uplink), `KAY_OP_NACK_ABORT, 0, 0);
+      d.held = 1'b1;
+      tree_send(d, parent2, 0, `KAY_RSN_PARENT_NACK);
+      wait_quiet("links held abort");
+      tree_send(tree_desc(leaf, 16'(800 + 2 * uplink), `KAY_OP_RESULT, 0, count), parent2, 0,
+                `KAY_RSN_ACCEPTED);
+      wait_quiet("links result on the second port");
+      tree_send(tree_desc(leaf, 16'(800 + 2 * uplink), `KAY_OP_RESULT, 0, count), parent, 0,
+                `KAY_RSN_REACK);
+      tree_send(tree_desc(leaf, 16'(800 + 2 * uplink), `KAY_OP_RESULT, 0, count), parent2, 1,
+                `KAY_RSN_REACK);
+      wait_quiet("links acknowledged again");
+      tree_release(job, "links second port");
+
+      tree_hold_chunk(leaf, 16'(801 + 2 * uplink), count, job, s, a);
+      queue_phase(s, a, ST_WAITING, 0);
+      wait_quiet("links waiting first");
+      tree_send(tree_desc(leaf, 16'(801 + 2 * uplink), `KAY_OP_RESULT, 0, count), parent, 0,
+                `KAY_RSN_ACCEPTED);
+      wait_quiet("links result on the parent port");
+      tree_release(job, "links parent port");
+    end
+    link_current[leaf] = 1'b0;
+  endtask
+
+  // ==========================================================================
   // Main sequence
   // ==========================================================================
 
@@ -3716,6 +4009,9 @@ module tb_tracker #(
       mgroup[g] = '{default: 0};
       ctl_done_count[g] = 0;
       freed_count[g] = 0;
+      mbits[g] = '0;
+      mgens[g] = '0;
+      last_pbit_cycle[g] = -10;
     end
     for (int s = 0; s < SLOTS; s++) begin
       mslot[s] = '{default: 0};
@@ -3758,6 +4054,7 @@ module tb_tracker #(
     scenario_pair_races();
     scenario_gather();
     scenario_faults();
+    scenario_links();
     step(20);
 
     // Every planned case must have happened
@@ -3831,6 +4128,17 @@ module tb_tracker #(
     check_covered(CP_GATHER_FULL, "all-gather chunk full at allocation");
     check_covered(CP_GATHER_LATE, "all-gather copy late");
     check_covered(CP_GATHER_BUSY, "all-gather chunk refused busy");
+    check_covered(CP_LINK_TO_ALT, "port bit moved to the second port");
+    check_covered(CP_LINK_BACK, "port bit moved back to the first port");
+    check_covered(CP_LINK_STALE, "partial one generation behind left the bit");
+    check_covered(CP_LINK_WRAP, "link generation wrap");
+    check_covered(CP_LINK_NEXT, "port bits of one group written in consecutive cycles");
+    check_covered(CP_LINK_AFTER_NEXT, "port bits of one group written two cycles apart");
+    check_covered(CP_LINK_UNKNOWN, "child partial of an old generation left the bits");
+    check_covered(CP_ACK_MOVED, "result acknowledged on the current uplink only");
+    check_covered(CP_ACK_CURRENT, "result on the current uplink");
+    check_covered(CP_ACK_BOTH, "acknowledgement sent again on both parent ports");
+    check_covered(CP_ABORT_RANKS, "abort handing on accepted ranks");
 
     $display("decisions %0d, rows %0d..%0d taken %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              decisions, 1, 10, coverage[1], coverage[2], coverage[3], coverage[4], coverage[5],
