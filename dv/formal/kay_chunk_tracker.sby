@@ -21,9 +21,9 @@ proofs: abc bmc3
 reach: smtbmc yices
 
 [script]
-slots2: read_slang -D FORMAL -G SLOTS=2 --single-unit --top kay_chunk_tracker_formal kay_formal_groups.svh kay_rr_arb.v kay_ram_1r1w.v kay_tracker_slots.v kay_tracker_groups.v kay_tracker_decide.v kay_chunk_tracker.v kay_tracker_slots_props.sv kay_chunk_tracker_props.sv kay_chunk_tracker_formal.sv
-reach: read_slang -D FORMAL -G SLOTS=2 --single-unit --top kay_chunk_tracker_formal kay_formal_groups.svh kay_rr_arb.v kay_ram_1r1w.v kay_tracker_slots.v kay_tracker_groups.v kay_tracker_decide.v kay_chunk_tracker.v kay_tracker_slots_props.sv kay_chunk_tracker_props.sv kay_chunk_tracker_formal.sv
-slots4: read_slang -D FORMAL -G SLOTS=4 --single-unit --top kay_chunk_tracker_formal kay_formal_groups.svh kay_rr_arb.v kay_ram_1r1w.v kay_tracker_slots.v kay_tracker_groups.v kay_tracker_decide.v kay_chunk_tracker.v kay_tracker_slots_props.sv kay_chunk_tracker_props.sv kay_chunk_tracker_formal.sv
+slots2: read_slang -D FORMAL -G SLOTS=2 --single-unit --top kay_chunk_tracker_formal kay_formal_groups.svh kay_rr_arb.v kay_ram_1r1w.v kay_tracker_slots.v kay_tracker_groups.v kay_tracker_decide.v kay_tracker_links.v kay_chunk_tracker.v kay_tracker_slots_props.sv kay_chunk_tracker_props.sv kay_tracker_links_props.sv kay_chunk_tracker_formal.sv
+reach: read_slang -D FORMAL -G SLOTS=2 --single-unit --top kay_chunk_tracker_formal kay_formal_groups.svh kay_rr_arb.v kay_ram_1r1w.v kay_tracker_slots.v kay_tracker_groups.v kay_tracker_decide.v kay_tracker_links.v kay_chunk_tracker.v kay_tracker_slots_props.sv kay_chunk_tracker_props.sv kay_tracker_links_props.sv kay_chunk_tracker_formal.sv
+slots4: read_slang -D FORMAL -G SLOTS=4 --single-unit --top kay_chunk_tracker_formal kay_formal_groups.svh kay_rr_arb.v kay_ram_1r1w.v kay_tracker_slots.v kay_tracker_groups.v kay_tracker_decide.v kay_tracker_links.v kay_chunk_tracker.v kay_tracker_slots_props.sv kay_chunk_tracker_props.sv kay_tracker_links_props.sv kay_chunk_tracker_formal.sv
 prep -top kay_chunk_tracker_formal
 
 [files]
@@ -33,8 +33,10 @@ rtl/kay_ram_1r1w.v
 rtl/kay_tracker_slots.v
 rtl/kay_tracker_groups.v
 rtl/kay_tracker_decide.v
+rtl/kay_tracker_links.v
 rtl/kay_chunk_tracker.v
 dv/formal/kay_formal_groups.svh
 dv/formal/kay_tracker_slots_props.sv
 dv/formal/kay_chunk_tracker_props.sv
+dv/formal/kay_tracker_links_props.sv
 dv/formal/kay_chunk_tracker_formal.sv

@@ -31,6 +31,14 @@ module kay_chunk_tracker_formal #(
     input logic [PORTS*`KAY_TIMEOUT_W-1:0] desc_ptimeout,
     input logic [  PORTS*`KAY_RETRY_W-1:0] desc_retry_limit,
     input logic [  PORTS*`KAY_DELAY_W-1:0] desc_retry_delay,
+    input logic [   PORTS*`KAY_PORT_W-1:0] desc_parent_port,
+    input logic [   PORTS*`KAY_PORT_W-1:0] desc_parent2_port,
+    input logic [               PORTS-1:0] desc_parent2_en,
+    input logic [               PORTS-1:0] desc_held,
+    input logic [PORTS*`KAY_LINK_GEN_W-1:0] desc_link_gen,
+    input logic [               PORTS-1:0] desc_link,
+    input logic [   PORTS*`KAY_PORT_W-1:0] desc_link_port,
+    input logic [             `KAY_GROUPS-1:0] link_current,
     input logic                            ctl_valid,
     input logic                            ctl_op,
     input logic [        `KAY_GROUP_W-1:0] ctl_group,
@@ -127,6 +135,18 @@ module kay_chunk_tracker_formal #(
   logic [        COLL_W-1:0] dec_coll;
   logic                      dec_fault;
   logic                      dec_ecc_flag;
+  logic                      dec_held;
+  logic                      dec_ack_mirror;
+  logic                      dec_ack_moved;
+  logic [   `KAY_PORT_W-1:0] dec_ack_port;
+  logic [   `KAY_PORT_W-1:0] alloc_parent_port;
+  logic [   `KAY_PORT_W-1:0] alloc_parent2_port;
+  logic                      alloc_parent2_en;
+  logic [   MAX_MEMBERS-1:0] abort_ranks;
+  logic                      pbit_wr_valid;
+  logic [       GROUP_W-1:0] pbit_wr_group;
+  logic [         PORTS-1:0] pbit_wr_bits;
+  logic [PORTS*`KAY_LINK_GEN_W-1:0] pbit_wr_gens;
   logic [   `KAY_PORT_W-1:0] dec_port;
   logic [ `KAY_REASON_W-1:0] dec_outcome;
   logic [        SLOT_W-1:0] dec_slot;
@@ -192,6 +212,14 @@ module kay_chunk_tracker_formal #(
       .desc_ptimeout    (desc_ptimeout),
       .desc_retry_limit (desc_retry_limit),
       .desc_retry_delay (desc_retry_delay),
+      .desc_parent_port (desc_parent_port),
+      .desc_parent2_port(desc_parent2_port),
+      .desc_parent2_en  (desc_parent2_en),
+      .desc_held        (desc_held),
+      .desc_link_gen    (desc_link_gen),
+      .desc_link        (desc_link),
+      .desc_link_port   (desc_link_port),
+      .link_current     (link_current),
       .ctl_valid        (ctl_valid),
       .ctl_ready        (ctl_ready),
       .ctl_op           (ctl_op),
@@ -232,6 +260,10 @@ module kay_chunk_tracker_formal #(
       .dec_coll         (dec_coll),
       .dec_fault        (dec_fault),
       .dec_ecc_flag     (dec_ecc_flag),
+      .dec_held         (dec_held),
+      .dec_ack_mirror   (dec_ack_mirror),
+      .dec_ack_moved    (dec_ack_moved),
+      .dec_ack_port     (dec_ack_port),
       .alloc_valid      (alloc_valid),
       .alloc_slot       (alloc_slot),
       .alloc_alloc      (alloc_alloc),
@@ -248,12 +280,20 @@ module kay_chunk_tracker_formal #(
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
       .alloc_owner      (alloc_owner),
+      .alloc_parent_port(alloc_parent_port),
+      .alloc_parent2_port(alloc_parent2_port),
+      .alloc_parent2_en (alloc_parent2_en),
       .full_valid       (full_valid),
       .full_slot        (full_slot),
       .full_alloc       (full_alloc),
       .abort_valid      (abort_valid),
       .abort_slot       (abort_slot),
-      .abort_alloc      (abort_alloc)
+      .abort_alloc      (abort_alloc),
+      .abort_ranks      (abort_ranks),
+      .pbit_wr_valid    (pbit_wr_valid),
+      .pbit_wr_group    (pbit_wr_group),
+      .pbit_wr_bits     (pbit_wr_bits),
+      .pbit_wr_gens     (pbit_wr_gens)
   );
 
   // ==========================================================================
@@ -384,6 +424,7 @@ module kay_chunk_tracker_formal #(
         assume (desc_members[port*MAX_MEMBERS+desc_rank[port*RANK_W+:RANK_W]]);
         assume (desc_opcode[port*4+:4] <= `KAY_OP_ACK);
         assume (desc_fault[port*REASON_W+:REASON_W] <= `KAY_RSN_KEEP);
+        assume (desc_link_port[port*`KAY_PORT_W+:`KAY_PORT_W] < PORTS);
         if (coll_reg[desc_group[port*GROUP_W]] == `KAY_COLL_GATHER) begin
           assume (!desc_reduce[port*`KAY_REDUCE_W+`KAY_REDUCE_EXACT_BIT]);
         end

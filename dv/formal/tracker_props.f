@@ -4,6 +4,7 @@ rtl/kay_rr_arb.v
 rtl/kay_tracker_slots.v
 rtl/kay_tracker_groups.v
 rtl/kay_tracker_decide.v
+rtl/kay_tracker_links.v
 rtl/kay_chunk_tracker.v
 rtl/kay_completion_timer.v
 rtl/kay_completion_request.v
@@ -16,5 +17,6 @@ dv/checkers/kay_completion_checker.sv
 dv/formal/kay_rr_arb_props.sv
 dv/formal/kay_tracker_slots_props.sv
 dv/formal/kay_chunk_tracker_props.sv
+dv/formal/kay_tracker_links_props.sv
 dv/formal/kay_completion_props.sv
 dv/unit/tracker/tb_tracker.sv
