@@ -607,6 +607,9 @@ module kay_chunk_tracker #(
   wire [CHUNK_W-1:0] view_offset;
   wire s3_known;
   wire [REASON_W-1:0] s3_outcome;
+  wire bits_wr_en;
+  wire [PORTS*(1+LINK_GEN_W)-1:0] bits_wr_data;
+  wire [PORTS*(1+LINK_GEN_W)-1:0] group_bits;
 
   wire slot_wr_en;
   wire [SLOT_W-1:0] slot_wr_slot;
@@ -697,7 +700,9 @@ module kay_chunk_tracker #(
       .wr_bitmap           (slot_wr_bitmap)
   );
 
-  kay_tracker_groups u_groups (
+  kay_tracker_groups #(
+      .PORTS(PORTS)
+  ) u_groups (
       .clk                  (clk),
       .rst_n                (rst_n),
       .s1_valid             (s1_valid_reg),
@@ -722,7 +727,10 @@ module kay_chunk_tracker #(
       .wr_generation        (group_wr_generation),
       .wr_base              (group_wr_base),
       .wr_done              (group_wr_done),
-      .wr_slots             (group_wr_slots)
+      .wr_slots             (group_wr_slots),
+      .bits_wr_en           (bits_wr_en),
+      .bits_wr_data         (bits_wr_data),
+      .s2_bits              (group_bits)
   );
 
   kay_tracker_decide #(
@@ -863,9 +871,8 @@ module kay_chunk_tracker #(
   ) u_links (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s1_valid       (s1_valid_reg),
-      .s1_group       (s1_group_reg),
       .s2_group       (s2_group_reg),
+      .s2_bits        (group_bits),
       .ev_valid       (s3_valid_reg),
       .ev_kind        (s3_kind_reg),
       .ev_opcode      (s3_opcode_reg),
@@ -886,6 +893,8 @@ module kay_chunk_tracker #(
       .dec_ack_mirror (dec_ack_mirror),
       .dec_ack_moved  (dec_ack_moved),
       .dec_ack_port   (dec_ack_port),
+      .bits_wr_en     (bits_wr_en),
+      .bits_wr_data   (bits_wr_data),
       .pbit_wr_valid  (pbit_wr_valid),
       .pbit_wr_group  (pbit_wr_group),
       .pbit_wr_bits   (pbit_wr_bits),

@@ -9,41 +9,42 @@
 module kay_tracker_links #(
     parameter PORTS = 8
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    // Read issue
-    input  wire                             s1_valid,
-    input  wire [         `KAY_GROUP_W-1:0] s1_group,
-    // Read stage
-    input  wire [         `KAY_GROUP_W-1:0] s2_group,
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    // Read stage, with the port bit word read from the group state memory
+    input  wire [             `KAY_GROUP_W-1:0] s2_group,
+    input  wire [PORTS*(1+`KAY_LINK_GEN_W)-1:0] s2_bits,
     // Decision stage
-    input  wire                             ev_valid,
-    input  wire [                      1:0] ev_kind,
-    input  wire [                      3:0] ev_opcode,
-    input  wire [         `KAY_GROUP_W-1:0] ev_group,
-    input  wire [          `KAY_PORT_W-1:0] ev_port,
-    input  wire                             ev_ctl_op,
-    input  wire                             ev_child,
-    input  wire [        `KAY_REASON_W-1:0] ev_fault,
-    input  wire                             ev_known,
-    input  wire [        `KAY_REASON_W-1:0] ev_outcome,
-    input  wire                             ev_link,
-    input  wire [          `KAY_PORT_W-1:0] ev_link_port,
-    input  wire [      `KAY_LINK_GEN_W-1:0] ev_link_gen,
-    input  wire [          `KAY_PORT_W-1:0] ev_parent_port,
-    input  wire [          `KAY_PORT_W-1:0] ev_parent2_port,
-    input  wire                             ev_parent2_en,
+    input  wire                                 ev_valid,
+    input  wire [                          1:0] ev_kind,
+    input  wire [                          3:0] ev_opcode,
+    input  wire [             `KAY_GROUP_W-1:0] ev_group,
+    input  wire [              `KAY_PORT_W-1:0] ev_port,
+    input  wire                                 ev_ctl_op,
+    input  wire                                 ev_child,
+    input  wire [            `KAY_REASON_W-1:0] ev_fault,
+    input  wire                                 ev_known,
+    input  wire [            `KAY_REASON_W-1:0] ev_outcome,
+    input  wire                                 ev_link,
+    input  wire [              `KAY_PORT_W-1:0] ev_link_port,
+    input  wire [          `KAY_LINK_GEN_W-1:0] ev_link_gen,
+    input  wire [              `KAY_PORT_W-1:0] ev_parent_port,
+    input  wire [              `KAY_PORT_W-1:0] ev_parent2_port,
+    input  wire                                 ev_parent2_en,
     // Current uplink of every group, from completion
-    input  wire [          `KAY_GROUPS-1:0] link_current,
+    input  wire [              `KAY_GROUPS-1:0] link_current,
     // Acknowledgement routing of the decision
-    output wire                             dec_ack_mirror,
-    output wire                             dec_ack_moved,
-    output wire [          `KAY_PORT_W-1:0] dec_ack_port,
+    output wire                                 dec_ack_mirror,
+    output wire                                 dec_ack_moved,
+    output wire [              `KAY_PORT_W-1:0] dec_ack_port,
+    // Port bit word of the decision's group, written with every commit
+    output wire                                 bits_wr_en,
+    output wire [PORTS*(1+`KAY_LINK_GEN_W)-1:0] bits_wr_data,
     // Port bit writes
-    output wire                             pbit_wr_valid,
-    output wire [         `KAY_GROUP_W-1:0] pbit_wr_group,
-    output wire [                PORTS-1:0] pbit_wr_bits,
-    output wire [PORTS*`KAY_LINK_GEN_W-1:0] pbit_wr_gens
+    output wire                                 pbit_wr_valid,
+    output wire [             `KAY_GROUP_W-1:0] pbit_wr_group,
+    output wire [                    PORTS-1:0] pbit_wr_bits,
+    output wire [    PORTS*`KAY_LINK_GEN_W-1:0] pbit_wr_gens
 );
 
   localparam GROUPS = `KAY_GROUPS;
@@ -64,32 +65,16 @@ module kay_tracker_links #(
   wire is_load = ev_valid && (ev_kind == EV_CTL) && (ev_ctl_op == `KAY_CTL_LOAD);
 
   // ==========================================================================
-  // Port bit memory
+  // Port bit view
   // ==========================================================================
-  // One word per group, port bits low and the generation of port p at
-  // PORTS + 2p. A LOAD writes the word before any descriptor of the group
-  // is known, so the memory needs no clear.
+  // One word per group in the spare columns of the group state memory, port
+  // bits low and the generation of port p at PORTS + 2p. A LOAD writes the
+  // word before any descriptor of the group is known, so the memory needs
+  // no clear.
 
   reg last_write_reg;
   reg [GROUP_W-1:0] last_group_reg;
   reg [WORD_W-1:0] last_word_reg;
-
-  wire write;
-  wire [WORD_W-1:0] new_word;
-  wire [WORD_W-1:0] rd_word;
-
-  kay_ram_1r1w #(
-      .DEPTH(GROUPS),
-      .WIDTH(WORD_W)
-  ) u_bits_ram (
-      .clk    (clk),
-      .wr_en  (write),
-      .wr_addr(ev_group),
-      .wr_data(new_word),
-      .rd_en  (s1_valid),
-      .rd_addr(s1_group),
-      .rd_data(rd_word)
-  );
 
   // Stage 2: the write that the read missed
   wire read_take_last = last_write_reg && (last_group_reg == s2_group);
@@ -97,7 +82,7 @@ module kay_tracker_links #(
   reg [WORD_W-1:0] s3_word_reg;
 
   always @(posedge clk) begin
-    s3_word_reg <= read_take_last ? last_word_reg : rd_word;
+    s3_word_reg <= read_take_last ? last_word_reg : s2_bits;
   end
 
   // Stage 3: the write of the decision just ahead
@@ -129,7 +114,7 @@ module kay_tracker_links #(
       if (is_load) begin
         next_bits[p] = 1'b0;
         next_gens[p*LINK_GEN_W+:LINK_GEN_W] = {LINK_GEN_W{1'b0}};
-      end else if (port_hit[p] && !port_stale[p]) begin
+      end else if (update && port_hit[p] && !port_stale[p]) begin
         next_bits[p] = ev_link;
         next_gens[p*LINK_GEN_W+:LINK_GEN_W] = ev_link_gen;
       end else begin
@@ -139,8 +124,12 @@ module kay_tracker_links #(
     end
   end
 
-  assign write = update || is_load;
-  assign new_word = {next_gens, next_bits};
+  // A commit of the group's other state writes the word unchanged
+  wire write = update || is_load;
+  wire [WORD_W-1:0] new_word = {next_gens, next_bits};
+
+  assign bits_wr_en   = write;
+  assign bits_wr_data = new_word;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -217,7 +217,6 @@ module kay_tracker_links_cover #(
     input logic                              update,
     input logic                              read_take_last,
     input logic                              take_last,
-    input logic                              s1_valid,
     input logic [                 PORTS-1:0] port_hit,
     input logic [                 PORTS-1:0] port_stale,
     input logic [                 PORTS-1:0] cur_bits,
@@ -274,7 +273,7 @@ module kay_tracker_links_cover #(
   cover property (update && take_last);
 
   c_port_bit_read_after_last :
-  cover property (s1_valid ##1 read_take_last ##1 update);
+  cover property (read_take_last ##1 update);
 
   // ==========================================================================
   // Acknowledgement mirror
