@@ -782,7 +782,6 @@ module kay_inr #(
       .pbit_wr_valid      (pbit_wr_valid),
       .pbit_wr_group      (pbit_wr_group),
       .pbit_wr_bits       (pbit_wr_bits),
-      .pbit_wr_gens       (pbit_wr_gens),
       .status_valid       (status_valid),
       .status_group       (status_group),
       .status_flags       (status_flags),
