@@ -31,6 +31,9 @@ module kay_completion #(
     input  wire [      `KAY_RETRY_W-1:0] alloc_retry_limit,
     input  wire [      `KAY_DELAY_W-1:0] alloc_retry_delay,
     input  wire [       `KAY_RANK_W-1:0] alloc_owner,
+    input  wire [                   2:0] alloc_parent_port,
+    input  wire [                   2:0] alloc_parent2_port,
+    input  wire                          alloc_parent2_en,
     // Last member accepted
     input  wire                          full_valid,
     input  wire [       `KAY_SLOT_W-1:0] full_slot,
@@ -39,6 +42,7 @@ module kay_completion #(
     input  wire                          abort_valid,
     input  wire [       `KAY_SLOT_W-1:0] abort_slot,
     input  wire [      `KAY_ALLOC_W-1:0] abort_alloc,
+    input  wire [       MAX_MEMBERS-1:0] abort_ranks,
     // Decisions
     input  wire                          dec_valid,
     input  wire [     `KAY_REASON_W-1:0] dec_outcome,
@@ -47,6 +51,7 @@ module kay_completion #(
     input  wire [      `KAY_ALLOC_W-1:0] dec_alloc,
     input  wire [       `KAY_RANK_W-1:0] dec_rank,
     input  wire                          dec_ecc_flag,
+    input  wire                          dec_held,
     // Lane retirements
     input  wire [             PORTS-1:0] retire_valid,
     input  wire [ PORTS*`KAY_SLOT_W-1:0] retire_slot,
@@ -82,6 +87,9 @@ module kay_completion #(
     output wire [                   7:0] rep_flags,
     output wire [       MAX_MEMBERS-1:0] rep_members,
     output wire [       `KAY_RANK_W-1:0] rep_owner,
+    output wire                          rep_link,
+    output wire [   `KAY_LINK_GEN_W-1:0] rep_link_gen,
+    output wire [       MAX_MEMBERS-1:0] rep_ranks,
     // Copies taken by every port
     input  wire                          copied_valid,
     input  wire [       `KAY_SLOT_W-1:0] copied_slot,
@@ -106,7 +114,19 @@ module kay_completion #(
     output wire                          gev_saturated,
     output wire                          gev_range,
     output wire                          gev_ecc,
-    output wire                          gev_tree_error
+    output wire                          gev_tree_error,
+    // LOAD and LINK commands
+    input  wire                          link_valid,
+    input  wire [      `KAY_GROUP_W-1:0] link_group,
+    input  wire                          link_load,
+    input  wire                          link_value,
+    // Uplink and link generation of every group
+    output wire [ (1<<`KAY_GROUP_W)-1:0] link_current,
+    output wire [ (2<<`KAY_GROUP_W)-1:0] link_gen,
+    // Uplink toggles
+    output wire                          tog_valid,
+    output wire [      `KAY_GROUP_W-1:0] tog_group,
+    output wire [                   2:0] tog_port
 );
 
   localparam SLOT_W = `KAY_SLOT_W;
@@ -123,6 +143,8 @@ module kay_completion #(
   localparam KIND_W = `KAY_WORK_W;
   localparam MM = MAX_MEMBERS;
   localparam ADDR_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam GROUPS = 1 << GROUP_W;
+  localparam LENGTH_W = TIMEOUT_W + RETRY_W;
 
   integer k;
 
@@ -171,6 +193,15 @@ module kay_completion #(
   reg [PORTS-1:0] in_poison_valid_reg;
   reg [PORTS*SLOT_W-1:0] in_poison_slot_reg;
   reg [PORTS*ALLOC_W-1:0] in_poison_alloc_reg;
+  reg [2:0] in_parent_port_reg;
+  reg [2:0] in_parent2_port_reg;
+  reg in_parent2_en_reg;
+  reg [MM-1:0] in_abort_ranks_reg;
+  reg in_dec_held_reg;
+  reg in_link_valid_reg;
+  reg [GROUP_W-1:0] in_link_group_reg;
+  reg in_link_load_reg;
+  reg in_link_value_reg;
 
   // Acknowledgements carry no payload and never reach a lane
   wire dec_lane = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) && (dec_opcode != `KAY_OP_ACK);
@@ -233,6 +264,26 @@ module kay_completion #(
     in_poison_alloc_reg      <= poison_alloc;
   end
 
+  // Second tree
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_link_valid_reg <= 1'b0;
+    end else begin
+      in_link_valid_reg <= link_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_parent_port_reg  <= alloc_parent_port;
+    in_parent2_port_reg <= alloc_parent2_port;
+    in_parent2_en_reg   <= alloc_parent2_en;
+    in_abort_ranks_reg  <= abort_ranks;
+    in_dec_held_reg     <= dec_held;
+    in_link_group_reg   <= link_group;
+    in_link_load_reg    <= link_load;
+    in_link_value_reg   <= link_value;
+  end
+
   // ==========================================================================
   // Slot state
   // ==========================================================================
@@ -292,6 +343,27 @@ module kay_completion #(
   wire [SLOTS-1:0] retain_count;
   wire [SLOTS-1:0] retain_free;
   wire [SLOTS-1:0] retain_error;
+
+  // A leaf or intermediate group with a second parent port
+  wire alloc_dual = in_parent2_en_reg && (in_alloc_role_reg != `KAY_ROLE_ROOT);
+
+  wire expire_delay;
+  wire expire_link;
+  wire expire_bound;
+  wire [TIMEOUT_W:0] now;
+  wire [SLOTS-1:0] link_ask;
+  wire [SLOTS-1:0] link_sent;
+  wire [SLOTS-1:0] link_watch;
+  wire [SLOTS-1:0] bound_watch;
+  wire [SLOTS-1:0] link_busy;
+  wire link_wr_valid;
+  wire [SLOT_W-1:0] link_wr_slot;
+  wire link_wr_value;
+  wire bound_wr_en;
+  wire [SLOT_W-1:0] bound_wr_slot;
+  wire [LENGTH_W-1:0] bound_wr_length;
+  wire [GROUPS-1:0] link_current_state;
+  wire [2*GROUPS-1:0] link_gen_state;
 
   kay_completion_local #(
       .PORTS(PORTS),
@@ -387,11 +459,23 @@ module kay_completion #(
       .alloc_role       (in_alloc_role_reg),
       .alloc_children   (in_alloc_children_reg),
       .alloc_retry_limit(in_alloc_retry_limit_reg),
+      .alloc_dual       (alloc_dual),
       .dec_valid        (in_dec_valid_reg),
       .dec_outcome      (in_dec_outcome_reg),
       .dec_opcode       (in_dec_opcode_reg),
       .dec_rank         (in_dec_rank_reg),
       .dec_ecc          (in_dec_ecc_reg),
+      .dec_held         (in_dec_held_reg),
+      .expire_delay     (expire_delay),
+      .expire_link      (expire_link),
+      .expire_bound     (expire_bound),
+      .expire_slot      (expire_slot),
+      .link_wr_valid    (link_wr_valid),
+      .link_wr_slot     (link_wr_slot),
+      .link_wr_value    (link_wr_value),
+      .bound_start      (bound_wr_en),
+      .bound_start_slot (bound_wr_slot),
+      .link_busy        (link_busy),
       .result_picked    (result_picked),
       .picked           (picked),
       .dec_hit          (dec_hit),
@@ -417,8 +501,46 @@ module kay_completion #(
       .abort_ask        (abort_ask),
       .retain_count     (retain_count),
       .retain_free      (retain_free),
-      .retain_error     (retain_error)
+      .retain_error     (retain_error),
+      .link_ask         (link_ask),
+      .link_sent        (link_sent),
+      .link_watch       (link_watch),
+      .bound_watch      (bound_watch)
   );
+
+  // ==========================================================================
+  // Uplink of each second-tree group
+  // ==========================================================================
+
+  kay_completion_link #(
+      .SLOTS (SLOTS),
+      .GROUPS(GROUPS)
+  ) u_link (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_valid       (in_alloc_valid_reg),
+      .alloc_slot        (in_alloc_slot_reg),
+      .alloc_group       (in_alloc_group_reg),
+      .alloc_ptimeout    (in_alloc_ptimeout_reg),
+      .alloc_parent_port (in_parent_port_reg),
+      .alloc_parent2_port(in_parent2_port_reg),
+      .ask               (link_ask),
+      .sent_link         (link_sent),
+      .busy              (link_busy),
+      .cmd_valid         (in_link_valid_reg),
+      .cmd_group         (in_link_group_reg),
+      .cmd_load          (in_link_load_reg),
+      .cmd_value         (in_link_value_reg),
+      .now               (now),
+      .link_current      (link_current_state),
+      .link_gen          (link_gen_state),
+      .tog_valid         (tog_valid),
+      .tog_group         (tog_group),
+      .tog_port          (tog_port)
+  );
+
+  assign link_current = link_current_state;
+  assign link_gen     = link_gen_state;
 
   // ==========================================================================
   // Timeout scanner
@@ -450,23 +572,36 @@ module kay_completion #(
   wire [TIMEOUT_W-1:0] handoff_timeout;
 
   kay_completion_timer #(
-      .SLOTS(SLOTS)
+      .SLOTS (SLOTS),
+      .GROUPS(GROUPS)
   ) u_timer (
       .clk             (clk),
       .rst_n           (rst_n),
       .wr_en           (in_alloc_valid_reg),
       .wr_slot         (in_alloc_slot_reg),
       .wr_timeout      (in_alloc_timeout_reg),
+      .wr_group        (in_alloc_group_reg),
       .tree_wr_en      (handoff && handoff_timed),
       .tree_wr_slot    (handoff_slot),
       .tree_wr_timeout (handoff_timeout),
       .delay_wr_en     (delay_start_any),
       .delay_wr_slot   (delay_start_slot),
       .delay_wr_timeout(delay_word),
+      .bound_wr_en     (bound_wr_en),
+      .bound_wr_slot   (bound_wr_slot),
+      .bound_wr_length (bound_wr_length),
       .watch           (watch),
       .tree_watch      (tree_watch),
+      .link_watch      (link_watch),
+      .link_sent       (link_sent),
+      .link_current    (link_current_state),
+      .bound_watch     (bound_watch),
       .expire_valid    (expire_valid),
-      .expire_slot     (expire_slot)
+      .expire_slot     (expire_slot),
+      .expire_delay    (expire_delay),
+      .expire_link     (expire_link),
+      .expire_bound    (expire_bound),
+      .now             (now)
   );
 
   // ==========================================================================
@@ -557,7 +692,8 @@ module kay_completion #(
 
   kay_completion_request #(
       .SLOTS      (SLOTS),
-      .MAX_MEMBERS(MAX_MEMBERS)
+      .MAX_MEMBERS(MAX_MEMBERS),
+      .GROUPS     (GROUPS)
   ) u_request (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -572,6 +708,13 @@ module kay_completion #(
       .wr_out_scale   (in_alloc_out_scale_reg),
       .wr_sat_policy  (in_alloc_sat_policy_reg),
       .wr_owner       (in_alloc_owner_reg),
+      .wr_retry_limit (in_alloc_retry_limit_reg),
+      .wr_dual        (alloc_dual),
+      .ranks_wr_en    (|abort_hit),
+      .ranks_wr_index (in_abort_slot_reg[ADDR_W-1:0]),
+      .ranks_wr_data  (in_abort_ranks_reg),
+      .link_current   (link_current_state),
+      .link_gen       (link_gen_state),
       .ready          (ready),
       .slot_kind      (slot_kind),
       .slot_first     (first),
@@ -601,6 +744,15 @@ module kay_completion #(
       .rep_flags      (rep_flags),
       .rep_members    (rep_members),
       .rep_owner      (rep_owner),
+      .rep_link       (rep_link),
+      .rep_link_gen   (rep_link_gen),
+      .rep_ranks      (rep_ranks),
+      .link_wr_valid  (link_wr_valid),
+      .link_wr_slot   (link_wr_slot),
+      .link_wr_value  (link_wr_value),
+      .bound_wr_en    (bound_wr_en),
+      .bound_wr_slot  (bound_wr_slot),
+      .bound_wr_length(bound_wr_length),
       .phase_valid    (phase_valid),
       .phase_slot     (phase_slot),
       .phase_alloc    (phase_alloc),

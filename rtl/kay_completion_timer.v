@@ -7,38 +7,63 @@
 `include "kay_defs.vh"
 
 module kay_completion_timer #(
-    parameter SLOTS = 64
+    parameter SLOTS  = 64,
+    parameter GROUPS = 256
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
     // Deadline write at allocation
-    input  wire                      wr_en,
-    input  wire [   `KAY_SLOT_W-1:0] wr_slot,
-    input  wire [`KAY_TIMEOUT_W-1:0] wr_timeout,
+    input  wire                                   wr_en,
+    input  wire [                `KAY_SLOT_W-1:0] wr_slot,
+    input  wire [             `KAY_TIMEOUT_W-1:0] wr_timeout,
+    input  wire [               `KAY_GROUP_W-1:0] wr_group,
     // Tree timer start at a hand-off
-    input  wire                      tree_wr_en,
-    input  wire [   `KAY_SLOT_W-1:0] tree_wr_slot,
-    input  wire [`KAY_TIMEOUT_W-1:0] tree_wr_timeout,
+    input  wire                                   tree_wr_en,
+    input  wire [                `KAY_SLOT_W-1:0] tree_wr_slot,
+    input  wire [             `KAY_TIMEOUT_W-1:0] tree_wr_timeout,
     // Busy retry delay start
-    input  wire                      delay_wr_en,
-    input  wire [   `KAY_SLOT_W-1:0] delay_wr_slot,
-    input  wire [  `KAY_DELAY_W-1:0] delay_wr_timeout,
+    input  wire                                   delay_wr_en,
+    input  wire [                `KAY_SLOT_W-1:0] delay_wr_slot,
+    input  wire [               `KAY_DELAY_W-1:0] delay_wr_timeout,
+    // Time bound start at the first partial of a second-tree slot
+    input  wire                                   bound_wr_en,
+    input  wire [                `KAY_SLOT_W-1:0] bound_wr_slot,
+    input  wire [`KAY_TIMEOUT_W+`KAY_RETRY_W-1:0] bound_wr_length,
     // Slots that may still time out, and slots with a tree timer running
-    input  wire [         SLOTS-1:0] watch,
-    input  wire [         SLOTS-1:0] tree_watch,
+    input  wire [                      SLOTS-1:0] watch,
+    input  wire [                      SLOTS-1:0] tree_watch,
+    // Second-tree slots checked for their link and for their time bound
+    input  wire [                      SLOTS-1:0] link_watch,
+    input  wire [                      SLOTS-1:0] link_sent,
+    input  wire [                     GROUPS-1:0] link_current,
+    input  wire [                      SLOTS-1:0] bound_watch,
     // One expired slot per cycle
-    output wire                      expire_valid,
-    output wire [   `KAY_SLOT_W-1:0] expire_slot
+    output wire                                   expire_valid,
+    output wire [                `KAY_SLOT_W-1:0] expire_slot,
+    output wire                                   expire_delay,
+    output wire                                   expire_link,
+    output wire                                   expire_bound,
+    // Cycle count
+    output wire [               `KAY_TIMEOUT_W:0] now
 );
 
   localparam SLOT_W = `KAY_SLOT_W;
   localparam TIMEOUT_W = `KAY_TIMEOUT_W;
   localparam DELAY_W = `KAY_DELAY_W;
+  localparam GROUP_W = `KAY_GROUP_W;
   localparam ADDR_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam INDEX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
   // One bit above the timeout keeps the deadline compare in serial arithmetic,
   // because a watched slot is checked at least once every SLOTS cycles.
   localparam TIME_W = TIMEOUT_W + 1;
+
+  // The time bound of a waiting slot reaches 16 parent timeouts ahead, so it
+  // is kept on a count of 30 bits, two above its length, in the same way.
+  localparam LENGTH_W = TIMEOUT_W + `KAY_RETRY_W;
+  localparam LONG_W = LENGTH_W + 2;
+  localparam EPOCH_W = LONG_W - TIME_W;
+  localparam [EPOCH_W-1:0] EPOCH_ONE = 1;
 
   localparam [31:0] LAST_INDEX = SLOTS - 1;
   localparam [SLOT_W-1:0] SCAN_LAST = LAST_INDEX[SLOT_W-1:0];
@@ -64,6 +89,19 @@ module kay_completion_timer #(
       now_reg <= now_reg + TIME_ONE;
     end
   end
+
+  // High bits of the count
+  reg [EPOCH_W-1:0] epoch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg <= {EPOCH_W{1'b0}};
+    end else if (&now_reg) begin
+      epoch_reg <= epoch_reg + EPOCH_ONE;
+    end
+  end
+
+  wire [LONG_W-1:0] now_long = {epoch_reg, now_reg};
 
   wire [TIME_W-1:0] deadline = now_reg + {1'b0, wr_timeout} - TIME_ONE - LEAD;
   wire [TIME_W-1:0] tree_deadline = now_reg + {1'b0, tree_wr_timeout};
@@ -113,6 +151,37 @@ module kay_completion_timer #(
       .rd_data(rd_delay_deadline)
   );
 
+  // Second tree: the group of each slot, and the end of its time bound
+  wire [GROUP_W-1:0] rd_group;
+  wire [ LONG_W-1:0] bound_deadline = now_long + {2'b00, bound_wr_length};
+  wire [ LONG_W-1:0] rd_bound_deadline;
+
+  kay_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(GROUP_W)
+  ) u_group_ram (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_slot[ADDR_W-1:0]),
+      .wr_data(wr_group),
+      .rd_en  (1'b1),
+      .rd_addr(scan_reg[ADDR_W-1:0]),
+      .rd_data(rd_group)
+  );
+
+  kay_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(LONG_W)
+  ) u_bound_ram (
+      .clk    (clk),
+      .wr_en  (bound_wr_en),
+      .wr_addr(bound_wr_slot[ADDR_W-1:0]),
+      .wr_data(bound_deadline),
+      .rd_en  (1'b1),
+      .rd_addr(scan_reg[ADDR_W-1:0]),
+      .rd_data(rd_bound_deadline)
+  );
+
   // Which tree deadline is live, the hand-off timer or the busy delay. A
   // hand-off in the cycle of a delay write of the same slot wins.
   reg [SLOTS-1:0] delay_live_reg;
@@ -140,7 +209,8 @@ module kay_completion_timer #(
   reg [SLOT_W-1:0] check_slot_reg;
 
   wire scan_written = (wr_en && (wr_slot == scan_reg)) ||
-      (tree_wr_en && (tree_wr_slot == scan_reg)) || (delay_wr_en && (delay_wr_slot == scan_reg));
+      (tree_wr_en && (tree_wr_slot == scan_reg)) || (delay_wr_en && (delay_wr_slot == scan_reg)) ||
+      (bound_wr_en && (bound_wr_slot == scan_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -167,26 +237,45 @@ module kay_completion_timer #(
   // cycle makes it stale, and the unit checks the watch again when it is used.
   wire check_written = (wr_en && (wr_slot == check_slot_reg)) ||
       (tree_wr_en && (tree_wr_slot == check_slot_reg)) ||
-      (delay_wr_en && (delay_wr_slot == check_slot_reg));
+      (delay_wr_en && (delay_wr_slot == check_slot_reg)) ||
+      (bound_wr_en && (bound_wr_slot == check_slot_reg));
+
+  // A waiting second-tree slot whose last partial left on the other uplink
+  wire [LONG_W-1:0] past_bound = now_long - rd_bound_deadline;
+  wire bound_expired = !past_bound[LONG_W-1];
+  wire stale = link_sent[check_index] != link_current[rd_group[INDEX_W-1:0]];
+  wire check_live = check_valid_reg && !check_written;
 
   reg expire_valid_reg;
   reg [SLOT_W-1:0] expire_slot_reg;
+  reg expire_delay_reg;
+  reg expire_link_reg;
+  reg expire_bound_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       expire_valid_reg <= 1'b0;
+      expire_link_reg  <= 1'b0;
+      expire_bound_reg <= 1'b0;
     end else begin
       expire_valid_reg <= check_valid_reg && !check_written &&
           ((expired && watch[check_index]) || (tree_expired && tree_watch[check_index]));
+      expire_link_reg <= check_live && stale && link_watch[check_index];
+      expire_bound_reg <= check_live && bound_expired && bound_watch[check_index];
     end
   end
 
   always @(posedge clk) begin
-    expire_slot_reg <= check_slot_reg;
+    expire_slot_reg  <= check_slot_reg;
+    expire_delay_reg <= delay_live_reg[check_index];
   end
 
   assign expire_valid = expire_valid_reg;
   assign expire_slot  = expire_slot_reg;
+  assign expire_delay = expire_delay_reg;
+  assign expire_link  = expire_link_reg;
+  assign expire_bound = expire_bound_reg;
+  assign now          = now_reg;
 
 endmodule
 

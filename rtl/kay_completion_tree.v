@@ -18,12 +18,26 @@ module kay_completion_tree #(
     input  wire [                  1:0] alloc_role,
     input  wire [      MAX_MEMBERS-1:0] alloc_children,
     input  wire [     `KAY_RETRY_W-1:0] alloc_retry_limit,
+    input  wire                         alloc_dual,
     // Decision
     input  wire                         dec_valid,
     input  wire [    `KAY_REASON_W-1:0] dec_outcome,
     input  wire [                  3:0] dec_opcode,
     input  wire [      `KAY_RANK_W-1:0] dec_rank,
     input  wire                         dec_ecc,
+    input  wire                         dec_held,
+    // Second-tree checks of the scanner
+    input  wire                         expire_delay,
+    input  wire                         expire_link,
+    input  wire                         expire_bound,
+    input  wire [      `KAY_SLOT_W-1:0] expire_slot,
+    // Uplink of each partial, time bound start, and pending link decisions
+    input  wire                         link_wr_valid,
+    input  wire [      `KAY_SLOT_W-1:0] link_wr_slot,
+    input  wire                         link_wr_value,
+    input  wire                         bound_start,
+    input  wire [      `KAY_SLOT_W-1:0] bound_start_slot,
+    input  wire [            SLOTS-1:0] link_busy,
     // Per-slot events
     input  wire [            SLOTS-1:0] result_picked,
     input  wire [            SLOTS-1:0] picked,
@@ -52,7 +66,12 @@ module kay_completion_tree #(
     output reg  [            SLOTS-1:0] abort_ask,
     output reg  [            SLOTS-1:0] retain_count,
     output reg  [            SLOTS-1:0] retain_free,
-    output reg  [            SLOTS-1:0] retain_error
+    output reg  [            SLOTS-1:0] retain_error,
+    // Second tree
+    output reg  [            SLOTS-1:0] link_ask,
+    output wire [            SLOTS-1:0] link_sent,
+    output reg  [            SLOTS-1:0] link_watch,
+    output reg  [            SLOTS-1:0] bound_watch
 );
 
   localparam SLOT_W = `KAY_SLOT_W;
@@ -109,6 +128,9 @@ module kay_completion_tree #(
   reg [RETRY_W-1:0] retries_reg[0:SLOTS-1];
   reg [RETRY_W-1:0] limit_reg[0:SLOTS-1];
   reg [MM-1:0] pending_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] dual_reg;
+  reg [SLOTS-1:0] sent_reg;
+  reg [SLOTS-1:0] bound_reg;
 
   reg [PHASE_W-1:0] phase_next[0:SLOTS-1];
   reg [SLOTS-1:0] uplink_next;
@@ -122,14 +144,24 @@ module kay_completion_tree #(
   reg [RETRY_W-1:0] retries_next[0:SLOTS-1];
   reg [RETRY_W-1:0] limit_next[0:SLOTS-1];
   reg [MM-1:0] pending_next[0:SLOTS-1];
+  reg [SLOTS-1:0] dual_next;
+  reg [SLOTS-1:0] sent_next;
+  reg [SLOTS-1:0] bound_next;
 
   // Per-slot terms
   reg alloc_here;
   reg handoff_here;
   reg restarted;
+  reg timer_due;
+  reg abort_due;
+  reg stale_due;
+  reg bound_due;
+  reg path_failed;
+  reg counted;
   reg resend_due;
   reg replay_due;
   reg local_abort;
+  reg expire_here;
   reg [MM-1:0] pending_after;
 
   always @* begin
@@ -138,6 +170,7 @@ module kay_completion_tree #(
       handoff_here = handoff && (handoff_slot == k[SLOT_W-1:0]);
       restarted = handoff_here && handoff_timed;
       pending_after = pending_reg[k] & ~({MM{dec_ack && dec_hit[k]}} & ack_rank_hot);
+      expire_here = (expire_slot == k[SLOT_W-1:0]);
 
       // Defaults
       phase_next[k] = phase_reg[k];
@@ -152,6 +185,10 @@ module kay_completion_tree #(
       retries_next[k] = retries_reg[k];
       limit_next[k] = limit_reg[k];
       pending_next[k] = pending_after;
+      dual_next[k] = dual_reg[k];
+      sent_next[k] = (link_wr_valid && (link_wr_slot == k[SLOT_W-1:0])) ? link_wr_value : sent_reg[k];
+      bound_next[k] = bound_reg[k] || (bound_start && (bound_start_slot == k[SLOT_W-1:0]));
+      link_ask[k] = 1'b0;
       delay_start[k] = 1'b0;
       hold_done[k] = 1'b0;
       abort_ask[k] = 1'b0;
@@ -160,11 +197,21 @@ module kay_completion_tree #(
       retain_error[k] = 1'b0;
 
       // A tree timer expiry in the cycle of a restart is stale
-      resend_due = (nack_abort && dec_hit[k]) || (expire_hit[k] && armed_reg[k] && !restarted);
+      timer_due = expire_hit[k] && armed_reg[k] && !restarted;
+      abort_due = nack_abort && dec_hit[k];
+
+      // A second-tree slot resends without a count when its last partial
+      // left on the other uplink, counts only the events that show its own
+      // path failing, and ends at its time bound instead
+      stale_due = expire_link && expire_here && link_watch[k];
+      bound_due = expire_bound && expire_here && bound_watch[k];
+      path_failed = (timer_due && !expire_delay) || (abort_due && !dec_held);
+      resend_due = abort_due || timer_due || stale_due;
+      counted = dual_reg[k] ? path_failed : (resend_due || (nack_busy && dec_hit[k]));
+
       local_abort = (nack_drain && dec_hit[k]) || (copied_hit[k] && copied_ecc && !parent_reg[k]) ||
-          ((resend_due || (nack_busy && dec_hit[k])) && !again_reg[k] &&
-           (retries_reg[k] == limit_reg[k]));
-      replay_due = (dec_replay && dec_hit[k]) || (expire_hit[k] && armed_reg[k] && !restarted);
+          bound_due || (counted && !again_reg[k] && (retries_reg[k] == limit_reg[k]));
+      replay_due = (dec_replay && dec_hit[k]) || timer_due;
 
       if (alloc_here) begin
         phase_next[k] = PH_NONE;
@@ -179,6 +226,9 @@ module kay_completion_tree #(
         retries_next[k] = {RETRY_W{1'b0}};
         limit_next[k] = alloc_retry_limit;
         pending_next[k] = alloc_children;
+        dual_next[k] = alloc_dual;
+        sent_next[k] = 1'b0;
+        bound_next[k] = 1'b0;
       end else begin
         case (phase_reg[k])
           PH_NONE: begin
@@ -209,12 +259,14 @@ module kay_completion_tree #(
               ecc_next[k] = copied_hit[k] && copied_ecc;
               again_next[k] = 1'b0;
               armed_next[k] = 1'b0;
+              link_ask[k] = dual_reg[k] && path_failed;
             end else if (resend_due) begin
-              if (!again_reg[k]) begin
+              if (!again_reg[k] && counted) begin
                 retries_next[k] = retries_reg[k] + RETRY_ONE;
               end
               again_next[k] = !picked[k];
               armed_next[k] = 1'b0;
+              link_ask[k]   = dual_reg[k] && path_failed;
             end else if (nack_busy && dec_hit[k] && !again_reg[k] && !handoff_here) begin
               delay_start[k] = 1'b1;
               armed_next[k]  = 1'b1;
@@ -276,6 +328,9 @@ module kay_completion_tree #(
         retries_reg[k] <= {RETRY_W{1'b0}};
       end
       uplink_reg     <= {SLOTS{1'b0}};
+      dual_reg       <= {SLOTS{1'b0}};
+      sent_reg       <= {SLOTS{1'b0}};
+      bound_reg      <= {SLOTS{1'b0}};
       children_reg   <= {SLOTS{1'b0}};
       parent_reg     <= {SLOTS{1'b0}};
       again_reg      <= {SLOTS{1'b0}};
@@ -289,6 +344,9 @@ module kay_completion_tree #(
         retries_reg[k] <= retries_next[k];
       end
       uplink_reg     <= uplink_next;
+      dual_reg       <= dual_next;
+      sent_reg       <= sent_next;
+      bound_reg      <= bound_next;
       children_reg   <= children_next;
       parent_reg     <= parent_next;
       again_reg      <= again_next;
@@ -324,13 +382,21 @@ module kay_completion_tree #(
   assign ecc        = ecc_reg;
   assign tree_error = tree_error_reg;
 
-  // Slots the tree timer watches and slots with a resend or replay due
+  assign link_sent  = sent_reg;
+
+  // Slots the tree timer watches and slots with a resend or replay due. A
+  // second-tree resend waits for its link decision.
   always @* begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       tree_watch[k] = armed_reg[k] && !tree_error_reg[k] &&
           ((phase_reg[k] == PH_WAITING) || (phase_reg[k] == PH_RETAINED));
       resend[k] = again_reg[k] &&
-          (((phase_reg[k] == PH_WAITING) && !tree_error_reg[k]) || (phase_reg[k] == PH_RETAINED));
+          (((phase_reg[k] == PH_WAITING) && !tree_error_reg[k] && !link_busy[k]) ||
+           (phase_reg[k] == PH_RETAINED));
+      link_watch[k] = dual_reg[k] && (phase_reg[k] == PH_WAITING) && !tree_error_reg[k] &&
+          !again_reg[k] && !outstanding[k];
+      bound_watch[k] = dual_reg[k] && bound_reg[k] && (phase_reg[k] == PH_WAITING) &&
+          !tree_error_reg[k];
     end
   end
 

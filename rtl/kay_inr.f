@@ -39,6 +39,7 @@ rtl/kay_completion_request.v
 rtl/kay_completion_finish.v
 rtl/kay_completion_local.v
 rtl/kay_completion_tree.v
+rtl/kay_completion_link.v
 rtl/kay_completion.v
 rtl/kay_rotator.v
 rtl/kay_lane.v

@@ -6,6 +6,7 @@ rtl/kay_completion_request.v
 rtl/kay_completion_finish.v
 rtl/kay_completion_local.v
 rtl/kay_completion_tree.v
+rtl/kay_completion_link.v
 rtl/kay_completion.v
 dv/checkers/kay_completion_checker.sv
 dv/formal/kay_completion_props.sv
