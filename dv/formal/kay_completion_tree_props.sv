@@ -22,6 +22,9 @@ module kay_completion_tree_props #(
     input logic [            SLOTS-1:0] dec_hit,
     input logic [            SLOTS-1:0] abort_hit,
     input logic [            SLOTS-1:0] expire_hit,
+    input logic                         expire_link,
+    input logic [      `KAY_SLOT_W-1:0] expire_slot,
+    input logic [            SLOTS-1:0] link_watch,
     input logic [            SLOTS-1:0] covered,
     input logic [          2*SLOTS-1:0] phase,
     input logic [SLOTS*MAX_MEMBERS-1:0] pending,
@@ -87,7 +90,8 @@ module kay_completion_tree_props #(
         error_reg         <= retain_error[slot];
       end
 
-      // A parent NACK, a replay request or a timer expiry since the last
+      // A parent NACK, a replay request, a timer expiry or a scanner visit
+      // that found the last partial on the other uplink, since the last
       // pick. The pending bits are not reset, so they count from the first
       // allocation.
       always_ff @(posedge clk) begin
@@ -100,7 +104,8 @@ module kay_completion_tree_props #(
           used_reg  <= used_reg || alloc_here;
           if (alloc_here || picked[slot]) begin
             cause_reg <= 1'b0;
-          end else if ((dec_again && dec_hit[slot]) || expire_hit[slot]) begin
+          end else if ((dec_again && dec_hit[slot]) || expire_hit[slot] ||
+                       (expire_link && (expire_slot == SLOT_W'(slot)) && link_watch[slot])) begin
             cause_reg <= 1'b1;
           end
         end

@@ -92,6 +92,15 @@ module tb_completion #(
   logic [      `KAY_SLOT_W-1:0] copied_slot = '0;
   logic                         copied_ecc = 1'b0;
   logic                         free_ready = 1'b1;
+  logic [                  2:0] alloc_parent_port = '0;
+  logic [                  2:0] alloc_parent2_port = '0;
+  logic                         alloc_parent2_en = 1'b0;
+  logic [               MM-1:0] abort_ranks = '0;
+  logic                         dec_held = 1'b0;
+  logic                         link_valid;
+  logic [     `KAY_GROUP_W-1:0] link_group = '0;
+  logic                         link_load = 1'b0;
+  logic                         link_value = 1'b0;
 
   wire                          abreq_valid;
   wire  [      `KAY_SLOT_W-1:0] abreq_slot;
@@ -127,6 +136,14 @@ module tb_completion #(
   wire                          gev_range;
   wire                          gev_ecc;
   wire                          gev_tree_error;
+  wire                          rep_link;
+  wire  [  `KAY_LINK_GEN_W-1:0] rep_link_gen;
+  wire  [               MM-1:0] rep_ranks;
+  wire  [                255:0] link_current;
+  wire  [                511:0] link_gen;
+  wire                          tog_valid;
+  wire  [     `KAY_GROUP_W-1:0] tog_group;
+  wire  [                  2:0] tog_port;
 
   kay_completion #(
       .PORTS      (PORTS),
@@ -152,12 +169,16 @@ module tb_completion #(
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
       .alloc_owner      (alloc_owner),
+      .alloc_parent_port (alloc_parent_port),
+      .alloc_parent2_port(alloc_parent2_port),
+      .alloc_parent2_en (alloc_parent2_en),
       .full_valid       (full_valid),
       .full_slot        (full_slot),
       .full_alloc       (full_alloc),
       .abort_valid      (abort_valid),
       .abort_slot       (abort_slot),
       .abort_alloc      (abort_alloc),
+      .abort_ranks      (abort_ranks),
       .dec_valid        (dec_valid),
       .dec_outcome      (dec_outcome),
       .dec_opcode       (dec_opcode),
@@ -165,6 +186,7 @@ module tb_completion #(
       .dec_alloc        (dec_alloc),
       .dec_rank         (dec_rank),
       .dec_ecc_flag     (dec_ecc_flag),
+      .dec_held         (dec_held),
       .retire_valid     (retire_valid),
       .retire_slot      (retire_slot),
       .row_valid        (row_valid),
@@ -195,6 +217,9 @@ module tb_completion #(
       .rep_flags        (rep_flags),
       .rep_members      (rep_members),
       .rep_owner        (rep_owner),
+      .rep_link         (rep_link),
+      .rep_link_gen     (rep_link_gen),
+      .rep_ranks        (rep_ranks),
       .copied_valid     (copied_valid),
       .copied_slot      (copied_slot),
       .copied_ecc       (copied_ecc),
@@ -215,7 +240,16 @@ module tb_completion #(
       .gev_saturated    (gev_saturated),
       .gev_range        (gev_range),
       .gev_ecc          (gev_ecc),
-      .gev_tree_error   (gev_tree_error)
+      .gev_tree_error   (gev_tree_error),
+      .link_valid       (link_valid),
+      .link_group       (link_group),
+      .link_load        (link_load),
+      .link_value       (link_value),
+      .link_current     (link_current),
+      .link_gen         (link_gen),
+      .tog_valid        (tog_valid),
+      .tog_group        (tog_group),
+      .tog_port         (tog_port)
   );
 
   // ==========================================================================
@@ -249,6 +283,9 @@ module tb_completion #(
     bit [MM-1:0] members;
     int owner;
     int phase;
+    bit link;
+    int link_gen;
+    bit [MM-1:0] ranks;
   } request_t;
 
   typedef struct {
@@ -275,6 +312,7 @@ module tb_completion #(
     int slot;
     int alloc;
     bit force_abort;
+    bit [MM-1:0] ranks;
   } abreq_t;
 
   request_t requests[$];
@@ -313,6 +351,9 @@ module tb_completion #(
       r.members = rep_members;
       r.owner = rep_owner;
       r.phase = phase_valid ? phase_state : 0;
+      r.link = rep_link;
+      r.link_gen = rep_link_gen;
+      r.ranks = rep_ranks;
       requests.push_back(r);
       if (outstanding[rep_slot]) fail($sformatf("slot %0d request while its copies are taken", rep_slot));
       outstanding[rep_slot] = 1'b1;
@@ -369,6 +410,25 @@ module tb_completion #(
     end
   end
 
+  // Uplink toggles
+  typedef struct {
+    int cycle;
+    int group;
+    int port;
+  } toggle_t;
+
+  toggle_t toggles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && tog_valid) begin
+      toggle_t t;
+      t.cycle = cycle;
+      t.group = tog_group;
+      t.port  = tog_port;
+      toggles.push_back(t);
+    end
+  end
+
   // ==========================================================================
   // Tracker model for abort requests
   // ==========================================================================
@@ -377,6 +437,7 @@ module tb_completion #(
   // applies aborts itself.
 
   int abort_wait = 1;
+  bit [MM-1:0] ranks_landed[SLOTS];
   bit abort_auto = 1'b1;
   int offered = 0;
   abreq_t landing[$];
@@ -391,6 +452,7 @@ module tb_completion #(
       a.slot = abreq_slot;
       a.alloc = abreq_alloc;
       a.force_abort = abreq_force;
+      a.ranks = MM'({$urandom, $urandom});
       abreqs.push_back(a);
       a.cycle = cycle + TRACKER_LAT;
       if (abort_auto) landing.push_back(a);
@@ -401,6 +463,8 @@ module tb_completion #(
       abort_valid <= 1'b1;
       abort_slot  <= landing[0].slot[`KAY_SLOT_W-1:0];
       abort_alloc <= landing[0].alloc[`KAY_ALLOC_W-1:0];
+      abort_ranks <= landing[0].ranks;
+      ranks_landed[landing[0].slot] = landing[0].ranks;
       void'(landing.pop_front());
     end
   end
@@ -465,6 +529,9 @@ module tb_completion #(
     int limit;
     int delay;
     int owner;
+    bit dual;
+    int parent;
+    int parent2;
   } chunk_t;
 
   function automatic chunk_t make_chunk(int slot, int role, bit [MM-1:0] children, int timeout,
@@ -483,6 +550,9 @@ module tb_completion #(
     c.limit = limit;
     c.delay = delay;
     c.owner = c.chunk % MM;
+    c.dual = 1'b0;
+    c.parent = $urandom_range(7);
+    c.parent2 = $urandom_range(7);
     return c;
   endfunction
 
@@ -501,6 +571,7 @@ module tb_completion #(
   int dec_cycle = -1;
   int row_cycle = -1;
   int poison_cycle = -1;
+  int link_cycle = -1;
   logic [PORTS-1:0] row_ports = '0;
   logic [PORTS-1:0] poison_ports = '0;
 
@@ -509,18 +580,20 @@ module tb_completion #(
   assign dec_valid    = (dec_cycle == cycle);
   assign row_valid    = (row_cycle == cycle) ? row_ports : '0;
   assign poison_valid = (poison_cycle == cycle) ? poison_ports : '0;
+  assign link_valid   = (link_cycle == cycle);
 
   task automatic idle();
     @(posedge clk);
   endtask
 
-  task automatic decide(chunk_t c, int outcome, int opcode, int rank, bit ecc);
+  task automatic decide(chunk_t c, int outcome, int opcode, int rank, bit ecc, bit held = 1'b0);
     bus.get(1);
-    drive_decision(c, outcome, opcode, rank, ecc);
+    drive_decision(c, outcome, opcode, rank, ecc, held);
     bus.put(1);
   endtask
 
-  task automatic drive_decision(chunk_t c, int outcome, int opcode, int rank, bit ecc);
+  task automatic drive_decision(chunk_t c, int outcome, int opcode, int rank, bit ecc,
+                                bit held = 1'b0);
     dec_cycle    <= cycle + 1;
     dec_outcome  <= outcome[`KAY_REASON_W-1:0];
     dec_opcode   <= opcode[3:0];
@@ -528,6 +601,7 @@ module tb_completion #(
     dec_alloc    <= c.alloc[`KAY_ALLOC_W-1:0];
     dec_rank     <= rank[`KAY_RANK_W-1:0];
     dec_ecc_flag <= ecc;
+    dec_held     <= held;
     if (outcome == `KAY_RSN_ACCEPTED && opcode != `KAY_OP_ACK) begin
       retire_due.push_back(cycle + 3 + $urandom_range(6));
       retire_at_slot.push_back(c.slot);
@@ -555,6 +629,9 @@ module tb_completion #(
     alloc_retry_limit <= c.limit[`KAY_RETRY_W-1:0];
     alloc_retry_delay <= c.delay[`KAY_DELAY_W-1:0];
     alloc_owner       <= c.owner[`KAY_RANK_W-1:0];
+    alloc_parent_port  <= c.parent[2:0];
+    alloc_parent2_port <= c.parent2[2:0];
+    alloc_parent2_en   <= c.dual;
     for (int m = 0; m < members; m++) begin
       if (m > 0) bus.get(1);
       if (last && m == members - 1) begin
@@ -635,6 +712,13 @@ module tb_completion #(
         if (r.owner != c.owner)
           fail($sformatf("slot %0d: %s request with owner %0d, allocated with %0d", c.slot,
                          kind_name(r.kind), r.owner, c.owner));
+        // An abort carries the rank bitmap of the tracker's abort, and only a
+        // second-tree partial an uplink or generation
+        if (r.ranks != (r.kind == `KAY_WORK_ABORT ? ranks_landed[c.slot] : '0))
+          fail($sformatf("slot %0d: %s request with ranks %h", c.slot, kind_name(r.kind), r.ranks));
+        if ((r.kind != `KAY_WORK_PARTIAL || !c.dual) && (r.link || r.link_gen != 0))
+          fail($sformatf("slot %0d: %s request on uplink %0d generation %0d", c.slot, kind_name(
+               r.kind), r.link, r.link_gen));
         return;
       end
       idle();
@@ -1399,6 +1483,286 @@ module tb_completion #(
   endtask
 
   // ==========================================================================
+  // Second tree
+  // ==========================================================================
+  // Leaf or intermediate chunks of groups with a second parent port. A resend
+  // after a link decision leaves a few cycles later than a plain one.
+
+  localparam int LANE = 6;
+
+  function automatic chunk_t make_dual(int slot, int group, int role, int timeout, int ptimeout,
+                                       int limit);
+    chunk_t c = make_chunk(slot, role, role == `KAY_ROLE_INTER ? some_children() : '0, timeout,
+                           ptimeout, limit, T_DELAY);
+    c.group = group;
+    c.dual = 1'b1;
+    c.parent = $urandom_range(7);
+    c.parent2 = (c.parent + $urandom_range(7, 1)) % 8;
+    return c;
+  endfunction
+
+  // LOAD (load set) or LINK command
+  task automatic link_command(int group, bit load, bit value);
+    bus.get(1);
+    link_cycle <= cycle + 1;
+    link_group <= group[`KAY_GROUP_W-1:0];
+    link_load  <= load;
+    link_value <= value;
+    idle();
+    bus.put(1);
+    repeat (LANE) idle();
+  endtask
+
+  task automatic check_link(chunk_t c, request_t r, bit link, int generation, string what);
+    if (r.link != link || r.link_gen != generation)
+      fail($sformatf("slot %0d %s: uplink %0d generation %0d, expected %0d %0d", c.slot, what,
+                     r.link, r.link_gen, link, generation));
+  endtask
+
+  task automatic check_group(chunk_t c, bit link, int generation, string what);
+    if (link_current[c.group] != link || link_gen[2*c.group+:2] != 2'(generation))
+      fail($sformatf("group %0d %s: uplink %0d generation %0d, expected %0d %0d", c.group, what,
+                     link_current[c.group], link_gen[2*c.group+:2], link, generation));
+  endtask
+
+  task automatic expect_toggle(chunk_t c, int port, int span);
+    int start = cycle;
+    while (cycle <= start + span) begin
+      if (toggles.size() != 0) begin
+        toggle_t t = toggles.pop_front();
+        if (t.group != c.group || t.port != port)
+          fail($sformatf("toggle of group %0d off port %0d, expected group %0d port %0d", t.group,
+                         t.port, c.group, port));
+        return;
+      end
+      idle();
+    end
+    fail($sformatf("group %0d: no toggle within %0d cycles", c.group, span));
+  endtask
+
+  task automatic expect_no_toggle(string what);
+    if (toggles.size() != 0)
+      fail($sformatf("%s: %0d toggles, the first of group %0d", what, toggles.size(),
+                     toggles[0].group));
+    toggles.delete();
+  endtask
+
+  task automatic complete_dual(chunk_t c);
+    request_t r;
+    repeat (copy_delay_max + 2) idle();
+    accept_result(c, 1'b0, 1'b0, r);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+  endtask
+
+  // Parent timeouts toggle the group each time once the hold-off is over,
+  // and count against the retry limit
+  task automatic test_dual_timeout();
+    chunk_t c = make_dual($urandom_range(SLOTS - 1), $urandom_range(255), `KAY_ROLE_LEAF,
+                          T_TIMEOUT, T_PTIMEOUT, 2);
+    request_t r;
+    int start;
+    test_name = "dual_timeout";
+    link_command(c.group, 1'b1, 1'b0);
+    run_to_partial(c, r);
+    check_link(c, r, 1'b0, 0, "first partial");
+    for (int i = 1; i <= 2; i++) begin
+      start = r.cycle;
+      expect_partial(c, 1'b0, T_PTIMEOUT + SCAN + MARGIN + LANE, r);
+      check_window("timeout resend", r.cycle - start, T_PTIMEOUT, T_PTIMEOUT + SCAN + MARGIN + LANE);
+      check_link(c, r, i % 2, i, "resend after a timeout");
+      expect_toggle(c, i % 2 ? c.parent : c.parent2, 0);
+      check_group(c, i % 2, i, "after a timeout");
+    end
+    // The time bound and the third timeout, beyond the retry limit, fall
+    // together. Either ends the chunk, and the timeout also toggles.
+    local_abort_tail(c, 1'b0, T_PTIMEOUT + SCAN + MARGIN + LANE);
+    toggles.delete();
+    expect_quiet("dual_timeout");
+  endtask
+
+  // An abort with the held flag clear toggles, one within the hold-off does
+  // not, and an abort with the held flag set neither toggles nor counts
+  task automatic test_dual_abort();
+    chunk_t c = make_dual($urandom_range(SLOTS - 1), $urandom_range(255), `KAY_ROLE_INTER,
+                          T_TIMEOUT, 400, 2);
+    request_t r;
+    int start;
+    test_name = "dual_abort";
+    link_command(c.group, 1'b1, 1'b0);
+    run_to_partial(c, r);
+    repeat (3) begin
+      repeat (copy_delay_max + 2) idle();
+      start = cycle;
+      decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0, 1'b1);
+      expect_partial(c, 1'b0, MARGIN, r);
+      check_link(c, r, 1'b0, 0, "resend after a held abort");
+    end
+    expect_no_toggle("held aborts");
+
+    repeat (copy_delay_max + 2) idle();
+    start = cycle;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN + LANE, r);
+    check_window("abort resend", r.cycle - start, LANE, MARGIN + LANE);
+    check_link(c, r, 1'b1, 1, "resend after an abort");
+    expect_toggle(c, c.parent, 0);
+
+    // Within the hold-off
+    repeat (copy_delay_max + 2) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN + LANE, r);
+    check_link(c, r, 1'b1, 1, "resend after an abort in the hold-off");
+    expect_no_toggle("abort in the hold-off");
+    check_group(c, 1'b1, 1, "after an abort in the hold-off");
+
+    // The retry limit counts the two aborts with the held flag clear
+    repeat (copy_delay_max + 2) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    local_abort_tail(c, 1'b0, MARGIN + LANE + copy_delay_max);
+    expect_no_toggle("abort beyond the retry limit");
+    expect_quiet("dual_abort");
+  endtask
+
+  // Busy NACKs resend after the delay, without a count or a toggle
+  task automatic test_dual_busy();
+    chunk_t c = make_dual($urandom_range(SLOTS - 1), $urandom_range(255), `KAY_ROLE_LEAF,
+                          T_TIMEOUT, 400, 2);
+    request_t r;
+    int start;
+    test_name = "dual_busy";
+    link_command(c.group, 1'b1, 1'b0);
+    run_to_partial(c, r);
+    repeat (4) begin
+      repeat (copy_delay_max + 2) idle();
+      start = cycle;
+      decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_BUSY, 0, 1'b0);
+      expect_partial(c, 1'b0, T_DELAY + SCAN + MARGIN, r);
+      check_window("busy resend", r.cycle - start, T_DELAY, T_DELAY + SCAN + MARGIN);
+      check_link(c, r, 1'b0, 0, "resend after a busy NACK");
+    end
+    expect_no_toggle("busy NACKs");
+    complete_dual(c);
+    expect_quiet("dual_busy");
+  endtask
+
+  // Two slots of one group: aborts of both in a burst toggle the group once,
+  // and a slot last sent on the old uplink is resent at the scanner's visit
+  task automatic test_dual_group();
+    int group = $urandom_range(255);
+    int first = $urandom_range(SLOTS - 1);
+    int second = (first + $urandom_range(SLOTS - 1, 1)) % SLOTS;
+    chunk_t a = make_dual(first, group, `KAY_ROLE_LEAF, T_TIMEOUT, 600, 2);
+    chunk_t b = make_dual(second, group, `KAY_ROLE_LEAF, T_TIMEOUT, 600, 2);
+    chunk_t c = make_dual((second + $urandom_range(SLOTS - 1, 1)) % SLOTS, group, `KAY_ROLE_LEAF,
+                          T_TIMEOUT, 600, 2);
+    request_t r;
+    int start;
+    test_name = "dual_group";
+    a.parent = 1;
+    a.parent2 = 5;
+    b.parent = 1;
+    b.parent2 = 5;
+    link_command(group, 1'b1, 1'b0);
+    run_to_partial(a, r);
+    run_to_partial(b, r);
+    repeat (copy_delay_max + 2) idle();
+    decide(a, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    decide(b, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(a, 1'b0, MARGIN + LANE, r);
+    check_link(a, r, 1'b1, 1, "resend after a burst of aborts");
+    expect_partial(b, 1'b0, MARGIN + LANE, r);
+    check_link(b, r, 1'b1, 1, "resend after a burst of aborts");
+    expect_toggle(a, 1, 0);
+    expect_no_toggle("second abort of the burst");
+
+    // Every slot last sent on the old uplink is resent at once after a LINK,
+    // a third one sent just before it as well
+    if (c.slot != a.slot) begin
+      run_to_partial(c, r);
+      check_link(c, r, 1'b1, 1, "first partial");
+      repeat (copy_delay_max + 2) idle();
+    end
+    start = cycle;
+    link_command(group, 1'b0, 1'b0);
+    check_group(a, 1'b0, 2, "after LINK");
+    if (c.slot != a.slot) begin
+      expect_partial(c, 1'b0, SCAN + MARGIN + LANE, r);
+      check_window("resend on the new uplink", r.cycle - start, 1, SCAN + MARGIN + LANE);
+      check_link(c, r, 1'b0, 2, "resend at the scanner's visit");
+    end
+    expect_partial(a, 1'b0, SCAN + MARGIN + LANE, r);
+    check_link(a, r, 1'b0, 2, "resend at the scanner's visit");
+    expect_partial(b, 1'b0, SCAN + MARGIN + LANE, r);
+    check_link(b, r, 1'b0, 2, "resend at the scanner's visit");
+    expect_no_toggle("LINK");
+    complete_dual(a);
+    complete_dual(b);
+    if (c.slot != a.slot) complete_dual(c);
+    expect_quiet("dual_group");
+  endtask
+
+  // A slot is bounded by (retries + 1) parent timeouts from its first send,
+  // however often uncounted events resend it
+  task automatic test_dual_bound();
+    int ptimeout = 100;
+    int limit = $urandom_range(3, 2);
+    chunk_t c = make_dual($urandom_range(SLOTS - 1), $urandom_range(255), `KAY_ROLE_LEAF,
+                          T_TIMEOUT, ptimeout, limit);
+    request_t r;
+    int start;
+    int ended = -1;
+    test_name = "dual_bound";
+    link_command(c.group, 1'b1, 1'b0);
+    run_to_partial(c, r);
+    start = r.cycle;
+    // Held aborts keep resending the partial until shortly before the bound
+    while (cycle < start + limit * ptimeout) begin
+      repeat (ptimeout / 2) idle();
+      decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0, 1'b1);
+      expect_partial(c, 1'b0, MARGIN, r);
+      check_link(c, r, 1'b0, 0, "resend after a held abort");
+    end
+    while (abreqs.size() == 0 && cycle < start + (limit + 2) * ptimeout + SCAN) idle();
+    if (abreqs.size() != 0) ended = abreqs[0].cycle;
+    if (ended < 0) fail("no local abort at the time bound");
+    else check_window("time bound", ended - start, (limit + 1) * ptimeout,
+                      (limit + 1) * ptimeout + SCAN + MARGIN + LANE);
+    // The last resend's timeout may fall in the scanner's visit of the bound
+    // and toggle, but with no count taken only the bound ends the chunk
+    local_abort_tail(c, 1'b0);
+    toggles.delete();
+    expect_quiet("dual_bound");
+  endtask
+
+  // A LINK starts the hold-off, a LINK to the current uplink changes
+  // nothing, and LOAD clears the group
+  task automatic test_link_command();
+    chunk_t c = make_dual($urandom_range(SLOTS - 1), $urandom_range(255), `KAY_ROLE_LEAF,
+                          T_TIMEOUT, 400, 2);
+    request_t r;
+    test_name = "link_command";
+    link_command(c.group, 1'b1, 1'b0);
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    link_command(c.group, 1'b0, 1'b1);
+    check_group(c, 1'b1, 1, "after LINK");
+    expect_partial(c, 1'b0, SCAN + MARGIN + LANE, r);
+    check_link(c, r, 1'b1, 1, "resend after LINK");
+    repeat (copy_delay_max + 2) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN + LANE, r);
+    check_link(c, r, 1'b1, 1, "resend after an abort in the hold-off of LINK");
+    link_command(c.group, 1'b0, 1'b1);
+    check_group(c, 1'b1, 1, "after LINK to the current uplink");
+    expect_no_toggle("LINK");
+    complete_dual(c);
+    link_command(c.group, 1'b1, 1'b0);
+    check_group(c, 1'b0, 0, "after LOAD");
+    expect_quiet("link_command");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1429,6 +1793,12 @@ module tb_completion #(
       if (only == "all" || only == "retained_ecc") test_retained_ecc();
       if (only == "all" || only == "crossing") test_result_crossing();
       if (only == "all" || only == "range") test_range();
+      if (only == "all" || only == "dual") test_dual_timeout();
+      if (only == "all" || only == "dual") test_dual_abort();
+      if (only == "all" || only == "dual") test_dual_busy();
+      if (only == "all" || only == "dual") test_dual_group();
+      if (only == "all" || only == "dual") test_dual_bound();
+      if (only == "all" || only == "dual") test_link_command();
     end
     if (only == "all" || only == "random") test_random(12);
     if (only == "all" || only == "reset") test_reset();
