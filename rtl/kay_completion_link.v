@@ -61,11 +61,11 @@ module kay_completion_link #(
   // ==========================================================================
   // Time of the last toggle or LINK
   // ==========================================================================
-  // The RAM keeps 24 bits of the cycle count. A group's recent bit of the era
-  // of its last change (now[24]) is set at the change and cleared in one
-  // cycle for every group at the start of the next era of the same parity,
-  // 2^24 to 2^25 cycles later. While it is set the 25-bit age is exact, and
-  // once it is clear the age exceeds every parent timeout, so a group left
+  // The RAM keeps the low 24 bits of the cycle count at a group's last
+  // change. Its era, bit 24, is kept as one of two recent bits, and every
+  // bit of an era is cleared when that era begins again, 2^24 to 2^25 cycles
+  // after the change. While a bit is set the 25-bit age is exact, and once
+  // both are clear the age is above every parent timeout, so a group left
   // alone for 2^24 cycles or more is never seen in its hold-off.
 
   reg     [GROUPS-1:0] current_reg;
@@ -263,15 +263,15 @@ module kay_completion_link #(
   // timeout below 3.
 
   reg                last1_valid_reg;
-  reg  [GROUP_W-1:0] last1_group_reg;
+  reg  [INDEX_W-1:0] last1_group_reg;
   reg                last1_load_reg;
   reg                last2_valid_reg;
-  reg  [GROUP_W-1:0] last2_group_reg;
+  reg  [INDEX_W-1:0] last2_group_reg;
   reg                last2_load_reg;
 
   wire [INDEX_W-1:0] s3_index = s3_group_reg[INDEX_W-1:0];
-  wire               last1_hit = last1_valid_reg && (last1_group_reg == s3_group_reg);
-  wire               last2_hit = last2_valid_reg && (last2_group_reg == s3_group_reg);
+  wire               last1_hit = last1_valid_reg && (last1_group_reg == s3_index);
+  wire               last2_hit = last2_valid_reg && (last2_group_reg == s3_index);
   wire               aged = s3_timed_reg && (s3_age_reg < {1'b0, s3_ptimeout_reg});
 
   reg                hold;
@@ -304,7 +304,7 @@ module kay_completion_link #(
   end
 
   always @(posedge clk) begin
-    last1_group_reg <= s3_group_reg;
+    last1_group_reg <= s3_index;
     last1_load_reg  <= load;
     last2_group_reg <= last1_group_reg;
     last2_load_reg  <= last1_load_reg;
