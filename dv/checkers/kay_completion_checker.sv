@@ -17,6 +17,10 @@ module kay_completion_checker #(
     input logic [      `KAY_SLOT_W-1:0] alloc_slot,
     input logic [     `KAY_ALLOC_W-1:0] alloc_alloc,
     input logic [      `KAY_RANK_W-1:0] alloc_owner,
+    input logic [     `KAY_GROUP_W-1:0] alloc_group,
+    input logic [                  1:0] alloc_role,
+    input logic [   `KAY_TIMEOUT_W-1:0] alloc_ptimeout,
+    input logic                         alloc_parent2_en,
     input logic                         full_valid,
     input logic [      `KAY_SLOT_W-1:0] full_slot,
     input logic [     `KAY_ALLOC_W-1:0] full_alloc,
@@ -54,6 +58,9 @@ module kay_completion_checker #(
     input logic [                  7:0] rep_flags,
     input logic [      MAX_MEMBERS-1:0] rep_members,
     input logic [      `KAY_RANK_W-1:0] rep_owner,
+    input logic                         rep_link,
+    input logic [  `KAY_LINK_GEN_W-1:0] rep_link_gen,
+    input logic [      MAX_MEMBERS-1:0] rep_ranks,
     input logic                         copied_valid,
     input logic [      `KAY_SLOT_W-1:0] copied_slot,
     input logic                         phase_valid,
@@ -72,7 +79,14 @@ module kay_completion_checker #(
     input logic                         gev_range,
     input logic [            SLOTS-1:0] want_reg,
     input logic [            SLOTS-1:0] force_reg,
-    input logic [            SLOTS-1:0] full_reg
+    input logic [            SLOTS-1:0] full_reg,
+    input logic                         link_valid,
+    input logic [     `KAY_GROUP_W-1:0] link_group,
+    input logic                         link_load,
+    input logic [                255:0] link_current,
+    input logic [                511:0] link_gen,
+    input logic                         tog_valid,
+    input logic [     `KAY_GROUP_W-1:0] tog_group
 );
 
   default clocking cb @(posedge clk);
@@ -103,7 +117,10 @@ module kay_completion_checker #(
       rep_out_scale,
       rep_sat_policy,
       rep_flags,
-      rep_owner
+      rep_owner,
+      rep_link,
+      rep_link_gen,
+      rep_ranks
   }
   ))
   else $error("completion: replication request withdrawn or changed");
@@ -166,6 +183,16 @@ module kay_completion_checker #(
                     (rep_kind == `KAY_WORK_PARTIAL) ? (rep_flags & ~PARTIAL_FLAGS) == '0 :
                     rep_flags == '0))
   else $error("completion: flags %h with kind %0d", rep_flags, rep_kind);
+
+  // Only a second-tree partial names an uplink, and only an abort ranks
+  a_rep_link :
+  assert property (rep_valid && rep_kind != `KAY_WORK_PARTIAL |-> !rep_link && rep_link_gen == '0)
+  else $error("completion: uplink %0d generation %0d with kind %0d", rep_link, rep_link_gen,
+              rep_kind);
+
+  a_rep_ranks :
+  assert property (rep_valid && rep_kind != `KAY_WORK_ABORT |-> rep_ranks == '0)
+  else $error("completion: ranks %h with kind %0d", rep_ranks, rep_kind);
 
   // A timeout request waits only while its slot may still time out
   a_want_force :
@@ -334,6 +361,97 @@ module kay_completion_checker #(
   a_force_full :
   assert property (abreq_valid && abreq_force |-> full[abreq_slot])
   else $error("completion: forced abort of slot %0d before its last member", abreq_slot);
+
+  // ==========================================================================
+  // Uplinks of second-tree groups
+  // ==========================================================================
+  // The parent timeout of each group comes from its allocations. A change of
+  // a group's uplink is a toggle when tog_valid names it, a LINK otherwise.
+  // A LOAD or LINK takes effect in the fifth cycle after link_valid.
+
+  localparam int COMMAND_LATENCY = 5;
+
+  localparam int GROUPS = 256;
+
+  int cycles;
+  logic [GROUPS-1:0] dual_group;
+  logic [GROUPS-1:0] timed;
+  int changed_at[GROUPS];
+  int ptimeout_of[GROUPS];
+  logic [GROUPS-1:0] link_previous;
+  logic [2*GROUPS-1:0] gen_previous;
+  logic [COMMAND_LATENCY-1:0] load_pipe;
+  logic [`KAY_GROUP_W-1:0] load_group[COMMAND_LATENCY];
+  wire loaded = load_pipe[COMMAND_LATENCY-1];
+  wire [`KAY_GROUP_W-1:0] loaded_group = load_group[COMMAND_LATENCY-1];
+
+  // Groups whose state changed this cycle, and whether each change was one
+  // flip with one step of the generation, or a LOAD clear
+  int changes;
+  logic steps_ok;
+  logic early;
+
+  always_comb begin
+    changes  = 0;
+    steps_ok = 1'b1;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (link_current[group] != link_previous[group] ||
+          link_gen[2*group+:2] != gen_previous[2*group+:2]) begin
+        changes++;
+        if (!((link_current[group] != link_previous[group] &&
+               link_gen[2*group+:2] == gen_previous[2*group+:2] + 2'd1) ||
+              (loaded && loaded_group == group && !link_current[group] &&
+               link_gen[2*group+:2] == 2'd0)))
+          steps_ok = 1'b0;
+      end
+    end
+    early = tog_valid && timed[tog_group] && (cycles - changed_at[tog_group] < ptimeout_of[tog_group]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles <= 0;
+      dual_group <= '0;
+      timed <= '0;
+      link_previous <= '0;
+      gen_previous <= '0;
+      load_pipe <= '0;
+    end else begin
+      load_pipe <= {load_pipe[COMMAND_LATENCY-2:0], link_valid && link_load};
+      load_group[0] <= link_group;
+      for (int stage = 1; stage < COMMAND_LATENCY; stage++) load_group[stage] <= load_group[stage-1];
+
+      cycles <= cycles + 1;
+      link_previous <= link_current;
+      gen_previous <= link_gen;
+      if (alloc_valid && alloc_parent2_en && alloc_role != `KAY_ROLE_ROOT) begin
+        dual_group[alloc_group] <= 1'b1;
+        ptimeout_of[alloc_group] <= int'(alloc_ptimeout);
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        if (link_current[group] != link_previous[group]) begin
+          timed[group] <= 1'b1;
+          changed_at[group] <= cycles;
+        end
+      end
+      if (loaded) timed[loaded_group] <= 1'b0;
+    end
+  end
+
+  a_uplink_one_group :
+  assert property (changes <= 1 && steps_ok)
+  else $error("completion: %0d groups changed uplink at once, or a generation skipped", changes);
+
+  a_toggle_flips :
+  assert property (tog_valid |-> link_current[tog_group] != link_previous[tog_group] &&
+                   dual_group[tog_group])
+  else $error("completion: toggle of group %0d without a change of its uplink", tog_group);
+
+  // Never twice within the hold-off, however many events a burst brings
+  a_toggle_holdoff :
+  assert property (!early)
+  else $error("completion: group %0d toggled %0d cycles after its last change, timeout %0d",
+              tog_group, cycles - changed_at[tog_group], ptimeout_of[tog_group]);
 
 endmodule
 

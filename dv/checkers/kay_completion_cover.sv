@@ -1,6 +1,6 @@
 // ============================================================================
 // kay_completion_cover.sv
-// Cover points of slot phases and tree timers
+// Cover points of slot phases, tree timers and uplinks
 // ============================================================================
 
 `include "kay_defs.vh"
@@ -28,7 +28,20 @@ module kay_completion_cover #(
     input logic [  `KAY_SLOT_W-1:0] expire_slot,
     input logic [        SLOTS-1:0] watch,
     input logic                     in_full_valid_reg,
-    input logic [  `KAY_SLOT_W-1:0] in_full_slot_reg
+    input logic [  `KAY_SLOT_W-1:0] in_full_slot_reg,
+    input logic                     in_dec_held_reg,
+    input logic [        SLOTS-1:0] dec_hit,
+    input logic [        SLOTS-1:0] dual_reg,
+    input logic [        SLOTS-1:0] link_ask,
+    input logic                     expire_link,
+    input logic                     expire_bound,
+    input logic [        SLOTS-1:0] link_watch,
+    input logic [        SLOTS-1:0] bound_watch,
+    input logic                     toggle,
+    input logic                     held_off,
+    input logic                     link_set,
+    input logic                     link_load,
+    input logic [  `KAY_SLOT_W-1:0] decided_slot
 );
 
   default clocking cb @(posedge clk);
@@ -88,6 +101,46 @@ module kay_completion_cover #(
   cover property (expire_valid && watch[expire_slot] && in_full_valid_reg &&
                   in_full_slot_reg == expire_slot);
 
+  // ==========================================================================
+  // Second tree
+  // ==========================================================================
+
+  // Cause of each slot's last link decision
+  logic [SLOTS-1:0] asked_by_abort;
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (link_ask[slot]) asked_by_abort[slot] <= nack_abort && dec_hit[slot];
+    end
+  end
+
+  c_toggle_timeout :
+  cover property (toggle && !asked_by_abort[decided_slot]);
+
+  c_toggle_abort :
+  cover property (toggle && asked_by_abort[decided_slot]);
+
+  c_toggle_held_off :
+  cover property (held_off);
+
+  c_abort_held :
+  cover property (nack_abort && in_dec_held_reg && |(dec_hit & dual_reg));
+
+  c_busy_second_tree :
+  cover property (nack_busy && |(dec_hit & dual_reg));
+
+  c_resend_uncounted :
+  cover property (expire_link && link_watch[expire_slot]);
+
+  c_time_bound :
+  cover property (expire_bound && bound_watch[expire_slot]);
+
+  c_link_command :
+  cover property (link_set);
+
+  c_link_load :
+  cover property (link_load);
+
 endmodule
 
 bind kay_completion kay_completion_cover #(
@@ -97,5 +150,11 @@ bind kay_completion kay_completion_cover #(
     .dec_replay(u_tree.dec_replay),
     .nack_busy (u_tree.nack_busy),
     .nack_abort(u_tree.nack_abort),
-    .nack_drain(u_tree.nack_drain)
+    .nack_drain(u_tree.nack_drain),
+    .dual_reg(u_tree.dual_reg),
+    .toggle(u_link.toggle),
+    .held_off(u_link.s3_live && !u_link.s3_cmd_reg && u_link.matched && u_link.hold),
+    .link_set(u_link.link_set),
+    .link_load(u_link.load),
+    .decided_slot(u_link.s3_slot_reg)
 );
