@@ -25,6 +25,7 @@ FORMAL_JOBS := \
   kay_chunk_tracker.reach \
   kay_completion.slots8 \
   kay_replicator.owner \
+  kay_completion_link.holdoff \
   kay_acc_bank.reach \
   kay_completion.slots4 \
   kay_completion.slots2 \
@@ -38,6 +39,7 @@ FORMAL_JOBS := \
   kay_work_marks.serve \
   kay_work_port.level_reach \
   kay_replicator.owner_reach \
+  kay_completion_link.reach \
   kay_rr_arb.n8 \
   kay_fifo.d3 \
   kay_fifo.d2 \

@@ -56,7 +56,16 @@ module kay_completion_formal #(
     input logic                          copied_valid,
     input logic [       `KAY_SLOT_W-1:0] copied_slot,
     input logic                          copied_ecc,
-    input logic                          free_ready
+    input logic                          free_ready,
+    input logic [                   2:0] alloc_parent_port,
+    input logic [                   2:0] alloc_parent2_port,
+    input logic                          alloc_parent2_en,
+    input logic [                   7:0] abort_ranks,
+    input logic                          dec_held,
+    input logic                          link_valid,
+    input logic [        `KAY_GROUP_W-1:0] link_group,
+    input logic                          link_load,
+    input logic                          link_value
 );
 
   localparam int SLOT_W = `KAY_SLOT_W;
@@ -102,6 +111,14 @@ module kay_completion_formal #(
   logic                    gev_range;
   logic                    gev_ecc;
   logic                    gev_tree_error;
+  logic                    rep_link;
+  logic [             1:0] rep_link_gen;
+  logic [          MM-1:0] rep_ranks;
+  logic [           255:0] link_current;
+  logic [           511:0] link_gen;
+  logic                    tog_valid;
+  logic [`KAY_GROUP_W-1:0] tog_group;
+  logic [             2:0] tog_port;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
@@ -131,17 +148,22 @@ module kay_completion_formal #(
       .alloc_retry_limit(alloc_retry_limit),
       .alloc_retry_delay(alloc_retry_delay),
       .alloc_owner(alloc_owner),
+      .alloc_parent_port(alloc_parent_port),
+      .alloc_parent2_port(alloc_parent2_port),
+      .alloc_parent2_en(alloc_parent2_en),
       .full_valid      (full_valid),
       .full_slot       (full_slot),
       .full_alloc      (full_alloc),
       .abort_valid     (abort_valid),
       .abort_slot      (abort_slot),
       .abort_alloc     (abort_alloc),
+      .abort_ranks     (abort_ranks),
       .dec_valid       (dec_valid),
       .dec_outcome     (dec_outcome),
       .dec_opcode(dec_opcode),
       .dec_rank(dec_rank),
       .dec_ecc_flag(dec_ecc_flag),
+      .dec_held(dec_held),
       .dec_slot        (dec_slot),
       .dec_alloc       (dec_alloc),
       .retire_valid    (retire_valid),
@@ -174,6 +196,9 @@ module kay_completion_formal #(
       .rep_flags       (rep_flags),
       .rep_members(rep_members),
       .rep_owner(rep_owner),
+      .rep_link(rep_link),
+      .rep_link_gen(rep_link_gen),
+      .rep_ranks(rep_ranks),
       .copied_valid(copied_valid),
       .copied_slot(copied_slot),
       .copied_ecc(copied_ecc),
@@ -194,7 +219,16 @@ module kay_completion_formal #(
       .gev_saturated(gev_saturated),
       .gev_range(gev_range),
       .gev_ecc(gev_ecc),
-      .gev_tree_error(gev_tree_error)
+      .gev_tree_error(gev_tree_error),
+      .link_valid(link_valid),
+      .link_group(link_group),
+      .link_load(link_load),
+      .link_value(link_value),
+      .link_current(link_current),
+      .link_gen(link_gen),
+      .tog_valid(tog_valid),
+      .tog_group(tog_group),
+      .tog_port(tog_port)
   );
 
   // ==========================================================================
@@ -329,7 +363,9 @@ module kay_completion_formal #(
       // Flat groups only: roots without children, contributions only
       if (alloc_valid) begin
         assume ((alloc_role == `KAY_ROLE_ROOT) && (alloc_children == '0));
+        assume (!alloc_parent2_en);
       end
+      assume (!link_valid);
       if (dec_valid) begin
         assume (dec_opcode == `KAY_OP_CONTRIB);
         assume ((dec_outcome != `KAY_RSN_REPLAY) && (dec_outcome != `KAY_RSN_PARENT_NACK));

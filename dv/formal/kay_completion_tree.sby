@@ -15,7 +15,7 @@ timeout 840
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D TREE -G SLOTS=2 --top kay_completion_formal kay_rr_arb.v kay_ram_1r1w.v kay_completion_timer_free.sv kay_completion_request.v kay_completion_finish.v kay_completion_local.v kay_completion_tree.v kay_completion.v kay_completion_props.sv kay_completion_tree_props.sv kay_completion_formal.sv
+read_slang -D FORMAL -D TREE -G SLOTS=2 --top kay_completion_formal kay_rr_arb.v kay_ram_1r1w.v kay_completion_timer_free.sv kay_completion_request.v kay_completion_finish.v kay_completion_local.v kay_completion_tree.v kay_completion_link.v kay_completion.v kay_completion_props.sv kay_completion_tree_props.sv kay_completion_formal.sv
 prep -top kay_completion_formal
 
 [files]
@@ -26,6 +26,7 @@ rtl/kay_completion_request.v
 rtl/kay_completion_finish.v
 rtl/kay_completion_local.v
 rtl/kay_completion_tree.v
+rtl/kay_completion_link.v
 rtl/kay_completion.v
 dv/formal/kay_completion_timer_free.sv
 dv/formal/kay_completion_props.sv

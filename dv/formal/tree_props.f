@@ -11,4 +11,5 @@ rtl/kay_completion.v
 dv/checkers/kay_completion_checker.sv
 dv/formal/kay_completion_props.sv
 dv/formal/kay_completion_tree_props.sv
+dv/formal/kay_completion_link_props.sv
 dv/unit/completion/tb_completion.sv
