@@ -1762,6 +1762,40 @@ module tb_completion #(
     expect_quiet("link_command");
   endtask
 
+  // The hold-off at the largest parent timeout, across the wrap of the
+  // 24-bit time of the last toggle: an abort just inside it does not toggle,
+  // and one just after it does
+  task automatic test_dual_wrap();
+    int ptimeout = (1 << `KAY_TIMEOUT_W) - 1;
+    chunk_t c = make_dual($urandom_range(SLOTS - 1), $urandom_range(255), `KAY_ROLE_LEAF,
+                          T_TIMEOUT, ptimeout, 3);
+    request_t r;
+    int toggled;
+    test_name = "dual_wrap";
+    link_command(c.group, 1'b1, 1'b0);
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_toggle(c, c.parent, MARGIN + LANE);
+    toggled = cycle;
+    expect_partial(c, 1'b0, MARGIN + LANE, r);
+    check_link(c, r, 1'b1, 1, "resend after an abort");
+
+    repeat (toggled + ptimeout - 2000 - cycle) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN + LANE, r);
+    check_link(c, r, 1'b1, 1, "resend after an abort at the end of the hold-off");
+    expect_no_toggle("abort at the end of the hold-off");
+
+    repeat (toggled + ptimeout + 2000 - cycle) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_toggle(c, c.parent2, MARGIN + LANE);
+    expect_partial(c, 1'b0, MARGIN + LANE, r);
+    check_link(c, r, 1'b0, 2, "resend after an abort past the hold-off");
+    complete_dual(c);
+    expect_quiet("dual_wrap");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1803,6 +1837,7 @@ module tb_completion #(
     if (only == "all" || only == "random") test_random(12);
     if (only == "all" || only == "reset") test_reset();
     if (only == "all" || only == "burst") test_abort_burst();
+    if (only == "wrap") test_dual_wrap();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
@@ -1814,7 +1849,7 @@ module tb_completion #(
   // ==========================================================================
 
   always @(posedge clk) begin
-    if (cycle > CYCLE_LIMIT) begin
+    if (cycle > CYCLE_LIMIT && only != "wrap") begin
       $display("TEST FAILED: no end after %0d cycles", CYCLE_LIMIT);
       $finish;
     end
