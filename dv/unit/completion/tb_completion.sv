@@ -984,13 +984,14 @@ module tb_completion #(
                  BANK_DRAIN + 2 * copy_delay_max);
     expect_quiet("retry_limit");
 
-    // The retry limit also counts NACK resends
+    // The retry limit also counts NACK resends, with or without the held
+    // flag in a group without a second parent port
     test_name = "retry_limit_nacks";
     c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, 1,
                    T_DELAY);
     run_to_partial(c, r);
     repeat (copy_delay_max + 2) idle();
-    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0, 1'(cycle));
     expect_partial(c, 1'b0, MARGIN, r);
     repeat (copy_delay_max + 2) idle();
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_BUSY, 0, 1'b0);
