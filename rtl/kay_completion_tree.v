@@ -259,7 +259,7 @@ module kay_completion_tree #(
               ecc_next[k] = copied_hit[k] && copied_ecc;
               again_next[k] = 1'b0;
               armed_next[k] = 1'b0;
-              link_ask[k] = dual_reg[k] && path_failed;
+              // The event that ends the chunk locally leaves the uplink alone
             end else if (resend_due) begin
               if (!again_reg[k] && counted) begin
                 retries_next[k] = retries_reg[k] + RETRY_ONE;
