@@ -9,9 +9,9 @@ MODEL_RUN   := MODEL_BUILD=$(MODEL_BUILD) MODEL_LIMIT=$(MODEL_LIMIT) sh dv/murph
 
 PIPELINE_MISS := final row misses a contribution
 
-.PHONY: model model-protocol model-pipeline model-tree
+.PHONY: model model-protocol model-pipeline model-tree model-links
 
-model: model-pipeline model-protocol model-tree
+model: model-pipeline model-protocol model-tree model-links
 
 # ----------------------------------------------------------------------------
 # Chunk protocol
@@ -57,3 +57,28 @@ model-tree:
 	$(MODEL_RUN) tree_orphan    kay_tree_protocol "violated" ORPHAN_DROP=false CAPACITY=1 EARLY_TIMERS=false
 	$(MODEL_RUN) tree_stale     kay_tree_protocol "another epoch" TEARDOWN=true $(TREE_QUIET) EPOCH_CHECK=false
 	$(MODEL_RUN) tree_no_retain kay_tree_protocol "violated" RETAIN=false CAPACITY=1 EARLY_TIMERS=false
+
+# ----------------------------------------------------------------------------
+# Tree protocol with two links per edge
+# ----------------------------------------------------------------------------
+
+LINKS_RUN   := MODEL_BUILD=$(MODEL_BUILD) MODEL_LIMIT=$(MODEL_LIMIT) MODEL_THREADS=1 sh dv/murphi/run_model.sh
+LINKS_ABORT := no local abort or tree error
+
+# Each fix of the second tree, taken away, must produce its counterexample,
+# and so must LINK commands that move the generation past the parent's.
+model-links:
+	$(LINKS_RUN) links_fail        kay_tree_links pass
+	$(LINKS_RUN) links_fail4       kay_tree_links pass FAILURES=4
+	$(LINKS_RUN) links_capacity    kay_tree_links pass CAPACITY=2
+	$(LINKS_RUN) links_chunks      kay_tree_links pass CHUNKS=2 FAILURES=1 EDGE0_ONLY=true
+	$(LINKS_RUN) links_loss        kay_tree_links pass FAILURES=0 LOSSES=2 NO_ABORT=false
+	$(LINKS_RUN) links_slow        kay_tree_links pass SLOW_MEMBERS=true NO_ABORT=false WRAP_CHECK=false
+	$(LINKS_RUN) links_no_held     kay_tree_links "toggle without a lost packet" HELD=false
+	$(LINKS_RUN) links_no_hold_off kay_tree_links "more than one generation old" HOLD_OFF=false CHUNKS=2 FAILURES=1
+	$(LINKS_RUN) links_no_gen      kay_tree_links "older generation" GEN_CHECK=false SLOW_MEMBERS=true
+	$(LINKS_RUN) links_reack_one   kay_tree_links "$(LINKS_ABORT)" REACK_BOTH=false
+	$(LINKS_RUN) links_count_all   kay_tree_links "$(LINKS_ABORT)" COUNT_ALL=true
+	$(LINKS_RUN) links_replay_one  kay_tree_links "$(LINKS_ABORT)" REPLAY_BOTH=false
+	$(LINKS_RUN) links_slow_abort  kay_tree_links "$(LINKS_ABORT)" SLOW_MEMBERS=true
+	$(LINKS_RUN) links_host_wrap   kay_tree_links "left the port bit behind" LINKS=2

@@ -31,7 +31,7 @@ sed "$script" "$src" > "$out/$name.m"
 
 # generate and compile
 rumur --quiet --deadlock-detection off --counterexample-trace full \
-  --output "$out/$name.c" "$out/$name.m" || exit 1
+  ${MODEL_THREADS:+--threads "$MODEL_THREADS"} --output "$out/$name.c" "$out/$name.m" || exit 1
 ${CC:-cc} -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread || exit 1
 
 # run
@@ -50,7 +50,7 @@ if [ "$expect" = "pass" ]; then
     echo "PASS $name: ${states:-?} states, $seconds s"
     exit 0
   fi
-  echo "FAIL $name: $(grep -m 1 -E 'failed|violated|error' "$out/$name.log")"
+  echo "FAIL $name: $(grep -m 1 -E 'failed|violated|overflow|error:' "$out/$name.log")"
   echo "     trace in $out/$name.log"
   exit 1
 fi
