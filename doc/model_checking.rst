@@ -5,7 +5,7 @@ Kayes-INR Model Checking
 1. Models
 =========
 
-Three Murphi models check the rules of the chunk tracker, of the accumulator bank pipeline and of the tree exchange at the smallest sizes at which requests collide.
+Four Murphi models check the rules of the chunk tracker, of the accumulator bank pipeline, of the tree exchange and of the tree exchange over two links per edge at the smallest sizes at which requests collide.
 They are checked with Rumur, and ``make model`` builds and runs every configuration under ``build/murphi/``.
 A configuration fails when its verifier reports an error, or when it runs for more than five minutes.
 The models are listed in the following table.
@@ -16,6 +16,7 @@ File                           Subject
 ``kay_chunk_protocol.m``       Members, network, ingress, tracker, replicator and egress
 ``kay_acc_pipeline.m``         One bank, cycle by cycle, with counters and forwarding
 ``kay_tree_protocol.m``        A root and two leaf engines exchanging partials and results
+``kay_tree_links.m``           The same exchange with a second link on each edge
 =============================  ==========================================================
 
 Each model has a constant block at its top.
@@ -247,8 +248,9 @@ The model follows the specification. Both rules are live, because a draining gro
 6. Running
 ==========
 
-``make model`` runs every configuration in sections 2.2 and 3.2 with a five-minute limit each, and takes about four minutes in total.
+``make model`` runs every configuration in sections 2.2, 3.2, 7.2 and 8.4 with a five-minute limit each.
 It needs the Rumur model checker and a C compiler, and it is not part of CI.
+``MODEL_THREADS`` sets the verifier's threads (all of the machine's by default), and ``model-links`` sets it to one.
 The verifier's log and counterexample trace of each configuration are left in ``build/murphi/<configuration>.log``.
 
 7. Tree protocol model
@@ -404,3 +406,234 @@ TD-7   A group of the next epoch may be loaded while other groups of the tree st
 =====  ====================================================================================================
 
 ``make model`` runs the tree configurations as the ``model-tree`` target.
+
+8. Tree model with two links per edge
+=====================================
+
+8.1 Scope
+---------
+
+``kay_tree_links.m`` checks the second tree of a group before its RTL is written.
+It keeps the root and the two leaf engines of section 7, and gives each edge a first and a second link.
+Each link has an up and a down direction, and each direction holds a bounded multiset of packets, so packets are delayed and reordered.
+A link direction may fail for good at any moment, which drops the packets in flight on it and every packet sent on it later.
+With ``ONE_WORKS`` set, a failure is allowed only while the other link of the same edge is whole, so one link of every edge keeps working in both directions.
+A separate budget loses single packets on working links.
+
+Each leaf group keeps its current uplink, its two-bit link generation, a hold-off flag and a count of toggles.
+Each waiting slot keeps its retry count and the link of its last send, and a partial request takes the current uplink and generation when it is made.
+The leaf toggles on a parent timeout or on an abort NACK with the held flag clear, when the slot's last send was on the current uplink and no hold-off runs.
+Timeouts and aborts with the held flag clear count against PTIMEOUT.retries, while busy NACKs, aborts with the held flag set and scanner resends do not.
+The scanner resends every waiting slot whose last send was on the other link.
+An accepted result is acknowledged on the current uplink, and a result for a completed chunk is acknowledged again on both parent ports.
+The host may write LINK commands, which move the uplink and the generation and start the hold-off without being counted.
+
+The root keeps a port bit and a stored generation per child, which every partial from that child moves unless the partial is exactly one generation behind the stored one.
+Results, replays and abort NACKs are queued on the link that the bit names at that moment, and an abort NACK carries the held flag when the aborted slot had the child's partial.
+Busy NACKs leave on the link that the refused partial arrived on.
+A replay started by the acknowledgement timer leaves on both links of the edge (``REPLAY_BOTH``, see LD-7), while a replay started by a partial that meets the retained slot follows the bit.
+The retained slot and its replay limit are those of section 7.
+
+8.2 Timers
+----------
+
+The model has no clock.
+Each timer fires only in the states that the configuration rule on its setting allows, as listed in the following table.
+
+===============================  ==========================================================================
+Timer                            Fires when
+===============================  ==========================================================================
+Parent timeout of a leaf slot    Nothing of the chunk is in flight or queued between the root and the leaf,
+                                 the root holds no accepting slot with the leaf's partial, the root has not
+                                 met a resend of the slot since the acknowledgement timer last fired, no
+                                 partial of an older generation of the leaf is on its way, and the scanner
+                                 has resent every slot last sent on the other link
+Hold-off                         Ends at the group's next parent timeout, or when nothing of the group is
+                                 in flight, the root holds no accepting slot and the scanner is done
+Root timeout                     A missing child's slot waits with nothing of the chunk on its way
+                                 (with ``SLOW_MEMBERS``, also while the child still accumulates)
+Acknowledgement timer            Nothing of the chunk is in flight to or from either child. Its last
+                                 replay, and the end of the chunk, wait until every child still waiting
+                                 has met the retained slot with a resend
+===============================  ==========================================================================
+
+These conditions stand for the configuration rules.
+The parent timeout exceeds the parent's timeout and the round trip, the hold-off (one parent timeout) exceeds every link delay, the root's timeout exceeds the round trip and the busy delay, and the retained life exceeds the child's parent timeout and two round trips.
+A parent timeout ends the hold-off because every waiting timer of the group restarts at or after the last toggle, when the slot that caused it and the scanner resend.
+
+8.3 Properties
+--------------
+
+The checked properties are listed in the following table.
+
+==============================================================  =============================================================
+Property                                                        Meaning
+==============================================================  =============================================================
+chunk completed twice                                           The root forms at most one result per chunk, so no partial is
+                                                                counted in two results
+result that the root never formed taken                         A leaf accepts only the result of its own chunk
+leaf done only after the root formed its result                 As in section 7
+parent answers a chunk the leaf never sent                      As in section 7
+acknowledgement of a result never sent                          As in section 7
+quota respected at the leaves, at the root                      As in section 7
+no local abort or tree error while one link of each edge works  With ``NO_ABORT`` and no lost packets, no leaf aborts a chunk
+                                                                locally and the root counts no tree error
+port bit moved back to an older generation                      A partial never moves the root's stored generation further
+                                                                behind the leaf's current one
+partial of the current generation left the port bit behind      A partial of the leaf's current generation always moves the
+                                                                bit (``WRAP_CHECK``)
+port bit names the link of its generation                       Every change of the uplink flips the link and moves the
+                                                                generation by one, at the leaf and at the root
+partial more than one generation old on its way                 No partial in flight is more than one generation behind
+toggle without a lost packet while both links work              A leaf whose edge has no failure toggles at most once per
+                                                                packet of its edge lost on a working link
+every chunk ends at every leaf                                  Liveness: from every state, a state is reachable where every
+                                                                leaf chunk has its result, or the root counted a tree error
+==============================================================  =============================================================
+
+The toggle bound is the livelock check.
+While both links of an edge work, its leaf toggles only on a lost packet, so toggling stops once the losses of a run are spent, and the liveness property then shows that every chunk can complete.
+
+8.4 Configurations
+------------------
+
+Every configuration runs on one verifier thread (``MODEL_THREADS=1``).
+The configurations are listed in the following table.
+
+======================  ============================================================  ==========  =====================  ======
+Configuration           Constants                                                     States      Result                 Time
+======================  ============================================================  ==========  =====================  ======
+``links_fail``          1 chunk, 1 packet each way, 2 link directions fail            8,548       passes                 1 s
+``links_fail4``         As ``links_fail`` with 4 link directions failing              23,572      passes                 3 s
+``links_capacity``      As ``links_fail`` with 2 packets each way                     9,128       passes                 < 1 s
+``links_chunks``        2 chunks, 1 link direction of the first leaf's edge fails     373,982     passes                 78 s
+``links_loss``          No failure, 2 packets lost, local aborts allowed              15,382      passes                 1 s
+``links_slow``          As ``links_fail`` with slow members, local aborts allowed     322,843     passes                 34 s
+``links_no_held``       As ``links_fail``, every abort NACK may toggle                995         fails (LCE-1)          < 1 s
+``links_no_hold_off``   As ``links_chunks`` on either edge, no hold-off               86,080      fails (LCE-2)          9 s
+``links_no_gen``        As ``links_slow`` with ``NO_ABORT``, no generation check      4,749       fails (LCE-3)          < 1 s
+``links_reack_one``     As ``links_fail``, second acknowledgement on the current      5,211       fails (LCE-4)          < 1 s
+                        uplink only
+``links_count_all``     As ``links_fail``, busy NACKs and held aborts counted         6,580       fails (LCE-5)          1 s
+``links_replay_one``    As ``links_fail``, acknowledgement timer replays follow the   4,055       fails (LCE-6)          1 s
+                        port bit
+``links_slow_abort``    As ``links_fail`` with slow members                           17,332      fails (LD-10)          2 s
+``links_host_wrap``     As ``links_fail`` with 2 LINK commands                        11,679      fails (LCE-7)          1 s
+======================  ============================================================  ==========  =====================  ======
+
+The times are those of one verifier thread on a shared, heavily loaded machine, and leave out the compilation of each configuration, which takes about 15 s.
+``make model-links`` took about nine minutes in all.
+With one failure, the two leaves are symmetric, so ``links_chunks`` lets only the first leaf's edge fail (``EDGE0_ONLY``).
+
+The runs that pass keep ``NO_ABORT`` unless losses or slow members are allowed, because a lost packet on the working link, or a root timeout before a slow leaf has sent, can use up the retries as in release 1.4.
+``links_host_wrap`` and the runs that take a fix away must each produce their counterexample, which ``make model`` requires.
+
+8.5 Left out
+------------
+
+The following are not modeled:
+
+- intermediate engines, so the chain of a leaf and an intermediate switching together is left to the testbench;
+- the bound of (PTIMEOUT.retries + 1) parent timeouts since the first send, which needs a clock;
+- the retry limit of groups without a second parent port, since every leaf here has one;
+- teardown, epochs, draining NACKs and LOAD, including the LOAD refusals of the second ports;
+- members of the root other than the two leaves, and more than one child per port;
+- the acknowledgement mirror queue of the egress and its overflow, so an acknowledgement copy is never dropped for lack of room;
+- the group busy marks of uncredited refusals, so every busy NACK is sent;
+- two chunks together with more than one link failure, lost packets or slow members, which ran past five minutes;
+- the order of packets on a link.
+
+8.6 Counterexamples
+-------------------
+
+The counterexamples of the model are listed in the following table.
+LCE-1 to LCE-5 are the review findings ST-1 to ST-5 found again with their fix taken away.
+
+======  =======================  ====================================================  ====================  ===============================
+Id      Configuration            Stimulus                                              Expected              Seen
+======  =======================  ====================================================  ====================  ===============================
+LCE-1   ``links_no_held``        Leaf B's first up link fails and the root aborts      A never toggles       A toggles onto its second link
+                                 the chunk, which holds leaf A's partial; every                              although nothing of its edge
+                                 abort toggles                                                               was lost
+LCE-2   ``links_no_hold_off``    Two chunks; the up link fails, one chunk's timeout    At most one toggle    Two toggles while an old
+                                 toggles, and the abort of the other chunk, which      per parent timeout    partial is on its way, so it is
+                                 answers its send on the old link, toggles back                              two generations behind
+LCE-3   ``links_no_gen``         An abort crosses leaf B's first partial and toggles   The bit stays on the  The bit moves back to the old
+                                 B; the partial on the old link arrives after B's      new link              link
+                                 resend on the new one, with no generation check
+LCE-4   ``links_reack_one``      The first link fails both ways while only leaf B's    The acknowledgement   Every acknowledgement is lost,
+                                 acknowledgement is in flight; the second              reaches the root      and the root ends the chunk as
+                                 acknowledgement leaves on the current uplink only                           a tree error
+LCE-5   ``links_count_all``      Leaf B's link fails; the root's aborts, which hold    A completes           A ends the chunk locally
+                                 leaf A's partial, count against A's retries
+LCE-6   ``links_replay_one``     The first link fails up with leaf B's                 The replay reaches B  Every replay is lost, and the
+                                 acknowledgement in flight, then down; B has           by the second link    root ends the chunk as a tree
+                                 completed and sends nothing, and the replays follow                         error
+                                 the port bit onto the failed link
+LCE-7   ``links_host_wrap``      LINK to the second link and back, with no partial     The newest partial    It looks one generation behind
+                                 between, then a toggle, move leaf A three             moves the port bit    and is ignored. With the link
+                                 generations past the root's stored one                                      that the bit names failed down,
+                                                                                                             A then ends the chunk locally
+======  =======================  ====================================================  ====================  ===============================
+
+LCE-6 is not covered by the fixes of the review.
+The second acknowledgement on both parent ports recovers a lost acknowledgement only when the way down still works, because a completed child sends nothing of its own.
+When a link fails in both directions while only the acknowledgement is in flight, the parent must reach the child by the other link, and the model passes when a replay started by the acknowledgement timer leaves on both p and alt(p) (LD-7).
+Both rules are needed, as LCE-4 and LCE-6 show.
+
+LCE-7 shows the limit of the two-bit generation.
+The comparison "ignore a partial exactly one generation behind" is exact while partials in flight are at most one generation old, which the property of section 8.3 confirms for toggles, because the hold-off spaces them.
+A generation three ahead of the stored one is not told apart from one behind, and only LINK commands, or partials of two generations in a row all lost, reach it.
+The leaf then recovers only at its next toggle, which costs retries.
+
+Each counterexample is to become the test in the following table.
+
+======  ==============================================================================================================
+Id      Test
+======  ==============================================================================================================
+LCE-1   Tree test with one child's second link and the other child's first link dead; directed test that an abort
+        with the held flag set never toggles
+LCE-2   Directed test with an abort crossing the resend on the new link, and an abort inside the hold-off
+LCE-3   Tree test with a delayed old link that delivers stale partials after a switch
+LCE-4   Tree test with the up link failing while only acknowledgements are in flight
+LCE-5   Tree test at the recommended settings with one child's link failing both ways and no local abort
+LCE-6   Tree test with the current link failing in both directions while only one child's acknowledgement is in
+        flight; the chunk must end with no tree error
+LCE-7   Directed test: LINK, LINK back and a toggle with no partial between them, then the newest partial must
+        move the port bit (or the LINK limit of LD-9 must hold)
+======  ==============================================================================================================
+
+8.7 Decisions
+-------------
+
+The model writer had to decide the points in the following table, and the specification must state each one.
+
+=====  ====================================================================================================
+Id     Decision
+=====  ====================================================================================================
+LD-1   An event that both toggles and passes the retry limit still toggles, and then ends the chunk locally.
+LD-2   The scanner resends waiting slots only. A slot in its busy delay keeps its link bit and resends on the
+       current uplink when the delay ends.
+LD-3   The scanner resends within cycles of a toggle, before any parent timeout of the group or the end of
+       the hold-off. The hold-off is needed only for aborts that cross that resend.
+LD-4   An abort NACK with the held flag clear toggles a slot in its busy delay. The root's timeout must
+       therefore exceed RETRY.delay plus the round trip, else a healthy leaf toggles.
+LD-5   A busy NACK is queued per refused packet on its arrival link. Merging the busy NACKs of one chunk
+       onto the first arrival link lost the answer to a resend on the new link, and the slot's timeout then
+       moved the leaf back onto the failed link.
+LD-6   A replay that waits in a queue stays on its link when the port bit moves, so a leaf's resend on the
+       new link that merges with it gets no replay of its own and waits for the acknowledgement timer.
+LD-7   A replay started by the acknowledgement timer leaves on both links of a port with a second port
+       (LCE-6). A replay started by a partial that meets the retained slot follows the port bit.
+LD-8   Replays started by partials count against the root's replay limit as in release 1.4. Stale partials
+       and the other child's resends can therefore shorten the retained life below PTIMEOUT.retries times
+       TIMEOUT, and the retained-life rule must leave room for them.
+LD-9   LINK commands must not move a group's generation three past the parent's stored one (LCE-7). The
+       specification should allow at most one LINK per group between two partials, or accept that the
+       group then needs a toggle, and its retries, to move the port bit. The model checks no remedy.
+LD-10  A root timeout before a slow child's first partial sends it an abort with the held flag clear, which
+       toggles it. ``links_slow`` shows that this is safe, but together with a link failure it can end a
+       chunk locally, so the no-abort rule holds only while every child sends within the root's timeout.
+=====  ====================================================================================================
+
+``make model`` runs these configurations as the ``model-links`` target.
