@@ -236,7 +236,7 @@ module kay_completion_link #(
     s2_parent2_reg  <= record_word[PARENT2_LSB+:3];
   end
 
-  // Stage 3: age at the decision, one cycle on
+  // Age at the decision, one cycle on
   wire [INDEX_W-1:0] s2_index = s2_group_reg[INDEX_W-1:0];
   wire [ TIME_W-1:0] s2_changed = {recent1_reg[s2_index], time_word};
   wire [ TIME_W-1:0] s2_age = now + TIME_ONE - s2_changed;

@@ -151,7 +151,7 @@ module kay_completion_timer #(
       .rd_data(rd_delay_deadline)
   );
 
-  // Second tree: the group of each slot, and the end of its time bound
+  // Group of each slot and end of its time bound
   wire [GROUP_W-1:0] rd_group;
   wire [ LONG_W-1:0] bound_deadline = now_long + {2'b00, bound_wr_length};
   wire [ LONG_W-1:0] rd_bound_deadline;

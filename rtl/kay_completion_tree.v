@@ -264,7 +264,9 @@ module kay_completion_tree #(
               if (!again_reg[k] && counted) begin
                 retries_next[k] = retries_reg[k] + RETRY_ONE;
               end
-              again_next[k] = !picked[k];
+              // A pick in the cycle of a toggling event read the old uplink,
+              // so the slot resends again after the link decision
+              again_next[k] = !picked[k] || (dual_reg[k] && path_failed);
               armed_next[k] = 1'b0;
               link_ask[k]   = dual_reg[k] && path_failed;
             end else if (nack_busy && dec_hit[k] && !again_reg[k] && !handoff_here) begin

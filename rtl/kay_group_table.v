@@ -700,12 +700,12 @@ module kay_group_table #(
     arrival_map = 4'd0;
     for (map_port = 0; map_port < PORTS; map_port = map_port + 1) begin
       if ({29'd0, lk_read_port_reg} == map_port) begin
-        arrival_map = ctx_alt_map[4*map_port+:4];
+        arrival_map = ctx_alt_map[`KAY_ALT_W*map_port+:`KAY_ALT_W];
       end
     end
   end
 
-  wire [`KAY_PORT_W-1:0] lk_mask_port = arrival_map[3] ? arrival_map[2:0] : lk_read_port_reg;
+  wire [`KAY_PORT_W-1:0] lk_mask_port = arrival_map[`KAY_PORT_W] ? arrival_map[`KAY_PORT_W-1:0] : lk_read_port_reg;
 
   // Requesting port's mask
   reg [MM-1:0] port_members_sel;
@@ -799,7 +799,7 @@ module kay_group_table #(
   always @(posedge clk) begin
     lk_parent2_port_reg <= lk_hit ? ctx_parent2 : {`KAY_PORT_W{1'b0}};
     lk_parent2_en_reg   <= lk_hit && ctx_parent2_en;
-    lk_alt_valid_reg    <= lk_hit && arrival_map[3];
+    lk_alt_valid_reg    <= lk_hit && arrival_map[`KAY_PORT_W];
     lk_alt_of_reg       <= lk_hit ? arrival_map[2:0] : {`KAY_PORT_W{1'b0}};
   end
 

@@ -199,8 +199,8 @@ module kay_load_check #(
 
   always @(*) begin
     for (alt_index = 0; alt_index < PORTS; alt_index = alt_index + 1) begin
-      alt_enabled[alt_index] = stage_alt_ports[4*alt_index+3];
-      alt_port = stage_alt_ports[4*alt_index+:3];
+      alt_enabled[alt_index] = stage_alt_ports[`KAY_ALT_EN(alt_index)];
+      alt_port = stage_alt_ports[`KAY_ALT_PORT(alt_index)];
       alt_mask = stage_port_masks[alt_index*64+:64];
       alt_child_fault[alt_index] = !one_rank(alt_mask) || !(|(alt_mask & stage_children));
       alt_self_fault[alt_index] = ({29'd0, alt_port} == alt_index);
@@ -210,8 +210,9 @@ module kay_load_check #(
           (stage_parent2_en && (alt_port == stage_parent2_port));
       alt_shared_fault[alt_index] = 1'b0;
       for (other = 0; other < PORTS; other = other + 1) begin
-        if ((other != alt_index) && stage_alt_ports[4*other+3] &&
-            (stage_alt_ports[4*other+:3] == alt_port)) begin
+        if ((other != alt_index) && stage_alt_ports[4*other+3] && (stage_alt_ports[
+            `KAY_ALT_PORT(other)
+            ] == alt_port)) begin
           alt_shared_fault[alt_index] = 1'b1;
         end
       end
@@ -242,7 +243,9 @@ module kay_load_check #(
     alt_map_next = {(4 * PORTS) {1'b0}};
     for (arrival = 0; arrival < PORTS; arrival = arrival + 1) begin
       for (map_port = 0; map_port < PORTS; map_port = map_port + 1) begin
-        if (alt_enabled[map_port] && ({29'd0, stage_alt_ports[4*map_port+:3]} == arrival)) begin
+        if (alt_enabled[map_port] && ({29'd0, stage_alt_ports[
+            `KAY_ALT_PORT(map_port)
+            ]} == arrival)) begin
           alt_map_next[4*arrival+:4] = alt_map_next[4*arrival+:4] | {1'b1, map_port[2:0]};
         end
       end

@@ -324,12 +324,11 @@ module kay_replicator #(
   // ==========================================================================
   // Second ports
   // ==========================================================================
-  // Results, aborts and replays for a child engine last heard on alt(p) are
-  // queued on alt(p). LOAD gives an alt port only to a port whose one rank is
-  // a child, onto a port without members that no other port names, so port
-  // p's item moves whole onto a port with no item of its own. The port bits
-  // and the alt map are registers read with the masks, so the selects are
-  // ready beside each port's OR over its mask.
+  // Results and aborts for a child engine last heard on alt(p) are queued on
+  // alt(p). LOAD gives an alt port only to a port whose one rank is a child,
+  // onto a port without members that no other port names, so port p's item
+  // moves whole onto a port with no item of its own. The port bits and the
+  // alt map come out of RAMs read with the masks.
 
   wire [PORTS-1:0] port_bits_read;
   reg              forward_reg;
@@ -358,10 +357,16 @@ module kay_replicator #(
   end
 
   wire [PORTS-1:0] port_bits = forward_reg ? forward_bits_reg : port_bits_read;
-  wire move_kind = (stage_kind_reg == KIND_RESULT) || (stage_kind_reg == KIND_ABORT)
-      || (stage_kind_reg == KIND_REPLAY);
+  wire move_kind = (stage_kind_reg == KIND_RESULT) || (stage_kind_reg == KIND_ABORT);
+
+  // A replay to such a child goes out on both p and alt(p). A child that has
+  // completed the chunk sends nothing more, so a port bit left on a link that
+  // failed after the result went down would hold every acknowledgement-timer
+  // replay on the dead link until the retained slot ends as a tree error.
+  wire both_kind = (stage_kind_reg == KIND_REPLAY);
 
   reg [PORTS-1:0] moved;
+  reg [PORTS-1:0] to_alt;
   reg [PORTS*PORTS-1:0] move_into;
   reg [PORTS-1:0] push_held;
   reg [PORTS-1:0] item_valid;
@@ -373,7 +378,8 @@ module kay_replicator #(
   always @(*) begin
     for (port = 0; port < PORTS; port = port + 1) begin
       moved[port] = move_kind && alt_en[port] && port_bits[port];
-      push_held[port] = (stage_kind_reg == KIND_ABORT)
+      to_alt[port] = moved[port] || (both_kind && alt_en[port]);
+      push_held[port] = (stage_kind_reg == KIND_ABORT) && alt_en[port]
           && (|(push_children[port*MM+:MM] & stage_ranks_reg));
     end
     for (port = 0; port < PORTS; port = port + 1) begin
@@ -382,7 +388,7 @@ module kay_replicator #(
       item_children[port*MM+:MM] = push_children[port*MM+:MM] & ~{MM{moved[port]}};
       item_held[port]            = push_held[port] && !moved[port];
       for (source = 0; source < PORTS; source = source + 1) begin
-        move_into[port*PORTS+source] = moved[source]
+        move_into[port*PORTS+source] = to_alt[source]
             && (alt_port[source*PORT_W+:PORT_W] == port[PORT_W-1:0]);
         item_valid[port] = item_valid[port] || (move_into[port*PORTS+source] && push_valid[source]);
         item_members[port*MM+:MM] = item_members[port*MM+:MM]

@@ -76,7 +76,7 @@ module kay_tracker_links #(
   reg [GROUP_W-1:0] last_group_reg;
   reg [WORD_W-1:0] last_word_reg;
 
-  // Stage 2: the write that the read missed
+  // Write that the read missed
   wire read_take_last = last_write_reg && (last_group_reg == s2_group);
 
   reg [WORD_W-1:0] s3_word_reg;
@@ -85,7 +85,7 @@ module kay_tracker_links #(
     s3_word_reg <= read_take_last ? last_word_reg : s2_bits;
   end
 
-  // Stage 3: the write of the decision just ahead
+  // Write of the decision just ahead
   wire take_last = last_write_reg && (last_group_reg == ev_group);
   wire [WORD_W-1:0] cur_word = take_last ? last_word_reg : s3_word_reg;
   wire [PORTS-1:0] cur_bits = cur_word[PORTS-1:0];

@@ -247,10 +247,17 @@ module kay_replicator_checker #(
   end
 
   a_move_keeps_receivers :
-  assert property (stage_valid_reg |-> item_union == push_union &&
-      $countones(item_valid) == $countones(push_valid))
+  assert property (stage_valid_reg && stage_kind_reg != `KAY_WORK_REPLAY |->
+      item_union == push_union && $countones(item_valid) == $countones(push_valid))
   else $error("%m: slot %0d receivers %h before the move and %h after", stage_slot_reg,
               push_union, item_union);
+
+  // A replay keeps every item and adds a copy on each alt port
+  a_replay_both :
+  assert property (stage_valid_reg && stage_kind_reg == `KAY_WORK_REPLAY |->
+      item_union == push_union && (item_valid & push_valid) == push_valid)
+  else $error("%m: replay of slot %0d pushed to ports %b from %b", stage_slot_reg, item_valid,
+              push_valid);
 
   a_partial_link :
   assert property (stage_valid_reg && stage_kind_reg == `KAY_WORK_PARTIAL |->

@@ -170,7 +170,7 @@ module kay_replicator_owner_props #(
   // Every other result and abort goes to every member and child of the
   // group, on the port that holds it, or on its second port when the port
   // bit names that. An abort carries the held flag on a port where it
-  // reaches a child in the rank bitmap.
+  // reaches a child in the rank bitmap from a port with a second port.
 
   wire [MM-1:0] owner_hot = {{(MM - 1) {1'b0}}, 1'b1} << owner_reg;
   wire scatter_result = (kind_reg == `KAY_WORK_RESULT) && (coll_reg == `KAY_COLL_SCATTER);
@@ -183,11 +183,13 @@ module kay_replicator_owner_props #(
   logic [   PORTS-1:0] want_held;
   logic [PORTS*MM-1:0] want_ranks;
   logic [PORTS*MM-1:0] owner_ranks;
+  logic [PORTS*MM-1:0] second_ranks;
 
   // Each rank goes to the port that holds it, or to that port's second port
   always_comb begin
-    want_ranks  = '0;
-    owner_ranks = '0;
+    want_ranks   = '0;
+    owner_ranks  = '0;
+    second_ranks = '0;
     for (int p = 0; p < PORTS; p++) begin
       for (int q = 0; q < PORTS; q++) begin
         if ((q == p) ? !(alt_reg[p*`KAY_ALT_W+PORT_W] && bits_reg[p]) :
@@ -195,6 +197,9 @@ module kay_replicator_owner_props #(
              (alt_reg[p*`KAY_ALT_W+:PORT_W] == q))) begin
           want_ranks[q*MM+:MM]  = want_ranks[q*MM+:MM] | (members_reg[p*MM+:MM] & keep);
           owner_ranks[q*MM+:MM] = owner_ranks[q*MM+:MM] | (members_reg[p*MM+:MM] & owner_hot);
+          if (alt_reg[p*`KAY_ALT_W+PORT_W]) begin
+            second_ranks[q*MM+:MM] = second_ranks[q*MM+:MM] | (members_reg[p*MM+:MM] & keep);
+          end
         end
       end
     end
@@ -202,7 +207,7 @@ module kay_replicator_owner_props #(
       want_port[q]  = |want_ranks[q*MM+:MM];
       owner_port[q] = |owner_ranks[q*MM+:MM];
       want_held[q]  = (kind_reg == `KAY_WORK_ABORT) &&
-          (|(want_ranks[q*MM+:MM] & children_reg & ranks_reg));
+          (|(second_ranks[q*MM+:MM] & children_reg & ranks_reg));
     end
   end
 

@@ -867,6 +867,15 @@ module tb_egress;
   // and an all-gather abort go to the chunk's owner alone. Unless an owner is
   // given, a group of another collective takes the chunk's owner, and an
   // allreduce group a random rank, which must not matter.
+
+  // A port that carries a child engine with a second link, on either end
+  function automatic bit second_side(int g, int p);
+    if (group_alt_en[g][p]) return 1'b1;
+    for (int q = 0; q < PORTS; q++) begin
+      if (group_alt_en[g][q] && group_alt[g][q] == p) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
   task automatic send_chunk(input int kind, input int g, input int ds, input int err_mode,
                             input bit [MM-1:0] replay_set = '1, input bit passed_ecc = 1'b0,
                             input int owner = -1, input bit link = 1'b0,
@@ -973,15 +982,16 @@ module tb_egress;
       moved_kids[p]    = port_kids[p];
       moved_valid[p]   = port_valid[p];
     end
+    // A replay to a child with a second port goes out on both ports
     if (kind != `KAY_WORK_PARTIAL) begin
       for (int p = 0; p < PORTS; p++) begin
-        if (!group_alt_en[g][p] || !group_bits[g][p]) continue;
+        if (!group_alt_en[g][p] || !group_bits[g][p] || kind == `KAY_WORK_REPLAY) continue;
         moved_members[p] = '0;
         moved_kids[p]    = '0;
         moved_valid[p]   = 1'b0;
       end
       for (int p = 0; p < PORTS; p++) begin
-        if (!group_alt_en[g][p] || !group_bits[g][p]) continue;
+        if (!group_alt_en[g][p] || (!group_bits[g][p] && kind != `KAY_WORK_REPLAY)) continue;
         moved_members[group_alt[g][p]] |= port_members[p];
         moved_kids[group_alt[g][p]] |= port_kids[p];
         moved_valid[group_alt[g][p]] |= port_valid[p];
@@ -1020,7 +1030,7 @@ module tb_egress;
           packet.opcode = `KAY_OP_NACK_ABORT;
           // With the held flag, the members' NACKs go first and only the
           // children's carry the flag
-          held = (ranks & kids) != '0;
+          held = (ranks & kids) != '0 && second_side(g, p);
           if (held) held_items++;
           for (int turn = 0; turn < 2; turn++) begin
             for (int rank = 0; rank < MM; rank++) begin
