@@ -605,14 +605,17 @@ A contribution whose link_gen is exactly one behind the stored generation, (stor
 A stale partial that the old link delivers after a switch is therefore ignored, while the resends on the new link move the bit.
 Acknowledgements, results and NACKs never change a port bit.
 
-Results, replays (outcome 12 and the acknowledgement timer) and abort NACKs to the child engine of p leave on the port that its port bit names when their work item is queued.
+Results and abort NACKs to the child engine of p leave on the port that its port bit names when their work item is queued.
+Replays to that child (outcome 12 and the acknowledgement timer) leave on both p and alt(p).
+A child that has completed the chunk sends nothing more that would move the port bit, so a replay on the named port alone would stay on a link that failed after the result went down, and the retained slot would end as a tree error.
+The child accepts the first copy that reaches it and acknowledges the other as outcome 13.
 An item already queued stays on its port when the bit changes.
 Members that are not child engines never move.
 Busy and draining NACKs leave, as in release 1.4, on the port that the refused packet came in on, which can be alt(p).
 A refusal on alt(p) without a NACK credit marks the group on alt(p), and the all-chunks busy NACK of that mark goes to the child engine of p on alt(p).
 
 A result lost on the way down is recovered by the replay rule of section 5.8.
-The child's parent timeout toggles its uplink and resends the partial on the other link, the port bit follows the arrival port, and the partial that hits the retained slot replays the result on that port.
+The child's parent timeout toggles its uplink and resends the partial on the other link, the port bit follows the arrival port, and the partial that hits the retained slot replays the result on both ports.
 
 5.10.5 Held flag
 ^^^^^^^^^^^^^^^^
@@ -641,12 +644,18 @@ Rule   Setting
 4      A child with an enabled second parent port has PTIMEOUT.retries of at least 2
 5      Either link of an edge delivers a partial within the child's PTIMEOUT.timeout of its
        send
+6      The parent's TIMEOUT exceeds the member skew of the chunk and the child's RETRY.delay
+       plus R
+7      The host sends at most one LINK command to a group between two partials of the group
 =====  ===================================================================================
 
 Rule 2 keeps the parent's result until a child that lost it has switched and resent its partial.
 Rule 3 holds because a child under an intermediate waits, after its own partial, for the intermediate's whole exchange with its parent, a switch of the intermediate's uplink included.
 LOAD enforces rule 4, so that the retry limit leaves room for a switch.
 Rule 5 keeps a stale partial within one generation of the stored one, because toggles are at least one parent timeout apart.
+Rule 6 keeps the parent's timeout from aborting a chunk whose partial is late only because a child's members or its busy delay held it back, since such an abort carries the held flag clear and toggles a child whose link works.
+Rule 7 keeps the generation of the next partial within two of the parent's stored one: three changes with no partial between them make that partial look exactly one behind, and the parent then ignores the group's partials until its next toggle.
+Replays started by partials that hit the retained slot count against the parent's retry limit, as in section 5.8, so stale partials and the resends of other children shorten the retained life, and rule 2 must leave room for them.
 
 The recommended settings for a tree of up to three levels are listed in the following table, for a TIMEOUT T of at least 8R at every engine.
 

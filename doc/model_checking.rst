@@ -424,14 +424,15 @@ Each leaf group keeps its current uplink, its two-bit link generation, a hold-of
 Each waiting slot keeps its retry count and the link of its last send, and a partial request takes the current uplink and generation when it is made.
 The leaf toggles on a parent timeout or on an abort NACK with the held flag clear, when the slot's last send was on the current uplink and no hold-off runs.
 Timeouts and aborts with the held flag clear count against PTIMEOUT.retries, while busy NACKs, aborts with the held flag set and scanner resends do not.
+The event that reaches the retry limit ends the chunk locally and does not toggle.
 The scanner resends every waiting slot whose last send was on the other link.
 An accepted result is acknowledged on the current uplink, and a result for a completed chunk is acknowledged again on both parent ports.
 The host may write LINK commands, which move the uplink and the generation and start the hold-off without being counted.
 
 The root keeps a port bit and a stored generation per child, which every partial from that child moves unless the partial is exactly one generation behind the stored one.
-Results, replays and abort NACKs are queued on the link that the bit names at that moment, and an abort NACK carries the held flag when the aborted slot had the child's partial.
+Results and abort NACKs are queued on the link that the bit names at that moment, and an abort NACK carries the held flag when the aborted slot had the child's partial.
 Busy NACKs leave on the link that the refused partial arrived on.
-A replay started by the acknowledgement timer leaves on both links of the edge (``REPLAY_BOTH``, see LD-7), while a replay started by a partial that meets the retained slot follows the bit.
+Every replay leaves on both links of the edge (``REPLAY_BOTH``, see LD-7), whether the acknowledgement timer or a partial that meets the retained slot started it.
 The retained slot and its replay limit are those of section 7.
 
 8.2 Timers
@@ -611,7 +612,7 @@ The model writer had to decide the points in the following table, and the specif
 =====  ====================================================================================================
 Id     Decision
 =====  ====================================================================================================
-LD-1   An event that both toggles and passes the retry limit still toggles, and then ends the chunk locally.
+LD-1   An event that passes the retry limit ends the chunk locally and does not toggle.
 LD-2   The scanner resends waiting slots only. A slot in its busy delay keeps its link bit and resends on the
        current uplink when the delay ends.
 LD-3   The scanner resends within cycles of a toggle, before any parent timeout of the group or the end of
@@ -623,8 +624,9 @@ LD-5   A busy NACK is queued per refused packet on its arrival link. Merging the
        moved the leaf back onto the failed link.
 LD-6   A replay that waits in a queue stays on its link when the port bit moves, so a leaf's resend on the
        new link that merges with it gets no replay of its own and waits for the acknowledgement timer.
-LD-7   A replay started by the acknowledgement timer leaves on both links of a port with a second port
-       (LCE-6). A replay started by a partial that meets the retained slot follows the port bit.
+LD-7   A replay leaves on both links of a port with a second port (LCE-6). Only the replays of the
+       acknowledgement timer need it, and the replays started by partials take the same rule because it
+       needs no record of what started a replay.
 LD-8   Replays started by partials count against the root's replay limit as in release 1.4. Stale partials
        and the other child's resends can therefore shorten the retained life below PTIMEOUT.retries times
        TIMEOUT, and the retained-life rule must leave room for them.

@@ -25,7 +25,7 @@ const
   HOLD_OFF     : true;  -- no toggle within one parent timeout of the last
   GEN_CHECK    : true;  -- a partial one generation behind leaves the port bit
   REACK_BOTH   : true;  -- a second acknowledgement leaves on both parent ports
-  REPLAY_BOTH  : true;  -- an acknowledgement timer replay leaves on both links
+  REPLAY_BOTH  : true;  -- a replay leaves on both links
   COUNT_ALL    : false; -- busy NACKs and held aborts count against the retries
   WRAP_CHECK   : true;  -- check that every partial of the newest generation moves the port bit
 
@@ -313,19 +313,20 @@ begin
   clear_leaf_chunk(l, c);
 end;
 
--- Timeouts and aborts without the held flag may toggle and are counted
+-- Timeouts and aborts without the held flag may toggle and are counted. The
+-- event that ends the chunk locally leaves the uplink alone.
 procedure leaf_event(l : child_t; c : chunk_t; evidence : boolean; counted : boolean;
                      state : leaf_state_t);
 begin
-  if evidence & leaf[l].chunk[c].link = leaf[l].current & !leaf[l].hold then
-    toggle(l);
-  end;
   if counted | COUNT_ALL then
     if leaf[l].chunk[c].retries = RETRIES then
       local_abort(l, c);
       return;
     end;
     leaf[l].chunk[c].retries := leaf[l].chunk[c].retries + 1;
+  end;
+  if evidence & leaf[l].chunk[c].link = leaf[l].current & !leaf[l].hold then
+    toggle(l);
   end;
   leaf[l].chunk[c].state := state;
   if state = L_WAIT then
@@ -472,7 +473,7 @@ end;
 -- Root
 -- ----------------------------------------------------------------------------
 
-procedure root_replay(c : chunk_t; timer : boolean);
+procedure root_replay(c : chunk_t);
 begin
   if exists ch : child_t do
        !root.chunk[c].acked[ch] & root.reply[ch][c][Q_RESULT].queued
@@ -487,7 +488,7 @@ begin
     root.chunk[c].retries := root.chunk[c].retries + 1;
     for ch : child_t do
       if !root.chunk[c].acked[ch] then
-        queue_reply(ch, c, Q_RESULT, root.port_bit[ch], timer & REPLAY_BOTH);
+        queue_reply(ch, c, Q_RESULT, root.port_bit[ch], REPLAY_BOTH);
       end;
     end;
   end;
@@ -534,7 +535,7 @@ ruleset ch : child_t; k : link_t; c : chunk_t; g : gen_t do
 
     if root.chunk[c].state = R_RETAINED then
       leaf[ch].chunk[c].hit := true;
-      root_replay(c, false);
+      root_replay(c);
     elsif root.chunk[c].done then
       -- late
     elsif root.chunk[c].state = R_ACCEPT then
@@ -611,7 +612,7 @@ ruleset c : chunk_t do
     for l : child_t do
       leaf[l].chunk[c].hit := false;
     end;
-    root_replay(c, true);
+    root_replay(c);
   end;
 end;
 
