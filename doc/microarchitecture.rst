@@ -173,7 +173,7 @@ Signal                     Dir    Width            Meaning
 ``lookup_req_group``       out    KAY_GROUP_W
 ``lookup_req_down``        out    1                Packet from the parent (10.1)
 ``lookup_resp_valid``      in     1                Response for this port
-``lk_*``                   in     see 6.1, 10.1    Shared lookup response fields
+``lk_*``                   in     see 6.1, 10.1    Shared lookup response fields, and those of 12.1
 ``pb_alloc_avail``         in     1                A free block exists
 ``pb_alloc_block``         in     KAY_PB_BLOCK_W   Block taken on ``pb_alloc_en``
 ``pb_alloc_en``            out    1
@@ -203,6 +203,7 @@ Signal                     Dir    Width            Meaning
 ``desc_owner``             out    KAY_RANK_W       Owner of the chunk (4.2)
 ``desc_fault``             out    KAY_REASON_W     Reason of a fault descriptor, else 0
 ``desc_wire_group`` ...    out    see 10.2         Tree fields of the descriptor
+``desc_parent_port`` ...   out    see 12.2         Second-tree fields of the descriptor
 ``rec_valid``              out    1                Lane record, with the descriptor transfer
 ``rec_blocks``             out    4 x 3            Blocks in packet order, first in the low bits
 ``rec_count``              out    KAY_COUNT_W
@@ -312,7 +313,7 @@ The ports of ``kay_chunk_tracker #(PORTS, SLOTS, MAX_MEMBERS)`` are listed in th
 ======================  =====  ====================  ============================================
 Signal                  Dir    Width                 Meaning
 ======================  =====  ====================  ============================================
-``desc_*``              in     PORTS x field         Descriptors, fields as in 4.1 and 10.2
+``desc_*``              in     PORTS x field         Descriptors, fields as in 4.1, 10.2 and 12.2
 ``desc_valid``          in     PORTS
 ``desc_ready``          out    PORTS
 ``ctl_valid``           in     1                     Load or teardown from the group table
@@ -356,6 +357,12 @@ Signal                  Dir    Width                 Meaning
 ``dec_fault``           out    1                     Fault decision, ``dec_outcome`` holds the
                                                      ingress drop reason
 ``dec_ecc_flag``        out    1                     Result with the ecc_error flag
+``dec_held``            out    1                     Held flag of the decided packet (12.3)
+``dec_ack_mirror``      out    1                     An acknowledgement copy leaves on
+                                                     ``dec_ack_port`` (12.3)
+``dec_ack_moved``       out    1                     The packet's own acknowledgement does not
+                                                     leave on ``dec_port``
+``dec_ack_port``        out    KAY_PORT_W            Port of the acknowledgement copy
 ``alloc_valid``         out    1                     Slot allocated
 ``alloc_slot``          out    KAY_SLOT_W
 ``alloc_alloc``         out    KAY_ALLOC_W           New allocation number
@@ -372,12 +379,21 @@ Signal                  Dir    Width                 Meaning
 ``alloc_retry_limit``   out    KAY_RETRY_W
 ``alloc_retry_delay``   out    KAY_DELAY_W
 ``alloc_owner``         out    KAY_RANK_W            Owner of the chunk (``desc_owner``)
+``alloc_parent_port``   out    KAY_PORT_W            Parent port of the allocating descriptor
+``alloc_parent2_port``  out    KAY_PORT_W            Its second parent port
+``alloc_parent2_en``    out    1                     Its enable
 ``full_valid``          out    1                     Last member accepted
 ``full_slot``           out    KAY_SLOT_W
 ``full_alloc``          out    KAY_ALLOC_W
 ``abort_valid``         out    1                     Abort applied, slot left the CAM
 ``abort_slot``          out    KAY_SLOT_W
 ``abort_alloc``         out    KAY_ALLOC_W
+``abort_ranks``         out    MAX_MEMBERS           Rank bitmap of the aborted slot (12.3)
+``link_current``        in     256                   Current uplink of every group, from completion
+``pbit_wr_valid``       out    1                     Port bit word written (12.3)
+``pbit_wr_group``       out    KAY_GROUP_W
+``pbit_wr_bits``        out    PORTS                 Port bit of each port
+``pbit_wr_gens``        out    2 x PORTS             Generation of port p at bits 2p + 1 to 2p
 ======================  =====  ====================  ============================================
 
 An alloc event is issued in the same cycle as the accepting decision or earlier.
@@ -466,6 +482,7 @@ Its ports are the tracker's ``alloc_*``, ``full_*``, ``abort_*`` and ``dec_*`` o
 The per-slot local state (rows, lanes, abort drain, timeout and poison requests) is held in ``kay_completion_local`` and the tree exchange state (waiting, holding and retained phases, children pending, retries and resend triggers) in ``kay_completion_tree``.
 A slot handed to the tree exchange sits in a local state of its own until the tree module hands it back, so each phase is held in one place only.
 The request stage is ``kay_completion_request``, the free and event stage ``kay_completion_finish`` and the timeout scanner ``kay_completion_timer``.
+The current uplink of each group with a second parent port is kept in ``kay_completion_link`` (section 12.4).
 
 ======================  =====  ====================  ============================================
 Signal                  Dir    Width                 Meaning
@@ -497,10 +514,19 @@ Signal                  Dir    Width                 Meaning
                                                      replay, range of a partial
 ``rep_members``         out    MAX_MEMBERS           Children to replay to, zero for other kinds
 ``rep_owner``           out    KAY_RANK_W            Owner of the chunk, with every kind
+``rep_link``            out    1                     Uplink of a partial, 1 for the second parent
+                                                     port (12.4.5)
+``rep_link_gen``        out    2                     Link generation of a partial
+``rep_ranks``           out    MAX_MEMBERS           Rank bitmap of an abort
 ``copied_*``            in                           Copies of the slot's request taken (10.4)
 ``phase_*``             out                          Slot phase change (10.3)
 ``free_*``              out                          Free request to the tracker (5.1)
 ``gev_*``               out                          Group event to the statistics (10.4)
+``link_*``              in                           LOAD or LINK of a group (12.1)
+``link_current``        out    256                   Current uplink of every group (12.4.1)
+``link_gen``            out    512                   Link generation of group g at bits 2g + 1
+                                                     to 2g
+``tog_*``               out                          Toggle event to the statistics (12.4.1)
 ======================  =====  ====================  ============================================
 
 Completion takes ``alloc_owner`` with the other allocation fields and keeps it in the request record of the slot, so every request reads it back on ``rep_owner`` with the group and chunk.
@@ -529,6 +555,7 @@ Retained    Result sent to members and children, waiting for every child's ackno
 Each slot has one tree timer, which is either the hand-off timer (PTIMEOUT in waiting, TIMEOUT in retained, started at each hand-off of a partial, result or replay) or the busy delay (RETRY.delay, started by a busy NACK).
 Both sit in RAMs beside the allocation deadlines and are checked by the same scanner, so a tree timer expires up to SLOTS cycles after its deadline.
 A resend of the partial is counted when it falls due (parent abort NACK, expiry of either timer), and resends that fall due while one is already due merge into it.
+A slot of a group with an enabled second parent port counts only its parent timeouts and abort NACKs without the held flag, and is bounded in time instead (section 12.4).
 When a resend falls due, or a busy NACK arrives, with the count at the retry limit, the chunk is aborted locally: completion sends a forced abort request, ignores the parent until the tracker's abort event, and then aborts the slot as above.
 The tracker must apply a forced abort request in every phase, waiting and holding included.
 A busy NACK while a resend is due is dropped, because that resend answers it.
@@ -569,7 +596,8 @@ Field                   Width            Meaning
 ``lk_draining``         1                Group draining
 ``lk_generation``       KAY_GEN_W
 ``lk_members``          MAX_MEMBERS      Member bitmap
-``lk_port_members``     MAX_MEMBERS      Members attached to the requesting port
+``lk_port_members``     MAX_MEMBERS      Members attached to the requesting port, or to
+                                         the port p whose alt(p) it is (12.1)
 ``lk_children``         MAX_MEMBERS      Members that are child engines
 ``lk_role``             2
 ``lk_parent_port``      KAY_PORT_W
@@ -589,7 +617,7 @@ Field                   Width            Meaning
 A load first writes the context and the replicator's mask copy (``rep_wr_*``), then sends ``ctl_*`` to the tracker, and makes the context visible to lookups only after ``ctl_done_valid``.
 The counter inputs are the ingress ``drop_*`` events, the tracker's ``dec_*`` bus, the egress events (``ev_result_sent``, ``ev_abort_sent``, ``ev_nack_sent``, ``ev_ecc_flagged``, each PORTS wide) and the ECC pulses (``ecc_corr`` and ``ecc_uncorr``, each 2 x PORTS wide, banks in the low half and egress ports in the high half).
 
-The LOAD checks run in ``kay_load_check`` over the two cycles after the command, including the tree checks of interface section 9.2 and the wait for the group's status packets.
+The LOAD checks run in ``kay_load_check`` over the two cycles after the command, including the tree and second-tree checks of interface section 9.2 (section 12.1) and the wait for the group's status packets.
 A root keeps no uplink, so its CFG1 bits 23:0 and PTIMEOUT.timeout are stored as zero and a READ returns them as zero.
 The operator is staged in CFG2, which is held like the other staging registers while a command is busy.
 CFG2 bits 1:0 and bit 6 (the exact flag) are staged as one reduce field of ``KAY_REDUCE_W`` (3) bits, with the exact flag in bit 2, and the context word, ``rep_wr_reduce`` and ``lk_reduce`` carry all three bits.
@@ -659,7 +687,7 @@ Each port queues up to four drops in a ``kay_fifo`` and ``drop_ready`` is low wh
 The per-port counters and the first-error capture take a drop at its handshake, and the fault counter takes it when it leaves the queue.
 Drops still queued when COUNTER_CLR arrives are discarded, because they were taken before the clear.
 
-The completion record flags are flops, and GROUP_DONE and GROUP_ABRT are kept by a fourth ``kay_stats_rmw`` whose presence bit is cleared by LOAD.
+The completion record flags are flops, and GROUP_DONE and GROUP_ABRT are kept by a fourth ``kay_stats_rmw`` whose presence bit is cleared by LOAD, and GROUP_TOGGLES by a fifth (section 12.8).
 An accepted result from the parent that carries the ecc_error flag also sets the record's ecc_error flag.
 The range flag (GROUP_REC bit 4) is set by a completed group event with ``gev_range``, and the status request carries it in bit 5 of ``status_flags``.
 The parent's range flag reaches a child's record through the completed event, because completion merges it into the slot.
@@ -1052,6 +1080,7 @@ A reduce-scatter result and an all-gather abort go to the chunk's owner alone.
 For these two the members and children of every port are ANDed with the owner's bit, decoded from ``rep_owner``, and only a port that holds the owner receives the item, with the owner as its one receiver.
 The owner is always a member, because LOAD requires ranks 0 to N - 1, so exactly one port receives the item.
 Every other result and abort goes to the ports and receivers of the table.
+In a group with second ports the results and aborts of a child engine can move to the second port of its port, and its replays also go there (section 12.5).
 
 The owner is registered with the other request fields as the mask copy is read, so its bit is decoded from a register in parallel with the RAM's read data.
 Only the collective comes from the mask word, and the path from the read data gains a two-bit compare, which selects between the owner's bit and all ones, an AND on each receiver mask and a select on each port's push.
@@ -1112,6 +1141,7 @@ Kind                       Copy                                                 
 =========================  ====================================================  =================================================
 
 A result for a port with both members and children takes two intake cycles and two copies in turn, so on such a port the chunk's member packets leave before its child packets, each set in ascending rank.
+An abort item with the held flag on such a port is split in the same way, without copies, and every other abort item sends its NACKs in ascending rank over members and children together (section 12.6).
 
 A work item is taken only when both the four-entry job queue and the four-entry copy queue have room, and it enters both in the same cycle.
 A row of the copy takes four beats in fp32, two in bf16 or fp16 and one in E4M3 or E5M2, so a 16-row fp16 copy fills 32 beats and its packets have 33 beats with the header.
@@ -1125,9 +1155,10 @@ The most that can wait is thus the copies of the three jobs behind the head, whi
 The copy queue is kept at four entries, equal to the job queue, so that it never stops the intake on its own.
 Three entries would behave the same, because the copy queue holds three copies only while the job queue is full, and the saving of one entry per port is not taken.
 
-A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator, the group's output format and the range flag of ``work_flags`` as its only flag.
+A partial carries opcode contribution, format FP32, the uplink group, the chunk, the uplink rank, the count, the epoch, the operator, the group's output format and the range flag of ``work_flags`` as its only flag, and the group's link generation (section 12.6).
 Every packet carries ``work_epoch`` in header bits 71:64, ``work_reduce`` (the operator with the exact flag) in bits 74:72 and ``work_coll`` (the collective) in bits 79:78, and header-only packets carry format 0 and count 0.
-Replies from the reply queue carry the epoch, operator and collective of their decision in the same bits, so every packet sent names the group's collective.
+Replies from the reply queue and acknowledgement copies carry the epoch, operator and collective of their decision in the same bits, so every packet sent names the group's collective.
+The sender forms header bits 82:0, of which bits 80 to 82 carry the held flag and the link generation of section 12.6 and are zero in the packets that do not carry them.
 Results, replays and partials carry the group's configured output format (``work_out_fmt``) in bits 77:75, although their element format is FP32 when they go to a child or the parent.
 The job queue holds this field beside the element format, and the sender places it only in packets with a copy, so NACKs, acknowledgements and status packets carry zero there.
 The field is a plain mux input of the header, as the element format is, and adds no logic to the downcast path.
@@ -1152,10 +1183,11 @@ Parent (partial)       ``tuser`` on the last beat, no ecc_error flag
 ``copy_taken_valid`` and ``copy_taken_slot`` are reported when the last copy of an item is complete, with ``copy_taken_ecc`` set when either copy found an uncorrectable error.
 An abort is reported as it is taken, and group items are not reported.
 
-Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)`` holds wait in an 8-entry reply queue and go out only between packets.
+Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)`` holds, and whose ``dec_ack_moved`` is clear, wait in an 8-entry reply queue and go out only between packets.
 A fault decision (``dec_fault`` set) sends an abort NACK, a busy decision a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank``, epoch ``dec_epoch``, operator ``dec_reduce`` and collective ``dec_coll``.
 The fault test comes first, because a fault decision carries a drop reason as its outcome.
-Each reply sent pulses ``credit_egress`` for the ingress, so the queue never overflows, and the top level returns no credit of its own for a decision that the macro names.
+Each reply sent from this queue pulses ``credit_egress`` for the ingress, so the queue never overflows, and the top level returns no credit of its own for a decision that the macro names, unless its acknowledgement was moved (section 12.7).
+The acknowledgement copies of a group with a second parent port wait in a FIFO of their own and hold no credit (section 12.6).
 
 The events pulse in the cycle after the last beat of a packet leaves, one per packet, as listed in the following table.
 
@@ -1228,7 +1260,7 @@ The lane discards such a record and, by ``dec_opcode``, its decision, and issues
 A result from the parent sends a record with ``rec_kind`` ``KAY_OPK_RESULT`` and ``rec_fmt`` FP32, and an accepted result issues result-write ops.
 
 The decision bus adds ``dec_opcode`` (4), ``dec_wire_group``, ``dec_epoch`` and ``dec_ecc_flag``, and ``dec_outcome`` takes the codes 12 (replay), 13 (acknowledge again) and 14 (parent NACK) of the interface specification.
-A decision is answered on its port's egress when ``KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)`` holds and ``dec_credited`` is set, and the egress queues it.
+A decision is answered on its port's egress when ``KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)`` holds, ``dec_credited`` is set and ``dec_ack_moved`` is clear, and the egress queues it.
 The top level returns the credit of every other credited decision.
 A queued reply is an abort NACK (for a fault decision), a busy NACK, a draining NACK or an acknowledgement (for outcomes 0 and 13 with opcode result), with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank`` and epoch ``dec_epoch``.
 
@@ -1279,7 +1311,7 @@ Kind                       Code   Work on the port
                                   or to the owner alone in a reduce-scatter group
 ``KAY_WORK_ABORT``         1      Send an abort NACK to every member and child, or to the owner alone in an all-gather group
 ``KAY_WORK_GROUP_BUSY``    2      Send an all-chunks busy NACK to every member
-``KAY_WORK_PARTIAL``       3      Copy the chunk in fp32 and send the partial to the parent (parent port only)
+``KAY_WORK_PARTIAL``       3      Copy the chunk in fp32 and send the partial to the parent (on the uplink of the request)
 ``KAY_WORK_REPLAY``        4      Copy the chunk in fp32 and send a result packet to every child in ``work_children``
 ``KAY_WORK_STATUS``        5      Send a status packet with ``work_flags`` to every member in ``work_members``
 =========================  =====  ==========================================================
@@ -1290,6 +1322,7 @@ Kind                       Code   Work on the port
 The egress adds the events ``ev_partial_sent``, ``ev_ack_sent``, ``ev_status_sent`` and ``ev_replay_sent`` and the outputs ``copy_taken_ecc`` and ``status_done``.
 Its decision inputs add ``dec_opcode``, ``dec_wire_group`` (in place of ``dec_group``), ``dec_epoch``, ``dec_coll`` and ``dec_fault``, and its work items add ``work_coll``.
 Its reply queue takes the decisions of 10.2, fault decisions included, and holds the opcode and the collective with each entry.
+Section 12.6 adds the held flag, the link generation and the acknowledgement copies.
 
 10.7 Statistics
 ---------------
@@ -1340,67 +1373,106 @@ In the throughput scenario the result queue reached 64 of its 128 beats and the 
 ===============
 
 The second tree (interface section 5.10) adds a second link to the edges of a tree.
-It changes only the port that a packet leaves on, so the accumulator banks, the bank scheduler and the result crossbar are untouched.
-The child side lives in completion, which already keeps the waiting slots' timers, and the parent side in the tracker (port bits) and the replicator (the move of a child's receivers to its second port).
-Every rule applies only to a group whose second parent port or alt(p) is enabled, and every other group takes the release 1.4 paths.
-The additions are designed from the interface decisions and are not yet measured for timing or area.
+It changes only the port that a packet leaves on and header bits 80 to 82, so the accumulator banks, the bank scheduler and the result crossbar are untouched.
+The child side sits in the completion unit, which already keeps the waiting slots' timers, and its new module ``kay_completion_link`` owns the current uplink of every group.
+The parent side is the tracker's port bits, kept by its new module ``kay_tracker_links``, and the replicator's move of a child engine's items to its second port.
+Every rule applies only to a group whose second parent port or some alt(p) is enabled, and every other group takes the release 1.4 paths.
+None of the additions has been synthesized, so their timing and area are not measured.
 
-The state added per group and per slot is listed in the following table.
+The state that the feature adds is listed in the following table, with the widths of the default build (PORTS = 8, SLOTS = 64, MAX_MEMBERS = 64).
 
-=========================================  ====================  ===========  ==================
-State                                      Width                 Per          Kept in
-=========================================  ====================  ===========  ==================
-Second parent port and its enable          3 + 1                 Group        Group table
-ALT_PORTS                                  4 x PORTS             Group        Group table
-Current uplink                             1                     Group        Completion
-Link generation                            2                     Group        Completion
-Time of the last toggle or LINK            24                    Group        Completion
-Port bits and their generations            PORTS + 2 x PORTS     Group        Tracker
-Copy of the port bits                      PORTS                 Group        Replicator, control
-Link of the last send                      1                     Slot         Completion
-Time of the first send                     24                    Slot         Completion
-Rank bitmap at the abort                   MAX_MEMBERS           Slot         Completion
-=========================================  ====================  ===========  ==================
+=====================================================  ============  ======  ==========================================
+State                                                  Width         Per     Kept in
+=====================================================  ============  ======  ==========================================
+Second parent port and its enable                      4             Group   Context, replicator mask copy
+ALT_PORTS                                              4 x PORTS     Group   Context, replicator mask copy
+Arrival map (the p whose alt(p) is each port)          4 x PORTS     Group   Context
+LINK allowed (second parent port enabled)              1             Group   Group table flops
+Current uplink                                         1             Group   Completion flops
+Link generation                                        2             Group   Completion flops
+Time of the last toggle or LINK                        24            Group   Completion RAM
+Era bits of that time                                  2             Group   Completion flops
+Port bits and their generations                        3 x PORTS     Group   Tracker group-state RAM
+Copy of the port bits                                  PORTS         Group   Replicator RAM, control RAM
+Port bits written since reset                          1             Group   Control flops
+Group, PTIMEOUT.timeout and both parent ports          38            Slot    Completion RAM (link unit)
+Second-tree flag, link of the last send, bound armed   3             Slot    Completion flops
+Retry limit and second-tree flag                       5             Slot    Completion request record
+End of the time bound                                  30            Slot    Scanner RAM
+Group of the slot                                      8             Slot    Scanner RAM
+Rank bitmap of the last abort                          MAX_MEMBERS   Slot    Completion RAM (request stage)
+Held flag of a queued item                             1             Slot    Mask RAM of each work port
+Acknowledgement copies                                 2 x 43        Port    Egress FIFO
+=====================================================  ============  ======  ==========================================
 
-12.1 Group table and registers
-------------------------------
+The wrapper ``kay_ram_1r1w`` builds an array of more than 4,096 bits from register-file tiles and keeps a smaller one in flops (implementation document, section 3).
+Of the new arrays only the time RAM (256 x 24) is above that size, and it takes four tiles of 64 x 64.
+The arrays that grow are listed in the following table.
 
-The context word of ``kay_group_table`` gains the second parent port, its enable and the ALT_PORTS word, 36 bits at the default build.
-``kay_regs`` stores CFG1 bits 7:4 and the ALT_PORTS staging register at 0x012C, and READ returns both as loaded, with CFG1 bits 7:4 of a root as zero.
-``kay_load_check`` makes the eleven refusals of interface section 9.2 beside its other field checks.
-The rule that port p carries exactly one child engine needs a test for two or more set bits in p's 64-bit mask, which is built as a tree of pairs to avoid a carry chain in the check cycle.
-The compares of alt(p) with p, the parent ports and the other alt(q) are 3-bit compares over at most 8 x 8 pairs.
+=============================  ===========  ===========  ====================
+Array                          Release 1.4  Now          Tile columns
+=============================  ===========  ===========  ====================
+Group context                  256 x 791    256 x 859    13, now 14
+Replicator mask copy           256 x 606    256 x 642    10, now 11
+Member masks of a work port    64 x 128     64 x 129     2, now 3
+Tracker group state            256 x 95     256 x 119    2
+Completion request record      64 x 101     64 x 106     2
+=============================  ===========  ===========  ====================
+
+A column of a 256-word array is four tiles, so the context and the mask copy each take four tiles more and every work port one more.
+The held bit alone opens the third column of a work port's mask RAM, and two bits open the eleventh column of the mask copy.
+
+12.1 Group table, registers and LOAD checks
+-------------------------------------------
+
+The context word of ``kay_group_table`` gains the second parent port, its enable, the ALT_PORTS word and the arrival map, 68 bits at the default build.
+A root stores its second parent port and enable as zero, as it does the rest of CFG1 bits 23:0, and the mask copy (``rep_wr_parent2_port``, ``rep_wr_parent2_en`` and ``rep_wr_alt``) takes the same values.
+``kay_regs`` stores CFG1 bits 7:4 with the other CFG1 fields and the ALT_PORTS staging register at 0x012C, which keeps only the 4 x PORTS bits of the built ports, and READ returns both as loaded.
+
+``kay_load_check`` makes the eleven refusals of interface section 9.2 in its check cycle and registers them with its other faults, so the LOAD checks still take two cycles.
+The rule that port p carries exactly one rank is tested without a carry chain.
+Each byte of the 64-bit mask gives a flag for any set bit and a flag for two set bits, and the mask holds one rank when some byte is non-zero, no byte holds two set bits and no two bytes are non-zero.
+The compares of each alt(p) with p, PORTS, both parent ports and every other enabled alt(q) are 3-bit compares over at most 8 x 8 pairs.
+The same cycle forms the arrival map, which holds for each port q an enable and the port p whose enabled alt(p) is q, in the ALT_PORTS layout.
+LOAD refuses two ports with the same second port, so at most one p matches each q.
 
 The lookup adds the fields in the following table.
 
 ======================  ===============  =========================================================
 Field                   Width            Meaning
 ======================  ===============  =========================================================
-``lk_parent2_port``     KAY_PORT_W       Second parent port
+``lk_parent2_port``     KAY_PORT_W       Second parent port, zero when the lookup misses
 ``lk_parent2_en``       1                Its enable
 ``lk_alt_valid``        1                The arrival port (``lk_resp_port``) is the enabled alt(p)
                                          of some port p of the group
 ``lk_alt_of``           KAY_PORT_W       That p
 ======================  ===============  =========================================================
 
-``lk_port_members`` becomes the members of the arrival port, ORed with the members of p when the arrival port is the enabled alt(p).
-LOAD refuses an alt(p) that carries members, so the OR adds p's child engine only to an otherwise empty mask.
-The eight compares of the arrival port with the enabled alt fields and the second mask select sit beside the existing port-mask select, and the lookup keeps its latency of ``KAY_LOOKUP_LAT`` cycles.
+The lookup reads the arrival port's entry of the map from the context word and, when the entry is enabled, selects the port mask of p in place of the arrival port's own.
+``lk_port_members`` is therefore p's child engine for a packet that arrives on alt(p), and the mask of the arrival port otherwise.
+LOAD leaves alt(p) without members, so this equals the union of the two port masks.
+The select of the map entry by the arrival port comes ahead of the port-mask select in the same cycle, and the lookup keeps its latency of ``KAY_LOOKUP_LAT`` cycles.
 
-A LINK command (``KAY_CMD_LINK``) is refused when the group is free or has no enabled second parent port.
-An accepted one sends ``link_valid`` with ``link_load`` clear and ``link_value`` from CMD[8] to completion, which is always ready.
-Every LOAD, of any role, sends ``link_valid`` with ``link_load`` set when it takes effect, so completion resets the group's uplink state.
+The command sequencer keeps one flop per group, set by a LOAD that enables a second parent port in a leaf or intermediate group and cleared by any other LOAD.
+A LINK (``KAY_CMD_LINK``) passes CHECK and SUM like the other commands, and SUM refuses it when the group is free or the flop is clear.
+SUM also samples the group's bit of ``link_current``.
+An accepted LINK completes in DECIDE, and it sends ``link_valid`` with ``link_load`` clear and ``link_value`` from CMD[8] only when the value differs from the sampled uplink, so a LINK that names the current uplink never reaches completion.
+A toggle after the sample can make a LINK that is sent name the uplink that is already current, and completion then leaves the group as it is.
+Every LOAD, of any role, sends ``link_valid`` with ``link_load`` set in its DECIDE cycle, when it writes the context, and completion resets the group's uplink state.
+CMD_STATUS.done of a LINK rises in DECIDE, before the uplink changes in the fifth cycle after ``link_valid`` (section 12.4.1).
 
-GROUP_LINK is read from completion's ``link_current`` and ``link_gen`` registers and from the control's copy of the port bits, which the tracker's ``pbit_wr_*`` stream writes.
+GROUP_LINK is formed from completion's ``link_current`` and ``link_gen`` and from the control's copy of the port bits, a 256 x PORTS RAM written by the tracker's ``pbit_wr_*`` stream.
 The control ignores ``pbit_wr_gens``.
+A flop per group marks a word written since reset, so a group whose bits were never written reads them as zero, and the RAM needs no clear.
 
 12.2 Ingress
 ------------
 
 A down lookup is accepted on the parent port and, when ``lk_parent2_en`` is set, on ``lk_parent2_port``.
-A packet from the parent on any other port is a rank drop with the release 1.4 reason.
-A packet from the child engine of port p that arrives on alt(p) passes the rank check through the widened ``lk_port_members``, and every other check is unchanged.
+A packet from the parent on any other port fails the rank check with the release 1.4 reason.
+A packet from the child engine of port p that arrives on alt(p) passes the rank check through ``lk_port_members``, and every other check is unchanged.
 Header bits 80 and 82:81 are not checked.
+Each pending entry keeps both header fields from the header beat and the parent ports and link fields from the lookup response, 14 bits per entry.
 
 The descriptor adds the fields in the following table, packed per port like the other ``desc_*`` buses.
 
@@ -1420,9 +1492,35 @@ Field                     Width            Meaning
 12.3 Tracker
 ------------
 
-The tracker carries ``desc_held`` to ``dec_held`` and adds the acknowledgement routing of interface section 5.10.3 to the decision, as listed in the following table.
+The descriptor's second-tree fields join the word that the tracker carries from the pick to its outputs, so ``dec_held`` and the allocation fields ``alloc_parent_port``, ``alloc_parent2_port`` and ``alloc_parent2_en`` leave with the decision and keep its latency of four cycles.
+At every abort the tracker sends the slot's rank bitmap on ``abort_ranks`` with ``abort_valid``.
+An abort writes the bitmap back unchanged, so the commit bypass register holds exactly the ranks that the aborted attempt had accepted, and ``abort_ranks`` is taken from it.
+
+The port bits and their generations, 3 x PORTS bits per group, sit in spare columns of the tracker's group-state RAM, with the bit of port p at bit p and its generation at bits PORTS + 2p + 1 to PORTS + 2p.
+They are read with the group's other state in stage 2 and updated in the decision stage by ``kay_tracker_links``.
+Every commit writes the whole RAM word, and the part that the decision does not change is written as the decision stage sees it, so neither part needs the other's bypass.
+
+Every contribution of a child engine (``desc_child``) that is not a fault descriptor and is decided against the group's current context updates the word, whatever its outcome.
+Port ``desc_link_port`` takes bit ``desc_link`` and generation ``desc_link_gen``, unless (stored - ``desc_link_gen``) mod 4 is 1, in which case the word is written unchanged.
+A packet dropped because its group was loaded again after its lookup does not update the word.
+A LOAD that reaches the tracker (``ctl_*`` load) writes the word as zero, before any descriptor of the new context can be decided, so the RAM needs no clear.
+
+Two bypasses cover the read latency of the RAM, as listed in the following table.
+
+=================  ===================================================  ===================================
+Stage              Hazard                                               Bypass
+=================  ===================================================  ===================================
+Read (stage 2)     A write in the cycle of the read returns the old     The written word, when its group
+                   word                                                 matches
+Decision           The previous decision's write is not in the word     The previous word, when its group
+                   that was read                                        matches
+=================  ===================================================  ===================================
+
+The written word is registered and sent whole on ``pbit_wr_valid``, ``pbit_wr_group``, ``pbit_wr_bits`` and ``pbit_wr_gens`` one cycle after its commit, even when it is unchanged, and at most once per cycle, because decisions are one per cycle.
+
+``kay_tracker_links`` also forms the acknowledgement routing of interface section 5.10.3, as listed in the following table.
 It takes ``link_current`` (256 bits) from completion, and the port of the current uplink is the second parent port when the group's bit is set and the parent port otherwise.
-Both outputs are 0 for a group whose second parent port is not enabled.
+The outputs are registered with the decision and are 0 for a group whose second parent port is not enabled.
 
 ===============================================  ==================  =================  ==============================
 Decision                                         ``dec_ack_mirror``  ``dec_ack_moved``  ``dec_ack_port``
@@ -1431,90 +1529,168 @@ Accepted result (outcome 0) on a port other      1                   1          
 than the current uplink's
 Acknowledge again (outcome 13)                   1                   0                  The parent port that is not
                                                                                         ``dec_port``
-Any other                                        0                   0                  --
+Any other                                        0                   0                  Not used
 ===============================================  ==================  =================  ==============================
 
 A toggle can land between the decision and the departure of its acknowledgement, which then leaves on the uplink that was current at the decision, and the parent accepts it on either port.
 
-The port bits and their generations are kept per group in a 256-entry array owned by the tracker.
-Every decided contribution from a child engine (``desc_child``) reads the group's word, and writes port ``desc_link_port`` as bit ``desc_link`` and generation ``desc_link_gen`` unless (stored - ``desc_link_gen``) mod 4 is 1.
-The word is written back and sent whole on ``pbit_wr_valid``, ``pbit_wr_group``, ``pbit_wr_bits`` and ``pbit_wr_gens`` even when it is unchanged, one write per cycle at most, because decisions are one per cycle.
-Back-to-back decisions of one group read the word through a bypass of the write ahead of them, as the group state does.
-A LOAD that reaches the tracker (``ctl_*`` load) writes the word as zero and sends it on the same stream.
-
-At every abort the tracker sends the slot's rank bitmap on ``abort_ranks`` with ``abort_valid``.
-The allocation event adds ``alloc_parent_port``, ``alloc_parent2_port`` and ``alloc_parent2_en``.
-
 12.4 Completion
 ---------------
 
-Completion owns the child side, whose per-group state is the current uplink (``link_current``, 256 flops), the link generation (``link_gen``, 512 flops), and the time of the last toggle or LINK with a bit that marks it live.
-Each slot adds the link of its last send, the time of its first send, and the rank bitmap of its abort.
-The parent ports of a slot's group come with the allocation.
+Completion registers the new inputs with its others and marks a slot as a second-tree slot at its allocation when ``alloc_parent2_en`` is set and the role is not root.
+Only such slots follow the rules of this section.
+``kay_completion_link`` keeps the per-group state, and the per-slot state is spread over the tree module, the request stage and the scanner, as listed in section 12.
 
-Every partial request (first send, busy resend, abort or timeout resend, and the scanner's resend) is made on the current uplink as it stands when the request is picked.
-It carries ``rep_link`` and ``rep_link_gen`` to the replicator and writes the slot's link bit.
-Other request kinds carry ``rep_link`` and ``rep_link_gen`` as zero.
-An abort request carries the bitmap from ``abort_ranks`` on ``rep_ranks``, and every other kind carries zero.
+12.4.1 Uplink decisions
+^^^^^^^^^^^^^^^^^^^^^^^
 
-The events at a waiting slot of a group with an enabled second parent port are handled as listed in the following table.
-A toggle is due when the slot's link bit equals the current uplink and the hold-off is not running.
+``kay_completion_link`` owns ``link_current`` (256 flops), ``link_gen`` (512 flops) and the time of each group's last toggle or LINK.
+It decides one event per cycle in a lane of four stages, as listed in the following table.
+A waiting slot asks for a decision (``ask``) when an event that can toggle its group arrives, and the control's LOAD and LINK commands enter the lane one cycle after ``link_valid``.
+A command takes the lane ahead of the slots, whose requests are picked in round robin.
 
-========================================  ======================  =============================  =======
-Event                                     Source                  Toggle                         Counted
-========================================  ======================  =============================  =======
-Parent timeout                            Scanner                 When due                       Yes
-Abort NACK, ``dec_held`` clear            Decision, outcome 14    When due                       Yes
-Abort NACK, ``dec_held`` set              Decision, outcome 14    No                             No
-Busy NACK                                 Decision, outcome 14    No                             No
-Link bit differs from ``link_current``    Scanner                 No, resend at once             No
-Age since the first send reaches          Scanner                 No, forced abort request       --
-(retries + 1) x PTIMEOUT.timeout
-========================================  ======================  =============================  =======
+=====  =========================================================================
+Stage  Step
+=====  =========================================================================
+1      Pick a command or a slot's request, and read the slot's record (group,
+       PTIMEOUT.timeout and both parent ports) from a SLOTS-entry RAM written
+       at allocation
+2      Read the time of the group's last change from a 256-entry RAM
+3      Form the age of that change as it will be in stage 4
+4      Decide, update the group's uplink, generation and time, and register
+       the toggle event
+=====  =========================================================================
 
-The hold-off is checked against the PTIMEOUT.timeout of the event's slot, which every slot of a group shares.
-The 24-bit time of the last toggle wraps, so the live bit must be cleared before the time can be mistaken for a recent one.
-The bound (retries + 1) x PTIMEOUT.timeout is formed once per allocation from the allocation fields, so the scanner compares the slot's age with a stored value and multiplies nothing.
-The retry count of such a group counts only the two counted rows, and a counted event with the count at the limit aborts the chunk locally as before.
+In stage 4 a slot's request toggles the group when the slot's last send was on the current uplink (``sent_link``) and the group is not in its hold-off.
+A LINK changes the group when its value differs from the current uplink, and a LOAD clears the uplink, the generation and the hold-off.
+A toggle or a LINK flips ``link_current``, increments ``link_gen`` and writes the low 24 bits of the cycle count into the time RAM.
+A toggle also sends ``tog_valid``, ``tog_group`` and ``tog_port`` (the parent port that the group left, from the slot's record) to the statistics one cycle later, and a LINK or LOAD sends no event.
+A LOAD or LINK takes effect in the fifth cycle after ``link_valid``.
 
-A decision event and a scanner event can both be due for one group in one cycle.
-Both are judged against the registered current uplink and merged into one toggle, and both slots resend on the new uplink.
-A toggle flips ``link_current``, increments ``link_gen``, stores the time and sets the live bit.
-It sends ``tog_valid``, ``tog_group`` and ``tog_port`` (the port of the uplink left) to the statistics.
-The toggle bus takes one event per cycle, and the decision and the scanner can toggle two different groups in one cycle, so the second event waits in a two-entry queue.
+The hazards of the lane are listed in the following table.
 
-A LOAD on ``link_valid`` clears the group's current uplink, generation and live bit.
-A LINK whose value differs from the current uplink sets it, increments the generation and starts the hold-off, and sends no ``tog_valid``.
-A LINK in the same cycle as a toggle of its group wins, and the toggle is dropped with its statistics event.
+=====================================================  ==============================================================
+Hazard                                                 Resolution
+=====================================================  ==============================================================
+A change in the two cycles before a decision is not    Two registers hold the group of each of the last two changes
+in the time read in stage 2                            and LOADs. A match decides the hold-off, which a change
+                                                       starts and a LOAD ends.
+A second toggling event of a group, decided in the     It finds the hold-off through the same registers, so the group
+cycle after the first                                  toggles once
+A slot's request in the cycle of a command             The command goes first. A LINK that changes the uplink starts
+                                                       the hold-off, and the request behind it does not toggle.
+A slot allocated again while its request waits or its  The allocation clears the request and drops the decision in
+decision is in flight                                  flight
+A slot's resend before its decision lands              ``busy`` holds the resend while the request waits or is in
+                                                       stages 1 to 3
+=====================================================  ==============================================================
+
+The registers of the first row make every hold-off last at least two cycles, which matters only for a parent timeout below 3.
+A decision lands at the end of stage 4, so a resend picked in that cycle reads the new uplink with its record in the next cycle.
+A toggle in the same cycle as a LINK of its group cannot occur, because the lane decides one event per cycle.
+A LINK that enters the lane in the cycle of a slot's request is the case of interface section 8 in which the LINK wins.
+
+12.4.2 Hold-off across the wrap
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The cycle count is 25 bits wide, one bit above PTIMEOUT.timeout, and the timeout scanner keeps it and hands it to the uplink unit.
+The time RAM holds the low 24 bits of the count at a group's last change.
+Bit 24, the era, is kept as one of two flops per group, one for each era, which a change in that era sets.
+Every flop of an era is cleared in the last cycle before that era begins again, so a flop stays set for 2^24 to 2^25 cycles after its change.
+While a flop is set, the era and the stored bits give the 25-bit time of the change, and the age, the count minus that time, is exact.
+Once both flops are clear the age is at least 2^24 cycles, above every parent timeout, so the group is out of its hold-off.
+A group therefore needs 24 RAM bits and two flops, and no wide counter.
+The hold-off compares the age with the PTIMEOUT.timeout of the slot whose request is decided, which every slot of a group shares.
+
+12.4.3 Waiting slots
+^^^^^^^^^^^^^^^^^^^^
+
+The events at a waiting second-tree slot are handled as listed in the following table.
+
+=========================================  =====================  ======================  =======
+Event                                      Source                 Asks for a decision     Counted
+=========================================  =====================  ======================  =======
+Parent timeout                             Scanner                Yes                     Yes
+Abort NACK, ``dec_held`` clear             Decision, outcome 14   Yes                     Yes
+Abort NACK, ``dec_held`` set               Decision, outcome 14   No                      No
+Busy NACK, and the expiry of its delay     Decision, scanner      No                      No
+Link bit differs from ``link_current``     Scanner                No                      No
+Time bound passed                          Scanner                No, local abort         No
+=========================================  =====================  ======================  =======
+
+The retry count of such a slot counts only the first two rows.
+A counted event with the count at the limit aborts the chunk locally as before and asks for no decision, so the uplink stays as it is.
+The scanner reports with each expiry whether it was the busy delay (``expire_delay``), so that its resend is not counted.
+Every resend that follows a request waits for the decision, and its pick then reads the uplink that the decision left.
+A pick in the cycle of such an event reads the uplink before the decision, so the slot resends once more after it.
+
+The scanner's link check compares the slot's link bit with the bit of ``link_current`` of the slot's group, which it reads from a SLOTS-entry RAM written at allocation.
+It checks only a waiting second-tree slot with no resend due and no request at the replicator, and a mismatch raises ``expire_link``, which resends at once without a count.
+A toggle thus moves every other waiting slot of the group to the new uplink at the scanner's next visit of that slot.
+
+12.4.4 Time bound
+^^^^^^^^^^^^^^^^^
+
+The bound (PTIMEOUT.retries + 1) x PTIMEOUT.timeout of a second-tree slot is formed after the hand-off of its first partial, from the retry limit and the parent timeout in the request record.
+Two registered adds form it by shift and add over the four bits of the limit, and three cycles after the hand-off the scanner stores the count plus the bound as the end of the bound, in a SLOTS-entry RAM.
+The bound reaches 16 parent timeouts, 28 bits, so the end is kept on a 30-bit count, the 25-bit cycle count with five bits above it, and compared in serial arithmetic like the other deadlines.
+A waiting second-tree slot whose bound has passed raises ``expire_bound`` at the scanner's visit and is aborted locally with a tree error, as at the retry limit.
+
+12.4.5 Requests
+^^^^^^^^^^^^^^^
+
+Every partial request of a second-tree slot (first send, busy resend, abort, timeout or scanner resend) reads the group's bits of ``link_current`` and ``link_gen`` in the cycle after its pick, with the request record.
+It carries them on ``rep_link`` and ``rep_link_gen``, and the same cycle writes the uplink into the slot's link bit.
+Other request kinds, and the partials of other groups, carry both as zero.
+At every abort event the unit writes ``abort_ranks`` into a SLOTS x MAX_MEMBERS RAM, and an abort request reads the word at its pick and carries it on ``rep_ranks``.
+Every other kind carries zero there.
 
 12.5 Replicator
 ---------------
 
-The mask copy adds ``rep_wr_parent2_port``, ``rep_wr_parent2_en`` and ``rep_wr_alt`` (4 x PORTS), and the replicator keeps its own copy of the port bits from ``pbit_wr_*``.
-A partial goes to the second parent port when ``rep_link`` is set and to the parent port otherwise, and its item carries ``work_link_gen`` from ``rep_link_gen``.
+The mask copy adds ``rep_wr_parent2_port``, ``rep_wr_parent2_en`` and ``rep_wr_alt`` (4 x PORTS).
+A partial goes to the second parent port when ``rep_link`` is set and the second parent port is enabled, and to the parent port otherwise, and its item carries ``work_link_gen`` from ``rep_link_gen``.
 
-For result, abort and replay requests the receivers of each port p whose port bit is set and whose alt(p) is enabled move to alt(p)'s item.
-Only the children of p move, and a port with an enabled alt(p) carries exactly one child, so the move is a multiplexer on each port's member and child masks.
-It is placed after the mask read, in a register stage of its own if timing needs it, and the ports that owe a copy are taken from the moved masks.
+The replicator keeps its own copy of the port bits, a 256 x PORTS RAM written by ``pbit_wr_*`` and read with the mask copy when a request is taken.
+A write in the cycle of the read is forwarded, because the RAM returns the old word.
+The items of a port p whose alt(p) is enabled are placed as listed in the following table.
+
+=============  ================  ================
+Kind           Port bit clear    Port bit set
+=============  ================  ================
+Result         p                 alt(p)
+Abort          p                 alt(p)
+Replay         p and alt(p)      p and alt(p)
+=============  ================  ================
+
+Partial, status and group items are not moved.
+LOAD leaves port p with its one child engine and alt(p) without members, so an item moves whole onto a port that has no item of its own.
+The move is an OR of each source port's item into the port that its ALT_PORTS field names, formed in the stage cycle from the mask word and the port bits, without a register stage of its own.
+The ports that owe a copy are taken from the moved items, so a replay on two ports waits for two copies.
 An item already in a port's queue stays there when the bit changes, because the move is made once, when the request is read.
 
-An abort item carries ``work_held``, the OR over the item's children of their bits in ``rep_ranks``.
-Members that are not children receive the abort without the flag.
+An abort item for a port p whose alt(p) is enabled carries ``work_held`` when the child engine of p is in ``rep_ranks``, and the flag moves with the item.
+Every other item carries it clear, so a tree without second ports sends the packets of release 1.4.
+Each work port keeps the flag beside the item's masks in its mask RAM.
 
-A busy mark on a port q that is the enabled alt(p) of the group is served to the children of p, because q has no members of its own.
-Status items and group items of other ports are unchanged.
+A busy item served on a port q that is the enabled alt(p) of its group goes to the members of p as well, because a refused packet of p's child engine may have come in on q.
+Status items are unchanged.
 
 12.6 Egress
 -----------
 
+The job queue carries the held flag and the link generation of each job, and the sender forms an 83-bit header, where it formed 80 bits before.
 A partial carries ``work_link_gen`` in header bits 82:81, and an abort NACK to a child carries ``work_held`` in bit 80.
-Every other packet carries zero in both.
+Every other packet, and every reply from the reply queue or the copy FIFO, carries zero in both.
 
-Each egress keeps an acknowledgement queue of two entries beside its reply queue.
-It pushes an entry when ``dec_valid`` and ``dec_ack_mirror`` are set and ``dec_ack_port`` names this port, and drops the copy when the queue is full.
-An entry sends an acknowledgement with the decision's group, chunk, rank, epoch, operator and collective, between packets and in turn with the reply queue.
-It takes no NACK credit, so it pulses ``ev_ack_sent`` and no ``credit_egress``.
+An abort item with the held flag on a port with both members and children takes two intake cycles, as a result does, so that the members' NACKs leave first without the flag and the children's NACKs follow with it.
+LOAD gives the flag only to ports that carry one child engine and no member, so the split is not reached in the engine.
+
+Each egress keeps a FIFO of two acknowledgement copies beside its reply queue, 43 bits an entry.
+It pushes a copy when ``dec_valid`` and ``dec_ack_mirror`` are set and ``dec_ack_port`` names this port, whatever ``dec_credited``, and drops the copy when the FIFO is full.
 The reply queue of the decided port pushes only when ``dec_ack_moved`` is clear.
+The sender takes replies between packets as before, from the reply queue first, because its entries hold ingress credits, and from the copy FIFO when the reply queue is empty.
+A copy sends an acknowledgement with the decision's group, chunk, rank, epoch, operator and collective, pulses ``ev_ack_sent`` and returns no credit on ``credit_egress``.
 
 12.7 Top level
 --------------
@@ -1524,6 +1700,7 @@ The top level returns the credit of a moved acknowledgement, so ``credit_tracker
 12.8 Statistics
 ---------------
 
-``kay_stats`` takes ``tog_valid`` and counts it in the uplink_left counter (``KAY_CNT2_UPLINK_LEFT``) of port ``tog_port``, raising ``KAY_PORT_COUNTERS2`` to 6.
-It also counts GROUP_TOGGLES in a ``kay_stats_rmw`` beside GROUP_DONE and GROUP_ABRT, whose presence bit LOAD clears, and sets the link_toggle interrupt cause.
+``kay_stats`` registers ``tog_valid``, ``tog_group`` and ``tog_port`` with its other events and counts a toggle in the uplink_left counter (``KAY_CNT2_UPLINK_LEFT``) of port ``tog_port``, with ``KAY_PORT_COUNTERS2`` raised to 6.
+GROUP_TOGGLES is kept by a fifth ``kay_stats_rmw`` of one counter beside GROUP_DONE and GROUP_ABRT, whose presence bit LOAD clears.
+The registered toggle also sets the link_toggle interrupt cause.
 A LINK command sends no toggle event, so it reaches none of them.
