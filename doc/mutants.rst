@@ -7,12 +7,14 @@ Kayes-INR Mutation Testing
 
 One-line faults are put into copies of the RTL, one per copy, to show that the tests fail when the design is wrong.
 These are deliberate test bugs and never enter the product.
-The table holds 141 of them from five draws.
+The table holds 181 of them from seven draws.
 The first draw gave 30 faults, half in control logic and half in the datapath.
 The second draw gave 35 faults in the lines added since the first one, 20 in control logic and 15 in the datapath, which is every datapath line it could take that builds.
 The third draw gave 16 faults in the lines of the reduction operators, 8 in control logic and 8 in the datapath of the bank lanes.
 The fourth draw gave 32 faults in the lines of the contribution formats and the range flag, 16 in control logic and 16 in the datapath.
 The fifth draw gave 28 faults in the lines of exact accumulation, 14 in control logic and 14 in the datapath.
+The sixth draw gave 20 faults in the lines of reduce-scatter and all-gather, 16 in control logic and 4 in the datapath of the chunk owner.
+The seventh draw gave 20 faults in the lines of the second tree, all in control logic, because every one of those lines lies in a control unit.
 Each fault is run against one named test, and a fault is killed when that test fails.
 A fault that cannot change the ports of its unit is proved equivalent to the unchanged design instead (section 3.1).
 
@@ -35,7 +37,7 @@ Files                                                       Unit               K
 ``kay_fifo``                                                FIFO               control   ``primitives``
 ``kay_chunk_tracker``, ``kay_tracker_*``                    tracker            control   ``tracker_default``
 ``kay_completion``, other ``kay_completion_*``              completion         control   ``tracker_default``
-``kay_completion_tree``                                     completion         control   ``completion_tree``
+``kay_completion_tree``, ``kay_completion_link``            completion         control   ``completion_tree``
 ``kay_replicator``                                          replicator         control   ``egress_default``
 ``kay_work_port``                                           replicator         control   ``egress_workport``
 ``kay_work_marks``                                          replicator         control   ``egress_marks``
@@ -57,6 +59,7 @@ Files                                                       Unit               K
 ``kay_pkt_buffer``                                          packet buffer      datapath  ``ingress``
 ``kay_egress_copy``, ``kay_result_xbar``                    result copy        datapath  ``egress_default``
 ``kay_rotator``                                             rotator            datapath  ``bank_sched``
+``kay_owner``                                               chunk owner        datapath  ``owner``
 ==========================================================  =================  ========  ==================
 
 A drawn row names the test of its unit from this table.
@@ -205,6 +208,83 @@ Each of those got its one row, the ingress and the lane two each, and the tracke
 The completion unit's one changed line, the drain time, is a parameter, which is never eligible (section 1.2).
 The datapath rows fall in the bank (five rows on the half reads and writes, the exact operand select and the conversion delay), the grid converter (four), the conversion stages (three) and the exact adder (two).
 
+1.8 Draw of the collective lines
+--------------------------------
+
+The sixth draw covers the lines written for the reduce-scatter and all-gather collectives, in the same way as section 1.5.
+The chunk owner was added to the units of section 1.1 before the draw.
+The command for the control rows was the following, and the datapath rows were drawn with ``--add 4``.
+
+::
+
+    scripts/mutants.py draw --since 3d23112 --seed kay-mutants-6 --kind control --per-unit 2 --add 16
+
+The recorded draw is listed in the following table.
+
+==================  ==============================================================
+Item                Value
+==================  ==============================================================
+Commit              ``5bf067bffea0d404eec77f099bb08ddf0a7d2a08``
+Lines added since   ``3d23112b496ff4bf509bd8065b4a805ffde0901d``
+Seed                ``kay-mutants-6``
+Eligible lines      83 control, 31 datapath
+Rows                145 to 160 (control), 161 to 164 (datapath)
+==================  ==============================================================
+
+Eight units have added control lines, and the lane has only one, which got its row.
+The control unit (the group table and the load check) got the one row left after two per unit, and the ingress, the egress sequencing, the registers, the tracker, the replicator and the completion unit two each.
+The rows fall on the collective field of the registers, the context and the headers, the owner in the completion records and the replicator, the rank rule of LOAD and the fault descriptors of the ingress, the tracker and the lane.
+All 31 datapath lines are in the chunk owner, so its four rows fall there.
+
+1.9 Draw of the second-tree lines
+---------------------------------
+
+The seventh draw covers the lines written for the second tree, in the same way as section 1.5.
+Every added line lies in a control unit, so the draw offered no datapath line and every row is a control row.
+The two new files were given to their units before the draw (``kay_tracker_links.v`` to the tracker and ``kay_completion_link.v`` to the completion unit, with the test of ``kay_completion_tree``).
+The command was the following.
+
+::
+
+    scripts/mutants.py draw --since 8788413 --seed kay-mutants-7 --kind control --per-unit 2 --add 20
+
+The recorded draw is listed in the following table.
+
+==================  ==============================================================
+Item                Value
+==================  ==============================================================
+Commit              ``2c5107da92bff4d8e329ca85bfaef8dd3cc34fc8``
+Lines added since   ``8788413d59f005d00f95d590bc7f685357c7704f``
+Seed                ``kay-mutants-7``
+Eligible lines      402 control, 0 datapath
+Rows                165 to 184 (control)
+==================  ==============================================================
+
+Eight units have added control lines, and each got two rows before the four rows left over went in order to the control unit and the completion unit.
+The completion unit holds 179 of the 402 lines, 90 of them in ``kay_completion_link.v``, and the control unit 81.
+The rows of each unit are listed in the following table.
+
+===================  ================  ==============================================================
+Unit                 Rows              Lines
+===================  ================  ==============================================================
+Control              165, 166, 169,    The retry refusal of a second parent port, the reset of the
+                     172               LINK flops and the second parent port fields read from the
+                                       context
+Completion           167, 170, 171,    The reset of the link generations, the second-tree flag of an
+                     174               allocation, and the hold-off of the latest change and the reset
+                                       of its valid bit
+Tracker              173, 176          The port bits cleared by LOAD, and the other parent port of an
+                                       acknowledgement sent again
+Ingress judgement    175, 182          The arrival on a second port, and the parent port of the
+                                       descriptor
+Replicator           177, 180          The move of an item, and the ALT_PORTS field of the mask copy
+Egress sequencing    178, 179          The turn of the acknowledgement copies, and the chunk of a reply
+Registers            181, 183          The ALT_PORTS write, and the uplink field of a LINK command
+Statistics           168, 184          The reset of the toggle event and its group
+===================  ================  ==============================================================
+
+The three rows in ``kay_completion_link.v`` (167, 171 and 174) name ``completion_tree``, and the other completion rows ``tracker_default``.
+
 2. Operators
 ============
 
@@ -337,16 +417,18 @@ These trials ran ``scripts/mutants.py run -j 2 --ids ROWS --test NAME`` on cores
 
 The rows of the fifth draw were first run on their own with ``scripts/mutants.py run --ids 117,...,144 --record`` on commit ``2722387``, and all 28 were killed.
 The results of the whole table were then measured by ``make mutants`` on commit ``f2312be``, eight rows at a time, and the 141 rows took 241 s by the script's own count.
-They are listed in the following table.
+The 20 rows of the sixth draw are recorded in the table as killed by their drawn tests, and the 20 rows of the seventh draw have not been run yet.
+The results of every draw are listed in the following table.
 
-===========  ===========  ============  ===========  ============  ===========  =====
-Result       First draw   Second draw   Third draw   Fourth draw   Fifth draw   Rows
-===========  ===========  ============  ===========  ============  ===========  =====
-Killed       30           35            16           31            28           140
-Equivalent   0            0             0            1             0            1
-Survived     0            0             0            0             0            0
-Waived       0            0             0            0             0            0
-===========  ===========  ============  ===========  ============  ===========  =====
+===========  =====  ======  =====  ======  =====  =====  =======  =====
+Result       First  Second  Third  Fourth  Fifth  Sixth  Seventh  Rows
+===========  =====  ======  =====  ======  =====  =====  =======  =====
+Killed       30     35      16     31      28     20     0        160
+Equivalent   0      0       0      1       0      0      0        1
+Survived     0      0       0      0       0      0      0        0
+Waived       0      0       0      0       0      0      0        0
+To be run    0      0       0      0       0      0      20       20
+===========  =====  ======  =====  ======  =====  =====  =======  =====
 
 The first draw counts row 84, drawn in place of row 32 (section 5.4).
 The 81 rows of the first three draws were measured before by the ``make mutants`` step of the CI command on a clean clone of commit ``69277ac``, eight rows at a time, in 140 s (486 s on two cores on commit ``d543297``, with the same results).
@@ -436,6 +518,9 @@ Row 84 was drawn in its place with ``scripts/mutants.py draw --add 1 --kind cont
 It inverts the byte count of a packet's last beat in ``kay_egress_sender.v`` and fails ``egress_default``.
 Row 63 left the table because it does not build: the operator moved an index to bit 0 of ``lzc_in4``, which is declared ``[3:1]`` in ``kay_fp32_add.v``, and slang refuses the reference.
 No other datapath line was left to draw in its place.
+
+Rows 145 to 164 were added by the draw of section 1.8 and committed with empty results before any of them ran, and their results were recorded on commit ``7a04512``.
+Rows 165 to 184 were added by the draw of section 1.9 on commit ``93913fb`` and committed with empty results before any of them ran.
 
 5.5 Run time
 ------------
