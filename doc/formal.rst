@@ -13,7 +13,7 @@ Sequences over several cycles are kept for simulation only, next to the single-c
 
 Designs are read with the ``read_slang`` front end of Yosys.
 ``make formal`` runs every job of ``dv/formal/formal.mk`` in parallel under ``build/formal``, one SymbiYosys task per unit and size.
-A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (1,500 s for the completion jobs and the accumulator bank proof, 1,200 s for the counter jobs, 600 s for the replicator jobs, the arbiter, the FIFO and the group marks, and 840 s for the others) or an unknown result fails the target.
+A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (1,500 s for the completion jobs and the accumulator bank proof, 1,200 s for the counter jobs and the uplink jobs, 600 s for the replicator jobs, the arbiter, the FIFO and the group marks, and 840 s for the others) or an unknown result fails the target.
 
 Three engines are used.
 Unbounded proofs of small units use ``abc pdr``.
@@ -26,7 +26,7 @@ On the tree-state proof of section 2.9 the two took the same time.
 In place of the default solver of ``bmc3``, Glucose was no faster on the accumulator bank and CaDiCaL was slower.
 A bounded proof of depth N shows that no assertion fails in the first N cycles after reset, reset included, for every input sequence that meets the assumptions.
 Each bounded harness also has a cover task, run with ``smtbmc``, that must reach named events within the proof depth, so that the assumptions are known not to exclude them.
-The completion cover task uses Bitwuzla and the others Yices.
+The completion and uplink cover tasks use Bitwuzla and the others Yices.
 Its traces are written by simulating the witness (``vcd_sim``), because reading every signal back from Bitwuzla took longer than the search itself.
 A cover task shows only that the events are reached under the assumptions, and the assertions are left to the other tasks.
 
@@ -118,6 +118,25 @@ It reaches an all-gather allocation in cycle 7, and a late all-gather copy and a
 The descriptors' exact bit is a free input, so every property covers exact and ordinary chunks, and ``a_group_count`` and ``a_quota`` count an exact chunk's two slots.
 The same proof without the bypass that lets a descriptor hit the slot written by the previous decision fails on ``a_cam_exclusive``.
 
+The same jobs prove the port bits of the second tree (microarchitecture document, section 12.3) with the checker ``kay_tracker_links_props``, which is bound to ``kay_chunk_tracker``.
+It follows every child engine's contribution and every LOAD that the tracker takes for the four cycles to its decision, and keeps a reference word per group from these events alone.
+A LOAD clears the reference, and a contribution of a child engine decided against the group's current context sets its port's bit and generation, unless its generation is exactly one behind the stored one.
+The properties are listed in the following table.
+
+=======================  ==================================================================================
+Property                 Statement
+=======================  ==================================================================================
+``a_port_bit_write``     A port-bit word is written exactly when a LOAD, or a child engine's contribution to
+                         a group that the tracker knows, is decided
+``a_port_bit_group``     The word is written for the group of that event
+``a_port_bit_loaded``    A child engine's contribution writes the word only of a group loaded since reset
+``a_port_bit_word``      The bits and generations written equal the reference
+``a_port_bit_stale``     A contribution exactly one generation behind writes the word unchanged
+=======================  ==================================================================================
+
+The harness drives the arrival link, the port p (below PORTS), the link generation and the held flag of every descriptor freely, and ``link_current`` as well.
+The cover task reaches a bit moved to the second port and a stale contribution that leaves the word as it was in cycle 7, a bit moved back to the first port and writes of one group in two cycles in a row in cycle 8, and a generation that wraps from 3 to 0 in cycle 9.
+
 2.4 Completion
 --------------
 
@@ -144,6 +163,10 @@ Property                  Statement
 ========================  ================================================================================
 
 The same harness with a drain of eight cycles fails a bounded run on ``a_abort_drained`` in cycle 19, and its induction does not pass.
+
+The unit includes its uplink module, ``kay_completion_link``, in every completion job.
+The flat runs allocate no slot with a second parent port and send the unit no LOAD or LINK.
+The tree run (``kay_completion.tree``) leaves the second parent port of each allocation, the held flag of each decision, the rank bitmap of each abort and the LOAD and LINK commands free, so its properties hold for second-tree slots as well.
 
 2.5 Accumulator bank
 --------------------
@@ -297,43 +320,79 @@ Property                 Statement
 ``a_pending_ack``        A child's pending bit clears only on that child's acknowledgement, or at a new
                          allocation
 ``a_resend_cause``       A waiting or retained slot is picked again only after a parent NACK, a replay
-                         request or a timer expiry of the slot since its last pick
+                         request, a timer expiry of the slot, or a scanner visit that found its last
+                         partial on the other uplink, since its last pick
 =======================  =================================================================================
 
 2.10 Replicator owner items
 ---------------------------
 
 ``kay_replicator`` with its work ports and group marks is proved bounded with ``abc bmc3`` at PORTS = 2, SLOTS = 2 and MAX_MEMBERS = 4 to depth 16, with its group arrays cut to 16 groups by ``dv/formal/kay_formal_groups16.svh``.
-The checker ``kay_replicator_owner_props`` is bound to ``kay_replicator`` and keeps its own copy of the collective, port members and children that each LOAD writes.
+The checker ``kay_replicator_owner_props`` is bound to ``kay_replicator`` and keeps its own copy of the collective, port members, children and ALT_PORTS that each LOAD writes, and of the last port-bit word of each group.
 One slot number, chosen freely by the solver, is followed from the request that takes it, with the request's kind and owner and the group's context in that cycle.
-A LOAD in the cycle of the request leaves the request with the old context, as the mask read does.
+A LOAD in the cycle of the request leaves the request with the old context, as the mask read does, while a port-bit word written in that cycle already applies, as it is forwarded.
+A request is followed only when its group has been loaded and has had a port-bit word since reset.
 The checker expects the owner alone as the receiver of a reduce-scatter result or an all-gather abort, and every member and child of the group for every other result or abort.
+It expects each receiver on the port that holds it, or on that port's second port when the second port is enabled and the port bit is set.
+An abort item must carry the held flag exactly when it reaches the child engine of a port with an enabled second port and that child is in the request's rank bitmap.
 The properties are listed in the following table.
 
 ==========================  ==================================================================================
 Property                    Statement
 ==========================  ==================================================================================
-``a_owner_push``            The followed result or abort is pushed to exactly the ports that hold one of its
-                            receivers
+``a_owner_push``            The followed result or abort is pushed to exactly the ports that receive one of its
+                            receivers after the moves to second ports
 ``a_scatter_owner_port``    A reduce-scatter result item of the followed slot is offered only on the owner's
                             port, with the owner as its one member or child
 ``a_item_receivers``        Every result or abort item of the followed slot is offered on a port with a
                             receiver, names exactly the receivers of that port as members and children, and
-                            carries the group's collective
+                            carries the group's collective and the expected held flag
 ==========================  ==================================================================================
 
 The harness leaves the owner free, so it need not be the chunk number modulo the member count or even a member, and the member bitmap, role and children are free as well, so the proof covers more contexts than LOAD admits.
+Second ports are given only as LOAD admits them (section 3), and the rank bitmap and the port-bit words are free.
 The egress takes or holds items freely, and reset may return in any cycle.
 Status requests are tied off, because they only add group items, which the busy marks of the decision input bring as well.
 No property follows the group items, so the busy mark that an uncredited fault decision sets is checked only in simulation, by ``a_fault_defer`` in the bound checker.
 The cover task (``owner_reach``, ``smtbmc`` with Yices, depth 16) reaches a reduce-scatter result of the followed slot that port 0 fetches from its queue in cycle 6, so the depth covers an item that waits in a queue as well as one that goes straight to the work register.
+It also reaches an abort of the followed slot that moved to port 1 and is offered there with the held flag, in cycle 4.
+Replays are not followed, so their copy on both ports of a child engine is checked only in simulation, by ``a_replay_both`` in the bound checker.
 The checker is also bound in simulation through ``dv/formal/work_props.f``, where the followed slot is picked at random in reset.
 
-2.11 Results
+2.11 Uplink decisions
+---------------------
+
+``kay_completion_link`` is proved bounded with ``abc bmc3`` to depth 24 at SLOTS = 2 and GROUPS = 4.
+The harness drives allocations, the slots' requests and link bits, and LOAD and LINK commands freely, with slots and groups inside the build.
+It starts the cycle count at any value, so that the proof meets the era changes of the time of a group's last change (microarchitecture document, section 12.4.2).
+The checker ``kay_completion_link_props`` is bound to ``kay_completion_link`` and counts, for each group, the cycles since its last toggle, LINK or LOAD, saturating at 2^25 - 1.
+A group is in its hold-off while a toggle or LINK since its LOAD is fewer than PTIMEOUT.timeout cycles old, PTIMEOUT.timeout being that of the slot whose request is decided.
+The properties are listed in the following table.
+
+===========================  ==================================================================================
+Property                     Statement
+===========================  ==================================================================================
+``a_toggle_holdoff``         No toggle is decided while the group is in its hold-off
+``a_toggle_after_holdoff``   A slot's request whose last send was on the current uplink toggles the group when
+                             the group has had no toggle or LINK since its LOAD, or when the last one is out of
+                             the hold-off and at least three cycles old
+``a_group_step``             A toggle or LINK of a group flips its uplink and adds one to its generation, a
+                             LOAD clears both, and no other cycle changes them
+===========================  ==================================================================================
+
+The floor of three cycles in ``a_toggle_after_holdoff`` follows from the registers of the two latest changes, which keep a group in its hold-off for at least two cycles.
+The parent timeout is free, so a hold-off of any length is shown not to end early, while one that ends within the depth is reached only for short timeouts.
+The clearing of an era's bits, which comes 2^24 cycles or more after a change, lies beyond the depth.
+The cover task (``reach``, ``smtbmc`` with Bitwuzla, depth 16) reaches two toggles of one group and a decision that follows a toggle across an era change, both in cycle 9.
+The checker is also bound in simulation through ``dv/formal/tree_props.f``.
+
+2.12 Results
 ------------
 
 Each job was run alone on one core by ``make formal FORMAL_JOBS=<job> JOBS=1`` under ``taskset`` and ``/usr/bin/time``, while other work shared the core.
-The jobs of the chunk tracker, the replicator, the per-group counters and the completion unit, whose harnesses or RTL changed in release 1.4, were measured on commit ``b553b87``, while other work kept the load average of the 8-core machine between 40 and 53.
+The jobs of the uplink unit, the chunk tracker and the replicator were measured on commit ``93913fb``, with the second tree, while other work kept the load average of the 8-core machine between 13 and 27.
+The jobs of the per-group counters and the completion unit, whose harnesses or RTL changed in release 1.4, were measured on commit ``b553b87``, while the load average was between 40 and 53.
+Their harnesses, and the work port's, have since taken the second tree's ports and the completion unit its uplink module, and these jobs have not been measured again.
 The other jobs were measured earlier, on the commit that last changed their settings (``85b08e8`` for the accumulator bank proof and ``98935b7`` for the work port inductions) or on commit ``1fdad36``, whose settings for them are the same.
 The results are listed in the following table in the order of ``FORMAL_JOBS``, which was set longest first from the earlier measurements.
 Time is the wall-clock time that the make rule prints, and CPU is the user and system time of the make command, the solvers included.
@@ -348,12 +407,13 @@ Job                              Engine           Kind         Result  Time (s) 
 ``kay_completion.reach``         smtbmc Bitwuzla  cover 29     PASS         162      128          167
 ``kay_work_marks.serve_live``    abc pdr          unbounded    PASS         149       74          156
 ``kay_stats.counts``             smtbmc Yices     induction 5  PASS         158      125          113
-``kay_chunk_tracker.slots4``     abc bmc3         depth 16     PASS         113       71          108
+``kay_chunk_tracker.slots4``     abc bmc3         depth 16     PASS         194      190          111
 ``kay_completion.tree``          smtbmc Bitwuzla  depth 20     PASS         175      136          127
-``kay_chunk_tracker.slots2``     abc bmc3         depth 20     PASS         108       60           91
-``kay_chunk_tracker.reach``      smtbmc Yices     cover 16     PASS          71       50           52
+``kay_chunk_tracker.slots2``     abc bmc3         depth 20     PASS         205      191           95
+``kay_chunk_tracker.reach``      smtbmc Yices     cover 16     PASS          79       77           53
 ``kay_completion.slots8``        smtbmc Bitwuzla  induction 4  PASS          32       26           98
-``kay_replicator.owner``         abc bmc3         depth 16     PASS          37       28           87
+``kay_replicator.owner``         abc bmc3         depth 16     PASS         175      166           98
+``kay_completion_link.holdoff``  abc bmc3         depth 24     PASS         102       99           54
 ``kay_acc_bank.reach``           smtbmc Yices     cover 18     PASS          40       19           67
 ``kay_completion.slots4``        smtbmc Bitwuzla  induction 4  PASS          14       12           68
 ``kay_completion.slots2``        smtbmc Bitwuzla  induction 4  PASS           8        7           54
@@ -366,7 +426,8 @@ Job                              Engine           Kind         Result  Time (s) 
 ``kay_work_marks.release``       abc pdr          unbounded    PASS           2        1           41
 ``kay_work_marks.serve``         abc pdr          unbounded    PASS           2        1           41
 ``kay_work_port.level_reach``    smtbmc Yices     cover 15     PASS           2        1           39
-``kay_replicator.owner_reach``   smtbmc Yices     cover 16     PASS           2        2           46
+``kay_replicator.owner_reach``   smtbmc Yices     cover 16     PASS           4        4           50
+``kay_completion_link.reach``    smtbmc Bitwuzla  cover 16     PASS           3        3           39
 ``kay_rr_arb.n8``                abc pdr          unbounded    PASS           2        1           38
 ``kay_fifo.d3``                  abc pdr          unbounded    PASS           2        1           38
 ``kay_fifo.d2``                  abc pdr          unbounded    PASS           2        1           38
@@ -378,7 +439,8 @@ Job                              Engine           Kind         Result  Time (s) 
 
 The release 1.4 figures were taken under a heavier load than the earlier ones.
 Each completion job used the memory of its earlier run to within a megabyte, yet ``kay_completion_tree.slots2`` took 276 s of CPU time against 86 s before and ``kay_completion.tree`` 136 s against 61 s, so the two sets of figures compare only roughly.
-The 32 jobs take 1,530 s of CPU time in all by this table, which mixes both sets.
+With the second tree, and under a lighter load, the two bounded chunk tracker proofs took about three times their CPU time on commit ``b553b87`` and the replicator proof about six times.
+The 34 jobs take 2,049 s of CPU time in all by this table, which mixes three sets.
 The 30 jobs of commit ``1fdad36`` took 1,381 s with that commit's settings, measured the same way, and 1,107 s with the settings that followed it, before release 1.4.
 The settings of commit ``1fdad36`` ran the completion and work port inductions and the completion cover task with Yices and the tree-mode completion run with ``abc bmc3``, and they ran the accumulator bank proof only to depth 18, short of the depth of section 2.5.
 A full run by ``make formal JOBS=2`` under ``taskset`` on two cores that other work shared, on commit ``ffaf6a6``, passed all 30 jobs in 790 s of wall-clock time and 1,069 s of CPU time.
@@ -429,10 +491,10 @@ Chunk tracker       Every valid is held with its fields until ready.
                     collective other than 3, and each chunk a fixed owner among the members. An
                     all-gather group is a root without children, its descriptors carry the owner's
                     bit as the member bitmap and no exact flag. The fault reason is 0 to
-                    ``KAY_RSN_KEEP``. A free names the current allocation of a slot whose last
-                    member arrived or that was aborted, or the allocation before it. An abort
-                    request names either of those two allocations. Repeated frees and aborts are
-                    allowed.
+                    ``KAY_RSN_KEEP``. The port p of a link field is below PORTS. A free names the
+                    current allocation of a slot whose last member arrived or that was aborted, or
+                    the allocation before it. An abort request names either of those two
+                    allocations. Repeated frees and aborts are allowed.
 Completion          Allocations, accepts, last members and aborts follow the tracker. A slot is
                     allocated again only after its replication was taken, with the next allocation
                     number. Accepts and the last member come with a decision. An abort answers an
@@ -440,7 +502,8 @@ Completion          Allocations, accepts, last members and aborts follow the tra
                     forced. No slot is allocated while an abort request for it waits, in the
                     output or the skid register, since the tracker takes one within a few cycles. A lane retires no more packets than
                     were accepted. A row ends once, in the bank
-                    that holds it, after the last member. Poison names a live allocation.
+                    that holds it, after the last member. Poison names a live allocation. The flat
+                    runs allocate no slot with a second parent port and send no LOAD or LINK.
 Accumulator bank    Ops of one row are at least three cycles apart and stop at the member count
                     (1 to 4) of their slot. A slot is allocated only eight cycles after its last op,
                     and its first op comes four cycles after the allocation. Op data is limited to
@@ -459,10 +522,15 @@ Group marks         Groups 0 to 15. Only a ready candidate is served. In release
                     is served in the sixth, and a locked port releases within four cycles.
 Replicator          Requests name slots 0 to SLOTS - 1 and groups 0 to 15, with kind result, abort,
                     partial or replay, and a slot is requested again only after its copied report.
-                    LOADs name groups 0 to 15, a parent port below PORTS and a collective other than
+                    LOADs name groups 0 to 15, parent ports below PORTS and a collective other than
                     3, with port masks that do not overlap. Decisions name a port below PORTS and
                     groups 0 to 15. A port reports a copy taken only for a slot item that it has
-                    taken and not yet reported. No status request.
+                    taken and not yet reported. No status request. A LOAD gives a second port only
+                    to a port whose one rank is a child, onto another port below PORTS without
+                    members, and never the same second port to two ports. Port-bit words name
+                    groups 0 to 15.
+Uplink decisions    Allocations name slots below SLOTS, and allocations and commands name groups
+                    below GROUPS. The cycle count starts at any value.
 ==================  ================================================================================
 
 The LOAD spacing of the mark harness is the least that the control unit can produce.
@@ -486,6 +554,8 @@ The counters keep their 32 bits.
 The work port harness stands in for the replicator's slot table and returns any value in a cycle that follows no grant.
 
 The completion unit's timeout scanner is replaced by ``dv/formal/kay_completion_timer_free.sv``, in which any watched slot may expire in any cycle.
+Its link check and time bound may likewise fire for any slot that they watch, an expiry may be marked as the busy delay or not, and its cycle count starts at any value.
+The uplink proof cuts the unit's group arrays to four groups by its GROUPS parameter.
 
 The accumulator bank's fp32 adder is replaced by ``dv/formal/kay_fp32_add_sum.sv``, a three-stage integer adder on bits 30 to 0.
 It makes -0 add nothing, so a row's sum is the sum of its ops.
@@ -500,7 +570,8 @@ The checkers are bound in the unit testbenches through the file lists in ``dv/fo
 Test                       Testbench          Checkers
 =========================  =================  ============================================================
 ``props_primitives``       ``tb_primitives``  FIFO and arbiter
-``props_tracker``          ``tb_tracker``     Arbiter, tracker slots, tracker and completion, default build
+``props_tracker``          ``tb_tracker``     Arbiter, tracker slots, tracker, port bits and completion,
+                                              default build
 ``props_tracker_reduced``  ``tb_tracker``     The same at PORTS = 2, LANES = 32, SLOTS = 8, MAX_MEMBERS = 8
 ``props_acc_bank``         ``tb_acc_bank``    Accumulator bank, default build
 ``props_acc_bank_small``   ``tb_acc_bank``    Accumulator bank at PORTS = 2, LANES = 32, SLOTS = 8
@@ -509,7 +580,8 @@ Test                       Testbench          Checkers
 ``props_work``             ``tb_egress``      Work ports, group marks and replicator owner items, default
                                               build
 ``props_work_small``       ``tb_egress``      The same at PORTS = 4, LANES = 32, SLOTS = 16, MAX_MEMBERS = 16
-``props_tree``             ``tb_completion``  Completion tree states, PORTS = 2, LANES = 32, SLOTS = 8
+``props_tree``             ``tb_completion``  Completion tree states and uplink decisions, PORTS = 2,
+                                              LANES = 32, SLOTS = 8
 ``props_tree_busy``        ``tb_completion``  The same with busy NACKs from the parent
 ``props_tree_default``     ``tb_completion``  The same in the default build
 =========================  =================  ============================================================
@@ -533,6 +605,10 @@ The following are not proved and rest on simulation.
 * The accumulator bank at LANES above 1 and ops of kind ``KAY_OPK_RESULT`` beyond their spacing.
 * The completion tree states hold only to the stated depth, and the service of work port items only to depth 15.
 * The replicator's owner items hold only to depth 16, at two ports, two slots, four members and 16 groups, and the busy marks of uncredited fault decisions are not proved.
+  Replays to both ports of a child engine, and busy items served on a second port, are not proved.
+* The uplink decisions hold only to depth 24, at two slots and four groups, and the clearing of an era's bits is not reached.
+  The time bound of a waiting slot and the scanner's link check are not proved, and the tree run of the completion harness leaves both free.
+* The acknowledgement routing of the tracker and the acknowledgement copies of the egress.
 * The chunk owner of ``kay_owner`` and the fault descriptors of the ingress.
   The unit test ``owner`` checks the owner in simulation for every chunk and member count, and the ingress checker, bound in the ingress unit tests and the top-level tests, asserts the owner and the fault descriptors.
 * Service of a mark at 256 groups, and with serve or release waits longer than those of section 3.
