@@ -228,9 +228,8 @@ module kay_group_table #(
   reg [`KAY_MEMBERS_W-1:0] member_count_reg;
   reg refuse_reg;
 
-  // Groups loaded with a second parent port, and the uplink a LINK finds
+  // Groups loaded with a second parent port
   reg [GROUPS-1:0] link_enabled_reg;
-  reg link_now_reg;
 
   wire op_load = (op_reg == `KAY_CMD_LOAD);
   wire op_read = (op_reg == `KAY_CMD_READ);
@@ -371,7 +370,6 @@ module kay_group_table #(
   always @(posedge clk) begin
     if (state_reg == ST_SUM) begin
       member_count_reg <= count_sum;
-      link_now_reg     <= link_current[group_reg];
       case (op_reg)
         `KAY_CMD_LOAD:     refuse_reg <= load_refuse;
         `KAY_CMD_READ:     refuse_reg <= was_free_reg;
@@ -431,11 +429,9 @@ module kay_group_table #(
   // ==========================================================================
   // Uplink commands
   // ==========================================================================
-  // LINK needs an enabled second parent port, which a LOAD records here. A
-  // LINK naming the current uplink completes without reaching completion. The
-  // uplink is sampled a cycle before the decision, so a toggle in that cycle
-  // can make a LINK name the uplink that is already current, and completion
-  // must then leave it.
+  // LINK needs an enabled second parent port, which a LOAD records here.
+  // Every accepted LINK goes to completion, which orders it with the group's
+  // toggles and leaves a group that is already on the named uplink alone.
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -445,9 +441,7 @@ module kay_group_table #(
     end
   end
 
-  wire link_change = link_go && (link_now_reg != value_reg);
-
-  assign link_valid = load_write || link_change;
+  assign link_valid = load_write || link_go;
   assign link_group = group_reg;
   assign link_load  = load_write;
   assign link_value = op_link && value_reg;

@@ -350,14 +350,8 @@ module kay_control_checker #(
   assert property (link_valid && link_load |-> rep_wr_valid)
   else $error("%m: uplink reset of group %0d without a LOAD", link_group);
 
-  // The uplink is compared a cycle before the request
-  logic [255:0] link_current_past;
-
-  always @(posedge clk) link_current_past <= link_current;
-
   a_link_command :
-  assert property (link_valid && !link_load |-> link_enabled[link_group] &&
-                   link_value != link_current_past[link_group])
+  assert property (link_valid && !link_load |-> link_enabled[link_group])
   else $error("%m: LINK of group %0d to uplink %0d", link_group, link_value);
 
   a_link_spacing :

@@ -102,7 +102,9 @@ module kay_group_table_cover (
     input logic [             63:0] stage_members,
     input logic                     op_link,
     input logic                     link_go,
-    input logic                     link_change,
+    input logic                     value_reg,
+    input logic [`KAY_GROUP_W-1:0]  group_reg,
+    input logic [            255:0] link_current,
     input logic [             10:0] link_fault,
     input logic                     other_fault
 );
@@ -228,10 +230,10 @@ module kay_group_table_cover (
   cover property ((state_reg == ST_DECIDE) && op_link && refuse_reg);
 
   c_link_unchanged :
-  cover property (link_go && !link_change);
+  cover property (link_go && (link_current[group_reg] == value_reg));
 
   c_link_moved :
-  cover property (link_change);
+  cover property (link_go && (link_current[group_reg] != value_reg));
 
 endmodule
 

@@ -3084,11 +3084,9 @@ module tb_control;
         link_resets++;
         link_current[link_group] <= 1'b0;
         link_gen[2*link_group+:2] <= 2'd0;
-      end else begin
+      end else if (link_value !== link_current[link_group]) begin
+        // Completion leaves a group that is already on the named uplink
         link_moves++;
-        if (link_value === link_current[link_group])
-          fail($sformatf("LINK of group %0d to its current uplink reached completion",
-                         link_group));
         link_current[link_group] <= link_value;
         link_gen[2*link_group+:2] <= link_gen[2*link_group+:2] + 2'd1;
       end
