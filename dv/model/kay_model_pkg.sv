@@ -73,6 +73,7 @@ package kay_model_pkg;
       2: return "status_sent";
       3: return "replay_sent";
       4: return "parent_nack";
+      5: return "uplink_left";
       default: return $sformatf("reserved %0d", index);
     endcase
   endfunction
@@ -422,6 +423,190 @@ package kay_model_pkg;
   endclass
 
   // --------------------------------------------------------------------------
+  // Second tree
+  // --------------------------------------------------------------------------
+  // LOAD rules of the second-tree fields, in the order of the specification.
+  // The host sees only that a LOAD was refused, so the first rule that fails
+  // serves the tests' own checks of which case they built.
+
+  typedef enum int {
+    LINKS_TAKEN,
+    LINKS_ROOT_PARENT2,
+    LINKS_PARENT2_RANGE,
+    LINKS_PARENT2_IS_PARENT,
+    LINKS_PARENT2_MEMBERS,
+    LINKS_PARENT2_RETRIES,
+    LINKS_ALT_NOT_ONE_CHILD,
+    LINKS_ALT_SELF,
+    LINKS_ALT_RANGE,
+    LINKS_ALT_MEMBERS,
+    LINKS_ALT_PARENT,
+    LINKS_ALT_SHARED
+  } kay_links_refusal_e;
+
+  class kay_model_links_context;
+    int        role;
+    bit [63:0] members;
+    bit [63:0] children;
+    bit [63:0] port_mask[MAX_PORTS];
+    int        parent_port;
+    int        parent2_port;
+    bit        parent2_en;
+    bit [31:0] alt_ports;
+    int        retries;
+
+    function int alt(int port);
+      return alt_ports[4*port+:3];
+    endfunction
+
+    function bit alt_en(int port);
+      return alt_ports[4*port+3];
+    endfunction
+
+    function void set_alt(int port, int value, bit enable);
+      alt_ports[4*port+:3] = 3'(value);
+      alt_ports[4*port+3]  = enable;
+    endfunction
+
+    // CFG1 bits 7:4 as READ returns them; a root ignores them
+    function bit [3:0] cfg1_parent2();
+      return role == `KAY_ROLE_ROOT ? 4'd0 : {parent2_en, 3'(parent2_port)};
+    endfunction
+
+    function bit one_child(int port);
+      return popcount64(port_mask[port]) == 1 && (port_mask[port] & ~children) == 0;
+    endfunction
+
+    function kay_links_refusal_e refusal(int ports);
+      bit uplink = role != `KAY_ROLE_ROOT;
+
+      // Second parent port
+      if (parent2_en) begin
+        if (!uplink) return LINKS_ROOT_PARENT2;
+        if (parent2_port >= ports) return LINKS_PARENT2_RANGE;
+        if (parent2_port == parent_port) return LINKS_PARENT2_IS_PARENT;
+        if (port_mask[parent2_port] != 0) return LINKS_PARENT2_MEMBERS;
+        if (retries < 2) return LINKS_PARENT2_RETRIES;
+      end
+
+      // Second ports of the ports of child engines
+      for (int port = 0; port < ports; port++)
+        if (alt_en(port) && !one_child(port)) return LINKS_ALT_NOT_ONE_CHILD;
+      for (int port = 0; port < ports; port++) if (alt_en(port) && alt(port) == port) return LINKS_ALT_SELF;
+      for (int port = 0; port < ports; port++) if (alt_en(port) && alt(port) >= ports) return LINKS_ALT_RANGE;
+      for (int port = 0; port < ports; port++)
+        if (alt_en(port) && port_mask[alt(port)] != 0) return LINKS_ALT_MEMBERS;
+      for (int port = 0; port < ports; port++)
+        if (alt_en(port) && ((uplink && alt(port) == parent_port) || (parent2_en && alt(port) == parent2_port)))
+          return LINKS_ALT_PARENT;
+      for (int port = 0; port < ports; port++)
+        for (int other = 0; other < ports; other++)
+          if (other != port && alt_en(port) && alt_en(other) && alt(port) == alt(other)) return LINKS_ALT_SHARED;
+      return LINKS_TAKEN;
+    endfunction
+  endclass
+
+  // Link state of one group: the current uplink of a leaf or intermediate
+  // with a second parent port, and the port bits of a parent
+  class kay_model_uplink;
+    int     parent_port;
+    int     parent2_port;
+    bit     parent2_en;
+    int     hold_off;
+    bit     current;
+    int     generation;
+    longint last_change;
+    longint toggles;
+    int     left[MAX_PORTS];
+    bit     port_bit[MAX_PORTS];
+    int     port_gen[MAX_PORTS];
+
+    function new();
+      load(0, 0, 0, 0);
+    endfunction
+
+    // LOAD: the first uplink, generation 0, no hold-off, port bits cleared.
+    // The uplink_left counters count until COUNTER_CLR.
+    function void load(int parent_port, int parent2_port, bit parent2_en, int hold_off);
+      this.parent_port = parent_port;
+      this.parent2_port = parent2_port;
+      this.parent2_en = parent2_en;
+      this.hold_off = hold_off;
+      current = 0;
+      generation = 0;
+      last_change = -1;
+      toggles = 0;
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        port_bit[port] = 0;
+        port_gen[port] = 0;
+      end
+    endfunction
+
+    function void counters_cleared();
+      for (int port = 0; port < MAX_PORTS; port++) left[port] = 0;
+    endfunction
+
+    function int port_of(bit link);
+      return link ? parent2_port : parent_port;
+    endfunction
+
+    function int current_port();
+      return port_of(current);
+    endfunction
+
+    function bit holding(longint at_time);
+      return last_change >= 0 && at_time - last_change < hold_off;
+    endfunction
+
+    // LINK command; returns 1 when it is refused. Naming the current uplink
+    // changes nothing.
+    function bit link(bit value, longint at_time);
+      if (!parent2_en) return 1;
+      if (value != current) begin
+        current = value;
+        generation = (generation + 1) % 4;
+        last_change = at_time;
+      end
+      return 0;
+    endfunction
+
+    // Parent timeout, or abort NACK with the held flag clear, at a waiting
+    // slot whose last send was on the given uplink. Returns 1 when the group
+    // toggles.
+    function bit slot_event(bit slot_link, longint at_time);
+      if (!parent2_en || slot_link != current || holding(at_time)) return 0;
+      left[current_port()]++;
+      current = !current;
+      generation = (generation + 1) % 4;
+      last_change = at_time;
+      if (toggles < 64'hFFFF_FFFF) toggles++;
+      return 1;
+    endfunction
+
+    // Contribution of the child engine of port p that reached the tracker,
+    // on p or on alt(p). A generation exactly one behind the stored one is
+    // stale and changes nothing.
+    function void child_contribution(int port, bit on_alt, int packet_gen);
+      if (((port_gen[port] - packet_gen) & 3) == 1) return;
+      port_bit[port] = on_alt;
+      port_gen[port] = packet_gen & 3;
+    endfunction
+
+    // GROUP_LINK: [0] current uplink, [3:2] generation, [8+p] port bits
+    function bit [31:0] group_link(int ports);
+      bit [31:0] value = '0;
+      value[0]   = current;
+      value[3:2] = 2'(generation);
+      for (int port = 0; port < ports; port++) value[8+port] = port_bit[port];
+      return value;
+    endfunction
+
+    function bit [31:0] group_toggles();
+      return 32'(toggles);
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
   // Model
   // --------------------------------------------------------------------------
 
@@ -436,6 +621,7 @@ package kay_model_pkg;
     longint         decision_slack = 3000;
 
     kay_model_group groups[GROUPS];
+    kay_model_uplink uplinks[GROUPS];
     kay_model_chunk chunks[int];
     kay_model_pairs pairs;
     kay_model_copy  port_copies[MAX_PORTS][$];
@@ -492,6 +678,7 @@ package kay_model_pkg;
       for (int group = 0; group < GROUPS; group++) begin
         groups[group] = new();
         groups[group].id = group;
+        uplinks[group] = new();
       end
       clear_counts();
     endfunction
@@ -547,6 +734,7 @@ package kay_model_pkg;
         groups[group].status_seen.delete();
         groups[group].status_due = 0;
         groups[group].loaded_once = 0;
+        uplinks[group] = new();
       end
       chunks.delete();
       pairs.clear();
@@ -563,6 +751,7 @@ package kay_model_pkg;
     function void counters_cleared();
       clear_counts();
       foreach (chunks[key]) chunks[key].counted = 1;
+      foreach (uplinks[group]) uplinks[group].counters_cleared();
     endfunction
 
     function void load(int group, kay_model_context ctx, longint write_time);
