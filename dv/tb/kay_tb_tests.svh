@@ -884,7 +884,7 @@ class kay_test_registers extends kay_test;
     bit [31:0] value;
     bit [ 1:0] response;
     bit [31:0] build_word;
-    bit [15:0] unmapped[] = '{16'h002C, 16'h0038, 16'h004C, 16'h005C, 16'h0180, 16'h0F00, 16'h1400, 16'h4000,
+    bit [15:0] unmapped[] = '{16'h002C, 16'h0038, 16'h004C, 16'h0064, 16'h0180, 16'h0F00, 16'h1400, 16'h4000,
                               16'hFFFC};
     kay_group_cfg cfg = env.scenario.groups[0];
     kay_group_cfg bad;
