@@ -290,6 +290,6 @@ function automatic kay_test kay_test_create_perf_coll(string name, kay_env env);
       coll_latency = new(env);
       return coll_latency;
     end
-    default: return null;
+    default: return kay_test_create_links(name, env);
   endcase
 endfunction
