@@ -31,88 +31,89 @@ endclass
 // ----------------------------------------------------------------------------
 
 class tree_env;
-  int                        engines;
-  int                        ports;
-  int                        lanes;
-  int                        slots;
-  int                        max_members;
-  string                     folder;
-  virtual kay_axil_if        clk_if;
+  int                          engines;
+  int                          ports;
+  int                          lanes;
+  int                          slots;
+  int                          max_members;
+  string                       folder;
+  virtual kay_axil_if          clk_if;
 
-  tree_driver                drivers      [MAX_ENGINES] [MAX_PORTS];
-  tree_sink                  sinks        [MAX_ENGINES] [MAX_PORTS];
-  tree_host                  hosts        [MAX_ENGINES];
-  tree_group                 groups       [MAX_ENGINES];
-  tree_member                members      [          $];
-  tree_member                member_at    [MAX_ENGINES] [       64];
-  tree_parent                parent;
-  tree_link_rule             rules        [          $];
+  tree_driver                  drivers            [MAX_ENGINES]      [MAX_PORTS];
+  tree_sink                    sinks              [MAX_ENGINES]      [MAX_PORTS];
+  tree_host                    hosts              [MAX_ENGINES];
+  tree_group                   groups             [MAX_ENGINES];
+  tree_member                  members            [          $];
+  tree_member                  member_at          [MAX_ENGINES]      [       64];
+  tree_parent                  parent;
+  tree_link_rule               rules              [          $];
 
   // Packets held in the switch until the test releases them
-  tree_packet                held         [          $];
-  int                        held_engine  [          $];
-  int                        held_port    [          $];
+  tree_packet                  held               [          $];
+  int                          held_engine        [          $];
+  int                          held_port          [          $];
 
   // parent of each engine (-1 for the root), and the child engine of each rank
-  int                        parent_engine[MAX_ENGINES];
-  int                        child_engine [MAX_ENGINES] [       64];
+  int                          parent_engine      [MAX_ENGINES];
+  int                          child_engine       [MAX_ENGINES]      [       64];
 
   // expected values, and the data chunks of the current job
-  int                        chunks;
-  int                        count;
-  int                        job_first;
-  int                        job_count;
-  int                        in_fmt                                  = `KAY_FMT_E4M3;
-  int                        out_fmt                                 = `KAY_FMT_E4M3;
-  int                        reduce                                  = `KAY_REDUCE_SUM;
-  int                        in_scale;
-  int                        out_scale;
-  int                        engine_reduce[int];
-  int                        engine_fmt   [int];
-  bit                        exact;
-  int                        engine_scale [int];
-  int                        engine_out   [int];
+  int                          chunks;
+  int                          count;
+  int                          job_first;
+  int                          job_count;
+  int                          in_fmt                                             = `KAY_FMT_E4M3;
+  int                          out_fmt                                            = `KAY_FMT_E4M3;
+  int                          reduce                                             = `KAY_REDUCE_SUM;
+  int                          in_scale;
+  int                          out_scale;
+  int                          engine_reduce[int];
+  int                          engine_fmt[int];
+  bit                          exact;
+  bit                          second_links;
+  int                          engine_scale[int];
+  int                          engine_out[int];
 
   // Output format and scale of each job of an exact tree, which take equal
   // shares of the chunks
-  int                        jobs                                    = 1;
-  int                        job_fmt      [int];
-  int                        job_scale    [int];
+  int                          jobs                                               = 1;
+  int                          job_fmt[int];
+  int                          job_scale[int];
 
   // Lowest and highest value of each element, equal where the sum is exact,
   // and the flags of each chunk with the bits that are known
-  bit                 [31:0] out_codes    [          $];
-  bit                 [31:0] out_high     [          $];
-  bit                 [31:0] result       [          $];
-  bit                 [31:0] result_high  [          $];
-  bit                 [31:0] partial      [MAX_ENGINES] [        $];
-  bit                 [31:0] partial_high [MAX_ENGINES] [        $];
-  bit                 [31:0] partial_flags[MAX_ENGINES] [        $];
-  bit                        saturated    [          $];
-  bit                 [ 7:0] chunk_flags  [          $];
-  bit                 [ 7:0] flag_mask    [          $];
+  bit                   [31:0] out_codes          [          $];
+  bit                   [31:0] out_high           [          $];
+  bit                   [31:0] result             [          $];
+  bit                   [31:0] result_high        [          $];
+  bit                   [31:0] partial            [MAX_ENGINES]      [        $];
+  bit                   [31:0] partial_high       [MAX_ENGINES]      [        $];
+  bit                   [31:0] partial_flags      [MAX_ENGINES]      [        $];
+  bit                          saturated          [          $];
+  bit                   [ 7:0] chunk_flags        [          $];
+  bit                   [ 7:0] flag_mask          [          $];
 
   // First result words to a child and first member codes of each chunk,
   // which every later copy in the epoch must repeat
-  bit                 [31:0] result_seen  [int]         [$];
-  bit                 [31:0] output_seen  [int]         [$];
+  bit                   [31:0] result_seen[int]                      [        $];
+  bit                   [31:0] output_seen[int]                      [        $];
 
-  int                        link_delay                              = 20;
-  int                        stale_delivered;
-  int                        errors;
-  longint                    progress;
-  int                        partials_seen[MAX_ENGINES];
-  int                        results_down [MAX_ENGINES];
-  int                        nacks_down   [MAX_ENGINES];
-  int                        limit                                   = 300000;
-  bit                        trace;
+  int                          link_delay                                         = 20;
+  int                          stale_delivered;
+  int                          errors;
+  longint                      progress;
+  int                          partials_seen      [MAX_ENGINES];
+  int                          results_down       [MAX_ENGINES];
+  int                          nacks_down         [MAX_ENGINES];
+  int                          limit                                              = 300000;
+  bit                          trace;
 
   // Partials sent by each engine and results sent to each child, per chunk
-  int                        partials_sent[MAX_ENGINES] [int];
-  int                        results_sent [MAX_ENGINES] [int];
-  kay_cover_tree_links       cover_links;
-  kay_cover_tree_events      cover_events;
-  kay_cover_tree_range       cover_range;
+  int                          partials_sent      [MAX_ENGINES][int];
+  int                          results_sent       [MAX_ENGINES][int];
+  kay_cover_tree_links         cover_links;
+  kay_cover_tree_events        cover_events;
+  kay_cover_tree_range         cover_range;
 
   function new(int engines, int ports, int lanes, int slots, int max_members, string folder);
     this.engines = engines;
@@ -175,7 +176,9 @@ class tree_env;
       return;
     end
     void'($fscanf(handle, "%s %s", key, key));
-    while ($fscanf(handle, "%s %d", key, value) == 2) begin
+    while ($fscanf(
+        handle, "%s %d", key, value
+    ) == 2) begin
       if (key == "chunks") chunks = value;
       else if (key == "count") count = value;
       else if (key == "in_format") in_fmt = value;
@@ -185,6 +188,7 @@ class tree_env;
       else if (key == "out_scale") out_scale = value;
       else if (key == "exact") exact = value;
       else if (key == "jobs") jobs = value;
+      else if (key == "second_links") second_links = value;
       else if ($sscanf(key, "reduce_%d", engine) == 1) engine_reduce[engine] = value;
       else if ($sscanf(key, "in_format_%d", engine) == 1) engine_fmt[engine] = value;
       else if ($sscanf(key, "in_scale_%d", engine) == 1) engine_scale[engine] = value;
@@ -275,6 +279,17 @@ class tree_env;
     read_partial(child);
   endfunction
 
+  // Second link of the edge from a parent rank to its child engine: the
+  // parent's second port of the rank's port, and the child's second parent
+  // port. Both are enabled; a test can clear the enables before the LOAD.
+  function void add_second_link(int engine, int rank, int alt_port, int child, int child_port);
+    int port = port_of(engine, rank);
+    groups[engine].alt_port[port] = alt_port;
+    groups[engine].alt_en[port] = 1'b1;
+    groups[child].parent2_port = child_port;
+    groups[child].parent2_en = 1'b1;
+  endfunction
+
   function tree_group new_group(int engine, int gid, int role, int epoch);
     tree_group group = new();
     group.engine = engine;
@@ -292,7 +307,9 @@ class tree_env;
   endfunction
 
   // Two leaves (engines 1 and 2, ranks 0 and 1 on port 0) under a root
-  // (engine 0) whose ports carry one child and one member each
+  // (engine 0) whose ports carry one child and one member each. With second
+  // links the root has no members, and ports 2 and 3 are the second ports of
+  // its children, which use port 2 as their second parent port.
   function void build_pair(int epoch);
     void'(new_group(0, 7, `KAY_ROLE_ROOT, epoch));
     void'(new_group(1, 3, `KAY_ROLE_LEAF, epoch));
@@ -303,12 +320,20 @@ class tree_env;
     end
     add_child(0, 0, 0, 1, ports - 1);
     add_child(0, 1, 1, 2, ports - 1);
-    void'(add_member(0, 2, 0));
-    void'(add_member(0, 3, 1));
+    if (second_links) begin
+      add_second_link(0, 0, 2, 1, ports - 2);
+      add_second_link(0, 1, 3, 2, ports - 2);
+    end else begin
+      void'(add_member(0, 2, 0));
+      void'(add_member(0, 3, 1));
+    end
   endfunction
 
   // Root (engine 0) over an intermediate (engine 1) over a leaf (engine 2),
-  // with one member on port 1 of the root and of the intermediate
+  // with one member on port 1 of the root and of the intermediate. With
+  // second links the intermediate has no member, port 1 of the intermediate
+  // and port 2 of the root are the second ports of their children, and the
+  // children use port 2 as their second parent port.
   function void build_chain(int epoch);
     void'(new_group(0, 9, `KAY_ROLE_ROOT, epoch));
     void'(new_group(1, 5, `KAY_ROLE_INTER, epoch));
@@ -316,9 +341,13 @@ class tree_env;
     void'(add_member(2, 0, 0));
     void'(add_member(2, 1, 1));
     add_child(1, 0, 0, 2, ports - 1);
-    void'(add_member(1, 1, 1));
+    if (!second_links) void'(add_member(1, 1, 1));
     add_child(0, 0, 0, 1, ports - 1);
     void'(add_member(0, 1, 1));
+    if (second_links) begin
+      add_second_link(1, 0, 1, 2, ports - 2);
+      add_second_link(0, 0, 2, 1, ports - 2);
+    end
   endfunction
 
   // A root without children, which is a flat group
@@ -337,6 +366,11 @@ class tree_env;
     group.uplink_group = 11;
     read_partial(0);
     parent = new(this, 0, ports - 1, group);
+    if (second_links) begin
+      group.parent2_port = ports - 2;
+      group.parent2_en = 1'b1;
+      parent.port2 = ports - 2;
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -420,8 +454,15 @@ class tree_env;
       $display("[%0d] engine %0d port %0d sends %s", cycle, engine, port, packet.describe());
     if (group != null) check_header(engine, port, group, packet);
 
-    // up the tree
-    if (group != null && group.role != `KAY_ROLE_ROOT && port == group.parent_port) begin
+    // up the tree, on the first or the second link
+    if (group != null && group.role != `KAY_ROLE_ROOT &&
+        (port == group.parent_port || port == group.parent2_port)) begin
+      bit second = port == group.parent2_port;
+      int to_port;
+      if (second && !group.parent2_en)
+        fail($sformatf(
+             "engine %0d: packet on the disabled second parent port, %s", engine, packet.describe()
+             ));
       if (packet.opcode() == `KAY_OP_CONTRIB) begin
         partials_seen[engine]++;
         if (partials_sent[engine].exists(packet.chunk())) cover_events.sample(TREE_COVER_RESEND);
@@ -431,7 +472,7 @@ class tree_env;
       end
       if (packet.opcode() == `KAY_OP_ACK) cover_links.sample(group.role, TREE_MSG_ACK);
       if (parent != null && parent.child == engine) begin
-        parent.take(packet);
+        parent.take(packet, second);
         return;
       end
       if (parent_engine[engine] < 0) begin
@@ -440,22 +481,34 @@ class tree_env;
         return;
       end
       if (packet.opcode() == `KAY_OP_CONTRIB && !packet.errored()) check_partial(engine, packet);
-      if (!apply_rules(
-              engine,
-              packet,
-              extra,
-              parent_engine[engine],
-              port_of(parent_engine[engine], group.uplink_rank)
-          ))
-        return;
-      forward(parent_engine[engine], port_of(parent_engine[engine], group.uplink_rank), packet,
-              link_delay + extra);
+      to_port = port_of(parent_engine[engine], group.uplink_rank);
+      if (second) to_port = groups[parent_engine[engine]].alt_port[to_port];
+      if (!apply_rules(engine, packet, extra, parent_engine[engine], to_port)) return;
+      forward(parent_engine[engine], to_port, packet, link_delay + extra);
       return;
     end
 
-    // down to a child engine
+    // down to a child engine, on the rank's port or its second port
     if (rank < 64 && child_engine[engine][rank] >= 0) begin
       int child = child_engine[engine][rank];
+      int first_port = port_of(engine, rank);
+      bit second = port != first_port && port == group.alt_port[first_port];
+      int to_port = second ? groups[child].parent2_port : groups[child].parent_port;
+      if (port != first_port && !second)
+        fail($sformatf(
+             "engine %0d port %0d: packet to the child engine of port %0d, %s",
+             engine,
+             port,
+             first_port,
+             packet.describe()
+             ));
+      else if (second && !group.alt_en[first_port])
+        fail($sformatf(
+             "engine %0d: packet on the disabled second port %0d, %s",
+             engine,
+             port,
+             packet.describe()
+             ));
       if (packet.opcode() == `KAY_OP_NACK_BUSY || packet.opcode() == `KAY_OP_NACK_ABORT)
         nacks_down[child]++;
       sample_down(group.role, child, packet);
@@ -463,8 +516,8 @@ class tree_env;
         results_down[child]++;
         if (!packet.errored()) check_result(engine, packet);
       end
-      if (!apply_rules(engine, packet, extra, child, groups[child].parent_port)) return;
-      forward(child, groups[child].parent_port, packet, link_delay + extra);
+      if (!apply_rules(engine, packet, extra, child, to_port)) return;
+      forward(child, to_port, packet, link_delay + extra);
       return;
     end
 
@@ -511,7 +564,9 @@ class tree_env;
   function void sample_down(int role, int child, tree_packet packet);
     case (packet.opcode())
       `KAY_OP_RESULT: begin
-        tree_message_e message = results_sent[child].exists(packet.chunk()) ? TREE_MSG_REPLAY : TREE_MSG_RESULT;
+        tree_message_e message = results_sent[child].exists(
+            packet.chunk()
+        ) ? TREE_MSG_REPLAY : TREE_MSG_RESULT;
         cover_links.sample(role, message);
         if (packet.flags() [FLAG_RANGE]) cover_range.sample(message);
         results_sent[child][packet.chunk()]++;
@@ -571,7 +626,9 @@ class tree_env;
            wrong,
            first,
            words[first],
-           expected_text(low, high, chunk * count + first)
+           expected_text(
+               low, high, chunk * count + first
+           )
            ));
   endfunction
 
@@ -614,8 +671,8 @@ class tree_env;
            chunk_flags[chunk][FLAG_RANGE],
            packet.describe()
            ));
-    check_fp32($sformatf("engine %0d result to a child", engine), packet, chunk, result, result_high,
-               words);
+    check_fp32($sformatf("engine %0d result to a child", engine), packet, chunk, result,
+               result_high, words);
     same_copy($sformatf("engine %0d result to a child", engine), chunk, words, result_seen);
   endfunction
 
@@ -676,8 +733,9 @@ class tree_env;
       if (cycle - start > cycles) begin
         foreach (members[index])
         for (int chunk = 0; chunk < chunks; chunk++)
-        if (members[index].active(chunk) && !members[index].done[chunk] &&
-            !members[index].refused[chunk])
+        if (members[index].active(
+                chunk
+            ) && !members[index].done[chunk] && !members[index].refused[chunk])
           fail($sformatf(
                "engine %0d rank %0d: chunk %0d never ended (%0d attempts)",
                members[index].engine,

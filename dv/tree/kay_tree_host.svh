@@ -22,6 +22,10 @@ class tree_group;
   int        out_scale;
   int        quota                     = 1;
   int        parent_port;
+  int        parent2_port              = -1;  // -1 where no second link is wired
+  bit        parent2_en;
+  int        alt_port     [MAX_PORTS];
+  bit        alt_en       [MAX_PORTS];
   int        uplink_rank;
   int        uplink_group;
   int        epoch;
@@ -30,6 +34,10 @@ class tree_group;
   int        retries                   = 3;
   int        retry_delay               = 200;
   int        base;
+
+  function new();
+    foreach (alt_port[port]) alt_port[port] = -1;
+  endfunction
 
   function bit [31:0] cfg0();
     bit [31:0] value = '0;
@@ -53,7 +61,28 @@ class tree_group;
   endfunction
 
   function bit [31:0] cfg1();
-    return {8'(epoch), 8'(uplink_group), 2'b0, 6'(uplink_rank), 5'd0, 3'(parent_port)};
+    bit [2:0] second = parent2_en ? 3'(parent2_port) : 3'd0;
+    return {
+      8'(epoch), 8'(uplink_group), 2'b0, 6'(uplink_rank), parent2_en, second, 1'b0, 3'(parent_port)
+    };
+  endfunction
+
+  function bit [31:0] alt_ports();
+    bit [31:0] value = '0;
+    for (int port = 0; port < MAX_PORTS; port++)
+    if (alt_en[port]) value[4*port+:4] = {1'b1, 3'(alt_port[port])};
+    return value;
+  endfunction
+
+  function bit second_links();
+    return parent2_en || alt_ports() != 0;
+  endfunction
+
+  // Port p whose second port is the given one, or -1
+  function int alt_of(int port);
+    for (int other = 0; other < MAX_PORTS; other++)
+    if (alt_port[other] == port && port >= 0) return other;
+    return -1;
   endfunction
 
   function void attach(int rank, int port);
@@ -71,7 +100,11 @@ class tree_host;
   virtual kay_axil_if vif;
   tree_env            env;
   bit                 locked;
-  int                 limit   = 2000;
+  int                 limit          = 2000;
+
+  // ALT_PORTS and the link_toggle enable are written only once a group with
+  // second links is loaded, so other trees see the release 1.4 accesses
+  bit                 links_written;
 
   function new(int engine, virtual kay_axil_if vif, tree_env env);
     this.engine = engine;
@@ -165,9 +198,9 @@ class tree_host;
   // Commands and counters
   // --------------------------------------------------------------------------
 
-  task automatic command(int code, int gid, output bit [31:0] status);
+  task automatic command(int code, int gid, output bit [31:0] status, input bit [19:0] fields = 0);
     int polls = 0;
-    write(`KAY_REG_CMD, {4'(code), 20'd0, 8'(gid)});
+    write(`KAY_REG_CMD, {4'(code), fields, 8'(gid)});
     do begin
       read(`KAY_REG_CMD_STATUS, status);
       if (++polls > 200) begin
@@ -194,7 +227,9 @@ class tree_host;
       write(`KAY_REG_PORT_MASK + 8 * port, group.port_mask[port][31:0]);
       write(`KAY_REG_PORT_MASK + 8 * port + 4, group.port_mask[port][63:32]);
     end
-    write(`KAY_REG_INT_ENABLE, 32'h3F);
+    links_written |= group.second_links();
+    if (links_written) write(`KAY_REG_ALT_PORTS, group.alt_ports());
+    write(`KAY_REG_INT_ENABLE, links_written ? 32'h7F : 32'h3F);
     command(`KAY_CMD_LOAD, group.gid, status);
     if (status[1] || !status[2])
       env.fail($sformatf(
@@ -254,5 +289,34 @@ class tree_host;
   task automatic group_record(int gid, output bit [31:0] value);
     write(`KAY_REG_GROUP_SEL, gid);
     read(`KAY_REG_GROUP_REC, value);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Second links
+  // --------------------------------------------------------------------------
+
+  task automatic group_link(int gid, output bit [31:0] value);
+    write(`KAY_REG_GROUP_SEL, gid);
+    read(`KAY_REG_GROUP_LINK, value);
+  endtask
+
+  task automatic group_toggles(int gid, output int value);
+    bit [31:0] data;
+    write(`KAY_REG_GROUP_SEL, gid);
+    read(`KAY_REG_GROUP_TOGGLES, data);
+    value = data;
+  endtask
+
+  // LINK command; the status is left for the caller to judge
+  task automatic link(int gid, bit uplink, output bit [31:0] status);
+    command(`KAY_CMD_LINK, gid, status, 20'(uplink) << (`KAY_CMD_LINK_VALUE - 8));
+  endtask
+
+  task automatic interrupts(output bit [31:0] value);
+    read(`KAY_REG_INT_STATUS, value);
+  endtask
+
+  task automatic clear_interrupts(bit [31:0] causes);
+    write(`KAY_REG_INT_STATUS, causes);
   endtask
 endclass

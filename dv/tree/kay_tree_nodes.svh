@@ -284,17 +284,21 @@ typedef enum int {
 } parent_action_e;
 
 class tree_parent;
-  tree_env        env;
-  int             child;  // engine index below
-  int             port;  // its parent port
-  tree_group      group;  // the child's group
-  int             delay                                       = 100;
-  bit             test_answers;
-  parent_action_e script[int]                            [$];
-  int             partials                     [1 << 16];
-  int             acks                         [1 << 16];
-  int             results_sent                 [1 << 16];
-  int             unexpected;
+  tree_env env;
+  int child;  // engine index below
+  int port;  // its parent port
+  int port2 = -1;  // its second parent port
+  bit answer_second;  // answers go to the second parent port
+  int link_partials[2];
+  int link_acks[2];
+  tree_group group;  // the child's group
+  int delay = 100;
+  bit test_answers;
+  parent_action_e script[int][$];
+  int partials[1 << 16];
+  int acks[1 << 16];
+  int results_sent[1 << 16];
+  int unexpected;
 
   function new(tree_env env, int child, int port, tree_group group);
     this.env   = env;
@@ -335,12 +339,12 @@ class tree_parent;
         repeat (after) @(posedge env.clk_if.clk);
         if (packet.epoch() != group.epoch) env.cover_events.sample(TREE_COVER_EPOCH_IN_FLIGHT);
         env.sample_down(-1, child, packet);
-        env.drivers[child][port].push(packet);
+        env.drivers[child][answer_second?port2 : port].push(packet);
       end
     join_none
   endfunction
 
-  function void take(tree_packet packet);
+  function void take(tree_packet packet, bit second = 0);
     int chunk = packet.chunk();
     parent_action_e action = PARENT_RESULT;
     tree_packet out;
@@ -353,6 +357,7 @@ class tree_parent;
     end
     if (packet.opcode() == `KAY_OP_ACK) begin
       acks[chunk]++;
+      link_acks[second]++;
       return;
     end
     if (packet.opcode() != `KAY_OP_CONTRIB) begin
@@ -362,6 +367,7 @@ class tree_parent;
     end
 
     partials[chunk]++;
+    link_partials[second]++;
     if (packet.errored()) return;
     env.check_partial(child, packet);
     if (test_answers) return;

@@ -44,6 +44,17 @@ TOPOLOGIES = {
     },
 }
 
+# With second links at PORTS 4, a port with a second port carries exactly one
+# child engine and its second port carries nothing else, so the pair's root
+# and the chain's intermediate give up their own members to free the ports.
+# Ports of every engine, by role:
+#   leaf          members on 0 (and 1), second parent port 2, parent port 3
+#   intermediate  child on 0, its second port 1, second parent port 2,
+#                 parent port 3
+#   pair root     children on 0 and 1, their second ports 2 and 3
+#   chain root    child on 0, member on 1, the child's second port 2
+SECOND_LINK_MEMBERS = {"pair": {0: []}, "chain": {1: []}, "single": {}}
+
 # ----------------------------------------------------------------------------
 # Formats
 # ----------------------------------------------------------------------------
@@ -831,7 +842,8 @@ class Tree:
         for _, child in self.topology[engine]["children"]:
             words, child_flag = self.exact_partial(child, chunk)
             flagged |= child_flag
-            columns = [held + [word] for held, word in zip(columns, words)]
+            columns = [[word] for word in words] if columns is None else [
+                held + [word] for held, word in zip(columns, words)]
         sums = []
         for column in columns:
             operands = [grid_operand(word, unit) for word in column]
@@ -925,11 +937,18 @@ def main():
                         help="output format loaded into one engine that differs from the tree's")
     parser.add_argument("--jobs", default="", metavar="FORMAT[:SCALE],...",
                         help="output format and scale of each job, which take equal shares of the chunks")
+    parser.add_argument("--second-links", action="store_true",
+                        help="a second link on every edge of the tree, at PORTS 4")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
     codes = small_codes()
     topology = TOPOLOGIES[opts.topology]
+    if opts.second_links:
+        if opts.topology not in SECOND_LINK_MEMBERS:
+            parser.error(f"no second links in the {opts.topology} topology")
+        topology = {engine: dict(node, members=SECOND_LINK_MEMBERS[opts.topology].get(engine, node["members"]))
+                    for engine, node in topology.items()}
     out_format = FORMATS[opts.out_format]
     top = "parent" if "parent" in topology else 0
 
@@ -1046,6 +1065,7 @@ def main():
     settings += [f"{name} {value}" for name, value in (("in_scale", opts.in_scale), ("out_scale", opts.out_scale))
                  if value != 0]
     settings += ["exact 1"] if opts.exact else []
+    settings += ["second_links 1"] if opts.second_links else []
     settings += [f"in_scale_{engine} {scale}" for engine, scale in in_scales.items()
                  if engine != "parent" and scale != opts.in_scale]
     settings += [f"out_format_{engine} {fmt}" for engine, fmt in out_formats.items()
