@@ -27,6 +27,116 @@ class tree_link_rule;
 endclass
 
 // ----------------------------------------------------------------------------
+// Link between a child engine and its parent
+// ----------------------------------------------------------------------------
+// Way 0 carries packets up from the child, way 1 down from the parent. A way
+// is failed inside any of its windows, and a packet is lost when its way is
+// failed as it enters the link or as it leaves it. A way given a latency of
+// its own is a FIFO with that latency, so no packet overtakes another on it.
+
+typedef enum int {
+  LINK_UP   = 1,
+  LINK_DOWN = 2,
+  LINK_BOTH = 3
+} link_ways_e;
+
+class tree_link;
+  int     child;
+  bit     second;
+  longint fail_from     [2]                                   [$];
+  longint fail_until    [2]                                   [$];  // -1 until repaired
+  int     latency       [2];  // -1 for the switch's own delay
+  longint last_out      [2];
+  int     carried       [2];
+  int     lost          [2];
+  int     lost_partials;
+  int     lost_results;
+  int     lost_acks;
+  int     lost_aborts;
+
+  // The next packet of this opcode (and chunk) on the given way fails the
+  // link in the given ways, and is lost itself
+  int     trigger_opcode                                                                 = -1;
+  int     trigger_way;
+  int     trigger_chunk                                                                  = -1;
+  int     trigger_ways;
+  longint triggered_at                                                                   = -1;
+
+  function new(int child, bit second);
+    this.child  = child;
+    this.second = second;
+    latency     = '{-1, -1};
+  endfunction
+
+  function bit failed(int way);
+    foreach (fail_from[way][index])
+    if (cycle >= fail_from[way][index] && (fail_until[way][index] < 0 || cycle < fail_until[way][index]))
+      return 1;
+    return 0;
+  endfunction
+
+  function void schedule(int ways, longint start, longint finish = -1);
+    for (int way = 0; way < 2; way++)
+    if (ways[way]) begin
+      fail_from[way].push_back(start);
+      fail_until[way].push_back(finish);
+    end
+  endfunction
+
+  function void fail(int ways);
+    schedule(ways, cycle);
+  endfunction
+
+  function void repair(int ways);
+    for (int way = 0; way < 2; way++)
+    if (ways[way])
+      foreach (fail_from[way][index])
+      if (fail_until[way][index] < 0 || fail_until[way][index] > cycle)
+        fail_until[way][index] = cycle;
+  endfunction
+
+  function void fail_on(int opcode, int way, int ways, int chunk = -1);
+    trigger_opcode = opcode;
+    trigger_way    = way;
+    trigger_chunk  = chunk;
+    trigger_ways   = ways;
+  endfunction
+
+  // Cycles from now until the packet leaves, given the switch's own delay
+  function int delay(int way, int cycles, int switch_delay);
+    longint out;
+    if (latency[way] < 0) return cycles;
+    out = cycle + latency[way] + cycles - switch_delay;
+    if (out <= last_out[way]) out = last_out[way] + 1;
+    last_out[way] = out;
+    return int'(out - cycle);
+  endfunction
+
+  // Returns 0 when the packet is lost as it enters
+  function bit enter(int way, tree_packet packet);
+    if (trigger_opcode == packet.opcode() && trigger_way == way &&
+        (trigger_chunk < 0 || trigger_chunk == packet.chunk())) begin
+      fail(trigger_ways);
+      triggered_at   = cycle;
+      trigger_opcode = -1;
+    end
+    carried[way]++;
+    return !failed(way);
+  endfunction
+
+  function void lose(int way, tree_packet packet);
+    lost[way]++;
+    case (packet.opcode())
+      `KAY_OP_CONTRIB: lost_partials++;
+      `KAY_OP_RESULT: lost_results++;
+      `KAY_OP_ACK: lost_acks++;
+      `KAY_OP_NACK_ABORT: lost_aborts++;
+      default: ;
+    endcase
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
 // Environment
 // ----------------------------------------------------------------------------
 
@@ -46,6 +156,7 @@ class tree_env;
   tree_member                  members            [          $];
   tree_member                  member_at          [MAX_ENGINES]      [       64];
   tree_parent                  parent;
+  tree_link                    links              [MAX_ENGINES]      [        2];
   tree_link_rule               rules              [          $];
 
   // Packets held in the switch until the test releases them
@@ -99,6 +210,18 @@ class tree_env;
   bit                   [31:0] output_seen[int]                      [        $];
 
   int                          link_delay                                         = 20;
+
+  // Port bit and its link generation of the child of each port at every
+  // parent, by the rule of the specification, from the partials delivered
+  bit                          port_bit           [MAX_ENGINES]      [MAX_PORTS];
+  int                          port_gen           [MAX_ENGINES]      [MAX_PORTS];
+
+  // Partials delivered to the parent by each child engine, per chunk, and
+  // uplink changes made by LINK commands since each engine's LOAD
+  int                          delivered          [MAX_ENGINES][int];
+  int                          link_changes       [MAX_ENGINES];
+  int                          last_gen           [MAX_ENGINES];
+
   int                          stale_delivered;
   int                          errors;
   longint                      progress;
@@ -274,6 +397,7 @@ class tree_env;
     child_engine[engine][rank] = child;
     parent_engine[child] = engine;
     groups[child].parent_port = child_port;
+    links[child][0] = new(child, 0);
     groups[child].uplink_rank = rank;
     groups[child].uplink_group = groups[engine].gid;
     read_partial(child);
@@ -288,6 +412,7 @@ class tree_env;
     groups[engine].alt_en[port] = 1'b1;
     groups[child].parent2_port = child_port;
     groups[child].parent2_en = 1'b1;
+    links[child][1] = new(child, 1);
   endfunction
 
   function tree_group new_group(int engine, int gid, int role, int epoch);
@@ -433,17 +558,69 @@ class tree_env;
     held_port.delete();
   endfunction
 
-  function automatic void forward(int engine, int port, tree_packet packet, int cycles);
+  function automatic void forward(int engine, int port, tree_packet packet, int cycles,
+                                  input tree_link link = null, input int way = 0);
+    if (link != null) begin
+      if (!link.enter(way, packet)) begin
+        lose(link, way, packet);
+        return;
+      end
+      cycles = link.delay(way, cycles, link_delay);
+    end
     fork
       begin
         repeat (cycles) @(posedge clk_if.clk);
-        if (groups[engine] != null && packet.epoch() != groups[engine].epoch) begin
-          cover_events.sample(TREE_COVER_EPOCH_IN_FLIGHT);
-          stale_delivered++;
+        if (link != null && link.failed(way)) begin
+          lose(link, way, packet);
+        end else begin
+          if (groups[engine] != null && packet.epoch() != groups[engine].epoch) begin
+            cover_events.sample(TREE_COVER_EPOCH_IN_FLIGHT);
+            stale_delivered++;
+          end
+          if (link != null && way == 0) deliver_up(engine, port, link, packet);
+          drivers[engine][port].push(packet);
         end
-        drivers[engine][port].push(packet);
       end
     join_none
+  endfunction
+
+  function void lose(tree_link link, int way, tree_packet packet);
+    link.lose(way, packet);
+    if (trace)
+      $display(
+          "[%0d] %s link of engine %0d loses on its way %s %s",
+          cycle,
+          link.second ? "second" : "first",
+          link.child,
+          way == 0 ? "up" : "down",
+          packet.describe()
+      );
+  endfunction
+
+  // A partial that reaches the parent moves the port bit of its child's port
+  // unless its generation is exactly one behind the stored one
+  function void deliver_up(int engine, int port, tree_link link, tree_packet packet);
+    tree_group group = groups[engine];
+    int first_port = link.second ? group.alt_of(port) : port;
+    int generation = packet.link_gen();
+    int chunk = packet.chunk();
+    if (packet.opcode() != `KAY_OP_CONTRIB || packet.errored() || packet.epoch() != group.epoch)
+      return;
+    delivered[link.child][chunk]++;
+    if (first_port < 0 || !group.alt_en[first_port]) return;
+    if (2'(port_gen[engine][first_port] - generation) == 2'd1) return;
+    port_bit[engine][first_port] = link.second;
+    port_gen[engine][first_port] = generation;
+  endfunction
+
+  // LOAD of an engine's group clears its link state
+  function void loaded(int engine);
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      port_bit[engine][port] = 0;
+      port_gen[engine][port] = 0;
+    end
+    link_changes[engine] = 0;
+    delivered[engine].delete();
   endfunction
 
   function void route(int engine, int port, tree_packet packet);
@@ -484,7 +661,7 @@ class tree_env;
       to_port = port_of(parent_engine[engine], group.uplink_rank);
       if (second) to_port = groups[parent_engine[engine]].alt_port[to_port];
       if (!apply_rules(engine, packet, extra, parent_engine[engine], to_port)) return;
-      forward(parent_engine[engine], to_port, packet, link_delay + extra);
+      forward(parent_engine[engine], to_port, packet, link_delay + extra, links[engine][second], 0);
       return;
     end
 
@@ -511,13 +688,20 @@ class tree_env;
              ));
       if (packet.opcode() == `KAY_OP_NACK_BUSY || packet.opcode() == `KAY_OP_NACK_ABORT)
         nacks_down[child]++;
+      if (packet.held() && !delivered[child].exists(packet.chunk()))
+        fail($sformatf(
+             "engine %0d: abort with the held flag to engine %0d, which never delivered a partial of the chunk, %s",
+             engine,
+             child,
+             packet.describe()
+             ));
       sample_down(group.role, child, packet);
       if (packet.opcode() == `KAY_OP_RESULT) begin
         results_down[child]++;
         if (!packet.errored()) check_result(engine, packet);
       end
       if (!apply_rules(engine, packet, extra, child, to_port)) return;
-      forward(child, to_port, packet, link_delay + extra);
+      forward(child, to_port, packet, link_delay + extra, links[child][second], 1);
       return;
     end
 
@@ -531,9 +715,44 @@ class tree_env;
   endfunction
 
   // Operator and exact flag of the group in every packet an engine sends,
-  // and its output format in results and partials (zero in the others)
+  // and its output format in results and partials (zero in the others).
+  // The held flag is set only in abort NACKs to child engines, and the link
+  // generation is zero except in partials. A group's uplink and generation
+  // change together, so the generation's low bit names the link a partial
+  // leaves on.
   function void check_header(int engine, int port, tree_group group, tree_packet packet);
     int out_fmt = packet.opcode() inside {`KAY_OP_CONTRIB, `KAY_OP_RESULT} ? group.out_fmt : 0;
+    bit up = group.role != `KAY_ROLE_ROOT && (port == group.parent_port || port == group.parent2_port);
+    bit to_child = !up && packet.rank() < 64 && child_engine[engine][packet.rank()] >= 0;
+    bit partial = up && packet.opcode() == `KAY_OP_CONTRIB;
+    if (packet.beats[0][127:83] != 0)
+      fail($sformatf(
+           "engine %0d port %0d: reserved header bits %0h, %s",
+           engine,
+           port,
+           packet.beats[0][127:83],
+           packet.describe()
+           ));
+    if (packet.held() && !(to_child && packet.opcode() == `KAY_OP_NACK_ABORT))
+      fail($sformatf("engine %0d port %0d: held flag set, %s", engine, port, packet.describe()));
+    if (partial && group.parent2_en) begin
+      if (packet.link_gen() % 2 != (port == group.parent2_port))
+        fail($sformatf(
+             "engine %0d: partial on the %s link with generation %0d, %s",
+             engine,
+             port == group.parent2_port ? "second" : "first",
+             packet.link_gen(),
+             packet.describe()
+             ));
+      last_gen[engine] = packet.link_gen();
+    end else if (packet.link_gen() != 0)
+      fail($sformatf(
+           "engine %0d port %0d: link generation %0d, %s",
+           engine,
+           port,
+           packet.link_gen(),
+           packet.describe()
+           ));
     if (packet.reduce() != group.reduce_code() || packet.out_fmt() != out_fmt)
       fail($sformatf(
            "engine %0d port %0d: reduce %0d out_fmt %0d, expected %0d and %0d, %s",

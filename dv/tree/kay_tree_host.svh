@@ -231,6 +231,7 @@ class tree_host;
     if (links_written) write(`KAY_REG_ALT_PORTS, group.alt_ports());
     write(`KAY_REG_INT_ENABLE, links_written ? 32'h7F : 32'h3F);
     command(`KAY_CMD_LOAD, group.gid, status);
+    if (!status[1]) env.loaded(engine);
     if (status[1] || !status[2])
       env.fail($sformatf(
                "engine %0d: LOAD of group %0d ended with CMD_STATUS %0h", engine, group.gid, status

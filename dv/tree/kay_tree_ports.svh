@@ -43,6 +43,12 @@ class tree_packet;
   function int out_fmt();
     return beats[0][77:75];
   endfunction
+  function bit held();
+    return beats[0][`KAY_HDR_HELD];
+  endfunction
+  function int link_gen();
+    return beats[0][`KAY_HDR_LINK_GEN];
+  endfunction
   function bit errored();
     foreach (users[index]) if (users[index]) return 1;
     return 0;
@@ -61,7 +67,7 @@ class tree_packet;
 
   function string describe();
     return $sformatf(
-        "op %0d fmt %0d group %0d chunk %0d rank %0d count %0d flags %0h epoch %0d reduce %0d out_fmt %0d, %0d beats%s",
+        "op %0d fmt %0d group %0d chunk %0d rank %0d count %0d flags %0h epoch %0d reduce %0d out_fmt %0d%s, %0d beats%s",
         opcode(),
         format(),
         group(),
@@ -72,6 +78,9 @@ class tree_packet;
         epoch(),
         reduce(),
         out_fmt(),
+        held() || link_gen() != 0 ? $sformatf(
+            " held %0d link_gen %0d", held(), link_gen()
+        ) : "",
         beats.size(),
         errored() ? ", tuser" : ""
     );
