@@ -202,13 +202,14 @@ class kay_test_link_refusals extends kay_test_links;
     rule = ctx.refusal(env.ports);
     gid = next_group++;
     cases++;
-    if (rule != designed) env.fail($sformatf("%s: the model gives rule %s, the case was built for %s", what, rule.name(),
-                                              designed.name()));
+    if (rule != designed)
+      env.fail($sformatf("%s: the model gives rule %s, the case was built for %s", what, rule.name(), designed.name()));
     load_links(ctx, gid, status);
     if (rule != LINKS_TAKEN) begin
       expect_refusal(status, $sformatf("LOAD of %s", what));
       env.host.group_state(gid, state, generation);
-      if (state != STATUS_FREE) env.fail($sformatf("group %0d in state %0d after a refused LOAD of %s", gid, state, what));
+      if (state != STATUS_FREE)
+        env.fail($sformatf("group %0d in state %0d after a refused LOAD of %s", gid, state, what));
       return;
     end
     expect_taken(status, $sformatf("LOAD of %s", what));

@@ -149,6 +149,8 @@ module tb_tree;
   // Test
   // --------------------------------------------------------------------------
 
+`include "kay_tree_tests_links.svh"
+
   initial begin
     tree_env env;
     string   name;
@@ -160,7 +162,8 @@ module tb_tree;
     // Interface handles are set by the port blocks at time zero
     @(negedge clk);
     env = new(ENGINES, PORTS, LANES, SLOTS, MAX_MEMBERS, folder);
-    kay_tree_run(name, env);
+    if (tree_links_named(name)) tree_links_run(name, env);
+    else kay_tree_run(name, env);
     $finish;
   end
 

@@ -1,0 +1,498 @@
+// ============================================================================
+// kay_tree_tests_links.svh
+// Directed second-tree cases on one engine
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Packets leaving engine 0
+// ----------------------------------------------------------------------------
+// The watch keeps the header beat, port and cycle of every packet that leaves
+// engine 0, sampled on the egress handshake as the sinks sample it.
+
+class links_seen;
+  longint     at;
+  int         port;
+  tree_packet packet;
+endclass
+
+class links_watch;
+  tree_env   env;
+  links_seen seen[$];
+
+  function new(tree_env env);
+    this.env = env;
+  endfunction
+
+  task start();
+    for (int port = 0; port < env.ports; port++) begin
+      automatic int index = port;
+      fork
+        watch(index);
+      join_none
+    end
+  endtask
+
+  task watch(int port);
+    virtual kay_axis_if vif = egress_ports[0][port];
+    tree_packet packet;
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        packet = null;
+      end else if (vif.tvalid && vif.tready) begin
+        if (packet == null) begin
+          packet = new();
+          packet.beats.push_back(vif.tdata);
+          packet.keeps.push_back(vif.tkeep);
+          packet.users.push_back(1'b0);
+        end
+        if (vif.tuser) packet.users[0] = 1'b1;
+        if (vif.tlast) begin
+          links_seen entry = new();
+          entry.at = cycle;
+          entry.port = port;
+          entry.packet = packet;
+          seen.push_back(entry);
+          packet = null;
+        end
+      end
+    end
+  endtask
+
+  // Packets of an opcode, for one chunk and port where these are not -1
+  function int count(int opcode, int chunk = -1, int port = -1, int rank = -1);
+    int total = 0;
+    foreach (seen[index])
+      if (seen[index].packet.opcode() == opcode && (chunk < 0 || seen[index].packet.chunk() == chunk) &&
+          (port < 0 || seen[index].port == port) && (rank < 0 || seen[index].packet.rank() == rank))
+        total++;
+    return total;
+  endfunction
+
+  // The packet of that kind at the given place in order, from 0, or null
+  function links_seen nth(int opcode, int chunk, int place, int port = -1, int rank = -1);
+    int found = 0;
+    foreach (seen[index])
+      if (seen[index].packet.opcode() == opcode && (chunk < 0 || seen[index].packet.chunk() == chunk) &&
+          (port < 0 || seen[index].port == port) && (rank < 0 || seen[index].packet.rank() == rank)) begin
+        if (found == place) return seen[index];
+        found++;
+      end
+    return null;
+  endfunction
+
+  // Packets of an opcode after a cycle
+  function int count_after(int opcode, longint after, int port = -1);
+    int total = 0;
+    foreach (seen[index])
+      if (seen[index].packet.opcode() == opcode && seen[index].at > after && (port < 0 || seen[index].port == port))
+        total++;
+    return total;
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
+// Shared steps
+// ----------------------------------------------------------------------------
+
+task automatic links_wait_count(tree_env env, links_watch watch, int opcode, int chunk, int port, int target,
+                                int cycles, string what);
+  longint start = cycle;
+  while (watch.count(opcode, chunk, port) < target) begin
+    if (cycle - start > cycles) begin
+      env.fail($sformatf("%s did not happen within %0d cycles", what, cycles));
+      return;
+    end
+    @(posedge env.clk_if.clk);
+  end
+endtask
+
+task automatic links_expect_state(tree_env env, int engine, bit [31:0] link, int toggles, string what);
+  bit [31:0] value;
+  int count;
+  env.hosts[engine].group_link(env.groups[engine].gid, value);
+  if (value != link)
+    env.fail($sformatf("engine %0d %s: GROUP_LINK %08h, expected %08h", engine, what, value, link));
+  env.hosts[engine].group_toggles(env.groups[engine].gid, count);
+  if (count != toggles)
+    env.fail($sformatf("engine %0d %s: GROUP_TOGGLES %0d, expected %0d", engine, what, count, toggles));
+endtask
+
+// GROUP_LINK of a leaf: [0] current uplink, [3:2] generation
+function automatic bit [31:0] links_uplink(bit current, int generation);
+  return {28'd0, 2'(generation), 1'b0, current};
+endfunction
+
+task automatic links_expect_interrupt(tree_env env, bit expected, string what);
+  bit [31:0] value;
+  env.hosts[0].interrupts(value);
+  if (value[`KAY_INT_LINK_TOGGLE] != expected)
+    env.fail($sformatf("%s: link_toggle cause %0d, expected %0d", what, value[`KAY_INT_LINK_TOGGLE], expected));
+endtask
+
+task automatic links_expect_no_errors(tree_env env, int engine);
+  tree_group_counter(env, engine, `KAY_GCNT_TREE_ERROR, 0, 0, "tree_error");
+  tree_group_counter(env, engine, `KAY_GCNT_ABORTED, 0, 0, "aborted");
+  tree_group_record(env, engine, 3, 0, "tree_error");
+endtask
+
+// ----------------------------------------------------------------------------
+// One leaf under the test as its parent
+// ----------------------------------------------------------------------------
+// The leaf's members sit on port 0, its second parent port is 2 and its
+// parent port 3. The parent model only records what reaches it, and the test
+// answers on the port it chooses.
+
+function automatic void links_leaf(tree_env env, int epoch);
+  env.build_single(epoch);
+  if (!env.second_links || env.ports != 4) begin
+    env.fail("the leaf cases need the generator's second links and four ports");
+    env.finish();
+  end
+  env.groups[0].retries = 2;
+  env.groups[0].ptimeout = 1500;
+  env.groups[0].quota = 4;
+  env.parent.test_answers = 1;
+endfunction
+
+task automatic links_start(tree_env env, links_watch watch);
+  env.start();
+  watch.start();
+  env.load_all();
+endtask
+
+task automatic links_command(tree_env env, bit uplink);
+  bit [31:0] status;
+  env.hosts[0].link(env.groups[0].gid, uplink, status);
+  if (status[1] || !status[2]) env.fail($sformatf("LINK to uplink %0d ended with CMD_STATUS %08h", uplink, status));
+endtask
+
+function automatic int links_up_port(tree_env env, bit second);
+  return second ? env.groups[0].parent2_port : env.groups[0].parent_port;
+endfunction
+
+// Answer from the parent, pushed into the chosen parent port at once
+function automatic void links_answer(tree_env env, int opcode, int chunk, bit second, bit held = 0);
+  tree_packet packet = env.parent.reply(opcode, chunk, 0);
+  packet.beats[0][`KAY_HDR_HELD] = held;
+  env.drivers[0][links_up_port(env, second)].push(packet);
+endfunction
+
+function automatic void links_answer_later(tree_env env, int opcode, int chunk, bit second, bit held, int after);
+  fork
+    begin
+      repeat (after) @(posedge env.clk_if.clk);
+      links_answer(env, opcode, chunk, second, held);
+    end
+  join_none
+endfunction
+
+function automatic void links_send_chunk(tree_env env, int chunk);
+  env.member_at[0][0].send(chunk);
+  env.member_at[0][1].send(chunk);
+endfunction
+
+// The partial of a chunk at a place in order left on the given link with the
+// given generation
+function automatic links_seen links_expect_partial(tree_env env, links_watch watch, int chunk, int place, bit second,
+                                                   int generation, string what);
+  links_seen entry = watch.nth(`KAY_OP_CONTRIB, chunk, place);
+  if (entry == null) begin
+    env.fail($sformatf("%s: no partial %0d of chunk %0d", what, place, chunk));
+    return null;
+  end
+  if (entry.port != links_up_port(env, second) || entry.packet.link_gen() != generation)
+    env.fail($sformatf("%s: partial %0d of chunk %0d on port %0d with generation %0d, expected port %0d and %0d",
+                       what, place, chunk, entry.port, entry.packet.link_gen(), links_up_port(env, second),
+                       generation));
+  return entry;
+endfunction
+
+task automatic links_wait_done(tree_env env, int chunk, int cycles);
+  longint start = cycle;
+  while (!(env.member_at[0][0].done[chunk] && env.member_at[0][1].done[chunk])) begin
+    if (cycle - start > cycles) begin
+      env.fail($sformatf("chunk %0d not done at both members within %0d cycles", chunk, cycles));
+      return;
+    end
+    @(posedge env.clk_if.clk);
+  end
+endtask
+
+// The counters of toggles that left each parent port
+task automatic links_expect_left(tree_env env, int first, int second);
+  env.expect_counter2(0, links_up_port(env, 0), `KAY_CNT2_UPLINK_LEFT, first, first, "uplink_left");
+  env.expect_counter2(0, links_up_port(env, 1), `KAY_CNT2_UPLINK_LEFT, second, second, "uplink_left");
+endtask
+
+// Two slots time out together: chunk 0's last member on port 0 and chunk 1's
+// on port 1 arrive in one cycle, and the parent stays silent
+task automatic links_test_timeout_pair(tree_env env);
+  links_watch watch = new(env);
+  links_seen first;
+  links_seen resend;
+  links_leaf(env, 40);
+  env.groups[0].port_mask[0][1] = 1'b0;
+  env.groups[0].port_mask[1][1] = 1'b1;
+  env.member_at[0][1].port = 1;
+  links_start(env, watch);
+
+  env.member_at[0][1].send(0);
+  env.member_at[0][0].send(1);
+  tree_wait(env, 100);
+  env.member_at[0][0].send(0);
+  env.member_at[0][1].send(1);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, -1, -1, 2, 2000, "the first partials");
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, -1, -1, 4, 2500, "the resends after the parent timeouts");
+  tree_wait(env, 100);
+  for (int chunk = 0; chunk < 2; chunk++) begin
+    first = links_expect_partial(env, watch, chunk, 0, 0, 0, "first send");
+    resend = links_expect_partial(env, watch, chunk, 1, 1, 1, "resend after the parent timeout");
+    if (first != null && resend != null && resend.at - first.at < env.groups[0].ptimeout)
+      env.fail($sformatf("chunk %0d resent %0d cycles after its first send", chunk, resend.at - first.at));
+  end
+  if (watch.count(`KAY_OP_CONTRIB) != 4) env.fail($sformatf("%0d partials, expected 4", watch.count(`KAY_OP_CONTRIB)));
+
+  for (int chunk = 0; chunk < 2; chunk++) links_answer(env, `KAY_OP_RESULT, chunk, 1);
+  for (int chunk = 0; chunk < 2; chunk++) links_wait_done(env, chunk, 2000);
+  tree_wait(env, 200);
+  links_expect_state(env, 0, links_uplink(1, 1), 1, "after two timeouts");
+  links_expect_left(env, 1, 0);
+  links_expect_interrupt(env, 1, "after two timeouts");
+  if (env.parent.link_acks[0] != 0 || env.parent.link_acks[1] != 2)
+    env.fail($sformatf("acknowledgements %0d on the first link and %0d on the second, expected 0 and 2",
+                       env.parent.link_acks[0], env.parent.link_acks[1]));
+  links_expect_no_errors(env, 0);
+endtask
+
+// A parent timeout and an abort with the held flag clear meet: in each round
+// the abort of one chunk reaches the engine near the parent timeout of the
+// other, and the group toggles once
+task automatic links_test_abort_timeout(tree_env env);
+  links_watch watch = new(env);
+  int offsets[3] = '{-24, 0, 24};
+  bit current = 0;
+  links_leaf(env, 41);
+  links_start(env, watch);
+  for (int round = 0; round < 3; round++) begin
+    int quiet = 2 * round;
+    int aborted = 2 * round + 1;
+    links_seen first;
+    links_seen other;
+    longint toggled;
+    links_send_chunk(env, quiet);
+    tree_wait(env, 30);
+    links_send_chunk(env, aborted);
+    links_wait_count(env, watch, `KAY_OP_CONTRIB, aborted, -1, 1, 2000, "the first partial of the aborted chunk");
+    first = links_expect_partial(env, watch, quiet, 0, current, round, "first send");
+    other = links_expect_partial(env, watch, aborted, 0, current, round, "first send");
+    if (first == null || other == null) return;
+
+    // The abort reaches the ingress offset cycles before the parent timeout
+    while (cycle < first.at + env.groups[0].ptimeout + offsets[round] - 12) @(posedge env.clk_if.clk);
+    links_answer(env, `KAY_OP_NACK_ABORT, aborted, current);
+    links_wait_count(env, watch, `KAY_OP_CONTRIB, quiet, -1, 2, 2000, "the resend of the silent chunk");
+    links_wait_count(env, watch, `KAY_OP_CONTRIB, aborted, -1, 2, 2000, "the resend of the aborted chunk");
+    toggled = cycle;
+    current = !current;
+    tree_wait(env, 100);
+    for (int place = 1; place < watch.count(`KAY_OP_CONTRIB, quiet); place++)
+      void'(links_expect_partial(env, watch, quiet, place, current, round + 1, "resend"));
+    for (int place = 1; place < watch.count(`KAY_OP_CONTRIB, aborted); place++)
+      void'(links_expect_partial(env, watch, aborted, place, current, round + 1, "resend"));
+    links_answer(env, `KAY_OP_RESULT, quiet, current);
+    links_answer(env, `KAY_OP_RESULT, aborted, current);
+    links_wait_done(env, quiet, 2000);
+    links_wait_done(env, aborted, 2000);
+    links_expect_state(env, 0, links_uplink(current, round + 1), round + 1,
+                       $sformatf("after round %0d, abort %0d cycles from the timeout", round, offsets[round]));
+
+    // No partial moves until the hold-off has passed
+    while (cycle < toggled + env.groups[0].ptimeout + 200) @(posedge env.clk_if.clk);
+    if (watch.count_after(`KAY_OP_CONTRIB, toggled + 100) != 0)
+      env.fail($sformatf("round %0d: partials sent after both chunks were done", round));
+  end
+  links_expect_left(env, 2, 1);
+  links_expect_no_errors(env, 0);
+endtask
+
+// Busy NACKs beyond the retry limit neither toggle nor count
+task automatic links_test_busy(tree_env env);
+  links_watch watch = new(env);
+  links_leaf(env, 42);
+  links_start(env, watch);
+  links_send_chunk(env, 0);
+  for (int busy = 0; busy < 5; busy++) begin
+    links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, busy + 1, 2000, $sformatf("partial %0d", busy));
+    links_answer_later(env, `KAY_OP_NACK_BUSY, 0, busy % 2, 0, 30);
+  end
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 6, 2000, "the partial after five busy NACKs");
+  links_answer(env, `KAY_OP_RESULT, 0, 0);
+  links_wait_done(env, 0, 2000);
+  for (int place = 0; place < 6; place++) void'(links_expect_partial(env, watch, 0, place, 0, 0, "busy resend"));
+  tree_wait(env, 200);
+  links_expect_state(env, 0, links_uplink(0, 0), 0, "after busy NACKs");
+  links_expect_left(env, 0, 0);
+  links_expect_interrupt(env, 0, "after busy NACKs");
+  links_expect_no_errors(env, 0);
+endtask
+
+// Aborts with the held flag set beyond the retry limit neither toggle nor
+// count; an abort with the flag clear then toggles
+task automatic links_test_abort_held(tree_env env);
+  links_watch watch = new(env);
+  links_leaf(env, 43);
+  links_start(env, watch);
+  links_send_chunk(env, 0);
+  for (int abort = 0; abort < 5; abort++) begin
+    links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, abort + 1, 2000, $sformatf("partial %0d", abort));
+    links_answer_later(env, `KAY_OP_NACK_ABORT, 0, abort % 2, 1, 30);
+  end
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 6, 2000, "the partial after five held aborts");
+  links_answer(env, `KAY_OP_RESULT, 0, 0);
+  links_wait_done(env, 0, 2000);
+  for (int place = 0; place < 6; place++) void'(links_expect_partial(env, watch, 0, place, 0, 0, "held resend"));
+  tree_wait(env, 200);
+  links_expect_state(env, 0, links_uplink(0, 0), 0, "after held aborts");
+  links_expect_no_errors(env, 0);
+
+  links_send_chunk(env, 1);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 1, -1, 1, 2000, "the partial of chunk 1");
+  links_answer_later(env, `KAY_OP_NACK_ABORT, 1, 0, 0, 30);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 1, -1, 2, 2000, "the resend after an abort");
+  void'(links_expect_partial(env, watch, 1, 1, 1, 1, "resend after an abort with the held flag clear"));
+  links_answer(env, `KAY_OP_RESULT, 1, 1);
+  links_wait_done(env, 1, 2000);
+  tree_wait(env, 200);
+  links_expect_state(env, 0, links_uplink(1, 1), 1, "after an abort with the held flag clear");
+  links_expect_left(env, 1, 0);
+  links_expect_interrupt(env, 1, "after an abort with the held flag clear");
+endtask
+
+// Chunks 0 and 1 wait on the first link. The abort of chunk 0 toggles the
+// group, and the scanner resends chunk 1 on the second link. The parent's
+// abort of chunk 1, sent before that resend arrived, finds the slot's last
+// send on the current link inside the hold-off and must not toggle back.
+task automatic links_test_holdoff(tree_env env);
+  links_watch watch = new(env);
+  links_seen moved;
+  int hold = 0;
+  links_leaf(env, 44);
+  links_start(env, watch);
+  hold = env.groups[0].ptimeout;
+  links_send_chunk(env, 0);
+  links_send_chunk(env, 1);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, -1, -1, 2, 2000, "the first partials");
+  links_answer_later(env, `KAY_OP_NACK_ABORT, 0, 0, 0, 30);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 2, 2000, "the resend of chunk 0");
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 1, -1, 2, 200, "the scanner's resend of chunk 1");
+  moved = links_expect_partial(env, watch, 0, 1, 1, 1, "resend after the abort");
+  void'(links_expect_partial(env, watch, 1, 1, 1, 1, "scanner resend"));
+  if (moved == null) return;
+
+  // The crossing abort of chunk 1, on the old link
+  links_answer(env, `KAY_OP_NACK_ABORT, 1, 0);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 1, -1, 3, 200, "the resend after the crossing abort");
+  void'(links_expect_partial(env, watch, 1, 2, 1, 1, "resend after the crossing abort"));
+
+  // An abort of chunk 0 late in the hold-off
+  while (cycle < moved.at + hold - 300) @(posedge env.clk_if.clk);
+  links_answer(env, `KAY_OP_NACK_ABORT, 0, 1);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 3, 200, "the resend after an abort in the hold-off");
+  void'(links_expect_partial(env, watch, 0, 2, 1, 1, "resend after an abort in the hold-off"));
+  links_answer(env, `KAY_OP_RESULT, 1, 1);
+  links_wait_done(env, 1, 2000);
+  links_expect_state(env, 0, links_uplink(1, 1), 1, "inside the hold-off");
+
+  // Past the hold-off the next abort toggles back
+  while (cycle < moved.at + hold + 100) @(posedge env.clk_if.clk);
+  if (watch.count(`KAY_OP_CONTRIB, 0) != 3)
+    env.fail($sformatf("%0d partials of chunk 0 before the abort after the hold-off, expected 3",
+                       watch.count(`KAY_OP_CONTRIB, 0)));
+  links_answer(env, `KAY_OP_NACK_ABORT, 0, 1);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 4, 200, "the resend after the hold-off");
+  void'(links_expect_partial(env, watch, 0, 3, 0, 2, "resend after an abort past the hold-off"));
+  links_answer(env, `KAY_OP_RESULT, 0, 0);
+  links_wait_done(env, 0, 2000);
+  tree_wait(env, 200);
+  links_expect_state(env, 0, links_uplink(0, 2), 2, "after the hold-off");
+  links_expect_left(env, 1, 1);
+  links_expect_no_errors(env, 0);
+endtask
+
+// Busy NACKs and held aborts, never a result: the slot ends locally at
+// (retries + 1) parent timeouts after its first send, not at the retry limit
+task automatic links_test_time_bound(tree_env env);
+  links_watch watch = new(env);
+  links_seen first;
+  links_seen aborted;
+  longint bound;
+  int answered = 0;
+  int earlier;
+  longint start;
+  links_leaf(env, 45);
+  links_start(env, watch);
+  bound = (env.groups[0].retries + 1) * env.groups[0].ptimeout;
+  links_send_chunk(env, 0);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 1, 2000, "the first partial");
+  start = cycle;
+  first = watch.nth(`KAY_OP_CONTRIB, 0, 0);
+
+  // Answers stop short of the bound, so that none meets the new attempt
+  while (watch.count(`KAY_OP_NACK_ABORT, 0) == 0 && cycle - start < bound + 2000) begin
+    if (watch.count(`KAY_OP_CONTRIB, 0) > answered && cycle - first.at < bound - 150) begin
+      links_answer_later(env, answered % 2 ? `KAY_OP_NACK_ABORT : `KAY_OP_NACK_BUSY, 0, 0, answered % 2, 30);
+      answered++;
+    end
+    @(posedge env.clk_if.clk);
+  end
+  aborted = watch.nth(`KAY_OP_NACK_ABORT, 0, 0);
+  if (aborted == null) begin
+    env.fail($sformatf("no local abort within %0d cycles of the first partial", bound + 2000));
+    return;
+  end
+  $display("time bound: %0d partials, local abort %0d cycles after the first, bound %0d", answered,
+           aborted.at - first.at, bound);
+  if (aborted.at - first.at < bound - 50 || aborted.at - first.at > bound + 200)
+    env.fail($sformatf("local abort %0d cycles after the first partial, expected %0d", aborted.at - first.at, bound));
+  if (answered <= env.groups[0].retries + 1)
+    env.fail($sformatf("%0d partials before the local abort, no more than the retry limit", answered));
+  earlier = watch.count(`KAY_OP_CONTRIB, 0) - watch.count_after(`KAY_OP_CONTRIB, aborted.at);
+  for (int place = 0; place < earlier; place++) void'(links_expect_partial(env, watch, 0, place, 0, 0, "resend"));
+
+  // The members' resends start a new attempt
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, earlier + 1, 3000, "the partial of the new attempt");
+  links_answer_later(env, `KAY_OP_RESULT, 0, 0, 0, 30);
+  links_wait_done(env, 0, 3000);
+  tree_wait(env, 200);
+  links_expect_state(env, 0, links_uplink(0, 0), 0, "after the time bound");
+  tree_group_counter(env, 0, `KAY_GCNT_TREE_ERROR, 1, 1, "tree_error");
+  tree_group_counter(env, 0, `KAY_GCNT_ABORTED, 1, 1, "aborted");
+  tree_group_record(env, 0, 3, 1, "tree_error");
+endtask
+
+// ----------------------------------------------------------------------------
+// Dispatch
+// ----------------------------------------------------------------------------
+
+function automatic bit tree_links_named(string name);
+  case (name)
+    "child_link_timeout_pair", "child_link_abort_timeout", "child_link_busy", "child_link_abort_held",
+    "child_link_holdoff", "child_link_time_bound":
+    return 1;
+    default: return 0;
+  endcase
+endfunction
+
+task automatic tree_links_run(string name, tree_env env);
+  case (name)
+    "child_link_timeout_pair": links_test_timeout_pair(env);
+    "child_link_abort_timeout": links_test_abort_timeout(env);
+    "child_link_busy": links_test_busy(env);
+    "child_link_abort_held": links_test_abort_held(env);
+    "child_link_holdoff": links_test_holdoff(env);
+    "child_link_time_bound": links_test_time_bound(env);
+    default: env.fail($sformatf("no test named %s", name));
+  endcase
+  env.finish();
+endtask
