@@ -471,6 +471,138 @@ task automatic links_test_time_bound(tree_env env);
   tree_group_record(env, 0, 3, 1, "tree_error");
 endtask
 
+// A result on the link that is not current is taken, and its
+// acknowledgement leaves on the current uplink
+task automatic links_test_result_other(tree_env env);
+  links_watch watch = new(env);
+  links_leaf(env, 46);
+  links_start(env, watch);
+  links_send_chunk(env, 0);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 1, 2000, "the partial of chunk 0");
+  links_answer_later(env, `KAY_OP_RESULT, 0, 1, 0, 30);
+  links_wait_done(env, 0, 2000);
+  links_wait_count(env, watch, `KAY_OP_ACK, 0, -1, 1, 200, "the acknowledgement of chunk 0");
+
+  links_command(env, 1);
+  links_send_chunk(env, 1);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 1, -1, 1, 2000, "the partial of chunk 1");
+  void'(links_expect_partial(env, watch, 1, 0, 1, 1, "first send after LINK"));
+  links_answer_later(env, `KAY_OP_RESULT, 1, 0, 0, 30);
+  links_wait_done(env, 1, 2000);
+  links_wait_count(env, watch, `KAY_OP_ACK, 1, -1, 1, 200, "the acknowledgement of chunk 1");
+  tree_wait(env, 200);
+
+  if (watch.count(`KAY_OP_ACK, 0, links_up_port(env, 0)) != 1 || watch.count(`KAY_OP_ACK, 0) != 1)
+    env.fail($sformatf("chunk 0: %0d acknowledgements, %0d on the first link; expected one, there",
+                       watch.count(`KAY_OP_ACK, 0), watch.count(`KAY_OP_ACK, 0, links_up_port(env, 0))));
+  if (watch.count(`KAY_OP_ACK, 1, links_up_port(env, 1)) != 1 || watch.count(`KAY_OP_ACK, 1) != 1)
+    env.fail($sformatf("chunk 1: %0d acknowledgements, %0d on the second link; expected one, there",
+                       watch.count(`KAY_OP_ACK, 1), watch.count(`KAY_OP_ACK, 1, links_up_port(env, 1))));
+  env.expect_counter2(0, links_up_port(env, 0), `KAY_CNT2_ACK_SENT, 1, 1, "ack_sent");
+  env.expect_counter2(0, links_up_port(env, 1), `KAY_CNT2_ACK_SENT, 1, 1, "ack_sent");
+  links_expect_state(env, 0, links_uplink(1, 1), 0, "after results on the other link");
+  links_expect_no_errors(env, 0);
+endtask
+
+// A result sent again for a completed chunk is acknowledged on both parent
+// ports, whichever port it came in on
+task automatic links_test_reack(tree_env env);
+  links_watch watch = new(env);
+  links_leaf(env, 47);
+  links_start(env, watch);
+  links_send_chunk(env, 0);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 1, 2000, "the partial of chunk 0");
+  links_answer_later(env, `KAY_OP_RESULT, 0, 0, 0, 30);
+  links_wait_done(env, 0, 2000);
+  links_wait_count(env, watch, `KAY_OP_ACK, 0, -1, 1, 200, "the acknowledgement");
+  tree_wait(env, 100);
+
+  links_answer(env, `KAY_OP_RESULT, 0, 0);
+  links_wait_count(env, watch, `KAY_OP_ACK, 0, -1, 3, 300, "the acknowledgements of a result on the first link");
+  tree_wait(env, 100);
+  links_answer(env, `KAY_OP_RESULT, 0, 1);
+  links_wait_count(env, watch, `KAY_OP_ACK, 0, -1, 5, 300, "the acknowledgements of a result on the second link");
+  tree_wait(env, 200);
+
+  if (watch.count(`KAY_OP_ACK, 0, links_up_port(env, 0)) != 3 ||
+      watch.count(`KAY_OP_ACK, 0, links_up_port(env, 1)) != 2)
+    env.fail($sformatf("%0d acknowledgements on the first link and %0d on the second, expected 3 and 2",
+                       watch.count(`KAY_OP_ACK, 0, links_up_port(env, 0)),
+                       watch.count(`KAY_OP_ACK, 0, links_up_port(env, 1))));
+  env.expect_counter(0, links_up_port(env, 0), `KAY_RSN_LATE, 1, 1, "late");
+  env.expect_counter(0, links_up_port(env, 1), `KAY_RSN_LATE, 1, 1, "late");
+  foreach (env.members[index])
+    if (env.members[index].results[0] != 1)
+      env.fail($sformatf("rank %0d: %0d results of chunk 0", env.members[index].rank, env.members[index].results[0]));
+  links_expect_state(env, 0, links_uplink(0, 0), 0, "after results sent again");
+  links_expect_no_errors(env, 0);
+endtask
+
+// The link generation in partials: 0 after LOAD, one more at each toggle
+// and each LINK that changes the uplink, modulo 4. A LINK moves a waiting
+// slot to the new uplink at once.
+task automatic links_test_generation(tree_env env);
+  links_watch watch = new(env);
+  links_leaf(env, 48);
+  links_start(env, watch);
+  links_send_chunk(env, 0);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 1, 2000, "the partial of chunk 0");
+  void'(links_expect_partial(env, watch, 0, 0, 0, 0, "after LOAD"));
+  links_answer_later(env, `KAY_OP_RESULT, 0, 0, 0, 30);
+  links_wait_done(env, 0, 2000);
+
+  // LINK, then a parent timeout
+  links_command(env, 1);
+  links_expect_state(env, 0, links_uplink(1, 1), 0, "after LINK to the second uplink");
+  links_send_chunk(env, 1);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 1, -1, 2, 2500, "the resend of chunk 1 after its parent timeout");
+  void'(links_expect_partial(env, watch, 1, 0, 1, 1, "after LINK"));
+  void'(links_expect_partial(env, watch, 1, 1, 0, 2, "after a toggle"));
+  links_answer_later(env, `KAY_OP_RESULT, 1, 0, 0, 30);
+  links_wait_done(env, 1, 2000);
+
+  // LINK, then a busy NACK keeps the generation
+  links_command(env, 1);
+  links_send_chunk(env, 2);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 2, -1, 1, 2000, "the partial of chunk 2");
+  links_answer_later(env, `KAY_OP_NACK_BUSY, 2, 1, 0, 30);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 2, -1, 2, 2000, "the resend of chunk 2 after a busy NACK");
+  void'(links_expect_partial(env, watch, 2, 0, 1, 3, "after the second LINK"));
+  void'(links_expect_partial(env, watch, 2, 1, 1, 3, "busy resend"));
+  links_answer_later(env, `KAY_OP_RESULT, 2, 1, 0, 30);
+  links_wait_done(env, 2, 2000);
+
+  // The generation wraps, and a LINK to the current uplink changes nothing
+  links_command(env, 0);
+  links_command(env, 0);
+  links_expect_state(env, 0, links_uplink(0, 0), 1, "after the generation wrapped");
+  links_send_chunk(env, 3);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 3, -1, 1, 2000, "the partial of chunk 3");
+  void'(links_expect_partial(env, watch, 3, 0, 0, 0, "after the wrap"));
+  links_answer_later(env, `KAY_OP_RESULT, 3, 0, 0, 30);
+  links_wait_done(env, 3, 2000);
+
+  // A LINK while chunk 4 waits resends it on the new uplink at once
+  links_send_chunk(env, 4);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 4, -1, 1, 2000, "the partial of chunk 4");
+  void'(links_expect_partial(env, watch, 4, 0, 0, 0, "first send before LINK"));
+  links_command(env, 1);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 4, -1, 2, 300, "the resend of chunk 4 after LINK");
+  void'(links_expect_partial(env, watch, 4, 1, 1, 1, "resend after LINK"));
+  links_answer_later(env, `KAY_OP_RESULT, 4, 1, 0, 30);
+  links_wait_done(env, 4, 2000);
+  tree_wait(env, 200);
+  links_expect_state(env, 0, links_uplink(1, 1), 1, "after the last LINK");
+  links_expect_left(env, 0, 1);
+  links_expect_no_errors(env, 0);
+
+  // LOAD starts again at generation 0 on the first uplink
+  env.hosts[0].teardown(env.groups[0].gid);
+  env.hosts[0].wait_free(env.groups[0].gid, 5000);
+  env.hosts[0].load(env.groups[0]);
+  links_expect_state(env, 0, links_uplink(0, 0), 0, "after a new LOAD");
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -478,7 +610,8 @@ endtask
 function automatic bit tree_links_named(string name);
   case (name)
     "child_link_timeout_pair", "child_link_abort_timeout", "child_link_busy", "child_link_abort_held",
-    "child_link_holdoff", "child_link_time_bound":
+    "child_link_holdoff", "child_link_time_bound", "child_link_result_other", "child_link_reack",
+    "child_link_generation":
     return 1;
     default: return 0;
   endcase
@@ -492,6 +625,9 @@ task automatic tree_links_run(string name, tree_env env);
     "child_link_abort_held": links_test_abort_held(env);
     "child_link_holdoff": links_test_holdoff(env);
     "child_link_time_bound": links_test_time_bound(env);
+    "child_link_result_other": links_test_result_other(env);
+    "child_link_reack": links_test_reack(env);
+    "child_link_generation": links_test_generation(env);
     default: env.fail($sformatf("no test named %s", name));
   endcase
   env.finish();
