@@ -604,6 +604,282 @@ task automatic links_test_generation(tree_env env);
 endtask
 
 // ----------------------------------------------------------------------------
+// A root whose two child engines the test plays
+// ----------------------------------------------------------------------------
+// The root (engine 0, the pair's root with second links) has child A (rank 0)
+// on port 0 with second port 2 and child B (rank 1) on port 1 with second
+// port 3. Packets to the children reach drivers that nothing runs, and the
+// test takes them from their queues.
+
+class links_child;
+  tree_env    env;
+  int         engine;
+  int         rank;
+  bit         acknowledge = 1;
+  tree_packet got[$];
+  bit         got_second[$];
+  longint     got_at[$];
+
+  function new(tree_env env, int engine);
+    this.env = env;
+    this.engine = engine;
+    rank = env.groups[engine].uplink_rank;
+  endfunction
+
+  function int root_port(bit second);
+    int port = env.port_of(0, rank);
+    return second ? env.groups[0].alt_port[port] : port;
+  endfunction
+
+  function tree_packet partial(int chunk, int generation);
+    byte unsigned bytes[$];
+    tree_packet packet;
+    int offset = 16'(chunk - env.groups[0].base);
+    for (int index = 0; index < env.count; index++) begin
+      bit [31:0] word = env.partial[engine][offset*env.count+index];
+      for (int part = 0; part < 4; part++) bytes.push_back(word[part*8+:8]);
+    end
+    packet = tree_make(env.lanes, `KAY_OP_CONTRIB, `KAY_FMT_FP32, env.groups[0].gid, chunk, rank, env.count,
+                       env.partial_flags[engine][offset], env.groups[0].epoch, bytes, env.groups[0].reduce_code(),
+                       env.groups[0].out_fmt);
+    packet.beats[0][`KAY_HDR_LINK_GEN] = 2'(generation);
+    return packet;
+  endfunction
+
+  function tree_packet header(int opcode, int chunk);
+    byte unsigned none[$];
+    return tree_make(env.lanes, opcode, 0, env.groups[0].gid, chunk, rank, 0, 0, env.groups[0].epoch, none,
+                     env.groups[0].reduce_code());
+  endfunction
+
+  // Up the first or second link, through the switch's link model
+  function void send(tree_packet packet, bit second);
+    env.forward(0, root_port(second), packet, env.link_delay, env.links[engine][second], 0);
+  endfunction
+
+  function void send_partial(int chunk, bit second, int generation);
+    send(partial(chunk, generation), second);
+  endfunction
+
+  task start();
+    fork
+      forever begin
+        @(posedge env.clk_if.clk);
+        for (int second = 0; second < 2; second++) begin
+          int port = second ? env.groups[engine].parent2_port : env.groups[engine].parent_port;
+          while (env.drivers[engine][port].queue.size() > 0) take(env.drivers[engine][port].queue.pop_front(), second);
+        end
+      end
+    join_none
+  endtask
+
+  function void take(tree_packet packet, bit second);
+    got.push_back(packet);
+    got_second.push_back(second);
+    got_at.push_back(cycle);
+    if (acknowledge && packet.opcode() == `KAY_OP_RESULT && !packet.errored())
+      send(header(`KAY_OP_ACK, packet.chunk()), second);
+  endfunction
+
+  function int count(int opcode, int chunk, int second = -1);
+    int total = 0;
+    foreach (got[index])
+      if (got[index].opcode() == opcode && got[index].chunk() == chunk && (second < 0 || got_second[index] == second))
+        total++;
+    return total;
+  endfunction
+
+  function int last(int opcode, int chunk);
+    for (int index = got.size() - 1; index >= 0; index--)
+      if (got[index].opcode() == opcode && got[index].chunk() == chunk) return index;
+    return -1;
+  endfunction
+endclass
+
+task automatic links_root(tree_env env, output links_child child_a, output links_child child_b, input int epoch,
+                         input int timeout = 3000);
+  env.build_pair(epoch);
+  if (!env.second_links || env.ports != 4 || env.engines != 1) begin
+    env.fail("the root cases need the generator's second links, four ports and one engine");
+    env.finish();
+  end
+  for (int child = 1; child <= 2; child++)
+    for (int port = 0; port < env.ports; port++) env.drivers[child][port] = new(child, port, null);
+  env.groups[0].quota = 2;
+  env.groups[0].timeout = timeout;
+  child_a = new(env, 1);
+  child_b = new(env, 2);
+  env.start();
+  env.load_all();
+  child_a.start();
+  child_b.start();
+endtask
+
+task automatic links_wait_child(tree_env env, links_child child, int opcode, int chunk, int second, int target,
+                                int cycles, string what);
+  longint start = cycle;
+  while (child.count(opcode, chunk, second) < target) begin
+    if (cycle - start > cycles) begin
+      env.fail($sformatf("%s did not happen within %0d cycles", what, cycles));
+      return;
+    end
+    @(posedge env.clk_if.clk);
+  end
+endtask
+
+// GROUP_LINK port bits of the root against the switch's model of them
+task automatic links_expect_bits(tree_env env, string what);
+  bit [31:0] expected = '0;
+  for (int port = 0; port < env.ports; port++) expected[8+port] = env.port_bit[0][port];
+  links_expect_state(env, 0, expected, 0, what);
+endtask
+
+task automatic links_expect_only(tree_env env, links_child child, int opcode, int chunk, bit second, string what);
+  if (child.count(opcode, chunk, second) == 0 || child.count(opcode, chunk, !second) != 0)
+    env.fail($sformatf("rank %0d chunk %0d: %s, %0d on the first link and %0d on the second", child.rank, chunk, what,
+                       child.count(opcode, chunk, 0), child.count(opcode, chunk, 1)));
+endtask
+
+// Results and replays to a child follow the port its partial last came in
+// on, with a generation not one behind the stored one; busy NACKs leave on
+// the port of the refused packet
+task automatic links_test_replay_port(tree_env env);
+  links_child child_a;
+  links_child child_b;
+  links_root(env, child_a, child_b, 50);
+  child_a.acknowledge = 0;
+
+  // Chunk 0 on the first links, then child A's partial again on its second
+  child_a.send_partial(0, 0, 0);
+  child_b.send_partial(0, 0, 0);
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 0, 0, 1, 2000, "the result of chunk 0 to child A");
+  links_expect_only(env, child_b, `KAY_OP_RESULT, 0, 0, "result on its first link");
+  links_expect_bits(env, "after chunk 0");
+  child_a.send_partial(0, 1, 1);
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 0, 1, 1, 2000, "the replay of chunk 0 on the second link");
+  tree_wait(env, 100);
+  if (child_a.count(`KAY_OP_RESULT, 0, 0) != 1)
+    env.fail($sformatf("child A: %0d results of chunk 0 on the first link, expected 1",
+                       child_a.count(`KAY_OP_RESULT, 0, 0)));
+  env.expect_counter2(0, child_a.root_port(1), `KAY_CNT2_REPLAY_SENT, 1, 1, "replay_sent");
+  env.expect_counter2(0, child_a.root_port(0), `KAY_CNT2_REPLAY_SENT, 0, 0, "replay_sent");
+  links_expect_bits(env, "after the replay on the second link");
+  child_a.acknowledge = 1;
+  child_a.send(child_a.header(`KAY_OP_ACK, 0), 1);
+
+  // Chunk 1 follows the bit to the second link
+  child_a.send_partial(1, 1, 1);
+  child_b.send_partial(1, 0, 0);
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 1, -1, 1, 2000, "the result of chunk 1 to child A");
+  links_expect_only(env, child_a, `KAY_OP_RESULT, 1, 1, "result on the second link");
+
+  // A partial one generation behind leaves the bit alone
+  child_a.send_partial(2, 0, 0);
+  child_b.send_partial(2, 0, 0);
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 2, -1, 1, 2000, "the result of chunk 2 to child A");
+  links_expect_only(env, child_a, `KAY_OP_RESULT, 2, 1, "result on the second link after a stale partial");
+  links_expect_bits(env, "after a stale partial");
+
+  // A newer generation moves it back
+  child_a.send_partial(3, 0, 2);
+  child_b.send_partial(3, 0, 0);
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 3, -1, 1, 2000, "the result of chunk 3 to child A");
+  links_expect_only(env, child_a, `KAY_OP_RESULT, 3, 0, "result on the first link after a newer generation");
+  links_expect_bits(env, "after a newer partial on the first link");
+
+  // Chunk 4 holds the quota of one while chunk 5 comes in on the second link:
+  // the busy NACK leaves on that port, and the bit moves there
+  tree_wait(env, 300);
+  env.groups[0].quota = 1;
+  env.hosts[0].teardown(env.groups[0].gid);
+  env.hosts[0].wait_free(env.groups[0].gid, 5000);
+  env.groups[0].base = 4;
+  env.hosts[0].load(env.groups[0]);
+  child_a.send_partial(4, 0, 0);
+  tree_wait(env, 100);
+  child_a.send_partial(5, 1, 1);
+  links_wait_child(env, child_a, `KAY_OP_NACK_BUSY, 5, -1, 1, 2000, "the busy NACK of chunk 5");
+  links_expect_only(env, child_a, `KAY_OP_NACK_BUSY, 5, 1, "busy NACK on the second link");
+  links_expect_bits(env, "after a refused partial on the second link");
+  child_b.send_partial(4, 0, 0);
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 4, -1, 1, 2000, "the result of chunk 4 to child A");
+  links_expect_only(env, child_a, `KAY_OP_RESULT, 4, 1, "result on the second link after a busy NACK there");
+  tree_wait(env, 300);
+  child_a.send_partial(5, 1, 1);
+  child_b.send_partial(5, 0, 0);
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 5, -1, 1, 2000, "the result of chunk 5 to child A");
+  links_expect_only(env, child_a, `KAY_OP_RESULT, 5, 1, "result on the second link");
+  tree_wait(env, 300);
+  links_expect_no_errors(env, 0);
+  tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, 6, 6, "completed");
+endtask
+
+// A result queued on a held port stays there when the child's bit moves
+task automatic links_test_queued_item(tree_env env);
+  links_child child_a;
+  links_child child_b;
+  links_root(env, child_a, child_b, 51);
+  env.sinks[0][child_a.root_port(0)].mode = TREE_READY_HELD;
+  child_a.send_partial(0, 0, 0);
+  child_b.send_partial(0, 0, 0);
+  links_wait_child(env, child_b, `KAY_OP_RESULT, 0, -1, 1, 2000, "the result of chunk 0 to child B");
+  tree_wait(env, 100);
+  child_a.send_partial(1, 1, 1);
+  child_b.send_partial(1, 0, 0);
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 1, -1, 1, 2000, "the result of chunk 1 to child A");
+  links_expect_only(env, child_a, `KAY_OP_RESULT, 1, 1, "result on the second link");
+  if (child_a.count(`KAY_OP_RESULT, 0) != 0) env.fail("child A has chunk 0 while its first port is held");
+  links_expect_bits(env, "with chunk 0 queued on the held port");
+  tree_wait(env, 200);
+  env.sinks[0][child_a.root_port(0)].mode = TREE_READY_OPEN;
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 0, -1, 1, 2000, "the result of chunk 0 to child A");
+  links_expect_only(env, child_a, `KAY_OP_RESULT, 0, 0, "queued result on its first link");
+  tree_wait(env, 300);
+  links_expect_no_errors(env, 0);
+  tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, 2, 2, "completed");
+endtask
+
+// The held flag of an abort NACK to a child engine is set exactly when the
+// aborted attempt had accepted that child's partial, and the abort follows
+// the child's port bit
+task automatic links_test_held_flag(tree_env env);
+  links_child child_a;
+  links_child child_b;
+  links_child sender;
+  links_child silent;
+  int index;
+  links_root(env, child_a, child_b, 52, 1000);
+  for (int chunk = 0; chunk < 3; chunk++) begin
+    bit second = chunk == 2;
+    sender = chunk == 1 ? child_b : child_a;
+    silent = chunk == 1 ? child_a : child_b;
+    sender.send_partial(chunk, second, second);
+    links_wait_child(env, silent, `KAY_OP_NACK_ABORT, chunk, -1, 1, 3000,
+                     $sformatf("the abort of chunk %0d to the silent child", chunk));
+    links_wait_child(env, sender, `KAY_OP_NACK_ABORT, chunk, -1, 1, 200,
+                     $sformatf("the abort of chunk %0d to the sending child", chunk));
+    index = sender.last(`KAY_OP_NACK_ABORT, chunk);
+    if (index >= 0 && (!sender.got[index].held() || sender.got_second[index] != second))
+      env.fail($sformatf("chunk %0d: abort to rank %0d with held %0d on link %0d, expected held 1 on link %0d", chunk,
+                         sender.rank, sender.got[index].held(), sender.got_second[index], second));
+    index = silent.last(`KAY_OP_NACK_ABORT, chunk);
+    if (index >= 0 && (silent.got[index].held() || silent.got_second[index]))
+      env.fail($sformatf("chunk %0d: abort to rank %0d with held %0d on link %0d, expected held 0 on link 0", chunk,
+                         silent.rank, silent.got[index].held(), silent.got_second[index]));
+
+    // Both resend and the second attempt completes
+    tree_wait(env, 100);
+    sender.send_partial(chunk, second, second);
+    silent.send_partial(chunk, 0, 0);
+    links_wait_child(env, child_a, `KAY_OP_RESULT, chunk, -1, 1, 2000, $sformatf("the result of chunk %0d", chunk));
+    links_wait_child(env, child_b, `KAY_OP_RESULT, chunk, -1, 1, 2000, $sformatf("the result of chunk %0d", chunk));
+  end
+  tree_wait(env, 300);
+  tree_group_counter(env, 0, `KAY_GCNT_ABORTED, 3, 3, "aborted");
+  tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, 3, 3, "completed");
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 
@@ -611,7 +887,7 @@ function automatic bit tree_links_named(string name);
   case (name)
     "child_link_timeout_pair", "child_link_abort_timeout", "child_link_busy", "child_link_abort_held",
     "child_link_holdoff", "child_link_time_bound", "child_link_result_other", "child_link_reack",
-    "child_link_generation":
+    "child_link_generation", "parent_link_replay_port", "parent_link_queued_item", "parent_link_held_flag":
     return 1;
     default: return 0;
   endcase
@@ -628,6 +904,9 @@ task automatic tree_links_run(string name, tree_env env);
     "child_link_result_other": links_test_result_other(env);
     "child_link_reack": links_test_reack(env);
     "child_link_generation": links_test_generation(env);
+    "parent_link_replay_port": links_test_replay_port(env);
+    "parent_link_queued_item": links_test_queued_item(env);
+    "parent_link_held_flag": links_test_held_flag(env);
     default: env.fail($sformatf("no test named %s", name));
   endcase
   env.finish();
