@@ -313,6 +313,10 @@ class kay_test_link_refusals extends kay_test_links;
     ctx.parent2_en = 0;
     ctx.set_alt(1, 2, 1);
     attempt(ctx, LINKS_ALT_NOT_ONE_CHILD, "a second port in a leaf");
+    ctx = root();
+    ctx.set_alt(0, 3, 0);
+    ctx.set_alt(7, 3, 1);
+    attempt(ctx, LINKS_ALT_NOT_ONE_CHILD, "a second port of port 7, at or above PORTS");
 
     // Second port equal to its port, or out of range
     ctx = root();
