@@ -378,6 +378,8 @@ task automatic links_test_holdoff(tree_env env);
   links_seen moved;
   int hold = 0;
   links_leaf(env, 44);
+  // Chunk 0 meets three counted aborts
+  env.groups[0].retries = 3;
   links_start(env, watch);
   hold = env.groups[0].ptimeout;
   links_send_chunk(env, 0);
@@ -755,6 +757,7 @@ task automatic links_test_replay_port(tree_env env);
   links_wait_child(env, child_a, `KAY_OP_RESULT, 0, 0, 1, 2000, "the result of chunk 0 to child A");
   links_expect_only(env, child_b, `KAY_OP_RESULT, 0, 0, "result on its first link");
   links_expect_bits(env, "after chunk 0");
+  tree_wait(env, 100);
   child_a.send_partial(0, 1, 1);
   links_wait_child(env, child_a, `KAY_OP_RESULT, 0, 1, 1, 2000, "the replay of chunk 0 on the second link");
   tree_wait(env, 100);
@@ -787,13 +790,13 @@ task automatic links_test_replay_port(tree_env env);
   links_expect_only(env, child_a, `KAY_OP_RESULT, 3, 0, "result on the first link after a newer generation");
   links_expect_bits(env, "after a newer partial on the first link");
 
-  // Chunk 4 holds the quota of one while chunk 5 comes in on the second link:
-  // the busy NACK leaves on that port, and the bit moves there
+  // Loaded again with a quota of one, chunk 4 holds it while chunk 5 comes
+  // in on the second link: the busy NACK leaves on that port, and the bit
+  // moves there. Chunk 0 is the window's base and never comes.
   tree_wait(env, 300);
   env.groups[0].quota = 1;
   env.hosts[0].teardown(env.groups[0].gid);
   env.hosts[0].wait_free(env.groups[0].gid, 5000);
-  env.groups[0].base = 4;
   env.hosts[0].load(env.groups[0]);
   child_a.send_partial(4, 0, 0);
   tree_wait(env, 100);
