@@ -43,12 +43,12 @@ typedef enum int {
 class tree_link;
   int     child;
   bit     second;
-  longint fail_from     [2]                                   [$];
-  longint fail_until    [2]                                   [$];  // -1 until repaired
-  int     latency       [2];  // -1 for the switch's own delay
-  longint last_out      [2];
-  int     carried       [2];
-  int     lost          [2];
+  longint fail_from      [2]                                   [$];
+  longint fail_until     [2]                                   [$];  // -1 until repaired
+  int     latency        [2];  // -1 for the switch's own delay
+  longint last_out       [2];
+  int     carried        [2];
+  int     lost           [2];
   int     lost_partials;
   int     lost_results;
   int     lost_acks;
@@ -56,16 +56,26 @@ class tree_link;
 
   // The next packet of this opcode (and chunk) on the given way fails the
   // link in the given ways, and is lost itself
-  int     trigger_opcode                                                                 = -1;
+  int     trigger_opcode;
   int     trigger_way;
-  int     trigger_chunk                                                                  = -1;
+  int     trigger_chunk;
   int     trigger_ways;
-  longint triggered_at                                                                   = -1;
+  longint triggered_at;
+
+  // Partials carried up, and the cycles of the first and the last
+  int     partials_up;
+  longint first_partial;
+  longint last_partial;
 
   function new(int child, bit second);
-    this.child  = child;
-    this.second = second;
-    latency     = '{-1, -1};
+    this.child     = child;
+    this.second    = second;
+    latency        = '{-1, -1};
+    trigger_opcode = -1;
+    trigger_chunk  = -1;
+    triggered_at   = -1;
+    first_partial  = -1;
+    last_partial   = -1;
   endfunction
 
   function bit failed(int way);
@@ -121,6 +131,11 @@ class tree_link;
       trigger_opcode = -1;
     end
     carried[way]++;
+    if (way == 0 && packet.opcode() == `KAY_OP_CONTRIB && !failed(way)) begin
+      partials_up++;
+      if (first_partial < 0) first_partial = cycle;
+      last_partial = cycle;
+    end
     return !failed(way);
   endfunction
 
@@ -221,6 +236,7 @@ class tree_env;
   int                          delivered          [MAX_ENGINES][int];
   int                          link_changes       [MAX_ENGINES];
   int                          last_gen           [MAX_ENGINES];
+  int                          stale_partials     [MAX_ENGINES];
 
   int                          stale_delivered;
   int                          errors;
@@ -608,7 +624,10 @@ class tree_env;
       return;
     delivered[link.child][chunk]++;
     if (first_port < 0 || !group.alt_en[first_port]) return;
-    if (2'(port_gen[engine][first_port] - generation) == 2'd1) return;
+    if (2'(port_gen[engine][first_port] - generation) == 2'd1) begin
+      stale_partials[engine]++;
+      return;
+    end
     port_bit[engine][first_port] = link.second;
     port_gen[engine][first_port] = generation;
   endfunction
@@ -716,14 +735,18 @@ class tree_env;
 
   // Operator and exact flag of the group in every packet an engine sends,
   // and its output format in results and partials (zero in the others).
-  // The held flag is set only in abort NACKs to child engines, and the link
+  // The held flag is set only in abort NACKs to the child engine of a port
+  // with an enabled second port, and the link
   // generation is zero except in partials. A group's uplink and generation
   // change together, so the generation's low bit names the link a partial
   // leaves on.
   function void check_header(int engine, int port, tree_group group, tree_packet packet);
     int out_fmt = packet.opcode() inside {`KAY_OP_CONTRIB, `KAY_OP_RESULT} ? group.out_fmt : 0;
     bit up = group.role != `KAY_ROLE_ROOT && (port == group.parent_port || port == group.parent2_port);
-    bit to_child = !up && packet.rank() < 64 && child_engine[engine][packet.rank()] >= 0;
+    bit to_child = !up && packet.rank() < 64 && child_engine[engine][packet.rank()] >= 0 &&
+        group.alt_en[port_of(
+        engine, packet.rank()
+    )];
     bit partial = up && packet.opcode() == `KAY_OP_CONTRIB;
     if (packet.beats[0][127:83] != 0)
       fail($sformatf(

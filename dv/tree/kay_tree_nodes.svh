@@ -22,12 +22,15 @@ class tree_member;
   int errored_permille;
   int errored_sent;
   bit resend_on_abort = 1;
+  int spacing;  // cycles between the first sends of consecutive chunks
 
   bit done[];
   bit refused[];
   int results[];
   int attempts[];
   longint last_sent[];
+  longint first_sent[];
+  longint result_time[];
   int busy_nacks;
   int abort_nacks;
   int drain_nacks;
@@ -53,6 +56,8 @@ class tree_member;
     results = new[chunks];
     attempts = new[chunks];
     last_sent = new[chunks];
+    first_sent = new[chunks];
+    result_time = new[chunks];
     statuses = 0;
     status_flags = 0;
   endfunction
@@ -105,6 +110,7 @@ class tree_member;
 
   function void send(int chunk);
     if (done[chunk] || refused[chunk]) return;
+    if (attempts[chunk] == 0) first_sent[chunk] = cycle;
     attempts[chunk]++;
     last_sent[chunk] = cycle;
     if (errored_permille > 0 && $urandom_range(999, 0) < errored_permille) begin
@@ -128,8 +134,14 @@ class tree_member;
   task start();
     fork
       begin
+        bit first = 1;
         repeat (skew) @(posedge env.clk_if.clk);
-        for (int chunk = 0; chunk < chunks; chunk++) if (active(chunk)) send(chunk);
+        for (int chunk = 0; chunk < chunks; chunk++)
+        if (active(chunk)) begin
+          if (!first) repeat (spacing) @(posedge env.clk_if.clk);
+          send(chunk);
+          first = 0;
+        end
       end
       if (silence > 0) begin
         forever begin
@@ -231,7 +243,8 @@ class tree_member;
     results[chunk]++;
     if (results[chunk] > 1)
       env.fail($sformatf("engine %0d rank %0d: second result for chunk %0d", engine, rank, chunk));
-    done[chunk]  = 1;
+    done[chunk] = 1;
+    result_time[chunk] = cycle;
     env.progress = cycle;
   endfunction
 

@@ -45,5 +45,6 @@ package kay_tree_pkg;
   `include "kay_tree_env.svh"
   `include "kay_tree_tests.svh"
   `include "kay_tree_perf.svh"
+  `include "kay_tree_second.svh"
 
 endpackage

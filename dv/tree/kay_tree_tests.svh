@@ -1090,7 +1090,9 @@ task automatic kay_tree_run(string name, tree_env env);
     "exact_leaf_results": tree_test_exact_leaf_results(env);
     "perf": tree_test_perf(env);
     default: begin
-      env.fail($sformatf("no test named %s", name));
+      bit found;
+      tree_second_run(name, env, found);
+      if (!found) env.fail($sformatf("no test named %s", name));
     end
   endcase
   env.finish();

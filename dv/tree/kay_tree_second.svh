@@ -1,0 +1,400 @@
+// ============================================================================
+// kay_tree_second.svh
+// Tree tests with a second link on every edge
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Settings
+// ----------------------------------------------------------------------------
+
+// Recommended settings of the specification for a round trip of R cycles,
+// with TIMEOUT 8R at every engine and three retries: PTIMEOUT.timeout
+// T + 2R at the intermediate and at a leaf under the root, and 2T + 5R at a
+// leaf under the intermediate
+function automatic void tree_second_settings(tree_env env, int round_trip, int quota = 4);
+  int timeout = 8 * round_trip;
+  for (int engine = 0; engine < env.engines; engine++) begin
+    tree_group group = env.groups[engine];
+    group.quota   = quota;
+    group.retries = 3;
+    group.timeout = timeout;
+    if (group.role != `KAY_ROLE_ROOT)
+      group.ptimeout = env.parent_engine[engine] == 0 ? timeout + 2 * round_trip :
+          2 * timeout + 5 * round_trip;
+  end
+endfunction
+
+// Second ports loaded but not enabled, or enabled again
+function automatic void tree_second_enable(tree_env env, bit enable);
+  for (int engine = 0; engine < env.engines; engine++) begin
+    tree_group group = env.groups[engine];
+    if (group.parent2_port >= 0) group.parent2_en = enable;
+    for (int port = 0; port < MAX_PORTS; port++)
+    if (group.alt_port[port] >= 0) group.alt_en[port] = enable;
+  end
+endfunction
+
+task automatic tree_second_start(tree_env env, int spacing);
+  int loaded_errors = env.errors;
+  env.start();
+  env.load_all();
+  if (env.errors > loaded_errors) begin
+    env.fail("a group was not loaded, so the test stops");
+    env.finish();
+  end
+  for (int engine = 0; engine < env.engines; engine++)
+    env.hosts[engine].clear_interrupts(1 << `KAY_INT_LINK_TOGGLE);
+  foreach (env.members[index]) env.members[index].spacing = spacing;
+  env.start_members();
+endtask
+
+// ----------------------------------------------------------------------------
+// Checks
+// ----------------------------------------------------------------------------
+
+// No local abort and no tree error below the root, no abort NACK at a leaf
+// member, and no tree error at the root
+task automatic tree_second_expect_clean(tree_env env);
+  for (int engine = 0; engine < env.engines; engine++) begin
+    tree_group_counter(env, engine, `KAY_GCNT_TREE_ERROR, 0, 0, "tree_error");
+    if (env.groups[engine].role != `KAY_ROLE_ROOT)
+      tree_group_counter(env, engine, `KAY_GCNT_ABORTED, 0, 0, "aborted");
+  end
+  foreach (env.members[index]) begin
+    tree_member member = env.members[index];
+    if (env.groups[member.engine].role != `KAY_ROLE_ROOT && member.abort_nacks != 0)
+      env.fail($sformatf(
+               "engine %0d rank %0d: %0d abort NACKs, a local abort",
+               member.engine,
+               member.rank,
+               member.abort_nacks
+               ));
+  end
+endtask
+
+// Every chunk of the job completed at every engine
+task automatic tree_second_expect_completed(tree_env env);
+  for (int engine = 0; engine < env.engines; engine++)
+    tree_group_counter(env, engine, `KAY_GCNT_COMPLETED, env.job_count, env.job_count, "completed");
+endtask
+
+// GROUP_TOGGLES within its range, and GROUP_LINK, the uplink_left counters
+// and the link_toggle interrupt consistent with it. The uplink and the link
+// generation move together at each toggle and LINK change, and the parent's
+// port bits follow the partials delivered to it.
+task automatic tree_second_expect_link(tree_env env, int engine, int low, int high);
+  tree_group group = env.groups[engine];
+  bit [31:0] value;
+  bit [31:0] causes;
+  bit [31:0] known = 32'h0000_000D;
+  int toggles;
+  int changes = env.link_changes[engine];
+  int left[MAX_PORTS];
+  int left_total = 0;
+  env.hosts[engine].group_toggles(group.gid, toggles);
+  env.hosts[engine].group_link(group.gid, value);
+  if (toggles < low || toggles > high)
+    env.fail($sformatf(
+             "engine %0d: GROUP_TOGGLES is %0d, expected %0d to %0d", engine, toggles, low, high));
+  for (int port = 0; port < env.ports; port++) known[8+port] = 1'b1;
+  if ((value & ~known) != 0)
+    env.fail($sformatf("engine %0d: GROUP_LINK %08h has bits outside its fields", engine, value));
+  if (value[3:2] != 2'(toggles + changes) || value[0] != value[2])
+    env.fail($sformatf(
+             "engine %0d: GROUP_LINK %08h (uplink %0d, generation %0d) after %0d toggles and %0d LINK changes",
+             engine,
+             value,
+             value[0],
+             value[3:2],
+             toggles,
+             changes
+             ));
+  if (changes == 0 && toggles > 0 && env.last_gen[engine] != value[3:2])
+    env.fail($sformatf(
+             "engine %0d: last partial with generation %0d, GROUP_LINK generation %0d",
+             engine,
+             env.last_gen[engine],
+             value[3:2]
+             ));
+  for (int port = 0; port < env.ports; port++) begin
+    bit expected = group.alt_en[port] ? env.port_bit[engine][port] : 1'b0;
+    if (value[8+port] != expected)
+      env.fail($sformatf(
+               "engine %0d: GROUP_LINK port bit %0d is %0d, expected %0d from the partials delivered",
+               engine,
+               port,
+               value[8+port],
+               expected
+               ));
+  end
+
+  for (int port = 0; port < env.ports; port++) begin
+    env.hosts[engine].counter2(port, `KAY_CNT2_UPLINK_LEFT, left[port]);
+    left_total += left[port];
+  end
+  if (left_total != toggles)
+    env.fail($sformatf(
+             "engine %0d: uplink_left counts %0d for %0d toggles", engine, left_total, toggles));
+  if (changes == 0 && group.parent2_en &&
+      (left[group.parent_port] != (toggles + 1) / 2 || left[group.parent2_port] != toggles / 2))
+    env.fail($sformatf(
+             "engine %0d: uplink_left %0d on the parent port and %0d on the second, after %0d toggles",
+             engine,
+             left[group.parent_port],
+             left[group.parent2_port],
+             toggles
+             ));
+
+  env.hosts[engine].interrupts(causes);
+  if (causes[`KAY_INT_LINK_TOGGLE] != (toggles > 0))
+    env.fail($sformatf(
+             "engine %0d: link_toggle interrupt %0d after %0d toggles",
+             engine,
+             causes[`KAY_INT_LINK_TOGGLE],
+             toggles
+             ));
+endtask
+
+task automatic tree_second_expect_links(tree_env env, int toggles[MAX_ENGINES]);
+  for (int engine = 0; engine < env.engines; engine++)
+    tree_second_expect_link(env, engine, toggles[engine], toggles[engine]);
+endtask
+
+// LINK command that must be accepted; a change of the uplink is kept for
+// the checks of GROUP_LINK
+task automatic tree_second_link(tree_env env, int engine, bit uplink);
+  bit [31:0] earlier;
+  bit [31:0] later;
+  bit [31:0] status;
+  int gid = env.groups[engine].gid;
+  env.hosts[engine].group_link(gid, earlier);
+  env.hosts[engine].link(gid, uplink, status);
+  env.hosts[engine].group_link(gid, later);
+  if (status[1] || !status[2])
+    env.fail($sformatf("engine %0d: LINK %0d ended with CMD_STATUS %0h", engine, uplink, status));
+  if (later[0] != uplink)
+    env.fail($sformatf("engine %0d: uplink %0d after LINK %0d", engine, later[0], uplink));
+  if (earlier[0] == uplink && later[3:2] != earlier[3:2])
+    env.fail($sformatf(
+             "engine %0d: LINK to the current uplink moved the generation from %0d to %0d",
+             engine,
+             earlier[3:2],
+             later[3:2]
+             ));
+  if (earlier[0] != uplink) begin
+    env.link_changes[engine]++;
+    if (later[3:2] != 2'(earlier[3:2] + 1))
+      env.fail(
+          $sformatf(
+          "engine %0d: LINK moved the generation from %0d to %0d", engine, earlier[3:2], later[3:2]
+          ));
+  end
+endtask
+
+// Figures of one run that a second tree without failures must repeat
+typedef struct {
+  int  partials[MAX_ENGINES];
+  int  results[MAX_ENGINES];
+  int  nacks[MAX_ENGINES];
+  int  counters[MAX_ENGINES][MAX_PORTS][8];
+  int  group[MAX_ENGINES][4];
+  real latency;
+} tree_second_figures_t;
+
+task automatic tree_second_figures(tree_env env, output tree_second_figures_t figures);
+  int port_index[8];
+  int group_index[4];
+  longint total = 0;
+  int counted = 0;
+  port_index[0]  = `KAY_RSN_ACCEPTED;
+  port_index[1]  = `KAY_CNT_RESULT_SENT;
+  port_index[2]  = `KAY_CNT_ABORT_SENT;
+  port_index[3]  = `KAY_CNT_NACK_SENT;
+  port_index[4]  = `KAY_RSN_DUPLICATE;
+  port_index[5]  = `KAY_RSN_LATE;
+  port_index[6]  = `KAY_CNT2_PARTIAL_SENT;
+  port_index[7]  = `KAY_CNT2_ACK_SENT;
+  group_index[0] = `KAY_GCNT_COMPLETED;
+  group_index[1] = `KAY_GCNT_ABORTED;
+  group_index[2] = `KAY_GCNT_REDUNDANT;
+  group_index[3] = `KAY_GCNT_NACKED;
+  for (int engine = 0; engine < env.engines; engine++) begin
+    figures.partials[engine] = env.partials_seen[engine];
+    figures.results[engine]  = env.results_down[engine];
+    figures.nacks[engine]    = env.nacks_down[engine];
+    for (int port = 0; port < env.ports; port++)
+    for (int index = 0; index < 8; index++)
+    if (index < 6)
+      env.hosts[engine].counter(port, port_index[index], figures.counters[engine][port][index]);
+    else env.hosts[engine].counter2(port, port_index[index], figures.counters[engine][port][index]);
+    for (int index = 0; index < 4; index++)
+    env.hosts[engine].group_counter(env.groups[engine].gid, group_index[index],
+                                    figures.group[engine][index]);
+  end
+  // last first send of each chunk to its result at each member
+  for (int chunk = env.job_first; chunk < env.job_first + env.job_count; chunk++) begin
+    longint last = 0;
+    foreach (env.members[index])
+    if (env.members[index].first_sent[chunk] > last) last = env.members[index].first_sent[chunk];
+    foreach (env.members[index]) begin
+      total += env.members[index].result_time[chunk] - last;
+      counted++;
+    end
+  end
+  figures.latency = counted > 0 ? real'(total) / counted : 0.0;
+endtask
+
+// ----------------------------------------------------------------------------
+// Quiet second tree
+// ----------------------------------------------------------------------------
+
+// The pair runs its job with the second ports loaded but disabled, and again
+// in the next epoch with them enabled, with the same member timing and an
+// open egress. Every count matches, nothing toggles and no packet takes a
+// second link.
+task automatic tree_second_quiet(tree_env env);
+  tree_second_figures_t disabled;
+  tree_second_figures_t enabled;
+  int none[MAX_ENGINES] = '{default: 0};
+  env.build_pair(40);
+  tree_second_settings(env, 100, env.chunks);
+  tree_second_enable(env, 0);
+  foreach (env.members[index]) env.members[index].skew = 37 * index;
+  tree_second_start(env, 100);
+  env.wait_members(40000);
+  tree_wait(env, 3000);
+  tree_second_expect_completed(env);
+  tree_second_expect_links(env, none);
+  tree_figures_and_drain(env, disabled);
+
+  tree_next_epoch(env);
+  tree_second_enable(env, 1);
+  env.load_all();
+  env.start_members();
+  env.wait_members(40000);
+  tree_wait(env, 3000);
+  tree_second_expect_completed(env);
+  tree_second_expect_clean(env);
+  tree_second_expect_links(env, none);
+  tree_figures_and_drain(env, enabled);
+
+  for (int engine = 1; engine < env.engines; engine++)
+    if (env.links[engine][1].carried[0] + env.links[engine][1].carried[1] != 0)
+      env.fail($sformatf(
+               "engine %0d: %0d packets on the second link",
+               engine,
+               env.links[engine][1].carried[0] + env.links[engine][1].carried[1]
+               ));
+  for (int engine = 0; engine < env.engines; engine++) begin
+    if (enabled.partials[engine] != disabled.partials[engine] || enabled.results[engine] != disabled.results[engine] ||
+        enabled.nacks[engine] != disabled.nacks[engine])
+      env.fail($sformatf(
+               "engine %0d: %0d partials, %0d results and %0d NACKs from the parent, %0d, %0d and %0d without second ports",
+               engine,
+               enabled.partials[engine],
+               enabled.results[engine],
+               enabled.nacks[engine],
+               disabled.partials[engine],
+               disabled.results[engine],
+               disabled.nacks[engine]
+               ));
+    for (int port = 0; port < env.ports; port++)
+    for (int index = 0; index < 8; index++)
+    if (enabled.counters[engine][port][index] != disabled.counters[engine][port][index])
+      env.fail($sformatf(
+               "engine %0d port %0d: counter %0d of the figures is %0d, %0d without second ports",
+               engine,
+               port,
+               index,
+               enabled.counters[engine][port][index],
+               disabled.counters[engine][port][index]
+               ));
+    for (int index = 0; index < 4; index++)
+    if (enabled.group[engine][index] != disabled.group[engine][index])
+      env.fail($sformatf(
+               "engine %0d: group counter %0d of the figures is %0d, %0d without second ports",
+               engine,
+               index,
+               enabled.group[engine][index],
+               disabled.group[engine][index]
+               ));
+  end
+  $display(
+      "second tree: mean latency from the last first send to each member's result, %.1f cycles with second ports enabled, %.1f without",
+      enabled.latency, disabled.latency);
+endtask
+
+task automatic tree_figures_and_drain(tree_env env, output tree_second_figures_t figures);
+  tree_second_figures(env, figures);
+  tree_drain_all(env, 8000);
+endtask
+
+// ----------------------------------------------------------------------------
+// Shared steps
+// ----------------------------------------------------------------------------
+
+task automatic tree_second_wait_toggles(tree_env env, int engine, int target, int cycles);
+  longint start = cycle;
+  int toggles;
+  forever begin
+    env.hosts[engine].group_toggles(env.groups[engine].gid, toggles);
+    if (toggles >= target) return;
+    if (cycle - start > cycles) begin
+      env.fail(
+          $sformatf(
+          "engine %0d: %0d toggles after %0d cycles, expected %0d", engine, toggles, cycles, target
+          ));
+      return;
+    end
+    tree_wait(env, 100);
+  end
+endtask
+
+task automatic tree_second_wait_counter(tree_env env, int engine, int index, int target, int cycles,
+                                        string name);
+  longint start = cycle;
+  int value;
+  forever begin
+    env.hosts[engine].group_counter(env.groups[engine].gid, index, value);
+    if (value >= target) return;
+    if (cycle - start > cycles) begin
+      env.fail($sformatf(
+               "engine %0d: group counter %s is %0d after %0d cycles, expected %0d",
+               engine,
+               name,
+               value,
+               cycles,
+               target
+               ));
+      return;
+    end
+    tree_wait(env, 100);
+  end
+endtask
+
+// Waits for the members, then checks that every chunk completed everywhere
+// with no local abort and no tree error, and the links of every engine
+task automatic tree_second_finish(tree_env env, int toggles[MAX_ENGINES], int cycles = 60000);
+  env.wait_members(cycles);
+  tree_wait(env, 4000);
+  tree_second_expect_completed(env);
+  tree_second_expect_clean(env);
+  tree_second_expect_links(env, toggles);
+  tree_drain_all(env, 10000);
+endtask
+
+function automatic void tree_second_skews(tree_env env, int high);
+  foreach (env.members[index]) env.members[index].skew = $urandom_range(high, 0);
+endfunction
+
+// ----------------------------------------------------------------------------
+// Dispatch
+// ----------------------------------------------------------------------------
+
+task automatic tree_second_run(string name, tree_env env, output bit found);
+  found = 1;
+  case (name)
+    "second_quiet": tree_second_quiet(env);
+    default: found = 0;
+  endcase
+endtask
