@@ -79,7 +79,7 @@ class tree_link;
   endfunction
 
   function bit failed(int way);
-    foreach (fail_from[way][index])
+    for (int index = 0; index < fail_from[way].size(); index++)
     if (cycle >= fail_from[way][index] && (fail_until[way][index] < 0 || cycle < fail_until[way][index]))
       return 1;
     return 0;
@@ -100,7 +100,7 @@ class tree_link;
   function void repair(int ways);
     for (int way = 0; way < 2; way++)
     if (ways[way])
-      foreach (fail_from[way][index])
+      for (int index = 0; index < fail_from[way].size(); index++)
       if (fail_until[way][index] < 0 || fail_until[way][index] > cycle)
         fail_until[way][index] = cycle;
   endfunction
@@ -413,8 +413,8 @@ class tree_env;
     child_engine[engine][rank] = child;
     parent_engine[child] = engine;
     groups[child].parent_port = child_port;
-    links[child][0] = new(child, 0);
-    groups[child].uplink_rank = rank;
+    if (second_links) void'(link(child, 0));
+    groups[child].uplink_rank  = rank;
     groups[child].uplink_group = groups[engine].gid;
     read_partial(child);
   endfunction
@@ -428,7 +428,15 @@ class tree_env;
     groups[engine].alt_en[port] = 1'b1;
     groups[child].parent2_port = child_port;
     groups[child].parent2_en = 1'b1;
-    links[child][1] = new(child, 1);
+    void'(link(child, 1));
+  endfunction
+
+  // Link of a child engine, made when first asked for. Trees without second
+  // links make none at build time, which would draw on the random numbers of
+  // the member skews and change the released tests' timing.
+  function tree_link link(int child, bit second);
+    if (links[child][second] == null) links[child][second] = new(child, second);
+    return links[child][second];
   endfunction
 
   function tree_group new_group(int engine, int gid, int role, int epoch);
