@@ -153,6 +153,7 @@ task automatic tree_second_expect_link(tree_env env, int engine, int low, int hi
              causes[`KAY_INT_LINK_TOGGLE],
              toggles
              ));
+  env.hosts[engine].clear_interrupts(1 << `KAY_INT_LINK_TOGGLE);
 endtask
 
 task automatic tree_second_expect_links(tree_env env, int toggles[MAX_ENGINES]);
@@ -388,6 +389,26 @@ function automatic void tree_second_skews(tree_env env, int high);
 endfunction
 
 // ----------------------------------------------------------------------------
+// One link failing
+// ----------------------------------------------------------------------------
+
+// Leaf A's first link fails in the given ways once leaf A has sent three
+// partials, and stays failed. Leaf A switches once, and every chunk
+// completes at every member, with no local abort and no tree error.
+task automatic tree_second_fail(tree_env env, int ways);
+  int toggles[MAX_ENGINES] = '{0, 1, 0};
+  env.build_pair(41);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  tree_second_start(env, 150);
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 3, 20000, "three partials of leaf A");
+  env.links[1][0].fail(ways);
+  tree_second_finish(env, toggles);
+  if (env.links[1][0].lost[0] + env.links[1][0].lost[1] == 0)
+    env.fail("the failed link lost nothing, so the test missed its case");
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 
@@ -395,6 +416,9 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
   found = 1;
   case (name)
     "second_quiet": tree_second_quiet(env);
+    "second_fail_up": tree_second_fail(env, LINK_UP);
+    "second_fail_down": tree_second_fail(env, LINK_DOWN);
+    "second_fail_both": tree_second_fail(env, LINK_BOTH);
     default: found = 0;
   endcase
 endtask
