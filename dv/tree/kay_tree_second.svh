@@ -408,6 +408,37 @@ task automatic tree_second_fail(tree_env env, int ways);
     env.fail("the failed link lost nothing, so the test missed its case");
 endtask
 
+// The link fails in both ways just as a result, an abort or an
+// acknowledgement of chunk 2 enters it. An abort is made by holding leaf
+// B's first partial of the chunk beyond the root's timeout, and leaf B,
+// whose partial the aborted attempt lacked, switches as well.
+task automatic tree_second_in_flight(tree_env env, int opcode);
+  int toggles[MAX_ENGINES] = '{0, 1, 0};
+  int chunk = 2;
+  env.build_pair(42);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  case (opcode)
+    `KAY_OP_RESULT: env.links[1][0].fail_on(`KAY_OP_RESULT, 1, LINK_BOTH, chunk);
+    `KAY_OP_NACK_ABORT: begin
+      void'(env.add_rule(2, `KAY_OP_CONTRIB, LINK_DELAY, chunk, 0, 1, 1200));
+      env.links[1][0].fail_on(`KAY_OP_NACK_ABORT, 1, LINK_BOTH, chunk);
+      toggles[2] = 1;
+    end
+    default: env.links[1][0].fail_on(`KAY_OP_ACK, 0, LINK_BOTH, chunk);
+  endcase
+  tree_second_start(env, 150);
+  tree_second_finish(env, toggles);
+  if (env.links[1][0].triggered_at < 0) env.fail("the link never met the packet that fails it");
+  case (opcode)
+    `KAY_OP_RESULT:
+    if (env.links[1][0].lost_results == 0) env.fail("no result was lost on the failed link");
+    `KAY_OP_NACK_ABORT:
+    if (env.links[1][0].lost_aborts == 0) env.fail("no abort was lost on the failed link");
+    default: if (env.links[1][0].lost_acks == 0) env.fail("no acknowledgement was lost");
+  endcase
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -419,6 +450,9 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_fail_up": tree_second_fail(env, LINK_UP);
     "second_fail_down": tree_second_fail(env, LINK_DOWN);
     "second_fail_both": tree_second_fail(env, LINK_BOTH);
+    "second_result": tree_second_in_flight(env, `KAY_OP_RESULT);
+    "second_abort": tree_second_in_flight(env, `KAY_OP_NACK_ABORT);
+    "second_ack": tree_second_in_flight(env, `KAY_OP_ACK);
     default: found = 0;
   endcase
 endtask
