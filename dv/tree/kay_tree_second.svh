@@ -439,6 +439,19 @@ task automatic tree_second_in_flight(tree_env env, int opcode);
   endcase
 endtask
 
+// The intermediate's uplink and the leaf's link fail together in both ways
+task automatic tree_second_chain(tree_env env);
+  int toggles[MAX_ENGINES] = '{0, 1, 1};
+  env.build_chain(43);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  tree_second_start(env, 200);
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 2, 3, 20000, "three partials of the leaf");
+  env.links[1][0].fail(LINK_BOTH);
+  env.links[2][0].fail(LINK_BOTH);
+  tree_second_finish(env, toggles);
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -453,6 +466,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_result": tree_second_in_flight(env, `KAY_OP_RESULT);
     "second_abort": tree_second_in_flight(env, `KAY_OP_NACK_ABORT);
     "second_ack": tree_second_in_flight(env, `KAY_OP_ACK);
+    "second_chain": tree_second_chain(env);
     default: found = 0;
   endcase
 endtask
