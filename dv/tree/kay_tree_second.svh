@@ -452,6 +452,29 @@ task automatic tree_second_chain(tree_env env);
   tree_second_finish(env, toggles);
 endtask
 
+// Leaf A's first link fails and leaf A switches; the link is repaired, and
+// then the second link fails, so leaf A switches back to the first
+task automatic tree_second_repair(tree_env env);
+  int toggles[MAX_ENGINES] = '{0, 2, 0};
+  bit [31:0] value;
+  env.build_pair(44);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  tree_second_start(env, 300);
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 3, 20000, "three partials of leaf A");
+  env.links[1][0].fail(LINK_BOTH);
+  tree_second_wait_toggles(env, 1, 1, 10000);
+  tree_wait(env, 500);
+  env.links[1][0].repair(LINK_BOTH);
+  env.hosts[1].group_link(env.groups[1].gid, value);
+  if (value[0] != 1) env.fail($sformatf("engine 1: GROUP_LINK %08h after the switch", value));
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, env.partials_seen[1] + 2, 20000,
+                  "two more partials of leaf A");
+  env.links[1][1].fail(LINK_BOTH);
+  tree_second_wait_toggles(env, 1, 2, 10000);
+  tree_second_finish(env, toggles);
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -467,6 +490,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_abort": tree_second_in_flight(env, `KAY_OP_NACK_ABORT);
     "second_ack": tree_second_in_flight(env, `KAY_OP_ACK);
     "second_chain": tree_second_chain(env);
+    "second_repair": tree_second_repair(env);
     default: found = 0;
   endcase
 endtask
