@@ -475,6 +475,36 @@ task automatic tree_second_repair(tree_env env);
   tree_second_finish(env, toggles);
 endtask
 
+// Both links of leaf A's edge fail in both ways: the second link from the
+// start, and the first as leaf A's partial of chunk 3 enters it, when the
+// earlier chunks have their results. Leaf A's waiting slots end as local
+// aborts with tree errors, and once the links are repaired the members'
+// resends complete every chunk. The root completed no chunk that leaf A
+// lacks, so none is lost for the epoch.
+task automatic tree_second_edge_dead(tree_env env);
+  env.build_pair(45);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  env.links[1][1].fail(LINK_BOTH);
+  env.links[1][0].fail_on(`KAY_OP_CONTRIB, 0, LINK_BOTH, 3);
+  tree_second_start(env, 150);
+  tree_second_wait_counter(env, 1, `KAY_GCNT_TREE_ERROR, 1, 20000, "tree_error");
+  tree_wait(env, 1000);
+  env.links[1][0].repair(LINK_BOTH);
+  env.links[1][1].repair(LINK_BOTH);
+  env.wait_members(60000);
+  tree_wait(env, 4000);
+  tree_group_counter(env, 1, `KAY_GCNT_ABORTED, 1, 1000, "aborted");
+  tree_group_counter(env, 1, `KAY_GCNT_TREE_ERROR, 1, 1000, "tree_error");
+  tree_group_record(env, 1, 3, 1, "tree_error");
+  foreach (env.members[index])
+    if (env.members[index].engine == 1 && env.members[index].abort_nacks == 0)
+      env.fail($sformatf(
+               "engine 1 rank %0d: no abort NACK from the local aborts", env.members[index].rank));
+  tree_second_expect_link(env, 1, 1, 1000);
+  tree_drain_all(env, 20000);
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -491,6 +521,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_ack": tree_second_in_flight(env, `KAY_OP_ACK);
     "second_chain": tree_second_chain(env);
     "second_repair": tree_second_repair(env);
+    "second_edge_dead": tree_second_edge_dead(env);
     default: found = 0;
   endcase
 endtask
