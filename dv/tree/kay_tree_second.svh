@@ -505,6 +505,52 @@ task automatic tree_second_edge_dead(tree_env env);
   tree_drain_all(env, 20000);
 endtask
 
+// ST-3. Leaf A's down link fails and its up link slows to 600 cycles, within
+// leaf A's parent timeout of 1,000, so the partials sent on it shortly before
+// the switch reach the root after the resends on the second link. They are
+// dropped as duplicate or late, and the root's port bit stays on the second
+// port.
+task automatic tree_second_stale(tree_env env);
+  int toggles[MAX_ENGINES] = '{0, 1, 0};
+  int port = 0;
+  int redundant = 0;
+  int value;
+  longint start;
+  bit [31:0] link_value;
+  bit moved = 0;
+  env.build_pair(46);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  tree_second_start(env, 150);
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 2, 20000, "two partials of leaf A");
+  env.links[1][0].fail(LINK_DOWN);
+  env.links[1][0].latency[0] = 600;
+
+  // the root's port bit of leaf A, once on the second port, stays there
+  start = cycle;
+  while (!env.members[0].finished() || cycle - start < 3000) begin
+    env.hosts[0].group_link(env.groups[0].gid, link_value);
+    if (link_value[8+port]) moved = 1;
+    else if (moved) env.fail("the root's port bit of leaf A went back to the first port");
+    if (cycle - start > 40000) break;
+    tree_wait(env, 40);
+  end
+  if (!moved) env.fail("the root's port bit of leaf A never moved to the second port");
+  if (env.stale_partials[0] == 0)
+    env.fail("no partial of an older generation reached the root after the switch");
+  env.hosts[0].counter(port, `KAY_RSN_DUPLICATE, value);
+  redundant += value;
+  env.hosts[0].counter(port, `KAY_RSN_LATE, value);
+  redundant += value;
+  if (redundant < env.stale_partials[0])
+    env.fail($sformatf(
+             "%0d stale partials, %0d duplicate or late drops on port 0",
+             env.stale_partials[0],
+             redundant
+             ));
+  tree_second_finish(env, toggles);
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -522,6 +568,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_chain": tree_second_chain(env);
     "second_repair": tree_second_repair(env);
     "second_edge_dead": tree_second_edge_dead(env);
+    "second_stale": tree_second_stale(env);
     default: found = 0;
   endcase
 endtask
