@@ -551,6 +551,21 @@ task automatic tree_second_stale(tree_env env);
   tree_second_finish(env, toggles);
 endtask
 
+// ST-1. Leaf A's second link is dead from the start, and leaf B's first
+// link fails in both ways. Leaf B switches once; leaf A, whose partials the
+// root holds when it aborts, never switches.
+task automatic tree_second_split(tree_env env);
+  int toggles[MAX_ENGINES] = '{0, 0, 1};
+  env.build_pair(47);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  env.links[1][1].fail(LINK_BOTH);
+  tree_second_start(env, 150);
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 2, 3, 20000, "three partials of leaf B");
+  env.links[2][0].fail(LINK_BOTH);
+  tree_second_finish(env, toggles);
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -569,6 +584,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_repair": tree_second_repair(env);
     "second_edge_dead": tree_second_edge_dead(env);
     "second_stale": tree_second_stale(env);
+    "second_split": tree_second_split(env);
     default: found = 0;
   endcase
 endtask
