@@ -566,6 +566,26 @@ task automatic tree_second_split(tree_env env);
   tree_second_finish(env, toggles);
 endtask
 
+// ST-4. Leaf A's up link fails as its acknowledgement of the last chunk
+// enters it, when only acknowledgements are in flight. The root's
+// acknowledgement timer sends the result again on the working way down, and
+// leaf A acknowledges it again on both parent ports, so the root frees the
+// chunk with no tree error and nothing toggles.
+task automatic tree_second_acks_only(tree_env env);
+  int toggles[MAX_ENGINES] = '{0, 0, 0};
+  env.build_pair(48);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  env.links[1][0].fail_on(`KAY_OP_ACK, 0, LINK_UP, env.chunks - 1);
+  tree_second_start(env, 150);
+  env.wait_members(40000);
+  tree_wait(env, 4000);
+  if (env.links[1][0].lost_acks == 0) env.fail("no acknowledgement was lost");
+  env.expect_counter2(0, 0, `KAY_CNT2_REPLAY_SENT, 1, 100, "replay_sent");
+  env.expect_counter2(1, env.groups[1].parent2_port, `KAY_CNT2_ACK_SENT, 1, 100, "ack_sent");
+  tree_second_finish(env, toggles);
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -585,6 +605,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_edge_dead": tree_second_edge_dead(env);
     "second_stale": tree_second_stale(env);
     "second_split": tree_second_split(env);
+    "second_acks_only": tree_second_acks_only(env);
     default: found = 0;
   endcase
 endtask
