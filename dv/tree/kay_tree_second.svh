@@ -586,6 +586,28 @@ task automatic tree_second_acks_only(tree_env env);
   tree_second_finish(env, toggles);
 endtask
 
+// ST-5 at the recommended settings: root TIMEOUT 1,000, leaf PTIMEOUT
+// 1,200, round trip about 100, retries 3, and a root quota of two slots, so
+// busy NACKs meet retained slots. Leaf A's first link fails in both ways;
+// leaf B, which receives aborts with the held flag and busy NACKs meanwhile,
+// ends no chunk locally.
+task automatic tree_second_healthy(tree_env env);
+  int toggles[MAX_ENGINES] = '{0, 1, 0};
+  env.build_pair(49);
+  for (int engine = 0; engine < env.engines; engine++) begin
+    env.groups[engine].quota = engine == 0 ? 2 : 4;
+    env.groups[engine].retries = 3;
+    env.groups[engine].timeout = 1000;
+    env.groups[engine].ptimeout = 1200;
+  end
+  tree_second_skews(env, 20);
+  tree_second_start(env, 100);
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 3, 20000, "three partials of leaf A");
+  env.links[1][0].fail(LINK_BOTH);
+  tree_second_finish(env, toggles);
+  if (env.nacks_down[2] == 0) env.fail("leaf B received no NACK, so the test missed its case");
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -606,6 +628,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_stale": tree_second_stale(env);
     "second_split": tree_second_split(env);
     "second_acks_only": tree_second_acks_only(env);
+    "second_healthy": tree_second_healthy(env);
     default: found = 0;
   endcase
 endtask
