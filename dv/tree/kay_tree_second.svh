@@ -608,6 +608,48 @@ task automatic tree_second_healthy(tree_env env);
   if (env.nacks_down[2] == 0) env.fail("leaf B received no NACK, so the test missed its case");
 endtask
 
+// The LINK command moves leaf A to its second uplink under traffic and back
+// again. Partials leave only on the current uplink, nothing toggles and
+// nothing is lost. A LINK to the current uplink changes nothing, and one to
+// the root, which has no second parent port, is refused.
+task automatic tree_second_command(tree_env env);
+  int toggles[MAX_ENGINES] = '{0, 0, 0};
+  int first_up;
+  int second_up;
+  bit [31:0] status;
+  bit [31:0] causes;
+  env.build_pair(50);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  tree_second_start(env, 200);
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 4, 20000, "four partials of leaf A");
+  tree_second_link(env, 1, 1);
+  tree_wait(env, 100);
+  first_up  = env.links[1][0].carried[0];
+  second_up = env.links[1][1].carried[0];
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, env.partials_seen[1] + 4, 20000,
+                  "four more partials of leaf A");
+  tree_second_link(env, 1, 1);
+  if (env.links[1][0].carried[0] != first_up)
+    env.fail($sformatf(
+             "engine 1: %0d packets on the first uplink after LINK 1",
+             env.links[1][0].carried[0] - first_up
+             ));
+  if (env.links[1][1].carried[0] == second_up)
+    env.fail("engine 1: nothing on the second uplink after LINK 1");
+  tree_second_link(env, 1, 0);
+
+  env.hosts[0].clear_interrupts(1 << `KAY_INT_CMD_REFUSED);
+  env.hosts[0].link(env.groups[0].gid, 1, status);
+  env.hosts[0].interrupts(causes);
+  if (!status[1] || !causes[`KAY_INT_CMD_REFUSED])
+    env.fail($sformatf(
+             "engine 0: LINK of the root ended with CMD_STATUS %0h, INT_STATUS %0h", status, causes
+             ));
+  env.hosts[0].clear_interrupts(1 << `KAY_INT_CMD_REFUSED);
+  tree_second_finish(env, toggles);
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -629,6 +671,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_split": tree_second_split(env);
     "second_acks_only": tree_second_acks_only(env);
     "second_healthy": tree_second_healthy(env);
+    "second_command": tree_second_command(env);
     default: found = 0;
   endcase
 endtask
