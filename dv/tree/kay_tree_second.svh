@@ -650,6 +650,37 @@ task automatic tree_second_command(tree_env env);
   tree_second_finish(env, toggles);
 endtask
 
+// Leaf A switches to its second uplink when its first link fails up. The
+// tree is torn down and loaded with the next epoch, which sets leaf A's
+// uplink back to the first and clears the root's port bits, and with the
+// first link repaired the next job runs on the first links alone.
+task automatic tree_second_teardown_load(tree_env env);
+  int half = env.chunks / 2;
+  int toggles[MAX_ENGINES] = '{0, 1, 0};
+  int none[MAX_ENGINES] = '{default: 0};
+  int second_carried;
+  env.job_count = half;
+  env.build_pair(51);
+  tree_second_settings(env, 100);
+  tree_second_skews(env, 20);
+  tree_second_start(env, 150);
+  tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 2, 20000, "two partials of leaf A");
+  env.links[1][0].fail(LINK_UP);
+  tree_second_finish(env, toggles);
+
+  env.links[1][0].repair(LINK_UP);
+  tree_next_epoch(env);
+  env.job_first = half;
+  for (int engine = 0; engine < env.engines; engine++) env.groups[engine].base = 16'(-half);
+  env.load_all();
+  tree_second_expect_links(env, none);
+  second_carried = env.links[1][1].carried[0] + env.links[1][1].carried[1];
+  env.start_members();
+  tree_second_finish(env, none);
+  if (env.links[1][1].carried[0] + env.links[1][1].carried[1] != second_carried)
+    env.fail("the second link carried packets in the job after the LOAD");
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -672,6 +703,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_acks_only": tree_second_acks_only(env);
     "second_healthy": tree_second_healthy(env);
     "second_command": tree_second_command(env);
+    "second_teardown_load": tree_second_teardown_load(env);
     default: found = 0;
   endcase
 endtask
