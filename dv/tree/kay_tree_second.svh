@@ -681,6 +681,50 @@ task automatic tree_second_teardown_load(tree_env env);
     env.fail("the second link carried packets in the job after the LOAD");
 endtask
 
+// The root keeps a result for two resends of 200 cycles, less than leaf A's
+// parent timeout of 1,000 plus two round trips. The last chunk's result to
+// leaf A is lost with the first link's down way, so the root frees the
+// chunk as a tree error, and leaf A, whose resend on the second link comes
+// too late, ends the chunk locally at its time bound.
+task automatic tree_second_short_life(tree_env env);
+  int last = env.chunks - 1;
+  env.build_pair(52);
+  tree_second_settings(env, 100);
+  env.groups[0].timeout = 200;
+  env.groups[0].retries = 2;
+  foreach (env.members[index]) begin
+    env.members[index].skew = 0;
+    if (env.members[index].engine == 1) env.members[index].resend_on_abort = 0;
+  end
+  env.links[1][0].fail_on(`KAY_OP_RESULT, 1, LINK_DOWN, last);
+  tree_second_start(env, 150);
+  tree_second_wait_counter(env, 0, `KAY_GCNT_TREE_ERROR, 1, 20000, "tree_error");
+  tree_second_wait_counter(env, 1, `KAY_GCNT_TREE_ERROR, 1, 20000, "tree_error");
+  tree_wait(env, 2000);
+  tree_group_counter(env, 0, `KAY_GCNT_TREE_ERROR, 1, 1, "tree_error");
+  tree_group_counter(env, 1, `KAY_GCNT_TREE_ERROR, 1, 1, "tree_error");
+  tree_group_counter(env, 1, `KAY_GCNT_ABORTED, 1, 1, "aborted");
+  tree_group_counter(env, 2, `KAY_GCNT_ABORTED, 0, 0, "aborted");
+  tree_group_counter(env, 2, `KAY_GCNT_COMPLETED, env.chunks, env.chunks, "completed");
+  foreach (env.members[index]) begin
+    tree_member member = env.members[index];
+    bit lost = member.engine == 1;
+    for (int chunk = 0; chunk < env.chunks; chunk++)
+    if (member.done[chunk] == (lost && chunk == last))
+      env.fail($sformatf(
+               "engine %0d rank %0d: chunk %0d %s",
+               member.engine,
+               member.rank,
+               chunk,
+               member.done[chunk] ? "completed" : "did not complete"
+               ));
+    if (member.abort_nacks != (lost ? 1 : 0))
+      env.fail(
+          $sformatf(
+          "engine %0d rank %0d: %0d abort NACKs", member.engine, member.rank, member.abort_nacks));
+  end
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -704,6 +748,7 @@ task automatic tree_second_run(string name, tree_env env, output bit found);
     "second_healthy": tree_second_healthy(env);
     "second_command": tree_second_command(env);
     "second_teardown_load": tree_second_teardown_load(env);
+    "second_short_life": tree_second_short_life(env);
     default: found = 0;
   endcase
 endtask
