@@ -179,9 +179,14 @@ task automatic tree_test_perf(tree_env env);
   int spacing = 0;
   int quota = env.slots;
   longint began;
+  string failure;
 
   void'($value$plusargs("SPACING=%d", spacing));
   void'($value$plusargs("QUOTA=%d", quota));
+  if ($value$plusargs("FAIL=%s", failure)) begin
+    tree_perf_failure(env, failure, quota);
+    return;
+  end
   env.build_pair(13);
   for (int engine = 0; engine <= 2; engine++) env.groups[engine].quota = quota;
   foreach (env.members[index]) env.members[index].skew = 0;
@@ -209,4 +214,118 @@ task automatic tree_test_perf(tree_env env);
       env.ports, env.lanes, env.slots, env.max_members, env.chunks, env.count, quota, spacing,
       env.link_delay);
   probe.report();
+endtask
+
+// ----------------------------------------------------------------------------
+// Load with a failing link
+// ----------------------------------------------------------------------------
+// The pair with second links runs the load twice with the same timing: once
+// as it is, and once in the next epoch with leaf A's first link failing in
+// the named ways (up, down or both) when leaf A has sent half of its
+// partials. The settings are the recommended ones for a round trip of 300
+// cycles, which covers a 65-beat partial queued behind the leaf's others.
+
+task automatic tree_perf_job(tree_env env, output longint latency[int]);
+  longint began = cycle;
+  foreach (env.members[index]) begin
+    automatic tree_member member = env.members[index];
+    fork
+      for (int chunk = 0; chunk < env.chunks; chunk++) member.send(chunk);
+    join_none
+  end
+  env.wait_members(80000);
+  tree_wait(env, 6000);
+  // last first send of each chunk to the latest result at leaf A's members
+  latency.delete();
+  for (int chunk = 0; chunk < env.chunks; chunk++) begin
+    longint last = began;
+    longint result = 0;
+    foreach (env.members[index]) begin
+      tree_member member = env.members[index];
+      if (member.first_sent[chunk] > last) last = member.first_sent[chunk];
+      if (member.engine == 1 && member.result_time[chunk] > result)
+        result = member.result_time[chunk];
+    end
+    latency[chunk] = result - last;
+  end
+endtask
+
+task automatic tree_perf_failure(tree_env env, string failure, int quota);
+  int ways = failure == "up" ? LINK_UP : failure == "down" ? LINK_DOWN : LINK_BOTH;
+  int toggles[MAX_ENGINES] = '{0, 1, 0};
+  longint reference[int];
+  longint failed[int];
+  longint failed_at = -1;
+  longint extra_total = 0;
+  longint extra_high = 0;
+  int in_flight = 0;
+  int after = 0;
+  tree_link second;
+  if (!env.second_links || !(failure inside {"up", "down", "both"})) begin
+    env.fail($sformatf("FAIL=%s needs up, down or both, and second links", failure));
+    return;
+  end
+  env.build_pair(13);
+  tree_second_settings(env, 300, quota);
+  foreach (env.members[index]) env.members[index].skew = 0;
+  env.start();
+  env.load_all();
+  tree_perf_job(env, reference);
+  tree_second_expect_completed(env);
+  tree_drain_all(env, 20000);
+
+  tree_next_epoch(env);
+  env.load_all();
+  fork
+    begin
+      tree_wait_until(env, TREE_PARTIALS_SEEN, 1, env.chunks / 2, 40000,
+                      "half of leaf A's partials");
+      env.links[1][0].fail(ways);
+    end
+  join_none
+  tree_perf_job(env, failed);
+  tree_second_expect_completed(env);
+  tree_second_expect_clean(env);
+  tree_second_expect_links(env, toggles);
+
+  // chunks that had been sent and had no result at leaf A at the failure
+  if (env.links[1][0].fail_from[ways == LINK_DOWN].size() == 0) env.fail("the link never failed");
+  else failed_at = env.links[1][0].fail_from[ways == LINK_DOWN][0];
+  foreach (failed[chunk]) begin
+    longint extra = failed[chunk] - reference[chunk];
+    longint sent = cycle;
+    longint result = 0;
+    foreach (env.members[index]) begin
+      tree_member member = env.members[index];
+      if (member.first_sent[chunk] < sent) sent = member.first_sent[chunk];
+      if (member.engine == 1 && member.result_time[chunk] > result)
+        result = member.result_time[chunk];
+    end
+    if (sent <= failed_at && result > failed_at) begin
+      in_flight++;
+      extra_total += extra;
+      if (extra > extra_high) extra_high = extra;
+    end
+  end
+  second = env.links[1][1];
+  foreach (env.members[index])
+    if (env.members[index].engine == 1)
+      for (int chunk = 0; chunk < env.chunks; chunk++)
+        if (env.members[index].result_time[chunk] > second.first_partial) after++;
+  $display(
+      "tree conditions: two leaves and a root with second links, PORTS %0d, LANES %0d, SLOTS %0d, %0d chunks of %0d E4M3 elements sent at once, quota %0d, switch link delay %0d cycles, leaf A's first link failing %s after %0d partials",
+      env.ports, env.lanes, env.slots, env.chunks, env.count, quota, env.link_delay, failure,
+      env.chunks / 2);
+  $display(
+      "tree failure: %0d chunks in flight at the failure, extra latency at leaf A mean %.1f, max %0d cycles",
+      in_flight, in_flight > 0 ? real'(extra_total) / in_flight : 0.0, extra_high);
+  if (second.partials_up > 0)
+    $display(
+        "tree switch: leaf A's second link carried %0d partials in %0d cycles from the first (%.2f per 1000 cycles), %0d member results after it",
+        second.partials_up,
+        second.last_partial - second.first_partial + 1,
+        1000.0 * second.partials_up / (second.last_partial - second.first_partial + 1),
+        after
+    );
+  tree_drain_all(env, 20000);
 endtask
