@@ -43,12 +43,12 @@ typedef enum int {
 class tree_link;
   int     child;
   bit     second;
-  longint fail_from     [2]                                   [$];
-  longint fail_until    [2]                                   [$];  // -1 until repaired
-  int     latency       [2];  // -1 for the switch's own delay
-  longint last_out      [2];
-  int     carried       [2];
-  int     lost          [2];
+  longint fail_from      [2]                                   [$];
+  longint fail_until     [2]                                   [$];  // -1 until repaired
+  int     latency        [2];  // -1 for the switch's own delay
+  longint last_out       [2];
+  int     carried        [2];
+  int     lost           [2];
   int     lost_partials;
   int     lost_results;
   int     lost_acks;
@@ -56,20 +56,30 @@ class tree_link;
 
   // The next packet of this opcode (and chunk) on the given way fails the
   // link in the given ways, and is lost itself
-  int     trigger_opcode                                                                 = -1;
+  int     trigger_opcode;
   int     trigger_way;
-  int     trigger_chunk                                                                  = -1;
+  int     trigger_chunk;
   int     trigger_ways;
-  longint triggered_at                                                                   = -1;
+  longint triggered_at;
+
+  // Partials carried up, and the cycles of the first and the last
+  int     partials_up;
+  longint first_partial;
+  longint last_partial;
 
   function new(int child, bit second);
-    this.child  = child;
-    this.second = second;
-    latency     = '{-1, -1};
+    this.child     = child;
+    this.second    = second;
+    latency        = '{-1, -1};
+    trigger_opcode = -1;
+    trigger_chunk  = -1;
+    triggered_at   = -1;
+    first_partial  = -1;
+    last_partial   = -1;
   endfunction
 
   function bit failed(int way);
-    foreach (fail_from[way][index])
+    for (int index = 0; index < fail_from[way].size(); index++)
     if (cycle >= fail_from[way][index] && (fail_until[way][index] < 0 || cycle < fail_until[way][index]))
       return 1;
     return 0;
@@ -90,7 +100,7 @@ class tree_link;
   function void repair(int ways);
     for (int way = 0; way < 2; way++)
     if (ways[way])
-      foreach (fail_from[way][index])
+      for (int index = 0; index < fail_from[way].size(); index++)
       if (fail_until[way][index] < 0 || fail_until[way][index] > cycle)
         fail_until[way][index] = cycle;
   endfunction
@@ -121,6 +131,11 @@ class tree_link;
       trigger_opcode = -1;
     end
     carried[way]++;
+    if (way == 0 && packet.opcode() == `KAY_OP_CONTRIB && !failed(way)) begin
+      partials_up++;
+      if (first_partial < 0) first_partial = cycle;
+      last_partial = cycle;
+    end
     return !failed(way);
   endfunction
 
@@ -221,6 +236,7 @@ class tree_env;
   int                          delivered          [MAX_ENGINES][int];
   int                          link_changes       [MAX_ENGINES];
   int                          last_gen           [MAX_ENGINES];
+  int                          stale_partials     [MAX_ENGINES];
 
   int                          stale_delivered;
   int                          errors;
@@ -397,8 +413,8 @@ class tree_env;
     child_engine[engine][rank] = child;
     parent_engine[child] = engine;
     groups[child].parent_port = child_port;
-    links[child][0] = new(child, 0);
-    groups[child].uplink_rank = rank;
+    if (second_links) void'(link(child, 0));
+    groups[child].uplink_rank  = rank;
     groups[child].uplink_group = groups[engine].gid;
     read_partial(child);
   endfunction
@@ -412,7 +428,15 @@ class tree_env;
     groups[engine].alt_en[port] = 1'b1;
     groups[child].parent2_port = child_port;
     groups[child].parent2_en = 1'b1;
-    links[child][1] = new(child, 1);
+    void'(link(child, 1));
+  endfunction
+
+  // Link of a child engine, made when first asked for. Trees without second
+  // links make none at build time, which would draw on the random numbers of
+  // the member skews and change the released tests' timing.
+  function tree_link link(int child, bit second);
+    if (links[child][second] == null) links[child][second] = new(child, second);
+    return links[child][second];
   endfunction
 
   function tree_group new_group(int engine, int gid, int role, int epoch);
@@ -608,7 +632,10 @@ class tree_env;
       return;
     delivered[link.child][chunk]++;
     if (first_port < 0 || !group.alt_en[first_port]) return;
-    if (2'(port_gen[engine][first_port] - generation) == 2'd1) return;
+    if (2'(port_gen[engine][first_port] - generation) == 2'd1) begin
+      stale_partials[engine]++;
+      return;
+    end
     port_bit[engine][first_port] = link.second;
     port_gen[engine][first_port] = generation;
   endfunction
@@ -716,14 +743,18 @@ class tree_env;
 
   // Operator and exact flag of the group in every packet an engine sends,
   // and its output format in results and partials (zero in the others).
-  // The held flag is set only in abort NACKs to child engines, and the link
+  // The held flag is set only in abort NACKs to the child engine of a port
+  // with an enabled second port, and the link
   // generation is zero except in partials. A group's uplink and generation
   // change together, so the generation's low bit names the link a partial
   // leaves on.
   function void check_header(int engine, int port, tree_group group, tree_packet packet);
     int out_fmt = packet.opcode() inside {`KAY_OP_CONTRIB, `KAY_OP_RESULT} ? group.out_fmt : 0;
     bit up = group.role != `KAY_ROLE_ROOT && (port == group.parent_port || port == group.parent2_port);
-    bit to_child = !up && packet.rank() < 64 && child_engine[engine][packet.rank()] >= 0;
+    bit to_child = !up && packet.rank() < 64 && child_engine[engine][packet.rank()] >= 0 &&
+        group.alt_en[port_of(
+        engine, packet.rank()
+    )];
     bit partial = up && packet.opcode() == `KAY_OP_CONTRIB;
     if (packet.beats[0][127:83] != 0)
       fail($sformatf(
