@@ -418,8 +418,60 @@ task automatic links_test_holdoff(tree_env env);
   links_wait_done(env, 0, 2000);
   tree_wait(env, 200);
   links_expect_state(env, 0, links_uplink(0, 2), 2, "after the hold-off");
+
+  // A LINK starts the same hold-off
+  links_command(env, 1);
+  links_send_chunk(env, 2);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 2, -1, 1, 2000, "the partial of chunk 2");
+  void'(links_expect_partial(env, watch, 2, 0, 1, 3, "first send after LINK"));
+  links_answer(env, `KAY_OP_NACK_ABORT, 2, 1);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 2, -1, 2, 200, "the resend after an abort in the hold-off of LINK");
+  void'(links_expect_partial(env, watch, 2, 1, 1, 3, "resend after an abort in the hold-off of LINK"));
+  links_answer(env, `KAY_OP_RESULT, 2, 1);
+  links_wait_done(env, 2, 2000);
+  tree_wait(env, 200);
+  links_expect_state(env, 0, links_uplink(1, 3), 2, "after an abort in the hold-off of LINK");
   links_expect_left(env, 1, 1);
   links_expect_no_errors(env, 0);
+endtask
+
+// A counted event beyond the retry limit ends the chunk locally and does
+// not toggle, though it is due: an abort toggles, the parent timeout of the
+// resend toggles back, and the next parent timeout is the third counted
+// event of a group with two retries
+task automatic links_test_retry_limit(tree_env env);
+  links_watch watch = new(env);
+  links_seen last;
+  links_seen aborted;
+  links_leaf(env, 49);
+  links_start(env, watch);
+  links_send_chunk(env, 0);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 1, 2000, "the first partial");
+  links_answer_later(env, `KAY_OP_NACK_ABORT, 0, 0, 0, 30);
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 2, 300, "the resend after the abort");
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 3, 2000, "the resend after the parent timeout");
+  links_wait_count(env, watch, `KAY_OP_NACK_ABORT, 0, -1, 1, 2000, "the local abort");
+  void'(links_expect_partial(env, watch, 0, 1, 1, 1, "resend after the abort"));
+  last = links_expect_partial(env, watch, 0, 2, 0, 2, "resend after the parent timeout");
+  aborted = watch.nth(`KAY_OP_NACK_ABORT, 0, 0);
+  if (last != null && aborted != null &&
+      (aborted.at - last.at < env.groups[0].ptimeout - 50 || aborted.at - last.at > env.groups[0].ptimeout + 200))
+    env.fail($sformatf("local abort %0d cycles after the last resend, expected %0d", aborted.at - last.at,
+                       env.groups[0].ptimeout));
+  if (aborted != null && watch.count(`KAY_OP_CONTRIB, 0) - watch.count_after(`KAY_OP_CONTRIB, aborted.at) != 3)
+    env.fail($sformatf("%0d partials before the local abort, expected 3",
+                       watch.count(`KAY_OP_CONTRIB, 0) - watch.count_after(`KAY_OP_CONTRIB, aborted.at)));
+  tree_wait(env, 100);
+  links_expect_state(env, 0, links_uplink(0, 2), 2, "after the retry limit");
+  links_expect_left(env, 1, 1);
+  tree_group_counter(env, 0, `KAY_GCNT_TREE_ERROR, 1, 1, "tree_error");
+  tree_group_record(env, 0, 3, 1, "tree_error");
+
+  // The members' resends start a new attempt on the current uplink
+  links_wait_count(env, watch, `KAY_OP_CONTRIB, 0, -1, 4, 3000, "the partial of the new attempt");
+  void'(links_expect_partial(env, watch, 0, 3, 0, 2, "first send of the new attempt"));
+  links_answer_later(env, `KAY_OP_RESULT, 0, 0, 0, 30);
+  links_wait_done(env, 0, 3000);
 endtask
 
 // Busy NACKs and held aborts, never a result: the slot ends locally at
@@ -890,7 +942,8 @@ function automatic bit tree_links_named(string name);
   case (name)
     "child_link_timeout_pair", "child_link_abort_timeout", "child_link_busy", "child_link_abort_held",
     "child_link_holdoff", "child_link_time_bound", "child_link_result_other", "child_link_reack",
-    "child_link_generation", "parent_link_replay_port", "parent_link_queued_item", "parent_link_held_flag":
+    "child_link_generation", "child_link_retry_limit", "parent_link_replay_port", "parent_link_queued_item",
+    "parent_link_held_flag":
     return 1;
     default: return 0;
   endcase
@@ -907,6 +960,7 @@ task automatic tree_links_run(string name, tree_env env);
     "child_link_result_other": links_test_result_other(env);
     "child_link_reack": links_test_reack(env);
     "child_link_generation": links_test_generation(env);
+    "child_link_retry_limit": links_test_retry_limit(env);
     "parent_link_replay_port": links_test_replay_port(env);
     "parent_link_queued_item": links_test_queued_item(env);
     "parent_link_held_flag": links_test_held_flag(env);
