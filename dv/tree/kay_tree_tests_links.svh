@@ -585,6 +585,8 @@ task automatic links_test_reack(tree_env env);
                        watch.count(`KAY_OP_ACK, 0, links_up_port(env, 1))));
   env.expect_counter(0, links_up_port(env, 0), `KAY_RSN_LATE, 1, 1, "late");
   env.expect_counter(0, links_up_port(env, 1), `KAY_RSN_LATE, 1, 1, "late");
+  env.expect_counter2(0, links_up_port(env, 0), `KAY_CNT2_ACK_SENT, 3, 3, "ack_sent");
+  env.expect_counter2(0, links_up_port(env, 1), `KAY_CNT2_ACK_SENT, 2, 2, "ack_sent");
   foreach (env.members[index])
     if (env.members[index].results[0] != 1)
       env.fail($sformatf("rank %0d: %0d results of chunk 0", env.members[index].rank, env.members[index].results[0]));
@@ -934,6 +936,60 @@ task automatic links_test_held_flag(tree_env env);
   tree_group_counter(env, 0, `KAY_GCNT_COMPLETED, 3, 3, "completed");
 endtask
 
+// Busy and draining NACKs leave on the port of the refused packet, a second
+// port included, and a refusal there without a NACK credit marks the group
+// on that port for an all-chunks busy NACK to the child engine
+task automatic links_test_refusal_port(tree_env env);
+  links_child child_a;
+  links_child child_b;
+  int flagged = 0;
+  int plain = 0;
+  links_root(env, child_a, child_b, 53);
+  env.groups[0].quota = 1;
+  env.hosts[0].teardown(env.groups[0].gid);
+  env.hosts[0].wait_free(env.groups[0].gid, 5000);
+  env.hosts[0].load(env.groups[0]);
+
+  // Chunk 0 holds the quota; chunks 1 to 10 come in on A's held second port
+  env.sinks[0][child_a.root_port(1)].mode = TREE_READY_HELD;
+  child_a.send_partial(0, 0, 0);
+  tree_wait(env, 100);
+  for (int chunk = 1; chunk <= 10; chunk++) begin
+    child_a.send_partial(chunk, 1, 1);
+    tree_wait(env, 30);
+  end
+  tree_wait(env, 200);
+  if (child_a.got.size() != 0) env.fail("child A got a packet through its held second port");
+  links_expect_bits(env, "with refusals on the held second port");
+  env.sinks[0][child_a.root_port(1)].mode = TREE_READY_OPEN;
+  tree_wait(env, 300);
+  foreach (child_a.got[index])
+    if (child_a.got[index].opcode() == `KAY_OP_NACK_BUSY) begin
+      if (!child_a.got_second[index])
+        env.fail($sformatf("busy NACK to child A on its first link, %s", child_a.got[index].describe()));
+      if (child_a.got[index].flags() [`KAY_FLAG_ALL_CHUNKS]) flagged++;
+      else plain++;
+    end
+  // Up to one all-chunks busy NACK for each of the two refusals without a credit
+  if (plain != 8 || flagged < 1 || flagged > 2)
+    env.fail($sformatf("child A: %0d busy NACKs and %0d all-chunks busy NACKs, expected 8 and 1 or 2", plain,
+                       flagged));
+
+  // A miss of the draining group on the second port
+  env.hosts[0].teardown(env.groups[0].gid);
+  child_a.send_partial(11, 1, 1);
+  links_wait_child(env, child_a, `KAY_OP_NACK_DRAIN, 11, -1, 1, 1000, "the draining NACK of chunk 11");
+  links_expect_only(env, child_a, `KAY_OP_NACK_DRAIN, 11, 1, "draining NACK on the second link");
+  child_b.send_partial(0, 0, 0);
+  links_wait_child(env, child_a, `KAY_OP_RESULT, 0, -1, 1, 2000, "the result of chunk 0 to child A");
+  links_expect_only(env, child_a, `KAY_OP_RESULT, 0, 1, "result on the second link");
+  env.hosts[0].wait_free(env.groups[0].gid, 5000);
+  env.expect_counter(0, child_a.root_port(1), `KAY_RSN_BUSY, 10, 10, "busy");
+  env.expect_counter(0, child_a.root_port(1), `KAY_RSN_DRAINING, 1, 1, "draining");
+  env.expect_counter(0, child_a.root_port(1), `KAY_CNT_NACK_SENT, plain + flagged + 1, plain + flagged + 1,
+                     "nack_sent");
+endtask
+
 // ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
@@ -943,7 +999,7 @@ function automatic bit tree_links_named(string name);
     "child_link_timeout_pair", "child_link_abort_timeout", "child_link_busy", "child_link_abort_held",
     "child_link_holdoff", "child_link_time_bound", "child_link_result_other", "child_link_reack",
     "child_link_generation", "child_link_retry_limit", "parent_link_replay_port", "parent_link_queued_item",
-    "parent_link_held_flag":
+    "parent_link_held_flag", "parent_link_refusal_port":
     return 1;
     default: return 0;
   endcase
@@ -964,6 +1020,7 @@ task automatic tree_links_run(string name, tree_env env);
     "parent_link_replay_port": links_test_replay_port(env);
     "parent_link_queued_item": links_test_queued_item(env);
     "parent_link_held_flag": links_test_held_flag(env);
+    "parent_link_refusal_port": links_test_refusal_port(env);
     default: env.fail($sformatf("no test named %s", name));
   endcase
   env.finish();
