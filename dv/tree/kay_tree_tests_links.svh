@@ -796,9 +796,9 @@ task automatic links_expect_only(tree_env env, links_child child, int opcode, in
                        child.count(opcode, chunk, 0), child.count(opcode, chunk, 1)));
 endtask
 
-// Results and replays to a child follow the port its partial last came in
-// on, with a generation not one behind the stored one; busy NACKs leave on
-// the port of the refused packet
+// Results to a child follow the port its partial last came in on, with a
+// generation not one behind the stored one, and replays leave on both of its
+// ports; busy NACKs leave on the port of the refused packet
 task automatic links_test_replay_port(tree_env env);
   links_child child_a;
   links_child child_b;
@@ -815,11 +815,11 @@ task automatic links_test_replay_port(tree_env env);
   child_a.send_partial(0, 1, 1);
   links_wait_child(env, child_a, `KAY_OP_RESULT, 0, 1, 1, 2000, "the replay of chunk 0 on the second link");
   tree_wait(env, 100);
-  if (child_a.count(`KAY_OP_RESULT, 0, 0) != 1)
-    env.fail($sformatf("child A: %0d results of chunk 0 on the first link, expected 1",
-                       child_a.count(`KAY_OP_RESULT, 0, 0)));
+  if (child_a.count(`KAY_OP_RESULT, 0, 0) != 2 || child_a.count(`KAY_OP_RESULT, 0, 1) != 1)
+    env.fail($sformatf("child A: %0d results of chunk 0 on the first link and %0d on the second, expected 2 and 1",
+                       child_a.count(`KAY_OP_RESULT, 0, 0), child_a.count(`KAY_OP_RESULT, 0, 1)));
   env.expect_counter2(0, child_a.root_port(1), `KAY_CNT2_REPLAY_SENT, 1, 1, "replay_sent");
-  env.expect_counter2(0, child_a.root_port(0), `KAY_CNT2_REPLAY_SENT, 0, 0, "replay_sent");
+  env.expect_counter2(0, child_a.root_port(0), `KAY_CNT2_REPLAY_SENT, 1, 1, "replay_sent");
   links_expect_bits(env, "after the replay on the second link");
   child_a.acknowledge = 1;
   child_a.send(child_a.header(`KAY_OP_ACK, 0), 1);
