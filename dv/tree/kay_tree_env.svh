@@ -27,92 +27,232 @@ class tree_link_rule;
 endclass
 
 // ----------------------------------------------------------------------------
+// Link between a child engine and its parent
+// ----------------------------------------------------------------------------
+// Way 0 carries packets up from the child, way 1 down from the parent. A way
+// is failed inside any of its windows, and a packet is lost when its way is
+// failed as it enters the link or as it leaves it. A way given a latency of
+// its own is a FIFO with that latency, so no packet overtakes another on it.
+
+typedef enum int {
+  LINK_UP   = 1,
+  LINK_DOWN = 2,
+  LINK_BOTH = 3
+} link_ways_e;
+
+class tree_link;
+  int     child;
+  bit     second;
+  longint fail_from      [2]                                   [$];
+  longint fail_until     [2]                                   [$];  // -1 until repaired
+  int     latency        [2];  // -1 for the switch's own delay
+  longint last_out       [2];
+  int     carried        [2];
+  int     lost           [2];
+  int     lost_partials;
+  int     lost_results;
+  int     lost_acks;
+  int     lost_aborts;
+
+  // The next packet of this opcode (and chunk) on the given way fails the
+  // link in the given ways, and is lost itself
+  int     trigger_opcode;
+  int     trigger_way;
+  int     trigger_chunk;
+  int     trigger_ways;
+  longint triggered_at;
+
+  // Partials carried up, and the cycles of the first and the last
+  int     partials_up;
+  longint first_partial;
+  longint last_partial;
+
+  function new(int child, bit second);
+    this.child     = child;
+    this.second    = second;
+    latency        = '{-1, -1};
+    trigger_opcode = -1;
+    trigger_chunk  = -1;
+    triggered_at   = -1;
+    first_partial  = -1;
+    last_partial   = -1;
+  endfunction
+
+  function bit failed(int way);
+    for (int index = 0; index < fail_from[way].size(); index++)
+    if (cycle >= fail_from[way][index] && (fail_until[way][index] < 0 || cycle < fail_until[way][index]))
+      return 1;
+    return 0;
+  endfunction
+
+  function void schedule(int ways, longint start, longint finish = -1);
+    for (int way = 0; way < 2; way++)
+    if (ways[way]) begin
+      fail_from[way].push_back(start);
+      fail_until[way].push_back(finish);
+    end
+  endfunction
+
+  function void fail(int ways);
+    schedule(ways, cycle);
+  endfunction
+
+  function void repair(int ways);
+    for (int way = 0; way < 2; way++)
+    if (ways[way])
+      for (int index = 0; index < fail_from[way].size(); index++)
+      if (fail_until[way][index] < 0 || fail_until[way][index] > cycle)
+        fail_until[way][index] = cycle;
+  endfunction
+
+  function void fail_on(int opcode, int way, int ways, int chunk = -1);
+    trigger_opcode = opcode;
+    trigger_way    = way;
+    trigger_chunk  = chunk;
+    trigger_ways   = ways;
+  endfunction
+
+  // Cycles from now until the packet leaves, given the switch's own delay
+  function int delay(int way, int cycles, int switch_delay);
+    longint out;
+    if (latency[way] < 0) return cycles;
+    out = cycle + latency[way] + cycles - switch_delay;
+    if (out <= last_out[way]) out = last_out[way] + 1;
+    last_out[way] = out;
+    return int'(out - cycle);
+  endfunction
+
+  // Returns 0 when the packet is lost as it enters
+  function bit enter(int way, tree_packet packet);
+    if (trigger_opcode == packet.opcode() && trigger_way == way &&
+        (trigger_chunk < 0 || trigger_chunk == packet.chunk())) begin
+      fail(trigger_ways);
+      triggered_at   = cycle;
+      trigger_opcode = -1;
+    end
+    carried[way]++;
+    if (way == 0 && packet.opcode() == `KAY_OP_CONTRIB && !failed(way)) begin
+      partials_up++;
+      if (first_partial < 0) first_partial = cycle;
+      last_partial = cycle;
+    end
+    return !failed(way);
+  endfunction
+
+  function void lose(int way, tree_packet packet);
+    lost[way]++;
+    case (packet.opcode())
+      `KAY_OP_CONTRIB: lost_partials++;
+      `KAY_OP_RESULT: lost_results++;
+      `KAY_OP_ACK: lost_acks++;
+      `KAY_OP_NACK_ABORT: lost_aborts++;
+      default: ;
+    endcase
+  endfunction
+endclass
+
+// ----------------------------------------------------------------------------
 // Environment
 // ----------------------------------------------------------------------------
 
 class tree_env;
-  int                        engines;
-  int                        ports;
-  int                        lanes;
-  int                        slots;
-  int                        max_members;
-  string                     folder;
-  virtual kay_axil_if        clk_if;
+  int                          engines;
+  int                          ports;
+  int                          lanes;
+  int                          slots;
+  int                          max_members;
+  string                       folder;
+  virtual kay_axil_if          clk_if;
 
-  tree_driver                drivers      [MAX_ENGINES] [MAX_PORTS];
-  tree_sink                  sinks        [MAX_ENGINES] [MAX_PORTS];
-  tree_host                  hosts        [MAX_ENGINES];
-  tree_group                 groups       [MAX_ENGINES];
-  tree_member                members      [          $];
-  tree_member                member_at    [MAX_ENGINES] [       64];
-  tree_parent                parent;
-  tree_link_rule             rules        [          $];
+  tree_driver                  drivers            [MAX_ENGINES]      [MAX_PORTS];
+  tree_sink                    sinks              [MAX_ENGINES]      [MAX_PORTS];
+  tree_host                    hosts              [MAX_ENGINES];
+  tree_group                   groups             [MAX_ENGINES];
+  tree_member                  members            [          $];
+  tree_member                  member_at          [MAX_ENGINES]      [       64];
+  tree_parent                  parent;
+  tree_link                    links              [MAX_ENGINES]      [        2];
+  tree_link_rule               rules              [          $];
 
   // Packets held in the switch until the test releases them
-  tree_packet                held         [          $];
-  int                        held_engine  [          $];
-  int                        held_port    [          $];
+  tree_packet                  held               [          $];
+  int                          held_engine        [          $];
+  int                          held_port          [          $];
 
   // parent of each engine (-1 for the root), and the child engine of each rank
-  int                        parent_engine[MAX_ENGINES];
-  int                        child_engine [MAX_ENGINES] [       64];
+  int                          parent_engine      [MAX_ENGINES];
+  int                          child_engine       [MAX_ENGINES]      [       64];
 
   // expected values, and the data chunks of the current job
-  int                        chunks;
-  int                        count;
-  int                        job_first;
-  int                        job_count;
-  int                        in_fmt                                  = `KAY_FMT_E4M3;
-  int                        out_fmt                                 = `KAY_FMT_E4M3;
-  int                        reduce                                  = `KAY_REDUCE_SUM;
-  int                        in_scale;
-  int                        out_scale;
-  int                        engine_reduce[int];
-  int                        engine_fmt   [int];
-  bit                        exact;
-  int                        engine_scale [int];
-  int                        engine_out   [int];
+  int                          chunks;
+  int                          count;
+  int                          job_first;
+  int                          job_count;
+  int                          in_fmt                                             = `KAY_FMT_E4M3;
+  int                          out_fmt                                            = `KAY_FMT_E4M3;
+  int                          reduce                                             = `KAY_REDUCE_SUM;
+  int                          in_scale;
+  int                          out_scale;
+  int                          engine_reduce[int];
+  int                          engine_fmt[int];
+  bit                          exact;
+  bit                          second_links;
+  int                          engine_scale[int];
+  int                          engine_out[int];
 
   // Output format and scale of each job of an exact tree, which take equal
   // shares of the chunks
-  int                        jobs                                    = 1;
-  int                        job_fmt      [int];
-  int                        job_scale    [int];
+  int                          jobs                                               = 1;
+  int                          job_fmt[int];
+  int                          job_scale[int];
 
   // Lowest and highest value of each element, equal where the sum is exact,
   // and the flags of each chunk with the bits that are known
-  bit                 [31:0] out_codes    [          $];
-  bit                 [31:0] out_high     [          $];
-  bit                 [31:0] result       [          $];
-  bit                 [31:0] result_high  [          $];
-  bit                 [31:0] partial      [MAX_ENGINES] [        $];
-  bit                 [31:0] partial_high [MAX_ENGINES] [        $];
-  bit                 [31:0] partial_flags[MAX_ENGINES] [        $];
-  bit                        saturated    [          $];
-  bit                 [ 7:0] chunk_flags  [          $];
-  bit                 [ 7:0] flag_mask    [          $];
+  bit                   [31:0] out_codes          [          $];
+  bit                   [31:0] out_high           [          $];
+  bit                   [31:0] result             [          $];
+  bit                   [31:0] result_high        [          $];
+  bit                   [31:0] partial            [MAX_ENGINES]      [        $];
+  bit                   [31:0] partial_high       [MAX_ENGINES]      [        $];
+  bit                   [31:0] partial_flags      [MAX_ENGINES]      [        $];
+  bit                          saturated          [          $];
+  bit                   [ 7:0] chunk_flags        [          $];
+  bit                   [ 7:0] flag_mask          [          $];
 
   // First result words to a child and first member codes of each chunk,
   // which every later copy in the epoch must repeat
-  bit                 [31:0] result_seen  [int]         [$];
-  bit                 [31:0] output_seen  [int]         [$];
+  bit                   [31:0] result_seen[int]                      [        $];
+  bit                   [31:0] output_seen[int]                      [        $];
 
-  int                        link_delay                              = 20;
-  int                        stale_delivered;
-  int                        errors;
-  longint                    progress;
-  int                        partials_seen[MAX_ENGINES];
-  int                        results_down [MAX_ENGINES];
-  int                        nacks_down   [MAX_ENGINES];
-  int                        limit                                   = 300000;
-  bit                        trace;
+  int                          link_delay                                         = 20;
+
+  // Port bit and its link generation of the child of each port at every
+  // parent, by the rule of the specification, from the partials delivered
+  bit                          port_bit           [MAX_ENGINES]      [MAX_PORTS];
+  int                          port_gen           [MAX_ENGINES]      [MAX_PORTS];
+
+  // Partials delivered to the parent by each child engine, per chunk, and
+  // uplink changes made by LINK commands since each engine's LOAD
+  int                          delivered          [MAX_ENGINES][int];
+  int                          link_changes       [MAX_ENGINES];
+  int                          last_gen           [MAX_ENGINES];
+  int                          stale_partials     [MAX_ENGINES];
+
+  int                          stale_delivered;
+  int                          errors;
+  longint                      progress;
+  int                          partials_seen      [MAX_ENGINES];
+  int                          results_down       [MAX_ENGINES];
+  int                          nacks_down         [MAX_ENGINES];
+  int                          limit                                              = 300000;
+  bit                          trace;
 
   // Partials sent by each engine and results sent to each child, per chunk
-  int                        partials_sent[MAX_ENGINES] [int];
-  int                        results_sent [MAX_ENGINES] [int];
-  kay_cover_tree_links       cover_links;
-  kay_cover_tree_events      cover_events;
-  kay_cover_tree_range       cover_range;
+  int                          partials_sent      [MAX_ENGINES][int];
+  int                          results_sent       [MAX_ENGINES][int];
+  kay_cover_tree_links         cover_links;
+  kay_cover_tree_events        cover_events;
+  kay_cover_tree_range         cover_range;
 
   function new(int engines, int ports, int lanes, int slots, int max_members, string folder);
     this.engines = engines;
@@ -175,7 +315,9 @@ class tree_env;
       return;
     end
     void'($fscanf(handle, "%s %s", key, key));
-    while ($fscanf(handle, "%s %d", key, value) == 2) begin
+    while ($fscanf(
+        handle, "%s %d", key, value
+    ) == 2) begin
       if (key == "chunks") chunks = value;
       else if (key == "count") count = value;
       else if (key == "in_format") in_fmt = value;
@@ -185,6 +327,7 @@ class tree_env;
       else if (key == "out_scale") out_scale = value;
       else if (key == "exact") exact = value;
       else if (key == "jobs") jobs = value;
+      else if (key == "second_links") second_links = value;
       else if ($sscanf(key, "reduce_%d", engine) == 1) engine_reduce[engine] = value;
       else if ($sscanf(key, "in_format_%d", engine) == 1) engine_fmt[engine] = value;
       else if ($sscanf(key, "in_scale_%d", engine) == 1) engine_scale[engine] = value;
@@ -270,9 +413,30 @@ class tree_env;
     child_engine[engine][rank] = child;
     parent_engine[child] = engine;
     groups[child].parent_port = child_port;
-    groups[child].uplink_rank = rank;
+    if (second_links) void'(link(child, 0));
+    groups[child].uplink_rank  = rank;
     groups[child].uplink_group = groups[engine].gid;
     read_partial(child);
+  endfunction
+
+  // Second link of the edge from a parent rank to its child engine: the
+  // parent's second port of the rank's port, and the child's second parent
+  // port. Both are enabled; a test can clear the enables before the LOAD.
+  function void add_second_link(int engine, int rank, int alt_port, int child, int child_port);
+    int port = port_of(engine, rank);
+    groups[engine].alt_port[port] = alt_port;
+    groups[engine].alt_en[port] = 1'b1;
+    groups[child].parent2_port = child_port;
+    groups[child].parent2_en = 1'b1;
+    void'(link(child, 1));
+  endfunction
+
+  // Link of a child engine, made when first asked for. Trees without second
+  // links make none at build time, which would draw on the random numbers of
+  // the member skews and change the released tests' timing.
+  function tree_link link(int child, bit second);
+    if (links[child][second] == null) links[child][second] = new(child, second);
+    return links[child][second];
   endfunction
 
   function tree_group new_group(int engine, int gid, int role, int epoch);
@@ -292,7 +456,9 @@ class tree_env;
   endfunction
 
   // Two leaves (engines 1 and 2, ranks 0 and 1 on port 0) under a root
-  // (engine 0) whose ports carry one child and one member each
+  // (engine 0) whose ports carry one child and one member each. With second
+  // links the root has no members, and ports 2 and 3 are the second ports of
+  // its children, which use port 2 as their second parent port.
   function void build_pair(int epoch);
     void'(new_group(0, 7, `KAY_ROLE_ROOT, epoch));
     void'(new_group(1, 3, `KAY_ROLE_LEAF, epoch));
@@ -303,12 +469,20 @@ class tree_env;
     end
     add_child(0, 0, 0, 1, ports - 1);
     add_child(0, 1, 1, 2, ports - 1);
-    void'(add_member(0, 2, 0));
-    void'(add_member(0, 3, 1));
+    if (second_links) begin
+      add_second_link(0, 0, 2, 1, ports - 2);
+      add_second_link(0, 1, 3, 2, ports - 2);
+    end else begin
+      void'(add_member(0, 2, 0));
+      void'(add_member(0, 3, 1));
+    end
   endfunction
 
   // Root (engine 0) over an intermediate (engine 1) over a leaf (engine 2),
-  // with one member on port 1 of the root and of the intermediate
+  // with one member on port 1 of the root and of the intermediate. With
+  // second links the intermediate has no member, port 1 of the intermediate
+  // and port 2 of the root are the second ports of their children, and the
+  // children use port 2 as their second parent port.
   function void build_chain(int epoch);
     void'(new_group(0, 9, `KAY_ROLE_ROOT, epoch));
     void'(new_group(1, 5, `KAY_ROLE_INTER, epoch));
@@ -316,9 +490,13 @@ class tree_env;
     void'(add_member(2, 0, 0));
     void'(add_member(2, 1, 1));
     add_child(1, 0, 0, 2, ports - 1);
-    void'(add_member(1, 1, 1));
+    if (!second_links) void'(add_member(1, 1, 1));
     add_child(0, 0, 0, 1, ports - 1);
     void'(add_member(0, 1, 1));
+    if (second_links) begin
+      add_second_link(1, 0, 1, 2, ports - 2);
+      add_second_link(0, 0, 2, 1, ports - 2);
+    end
   endfunction
 
   // A root without children, which is a flat group
@@ -337,6 +515,11 @@ class tree_env;
     group.uplink_group = 11;
     read_partial(0);
     parent = new(this, 0, ports - 1, group);
+    if (second_links) begin
+      group.parent2_port = ports - 2;
+      group.parent2_en = 1'b1;
+      parent.port2 = ports - 2;
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -399,17 +582,72 @@ class tree_env;
     held_port.delete();
   endfunction
 
-  function automatic void forward(int engine, int port, tree_packet packet, int cycles);
+  function automatic void forward(int engine, int port, tree_packet packet, int cycles,
+                                  input tree_link link = null, input int way = 0);
+    if (link != null) begin
+      if (!link.enter(way, packet)) begin
+        lose(link, way, packet);
+        return;
+      end
+      cycles = link.delay(way, cycles, link_delay);
+    end
     fork
       begin
         repeat (cycles) @(posedge clk_if.clk);
-        if (groups[engine] != null && packet.epoch() != groups[engine].epoch) begin
-          cover_events.sample(TREE_COVER_EPOCH_IN_FLIGHT);
-          stale_delivered++;
+        if (link != null && link.failed(way)) begin
+          lose(link, way, packet);
+        end else begin
+          if (groups[engine] != null && packet.epoch() != groups[engine].epoch) begin
+            cover_events.sample(TREE_COVER_EPOCH_IN_FLIGHT);
+            stale_delivered++;
+          end
+          if (link != null && way == 0) deliver_up(engine, port, link, packet);
+          drivers[engine][port].push(packet);
         end
-        drivers[engine][port].push(packet);
       end
     join_none
+  endfunction
+
+  function void lose(tree_link link, int way, tree_packet packet);
+    link.lose(way, packet);
+    if (trace)
+      $display(
+          "[%0d] %s link of engine %0d loses on its way %s %s",
+          cycle,
+          link.second ? "second" : "first",
+          link.child,
+          way == 0 ? "up" : "down",
+          packet.describe()
+      );
+  endfunction
+
+  // A partial that reaches the parent moves the port bit of its child's port
+  // unless its generation is exactly one behind the stored one
+  function void deliver_up(int engine, int port, tree_link link, tree_packet packet);
+    tree_group group = groups[engine];
+    int first_port = link.second ? group.alt_of(port) : port;
+    int generation = packet.link_gen();
+    int chunk = packet.chunk();
+    if (packet.opcode() != `KAY_OP_CONTRIB || packet.errored() || packet.epoch() != group.epoch)
+      return;
+    delivered[link.child][chunk]++;
+    if (first_port < 0 || !group.alt_en[first_port]) return;
+    if (2'(port_gen[engine][first_port] - generation) == 2'd1) begin
+      stale_partials[engine]++;
+      return;
+    end
+    port_bit[engine][first_port] = link.second;
+    port_gen[engine][first_port] = generation;
+  endfunction
+
+  // LOAD of an engine's group clears its link state
+  function void loaded(int engine);
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      port_bit[engine][port] = 0;
+      port_gen[engine][port] = 0;
+    end
+    link_changes[engine] = 0;
+    delivered[engine].delete();
   endfunction
 
   function void route(int engine, int port, tree_packet packet);
@@ -420,8 +658,15 @@ class tree_env;
       $display("[%0d] engine %0d port %0d sends %s", cycle, engine, port, packet.describe());
     if (group != null) check_header(engine, port, group, packet);
 
-    // up the tree
-    if (group != null && group.role != `KAY_ROLE_ROOT && port == group.parent_port) begin
+    // up the tree, on the first or the second link
+    if (group != null && group.role != `KAY_ROLE_ROOT &&
+        (port == group.parent_port || port == group.parent2_port)) begin
+      bit second = port == group.parent2_port;
+      int to_port;
+      if (second && !group.parent2_en)
+        fail($sformatf(
+             "engine %0d: packet on the disabled second parent port, %s", engine, packet.describe()
+             ));
       if (packet.opcode() == `KAY_OP_CONTRIB) begin
         partials_seen[engine]++;
         if (partials_sent[engine].exists(packet.chunk())) cover_events.sample(TREE_COVER_RESEND);
@@ -431,7 +676,7 @@ class tree_env;
       end
       if (packet.opcode() == `KAY_OP_ACK) cover_links.sample(group.role, TREE_MSG_ACK);
       if (parent != null && parent.child == engine) begin
-        parent.take(packet);
+        parent.take(packet, second);
         return;
       end
       if (parent_engine[engine] < 0) begin
@@ -440,31 +685,50 @@ class tree_env;
         return;
       end
       if (packet.opcode() == `KAY_OP_CONTRIB && !packet.errored()) check_partial(engine, packet);
-      if (!apply_rules(
-              engine,
-              packet,
-              extra,
-              parent_engine[engine],
-              port_of(parent_engine[engine], group.uplink_rank)
-          ))
-        return;
-      forward(parent_engine[engine], port_of(parent_engine[engine], group.uplink_rank), packet,
-              link_delay + extra);
+      to_port = port_of(parent_engine[engine], group.uplink_rank);
+      if (second) to_port = groups[parent_engine[engine]].alt_port[to_port];
+      if (!apply_rules(engine, packet, extra, parent_engine[engine], to_port)) return;
+      forward(parent_engine[engine], to_port, packet, link_delay + extra, links[engine][second], 0);
       return;
     end
 
-    // down to a child engine
+    // down to a child engine, on the rank's port or its second port
     if (rank < 64 && child_engine[engine][rank] >= 0) begin
       int child = child_engine[engine][rank];
+      int first_port = port_of(engine, rank);
+      bit second = port != first_port && port == group.alt_port[first_port];
+      int to_port = second ? groups[child].parent2_port : groups[child].parent_port;
+      if (port != first_port && !second)
+        fail($sformatf(
+             "engine %0d port %0d: packet to the child engine of port %0d, %s",
+             engine,
+             port,
+             first_port,
+             packet.describe()
+             ));
+      else if (second && !group.alt_en[first_port])
+        fail($sformatf(
+             "engine %0d: packet on the disabled second port %0d, %s",
+             engine,
+             port,
+             packet.describe()
+             ));
       if (packet.opcode() == `KAY_OP_NACK_BUSY || packet.opcode() == `KAY_OP_NACK_ABORT)
         nacks_down[child]++;
+      if (packet.held() && !delivered[child].exists(packet.chunk()))
+        fail($sformatf(
+             "engine %0d: abort with the held flag to engine %0d, which never delivered a partial of the chunk, %s",
+             engine,
+             child,
+             packet.describe()
+             ));
       sample_down(group.role, child, packet);
       if (packet.opcode() == `KAY_OP_RESULT) begin
         results_down[child]++;
         if (!packet.errored()) check_result(engine, packet);
       end
-      if (!apply_rules(engine, packet, extra, child, groups[child].parent_port)) return;
-      forward(child, groups[child].parent_port, packet, link_delay + extra);
+      if (!apply_rules(engine, packet, extra, child, to_port)) return;
+      forward(child, to_port, packet, link_delay + extra, links[child][second], 1);
       return;
     end
 
@@ -478,9 +742,48 @@ class tree_env;
   endfunction
 
   // Operator and exact flag of the group in every packet an engine sends,
-  // and its output format in results and partials (zero in the others)
+  // and its output format in results and partials (zero in the others).
+  // The held flag is set only in abort NACKs to the child engine of a port
+  // with an enabled second port, and the link
+  // generation is zero except in partials. A group's uplink and generation
+  // change together, so the generation's low bit names the link a partial
+  // leaves on.
   function void check_header(int engine, int port, tree_group group, tree_packet packet);
     int out_fmt = packet.opcode() inside {`KAY_OP_CONTRIB, `KAY_OP_RESULT} ? group.out_fmt : 0;
+    bit up = group.role != `KAY_ROLE_ROOT && (port == group.parent_port || port == group.parent2_port);
+    bit to_child = !up && packet.rank() < 64 && child_engine[engine][packet.rank()] >= 0 &&
+        group.alt_en[port_of(
+        engine, packet.rank()
+    )];
+    bit partial = up && packet.opcode() == `KAY_OP_CONTRIB;
+    if (packet.beats[0][127:83] != 0)
+      fail($sformatf(
+           "engine %0d port %0d: reserved header bits %0h, %s",
+           engine,
+           port,
+           packet.beats[0][127:83],
+           packet.describe()
+           ));
+    if (packet.held() && !(to_child && packet.opcode() == `KAY_OP_NACK_ABORT))
+      fail($sformatf("engine %0d port %0d: held flag set, %s", engine, port, packet.describe()));
+    if (partial && group.parent2_en) begin
+      if (packet.link_gen() % 2 != (port == group.parent2_port))
+        fail($sformatf(
+             "engine %0d: partial on the %s link with generation %0d, %s",
+             engine,
+             port == group.parent2_port ? "second" : "first",
+             packet.link_gen(),
+             packet.describe()
+             ));
+      last_gen[engine] = packet.link_gen();
+    end else if (packet.link_gen() != 0)
+      fail($sformatf(
+           "engine %0d port %0d: link generation %0d, %s",
+           engine,
+           port,
+           packet.link_gen(),
+           packet.describe()
+           ));
     if (packet.reduce() != group.reduce_code() || packet.out_fmt() != out_fmt)
       fail($sformatf(
            "engine %0d port %0d: reduce %0d out_fmt %0d, expected %0d and %0d, %s",
@@ -511,7 +814,9 @@ class tree_env;
   function void sample_down(int role, int child, tree_packet packet);
     case (packet.opcode())
       `KAY_OP_RESULT: begin
-        tree_message_e message = results_sent[child].exists(packet.chunk()) ? TREE_MSG_REPLAY : TREE_MSG_RESULT;
+        tree_message_e message = results_sent[child].exists(
+            packet.chunk()
+        ) ? TREE_MSG_REPLAY : TREE_MSG_RESULT;
         cover_links.sample(role, message);
         if (packet.flags() [FLAG_RANGE]) cover_range.sample(message);
         results_sent[child][packet.chunk()]++;
@@ -571,7 +876,9 @@ class tree_env;
            wrong,
            first,
            words[first],
-           expected_text(low, high, chunk * count + first)
+           expected_text(
+               low, high, chunk * count + first
+           )
            ));
   endfunction
 
@@ -614,8 +921,8 @@ class tree_env;
            chunk_flags[chunk][FLAG_RANGE],
            packet.describe()
            ));
-    check_fp32($sformatf("engine %0d result to a child", engine), packet, chunk, result, result_high,
-               words);
+    check_fp32($sformatf("engine %0d result to a child", engine), packet, chunk, result,
+               result_high, words);
     same_copy($sformatf("engine %0d result to a child", engine), chunk, words, result_seen);
   endfunction
 
@@ -676,8 +983,9 @@ class tree_env;
       if (cycle - start > cycles) begin
         foreach (members[index])
         for (int chunk = 0; chunk < chunks; chunk++)
-        if (members[index].active(chunk) && !members[index].done[chunk] &&
-            !members[index].refused[chunk])
+        if (members[index].active(
+                chunk
+            ) && !members[index].done[chunk] && !members[index].refused[chunk])
           fail($sformatf(
                "engine %0d rank %0d: chunk %0d never ended (%0d attempts)",
                members[index].engine,

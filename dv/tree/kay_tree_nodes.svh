@@ -22,12 +22,15 @@ class tree_member;
   int errored_permille;
   int errored_sent;
   bit resend_on_abort = 1;
+  int spacing;  // cycles between the first sends of consecutive chunks
 
   bit done[];
   bit refused[];
   int results[];
   int attempts[];
   longint last_sent[];
+  longint first_sent[];
+  longint result_time[];
   int busy_nacks;
   int abort_nacks;
   int drain_nacks;
@@ -53,6 +56,8 @@ class tree_member;
     results = new[chunks];
     attempts = new[chunks];
     last_sent = new[chunks];
+    first_sent = new[chunks];
+    result_time = new[chunks];
     statuses = 0;
     status_flags = 0;
   endfunction
@@ -105,6 +110,7 @@ class tree_member;
 
   function void send(int chunk);
     if (done[chunk] || refused[chunk]) return;
+    if (attempts[chunk] == 0) first_sent[chunk] = cycle;
     attempts[chunk]++;
     last_sent[chunk] = cycle;
     if (errored_permille > 0 && $urandom_range(999, 0) < errored_permille) begin
@@ -128,8 +134,14 @@ class tree_member;
   task start();
     fork
       begin
+        bit first = 1;
         repeat (skew) @(posedge env.clk_if.clk);
-        for (int chunk = 0; chunk < chunks; chunk++) if (active(chunk)) send(chunk);
+        for (int chunk = 0; chunk < chunks; chunk++)
+        if (active(chunk)) begin
+          if (!first) repeat (spacing) @(posedge env.clk_if.clk);
+          send(chunk);
+          first = 0;
+        end
       end
       if (silence > 0) begin
         forever begin
@@ -231,7 +243,8 @@ class tree_member;
     results[chunk]++;
     if (results[chunk] > 1)
       env.fail($sformatf("engine %0d rank %0d: second result for chunk %0d", engine, rank, chunk));
-    done[chunk]  = 1;
+    done[chunk] = 1;
+    result_time[chunk] = cycle;
     env.progress = cycle;
   endfunction
 
@@ -284,17 +297,21 @@ typedef enum int {
 } parent_action_e;
 
 class tree_parent;
-  tree_env        env;
-  int             child;  // engine index below
-  int             port;  // its parent port
-  tree_group      group;  // the child's group
-  int             delay                                       = 100;
-  bit             test_answers;
-  parent_action_e script[int]                            [$];
-  int             partials                     [1 << 16];
-  int             acks                         [1 << 16];
-  int             results_sent                 [1 << 16];
-  int             unexpected;
+  tree_env env;
+  int child;  // engine index below
+  int port;  // its parent port
+  int port2 = -1;  // its second parent port
+  bit answer_second;  // answers go to the second parent port
+  int link_partials[2];
+  int link_acks[2];
+  tree_group group;  // the child's group
+  int delay = 100;
+  bit test_answers;
+  parent_action_e script[int][$];
+  int partials[1 << 16];
+  int acks[1 << 16];
+  int results_sent[1 << 16];
+  int unexpected;
 
   function new(tree_env env, int child, int port, tree_group group);
     this.env   = env;
@@ -335,12 +352,12 @@ class tree_parent;
         repeat (after) @(posedge env.clk_if.clk);
         if (packet.epoch() != group.epoch) env.cover_events.sample(TREE_COVER_EPOCH_IN_FLIGHT);
         env.sample_down(-1, child, packet);
-        env.drivers[child][port].push(packet);
+        env.drivers[child][answer_second?port2 : port].push(packet);
       end
     join_none
   endfunction
 
-  function void take(tree_packet packet);
+  function void take(tree_packet packet, bit second = 0);
     int chunk = packet.chunk();
     parent_action_e action = PARENT_RESULT;
     tree_packet out;
@@ -353,6 +370,7 @@ class tree_parent;
     end
     if (packet.opcode() == `KAY_OP_ACK) begin
       acks[chunk]++;
+      link_acks[second]++;
       return;
     end
     if (packet.opcode() != `KAY_OP_CONTRIB) begin
@@ -362,6 +380,7 @@ class tree_parent;
     end
 
     partials[chunk]++;
+    link_partials[second]++;
     if (packet.errored()) return;
     env.check_partial(child, packet);
     if (test_answers) return;
