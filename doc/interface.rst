@@ -1075,7 +1075,7 @@ Order  LOAD is refused when
 11     alt(p) equals the enabled alt(q) of another port q
 =====  ==========================================================================================
 
-A port at or above PORTS carries no member, so an enabled alt(p) for such a port is refused by row 6.
+ALT_PORTS keeps the fields of ports 0 to PORTS - 1 only, and the fields of the other ports are reserved, read as zero and ignore writes, so no alt(p) of a port at or above PORTS is ever enabled.
 TEARDOWN is refused when the group is not active.
 LINK is refused when the group is free or has no enabled second parent port.
 A LINK that names the current uplink changes nothing and completes.

@@ -489,10 +489,10 @@ package kay_model_pkg;
         if (retries < 2) return LINKS_PARENT2_RETRIES;
       end
 
-      // Second ports of the ports of child engines. A port at or above PORTS
-      // carries no member, so its enabled second port fails the first rule.
-      for (int port = 0; port < MAX_PORTS; port++)
-        if (alt_en(port) && (port >= ports || !one_child(port))) return LINKS_ALT_NOT_ONE_CHILD;
+      // Second ports of the ports of child engines. ALT_PORTS keeps no field
+      // of a port at or above PORTS.
+      for (int port = 0; port < ports; port++)
+        if (alt_en(port) && !one_child(port)) return LINKS_ALT_NOT_ONE_CHILD;
       for (int port = 0; port < ports; port++) if (alt_en(port) && alt(port) == port) return LINKS_ALT_SELF;
       for (int port = 0; port < ports; port++) if (alt_en(port) && alt(port) >= ports) return LINKS_ALT_RANGE;
       for (int port = 0; port < ports; port++)

@@ -316,7 +316,8 @@ class kay_test_link_refusals extends kay_test_links;
     ctx = root();
     ctx.set_alt(0, 3, 0);
     ctx.set_alt(7, 3, 1);
-    attempt(ctx, LINKS_ALT_NOT_ONE_CHILD, "a second port of port 7, at or above PORTS");
+    attempt(ctx, env.ports > 7 ? LINKS_ALT_NOT_ONE_CHILD : LINKS_TAKEN,
+            "a second port of port 7, whose field ALT_PORTS keeps only at PORTS 8");
 
     // Second port equal to its port, or out of range
     ctx = root();
