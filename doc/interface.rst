@@ -953,8 +953,10 @@ All-gather fault answer while the egress is held       Eight NACKs wait; later f
                                                        all-chunks busy NACK
 Toggling events of one group in one cycle              The group toggles once, and every slot of those events resends on
                                                        the new current uplink
-LINK command in the cycle of a toggle of its group     The LINK wins, the toggle is dropped, uncounted and without an
-                                                       interrupt, and the group ends on the uplink that the LINK names
+LINK command near a toggle of its group                The two are applied in the order they reach the completion
+                                                       unit, a toggle first is counted as usual, a toggle after the LINK
+                                                       falls within its hold-off, and the group ends on the uplink that
+                                                       the LINK names
 Timeout or abort within the hold-off of a LINK         No toggle, and the slot resends on the uplink that the LINK set
 Abort NACK answering a send on the old uplink, after   No toggle, because the slot's last send was on the other uplink or
 a toggle                                               the hold-off runs, and the slot resends on the current uplink
@@ -1083,6 +1085,7 @@ Any other accepted LINK sets the current uplink, increments the link generation 
 A refused command sets CMD_STATUS.refused and the command-refused interrupt.
 READ is refused when the group is free, and command codes other than 1 to 4 are refused.
 CMD_STATUS.busy is set from the command write until the command has taken effect.
+A LINK takes effect in the completion unit up to eight cycles after CMD_STATUS.done rises, and GROUP_LINK shows its uplink from then on.
 An accepted command clears refused and done, and sets done when it completes.
 A command written while busy is refused and the running command goes on.
 A write to a staging register while a command is busy is held, and its response is delayed until the command ends, so LOAD and READ copy a consistent context.
