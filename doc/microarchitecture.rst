@@ -1455,9 +1455,8 @@ The select of the map entry by the arrival port comes ahead of the port-mask sel
 
 The command sequencer keeps one flop per group, set by a LOAD that enables a second parent port in a leaf or intermediate group and cleared by any other LOAD.
 A LINK (``KAY_CMD_LINK``) passes CHECK and SUM like the other commands, and SUM refuses it when the group is free or the flop is clear.
-SUM also samples the group's bit of ``link_current``.
-An accepted LINK completes in DECIDE, and it sends ``link_valid`` with ``link_load`` clear and ``link_value`` from CMD[8] only when the value differs from the sampled uplink, so a LINK that names the current uplink never reaches completion.
-A toggle after the sample can make a LINK that is sent name the uplink that is already current, and completion then leaves the group as it is.
+An accepted LINK completes in DECIDE and sends ``link_valid`` with ``link_load`` clear and ``link_value`` from CMD[8].
+Completion orders it in its uplink lane with the group's toggles, and leaves a group that is already on the named uplink as it is, without a hold-off.
 Every LOAD, of any role, sends ``link_valid`` with ``link_load`` set in its DECIDE cycle, when it writes the context, and completion resets the group's uplink state.
 CMD_STATUS.done of a LINK rises in DECIDE, before the uplink changes in the fifth cycle after ``link_valid`` (section 12.4.1).
 
