@@ -33,12 +33,14 @@ rtl/kay_control.v
 rtl/kay_tracker_slots.v
 rtl/kay_tracker_groups.v
 rtl/kay_tracker_decide.v
+rtl/kay_tracker_links.v
 rtl/kay_chunk_tracker.v
 rtl/kay_completion_timer.v
 rtl/kay_completion_request.v
 rtl/kay_completion_finish.v
 rtl/kay_completion_local.v
 rtl/kay_completion_tree.v
+rtl/kay_completion_link.v
 rtl/kay_completion.v
 rtl/kay_rotator.v
 rtl/kay_lane.v
