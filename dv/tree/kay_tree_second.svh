@@ -161,6 +161,12 @@ task automatic tree_second_expect_links(tree_env env, int toggles[MAX_ENGINES]);
     tree_second_expect_link(env, engine, toggles[engine], toggles[engine]);
 endtask
 
+task automatic tree_second_expect_ranges(tree_env env, int lowest[MAX_ENGINES],
+                                         int highest[MAX_ENGINES]);
+  for (int engine = 0; engine < env.engines; engine++)
+    tree_second_expect_link(env, engine, lowest[engine], highest[engine]);
+endtask
+
 // LINK command that must be accepted; a change of the uplink is kept for
 // the checks of GROUP_LINK
 task automatic tree_second_link(tree_env env, int engine, bit uplink);
@@ -374,13 +380,17 @@ task automatic tree_second_wait_counter(tree_env env, int engine, int index, int
 endtask
 
 // Waits for the members, then checks that every chunk completed everywhere
-// with no local abort and no tree error, and the links of every engine
-task automatic tree_second_finish(tree_env env, int toggles[MAX_ENGINES], int cycles = 60000);
+// with no local abort and no tree error, and the links of every engine,
+// whose toggles are exact unless a lowest count is given
+task automatic tree_second_finish(tree_env env, int toggles[MAX_ENGINES], int cycles = 60000,
+                                  int lowest[MAX_ENGINES] = '{-1, -1, -1});
   env.wait_members(cycles);
   tree_wait(env, 4000);
   tree_second_expect_completed(env);
   tree_second_expect_clean(env);
-  tree_second_expect_links(env, toggles);
+  for (int engine = 0; engine < env.engines; engine++)
+    tree_second_expect_link(env, engine, lowest[engine] < 0 ? toggles[engine] : lowest[engine],
+                            toggles[engine]);
   tree_drain_all(env, 10000);
 endtask
 
@@ -393,17 +403,21 @@ endfunction
 // ----------------------------------------------------------------------------
 
 // Leaf A's first link fails in the given ways once leaf A has sent three
-// partials, and stays failed. Leaf A switches once, and every chunk
-// completes at every member, with no local abort and no tree error.
+// partials, and stays failed. Every chunk completes at every member, with
+// no local abort and no tree error. Leaf A switches once when its partials
+// are lost. When only the way down fails, the root's replays on both ports
+// reach leaf A over the second link, normally before its parent timeout, so
+// leaf A may stay on the first uplink.
 task automatic tree_second_fail(tree_env env, int ways);
   int toggles[MAX_ENGINES] = '{0, 1, 0};
+  int lowest [MAX_ENGINES] = '{0, ways == LINK_DOWN ? 0 : 1, 0};
   env.build_pair(41);
   tree_second_settings(env, 100);
   tree_second_skews(env, 20);
   tree_second_start(env, 150);
   tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 3, 20000, "three partials of leaf A");
   env.links[1][0].fail(ways);
-  tree_second_finish(env, toggles);
+  tree_second_finish(env, toggles, 60000, lowest);
   if (env.links[1][0].lost[0] + env.links[1][0].lost[1] == 0)
     env.fail("the failed link lost nothing, so the test missed its case");
 endtask
@@ -505,11 +519,13 @@ task automatic tree_second_edge_dead(tree_env env);
   tree_drain_all(env, 20000);
 endtask
 
-// ST-3. Leaf A's down link fails and its up link slows to 600 cycles, within
-// leaf A's parent timeout of 1,000, so the partials sent on it shortly before
-// the switch reach the root after the resends on the second link. They are
-// dropped as duplicate or late, and the root's port bit stays on the second
-// port.
+// ST-3. Leaf A's first link loses its partials for 100 cycles and then
+// carries them up with a latency of 600 cycles, within leaf A's parent
+// timeout of 1,000. The root aborts the lost chunk, and leaf A switches on
+// the abort and resends on the second link. The partials that leaf A sent
+// on the first link shortly before the switch reach the root after the
+// resends; they are dropped as duplicate or late, and the root's port bit
+// stays on the second port.
 task automatic tree_second_stale(tree_env env);
   int toggles[MAX_ENGINES] = '{0, 1, 0};
   int port = 0;
@@ -523,7 +539,7 @@ task automatic tree_second_stale(tree_env env);
   tree_second_skews(env, 20);
   tree_second_start(env, 150);
   tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 2, 20000, "two partials of leaf A");
-  env.links[1][0].fail(LINK_DOWN);
+  env.links[1][0].schedule(LINK_UP, cycle, cycle + 100);
   env.links[1][0].latency[0] = 600;
 
   // the root's port bit of leaf A, once on the second port, stays there
@@ -625,18 +641,18 @@ task automatic tree_second_command(tree_env env);
   tree_wait_until(env, TREE_PARTIALS_SEEN, 1, 4, 20000, "four partials of leaf A");
   tree_second_link(env, 1, 1);
   tree_wait(env, 100);
-  first_up  = env.links[1][0].carried[0];
-  second_up = env.links[1][1].carried[0];
+  first_up  = env.links[1][0].partials_up;
+  second_up = env.links[1][1].partials_up;
   tree_wait_until(env, TREE_PARTIALS_SEEN, 1, env.partials_seen[1] + 4, 20000,
                   "four more partials of leaf A");
   tree_second_link(env, 1, 1);
-  if (env.links[1][0].carried[0] != first_up)
+  if (env.links[1][0].partials_up != first_up)
     env.fail($sformatf(
-             "engine 1: %0d packets on the first uplink after LINK 1",
-             env.links[1][0].carried[0] - first_up
+             "engine 1: %0d partials on the first uplink after LINK 1",
+             env.links[1][0].partials_up - first_up
              ));
-  if (env.links[1][1].carried[0] == second_up)
-    env.fail("engine 1: nothing on the second uplink after LINK 1");
+  if (env.links[1][1].partials_up == second_up)
+    env.fail("engine 1: no partial on the second uplink after LINK 1");
   tree_second_link(env, 1, 0);
 
   env.hosts[0].clear_interrupts(1 << `KAY_INT_CMD_REFUSED);
@@ -683,9 +699,11 @@ endtask
 
 // The root keeps a result for two resends of 200 cycles, less than leaf A's
 // parent timeout of 1,000 plus two round trips. The last chunk's result to
-// leaf A is lost with the first link's down way, so the root frees the
-// chunk as a tree error, and leaf A, whose resend on the second link comes
-// too late, ends the chunk locally at its time bound.
+// leaf A is lost with the first link's down way, and the second link's down
+// way fails for the next 700 cycles, so the root's replays on both ports
+// are lost as well and the root frees the chunk as a tree error. Leaf A's
+// resend after its parent timeout comes too late, and leaf A ends the chunk
+// locally.
 task automatic tree_second_short_life(tree_env env);
   int last = env.chunks - 1;
   env.build_pair(52);
@@ -698,6 +716,8 @@ task automatic tree_second_short_life(tree_env env);
   end
   env.links[1][0].fail_on(`KAY_OP_RESULT, 1, LINK_DOWN, last);
   tree_second_start(env, 150);
+  while (env.links[1][0].triggered_at < 0 && cycle < 20000) tree_wait(env, 1);
+  env.links[1][1].schedule(LINK_DOWN, cycle, cycle + 700);
   tree_second_wait_counter(env, 0, `KAY_GCNT_TREE_ERROR, 1, 20000, "tree_error");
   tree_second_wait_counter(env, 1, `KAY_GCNT_TREE_ERROR, 1, 20000, "tree_error");
   tree_wait(env, 2000);
