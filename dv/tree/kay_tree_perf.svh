@@ -253,6 +253,7 @@ endtask
 task automatic tree_perf_failure(tree_env env, string failure, int quota);
   int ways = failure == "up" ? LINK_UP : failure == "down" ? LINK_DOWN : LINK_BOTH;
   int toggles[MAX_ENGINES] = '{0, 1, 0};
+  int lowest[MAX_ENGINES] = '{0, ways == LINK_DOWN ? 0 : 1, 0};
   longint reference[int];
   longint failed[int];
   longint failed_at = -1;
@@ -286,7 +287,7 @@ task automatic tree_perf_failure(tree_env env, string failure, int quota);
   tree_perf_job(env, failed);
   tree_second_expect_completed(env);
   tree_second_expect_clean(env);
-  tree_second_expect_links(env, toggles);
+  tree_second_expect_ranges(env, lowest, toggles);
 
   // chunks that had been sent and had no result at leaf A at the failure
   if (env.links[1][0].fail_from[ways == LINK_DOWN].size() == 0) env.fail("the link never failed");
