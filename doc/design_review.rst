@@ -265,45 +265,48 @@ Allreduce packets were first judged three cycles later than in release 1.3, beca
 The plan's section on a second tree per group, which bypasses failed links, was reviewed twice before design work with only the requirements and the plan.
 The first reading found ST-1 and ST-2 before it stopped, and a second reading of the fixed plan found ST-3 to ST-5.
 The findings are listed in the following table.
-Tests not yet written are marked "to be named" with the case they must cover.
 
 =====  =====================================================  ==============  ==========================================================  ==============================================
 Id     Failing case                                           Severity        Fix                                                         Test or run
 =====  =====================================================  ==============  ==========================================================  ==============================================
-ST-1   Child X's second link and child Y's first link are     Livelock, lost  Abort NACKs to child engines carry a held flag, set from    To be named: a tree test with X's second and
-       dead. The parent aborts chunk c for Y's missing        chunks          the slot's rank bitmap that the tracker hands on with the   Y's first link dead, a directed test that an
-       partial, X toggles onto its dead link on that abort                    abort, and a port with a second port carries exactly one    abort with the held flag set never toggles,
-       and Y onto its good link on its timeout. Attempt 2                     child engine. Only a parent timeout or an abort with the    and a run of the tree model with two links per
-       then misses X, its abort moves both back, and every                    held flag clear toggles (interface, section 5.10.2)         edge
-       attempt misses one partial until the local aborts.
+ST-1   Child X's second link and child Y's first link are     Livelock, lost  Abort NACKs to the child engine of a port with a second     tree_second_split, tree_child_link_abort_held,
+       dead. The parent aborts chunk c for Y's missing        chunks          port carry a held flag, set from the slot's rank bitmap     tree_parent_link_held_flag, and the two-link
+       partial, X toggles onto its dead link on that abort                    that the tracker hands on with the abort, and such a port   tree model (``make model``, configuration
+       and Y onto its good link on its timeout. Attempt 2                     carries exactly one child engine. Only a parent timeout or  links_no_held)
+       then misses X, its abort moves both back, and every                    an abort with the held flag clear toggles (interface,
+       attempt misses one partial until the local aborts.                     section 5.10.2)
        Any unrelated abort can likewise move a healthy child
        onto a dead link or undo the host's LINK command
-ST-2   The up link fails with chunks 1 and 2 lost on it. The  Livelock until  A group does not toggle again within one parent timeout of  To be named: a directed test with an abort
-       abort of chunk 1 toggles the group to the second link  the retry       a toggle or LINK command, so it toggles at most once per    crossing the resend on the new link and an
-       and the scanner resends chunk 2 there. The parent's    limit           parent timeout                                              abort inside the hold-off, and a proof that no
-       abort of chunk 2, sent before that resend arrived,                                                                                 toggle falls within the hold-off
+ST-2   The up link fails with chunks 1 and 2 lost on it. The  Livelock until  A group does not toggle again within one parent timeout of  tree_child_link_holdoff, completion_link, the
+       abort of chunk 1 toggles the group to the second link  the retry       a toggle or LINK command, so it toggles at most once per    proof kay_completion_link.holdoff, and the
+       and the scanner resends chunk 2 there. The parent's    limit           parent timeout                                              two-link tree model (links_no_hold_off)
+       abort of chunk 2, sent before that resend arrived,
        finds chunk 2's last send on the current link and
        toggles the group back onto the failed link
-ST-3   The down link fails, the child toggles, and its        Lost chunk      Partials carry a two-bit link generation, incremented at    To be named: a tree test with a delayed old
-       resends on the second link move the parent's port bit  (tree error     each toggle and LINK command. The parent moves its port     link that delivers stale partials after a
-       there. A partial sent on the old link before the       and local       bit only on a partial of its stored generation or newer,    switch, and a proof that the port bit follows
-       toggle arrives late and moves the bit back, so         abort)          and acknowledgements never move it                          only the newest generation
+ST-3   The down link fails, the child toggles, and its        Lost chunk      Partials carry a two-bit link generation, incremented at    tree_second_stale,
+       resends on the second link move the parent's port bit  (tree error     each toggle and LINK command. The parent moves its port     tree_parent_link_replay_port, the port-bit
+       there. A partial sent on the old link before the       and local       bit only on a partial of its stored generation or newer,    properties of the kay_chunk_tracker proofs,
+       toggle arrives late and moves the bit back, so         abort)          and acknowledgements never move it                          and the two-link tree model (links_no_gen)
        results and replays leave on the failed link again,
        the child toggles back after its timeout, and the
        retained life runs out
-ST-4   The up link fails while only acknowledgements are in   Tree error      An acknowledgement sent again for a chunk that the child    To be named: a tree test with the up link
-       flight. The results arrive on the working way down,    with one link   has completed or no longer tracks leaves on both parent     failing while only acknowledgements are in
-       the child's acknowledgements are lost, every           working         ports (interface, section 5.10.3)                           flight
+ST-4   The up link fails while only acknowledgements are in   Tree error      An acknowledgement sent again for a chunk that the child    tree_second_acks_only, tree_child_link_reack,
+       flight. The results arrive on the working way down,    with one link   has completed or no longer tracks leaves on both parent     and the two-link tree model (links_reack_one)
+       the child's acknowledgements are lost, every           working         ports (interface, section 5.10.3)
        acknowledgement-timer resend is acknowledged again on
        the failed link, and nothing toggles, so the parent
        ends the chunk as a tree error
-ST-5   Parent timeout 1,000, child parent timeout 1,150,      Local abort     In a group with a second parent port only parent timeouts   To be named: a tree test of this case at the
-       round trip 100 and retries 2. Child 1's link fails     with one link   and aborts with the held flag clear count against the       recommended settings with no local abort, a
-       both ways, the parent's aborts reach healthy child 2   working         retry limit, and a waiting slot ends locally after          directed test of the time bound, and a chain
-       twice with the held flag set before child 1's                          (retries + 1) parent timeouts from its first send. The      test with an intermediate and a leaf switching
-       switched partial arrives, and child 2 ends the chunk                   timing rules for trees of several levels and the            together
-       locally. Busy NACKs while retained slots hold the                      retained-life rule are stated with recommended settings
-       parent's quota count in the same way, and a child                      (interface, section 5.10.6)
+ST-5   Parent timeout 1,000, child parent timeout 1,150,      Local abort     In a group with a second parent port only parent timeouts   tree_second_healthy, tree_second_chain,
+       round trip 100 and retries 2. Child 1's link fails     with one link   and aborts with the held flag clear count against the       tree_child_link_busy,
+       both ways, the parent's aborts reach healthy child 2   working         retry limit, and a waiting slot ends locally after          tree_child_link_time_bound, and the two-link
+       twice with the held flag set before child 1's                          (retries + 1) parent timeouts from its first send. The      tree model (links_count_all)
+       switched partial arrives, and child 2 ends the chunk                   timing rules for trees of several levels and the retained-
+       locally. Busy NACKs while retained slots hold the                      life rule are stated with recommended settings (interface,
+       parent's quota count in the same way, and a child                      section 5.10.6)
        under a switching intermediate times out on its
        healthy link
 =====  =====================================================  ==============  ==========================================================  ==============================================
+
+The two-link tree model found one more case before the RTL was built (LCE-6 in Kayes-INR Model Checking, section 8.6).
+When the current link fails up while a child's acknowledgement is in flight and then fails down, the completed child sends nothing more, and acknowledgement-timer replays that follow the port bit stay on the dead link until the retained slot ends as a tree error.
+Replays to a child with a second port therefore leave on both of its ports (interface, section 5.10.4), which ``tree_second_ack``, ``tree_parent_link_replay_port`` and the model configuration links_replay_one cover.

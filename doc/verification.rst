@@ -1421,3 +1421,101 @@ Interface section 5.9 has only the owner's port copy a reduce-scatter result, so
 In top_coll_teardown the torn groups are loaded again with their base 100 chunks past the last job's last chunk.
 Each chunk number of the last job is sent again by every sender of that chunk (every member in allreduce and reduce-scatter, the owner in all-gather) within 400 cycles of the load, among the new job's first sends.
 Each of these copies falls before the new base, so each port's late counter and each group's redundant counter must rise by exactly the stale copies sent, and every result of the new job must match the new job's expected values.
+
+11. Second tree
+===============
+
+The tree testbench runs the second tree at PORTS 4 on the pair (two leaves under a root) and the chain (a leaf under an intermediate under a root).
+The generator's ``--second-links`` option gives every edge a second link, a second parent port at the child and alt(p) at the parent, and the host model loads CFG1 bits 7:4 and ALT_PORTS from it.
+Unless a test says otherwise, every engine is loaded with the recommended settings of interface section 5.10.6 for the testbench's round trip R, a TIMEOUT of 8R and three retries.
+The tests are in ``dv/tree/kay_tree_second.svh`` and ``dv/tree/tree.list`` (multi-engine), and in ``dv/tree/kay_tree_tests_links.svh`` and ``dv/tree/links.list`` (one engine, the testbench playing the parent or the children).
+The register tests are in ``dv/tb/kay_tb_tests_links.svh`` and ``dv/tb/links.list``.
+
+11.1 Link model
+---------------
+
+Each link between an egress port of one engine and an ingress port of another passes through a link model in the switch-core model.
+The up and down ways of a link can fail at a chosen cycle or on the next packet of a chosen opcode, and be repaired at a chosen cycle.
+A failed way loses every packet, and a way can delay its packets through a FIFO of programmable latency, so that packets sent before a switch arrive after it.
+
+The scoreboard checks every chunk at every member against the generator, counted once and bit for bit where the format allows, as in section 9.
+At the end of a test it reads each engine's GROUP_LINK, GROUP_TOGGLES, tree_error and aborted counters and the link_toggle interrupt cause, and compares them with the test's expectation, which names the toggles of each engine or their range.
+A test that promises no local abort and no tree error also fails on an abort NACK to a leaf member and on a tree error at any engine.
+The switch-core model checks header bit 80 (held) and bits 82:81 (link_gen) of every packet against interface sections 5.10.2 and 5.10.5, and bits 127:83 against zero.
+
+11.2 Tests with several engines
+-------------------------------
+
+The multi-engine tests are listed in the following table.
+
+===========================  ====================================================================================
+Test                         Checks
+===========================  ====================================================================================
+tree_second_quiet            Second links loaded and no failure: the same results as with the second ports
+                             disabled, and no toggle
+tree_second_fail_up          A leaf's first link fails up only in the middle of the run: every chunk completes at
+                             every member, no local abort, no tree error, one toggle
+tree_second_fail_down        The same with the link failing down only
+tree_second_fail_both        The same with the link failing both ways
+tree_second_result           The link fails as a result enters it
+tree_second_abort            The link fails as an abort NACK enters it
+tree_second_ack              The link fails as an acknowledgement enters it
+tree_second_chain            The intermediate's uplink and the leaf's link fail together in the chain
+tree_second_repair           A link fails, is repaired, and then the second link fails: the group goes back to
+                             its first uplink
+tree_second_edge_dead        Both links of an edge fail: local aborts and tree errors at the retry limit, and the
+                             members' resends complete after the repair
+tree_second_stale            A delayed old link delivers partials after a switch: each dropped as duplicate or
+                             late, none counted twice, and the parent's port bit never moved back (ST-3)
+tree_second_split            One child's second link and the other child's first link dead together (ST-1)
+tree_second_acks_only        The up link fails while only acknowledgements are in flight (ST-4)
+tree_second_healthy          A healthy child while the other child switches, at the recommended settings: no
+                             local abort (ST-5)
+tree_second_command          The LINK command under traffic moves a group off its first link and back with no loss
+tree_second_teardown_load    Teardown and LOAD while a group is on its second uplink: LOAD resets it to the first
+tree_second_short_life       A retained life shorter than rule 2 of interface section 5.10.6: the chunk ends as a
+                             tree error
+tree_second_min              A minimum tree through a switch
+tree_second_max              A maximum chain through a switch
+tree_second_exact            An exact E5M2 tree through a switch
+===========================  ====================================================================================
+
+11.3 Tests with one engine
+--------------------------
+
+In the tests of ``dv/tree/links.list`` the testbench plays the parent of a leaf (``tree_child_link_*``) or the two child engines of a root (``tree_parent_link_*``), sends each packet at a chosen cycle, and checks every packet the engine sends against the rules of interface section 5.10.
+
+=============================  ==================================================================================
+Test                           Checks
+=============================  ==================================================================================
+tree_child_link_timeout_pair   Two slots whose parent timeouts expire together toggle the group once
+tree_child_link_abort_timeout  An abort with the held flag clear near a parent timeout, at three offsets, toggles
+                               the group once each time
+tree_child_link_busy           Five busy NACKs never toggle and are not counted
+tree_child_link_abort_held     Five aborts with the held flag set never toggle and are not counted, and an abort
+                               with the flag clear then toggles
+tree_child_link_holdoff        Aborts inside the hold-off do not toggle, including one that crosses the resend on
+                               the new link (ST-2), the first one after it toggles back, and a LINK starts the
+                               same hold-off
+tree_child_link_time_bound     A waiting slot ends locally at (retries + 1) parent timeouts from its first send
+                               and counts a tree error
+tree_child_link_result_other   A result on the link that is not current is accepted and acknowledged on the
+                               current uplink
+tree_child_link_reack          A result sent again for a completed chunk is acknowledged on both parent ports
+                               (ST-4), checked with the ack_sent and late counters
+tree_child_link_generation     The link generation in partials: 0 after LOAD, one more per toggle and LINK,
+                               wrapping, and a LINK that resends a waiting slot at once
+tree_child_link_retry_limit    A counted event beyond the retry limit ends the chunk without a toggle
+tree_parent_link_replay_port   Results follow the port bit, replays leave on both ports, a partial one
+                               generation behind leaves the bit, and a busy NACK leaves on the second port
+tree_parent_link_queued_item   An item already queued on a held port stays on that port
+tree_parent_link_held_flag     The held flag is set exactly when that child's partial was accepted, and the abort
+                               follows the port bit
+tree_parent_link_refusal_port  Busy, all-chunks busy and draining NACKs leave on the second port
+=============================  ==================================================================================
+
+The two parent timeouts of ``tree_child_link_timeout_pair`` come from two chunks whose last contributions arrive in the same cycle.
+The timeout scanner visits one slot per cycle, so the two expiries are found in consecutive cycles, as close as the design allows.
+
+The register tests at PORTS 4 are ``top_link_refusals``, 41 LOAD cases with each refusal of interface section 9.2 beside a context that must be taken, the readback of CFG1 bits 7:4 and ALT_PORTS and the link state after each taken LOAD, and ``top_link_registers``, which checks the LINK command (refused for a free group, a root and a leaf without a second parent port, no change when it names the current uplink, the generation wrapping), that a LINK is neither counted nor raises link_toggle, and that LOAD resets the link state.
+The reference model of ``dv/model/kay_model_pkg.sv`` holds the LOAD rules and a per-group link state for these checks.
