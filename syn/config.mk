@@ -43,8 +43,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 
 # The core is about a third full with the reduced build.
-export DIE_AREA      = 0 0 470 470
-export CORE_AREA     = 2 2 468 468
+export DIE_AREA      = 0 0 500 500
+export CORE_AREA     = 2 2 498 498
 export PLACE_DENSITY = 0.55
 
 # Register files are kept 15 um inside the core. Their power straps and pins
@@ -52,8 +52,8 @@ export PLACE_DENSITY = 0.55
 # tile at the edge left the router with spacing faults and shorts there.
 export RTLMP_FENCE_LX = 17
 export RTLMP_FENCE_LY = 17
-export RTLMP_FENCE_UX = 453
-export RTLMP_FENCE_UY = 453
+export RTLMP_FENCE_UX = 483
+export RTLMP_FENCE_UY = 483
 
 # ----------------------------------------------------------------------------
 # Reports
