@@ -432,7 +432,7 @@ The host may write LINK commands, which move the uplink and the generation and s
 The root keeps a port bit and a stored generation per child, which every partial from that child moves unless the partial is exactly one generation behind the stored one.
 Results and abort NACKs are queued on the link that the bit names at that moment, and an abort NACK carries the held flag when the aborted slot had the child's partial.
 Busy NACKs leave on the link that the refused partial arrived on.
-Every replay leaves on both links of the edge (``REPLAY_BOTH``, see LD-7), whether the acknowledgement timer or a partial that meets the retained slot started it.
+A replay started by the acknowledgement timer leaves on both links of the edge (``REPLAY_BOTH``, see LD-7), while a replay started by a partial that meets the retained slot follows the bit.
 The retained slot and its replay limit are those of section 7.
 
 8.2 Timers
@@ -542,7 +542,8 @@ The following are not modeled:
 - the acknowledgement mirror queue of the egress and its overflow, so an acknowledgement copy is never dropped for lack of room;
 - the group busy marks of uncredited refusals, so every busy NACK is sent;
 - two chunks together with more than one link failure, lost packets or slow members, which ran past five minutes;
-- the order of packets on a link.
+- the order of packets on a link;
+- the second copy of a replay started by a partial, which the engine sends on both links and the model on the port bit's link alone (LD-7).
 
 8.6 Counterexamples
 -------------------
@@ -624,9 +625,12 @@ LD-5   A busy NACK is queued per refused packet on its arrival link. Merging the
        moved the leaf back onto the failed link.
 LD-6   A replay that waits in a queue stays on its link when the port bit moves, so a leaf's resend on the
        new link that merges with it gets no replay of its own and waits for the acknowledgement timer.
-LD-7   A replay leaves on both links of a port with a second port (LCE-6). Only the replays of the
-       acknowledgement timer need it, and the replays started by partials take the same rule because it
-       needs no record of what started a replay.
+LD-7   A replay started by the acknowledgement timer leaves on both links of a port with a second port
+       (LCE-6). The engine sends the replays started by partials on both links as well, because that needs
+       no record of what started a replay. The model keeps those on the port bit's link: with them on both
+       links the two-chunk configuration grew from 373,982 states to more than 2.6 million and ran past the
+       five-minute limit. Their second copy is a result of a chunk that the child may already have
+       completed, which the timer's copies on both links already exercise.
 LD-8   Replays started by partials count against the root's replay limit as in release 1.4. Stale partials
        and the other child's resends can therefore shorten the retained life below PTIMEOUT.retries times
        TIMEOUT, and the retained-life rule must leave room for them.

@@ -25,7 +25,7 @@ const
   HOLD_OFF     : true;  -- no toggle within one parent timeout of the last
   GEN_CHECK    : true;  -- a partial one generation behind leaves the port bit
   REACK_BOTH   : true;  -- a second acknowledgement leaves on both parent ports
-  REPLAY_BOTH  : true;  -- a replay leaves on both links
+  REPLAY_BOTH  : true;  -- an acknowledgement timer replay leaves on both links
   COUNT_ALL    : false; -- busy NACKs and held aborts count against the retries
   WRAP_CHECK   : true;  -- check that every partial of the newest generation moves the port bit
 
@@ -473,7 +473,7 @@ end;
 -- Root
 -- ----------------------------------------------------------------------------
 
-procedure root_replay(c : chunk_t);
+procedure root_replay(c : chunk_t; timer : boolean);
 begin
   if exists ch : child_t do
        !root.chunk[c].acked[ch] & root.reply[ch][c][Q_RESULT].queued
@@ -488,7 +488,7 @@ begin
     root.chunk[c].retries := root.chunk[c].retries + 1;
     for ch : child_t do
       if !root.chunk[c].acked[ch] then
-        queue_reply(ch, c, Q_RESULT, root.port_bit[ch], REPLAY_BOTH);
+        queue_reply(ch, c, Q_RESULT, root.port_bit[ch], timer & REPLAY_BOTH);
       end;
     end;
   end;
@@ -535,7 +535,7 @@ ruleset ch : child_t; k : link_t; c : chunk_t; g : gen_t do
 
     if root.chunk[c].state = R_RETAINED then
       leaf[ch].chunk[c].hit := true;
-      root_replay(c);
+      root_replay(c, false);
     elsif root.chunk[c].done then
       -- late
     elsif root.chunk[c].state = R_ACCEPT then
@@ -612,7 +612,7 @@ ruleset c : chunk_t do
     for l : child_t do
       leaf[l].chunk[c].hit := false;
     end;
-    root_replay(c);
+    root_replay(c, true);
   end;
 end;
 
