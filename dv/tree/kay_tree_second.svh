@@ -594,12 +594,10 @@ task automatic tree_second_acks_only(tree_env env);
   tree_second_skews(env, 20);
   env.links[1][0].fail_on(`KAY_OP_ACK, 0, LINK_UP, env.chunks - 1);
   tree_second_start(env, 150);
-  env.wait_members(40000);
-  tree_wait(env, 4000);
+  tree_second_finish(env, toggles);
   if (env.links[1][0].lost_acks == 0) env.fail("no acknowledgement was lost");
   env.expect_counter2(0, 0, `KAY_CNT2_REPLAY_SENT, 1, 100, "replay_sent");
   env.expect_counter2(1, env.groups[1].parent2_port, `KAY_CNT2_ACK_SENT, 1, 100, "ack_sent");
-  tree_second_finish(env, toggles);
 endtask
 
 // ST-5 at the recommended settings: root TIMEOUT 1,000, leaf PTIMEOUT
