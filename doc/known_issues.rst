@@ -12,46 +12,46 @@ Id     Item                                    Reason
 =====  ======================================  ==================================================================
 KI-4   Uneven bank load when PORTS does not    Row r goes to bank r mod PORTS, so with 3, 5, 6 or 7 ports the
        divide 16                               first banks receive one more row per chunk and saturate first
-KI-7   Egress idle cycles with PORTS 3, 5,     Each 16-row copy waits up to PORTS-1 cycles for its first slice,
-       6 or 7                                  leaving 1 to 4 idle cycles per 17-beat packet at egress
+KI-7   Egress idle cycles with PORTS 3, 5, 6   Each 16-row copy waits up to PORTS-1 cycles for its first slice,
+       or 7                                    leaving 1 to 4 idle cycles per 17-beat packet at egress
 KI-10  A leaf's parent link carries four       A partial or a result between engines is fp32, 65 beats for a
        times the member traffic per chunk      2,048-element chunk against 17 for E4M3, so a leaf whose members
-                                               send at line rate on several ports can fill its parent link;
-                                               the engine holds the partials in their slots meanwhile and
+                                               send at line rate on several ports can fill its parent link; the
+                                               engine holds the partials in their slots meanwhile and
                                                accumulation goes on, but the tree's rate is that of the link
-KI-11  A child can be left without a result    When the parent reaches its retry limit on a retained result,
-       after the parent's retry limit          it frees the slot and marks the chunk done; a child that never
+KI-11  A child can be left without a result    When the parent reaches its retry limit on a retained result, it
+       after the parent's retry limit          frees the slot and marks the chunk done; a child that never
                                                received the result then has its partials dropped as late and
-                                               aborts the chunk locally on every attempt until the tree is
-                                               loaded again (the tree error is counted and interrupts); the
-                                               retry limit and timeouts must cover the longest link outage;
-                                               every attempt ends in an abort NACK and a counted, interrupting
-                                               error, so this is neither a hang nor a wrong sum
+                                               aborts the chunk locally on every attempt until the tree is loaded
+                                               again (the tree error is counted and interrupts); the retry limit
+                                               and timeouts must cover the longest link outage; every attempt
+                                               ends in an abort NACK and a counted, interrupting error, so this
+                                               is neither a hang nor a wrong sum
 KI-12  Control unit holds a second copy of     Host reads of the per-group counters use their own copy of each
        the per-group counter memory            counter RAM so that a read never delays an event; this doubles
                                                that memory
 KI-13  Verilator 5.052 defects in the          ``$past`` and ``$stable`` of a net declared in a generate loop
-       coverage models                         share the first copy's history, the index of a compound
-                                               assignment is evaluated twice, and a nonblocking write after a
-                                               semaphore wait can be lost; the checkers and testbenches are
-                                               written around them (doc/verification.rst, section 4.2.6), and
-                                               a new checker must follow the same rules
+       coverage models                         share the first copy's history, the index of a compound assignment
+                                               is evaluated twice, and a nonblocking write after a semaphore wait
+                                               can be lost; the checkers and testbenches are written around them
+                                               (doc/verification.rst, section 4.2.6), and a new checker must
+                                               follow the same rules
 KI-15  Paths between units are timed without   The whole-netlist timing takes the 1,226 nets over their driver's
        layout's buffer trees                   capacitance limit as ideal nets and uses port 0's unit netlists
                                                for every port, so its figure of +66.7 ps is an estimate
                                                (doc/implementation.rst, section 5)
 KI-16  Some proofs are bounded or small        The completion tree states are proved to depth 20 at SLOTS 2, and
-                                               the service bound of group marks (128 cycles in serve mode, 180
-                                               in release mode) is proved at 16 groups, one block of the
-                                               candidate search, so the 2,048-cycle figure for 256 groups is
-                                               extrapolated; the work port's ``a_slot_order`` and queue bound
-                                               are proved unbounded; the replicator's owner-only delivery of
-                                               reduce-scatter results is proved to depth 16 (doc/formal.rst)
+                                               the service bound of group marks (128 cycles in serve mode, 180 in
+                                               release mode) is proved at 16 groups, one block of the candidate
+                                               search, so the 2,048-cycle figure for 256 groups is extrapolated;
+                                               the work port's ``a_slot_order`` and queue bound are proved
+                                               unbounded; the replicator's owner-only delivery of reduce-scatter
+                                               results is proved to depth 16 (doc/formal.rst)
 KI-18  The second mutant draw is not half      Only 16 datapath lines were added after the first draw, one of
        datapath                                which does not build, so the added rows are 20 control and 15
                                                datapath
-KI-21  top_buffer_wide fails its check         A lane drains a 16-bit row, two beats, on every bank turn, faster
-       that tready falls                       than one port delivers 33-beat packets, and no decision waits at
+KI-21  top_buffer_wide fails its check that    A lane drains a 16-bit row, two beats, on every bank turn, faster
+       tready falls                            than one port delivers 33-beat packets, and no decision waits at
                                                the tracker, so no legal stimulus found fills the packet buffer
                                                with 16-bit packets at the top level; every result and counter of
                                                the test is right, and the test is in dv/known_failing.txt
@@ -67,40 +67,43 @@ KI-23  The range flag has no formal proof      The accumulator's per-row range f
 KI-25  The first-error capture names a         A packet from the parent that fails an ingress check is captured
        parent's packet by two groups           with the engine's own group, as the per-group counters count it,
                                                and one dropped by the tracker with the uplink group of its
-                                               header; both are as the specification states (section 9.6), and
-                                               a host must map the uplink group itself in the second case
+                                               header; both are as the specification states (section 9.6), and a
+                                               host must map the uplink group itself in the second case
 KI-26  Exact throughput collapses past the     An exact chunk holds a pair of slots, so the banks hold 32 exact
        slot-pair capacity                      chunks; the throughput scenario with exact groups gives 99.90% at
-                                               member skew 400, 90.61% at 600 and 4.42% at 800 (``make
-                                               test-long``), where members that start up to 800 cycles apart
-                                               hold every pair while the others are refused and resend, and E4M3
+                                               member skew 400, 90.61% at 600 and 4.42% at 800 (``make test-
+                                               long``), where members that start up to 800 cycles apart hold
+                                               every pair while the others are refused and resend, and E4M3
                                                groups held to 32 chunks give the same 4.42%
 KI-27  Latency with all members in one cycle   The three conversion stages that every result passes (ER-1) raise
        is at its limit                         it from 61 to 64 cycles, the limit, for every format and operator
                                                (``make test-long``); a lone final contribution takes 45
-KI-28  The coverage run leaves out tests      The 145 tests of release 1.3 that the run leaves out, 102 of them
-       whose points were hit by others         by their points and 43 by their builds, hit no line, branch or
-                                               cover point that the others miss, as compared on commit 1fdad36
-                                               (Top-Level Verification Plan, section 4.2.1); the new tests of
-                                               release 1.4 join the run, except three left out by their builds
-                                               (two at the default build and one owner build), and the
-                                               comparison of the two merges was not made again for release 1.4,
-                                               whose RTL changed; a later change of the RTL or the tests can
-                                               give a left-out test a point of its own, which the run would then
-                                               report as a lower line or branch figure or as a cover point
-                                               without a hit, so the comparison must be made again when the RTL
-                                               or the tests change
+KI-28  The coverage run leaves out tests       The tests that the run leaves out by their points were chosen on
+       whose points were hit by others         commit 1fdad36 of release 1.3, whose merge of the remaining tests
+                                               had every point of the merge of all tests (Top-Level Verification
+                                               Plan, section 4.2.1). For release 1.5 the unit tests of the units
+                                               that the second tree changed (completion_tree,
+                                               completion_tree_busy, control_small, tracker_reduced,
+                                               tracker_abort_meets, ingress_small) are back in the run, and every
+                                               new test joins it except the one-engine tree tests (KI-35). The
+                                               comparison of the two merges was not made again for release 1.4 or
+                                               1.5: a coverage run of every test did not fit beside the layout
+                                               and the CI measurement in the time of this release. A left-out
+                                               test with a point of its own would show as a lower line or branch
+                                               figure or as an unhit cover point, so the comparison must be made
+                                               again on the release RTL.
 KI-29  CI takes longer than the aim of half    Release 1.3's CI command took 64 min 1 s on two cores and 33 min
        an hour, and its two-core time for      28 s on eight cores (``.ci/run`` on commit 13c43ff), over the half
        release 1.4 was not measured on a       hour that the requirements aim at; for release 1.4 (``.ci/run`` on
        quiet machine                           a clean clone of commit 7a04512 under ``taskset -c 0,1``) the
-                                               checks before the tests took 42 min and ``make test`` 44 min, while
-                                               the layout and ``make test-long`` loaded the other six cores, against
-                                               16 and 20 min on a quiet machine before, so the run is not a measure
-                                               of the 90-minute aim and must be taken again on a quiet machine;
-                                               the coverage step took the rest of the 1 h 56 min 40 s
-KI-30  An all-gather abort reaches no port   An all-gather chunk completes in the decision that accepts its one
-                                               contribution, whose op writes the result buffer and reads no
+                                               checks before the tests took 42 min and ``make test`` 44 min,
+                                               while the layout and ``make test-long`` loaded the other six
+                                               cores, against 16 and 20 min on a quiet machine before, so the run
+                                               is not a measure of the 90-minute aim and must be taken again on a
+                                               quiet machine; the coverage step took the rest of the 1 h 56 min
+                                               40 s
+KI-30  An all-gather abort reaches no port     all-gather chunk completes in the decision that accepts its one
+       A                                       contribution, whose op writes the result buffer and reads no
                                                accumulator word, so no timeout or uncorrectable accumulator error
                                                can abort it; the replicator's rule that sends an all-gather abort
                                                NACK to the owner alone is kept and checked by the replicator's
@@ -112,9 +115,9 @@ KI-31  Two changed units have fewer than two   Among the new lines of release 1.
                                                of a multi-line expression) and the lane scheduling unit has one,
                                                so the sixth draw gives them 0 and 1 rows against the two asked
 KI-32  Short reduce-scatter and all-gather     A reduce-scatter or all-gather packet waits three cycles for its
-       packets are judged later                owner after its lookup, so a packet of one to five payload beats is
-                                               judged one to three cycles later than an allreduce packet, and a
-                                               port's stream of such short packets is taken at four in nine
+       packets are judged later                owner after its lookup, so a packet of one to five payload beats
+                                               is judged one to three cycles later than an allreduce packet, and
+                                               a port's stream of such short packets is taken at four in nine
                                                cycles; full chunks (16 beats or more) are not affected
 KI-33  The all-gather delivery figure counts   As the specification defines it, the all-gather throughput figure
        accepted chunks only                    is result beats delivered over the result beats of accepted
@@ -124,4 +127,30 @@ KI-34  Collective tests at the default build   ``top_coll_default`` sends each i
        are few                                 and ``top_coll_wide`` the 64-member groups; every output format,
                                                both saturation policies, the operators, the owner rule and the
                                                faults are tested at the reduced or the eight-port LANES 32 build
+KI-35  One-engine tree tests are not in the    Verilator 5.052 compiles the one-engine tree testbench (ENGINES 1)
+       coverage run                            into C++ that does not build, because the tree package's arrays of
+                                               virtual interfaces are emitted ahead of the interface classes. The
+                                               14 one-engine second-tree tests (tree_child_link_*,
+                                               tree_parent_link_*) therefore run in the simulator in ``make
+                                               test`` only, and their lines and cover points count in the
+                                               coverage run only where other tests hit them.
+KI-36  A pick that meets a toggling event      A waiting slot whose pending resend is picked in the cycle of an
+       sends one partial on the old uplink     event that toggles its group reads the uplink before the toggle,
+                                               so that partial leaves on the old uplink; the slot then resends on
+                                               the new uplink after the link decision. The extra partial is
+                                               dropped by the parent as a duplicate or late, or lost with the
+                                               failed link. Found by reading the RTL; no test makes the two meet.
+KI-37  The engine does not enforce the LINK    Rule 7 of interface section 5.10.6 (at most one LINK command to a
+       spacing rule                            group between two of its partials) is the host's to keep. Three
+                                               changes of the link generation with no partial between them make
+                                               the next partials look one generation behind at the parent, which
+                                               then ignores them until the group's next toggle (LCE-7 of the two-
+                                               link model).
+KI-38  The two-link model leaves cases out     The tree model with two links per edge has no intermediate engine,
+                                               no clock (so no time bound of a waiting slot), no teardown, epoch
+                                               or LOAD, and keeps replays started by partials on the port bit's
+                                               link, where the engine sends them on both links (Kayes-INR Model
+                                               Checking, sections 8.5 and 8.7); the chain of a leaf and an
+                                               intermediate switching together is tested in the tree testbench
+                                               only.
 =====  ======================================  ==================================================================
