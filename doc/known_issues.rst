@@ -102,8 +102,8 @@ KI-29  CI takes longer than the aim of half    Release 1.3's CI command took 64 
                                                is not a measure of the 90-minute aim and must be taken again on a
                                                quiet machine; the coverage step took the rest of the 1 h 56 min
                                                40 s
-KI-30  An all-gather abort reaches no port     all-gather chunk completes in the decision that accepts its one
-       A                                       contribution, whose op writes the result buffer and reads no
+KI-30  An all-gather abort reaches no port A   all-gather chunk completes in the decision that accepts its one
+                                               contribution, whose op writes the result buffer and reads no
                                                accumulator word, so no timeout or uncorrectable accumulator error
                                                can abort it; the replicator's rule that sends an all-gather abort
                                                NACK to the owner alone is kept and checked by the replicator's
@@ -127,13 +127,14 @@ KI-34  Collective tests at the default build   ``top_coll_default`` sends each i
        are few                                 and ``top_coll_wide`` the 64-member groups; every output format,
                                                both saturation policies, the operators, the owner rule and the
                                                faults are tested at the reduced or the eight-port LANES 32 build
-KI-35  One-engine tree tests are not in the    Verilator 5.052 compiles the one-engine tree testbench (ENGINES 1)
-       coverage run                            into C++ that does not build, because the tree package's arrays of
-                                               virtual interfaces are emitted ahead of the interface classes. The
-                                               14 one-engine second-tree tests (tree_child_link_*,
-                                               tree_parent_link_*) therefore run in the simulator in ``make
-                                               test`` only, and their lines and cover points count in the
-                                               coverage run only where other tests hit them.
+KI-35  One-engine second-tree tests are not    Verilator 5.052 turns the tree testbench's top module, with the
+       in the coverage run                     one-engine second-tree tests compiled into it, into C++ that does
+                                               not build (the module's header includes the tree package ahead of
+                                               the interface classes that the package's virtual-interface arrays
+                                               name). The Verilator models therefore leave those tests out, and
+                                               the 14 tests (tree_child_link_*, tree_parent_link_*) run in the
+                                               simulator in ``make test`` only; their lines and cover points
+                                               count in the coverage run only where other tests hit them.
 KI-36  A pick that meets a toggling event      A waiting slot whose pending resend is picked in the cycle of an
        sends one partial on the old uplink     event that toggles its group reads the uplink before the toggle,
                                                so that partial leaves on the old uplink; the slot then resends on

@@ -149,7 +149,11 @@ module tb_tree;
   // Test
   // --------------------------------------------------------------------------
 
+// Verilator 5.052 writes the tree top with these tests into C++ that does
+// not build, so its models leave them out and the coverage run skips them.
+`ifndef VERILATOR
 `include "kay_tree_tests_links.svh"
+`endif
 
   initial begin
     tree_env env;
@@ -162,8 +166,11 @@ module tb_tree;
     // Interface handles are set by the port blocks at time zero
     @(negedge clk);
     env = new(ENGINES, PORTS, LANES, SLOTS, MAX_MEMBERS, folder);
+`ifndef VERILATOR
     if (tree_links_named(name)) tree_links_run(name, env);
-    else kay_tree_run(name, env);
+    else
+`endif
+    kay_tree_run(name, env);
     $finish;
   end
 
