@@ -982,7 +982,7 @@ Address   Name            Access  Contents
 0x0000    ID              RO      0x4B415931
 0x0004    BUILD           RO      [3:0] PORTS, [15:8] LANES, [23:16] SLOTS, [31:24] MAX_MEMBERS
 0x0008    STATUS          RO      [0] ready
-0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000105 (1.5)
+0x000C    VERSION         RO      [15:8] major and [7:0] minor release number, 0x00000104 (1.4)
 0x0010    INT_STATUS      W1C     Interrupt causes (table in 9.3)
 0x0014    INT_ENABLE      RW      Interrupt enables, same bits
 0x0018    CMD             WO      [31:28] command, [8] uplink of a LINK command, [7:0] group

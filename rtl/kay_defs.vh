@@ -273,7 +273,7 @@
 `define KAY_REG_GROUP_CNT   16'h2000
 
 `define KAY_ID_VALUE        32'h4B41_5931
-`define KAY_VERSION_VALUE   32'h0000_0105
+`define KAY_VERSION_VALUE   32'h0000_0104
 
 `define KAY_CMD_LOAD        4'd1
 `define KAY_CMD_READ        4'd2

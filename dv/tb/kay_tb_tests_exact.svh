@@ -493,7 +493,7 @@ endclass
 // ----------------------------------------------------------------------------
 
 class kay_test_exact_registers extends kay_test_exact;
-  localparam bit [31:0] VERSION_1_5 = 32'h0000_0105;
+  localparam bit [31:0] VERSION_1_4 = 32'h0000_0104;
   localparam bit [31:0] CFG2_FIELDS = 32'h373;
   localparam int E5M2 = 1;
 
@@ -579,7 +579,7 @@ class kay_test_exact_registers extends kay_test_exact;
       spare.port_mask[rank%env.ports][rank] = 1'b1;
     end
 
-    expect_register(`KAY_REG_VERSION, VERSION_1_5, 32'hFFFF_FFFF, "VERSION");
+    expect_register(`KAY_REG_VERSION, VERSION_1_4, 32'hFFFF_FFFF, "VERSION");
     env.host.write_ok(`KAY_REG_INT_ENABLE, 1 << `KAY_INT_CMD_REFUSED);
 
     // Staged CFG2 keeps the exact flag beside the other fields

@@ -409,8 +409,8 @@ class kay_test_link_registers extends kay_test_links;
     fixed = next_group++;
     parent = next_group++;
 
-    // Release 1.5 brings the second tree
-    expect_register(`KAY_REG_VERSION, 32'h0000_0105, 32'hFFFF_FFFF, "VERSION");
+    // VERSION stays at 1.4 until the release raises it
+    expect_register(`KAY_REG_VERSION, 32'h0000_0104, 32'hFFFF_FFFF, "VERSION");
 
     // Staged ALT_PORTS holds the build's ports
     env.host.write_ok(`KAY_REG_ALT_PORTS, 32'hFFFF_FFFF);

@@ -821,7 +821,7 @@ endclass
 // ----------------------------------------------------------------------------
 
 class kay_test_format_registers extends kay_test_stats;
-  localparam bit [31:0] VERSION_1_5 = 32'h0000_0105;
+  localparam bit [31:0] VERSION_1_4 = 32'h0000_0104;
   localparam bit [31:0] CFG2_FIELDS = 32'h333;
   localparam bit [31:0] CFG0_FORMATS = 32'h3C;
 
@@ -909,7 +909,7 @@ class kay_test_format_registers extends kay_test_stats;
       spare.port_mask[rank][rank] = 1'b1;
     end
 
-    expect_register(`KAY_REG_VERSION, VERSION_1_5, 32'hFFFF_FFFF, "VERSION");
+    expect_register(`KAY_REG_VERSION, VERSION_1_4, 32'hFFFF_FFFF, "VERSION");
     env.host.write_ok(`KAY_REG_INT_ENABLE, 1 << `KAY_INT_CMD_REFUSED);
 
     // Staged format bits beside the operator

@@ -1620,9 +1620,9 @@ module tb_control;
     expect_read(`KAY_REG_ID, `KAY_ID_VALUE, "ID after write");
     axi_write(`KAY_REG_BUILD, 32'h0);
     expect_read(`KAY_REG_BUILD, build, "BUILD after write");
-    expect_read(`KAY_REG_VERSION, 32'h0000_0105, "VERSION");
+    expect_read(`KAY_REG_VERSION, 32'h0000_0104, "VERSION");
     axi_write(`KAY_REG_VERSION, 32'h0);
-    expect_read(`KAY_REG_VERSION, 32'h0000_0105, "VERSION after write");
+    expect_read(`KAY_REG_VERSION, 32'h0000_0104, "VERSION after write");
 
     // Unmapped addresses
     axi_read(16'h0038, data, SLVERR);
