@@ -154,4 +154,24 @@ KI-38  The two-link model leaves cases out     The tree model with two links per
                                                Checking, sections 8.5 and 8.7); the chain of a leaf and an
                                                intermediate switching together is tested in the tree testbench
                                                only.
+KI-39  A partial resend can carry the          In ``tree_perf_link_down`` (``make test-long``, seed 88) leaf A
+       parent's result                         took the root's replay of chunk 13 on its second parent port,
+                                               toggled on another chunk's parent timeout, and 340 cycles later
+                                               sent a partial of chunk 13 on its new uplink that carried the
+                                               root's result words. A resend of the waiting slot had been
+                                               requested before the result was accepted, waited in the port's
+                                               work queue behind five other resends that the toggle's scanner
+                                               made, and was copied after the result had overwritten the slot's
+                                               buffer. The root dropped the partial as late, as it drops every
+                                               partial of a chunk it has completed, so no sum was wrong, but the
+                                               packet's payload is wrong. A result that meets a slot whose
+                                               partial copy is still queued must wait or be refused without an
+                                               acknowledgement; that fix is not built, the test stays in the
+                                               suite as known failing, and release 1.5 is not declared while it
+                                               stands.
+KI-40  The second tree is built and tested     VERSION stays 0x0104. Beside KI-39, the layout of the reduced
+       but not closed as release 1.5           build with the second tree, the comparison of the coverage merges
+                                               (KI-28) and a synthesis of the last RTL commits are not complete;
+                                               the state of each is given in the README and
+                                               doc/implementation.rst.
 =====  ======================================  ==================================================================
