@@ -285,6 +285,26 @@ Statistics           168, 184          The reset of the toggle event and its gro
 
 The three rows in ``kay_completion_link.v`` (167, 171 and 174) name ``completion_tree``, and the other completion rows ``tracker_default``.
 
+The first run of the draw (``scripts/mutants.py run --ids 165-184 --record``) killed 16 rows, and four survived their named tests.
+Their handling is listed in the following table.
+
+=====  ==========================================  ===================================================================
+Row    Fault                                       Outcome
+=====  ==========================================  ===================================================================
+170    The second-tree flag of an allocation       ``tracker_default`` builds no group with a second parent port, so
+       inverted                                    the row's test was changed to ``completion_tree``, which kills it
+171    The hold-off of the decision just after a   No completion test put two decisions of one group back to back in
+       change of the same group inverted           the uplink lane, so ``completion_link`` was written, a testbench of
+                                                   ``kay_completion_link`` alone, and kills it
+166    Reset value of the LINK flops inverted      Waived: a group's flop is read only for a LINK to a group that is
+                                                   not free, and the LOAD that made it so wrote the flop
+174    Reset value of the lane's last-change       Waived: the register is written at the first edge after reset, two
+       valid bit inverted                          edges before the first decision can reach the stage that reads it
+=====  ==========================================  ===================================================================
+
+Rows 166 and 174 are the two waivers that the requirements allow, each a reset value that no port can see.
+With them the table holds 178 killed rows, 1 proved equivalent and 2 waived.
+
 2. Operators
 ============
 
