@@ -437,17 +437,16 @@ These trials ran ``scripts/mutants.py run -j 2 --ids ROWS --test NAME`` on cores
 
 The rows of the fifth draw were first run on their own with ``scripts/mutants.py run --ids 117,...,144 --record`` on commit ``2722387``, and all 28 were killed.
 The results of the whole table were then measured by ``make mutants`` on commit ``f2312be``, eight rows at a time, and the 141 rows took 241 s by the script's own count.
-The 20 rows of the sixth draw are recorded in the table as killed by their drawn tests, and the 20 rows of the seventh draw have not been run yet.
+The 20 rows of the sixth draw are recorded in the table as killed by their drawn tests, and the 20 rows of the seventh draw as their runs of section 1.9 left them.
 The results of every draw are listed in the following table.
 
 ===========  =====  ======  =====  ======  =====  =====  =======  =====
 Result       First  Second  Third  Fourth  Fifth  Sixth  Seventh  Rows
 ===========  =====  ======  =====  ======  =====  =====  =======  =====
-Killed       30     35      16     31      28     20     0        160
+Killed       30     35      16     31      28     20     18       178
 Equivalent   0      0       0      1       0      0      0        1
 Survived     0      0       0      0       0      0      0        0
-Waived       0      0       0      0       0      0      0        0
-To be run    0      0       0      0       0      0      20       20
+Waived       0      0       0      0       0      0      2        2
 ===========  =====  ======  =====  ======  =====  =====  =======  =====
 
 The first draw counts row 84, drawn in place of row 32 (section 5.4).
