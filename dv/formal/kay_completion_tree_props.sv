@@ -25,6 +25,7 @@ module kay_completion_tree_props #(
     input logic                         expire_link,
     input logic [      `KAY_SLOT_W-1:0] expire_slot,
     input logic [            SLOTS-1:0] link_watch,
+    input logic [            SLOTS-1:0] link_ask,
     input logic [            SLOTS-1:0] covered,
     input logic [          2*SLOTS-1:0] phase,
     input logic [SLOTS*MAX_MEMBERS-1:0] pending,
@@ -92,8 +93,9 @@ module kay_completion_tree_props #(
 
       // A parent NACK, a replay request, a timer expiry or a scanner visit
       // that found the last partial on the other uplink, since the last
-      // pick. The pending bits are not reset, so they count from the first
-      // allocation.
+      // pick. An event that asks for a link decision in the cycle of a pick
+      // is the cause of the resend after the decision. The pending bits are
+      // not reset, so they count from the first allocation.
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           cause_reg <= 1'b0;
@@ -102,7 +104,7 @@ module kay_completion_tree_props #(
         end else begin
           valid_reg <= 1'b1;
           used_reg  <= used_reg || alloc_here;
-          if (alloc_here || picked[slot]) begin
+          if (alloc_here || (picked[slot] && !link_ask[slot])) begin
             cause_reg <= 1'b0;
           end else if ((dec_again && dec_hit[slot]) || expire_hit[slot] ||
                        (expire_link && (expire_slot == SLOT_W'(slot)) && link_watch[slot])) begin

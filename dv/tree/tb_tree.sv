@@ -149,7 +149,7 @@ module tb_tree;
   // Test
   // --------------------------------------------------------------------------
 
-// Verilator 5.052 writes the tree top with these tests into C++ that does
+// The C++ that Verilator 5.052 writes for the tree top with these tests does
 // not build, so its models leave them out and the coverage run skips them.
 `ifndef VERILATOR
 `include "kay_tree_tests_links.svh"
