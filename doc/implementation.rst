@@ -118,6 +118,29 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
+The results of ``make synth`` with the RTL of the second tree are listed in the following table.
+The run was on commit ``1be2061``.
+Later commits changed the logic of the RTL in four places that it did not synthesize: the held flag of an abort item also needs the port's enabled second port, a replay is queued on both ports of a child with a second port, a waiting slot resends again when a pick meets its link decision, and the group table passes every accepted LINK to the completion unit.
+Each adds or removes a gate or two on paths with at least 36 ps to spare in the run, but none of them was timed.
+
+======================  ==========  ==========  ===========  ======  ===============  ==========
+Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
+======================  ==========  ==========  ===========  ======  ===============  ==========
+``kay_acc_bank``        8           624,819     130,625      312     160,450          +18
+``kay_bank_sched``      1           554,035     74,635       0       74,440           +9
+``kay_ingress``         8           12,830      3,369        0       1,870            +321
+``kay_egress``          8           121,713     19,329       92      23,989           +6
+``kay_inr`` (the rest)  1           625,047     113,643      932     192,497          +36
+Whole                               7,253,978   1,414,862    4,164   1,757,410        +6
+======================  ==========  ==========  ===========  ======  ===============  ==========
+
+The slack is that of the layout estimate, and every run meets the clock.
+The paths between units have +239.4 ps, from the lookup request pointer of one ingress to the read enables of a group-context register file, and the rotation phase paths +826.7 ps (section 5).
+The run took 17 min 11 s on the shared 8-core machine and peaked at 6.9 GB, as ``/usr/bin/time -v`` measured the whole target.
+Against release 1.4 the top level grew by 67,834 cells, 13,702 registers and 28 register-file tiles, for the per-group uplink state and hold-off times, the port bits in the tracker's group-state memory and the copies of them in the replicator and the control unit, the per-slot link bits, first-send times and abort rank bitmaps, and the wider group context and mask copy.
+Each egress grew by 783 cells for the held flag, the link generation and the acknowledgement copy queue, and each ingress by 180 cells, with its worst path now from the head pointer to ``rec_out_fmt``.
+The top level keeps its worst path, the lookup arbiter's path to a group-context register file, with 36 ps to spare.
+
 The results of ``make synth`` with the RTL of release 1.4, which adds reduce-scatter and all-gather groups to release 1.3, are listed in the following table.
 The run started on commit ``b553b87``, and the one later change of the RTL, to ``kay_ingress.v`` in commit ``1ae5eef``, was in place before the ingress and top-level runs began, while the bank and bank scheduler runs hold no ingress logic, so every run of the table is that of the release RTL.
 

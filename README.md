@@ -3,6 +3,7 @@
 Kayes-INR is an in-network allreduce engine for the switch of an AI training cluster.
 It sums gradient contributions in E4M3, E5M2, block-scaled MX E4M3 or MX E5M2, BF16 or FP16 from the members of up to 256 reduction groups in fp32, or in wide fixed point for exact E5M2 groups, or takes their minimum or maximum, and returns the result to every member.
 A group can instead be a reduce-scatter group, whose chunks are reduced as before and returned to each chunk's owner alone, or an all-gather group, whose owner's one contribution per chunk is returned to every member in the output format.
+A group in a reduction tree can be given a second link on each edge, over which it carries its chunks around a failed link.
 The default build has eight 1,024-bit AXI4-Stream ports in each direction, reduces 1,024 fp8 elements per cycle, keeps 64 chunks of 2,048 elements in flight and targets 450 MHz in ASAP7.
 The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 
@@ -33,6 +34,7 @@ The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 * SLOTS chunks in flight (8 to 64), per-group slot quota, busy NACKs at once when no slot is free, timeouts and abort NACKs.
 * Reduce-scatter and all-gather groups with strided chunks: chunk c belongs to rank c mod N of the group's N members. A reduce-scatter result goes to the owner alone; an all-gather chunk is the owner's contribution converted once, sent to every member, and comes back bit for bit for E4M3, E5M2 and FP16 with matching formats and scales. An all-gather contribution lost to a payload fault after a clean header is answered at once with an abort NACK. The collective travels in every header, and a packet of another collective is dropped as a format mismatch.
 * Tree mode: leaf, intermediate and root engines exchange fp32 partials and results, with acknowledgements, replays, parent timeouts, retry limits and a tree epoch, so that a lost or errored message, a teardown or a reset never corrupts a sum.
+* A second tree per group: a leaf or intermediate group can have a second parent port and a parent a second port for the port of each child engine, and the group moves to the other link on a parent timeout or an abort NACK that shows its own partial lost, with a hold-off, a two-bit link generation in partials, a held flag in abort NACKs, acknowledgements sent again and replays on both links, a LINK command, a per-group link status register, toggle counters and an interrupt. Every chunk completes with one link of an edge failed in either direction or both. A known defect can put the parent's result into a partial resend that the parent then drops (KI-39), and the feature is not yet closed as a release (KI-40).
 * Work queues with an entry for every slot and a mark for every group, so a held egress port delays only its own packets.
 * Every dropped packet counted under exactly one reason per port and per group; per-group counters, completion records with sticky flags, a status packet to every member when a group's drain ends, first-error capture, ECC counters and an interrupt.
 * SECDED on the accumulator and result-buffer arrays; a double-bit error aborts the chunk or flags the result.
@@ -47,24 +49,27 @@ The following figures were measured by the make target named in each row.
 
 | Target | Limit | Measured | Make target |
 |---|---|---|---|
-| Throughput, 8 ports, 32 groups of 8, skew 800, 20,000 cycles | >= 97% accepted | 99.94% (9,397 of 9,403) | `make test-long` |
-| Throughput, the same with every group a maximum group | >= 97% accepted | 99.96% (9,402 of 9,406) | `make test-long` |
-| Throughput, the same with MX E4M3 contributions | >= 97% accepted | 99.61% (9,370 of 9,407) | `make test-long` |
-| Throughput, the same with BF16 contributions (33-beat packets) | >= 97% accepted | 100.00% (4,847 of 4,847) | `make test-long` |
-| Throughput, the same with exact E5M2 groups, skew up to 400 | >= 97% accepted | 99.90% (9,403 of 9,412) | `make test-long` |
-| Throughput, exact E5M2 groups at skew 800 | no limit | 4.42% (416 of 9,407): the 32 groups share 32 slot pairs, and E4M3 groups held to 32 chunks give the same figure | `make test-long` |
+| Throughput, 8 ports, 32 groups of 8, skew 800, 20,000 cycles | >= 97% accepted | 99.71% (9,378 of 9,405) | `make test-long` |
+| Throughput, the same with every group a maximum group | >= 97% accepted | 99.99% (9,406 of 9,407) | `make test-long` |
+| Throughput, the same with MX E4M3 contributions | >= 97% accepted | 99.60% (9,367 of 9,405) | `make test-long` |
+| Throughput, the same with BF16 contributions (33-beat packets) | >= 97% accepted | 99.98% (4,845 of 4,846) | `make test-long` |
+| Throughput, the same with exact E5M2 groups, skew up to 400 | >= 97% accepted | 99.99% (9,409 of 9,410) | `make test-long` |
+| Throughput, exact E5M2 groups at skew 800 | no limit | 5.51% (518 of 9,406): the 32 groups share 32 slot pairs (4.42% in release 1.4) | `make test-long` |
 | Latency, lone final contribution | <= 64 cycles | 45 cycles | `make test-long` |
 | Latency, all members in one cycle | <= 64 cycles | 64 cycles | `make test-long` |
 | Latency, lone final contribution in each of the six input formats, to a group of each operator | <= 64 cycles | 45 cycles in every case (64 with all members in one cycle) | `make test-long` |
 | Latency, lone final contribution to an exact E5M2 group | <= 64 cycles | 45 cycles (64 with all members in one cycle) | `make test-long` |
-| Throughput, the same with every group a reduce-scatter group | >= 97% accepted | 99.71% (9,374 of 9,401) | `make test-long` |
-| All-gather, 8 members one per port, one chunk per member every 136 cycles at a random offset, skew 400, 20,000 cycles | >= 97% of offered result beats | 99.79% (157,828 of 158,168), 1,163 of 1,163 contributions accepted; refused contributions do not count in this figure (KI-33) | `make test-long` |
-| All-gather with random gaps at line rate, every member back to back, and 2% of packets corrupted | no limit | random gaps 99.13% of offered result beats (1,125 of 2,172 contributions accepted, the rest refused busy and resent); back to back 98.85% (1,156 of 5,577 accepted); 2% corrupted (58 packets, 40 answered with an abort NACK) 98.94%; every result right and every chunk delivered in all three | `make test-long` |
+| Throughput, the same with every group a reduce-scatter group | >= 97% accepted | 99.48% (9,359 of 9,408) | `make test-long` |
+| All-gather, 8 members one per port, one chunk per member every 136 cycles at a random offset, skew 400, 20,000 cycles | >= 97% of offered result beats | 99.79% (158,372 of 158,712), 1,167 of 1,167 contributions accepted; refused contributions do not count in this figure (KI-33) | `make test-long` |
+| All-gather with random gaps at line rate, every member back to back, and 2% of packets corrupted | no limit | random gaps 98.95% of offered result beats (1,113 of 3,504 contributions accepted, the rest refused busy and resent); back to back 98.77% (1,150 of 5,513 accepted); 2% corrupted (70 packets) 98.88%; every result right and every chunk delivered in all three | `make test-long` |
 | Latency, lone final reduce-scatter contribution to the owner's first result beat, and lone all-gather contribution to every member's | <= 64 cycles | 45 cycles each (32 owner-port samples for reduce-scatter, 256 member-port samples for all-gather) | `make test-long` |
-| Robustness, 2% of offered packets corrupted (1.88% measured) | >= 95% clean goodput | 101.6% of the fault-free run, no wrong result | `make test-long` |
-| Robustness, every member corrupting 2% | no limit | 81.0% of chunks completed, no wrong result | `make test-long` |
+| Robustness, 2% of offered packets corrupted | >= 95% clean goodput | 101.2% of the fault-free run (2.38% measured), no wrong result | `make test-long` |
+| Robustness, every member corrupting 2% | no limit | 86.9% of chunks completed, no wrong result | `make test-long` |
 | Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.3% and 61.4% busy (9.54 and 9.38 partials per 1,000 cycles, with busy NACKs from the root), latency 249 to 1,309 cycles from the last leaf contribution to the first result beat | `make test-long` |
 | Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 252 cycles at the root's members and 473 to 501 at the leaves' | `make test-long` |
+| Second tree, the tree load on a pair with second links at PORTS 4, leaf A's first link failing up after 12 partials | every chunk at every member right, no local abort, no tree error | passed; 16 chunks in flight at the failure, their extra latency at leaf A 2,273 cycles mean and 4,427 max; 11.4 partials per 1,000 cycles on the second link after the switch | `make test-long` |
+| Second tree, the same with the link failing both ways | the same | passed; extra latency 2,733 mean, 4,666 max; 12.5 partials per 1,000 cycles on the second link | `make test-long` |
+| Second tree, the same with the link failing down only | the same | failed: every chunk right at every member and no local abort or tree error, but one partial resend carried the root's result (KI-39); extra latency 2,061 mean, 4,212 max; 13.2 partials per 1,000 cycles on the second link | `make test-long` |
 | Unit, top-level, tree and proof-property tests | all pass | 195 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
 | Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.7% (720 of 722), branches 99.6% (1,050 of 1,054), 47 passing tests merged, `top_buffer_wide` known failing (KI-28) | `make coverage` |
 | Cover points of the test plan | every point hit or waived | 575 of 578 hit; the three 64-member owner bins, reached only at the default build that the run leaves out, were unhit in the measured run and are waived since (KI-28) | `make coverage` |
