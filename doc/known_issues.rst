@@ -127,14 +127,18 @@ KI-34  Collective tests at the default build   ``top_coll_default`` sends each i
        are few                                 and ``top_coll_wide`` the 64-member groups; every output format,
                                                both saturation policies, the operators, the owner rule and the
                                                faults are tested at the reduced or the eight-port LANES 32 build
-KI-35  One-engine second-tree tests are not    Verilator 5.052 turns the tree testbench's top module, with the
-       in the coverage run                     one-engine second-tree tests compiled into it, into C++ that does
+KI-35  Some second-tree tests are not in the   Verilator 5.052 turns the tree testbench's top module, with the
+       coverage run                            one-engine second-tree tests compiled into it, into C++ that does
                                                not build (the module's header includes the tree package ahead of
                                                the interface classes that the package's virtual-interface arrays
                                                name). The Verilator models therefore leave those tests out, and
                                                the 14 tests (tree_child_link_*, tree_parent_link_*) run in the
-                                               simulator in ``make test`` only; their lines and cover points
-                                               count in the coverage run only where other tests hit them.
+                                               simulator in ``make test`` only. ``completion_tree_wrap``, which
+                                               runs past the 2^24-cycle wrap of the cycle count, ran for more
+                                               than 28 minutes in its coverage model without ending and is left
+                                               out as well. Their lines and cover points count in the coverage
+                                               run only where other tests hit them, so the wrap of the hold-off's
+                                               era bits is not in the line figure.
 KI-36  A pick that meets a toggling event      A waiting slot whose pending resend is picked in the cycle of an
        sends one partial on the old uplink     event that toggles its group reads the uplink before the toggle,
                                                so that partial leaves on the old uplink; the slot then resends on
