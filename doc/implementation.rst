@@ -300,7 +300,7 @@ Variable                     Value                           Reason
 ``CORNERS``                  WC BC                           Slow (SS, 0.63 V) and fast (FF, 0.77 V)
 ``WC_LIB_FILES``             SS cells and register files     Register files have a typical library only
 ``BC_LIB_FILES``             FF cells and register files
-``DIE_AREA``                 470 x 470 um                    Core about a third full
+``DIE_AREA``                 500 x 500 um                    Core about a third full
 ``PLACE_DENSITY``            0.55
 ``MACRO_PLACE_HALO``         6 um by 1 um                    Room for the M4 pins on the tile sides
 ``MACRO_BLOCKAGE_HALO``      2 um                            Std cells close to the 308 small tiles
@@ -308,6 +308,37 @@ Variable                     Value                           Reason
 ``GDS_ALLOW_EMPTY``          ``fake.*``                      Tiles have no GDS
 ``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
+
+The results of ``make pnr`` with the RTL of the second tree are listed in the following table.
+The run was on commit ``3f0ff1d``, whose RTL is that of the later commits but for the VERSION value, which a later commit set to 0x0105 and a later one back to 0x0104.
+
+===========================================  ==================================================
+Result                                       Value
+===========================================  ==================================================
+Synthesized cells, registers, tiles          556,641, 115,392, 340
+Synthesized area                             125,798 um2
+Setup slack by the synthesis estimate        +13 ps
+Die area                                     500 x 500 um
+Cells after layout                           704,261
+Cell area after layout                       139,209 um2
+Router DRC violations                        0
+Signal nets without wires                    0 of 666,106
+Setup WNS, TNS at WC                         +89.6 ps, 0
+Hold WNS, TNS at WC                          +29.2 ps, 0
+Setup WNS, TNS at BC                         +606.8 ps, 0
+Hold WNS, TNS at BC                          +1.0 ps, 0
+Equivalence of the routed netlist            Equivalent, tiles compared at their pins
+Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
+Netlist reset from an unknown state          Passed
+Synthesis time                               605 s
+Layout time                                  3,068 s
+Equivalence time                             436 s
+===========================================  ==================================================
+
+The run took 1 h 8 min 30 s on the shared 8-core machine with a peak of 16.8 GB resident, as ``/usr/bin/time -v`` measured the whole target, and the worst setup path at WC is again inside a bank lane's fp32 adder, from ``s1_small_reg`` to ``s2_lzc_rest_reg``.
+The first run of the second tree, on commit ``93913fb`` with the die of release 1.4 (470 x 470 um), stopped in global routing (GRT-0116).
+About 1% of the die asked for more tracks than detailed routing can fill, up to 144% near the left edge beside port 0's packet-buffer tiles, where 3,253 nets had to cross an edge that offers 2,586 tracks, so the die was widened to 500 x 500 um and the tile fence moved with it.
+Against release 1.4 the reduced netlist grew by 20,005 cells, 4,612 registers and 20 tiles.
 
 The results of ``make pnr`` with the RTL of release 1.4, which adds reduce-scatter and all-gather groups to release 1.3, are listed in the following table.
 

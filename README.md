@@ -74,12 +74,12 @@ The following figures were measured by the make target named in each row.
 | Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.7% (720 of 722), branches 99.6% (1,050 of 1,054), 47 passing tests merged, `top_buffer_wide` known failing (KI-28) | `make coverage` |
 | Cover points of the test plan | every point hit or waived | 575 of 578 hit; the three 64-member owner bins, reached only at the default build that the run leaves out, were unhit in the measured run and are waived since (KI-28) | `make coverage` |
 | CI command | <= 120 min on two cores (CI's limit), aimed at 30 min | release 1.4 on `7a04512` under `taskset -c 0,1`: 1 h 56 min 40 s while layout and the long tests loaded the other six cores (13,170 s of processor time), failing only on the three cover bins waived since; release 1.3 on `13c43ff`: 64 min 1 s on two cores and 33 min 28 s on eight (KI-29) | `.ci/run` |
-| Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 160 of 161 killed, 1 proved equivalent; the 20 rows drawn from the lines of release 1.4 all killed (KI-31) | `make mutants` |
-| Proofs at small sizes | all pass | 32 of 32 (bounded depths in doc/formal.rst) | `make formal` |
-| Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected | `make model` |
-| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +3 ps, bank scheduler +9 ps, bank with the exact lanes +18 ps, top level +27 ps, ingress +148 ps; 7.18 M cells, 10,788 more than release 1.3 | `make synth` |
-| Default build, paths between units, whole-netlist timing | >= 0 ps | +246.0 ps (reset to the replicator's work register), rotation phase paths +943.1 ps | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +66.7 ps WC and +650.7 ps BC, hold +34.8 ps WC and +4.9 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass | `make pnr` |
+| Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 178 of 181 killed, 1 proved equivalent, 2 waived; of the 20 rows drawn from the second tree's lines, all in control units, 18 killed and 2 reset values that no port can see waived | `make mutants` |
+| Proofs at small sizes | all pass | 34 of 34 (bounded depths in doc/formal.rst) | `make formal` |
+| Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected in release 1.4; the new two-link tree model: 6 configurations pass (the largest 373,982 states in 108 s) and 8 give their expected counterexamples (`make model-links`); the other models were not run again | `make model` |
+| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +6 ps, bank scheduler +9 ps, bank with the exact lanes +18 ps, top level +36 ps, ingress +321 ps; 7.25 M cells, 75,538 more than release 1.4 (commit `1be2061`, four later small RTL changes not synthesized) | `make synth` |
+| Default build, paths between units, whole-netlist timing | >= 0 ps | +239.4 ps (an ingress's lookup request pointer to the read enables of a group-context register file), rotation phase paths +826.7 ps | `make synth` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +89.6 ps WC and +606.8 ps BC, hold +29.2 ps WC and +1.0 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass, on a die widened from 470 to 500 um after the first run ran out of routing tracks | `make pnr` |
 
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3; the VERSION register reads 1.4.
 The RTL of the release is that of commit `1ae5eef`; later commits change tests, test lists, the cover waivers and documents only.
