@@ -303,6 +303,8 @@ Row    Fault                                       Outcome
 =====  ==========================================  ===================================================================
 
 Rows 166 and 174 are the two waivers that the requirements allow, each a reset value that no port can see.
+The formatter re-spaced the line of row 73 (``assign dec_reduce`` in ``kay_chunk_tracker.v``) when the block around it gained longer names, so the runner no longer found its text and reported the line as gone.
+The row's old and new text and its line number were brought to the re-spaced line, which is the same statement, and the row is killed by its test as before.
 With them the table holds 178 killed rows, 1 proved equivalent and 2 waived.
 
 2. Operators
