@@ -81,12 +81,11 @@ The following figures were measured by the make target named in each row.
 | Default build, paths between units, whole-netlist timing | >= 0 ps | +239.4 ps (an ingress's lookup request pointer to the read enables of a group-context register file), rotation phase paths +826.7 ps | `make synth` |
 | Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +89.6 ps WC and +606.8 ps BC, hold +29.2 ps WC and +1.0 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass, on a die widened from 470 to 500 um after the first run ran out of routing tracks | `make pnr` |
 
-This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3; the VERSION register reads 1.4.
-The RTL of the release is that of commit `1ae5eef`; later commits change tests, test lists, the cover waivers and documents only.
-The test, mutant, proof and CI rows come from the CI command on two cores on a clean clone of commit `7a04512`.
-The coverage rows come from the same run, whose coverage step failed only on the three 64-member owner bins that the cover waivers of a later commit name.
-The `make test-long` rows were measured on commit `7a04512`, which has the release RTL; every released figure came out unchanged.
-The `make synth` rows come from a run that started on commit `b553b87` and synthesized every unit from the release RTL (doc/implementation.rst, section 4), and the `make pnr` row from a run on the release RTL.
+This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3, with the second tree per group built and tested beside it; the VERSION register reads 1.4.
+The second tree is not yet released as 1.5, because a partial resend can carry the parent's result (KI-39) and its closure is incomplete (KI-40).
+The test, mutant, proof, coverage and CI rows come from the CI command on a clean clone of the last commit that changed the RTL, the tests or the mutant table, named in the CI row.
+The `make test-long` rows were measured on commit `b8fa9ae`, which has the last RTL; the figures of groups without second ports moved slightly from release 1.4 with every target kept (the cause was not looked into).
+The `make synth` rows come from a run on commit `1be2061` (doc/implementation.rst, section 4, lists the four later RTL changes it did not synthesize), and the `make pnr` row from a run on commit `3f0ff1d`, which has the last RTL.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
 
@@ -99,7 +98,7 @@ make lint elab formal mutants test coverage
 ```
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
-`make formal` runs the SymbiYosys proofs, `make mutants` runs the 161 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs the tests that together hit every point again in Verilator models, enforces the line and branch limit and reports the cover points.
+`make formal` runs the SymbiYosys proofs, `make mutants` runs the 181 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs the tests that together hit every point again in Verilator models, enforces the line and branch limit and reports the cover points.
 For release 1.3 the whole command took 64 minutes on 2 cores (122 minutes of processor time, 3.3 GB peak) and 33 minutes on 8 cores (136 minutes of processor time); the two-core run of release 1.4 is described in KI-29.
 Other targets are `make test-long` (performance targets), `make model` (Murphi models, which need the rumur package), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
