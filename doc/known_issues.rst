@@ -178,4 +178,11 @@ KI-40  The second tree is built and tested     VERSION stays 0x0104. Beside KI-3
                                                (KI-28) and a synthesis of the last RTL commits are not complete;
                                                the state of each is given in the README and
                                                doc/implementation.rst.
+KI-41  Timing of groups without second ports   The long tests of groups without second ports give slightly
+       moved from release 1.4                  different figures than in release 1.4 (throughput 99.71% against
+                                               99.94%, 9,405 offered packets against 9,403, robustness with 2.38%
+                                               of packets corrupted against 1.88%), so some cycle of those
+                                               groups' handling moved, while every result and target holds and
+                                               the tree figures came out unchanged. The change was not traced to
+                                               its unit.
 =====  ======================================  ==================================================================
