@@ -70,7 +70,7 @@ The following figures were measured by the make target named in each row.
 | Second tree, the tree load on a pair with second links at PORTS 4, leaf A's first link failing up after 12 partials | every chunk at every member right, no local abort, no tree error | passed; 16 chunks in flight at the failure, their extra latency at leaf A 2,273 cycles mean and 4,427 max; 11.4 partials per 1,000 cycles on the second link after the switch | `make test-long` |
 | Second tree, the same with the link failing both ways | the same | passed; extra latency 2,733 mean, 4,666 max; 12.5 partials per 1,000 cycles on the second link | `make test-long` |
 | Second tree, the same with the link failing down only | the same | failed: every chunk right at every member and no local abort or tree error, but one partial resend carried the root's result (KI-39); extra latency 2,061 mean, 4,212 max; 13.2 partials per 1,000 cycles on the second link | `make test-long` |
-| Unit, top-level, tree and proof-property tests | all pass | 195 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
+| Unit, top-level, tree and proof-property tests | all pass | 235 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
 | Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.7% (720 of 722), branches 99.6% (1,050 of 1,054), 47 passing tests merged, `top_buffer_wide` known failing (KI-28) | `make coverage` |
 | Cover points of the test plan | every point hit or waived | 575 of 578 hit; the three 64-member owner bins, reached only at the default build that the run leaves out, were unhit in the measured run and are waived since (KI-28) | `make coverage` |
 | CI command | <= 120 min on two cores (CI's limit), aimed at 30 min | release 1.4 on `7a04512` under `taskset -c 0,1`: 1 h 56 min 40 s while layout and the long tests loaded the other six cores (13,170 s of processor time), failing only on the three cover bins waived since; release 1.3 on `13c43ff`: 64 min 1 s on two cores and 33 min 28 s on eight (KI-29) | `.ci/run` |
@@ -84,7 +84,7 @@ The following figures were measured by the make target named in each row.
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3, with the second tree per group built and tested beside it; the VERSION register reads 1.4.
 The second tree is not yet released as 1.5, because a partial resend can carry the parent's result (KI-39) and its closure is incomplete (KI-40).
 The test, mutant, proof, coverage and CI rows come from the CI command on a clean clone of the last commit that changed the RTL, the tests or the mutant table, named in the CI row.
-The `make test-long` rows were measured on commit `b8fa9ae`, which has the last RTL; the figures of groups without second ports moved slightly from release 1.4 with every target kept (the cause was not looked into).
+The `make test-long` rows were measured on commit `b8fa9ae`, and the three second-tree rows on commit `70b8ec5`, both with the last RTL; the figures of groups without second ports moved slightly from release 1.4 with every target kept (the cause was not looked into).
 The `make synth` rows come from a run on commit `1be2061` (doc/implementation.rst, section 4, lists the four later RTL changes it did not synthesize), and the `make pnr` row from a run on commit `3f0ff1d`, which has the last RTL.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
