@@ -92,16 +92,21 @@ KI-28  The coverage run leaves out tests       The tests that the run leaves out
                                                test with a point of its own would show as a lower line or branch
                                                figure or as an unhit cover point, so the comparison must be made
                                                again on the release RTL.
-KI-29  CI takes longer than the aim of half    Release 1.3's CI command took 64 min 1 s on two cores and 33 min
-       an hour, and its two-core time for      28 s on eight cores (``.ci/run`` on commit 13c43ff), over the half
-       release 1.4 was not measured on a       hour that the requirements aim at; for release 1.4 (``.ci/run`` on
-       quiet machine                           a clean clone of commit 7a04512 under ``taskset -c 0,1``) the
-                                               checks before the tests took 42 min and ``make test`` 44 min,
-                                               while the layout and ``make test-long`` loaded the other six
-                                               cores, against 16 and 20 min on a quiet machine before, so the run
-                                               is not a measure of the 90-minute aim and must be taken again on a
-                                               quiet machine; the coverage step took the rest of the 1 h 56 min
-                                               40 s
+KI-29  CI's two-core time with the second      Release 1.3's CI command took 64 min 1 s on two cores and 33 min
+       tree was not measured to the end        28 s on eight cores (``.ci/run`` on commit 13c43ff), and release
+                                               1.4's two-core run took 1 h 56 min 40 s while layout and the long
+                                               tests loaded the other six cores. With the second tree, three runs
+                                               under ``taskset -c 0,1`` were stopped or failed before their end:
+                                               on commit 0520dbb the first stage (lint, elab, formal and mutants)
+                                               took 21 min 2 s while a coverage run loaded five other cores, and
+                                               it stopped at mutant row 73, whose line the formatter had re-
+                                               spaced (since mended). The last run, on all eight cores of the
+                                               quiet machine on commit c285efb, passed every step up to its
+                                               coverage step, which was still running when this was written, its
+                                               first stage taking about 7 min and ``make test`` about 26 min. The
+                                               two-core time, against the 90-minute aim, must be measured on a
+                                               quiet machine; the new tests of the second tree run in both ``make
+                                               test`` and the coverage run.
 KI-30  An all-gather abort reaches no port A   all-gather chunk completes in the decision that accepts its one
                                                contribution, whose op writes the result buffer and reads no
                                                accumulator word, so no timeout or uncorrectable accumulator error
