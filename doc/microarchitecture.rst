@@ -519,6 +519,8 @@ Signal                  Dir    Width                 Meaning
 ``rep_link_gen``        out    2                     Link generation of a partial
 ``rep_ranks``           out    MAX_MEMBERS           Rank bitmap of an abort
 ``copied_*``            in                           Copies of the slot's request taken (10.4)
+``rep_seq``             out    1                     Sequence bit of the slot after this request's pick
+``partial_void``        out    SLOTS                 Parent's result accepted, partials of the slot are not sent
 ``phase_*``             out                          Slot phase change (10.3)
 ``free_*``              out                          Free request to the tracker (5.1)
 ``gev_*``               out                          Group event to the statistics (10.4)
@@ -533,7 +535,9 @@ Completion takes ``alloc_owner`` with the other allocation fields and keeps it i
 A chunk is complete when its row-done map covers its rows.
 A timed-out or poisoned slot is sent to the tracker as an abort request.
 After the tracker's abort event, the slot waits until its lane count is zero and ``BANK_DRAIN`` (15) further cycles have passed, then goes to the replicator as an abort.
-A slot has at most one request at the replicator, and its next request is picked only after ``copied_valid`` for the previous one.
+A slot has at most one request at the replicator, and its next request is picked only after ``copied_valid`` for the previous one, with one exception.
+A partial request whose slot has ``partial_void`` set (the parent's result was accepted while the partial was outstanding) no longer holds the slot back, so the slot's next request (its result or abort) is picked without waiting for that partial's copies, and the two requests are then reported copied together.
+Each slot keeps a sequence bit that is inverted at every pick and sent on ``rep_seq``, and a ``copied_valid`` whose ``copied_seq`` differs from the slot's bit belongs to the voided partial alone and is ignored.
 A completed or aborted flat slot is freed once the copies of its request are taken.
 Acknowledgements are not counted in the lane count, so a lane must not report a header-only record as retired.
 
@@ -559,7 +563,8 @@ A slot of a group with an enabled second parent port counts only its parent time
 When a resend falls due, or a busy NACK arrives, with the count at the retry limit, the chunk is aborted locally: completion sends a forced abort request, ignores the parent until the tracker's abort event, and then aborts the slot as above.
 The tracker must apply a forced abort request in every phase, waiting and holding included.
 A busy NACK while a resend is due is dropped, because that resend answers it.
-A result that the tracker accepts while a resend is still being copied is written and reported as usual, and the result request waits for that copy.
+A result that the tracker accepts in a waiting slot sets the slot's ``partial_void`` bit in the next cycle, and the bit stays set until the slot is allocated again.
+The egress drops every partial item of a slot whose bit is set before its header leaves (section 9.3), so a partial never carries the parent's result.
 Replays are counted against the retry limit in the same way, whether from outcome 12 or the acknowledgement timer, starting from zero when the result is handed off, and a replay names the children that have not acknowledged when it is picked.
 A retained slot that reaches the limit is freed as completed once the copies of its last request are taken.
 A retained slot also keeps an error bit, which is set when the copies of its result or of a replay report ``copied_ecc``.
@@ -1087,6 +1092,9 @@ Only the collective comes from the mask word, and the path from the read data ga
 
 The request fields are written once per slot into a slot table, and each port (``kay_work_port``) keeps a queue of SLOTS slot indices and a RAM of SLOTS member and child masks.
 A slot is in a port's queue at most once, because completion hands over the next request of a slot only after every copy of the previous one is taken, and a port takes its copy only after the egress has taken the item.
+The one exception is the request that follows a voided partial, and it never meets that partial in one queue, because LOAD keeps members and children off both parent ports.
+A request taken while the slot still owes copies of a voided partial joins it: the ports that owe a copy become the union of the two, and the slot is reported once, with ``copied_seq`` equal to the ``rep_seq`` of the later request.
+A port's mask RAM keeps a partial bit beside the masks of each slot, and ``work_partial`` carries it with the item, because the slot table may already hold the later request's fields when a voided partial reaches the head of its queue.
 The queue therefore never refuses a push, and ``rep_ready`` is low only while a served mark takes the read port of the mask copy, for at most one cycle in a row.
 The queue holds at most SLOTS - 1 slots, because the fetch register takes the head within PORTS cycles, long before a slot that has left the port can come back.
 The spare entry is kept, because the depth of SLOTS needs no timing argument and the entry costs one slot index per port.
@@ -1181,6 +1189,9 @@ Parent (partial)       ``tuser`` on the last beat, no ecc_error flag
 =====================  ============================================================================
 
 ``copy_taken_valid`` and ``copy_taken_slot`` are reported when the last copy of an item is complete, with ``copy_taken_ecc`` set when either copy found an uncorrectable error.
+A partial (an item with ``work_partial`` set) whose slot has ``partial_void`` set when the item is taken is dropped at once, with no job, copy or packet, and reported as taken, as an abort is.
+A partial job otherwise starts its header only when its copy is complete, and is removed without a packet, returning its quad words, when ``partial_void`` of its slot is set in the cycle it would start.
+A partial that leaves was therefore copied whole before the cycle after its result decision, and no result-write op reaches a bank earlier than four cycles after the decision (section 5.1), so its rows are the engine's own sum.
 An abort is reported as it is taken, and group items are not reported.
 
 Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)`` holds, and whose ``dec_ack_moved`` is clear, wait in an 8-entry reply queue and go out only between packets.
@@ -1280,7 +1291,8 @@ It applies a phase event to every descriptor taken from the cycle before the eve
 
 Completion adds the inputs ``dec_opcode``, ``dec_rank`` and ``dec_ecc_flag`` and the allocation fields of 10.2.
 It frees slots itself: the replicator reports ``copied_valid``, ``copied_slot`` and ``copied_ecc`` (an uncorrectable error in any port's copy) when every port has taken its copy of a request, and completion sends ``free_valid``, ``free_ready``, ``free_slot``, ``free_alloc`` and ``free_completed`` to the tracker.
-It hands at most one request per slot to the replicator at a time, and the next only after the copies of the previous one are taken.
+It hands at most one request per slot to the replicator at a time, and the next only after the copies of the previous one are taken, except that a partial voided by ``partial_void`` does not hold back the slot's next request (5.2).
+``copied_seq`` comes with ``copied_valid`` and repeats the ``rep_seq`` of the last request of the slot that the report covers.
 ``rep_kind`` is ``KAY_WORK_W`` bits wide, and ``rep_members`` (MAX_MEMBERS) names the children to replay for ``KAY_WORK_REPLAY`` and is zero otherwise.
 ``rep_flags`` carries the saturated, ecc_error and range flags of a result or replay and the range flag of a partial, and a replay's ecc_error flag is also set once any copy of the retained result has found an uncorrectable error.
 ``copied_valid`` for a request must come at least one cycle after its hand-off, and the free of a flat slot leaves two cycles after ``copied_valid``.
