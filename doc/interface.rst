@@ -1232,9 +1232,10 @@ Throughput     The first throughput condition with E5M2 contributions to exact g
 exact E5M2     up to 400 cycles; also reported at member skew 800 cycles, without a limit
 Latency        A lone final contribution to an exact E5M2 group                                        <= 64
 exact E5M2                                                                                             cycles
-Robustness     Member models corrupt 2% of all offered packets, carried by the faulty groups; no       >= 95%
-               result is wrong, every fault lands in its own counter; goodput of the clean groups
-               against the fault-free run
+Robustness     16 groups of eight members, four of them faulty, quota 4 and TIMEOUT 3,000 in every     >= 95%
+               group, 6,000 cycles. Member models corrupt 2% of all offered packets, carried by the
+               faulty groups; no result is wrong, every fault lands in its own counter; goodput of
+               the clean groups against the fault-free run
 Throughput     The first throughput condition with every group a reduce-scatter group                  >= 97%
 Throughput     Eight all-gather members, one per port, in one group; each sends exactly one of its      >= 97%
                own chunks in every period of 136 cycles at a random offset within the period,
@@ -1248,6 +1249,8 @@ Link failure   Two leaves and a root with a second link on every edge, at the re
                or both directions at any moment, and every chunk completes at every member with        tree error
                its correct result
 =============  ======================================================================================  =========
+
+The clean groups keep their goodput only while the quotas of all groups sum to at most SLOTS, because a chunk with a corrupted contribution holds its slot until its timeout.
 
 The extra latency of the chunks in flight at a link failure and the throughput after the switch are reported without a limit, and a group without second ports keeps every target of the table.
 All-gather is also measured, without a limit, with random gaps at exactly line rate, with every member offering its chunks back to back (busy NACKs hold the members back), and with 2% of packets corrupted, where no result may be wrong and no chunk may hang.

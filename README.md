@@ -63,7 +63,7 @@ The following figures were measured by the make target named in each row.
 | All-gather, 8 members one per port, one chunk per member every 136 cycles at a random offset, skew 400, 20,000 cycles | >= 97% of offered result beats | 99.79% (158,372 of 158,712), 1,167 of 1,167 contributions accepted; refused contributions do not count in this figure (KI-33) | `make test-long` |
 | All-gather with random gaps at line rate, every member back to back, and 2% of packets corrupted | no limit | random gaps 98.95% of offered result beats (1,113 of 3,504 contributions accepted, the rest refused busy and resent); back to back 98.77% (1,150 of 5,513 accepted); 2% corrupted (70 packets) 98.88%; every result right and every chunk delivered in all three | `make test-long` |
 | Latency, lone final reduce-scatter contribution to the owner's first result beat, and lone all-gather contribution to every member's | <= 64 cycles | 45 cycles each (32 owner-port samples for reduce-scatter, 256 member-port samples for all-gather) | `make test-long` |
-| Robustness, 2% of offered packets corrupted | >= 95% clean goodput | 101.2% of the fault-free run (2.38% measured), no wrong result | `make test-long` |
+| Robustness, 16 groups of 8, four of them faulty, quota 4 and TIMEOUT 3,000 in every group, 6,000 cycles, 2% of offered packets corrupted | >= 95% clean goodput | 101.2% of the fault-free run (2.38% measured), no wrong result | `make test-long` |
 | Robustness, every member corrupting 2% | no limit | 86.9% of chunks completed, no wrong result | `make test-long` |
 | Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.3% and 61.4% busy (9.54 and 9.38 partials per 1,000 cycles, with busy NACKs from the root), latency 249 to 1,309 cycles from the last leaf contribution to the first result beat | `make test-long` |
 | Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 252 cycles at the root's members and 473 to 501 at the leaves' | `make test-long` |
