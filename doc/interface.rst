@@ -1250,6 +1250,7 @@ Link failure   Two leaves and a root with a second link on every edge, at the re
                its correct result
 =============  ======================================================================================  =========
 
+A member skew of up to S cycles means that each member starts after its own random delay of 0 to S cycles, and each port then sends its members' ready contributions back to back in chunk order.
 The clean groups keep their goodput only while the quotas of all groups sum to at most SLOTS, because a chunk with a corrupted contribution holds its slot until its timeout.
 
 The extra latency of the chunks in flight at a link failure and the throughput after the switch are reported without a limit, and a group without second ports keeps every target of the table.
