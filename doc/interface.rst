@@ -310,6 +310,7 @@ Order  Condition                                                     Action     
 =====  ============================================================  =================  ===========  =========
 
 The outcome column gives the code on the decision bus and in the first-error capture.
+The counter column names the per-port counter, except that results and acknowledgements accepted by rows 2 and 7 count only in the per-group counter accepted (section 9.4).
 An all-gather contribution answered for an ingress fault (section 5.9) also passes through the tracker, ahead of every row of the table.
 It is decided with its drop reason (1 errored, 2 length or 3 keep) as its outcome, is answered with an abort NACK, and changes no slot, window or quota.
 A tree group is one whose role is not root or whose children bitmap is not empty.
