@@ -407,7 +407,7 @@ The exchange for one chunk of a leaf or intermediate group runs as follows.
    When it hits the waiting slot it is accepted, an acknowledgement (opcode 5, the uplink group, chunk and uplink rank) is sent on the current uplink, and the result is written into the slot's result buffer unchanged.
    A resend of the partial that has not left by then is not sent, and the result goes on to step 3 without waiting for it, so every partial carries the engine's own sum and a held uplink never delays the results to the members.
 3. The engine then sends the result to its own members in their output format with the output scale, and to its own children in fp32 without scale.
-   The saturation flag of these packets describes the engine's own conversion, and the ecc_error and range flags of the parent's result are passed on.
+   The saturated flag of each packet describes that packet's own conversion, so the fp32 results to the children carry it clear, and the ecc_error and range flags of the parent's result are passed on.
 
 A waiting slot of a group without a second parent port reacts to the parent as listed in the following table, and section 5.10.2 gives the rules of a group with one.
 Each resend, whatever its cause, counts against the group's retry limit (PTIMEOUT.retries), and an event that would resend beyond the limit aborts the chunk locally instead.
