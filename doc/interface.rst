@@ -976,6 +976,7 @@ newer one at the parent                                generation, and the parti
 
 The registers are 32 bits wide at byte addresses on the AXI4-Lite port.
 Unmapped addresses answer SLVERR, and reserved registers read as zero and ignore writes.
+Every address that no table of section 9 lists is unmapped, the port masks and counters of ports at or above PORTS included.
 The general registers are listed in the following table.
 
 ========  ==============  ======  ===============================================================
