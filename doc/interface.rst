@@ -1089,8 +1089,8 @@ A refused command sets CMD_STATUS.refused and the command-refused interrupt.
 READ is refused when the group is free, and command codes other than 1 to 4 are refused.
 CMD_STATUS.busy is set from the command write until the command has taken effect.
 A LINK takes effect in the completion unit up to eight cycles after CMD_STATUS.done rises, and GROUP_LINK shows its uplink from then on.
-An accepted command clears refused and done, and sets done when it completes.
-A command written while busy is refused and the running command goes on.
+A command written while none is busy clears refused and done, and then sets refused if it is refused or done when it completes.
+A command written while one is busy is refused and sets refused, and leaves done to the running command, which goes on.
 A write to a staging register while a command is busy is held, and its response is delayed until the command ends, so LOAD and READ copy a consistent context.
 
 9.3 Interrupts
