@@ -160,6 +160,7 @@ Other codes are reserved.
 On ingress, a member may send only contributions, a child engine contributions and acknowledgements, and the parent results and NACKs (section 5.2); any other packet is dropped as protocol.
 NACKs, acknowledgements and status packets are header-only packets (``tlast`` on the header beat) with format 0 and count 0.
 A NACK carries the group, chunk and rank of the packet it answers and flags 0.
+An abort NACK that a timeout, an uncorrectable error or a local abort sends answers no single packet, and carries the rank of the member it is sent to.
 An abort NACK to a child engine also carries the held flag of section 5.10.
 A busy NACK with the all-chunks flag (flags bit 2) answers no single packet.
 It carries chunk 0 and the rank of the member it is sent to, and asks that member to resend every chunk of the group that it has sent and holds no result for (section 5.3).
