@@ -1197,6 +1197,7 @@ The capture holds the first error after it was last cleared, and sets the first_
 An error is a packet dropped at ingress or by the tracker (every outcome other than 0, 10, 11 and 14), an uncorrectable error in a bank or an egress copy, or a tree error.
 ERR_INFO holds [3:0] the outcome or drop reason, [5:4] the kind (0 drop, 1 uncorrectable error, 2 tree error), [6] more (another error followed), [7] valid, [10:8] the port (for an uncorrectable error, the bank or egress port), [23:16] the group and [31:24] the rank as received, except that the group of a packet from the parent dropped by the ingress checks (5.2) is the engine's own group whose uplink group the packet carries; ERR_CHUNK holds the chunk.
 Fields that do not apply to the kind read as zero.
+A tree error holds the group and the chunk.
 When several errors happen in one cycle, the ingress drop of the lowest port is captured, else the tracker decision, else the uncorrectable error (banks before egress ports, lowest first), else the tree error, and more is set.
 Packets that end in one cycle on different ports can be judged in different cycles, so which of their drops is captured is free.
 ERR_CLR clears valid and more; an error in the cycle of the clear is captured.
