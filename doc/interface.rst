@@ -942,6 +942,8 @@ Host counter read against events                       The read returns the valu
 Refusal while the port's egress is held                Eight NACKs wait; later refusals mark the group for an all-chunks busy NACK
 Acknowledgement from a child against the ack timer     Whichever the tracker sees first; a resend after the last
                                                        acknowledgement is answered by the child with another acknowledgement
+Acknowledgement against the free of its retained slot  Recorded (section 5.3, row 7) or dropped as late (row 8), and
+                                                       the choice is free
 Parent result against the parent timeout               A result decided before the resend is accepted; a resend that
                                                        crosses the result reaches the retained or freed slot and is dropped
 Parent abort NACK against the partial it crossed       The child resends; the parent's new attempt adds it once
