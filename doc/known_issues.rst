@@ -36,10 +36,10 @@ KI-13  Verilator 5.052 defects in the          ``$past`` and ``$stable`` of a ne
                                                can be lost; the checkers and testbenches are written around them
                                                (doc/verification.rst, section 4.2.6), and a new checker must
                                                follow the same rules
-KI-15  Paths between units are timed without   The whole-netlist timing takes the 1,226 nets over their driver's
-       layout's buffer trees                   capacitance limit as ideal nets and uses port 0's unit netlists
-                                               for every port, so its figure of +66.7 ps is an estimate
-                                               (doc/implementation.rst, section 5)
+KI-15  Paths between units are timed without   The whole-netlist timing of ``make synth`` takes every net over
+       layout's buffer trees                   its driver's capacitance limit as an ideal net and uses port 0's
+                                               unit netlists for every port, so the README's figure for the paths
+                                               between units is an estimate (doc/implementation.rst, section 5)
 KI-16  Some proofs are bounded or small        The completion tree states are proved to depth 20 at SLOTS 2, and
                                                the service bound of group marks (128 cycles in serve mode, 180 in
                                                release mode) is proved at 16 groups, one block of the candidate
