@@ -306,6 +306,7 @@ Variable                     Value                           Reason
 ``MACRO_BLOCKAGE_HALO``      2 um                            Std cells close to the 308 small tiles
 ``RTLMP_FENCE_*``            15 um inside the core           Tile straps and pins clear of edge pins
 ``GDS_ALLOW_EMPTY``          ``fake.*``                      Tiles have no GDS
+``HOLD_SLACK_MARGIN``        10 ps                           Hold repair margin over routed parasitics
 ``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
 

@@ -56,6 +56,14 @@ export RTLMP_FENCE_UX = 483
 export RTLMP_FENCE_UY = 483
 
 # ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+# Hold is repaired to 10 ps above zero, because the routed parasitics took
+# the fast corner's hold slack within 1 ps of zero after a repair to zero.
+
+export HOLD_SLACK_MARGIN = 10
+
+# ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
 
