@@ -81,13 +81,15 @@ SYN_WHOLE_DONE := $(SYN_WHOLE_DIR)/paths.txt
 synth: $(SYN_DIR)/summary.txt
 	@cat $<
 
-# The summary fails the target on a path between units with negative slack
-# and on a timing report that it cannot read whole.
+# The summary fails the target on a unit or top run that misses the clock by
+# its layout estimate or has no result, on a path between units with negative
+# slack, and on a timing report that it cannot read whole. A failed summary is
+# printed and removed, so that no summary.txt is left from an earlier run.
 $(SYN_DIR)/summary.txt: $(SYN_TOP_DONE) $(SYN_UNIT_DONE) $(SYN_WHOLE_DONE) tools/flow_summary.py
 	@$(PYTHON) tools/flow_summary.py synth $(SYN_DIR)/$(RTL_TOP) --build default \
 	  $(foreach unit,$(SYN_UNITS),--unit $(SYN_DIR)/$(unit)) --whole $(SYN_WHOLE_DIR) > $@.new; \
-	status=$$?; if [ $$status -ne 0 ]; then cat $@.new; rm -f $@.new; \
-	  echo "synthesis timing FAILED ($(SYN_WHOLE_DIR))"; exit 1; fi; mv $@.new $@
+	status=$$?; if [ $$status -ne 0 ]; then cat $@.new; rm -f $@.new $@; \
+	  echo "synthesis FAILED ($(SYN_DIR))"; exit 1; fi; mv $@.new $@
 
 $(SYN_TOP_DONE): $(FLOW_RTL)
 	$(call flow_synth,$(SYN_DIR)/$(RTL_TOP),,0,$(RTL_TOP),$(SYN_UNIT_NAMES))
@@ -147,11 +149,16 @@ pnr-eqcheck: $(PNR_DIR)/eqcheck/exit_code
 pnr-gate-test: $(PNR_DIR)/gate_test/exit_code
 pnr-gate-reset: $(PNR_DIR)/gate_reset/exit_code
 
+# The summary fails the target on negative setup or hold slack at either
+# corner, on router DRC violations, on nets without wires, and on a report,
+# count or result that is missing or failed.
 $(PNR_DIR)/summary.txt: $(PNR_ROUTED) $(PNR_DIR)/eqcheck/exit_code \
                         $(PNR_DIR)/gate_test/exit_code $(PNR_DIR)/gate_reset/exit_code \
                         tools/flow_summary.py
 	@$(PYTHON) tools/flow_summary.py pnr $(PNR_DIR) --build reduced \
-	  --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --results $(PNR_RESULTS) > $@
+	  --reports $(PNR_REPORTS) --logs $(PNR_LOGS) --results $(PNR_RESULTS) > $@.new; \
+	status=$$?; if [ $$status -ne 0 ]; then cat $@.new; rm -f $@.new $@; \
+	  echo "layout FAILED ($(PNR_DIR))"; exit 1; fi; mv $@.new $@
 
 $(PNR_NETLIST): $(FLOW_RTL)
 	$(call flow_synth,$(PNR_SYN_DIR),$(REDUCED_PARAMS),1,$(RTL_TOP),)

@@ -6,6 +6,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -14,6 +15,12 @@ BUILDS = {
     "default": "PORTS=8 LANES=128 SLOTS=64 MAX_MEMBERS=64",
     "reduced": "PORTS=2 LANES=32 SLOTS=8 MAX_MEMBERS=8",
 }
+
+CORNERS       = ("WC", "BC")
+CORNER_HEADER = ["corner", "setup_wns", "setup_tns", "hold_wns", "hold_tns"]
+
+# Slack part of FLOW-040, for one clock at a given period
+ESTIMATE = re.compile(r"the clock of [\d.]+ ps is (?:met with [\d.]+ ps to spare|missed by ([\d.]+) ps)\b")
 
 
 def read(path):
@@ -30,6 +37,10 @@ def seconds(path):
 
 def row(name, value):
     return f"{name:<40}{value}"
+
+
+def failed(name, message):
+    return row(name, f"FAILED: {message}")
 
 
 # ----------------------------------------------------------------------------
@@ -50,6 +61,9 @@ def synthesis_figures(folder):
         figures["registers"] = int(note.group(2))
         figures["area"] = float(note.group(3))
         figures["estimate"] = note.group(4).strip()
+        clock = ESTIMATE.match(figures["estimate"])
+        if clock:
+            figures["missed"] = float(clock.group(1)) if clock.group(1) else None
 
     figures["macros"] = 0
     for line in read(folder / "cells.txt").splitlines():
@@ -69,10 +83,11 @@ def synthesis_figures(folder):
     return figures
 
 
-def synthesis_rows(folder, label=""):
+def synthesis_rows(folder, label="", judge=False):
     figures = synthesis_figures(folder)
     if "cells" not in figures:
-        return [row(f"Synthesis{label}", f"no result (see {folder}/synth.log)")]
+        text = f"no result (see {folder}/synth.log)"
+        return [row(f"Synthesis{label}", text)], [failed(f"Synthesis{label}", text)]
     rows = [
         row(f"Cells{label}", str(figures["cells"])),
         row(f"Registers{label}", str(figures["registers"])),
@@ -80,6 +95,11 @@ def synthesis_rows(folder, label=""):
         row(f"Register-file macros{label}", str(figures["macros"])),
         row(f"Setup{label}, layout estimate", figures["estimate"]),
     ]
+    failures = []
+    if "missed" not in figures:
+        failures.append(failed(f"Setup{label}, layout estimate", f"not read in {folder}/synth.log"))
+    elif judge and figures["missed"] is not None:
+        failures.append(failed(f"Setup{label}, layout estimate", f"misses the clock by {figures['missed']:g} ps"))
     if "ideal" in figures:
         rows.append(row(f"Setup{label}, ideal clock (ps)", figures["ideal"]))
     if "path" in figures:
@@ -87,7 +107,7 @@ def synthesis_rows(folder, label=""):
         rows.append(row(f"Latest path{label} to", figures["path"][1]))
     seconds_text = figures["seconds"]
     rows.append(row(f"Synthesis time{label}", f"{seconds_text} s" if seconds_text.isdigit() else "not run"))
-    return rows
+    return rows, failures
 
 
 def split_rows(top, units):
@@ -98,6 +118,7 @@ def split_rows(top, units):
     figures = [(folder, count, synthesis_figures(folder)) for folder, count in parts]
 
     rows = []
+    failures = []
     if all("cells" in part for _, _, part in figures):
         for key, label in (("cells", "Cells"), ("registers", "Registers"), ("macros", "Register-file macros")):
             total = sum(count * part[key] for _, count, part in figures)
@@ -107,8 +128,10 @@ def split_rows(top, units):
         counted = " + ".join(f"{count} x {folder.name}" for folder, count, _ in figures)
         rows.append(row("Counted as", counted))
     for folder, _, _ in figures:
-        rows += synthesis_rows(folder, f", {folder.name}")
-    return rows
+        part_rows, part_failures = synthesis_rows(folder, f", {folder.name}", judge=True)
+        rows += part_rows
+        failures += part_failures
+    return rows, failures
 
 
 # ----------------------------------------------------------------------------
@@ -201,9 +224,7 @@ def whole_rows(folder):
     rows.append(row("Whole netlist timing time", f"{seconds_text} s" if seconds_text.isdigit() else "not run"))
     if figures["peak"]:
         rows.append(row("Whole netlist timing peak memory", f"{int(figures['peak']) / 1e6:.1f} GB"))
-    for error in figures["errors"]:
-        rows.append(row("Between units", f"FAILED: {error}"))
-    return rows, not figures["errors"]
+    return rows, [failed("Between units", error) for error in figures["errors"]]
 
 
 # ----------------------------------------------------------------------------
@@ -218,29 +239,112 @@ def metric(metrics, *names):
     return None
 
 
+def count(value):
+    if isinstance(value, bool):
+        return None
+    if isinstance(value, float) and value.is_integer():
+        value = int(value)
+    return value if isinstance(value, int) and value >= 0 else None
+
+
+def number(text):
+    try:
+        value = float(text)
+    except ValueError:
+        return None
+    return value if math.isfinite(value) else None
+
+
+def corner_figures(path):
+    """Slack per corner, and the reasons the report is not read whole."""
+    corners = {}
+    errors = []
+    lines = read(path).splitlines()
+    if not any(line.strip() for line in lines):
+        return corners, [f"no report ({path})"]
+    if lines[0].split() != CORNER_HEADER:
+        errors.append(f"unexpected header in {path}: {lines[0].strip()[:60]}")
+    for index, line in enumerate(lines[1:], 2):
+        fields = line.split()
+        if not fields:
+            continue
+        values = [number(field) for field in fields[1:]]
+        if len(fields) != 5 or None in values:
+            errors.append(f"unparsed line {index} of {path}: {line.strip()[:60]}")
+        elif fields[0] in corners:
+            errors.append(f"corner {fields[0]} twice in {path}")
+        else:
+            corners[fields[0]] = (fields[1:], values)
+    for corner in CORNERS:
+        if corner not in corners:
+            errors.append(f"no {corner} corner in {path}")
+    return corners, errors
+
+
 def layout_rows(folder, reports, logs, results):
     rows = []
+    failures = []
+
+    # Flow metrics
     metrics = {}
     for path in sorted(Path(logs).glob("*.json")):
-        metrics.update(json.loads(read(path) or "{}"))
+        try:
+            values = json.loads(read(path) or "{}")
+        except json.JSONDecodeError:
+            values = None
+        if isinstance(values, dict):
+            metrics.update(values)
+        else:
+            failures.append(failed("Layout metrics", f"unreadable ({path})"))
 
-    corners = read(Path(reports) / "corners.rpt").splitlines()
-    for line in corners[1:]:
-        fields = line.split()
-        if len(fields) == 5:
-            corner, setup_worst, setup_total, hold_worst, hold_total = fields
-            rows.append(row(f"Setup {corner} (ps)", f"WNS {setup_worst}, TNS {setup_total}"))
-            rows.append(row(f"Hold {corner} (ps)", f"WNS {hold_worst}, TNS {hold_total}"))
+    routed = Path(results) / "6_final.v"
+    if not routed.is_file() or routed.stat().st_size == 0:
+        failures.append(failed("Routed netlist", f"missing ({routed})"))
+
+    # Slack per corner
+    corners, errors = corner_figures(Path(reports) / "corners.rpt")
+    for corner, (fields, values) in corners.items():
+        setup_worst, setup_total, hold_worst, hold_total = fields
+        rows.append(row(f"Setup {corner} (ps)", f"WNS {setup_worst}, TNS {setup_total}"))
+        rows.append(row(f"Hold {corner} (ps)", f"WNS {hold_worst}, TNS {hold_total}"))
+        # A slack that rounds to -0.00 keeps its sign and fails as well
+        negative = [value < 0 or text.startswith("-") for text, value in zip(fields, values)]
+        for check, worst, total in (("Setup", 0, 1), ("Hold", 2, 3)):
+            if negative[worst] or negative[total]:
+                failures.append(
+                    failed(f"{check} {corner} (ps)", f"negative slack, WNS {fields[worst]}, TNS {fields[total]}"))
     if not corners:
         rows.append(row("Corners", "no report (see layout.log)"))
+    failures += [failed("Corners", error) for error in errors]
 
+    # Router DRC and open nets
     drc = metric(metrics, "detailedroute__route__drc_errors", "finish__route__drc_errors")
     rows.append(row("Router DRC violations", "not known" if drc is None else str(drc)))
-    nets = dict(line.split() for line in read(Path(reports) / "open_nets.rpt").splitlines() if line.strip())
-    if nets:
+    if drc is None:
+        failures.append(failed("Router DRC violations", f"no count in the flow metrics ({logs}/*.json)"))
+    elif count(drc) is None:
+        failures.append(failed("Router DRC violations", f"unreadable count {drc!r} in the flow metrics"))
+    elif count(drc) > 0:
+        failures.append(failed("Router DRC violations", f"{count(drc)} left after detailed routing"))
+
+    nets_path = Path(reports) / "open_nets.rpt"
+    nets = {}
+    for line in read(nets_path).splitlines():
+        fields = line.split()
+        if len(fields) == 2 and fields[1].isdigit():
+            nets[fields[0]] = int(fields[1])
+    if "open_nets" in nets and "signal_nets" in nets:
         rows.append(row("Signal nets without wires", f"{nets['open_nets']} of {nets['signal_nets']}"))
+        if nets["open_nets"] > 0:
+            failures.append(
+                failed("Signal nets without wires", f"{nets['open_nets']} of {nets['signal_nets']} nets are open"))
+        elif nets["signal_nets"] == 0:
+            failures.append(failed("Signal nets without wires", f"no signal nets counted ({nets_path})"))
     else:
         rows.append(row("Signal nets without wires", "not known"))
+        failures.append(failed("Signal nets without wires", f"no count ({nets_path})"))
+
+    # Size and time
     cells = metric(metrics, "finish__design__instance__count__stdcell")
     if cells is not None:
         rows.append(row("Cells after layout", str(cells)))
@@ -251,16 +355,20 @@ def layout_rows(folder, reports, logs, results):
     if die is not None:
         rows.append(row("Die area", f"{die:.0f} um2"))
     rows.append(row("Layout time", seconds(Path(folder) / "layout_seconds")))
-    return rows
+    return rows, failures
 
 
-def check_row(name, folder, passed_text):
-    code = read(Path(folder) / "exit_code").strip()
+def check_row(name, folder, passed_text, passed_line=None):
+    folder = Path(folder)
+    code = read(folder / "exit_code").strip()
     if code == "":
-        return row(name, "not run")
-    if code == "0":
-        return row(name, passed_text)
-    return row(name, f"FAILED (exit {code})")
+        return row(name, "not run"), failed(name, f"no result ({folder}/exit_code)")
+    if code != "0":
+        return row(name, f"FAILED (exit {code})"), failed(name, f"exit {code} ({folder})")
+    if passed_line and passed_line not in read(folder / "sim.log"):
+        text = f"no {passed_line} in {folder}/sim.log"
+        return row(name, f"FAILED ({text})"), failed(name, text)
+    return row(name, passed_text), None
 
 
 # ----------------------------------------------------------------------------
@@ -279,26 +387,42 @@ def main():
     parser.add_argument("--unit", action="append", default=[], help="folder:count")
     parser.add_argument("--whole", help="folder of the whole netlist timing")
     args = parser.parse_args()
+    if args.kind == "pnr" and None in (args.reports, args.logs, args.results):
+        parser.error("pnr needs --reports, --logs and --results")
 
     lines = [row("Build", f"{args.build} ({BUILDS[args.build]})"), row("Clock", "2222 ps (450 MHz)")]
-    passed = True
+    failures = []
     if args.kind == "synth" and args.unit:
-        lines += split_rows(args.folder, args.unit)
+        rows, failures = split_rows(args.folder, args.unit)
+        lines += rows
         if args.whole:
-            rows, passed = whole_rows(args.whole)
+            rows, whole_failures = whole_rows(args.whole)
             lines += rows
+            failures += whole_failures
     elif args.kind == "synth":
-        lines += synthesis_rows(args.folder)
+        rows, failures = synthesis_rows(args.folder, judge=True)
+        lines += rows
     else:
         folder = Path(args.folder)
-        lines += synthesis_rows(folder / "syn")
-        lines += layout_rows(folder, args.reports, args.logs, args.results)
-        lines.append(check_row("Equivalence, routed", folder / "eqcheck", "equivalent"))
-        lines.append(row("Equivalence time", seconds(folder / "eqcheck" / "seconds")))
-        lines.append(check_row("Netlist test", folder / "gate_test", "passed"))
-        lines.append(check_row("Netlist reset from X", folder / "gate_reset", "passed"))
-    print("\n".join(lines))
-    return 0 if passed else 1
+        rows, failures = synthesis_rows(folder / "syn")
+        lines += rows
+        rows, layout_failures = layout_rows(folder, args.reports, args.logs, args.results)
+        lines += rows
+        failures += layout_failures
+
+        # Equivalence and netlist simulation
+        checks = (
+            check_row("Equivalence, routed", folder / "eqcheck", "equivalent"),
+            (row("Equivalence time", seconds(folder / "eqcheck" / "seconds")), None),
+            check_row("Netlist test", folder / "gate_test", "passed", "TEST PASSED"),
+            check_row("Netlist reset from X", folder / "gate_reset", "passed", "TEST PASSED"),
+        )
+        for check, failure in checks:
+            lines.append(check)
+            if failure:
+                failures.append(failure)
+    print("\n".join(lines + failures))
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
