@@ -367,6 +367,7 @@ Equivalence time                             869 s
 ===========================================  ==================================================
 
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
+``make pnr`` fails on negative setup or hold slack at either corner, on router DRC violations, on signal nets without wires, and on a report or result that is missing or failed, and ``make synth`` fails on a unit or top run whose layout estimate misses the clock.
 The figures are from one run of ``make pnr`` on an 8-core machine that the CI command, ``make test-long`` and other jobs shared, which took 1 h 26 min 4 s with a peak of 15.4 GB resident, as ``/usr/bin/time -v`` measured the whole target.
 The worst setup path at WC runs inside a bank lane's fp32 adder, from ``s1_small_reg`` to ``s2_lzc_rest_reg``.
 Against release 1.3 (commit ``8087eb3``) the reduced netlist grew by 3,166 cells and 459 registers, and the routed design's setup slack at WC fell from +178.3 ps to +66.7 ps, on a bank path whose logic did not change, so the difference is placement and not the new logic.
