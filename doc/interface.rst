@@ -406,7 +406,8 @@ The exchange for one chunk of a leaf or intermediate group runs as follows.
    The slot then waits, and the partial stays in the result buffer.
 2. The parent's result arrives as a result packet (format FP32) on the parent port, or on either parent port when a second one is enabled.
    When it hits the waiting slot it is accepted, an acknowledgement (opcode 5, the uplink group, chunk and uplink rank) is sent on the current uplink, and the result is written into the slot's result buffer unchanged, except that an fp32 subnormal is read as zero of its sign in every group.
-   A resend of the partial that has not left by then is not sent, and the result goes on to step 3 without waiting for it, so every partial carries the engine's own sum and a held uplink never delays the results to the members.
+   A partial whose header has not started to leave by then is not sent, and the result goes on to step 3 without waiting for it, so every partial carries the engine's own sum and a held uplink never delays the results to the members and children.
+   The slot is freed only once such a partial has left the uplink's queues, so a held uplink can delay the free of the slot, and the end of a teardown's drain.
 3. The engine then sends the result to its own members in their output format with the output scale, and to its own children in fp32 without scale.
    The saturated flag of each packet describes that packet's own conversion, so the fp32 results to the children carry it clear, and the ecc_error and range flags of the parent's result are passed on.
 
