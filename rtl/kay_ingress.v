@@ -191,6 +191,8 @@ module kay_ingress #(
   // their count field says
   wire header_only = (header_opcode >= `KAY_OP_NACK_BUSY) && (header_opcode <= `KAY_OP_STATUS);
   wire header_payload = header_count_ok && !header_only;
+  wire header_data = (header_opcode == `KAY_OP_CONTRIB) || (header_opcode == `KAY_OP_RESULT);
+  wire header_reserved = (header_opcode > `KAY_OP_STATUS);
 
   // Whether the next payload beat is inside the declared length
   reg next_in_length;
@@ -257,6 +259,7 @@ module kay_ingress #(
   reg [PEND_W-1:0] current_reg;
   reg errored_reg;
   reg length_reg;
+  reg reserved_opcode_reg;
   reg keep_reg;
   reg [LIST_W-1:0] list_reg;
   reg [BLOCKS-1:0] mask_reg;
@@ -286,7 +289,8 @@ module kay_ingress #(
   // Header keep, with the scale bytes of a packet that has a payload
   wire [SCALE_BYTES-1:0] scale_keep = beat_keep_reg[`KAY_HDR_BYTES+:SCALE_BYTES];
   wire scale_keep_bad = !header_only && |(scale_used & ~scale_keep);
-  wire header_keep_bad = (beat_keep_reg[`KAY_HDR_BYTES-1:0] != HEADER_KEEP) || scale_keep_bad;
+  wire header_bytes_keep_bad = (beat_keep_reg[`KAY_HDR_BYTES-1:0] != HEADER_KEEP);
+  wire header_keep_bad = header_bytes_keep_bad || scale_keep_bad;
 
   always @(*) begin
     for (scale = 0; scale < SCALE_BYTES; scale = scale + 1) begin
@@ -361,30 +365,34 @@ module kay_ingress #(
   end
 
   wire errored_next = errored_reg || beat_user_reg;
-  wire length_next = length_reg || payload_length_bad;
+  // A reserved opcode meets no length condition and is left to the
+  // protocol check, whatever its count and payload
+  wire length_next = length_reg || (payload_length_bad && !reserved_opcode_reg);
   wire keep_next = keep_reg || payload_keep_bad;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      remaining_reg <= {BYTES_W{1'b0}};
-      stored_reg    <= {STORED_W{1'b0}};
-      current_reg   <= {PEND_W{1'b0}};
-      errored_reg   <= 1'b0;
-      length_reg    <= 1'b0;
-      keep_reg      <= 1'b0;
-      list_reg      <= {LIST_W{1'b0}};
-      mask_reg      <= {BLOCKS{1'b0}};
-      tail_ptr_reg  <= {PTR_W{1'b0}};
+      remaining_reg       <= {BYTES_W{1'b0}};
+      stored_reg          <= {STORED_W{1'b0}};
+      current_reg         <= {PEND_W{1'b0}};
+      errored_reg         <= 1'b0;
+      length_reg          <= 1'b0;
+      reserved_opcode_reg <= 1'b0;
+      keep_reg            <= 1'b0;
+      list_reg            <= {LIST_W{1'b0}};
+      mask_reg            <= {BLOCKS{1'b0}};
+      tail_ptr_reg        <= {PTR_W{1'b0}};
     end else if (beat_header) begin
-      remaining_reg <= header_payload ? header_bytes : {BYTES_W{1'b0}};
-      stored_reg    <= {STORED_W{1'b0}};
-      current_reg   <= tail_ptr_reg[PEND_W-1:0];
-      errored_reg   <= beat_user_reg;
-      length_reg    <= 1'b0;
-      keep_reg      <= header_keep_bad;
-      list_reg      <= {LIST_W{1'b0}};
-      mask_reg      <= {BLOCKS{1'b0}};
-      tail_ptr_reg  <= tail_ptr_reg + PTR_ONE;
+      remaining_reg       <= header_payload ? header_bytes : {BYTES_W{1'b0}};
+      stored_reg          <= {STORED_W{1'b0}};
+      current_reg         <= tail_ptr_reg[PEND_W-1:0];
+      errored_reg         <= beat_user_reg;
+      length_reg          <= 1'b0;
+      reserved_opcode_reg <= header_reserved;
+      keep_reg            <= header_keep_bad;
+      list_reg            <= {LIST_W{1'b0}};
+      mask_reg            <= {BLOCKS{1'b0}};
+      tail_ptr_reg        <= tail_ptr_reg + PTR_ONE;
     end else if (beat_payload) begin
       remaining_reg <= (!in_length || final_beat) ? {BYTES_W{1'b0}} : remaining_reg - LANE_BYTES;
       if (store) begin
@@ -500,8 +508,9 @@ module kay_ingress #(
     end
   end
 
-  // Payload status, written once the packet has ended. A header with tlast
-  // is a length fault for any count unless the opcode is header-only.
+  // Payload status, written once the packet has ended. A contribution or
+  // result that ends on its header is a length fault for any count, and
+  // other opcodes are not. With no payload, no scale byte is needed.
   wire finish_header = beat_header && beat_last_reg;
   wire finish_payload = beat_payload && beat_last_reg;
 
@@ -521,8 +530,8 @@ module kay_ingress #(
   always @(posedge clk) begin
     if (finish_header) begin
       entry_errored_reg[tail] <= beat_user_reg;
-      entry_length_reg[tail]  <= !header_only;
-      entry_keep_reg[tail]    <= header_keep_bad;
+      entry_length_reg[tail]  <= header_data;
+      entry_keep_reg[tail]    <= header_bytes_keep_bad;
       entry_list_reg[tail]    <= {LIST_W{1'b0}};
       entry_mask_reg[tail]    <= {BLOCKS{1'b0}};
     end

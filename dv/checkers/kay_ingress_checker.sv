@@ -186,6 +186,10 @@ module kay_ingress_checker #(
   assert property (drop_valid |-> drop_reason >= `KAY_RSN_ERRORED && drop_reason <= `KAY_RSN_FORMAT)
   else $error("ingress %0d: drop reason %0d", PORT_INDEX, drop_reason);
 
+  a_drop_length_opcode :
+  assert property (drop_valid && drop_reason == `KAY_RSN_LENGTH |-> desc_opcode <= `KAY_OP_STATUS)
+  else $error("ingress %0d: length drop for reserved opcode %0d", PORT_INDEX, desc_opcode);
+
   a_free_with_drop :
   assert property (pb_free_mask != '0 |-> (drop_valid && drop_ready) ||
                    (desc_valid && desc_ready && desc_fault != `KAY_RSN_ACCEPTED))

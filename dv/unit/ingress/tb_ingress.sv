@@ -662,6 +662,10 @@ module tb_ingress;
     return (opcode >= `KAY_OP_NACK_BUSY) && (opcode <= `KAY_OP_STATUS);
   endfunction
 
+  function automatic bit opcode_reserved(input bit [3:0] opcode);
+    return opcode > `KAY_OP_STATUS;
+  endfunction
+
   typedef struct {
     bit [`KAY_GROUP_W-1:0] group;
     bit [`KAY_PORT_W-1:0]  port;
@@ -1096,18 +1100,22 @@ module tb_ingress;
       errored |= packet[index].user;
     end
 
-    // Header-only opcodes need no payload; the others keep the count rule
+    // Header-only opcodes need no payload, and a reserved opcode meets no
+    // length condition. Contributions and results keep the count rule.
     count_ok = (result.count >= 1) && (result.count <= MAX_COUNT);
     bytes_total = result.count * format_bytes(result.format);
     beats_needed = (count_ok && !header_only) ? declared_beats(result.format, result.count) : 0;
     if (header_only) begin
       length_bad = (payload_beats != 0);
+    end else if (opcode_reserved(result.opcode)) begin
+      length_bad = 1'b0;
     end else begin
       length_bad = !count_ok || (payload_beats != beats_needed);
     end
 
+    // Scale bytes go with a payload only
     keep_bad = (packet[0].keep[15:0] != 16'hFFFF);
-    if (format_mx(result.format) && count_ok && !header_only) begin
+    if (format_mx(result.format) && count_ok && !header_only && (payload_beats != 0)) begin
       for (int block = 0; block < scale_blocks(result.count); block++) begin
         if (!packet[0].keep[16+block]) begin
           keep_bad = 1'b1;
@@ -2671,6 +2679,76 @@ module tb_ingress;
     end
   endtask
 
+  // Step 2a: reserved opcodes meet no length condition, so they are dropped
+  // as protocol with any count and any number of payload beats. The status
+  // opcode is header-only and keeps the length rule.
+  task automatic step_reserved();
+    packet_t packet;
+    int prior[16];
+    int wanted[16];
+    prior  = reason_seen;
+    wanted = '{default: 0};
+
+    for (int opcode = `KAY_OP_STATUS + 1; opcode <= 15; opcode++) begin
+      // Header only, with tkeep on the header bytes alone
+      packet = good_packet(1, 0, 0);
+      packet.opcode = opcode;
+      packet.beats = 0;
+      packet.header_keep_least = 1'b1;
+      send_packet(packet);
+      packet.count = $urandom_range(MAX_COUNT - 1) + 1;
+      send_packet(packet);
+      packet.count = MAX_COUNT + $urandom_range(100) + 1;
+      send_packet(packet);
+      packet.format = ($urandom_range(1) != 0) ? `KAY_FMT_MX_E4M3 : `KAY_FMT_MX_E5M2;
+      packet.count = LANES;
+      packet.scale_keep_miss = 0;
+      send_packet(packet);
+
+      // Payload beats against count 0, an exact count, and short and long ones
+      packet = good_packet(1, 0, 0);
+      packet.opcode = opcode;
+      packet.beats = 1;
+      send_packet(packet);
+      packet = good_packet(1, 0, LANES * 2 + 5);
+      packet.opcode = opcode;
+      send_packet(packet);
+      packet.beats = 1;
+      send_packet(packet);
+      packet = good_packet(1, 0, LANES);
+      packet.opcode = opcode;
+      packet.beats = 3;
+      send_packet(packet);
+      wanted[`KAY_RSN_PROTOCOL] += 8;
+    end
+
+    // Status: protocol on its header alone, length with a payload beat
+    packet = good_packet(1, 0, 5);
+    packet.opcode = `KAY_OP_STATUS;
+    packet.beats = 0;
+    send_packet(packet);
+    wanted[`KAY_RSN_PROTOCOL]++;
+    packet.beats = 1;
+    send_packet(packet);
+    wanted[`KAY_RSN_LENGTH]++;
+
+    // A contribution that ends on its header stays a length drop
+    packet = good_packet(1, 0, 0);
+    packet.beats = 0;
+    packet.header_keep_least = 1'b1;
+    send_packet(packet);
+    wanted[`KAY_RSN_LENGTH]++;
+
+    drain("reserved");
+    check_idle("reserved");
+    for (int reason = `KAY_RSN_ERRORED; reason <= `KAY_RSN_FORMAT; reason++) begin
+      if (reason_seen[reason] - prior[reason] != wanted[reason]) begin
+        fail($sformatf("reserved: %0d drops for reason %0d, expected %0d",
+                       reason_seen[reason] - prior[reason], reason, wanted[reason]));
+      end
+    end
+  endtask
+
   // Step 2: the first packet's tlast is lost, so both merge into one drop
   task automatic step_lost_last();
     packet_t packet;
@@ -3034,6 +3112,7 @@ module tb_ingress;
     step_drop_stall();
     step_reset_held_drop();
     step_formats();
+    step_reserved();
     step_lost_last();
     step_full_rate();
     step_short();
