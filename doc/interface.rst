@@ -244,7 +244,8 @@ Order  Reason          Condition
                        count is 0 or above 16 x LANES, or the number of payload beats differs
                        from section 4.3
 3      keep            a ``tkeep`` pattern differs from sections 4.1 and 4.3, including an MX
-                       scale byte of the header beat without ``tkeep``
+                       scale byte of the header beat without ``tkeep``; for a reserved opcode
+                       only the 16 header bytes are checked
 4      protocol        opcode is reserved or status; or the sender may not send it: a member
                        other than contribution, a child engine other than contribution or
                        acknowledgement, a packet from the parent other than result or NACK

@@ -87,7 +87,7 @@ Its extra beats are accepted and discarded until ``tlast``, so that a lost ``tla
 
 An MX header (format 5 or 6) carries one scale byte per block of 32 elements above its 16 header bytes.
 Scale byte k is needed while 32k is below the count, and a needed byte without ``tkeep`` makes the header a keep fault, as a missing header byte does.
-The rule applies only to a header beat that is followed by payload beats, so a header-only opcode, or any packet that ends on its header, needs no scale byte whatever its count field.
+The rule applies only to a contribution or result whose header beat is followed by payload beats, so a header-only or reserved opcode, or any packet that ends on its header, needs no scale byte whatever its count field.
 The header beat loads the needed bytes into a shift register of 4 x LANES bits, with the bytes of blocks past the count loaded as zero.
 Each stored payload beat writes the low LANES/4 bits of the register to ``pb_wr_side`` and shifts it down by as many bits, so payload beat k carries scale bytes k x LANES/32 to k x LANES/32 + LANES/32 - 1, the scales of row k.
 A packet of any other format loads zero, and its side words are zero.
@@ -100,7 +100,7 @@ A result or NACK whose group is not the uplink group of a local leaf or intermed
 The sender is classed at the lookup response: a rank in the children bitmap of a found group is a child engine, and a rank outside it, or any rank of a group that is not found, is a member.
 An acknowledgement from a member is therefore a protocol drop, whatever its group.
 A reserved opcode (7 to 15) meets no length condition, whatever its count and number of payload beats.
-Its payload is stored and checked for keep by the count rule of contributions, so a reserved packet is dropped for keep or, with a correct ``tkeep``, for protocol.
+Its keep check covers the 16 header bytes only, so a reserved packet is dropped for keep when a header byte lacks ``tkeep``, and for protocol otherwise.
 A header-only opcode passes the length check with any count field, and its descriptor and record carry count 0.
 The epoch is checked for packets from the parent and from child engines only.
 ``desc_group`` and ``drop_group`` carry the local group, except for a packet from the parent whose uplink group is not mapped, which keeps its header group.

@@ -288,7 +288,7 @@ module kay_ingress #(
 
   // Header keep, with the scale bytes of a packet that has a payload
   wire [SCALE_BYTES-1:0] scale_keep = beat_keep_reg[`KAY_HDR_BYTES+:SCALE_BYTES];
-  wire scale_keep_bad = !header_only && |(scale_used & ~scale_keep);
+  wire scale_keep_bad = header_data && |(scale_used & ~scale_keep);
   wire header_bytes_keep_bad = (beat_keep_reg[`KAY_HDR_BYTES-1:0] != HEADER_KEEP);
   wire header_keep_bad = header_bytes_keep_bad || scale_keep_bad;
 
@@ -365,10 +365,10 @@ module kay_ingress #(
   end
 
   wire errored_next = errored_reg || beat_user_reg;
-  // A reserved opcode meets no length condition and is left to the
-  // protocol check, whatever its count and payload
+  // A reserved opcode meets no length or payload keep condition and is left
+  // to the protocol check, whatever its count and payload
   wire length_next = length_reg || (payload_length_bad && !reserved_opcode_reg);
-  wire keep_next = keep_reg || payload_keep_bad;
+  wire keep_next = keep_reg || (payload_keep_bad && !reserved_opcode_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin

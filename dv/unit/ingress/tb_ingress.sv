@@ -1113,16 +1113,19 @@ module tb_ingress;
       length_bad = !count_ok || (payload_beats != beats_needed);
     end
 
-    // Scale bytes go with a payload only
+    // Scale bytes and payload keep go with the payload of a contribution or
+    // result only, and a reserved opcode is judged on its header bytes
     keep_bad = (packet[0].keep[15:0] != 16'hFFFF);
-    if (format_mx(result.format) && count_ok && !header_only && (payload_beats != 0)) begin
+    if (format_mx(result.format) && count_ok && !header_only && !opcode_reserved(result.opcode) &&
+        (payload_beats != 0)) begin
       for (int block = 0; block < scale_blocks(result.count); block++) begin
         if (!packet[0].keep[16+block]) begin
           keep_bad = 1'b1;
         end
       end
     end
-    for (int index = 0; index < payload_beats && index < beats_needed; index++) begin
+    for (int index = 0; index < payload_beats && index < beats_needed &&
+                    !opcode_reserved(result.opcode); index++) begin
       logic [LANES-1:0] wanted;
       int remaining;
       remaining = bytes_total - index * LANES;
