@@ -687,6 +687,8 @@ top_exact_ecc             A single-bit and then a double-bit flip in the even an
 top_exact_teardown        Teardown of an exact and an ordinary group with exact chunks waiting, both loaded again at new bases and run; reset with exact chunks waiting, then SLOTS/2 exact chunks of one group at once and the next one refused
 top_exact_registers       VERSION 0x00000104, CFG2 bits 6, 8 and 9 staged and read back, LOAD with the exact flag refused for every other input format, for minimum and maximum and for quota 1, each context taken without the flag, exact E5M2 sums taken in every output format at quota 2 and SLOTS, READ of every group's CFG2 over another staged value
 top_exact_mismatch        Copies whose exact flag or operator differs from their group's, ahead of the good copies of every chunk of two exact and four other groups, counted as format per port and per group; the good first copies carry an output format in bits 77:75 and are taken
+top_reserved_opcode       Every reserved opcode (7 to 15) from each member in turn at the default build (8, 128, 64, 64), header-only and with payload beats, at counts 0, 1 and 16 x LANES, each counted as protocol on its port and as a fault of its group and nowhere else and captured as reason 4, then a burst whose first packet stays captured with more set, with chunks of the group completing before and after
+top_reserved_op_reduced   The same at PORTS 2, LANES 32, SLOTS 8 and MAX_MEMBERS 8
 ========================  =======================================================================================
 
 top_registers and top_control_churn load sum, minimum and maximum groups.

@@ -44,5 +44,6 @@ package kay_tb_pkg;
 `include "kay_tb_tests_coll_faults.svh"
 `include "kay_tb_perf_coll.svh"
 `include "kay_tb_tests_links.svh"
+`include "kay_tb_tests_opcodes.svh"
 
 endpackage

@@ -491,6 +491,6 @@ function automatic kay_test kay_test_create_links(string name, kay_env env);
       link_registers = new(env);
       return link_registers;
     end
-    default: return null;
+    default: return kay_test_create_opcodes(name, env);
   endcase
 endfunction
