@@ -1218,6 +1218,9 @@ tree_exact_leaf_results     One exact leaf under the parent model, with E5M2 res
                             completions (ER-1). The other 11 chunks are then sent at once, with the parent answering after 5
                             cycles. Every result is checked, every chunk is acknowledged once, and the group becomes free
                             after its teardown.
+tree_held_uplink            Parent-engine model over leaf group 51 at PORTS 2, whose parent port's egress is held for 3,000 cycles once the partials of four 512-element E4M3 chunks have left, so that parent timeouts of 400 cycles fall in the hold, while the parent's fp32 results of chunks 3 to 0 arrive on the open ingress. Every partial carries the leaf's own sum, every result reaches both members during the hold in completion order within 64 cycles of its decision at the completion unit, one acknowledgement per chunk leaves once the port opens, and no other counter moves.
+tree_held_uplink_default    The same at the default build (8, 128, 64, 64), with the parent on port 7 and the members on ports 0 and 1
+tree_held_uplink_no_resend  The same at PORTS 2 with PTIMEOUT.timeout 100,000, so that no resend waits during the hold
 tree_perf_load              Two leaves and a root with every chunk sent at once: partial rate and occupancy of each parent link, result latency at every member (9.1)
 tree_perf_paced             The same with chunks 2,000 cycles apart, for the result latency without queueing (9.1)
 ==========================  ===========================================================================================

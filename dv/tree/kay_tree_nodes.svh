@@ -31,6 +31,7 @@ class tree_member;
   longint last_sent[];
   longint first_sent[];
   longint result_time[];
+  longint result_first[];  // first beat of the result
   int busy_nacks;
   int abort_nacks;
   int drain_nacks;
@@ -58,6 +59,7 @@ class tree_member;
     last_sent = new[chunks];
     first_sent = new[chunks];
     result_time = new[chunks];
+    result_first = new[chunks];
     statuses = 0;
     status_flags = 0;
   endfunction
@@ -245,6 +247,7 @@ class tree_member;
       env.fail($sformatf("engine %0d rank %0d: second result for chunk %0d", engine, rank, chunk));
     done[chunk] = 1;
     result_time[chunk] = cycle;
+    result_first[chunk] = packet.time_first;
     env.progress = cycle;
   endfunction
 

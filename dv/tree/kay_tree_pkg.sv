@@ -32,6 +32,9 @@ package kay_tree_pkg;
   int flip_words;
   string ram_paths[$];
 
+  // Accepted results from the parent, by engine
+  longint result_accepted[MAX_ENGINES][$];
+
   function automatic bit tree_has(string text, string part);
     for (int start = 0; start + part.len() <= text.len(); start++)
     if (text.substr(start, start + part.len() - 1) == part) return 1;
@@ -46,5 +49,6 @@ package kay_tree_pkg;
   `include "kay_tree_tests.svh"
   `include "kay_tree_perf.svh"
   `include "kay_tree_second.svh"
+  `include "kay_tree_tests_uplink.svh"
 
 endpackage

@@ -11,6 +11,7 @@ class tree_packet;
   bit     [MAX_DATA_W-1:0] beats     [$];
   bit     [ MAX_LANES-1:0] keeps     [$];
   bit                      users     [$];
+  longint                  time_first;
   longint                  time_done;
 
   function int opcode();
@@ -255,7 +256,10 @@ class tree_sink;
       if (!vif.rst_n) begin
         current = null;
       end else if (vif.tvalid && vif.tready) begin
-        if (current == null) current = new();
+        if (current == null) begin
+          current = new();
+          current.time_first = cycle;
+        end
         current.beats.push_back(vif.tdata);
         current.keeps.push_back(vif.tkeep);
         current.users.push_back(vif.tuser);

@@ -7,4 +7,5 @@ dv/tb/kay_axil_if.sv
 dv/tree/kay_tree_pkg.sv
 dv/tb/kay_tb_protocol.sv
 dv/tree/kay_tree_ram_tap.sv
+dv/tree/kay_tree_decision_tap.sv
 dv/tree/tb_tree.sv

@@ -859,6 +859,12 @@ class Tree:
         return [exact_word(state, count, unit) for state, count in sums], flagged
 
 
+def steps_result(chunk, count):
+    """fp32 result of the parent model that ignores the sums: 1.0 to 1.75 in steps of 1/8, one step
+    further on in each chunk."""
+    return [0x3F800000 + ((index + chunk) % 7) * 0x00100000 for index in range(count)]
+
+
 def write_exact(folder, tree, top, jobs, chunks):
     """Partials of every engine below the top, and the top's result words, output codes and
     flags, each chunk in the output format and scale of its job. The top's fp32 result is
@@ -939,6 +945,8 @@ def main():
                         help="output format and scale of each job, which take equal shares of the chunks")
     parser.add_argument("--second-links", action="store_true",
                         help="a second link on every edge of the tree, at PORTS 4")
+    parser.add_argument("--parent-result", choices=["sum", "steps"], default="sum",
+                        help="result of the parent model in the single topology: the tree's sum, or fixed steps")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
@@ -978,6 +986,8 @@ def main():
     jobs = jobs or [(out_format, opts.out_scale)]
     if opts.chunks % len(jobs):
         parser.error("the jobs must take equal shares of the chunks")
+    if opts.parent_result == "steps" and (opts.topology != "single" or opts.exact):
+        parser.error("the parent's fixed steps need the single topology without exact groups")
     if opts.exact and (opts.scenario not in ("random", "grid") or set(formats.values()) != {E5M2}
                        or set(operators.values()) != {OPERATORS["sum"]} or opts.range_events):
         parser.error("an exact tree sums E5M2 inputs in the random or grid scenario, without range events")
@@ -1102,7 +1112,11 @@ def main():
 
     results, results_high, outputs, outputs_high, flags, masks = [], [], [], [], [], []
     for chunk in range(opts.chunks):
-        low, high, flag = tree.reduce(top, chunk)
+        if opts.parent_result == "steps":
+            low = high = steps_result(chunk, count)
+            flag = 0
+        else:
+            low, high, flag = tree.reduce(top, chunk)
         if flag == 2:
             parser.error(f"chunk {chunk}: the arrival order decides the range flag")
         results += low
