@@ -90,10 +90,14 @@ module kay_completion #(
     output wire                          rep_link,
     output wire [   `KAY_LINK_GEN_W-1:0] rep_link_gen,
     output wire [       MAX_MEMBERS-1:0] rep_ranks,
+    output wire                          rep_seq,
     // Copies taken by every port
     input  wire                          copied_valid,
     input  wire [       `KAY_SLOT_W-1:0] copied_slot,
     input  wire                          copied_ecc,
+    input  wire                          copied_seq,
+    // Partials no longer to be sent
+    output wire [             SLOTS-1:0] partial_void,
     // Slot phases
     output wire                          phase_valid,
     output wire [       `KAY_SLOT_W-1:0] phase_slot,
@@ -206,6 +210,11 @@ module kay_completion #(
   // Acknowledgements carry no payload and never reach a lane
   wire dec_lane = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) && (dec_opcode != `KAY_OP_ACK);
 
+  // The parent's result is matched before the input register, so that
+  // partial_void rises in the cycle after the decision
+  wire dec_parent = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) &&
+      (dec_opcode == `KAY_OP_RESULT);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       in_alloc_valid_reg  <= 1'b0;
@@ -311,6 +320,7 @@ module kay_completion #(
   wire [SLOTS-1:0] covered;
   wire [SLOTS*ALLOC_W-1:0] slot_alloc;
   wire [SLOTS-1:0] outstanding;
+  wire [SLOTS-1:0] slot_seq;
   wire [SLOTS-1:0] saturated;
   wire [SLOTS-1:0] range;
   wire [SLOTS-1:0] watch;
@@ -385,6 +395,9 @@ module kay_completion #(
       .accept_valid    (in_accept_valid_reg),
       .accept_slot     (in_accept_slot_reg),
       .accept_alloc    (in_accept_alloc_reg),
+      .parent_valid    (dec_parent),
+      .parent_slot     (dec_slot),
+      .parent_alloc    (dec_alloc),
       .retire_valid    (in_retire_valid_reg),
       .retire_slot     (in_retire_slot_reg),
       .row_valid       (in_row_valid_reg),
@@ -401,6 +414,7 @@ module kay_completion #(
       .copied_valid    (copied_valid),
       .copied_slot     (copied_slot),
       .copied_ecc      (copied_ecc),
+      .copied_seq      (copied_seq),
       .picked          (picked),
       .abort_taken     (abort_taken),
       .event_taken     (event_taken),
@@ -425,6 +439,8 @@ module kay_completion #(
       .covered         (covered),
       .slot_alloc      (slot_alloc),
       .outstanding     (outstanding),
+      .partial_void    (partial_void),
+      .slot_seq        (slot_seq),
       .saturated       (saturated),
       .range           (range),
       .watch           (watch),
@@ -724,6 +740,7 @@ module kay_completion #(
       .slot_ecc       (tree_ecc),
       .slot_alloc     (slot_alloc),
       .slot_pending   (tree_pending),
+      .slot_seq       (slot_seq),
       .grant          (rep_grant),
       .pick           (rep_pick),
       .handoff        (handoff),
@@ -747,6 +764,7 @@ module kay_completion #(
       .rep_link       (rep_link),
       .rep_link_gen   (rep_link_gen),
       .rep_ranks      (rep_ranks),
+      .rep_seq        (rep_seq),
       .link_wr_valid  (link_wr_valid),
       .link_wr_slot   (link_wr_slot),
       .link_wr_value  (link_wr_value),

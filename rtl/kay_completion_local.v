@@ -27,6 +27,9 @@ module kay_completion_local #(
     input  wire                          accept_valid,
     input  wire [       `KAY_SLOT_W-1:0] accept_slot,
     input  wire [      `KAY_ALLOC_W-1:0] accept_alloc,
+    input  wire                          parent_valid,
+    input  wire [       `KAY_SLOT_W-1:0] parent_slot,
+    input  wire [      `KAY_ALLOC_W-1:0] parent_alloc,
     input  wire [             PORTS-1:0] retire_valid,
     input  wire [ PORTS*`KAY_SLOT_W-1:0] retire_slot,
     input  wire [             PORTS-1:0] row_valid,
@@ -44,6 +47,7 @@ module kay_completion_local #(
     input  wire                          copied_valid,
     input  wire [       `KAY_SLOT_W-1:0] copied_slot,
     input  wire                          copied_ecc,
+    input  wire                          copied_seq,
     input  wire [             SLOTS-1:0] picked,
     input  wire [             SLOTS-1:0] abort_taken,
     input  wire [             SLOTS-1:0] event_taken,
@@ -71,6 +75,8 @@ module kay_completion_local #(
     // State
     output wire [SLOTS*`KAY_ALLOC_W-1:0] slot_alloc,
     output wire [             SLOTS-1:0] outstanding,
+    output wire [             SLOTS-1:0] partial_void,
+    output wire [             SLOTS-1:0] slot_seq,
     output wire [             SLOTS-1:0] saturated,
     output wire [             SLOTS-1:0] range,
     output reg  [             SLOTS-1:0] watch,
@@ -156,6 +162,9 @@ module kay_completion_local #(
   reg [SLOTS-1:0] timeout_asked_reg;
   reg [SLOTS-1:0] poison_asked_reg;
   reg [SLOTS-1:0] out_reg;
+  reg [SLOTS-1:0] out_partial_reg;
+  reg [SLOTS-1:0] seq_reg;
+  reg [SLOTS-1:0] void_reg;
 
   reg [STATE_W-1:0] state_next[0:SLOTS-1];
   reg [ALLOC_W-1:0] alloc_next[0:SLOTS-1];
@@ -173,6 +182,9 @@ module kay_completion_local #(
   reg [SLOTS-1:0] timeout_asked_next;
   reg [SLOTS-1:0] poison_asked_next;
   reg [SLOTS-1:0] out_next;
+  reg [SLOTS-1:0] out_partial_next;
+  reg [SLOTS-1:0] seq_next;
+  reg [SLOTS-1:0] void_next;
 
   // Finish: a free to the tracker and a group event
   reg [SLOTS-1:0] free_want_reg;
@@ -205,6 +217,7 @@ module kay_completion_local #(
   reg [SLOTS-1:0] saturated_hit;
   reg [SLOTS-1:0] range_hit;
   reg [SLOTS-1:0] poison_hit;
+  reg [SLOTS-1:0] void_hit;
   reg [RETIRE_W-1:0] retired;
   reg [ROWS-1:0] rows_here[0:SLOTS-1];
   reg [ALLOC_W-1:0] current_alloc;
@@ -225,7 +238,10 @@ module kay_completion_local #(
       dec_hit[k] = (accept_slot == k[SLOT_W-1:0]) && (accept_alloc == alloc_reg[k]) &&
           !alloc_hit[k];
       expire_hit[k] = expire_valid && (expire_slot == k[SLOT_W-1:0]) && (watch[k] || tree_watch[k]);
-      copied_hit[k] = copied_valid && (copied_slot == k[SLOT_W-1:0]) && out_reg[k];
+      copied_hit[k] = copied_valid && (copied_slot == k[SLOT_W-1:0]) && out_reg[k] &&
+          (copied_seq == seq_reg[k]);
+      void_hit[k] = parent_valid && (parent_slot == k[SLOT_W-1:0]) &&
+          (parent_alloc == alloc_reg[k]) && !alloc_hit[k] && (phase == PH_WAITING);
       result_picked[k] = !alloc_hit[k] && (state_reg[k] == ST_READY) && picked[k] &&
           (kind_reg[k] == REQ_RESULT);
       covered[k] = ((row_done_reg[k] & row_mask_reg[k]) == row_mask_reg[k]);
@@ -283,6 +299,10 @@ module kay_completion_local #(
       timeout_asked_next[k] = timeout_asked_reg[k];
       poison_asked_next[k] = poison_asked_reg[k];
       out_next[k] = (out_reg[k] && !copied_hit[k]) || picked[k];
+      out_partial_next[k] = picked[k] ? (slot_kind[k*KIND_W+:KIND_W] == `KAY_WORK_PARTIAL) :
+          out_partial_reg[k];
+      seq_next[k] = seq_reg[k] ^ picked[k];
+      void_next[k] = void_reg[k] || void_hit[k];
 
       free_want_next[k] = free_want_reg[k] && !free_taken[k];
       free_done_next[k] = free_done_reg[k];
@@ -310,6 +330,8 @@ module kay_completion_local #(
         timeout_asked_next[k] = 1'b0;
         poison_asked_next[k] = 1'b0;
         out_next[k] = 1'b0;
+        out_partial_next[k] = 1'b0;
+        void_next[k] = 1'b0;
       end else begin
         case (state_reg[k])
           ST_OPEN: begin
@@ -450,6 +472,9 @@ module kay_completion_local #(
       timeout_asked_reg <= {SLOTS{1'b0}};
       poison_asked_reg  <= {SLOTS{1'b0}};
       out_reg           <= {SLOTS{1'b0}};
+      out_partial_reg   <= {SLOTS{1'b0}};
+      seq_reg           <= {SLOTS{1'b0}};
+      void_reg          <= {SLOTS{1'b0}};
       free_want_reg     <= {SLOTS{1'b0}};
       free_done_reg     <= {SLOTS{1'b0}};
       ev_want_reg       <= {SLOTS{1'b0}};
@@ -476,6 +501,9 @@ module kay_completion_local #(
       timeout_asked_reg <= timeout_asked_next;
       poison_asked_reg  <= poison_asked_next;
       out_reg           <= out_next;
+      out_partial_reg   <= out_partial_next;
+      seq_reg           <= seq_next;
+      void_reg          <= void_next;
       free_want_reg     <= free_want_next;
       free_done_reg     <= free_done_next;
       ev_want_reg       <= ev_want_next;
@@ -508,6 +536,8 @@ module kay_completion_local #(
   endgenerate
 
   assign outstanding      = out_reg;
+  assign partial_void     = void_reg;
+  assign slot_seq         = seq_reg;
   assign saturated        = saturated_reg;
   assign range            = range_reg;
   assign abort_want       = want_reg;
@@ -523,12 +553,16 @@ module kay_completion_local #(
   assign event_tree_error = ev_tree_error_reg;
 
   // Slots the timeout scanner checks, slots waiting for the replicator and
-  // their kinds
+  // their kinds. A voided partial still at the replicator does not hold back
+  // the slot's next request, which the replicator then reports together with
+  // it. A resend due in the cycle after the parent's result is dropped.
   always @* begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       watch[k] = (state_reg[k] == ST_OPEN) && !full_reg[k] && !timeout_asked_reg[k];
-      ready[k] = !out_reg[k] &&
-          ((state_reg[k] == ST_READY) || ((state_reg[k] == ST_TREE) && tree_resend[k]));
+      ready[k] = (!out_reg[k] || (out_partial_reg[k] && void_reg[k])) &&
+          ((state_reg[k] == ST_READY) ||
+           ((state_reg[k] == ST_TREE) && tree_resend[k] &&
+            !(void_reg[k] && (tree_phase[k*2+:2] == PH_WAITING))));
       first[k] = (state_reg[k] == ST_READY);
       if ((state_reg[k] == ST_TREE) && (tree_phase[k*2+:2] == PH_WAITING)) begin
         slot_kind[k*KIND_W+:KIND_W] = `KAY_WORK_PARTIAL;

@@ -44,6 +44,7 @@ module kay_completion_request #(
     input  wire [                      SLOTS-1:0] slot_ecc,
     input  wire [         SLOTS*`KAY_ALLOC_W-1:0] slot_alloc,
     input  wire [          SLOTS*MAX_MEMBERS-1:0] slot_pending,
+    input  wire [                      SLOTS-1:0] slot_seq,
     output wire [                      SLOTS-1:0] grant,
     output wire                                   pick,
     // Hand-off, with the tree timer to start
@@ -69,6 +70,7 @@ module kay_completion_request #(
     output wire                                   rep_link,
     output wire [            `KAY_LINK_GEN_W-1:0] rep_link_gen,
     output wire [                MAX_MEMBERS-1:0] rep_ranks,
+    output wire                                   rep_seq,
     // Uplink of each partial, as the request is made
     output wire                                   link_wr_valid,
     output wire [                `KAY_SLOT_W-1:0] link_wr_slot,
@@ -130,6 +132,7 @@ module kay_completion_request #(
   reg pick_range_reg;
   reg pick_ecc_reg;
   reg pick_retained_reg;
+  reg pick_seq_reg;
 
   reg rep_valid_reg;
   reg [SLOT_W-1:0] rep_slot_reg;
@@ -140,6 +143,7 @@ module kay_completion_request #(
   reg [MM-1:0] rep_members_reg;
   reg [1:0] rep_phase_reg;
   reg rep_timed_reg;
+  reg rep_seq_reg;
 
   assign pick = (|ready) && !pick_valid_reg && (!rep_valid_reg || rep_ready);
 
@@ -225,6 +229,8 @@ module kay_completion_request #(
       pick_range_reg     <= |(grant & slot_range);
       pick_ecc_reg       <= |(grant & slot_ecc);
       pick_retained_reg  <= pick_is_result && pick_children;
+      // The slot's sequence bit is inverted by this pick
+      pick_seq_reg       <= !(|(grant & slot_seq));
       if (pick_first && (pick_kind == `KAY_WORK_PARTIAL)) begin
         pick_phase_reg <= `KAY_PHASE_WAITING;
       end else if (pick_is_result && pick_children) begin
@@ -239,6 +245,7 @@ module kay_completion_request #(
       rep_kind_reg <= pick_kind_reg;
       rep_record_reg <= record_word;
       rep_phase_reg <= pick_phase_reg;
+      rep_seq_reg <= pick_seq_reg;
       rep_timed_reg   <= (pick_kind_reg == `KAY_WORK_PARTIAL) ||
           (pick_kind_reg == `KAY_WORK_REPLAY) || pick_retained_reg;
       rep_flags_reg <= 8'd0;
@@ -372,6 +379,7 @@ module kay_completion_request #(
   assign rep_link = rep_link_reg;
   assign rep_link_gen = rep_link_gen_reg;
   assign rep_ranks = rep_ranks_reg;
+  assign rep_seq = rep_seq_reg;
 
   assign phase_valid = handoff && (rep_phase_reg != PHASE_NONE);
   assign phase_slot = rep_slot_reg;

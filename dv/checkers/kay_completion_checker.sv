@@ -61,8 +61,13 @@ module kay_completion_checker #(
     input logic                         rep_link,
     input logic [  `KAY_LINK_GEN_W-1:0] rep_link_gen,
     input logic [      MAX_MEMBERS-1:0] rep_ranks,
+    input logic                         rep_seq,
     input logic                         copied_valid,
     input logic [      `KAY_SLOT_W-1:0] copied_slot,
+    input logic                         copied_seq,
+    input logic [            SLOTS-1:0] partial_void,
+    input logic [            SLOTS-1:0] picked,
+    input logic [SLOTS*`KAY_WORK_W-1:0] slot_kind,
     input logic                         phase_valid,
     input logic [      `KAY_SLOT_W-1:0] phase_slot,
     input logic [     `KAY_ALLOC_W-1:0] phase_alloc,
@@ -120,7 +125,8 @@ module kay_completion_checker #(
       rep_owner,
       rep_link,
       rep_link_gen,
-      rep_ranks
+      rep_ranks,
+      rep_seq
   }
   ))
   else $error("completion: replication request withdrawn or changed");
@@ -215,8 +221,32 @@ module kay_completion_checker #(
   logic [`KAY_ALLOC_W-1:0] number[SLOTS];
   int lanes[SLOTS];
 
+  // Requests of each slot at the replicator. The last request is reported
+  // by a copied_seq equal to its rep_seq. A voided partial joined by a later
+  // request is reported with it, or alone with its own seq before that.
+  logic [SLOTS-1:0] joined;
+  logic [SLOTS-1:0] last_partial;
+  logic [SLOTS-1:0] last_seq;
+
+  // Partial voided by the parent's result, cleared with the allocation that
+  // the unit registers a cycle late
+  logic [SLOTS-1:0] waiting;
+  logic [SLOTS-1:0] voided;
+  logic [SLOTS-1:0] void_now;
+  logic alloc_late_valid;
+  logic [`KAY_SLOT_W-1:0] alloc_late_slot;
+
   // Acknowledgements carry no payload and take no lane
   wire accepted = dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode != `KAY_OP_ACK;
+  wire parent_result = dec_valid && dec_outcome == `KAY_RSN_ACCEPTED &&
+      dec_opcode == `KAY_OP_RESULT;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      void_now[s] = parent_result && dec_slot == s && live[s] && number[s] == dec_alloc &&
+          waiting[s];
+    end
+  end
 
   function automatic int retired_here(input int s);
     int total = 0;
@@ -237,6 +267,12 @@ module kay_completion_checker #(
       closed <= '0;
       freed <= '0;
       ranged <= '0;
+      joined <= '0;
+      last_partial <= '0;
+      last_seq <= '0;
+      waiting <= '0;
+      voided <= '0;
+      alloc_late_valid <= 1'b0;
       for (int s = 0; s < SLOTS; s++) lanes[s] <= 0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -270,8 +306,30 @@ module kay_completion_checker #(
       if (rep_valid && rep_ready && rep_kind == `KAY_WORK_RESULT) resulted[rep_slot] <= 1'b1;
       if (rep_valid && rep_ready && rep_kind == `KAY_WORK_ABORT) closed[rep_slot] <= 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
-        if (rep_valid && rep_ready && rep_slot == s) outstanding[s] <= 1'b1;
-        else if (copied_valid && copied_slot == s) outstanding[s] <= 1'b0;
+        automatic bit reported = copied_valid && copied_slot == s;
+        automatic bit last_reported = reported && copied_seq == last_seq[s];
+        if (rep_valid && rep_ready && rep_slot == s) begin
+          outstanding[s] <= 1'b1;
+          joined[s] <= outstanding[s] && !last_reported;
+          last_partial[s] <= rep_kind == `KAY_WORK_PARTIAL;
+          last_seq[s] <= rep_seq;
+        end else if (reported) begin
+          outstanding[s] <= outstanding[s] && !last_reported;
+          joined[s] <= 1'b0;
+        end
+      end
+
+      if (phase_valid && phase_state == `KAY_PHASE_WAITING && phase_alloc == number[phase_slot])
+        waiting[phase_slot] <= 1'b1;
+      if (abort_valid && abort_alloc == number[abort_slot]) waiting[abort_slot] <= 1'b0;
+      if (parent_result && dec_slot < SLOTS) waiting[dec_slot] <= 1'b0;
+      if (alloc_valid) waiting[alloc_slot] <= 1'b0;
+
+      alloc_late_valid <= alloc_valid;
+      alloc_late_slot  <= alloc_slot;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (alloc_late_valid && alloc_late_slot == s) voided[s] <= 1'b0;
+        else if (void_now[s]) voided[s] <= 1'b1;
       end
     end
   end
@@ -281,6 +339,7 @@ module kay_completion_checker #(
   logic accept_current;
   logic abort_current;
   logic rep_current;
+  logic rep_joins;
   logic rep_drained;
   logic free_current;
 
@@ -293,10 +352,13 @@ module kay_completion_checker #(
     abort_current = (abort_slot < SLOTS) && live[abort_slot] &&
                     (number[abort_slot] == abort_alloc) && !aborted[abort_slot];
     rep_current = (rep_slot < SLOTS) && live[rep_slot] && (number[rep_slot] == rep_alloc) &&
-                  !outstanding[rep_slot] && !freed[rep_slot] && !closed[rep_slot] &&
+                  !freed[rep_slot] && !closed[rep_slot] &&
                   (!resulted[rep_slot] || rep_kind == `KAY_WORK_REPLAY);
+    rep_joins = (rep_slot < SLOTS) && outstanding[rep_slot] && last_partial[rep_slot] &&
+                partial_void[rep_slot] && rep_kind != `KAY_WORK_PARTIAL;
     free_current = (free_slot < SLOTS) && live[free_slot] && (number[free_slot] == free_alloc) &&
-                   replicated[free_slot] && !outstanding[free_slot] && !freed[free_slot];
+                   replicated[free_slot] && !outstanding[free_slot] && !joined[free_slot] &&
+                   !freed[free_slot];
     rep_drained = (rep_slot < SLOTS) && (lanes[rep_slot] == 0);
   end
 
@@ -322,11 +384,49 @@ module kay_completion_checker #(
   assert property (abort_valid |-> abort_current)
   else $error("completion: abort of slot %0d not live", abort_slot);
 
-  // One request of a slot at the replicator at a time, one result or abort,
-  // only replays after the result and nothing after the free
-  a_rep_once :
+  // One result or abort per allocation, only replays after the result and
+  // nothing after the free
+  a_rep_live :
   assert property (rep_valid |-> rep_current)
-  else $error("completion: slot %0d replicated while its copies are taken, or not live", rep_slot);
+  else $error("completion: slot %0d replicated after its result, abort or free, or not live",
+              rep_slot);
+
+  // One request of a slot at the replicator at a time, except that a result
+  // or abort may join a voided partial
+  a_rep_once :
+  assert property (rep_valid && rep_slot < SLOTS && outstanding[rep_slot] |-> rep_joins)
+  else $error("completion: slot %0d replicated while the copies of a request are taken", rep_slot);
+
+  a_rep_seq :
+  assert property (rep_valid && rep_slot < SLOTS |-> rep_seq != last_seq[rep_slot])
+  else $error("completion: slot %0d request with the sequence bit of the one before", rep_slot);
+
+  // A report covers the slot's last request, or a joined partial alone
+  a_copied_owed :
+  assert property (copied_valid |-> copied_slot < SLOTS &&
+                   ((outstanding[copied_slot] && copied_seq == last_seq[copied_slot]) ||
+                    (joined[copied_slot] && copied_seq != last_seq[copied_slot])))
+  else $error("completion: copies of slot %0d reported with seq %0d, none owed", copied_slot,
+              copied_seq);
+
+  // partial_void rises only in the cycle after an accepted result that hits
+  // the slot in waiting, and falls only with the next allocation
+  a_void_rise :
+  assert property ((partial_void & ~voided) == '0)
+  else $error("completion: partial_void %h without an accepted result in waiting", partial_void);
+
+  a_void_kept :
+  assert property ((voided & ~partial_void) == '0)
+  else $error("completion: partial_void %h, expected %h", partial_void, voided);
+
+  // No partial is picked for a slot with partial_void set. One picked in the
+  // cycle of the result's decision still reaches the replicator.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_void
+    a_void_no_partial :
+    assert property (picked[s] && slot_kind[s*`KAY_WORK_W+:`KAY_WORK_W] == `KAY_WORK_PARTIAL |->
+                     !partial_void[s])
+    else $error("completion: partial of slot %0d picked after the parent's result", s);
+  end
 
   // A free follows the copies of the slot's last request, once
   a_free_once :

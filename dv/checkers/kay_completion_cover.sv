@@ -41,7 +41,15 @@ module kay_completion_cover #(
     input logic                     held_off,
     input logic                     link_set,
     input logic                     link_load,
-    input logic [  `KAY_SLOT_W-1:0] decided_slot
+    input logic [  `KAY_SLOT_W-1:0] decided_slot,
+    input logic [        SLOTS-1:0] partial_void,
+    input logic [        SLOTS-1:0] picked,
+    input logic [        SLOTS-1:0] outstanding,
+    input logic [        SLOTS-1:0] tree_error,
+    input logic [        SLOTS-1:0] slot_seq,
+    input logic                     copied_valid,
+    input logic [  `KAY_SLOT_W-1:0] copied_slot,
+    input logic                     copied_seq
 );
 
   default clocking cb @(posedge clk);
@@ -79,6 +87,32 @@ module kay_completion_cover #(
 
   c_range_partial :
   cover property (rep_range && rep_kind == `KAY_WORK_PARTIAL);
+
+  // ==========================================================================
+  // Partials voided by the parent's result
+  // ==========================================================================
+
+  logic [SLOTS-1:0] void_previous;
+
+  always_ff @(posedge clk) void_previous <= partial_void;
+
+  wire [SLOTS-1:0] void_rose = partial_void & ~void_previous;
+
+  // The result meets a partial still at the replicator
+  c_void_outstanding :
+  cover property ((void_rose & outstanding) != '0);
+
+  // The result meets a slot committed to a local abort
+  c_void_tree_error :
+  cover property ((void_rose & tree_error) != '0);
+
+  // The next request is picked before the partial's copies are reported
+  c_void_joined :
+  cover property ((picked & outstanding & partial_void) != '0);
+
+  // A report of the voided partial alone, after the next pick
+  c_void_alone :
+  cover property (copied_valid && outstanding[copied_slot] && copied_seq != slot_seq[copied_slot]);
 
   // ==========================================================================
   // Parent messages and timers

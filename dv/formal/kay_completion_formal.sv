@@ -56,6 +56,7 @@ module kay_completion_formal #(
     input logic                          copied_valid,
     input logic [       `KAY_SLOT_W-1:0] copied_slot,
     input logic                          copied_ecc,
+    input logic                          copied_seq,
     input logic                          free_ready,
     input logic [                   2:0] alloc_parent_port,
     input logic [                   2:0] alloc_parent2_port,
@@ -114,6 +115,8 @@ module kay_completion_formal #(
   logic                    rep_link;
   logic [             1:0] rep_link_gen;
   logic [          MM-1:0] rep_ranks;
+  logic                    rep_seq;
+  logic [       SLOTS-1:0] partial_void;
   logic [           255:0] link_current;
   logic [           511:0] link_gen;
   logic                    tog_valid;
@@ -199,9 +202,12 @@ module kay_completion_formal #(
       .rep_link(rep_link),
       .rep_link_gen(rep_link_gen),
       .rep_ranks(rep_ranks),
+      .rep_seq(rep_seq),
       .copied_valid(copied_valid),
       .copied_slot(copied_slot),
       .copied_ecc(copied_ecc),
+      .copied_seq(copied_seq),
+      .partial_void(partial_void),
       .phase_valid(phase_valid),
       .phase_slot(phase_slot),
       .phase_alloc(phase_alloc),
@@ -256,6 +262,8 @@ module kay_completion_formal #(
       wire                resulted = u_dut.u_completion_props.g_slot[slot].resulted_reg;
       wire                closed = u_dut.u_completion_props.g_slot[slot].closed_reg;
       wire                outstanding = u_dut.u_completion_props.g_slot[slot].outstanding_reg;
+      wire                joined = u_dut.u_completion_props.g_slot[slot].joined_reg;
+      wire                last_seq = u_dut.u_completion_props.g_slot[slot].seq_reg;
       wire  [ALLOC_W-1:0] number = u_dut.u_completion_props.g_slot[slot].number_reg;
       wire  [   ROWS-1:0] rows = u_dut.u_completion_props.g_slot[slot].rows_reg;
       wire  [   ROWS-1:0] done = u_dut.u_completion_props.g_slot[slot].done_reg;
@@ -310,9 +318,11 @@ module kay_completion_formal #(
           // A lane retires only packets it was given
           assume (retired <= lanes);
 
-          // Copies are reported only for a request at the replicator
+          // Copies are reported only for a request at the replicator, with
+          // the seq of the last one, or of a voided partial joined by it
           if (copied_valid && (copied_slot == INDEX)) begin
-            assume (outstanding);
+            assume ((outstanding && (copied_seq == last_seq)) ||
+                    (joined && (copied_seq != last_seq)));
           end
 
           // The parent's result is accepted once, and the parent's NACKs
@@ -548,6 +558,8 @@ module kay_completion_formal #(
       wire free_wanted = u_dut.u_local.free_want_reg[slot];
       wire free_offered = u_dut.u_finish.free_valid_reg && (u_dut.u_finish.free_slot_reg == INDEX);
       wire outstanding = u_dut.u_completion_props.g_slot[slot].outstanding_reg;
+      wire last_seq = u_dut.u_completion_props.g_slot[slot].seq_reg;
+      wire unit_seq = u_dut.u_local.seq_reg[slot];
       wire freed = u_dut.u_completion_props.g_slot[slot].freed_reg;
       wire closed = u_dut.u_completion_props.g_slot[slot].closed_reg;
       wire resulted = u_dut.u_completion_props.g_slot[slot].resulted_reg;
@@ -616,6 +628,20 @@ module kay_completion_formal #(
             assert ((u_dut.u_finish.free_alloc_reg == unit_alloc) &&
                     (u_dut.u_finish.free_completed_reg == (unit_kind == `KAY_WORK_RESULT)));
           end
+
+          // The unit's sequence bit is that of its request in flight, or of
+          // the last one handed. No partial is ever voided.
+          if (picked) begin
+            assert (u_dut.u_request.pick_seq_reg == unit_seq);
+          end
+          if (offered) begin
+            assert (u_dut.u_request.rep_seq_reg == unit_seq);
+          end
+          if (!picked && !offered) begin
+            assert (last_seq == unit_seq);
+          end
+          assert (!u_dut.u_completion_props.g_slot[slot].joined_reg &&
+                  !u_dut.u_local.out_partial_reg[slot] && !u_dut.u_local.void_reg[slot]);
 
           // No tree state in a flat slot
           assert (u_dut.u_tree.phase_reg[slot] == 2'd0);

@@ -38,8 +38,13 @@ module kay_completion_props #(
     input logic [       `KAY_SLOT_W-1:0] rep_slot,
     input logic [      `KAY_ALLOC_W-1:0] rep_alloc,
     input logic [       `KAY_WORK_W-1:0] rep_kind,
+    input logic                          rep_seq,
     input logic                          copied_valid,
     input logic [       `KAY_SLOT_W-1:0] copied_slot,
+    input logic                          copied_seq,
+    input logic [             SLOTS-1:0] partial_void,
+    input logic [             SLOTS-1:0] picked,
+    input logic [   SLOTS*`KAY_WORK_W-1:0] slot_kind,
     input logic                          phase_valid,
     input logic [       `KAY_SLOT_W-1:0] phase_slot,
     input logic [                   1:0] phase_state,
@@ -95,6 +100,9 @@ module kay_completion_props #(
   logic [SLOTS-1:0] closed;
   logic [SLOTS-1:0] resulted;
   logic [SLOTS-1:0] outstanding;
+  logic [SLOTS-1:0] joined;
+  logic [SLOTS-1:0] last_partial;
+  logic [SLOTS-1:0] last_seq;
   logic [SLOTS-1:0] freed;
   logic [SLOTS-1:0] covered;
   logic [SLOTS-1:0] drained;
@@ -115,6 +123,9 @@ module kay_completion_props #(
       logic closed_reg;
       logic resulted_reg;
       logic outstanding_reg;
+      logic joined_reg;
+      logic partial_reg;
+      logic seq_reg;
       logic freed_reg;
       logic [LANE_W-1:0] lanes_reg;
       logic [QUIET_W-1:0] quiet_reg;
@@ -128,6 +139,10 @@ module kay_completion_props #(
       wire sent_here = rep_valid && rep_ready && (rep_slot == INDEX);
       wire copied_here = copied_valid && (copied_slot == INDEX);
       wire freed_here = free_valid && free_ready && (free_slot == INDEX);
+
+      // A report with the last request's seq covers it and a voided partial
+      // joined by it, one with the other seq that partial alone
+      wire last_copied = copied_here && (copied_seq == seq_reg);
 
       // The parent's result is written over the partial, row by row
       wire partial_here = phase_valid && (phase_slot == INDEX) &&
@@ -164,6 +179,9 @@ module kay_completion_props #(
           closed_reg  <= 1'b0;
           resulted_reg <= 1'b0;
           outstanding_reg <= 1'b0;
+          joined_reg  <= 1'b0;
+          partial_reg <= 1'b0;
+          seq_reg     <= 1'b0;
           freed_reg   <= 1'b0;
           lanes_reg   <= '0;
           quiet_reg   <= '0;
@@ -173,6 +191,10 @@ module kay_completion_props #(
             quiet_reg <= '0;
           end else if (quiet_reg != QUIET_MAX) begin
             quiet_reg <= quiet_reg + 1'b1;
+          end
+          if (sent_here) begin
+            partial_reg <= (rep_kind == `KAY_WORK_PARTIAL);
+            seq_reg     <= rep_seq;
           end
           if (alloc_here) begin
             live_reg    <= 1'b1;
@@ -185,6 +207,7 @@ module kay_completion_props #(
             closed_reg  <= 1'b0;
             resulted_reg <= 1'b0;
             outstanding_reg <= 1'b0;
+            joined_reg  <= 1'b0;
             freed_reg   <= 1'b0;
           end else begin
             done_reg    <= partial_here ? '0 : (done_reg | rows_here);
@@ -193,7 +216,9 @@ module kay_completion_props #(
             sent_reg    <= sent_reg || sent_here;
             closed_reg  <= closed_reg || (sent_here && (rep_kind == `KAY_WORK_ABORT));
             resulted_reg <= resulted_reg || (sent_here && (rep_kind == `KAY_WORK_RESULT));
-            outstanding_reg <= sent_here || (outstanding_reg && !copied_here);
+            outstanding_reg <= sent_here || (outstanding_reg && !last_copied);
+            joined_reg <= sent_here ? (outstanding_reg && !last_copied) :
+                (joined_reg && !copied_here);
             freed_reg   <= freed_reg || freed_here;
           end
         end
@@ -206,6 +231,9 @@ module kay_completion_props #(
       assign closed[slot]                  = closed_reg;
       assign resulted[slot]                = resulted_reg;
       assign outstanding[slot]             = outstanding_reg;
+      assign joined[slot]                  = joined_reg;
+      assign last_partial[slot]            = partial_reg;
+      assign last_seq[slot]                = seq_reg;
       assign freed[slot]                   = freed_reg;
       assign covered[slot]                 = ((done_reg & rows_reg) == rows_reg);
       assign drained[slot]                 = (lanes_reg == '0) && (quiet_reg >= QUIET_DRAINED);
@@ -221,6 +249,9 @@ module kay_completion_props #(
   logic               rep_closed;
   logic               rep_resulted;
   logic               rep_outstanding;
+  logic               rep_partial;
+  logic               rep_void;
+  logic               rep_last_seq;
   logic               rep_freed;
   logic               rep_covered;
   logic               rep_drained;
@@ -234,6 +265,9 @@ module kay_completion_props #(
     rep_closed  = 1'b0;
     rep_resulted = 1'b0;
     rep_outstanding = 1'b0;
+    rep_partial = 1'b0;
+    rep_void    = 1'b0;
+    rep_last_seq = 1'b0;
     rep_freed   = 1'b0;
     rep_covered = 1'b0;
     rep_drained = 1'b0;
@@ -247,6 +281,9 @@ module kay_completion_props #(
         rep_closed  = closed[index];
         rep_resulted = resulted[index];
         rep_outstanding = outstanding[index];
+        rep_partial = last_partial[index];
+        rep_void    = partial_void[index];
+        rep_last_seq = last_seq[index];
         rep_freed   = freed[index];
         rep_covered = covered[index];
         rep_drained = drained[index];
@@ -255,15 +292,19 @@ module kay_completion_props #(
     end
   end
 
-  // One request of a slot at a time, one result or abort, then only replays
-  wire rep_current = rep_live && (rep_number == rep_alloc) && !rep_outstanding && !rep_freed &&
-                     !rep_closed && (!rep_resulted || (rep_kind == `KAY_WORK_REPLAY));
+  // One request of a slot at a time, one result or abort, then only replays.
+  // A result or abort may join a voided partial still at the replicator.
+  wire rep_joins = rep_partial && rep_void && (rep_kind != `KAY_WORK_PARTIAL);
+  wire rep_current = rep_live && (rep_number == rep_alloc) && (!rep_outstanding || rep_joins) &&
+                     !rep_freed && !rep_closed &&
+                     (!rep_resulted || (rep_kind == `KAY_WORK_REPLAY));
 
   // Shadow of the slot named by the free request
   logic               free_live;
   logic               free_aborted;
   logic               free_done;
   logic               free_outstanding;
+  logic               free_joined;
   logic               free_twice;
   logic [ALLOC_W-1:0] free_number;
 
@@ -272,6 +313,7 @@ module kay_completion_props #(
     free_aborted     = 1'b0;
     free_done        = 1'b0;
     free_outstanding = 1'b0;
+    free_joined      = 1'b0;
     free_twice       = 1'b0;
     free_number      = '0;
     for (int index = 0; index < SLOTS; index++) begin
@@ -280,6 +322,7 @@ module kay_completion_props #(
         free_aborted     = aborted[index];
         free_done        = closed[index] || resulted[index];
         free_outstanding = outstanding[index];
+        free_joined      = joined[index];
         free_twice       = freed[index];
         free_number      = number[index*ALLOC_W+:ALLOC_W];
       end
@@ -343,9 +386,26 @@ module kay_completion_props #(
   a_free_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       !free_valid || (free_live && (free_number == free_alloc) && free_done && !free_outstanding &&
-                      !free_twice && (free_completed == !free_aborted)))
+                      !free_joined && !free_twice && (free_completed == !free_aborted)))
   else $error("%m: slot %0d allocation %0d freed before its copies, twice or not live", free_slot,
               free_alloc);
+
+  // The sequence bit of a slot alternates from request to request
+  a_rep_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) !rep_valid || (rep_seq != rep_last_seq))
+  else $error("%m: slot %0d request with the sequence bit of the one before", rep_slot);
+
+  // No partial is picked once the parent's result has voided the slot's
+  // partials
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_void
+      a_void_partial :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(picked[slot] && (slot_kind[slot*`KAY_WORK_W+:`KAY_WORK_W] == `KAY_WORK_PARTIAL)) ||
+          !partial_void[slot])
+      else $error("%m: partial of slot %0d picked after the parent's result", slot);
+    end
+  endgenerate
 
   a_complete_covered :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -91,6 +91,7 @@ module tb_completion #(
   logic                         copied_valid = 1'b0;
   logic [      `KAY_SLOT_W-1:0] copied_slot = '0;
   logic                         copied_ecc = 1'b0;
+  logic                         copied_seq = 1'b0;
   logic                         free_ready = 1'b1;
   logic [                  2:0] alloc_parent_port = '0;
   logic [                  2:0] alloc_parent2_port = '0;
@@ -139,6 +140,8 @@ module tb_completion #(
   wire                          rep_link;
   wire  [  `KAY_LINK_GEN_W-1:0] rep_link_gen;
   wire  [               MM-1:0] rep_ranks;
+  wire                          rep_seq;
+  wire  [            SLOTS-1:0] partial_void;
   wire  [                255:0] link_current;
   wire  [                511:0] link_gen;
   wire                          tog_valid;
@@ -220,9 +223,12 @@ module tb_completion #(
       .rep_link         (rep_link),
       .rep_link_gen     (rep_link_gen),
       .rep_ranks        (rep_ranks),
+      .rep_seq          (rep_seq),
       .copied_valid     (copied_valid),
       .copied_slot      (copied_slot),
       .copied_ecc       (copied_ecc),
+      .copied_seq       (copied_seq),
+      .partial_void     (partial_void),
       .phase_valid      (phase_valid),
       .phase_slot       (phase_slot),
       .phase_alloc      (phase_alloc),
@@ -286,6 +292,7 @@ module tb_completion #(
     bit link;
     int link_gen;
     bit [MM-1:0] ranks;
+    bit seq;
   } request_t;
 
   typedef struct {
@@ -320,15 +327,25 @@ module tb_completion #(
   event_t events[$];
   abreq_t abreqs[$];
 
-  // Replicator model: copies taken after a delay, one report per cycle
+  // Replicator model: copies taken after a delay, one report per cycle. A
+  // request that follows a voided partial still owing copies joins it, and
+  // the two are reported once with the later request's seq. A report marked
+  // alone is one the test adds for the voided partial by itself, and it goes
+  // out while the copies are held.
   typedef struct {
     int due;
     int slot;
     bit ecc;
+    bit seq;
+    bit alone;
   } copy_t;
 
   copy_t copies[$];
   bit outstanding[SLOTS];
+  bit last_partial[SLOTS];
+  bit last_seq[SLOTS];
+  int joins = 0;
+  int rep_low = 0;
   bit copy_ecc_next[SLOTS];
   int copy_delay_min = 3;
   int copy_delay_max = 12;
@@ -354,14 +371,33 @@ module tb_completion #(
       r.link = rep_link;
       r.link_gen = rep_link_gen;
       r.ranks = rep_ranks;
+      r.seq = rep_seq;
       requests.push_back(r);
-      if (outstanding[rep_slot]) fail($sformatf("slot %0d request while its copies are taken", rep_slot));
-      outstanding[rep_slot] = 1'b1;
+      if (rep_seq == last_seq[rep_slot])
+        fail($sformatf("slot %0d request with the seq %0d of the one before", rep_slot, rep_seq));
       c.due = cycle + $urandom_range(copy_delay_max, copy_delay_min);
       c.slot = rep_slot;
       c.ecc = copy_ecc_next[rep_slot];
+      c.seq = rep_seq;
+      c.alone = 1'b0;
       copy_ecc_next[rep_slot] = 1'b0;
-      copies.push_back(c);
+      if (outstanding[rep_slot]) begin
+        if (!last_partial[rep_slot] || !partial_void[rep_slot] || rep_kind == `KAY_WORK_PARTIAL)
+          fail($sformatf("slot %0d request while its copies are taken", rep_slot));
+        foreach (copies[i]) begin
+          if (copies[i].slot == rep_slot && !copies[i].alone) begin
+            copies[i].due = (c.due > copies[i].due) ? c.due : copies[i].due;
+            copies[i].ecc = copies[i].ecc || c.ecc;
+            copies[i].seq = c.seq;
+          end
+        end
+        joins++;
+      end else begin
+        copies.push_back(c);
+      end
+      outstanding[rep_slot] = 1'b1;
+      last_partial[rep_slot] = (rep_kind == `KAY_WORK_PARTIAL);
+      last_seq[rep_slot] = rep_seq;
     end
     if (rst_n && phase_valid && !(rep_valid && rep_ready && phase_slot == rep_slot &&
         phase_alloc == rep_alloc))
@@ -369,19 +405,27 @@ module tb_completion #(
 
     copied_valid <= 1'b0;
     if (!rst_n) copies.delete();
-    if (rst_n && !copies_held) begin
+    if (rst_n) begin
       for (int i = 0; i < copies.size(); i++) begin
-        if (copies[i].due <= cycle) begin
+        if (copies[i].due <= cycle && (!copies_held || copies[i].alone)) begin
           copied_valid <= 1'b1;
           copied_slot  <= copies[i].slot[`KAY_SLOT_W-1:0];
           copied_ecc   <= copies[i].ecc;
-          outstanding[copies[i].slot] = 1'b0;
+          copied_seq   <= copies[i].seq;
+          if (!copies[i].alone) outstanding[copies[i].slot] = 1'b0;
           copies.delete(i);
           break;
         end
       end
     end
-    rep_ready  <= ($urandom_range(99) < rep_ready_percent);
+    // The replicator holds rep_ready low for at most two cycles in a row
+    if (rep_low < 2 && $urandom_range(99) >= rep_ready_percent) begin
+      rep_ready <= 1'b0;
+      rep_low++;
+    end else begin
+      rep_ready <= 1'b1;
+      rep_low = 0;
+    end
     free_ready <= ($urandom_range(99) < free_ready_percent);
   end
 
@@ -427,6 +471,43 @@ module tb_completion #(
       t.port  = tog_port;
       toggles.push_back(t);
     end
+  end
+
+  // Cycles of each slot's last allocation, last accepted parent's result and
+  // last rise of partial_void. The bit rises only in the cycle after a
+  // result, and is clear from the second cycle after an allocation until the
+  // next result.
+  int alloc_at[SLOTS];
+  int result_at[SLOTS];
+  int void_at[SLOTS];
+  bit void_previous[SLOTS];
+
+  initial begin
+    foreach (alloc_at[s]) begin
+      alloc_at[s]  = -1;
+      result_at[s] = -1;
+      void_at[s]   = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (alloc_valid) alloc_at[alloc_slot] = cycle;
+      if (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode == `KAY_OP_RESULT)
+        result_at[dec_slot] = cycle;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (partial_void[s] && !void_previous[s]) begin
+          void_at[s] = cycle;
+          if (result_at[s] != cycle - 1)
+            fail($sformatf("slot %0d: partial_void rose %0d cycles after the parent's result", s,
+                           cycle - result_at[s]));
+        end
+        if (partial_void[s] && alloc_at[s] >= 0 && cycle >= alloc_at[s] + 2 &&
+            result_at[s] < alloc_at[s])
+          fail($sformatf("slot %0d: partial_void kept after the allocation", s));
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) void_previous[s] = rst_n && partial_void[s];
   end
 
   // ==========================================================================
@@ -839,6 +920,16 @@ module tb_completion #(
       fail($sformatf("slot %0d: partial with phase %0d", c.slot, r.phase));
   endtask
 
+  // The bit of a chunk's slot after the parent's result hit it in waiting.
+  // The task is called in the cycle of the decision, and the monitor takes
+  // the cycle after it at the second edge, so the check waits for the third.
+  task automatic check_void(chunk_t c, string what);
+    repeat (3) idle();
+    if (!partial_void[c.slot] || void_at[c.slot] != result_at[c.slot] + 1)
+      fail($sformatf("slot %0d %s: partial_void %0d, risen at %0d after a result at %0d", c.slot,
+                     what, partial_void[c.slot], void_at[c.slot], result_at[c.slot]));
+  endtask
+
   // ==========================================================================
   // Directed tests
   // ==========================================================================
@@ -889,6 +980,7 @@ module tb_completion #(
   task automatic accept_result(chunk_t c, bit ecc, bit sat, output request_t r,
                                input int range_mode = -1);
     decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, ecc);
+    check_void(c, "after the parent's result");
     finish_rows(c, sat, range_mode);
     expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN + copy_delay_max, r);
     if (r.flags != request_flags(c, ecc, sat))
@@ -1266,31 +1358,6 @@ module tb_completion #(
     end
   endtask
 
-  // The parent's result arrives while a resend is still being copied. The
-  // result request waits for that copy.
-  task automatic test_result_crossing();
-    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
-                           3, T_DELAY);
-    request_t r;
-    int released;
-    test_name = "result_crossing";
-    run_to_partial(c, r);
-    repeat (copy_delay_max + 2) idle();
-    copies_held = 1'b1;
-    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
-    expect_partial(c, 1'b0, MARGIN, r);
-    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
-    finish_rows(c, 1'b0);
-    expect_no_request(c, 30);
-    released = cycle;
-    copies_held = 1'b0;
-    expect_request(c, `KAY_WORK_RESULT, copy_delay_max + MARGIN, r);
-    if (r.cycle <= released) fail("result request before the resend was copied");
-    expect_free(c, 1'b1, copy_delay_max + MARGIN);
-    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
-    expect_quiet("result_crossing");
-  endtask
-
   // The range flag of the rows reaches the result, partial and replays of its
   // allocation, and the completed event. The parent's flag joins the own
   // sum's, an abort drops it, and the next allocation of the slot starts clear.
@@ -1470,6 +1537,8 @@ module tb_completion #(
     retire_due.delete();
     retire_at_slot.delete();
     foreach (outstanding[s]) outstanding[s] = 1'b0;
+    foreach (last_partial[s]) last_partial[s] = 1'b0;
+    foreach (last_seq[s]) last_seq[s] = 1'b0;
     foreach (copy_ecc_next[s]) copy_ecc_next[s] = 1'b0;
     rst_n <= 1'b1;
 
@@ -1798,6 +1867,201 @@ module tb_completion #(
   endtask
 
   // ==========================================================================
+  // Partials voided by the parent's result
+  // ==========================================================================
+
+  // Report of a voided partial by itself, with its own seq
+  task automatic report_alone(chunk_t c, request_t partial);
+    copy_t alone;
+    alone.due = cycle;
+    alone.slot = c.slot;
+    alone.ecc = 1'b0;
+    alone.seq = partial.seq;
+    alone.alone = 1'b1;
+    copies.push_back(alone);
+  endtask
+
+  // A resend still at the replicator when the parent's result arrives: a
+  // leaf, an intermediate, and a second-tree leaf resent at the scanner's
+  // visit after a LINK. The result request is handed while the resend's
+  // copies are held, a report of the resend alone is ignored, and the joint
+  // report ends the chunk.
+  task automatic test_void_joined(int variant);
+    chunk_t c;
+    request_t partial;
+    request_t r;
+    int joined;
+    test_name = $sformatf("void_joined_%0d", variant);
+    case (variant)
+      0: c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, 3,
+                        T_DELAY);
+      1: c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_INTER, some_children(), T_TIMEOUT,
+                        T_PTIMEOUT, 3, T_DELAY);
+      default: c = make_dual($urandom_range(SLOTS - 1), $urandom_range(255), `KAY_ROLE_LEAF,
+                             T_TIMEOUT, 400, 2);
+    endcase
+    if (c.dual) link_command(c.group, 1'b1, 1'b0);
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+
+    copies_held = 1'b1;
+    if (c.dual) begin
+      link_command(c.group, 1'b0, 1'b1);
+      expect_partial(c, 1'b0, SCAN + MARGIN + LANE, partial);
+      check_link(c, partial, 1'b1, 1, "resend after LINK");
+    end else begin
+      decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+      expect_partial(c, 1'b0, MARGIN, partial);
+      // A resend due while the partial is at the replicator waits for its
+      // copies as before
+      decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+      expect_no_request(c, MARGIN);
+    end
+    joined = joins;
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result over a resend");
+
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
+    if (r.flags != request_flags(c, 1'b0, 1'b0))
+      fail($sformatf("slot %0d: joined result flags %h", c.slot, r.flags));
+    if (r.phase != (c.children != '0 ? `KAY_PHASE_RETAINED : 0))
+      fail($sformatf("slot %0d: joined result with phase %0d", c.slot, r.phase));
+    if (joins != joined + 1) fail("result request did not join the voided resend");
+
+    report_alone(c, partial);
+    // A child's resend asks for a replay, which waits for the joint report
+    if (c.children != '0) decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, 0, 1'b0);
+    repeat (copy_delay_max + MARGIN) idle();
+    if (frees.size() != 0 || events.size() != 0)
+      fail("chunk ended on the report of the voided resend alone");
+    expect_no_request(c, 0);
+
+    copies_held = 1'b0;
+    if (c.children == '0) begin
+      expect_free(c, 1'b1, copy_delay_max + MARGIN);
+      expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    end else begin
+      expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, copy_delay_max + MARGIN);
+      expect_request(c, `KAY_WORK_REPLAY, MARGIN, r);
+      if (r.members != c.children) fail($sformatf("replay to %h", r.members));
+      for (int m = 0; m < MM; m++)
+        if (c.children[m]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, m, 1'b0);
+      expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    end
+    expect_no_toggle(test_name);
+    expect_quiet(test_name);
+  endtask
+
+  // The resend's copies are reported before the result request is picked,
+  // which then goes alone
+  task automatic test_void_normal();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t partial;
+    request_t r;
+    int joined;
+    int start;
+    test_name = "void_normal";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    copies_held = 1'b1;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, partial);
+    joined = joins;
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result over a resend");
+    copies_held = 1'b0;
+    start = cycle;
+    while (outstanding[c.slot] && cycle < start + copy_delay_max + MARGIN) idle();
+    if (outstanding[c.slot]) fail("voided resend never reported");
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
+    if (joins != joined) fail("result request joined a partial already reported");
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet(test_name);
+  endtask
+
+  // A resend that falls due in the cycle before the parent's result is not
+  // sent, and the result request follows
+  task automatic test_void_crossing();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t r;
+    test_name = "void_crossing";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result");
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet(test_name);
+  endtask
+
+  // No request at the replicator when the result arrives: only partial_void
+  // is new, and the next allocation of the slot clears it
+  task automatic test_void_idle();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t r;
+    int joined;
+    test_name = "void_idle";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    joined = joins;
+    accept_result(c, 1'b0, 1'b0, r);
+    if (joins != joined) fail("result request joined with no partial at the replicator");
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    flat_range(c.slot, 1'b0, "flat result after a voided partial");
+    if (partial_void[c.slot]) fail("partial_void kept by the next allocation");
+    expect_quiet(test_name);
+  endtask
+
+  // A slot committed to a local abort while a resend is at the replicator
+  // takes the parent's result too. The abort request joins the resend.
+  task automatic test_void_abort();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t partial;
+    request_t r;
+    abreq_t a;
+    int joined;
+    test_name = "void_abort";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    copies_held = 1'b1;
+    abort_auto = 1'b0;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, partial);
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_DRAIN, 0, 1'b0);
+    expect_abreq(c, 1'b1, MARGIN);
+    joined = joins;
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result in a local abort");
+
+    a.cycle = cycle;
+    a.slot = c.slot;
+    a.alloc = c.alloc;
+    a.force_abort = 1'b1;
+    a.ranks = MM'({$urandom, $urandom});
+    landing.push_back(a);
+    abort_auto = 1'b1;
+    expect_request(c, `KAY_WORK_ABORT, TRACKER_LAT + BANK_DRAIN + 2 * MARGIN, r);
+    if (joins != joined + 1) fail("abort request did not join the voided resend");
+    repeat (MARGIN) idle();
+    if (frees.size() != 0) fail("aborted slot freed before the joint report");
+    copies_held = 1'b0;
+    expect_free(c, 1'b0, copy_delay_max + MARGIN);
+    expect_event(c, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, MARGIN);
+    expect_quiet(test_name);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1826,7 +2090,13 @@ module tb_completion #(
       if (only == "all" || only == "poison") test_poison();
       if (only == "all" || only == "result_ecc") test_result_ecc();
       if (only == "all" || only == "retained_ecc") test_retained_ecc();
-      if (only == "all" || only == "crossing") test_result_crossing();
+      if (only == "all" || only == "void") begin
+        for (int variant = 0; variant < 3; variant++) test_void_joined(variant);
+        test_void_normal();
+        test_void_crossing();
+        test_void_idle();
+        test_void_abort();
+      end
       if (only == "all" || only == "range") test_range();
       if (only == "all" || only == "dual") test_dual_timeout();
       if (only == "all" || only == "dual") test_dual_abort();
