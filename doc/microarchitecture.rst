@@ -564,6 +564,8 @@ When a resend falls due, or a busy NACK arrives, with the count at the retry lim
 The tracker must apply a forced abort request in every phase, waiting and holding included.
 A busy NACK while a resend is due is dropped, because that resend answers it.
 A result that the tracker accepts in a waiting slot sets the slot's ``partial_void`` bit in the next cycle, and the bit stays set until the slot is allocated again.
+No partial is picked for a slot whose bit is set, so a resend that falls due after the decision is not sent.
+A partial picked in the cycle of the decision still reaches the replicator.
 The egress drops every partial item of a slot whose bit is set before its header leaves (section 9.3), so a partial never carries the parent's result.
 Replays are counted against the retry limit in the same way, whether from outcome 12 or the acknowledgement timer, starting from zero when the result is handed off, and a replay names the children that have not acknowledged when it is picked.
 A retained slot that reaches the limit is freed as completed once the copies of its last request are taken.
