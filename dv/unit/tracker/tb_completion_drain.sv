@@ -58,6 +58,8 @@ module tb_completion_drain #(
   wire                          rep_valid;
   logic                         copied_valid = 1'b0;
   logic [      `KAY_SLOT_W-1:0] copied_slot = '0;
+  logic                         copied_seq = 1'b0;
+  wire                          rep_seq;
   wire  [      `KAY_SLOT_W-1:0] rep_slot;
   wire  [     `KAY_ALLOC_W-1:0] rep_alloc;
   wire  [      `KAY_WORK_W-1:0] rep_kind;
@@ -171,9 +173,13 @@ module tb_completion_drain #(
       .rep_link        (),
       .rep_link_gen    (),
       .rep_ranks       (),
+      .rep_seq         (rep_seq),
       .copied_valid    (copied_valid),
       .copied_slot     (copied_slot),
       .copied_ecc      (1'b0),
+      .copied_seq      (copied_seq),
+      .partial_void    (),
+      .partial_owed    ('0),
       .phase_valid     (phase_valid),
       .phase_slot      (phase_slot),
       .phase_alloc     (phase_alloc),
@@ -198,6 +204,7 @@ module tb_completion_drain #(
   always @(posedge clk) begin
     copied_valid <= rst_n && rep_valid;
     copied_slot  <= rep_slot;
+    copied_seq   <= rep_seq;
   end
 
   // ==========================================================================

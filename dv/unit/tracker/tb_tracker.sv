@@ -226,6 +226,8 @@ module tb_tracker #(
   // Copies reported by the replicator model
   logic copied_valid = 1'b0;
   logic [`KAY_SLOT_W-1:0] copied_slot = '0;
+  logic copied_seq = 1'b0;
+  wire rep_seq;
 
   wire dec_valid;
   wire [`KAY_PORT_W-1:0] dec_port;
@@ -525,9 +527,13 @@ module tb_tracker #(
       .rep_link         (),
       .rep_link_gen     (),
       .rep_ranks        (),
+      .rep_seq          (rep_seq),
       .copied_valid     (copied_valid),
       .copied_slot      (copied_slot),
       .copied_ecc       (1'b0),
+      .copied_seq       (copied_seq),
+      .partial_void     (),
+      .partial_owed     ('0),
       .phase_valid      (cmp_phase_valid),
       .phase_slot       (cmp_phase_slot),
       .phase_alloc      (cmp_phase_alloc),
@@ -727,6 +733,7 @@ module tb_tracker #(
     int       slot;
     bit [3:0] alloc;
     bit       completed;
+    bit       seq;
   } free_t;
 
   typedef struct {
@@ -1844,6 +1851,7 @@ module tb_tracker #(
       f.slot = s;
       f.alloc = rep_alloc;
       f.completed = (rep_kind == `KAY_WORK_RESULT);
+      f.seq = rep_seq;
       copied_queue.push_back(f);
     end
 
@@ -2265,6 +2273,7 @@ module tb_tracker #(
       if (copied_queue.size() != 0 && copied_queue[0].due <= cycle && random_below(100) < 80) begin
         copied_valid <= 1'b1;
         copied_slot  <= copied_queue[0].slot[`KAY_SLOT_W-1:0];
+        copied_seq   <= copied_queue[0].seq;
         void'(copied_queue.pop_front());
       end else begin
         copied_valid <= 1'b0;
