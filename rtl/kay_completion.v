@@ -96,8 +96,9 @@ module kay_completion #(
     input  wire [       `KAY_SLOT_W-1:0] copied_slot,
     input  wire                          copied_ecc,
     input  wire                          copied_seq,
-    // Partials no longer to be sent
+    // Voided partials, and those still owing copies
     output wire [             SLOTS-1:0] partial_void,
+    input  wire [             SLOTS-1:0] partial_owed,
     // Slot phases
     output wire                          phase_valid,
     output wire [       `KAY_SLOT_W-1:0] phase_slot,
@@ -207,6 +208,12 @@ module kay_completion #(
   reg in_link_load_reg;
   reg in_link_value_reg;
 
+  // A slot is not freed while a voided partial of it owes copies. The
+  // registered bit is early enough, because the replicator raises it at the
+  // stage of the request that passed the partial, before that request can be
+  // reported copied.
+  reg [SLOTS-1:0] in_partial_owed_reg;
+
   // Acknowledgements carry no payload and never reach a lane
   wire dec_lane = dec_valid && (dec_outcome == `KAY_RSN_ACCEPTED) && (dec_opcode != `KAY_OP_ACK);
 
@@ -225,6 +232,7 @@ module kay_completion #(
       in_retire_valid_reg <= {PORTS{1'b0}};
       in_row_valid_reg    <= {PORTS{1'b0}};
       in_poison_valid_reg <= {PORTS{1'b0}};
+      in_partial_owed_reg <= {SLOTS{1'b0}};
     end else begin
       in_alloc_valid_reg  <= alloc_valid;
       in_full_valid_reg   <= full_valid;
@@ -234,6 +242,7 @@ module kay_completion #(
       in_retire_valid_reg <= retire_valid;
       in_row_valid_reg    <= row_valid;
       in_poison_valid_reg <= poison_valid;
+      in_partial_owed_reg <= partial_owed;
     end
   end
 
@@ -415,6 +424,7 @@ module kay_completion #(
       .copied_slot     (copied_slot),
       .copied_ecc      (copied_ecc),
       .copied_seq      (copied_seq),
+      .partial_owed    (in_partial_owed_reg),
       .picked          (picked),
       .abort_taken     (abort_taken),
       .event_taken     (event_taken),

@@ -48,6 +48,7 @@ module kay_completion_local #(
     input  wire [       `KAY_SLOT_W-1:0] copied_slot,
     input  wire                          copied_ecc,
     input  wire                          copied_seq,
+    input  wire [             SLOTS-1:0] partial_owed,
     input  wire [             SLOTS-1:0] picked,
     input  wire [             SLOTS-1:0] abort_taken,
     input  wire [             SLOTS-1:0] event_taken,
@@ -542,7 +543,7 @@ module kay_completion_local #(
   assign range            = range_reg;
   assign abort_want       = want_reg;
   assign abort_force      = force_reg;
-  assign free_want        = free_want_reg;
+  assign free_want        = free_want_reg & ~partial_owed;
   assign free_done        = free_done_reg;
   assign event_want       = ev_want_reg;
   assign event_completed  = ev_completed_reg;
@@ -554,8 +555,8 @@ module kay_completion_local #(
 
   // Slots the timeout scanner checks, slots waiting for the replicator and
   // their kinds. A voided partial still at the replicator does not hold back
-  // the slot's next request, which the replicator then reports together with
-  // it. A resend due in the cycle after the parent's result is dropped.
+  // the slot's next request, whose own report is then awaited. A resend due
+  // in the cycle after the parent's result is dropped.
   always @* begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       watch[k] = (state_reg[k] == ST_OPEN) && !full_reg[k] && !timeout_asked_reg[k];

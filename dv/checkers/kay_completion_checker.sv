@@ -66,6 +66,7 @@ module kay_completion_checker #(
     input logic [      `KAY_SLOT_W-1:0] copied_slot,
     input logic                         copied_seq,
     input logic [            SLOTS-1:0] partial_void,
+    input logic [            SLOTS-1:0] partial_owed,
     input logic [            SLOTS-1:0] picked,
     input logic [SLOTS*`KAY_WORK_W-1:0] slot_kind,
     input logic                         phase_valid,
@@ -222,9 +223,10 @@ module kay_completion_checker #(
   int lanes[SLOTS];
 
   // Requests of each slot at the replicator. The last request is reported
-  // by a copied_seq equal to its rep_seq. A voided partial joined by a later
-  // request is reported with it, or alone with its own seq before that.
-  logic [SLOTS-1:0] joined;
+  // by a copied_seq equal to its rep_seq. A voided partial passed by a later
+  // request may still be reported alone with its own seq, until the later
+  // request's report.
+  logic [SLOTS-1:0] passed;
   logic [SLOTS-1:0] last_partial;
   logic [SLOTS-1:0] last_seq;
 
@@ -267,7 +269,7 @@ module kay_completion_checker #(
       closed <= '0;
       freed <= '0;
       ranged <= '0;
-      joined <= '0;
+      passed <= '0;
       last_partial <= '0;
       last_seq <= '0;
       waiting <= '0;
@@ -310,12 +312,12 @@ module kay_completion_checker #(
         automatic bit last_reported = reported && copied_seq == last_seq[s];
         if (rep_valid && rep_ready && rep_slot == s) begin
           outstanding[s] <= 1'b1;
-          joined[s] <= outstanding[s] && !last_reported;
+          passed[s] <= outstanding[s] && !last_reported;
           last_partial[s] <= rep_kind == `KAY_WORK_PARTIAL;
           last_seq[s] <= rep_seq;
         end else if (reported) begin
           outstanding[s] <= outstanding[s] && !last_reported;
-          joined[s] <= 1'b0;
+          passed[s] <= 1'b0;
         end
       end
 
@@ -339,7 +341,7 @@ module kay_completion_checker #(
   logic accept_current;
   logic abort_current;
   logic rep_current;
-  logic rep_joins;
+  logic rep_passes;
   logic rep_drained;
   logic free_current;
 
@@ -354,10 +356,10 @@ module kay_completion_checker #(
     rep_current = (rep_slot < SLOTS) && live[rep_slot] && (number[rep_slot] == rep_alloc) &&
                   !freed[rep_slot] && !closed[rep_slot] &&
                   (!resulted[rep_slot] || rep_kind == `KAY_WORK_REPLAY);
-    rep_joins = (rep_slot < SLOTS) && outstanding[rep_slot] && last_partial[rep_slot] &&
-                partial_void[rep_slot] && rep_kind != `KAY_WORK_PARTIAL;
+    rep_passes = (rep_slot < SLOTS) && outstanding[rep_slot] && last_partial[rep_slot] &&
+                 partial_void[rep_slot] && rep_kind != `KAY_WORK_PARTIAL;
     free_current = (free_slot < SLOTS) && live[free_slot] && (number[free_slot] == free_alloc) &&
-                   replicated[free_slot] && !outstanding[free_slot] && !joined[free_slot] &&
+                   replicated[free_slot] && !outstanding[free_slot] && !passed[free_slot] &&
                    !freed[free_slot];
     rep_drained = (rep_slot < SLOTS) && (lanes[rep_slot] == 0);
   end
@@ -392,20 +394,20 @@ module kay_completion_checker #(
               rep_slot);
 
   // One request of a slot at the replicator at a time, except that a result
-  // or abort may join a voided partial
+  // or abort may pass a voided partial
   a_rep_once :
-  assert property (rep_valid && rep_slot < SLOTS && outstanding[rep_slot] |-> rep_joins)
+  assert property (rep_valid && rep_slot < SLOTS && outstanding[rep_slot] |-> rep_passes)
   else $error("completion: slot %0d replicated while the copies of a request are taken", rep_slot);
 
   a_rep_seq :
   assert property (rep_valid && rep_slot < SLOTS |-> rep_seq != last_seq[rep_slot])
   else $error("completion: slot %0d request with the sequence bit of the one before", rep_slot);
 
-  // A report covers the slot's last request, or a joined partial alone
+  // A report covers the slot's last request, or a passed partial alone
   a_copied_owed :
   assert property (copied_valid |-> copied_slot < SLOTS &&
                    ((outstanding[copied_slot] && copied_seq == last_seq[copied_slot]) ||
-                    (joined[copied_slot] && copied_seq != last_seq[copied_slot])))
+                    (passed[copied_slot] && copied_seq != last_seq[copied_slot])))
   else $error("completion: copies of slot %0d reported with seq %0d, none owed", copied_slot,
               copied_seq);
 
@@ -432,6 +434,18 @@ module kay_completion_checker #(
   a_free_once :
   assert property (free_valid && free_ready |-> free_current)
   else $error("completion: slot %0d freed twice, before its copies, or not live", free_slot);
+
+  // Copies still owed by a voided partial hold back the free, and only a
+  // voided partial owes them
+  a_free_owed :
+  assert property (free_valid |-> free_slot < SLOTS && !partial_owed[free_slot])
+  else $error("completion: free of slot %0d requested while its voided partial owes copies",
+              free_slot);
+
+  a_owed_void :
+  assert property ((partial_owed & ~partial_void) == '0)
+  else $error("completion: partial_owed %h for slots without partial_void %h", partial_owed,
+              partial_void);
 
   a_free_completed :
   assert property (free_valid && free_ready |-> free_completed == !aborted[free_slot])

@@ -13,6 +13,7 @@ module kay_completion_cover #(
     input logic                     alloc_valid,
     input logic                     rep_valid,
     input logic                     rep_ready,
+    input logic [  `KAY_SLOT_W-1:0] rep_slot,
     input logic [  `KAY_WORK_W-1:0] rep_kind,
     input logic [              7:0] rep_flags,
     input logic                     phase_valid,
@@ -49,7 +50,9 @@ module kay_completion_cover #(
     input logic [        SLOTS-1:0] slot_seq,
     input logic                     copied_valid,
     input logic [  `KAY_SLOT_W-1:0] copied_slot,
-    input logic                     copied_seq
+    input logic                     copied_seq,
+    input logic [        SLOTS-1:0] partial_owed,
+    input logic [        SLOTS-1:0] free_wanted
 );
 
   default clocking cb @(posedge clk);
@@ -107,12 +110,20 @@ module kay_completion_cover #(
   cover property ((void_rose & tree_error) != '0);
 
   // The next request is picked before the partial's copies are reported
-  c_void_joined :
+  c_void_passed :
   cover property ((picked & outstanding & partial_void) != '0);
 
   // A report of the voided partial alone, after the next pick
   c_void_alone :
   cover property (copied_valid && outstanding[copied_slot] && copied_seq != slot_seq[copied_slot]);
+
+  // A replay handed while the voided partial still owes copies
+  c_owed_replay :
+  cover property (rep_valid && rep_ready && rep_kind == `KAY_WORK_REPLAY && partial_owed[rep_slot]);
+
+  // A free held back by the owed copies
+  c_owed_free :
+  cover property ((free_wanted & partial_owed) != '0);
 
   // ==========================================================================
   // Parent messages and timers
@@ -190,5 +201,6 @@ bind kay_completion kay_completion_cover #(
     .held_off(u_link.s3_live && !u_link.s3_cmd_reg && u_link.matched && u_link.hold),
     .link_set(u_link.link_set),
     .link_load(u_link.load),
-    .decided_slot(u_link.s3_slot_reg)
+    .decided_slot(u_link.s3_slot_reg),
+    .free_wanted(u_local.free_want_reg)
 );

@@ -57,6 +57,7 @@ module kay_completion_formal #(
     input logic [       `KAY_SLOT_W-1:0] copied_slot,
     input logic                          copied_ecc,
     input logic                          copied_seq,
+    input logic [             SLOTS-1:0] partial_owed,
     input logic                          free_ready,
     input logic [                   2:0] alloc_parent_port,
     input logic [                   2:0] alloc_parent2_port,
@@ -208,6 +209,7 @@ module kay_completion_formal #(
       .copied_ecc(copied_ecc),
       .copied_seq(copied_seq),
       .partial_void(partial_void),
+      .partial_owed(partial_owed),
       .phase_valid(phase_valid),
       .phase_slot(phase_slot),
       .phase_alloc(phase_alloc),
@@ -262,7 +264,7 @@ module kay_completion_formal #(
       wire                resulted = u_dut.u_completion_props.g_slot[slot].resulted_reg;
       wire                closed = u_dut.u_completion_props.g_slot[slot].closed_reg;
       wire                outstanding = u_dut.u_completion_props.g_slot[slot].outstanding_reg;
-      wire                joined = u_dut.u_completion_props.g_slot[slot].joined_reg;
+      wire                passed = u_dut.u_completion_props.g_slot[slot].passed_reg;
       wire                last_seq = u_dut.u_completion_props.g_slot[slot].seq_reg;
       wire  [ALLOC_W-1:0] number = u_dut.u_completion_props.g_slot[slot].number_reg;
       wire  [   ROWS-1:0] rows = u_dut.u_completion_props.g_slot[slot].rows_reg;
@@ -272,6 +274,11 @@ module kay_completion_formal #(
 
       // Parent's result accepted
       logic               held_reg;
+
+      // Copies owed by the voided partial one cycle earlier
+      logic               owed_reg;
+
+      always_ff @(posedge clk) owed_reg <= rst_n && partial_owed[slot];
 
       always_ff @(posedge clk) begin
         if (!rst_n || (alloc_valid && (alloc_slot == INDEX))) begin
@@ -319,10 +326,17 @@ module kay_completion_formal #(
           assume (retired <= lanes);
 
           // Copies are reported only for a request at the replicator, with
-          // the seq of the last one, or of a voided partial joined by it
+          // the seq of the last one, or of a voided partial passed by it
           if (copied_valid && (copied_slot == INDEX)) begin
             assume ((outstanding && (copied_seq == last_seq)) ||
-                    (joined && (copied_seq != last_seq)));
+                    (passed && (copied_seq != last_seq)));
+          end
+
+          // The replicator moves the copies still owed by a voided partial
+          // aside at the stage of the request that passed it, before it
+          // reports that request. They are then only taken.
+          if (partial_owed[slot] && !owed_reg) begin
+            assume (passed && partial_void[slot]);
           end
 
           // The parent's result is accepted once, and the parent's NACKs
@@ -381,6 +395,7 @@ module kay_completion_formal #(
         assume ((dec_outcome != `KAY_RSN_REPLAY) && (dec_outcome != `KAY_RSN_PARENT_NACK));
       end
       assume (!copied_ecc);
+      assume (partial_owed == '0);
 `endif
 
       // The tracker takes an abort request long before the slot can be
@@ -640,8 +655,9 @@ module kay_completion_formal #(
           if (!picked && !offered) begin
             assert (last_seq == unit_seq);
           end
-          assert (!u_dut.u_completion_props.g_slot[slot].joined_reg &&
-                  !u_dut.u_local.out_partial_reg[slot] && !u_dut.u_local.void_reg[slot]);
+          assert (!u_dut.u_completion_props.g_slot[slot].passed_reg &&
+                  !u_dut.u_local.out_partial_reg[slot] && !u_dut.u_local.void_reg[slot] &&
+                  !u_dut.in_partial_owed_reg[slot]);
 
           // No tree state in a flat slot
           assert (u_dut.u_tree.phase_reg[slot] == 2'd0);

@@ -43,6 +43,7 @@ module kay_completion_props #(
     input logic [       `KAY_SLOT_W-1:0] copied_slot,
     input logic                          copied_seq,
     input logic [             SLOTS-1:0] partial_void,
+    input logic [             SLOTS-1:0] partial_owed,
     input logic [             SLOTS-1:0] picked,
     input logic [   SLOTS*`KAY_WORK_W-1:0] slot_kind,
     input logic                          phase_valid,
@@ -100,7 +101,7 @@ module kay_completion_props #(
   logic [SLOTS-1:0] closed;
   logic [SLOTS-1:0] resulted;
   logic [SLOTS-1:0] outstanding;
-  logic [SLOTS-1:0] joined;
+  logic [SLOTS-1:0] passed;
   logic [SLOTS-1:0] last_partial;
   logic [SLOTS-1:0] last_seq;
   logic [SLOTS-1:0] freed;
@@ -123,7 +124,7 @@ module kay_completion_props #(
       logic closed_reg;
       logic resulted_reg;
       logic outstanding_reg;
-      logic joined_reg;
+      logic passed_reg;
       logic partial_reg;
       logic seq_reg;
       logic freed_reg;
@@ -140,8 +141,8 @@ module kay_completion_props #(
       wire copied_here = copied_valid && (copied_slot == INDEX);
       wire freed_here = free_valid && free_ready && (free_slot == INDEX);
 
-      // A report with the last request's seq covers it and a voided partial
-      // joined by it, one with the other seq that partial alone
+      // A report with the last request's seq covers it, one with the other
+      // seq a voided partial passed by it
       wire last_copied = copied_here && (copied_seq == seq_reg);
 
       // The parent's result is written over the partial, row by row
@@ -179,7 +180,7 @@ module kay_completion_props #(
           closed_reg  <= 1'b0;
           resulted_reg <= 1'b0;
           outstanding_reg <= 1'b0;
-          joined_reg  <= 1'b0;
+          passed_reg  <= 1'b0;
           partial_reg <= 1'b0;
           seq_reg     <= 1'b0;
           freed_reg   <= 1'b0;
@@ -207,7 +208,7 @@ module kay_completion_props #(
             closed_reg  <= 1'b0;
             resulted_reg <= 1'b0;
             outstanding_reg <= 1'b0;
-            joined_reg  <= 1'b0;
+            passed_reg  <= 1'b0;
             freed_reg   <= 1'b0;
           end else begin
             done_reg    <= partial_here ? '0 : (done_reg | rows_here);
@@ -217,8 +218,8 @@ module kay_completion_props #(
             closed_reg  <= closed_reg || (sent_here && (rep_kind == `KAY_WORK_ABORT));
             resulted_reg <= resulted_reg || (sent_here && (rep_kind == `KAY_WORK_RESULT));
             outstanding_reg <= sent_here || (outstanding_reg && !last_copied);
-            joined_reg <= sent_here ? (outstanding_reg && !last_copied) :
-                (joined_reg && !copied_here);
+            passed_reg <= sent_here ? (outstanding_reg && !last_copied) :
+                (passed_reg && !copied_here);
             freed_reg   <= freed_reg || freed_here;
           end
         end
@@ -231,7 +232,7 @@ module kay_completion_props #(
       assign closed[slot]                  = closed_reg;
       assign resulted[slot]                = resulted_reg;
       assign outstanding[slot]             = outstanding_reg;
-      assign joined[slot]                  = joined_reg;
+      assign passed[slot]                  = passed_reg;
       assign last_partial[slot]            = partial_reg;
       assign last_seq[slot]                = seq_reg;
       assign freed[slot]                   = freed_reg;
@@ -293,9 +294,9 @@ module kay_completion_props #(
   end
 
   // One request of a slot at a time, one result or abort, then only replays.
-  // A result or abort may join a voided partial still at the replicator.
-  wire rep_joins = rep_partial && rep_void && (rep_kind != `KAY_WORK_PARTIAL);
-  wire rep_current = rep_live && (rep_number == rep_alloc) && (!rep_outstanding || rep_joins) &&
+  // A result or abort may pass a voided partial still at the replicator.
+  wire rep_passes = rep_partial && rep_void && (rep_kind != `KAY_WORK_PARTIAL);
+  wire rep_current = rep_live && (rep_number == rep_alloc) && (!rep_outstanding || rep_passes) &&
                      !rep_freed && !rep_closed &&
                      (!rep_resulted || (rep_kind == `KAY_WORK_REPLAY));
 
@@ -304,7 +305,8 @@ module kay_completion_props #(
   logic               free_aborted;
   logic               free_done;
   logic               free_outstanding;
-  logic               free_joined;
+  logic               free_passed;
+  logic               free_owed;
   logic               free_twice;
   logic [ALLOC_W-1:0] free_number;
 
@@ -313,7 +315,8 @@ module kay_completion_props #(
     free_aborted     = 1'b0;
     free_done        = 1'b0;
     free_outstanding = 1'b0;
-    free_joined      = 1'b0;
+    free_passed      = 1'b0;
+    free_owed        = 1'b0;
     free_twice       = 1'b0;
     free_number      = '0;
     for (int index = 0; index < SLOTS; index++) begin
@@ -322,7 +325,8 @@ module kay_completion_props #(
         free_aborted     = aborted[index];
         free_done        = closed[index] || resulted[index];
         free_outstanding = outstanding[index];
-        free_joined      = joined[index];
+        free_passed      = passed[index];
+        free_owed        = partial_owed[index];
         free_twice       = freed[index];
         free_number      = number[index*ALLOC_W+:ALLOC_W];
       end
@@ -386,9 +390,14 @@ module kay_completion_props #(
   a_free_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       !free_valid || (free_live && (free_number == free_alloc) && free_done && !free_outstanding &&
-                      !free_joined && !free_twice && (free_completed == !free_aborted)))
+                      !free_passed && !free_twice && (free_completed == !free_aborted)))
   else $error("%m: slot %0d allocation %0d freed before its copies, twice or not live", free_slot,
               free_alloc);
+
+  // No free while a voided partial of the slot owes copies
+  a_free_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_valid || !free_owed)
+  else $error("%m: slot %0d freed while its voided partial owes copies", free_slot);
 
   // The sequence bit of a slot alternates from request to request
   a_rep_seq :

@@ -92,6 +92,7 @@ module tb_completion #(
   logic [      `KAY_SLOT_W-1:0] copied_slot = '0;
   logic                         copied_ecc = 1'b0;
   logic                         copied_seq = 1'b0;
+  logic [            SLOTS-1:0] partial_owed = '0;
   logic                         free_ready = 1'b1;
   logic [                  2:0] alloc_parent_port = '0;
   logic [                  2:0] alloc_parent2_port = '0;
@@ -229,6 +230,7 @@ module tb_completion #(
       .copied_ecc       (copied_ecc),
       .copied_seq       (copied_seq),
       .partial_void     (partial_void),
+      .partial_owed     (partial_owed),
       .phase_valid      (phase_valid),
       .phase_slot       (phase_slot),
       .phase_alloc      (phase_alloc),
@@ -293,6 +295,7 @@ module tb_completion #(
     int link_gen;
     bit [MM-1:0] ranks;
     bit seq;
+    bit owed;
   } request_t;
 
   typedef struct {
@@ -328,32 +331,54 @@ module tb_completion #(
   abreq_t abreqs[$];
 
   // Replicator model: copies taken after a delay, one report per cycle. A
-  // request that follows a voided partial still owing copies joins it, and
-  // the two are reported once with the later request's seq. A report marked
-  // alone is one the test adds for the voided partial by itself, and it goes
-  // out while the copies are held.
+  // request handed while a voided partial of its slot is still at the
+  // replicator passes it. At the later request's stage, STAGE cycles after
+  // its take, the copies the partial still owes move aside: they are taken
+  // without a report, and partial_owed is set until then. A report of the
+  // partial granted in or before the stage goes out alone with its own seq.
+  // Copies of partials wait while the uplink is held, those of other
+  // requests while copies_held is set.
+  localparam int STAGE = 2;
+
+  // Cycles from the owed copies' last take to the free of a ready tracker:
+  // the unit's input register, the pick and the free register
+  localparam int FREE_LAG = 4;
+
   typedef struct {
     int due;
     int slot;
     bit ecc;
     bit seq;
-    bit alone;
+    bit partial;
+    bit owed;
   } copy_t;
 
   copy_t copies[$];
   bit outstanding[SLOTS];
   bit last_partial[SLOTS];
   bit last_seq[SLOTS];
-  int joins = 0;
+  int stage_at[SLOTS];
+  int passes = 0;
   int rep_low = 0;
+  int free_low = 0;
   bit copy_ecc_next[SLOTS];
   int copy_delay_min = 3;
   int copy_delay_max = 12;
+  int owed_delay_extra = 0;
   int rep_ready_percent = 100;
   int free_ready_percent = 100;
   bit copies_held = 1'b0;
+  bit uplink_held = 1'b0;
+  bit alone_at_stage = 1'b0;
+
+  initial foreach (stage_at[s]) stage_at[s] = -1;
+
+  function automatic bit copy_held(copy_t c);
+    return c.partial ? uplink_held : copies_held;
+  endfunction
 
   always @(posedge clk) begin
+    bit reported;
     if (rst_n && rep_valid && rep_ready) begin
       request_t r;
       copy_t c;
@@ -372,6 +397,7 @@ module tb_completion #(
       r.link_gen = rep_link_gen;
       r.ranks = rep_ranks;
       r.seq = rep_seq;
+      r.owed = partial_owed[rep_slot];
       requests.push_back(r);
       if (rep_seq == last_seq[rep_slot])
         fail($sformatf("slot %0d request with the seq %0d of the one before", rep_slot, rep_seq));
@@ -379,24 +405,19 @@ module tb_completion #(
       c.slot = rep_slot;
       c.ecc = copy_ecc_next[rep_slot];
       c.seq = rep_seq;
-      c.alone = 1'b0;
+      c.partial = (rep_kind == `KAY_WORK_PARTIAL);
+      c.owed = 1'b0;
       copy_ecc_next[rep_slot] = 1'b0;
       if (outstanding[rep_slot]) begin
         if (!last_partial[rep_slot] || !partial_void[rep_slot] || rep_kind == `KAY_WORK_PARTIAL)
           fail($sformatf("slot %0d request while its copies are taken", rep_slot));
-        foreach (copies[i]) begin
-          if (copies[i].slot == rep_slot && !copies[i].alone) begin
-            copies[i].due = (c.due > copies[i].due) ? c.due : copies[i].due;
-            copies[i].ecc = copies[i].ecc || c.ecc;
-            copies[i].seq = c.seq;
-          end
-        end
-        joins++;
-      end else begin
-        copies.push_back(c);
+        stage_at[rep_slot] = cycle + STAGE;
+        if (c.due <= stage_at[rep_slot]) c.due = stage_at[rep_slot] + 1;
+        passes++;
       end
+      copies.push_back(c);
       outstanding[rep_slot] = 1'b1;
-      last_partial[rep_slot] = (rep_kind == `KAY_WORK_PARTIAL);
+      last_partial[rep_slot] = c.partial;
       last_seq[rep_slot] = rep_seq;
     end
     if (rst_n && phase_valid && !(rep_valid && rep_ready && phase_slot == rep_slot &&
@@ -405,19 +426,51 @@ module tb_completion #(
 
     copied_valid <= 1'b0;
     if (!rst_n) copies.delete();
+    reported = 1'b0;
     if (rst_n) begin
       for (int i = 0; i < copies.size(); i++) begin
-        if (copies[i].due <= cycle && (!copies_held || copies[i].alone)) begin
+        if (copies[i].due <= cycle && !copy_held(copies[i]) && !copies[i].owed) begin
           copied_valid <= 1'b1;
           copied_slot  <= copies[i].slot[`KAY_SLOT_W-1:0];
           copied_ecc   <= copies[i].ecc;
           copied_seq   <= copies[i].seq;
-          if (!copies[i].alone) outstanding[copies[i].slot] = 1'b0;
+          if (copies[i].seq == last_seq[copies[i].slot]) outstanding[copies[i].slot] = 1'b0;
           copies.delete(i);
+          reported = 1'b1;
           break;
         end
       end
+
+      // Stage of a request that passed a voided partial. The error of a
+      // copy set aside never reaches the report.
+      for (int i = 0; i < copies.size(); i++) begin
+        automatic int s = copies[i].slot;
+        if (stage_at[s] == cycle && copies[i].partial && !copies[i].owed &&
+            copies[i].seq != last_seq[s]) begin
+          if (alone_at_stage && !reported) begin
+            copied_valid <= 1'b1;
+            copied_slot  <= s[`KAY_SLOT_W-1:0];
+            copied_ecc   <= copies[i].ecc;
+            copied_seq   <= copies[i].seq;
+            copies.delete(i);
+            reported = 1'b1;
+            break;
+          end
+          copies[i].owed = 1'b1;
+          copies[i].ecc  = 1'b0;
+          copies[i].due += $urandom_range(owed_delay_extra);
+        end
+      end
+
+      // Copies set aside are taken without a report
+      copies = copies.find(x) with (!(x.owed && x.due <= cycle && !uplink_held));
     end
+    for (int s = 0; s < SLOTS; s++) begin
+      automatic bit owed = 1'b0;
+      foreach (copies[i]) if (copies[i].slot == s && copies[i].owed) owed = 1'b1;
+      partial_owed[s] <= rst_n && owed;
+    end
+
     // The replicator holds rep_ready low for at most two cycles in a row
     if (rep_low < 2 && $urandom_range(99) >= rep_ready_percent) begin
       rep_ready <= 1'b0;
@@ -426,10 +479,31 @@ module tb_completion #(
       rep_ready <= 1'b1;
       rep_low = 0;
     end
-    free_ready <= ($urandom_range(99) < free_ready_percent);
+    // The tracker holds free_ready low for at most four cycles in a row
+    if (free_low < 4 && $urandom_range(99) >= free_ready_percent) begin
+      free_ready <= 1'b0;
+      free_low++;
+    end else begin
+      free_ready <= 1'b1;
+      free_low = 0;
+    end
   end
 
+  // Group and chunk of each slot's allocation, and whether its event left
+  int slot_group[SLOTS];
+  int slot_chunk[SLOTS];
+  bit event_left[SLOTS];
+
   always @(posedge clk) begin
+    if (alloc_valid) begin
+      slot_group[alloc_slot] = alloc_group;
+      slot_chunk[alloc_slot] = alloc_chunk;
+      event_left[alloc_slot] = 1'b0;
+    end
+    if (rst_n && gev_valid) begin
+      for (int s = 0; s < SLOTS; s++)
+        if (slot_group[s] == gev_group && slot_chunk[s] == gev_chunk) event_left[s] = 1'b1;
+    end
     if (rst_n && free_valid && free_ready) begin
       free_t f;
       f.cycle = cycle;
@@ -438,6 +512,10 @@ module tb_completion #(
       f.completed = free_completed;
       frees.push_back(f);
       if (outstanding[free_slot]) fail($sformatf("slot %0d freed before its copies", free_slot));
+      if (partial_owed[free_slot])
+        fail($sformatf("slot %0d freed while its voided partial owes copies", free_slot));
+      if (!event_left[free_slot])
+        fail($sformatf("slot %0d freed before its group event", free_slot));
     end
     if (rst_n && gev_valid) begin
       event_t e;
@@ -816,11 +894,15 @@ module tb_completion #(
     requests = requests.find(x) with (x.slot != c.slot);
   endtask
 
+  // Cycle of the last free that a test expected
+  int freed_at = -1;
+
   task automatic expect_free(chunk_t c, bit completed, int span);
     int start = cycle;
     while (cycle <= start + span) begin
       foreach (frees[i]) begin
         if (frees[i].slot == c.slot) begin
+          freed_at = frees[i].cycle;
           if (frees[i].alloc != c.alloc || frees[i].completed != completed)
             fail($sformatf("slot %0d: free alloc %0d completed %0d, expected alloc %0d completed %0d",
                            c.slot, frees[i].alloc, frees[i].completed, c.alloc, completed));
@@ -1487,6 +1569,8 @@ module tb_completion #(
   task automatic test_random(int chunks);
     int lanes = (SLOTS < 6) ? SLOTS : 6;
     test_name = "random";
+    // Set-aside copies of voided partials may be slow, as behind a held uplink
+    owed_delay_extra = 2 * copy_delay_max;
     for (int lane = 0; lane < lanes; lane++) begin
       fork
         automatic int slot = lane * (SLOTS / lanes);
@@ -1496,6 +1580,7 @@ module tb_completion #(
       join_none
     end
     wait fork;
+    owed_delay_extra = 0;
     expect_quiet("random");
   endtask
 
@@ -1539,6 +1624,7 @@ module tb_completion #(
     foreach (outstanding[s]) outstanding[s] = 1'b0;
     foreach (last_partial[s]) last_partial[s] = 1'b0;
     foreach (last_seq[s]) last_seq[s] = 1'b0;
+    foreach (stage_at[s]) stage_at[s] = -1;
     foreach (copy_ecc_next[s]) copy_ecc_next[s] = 1'b0;
     rst_n <= 1'b1;
 
@@ -1870,28 +1956,48 @@ module tb_completion #(
   // Partials voided by the parent's result
   // ==========================================================================
 
-  // Report of a voided partial by itself, with its own seq
-  task automatic report_alone(chunk_t c, request_t partial);
-    copy_t alone;
-    alone.due = cycle;
-    alone.slot = c.slot;
-    alone.ecc = 1'b0;
-    alone.seq = partial.seq;
-    alone.alone = 1'b1;
-    copies.push_back(alone);
+  // Cycles at which partial_owed of each slot last rose and fell
+  int owed_rose_at[SLOTS];
+  int owed_fell_at[SLOTS];
+  bit owed_previous[SLOTS];
+
+  initial begin
+    foreach (owed_rose_at[s]) begin
+      owed_rose_at[s] = -1;
+      owed_fell_at[s] = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (partial_owed[s] && !owed_previous[s]) owed_rose_at[s] = cycle;
+      if (!partial_owed[s] && owed_previous[s]) owed_fell_at[s] = cycle;
+      owed_previous[s] = partial_owed[s];
+    end
+  end
+
+  task automatic expect_owed(chunk_t c, int span);
+    int start = cycle;
+    while (!partial_owed[c.slot] && cycle <= start + span) idle();
+    if (!partial_owed[c.slot])
+      fail($sformatf("slot %0d: voided partial not set aside within %0d cycles", c.slot, span));
   endtask
 
   // A resend still at the replicator when the parent's result arrives: a
   // leaf, an intermediate, and a second-tree leaf resent at the scanner's
-  // visit after a LINK. The result request is handed while the resend's
-  // copies are held, a report of the resend alone is ignored, and the joint
-  // report ends the chunk.
-  task automatic test_void_joined(int variant);
+  // visit after a LINK. The uplink stays held. The result request is handed
+  // and reported, the copies the resend still owes are set aside, and the
+  // slot is freed only once they are taken. A retained slot's replays go on
+  // meanwhile.
+  task automatic test_void_passed(int variant);
     chunk_t c;
     request_t partial;
     request_t r;
-    int joined;
-    test_name = $sformatf("void_joined_%0d", variant);
+    int passed;
+    int ranks[$];
+    int start;
+    int ready_percent;
+    test_name = $sformatf("void_passed_%0d", variant);
     case (variant)
       0: c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, 3,
                         T_DELAY);
@@ -1904,7 +2010,7 @@ module tb_completion #(
     run_to_partial(c, r);
     repeat (copy_delay_max + 2) idle();
 
-    copies_held = 1'b1;
+    uplink_held = 1'b1;
     if (c.dual) begin
       link_command(c.group, 1'b0, 1'b1);
       expect_partial(c, 1'b0, SCAN + MARGIN + LANE, partial);
@@ -1917,39 +2023,81 @@ module tb_completion #(
       decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
       expect_no_request(c, MARGIN);
     end
-    joined = joins;
+    passed = passes;
     decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
     check_void(c, "after the result over a resend");
 
     finish_rows(c, 1'b0);
     expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
     if (r.flags != request_flags(c, 1'b0, 1'b0))
-      fail($sformatf("slot %0d: joined result flags %h", c.slot, r.flags));
+      fail($sformatf("slot %0d: result flags %h after a voided resend", c.slot, r.flags));
     if (r.phase != (c.children != '0 ? `KAY_PHASE_RETAINED : 0))
-      fail($sformatf("slot %0d: joined result with phase %0d", c.slot, r.phase));
-    if (joins != joined + 1) fail("result request did not join the voided resend");
+      fail($sformatf("slot %0d: result with phase %0d after a voided resend", c.slot, r.phase));
+    if (passes != passed + 1) fail("result request did not pass the voided resend");
+    expect_owed(c, STAGE + 2);
 
-    report_alone(c, partial);
-    // A child's resend asks for a replay, which waits for the joint report
-    if (c.children != '0) decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, 0, 1'b0);
+    // The result's copies end the chunk, but the free waits
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, copy_delay_max + MARGIN);
+    if (c.children != '0) begin
+      for (int m = 0; m < MM; m++) if (c.children[m]) ranks.push_back(m);
+      ranks.shuffle();
+      repeat (copy_delay_max + 2) idle();
+      decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, ranks[0], 1'b0);
+      expect_request(c, `KAY_WORK_REPLAY, MARGIN, r);
+      if (!r.owed) fail("replay handed after the voided resend's copies");
+      if (r.members != c.children) fail($sformatf("replay to %h", r.members));
+      repeat (copy_delay_max + 2) idle();
+      foreach (ranks[i]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, ranks[i], 1'b0);
+    end
+    repeat (3 * MARGIN) idle();
+    expect_no_request(c, 0);
+    if (frees.size() != 0) fail("slot freed while the voided resend owes copies");
+    if (!partial_owed[c.slot]) fail("voided resend's copies taken while the uplink is held");
+
+    // Freed at once when the copies are taken
+    ready_percent = free_ready_percent;
+    free_ready_percent = 100;
+    uplink_held = 1'b0;
+    start = cycle;
+    while (partial_owed[c.slot] && cycle <= start + copy_delay_max + 2) idle();
+    if (partial_owed[c.slot]) fail("voided resend's copies never taken");
+    expect_free(c, 1'b1, MARGIN);
+    check_window("free after the owed copies", freed_at - owed_fell_at[c.slot], 1, FREE_LAG);
+    free_ready_percent = ready_percent;
+    expect_no_toggle(test_name);
+    expect_quiet(test_name);
+  endtask
+
+  // The resend's last copy is taken at the stage of the result request,
+  // whose report is held. The resend's report alone carries its own seq and
+  // ends nothing, and nothing is left owed.
+  task automatic test_void_alone();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t partial;
+    request_t r;
+    test_name = "void_alone";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    uplink_held = 1'b1;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, partial);
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result over a resend");
+    copies_held = 1'b1;
+    alone_at_stage = 1'b1;
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
     repeat (copy_delay_max + MARGIN) idle();
+    alone_at_stage = 1'b0;
+    uplink_held = 1'b0;
     if (frees.size() != 0 || events.size() != 0)
       fail("chunk ended on the report of the voided resend alone");
-    expect_no_request(c, 0);
-
+    if (partial_owed[c.slot] || owed_rose_at[c.slot] > r.cycle)
+      fail("copies left owed by a resend reported alone");
     copies_held = 1'b0;
-    if (c.children == '0) begin
-      expect_free(c, 1'b1, copy_delay_max + MARGIN);
-      expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
-    end else begin
-      expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, copy_delay_max + MARGIN);
-      expect_request(c, `KAY_WORK_REPLAY, MARGIN, r);
-      if (r.members != c.children) fail($sformatf("replay to %h", r.members));
-      for (int m = 0; m < MM; m++)
-        if (c.children[m]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, m, 1'b0);
-      expect_free(c, 1'b1, copy_delay_max + MARGIN);
-    end
-    expect_no_toggle(test_name);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
     expect_quiet(test_name);
   endtask
 
@@ -1960,24 +2108,24 @@ module tb_completion #(
                            3, T_DELAY);
     request_t partial;
     request_t r;
-    int joined;
+    int passed;
     int start;
     test_name = "void_normal";
     run_to_partial(c, r);
     repeat (copy_delay_max + 2) idle();
-    copies_held = 1'b1;
+    uplink_held = 1'b1;
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
     expect_partial(c, 1'b0, MARGIN, partial);
-    joined = joins;
+    passed = passes;
     decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
     check_void(c, "after the result over a resend");
-    copies_held = 1'b0;
+    uplink_held = 1'b0;
     start = cycle;
     while (outstanding[c.slot] && cycle < start + copy_delay_max + MARGIN) idle();
     if (outstanding[c.slot]) fail("voided resend never reported");
     finish_rows(c, 1'b0);
     expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
-    if (joins != joined) fail("result request joined a partial already reported");
+    if (passes != passed) fail("result request passed a partial already reported");
     expect_free(c, 1'b1, copy_delay_max + MARGIN);
     expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
     expect_quiet(test_name);
@@ -2008,13 +2156,13 @@ module tb_completion #(
     chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
                            3, T_DELAY);
     request_t r;
-    int joined;
+    int passed;
     test_name = "void_idle";
     run_to_partial(c, r);
     repeat (copy_delay_max + 2) idle();
-    joined = joins;
+    passed = passes;
     accept_result(c, 1'b0, 1'b0, r);
-    if (joins != joined) fail("result request joined with no partial at the replicator");
+    if (passes != passed) fail("result request passed with no partial at the replicator");
     expect_free(c, 1'b1, copy_delay_max + MARGIN);
     expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
     flat_range(c.slot, 1'b0, "flat result after a voided partial");
@@ -2023,24 +2171,25 @@ module tb_completion #(
   endtask
 
   // A slot committed to a local abort while a resend is at the replicator
-  // takes the parent's result too. The abort request joins the resend.
+  // takes the parent's result too. The abort request passes the resend, its
+  // event leaves with its copies, and the free waits for the resend's.
   task automatic test_void_abort();
     chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
                            3, T_DELAY);
     request_t partial;
     request_t r;
     abreq_t a;
-    int joined;
+    int passed;
     test_name = "void_abort";
     run_to_partial(c, r);
     repeat (copy_delay_max + 2) idle();
-    copies_held = 1'b1;
+    uplink_held = 1'b1;
     abort_auto = 1'b0;
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
     expect_partial(c, 1'b0, MARGIN, partial);
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_DRAIN, 0, 1'b0);
     expect_abreq(c, 1'b1, MARGIN);
-    joined = joins;
+    passed = passes;
     decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
     check_void(c, "after the result in a local abort");
 
@@ -2052,12 +2201,13 @@ module tb_completion #(
     landing.push_back(a);
     abort_auto = 1'b1;
     expect_request(c, `KAY_WORK_ABORT, TRACKER_LAT + BANK_DRAIN + 2 * MARGIN, r);
-    if (joins != joined + 1) fail("abort request did not join the voided resend");
-    repeat (MARGIN) idle();
-    if (frees.size() != 0) fail("aborted slot freed before the joint report");
-    copies_held = 1'b0;
+    if (passes != passed + 1) fail("abort request did not pass the voided resend");
+    expect_owed(c, STAGE + 2);
+    expect_event(c, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, copy_delay_max + MARGIN);
+    repeat (2 * MARGIN) idle();
+    if (frees.size() != 0) fail("aborted slot freed while the voided resend owes copies");
+    uplink_held = 1'b0;
     expect_free(c, 1'b0, copy_delay_max + MARGIN);
-    expect_event(c, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, MARGIN);
     expect_quiet(test_name);
   endtask
 
@@ -2091,7 +2241,8 @@ module tb_completion #(
       if (only == "all" || only == "result_ecc") test_result_ecc();
       if (only == "all" || only == "retained_ecc") test_retained_ecc();
       if (only == "all" || only == "void") begin
-        for (int variant = 0; variant < 3; variant++) test_void_joined(variant);
+        for (int variant = 0; variant < 3; variant++) test_void_passed(variant);
+        test_void_alone();
         test_void_normal();
         test_void_crossing();
         test_void_idle();
