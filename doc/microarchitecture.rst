@@ -521,6 +521,7 @@ Signal                  Dir    Width                 Meaning
 ``copied_*``            in                           Copies of the slot's request taken (10.4)
 ``rep_seq``             out    1                     Sequence bit of the slot after this request's pick
 ``partial_void``        out    SLOTS                 Parent's result accepted, partials of the slot are not sent
+``partial_owed``        in     SLOTS                 Voided partial of the slot still owes copies
 ``phase_*``             out                          Slot phase change (10.3)
 ``free_*``              out                          Free request to the tracker (5.1)
 ``gev_*``               out                          Group event to the statistics (10.4)
@@ -536,9 +537,12 @@ A chunk is complete when its row-done map covers its rows.
 A timed-out or poisoned slot is sent to the tracker as an abort request.
 After the tracker's abort event, the slot waits until its lane count is zero and ``BANK_DRAIN`` (15) further cycles have passed, then goes to the replicator as an abort.
 A slot has at most one request at the replicator, and its next request is picked only after ``copied_valid`` for the previous one, with one exception.
-A partial request whose slot has ``partial_void`` set (the parent's result was accepted while the partial was outstanding) no longer holds the slot back, so the slot's next request (its result or abort) is picked without waiting for that partial's copies, and the two requests are then reported copied together.
+A partial request whose slot has ``partial_void`` set (the parent's result was accepted while the partial was outstanding) no longer holds the slot back, so the slot's next request (its result or abort) is picked without waiting for that partial's copies, and it is reported copied by itself.
 Each slot keeps a sequence bit that is inverted at every pick and sent on ``rep_seq``, and a ``copied_valid`` whose ``copied_seq`` differs from the slot's bit belongs to the voided partial alone and is ignored.
 A completed or aborted flat slot is freed once the copies of its request are taken.
+No slot is freed while its ``partial_owed`` bit is set, which the replicator keeps while copies of a voided partial are still owed (section 9.1).
+The flat free, the free of a retained slot and the free of an aborted slot wait for the bit to fall, while results, replays and group events go on, and the waiting slot holds back no other slot.
+The bit is registered on input, so the replicator must raise it no later than it reports the copies of the request that passed the partial.
 Acknowledgements are not counted in the lane count, so a lane must not report a header-only record as retired.
 
 The slot states are listed in the following table.
@@ -576,7 +580,7 @@ Without the bit, a replay would again find the error only after its header had l
 Group events are held per slot and picked in round robin, one per cycle, so none is lost.
 The event of a slot leaves no later than its free, because the tracker may allocate the slot again after the free.
 A completed event (with the saturated and range flags and the ecc flag of the parent's result or of any port's copy) is sent when the copies of the chunk's result request are taken.
-An aborted event is sent with the free of an aborted slot, with the ecc flag when the slot saw an uncorrectable operand or the partial's copy had one, and with the tree error flag for a local abort.
+An aborted event is sent when the copies of the abort request are taken, with the ecc flag when the slot saw an uncorrectable operand or the partial's copy had one, and with the tree error flag for a local abort.
 A retained slot that reaches its retry limit sends an event with the tree error flag alone.
 
 5.2.1 Range flag
