@@ -91,6 +91,8 @@ module tb_completion #(
   logic                         copied_valid = 1'b0;
   logic [      `KAY_SLOT_W-1:0] copied_slot = '0;
   logic                         copied_ecc = 1'b0;
+  logic                         copied_seq = 1'b0;
+  logic [            SLOTS-1:0] partial_owed = '0;
   logic                         free_ready = 1'b1;
   logic [                  2:0] alloc_parent_port = '0;
   logic [                  2:0] alloc_parent2_port = '0;
@@ -139,6 +141,8 @@ module tb_completion #(
   wire                          rep_link;
   wire  [  `KAY_LINK_GEN_W-1:0] rep_link_gen;
   wire  [               MM-1:0] rep_ranks;
+  wire                          rep_seq;
+  wire  [            SLOTS-1:0] partial_void;
   wire  [                255:0] link_current;
   wire  [                511:0] link_gen;
   wire                          tog_valid;
@@ -220,9 +224,13 @@ module tb_completion #(
       .rep_link         (rep_link),
       .rep_link_gen     (rep_link_gen),
       .rep_ranks        (rep_ranks),
+      .rep_seq          (rep_seq),
       .copied_valid     (copied_valid),
       .copied_slot      (copied_slot),
       .copied_ecc       (copied_ecc),
+      .copied_seq       (copied_seq),
+      .partial_void     (partial_void),
+      .partial_owed     (partial_owed),
       .phase_valid      (phase_valid),
       .phase_slot       (phase_slot),
       .phase_alloc      (phase_alloc),
@@ -286,6 +294,8 @@ module tb_completion #(
     bit link;
     int link_gen;
     bit [MM-1:0] ranks;
+    bit seq;
+    bit owed;
   } request_t;
 
   typedef struct {
@@ -320,23 +330,55 @@ module tb_completion #(
   event_t events[$];
   abreq_t abreqs[$];
 
-  // Replicator model: copies taken after a delay, one report per cycle
+  // Replicator model: copies taken after a delay, one report per cycle. A
+  // request handed while a voided partial of its slot is still at the
+  // replicator passes it. At the later request's stage, STAGE cycles after
+  // its take, the copies the partial still owes move aside: they are taken
+  // without a report, and partial_owed is set until then. A report of the
+  // partial granted in or before the stage goes out alone with its own seq.
+  // Copies of partials wait while the uplink is held, those of other
+  // requests while copies_held is set.
+  localparam int STAGE = 2;
+
+  // Cycles from the owed copies' last take to the free of a ready tracker:
+  // the unit's input register, the pick and the free register
+  localparam int FREE_LAG = 4;
+
   typedef struct {
     int due;
     int slot;
     bit ecc;
+    bit seq;
+    bit partial;
+    bit owed;
   } copy_t;
 
   copy_t copies[$];
   bit outstanding[SLOTS];
+  bit last_partial[SLOTS];
+  bit last_seq[SLOTS];
+  int stage_at[SLOTS];
+  int passes = 0;
+  int rep_low = 0;
+  int free_low = 0;
   bit copy_ecc_next[SLOTS];
   int copy_delay_min = 3;
   int copy_delay_max = 12;
+  int owed_delay_extra = 0;
   int rep_ready_percent = 100;
   int free_ready_percent = 100;
   bit copies_held = 1'b0;
+  bit uplink_held = 1'b0;
+  bit alone_at_stage = 1'b0;
+
+  initial foreach (stage_at[s]) stage_at[s] = -1;
+
+  function automatic bit copy_held(copy_t c);
+    return c.partial ? uplink_held : copies_held;
+  endfunction
 
   always @(posedge clk) begin
+    bit reported;
     if (rst_n && rep_valid && rep_ready) begin
       request_t r;
       copy_t c;
@@ -354,14 +396,29 @@ module tb_completion #(
       r.link = rep_link;
       r.link_gen = rep_link_gen;
       r.ranks = rep_ranks;
+      r.seq = rep_seq;
+      r.owed = partial_owed[rep_slot];
       requests.push_back(r);
-      if (outstanding[rep_slot]) fail($sformatf("slot %0d request while its copies are taken", rep_slot));
-      outstanding[rep_slot] = 1'b1;
+      if (rep_seq == last_seq[rep_slot])
+        fail($sformatf("slot %0d request with the seq %0d of the one before", rep_slot, rep_seq));
       c.due = cycle + $urandom_range(copy_delay_max, copy_delay_min);
       c.slot = rep_slot;
       c.ecc = copy_ecc_next[rep_slot];
+      c.seq = rep_seq;
+      c.partial = (rep_kind == `KAY_WORK_PARTIAL);
+      c.owed = 1'b0;
       copy_ecc_next[rep_slot] = 1'b0;
+      if (outstanding[rep_slot]) begin
+        if (!last_partial[rep_slot] || !partial_void[rep_slot] || rep_kind == `KAY_WORK_PARTIAL)
+          fail($sformatf("slot %0d request while its copies are taken", rep_slot));
+        stage_at[rep_slot] = cycle + STAGE;
+        if (c.due <= stage_at[rep_slot]) c.due = stage_at[rep_slot] + 1;
+        passes++;
+      end
       copies.push_back(c);
+      outstanding[rep_slot] = 1'b1;
+      last_partial[rep_slot] = c.partial;
+      last_seq[rep_slot] = rep_seq;
     end
     if (rst_n && phase_valid && !(rep_valid && rep_ready && phase_slot == rep_slot &&
         phase_alloc == rep_alloc))
@@ -369,23 +426,84 @@ module tb_completion #(
 
     copied_valid <= 1'b0;
     if (!rst_n) copies.delete();
-    if (rst_n && !copies_held) begin
+    reported = 1'b0;
+    if (rst_n) begin
       for (int i = 0; i < copies.size(); i++) begin
-        if (copies[i].due <= cycle) begin
+        if (copies[i].due <= cycle && !copy_held(copies[i]) && !copies[i].owed) begin
           copied_valid <= 1'b1;
           copied_slot  <= copies[i].slot[`KAY_SLOT_W-1:0];
           copied_ecc   <= copies[i].ecc;
-          outstanding[copies[i].slot] = 1'b0;
+          copied_seq   <= copies[i].seq;
+          if (copies[i].seq == last_seq[copies[i].slot]) outstanding[copies[i].slot] = 1'b0;
           copies.delete(i);
+          reported = 1'b1;
           break;
         end
       end
+
+      // Stage of a request that passed a voided partial. The error of a
+      // copy set aside never reaches the report.
+      for (int i = 0; i < copies.size(); i++) begin
+        automatic int s = copies[i].slot;
+        if (stage_at[s] == cycle && copies[i].partial && !copies[i].owed &&
+            copies[i].seq != last_seq[s]) begin
+          if (alone_at_stage && !reported) begin
+            copied_valid <= 1'b1;
+            copied_slot  <= s[`KAY_SLOT_W-1:0];
+            copied_ecc   <= copies[i].ecc;
+            copied_seq   <= copies[i].seq;
+            copies.delete(i);
+            reported = 1'b1;
+            break;
+          end
+          copies[i].owed = 1'b1;
+          copies[i].ecc  = 1'b0;
+          copies[i].due += $urandom_range(owed_delay_extra);
+        end
+      end
+
+      // Copies set aside are taken without a report
+      copies = copies.find(x) with (!(x.owed && x.due <= cycle && !uplink_held));
     end
-    rep_ready  <= ($urandom_range(99) < rep_ready_percent);
-    free_ready <= ($urandom_range(99) < free_ready_percent);
+    for (int s = 0; s < SLOTS; s++) begin
+      automatic bit owed = 1'b0;
+      foreach (copies[i]) if (copies[i].slot == s && copies[i].owed) owed = 1'b1;
+      partial_owed[s] <= rst_n && owed;
+    end
+
+    // The replicator holds rep_ready low for at most two cycles in a row
+    if (rep_low < 2 && $urandom_range(99) >= rep_ready_percent) begin
+      rep_ready <= 1'b0;
+      rep_low++;
+    end else begin
+      rep_ready <= 1'b1;
+      rep_low = 0;
+    end
+    // The tracker holds free_ready low for at most four cycles in a row
+    if (free_low < 4 && $urandom_range(99) >= free_ready_percent) begin
+      free_ready <= 1'b0;
+      free_low++;
+    end else begin
+      free_ready <= 1'b1;
+      free_low = 0;
+    end
   end
 
+  // Group and chunk of each slot's allocation, and whether its event left
+  int slot_group[SLOTS];
+  int slot_chunk[SLOTS];
+  bit event_left[SLOTS];
+
   always @(posedge clk) begin
+    if (alloc_valid) begin
+      slot_group[alloc_slot] = alloc_group;
+      slot_chunk[alloc_slot] = alloc_chunk;
+      event_left[alloc_slot] = 1'b0;
+    end
+    if (rst_n && gev_valid) begin
+      for (int s = 0; s < SLOTS; s++)
+        if (slot_group[s] == gev_group && slot_chunk[s] == gev_chunk) event_left[s] = 1'b1;
+    end
     if (rst_n && free_valid && free_ready) begin
       free_t f;
       f.cycle = cycle;
@@ -394,6 +512,10 @@ module tb_completion #(
       f.completed = free_completed;
       frees.push_back(f);
       if (outstanding[free_slot]) fail($sformatf("slot %0d freed before its copies", free_slot));
+      if (partial_owed[free_slot])
+        fail($sformatf("slot %0d freed while its voided partial owes copies", free_slot));
+      if (!event_left[free_slot])
+        fail($sformatf("slot %0d freed before its group event", free_slot));
     end
     if (rst_n && gev_valid) begin
       event_t e;
@@ -427,6 +549,43 @@ module tb_completion #(
       t.port  = tog_port;
       toggles.push_back(t);
     end
+  end
+
+  // Cycles of each slot's last allocation, last accepted parent's result and
+  // last rise of partial_void. The bit rises only in the cycle after a
+  // result, and is clear from the second cycle after an allocation until the
+  // next result.
+  int alloc_at[SLOTS];
+  int result_at[SLOTS];
+  int void_at[SLOTS];
+  bit void_previous[SLOTS];
+
+  initial begin
+    foreach (alloc_at[s]) begin
+      alloc_at[s]  = -1;
+      result_at[s] = -1;
+      void_at[s]   = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (alloc_valid) alloc_at[alloc_slot] = cycle;
+      if (dec_valid && dec_outcome == `KAY_RSN_ACCEPTED && dec_opcode == `KAY_OP_RESULT)
+        result_at[dec_slot] = cycle;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (partial_void[s] && !void_previous[s]) begin
+          void_at[s] = cycle;
+          if (result_at[s] != cycle - 1)
+            fail($sformatf("slot %0d: partial_void rose %0d cycles after the parent's result", s,
+                           cycle - result_at[s]));
+        end
+        if (partial_void[s] && alloc_at[s] >= 0 && cycle >= alloc_at[s] + 2 &&
+            result_at[s] < alloc_at[s])
+          fail($sformatf("slot %0d: partial_void kept after the allocation", s));
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) void_previous[s] = rst_n && partial_void[s];
   end
 
   // ==========================================================================
@@ -735,11 +894,15 @@ module tb_completion #(
     requests = requests.find(x) with (x.slot != c.slot);
   endtask
 
+  // Cycle of the last free that a test expected
+  int freed_at = -1;
+
   task automatic expect_free(chunk_t c, bit completed, int span);
     int start = cycle;
     while (cycle <= start + span) begin
       foreach (frees[i]) begin
         if (frees[i].slot == c.slot) begin
+          freed_at = frees[i].cycle;
           if (frees[i].alloc != c.alloc || frees[i].completed != completed)
             fail($sformatf("slot %0d: free alloc %0d completed %0d, expected alloc %0d completed %0d",
                            c.slot, frees[i].alloc, frees[i].completed, c.alloc, completed));
@@ -839,6 +1002,16 @@ module tb_completion #(
       fail($sformatf("slot %0d: partial with phase %0d", c.slot, r.phase));
   endtask
 
+  // The bit of a chunk's slot after the parent's result hit it in waiting.
+  // The task is called in the cycle of the decision, and the monitor takes
+  // the cycle after it at the second edge, so the check waits for the third.
+  task automatic check_void(chunk_t c, string what);
+    repeat (3) idle();
+    if (!partial_void[c.slot] || void_at[c.slot] != result_at[c.slot] + 1)
+      fail($sformatf("slot %0d %s: partial_void %0d, risen at %0d after a result at %0d", c.slot,
+                     what, partial_void[c.slot], void_at[c.slot], result_at[c.slot]));
+  endtask
+
   // ==========================================================================
   // Directed tests
   // ==========================================================================
@@ -889,6 +1062,7 @@ module tb_completion #(
   task automatic accept_result(chunk_t c, bit ecc, bit sat, output request_t r,
                                input int range_mode = -1);
     decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, ecc);
+    check_void(c, "after the parent's result");
     finish_rows(c, sat, range_mode);
     expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN + copy_delay_max, r);
     if (r.flags != request_flags(c, ecc, sat))
@@ -1266,31 +1440,6 @@ module tb_completion #(
     end
   endtask
 
-  // The parent's result arrives while a resend is still being copied. The
-  // result request waits for that copy.
-  task automatic test_result_crossing();
-    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
-                           3, T_DELAY);
-    request_t r;
-    int released;
-    test_name = "result_crossing";
-    run_to_partial(c, r);
-    repeat (copy_delay_max + 2) idle();
-    copies_held = 1'b1;
-    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
-    expect_partial(c, 1'b0, MARGIN, r);
-    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
-    finish_rows(c, 1'b0);
-    expect_no_request(c, 30);
-    released = cycle;
-    copies_held = 1'b0;
-    expect_request(c, `KAY_WORK_RESULT, copy_delay_max + MARGIN, r);
-    if (r.cycle <= released) fail("result request before the resend was copied");
-    expect_free(c, 1'b1, copy_delay_max + MARGIN);
-    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
-    expect_quiet("result_crossing");
-  endtask
-
   // The range flag of the rows reaches the result, partial and replays of its
   // allocation, and the completed event. The parent's flag joins the own
   // sum's, an abort drops it, and the next allocation of the slot starts clear.
@@ -1420,6 +1569,8 @@ module tb_completion #(
   task automatic test_random(int chunks);
     int lanes = (SLOTS < 6) ? SLOTS : 6;
     test_name = "random";
+    // Set-aside copies of voided partials may be slow, as behind a held uplink
+    owed_delay_extra = 2 * copy_delay_max;
     for (int lane = 0; lane < lanes; lane++) begin
       fork
         automatic int slot = lane * (SLOTS / lanes);
@@ -1429,6 +1580,7 @@ module tb_completion #(
       join_none
     end
     wait fork;
+    owed_delay_extra = 0;
     expect_quiet("random");
   endtask
 
@@ -1470,6 +1622,9 @@ module tb_completion #(
     retire_due.delete();
     retire_at_slot.delete();
     foreach (outstanding[s]) outstanding[s] = 1'b0;
+    foreach (last_partial[s]) last_partial[s] = 1'b0;
+    foreach (last_seq[s]) last_seq[s] = 1'b0;
+    foreach (stage_at[s]) stage_at[s] = -1;
     foreach (copy_ecc_next[s]) copy_ecc_next[s] = 1'b0;
     rst_n <= 1'b1;
 
@@ -1798,6 +1953,265 @@ module tb_completion #(
   endtask
 
   // ==========================================================================
+  // Partials voided by the parent's result
+  // ==========================================================================
+
+  // Cycles at which partial_owed of each slot last rose and fell
+  int owed_rose_at[SLOTS];
+  int owed_fell_at[SLOTS];
+  bit owed_previous[SLOTS];
+
+  initial begin
+    foreach (owed_rose_at[s]) begin
+      owed_rose_at[s] = -1;
+      owed_fell_at[s] = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (partial_owed[s] && !owed_previous[s]) owed_rose_at[s] = cycle;
+      if (!partial_owed[s] && owed_previous[s]) owed_fell_at[s] = cycle;
+      owed_previous[s] = partial_owed[s];
+    end
+  end
+
+  task automatic expect_owed(chunk_t c, int span);
+    int start = cycle;
+    while (!partial_owed[c.slot] && cycle <= start + span) idle();
+    if (!partial_owed[c.slot])
+      fail($sformatf("slot %0d: voided partial not set aside within %0d cycles", c.slot, span));
+  endtask
+
+  // A resend still at the replicator when the parent's result arrives: a
+  // leaf, an intermediate, and a second-tree leaf resent at the scanner's
+  // visit after a LINK. The uplink stays held. The result request is handed
+  // and reported, the copies the resend still owes are set aside, and the
+  // slot is freed only once they are taken. A retained slot's replays go on
+  // meanwhile.
+  task automatic test_void_passed(int variant);
+    chunk_t c;
+    request_t partial;
+    request_t r;
+    int passed;
+    int ranks[$];
+    int start;
+    int ready_percent;
+    test_name = $sformatf("void_passed_%0d", variant);
+    case (variant)
+      0: c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, 3,
+                        T_DELAY);
+      1: c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_INTER, some_children(), T_TIMEOUT,
+                        T_PTIMEOUT, 3, T_DELAY);
+      default: c = make_dual($urandom_range(SLOTS - 1), $urandom_range(255), `KAY_ROLE_LEAF,
+                             T_TIMEOUT, 400, 2);
+    endcase
+    if (c.dual) link_command(c.group, 1'b1, 1'b0);
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+
+    uplink_held = 1'b1;
+    if (c.dual) begin
+      link_command(c.group, 1'b0, 1'b1);
+      expect_partial(c, 1'b0, SCAN + MARGIN + LANE, partial);
+      check_link(c, partial, 1'b1, 1, "resend after LINK");
+    end else begin
+      decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+      expect_partial(c, 1'b0, MARGIN, partial);
+      // A resend due while the partial is at the replicator waits for its
+      // copies as before
+      decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+      expect_no_request(c, MARGIN);
+    end
+    passed = passes;
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result over a resend");
+
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
+    if (r.flags != request_flags(c, 1'b0, 1'b0))
+      fail($sformatf("slot %0d: result flags %h after a voided resend", c.slot, r.flags));
+    if (r.phase != (c.children != '0 ? `KAY_PHASE_RETAINED : 0))
+      fail($sformatf("slot %0d: result with phase %0d after a voided resend", c.slot, r.phase));
+    if (passes != passed + 1) fail("result request did not pass the voided resend");
+    expect_owed(c, STAGE + 2);
+
+    // The result's copies end the chunk, but the free waits
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, copy_delay_max + MARGIN);
+    if (c.children != '0) begin
+      for (int m = 0; m < MM; m++) if (c.children[m]) ranks.push_back(m);
+      ranks.shuffle();
+      repeat (copy_delay_max + 2) idle();
+      decide(c, `KAY_RSN_REPLAY, `KAY_OP_CONTRIB, ranks[0], 1'b0);
+      expect_request(c, `KAY_WORK_REPLAY, MARGIN, r);
+      if (!r.owed) fail("replay handed after the voided resend's copies");
+      if (r.members != c.children) fail($sformatf("replay to %h", r.members));
+      repeat (copy_delay_max + 2) idle();
+      foreach (ranks[i]) decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_ACK, ranks[i], 1'b0);
+    end
+    repeat (3 * MARGIN) idle();
+    expect_no_request(c, 0);
+    if (frees.size() != 0) fail("slot freed while the voided resend owes copies");
+    if (!partial_owed[c.slot]) fail("voided resend's copies taken while the uplink is held");
+
+    // Freed at once when the copies are taken
+    ready_percent = free_ready_percent;
+    free_ready_percent = 100;
+    uplink_held = 1'b0;
+    start = cycle;
+    while (partial_owed[c.slot] && cycle <= start + copy_delay_max + 2) idle();
+    if (partial_owed[c.slot]) fail("voided resend's copies never taken");
+    expect_free(c, 1'b1, MARGIN);
+    check_window("free after the owed copies", freed_at - owed_fell_at[c.slot], 1, FREE_LAG);
+    free_ready_percent = ready_percent;
+    expect_no_toggle(test_name);
+    expect_quiet(test_name);
+  endtask
+
+  // The resend's last copy is taken at the stage of the result request,
+  // whose report is held. The resend's report alone carries its own seq and
+  // ends nothing, and nothing is left owed.
+  task automatic test_void_alone();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t partial;
+    request_t r;
+    test_name = "void_alone";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    uplink_held = 1'b1;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, partial);
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result over a resend");
+    copies_held = 1'b1;
+    alone_at_stage = 1'b1;
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
+    repeat (copy_delay_max + MARGIN) idle();
+    alone_at_stage = 1'b0;
+    uplink_held = 1'b0;
+    if (frees.size() != 0 || events.size() != 0)
+      fail("chunk ended on the report of the voided resend alone");
+    if (partial_owed[c.slot] || owed_rose_at[c.slot] > r.cycle)
+      fail("copies left owed by a resend reported alone");
+    copies_held = 1'b0;
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet(test_name);
+  endtask
+
+  // The resend's copies are reported before the result request is picked,
+  // which then goes alone
+  task automatic test_void_normal();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t partial;
+    request_t r;
+    int passed;
+    int start;
+    test_name = "void_normal";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    uplink_held = 1'b1;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, partial);
+    passed = passes;
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result over a resend");
+    uplink_held = 1'b0;
+    start = cycle;
+    while (outstanding[c.slot] && cycle < start + copy_delay_max + MARGIN) idle();
+    if (outstanding[c.slot]) fail("voided resend never reported");
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
+    if (passes != passed) fail("result request passed a partial already reported");
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet(test_name);
+  endtask
+
+  // A resend that falls due in the cycle before the parent's result is not
+  // sent, and the result request follows
+  task automatic test_void_crossing();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t r;
+    test_name = "void_crossing";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result");
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    expect_quiet(test_name);
+  endtask
+
+  // No request at the replicator when the result arrives: only partial_void
+  // is new, and the next allocation of the slot clears it
+  task automatic test_void_idle();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t r;
+    int passed;
+    test_name = "void_idle";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    passed = passes;
+    accept_result(c, 1'b0, 1'b0, r);
+    if (passes != passed) fail("result request passed with no partial at the replicator");
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, MARGIN);
+    flat_range(c.slot, 1'b0, "flat result after a voided partial");
+    if (partial_void[c.slot]) fail("partial_void kept by the next allocation");
+    expect_quiet(test_name);
+  endtask
+
+  // A slot committed to a local abort while a resend is at the replicator
+  // takes the parent's result too. The abort request passes the resend, its
+  // event leaves with its copies, and the free waits for the resend's.
+  task automatic test_void_abort();
+    chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
+                           3, T_DELAY);
+    request_t partial;
+    request_t r;
+    abreq_t a;
+    int passed;
+    test_name = "void_abort";
+    run_to_partial(c, r);
+    repeat (copy_delay_max + 2) idle();
+    uplink_held = 1'b1;
+    abort_auto = 1'b0;
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+    expect_partial(c, 1'b0, MARGIN, partial);
+    decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_DRAIN, 0, 1'b0);
+    expect_abreq(c, 1'b1, MARGIN);
+    passed = passes;
+    decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
+    check_void(c, "after the result in a local abort");
+
+    a.cycle = cycle;
+    a.slot = c.slot;
+    a.alloc = c.alloc;
+    a.force_abort = 1'b1;
+    a.ranks = MM'({$urandom, $urandom});
+    landing.push_back(a);
+    abort_auto = 1'b1;
+    expect_request(c, `KAY_WORK_ABORT, TRACKER_LAT + BANK_DRAIN + 2 * MARGIN, r);
+    if (passes != passed + 1) fail("abort request did not pass the voided resend");
+    expect_owed(c, STAGE + 2);
+    expect_event(c, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, copy_delay_max + MARGIN);
+    repeat (2 * MARGIN) idle();
+    if (frees.size() != 0) fail("aborted slot freed while the voided resend owes copies");
+    uplink_held = 1'b0;
+    expect_free(c, 1'b0, copy_delay_max + MARGIN);
+    expect_quiet(test_name);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1826,7 +2240,14 @@ module tb_completion #(
       if (only == "all" || only == "poison") test_poison();
       if (only == "all" || only == "result_ecc") test_result_ecc();
       if (only == "all" || only == "retained_ecc") test_retained_ecc();
-      if (only == "all" || only == "crossing") test_result_crossing();
+      if (only == "all" || only == "void") begin
+        for (int variant = 0; variant < 3; variant++) test_void_passed(variant);
+        test_void_alone();
+        test_void_normal();
+        test_void_crossing();
+        test_void_idle();
+        test_void_abort();
+      end
       if (only == "all" || only == "range") test_range();
       if (only == "all" || only == "dual") test_dual_timeout();
       if (only == "all" || only == "dual") test_dual_abort();
