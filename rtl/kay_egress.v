@@ -42,6 +42,8 @@ module kay_egress #(
     input  wire [    `KAY_RANK_W-1:0] work_uplink_rank,
     input  wire [`KAY_LINK_GEN_W-1:0] work_link_gen,
     input  wire                       work_held,
+    input  wire                       work_partial,
+    input  wire [          SLOTS-1:0] partial_void,
     output wire                       copy_taken_valid,
     output wire [    `KAY_SLOT_W-1:0] copy_taken_slot,
     output wire                       copy_taken_ecc,
@@ -88,10 +90,12 @@ module kay_egress #(
 );
 
   localparam MM = MAX_MEMBERS;
+  localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam QUAD_W = 5;
   localparam QUADS = 1 << QUAD_W;
   localparam SEQ_W = 3;
   localparam JOB_DEPTH = 4;
+  localparam JOB_PTR_W = 2;
   localparam COPY_DEPTH = 4;
   localparam NACK_DEPTH = 8;
   localparam MIRROR_DEPTH = 2;
@@ -176,8 +180,33 @@ module kay_egress #(
 
   wire job_in_ready;
   wire copy_in_ready;
-  reg  abort_wait_reg;
-  reg  split_reg;
+  reg abort_wait_reg;
+  reg split_reg;
+
+  // partial_void of the item's slot is looked up into a register, so a
+  // partial is taken only from its second cycle on, when the bit is its own.
+  // A partial whose slot is voided is dropped without a job or a copy and
+  // is reported as an abort is.
+  reg item_seen_reg;
+  reg item_void_reg;
+  reg item_void_next;
+  integer slot;
+
+  always @(*) begin
+    item_void_next = 1'b0;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (work_slot[SLOT_IDX_W-1:0] == slot[SLOT_IDX_W-1:0]) begin
+        item_void_next = partial_void[slot];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    item_void_reg <= item_void_next;
+  end
+
+  wire item_hold = work_partial && !item_seen_reg;
+  wire drop = work_partial && item_void_reg;
 
   wire has_members = |work_members;
   wire has_children = |work_children;
@@ -195,19 +224,23 @@ module kay_egress #(
   // The queues take their input without rst_n, which arrives late and would
   // otherwise reach the write enable of every stored bit. Their control
   // state is reset, so an entry written in reset is never read.
-  wire intake_open = job_in_ready && copy_in_ready && !abort_wait_reg;
+  wire intake_open = job_in_ready && copy_in_ready && !abort_wait_reg && !item_hold;
   wire intake_room = rst_n && intake_open;
   wire push = work_valid && intake_room;
-  wire queue_push = work_valid && intake_open;
+  wire queue_push = work_valid && intake_open && !drop;
   wire take = push && (!both || split_reg);
 
   assign work_ready = intake_room && (!both || split_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      split_reg <= 1'b0;
-    end else if (push) begin
-      split_reg <= both && !split_reg;
+      split_reg     <= 1'b0;
+      item_seen_reg <= 1'b0;
+    end else begin
+      if (push) begin
+        split_reg <= both && !split_reg;
+      end
+      item_seen_reg <= work_valid && !work_ready;
     end
   end
 
@@ -349,6 +382,63 @@ module kay_egress #(
       .count(job_level)
   );
 
+  // ==========================================================================
+  // Voided partial jobs
+  // ==========================================================================
+  // Each job queue entry keeps its slot and a sticky partial_void bit, set
+  // from a register lookup in every cycle after the job's push, and the
+  // sender removes a partial whose bit is set. The bit is kept because a
+  // slot whose copies are all taken can be freed and allocated again, which
+  // clears partial_void, while a voided partial with its copy complete still
+  // waits at a held port. The bit lags the push by one cycle, which is
+  // harmless because a partial waits for its whole copy.
+
+  reg     [`KAY_SLOT_W-1:0] job_slot_reg  [0:JOB_DEPTH-1];
+  reg     [  JOB_DEPTH-1:0] job_void_reg;
+  reg     [  JOB_PTR_W-1:0] job_write_reg;
+  reg     [  JOB_PTR_W-1:0] job_read_reg;
+  reg     [  JOB_DEPTH-1:0] job_void_next;
+  integer                   entry;
+
+  always @(*) begin
+    for (entry = 0; entry < JOB_DEPTH; entry = entry + 1) begin
+      job_void_next[entry] = job_void_reg[entry];
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (job_slot_reg[entry][SLOT_IDX_W-1:0] == slot[SLOT_IDX_W-1:0]) begin
+          job_void_next[entry] = job_void_next[entry] | partial_void[slot];
+        end
+      end
+      if (queue_push && (job_write_reg == entry[JOB_PTR_W-1:0])) begin
+        job_void_next[entry] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_write_reg <= {JOB_PTR_W{1'b0}};
+      job_read_reg  <= {JOB_PTR_W{1'b0}};
+    end else begin
+      if (queue_push) begin
+        job_write_reg <= job_write_reg + 1'b1;
+      end
+      if (job_ready) begin
+        job_read_reg <= job_read_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    job_void_reg <= job_void_next;
+    for (entry = 0; entry < JOB_DEPTH; entry = entry + 1) begin
+      if (queue_push && (job_write_reg == entry[JOB_PTR_W-1:0])) begin
+        job_slot_reg[entry] <= work_slot;
+      end
+    end
+  end
+
+  wire job_void = job_void_reg[job_read_reg];
+
   // Copy queue for the row reader. Only the last copy of an item reports.
   localparam COPY_W = 1 + `KAY_SLOT_W + `KAY_ROW_W + `KAY_FMT_W + `KAY_SCALE_W + 1 + 1;
 
@@ -456,10 +546,11 @@ module kay_egress #(
   // ==========================================================================
   // Copy reports
   // ==========================================================================
-  // An abort is reported as it is taken. When a copy completes in the same
-  // cycle, the abort waits one cycle and the intake stops meanwhile. Group
-  // items belong to no slot and are not reported. The error of the first
-  // copy of a split result is kept for the report of the second.
+  // An abort or a dropped partial is reported as it is taken. When a copy
+  // completes in the same cycle, that report waits one cycle and the intake
+  // stops meanwhile. Group items belong to no slot and are not reported. The
+  // error of the first copy of a split result is kept for the report of the
+  // second.
 
   reg                    taken_valid_reg;
   reg  [`KAY_SLOT_W-1:0] taken_slot_reg;
@@ -467,7 +558,7 @@ module kay_egress #(
   reg  [`KAY_SLOT_W-1:0] abort_slot_reg;
   reg                    split_ecc_reg;
 
-  wire                   abort_take = take && kind_abort;
+  wire                   abort_take = take && (kind_abort || drop);
   wire                   report_done = done_valid && done_report;
 
   always @(posedge clk) begin
@@ -670,6 +761,7 @@ module kay_egress #(
       .job_flags      (job_flags),
       .job_event      (job_event),
       .job_fixed_rank (job_fixed_rank),
+      .job_void       (job_void),
       .job_rank       (job_rank),
       .job_epoch      (job_epoch),
       .job_reduce     (job_reduce),

@@ -30,6 +30,7 @@ module kay_egress_sender #(
     input  wire [                7:0] job_flags,
     input  wire [                2:0] job_event,
     input  wire                       job_fixed_rank,
+    input  wire                       job_void,
     input  wire [    `KAY_RANK_W-1:0] job_rank,
     input  wire [   `KAY_EPOCH_W-1:0] job_epoch,
     input  wire [  `KAY_REDUCE_W-1:0] job_reduce,
@@ -181,6 +182,11 @@ module kay_egress_sender #(
   // ==========================================================================
   // Between packets a waiting NACK goes first, then the next member of the
   // head job. A payload beat leaves only once its row is in the queue.
+  //
+  // A partial, the only job with a fixed rank, starts only when its copy is
+  // complete, and is removed without a packet if its slot's partial_void
+  // bit was seen since the job was queued. A partial that leaves was thus
+  // copied before the parent's result could reach its rows.
 
   wire [OUT_COUNT_W-1:0] out_count;
   reg stage_valid_reg;
@@ -195,8 +201,11 @@ module kay_egress_sender #(
   wire payload_last = send_payload && (beat_reg == beats_m1_reg);
   wire send_nack = credit_ok && between && nack_valid;
   wire has_member = |members;
-  wire send_header = credit_ok && between && !nack_valid && job_valid && has_member;
-  wire skip_job = between && !nack_valid && job_valid && !has_member
+  wire partial_wait = job_fixed_rank && !copy_done;
+  wire partial_drop = job_fixed_rank && job_void;
+  wire send_header = credit_ok && between && !nack_valid && job_valid && has_member
+      && !partial_wait && !partial_drop;
+  wire skip_job = between && !nack_valid && job_valid && (!has_member || partial_drop)
       && (job_header_only || copy_done);
   wire last_packet = payload_last && !(|members_left_reg);
   wire header_job_done = send_header && job_header_only && !(|members_rest);

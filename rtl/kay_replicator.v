@@ -34,6 +34,7 @@ module kay_replicator #(
     input  wire                             rep_link,
     input  wire [      `KAY_LINK_GEN_W-1:0] rep_link_gen,
     input  wire [          MAX_MEMBERS-1:0] rep_ranks,
+    input  wire                             rep_seq,
     input  wire                             rep_wr_valid,
     input  wire [         `KAY_GROUP_W-1:0] rep_wr_group,
     input  wire [    PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
@@ -89,12 +90,14 @@ module kay_replicator #(
     output wire [    PORTS*`KAY_RANK_W-1:0] work_uplink_rank,
     output wire [PORTS*`KAY_LINK_GEN_W-1:0] work_link_gen,
     output wire [                PORTS-1:0] work_held,
+    output wire [                PORTS-1:0] work_partial,
     input  wire [                PORTS-1:0] copy_taken_valid,
     input  wire [    PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
     input  wire [                PORTS-1:0] copy_taken_ecc,
     output wire                             copied_valid,
     output wire [          `KAY_SLOT_W-1:0] copied_slot,
-    output wire                             copied_ecc
+    output wire                             copied_ecc,
+    output wire                             copied_seq
 );
 
   localparam MM = MAX_MEMBERS;
@@ -238,6 +241,7 @@ module kay_replicator #(
   reg                    stage_link_reg;
   reg [  LINK_GEN_W-1:0] stage_link_gen_reg;
   reg [          MM-1:0] stage_ranks_reg;
+  reg                    stage_seq_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -263,6 +267,7 @@ module kay_replicator #(
       stage_link_reg       <= rep_link;
       stage_link_gen_reg   <= rep_link_gen;
       stage_ranks_reg      <= rep_ranks;
+      stage_seq_reg        <= rep_seq;
     end
   end
 
@@ -654,6 +659,7 @@ module kay_replicator #(
   // Work queues
   // ==========================================================================
   wire [PORTS*COMMON_W-1:0] work_common;
+  wire                      stage_partial = (stage_kind_reg == KIND_PARTIAL);
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ PORTS*LEVEL_W-1:0] queue_level;
@@ -675,6 +681,7 @@ module kay_replicator #(
           .push_members      (item_members[p*MM+:MM]),
           .push_children     (item_children[p*MM+:MM]),
           .push_held         (item_held[p]),
+          .push_partial      (stage_partial),
           .fetch_request     (fetch_request[p]),
           .fetch_request_slot(fetch_request_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]),
           .fetch_grant       (fetch_grant[p]),
@@ -690,6 +697,7 @@ module kay_replicator #(
           .work_members      (work_members[p*MM+:MM]),
           .work_children     (work_children[p*MM+:MM]),
           .work_held         (work_held[p]),
+          .work_partial      (work_partial[p]),
           .queue_level       (queue_level[p*LEVEL_W+:LEVEL_W])
       );
 
@@ -732,6 +740,12 @@ module kay_replicator #(
   // ==========================================================================
   // pending holds, per slot, the ports that still owe a copy_taken. A slot
   // whose ports have all reported is announced as copied.
+  //
+  // A request staged for a slot that is not yet reported follows a voided
+  // partial, so it joins it: the ports owing become the union, the error is
+  // kept, and the one report carries the later request's sequence bit. A
+  // report granted in the cycle of the stage covers the earlier request
+  // alone and carries its bit.
 
   reg     [      SLOTS-1:0] busy_reg;
   reg     [      SLOTS-1:0] busy_next;
@@ -739,6 +753,7 @@ module kay_replicator #(
   reg     [SLOTS*PORTS-1:0] pending_next;
   reg     [      SLOTS-1:0] ecc_reg;
   reg     [      SLOTS-1:0] ecc_next;
+  reg     [      SLOTS-1:0] seq_reg;
   reg     [SLOTS*PORTS-1:0] taken;
   reg     [SLOTS*PORTS-1:0] taken_ecc;
   wire    [ SLOT_IDX_W-1:0] stage_index = stage_slot_reg[SLOT_IDX_W-1:0];
@@ -767,9 +782,9 @@ module kay_replicator #(
       ecc_next[slot] = ecc_reg[slot] | (|taken_ecc[slot*PORTS+:PORTS]);
     end
     if (stage_valid_reg) begin
-      pending_next[stage_index*PORTS+:PORTS] = item_valid;
-      busy_next[stage_index]                 = 1'b1;
-      ecc_next[stage_index]                  = 1'b0;
+      pending_next[stage_index*PORTS+:PORTS] = pending_next[stage_index*PORTS+:PORTS] | item_valid;
+      ecc_next[stage_index] = ecc_next[stage_index] && busy_next[stage_index];
+      busy_next[stage_index] = 1'b1;
     end
   end
 
@@ -785,6 +800,9 @@ module kay_replicator #(
 
   always @(posedge clk) begin
     ecc_reg <= ecc_next;
+    if (stage_valid_reg) begin
+      seq_reg[stage_index] <= stage_seq_reg;
+    end
   end
 
   genvar s;
@@ -803,6 +821,8 @@ module kay_replicator #(
   reg [`KAY_SLOT_W-1:0] copied_slot_next;
   reg                   copied_ecc_reg;
   reg                   copied_ecc_next;
+  reg                   copied_seq_reg;
+  reg                   copied_seq_next;
 
   kay_rr_arb #(
       .N(SLOTS)
@@ -818,10 +838,12 @@ module kay_replicator #(
   always @(*) begin
     copied_slot_next = {`KAY_SLOT_W{1'b0}};
     copied_ecc_next  = 1'b0;
+    copied_seq_next  = 1'b0;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (copied_grant[slot]) begin
         copied_slot_next = copied_slot_next | slot[`KAY_SLOT_W-1:0];
         copied_ecc_next  = copied_ecc_next | ecc_reg[slot];
+        copied_seq_next  = copied_seq_next | seq_reg[slot];
       end
     end
   end
@@ -838,12 +860,14 @@ module kay_replicator #(
     if (copied_load) begin
       copied_slot_reg <= copied_slot_next;
       copied_ecc_reg  <= copied_ecc_next;
+      copied_seq_reg  <= copied_seq_next;
     end
   end
 
   assign copied_valid = copied_valid_reg;
   assign copied_slot  = copied_slot_reg;
   assign copied_ecc   = copied_ecc_reg;
+  assign copied_seq   = copied_seq_reg;
 
 endmodule
 

@@ -22,6 +22,7 @@ module kay_work_port #(
     input  wire [MAX_MEMBERS-1:0] push_members,
     input  wire [MAX_MEMBERS-1:0] push_children,
     input  wire                   push_held,
+    input  wire                   push_partial,
     // Slot table read for the queue head, data in the cycle after the grant
     output wire                   fetch_request,
     output wire [`KAY_SLOT_W-1:0] fetch_request_slot,
@@ -40,20 +41,23 @@ module kay_work_port #(
     output wire [MAX_MEMBERS-1:0] work_members,
     output wire [MAX_MEMBERS-1:0] work_children,
     output wire                   work_held,
+    output wire                   work_partial,
     output wire [    LEVEL_W-1:0] queue_level
 );
 
   localparam MM = MAX_MEMBERS;
   localparam SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam MASK_W = 2 * MM + 1;
+  localparam MASK_W = 2 * MM + 2;
 
   // ==========================================================================
   // Slot queue and per-slot member masks
   // ==========================================================================
   // A slot is in the queue at most once, because completion hands the next
   // request of a slot over only after every copy of the last one is taken,
-  // so SLOTS entries never fill. A queued push is registered first, to keep
-  // the counter of the queue off the path from the mask read.
+  // so SLOTS entries never fill. The request that follows a voided partial
+  // is the exception, and LOAD keeps its ports apart from the partial's. A
+  // queued push is registered first, to keep the counter of the queue off
+  // the path from the mask read.
 
   wire                   queue_valid;
   wire                   queue_pop;
@@ -102,7 +106,7 @@ module kay_work_port #(
       .clk    (clk),
       .wr_en  (push_valid),
       .wr_addr(push_slot[SLOT_IDX_W-1:0]),
-      .wr_data({push_held, push_members, push_children}),
+      .wr_data({push_partial, push_held, push_members, push_children}),
       .rd_en  (queue_pop),
       .rd_addr(queue_slot[SLOT_IDX_W-1:0]),
       .rd_data(fetch_masks)
@@ -113,9 +117,13 @@ module kay_work_port #(
   // ==========================================================================
   // The head slot is fetched when the shared slot table grants a read: its
   // masks come from the RAM and its fields from the table in the next cycle,
-  // and the fields are kept for as long as the fetch waits. A push that finds the queue and the fetch
-  // empty goes straight to the output. Slot and group items alternate while
-  // both wait.
+  // and the fields are kept for as long as the fetch waits. A push that
+  // finds the queue and the fetch empty goes straight to the output. Slot
+  // and group items alternate while both wait.
+  //
+  // The partial bit comes from the mask RAM and not from the table, because
+  // the table may already hold the fields of the request that followed a
+  // voided partial when that partial reaches the head.
 
   reg fetch_valid_reg;
   reg fetch_fresh_reg;
@@ -197,12 +205,14 @@ module kay_work_port #(
   reg  [         MM-1:0] work_members_reg;
   reg  [         MM-1:0] work_children_reg;
   reg                    work_held_reg;
+  reg                    work_partial_reg;
 
   reg  [`KAY_SLOT_W-1:0] work_slot_next;
   reg  [   COMMON_W-1:0] work_common_next;
   reg  [         MM-1:0] work_members_next;
   reg  [         MM-1:0] work_children_next;
   reg                    work_held_next;
+  reg                    work_partial_next;
 
   wire                   work_load = out_open && (group_first || fetch_first || bypass_first);
 
@@ -213,18 +223,21 @@ module kay_work_port #(
       work_members_next  = group_members_reg;
       work_children_next = {MM{1'b0}};
       work_held_next     = 1'b0;
+      work_partial_next  = 1'b0;
     end else if (fetch_first) begin
       work_slot_next     = fetch_slot_reg;
       work_common_next   = fetch_common;
       work_members_next  = fetch_masks[MM+:MM];
       work_children_next = fetch_masks[0+:MM];
       work_held_next     = fetch_masks[2*MM];
+      work_partial_next  = fetch_masks[2*MM+1];
     end else begin
       work_slot_next     = push_slot;
       work_common_next   = push_common;
       work_members_next  = push_members;
       work_children_next = push_children;
       work_held_next     = push_held;
+      work_partial_next  = push_partial;
     end
   end
 
@@ -243,6 +256,7 @@ module kay_work_port #(
       work_members_reg  <= work_members_next;
       work_children_reg <= work_children_next;
       work_held_reg     <= work_held_next;
+      work_partial_reg  <= work_partial_next;
     end
   end
 
@@ -252,6 +266,7 @@ module kay_work_port #(
   assign work_members  = work_members_reg;
   assign work_children = work_children_reg;
   assign work_held     = work_held_reg;
+  assign work_partial  = work_partial_reg;
 
 endmodule
 

@@ -11,6 +11,7 @@
 
 module kay_egress_checker #(
     parameter int LANES       = 128,
+    parameter int SLOTS       = 64,
     parameter int MAX_MEMBERS = 64,
     parameter int DATA_W      = LANES * 8
 ) (
@@ -27,6 +28,15 @@ module kay_egress_checker #(
     input logic [  MAX_MEMBERS-1:0] work_children,
     input logic [`KAY_REDUCE_W-1:0] work_reduce,
     input logic [  `KAY_COLL_W-1:0] work_coll,
+    input logic                     work_partial,
+    input logic [        SLOTS-1:0] partial_void,
+    input logic                     copy_taken_valid,
+    input logic [  `KAY_SLOT_W-1:0] copy_taken_slot,
+    input logic                     has_copy,
+    input logic                     job_ready,
+    input logic                     done_valid,
+    input logic                     partial_header,
+    input logic                     partial_removed,
     input logic                     dec_valid,
     input logic [  `KAY_PORT_W-1:0] dec_port,
     input logic [`KAY_REASON_W-1:0] dec_outcome,
@@ -87,7 +97,7 @@ module kay_egress_checker #(
   else $error("%m: work item changed before it was taken");
 
   a_work_members :
-  assert property (work_valid && work_kind != `KAY_WORK_PARTIAL |->
+  assert property (work_valid && !work_partial && work_kind != `KAY_WORK_PARTIAL |->
       (work_members | work_children) != '0)
   else $error("%m: work item with no receiver on this port");
 
@@ -109,6 +119,115 @@ module kay_egress_checker #(
   a_replay_children :
   assert property (work_valid && work_kind == `KAY_WORK_REPLAY |-> work_members == '0)
   else $error("%m: replay item names members that are not children");
+
+  // ==========================================================================
+  // Voided partials
+  // ==========================================================================
+  // partial_void of a slot is set after the parent's result was accepted,
+  // and the table may then hold the fields of the slot's next request, so a
+  // partial item is known by its partial bit. Until then its kind is its own.
+
+  logic [SLOTS-1:0] void_last;
+
+  always_ff @(posedge clk) begin
+    void_last <= partial_void;
+  end
+
+  wire item_taken = work_valid && work_ready;
+  wire item_voided = work_partial && void_last[work_slot];
+
+  a_partial_kind :
+  assert property (work_valid && work_partial && !partial_void[work_slot] |->
+      work_kind == `KAY_WORK_PARTIAL)
+  else $error("%m: partial item of slot %0d shows kind %0d", work_slot, work_kind);
+
+  // A partial is taken only after a cycle in the work register
+  a_partial_settled :
+  assert property (rst_n && item_taken && work_partial |-> $past(work_valid && !work_ready))
+  else $error("%m: partial item of slot %0d taken in its first cycle", work_slot);
+
+  a_drop_no_queue :
+  assert property (item_taken && item_voided |-> !queue_push)
+  else $error("%m: voided partial of slot %0d entered the job or copy queue", work_slot);
+
+  a_partial_queued :
+  assert property (item_taken && work_partial && !item_voided |-> queue_push && has_copy)
+  else $error("%m: partial of slot %0d taken without its job and copy", work_slot);
+
+  // A dropped partial is reported as an abort is, after the copy reports
+  // of the cycles it meets, and the intake waits for it meanwhile
+  logic                   drop_owed;
+  logic [`KAY_SLOT_W-1:0] drop_slot;
+  int                     drop_age;
+
+  wire drop_report = drop_owed && copy_taken_valid && copy_taken_slot == drop_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_owed <= 1'b0;
+    end else if (item_taken && item_voided) begin
+      drop_owed <= 1'b1;
+      drop_slot <= work_slot;
+      drop_age  <= 0;
+    end else if (drop_report) begin
+      drop_owed <= 1'b0;
+    end else if (drop_owed) begin
+      drop_age <= drop_age + 1;
+    end
+  end
+
+  a_drop_reported :
+  assert property (drop_owed |-> drop_age < 8)
+  else $error("%m: dropped partial of slot %0d not reported taken", drop_slot);
+
+  a_drop_one :
+  assert property (item_taken && item_voided |-> !drop_owed || drop_report)
+  else $error("%m: partial of slot %0d dropped while slot %0d owes its report", work_slot,
+              drop_slot);
+
+  // Jobs in the queue, each with its slot, whether it has a copy and
+  // whether partial_void of its slot was set in a cycle after its push
+  typedef struct {
+    logic [`KAY_SLOT_W-1:0] slot;
+    logic                   partial;
+    logic                   copy;
+    logic                   voided;
+  } job_t;
+
+  job_t jobs[$];
+  int   copies_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      jobs.delete();
+      copies_done = 0;
+    end else begin
+      foreach (jobs[i]) begin
+        if (partial_void[jobs[i].slot]) jobs[i].voided = 1'b1;
+      end
+      if (done_valid) copies_done++;
+      if (job_ready && jobs.size() != 0) begin
+        if (jobs[0].copy) copies_done--;
+        void'(jobs.pop_front());
+      end
+      if (queue_push) begin
+        jobs.push_back('{slot: work_slot, partial: kind_partial, copy: has_copy, voided: 1'b0});
+      end
+    end
+  end
+
+  a_partial_start :
+  assert property (partial_header |-> jobs.size() != 0 && jobs[0].partial && !jobs[0].voided)
+  else $error("%m: partial header of a job whose slot's partial_void was set");
+
+  a_partial_whole :
+  assert property (partial_header |-> copies_done > 0)
+  else $error("%m: partial header before its copy was complete");
+
+  a_partial_removed :
+  assert property (partial_removed |-> jobs.size() != 0 && jobs[0].partial && jobs[0].voided &&
+      copies_done > 0)
+  else $error("%m: partial job removed without a voided slot or a complete copy");
 
   // ==========================================================================
   // Second tree fields
@@ -441,9 +560,14 @@ endmodule
 
 bind kay_egress kay_egress_checker #(
     .LANES      (LANES),
+    .SLOTS      (SLOTS),
     .MAX_MEMBERS(MAX_MEMBERS),
     .DATA_W     (DATA_W)
-) u_egress_checker (.*);
+) u_egress_checker (
+    .partial_header (u_sender.send_header && u_sender.job_fixed_rank),
+    .partial_removed(u_sender.skip_job && u_sender.partial_drop),
+    .*
+);
 
 bind kay_egress_copy kay_egress_copy_checker #(
     .QUAD_W (QUAD_W),

@@ -33,7 +33,11 @@ module kay_egress_cover #(
     input logic                     dec_valid,
     input logic [  `KAY_PORT_W-1:0] dec_port,
     input logic                     dec_credited,
-    input logic                     dec_ack_moved
+    input logic                     dec_ack_moved,
+    input logic                     work_valid,
+    input logic                     work_ready,
+    input logic                     drop,
+    input logic                     partial_removed
 );
 
   default clocking cb @(posedge clk);
@@ -103,6 +107,16 @@ module kay_egress_cover #(
   cover property (dec_valid && dec_credited && dec_ack_moved && dec_port == PORT_INDEX &&
                   !nack_push);
 
+  // ==========================================================================
+  // Voided partials
+  // ==========================================================================
+
+  c_partial_dropped :
+  cover property (work_valid && work_ready && drop);
+
+  c_partial_removed :
+  cover property (partial_removed);
+
 endmodule
 
 // ----------------------------------------------------------------------------
@@ -122,7 +136,9 @@ module kay_replicator_cover #(
     input logic [PORTS-1:0] moved,
     input logic [     `KAY_WORK_W-1:0] stage_kind_reg,
     input logic             stage_link_reg,
-    input logic             mask_parent2_en
+    input logic             mask_parent2_en,
+    input logic             stage_join,
+    input logic             stage_owed
 );
 
   default clocking cb @(posedge clk);
@@ -142,6 +158,14 @@ module kay_replicator_cover #(
   c_partial_second_parent :
   cover property (stage_valid_reg && stage_kind_reg == `KAY_WORK_PARTIAL && stage_link_reg &&
                   mask_parent2_en && push_valid != '0);
+
+  // A request staged for a slot whose voided partial is not yet reported,
+  // with a copy still owed and with every copy taken
+  c_slot_join_owed :
+  cover property (stage_join && stage_owed);
+
+  c_slot_join_taken :
+  cover property (stage_join && !stage_owed);
 
 endmodule
 
@@ -223,9 +247,18 @@ bind kay_egress kay_egress_cover #(
     .COPY_DEPTH(COPY_DEPTH),
     .NACK_DEPTH(NACK_DEPTH),
     .PORT_INDEX(PORT_INDEX)
-) u_egress_cover (.*);
+) u_egress_cover (
+    .partial_removed(u_sender.skip_job && u_sender.partial_drop),
+    .*
+);
 
-bind kay_replicator kay_replicator_cover #(.PORTS(PORTS)) u_replicator_cover (.*);
+bind kay_replicator kay_replicator_cover #(
+    .PORTS(PORTS)
+) u_replicator_cover (
+    .stage_join(stage_valid_reg && busy_reg[stage_index]),
+    .stage_owed(pending_reg[stage_index*PORTS+:PORTS] != '0),
+    .*
+);
 
 bind kay_work_port kay_work_port_cover #(
     .SLOTS  (SLOTS),

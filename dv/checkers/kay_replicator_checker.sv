@@ -23,6 +23,7 @@ module kay_replicator_checker #(
     input logic [       `KAY_COUNT_W-1:0] rep_count,
     input logic [        MAX_MEMBERS-1:0] rep_members,
     input logic [        `KAY_RANK_W-1:0] rep_owner,
+    input logic                           rep_seq,
     input logic                           rep_wr_valid,
     input logic [       `KAY_GROUP_W-1:0] rep_wr_group,
     input logic [      `KAY_REDUCE_W-1:0] rep_wr_reduce,
@@ -64,6 +65,7 @@ module kay_replicator_checker #(
     input logic [              PORTS-1:0] item_held,
     input logic [        `KAY_PORT_W-1:0] link_port,
     input logic [              PORTS-1:0] work_held,
+    input logic [              PORTS-1:0] work_partial,
     input logic [              PORTS-1:0] work_valid,
     input logic [              PORTS-1:0] work_ready,
     input logic [  PORTS*`KAY_WORK_W-1:0] work_kind,
@@ -80,7 +82,8 @@ module kay_replicator_checker #(
     input logic [              PORTS-1:0] copy_taken_valid,
     input logic [  PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
     input logic                           copied_valid,
-    input logic [        `KAY_SLOT_W-1:0] copied_slot
+    input logic [        `KAY_SLOT_W-1:0] copied_slot,
+    input logic                           copied_seq
 );
 
   default clocking cb @(posedge clk);
@@ -111,11 +114,29 @@ module kay_replicator_checker #(
       `KAY_WORK_PARTIAL, `KAY_WORK_REPLAY})
   else $error("%m: completion request of kind %0d", rep_kind);
 
-  // A slot comes back only after its copies were taken
+  // A slot comes back only after its copies were taken, except that the
+  // result or abort after a voided partial may come while the partial owes
+  // copies. The kind of each slot's last request is kept here.
+  logic [`KAY_WORK_W-1:0] slot_kind[SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (rep_valid && rep_ready) begin
+      slot_kind[rep_slot] <= rep_kind;
+    end
+  end
+
   a_rep_slot_idle :
-  assert property (rep_valid && rep_ready |-> !busy_reg[rep_slot]
-      && !(stage_valid_reg && stage_slot_reg == rep_slot))
-  else $error("%m: slot %0d replicated again before its copies were taken", rep_slot);
+  assert property (rep_valid && rep_ready |-> (!busy_reg[rep_slot]
+      && !(stage_valid_reg && stage_slot_reg == rep_slot)) ||
+      (slot_kind[rep_slot] == `KAY_WORK_PARTIAL &&
+       rep_kind inside {`KAY_WORK_RESULT, `KAY_WORK_ABORT}))
+  else
+    $error(
+        "%m: slot %0d replicated again as kind %0d before the copies of kind %0d were taken",
+        rep_slot,
+        rep_kind,
+        slot_kind[rep_slot]
+    );
 
   a_rep_count :
   assert property (rep_valid && rep_kind != `KAY_WORK_ABORT |-> rep_count != 0)
@@ -301,6 +322,25 @@ module kay_replicator_checker #(
   // Work queues
   // ==========================================================================
 
+  // Slots pushed to each port and not yet taken by its egress
+  logic [SLOTS-1:0] in_port[PORTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PORTS; p++) in_port[p] <= '0;
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (work_valid[p] && work_ready[p] && !(work_kind[p*`KAY_WORK_W+:`KAY_WORK_W] inside
+            {`KAY_WORK_GROUP_BUSY, `KAY_WORK_STATUS})) begin
+          in_port[p][work_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]] <= 1'b0;
+        end
+        if (stage_valid_reg && item_valid[p]) begin
+          in_port[p][stage_slot_reg] <= 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     wire [`KAY_WORK_W-1:0] kind = work_kind[p*`KAY_WORK_W+:`KAY_WORK_W];
 
@@ -329,7 +369,8 @@ module kay_replicator_checker #(
     // A tree group is never loaded with another collective than allreduce,
     // so the owner is a member, but the rule holds for a child as well
     a_owner_item :
-    assert property (work_valid[p] && ((kind == `KAY_WORK_RESULT && coll == `KAY_COLL_SCATTER) ||
+    assert property (work_valid[p] && !work_partial[p] &&
+        ((kind == `KAY_WORK_RESULT && coll == `KAY_COLL_SCATTER) ||
         (kind == `KAY_WORK_ABORT && coll == `KAY_COLL_GATHER)) |->
         (work_members[p*MM+:MM] | work_children[p*MM+:MM]) == item_owner)
     else
@@ -358,8 +399,11 @@ module kay_replicator_checker #(
     assert property (work_valid[p] && kind == `KAY_WORK_GROUP_BUSY |-> work_flags[p*8+:8] == '0)
     else $error("%m: group busy item for port %0d with flags", p);
 
+    // A partial item reads the slot table, which may hold the fields of the
+    // request that followed it when the partial was voided, so only its
+    // partial bit is sure
     a_receivers :
-    assert property (work_valid[p] && kind != `KAY_WORK_PARTIAL |->
+    assert property (work_valid[p] && !work_partial[p] && kind != `KAY_WORK_PARTIAL |->
         (work_members[p*MM+:MM] | work_children[p*MM+:MM]) != '0 &&
         (work_members[p*MM+:MM] & work_children[p*MM+:MM]) == '0)
     else $error("%m: port %0d item without receivers, or a rank in both sets", p);
@@ -373,6 +417,20 @@ module kay_replicator_checker #(
          work_held[p]}
     ))
     else $error("%m: port %0d work item changed before it was taken", p);
+
+    a_partial_bit :
+    assert property (work_valid[p] && (kind == `KAY_WORK_PARTIAL || work_partial[p]) |->
+        work_partial[p] && work_members[p*MM+:MM] == '0 && work_children[p*MM+:MM] == '0 &&
+        !work_held[p])
+    else $error("%m: port %0d partial item without its bit, or with receivers", p);
+
+    // A slot is in a port's queue at most once, the request after a voided
+    // partial included, since LOAD keeps members and children off the
+    // parent ports
+    a_port_once :
+    assert property (stage_valid_reg && item_valid[p] |-> !in_port[p][stage_slot_reg])
+    else $error("%m: slot %0d pushed to port %0d while its item is still there", stage_slot_reg,
+                p);
 
     a_taken_owed :
     assert property (copy_taken_valid[p] |->
@@ -388,11 +446,46 @@ module kay_replicator_checker #(
   // ==========================================================================
   // Copied reports
   // ==========================================================================
+  // The slot may be staged again in the cycle of the grant, so that its
+  // report covers the earlier request alone.
 
   a_copied_done :
-  assert property (copied_valid |-> pending_reg[copied_slot*PORTS+:PORTS] == '0
-      && !busy_reg[copied_slot])
+  assert property (copied_valid |-> (pending_reg[copied_slot*PORTS+:PORTS] == '0
+      && !busy_reg[copied_slot]) ||
+      ($past(stage_valid_reg) && $past(stage_slot_reg) == copied_slot))
   else $error("%m: slot %0d reported copied while a copy is owed", copied_slot);
+
+  // A join keeps every port that still owes a copy of the earlier request
+  for (genvar p = 0; p < PORTS; p++) begin : g_join
+    wire owed = pending_reg[stage_slot_reg*PORTS+p] && !(copy_taken_valid[p] &&
+        copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] == stage_slot_reg);
+
+    a_join_keeps :
+    assert property (stage_valid_reg && (owed || item_valid[p]) |=>
+        pending_reg[$past(stage_slot_reg)*PORTS+p])
+    else $error("%m: slot %0d lost the copy owed by port %0d at its stage", $past(stage_slot_reg),
+                p);
+  end
+
+  // The report carries the sequence bit of the last request of the slot
+  // staged before the grant, the cycle before the report
+  logic             take_seq_reg;
+  logic [SLOTS-1:0] staged_seq_reg;
+  logic [SLOTS-1:0] granted_seq_reg;
+
+  always_ff @(posedge clk) begin
+    if (rep_valid && rep_ready) begin
+      take_seq_reg <= rep_seq;
+    end
+    if (stage_valid_reg) begin
+      staged_seq_reg[stage_slot_reg] <= take_seq_reg;
+    end
+    granted_seq_reg <= staged_seq_reg;
+  end
+
+  a_copied_seq :
+  assert property (copied_valid |-> copied_seq == granted_seq_reg[copied_slot])
+  else $error("%m: slot %0d reported with sequence bit %0d", copied_slot, copied_seq);
 
 endmodule
 

@@ -28,6 +28,7 @@ module kay_replicator_formal #(
     input logic                         rep_link,
     input logic [  `KAY_LINK_GEN_W-1:0] rep_link_gen,
     input logic [      MAX_MEMBERS-1:0] rep_ranks,
+    input logic                         rep_seq,
     input logic                         rep_wr_valid,
     input logic [     `KAY_GROUP_W-1:0] rep_wr_group,
     input logic [PORTS*MAX_MEMBERS-1:0] rep_wr_port_members,
@@ -86,9 +87,11 @@ module kay_replicator_formal #(
   logic [  PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
   logic [PORTS*`KAY_LINK_GEN_W-1:0] work_link_gen;
   logic [              PORTS-1:0] work_held;
+  logic [              PORTS-1:0] work_partial;
   logic                           copied_valid;
   logic [        `KAY_SLOT_W-1:0] copied_slot;
   logic                           copied_ecc;
+  logic                           copied_seq;
 
   always_ff @(posedge clk) begin
     rst_n <= !reset_again;
@@ -120,6 +123,7 @@ module kay_replicator_formal #(
       .rep_link           (rep_link),
       .rep_link_gen       (rep_link_gen),
       .rep_ranks          (rep_ranks),
+      .rep_seq            (rep_seq),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
@@ -169,21 +173,28 @@ module kay_replicator_formal #(
       .work_uplink_rank   (work_uplink_rank),
       .work_link_gen      (work_link_gen),
       .work_held          (work_held),
+      .work_partial       (work_partial),
       .copy_taken_valid   (copy_taken_valid),
       .copy_taken_slot    (copy_taken_slot),
       .copy_taken_ecc     (copy_taken_ecc),
       .copied_valid       (copied_valid),
       .copied_slot        (copied_slot),
-      .copied_ecc         (copied_ecc)
+      .copied_ecc         (copied_ecc),
+      .copied_seq         (copied_seq)
   );
 
   // ==========================================================================
   // Completion and egress
   // ==========================================================================
-  // Completion hands a slot over again only after its copied report. An
-  // egress port reports a copy only for a slot item it has taken.
+  // Completion hands a slot over again only after the copied report that
+  // carries the slot's sequence bit, which it inverts at every request,
+  // except that a result or abort may follow a partial at once, as after a
+  // voided partial. An egress port reports a copy only for a slot item it
+  // has taken.
 
   logic [      SLOTS-1:0] slot_out_reg;
+  logic [      SLOTS-1:0] slot_seq_reg;
+  logic [      SLOTS-1:0] slot_partial_reg;
   logic [PORTS*SLOTS-1:0] copy_owed_reg;
 
   always_ff @(posedge clk) begin
@@ -194,7 +205,8 @@ module kay_replicator_formal #(
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (rep_valid && rep_ready && (rep_slot == slot)) begin
           slot_out_reg[slot] <= 1'b1;
-        end else if (copied_valid && (copied_slot == slot)) begin
+        end else if (copied_valid && (copied_slot == slot) && (copied_seq == slot_seq_reg[slot]))
+        begin
           slot_out_reg[slot] <= 1'b0;
         end
         for (int port = 0; port < PORTS; port++) begin
@@ -212,6 +224,15 @@ module kay_replicator_formal #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (rep_valid && rep_ready) begin
+      slot_seq_reg[rep_slot[SLOT_IDX_W-1:0]]     <= rep_seq;
+      slot_partial_reg[rep_slot[SLOT_IDX_W-1:0]] <= (rep_kind == `KAY_WORK_PARTIAL);
+    end
+  end
+
+  wire join_stage = u_dut.stage_valid_reg && u_dut.busy_reg[u_dut.stage_index];
+
   // ==========================================================================
   // Assumptions
   // ==========================================================================
@@ -223,7 +244,10 @@ module kay_replicator_formal #(
     assume (u_dut.u_replicator_owner_props.slot_reg < SLOTS);
     if (rep_valid) begin
       assume (rep_slot < SLOTS);
-      assume (!slot_out_reg[rep_slot[SLOT_IDX_W-1:0]]);
+      assume (rep_seq != slot_seq_reg[rep_slot[SLOT_IDX_W-1:0]]);
+      assume (!slot_out_reg[rep_slot[SLOT_IDX_W-1:0]] ||
+          (slot_partial_reg[rep_slot[SLOT_IDX_W-1:0]] &&
+          ((rep_kind == `KAY_WORK_RESULT) || (rep_kind == `KAY_WORK_ABORT))));
       assume (rep_group < GROUPS);
       assume (rep_kind inside {`KAY_WORK_RESULT, `KAY_WORK_ABORT, `KAY_WORK_PARTIAL,
           `KAY_WORK_REPLAY});
@@ -259,6 +283,11 @@ module kay_replicator_formal #(
     if (pbit_wr_valid) begin
       assume (pbit_wr_group < GROUPS);
     end
+    // LOAD keeps members and children off the parent ports, so a request
+    // that joins a partial never meets it in a port
+    if (join_stage) begin
+      assume ((u_dut.item_valid & u_dut.pending_reg[u_dut.stage_index*PORTS+:PORTS]) == '0);
+    end
     if (dec_valid) begin
       assume (dec_port < PORTS);
       assume (dec_group < GROUPS);
@@ -278,6 +307,14 @@ module kay_replicator_formal #(
   // queue and a slot table fetch, within the depth of the bounded proof.
 
 `ifdef REACH
+  // A result joins a partial that still owes its copy
+  always_comb begin
+    if (rst_n) begin
+      cover (join_stage && (u_dut.pending_reg[u_dut.stage_index*PORTS+:PORTS] != '0) &&
+          (u_dut.item_valid != '0));
+    end
+  end
+
   wire tracked_scatter = u_dut.u_replicator_owner_props.tracked_reg &&
       u_dut.u_replicator_owner_props.scatter_result;
 

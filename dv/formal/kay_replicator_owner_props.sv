@@ -37,7 +37,8 @@ module kay_replicator_owner_props #(
     input logic [PORTS*`KAY_COLL_W-1:0] work_coll,
     input logic [PORTS*MAX_MEMBERS-1:0] work_members,
     input logic [PORTS*MAX_MEMBERS-1:0] work_children,
-    input logic [            PORTS-1:0] work_held
+    input logic [            PORTS-1:0] work_held,
+    input logic [            PORTS-1:0] work_partial
 );
 
   localparam int GROUPS = `KAY_GROUPS;
@@ -223,8 +224,9 @@ module kay_replicator_owner_props #(
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     wire [KIND_W-1:0] kind = work_kind[p*KIND_W+:KIND_W];
+    // A voided partial may show the fields of the request that followed it
     wire item_here = tracked_reg && work_valid[p] && (work_slot[p*SLOT_W+:SLOT_W] == slot_reg) &&
-        ((kind == `KAY_WORK_RESULT) || (kind == `KAY_WORK_ABORT));
+        !work_partial[p] && ((kind == `KAY_WORK_RESULT) || (kind == `KAY_WORK_ABORT));
 
     // A reduce-scatter result item goes only to the owner's port
     a_scatter_owner_port :

@@ -70,6 +70,7 @@ module tb_egress;
   logic                           rep_link = 1'b0;
   logic [    `KAY_LINK_GEN_W-1:0] rep_link_gen = '0;
   logic [                 MM-1:0] rep_ranks = '0;
+  logic                           rep_seq = 1'b0;
   logic                           rep_wr_valid = 1'b0;
   logic [       `KAY_GROUP_W-1:0] rep_wr_group = '0;
   logic [           PORTS*MM-1:0] rep_wr_port_members = '0;
@@ -113,6 +114,8 @@ module tb_egress;
   wire  [  PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
   wire  [PORTS*`KAY_LINK_GEN_W-1:0] work_link_gen;
   wire  [              PORTS-1:0] work_held;
+  wire  [              PORTS-1:0] work_partial;
+  logic [              SLOTS-1:0] partial_void = '0;
   wire  [              PORTS-1:0] copy_taken_valid;
   wire  [  PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
   wire  [              PORTS-1:0] copy_taken_ecc;
@@ -120,6 +123,7 @@ module tb_egress;
   wire                            copied_valid;
   wire  [        `KAY_SLOT_W-1:0] copied_slot;
   wire                            copied_ecc;
+  wire                            copied_seq;
 
   wire  [              PORTS-1:0] rq_en;
   wire  [       PORTS*ADDR_W-1:0] rq_addr;
@@ -197,6 +201,7 @@ module tb_egress;
       .rep_link           (rep_link),
       .rep_link_gen       (rep_link_gen),
       .rep_ranks          (rep_ranks),
+      .rep_seq            (rep_seq),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
@@ -246,12 +251,14 @@ module tb_egress;
       .work_uplink_rank   (work_uplink_rank),
       .work_link_gen      (work_link_gen),
       .work_held          (work_held),
+      .work_partial       (work_partial),
       .copy_taken_valid   (copy_taken_valid),
       .copy_taken_slot    (copy_taken_slot),
       .copy_taken_ecc     (copy_taken_ecc),
       .copied_valid       (copied_valid),
       .copied_slot        (copied_slot),
-      .copied_ecc         (copied_ecc)
+      .copied_ecc         (copied_ecc),
+      .copied_seq         (copied_seq)
   );
 
   kay_result_xbar #(
@@ -301,6 +308,8 @@ module tb_egress;
         .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
         .work_link_gen    (work_link_gen[port*`KAY_LINK_GEN_W+:`KAY_LINK_GEN_W]),
         .work_held        (work_held[port]),
+        .work_partial     (work_partial[port]),
+        .partial_void     (partial_void),
         .copy_taken_valid (copy_taken_valid[port]),
         .copy_taken_slot  (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
         .copy_taken_ecc   (copy_taken_ecc[port]),
@@ -695,6 +704,8 @@ module tb_egress;
     bit [1:0]            link_gen;
     int                  ds;
     int                  skip;
+    int                  slot;
+    int                  issued;
   } packet_t;
 
   // Member results and aborts, results to children, partials, status
@@ -733,8 +744,6 @@ module tb_egress;
   int                         packets_done          [PORTS];
 
   bit      [`KAY_ALLOC_W-1:0] slot_alloc            [SLOTS];
-  bit      [       PORTS-1:0] slot_pending          [SLOTS];
-  bit                         slot_ecc              [SLOTS];
   int                         slots_in_use = 0;
   int                         frees_seen = 0;
   int                         reps_sent = 0;
@@ -742,6 +751,27 @@ module tb_egress;
   bit      [            15:0] next_chunk = 16'hFFF0;
   int                         items_moved = 0;
   int                         held_items = 0;
+
+  // Requests of each slot not yet covered by a copied report, oldest first.
+  // Only a request after a voided partial joins one that is still owed.
+  typedef struct {
+    bit             seq;
+    bit [PORTS-1:0] ports;
+    bit             ecc;
+    int             stage;
+  } slot_request_t;
+
+  slot_request_t              slot_requests         [SLOTS] [$];
+  bit                         slot_seq              [SLOTS];
+  bit      [            15:0] slot_chunk            [SLOTS];
+  bit                         slot_kept             [SLOTS];
+  int                         last_slot = 0;
+  int                         next_gap = 0;
+  int                         earlier_reports = 0;
+  int                         joined_reports = 0;
+  int                         report_before_stage = 0;
+  int                         report_at_stage = 0;
+  int                         error_at_stage = 0;
 
   // Beats of a payload of count elements of the given format
   function automatic int element_bytes(input int fmt);
@@ -784,6 +814,8 @@ module tb_egress;
     bit                    link;
     bit [1:0]              link_gen;
     bit [MM-1:0]           ranks;
+    bit                    seq;
+    int                    gap;
   } request_t;
 
   bit       hold_requests = 1'b0;
@@ -791,12 +823,27 @@ module tb_egress;
   int       rep_cycle = 0;
   int       rep_wait_run = 0;
   int       rep_wait_longest = 0;
+  int       rep_idle = 0;
 
-  // One request per cycle at most, the next one right after a transfer
+  // One request per cycle at most, the next one right after a transfer or
+  // after the idle cycles that it asks for
   always @(posedge clk) begin
+    bit waiting;
+    waiting = rep_valid && !rep_ready;
     if (rep_valid && rep_ready) begin
+      int index;
       void'(rep_q.pop_front());
       rep_cycle <= cycle;
+      rep_idle = 0;
+      // The request stage follows in the next cycle
+      index = -1;
+      for (int i = 0; i < slot_requests[rep_slot].size(); i++) begin
+        if (index < 0 && slot_requests[rep_slot][i].stage < 0) index = i;
+      end
+      if (index < 0) fail($sformatf("request for slot %0d taken that was never sent", rep_slot));
+      else slot_requests[rep_slot][index].stage = cycle + 1;
+    end else if (!rep_valid) begin
+      rep_idle++;
     end
     if (rep_valid && !rep_ready) begin
       rep_wait_run++;
@@ -804,7 +851,7 @@ module tb_egress;
     end else begin
       rep_wait_run = 0;
     end
-    if (rep_q.size() != 0 && !hold_requests) begin
+    if (rep_q.size() != 0 && !hold_requests && (waiting || rep_idle >= rep_q[0].gap)) begin
       rep_valid      <= 1'b1;
       rep_slot       <= rep_q[0].slot;
       rep_alloc      <= rep_q[0].alloc;
@@ -821,6 +868,7 @@ module tb_egress;
       rep_link       <= rep_q[0].link;
       rep_link_gen   <= rep_q[0].link_gen;
       rep_ranks      <= rep_q[0].ranks;
+      rep_seq        <= rep_q[0].seq;
     end else begin
       rep_valid <= 1'b0;
     end
@@ -879,7 +927,8 @@ module tb_egress;
   task automatic send_chunk(input int kind, input int g, input int ds, input int err_mode,
                             input bit [MM-1:0] replay_set = '1, input bit passed_ecc = 1'b0,
                             input int owner = -1, input bit link = 1'b0,
-                            input bit [1:0] link_gen = '0, input bit [MM-1:0] ranks = '0);
+                            input bit [1:0] link_gen = '0, input bit [MM-1:0] ranks = '0,
+                            input int join_slot = -1, input bit voided = 1'b0);
     int slot;
     int count;
     int rows;
@@ -901,14 +950,28 @@ module tb_egress;
     int partial_port;
     packet_t packet;
     request_t request;
+    slot_request_t owed;
 
-    wait_slot(slot);
-    slot_busy[slot] = 1'b1;
-    slots_in_use++;
-    slot_alloc[slot]++;
-    next_chunk++;
+    // A join is the result or abort after a voided partial of the same slot
+    // and chunk, and the slot stays allocated for it after the partial's
+    // report. A new allocation clears partial_void.
+    if (join_slot >= 0) begin
+      slot = join_slot;
+      slot_kept[slot] = 1'b0;
+    end else begin
+      wait_slot(slot);
+      slot_busy[slot] = 1'b1;
+      slots_in_use++;
+      slot_alloc[slot]++;
+      next_chunk++;
+      slot_chunk[slot] = next_chunk;
+      slot_kept[slot] = voided;
+      partial_void[slot] <= 1'b0;
+    end
+    last_slot = slot;
     if (owner < 0) begin
-      owner = (group_coll[g] == `KAY_COLL_ALLREDUCE) ? $urandom_range(63) : owner_of(g, next_chunk);
+      owner = (group_coll[g] == `KAY_COLL_ALLREDUCE) ? $urandom_range(63) :
+          owner_of(g, slot_chunk[slot]);
     end
     owner_only = (kind == `KAY_WORK_RESULT && group_coll[g] == `KAY_COLL_SCATTER) ||
         (kind == `KAY_WORK_ABORT && group_coll[g] == `KAY_COLL_GATHER);
@@ -999,9 +1062,10 @@ module tb_egress;
       end
     end
 
-    // Expected packets on every port that receives the request
-    slot_pending[slot] = '0;
-    slot_ecc[slot]     = 1'b0;
+    // Expected packets on every port that receives the request. A voided
+    // partial sends nothing, but its port still reports the item taken.
+    owed = '{seq: !slot_seq[slot], ports: '0, ecc: 1'b0, stage: -1};
+    slot_seq[slot] = owed.seq;
     for (int p = 0; p < PORTS; p++) begin
       bit [MM-1:0] members;
       bit [MM-1:0] kids;
@@ -1009,13 +1073,15 @@ module tb_egress;
       if (!moved_valid[p]) continue;
       members = moved_members[p];
       kids    = moved_kids[p];
-      slot_pending[slot][p] = 1'b1;
+      owed.ports[p] = 1'b1;
       expect_copies[p]++;
-      if (has_copy && ecc) slot_ecc[slot] = 1'b1;
+      if (has_copy && ecc) owed.ecc = 1'b1;
 
       packet        = '{default: 0};
       packet.group  = group_id[g];
-      packet.chunk  = next_chunk;
+      packet.chunk  = slot_chunk[slot];
+      packet.slot   = slot;
+      packet.issued = cycle;
       packet.count  = count;
       packet.epoch  = group_epoch[g];
       packet.reduce = group_reduce[g];
@@ -1055,8 +1121,10 @@ module tb_egress;
           packet.first  = 1'b1;
           packet.link_gen = link_gen;
           packet.flags[`KAY_FLAG_RANGE] = range;
-          partial_q[p].push_back(packet);
-          expect_partial[p]++;
+          if (!voided) begin
+            partial_q[p].push_back(packet);
+            expect_partial[p]++;
+          end
           copies = 1;
         end
         default: begin
@@ -1084,13 +1152,14 @@ module tb_egress;
       if (single_row >= 0) expect_corr[p] += copies;
       if (double_row >= 0) expect_uncorr[p] += copies;
     end
+    slot_requests[slot].push_back(owed);
 
     // Completion request, driven by the clocked driver above
     request.slot    = slot;
     request.alloc   = slot_alloc[slot];
     request.kind    = kind;
     request.group   = group_id[g];
-    request.chunk   = next_chunk;
+    request.chunk   = slot_chunk[slot];
     request.count   = has_copy ? count : $urandom;
     request.fmt     = ds_fmt[ds];
     request.scale   = ds_scale[ds];
@@ -1101,9 +1170,12 @@ module tb_egress;
     request.link    = link;
     request.link_gen = link_gen;
     request.ranks   = (kind == `KAY_WORK_ABORT) ? ranks : '0;
+    request.seq     = owed.seq;
+    request.gap     = next_gap;
+    next_gap        = 0;
     rep_q.push_back(request);
     reps_sent++;
-    while (rep_q.size() > 1) @(posedge clk);
+    while (rep_q.size() > 1 && !hold_requests) @(posedge clk);
   endtask
 
   // ==========================================================================
@@ -1506,6 +1578,39 @@ module tb_egress;
   bit             mon_user         [PORTS];
   int             mon_first_header [PORTS];
   int             mon_first_payload[PORTS];
+  int             mon_header_cycle [PORTS];
+  int             partial_latency  [PORTS];
+
+  // Completed copies, dropped partial items and partial jobs removed at
+  // their start, seen inside each egress port
+  int             copy_done_cycle  [PORTS] [SLOTS];
+  int             copy_start_cycle [PORTS] [SLOTS];
+  int             last_issue_cycle [PORTS];
+  int             queue_peak       [PORTS];
+  int             drops_seen = 0;
+  int             removals_seen = 0;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_watch
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (g_port[port].u_egress.done_valid) begin
+          copy_done_cycle[port][g_port[port].u_egress.done_slot] = cycle;
+        end
+        if (g_port[port].u_egress.u_copy.issue_last) last_issue_cycle[port] = cycle;
+        if (g_port[port].u_egress.u_copy.load) begin
+          copy_start_cycle[port][g_port[port].u_egress.copy_slot] = cycle;
+        end
+        if (u_replicator.g_port[port].u_port.queue_level > queue_peak[port]) begin
+          queue_peak[port] = u_replicator.g_port[port].u_port.queue_level;
+        end
+        if (work_valid[port] && work_ready[port] && g_port[port].u_egress.drop) drops_seen++;
+        if (g_port[port].u_egress.u_sender.skip_job && g_port[port].u_egress.u_sender.partial_drop)
+        begin
+          removals_seen++;
+        end
+      end
+    end
+  end
 
   // Operator changes between successive packets of a port
   bit [      2:0] last_reduce      [PORTS];
@@ -1727,7 +1832,7 @@ module tb_egress;
       return;
     end
 
-    // Partials to the parent, in work order
+    // Partials to the parent, in work order, each header after its whole copy
     if (opcode == `KAY_OP_CONTRIB) begin
       seen_partial[p]++;
       if (partial_q[p].size() == 0) begin
@@ -1735,6 +1840,7 @@ module tb_egress;
         return;
       end
       want = partial_q[p].pop_front();
+      partial_latency[p] = mon_header_cycle[p] - want.issued;
     end else if (opcode == `KAY_OP_RESULT && is_child(
             mon_header[p][`KAY_HDR_GROUP], mon_header[p][`KAY_HDR_RANK]
         )) begin
@@ -1907,6 +2013,13 @@ module tb_egress;
           if (!mon_inside[p]) begin
             // Header beat
             if (mon_first_header[p] < 0) mon_first_header[p] = cycle;
+            mon_header_cycle[p] = cycle;
+            // A partial's header leaves after its whole copy
+            if (data[`KAY_HDR_OPCODE] == `KAY_OP_CONTRIB && partial_q[p].size() != 0 &&
+                (copy_done_cycle[p][partial_q[p][0].slot] < partial_q[p][0].issued ||
+                 copy_done_cycle[p][partial_q[p][0].slot] >= cycle)) begin
+              fail($sformatf("port %0d: partial header before its copy was complete", p));
+            end
             if (keep != '1) fail($sformatf("port %0d: header tkeep %h", p, keep));
             if (data[DATA_W-1:83] != '0) fail($sformatf("port %0d: header upper bits set", p));
             mon_header[p] = data[82:0];
@@ -1950,41 +2063,79 @@ module tb_egress;
         if (ecc_uncorr[p]) seen_uncorr[p]++;
         if (copy_taken_valid[p]) begin
           int s;
+          int owner;
           seen_copies[p]++;
           s = copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W];
-          if (s >= SLOTS || !slot_busy[s] || !slot_pending[s][p]) begin
+          owner = -1;
+          if (s < SLOTS) begin
+            for (int i = 0; i < slot_requests[s].size(); i++) begin
+              if (owner < 0 && slot_requests[s][i].ports[p]) owner = i;
+            end
+          end
+          if (s >= SLOTS || !slot_busy[s] || owner < 0) begin
             fail($sformatf("port %0d: copy taken for slot %0d that owes none", p, s));
           end else begin
-            slot_pending[s][p] = 1'b0;
-            if (copy_taken_ecc[p] != slot_ecc[s]) begin
+            slot_requests[s][owner].ports[p] = 1'b0;
+            if (copy_taken_ecc[p] && owner + 1 < slot_requests[s].size() &&
+                slot_requests[s][owner+1].stage == cycle) begin
+              error_at_stage++;
+            end
+            if (copy_taken_ecc[p] != slot_requests[s][owner].ecc) begin
               fail($sformatf(
                    "port %0d: copy of slot %0d taken with ecc %0d, expected %0d",
                    p,
                    s,
                    copy_taken_ecc[p],
-                   slot_ecc[s]
+                   slot_requests[s][owner].ecc
                    ));
             end
           end
         end
       end
+
+      // A report granted in cycle t covers the slot's requests staged before
+      // t and carries the sequence bit of the last of them
       if (copied_valid) begin
         int s;
+        int last;
+        bit ecc;
         s = copied_slot;
-        frees_seen++;
-        if (s >= SLOTS || !slot_busy[s]) begin
+        last = -1;
+        ecc = 1'b0;
+        if (s < SLOTS) begin
+          for (int i = 0; i < slot_requests[s].size(); i++) begin
+            if (slot_requests[s][i].stage >= 0 && slot_requests[s][i].stage <= cycle - 2) last = i;
+          end
+        end
+        if (s >= SLOTS || !slot_busy[s] || last < 0) begin
           fail($sformatf("copied report for slot %0d not in use", s));
         end else begin
-          if (slot_pending[s] != '0) begin
-            fail($sformatf(
-                 "slot %0d reported copied before ports %b took their copy", s, slot_pending[s]));
+          for (int i = 0; i <= last; i++) begin
+            if (slot_requests[s][i].ports != '0) begin
+              fail($sformatf("slot %0d reported copied before ports %b took their copy", s,
+                             slot_requests[s][i].ports));
+            end
+            ecc |= slot_requests[s][i].ecc;
           end
-          if (copied_ecc != slot_ecc[s]) begin
-            fail($sformatf(
-                 "slot %0d reported copied with ecc %0d, expected %0d", s, copied_ecc, slot_ecc[s]
-                 ));
+          if (copied_ecc != ecc) begin
+            fail($sformatf("slot %0d reported copied with ecc %0d, expected %0d", s, copied_ecc,
+                           ecc));
+          end
+          if (copied_seq != slot_requests[s][last].seq) begin
+            fail($sformatf("slot %0d reported with sequence bit %0d, expected %0d", s, copied_seq,
+                           slot_requests[s][last].seq));
+          end
+          if (last > 0) joined_reports++;
+          if (last + 1 < slot_requests[s].size()) begin
+            earlier_reports++;
+            if (slot_requests[s][last+1].stage == cycle) report_before_stage++;
+            if (slot_requests[s][last+1].stage == cycle - 1) report_at_stage++;
           end
           if (copied_ecc) copied_ecc_seen++;
+          frees_seen += last + 1;
+          for (int i = 0; i <= last; i++) void'(slot_requests[s].pop_front());
+        end
+        if (s < SLOTS && slot_busy[s] && slot_requests[s].size() == 0 && !slot_kept[s]) begin
           slot_busy[s] = 1'b0;
           slots_in_use--;
         end
@@ -2246,9 +2397,11 @@ module tb_egress;
       ev_replay_count[p]   = 0;
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_busy[slot]    = 1'b0;
-      slot_pending[slot] = '0;
+      slot_busy[slot] = 1'b0;
+      slot_kept[slot] = 1'b0;
+      slot_requests[slot].delete();
     end
+    partial_void = '0;
     for (int group = 0; group < GROUPS; group++) status_left[group] = 0;
     slots_in_use = 0;
     frees_seen   = 0;
@@ -2324,6 +2477,67 @@ module tb_egress;
     pbit_wr_bits  <= bits;
     @(posedge clk);
     pbit_wr_valid <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Voided partials
+  // ==========================================================================
+
+  // partial_void of a slot rises at the next edge, as after an accepted
+  // result of the parent
+  task automatic void_slot(input int slot);
+    @(posedge clk);
+    partial_void[slot] <= 1'b1;
+  endtask
+
+  // Every port but the held one sends what it owes
+  task automatic wait_open_ports(input int held, input string step);
+    bit done;
+    done = 1'b0;
+    for (int waited = 0; waited < DRAIN_LIMIT && !done; waited++) begin
+      @(posedge clk);
+      done = rep_q.size() == 0 && !rep_valid;
+      for (int p = 0; p < PORTS; p++) begin
+        if (p != held && (expect_q[p].size() != 0 || child_q[p].size() != 0 || mon_inside[p])) begin
+          done = 1'b0;
+        end
+      end
+    end
+    if (!done) fail($sformatf("%s: packets of open ports held back behind port %0d", step, held));
+  endtask
+
+  // Partials of group g on the uplink named, to a held port, the last one
+  // voided while six others ahead of it fill the egress queues, so that its
+  // item is dropped at intake once the port opens. Its result joins it and
+  // leaves on the open ports first.
+  task automatic drop_behind_held(input int g, input bit link, input string step);
+    int port;
+    int voided;
+    int drops_before;
+    int removals_before;
+    port = (link && group_parent2_en[g]) ? group_parent2[g] : group_parent[g];
+    ready_pct[port] = 0;
+    repeat (4) @(posedge clk);
+    drops_before    = drops_seen;
+    removals_before = removals_seen;
+    for (int n = 0; n < 6; n++) begin
+      send_chunk(`KAY_WORK_PARTIAL, g, n % 4, ERR_NONE, '1, 1'b0, -1, link, 2'(n));
+    end
+    send_chunk(`KAY_WORK_PARTIAL, g, 1, ERR_NONE, '1, 1'b0, -1, link, 2'd3, '0, -1, 1'b1);
+    voided = last_slot;
+    repeat (20) @(posedge clk);
+    void_slot(voided);
+    repeat (2) @(posedge clk);
+    send_chunk(`KAY_WORK_RESULT, g, 2, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, voided);
+    wait_open_ports(port, step);
+    if (!slot_busy[voided]) fail($sformatf("%s: slot reported before port %0d took its item", step,
+                                           port));
+    ready_pct[port] = 100;
+    drain(step);
+    if (drops_seen != drops_before + 1 || removals_seen != removals_before) begin
+      fail($sformatf("%s: %0d items dropped and %0d jobs removed, expected 1 and 0", step,
+                     drops_seen - drops_before, removals_seen - removals_before));
+    end
   endtask
 
   function automatic bit [MM-1:0] random_ranks();
@@ -2860,6 +3074,186 @@ module tb_egress;
       repeat (4) @(posedge clk);
       $display("second ports: %0d items moved, %0d held aborts, %0d copies queued, %0d dropped",
                items_moved, held_items, mirror_taken, mirror_dropped);
+    end
+
+    // Voided partials. A partial whose slot has partial_void set when its
+    // item is taken is dropped and reported taken. One voided while its
+    // copy waits, runs or is complete is removed at its start, also after
+    // the slot was freed and allocated again. A lone partial's header waits
+    // for its whole copy, and partials back to back leave at line rate. The
+    // result after a voided partial joins it, leaves on the open ports while
+    // the parent port is held, and the slot is reported once with the later
+    // sequence bit, or twice when the partial's report is granted before the
+    // result's stage.
+    begin
+      int parent;
+      int voided;
+      int issued;
+      int drops_before;
+      int removals_before;
+      int voided_slots[$];
+      int sent_slots[$];
+      parent = group_parent[G_LEAF];
+      set_ready(100);
+      settle();
+
+      send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_NONE);
+      drain("lone partial");
+      $display("voided partials: lone partial header %0d cycles after its request",
+               partial_latency[parent]);
+
+      for (int p = 0; p < PORTS; p++) begin
+        line_start[p]   = packets_done[p];
+        line_target[p]  = (p == parent) ? LINE_RATE_CHUNKS : 0;
+        line_bubbles[p] = 0;
+      end
+      line_run = 1'b1;
+      for (int n = 0; n < LINE_RATE_CHUNKS; n++) send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_NONE);
+      drain("partials at line rate");
+      line_run = 1'b0;
+      if (`KAY_ROWS_MAX % PORTS == 0 && line_bubbles[parent] != 0) begin
+        fail($sformatf("port %0d: %0d idle cycles between back-to-back partials", parent,
+                       line_bubbles[parent]));
+      end
+
+      drop_behind_held(G_LEAF, 1'b0, "partial dropped at intake");
+      drop_behind_held(G_LEAF2, 1'b1, "partial dropped on the second uplink");
+
+      // Voided while its copy waits behind two full copies at a held port
+      ready_pct[parent] = 0;
+      repeat (4) @(posedge clk);
+      drops_before    = drops_seen;
+      removals_before = removals_seen;
+      send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_NONE);
+      send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_NONE);
+      issued = cycle;
+      send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, -1, 1'b1);
+      voided = last_slot;
+      repeat (60) @(posedge clk);
+      if (copy_start_cycle[parent][voided] >= issued || u_replicator.pending_reg[voided*PORTS+parent]
+          == 1'b0 || work_valid[parent]) begin
+        fail("voided partials: the copy of the partial is not waiting in the egress");
+      end
+      void_slot(voided);
+      send_chunk(`KAY_WORK_RESULT, G_LEAF, 3, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, voided);
+      wait_open_ports(parent, "partial voided while its copy waits");
+      ready_pct[parent] = 100;
+      drain("partial voided while its copy waits");
+
+      // Voided while its copy runs on an open port
+      issued = cycle;
+      send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, -1, 1'b1);
+      voided = last_slot;
+      while (copy_start_cycle[parent][voided] < issued) @(posedge clk);
+      repeat (3) @(posedge clk);
+      if (copy_done_cycle[parent][voided] >= issued) begin
+        fail("voided partials: the copy was complete before the bit rose");
+      end
+      void_slot(voided);
+      send_chunk(`KAY_WORK_RESULT, G_LEAF, 3, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, voided);
+      drain("partial voided while its copy runs");
+
+      // Voided with its copy complete behind a held packet, then freed and
+      // allocated again, which clears the bit before the port opens
+      ready_pct[parent] = 0;
+      repeat (4) @(posedge clk);
+      send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_NONE);
+      issued = cycle;
+      send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, -1, 1'b1);
+      voided = last_slot;
+      while (copy_done_cycle[parent][voided] < issued) @(posedge clk);
+      void_slot(voided);
+      send_chunk(`KAY_WORK_RESULT, G_LEAF, 3, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, voided);
+      while (slot_busy[voided]) @(posedge clk);
+      @(posedge clk);
+      partial_void[voided] <= 1'b0;
+      repeat (20) @(posedge clk);
+      ready_pct[parent] = 100;
+      drain("partial voided after its copy");
+      if (drops_seen != drops_before || removals_seen != removals_before + 3) begin
+        fail($sformatf("voided partials: %0d items dropped and %0d jobs removed, expected 0 and 3",
+                       drops_seen - drops_before, removals_seen - removals_before));
+      end
+
+      // The later request in each cycle around the partial's report
+      for (int gap = 0; gap < 8; gap++) begin
+        settle();
+        hold_requests = 1'b1;
+        send_chunk(`KAY_WORK_PARTIAL, G_LEAF, gap % 4, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, -1,
+                   1'b1);
+        voided = last_slot;
+        partial_void[voided] <= 1'b1;
+        next_gap = gap;
+        send_chunk(`KAY_WORK_RESULT, G_LEAF, gap % 4, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, voided);
+        @(negedge clk);
+        hold_requests = 1'b0;
+        drain("report sequence");
+      end
+      // A partial with an uncorrectable error voided while its copy runs,
+      // and the result staged in each cycle around the copy's report, so
+      // that the error taken in the cycle of the stage joins the result.
+      // The result's rows are written once the copy has read the partial's.
+      for (int offset = 0; offset < 10; offset++) begin
+        settle();
+        issued = cycle;
+        send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_DOUBLE, '1, 1'b0, -1, 1'b0, '0, '0, -1, 1'b1);
+        voided = last_slot;
+        while (copy_start_cycle[parent][voided] < issued) @(posedge clk);
+        void_slot(voided);
+        while (last_issue_cycle[parent] < copy_start_cycle[parent][voided]) @(posedge clk);
+        repeat (3 + offset) @(posedge clk);
+        send_chunk(`KAY_WORK_RESULT, G_LEAF, 3, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, voided);
+        drain("errored partial joined");
+      end
+      if (error_at_stage == 0) fail("voided partials: no copy error was taken in the cycle of a join");
+
+      $display("voided partials: %0d joined reports, %0d reports of the partial alone (%0d granted in the cycle before the result's stage, %0d in its stage)",
+               joined_reports, earlier_reports, report_before_stage, report_at_stage);
+      if (joined_reports == 0 || report_before_stage == 0 || report_at_stage == 0) begin
+        fail("voided partials: a report timing around the join was not reached");
+      end
+
+      // Every slot queued once on the held parent port, every other one
+      // voided and its result joined, the results out on the open ports.
+      // Every slot stays allocated until its result, as a tree slot does.
+      // The first partial is a full one, whose packet holds the sender, so
+      // that no voided partial has started its header.
+      ready_pct[parent] = 0;
+      repeat (4) @(posedge clk);
+      for (int n = 0; slots_in_use < SLOTS; n++) begin
+        send_chunk(`KAY_WORK_PARTIAL, G_LEAF, (n == 0) ? 0 : $urandom_range(ds_count.size() - 1),
+                   ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, -1, n % 2 == 1);
+        slot_kept[last_slot] = 1'b1;
+        if (n % 2 == 1) voided_slots.push_back(last_slot);
+        else sent_slots.push_back(last_slot);
+      end
+      repeat (50) @(posedge clk);
+      foreach (voided_slots[i]) void_slot(voided_slots[i]);
+      repeat (2) @(posedge clk);
+      foreach (voided_slots[i]) begin
+        send_chunk(`KAY_WORK_RESULT, G_LEAF, $urandom_range(ds_count.size() - 1), ERR_NONE, '1,
+                   1'b0, -1, 1'b0, '0, '0, voided_slots[i]);
+      end
+      // Partials still in the work queue hold their slots' reports back,
+      // while those whose copies the egress took may be reported already
+      wait_open_ports(parent, "every slot on the held parent port");
+      begin
+        int waiting;
+        waiting = 0;
+        foreach (voided_slots[i]) waiting += slot_busy[voided_slots[i]];
+        if (waiting == 0) fail("voided partials: no joined slot waits for the held parent port");
+      end
+      ready_pct[parent] = 100;
+      while (partial_q[parent].size() != 0 || mon_inside[parent]) @(posedge clk);
+      foreach (sent_slots[i]) begin
+        send_chunk(`KAY_WORK_RESULT, G_LEAF, $urandom_range(ds_count.size() - 1), ERR_NONE, '1,
+                   1'b0, -1, 1'b0, '0, '0, sent_slots[i]);
+      end
+      drain("every slot on the held parent port");
+      $display("voided partials: %0d dropped, %0d removed at start, parent work queue peak %0d of %0d",
+               drops_seen, removals_seen, queue_peak[parent], SLOTS);
+      if (queue_peak[parent] > SLOTS - 1) fail("voided partials: parent work queue over its bound");
+      repeat (4) @(posedge clk);
     end
 
     // Reset in mid-traffic, quiet outputs while it lasts, then a LOAD, a
