@@ -1119,7 +1119,10 @@ A status mark stays set until the egress reports ``status_done``, when the last 
 ``status_pending`` is the OR over ports of the status marks, so it covers status packets that wait at a held egress port.
 
 Each slot keeps the ports that still owe a ``copy_taken_valid`` and the OR of their ``copy_taken_ecc``.
-When no port owes one, the slot is reported on ``copied_valid``, ``copied_slot`` and ``copied_ecc``, one slot per cycle in round robin.
+When no port owes one, the slot is reported on ``copied_valid``, ``copied_slot``, ``copied_ecc`` and ``copied_seq``, one slot per cycle in round robin.
+Each slot also keeps the ``rep_seq`` of its last staged request, and ``copied_seq`` repeats it.
+A request staged while its slot is not yet reported joins the earlier request as described above, and the error OR is kept across the join.
+The round robin reads the slot's state of the cycle before the stage, so a report granted in the cycle of the later request's stage, or earlier, covers the earlier request alone and carries its sequence bit, and the later request is reported on its own.
 A request that no port receives, such as a replay that names no child, is reported copied without an error in the cycles after it is taken.
 Group items take no part in this bookkeeping.
 
@@ -1189,10 +1192,16 @@ Parent (partial)       ``tuser`` on the last beat, no ecc_error flag
 =====================  ============================================================================
 
 ``copy_taken_valid`` and ``copy_taken_slot`` are reported when the last copy of an item is complete, with ``copy_taken_ecc`` set when either copy found an uncorrectable error.
-A partial (an item with ``work_partial`` set) whose slot has ``partial_void`` set when the item is taken is dropped at once, with no job, copy or packet, and reported as taken, as an abort is.
-A partial job otherwise starts its header only when its copy is complete, and is removed without a packet, returning its quad words, when ``partial_void`` of its slot is set in the cycle it would start.
+A partial (an item with ``work_partial`` set) whose slot had ``partial_void`` set in the cycle before the item is taken is dropped at once, with no job, copy or packet, and reported as taken, as an abort is.
+The bit of the item's slot is looked up into a register, so a partial item is taken from its second cycle in the work register on, when that register holds its own slot's bit.
+A partial job otherwise starts its header only when its copy is complete.
+It is removed without a packet, returning its quad words, when ``partial_void`` of its slot was set in any cycle from the one after its push to the one before it would start.
+Each job queue entry keeps the slot of its job and this sticky bit, looked up from registers in every cycle, and the sender reads the head entry's bit.
+The bit is sticky because the copies of a voided partial are taken when its copy is complete, so the slot can be freed and allocated again, which clears ``partial_void``, while the job still waits at a held port.
 A partial that leaves was therefore copied whole before the cycle after its result decision, and no result-write op reaches a bank earlier than four cycles after the decision (section 5.1), so its rows are the engine's own sum.
-An abort is reported as it is taken, and group items are not reported.
+The wait costs a partial up to one copy's time of latency and no bandwidth, because the next copy runs during the current packet.
+In the unit test a lone 16-row partial leaves its header 31 cycles after its request at the reduced build and 36 cycles at the default build, where a result leaves its header after 4, and partials back to back leave at line rate without an idle cycle.
+An abort and a dropped partial are reported as they are taken, and group items are not reported.
 
 Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)`` holds, and whose ``dec_ack_moved`` is clear, wait in an 8-entry reply queue and go out only between packets.
 A fault decision (``dec_fault`` set) sends an abort NACK, a busy decision a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank``, epoch ``dec_epoch``, operator ``dec_reduce`` and collective ``dec_coll``.
@@ -1312,7 +1321,9 @@ A write to the mask copy (a LOAD) clears the group's all-chunks marks on every p
 A status request (``status_valid``, ``status_group``, ``status_flags`` of 8 bits) from the statistics, sent when a group's drain ends, marks the group on every port that has a member of it that is not a child.
 ``status_pending`` (256 bits) shows the groups that are marked on any port, and a mark stays set until the egress of its port reports ``status_done`` (one bit per port) for the last packet of the status item.
 Work items add ``work_epoch``, ``work_coll``, ``work_uplink_group`` and ``work_uplink_rank``, and ``work_members`` and ``work_children`` name, for each kind, the members and the children that receive a packet on that port.
+``work_partial`` (one bit per port) marks a partial item from the port's mask RAM, and an item with it set may carry the fields of the slot's next request in place of its own once the slot's ``partial_void`` is set (9.1).
 ``copy_taken_valid`` and ``copy_taken_slot`` add ``copy_taken_ecc`` per port.
+Requests add ``rep_seq``, and the copied report adds ``copied_seq`` (10.4).
 
 The work kinds are listed in the following table.
 
@@ -1332,7 +1343,8 @@ Kind                       Code   Work on the port
 -----------
 
 The egress adds the events ``ev_partial_sent``, ``ev_ack_sent``, ``ev_status_sent`` and ``ev_replay_sent`` and the outputs ``copy_taken_ecc`` and ``status_done``.
-Its decision inputs add ``dec_opcode``, ``dec_wire_group`` (in place of ``dec_group``), ``dec_epoch``, ``dec_coll`` and ``dec_fault``, and its work items add ``work_coll``.
+Its decision inputs add ``dec_opcode``, ``dec_wire_group`` (in place of ``dec_group``), ``dec_epoch``, ``dec_coll`` and ``dec_fault``, and its work items add ``work_coll`` and ``work_partial``.
+It takes ``partial_void`` (SLOTS bits) from completion, the same vector at every port, and drops or removes the partials of a voided slot (9.3).
 Its reply queue takes the decisions of 10.2, fault decisions included, and holds the opcode and the collective with each entry.
 Section 12.6 adds the held flag, the link generation and the acknowledgement copies.
 
@@ -1675,6 +1687,7 @@ Replay         p and alt(p)      p and alt(p)
 =============  ================  ================
 
 Partial, status and group items are not moved.
+A partial on the second parent port is voided, dropped and joined as one on the parent port is (9.1), because LOAD keeps members and children off both parent ports.
 LOAD leaves port p with its one child engine and alt(p) without members, so an item moves whole onto a port that has no item of its own.
 The move is an OR of each source port's item into the port that its ALT_PORTS field names, formed in the stage cycle from the mask word and the port bits, without a register stage of its own.
 The ports that owe a copy are taken from the moved items, so a replay on two ports waits for two copies.
@@ -1693,6 +1706,7 @@ Status items are unchanged.
 The job queue carries the held flag and the link generation of each job, and the sender forms an 83-bit header, where it formed 80 bits before.
 A partial carries ``work_link_gen`` in header bits 82:81, and an abort NACK to a child carries ``work_held`` in bit 80.
 Every other packet, and every reply from the reply queue or the copy FIFO, carries zero in both.
+A partial on either uplink, whatever its link generation, is dropped or removed by the rule of 9.3.
 
 An abort item with the held flag on a port with both members and children takes two intake cycles, as a result does, so that the members' NACKs leave first without the flag and the children's NACKs follow with it.
 LOAD gives the flag only to ports that carry one child engine and no member, so the split is not reached in the engine.
