@@ -316,6 +316,9 @@ module kay_inr #(
   wire                                   copied_valid;
   wire [                `KAY_SLOT_W-1:0] copied_slot;
   wire                                   copied_ecc;
+  wire                                   copied_seq;
+  wire                                   rep_seq;
+  wire [                      SLOTS-1:0] partial_void;
 
   wire                                   gev_valid;
   wire [               `KAY_GROUP_W-1:0] gev_group;
@@ -442,6 +445,7 @@ module kay_inr #(
   wire [          PORTS*`KAY_RANK_W-1:0] work_uplink_rank;
   wire [      PORTS*`KAY_LINK_GEN_W-1:0] work_link_gen;
   wire [                      PORTS-1:0] work_held;
+  wire [                      PORTS-1:0] work_partial;
 
   wire [                      PORTS-1:0] copy_taken_valid;
   wire [          PORTS*`KAY_SLOT_W-1:0] copy_taken_slot;
@@ -638,6 +642,8 @@ module kay_inr #(
           .work_uplink_rank (work_uplink_rank[port*`KAY_RANK_W+:`KAY_RANK_W]),
           .work_link_gen    (work_link_gen[port*`KAY_LINK_GEN_W+:`KAY_LINK_GEN_W]),
           .work_held        (work_held[port]),
+          .work_partial     (work_partial[port]),
+          .partial_void     (partial_void),
           .copy_taken_valid (copy_taken_valid[port]),
           .copy_taken_slot  (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W]),
           .copy_taken_ecc   (copy_taken_ecc[port]),
@@ -1031,9 +1037,12 @@ module kay_inr #(
       .rep_link          (rep_link),
       .rep_link_gen      (rep_link_gen),
       .rep_ranks         (rep_ranks),
+      .rep_seq           (rep_seq),
+      .partial_void      (partial_void),
       .copied_valid      (copied_valid),
       .copied_slot       (copied_slot),
       .copied_ecc        (copied_ecc),
+      .copied_seq        (copied_seq),
       .phase_valid       (phase_valid),
       .phase_slot        (phase_slot),
       .phase_alloc       (phase_alloc),
@@ -1179,6 +1188,7 @@ module kay_inr #(
       .rep_link           (rep_link),
       .rep_link_gen       (rep_link_gen),
       .rep_ranks          (rep_ranks),
+      .rep_seq            (rep_seq),
       .rep_wr_valid       (rep_wr_valid),
       .rep_wr_group       (rep_wr_group),
       .rep_wr_port_members(rep_wr_port_members),
@@ -1228,12 +1238,14 @@ module kay_inr #(
       .work_uplink_rank   (work_uplink_rank),
       .work_link_gen      (work_link_gen),
       .work_held          (work_held),
+      .work_partial       (work_partial),
       .copy_taken_valid   (copy_taken_valid),
       .copy_taken_slot    (copy_taken_slot),
       .copy_taken_ecc     (copy_taken_ecc),
       .copied_valid       (copied_valid),
       .copied_slot        (copied_slot),
-      .copied_ecc         (copied_ecc)
+      .copied_ecc         (copied_ecc),
+      .copied_seq         (copied_seq)
   );
 
   kay_result_xbar #(
