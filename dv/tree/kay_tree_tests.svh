@@ -384,7 +384,10 @@ task automatic tree_test_parent(tree_env env, parent_action_e first[$], int part
   env.start();
   tree_run_job(env, 40000);
   tree_wait(env, 2000);
-  if (env.parent.partials[0] != partials)
+  // A resend whose header has not started when the result is accepted is
+  // not sent, so a result that meets the resend may leave one partial fewer
+  if (env.parent.partials[0] != partials &&
+      !(PARENT_ABORT_THEN_RESULT inside {first} && env.parent.partials[0] == partials - 1))
     env.fail($sformatf(
              "parent: %0d partials of chunk 0, expected %0d", env.parent.partials[0], partials));
   for (int chunk = 1; chunk < env.chunks; chunk++)
