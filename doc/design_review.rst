@@ -310,3 +310,38 @@ ST-5   Parent timeout 1,000, child parent timeout 1,150,      Local abort     In
 The two-link tree model found one more case before the RTL was built (LCE-6 in Kayes-INR Model Checking, section 8.6).
 When the current link fails up while a child's acknowledgement is in flight and then fails down, the completed child sends nothing more, and acknowledgement-timer replays that follow the port bit stay on the dead link until the retained slot ends as a tree error.
 Replays to a child with a second port therefore leave on both of its ports (interface, section 5.10.4), which ``tree_second_ack``, ``tree_parent_link_replay_port`` and the model configuration links_replay_one cover.
+
+12. Partials voided by the parent's result
+==========================================
+
+A partial resend that waited at a held parent port was copied after the parent's result had overwritten the slot's result buffer, and the slot's one request at a time held the members' results behind it.
+The mend (interface, section 5.8, step 2) was reviewed before it was built, with only the requirements and the documents, and the findings are listed in the following table.
+
+=====  =====================================================  ==============  ==========================================================  ==============================================
+Id     Failing case                                           Severity        Fix                                                         Test or run
+=====  =====================================================  ==============  ==========================================================  ==============================================
+PV-1   A resend whose copy is done waits behind a packet at   Data            Each partial job keeps a void bit, set while it waits       egress_* (voided partials at a held port),
+       a held parent port. Its copy is reported, the slot is  corruption      from any cycle in which its slot's ``partial_void`` is      tree_held_uplink, tree_held_uplink_default
+       freed and allocated again, which clears                                set, so a stale job is removed without a packet
+       ``partial_void``, and the job then sends the old
+       chunk's partial, copied after the result
+PV-2   The voided partial's copies are reported in the cycle  Data            The sequence bit is stored with the owed ports at the       completion_tree (void_alone, void_passed),
+       that the slot's next request is taken, before its      corruption      request's stage, and a report granted in or before that     egress_* (stage timing sweep)
+       ports are recorded, and the report carries the new                     stage carries the earlier bit, which completion ignores
+       sequence bit, so the slot is freed before the                          once the next request is picked
+       result's copies are made
+PV-3   A parent timeout makes a second resend due while the   Data            Completion picks no partial for a slot whose                completion_tree (void_crossing), the completion
+       first waits; the result voids the first and the        corruption      ``partial_void`` is set, and only a result or an abort      checker
+       second is pushed into the same queue                                   passes a voided partial
+PV-4   A double-bit error in the voided partial's copy,       Wrong flag      A voided partial's copy reports no ``copy_taken_ecc``, so   egress_* (errored voided partial)
+       which the result then overwrites, flags the good                       its error is counted but never reaches the chunk
+       result and every replay of it
+PV-5   A local abort asked at the retry limit crosses a       Hang of the     None in this mend; the case is older than it and is         None (KI-42)
+       result already in the tracker's pipeline, so the       child's window  listed as a known issue
+       result is acknowledged and the abort takes the slot
+PV-6   A voided partial owed at a held uplink holds back the  Tree error at   The voided partial's owed ports are set aside at the next   completion_tree (void_passed), egress_* (held
+       slot's next reports, so a retained slot's replays      a child         request's stage and hold back only the slot's free          parent port with voided partials)
+       wait for the uplink, and its children run out of time                  (``partial_owed``)
+PV-7   A partial header that is presented but held when the   Wording         The rule names a partial whose header has not started to    None
+       result is accepted must still leave                                    leave
+=====  =====================================================  ==============  ==========================================================  ==============================================
