@@ -18,6 +18,7 @@ module kay_work_port_formal #(
     input logic [MAX_MEMBERS-1:0] push_members,
     input logic [MAX_MEMBERS-1:0] push_children,
     input logic                   push_held,
+    input logic                   push_partial,
     input logic                   fetch_grant,
     input logic [   COMMON_W-1:0] table_noise,
     input logic                   group_load,
@@ -42,6 +43,7 @@ module kay_work_port_formal #(
   logic [      MM-1:0] work_members;
   logic [      MM-1:0] work_children;
   logic                work_held;
+  logic                work_partial;
   logic [ LEVEL_W-1:0] queue_level;
 
   always_ff @(posedge clk) begin
@@ -61,6 +63,7 @@ module kay_work_port_formal #(
       .push_members      (push_members),
       .push_children     (push_children),
       .push_held         (push_held),
+      .push_partial      (push_partial),
       .fetch_request     (fetch_request),
       .fetch_request_slot(fetch_request_slot),
       .fetch_grant       (fetch_grant),
@@ -76,6 +79,7 @@ module kay_work_port_formal #(
       .work_members      (work_members),
       .work_children     (work_children),
       .work_held         (work_held),
+      .work_partial      (work_partial),
       .queue_level       (queue_level)
   );
 
@@ -158,7 +162,8 @@ module kay_work_port_formal #(
   wire                from_group = u_dut.u_work_port_props.from_group_reg;
   wire [  SLOT_W-1:0] tracked = u_dut.u_work_port_props.slot_reg;
   wire                pending = u_dut.u_work_port_props.pending_reg;
-  wire [2*MM:0]       tracked_masks = {
+  wire [2*MM+1:0]     tracked_masks = {
+    u_dut.u_work_port_props.partial_reg,
     u_dut.u_work_port_props.held_reg,
     u_dut.u_work_port_props.members_reg,
     u_dut.u_work_port_props.children_reg
@@ -265,7 +270,7 @@ module kay_work_port_formal #(
       end
       if (at_out) begin
         assert ((work_common == tracked_common) &&
-            ({work_held, work_members, work_children} == tracked_masks));
+            ({work_partial, work_held, work_members, work_children} == tracked_masks));
       end
 
       // Group items
@@ -273,7 +278,7 @@ module kay_work_port_formal #(
       if (group_out) begin
         assert ((work_common == u_dut.u_work_port_props.first_common_reg) &&
             (work_members == u_dut.u_work_port_props.first_members_reg) &&
-            (work_children == '0) && !work_held);
+            (work_children == '0) && !work_held && !work_partial);
       end
       if (group_held && group_out) begin
         assert (u_dut.group_common_reg == u_dut.u_work_port_props.second_common_reg);

@@ -18,6 +18,7 @@ module kay_work_port_props #(
     input logic [MAX_MEMBERS-1:0] push_members,
     input logic [MAX_MEMBERS-1:0] push_children,
     input logic                   push_held,
+    input logic                   push_partial,
     input logic                   group_load,
     input logic [   COMMON_W-1:0] group_common,
     input logic [MAX_MEMBERS-1:0] group_members,
@@ -35,6 +36,7 @@ module kay_work_port_props #(
     input logic [MAX_MEMBERS-1:0] work_members,
     input logic [MAX_MEMBERS-1:0] work_children,
     input logic                   work_held,
+    input logic                   work_partial,
     input logic [  $clog2(SLOTS+1)-1:0] queue_level
 );
 
@@ -86,6 +88,7 @@ module kay_work_port_props #(
   logic [       MM-1:0] members_reg;
   logic [       MM-1:0] children_reg;
   logic                 held_reg;
+  logic                 partial_reg;
   logic [  TAKES_W-1:0] in_flight_reg;
   logic [  TAKES_W-1:0] ahead_reg;
 
@@ -122,6 +125,7 @@ module kay_work_port_props #(
       members_reg  <= push_members;
       children_reg <= push_children;
       held_reg     <= push_held;
+      partial_reg  <= push_partial;
       ahead_reg    <= in_flight_reg - TAKES_W'(slot_taken);
     end else if (slot_taken && (ahead_reg != '0)) begin
       ahead_reg <= ahead_reg - 1'b1;
@@ -189,10 +193,15 @@ module kay_work_port_props #(
   assert property (@(posedge clk) disable iff (!rst_n) !taken_here || pending_reg)
   else $error("%m: slot %0d item taken without a push", slot_reg);
 
+  // The shared slot table may hold the fields of the request that passed a
+  // voided partial by the time the partial is fetched, so a partial's fields
+  // are left to the harness, whose table is written by this port alone
   a_slot_item :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !taken_here || ((work_common == common_reg) && (work_members == members_reg) &&
-      (work_children == children_reg) && (work_held == held_reg)))
+      !taken_here || ((partial_reg || (work_common == common_reg)) &&
+      (work_members == members_reg) &&
+      (work_children == children_reg) && (work_held == held_reg) &&
+      (work_partial == partial_reg)))
   else $error("%m: slot %0d item differs from its push", slot_reg);
 
   a_slot_order :
@@ -208,7 +217,8 @@ module kay_work_port_props #(
   a_group_item :
   assert property (@(posedge clk) disable iff (!rst_n)
       !group_taken || ((work_common == first_common_reg) &&
-      (work_members == first_members_reg) && (work_children == '0) && !work_held))
+      (work_members == first_members_reg) && (work_children == '0) && !work_held &&
+      !work_partial))
   else $error("%m: group item differs from its load");
 
   // The held item, one slot item and then the group item
