@@ -440,7 +440,10 @@ module kay_egress #(
   wire job_void = job_void_reg[job_read_reg];
 
   // Copy queue for the row reader. Only the last copy of an item reports.
-  localparam COPY_W = 1 + `KAY_SLOT_W + `KAY_ROW_W + `KAY_FMT_W + `KAY_SCALE_W + 1 + 1;
+  // A partial's copy carries its job entry, so that the report can read the
+  // job's void bit when the copy completes.
+  localparam COPY_TAG_W = 1 + JOB_PTR_W;
+  localparam COPY_W = 1 + `KAY_SLOT_W + COPY_TAG_W + `KAY_ROW_W + `KAY_FMT_W + `KAY_SCALE_W + 1 + 1;
 
   wire                    copy_valid;
   wire                    copy_ready;
@@ -451,6 +454,7 @@ module kay_egress #(
   wire [`KAY_SCALE_W-1:0] copy_out_scale;
   wire                    copy_sat_policy;
   wire                    copy_saturated;
+  wire [  COPY_TAG_W-1:0] copy_tag;
 
   kay_fifo #(
       .WIDTH(COPY_W),
@@ -463,6 +467,8 @@ module kay_egress #(
       .in_data({
         !(both && !split_reg),
         work_slot,
+        kind_partial,
+        job_write_reg,
         work_rows_m1,
         push_fmt,
         unscaled ? {`KAY_SCALE_W{1'b0}} : work_out_scale,
@@ -474,6 +480,7 @@ module kay_egress #(
       .out_data({
         copy_report,
         copy_slot,
+        copy_tag,
         copy_rows_m1,
         copy_out_fmt,
         copy_out_scale,
@@ -499,6 +506,7 @@ module kay_egress #(
   wire                   done_report;
   wire                   done_ecc;
   wire [`KAY_SLOT_W-1:0] done_slot;
+  wire [ COPY_TAG_W-1:0] done_tag;
 
   kay_egress_copy #(
       .PORTS     (PORTS),
@@ -510,7 +518,8 @@ module kay_egress #(
       .DATA_W    (DATA_W),
       .CODE_W    (CODE_W),
       .QUAD_W    (QUAD_W),
-      .SEQ_W     (SEQ_W)
+      .SEQ_W     (SEQ_W),
+      .TAG_W     (COPY_TAG_W)
   ) u_copy (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -524,6 +533,7 @@ module kay_egress #(
       .copy_out_scale (copy_out_scale),
       .copy_sat_policy(copy_sat_policy),
       .copy_saturated (copy_saturated),
+      .copy_tag       (copy_tag),
       .free_ptr       (free_ptr),
       .rq_en          (rq_en),
       .rq_addr        (rq_addr),
@@ -539,6 +549,7 @@ module kay_egress #(
       .done_report    (done_report),
       .done_ecc       (done_ecc),
       .done_slot      (done_slot),
+      .done_tag       (done_tag),
       .ecc_corr       (ecc_corr),
       .ecc_uncorr     (ecc_uncorr)
   );
@@ -546,11 +557,15 @@ module kay_egress #(
   // ==========================================================================
   // Copy reports
   // ==========================================================================
-  // An abort or a dropped partial is reported as it is taken. When a copy
-  // completes in the same cycle, that report waits one cycle and the intake
-  // stops meanwhile. Group items belong to no slot and are not reported. The
-  // error of the first copy of a split result is kept for the report of the
-  // second.
+  // An abort or a dropped partial is reported as it is taken, without an
+  // error. When a copy completes in the same cycle, that report waits one
+  // cycle and the intake stops meanwhile. Group items belong to no slot and
+  // are not reported. The error of the first copy of a split result is kept
+  // for the report of the second.
+  //
+  // A partial whose job has its void bit set when the copy completes is
+  // reported without the error, so that the error of a copy that is never
+  // sent stays out of the slot's report. The statistics still count it.
 
   reg                    taken_valid_reg;
   reg  [`KAY_SLOT_W-1:0] taken_slot_reg;
@@ -560,6 +575,7 @@ module kay_egress #(
 
   wire                   abort_take = take && (kind_abort || drop);
   wire                   report_done = done_valid && done_report;
+  wire                   done_void = done_tag[JOB_PTR_W] && job_void_reg[done_tag[JOB_PTR_W-1:0]];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -576,7 +592,7 @@ module kay_egress #(
   end
 
   always @(posedge clk) begin
-    taken_ecc_reg <= report_done && (done_ecc || split_ecc_reg);
+    taken_ecc_reg <= report_done && (done_ecc || split_ecc_reg) && !done_void;
     if (report_done) begin
       taken_slot_reg <= done_slot;
     end else if (abort_wait_reg) begin

@@ -17,7 +17,8 @@ module kay_egress_copy #(
     parameter DATA_W     = LANES * 8,
     parameter CODE_W     = LANES * `KAY_ECC_W,
     parameter QUAD_W     = 5,
-    parameter SEQ_W      = 3
+    parameter SEQ_W      = 3,
+    parameter TAG_W      = 3
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -32,6 +33,7 @@ module kay_egress_copy #(
     input  wire [`KAY_SCALE_W-1:0] copy_out_scale,
     input  wire                    copy_sat_policy,
     input  wire                    copy_saturated,
+    input  wire [       TAG_W-1:0] copy_tag,
     // Queue space released by the sender
     input  wire [        QUAD_W:0] free_ptr,
     // Crossbar
@@ -52,6 +54,7 @@ module kay_egress_copy #(
     output wire                    done_report,
     output wire                    done_ecc,
     output wire [ `KAY_SLOT_W-1:0] done_slot,
+    output wire [       TAG_W-1:0] done_tag,
     output wire                    ecc_corr,
     output wire                    ecc_uncorr
 );
@@ -118,6 +121,7 @@ module kay_egress_copy #(
   reg                     rd_sat_policy_reg;
   reg                     rd_saturated_reg;
   reg                     rd_report_reg;
+  reg  [       TAG_W-1:0] rd_tag_reg;
 
   wire                    issue = rd_loaded_reg && (rd_streaming_reg || (phase == START_PHASE));
   wire                    issue_last = issue && (rd_row_reg == rd_rows_m1_reg);
@@ -169,6 +173,7 @@ module kay_egress_copy #(
       rd_sat_policy_reg <= copy_sat_policy;
       rd_saturated_reg  <= copy_saturated;
       rd_report_reg     <= copy_report;
+      rd_tag_reg        <= copy_tag;
     end
   end
 
@@ -199,12 +204,13 @@ module kay_egress_copy #(
   end
 
   // Token fields, report and last first
-  localparam TOKEN_W = 2 + `KAY_SLOT_W + `KAY_FMT_W + `KAY_SCALE_W + 1 + 1 + QUAD_W + 4;
+  localparam TOKEN_W = 2 + `KAY_SLOT_W + TAG_W + `KAY_FMT_W + `KAY_SCALE_W + 1 + 1 + QUAD_W + 4;
 
   wire [TOKEN_W-1:0] issue_token = {
     rd_report_reg,
     issue_last,
     rd_slot_reg,
+    rd_tag_reg,
     rd_fmt_reg,
     rd_scale_reg,
     rd_sat_policy_reg,
@@ -324,6 +330,7 @@ module kay_egress_copy #(
   wire                   write_report = write_token[TOKEN_W-1];
   wire                   write_last = write_token[TOKEN_W-2];
   wire [`KAY_SLOT_W-1:0] write_slot = write_token[TOKEN_W-3-:`KAY_SLOT_W];
+  wire [      TAG_W-1:0] write_tag = write_token[TOKEN_W-3-`KAY_SLOT_W-:TAG_W];
   wire [ `KAY_FMT_W-1:0] write_fmt = write_token[QUAD_W+4+2+`KAY_SCALE_W+:`KAY_FMT_W];
   wire [     QUAD_W-1:0] write_word = write_token[4+:QUAD_W];
   wire [            3:0] write_ways = write_token[3:0];
@@ -379,6 +386,7 @@ module kay_egress_copy #(
   assign done_report  = write_report;
   assign done_ecc     = ecc_running_reg || write_double;
   assign done_slot    = write_slot;
+  assign done_tag     = write_tag;
 
 endmodule
 

@@ -97,7 +97,8 @@ module kay_replicator #(
     output wire                             copied_valid,
     output wire [          `KAY_SLOT_W-1:0] copied_slot,
     output wire                             copied_ecc,
-    output wire                             copied_seq
+    output wire                             copied_seq,
+    output wire [                SLOTS-1:0] partial_owed
 );
 
   localparam MM = MAX_MEMBERS;
@@ -741,60 +742,73 @@ module kay_replicator #(
   // pending holds, per slot, the ports that still owe a copy_taken. A slot
   // whose ports have all reported is announced as copied.
   //
-  // A request staged for a slot that is not yet reported follows a voided
-  // partial, so it joins it: the ports owing become the union, the error is
-  // kept, and the one report carries the later request's sequence bit. A
-  // report granted in the cycle of the stage covers the earlier request
-  // alone and carries its bit.
+  // A request staged for a slot that still owes copies follows a voided
+  // partial. The ports still owing move to void_owed, and the new request
+  // is tracked and reported alone with its own sequence bit. A take of a
+  // void_owed port clears that bit and never reaches the error OR. A report
+  // granted in the cycle of the stage covers the earlier request alone and
+  // carries its bit.
 
   reg     [      SLOTS-1:0] busy_reg;
   reg     [      SLOTS-1:0] busy_next;
   reg     [SLOTS*PORTS-1:0] pending_reg;
   reg     [SLOTS*PORTS-1:0] pending_next;
+  reg     [SLOTS*PORTS-1:0] void_owed_reg;
+  reg     [SLOTS*PORTS-1:0] void_owed_next;
   reg     [      SLOTS-1:0] ecc_reg;
   reg     [      SLOTS-1:0] ecc_next;
   reg     [      SLOTS-1:0] seq_reg;
   reg     [SLOTS*PORTS-1:0] taken;
   reg     [SLOTS*PORTS-1:0] taken_ecc;
+  reg     [SLOTS*PORTS-1:0] taken_owed;
+  reg     [SLOTS*PORTS-1:0] taken_void;
   wire    [ SLOT_IDX_W-1:0] stage_index = stage_slot_reg[SLOT_IDX_W-1:0];
   wire    [      SLOTS-1:0] copied_request;
   wire    [      SLOTS-1:0] copied_grant;
   wire                      copied_load = |copied_request;
   integer                   slot;
 
-  // Copy reports, decoded per slot
+  // Copy reports, decoded per slot and sorted by the bit they clear
   always @(*) begin
-    taken     = {(SLOTS * PORTS) {1'b0}};
-    taken_ecc = {(SLOTS * PORTS) {1'b0}};
+    taken = {(SLOTS * PORTS) {1'b0}};
     for (port = 0; port < PORTS; port = port + 1) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         taken[slot*PORTS+port] = copy_taken_valid[port]
             && (copy_taken_slot[port*`KAY_SLOT_W+:`KAY_SLOT_W] == slot[`KAY_SLOT_W-1:0]);
-        taken_ecc[slot*PORTS+port] = taken[slot*PORTS+port] && copy_taken_ecc[port];
       end
+    end
+    taken_void = taken & void_owed_reg;
+    taken_owed = taken & ~void_owed_reg;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      taken_ecc[slot*PORTS+:PORTS] = taken_owed[slot*PORTS+:PORTS] & copy_taken_ecc;
     end
   end
 
   always @(*) begin
-    pending_next = pending_reg & ~taken;
-    busy_next    = busy_reg & ~copied_grant;
+    pending_next   = pending_reg & ~taken_owed;
+    void_owed_next = void_owed_reg & ~taken_void;
+    busy_next      = busy_reg & ~copied_grant;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       ecc_next[slot] = ecc_reg[slot] | (|taken_ecc[slot*PORTS+:PORTS]);
     end
     if (stage_valid_reg) begin
-      pending_next[stage_index*PORTS+:PORTS] = pending_next[stage_index*PORTS+:PORTS] | item_valid;
-      ecc_next[stage_index] = ecc_next[stage_index] && busy_next[stage_index];
+      void_owed_next[stage_index*PORTS+:PORTS] = void_owed_next[stage_index*PORTS+:PORTS]
+          | pending_next[stage_index*PORTS+:PORTS];
+      pending_next[stage_index*PORTS+:PORTS] = item_valid;
+      ecc_next[stage_index] = 1'b0;
       busy_next[stage_index] = 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg    <= {SLOTS{1'b0}};
-      pending_reg <= {(SLOTS * PORTS) {1'b0}};
+      busy_reg      <= {SLOTS{1'b0}};
+      pending_reg   <= {(SLOTS * PORTS) {1'b0}};
+      void_owed_reg <= {(SLOTS * PORTS) {1'b0}};
     end else begin
-      busy_reg    <= busy_next;
-      pending_reg <= pending_next;
+      busy_reg      <= busy_next;
+      pending_reg   <= pending_next;
+      void_owed_reg <= void_owed_next;
     end
   end
 
@@ -809,6 +823,7 @@ module kay_replicator #(
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       assign copied_request[s] = busy_reg[s] && !(|pending_reg[s*PORTS+:PORTS]);
+      assign partial_owed[s]   = |void_owed_reg[s*PORTS+:PORTS];
     end
   endgenerate
 

@@ -32,6 +32,7 @@ module kay_egress_checker #(
     input logic [        SLOTS-1:0] partial_void,
     input logic                     copy_taken_valid,
     input logic [  `KAY_SLOT_W-1:0] copy_taken_slot,
+    input logic                     copy_taken_ecc,
     input logic                     has_copy,
     input logic                     job_ready,
     input logic                     done_valid,
@@ -186,22 +187,38 @@ module kay_egress_checker #(
               drop_slot);
 
   // Jobs in the queue, each with its slot, whether it has a copy and
-  // whether partial_void of its slot was set in a cycle after its push
+  // whether partial_void of its slot was set in a cycle after its push.
+  // Copies complete in the order of their jobs, and a partial's job is
+  // still queued when its copy completes.
   typedef struct {
     logic [`KAY_SLOT_W-1:0] slot;
     logic                   partial;
     logic                   copy;
     logic                   voided;
+    int                     id;
   } job_t;
 
   job_t jobs[$];
+  int   copy_ids[$];
   int   copies_done;
+  int   next_id;
+  logic void_report;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       jobs.delete();
+      copy_ids.delete();
       copies_done = 0;
+      next_id     = 0;
+      void_report = 1'b0;
     end else begin
+      void_report = 1'b0;
+      if (done_valid && copy_ids.size() != 0) begin
+        foreach (jobs[i]) begin
+          if (jobs[i].id == copy_ids[0] && jobs[i].partial && jobs[i].voided) void_report = 1'b1;
+        end
+        void'(copy_ids.pop_front());
+      end
       foreach (jobs[i]) begin
         if (partial_void[jobs[i].slot]) jobs[i].voided = 1'b1;
       end
@@ -211,10 +228,22 @@ module kay_egress_checker #(
         void'(jobs.pop_front());
       end
       if (queue_push) begin
-        jobs.push_back('{slot: work_slot, partial: kind_partial, copy: has_copy, voided: 1'b0});
+        jobs.push_back('{slot: work_slot, partial: kind_partial, copy: has_copy, voided: 1'b0,
+                         id: next_id});
+        if (has_copy) copy_ids.push_back(next_id);
+        next_id++;
       end
     end
   end
+
+  // The error of a copy that is never sent stays out of the copy report
+  a_void_copy_clean :
+  assert property (void_report |-> copy_taken_valid && !copy_taken_ecc)
+  else $error("%m: copy of a voided partial of slot %0d reported with an error", copy_taken_slot);
+
+  a_drop_clean :
+  assert property (drop_report |-> !copy_taken_ecc)
+  else $error("%m: dropped partial of slot %0d reported with an error", drop_slot);
 
   a_partial_start :
   assert property (partial_header |-> jobs.size() != 0 && jobs[0].partial && !jobs[0].voided)

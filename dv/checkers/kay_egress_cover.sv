@@ -37,7 +37,10 @@ module kay_egress_cover #(
     input logic                     work_valid,
     input logic                     work_ready,
     input logic                     drop,
-    input logic                     partial_removed
+    input logic                     partial_removed,
+    input logic                     report_done,
+    input logic                     done_ecc,
+    input logic                     done_void
 );
 
   default clocking cb @(posedge clk);
@@ -117,6 +120,10 @@ module kay_egress_cover #(
   c_partial_removed :
   cover property (partial_removed);
 
+  // A voided partial's copy with an uncorrectable error reported clean
+  c_partial_void_error :
+  cover property (report_done && done_ecc && done_void);
+
 endmodule
 
 // ----------------------------------------------------------------------------
@@ -137,8 +144,10 @@ module kay_replicator_cover #(
     input logic [     `KAY_WORK_W-1:0] stage_kind_reg,
     input logic             stage_link_reg,
     input logic             mask_parent2_en,
-    input logic             stage_join,
-    input logic             stage_owed
+    input logic             stage_busy,
+    input logic             stage_owed,
+    input logic             stage_void,
+    input logic             void_taken
 );
 
   default clocking cb @(posedge clk);
@@ -160,12 +169,19 @@ module kay_replicator_cover #(
                   mask_parent2_en && push_valid != '0);
 
   // A request staged for a slot whose voided partial is not yet reported,
-  // with a copy still owed and with every copy taken
-  c_slot_join_owed :
-  cover property (stage_join && stage_owed);
+  // with a copy still owed and with every copy taken, a request staged
+  // while copies of a voided partial are owed aside, and such a copy taken
+  c_slot_move_owed :
+  cover property (stage_busy && stage_owed);
 
-  c_slot_join_taken :
-  cover property (stage_join && !stage_owed);
+  c_slot_pass_taken :
+  cover property (stage_busy && !stage_owed);
+
+  c_slot_stage_void :
+  cover property (stage_void);
+
+  c_void_taken :
+  cover property (void_taken);
 
 endmodule
 
@@ -255,8 +271,10 @@ bind kay_egress kay_egress_cover #(
 bind kay_replicator kay_replicator_cover #(
     .PORTS(PORTS)
 ) u_replicator_cover (
-    .stage_join(stage_valid_reg && busy_reg[stage_index]),
+    .stage_busy(stage_valid_reg && busy_reg[stage_index]),
     .stage_owed(pending_reg[stage_index*PORTS+:PORTS] != '0),
+    .stage_void(stage_valid_reg && void_owed_reg[stage_index*PORTS+:PORTS] != '0),
+    .void_taken(taken_void != '0),
     .*
 );
 

@@ -79,8 +79,12 @@ module kay_replicator_checker #(
     input logic [  PORTS*MAX_MEMBERS-1:0] work_children,
     input logic [              SLOTS-1:0] busy_reg,
     input logic [        SLOTS*PORTS-1:0] pending_reg,
+    input logic [        SLOTS*PORTS-1:0] void_owed_reg,
+    input logic [              SLOTS-1:0] ecc_reg,
+    input logic [              SLOTS-1:0] partial_owed,
     input logic [              PORTS-1:0] copy_taken_valid,
     input logic [  PORTS*`KAY_SLOT_W-1:0] copy_taken_slot,
+    input logic [              PORTS-1:0] copy_taken_ecc,
     input logic                           copied_valid,
     input logic [        `KAY_SLOT_W-1:0] copied_slot,
     input logic                           copied_seq
@@ -434,7 +438,8 @@ module kay_replicator_checker #(
 
     a_taken_owed :
     assert property (copy_taken_valid[p] |->
-        pending_reg[copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]*PORTS+p])
+        pending_reg[copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]*PORTS+p] ||
+        void_owed_reg[copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W]*PORTS+p])
     else
       $error(
           "%m: port %0d reported slot %0d, which owed it no copy",
@@ -455,16 +460,84 @@ module kay_replicator_checker #(
       ($past(stage_valid_reg) && $past(stage_slot_reg) == copied_slot))
   else $error("%m: slot %0d reported copied while a copy is owed", copied_slot);
 
-  // A join keeps every port that still owes a copy of the earlier request
-  for (genvar p = 0; p < PORTS; p++) begin : g_join
-    wire owed = pending_reg[stage_slot_reg*PORTS+p] && !(copy_taken_valid[p] &&
-        copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] == stage_slot_reg);
+  // ==========================================================================
+  // Copies owed by a voided partial
+  // ==========================================================================
+  // At the stage of a request for a slot that still owes copies, which only
+  // a voided partial can, the ports owing move to void_owed and the new
+  // request's ports become the slot's owed set. A take of a void_owed port
+  // never reaches the slot's error.
 
-    a_join_keeps :
-    assert property (stage_valid_reg && (owed || item_valid[p]) |=>
-        pending_reg[$past(stage_slot_reg)*PORTS+p])
-    else $error("%m: slot %0d lost the copy owed by port %0d at its stage", $past(stage_slot_reg),
-                p);
+  logic [`KAY_WORK_W-1:0] staged_kind[SLOTS];
+  logic [      PORTS-1:0] stage_owed;
+  logic [      SLOTS-1:0] owed_error;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_reg) begin
+      staged_kind[stage_slot_reg] <= stage_kind_reg;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      stage_owed[p] = (pending_reg[stage_slot_reg*PORTS+p] ||
+          void_owed_reg[stage_slot_reg*PORTS+p]) && !(copy_taken_valid[p] &&
+          copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] == stage_slot_reg);
+    end
+    owed_error = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (copy_taken_valid[p] && copy_taken_ecc[p] &&
+            copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W] == s && pending_reg[s*PORTS+p] &&
+            !void_owed_reg[s*PORTS+p]) begin
+          owed_error[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_owed_apart :
+  assert property ((pending_reg & void_owed_reg) == '0)
+  else $error("%m: a slot owes a port copies of two requests");
+
+  a_move_partial :
+  assert property (stage_valid_reg && busy_reg[stage_slot_reg] &&
+      pending_reg[stage_slot_reg*PORTS+:PORTS] != '0 |->
+      staged_kind[stage_slot_reg] == `KAY_WORK_PARTIAL)
+  else $error("%m: slot %0d staged while a request of kind %0d owes copies", stage_slot_reg,
+              staged_kind[stage_slot_reg]);
+
+  // LOAD keeps members and children off the parent ports
+  a_push_not_owed :
+  assert property (stage_valid_reg |-> (item_valid & stage_owed) == '0)
+  else $error("%m: slot %0d pushed to ports %b, of which %b still owe it a copy",
+              stage_slot_reg, item_valid, stage_owed);
+
+  a_stage_owed :
+  assert property (stage_valid_reg |=> pending_reg[$past(
+      stage_slot_reg
+  )*PORTS+:PORTS] == $past(
+      item_valid
+  ) && (void_owed_reg[$past(
+      stage_slot_reg
+  )*PORTS+:PORTS] & $past(
+      stage_owed
+  )) == $past(
+      stage_owed
+  ))
+  else $error("%m: slot %0d lost a copy owed at its stage", $past(stage_slot_reg));
+
+  // Completion registers partial_owed, so it must be set before the
+  // request that passed the partial can be reported
+  a_owed_shown :
+  assert property (stage_valid_reg && stage_owed != '0 |=> partial_owed[$past(stage_slot_reg)])
+  else $error("%m: slot %0d owes copies of a voided partial without partial_owed",
+              $past(stage_slot_reg));
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_error
+    a_void_error :
+    assert property (!ecc_reg[s] && !owed_error[s] |=> !ecc_reg[s])
+    else $error("%m: slot %0d took an error from a copy it did not owe its request", s);
   end
 
   // The report carries the sequence bit of the last request of the slot

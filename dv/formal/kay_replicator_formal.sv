@@ -92,6 +92,7 @@ module kay_replicator_formal #(
   logic [        `KAY_SLOT_W-1:0] copied_slot;
   logic                           copied_ecc;
   logic                           copied_seq;
+  logic [              SLOTS-1:0] partial_owed;
 
   always_ff @(posedge clk) begin
     rst_n <= !reset_again;
@@ -180,7 +181,8 @@ module kay_replicator_formal #(
       .copied_valid       (copied_valid),
       .copied_slot        (copied_slot),
       .copied_ecc         (copied_ecc),
-      .copied_seq         (copied_seq)
+      .copied_seq         (copied_seq),
+      .partial_owed       (partial_owed)
   );
 
   // ==========================================================================
@@ -231,7 +233,9 @@ module kay_replicator_formal #(
     end
   end
 
-  wire join_stage = u_dut.stage_valid_reg && u_dut.busy_reg[u_dut.stage_index];
+  wire move_stage = u_dut.stage_valid_reg && u_dut.busy_reg[u_dut.stage_index];
+  wire [PORTS-1:0] stage_owed = u_dut.pending_reg[u_dut.stage_index*PORTS+:PORTS] |
+      u_dut.void_owed_reg[u_dut.stage_index*PORTS+:PORTS];
 
   // ==========================================================================
   // Assumptions
@@ -284,9 +288,9 @@ module kay_replicator_formal #(
       assume (pbit_wr_group < GROUPS);
     end
     // LOAD keeps members and children off the parent ports, so a request
-    // that joins a partial never meets it in a port
-    if (join_stage) begin
-      assume ((u_dut.item_valid & u_dut.pending_reg[u_dut.stage_index*PORTS+:PORTS]) == '0);
+    // that passes a voided partial never meets it in a port
+    if (u_dut.stage_valid_reg) begin
+      assume ((u_dut.item_valid & stage_owed) == '0);
     end
     if (dec_valid) begin
       assume (dec_port < PORTS);
@@ -301,17 +305,61 @@ module kay_replicator_formal #(
   end
 
   // ==========================================================================
+  // Copies owed aside
+  // ==========================================================================
+  // A slot and port owe copies of one request at most, partial_owed shows
+  // the copies owed aside, and those never raise the slot's error.
+
+  logic [SLOTS-1:0] owed_error;
+
+  always_comb begin
+    owed_error = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (u_dut.taken[slot*PORTS+port] && copy_taken_ecc[port] &&
+            !u_dut.void_owed_reg[slot*PORTS+port]) begin
+          owed_error[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [SLOTS-1:0] ecc_last_reg;
+  logic [SLOTS-1:0] error_last_reg;
+  logic             checked_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    ecc_last_reg   <= u_dut.ecc_reg;
+    error_last_reg <= owed_error;
+    checked_reg    <= rst_n;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert ((u_dut.pending_reg & u_dut.void_owed_reg) == '0);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        assert (partial_owed[slot] == (u_dut.void_owed_reg[slot*PORTS+:PORTS] != '0));
+        if (checked_reg && !ecc_last_reg[slot] && !error_last_reg[slot]) begin
+          assert (!u_dut.ecc_reg[slot]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Reach
   // ==========================================================================
   // A reduce-scatter result of the tracked slot leaves port 0 through its
   // queue and a slot table fetch, within the depth of the bounded proof.
 
 `ifdef REACH
-  // A result joins a partial that still owes its copy
+  // A result passes a partial that still owes its copy, and the copy is
+  // taken aside
   always_comb begin
     if (rst_n) begin
-      cover (join_stage && (u_dut.pending_reg[u_dut.stage_index*PORTS+:PORTS] != '0) &&
+      cover (move_stage && (u_dut.pending_reg[u_dut.stage_index*PORTS+:PORTS] != '0) &&
           (u_dut.item_valid != '0));
+      cover (u_dut.taken_void != '0);
     end
   end
 

@@ -124,6 +124,7 @@ module tb_egress;
   wire  [        `KAY_SLOT_W-1:0] copied_slot;
   wire                            copied_ecc;
   wire                            copied_seq;
+  wire  [              SLOTS-1:0] partial_owed;
 
   wire  [              PORTS-1:0] rq_en;
   wire  [       PORTS*ADDR_W-1:0] rq_addr;
@@ -258,7 +259,8 @@ module tb_egress;
       .copied_valid       (copied_valid),
       .copied_slot        (copied_slot),
       .copied_ecc         (copied_ecc),
-      .copied_seq         (copied_seq)
+      .copied_seq         (copied_seq),
+      .partial_owed       (partial_owed)
   );
 
   kay_result_xbar #(
@@ -752,13 +754,18 @@ module tb_egress;
   int                         items_moved = 0;
   int                         held_items = 0;
 
-  // Requests of each slot not yet covered by a copied report, oldest first.
-  // Only a request after a voided partial joins one that is still owed.
+  // Requests of each slot not yet covered by a copied report, oldest first,
+  // and a voided partial passed by a later request while its ports still
+  // owe copies. ecc is the error of the copy as read, taken_ecc the OR of
+  // the errors reported with its copies.
   typedef struct {
     bit             seq;
     bit [PORTS-1:0] ports;
     bit             ecc;
     int             stage;
+    bit             partial;
+    bit             taken_ecc;
+    bit             passed;
   } slot_request_t;
 
   slot_request_t              slot_requests         [SLOTS] [$];
@@ -768,10 +775,13 @@ module tb_egress;
   int                         last_slot = 0;
   int                         next_gap = 0;
   int                         earlier_reports = 0;
-  int                         joined_reports = 0;
+  int                         passed_reports = 0;
   int                         report_before_stage = 0;
   int                         report_at_stage = 0;
-  int                         error_at_stage = 0;
+  int                         void_clean_copies = 0;
+  int                         partial_error_reports = 0;
+  int                         owed_cycles = 0;
+  int                         void_cycle            [SLOTS];
 
   // Beats of a payload of count elements of the given format
   function automatic int element_bytes(input int fmt);
@@ -928,7 +938,7 @@ module tb_egress;
                             input bit [MM-1:0] replay_set = '1, input bit passed_ecc = 1'b0,
                             input int owner = -1, input bit link = 1'b0,
                             input bit [1:0] link_gen = '0, input bit [MM-1:0] ranks = '0,
-                            input int join_slot = -1, input bit voided = 1'b0);
+                            input int pass_slot = -1, input bit voided = 1'b0);
     int slot;
     int count;
     int rows;
@@ -952,11 +962,11 @@ module tb_egress;
     request_t request;
     slot_request_t owed;
 
-    // A join is the result or abort after a voided partial of the same slot
-    // and chunk, and the slot stays allocated for it after the partial's
-    // report. A new allocation clears partial_void.
-    if (join_slot >= 0) begin
-      slot = join_slot;
+    // A request that passes a voided partial of the same slot and chunk is
+    // sent with pass_slot, and the slot stays allocated for it after the
+    // partial's report. A new allocation clears partial_void.
+    if (pass_slot >= 0) begin
+      slot = pass_slot;
       slot_kept[slot] = 1'b0;
     end else begin
       wait_slot(slot);
@@ -1064,7 +1074,15 @@ module tb_egress;
 
     // Expected packets on every port that receives the request. A voided
     // partial sends nothing, but its port still reports the item taken.
-    owed = '{seq: !slot_seq[slot], ports: '0, ecc: 1'b0, stage: -1};
+    owed = '{
+        seq: !slot_seq[slot],
+        ports: '0,
+        ecc: 1'b0,
+        stage: -1,
+        partial: kind == `KAY_WORK_PARTIAL,
+        taken_ecc: 1'b0,
+        passed: 1'b0
+    };
     slot_seq[slot] = owed.seq;
     for (int p = 0; p < PORTS; p++) begin
       bit [MM-1:0] members;
@@ -2050,8 +2068,33 @@ module tb_egress;
   // Events, copies and frees
   // ==========================================================================
 
+  // partial_owed of a slot is set from the cycle after the stage of a
+  // request that passed a voided partial until that partial's last copy is
+  // taken. Checked before the copies and reports of the same cycle.
+  function automatic void check_owed();
+    for (int s = 0; s < SLOTS; s++) begin
+      bit owed;
+      bit later;
+      owed  = 1'b0;
+      later = 1'b0;
+      for (int i = slot_requests[s].size() - 1; i >= 0; i--) begin
+        if ((later || slot_requests[s][i].passed) && slot_requests[s][i].ports != '0) owed = 1'b1;
+        if (slot_requests[s][i].stage >= 0 && slot_requests[s][i].stage <= cycle - 1) later = 1'b1;
+      end
+      if (partial_owed[s] != owed) begin
+        fail($sformatf("slot %0d: partial_owed %0d, expected %0d", s, partial_owed[s], owed));
+      end
+      if (owed) owed_cycles++;
+      if (!partial_void[s]) void_cycle[s] = -1;
+      else if (void_cycle[s] < 0) void_cycle[s] = cycle;
+    end
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SLOTS; s++) void_cycle[s] = -1;
+    end else begin
+      check_owed();
       for (int p = 0; p < PORTS; p++) begin
         if (ev_result_sent[p] + ev_abort_sent[p] + ev_nack_sent[p] + ev_partial_sent[p] +
             ev_ack_sent[p] + ev_status_sent[p] + ev_replay_sent[p] > 1) begin
@@ -2064,6 +2107,7 @@ module tb_egress;
         if (copy_taken_valid[p]) begin
           int s;
           int owner;
+          bit want_ecc;
           seen_copies[p]++;
           s = copy_taken_slot[p*`KAY_SLOT_W+:`KAY_SLOT_W];
           owner = -1;
@@ -2075,73 +2119,100 @@ module tb_egress;
           if (s >= SLOTS || !slot_busy[s] || owner < 0) begin
             fail($sformatf("port %0d: copy taken for slot %0d that owes none", p, s));
           end else begin
-            slot_requests[s][owner].ports[p] = 1'b0;
-            if (copy_taken_ecc[p] && owner + 1 < slot_requests[s].size() &&
-                slot_requests[s][owner+1].stage == cycle) begin
-              error_at_stage++;
+            // A partial's copy completes in the cycle before its report, and
+            // its error is left out when partial_void of its slot was set in
+            // an earlier cycle. A dropped item has no copy and no error.
+            want_ecc = slot_requests[s][owner].ecc;
+            if (slot_requests[s][owner].partial && void_cycle[s] >= 0 &&
+                void_cycle[s] < cycle - 1) begin
+              if (want_ecc) void_clean_copies++;
+              want_ecc = 1'b0;
             end
-            if (copy_taken_ecc[p] != slot_requests[s][owner].ecc) begin
+            if (copy_taken_ecc[p] != want_ecc) begin
               fail($sformatf(
                    "port %0d: copy of slot %0d taken with ecc %0d, expected %0d",
                    p,
                    s,
                    copy_taken_ecc[p],
-                   slot_requests[s][owner].ecc
+                   want_ecc
                    ));
+            end
+            slot_requests[s][owner].ports[p] = 1'b0;
+            slot_requests[s][owner].taken_ecc |= copy_taken_ecc[p];
+            if (slot_requests[s][owner].passed && slot_requests[s][owner].ports == '0) begin
+              slot_requests[s].delete(owner);
+              release_slot(s);
             end
           end
         end
       end
 
-      // A report granted in cycle t covers the slot's requests staged before
-      // t and carries the sequence bit of the last of them
+      // A report granted in cycle t covers the slot's last request staged
+      // before t, with its own ports, error and sequence bit. Earlier
+      // requests of the slot are voided partials, which keep the copies
+      // they still owe and are not reported.
       if (copied_valid) begin
         int s;
         int last;
-        bit ecc;
         s = copied_slot;
         last = -1;
-        ecc = 1'b0;
         if (s < SLOTS) begin
           for (int i = 0; i < slot_requests[s].size(); i++) begin
-            if (slot_requests[s][i].stage >= 0 && slot_requests[s][i].stage <= cycle - 2) last = i;
+            if (!slot_requests[s][i].passed && slot_requests[s][i].stage >= 0 &&
+                slot_requests[s][i].stage <= cycle - 2) begin
+              last = i;
+            end
           end
         end
         if (s >= SLOTS || !slot_busy[s] || last < 0) begin
           fail($sformatf("copied report for slot %0d not in use", s));
         end else begin
-          for (int i = 0; i <= last; i++) begin
-            if (slot_requests[s][i].ports != '0) begin
-              fail($sformatf("slot %0d reported copied before ports %b took their copy", s,
-                             slot_requests[s][i].ports));
-            end
-            ecc |= slot_requests[s][i].ecc;
+          if (slot_requests[s][last].ports != '0) begin
+            fail($sformatf("slot %0d reported copied before ports %b took their copy", s,
+                           slot_requests[s][last].ports));
           end
-          if (copied_ecc != ecc) begin
+          if (copied_ecc != slot_requests[s][last].taken_ecc) begin
             fail($sformatf("slot %0d reported copied with ecc %0d, expected %0d", s, copied_ecc,
-                           ecc));
+                           slot_requests[s][last].taken_ecc));
           end
           if (copied_seq != slot_requests[s][last].seq) begin
             fail($sformatf("slot %0d reported with sequence bit %0d, expected %0d", s, copied_seq,
                            slot_requests[s][last].seq));
           end
-          if (last > 0) joined_reports++;
           if (last + 1 < slot_requests[s].size()) begin
             earlier_reports++;
             if (slot_requests[s][last+1].stage == cycle) report_before_stage++;
             if (slot_requests[s][last+1].stage == cycle - 1) report_at_stage++;
           end
           if (copied_ecc) copied_ecc_seen++;
-          frees_seen += last + 1;
-          for (int i = 0; i <= last; i++) void'(slot_requests[s].pop_front());
-        end
-        if (s < SLOTS && slot_busy[s] && slot_requests[s].size() == 0 && !slot_kept[s]) begin
-          slot_busy[s] = 1'b0;
-          slots_in_use--;
+          if (copied_ecc && slot_requests[s][last].partial) partial_error_reports++;
+          for (int i = last; i >= 0; i--) begin
+            if (slot_requests[s][i].passed) continue;
+            if (i < last && !slot_requests[s][i].partial) begin
+              fail($sformatf("slot %0d: a request of another kind than a partial was passed", s));
+            end
+            frees_seen++;
+            if (i < last && slot_requests[s][i].ports != '0) begin
+              slot_requests[s][i].passed = 1'b1;
+              passed_reports++;
+            end else begin
+              slot_requests[s].delete(i);
+            end
+          end
+          release_slot(s);
         end
       end
     end
   end
+
+  // A slot is free once every request is reported and every copy of a
+  // passed partial is taken, unless it is kept for a later request
+  function automatic void release_slot(input int s);
+    if (slot_busy[s] && slot_requests[s].size() == 0 && !slot_kept[s]) begin
+      slot_busy[s] = 1'b0;
+      slots_in_use--;
+    end
+  endfunction
 
   int ev_result_count [PORTS];
   int ev_abort_count  [PORTS];
@@ -2506,10 +2577,28 @@ module tb_egress;
     if (!done) fail($sformatf("%s: packets of open ports held back behind port %0d", step, held));
   endtask
 
+  // Every request of the slot reported, a passed partial aside
+  function automatic bit reported(input int s);
+    foreach (slot_requests[s][i]) begin
+      if (!slot_requests[s][i].passed) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The request after a voided partial at a held port is reported once its
+  // own copies are taken, while the partial still owes its copy
+  task automatic expect_passed(input int s, input int held, input string step);
+    for (int waited = 0; waited < 20 && !reported(s); waited++) @(posedge clk);
+    if (!reported(s)) fail($sformatf("%s: report of slot %0d held behind port %0d", step, s, held));
+    if (!partial_owed[s]) begin
+      fail($sformatf("%s: slot %0d owes no copy while port %0d is held", step, s, held));
+    end
+  endtask
+
   // Partials of group g on the uplink named, to a held port, the last one
   // voided while six others ahead of it fill the egress queues, so that its
-  // item is dropped at intake once the port opens. Its result joins it and
-  // leaves on the open ports first.
+  // item is dropped at intake once the port opens. Its result passes it,
+  // leaves on the open ports and is reported first.
   task automatic drop_behind_held(input int g, input bit link, input string step);
     int port;
     int voided;
@@ -2530,8 +2619,7 @@ module tb_egress;
     repeat (2) @(posedge clk);
     send_chunk(`KAY_WORK_RESULT, g, 2, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, voided);
     wait_open_ports(port, step);
-    if (!slot_busy[voided]) fail($sformatf("%s: slot reported before port %0d took its item", step,
-                                           port));
+    expect_passed(voided, port, step);
     ready_pct[port] = 100;
     drain(step);
     if (drops_seen != drops_before + 1 || removals_seen != removals_before) begin
@@ -3081,10 +3169,11 @@ module tb_egress;
     // copy waits, runs or is complete is removed at its start, also after
     // the slot was freed and allocated again. A lone partial's header waits
     // for its whole copy, and partials back to back leave at line rate. The
-    // result after a voided partial joins it, leaves on the open ports while
-    // the parent port is held, and the slot is reported once with the later
-    // sequence bit, or twice when the partial's report is granted before the
-    // result's stage.
+    // result after a voided partial passes it, leaves on the open ports
+    // while the parent port is held, and is reported with its own sequence
+    // bit once its own copies are taken. The partial's report is granted
+    // only when it comes before the result's stage, and partial_owed holds
+    // the slot until the partial's copy is taken.
     begin
       int parent;
       int voided;
@@ -3137,6 +3226,7 @@ module tb_egress;
       void_slot(voided);
       send_chunk(`KAY_WORK_RESULT, G_LEAF, 3, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, voided);
       wait_open_ports(parent, "partial voided while its copy waits");
+      expect_passed(voided, parent, "partial voided while its copy waits");
       ready_pct[parent] = 100;
       drain("partial voided while its copy waits");
 
@@ -3189,35 +3279,48 @@ module tb_egress;
         hold_requests = 1'b0;
         drain("report sequence");
       end
-      // A partial with an uncorrectable error voided while its copy runs,
-      // and the result staged in each cycle around the copy's report, so
-      // that the error taken in the cycle of the stage joins the result.
-      // The result's rows are written once the copy has read the partial's.
-      for (int offset = 0; offset < 10; offset++) begin
+      // A partial with an uncorrectable error behind a held packet at the
+      // parent port, voided at each offset from its copy's start, some after
+      // the copy is complete, and its result sent once the copy has read the
+      // partial's rows. The error is counted, and it reaches the copy report
+      // only when the copy completed before the bit rose, and never the
+      // result's report.
+      for (int offset = 0; offset < 12; offset++) begin
         settle();
+        ready_pct[parent] = 0;
+        repeat (4) @(posedge clk);
+        send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_NONE);
         issued = cycle;
         send_chunk(`KAY_WORK_PARTIAL, G_LEAF, 0, ERR_DOUBLE, '1, 1'b0, -1, 1'b0, '0, '0, -1, 1'b1);
         voided = last_slot;
         while (copy_start_cycle[parent][voided] < issued) @(posedge clk);
+        repeat (offset * 4) @(posedge clk);
         void_slot(voided);
-        while (last_issue_cycle[parent] < copy_start_cycle[parent][voided]) @(posedge clk);
-        repeat (3 + offset) @(posedge clk);
+        while (last_issue_cycle[parent] <= copy_start_cycle[parent][voided]) @(posedge clk);
+        repeat (3) @(posedge clk);
         send_chunk(`KAY_WORK_RESULT, G_LEAF, 3, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, voided);
-        drain("errored partial joined");
+        wait_open_ports(parent, "errored partial passed");
+        ready_pct[parent] = 100;
+        drain("errored partial passed");
       end
-      if (error_at_stage == 0) fail("voided partials: no copy error was taken in the cycle of a join");
+      if (void_clean_copies == 0 || partial_error_reports == 0) begin
+        fail($sformatf("voided partials: %0d copies with the error left out, %0d partial reports with it",
+                       void_clean_copies, partial_error_reports));
+      end
 
-      $display("voided partials: %0d joined reports, %0d reports of the partial alone (%0d granted in the cycle before the result's stage, %0d in its stage)",
-               joined_reports, earlier_reports, report_before_stage, report_at_stage);
-      if (joined_reports == 0 || report_before_stage == 0 || report_at_stage == 0) begin
-        fail("voided partials: a report timing around the join was not reached");
+      $display("voided partials: %0d passed partials, %0d reports of the partial alone (%0d granted in the cycle before the result's stage, %0d in its stage)",
+               passed_reports, earlier_reports, report_before_stage, report_at_stage);
+      if (report_before_stage == 0 || report_at_stage == 0) begin
+        fail("voided partials: a report timing around the result's stage was not reached");
       end
 
       // Every slot queued once on the held parent port, every other one
-      // voided and its result joined, the results out on the open ports.
-      // Every slot stays allocated until its result, as a tree slot does.
-      // The first partial is a full one, whose packet holds the sender, so
-      // that no voided partial has started its header.
+      // voided and passed by its result, the results out on the open ports
+      // and reported while the voided partials still owe their copies, and a
+      // replay of each such slot after its result, which names no child and
+      // is reported at once. Every slot stays allocated until its result, as
+      // a tree slot does. The first partial is a full one, whose packet
+      // holds the sender, so that no voided partial has started its header.
       ready_pct[parent] = 0;
       repeat (4) @(posedge clk);
       for (int n = 0; slots_in_use < SLOTS; n++) begin
@@ -3233,18 +3336,40 @@ module tb_egress;
       foreach (voided_slots[i]) begin
         send_chunk(`KAY_WORK_RESULT, G_LEAF, $urandom_range(ds_count.size() - 1), ERR_NONE, '1,
                    1'b0, -1, 1'b0, '0, '0, voided_slots[i]);
+        slot_kept[voided_slots[i]] = 1'b1;
       end
-      // Partials still in the work queue hold their slots' reports back,
-      // while those whose copies the egress took may be reported already
       wait_open_ports(parent, "every slot on the held parent port");
       begin
-        int waiting;
-        waiting = 0;
-        foreach (voided_slots[i]) waiting += slot_busy[voided_slots[i]];
-        if (waiting == 0) fail("voided partials: no joined slot waits for the held parent port");
+        int owing;
+        owing = 0;
+        foreach (voided_slots[i]) begin
+          int slot;
+          slot = voided_slots[i];
+          for (int waited = 0; waited < 20 && !reported(slot); waited++) @(posedge clk);
+          if (!reported(slot)) begin
+            fail($sformatf("voided partials: result of slot %0d held behind the parent port", slot));
+          end
+          if (partial_owed[slot]) begin
+            owing++;
+            send_chunk(`KAY_WORK_REPLAY, G_LEAF, 0, ERR_NONE, '1, 1'b0, -1, 1'b0, '0, '0, slot);
+          end
+        end
+        settle();
+        repeat (4) @(posedge clk);
+        foreach (voided_slots[i]) begin
+          if (!reported(voided_slots[i])) begin
+            fail($sformatf("voided partials: replay of slot %0d held behind the parent port",
+                           voided_slots[i]));
+          end
+        end
+        $display("voided partials: %0d of %0d voided slots owe their partial's copy at the held port, partial_owed set for %0d slot cycles",
+                 owing, voided_slots.size(), owed_cycles);
+        if (owing == 0) fail("voided partials: no voided partial owes its copy at the held port");
       end
       ready_pct[parent] = 100;
       while (partial_q[parent].size() != 0 || mon_inside[parent]) @(posedge clk);
+      foreach (voided_slots[i]) slot_kept[voided_slots[i]] = 1'b0;
+      foreach (voided_slots[i]) release_slot(voided_slots[i]);
       foreach (sent_slots[i]) begin
         send_chunk(`KAY_WORK_RESULT, G_LEAF, $urandom_range(ds_count.size() - 1), ERR_NONE, '1,
                    1'b0, -1, 1'b0, '0, '0, sent_slots[i]);
