@@ -319,6 +319,7 @@ module kay_inr #(
   wire                                   copied_seq;
   wire                                   rep_seq;
   wire [                      SLOTS-1:0] partial_void;
+  wire [                      SLOTS-1:0] partial_owed;
 
   wire                                   gev_valid;
   wire [               `KAY_GROUP_W-1:0] gev_group;
@@ -1039,6 +1040,7 @@ module kay_inr #(
       .rep_ranks         (rep_ranks),
       .rep_seq           (rep_seq),
       .partial_void      (partial_void),
+      .partial_owed      (partial_owed),
       .copied_valid      (copied_valid),
       .copied_slot       (copied_slot),
       .copied_ecc        (copied_ecc),
@@ -1245,7 +1247,8 @@ module kay_inr #(
       .copied_valid       (copied_valid),
       .copied_slot        (copied_slot),
       .copied_ecc         (copied_ecc),
-      .copied_seq         (copied_seq)
+      .copied_seq         (copied_seq),
+      .partial_owed       (partial_owed)
   );
 
   kay_result_xbar #(
