@@ -1100,7 +1100,7 @@ Only the collective comes from the mask word, and the path from the read data ga
 The request fields are written once per slot into a slot table, and each port (``kay_work_port``) keeps a queue of SLOTS slot indices and a RAM of SLOTS member and child masks.
 A slot is in a port's queue at most once, because completion hands over the next request of a slot only after every copy of the previous one is taken, and a port takes its copy only after the egress has taken the item.
 The one exception is the request that follows a voided partial, and it never meets that partial in one queue, because LOAD keeps members and children off both parent ports.
-A request taken while the slot still owes copies of a voided partial joins it: the ports that owe a copy become the union of the two, and the slot is reported once, with ``copied_seq`` equal to the ``rep_seq`` of the later request.
+A request taken while the slot still owes copies of a voided partial passes it, and the copies still owed are set aside as described below, so the later request is reported as soon as its own copies are taken.
 A port's mask RAM keeps a partial bit beside the masks of each slot, and ``work_partial`` carries it with the item, because the slot table may already hold the later request's fields when a voided partial reaches the head of its queue.
 The queue therefore never refuses a push, and ``rep_ready`` is low only while a served mark takes the read port of the mask copy, for at most one cycle in a row.
 The queue holds at most SLOTS - 1 slots, because the fetch register takes the head within PORTS cycles, long before a slot that has left the port can come back.
@@ -1127,9 +1127,15 @@ A status mark stays set until the egress reports ``status_done``, when the last 
 
 Each slot keeps the ports that still owe a ``copy_taken_valid`` and the OR of their ``copy_taken_ecc``.
 When no port owes one, the slot is reported on ``copied_valid``, ``copied_slot``, ``copied_ecc`` and ``copied_seq``, one slot per cycle in round robin.
-Each slot also keeps the ``rep_seq`` of its last staged request, and ``copied_seq`` repeats it.
-A request staged while its slot is not yet reported joins the earlier request as described above, and the error OR is kept across the join.
-The round robin reads the slot's state of the cycle before the stage, so a report granted in the cycle of the later request's stage, or earlier, covers the earlier request alone and carries its sequence bit, and the later request is reported on its own.
+Each slot also keeps the ``rep_seq`` of its last staged request, written at the stage, and ``copied_seq`` repeats it.
+
+Only a voided partial can still owe copies when the next request of its slot is staged, and then on its one parent port.
+At that stage the ports still owing move to a second vector of SLOTS x PORTS bits (void_owed), the new request's ports become the slot's owed set, and its error OR starts clear.
+A ``copy_taken_valid`` of port q for slot s clears void_owed of s and q when it is set, and the owed bit otherwise, because the voided item is ahead of any later item of the slot in q's queue.
+The ``copy_taken_ecc`` of a take against void_owed is never ORed into the slot's report.
+``partial_owed`` (SLOTS bits) is the OR of each slot's void_owed bits, read from the register, so it rises in the cycle after the stage.
+The report of the later request is granted no earlier than that cycle and leaves a cycle later, and completion registers ``partial_owed`` and keeps the slot allocated while it is set (section 5.2).
+The round robin reads the slot's state of the cycle before the stage, so a report granted in the cycle of the later request's stage, or earlier, covers the earlier request alone and carries its sequence bit.
 A request that no port receives, such as a replay that names no child, is reported copied without an error in the cycles after it is taken.
 Group items take no part in this bookkeeping.
 
@@ -1198,17 +1204,21 @@ Child                  The ecc_error flag without ``tuser`` if the header carrie
 Parent (partial)       ``tuser`` on the last beat, no ecc_error flag
 =====================  ============================================================================
 
-``copy_taken_valid`` and ``copy_taken_slot`` are reported when the last copy of an item is complete, with ``copy_taken_ecc`` set when either copy found an uncorrectable error.
+``copy_taken_valid`` and ``copy_taken_slot`` are reported when the last copy of an item is complete, with ``copy_taken_ecc`` set when either copy found an uncorrectable error, except as described below for a voided partial.
 A partial (an item with ``work_partial`` set) whose slot had ``partial_void`` set in the cycle before the item is taken is dropped at once, with no job, copy or packet, and reported as taken, as an abort is.
 The bit of the item's slot is looked up into a register, so a partial item is taken from its second cycle in the work register on, when that register holds its own slot's bit.
 A partial job otherwise starts its header only when its copy is complete.
 It is removed without a packet, returning its quad words, when ``partial_void`` of its slot was set in any cycle from the one after its push to the one before it would start.
 Each job queue entry keeps the slot of its job and this sticky bit, looked up from registers in every cycle, and the sender reads the head entry's bit.
-The bit is sticky because the copies of a voided partial are taken when its copy is complete, so the slot can be freed and allocated again, which clears ``partial_void``, while the job still waits at a held port.
+The copy of a partial is reported taken when it is complete, as for the other kinds, so the slot can be freed and allocated again, which clears ``partial_void``, while the job still waits at a held port.
+The sticky bit keeps such a job from being sent once ``partial_void`` no longer shows that the parent's result overwrote its rows.
+The bit is set in the cycle after ``partial_void`` rises, and the slot is freed only after the copies of the request that passed the partial are reported, many cycles later, so no queued partial job of the slot is without its bit when the slot is allocated again.
+A partial's copy carries its job queue entry through the copy pipeline, and when the job's sticky bit is set in the cycle the copy completes, ``copy_taken_ecc`` is reported clear.
+The error is still counted on ``ecc_uncorr``, so it reaches the statistics, but not the slot's report, because the partial is never sent.
 A partial that leaves was therefore copied whole before the cycle after its result decision, and no result-write op reaches a bank earlier than four cycles after the decision (section 5.1), so its rows are the engine's own sum.
 The wait costs a partial up to one copy's time of latency and no bandwidth, because the next copy runs during the current packet.
 In the unit test a lone 16-row partial leaves its header 31 cycles after its request at the reduced build and 36 cycles at the default build, where a result leaves its header after 4, and partials back to back leave at line rate without an idle cycle.
-An abort and a dropped partial are reported as they are taken, and group items are not reported.
+An abort and a dropped partial are reported as they are taken, with ``copy_taken_ecc`` clear, and group items are not reported.
 
 Decisions for this port with ``dec_credited`` set for which ``KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault)`` holds, and whose ``dec_ack_moved`` is clear, wait in an 8-entry reply queue and go out only between packets.
 A fault decision (``dec_fault`` set) sends an abort NACK, a busy decision a busy NACK, a draining decision a draining NACK, and outcomes 0 and 13 send an acknowledgement, each with group ``dec_wire_group``, chunk ``dec_chunk``, rank ``dec_rank``, epoch ``dec_epoch``, operator ``dec_reduce`` and collective ``dec_coll``.
@@ -1331,6 +1341,7 @@ Work items add ``work_epoch``, ``work_coll``, ``work_uplink_group`` and ``work_u
 ``work_partial`` (one bit per port) marks a partial item from the port's mask RAM, and an item with it set may carry the fields of the slot's next request in place of its own once the slot's ``partial_void`` is set (9.1).
 ``copy_taken_valid`` and ``copy_taken_slot`` add ``copy_taken_ecc`` per port.
 Requests add ``rep_seq``, and the copied report adds ``copied_seq`` (10.4).
+The request after a voided partial does not wait for that partial's copies, which are owed aside and shown on ``partial_owed`` (SLOTS bits) until they are taken (9.1).
 
 The work kinds are listed in the following table.
 
@@ -1694,7 +1705,7 @@ Replay         p and alt(p)      p and alt(p)
 =============  ================  ================
 
 Partial, status and group items are not moved.
-A partial on the second parent port is voided, dropped and joined as one on the parent port is (9.1), because LOAD keeps members and children off both parent ports.
+A partial on the second parent port is voided, dropped and passed as one on the parent port is (9.1), because LOAD keeps members and children off both parent ports.
 LOAD leaves port p with its one child engine and alt(p) without members, so an item moves whole onto a port that has no item of its own.
 The move is an OR of each source port's item into the port that its ALT_PORTS field names, formed in the stage cycle from the mask word and the port bits, without a register stage of its own.
 The ports that owe a copy are taken from the moved items, so a replay on two ports waits for two copies.
