@@ -163,26 +163,10 @@ KI-38  The two-link model leaves cases out     The tree model with two links per
                                                Checking, sections 8.5 and 8.7); the chain of a leaf and an
                                                intermediate switching together is tested in the tree testbench
                                                only.
-KI-39  A partial resend can carry the          In ``tree_perf_link_down`` (``make test-long``, seed 88) leaf A
-       parent's result                         took the root's replay of chunk 13 on its second parent port,
-                                               toggled on another chunk's parent timeout, and 340 cycles later
-                                               sent a partial of chunk 13 on its new uplink that carried the
-                                               root's result words. A resend of the waiting slot had been
-                                               requested before the result was accepted, waited in the port's
-                                               work queue behind five other resends that the toggle's scanner
-                                               made, and was copied after the result had overwritten the slot's
-                                               buffer. The root dropped the partial as late, as it drops every
-                                               partial of a chunk it has completed, so no sum was wrong, but the
-                                               packet's payload is wrong. A result that meets a slot whose
-                                               partial copy is still queued must wait or be refused without an
-                                               acknowledgement; that fix is not built, the test stays in the
-                                               suite as known failing, and release 1.5 is not declared while it
-                                               stands.
-KI-40  The second tree is built and tested     VERSION stays 0x0104. Beside KI-39, the layout of the reduced
-       but not closed as release 1.5           build with the second tree, the comparison of the coverage merges
-                                               (KI-28) and a synthesis of the last RTL commits are not complete;
-                                               the state of each is given in the README and
-                                               doc/implementation.rst.
+KI-40  The second tree is built and tested     VERSION stays 0x0104, because the comparison of the coverage merges
+       but not closed as release 1.5           (KI-28) and the two-core time of the CI command (KI-29) are not
+                                               complete; its synthesis and layout are given in the README and
+                                               doc/implementation.rst
 KI-41  Timing of groups without second ports   The long tests of groups without second ports give slightly
        moved from release 1.4                  different figures than in release 1.4 (throughput 99.71% against
                                                99.94%, 9,405 offered packets against 9,403, robustness with 2.38%
@@ -190,4 +174,15 @@ KI-41  Timing of groups without second ports   The long tests of groups without 
                                                groups' handling moved, while every result and target holds and
                                                the tree figures came out unchanged. The change was not traced to
                                                its unit.
+KI-42  A local abort that crosses an           A waiting slot whose count is at the retry limit asks for a forced
+       accepted result can stop a child's      abort at a parent timeout, while the parent's result is already
+       window                                  in the tracker's pipeline. The result is accepted and acknowledged,
+                                               and the abort then takes the holding slot, so the parent frees its
+                                               retained slot and marks the chunk done, while the child's members
+                                               resend and every later partial is dropped by the parent as late;
+                                               each attempt ends as a counted local abort until the tree is loaded
+                                               again. Found by the review of the partial-void mend, and not
+                                               changed by it; no test makes the two meet. The tracker would drop
+                                               a forced abort for a slot whose result it has accepted, as a last
+                                               member beats a timeout, and completion would go on holding.
 =====  ======================================  ==================================================================
