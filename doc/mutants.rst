@@ -7,7 +7,7 @@ Kayes-INR Mutation Testing
 
 One-line faults are put into copies of the RTL, one per copy, to show that the tests fail when the design is wrong.
 These are deliberate test bugs and never enter the product.
-The table holds 181 of them from seven draws.
+The table holds 180 of them from seven draws (row 89 left it, section 5.4).
 The first draw gave 30 faults, half in control logic and half in the datapath.
 The second draw gave 35 faults in the lines added since the first one, 20 in control logic and 15 in the datapath, which is every datapath line it could take that builds.
 The third draw gave 16 faults in the lines of the reduction operators, 8 in control logic and 8 in the datapath of the bank lanes.
@@ -305,7 +305,7 @@ Row    Fault                                       Outcome
 Rows 166 and 174 are the two waivers that the requirements allow, each a reset value that no port can see.
 The formatter re-spaced the line of row 73 (``assign dec_reduce`` in ``kay_chunk_tracker.v``) when the block around it gained longer names, so the runner no longer found its text and reported the line as gone.
 The row's old and new text and its line number were brought to the re-spaced line, which is the same statement, and the row is killed by its test as before.
-With them the table holds 178 killed rows, 1 proved equivalent and 2 waived.
+With them the table holds 177 killed rows, 1 proved equivalent and 2 waived.
 
 2. Operators
 ============
@@ -445,7 +445,7 @@ The results of every draw are listed in the following table.
 ===========  =====  ======  =====  ======  =====  =====  =======  =====
 Result       First  Second  Third  Fourth  Fifth  Sixth  Seventh  Rows
 ===========  =====  ======  =====  ======  =====  =====  =======  =====
-Killed       30     35      16     31      28     20     18       178
+Killed       30     35      16     30      28     20     18       177
 Equivalent   0      0       0      1       0      0      0        1
 Survived     0      0       0      0       0      0      0        0
 Waived       0      0       0      0       0      0      2        2
@@ -539,6 +539,9 @@ Row 84 was drawn in its place with ``scripts/mutants.py draw --add 1 --kind cont
 It inverts the byte count of a packet's last beat in ``kay_egress_sender.v`` and fails ``egress_default``.
 Row 63 left the table because it does not build: the operator moved an index to bit 0 of ``lzc_in4``, which is declared ``[3:1]`` in ``kay_fp32_add.v``, and slang refuses the reference.
 No other datapath line was left to draw in its place.
+
+Row 89 left the table because its line (``wire scale_keep_bad = !header_only && |(scale_used & ~scale_keep);`` in ``kay_ingress.v``) is gone: a reserved opcode is judged for keep on its 16 header bytes alone, so the scale bytes are now checked for contributions and results only.
+No row was drawn in its place, and the fourth draw keeps 31 rows.
 
 Rows 145 to 164 were added by the draw of section 1.8 and committed with empty results before any of them ran, and their results were recorded on commit ``7a04512``.
 Rows 165 to 184 were added by the draw of section 1.9 on commit ``93913fb`` and committed with empty results before any of them ran.
