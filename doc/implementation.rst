@@ -118,28 +118,28 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` with the RTL of the second tree are listed in the following table.
-The run was on commit ``1be2061``.
-Later commits changed the logic of the RTL in four places that it did not synthesize: the held flag of an abort item also needs the port's enabled second port, a replay is queued on both ports of a child with a second port, a waiting slot resends again when a pick meets its link decision, and the group table passes every accepted LINK to the completion unit.
-Each adds or removes a gate or two on paths with at least 36 ps to spare in the run, but none of them was timed.
+The results of ``make synth`` with the RTL of the second tree, the voided partials and the reserved-opcode rule are listed in the following table.
+The run was on commit ``38a01d4``, whose RTL is that of every later commit.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 ``kay_acc_bank``        8           624,819     130,625      312     160,450          +18
 ``kay_bank_sched``      1           554,035     74,635       0       74,440           +9
-``kay_ingress``         8           12,830      3,369        0       1,870            +321
-``kay_egress``          8           121,713     19,329       92      23,989           +6
-``kay_inr`` (the rest)  1           625,047     113,643      932     192,497          +36
-Whole                               7,253,978   1,414,862    4,164   1,757,410        +6
+``kay_ingress``         8           12,877      3,370        0       1,874            +70
+``kay_egress``          8           122,319     19,399       92      24,047           +7
+``kay_inr`` (the rest)  1           631,255     114,486      932     193,363          +31
+Whole                               7,265,410   1,416,273    4,164   1,758,776        +7
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
-The paths between units have +239.4 ps, from the lookup request pointer of one ingress to the read enables of a group-context register file, and the rotation phase paths +826.7 ps (section 5).
-The run took 17 min 11 s on the shared 8-core machine and peaked at 6.9 GB, as ``/usr/bin/time -v`` measured the whole target.
-Against release 1.4 the top level grew by 67,834 cells, 13,702 registers and 28 register-file tiles, for the per-group uplink state and hold-off times, the port bits in the tracker's group-state memory and the copies of them in the replicator and the control unit, the per-slot link bits, first-send times and abort rank bitmaps, and the wider group context and mask copy.
-Each egress grew by 783 cells for the held flag, the link generation and the acknowledgement copy queue, and each ingress by 180 cells, with its worst path now from the head pointer to ``rec_out_fmt``.
-The top level keeps its worst path, the lookup arbiter's path to a group-context register file, with 36 ps to spare.
+The paths between units have +164.6 ps, from ``rst_n`` to ``m_axis_tvalid[0]``, and the rotation phase paths +1,038.6 ps (section 5).
+The run took 6 min 31 s on six cores of the 8-core machine, while the CI command and ``make pnr`` ran beside it, and peaked at 6.9 GB, as ``/usr/bin/time -v`` measured the whole target.
+Against release 1.4 the top level grew by 74,042 cells, 14,545 registers and 28 register-file tiles, of which 6,208 cells and 843 registers came after the first synthesis of the second tree on commit ``1be2061``, with its four later changes and the per-slot sequence, void and owed bits of completion and the replicator.
+Each egress grew by 1,389 cells for the second tree, the partial bit, the per-job void bits and the copy tag of a partial, and each ingress by 227 cells.
+The top level's worst path now runs from ``desc_valid`` of one ingress to ``desc_ready`` of another, through the tracker's port grant, with 31 ps to spare.
+The ingress's worst path, from the head pointer to ``rec_range``, has 70 ps to spare, where the run on ``1be2061`` gave 321 ps to ``rec_out_fmt``. The path was not examined further.
+The banks, the bank scheduler and the egress keep their worst paths.
 
 The results of ``make synth`` with the RTL of release 1.4, which adds reduce-scatter and all-gather groups to release 1.3, are listed in the following table.
 The run started on commit ``b553b87``, and the one later change of the RTL, to ``kay_ingress.v`` in commit ``1ae5eef``, was in place before the ingress and top-level runs began, while the bank and bank scheduler runs hold no ingress logic, so every run of the table is that of the release RTL.
@@ -203,7 +203,7 @@ A unit run gives each of its ports a quarter of the period, and the ``kay_inr`` 
 A path from a register in one unit through the logic of the top level or of another unit is therefore timed in none of these runs.
 ``make synth`` ends with a timing run of the whole default netlist for such paths.
 
-The top netlist and one netlist of each unit are linked into a netlist of 7.17 million cells, which is timed as written at the slow corner with ``syn/kay_inr.sdc``.
+The top netlist and one netlist of each unit are linked into a netlist of 7.27 million cells, which is timed as written at the slow corner with ``syn/kay_inr.sdc``.
 Every port of a kind holds the netlist of port 0, whose logic differs from that of the other ports only in the constants of the rotation phase.
 A path between units runs through a load pin of a net at a unit port, on the other side of the port from the driver of the net.
 The worst such path must have a slack of 0 or more, or the target fails.
@@ -213,10 +213,26 @@ The timing takes clocks as ideal and estimates wires from the cell area, as the 
 Synthesis leaves the buffer trees of heavy nets to layout, so every net over the capacitance limit of its driver is timed as an ideal net.
 The delay of the trees that layout builds on those nets is not counted.
 The cells are timed as synthesis sized them, which is stricter than the layout estimate.
-The worst path of the whole netlist misses by 815.4 ps in this timing, while every run of section 4 meets the clock by the estimate.
+The worst path of the whole netlist misses by 507.7 ps in this timing (815.4 ps in release 1.4), while every run of section 4 meets the clock by the estimate.
 A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
 
 The timing also reports the worst path that starts at a copy of the rotation phase counter, wherever it ends.
+The results of the run on commit ``38a01d4`` (section 4) are listed in the following table.
+
+====================================  ======================================================================
+Result                                Value
+====================================  ======================================================================
+Nets at unit ports                    146,622
+Load pins across unit ports           548,561
+Nets timed as ideal                   1,460
+Worst path between units              +164.6 ps, met
+Start point                           ``rst_n``
+End point                             ``m_axis_tvalid[0]``
+Worst path from a phase counter       +1,038.6 ps, to ``g_port[0].u_egress.u_copy.alloc_ptr_reg``
+Run time                              124 s
+Peak resident memory                  6.9 GB
+====================================  ======================================================================
+
 The results of ``make synth`` with the RTL of release 1.4 (section 4) are listed in the following table.
 
 ====================================  ======================================================================
@@ -288,7 +304,7 @@ write enable of an egress job queue (on the RTL of ``923ad5f``)                 
 =========
 
 The reduced build (PORTS=2, LANES=32, SLOTS=8, MAX_MEMBERS=8) is laid out whole.
-It has about 340,000 cells, well above the 40,000 cells up to which a block is laid out at its full size.
+It has about 560,000 cells, well above the 40,000 cells up to which a block is laid out at its full size.
 The parameters are already at the bottom of their ranges, and the 256 group contexts are fixed, so the reduced build is the smallest build of the whole block, and the layout is not split into units.
 The netlist of ``make pnr``'s own synthesis replaces the flow's synthesis (``SYNTH_NETLIST_FILES``), and every later stage of OpenROAD-flow-scripts runs unchanged, up to the GDS merge.
 
@@ -310,36 +326,41 @@ Variable                     Value                           Reason
 ``POST_FINAL_REPORT_TCL``    ``syn/report_corners.tcl``      Slack per corner, nets without wires
 ===========================  ==============================  ============================================
 
-The results of ``make pnr`` with the RTL of the second tree are listed in the following table.
-The run was on commit ``3f0ff1d``, whose RTL is that of the later commits but for the VERSION value, which a later commit set to 0x0105 and a later one back to 0x0104.
+``make pnr`` fails on negative setup or hold slack at either corner, on router DRC violations, on signal nets without wires, and on a report or result that is missing or failed, and ``make synth`` fails on a unit or top run whose layout estimate misses the clock.
+
+The results of ``make pnr`` with the RTL of the second tree, the voided partials and the reserved-opcode rule are listed in the following table.
+The run was on commit ``38a01d4``, whose RTL is that of every later commit.
 
 ===========================================  ==================================================
 Result                                       Value
 ===========================================  ==================================================
-Synthesized cells, registers, tiles          556,641, 115,392, 340
-Synthesized area                             125,798 um2
-Setup slack by the synthesis estimate        +13 ps
+Synthesized cells, registers, tiles          558,991, 115,590, 340
+Synthesized area                             125,997 um2
+Setup slack by the synthesis estimate        +26 ps
 Die area                                     500 x 500 um
-Cells after layout                           704,261
-Cell area after layout                       139,209 um2
+Cells after layout                           734,338
+Cell area after layout                       141,582 um2
 Router DRC violations                        0
-Signal nets without wires                    0 of 666,106
-Setup WNS, TNS at WC                         +89.6 ps, 0
-Hold WNS, TNS at WC                          +29.2 ps, 0
-Setup WNS, TNS at BC                         +606.8 ps, 0
-Hold WNS, TNS at BC                          +1.0 ps, 0
+Signal nets without wires                    0 of 693,927
+Setup WNS, TNS at WC                         +141.8 ps, 0
+Hold WNS, TNS at WC                          +33.9 ps, 0
+Setup WNS, TNS at BC                         +653.5 ps, 0
+Hold WNS, TNS at BC                          +9.6 ps, 0
 Equivalence of the routed netlist            Equivalent, tiles compared at their pins
 Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
 Netlist reset from an unknown state          Passed
-Synthesis time                               605 s
-Layout time                                  3,068 s
-Equivalence time                             436 s
+Synthesis time                               58 s
+Layout time                                  563 s
+Equivalence time                             176 s
 ===========================================  ==================================================
 
-The run took 1 h 8 min 30 s on the shared 8-core machine with a peak of 16.8 GB resident, as ``/usr/bin/time -v`` measured the whole target, and the worst setup path at WC is again inside a bank lane's fp32 adder, from ``s1_small_reg`` to ``s2_lzc_rest_reg``.
+The run took 13 min 17 s on six cores of the 8-core machine, beside the CI command on the other two and ``make synth``, with a peak of 15.6 GB resident, as ``/usr/bin/time -v`` measured the whole target.
+The worst setup path at WC runs from the ``rst_n`` input to an address register of the control port, and the hold repair's margin of 10 ps left +9.6 ps at BC after routing.
+Against the first layout of the second tree (commit ``3f0ff1d``, die 500 x 500 um) the netlist grew by 2,350 cells and the cells after layout by 30,077, which were not sorted by kind.
+That layout gave +89.6 ps of setup and +29.2 ps of hold slack at WC, +606.8 ps and +1.0 ps at BC, and took 1 h 8 min 30 s on a shared machine.
 The first run of the second tree, on commit ``93913fb`` with the die of release 1.4 (470 x 470 um), stopped in global routing (GRT-0116).
 About 1% of the die asked for more tracks than detailed routing can fill, up to 144% near the left edge beside port 0's packet-buffer tiles, where 3,253 nets had to cross an edge that offers 2,586 tracks, so the die was widened to 500 x 500 um and the tile fence moved with it.
-Against release 1.4 the reduced netlist grew by 20,005 cells, 4,612 registers and 20 tiles.
+Against release 1.4 the reduced netlist grew by 22,355 cells, 4,810 registers and 20 tiles.
 
 The results of ``make pnr`` with the RTL of release 1.4, which adds reduce-scatter and all-gather groups to release 1.3, are listed in the following table.
 
@@ -367,7 +388,6 @@ Equivalence time                             869 s
 ===========================================  ==================================================
 
 The slacks come from ``syn/report_corners.tcl`` on the extracted parasitics of the routed design, and the other layout figures from the flow's own metrics and reports.
-``make pnr`` fails on negative setup or hold slack at either corner, on router DRC violations, on signal nets without wires, and on a report or result that is missing or failed, and ``make synth`` fails on a unit or top run whose layout estimate misses the clock.
 The figures are from one run of ``make pnr`` on an 8-core machine that the CI command, ``make test-long`` and other jobs shared, which took 1 h 26 min 4 s with a peak of 15.4 GB resident, as ``/usr/bin/time -v`` measured the whole target.
 The worst setup path at WC runs inside a bank lane's fp32 adder, from ``s1_small_reg`` to ``s2_lzc_rest_reg``.
 Against release 1.3 (commit ``8087eb3``) the reduced netlist grew by 3,166 cells and 459 registers, and the routed design's setup slack at WC fell from +178.3 ps to +66.7 ps, on a bank path whose logic did not change, so the difference is placement and not the new logic.

@@ -33,8 +33,8 @@ The RTL is Verilog-2005, and the testbench and checkers are SystemVerilog.
 * 256 group contexts loaded atomically over AXI4-Lite, with teardown that drains chunks in flight.
 * SLOTS chunks in flight (8 to 64), per-group slot quota, busy NACKs at once when no slot is free, timeouts and abort NACKs.
 * Reduce-scatter and all-gather groups with strided chunks: chunk c belongs to rank c mod N of the group's N members. A reduce-scatter result goes to the owner alone; an all-gather chunk is the owner's contribution converted once, sent to every member, and comes back bit for bit for E4M3, E5M2 and FP16 with matching formats and scales. An all-gather contribution lost to a payload fault after a clean header is answered at once with an abort NACK. The collective travels in every header, and a packet of another collective is dropped as a format mismatch.
-* Tree mode: leaf, intermediate and root engines exchange fp32 partials and results, with acknowledgements, replays, parent timeouts, retry limits and a tree epoch, so that a lost or errored message, a teardown or a reset never corrupts a sum.
-* A second tree per group: a leaf or intermediate group can have a second parent port and a parent a second port for the port of each child engine, and the group moves to the other link on a parent timeout or an abort NACK that shows its own partial lost, with a hold-off, a two-bit link generation in partials, a held flag in abort NACKs, acknowledgements sent again and replays on both links, a LINK command, a per-group link status register, toggle counters and an interrupt. Every chunk completes with one link of an edge failed in either direction or both. A known defect can put the parent's result into a partial resend that the parent then drops (KI-39), and the feature is not yet closed as a release (KI-40).
+* Tree mode: leaf, intermediate and root engines exchange fp32 partials and results, with acknowledgements, replays, parent timeouts, retry limits and a tree epoch, so that a lost or errored message, a teardown or a reset never corrupts a sum. Every partial carries the engine's own sum: a resend that has not started when the parent's result is accepted is not sent, and a held uplink delays neither the results nor the replays to members and children.
+* A second tree per group: a leaf or intermediate group can have a second parent port and a parent a second port for the port of each child engine, and the group moves to the other link on a parent timeout or an abort NACK that shows its own partial lost, with a hold-off, a two-bit link generation in partials, a held flag in abort NACKs, acknowledgements sent again and replays on both links, a LINK command, a per-group link status register, toggle counters and an interrupt. Every chunk completes with one link of an edge failed in either direction or both. The feature is not yet closed as a release (KI-40).
 * Work queues with an entry for every slot and a mark for every group, so a held egress port delays only its own packets.
 * Every dropped packet counted under exactly one reason per port and per group; per-group counters, completion records with sticky flags, a status packet to every member when a group's drain ends, first-error capture, ECC counters and an interrupt.
 * SECDED on the accumulator and result-buffer arrays; a double-bit error aborts the chunk or flags the result.
@@ -77,15 +77,15 @@ The following figures were measured by the make target named in each row.
 | Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 178 of 181 killed, 1 proved equivalent, 2 waived; of the 20 rows drawn from the second tree's lines, all in control units, 18 killed and 2 reset values that no port can see waived | `make mutants` |
 | Proofs at small sizes | all pass | 34 of 34 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected in release 1.4; the new two-link tree model: 6 configurations pass (the largest 373,982 states in 108 s) and 8 give their expected counterexamples (`make model-links`); the other models were not run again | `make model` |
-| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +6 ps, bank scheduler +9 ps, bank with the exact lanes +18 ps, top level +36 ps, ingress +321 ps; 7.25 M cells, 75,538 more than release 1.4 (commit `1be2061`, four later small RTL changes not synthesized) | `make synth` |
-| Default build, paths between units, whole-netlist timing | >= 0 ps | +239.4 ps (an ingress's lookup request pointer to the read enables of a group-context register file), rotation phase paths +826.7 ps | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +89.6 ps WC and +606.8 ps BC, hold +29.2 ps WC and +1.0 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass, on a die widened from 470 to 500 um after the first run ran out of routing tracks | `make pnr` |
+| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +7 ps, bank scheduler +9 ps, bank with the exact lanes +18 ps, top level +31 ps, ingress +70 ps; 7.27 M cells, 86,970 more than release 1.4 | `make synth` |
+| Default build, paths between units, whole-netlist timing | >= 0 ps | +164.6 ps (`rst_n` to `m_axis_tvalid[0]`), rotation phase paths +1,038.6 ps | `make synth` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +141.8 ps WC and +653.5 ps BC, hold +33.9 ps WC and +9.6 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass (the target fails on any of these) | `make pnr` |
 
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3, with the second tree per group built and tested beside it; the VERSION register reads 1.4.
 The second tree is not yet released as 1.5, because a partial resend can carry the parent's result (KI-39) and its closure is incomplete (KI-40).
 The test, mutant, proof, coverage and CI rows come from the CI command on a clean clone of the last commit that changed the RTL, the tests or the mutant table, named in the CI row.
 The `make test-long` rows were measured on commit `b8fa9ae`, and the three second-tree rows on commit `70b8ec5`, both with the last RTL; the figures of groups without second ports moved slightly from release 1.4 with every target kept (the cause was not looked into).
-The `make synth` rows come from a run on commit `1be2061` (doc/implementation.rst, section 4, lists the four later RTL changes it did not synthesize), and the `make pnr` row from a run on commit `3f0ff1d`, which has the last RTL.
+The `make synth` and `make pnr` rows come from runs on commit `38a01d4`, which has the last RTL.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
 
