@@ -13,7 +13,7 @@ Sequences over several cycles are kept for simulation only, next to the single-c
 
 Designs are read with the ``read_slang`` front end of Yosys.
 ``make formal`` runs every job of ``dv/formal/formal.mk`` in parallel under ``build/formal``, one SymbiYosys task per unit and size.
-A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (1,500 s for the completion jobs and the accumulator bank proof, 1,200 s for the counter jobs and the uplink jobs, 600 s for the replicator jobs, the arbiter, the FIFO and the group marks, and 840 s for the others) or an unknown result fails the target.
+A job counts only when SymbiYosys ends with PASS, and a failure, an error, a time-out (1,500 s for the ``kay_completion`` jobs and the accumulator bank proof, 1,200 s for the counter jobs and the uplink jobs, 600 s for the replicator jobs, the arbiter, the FIFO and the group marks, and 840 s for the others) or an unknown result fails the target.
 
 Three engines are used.
 Unbounded proofs of small units use ``abc pdr``.
@@ -143,6 +143,7 @@ The cover task reaches a bit moved to the second port and a stale contribution t
 ``kay_completion`` is proved unbounded at PORTS = 2, LANES = 32 and SLOTS = 2, 4 and 8, with chunks of up to 16 rows, by k-induction of depth 4 with ``smtbmc`` and Bitwuzla.
 The harness keeps the allocation shadow of the checker one cycle late, because the unit registers its inputs, and asserts that each slot's state, allocation number, lane count, row maps and drain counter match it.
 It also asserts that a slot waiting for or sent to the replicator meets the condition of its request kind, that the requests in flight match their slots, and that a forced abort request comes only from a poisoned full slot.
+In the flat runs it asserts as well that the sequence bit that the unit keeps for each slot is that of the slot's request in flight or of its last request, and that no partial is voided or owes copies.
 These helper assertions are proved together with the properties.
 The cover task reaches a complete chunk at the replicator in cycle 8 and the first abort in cycle 26, and its depth is 29.
 The drain of 15 cycles is the release 1.2 drain of 12 and the three conversion stages of the banks, which every result write now passes.
@@ -151,7 +152,16 @@ The properties are listed in the following table.
 ========================  ================================================================================
 Property                  Statement
 ========================  ================================================================================
-``a_rep_current``         A replication request names a live allocation and is taken at most once
+``a_rep_current``         A replication request names a live allocation and waits for the copies of the
+                          slot's last request, unless it is a result or abort that passes a voided
+                          partial. Only replays follow a result, and no request follows an abort
+``a_rep_seq``             The sequence bit of a request differs from that of the slot's request before it
+``a_void_partial``        No partial is picked for a slot whose partials the parent's result has voided
+``a_free_current``        A free names a live allocation after its result or abort, once, while no
+                          request of the slot waits for its copied report, and its completed flag is set
+                          exactly when the slot was not aborted
+``a_free_owed``           No free is requested while a voided partial of the slot owes copies that the
+                          replicator set aside (``partial_owed``)
 ``a_complete_covered``    A chunk is reported complete only after its last member and when the row-done
                           map covers its rows
 ``a_abort_drained``       An abort goes to the replicator only when the slot's lane count is zero and
@@ -165,8 +175,9 @@ Property                  Statement
 The same harness with a drain of eight cycles fails a bounded run on ``a_abort_drained`` in cycle 19, and its induction does not pass.
 
 The unit includes its uplink module, ``kay_completion_link``, in every completion job.
-The flat runs allocate no slot with a second parent port and send the unit no LOAD or LINK.
+The flat runs allocate no slot with a second parent port, send the unit no LOAD or LINK and owe it no copies of a voided partial.
 The tree run (``kay_completion.tree``) leaves the second parent port of each allocation, the held flag of each decision, the rank bitmap of each abort and the LOAD and LINK commands free, so its properties hold for second-tree slots as well.
+It also leaves free, within the assumptions of section 3, the cycles in which the parent's result voids a waiting slot's partials and in which the copies of a voided partial are reported or set aside.
 
 2.5 Accumulator bank
 --------------------
@@ -237,22 +248,27 @@ Property                 Statement
 =======================  ================================================================================
 ``a_queue_once``         The followed slot is never written into the queue while it is still queued
 ``a_slot_taken_once``    A slot item is taken only for a push that has not yet been served
-``a_slot_item``          It carries the fields and masks of its push
+``a_slot_item``          It carries the masks, held flag and partial bit of its push, and the fields of
+                         its push unless it is a partial
 ``a_slot_order``         Slot items are taken in push order
 ``a_group_taken_once``   A group item is taken only for a load not yet served, and at most two wait
-``a_group_item``         It carries the fields and members of its load and no children
+``a_group_item``         It carries the fields and members of its load, and no children, held flag or
+                         partial bit
 ``a_group_turn``         A group item is taken no later than the third item after its load
 =======================  ================================================================================
 
 The harness adds helper assertions, proved together with the properties, that make them inductive.
 They state that the queue's count and pointers agree, that every slot held in the push register, the queue, the fetch register or the work register was pushed and not yet taken and is held in one place only, and that the followed slot has exactly ``ahead_reg`` slot items ahead of it.
 They also tie the fields kept for the followed slot and for each group item to the slot table, the mask RAM and the unit's registers, and bound the takes that can still pass a waiting group item by the work register and ``prefer_group_reg``.
+``a_slot_item`` leaves out the fields of a partial, because in the engine the shared slot table may already hold the fields of the request that passed a voided partial when that partial is fetched.
+The harness's slot table is written by this port alone, so its helper assertions hold a partial item to the fields of its push as well.
 The induction closes at depth 2 and fails at depth 1, while unbounded ``abc pdr`` without these helpers did not converge on ``a_slot_order`` within 10 minutes.
 
 The queue level is proved by a second induction of depth 2 (``level``) with the same helper assertions, in which the slot table grants a waiting fetch within two cycles and the egress may hold its item for any time.
 The queue then never holds more than SLOTS - 1 slots, because the fetch register takes the head before a slot that leaves the work register can be pushed and queued again.
 A cover run (``level_reach``) reaches SLOTS - 1 in cycle 7, with the fourth slot in the work register.
 In the engine the slot table grants a waiting fetch within PORTS cycles, and a slot comes back only after a new chunk has been allocated to it and completed, which takes many times longer.
+The request that passes a voided partial is pushed to other ports than the partial, because LOAD keeps members and children off the parent ports.
 Simulation checks the bound as ``a_queue_room`` in the bound checker.
 
 Service is proved by a bounded run of depth 15 (``live``), in which the egress takes a waiting item and the slot table grants a waiting fetch within two cycles.
@@ -335,6 +351,7 @@ A request is followed only when its group has been loaded and has had a port-bit
 The checker expects the owner alone as the receiver of a reduce-scatter result or an all-gather abort, and every member and child of the group for every other result or abort.
 It expects each receiver on the port that holds it, or on that port's second port when the second port is enabled and the port bit is set.
 An abort item must carry the held flag exactly when it reaches the child engine of a port with an enabled second port and that child is in the request's rank bitmap.
+An item with the partial bit is a partial whatever kind it shows, because a voided partial fetched after the request that passed it shows that request's fields, and the properties leave it out.
 The properties are listed in the following table.
 
 ==========================  ==================================================================================
@@ -351,11 +368,14 @@ Property                    Statement
 
 The harness leaves the owner free, so it need not be the chunk number modulo the member count or even a member, and the member bitmap, role and children are free as well, so the proof covers more contexts than LOAD admits.
 Second ports are given only as LOAD admits them (section 3), and the rank bitmap and the port-bit words are free.
+A request staged for a slot has no receiver on a port that still owes a copy of that slot, as LOAD keeps members and children off the parent ports, so a request that passes a voided partial never meets it in a port.
 The egress takes or holds items freely, and reset may return in any cycle.
 Status requests are tied off, because they only add group items, which the busy marks of the decision input bring as well.
 No property follows the group items, so the busy mark that an uncredited fault decision sets is checked only in simulation, by ``a_fault_defer`` in the bound checker.
+The harness also asserts that a slot never owes one port the copies of two requests, that ``partial_owed`` is set exactly for the slots with copies set aside, and that the error of a copy set aside never reaches the slot's copied report.
 The cover task (``owner_reach``, ``smtbmc`` with Yices, depth 16) reaches a reduce-scatter result of the followed slot that port 0 fetches from its queue in cycle 6, so the depth covers an item that waits in a queue as well as one that goes straight to the work register.
 It also reaches an abort of the followed slot that moved to port 1 and is offered there with the held flag, in cycle 4.
+It reaches a request staged while a partial of its slot still owes a copy in cycle 3, and the take of a copy set aside in cycle 4.
 Replays are not followed, so their copy on both ports of a child engine is checked only in simulation, by ``a_replay_both`` in the bound checker.
 The checker is also bound in simulation through ``dv/formal/work_props.f``, where the followed slot is picked at random in reset.
 
@@ -393,6 +413,7 @@ Each job was run alone on one core by ``make formal FORMAL_JOBS=<job> JOBS=1`` u
 The jobs of the uplink unit, the chunk tracker and the replicator were measured on commit ``93913fb``, with the second tree, while other work kept the load average of the 8-core machine between 13 and 27.
 The jobs of the per-group counters and the completion unit, whose harnesses or RTL changed in release 1.4, were measured on commit ``b553b87``, while the load average was between 40 and 53.
 Their harnesses, and the work port's, have since taken the second tree's ports and the completion unit its uplink module, and these jobs have not been measured again.
+The jobs of the completion unit, the completion tree states, the replicator and the work port have not been measured with the harnesses and properties of voided partials.
 The other jobs were measured earlier, on the commit that last changed their settings (``85b08e8`` for the accumulator bank proof and ``98935b7`` for the work port inductions) or on commit ``1fdad36``, whose settings for them are the same.
 The results are listed in the following table in the order of ``FORMAL_JOBS``, which was set longest first from the earlier measurements.
 Time is the wall-clock time that the make rule prints, and CPU is the user and system time of the make command, the solvers included.
@@ -469,8 +490,8 @@ Job                             Planted fault                                   
 ==============================  ===================================================  ==============================
 
 The tracker harness drives every opcode, group roles, children and phase events, and connects ``desc_credited``, which an earlier harness left open.
-``kay_completion.tree`` is a bounded run of the completion harness with tree groups (leaf, intermediate and root with children), which checks the free after the copies of a slot's last request and the completed flag of the free.
-The completion jobs and the accumulator bank proof have a time-out of 1,500 s, because a loaded machine can stretch their wall-clock time to several times the CPU time.
+``kay_completion.tree`` is a bounded run of the completion harness with tree groups (leaf, intermediate and root with children), which checks the free after the copies of a slot's last request and after the copies that a voided partial owes, the completed flag of the free, and the requests that pass a voided partial.
+The ``kay_completion`` jobs and the accumulator bank proof have a time-out of 1,500 s, because a loaded machine can stretch their wall-clock time to several times the CPU time.
 
 Apart from the mark search of section 2.8, no proof found a fault in the RTL.
 
@@ -500,10 +521,14 @@ Completion          Allocations, accepts, last members and aborts follow the tra
                     number. Accepts and the last member come with a decision. An abort answers an
                     abort request of the unit, and reaches a full slot only when that request was
                     forced. No slot is allocated while an abort request for it waits, in the
-                    output or the skid register, since the tracker takes one within a few cycles. A lane retires no more packets than
-                    were accepted. A row ends once, in the bank
-                    that holds it, after the last member. Poison names a live allocation. The flat
-                    runs allocate no slot with a second parent port and send no LOAD or LINK.
+                    output or the skid register, since the tracker takes one within a few cycles.
+                    A lane retires no more packets than were accepted. A row ends once, in the bank
+                    that holds it, after the last member. Poison names a live allocation. Copies
+                    are reported only for a request at the replicator, with its sequence bit, or
+                    with the other bit for a voided partial that a later request passed and that
+                    is not yet reported. Copies owed aside (``partial_owed``) appear only for such
+                    a partial. The flat runs allocate no slot with a second parent port, send no
+                    LOAD or LINK and owe no copies aside.
 Accumulator bank    Ops of one row are at least three cycles apart and stop at the member count
                     (1 to 4) of their slot. A slot is allocated only eight cycles after its last op,
                     and its first op comes four cycles after the allocation. Op data is limited to
@@ -521,7 +546,10 @@ Group marks         Groups 0 to 15. Only a ready candidate is served. In release
                     a candidate that is ready for six cycles in a row while its port is not locked
                     is served in the sixth, and a locked port releases within four cycles.
 Replicator          Requests name slots 0 to SLOTS - 1 and groups 0 to 15, with kind result, abort,
-                    partial or replay, and a slot is requested again only after its copied report.
+                    partial or replay. Each request of a slot inverts the slot's sequence bit, and
+                    a slot is requested again only after the copied report that carries the bit of
+                    its last request, except that a result or abort may follow a partial at once.
+                    A staged request has no receiver on a port that still owes a copy of its slot.
                     LOADs name groups 0 to 15, parent ports below PORTS and a collective other than
                     3, with port masks that do not overlap. Decisions name a port below PORTS and
                     groups 0 to 15. A port reports a copy taken only for a slot item that it has
@@ -604,7 +632,8 @@ The following are not proved and rest on simulation.
 * fp32 rounding, SECDED correction of injected errors and the saturation check in the accumulator bank.
 * The accumulator bank at LANES above 1 and ops of kind ``KAY_OPK_RESULT`` beyond their spacing.
 * The completion tree states hold only to the stated depth, and the service of work port items only to depth 15.
-* The replicator's owner items hold only to depth 16, at two ports, two slots, four members and 16 groups, and the busy marks of uncredited fault decisions are not proved.
+* The replicator's owner items and its copies set aside for voided partials hold only to depth 16, at two ports, two slots, four members and 16 groups, and the busy marks of uncredited fault decisions are not proved.
+  The completion harness assumes that ``partial_owed`` rises before the copied report of the request that passed the partial, and the replicator checker asserts only in simulation that it rises in the cycle after that request's stage (``a_owed_shown``).
   Replays to both ports of a child engine, and busy items served on a second port, are not proved.
 * The uplink decisions hold only to depth 24, at two slots and four groups, and the clearing of an era's bits is not reached.
   The time bound of a waiting slot and the scanner's link check are not proved, and the tree run of the completion harness leaves both free.
