@@ -416,7 +416,7 @@ The CI command on commit ``1fdad36``, which has the same RTL and tests and ran 1
 
 Lines reached 99.7% and branches 99.6% of the RTL, above the limit of 90% each, and no file is below 90%.
 The points missed are two lines and one branch of the tree exchange in ``kay_completion_tree.v``, the saturation of the uncorrectable-error counter in ``kay_stats.v``, and the whole-window advance of ``kay_tracker_decide.v`` (two branches), as in release 1.2.
-Every one of the 500 cover points of the report was hit, and ``dv/coverage/cover_waivers.txt`` lists none.
+Every one of the 500 cover points of the report was hit, and ``dv/coverage/cover_waivers.txt`` listed none.
 
 The line and branch figures per RTL file are listed in the following table.
 
@@ -906,6 +906,29 @@ Point                                                 Meaning                   
 ``c_replay_due``                                      A child's contribution hits the retained slot                   tree_ecc_retained, tree_link_held
 ``c_range_partial``                                   A partial request with the range flag                           completion_tree, completion_tree_busy
 ``c_range_replay``                                    A replay request with the range flag                            completion_tree, completion_tree_busy
+``c_void_outstanding``                                The parent's result voids a partial that is still at the        completion_tree, completion_tree_busy,
+                                                      replicator                                                      tree_held_uplink
+``c_void_tree_error``                                 The parent's result voids the partial of a slot committed to a  completion_tree, completion_tree_busy
+                                                      local abort
+``c_void_passed``                                     A slot's next request picked while its voided partial waits     completion_tree, completion_tree_busy,
+                                                      for its copies                                                  tree_held_uplink
+``c_void_alone``                                      The copies of a voided partial reported alone after the slot's  completion_tree, completion_tree_busy
+                                                      next request was picked
+``c_owed_replay``                                     A replay handed over while a voided partial owes copies         completion_tree, completion_tree_busy
+``c_owed_free``                                       A slot's free held back by the copies that its voided partial   completion_tree, completion_tree_busy,
+                                                      owes                                                            tree_held_uplink
+``c_partial_dropped``                                 A voided partial item dropped at the egress intake              egress_reduced, tree_held_uplink
+``c_partial_removed``                                 A queued partial job removed without a packet after its slot    egress_reduced, tree_held_uplink
+                                                      was voided
+``c_partial_void_error``                              A voided partial's copy with an uncorrectable error, reported   egress_reduced
+                                                      without the error
+``c_slot_move_owed``                                  A request staged for a slot whose voided partial still owes a   egress_reduced, tree_held_uplink
+                                                      copy
+``c_slot_pass_taken``                                 A request staged for a slot whose voided partial has every      egress_reduced
+                                                      copy taken and is not yet reported
+``c_slot_stage_void``                                 A request staged while copies of a voided partial are owed      egress_reduced
+                                                      aside
+``c_void_taken``                                      A copy owed aside by a voided partial taken                     egress_reduced, tree_held_uplink
 ``c_first_error_tree``                                A tree error captured as the first error                        tree_dropped_ack, tree_reset_root,
                                                                                                                       tree_teardown_leaf
 ``c_irq_tree_error``                                  The tree_error interrupt cause raised                           tree_reset_root, tree_reset_leaf,
@@ -969,7 +992,7 @@ No result exists in the first cycle after reset, so a master port cannot carry a
 ---------------
 
 The points are counted by ``make coverage`` (section 4.2.5) over every test of its run, and the figures of section 4.3 come from the same run.
-Every point of the tables above was hit in that run.
+Every point of the tables above other than the points of voided partials in section 6.5 was hit in that run.
 Five of them were not reached in release 1.0 and are reached by the tests named below, which were first checked in coverage runs limited to those tests.
 
 * ``c_abort_meets_last_member`` was hit by tracker_abort_meets in ``python3 scripts/run_tests.py --coverage -j 2 --build-jobs 2 -t 'tracker*'``.
@@ -988,7 +1011,8 @@ Five of them were not reached in release 1.0 and are reached by the tests named 
   The member then completes every slot, the first completed slot goes to the fetch register and the other SLOTS - 1 wait in the queue.
   After the release the test checks that the all-chunks busy NACK leaves after the four earlier results.
 
-No cover point is waived, and ``dv/coverage/cover_waivers.txt`` lists none.
+The points of voided partials were hit by the tests named, which stay in the coverage run, in ``python3 scripts/run_tests.py --coverage -j 2 --build-jobs 2 -t completion_tree,egress_reduced,tree_held_uplink`` on commit ``38a01d4``.
+``dv/coverage/cover_waivers.txt`` waives only the 64-member bins of ``kay_cover_owner`` (section 10.4).
 
 6.9 Contribution formats and the range flag
 -------------------------------------------
@@ -1162,7 +1186,10 @@ tree_ecc_retained           The root's result to leaf A is lost and its retained
 tree_reset_leaf             Reset of a leaf in mid-traffic, a packet and a register read in the first cycle after it
 tree_reset_root             Reset of the root in mid-traffic
 tree_parent_busy            Parent-engine model: busy NACKs, resends after the retry delay
-tree_result_resending       A result arriving while the leaf resends its partial
+tree_result_resending       The parent model answers the first partial of chunk 0 with an abort NACK and sends the result
+                            two cycles later, so that it meets the leaf's resend. The parent receives two partials of the
+                            chunk, or one when the result is accepted before the resend's header has started, because
+                            such a partial is not sent.
 tree_parent_drain           A draining NACK from the parent aborts the chunk locally
 tree_retry_limit            The retry limit aborts the chunk locally and counts a tree error
 tree_parent_errored         An errored result from the parent model
