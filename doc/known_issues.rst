@@ -185,4 +185,15 @@ KI-42  A local abort that crosses an           A waiting slot whose count is at 
                                                changed by it; no test makes the two meet. The tracker would drop
                                                a forced abort for a slot whose result it has accepted, as a last
                                                member beats a timeout, and completion would go on holding.
+KI-43  The healthy leaf of a link-failure  With all 24 chunks sent at once and quota 8, the members of leaf B
+       test can toggle once                    can be refused busy for longer than the root's TIMEOUT while the
+                                               root waits for leaf A, so rule 6 of interface section 5.10.6 does
+                                               not hold. The root then aborts without the held flag, and leaf B
+                                               toggles onto its working second link. ``tree_perf_link_both``
+                                               saw this once on the RTL with voided partials (chunk 22, whose
+                                               partial from leaf B left 4,650 cycles after the root allocated it
+                                               against a TIMEOUT of 2,400), and every chunk still completed
+                                               right with no local abort or tree error; the long tests of the
+                                               second tree therefore allow leaf B one toggle, where they allowed
+                                               none before.
 =====  ======================================  ==================================================================

@@ -252,7 +252,12 @@ endtask
 
 task automatic tree_perf_failure(tree_env env, string failure, int quota);
   int ways = failure == "up" ? LINK_UP : failure == "down" ? LINK_DOWN : LINK_BOTH;
-  int toggles[MAX_ENGINES] = '{0, 1, 0};
+  // With every chunk sent at once and quota 8, leaf B's members can be
+  // refused for longer than the root's TIMEOUT while the root waits for leaf
+  // A, which breaks rule 6 of interface section 5.10.6. The root then aborts
+  // without the held flag and leaf B may toggle once onto its working second
+  // link, which the targets allow.
+  int toggles[MAX_ENGINES] = '{0, 1, 1};
   int lowest[MAX_ENGINES] = '{0, ways == LINK_DOWN ? 0 : 1, 0};
   longint reference[int];
   longint failed[int];

@@ -65,11 +65,11 @@ The following figures were measured by the make target named in each row.
 | Latency, lone final reduce-scatter contribution to the owner's first result beat, and lone all-gather contribution to every member's | <= 64 cycles | 45 cycles each (32 owner-port samples for reduce-scatter, 256 member-port samples for all-gather) | `make test-long` |
 | Robustness, 16 groups of 8, four of them faulty, quota 4 and TIMEOUT 3,000 in every group, 6,000 cycles, 2% of offered packets corrupted | >= 95% clean goodput | 101.2% of the fault-free run (2.38% measured), no wrong result | `make test-long` |
 | Robustness, every member corrupting 2% | no limit | 86.9% of chunks completed, no wrong result | `make test-long` |
-| Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 62.3% and 61.4% busy (9.54 and 9.38 partials per 1,000 cycles, with busy NACKs from the root), latency 249 to 1,309 cycles from the last leaf contribution to the first result beat | `make test-long` |
-| Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 252 cycles at the root's members and 473 to 501 at the leaves' | `make test-long` |
-| Second tree, the tree load on a pair with second links at PORTS 4, leaf A's first link failing up after 12 partials | every chunk at every member right, no local abort, no tree error | passed; 16 chunks in flight at the failure, their extra latency at leaf A 2,273 cycles mean and 4,427 max; 11.4 partials per 1,000 cycles on the second link after the switch | `make test-long` |
-| Second tree, the same with the link failing both ways | the same | passed; extra latency 2,733 mean, 4,666 max; 12.5 partials per 1,000 cycles on the second link | `make test-long` |
-| Second tree, the same with the link failing down only | the same | failed: every chunk right at every member and no local abort or tree error, but one partial resend carried the root's result (KI-39); extra latency 2,061 mean, 4,212 max; 13.2 partials per 1,000 cycles on the second link | `make test-long` |
+| Tree, two leaves and a root at the reduced build, 512-element E4M3 chunks, quota 8, 20-cycle links, all 24 chunks at once | no limit | leaf parent links 54.3% and 59.4% busy (8.31 and 9.09 partials per 1,000 cycles, with busy NACKs from the root), latency 267 to 1,975 cycles from the last leaf contribution to the first result beat | `make test-long` |
+| Tree, the same with one chunk every 2,000 cycles | no limit | parent links 3.6% busy (0.54 partials per 1,000 cycles), latency 268 cycles at the root's members and 489 to 517 at the leaves' | `make test-long` |
+| Second tree, the tree load on a pair with second links at PORTS 4, leaf A's first link failing up after 12 partials | every chunk at every member right, no local abort, no tree error | passed; 16 chunks in flight at the failure, their extra latency at leaf A 2,294 cycles mean and 4,140 max; 12.9 partials per 1,000 cycles on the second link after the switch | `make test-long` |
+| Second tree, the same with the link failing both ways | the same | passed; extra latency 2,775 mean, 4,505 max; 10.1 partials per 1,000 cycles on the second link; the healthy leaf B toggled once (KI-43) | `make test-long` |
+| Second tree, the same with the link failing down only | the same | passed; extra latency 1,494 mean, 3,143 max; 12.4 partials per 1,000 cycles on the second link | `make test-long` |
 | Unit, top-level, tree and proof-property tests | all pass | 235 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
 | Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | the coverage step of this run was still running when this was written, so no figure of this work is given; release 1.4 had lines 99.7% (720 of 722) and branches 99.6% (1,050 of 1,054) | `make coverage` |
 | Cover points of the test plan | every point hit or waived | the cover points of the run were not yet reported; every new cover point was hit in the unit and top-level models that the run holds, in coverage runs of those tests made for this work | `make coverage` |
@@ -82,9 +82,9 @@ The following figures were measured by the make target named in each row.
 | Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +141.8 ps WC and +653.5 ps BC, hold +33.9 ps WC and +9.6 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass (the target fails on any of these) | `make pnr` |
 
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3, with the second tree per group built and tested beside it; the VERSION register reads 1.4.
-The second tree is not yet released as 1.5, because a partial resend can carry the parent's result (KI-39) and its closure is incomplete (KI-40).
+The second tree is not yet released as 1.5, because its closure is incomplete (KI-40).
 The test, mutant, proof, coverage and CI rows come from the CI command on a clean clone of the last commit that changed the RTL, the tests or the mutant table, named in the CI row.
-The `make test-long` rows were measured on commit `b8fa9ae`, and the three second-tree rows on commit `70b8ec5`, both with the last RTL; the figures of groups without second ports moved slightly from release 1.4 with every target kept (the cause was not looked into).
+The `make test-long` rows were measured on the last RTL (commit `deb30ce`, and the second-tree rows again with the healthy leaf's toggle bound of KI-43); the figures of groups without second ports moved slightly from release 1.4 with every target kept (the cause was not looked into), and the tree figures moved with the later start of each partial (microarchitecture, section 9.3).
 The `make synth` and `make pnr` rows come from runs on commit `38a01d4`, which has the last RTL.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
