@@ -185,7 +185,7 @@ KI-42  A local abort that crosses an           A waiting slot whose count is at 
                                                changed by it; no test makes the two meet. The tracker would drop
                                                a forced abort for a slot whose result it has accepted, as a last
                                                member beats a timeout, and completion would go on holding.
-KI-43  The healthy leaf of a link-failure  With all 24 chunks sent at once and quota 8, the members of leaf B
+KI-43  The healthy leaf of a link-failure      With all 24 chunks sent at once and quota 8, the members of leaf B
        test can toggle once                    can be refused busy for longer than the root's TIMEOUT while the
                                                root waits for leaf A, so rule 6 of interface section 5.10.6 does
                                                not hold. The root then aborts without the held flag, and leaf B
