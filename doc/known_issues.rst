@@ -171,9 +171,8 @@ KI-41  Timing of groups without second ports   The long tests of groups without 
        moved from release 1.4                  different figures than in release 1.4 (throughput 99.71% against
                                                99.94%, 9,405 offered packets against 9,403, robustness with 2.38%
                                                of packets corrupted against 1.88%), so some cycle of those
-                                               groups' handling moved, while every result and target holds and
-                                               the tree figures came out unchanged. The change was not traced to
-                                               its unit.
+                                               groups' handling moved, while every result and target holds. The
+                                               change was not traced to its unit.
 KI-42  A local abort that crosses an           A waiting slot whose count is at the retry limit asks for a forced
        accepted result can stop a child's      abort at a parent timeout, while the parent's result is already
        window                                  in the tracker's pipeline. The result is accepted and acknowledged,
