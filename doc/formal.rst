@@ -413,7 +413,8 @@ Each job was run alone on one core by ``make formal FORMAL_JOBS=<job> JOBS=1`` u
 The jobs of the uplink unit, the chunk tracker and the replicator were measured on commit ``93913fb``, with the second tree, while other work kept the load average of the 8-core machine between 13 and 27.
 The jobs of the per-group counters and the completion unit, whose harnesses or RTL changed in release 1.4, were measured on commit ``b553b87``, while the load average was between 40 and 53.
 Their harnesses, and the work port's, have since taken the second tree's ports and the completion unit its uplink module, and these jobs have not been measured again.
-The jobs of the completion unit, the completion tree states, the replicator and the work port have not been measured with the harnesses and properties of voided partials.
+The jobs of the completion unit, the completion tree states, the replicator and the work port have not been measured in this table with the harnesses and properties of voided partials.
+In the CI command on commit ``6f02564``, with eight jobs at a time on eight cores, every job passed, and ``make formal`` printed wall times of 48 s for ``kay_completion.tree``, 49 s for ``kay_completion_tree.slots2``, 52 s for ``kay_completion.reach``, 111 s for ``kay_replicator.owner`` and at most 18 s for each other job of these units.
 The other jobs were measured earlier, on the commit that last changed their settings (``85b08e8`` for the accumulator bank proof and ``98935b7`` for the work port inductions) or on commit ``1fdad36``, whose settings for them are the same.
 The results are listed in the following table in the order of ``FORMAL_JOBS``, which was set longest first from the earlier measurements.
 Time is the wall-clock time that the make rule prints, and CPU is the user and system time of the make command, the solvers included.

@@ -98,7 +98,7 @@ make lint elab formal mutants test coverage
 ```
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
-`make formal` runs the SymbiYosys proofs, `make mutants` runs the 181 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs the tests that together hit every point again in Verilator models, enforces the line and branch limit and reports the cover points.
+`make formal` runs the SymbiYosys proofs, `make mutants` runs the 180 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs the tests that together hit every point again in Verilator models, enforces the line and branch limit and reports the cover points.
 For release 1.3 the whole command took 64 minutes on 2 cores (122 minutes of processor time, 3.3 GB peak) and 33 minutes on 8 cores (136 minutes of processor time); with the second tree its steps before the coverage step took about 33 minutes on 8 cores, and the two-core runs are described in KI-29.
 Other targets are `make test-long` (performance targets), `make model` (Murphi models, which need the rumur package), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
