@@ -106,7 +106,11 @@ KI-29  CI's two-core time with the second      Release 1.3's CI command took 64 
                                                first stage taking about 7 min and ``make test`` about 26 min. The
                                                two-core time, against the 90-minute aim, must be measured on a
                                                quiet machine; the new tests of the second tree run in both ``make
-                                               test`` and the coverage run.
+                                               test`` and the coverage run. With the voided partials the CI
+                                               command passed in 33 min 45 s on eight cores (commit 6f02564), and a
+                                               two-core run, stopped in ``make test``, had finished lint, elab,
+                                               formal and mutants in about 14 min while layout used the other
+                                               six cores.
 KI-30  An all-gather abort reaches no port A   all-gather chunk completes in the decision that accepts its one
                                                contribution, whose op writes the result buffer and reads no
                                                accumulator word, so no timeout or uncorrectable accumulator error

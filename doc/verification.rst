@@ -474,7 +474,8 @@ File                              Line points hit     Branch points hit
 All RTL                           703 of 705 (99.7%)  1,024 of 1,028 (99.6%)
 ================================  ==================  ==================
 
-With the second tree, the coverage step of the CI command on all eight cores of commit ``c285efb`` gave the coverage step of this run was still running when this was written, so no figure of this work is given; release 1.4 had lines 99.7% (720 of 722) and branches 99.6% (1,050 of 1,054), and the cover points of the run were not yet reported; every new cover point was hit in the unit and top-level models that the run holds, in coverage runs of those tests made for this work.
+The coverage step of the CI command on all eight cores of commit ``6f02564`` gave 99.8% of the RTL's lines (804 of 806) and 99.5% of its branches (1,170 of 1,176).
+Every one of its 639 cover points was hit except the three 64-member bins of ``kay_cover_owner``, which are waived in ``dv/coverage/cover_waivers.txt``.
 The tests left out of this run are listed in ``dv/coverage/skipped.txt``, and the comparison of its merge with a merge of every test was not made again (known issue KI-28).
 
 4.4 CI run time

@@ -70,11 +70,11 @@ The following figures were measured by the make target named in each row.
 | Second tree, the tree load on a pair with second links at PORTS 4, leaf A's first link failing up after 12 partials | every chunk at every member right, no local abort, no tree error | passed; 16 chunks in flight at the failure, their extra latency at leaf A 2,294 cycles mean and 4,140 max; 12.9 partials per 1,000 cycles on the second link after the switch | `make test-long` |
 | Second tree, the same with the link failing both ways | the same | passed; extra latency 2,775 mean, 4,505 max; 10.1 partials per 1,000 cycles on the second link; the healthy leaf B toggled once (KI-43) | `make test-long` |
 | Second tree, the same with the link failing down only | the same | passed; extra latency 1,494 mean, 3,143 max; 12.4 partials per 1,000 cycles on the second link | `make test-long` |
-| Unit, top-level, tree and proof-property tests | all pass | 235 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
-| Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | the coverage step of this run was still running when this was written, so no figure of this work is given; release 1.4 had lines 99.7% (720 of 722) and branches 99.6% (1,050 of 1,054) | `make coverage` |
-| Cover points of the test plan | every point hit or waived | the cover points of the run were not yet reported; every new cover point was hit in the unit and top-level models that the run holds, in coverage runs of those tests made for this work | `make coverage` |
-| CI command | <= 120 min on two cores (CI's limit), aimed at 90 min there | on all eight cores of commit `c285efb`: every step before the coverage step passed in about 33 min, and the coverage step was still running when this was written; the two-core time was not measured to the end for this work (KI-29) | `.ci/run` |
-| Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 178 of 181 killed, 1 proved equivalent, 2 waived; of the 20 rows drawn from the second tree's lines, all in control units, 18 killed and 2 reset values that no port can see waived | `make mutants` |
+| Unit, top-level, tree and proof-property tests | all pass | 240 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
+| Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.8% (804 of 806), branches 99.5% (1,170 of 1,176) | `make coverage` |
+| Cover points of the test plan | every point hit or waived | 639 points, every one hit but the three 64-member owner bins, which are waived because their only test runs at the default build, whose model the run leaves out | `make coverage` |
+| CI command | <= 120 min on two cores (CI's limit), aimed at 90 min there | passed in 33 min 45 s on all eight cores of commit `6f02564` (162 min of processor time, 3.4 GB peak); the two-core time was not measured to the end (KI-29) | `.ci/run` |
+| Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 177 of 180 killed, 1 proved equivalent, 2 waived (row 89 left the table with its line) | `make mutants` |
 | Proofs at small sizes | all pass | 34 of 34 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected in release 1.4; the new two-link tree model: 6 configurations pass (the largest 373,982 states in 108 s) and 8 give their expected counterexamples (`make model-links`); the other models were not run again | `make model` |
 | Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +7 ps, bank scheduler +9 ps, bank with the exact lanes +18 ps, top level +31 ps, ingress +70 ps; 7.27 M cells, 86,970 more than release 1.4 | `make synth` |
@@ -99,7 +99,7 @@ make lint elab formal mutants test coverage
 
 `make lint` runs Verilator and slang on the shipped builds, and `make elab` checks that synthesis reads the design without latches, loops, undriven or multiply driven nets.
 `make formal` runs the SymbiYosys proofs, `make mutants` runs the 180 planted RTL faults against their tests or proves them equivalent, `make test` runs the unit, top-level and tree tests in the simulator, and `make coverage` runs the tests that together hit every point again in Verilator models, enforces the line and branch limit and reports the cover points.
-For release 1.3 the whole command took 64 minutes on 2 cores (122 minutes of processor time, 3.3 GB peak) and 33 minutes on 8 cores (136 minutes of processor time); with the second tree its steps before the coverage step took about 33 minutes on 8 cores, and the two-core runs are described in KI-29.
+For release 1.3 the whole command took 64 minutes on 2 cores (122 minutes of processor time, 3.3 GB peak) and 33 minutes on 8 cores (136 minutes of processor time); the last RTL took 34 minutes on 8 cores (162 minutes of processor time), and the two-core runs are described in KI-29.
 Other targets are `make test-long` (performance targets), `make model` (Murphi models, which need the rumur package), `make synth` and `make pnr`.
 The commands of the team's simulation, synthesis, layout and equivalence tools are kept in [tools/](tools/README.rst).
 Python 3 with NumPy and ml_dtypes generates the test data.
