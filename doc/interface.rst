@@ -929,49 +929,49 @@ A LOAD of the group is refused while one of its status packets still waits at an
 
 The cases where requests can meet on one resource are listed in the following table with their outcome.
 
-=====================================================  ==================================================================
-Case                                                   Outcome
-=====================================================  ==================================================================
-Several members of one chunk arrive in the same cycle  Decisions are taken one per cycle in a free order; the first allocates, the rest hit; the sum is the same
-Contributions to one row from several ports            Added in a free order; E4M3 and exact E5M2 sums are exact, the others within the bound;
-                                                       minimum and maximum are exact in any order
-Timeout in the same cycle as the last member           The last member is decided first and the chunk completes
-Contribution while the slot's result is being copied   Dropped as late (the slot is full)
-Contribution after the slot was freed                  Dropped as late (the chunk is done)
-Teardown against contributions in flight               Hits are added; misses get a draining NACK
-Load or read-back against lookups                      Each lookup sees the whole old or the whole new context
-Host counter read against events                       The read returns the value before or after the event's count
-Refusal while the port's egress is held                Eight NACKs wait; later refusals mark the group for an all-chunks busy NACK
-Acknowledgement from a child against the ack timer     Whichever the tracker sees first; a resend after the last
-                                                       acknowledgement is answered by the child with another acknowledgement
-Acknowledgement against the free of its retained slot  Recorded (section 5.3, row 7) or dropped as late (row 8), and
-                                                       the choice is free
-Parent result against the parent timeout               A result decided before the resend is accepted; a resend that
-                                                       crosses the result reaches the retained or freed slot and is dropped
-Parent abort NACK against the partial it crossed       The child resends; the parent's new attempt adds it once
-Counter events of several ports for one group          Every event is counted; see 9.4 for the rate at which drops are taken
-Counter read against counter events                    The read returns the value before or after each event's count
-COUNTER_CLR against counter events                     An event in the cycle of the clear counts from zero
-First errors of several sources in one cycle           The lowest port's ingress drop, else the tracker decision, else the
-                                                       uncorrectable error, else the tree error is captured
-Two copies of an all-gather chunk from its owner       The first decided is accepted and completes the chunk; the other is
-                                                       dropped as late
-All-gather fault answer while the egress is held       Eight NACKs wait; later fault answers mark the group for an
-                                                       all-chunks busy NACK
-Toggling events of one group in one cycle              The group toggles once, and every slot of those events resends on
-                                                       the new current uplink
-LINK command near a toggle of its group                The two are applied in the order they reach the completion
-                                                       unit, a toggle first is counted as usual, a toggle after the LINK
-                                                       falls within its hold-off, and the group ends on the uplink that
-                                                       the LINK names
-Timeout or abort within the hold-off of a LINK         No toggle, and the slot resends on the uplink that the LINK set
-Abort NACK answering a send on the old uplink, after   No toggle, because the slot's last send was on the other uplink or
-a toggle                                               the hold-off runs, and the slot resends on the current uplink
-Result on the uplink that the child has left           Accepted, and its acknowledgement leaves on the current uplink
-Stale partial of an older link generation against a    Decided in either order. The port bit follows the newer
-newer one at the parent                                generation, and the partial decided first is added once, the
-                                                       other dropped as duplicate or late
-=====================================================  ==================================================================
+===========================================================================  ============================================================================================================
+Case                                                                         Outcome
+===========================================================================  ============================================================================================================
+Several members of one chunk arrive in the same cycle                        Decisions are taken one per cycle in a free order; the first allocates, the rest hit; the sum is the same
+Contributions to one row from several ports                                  Added in a free order; E4M3 and exact E5M2 sums are exact, the others within the bound;
+                                                                             minimum and maximum are exact in any order
+Timeout in the same cycle as the last member                                 The last member is decided first and the chunk completes
+Contribution while the slot's result is being copied                         Dropped as late (the slot is full)
+Contribution after the slot was freed                                        Dropped as late (the chunk is done)
+Teardown against contributions in flight                                     Hits are added; misses get a draining NACK
+Load or read-back against lookups                                            Each lookup sees the whole old or the whole new context
+Host counter read against events                                             The read returns the value before or after the event's count
+Refusal while the port's egress is held                                      Eight NACKs wait; later refusals mark the group for an all-chunks busy NACK
+Acknowledgement from a child against the ack timer                           Whichever the tracker sees first; a resend after the last
+                                                                             acknowledgement is answered by the child with another acknowledgement
+Acknowledgement against the free of its retained slot                        Recorded (section 5.3, row 7) or dropped as late (row 8), and
+                                                                             the choice is free
+Parent result against the parent timeout                                     A result decided before the resend is accepted; a resend that
+                                                                             crosses the result reaches the retained or freed slot and is dropped
+Parent abort NACK against the partial it crossed                             The child resends; the parent's new attempt adds it once
+Counter events of several ports for one group                                Every event is counted; see 9.4 for the rate at which drops are taken
+Counter read against counter events                                          The read returns the value before or after each event's count
+COUNTER_CLR against counter events                                           An event in the cycle of the clear counts from zero
+First errors of several sources in one cycle                                 The lowest port's ingress drop, else the tracker decision, else the
+                                                                             uncorrectable error, else the tree error is captured
+Two copies of an all-gather chunk from its owner                             The first decided is accepted and completes the chunk; the other is
+                                                                             dropped as late
+All-gather fault answer while the egress is held                             Eight NACKs wait; later fault answers mark the group for an
+                                                                             all-chunks busy NACK
+Toggling events of one group in one cycle                                    The group toggles once, and every slot of those events resends on
+                                                                             the new current uplink
+LINK command near a toggle of its group                                      The two are applied in the order they reach the completion
+                                                                             unit, a toggle first is counted as usual, a toggle after the LINK
+                                                                             falls within its hold-off, and the group ends on the uplink that
+                                                                             the LINK names
+Timeout or abort within the hold-off of a LINK                               No toggle, and the slot resends on the uplink that the LINK set
+Abort NACK answering a send on the old uplink, after a toggle                No toggle, because the slot's last send was on the other uplink or
+                                                                             the hold-off runs, and the slot resends on the current uplink
+Result on the uplink that the child has left                                 Accepted, and its acknowledgement leaves on the current uplink
+Stale partial of an older link generation against a newer one at the parent  Decided in either order. The port bit follows the newer
+                                                                             generation, and the partial decided first is added once, the
+                                                                             other dropped as duplicate or late
+===========================================================================  ============================================================================================================
 
 9. Registers
 ============
