@@ -444,10 +444,10 @@ module kay_tracker_decide #(
   // The reserved odd slot of a pair is never named for itself
   wire slot_current = cur_in_use && (cur_alloc == ev_alloc) && !(cur_pair && ev_slot[0]);
   wire free_apply = is_free && slot_current;
-  // A forced abort (poison or a tree error) also takes a slot that is full,
-  // waiting for its parent or holding the parent's result
-  wire force_state = (cur_state == SLOT_FULL) || (cur_state == SLOT_WAITING) ||
-                     (cur_state == SLOT_HOLDING);
+  // A forced abort (poison or a tree error) also takes a full or waiting
+  // slot. A holding slot has taken the parent's result first and keeps it,
+  // and the abort is dropped there without an event.
+  wire force_state = (cur_state == SLOT_FULL) || (cur_state == SLOT_WAITING);
   wire abort_apply = is_abort && slot_current &&
                      ((cur_state == SLOT_ACCEPTING) || (ev_force && force_state));
 
