@@ -10,7 +10,10 @@ module kay_tracker_decide_cover (
     input logic                      rst_n,
     input logic                      is_desc,
     input logic                      is_ctl,
+    input logic                      is_abort,
     input logic                      is_fault,
+    input logic                      ev_force,
+    input logic                      slot_current,
     input logic                      ev_ctl_op,
     input logic                      ev_child,
     input logic                      ev_tree,
@@ -49,6 +52,8 @@ module kay_tracker_decide_cover (
 );
 
   localparam logic [2:0] SLOT_ACCEPTING = 3'd0;
+  localparam logic [2:0] SLOT_WAITING = 3'd3;
+  localparam logic [2:0] SLOT_HOLDING = 3'd4;
 
   localparam int ROW_ROOT_PARENT = 18;
   localparam int ROW_FAULT = 19;
@@ -179,6 +184,17 @@ module kay_tracker_decide_cover (
   c_teardown_in_flight :
   cover property (is_ctl && ev_ctl_op == `KAY_CTL_TEARDOWN && cur_status == `KAY_GSTAT_ACTIVE &&
                   cur_slots != 0);
+
+  // ==========================================================================
+  // Forced aborts
+  // ==========================================================================
+
+  c_forced_abort_waiting :
+  cover property (is_abort && ev_force && slot_current && cur_state == SLOT_WAITING);
+
+  // The parent's result was taken first, so the abort is dropped
+  c_forced_abort_holding :
+  cover property (is_abort && ev_force && slot_current && cur_state == SLOT_HOLDING);
 
 endmodule
 

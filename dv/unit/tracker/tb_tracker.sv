@@ -82,7 +82,7 @@ module tb_tracker #(
   localparam int CP_PHASE_APPLIED = 47;
   localparam int CP_PHASE_STALE = 48;
   localparam int CP_PHASE_MET = 49;
-  localparam int CP_FORCED_TREE = 50;
+  localparam int CP_FORCED_WAITING = 50;
   localparam int CP_RESULT_AFTER_ACCEPT = 51;
   localparam int CP_PHASE_FIRST_CYCLE = 52;
   localparam int CP_TREE_RETAINED_LATE = 53;
@@ -121,7 +121,8 @@ module tb_tracker #(
   localparam int CP_ACK_BOTH = 86;
   localparam int CP_ABORT_RANKS = 87;
   localparam int CP_LINK_UNKNOWN = 88;
-  localparam int CP_COUNT = 89;
+  localparam int CP_FORCED_HOLDING = 89;
+  localparam int CP_COUNT = 90;
 
   // ==========================================================================
   // Clock, reset and DUT connections
@@ -1085,6 +1086,12 @@ module tb_tracker #(
     if (mgroup[group].base < previous) coverage[CP_BASE_WRAP]++;
   endfunction
 
+  // A chunk before the base or marked done in the window
+  function automatic bit model_chunk_done(input bit [7:0] group, input bit [15:0] chunk);
+    bit [15:0] offset = chunk - mgroup[group].base;
+    return offset[15] || (offset < WINDOW && mgroup[group].done[chunk[5:0]]);
+  endfunction
+
   // Slot written by the event decided in this cycle, which a phase event
   // meeting it gives way to
   int model_wrote_slot;
@@ -1571,9 +1578,8 @@ module tb_tracker #(
     int s = e.slot;
     if (model_owned(s, e.alloc) &&
         (mslot[s].state == ST_ACCEPTING || (e.force_abort && (mslot[s].state == ST_FULL ||
-                                                               mslot[s].state == ST_WAITING ||
-                                                               mslot[s].state == ST_HOLDING)))) begin
-      if (mslot[s].state == ST_WAITING || mslot[s].state == ST_HOLDING) coverage[CP_FORCED_TREE]++;
+                                                               mslot[s].state == ST_WAITING)))) begin
+      if (mslot[s].state == ST_WAITING) coverage[CP_FORCED_WAITING]++;
       model_wrote_slot = s;
       mslot[s].cam = 0;
       mslot[s].state = ST_ABORTING;
@@ -1583,6 +1589,9 @@ module tb_tracker #(
       exp_ranks = mslot[s].bitmap[MAX_MEMBERS-1:0];
       if (exp_ranks != 0) coverage[CP_ABORT_RANKS]++;
       if (mslot[s].pair) coverage[CP_PAIR_ABORT]++;
+    end else if (model_owned(s, e.alloc) && e.force_abort && mslot[s].state == ST_HOLDING) begin
+      // The parent's result was taken first, so the slot completes with it
+      coverage[CP_FORCED_HOLDING]++;
     end else if (model_owned(s, e.alloc)) begin
       coverage[CP_IGNORED_FULL]++;
     end else if (s < SLOTS && mslot[s].in_use && mslot[s].reserved) begin
@@ -2558,6 +2567,17 @@ module tb_tracker #(
     if (jobs[job].state == JOB_ACTIVE) fail($sformatf("%s: job %0d did not finish", name, job));
   endtask
 
+  // Waits until the forced aborts queued are taken and decided
+  task automatic wait_forced(input string name);
+    int limit = 2000;
+    while ((forced_queue.size() != 0 || inj_valid) && limit > 0) begin
+      step(1);
+      limit--;
+    end
+    if (limit == 0) fail($sformatf("%s: forced abort not taken", name));
+    wait_quiet(name);
+  endtask
+
   // ==========================================================================
   // Scenarios
   // ==========================================================================
@@ -2957,6 +2977,7 @@ module tb_tracker #(
     int other_port = PORTS - 1;
     int count = 2 * LANES;
     int members = (MAX_MEMBERS < 4) ? MAX_MEMBERS : 4;
+    int dropped;
     bit [63:0] child = 64'd1 << (members - 1);
     desc_t d;
 
@@ -3028,12 +3049,14 @@ module tb_tracker #(
     eager = 0;
     tree_release(job, "tree phase race late");
 
-    // Forced aborts of a waiting and of a holding slot; the members resend
+    // Forced aborts of a waiting and of a holding slot. The waiting slot is
+    // aborted and its members resend. The holding slot took the parent's
+    // result first, so its abort is dropped and it completes with the result.
     tree_hold_chunk(leaf, 16'd204, count, job, s, a);
     queue_phase(s, a, ST_WAITING, 0);
     wait_quiet("tree abort waiting");
     queue_forced_abort(s, a);
-    wait_quiet("tree abort");
+    wait_forced("tree abort");
     jobs[job].lane_hold = 0;
     wait_job(job, "tree abort waiting", 6000);
     wait_idle("tree abort waiting", 4000);
@@ -3046,12 +3069,25 @@ module tb_tracker #(
     tree_send(tree_desc(leaf, 16'd205, `KAY_OP_RESULT, 0, count), parent_port, 0,
               `KAY_RSN_ACCEPTED);
     wait_quiet("tree abort holding result");
+    dropped = coverage[CP_FORCED_HOLDING];
     queue_forced_abort(s, a);
-    wait_quiet("tree abort holding");
-    tree_send(tree_desc(leaf, 16'd205, `KAY_OP_RESULT, 0, count), parent_port, 0, ANY);
+    wait_forced("tree abort holding");
+    if (coverage[CP_FORCED_HOLDING] != dropped + 1 || track[s].aborted ||
+        mslot[s].state != ST_HOLDING)
+      fail("tree: forced abort of a holding slot not dropped");
+    tree_send(tree_desc(leaf, 16'd205, `KAY_OP_RESULT, 0, count), parent_port, 0, `KAY_RSN_REACK);
     jobs[job].lane_hold = 0;
     wait_job(job, "tree abort holding", 6000);
     wait_idle("tree abort holding", 4000);
+    if (jobs[job].results != 1 || jobs[job].aborts != 0 || jobs[job].attempts != 1)
+      fail($sformatf(
+           "tree: holding slot ended with %0d results, %0d aborts and %0d attempts, expected one result",
+           jobs[job].results,
+           jobs[job].aborts,
+           jobs[job].attempts
+           ));
+    if (!model_chunk_done(8'(leaf), 16'd205))
+      fail("tree: chunk 205 not done after its holding slot was freed");
 
     // Misses with the base left at 203: a done chunk above it is acknowledged
     // again, the open base and a chunk beyond the window get no reply
@@ -3515,6 +3551,126 @@ module tb_tracker #(
     eager = 0;
     if (met_total == 0) fail("abort meets last: no abort request waited at the last member");
     $display("abort meets last: request waiting at the last member in %0d cycles", met_total);
+  endtask
+
+  // A forced abort of a waiting slot and the parent's result, raised from
+  // three cycles apart in one order to three in the other. The event that the
+  // tracker takes first decides. A result taken first is accepted and
+  // acknowledged, and the abort is dropped. An abort taken first is applied,
+  // and the result is dropped as a protocol error with no acknowledgement.
+  task automatic scenario_abort_meets_result();
+    int leaf = 38;
+    int parent_port = 0;
+    int job;
+    int s;
+    int desc_at;
+    int abort_at;
+    int result_cycle;
+    int abort_cycle;
+    int outcome;
+    bit replied;
+    bit aborted;
+    bit result_first = 0;
+    bit abort_first = 0;
+    bit [3:0] a;
+    bit [15:0] chunk;
+    desc_t d;
+    load_tree_group(leaf, first_ranks(2), 16'd600, 4, `KAY_ROLE_LEAF, '0);
+    eager = 1;
+    for (int offset = -3; offset <= 3; offset++) begin
+      chunk = 16'(603 + offset);
+      tree_hold_chunk(leaf, chunk, LANES, job, s, a);
+      queue_phase(s, a, ST_WAITING, 0);
+      wait_quiet("abort meets result waiting");
+      if (mslot[s].state != ST_WAITING) fail("abort meets result: slot not waiting");
+      d = tree_desc(leaf, chunk, `KAY_OP_RESULT, 0, LANES);
+      d.expect_outcome = ANY;
+
+      // Both are raised at a falling edge and first seen at the next rising
+      // edge, and every handshake and output is sampled just after the
+      // falling edge
+      desc_at = (offset < 0) ? -offset : 0;
+      abort_at = desc_at + offset;
+      result_cycle = -1;
+      abort_cycle = -1;
+      outcome = -1;
+      replied = 0;
+      aborted = 0;
+      for (int k = 0; k <= desc_at + 3 + LATENCY + 8; k++) begin
+        if (k == desc_at) begin
+          port_queue[parent_port].push_back(d);
+          port_busy[parent_port] = 1;
+          drive_port(parent_port, d);
+        end
+        if (k == abort_at) begin
+          inj_valid = 1'b1;
+          inj_slot  = s[`KAY_SLOT_W-1:0];
+          inj_alloc = a;
+          inj_force = 1'b1;
+          track[s].forced = 1;
+        end
+        #1;
+        if (desc_valid[parent_port] && desc_ready[parent_port] &&
+            desc_opcode[parent_port*4+:4] == `KAY_OP_RESULT)
+          result_cycle = cycle;
+        if (abreq_valid && abreq_ready && inj_valid) abort_cycle = cycle;
+        if (dec_valid && dec_opcode == `KAY_OP_RESULT && dec_group == leaf && dec_chunk == chunk) begin
+          outcome = dec_outcome;
+          replied = `KAY_DEC_REPLIES(dec_outcome, dec_opcode, dec_fault);
+        end
+        if (abort_valid && abort_slot == s && abort_alloc == a) aborted = 1;
+        step(1);
+      end
+      if ($test$plusargs("trace"))
+        $display("abort meets result: offset %0d, result taken %0d, abort taken %0d, outcome %s",
+                 offset, result_cycle, abort_cycle, outcome_name(outcome));
+
+      if (result_cycle < 0 || abort_cycle < 0 || outcome < 0) begin
+        fail($sformatf("abort meets result: offset %0d, result or abort not taken", offset));
+      end else if (result_cycle < abort_cycle) begin
+        if (abort_cycle == result_cycle + 1) result_first = 1;
+        if (outcome != `KAY_RSN_ACCEPTED || !replied || aborted)
+          fail($sformatf(
+               "abort meets result: result first (offset %0d), outcome %s, acknowledged %0d, aborted %0d",
+               offset,
+               outcome_name(
+                   outcome
+               ),
+               replied,
+               aborted
+               ));
+      end else begin
+        if (result_cycle == abort_cycle + 1) abort_first = 1;
+        if (outcome != `KAY_RSN_PROTOCOL || replied || !aborted)
+          fail($sformatf(
+               "abort meets result: abort first (offset %0d), outcome %s, acknowledged %0d, aborted %0d",
+               offset,
+               outcome_name(
+                   outcome
+               ),
+               replied,
+               aborted
+               ));
+      end
+
+      // Either way the chunk completes once, on the members' resend after an
+      // abort
+      jobs[job].lane_hold = 0;
+      wait_job(job, "abort meets result", 6000);
+      wait_idle("abort meets result", 4000);
+      if (jobs[job].results != 1 || jobs[job].aborts != ((abort_cycle < result_cycle) ? 1 : 0))
+        fail($sformatf(
+             "abort meets result: offset %0d, %0d results and %0d aborts",
+             offset,
+             jobs[job].results,
+             jobs[job].aborts
+             ));
+      if (!model_chunk_done(8'(leaf), chunk))
+        fail($sformatf("abort meets result: offset %0d, chunk %0d not done", offset, chunk));
+    end
+    eager = 0;
+    if (!result_first) fail("abort meets result: result never taken one cycle before the abort");
+    if (!abort_first) fail("abort meets result: abort never taken one cycle before the result");
   endtask
 
   // ==========================================================================
@@ -4050,10 +4206,19 @@ module tb_tracker #(
     rst_n = 1'b1;
     step(2);
 
-    // Single scenario
+    // Single scenarios
     if ($test$plusargs("abort_meets_last")) begin
       scenario_abort_meets_last();
       step(20);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
+    if ($test$plusargs("abort_meets_result")) begin
+      scenario_abort_meets_result();
+      step(20);
+      check_covered(CP_FORCED_WAITING, "forced abort of a waiting slot");
+      check_covered(CP_FORCED_HOLDING, "forced abort of a holding slot dropped");
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
       $finish;
@@ -4071,6 +4236,7 @@ module tb_tracker #(
     scenario_stale();
     scenario_stress(rounds);
     scenario_tree();
+    scenario_abort_meets_result();
     scenario_tree_quota();
     scenario_tree_random(rounds / 4);
     scenario_reset();
@@ -4130,7 +4296,8 @@ module tb_tracker #(
     check_covered(CP_BEYOND_QUOTA, "base chunk beyond the quota");
     check_covered(CP_PHASE_APPLIED, "phase applied");
     check_covered(CP_PHASE_STALE, "stale phase ignored");
-    check_covered(CP_FORCED_TREE, "forced abort of a waiting or holding slot");
+    check_covered(CP_FORCED_WAITING, "forced abort of a waiting slot");
+    check_covered(CP_FORCED_HOLDING, "forced abort of a holding slot dropped");
     check_covered(CP_RESULT_AFTER_ACCEPT, "result one cycle after an accepted result");
     check_covered(CP_PHASE_FIRST_CYCLE, "decision in the first cycle a phase is seen");
     check_covered(CP_PHASE_LAST_MISS, "decision in the last cycle before a phase is seen");
