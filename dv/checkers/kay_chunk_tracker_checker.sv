@@ -81,7 +81,10 @@ module kay_chunk_tracker_checker #(
     input logic                          abreq_seen_reg,
     input logic [             PORTS-1:0] abreq_wait_reg,
     input logic [      `KAY_QUOTA_W-1:0] s3_quota_reg,
+    input logic                          s3_valid_reg,
     input logic [                   1:0] s3_kind_reg,
+    input logic [       `KAY_SLOT_W-1:0] s3_slot_reg,
+    input logic [                   2:0] view_state,
     input logic [                   3:0] s3_opcode_reg,
     input logic                          s3_tree,
     input logic                          slot_wr_en,
@@ -89,6 +92,7 @@ module kay_chunk_tracker_checker #(
     input logic                          slot_wr_pair,
     input logic                          slot_wr_cam_valid,
     input logic                          slot_wr_in_use,
+    input logic [                   2:0] slot_wr_state,
     input logic [      `KAY_GROUP_W-1:0] slot_wr_group,
     input logic [      `KAY_CHUNK_W-1:0] slot_wr_chunk,
     input logic                          group_wr_en,
@@ -292,6 +296,37 @@ module kay_chunk_tracker_checker #(
   a_slot_range :
   assert property (slot_wr_en |-> slot_wr_slot < SLOTS)
   else $error("tracker: slot %0d written, SLOTS is %0d", slot_wr_slot, SLOTS);
+
+  // ==========================================================================
+  // Aborts
+  // ==========================================================================
+  // An abort finds the state that the commit of the cycle before wrote to
+  // its slot, or else the state read for it
+
+  localparam logic [1:0] EV_ABORT = 2'd2;
+  localparam logic [2:0] SLOT_ABORTING = 3'd2;
+  localparam logic [2:0] SLOT_HOLDING = 3'd4;
+  localparam logic [2:0] SLOT_RETAINED = 3'd5;
+
+  logic last_wr_en;
+  logic [`KAY_SLOT_W-1:0] last_wr_slot;
+  logic [2:0] last_wr_state;
+
+  always @(posedge clk) begin
+    last_wr_en    <= rst_n && slot_wr_en;
+    last_wr_slot  <= slot_wr_slot;
+    last_wr_state <= slot_wr_state;
+  end
+
+  wire [2:0] abort_found = (last_wr_en && last_wr_slot == s3_slot_reg) ? last_wr_state : view_state;
+  wire abort_applied = s3_valid_reg && s3_kind_reg == EV_ABORT && slot_wr_en &&
+                       slot_wr_state == SLOT_ABORTING;
+
+  // A slot that holds the parent's result, or is retained, is never aborted
+  a_abort_not_held :
+  assert property (abort_applied |-> abort_found != SLOT_HOLDING && abort_found != SLOT_RETAINED)
+  else $error("tracker: abort applied to slot %0d in state %0d", $sampled(s3_slot_reg),
+              $sampled(abort_found));
 
   // ==========================================================================
   // Shadow of the slot table

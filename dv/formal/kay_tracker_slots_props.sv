@@ -105,6 +105,13 @@ module kay_tracker_slots_props #(
       !(wr_en && wr_in_use && (wr_state == SLOT_HOLDING)) || (written_state == SLOT_WAITING))
   else $error("%m: slot %0d holds a result from state %0d", wr_slot, written_state);
 
+  // A holding slot is only freed. A forced abort that finds it holding is
+  // dropped, because the parent's result was taken first.
+  a_holding_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(wr_en && written_in_use && (written_state == SLOT_HOLDING)) || !wr_in_use)
+  else $error("%m: holding slot %0d written", wr_slot);
+
   // A retained slot is only freed
   a_retained_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
