@@ -235,7 +235,7 @@ module kay_completion_local #(
       abort_hit[k] = abort_valid && (abort_slot == k[SLOT_W-1:0]) &&
           (abort_alloc == alloc_reg[k]) &&
           ((state_reg[k] == ST_OPEN) ||
-           ((state_reg[k] == ST_TREE) && ((phase == PH_WAITING) || (phase == PH_HOLDING))));
+           ((state_reg[k] == ST_TREE) && (phase == PH_WAITING)));
       dec_hit[k] = (accept_slot == k[SLOT_W-1:0]) && (accept_alloc == alloc_reg[k]) &&
           !alloc_hit[k];
       expire_hit[k] = expire_valid && (expire_slot == k[SLOT_W-1:0]) && (watch[k] || tree_watch[k]);
@@ -419,12 +419,17 @@ module kay_completion_local #(
               saturated_next[k] = saturated_reg[k] || saturated_hit[k];
             end
 
+            // An abort request still here when the parent's result is
+            // accepted is withdrawn. One already taken reaches the tracker
+            // after the result's decision and is dropped there.
             if (abort_hit[k]) begin
               state_next[k] = ST_ABORTED;
               want_next[k]  = 1'b0;
             end else if (hold_done[k]) begin
               state_next[k] = ST_READY;
               kind_next[k]  = REQ_RESULT;
+            end else if (void_hit[k]) begin
+              want_next[k] = 1'b0;
             end else if (abort_ask[k]) begin
               want_next[k]  = 1'b1;
               force_next[k] = 1'b1;

@@ -244,15 +244,18 @@ module kay_completion_tree #(
           end
 
           PH_WAITING: begin
+            // The tracker drops a local abort that it meets after accepting
+            // the result, so the result wins over an abort already asked for
             if (abort_hit[k]) begin
               phase_next[k] = PH_NONE;
-            end else if (tree_error_reg[k]) begin
-              // Committed to a local abort
             end else if (dec_result && dec_hit[k]) begin
               phase_next[k] = PH_HOLDING;
-              ecc_next[k]   = dec_ecc;
+              ecc_next[k] = dec_ecc;
               again_next[k] = 1'b0;
               armed_next[k] = 1'b0;
+              tree_error_next[k] = 1'b0;
+            end else if (tree_error_reg[k]) begin
+              // Local abort asked, waiting for the tracker
             end else if (local_abort) begin
               abort_ask[k] = 1'b1;
               tree_error_next[k] = 1'b1;
@@ -277,9 +280,7 @@ module kay_completion_tree #(
 
           PH_HOLDING: begin
             armed_next[k] = 1'b0;
-            if (abort_hit[k]) begin
-              phase_next[k] = PH_NONE;
-            end else if (covered[k]) begin
+            if (covered[k]) begin
               phase_next[k]  = PH_NONE;
               parent_next[k] = 1'b1;
               hold_done[k]   = 1'b1;
