@@ -319,6 +319,7 @@ module tb_completion #(
 
   typedef struct {
     int cycle;
+    int offered_at;
     int slot;
     int alloc;
     bit force_abort;
@@ -592,14 +593,27 @@ module tb_completion #(
   // Tracker model for abort requests
   // ==========================================================================
   // A request is taken after it has been offered for abort_wait cycles, and
-  // the abort lands TRACKER_LAT cycles later. With abort_auto clear the test
-  // applies aborts itself.
+  // the abort lands TRACKER_LAT cycles later. A forced abort that finds the
+  // parent's result of its allocation already accepted is dropped, and so
+  // never lands.
 
   int abort_wait = 1;
   bit [MM-1:0] ranks_landed[SLOTS];
-  bit abort_auto = 1'b1;
   int offered = 0;
   abreq_t landing[$];
+
+  // Allocation of each slot whose parent's result was accepted, and of each
+  // slot's last landed abort, or -1
+  int result_alloc[SLOTS];
+  int landed_alloc[SLOTS];
+  int aborts_dropped = 0;
+
+  initial begin
+    foreach (result_alloc[s]) begin
+      result_alloc[s] = -1;
+      landed_alloc[s] = -1;
+    end
+  end
 
   assign abreq_ready = rst_n && abreq_valid && (offered >= abort_wait);
 
@@ -608,22 +622,28 @@ module tb_completion #(
     if (rst_n && abreq_valid && abreq_ready) begin
       abreq_t a;
       a.cycle = cycle;
+      a.offered_at = cycle - offered;
       a.slot = abreq_slot;
       a.alloc = abreq_alloc;
       a.force_abort = abreq_force;
       a.ranks = MM'({$urandom, $urandom});
       abreqs.push_back(a);
       a.cycle = cycle + TRACKER_LAT;
-      if (abort_auto) landing.push_back(a);
+      landing.push_back(a);
     end
     abort_valid <= 1'b0;
     if (!rst_n) landing.delete();
     if (landing.size() != 0 && landing[0].cycle <= cycle + 1) begin
-      abort_valid <= 1'b1;
-      abort_slot  <= landing[0].slot[`KAY_SLOT_W-1:0];
-      abort_alloc <= landing[0].alloc[`KAY_ALLOC_W-1:0];
-      abort_ranks <= landing[0].ranks;
-      ranks_landed[landing[0].slot] = landing[0].ranks;
+      if (landing[0].force_abort && result_alloc[landing[0].slot] == landing[0].alloc) begin
+        aborts_dropped++;
+      end else begin
+        abort_valid <= 1'b1;
+        abort_slot  <= landing[0].slot[`KAY_SLOT_W-1:0];
+        abort_alloc <= landing[0].alloc[`KAY_ALLOC_W-1:0];
+        abort_ranks <= landing[0].ranks;
+        ranks_landed[landing[0].slot] = landing[0].ranks;
+        landed_alloc[landing[0].slot] = landing[0].alloc;
+      end
       void'(landing.pop_front());
     end
   end
@@ -761,6 +781,7 @@ module tb_completion #(
     dec_rank     <= rank[`KAY_RANK_W-1:0];
     dec_ecc_flag <= ecc;
     dec_held     <= held;
+    if (outcome == `KAY_RSN_ACCEPTED && opcode == `KAY_OP_RESULT) result_alloc[c.slot] = c.alloc;
     if (outcome == `KAY_RSN_ACCEPTED && opcode != `KAY_OP_ACK) begin
       retire_due.push_back(cycle + 3 + $urandom_range(6));
       retire_at_slot.push_back(c.slot);
@@ -772,6 +793,8 @@ module tb_completion #(
   task automatic open_chunk(chunk_t c, int members, bit last = 1'b1);
     bus.get(1);
     slot_range[c.slot] = 1'b0;
+    result_alloc[c.slot] = -1;
+    landed_alloc[c.slot] = -1;
     alloc_cycle       <= cycle + 1;
     alloc_slot        <= c.slot[`KAY_SLOT_W-1:0];
     alloc_alloc       <= c.alloc[`KAY_ALLOC_W-1:0];
@@ -2170,45 +2193,278 @@ module tb_completion #(
     expect_quiet(test_name);
   endtask
 
-  // A slot committed to a local abort while a resend is at the replicator
-  // takes the parent's result too. The abort request passes the resend, its
-  // event leaves with its copies, and the free waits for the resend's.
+  // A slot that asked for a local abort while a resend is at the replicator
+  // takes the parent's result when the tracker accepts it first. The tracker
+  // drops the abort, the result request passes the resend, and the free
+  // waits for the resend's copies.
   task automatic test_void_abort();
     chunk_t c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT,
                            3, T_DELAY);
     request_t partial;
     request_t r;
-    abreq_t a;
     int passed;
+    int dropped;
     test_name = "void_abort";
     run_to_partial(c, r);
     repeat (copy_delay_max + 2) idle();
     uplink_held = 1'b1;
-    abort_auto = 1'b0;
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
     expect_partial(c, 1'b0, MARGIN, partial);
     decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_DRAIN, 0, 1'b0);
     expect_abreq(c, 1'b1, MARGIN);
     passed = passes;
+    dropped = aborts_dropped;
     decide(c, `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, 1'b0);
-    check_void(c, "after the result in a local abort");
+    check_void(c, "after the result over a local abort");
 
-    a.cycle = cycle;
-    a.slot = c.slot;
-    a.alloc = c.alloc;
-    a.force_abort = 1'b1;
-    a.ranks = MM'({$urandom, $urandom});
-    landing.push_back(a);
-    abort_auto = 1'b1;
-    expect_request(c, `KAY_WORK_ABORT, TRACKER_LAT + BANK_DRAIN + 2 * MARGIN, r);
-    if (passes != passed + 1) fail("abort request did not pass the voided resend");
+    finish_rows(c, 1'b0);
+    expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN, r);
+    if (passes != passed + 1) fail("result request did not pass the voided resend");
+    if (aborts_dropped != dropped + 1) fail("local abort not dropped after the accepted result");
     expect_owed(c, STAGE + 2);
-    expect_event(c, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, copy_delay_max + MARGIN);
+    expect_event(c, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, copy_delay_max + MARGIN);
     repeat (2 * MARGIN) idle();
-    if (frees.size() != 0) fail("aborted slot freed while the voided resend owes copies");
+    if (frees.size() != 0) fail("slot freed while the voided resend owes copies");
     uplink_held = 1'b0;
-    expect_free(c, 1'b0, copy_delay_max + MARGIN);
+    expect_free(c, 1'b1, copy_delay_max + MARGIN);
     expect_quiet(test_name);
+  endtask
+
+  // ==========================================================================
+  // Local aborts against the parent's result
+  // ==========================================================================
+  // A waiting slot at the end of its retries asks for a local abort while the
+  // parent's result is on its way. Each cause is run once for every offset of
+  // the result's decision across the cycle in which the abort falls due and
+  // the landing of the abort. The tracker model accepts the result while the
+  // abort has not landed, and then drops the abort. A result that comes after
+  // the abort is refused as another result, and the slot aborts.
+
+  localparam int RACE_TIMEOUT = 0;
+  localparam int RACE_ABORT_NACK = 1;
+  localparam int RACE_BUSY_NACK = 2;
+  localparam int RACE_DRAIN = 3;
+  localparam int RACE_ECC = 4;
+  localparam int RACE_BOUND = 5;
+  localparam int RACE_CAUSES = 6;
+
+  localparam int BOUND_PTIMEOUT = 100;
+  localparam int BOUND_LIMIT = 2;
+
+  // Runs of each cause that kept the result with no abort request, kept it
+  // over a request that the tracker dropped, and aborted
+  int race_kept[RACE_CAUSES];
+  int race_dropped[RACE_CAUSES];
+  int race_aborted[RACE_CAUSES];
+
+  // Meetings in one cycle: the tree's local abort with the accepted result,
+  // and the abort request with the result's match in the local state
+  int race_slot = -1;
+  int race_tree_same = 0;
+  int race_local_same = 0;
+  logic [SLOTS-1:0] race_due;
+
+  always_comb begin
+    race_due = dut.u_tree.expire_hit |
+        (dut.u_tree.copied_hit & ~dut.u_tree.parent_reg & {SLOTS{dut.u_tree.copied_ecc}});
+    if (dut.u_tree.expire_bound && dut.u_tree.bound_watch[dut.u_tree.expire_slot])
+      race_due[dut.u_tree.expire_slot] = 1'b1;
+  end
+
+  wire race_tree_meet = (race_slot >= 0) && dut.u_tree.dec_result &&
+      dut.u_tree.dec_hit[race_slot] && race_due[race_slot];
+  wire race_local_meet = (race_slot >= 0) && dut.u_local.void_hit[race_slot] &&
+      dut.abort_ask[race_slot];
+
+  always @(posedge clk) begin
+    if (rst_n && race_tree_meet) race_tree_same++;
+    if (rst_n && race_local_meet) race_local_same++;
+  end
+
+  c_race_tree_same :
+  cover property (@(posedge clk) disable iff (!rst_n) race_tree_meet);
+
+  c_race_local_same :
+  cover property (@(posedge clk) disable iff (!rst_n) race_local_meet);
+
+  c_race_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) aborts_dropped != $past(aborts_dropped));
+
+  c_race_abort_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort_valid && race_slot >= 0 && abort_slot == race_slot);
+
+  function automatic string race_name(int cause);
+    case (cause)
+      RACE_TIMEOUT:    return "timeout";
+      RACE_ABORT_NACK: return "abort_nack";
+      RACE_BUSY_NACK:  return "busy_nack";
+      RACE_DRAIN:      return "drain_nack";
+      RACE_ECC:        return "partial_ecc";
+      default:         return "bound";
+    endcase
+  endfunction
+
+  // Whether the tracker has applied the abort of a chunk by the next cycle
+  function automatic bit abort_first(chunk_t c);
+    if (landed_alloc[c.slot] == c.alloc) return 1'b1;
+    foreach (landing[i])
+      if (landing[i].slot == c.slot && landing[i].alloc == c.alloc && landing[i].cycle <= cycle + 1)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Offsets of the result's decision from the anchor of each cause: the
+  // hand-off of the last resend for a timeout, the decision of a NACK, the
+  // release of the partial's copy, and the first send for the time bound
+  function automatic int race_first(int cause);
+    case (cause)
+      RACE_TIMEOUT: return T_PTIMEOUT - 4;
+      RACE_ECC:     return -3;
+      RACE_BOUND:   return (BOUND_LIMIT + 1) * BOUND_PTIMEOUT - 4;
+      default:      return 1;
+    endcase
+  endfunction
+
+  function automatic int race_last(int cause);
+    case (cause)
+      RACE_TIMEOUT: return T_PTIMEOUT + SCAN + 16;
+      RACE_ECC:     return 12;
+      RACE_BOUND:   return (BOUND_LIMIT + 1) * BOUND_PTIMEOUT + SCAN + 16;
+      default:      return 12;
+    endcase
+  endfunction
+
+  task automatic race_run(int cause, int offset);
+    chunk_t c;
+    request_t r;
+    int anchor;
+    int count;
+    bit ecc = $urandom_range(1);
+    bit first;
+    test_name = $sformatf("race_%s_%0d", race_name(cause), offset);
+    if (cause == RACE_BOUND) begin
+      c = make_dual($urandom_range(SLOTS - 1), $urandom_range(255), `KAY_ROLE_LEAF, T_TIMEOUT,
+                    BOUND_PTIMEOUT, BOUND_LIMIT);
+      link_command(c.group, 1'b1, 1'b0);
+    end else begin
+      c = make_chunk($urandom_range(SLOTS - 1), `KAY_ROLE_LEAF, '0, T_TIMEOUT, T_PTIMEOUT, 1,
+                     T_DELAY);
+    end
+    race_slot = c.slot;
+
+    // Up to the anchor
+    case (cause)
+      RACE_TIMEOUT: begin
+        run_to_partial(c, r);
+        expect_partial(c, 1'b0, T_PTIMEOUT + SCAN + MARGIN, r);
+        anchor = r.cycle;
+      end
+      RACE_ABORT_NACK, RACE_BUSY_NACK: begin
+        run_to_partial(c, r);
+        repeat (copy_delay_max + 2) idle();
+        decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0);
+        expect_partial(c, 1'b0, MARGIN, r);
+        repeat (copy_delay_max + 2) idle();
+        anchor = cycle;
+        decide(c, `KAY_RSN_PARENT_NACK,
+               cause == RACE_BUSY_NACK ? `KAY_OP_NACK_BUSY : `KAY_OP_NACK_ABORT, 0, 1'b0);
+      end
+      RACE_DRAIN: begin
+        run_to_partial(c, r);
+        repeat (copy_delay_max + 2) idle();
+        anchor = cycle;
+        decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_DRAIN, 0, 1'b0);
+      end
+      RACE_ECC: begin
+        copy_ecc_next[c.slot] = 1'b1;
+        uplink_held = 1'b1;
+        run_to_partial(c, r);
+        repeat (copy_delay_max + 2) idle();
+        anchor = cycle + 4;
+      end
+      default: begin
+        // The first send starts at one phase of the scan, so that the time
+        // bound falls due at the same offset in every run. Held aborts keep
+        // the partial going without a count until shortly before the bound.
+        c.rows = PORTS;
+        open_chunk(c, $urandom_range(MM, 1));
+        while (cycle % SCAN != 0) idle();
+        finish_rows(c, 1'b0);
+        expect_partial(c, 1'b1, MARGIN, r);
+        anchor = r.cycle;
+        while (cycle < anchor + (BOUND_LIMIT + 1) * BOUND_PTIMEOUT - 50) begin
+          repeat (40) idle();
+          decide(c, `KAY_RSN_PARENT_NACK, `KAY_OP_NACK_ABORT, 0, 1'b0, 1'b1);
+          expect_partial(c, 1'b0, MARGIN, r);
+        end
+      end
+    endcase
+
+    // The result's decision, and the release of the partial's copy
+    while (cycle < anchor + offset) begin
+      if (cause == RACE_ECC && cycle >= anchor) uplink_held = 1'b0;
+      idle();
+    end
+    if (cause == RACE_ECC && cycle >= anchor) uplink_held = 1'b0;
+    bus.get(1);
+    first = abort_first(c);
+    drive_decision(c, first ? `KAY_RSN_PROTOCOL : `KAY_RSN_ACCEPTED, `KAY_OP_RESULT, 0, ecc);
+    bus.put(1);
+    while (cause == RACE_ECC && cycle < anchor) idle();
+    uplink_held = 1'b0;
+
+    if (first) begin
+      expect_abreq(c, 1'b1, 0);
+      expect_request(c, `KAY_WORK_ABORT, TRACKER_LAT + BANK_DRAIN + 2 * MARGIN + copy_delay_max, r);
+      expect_free(c, 1'b0, copy_delay_max + MARGIN);
+      expect_event(c, 1'b0, 1'b1, 1'b0, cause == RACE_ECC, 1'b1, MARGIN);
+      race_aborted[cause]++;
+    end else begin
+      finish_rows(c, 1'b0, 0);
+      expect_request(c, `KAY_WORK_RESULT, 2 * MARGIN + copy_delay_max, r);
+      if (r.flags != request_flags(c, ecc, 1'b0) || r.phase != 0)
+        fail($sformatf("slot %0d: result flags %h phase %0d, expected ecc %0d", c.slot, r.flags,
+                       r.phase, ecc));
+      expect_free(c, 1'b1, copy_delay_max + MARGIN);
+      expect_event(c, 1'b1, 1'b0, 1'b0, ecc, 1'b0, MARGIN);
+
+      // A request may only have left before the result's match withdrew it
+      count = 0;
+      foreach (abreqs[i]) begin
+        if (abreqs[i].slot == c.slot) begin
+          count++;
+          if (abreqs[i].offered_at > result_at[c.slot] + 1)
+            fail($sformatf("slot %0d: abort request offered %0d cycles after the accepted result",
+                           c.slot, abreqs[i].offered_at - result_at[c.slot]));
+        end
+      end
+      abreqs = abreqs.find(x) with (x.slot != c.slot);
+      if (landed_alloc[c.slot] == c.alloc) fail("abort landed after the accepted result");
+      if (count == 0) race_kept[cause]++;
+      else race_dropped[cause]++;
+    end
+    toggles.delete();
+    expect_quiet(test_name);
+    race_slot = -1;
+  endtask
+
+  task automatic test_race();
+    for (int cause = 0; cause < RACE_CAUSES; cause++) begin
+      int tree_same = race_tree_same;
+      int local_same = race_local_same;
+      for (int offset = race_first(cause); offset <= race_last(cause); offset++)
+        race_run(cause, offset);
+      $display("race %s: %0d kept, %0d kept over a dropped abort, %0d aborted, %0d tree and %0d local meetings",
+               race_name(cause), race_kept[cause], race_dropped[cause], race_aborted[cause],
+               race_tree_same - tree_same, race_local_same - local_same);
+      if (race_kept[cause] == 0 || race_dropped[cause] == 0 || race_aborted[cause] == 0)
+        fail($sformatf("race %s: an order of the result and the abort never met",
+                       race_name(cause)));
+    end
+    $display("race: %0d tree and %0d local meetings in one cycle", race_tree_same, race_local_same);
+    if (race_tree_same == 0 || race_local_same == 0)
+      fail("race: no local abort met the result in one cycle");
   endtask
 
   // ==========================================================================
@@ -2257,6 +2513,7 @@ module tb_completion #(
       if (only == "all" || only == "dual") test_link_command();
     end
     if (only == "all" || only == "random") test_random(12);
+    if (only == "all" || only == "race") test_race();
     if (only == "all" || only == "reset") test_reset();
     if (only == "all" || only == "burst") test_abort_burst();
     if (only == "wrap") test_dual_wrap();
