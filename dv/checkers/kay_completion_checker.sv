@@ -86,6 +86,13 @@ module kay_completion_checker #(
     input logic [            SLOTS-1:0] want_reg,
     input logic [            SLOTS-1:0] force_reg,
     input logic [            SLOTS-1:0] full_reg,
+    input logic                         in_abort_valid_reg,
+    input logic [      `KAY_SLOT_W-1:0] in_abort_slot_reg,
+    input logic [     `KAY_ALLOC_W-1:0] in_abort_alloc_reg,
+    input logic [SLOTS*`KAY_ALLOC_W-1:0] slot_alloc,
+    input logic [          2*SLOTS-1:0] tree_phase,
+    input logic [            SLOTS-1:0] event_taken,
+    input logic [            SLOTS-1:0] ev_aborted,
     input logic                         link_valid,
     input logic [     `KAY_GROUP_W-1:0] link_group,
     input logic                         link_load,
@@ -475,6 +482,40 @@ module kay_completion_checker #(
   a_force_full :
   assert property (abreq_valid && abreq_force |-> full[abreq_slot])
   else $error("completion: forced abort of slot %0d before its last member", abreq_slot);
+
+  // ==========================================================================
+  // Local aborts against the parent's result
+  // ==========================================================================
+  // The tracker drops a local abort that finds the parent's result accepted,
+  // so the unit never sees an abort of a holding slot, and a slot that took
+  // the result never ends its allocation with an abort.
+
+  localparam logic [1:0] PH_HOLDING = 2'd2;
+
+  logic [SLOTS-1:0] result_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_taken <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (alloc_valid && alloc_slot == s) result_taken[s] <= 1'b0;
+        else if (void_now[s]) result_taken[s] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_held
+    a_abort_holding :
+    assert property (in_abort_valid_reg && in_abort_slot_reg == s &&
+                     in_abort_alloc_reg == slot_alloc[s*`KAY_ALLOC_W+:`KAY_ALLOC_W] |->
+                     tree_phase[s*2+:2] != PH_HOLDING)
+    else $error("completion: abort event for slot %0d in holding", s);
+
+    a_result_not_aborted :
+    assert property (event_taken[s] && ev_aborted[s] |-> !result_taken[s])
+    else $error("completion: slot %0d sends an aborted event after taking the parent's result", s);
+  end
 
   // ==========================================================================
   // Uplinks of second-tree groups
