@@ -30,7 +30,8 @@ module kay_completion_tree_props #(
     input logic [          2*SLOTS-1:0] phase,
     input logic [SLOTS*MAX_MEMBERS-1:0] pending,
     input logic [            SLOTS-1:0] retain_free,
-    input logic [            SLOTS-1:0] retain_error
+    input logic [            SLOTS-1:0] retain_error,
+    input logic [            SLOTS-1:0] tree_error
 );
 
   localparam int SLOT_W = `KAY_SLOT_W;
@@ -123,9 +124,17 @@ module kay_completion_tree_props #(
 
       a_holding_leaves :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(changed && (state_reg == PH_HOLDING)) ||
-          ((state == PH_NONE) && (covered_reg || abort_reg)))
+          !(changed && (state_reg == PH_HOLDING)) || ((state == PH_NONE) && covered_reg))
       else $error("%m: holding slot %0d went to phase %0d", slot, state);
+
+      // The result wins over a local abort already asked for, and clears its
+      // tree error
+      a_result_holds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(valid_reg && (state_reg == PH_WAITING) && result_reg && !abort_reg) ||
+          ((state == PH_HOLDING) && !tree_error[slot]))
+      else $error("%m: waiting slot %0d went to phase %0d on the parent's result, tree error %0d",
+          slot, state, tree_error[slot]);
 
       a_retained_leaves :
       assert property (@(posedge clk) disable iff (!rst_n)
