@@ -427,6 +427,9 @@ An uncorrectable error in the partial       Abort the chunk locally (the partial
 ==========================================  ==================================================================
 
 A local abort sends an abort NACK to every member and child and frees the slot without marking the chunk done, so the members' resends start a new attempt, and counts a tree error for the group.
+A local abort and the parent's result meet in the order of the engine's decisions (section 5.3).
+A result accepted before the abort takes the slot ends the local abort, and the chunk goes on to step 3 with no abort NACK and no tree error.
+A result that comes after it is dropped as protocol (row 4) without an acknowledgement, and the members' resends and the parent's replay then complete the chunk.
 The parent timeout must exceed the parent's own timeout plus the round trip, so that the parent's result or abort normally arrives first.
 
 A root or intermediate engine with children keeps the slot and its result after sending the result (the slot is retained) until every child has acknowledged it.
@@ -949,6 +952,9 @@ Acknowledgement against the free of its retained slot                        Rec
 Parent result against the parent timeout                                     A result decided before the resend is accepted; a resend that
                                                                              crosses the result reaches the retained or freed slot and is dropped
 Parent abort NACK against the partial it crossed                             The child resends; the parent's new attempt adds it once
+Parent result against a local abort of the waiting slot                      Whichever the engine decides first. A result first is accepted
+                                                                             and sent to the members, and the abort is not applied. A result
+                                                                             after the abort is dropped without an acknowledgement
 Counter events of several ports for one group                                Every event is counted; see 9.4 for the rate at which drops are taken
 Counter read against counter events                                          The read returns the value before or after each event's count
 COUNTER_CLR against counter events                                           An event in the cycle of the clear counts from zero

@@ -177,17 +177,6 @@ KI-41  Timing of groups without second ports   The long tests of groups without 
                                                of packets corrupted against 1.88%), so some cycle of those
                                                groups' handling moved, while every result and target holds. The
                                                change was not traced to its unit.
-KI-42  A local abort that crosses an           A waiting slot whose count is at the retry limit asks for a forced
-       accepted result can stop a child's      abort at a parent timeout, while the parent's result is already
-       window                                  in the tracker's pipeline. The result is accepted and acknowledged,
-                                               and the abort then takes the holding slot, so the parent frees its
-                                               retained slot and marks the chunk done, while the child's members
-                                               resend and every later partial is dropped by the parent as late;
-                                               each attempt ends as a counted local abort until the tree is loaded
-                                               again. Found by the review of the partial-void mend, and not
-                                               changed by it; no test makes the two meet. The tracker would drop
-                                               a forced abort for a slot whose result it has accepted, as a last
-                                               member beats a timeout, and completion would go on holding.
 KI-43  The healthy leaf of a link-failure      With all 24 chunks sent at once and quota 8, the members of leaf B
        test can toggle once                    can be refused busy for longer than the root's TIMEOUT while the
                                                root waits for leaf A, so rule 6 of interface section 5.10.6 does

@@ -431,7 +431,8 @@ A phase event is registered and written in the following cycle.
 It is dropped when the slot is free, holds another allocation number, is accepting, or is being aborted.
 A decision that writes the same slot in that cycle takes precedence over the phase event, which only an abort or a free can do.
 A descriptor taken in the cycle before the phase event or later is decided with the new phase, so a decision output three or more cycles after ``phase_valid`` sees it.
-A forced abort request (``abreq_force``) takes a full, waiting or holding slot, and a retained slot is never aborted, because completion frees it.
+A forced abort request (``abreq_force``) takes a full or waiting slot and changes nothing in any other state.
+A holding slot has accepted the parent's result, which then wins over a local abort asked before it, and a retained slot is never aborted, because completion frees it.
 
 5.1.2 Tree decisions
 ^^^^^^^^^^^^^^^^^^^^
@@ -565,8 +566,11 @@ Each slot has one tree timer, which is either the hand-off timer (PTIMEOUT in wa
 Both sit in RAMs beside the allocation deadlines and are checked by the same scanner, so a tree timer expires up to SLOTS cycles after its deadline.
 A resend of the partial is counted when it falls due (parent abort NACK, expiry of either timer), and resends that fall due while one is already due merge into it.
 A slot of a group with an enabled second parent port counts only its parent timeouts and abort NACKs without the held flag, and is bounded in time instead (section 12.4).
-When a resend falls due, or a busy NACK arrives, with the count at the retry limit, the chunk is aborted locally: completion sends a forced abort request, ignores the parent until the tracker's abort event, and then aborts the slot as above.
-The tracker must apply a forced abort request in every phase, waiting and holding included.
+When a resend falls due, or a busy NACK arrives, with the count at the retry limit, the chunk is aborted locally: completion sends a forced abort request, sends no more partials, and aborts the slot as above at the tracker's abort event.
+A draining NACK, the time bound of a second-tree slot and an uncorrectable error in the partial's copy end the chunk locally in the same way.
+The tracker applies the request only to a waiting slot, so a result that it accepts first wins.
+Completion then takes the slot to holding at the result's decision, clears its tree error, and withdraws the request if the tracker has not taken it yet, and a request already taken is dropped by the tracker.
+A local abort that falls due in the cycle of the result's decision is not asked.
 A busy NACK while a resend is due is dropped, because that resend answers it.
 A result that the tracker accepts in a waiting slot sets the slot's ``partial_void`` bit in the next cycle, and the bit stays set until the slot is allocated again.
 No partial is picked for a slot whose bit is set, so a resend that falls due after the decision is not sent.

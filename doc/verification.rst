@@ -909,8 +909,8 @@ Point                                                 Meaning                   
 ``c_range_replay``                                    A replay request with the range flag                            completion_tree, completion_tree_busy
 ``c_void_outstanding``                                The parent's result voids a partial that is still at the        completion_tree, completion_tree_busy,
                                                       replicator                                                      tree_held_uplink
-``c_void_tree_error``                                 The parent's result voids the partial of a slot committed to a  completion_tree, completion_tree_busy
-                                                      local abort
+``c_void_tree_error``                                 The parent's result voids the partial of a slot whose local     completion_tree, completion_tree_busy
+                                                      abort is asked, and the result wins
 ``c_void_passed``                                     A slot's next request picked while its voided partial waits     completion_tree, completion_tree_busy,
                                                       for its copies                                                  tree_held_uplink
 ``c_void_alone``                                      The copies of a voided partial reported alone after the slot's  completion_tree, completion_tree_busy

@@ -105,7 +105,7 @@ module kay_completion_cover #(
   c_void_outstanding :
   cover property ((void_rose & outstanding) != '0);
 
-  // The result meets a slot committed to a local abort
+  // The result meets a slot whose local abort is asked
   c_void_tree_error :
   cover property ((void_rose & tree_error) != '0);
 
