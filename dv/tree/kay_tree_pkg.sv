@@ -50,5 +50,6 @@ package kay_tree_pkg;
   `include "kay_tree_perf.svh"
   `include "kay_tree_second.svh"
   `include "kay_tree_tests_uplink.svh"
+  `include "kay_tree_tests_cross.svh"
 
 endpackage
