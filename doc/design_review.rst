@@ -336,12 +336,55 @@ PV-3   A parent timeout makes a second resend due while the   Data            Co
 PV-4   A double-bit error in the voided partial's copy,       Wrong flag      A voided partial's copy reports no ``copy_taken_ecc``, so   egress_* (errored voided partial)
        which the result then overwrites, flags the good                       its error is counted but never reaches the chunk
        result and every replay of it
-PV-5   A local abort asked at the retry limit crosses a       Hang of the     None in this mend; the case is older than it and is         None (KI-42)
-       result already in the tracker's pipeline, so the       child's window  listed as a known issue
-       result is acknowledged and the abort takes the slot
+PV-5   A local abort asked at the retry limit crosses a       Hang of the     The tracker applies a forced abort only to a full or        tree_cross_* (section 13)
+       result already in the tracker's pipeline, so the       child's window  waiting slot, and completion holds the slot and sends
+       result is acknowledged and the abort takes the slot                    the result (section 13)
 PV-6   A voided partial owed at a held uplink holds back the  Tree error at   The voided partial's owed ports are set aside at the next   completion_tree (void_passed), egress_* (held
        slot's next reports, so a retained slot's replays      a child         request's stage and hold back only the slot's free          parent port with voided partials)
        wait for the uplink, and its children run out of time                  (``partial_owed``)
 PV-7   A partial header that is presented but held when the   Wording         The rule names a partial whose header has not started to    None
        result is accepted must still leave                                    leave
+=====  =====================================================  ==============  ==========================================================  ==============================================
+
+13. Local aborts against the parent's result
+============================================
+
+A local abort asked for a waiting slot at its retry limit could meet the parent's result in the tracker's pipeline, so the result was acknowledged and the abort then took the slot that held it, and the members never got the result while the parent held the chunk as done.
+The mend (interface, sections 5.8 and 8) lets the tracker's order decide: the tracker applies a forced abort only to a full or waiting slot, and completion takes the slot to holding at an accepted result whatever local abort it has asked.
+The plan was reviewed against the documents and the RTL before the bench and proof changes were made, and the findings are listed in the following table.
+
+=====  =====================================================  ==============  ==========================================================  ==============================================
+Id     Failing case                                           Severity        Fix                                                         Test or run
+=====  =====================================================  ==============  ==========================================================  ==============================================
+LA-1   The completion bench's void-abort case lands the       Wrong test      The bench's tracker model drops a forced abort whose        completion_tree, completion_tree_race
+       tracker's abort after the accepted result, an order                    allocation has taken its result, and the case expects the
+       the tracker no longer makes, and its tracker model                     result to win
+       lands every forced request
+LA-2   The tracker bench expects a forced abort to take a     Wrong test      The model leaves a holding slot alone, and the case shows   tracker_default and the other tracker_* runs,
+       holding slot                                                           the abort dropped and the chunk completed                   tracker_abort_result
+LA-3   The completion tree property for a holding slot still  Weak proof      a_holding_leaves allows only the written rows, and          kay_completion_tree.slots2,
+       allowed the tracker's abort, so the proof stated the                   a_result_holds states that the result wins over an asked    kay_completion.tree
+       old rule                                                               abort
+LA-4   A request already in the abort arbiter's output        Wording         Completion withdraws only a request it has not picked, and  tree_cross_* (both classes in every sweep)
+       registers cannot be withdrawn and can reach the                        the tracker's order decides the rest (microarchitecture,
+       tracker before the result, so both orders occur                        section 5.2)
+LA-5   When the result wins, no tree error is counted, and    Wording         Interface section 5.8 states that the chunk then goes on    tree_cross_ecc (counters and GROUP_REC per
+       an uncorrectable error in a resent partial's copy                      with no abort NACK and no tree error, and the record's      chunk)
+       does not set the group's ecc_error flag                                flags are those of a completed chunk
+LA-6   An abort that wins completes the chunk only through    Timing rule     None; this holds for every local abort after the parent's   None
+       the parent's replay, which needs the parent's                          result, and rule 2 of interface section 5.10.6 gives the
+       retained slot to outlive the child's drain, the                        retained life
+       members' resend and the new partial's round trip
+LA-7   The microarchitecture (5.1.1, 5.2), formal.rst 2.9,    Wording         Updated with the mend                                       None
+       the interface's section 8 and the known issues
+       described the old rule
+LA-8   The expiry of the busy delay at the retry limit was    None            Not a case: a busy NACK that arrives at the limit aborts    None
+       named as a cause missing from the plan's list                          at once, so no busy delay runs at the limit, and with a
+                                                                              second parent port the delay's expiry is not counted
+LA-9   No test made a local abort meet an accepted result     Test gap        Sweeps of the result's arrival across the abort for every   tree_cross_* (eleven tests)
+                                                                              cause, with and without second parent ports, at the
+                                                                              reduced and default builds
+LA-10  Completion ignores an abort event that names a         Unflagged       Checker assertions on both sides                            a_abort_holding, a_result_not_aborted
+       holding slot, so a tracker that sent one would go      fault                                                                       (completion checker), a_abort_not_held
+       unseen                                                                                                                             (tracker checker)
 =====  =====================================================  ==============  ==========================================================  ==============================================

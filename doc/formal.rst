@@ -104,6 +104,9 @@ Property                   Statement
 ``a_gather_once``          An all-gather allocation accepts exactly one contribution until its free
 ``a_fault_no_change``      A fault decision follows a commit that wrote no slot and no group, and neither
                            allocates, completes nor accepts
+``a_hold_from_waiting``    The parent's result is taken only into a waiting slot
+``a_holding_kept``         A slot holding the parent's result is written only by its free, so no abort takes it
+``a_retained_kept``        A retained slot is written only by its free
 =========================  ==================================================================================
 
 ``a_within_quota`` is stated in the harness, where the quota of each group is fixed.
@@ -327,8 +330,10 @@ Property                 Statement
 =======================  =================================================================================
 ``a_waiting_leaves``     A waiting slot leaves only to holding on an accepted parent result, or on
                          the tracker's abort
-``a_holding_leaves``     A holding slot leaves only when the result's rows are written, or on the
-                         tracker's abort
+``a_holding_leaves``     A holding slot leaves only when the result's rows are written
+``a_result_holds``       An accepted parent result takes a waiting slot to holding and clears its tree
+                         error, so it wins over a local abort already asked, unless the tracker's abort
+                         arrives in the same cycle
 ``a_retained_leaves``    A retained slot leaves only at its free, when no child is pending or the
                          retry limit was reached
 ``a_tree_entered``       A slot becomes waiting or retained only at the pick of its result request

@@ -118,8 +118,8 @@ The layout estimate times the netlist with estimated wires, clock tree and port 
 The ideal-clock figure times the netlist with wires by fan-out alone and before any repair, so that nets of high fan-out which layout buffers show as large misses.
 Layout gives the slacks that count, and is run on the reduced build only.
 
-The results of ``make synth`` with the RTL of the second tree, the voided partials and the reserved-opcode rule are listed in the following table.
-The run was on commit ``38a01d4``, whose RTL is that of every later commit.
+The results of ``make synth`` with the RTL of the second tree, the voided partials, the reserved-opcode rule and the local aborts that yield to the parent's result are listed in the following table.
+The run was on commit ``29f33fc``, whose RTL is that of every later commit.
 
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 Run                     Instances   Cells       Registers    Tiles   Area (um2)       Slack (ps)
@@ -128,16 +128,16 @@ Run                     Instances   Cells       Registers    Tiles   Area (um2) 
 ``kay_bank_sched``      1           554,035     74,635       0       74,440           +9
 ``kay_ingress``         8           12,877      3,370        0       1,874            +70
 ``kay_egress``          8           122,319     19,399       92      24,047           +7
-``kay_inr`` (the rest)  1           631,255     114,486      932     193,363          +31
-Whole                               7,265,410   1,416,273    4,164   1,758,776        +7
+``kay_inr`` (the rest)  1           631,940     114,486      932     193,312          +29
+Whole                               7,266,095   1,416,273    4,164   1,758,725        +7
 ======================  ==========  ==========  ===========  ======  ===============  ==========
 
 The slack is that of the layout estimate, and every run meets the clock.
-The paths between units have +164.6 ps, from ``rst_n`` to ``m_axis_tvalid[0]``, and the rotation phase paths +1,038.6 ps (section 5).
-The run took 6 min 31 s on six cores of the 8-core machine, while the CI command and ``make pnr`` ran beside it, and peaked at 6.9 GB, as ``/usr/bin/time -v`` measured the whole target.
-Against release 1.4 the top level grew by 74,042 cells, 14,545 registers and 28 register-file tiles, of which 6,208 cells and 843 registers came after the first synthesis of the second tree on commit ``1be2061``, with its four later changes and the per-slot sequence, void and owed bits of completion and the replicator.
+The paths between units have +125.6 ps, from ``rst_n`` to ``m_axis_tvalid[0]``, and the rotation phase paths +1,038.3 ps (section 5).
+The run took 8 min 17 s with four threads, while simulations ran on the other cores of the 8-core machine, and peaked at 6.9 GB, as ``/usr/bin/time -v`` measured the whole target.
+Against release 1.4 the top level grew by 74,727 cells, 14,545 registers and 28 register-file tiles, of which 6,893 cells and 843 registers came after the first synthesis of the second tree on commit ``1be2061``, with its four later changes, the per-slot sequence, void and owed bits of completion and the replicator, and the local-abort rule, whose 685 cells were not sorted by kind.
 Each egress grew by 1,389 cells for the second tree, the partial bit, the per-job void bits and the copy tag of a partial, and each ingress by 227 cells.
-The top level's worst path now runs from ``desc_valid`` of one ingress to ``desc_ready`` of another, through the tracker's port grant, with 31 ps to spare.
+The top level's worst path now runs from ``lookup_req_valid`` of port 1's ingress to a read address of the group table's context tiles, with 29 ps to spare.
 The ingress's worst path, from the head pointer to ``rec_range``, has 70 ps to spare, where the run on ``1be2061`` gave 321 ps to ``rec_out_fmt``. The path was not examined further.
 The banks, the bank scheduler and the egress keep their worst paths.
 
@@ -217,19 +217,19 @@ The worst path of the whole netlist misses by 507.7 ps in this timing (815.4 ps 
 A timing with OpenSTA would need about 18 GB, and one synthesis run of the whole design with its units kept as modules passed 10 GB before it was stopped, so neither is used.
 
 The timing also reports the worst path that starts at a copy of the rotation phase counter, wherever it ends.
-The results of the run on commit ``38a01d4`` (section 4) are listed in the following table.
+The results of the run on commit ``29f33fc`` (section 4) are listed in the following table.
 
 ====================================  ======================================================================
 Result                                Value
 ====================================  ======================================================================
 Nets at unit ports                    146,622
-Load pins across unit ports           548,561
-Nets timed as ideal                   1,460
-Worst path between units              +164.6 ps, met
+Load pins across unit ports           548,675
+Nets timed as ideal                   1,496
+Worst path between units              +125.6 ps, met
 Start point                           ``rst_n``
 End point                             ``m_axis_tvalid[0]``
-Worst path from a phase counter       +1,038.6 ps, to ``g_port[0].u_egress.u_copy.alloc_ptr_reg``
-Run time                              124 s
+Worst path from a phase counter       +1,038.3 ps, to ``g_port[0].u_egress.u_copy.alloc_ptr_reg``
+Run time                              136 s
 Peak resident memory                  6.9 GB
 ====================================  ======================================================================
 
@@ -328,39 +328,39 @@ Variable                     Value                           Reason
 
 ``make pnr`` fails on negative setup or hold slack at either corner, on router DRC violations, on signal nets without wires, and on a report or result that is missing or failed, and ``make synth`` fails on a unit or top run whose layout estimate misses the clock.
 
-The results of ``make pnr`` with the RTL of the second tree, the voided partials and the reserved-opcode rule are listed in the following table.
-The run was on commit ``38a01d4``, whose RTL is that of every later commit.
+The results of ``make pnr`` with the RTL of the second tree, the voided partials, the reserved-opcode rule and the local aborts that yield to the parent's result are listed in the following table.
+The run was on commit ``6e15431``, whose RTL is that of every later commit.
 
 ===========================================  ==================================================
 Result                                       Value
 ===========================================  ==================================================
-Synthesized cells, registers, tiles          558,991, 115,590, 340
-Synthesized area                             125,997 um2
-Setup slack by the synthesis estimate        +26 ps
+Synthesized cells, registers, tiles          559,058, 115,590, 340
+Synthesized area                             126,049 um2
+Setup slack by the synthesis estimate        +63 ps
 Die area                                     500 x 500 um
-Cells after layout                           734,338
-Cell area after layout                       141,582 um2
+Cells after layout                           720,488
+Cell area after layout                       140,648 um2
 Router DRC violations                        0
-Signal nets without wires                    0 of 693,927
-Setup WNS, TNS at WC                         +141.8 ps, 0
-Hold WNS, TNS at WC                          +33.9 ps, 0
-Setup WNS, TNS at BC                         +653.5 ps, 0
-Hold WNS, TNS at BC                          +9.6 ps, 0
+Signal nets without wires                    0 of 682,689
+Setup WNS, TNS at WC                         +151.5 ps, 0
+Hold WNS, TNS at WC                          +35.3 ps, 0
+Setup WNS, TNS at BC                         +657.0 ps, 0
+Hold WNS, TNS at BC                          +12.2 ps, 0
 Equivalence of the routed netlist            Equivalent, tiles compared at their pins
 Netlist test ``top_param_reduced``           Passed, 156 results, none wrong
 Netlist reset from an unknown state          Passed
-Synthesis time                               58 s
-Layout time                                  563 s
-Equivalence time                             176 s
+Synthesis time                               73 s
+Layout time                                  628 s
+Equivalence time                             191 s
 ===========================================  ==================================================
 
-The run took 13 min 17 s on six cores of the 8-core machine, beside the CI command on the other two and ``make synth``, with a peak of 15.6 GB resident, as ``/usr/bin/time -v`` measured the whole target.
-The worst setup path at WC runs from the ``rst_n`` input to an address register of the control port, and the hold repair's margin of 10 ps left +9.6 ps at BC after routing.
-Against the first layout of the second tree (commit ``3f0ff1d``, die 500 x 500 um) the netlist grew by 2,350 cells and the cells after layout by 30,077, which were not sorted by kind.
+The run took 14 min 52 s with four threads, while simulations ran on the other cores of the 8-core machine, with a peak of 16.5 GB resident, as ``/usr/bin/time -v`` measured the whole target.
+The worst setup path at WC runs from the ``m_axis_tready[0]`` input to an output data register of port 0's egress, and the hold repair's margin of 10 ps left +12.2 ps at BC after routing.
+Against the first layout of the second tree (commit ``3f0ff1d``, die 500 x 500 um) the netlist grew by 2,417 cells and the cells after layout by 16,227, which were not sorted by kind.
 That layout gave +89.6 ps of setup and +29.2 ps of hold slack at WC, +606.8 ps and +1.0 ps at BC, and took 1 h 8 min 30 s on a shared machine.
 The first run of the second tree, on commit ``93913fb`` with the die of release 1.4 (470 x 470 um), stopped in global routing (GRT-0116).
 About 1% of the die asked for more tracks than detailed routing can fill, up to 144% near the left edge beside port 0's packet-buffer tiles, where 3,253 nets had to cross an edge that offers 2,586 tracks, so the die was widened to 500 x 500 um and the tile fence moved with it.
-Against release 1.4 the reduced netlist grew by 22,355 cells, 4,810 registers and 20 tiles.
+Against release 1.4 the reduced netlist grew by 22,422 cells, 4,810 registers and 20 tiles.
 
 The results of ``make pnr`` with the RTL of release 1.4, which adds reduce-scatter and all-gather groups to release 1.3, are listed in the following table.
 

@@ -934,6 +934,16 @@ Point                                                 Meaning                   
                                                                                                                       tree_teardown_leaf
 ``c_irq_tree_error``                                  The tree_error interrupt cause raised                           tree_reset_root, tree_reset_leaf,
                                                                                                                       tree_link_held
+``c_forced_abort_waiting``                            A forced abort request applied to a waiting slot                tracker_abort_result
+``c_forced_abort_holding``                            A forced abort request dropped at a slot holding the parent's   tracker_abort_result
+                                                      result
+``c_race_tree_same``                                  A local abort due in the cycle in which the tree state sees     completion_tree_race
+                                                      the parent's result
+``c_race_local_same``                                 The parent's result matched in the cycle in which the slot      completion_tree_race
+                                                      asks for its local abort
+``c_race_dropped``                                    A forced abort request dropped by the bench's tracker model     completion_tree_race
+                                                      after the result
+``c_race_abort_first``                                A local abort applied before the parent's result is decided     completion_tree_race
 ====================================================  ==============================================================  =========================================
 
 6.6 Queues, capture and interrupts

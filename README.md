@@ -77,15 +77,15 @@ The following figures were measured by the make target named in each row.
 | Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 177 of 180 killed, 1 proved equivalent, 2 waived (row 89 left the table with its line) | `make mutants` |
 | Proofs at small sizes | all pass | 34 of 34 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected in release 1.4; the new two-link tree model: 6 configurations pass (the largest 373,982 states in 108 s) and 8 give their expected counterexamples (`make model-links`); the other models were not run again | `make model` |
-| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +7 ps, bank scheduler +9 ps, bank with the exact lanes +18 ps, top level +31 ps, ingress +70 ps; 7.27 M cells, 86,970 more than release 1.4 | `make synth` |
-| Default build, paths between units, whole-netlist timing | >= 0 ps | +164.6 ps (`rst_n` to `m_axis_tvalid[0]`), rotation phase paths +1,038.6 ps | `make synth` |
-| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +141.8 ps WC and +653.5 ps BC, hold +33.9 ps WC and +9.6 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass (the target fails on any of these) | `make pnr` |
+| Default build at 450 MHz, slow corner, synthesis estimate of each unit | >= 0 ps | egress +7 ps, bank scheduler +9 ps, bank with the exact lanes +18 ps, top level +29 ps, ingress +70 ps; 7.27 M cells, 87,655 more than release 1.4 | `make synth` |
+| Default build, paths between units, whole-netlist timing | >= 0 ps | +125.6 ps (`rst_n` to `m_axis_tvalid[0]`), rotation phase paths +1,038.3 ps | `make synth` |
+| Reduced build (2, 32, 8, 8) layout at 450 MHz | no violation | setup +151.5 ps WC and +657.0 ps BC, hold +35.3 ps WC and +12.2 ps BC, 0 router DRC, every net routed, routed netlist equivalent, netlist test and reset from X pass (the target fails on any of these) | `make pnr` |
 
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3, with the second tree per group built and tested beside it; the VERSION register reads 1.4.
 The second tree is not yet released as 1.5, because its closure is incomplete (KI-40).
 The test, mutant, proof, coverage and CI rows come from the CI command on a clean clone of the last commit that changed the RTL, the tests or the mutant table, named in the CI row.
 The `make test-long` rows were measured on the last RTL (commit `deb30ce`, and the second-tree rows again with the healthy leaf's toggle bound of KI-43); the figures of groups without second ports moved slightly from release 1.4 with every target kept (the cause was not looked into), and the tree figures moved with the later start of each partial (microarchitecture, section 9.3).
-The `make synth` and `make pnr` rows come from runs on commit `38a01d4`, which has the last RTL.
+The `make synth` and `make pnr` rows come from runs on commits `29f33fc` and `6e15431`, which have the last RTL.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
 
