@@ -51,6 +51,5 @@ package kay_tree_pkg;
   `include "kay_tree_second.svh"
   `include "kay_tree_tests_uplink.svh"
   `include "kay_tree_tests_cross.svh"
-  `include "kay_tree_tests_cross_ecc.svh"
 
 endpackage

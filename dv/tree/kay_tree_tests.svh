@@ -1093,7 +1093,9 @@ task automatic kay_tree_run(string name, tree_env env);
     "exact_leaf_results": tree_test_exact_leaf_results(env);
     "held_uplink": tree_test_held_uplink(env);
     "cross": tree_test_cross(env);
-    "cross_ecc": tree_test_cross_ecc(env);
+    "cross_ecc": tree_test_cross(env, "ecc");
+    "cross_bound": tree_test_cross(env, "bound");
+    "cross_link_timeout": tree_test_cross(env, "link_timeout");
     "perf": tree_test_perf(env);
     default: begin
       bit found;
