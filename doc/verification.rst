@@ -1178,90 +1178,101 @@ The switch-core model checks the reduce field with the exact flag and the out_fm
 Every test checks results bit for bit where the generator gives one value and within its range elsewhere, the fp32 partials and results on every link with their range flags, the epoch, one result per member and chunk, the counters of interface section 9.4, and that every chunk ends.
 The tests of ``dv/tree/tree.list``, and the two tree measurements of ``dv/tb/long.lst`` that ``make test-long`` runs, are listed in the following table.
 
-==========================  ===========================================================================================
-Test                        Checks
-==========================  ===========================================================================================
-tree_flat_root              One root with no children, as a flat group
-tree_pair                   Two leaves and a root, whole job, with a root quota of one so that busy NACKs make leaves resend
-tree_chain                  Root, intermediate and leaf at PORTS 4
-tree_leaf_saturation        Partials skip the saturation check, and each engine flags overflow of its own conversion
-tree_parent_abort_cross     The root times out after leaf A's partial while B's is held, both resend, each is added once
-tree_errored_result         The root's result to one leaf arrives with tuser; the leaf resends and the root replays
-tree_parent_timeout         Leaf and root timeouts 2,000, round trip 200, parent timeout 2,300, skewed leaves
-tree_dropped_ack            A lost acknowledgement, recovered by the acknowledgement timer and a second acknowledgement
-tree_teardown_leaf          Teardown of a leaf group with partials in flight, then a reload and a new job with the next epoch
-tree_teardown_root          Teardown of the root group with partials in flight, then a reload and a new job
-tree_quota2_errored         Quota 2 everywhere with errored packets on one leaf
-tree_link_held              One child's link held while the others go on
-tree_ecc_retained           The root's result to leaf A is lost and its retained copy takes a double-bit error; the replay carries the flag
-tree_reset_leaf             Reset of a leaf in mid-traffic, a packet and a register read in the first cycle after it
-tree_reset_root             Reset of the root in mid-traffic
-tree_parent_busy            Parent-engine model: busy NACKs, resends after the retry delay
-tree_result_resending       The parent model answers the first partial of chunk 0 with an abort NACK and sends the result
-                            two cycles later, so that it meets the leaf's resend. The parent receives two partials of the
-                            chunk, or one when the result is accepted before the resend's header has started, because
-                            such a partial is not sent.
-tree_parent_drain           A draining NACK from the parent aborts the chunk locally
-tree_retry_limit            The retry limit aborts the chunk locally and counts a tree error
-tree_parent_errored         An errored result from the parent model
-tree_ecc_partial            A double-bit error in a waiting partial found by the resend aborts the chunk locally
-tree_min_chain              Root, intermediate and leaf reducing by minimum over the extremes scenario, E5M2 in and out
-tree_max_chain              The same by maximum with E4M3 output, so infinities become NaN and large maxima saturate; every engine
-                            counts and records the same saturated chunks
-tree_reduce_mismatch        Leaf B loaded for maximum under a root and leaf A loaded for minimum, members sending each chunk once.
-                            Each of B's partials is dropped at the root as format and counted on its port and under the root
-                            group, and is the root's first error. Each of B's chunks sends retries + 1 partials and ends as a
-                            local abort with a tree error, and B's members get one abort NACK per chunk. The root counts no
-                            format drop on the other port, accepts every contribution of its member on B's port, and no
-                            result reaches a member or a child.
-tree_result_unheld          A result from the parent model for a chunk that the leaf aborted locally and holds no slot for
-                            (decision row 4). It is dropped as protocol, counted on the parent port and captured as outcome 4,
-                            and is not acknowledged. The members' resend then completes the chunk.
-tree_epoch_in_flight        A partial of leaf A and a result to leaf B are held in the switch while the tree is torn down and
-                            loaded with the next epoch, and are delivered during the next job, which uses the same chunk
-                            numbers with other data. Each is dropped as unknown group and counted once, and the new job's
-                            results are exact (TR-2 of the design review).
-tree_range_chain            Root and intermediate in BF16 over a leaf in MX E4M3, with FP16 results. The leaf clamps in chunk 0
-                            and flushes in chunk 2, and the range flag rides each partial up and each result down to every
-                            member. The root's first result of chunk 0 to the intermediate is lost, and the intermediate's
-                            parent timeout of 2,500 cycles, below the root's TIMEOUT of 8,000, makes it resend its partial, so
-                            the root's replay carries the flag. Every engine's GROUP_REC and every status packet after
-                            teardown hold range and saturated, and the next LOAD clears GROUP_REC.
-tree_range_pair             Leaf A in BF16, leaf B and the root in FP16, with FP16 results and sums that round. A BF16
-                            subnormal flushed at leaf A in chunk 2 sets the flag at leaf B's members too. Records and status
-                            packets are checked as in tree_range_chain.
-tree_range_parent           Parent-engine model over one MX E5M2 leaf with FP32 results. Chunk 0 clamps at the leaf, so its
-                            partial carries range and the result returns it. Chunk 1 flushes in the sibling's data, so only
-                            the parent's result carries range, and the leaf passes it to its members and its record.
-tree_range_flat             A flat BF16 group with in_scale +1 and BF16 results, whose chunk 0 clamps and chunk 1 flushes.
-                            GROUP_REC and the status packets hold range. After the next LOAD the record is clear, stays clear
-                            through the clean chunk 2, and the status packets carry no range.
-tree_exact_chain            Root, intermediate and leaf of an exact tree, with one job for each output format (E4M3 at
-                            out_scale -1, E5M2, FP32, BF16 and FP16), each run twice with new member skews and link delays so
-                            that arrival orders differ. Partials, results and member codes match the level-by-level reference
-                            bit for bit in both runs, and every engine counts the same completed and saturated chunks (ER-3).
-tree_exact_format_mismatch  Leaf B loaded with E5M2 output under a root and leaf A with FP16 output. Every result and replay
-                            to leaf B is dropped as format, counted on its parent port and under its group, and is its first
-                            error. Leaf B sends retries + 1 partials per chunk and ends each as a local abort with a tree error
-                            and one abort NACK to each member. The root and leaf A complete every chunk, and the root counts a
-                            tree error for each at its retry limit. The next job loads leaf B with FP16 output, and the whole
-                            tree completes bit for bit (ER-2).
-tree_exact_scale            The steps of tree_range_pair on an exact pair with BF16 results, whose leaf A has in_scale -1 and
-                            leaf B in_scale +40 under a root at 0. Chunk 1 puts leaf A's partials off the root's grid, with
-                            ties of the grid, and in chunk 3 the root clamps leaf B's partials. The range flag of those chunks
-                            reaches every member, GROUP_REC and the status packets, and chunks 0 and 2 carry none.
-tree_exact_leaf_results     One exact leaf under the parent model, with E5M2 results at out_scale -4. For 48 chunks the
-                            parent's result of one chunk is sent from 24 cycles before to 23 cycles after the last member's
-                            contribution to the next, one offset per chunk, so that result writes meet the leaf's own
-                            completions (ER-1). The other 11 chunks are then sent at once, with the parent answering after 5
-                            cycles. Every result is checked, every chunk is acknowledged once, and the group becomes free
-                            after its teardown.
-tree_held_uplink            Parent-engine model over leaf group 51 at PORTS 2, whose parent port's egress is held for 3,000 cycles once the partials of four 512-element E4M3 chunks have left, so that parent timeouts of 400 cycles fall in the hold, while the parent's fp32 results of chunks 3 to 0 arrive on the open ingress. Every partial carries the leaf's own sum, every result reaches both members during the hold in completion order within 64 cycles of its decision at the completion unit, one acknowledgement per chunk leaves once the port opens, and no other counter moves.
-tree_held_uplink_default    The same at the default build (8, 128, 64, 64), with the parent on port 7 and the members on ports 0 and 1
-tree_held_uplink_no_resend  The same at PORTS 2 with PTIMEOUT.timeout 100,000, so that no resend waits during the hold
-tree_perf_load              Two leaves and a root with every chunk sent at once: partial rate and occupancy of each parent link, result latency at every member (9.1)
-tree_perf_paced             The same with chunks 2,000 cycles apart, for the result latency without queueing (9.1)
-==========================  ===========================================================================================
+===============================  ===========================================================================================
+Test                             Checks
+===============================  ===========================================================================================
+tree_flat_root                   One root with no children, as a flat group
+tree_pair                        Two leaves and a root, whole job, with a root quota of one so that busy NACKs make leaves resend
+tree_chain                       Root, intermediate and leaf at PORTS 4
+tree_leaf_saturation             Partials skip the saturation check, and each engine flags overflow of its own conversion
+tree_parent_abort_cross          The root times out after leaf A's partial while B's is held, both resend, each is added once
+tree_errored_result              The root's result to one leaf arrives with tuser; the leaf resends and the root replays
+tree_parent_timeout              Leaf and root timeouts 2,000, round trip 200, parent timeout 2,300, skewed leaves
+tree_dropped_ack                 A lost acknowledgement, recovered by the acknowledgement timer and a second acknowledgement
+tree_teardown_leaf               Teardown of a leaf group with partials in flight, then a reload and a new job with the next epoch
+tree_teardown_root               Teardown of the root group with partials in flight, then a reload and a new job
+tree_quota2_errored              Quota 2 everywhere with errored packets on one leaf
+tree_link_held                   One child's link held while the others go on
+tree_ecc_retained                The root's result to leaf A is lost and its retained copy takes a double-bit error; the replay carries the flag
+tree_reset_leaf                  Reset of a leaf in mid-traffic, a packet and a register read in the first cycle after it
+tree_reset_root                  Reset of the root in mid-traffic
+tree_parent_busy                 Parent-engine model: busy NACKs, resends after the retry delay
+tree_result_resending            The parent model answers the first partial of chunk 0 with an abort NACK and sends the result
+                                 two cycles later, so that it meets the leaf's resend. The parent receives two partials of the
+                                 chunk, or one when the result is accepted before the resend's header has started, because
+                                 such a partial is not sent.
+tree_parent_drain                A draining NACK from the parent aborts the chunk locally
+tree_retry_limit                 The retry limit aborts the chunk locally and counts a tree error
+tree_parent_errored              An errored result from the parent model
+tree_ecc_partial                 A double-bit error in a waiting partial found by the resend aborts the chunk locally
+tree_min_chain                   Root, intermediate and leaf reducing by minimum over the extremes scenario, E5M2 in and out
+tree_max_chain                   The same by maximum with E4M3 output, so infinities become NaN and large maxima saturate; every engine
+                                 counts and records the same saturated chunks
+tree_reduce_mismatch             Leaf B loaded for maximum under a root and leaf A loaded for minimum, members sending each chunk once.
+                                 Each of B's partials is dropped at the root as format and counted on its port and under the root
+                                 group, and is the root's first error. Each of B's chunks sends retries + 1 partials and ends as a
+                                 local abort with a tree error, and B's members get one abort NACK per chunk. The root counts no
+                                 format drop on the other port, accepts every contribution of its member on B's port, and no
+                                 result reaches a member or a child.
+tree_result_unheld               A result from the parent model for a chunk that the leaf aborted locally and holds no slot for
+                                 (decision row 4). It is dropped as protocol, counted on the parent port and captured as outcome 4,
+                                 and is not acknowledged. The members' resend then completes the chunk.
+tree_epoch_in_flight             A partial of leaf A and a result to leaf B are held in the switch while the tree is torn down and
+                                 loaded with the next epoch, and are delivered during the next job, which uses the same chunk
+                                 numbers with other data. Each is dropped as unknown group and counted once, and the new job's
+                                 results are exact (TR-2 of the design review).
+tree_range_chain                 Root and intermediate in BF16 over a leaf in MX E4M3, with FP16 results. The leaf clamps in chunk 0
+                                 and flushes in chunk 2, and the range flag rides each partial up and each result down to every
+                                 member. The root's first result of chunk 0 to the intermediate is lost, and the intermediate's
+                                 parent timeout of 2,500 cycles, below the root's TIMEOUT of 8,000, makes it resend its partial, so
+                                 the root's replay carries the flag. Every engine's GROUP_REC and every status packet after
+                                 teardown hold range and saturated, and the next LOAD clears GROUP_REC.
+tree_range_pair                  Leaf A in BF16, leaf B and the root in FP16, with FP16 results and sums that round. A BF16
+                                 subnormal flushed at leaf A in chunk 2 sets the flag at leaf B's members too. Records and status
+                                 packets are checked as in tree_range_chain.
+tree_range_parent                Parent-engine model over one MX E5M2 leaf with FP32 results. Chunk 0 clamps at the leaf, so its
+                                 partial carries range and the result returns it. Chunk 1 flushes in the sibling's data, so only
+                                 the parent's result carries range, and the leaf passes it to its members and its record.
+tree_range_flat                  A flat BF16 group with in_scale +1 and BF16 results, whose chunk 0 clamps and chunk 1 flushes.
+                                 GROUP_REC and the status packets hold range. After the next LOAD the record is clear, stays clear
+                                 through the clean chunk 2, and the status packets carry no range.
+tree_exact_chain                 Root, intermediate and leaf of an exact tree, with one job for each output format (E4M3 at
+                                 out_scale -1, E5M2, FP32, BF16 and FP16), each run twice with new member skews and link delays so
+                                 that arrival orders differ. Partials, results and member codes match the level-by-level reference
+                                 bit for bit in both runs, and every engine counts the same completed and saturated chunks (ER-3).
+tree_exact_format_mismatch       Leaf B loaded with E5M2 output under a root and leaf A with FP16 output. Every result and replay
+                                 to leaf B is dropped as format, counted on its parent port and under its group, and is its first
+                                 error. Leaf B sends retries + 1 partials per chunk and ends each as a local abort with a tree error
+                                 and one abort NACK to each member. The root and leaf A complete every chunk, and the root counts a
+                                 tree error for each at its retry limit. The next job loads leaf B with FP16 output, and the whole
+                                 tree completes bit for bit (ER-2).
+tree_exact_scale                 The steps of tree_range_pair on an exact pair with BF16 results, whose leaf A has in_scale -1 and
+                                 leaf B in_scale +40 under a root at 0. Chunk 1 puts leaf A's partials off the root's grid, with
+                                 ties of the grid, and in chunk 3 the root clamps leaf B's partials. The range flag of those chunks
+                                 reaches every member, GROUP_REC and the status packets, and chunks 0 and 2 carry none.
+tree_exact_leaf_results          One exact leaf under the parent model, with E5M2 results at out_scale -4. For 48 chunks the
+                                 parent's result of one chunk is sent from 24 cycles before to 23 cycles after the last member's
+                                 contribution to the next, one offset per chunk, so that result writes meet the leaf's own
+                                 completions (ER-1). The other 11 chunks are then sent at once, with the parent answering after 5
+                                 cycles. Every result is checked, every chunk is acknowledged once, and the group becomes free
+                                 after its teardown.
+tree_held_uplink                 Parent-engine model over leaf group 51 at PORTS 2, whose parent port's egress is held for 3,000 cycles once the partials of four 512-element E4M3 chunks have left, so that parent timeouts of 400 cycles fall in the hold, while the parent's fp32 results of chunks 3 to 0 arrive on the open ingress. Every partial carries the leaf's own sum, every result reaches both members during the hold in completion order within 64 cycles of its decision at the completion unit, one acknowledgement per chunk leaves once the port opens, and no other counter moves.
+tree_held_uplink_default         The same at the default build (8, 128, 64, 64), with the parent on port 7 and the members on ports 0 and 1
+tree_held_uplink_no_resend       The same at PORTS 2 with PTIMEOUT.timeout 100,000, so that no resend waits during the hold
+tree_cross_timeout               Parent-engine model over leaf group 53 at PORTS 2 (PTIMEOUT.timeout 180, one retry), one chunk in flight. A first chunk without a result finds where the abort NACKs of the retry limit leave; each later chunk then takes the parent's result at one offset from the resend, swept from 200 cycles before that point to 20 after, one cycle apart near it, the reported offset of 161 cycles included. Every chunk must end in one of two ways: the result accepted, one acknowledgement, the result to both members and no abort NACK; or the abort first, the result dropped as protocol without an acknowledgement, abort NACKs to both members, and their next attempt completed by the result that the test replays as the parent. Both ways must occur, and the counters, GROUP_REC, GROUP_DONE, GROUP_ABRT, ERR_INFO and INT_STATUS are checked after each chunk
+tree_cross_abort_nack            The same with the leaf's local abort made by an abort NACK at the retry limit, the offsets counted from the NACK
+tree_cross_busy_nack             The same with a busy NACK at the retry limit
+tree_cross_drain                 The same with a draining NACK
+tree_cross_ecc                   The same with an uncorrectable error planted in the result buffer, so that the resend's copy finds it and the chunk is aborted locally, and the ECC counters checked after each chunk
+tree_cross_bound                 The same at PORTS 4 with the second parent port enabled and a silent parent, so that the time bound aborts the chunk, with the toggle count checked
+tree_cross_link_timeout          The same at PORTS 4 with the second parent port enabled, an abort NACK to the first partial and the parent timeouts on both links reaching the retry limit
+tree_cross_timeout_default       tree_cross_timeout at the default build (8, 128, 64, 64), with the parent on port 7 and the members on ports 0 and 1
+tree_cross_ecc_default           tree_cross_ecc at the default build
+tree_cross_bound_default         tree_cross_bound at PORTS 8, LANES 128, SLOTS 64 and MAX_MEMBERS 64
+tree_cross_link_timeout_default  tree_cross_link_timeout at PORTS 8, LANES 128, SLOTS 64 and MAX_MEMBERS 64
+tree_perf_load                   Two leaves and a root with every chunk sent at once: partial rate and occupancy of each parent link, result latency at every member (9.1)
+tree_perf_paced                  The same with chunks 2,000 cycles apart, for the result latency without queueing (9.1)
+===============================  ===========================================================================================
 
 9.1 Tree figures
 ----------------
