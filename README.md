@@ -84,7 +84,7 @@ The following figures were measured by the make target named in each row.
 This is release 1.4 of the block, which adds reduce-scatter and all-gather groups to release 1.3, with the second tree per group built and tested beside it; the VERSION register reads 1.4.
 The second tree is not yet released as 1.5, because its closure is incomplete (KI-40).
 The test, mutant, proof, coverage and CI rows come from the CI command on a clean clone of the last commit that changed the RTL, the tests or the mutant table, named in the CI row.
-The `make test-long` rows were measured on the last RTL (commit `deb30ce`, and the second-tree rows again with the healthy leaf's toggle bound of KI-43); the figures of groups without second ports moved slightly from release 1.4 with every target kept (the cause was not looked into), and the tree figures moved with the later start of each partial (microarchitecture, section 9.3).
+The `make test-long` rows were measured on the last RTL (commits `20e6c5e` and `0c7c5b9`, which gave every figure of the earlier runs on commit `deb30ce` again); the figures of groups without second ports moved slightly from release 1.4 with every target kept (the cause was not looked into), and the tree figures moved with the later start of each partial (microarchitecture, section 9.3).
 The `make synth` and `make pnr` rows come from runs on commits `29f33fc` and `6e15431`, which have the last RTL.
 
 The synthesis and layout flow, its settings and what it did not run are described in [doc/implementation.rst](doc/implementation.rst).
