@@ -3471,6 +3471,25 @@ module tb_tracker #(
   // request raised from four cycles before the member to six cycles after it.
   // The testbench stands in for the completion unit's timeout, so the request
   // lands exactly where each offset puts it.
+  // A descriptor and an injected abort request raised at their own steps of
+  // a meeting scenario
+  task automatic raise_meeting(input int k, input int desc_at, input int abort_at, input int port,
+                               input desc_t d, input int slot,
+                               input bit [`KAY_ALLOC_W-1:0] alloc, input bit force_abort);
+    if (k == desc_at) begin
+      port_queue[port].push_back(d);
+      port_busy[port] = 1;
+      drive_port(port, d);
+    end
+    if (k == abort_at) begin
+      inj_valid = 1'b1;
+      inj_slot  = slot[`KAY_SLOT_W-1:0];
+      inj_alloc = alloc;
+      inj_force = force_abort;
+      track[slot].forced = 1;
+    end
+  endtask
+
   task automatic scenario_abort_meets_last();
     int g = 15;
     int port = member_port(g, 1);
@@ -3506,18 +3525,7 @@ module tb_tracker #(
       abort_at = desc_at + offset;
       met = 0;
       for (int k = 0; k <= desc_at + LATENCY + 8; k++) begin
-        if (k == desc_at) begin
-          port_queue[port].push_back(d);
-          port_busy[port] = 1;
-          drive_port(port, d);
-        end
-        if (k == abort_at) begin
-          inj_valid = 1'b1;
-          inj_slot  = s[`KAY_SLOT_W-1:0];
-          inj_alloc = mslot[s].alloc;
-          inj_force = 1'b0;
-          track[s].forced = 1;
-        end
+        raise_meeting(k, desc_at, abort_at, port, d, s, mslot[s].alloc, 1'b0);
         #1;
         if (abreq_valid && !abreq_force && full_valid && full_slot == abreq_slot) met++;
         step(1);
@@ -3597,18 +3605,7 @@ module tb_tracker #(
       replied = 0;
       aborted = 0;
       for (int k = 0; k <= desc_at + 3 + LATENCY + 8; k++) begin
-        if (k == desc_at) begin
-          port_queue[parent_port].push_back(d);
-          port_busy[parent_port] = 1;
-          drive_port(parent_port, d);
-        end
-        if (k == abort_at) begin
-          inj_valid = 1'b1;
-          inj_slot  = s[`KAY_SLOT_W-1:0];
-          inj_alloc = a;
-          inj_force = 1'b1;
-          track[s].forced = 1;
-        end
+        raise_meeting(k, desc_at, abort_at, parent_port, d, s, a, 1'b1);
         #1;
         if (desc_valid[parent_port] && desc_ready[parent_port] &&
             desc_opcode[parent_port*4+:4] == `KAY_OP_RESULT)
