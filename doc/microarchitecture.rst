@@ -569,7 +569,8 @@ A slot of a group with an enabled second parent port counts only its parent time
 When a resend falls due, or a busy NACK arrives, with the count at the retry limit, the chunk is aborted locally: completion sends a forced abort request, sends no more partials, and aborts the slot as above at the tracker's abort event.
 A draining NACK, the time bound of a second-tree slot and an uncorrectable error in the partial's copy end the chunk locally in the same way.
 The tracker applies the request only to a waiting slot, so a result that it accepts first wins.
-Completion then takes the slot to holding at the result's decision, clears its tree error, and withdraws the request if the tracker has not taken it yet, and a request already taken is dropped by the tracker.
+Completion then takes the slot to holding at the result's decision, clears its tree error, and withdraws the request if its abort arbiter has not picked it yet.
+A request already picked reaches the tracker after the result's decision, because one decided before it would have made the result a protocol drop, and the tracker drops it.
 A local abort that falls due in the cycle of the result's decision is not asked.
 A busy NACK while a resend is due is dropped, because that resend answers it.
 A result that the tracker accepts in a waiting slot sets the slot's ``partial_void`` bit in the next cycle, and the bit stays set until the slot is allocated again.
