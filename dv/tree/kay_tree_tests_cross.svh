@@ -9,7 +9,8 @@
 // Offsets count from the reference point of each cause to the last beat of
 // the parent's result at the leaf. The sweep is placed around the measured
 // abort point: CROSS_COARSE steps far before it, then single steps from
-// CROSS_BEFORE cycles before to CROSS_AFTER cycles after it, then the tail.
+// CROSS_BEFORE cycles (or +BEFORE) before to CROSS_AFTER cycles after it,
+// then the tail.
 
 localparam int CROSS_BEFORE = 80;
 localparam int CROSS_AFTER  = 8;
@@ -674,7 +675,7 @@ class tree_cross;
   // Sweep
   // --------------------------------------------------------------------------
 
-  task run(int reported);
+  task run(int reported, int near);
     int tail[3] = '{10, 14, 20};
     int offsets[$];
     bit taken[int];
@@ -719,8 +720,8 @@ class tree_cross;
     if (cause == "timeout") lowest = 20;
     if (cause == "ecc") lowest = 1 - beats - CROSS_DECIDE;
     if (lowest > -1000000) offsets.push_back(lowest);
-    for (int step = -CROSS_FAR; step < -CROSS_BEFORE; step += CROSS_COARSE) offsets.push_back(abort_point + step);
-    for (int step = -CROSS_BEFORE; step <= CROSS_AFTER; step++) offsets.push_back(abort_point + step);
+    for (int step = -CROSS_FAR; step < -near; step += CROSS_COARSE) offsets.push_back(abort_point + step);
+    for (int step = -near; step <= CROSS_AFTER; step++) offsets.push_back(abort_point + step);
     foreach (tail[index]) offsets.push_back(abort_point + tail[index]);
     if (reported >= 0) offsets.push_back(reported);
     offsets.sort();
@@ -797,13 +798,15 @@ endclass
 
 task automatic tree_test_cross(tree_env env, string cause = "");
   int reported = -1;
+  int near = CROSS_BEFORE;
   tree_cross sweep;
   if (cause == "") void'($value$plusargs("CROSS=%s", cause));
   void'($value$plusargs("REPORTED=%d", reported));
+  void'($value$plusargs("BEFORE=%d", near));
   if (!(cause inside {"timeout", "abort_nack", "busy_nack", "drain", "ecc", "bound", "link_timeout"})) begin
     env.fail($sformatf("no crossing cause %s", cause));
     return;
   end
   sweep = new(env, cause);
-  sweep.run(reported);
+  sweep.run(reported, near);
 endtask
