@@ -92,25 +92,23 @@ KI-28  The coverage run leaves out tests       The tests that the run leaves out
                                                test with a point of its own would show as a lower line or branch
                                                figure or as an unhit cover point, so the comparison must be made
                                                again on the release RTL.
-KI-29  CI's two-core time with the second      Release 1.3's CI command took 64 min 1 s on two cores and 33 min
-       tree was not measured to the end        28 s on eight cores (``.ci/run`` on commit 13c43ff), and release
-                                               1.4's two-core run took 1 h 56 min 40 s while layout and the long
-                                               tests loaded the other six cores. With the second tree, three runs
-                                               under ``taskset -c 0,1`` were stopped or failed before their end:
-                                               on commit 0520dbb the first stage (lint, elab, formal and mutants)
-                                               took 21 min 2 s while a coverage run loaded five other cores, and
-                                               it stopped at mutant row 73, whose line the formatter had re-
-                                               spaced (since mended). The last run, on all eight cores of the
-                                               quiet machine on commit c285efb, passed every step up to its
-                                               coverage step, which was still running when this was written, its
-                                               first stage taking about 7 min and ``make test`` about 26 min. The
-                                               two-core time, against the 90-minute aim, must be measured on a
-                                               quiet machine; the new tests of the second tree run in both ``make
-                                               test`` and the coverage run. With the voided partials the CI
-                                               command passed in 33 min 45 s on eight cores (commit 6f02564), and a
-                                               two-core run, stopped in ``make test``, had finished lint, elab,
-                                               formal and mutants in about 14 min while layout used the other
-                                               six cores.
+KI-29  CI's two-core time is over the          Release 1.3's CI command took 64 min 1 s on two cores. With
+       90-minute aim                           the second tree, the voided partials and the crossing tests,
+                                               ``.ci/run`` under ``taskset -c 0,1`` on commit b548333 took 1
+                                               h 31 min 27 s (10,784 s of processor time, 3.4 GB peak) while
+                                               the other six cores were mostly idle: lint, elab, formal and
+                                               mutants 12.9 min, ``make test`` 34.7 min and the coverage run
+                                               43.8 min. That run failed in its coverage step, where
+                                               tree_cross_bound and tree_cross_link_timeout ran over their
+                                               wall-clock limit of 300 s in the coverage model, and every
+                                               other check passed. Since then those two rows have a limit of
+                                               600 s and every crossing sweep is about 30% shorter, and the
+                                               two-core time of the last commit was not measured. It stays
+                                               under CI's limit of 120 minutes by the figures above, but not
+                                               within the 90 minutes aimed at, and the default-build tests of
+                                               ``make test`` (each 2 to 3 minutes on two cores) and the
+                                               coverage models of the tree testbench are where time can be
+                                               won.
 KI-30  An all-gather abort reaches no port A   all-gather chunk completes in the decision that accepts its one
                                                contribution, whose op writes the result buffer and reads no
                                                accumulator word, so no timeout or uncorrectable accumulator error

@@ -474,8 +474,9 @@ File                              Line points hit     Branch points hit
 All RTL                           703 of 705 (99.7%)  1,024 of 1,028 (99.6%)
 ================================  ==================  ==================
 
-The coverage step of the CI command on all eight cores of commit ``6f02564`` gave 99.8% of the RTL's lines (804 of 806) and 99.5% of its branches (1,170 of 1,176).
-Every one of its 639 cover points was hit except the three 64-member bins of ``kay_cover_owner``, which are waived in ``dv/coverage/cover_waivers.txt``.
+The coverage step of the CI command on all eight cores of commit ``c77fcf2`` gave 99.9% of the RTL's lines (805 of 806) and 99.5% of its branches (1,170 of 1,176).
+The line missed is in ``kay_completion_tree.v``, and the branches missed are in ``kay_completion_link.v`` (two), ``kay_completion_timer.v``, ``kay_stats.v`` and ``kay_tracker_decide.v`` (two).
+Every one of its 645 cover points was hit except the three 64-member bins of ``kay_cover_owner``, which are waived in ``dv/coverage/cover_waivers.txt``.
 The tests left out of this run are listed in ``dv/coverage/skipped.txt``, and the comparison of its merge with a merge of every test was not made again (known issue KI-28).
 
 4.4 CI run time
@@ -558,6 +559,12 @@ Its longest builds were the ``tb_tree`` models with ENGINES 3 and PORTS 4 and 2 
 A new top-level test adds about 10 to 30 s of processor time to ``make test``, and as much to the coverage run until a comparison of merges (section 4.2.1) shows that it can leave that run.
 Note that the release 1.0 run took 192 min of processor time on eight cores while a layout run shared the machine, and that release 1.1 took 60 min 20 s on two cores of commit ``d543297`` with 117 min of processor time.
 Processor time depends on the load of the other cores, and one test took between 10 and 18 s in repeated runs, so the figures hold to about 30%.
+
+With the second tree, the voided partials and the tests of a result crossing a local abort, ``.ci/run`` on commit ``b548333`` took 91 min 27 s of wall time on cores 0 and 1 and 180 min of processor time (10,445 s user and 339 s system) with a peak of 3.4 GB, while the other six cores were idle for all but its last minutes.
+Its first stage took 12.9 min, the tests the next 34.7 min, and the coverage run the remaining 43.8 min.
+The run failed in the coverage step, because ``tree_cross_bound`` and ``tree_cross_link_timeout`` ran over their limit of 300 s of wall time in the coverage model, and every other check passed.
+Those two rows now have a limit of 600 s and every crossing sweep is about 30% shorter.
+The two-core time of the shortened tests was not measured (known issue KI-29).
 
 4.4.4 Test processor time
 ~~~~~~~~~~~~~~~~~~~~~~~~~

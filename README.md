@@ -70,10 +70,10 @@ The following figures were measured by the make target named in each row.
 | Second tree, the tree load on a pair with second links at PORTS 4, leaf A's first link failing up after 12 partials | every chunk at every member right, no local abort, no tree error | passed; 16 chunks in flight at the failure, their extra latency at leaf A 2,294 cycles mean and 4,140 max; 12.9 partials per 1,000 cycles on the second link after the switch | `make test-long` |
 | Second tree, the same with the link failing both ways | the same | passed; extra latency 2,775 mean, 4,505 max; 10.1 partials per 1,000 cycles on the second link; the healthy leaf B toggled once (KI-43) | `make test-long` |
 | Second tree, the same with the link failing down only | the same | passed; extra latency 1,494 mean, 3,143 max; 12.4 partials per 1,000 cycles on the second link | `make test-long` |
-| Unit, top-level, tree and proof-property tests | all pass | 240 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
-| Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.8% (804 of 806), branches 99.5% (1,170 of 1,176) | `make coverage` |
-| Cover points of the test plan | every point hit or waived | 639 points, every one hit but the three 64-member owner bins, which are waived because their only test runs at the default build, whose model the run leaves out | `make coverage` |
-| CI command | <= 120 min on two cores (CI's limit), aimed at 90 min there | passed in 33 min 45 s on all eight cores of commit `6f02564` (162 min of processor time, 3.4 GB peak); the two-core time was not measured to the end (KI-29) | `.ci/run` |
+| Unit, top-level, tree and proof-property tests | all pass | 253 passed, 0 failed, and `top_buffer_wide` known failing (KI-21) | `make test` |
+| Line and branch coverage of the RTL, Verilator models of the test lists | >= 90% each | lines 99.9% (805 of 806), branches 99.5% (1,170 of 1,176) | `make coverage` |
+| Cover points of the test plan | every point hit or waived | 645 points, every one hit but the three 64-member owner bins, which are waived because their only test runs at the default build, whose model the run leaves out | `make coverage` |
+| CI command | <= 120 min on two cores (CI's limit), aimed at 90 min there | passed in 35 min 48 s on all eight cores of commit `c77fcf2` (182 min of processor time, 3.4 GB peak); on two cores commit `b548333` took 91 min 27 s and failed on two coverage-model time-outs since mended, and the last commit's two-core time was not measured (KI-29) | `.ci/run` |
 | Planted RTL faults (deliberate test bugs) | killed, proved equivalent or waived | 177 of 180 killed, 1 proved equivalent, 2 waived (row 89 left the table with its line) | `make mutants` |
 | Proofs at small sizes | all pass | 34 of 34 (bounded depths in doc/formal.rst) | `make formal` |
 | Murphi models of the chunk protocol, bank pipeline and tree exchange | all pass | every configuration as expected in release 1.4; the new two-link tree model: 6 configurations pass (the largest 373,982 states in 108 s) and 8 give their expected counterexamples (`make model-links`); the other models were not run again | `make model` |
